@@ -1,0 +1,231 @@
+Elmwood-CPU architecture
+========================
+
+Elmwood-CPU is an out-of-order RV64GC hart (M, S and U modes, Sv39) for the compute chiplet of a
+multi-die automotive package. This document fixes the pipeline, the unit boundaries and the
+protocols between units. Each unit's microarchitecture document (``doc/units/``) refines its part.
+
+.. contents::
+   :local:
+
+Block diagram
+-------------
+
+::
+
+             +-------------------------- elm_core ---------------------------------+
+   boot_addr |  +-----------+  fetch   +--------+ uops +--------+ dispatch          |
+   --------->|  | frontend  |--------->| decode |----->| rename |-----+------+      |
+             |  | BTB gshare|  packets +--------+      +--------+     |      |      |
+             |  | RAS resume|<---------------- redirect, training    |      |      |
+             |  +-----------+                                    +---v--+ +-v----+ |
+             |     |   ^                                         |issue | |commit| |
+             |  +--v---+--+      +-------+     +--------------+  | IQs  | | ROB  | |
+             |  | icache  |      | exec  |<----| int PRF      |<-| PRFs | | CSR  | |
+             |  +---------+      | ALU x2|     +--------------+  +------+ | traps| |
+             |     |             | mul   |   +-----+  +--------+   |  |    +------+ |
+             |     |             | div   |   | FPU |  | LSU    |<--+  |             |
+             |     |             +-------+   +-----+  | LQ SQ  |<-----+             |
+             |     |                                  | dcache |<---- snoop -------+--- L2
+             |  +--v----------------------------------+--------+--+                 |
+             |  |             bus interface (ID allocation, timers) |-- AXI4 ------------> L2
+             |  +---------------------------------------------------+                 |
+             +------------------------------------------------------------------------+
+
+Configurations
+--------------
+
+One configuration struct, ``elm_cfg_pkg::elm_cfg_t``, carries every size; two constants ship:
+
+=========================  ===============  ===============
+Field                      Application      Management
+=========================  ===============  ===============
+fetch/decode/retire width  4                2
+ROB                        96               32
+int / FP physical regs     128 / 128        48 / 40
+checkpoints                8                4
+IQ int / mem / FP          24 / 24 / 16     8 / 8 / 8
+ALUs / address pipes       2 / 2            1 / 1
+LQ / SQ                    32 / 24          8 / 8
+gshare / BTB / RAS         4096 / 512 / 16  4096 / 512 / 16
+fetch queue / resume buf.  8 / 4 packets    8 / 4 packets
+I-cache                    32 KiB, 4-way    8 KiB, 2-way
+D-cache                    32 KiB, 8-way    8 KiB, 2-way
+MSHRs / write-back buffer  8 / 4            2 / 4
+micro-TLB I / D            16 / 32          4 / 8
+L2 TLB                     1024, 4-way      64, 4-way
+walkers / walk cache       2 / 16           1 / 16
+PMP regions                16               16
+AXI IDs                    16               4
+=========================  ===============  ===============
+
+Shared structs (``elm_pkg``) are sized for the largest legal configuration; a smaller
+configuration uses the low bits of each index field. ``elm_cfg_pkg::cfg_error`` lists the
+elaboration rules (powers of two, D-cache way equal to the 4 KiB page, widths within bounds).
+
+Pipeline
+--------
+
+Cycle budget: 2.5 ns at the ASAP7 slow corner. Planning figures: a 32-bit add about 1.1 ns, a
+16x16 multiply about 1.5 ns, SRAM read data about 0.22 ns after the clock edge.
+
+==========  =============================================================================
+Stage       Work in the cycle
+==========  =============================================================================
+F0          next-PC select (redirects, prediction, sequential); I-cache, BTB, gshare SRAM
+            addresses launched
+F1          SRAM read; tag compare of the predicted way; BTB tag compare
+F2          way select, predecode-driven instruction extraction and RVC realignment,
+            direction and target choice; taken redirect to F0 (two-cycle taken bubble)
+FQ          fetch queue (8 packets)
+D           RVC expansion and decode into micro-ops, illegal-instruction detection
+R           rename: map-table read, intra-group dependency check, free-list pop,
+            checkpoint allocation for branches
+DS          dispatch: ROB, issue-queue, LQ and SQ entries written; busy-table read with
+            same-cycle wakeups
+IS          wakeup and select (oldest ready first; branches first on ALU 0)
+RF          register read; every value written in the same cycle is bypassed
+EX          ALU / branch resolution / first multiplier stage; AG for loads and stores
+            (address add, micro-TLB, D-cache SRAM address)
+DC1         D-cache SRAM read, tag compare (loads)
+DC2         way select, alignment, store-to-load forwarding merge, load result
+==========  =============================================================================
+
+Back-to-back dependent ALU instructions issue in consecutive cycles. Load-to-use is three
+cycles: a load in EX (AG) in cycle t lets a dependent execute in t + 3.
+
+Unit boundaries
+---------------
+
+================  ========================  ===============================================
+Unit              Top module (folder)       Role
+================  ========================  ===============================================
+Front end         elm_frontend (frontend)   PC, gshare, BTB, RAS, resume buffer, RVC
+                                            realignment, fetch queue
+I-cache           elm_icache (icache)       32 KiB 4-way, way prediction, predecode, parity
+Decode            elm_decode (decode)       RVC expansion, RV64GC decode to uop_t
+Rename            elm_rename (rename)       map tables, free lists, checkpoints
+Issue             elm_issue (issue)         three issue queues, busy tables, PRFs, bypass
+Integer exec      elm_exec (exec)           ALUs, branch unit, multiplier, divider
+FPU               elm_fpu (fpu)             FMA, add/convert/compare, divide/sqrt
+LSU               elm_lsu (lsu)             address pipes, LQ, SQ, forwarding, ordering
+D-cache           elm_dcache (dcache)       32 KiB 8-way VIPT, MSHRs, write-back buffer
+Commit            elm_commit (commit)       ROB, retirement, traps, CSRs, trace
+Bus interface     elm_biu (biu)             AXI4 master, ID allocation, timers
+MMU               elm_mmu (mmu)             micro-TLBs, L2 TLB, walkers, PMP (not built yet)
+Safety            elm_safety (safety)       error records, injection, watchdog (not built yet)
+================  ========================  ===============================================
+
+The structs that cross these boundaries are defined in ``rtl/pkg/elm_pkg.sv`` and
+``rtl/pkg/elm_bus_pkg.sv``; their use is fixed by the protocols below.
+
+Fetch to decode
+  ``fetch_valid``/``fetch_ready`` with ``fetch_slot_t [FetchWidth]``: one packet per handshake,
+  valid slots contiguous from slot 0, in program order. A slot carries the raw instruction,
+  the prediction made for it and the predictor state (``bp_meta_t``) needed to repair the
+  predictor if it mispredicts. A fetch fault travels in the slot and becomes an exception at
+  commit; it is never raised at fetch.
+
+Decode to rename
+  ``dec_valid[DecodeWidth]`` with ``uop_t`` per slot and one ``dec_ready``: rename takes the
+  whole group or none of it.
+
+Dispatch
+  Rename drives ``dis_valid[DecodeWidth]``/``dis_uops``. The receivers (commit, issue, LSU)
+  accept every valid slot unconditionally: rename only dispatches when the ROB
+  (``rob_free``), the issue queues (``*_iq_free``) and the LQ/SQ (``lq_free``, ``sq_free``)
+  have room for the whole group, counting only the slots that need each resource. The free
+  counts are registered in their units and count entries freed up to the previous cycle.
+  Rename assigns ``rob_idx = rob_tail + slot position`` (modulo the ROB size, no divider: a
+  compare and subtract), and LQ/SQ indices in the same way from ``lq_tail``/``sq_tail``. Every
+  micro-op carries ``lq_idx``/``sq_idx`` (for non-memory micro-ops, the tail at its dispatch),
+  which lets the LSU restore its tails on a mispredict.
+
+Wakeup and register read
+  A broadcast ``wakeup_t`` in cycle c makes dependents selectable in cycle c + 1, and
+  guarantees the value is on a register-file write port no later than cycle c + 2. The
+  register-read stage returns every value written in the same cycle (the write bus is the
+  bypass network), so execution units receive final operands in ``issue_t``. ALU results are
+  woken by the issue unit at select; loads are woken by the LSU in their AG cycle
+  (``ld_wakeup``); the multiplier, divider and FPU wake their own results.
+
+Speculative load wakeup and replay
+  A load's dependents are woken in its AG cycle assuming a hit. When the load cannot return
+  its data in DC2 (miss, bank conflict, forwarding stall, TLB miss), the LSU raises
+  ``ld_cancel`` with the load's ``pdst`` in the DC2 cycle. The issue unit then kills every
+  micro-op in the RF stage that read the cancelled register or a register woken from it, and
+  returns those micro-ops to the not-ready state in their queue (entries are kept until their
+  operands are confirmed). The LSU re-executes the load from the LQ when the data can arrive,
+  taking an address-pipe slot by lowering ``agu_ready`` for that pipe, and wakes its dependents
+  again. Forward progress: a replayed load that finds its line refilled always hits, and a
+  load that waits on a store waits for a wakeup from that store's data, not a retry loop.
+
+Completion
+  Every micro-op that executes sends a ``complete_t`` with its ROB index: ALUs, branch unit,
+  multiplier and divider (``int_cpl``), address pipes (``mem_cpl``: loads with their data,
+  stores once address and data are in the SQ), FPU (``fpu_res``). An exception found in
+  execution travels in the completion and is taken when the micro-op reaches the ROB head.
+  ``refetch`` asks commit to flush from this instruction and fetch it again (memory-ordering
+  violation). A store sends its completion no earlier than the ordering-violation marks it
+  causes on younger loads, so that no violating load can retire before its mark.
+
+Branch resolution and mispredict recovery
+  Branches (conditional, JAL, JALR) get a checkpoint at rename (``br_tag``); every micro-op
+  carries ``br_mask`` with one bit per older unresolved branch. ALU 0 resolves one branch per
+  cycle and broadcasts ``br_update_t``. On a correct prediction every unit clears bit
+  ``br_tag`` in its masks. On a mispredict every unit kills, in the same cycle, the micro-ops
+  whose mask has that bit; rename restores the map table and free list from the checkpoint
+  in one cycle; the ROB moves its tail to ``rob_idx + 1``; the LSU restores its tails to the
+  branch's ``lq_idx``/``sq_idx``; the front end takes ``br_redirect`` with the correct target
+  and the branch's ``bp_meta`` to repair history and return stack. The resume buffer
+  provides the fall-through packets of a predicted-taken branch that resolves not-taken.
+
+Exceptions, interrupts and flushes
+  Commit takes exceptions and interrupts only at the ROB head, between instructions. It then
+  raises ``flush`` for one cycle: every unit drops every in-flight micro-op (all are younger
+  than the head), rename copies the architectural map into the speculative map and rebuilds
+  the free list, and the front end takes ``commit_redirect`` (trap vector, ``mepc`` on MRET,
+  the next PC after FENCE.I or a CSR write). Instructions that must see all older ones done
+  (CSR accesses, AMO/LR/SC, device loads, FENCE.I, SFENCE.VMA) issue only at the head
+  (``uop.at_head``, ``commit_lsu.head_idx``). CSR accesses are made by ALU 0 through
+  ``csr_req``/``csr_rsp`` in the EX cycle and every CSR write is followed by a flush and
+  refetch of the next instruction, so younger instructions see the new state.
+
+Retirement
+  Up to ``retire_width`` completed micro-ops retire per cycle, at most one store (or SC/AMO),
+  stopping at the first incomplete or excepting entry. Commit sends ``retire_map`` to rename
+  (the stale register returns to the free list), ``commit_lsu`` to the LSU (loads retired,
+  the store that retires), and one ``trace_t`` per slot to the trace port.
+
+Memory map
+----------
+
+=====================  ===========================  ===============================================
+Region                 Addresses                    Attributes
+=====================  ===========================  ===============================================
+Main memory            ``Cfg.mem_base`` for         cacheable, write-back, speculative access
+                       ``Cfg.mem_size`` bytes       allowed; instruction fetch allowed
+                       (both configurations:
+                       0x8000_0000, 2 GiB)
+Device space           every other address          non-cacheable, strongly ordered, accessed only
+                                                    at the ROB head, one access at a time; no
+                                                    instruction fetch (access fault)
+=====================  ===========================  ===============================================
+
+The reset PC is ``boot_addr_i``.
+
+Reset, clocks and crossings
+---------------------------
+
+Two clocks: ``clk_i`` (core, 400 MHz) and ``clk_ref_i`` (safety reference, 100 MHz, unrelated).
+Each has an active-low reset, asserted asynchronously and released through ``elm_rst_sync`` in
+its own domain. Control state is reset; datapath registers load under enables and are not
+reset. The only signals that cross between the domains belong to the safety unit's commit
+watchdog and go through ``elm_pulse_sync`` / ``elm_handshake_sync``.
+
+What is built
+-------------
+
+The frame: packages, the top level with its final ports, the common cells and the build. The
+units are being built in the order the requirements give; ``doc/known_issues.rst`` lists
+what is missing at each point.

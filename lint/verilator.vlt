@@ -1,0 +1,8 @@
+`verilator_config
+// Waivers for Verilator -Wall. Each names the rule, the files and the reason.
+
+// Package functions take the whole configuration struct and read a few fields of it: the unread
+// bits of the argument are not a design issue.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*" -match "*function variable*"
+// Package constants are read by some units only (encodings kept complete for the reader).
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"

@@ -1,0 +1,24 @@
+// Elmwood-CPU: every RTL source of the core in dependency order, paths relative to the
+// repository root. Prepend one technology list: rtl/common/tech/generic/tech.f (simulation) or
+// rtl/common/tech/asap7/tech.f (ASAP7 synthesis).
++incdir+rtl/common
+// Level 0: packages
+rtl/pkg/elm_cfg_pkg.sv
+rtl/pkg/elm_pkg.sv
+rtl/pkg/elm_bus_pkg.sv
+// Level 1: common cells
+-f rtl/common/common.f
+// Level 2: units
+-f rtl/frontend/frontend.f
+-f rtl/icache/icache.f
+-f rtl/decode/decode.f
+-f rtl/rename/rename.f
+-f rtl/issue/issue.f
+-f rtl/exec/exec.f
+-f rtl/lsu/lsu.f
+-f rtl/dcache/dcache.f
+-f rtl/commit/commit.f
+-f rtl/biu/biu.f
+// Level 3: top
+rtl/top/elm_core.sv
+rtl/top/elm_core_top.sv

@@ -1,0 +1,423 @@
+// elm_core: top level of the Elmwood-CPU core.
+//
+// Function: a four-wide (Application) or two-wide (Management) out-of-order RV64GC hart. The units
+//   are connected here by name; the protocols between them are specified in doc/architecture.rst.
+// Clocks: clk_i (core clock, 400 MHz) and clk_ref_i (safety reference clock, 100 MHz, unrelated).
+// Resets: rst_ni and rst_ref_ni, active low, asserted asynchronously, released synchronously to
+//   their clock inside (elm_rst_sync).
+// Handshakes: AXI4 (valid/ready per channel); snoop request and response valid/ready, one response
+//   per request in order; fault outputs are levels held until their acknowledge; safe state is
+//   requested by the safety manager and granted by the core once no AXI transaction is open.
+module elm_core
+  import elm_pkg::*;
+#(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
+    parameter type axi_req_t = elm_bus_pkg::elm_axi_req_t,  // AXI4 master request channels
+    parameter type axi_rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // AXI4 master response channels
+    parameter type snoop_req_t = elm_bus_pkg::elm_snoop_req_t,  // snoop request (from L2)
+    parameter type snoop_rsp_t = elm_bus_pkg::elm_snoop_rsp_t  // snoop response (to L2)
+) (
+    // ---- Clocks and resets ----
+    input logic clk_i,  // core clock
+    input logic rst_ni,  // core reset, active low, asynchronous
+    input logic clk_ref_i,  // safety reference clock (commit watchdog)
+    input logic rst_ref_ni,  // reference-clock reset, active low, asynchronous
+    // ---- Static configuration ----
+    input xlen_t hart_id_i,  // mhartid value
+    input xlen_t boot_addr_i,  // reset PC
+    // ---- AXI4 master ----
+    output axi_req_t axi_req_o,  // AW, W, AR channels and B, R ready
+    input axi_rsp_t axi_rsp_i,  // B, R channels and AW, W, AR ready
+    // ---- Snoop channel from the cluster L2 ----
+    input snoop_req_t snoop_req_i,  // snoop request and response ready
+    output snoop_rsp_t snoop_rsp_o,  // request ready and snoop response
+    // ---- Interrupts and time ----
+    input logic irq_m_ext_i,  // machine external interrupt (level)
+    input logic irq_m_timer_i,  // machine timer interrupt (level)
+    input logic irq_m_soft_i,  // machine software interrupt (level)
+    input logic irq_s_ext_i,  // supervisor external interrupt (level)
+    input logic irq_s_timer_i,  // supervisor timer interrupt (level)
+    input logic irq_s_soft_i,  // supervisor software interrupt (level)
+    input xlen_t time_i,  // platform time (read through the time CSR)
+    // ---- Fault reporting and safe state ----
+    output logic fault_corrected_o,  // a corrected error was recorded (level until ack)
+    input logic fault_corrected_ack_i,  // safety manager acknowledges fault_corrected_o
+    output logic fault_uncorrected_o,  // an uncorrected, contained error was recorded
+    input logic fault_uncorrected_ack_i,  // acknowledges fault_uncorrected_o
+    output logic fault_fatal_o,  // a fatal error (watchdog, uncontained) was recorded
+    input logic fault_fatal_ack_i,  // acknowledges fault_fatal_o
+    input logic safe_state_req_i,  // safety manager requests the safe state
+    output logic safe_state_grant_o,  // core is quiesced: no AXI transaction open
+    // ---- Retire trace ----
+    output trace_t [Cfg.retire_width-1:0] trace_o  // one entry per retire slot; may be left open
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned FetchWidth = Cfg.fetch_width;
+  localparam int unsigned DecodeWidth = Cfg.decode_width;
+  localparam int unsigned RetireWidth = Cfg.retire_width;
+  localparam int unsigned NumAlus = Cfg.num_alus;
+  localparam int unsigned NumAgus = Cfg.num_agus;
+  localparam int unsigned NumFpuPorts = 2;  // FPU result ports (FMA pipe, other pipes)
+
+  // Bus interface requester ports (arbitrated round-robin per channel).
+  localparam int unsigned BiuPortDcRefill = 0;  // D-cache line refills
+  localparam int unsigned BiuPortDcWb = 1;  // D-cache write-backs
+  localparam int unsigned BiuPortDevice = 2;  // device (non-cacheable) loads and stores
+  localparam int unsigned BiuPortIcache = 3;  // I-cache line refills
+  localparam int unsigned NumBiuPorts = 4;
+
+  // ---------------------------------------------------------------------------------------------
+  // Resets: asynchronous assertion, release synchronized to each clock
+  // ---------------------------------------------------------------------------------------------
+  logic rst_core_n;  // core-clock reset
+  logic rst_ref_n;  // reference-clock reset
+
+  elm_rst_sync u_rst_sync_core (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_core_n)
+  );
+
+  elm_rst_sync u_rst_sync_ref (
+      .clk_i (clk_ref_i),
+      .rst_ni(rst_ref_ni),
+      .rst_no(rst_ref_n)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Signals between units
+  // ---------------------------------------------------------------------------------------------
+  // Front end <-> I-cache
+  icache_req_t                                 ic_req;
+  logic                                        ic_ready;
+  logic                                        ic_kill;
+  icache_rsp_t                                 ic_rsp;
+  logic                                        ic_invalidate;
+  array_err_t                                  ic_err;
+
+  // Front end -> decode -> rename
+  logic                                        fetch_valid;
+  logic                                        fetch_ready;
+  fetch_slot_t               [ FetchWidth-1:0] fetch_slots;
+  logic                      [DecodeWidth-1:0] dec_valid;
+  uop_t                      [DecodeWidth-1:0] dec_uops;
+  logic                                        dec_ready;
+
+  // Dispatch (rename -> commit, issue, LSU) and the resources it consumes
+  logic                      [DecodeWidth-1:0] dis_valid;
+  uop_t                      [DecodeWidth-1:0] dis_uops;
+  rob_idx_t                                    rob_tail;
+  logic                      [  RobIdxWidth:0] rob_free;
+  logic                      [            4:0] int_iq_free;
+  logic                      [            4:0] mem_iq_free;
+  logic                      [            4:0] fp_iq_free;
+  lq_idx_t                                     lq_tail;
+  sq_idx_t                                     sq_tail;
+  logic                      [   LqIdxWidth:0] lq_free;
+  logic                      [   SqIdxWidth:0] sq_free;
+
+  // Issue -> execution units
+  issue_t                    [    NumAlus-1:0] alu_issue;
+  issue_t                    [    NumAgus-1:0] mem_issue;
+  logic                      [    NumAgus-1:0] agu_ready;
+  issue_t                                      fp_issue;
+  fpu_ready_t                                  fpu_ready;
+
+  // Results, wakeups and completions
+  prf_write_t                [    NumAlus-1:0] int_wr;
+  wakeup_t                   [    NumAlus-1:0] int_wakeup;
+  complete_t                 [    NumAlus-1:0] int_cpl;
+  load_result_t              [    NumAgus-1:0] ld_res;
+  wakeup_t                   [    NumAgus-1:0] ld_wakeup;
+  wakeup_t                   [    NumAgus-1:0] ld_cancel;
+  complete_t                 [    NumAgus-1:0] mem_cpl;
+  fpu_result_t               [NumFpuPorts-1:0] fpu_res;
+  wakeup_t                   [NumFpuPorts-1:0] fpu_wakeup;
+
+  // Branch resolution and redirects
+  br_update_t                                  br_update;
+  redirect_t                                   br_redirect;
+  bp_update_t                                  bp_update;
+  redirect_t                                   commit_redirect;
+  logic                                        flush;
+
+  // Commit
+  retire_map_t               [RetireWidth-1:0] retire_map;
+  commit_lsu_t                                 commit_lsu;
+  logic                                        sq_drained;
+  csr_req_t                                    csr_req;
+  csr_rsp_t                                    csr_rsp;
+  rm_e                                         frm;
+  logic                                        fp_enabled;
+  logic                                        bus_err_irq;
+
+  // Bus interface ports
+  axi_req_t                  [NumBiuPorts-1:0] biu_req;
+  axi_rsp_t                  [NumBiuPorts-1:0] biu_rsp;
+  logic                                        biu_idle;
+  elm_biu_pkg::biu_timeout_t                   biu_timeout;
+
+  // ---------------------------------------------------------------------------------------------
+  // Front end and L1 instruction cache
+  // ---------------------------------------------------------------------------------------------
+  elm_frontend #(
+      .Cfg(Cfg)
+  ) u_frontend (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .boot_addr_i      (boot_addr_i),
+      .ic_req_o         (ic_req),
+      .ic_ready_i       (ic_ready),
+      .ic_kill_o        (ic_kill),
+      .ic_rsp_i         (ic_rsp),
+      .fetch_valid_o    (fetch_valid),
+      .fetch_ready_i    (fetch_ready),
+      .fetch_slots_o    (fetch_slots),
+      .br_redirect_i    (br_redirect),
+      .commit_redirect_i(commit_redirect),
+      .bp_update_i      (bp_update)
+  );
+
+  elm_icache #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_icache (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .req_i       (ic_req),
+      .ready_o     (ic_ready),
+      .kill_i      (ic_kill),
+      .rsp_o       (ic_rsp),
+      .invalidate_i(ic_invalidate),
+      .axi_req_o   (biu_req[BiuPortIcache]),
+      .axi_rsp_i   (biu_rsp[BiuPortIcache]),
+      .err_o       (ic_err)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Decode and rename
+  // ---------------------------------------------------------------------------------------------
+  elm_decode #(
+      .Cfg(Cfg)
+  ) u_decode (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_core_n),
+      .fetch_valid_i(fetch_valid),
+      .fetch_ready_o(fetch_ready),
+      .fetch_slots_i(fetch_slots),
+      .dec_valid_o  (dec_valid),
+      .dec_uops_o   (dec_uops),
+      .dec_ready_i  (dec_ready),
+      .flush_i      (flush | br_redirect.valid),
+      .fp_enabled_i (fp_enabled)
+  );
+
+  elm_rename #(
+      .Cfg(Cfg)
+  ) u_rename (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_core_n),
+      .dec_valid_i  (dec_valid),
+      .dec_uops_i   (dec_uops),
+      .dec_ready_o  (dec_ready),
+      .dis_valid_o  (dis_valid),
+      .dis_uops_o   (dis_uops),
+      .rob_tail_i   (rob_tail),
+      .rob_free_i   (rob_free),
+      .int_iq_free_i(int_iq_free),
+      .mem_iq_free_i(mem_iq_free),
+      .fp_iq_free_i (fp_iq_free),
+      .lq_tail_i    (lq_tail),
+      .sq_tail_i    (sq_tail),
+      .lq_free_i    (lq_free),
+      .sq_free_i    (sq_free),
+      .br_update_i  (br_update),
+      .retire_i     (retire_map),
+      .flush_i      (flush)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Issue queues, register files and integer execution
+  // ---------------------------------------------------------------------------------------------
+  elm_issue #(
+      .Cfg(Cfg)
+  ) u_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_core_n),
+      .dis_valid_i  (dis_valid),
+      .dis_uops_i   (dis_uops),
+      .int_iq_free_o(int_iq_free),
+      .mem_iq_free_o(mem_iq_free),
+      .fp_iq_free_o (fp_iq_free),
+      .alu_issue_o  (alu_issue),
+      .mem_issue_o  (mem_issue),
+      .agu_ready_i  (agu_ready),
+      .fp_issue_o   (fp_issue),
+      .fpu_ready_i  (fpu_ready),
+      .int_wr_i     (int_wr),
+      .int_wakeup_i (int_wakeup),
+      .ld_res_i     (ld_res),
+      .ld_wakeup_i  (ld_wakeup),
+      .ld_cancel_i  (ld_cancel),
+      .fpu_res_i    (fpu_res),
+      .fpu_wakeup_i (fpu_wakeup),
+      .br_update_i  (br_update),
+      .flush_i      (flush),
+      .commit_i     (commit_lsu),
+      .frm_i        (frm)
+  );
+
+  elm_exec #(
+      .Cfg(Cfg)
+  ) u_exec (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_core_n),
+      .alu_issue_i  (alu_issue),
+      .int_wr_o     (int_wr),
+      .int_wakeup_o (int_wakeup),
+      .int_cpl_o    (int_cpl),
+      .br_update_o  (br_update),
+      .br_redirect_o(br_redirect),
+      .bp_update_o  (bp_update),
+      .csr_req_o    (csr_req),
+      .csr_rsp_i    (csr_rsp),
+      .flush_i      (flush)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Floating-point unit
+  // ---------------------------------------------------------------------------------------------
+  // Not built yet: no FP pipe is ready, so the FP issue queue never issues; FP instructions are
+  // illegal while mstatus.FS is Off, which commit holds at reset.
+  assign fpu_ready  = '0;
+  assign fpu_res    = '0;
+  assign fpu_wakeup = '0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Load-store unit and L1 data cache
+  // ---------------------------------------------------------------------------------------------
+  elm_lsu_top #(
+      .Cfg        (Cfg),
+      .axi_req_t  (axi_req_t),
+      .axi_rsp_t  (axi_rsp_t),
+      .snoop_req_t(snoop_req_t),
+      .snoop_rsp_t(snoop_rsp_t)
+  ) u_lsu_top (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .dis_valid_i     (dis_valid),
+      .dis_uops_i      (dis_uops),
+      .lq_tail_o       (lq_tail),
+      .sq_tail_o       (sq_tail),
+      .lq_free_o       (lq_free),
+      .sq_free_o       (sq_free),
+      .mem_issue_i     (mem_issue),
+      .agu_ready_o     (agu_ready),
+      .ld_res_o        (ld_res),
+      .ld_wakeup_o     (ld_wakeup),
+      .ld_cancel_o     (ld_cancel),
+      .mem_cpl_o       (mem_cpl),
+      .br_update_i     (br_update),
+      .flush_i         (flush),
+      .commit_i        (commit_lsu),
+      .sq_drained_o    (sq_drained),
+      .refill_axi_req_o(biu_req[BiuPortDcRefill]),
+      .refill_axi_rsp_i(biu_rsp[BiuPortDcRefill]),
+      .wb_axi_req_o    (biu_req[BiuPortDcWb]),
+      .wb_axi_rsp_i    (biu_rsp[BiuPortDcWb]),
+      .dev_axi_req_o   (biu_req[BiuPortDevice]),
+      .dev_axi_rsp_i   (biu_rsp[BiuPortDevice]),
+      .snoop_req_i     (snoop_req_i),
+      .snoop_rsp_o     (snoop_rsp_o),
+      .bus_err_irq_o   (bus_err_irq)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Reorder buffer, commit, traps and CSRs
+  // ---------------------------------------------------------------------------------------------
+  elm_commit #(
+      .Cfg(Cfg)
+  ) u_commit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .hart_id_i      (hart_id_i),
+      .dis_valid_i    (dis_valid),
+      .dis_uops_i     (dis_uops),
+      .rob_tail_o     (rob_tail),
+      .rob_free_o     (rob_free),
+      .int_cpl_i      (int_cpl),
+      .mem_cpl_i      (mem_cpl),
+      .fpu_res_i      (fpu_res),
+      .br_update_i    (br_update),
+      .csr_req_i      (csr_req),
+      .csr_rsp_o      (csr_rsp),
+      .retire_o       (retire_map),
+      .lsu_o          (commit_lsu),
+      .sq_drained_i   (sq_drained),
+      .flush_o        (flush),
+      .redirect_o     (commit_redirect),
+      .ic_invalidate_o(ic_invalidate),
+      .frm_o          (frm),
+      .fp_enabled_o   (fp_enabled),
+      .irq_m_ext_i    (irq_m_ext_i),
+      .irq_m_timer_i  (irq_m_timer_i),
+      .irq_m_soft_i   (irq_m_soft_i),
+      .irq_s_ext_i    (irq_s_ext_i),
+      .irq_s_timer_i  (irq_s_timer_i),
+      .irq_s_soft_i   (irq_s_soft_i),
+      .bus_err_irq_i  (bus_err_irq),
+      .time_i         (time_i),
+      .trace_o        (trace_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Bus interface: one AXI4 master shared by the caches and the device path
+  // ---------------------------------------------------------------------------------------------
+  elm_biu #(
+      .Cfg      (Cfg),
+      .NumPorts (NumBiuPorts),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_biu (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_core_n),
+      .port_req_i(biu_req),
+      .port_rsp_o(biu_rsp),
+      .axi_req_o (axi_req_o),
+      .axi_rsp_i (axi_rsp_i),
+      .timeout_i (16'd0),
+      .timeout_o (biu_timeout),
+      .idle_o    (biu_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Fault reporting and safe state: the safety unit is not built yet. The fault outputs stay
+  // inactive; safe state is granted once requested and the bus interface has nothing open.
+  // ---------------------------------------------------------------------------------------------
+  assign fault_corrected_o   = 1'b0;
+  assign fault_uncorrected_o = 1'b0;
+  assign fault_fatal_o       = 1'b0;
+
+  logic safe_state_grant_q;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) safe_state_grant_q <= 1'b0;
+    else safe_state_grant_q <= safe_state_req_i & biu_idle;
+  end
+
+  assign safe_state_grant_o = safe_state_grant_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned CfgError = elm_cfg_pkg::cfg_error(Cfg);
+
+  if (CfgError != 0) begin : gen_cfg_check
+    $fatal(1, "elm_core: configuration rule %0d of elm_cfg_pkg::cfg_error is broken", CfgError);
+  end
+
+endmodule : elm_core

@@ -1,0 +1,21 @@
+# Timing constraints of elm_core_top for the ASAP7 reference flow (units: ps).
+# Core clock 400 MHz, safety reference clock 100 MHz, asynchronous to each other: every
+# crossing goes through the common synchronizer cells, so the two clocks form exclusive groups.
+# Inputs and outputs get 20 % of the core period as external delay, relative to the core clock;
+# the reference-clock reset is relative to the reference clock.
+
+set core_period 2500
+set ref_period  10000
+set io_pct      0.2
+
+create_clock -name clk_core -period $core_period [get_ports clk_i]
+create_clock -name clk_ref  -period $ref_period  [get_ports clk_ref_i]
+
+# Reason: the two clocks are unrelated; the only paths between them end in two-flop
+# synchronizers (elm_sync, elm_pulse_sync, elm_handshake_sync).
+set_clock_groups -asynchronous -group {clk_core} -group {clk_ref}
+
+set core_inputs [remove_from_collection [all_inputs] [get_ports {clk_i clk_ref_i rst_ref_ni}]]
+set_input_delay  [expr {$core_period * $io_pct}] -clock clk_core $core_inputs
+set_output_delay [expr {$core_period * $io_pct}] -clock clk_core [all_outputs]
+set_input_delay  [expr {$ref_period * $io_pct}]  -clock clk_ref  [get_ports rst_ref_ni]
