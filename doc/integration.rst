@@ -1,0 +1,278 @@
+Integration guide
+=================
+
+This guide is for the engineer who places ``elm_core`` in an SoC. It lists every port of the
+core by interface, the AXI4 profile the core uses, the clocks and resets, the configuration
+constants, the file lists and an example instantiation. The protocols between the core's own
+units are in ``doc/architecture.rst``; the bus interface is detailed in ``doc/units/biu.rst``.
+
+.. contents::
+   :local:
+
+What is built
+-------------
+
+The top level ``elm_core`` has its final ports. The bus interface unit (``rtl/biu``) is built
+and checked on its own: Verilator ``-Wall`` lint, slang and Yosys elaboration in both
+configurations, and a random smoke test that is not part of the repository. The other units
+are being built in the order of the requirements; the safety unit and the MMU are not built
+yet. Until the safety unit exists, the three fault outputs stay low, the acknowledge inputs are
+unused, and the bus interface's response timers are off (``timeout_i`` tied to 0 inside
+``elm_core``). ``doc/known_issues.rst`` carries the current list of what is missing.
+
+Configurations
+--------------
+
+``elm_core`` takes one parameter struct, ``Cfg`` of type ``elm_cfg_pkg::elm_cfg_t``. Two
+constants ship:
+
+==========================  ==============  ==============
+Constant                    Width           AXI IDs used
+==========================  ==============  ==============
+``elm_cfg_pkg::ElmCfgApp``  four-wide       16
+``elm_cfg_pkg::ElmCfgMgmt`` two-wide        4
+==========================  ==============  ==============
+
+``elm_core_top`` wraps ``elm_core`` with the default bus structs and selects a constant by an
+integer parameter (``CfgId`` 0 = Application, 1 = Management), for tools that can only set
+integer parameters. Both configurations map cacheable memory at ``0x8000_0000`` for 2 GiB
+(``mem_base``, ``mem_size``); every other address is device space. A configuration that breaks
+a rule of ``elm_cfg_pkg::cfg_error`` stops elaboration with the rule's number.
+
+Type parameters (defaults in ``elm_bus_pkg``): ``axi_req_t`` = ``elm_axi_req_t``,
+``axi_rsp_t`` = ``elm_axi_rsp_t``, ``snoop_req_t`` = ``elm_snoop_req_t``, ``snoop_rsp_t`` =
+``elm_snoop_rsp_t``. A replacement type must have the same fields and layout.
+
+Clocks and resets
+-----------------
+
+==============  ===  =====  ==================================================================
+Port            Dir  Width  Description
+==============  ===  =====  ==================================================================
+``clk_i``       in   1      core clock, 400 MHz; every port below except ``clk_ref_i`` and
+                            ``rst_ref_ni`` is synchronous to it
+``rst_ni``      in   1      core reset, active low; asserted asynchronously, released
+                            synchronously inside (``elm_rst_sync``, two flops)
+``clk_ref_i``   in   1      safety reference clock, 100 MHz, unrelated to ``clk_i`` (commit
+                            watchdog; the watchdog is not built yet)
+``rst_ref_ni``  in   1      reference-clock reset, active low, same scheme as ``rst_ni``
+==============  ===  =====  ==================================================================
+
+Every control output takes its reset value while ``rst_ni`` is low. The only signals that
+cross between the two clocks belong to the watchdog and go through the common synchronizer
+cells inside the core; the integrator adds no crossing logic.
+
+Static configuration
+--------------------
+
+===============  ===  =====  ================  =============================================
+Port             Dir  Width  Domain            Description
+===============  ===  =====  ================  =============================================
+``hart_id_i``    in   64     static            value of ``mhartid``; hold stable
+``boot_addr_i``  in   64     static            reset PC; hold stable while in reset and after
+===============  ===  =====  ================  =============================================
+
+AXI4 master
+-----------
+
+=============  ===  ==============  ======  ==========================================
+Port           Dir  Type            Domain  Reset value
+=============  ===  ==============  ======  ==========================================
+``axi_req_o``  out  ``axi_req_t``   clk_i   ``aw_valid``, ``w_valid``, ``ar_valid`` low;
+                                            ``b_ready``, ``r_ready`` high
+``axi_rsp_i``  in   ``axi_rsp_t``   clk_i   --
+=============  ===  ==============  ======  ==========================================
+
+``axi_req_t`` bundles AW, W and AR with their valid bits and the B and R ready bits;
+``axi_rsp_t`` bundles B and R with their valid bits and the AW, W and AR ready bits. Field
+layouts are in ``rtl/pkg/elm_bus_pkg.sv``. Every output of ``axi_req_o`` comes directly from a
+flop (two-entry register slices in the bus interface), and every input ends in a register
+slice or a short decode, so both directions tolerate large port delays.
+
+AXI4 profile
+~~~~~~~~~~~~
+
+================================  ===========================================================
+Item                              Value
+================================  ===========================================================
+Data width                        128 bits, ``WSTRB`` 16 bits
+Address width                     56 bits (physical)
+ID width                          4 bits; IDs 0..15 used in Application, 0..3 in Management
+                                  (upper ID bits then zero)
+Burst types                       INCR and WRAP; FIXED is never issued
+Burst length                      cache-line transfers: 4 beats of 16 bytes (64-byte lines);
+                                  device accesses: one beat
+Beat size                         at most 16 bytes (``AxSIZE`` <= 4); narrower for device
+                                  accesses
+4 KiB boundary                    an INCR burst never crosses one
+``AxCACHE``                       ``0b0000`` (device non-bufferable) for device space,
+                                  ``0b1111`` (write-back, read and write allocate) for memory
+``AxPROT``                        bit 0 privileged, bit 1 non-secure, bit 2 instruction fetch
+``AxLOCK``                        always 0: no exclusive accesses
+``AxQOS``                         0
+Responses                         OKAY, SLVERR, DECERR; EXOKAY is never expected
+================================  ===========================================================
+
+Ordering and outstanding transactions:
+
+* An ID carries at most one transaction at a time, read or write: at most ``Cfg.axi_ids``
+  transactions are open in total (16 Application, 4 Management). The slave may return
+  responses of different IDs in any order and may interleave R bursts of different IDs.
+* Reads never hold every ID: at least one ID is always left to writes, so a write-back can go
+  out while reads wait in the L2.
+* Upper bounds per requester: I-cache 2 line reads, D-cache one line read per MSHR (8
+  Application, 2 Management), D-cache write-back buffer 4 line writes, device path 1 access.
+* W bursts follow AW order. The core may present W beats before the slave has accepted the
+  matching AW (AXI4 allows it); a slave may hold ``WREADY`` low until it has the AW.
+* ``RREADY`` and ``BREADY`` may be low when the core's response buffers are full.
+
+Response timeouts (built in the bus interface, off in this release):
+with a non-zero timeout, a transaction that waits longer than the timeout for its next R beat
+or its B is answered inside the core with SLVERR, and its ID is not reused until the late
+response has arrived; the late response is accepted and discarded. An ID whose response never
+comes stays unused until reset. The timeout is programmed by the safety unit, which is not
+built yet; until then the core waits for every response.
+
+Snoop channel
+-------------
+
+================  ===  ====================  ======  =========================================
+Port              Dir  Type                  Domain  Reset value
+================  ===  ====================  ======  =========================================
+``snoop_req_i``   in   ``snoop_req_t``       clk_i   --
+``snoop_rsp_o``   out  ``snoop_rsp_t``       clk_i   ``req_ready`` and ``rsp_valid`` low
+================  ===  ====================  ======  =========================================
+
+The inclusive cluster L2 sends one request per ``req_valid``/``req_ready`` handshake: an
+operation (invalidate, clean, clean-and-invalidate) and a physical line address (the low six
+bits ignored). The core sends exactly one response per accepted request, in request order, on
+``rsp_valid``/``rsp_ready``: ``resp`` (OKAY, or ERROR when the write-back of dirty data got
+SLVERR/DECERR; the line is then dropped), ``hit`` and ``dirty``. Dirty data leaves the core as
+an ordinary AXI4 write-back on the master; the snoop response for that line is sent only after
+the write-back's B response, so the L2 owns the data before it sees the response. Invalidate
+discards dirty data (the L2 holds the copy).
+
+Interrupts and time
+-------------------
+
+=================  ===  =====  ======  ===================================================
+Port               Dir  Width  Domain  Description
+=================  ===  =====  ======  ===================================================
+``irq_m_ext_i``    in   1      clk_i   machine external interrupt, level, active high
+``irq_m_timer_i``  in   1      clk_i   machine timer interrupt, level
+``irq_m_soft_i``   in   1      clk_i   machine software interrupt, level
+``irq_s_ext_i``    in   1      clk_i   supervisor external interrupt, level
+``irq_s_timer_i``  in   1      clk_i   supervisor timer interrupt, level
+``irq_s_soft_i``   in   1      clk_i   supervisor software interrupt, level
+``time_i``         in   64     clk_i   platform time, read through the ``time`` CSR
+=================  ===  =====  ======  ===================================================
+
+The interrupt lines are sampled in the core clock domain without a synchronizer: drive them
+from flops clocked by ``clk_i`` (the interrupt controller's output stage or a synchronizer in
+the SoC). A line stays high until software clears its source. Bus errors on write-backs
+(SLVERR/DECERR on a B) are signalled to software inside the core as a platform interrupt
+(cause 16), not on a port.
+
+Fault reporting and safe state
+------------------------------
+
+===========================  ===  =====  ======  =====  =====================================
+Port                         Dir  Width  Domain  Reset  Description
+===========================  ===  =====  ======  =====  =====================================
+``fault_corrected_o``        out  1      clk_i   0      a corrected error was recorded
+``fault_corrected_ack_i``    in   1      clk_i   --     acknowledges ``fault_corrected_o``
+``fault_uncorrected_o``      out  1      clk_i   0      an uncorrected, contained error
+``fault_uncorrected_ack_i``  in   1      clk_i   --     acknowledges ``fault_uncorrected_o``
+``fault_fatal_o``            out  1      clk_i   0      a fatal error (watchdog, uncontained)
+``fault_fatal_ack_i``        in   1      clk_i   --     acknowledges ``fault_fatal_o``
+``safe_state_req_i``         in   1      clk_i   --     safety manager requests the safe state
+``safe_state_grant_o``       out  1      clk_i   0      core quiesced: no AXI transaction open
+===========================  ===  =====  ======  =====  =====================================
+
+Protocol: each fault output is a level that, once raised, stays high until the safety manager
+raises its acknowledge; the acknowledge is a level or a pulse of at least one ``clk_i`` cycle.
+The safety manager raises ``safe_state_req_i`` and holds it; the core raises
+``safe_state_grant_o`` (one cycle after the condition, from a flop) while the request is high
+and the bus interface reports no transaction open and nothing accepted but not issued,
+including IDs still waiting for a late response.
+
+Built now: the fault outputs are tied low (the safety unit, which records faults, is not
+built). The grant is ``safe_state_req_i`` and the bus interface's idle flag, registered; the
+core does not yet stop issuing new requests while the request is high, so the grant can fall
+again if a requester starts a new transaction.
+
+Retire trace
+------------
+
+``trace_o`` (``trace_t [Cfg.retire_width]``, output, ``clk_i``) gives one entry per retire slot
+per cycle: PC, instruction, privilege, register write, memory access and trap information
+(fields in ``rtl/pkg/elm_pkg.sv``). It is meant for verification and may be left unconnected.
+
+File lists
+----------
+
+Compile order: a technology list, the common cells, the packages, the units, the top.
+
+=========================================  ====================================================
+List                                       Contents
+=========================================  ====================================================
+``rtl/common/tech/generic/tech.f``         behavioural RAM and clock-gate models (simulation)
+``rtl/common/tech/asap7/tech.f``           the ASAP7 wrappers (synthesis)
+``rtl/common/common.f``                    common cells (FIFOs, arbiters, synchronizers, ...)
+``rtl/<unit>/<unit>.f``                    one list per unit, in dependency order, e.g.
+                                           ``rtl/biu/biu.f``
+``rtl/elm_core.f``                         the whole core for both configurations (packages,
+                                           common cells, units, ``rtl/top``), as the
+                                           Makefile names it; the configuration is chosen by
+                                           ``elm_core_top``'s ``CfgId``
+=========================================  ====================================================
+
+Each unit list expects the packages in ``rtl/pkg`` and the common cells before it.
+
+Instantiation example
+---------------------
+
+.. code-block:: systemverilog
+
+   elm_core #(
+     .Cfg         (elm_cfg_pkg::ElmCfgApp),
+     .axi_req_t   (elm_bus_pkg::elm_axi_req_t),
+     .axi_rsp_t   (elm_bus_pkg::elm_axi_rsp_t),
+     .snoop_req_t (elm_bus_pkg::elm_snoop_req_t),
+     .snoop_rsp_t (elm_bus_pkg::elm_snoop_rsp_t)
+   ) u_cpu0 (
+     .clk_i                   (clk_core),
+     .rst_ni                  (rst_core_n),
+     .clk_ref_i               (clk_safety),
+     .rst_ref_ni              (rst_safety_n),
+     .hart_id_i               (64'd0),
+     .boot_addr_i             (64'h0000_0000_8000_0000),
+     .axi_req_o               (cpu0_axi_req),
+     .axi_rsp_i               (cpu0_axi_rsp),
+     .snoop_req_i             (l2_snoop_req),
+     .snoop_rsp_o             (l2_snoop_rsp),
+     .irq_m_ext_i             (plic_meip),
+     .irq_m_timer_i           (clint_mtip),
+     .irq_m_soft_i            (clint_msip),
+     .irq_s_ext_i             (plic_seip),
+     .irq_s_timer_i           (1'b0),
+     .irq_s_soft_i            (1'b0),
+     .time_i                  (clint_mtime),
+     .fault_corrected_o       (cpu0_fault_corr),
+     .fault_corrected_ack_i   (sm_fault_corr_ack),
+     .fault_uncorrected_o     (cpu0_fault_uncorr),
+     .fault_uncorrected_ack_i (sm_fault_uncorr_ack),
+     .fault_fatal_o           (cpu0_fault_fatal),
+     .fault_fatal_ack_i       (sm_fault_fatal_ack),
+     .safe_state_req_i        (sm_safe_req),
+     .safe_state_grant_o      (cpu0_safe_grant),
+     .trace_o                 ()
+   );
+
+What was run for this guide
+---------------------------
+
+The port tables were read from ``rtl/top/elm_core.sv`` and ``rtl/pkg/elm_bus_pkg.sv``. The AXI4
+profile of the bus interface was checked by its assertions in a smoke test against a reordering
+slave model (both configurations). No whole-core simulation, synthesis or timing run stands
+behind this guide yet.

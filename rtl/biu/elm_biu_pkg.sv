@@ -1,0 +1,30 @@
+// elm_biu_pkg: types of the bus interface unit.
+//
+// biu_timeout_t is the timeout event of elm_biu (for the safety unit): valid for one cycle per
+// transaction that the unit answered itself because the slave did not respond in time.
+// biu_entry_e is the state of one external-ID table entry (see doc/units/biu.rst).
+package elm_biu_pkg;
+
+  // Most requester ports of the unit (fixes the port field of the timeout event).
+  localparam int unsigned MaxBiuPorts = 4;
+  localparam int unsigned BiuPortWidth = 2;
+
+  typedef logic [BiuPortWidth-1:0] biu_port_t;
+
+  // Timeout event.
+  typedef struct packed {
+    logic                 valid;  // a transaction timed out (one-cycle event)
+    logic                 write;  // 1: write (B), 0: read (R)
+    biu_port_t            port;   // requester port
+    elm_bus_pkg::axi_id_t id;     // requester's local ID
+  } biu_timeout_t;
+
+  // External-ID table entry state.
+  typedef enum logic [1:0] {
+    EntryFree       = 2'd0,  // ID free for allocation
+    EntryActive     = 2'd1,  // transaction open, responses routed to the requester
+    EntryAnswer     = 2'd2,  // timed out, requester still to be answered with SLVERR
+    EntryQuarantine = 2'd3   // requester answered, late slave response still to be discarded
+  } biu_entry_e;
+
+endpackage : elm_biu_pkg
