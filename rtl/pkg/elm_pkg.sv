@@ -581,7 +581,7 @@ package elm_pkg;
     xlen_t      mem_wdata;  // store data
     mem_size_e  mem_size;
     logic       trap;       // the instruction at pc trapped (or an interrupt was taken before it)
-    logic       interrupt;  // the trap is an interrupt
+    logic       intr;       // the trap is an interrupt
     logic [5:0] cause;      // exception or interrupt code
     xlen_t      tval;
   } trace_t;

@@ -1,0 +1,132 @@
+L1 instruction cache (elm_icache)
+=================================
+
+Top module ``elm_icache`` (``rtl/icache``). Read-only, virtually indexed and physically tagged,
+64-byte lines, one 16-byte fetch block per access, answer two cycles after an accepted request.
+
+.. contents::
+   :local:
+
+Structures
+----------
+
+=============================  ===========================  ===========================
+Structure                      Application (32 KiB, 4-way)  Management (8 KiB, 2-way)
+=============================  ===========================  ===========================
+Sets                           128                          64
+Data RAM, one per way          512 x 164 (elm_ram_1p)       256 x 164 (elm_ram_1p)
+Tag RAM, one per way           128 x 45 (elm_ram_1p)        64 x 45 (elm_ram_1p)
+Valid bits                     128 x 4 flops                64 x 2 flops
+Way predictor                  128 x 2 flops                64 x 1 flops
+Miss entries (MSHR)            2 (``Cfg.icache_misses``)    2
+=============================  ===========================  ===========================
+
+Data word (one 16-byte block of a line; address ``{set, block}``): 128 data bits, 32 predecode
+bits (per 16-bit parcel: ``is32`` and ``cf_kind``), 4 parity bits. Parity bit *i* is the even
+parity of data word *i* (32 bits) and the predecode bits of its two parcels (8 bits).
+
+Tag word: physical address bits [55:12] (the whole page number, 44 bits, so the tag is
+correct whatever index bits come from the virtual address) and one even-parity bit.
+
+Predecode at refill, per parcel, as if an instruction started there: ``is32`` is
+``bits[1:0] == 2'b11``; ``cf_kind`` is CfCond for BRANCH, C.BEQZ, C.BNEZ; CfJump for C.J and
+JAL with rd not x1/x5; CfCall for JAL/JALR with rd x1/x5 and C.JALR; CfReturn for JALR with rd
+x0 and rs1 x1/x5 and C.JR with rs1 x1/x5; CfIndirect for other JALR and C.JR. For a 32-bit
+instruction starting in the last parcel of a block, rs1 is incomplete; the front end
+recomputes that one instruction's kind from the assembled bits (same rule).
+
+Pipeline
+--------
+
+======  ===================================================================================
+Cycle   Work (2.5 ns each)
+======  ===================================================================================
+F0      request accepted (``req_i.valid && ready_o``). Way predictor (flops) read with the
+        set index; tag RAMs of all ways and the data RAM of the predicted way only are
+        enabled, address ``{set, block}``.
+F1      RAM data about 0.22 ns after the edge; tag compare of every way (44 bits), tag and
+        data parity, valid bits, memory-region check, MSHR address compare; miss or way
+        mispredict decided; response registered.
+F2      ``rsp_o`` from registers (no logic between the flops and the port).
+======  ===================================================================================
+
+Way prediction: the tag RAMs are small and all are read on every access; only one 164-bit
+data RAM is read per access (a quarter of the data-array read energy in the Application
+configuration, half in Management). When the hit way is not the predicted way the response
+is ``hit = 0`` (no miss, no bus access) and the predictor entry of the set is rewritten;
+the front end's retry two cycles later hits. The alternative (all data ways read, late
+select) costs four data reads per access and a 4:1 mux of 160 bits after the tag compare.
+
+Responses: ``hit = 1`` with data and predecode, or ``hit = 1, fault = 1`` (access fault:
+fetch address outside ``Cfg.mem_base``/``Cfg.mem_size``, or the line's refill answered
+SLVERR/DECERR), or ``hit = 0`` (miss, way mispredict, parity error, or miss entries busy:
+the front end retries). ``kill_i`` in cycle *c* drops the request in F1, so no response
+appears in *c* + 1; the response presented in *c* itself is the front end's to ignore.
+
+Misses and refill
+-----------------
+
+A miss in F1 (not killed, in the memory region, no parity error) allocates a free MSHR
+unless an MSHR already holds the line. The MSHR records the physical line address, the
+victim way (an invalid way first, otherwise a round-robin counter; never the way of another
+MSHR of the same set) and issues one AR: ``len = 3``, ``size = 16 bytes``, WRAP, starting at
+the missing block (critical block first), ``id`` = MSHR index, ``cache`` = write-back,
+``prot`` = instruction, secure, privileged. R beats are registered, then written into the data RAM
+of the victim way in the next cycle, with predecode and parity computed on the way. In
+that write cycle ``ready_o`` is low (one-port RAM). The first beat clears the victim's valid
+bit and points the way predictor at the victim way; each written block is marked in the
+MSHR's block mask, and a lookup of a block already written hits (the critical block is
+therefore usable two cycles after its beat arrives, before the line is complete). The last
+beat writes the tag and sets the valid bit. A beat with SLVERR/DECERR ends the line without
+installing it; for a demand miss the line address is kept in a fault register and the next
+lookup of that line answers ``fault = 1`` (then the register is cleared).
+
+Next-line prefetch: a demand miss to line *L* queues a probe of *L* + 1 when *L* + 1 is in the
+same 4 KiB page and in the memory region. The probe reads the tag RAMs in a cycle with
+``ready_o`` low and, if the line is absent and not pending, allocates a free MSHR.
+A prefetch refill that fails installs nothing and records no fault.
+
+Hazards
+-------
+
+- Refill write versus fetch read of the one-port RAMs: the refill wins, ``ready_o`` low.
+- While a miss is outstanding the front end retries its address every two cycles; each retry
+  reads the tags and one data way (the power cost of keeping the retry loop simple).
+- Probe versus refill tag write: the refill wins; the probe waits.
+- Two MSHRs for one set: distinct victim ways. Same line twice: the second miss finds the
+  MSHR and does not allocate.
+- Parity error in a valid way's tag, or in the data of the hit way: response ``hit = 0``,
+  that way's valid bit cleared, one ``err_o`` event (``uncorrectable = 0``, ``addr`` = line
+  address, ``syndrome`` = failing parity bits: [3:0] data words, [4] tag); the retry misses
+  and refetches the line.
+- FENCE.I (``invalidate_i``): ``ready_o`` low, no new MSHR; once every MSHR is idle all valid
+  bits are cleared in one cycle (flash invalidate), with the fault register and the probe.
+- Aliases: in the Application configuration a way is 8 KiB, so index bit 12 is virtual. A
+  read-only cache tolerates a line held under two indices (both copies are clean and equal);
+  FENCE.I clears both.
+
+Translation hook
+----------------
+
+Bare mode: the physical address is the virtual address (function ``translate`` of elm_icache). The
+16-entry instruction micro-TLB is to be looked up in F0/F1 in parallel with the RAM read
+(index bits below 4 KiB except bit 12, see above), giving the page number compared with the
+tag in F1 and a page fault in the response.
+
+What the unit tests must show
+-----------------------------
+
+Hit after refill with the right data for every block of a line and both configurations;
+critical-block-first order and early hit on a partially filled line; two outstanding misses
+with interleaved R beats of both IDs; way mispredict costs one ``hit = 0`` and no AR; SLVERR
+and DECERR become ``fault = 1`` and the line is not installed; out-of-region fetch faults
+without a bus access; ``kill_i`` suppresses exactly the F1 response; a flipped tag or data
+bit (``flip_bit``) gives one ``err_o`` event and a refetch with correct data; FENCE.I
+invalidates every line, including one being refilled; next-line prefetch issues one AR for
+*L* + 1 and none across a page.
+
+Built and not built
+-------------------
+
+Built: everything above. Not built: the micro-TLB (bare mode only); prefetch of more than one
+line; AXI ``r_ready`` is always high (the cache never back-pressures the R channel).

@@ -1,0 +1,96 @@
+// elm_fe_resume: resume buffer, Cfg.resume_packets entries of one fetch block each.
+//
+// Function: F2 writes the fetch block of a conditional branch it predicts taken, with the
+//   fall-through address as the block's address, into the next entry (round robin). A redirect
+//   target equal to an entry's address hits: the block is returned in the same cycle and the
+//   entry is freed. commit_redirect (trap, FENCE.I, SFENCE.VMA, CSR write) clears every entry;
+//   an entry is otherwise kept until used or overwritten. The contents are the memory bytes at
+//   the address, so a stale entry that matches is still correct.
+// Latency: lookup combinational (64-bit compares); allocation visible in the next cycle.
+module elm_fe_resume
+  import elm_pkg::*;
+  import elm_fe_pkg::*;
+#(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
+) (
+    // ---- Clock and reset -----------------------------------------------------------------------
+    input  logic      clk_i,        // core clock
+    input  logic      rst_ni,       // asynchronous reset, active low
+    // ---- Allocation (F2) -----------------------------------------------------------------------
+    input  logic      alloc_i,      // keep this block
+    input  fe_block_t alloc_blk_i,  // block, vaddr = fall-through address
+    // ---- Lookup on a redirect ------------------------------------------------------------------
+    input  logic      lookup_i,     // a redirect is taken this cycle
+    input  xlen_t     target_i,     // its target
+    output logic      hit_o,        // an entry holds the target's block from the target on
+    output fe_block_t blk_o,        // that entry
+    // ---- Clear ---------------------------------------------------------------------------------
+    input  logic      clear_i       // drop every entry
+);
+
+  localparam int unsigned NumEntries = Cfg.resume_packets;
+  localparam int unsigned IdxWidth = elm_cfg_pkg::idx_width(NumEntries);
+
+  typedef logic [IdxWidth-1:0] idx_t;
+
+  fe_block_t [NumEntries-1:0] blk_q;
+  logic      [NumEntries-1:0] valid_q;
+  logic      [NumEntries-1:0] valid_d;
+  idx_t                       wr_idx_q;
+  logic      [NumEntries-1:0] match;
+  idx_t                       hit_idx;
+
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_match
+    assign match[e] = valid_q[e] && (blk_q[e].vaddr == target_i);
+  end
+
+  // Two entries can hold the same address (the same branch predicted twice); the lowest wins.
+  elm_prio_enc #(
+      .N(NumEntries)
+  ) u_hit (
+      .in_i   (match),
+      .idx_o  (hit_idx),
+      .valid_o(hit_o)
+  );
+
+  assign blk_o = blk_q[hit_idx];
+
+  always_comb begin : valid_next
+    valid_d = valid_q;
+    if (lookup_i && hit_o) begin
+      valid_d[hit_idx] = 1'b0;
+    end
+    if (alloc_i) begin
+      valid_d[wr_idx_q] = 1'b1;
+    end
+    if (clear_i) begin
+      valid_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_reg
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      wr_idx_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      if (alloc_i) begin
+        wr_idx_q <= (wr_idx_q == idx_t'(NumEntries - 1)) ? '0 : wr_idx_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : data_reg
+    if (alloc_i) begin
+      blk_q[wr_idx_q] <= alloc_blk_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  if (NumEntries < 1) begin : gen_chk_entries
+    $fatal(1, "Cfg.resume_packets must be at least 1");
+  end
+
+endmodule

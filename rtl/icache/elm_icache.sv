@@ -1,0 +1,607 @@
+// elm_icache: L1 instruction cache (read only, VIPT, 64-byte lines, way prediction, parity).
+//
+// Function: one 16-byte fetch block per accepted request with predecode bits per parcel. Tags
+//   of all ways and the data of the predicted way are read in F0; F1 compares tags, checks
+//   parity and region; the response is registered. A miss allocates an MSHR (elm_ic_refill);
+//   a way mispredict, parity error or busy MSHRs answer hit = 0 and the front end retries.
+//   Refill beats are written into the RAMs as they arrive and a written block of a pending
+//   line hits before the line is complete. Next-line prefetch after a demand miss.
+// Latency: rsp_o two cycles after a request accepted with ready_o (F0 -> F1 -> F2).
+// Handshakes: req_i.valid/ready_o; kill_i drops the request in F1 (no response for it);
+//   invalidate_i starts a flash invalidate (ready_o low until done); AXI4 read channels.
+// Errors: err_o is a one-cycle event per parity error found on a lookup.
+module elm_icache
+  import elm_pkg::*;
+  import elm_bus_pkg::*;
+#(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
+    parameter type axi_req_t = elm_bus_pkg::elm_axi_req_t,  // AXI4 request channels
+    parameter type axi_rsp_t = elm_bus_pkg::elm_axi_rsp_t  // AXI4 response channels
+) (
+    // ---- Clock and reset -----------------------------------------------------------------------
+    input  logic        clk_i,         // core clock
+    input  logic        rst_ni,        // asynchronous reset, active low
+    // ---- Fetch port ----------------------------------------------------------------------------
+    input  icache_req_t req_i,         // fetch request (F0)
+    output logic        ready_o,       // request accepted this cycle
+    input  logic        kill_i,        // drop the request in F1
+    output icache_rsp_t rsp_o,         // response (F2)
+    // ---- Maintenance ---------------------------------------------------------------------------
+    input  logic        invalidate_i,  // FENCE.I: invalidate every line
+    // ---- AXI4 read port ------------------------------------------------------------------------
+    output axi_req_t    axi_req_o,     // AR channel, R ready (AW, W never valid)
+    input  axi_rsp_t    axi_rsp_i,     // AR ready, R channel
+    // ---- Error reporting -----------------------------------------------------------------------
+    output array_err_t  err_o          // parity error found on a lookup
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned NumSets = elm_cfg_pkg::icache_sets(Cfg);
+  localparam int unsigned NumWays = Cfg.icache_ways;
+  localparam int unsigned NumMshrs = Cfg.icache_misses;
+  localparam int unsigned SetIdxWidth = elm_cfg_pkg::idx_width(NumSets);
+  localparam int unsigned WayIdxWidth = elm_cfg_pkg::idx_width(NumWays);
+  localparam int unsigned LineOffWidth = 6;  // 64-byte lines
+  localparam int unsigned BlocksPerLine = 4;  // 16-byte blocks
+  localparam int unsigned LineAddrWidth = PAddrWidth - LineOffWidth;
+  localparam int unsigned TagWidth = PAddrWidth - PageOffsetWidth;  // whole page number
+  localparam int unsigned TagWordWidth = TagWidth + 1;  // tag and parity
+  localparam int unsigned BlockBits = 8 * FetchBlockBytes;
+  localparam int unsigned PdBits = 4 * FetchParcels;  // per parcel {cf_kind, is32}
+  localparam int unsigned ParBits = BlockBits / 32;  // one parity bit per 32-bit word
+  localparam int unsigned DataWordWidth = BlockBits + PdBits + ParBits;
+  localparam int unsigned DataWords = NumSets * BlocksPerLine;
+  localparam int unsigned DataAddrWidth = $clog2(DataWords);
+  localparam logic [XLen-1:0] MemBase = Cfg.mem_base;
+  localparam logic [XLen-1:0] MemMask = ~(Cfg.mem_size - 64'd1);
+
+  typedef logic [SetIdxWidth-1:0] set_t;
+  typedef logic [WayIdxWidth-1:0] way_t;
+  typedef logic [LineAddrWidth-1:0] line_t;
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [DataAddrWidth-1:0] daddr_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Address fields
+  // ---------------------------------------------------------------------------------------------
+  // Field extraction: each function uses only its own bits of the address.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t addr_set(logic [PAddrWidth-1:0] a);
+    return a[LineOffWidth+:SetIdxWidth];
+  endfunction
+
+  function automatic tag_t addr_tag(logic [PAddrWidth-1:0] a);
+    return a[PAddrWidth-1:PageOffsetWidth];
+  endfunction
+
+  // Bare translation: the physical address is the virtual address. The instruction micro-TLB
+  // replaces this function with its F1 result (page number and page fault).
+  function automatic logic [PAddrWidth-1:0] translate(xlen_t va);
+    return va[PAddrWidth-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------------------------
+  logic  [  NumSets-1:0][NumWays-1:0] valid_q;
+  logic  [  NumSets-1:0][NumWays-1:0] valid_d;
+  way_t  [  NumSets-1:0]              waypred_q;
+  way_t  [  NumSets-1:0]              waypred_d;
+  way_t                               rr_way_q;  // replacement counter
+  logic                               inv_pend_q;  // flash invalidate waiting for idle MSHRs
+  logic                               inv_pend_d;
+  logic                               probe_pend_q;  // next-line probe queued
+  logic                               probe_pend_d;
+  line_t                              probe_line_q;
+  line_t                              probe_line_d;
+  logic                               fline_valid_q;  // a demand line failed on the bus
+  logic                               fline_valid_d;
+  line_t                              fline_q;
+  line_t                              fline_d;
+
+  // F1 stage registers
+  logic                               f1_valid_q;  // fetch request in F1
+  logic                               f1_probe_q;  // next-line probe in F1
+  xlen_t                              f1_vaddr_q;
+  way_t                               f1_pred_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Refill engine
+  // ---------------------------------------------------------------------------------------------
+  logic                               alloc_valid;
+  line_t                              alloc_line;
+  logic  [          1:0]              alloc_blk;
+  way_t                               alloc_way;
+  logic                               alloc_prefetch;
+  logic                               mshr_free;
+  logic  [ NumMshrs-1:0]              mshr_valid;
+  line_t [ NumMshrs-1:0]              mshr_line;
+  way_t  [ NumMshrs-1:0]              mshr_way;
+  logic  [ NumMshrs-1:0][        3:0] mshr_mask;
+  logic                               rf_busy;
+  logic                               rf_wr_valid;
+  line_t                              rf_wr_line;
+  way_t                               rf_wr_way;
+  logic  [          1:0]              rf_wr_blk;
+  logic  [BlockBits-1:0]              rf_wr_data;
+  logic                               rf_wr_first;
+  logic                               rf_wr_last;
+  logic                               rf_fault_valid;
+  line_t                              rf_fault_line;
+  logic                               rf_idle;
+
+  elm_ic_refill #(
+      .Cfg          (Cfg),
+      .axi_req_t    (axi_req_t),
+      .axi_rsp_t    (axi_rsp_t),
+      .LineAddrWidth(LineAddrWidth),
+      .WayIdxWidth  (WayIdxWidth)
+  ) u_refill (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_valid_i   (alloc_valid),
+      .alloc_line_i    (alloc_line),
+      .alloc_blk_i     (alloc_blk),
+      .alloc_way_i     (alloc_way),
+      .alloc_prefetch_i(alloc_prefetch),
+      .free_o          (mshr_free),
+      .mshr_valid_o    (mshr_valid),
+      .mshr_line_o     (mshr_line),
+      .mshr_way_o      (mshr_way),
+      .mshr_mask_o     (mshr_mask),
+      .busy_o          (rf_busy),
+      .wr_valid_o      (rf_wr_valid),
+      .wr_line_o       (rf_wr_line),
+      .wr_way_o        (rf_wr_way),
+      .wr_blk_o        (rf_wr_blk),
+      .wr_data_o       (rf_wr_data),
+      .wr_first_o      (rf_wr_first),
+      .wr_last_o       (rf_wr_last),
+      .fault_valid_o   (rf_fault_valid),
+      .fault_line_o    (rf_fault_line),
+      .idle_o          (rf_idle),
+      .axi_req_o       (axi_req_o),
+      .axi_rsp_i       (axi_rsp_i)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // F0: request, probe, refill write; RAM controls
+  // ---------------------------------------------------------------------------------------------
+  logic accept;
+  logic probe_fire;
+  set_t set0;
+  way_t pred0;
+  set_t wr_set;
+  logic [PAddrWidth-1:0] probe_pa;
+
+  // The refill write owns the RAM port; a probe takes the tag port before a fetch request.
+  assign ready_o    = !rf_busy && !inv_pend_q && !probe_pend_q;
+  assign accept     = req_i.valid && ready_o;
+  assign probe_fire = probe_pend_q && !rf_busy && !inv_pend_q;
+  assign probe_pa   = {probe_line_q, 6'b0};
+  assign set0       = probe_fire ? addr_set(probe_pa) : addr_set(translate(req_i.vaddr));
+  assign pred0      = waypred_q[set0];
+  assign wr_set     = rf_wr_line[SetIdxWidth-1:0];
+
+  // Refill data word: beat data, predecode per parcel, parity per 32-bit word.
+  logic [       PdBits-1:0] wr_pd;
+  logic [      ParBits-1:0] wr_par;
+  logic [DataWordWidth-1:0] wr_word;
+
+  // The parcel after the last one is unknown here (zero); the front end fixes up that kind.
+  logic [    BlockBits+3:0] wr_parcels;
+
+  assign wr_parcels = {4'h0, rf_wr_data};
+
+  for (genvar p = 0; p < FetchParcels; p++) begin : gen_wr_pd
+    logic     is32;
+    cf_kind_e cf;
+    elm_ic_predecode u_pd (
+        .lo_i     (wr_parcels[16*p+:16]),
+        .hi_i     (wr_parcels[16*(p+1)+:4]),
+        .is32_o   (is32),
+        .cf_kind_o(cf)
+    );
+    assign wr_pd[4*p+:4] = {cf, is32};
+  end
+
+  for (genvar i = 0; i < ParBits; i++) begin : gen_wr_par
+    elm_parity_gen #(
+        .Width(40)
+    ) u_par (
+        .data_i  ({wr_pd[8*i+:8], rf_wr_data[32*i+:32]}),
+        .parity_o(wr_par[i])
+    );
+  end
+
+  assign wr_word = {wr_par, wr_pd, rf_wr_data};
+
+  // Tag word written with the last beat.
+  logic [TagWordWidth-1:0] wr_tag_word;
+  tag_t                    wr_tag;
+  logic                    wr_tag_par;
+
+  assign wr_tag = addr_tag({rf_wr_line, 6'b0});
+
+  elm_parity_gen #(
+      .Width(TagWidth)
+  ) u_tag_par (
+      .data_i  (wr_tag),
+      .parity_o(wr_tag_par)
+  );
+
+  assign wr_tag_word = {wr_tag_par, wr_tag};
+
+  // RAMs, one tag and one data RAM per way.
+  logic   [NumWays-1:0][ TagWordWidth-1:0] tag_rdata;
+  logic   [NumWays-1:0][DataWordWidth-1:0] data_rdata;
+  daddr_t                                  data_addr;
+
+  assign data_addr = rf_wr_valid ? {wr_set, rf_wr_blk} : {set0, req_i.vaddr[5:4]};
+
+  for (genvar w = 0; w < NumWays; w++) begin : gen_way
+    logic tag_req;
+    logic tag_we;
+    logic data_req;
+    logic data_we;
+
+    assign tag_we   = rf_wr_last && (rf_wr_way == way_t'(w));
+    assign tag_req  = accept || probe_fire || tag_we;
+    assign data_we  = rf_wr_valid && (rf_wr_way == way_t'(w));
+    assign data_req = (accept && (pred0 == way_t'(w))) || data_we;
+
+    elm_ram_1p #(
+        .NumWords (NumSets),
+        .DataWidth(TagWordWidth)
+    ) u_tag_ram (
+        .clk_i  (clk_i),
+        .req_i  (tag_req),
+        .we_i   (tag_we),
+        .addr_i (tag_we ? wr_set : set0),
+        .wdata_i(wr_tag_word),
+        .rdata_o(tag_rdata[w])
+    );
+
+    elm_ram_1p #(
+        .NumWords (DataWords),
+        .DataWidth(DataWordWidth)
+    ) u_data_ram (
+        .clk_i  (clk_i),
+        .req_i  (data_req),
+        .we_i   (data_we),
+        .addr_i (data_addr),
+        .wdata_i(wr_word),
+        .rdata_o(data_rdata[w])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : f1_ctrl_reg
+    if (!rst_ni) begin
+      f1_valid_q <= 1'b0;
+      f1_probe_q <= 1'b0;
+    end else begin
+      f1_valid_q <= accept;
+      f1_probe_q <= probe_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : f1_data_reg
+    if (accept || probe_fire) begin
+      f1_vaddr_q <= probe_fire ? xlen_t'(probe_pa) : req_i.vaddr;
+      f1_pred_q  <= pred0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // F1: tag compare, parity, hit and miss
+  // ---------------------------------------------------------------------------------------------
+  logic  [   PAddrWidth-1:0] pa1;
+  set_t                      set1;
+  tag_t                      tag1;
+  line_t                     line1;
+  logic  [              1:0] blk1;
+  logic                      in_region1;
+  logic  [      NumWays-1:0] tag_err;  // parity error in a valid way's tag
+  logic  [      NumWays-1:0] way_match;  // valid line with matching tag
+  logic  [      NumWays-1:0] part_match;  // pending line with this block written
+  logic  [      NumWays-1:0] reserved;  // way being refilled in this set
+  logic                      line_pend;  // an MSHR holds this line
+  logic  [      NumWays-1:0] hit_oh;
+  logic                      any_hit;
+  way_t                      hit_way;
+  logic                      pred_ok;
+  logic  [DataWordWidth-1:0] dword;
+  logic  [      ParBits-1:0] data_err;
+  logic                      fline_hit;
+
+  assign pa1        = translate(f1_vaddr_q);
+  assign set1       = addr_set(pa1);
+  assign tag1       = addr_tag(pa1);
+  assign line1      = pa1[PAddrWidth-1:LineOffWidth];
+  assign blk1       = pa1[5:4];
+  assign in_region1 = ((f1_vaddr_q & MemMask) == MemBase);
+
+  for (genvar w = 0; w < NumWays; w++) begin : gen_cmp
+    logic par_bad;
+    assign par_bad      = ^tag_rdata[w];
+    assign tag_err[w]   = valid_q[set1][w] && par_bad;
+    assign way_match[w] = valid_q[set1][w] && !par_bad && (tag_rdata[w][TagWidth-1:0] == tag1);
+  end
+
+  always_comb begin : pending_match
+    part_match = '0;
+    reserved   = '0;
+    line_pend  = 1'b0;
+    for (int m = 0; m < NumMshrs; m++) begin
+      if (mshr_valid[m] && mshr_line[m][SetIdxWidth-1:0] == set1) begin
+        reserved[mshr_way[m]] = 1'b1;
+      end
+      if (mshr_valid[m] && mshr_line[m] == line1) begin
+        line_pend = 1'b1;
+        if (mshr_mask[m][blk1]) begin
+          part_match[mshr_way[m]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign hit_oh  = way_match | part_match;
+  assign any_hit = |hit_oh;
+  assign pred_ok = hit_oh[f1_pred_q];
+  assign dword   = data_rdata[f1_pred_q];
+
+  elm_onehot_to_bin #(
+      .N(NumWays)
+  ) u_hit_way (
+      .onehot_i(hit_oh),
+      .bin_o   (hit_way)
+  );
+
+  for (genvar i = 0; i < ParBits; i++) begin : gen_chk_par
+    assign data_err[i] = ^{dword[BlockBits+PdBits+i], dword[BlockBits+8*i+:8], dword[32*i+:32]};
+  end
+
+  assign fline_hit = fline_valid_q && (fline_q == line1);
+
+  // Outcome of the lookup in F1.
+  logic f1_live;  // fetch request not killed
+  logic f1_fault;  // answered with an access fault
+  logic f1_tag_bad;
+  logic f1_data_bad;
+  logic f1_hit;
+  logic f1_waymiss;
+  logic f1_miss;
+
+  assign f1_live     = f1_valid_q && !kill_i;
+  assign f1_fault    = !in_region1 || (fline_hit && !any_hit);
+  assign f1_tag_bad  = |tag_err;
+  assign f1_data_bad = any_hit && pred_ok && (|data_err);
+  assign f1_hit      = !f1_fault && !f1_tag_bad && any_hit && pred_ok && !f1_data_bad;
+  assign f1_waymiss  = !f1_fault && !f1_tag_bad && any_hit && !pred_ok;
+  assign f1_miss     = !f1_fault && !f1_tag_bad && !any_hit;
+
+  // Victim: an invalid way not being refilled, else the replacement counter (skipping a way
+  // another MSHR refills in this set; there is at most one other MSHR per set with two).
+  logic [NumWays-1:0] free_ways;
+  logic               free_any;
+  way_t               free_way;
+  way_t               victim;
+
+  assign free_ways = ~valid_q[set1] & ~reserved;
+
+  elm_prio_enc #(
+      .N(NumWays)
+  ) u_victim (
+      .in_i   (free_ways),
+      .idx_o  (free_way),
+      .valid_o(free_any)
+  );
+
+  always_comb begin : victim_sel
+    victim = free_way;
+    if (!free_any) begin
+      victim = reserved[rr_way_q] ? rr_way_q + 1'b1 : rr_way_q;
+    end
+  end
+
+  // Allocation: demand miss, or a probe that found the next line absent.
+  logic  probe_absent;
+  logic  demand_alloc;
+  logic  probe_next_ok;
+  line_t next_line;
+
+  assign probe_absent   = f1_probe_q && !(|way_match) && !f1_tag_bad && !line_pend;
+  assign demand_alloc   = f1_live && f1_miss && !line_pend && mshr_free && !inv_pend_q;
+  assign alloc_valid    = demand_alloc || (probe_absent && mshr_free && !inv_pend_q);
+  assign alloc_line     = line1;
+  assign alloc_blk      = f1_probe_q ? 2'd0 : blk1;
+  assign alloc_way      = victim;
+  assign alloc_prefetch = f1_probe_q;
+  assign next_line      = line1 + 1'b1;
+  // Prefetch stays in the page (the micro-TLB translates one page per lookup) and therefore in
+  // the memory region, which is at least a page.
+  assign probe_next_ok  = (line1[PageOffsetWidth-LineOffWidth-1:0] != '1) && in_region1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Response and error registers (F1 -> F2)
+  // ---------------------------------------------------------------------------------------------
+  logic        rsp_valid_q;
+  icache_rsp_t rsp_q;  // payload; valid bit in rsp_valid_q
+  logic        err_valid_q;
+  array_err_t  err_q;  // payload; valid bit in err_valid_q
+  logic        err_event;
+
+  assign err_event = f1_valid_q && in_region1 && (f1_tag_bad || f1_data_bad);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rsp_valid_reg
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      err_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= f1_live;
+      err_valid_q <= err_event;
+    end
+  end
+
+  icache_rsp_t rsp_d;
+  array_err_t  err_d;
+
+  always_comb begin : rsp_payload
+    rsp_d             = '0;
+    rsp_d.hit         = f1_hit || f1_fault;
+    rsp_d.vaddr       = f1_vaddr_q;
+    rsp_d.data        = dword[BlockBits-1:0];
+    rsp_d.fault       = f1_fault;
+    rsp_d.fault_cause = ExcInsnAccessFault;
+    for (int p = 0; p < FetchParcels; p++) begin
+      rsp_d.pd_is32[p] = dword[BlockBits+4*p];
+      rsp_d.pd_cf[p]   = cf_kind_e'(dword[BlockBits+4*p+1+:3]);
+    end
+    err_d               = '0;
+    err_d.uncorrectable = 1'b0;
+    err_d.addr          = {line1, 6'b0};
+    err_d.syndrome      = 8'({f1_tag_bad, f1_data_bad ? data_err : '0});
+  end
+
+  always_ff @(posedge clk_i) begin : rsp_data_reg
+    if (f1_valid_q) begin
+      rsp_q <= rsp_d;
+    end
+    if (err_event) begin
+      err_q <= err_d;
+    end
+  end
+
+  always_comb begin : rsp_out
+    rsp_o       = rsp_q;
+    rsp_o.valid = rsp_valid_q;
+    err_o       = err_q;
+    err_o.valid = err_valid_q;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Valid bits, way predictor, replacement, invalidate, probe and fault-line state
+  // ---------------------------------------------------------------------------------------------
+  logic inv_now;
+
+  assign inv_now = inv_pend_q && rf_idle && !f1_valid_q && !f1_probe_q;
+
+  always_comb begin : valid_next
+    valid_d = valid_q;
+    if (f1_valid_q && in_region1) begin
+      valid_d[set1] = valid_q[set1] & ~tag_err;
+      if (f1_data_bad && way_match[f1_pred_q]) begin
+        valid_d[set1][f1_pred_q] = 1'b0;
+      end
+    end
+    if (rf_wr_first) begin
+      valid_d[wr_set][rf_wr_way] = 1'b0;
+    end
+    if (rf_wr_last) begin
+      valid_d[wr_set][rf_wr_way] = 1'b1;
+    end
+    if (inv_now) begin
+      valid_d = '0;
+    end
+  end
+
+  always_comb begin : waypred_next
+    waypred_d = waypred_q;
+    if (f1_live && f1_waymiss) begin
+      waypred_d[set1] = hit_way;
+    end
+    if (rf_wr_first) begin
+      waypred_d[wr_set] = rf_wr_way;
+    end
+  end
+
+  always_comb begin : maint_next
+    inv_pend_d    = inv_pend_q || invalidate_i;
+    probe_pend_d  = probe_pend_q && !probe_fire;
+    probe_line_d  = probe_line_q;
+    fline_valid_d = fline_valid_q;
+    fline_d       = fline_q;
+    if (demand_alloc && probe_next_ok) begin
+      probe_pend_d = 1'b1;
+      probe_line_d = next_line;
+    end
+    if (f1_live && fline_hit && !any_hit) begin
+      fline_valid_d = 1'b0;
+    end
+    if (rf_fault_valid) begin
+      fline_valid_d = 1'b1;
+      fline_d       = rf_fault_line;
+    end
+    if (inv_pend_q) begin
+      probe_pend_d = 1'b0;
+    end
+    if (inv_now) begin
+      inv_pend_d    = 1'b0;
+      fline_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : state_reg
+    if (!rst_ni) begin
+      valid_q       <= '0;
+      waypred_q     <= '0;
+      rr_way_q      <= '0;
+      inv_pend_q    <= 1'b0;
+      probe_pend_q  <= 1'b0;
+      probe_line_q  <= '0;
+      fline_valid_q <= 1'b0;
+      fline_q       <= '0;
+    end else begin
+      valid_q       <= valid_d;
+      waypred_q     <= waypred_d;
+      rr_way_q      <= alloc_valid ? rr_way_q + 1'b1 : rr_way_q;
+      inv_pend_q    <= inv_pend_d;
+      probe_pend_q  <= probe_pend_d;
+      probe_line_q  <= probe_line_d;
+      fline_valid_q <= fline_valid_d;
+      fline_q       <= fline_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  if (Cfg.line_bytes != 64) begin : gen_chk_line
+    $fatal(1, "Cfg.line_bytes must be 64");
+  end
+  if (NumWays < 2 || !elm_cfg_pkg::is_pow2(NumWays)) begin : gen_chk_ways
+    $fatal(1, "Cfg.icache_ways must be a power of two, at least 2");
+  end
+  if (NumSets < 2 || !elm_cfg_pkg::is_pow2(NumSets)) begin : gen_chk_sets
+    $fatal(1, "Cfg.icache_bytes / (ways * 64) must be a power of two, at least 2");
+  end
+  if (NumSets * 64 > 2 * 4096) begin : gen_chk_index
+    $fatal(1, "an I-cache way must not exceed 8 KiB (one virtual index bit)");
+  end
+  if (Cfg.mem_size < 64'd4096) begin : gen_chk_mem
+    $fatal(1, "Cfg.mem_size must be at least one page");
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
+  a_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f1_valid_q |-> $onehot0(hit_oh))
+  else $error("elm_icache: line present in more than one way");
+  a_alloc_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(f1_valid_q && f1_probe_q))
+  else $error("elm_icache: fetch and probe in F1 together");
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_o.valid |-> !$isunknown(rsp_o.hit))
+  else $error("elm_icache: response with unknown hit");
+  a_mshr_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> !line_pend)
+  else $error("elm_icache: second MSHR for one line");
+  a_no_accept_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !rf_wr_valid && !probe_fire)
+  else $error("elm_icache: request accepted while the RAM port is taken");
+`endif
+
+endmodule
