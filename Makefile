@@ -15,6 +15,7 @@ RTL_F      := rtl/elm_core.f
 SIM_TECH_F := rtl/common/tech/generic/tech.f
 SYN_TECH_F := rtl/common/tech/asap7/tech.f
 TOP        := elm_core_top
+TOP_SV     := rtl/top/elm_core_top.sv
 JOBS       ?= $(shell nproc)
 
 VERILATOR  ?= verilator
@@ -25,7 +26,7 @@ VERIBLE_FLAGS := --column_limit 100 --indentation_spaces 2
 
 SV_SOURCES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test run format
+.PHONY: all lint lint-verilator lint-slang lint-format elab synth test run format
 
 all: lint elab test
 
@@ -35,13 +36,13 @@ lint-verilator:
 	@for id in $(CFG_IDS); do \
 	  echo "[lint] verilator -Wall CfgId=$$id"; \
 	  $(VERILATOR) --lint-only -Wall --top-module $(TOP) -GCfgId=$$id lint/verilator.vlt \
-	    -f $(SIM_TECH_F) -f $(RTL_F) || exit 1; \
+	    -f $(SIM_TECH_F) -f $(RTL_F) $(TOP_SV) || exit 1; \
 	done
 
 lint-slang:
 	@for id in $(CFG_IDS); do \
 	  echo "[lint] slang CfgId=$$id"; \
-	  $(SLANG) -q --top $(TOP) -G CfgId=$$id -f $(SIM_TECH_F) -f $(RTL_F) || exit 1; \
+	  $(SLANG) -q --top $(TOP) -G CfgId=$$id -f $(SIM_TECH_F) -f $(RTL_F) $(TOP_SV) || exit 1; \
 	done
 
 lint-format:
@@ -57,8 +58,18 @@ elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	@for id in $(CFG_IDS); do \
 	  echo "[elab] yosys read_slang CfgId=$$id"; \
-	  FLOW_HOME=$(FLOW_HOME) CFG_ID=$$id RTL_F=$(RTL_F) TECH_F=$(SYN_TECH_F) TOP=$(TOP) \
+	  FLOW_HOME=$(FLOW_HOME) CFG_ID=$$id RTL_F=$(RTL_F) TECH_F=$(SYN_TECH_F) TOP=$(TOP) TOP_SV=$(TOP_SV) \
 	    $(YOSYS) -q -l $(BUILD_DIR)/elab/elab_$$id.log -c lint/elab.tcl || exit 1; \
 	done
+
+# Synthesis of one configuration with the ASAP7 reference flow (SYN_CFG_ID=0 Application,
+# the main configuration; 1 Management). Reports land in $(BUILD_DIR)/syn/cfg<N>/.
+SYN_CFG_ID ?= 0
+synth:
+	@mkdir -p $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)
+	@printf -- '-f %s\n-f %s\n' $(SYN_TECH_F) $(RTL_F) > $(BUILD_DIR)/syn/files.f
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  ELM_ROOT=$(CURDIR) ELM_CFG_ID=$(SYN_CFG_ID) WORK_HOME=$(CURDIR)/$(BUILD_DIR)/syn/cfg$(SYN_CFG_ID) \
+	  NUM_CORES=$(JOBS) synth
 
 include dv/dv.mk

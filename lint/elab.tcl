@@ -11,7 +11,7 @@ foreach f [glob $lib/fakeram*.lib $lib/fakeregfile_32x46.lib] {
   read_liberty -lib $f
 }
 read_liberty -lib [glob $lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib*]
-read_slang -DSYNTHESIS --top $top -G CfgId=$cfg -f $::env(TECH_F) -f $::env(RTL_F)
+read_slang -DSYNTHESIS --top $top -G CfgId=$cfg -f $::env(TECH_F) -f $::env(RTL_F) $::env(TOP_SV)
 hierarchy -check -top $top
 proc
 opt_clean

@@ -6,6 +6,7 @@
 rtl/pkg/elm_cfg_pkg.sv
 rtl/pkg/elm_pkg.sv
 rtl/pkg/elm_bus_pkg.sv
+rtl/pkg/elm_mem_pkg.sv
 // Level 1: common cells
 -f rtl/common/common.f
 // Level 2: units
@@ -19,6 +20,6 @@ rtl/pkg/elm_bus_pkg.sv
 -f rtl/dcache/dcache.f
 -f rtl/commit/commit.f
 -f rtl/biu/biu.f
-// Level 3: top
+// Level 3: top (the configuration wrapper rtl/top/elm_core_top.sv is given to the tools
+// separately, as their top file)
 rtl/top/elm_core.sv
-rtl/top/elm_core_top.sv

@@ -1,0 +1,304 @@
+// elm_tb_axi_slave: AXI4 slave memory model of the testbench (bus-functional model of the
+// cluster L2 and the device space).
+//
+// Function: serves reads and writes from an elm_tb_mem image: 16 IDs, FIXED, INCR and WRAP
+//   bursts of any size up to the 128-bit bus. Each transaction gets a latency drawn from a
+//   fixed-seed generator; responses keep AXI4 order within an ID and are reordered across IDs
+//   (read beats of different IDs may interleave when rd_interleave is set). AWREADY, WREADY and
+//   ARREADY are deasserted and RVALID and BVALID delayed at random (back-pressure on all five
+//   channels). Address ranges programmed with add_error() answer SLVERR or DECERR; addresses
+//   outside RAM and the device windows answer DECERR. drop_read()/drop_write_rsp() make the
+//   next transaction to an address lose its response (or answer it late_cycles later).
+//   Writes to the HTIF word tohost are not stored (the HTIF handler consumes them).
+// Latency: at least one cycle from the address handshake to the first response beat.
+// Handshakes: AXI4 valid/ready; payloads are held stable while valid and not ready.
+module elm_tb_axi_slave #(
+  parameter type req_t = elm_bus_pkg::elm_axi_req_t,  // master-to-slave channels
+  parameter type rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // slave-to-master channels
+  parameter int unsigned NumIds = 16  // IDs the master may use
+) (
+  // ---- Clock and reset ------------------------------------------------------------------------
+  input  logic clk_i,   // bus clock (core clock)
+  input  logic rst_ni,  // asynchronous reset, active low
+  // ---- AXI4 slave port ------------------------------------------------------------------------
+  input  req_t req_i,   // AW, W, AR and B/R ready from the master
+  output rsp_t rsp_o    // B, R and AW/W/AR ready to the master
+);
+  import elm_bus_pkg::*;
+  import elm_tb_pkg::*;
+
+  // ---------------------------------------------------------------------------------------------
+  // Knobs (set by the testbench before reset is released)
+  // ---------------------------------------------------------------------------------------------
+  elm_tb_mem   mem;                      // memory image (shared)
+  elm_tb_rng   rng;                      // timing generator
+  int unsigned rd_lat_min = 1;           // read latency range in cycles
+  int unsigned rd_lat_max = 1;
+  int unsigned wr_lat_min = 1;           // write response latency range in cycles
+  int unsigned wr_lat_max = 1;
+  int unsigned ready_pct = 100;          // probability of AWREADY/WREADY/ARREADY per cycle
+  int unsigned valid_pct = 100;          // probability of presenting an R or B beat per cycle
+  bit          rd_interleave = 1'b0;     // interleave read beats of different IDs
+  longint unsigned ram_base = 64'h8000_0000;
+  longint unsigned ram_size = 64'h8000_0000;
+  longint unsigned tohost_addr = '1;     // HTIF tohost word (writes not stored)
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    axi_resp_e       resp;
+  } region_t;
+  region_t dev_win[$];                   // device windows served from mem (OKAY)
+  region_t err_win[$];                   // ranges answering SLVERR or DECERR
+  longint unsigned drop_rd_addr[$];      // next read to each address loses its data
+  longint unsigned drop_wr_addr[$];      // next write to each address loses its B
+  int unsigned late_cycles = 0;          // 0: dropped for good; else answered this much later
+
+  int unsigned num_reads = 0;            // statistics
+  int unsigned num_writes = 0;
+  int unsigned num_errors = 0;
+
+  function void configure(longint unsigned seed, int unsigned lat_min, int unsigned lat_max,
+                          int unsigned rdy_pct, int unsigned vld_pct, bit interleave);
+    rng = new(seed);
+    rd_lat_min = lat_min;
+    rd_lat_max = lat_max;
+    wr_lat_min = lat_min;
+    wr_lat_max = lat_max;
+    ready_pct = rdy_pct;
+    valid_pct = vld_pct;
+    rd_interleave = interleave;
+  endfunction
+
+  function void add_device_window(longint unsigned lo, longint unsigned hi);
+    dev_win.push_back('{lo: lo, hi: hi, resp: AxiRespOkay});
+  endfunction
+
+  function void add_error(longint unsigned lo, longint unsigned hi, axi_resp_e resp);
+    err_win.push_back('{lo: lo, hi: hi, resp: resp});
+  endfunction
+
+  function void drop_read(longint unsigned addr);
+    drop_rd_addr.push_back(addr);
+  endfunction
+
+  function void drop_write_rsp(longint unsigned addr);
+    drop_wr_addr.push_back(addr);
+  endfunction
+
+  function automatic axi_resp_e decode(longint unsigned addr);
+    foreach (err_win[i]) if (addr >= err_win[i].lo && addr <= err_win[i].hi) return err_win[i].resp;
+    if (addr >= ram_base && addr - ram_base < ram_size) return AxiRespOkay;
+    foreach (dev_win[i]) if (addr >= dev_win[i].lo && addr <= dev_win[i].hi) return AxiRespOkay;
+    return AxiRespDecerr;
+  endfunction
+
+  // Address of beat n of a burst (AXI4 burst address rules).
+  function automatic longint unsigned beat_addr(axi_ax_t ax, int unsigned n);
+    longint unsigned bytes = 64'd1 << ax.size;
+    longint unsigned start = 64'(ax.addr);
+    longint unsigned aligned = start & ~(bytes - 1);
+    longint unsigned total = bytes * (64'(ax.len) + 1);
+    longint unsigned wrap_lo = start & ~(total - 1);
+    longint unsigned a;
+    unique case (ax.burst)
+      AxiBurstFixed: a = start;
+      AxiBurstWrap: begin
+        a = aligned + bytes * n;
+        if (a >= wrap_lo + total) a -= total;
+      end
+      default: a = (n == 0) ? start : aligned + bytes * n;
+    endcase
+    return a;
+  endfunction
+
+  function automatic bit take_drop(ref longint unsigned q[$], input longint unsigned addr);
+    foreach (q[i]) begin
+      if (q[i] == addr) begin
+        q.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Transactions in flight
+  // ---------------------------------------------------------------------------------------------
+  typedef struct {
+    axi_ax_t         ax;
+    longint unsigned due;    // first cycle the response may start
+    int unsigned     beat;   // next read beat
+    axi_resp_e       resp;
+    bit              lost;   // dropped: never answered
+  } txn_t;
+
+  txn_t        rd_q[$];      // accepted reads, oldest first
+  axi_ax_t     aw_q[$];      // accepted write addresses waiting for their data
+  axi_w_t      w_q[$];       // accepted write beats not yet matched to an address
+  txn_t        b_q[$];       // writes done, waiting for their response
+  longint unsigned cycle = 0;
+  int          r_cur = -1;   // read transaction of the beat on the bus
+  int          b_cur = -1;   // write transaction of the response on the bus
+  longint unsigned last_due_rd[NumIds];
+  longint unsigned last_due_wr[NumIds];
+
+  function automatic longint unsigned due_after(longint unsigned now, int unsigned lo,
+                                                int unsigned hi, longint unsigned prev);
+    longint unsigned d = now + 64'(rng.range(lo, hi));
+    return (d > prev) ? d : prev;
+  endfunction
+
+  // Index of a read transaction whose next beat may go now, or -1.
+  function automatic int pick_read();
+    int cand[$];
+    bit seen[NumIds];
+    if (!rd_interleave && r_cur >= 0) return r_cur;
+    foreach (seen[i]) seen[i] = 1'b0;
+    foreach (rd_q[i]) begin
+      if (!seen[rd_q[i].ax.id]) begin
+        seen[rd_q[i].ax.id] = 1'b1;
+        if (!rd_q[i].lost && rd_q[i].due <= cycle) cand.push_back(i);
+      end
+    end
+    if (cand.size() == 0) return -1;
+    return cand[rng.range(0, cand.size() - 1)];
+  endfunction
+
+  function automatic int pick_write();
+    int cand[$];
+    bit seen[NumIds];
+    foreach (seen[i]) seen[i] = 1'b0;
+    foreach (b_q[i]) begin
+      if (!seen[b_q[i].ax.id]) begin
+        seen[b_q[i].ax.id] = 1'b1;
+        if (!b_q[i].lost && b_q[i].due <= cycle) cand.push_back(i);
+      end
+    end
+    if (cand.size() == 0) return -1;
+    return cand[rng.range(0, cand.size() - 1)];
+  endfunction
+
+  // Perform the oldest write whose beats have all arrived.
+  task automatic do_writes();
+    while (aw_q.size() != 0 && w_q.size() >= int'(aw_q[0].len) + 1) begin
+      axi_ax_t   ax = aw_q.pop_front();
+      axi_resp_e resp = decode(64'(ax.addr));
+      txn_t      t;
+      for (int unsigned n = 0; n <= ax.len; n++) begin
+        axi_w_t w = w_q.pop_front();
+        longint unsigned a = beat_addr(ax, n);
+        if (resp == AxiRespOkay) begin
+          logic [15:0] strb = w.strb;
+          for (int b = 0; b < 16; b++) begin
+            if ((({a[63:4], 4'h0} + 64'(b)) & ~64'h7) == tohost_addr) strb[b] = 1'b0;
+          end
+          mem.write128(a, w.data, strb);
+        end
+      end
+      num_writes++;
+      if (resp != AxiRespOkay) num_errors++;
+      t.ax = ax;
+      t.resp = resp;
+      t.beat = 0;
+      t.lost = take_drop(drop_wr_addr, 64'(ax.addr));
+      if (t.lost && late_cycles != 0) begin
+        t.lost = 1'b0;
+        t.due = cycle + late_cycles;
+      end else begin
+        t.due = due_after(cycle, wr_lat_min, wr_lat_max, last_due_wr[ax.id]);
+      end
+      last_due_wr[ax.id] = t.due;
+      b_q.push_back(t);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Channel state machine: one procedural block, outputs registered
+  // ---------------------------------------------------------------------------------------------
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_o <= '0;
+      rd_q.delete();
+      aw_q.delete();
+      w_q.delete();
+      b_q.delete();
+      r_cur = -1;
+      b_cur = -1;
+      foreach (last_due_rd[i]) last_due_rd[i] = 0;
+      foreach (last_due_wr[i]) last_due_wr[i] = 0;
+      if (rng == null) rng = new(1);
+    end else begin
+      automatic rsp_t nxt = rsp_o;
+      cycle++;
+      // Address and data acceptance.
+      if (req_i.ar_valid && rsp_o.ar_ready) begin
+        txn_t t;
+        t.ax = req_i.ar;
+        t.beat = 0;
+        t.resp = decode(64'(req_i.ar.addr));
+        t.lost = take_drop(drop_rd_addr, 64'(req_i.ar.addr));
+        if (t.lost && late_cycles != 0) begin
+          t.lost = 1'b0;
+          t.due = cycle + late_cycles;
+        end else begin
+          t.due = due_after(cycle, rd_lat_min, rd_lat_max, last_due_rd[req_i.ar.id]);
+        end
+        last_due_rd[req_i.ar.id] = t.due;
+        rd_q.push_back(t);
+        num_reads++;
+        if (t.resp != AxiRespOkay) num_errors++;
+      end
+      if (req_i.aw_valid && rsp_o.aw_ready) aw_q.push_back(req_i.aw);
+      if (req_i.w_valid && rsp_o.w_ready) w_q.push_back(req_i.w);
+      do_writes();
+      // Read data channel.
+      if (rsp_o.r_valid && req_i.r_ready) begin
+        rd_q[r_cur].beat++;
+        if (rsp_o.r.last) begin
+          rd_q.delete(r_cur);
+          r_cur = -1;
+        end
+        nxt.r_valid = 1'b0;
+      end
+      if (!nxt.r_valid && rng.chance(valid_pct)) begin
+        automatic int i = pick_read();
+        if (i >= 0 && rd_q[i].due <= cycle) begin
+          automatic longint unsigned a = beat_addr(rd_q[i].ax, rd_q[i].beat);
+          r_cur = i;
+          nxt.r_valid = 1'b1;
+          nxt.r.id = rd_q[i].ax.id;
+          nxt.r.resp = rd_q[i].resp;
+          nxt.r.data = (rd_q[i].resp == AxiRespOkay) ? mem.read128(a) : '0;
+          nxt.r.last = (rd_q[i].beat == int'(rd_q[i].ax.len));
+        end
+      end
+      // Write response channel.
+      if (rsp_o.b_valid && req_i.b_ready) begin
+        b_q.delete(b_cur);
+        b_cur = -1;
+        nxt.b_valid = 1'b0;
+      end
+      if (!nxt.b_valid && rng.chance(valid_pct)) begin
+        automatic int i = pick_write();
+        if (i >= 0) begin
+          b_cur = i;
+          nxt.b_valid = 1'b1;
+          nxt.b.id = b_q[i].ax.id;
+          nxt.b.resp = b_q[i].resp;
+        end
+      end
+      // Ready back-pressure for the next cycle.
+      nxt.ar_ready = rng.chance(ready_pct);
+      nxt.aw_ready = rng.chance(ready_pct);
+      nxt.w_ready = rng.chance(ready_pct) && (w_q.size() < 512);
+      rsp_o <= nxt;
+    end
+  end
+
+  // Transactions that have not completed (for end-of-test and safe-state checks).
+  function automatic int unsigned open_transactions();
+    return rd_q.size() + aw_q.size() + b_q.size();
+  endfunction
+
+endmodule : elm_tb_axi_slave

@@ -1,0 +1,24 @@
+# dv/dv.mk: make targets of the verification environment, included by the top-level Makefile.
+#   make test                 unit tests and top-level tests, both configurations
+#   make sw                   build every test program and its Spike reference trace
+#   make run PROG=x.elf CFG=application|management
+#                             one program: cycles, retired instructions, IPC, Spike verdict
+# Variables: BUILD_DIR (default build/dv), DV_JOBS (parallel tests, default 2), SPIKE (default
+# /opt/elm-venv/bin/spike), RISCV_CC (default riscv64-unknown-elf-gcc), DV_PYTHON (python3).
+BUILD_DIR ?= build/dv
+DV_JOBS ?= 2
+DV_PYTHON ?= python3
+CFG ?= application
+DV_RUNNER := BUILD_DIR=$(abspath $(BUILD_DIR)) $(DV_PYTHON) dv/scripts/run_tests.py
+
+.PHONY: test sw run
+
+test:
+	$(DV_RUNNER) -j $(DV_JOBS)
+
+sw:
+	$(DV_RUNNER) --sw-only
+
+run:
+	@test -n "$(PROG)" || { echo "usage: make run PROG=file.elf CFG=application|management"; exit 1; }
+	$(DV_RUNNER) --run $(PROG) --cfg $(CFG)

@@ -1,0 +1,424 @@
+#!/usr/bin/env python3
+"""Test runner of Elmwood-CPU (Python standard library only).
+
+Runs (a) the unit tests listed in dv/unit/*/tests.list (<name> <top> <filelist.f> [+args]),
+(b) the top-level tests of dv/tests/top.list on both configurations with randomized AXI timing,
+each program first run on Spike, and prints one final line "N passed, N failed". Tests listed in
+dv/tests/known_fail.list are reported as known failures, not counted as failed. A missing tool
+or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default build/dv).
+
+  run_tests.py [-j N] [--unit-only | --top-only] [--filter TEXT] [--cfg CFG]
+  run_tests.py --sw-only                      build every test program (and its Spike trace)
+  run_tests.py --run PROG.elf --cfg CFG       one program: cycles, instructions, IPC, Spike check
+top.list lines: <name> <source in dv/tests/cases | gen:SEEDNAME> [cfg=CFG] [tb=TOP]
+[compare=off] [+plusarg ...]
+"""
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import zlib
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+BUILD = os.path.abspath(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build", "dv")))
+SPIKE = os.environ.get("SPIKE", "/opt/elm-venv/bin/spike")
+CC = os.environ.get("RISCV_CC", "riscv64-unknown-elf-gcc")
+CFGS = ["application", "management"]
+CFLAGS = ["-march=rv64gc", "-mabi=lp64d", "-mcmodel=medany", "-mno-relax", "-static",
+          "-nostdlib", "-nostartfiles", "-ffreestanding", "-fno-tree-loop-distribute-patterns",
+          "-O2", "-g", "-Wl,--no-warn-rwx-segments"]
+SPIKE_ARGS = ["--log-commits", "-l", "--isa=rv64gc", "-m0x40000000:0x1000,0x80000000:0x80000000"]
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal", "-j", "2"]
+SIM_ARGS = ["+verilator+seed+1", "+verilator+rand+reset+2"]
+SW_TIMEOUT, SPIKE_TIMEOUT, BUILD_TIMEOUT, SIM_TIMEOUT = 120, 300, 1800, 900
+
+TRAP_CAUSES = {
+    "trap_instruction_address_misaligned": 0, "trap_instruction_access_fault": 1,
+    "trap_illegal_instruction": 2, "trap_breakpoint": 3, "trap_load_address_misaligned": 4,
+    "trap_load_access_fault": 5, "trap_store_address_misaligned": 6,
+    "trap_store_access_fault": 7, "trap_user_ecall": 8, "trap_supervisor_ecall": 9,
+    "trap_machine_ecall": 11, "trap_instruction_page_fault": 12, "trap_load_page_fault": 13,
+    "trap_store_page_fault": 15}
+
+
+class Fail(Exception):
+    pass
+
+
+def run(cmd, log, timeout, cwd=ROOT):
+    """Run a command with its output in log; a missing tool, nonzero status or time-out fails."""
+    with open(log, "w") as f:
+        try:
+            p = subprocess.run(cmd, cwd=cwd, stdout=f, stderr=subprocess.STDOUT, timeout=timeout)
+        except FileNotFoundError:
+            raise Fail(f"tool not found: {cmd[0]}")
+        except subprocess.TimeoutExpired:
+            raise Fail(f"time-out after {timeout} s: {os.path.basename(cmd[0])} (log {log})")
+    return p.returncode
+
+
+def last_line(path):
+    """Last line of a test's output; Verilator's own end-of-run report ("- ...") is not part
+    of it."""
+    lines = [l.strip() for l in open(path, errors="replace")
+             if l.strip() and not l.startswith("- ")]
+    return lines[-1] if lines else ""
+
+
+# ------------------------------------------------------------------------------------------------
+# Spike log to reference trace
+# ------------------------------------------------------------------------------------------------
+COMMIT = re.compile(r"^(\d) 0x([0-9a-f]+) \(0x([0-9a-f]+)\)(.*)$")
+EXC = re.compile(r"^exception (.+), epc 0x([0-9a-f]+)$")
+TVAL = re.compile(r"^\s+tval 0x([0-9a-f]+)$")
+
+
+def spike_to_ref(log, out):
+    """Convert Spike's --log-commits -l log; any line of an unknown form is an error."""
+    entries = []
+    for n, line in enumerate(open(log, errors="replace"), 1):
+        line = line.rstrip("\n")
+        if not line.startswith("core   0: "):
+            raise Fail(f"{log}:{n}: unparsed line: {line[:80]}")
+        rest = line[10:]
+        if rest.startswith(">>>>") or rest.startswith("0x"):
+            continue
+        m = COMMIT.match(rest)
+        if m:
+            priv, pc, insn, tail = int(m[1]), int(m[2], 16), int(m[3], 16), m[4].split()
+            if pc < 0x80000000:
+                continue
+            rd_kind, rd, rd_val, mem_kind, addr, data, nbytes = 0, 0, 0, 0, 0, 0, 0
+            i = 0
+            while i < len(tail):
+                t = tail[i]
+                if re.fullmatch(r"[xf]\d+", t) and i + 1 < len(tail):
+                    if not (t == "x0"):
+                        rd_kind = 1 if t[0] == "x" else 2
+                        rd, rd_val = int(t[1:]), int(tail[i + 1], 16)
+                    i += 2
+                elif re.fullmatch(r"c\d+_\w+", t) and i + 1 < len(tail):
+                    i += 2
+                elif t == "mem" and i + 1 < len(tail):
+                    a = int(tail[i + 1], 16)
+                    if i + 2 < len(tail) and tail[i + 2].startswith("0x"):
+                        mem_kind |= 2
+                        addr, data, nbytes = a, int(tail[i + 2], 16), (len(tail[i + 2]) - 2) // 2
+                        i += 3
+                    else:
+                        mem_kind |= 1
+                        if not mem_kind & 2:
+                            addr = a
+                        i += 2
+                else:
+                    raise Fail(f"{log}:{n}: unparsed field {t!r} in: {line[:100]}")
+            entries.append(f"R {pc:x} {insn:x} {priv:x} {rd_kind:x} {rd:x} {rd_val:x} {mem_kind:x} "
+                           f"{addr:x} {data:x} {nbytes:x}")
+            continue
+        m = EXC.match(rest)
+        if m:
+            name, epc = m[1], int(m[2], 16)
+            im = re.match(r"interrupt #?(\d+)", name)
+            if im:
+                entries.append(f"T {epc:x} 1 {int(im[1]):x} 0")
+            elif name in TRAP_CAUSES:
+                entries.append(f"T {epc:x} 0 {TRAP_CAUSES[name]:x} 0")
+            else:
+                raise Fail(f"{log}:{n}: unknown trap {name}")
+            continue
+        m = TVAL.match(rest)
+        if m and entries and entries[-1].startswith("T "):
+            f = entries[-1].split()
+            f[4] = m[1].lstrip("0") or "0"
+            entries[-1] = " ".join(f)
+            continue
+        raise Fail(f"{log}:{n}: unparsed line: {line[:80]}")
+    if not entries:
+        raise Fail(f"{log}: no committed instruction")
+    with open(out, "w") as f:
+        f.write("\n".join(entries) + "\n")
+    return len(entries)
+
+
+# ------------------------------------------------------------------------------------------------
+# Programs
+# ------------------------------------------------------------------------------------------------
+def build_program(name, source):
+    """Compile one test program and run it on Spike; returns (elf, reference trace)."""
+    d = os.path.join(BUILD, "sw")
+    os.makedirs(d, exist_ok=True)
+    if source.startswith("gen:"):
+        src = os.path.join(BUILD, "gen", source[4:] + ".S")
+        os.makedirs(os.path.dirname(src), exist_ok=True)
+        rc = run([sys.executable, "dv/gen/elm_gen.py", "--seeds", "dv/gen/seeds.list", "--name",
+                  source[4:], "--out", src], os.path.join(d, name + ".gen.log"), SW_TIMEOUT)
+        if rc:
+            raise Fail(f"generator failed (log {d}/{name}.gen.log)")
+    else:
+        src = source if os.path.isabs(source) else \
+            os.path.join(ROOT, "dv", "tests", "cases", source)
+    if not os.path.exists(src):
+        raise Fail(f"missing source {src}")
+    elf = os.path.join(d, name + ".elf")
+    cmd = [CC] + CFLAGS + ["-Idv/sw", "-Idv/tests/cases", "-T", "dv/sw/link.ld", "-o", elf,
+                           "dv/sw/crt0.S", "dv/sw/elm_lib.c", src, "-lgcc"]
+    if run(cmd, os.path.join(d, name + ".cc.log"), SW_TIMEOUT):
+        raise Fail(f"compile failed (log {d}/{name}.cc.log)")
+    return elf, spike_reference(elf)
+
+
+def spike_reference(elf):
+    base = os.path.splitext(elf)[0]
+    log, ref = base + ".spike.log", base + ".ref"
+    if shutil.which("dtc") is None:
+        raise Fail("tool not found: dtc (Spike needs it)")
+    rc = run([SPIKE] + SPIKE_ARGS + ["--log=" + log, elf], base + ".spike.out", SPIKE_TIMEOUT)
+    if rc:
+        raise Fail(f"Spike exit status {rc} (log {base}.spike.out)")
+    spike_to_ref(log, ref)
+    os.remove(log)
+    return ref
+
+
+# ------------------------------------------------------------------------------------------------
+# Simulators
+# ------------------------------------------------------------------------------------------------
+def build_verilator(top, flists, mdir, extra=()):
+    os.makedirs(mdir, exist_ok=True)
+    cmd = VERILATOR + ["--top-module", top, "-Irtl/common", "-Mdir", mdir] + list(extra)
+    for f in flists:
+        if not os.path.exists(os.path.join(ROOT, f)):
+            raise Fail(f"missing file list {f}")
+        cmd += ["-f", f]
+    if run(cmd, os.path.join(mdir, "build.log"), BUILD_TIMEOUT):
+        raise Fail(f"Verilator build of {top} failed (log {mdir}/build.log)")
+    return os.path.join(mdir, "V" + top)
+
+
+TB_CACHE = {}
+TB_LOCK = threading.Lock()
+SW_CACHE = {}
+SW_LOCK = threading.Lock()
+
+
+def program(name, source):
+    """build_program once per name, shared by the configurations."""
+    with SW_LOCK:
+        lock = SW_CACHE.setdefault(name, [threading.Lock(), None])
+    with lock[0]:
+        if lock[1] is None:
+            try:
+                lock[1] = build_program(name, source)
+            except Fail as e:
+                lock[1] = e
+    if isinstance(lock[1], Fail):
+        raise lock[1]
+    return lock[1]
+
+
+def tb_binary(top, cfg):
+    with TB_LOCK:
+        return tb_binary_locked(top, cfg)
+
+
+def tb_binary_locked(top, cfg):
+    key = (top, cfg)
+    if key not in TB_CACHE:
+        try:
+            if top == "tb_elm_core":
+                TB_CACHE[key] = build_verilator(
+                    top, ["rtl/common/tech/generic/tech.f", "rtl/elm_core.f", "dv/tb/tb.f"],
+                    os.path.join(BUILD, "tb_" + cfg),
+                    ["--x-assign", "unique", "--x-initial", "unique", f"-GCfgName=\"{cfg}\""])
+            else:
+                TB_CACHE[key] = build_verilator(top, [f"dv/unit/dv_agents/{top_flist(top)}"],
+                                                os.path.join(BUILD, "unit", top))
+        except Fail as e:
+            TB_CACHE[key] = e
+    if isinstance(TB_CACHE[key], Fail):
+        raise TB_CACHE[key]
+    return TB_CACHE[key]
+
+
+def top_flist(top):
+    return {"elm_tb_sb_selftest": "sb_selftest.f"}.get(top, top + ".f")
+
+
+def simulate(binary, args, log, defaults=True):
+    rc = run([binary] + (SIM_ARGS if defaults else []) + args, log, SIM_TIMEOUT,
+             cwd=os.path.dirname(binary))
+    if rc != 0 or last_line(log) != "PASS":
+        raise Fail(f"exit status {rc}, last line {last_line(log)!r} (log {log})")
+
+
+# ------------------------------------------------------------------------------------------------
+# Lists
+# ------------------------------------------------------------------------------------------------
+def read_list(path):
+    out = []
+    for line in open(path):
+        f = line.split("#", 1)[0].split()
+        if f:
+            out.append(f)
+    return out
+
+
+def unit_tests():
+    tests = []
+    for lst in sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "tests.list"))):
+        for f in read_list(lst):
+            if len(f) < 3:
+                tests.append(("unit:" + f[0], lambda l=lst: (_ for _ in ()).throw(
+                    Fail(f"malformed line in {l}"))))
+                continue
+            name, top, flist, extra = f[0], f[1], f[2], f[3:]
+            tests.append(("unit:" + name, lambda n=name, t=top, fl=flist, x=extra:
+                          unit_test(n, t, fl, x)))
+    return tests
+
+
+def unit_test(name, top, flist, extra):
+    """Extra fields of a tests.list line are plusargs; the default seed and random-reset
+    plusargs are replaced when the line gives its own."""
+    mdir = os.path.join(BUILD, "unit", name)
+    binary = build_verilator(top, [flist], mdir)
+    simulate(binary, extra, os.path.join(mdir, "run.log"),
+             defaults=not any(x.startswith("+verilator+") for x in extra))
+
+
+def top_tests(cfgs):
+    tests = []
+    for f in read_list(os.path.join(ROOT, "dv", "tests", "top.list")):
+        name, source, opts = f[0], f[1], f[2:]
+        kv = dict(o.split("=", 1) for o in opts if not o.startswith("+") and "=" in o)
+        plus = [o for o in opts if o.startswith("+")]
+        tb = kv.get("tb", "tb_elm_core")
+        for cfg in ([kv["cfg"]] if "cfg" in kv else cfgs):
+            if cfg not in cfgs:
+                continue
+            tests.append((f"{name}:{cfg}", lambda n=name, s=source, c=cfg, t=tb, k=kv, p=plus:
+                          top_test(n, s, c, t, k, p)))
+    return tests
+
+
+def top_test(name, source, cfg, tb, kv, plus):
+    elf, ref = program(name, source)
+    binary = tb_binary(tb, cfg)
+    seed = zlib.crc32(f"{name}:{cfg}".encode()) & 0xffff
+    args = [f"+elf={elf}", f"+ref={ref}", f"+axi_seed={seed}", "+axi_random=1"] + plus
+    if kv.get("compare") == "off":
+        args.append("+compare=0")
+    log = os.path.join(BUILD, "logs", f"{name}.{cfg}.log")
+    os.makedirs(os.path.dirname(log), exist_ok=True)
+    simulate(binary, args, log)
+
+
+def known_failures():
+    path = os.path.join(ROOT, "dv", "tests", "known_fail.list")
+    known = {}
+    if os.path.exists(path):
+        for line in open(path):
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def is_known(test, known):
+    return test in known or test.split(":")[0] in known or \
+        (test.startswith("unit:") and test in known)
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    ap.add_argument("-j", type=int, default=2, help="parallel tests")
+    ap.add_argument("--unit-only", action="store_true")
+    ap.add_argument("--top-only", action="store_true")
+    ap.add_argument("--filter", default="", help="run only tests whose name contains this")
+    ap.add_argument("--cfg", default="", help="application or management (default both)")
+    ap.add_argument("--sw-only", action="store_true", help="build programs and Spike traces")
+    ap.add_argument("--run", metavar="ELF", help="run one program and print its figures")
+    a = ap.parse_args()
+    cfgs = [a.cfg] if a.cfg else CFGS
+    for c in cfgs:
+        if c not in CFGS:
+            sys.exit(f"unknown configuration {c}")
+    if a.run:
+        return run_one(a.run, cfgs[0])
+    if a.sw_only:
+        bad = 0
+        for f in read_list(os.path.join(ROOT, "dv", "tests", "top.list")):
+            try:
+                build_program(f[0], f[1])
+                print(f"built {f[0]}")
+            except Fail as e:
+                print(f"FAIL {f[0]}: {e}")
+                bad += 1
+        return 1 if bad else 0
+    tests = []
+    if not a.top_only:
+        tests += unit_tests()
+    if not a.unit_only:
+        tests += top_tests(cfgs)
+    tests = [t for t in tests if a.filter in t[0]]
+    known = known_failures()
+    results = {}
+
+    def one(t):
+        try:
+            t[1]()
+            return t[0], None
+        except Fail as e:
+            return t[0], str(e)
+        except Exception as e:  # a crash of the runner is a failure of that test
+            return t[0], f"runner error: {e!r}"
+
+    # Build the testbench of each configuration once before the parallel runs.
+    if not a.unit_only:
+        for c in cfgs:
+            try:
+                tb_binary("tb_elm_core", c)
+            except Fail:
+                pass
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, a.j)) as ex:
+        for name, err in ex.map(one, tests):
+            results[name] = err
+            state = "PASS" if err is None else ("KNOWN FAIL" if is_known(name, known) else "FAIL")
+            print(f"{state} {name}" + ("" if err is None else f": {err}"), flush=True)
+    passed = sum(1 for e in results.values() if e is None)
+    kfail = [n for n, e in results.items() if e is not None and is_known(n, known)]
+    failed = sum(1 for n, e in results.items() if e is not None and not is_known(n, known))
+    for n in kfail:
+        print(f"known failure: {n} ({known.get(n, known.get(n.split(':')[0], ''))})")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def run_one(elf, cfg):
+    try:
+        elf = os.path.abspath(elf)
+        if not os.path.exists(elf):
+            raise Fail(f"missing {elf}")
+        ref = spike_reference(elf)
+        binary = tb_binary("tb_elm_core", cfg)
+        log = os.path.splitext(elf)[0] + f".{cfg}.log"
+        rc = run([binary] + SIM_ARGS + [f"+elf={elf}", f"+ref={ref}"], log, SIM_TIMEOUT,
+                 cwd=os.path.dirname(binary))
+        for line in open(log, errors="replace"):
+            if re.match(r"(cycles|retired|IPC|marks|mark|Spike check|console):", line):
+                print(line.rstrip())
+        print(last_line(log))
+        return 0 if rc == 0 and last_line(log) == "PASS" else 1
+    except Fail as e:
+        print(f"FAIL: {e}")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
