@@ -381,8 +381,8 @@ package elm_pkg;
     preg_t       pdst;         // physical destination
     preg_t       stale_pdst;   // previous mapping of rd, freed when this micro-op retires
     rob_idx_t    rob_idx;      // reorder buffer entry
-    lq_idx_t     lq_idx;       // load queue entry (loads, AMOs), or LQ tail for others
-    sq_idx_t     sq_idx;       // store queue entry (stores, AMOs), or SQ tail for others
+    lq_idx_t     lq_idx;       // load queue entry (loads, LR), or LQ tail for others
+    sq_idx_t     sq_idx;       // store queue entry (stores, SC, AMOs), or SQ tail for others
     br_mask_t    br_mask;      // unresolved older branches this micro-op depends on
     br_tag_t     br_tag;       // own checkpoint (FuBranch)
   } uop_t;

@@ -1,0 +1,295 @@
+Decode and rename
+=================
+
+This document specifies the decode unit (``elm_decode``, ``rtl/decode``) and the rename unit
+(``elm_rename``, ``rtl/rename``): their structures in each configuration, their timing inside the
+2.5 ns cycle, the hazards they handle, the checkpoint and free-list scheme, and what their unit
+tests must show. The protocols at their ports are those of the architecture document ("Unit
+boundaries"); this document refines them.
+
+.. contents::
+   :local:
+
+Pipeline position
+-----------------
+
+::
+
+   fetch queue --> D (elm_decode) --> R (elm_rename) --> DS (elm_rename) --> ROB, IQs, LQ/SQ
+                   register           combinational      register + dispatch
+                   dec_uops           map read, pops     dis_uops
+
+* **D** (one cycle): RVC expansion, decode of the 32-bit instruction, illegal-instruction
+  detection. The decoded group is held in the decode output register (``dec_valid``,
+  ``dec_uops``).
+* **R** (one cycle): reads the map tables, resolves dependencies inside the group, pops physical
+  registers, allocates checkpoints and computes ``br_mask``/``br_tag``. The result is written into
+  the dispatch register at the end of the cycle.
+* **DS** (one cycle): the dispatch register drives ``dis_valid``/``dis_uops`` when the ROB, issue
+  queues, LQ and SQ have room for the whole group; ``rob_idx``, ``lq_idx`` and ``sq_idx`` are
+  added here from the tails of that cycle.
+
+Decode
+------
+
+Structures
+~~~~~~~~~~
+
+=====================================  ==================  ==================
+Structure                              Application         Management
+=====================================  ==================  ==================
+Decoders (RVC expander + decoder)      4                   2
+Output register (``uop_t`` per slot)   4                   2
+=====================================  ==================  ==================
+
+``Cfg.fetch_width`` must not exceed ``Cfg.decode_width`` (checked at elaboration); slot *i* of the
+fetch packet is decoded by decoder *i*.
+
+Handshake
+~~~~~~~~~
+
+The output register loads a whole packet when ``fetch_ready_o`` is high:
+``fetch_ready_o = !(any dec_valid_o) || dec_ready_i``. Rename takes the whole group or none of
+it. ``flush_i`` (commit flush or branch redirect) clears the output register and drops the packet
+offered in the same cycle, which belongs to the old path because the front end is redirected in
+that same cycle.
+
+Decoding rules
+~~~~~~~~~~~~~~
+
+* **RVC expansion** (``elm_rvc_expand``): every RV64C encoding of quadrants 0 to 2 is expanded to
+  its 32-bit equivalent. Reserved encodings are illegal: the all-zero parcel and C.ADDI4SPN with a
+  zero immediate, quadrant 0 funct3 100, C.ADDIW with rd = x0, C.ADDI16SP and C.LUI with a zero
+  immediate, C.LWSP/C.LDSP with rd = x0, C.JR with rs1 = x0, the reserved C.SUBW/C.ADDW group
+  (insn[12] = 1, insn[6:5] = 10 or 11). HINT encodings (C.NOP with an immediate, C.ADDI, C.LI,
+  C.LUI, C.MV, C.ADD, C.SLLI with rd = x0, shifts by zero) are legal and expand to the
+  corresponding base instruction, which writes x0 or nothing.
+* **Full decode** (``elm_decoder``, FP part in ``elm_decoder_fp``): every funct3/funct7/funct5,
+  fmt and rs2 field that the RV64GC specification fixes is checked; anything else is illegal.
+  FENCE ignores its fm, pred, succ, rs1 and rd fields and FENCE.I its imm, rs1 and rd fields, as
+  the unprivileged specification ("Memory ordering instructions", "Zifencei") requires of
+  implementations. ECALL, EBREAK, MRET, SRET and WFI are matched on the whole word.
+* **Rounding mode**: a static rm field of 101 or 110 is illegal in decode. A dynamic rm (111) is
+  passed on as ``RmDyn`` and resolved (and checked against frm) at FP issue.
+* **FP state**: when ``fp_enabled_i`` is low (mstatus.FS = Off) every F/D instruction, including
+  FP loads, stores and moves, is illegal. The FP CSRs are checked by the CSR file.
+* **Privilege** is not known to decode: MRET, SRET, WFI and SFENCE.VMA are decoded with their
+  ``sys_op`` and commit raises the illegal-instruction exception when the privilege level, TSR,
+  TW or TVM forbids them. ECALL and EBREAK carry ``sys_op`` only; commit maps the cause from the
+  current privilege level.
+* **Fetch fault**: a slot with ``fault`` becomes ``exc_valid`` with ``fault_cause`` and
+  ``exc_hi = fault_hi``; it goes to ``IqNone`` with no register operands, whatever its bits.
+* ``uop.insn`` keeps the raw bits (the 16-bit parcel for a compressed instruction), for the trace
+  and for mtval.
+
+Field usage
+~~~~~~~~~~~
+
+=========================  ================  ========  =========================================
+Class                      iq                fu        notes
+=========================  ================  ========  =========================================
+LUI, AUIPC, OP, OP-IMM,    IqInt             FuAlu     LUI: ``AluLui``, result = imm; AUIPC:
+OP-32, OP-IMM-32                                       op1 = PC; shifts: imm = shamt only
+MUL*, DIV*, REM*           IqInt             FuMul /   ``is_word`` for the W forms
+                                             FuDiv
+JAL, JALR, Bxx             IqInt             FuBranch  op1 = PC, op2 = ``Op2Four`` (link), imm =
+                                                       offset; ``cf_kind`` call when rd is x1 or
+                                                       x5, return for JALR with rd = x0 and rs1
+                                                       x1 or x5 (any offset), jump for JAL
+                                                       without link, indirect otherwise
+CSRRW/S/C[I]               IqInt, at_head    FuCsr     imm[11:0] = CSR address (zero-extended);
+                                                       ``csr_imm`` with the uimm in the ``rs1``
+                                                       field
+Loads, FLW, FLD            IqMem             FuLoad    imm = offset; FP loads have rd_type RegFp
+Stores, FSW, FSD           IqMem             FuStore   FP stores have rs2_type RegFp
+LR, SC, AMO*               IqMem, at_head    FuAmo     ``aq``/``rl``; LR has no rs2
+FENCE                      IqMem             FuFence   ``is_fence``
+F/D arithmetic             IqFp              FuFpu     ``fp_op``, ``fp_fmt``, ``fp_int_fmt``, rm;
+                                                       register types per instruction
+ECALL, EBREAK, MRET,       IqNone            FuNone    ``sys_op``; SFENCE.VMA keeps rs1/rs2 as
+SRET, WFI, FENCE.I,                                    integer sources (renamed)
+SFENCE.VMA
+Illegal, fetch fault       IqNone            FuNone    ``exc_valid``, no register operands
+=========================  ================  ========  =========================================
+
+A destination x0 gets ``rd_type = RegNone``. An integer source x0 keeps ``RegInt`` with register
+number 0; rename maps it to physical register 0 (see below).
+
+Rename
+------
+
+Structures
+~~~~~~~~~~
+
+=============================================  ===================  ===================
+Structure (flops)                              Application          Management
+=============================================  ===================  ===================
+Speculative map, integer / FP                  31 x 7 / 32 x 7      31 x 7 / 32 x 7
+Architectural (retirement) map, integer / FP   31 x 7 / 32 x 7      31 x 7 / 32 x 7
+Checkpoint maps, integer / FP                  8 x 32 x 7 each      4 x 32 x 7 each
+Free list (bit vector), integer / FP           128 / 128 bits       48 / 40 bits
+Allocated-since vectors, integer / FP          8 x 128 / 8 x 128    4 x 48 / 4 x 40
+Checkpoint busy bits, older-checkpoint masks   8, 8 x 8             4, 4 x 4
+Dispatch register                              4 ``uop_t``          2 ``uop_t``
+=============================================  ===================  ===================
+
+Map entries hold ``preg_t`` (the width of the largest configuration; synthesis removes the bits
+a smaller configuration keeps at zero); the integer x0 entry is a constant. No array exceeds 4,096 bits, and every one of them is
+read in full in one cycle (checkpoint restore, free-list rebuild), so all are flops.
+
+Integer register x0 is mapped to physical register 0 permanently: that entry of the maps is a
+constant, physical register 0 is never in the free list, never allocated and never freed. The
+issue unit must hold integer physical register 0 at zero and never mark it busy. FP f0 is an
+ordinary register. At reset both maps are the identity (x\ *i* and f\ *i* to physical register
+*i*) and physical registers 32 and up are free.
+
+**Busy bits are not kept in rename**: the issue unit keeps the busy tables, marks each newly
+dispatched ``pdst`` busy at dispatch and clears it on wakeup.
+
+Free list
+~~~~~~~~~
+
+One bit per physical register, 1 = free. Four pops per cycle without any search loop: a
+log-depth parallel prefix (``elm_rename_rank``, Kogge-Stone over saturating counters of
+``clog2(DecodeWidth + 1)`` bits) gives every register the number of free registers below it,
+saturated at DecodeWidth. Register *j* is the *k*-th candidate when it is free and its rank is
+*k*; the *k*-th destination of the group (in program order, per register file) takes candidate
+*k*. The pop mask is "free and rank < number of destinations", so pop and candidate selection come
+from the same registered vector and no state is searched. The saturated total is the number of
+free registers the stall check compares with the number of destinations of the group.
+
+Retirement returns ``stale_pdst`` of each ``retire_i`` slot (one-hot OR into the vector).
+
+Checkpoints
+~~~~~~~~~~~
+
+``Cfg.checkpoints`` checkpoints; each holds the integer and FP maps, a mask of the checkpoints
+older than it, and per register file an *allocated-since* vector of the physical registers popped
+since it was taken.
+
+* **Allocation** (R): every ``FuBranch`` micro-op takes the *k*-th free checkpoint (*k* = its
+  number among the group's branches); ``br_tag`` is that checkpoint. Its map snapshot is the map
+  *after* the branch itself (JAL/JALR write their link register and survive their own
+  mispredict). Its allocated-since vectors start with the registers popped by younger micro-ops of
+  the same group.
+* **br_mask** of a micro-op = busy checkpoints at R, minus the one resolved correctly in the same
+  cycle, plus the checkpoints of older branches of the same group. A popped register is OR-ed into
+  the allocated-since vector of every checkpoint in its micro-op's ``br_mask``.
+* **Correct resolution** (``br_update`` valid, not mispredict): the checkpoint is freed and its bit
+  is cleared in the older-checkpoint masks, in ``br_mask`` of the R group and of the dispatch
+  register, and on ``dis_uops_o``.
+* **Mispredict** of checkpoint *t*: in one cycle the speculative maps are loaded from checkpoint
+  *t*, the free lists OR in allocated-since vector *t* (every register held by a micro-op younger
+  than the branch), checkpoint *t* and every checkpoint whose older-checkpoint mask holds *t* are
+  freed, the dispatch register is cleared and R does not fire. Registers a younger checkpoint
+  already restored stay in vector *t*; OR-ing them in again is harmless because, while *t* is
+  busy, every pop belongs to a micro-op younger than *t*.
+* **Flush** (``flush_i``): the speculative maps take the architectural maps (including the
+  retirements of the same cycle), the free lists are rebuilt as the complement of the registers
+  the architectural maps hold, every checkpoint is freed and the dispatch register is cleared.
+
+Every micro-op in the dispatch register is younger than every dispatched branch, so a mispredict
+kills all of it; its registers and checkpoints are returned through vector *t* and the
+older-checkpoint masks (an assertion checks that each of them carries bit *t*). The decode
+register is cleared by decode's own flush input, which the core drives with ``br_redirect``; rename
+assumes ``br_redirect.valid`` and a mispredicting ``br_update`` come in the same cycle.
+
+Retirement and the architectural map
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``retire_i`` slots are in program order; for the same register the youngest retiring slot wins.
+The architectural maps are only used by the flush rebuild.
+
+Dependencies inside the group
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A source (or the old mapping of rd, ``stale_pdst``) of slot *i* is read from the speculative map
+and replaced by ``pdst`` of the youngest older slot of the group writing the same register of the
+same file. The map read and the comparisons start from registers; only the final selection waits
+for the popped register numbers. The map is written with the youngest writer of each register.
+
+Stalls
+~~~~~~
+
+* R fires when the decode register holds a group, the group's destinations fit in the free
+  registers of each file, its branches fit in the free checkpoints, and the dispatch register is
+  empty or dispatches in the same cycle. ``dec_ready_o`` is that condition without the valid
+  term. Nothing is popped or allocated unless R fires, so a stalled group is neither lost nor
+  duplicated.
+* DS dispatches when ``rob_free_i`` >= micro-ops in the group, each ``*_iq_free_i`` >= the
+  micro-ops for that queue, ``lq_free_i`` >= LQ users and ``sq_free_i`` >= SQ users (the counts
+  are computed in R and registered with the group), and there is no flush or mispredict.
+  ``dis_valid_o`` is high only in that cycle.
+* The free counts and tails are taken to exclude, in the cycle after a dispatch, the entries that
+  dispatch took (each unit updates its registered count with the dispatch of the cycle).
+
+LQ users are loads and LR; SQ users are stores, SC and the other AMOs. FENCE uses neither.
+
+Dispatch indices
+~~~~~~~~~~~~~~~~
+
+``rob_idx = rob_tail_i + position`` among the valid slots, wrapped by one compare and subtract
+(``Cfg.rob_entries`` need not be a power of two). ``lq_idx = lq_tail_i +`` number of older LQ
+users in the group (so a load gets its entry and any other micro-op the tail at its position),
+wrapped at ``Cfg.lq_entries``; ``sq_idx`` likewise.
+
+Timing inside 2.5 ns
+~~~~~~~~~~~~~~~~~~~~
+
+* D: RVC expansion (a few mux levels on 16 bits) then decode (opcode and function-field compares,
+  about ten gate levels) into the output register.
+* R: from registers, in parallel: the 32:1 map reads, the source/destination compares within the
+  group, the free-list prefix (7 levels of 3-bit saturating adds for 128 registers) and the
+  checkpoint prefix. Then candidate selection (4:1 mux), the final dependency mux, the map and
+  checkpoint write muxes and the dispatch register. The longest path is the prefix, candidate
+  mux and dependency mux, with no adder wider than 3 bits.
+* ``dec_ready_o`` is formed from registered counts (dispatch register needs vs. free counts) and
+  the prefix totals; it feeds decode's ``fetch_ready_o`` and the fetch queue.
+* DS: one 7-bit add with wrap per index and the dispatch valid gate.
+
+No timing figure has been measured for these units yet.
+
+What the unit tests must show
+-----------------------------
+
+Decode (expected values from the RISC-V specifications or Spike's disassembler, never from the
+design):
+
+* every RV64GC instruction class decodes to the ``iq``, ``fu``, operation select, immediate and
+  register types of the table above; call/return/jump/indirect classification;
+* every RVC encoding expands to the same micro-op as its 32-bit equivalent; every reserved RVC
+  encoding and a sweep of illegal 32-bit encodings (wrong funct fields, fmt H/Q, static rm 101
+  and 110, opcode not in RV64GC) raise an illegal-instruction exception;
+* FP instructions are illegal with ``fp_enabled_i`` low;
+* fetch faults pass with their cause and ``exc_hi``; flush clears the register; back-pressure
+  holds the output stable.
+
+Rename (against a reference rename model in the testbench):
+
+* every source maps to the destination of the youngest older in-flight writer, or to the
+  architectural register; ``stale_pdst`` is the previous mapping of rd;
+* conservation: each physical register is in exactly one of the free list, the architectural map
+  and the in-flight destinations, every cycle, under random retire, mispredict and flush;
+* mispredict restores the maps and free list in one cycle, including uops in the dispatch
+  register and branches in the same group; correct resolution frees the checkpoint and clears
+  the ``br_mask`` bit, also in the cycle of dispatch;
+* stall on each resource (ROB, each IQ, LQ, SQ, int/FP registers, checkpoints) without loss or
+  duplication; index wrap of ROB (96), LQ and SQ (24);
+* both configurations.
+
+What is built and what is not
+-----------------------------
+
+Built: ``elm_decode`` (with ``elm_rvc_expand``, ``elm_decoder``, ``elm_decoder_fp``) and
+``elm_rename`` (with ``elm_rename_map``, ``elm_rename_free_list``, ``elm_rename_ckpt`` and
+``elm_rename_rank``). Run on both configurations: Verilator -Wall and slang lint, and Yosys
+elaboration (read_slang, proc, check -assert, no latch). A smoke test kept outside the repository
+was also run: RVC expansion against the 32-bit forms the GNU assembler produces, instruction
+classes and illegal encodings against values typed from the specifications, the decode register
+under random back-pressure and flushes, and random rename traffic (retirement, out-of-order
+resolution, mispredicts, flushes, resource stalls) against a reference rename model with the
+conservation check above. The committed unit testbenches described above are not written yet, and
+no timing has been measured.
+
+Not built: micro-op fusion or cracking (every instruction is one micro-op); a fetch width larger
+than the decode width.
