@@ -2,7 +2,7 @@
 //
 // Function: bin_o is the index of the set bit of onehot_i, zero when no bit is set. The input
 // must be one-hot or zero; the conversion is an OR of the indices of the set bits, so a
-// multi-hot input gives a meaningless result (checked by an assertion).
+// multi-hot input gives a meaningless result (the caller asserts one-hot or zero).
 // Latency: combinational.
 module elm_onehot_to_bin #(
     parameter int unsigned N = 8  // number of input bits, at least 1
@@ -31,13 +31,8 @@ module elm_onehot_to_bin #(
     $fatal(1, "elm_onehot_to_bin: N must be at least 1");
   end
 
-`ifndef SYNTHESIS
-  // Combinational cell without a clock: checked whenever the input changes.
-  always_comb begin : chk_onehot
-    a_onehot0 :
-    assert ($onehot0(onehot_i) || $isunknown(onehot_i))
-    else $error("elm_onehot_to_bin: input is not one-hot or zero");
-  end
-`endif
+  // The cell has no clock: each caller checks its select with a clocked $onehot0 property,
+  // where the value is sampled at the clock edge. An immediate check in combinational code would
+  // also see the transient values of the evaluation order and fire falsely.
 
 endmodule

@@ -126,6 +126,10 @@ module elm_core
   issue_t                                      fp_issue;
   fpu_ready_t                                  fpu_ready;
 
+  // Divider state (exec -> issue)
+  logic                          div_busy;
+  logic                          div_wb_req;
+
   // Results, wakeups and completions
   prf_write_t                [    NumAlus-1:0] int_wr;
   wakeup_t                   [    NumAlus-1:0] int_wakeup;
@@ -268,7 +272,9 @@ module elm_core
       .br_update_i  (br_update),
       .flush_i      (flush),
       .commit_i     (commit_lsu),
-      .frm_i        (frm)
+      .frm_i        (frm),
+      .div_busy_i   (div_busy),
+      .div_wb_req_i (div_wb_req)
   );
 
   elm_exec #(
@@ -285,7 +291,9 @@ module elm_core
       .bp_update_o  (bp_update),
       .csr_req_o    (csr_req),
       .csr_rsp_i    (csr_rsp),
-      .flush_i      (flush)
+      .flush_i      (flush),
+      .div_busy_o   (div_busy),
+      .div_wb_req_o (div_wb_req)
   );
 
   // ---------------------------------------------------------------------------------------------

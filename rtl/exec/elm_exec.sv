@@ -1,0 +1,375 @@
+// elm_exec: integer execution: ALUs, branch unit and CSR access on ALU 0, multiplier and
+// divider on the last ALU.
+//
+// Function: alu_issue_i (registered by elm_issue, final operands) is executed in EX. Single-
+//   cycle results (ALU, branch link, CSR read data) are driven on int_wr_o in EX, so the
+//   register-read stage bypasses them the same cycle. The multiplier writes two cycles after
+//   EX (woken in EX on int_wakeup_o), the divider when the last ALU's write port is free
+//   (woken in its write cycle). Branch resolution, redirect and predictor training are
+//   registered: br_update_o is valid the cycle after the branch's EX.
+// Latency: single-cycle 1, multiply 3, divide 35 (19 for W) or more.
+// Handshakes: csr_req_o is answered by csr_rsp_i in the same cycle. div_busy_o / div_wb_req_o
+//   tell elm_issue not to select a divide, or a last-ALU writer, respectively.
+//   int_cpl_o is registered (the cycle after the write).
+module elm_exec
+  import elm_pkg::*;
+#(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
+) (
+    // ---- Clock and reset ------------------------------------------------------------------
+    input  logic                          clk_i,          // clock
+    input  logic                          rst_ni,         // asynchronous reset, active low
+    // ---- Issue ----------------------------------------------------------------------------
+    input  issue_t     [Cfg.num_alus-1:0] alu_issue_i,    // micro-op entering EX per ALU
+    output logic                          div_busy_o,     // no divide may be selected
+    output logic                          div_wb_req_o,   // divider waits for its write slot
+    // ---- Results --------------------------------------------------------------------------
+    output prf_write_t [Cfg.num_alus-1:0] int_wr_o,       // register writes (bypass)
+    output wakeup_t    [Cfg.num_alus-1:0] int_wakeup_o,   // multiplier/divider wakeups
+    output complete_t  [Cfg.num_alus-1:0] int_cpl_o,      // completions to the ROB
+    // ---- Branch resolution ----------------------------------------------------------------
+    output br_update_t                    br_update_o,    // resolution broadcast
+    output redirect_t                     br_redirect_o,  // front-end redirect
+    output bp_update_t                    bp_update_o,    // predictor training
+    // ---- CSR file -------------------------------------------------------------------------
+    output csr_req_t                      csr_req_o,      // CSR access (EX of ALU 0)
+    input  csr_rsp_t                      csr_rsp_i,      // same-cycle answer
+    // ---- Flush ----------------------------------------------------------------------------
+    input  logic                          flush_i         // drop every micro-op
+);
+
+  // ---------------------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned NumAlus = Cfg.num_alus;
+  localparam int unsigned LastAlu = NumAlus - 1;
+
+  br_update_t br_update_q, br_update_d;
+  redirect_t br_redirect_q, br_redirect_d;
+  bp_update_t bp_update_q, bp_update_d;
+
+  // ---------------------------------------------------------------------------------------
+  // EX stage: kill and single-cycle results
+  // ---------------------------------------------------------------------------------------
+  logic  [NumAlus-1:0] ex_live;  // valid and not killed
+  logic  [NumAlus-1:0] ex_single;  // single-cycle micro-op completes in EX
+  xlen_t [NumAlus-1:0] alu_res;
+  xlen_t [NumAlus-1:0] ex_res;
+
+  for (genvar gp = 0; gp < NumAlus; gp++) begin : gen_alu
+    elm_alu u_alu (
+        .alu_op_i (alu_issue_i[gp].uop.alu_op),
+        .is_word_i(alu_issue_i[gp].uop.is_word),
+        .op1_sel_i(alu_issue_i[gp].uop.op1_sel),
+        .op2_sel_i(alu_issue_i[gp].uop.op2_sel),
+        .imm_i    (alu_issue_i[gp].uop.imm),
+        .pc_i     (alu_issue_i[gp].uop.pc),
+        .is_rvc_i (alu_issue_i[gp].uop.is_rvc),
+        .rs1_i    (alu_issue_i[gp].rs1_data),
+        .rs2_i    (alu_issue_i[gp].rs2_data),
+        .result_o (alu_res[gp])
+    );
+
+    assign ex_live[gp] = alu_issue_i[gp].valid && !flush_i && !br_killed(
+        alu_issue_i[gp].uop.br_mask, br_update_q
+    );
+    assign ex_single[gp] = alu_issue_i[gp].valid && (alu_issue_i[gp].uop.fu != FuMul) &&
+                           (alu_issue_i[gp].uop.fu != FuDiv);
+  end
+
+  // ---- Branch unit and CSR access (ALU 0) -----------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */  // copy of the whole micro-op; ALU 0 reads a few fields
+  uop_t  ex0_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  br_taken;
+  xlen_t br_target;
+  xlen_t br_next;
+  xlen_t br_link;
+  logic  br_mispredict;
+  logic  br_valid;
+  logic  csr_valid;
+
+  assign ex0_uop = alu_issue_i[0].uop;
+
+  elm_branch_unit u_branch (
+      .br_op_i      (ex0_uop.br_op),
+      .pc_i         (ex0_uop.pc),
+      .is_rvc_i     (ex0_uop.is_rvc),
+      .imm_i        (ex0_uop.imm),
+      .rs1_i        (alu_issue_i[0].rs1_data),
+      .rs2_i        (alu_issue_i[0].rs2_data),
+      .pred_taken_i (ex0_uop.pred_taken),
+      .pred_target_i(ex0_uop.pred_target),
+      .taken_o      (br_taken),
+      .target_o     (br_target),
+      .next_pc_o    (br_next),
+      .link_o       (br_link),
+      .mispredict_o (br_mispredict)
+  );
+
+  assign br_valid  = ex_live[0] && (ex0_uop.fu == FuBranch);
+  assign csr_valid = ex_live[0] && (ex0_uop.fu == FuCsr);
+
+  always_comb begin : csr_request
+    csr_req_o       = '0;
+    csr_req_o.valid = csr_valid;
+    csr_req_o.op    = ex0_uop.csr_op;
+    csr_req_o.addr  = ex0_uop.insn[31:20];
+    csr_req_o.wdata = ex0_uop.csr_imm ? XLen'(ex0_uop.rs1) : alu_issue_i[0].rs1_data;
+    csr_req_o.read  = (ex0_uop.csr_op != CsrRw) || (ex0_uop.rd_type != RegNone);
+    csr_req_o.write = (ex0_uop.csr_op == CsrRw) || (ex0_uop.rs1 != '0);
+  end
+
+  always_comb begin : ex_results
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      ex_res[p] = alu_res[p];
+    end
+    if (ex0_uop.fu == FuBranch) begin
+      ex_res[0] = br_link;
+    end else if (ex0_uop.fu == FuCsr) begin
+      ex_res[0] = csr_rsp_i.rdata;
+    end
+  end
+
+  // Branch outputs, registered.
+  always_comb begin : branch_next
+    br_update_d               = '0;
+    br_update_d.valid         = br_valid;
+    br_update_d.mispredict    = br_valid && br_mispredict;
+    br_update_d.br_tag        = ex0_uop.br_tag;
+    br_update_d.rob_idx       = ex0_uop.rob_idx;
+    br_update_d.lq_idx        = ex0_uop.lq_idx;
+    br_update_d.sq_idx        = ex0_uop.sq_idx;
+
+    br_redirect_d             = '0;
+    br_redirect_d.valid       = br_valid && br_mispredict;
+    br_redirect_d.target      = br_next;
+    br_redirect_d.from_branch = 1'b1;
+    br_redirect_d.bp_meta     = ex0_uop.bp_meta;
+    br_redirect_d.taken       = br_taken;
+    br_redirect_d.cf_kind     = ex0_uop.cf_kind;
+    br_redirect_d.link        = br_link;
+
+    bp_update_d               = '0;
+    bp_update_d.valid         = br_valid;
+    bp_update_d.pc            = ex0_uop.pc;
+    bp_update_d.cf_kind       = ex0_uop.cf_kind;
+    bp_update_d.taken         = br_taken;
+    bp_update_d.target        = br_target;
+    bp_update_d.ghist         = ex0_uop.bp_meta.ghist;
+    bp_update_d.mispredict    = br_mispredict;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Multiplier and divider (last ALU)
+  // ---------------------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */  // copy of the whole micro-op; mul/div read a few fields
+  uop_t     exl_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     mul_start;
+  logic     mul_valid;
+  xlen_t    mul_data;
+  logic     mul_rd;
+  preg_t    mul_pdst;
+  rob_idx_t mul_rob_idx;
+  br_mask_t mul_br_mask;
+  logic     mul_busy_m3;
+  logic     div_start;
+  logic     div_busy;
+  logic     div_done;
+  logic     div_done_live;
+  logic     div_grant;
+  xlen_t    div_data;
+  logic     div_rd;
+  preg_t    div_pdst;
+  rob_idx_t div_rob_idx;
+  br_mask_t div_br_mask;
+
+  assign exl_uop   = alu_issue_i[LastAlu].uop;
+  assign mul_start = ex_live[LastAlu] && (exl_uop.fu == FuMul);
+  assign div_start = ex_live[LastAlu] && (exl_uop.fu == FuDiv);
+
+  elm_mul u_mul (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (mul_start),
+      .in_op_i      (exl_uop.mul_op),
+      .in_word_i    (exl_uop.is_word),
+      .in_a_i       (alu_issue_i[LastAlu].rs1_data),
+      .in_b_i       (alu_issue_i[LastAlu].rs2_data),
+      .in_rd_i      (exl_uop.rd_type == RegInt),
+      .in_pdst_i    (exl_uop.pdst),
+      .in_rob_idx_i (exl_uop.rob_idx),
+      .in_br_mask_i (exl_uop.br_mask),
+      .br_update_i  (br_update_q),
+      .flush_i      (flush_i),
+      .out_valid_o  (mul_valid),
+      .out_data_o   (mul_data),
+      .out_rd_o     (mul_rd),
+      .out_pdst_o   (mul_pdst),
+      .out_rob_idx_o(mul_rob_idx),
+      .out_br_mask_o(mul_br_mask),
+      .busy_m3_o    (mul_busy_m3)
+  );
+
+  // The divider writes and wakes in a cycle with no single-cycle micro-op in EX, no multiply
+  // in M3 and no multiply wakeup (M1) on the last ALU.
+  assign div_grant = div_done_live && !ex_single[LastAlu] && !mul_busy_m3 &&
+                     !(alu_issue_i[LastAlu].valid && exl_uop.fu == FuMul);
+
+  elm_div u_div (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (div_start),
+      .op_i       (exl_uop.div_op),
+      .word_i     (exl_uop.is_word),
+      .a_i        (alu_issue_i[LastAlu].rs1_data),
+      .b_i        (alu_issue_i[LastAlu].rs2_data),
+      .rd_i       (exl_uop.rd_type == RegInt),
+      .pdst_i     (exl_uop.pdst),
+      .rob_idx_i  (exl_uop.rob_idx),
+      .br_mask_i  (exl_uop.br_mask),
+      .busy_o     (div_busy),
+      .br_update_i(br_update_q),
+      .flush_i    (flush_i),
+      .done_o     (div_done),
+      .wb_grant_i (div_grant),
+      .done_live_o(div_done_live),
+      .result_o   (div_data),
+      .rd_o       (div_rd),
+      .pdst_o     (div_pdst),
+      .rob_idx_o  (div_rob_idx),
+      .br_mask_o  (div_br_mask)
+  );
+
+  assign div_busy_o   = div_busy || (alu_issue_i[LastAlu].valid && exl_uop.fu == FuDiv);
+  assign div_wb_req_o = div_done;
+
+  // ---------------------------------------------------------------------------------------
+  // Write ports, wakeups and completions
+  // ---------------------------------------------------------------------------------------
+  complete_t [NumAlus-1:0] cpl_d;
+  complete_t [NumAlus-1:0] cpl_q;
+  br_mask_t  [NumAlus-1:0] cpl_mask_d;
+  br_mask_t  [NumAlus-1:0] cpl_mask_q;
+  logic      [NumAlus-1:0] cpl_valid_q;
+
+  always_comb begin : write_back
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      int_wr_o[p]       = '0;
+      int_wakeup_o[p]   = '0;
+      cpl_d[p]          = '0;
+      cpl_mask_d[p]     = br_mask_update(alu_issue_i[p].uop.br_mask, br_update_q);
+      // Single-cycle micro-op in EX.
+      int_wr_o[p].valid = ex_live[p] && ex_single[p] && (alu_issue_i[p].uop.rd_type == RegInt);
+      int_wr_o[p].pdst  = alu_issue_i[p].uop.pdst;
+      int_wr_o[p].data  = ex_res[p];
+      cpl_d[p].valid    = ex_live[p] && ex_single[p];
+      cpl_d[p].rob_idx  = alu_issue_i[p].uop.rob_idx;
+      cpl_d[p].wdata    = ex_res[p];
+      if (p == 0 && ex0_uop.fu == FuCsr && csr_rsp_i.illegal) begin
+        cpl_d[p].exc_valid = 1'b1;
+        cpl_d[p].exc_cause = ExcIllegalInsn;
+        cpl_d[p].tval      = XLen'(ex0_uop.insn);
+      end
+      if (p == LastAlu) begin
+        // Multiply wakeup two cycles before its write.
+        int_wakeup_o[p].valid = mul_start && (exl_uop.rd_type == RegInt);
+        int_wakeup_o[p].pdst  = exl_uop.pdst;
+        if (mul_valid) begin
+          int_wr_o[p].valid = mul_rd;
+          int_wr_o[p].pdst  = mul_pdst;
+          int_wr_o[p].data  = mul_data;
+          cpl_d[p]          = '0;
+          cpl_d[p].valid    = 1'b1;
+          cpl_d[p].rob_idx  = mul_rob_idx;
+          cpl_d[p].wdata    = mul_data;
+          cpl_mask_d[p]     = mul_br_mask;
+        end else if (div_grant) begin
+          int_wr_o[p].valid     = div_rd;
+          int_wr_o[p].pdst      = div_pdst;
+          int_wr_o[p].data      = div_data;
+          int_wakeup_o[p].valid = div_rd;
+          int_wakeup_o[p].pdst  = div_pdst;
+          cpl_d[p]              = '0;
+          cpl_d[p].valid        = 1'b1;
+          cpl_d[p].rob_idx      = div_rob_idx;
+          cpl_d[p].wdata        = div_data;
+          cpl_mask_d[p]         = div_br_mask;
+        end
+      end
+    end
+  end
+
+  // Completions leave one cycle later; a mispredict or flush in that cycle still kills them.
+  always_comb begin : completion_out
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      int_cpl_o[p]       = cpl_q[p];
+      int_cpl_o[p].valid = cpl_valid_q[p] && !flush_i && !br_killed(cpl_mask_q[p], br_update_q);
+    end
+  end
+
+  assign br_update_o   = br_update_q;
+  assign br_redirect_o = br_redirect_q;
+  assign bp_update_o   = bp_update_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
+    if (!rst_ni) begin
+      br_update_q   <= '0;
+      br_redirect_q <= '0;
+      bp_update_q   <= '0;
+      cpl_valid_q   <= '0;
+      cpl_mask_q    <= '0;
+    end else begin
+      br_update_q   <= br_update_d;
+      br_redirect_q <= br_redirect_d;
+      bp_update_q   <= bp_update_d;
+      cpl_mask_q    <= cpl_mask_d;
+      for (int unsigned p = 0; p < NumAlus; p++) begin
+        cpl_valid_q[p] <= cpl_d[p].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : cpl_payload_regs
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      if (cpl_d[p].valid) begin
+        cpl_q[p] <= cpl_d[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+  if (NumAlus < 1 || NumAlus > elm_cfg_pkg::MaxAlus) begin : gen_chk_alus
+    $fatal(1, "elm_exec: Cfg.num_alus must be in 1..MaxAlus");
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously
+  // One writer per port and cycle on the last ALU.
+  a_last_port_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(ex_live[LastAlu] && ex_single[LastAlu] && (mul_valid || div_grant)))
+  else $error("elm_exec: two results on the last ALU's write port");
+  a_mul_div_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mul_valid && div_grant))
+  else $error("elm_exec: multiplier and divider write in one cycle");
+  a_div_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |-> !div_busy)
+  else $error("elm_exec: divide issued while the divider is busy");
+  for (genvar gp = 1; gp < NumAlus; gp++) begin : gen_chk_port0
+    a_branch_alu0 :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alu_issue_i[gp].valid |-> (alu_issue_i[gp].uop.fu != FuBranch &&
+                                 alu_issue_i[gp].uop.fu != FuCsr))
+    else $error("elm_exec: branch or CSR micro-op on an ALU other than 0");
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : elm_exec

@@ -1,0 +1,401 @@
+// elm_iq_age: issue queue with oldest-ready-first select (integer and FP queues).
+//
+// Function: up to NumAlloc micro-ops per cycle are written into free entries (the k-th
+//   allocation slot takes the k-th free entry, by a chain of priority encoders). Each source
+//   keeps its operand state (elm_issue_pkg::src_next). Per port, the oldest ready entry bound
+//   to that port whose class is enabled is selected (elm_age_matrix); with BranchPrio, port 0
+//   takes the oldest ready ClsBranch entry first. The selected micro-op enters the RF stage
+//   register; it is cancelled there (or already in IS) if a load it rests on is cancelled, and
+//   its entry returns to not issued. An entry is freed when its micro-op leaves RF valid.
+// Latency: allocated in cycle c, selectable in c + 1; select in c, RF in c + 1 (rf_*_o).
+// Handshakes: none; the caller allocates only when free_cnt_o (registered) allows.
+module elm_iq_age
+  import elm_pkg::*;
+  import elm_issue_pkg::*;
+#(
+    parameter int unsigned NumEntries = 24,   // queue entries
+    parameter int unsigned NumPorts   = 2,    // issue ports
+    parameter int unsigned NumAlloc   = 4,    // allocation slots per cycle
+    parameter int unsigned NumSrc     = 2,    // sources per micro-op (2 or 3)
+    parameter bit          BranchPrio = 1'b0  // port 0 selects ClsBranch entries first
+) (
+    // ---- Clock and reset ------------------------------------------------------------------
+    input  logic                                      clk_i,          // clock
+    input  logic                                      rst_ni,         // async reset, active low
+    // ---- Allocation (slots in program order, contiguous from slot 0) ----------------------
+    input  logic         [NumAlloc-1:0]               alloc_valid_i,  // slot allocates an entry
+    input  uop_t         [NumAlloc-1:0]               alloc_uop_i,    // micro-op (mask updated)
+    input  src_state_t   [NumAlloc-1:0][  NumSrc-1:0] alloc_src_i,    // source states, next cycle
+    input  logic         [NumAlloc-1:0][  NumSrc-1:0] alloc_fp_i,     // source is an FP register
+    input  preg_t        [NumAlloc-1:0][  NumSrc-1:0] alloc_tag_i,    // source register
+    input  logic         [NumAlloc-1:0][NumPorts-1:0] alloc_port_i,   // ports it may use
+    input  logic         [NumAlloc-1:0][         1:0] alloc_cls_i,    // class
+    input  logic         [NumAlloc-1:0]               alloc_wake_i,   // woken at select
+    output logic         [         4:0]               free_cnt_o,     // free entries (registered)
+    // ---- Wakeup, cancel, squash -----------------------------------------------------------
+    input  spec_wakeup_t [ MaxWake-1:0]               wake_i,         // wakeup buses
+    input  ld_dep_t                                   cancel_i,       // load cancel per pipe
+    input  br_update_t                                br_update_i,    // branch resolution
+    input  logic                                      flush_i,        // empty the queue
+    input  logic                                      head_valid_i,   // ROB not empty
+    input  rob_idx_t                                  head_idx_i,     // ROB head
+    // ---- Select ---------------------------------------------------------------------------
+    input  logic         [NumPorts-1:0][         3:0] cls_en_i,       // class enables per port
+    output logic         [NumPorts-1:0]               sel_valid_o,    // port selected an entry
+    output logic         [NumPorts-1:0][         1:0] sel_cls_o,      // class of the selection
+    output spec_wakeup_t [NumPorts-1:0]               sel_wake_o,     // select-time wakeup
+    // ---- RF stage -------------------------------------------------------------------------
+    output logic         [NumPorts-1:0]               rf_pending_o,   // RF register occupied
+    output logic         [NumPorts-1:0][         1:0] rf_cls_o,       // class in the RF register
+    output logic         [NumPorts-1:0]               rf_valid_o,     // leaves RF to the unit
+    output uop_t         [NumPorts-1:0]               rf_uop_o        // micro-op in RF
+);
+
+  localparam int unsigned IdxWidth = $clog2(NumEntries);
+  localparam int unsigned NumReq = NumPorts + (BranchPrio ? 1 : 0);
+  localparam int unsigned CntWidth = $clog2(NumEntries + 1);
+
+  typedef logic [IdxWidth-1:0] idx_t;
+
+  // ---- Entry state ----------------------------------------------------------------------
+  logic [NumEntries-1:0] valid_q, valid_d;
+  logic [NumEntries-1:0] issued_q, issued_d;
+  uop_t [NumEntries-1:0] uop_q, uop_d;  // payload; its br_mask field is not used
+  br_mask_t [NumEntries-1:0] mask_q, mask_d;  // branch masks (control, updated every cycle)
+  uop_t [NumEntries-1:0] uop_cur;  // payload with the current mask
+  logic [NumEntries-1:0] wr_en;  // entry payload written this cycle
+  src_state_t [NumEntries-1:0][NumSrc-1:0] src_q, src_d;
+  logic [NumEntries-1:0][NumSrc-1:0] fp_q, fp_d;
+  preg_t [NumEntries-1:0][NumSrc-1:0] tag_q, tag_d;
+  logic [NumEntries-1:0][NumPorts-1:0] port_q, port_d;
+  logic [NumEntries-1:0][1:0] cls_q, cls_d;
+  logic [NumEntries-1:0] wsel_q, wsel_d;
+  logic [CntWidth-1:0] free_cnt_q, free_cnt_d;
+
+  // ---- RF stage -------------------------------------------------------------------------
+  logic [NumPorts-1:0] rf_valid_q, rf_valid_d;
+  idx_t [NumPorts-1:0] rf_idx_q, rf_idx_d;
+  uop_t [NumPorts-1:0] rf_uop_q, rf_uop_d;
+  ld_dep_t [NumPorts-1:0] rf_dep_q, rf_dep_d;
+  logic [NumPorts-1:0][1:0] rf_cls_q, rf_cls_d;
+  logic [NumPorts-1:0]                 rf_cancel;  // cancelled in RF: back to queue
+
+  // ---- Allocation: k-th slot takes the k-th free entry ----------------------------------
+  logic [NumAlloc-1:0][NumEntries-1:0] free_vec;
+  idx_t [NumAlloc-1:0]                 alloc_idx;
+  logic [NumAlloc-1:0]                 alloc_found;
+
+  assign free_vec[0] = ~valid_q;
+
+  for (genvar gs = 0; gs < NumAlloc; gs++) begin : gen_alloc
+    elm_prio_enc #(
+        .N(NumEntries)
+    ) u_free_enc (
+        .in_i   (free_vec[gs]),
+        .idx_o  (alloc_idx[gs]),
+        .valid_o(alloc_found[gs])
+    );
+    if (gs + 1 < NumAlloc) begin : gen_next
+      assign free_vec[gs+1] = free_vec[gs] & ~(NumEntries'(alloc_found[gs]) << alloc_idx[gs]);
+    end
+  end
+
+  // ---- Requests -------------------------------------------------------------------------
+  logic    [NumEntries-1:0]                 entry_ready;
+  logic    [    NumReq-1:0][NumEntries-1:0] req;
+  logic    [    NumReq-1:0][NumEntries-1:0] oldest;
+  logic    [  NumPorts-1:0][NumEntries-1:0] grant;
+  ld_dep_t [NumEntries-1:0]                 entry_dq0;
+  ld_dep_t [NumEntries-1:0]                 entry_dq1;
+
+  always_comb begin : entry_requests
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      logic srcs_rdy;
+      srcs_rdy     = 1'b1;
+      entry_dq0[e] = '0;
+      entry_dq1[e] = '0;
+      for (int unsigned s = 0; s < NumSrc; s++) begin
+        srcs_rdy     = srcs_rdy & src_q[e][s].rdy;
+        entry_dq0[e] = entry_dq0[e] | src_q[e][s].dq0;
+        entry_dq1[e] = entry_dq1[e] | src_q[e][s].dq1;
+      end
+      entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_rdy && !br_killed(mask_q[e], br_update_i)
+          && (!uop_q[e].at_head || (head_valid_i && head_idx_i == uop_q[e].rob_idx));
+    end
+  end
+
+  always_comb begin : port_requests
+    req = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        logic r;
+        r = entry_ready[e] && port_q[e][p] && cls_en_i[p][cls_q[e]];
+        if (BranchPrio && p == 0) begin
+          req[0][e]        = r && (cls_q[e] != ClsBranch);
+          req[NumReq-1][e] = r && (cls_q[e] == ClsBranch);
+        end else begin
+          req[p][e] = r;
+        end
+      end
+    end
+  end
+
+  elm_age_matrix #(
+      .NumEntries(NumEntries),
+      .NumAlloc  (NumAlloc),
+      .NumReq    (NumReq)
+  ) u_age (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(alloc_valid_i & ~{NumAlloc{flush_i}}),
+      .alloc_idx_i  (alloc_idx),
+      .req_i        (req),
+      .oldest_o     (oldest)
+  );
+
+  // Port 0 with branch priority: a ready branch wins over any other micro-op.
+  always_comb begin : grants
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      grant[p] = oldest[p];
+    end
+    if (BranchPrio && (oldest[NumReq-1] != '0)) begin
+      grant[0] = oldest[NumReq-1];
+    end
+  end
+
+  // ---- Selected entry per port: index, payload, dependence ------------------------------
+  idx_t    [NumPorts-1:0] sel_idx;
+  logic    [NumPorts-1:0] sel_kill;  // selected, but rests on a load cancelled now
+  uop_t    [NumPorts-1:0] sel_uop;
+  ld_dep_t [NumPorts-1:0] sel_dq0;
+  ld_dep_t [NumPorts-1:0] sel_dq1;
+  logic    [NumPorts-1:0] sel_wsel;
+
+  for (genvar gp = 0; gp < NumPorts; gp++) begin : gen_sel
+    elm_onehot_to_bin #(
+        .N(NumEntries)
+    ) u_sel_bin (
+        .onehot_i(grant[gp]),
+        .bin_o   (sel_idx[gp])
+    );
+
+    always_comb begin : sel_mux
+      sel_uop[gp]   = '0;
+      sel_dq0[gp]   = '0;
+      sel_dq1[gp]   = '0;
+      sel_wsel[gp]  = 1'b0;
+      sel_cls_o[gp] = '0;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (grant[gp][e]) begin
+          sel_uop[gp]   = sel_uop[gp] | uop_cur[e];
+          sel_dq0[gp]   = sel_dq0[gp] | entry_dq0[e];
+          sel_dq1[gp]   = sel_dq1[gp] | entry_dq1[e];
+          sel_wsel[gp]  = sel_wsel[gp] | wsel_q[e];
+          sel_cls_o[gp] = sel_cls_o[gp] | cls_q[e];
+        end
+      end
+    end
+
+    assign sel_valid_o[gp] = |grant[gp];
+    assign sel_kill[gp]    = (sel_dq1[gp] & cancel_i) != '0;
+
+    // The wakeup carries the dependence; consumers drop it themselves on a cancel.
+    always_comb begin : sel_wakeup
+      sel_wake_o[gp]        = '0;
+      sel_wake_o[gp].valid  = sel_valid_o[gp] && sel_wsel[gp];
+      sel_wake_o[gp].fp     = 1'b0;
+      sel_wake_o[gp].pdst   = sel_uop[gp].pdst;
+      sel_wake_o[gp].ld_new = '0;
+      sel_wake_o[gp].dep1   = sel_dq0[gp];
+      sel_wake_o[gp].dep2   = sel_dq1[gp];
+    end
+  end
+
+  // ---- RF stage -------------------------------------------------------------------------
+  always_comb begin : rf_next
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      rf_valid_d[p]       = sel_valid_o[p] && !sel_kill[p] && !flush_i;
+      rf_idx_d[p]         = sel_idx[p];
+      rf_uop_d[p]         = sel_uop[p];
+      rf_uop_d[p].br_mask = br_mask_update(sel_uop[p].br_mask, br_update_i);
+      rf_dep_d[p]         = sel_dq0[p];
+      rf_cls_d[p]         = sel_cls_o[p];
+    end
+  end
+
+  always_comb begin : rf_out
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      rf_cancel[p] = rf_valid_q[p] && ((rf_dep_q[p] & cancel_i) != '0);
+      rf_valid_o[p] = rf_valid_q[p] && !rf_cancel[p] && !flush_i &&
+          !br_killed(rf_uop_q[p].br_mask, br_update_i);
+      rf_uop_o[p] = rf_uop_q[p];
+      rf_uop_o[p].br_mask = br_mask_update(rf_uop_q[p].br_mask, br_update_i);
+    end
+  end
+
+  assign rf_pending_o = rf_valid_q;
+  assign rf_cls_o     = rf_cls_q;
+
+  // ---- Entry next state -----------------------------------------------------------------
+  always_comb begin : entry_next
+    valid_d  = valid_q;
+    issued_d = issued_q;
+    uop_d    = uop_q;
+    wr_en    = '0;
+    fp_d     = fp_q;
+    tag_d    = tag_q;
+    port_d   = port_q;
+    cls_d    = cls_q;
+    wsel_d   = wsel_q;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      mask_d[e] = br_mask_update(mask_q[e], br_update_i);
+      for (int unsigned s = 0; s < NumSrc; s++) begin
+        src_d[e][s] = src_next(src_q[e][s], fp_q[e][s], tag_q[e][s], wake_i, cancel_i);
+      end
+      if (br_killed(mask_q[e], br_update_i)) begin
+        valid_d[e] = 1'b0;
+      end
+    end
+    // Select, cancel in RF, leave RF.
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (sel_valid_o[p] && !sel_kill[p]) begin
+        issued_d[sel_idx[p]] = 1'b1;
+      end
+      if (rf_cancel[p]) begin
+        issued_d[rf_idx_q[p]] = 1'b0;
+      end
+      if (rf_valid_o[p]) begin
+        valid_d[rf_idx_q[p]] = 1'b0;
+      end
+    end
+    // Allocation.
+    for (int unsigned a = 0; a < NumAlloc; a++) begin
+      if (alloc_valid_i[a]) begin
+        valid_d[alloc_idx[a]]  = 1'b1;
+        issued_d[alloc_idx[a]] = 1'b0;
+        uop_d[alloc_idx[a]]    = alloc_uop_i[a];
+        mask_d[alloc_idx[a]]   = alloc_uop_i[a].br_mask;
+        wr_en[alloc_idx[a]]    = 1'b1;
+        src_d[alloc_idx[a]]    = alloc_src_i[a];
+        fp_d[alloc_idx[a]]     = alloc_fp_i[a];
+        tag_d[alloc_idx[a]]    = alloc_tag_i[a];
+        port_d[alloc_idx[a]]   = alloc_port_i[a];
+        cls_d[alloc_idx[a]]    = alloc_cls_i[a];
+        wsel_d[alloc_idx[a]]   = alloc_wake_i[a];
+      end
+    end
+    if (flush_i) begin
+      valid_d = '0;
+    end
+  end
+
+  // Free entries after this cycle's allocations and frees.
+  always_comb begin : free_count
+    free_cnt_d = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      free_cnt_d = free_cnt_d + CntWidth'(!valid_d[e]);
+    end
+  end
+
+  assign free_cnt_o = 5'(free_cnt_q);
+
+  // ---- Registers ------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
+    if (!rst_ni) begin
+      valid_q    <= '0;
+      issued_q   <= '0;
+      mask_q     <= '0;
+      src_q      <= '0;
+      rf_valid_q <= '0;
+      free_cnt_q <= CntWidth'(NumEntries);
+    end else begin
+      valid_q    <= valid_d;
+      issued_q   <= issued_d;
+      mask_q     <= mask_d;
+      src_q      <= src_d;
+      rf_valid_q <= rf_valid_d;
+      free_cnt_q <= free_cnt_d;
+    end
+  end
+
+  // Payload: loaded on allocation; the branch mask is control and updated every cycle.
+  always_ff @(posedge clk_i) begin : payload_regs
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (wr_en[e]) begin
+        uop_q[e]  <= uop_d[e];
+        fp_q[e]   <= fp_d[e];
+        tag_q[e]  <= tag_d[e];
+        port_q[e] <= port_d[e];
+        cls_q[e]  <= cls_d[e];
+        wsel_q[e] <= wsel_d[e];
+      end
+    end
+  end
+
+  always_comb begin : current_payload
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      uop_cur[e]         = uop_q[e];
+      uop_cur[e].br_mask = mask_q[e];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : rf_payload_regs
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (sel_valid_o[p]) begin
+        rf_idx_q[p] <= rf_idx_d[p];
+        rf_uop_q[p] <= rf_uop_d[p];
+        rf_dep_q[p] <= rf_dep_d[p];
+        rf_cls_q[p] <= rf_cls_d[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+  if (NumEntries < 2 || NumEntries > 31) begin : gen_chk_entries
+    $fatal(1, "elm_iq_age: NumEntries must be in 2..31 (free count is 5 bits)");
+  end
+  if (NumSrc < 1 || NumSrc > 3) begin : gen_chk_src
+    $fatal(1, "elm_iq_age: NumSrc must be in 1..3");
+  end
+  if (NumPorts < 1) begin : gen_chk_ports
+    $fatal(1, "elm_iq_age: NumPorts must be at least 1");
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously
+  for (genvar ga = 0; ga < NumAlloc; ga++) begin : gen_chk_alloc
+    a_alloc_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i[ga] |-> alloc_found[ga])
+    else $error("elm_iq_age: allocation without a free entry");
+    if (ga > 0) begin : gen_contig
+      a_alloc_contig :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_valid_i[ga] |-> alloc_valid_i[ga-1])
+      else $error("elm_iq_age: allocation slots not contiguous");
+    end
+  end
+  for (genvar gp = 0; gp < NumPorts; gp++) begin : gen_chk_port
+    a_grant_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant[gp]))
+    else $error("elm_iq_age: grant not one-hot");
+    for (genvar gq = gp + 1; gq < NumPorts; gq++) begin : gen_pair
+      a_grant_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) (grant[gp] & grant[gq]) == '0)
+      else $error("elm_iq_age: one entry granted to two ports");
+    end
+    a_rf_entry_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rf_valid_q[gp] && !flush_i) |-> (valid_q[rf_idx_q[gp]] && issued_q[rf_idx_q[gp]]))
+    else $error("elm_iq_age: RF micro-op without its issued entry");
+  end
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_cnt_q == CntWidth'($countones(
+      ~valid_q
+  )))
+  else $error("elm_iq_age: free count does not match the entries");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : elm_iq_age

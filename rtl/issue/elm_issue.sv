@@ -1,0 +1,550 @@
+// elm_issue: issue queues, busy tables, physical register files and register read.
+//
+// Function: dispatch (elm_issue_dispatch: busy tables, routing) writes micro-ops into the
+//   integer (elm_iq_age, one port per ALU), memory (elm_iq_mem, in order, one port per address
+//   pipe) and FP (elm_iq_age, one port) queues;
+//   sources start from the busy tables' next state. Wakeups: integer single-cycle micro-ops at
+//   select, multiplier/divider (int_wakeup_i), loads in AG (ld_wakeup_i, cancelled by
+//   ld_cancel_i in DC2), FPU (fpu_wakeup_i). The RF stage reads both register files with
+//   same-cycle bypass of every write port and registers issue_t with final operands.
+// Latency: dispatch c, select c + 1 at the earliest, RF c + 2, issue_t valid in c + 3 (EX).
+// Handshakes: dispatch is unconditional (rename checks *_iq_free_o, registered); agu_ready_i
+//   and fpu_ready_i are sampled in the select cycle; div_busy_i / div_wb_req_i from elm_exec
+//   gate selection of divides and of last-ALU writers (write-port reservation).
+module elm_issue
+  import elm_pkg::*;
+  import elm_issue_pkg::*;
+#(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
+) (
+    // ---- Clock and reset ------------------------------------------------------------------
+    input  logic                                clk_i,          // clock
+    input  logic                                rst_ni,         // asynchronous reset, active low
+    // ---- Dispatch -------------------------------------------------------------------------
+    input  logic         [Cfg.decode_width-1:0] dis_valid_i,    // slot dispatches
+    input  uop_t         [Cfg.decode_width-1:0] dis_uops_i,     // renamed micro-ops
+    output logic         [                 4:0] int_iq_free_o,  // free integer queue entries
+    output logic         [                 4:0] mem_iq_free_o,  // free memory queue entries
+    output logic         [                 4:0] fp_iq_free_o,   // free FP queue entries
+    // ---- Issue to execution units ---------------------------------------------------------
+    output issue_t       [    Cfg.num_alus-1:0] alu_issue_o,    // to elm_exec, one per ALU
+    output issue_t       [    Cfg.num_agus-1:0] mem_issue_o,    // to the address pipes
+    input  logic         [    Cfg.num_agus-1:0] agu_ready_i,    // pipe takes a micro-op
+    output issue_t                              fp_issue_o,     // to the FPU
+    input  fpu_ready_t                          fpu_ready_i,    // FPU pipes that take one
+    // ---- Integer execution ----------------------------------------------------------------
+    input  prf_write_t   [    Cfg.num_alus-1:0] int_wr_i,       // ALU/mul/div results
+    input  wakeup_t      [    Cfg.num_alus-1:0] int_wakeup_i,   // mul/div wakeups
+    input  logic                                div_busy_i,     // divider holds or gets one
+    input  logic                                div_wb_req_i,   // divider waits for its write
+    // ---- Load-store unit ------------------------------------------------------------------
+    input  load_result_t [    Cfg.num_agus-1:0] ld_res_i,       // load results (DC2)
+    input  wakeup_t      [    Cfg.num_agus-1:0] ld_wakeup_i,    // load wakeups (AG)
+    input  wakeup_t      [    Cfg.num_agus-1:0] ld_cancel_i,    // load cancels (DC2)
+    // ---- FPU ------------------------------------------------------------------------------
+    input  fpu_result_t  [                 1:0] fpu_res_i,      // FPU results
+    input  wakeup_t      [                 1:0] fpu_wakeup_i,   // FPU wakeups
+    // ---- Branch resolution, flush, commit -------------------------------------------------
+    input  br_update_t                          br_update_i,    // resolution (from elm_exec)
+    input  logic                                flush_i,        // drop every micro-op
+    input  commit_lsu_t                         commit_i,       // ROB head for at_head uops
+    input  rm_e                                 frm_i           // dynamic rounding mode
+);
+
+  // ---------------------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned DecodeWidth = Cfg.decode_width;
+  localparam int unsigned NumAlus = Cfg.num_alus;
+  localparam int unsigned NumAgus = Cfg.num_agus;
+  localparam int unsigned IntIqEntries = Cfg.int_iq_entries;
+  localparam int unsigned MemIqEntries = Cfg.mem_iq_entries;
+  localparam int unsigned FpIqEntries = Cfg.fp_iq_entries;
+  localparam int unsigned NumIntPregs = Cfg.int_pregs;
+  localparam int unsigned NumFpPregs = Cfg.fp_pregs;
+  localparam int unsigned LastAlu = NumAlus - 1;  // multiplier and divider
+  localparam int unsigned NumFpuPorts = 2;
+  // Register file ports
+  localparam int unsigned IntRdAgu = 2 * NumAlus;  // first address-pipe read port
+  localparam int unsigned IntRdFp = 2 * NumAlus + 2 * NumAgus;  // FP issue integer operand
+  localparam int unsigned NumIntRd = IntRdFp + 1;
+  localparam int unsigned NumIntWr = NumAlus + NumAgus + NumFpuPorts;
+  localparam int unsigned FpRdAgu = 3;  // first store-data read port
+  localparam int unsigned NumFpRd = 3 + NumAgus;
+  localparam int unsigned NumFpWr = NumAgus + NumFpuPorts;
+  // Wakeup bus positions
+  localparam int unsigned WakeSel = 0;
+  localparam int unsigned WakeExec = elm_cfg_pkg::MaxAlus;
+  localparam int unsigned WakeLoad = 2 * elm_cfg_pkg::MaxAlus;
+  localparam int unsigned WakeFpu = 2 * elm_cfg_pkg::MaxAlus + elm_cfg_pkg::MaxAgus;
+
+  // ---------------------------------------------------------------------------------------
+  // Wakeup buses and cancels
+  // ---------------------------------------------------------------------------------------
+  spec_wakeup_t [MaxWake-1:0] wake;
+  spec_wakeup_t [NumAlus-1:0] int_sel_wake;
+  ld_dep_t                    cancel;
+
+  always_comb begin : wake_buses
+    wake   = '0;
+    cancel = '0;
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      wake[WakeSel+p]        = int_sel_wake[p];
+      wake[WakeExec+p].valid = int_wakeup_i[p].valid;
+      wake[WakeExec+p].fp    = int_wakeup_i[p].fp;
+      wake[WakeExec+p].pdst  = int_wakeup_i[p].pdst;
+    end
+    for (int unsigned a = 0; a < NumAgus; a++) begin
+      wake[WakeLoad+a].valid     = ld_wakeup_i[a].valid;
+      wake[WakeLoad+a].fp        = ld_wakeup_i[a].fp;
+      wake[WakeLoad+a].pdst      = ld_wakeup_i[a].pdst;
+      wake[WakeLoad+a].ld_new[a] = 1'b1;
+      cancel[a]                  = ld_cancel_i[a].valid;
+    end
+    for (int unsigned f = 0; f < NumFpuPorts; f++) begin
+      wake[WakeFpu+f].valid = fpu_wakeup_i[f].valid;
+      wake[WakeFpu+f].fp    = fpu_wakeup_i[f].fp;
+      wake[WakeFpu+f].pdst  = fpu_wakeup_i[f].pdst;
+    end
+  end
+
+  // Dispatch: per-queue allocation slots in program order, integer port assignment
+  // ---------------------------------------------------------------------------------------
+  logic       [DecodeWidth-1:0]              int_alloc_valid;
+  uop_t       [DecodeWidth-1:0]              int_alloc_uop;
+  src_state_t [DecodeWidth-1:0][        1:0] int_alloc_src;
+  logic       [DecodeWidth-1:0][        1:0] int_alloc_fp;
+  preg_t      [DecodeWidth-1:0][        1:0] int_alloc_tag;
+  logic       [DecodeWidth-1:0][NumAlus-1:0] int_alloc_port;
+  logic       [DecodeWidth-1:0][        1:0] int_alloc_cls;
+  logic       [DecodeWidth-1:0]              int_alloc_wake;
+  logic       [DecodeWidth-1:0]              mem_alloc_valid;
+  uop_t       [DecodeWidth-1:0]              mem_alloc_uop;
+  src_state_t [DecodeWidth-1:0][        1:0] mem_alloc_src;
+  logic       [DecodeWidth-1:0][        1:0] mem_alloc_fp;
+  preg_t      [DecodeWidth-1:0][        1:0] mem_alloc_tag;
+  logic       [DecodeWidth-1:0]              fp_alloc_valid;
+  uop_t       [DecodeWidth-1:0]              fp_alloc_uop;
+  src_state_t [DecodeWidth-1:0][        2:0] fp_alloc_src;
+  logic       [DecodeWidth-1:0][        2:0] fp_alloc_fp;
+  preg_t      [DecodeWidth-1:0][        2:0] fp_alloc_tag;
+  logic       [DecodeWidth-1:0][        1:0] fp_alloc_cls;
+
+  elm_issue_dispatch #(
+      .Cfg(Cfg)
+  ) u_dispatch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .dis_valid_i      (dis_valid_i),
+      .dis_uops_i       (dis_uops_i),
+      .wake_i           (wake),
+      .cancel_i         (cancel),
+      .br_update_i      (br_update_i),
+      .flush_i          (flush_i),
+      .int_alloc_valid_o(int_alloc_valid),
+      .int_alloc_uop_o  (int_alloc_uop),
+      .int_alloc_src_o  (int_alloc_src),
+      .int_alloc_fp_o   (int_alloc_fp),
+      .int_alloc_tag_o  (int_alloc_tag),
+      .int_alloc_port_o (int_alloc_port),
+      .int_alloc_cls_o  (int_alloc_cls),
+      .int_alloc_wake_o (int_alloc_wake),
+      .mem_alloc_valid_o(mem_alloc_valid),
+      .mem_alloc_uop_o  (mem_alloc_uop),
+      .mem_alloc_src_o  (mem_alloc_src),
+      .mem_alloc_fp_o   (mem_alloc_fp),
+      .mem_alloc_tag_o  (mem_alloc_tag),
+      .fp_alloc_valid_o (fp_alloc_valid),
+      .fp_alloc_uop_o   (fp_alloc_uop),
+      .fp_alloc_src_o   (fp_alloc_src),
+      .fp_alloc_fp_o    (fp_alloc_fp),
+      .fp_alloc_tag_o   (fp_alloc_tag),
+      .fp_alloc_cls_o   (fp_alloc_cls)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Integer queue and write-port reservations of the last ALU
+  // ---------------------------------------------------------------------------------------
+  logic [NumAlus-1:0][3:0] int_cls_en;
+  logic [NumAlus-1:0]      int_sel_valid;
+  logic [NumAlus-1:0][1:0] int_sel_cls;
+  logic [NumAlus-1:0]      int_rf_pending;
+  logic [NumAlus-1:0][1:0] int_rf_cls;
+  logic [NumAlus-1:0]      int_rf_valid;
+  uop_t [NumAlus-1:0]      int_rf_uop;
+  logic [1:0] mul_resv_q, mul_resv_d;  // [0]: EX write slot taken in two cycles
+  logic [4:0] int_free;
+
+  // A multiply selected in s writes in s + 4, the EX cycle of a micro-op selected in s + 2.
+  always_comb begin : mul_reservation
+    mul_resv_d[1] = int_sel_valid[LastAlu] && (int_sel_cls[LastAlu] == ClsMul) && !flush_i;
+    mul_resv_d[0] = mul_resv_q[1] && !flush_i;
+  end
+
+  always_comb begin : int_class_enable
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      int_cls_en[p] = 4'b1111;
+      if (p == LastAlu) begin
+        int_cls_en[p][ClsSingle] = !mul_resv_q[0] && !div_wb_req_i;
+        int_cls_en[p][ClsBranch] = !mul_resv_q[0] && !div_wb_req_i;
+        int_cls_en[p][ClsMul]    = !div_wb_req_i;
+        int_cls_en[p][ClsDiv]    = !div_busy_i &&
+                                   !(int_rf_pending[p] && int_rf_cls[p] == ClsDiv);
+      end
+    end
+  end
+
+  elm_iq_age #(
+      .NumEntries(IntIqEntries),
+      .NumPorts  (NumAlus),
+      .NumAlloc  (DecodeWidth),
+      .NumSrc    (2),
+      .BranchPrio(1'b1)
+  ) u_int_iq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(int_alloc_valid),
+      .alloc_uop_i  (int_alloc_uop),
+      .alloc_src_i  (int_alloc_src),
+      .alloc_fp_i   (int_alloc_fp),
+      .alloc_tag_i  (int_alloc_tag),
+      .alloc_port_i (int_alloc_port),
+      .alloc_cls_i  (int_alloc_cls),
+      .alloc_wake_i (int_alloc_wake),
+      .free_cnt_o   (int_free),
+      .wake_i       (wake),
+      .cancel_i     (cancel),
+      .br_update_i  (br_update_i),
+      .flush_i      (flush_i),
+      .head_valid_i (commit_i.head_valid),
+      .head_idx_i   (commit_i.head_idx),
+      .cls_en_i     (int_cls_en),
+      .sel_valid_o  (int_sel_valid),
+      .sel_cls_o    (int_sel_cls),
+      .sel_wake_o   (int_sel_wake),
+      .rf_pending_o (int_rf_pending),
+      .rf_cls_o     (int_rf_cls),
+      .rf_valid_o   (int_rf_valid),
+      .rf_uop_o     (int_rf_uop)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Memory queue
+  // ---------------------------------------------------------------------------------------
+  logic [NumAgus-1:0] mem_rf_valid;
+  uop_t [NumAgus-1:0] mem_rf_uop;
+  logic [        4:0] mem_free;
+
+  elm_iq_mem #(
+      .NumEntries(MemIqEntries),
+      .NumPorts  (NumAgus),
+      .NumAlloc  (DecodeWidth),
+      .NumSrc    (2)
+  ) u_mem_iq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(mem_alloc_valid),
+      .alloc_uop_i  (mem_alloc_uop),
+      .alloc_src_i  (mem_alloc_src),
+      .alloc_fp_i   (mem_alloc_fp),
+      .alloc_tag_i  (mem_alloc_tag),
+      .free_cnt_o   (mem_free),
+      .wake_i       (wake),
+      .cancel_i     (cancel),
+      .br_update_i  (br_update_i),
+      .flush_i      (flush_i),
+      .head_valid_i (commit_i.head_valid),
+      .head_idx_i   (commit_i.head_idx),
+      .port_ready_i (agu_ready_i),
+      .rf_valid_o   (mem_rf_valid),
+      .rf_uop_o     (mem_rf_uop)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // FP queue
+  // ---------------------------------------------------------------------------------------
+  logic         [0:0][3:0] fp_cls_en;
+  logic         [0:0]      fp_sel_valid;
+  logic         [0:0][1:0] fp_sel_cls;
+  spec_wakeup_t [0:0]      fp_sel_wake;
+  logic         [0:0]      fp_rf_pending;
+  logic         [0:0][1:0] fp_rf_cls;
+  logic         [0:0]      fp_rf_valid;
+  uop_t         [0:0]      fp_rf_uop;
+  logic         [4:0]      fp_free;
+
+  always_comb begin : fp_class_enable
+    fp_cls_en                = '0;
+    fp_cls_en[0][ClsFma]     = fpu_ready_i.fma;
+    fp_cls_en[0][ClsMisc]    = fpu_ready_i.misc;
+    fp_cls_en[0][ClsDivSqrt] = fpu_ready_i.divsqrt;
+  end
+
+  elm_iq_age #(
+      .NumEntries(FpIqEntries),
+      .NumPorts  (1),
+      .NumAlloc  (DecodeWidth),
+      .NumSrc    (3),
+      .BranchPrio(1'b0)
+  ) u_fp_iq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(fp_alloc_valid),
+      .alloc_uop_i  (fp_alloc_uop),
+      .alloc_src_i  (fp_alloc_src),
+      .alloc_fp_i   (fp_alloc_fp),
+      .alloc_tag_i  (fp_alloc_tag),
+      .alloc_port_i ({DecodeWidth{1'b1}}),
+      .alloc_cls_i  (fp_alloc_cls),
+      .alloc_wake_i ('0),
+      .free_cnt_o   (fp_free),
+      .wake_i       (wake),
+      .cancel_i     (cancel),
+      .br_update_i  (br_update_i),
+      .flush_i      (flush_i),
+      .head_valid_i (commit_i.head_valid),
+      .head_idx_i   (commit_i.head_idx),
+      .cls_en_i     (fp_cls_en),
+      .sel_valid_o  (fp_sel_valid),
+      .sel_cls_o    (fp_sel_cls),
+      .sel_wake_o   (fp_sel_wake),
+      .rf_pending_o (fp_rf_pending),
+      .rf_cls_o     (fp_rf_cls),
+      .rf_valid_o   (fp_rf_valid),
+      .rf_uop_o     (fp_rf_uop)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Register files: write ports are the bypass network of the RF stage
+  // ---------------------------------------------------------------------------------------
+  logic  [NumIntWr-1:0] int_wr_valid;
+  preg_t [NumIntWr-1:0] int_wr_preg;
+  xlen_t [NumIntWr-1:0] int_wr_data;
+  logic  [ NumFpWr-1:0] fp_wr_valid;
+  preg_t [ NumFpWr-1:0] fp_wr_preg;
+  xlen_t [ NumFpWr-1:0] fp_wr_data;
+  preg_t [NumIntRd-1:0] int_rd_preg;
+  xlen_t [NumIntRd-1:0] int_rd_data;
+  preg_t [ NumFpRd-1:0] fp_rd_preg;
+  xlen_t [ NumFpRd-1:0] fp_rd_data;
+
+  always_comb begin : write_ports
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      int_wr_valid[p] = int_wr_i[p].valid && !int_wr_i[p].fp;
+      int_wr_preg[p]  = int_wr_i[p].pdst;
+      int_wr_data[p]  = int_wr_i[p].data;
+    end
+    for (int unsigned a = 0; a < NumAgus; a++) begin
+      int_wr_valid[NumAlus+a] = ld_res_i[a].valid && !ld_res_i[a].fp;
+      int_wr_preg[NumAlus+a]  = ld_res_i[a].pdst;
+      int_wr_data[NumAlus+a]  = ld_res_i[a].data;
+      fp_wr_valid[a]          = ld_res_i[a].valid && ld_res_i[a].fp;
+      fp_wr_preg[a]           = ld_res_i[a].pdst;
+      fp_wr_data[a]           = ld_res_i[a].data;
+    end
+    for (int unsigned f = 0; f < NumFpuPorts; f++) begin
+      int_wr_valid[NumAlus+NumAgus+f] = fpu_res_i[f].valid && fpu_res_i[f].rd_valid &&
+                                        !fpu_res_i[f].fp;
+      int_wr_preg[NumAlus+NumAgus+f] = fpu_res_i[f].pdst;
+      int_wr_data[NumAlus+NumAgus+f] = fpu_res_i[f].data;
+      fp_wr_valid[NumAgus+f] = fpu_res_i[f].valid && fpu_res_i[f].rd_valid && fpu_res_i[f].fp;
+      fp_wr_preg[NumAgus+f] = fpu_res_i[f].pdst;
+      fp_wr_data[NumAgus+f] = fpu_res_i[f].data;
+    end
+  end
+
+  always_comb begin : read_ports
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      int_rd_preg[2*p]   = int_rf_uop[p].prs1;
+      int_rd_preg[2*p+1] = int_rf_uop[p].prs2;
+    end
+    for (int unsigned a = 0; a < NumAgus; a++) begin
+      int_rd_preg[IntRdAgu+2*a]   = mem_rf_uop[a].prs1;
+      int_rd_preg[IntRdAgu+2*a+1] = mem_rf_uop[a].prs2;
+      fp_rd_preg[FpRdAgu+a]       = mem_rf_uop[a].prs2;
+    end
+    int_rd_preg[IntRdFp] = fp_rf_uop[0].prs1;
+    fp_rd_preg[0]        = fp_rf_uop[0].prs1;
+    fp_rd_preg[1]        = fp_rf_uop[0].prs2;
+    fp_rd_preg[2]        = fp_rf_uop[0].prs3;
+  end
+
+  elm_prf #(
+      .NumRegs(NumIntPregs),
+      .NumRd  (NumIntRd),
+      .NumWr  (NumIntWr),
+      .ZeroReg(1'b1)
+  ) u_int_prf (
+      .clk_i     (clk_i),
+      .wr_valid_i(int_wr_valid),
+      .wr_preg_i (int_wr_preg),
+      .wr_data_i (int_wr_data),
+      .rd_preg_i (int_rd_preg),
+      .rd_data_o (int_rd_data)
+  );
+
+  elm_prf #(
+      .NumRegs(NumFpPregs),
+      .NumRd  (NumFpRd),
+      .NumWr  (NumFpWr),
+      .ZeroReg(1'b0)
+  ) u_fp_prf (
+      .clk_i     (clk_i),
+      .wr_valid_i(fp_wr_valid),
+      .wr_preg_i (fp_wr_preg),
+      .wr_data_i (fp_wr_data),
+      .rd_preg_i (fp_rd_preg),
+      .rd_data_o (fp_rd_data)
+  );
+
+  // Operand by register file of the source (zero without a source).
+  function automatic xlen_t operand(reg_type_e t, xlen_t int_val, xlen_t fp_val);
+    unique case (t)
+      RegInt:  return int_val;
+      RegFp:   return fp_val;
+      default: return '0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Issue registers (end of RF)
+  // ---------------------------------------------------------------------------------------
+  issue_t [NumAlus-1:0] alu_issue_q, alu_issue_d;
+  issue_t [NumAgus-1:0] mem_issue_q, mem_issue_d;
+  issue_t fp_issue_q, fp_issue_d;
+
+  always_comb begin : issue_next
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      alu_issue_d[p].valid    = int_rf_valid[p];
+      alu_issue_d[p].uop      = int_rf_uop[p];
+      alu_issue_d[p].rs1_data = operand(int_rf_uop[p].rs1_type, int_rd_data[2*p], '0);
+      alu_issue_d[p].rs2_data = operand(int_rf_uop[p].rs2_type, int_rd_data[2*p+1], '0);
+      alu_issue_d[p].rs3_data = '0;
+      alu_issue_d[p].rm       = int_rf_uop[p].rm;
+    end
+    for (int unsigned a = 0; a < NumAgus; a++) begin
+      mem_issue_d[a].valid = mem_rf_valid[a];
+      mem_issue_d[a].uop = mem_rf_uop[a];
+      mem_issue_d[a].rs1_data = operand(mem_rf_uop[a].rs1_type, int_rd_data[IntRdAgu+2*a], '0);
+      mem_issue_d[a].rs2_data =
+          operand(mem_rf_uop[a].rs2_type, int_rd_data[IntRdAgu+2*a+1], fp_rd_data[FpRdAgu+a]);
+      mem_issue_d[a].rs3_data = '0;
+      mem_issue_d[a].rm = mem_rf_uop[a].rm;
+    end
+    fp_issue_d.valid    = fp_rf_valid[0];
+    fp_issue_d.uop      = fp_rf_uop[0];
+    fp_issue_d.rs1_data = operand(fp_rf_uop[0].rs1_type, int_rd_data[IntRdFp], fp_rd_data[0]);
+    fp_issue_d.rs2_data = operand(fp_rf_uop[0].rs2_type, '0, fp_rd_data[1]);
+    fp_issue_d.rs3_data = operand(fp_rf_uop[0].rs3_type, '0, fp_rd_data[2]);
+    fp_issue_d.rm       = (fp_rf_uop[0].rm == RmDyn) ? frm_i : fp_rf_uop[0].rm;
+  end
+
+  logic [NumAlus-1:0] alu_valid_q;
+  logic [NumAgus-1:0] mem_valid_q;
+  logic               fp_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
+    if (!rst_ni) begin
+      mul_resv_q  <= '0;
+      alu_valid_q <= '0;
+      mem_valid_q <= '0;
+      fp_valid_q  <= 1'b0;
+    end else begin
+      mul_resv_q <= mul_resv_d;
+      for (int unsigned p = 0; p < NumAlus; p++) begin
+        alu_valid_q[p] <= alu_issue_d[p].valid;
+      end
+      for (int unsigned a = 0; a < NumAgus; a++) begin
+        mem_valid_q[a] <= mem_issue_d[a].valid;
+      end
+      fp_valid_q <= fp_issue_d.valid;
+    end
+  end
+
+  // Operands and micro-op: datapath, loaded when the stage holds a micro-op.
+  always_ff @(posedge clk_i) begin : issue_payload_regs
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      if (alu_issue_d[p].valid) begin
+        alu_issue_q[p] <= alu_issue_d[p];
+      end
+    end
+    for (int unsigned a = 0; a < NumAgus; a++) begin
+      if (mem_issue_d[a].valid) begin
+        mem_issue_q[a] <= mem_issue_d[a];
+      end
+    end
+    if (fp_issue_d.valid) begin
+      fp_issue_q <= fp_issue_d;
+    end
+  end
+
+  always_comb begin : issue_outputs
+    alu_issue_o = alu_issue_q;
+    mem_issue_o = mem_issue_q;
+    fp_issue_o  = fp_issue_q;
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      alu_issue_o[p].valid = alu_valid_q[p];
+    end
+    for (int unsigned a = 0; a < NumAgus; a++) begin
+      mem_issue_o[a].valid = mem_valid_q[a];
+    end
+    fp_issue_o.valid = fp_valid_q;
+  end
+
+  // Status bits of the FP queue and of commit that this unit does not use.
+  logic unused_status;
+  assign unused_status = ^{fp_sel_wake, fp_rf_pending, fp_rf_cls, commit_i.ld_count,
+                           commit_i.st_valid};
+
+  // Free counts are registered inside the queues.
+  assign int_iq_free_o = int_free;
+  assign mem_iq_free_o = mem_free;
+  assign fp_iq_free_o = fp_free;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+  if (NumAlus < 1 || NumAlus > elm_cfg_pkg::MaxAlus) begin : gen_chk_alus
+    $fatal(1, "elm_issue: Cfg.num_alus must be in 1..MaxAlus");
+  end
+  if (NumAgus < 1 || NumAgus > elm_cfg_pkg::MaxAgus) begin : gen_chk_agus
+    $fatal(1, "elm_issue: Cfg.num_agus must be in 1..MaxAgus");
+  end
+  if (IntIqEntries < DecodeWidth || MemIqEntries < DecodeWidth ||
+      FpIqEntries < DecodeWidth) begin : gen_chk_iq
+    $fatal(1, "elm_issue: every issue queue must hold at least Cfg.decode_width entries");
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously
+  for (genvar gi = 0; gi < DecodeWidth; gi++) begin : gen_chk_dis
+    a_none_no_dst :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dis_valid_i[gi] && dis_uops_i[gi].iq == IqNone) |-> (dis_uops_i[gi].rd_type == RegNone))
+    else $error("elm_issue: a micro-op without a queue has a destination");
+  end
+  for (genvar ga = 0; ga < NumAgus; ga++) begin : gen_chk_cancel
+    // The cancel names the register woken on the same pipe two cycles earlier.
+    a_cancel_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ld_cancel_i[ga].valid |-> ($past(
+        ld_wakeup_i[ga].valid, 2
+    ) && $past(
+        ld_wakeup_i[ga].pdst, 2
+    ) == ld_cancel_i[ga].pdst))
+    else $error("elm_issue: load cancel without the wakeup two cycles earlier");
+  end
+  a_fp_issue_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fp_sel_valid[0] |-> fp_cls_en[0][fp_sel_cls[0]])
+  else $error("elm_issue: FP micro-op selected for a pipe that is not ready");
+  a_last_alu_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (alu_valid_q[LastAlu] && alu_issue_q[LastAlu].uop.fu != FuMul &&
+     alu_issue_q[LastAlu].uop.fu != FuDiv) |-> !$past(
+      mul_resv_q[0], 2
+  ))
+  else $error("elm_issue: single-cycle micro-op issued into a reserved write slot");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : elm_issue
