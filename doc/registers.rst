@@ -1,0 +1,112 @@
+Control and status registers
+============================
+
+Every CSR the hart implements (``rtl/commit/elm_csr.sv``), by address. Access: RW read-write,
+RO read-only, WARL fields keep only legal values. The lowest privilege that may access a CSR is
+``addr[9:8]``; an address with ``addr[11:10] == 2'b11`` is read-only. An access to an address
+not listed, below its privilege, or a write to a read-only CSR raises an illegal-instruction
+exception. Reset values apply on ``rst_ni``; the hart resets in M mode.
+
+.. contents::
+   :local:
+
+Unprivileged
+------------
+
+=======  ============  ======  =====  =========================================================
+Addr     Name          Access  Reset  Fields and notes
+=======  ============  ======  =====  =========================================================
+0x001    fflags        RW      0      [4:0] NV DZ OF UF NX; illegal when ``mstatus.FS = Off``
+0x002    frm           RW      0      [2:0] rounding mode (any value stored; a reserved value
+                                      makes dynamic-rounding FP instructions illegal)
+0x003    fcsr          RW      0      [7:5] frm, [4:0] fflags; writes set ``FS = Dirty``
+0xC00    cycle         RO      --     ``mcycle``; from S needs ``mcounteren.CY``, from U also
+                                      ``scounteren.CY``
+0xC01    time          RO      --     ``time_i``; gated by the TM bits likewise
+0xC02    instret       RO      --     ``minstret``; gated by the IR bits likewise
+0xC03-   hpmcounter3   RO      0      read zero; gated by bits 3..31 likewise
+0xC1F    ..31
+=======  ============  ======  =====  =========================================================
+
+Supervisor
+----------
+
+=======  ============  ======  =====  =========================================================
+Addr     Name          Access  Reset  Fields and notes
+=======  ============  ======  =====  =========================================================
+0x100    sstatus       RW      --     view of ``mstatus``: SIE, SPIE, SPP, FS, SUM, MXR, UXL
+                                      (RO), SD (RO)
+0x104    sie           RW      0      ``mie`` bits delegated in ``mideleg``
+0x105    stvec         RW      0      [63:2] base, [0] mode (0 direct, 1 vectored); bit 1 reads
+                                      zero
+0x106    scounteren    RW      0      [31:0] counter enables for U mode
+0x140    sscratch      RW      --     64 bits
+0x141    sepc          RW      --     bit 0 reads zero
+0x142    scause        RW      --     64 bits, [63] interrupt
+0x143    stval         RW      --     64 bits
+0x144    sip           RW      --     ``mip`` bits delegated in ``mideleg``; SSIP writable
+0x180    satp          RW      0      [63:60] MODE (0 Bare, 8 Sv39; a write of another mode is
+                                      ignored), [59:44] ASID (16 bits), [43:0] PPN; illegal in
+                                      S with ``mstatus.TVM``; no MMU behind it yet
+=======  ============  ======  =====  =========================================================
+
+Machine
+-------
+
+=======  ==============  ======  ============  ====================================================
+Addr     Name            Access  Reset         Fields and notes
+=======  ==============  ======  ============  ====================================================
+0x300    mstatus         RW      see below     [1] SIE, [3] MIE, [5] SPIE, [7] MPIE, [8] SPP,
+                                               [12:11] MPP (WARL U/S/M; 2 becomes U), [14:13] FS,
+                                               [17] MPRV, [18] SUM, [19] MXR, [20] TVM, [21] TW,
+                                               [22] TSR, [33:32] UXL = 2 (RO), [35:34] SXL = 2
+                                               (RO), [63] SD = (FS == Dirty) (RO); other bits zero
+0x301    misa            RO      0x8000_0000   MXL = 2; A C D F I M S U. Writes are ignored.
+                                 _0014_112D
+0x302    medeleg         RW      0             WARL: bits 0-9, 12, 13, 15 writable
+0x303    mideleg         RW      0             WARL: bits 1, 5, 9 writable
+0x304    mie             RW      0             bits 1, 3, 5, 7, 9, 11 and 16 (bus error) writable
+0x305    mtvec           RW      0             [63:2] base, [0] mode (0 direct, 1 vectored); bit 1
+                                               reads zero
+0x306    mcounteren      RW      0             [31:0] counter enables for S mode
+0x320    mcountinhibit   RW      0             [0] CY, [2] IR writable; others zero
+0x323-   mhpmevent3      RW      0             read zero, writes ignored (no events)
+0x33F    ..31
+0x340    mscratch        RW      --            64 bits
+0x341    mepc            RW      --            bit 0 reads zero
+0x342    mcause          RW      --            64 bits, [63] interrupt
+0x343    mtval           RW      --            64 bits
+0x344    mip             RW      0             [1] SSIP, [5] STIP, [9] SEIP: OR of the line and a
+                                               software bit (writable); [3] MSIP, [7] MTIP,
+                                               [11] MEIP: lines (RO); [16] bus error: set by the
+                                               imprecise write-back error, cleared by writing 0
+0x3A0,   pmpcfg0, 2      RW      0             no PMP regions yet: read zero, writes ignored
+0x3A2
+0x3B0-   pmpaddr0..15    RW      0             no PMP regions yet: read zero, writes ignored
+0x3BF
+0xB00    mcycle          RW      0             64-bit cycle counter (stops with mcountinhibit.CY)
+0xB02    minstret        RW      0             64-bit retired-instruction counter; a write by a
+                                               CSR instruction replaces that instruction's count
+0xB03-   mhpmcounter3    RW      0             read zero, writes ignored
+0xB1F    ..31
+0xF11    mvendorid       RO      0             non-commercial implementation
+0xF12    marchid         RO      0             no architecture ID allocated
+0xF13    mimpid          RO      0             --
+0xF14    mhartid         RO      hart_id_i     from the ``hart_id_i`` port
+0xF15    mconfigptr      RO      0             no configuration structure
+=======  ==============  ======  ============  ====================================================
+
+``mstatus`` resets with MIE = SIE = 0, MPRV = 0, MPP = U, FS = Off, UXL = SXL = 2. Registers
+with reset "--" hold data only and are not reset.
+
+Differences from Spike's default model that a comparison must allow for: ``marchid`` (Spike
+reports its own ID), ``mie``/``mip`` bit 16, and the PMP CSRs (run Spike with
+``--pmpregions=0``). Cycle counts differ by design.
+
+Not built yet
+-------------
+
+* Custom machine-mode safety CSRs (error records, fault injection, watchdog control) in the
+  custom M range 0x7C0-0x7FF: not built; accesses are illegal.
+* PMP regions (the MMU), hardware performance events, ``menvcfg``, ``senvcfg``, ``mseccfg``,
+  debug and trigger CSRs: not built; accesses other than the PMP CSRs above are illegal.

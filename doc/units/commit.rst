@@ -1,0 +1,259 @@
+Commit: reorder buffer, retirement, traps and CSRs
+==================================================
+
+The commit unit (``rtl/commit``, top module ``elm_commit``) holds the reorder buffer (ROB),
+retires micro-ops in program order, takes exceptions and interrupts at the ROB head, executes
+the operations that only commit can perform (xRET, WFI, FENCE.I, SFENCE.VMA), owns the CSR
+file and drives the retire trace. It refines the protocols of ``doc/architecture.rst``; the
+CSRs themselves are listed in ``doc/registers.rst``.
+
+.. contents::
+   :local:
+
+Modules
+-------
+
+==================  ==========================================================================
+Module              Function
+==================  ==========================================================================
+elm_commit          top: retire selection, head sequencing, flush and redirect, trace, LSU
+                    interface
+elm_rob             entry state, pointers, dispatch, completion, mispredict recovery, the
+                    oldest-exception record
+elm_rob_bank        one payload bank: ``elm_ram_2p`` with write-to-read forwarding
+elm_trap            interrupt selection and priority, delegation, trap vector
+elm_csr             CSR file, privilege level, trap and xRET state updates, access checks
+elm_csr_counters    ``mcycle``, ``minstret``, ``mcountinhibit``, ``time`` and the (read-zero)
+                    performance counters
+elm_commit_pkg      types local to the unit (payload, head view, trap event)
+==================  ==========================================================================
+
+ROB organisation
+----------------
+
+=====================================  ====================  ====================
+Parameter                              Application           Management
+=====================================  ====================  ====================
+entries (``Cfg.rob_entries``)          96                    32
+banks = dispatch width                 4                     2
+rows per bank                          24                    16
+allocated per cycle                    up to 4               up to 2
+retired per cycle (``retire_width``)   up to 4               up to 2
+completion ports                       2 ALU, 2 AGU, 2 FPU   1 ALU, 1 AGU, 2 FPU
+=====================================  ====================  ====================
+
+The ROB is a circular buffer with a head (oldest), a tail (next free entry) and an occupancy
+count. Entry ``e`` lives in bank ``e mod DecodeWidth`` at row ``e / DecodeWidth``; the dispatch
+width is a power of two, so bank and row are bit fields of the index. Any ``DecodeWidth``
+consecutive entries lie in distinct banks, so dispatch writes at most one entry per bank and
+retirement reads at most one entry per bank each cycle.
+
+Index arithmetic is modulo the entry count (96 is not a power of two). It uses no divider: an
+increment is an add followed by a compare with the size and a conditional subtract, and the
+age of an entry is ``idx - head`` plus the size when ``idx < head``.
+
+State per entry is split by who writes it:
+
+* Payload, written once at dispatch (PC, instruction bits, destination mapping ``rd_type``,
+  ``rd``, ``pdst``, ``stale_pdst``, ``sys_op``, memory class and size, the exception decode
+  found, ``at_head``): one ``elm_rob_bank`` per bank (RAM, 135 bits per entry). The read is
+  launched one cycle ahead with the next head, so the head entries are available at the start
+  of the cycle; a write to the row being read in the same cycle is forwarded.
+* Status, written by dispatch and by any completion port: flops per entry (done, exception
+  from execution, refetch, device load, FP flags, completing port number).
+* Trace data (result value, memory address, store data): one RAM per completion port and bank,
+  written only by that port, read in the retire cycle and delivered with the registered trace
+  one cycle later. Integer and FPU ports store the result (64 bits), address-pipe ports the
+  result, address and store data (192 bits).
+* Exception value: a single oldest-exception record (index, cause, tval). A completion with an
+  exception replaces it when it is older (by age) than the recorded one; a mispredict clears it
+  when it is younger than the branch; a flush clears it. It always describes the oldest
+  excepting entry, which is the only one that can trap.
+
+Dispatch
+  Valid dispatch slots are contiguous from slot 0 and slot ``k`` gets entry ``tail + k``
+  (rename assigns the same index; an assertion compares). Micro-ops with ``iq == IqNone`` or a
+  decode exception are marked done at dispatch. The tail advances by the number of valid slots.
+  Dispatch is ignored in the cycle of a mispredict broadcast (the slots belong to the killed
+  path) and in the flush cycle.
+
+Completion
+  Every valid ``int_cpl``, ``mem_cpl`` and ``fpu_res`` sets done for its entry and records
+  exception, refetch, device load, FP flags and the completing port. ``fpu_res.illegal`` is an
+  illegal-instruction exception.
+
+Mispredict
+  ``br_update.valid && mispredict`` sets the tail to ``br_update.rob_idx + 1``; the count
+  becomes the branch's age plus one minus the entries retiring in the same cycle (the branch
+  itself cannot retire in its resolution cycle: its completion lands at the same edge).
+
+``rob_free_o`` is a register holding the number of free entries after the last edge; rename
+dispatches against it without seeing the same-cycle retirement.
+
+Retire rules
+------------
+
+Slot ``k`` looks at entry ``head + k``. A slot retires when it and every older slot in the
+group are valid, done, raise no exception, need no refetch, have ``sys_op == SysNone`` and are
+not CSR accesses, and the group holds at most one store (store, SC or AMO). A CSR access and
+every ``sys_op`` are handled only in slot 0 and end the group. When a slot retires:
+
+* ``retire_o[k]`` gives its destination mapping to rename (``stale_pdst`` is freed);
+* loads (``FuLoad`` and LR) are counted in ``lsu_o.ld_count``, a store/SC/AMO raises
+  ``lsu_o.st_valid``;
+* its FP flags are ORed into ``fflags``; an FP destination or nonzero flags set
+  ``mstatus.FS = Dirty``;
+* ``minstret`` (and ``instret``) count it, unless the CSR instruction itself wrote
+  ``minstret``.
+
+``lsu_o.head_valid``/``head_idx`` come from registers: at-head operations (CSR, AMO/LR/SC,
+device loads) issue only when their index equals ``head_idx``.
+
+Head sequencing
+---------------
+
+Each cycle slot 0 is classified in this order:
+
+0. WFI, done and legal: it retires as soon as an interrupt is pending in ``mip & mie``; an
+   enabled interrupt is then taken before the next instruction (``epc`` = the PC after WFI).
+1. Interrupt: an enabled interrupt is pending (see below) and the head is interruptible: trap
+   before the head instruction, ``epc`` = its PC, ``tval`` = 0.
+2. Not done: wait.
+3. Exception: trap with the decode cause, else the recorded cause. ECALL's cause follows the
+   privilege level (8, 9, 11). ``tval``: instruction bits for illegal instructions, PC for
+   EBREAK, PC (plus 2 for a fault on the second parcel) for fetch faults, 0 for ECALL, the
+   address from the completion otherwise.
+4. Refetch: flush, redirect to the entry's own PC, nothing retires.
+5. ``sys_op``:
+
+   ==========  =====================================================================
+   ECALL       trap, cause by privilege
+   EBREAK      trap, cause 3, tval = PC
+   MRET        illegal below M; else retire, privilege from MPP, MIE from MPIE,
+               MPIE = 1, MPP = U, MPRV cleared when MPP is not M; redirect to mepc
+   SRET        illegal in U, or in S with TSR; else retire, privilege from SPP, SIE
+               from SPIE, SPIE = 1, SPP = U, MPRV cleared; redirect to sepc
+   WFI         illegal in U, or below M with TW; else wait until ``mip & mie`` is
+               nonzero (global enables ignored), then retire like a NOP (step 0)
+   FENCE.I     wait for ``sq_drained_i``, retire, pulse ``ic_invalidate_o``, flush,
+               redirect to PC + 4 (PC + 2 compressed)
+   SFENCE.VMA  illegal in U, or in S with TVM; else wait for ``sq_drained_i``, retire,
+               flush, redirect to the next PC (the MMU hook is not built yet)
+   ==========  =====================================================================
+
+6. CSR access: retires alone; if it wrote a CSR (recorded when ``csr_req`` was accepted),
+   flush and redirect to the next PC.
+7. Otherwise the group retires as above.
+
+An illegal MRET/SRET/WFI/SFENCE.VMA is an illegal-instruction trap with ``tval`` = the
+instruction bits.
+
+Traps
+  The trap goes to S mode when the current privilege is below M and the cause is delegated
+  (``medeleg`` for exceptions, ``mideleg`` for interrupts), else to M. M trap: ``mepc``,
+  ``mcause``, ``mtval``, MPIE = MIE, MIE = 0, MPP = privilege. S trap: ``sepc``, ``scause``,
+  ``stval``, SPIE = SIE, SIE = 0, SPP = privilege. Target: ``xtvec`` base, plus
+  4 x cause for interrupts in vectored mode. Nothing retires in a trap cycle; the trace reports
+  the trap in slot 0 (``trap = 1``, ``interrupt``, ``cause``, ``tval``, PC and instruction of
+  the head).
+
+Interrupts
+  ``mip`` bits: MEIP, MTIP and MSIP follow the machine lines (read-only); SEIP, STIP and SSIP
+  read as the OR of the supervisor line and a software-written bit (only the software bit takes
+  part in a CSR read-modify-write); bit 16 (``IrqBusErr``) is set by ``bus_err_irq_i`` and
+  cleared by software. The six lines are registered once at the input, and the interrupt
+  choice (cause, target mode, vector) is registered again, so a line change reaches the head
+  two cycles later. Every change of the CSR state that the choice depends on (trap, xRET, CSR
+  write) is followed by a cycle without an interrupt (the flush cycle, or the CSR instruction
+  still at the head), so a registered choice is never stale; an assertion checks this. An
+  interrupt is enabled for M when it is pending in ``mip & mie``, not delegated, and the
+  privilege is below M or ``mstatus.MIE`` is set; for S when delegated, privilege below S, or S
+  with ``mstatus.SIE``.
+  M-level interrupts win over S-level ones; within a level the order is MEI, MSI, MTI, SEI, SSI,
+  STI, then 16.
+
+  The head is interruptible when the ROB is not empty and the head entry is not an at-head
+  micro-op (CSR access, AMO, LR, SC: it may already have executed), not an incomplete
+  memory-queue micro-op (it may be a device access already on the bus), and not a completed
+  device load (its side effect happened; it must retire). Each of these completes or retires
+  in bounded time, so the interrupt waits a bounded number of cycles. With an empty ROB the
+  interrupt waits for the next instruction to reach the head.
+
+CSR execution
+-------------
+
+ALU 0 sends ``csr_req`` in the EX cycle of a CSR instruction, which is then the ROB head (it
+issues only at the head); ``csr_rsp`` is combinational: old value and ``illegal`` (no such CSR,
+privilege below ``addr[9:8]``, write to a read-only address ``addr[11:10] == 2'b11``, FP CSR
+with ``FS = Off``, counter not enabled by ``mcounteren``/``scounteren``, ``satp`` in S with
+``TVM``). A legal write takes effect at the end of that cycle; ALU 0 completes the instruction
+(with an illegal-instruction exception when ``illegal``). The unit records that the head CSR has
+written; interrupts stay blocked while the head is a CSR access; when it retires the unit
+flushes and refetches the next instruction, so every younger instruction sees the new state.
+
+Flush protocol
+--------------
+
+The event is decided in cycle t from registered state; CSR and privilege updates, the ROB
+reset (head = tail = 0, empty) and the redirect target are written at the end of t.
+``flush_o`` is high for exactly cycle t + 1, with ``redirect_o`` (``valid``, ``target``,
+``from_branch = 0``) and, for FENCE.I, ``ic_invalidate_o``. In t + 1 the ROB ignores dispatch,
+completions and branch updates; from t + 2 no micro-op of the old path may complete. Events
+that flush: every trap, MRET, SRET, FENCE.I, SFENCE.VMA, a retiring CSR write, and refetch.
+The retirements of cycle t (an xRET, FENCE.I, SFENCE.VMA or CSR) are on ``retire_o`` in t, so
+the architectural map rename copies in t + 1 includes them.
+
+Timing inside 2.5 ns
+--------------------
+
+* Retire selection: status flops and payload RAM data (about 0.22 ns after the clock) ->
+  per-slot ready -> prefix AND over the slots -> retire count -> next head (add, compare,
+  subtract on 7 bits) -> payload RAM read address. Estimated 1.8 ns at the slow corner.
+* Oldest-exception record: per-candidate age (7-bit subtract), a pairwise age matrix over the
+  record and the completion ports, AND-OR select of cause and tval.
+* Trap target: the interrupt vector (``xtvec`` base + 4 x cause) is computed from registers
+  into its own register one cycle ahead; the exception vector is the base alone. The redirect
+  register takes a multiplexer of registered values and the head PC + 2/4.
+* ``csr_rsp`` is an address decode and an AND-OR read mux of registers, combinational into
+  ALU 0's EX stage.
+* ``mcycle`` and ``minstret`` are 64-bit incrementers (constant or 0..4 addend). The retire
+  count is registered before the ``minstret`` add, so a retirement reaches ``minstret`` one
+  cycle later; a CSR instruction executes at the earliest two cycles after the last older
+  instruction retired (an assertion checks), so every read sees the exact count.
+* Outputs ``retire_o`` and ``lsu_o.ld_count/st_valid`` are combinational from the retire
+  selection; ``flush_o``, ``redirect_o``, ``ic_invalidate_o``, ``rob_tail_o``, ``rob_free_o``,
+  ``lsu_o.head_*`` and the trace slot fields are registers. The trace data fields come from
+  the trace RAMs through a port mux.
+
+These are design estimates; no synthesis or timing run of the unit has been made.
+
+Tests that must pass
+--------------------
+
+* ``make lint`` (Verilator ``-Wall``, slang) and ``make elab`` (Yosys ``read_slang``, ``proc``,
+  ``check -assert``) on both configurations.
+* The top-level programs compared with Spike ``--log-commits``: every retired instruction in
+  order, traps and interrupts with cause and tval, ECALL/EBREAK/MRET/SRET, delegation to S,
+  CSR read/write, FP flags and ``FS``, FENCE.I after self-modifying code, retire width and the
+  one-store limit under random completion order.
+* Mispredict recovery with exceptions recorded on the wrong path, interrupt while a device load
+  is outstanding (the load retires first), WFI wake-up.
+
+What is built and what is not
+-----------------------------
+
+Built: the ROB for both configurations, retirement, precise exceptions and interrupts, M and S
+modes with delegation, U mode, the CSRs of ``doc/registers.rst``, counters ``mcycle``,
+``minstret``, ``time``, ``mcountinhibit``, the flush protocol, FENCE.I, the trace.
+
+Not built: the SFENCE.VMA request to the MMU (address, ASID) and the ``satp``/``MPRV``/``SUM``/
+``MXR`` outputs to the MMU (ports not defined yet); PMP CSRs (read as zero: no regions);
+hardware performance counters (``mhpmcounter3..31`` and ``mhpmevent3..31`` read zero);
+``menvcfg``/``senvcfg``; the custom safety CSRs; debug mode.
+
+Checks run on the unit alone (both configurations): Verilator ``--lint-only -Wall``, slang,
+Yosys ``read_slang -DSYNTHESIS``, ``proc``, ``check -assert`` with no latch, and a simulation
+smoke test (dispatch, out-of-order completion, mispredict, traps, delegation, CSR access,
+interrupts, WFI, FENCE.I, random dispatch and completion with mispredicts). That smoke test is
+not part of the committed suite; no unit-level testbench is committed, and the top-level
+programs against Spike have not been run on the unit yet.

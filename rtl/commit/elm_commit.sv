@@ -1,0 +1,571 @@
+// elm_commit: reorder buffer, in-order retirement, precise traps and the CSR file.
+//
+// Function: keeps every dispatched micro-op in the ROB (elm_rob) until it completes, retires up
+//   to Cfg.retire_width per cycle in program order (at most one store, SC or AMO), takes
+//   exceptions and interrupts at the ROB head (elm_trap), performs MRET, SRET, WFI, FENCE.I and
+//   SFENCE.VMA, and holds the CSRs and privilege level (elm_csr). doc/units/commit.rst
+//   specifies the rules.
+// Latency: an entry completed in cycle c retires in c + 1 at the earliest. A head event decided
+//   in cycle t raises flush_o and redirect_o in t + 1 (one cycle); the CSR and privilege
+//   updates of the event are visible from t + 1. retire_o and lsu_o.ld_count/st_valid are
+//   combinational in the retire cycle; trace_o follows the retire cycle by one cycle.
+// Handshakes: dispatch is accepted unconditionally (rename checks rob_free_o); csr_rsp_o answers
+//   csr_req_i in the same cycle; sq_drained_i is a level.
+module elm_commit
+  import elm_pkg::*;
+  import elm_commit_pkg::*;
+#(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
+) (
+    // ---- Clock, reset and static configuration --------------------------------------------------
+    input  logic                               clk_i,            // core clock
+    input  logic                               rst_ni,           // reset, active low, async
+    input  xlen_t                              hart_id_i,        // mhartid
+    // ---- Dispatch from rename -------------------------------------------------------------------
+    input  logic        [Cfg.decode_width-1:0] dis_valid_i,      // slot valid (contiguous)
+    input  uop_t        [Cfg.decode_width-1:0] dis_uops_i,       // renamed micro-ops
+    output rob_idx_t                           rob_tail_o,       // entry of dispatch slot 0
+    output logic        [       RobIdxWidth:0] rob_free_o,       // free entries (registered)
+    // ---- Completion and branch resolution -------------------------------------------------------
+    input  complete_t   [    Cfg.num_alus-1:0] int_cpl_i,        // ALU, branch, mul, div, CSR
+    input  complete_t   [    Cfg.num_agus-1:0] mem_cpl_i,        // address pipes
+    input  fpu_result_t [                 1:0] fpu_res_i,        // FPU result ports
+    input  br_update_t                         br_update_i,      // branch resolution
+    // ---- CSR access (ALU 0, instruction at the ROB head) ----------------------------------------
+    input  csr_req_t                           csr_req_i,        // access
+    output csr_rsp_t                           csr_rsp_o,        // old value, illegal (same cycle)
+    // ---- Retirement -----------------------------------------------------------------------------
+    output retire_map_t [Cfg.retire_width-1:0] retire_o,         // mappings to rename
+    output commit_lsu_t                        lsu_o,            // loads/store retired, head
+    input  logic                               sq_drained_i,     // committed stores all written
+    // ---- Flush and redirect ---------------------------------------------------------------------
+    output logic                               flush_o,          // drop every in-flight micro-op
+    output redirect_t                          redirect_o,       // fetch target, with flush_o
+    output logic                               ic_invalidate_o,  // FENCE.I: invalidate I-cache
+    // ---- FP state -------------------------------------------------------------------------------
+    output rm_e                                frm_o,            // dynamic rounding mode
+    output logic                               fp_enabled_o,     // mstatus.FS != Off
+    // ---- Interrupts and time --------------------------------------------------------------------
+    input  logic                               irq_m_ext_i,      // machine external (level)
+    input  logic                               irq_m_timer_i,    // machine timer (level)
+    input  logic                               irq_m_soft_i,     // machine software (level)
+    input  logic                               irq_s_ext_i,      // supervisor external (level)
+    input  logic                               irq_s_timer_i,    // supervisor timer (level)
+    input  logic                               irq_s_soft_i,     // supervisor software (level)
+    input  logic                               bus_err_irq_i,    // write-back bus error (pulse)
+    input  xlen_t                              time_i,           // platform time
+    // ---- Retire trace ---------------------------------------------------------------------------
+    output trace_t      [Cfg.retire_width-1:0] trace_o           // one per retire slot
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned RetireWidth = Cfg.retire_width;
+  localparam int unsigned CntWidth = $clog2(RetireWidth + 1);
+
+  // What the head does this cycle.
+  typedef enum logic [3:0] {
+    EvWait    = 4'd0,  // nothing retires (empty, not done, or waiting)
+    EvRetire  = 4'd1,  // a group of plain entries retires
+    EvIrq     = 4'd2,  // interrupt before the head
+    EvExc     = 4'd3,  // exception of the head
+    EvRefetch = 4'd4,  // flush and refetch the head
+    EvMret    = 4'd5,
+    EvSret    = 4'd6,
+    EvWfi     = 4'd7,  // WFI retires
+    EvFenceI  = 4'd8,  // FENCE.I retires, I-cache invalidated
+    EvSfence  = 4'd9,  // SFENCE.VMA retires
+    EvCsr     = 4'd10  // CSR access retires alone
+  } head_event_e;
+
+  // ---------------------------------------------------------------------------------------------
+  // Reorder buffer
+  // ---------------------------------------------------------------------------------------------
+  rob_slot_t       [RetireWidth-1:0] slot;
+  rob_exc_t                          rob_exc;
+  logic                              head_valid;
+  rob_idx_t                          head_idx;
+  rob_trace_data_t [RetireWidth-1:0] trace_data;
+  logic            [RetireWidth-1:0] trace_mem;
+  logic            [   CntWidth-1:0] retire_cnt;
+  logic                              flush_d;  // a head event flushes at the end of this cycle
+  logic                              flush_q;  // flush cycle
+
+  elm_rob #(
+      .Cfg(Cfg)
+  ) u_rob (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .dis_valid_i (dis_valid_i),
+      .dis_uops_i  (dis_uops_i),
+      .tail_o      (rob_tail_o),
+      .free_o      (rob_free_o),
+      .int_cpl_i   (int_cpl_i),
+      .mem_cpl_i   (mem_cpl_i),
+      .fpu_res_i   (fpu_res_i),
+      .br_update_i (br_update_i),
+      .retire_cnt_i(retire_cnt),
+      .flush_i     (flush_d),
+      .hold_i      (flush_q),
+      .head_valid_o(head_valid),
+      .head_idx_o  (head_idx),
+      .slot_o      (slot),
+      .exc_o       (rob_exc),
+      .trace_data_o(trace_data),
+      .trace_mem_o (trace_mem)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // CSR file and trap selection
+  // ---------------------------------------------------------------------------------------------
+  priv_e              priv;
+  logic               mstatus_mie;
+  logic               mstatus_sie;
+  logic               mstatus_tw;
+  logic               mstatus_tsr;
+  logic               mstatus_tvm;
+  logic        [16:0] mip;
+  logic        [16:0] mie;
+  logic        [16:0] mideleg;
+  logic        [15:0] medeleg;
+  xlen_t              mtvec;
+  xlen_t              stvec;
+  xlen_t              mepc;
+  xlen_t              sepc;
+  trap_event_t        trap;
+  logic               mret;
+  logic               sret;
+  fflags_t            retire_fflags;
+  logic               retire_fs_dirty;
+  logic               csr_wrote_q;  // the CSR access at the head has written
+  logic               csr_wrote_d;
+
+  elm_csr #(
+      .Cfg(Cfg)
+  ) u_csr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .hart_id_i    (hart_id_i),
+      .time_i       (time_i),
+      .irq_m_ext_i  (irq_m_ext_i),
+      .irq_m_timer_i(irq_m_timer_i),
+      .irq_m_soft_i (irq_m_soft_i),
+      .irq_s_ext_i  (irq_s_ext_i),
+      .irq_s_timer_i(irq_s_timer_i),
+      .irq_s_soft_i (irq_s_soft_i),
+      .bus_err_irq_i(bus_err_irq_i),
+      .csr_req_i    (csr_req_i),
+      .csr_en_i     (!flush_q),
+      .csr_rsp_o    (csr_rsp_o),
+      .retire_cnt_i (retire_cnt),
+      .fflags_i     (retire_fflags),
+      .fs_dirty_i   (retire_fs_dirty),
+      .trap_i       (trap),
+      .mret_i       (mret),
+      .sret_i       (sret),
+      .priv_o       (priv),
+      .mstatus_mie_o(mstatus_mie),
+      .mstatus_sie_o(mstatus_sie),
+      .mstatus_tw_o (mstatus_tw),
+      .mstatus_tsr_o(mstatus_tsr),
+      .mstatus_tvm_o(mstatus_tvm),
+      .mip_o        (mip),
+      .mie_o        (mie),
+      .mideleg_o    (mideleg),
+      .medeleg_o    (medeleg),
+      .mtvec_o      (mtvec),
+      .stvec_o      (stvec),
+      .mepc_o       (mepc),
+      .sepc_o       (sepc),
+      .frm_o        (frm_o),
+      .fp_enabled_o (fp_enabled_o)
+  );
+
+  logic             irq_valid;
+  logic       [4:0] irq_cause;
+  logic             irq_to_s;
+  xlen_t            irq_target;
+  // The interrupt selection and its vector are registered: the head takes the interrupt chosen
+  // from the CSR state of the previous cycle. Every change of that state (trap, xRET, CSR write)
+  // is followed by a cycle without an interrupt (the flush cycle, or the CSR instruction still
+  // at the head), so the registered choice is never stale when it is taken.
+  logic             irq_valid_q;
+  logic       [4:0] irq_cause_q;
+  logic             irq_to_s_q;
+  xlen_t            irq_target_q;
+  logic             wfi_wake;
+  exc_cause_e       exc_cause;
+  logic             exc_to_s;
+  xlen_t            exc_target;
+
+  elm_trap u_trap (
+      .priv_i       (priv),
+      .mstatus_mie_i(mstatus_mie),
+      .mstatus_sie_i(mstatus_sie),
+      .mip_i        (mip),
+      .mie_i        (mie),
+      .mideleg_i    (mideleg),
+      .medeleg_i    (medeleg),
+      .mtvec_i      (mtvec),
+      .stvec_i      (stvec),
+      .irq_valid_o  (irq_valid),
+      .irq_cause_o  (irq_cause),
+      .irq_to_s_o   (irq_to_s),
+      .irq_target_o (irq_target),
+      .wfi_wake_o   (wfi_wake),
+      .exc_cause_i  (exc_cause),
+      .exc_to_s_o   (exc_to_s),
+      .exc_target_o (exc_target)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : irq_valid_reg
+    if (!rst_ni) begin
+      irq_valid_q <= 1'b0;
+    end else begin
+      irq_valid_q <= irq_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : irq_data_regs
+    irq_cause_q  <= irq_cause;
+    irq_to_s_q   <= irq_to_s;
+    irq_target_q <= irq_target;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Head classification
+  // ---------------------------------------------------------------------------------------------
+  logic        interruptible;  // no side effect of the head can have started
+  logic        sys_illegal;  // xRET, WFI or SFENCE.VMA not allowed at this privilege
+  logic        head_exc;  // the head raises an exception
+  xlen_t       exc_tval;
+  xlen_t       next_pc;  // address after the head instruction
+  head_event_e event_sel;
+
+  assign next_pc = slot[0].payload.pc + (slot[0].payload.is_rvc ? 64'd2 : 64'd4);
+
+  // At-head operations (CSR, AMO, LR, SC) may have executed; an incomplete memory-queue micro-op
+  // may be a device access on the bus; a completed device load has had its side effect.
+  assign interruptible = slot[0].valid && !slot[0].payload.at_head && !slot[0].payload.is_csr
+                         && !(slot[0].payload.is_mem && !slot[0].done)
+                         && !(slot[0].done && slot[0].dev_ld);
+
+  always_comb begin : sys_check
+    unique case (slot[0].payload.sys_op)
+      SysMret:   sys_illegal = (priv != PrivM);
+      SysSret:   sys_illegal = (priv == PrivU) || ((priv == PrivS) && mstatus_tsr);
+      SysWfi:    sys_illegal = (priv == PrivU) || ((priv != PrivM) && mstatus_tw);
+      SysSfence: sys_illegal = (priv == PrivU) || ((priv == PrivS) && mstatus_tvm);
+      default:   sys_illegal = 1'b0;
+    endcase
+  end
+
+  assign head_exc = slot[0].exc || sys_illegal || (slot[0].payload.sys_op == SysEcall)
+                    || (slot[0].payload.sys_op == SysEbreak);
+
+  // Cause: decode exception, else ECALL/EBREAK, else illegal xRET/WFI/SFENCE, else execution.
+  always_comb begin : exc_cause_sel
+    exc_cause = rob_exc.cause;
+    if (sys_illegal) begin
+      exc_cause = ExcIllegalInsn;
+    end
+    if (slot[0].payload.sys_op == SysEbreak) begin
+      exc_cause = ExcBreakpoint;
+    end
+    if (slot[0].payload.sys_op == SysEcall) begin
+      exc_cause = ecall_cause(priv);
+    end
+    if (slot[0].payload.dec_exc && (slot[0].payload.sys_op != SysEcall)
+        && (slot[0].payload.sys_op != SysEbreak)) begin
+      exc_cause = slot[0].payload.dec_cause;
+    end
+  end
+
+  always_comb begin : exc_tval_sel
+    unique case (exc_cause)
+      ExcIllegalInsn:                  exc_tval = {32'b0, slot[0].payload.insn};
+      ExcBreakpoint:                   exc_tval = slot[0].payload.pc;
+      ExcEcallU, ExcEcallS, ExcEcallM: exc_tval = '0;
+      ExcInsnMisaligned, ExcInsnAccessFault, ExcInsnPageFault: begin
+        exc_tval = rob_exc.tval;
+        if (slot[0].payload.dec_exc) begin
+          exc_tval = slot[0].payload.pc + (slot[0].payload.dec_exc_hi ? 64'd2 : 64'd0);
+        end
+      end
+      default:                         exc_tval = rob_exc.tval;
+    endcase
+  end
+
+  always_comb begin : event_select
+    event_sel = EvWait;
+    if (!flush_q && slot[0].valid) begin
+      if (slot[0].done && !head_exc && !slot[0].refetch && (slot[0].payload.sys_op == SysWfi)) begin
+        // WFI retires as soon as an interrupt is pending in mie; an enabled one is then taken
+        // before the next instruction.
+        event_sel = wfi_wake ? EvWfi : EvWait;
+      end else if (irq_valid_q && interruptible) begin
+        event_sel = EvIrq;
+      end else if (slot[0].done) begin
+        if (head_exc) begin
+          event_sel = EvExc;
+        end else if (slot[0].refetch) begin
+          event_sel = EvRefetch;
+        end else begin
+          unique case (slot[0].payload.sys_op)
+            SysMret:   event_sel = EvMret;
+            SysSret:   event_sel = EvSret;
+            SysFenceI: event_sel = sq_drained_i ? EvFenceI : EvWait;
+            SysSfence: event_sel = sq_drained_i ? EvSfence : EvWait;
+            default:   event_sel = slot[0].payload.is_csr ? EvCsr : EvRetire;
+          endcase
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Retire selection: leading plain entries, at most one store
+  // ---------------------------------------------------------------------------------------------
+  logic [RetireWidth-1:0] retire_mask;
+
+  always_comb begin : retire_select
+    logic run;
+    logic store_seen;
+    run         = (event_sel == EvRetire);
+    store_seen  = 1'b0;
+    retire_mask = '0;
+    for (int k = 0; k < RetireWidth; k++) begin
+      if (!slot[k].valid || !slot[k].done || slot[k].exc || slot[k].refetch
+          || (slot[k].payload.sys_op != SysNone) || slot[k].payload.is_csr
+          || (slot[k].payload.is_store && store_seen)) begin
+        run = 1'b0;
+      end
+      retire_mask[k] = run;
+      store_seen     = store_seen || slot[k].payload.is_store;
+    end
+    unique case (event_sel)
+      EvMret, EvSret, EvWfi, EvFenceI, EvSfence, EvCsr: retire_mask[0] = 1'b1;
+      default: ;
+    endcase
+  end
+
+  always_comb begin : retire_count
+    retire_cnt = '0;
+    for (int k = 0; k < RetireWidth; k++) begin
+      retire_cnt = retire_cnt + CntWidth'(retire_mask[k]);
+    end
+  end
+
+  always_comb begin : retire_outputs
+    logic [2:0] ld_count;
+    ld_count        = '0;
+    lsu_o.st_valid  = 1'b0;
+    retire_fflags   = '0;
+    retire_fs_dirty = 1'b0;
+    for (int k = 0; k < RetireWidth; k++) begin
+      retire_o[k].valid      = retire_mask[k];
+      retire_o[k].rd_type    = slot[k].payload.rd_type;
+      retire_o[k].rd         = slot[k].payload.rd;
+      retire_o[k].pdst       = slot[k].payload.pdst;
+      retire_o[k].stale_pdst = slot[k].payload.stale_pdst;
+      if (retire_mask[k]) begin
+        ld_count = ld_count + 3'(slot[k].payload.is_load);
+        lsu_o.st_valid = lsu_o.st_valid || slot[k].payload.is_store;
+        retire_fflags = retire_fflags | slot[k].fflags;
+        retire_fs_dirty = retire_fs_dirty || (slot[k].payload.rd_type == RegFp)
+                          || (slot[k].fflags != '0);
+      end
+    end
+    lsu_o.ld_count   = ld_count;
+    lsu_o.head_valid = head_valid;
+    lsu_o.head_idx   = head_idx;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Trap, return and flush
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : trap_event
+    trap              = '0;
+    trap.epc          = slot[0].payload.pc;
+    trap.valid        = (event_sel == EvIrq) || (event_sel == EvExc);
+    trap.is_interrupt = (event_sel == EvIrq);
+    trap.cause        = (event_sel == EvIrq) ? irq_cause_q : 5'(exc_cause);
+    trap.to_s         = (event_sel == EvIrq) ? irq_to_s_q : exc_to_s;
+    trap.tval         = (event_sel == EvIrq) ? '0 : exc_tval;
+  end
+
+  assign mret = (event_sel == EvMret);
+  assign sret = (event_sel == EvSret);
+
+  xlen_t redirect_target_d;
+  xlen_t redirect_target_q;
+  logic  ic_invalidate_q;
+
+  always_comb begin : flush_next
+    flush_d           = 1'b1;
+    redirect_target_d = next_pc;
+    unique case (event_sel)
+      EvIrq:              redirect_target_d = irq_target_q;
+      EvExc:              redirect_target_d = exc_target;
+      EvRefetch:          redirect_target_d = slot[0].payload.pc;
+      EvMret:             redirect_target_d = mepc;
+      EvSret:             redirect_target_d = sepc;
+      EvFenceI, EvSfence: redirect_target_d = next_pc;
+      EvCsr:              flush_d = csr_wrote_q;
+      default:            flush_d = 1'b0;
+    endcase
+  end
+
+  // The CSR access at the head wrote: it flushes when it retires.
+  always_comb begin : csr_wrote_next
+    csr_wrote_d = csr_wrote_q;
+    if (csr_req_i.valid && !flush_q && csr_req_i.write && !csr_rsp_o.illegal) begin
+      csr_wrote_d = 1'b1;
+    end
+    if (event_sel == EvCsr || flush_d) begin
+      csr_wrote_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : flush_regs
+    if (!rst_ni) begin
+      flush_q         <= 1'b0;
+      ic_invalidate_q <= 1'b0;
+      csr_wrote_q     <= 1'b0;
+    end else begin
+      flush_q         <= flush_d;
+      ic_invalidate_q <= (event_sel == EvFenceI);
+      csr_wrote_q     <= csr_wrote_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : redirect_reg
+    if (flush_d) begin
+      redirect_target_q <= redirect_target_d;
+    end
+  end
+
+  always_comb begin : redirect_out
+    redirect_o             = '0;
+    redirect_o.valid       = flush_q;
+    redirect_o.target      = redirect_target_q;
+    redirect_o.from_branch = 1'b0;
+  end
+
+  assign flush_o         = flush_q;
+  assign ic_invalidate_o = ic_invalidate_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Retire trace: slot fields registered; data fields from the ROB trace RAMs of the same cycle
+  // ---------------------------------------------------------------------------------------------
+  trace_t [RetireWidth-1:0] trace_d;
+  trace_t [RetireWidth-1:0] trace_q;
+
+  always_comb begin : trace_next
+    trace_d = '0;
+    for (int k = 0; k < RetireWidth; k++) begin
+      trace_d[k].valid     = retire_mask[k];
+      trace_d[k].pc        = slot[k].payload.pc;
+      trace_d[k].insn      = slot[k].payload.insn;
+      trace_d[k].priv      = priv;
+      trace_d[k].rd_valid  = (slot[k].payload.rd_type != RegNone);
+      trace_d[k].rd_fp     = (slot[k].payload.rd_type == RegFp);
+      trace_d[k].rd        = slot[k].payload.rd;
+      trace_d[k].mem_valid = slot[k].payload.is_load || slot[k].payload.is_store;
+      trace_d[k].mem_we    = slot[k].payload.is_store;
+      trace_d[k].mem_size  = slot[k].payload.mem_size;
+    end
+    if (trap.valid) begin
+      trace_d[0].valid     = 1'b1;
+      trace_d[0].rd_valid  = 1'b0;
+      trace_d[0].rd_fp     = 1'b0;
+      trace_d[0].mem_valid = 1'b0;
+      trace_d[0].mem_we    = 1'b0;
+      trace_d[0].trap      = 1'b1;
+      trace_d[0].intr      = trap.is_interrupt;
+      trace_d[0].cause     = {1'b0, trap.cause};
+      trace_d[0].tval      = trap.tval;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : trace_regs
+    if (!rst_ni) begin
+      trace_q <= '0;
+    end else begin
+      trace_q <= trace_d;
+    end
+  end
+
+  always_comb begin : trace_out
+    trace_o = trace_q;
+    for (int k = 0; k < RetireWidth; k++) begin
+      if (trace_q[k].valid && !trace_q[k].trap) begin
+        trace_o[k].rd_wdata = trace_q[k].rd_valid ? trace_data[k].wdata : '0;
+        if (trace_q[k].mem_valid && trace_mem[k]) begin
+          trace_o[k].mem_addr  = trace_data[k].mem_addr;
+          trace_o[k].mem_wdata = trace_q[k].mem_we ? trace_data[k].mem_wdata : '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  if (RetireWidth < 1 || RetireWidth > elm_cfg_pkg::MaxWidth) begin : gen_chk_width
+    $fatal(1, "elm_commit: Cfg.retire_width must be 1 to MaxWidth");
+  end
+  if (Cfg.num_alus < 1 || Cfg.num_agus < 1) begin : gen_chk_ports
+    $fatal(1, "elm_commit: Cfg.num_alus and Cfg.num_agus must be at least 1");
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
+  logic [RetireWidth-1:0] slot_is_store;
+  for (genvar gk = 0; gk < RetireWidth; gk++) begin : gen_slot_store
+    assign slot_is_store[gk] = slot[gk].payload.is_store;
+  end
+
+  a_flush_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_q |=> !flush_q)
+  else $error("elm_commit: flush longer than one cycle");
+
+  a_retire_contig :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((retire_mask & (retire_mask + 1'b1)) == '0))
+  else $error("elm_commit: retire slots not contiguous from slot 0");
+
+  a_one_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(retire_mask & slot_is_store))
+  else $error("elm_commit: more than one store retires");
+
+  a_exc_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (event_sel == EvExc && slot[0].exc && !slot[0].payload.dec_exc)
+      |-> (rob_exc.valid && rob_exc.idx == head_idx))
+  else $error("elm_commit: head exception without its record");
+
+  a_csr_at_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (csr_req_i.valid && !flush_q) |-> (slot[0].valid && slot[0].payload.is_csr && !slot[0].done))
+  else $error("elm_commit: CSR access while the head is not an incomplete CSR instruction");
+
+  a_no_event_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_q |-> (event_sel == EvWait))
+  else $error("elm_commit: head event during the flush cycle");
+
+  // The registered interrupt choice is taken only when the CSR state did not change in the
+  // cycle it was made.
+  a_irq_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (event_sel == EvIrq) |-> !$past(
+      trap.valid || mret || sret || (csr_req_i.valid && csr_req_i.write)
+  ))
+  else $error("elm_commit: interrupt taken from a choice made before a CSR state change");
+
+  a_trap_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({trap.valid, mret, sret}))
+  else $error("elm_commit: trap and xRET in one cycle");
+`endif
+
+endmodule : elm_commit
