@@ -195,10 +195,15 @@ module elm_axi_checker #(
     end
   end
 
-  // During reset the master drives its valid signals low.
+  // During reset the master drives its valid signals low. The check starts at the second clock
+  // edge of a reset: a simulation that starts in reset has no reset edge, so flops with an
+  // asynchronous reset take their reset value at the first clock edge only.
+  logic in_reset_q = 1'b0;
+  always @(posedge clk_i) in_reset_q <= !rst_ni;
+
   always @(posedge clk_i) begin
-    if (!rst_ni && (req_i.aw_valid === 1'b1 || req_i.w_valid === 1'b1
-                    || req_i.ar_valid === 1'b1)) begin
+    if (!rst_ni && in_reset_q && (req_i.aw_valid === 1'b1 || req_i.w_valid === 1'b1
+                                  || req_i.ar_valid === 1'b1)) begin
       fail("AWVALID, WVALID or ARVALID high during reset");
     end
   end

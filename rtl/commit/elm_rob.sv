@@ -120,8 +120,8 @@ module elm_rob
     p.stale_pdst = uop.stale_pdst;
     p.sys_op     = uop.sys_op;
     p.is_csr     = (uop.fu == FuCsr);
-    p.is_load    = (uop.fu == FuLoad) || ((uop.fu == FuAmo) && (uop.amo_op == AmoLr));
-    p.is_store   = (uop.fu == FuStore) || ((uop.fu == FuAmo) && (uop.amo_op != AmoLr));
+    p.is_load    = uses_lq(uop.fu, uop.amo_op);
+    p.is_store   = uses_sq(uop.fu, uop.amo_op);
     p.is_mem     = (uop.iq == IqMem);
     p.at_head    = uop.at_head;
     p.mem_size   = uop.mem_size;

@@ -110,7 +110,7 @@ package elm_pkg;
   // ---------------------------------------------------------------------------------------------
   // Issue queue a micro-op is dispatched to.
   typedef enum logic [1:0] {
-    IqNone = 2'd0,  // completes at dispatch (NOP-class, ECALL, EBREAK, MRET, WFI, FENCE)
+    IqNone = 2'd0,  // completes at dispatch (ECALL, EBREAK, xRET, WFI, FENCE.I, SFENCE.VMA)
     IqInt  = 2'd1,  // integer queue: ALU, branch, multiply, divide, CSR
     IqMem  = 2'd2,  // memory queue: loads, stores, AMOs, LR/SC
     IqFp   = 2'd3   // floating-point queue
@@ -592,6 +592,16 @@ package elm_pkg;
   // Sign-extend the 32-bit immediate of a micro-op.
   function automatic xlen_t sext_imm(logic [31:0] imm);
     return {{32{imm[31]}}, imm};
+  endfunction
+
+  // Load queue users: loads and LR. Store queue users: stores, SC and the other AMOs. Rename,
+  // the ROB and the LSU all allocate and retire entries by these two rules.
+  function automatic logic uses_lq(fu_e fu, amo_op_e amo_op);
+    return (fu == FuLoad) || (fu == FuAmo && amo_op == AmoLr);
+  endfunction
+
+  function automatic logic uses_sq(fu_e fu, amo_op_e amo_op);
+    return (fu == FuStore) || (fu == FuAmo && amo_op != AmoLr);
   endfunction
 
   // A micro-op is killed by a mispredict broadcast.

@@ -59,14 +59,7 @@ module elm_rename
   // ---------------------------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------------------------
-  // LQ users: loads and LR. SQ users: stores, SC and the other AMOs.
-  function automatic logic uses_lq(fu_e fu, amo_op_e amo_op);
-    return (fu == FuLoad) || (fu == FuAmo && amo_op == AmoLr);
-  endfunction
-
-  function automatic logic uses_sq(fu_e fu, amo_op_e amo_op);
-    return (fu == FuStore) || (fu == FuAmo && amo_op != AmoLr);
-  endfunction
+  // LQ and SQ users: elm_pkg::uses_lq and uses_sq.
 
   // (base + offset) modulo size, for base < size and offset < size: one compare and subtract.
   function automatic logic [7:0] wrap_add(logic [7:0] base, logic [7:0] offset, logic [7:0] size);

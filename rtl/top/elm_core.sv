@@ -148,6 +148,16 @@ module elm_core
   redirect_t                                   commit_redirect;
   logic                                        flush;
 
+  // Load-store unit <-> D-cache
+  elm_mem_pkg::dc_req_t [NumAgus-1:0] dc_req;
+  logic [NumAgus-1:0]            dc_kill;
+  elm_mem_pkg::dc_rsp_t [NumAgus-1:0] dc_rsp;
+  elm_mem_pkg::dc_status_t       dc_status;
+  elm_mem_pkg::dc_dev_req_t      dev_req;
+  logic                          dev_ready;
+  elm_mem_pkg::dc_dev_rsp_t      dev_rsp;
+  array_err_t                    dc_err;
+
   // Commit
   retire_map_t               [RetireWidth-1:0] retire_map;
   commit_lsu_t                                 commit_lsu;
@@ -308,31 +318,52 @@ module elm_core
   // ---------------------------------------------------------------------------------------------
   // Load-store unit and L1 data cache
   // ---------------------------------------------------------------------------------------------
-  elm_lsu_top #(
+  elm_lsu #(
+      .Cfg(Cfg)
+  ) u_lsu (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_core_n),
+      .dis_valid_i  (dis_valid),
+      .dis_uops_i   (dis_uops),
+      .lq_tail_o    (lq_tail),
+      .sq_tail_o    (sq_tail),
+      .lq_free_o    (lq_free),
+      .sq_free_o    (sq_free),
+      .mem_issue_i  (mem_issue),
+      .agu_ready_o  (agu_ready),
+      .ld_res_o     (ld_res),
+      .ld_wakeup_o  (ld_wakeup),
+      .ld_cancel_o  (ld_cancel),
+      .mem_cpl_o    (mem_cpl),
+      .br_update_i  (br_update),
+      .flush_i      (flush),
+      .commit_i     (commit_lsu),
+      .sq_drained_o (sq_drained),
+      .dc_req_o     (dc_req),
+      .dc_kill_o    (dc_kill),
+      .dc_rsp_i     (dc_rsp),
+      .dc_status_i  (dc_status),
+      .dev_req_o    (dev_req),
+      .dev_ready_i  (dev_ready),
+      .dev_rsp_i    (dev_rsp)
+  );
+
+  elm_dcache #(
       .Cfg        (Cfg),
       .axi_req_t  (axi_req_t),
       .axi_rsp_t  (axi_rsp_t),
       .snoop_req_t(snoop_req_t),
       .snoop_rsp_t(snoop_rsp_t)
-  ) u_lsu_top (
+  ) u_dcache (
       .clk_i           (clk_i),
       .rst_ni          (rst_core_n),
-      .dis_valid_i     (dis_valid),
-      .dis_uops_i      (dis_uops),
-      .lq_tail_o       (lq_tail),
-      .sq_tail_o       (sq_tail),
-      .lq_free_o       (lq_free),
-      .sq_free_o       (sq_free),
-      .mem_issue_i     (mem_issue),
-      .agu_ready_o     (agu_ready),
-      .ld_res_o        (ld_res),
-      .ld_wakeup_o     (ld_wakeup),
-      .ld_cancel_o     (ld_cancel),
-      .mem_cpl_o       (mem_cpl),
-      .br_update_i     (br_update),
-      .flush_i         (flush),
-      .commit_i        (commit_lsu),
-      .sq_drained_o    (sq_drained),
+      .dc_req_i        (dc_req),
+      .dc_kill_i       (dc_kill),
+      .dc_rsp_o        (dc_rsp),
+      .dc_status_o     (dc_status),
+      .dev_req_i       (dev_req),
+      .dev_ready_o     (dev_ready),
+      .dev_rsp_o       (dev_rsp),
       .refill_axi_req_o(biu_req[BiuPortDcRefill]),
       .refill_axi_rsp_i(biu_rsp[BiuPortDcRefill]),
       .wb_axi_req_o    (biu_req[BiuPortDcWb]),
@@ -341,7 +372,8 @@ module elm_core
       .dev_axi_rsp_i   (biu_rsp[BiuPortDevice]),
       .snoop_req_i     (snoop_req_i),
       .snoop_rsp_o     (snoop_rsp_o),
-      .bus_err_irq_o   (bus_err_irq)
+      .bus_err_irq_o   (bus_err_irq),
+      .err_o           (dc_err)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -409,6 +441,14 @@ module elm_core
   assign fault_corrected_o   = 1'b0;
   assign fault_uncorrected_o = 1'b0;
   assign fault_fatal_o       = 1'b0;
+
+  // Inputs and events that only the safety unit and the FPU will consume.
+  /* verilator lint_off UNUSEDSIGNAL */  // consumers not built yet (doc/known_issues.rst)
+  logic unused_until_safety;
+  assign unused_until_safety = ^{fault_corrected_ack_i, fault_uncorrected_ack_i,
+                                 fault_fatal_ack_i, rst_ref_n, ic_err, dc_err, biu_timeout,
+                                 fp_issue};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic safe_state_grant_q;
 

@@ -1,0 +1,6 @@
+// L1 data cache, in dependency order. Needs rtl/pkg/elm_cfg_pkg.sv, elm_pkg.sv, elm_bus_pkg.sv,
+// elm_mem_pkg.sv and the common cells (rtl/common/common.f) first.
+rtl/dcache/elm_dcache_mshr.sv
+rtl/dcache/elm_dcache_wbb.sv
+rtl/dcache/elm_dcache_dev.sv
+rtl/dcache/elm_dcache.sv

@@ -1,0 +1,1045 @@
+// elm_lsu: load-store unit: Cfg.num_agus address pipes (AG, DC1, DC2), load queue
+// (elm_lsu_lq), store queue (elm_lsu_sq), store-to-load forwarding with partial overlap,
+// ordering-violation marks, FENCE, device-access sequencing and the in-order store drain.
+//
+// Function: memory micro-ops from the issue unit (or, in empty slots of the last pipe, load
+//   replays and store drains) compute their address in AG (bare mode: PA = VA), look up the
+//   D-cache (dc_req_o) and search the SQ (loads) or LQ (stores) in DC1, and finish in DC2 with
+//   the load result, a cancel of the AG-cycle wakeup, or a completion. Device accesses are
+//   made at the ROB head through elm_dcache's device port. The protocols are in
+//   doc/units/lsu.rst.
+// Latency: load-to-use three cycles (ld_wakeup_o in AG, ld_res_o in DC2); completion in DC2.
+// Handshakes: dispatch has no back-pressure (rename checks lq_free_o/sq_free_o); agu_ready_o low
+//   means no issue-unit micro-op arrives in AG of that pipe two cycles later; dev_req_o is
+//   raised only while dev_ready_i is high.
+module elm_lsu
+  import elm_pkg::*;
+  import elm_mem_pkg::*;
+#(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
+) (
+    // ---- Clock and reset ------------------------------------------------------------------------
+    input  logic                                clk_i,         // clock
+    input  logic                                rst_ni,        // asynchronous reset, active low
+    // ---- Dispatch -------------------------------------------------------------------------------
+    input  logic         [Cfg.decode_width-1:0] dis_valid_i,   // dispatch slot valid
+    input  uop_t         [Cfg.decode_width-1:0] dis_uops_i,    // dispatched micro-ops
+    output lq_idx_t                             lq_tail_o,     // next LQ entry
+    output sq_idx_t                             sq_tail_o,     // next SQ entry
+    output logic         [        LqIdxWidth:0] lq_free_o,     // free LQ entries (registered)
+    output logic         [        SqIdxWidth:0] sq_free_o,     // free SQ entries (registered)
+    // ---- Issue ----------------------------------------------------------------------------------
+    input  issue_t       [    Cfg.num_agus-1:0] mem_issue_i,   // AG: rs1 = base, rs2 = data
+    output logic         [    Cfg.num_agus-1:0] agu_ready_o,   // 0: no selection this cycle
+    // ---- Results and completion -----------------------------------------------------------------
+    output load_result_t [    Cfg.num_agus-1:0] ld_res_o,      // DC2: load data
+    output wakeup_t      [    Cfg.num_agus-1:0] ld_wakeup_o,   // AG: load destination
+    output wakeup_t      [    Cfg.num_agus-1:0] ld_cancel_o,   // DC2: data did not come
+    output complete_t    [    Cfg.num_agus-1:0] mem_cpl_o,     // DC2: completions
+    // ---- Recovery and commit --------------------------------------------------------------------
+    input  br_update_t                          br_update_i,   // branch resolution
+    input  logic                                flush_i,       // drop every uncommitted op
+    input  commit_lsu_t                         commit_i,      // retirement and ROB head
+    output logic                                sq_drained_o,  // no committed store in the SQ
+    // ---- D-cache lookup ports -------------------------------------------------------------------
+    output dc_req_t      [    Cfg.num_agus-1:0] dc_req_o,      // AG: lookup per pipe
+    output logic         [    Cfg.num_agus-1:0] dc_kill_o,     // DC2: squashed store drain
+    input  dc_rsp_t      [    Cfg.num_agus-1:0] dc_rsp_i,      // DC2: lookup outcome
+    input  dc_status_t                          dc_status_i,   // MSHR state
+    // ---- Device port ----------------------------------------------------------------------------
+    output dc_dev_req_t                         dev_req_o,     // device access
+    input  logic                                dev_ready_i,   // device port idle
+    input  dc_dev_rsp_t                         dev_rsp_i      // device response
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned NumAgus = Cfg.num_agus;
+  localparam int unsigned NumLq = Cfg.lq_entries;
+  localparam int unsigned NumSq = Cfg.sq_entries;
+  localparam int unsigned NumRob = Cfg.rob_entries;
+  localparam int unsigned Last = NumAgus - 1;  // the pipe that carries internal operations
+  localparam int unsigned FenceDepth = 4 * NumAgus;
+  localparam int unsigned FenceW = $clog2(FenceDepth);
+  localparam logic [63:0] MemBase = Cfg.mem_base;
+  localparam logic [63:0] MemMask = ~(Cfg.mem_size - 64'd1);
+  localparam int unsigned LineW = PAddrWidth - SetIdxLsb;
+  localparam int unsigned CandW = elm_cfg_pkg::idx_width(NumAgus);
+  // Stream prefetch distance in lines: keeps the MSHRs busy on a sequential load stream
+  // (Little's law: 12 bytes/cycle x about 40 cycles of refill latency is about 8 lines).
+  localparam int unsigned PfDist = (Cfg.mshr_entries >= 4) ? Cfg.mshr_entries - 1 : 0;
+
+  typedef enum logic [2:0] {
+    PipeNone = 3'd0,
+    PipeLoad = 3'd1,  // load (first pass or replay)
+    PipeStore = 3'd2,  // store address and data
+    PipeFence = 3'd3,  // FENCE
+    PipeAmo = 3'd4,  // LR, SC, AMO (not built: illegal instruction)
+    PipeDrain = 3'd5,  // committed store written to the cache
+    PipePrefetch = 3'd6  // line prefetch lookup (no queue entry, no completion)
+  } op_e;
+
+  // One pipe stage.
+  typedef struct packed {
+    op_e        op;
+    logic       replay;     // load pass from the LQ
+    logic       dev;        // device access
+    logic       dev_data;   // device load replay: data from the device register
+    logic       exc_valid;  // exception found in AG
+    exc_cause_e exc_cause;
+    xlen_t      va;         // virtual address (tval, trace)
+    paddr_t     pa;         // physical address
+    mem_size_e  size;
+    logic       sgn;        // sign-extend
+    logic       fp;         // FP destination
+    logic       has_rd;     // writes a register
+    preg_t      pdst;
+    rob_idx_t   rob;
+    lq_idx_t    lq_idx;
+    sq_idx_t    sq_idx;
+    qpos_t      sq_pos;     // load: first younger store
+    qpos_t      lq_pos;     // store: first younger load
+    br_mask_t   mask;
+    be_t        be;         // store: bytes
+    word_t      wdata;      // store: data aligned in the word
+    xlen_t      st_value;   // store: value as written (trace)
+    logic       squash;     // store drain squashed by an older failed drain
+  } stage_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------------------------
+  function automatic be_t size_be(logic [2:0] off, mem_size_e size);
+    be_t m;
+    unique case (size)
+      SizeByte: m = 8'h01;
+      SizeHalf: m = 8'h03;
+      SizeWord: m = 8'h0f;
+      default:  m = 8'hff;
+    endcase
+    return m << off;
+  endfunction
+
+  function automatic logic misaligned(logic [2:0] off, mem_size_e size);
+    unique case (size)
+      SizeHalf:   return off[0];
+      SizeWord:   return |off[1:0];
+      SizeDouble: return |off;
+      default:    return 1'b0;
+    endcase
+  endfunction
+
+  // Load value from the doubleword: shift, then sign/zero extension or NaN-boxing (FLW).
+  function automatic xlen_t load_value(word_t dword, logic [2:0] off, mem_size_e size, logic sgn,
+                                       logic fp);
+    xlen_t v;
+    v = dword >> (8 * off);
+    unique case (size)
+      SizeByte: v = {{56{sgn & v[7]}}, v[7:0]};
+      SizeHalf: v = {{48{sgn & v[15]}}, v[15:0]};
+      SizeWord: v = fp ? {32'hffff_ffff, v[31:0]} : {{32{sgn & v[31]}}, v[31:0]};
+      default:  v = v;
+    endcase
+    return v;
+  endfunction
+
+  function automatic xlen_t cut_size(xlen_t v, mem_size_e size);
+    unique case (size)
+      SizeByte: return {56'b0, v[7:0]};
+      SizeHalf: return {48'b0, v[15:0]};
+      SizeWord: return {32'b0, v[31:0]};
+      default:  return v;
+    endcase
+  endfunction
+
+  // ROB age relative to the head (no divider: compare and add).
+  function automatic logic [RobIdxWidth:0] rob_age(rob_idx_t idx, rob_idx_t head);
+    if (idx >= head) return {1'b0, idx} - {1'b0, head};
+    return {1'b0, idx} + (RobIdxWidth + 1)'(NumRob) - {1'b0, head};
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------------------------
+  stage_t [NumAgus-1:0] ag;  // AG stage (combinational)
+  logic   [NumAgus-1:0] ag_valid;
+  stage_t [NumAgus-1:0] s1_q;
+  stage_t [NumAgus-1:0] s2_q;
+  logic [NumAgus-1:0] s1_vld_q, s1_vld_d;
+  logic [NumAgus-1:0] s2_vld_q, s2_vld_d;
+  br_mask_t [NumAgus-1:0] s1_mask_d;
+  br_mask_t [NumAgus-1:0] s2_mask_d;
+  logic [NumAgus-1:0] s1_squash_d;
+  logic [NumAgus-1:0] s2_squash_d;
+  logic [NumAgus-1:0][WordBytes-1:0][NumSq-1:0] fwd_sel_d, fwd_sel_q;
+  logic [NumAgus-1:0] viol_vld_d, viol_vld_q;
+  lq_idx_t [NumAgus-1:0] viol_idx_d, viol_idx_q;
+  rob_idx_t [NumAgus-1:0] viol_rob_d, viol_rob_q;
+
+  // LQ
+  qpos_t                                 lq_tail_pos;
+  qpos_t      [    NumLq-1:0]            lq_ent_sq_pos;
+  logic       [    NumLq-1:0]            lq_ent_viol;
+  logic       [  NumAgus-1:0]            repl_valid;
+  lq_idx_t    [  NumAgus-1:0]            repl_idx;
+  paddr_t     [  NumAgus-1:0]            repl_pa;
+  mem_size_e  [  NumAgus-1:0]            repl_size;
+  logic       [  NumAgus-1:0]            repl_signed;
+  logic       [  NumAgus-1:0]            repl_fp;
+  logic       [  NumAgus-1:0]            repl_has_rd;
+  preg_t      [  NumAgus-1:0]            repl_pdst;
+  rob_idx_t   [  NumAgus-1:0]            repl_rob;
+  qpos_t      [  NumAgus-1:0]            repl_sq_pos;
+  br_mask_t   [  NumAgus-1:0]            repl_mask;
+  logic       [  NumAgus-1:0]            repl_dev;
+  logic       [  NumAgus-1:0]            repl_take;
+  logic       [  NumAgus-1:0]            pipe_repl;  // the pipe carries a replay this cycle
+  logic       [  NumAgus-1:0][CandW-1:0] pipe_cand;  // which replay candidate
+  logic       [  NumAgus-1:0]            lq_ag_valid;
+  lq_idx_t    [  NumAgus-1:0]            lq_ag_idx;
+  logic       [  NumAgus-1:0]            lq_ag_ok;
+  logic       [  NumAgus-1:0]            lq_res_valid;
+  lq_idx_t    [  NumAgus-1:0]            lq_res_idx;
+  lq_state_e  [  NumAgus-1:0]            lq_res_state;
+  mshr_idx_t  [  NumAgus-1:0]            lq_res_mshr;
+  logic       [  NumAgus-1:0]            viol_set;
+  lq_idx_t    [  NumAgus-1:0]            viol_set_idx;
+  logic       [  NumAgus-1:0]            st_search;
+  logic       [    NumLq-1:0]            in_dc2;
+  logic       [  NumAgus-1:0]            lq_viol_valid;
+  lq_idx_t    [  NumAgus-1:0]            lq_viol_idx;
+  rob_idx_t   [  NumAgus-1:0]            lq_viol_rob;
+  logic                                  dev_ld_valid;
+  paddr_t                                dev_ld_pa;
+  mem_size_e                             dev_ld_size;
+  logic                                  dev_ld_take;
+  logic                                  dev_ld_rsp;
+
+  // SQ
+  qpos_t                                 sq_tail_pos;
+  qpos_t      [    NumSq-1:0]            sq_ent_lq_pos;
+  logic       [  NumAgus-1:0]            sq_ex_valid;
+  logic       [  NumAgus-1:0]            fwd_search;
+  word_t      [  NumAgus-1:0]            fwd_data;
+  be_t        [  NumAgus-1:0]            fwd_mask;
+  logic                                  drain_valid;
+  sq_idx_t                               drain_idx;
+  paddr_t                                drain_pa;
+  be_t                                   drain_be;
+  word_t                                 drain_data;
+  logic                                  drain_take;
+  logic                                  drain_fail;
+  sq_idx_t                               drain_fail_idx;
+  dc_status_e                            drain_fail_st;
+  mshr_idx_t                             drain_fail_mshr;
+  logic                                  drain_dc3_q;
+  logic                                  drain_dc3_d;
+  logic                                  dev_st_valid;
+  paddr_t                                dev_st_pa;
+  be_t                                   dev_st_be;
+  word_t                                 dev_st_data;
+  mem_size_e                             dev_st_size;
+  logic                                  dev_st_take;
+  logic                                  dev_st_done;
+  logic       [  NumAgus-1:0]            cpl_defer;
+  logic                                  sq_cpl_valid;
+  rob_idx_t                              sq_cpl_rob;
+  paddr_t                                sq_cpl_pa;
+  xlen_t                                 sq_cpl_wdata;
+  logic                                  sq_cpl_take;
+  logic       [QIdxWidth-1:0]            sq_head_idx;
+  logic                                  sq_empty;
+  logic                                  sq_full;
+  rob_idx_t                              sq_head_rob;
+
+  // Device load data, fences, arbitration
+  logic dev_ld_out_q, dev_ld_out_d;
+  logic dev_ld_drop_q, dev_ld_drop_d;
+  word_t dev_data_q;
+  logic  dev_err_q;
+  logic rr_drain_q, rr_drain_d;
+  logic               use_int;
+  logic               int_is_drain;
+  logic [NumAgus-1:0] cpl_primary;
+  logic               pf_valid_q;
+  logic pf_active_q, pf_active_d;
+  logic [LineW-1:0] pf_line_q, pf_line_d;
+  logic [LineW-1:0] pf_last_q, pf_last_d;
+  logic pf_take;
+
+  logic [FenceDepth-1:0] fq_valid_q, fq_valid_d;
+  rob_idx_t [FenceDepth-1:0] fq_rob_q;
+  sq_idx_t  [FenceDepth-1:0] fq_sq_q;
+  br_mask_t [FenceDepth-1:0] fq_mask_q, fq_mask_d;
+  logic [FenceW-1:0] fq_head_q, fq_head_d;
+  logic [FenceW-1:0] fq_tail_q, fq_tail_d;
+  logic [NumAgus-1:0] fq_push;
+  logic               fq_head_ok;
+  logic               fq_pop;
+
+  // ---------------------------------------------------------------------------------------------
+  // AG: source select, address, checks
+  // ---------------------------------------------------------------------------------------------
+  // Internal operation for an empty slot of the last pipe: a load replay or a store drain,
+  // alternating when both wait. Replays (which complete) pause while a deferred completion
+  // waits for an empty completion slot.
+  always_comb begin : int_select
+    int unsigned next_cand;
+    logic        replays_ok;
+    replays_ok = !sq_cpl_valid && !fq_head_ok && !flush_i;
+    // A prefetch goes first: it is at most one lookup per line of a stream.
+    int_is_drain = drain_valid && (!(repl_valid[0] && replays_ok) || rr_drain_q) && !pf_valid_q;
+    use_int      = !mem_issue_i[Last].valid &&
+                   ((repl_valid[0] && replays_ok) || drain_valid || pf_valid_q);
+    pf_take = use_int && pf_valid_q;
+    drain_take = use_int && int_is_drain;
+    rr_drain_d = rr_drain_q;
+    if (use_int && !pf_valid_q) rr_drain_d = !int_is_drain;
+    // Replays: the last pipe's internal slot first, then every other empty issue slot.
+    repl_take = '0;
+    pipe_repl = '0;
+    pipe_cand = '0;
+    next_cand = 0;
+    if (use_int && !pf_take && !drain_take) begin
+      pipe_repl[Last] = 1'b1;
+      repl_take[0]    = 1'b1;
+      next_cand       = 1;
+    end
+    for (int p = 0; p < int'(Last); p++) begin
+      if (!mem_issue_i[p].valid && replays_ok && (next_cand < NumAgus)) begin
+        if (repl_valid[CandW'(next_cand)]) begin
+          pipe_repl[p]                 = 1'b1;
+          pipe_cand[p]                 = CandW'(next_cand);
+          repl_take[CandW'(next_cand)] = 1'b1;
+          next_cand                    = next_cand + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin : ag_stage
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      /* verilator lint_off UNUSEDSIGNAL */  // rs3_data and rm belong to the FP issue port
+      issue_t iss;
+      /* verilator lint_on UNUSEDSIGNAL */
+      xlen_t  va;
+      logic   in_mem;
+      logic   acc_fault;
+      logic   mis;
+      iss            = mem_issue_i[p];
+      va             = iss.rs1_data + sext_imm(iss.uop.imm);
+      in_mem         = ((va ^ MemBase) & MemMask) == 64'd0;
+      acc_fault      = !in_mem && (va[XLen-1:PAddrWidth] != '0);
+      mis            = misaligned(va[2:0], iss.uop.mem_size);
+
+      ag[p]          = '0;
+      ag[p].va       = va;
+      ag[p].pa       = va[PAddrWidth-1:0];
+      ag[p].size     = iss.uop.mem_size;
+      ag[p].sgn      = iss.uop.mem_signed;
+      ag[p].fp       = (iss.uop.rd_type == RegFp);
+      ag[p].has_rd   = (iss.uop.rd_type != RegNone);
+      ag[p].pdst     = iss.uop.pdst;
+      ag[p].rob      = iss.uop.rob_idx;
+      ag[p].lq_idx   = iss.uop.lq_idx;
+      ag[p].sq_idx   = iss.uop.sq_idx;
+      ag[p].sq_pos   = lq_ent_sq_pos[iss.uop.lq_idx[elm_cfg_pkg::idx_width(NumLq)-1:0]];
+      ag[p].lq_pos   = sq_ent_lq_pos[iss.uop.sq_idx[elm_cfg_pkg::idx_width(NumSq)-1:0]];
+      ag[p].mask     = br_mask_update(iss.uop.br_mask, br_update_i);
+      ag[p].dev      = !in_mem && !acc_fault;
+      ag[p].be       = size_be(va[2:0], iss.uop.mem_size);
+      ag[p].wdata    = iss.rs2_data << (8 * va[2:0]);
+      ag[p].st_value = cut_size(iss.rs2_data, iss.uop.mem_size);
+      unique case (iss.uop.fu)
+        FuLoad: begin
+          ag[p].op        = PipeLoad;
+          ag[p].exc_valid = mis || acc_fault;
+          ag[p].exc_cause = mis ? ExcLoadMisaligned : ExcLoadAccessFault;
+        end
+        FuStore: begin
+          ag[p].op        = PipeStore;
+          ag[p].exc_valid = mis || acc_fault;
+          ag[p].exc_cause = mis ? ExcStoreMisaligned : ExcStoreAccessFault;
+        end
+        FuFence: ag[p].op = PipeFence;
+        FuAmo: begin
+          ag[p].op        = PipeAmo;
+          ag[p].exc_valid = 1'b1;
+          ag[p].exc_cause = ExcIllegalInsn;
+        end
+        default: ag[p].op = PipeNone;
+      endcase
+      ag_valid[p] = iss.valid && !flush_i && !br_killed(iss.uop.br_mask, br_update_i) &&
+          (ag[p].op != PipeNone);
+
+      if (((p == Last) && (pf_take || drain_take)) || pipe_repl[p]) begin
+        ag[p] = '0;
+        if ((p == Last) && pf_take) begin
+          ag[p].op = PipePrefetch;
+          ag[p].pa = {pf_line_q, 6'b000000};
+          ag[p].va = XLen'(ag[p].pa);
+        end else if ((p == Last) && drain_take) begin
+          ag[p].op     = PipeDrain;
+          ag[p].pa     = drain_pa;
+          ag[p].va     = XLen'(drain_pa);
+          ag[p].be     = drain_be;
+          ag[p].wdata  = drain_data;
+          ag[p].sq_idx = drain_idx;
+          ag[p].squash = drain_fail;
+        end else begin
+          ag[p].op       = PipeLoad;
+          ag[p].replay   = 1'b1;
+          ag[p].dev      = repl_dev[pipe_cand[p]];
+          ag[p].dev_data = repl_dev[pipe_cand[p]];
+          ag[p].pa       = repl_pa[pipe_cand[p]];
+          ag[p].va       = XLen'(repl_pa[pipe_cand[p]]);
+          ag[p].size     = repl_size[pipe_cand[p]];
+          ag[p].sgn      = repl_signed[pipe_cand[p]];
+          ag[p].fp       = repl_fp[pipe_cand[p]];
+          ag[p].has_rd   = repl_has_rd[pipe_cand[p]];
+          ag[p].pdst     = repl_pdst[pipe_cand[p]];
+          ag[p].rob      = repl_rob[pipe_cand[p]];
+          ag[p].lq_idx   = repl_idx[pipe_cand[p]];
+          ag[p].sq_pos   = repl_sq_pos[pipe_cand[p]];
+          ag[p].mask     = br_mask_update(repl_mask[pipe_cand[p]], br_update_i);
+        end
+        ag_valid[p] = !(pipe_repl[p] && br_killed(repl_mask[pipe_cand[p]], br_update_i));
+      end
+    end
+  end
+
+  // Queue writes, D-cache requests and wakeups of the AG cycle.
+  always_comb begin : ag_outputs
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      logic first_load;
+      first_load = ag_valid[p] && (ag[p].op == PipeLoad) && !ag[p].replay;
+      lq_ag_valid[p] = first_load;
+      lq_ag_idx[p] = ag[p].lq_idx;
+      lq_ag_ok[p] = !ag[p].exc_valid;
+      sq_ex_valid[p] = ag_valid[p] && (ag[p].op == PipeStore) && !ag[p].exc_valid;
+
+      dc_req_o[p] = '0;
+      dc_req_o[p].valid = ag_valid[p] &&
+                          (((ag[p].op == PipeLoad) && !ag[p].exc_valid && !ag[p].dev) ||
+                           (ag[p].op == PipeDrain) || (ag[p].op == PipePrefetch));
+      dc_req_o[p].op = (ag[p].op == PipeDrain) ? DcOpStore : DcOpLoad;
+      dc_req_o[p].pa = ag[p].pa;
+      dc_req_o[p].be = ag[p].be;
+      dc_req_o[p].wdata = ag[p].wdata;
+
+      ld_wakeup_o[p].valid = ag_valid[p] && (ag[p].op == PipeLoad) && ag[p].has_rd;
+      ld_wakeup_o[p].fp = ag[p].fp;
+      ld_wakeup_o[p].pdst = ag[p].pdst;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // DC1: SQ forwarding search (loads), LQ ordering search (stores)
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : dc1_stage
+    in_dc2 = '0;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      logic kill1;
+      kill1 = (s1_q[p].op != PipeDrain) && (flush_i || br_killed(s1_q[p].mask, br_update_i));
+      s1_mask_d[p] = br_mask_update(s1_q[p].mask, br_update_i);
+      s2_vld_d[p] = s1_vld_q[p] && !kill1;
+      fwd_search[p] = s1_vld_q[p] && (s1_q[p].op == PipeLoad) && !s1_q[p].exc_valid && !s1_q[p].dev;
+      st_search[p] = s1_vld_q[p] && (s1_q[p].op == PipeStore) && !s1_q[p].exc_valid;
+      viol_vld_d[p] = lq_viol_valid[p];
+      viol_idx_d[p] = lq_viol_idx[p];
+      viol_rob_d[p] = lq_viol_rob[p];
+      if (s2_vld_q[p] && (s2_q[p].op == PipeLoad) && !s2_q[p].exc_valid) begin
+        in_dc2[s2_q[p].lq_idx[elm_cfg_pkg::idx_width(NumLq)-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // DC2: results, outcomes, completions
+  // ---------------------------------------------------------------------------------------------
+  complete_t [NumAgus-1:0] cpl;
+
+  // Ordering marks sent by stores in DC2 this cycle; a squashed drain is killed in the cache.
+  always_comb begin : dc2_marks
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      viol_set[p]     = s2_vld_q[p] && (s2_q[p].op == PipeStore) && !s2_q[p].exc_valid &&
+                        viol_vld_q[p] && !flush_i && !br_killed(s2_q[p].mask, br_update_i);
+      viol_set_idx[p] = viol_idx_q[p];
+      dc_kill_o[p] = s2_vld_q[p] && (s2_q[p].op == PipeDrain) && s2_q[p].squash;
+    end
+  end
+
+  always_comb begin : dc2_stage
+    drain_dc3_d     = 1'b0;
+    drain_fail      = 1'b0;
+    drain_fail_idx  = '0;
+    drain_fail_st   = DcConflict;
+    drain_fail_mshr = '0;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      /* verilator lint_off UNUSEDSIGNAL */  // the search positions are used in DC1 only
+      stage_t s;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic   live;
+      be_t    ld_be;
+      word_t  merged;
+      logic   need_cache;
+      logic   done;
+      logic   marked;
+      s = s2_q[p];
+      live = s2_vld_q[p] && ((s.op == PipeDrain) || (!flush_i && !br_killed(s.mask, br_update_i)));
+
+      ld_be = size_be(s.pa[2:0], s.size);
+      need_cache = |(ld_be & ~fwd_mask[p]);
+      for (int unsigned b = 0; b < WordBytes; b++) begin
+        merged[8*b+:8] = fwd_mask[p][b] ? fwd_data[p][8*b+:8] : dc_rsp_i[p].data[8*b+:8];
+      end
+      // A store in another pipe marking this load in the same cycle.
+      marked = lq_ent_viol[s.lq_idx[elm_cfg_pkg::idx_width(NumLq)-1:0]];
+      for (int unsigned q = 0; q < NumAgus; q++) begin
+        marked |= viol_set[q] && (viol_set_idx[q] == s.lq_idx);
+      end
+
+      cpl[p]              = '0;
+      cpl[p].rob_idx      = s.rob;
+      cpl[p].tval         = s.va;
+      cpl[p].mem_addr     = s.va;
+      cpl[p].exc_cause    = s.exc_cause;
+      ld_res_o[p]         = '0;
+      ld_res_o[p].fp      = s.fp;
+      ld_res_o[p].pdst    = s.pdst;
+      ld_cancel_o[p]      = '0;
+      ld_cancel_o[p].fp   = s.fp;
+      ld_cancel_o[p].pdst = s.pdst;
+      lq_res_valid[p]     = live && (s.op == PipeLoad);
+      lq_res_idx[p]       = s.lq_idx;
+      lq_res_state[p]     = LqDone;
+      lq_res_mshr[p]      = dc_rsp_i[p].mshr_idx;
+      cpl_defer[p]        = 1'b0;
+      fq_push[p]          = 1'b0;
+      done                = 1'b0;
+
+      unique case (s.op)
+        PipeLoad: begin
+          if (s.exc_valid) begin
+            cpl[p].valid     = live;
+            cpl[p].exc_valid = 1'b1;
+          end else if (s.dev_data) begin
+            cpl[p].valid  = live;
+            cpl[p].dev_ld = 1'b1;
+            if (dev_err_q) begin
+              cpl[p].exc_valid = 1'b1;
+              cpl[p].exc_cause = ExcLoadAccessFault;
+            end else begin
+              ld_res_o[p].data = load_value(dev_data_q, s.pa[2:0], s.size, s.sgn, s.fp);
+              done             = 1'b1;
+            end
+          end else if (s.dev) begin
+            lq_res_state[p] = LqWaitHead;
+          end else if (!need_cache) begin
+            ld_res_o[p].data = load_value(merged, s.pa[2:0], s.size, s.sgn, s.fp);
+            done             = 1'b1;
+          end else begin
+            unique case (dc_rsp_i[p].status)
+              DcHit: begin
+                cpl[p].valid = live;
+                if (dc_rsp_i[p].ecc_err) begin
+                  cpl[p].exc_valid = 1'b1;
+                  cpl[p].exc_cause = ExcHardwareError;
+                end else if (dc_rsp_i[p].poisoned) begin
+                  cpl[p].exc_valid = 1'b1;
+                  cpl[p].exc_cause = ExcLoadAccessFault;
+                end else begin
+                  ld_res_o[p].data = load_value(merged, s.pa[2:0], s.size, s.sgn, s.fp);
+                  done             = 1'b1;
+                end
+              end
+              DcMiss:   lq_res_state[p] = LqWaitMshr;
+              DcNoMshr: lq_res_state[p] = LqWaitAvail;
+              default:  lq_res_state[p] = LqReady;
+            endcase
+          end
+          if (done) begin
+            cpl[p].valid      = live;
+            cpl[p].refetch    = marked;
+            cpl[p].wdata      = ld_res_o[p].data;
+            ld_res_o[p].valid = live && s.has_rd;
+          end
+          ld_cancel_o[p].valid = live && s.has_rd && !done;
+        end
+        PipeStore: begin
+          cpl[p].mem_wdata = s.st_value;
+          if (s.exc_valid) begin
+            cpl[p].valid     = live;
+            cpl[p].exc_valid = 1'b1;
+          end else if (viol_vld_q[p]) begin
+            // The mark goes out now; the store's own completion comes later.
+            cpl[p]         = '0;
+            cpl[p].valid   = live;
+            cpl[p].rob_idx = viol_rob_q[p];
+            cpl[p].refetch = 1'b1;
+            cpl_defer[p]   = live;
+          end else begin
+            cpl[p].valid = live;
+          end
+        end
+        PipeAmo: begin
+          cpl[p].valid     = live;
+          cpl[p].exc_valid = 1'b1;
+          cpl[p].tval      = '0;
+        end
+        PipeFence: begin
+          if (fq_valid_q == '0 && fence_ok(s.sq_idx, s.rob)) begin
+            cpl[p].valid = live;
+          end else begin
+            fq_push[p] = live;
+          end
+        end
+        PipeDrain: begin
+          if (live && !s.squash) begin
+            if (dc_rsp_i[p].status == DcHit) begin
+              drain_dc3_d = 1'b1;
+            end else begin
+              drain_fail      = 1'b1;
+              drain_fail_idx  = s.sq_idx;
+              drain_fail_st   = dc_rsp_i[p].status;
+              drain_fail_mshr = dc_rsp_i[p].mshr_idx;
+            end
+          end
+        end
+        default: ;
+      endcase
+      cpl_primary[p] = cpl[p].valid;
+    end
+  end
+
+  // A failed drain squashes every younger drain already in the pipe (DC1 and AG).
+  always_comb begin : squash_marks
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      s1_squash_d[p] = ag[p].squash || drain_fail;
+      s2_squash_d[p] = s1_q[p].squash || drain_fail;
+      s2_mask_d[p]   = s1_mask_d[p];
+      s1_vld_d[p]    = ag_valid[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stream prefetch: when cacheable loads step from one line to the next, the stream is active
+  // and the lines up to PfDist ahead of the newest demand line are looked up (one per free
+  // slot of the last pipe, before replays; a lookup that misses allocates an MSHR). A load up
+  // to PfDist lines behind the stream position is ignored; any other line ends the stream.
+  // ---------------------------------------------------------------------------------------------
+  logic [LineW-1:0] pf_ahead;
+
+  assign pf_ahead   = pf_line_q - pf_last_q;
+  assign pf_valid_q = pf_active_q && (pf_ahead <= LineW'(PfDist));
+
+  always_comb begin : prefetch
+    pf_active_d = pf_active_q;
+    pf_line_d   = pf_take ? pf_line_q + 1'b1 : pf_line_q;
+    pf_last_d   = pf_last_q;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      logic [LineW-1:0] line;
+      line = s2_q[p].pa[PAddrWidth-1:SetIdxLsb];
+      // Passes (first or replayed) of lines just behind the stream position are ignored.
+      if ((PfDist != 0) && s2_vld_q[p] && (s2_q[p].op == PipeLoad) && !s2_q[p].dev &&
+          !s2_q[p].exc_valid && ((pf_last_d - line) > LineW'(PfDist))) begin
+        if (line == pf_last_d + 1'b1) begin
+          pf_active_d = 1'b1;
+          if ((pf_line_d - line) > LineW'(PfDist) || (pf_line_d - line) == '0) begin
+            pf_line_d = line + 1'b1;  // behind the demand, or a new stream
+          end
+        end else begin
+          pf_active_d = 1'b0;
+        end
+        pf_last_d = line;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Completion ports: a slot without a primary completion carries one deferred completion
+  // (a store deferred by an ordering mark, else the oldest fence whose stores are written).
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : cpl_ports
+    logic given;
+    given       = 1'b0;
+    sq_cpl_take = 1'b0;
+    fq_pop      = 1'b0;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      mem_cpl_o[p] = cpl[p];
+      if (!cpl_primary[p] && !given) begin
+        if (sq_cpl_valid && !flush_i) begin
+          mem_cpl_o[p]           = '0;
+          mem_cpl_o[p].valid     = 1'b1;
+          mem_cpl_o[p].rob_idx   = sq_cpl_rob;
+          mem_cpl_o[p].mem_addr  = XLen'(sq_cpl_pa);
+          mem_cpl_o[p].mem_wdata = sq_cpl_wdata;
+          sq_cpl_take            = 1'b1;
+          given                  = 1'b1;
+        end else if (fq_head_ok && !flush_i) begin
+          mem_cpl_o[p]         = '0;
+          mem_cpl_o[p].valid   = 1'b1;
+          mem_cpl_o[p].rob_idx = fq_rob_q[fq_head_q];
+          fq_pop               = 1'b1;
+          given                = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // FENCE: completes when no store older than it is left in the SQ
+  // ---------------------------------------------------------------------------------------------
+  function automatic logic fence_ok(sq_idx_t idx, rob_idx_t rob);
+    if (sq_empty) return 1'b1;
+    if (QIdxWidth'(idx) != sq_head_idx) return 1'b0;
+    // Full SQ with equal indices: either all entries are older or all younger.
+    if (sq_full) return rob_age(rob, commit_i.head_idx) < rob_age(sq_head_rob, commit_i.head_idx);
+    return 1'b1;
+  endfunction
+
+  always_comb begin : fence_queue
+    fq_valid_d = fq_valid_q;
+    fq_head_d  = fq_head_q;
+    fq_tail_d  = fq_tail_q;
+    for (int unsigned f = 0; f < FenceDepth; f++) begin
+      fq_mask_d[f] = br_mask_update(fq_mask_q[f], br_update_i);
+      if (br_killed(fq_mask_q[f], br_update_i)) fq_valid_d[f] = 1'b0;
+    end
+    // A killed head is skipped.
+    if (fq_pop || (!fq_valid_q[fq_head_q] && (fq_head_q != fq_tail_q))) begin
+      fq_valid_d[fq_head_q] = 1'b0;
+      fq_head_d             = fq_head_q + 1'b1;
+    end
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      if (fq_push[p]) begin
+        fq_valid_d[fq_tail_d] = 1'b1;
+        fq_mask_d[fq_tail_d]  = br_mask_update(s2_q[p].mask, br_update_i);
+        fq_tail_d             = fq_tail_d + 1'b1;
+      end
+    end
+    if (flush_i) begin
+      fq_valid_d = '0;
+      fq_head_d  = '0;
+      fq_tail_d  = '0;
+    end
+  end
+
+  assign fq_head_ok = fq_valid_q[fq_head_q] && fence_ok(fq_sq_q[fq_head_q], fq_rob_q[fq_head_q]);
+
+  // ---------------------------------------------------------------------------------------------
+  // Issue back-pressure: a fence stops every pipe; internal work and deferred completions
+  // free the last pipe.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : ready_out
+    logic fence_block;
+    logic int_want;
+    fence_block = |fq_valid_q;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      fence_block |= mem_issue_i[p].valid && (mem_issue_i[p].uop.fu == FuFence);
+      fence_block |= s1_vld_q[p] && (s1_q[p].op == PipeFence);
+      fence_block |= s2_vld_q[p] && (s2_q[p].op == PipeFence);
+    end
+    int_want = repl_valid[0] || drain_valid || sq_cpl_valid || pf_valid_q;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      agu_ready_o[p] = !fence_block && !((p == Last) && int_want);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Device accesses: one at a time; a store (committed, SQ head) or the load at the ROB head
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : dev_port
+    dev_req_o   = '0;
+    dev_st_take = 1'b0;
+    dev_ld_take = 1'b0;
+    if (dev_ready_i && !dev_ld_out_q) begin
+      if (dev_st_valid) begin
+        dev_req_o.valid = 1'b1;
+        dev_req_o.we    = 1'b1;
+        dev_req_o.addr  = dev_st_pa;
+        dev_req_o.size  = dev_st_size;
+        dev_req_o.be    = dev_st_be;
+        dev_req_o.wdata = dev_st_data;
+        dev_st_take     = 1'b1;
+      end else if (dev_ld_valid && sq_drained_o && !flush_i) begin
+        dev_req_o.valid = 1'b1;
+        dev_req_o.addr  = dev_ld_pa;
+        dev_req_o.size  = dev_ld_size;
+        dev_ld_take     = 1'b1;
+      end
+    end
+    dev_st_done = dev_rsp_i.valid && dev_rsp_i.we;
+    dev_ld_rsp = dev_rsp_i.valid && !dev_rsp_i.we && !dev_ld_drop_q && !flush_i;
+    dev_ld_out_d = dev_ld_out_q;
+    dev_ld_drop_d = dev_ld_drop_q;
+    if (dev_ld_take) dev_ld_out_d = 1'b1;
+    if (flush_i && (dev_ld_out_q || dev_ld_take)) dev_ld_drop_d = 1'b1;
+    if (dev_rsp_i.valid && !dev_rsp_i.we) begin
+      dev_ld_out_d  = 1'b0;
+      dev_ld_drop_d = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Queues
+  // ---------------------------------------------------------------------------------------------
+  elm_lsu_lq #(
+      .Cfg(Cfg)
+  ) u_lq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dis_valid_i   (dis_valid_i),
+      .dis_uops_i    (dis_uops_i),
+      .sq_tail_pos_i (sq_tail_pos),
+      .tail_pos_o    (lq_tail_pos),
+      .free_o        (lq_free_o),
+      .br_update_i   (br_update_i),
+      .flush_i       (flush_i),
+      .retire_i      (commit_i.ld_count),
+      .ag_valid_i    (lq_ag_valid),
+      .ag_idx_i      (lq_ag_idx),
+      .ag_pa_i       (pa_of(ag)),
+      .ag_addr_ok_i  (lq_ag_ok),
+      .ag_dev_i      (dev_of(ag)),
+      .ent_sq_pos_o  (lq_ent_sq_pos),
+      .ent_viol_o    (lq_ent_viol),
+      .repl_valid_o  (repl_valid),
+      .repl_idx_o    (repl_idx),
+      .repl_pa_o     (repl_pa),
+      .repl_size_o   (repl_size),
+      .repl_signed_o (repl_signed),
+      .repl_fp_o     (repl_fp),
+      .repl_has_rd_o (repl_has_rd),
+      .repl_pdst_o   (repl_pdst),
+      .repl_rob_o    (repl_rob),
+      .repl_sq_pos_o (repl_sq_pos),
+      .repl_mask_o   (repl_mask),
+      .repl_dev_o    (repl_dev),
+      .repl_take_i   (repl_take),
+      .res_valid_i   (lq_res_valid),
+      .res_idx_i     (lq_res_idx),
+      .res_state_i   (lq_res_state),
+      .res_mshr_i    (lq_res_mshr),
+      .viol_set_i    (viol_set),
+      .viol_set_idx_i(viol_set_idx),
+      .dc_status_i   (dc_status_i),
+      .st_valid_i    (st_search),
+      .st_pa_i       (pa_of(s1_q)),
+      .st_be_i       (be_of(s1_q)),
+      .st_lq_pos_i   (lq_pos_of(s1_q)),
+      .in_dc2_i      (in_dc2),
+      .viol_valid_o  (lq_viol_valid),
+      .viol_idx_o    (lq_viol_idx),
+      .viol_rob_o    (lq_viol_rob),
+      .head_valid_i  (commit_i.head_valid),
+      .head_idx_i    (commit_i.head_idx),
+      .dev_ld_valid_o(dev_ld_valid),
+      .dev_ld_pa_o   (dev_ld_pa),
+      .dev_ld_size_o (dev_ld_size),
+      .dev_ld_take_i (dev_ld_take),
+      .dev_ld_rsp_i  (dev_ld_rsp)
+  );
+
+  elm_lsu_sq #(
+      .Cfg(Cfg)
+  ) u_sq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .dis_valid_i      (dis_valid_i),
+      .dis_uops_i       (dis_uops_i),
+      .lq_tail_pos_i    (lq_tail_pos),
+      .tail_pos_o       (sq_tail_pos),
+      .free_o           (sq_free_o),
+      .br_update_i      (br_update_i),
+      .flush_i          (flush_i),
+      .st_commit_i      (commit_i.st_valid),
+      .ex_valid_i       (sq_ex_valid),
+      .ex_idx_i         (sq_idx_of(ag)),
+      .ex_pa_i          (pa_of(ag)),
+      .ex_be_i          (be_of(ag)),
+      .ex_data_i        (wdata_of(ag)),
+      .ex_size_i        (size_of(ag)),
+      .ex_dev_i         (dev_of(ag)),
+      .ent_lq_pos_o     (sq_ent_lq_pos),
+      .fwd_valid_i      (fwd_search),
+      .fwd_pa_i         (pa_of(s1_q)),
+      .fwd_pos_i        (sq_pos_of(s1_q)),
+      .fwd_sel_o        (fwd_sel_d),
+      .fwd_sel_i        (fwd_sel_q),
+      .fwd_data_o       (fwd_data),
+      .fwd_mask_o       (fwd_mask),
+      .drain_valid_o    (drain_valid),
+      .drain_idx_o      (drain_idx),
+      .drain_pa_o       (drain_pa),
+      .drain_be_o       (drain_be),
+      .drain_data_o     (drain_data),
+      .drain_take_i     (drain_take),
+      .drain_fail_i     (drain_fail),
+      .drain_fail_idx_i (drain_fail_idx),
+      .drain_fail_st_i  (drain_fail_st),
+      .drain_fail_mshr_i(drain_fail_mshr),
+      .drain_done_i     (drain_dc3_q),
+      .dc_status_i      (dc_status_i),
+      .dev_st_valid_o   (dev_st_valid),
+      .dev_st_pa_o      (dev_st_pa),
+      .dev_st_be_o      (dev_st_be),
+      .dev_st_data_o    (dev_st_data),
+      .dev_st_size_o    (dev_st_size),
+      .dev_st_take_i    (dev_st_take),
+      .dev_st_done_i    (dev_st_done),
+      .cpl_defer_i      (cpl_defer),
+      .cpl_defer_idx_i  (sq_idx_of(s2_q)),
+      .cpl_valid_o      (sq_cpl_valid),
+      .cpl_rob_o        (sq_cpl_rob),
+      .cpl_pa_o         (sq_cpl_pa),
+      .cpl_wdata_o      (sq_cpl_wdata),
+      .cpl_take_i       (sq_cpl_take),
+      .head_idx_o       (sq_head_idx),
+      .empty_o          (sq_empty),
+      .full_o           (sq_full),
+      .head_rob_o       (sq_head_rob),
+      .drained_o        (sq_drained_o)
+  );
+
+  // Field extraction of the stage arrays for the queue ports.
+  function automatic paddr_t [NumAgus-1:0] pa_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) pa_of[p] = st[p].pa;
+  endfunction
+  function automatic be_t [NumAgus-1:0] be_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) be_of[p] = st[p].be;
+  endfunction
+  function automatic word_t [NumAgus-1:0] wdata_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) wdata_of[p] = st[p].wdata;
+  endfunction
+  function automatic mem_size_e [NumAgus-1:0] size_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) size_of[p] = st[p].size;
+  endfunction
+  function automatic logic [NumAgus-1:0] dev_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) dev_of[p] = st[p].dev;
+  endfunction
+  function automatic sq_idx_t [NumAgus-1:0] sq_idx_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) sq_idx_of[p] = st[p].sq_idx;
+  endfunction
+  function automatic qpos_t [NumAgus-1:0] sq_pos_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) sq_pos_of[p] = st[p].sq_pos;
+  endfunction
+  function automatic qpos_t [NumAgus-1:0] lq_pos_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) lq_pos_of[p] = st[p].lq_pos;
+  endfunction
+
+  assign lq_tail_o = lq_idx_t'(lq_tail_pos[QIdxWidth-1:0]);
+  assign sq_tail_o = sq_idx_t'(sq_tail_pos[QIdxWidth-1:0]);
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
+    if (!rst_ni) begin
+      s1_vld_q      <= '0;
+      s2_vld_q      <= '0;
+      drain_dc3_q   <= 1'b0;
+      dev_ld_out_q  <= 1'b0;
+      dev_ld_drop_q <= 1'b0;
+      rr_drain_q    <= 1'b0;
+      pf_active_q   <= 1'b0;
+      pf_line_q     <= '0;
+      pf_last_q     <= '0;
+      fq_valid_q    <= '0;
+      fq_head_q     <= '0;
+      fq_tail_q     <= '0;
+      fq_mask_q     <= '0;
+    end else begin
+      s1_vld_q      <= s1_vld_d;
+      s2_vld_q      <= s2_vld_d;
+      drain_dc3_q   <= drain_dc3_d;
+      dev_ld_out_q  <= dev_ld_out_d;
+      dev_ld_drop_q <= dev_ld_drop_d;
+      rr_drain_q    <= rr_drain_d;
+      pf_active_q   <= pf_active_d;
+      pf_line_q     <= pf_line_d;
+      pf_last_q     <= pf_last_d;
+      fq_valid_q    <= fq_valid_d;
+      fq_head_q     <= fq_head_d;
+      fq_tail_q     <= fq_tail_d;
+      fq_mask_q     <= fq_mask_d;
+    end
+  end
+
+  // Pipe payloads and the device data register: datapath, loaded under enables.
+  always_ff @(posedge clk_i) begin : pipe_regs
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      if (s1_vld_d[p]) begin
+        s1_q[p]        <= ag[p];
+        s1_q[p].squash <= s1_squash_d[p];
+      end
+      if (s2_vld_d[p]) begin
+        s2_q[p]        <= s1_q[p];
+        s2_q[p].mask   <= s2_mask_d[p];
+        s2_q[p].squash <= s2_squash_d[p];
+        fwd_sel_q[p]   <= fwd_sel_d[p];
+        viol_vld_q[p]  <= viol_vld_d[p];
+        viol_idx_q[p]  <= viol_idx_d[p];
+        viol_rob_q[p]  <= viol_rob_d[p];
+      end
+    end
+    if (dev_ld_rsp) begin
+      dev_data_q <= dev_rsp_i.rdata;
+      dev_err_q  <= dev_rsp_i.err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : fence_regs
+    logic [FenceW-1:0] slot;
+    slot = fq_tail_q;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      if (fq_push[p]) begin
+        fq_rob_q[slot] <= s2_q[p].rob;
+        fq_sq_q[slot]  <= s2_q[p].sq_idx;
+        slot = slot + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  if (NumAgus < 1 || NumAgus > elm_cfg_pkg::MaxAgus) begin : gen_chk_agus
+    $fatal(1, "elm_lsu: Cfg.num_agus must be in 1..MaxAgus");
+  end
+  if (!elm_cfg_pkg::is_pow2(FenceDepth)) begin : gen_chk_fence
+    $fatal(1, "elm_lsu: the fence queue depth 4 * Cfg.num_agus must be a power of two");
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
+  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_pipe
+    a_ready_honoured :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !agu_ready_o[gp] |-> ##2 !mem_issue_i[gp].valid)
+    else $error("elm_lsu: micro-op arrived in a slot reserved by agu_ready low");
+    a_res_cancel :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(ld_res_o[gp].valid && ld_cancel_o[gp].valid))
+    else $error("elm_lsu: load result and cancel in the same cycle");
+  end
+  a_fence_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|fq_push) |-> !fq_valid_q[fq_tail_q])
+  else $error("elm_lsu: fence queue overflow");
+  a_one_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(drain_vec()))
+  else $error("elm_lsu: more than one drain per cycle");
+  a_dev_req_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dev_req_o.valid |-> dev_ready_i)
+  else $error("elm_lsu: device request while the port is busy");
+  /* verilator lint_on SYNCASYNCNET */
+
+  function automatic logic [NumAgus-1:0] drain_vec();
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      drain_vec[p] = ag_valid[p] && (ag[p].op == PipeDrain);
+    end
+  endfunction
+`endif
+
+endmodule : elm_lsu

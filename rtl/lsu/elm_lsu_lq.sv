@@ -1,0 +1,400 @@
+// elm_lsu_lq: load queue of the load-store unit.
+//
+// Function: Cfg.lq_entries loads in program order between head and tail, allocated at dispatch
+//   (uop.lq_idx) with the fields known there, given their address in the first pass (ag_*),
+//   and moved between the replay states by the DC2 outcome of each pass (res_*). Selects the
+//   Cfg.num_agus oldest loads ready to replay, offers the LQ head to the device port when it
+//   is a device load at the ROB head, and searches the loads younger than a resolving store
+//   for ordering violations (oldest overlapping load that has produced data).
+// Latency: writes visible the next cycle; selections and searches combinational.
+// Handshakes: repl_valid_o/repl_take_i and dev_ld_valid_o/dev_ld_take_i (take in the same
+//   cycle); dev_ld_rsp_i ends the device wait.
+module elm_lsu_lq
+  import elm_pkg::*;
+  import elm_mem_pkg::*;
+#(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
+    localparam int unsigned NumAgus = Cfg.num_agus,
+    localparam int unsigned NumLq = Cfg.lq_entries,
+    localparam int unsigned DecodeWidth = Cfg.decode_width
+) (
+    // ---- Clock and reset ------------------------------------------------------------------------
+    input  logic                         clk_i,           // clock
+    input  logic                         rst_ni,          // asynchronous reset, active low
+    // ---- Dispatch -------------------------------------------------------------------------------
+    input  logic       [DecodeWidth-1:0] dis_valid_i,     // dispatch slot valid
+    input  uop_t       [DecodeWidth-1:0] dis_uops_i,      // dispatched micro-ops
+    input  qpos_t                        sq_tail_pos_i,   // SQ tail (store positions)
+    output qpos_t                        tail_pos_o,      // LQ tail position
+    output logic       [   LqIdxWidth:0] free_o,          // free entries (registered)
+    // ---- Recovery and retirement ----------------------------------------------------------------
+    input  br_update_t                   br_update_i,     // branch resolution
+    input  logic                         flush_i,         // drop every load
+    input  logic       [            2:0] retire_i,        // loads retiring from the head
+    // ---- First pass (AG) ------------------------------------------------------------------------
+    input  logic       [    NumAgus-1:0] ag_valid_i,      // a load from the issue unit
+    input  lq_idx_t    [    NumAgus-1:0] ag_idx_i,        // its entry
+    input  paddr_t     [    NumAgus-1:0] ag_pa_i,         // physical address
+    input  logic       [    NumAgus-1:0] ag_addr_ok_i,    // no exception: address is usable
+    input  logic       [    NumAgus-1:0] ag_dev_i,        // device load
+    output qpos_t      [      NumLq-1:0] ent_sq_pos_o,    // first younger store per entry
+    output logic       [      NumLq-1:0] ent_viol_o,      // entry is marked for refetch
+    // ---- Replay selection (AG) ------------------------------------------------------------------
+    output logic       [    NumAgus-1:0] repl_valid_o,    // candidate k is ready to replay
+    output lq_idx_t    [    NumAgus-1:0] repl_idx_o,      // the k-th oldest ready load
+    output paddr_t     [    NumAgus-1:0] repl_pa_o,       // its fields
+    output mem_size_e  [    NumAgus-1:0] repl_size_o,
+    output logic       [    NumAgus-1:0] repl_signed_o,
+    output logic       [    NumAgus-1:0] repl_fp_o,
+    output logic       [    NumAgus-1:0] repl_has_rd_o,
+    output preg_t      [    NumAgus-1:0] repl_pdst_o,
+    output rob_idx_t   [    NumAgus-1:0] repl_rob_o,
+    output qpos_t      [    NumAgus-1:0] repl_sq_pos_o,
+    output br_mask_t   [    NumAgus-1:0] repl_mask_o,
+    output logic       [    NumAgus-1:0] repl_dev_o,      // device load with its data ready
+    input  logic       [    NumAgus-1:0] repl_take_i,     // candidate k sent down a pipe
+    // ---- Outcome of a pass (DC2) ----------------------------------------------------------------
+    input  logic       [    NumAgus-1:0] res_valid_i,     // a load pass ended
+    input  lq_idx_t    [    NumAgus-1:0] res_idx_i,       // its entry
+    input  lq_state_e  [    NumAgus-1:0] res_state_i,     // next state
+    input  mshr_idx_t  [    NumAgus-1:0] res_mshr_i,      // MSHR to wait for
+    input  logic       [    NumAgus-1:0] viol_set_i,      // mark an entry for refetch
+    input  lq_idx_t    [    NumAgus-1:0] viol_set_idx_i,  // the entry
+    input  dc_status_t                   dc_status_i,     // MSHR state
+    // ---- Ordering-violation search (DC1 of a store) ---------------------------------------------
+    input  logic       [    NumAgus-1:0] st_valid_i,      // a store searches
+    input  paddr_t     [    NumAgus-1:0] st_pa_i,         // its address
+    input  be_t        [    NumAgus-1:0] st_be_i,         // its bytes
+    input  qpos_t      [    NumAgus-1:0] st_lq_pos_i,     // its first younger load
+    input  logic       [      NumLq-1:0] in_dc2_i,        // loads in DC2 this cycle
+    output logic       [    NumAgus-1:0] viol_valid_o,    // an overlapping younger load exists
+    output lq_idx_t    [    NumAgus-1:0] viol_idx_o,      // the oldest one
+    output rob_idx_t   [    NumAgus-1:0] viol_rob_o,      // its ROB entry
+    // ---- Device loads ---------------------------------------------------------------------------
+    input  logic                         head_valid_i,    // the ROB is not empty
+    input  rob_idx_t                     head_idx_i,      // ROB head
+    output logic                         dev_ld_valid_o,  // LQ head is a device load at the head
+    output paddr_t                       dev_ld_pa_o,     // its address
+    output mem_size_e                    dev_ld_size_o,   // its size
+    input  logic                         dev_ld_take_i,   // request sent
+    input  logic                         dev_ld_rsp_i     // response arrived (not flushed)
+);
+
+  localparam int unsigned IdxW = elm_cfg_pkg::idx_width(NumLq);
+
+  // Control (flops, reset)
+  logic [NumLq-1:0] valid_q, valid_d;
+  lq_state_e [NumLq-1:0] state_q, state_d;
+  logic [NumLq-1:0] viol_q, viol_d;
+  logic [NumLq-1:0] dev_q, dev_d;
+  br_mask_t [NumLq-1:0] mask_q, mask_d;
+  qpos_t head_q, head_d;
+  qpos_t tail_q, tail_d;
+  logic [LqIdxWidth:0] free_q, free_d;
+  // Payload (flops, no reset)
+  logic      [      NumLq-1:0]           phase_q;
+  qpos_t     [      NumLq-1:0]           sq_pos_q;
+  rob_idx_t  [      NumLq-1:0]           rob_q;
+  preg_t     [      NumLq-1:0]           pdst_q;
+  logic      [      NumLq-1:0]           fp_q;
+  logic      [      NumLq-1:0]           has_rd_q;
+  mem_size_e [      NumLq-1:0]           size_q;
+  logic      [      NumLq-1:0]           signed_q;
+  paddr_t    [      NumLq-1:0]           pa_q;
+  mshr_idx_t [      NumLq-1:0]           mshr_q;
+
+  logic      [DecodeWidth-1:0]           alloc;
+  logic      [      NumLq-1:0]           killed;
+  logic      [    NumAgus-1:0][IdxW-1:0] repl_idx;
+  logic                                  mispredict;
+
+  assign mispredict = br_update_i.valid && br_update_i.mispredict;
+
+  localparam logic [QIdxWidth:0] QSize = (QIdxWidth + 1)'(NumLq);
+
+  // Index of a position (the phase bit is not needed).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [IdxW-1:0] ix(qpos_t p);
+    return p[IdxW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic be_t size_be(logic [2:0] off, mem_size_e size);
+    be_t m;
+    unique case (size)
+      SizeByte: m = 8'h01;
+      SizeHalf: m = 8'h03;
+      SizeWord: m = 8'h0f;
+      default:  m = 8'hff;
+    endcase
+    return m << off;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Dispatch, kill and pointers
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : alloc_slots
+    for (int unsigned s = 0; s < DecodeWidth; s++) begin
+      alloc[s] = dis_valid_i[s] && !flush_i && !br_killed(dis_uops_i[s].br_mask, br_update_i) &&
+          uses_lq(dis_uops_i[s].fu, dis_uops_i[s].amo_op);
+    end
+    for (int unsigned e = 0; e < NumLq; e++) begin
+      killed[e] = valid_q[e] && br_killed(mask_q[e], br_update_i);
+    end
+  end
+
+  always_comb begin : pointers
+    int unsigned n_alloc;
+    n_alloc = 0;
+    for (int unsigned s = 0; s < DecodeWidth; s++) begin
+      n_alloc += int'(alloc[s]);
+    end
+    head_d = pos_add(head_q, (QIdxWidth + 1)'(retire_i), QSize);
+    if (flush_i) begin
+      tail_d = head_d;
+    end else if (mispredict && killed[ix(qpos_t'(br_update_i.lq_idx))]) begin
+      tail_d = {phase_q[ix(qpos_t'(br_update_i.lq_idx))], QIdxWidth'(br_update_i.lq_idx)};
+    end else begin
+      tail_d = pos_add(tail_q, (QIdxWidth + 1)'(n_alloc), QSize);
+    end
+    free_d = (LqIdxWidth + 1)'(NumLq) - (LqIdxWidth + 1)'(pos_count(head_d, tail_d, QSize));
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : entry_next
+    valid_d = valid_q;
+    state_d = state_q;
+    viol_d  = viol_q;
+    dev_d   = dev_q;
+    for (int unsigned e = 0; e < NumLq; e++) begin
+      mask_d[e] = br_mask_update(mask_q[e], br_update_i);
+      // Wait states end on levels of the miss handling, so no event is lost.
+      unique case (state_q[e])
+        LqWaitMshr: begin
+          if (!dc_status_i.busy[mshr_q[e]] ||
+              dc_status_i.chunk_done[mshr_q[e]][pa_q[e][SetIdxLsb-1:4]]) begin
+            state_d[e] = LqReady;
+          end
+        end
+        LqWaitAvail: if (dc_status_i.mshr_avail) state_d[e] = LqReady;
+        default: ;
+      endcase
+    end
+    for (int unsigned s = 0; s < DecodeWidth; s++) begin
+      if (alloc[s]) begin
+        valid_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b1;
+        state_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = LqIssue;
+        viol_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
+        dev_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
+        mask_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = br_mask_update(dis_uops_i[s].br_mask, br_update_i);
+      end
+    end
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      if (ag_valid_i[p]) begin
+        state_d[ag_idx_i[p][IdxW-1:0]] = LqInPipe;
+        dev_d[ag_idx_i[p][IdxW-1:0]]   = ag_dev_i[p] && ag_addr_ok_i[p];
+      end
+    end
+    for (int unsigned k = 0; k < NumAgus; k++) begin
+      if (repl_take_i[k]) state_d[repl_idx[k]] = LqInPipe;
+    end
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      if (res_valid_i[p]) state_d[res_idx_i[p][IdxW-1:0]] = res_state_i[p];
+      if (viol_set_i[p]) viol_d[viol_set_idx_i[p][IdxW-1:0]] = 1'b1;
+    end
+    if (dev_ld_take_i) state_d[ix(head_q)] = LqDevWait;
+    if (dev_ld_rsp_i) state_d[ix(head_q)] = LqReady;
+    for (int unsigned k = 0; k < 4; k++) begin
+      if (k < 32'(retire_i)) valid_d[ix(pos_add(head_q, (QIdxWidth+1)'(k), QSize))] = 1'b0;
+    end
+    for (int unsigned e = 0; e < NumLq; e++) begin
+      if (killed[e] || flush_i) valid_d[e] = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Replay selection: the oldest ready entry from the head
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : repl_select
+    logic [NumLq-1:0] taken;
+    taken = '0;
+    for (int unsigned k = 0; k < NumAgus; k++) begin
+      repl_valid_o[k] = 1'b0;
+      repl_idx[k]     = '0;
+      for (int i = 2 * NumLq - 1; i >= 0; i--) begin
+        logic [IdxW-1:0] e;
+        e = IdxW'((i >= NumLq) ? i - NumLq : i);
+        if (valid_q[e] && (state_q[e] == LqReady) && !taken[e] && (i >= int'(ix(
+                head_q
+            ))) && (i < int'(ix(
+                head_q
+            )) + NumLq)) begin
+          repl_valid_o[k] = 1'b1;
+          repl_idx[k]     = e;
+        end
+      end
+      if (repl_valid_o[k]) taken[repl_idx[k]] = 1'b1;
+    end
+  end
+
+  always_comb begin : repl_fields
+    for (int unsigned k = 0; k < NumAgus; k++) begin
+      repl_idx_o[k]    = lq_idx_t'(repl_idx[k]);
+      repl_pa_o[k]     = pa_q[repl_idx[k]];
+      repl_size_o[k]   = size_q[repl_idx[k]];
+      repl_signed_o[k] = signed_q[repl_idx[k]];
+      repl_fp_o[k]     = fp_q[repl_idx[k]];
+      repl_has_rd_o[k] = has_rd_q[repl_idx[k]];
+      repl_pdst_o[k]   = pdst_q[repl_idx[k]];
+      repl_rob_o[k]    = rob_q[repl_idx[k]];
+      repl_sq_pos_o[k] = sq_pos_q[repl_idx[k]];
+      repl_mask_o[k]   = mask_q[repl_idx[k]];
+      repl_dev_o[k]    = dev_q[repl_idx[k]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Device load: only the LQ head can be at the ROB head
+  // ---------------------------------------------------------------------------------------------
+  assign dev_ld_valid_o = valid_q[ix(
+      head_q
+  )] && (state_q[ix(
+      head_q
+  )] == LqWaitHead) && head_valid_i && (rob_q[ix(
+      head_q
+  )] == head_idx_i);
+  assign dev_ld_pa_o = pa_q[ix(head_q)];
+  assign dev_ld_size_o = size_q[ix(head_q)];
+
+  // ---------------------------------------------------------------------------------------------
+  // Ordering-violation search: loads at or after the store's LQ position that overlap it and
+  // have produced data (done, or in DC2 with data read before the store was visible).
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : viol_search
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      logic        [NumLq-1:0] match;
+      int unsigned             lo;
+      lo = int'(ix(st_lq_pos_i[p]));
+      for (int unsigned e = 0; e < NumLq; e++) begin
+        qpos_t pos;
+        pos = {phase_q[e], QIdxWidth'(e)};
+        match[e] = st_valid_i[p] && valid_q[e] && !dev_q[e] &&
+                   ((state_q[e] == LqDone) || in_dc2_i[e]) &&
+                   !pos_older(pos, st_lq_pos_i[p]) &&
+            (pa_q[e][PAddrWidth-1:BankLsb] == st_pa_i[p][PAddrWidth-1:BankLsb]) &&
+            |(size_be(pa_q[e][2:0], size_q[e]) & st_be_i[p]);
+      end
+      viol_valid_o[p] = 1'b0;
+      viol_idx_o[p]   = '0;
+      for (int i = 2 * NumLq - 1; i >= 0; i--) begin
+        logic [IdxW-1:0] e;
+        e = IdxW'((i >= NumLq) ? i - NumLq : i);
+        if ((i >= int'(lo)) && (i < int'(lo) + NumLq) && match[e]) begin
+          viol_valid_o[p] = 1'b1;
+          viol_idx_o[p]   = lq_idx_t'(e);
+        end
+      end
+      viol_rob_o[p] = rob_q[viol_idx_o[p][IdxW-1:0]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
+    if (!rst_ni) begin
+      valid_q <= '0;
+      state_q <= {NumLq{LqIssue}};
+      viol_q  <= '0;
+      dev_q   <= '0;
+      mask_q  <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      free_q  <= (LqIdxWidth + 1)'(NumLq);
+    end else begin
+      valid_q <= valid_d;
+      state_q <= state_d;
+      viol_q  <= viol_d;
+      dev_q   <= dev_d;
+      mask_q  <= mask_d;
+      head_q  <= head_d;
+      tail_q  <= tail_d;
+      free_q  <= free_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : payload_regs
+    for (int unsigned s = 0; s < DecodeWidth; s++) begin
+      if (alloc[s]) begin
+        phase_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= pos_of_idx(
+            QIdxWidth'(dis_uops_i[s].lq_idx), tail_q
+        ) [QIdxWidth];
+        sq_pos_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= pos_of_idx(
+            QIdxWidth'(dis_uops_i[s].sq_idx), sq_tail_pos_i
+        );
+        rob_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= dis_uops_i[s].rob_idx;
+        pdst_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= dis_uops_i[s].pdst;
+        fp_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= (dis_uops_i[s].rd_type == RegFp);
+        has_rd_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= (dis_uops_i[s].rd_type != RegNone);
+        size_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= dis_uops_i[s].mem_size;
+        signed_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= dis_uops_i[s].mem_signed;
+      end
+    end
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      if (ag_valid_i[p]) pa_q[ag_idx_i[p][IdxW-1:0]] <= ag_pa_i[p];
+      if (res_valid_i[p] && (res_state_i[p] == LqWaitMshr)) begin
+        mshr_q[res_idx_i[p][IdxW-1:0]] <= res_mshr_i[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------------------------
+  assign tail_pos_o   = tail_q;
+  assign free_o       = free_q;
+  assign ent_sq_pos_o = sq_pos_q;
+  assign ent_viol_o   = viol_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  if (NumLq < 2 || NumLq > elm_cfg_pkg::MaxLqEntries) begin : gen_chk_lq
+    $fatal(1, "elm_lsu_lq: Cfg.lq_entries must be in 2..MaxLqEntries");
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
+  for (genvar gs = 0; gs < DecodeWidth; gs++) begin : gen_chk_alloc
+    a_alloc_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc[gs] |-> !valid_q[dis_uops_i[gs].lq_idx[IdxW-1:0]])
+    else $error("elm_lsu_lq: allocation into a used entry");
+  end
+  a_retire_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (retire_i != 0) |-> valid_q[ix(
+      head_q
+  )] && (state_q[ix(
+      head_q
+  )] == LqDone))
+  else $error("elm_lsu_lq: a load retires before it is done");
+  a_retire_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(retire_i) <= 32'(pos_count(
+      head_q, tail_q, QSize
+  )))
+  else $error("elm_lsu_lq: more loads retire than the queue holds");
+  a_repl_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (repl_take_i & ~repl_valid_o) == '0)
+  else $error("elm_lsu_lq: replay taken without a candidate");
+  a_dev_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dev_ld_take_i |-> dev_ld_valid_o)
+  else $error("elm_lsu_lq: device load sent without a candidate");
+  a_free_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_q <= (LqIdxWidth + 1)'(NumLq))
+  else $error("elm_lsu_lq: free count above the queue size");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : elm_lsu_lq

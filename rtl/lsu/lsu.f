@@ -1,0 +1,5 @@
+// Load-store unit, in dependency order. Needs rtl/pkg/elm_cfg_pkg.sv, elm_pkg.sv, elm_bus_pkg.sv,
+// elm_mem_pkg.sv and the common cells (rtl/common/common.f) first.
+rtl/lsu/elm_lsu_lq.sv
+rtl/lsu/elm_lsu_sq.sv
+rtl/lsu/elm_lsu.sv
