@@ -22,9 +22,15 @@ gshare                  4096 two-bit counters in two banks of 256 rows x 16 bits
                         ``{row, col} = {pc[12:4], pc[3:1]} ^ ghist[11:0]``; ``row[0]`` is the bank.
 BTB                     512 entries in two banks of 256 x 62 (elm_ram_1p each): valid, tag
                         ``pc[27:12]``, parcel offset of the branch in its block (3), kind
-                        (cf_kind_e), target (39 bits, sign-extended). A branch lives in the bank
-                        given by the parity of its parcel offset, at index ``pc[11:4]``; a fetch
-                        block reads both banks, so two branches of one block are both kept.
+                        (cf_kind_e), target (39 bits, sign-extended). The two banks are the two
+                        ways of a set at index ``pc[11:4]``: the bank is not a function of the
+                        address. A fetch block reads both entries and a slot uses the entry whose
+                        offset equals its parcel. The bank a branch is written into is chosen
+                        at training (see below), so any two branches of one block, at any two
+                        parcels, are both kept; a branch at a third parcel offset of the same
+                        index replaces one of them.
+BTB bank table          Flops beside the BTB RAMs, 256 indices x 2 banks x 4 bits: entry
+                        written since reset, and its parcel offset. Reset to not written.
 Return stack            16 x 64 flops, pointer to the top entry, a valid bit per entry.
 Global history          12 bits (``Cfg.gshare_entries`` = 4096).
 Block buffer            3 cache responses with their BTB and gshare reads (flops), between the
@@ -97,9 +103,16 @@ Prediction and repair
   training is dropped.
 - Training from ``bp_update_i``: a conditional enters a 4-entry update queue (dropped when
   full); each update reads its row from the bank that fetch does not use in that cycle, then
-  writes the new counter the same way (read-modify-write, one update at a time). A
-  mispredicted taken branch writes its BTB entry; that write takes its bank's port and the
-  block fetched in that cycle sees no hit from that bank. Fetch never stalls for training.
+  writes the new counter the same way (read-modify-write, one update at a time).
+- BTB write: a mispredicted taken branch other than a return is written in the cycle of its
+  ``bp_update_i``. The bank is chosen from the bank table at the branch's index, without
+  reading the RAMs, in this order: the bank that holds the same parcel offset (the same
+  branch, or the branch at that parcel of another block with the same index), a bank not yet
+  written, otherwise a round-robin bit (one flop, toggled on each such choice). A parcel
+  offset is thus held in at most one bank of an index, and two branches of one block stay
+  until a branch at a third offset of that index is written. The write takes its bank's
+  port: the block fetched in that cycle sees no hit from that bank. Fetch never stalls for
+  training.
 
 Resume buffer
 -------------
@@ -113,6 +126,8 @@ buffer in the same cycle and requests the next block from the I-cache, so the fi
 fall-through packet is in F2 one cycle after the redirect and the next block two cycles after.
 An entry is kept until it is used, overwritten by a newer allocation, or cleared by
 ``commit_redirect``. Only the branch's own block is kept, not the next sequential block.
+Instruction bytes change for fetch only at a FENCE.I, which always comes with a
+``commit_redirect``, so an entry that matches a ``br_redirect`` holds the current bytes.
 
 Hazards
 -------
@@ -125,6 +140,30 @@ Hazards
 - A miss or way mispredict (``hit = 0``) redirects F0 to the same address; the pending low
   parcel is kept.
 - Redirects in the same cycle: ``commit_redirect`` over ``br_redirect`` over F2.
+- FENCE.I: the back end raises the I-cache's ``invalidate_i`` (from a register) in the cycle
+  of the ``commit_redirect`` to the instruction after the FENCE.I. Every fetch-side copy of
+  instruction bytes is then dropped or refetched:
+
+  ==========================  ==============================================================
+  Store                       Across ``commit_redirect`` (with or without FENCE.I)
+  ==========================  ==============================================================
+  I-cache lines               FENCE.I only: flash invalidate once the refills in flight are
+                              done, which also clears the lines they wrote (I-cache
+                              document).
+  F0 request, redirect cycle  With FENCE.I not accepted (``ready_o`` low from the
+                              ``invalidate_i`` cycle on); issued again after the
+                              invalidate, it misses and refetches.
+  F1 request                  Dropped by ``ic_kill_o``; with FENCE.I its lookup also
+                              answers ``hit = 0``.
+  F2 response register        Not used in the redirect cycle.
+  Block buffer                Emptied (every redirect).
+  Partly sent F2 block        Dropped (every redirect).
+  Pending low parcel          Dropped (every redirect).
+  Resume buffer               Cleared (``commit_redirect`` only).
+  Fetch queue                 Flushed (every redirect).
+  ==========================  ==============================================================
+
+  The first packet after a FENCE.I is therefore made from bytes read from memory after it.
 
 What the unit tests must show
 -----------------------------
@@ -133,8 +172,10 @@ Program order over straight-line 32-bit code, pure RVC code and mixed code with 
 instructions at every parcel offset, including across a block, a line and a page; packets of
 at most ``fetch_width`` slots; taken branch after training redirects in F2; return through the
 return stack after call; ``br_redirect`` and ``commit_redirect`` in the same cycle;
-mispredict repair of history and return stack; resume-buffer replay to the fall-through
+mispredict repair of history and return stack; two branches of one block, at any two parcels,
+both predicted after training; resume-buffer replay to the fall-through
 address without an I-cache request for that block; fetch fault in slot with ``fault_hi``;
+new bytes after FENCE.I with modified code (no stale line, block, parcel or packet);
 fetch-queue backpressure without loss; both configurations.
 
 Built and not built

@@ -99,8 +99,18 @@ Hazards
   that way's valid bit cleared, one ``err_o`` event (``uncorrectable = 0``, ``addr`` = line
   address, ``syndrome`` = failing parity bits: [3:0] data words, [4] tag); the retry misses
   and refetches the line.
-- FENCE.I (``invalidate_i``): ``ready_o`` low, no new MSHR; once every MSHR is idle all valid
-  bits are cleared in one cycle (flash invalidate), with the fault register and the probe.
+- FENCE.I (``invalidate_i``, a one-cycle event from a register, in the cycle of the
+  ``commit_redirect`` that refetches the next instruction). From that cycle on, until the
+  flash invalidate: ``ready_o`` is low (the request of the ``invalidate_i`` cycle itself is
+  not accepted, since it would read a line about to be cleared), no MSHR is allocated (neither
+  a demand miss nor a probe; the queued probe is dropped), and the lookup in F1 in the
+  ``invalidate_i`` cycle answers ``hit = 0``. Refills already in flight finish and write their
+  beats; once every MSHR and the beat register are idle and F1 is empty, all valid bits are
+  cleared in one cycle (flash invalidate), with the fault register. So every store of
+  instruction bytes in the cache (lines, a partly written line, the R beat register) is
+  cleared, and the first lookup after the invalidate misses and reads memory. The response
+  register presented in the ``invalidate_i`` cycle holds an older lookup; the front end
+  does not use it (commit redirect cycle).
 - Aliases: in the Application configuration a way is 8 KiB, so index bit 12 is virtual. A
   read-only cache tolerates a line held under two indices (both copies are clean and equal);
   FENCE.I clears both.
@@ -123,7 +133,8 @@ and DECERR become ``fault = 1`` and the line is not installed; out-of-region fet
 without a bus access; ``kill_i`` suppresses exactly the F1 response; a flipped tag or data
 bit (``flip_bit``) gives one ``err_o`` event and a refetch with correct data; FENCE.I
 invalidates every line, including one being refilled; next-line prefetch issues one AR for
-*L* + 1 and none across a page.
+*L* + 1 and none across a page; a request in the cycle of ``invalidate_i`` is not accepted
+and the first fetch after FENCE.I returns the modified bytes.
 
 Built and not built
 -------------------

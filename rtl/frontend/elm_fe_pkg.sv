@@ -10,7 +10,7 @@ package elm_fe_pkg;
   localparam int unsigned ParcelIdxWidth = $clog2(FetchParcels);  // parcel in a block
   localparam int unsigned GsRowBits = 2 * FetchParcels;  // counters of one block
   localparam int unsigned BtbTargetWidth = VAddrWidth;  // stored target, sign-extended on read
-  localparam int unsigned BtbBanks = 2;  // BTB entries read per fetch block
+  localparam int unsigned BtbBanks = 2;  // BTB ways (banks) read per fetch block
 
   typedef logic [ParcelIdxWidth-1:0] parcel_idx_t;
   typedef logic [MaxGhistWidth-1:0] ghist_t;
@@ -43,12 +43,6 @@ package elm_fe_pkg;
     logic [1:0]  counter;     // its gshare counter
     ghist_t      ghist;       // history of its block's row
   } fe_pend_t;
-
-  // BTB bank of a branch: parity of its parcel offset, so that two branches in neighbouring
-  // parcels or 32-bit branches two parcels apart use different banks.
-  function automatic logic btb_bank(parcel_idx_t off);
-    return ^off;
-  endfunction
 
   // Sign-extend a stored BTB target.
   function automatic xlen_t btb_sext(logic [BtbTargetWidth-1:0] t);

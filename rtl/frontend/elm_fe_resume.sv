@@ -4,8 +4,9 @@
 //   fall-through address as the block's address, into the next entry (round robin). A redirect
 //   target equal to an entry's address hits: the block is returned in the same cycle and the
 //   entry is freed. commit_redirect (trap, FENCE.I, SFENCE.VMA, CSR write) clears every entry;
-//   an entry is otherwise kept until used or overwritten. The contents are the memory bytes at
-//   the address, so a stale entry that matches is still correct.
+//   an entry is otherwise kept until used or overwritten. Instruction bytes change for fetch
+//   only at FENCE.I, which comes with a commit_redirect, so an entry that matches holds the
+//   current bytes.
 // Latency: lookup combinational (64-bit compares); allocation visible in the next cycle.
 module elm_fe_resume
   import elm_pkg::*;

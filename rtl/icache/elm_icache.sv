@@ -8,7 +8,9 @@
 //   line hits before the line is complete. Next-line prefetch after a demand miss.
 // Latency: rsp_o two cycles after a request accepted with ready_o (F0 -> F1 -> F2).
 // Handshakes: req_i.valid/ready_o; kill_i drops the request in F1 (no response for it);
-//   invalidate_i starts a flash invalidate (ready_o low until done); AXI4 read channels.
+//   invalidate_i starts a flash invalidate: ready_o low from that cycle until done, the F1
+//   lookup of that cycle answers hit = 0, refills in flight finish and are then cleared too;
+//   AXI4 read channels.
 // Errors: err_o is a one-cycle event per parity error found on a lookup.
 module elm_icache
   import elm_pkg::*;
@@ -178,9 +180,11 @@ module elm_icache
   logic [PAddrWidth-1:0] probe_pa;
 
   // The refill write owns the RAM port; a probe takes the tag port before a fetch request.
-  assign ready_o    = !rf_busy && !inv_pend_q && !probe_pend_q;
+  // invalidate_i itself closes the port: a request accepted in the FENCE.I cycle would read a
+  // line that the flash invalidate is about to clear (invalidate_i comes from a register).
+  assign ready_o    = !rf_busy && !inv_pend_q && !invalidate_i && !probe_pend_q;
   assign accept     = req_i.valid && ready_o;
-  assign probe_fire = probe_pend_q && !rf_busy && !inv_pend_q;
+  assign probe_fire = probe_pend_q && !rf_busy && !inv_pend_q && !invalidate_i;
   assign probe_pa   = {probe_line_q, 6'b0};
   assign set0       = probe_fire ? addr_set(probe_pa) : addr_set(translate(req_i.vaddr));
   assign pred0      = waypred_q[set0];
@@ -374,8 +378,10 @@ module elm_icache
   logic f1_hit;
   logic f1_waymiss;
   logic f1_miss;
+  logic inv_block;  // FENCE.I seen: no new refill
 
   assign f1_live     = f1_valid_q && !kill_i;
+  assign inv_block   = inv_pend_q || invalidate_i;
   assign f1_fault    = !in_region1 || (fline_hit && !any_hit);
   assign f1_tag_bad  = |tag_err;
   assign f1_data_bad = any_hit && pred_ok && (|data_err);
@@ -414,8 +420,9 @@ module elm_icache
   line_t next_line;
 
   assign probe_absent   = f1_probe_q && !(|way_match) && !f1_tag_bad && !line_pend;
-  assign demand_alloc   = f1_live && f1_miss && !line_pend && mshr_free && !inv_pend_q;
-  assign alloc_valid    = demand_alloc || (probe_absent && mshr_free && !inv_pend_q);
+  // No refill starts once FENCE.I is seen: its data could predate the invalidate.
+  assign demand_alloc   = f1_live && f1_miss && !line_pend && mshr_free && !inv_block;
+  assign alloc_valid    = demand_alloc || (probe_absent && mshr_free && !inv_block);
   assign alloc_line     = line1;
   assign alloc_blk      = f1_probe_q ? 2'd0 : blk1;
   assign alloc_way      = victim;
@@ -451,7 +458,7 @@ module elm_icache
 
   always_comb begin : rsp_payload
     rsp_d             = '0;
-    rsp_d.hit         = f1_hit || f1_fault;
+    rsp_d.hit         = (f1_hit || f1_fault) && !invalidate_i;
     rsp_d.vaddr       = f1_vaddr_q;
     rsp_d.data        = dword[BlockBits-1:0];
     rsp_d.fault       = f1_fault;
@@ -602,6 +609,9 @@ module elm_icache
   a_no_accept_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !rf_wr_valid && !probe_fire)
   else $error("elm_icache: request accepted while the RAM port is taken");
+  a_no_accept_inv :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !inv_block)
+  else $error("elm_icache: request accepted during FENCE.I");
 `endif
 
 endmodule

@@ -1,0 +1,399 @@
+// fe_tb_backend: model of decode and the back end. Consumes fetch packets with random
+// back-pressure; follows the correct path with the reference walker and drops the slots after a
+// mispredicted branch (wrong path) as the core kills them; resolves each control transfer in
+// program order a random number of cycles after it was consumed, one per cycle, sending
+// bp_update_i for training and, on a mispredict, br_redirect_i (or sometimes commit_redirect_i
+// with from_branch) with the slot's bp_meta, direction, kind and link. Takes a trap (commit
+// redirect) on a correct-path fetch fault and issues commit redirects at random points:
+// refetch, traps to random targets, FENCE.I with self-modified code, during outstanding misses
+// and in the cycle of a branch redirect. Measures the redirect-to-slot latency and the
+// straight-line fetch rate. Cycle protocol: drive() before the DUT settles, sample() after.
+class fe_tb_backend;
+  typedef struct {
+    longint     due;
+    bp_update_t upd;
+    bit         mp;
+    redirect_t  rd;
+    bit         resume_exp;  // predicted-taken conditional, falls through into its own block
+  } res_t;
+
+  typedef struct {
+    longint n;
+    longint sum;
+    int     min;
+    int     max;
+  } lat_t;
+
+  // Configuration
+  int unsigned     fetch_width;
+  bit              measure;       // measurement test: back end always ready, no random events
+  int unsigned     ready_pct;     // fetch_ready probability outside stall bursts
+  int unsigned     commit_per_10k;
+  int unsigned     max_res_delay;
+  // Components
+  fe_tb_image      img;
+  fe_tb_ref        ref_m;
+  fe_tb_scoreboard sb;
+  fe_tb_rng        rng;
+  fe_tb_axi_mem    axi;
+  addr_t           trap_targets[$];
+  addr_t           tail_pc;
+  addr_t           boot;
+  // Outputs to the DUT
+  bit              fetch_ready;
+  redirect_t       br;
+  redirect_t       cr;
+  bp_update_t      upd;
+  bit              inv;
+  // State
+  longint          cycle;
+  longint          reset_cycle;
+  addr_t           efp;           // next fetch PC along the predicted path
+  bit              wrong_path;
+  bit              stopped;       // a fault slot was consumed: nothing until a redirect
+  bit              redirect_now;
+  res_t            resq[$];
+  longint          last_res_due;
+  bit              trap_pending;
+  longint          trap_due;
+  int unsigned     stall_left;
+  bit              mp_resume_exp;
+  int unsigned     wp_alloc;
+  bit              commit_since_mp;
+  bit              pend_commit;
+  addr_t           pend_target;
+  // Redirect latency measurement
+  bit              lat_pending;
+  longint          lat_cycle;
+  addr_t           lat_target;
+  int              lat_class;     // 0 I-cache request of the target, 1 resume buffer, 2 none
+  bit              lat_clean;     // fetch_ready high in every cycle since the redirect
+  bit              lat_resume_exp;
+  lat_t            lat[3];
+  // Measurement segment
+  addr_t           seg_start;
+  addr_t           seg_mark;
+  int unsigned     seg_iters;
+  longint          seg_c0;
+  bit              seg_c0_valid;
+  int unsigned     seg_n;
+  real             seg_ipc;
+  bit              seg_strict;    // unconditional transfers must be predicted once trained
+  // Statistics
+  longint          n_correct;
+  longint          n_wrong;
+  longint          n_dropped;
+  longint          n_packets;
+  longint          n_rvc;
+  longint          n_cross_blk;
+  longint          n_cross_line;
+  longint          n_cross_page;
+  longint          n_fault;
+  longint          n_fault_hi;
+  longint          n_branch[6];
+  longint          n_mp[6];
+  longint          n_br_redirect;
+  longint          n_commit;
+  longint          n_commit_miss;
+  longint          n_commit_fb;
+  longint          n_both;
+  longint          n_fence;
+  longint          n_trap;
+  longint          n_resume;
+  longint          last_progress;
+
+  function new(int unsigned fetch_width_i, bit measure_i, fe_tb_image img_i, fe_tb_ref ref_i,
+               fe_tb_scoreboard sb_i, fe_tb_axi_mem axi_i, logic [63:0] seed);
+    fetch_width    = fetch_width_i;
+    measure        = measure_i;
+    img            = img_i;
+    ref_m          = ref_i;
+    sb             = sb_i;
+    axi            = axi_i;
+    rng            = new(seed ^ 64'hBE);
+    ready_pct      = 75;
+    commit_per_10k = 25;
+    max_res_delay  = 14;
+    foreach (lat[k]) lat[k] = '{0, 0, 1 << 30, 0};
+  endfunction
+
+  function void reset(longint c);
+    reset_cycle     = c;
+    efp             = boot;
+    wrong_path      = 1'b0;
+    stopped         = 1'b0;
+    redirect_now    = 1'b0;
+    resq.delete();
+    last_res_due    = 0;
+    trap_pending    = 1'b0;
+    stall_left      = 0;
+    lat_pending     = 1'b0;
+    pend_commit     = 1'b0;
+    commit_since_mp = 1'b0;
+    seg_c0_valid    = 1'b0;
+    ref_m.reset(boot, boot);
+    last_progress   = c;
+  endfunction
+
+  function void lat_add(int k, int v);
+    lat[k].n++;
+    lat[k].sum += v;
+    if (v < lat[k].min) lat[k].min = v;
+    if (v > lat[k].max) lat[k].max = v;
+  endfunction
+
+  function string lat_str(int k);
+    if (lat[k].n == 0) return "no samples";
+    return $sformatf("min %0d avg %.2f max %0d cycles over %0d redirects", lat[k].min,
+                     real'(lat[k].sum) / real'(lat[k].n), lat[k].max, lat[k].n);
+  endfunction
+
+  function addr_t random_trap_target();
+    int unsigned r = rng.below(20);
+    if (r == 0) return tail_pc;
+    if (r == 1) return img.mem_base - 2 * addr_t'(rng.range(1, 64));
+    return trap_targets[rng.below(trap_targets.size())];
+  endfunction
+
+  // Commit redirect (from_branch = 0 unless given). The predictor fields carry garbage that
+  // the front end must ignore without from_branch.
+  function void make_commit(addr_t target);
+    cr             = '0;
+    cr.valid       = 1'b1;
+    cr.target      = target;
+    cr.from_branch = 1'b0;
+    cr.bp_meta     = bp_meta_t'({rng.next(), rng.next()});
+    cr.taken       = rng.next() & 1;
+    cr.cf_kind     = cf_kind_e'(rng.below(6));
+    cr.link        = rng.next();
+  endfunction
+
+  function void apply_redirect(addr_t target);
+    efp          = target;
+    wrong_path   = 1'b0;
+    stopped      = 1'b0;
+    redirect_now = 1'b1;
+  endfunction
+
+  function void drive(longint c);
+    bit    br_fire = 1'b0;
+    bit    cr_fire = 1'b0;
+    res_t  r;
+    cycle        = c;
+    sb.cycle     = c;
+    br           = '0;
+    cr           = '0;
+    upd          = '0;
+    inv          = 1'b0;
+    redirect_now = 1'b0;
+    // Back-pressure
+    if (measure) fetch_ready = 1'b1;
+    else if (stall_left > 0) begin
+      fetch_ready = 1'b0;
+      stall_left--;
+    end else if (!rng.chance(ready_pct, 100)) begin
+      fetch_ready = 1'b0;
+      stall_left  = rng.below(rng.chance(1, 10) ? 24 : 4);
+    end else fetch_ready = 1'b1;
+    // Branch resolution, one per cycle in program order
+    if (resq.size() > 0 && resq[0].due <= c) begin
+      r   = resq.pop_front();
+      upd = r.upd;
+      if (r.mp) begin
+        if (!measure && rng.chance(1, 10)) begin
+          cr      = r.rd;
+          cr_fire = 1'b1;
+          n_commit_fb++;
+        end else begin
+          br      = r.rd;
+          br_fire = 1'b1;
+          if (!measure && rng.chance(1, 8)) begin
+            make_commit(random_trap_target());
+            cr_fire = 1'b1;
+            n_both++;
+          end
+        end
+      end
+    end
+    // Commit redirects
+    if (!cr_fire) begin
+      if (pend_commit) begin
+        make_commit(pend_target);
+        cr_fire     = 1'b1;
+        pend_commit = 1'b0;
+      end else if (trap_pending && c >= trap_due) begin
+        make_commit(random_trap_target());
+        cr_fire = 1'b1;
+        n_trap++;
+      end else if (!measure && (rng.chance(commit_per_10k, 10000) ||
+                                (axi.outstanding() > 0 && rng.chance(1, 3000)))) begin
+        int unsigned kind = rng.below(10);
+        if (axi.outstanding() > 0) n_commit_miss++;
+        if (kind < 4) make_commit(ref_m.pc);
+        else if (kind < 8) make_commit(random_trap_target());
+        else begin
+          // FENCE.I after self-modifying code: the next instruction is fetched again.
+          img.modify_plain(rng, trap_targets, 16);
+          make_commit(ref_m.pc);
+          inv = 1'b1;
+          n_fence++;
+        end
+        cr_fire = 1'b1;
+      end
+    end
+    if (cr_fire) begin
+      n_commit++;
+      ref_m.pc        = cr.target;
+      resq.delete();
+      trap_pending    = 1'b0;
+      lat_pending     = 1'b0;
+      commit_since_mp = 1'b1;
+      apply_redirect(cr.target);
+      sb.note($sformatf("cyc %0d commit_redirect to %h from_branch=%0d%s%s", c, cr.target,
+                        cr.from_branch, inv ? " with FENCE.I" : "",
+                        br_fire ? " (with br_redirect)" : ""));
+    end else if (br_fire) begin
+      n_br_redirect++;
+      apply_redirect(br.target);
+      lat_pending    = 1'b1;
+      lat_cycle      = c;
+      lat_target     = br.target;
+      lat_clean      = 1'b1;
+      lat_class      = 2;
+      lat_resume_exp = r.resume_exp && wp_alloc <= 2 && !commit_since_mp;
+      sb.note($sformatf("cyc %0d br_redirect to %h taken=%0d cf=%s link=%h", c, br.target,
+                        br.taken, br.cf_kind.name(), br.link));
+    end
+  endfunction
+
+  function void sample(bit valid, fetch_slot_t pkt[$], icache_req_t icr);
+    if (lat_pending && lat_cycle == cycle) begin
+      if (icr.valid && (icr.vaddr >> 4) == (lat_target >> 4) + 1) lat_class = 1;
+      else if (icr.valid && (icr.vaddr >> 4) == (lat_target >> 4)) lat_class = 0;
+      if (lat_class == 1) n_resume++;
+      if (measure && lat_resume_exp && lat_class != 1) begin
+        sb.fail($sformatf({"redirect to %h: resume-buffer entry expected (predicted-taken ",
+                           "branch resolved not taken), I-cache request was %h valid %0d"},
+                          lat_target, icr.vaddr, icr.valid));
+      end
+    end
+    if (lat_pending && !fetch_ready) lat_clean = 1'b0;
+    if (!(valid && fetch_ready)) return;
+    n_packets++;
+    if (redirect_now) begin
+      n_dropped++;
+      return;
+    end
+    sb.check_packet(pkt);
+    foreach (pkt[k]) begin
+      if (pkt[k].valid) slot(pkt[k]);
+    end
+  endfunction
+
+  function void slot(fetch_slot_t s);
+    slot_exp_t   e;
+    addr_t       size = s.is_rvc ? 2 : 4;
+    addr_t       pred_next;
+    bit          ft_in_blk;
+    if (stopped) sb.fail($sformatf("slot after a fault slot without a redirect: %s", slot_str(s)));
+    if (s.pc != efp) sb.fail($sformatf("slot pc %h, expected %h (predicted path)", s.pc, efp));
+    e = img.expect_at(s.pc);
+    sb.check_slot(s, e, wrong_path ? "wrong" : "correct");
+    pred_next = s.pred_taken ? s.pred_target : s.pc + size;
+    ft_in_blk = ((s.pc + size) >> 4) == (s.pc >> 4);
+    if (s.fault) stopped = 1'b1;
+    if (!wrong_path && !trap_pending) begin
+      step_t st = ref_m.step();
+      if (st.s.pc != s.pc) sb.fail($sformatf("reference at %h, slot at %h", st.s.pc, s.pc));
+      n_correct++;
+      last_progress = cycle;
+      if (lat_pending) begin
+        if (lat_clean) lat_add(lat_class, int'(cycle - lat_cycle));
+        lat_pending = 1'b0;
+      end
+      if (s.is_rvc) n_rvc++;
+      else if (!s.fault || s.fault_hi) begin
+        if (s.pc[3:1] == 3'd7) n_cross_blk++;
+        if (s.pc[5:1] == 5'h1f) n_cross_line++;
+        if (s.pc[11:1] == 11'h7ff) n_cross_page++;
+      end
+      if (measure) segment_slot(s);
+      if (st.s.fault) begin
+        n_fault++;
+        if (st.s.fault_hi) n_fault_hi++;
+        trap_pending = 1'b1;
+        trap_due     = cycle + rng.range(1, 8);
+        if (trap_due <= last_res_due) trap_due = last_res_due + 1;
+      end else if (s.cf_kind != CfNone) begin
+        res_t r;
+        int   d = measure ? 1 : int'(rng.range(1, max_res_delay));
+        r.mp               = (pred_next != st.next_pc);
+        r.upd              = '0;
+        r.upd.valid        = 1'b1;
+        r.upd.pc           = s.pc;
+        r.upd.cf_kind      = s.cf_kind;
+        r.upd.taken        = st.taken;
+        r.upd.target       = st.taken ? st.next_pc : st.tgt;
+        r.upd.ghist        = s.bp_meta.ghist;
+        r.upd.mispredict   = r.mp;
+        r.rd               = '0;
+        r.rd.valid         = 1'b1;
+        r.rd.target        = st.next_pc;
+        r.rd.from_branch   = 1'b1;
+        r.rd.bp_meta       = s.bp_meta;
+        r.rd.taken         = st.taken;
+        r.rd.cf_kind       = s.cf_kind;
+        r.rd.link          = s.pc + size;
+        r.resume_exp       = s.pred_taken && s.cf_kind == CfCond && !st.taken && ft_in_blk;
+        r.due              = cycle + d;
+        if (r.due <= last_res_due) r.due = last_res_due + 1;
+        last_res_due       = r.due;
+        resq.push_back(r);
+        n_branch[s.cf_kind]++;
+        if (r.mp) begin
+          n_mp[s.cf_kind]++;
+          wrong_path      = 1'b1;
+          wp_alloc        = 0;
+          commit_since_mp = 1'b0;
+          if (seg_strict && seg_iters >= 4 && cycle - reset_cycle > 700 &&
+              (s.cf_kind == CfJump || s.cf_kind == CfCall || s.cf_kind == CfReturn)) begin
+            sb.fail($sformatf({"trained %s at %h mispredicted: predicted taken=%0d target %h, ",
+                               "real %h"}, s.cf_kind.name(), s.pc, s.pred_taken,
+                              s.pred_target, st.next_pc));
+          end
+        end
+      end
+    end else begin
+      n_wrong++;
+      if (s.cf_kind == CfCond && s.pred_taken && ft_in_blk) wp_alloc++;
+    end
+    efp = pred_next;
+  endfunction
+
+  // Measurement segment: iterations and the straight-line fetch rate from the segment start to
+  // its closing jump.
+  function void segment_slot(fetch_slot_t s);
+    if (s.pc == seg_start) begin
+      seg_iters++;
+      seg_c0       = cycle;
+      seg_c0_valid = 1'b1;
+      seg_n        = 0;
+    end
+    if (seg_c0_valid) seg_n++;
+    if (s.pc == seg_mark && seg_c0_valid) begin
+      seg_ipc      = real'(seg_n) / real'(cycle - seg_c0 + 1);
+      seg_c0_valid = 1'b0;
+    end
+  endfunction
+
+  function void start_segment(addr_t start, addr_t mark, bit strict);
+    pend_commit  = 1'b1;
+    pend_target  = start;
+    seg_start    = start;
+    seg_mark     = mark;
+    seg_iters    = 0;
+    seg_c0_valid = 1'b0;
+    seg_ipc      = 0.0;
+    seg_strict   = strict;
+  endfunction
+endclass
