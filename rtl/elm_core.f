@@ -16,6 +16,7 @@ rtl/pkg/elm_mem_pkg.sv
 -f rtl/rename/rename.f
 -f rtl/issue/issue.f
 -f rtl/exec/exec.f
+-f rtl/fpu/fpu.f
 -f rtl/lsu/lsu.f
 -f rtl/dcache/dcache.f
 -f rtl/commit/commit.f

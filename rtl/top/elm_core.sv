@@ -309,11 +309,18 @@ module elm_core
   // ---------------------------------------------------------------------------------------------
   // Floating-point unit
   // ---------------------------------------------------------------------------------------------
-  // Not built yet: no FP pipe is ready, so the FP issue queue never issues; FP instructions are
-  // illegal while mstatus.FS is Off, which commit holds at reset.
-  assign fpu_ready  = '0;
-  assign fpu_res    = '0;
-  assign fpu_wakeup = '0;
+  elm_fpu #(
+      .Cfg(Cfg)
+  ) u_fpu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_core_n),
+      .issue_i    (fp_issue),
+      .ready_o    (fpu_ready),
+      .res_o      (fpu_res),
+      .wakeup_o   (fpu_wakeup),
+      .br_update_i(br_update),
+      .flush_i    (flush)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Load-store unit and L1 data cache
@@ -442,12 +449,11 @@ module elm_core
   assign fault_uncorrected_o = 1'b0;
   assign fault_fatal_o       = 1'b0;
 
-  // Inputs and events that only the safety unit and the FPU will consume.
+  // Inputs and events that only the safety unit will consume.
   /* verilator lint_off UNUSEDSIGNAL */  // consumers not built yet (doc/known_issues.rst)
   logic unused_until_safety;
   assign unused_until_safety = ^{fault_corrected_ack_i, fault_uncorrected_ack_i,
-                                 fault_fatal_ack_i, rst_ref_n, ic_err, dc_err, biu_timeout,
-                                 fp_issue};
+                                 fault_fatal_ack_i, rst_ref_n, ic_err, dc_err, biu_timeout};
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic safe_state_grant_q;
