@@ -13,16 +13,16 @@
 // Latency: at least one cycle from the address handshake to the first response beat.
 // Handshakes: AXI4 valid/ready; payloads are held stable while valid and not ready.
 module elm_tb_axi_slave #(
-  parameter type req_t = elm_bus_pkg::elm_axi_req_t,  // master-to-slave channels
-  parameter type rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // slave-to-master channels
-  parameter int unsigned NumIds = 16  // IDs the master may use
+    parameter type req_t = elm_bus_pkg::elm_axi_req_t,  // master-to-slave channels
+    parameter type rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // slave-to-master channels
+    parameter int unsigned NumIds = 16  // IDs the master may use
 ) (
-  // ---- Clock and reset ------------------------------------------------------------------------
-  input  logic clk_i,   // bus clock (core clock)
-  input  logic rst_ni,  // asynchronous reset, active low
-  // ---- AXI4 slave port ------------------------------------------------------------------------
-  input  req_t req_i,   // AW, W, AR and B/R ready from the master
-  output rsp_t rsp_o    // B, R and AW/W/AR ready to the master
+    // ---- Clock and reset ------------------------------------------------------------------------
+    input  logic clk_i,   // bus clock (core clock)
+    input  logic rst_ni,  // asynchronous reset, active low
+    // ---- AXI4 slave port ------------------------------------------------------------------------
+    input  req_t req_i,   // AW, W, AR and B/R ready from the master
+    output rsp_t rsp_o    // B, R and AW/W/AR ready to the master
 );
   import elm_bus_pkg::*;
   import elm_tb_pkg::*;
@@ -30,31 +30,31 @@ module elm_tb_axi_slave #(
   // ---------------------------------------------------------------------------------------------
   // Knobs (set by the testbench before reset is released)
   // ---------------------------------------------------------------------------------------------
-  elm_tb_mem   mem;                      // memory image (shared)
-  elm_tb_rng   rng;                      // timing generator
-  int unsigned rd_lat_min = 1;           // read latency range in cycles
-  int unsigned rd_lat_max = 1;
-  int unsigned wr_lat_min = 1;           // write response latency range in cycles
-  int unsigned wr_lat_max = 1;
-  int unsigned ready_pct = 100;          // probability of AWREADY/WREADY/ARREADY per cycle
-  int unsigned valid_pct = 100;          // probability of presenting an R or B beat per cycle
-  bit          rd_interleave = 1'b0;     // interleave read beats of different IDs
+  elm_tb_mem       mem;  // memory image (shared)
+  elm_tb_rng       rng;  // timing generator
+  int unsigned     rd_lat_min = 1;  // read latency range in cycles
+  int unsigned     rd_lat_max = 1;
+  int unsigned     wr_lat_min = 1;  // write response latency range in cycles
+  int unsigned     wr_lat_max = 1;
+  int unsigned     ready_pct = 100;  // probability of AWREADY/WREADY/ARREADY per cycle
+  int unsigned     valid_pct = 100;  // probability of presenting an R or B beat per cycle
+  bit              rd_interleave = 1'b0;  // interleave read beats of different IDs
   longint unsigned ram_base = 64'h8000_0000;
   longint unsigned ram_size = 64'h8000_0000;
-  longint unsigned tohost_addr = '1;     // HTIF tohost word (writes not stored)
+  longint unsigned tohost_addr = '1;  // HTIF tohost word (writes not stored)
 
   typedef struct {
     longint unsigned lo;
     longint unsigned hi;
     axi_resp_e       resp;
   } region_t;
-  region_t dev_win[$];                   // device windows served from mem (OKAY)
-  region_t err_win[$];                   // ranges answering SLVERR or DECERR
-  longint unsigned drop_rd_addr[$];      // next read to each address loses its data
-  longint unsigned drop_wr_addr[$];      // next write to each address loses its B
-  int unsigned late_cycles = 0;          // 0: dropped for good; else answered this much later
+  region_t dev_win[$];  // device windows served from mem (OKAY)
+  region_t err_win[$];  // ranges answering SLVERR or DECERR
+  longint unsigned drop_rd_addr[$];  // next read to each address loses its data
+  longint unsigned drop_wr_addr[$];  // next write to each address loses its B
+  int unsigned late_cycles = 0;  // 0: dropped for good; else answered this much later
 
-  int unsigned num_reads = 0;            // statistics
+  int unsigned num_reads = 0;  // statistics
   int unsigned num_writes = 0;
   int unsigned num_errors = 0;
 
@@ -127,19 +127,19 @@ module elm_tb_axi_slave #(
   // ---------------------------------------------------------------------------------------------
   typedef struct {
     axi_ax_t         ax;
-    longint unsigned due;    // first cycle the response may start
-    int unsigned     beat;   // next read beat
+    longint unsigned due;   // first cycle the response may start
+    int unsigned     beat;  // next read beat
     axi_resp_e       resp;
-    bit              lost;   // dropped: never answered
+    bit              lost;  // dropped: never answered
   } txn_t;
 
-  txn_t        rd_q[$];      // accepted reads, oldest first
-  axi_ax_t     aw_q[$];      // accepted write addresses waiting for their data
-  axi_w_t      w_q[$];       // accepted write beats not yet matched to an address
-  txn_t        b_q[$];       // writes done, waiting for their response
+  txn_t rd_q[$];  // accepted reads, oldest first
+  axi_ax_t aw_q[$];  // accepted write addresses waiting for their data
+  axi_w_t w_q[$];  // accepted write beats not yet matched to an address
+  txn_t b_q[$];  // writes done, waiting for their response
   longint unsigned cycle = 0;
-  int          r_cur = -1;   // read transaction of the beat on the bus
-  int          b_cur = -1;   // write transaction of the response on the bus
+  int r_cur = -1;  // read transaction of the beat on the bus
+  int b_cur = -1;  // write transaction of the response on the bus
   longint unsigned last_due_rd[NumIds];
   longint unsigned last_due_wr[NumIds];
 
@@ -162,7 +162,7 @@ module elm_tb_axi_slave #(
       end
     end
     if (cand.size() == 0) return -1;
-    return cand[rng.range(0, cand.size() - 1)];
+    return cand[rng.range(0, cand.size()-1)];
   endfunction
 
   function automatic int pick_write();
@@ -176,7 +176,7 @@ module elm_tb_axi_slave #(
       end
     end
     if (cand.size() == 0) return -1;
-    return cand[rng.range(0, cand.size() - 1)];
+    return cand[rng.range(0, cand.size()-1)];
   endfunction
 
   // Perform the oldest write whose beats have all arrived.
@@ -198,13 +198,13 @@ module elm_tb_axi_slave #(
       end
       num_writes++;
       if (resp != AxiRespOkay) num_errors++;
-      t.ax = ax;
+      t.ax   = ax;
       t.resp = resp;
       t.beat = 0;
       t.lost = take_drop(drop_wr_addr, 64'(ax.addr));
       if (t.lost && late_cycles != 0) begin
         t.lost = 1'b0;
-        t.due = cycle + late_cycles;
+        t.due  = cycle + late_cycles;
       end else begin
         t.due = due_after(cycle, wr_lat_min, wr_lat_max, last_due_wr[ax.id]);
       end
@@ -234,13 +234,13 @@ module elm_tb_axi_slave #(
       // Address and data acceptance.
       if (req_i.ar_valid && rsp_o.ar_ready) begin
         txn_t t;
-        t.ax = req_i.ar;
+        t.ax   = req_i.ar;
         t.beat = 0;
         t.resp = decode(64'(req_i.ar.addr));
         t.lost = take_drop(drop_rd_addr, 64'(req_i.ar.addr));
         if (t.lost && late_cycles != 0) begin
           t.lost = 1'b0;
-          t.due = cycle + late_cycles;
+          t.due  = cycle + late_cycles;
         end else begin
           t.due = due_after(cycle, rd_lat_min, rd_lat_max, last_due_rd[req_i.ar.id]);
         end
@@ -291,7 +291,7 @@ module elm_tb_axi_slave #(
       // Ready back-pressure for the next cycle.
       nxt.ar_ready = rng.chance(ready_pct);
       nxt.aw_ready = rng.chance(ready_pct);
-      nxt.w_ready = rng.chance(ready_pct) && (w_q.size() < 512);
+      nxt.w_ready  = rng.chance(ready_pct) && (w_q.size() < 512);
       rsp_o <= nxt;
     end
   end

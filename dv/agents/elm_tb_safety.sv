@@ -6,19 +6,19 @@
 //   checks that, while safe_state_grant_i is high, no AXI transaction is open (open_i).
 // Latency: acknowledge AckDelay cycles after the fault output.
 module elm_tb_safety #(
-  parameter int unsigned AckDelay = 4  // cycles from fault to acknowledge
+    parameter int unsigned AckDelay = 4  // cycles from fault to acknowledge
 ) (
-  input  logic        clk_i,                // core clock
-  input  logic        rst_ni,               // reset, active low
-  input  logic        fault_corrected_i,    // corrected fault
-  output logic        fault_corrected_ack_o,  // its acknowledge
-  input  logic        fault_uncorrected_i,  // uncorrected fault
-  output logic        fault_uncorrected_ack_o,  // its acknowledge
-  input  logic        fault_fatal_i,        // fatal fault
-  output logic        fault_fatal_ack_o,    // its acknowledge
-  output logic        safe_state_req_o,     // safe-state request
-  input  logic        safe_state_grant_i,   // safe-state grant
-  input  int unsigned open_i                // open AXI transactions
+    input  logic        clk_i,                    // core clock
+    input  logic        rst_ni,                   // reset, active low
+    input  logic        fault_corrected_i,        // corrected fault
+    output logic        fault_corrected_ack_o,    // its acknowledge
+    input  logic        fault_uncorrected_i,      // uncorrected fault
+    output logic        fault_uncorrected_ack_o,  // its acknowledge
+    input  logic        fault_fatal_i,            // fatal fault
+    output logic        fault_fatal_ack_o,        // its acknowledge
+    output logic        safe_state_req_o,         // safe-state request
+    input  logic        safe_state_grant_i,       // safe-state grant
+    input  int unsigned open_i                    // open AXI transactions
 );
   int unsigned num_corrected = 0;
   int unsigned num_uncorrected = 0;

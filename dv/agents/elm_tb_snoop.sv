@@ -8,14 +8,14 @@
 //   within RspTimeout cycles, and accepts responses with rsp_ready at random.
 // Handshakes: req_valid/req_ready, rsp_valid/rsp_ready.
 module elm_tb_snoop #(
-  parameter type req_t = elm_bus_pkg::elm_snoop_req_t,  // L2 to core
-  parameter type rsp_t = elm_bus_pkg::elm_snoop_rsp_t,  // core to L2
-  parameter int unsigned RspTimeout = 10000  // cycles from request to response
+    parameter type req_t = elm_bus_pkg::elm_snoop_req_t,  // L2 to core
+    parameter type rsp_t = elm_bus_pkg::elm_snoop_rsp_t,  // core to L2
+    parameter int unsigned RspTimeout = 10000  // cycles from request to response
 ) (
-  input  logic clk_i,   // core clock
-  input  logic rst_ni,  // reset, active low
-  output req_t req_o,   // snoop request and response ready
-  input  rsp_t rsp_i    // request ready and snoop response
+    input  logic clk_i,   // core clock
+    input  logic rst_ni,  // reset, active low
+    output req_t req_o,   // snoop request and response ready
+    input  rsp_t rsp_i    // request ready and snoop response
 );
   import elm_bus_pkg::*;
   import elm_tb_pkg::*;
@@ -26,7 +26,7 @@ module elm_tb_snoop #(
   longint unsigned inval_lo = 64'h8000_0000;
   longint unsigned inval_hi = 64'h8000_0fff;
   elm_tb_rng       rng;
-  longint unsigned sent_cycle[$];
+  longint unsigned sent_cycle               [$];
   longint unsigned cycle = 0;
   int unsigned     num_req = 0;
   int unsigned     num_rsp = 0;

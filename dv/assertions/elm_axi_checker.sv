@@ -11,17 +11,17 @@
 //   (read bursts without their last beat, writes without their B), plus valid requests not yet
 //   accepted.
 module elm_axi_checker #(
-  parameter type req_t = elm_bus_pkg::elm_axi_req_t,  // master-to-slave channels
-  parameter type rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // slave-to-master channels
-  parameter int unsigned NumIds = 16,  // IDs the master may use (ID < NumIds)
-  parameter int unsigned BusBytes = 16,  // data bus width in bytes
-  parameter bit Fatal = 1'b1  // stop at the first violation
+    parameter type req_t = elm_bus_pkg::elm_axi_req_t,  // master-to-slave channels
+    parameter type rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // slave-to-master channels
+    parameter int unsigned NumIds = 16,  // IDs the master may use (ID < NumIds)
+    parameter int unsigned BusBytes = 16,  // data bus width in bytes
+    parameter bit Fatal = 1'b1  // stop at the first violation
 ) (
-  input  logic        clk_i,   // bus clock
-  input  logic        rst_ni,  // asynchronous reset, active low
-  input  req_t        req_i,   // master-to-slave channels
-  input  rsp_t        rsp_i,   // slave-to-master channels
-  output int unsigned open_o   // open transactions
+    input  logic        clk_i,   // bus clock
+    input  logic        rst_ni,  // asynchronous reset, active low
+    input  req_t        req_i,   // master-to-slave channels
+    input  rsp_t        rsp_i,   // slave-to-master channels
+    output int unsigned open_o   // open transactions
 );
   import elm_bus_pkg::*;
 
@@ -55,43 +55,64 @@ module elm_axi_checker #(
   // Handshake stability: once valid, a payload stays until the handshake
   // ---------------------------------------------------------------------------------------------
   property p_stable(logic valid, logic ready, logic [511:0] payload);
-    @(posedge clk_i) disable iff (!rst_ni)
-      valid && !ready |=> valid && $stable(payload);
+    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(
+        payload
+    );
   endproperty
 
-  a_aw_stable: assert property (p_stable(req_i.aw_valid, rsp_i.aw_ready, 512'(req_i.aw)))
-    else fail("AW payload changed or AWVALID dropped before AWREADY");
-  a_w_stable: assert property (p_stable(req_i.w_valid, rsp_i.w_ready, 512'(req_i.w)))
-    else fail("W payload changed or WVALID dropped before WREADY");
-  a_ar_stable: assert property (p_stable(req_i.ar_valid, rsp_i.ar_ready, 512'(req_i.ar)))
-    else fail("AR payload changed or ARVALID dropped before ARREADY");
-  a_r_stable: assert property (p_stable(rsp_i.r_valid, req_i.r_ready, 512'(rsp_i.r)))
-    else fail("R payload changed or RVALID dropped before RREADY");
-  a_b_stable: assert property (p_stable(rsp_i.b_valid, req_i.b_ready, 512'(rsp_i.b)))
-    else fail("B payload changed or BVALID dropped before BREADY");
+  a_aw_stable :
+  assert property (p_stable(req_i.aw_valid, rsp_i.aw_ready, 512'(req_i.aw)))
+  else fail("AW payload changed or AWVALID dropped before AWREADY");
+  a_w_stable :
+  assert property (p_stable(req_i.w_valid, rsp_i.w_ready, 512'(req_i.w)))
+  else fail("W payload changed or WVALID dropped before WREADY");
+  a_ar_stable :
+  assert property (p_stable(req_i.ar_valid, rsp_i.ar_ready, 512'(req_i.ar)))
+  else fail("AR payload changed or ARVALID dropped before ARREADY");
+  a_r_stable :
+  assert property (p_stable(rsp_i.r_valid, req_i.r_ready, 512'(rsp_i.r)))
+  else fail("R payload changed or RVALID dropped before RREADY");
+  a_b_stable :
+  assert property (p_stable(rsp_i.b_valid, req_i.b_ready, 512'(rsp_i.b)))
+  else fail("B payload changed or BVALID dropped before BREADY");
 
   // Valid signals are known out of reset, payloads are known while valid.
-  a_valid_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown({req_i.aw_valid, req_i.w_valid, req_i.ar_valid, req_i.b_ready, req_i.r_ready,
-                   rsp_i.aw_ready, rsp_i.w_ready, rsp_i.ar_ready, rsp_i.b_valid, rsp_i.r_valid}))
-    else fail("valid or ready unknown");
-  a_aw_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_i.aw_valid |-> !$isunknown(req_i.aw)) else fail("AW payload unknown while valid");
-  a_w_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_i.w_valid |-> !$isunknown(req_i.w)) else fail("W payload unknown while valid");
-  a_ar_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_i.ar_valid |-> !$isunknown(req_i.ar)) else fail("AR payload unknown while valid");
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        req_i.aw_valid,
+        req_i.w_valid,
+        req_i.ar_valid,
+        req_i.b_ready,
+        req_i.r_ready,
+        rsp_i.aw_ready,
+        rsp_i.w_ready,
+        rsp_i.ar_ready,
+        rsp_i.b_valid,
+        rsp_i.r_valid
+      }
+  ))
+  else fail("valid or ready unknown");
+  a_aw_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.aw_valid |-> !$isunknown(req_i.aw))
+  else fail("AW payload unknown while valid");
+  a_w_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.w_valid |-> !$isunknown(req_i.w))
+  else fail("W payload unknown while valid");
+  a_ar_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.ar_valid |-> !$isunknown(req_i.ar))
+  else fail("AR payload unknown while valid");
 
   // ---------------------------------------------------------------------------------------------
   // Transaction tracking
   // ---------------------------------------------------------------------------------------------
-  axi_ax_t     aw_wait_q[$];         // write addresses whose data is not complete
-  int unsigned w_len_q[$];           // beat counts of complete W bursts without an address
-  logic [15:0] w_strb_q[$][$];       // their strobes, per beat
-  logic [15:0] w_cur_strb[$];        // strobes of the W burst in progress
-  int unsigned wr_done[NumIds];      // writes with address and data, waiting for B, per ID
-  axi_ax_t     rd_q[NumIds][$];      // outstanding reads per ID, oldest first
-  int unsigned rd_beat[NumIds];      // beats received of the oldest read per ID
+  axi_ax_t aw_wait_q[$];  // write addresses whose data is not complete
+  int unsigned w_len_q[$];  // beat counts of complete W bursts without an address
+  logic [15:0] w_strb_q[$][$];  // their strobes, per beat
+  logic [15:0] w_cur_strb[$];  // strobes of the W burst in progress
+  int unsigned wr_done[NumIds];  // writes with address and data, waiting for B, per ID
+  axi_ax_t rd_q[NumIds][$];  // outstanding reads per ID, oldest first
+  int unsigned rd_beat[NumIds];  // beats received of the oldest read per ID
   int unsigned rd_open;
 
   function automatic longint unsigned beat_addr(axi_ax_t ax, int unsigned n);
@@ -111,7 +132,7 @@ module elm_axi_checker #(
     longint unsigned bytes = 64'd1 << ax.size;
     longint unsigned end_a = (a & ~(bytes - 1)) + bytes;
     logic [15:0] m = '0;
-    for (longint unsigned b = a; b < end_a; b++) m[b % BusBytes] = 1'b1;
+    for (longint unsigned b = a; b < end_a; b++) m[b%BusBytes] = 1'b1;
     return m;
   endfunction
 
@@ -125,8 +146,7 @@ module elm_axi_checker #(
       end
       foreach (strbs[i]) begin
         if (i <= int'(ax.len) && (strbs[i] & ~lanes(ax, i)) != 0) begin
-          fail($sformatf("WSTRB %h outside the lanes of beat %0d (addr %h)", strbs[i], i,
-                         ax.addr));
+          fail($sformatf("WSTRB %h outside the lanes of beat %0d (addr %h)", strbs[i], i, ax.addr));
         end
       end
       wr_done[ax.id]++;
@@ -170,8 +190,7 @@ module elm_axi_checker #(
       match_writes();
       if (rsp_i.b_valid && req_i.b_ready) begin
         if (int'(rsp_i.b.id) >= NumIds || wr_done[rsp_i.b.id] == 0) begin
-          fail($sformatf("B with ID %0d before its write address and last data beat",
-                         rsp_i.b.id));
+          fail($sformatf("B with ID %0d before its write address and last data beat", rsp_i.b.id));
         end else begin
           wr_done[rsp_i.b.id]--;
         end
@@ -183,8 +202,13 @@ module elm_axi_checker #(
           automatic axi_ax_t ax = rd_q[rsp_i.r.id][0];
           rd_beat[rsp_i.r.id]++;
           if (rsp_i.r.last != (rd_beat[rsp_i.r.id] == int'(ax.len) + 1)) begin
-            fail($sformatf("RLAST %0d on beat %0d of a burst of %0d (ID %0d)", rsp_i.r.last,
-                           rd_beat[rsp_i.r.id], ax.len + 1, ax.id));
+            fail($sformatf(
+                 "RLAST %0d on beat %0d of a burst of %0d (ID %0d)",
+                 rsp_i.r.last,
+                 rd_beat[rsp_i.r.id],
+                 ax.len + 1,
+                 ax.id
+                 ));
           end
           if (rsp_i.r.last || rd_beat[rsp_i.r.id] == int'(ax.len) + 1) begin
             void'(rd_q[rsp_i.r.id].pop_front());

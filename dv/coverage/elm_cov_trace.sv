@@ -60,11 +60,7 @@ module elm_cov_trace;
 
   covergroup cg_insn;
     cp_cls: coverpoint cls;
-    cp_priv: coverpoint priv {
-      bins u = {0};
-      bins s = {1};
-      bins m = {3};
-    }
+    cp_priv: coverpoint priv {bins u = {0}; bins s = {1}; bins m = {3};}
     x_cls_priv: cross cp_cls, cp_priv;
   endgroup
 
@@ -89,8 +85,8 @@ module elm_cov_trace;
     endcase
   endfunction
 
-  function automatic void sample(logic trap, logic interrupt, logic [63:0] cause, logic [31:0] insn,
-                       logic [1:0] p);
+  function automatic void sample (logic trap, logic interrupt, logic [63:0] cause,
+                                  logic [31:0] insn, logic [1:0] p);
     if (trap && interrupt) begin
       irq_cause = int'(cause);
       c_irq.sample();
@@ -98,7 +94,7 @@ module elm_cov_trace;
       exc_cause = int'(cause);
       c_trap.sample();
     end else begin
-      cls = classify(insn);
+      cls  = classify(insn);
       priv = p;
       c_insn.sample();
     end

@@ -7,14 +7,14 @@
 // machine-mode forms) and of mip/sip is not compared: it depends on timing. On the first
 // divergence the scoreboard prints it with its neighbours and reports the failure.
 class elm_commit_sb;
-  elm_retire_t     ref_q[$];
-  int unsigned     ref_idx = 0;
-  elm_retire_t     dut_hist[$];
-  longint unsigned skip_lo[$];
-  longint unsigned skip_hi[$];
-  int unsigned     compared = 0;
-  int unsigned     errors = 0;
-  string           first_error = "";
+  elm_retire_t     ref_q      [$];
+  int unsigned     ref_idx         = 0;
+  elm_retire_t     dut_hist   [$];
+  longint unsigned skip_lo    [$];
+  longint unsigned skip_hi    [$];
+  int unsigned     compared        = 0;
+  int unsigned     errors          = 0;
+  string           first_error     = "";
 
   function void add_skip(longint unsigned lo, longint unsigned hi);
     skip_lo.push_back(lo);
@@ -35,7 +35,9 @@ class elm_commit_sb;
       $display("commit scoreboard: cannot open reference trace %s", path);
       return -1;
     end
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       elm_retire_t r;
       string kind;
       int got;
@@ -45,8 +47,20 @@ class elm_commit_sb;
       if (line.len() < 2) continue;
       kind = line.substr(0, 0);
       if (kind == "R") begin
-        got = $sscanf(line, "R %h %h %h %h %h %h %h %h %h %h", r.pc, r.insn, r.priv, r.rd_kind,
-                      r.rd, r.rd_val, r.mem_kind, r.mem_addr, r.mem_data, r.mem_bytes);
+        got = $sscanf(
+            line,
+            "R %h %h %h %h %h %h %h %h %h %h",
+            r.pc,
+            r.insn,
+            r.priv,
+            r.rd_kind,
+            r.rd,
+            r.rd_val,
+            r.mem_kind,
+            r.mem_addr,
+            r.mem_data,
+            r.mem_bytes
+        );
         if (got != 10) begin
           $display("commit scoreboard: %s line %0d malformed: %s", path, n, line);
           $fclose(fd);
@@ -81,7 +95,8 @@ class elm_commit_sb;
 
   local function string diff(elm_retire_t d, elm_retire_t e);
     bit comp = (e.insn[1:0] != 2'b11);
-    if (d.trap != e.trap) return d.trap ? "trap on the trace, none in the reference"
+    if (d.trap != e.trap)
+      return d.trap ? "trap on the trace, none in the reference"
                                         : "no trap on the trace, trap in the reference";
     if (d.pc != e.pc) return "PC";
     if (d.trap) begin
@@ -118,9 +133,9 @@ class elm_commit_sb;
     if (errors != 0) return 1'b1;
     if (ref_idx >= ref_q.size()) begin
       why = "the trace retires past the end of the reference";
-      e = '{default: '0};
+      e   = '{default: '0};
     end else begin
-      e = ref_q[ref_idx];
+      e   = ref_q[ref_idx];
       why = diff(d, e);
     end
     if (why != "") begin

@@ -7,13 +7,13 @@
 class elm_mem_sb;
   elm_tb_mem       shadow;
   elm_tb_mem       ref_img;
-  longint unsigned ram_base = 64'h8000_0000;
-  longint unsigned ram_size = 64'h8000_0000;
+  longint unsigned ram_base      = 64'h8000_0000;
+  longint unsigned ram_size      = 64'h8000_0000;
   int unsigned     loads_checked = 0;
-  int unsigned     errors = 0;
+  int unsigned     errors        = 0;
 
   function new(elm_tb_mem elf_image);
-    shadow = new();
+    shadow  = new();
     ref_img = new();
     shadow.copy_from(elf_image);
     ref_img.copy_from(elf_image);
@@ -27,34 +27,36 @@ class elm_mem_sb;
   // bytes = 0 when the instruction is not a load with a memory value in rd.
   static function void load_kind(bit [31:0] i, output int unsigned bytes, output bit sext,
                                  output bit nanbox);
-    bytes = 0;
-    sext = 1'b0;
+    bytes  = 0;
+    sext   = 1'b0;
     nanbox = 1'b0;
     if (i[1:0] == 2'b11) begin
       unique case (i[6:0])
         7'h03: begin
           bytes = 1 << i[13:12];
-          sext = !i[14];
+          sext  = !i[14];
         end
         7'h07: begin
-          bytes = (i[14:12] == 3'd2) ? 4 : (i[14:12] == 3'd3) ? 8 : 0;
+          bytes  = (i[14:12] == 3'd2) ? 4 : (i[14:12] == 3'd3) ? 8 : 0;
           nanbox = (i[14:12] == 3'd2);
         end
         7'h2f: begin
           // LR and AMOs return the old value; SC (funct5 00011) does not.
           if (i[31:27] != 5'b00011) begin
             bytes = (i[14:12] == 3'd2) ? 4 : 8;
-            sext = 1'b1;
+            sext  = 1'b1;
           end
         end
         default: bytes = 0;
       endcase
     end else begin
-      unique case ({i[15:13], i[1:0]})
+      unique case ({
+        i[15:13], i[1:0]
+      })
         5'b001_00, 5'b001_10, 5'b011_00, 5'b011_10: bytes = 8;  // C.FLD(SP), C.LD(SP)
         5'b010_00, 5'b010_10: begin  // C.LW, C.LWSP
           bytes = 4;
-          sext = 1'b1;
+          sext  = 1'b1;
         end
         default: bytes = 0;
       endcase
@@ -82,8 +84,8 @@ class elm_mem_sb;
         end
         loads_checked++;
         if (v != d.rd_val) begin
-          $display("MEMORY SCOREBOARD: load at pc %h from %h returned %h, memory holds %h",
-                   d.pc, d.mem_addr, d.rd_val, v);
+          $display("MEMORY SCOREBOARD: load at pc %h from %h returned %h, memory holds %h", d.pc,
+                   d.mem_addr, d.rd_val, v);
           errors++;
           err = 1'b1;
         end

@@ -21,8 +21,8 @@ typedef struct {
 function automatic string elm_retire_str(elm_retire_t r);
   string s;
   if (r.trap) begin
-    return $sformatf("pc %h TRAP %s cause %0d tval %h", r.pc, r.interrupt ? "irq" : "exc",
-                     r.cause, r.tval);
+    return $sformatf("pc %h TRAP %s cause %0d tval %h", r.pc, r.interrupt ? "irq" : "exc", r.cause,
+                     r.tval);
   end
   s = $sformatf("pc %h insn %h priv %0d", r.pc, r.insn, r.priv);
   if (r.rd_kind != 0) s = {s, $sformatf(" %s%0d=%h", r.rd_kind == 2 ? "f" : "x", r.rd, r.rd_val)};

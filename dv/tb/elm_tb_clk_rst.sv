@@ -7,15 +7,14 @@
 //   again asynchronously at any time (reset under traffic).
 // Latency: rst_no is low for ResetCycles core cycles after time 0.
 module elm_tb_clk_rst #(
-  parameter int unsigned ResetCycles = 10  // cycles of reset at start
+    parameter int unsigned ResetCycles = 10  // cycles of reset at start
 ) (
-  output logic clk_o,       // core clock
-  output logic rst_no,      // core reset, active low
-  output logic clk_ref_o,   // reference clock
-  output logic rst_ref_no   // reference reset, active low
+    output logic clk_o,      // core clock
+    output logic rst_no,     // core reset, active low
+    output logic clk_ref_o,  // reference clock
+    output logic rst_ref_no  // reference reset, active low
 );
-  timeunit 1ps;
-  timeprecision 1ps;
+  timeunit 1ps; timeprecision 1ps;
 
   localparam int unsigned CoreHalfPs = 1250;  // 400 MHz
   localparam int unsigned RefHalfPs = 5000;  // 100 MHz

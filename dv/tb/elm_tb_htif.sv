@@ -7,7 +7,7 @@
 //   cycle. Any other command fails the test.
 // Latency: acts in the retire cycle of the store.
 module elm_tb_htif (
-  input logic clk_i   // core clock (for the report time stamps)
+    input logic clk_i  // core clock (for the report time stamps)
 );
   longint unsigned tohost_addr = '1;
   longint unsigned report_addr = '1;
@@ -15,10 +15,10 @@ module elm_tb_htif (
   int unsigned     exit_code = 0;
   bit              bad_command = 1'b0;
   string           console = "";
-  longint unsigned mark_cycle[16];
-  longint unsigned mark_mcycle[16];
-  longint unsigned mark_minstret[16];
-  bit              mark_seen[16];
+  longint unsigned mark_cycle         [16];
+  longint unsigned mark_mcycle        [16];
+  longint unsigned mark_minstret      [16];
+  bit              mark_seen          [16];
 
   function automatic void store(longint unsigned addr, longint unsigned data,
                                 longint unsigned cycle);
@@ -41,8 +41,8 @@ module elm_tb_htif (
       int unsigned slot = int'((addr - report_addr) >> 4);
       if (addr[3] == 1'b0) begin
         mark_mcycle[slot] = data;
-        mark_cycle[slot] = cycle;
-        mark_seen[slot] = 1'b1;
+        mark_cycle[slot]  = cycle;
+        mark_seen[slot]   = 1'b1;
       end else begin
         mark_minstret[slot] = data;
       end

@@ -7,7 +7,10 @@ package elm_tb_pkg;
   import "DPI-C" function int elm_elf_num_segments();
   import "DPI-C" function longint elm_elf_seg_addr(input int i);
   import "DPI-C" function longint elm_elf_seg_size(input int i);
-  import "DPI-C" function int elm_elf_seg_byte(input int i, input longint off);
+  import "DPI-C" function int elm_elf_seg_byte(
+    input int i,
+    input longint off
+  );
   import "DPI-C" function longint elm_elf_entry();
   import "DPI-C" function longint elm_elf_symbol(input string name);
 

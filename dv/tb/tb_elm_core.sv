@@ -14,10 +14,9 @@
 //   +axi_slverr=LO:HI, +axi_decerr=LO:HI, +no_traps, +snoop_pct=N, +irq_random=N,
 //   +safe_state_at=N.
 module tb_elm_core #(
-  parameter string CfgName = "application"  // "application" or "management"
+    parameter string CfgName = "application"  // "application" or "management"
 );
-  timeunit 1ps;
-  timeprecision 1ps;
+  timeunit 1ps; timeprecision 1ps;
   import elm_pkg::*;
   import elm_bus_pkg::*;
   import elm_tb_pkg::*;
@@ -41,128 +40,126 @@ module tb_elm_core #(
   logic rst_ref_n;
 
   elm_tb_clk_rst u_clk_rst (
-    .clk_o      (clk),
-    .rst_no     (rst_n),
-    .clk_ref_o  (clk_ref),
-    .rst_ref_no (rst_ref_n)
+      .clk_o     (clk),
+      .rst_no    (rst_n),
+      .clk_ref_o (clk_ref),
+      .rst_ref_no(rst_ref_n)
   );
 
-  elm_axi_req_t   axi_req;
-  elm_axi_rsp_t   axi_rsp;
-  elm_snoop_req_t snoop_req;
-  elm_snoop_rsp_t snoop_rsp;
-  logic           irq_m_ext;
-  logic           irq_m_timer;
-  logic           irq_m_soft;
-  logic           irq_s_ext;
-  logic           irq_s_timer;
-  logic           irq_s_soft;
-  logic [63:0]    time_cnt;
-  logic           fault_corrected;
-  logic           fault_corrected_ack;
-  logic           fault_uncorrected;
-  logic           fault_uncorrected_ack;
-  logic           fault_fatal;
-  logic           fault_fatal_ack;
-  logic           safe_state_req;
-  logic           safe_state_grant;
-  trace_t [RetireWidth-1:0] trace;
-  int unsigned    axi_open;
+  elm_axi_req_t                     axi_req;
+  elm_axi_rsp_t                     axi_rsp;
+  elm_snoop_req_t                   snoop_req;
+  elm_snoop_rsp_t                   snoop_rsp;
+  logic                             irq_m_ext;
+  logic                             irq_m_timer;
+  logic                             irq_m_soft;
+  logic                             irq_s_ext;
+  logic                             irq_s_timer;
+  logic                             irq_s_soft;
+  logic           [           63:0] time_cnt;
+  logic                             fault_corrected;
+  logic                             fault_corrected_ack;
+  logic                             fault_uncorrected;
+  logic                             fault_uncorrected_ack;
+  logic                             fault_fatal;
+  logic                             fault_fatal_ack;
+  logic                             safe_state_req;
+  logic                             safe_state_grant;
+  trace_t         [RetireWidth-1:0] trace;
+  int unsigned                      axi_open;
 
   elm_core #(
-    .Cfg         (Cfg),
-    .axi_req_t   (elm_axi_req_t),
-    .axi_rsp_t   (elm_axi_rsp_t),
-    .snoop_req_t (elm_snoop_req_t),
-    .snoop_rsp_t (elm_snoop_rsp_t)
+      .Cfg        (Cfg),
+      .axi_req_t  (elm_axi_req_t),
+      .axi_rsp_t  (elm_axi_rsp_t),
+      .snoop_req_t(elm_snoop_req_t),
+      .snoop_rsp_t(elm_snoop_rsp_t)
   ) u_dut (
-    .clk_i                   (clk),
-    .rst_ni                  (rst_n),
-    .clk_ref_i               (clk_ref),
-    .rst_ref_ni              (rst_ref_n),
-    .hart_id_i               (64'h0),
-    .boot_addr_i             (BootAddr),
-    .axi_req_o               (axi_req),
-    .axi_rsp_i               (axi_rsp),
-    .snoop_req_i             (snoop_req),
-    .snoop_rsp_o             (snoop_rsp),
-    .irq_m_ext_i             (irq_m_ext),
-    .irq_m_timer_i           (irq_m_timer),
-    .irq_m_soft_i            (irq_m_soft),
-    .irq_s_ext_i             (irq_s_ext),
-    .irq_s_timer_i           (irq_s_timer),
-    .irq_s_soft_i            (irq_s_soft),
-    .time_i                  (time_cnt),
-    .fault_corrected_o       (fault_corrected),
-    .fault_corrected_ack_i   (fault_corrected_ack),
-    .fault_uncorrected_o     (fault_uncorrected),
-    .fault_uncorrected_ack_i (fault_uncorrected_ack),
-    .fault_fatal_o           (fault_fatal),
-    .fault_fatal_ack_i       (fault_fatal_ack),
-    .safe_state_req_i        (safe_state_req),
-    .safe_state_grant_o      (safe_state_grant),
-    .trace_o                 (trace)
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .clk_ref_i              (clk_ref),
+      .rst_ref_ni             (rst_ref_n),
+      .hart_id_i              (64'h0),
+      .boot_addr_i            (BootAddr),
+      .axi_req_o              (axi_req),
+      .axi_rsp_i              (axi_rsp),
+      .snoop_req_i            (snoop_req),
+      .snoop_rsp_o            (snoop_rsp),
+      .irq_m_ext_i            (irq_m_ext),
+      .irq_m_timer_i          (irq_m_timer),
+      .irq_m_soft_i           (irq_m_soft),
+      .irq_s_ext_i            (irq_s_ext),
+      .irq_s_timer_i          (irq_s_timer),
+      .irq_s_soft_i           (irq_s_soft),
+      .time_i                 (time_cnt),
+      .fault_corrected_o      (fault_corrected),
+      .fault_corrected_ack_i  (fault_corrected_ack),
+      .fault_uncorrected_o    (fault_uncorrected),
+      .fault_uncorrected_ack_i(fault_uncorrected_ack),
+      .fault_fatal_o          (fault_fatal),
+      .fault_fatal_ack_i      (fault_fatal_ack),
+      .safe_state_req_i       (safe_state_req),
+      .safe_state_grant_o     (safe_state_grant),
+      .trace_o                (trace)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Bus-functional models and checkers
   // ---------------------------------------------------------------------------------------------
   elm_tb_axi_slave #(
-    .NumIds (16)
+      .NumIds(16)
   ) u_axi (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .req_i  (axi_req),
-    .rsp_o  (axi_rsp)
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
   );
 
   // Observes the core's AXI master port (the wires between core and model).
   elm_axi_checker #(
-    .NumIds (Cfg.axi_ids)
+      .NumIds(Cfg.axi_ids)
   ) u_axi_chk (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .req_i  (axi_req),
-    .rsp_i  (axi_rsp),
-    .open_o (axi_open)
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .rsp_i (axi_rsp),
+      .open_o(axi_open)
   );
 
   elm_tb_snoop u_snoop (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .req_o  (snoop_req),
-    .rsp_i  (snoop_rsp)
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (snoop_req),
+      .rsp_i (snoop_rsp)
   );
 
   elm_tb_irq u_irq (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .irq_m_ext_o   (irq_m_ext),
-    .irq_m_timer_o (irq_m_timer),
-    .irq_m_soft_o  (irq_m_soft),
-    .irq_s_ext_o   (irq_s_ext),
-    .irq_s_timer_o (irq_s_timer),
-    .irq_s_soft_o  (irq_s_soft),
-    .time_o        (time_cnt)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .irq_m_ext_o  (irq_m_ext),
+      .irq_m_timer_o(irq_m_timer),
+      .irq_m_soft_o (irq_m_soft),
+      .irq_s_ext_o  (irq_s_ext),
+      .irq_s_timer_o(irq_s_timer),
+      .irq_s_soft_o (irq_s_soft),
+      .time_o       (time_cnt)
   );
 
   elm_tb_safety u_safety (
-    .clk_i                   (clk),
-    .rst_ni                  (rst_n),
-    .fault_corrected_i       (fault_corrected),
-    .fault_corrected_ack_o   (fault_corrected_ack),
-    .fault_uncorrected_i     (fault_uncorrected),
-    .fault_uncorrected_ack_o (fault_uncorrected_ack),
-    .fault_fatal_i           (fault_fatal),
-    .fault_fatal_ack_o       (fault_fatal_ack),
-    .safe_state_req_o        (safe_state_req),
-    .safe_state_grant_i      (safe_state_grant),
-    .open_i                  (axi_open)
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .fault_corrected_i      (fault_corrected),
+      .fault_corrected_ack_o  (fault_corrected_ack),
+      .fault_uncorrected_i    (fault_uncorrected),
+      .fault_uncorrected_ack_o(fault_uncorrected_ack),
+      .fault_fatal_i          (fault_fatal),
+      .fault_fatal_ack_o      (fault_fatal_ack),
+      .safe_state_req_o       (safe_state_req),
+      .safe_state_grant_i     (safe_state_grant),
+      .open_i                 (axi_open)
   );
 
-  elm_tb_htif u_htif (
-    .clk_i (clk)
-  );
+  elm_tb_htif u_htif (.clk_i(clk));
 
   elm_cov_trace u_cov ();
 
@@ -344,8 +341,9 @@ module tb_elm_core #(
         fails++;
       end else begin
         verdict = $sformatf("match (%0d instructions and traps)", commit_sb.compared);
-        if (mem_sb.compare(mem_sb.shadow, mem_sb.ref_img, "committed stores vs Spike",
-                           8) != 0) begin
+        if (mem_sb.compare(
+                mem_sb.shadow, mem_sb.ref_img, "committed stores vs Spike", 8
+            ) != 0) begin
           fails++;
         end
       end
@@ -356,8 +354,8 @@ module tb_elm_core #(
     $display("retired: %0d (traps %0d)", retired, traps);
     $display("IPC: %0.3f", (cycle == 0) ? 0.0 : real'(retired) / real'(cycle));
     $display("loads checked: %0d", mem_sb.loads_checked);
-    $display("AXI: %0d reads, %0d writes, %0d error responses", u_axi.num_reads,
-             u_axi.num_writes, u_axi.num_errors);
+    $display("AXI: %0d reads, %0d writes, %0d error responses", u_axi.num_reads, u_axi.num_writes,
+             u_axi.num_errors);
     $display("Spike check: %s", verdict);
     if (fails == 0) begin
       $display("PASS");

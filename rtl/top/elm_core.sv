@@ -127,8 +127,8 @@ module elm_core
   fpu_ready_t                                  fpu_ready;
 
   // Divider state (exec -> issue)
-  logic                          div_busy;
-  logic                          div_wb_req;
+  logic                                        div_busy;
+  logic                                        div_wb_req;
 
   // Results, wakeups and completions
   prf_write_t                [    NumAlus-1:0] int_wr;
@@ -149,14 +149,14 @@ module elm_core
   logic                                        flush;
 
   // Load-store unit <-> D-cache
-  elm_mem_pkg::dc_req_t [NumAgus-1:0] dc_req;
-  logic [NumAgus-1:0]            dc_kill;
-  elm_mem_pkg::dc_rsp_t [NumAgus-1:0] dc_rsp;
-  elm_mem_pkg::dc_status_t       dc_status;
-  elm_mem_pkg::dc_dev_req_t      dev_req;
-  logic                          dev_ready;
-  elm_mem_pkg::dc_dev_rsp_t      dev_rsp;
-  array_err_t                    dc_err;
+  elm_mem_pkg::dc_req_t      [    NumAgus-1:0] dc_req;
+  logic                      [    NumAgus-1:0] dc_kill;
+  elm_mem_pkg::dc_rsp_t      [    NumAgus-1:0] dc_rsp;
+  elm_mem_pkg::dc_status_t                     dc_status;
+  elm_mem_pkg::dc_dev_req_t                    dev_req;
+  logic                                        dev_ready;
+  elm_mem_pkg::dc_dev_rsp_t                    dev_rsp;
+  array_err_t                                  dc_err;
 
   // Commit
   retire_map_t               [RetireWidth-1:0] retire_map;
@@ -328,31 +328,31 @@ module elm_core
   elm_lsu #(
       .Cfg(Cfg)
   ) u_lsu (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_core_n),
-      .dis_valid_i  (dis_valid),
-      .dis_uops_i   (dis_uops),
-      .lq_tail_o    (lq_tail),
-      .sq_tail_o    (sq_tail),
-      .lq_free_o    (lq_free),
-      .sq_free_o    (sq_free),
-      .mem_issue_i  (mem_issue),
-      .agu_ready_o  (agu_ready),
-      .ld_res_o     (ld_res),
-      .ld_wakeup_o  (ld_wakeup),
-      .ld_cancel_o  (ld_cancel),
-      .mem_cpl_o    (mem_cpl),
-      .br_update_i  (br_update),
-      .flush_i      (flush),
-      .commit_i     (commit_lsu),
-      .sq_drained_o (sq_drained),
-      .dc_req_o     (dc_req),
-      .dc_kill_o    (dc_kill),
-      .dc_rsp_i     (dc_rsp),
-      .dc_status_i  (dc_status),
-      .dev_req_o    (dev_req),
-      .dev_ready_i  (dev_ready),
-      .dev_rsp_i    (dev_rsp)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .dis_valid_i (dis_valid),
+      .dis_uops_i  (dis_uops),
+      .lq_tail_o   (lq_tail),
+      .sq_tail_o   (sq_tail),
+      .lq_free_o   (lq_free),
+      .sq_free_o   (sq_free),
+      .mem_issue_i (mem_issue),
+      .agu_ready_o (agu_ready),
+      .ld_res_o    (ld_res),
+      .ld_wakeup_o (ld_wakeup),
+      .ld_cancel_o (ld_cancel),
+      .mem_cpl_o   (mem_cpl),
+      .br_update_i (br_update),
+      .flush_i     (flush),
+      .commit_i    (commit_lsu),
+      .sq_drained_o(sq_drained),
+      .dc_req_o    (dc_req),
+      .dc_kill_o   (dc_kill),
+      .dc_rsp_i    (dc_rsp),
+      .dc_status_i (dc_status),
+      .dev_req_o   (dev_req),
+      .dev_ready_i (dev_ready),
+      .dev_rsp_i   (dev_rsp)
   );
 
   elm_dcache #(

@@ -11,18 +11,18 @@
 //   three beats, 5: RREADY held low for ever is legal and must not fire: not used).
 // Handshakes: AXI4 valid/ready; done_o rises when all phases are over, errors counts failures.
 module elm_tb_axi_master #(
-  parameter type req_t = elm_bus_pkg::elm_axi_req_t,  // master-to-slave channels
-  parameter type rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // slave-to-master channels
-  parameter int unsigned NumIds = 16,  // IDs used
-  parameter int unsigned NumTxn = 200,  // bursts per phase
-  parameter int unsigned Inject = 0,  // protocol violation to make (see above)
-  parameter longint unsigned Seed = 7  // generator seed
+    parameter type req_t = elm_bus_pkg::elm_axi_req_t,  // master-to-slave channels
+    parameter type rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // slave-to-master channels
+    parameter int unsigned NumIds = 16,  // IDs used
+    parameter int unsigned NumTxn = 200,  // bursts per phase
+    parameter int unsigned Inject = 0,  // protocol violation to make (see above)
+    parameter longint unsigned Seed = 7  // generator seed
 ) (
-  input  logic clk_i,   // clock
-  input  logic rst_ni,  // reset, active low
-  output req_t req_o,   // AW, W, AR, B and R ready
-  input  rsp_t rsp_i,   // slave responses
-  output logic done_o   // all phases finished
+    input  logic clk_i,   // clock
+    input  logic rst_ni,  // reset, active low
+    output req_t req_o,   // AW, W, AR, B and R ready
+    input  rsp_t rsp_i,   // slave responses
+    output logic done_o   // all phases finished
 );
   import elm_bus_pkg::*;
   import elm_tb_pkg::*;
@@ -69,8 +69,8 @@ module elm_tb_axi_master #(
       longint unsigned off = 64'(rng.range(0, 255));
       longint unsigned max_beats = (256 - (off & ~(bytes - 1))) / bytes;
       ax.burst = AxiBurstIncr;
-      ax.len = 8'(rng.range(0, int'(max_beats) - 1));
-      ax.addr = axi_addr_t'(slot + off);
+      ax.len   = 8'(rng.range(0, int'(max_beats) - 1));
+      ax.addr  = axi_addr_t'(slot + off);
     end
     return ax;
   endfunction
@@ -78,7 +78,7 @@ module elm_tb_axi_master #(
   function automatic logic [15:0] lanes(axi_ax_t ax, longint unsigned a);
     longint unsigned bytes = 64'd1 << ax.size;
     logic [15:0] m = '0;
-    for (longint unsigned b = a; b < (a & ~(bytes - 1)) + bytes; b++) m[b % 16] = 1'b1;
+    for (longint unsigned b = a; b < (a & ~(bytes - 1)) + bytes; b++) m[b%16] = 1'b1;
     return m;
   endfunction
 
@@ -175,8 +175,7 @@ module elm_tb_axi_master #(
           automatic exp_t e = wr_exp[rsp_i.b.id].pop_front();
           if (rsp_i.b.resp != e.exp_resp) begin
             errors++;
-            $display("%m: B resp %0d, expected %0d (addr %h)", rsp_i.b.resp, e.exp_resp,
-                     e.ax.addr);
+            $display("%m: B resp %0d, expected %0d (addr %h)", rsp_i.b.resp, e.exp_resp, e.ax.addr);
           end
           outstanding--;
         end
@@ -193,14 +192,13 @@ module elm_tb_axi_master #(
           automatic logic [127:0] want = ref_mem.read128(a);
           if (rsp_i.r.resp != e.exp_resp) begin
             errors++;
-            $display("%m: R resp %0d, expected %0d (addr %h)", rsp_i.r.resp, e.exp_resp,
-                     a);
+            $display("%m: R resp %0d, expected %0d (addr %h)", rsp_i.r.resp, e.exp_resp, a);
           end
           for (int b = 0; b < 16; b++) begin
             if (e.exp_resp == AxiRespOkay && m[b] && rsp_i.r.data[8*b+:8] != want[8*b+:8]) begin
               errors++;
-              $display("%m: read %h byte %0d = %h, expected %h", a, b,
-                       rsp_i.r.data[8*b+:8], want[8*b+:8]);
+              $display("%m: read %h byte %0d = %h, expected %h", a, b, rsp_i.r.data[8*b+:8],
+                       want[8*b+:8]);
               break;
             end
           end
@@ -231,14 +229,14 @@ module elm_tb_axi_master #(
       ax = rand_ax(Base + 256 * t, 1'b1);
       if (Inject == 3 && t == 3) begin
         ax.burst = AxiBurstIncr;
-        ax.size = 3'd4;
-        ax.len = 8'd3;
-        ax.addr = axi_addr_t'(Base + 4096 - 32);
+        ax.size  = 3'd4;
+        ax.len   = 8'd3;
+        ax.addr  = axi_addr_t'(Base + 4096 - 32);
       end
       if (Inject == 4 && t == 3) begin
         ax.burst = AxiBurstWrap;
-        ax.len = 8'd2;
-        ax.addr = axi_addr_t'({ax.addr[55:4], 4'h0}) & ~(axi_addr_t'((64'd1 << ax.size) - 1));
+        ax.len   = 8'd2;
+        ax.addr  = axi_addr_t'({ax.addr[55:4], 4'h0}) & ~(axi_addr_t'((64'd1 << ax.size) - 1));
       end
       queue_write(ax, AxiRespOkay);
       wait_below(12);

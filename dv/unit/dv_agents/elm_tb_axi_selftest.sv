@@ -14,47 +14,47 @@ module elm_tb_axi_selftest;
   logic rst_ref_n;
 
   elm_tb_clk_rst u_clk_rst (
-    .clk_o      (clk),
-    .rst_no     (rst_n),
-    .clk_ref_o  (clk_ref),
-    .rst_ref_no (rst_ref_n)
+      .clk_o     (clk),
+      .rst_no    (rst_n),
+      .clk_ref_o (clk_ref),
+      .rst_ref_no(rst_ref_n)
   );
 
   localparam int unsigned NumSets = 5;
 
-  elm_axi_req_t req[NumSets];
-  elm_axi_rsp_t rsp[NumSets];
+  elm_axi_req_t req [NumSets];
+  elm_axi_rsp_t rsp [NumSets];
   logic         done[NumSets];
   int unsigned  open[NumSets];
 
   for (genvar s = 0; s < NumSets; s++) begin : gen_set
     elm_tb_axi_master #(
-      .NumTxn (s == 0 ? 200 : 8),
-      .Inject (s),
-      .Seed   (100 + s)
+        .NumTxn(s == 0 ? 200 : 8),
+        .Inject(s),
+        .Seed  (100 + s)
     ) u_master (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .req_o  (req[s]),
-      .rsp_i  (rsp[s]),
-      .done_o (done[s])
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .req_o (req[s]),
+        .rsp_i (rsp[s]),
+        .done_o(done[s])
     );
 
     elm_tb_axi_slave u_slave (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .req_i  (req[s]),
-      .rsp_o  (rsp[s])
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .req_i (req[s]),
+        .rsp_o (rsp[s])
     );
 
     elm_axi_checker #(
-      .Fatal (s == 0)
+        .Fatal(s == 0)
     ) u_checker (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .req_i  (req[s]),
-      .rsp_i  (rsp[s]),
-      .open_o (open[s])
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .req_i (req[s]),
+        .rsp_i (rsp[s]),
+        .open_o(open[s])
     );
 
     initial begin

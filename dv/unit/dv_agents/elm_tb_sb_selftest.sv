@@ -32,7 +32,7 @@ module elm_tb_sb_selftest;
       $display("FAIL: cannot load %s", elf);
       $finish;
     end
-    sb_ok = new();
+    sb_ok  = new();
     sb_bad = new();
     sb_ok.add_skip(elm_elf_symbol("htif_wait_begin"), elm_elf_symbol("htif_wait_end"));
     sb_ok.add_skip(elm_elf_symbol("mark_begin"), elm_elf_symbol("mark_end"));
@@ -43,7 +43,7 @@ module elm_tb_sb_selftest;
       $display("FAIL: reference trace %s unusable (%0d entries)", ref_path, n);
       $finish;
     end
-    msb_ok = new(image);
+    msb_ok  = new(image);
     msb_bad = new(image);
     if (!$value$plusargs("alter=%d", alter)) begin
       // An entry with a destination register in the first half (the reference ends with

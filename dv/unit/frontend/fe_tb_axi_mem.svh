@@ -7,29 +7,29 @@
 class fe_tb_axi_mem;
   typedef struct {
     axi_id_t     id;
-    addr_t       addr;   // start address (critical block)
-    int unsigned beat;   // next beat
-    longint      due;    // first cycle a beat may be sent
+    addr_t       addr;  // start address (critical block)
+    int unsigned beat;  // next beat
+    longint      due;   // first cycle a beat may be sent
   } txn_t;
 
-  fe_tb_image   img;
-  fe_tb_rng     rng;
-  int unsigned  num_ids;
-  int unsigned  ar_ready_pct;
-  int unsigned  max_latency;
-  txn_t         txn[$];
-  bit           cur_valid;
-  int           cur_idx;
-  axi_r_t       cur_r;
-  bit           ar_wait;      // AR was valid and not accepted last cycle
-  axi_ax_t      ar_prev;
+  fe_tb_image  img;
+  fe_tb_rng    rng;
+  int unsigned num_ids;
+  int unsigned ar_ready_pct;
+  int unsigned max_latency;
+  txn_t        txn                                                             [$];
+  bit          cur_valid;
+  int          cur_idx;
+  axi_r_t      cur_r;
+  bit          ar_wait;  // AR was valid and not accepted last cycle
+  axi_ax_t     ar_prev;
   // Statistics
-  int unsigned  ar_count;
-  int unsigned  err_beats;
-  int unsigned  max_outstanding;
-  bit           interleaved;  // beats of two IDs were interleaved at least once
-  int           last_beat_id;
-  bit           last_beat_mid;
+  int unsigned ar_count;
+  int unsigned err_beats;
+  int unsigned max_outstanding;
+  bit          interleaved;  // beats of two IDs were interleaved at least once
+  int          last_beat_id;
+  bit          last_beat_mid;
 
   function new(fe_tb_image img_i, logic [63:0] seed, int unsigned num_ids_i,
                int unsigned ar_ready_pct_i, int unsigned max_latency_i);
@@ -84,7 +84,7 @@ class fe_tb_axi_mem;
     rsp.r       = cur_valid ? cur_r : '0;
   endfunction
 
-  function void sample(longint cycle, elm_axi_req_t req, elm_axi_rsp_t rsp);
+  function void sample (longint cycle, elm_axi_req_t req, elm_axi_rsp_t rsp);
     if (req.aw_valid || req.w_valid) $fatal(1, "axi: write channel used by the I-cache");
     if (ar_wait && (!req.ar_valid || req.ar != ar_prev)) begin
       $fatal(1, "axi: AR dropped or changed before ar_ready (was %p)", ar_prev);

@@ -4,8 +4,8 @@
 // and 64-byte lines occur throughout. Also the directed loops of the measurement test.
 class fe_tb_gen;
   fe_tb_image img;
-  fe_tb_rng   rng;
-  addr_t      starts[$];  // instruction starts of the random program (trap and indirect targets)
+  fe_tb_rng rng;
+  addr_t starts[$];  // instruction starts of the random program (trap and indirect targets)
   int unsigned BranchF3[6] = '{0, 1, 4, 5, 6, 7};  // BEQ, BNE, BLT, BGE, BLTU, BGEU
 
   function new(fe_tb_image img_i, fe_tb_rng rng_i);
@@ -84,7 +84,7 @@ class fe_tb_gen;
   // cond_only: only plain instructions and conditional branches (measurement loop).
   function void gen_random(addr_t base, int unsigned bytes, int unsigned rvc_pct, bit cond_only,
                            ref addr_t lay[$]);
-    int unsigned sz[$];
+    int unsigned sz       [$];
     addr_t       a = base;
     lay.delete();
     while (a + 8 < base + bytes) begin
@@ -119,11 +119,11 @@ class fe_tb_gen;
         end else if (r < 84) begin
           n        = blank(lay[i], 4, KJump);
           n.rd     = rng.chance(1, 2) ? 0 : plain_reg();
-          n.target = lay[pick_near(lay, i, rng.chance(1, 4) ? (1 << 20) : 4096)];
+          n.target = lay[pick_near(lay, i, rng.chance(1, 4)?(1<<20) : 4096)];
         end else if (r < 89) begin
           n        = blank(lay[i], 4, KCall);
           n.rd     = rng.chance(3, 4) ? 1 : 5;
-          n.target = lay[pick_near(lay, i, 1 << 20)];
+          n.target = lay[pick_near(lay, i, 1<<20)];
         end else if (r < 91) begin
           n     = blank(lay[i], 4, KCallInd);
           n.rd  = rng.chance(3, 4) ? 1 : 5;

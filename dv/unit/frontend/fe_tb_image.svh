@@ -3,12 +3,12 @@
 // program, the lines that answer SLVERR/DECERR, and the memory region. Gives the static
 // expectation of a slot at any fetch address (bits, size, kind, access fault, fault_hi).
 class fe_tb_image;
-  logic [15:0]       parcel[addr_t];     // keyed by address >> 1
-  insn_info_t        info[addr_t];       // instruction records, keyed by PC
-  axi_resp_e         bad_line[addr_t];   // keyed by address >> 6: response of every beat
+  logic       [15:0] parcel   [addr_t];  // keyed by address >> 1
+  insn_info_t        info     [addr_t];  // instruction records, keyed by PC
+  axi_resp_e         bad_line [addr_t];  // keyed by address >> 6: response of every beat
   addr_t             mem_base;
   addr_t             mem_size;
-  logic [63:0]       seed;
+  logic       [63:0] seed;
 
   function new(addr_t base, addr_t size, logic [63:0] seed_i);
     mem_base = base;
@@ -110,9 +110,23 @@ class fe_tb_image;
 
   // A random 32-bit instruction that is not a control transfer (opcode[6:2] != 11x1x/11000).
   function logic [31:0] rand_plain32(fe_tb_rng rng);
-    logic [6:0] ops[15] = '{7'b0000011, 7'b0010011, 7'b0010111, 7'b0011011, 7'b0100011,
-                            7'b0110011, 7'b0110111, 7'b0111011, 7'b0001111, 7'b1110011,
-                            7'b0000111, 7'b0100111, 7'b1010011, 7'b1000011, 7'b0101111};
+    logic [6:0] ops[15] = '{
+        7'b0000011,
+        7'b0010011,
+        7'b0010111,
+        7'b0011011,
+        7'b0100011,
+        7'b0110011,
+        7'b0110111,
+        7'b0111011,
+        7'b0001111,
+        7'b1110011,
+        7'b0000111,
+        7'b0100111,
+        7'b1010011,
+        7'b1000011,
+        7'b0101111
+    };
     logic [63:0] r = rng.next();
     return {r[31:7], ops[rng.below(15)]};
   endfunction
@@ -123,7 +137,9 @@ class fe_tb_image;
     do begin
       v = rng.next() >> 5;
       if (v[1:0] == 2'b11) v[1:0] = 2'(rng.below(3));
-    end while (v == 16'h0 || classify({16'h0, v}) != CfNone);
+    end while (v == 16'h0 || classify(
+        {16'h0, v}
+    ) != CfNone);
     return v;
   endfunction
 

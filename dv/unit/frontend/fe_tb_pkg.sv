@@ -26,27 +26,27 @@ package fe_tb_pkg;
   // Direction behaviour of a conditional branch (the seeded outcome table).
   typedef enum int {
     BiasNever,  // never taken
-    BiasAlways, // always taken
-    BiasProb,   // taken with probability prob/8, hashed from seed, pc and instance
-    BiasLoop    // taken loop_n times, then not taken once
+    BiasAlways,  // always taken
+    BiasProb,  // taken with probability prob/8, hashed from seed, pc and instance
+    BiasLoop  // taken loop_n times, then not taken once
   } bias_e;
 
   // One instruction of the program image.
   typedef struct {
     addr_t       pc;
-    int unsigned size;      // 2 or 4 bytes
+    int unsigned size;     // 2 or 4 bytes
     ikind_e      kind;
     int unsigned rd;
     int unsigned rs1;
     int unsigned rs2;
     int unsigned f3;
-    addr_t       target;    // direct target (KCond, KJump, KCall)
-    addr_t       tgt[3];    // indirect targets (KCallInd, KInd)
+    addr_t       target;   // direct target (KCond, KJump, KCall)
+    addr_t       tgt[3];   // indirect targets (KCallInd, KInd)
     int unsigned num_tgt;
     bias_e       bias;
-    int unsigned prob;      // BiasProb: taken probability in eighths
-    int unsigned loop_n;    // BiasLoop: taken count per exit
-    logic [31:0] bits;      // encoding (low parcel in [15:0])
+    int unsigned prob;     // BiasProb: taken probability in eighths
+    int unsigned loop_n;   // BiasLoop: taken count per exit
+    logic [31:0] bits;     // encoding (low parcel in [15:0])
   } insn_info_t;
 
   // Static expectation for a fetch address: what a slot at this PC must carry.
@@ -61,11 +61,11 @@ package fe_tb_pkg;
 
   // One step of the reference walker along the correct path.
   typedef struct {
-    slot_exp_t   s;
-    ikind_e      kind;
-    addr_t       next_pc;   // real next PC
-    logic        taken;     // real direction (1 for jumps)
-    addr_t       tgt;       // resolved target of a taken transfer, static target otherwise
+    slot_exp_t s;
+    ikind_e    kind;
+    addr_t     next_pc;  // real next PC
+    logic      taken;    // real direction (1 for jumps)
+    addr_t     tgt;      // resolved target of a taken transfer, static target otherwise
   } step_t;
 
   // 64-bit mixing function (splitmix64 finalizer) for the seeded outcome table and filler data.
@@ -112,14 +112,31 @@ package fe_tb_pkg;
   endfunction
 
   function automatic string slot_str(fetch_slot_t s);
-    return $sformatf("pc=%h insn=%h rvc=%0d cf=%s pt=%0d ptgt=%h fault=%0d hi=%0d gh=%h rp=%0d",
-                     s.pc, s.insn, s.is_rvc, s.cf_kind.name(), s.pred_taken, s.pred_target,
-                     s.fault, s.fault_hi, s.bp_meta.ghist, s.bp_meta.ras_ptr);
+    return $sformatf(
+        "pc=%h insn=%h rvc=%0d cf=%s pt=%0d ptgt=%h fault=%0d hi=%0d gh=%h rp=%0d",
+        s.pc,
+        s.insn,
+        s.is_rvc,
+        s.cf_kind.name(),
+        s.pred_taken,
+        s.pred_target,
+        s.fault,
+        s.fault_hi,
+        s.bp_meta.ghist,
+        s.bp_meta.ras_ptr
+    );
   endfunction
 
   function automatic string exp_str(slot_exp_t e);
-    return $sformatf("pc=%h insn=%h rvc=%0d cf=%s fault=%0d hi=%0d", e.pc, e.insn, e.is_rvc,
-                     e.cf.name(), e.fault, e.fault_hi);
+    return $sformatf(
+        "pc=%h insn=%h rvc=%0d cf=%s fault=%0d hi=%0d",
+        e.pc,
+        e.insn,
+        e.is_rvc,
+        e.cf.name(),
+        e.fault,
+        e.fault_hi
+    );
   endfunction
 
   `include "fe_tb_rng.svh"

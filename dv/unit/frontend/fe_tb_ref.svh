@@ -53,7 +53,7 @@ class fe_tb_ref;
     n = count.exists(pc) ? count[pc] : 0;
     count[pc] = n + 1;
     r.kind = i.kind;
-    r.tgt  = i.target;
+    r.tgt = i.target;
     unique case (i.kind)
       KPlain: ;
       KCond: r.taken = cond_outcome(i, n);

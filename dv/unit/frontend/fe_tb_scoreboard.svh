@@ -6,7 +6,7 @@
 // packets consumed before it.
 class fe_tb_scoreboard;
   int unsigned fetch_width;
-  string       hist[$];
+  string       hist        [$];
   longint      cycle;
 
   function new(int unsigned fetch_width_i);

@@ -113,40 +113,40 @@ module tb_elm_frontend #(
   // ---------------------------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------------------------
-  fe_tb_rng        rng;
-  fe_tb_image      img;
-  fe_tb_gen        gen;
-  fe_tb_ref        ref_m;
-  fe_tb_axi_mem    axi;
-  fe_tb_scoreboard sb;
-  fe_tb_backend    be;
+  fe_tb_rng               rng;
+  fe_tb_image             img;
+  fe_tb_gen               gen;
+  fe_tb_ref               ref_m;
+  fe_tb_axi_mem           axi;
+  fe_tb_scoreboard        sb;
+  fe_tb_backend           be;
 
-  string           test;
-  int unsigned     seed;
-  longint          num_cycles;
-  int unsigned     ready_pct;
-  int unsigned     prog_kb;
-  int unsigned     rvc_pct;
-  int unsigned     err_lines;
-  int unsigned     flips;
-  longint          reset_at;
-  int unsigned     max_lat;
-  int unsigned     arready_pct;
-  longint          cycle;
-  int unsigned     n_flips;
-  int unsigned     n_err;
-  int unsigned     n_resets;
-  bit              flipped[string];
-  logic [64:0]     exp_err[$];  // directed flips: {tag, line address}
+  string                  test;
+  int unsigned            seed;
+  longint                 num_cycles;
+  int unsigned            ready_pct;
+  int unsigned            prog_kb;
+  int unsigned            rvc_pct;
+  int unsigned            err_lines;
+  int unsigned            flips;
+  longint                 reset_at;
+  int unsigned            max_lat;
+  int unsigned            arready_pct;
+  longint                 cycle;
+  int unsigned            n_flips;
+  int unsigned            n_err;
+  int unsigned            n_resets;
+  bit                     flipped     [string];
+  logic            [64:0] exp_err     [$];  // directed flips: {tag, line address}
 
   // Measurement segments
-  addr_t           seg_start[5];
-  addr_t           seg_mark[5];
-  longint          seg_len[5];
-  string           seg_name[5];
-  real             seg_ipc[5];
-  int unsigned     seg_idx;
-  longint          seg_end;
+  addr_t                  seg_start   [5];
+  addr_t                  seg_mark    [5];
+  longint                 seg_len     [5];
+  string                  seg_name    [5];
+  real                    seg_ipc     [5];
+  int unsigned            seg_idx;
+  longint                 seg_end;
 
   function automatic void drive_idle();
     fetch_ready     = 1'b0;
@@ -160,7 +160,7 @@ module tb_elm_frontend #(
   endfunction
 
   task automatic build_image();
-    addr_t lay[$];
+    addr_t lay  [$];
     addr_t base;
     img   = new(addr_t'(Cfg.mem_base), addr_t'(Cfg.mem_size), 64'(seed) * 64'h1_0001);
     gen   = new(img, rng);
@@ -174,19 +174,24 @@ module tb_elm_frontend #(
       seg_mark[3] = 0;
       gen.gen_call_return(seg_start[4]);
       seg_mark[4] = 0;
-      seg_name    = '{"straight 32-bit", "straight RVC", "straight mixed", "branch loop",
-                      "call/return loop"};
-      seg_len     = '{3000, 3000, 3000, 24000, 3000};
-      gen.starts  = lay;
-      base        = seg_start[0];
+      seg_name = '{
+          "straight 32-bit",
+          "straight RVC",
+          "straight mixed",
+          "branch loop",
+          "call/return loop"
+      };
+      seg_len = '{3000, 3000, 3000, 24000, 3000};
+      gen.starts = lay;
+      base = seg_start[0];
     end else begin
       base = addr_t'(Cfg.mem_base) + 'h1_0000 + 2 * rng.below(32);
       gen.gen_random(base, prog_kb * 1024, rvc_pct, 1'b0, gen.starts);
       gen.gen_bad_lines(base, base + prog_kb * 1024, err_lines);
     end
-    axi = new(img, 64'(seed), Cfg.icache_misses, arready_pct, max_lat);
-    sb  = new(FetchWidth);
-    be  = new(FetchWidth, test == "measure", img, ref_m, sb, axi, 64'(seed));
+    axi             = new(img, 64'(seed), Cfg.icache_misses, arready_pct, max_lat);
+    sb              = new(FetchWidth);
+    be              = new(FetchWidth, test == "measure", img, ref_m, sb, axi, 64'(seed));
     be.ready_pct    = ready_pct;
     be.trap_targets = gen.starts;
     be.tail_pc      = gen.gen_region_tail();
@@ -211,8 +216,14 @@ module tb_elm_frontend #(
     flipped[key] = 1'b1;
     inj_valid    = 1'b1;
     n_flips++;
-    sb.note($sformatf("cyc %0d flip %s way %0d word %0d bit %0d", cycle,
-                      inj_tag ? "tag" : "data", inj_way, inj_word, inj_bit));
+    sb.note($sformatf(
+            "cyc %0d flip %s way %0d word %0d bit %0d",
+            cycle,
+            inj_tag ? "tag" : "data",
+            inj_way,
+            inj_word,
+            inj_bit
+            ));
   endfunction
 
   // Measurement test, straight 32-bit loop (lines in distinct sets, one valid way each): a data
@@ -240,7 +251,8 @@ module tb_elm_frontend #(
       n_flips++;
       exp_err.push_back({1'b1, t_pc & ~addr_t'(63)});
     end else if (t == 2900) begin
-      if (n_err != 2) sb.fail($sformatf("directed parity flips: %0d err_o events, expected 2", n_err));
+      if (n_err != 2)
+        sb.fail($sformatf("directed parity flips: %0d err_o events, expected 2", n_err));
     end
   endfunction
 
@@ -248,14 +260,15 @@ module tb_elm_frontend #(
     if (!ic_err.valid) return;
     n_err++;
     if (test == "measure") begin
-      bit    found = 1'b0;
+      bit found = 1'b0;
       foreach (exp_err[k]) begin
         if (exp_err[k][63:0] == addr_t'(ic_err.addr) && exp_err[k][64] == ic_err.syndrome[4]) begin
           found = 1'b1;
         end
       end
-      if (!found) sb.fail($sformatf("err_o: unexpected event addr %h syndrome %b", ic_err.addr,
-                                    ic_err.syndrome));
+      if (!found)
+        sb.fail($sformatf(
+                "err_o: unexpected event addr %h syndrome %b", ic_err.addr, ic_err.syndrome));
       if (ic_err.syndrome[4] && ic_err.syndrome[3:0] != 0) sb.fail("err_o: tag and data syndrome");
     end
     sb.note($sformatf("cyc %0d err_o addr %h syndrome %b", cycle, ic_err.addr, ic_err.syndrome));
@@ -267,14 +280,14 @@ module tb_elm_frontend #(
   endfunction
 
   function automatic void report();
-    $display("  slots: %0d correct path, %0d wrong path, %0d packets, %0d dropped in redirect cycle",
-             be.n_correct, be.n_wrong, be.n_packets, be.n_dropped);
+    $display(
+        "  slots: %0d correct path, %0d wrong path, %0d packets, %0d dropped in redirect cycle",
+        be.n_correct, be.n_wrong, be.n_packets, be.n_dropped);
     $display("  correct path: %0d RVC, 32-bit crossing a block %0d, a line %0d, a page %0d",
              be.n_rvc, be.n_cross_blk, be.n_cross_line, be.n_cross_page);
     $display("  faults %0d (fault_hi %0d); traps %0d", be.n_fault, be.n_fault_hi, be.n_trap);
     for (int k = 1; k < 6; k++) begin
-      $display("  %-10s %0d resolved, %0d mispredicted", cf_kind_e'(k), be.n_branch[k],
-               be.n_mp[k]);
+      $display("  %-10s %0d resolved, %0d mispredicted", cf_kind_e'(k), be.n_branch[k], be.n_mp[k]);
     end
     $display("  br_redirect %0d; commit_redirect %0d (%0d with from_branch, %0d with a miss",
              be.n_br_redirect, be.n_commit, be.n_commit_fb, be.n_commit_miss);
@@ -373,7 +386,8 @@ module tb_elm_frontend #(
       end
       axi.sample(cycle, axi_req, axi_rsp);
       check_err();
-      if (cycle - be.last_progress > 20000) sb.fail("watchdog: no correct-path slot for 20000 cycles");
+      if (cycle - be.last_progress > 20000)
+        sb.fail("watchdog: no correct-path slot for 20000 cycles");
       if (test == "random" && cycle >= num_cycles) break;
     end
     report();
