@@ -149,11 +149,13 @@ module elm_ram_2p #(
   end
 
 `ifndef SYNTHESIS
+  // The checks start at the second clock edge: the first samples the power-up state of the
+  // users' control flops, which a simulator without a reset edge clears only at that edge.
   a_rd_addr_range :
-  assert property (@(posedge clk_i) rd_en_i |-> (32'(rd_addr_i) < NumWords))
+  assert property (@(posedge clk_i) 1'b1 ##1 rd_en_i |-> (32'(rd_addr_i) < NumWords))
   else $error("elm_ram_2p: read address beyond NumWords");
   a_wr_addr_range :
-  assert property (@(posedge clk_i) wr_en_i |-> (32'(wr_addr_i) < NumWords))
+  assert property (@(posedge clk_i) 1'b1 ##1 wr_en_i |-> (32'(wr_addr_i) < NumWords))
   else $error("elm_ram_2p: write address beyond NumWords");
 `endif
 

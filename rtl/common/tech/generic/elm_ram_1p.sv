@@ -60,11 +60,13 @@ module elm_ram_1p #(
   end
 
 `ifndef SYNTHESIS
+  // The checks start at the second clock edge: the first samples the power-up state of the
+  // users' control flops, which a simulator without a reset edge clears only at that edge.
   a_addr_range :
-  assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < NumWords))
+  assert property (@(posedge clk_i) 1'b1 ##1 req_i |-> (32'(addr_i) < NumWords))
   else $error("elm_ram_1p: address beyond NumWords");
   a_ctrl_known :
-  assert property (@(posedge clk_i) !$isunknown(req_i))
+  assert property (@(posedge clk_i) 1'b1 ##1 !$isunknown(req_i))
   else $error("elm_ram_1p: unknown chip enable");
 `endif
 
