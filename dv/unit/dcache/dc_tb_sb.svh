@@ -1,0 +1,211 @@
+// dc_tb_sb: scoreboard. Checks every load value returned on a hit against the drained image of
+// its AG cycle (the cache's own content) and, merged with the bytes forwarded from older stores,
+// against the architectural image; every write-back line against the drained image; MSHR
+// merging (a miss on a line whose refill is outstanding waits on that refill's MSHR); poison
+// and ECC flags; err_o events against the injected faults; bus_err_irq_o against the error
+// responses given; and the final AXI memory against the architectural image.
+class dc_tb_sb;
+  dc_tb_ref rf;
+  dc_tb_axi_slave refill;  // for the merge check (AR ID is the MSHR index)
+  dc_tb_axi_slave wb;  // for the write-back buffer hit count
+
+  // err_o checking: in random mode every event must match an injected single-bit flip
+  bit err_random;
+  logic [7:0] flip_syn[int unsigned][$];  // addr[11:3] -> syndromes of flips there
+  array_err_t err_log[$];
+  u64 err_cycle[$];
+  u64 ecc_double_dw;  // doubleword expected to have a double-bit error
+  bit ecc_double_on;
+  bit lost[u64];  // lines whose data the test destroys on purpose
+
+  // Counters
+  int unsigned loads_checked, poisoned_hits, ecc_err_hits, misses, merges, nomshr, conflicts;
+  int unsigned drains, drain_misses, drain_bypass, writebacks, wb_err, wbb_hits, dev_ops;
+  int unsigned err_events, irq_expected, irq_seen, kills, bank_pairs;
+  u64 now;
+
+  function new(dc_tb_ref rf);
+    this.rf = rf;
+    err_random = 1'b1;
+  endfunction
+
+  function void fail(string msg);
+    $display("[%0d] dcache scoreboard: MISMATCH: %s", now, msg);
+    $fatal(1, "dcache scoreboard: %s", msg);
+  endfunction
+
+  function void check_load_hit(dc_tb_op op, dc_rsp_t rsp);
+    u64 fm;
+    u64 bm;
+    u64 merged;
+    if (is_err_line(op.addr)) begin
+      if (!rsp.poisoned) begin
+        fail($sformatf("hit on a line refilled with a bus error has poisoned = 0: %s", op.describe()
+             ));
+      end
+      poisoned_hits++;
+      return;
+    end
+    if (rsp.poisoned)
+      fail($sformatf("poisoned = 1 on a line refilled without error: %s", op.describe()));
+    if (rsp.ecc_err) begin
+      if (!(ecc_double_on && ecc_double_dw == (op.addr >> 3))) begin
+        fail($sformatf("ecc_err = 1 on a word with no double-bit fault: %s", op.describe()));
+      end
+      ecc_err_hits++;
+      return;
+    end
+    if (ecc_double_on && ecc_double_dw == (op.addr >> 3)) begin
+      fail($sformatf("double-bit error not flagged by ecc_err: %s", op.describe()));
+    end
+    if (lost.exists(op.addr >> 6)) return;
+    loads_checked++;
+    if (rsp.data != op.dsnap) begin
+      fail($sformatf(
+           "load data %h, drained image %h (AG cycle %0d): %s",
+           rsp.data,
+           op.dsnap,
+           op.ag_cycle,
+           op.describe()
+           ));
+    end
+    fm = 0;
+    bm = 0;
+    for (int b = 0; b < 8; b++) begin
+      if (op.fwd_mask[b]) fm[8*b+:8] = 8'hff;
+      if (op.be[b]) bm[8*b+:8] = 8'hff;
+    end
+    merged = (op.fwd_data & fm) | (rsp.data & ~fm);
+    if (((merged ^ op.exp_data) & bm) != 0) begin
+      fail($sformatf(
+           "load value %h (forwarded %b), architectural %h: %s",
+           merged & bm,
+           op.fwd_mask,
+           op.exp_data & bm,
+           op.describe()
+           ));
+    end
+  endfunction
+
+  // A DcMiss for op on MSHR m: a refill of the same line outstanding since before the DC1
+  // cycle must be the one waited on (merge, no second request).
+  function void on_miss(dc_tb_op op, int m);
+    int id;
+    misses++;
+    if (wb.write_pending(op.addr)) wbb_hits++;
+    id = refill.line_id(op.addr, now);
+    if (id >= 0) begin
+      if (id != m) begin
+        fail($sformatf(
+             "miss on line %h waits on MSHR %0d, but MSHR %0d has been refilling it",
+             op.addr >> 6 << 6,
+             m,
+             id
+             ));
+      end
+      merges++;
+    end
+  endfunction
+
+  // DcNoMshr: a line whose refill is outstanding must be merged instead.
+  function void on_nomshr(dc_tb_op op);
+    int id;
+    nomshr++;
+    id = refill.line_id(op.addr, now);
+    if (id >= 0) begin
+      fail($sformatf(
+           "DcNoMshr for line %h while MSHR %0d is refilling it (merge expected): %s",
+           op.addr >> 6 << 6,
+           id,
+           op.describe()
+           ));
+    end
+  endfunction
+
+  function void check_writeback(u64 line_addr, u64 data[8]);
+    writebacks++;
+    if (is_err_line(line_addr) || lost.exists(line_addr >> 6)) return;
+    for (int i = 0; i < 8; i++) begin
+      if (data[i] != rf.drained.get(line_addr + 64'(8 * i))) begin
+        fail($sformatf(
+             "write-back of line %h word %0d: %h, drained image %h",
+             line_addr,
+             i,
+             data[i],
+             rf.drained.get(
+                 line_addr + 64'(8 * i)
+             )
+             ));
+      end
+    end
+  endfunction
+
+  function void record_flip(int unsigned set, int unsigned bank, int unsigned bitpos);
+    flip_syn[set*8+bank].push_back(hsiao_column(bitpos));
+  endfunction
+
+  function void on_err(array_err_t e);
+    int unsigned key;
+    bit          found;
+    err_events++;
+    err_log.push_back(e);
+    err_cycle.push_back(now);
+    if (!err_random) return;
+    if (e.uncorrectable)
+      fail($sformatf("uncorrectable err_o event %p with single-bit faults only", e));
+    key   = int'(e.addr[11:3]);
+    found = 1'b0;
+    if (flip_syn.exists(key)) begin
+      foreach (flip_syn[key][i]) if (flip_syn[key][i] == e.syndrome) found = 1'b1;
+    end
+    if (!found) begin
+      fail($sformatf("err_o event addr %h syndrome %h matches no injected fault", e.addr, e.syndrome
+           ));
+    end
+  endfunction
+
+  // Final image: every line the test stored to, in the AXI memory, equals the architectural
+  // image (after the SQ drained and an eviction sweep wrote back every dirty line).
+  function void final_compare(dc_tb_image mem);
+    int unsigned lines;
+    lines = 0;
+    foreach (rf.touched[l]) begin
+      u64 la;
+      la = l << 6;
+      if (is_err_line(la) || lost.exists(l)) continue;
+      lines++;
+      for (int i = 0; i < 8; i++) begin
+        u64 a;
+        a = la + 64'(8 * i);
+        if (rf.drained.get(a) != rf.arch.get(a)) begin
+          fail($sformatf(
+               "drained image %h differs from architectural %h at %h after the drain",
+               rf.drained.get(
+                   a
+               ),
+               rf.arch.get(
+                   a
+               ),
+               a
+               ));
+        end
+        if (mem.get(a) != rf.arch.get(a)) begin
+          fail($sformatf("final AXI memory %h, reference %h at %h", mem.get(a), rf.arch.get(a), a));
+        end
+      end
+    end
+    $display("[%0d] final image: %0d lines equal the reference", now, lines);
+  endfunction
+
+  function void report(string tag);
+    $display("[%0d] %s: loads checked %0d, misses %0d, merges %0d, no-MSHR %0d, conflicts %0d,",
+             now, tag, loads_checked, misses, merges, nomshr, conflicts);
+    $display("    drains %0d (misses %0d, same-word back-to-back %0d), kills %0d, write-backs %0d",
+             drains, drain_misses, drain_bypass, kills, writebacks);
+    $display("    (error B %0d), misses on lines in the write-back path %0d, poisoned hits %0d,",
+             wb_err, wbb_hits, poisoned_hits);
+    $display("    device ops %0d, err_o events %0d, bus_err_irq pulses %0d of %0d expected,",
+             dev_ops, err_events, irq_seen, irq_expected);
+    $display("    same-bank different-set pairs in DC2 %0d", bank_pairs);
+  endfunction
+endclass

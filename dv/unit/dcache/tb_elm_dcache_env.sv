@@ -1,0 +1,590 @@
+// tb_elm_dcache_env: unit test bench of elm_dcache for one configuration (parameter Cfg); the
+// tops tb_elm_dcache (Application) and tb_elm_dcache_mgmt (Management) instantiate it.
+//
+// Plusargs: +test=random|directed|stream, +seed=N (stimulus, latencies, faults),
+//   +cycles=N (random traffic length), +resets=N (resets in the middle of traffic),
+//   +flips=N (single-bit data faults injected during random traffic), +lat=N (largest AXI
+//   latency), +ready=P (AXI ready percentage), +drain_wait_fill=1 (store drains wait for a
+//   refill of their line to complete instead of writing through the MSHR).
+// Timing: inputs are driven at the falling clock edge, outputs and handshakes are sampled one
+//   time unit before the rising edge; the test flow acts one unit after the rising edge.
+// Ends with PASS as the last line, or $fatal with the first mismatch.
+module tb_elm_dcache_env #(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration under test
+);
+  import elm_pkg::*;
+  import elm_bus_pkg::*;
+  import elm_mem_pkg::*;
+  import dc_tb_pkg::*;
+
+  localparam int unsigned NumPipes = Cfg.num_agus;
+  localparam int unsigned NumWays = Cfg.dcache_ways;
+  localparam int unsigned NumMshrs = Cfg.mshr_entries;
+  localparam int unsigned NumWbb = Cfg.wbb_entries;
+  localparam int unsigned TagBits = TagWidth + 1;
+  localparam u64 WatchdogCycles = 20000;
+
+  // ---------------------------------------------------------------------------------------------
+  // Clock, reset and the design
+  // ---------------------------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+  end
+  always #5 clk = ~clk;
+
+  dc_req_t     [NumPipes-1:0] dc_req;
+  logic        [NumPipes-1:0] dc_kill;
+  dc_rsp_t     [NumPipes-1:0] dc_rsp;
+  dc_status_t                 dc_status;
+  dc_dev_req_t                dev_req;
+  logic                       dev_ready;
+  dc_dev_rsp_t                dev_rsp;
+  elm_axi_req_t refill_req, wb_req, dev_axi_req;
+  elm_axi_rsp_t refill_rsp, wb_rsp, dev_axi_rsp;
+  elm_snoop_req_t snoop_req;
+  // verilator lint_off UNUSEDSIGNAL
+  elm_snoop_rsp_t snoop_rsp;  // only rsp_valid is checked (snoops are not built)
+  // verilator lint_on UNUSEDSIGNAL
+  logic           bus_err_irq;
+  array_err_t     err;
+
+  elm_dcache #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .dc_req_i        (dc_req),
+      .dc_kill_i       (dc_kill),
+      .dc_rsp_o        (dc_rsp),
+      .dc_status_o     (dc_status),
+      .dev_req_i       (dev_req),
+      .dev_ready_o     (dev_ready),
+      .dev_rsp_o       (dev_rsp),
+      .refill_axi_req_o(refill_req),
+      .refill_axi_rsp_i(refill_rsp),
+      .wb_axi_req_o    (wb_req),
+      .wb_axi_rsp_i    (wb_rsp),
+      .dev_axi_req_o   (dev_axi_req),
+      .dev_axi_rsp_i   (dev_axi_rsp),
+      .snoop_req_i     (snoop_req),
+      .snoop_rsp_o     (snoop_rsp),
+      .bus_err_irq_o   (bus_err_irq),
+      .err_o           (err)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Fault injection through the RAM models' flip_bit (data: gen_bank[b].gen_way[w].u_data,
+  // tags: gen_tag_copy[p].gen_way[w].u_tag); one request flips a bit in every selected way
+  // ---------------------------------------------------------------------------------------------
+  int unsigned               fl_cnt = 0;
+  bit                        fl_tag;
+  int unsigned               fl_bank;
+  int unsigned               fl_set;
+  int unsigned               fl_bit;
+  logic        [NumWays-1:0] fl_ways;
+
+  for (genvar gb = 0; gb < LineWords; gb++) begin : gen_flip_bank
+    for (genvar gw = 0; gw < NumWays; gw++) begin : gen_flip_way
+      always @(fl_cnt) begin
+        if (!fl_tag && fl_bank == gb && fl_ways[gw]) begin
+          u_dut.gen_bank[gb].gen_way[gw].u_data.flip_bit(fl_set, fl_bit);
+        end
+      end
+    end
+  end
+  for (genvar gp = 0; gp < NumPipes; gp++) begin : gen_flip_pipe
+    for (genvar gw = 0; gw < NumWays; gw++) begin : gen_flip_way
+      always @(fl_cnt) begin
+        if (fl_tag && fl_ways[gw]) begin
+          u_dut.gen_tag_copy[gp].gen_way[gw].u_tag.flip_bit(fl_set, fl_bit);
+        end
+      end
+    end
+  end
+
+  task automatic flip(bit tag, int unsigned set, int unsigned bank, logic [NumWays-1:0] ways,
+                      int unsigned bitpos);
+    fl_tag  = tag;
+    fl_set  = set;
+    fl_bank = bank;
+    fl_ways = ways;
+    fl_bit  = bitpos;
+    fl_cnt++;
+    #1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Testbench objects
+  // ---------------------------------------------------------------------------------------------
+  string test_name;
+  int unsigned seed, cycles, resets, flips, lat, ready, drain_wait_fill;
+  dc_tb_rng   rng;
+  dc_tb_image axi_mem;
+  dc_tb_image dev_mem;
+  dc_tb_ref   rf;
+  dc_tb_gen   gen;
+  dc_tb_sb    sb;
+  dc_tb_axi_slave refill_axi, wb_axi, dev_axi;
+  dc_tb_lsu lsu;
+  u64       now = 0;
+  bit       in_reset = 1'b1;
+  bit       running = 1'b0;
+  u64       flipped         [u64];  // (set, bank, way) already given a fault
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 30000;
+    if (!$value$plusargs("resets=%d", resets)) resets = 0;
+    if (!$value$plusargs("flips=%d", flips)) flips = 0;
+    if (!$value$plusargs("lat=%d", lat)) lat = 40;
+    if (!$value$plusargs("ready=%d", ready)) ready = 70;
+    if (!$value$plusargs("dbg_line=%h", dbg_line)) dbg_line = '1;
+    rng = new(u64'(seed));
+    axi_mem = new(64'h0A11_0000_0000_0001);
+    dev_mem = new(64'h0DE7_0000_0000_0002);
+    rf = new(axi_mem.salt, dev_mem.salt);
+    gen = new(rng, NumWays);
+    sb = new(rf);
+    refill_axi = new(dc_tb_axi_slave::PortRefill, "refill", rng, axi_mem, sb, NumMshrs);
+    wb_axi = new(dc_tb_axi_slave::PortWb, "write-back", rng, axi_mem, sb, NumWbb);
+    dev_axi = new(dc_tb_axi_slave::PortDev, "device", rng, dev_mem, sb, 1);
+    sb.refill = refill_axi;
+    sb.wb = wb_axi;
+    refill_axi.lat_max = lat;
+    wb_axi.lat_max = lat;
+    dev_axi.lat_max = lat;
+    refill_axi.ready_pct = ready;
+    wb_axi.ready_pct = ready;
+    dev_axi.ready_pct = ready;
+    lsu = new(rng, gen, rf, sb, dev_axi, NumPipes, Cfg.lq_entries, Cfg.sq_entries, Cfg.rob_entries);
+    if (!$value$plusargs("drain_wait_fill=%d", drain_wait_fill)) drain_wait_fill = 0;
+    lsu.drain_wait_fill = (drain_wait_fill != 0);
+    $display("tb_elm_dcache: %0d pipes, %0d ways, %0d MSHRs, %0d WBB entries; test %s seed %0d",
+             NumPipes, NumWays, NumMshrs, NumWbb, test_name, seed);
+    running = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Cycle loop: drive at the falling edge, sample before the rising edge
+  // ---------------------------------------------------------------------------------------------
+  dc_req_t     t_req [MaxPipes];
+  logic        t_kill[MaxPipes];
+  dc_rsp_t     t_rsp [MaxPipes];
+  dc_dev_req_t t_dev;
+
+  initial begin
+    dc_req = '0;
+    dc_kill = '0;
+    dev_req = '0;
+    refill_rsp = '0;
+    wb_rsp = '0;
+    dev_axi_rsp = '0;
+    snoop_req = '0;
+    wait (running);
+    forever begin
+      @(negedge clk);
+      if (in_reset) begin
+        dc_req = '0;
+        dc_kill = '0;
+        dev_req = '0;
+        refill_rsp = '0;
+        wb_rsp = '0;
+        dev_axi_rsp = '0;
+      end else begin
+        lsu.drive(now, t_req, t_kill, t_dev);
+        for (int p = 0; p < int'(NumPipes); p++) begin
+          dc_req[p]  = t_req[p];
+          dc_kill[p] = t_kill[p];
+        end
+        dev_req = t_dev;
+        refill_axi.drive(now, refill_rsp);
+        wb_axi.drive(now, wb_rsp);
+        dev_axi.drive(now, dev_axi_rsp);
+      end
+      #4;
+      now++;
+      sb.now = now;
+      if (!in_reset) begin
+        for (int p = 0; p < MaxPipes; p++) t_rsp[p] = '0;
+        for (int p = 0; p < int'(NumPipes); p++) t_rsp[p] = dc_rsp[p];
+        refill_axi.sample(now, refill_req, refill_rsp);
+        wb_axi.sample(now, wb_req, wb_rsp);
+        dev_axi.sample(now, dev_axi_req, dev_axi_rsp);
+        lsu.sample(now, t_rsp, dc_status, dev_ready, dev_rsp, dev_req);
+        if (err.valid) sb.on_err(err);
+        if (bus_err_irq) sb.irq_seen++;
+        if (snoop_rsp.rsp_valid) sb.fail("snoop response without a snoop request");
+        if (!lsu.idle() && now - lsu.last_progress > WatchdogCycles) begin
+          $display("%s", lsu.dump());
+          $display("MSHR busy %b, mshr_avail %b", dc_status.busy, dc_status.mshr_avail);
+          sb.fail($sformatf(
+                  "watchdog: no operation retired or drained for %0d cycles", WatchdogCycles));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Test flow helpers (act one time unit after the rising edge)
+  // ---------------------------------------------------------------------------------------------
+  task automatic step(int unsigned n = 1);
+    repeat (n) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic do_reset(int unsigned n);
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    lsu.reset(now);
+    refill_axi.reset();
+    wb_axi.reset();
+    dev_axi.reset();
+    step(n);
+    rf.resync(axi_mem, dev_mem);
+    rst_n = 1'b1;
+    step(1);
+    in_reset = 1'b0;
+    lsu.last_progress = now;
+  endtask
+
+  function automatic bit all_idle();
+    return lsu.idle() && refill_axi.idle() && wb_axi.idle() && dev_axi.idle() &&
+           dc_status.busy == '0;
+  endfunction
+
+  task automatic wait_idle(string what);
+    u64 t0;
+    t0 = now;
+    while (!all_idle()) begin
+      step();
+      if (now - t0 > 200000) begin
+        $display("%s", lsu.dump());
+        sb.fail($sformatf(
+                "%s: not idle after %0d cycles (MSHR busy %b, AXI idle %b%b%b)",
+                what,
+                now - t0,
+                dc_status.busy,
+                refill_axi.idle(),
+                wb_axi.idle(),
+                dev_axi.idle()
+                ));
+      end
+    end
+    step(4);
+  endtask
+
+  // Loads of 3 x ways clean lines into each set given: every dirty line there is written back.
+  typedef int unsigned int_q_t[$];
+
+  task automatic sweep(int_q_t sets);
+    foreach (sets[i]) begin
+      for (int unsigned k = 0; k < 3 * NumWays; k++) begin
+        gen.push(TbLoad, SweepBase + 64'(k) * 4096 + 64'(sets[i]) * 64, 3, 0);
+      end
+    end
+    wait_idle("eviction sweep");
+  endtask
+
+  // Sets of every line stored to.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic int_q_t touched_sets();
+    int_q_t q;
+    bit     seen[int unsigned];
+    foreach (rf.touched[l]) begin
+      if (!seen.exists(int'(l[5:0]))) begin
+        seen[int'(l[5:0])] = 1'b1;
+        q.push_back(int'(l[5:0]));
+      end
+    end
+    return q;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  task automatic run_op(op_kind_e kind, u64 addr, int size, u64 data, output dc_tb_op op);
+    op = gen.make(kind, addr, size, data);
+    gen.queue.push_back(op);
+    wait_idle($sformatf("directed %s at %h", kind.name(), addr));
+  endtask
+
+  function automatic void check_events(string what, int unsigned min_n, bit unc, u64 dw,
+                                       bit check_addr, logic [7:0] syn, bit check_syn);
+    if (sb.err_log.size() < min_n) begin
+      sb.fail($sformatf(
+              "%s: %0d err_o events, expected at least %0d", what, sb.err_log.size(), min_n));
+    end
+    foreach (sb.err_log[i]) begin
+      array_err_t e;
+      e = sb.err_log[i];
+      if (e.uncorrectable != unc || (check_addr && u64'(e.addr) >> 3 != dw) ||
+          (check_syn && e.syndrome != syn)) begin
+        sb.fail($sformatf(
+                "%s: err_o event %p (cycle %0d); expected uncorrectable %b addr %h%s",
+                what,
+                e,
+                sb.err_cycle[i],
+                unc,
+                dw << 3,
+                check_syn ? $sformatf(
+                    " syndrome %h", syn
+                ) : ""
+                ));
+      end
+    end
+    $display("[%0d] %s: %0d err_o event(s) as expected", now, what, sb.err_log.size());
+  endfunction
+
+  function automatic void clear_events();
+    sb.err_log.delete();
+    sb.err_cycle.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------------------------
+  task automatic test_random();
+    u64 reset_at[$];
+    u64 flip_at [$];
+    u64 t0;
+    for (int i = 0; i < int'(resets); i++)
+      reset_at.push_back(u64'(rng.range(cycles / 5, cycles * 4 / 5)));
+    for (int i = 0; i < int'(flips); i++) flip_at.push_back(u64'(rng.range(100, cycles)));
+    reset_at.sort();
+    gen.random_on = 1'b1;
+    t0 = now;
+    while (now - t0 < u64'(cycles)) begin
+      step();
+      if (reset_at.size() != 0 && now - t0 >= reset_at[0]) begin
+        void'(reset_at.pop_front());
+        $display("[%0d] reset in the middle of traffic (%0d operations in flight)", now,
+                 lsu.rob.size());
+        do_reset(rng.range(1, 4));
+      end
+      foreach (flip_at[i]) begin
+        if (now - t0 == flip_at[i]) begin
+          int unsigned s, b, w, bt;
+          u64 key;
+          s   = gen.sets[rng.below(gen.num_sets)];
+          b   = rng.below(LineWords);
+          w   = rng.below(NumWays);
+          bt  = rng.below(CodeWidth);
+          key = 64'(s * 128) + 64'(b * 16) + 64'(w);
+          if (!flipped.exists(key)) begin
+            flipped[key] = 1;
+            sb.record_flip(s, b, bt);
+            flip(1'b0, s, b, NumWays'(1) << w, bt);
+          end
+        end
+      end
+    end
+    gen.random_on = 1'b0;
+    wait_idle("end of random traffic");
+    sb.report("random traffic");
+    sweep(touched_sets());
+    sb.final_compare(axi_mem);
+    check_counts();
+  endtask
+
+  function automatic void check_counts();
+    if (sb.loads_checked == 0 || sb.misses == 0 || sb.merges == 0 || sb.writebacks == 0 ||
+        sb.drains == 0 || sb.conflicts == 0 || sb.nomshr == 0) begin
+      sb.report("coverage");
+      sb.fail({
+              "an event class (hit, miss, merge, write-back, drain, conflict, no MSHR) ",
+              "did not occur"
+              });
+    end
+    if (sb.irq_seen != sb.irq_expected) begin
+      sb.fail($sformatf(
+              "bus_err_irq_o pulsed %0d cycles, %0d error responses to writes",
+              sb.irq_seen,
+              sb.irq_expected
+              ));
+    end
+  endfunction
+
+  task automatic test_directed();
+    dc_tb_op op;
+    u64 a, b, cl;
+    int unsigned sa, sb_set, sc, r1, r2, r3, tb;
+    logic [NumWays-1:0] all_ways;
+    int unsigned wbs;
+    all_ways = '1;
+    sb.err_random = 1'b0;
+    refill_axi.lat_max = 12;
+    sa = 5;
+    sb_set = 9;
+    sc = 12;
+    a = DirBase + 64'(sa) * 64 + 3 * 8;
+    // Hit after a refill, and the hit latency
+    run_op(TbLoad, a, 3, 0, op);
+    run_op(TbLoad, a, 2, 0, op);
+    if (op.passes != 1 || op.state != StDone)
+      sb.fail($sformatf("no hit after refill: %s", op.describe()));
+    $display("[%0d] hit latency: %0d cycles from request (AG) to data (DC2), load-to-use %0d", now,
+             op.done_cycle - op.ag_cycle, op.done_cycle - op.ag_cycle + 1);
+    if (op.done_cycle - op.ag_cycle != 2) sb.fail("hit latency is not two cycles (AG to DC2)");
+    // Single-bit data error: corrected on every load, reported, not scrubbed
+    r1 = rng.below(CodeWidth);
+    flip(1'b0, sa, 3, all_ways, r1);
+    clear_events();
+    run_op(TbLoad, a, 3, 0, op);
+    check_events("single-bit error, load", 1, 1'b0, a >> 3, 1'b1, hsiao_column(r1), 1'b1);
+    clear_events();
+    run_op(TbLoad, a + 4, 2, 0, op);
+    check_events("single-bit error, second load (no scrubbing)", 1, 1'b0, a >> 3, 1'b1,
+                 hsiao_column(r1), 1'b1);
+    flip(1'b0, sa, 3, all_ways, r1);
+    // Double-bit data error: ecc_err on the load, uncorrectable event
+    r1 = rng.below(CodeWidth);
+    r2 = (r1 + 1 + rng.below(CodeWidth - 1)) % CodeWidth;
+    flip(1'b0, sa, 3, all_ways, r1);
+    flip(1'b0, sa, 3, all_ways, r2);
+    sb.ecc_double_on = 1'b1;
+    sb.ecc_double_dw = a >> 3;
+    clear_events();
+    run_op(TbLoad, a, 3, 0, op);
+    if (sb.ecc_err_hits != 1) sb.fail("double-bit error: load without ecc_err");
+    check_events("double-bit error, load", 1, 1'b1, a >> 3, 1'b1, hsiao_column(r1) ^ hsiao_column(r2
+                 ), 1'b1);
+    flip(1'b0, sa, 3, all_ways, r1);
+    flip(1'b0, sa, 3, all_ways, r2);
+    sb.ecc_double_on = 1'b0;
+    clear_events();
+    run_op(TbLoad, a, 3, 0, op);
+    check_events("after restoring the word", 0, 1'b0, a >> 3, 1'b1, 8'h00, 1'b0);
+    if (sb.err_log.size() != 0) sb.fail("err_o event after the fault was removed");
+    // Store drain reads the word with a single-bit error: corrected, merged, written clean
+    r1 = rng.below(CodeWidth);
+    flip(1'b0, sa, 3, all_ways, r1);
+    clear_events();
+    run_op(TbStore, a + 2, 1, 64'hbeef, op);
+    check_events("single-bit error, store drain", 1, 1'b0, a >> 3, 1'b1, hsiao_column(r1), 1'b1);
+    clear_events();
+    run_op(TbLoad, a, 3, 0, op);
+    if (sb.err_log.size() != 0) sb.fail("err_o event on a word the store drain rewrote");
+    $display("[%0d] store drain rewrote the corrected word: no event on the next load", now);
+    // Dirty line with a single-bit error in another word, evicted: the write-back is corrected
+    r3 = rng.below(CodeWidth);
+    flip(1'b0, sa, 6, all_ways, r3);
+    clear_events();
+    wbs = sb.writebacks;
+    for (int unsigned k = 1; k <= 3 * NumWays; k++) begin
+      gen.push(TbLoad, DirBase + 64'(k) * 4096 + 64'(sa) * 64, 3, 0);
+    end
+    wait_idle("eviction of the dirty line");
+    if (sb.writebacks == wbs) sb.fail("dirty line not written back by the eviction");
+    check_events("single-bit error, write-back", 1, 1'b0, (a >> 6 << 3) + 6, 1'b1, hsiao_column(r3),
+                 1'b1);
+    for (int i = 0; i < 8; i++) begin
+      if (axi_mem.get((a >> 6 << 6) + 64'(8 * i)) != rf.arch.get((a >> 6 << 6) + 64'(8 * i))) begin
+        sb.fail($sformatf(
+                "memory after the write-back of line %h differs from the reference", a >> 6 << 6));
+      end
+    end
+    $display("[%0d] write-back of the dirty line corrected and equal to the reference", now);
+    // Tag parity error on a clean line: the way misses, the event is correctable
+    b = DirBase + 64'h10000 + 64'(sb_set) * 64;
+    run_op(TbLoad, b, 3, 0, op);
+    tb = rng.below(TagBits);
+    flip(1'b1, sb_set, 0, all_ways, tb);
+    clear_events();
+    run_op(TbLoad, b, 3, 0, op);
+    if (op.hist.substr(0, 1) == "Hi")
+      sb.fail($sformatf("hit on a tag with a parity error: %s", op.describe()));
+    check_events("tag parity error, clean line", 1, 1'b0, 0, 1'b0, 8'h00, 1'b0);
+    // Poisoned line: a refill with a bus error
+    run_op(TbLoad, ErrBase + 64'(sa) * 64 + 8, 3, 0, op);
+    run_op(TbLoad, ErrBase + 64'h1000 + 64'(sa) * 64 + 16, 3, 0, op);
+    if (sb.poisoned_hits < 2) sb.fail("loads of lines refilled with SLVERR/DECERR not poisoned");
+    $display("[%0d] SLVERR and DECERR refills give poisoned hits", now);
+    // Device loads and stores, with error responses
+    run_op(TbDevStore, DevBase + 16 + 4, 2, 64'h1234_5678, op);
+    run_op(TbDevLoad, DevBase + 16 + 4, 2, 0, op);
+    run_op(TbDevLoad, DevBase + 8, 3, 0, op);
+    run_op(TbDevStore, DevSlvErr + 2, 1, 64'h55aa, op);
+    run_op(TbDevLoad, DevDecErr + 8, 3, 0, op);
+    run_op(TbDevStore, DevDecErr + 1, 0, 64'h7, op);
+    $display("[%0d] device loads and stores with OKAY, SLVERR and DECERR checked", now);
+    // MSHR and write-back buffer exhaustion: more misses at once than MSHRs
+    for (int unsigned k = 0; k < 2 * NumMshrs + 4; k++) begin
+      gen.push(TbLoad, DirBase + 64'h20000 + 64'(k) * 64, 3, 0);
+    end
+    wait_idle("MSHR exhaustion");
+    // Final image of everything stored so far
+    sweep(touched_sets());
+    sb.final_compare(axi_mem);
+    // Tag parity error on a dirty line: uncorrectable (the line's data is lost)
+    cl = DirBase + 64'h30000 + 64'(sc) * 64;
+    run_op(TbLoad, cl, 3, 0, op);
+    run_op(TbStore, cl + 8, 3, 64'h0123_4567_89ab_cdef, op);
+    tb = rng.below(TagBits);
+    flip(1'b1, sc, 0, all_ways, tb);
+    sb.lost[cl>>6] = 1'b1;
+    clear_events();
+    run_op(TbLoad, cl + 8, 3, 0, op);
+    check_events("tag parity error, dirty line", 1, 1'b1, 0, 1'b0, 8'h00, 1'b0);
+    do_reset(3);
+    sb.report("directed");
+    if (sb.irq_seen != sb.irq_expected) begin
+      sb.fail($sformatf(
+              "bus_err_irq_o pulsed %0d cycles, %0d error responses to writes",
+              sb.irq_seen,
+              sb.irq_expected
+              ));
+    end
+    if (sb.nomshr == 0) sb.fail("MSHR exhaustion did not give DcNoMshr");
+  endtask
+
+  // Streaming loads against a 30-cycle memory: consecutive doublewords, two pipes
+  task automatic stream(string what, int unsigned lq, int unsigned loads, u64 base);
+    real bw;
+    u64  t0;
+    lsu.lq_entries = lq;
+    lsu.rob_entries = lq + 64;
+    lsu.started = 1'b0;
+    for (int unsigned i = 0; i < loads; i++) gen.push(TbLoad, base + 64'(8 * i), 3, 0);
+    wait_idle(what);
+    t0 = lsu.first_ag;
+    bw = real'(8 * loads) / real'(lsu.last_done - t0 + 1);
+    $display("[%0d] streaming loads, %s: %0d bytes in %0d cycles = %0.2f bytes/cycle (target 12)",
+             now, what, 8 * loads, lsu.last_done - t0 + 1, bw);
+  endtask
+
+  task automatic test_stream();
+    dc_tb_op op;
+    refill_axi.set_fixed(30);
+    wb_axi.set_fixed(30);
+    lsu.issue_pct = 100;
+    lsu.kill_pml  = 0;
+    stream($sformatf("load queue of %0d entries", Cfg.lq_entries), Cfg.lq_entries, 8192,
+           StreamBase);
+    stream("window of 256 loads", 256, 8192, StreamBase + 64'h10_0000);
+    run_op(TbLoad, DirBase + 8, 3, 0, op);
+    run_op(TbLoad, DirBase + 8, 3, 0, op);
+    $display("[%0d] hit latency: %0d cycles from request (AG) to data (DC2), load-to-use %0d", now,
+             op.done_cycle - op.ag_cycle, op.done_cycle - op.ag_cycle + 1);
+    if (op.passes != 1 || op.done_cycle - op.ag_cycle != 2) sb.fail("hit latency is not 2");
+  endtask
+
+  initial begin
+    wait (running);
+    step(2);
+    do_reset(3);
+    case (test_name)
+      "random": test_random();
+      "directed": test_directed();
+      "stream": test_stream();
+      default: $fatal(1, "unknown +test=%s", test_name);
+    endcase
+    sb.report("end");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

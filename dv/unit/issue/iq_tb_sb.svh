@@ -1,0 +1,414 @@
+// iq_tb_sb: scoreboard of the issue-unit test. For every micro-op on alu_issue_o, mem_issue_o
+// and fp_issue_o it checks, against the reference (iq_tb_ref):
+//   - it was dispatched, not killed before, and is issued once (payload as dispatched, br_mask
+//     with the resolved bits cleared, right queue, ALU 0 for branches and CSR, the last ALU
+//     for multiply and divide);
+//   - it was selected no earlier than the cycle after its dispatch and after every source's
+//     final wakeup, and each operand equals the value of the source's producer (bypass
+//     included; integer register 0 reads zero); FP issue carries the resolved rounding mode;
+//   - an at_head micro-op was selected while it was the ROB head;
+//   - memory micro-ops leave in strict age order;
+//   - select order, checked when a micro-op issues, for each earlier cycle in which it was
+//     ready and no load cancel, mispredict or flush could hide a select: its port selected
+//     something (no idle port), an older micro-op (oldest ready first) or, on ALU 0 for a
+//     non-branch, a branch (branches first); the memory queue was not idle with its oldest
+//     micro-op ready and every pipe ready; the FP queue selected an older micro-op;
+// and every cycle that the free counts equal the occupancy, and that something issues while
+// micro-ops wait (watchdog). It measures the cycles between dependent selects (back to back)
+// and from a load's AG to its consumer's EX.
+class iq_tb_sb;
+
+  iq_tb_ref rf;
+  tb_cfg_t  cfg;
+  string    error;
+  rm_e      frm;
+  int       last_issue;
+  int       watchdog;
+  int       n_issued                                                               [3];
+  int       b2b_hist[int];  // select distance of dependent single-cycle pairs
+  int       ltu_hist[int];  // load AG to consumer EX
+  int       alu_to_load[int];  // ALU select to dependent load select
+  int       n_same_cycle_wake;  // dispatched in the cycle of the producer's wakeup
+  int       n_group_dep;  // source produced by an older slot of the same group
+  int       n_select_checks;
+  int       max_occ                                                                [3];
+
+  function new(iq_tb_ref r, tb_cfg_t c);
+    rf = r;
+    cfg = c;
+    watchdog = 400;
+    last_issue = 0;
+  endfunction
+
+  function int id_of(uop_t u);
+    return int'((u.pc - 64'h0000_0040_0000_0000) >> 2);
+  endfunction
+
+  function void fail(string s);
+    if (error == "") error = s;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Select history
+  // ---------------------------------------------------------------------------------------------
+  function int sel_int(int t, int p);
+    return rf.h_sel_int.exists(t * 4 + p) ? rf.h_sel_int[t*4+p] : -1;
+  endfunction
+
+  function bit sel_is(int t, int p, fu_e fu);
+    int x = sel_int(t, p);
+    return x >= 0 && rf.recs[x].uop.fu == fu;
+  endfunction
+
+  function bit hbit(ref bit h[int], input int t);
+    return h.exists(t) ? h[t] : 1'b0;
+  endfunction
+
+  // No select of cycle t can have been killed unseen or blocked by a kill.
+  function bit clean(int t);
+    for (int u = t - 1; u <= t + 1; u++) if (hbit(rf.h_cancel, u)) return 0;
+    for (int u = t - 2; u <= t + 1; u++) if (hbit(rf.h_squash, u)) return 0;
+    return 1;
+  endfunction
+
+  function bit head_ok(iq_tb_rec r, int t);
+    if (!r.uop.at_head) return 1;
+    return hbit(rf.h_head_valid, t) && rf.h_head_idx.exists(t) && rf.h_head_idx[t] == r.uop.rob_idx;
+  endfunction
+
+  function bit blocked_int(iq_tb_rec r, int p, int t);
+    int last = cfg.num_alus - 1;
+    if (!head_ok(r, t)) return 1;
+    if (p == last) begin
+      // A multiply selected in t - 2 reserves the write slot even when a load cancel in that
+      // cycle kept it from entering RF (the select itself is what the reservation records).
+      if (r.single_cycle() && (hbit(
+              rf.h_div_wb_req, t
+          ) || sel_is(
+              t - 2, last, FuMul
+          ) || hbit(
+              rf.h_cancel, t - 2
+          )))
+        return 1;
+      if (r.uop.fu == FuMul && hbit(rf.h_div_wb_req, t)) return 1;
+      if (r.uop.fu == FuDiv && (hbit(rf.h_div_busy, t) || sel_is(t - 1, last, FuDiv))) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void check_select_int(iq_tb_rec r, int p, int s);
+    int w0 = rf.ready_time(r);
+    if (w0 < s - 64) w0 = s - 64;
+    for (int t = w0; t < s; t++) begin
+      int x;
+      if (!clean(t) || blocked_int(r, p, t)) continue;
+      n_select_checks++;
+      x = sel_int(t, p);
+      if (x < 0) begin
+        fail($sformatf("ALU %0d selected nothing in cycle %0d while ready: %s", p, t, r.describe()
+             ));
+        return;
+      end
+      if (p == 0 && r.is_branch && !rf.recs[x].is_branch) begin
+        fail($sformatf(
+             "ALU 0 selected a non-branch in cycle %0d over a ready branch: %s over %s",
+             t,
+             rf.recs[x].describe(),
+             r.describe()
+             ));
+        return;
+      end
+      if (p == 0 && !r.is_branch && rf.recs[x].is_branch) continue;
+      if (x > r.id) begin
+        fail($sformatf(
+             "ALU %0d selected a younger micro-op in cycle %0d: %s over the ready %s",
+             p,
+             t,
+             rf.recs[x].describe(),
+             r.describe()
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  function void check_select_fp(iq_tb_rec r, int s, ref fpu_ready_t hist[int]);
+    int w0 = rf.ready_time(r);
+    int pipe = iq_tb_fpu::pipe_of(r.uop.fp_op);
+    if (w0 < s - 64) w0 = s - 64;
+    for (int t = w0; t < s; t++) begin
+      fpu_ready_t h;
+      int x;
+      if (!clean(t) || !hist.exists(t)) continue;
+      h = hist[t];
+      if ((pipe == 0 && !h.fma) || (pipe == 1 && !h.misc) || (pipe == 2 && !h.divsqrt)) continue;
+      n_select_checks++;
+      x = rf.h_sel_fp.exists(t) ? rf.h_sel_fp[t] : -1;
+      if (x < 0 || x > r.id) begin
+        fail($sformatf(
+             "FP queue selected %s in cycle %0d while ready: %s",
+             x < 0 ? "nothing" : rf.recs[x].describe(),
+             t,
+             r.describe()
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  // The memory queue issues in age order, candidate k on pipe k: in a cycle after its older
+  // neighbour's select r is candidate 0 and needs pipe 0; in the cycle its older neighbour was
+  // selected alone (as candidate 0), r is candidate 1 and needs pipe 1 (Application). Earlier
+  // cycles cannot select it.
+  function void check_select_mem(iq_tb_rec r, int s, ref bit [1:0] hist[int]);
+    int w0 = rf.ready_time(r);
+    int so = -1;  // select cycle of the next older memory micro-op still in flight
+    for (int i = r.id - 1; i >= 0 && i >= r.id - 4096; i--) begin
+      if (!rf.recs.exists(i)) break;
+      if (rf.recs[i].q != QMem || rf.recs[i].killed) continue;
+      if (rf.recs[i].issued) so = rf.recs[i].issue_cyc - 2;
+      break;
+    end
+    if (w0 < s - 64) w0 = s - 64;
+    if (w0 < so) w0 = so;
+    for (int t = w0; t < s; t++) begin
+      int n;
+      int pipe;
+      if (!clean(t) || !hist.exists(t) || !head_ok(r, t)) continue;
+      n = rf.h_sel_mem_n.exists(t) ? rf.h_sel_mem_n[t] : 0;
+      if (t == so) begin
+        // second candidate behind its neighbour selected alone in this cycle
+        if (cfg.num_agus < 2 || n != 1) continue;
+        pipe = 1;
+      end else begin
+        pipe = 0;
+      end
+      if (!hist[t][pipe]) continue;
+      n_select_checks++;
+      fail({
+           $sformatf(
+               "memory queue selected %0d in cycle %0d with %s ready as candidate %0d",
+               n,
+               t,
+               t == so ? "the next" : "the oldest",
+               pipe
+           ),
+           $sformatf(" and its pipe ready: %s", r.describe())
+           });
+      return;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // One issued micro-op (called for the issue outputs of this cycle, before the kills of it)
+  // ---------------------------------------------------------------------------------------------
+  function iq_tb_rec accept(q_e q, int p, issue_t is);
+    int       id = id_of(is.uop);
+    iq_tb_rec r;
+    uop_t     exp;
+    int       s = rf.cycle - 2;
+    if (!rf.recs.exists(id)) begin
+      fail($sformatf("%s port %0d: unknown micro-op (pc %h)", q.name(), p, is.uop.pc));
+      return null;
+    end
+    r = rf.recs[id];
+    if (r.issued) begin
+      fail($sformatf("issued twice (port %0d): %s", p, r.describe()));
+      return null;
+    end
+    if (r.killed) begin
+      fail($sformatf("killed micro-op issued on %s port %0d: %s", q.name(), p, r.describe()));
+      return null;
+    end
+    if (r.q != q) fail($sformatf("issued from the wrong queue (%s): %s", q.name(), r.describe()));
+    exp = r.uop;
+    exp.br_mask = r.mask;
+    if (is.uop != exp) begin
+      fail($sformatf(
+           "payload differs from the dispatched micro-op: %s\n  got      %h\n  expected %h",
+           r.describe(),
+           is.uop,
+           exp
+           ));
+    end
+    if (s < rf.ready_time(r)) begin
+      fail($sformatf(
+           "selected in cycle %0d before its sources were available (cycle %0d): %s",
+           s,
+           rf.ready_time(
+               r
+           ),
+           r.describe()
+           ));
+    end
+    for (int k = 0; k < 3; k++) begin
+      bit [63:0] d = (k == 0) ? is.rs1_data : (k == 1) ? is.rs2_data : is.rs3_data;
+      if (r.src_used[k] && d != r.src_val[k]) begin
+        string how = "";
+        if (r.src_prod[k] >= 0) begin
+          iq_tb_rec pr = rf.recs[r.src_prod[k]];
+          how = $sformatf(" producer %s woken %0d", pr.describe(), pr.final_wake);
+        end
+        fail($sformatf(
+             "operand %0d is %h, expected %h: %s%s", k + 1, d, r.src_val[k], r.describe(), how));
+      end
+    end
+    if (!head_ok(r, s)) begin
+      fail($sformatf(
+           "at_head micro-op selected in cycle %0d while the head was %0b/%0d: %s",
+           s,
+           hbit(
+               rf.h_head_valid, s
+           ),
+           rf.h_head_idx.exists(
+               s
+           ) ? rf.h_head_idx[s] : -1,
+           r.describe()
+           ));
+    end
+    if (q == QFp) begin
+      rm_e rm = (r.uop.rm == RmDyn) ? frm : r.uop.rm;
+      if (is.rm != rm)
+        fail($sformatf("rounding mode %0d, expected %0d: %s", is.rm, rm, r.describe()));
+    end
+    if (q == QInt) begin
+      if ((r.uop.fu == FuBranch || r.uop.fu == FuCsr) && p != 0)
+        fail($sformatf("branch or CSR on ALU %0d: %s", p, r.describe()));
+      if ((r.uop.fu == FuMul || r.uop.fu == FuDiv) && p != cfg.num_alus - 1)
+        fail($sformatf("multiply or divide on ALU %0d: %s", p, r.describe()));
+    end
+    // Issued: the entry was freed when it left register read.
+    r.issued = 1;
+    r.issue_cyc = rf.cycle;
+    r.port = p;
+    for (int k = 0; k < 3; k++) begin
+      if (r.src_used[k]) begin
+        int f = rf.file_of(r.src_fp[k]);
+        int pr = rf.src_preg(r, k);
+        rf.readers[f][pr]--;
+      end
+    end
+    if (q == QInt && r.single_cycle() && r.has_dst) r.final_wake = s;
+    n_issued[q]++;
+    last_issue = rf.cycle;
+    return r;
+  endfunction
+
+  function void measure(iq_tb_rec r);
+    int s = r.issue_cyc - 2;
+    int rt = rf.ready_time(r);
+    for (int k = 0; k < 3; k++) begin
+      iq_tb_rec pr;
+      if (!r.src_used[k] || r.src_prod[k] < 0) continue;
+      pr = rf.recs[r.src_prod[k]];
+      if (pr.final_wake == r.disp_cyc) n_same_cycle_wake++;
+      if (pr.disp_cyc == r.disp_cyc) n_group_dep++;
+      if (rf.src_ready(r, k) != rt || rt <= r.disp_cyc + 1) continue;
+      // This source was the last to become available.
+      if (pr.q == QInt && pr.single_cycle() && r.q == QInt && r.single_cycle())
+        b2b_hist[s-(pr.issue_cyc-2)]++;
+      if (pr.q == QInt && pr.single_cycle() && r.q == QMem) alu_to_load[s-(pr.issue_cyc-2)]++;
+      if (pr.q == QMem && pr.ag_cyc >= 0 && r.q == QInt) ltu_hist[r.issue_cyc-pr.ag_cyc]++;
+    end
+  endfunction
+
+  // All issue outputs of this cycle.
+  function void issue_cycle(issue_t alu[2], issue_t mem[2], issue_t fp, ref fpu_ready_t fh[int],
+                            ref bit [1:0] ah[int]);
+    int       mem_ids          [$];
+    iq_tb_rec r;
+    int       s = rf.cycle - 2;
+    error = "";
+    for (int p = 0; p < cfg.num_alus; p++) begin
+      if (!alu[p].valid) continue;
+      r = accept(QInt, p, alu[p]);
+      if (r == null) continue;
+      rf.h_sel_int[s*4+p] = r.id;
+    end
+    // Memory: the micro-ops of this cycle are the oldest waiting ones.
+    for (int a = 0; a < cfg.num_agus; a++) if (mem[a].valid) mem_ids.push_back(id_of(mem[a].uop));
+    foreach (mem_ids[i]) begin
+      bit found = 0;
+      for (int j = 0; j < mem_ids.size() && j < rf.pending[QMem].size(); j++)
+      if (rf.pending[QMem][j] == mem_ids[i]) found = 1;
+      if (!found && rf.recs.exists(mem_ids[i]) && !rf.recs[mem_ids[i]].issued)
+        fail($sformatf(
+             "memory micro-op out of age order: %s; oldest waiting %s",
+             rf.recs[mem_ids[i]].describe(),
+             rf.recs[rf.pending[QMem][0]].describe()
+             ));
+    end
+    rf.h_sel_mem_n[s] = 0;
+    for (int a = 0; a < cfg.num_agus; a++) begin
+      if (!mem[a].valid) continue;
+      r = accept(QMem, a, mem[a]);
+      if (r == null) continue;
+      rf.h_sel_mem_n[s]++;
+    end
+    if (fp.valid) begin
+      r = accept(QFp, 0, fp);
+      if (r != null) rf.h_sel_fp[s] = r.id;
+    end
+    // Remove the issued ones from the waiting lists, then check select order and measure.
+    for (int q = 0; q < 3; q++) begin
+      int keep[$];
+      foreach (rf.pending[q][i])
+      if (!rf.recs[rf.pending[q][i]].issued) keep.push_back(rf.pending[q][i]);
+      rf.pending[q] = keep;
+    end
+    for (int p = 0; p < cfg.num_alus; p++) begin
+      int id = alu[p].valid ? id_of(alu[p].uop) : -1;
+      if (id >= 0 && rf.recs.exists(id) && rf.recs[id].issue_cyc == rf.cycle) begin
+        check_select_int(rf.recs[id], p, s);
+        measure(rf.recs[id]);
+      end
+    end
+    foreach (mem_ids[i]) begin
+      if (rf.recs.exists(mem_ids[i]) && rf.recs[mem_ids[i]].issue_cyc == rf.cycle) begin
+        check_select_mem(rf.recs[mem_ids[i]], s, ah);
+        measure(rf.recs[mem_ids[i]]);
+      end
+    end
+    if (fp.valid && rf.recs.exists(id_of(fp.uop)) && rf.recs[id_of(fp.uop)].issue_cyc == rf.cycle)
+      check_select_fp(rf.recs[id_of(fp.uop)], s, fh);
+  endfunction
+
+  // Free counts of this cycle against the occupancy.
+  function void check_free(int free[3]);
+    for (int q = 0; q < 3; q++) begin
+      int occ = rf.occupancy(q_e'(q));
+      if (occ > max_occ[q]) max_occ[q] = occ;
+      if (free[q] != cfg.iq_size[q] - occ)
+        fail($sformatf(
+             "%s free count %0d, expected %0d (occupancy %0d of %0d)",
+             q_e'(q),
+             free[q],
+             cfg.iq_size[q] - occ,
+             occ,
+             cfg.iq_size[q]
+             ));
+    end
+  endfunction
+
+  function void check_watchdog();
+    int n = rf.pending[0].size() + rf.pending[1].size() + rf.pending[2].size();
+    if (n == 0) begin
+      last_issue = rf.cycle;
+      return;
+    end
+    if (rf.cycle - last_issue > watchdog) begin
+      string s = "";
+      for (int q = 0; q < 3; q++) begin
+        if (rf.pending[q].size() != 0) begin
+          iq_tb_rec r = rf.recs[rf.pending[q][0]];
+          s = {
+            s, $sformatf("\n  oldest %s: %s ready at %0d", q_e'(q), r.describe(), rf.ready_time(r))
+          };
+        end
+      end
+      fail($sformatf(
+           "no micro-op issued for %0d cycles with %0d waiting (livelock):%s", watchdog, n, s));
+    end
+  endfunction
+
+endclass
