@@ -16,9 +16,21 @@ Part                       Files and function
 Testbench top              ``dv/tb/tb_elm_core.sv`` (parameter ``CfgName``: ``application`` or
                            ``management``), ``dv/tb/tb.f``; clocks and resets
                            (``elm_tb_clk_rst``: 400 MHz core clock, 100 MHz reference clock with
-                           a seed-dependent phase, asynchronous resets released at a falling
-                           edge); HTIF host (``elm_tb_htif``); retire watchdog
-                           (``+watchdog=N``, default 20000 cycles) and ``+max_cycles=N``.
+                           a seed-dependent phase, asynchronous resets falling at 1 ps and
+                           released at a falling edge; the core's reset synchronizers start
+                           high so that the reset reaches every flop as an edge whatever the
+                           random initial state); HTIF host (``elm_tb_htif``); retire watchdog
+                           (``+watchdog=N``, default 20000 cycles) and ``+max_cycles=N``;
+                           reset under traffic (``+reset_at=N``); fixed memory latency
+                           (``+axi_latency=N``: every read and write answered N cycles after
+                           its address, no back-pressure).
+Latency monitor            ``dv/tb/elm_tb_perf.sv``: cycles from each mispredicted branch's
+                           redirect (the execution unit's ``br_redirect``) to the first
+                           dispatch slot of rename holding the correct-path PC, by
+                           hierarchical reference; events during which the I-cache sent a bus
+                           read are counted apart. Printed for the whole run and per marks
+                           pair. The testbench also prints, per marks pair, the number of
+                           loads retired and the cycles of the first and last.
 AXI4 slave model           ``dv/agents/elm_tb_axi_slave.sv``: 16 IDs, FIXED/INCR/WRAP, latency
                            1-40 cycles from a fixed seed, reordering across IDs, read-beat
                            interleaving, back-pressure on all five channels, SLVERR/DECERR
@@ -59,15 +71,21 @@ Memory scoreboard          ``dv/scoreboards/elm_mem_sb.svh``: shadow image from 
                            memory is compared with the shadow only after a write-back of the
                            caches, which needs the snoop channel (not built).
 Coverage                   ``dv/coverage/elm_cov_trace.sv``: trap causes, interrupt causes,
-                           instruction class crossed with privilege. Read with
+                           instruction class crossed with privilege, FP operation crossed with
+                           format and with rounding mode (``cg_fp``). Read with
                            ``verilator_coverage`` (build with ``--coverage-user``; not yet in the
                            runner).
 Software                   ``dv/sw/crt0.S``, ``dv/sw/link.ld`` (RAM at 0x8000_0000, the HTIF
                            page with tohost, fromhost and the report slots at 0x4000_0000 in
                            device space), ``dv/sw/elm_lib.[ch]``.
-Random generator           ``dv/gen/elm_gen.py`` with the fixed seeds of ``dv/gen/seeds.list``.
+Random generator           ``dv/gen/elm_gen.py`` with the fixed seeds of ``dv/gen/seeds.list``;
+                           the seed feature ``fp`` adds F and D instructions, ``noamo`` leaves
+                           out AMO, LR and SC.
 Runner                     ``dv/scripts/run_tests.py``; make targets in ``dv/dv.mk``
-                           (``test``, ``sw``, ``run``).
+                           (``test``, ``sw``, ``run``). A ``figure=`` option of a
+                           ``dv/tests/top.list`` line computes a benchmark figure from the log
+                           and compares it with its ``min=`` or ``max=`` target in the
+                           Application configuration (see Measurements).
 =========================  ====================================================================
 
 Test programs end through ``tohost``. Spike runs with
@@ -79,9 +97,9 @@ Zicntr, so programs read mcycle and minstret only.
 Features, tests and cover points
 --------------------------------
 
-Every top-level test runs on both configurations with random AXI timing, after its program has
-passed on Spike. "Exists" means the test and its checks are written and the program passes on
-Spike; no top-level test has run on the core yet (the RTL does not build yet).
+Every top-level test runs on both configurations with random AXI timing (``bench_stream``: a
+fixed 30-cycle latency), after its program has passed on Spike. What passed in the last run is
+under Results.
 
 =====================================  ===========================  ===========================
 Feature                                Test                         Cover point
@@ -97,8 +115,27 @@ overflow
 RV64A: LR/SC, all AMOs, aq/rl          ``rv64a``                    ``cp_cls`` Amo, LrSc
 RV64C integer instructions             ``rv64c``                    ``cp_cls`` Compressed
 Zicsr on mscratch, counters            ``zicsr``                    ``cp_cls`` Csr
-FP enable, fcsr, C.FLD/C.FSD(SP)       ``rv64dc_fcsr`` (known       ``cp_cls`` Fp
-                                       failure: no FPU)
+FP enable, fcsr, C.FLD/C.FSD(SP)       ``rv64dc_fcsr``              ``cp_cls`` Fp
+FADD, FSUB, FMUL, FDIV, FSQRT, FMADD,  ``fp_arith``                 ``cg_fp.x_op_fmt``,
+FMSUB, FNMSUB, FNMADD, S and D: every                               ``cg_fp.x_op_rm``
+pair of 16 special operands (RNE),
+32 triples under the 5 static modes
+and dynamic with frm = 0..4; fflags
+after each operation, accrual
+FCVT all forms (W, WU, L, LU both      ``fp_convert_compare``       ``cg_fp.cp_op`` CvtFI,
+ways, S-D) under every mode, FMV,                                   CvtIF, CvtFF, Sgnj,
+FSGNJ*, FMIN/FMAX, FEQ/FLT/FLE,                                     MinMax, Cmp, MvClass,
+FCLASS, NaN boxing of S operands,                                   MvIF
+canonical NaN, NV/NX on conversions
+FLW/FSW/FLD/FSD at offsets -2048 to    ``fp_loadstore``             ``cp_cls`` Load, Store,
+2047, C.FLD/C.FSD/C.FLDSP/C.FSDSP,                                  Compressed
+FLW boxing, FSW of an unboxed
+register, forwarding FP <-> integer,
+partial overlap, FP load-use chain,
+8 KiB strided copy
+Reserved rounding modes (static 101,   ``fp_rm_illegal``            ``cg_trap.cp_exc`` illegal,
+110; dynamic with frm 101-111) per                                  ``cg_fp.cp_rm`` dyn
+pipe; no trap for ops without rm
 Misaligned loads and stores across     ``misaligned_access``        none yet
 beat, line and page                    (``+no_traps``)
 Illegal instruction (cause 2)          ``trap_illegal``             ``cg_trap.cp_exc`` illegal
@@ -117,12 +154,34 @@ C programs: sort, CRC and hash,        ``c_sort``, ``c_crc_hash``,  ``cg_insn``
 strings and memory, list, recursion,   ``c_string``,
 console                                ``c_list_recursion``,
                                        ``c_hello``
-Random RV64IMAC streams with traps     ``rand_*`` (5 seeds)         ``cg_insn``, ``cg_trap``
-IPC >= 1.6, sort and hash, L1-resident ``bench_sort_hash``          marks 0-1 (IPC printed;
-(Application)                                                       no pass limit yet)
-3-cycle load-to-use                    ``bench_load_use``           marks 0-1: cycles / 1024
-<= 8 cycles branch resolution to       ``bench_branch``             marks 0-1 vs 2-3 (indirect),
-rename                                                              4-5 vs 6-7 (conditional)
+Random RV64IMAC streams with traps     ``rand_alu_mem_a``,          ``cg_insn``, ``cg_trap``
+                                       ``rand_alu_mem_b``,
+                                       ``rand_branchy``,
+                                       ``rand_traps``,
+                                       ``rand_long``
+Random streams with F and D            ``rand_fp_a``,               ``cg_fp``, ``cg_insn``,
+instructions (every class above,       ``rand_fp_b``,               ``cg_trap``
+random rm, frm and fflags accesses;    ``rand_fp_long`` (no AMOs),
+traps, reserved frm)                   ``rand_fp_traps`` (AMOs,
+                                       LR/SC, traps)
+IPC >= 1.6, sort and hash,             ``bench_sort_hash``          marks 0-1: ``figure=ipc``,
+L1-resident
+                                                                    ``min=1.6``
+3-cycle load-to-use                    ``bench_load_use``           marks 0-1:
+                                                                    ``figure=latency``,
+                                                                    ``max=3``
+<= 8 cycles branch resolution to       ``bench_branch``             marks 0-1 (indirect) and
+rename                                                              4-5 (conditional):
+                                                                    ``figure=redirect``,
+                                                                    ``max=8``
+DAXPY, double, L1-resident, unrolled   ``bench_daxpy``              marks 0-1, 4096 elements:
+four times: <= 2.0 cycles per element                               ``figure=cpe``, ``max=2.0``
+>= 12 bytes per cycle on streaming     ``bench_stream``             marks 0-1, 65536 bytes:
+loads, 30-cycle memory                 (``+axi_latency=30``)        ``figure=bpc``, ``min=12``
+Reset under traffic: reset with AXI    ``reset_traffic``            ``resets under traffic``
+reads and writes open, memory          (``+reset_at=3000``),        line of the log (the test
+reloaded, the whole program again      ``reset_traffic_late``       fails without a reset)
+against Spike                          (``+reset_at=40000``)
 Scoreboards fail on a divergence       ``sb_selftest_sort``,        altered entry found
                                        ``sb_selftest_traps``
 AXI model and checker                  ``unit:axi_slave_checker``   four planted violations
@@ -130,12 +189,70 @@ AXI model and checker                  ``unit:axi_slave_checker``   four planted
 
 Measurements. The testbench prints, for each pair of report marks 2k and 2k+1 written by
 ``elm_mark()``, the cycles between the retirement of the two marks on the trace, the mcycle
-and minstret differences the program read, and their ratio. Load-to-use latency is the cycles
-of marks 0-1 of ``bench_load_use`` divided by its 1024 dependent loads. The misprediction
-penalty is the cycle difference of marks 0-1 and 2-3 of ``bench_branch`` divided by 256 (every
-indirect jump mispredicted by a last-target predictor); the exact resolution-to-rename count
-needs the core's branch-resolution and rename signals by hierarchical reference, which is not
-built. The figures are not yet compared with the requirements' limits by the runner.
+and minstret differences the program read, and their ratio; the loads retired between the
+marks with the cycles of the first and the last; and the branch-resolution-to-rename latencies
+of the mispredictions resolved between the marks (``elm_tb_perf``). The runner computes each
+benchmark's figure from these lines (``figure=`` in ``dv/tests/top.list``) and prints it in
+both configurations; in the Application configuration a figure that misses its target fails
+the test (the targets are the requirements', use case 5; the Management configuration is not
+bound by them):
+
+- ``ipc``: instructions / cycles of marks 0-1 (``bench_sort_hash``, second run of the kernel,
+  caches and predictors warm).
+- ``latency``: (cycle of the last load - cycle of the first load) / (loads - 1) between marks
+  0 and 1 of ``bench_load_use``, whose 1024 loads form one dependent chain: each load retires
+  one load-to-use latency after the previous one, and the marks' own cycles are left out.
+- ``redirect``: the largest latency, in marks 0-1 and 4-5 of ``bench_branch``, from the cycle
+  a mispredicted branch's redirect leaves the execution unit to the first cycle rename
+  dispatches the instruction at the correct-path address. Mispredictions during which the
+  I-cache sent a bus read (the correct path, or a next-line prefetch, missed) are printed
+  apart and not compared: their latency is the memory's.
+- ``cpe``: cycles of marks 0-1 / 4096 elements (``bench_daxpy``: eight passes over 512-element
+  vectors after a warm-up pass).
+- ``bpc``: 65536 bytes / cycles of marks 0-1 (``bench_stream``: 64 KiB of LD, every line a
+  D-cache miss, memory latency 30 cycles from the address handshake, no back-pressure).
+
+Results
+-------
+
+Figures and verdicts from the top-level part of ``make test``
+(``python3 dv/scripts/run_tests.py --top-only -j 3``, both configurations, Verilator 5.052,
+random AXI timing from the fixed per-test seeds). The table lists the tests of this plan's
+FP, benchmark, random-FP and reset rows; the state of every other test is in
+``dv/tests/known_fail.list`` and ``doc/known_issues.rst``. In ``bench_branch`` one
+misprediction in marks 0-1 had its correct path miss the I-cache (40 cycles in the
+Application configuration, 20 in the Management one); it is printed apart and not compared.
+
+=======================  ==================================  ================================
+Test                     Application                         Management
+=======================  ==================================  ================================
+``rv64dc_fcsr``          pass                                pass
+``fp_arith``             pass                                pass
+``fp_convert_compare``   pass                                pass
+``fp_loadstore``         pass                                pass
+``fp_rm_illegal``        pass                                pass
+``rand_fp_a``, ``_b``,   pass                                pass
+``rand_fp_long``
+``rand_fp_traps``        fails: LR.D raises an illegal-      fails: the same
+                         instruction exception (LR, SC and
+                         AMOs not built in the LSU)
+``bench_sort_hash``      fails: 1.007 IPC (target >= 1.6)    fails: store-queue assertion
+                                                             ``a_cmt_order``
+``bench_load_use``       pass: 3.000 cycles per load         3.000 cycles per load
+                         (target <= 3)
+``bench_branch``         pass: at most 5 cycles from         at most 5 cycles
+                         resolution to rename (target <= 8)
+``bench_daxpy``          fails: 3.259 cycles per element     6.137 cycles per element
+                         (target <= 2.0)
+``bench_stream``         fails: 6.914 bytes per cycle        1.280 bytes per cycle
+                         (target >= 12)
+``reset_traffic``,       pass (reset with one read and one   fails after the reset:
+``reset_traffic_late``   or two writes open)                 store-queue assertion
+                                                             ``a_cmt_order``
+=======================  ==================================  ================================
+
+The Management figures are printed only. The store-queue assertion (``elm_lsu_sq``: commit
+pointer beyond the tail) also ends ``c_list_recursion`` in both configurations.
 
 Not built yet
 -------------
@@ -143,14 +260,24 @@ Not built yet
 - Interrupt tests: the interrupt model exists, but Spike cannot take the same interrupt at the
   same instruction; an interrupt on the trace fails the comparison. Self-checking interrupt
   programs and a scoreboard rule for them are missing.
-- Timeout tests (dropped read, dropped write response, dropped walker read, late response):
-  the slave model's hooks exist and are self-tested; no program or plusarg drives them yet.
+- Timeout tests: ``fault_lost_read``, ``fault_late_read``, ``fault_lost_wb`` and
+  ``fault_lost_walk`` exist and are known failures: no timeout CSR, and ``tb_elm_core`` has no
+  plusarg that drives the slave model's drop and late-response hooks (the hooks themselves
+  are self-tested).
 - Snoop tests and the end-of-test write-back through Clean snoops: the snoop model exists; the
   core's snoop channel is not built.
 - Fault injection, error records, safe-state sequencing: the safety-manager model exists; no
   tests.
-- Sv39, page faults, delegation, ASIDs, SFENCE.VMA, FP programs (use case 1): no tests yet.
-- Reset under traffic: ``elm_tb_clk_rst.assert_reset()`` exists; no test calls it.
-- Covergroups on queue occupancy, hazard pairs and MSHR states: need hierarchical names.
-- Pass limits for IPC, load-to-use and misprediction penalty; the DAXPY and streaming-load
-  benchmarks.
+- Sv39, page faults, delegation, ASIDs, SFENCE.VMA (use case 1): ``smode_*`` and ``sv39_*``
+  exist and are known failures (translation is bare). FP and AMOs in S and U mode are not
+  tested.
+- FP not covered: mstatus.FS becoming Dirty and the SD bit after FP writes (no test reads
+  mstatus after FP instructions), FP loads and stores that fault or are misaligned, FP
+  instructions with mstatus.FS = Off other than the one in ``trap_illegal``.
+- Reset under traffic: one reset per test, with the memory reloaded from the ELF before the
+  program runs again; a reset that keeps the memory, a second reset, and reset while the
+  safe-state handshake is in progress are not tested. The random initial state is drawn once,
+  at time 0.
+- Coverage is not collected: the runner does not build with ``--coverage-user``, so no cover
+  point above (``cg_trap``, ``cg_irq``, ``cg_insn``, ``cg_fp``) has been read yet.
+  Covergroups on queue occupancy, hazard pairs and MSHR states need hierarchical names.

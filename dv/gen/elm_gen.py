@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Constrained-random RV64IMAC instruction streams on fixed seeds.
+"""Constrained-random RV64IMAC(FD) instruction streams on fixed seeds.
 
 Writes one assembly program (function main, linked with dv/sw) per named seed of
 dv/gen/seeds.list: random integer, multiply/divide, compressed, load/store and AMO instructions
@@ -7,6 +7,15 @@ on a 4 KiB data area (base in s0, x8), forward branches and jumps, bounded loops
 (ECALL, EBREAK, C.EBREAK, the illegal all-zero encoding, load access faults) that a handler
 skips. Reserved registers: x0, ra, sp, gp and tp (handler), s0 (data base), s1 (AMO and
 fault address). Results are checked by the commit scoreboard against Spike.
+
+Seeds with the feature "fp" (fourth field of the seed list) also draw F and D instructions:
+arithmetic and FMA under every static rounding mode and the dynamic one, divide and square
+root, conversions, moves, sign injection, minimum and maximum, comparisons, classification,
+FP loads and stores (also compressed), frm and fflags reads and writes, and (with traps) a
+dynamic rounding mode while frm holds a reserved value. The FP registers start from special
+and random values, some single-precision values NaN-boxed and some not. Seeds without the
+feature draw exactly the same stream as before the feature existed. The feature "noamo" draws
+integer loads in place of AMO, LR and SC instructions.
 
 usage: elm_gen.py --seeds dv/gen/seeds.list --name NAME --out FILE.S
 """
@@ -29,14 +38,26 @@ AMOS = ["amoswap", "amoadd", "amoxor", "amoand", "amoor", "amomin", "amomax", "a
         "amomaxu"]
 BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
 TRAPS = ["ecall", "ebreak", "c.ebreak", ".half 0x0000", "fault"]
+RMS = ["rne", "rtz", "rdn", "rup", "rmm", "dyn"]
+FP_BIN = ["fadd", "fsub", "fmul"]
+FP_FMA = ["fmadd", "fmsub", "fnmsub", "fnmadd"]
+FP_SGN = ["fsgnj", "fsgnjn", "fsgnjx", "fmin", "fmax"]
+FP_CMP = ["feq", "flt", "fle"]
+FP_INT = ["w", "wu", "l", "lu"]
+FP_SPECIAL = [0x0, 0x8000000000000000, 0x3ff0000000000000, 0x7ff0000000000000,
+              0xfff0000000000000, 0x7ff8000000000000, 0x7ff0000000000001, 0x0000000000000001,
+              0x000fffffffffffff, 0x7fefffffffffffff, 0xffffffff3f800000, 0xffffffff7fc00000,
+              0xffffffff7f800001, 0xffffffff00000001, 0xffffffff7f7fffff, 0x000000003f800000]
 
 
 class Gen:
-    def __init__(self, seed, with_traps):
+    def __init__(self, seed, with_traps, with_fp=False, no_amo=False):
         self.r = random.Random(seed)
         self.lines = []
         self.label = 0
         self.with_traps = with_traps
+        self.with_fp = with_fp
+        self.no_amo = no_amo
         self.busy = set()
 
     def x(self, n):
@@ -62,6 +83,9 @@ class Gen:
 
     def one(self):
         r = self.r
+        if self.with_fp and r.random() < 0.45:
+            self.fp_one()
+            return
         k = r.random()
         if k < 0.25:
             self.emit(f"{r.choice(ALU_RR)} {self.dst()}, {self.src()}, {self.src()}")
@@ -78,6 +102,9 @@ class Gen:
         elif k < 0.75:
             op, sz = r.choice(STORES)
             self.emit(f"{op} {self.src()}, {r.randrange(0, 2048 // sz) * sz}(s0)")
+        elif k < 0.82 and self.no_amo:
+            op, sz = r.choice(LOADS)
+            self.emit(f"{op} {self.dst()}, {r.randrange(0, 2048 // sz) * sz}(s0)")
         elif k < 0.79:
             w = r.choice([".w", ".d"])
             sz = 4 if w == ".w" else 8
@@ -126,6 +153,65 @@ class Gen:
         else:
             self.emit("fence")
 
+    def f(self):
+        return f"f{self.r.randrange(32)}"
+
+    def fp_one(self):
+        r = self.r
+        fmt = r.choice([".s", ".d"])
+        rm = r.choice(RMS)
+        k = r.random()
+        if k < 0.20:
+            self.emit(f"{r.choice(FP_BIN)}{fmt} {self.f()}, {self.f()}, {self.f()}, {rm}")
+        elif k < 0.32:
+            self.emit(f"{r.choice(FP_FMA)}{fmt} {self.f()}, {self.f()}, {self.f()}, {self.f()}, "
+                      f"{rm}")
+        elif k < 0.36:
+            if r.random() < 0.5:
+                self.emit(f"fdiv{fmt} {self.f()}, {self.f()}, {self.f()}, {rm}")
+            else:
+                self.emit(f"fsqrt{fmt} {self.f()}, {self.f()}, {rm}")
+        elif k < 0.44:
+            self.emit(f"{r.choice(FP_SGN)}{fmt} {self.f()}, {self.f()}, {self.f()}")
+        elif k < 0.50:
+            self.emit(f"{r.choice(FP_CMP)}{fmt} {self.dst()}, {self.f()}, {self.f()}")
+        elif k < 0.53:
+            self.emit(f"fclass{fmt} {self.dst()}, {self.f()}")
+        elif k < 0.60:
+            self.emit(f"fcvt.{r.choice(FP_INT)}{fmt} {self.dst()}, {self.f()}, {rm}")
+        elif k < 0.66:
+            i = r.choice(FP_INT)
+            exact = fmt == ".d" and i in ("w", "wu")
+            self.emit(f"fcvt{fmt}.{i} {self.f()}, {self.src()}" + ("" if exact else f", {rm}"))
+        elif k < 0.69:
+            if fmt == ".s":
+                self.emit(f"fcvt.s.d {self.f()}, {self.f()}, {rm}")
+            else:
+                self.emit(f"fcvt.d.s {self.f()}, {self.f()}")
+        elif k < 0.74:
+            w = "w" if fmt == ".s" else "d"
+            if r.random() < 0.5:
+                self.emit(f"fmv.x.{w} {self.dst()}, {self.f()}")
+            else:
+                self.emit(f"fmv.{w}.x {self.f()}, {self.src()}")
+        elif k < 0.84:
+            op, sz = r.choice([("flw", 4), ("fld", 8), ("fsw", 4), ("fsd", 8)])
+            self.emit(f"{op} {self.f()}, {r.randrange(0, 2048 // sz) * sz}(s0)")
+        elif k < 0.88:
+            op = r.choice(["c.fld", "c.fsd"])
+            self.emit(f"{op} f{r.randrange(8, 16)}, {r.randrange(0, 32) * 8}(s0)")
+        elif k < 0.93:
+            form = r.choice(["frflags", "frrm", "frcsr"])
+            self.emit(f"{form} {self.dst()}")
+        elif k < 0.97 or not self.with_traps:
+            form = r.choice(["fsflagsi", "fsrmi"])
+            self.emit(f"{form} {r.randrange(0, 32 if form == 'fsflagsi' else 5)}")
+        else:
+            # Dynamic rounding with a reserved frm: illegal instruction, skipped by the handler.
+            self.emit(f"fsrmi {r.randrange(5, 8)}")
+            self.emit(f"fadd{fmt} {self.f()}, {self.f()}, {self.f()}, dyn")
+            self.emit(f"fsrmi {r.randrange(0, 5)}")
+
     def simple(self):
         self.emit(f"{self.r.choice(ALU_RR)} {self.dst()}, {self.src()}, {self.src()}")
 
@@ -142,9 +228,17 @@ class Gen:
         self.busy.discard(cnt)
 
     def program(self, blocks):
-        out = ["// Generated by dv/gen/elm_gen.py: random RV64IMAC stream, checked against Spike.",
+        isa = "RV64IMAFDC" if self.with_fp else "RV64IMAC"
+        out = [f"// Generated by dv/gen/elm_gen.py: random {isa} stream, checked against Spike.",
                "  .text", "  .globl main", "  .align 2", "main:",
                "  la t0, gen_trap", "  csrw mtvec, t0", "  la s0, gen_data"]
+        if self.with_fp:
+            out += ["  li t0, 0x2000", "  csrs mstatus, t0",
+                    f"  csrwi frm, {self.r.randrange(0, 5)}", "  csrwi fflags, 0"]
+            for n in range(32):
+                v = self.r.choice(FP_SPECIAL) if self.r.random() < 0.4 else \
+                    self.r.getrandbits(64)
+                out += [f"  li t0, 0x{v:016x}", f"  fmv.d.x f{n}, t0"]
         for p in POOL:
             out.append(f"  li x{p}, {self.imm64()}")
         for _ in range(blocks):
@@ -167,7 +261,8 @@ class Gen:
 
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("--seeds", required=True, help="seed list: <name> <seed> <blocks>")
+    ap.add_argument("--seeds", required=True,
+                    help="seed list: <name> <seed> <blocks> [features, comma-separated: fp, noamo]")
     ap.add_argument("--name", required=True, help="entry of the seed list")
     ap.add_argument("--out", required=True, help="assembly file to write")
     a = ap.parse_args()
@@ -176,7 +271,12 @@ def main():
         if not f or f[0].startswith("#"):
             continue
         if f[0] == a.name:
-            g = Gen(int(f[1]), with_traps="traps" in f[0] or int(f[1]) % 2 == 0)
+            features = f[3].split(",") if len(f) > 3 else []
+            for x in features:
+                if x not in ("fp", "noamo"):
+                    sys.exit(f"elm_gen.py: unknown feature {x} of seed {f[0]}")
+            g = Gen(int(f[1]), with_traps="traps" in f[0] or int(f[1]) % 2 == 0,
+                    with_fp="fp" in features, no_amo="noamo" in features)
             with open(a.out, "w") as fo:
                 fo.write(g.program(int(f[2])))
             return 0

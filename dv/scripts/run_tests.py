@@ -11,7 +11,14 @@ or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default bu
   run_tests.py --sw-only                      build every test program (and its Spike trace)
   run_tests.py --run PROG.elf --cfg CFG       one program: cycles, instructions, IPC, Spike check
 top.list lines: <name> <source in dv/tests/cases | gen:SEEDNAME> [cfg=CFG] [tb=TOP]
-[compare=off] [+plusarg ...]
+[compare=off] [figure=KIND:MARKS[:COUNT] min=V | max=V] [+plusarg ...]
+A figure is computed from the testbench's report of marks A-B (MARKS "A-B"; several windows
+"A-B,C-D" for redirect): ipc (instructions per cycle), cpe (cycles per element, COUNT
+elements), latency (spacing in cycles of the retirements of the loads between the marks: the
+load-to-use latency of a dependent chain), bpc (bytes per cycle, COUNT bytes), redirect
+(largest branch-resolution-to-rename latency of the mispredictions whose correct path did not
+need an I-cache read). It is printed in both configurations and compared with its target
+(min= or max=) in the Application configuration; a missed target fails the test.
 """
 import argparse
 import concurrent.futures
@@ -306,6 +313,77 @@ def top_tests(cfgs):
     return tests
 
 
+FIGURE_UNITS = {"ipc": "IPC", "cpe": "cycles per element", "latency": "cycles per load",
+                "bpc": "bytes per cycle", "redirect": "cycles from branch resolution to rename"}
+MARKS_LINE = re.compile(r"^marks (\d+)-(\d+): (\d+) cycles \(trace\), \d+ mcycle, "
+                        r"(\d+) instructions")
+LOADS_LINE = re.compile(r"^loads marks (\d+)-(\d+): (\d+) loads, first retired in cycle (\d+), "
+                        r"last in cycle (\d+)")
+REDIRECT_LINE = re.compile(r"^redirect to rename marks (\d+)-(\d+): (\d+) events, min (\d+), "
+                           r"max (\d+)")
+
+
+def figure(log, spec):
+    """The figure named by spec (KIND:MARKS[:COUNT]) from a test log; a missing report fails."""
+    f = spec.split(":")
+    kind, windows = f[0], f[1].split(",") if len(f) > 1 else []
+    counted = kind in ("cpe", "bpc")
+    if kind not in FIGURE_UNITS or not windows or counted != (len(f) == 3):
+        raise Fail(f"malformed figure={spec}")
+    marks, redirect, loads = {}, {}, {}
+    for line in open(log, errors="replace"):
+        m = LOADS_LINE.match(line)
+        if m:
+            loads[f"{m[1]}-{m[2]}"] = (int(m[3]), int(m[4]), int(m[5]))
+        m = MARKS_LINE.match(line)
+        if m:
+            marks[f"{m[1]}-{m[2]}"] = (int(m[3]), int(m[4]))
+        m = REDIRECT_LINE.match(line)
+        if m:
+            redirect[f"{m[1]}-{m[2]}"] = (int(m[3]), int(m[5]))
+    if kind == "redirect":
+        worst = None
+        for w in windows:
+            if w not in redirect or redirect[w][0] == 0:
+                raise Fail(f"no mispredicted branch measured in marks {w} (log {log})")
+            worst = max(worst or 0, redirect[w][1])
+        return float(worst), f"marks {','.join(windows)}"
+    w = windows[0]
+    if kind == "latency":
+        if w not in loads or loads[w][0] < 2:
+            raise Fail(f"fewer than two loads reported in marks {w} (log {log})")
+        n, first, last = loads[w]
+        return (last - first) / (n - 1), f"marks {w}, {n} loads retired in cycles {first}-{last}"
+    if w not in marks or marks[w][0] == 0:
+        raise Fail(f"no report of marks {w} (log {log})")
+    cycles, insns = marks[w]
+    if kind == "ipc":
+        return insns / cycles, f"marks {w}, {insns} instructions in {cycles} cycles"
+    count = int(f[2])
+    if kind == "bpc":
+        return count / cycles, f"marks {w}, {count} bytes in {cycles} cycles"
+    return cycles / count, f"marks {w}, {cycles} cycles for {count}"
+
+
+def check_figure(log, cfg, kv):
+    """Print the figure; in the Application configuration compare it with its target."""
+    if "figure" not in kv:
+        return ""
+    if ("min" in kv) == ("max" in kv):
+        raise Fail(f"figure={kv['figure']} needs exactly one of min= and max=")
+    value, how = figure(log, kv["figure"])
+    unit = FIGURE_UNITS[kv["figure"].split(":")[0]]
+    limit = float(kv.get("min", kv.get("max")))
+    target = (">= " if "min" in kv else "<= ") + kv.get("min", kv.get("max"))
+    text = f"{value:.3f} {unit} ({how}); target {target}"
+    if cfg != "application":
+        return text + ", not checked in this configuration"
+    met = value >= limit if "min" in kv else value <= limit
+    if not met:
+        raise Fail(f"target missed: {text}")
+    return text + ", met"
+
+
 def top_test(name, source, cfg, tb, kv, plus):
     elf, ref = program(name, source)
     binary = tb_binary(tb, cfg)
@@ -316,6 +394,7 @@ def top_test(name, source, cfg, tb, kv, plus):
     log = os.path.join(BUILD, "logs", f"{name}.{cfg}.log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
     simulate(binary, args, log)
+    return check_figure(log, cfg, kv)
 
 
 def known_failures():
@@ -372,12 +451,12 @@ def main():
 
     def one(t):
         try:
-            t[1]()
-            return t[0], None
+            info = t[1]()
+            return t[0], None, info
         except Fail as e:
-            return t[0], str(e)
+            return t[0], str(e), None
         except Exception as e:  # a crash of the runner is a failure of that test
-            return t[0], f"runner error: {e!r}"
+            return t[0], f"runner error: {e!r}", None
 
     # Build the testbench of each configuration once before the parallel runs.
     if not a.unit_only:
@@ -387,10 +466,11 @@ def main():
             except Fail:
                 pass
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, a.j)) as ex:
-        for name, err in ex.map(one, tests):
+        for name, err, info in ex.map(one, tests):
             results[name] = err
             state = "PASS" if err is None else ("KNOWN FAIL" if is_known(name, known) else "FAIL")
-            print(f"{state} {name}" + ("" if err is None else f": {err}"), flush=True)
+            detail = f": {err}" if err is not None else (f": {info}" if info else "")
+            print(f"{state} {name}{detail}", flush=True)
     passed = sum(1 for e in results.values() if e is None)
     kfail = [n for n, e in results.items() if e is not None and is_known(n, known)]
     failed = sum(1 for n, e in results.items() if e is not None and not is_known(n, known))

@@ -1,10 +1,12 @@
 // elm_tb_clk_rst: clocks and resets of the testbench.
 //
 // Function: core clock of 400 MHz (2.5 ns) and safety reference clock of 100 MHz (10 ns) with a
-//   phase offset drawn from the seed, so the two are unrelated. Both resets are asserted at time
-//   0 (asynchronously) and released after ResetCycles cycles of their own clock, at a falling
-//   edge so that the release never coincides with an active edge; assert_reset() asserts both
-//   again asynchronously at any time (reset under traffic).
+//   phase offset drawn from the seed, so the two are unrelated. Both resets fall at 1 ps (from
+//   high, so that the falling edge exists whatever the random initial state and every
+//   asynchronous reset acts before the first clock edge) and are released after ResetCycles
+//   cycles of their own clock, at a falling edge so that the release never coincides with an
+//   active edge; assert_reset() asserts both again asynchronously at any time (reset under
+//   traffic).
 // Latency: rst_no is low for ResetCycles core cycles after time 0.
 module elm_tb_clk_rst #(
     parameter int unsigned ResetCycles = 10  // cycles of reset at start
@@ -27,6 +29,9 @@ module elm_tb_clk_rst #(
     ref_phase_ps = (seed * 2654435761) % (2 * RefHalfPs);
     clk_o = 1'b0;
     clk_ref_o = 1'b0;
+    rst_no = 1'b1;
+    rst_ref_no = 1'b1;
+    #1;
     rst_no = 1'b0;
     rst_ref_no = 1'b0;
     fork

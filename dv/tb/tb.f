@@ -12,5 +12,6 @@ dv/agents/elm_tb_irq.sv
 dv/agents/elm_tb_safety.sv
 dv/assertions/elm_axi_checker.sv
 dv/tb/elm_tb_htif.sv
+dv/tb/elm_tb_perf.sv
 dv/coverage/elm_cov_trace.sv
 dv/tb/tb_elm_core.sv

@@ -9,10 +9,7 @@
 //   cycles (default 20000), +max_cycles=N cycles in all (default 5000000), or a trap when
 //   +no_traps is given. The last line is PASS or FAIL; a failure also makes the exit status
 //   nonzero.
-// Plusargs: +elf=FILE (required), +ref=FILE (Spike reference trace; +compare=0 skips it),
-//   +axi_seed=N, +axi_random=1 (random latency 1-40 cycles, 70% ready/valid, interleaving),
-//   +axi_slverr=LO:HI, +axi_decerr=LO:HI, +no_traps, +snoop_pct=N, +irq_random=N,
-//   +safe_state_at=N.
+// Plusargs: listed under Test set-up.
 module tb_elm_core #(
     parameter string CfgName = "application"  // "application" or "management"
 );
@@ -24,6 +21,7 @@ module tb_elm_core #(
   localparam elm_cfg_pkg::elm_cfg_t Cfg = (CfgName == "management") ? elm_cfg_pkg::ElmCfgMgmt
                                                                       : elm_cfg_pkg::ElmCfgApp;
   localparam int unsigned RetireWidth = Cfg.retire_width;
+  localparam int unsigned DecodeWidth = Cfg.decode_width;
   localparam longint unsigned BootAddr = 64'h8000_0000;
   localparam longint unsigned HtifBase = 64'h4000_0000;  // HTIF page (dv/sw/link.ld)
 
@@ -103,6 +101,16 @@ module tb_elm_core #(
       .trace_o                (trace)
   );
 
+  // A simulated flop applies an asynchronous reset on the reset's falling edge. With a random
+  // initial state the core's reset synchronizers may start low, so their outputs would never
+  // fall and the core's flops would keep random values until the first clock edge. Starting
+  // the synchronizer flops high (one of the random states) makes the fall of rst_n at 1 ps
+  // reach every flop of both clock domains as an edge, as the reset level does in silicon.
+  initial begin : reset_sync_start
+    u_dut.u_rst_sync_core.sync_q = '1;
+    u_dut.u_rst_sync_ref.sync_q  = '1;
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Bus-functional models and checkers
   // ---------------------------------------------------------------------------------------------
@@ -161,24 +169,58 @@ module tb_elm_core #(
 
   elm_tb_htif u_htif (.clk_i(clk));
 
+  // Branch resolution to correct-path rename (signals of the core by hierarchical reference).
+  logic [DecodeWidth*64-1:0] dis_pc;
+  always_comb begin
+    for (int unsigned i = 0; i < DecodeWidth; i++) dis_pc[64*i+:64] = u_dut.dis_uops[i].pc;
+  end
+
+  elm_tb_perf #(
+      .Width(DecodeWidth)
+  ) u_perf (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .resolve_i    (u_dut.br_redirect.valid),
+      .target_i     (u_dut.br_redirect.target),
+      .flush_i      (u_dut.flush),
+      .dis_valid_i  (u_dut.dis_valid),
+      .dis_pc_i     (dis_pc),
+      .icache_read_i(u_dut.u_icache.axi_req_o.ar_valid)
+  );
+
   elm_cov_trace u_cov ();
 
   // ---------------------------------------------------------------------------------------------
   // Test set-up
   // ---------------------------------------------------------------------------------------------
-  elm_tb_mem       image;
-  elm_commit_sb    commit_sb;
-  elm_mem_sb       mem_sb;
-  bit              compare = 1'b1;
-  bit              no_traps = 1'b0;
+  // Plusargs: +elf=FILE (required), +ref=FILE (Spike reference trace; +compare=0 skips it),
+  //   +axi_seed=N, +axi_random=1 (random latency 1-40 cycles, 70% ready/valid, interleaving),
+  //   +axi_latency=N (every read and write answered N cycles after its address, no
+  //   back-pressure: the fixed-latency memory of the streaming benchmark), +axi_slverr=LO:HI,
+  //   +axi_decerr=LO:HI, +axi_drop_read=ADDR and +axi_drop_write=ADDR (hex: the first read, or
+  //   the first write response, of a transaction at ADDR is lost), +axi_late=N (a lost response
+  //   is given N cycles later instead), +no_traps, +snoop_pct=N, +irq_random=N, +safe_state_at=N,
+  //   +reset_at=N (reset under traffic: from cycle N, the first cycle with an AXI read and an AXI
+  //   write open, within 20000 cycles, asserts reset; the memory and the scoreboards restart and
+  //   the program runs again from the start; the test fails if no such cycle comes).
+  elm_tb_mem image;
+  elm_commit_sb commit_sb;
+  elm_mem_sb mem_sb;
+  bit compare = 1'b1;
+  bit no_traps = 1'b0;
   longint unsigned max_cycles = 5000000;
   longint unsigned watchdog = 20000;
   longint unsigned cycle = 0;
   longint unsigned last_retire = 0;
   longint unsigned retired = 0;
   longint unsigned traps = 0;
-  int unsigned     fails = 0;
-  bit              done = 1'b0;
+  int unsigned fails = 0;
+  bit done = 1'b0;
+  string elf_path = "";
+  longint unsigned reset_at = 0;
+  bit reset_armed = 1'b0;
+  int unsigned resets = 0;
+  longint unsigned load_cycle[$];  // retire cycle of every load (statistics per marks pair)
 
   function automatic longint unsigned symbol(string name, bit required);
     longint s = elm_elf_symbol(name);
@@ -208,6 +250,9 @@ module tb_elm_core #(
     automatic int unsigned seed = 1;
     automatic int unsigned rnd = 0;
     automatic int unsigned cmp = 1;
+    automatic int unsigned lat = 0;
+    automatic int unsigned late = 0;
+    automatic longint unsigned drop_addr = 0;
     if (!$value$plusargs("elf=%s", elf)) begin
       $display("tb: +elf=FILE missing");
       fails++;
@@ -219,14 +264,24 @@ module tb_elm_core #(
     void'($value$plusargs("axi_random=%d", rnd));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("watchdog=%d", watchdog));
+    elf_path = elf;
     image = new();
     if (elf != "" && image.load_elf(elf) != 0) begin
       $display("tb: cannot load %s", elf);
       fails++;
     end
     u_axi.mem = image;
-    if (rnd != 0) u_axi.configure(64'(seed), 1, 40, 70, 70, 1'b1);
-    else u_axi.configure(64'(seed), 1, 1, 100, 100, 1'b0);
+    if ($value$plusargs("axi_latency=%d", lat)) begin
+      u_axi.configure(64'(seed), lat, lat, 100, 100, 1'b0);
+    end else if (rnd != 0) begin
+      u_axi.configure(64'(seed), 1, 40, 70, 70, 1'b1);
+    end else begin
+      u_axi.configure(64'(seed), 1, 1, 100, 100, 1'b0);
+    end
+    reset_armed = $value$plusargs("reset_at=%d", reset_at);
+    if ($value$plusargs("axi_drop_read=%h", drop_addr)) u_axi.drop_read(drop_addr);
+    if ($value$plusargs("axi_drop_write=%h", drop_addr)) u_axi.drop_write_rsp(drop_addr);
+    if ($value$plusargs("axi_late=%d", late)) u_axi.late_cycles = late;
     u_axi.ram_base = 64'(Cfg.mem_base);
     u_axi.ram_size = 64'(Cfg.mem_size);
     u_axi.add_device_window(HtifBase, HtifBase + 64'hfff);
@@ -253,6 +308,55 @@ module tb_elm_core #(
     end
     $display("tb: %s configuration, %s, AXI seed %0d%s", CfgName, elf, seed,
              rnd != 0 ? ", random timing" : "");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Reset under traffic (+reset_at=N)
+  // ---------------------------------------------------------------------------------------------
+  // The memory image goes back to the ELF and both scoreboards start again: the program runs
+  // again from the reset address and every retired instruction is compared with Spike's trace
+  // from its first entry.
+  function automatic void restart_program();
+    image.words.delete();
+    if (image.load_elf(elf_path) != 0) begin
+      $display("tb: cannot reload %s", elf_path);
+      fails++;
+    end
+    mem_sb = new(image);
+    mem_sb.ram_base = 64'(Cfg.mem_base);
+    mem_sb.ram_size = 64'(Cfg.mem_size);
+    if (compare) foreach (commit_sb.ref_q[i]) mem_sb.apply_ref(commit_sb.ref_q[i]);
+    commit_sb.ref_idx = 0;
+    commit_sb.dut_hist.delete();
+    u_htif.console = "";
+  endfunction
+
+  function automatic bit traffic_open();
+    return u_axi.rd_q.size() != 0 && (u_axi.aw_q.size() + u_axi.b_q.size()) != 0;
+  endfunction
+
+  initial begin : reset_under_traffic
+    @(posedge clk);
+    if (reset_armed) begin
+      wait (cycle >= reset_at);
+      while (!traffic_open() && cycle < reset_at + 20000) @(posedge clk);
+      if (!traffic_open()) begin
+        $display("tb: no cycle with an AXI read and write open in cycles %0d-%0d", reset_at, cycle);
+        fails++;
+        done = 1'b1;
+        finish_test();
+      end else begin
+        // Assert reset between clock edges (asynchronously), with the transactions open.
+        #(617);
+        $display("tb: reset under traffic at cycle %0d: %0d reads, %0d writes open (%0d %s)",
+                 cycle, u_axi.rd_q.size(), u_axi.aw_q.size() + u_axi.b_q.size(),
+                 commit_sb.compared, "instructions compared before it");
+        u_clk_rst.assert_reset();
+        restart_program();
+        resets++;
+        last_retire = cycle;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -300,6 +404,7 @@ module tb_elm_core #(
           if (compare && commit_sb.check(r)) done = 1'b1;
           if (mem_sb.check(r)) done = 1'b1;
           if (!r.trap && r.mem_kind[1]) u_htif.store(r.mem_addr, r.mem_data, cycle);
+          if (!r.trap && r.mem_kind == 2'd1) load_cycle.push_back(cycle);
         end
       end
       if (u_htif.exited || u_htif.bad_command) done = 1'b1;
@@ -320,6 +425,24 @@ module tb_elm_core #(
       if (done) finish_test();
     end
   end
+
+  // Loads retired between marks 2k and 2k+1: count, first and last retire cycle. For a chain of
+  // dependent loads the spacing (last - first) / (count - 1) is the load-to-use latency, free
+  // of the marks' own cycles.
+  function automatic void report_loads(int unsigned k);
+    int unsigned     n = 0;
+    longint unsigned first = 0;
+    longint unsigned last = 0;
+    foreach (load_cycle[i]) begin
+      if (load_cycle[i] > u_htif.mark_cycle[k] && load_cycle[i] < u_htif.mark_cycle[k+1]) begin
+        if (n == 0) first = load_cycle[i];
+        last = load_cycle[i];
+        n++;
+      end
+    end
+    $display("loads marks %0d-%0d: %0d loads, first retired in cycle %0d, last in cycle %0d", k,
+             k + 1, n, first, last);
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // End of test
@@ -349,7 +472,22 @@ module tb_elm_core #(
       end
     end
     if (mem_sb.errors != 0) fails++;
+    if (reset_armed && resets == 0) begin
+      $display("tb: +reset_at=%0d given, but the program ended before the reset", reset_at);
+      fails++;
+    end
     u_htif.print_marks();
+    void'(u_perf.report("(whole run)", 0, cycle));
+    for (int i = 0; i < 16; i += 2) begin
+      if (u_htif.mark_seen[i] && u_htif.mark_seen[i+1]) begin
+        void'(u_perf.report($sformatf("marks %0d-%0d", i, i + 1), u_htif.mark_cycle[i],
+                            u_htif.mark_cycle[i+1]));
+      end
+    end
+    for (int i = 0; i < 16; i += 2) begin
+      if (u_htif.mark_seen[i] && u_htif.mark_seen[i+1]) report_loads(i);
+    end
+    if (reset_armed) $display("resets under traffic: %0d", resets);
     $display("cycles: %0d", cycle);
     $display("retired: %0d (traps %0d)", retired, traps);
     $display("IPC: %0.3f", (cycle == 0) ? 0.0 : real'(retired) / real'(cycle));

@@ -1,0 +1,53 @@
+// elm_fault.h: helpers of the lost-response programs (fault_*.c), machine mode.
+//
+// The testbench drops one AXI response (the read of a given address, or the B of a write to
+// it); the core, with the bus response timeout msafebto programmed, must turn it into a fault
+// within the timeout. Spike has no bus and no safety CSRs: on Spike (marchid 5, the simulator's
+// registered architecture ID) a program checks that the same accesses complete with the right
+// data, and the safety CSRs are not touched. On the core they are required: an access to them
+// that traps ends the test with exit code 0x502 (illegal instruction in M mode).
+// Addresses: the lines the testbench drops are fixed, in RAM above the image (memory there reads
+// zero until written). The trace differs from Spike's by design (compare=off); the programs
+// check the data and the trap themselves.
+#ifndef ELM_FAULT_H
+#define ELM_FAULT_H
+
+#define VM_M_ONLY
+#include "elm_vm.h"
+
+#define SPIKE_MARCHID 5
+#define CSR_MSAFESTAT 0x7c0
+#define CSR_MSAFESEL 0x7c2
+#define CSR_MSAFEINFO 0x7c3
+#define CSR_MSAFEADDR 0x7c4
+#define CSR_MSAFEBTO 0x7c6
+#define SRC_BUS_TIMEOUT 16
+#define BUS_TIMEOUT 256  // programmed response timeout in core cycles
+// Cycles allowed from the access to the trap handler beyond the timeout: the issue of the
+// access to the AR handshake, and the error's way back through the cache and commit.
+#define TRAP_SLACK 128
+#define FAULT_AREA 0x80100000ull  // first fixed line; the image must end below it
+#define WAY_BYTES 4096ull         // L1 way size in both configurations (set index bits 11:6)
+#define EVICT_LINES 64            // conflicting lines read to evict a line
+
+// CSR access by a macro name of its number.
+#define CSRR_X(n) CSRR(n)
+#define CSRW_X(n, v) CSRW(n, v)
+
+VM_FN int on_spike(void)
+{
+  return CSRR(marchid) == SPIKE_MARCHID;
+}
+
+// Read EVICT_LINES lines that map to the same L1 set as addr (stride WAY_BYTES), so that the
+// line of addr leaves the data cache (written back if dirty).
+VM_FN void evict_line(uint64_t addr)
+{
+  uint64_t sum = 0;
+  for (uint64_t k = 1; k <= EVICT_LINES; k++) {
+    sum += *(volatile uint64_t *)(uintptr_t)(addr + k * WAY_BYTES);
+  }
+  __asm__ volatile("" ::"r"(sum));
+}
+
+#endif
