@@ -15,10 +15,10 @@ What is built
 The top level ``elm_core`` has its final ports. The bus interface unit (``rtl/biu``) is built
 and checked on its own: Verilator ``-Wall`` lint, slang and Yosys elaboration in both
 configurations, and a random smoke test that is not part of the repository. The other units
-are being built in the order of the requirements; the safety unit and the MMU are not built
-yet. Until the safety unit exists, the three fault outputs stay low, the acknowledge inputs are
-unused, and the bus interface's response timers are off (``timeout_i`` tied to 0 inside
-``elm_core``). ``doc/known_issues.rst`` carries the current list of what is missing.
+are being built in the order of the requirements; the MMU is not built yet. The safety unit
+(``rtl/safety``, ``doc/units/safety.rst``) drives the fault outputs and the safe-state grant,
+programs the bus interface's response timers (off after reset) and runs the commit watchdog on
+``clk_ref_i``. ``doc/known_issues.rst`` carries the current list of what is missing.
 
 Configurations
 --------------
@@ -54,13 +54,18 @@ Port            Dir  Width  Description
 ``rst_ni``      in   1      core reset, active low; asserted asynchronously, released
                             synchronously inside (``elm_rst_sync``, two flops)
 ``clk_ref_i``   in   1      safety reference clock, 100 MHz, unrelated to ``clk_i`` (commit
-                            watchdog; the watchdog is not built yet)
+                            watchdog)
 ``rst_ref_ni``  in   1      reference-clock reset, active low, same scheme as ``rst_ni``
 ==============  ===  =====  ==================================================================
 
 Every control output takes its reset value while ``rst_ni`` is low. The only signals that
 cross between the two clocks belong to the watchdog and go through the common synchronizer
-cells inside the core; the integrator adds no crossing logic.
+cells inside the core; the integrator adds no crossing logic. Assert ``rst_ni`` and
+``rst_ref_ni`` together (release may differ): the watchdog's crossing cells need both of their
+sides reset together, and a reset of one domain alone can leave a false expiry or a lost
+timeout value in flight. The reference clock must run while the core is out of reset; the crossings
+are specified for a core clock between a fifth and about 85 times the reference clock
+(``doc/units/safety.rst``, "Commit watchdog").
 
 Static configuration
 --------------------
@@ -126,12 +131,13 @@ Ordering and outstanding transactions:
   matching AW (AXI4 allows it); a slave may hold ``WREADY`` low until it has the AW.
 * ``RREADY`` and ``BREADY`` may be low when the core's response buffers are full.
 
-Response timeouts (built in the bus interface, off in this release):
-with a non-zero timeout, a transaction that waits longer than the timeout for its next R beat
-or its B is answered inside the core with SLVERR, and its ID is not reused until the late
-response has arrived; the late response is accepted and discarded. An ID whose response never
-comes stays unused until reset. The timeout is programmed by the safety unit, which is not
-built yet; until then the core waits for every response.
+Response timeouts: software programs the timeout in core cycles through the safety CSR
+``msafebto`` (``doc/registers.rst``); it is 0 (timers off, the core waits for every response)
+after reset. With a non-zero timeout, a transaction that waits longer than the timeout for its
+next R beat or its B is answered inside the core with SLVERR, recorded by the safety unit as an
+uncorrected error (``fault_uncorrected_o``), and its ID is not reused until the late response
+has arrived; the late response is accepted and discarded. An ID whose response never comes
+stays unused until reset.
 
 Snoop channel
 -------------
@@ -189,17 +195,26 @@ Port                         Dir  Width  Domain  Reset  Description
 ``safe_state_grant_o``       out  1      clk_i   0      core quiesced: no AXI transaction open
 ===========================  ===  =====  ======  =====  =====================================
 
-Protocol: each fault output is a level that, once raised, stays high until the safety manager
-raises its acknowledge; the acknowledge is a level or a pulse of at least one ``clk_i`` cycle.
-The safety manager raises ``safe_state_req_i`` and holds it; the core raises
-``safe_state_grant_o`` (one cycle after the condition, from a flop) while the request is high
-and the bus interface reports no transaction open and nothing accepted but not issued,
-including IDs still waiting for a late response.
+Protocol: each fault output is a flop that, once raised, stays high until the rising edge of
+its acknowledge; the acknowledge is a level or a pulse of at least one ``clk_i`` cycle, and
+each new fault needs a new rising edge. An error recorded in the cycle of the acknowledge
+keeps the output high. Severities: corrected (a single-bit error, or a parity error recovered
+by refetch), uncorrected (an error contained in the core: a bus timeout, a write-back bus
+error, an uncorrectable array error that software sees as an exception or interrupt), fatal
+(the commit watchdog, or an uncorrectable error that has left the core's control). Software
+reads the details in the eight error records (``doc/registers.rst``).
 
-Built now: the fault outputs are tied low (the safety unit, which records faults, is not
-built). The grant is ``safe_state_req_i`` and the bus interface's idle flag, registered; the
-core does not yet stop issuing new requests while the request is high, so the grant can fall
-again if a requester starts a new transaction.
+The safety manager raises ``safe_state_req_i`` and holds it. The core then halts (no new
+fetch, no retirement, no trap or interrupt) and its bus interface grants no new AR or AW;
+transactions already accepted complete. ``safe_state_grant_o`` (a flop) rises once the bus
+interface has been idle (no transaction open, nothing held in its slices, no ID waiting for a
+late response) for two cycles under the halt, at the earliest three cycles after the request,
+and stays high while the request is high. When the
+request falls, grant, halt and quiesce fall together and the core resumes where it stopped. A
+fatal fault also requests the safe state by itself while ``msafectl.FATAL_SAFE`` is set (the
+reset value); that request holds until reset. With the bus timers off, a response that never
+comes keeps the grant low for good; the commit watchdog (when programmed) reports the hang as
+a fatal fault.
 
 Retire trace
 ------------
@@ -274,5 +289,9 @@ What was run for this guide
 
 The port tables were read from ``rtl/top/elm_core.sv`` and ``rtl/pkg/elm_bus_pkg.sv``. The AXI4
 profile of the bus interface was checked by its assertions in a smoke test against a reordering
-slave model (both configurations). No whole-core simulation, synthesis or timing run stands
-behind this guide yet.
+slave model (both configurations). The corrected-fault output with its acknowledge (by the
+testbench's safety-manager model), the programming of the response timeout and the safety
+registers are exercised at the top level by ``safety_csr`` and ``safety_ic_parity``
+(``dv/tests/top.list``, Management configuration). The safe-state handshake and the watchdog
+are checked only by the safety unit's own testbench, not at the top level. No synthesis or timing
+run stands behind this guide yet.

@@ -100,13 +100,58 @@ Addr     Name            Access  Reset         Fields and notes
 with reset "--" hold data only and are not reset.
 
 Differences from Spike's default model that a comparison must allow for: ``marchid`` (Spike
-reports its own ID), ``mie``/``mip`` bit 16, and the PMP CSRs (run Spike with
+reports its own ID), ``mie``/``mip`` bit 16, the custom safety registers (Spike has none and
+raises an illegal-instruction exception), and the PMP CSRs (run Spike with
 ``--pmpregions=0``). Cycle counts differ by design.
+
+Custom machine-mode safety registers
+------------------------------------
+
+The safety unit (``rtl/safety``, ``doc/units/safety.rst``) implements nine registers in the
+privileged specification's custom machine-level read/write range 0x7C0-0x7FF. The CSR file
+forwards every access of the range to the unit; the generic checks above apply (M mode only),
+and the unit adds its own: a write to a read-only register, and any access to 0x7C9-0x7FF, is an
+illegal instruction. CSRRS and CSRRC with ``x0`` (and CSRRSI/CSRRCI with 0) do not write and are
+legal reads of the read-only registers. The C register header is ``sw/elm_safety_regs.h``.
+
+=======  ===========  ======  =====  ==========================================================
+Addr     Name         Access  Reset  Fields and notes
+=======  ===========  ======  =====  ==========================================================
+0x7C0    msafestat    RO      0      [7:0] valid bit of each record, [8] overflow, [9]
+                                     dropped, [10] watchdog expired, [11] hardware-error
+                                     request pending, [12] ``fault_corrected_o``, [13]
+                                     ``fault_uncorrected_o``, [14] ``fault_fatal_o``, [15]
+                                     safe state requested, [16] ``safe_state_grant_o``, [17]
+                                     fatal safe-state request latched
+0x7C1    msafeclr     WO      --     reads 0; a write of 1 frees record *k* ([7:0]) and clears
+                                     overflow [8], dropped [9], watchdog expired [10], one cycle
+                                     after the write
+0x7C2    msafesel     RW      0      [2:0] record shown by ``msafeinfo`` and ``msafeaddr``
+0x7C3    msafeinfo    RO      0      selected record: [0] valid, [3:2] severity (1 corrected,
+                                     2 uncorrected, 3 fatal), [12:8] source ID, [23:16]
+                                     syndrome of the last event, [47:32] count (saturating);
+                                     0 if the record is invalid
+0x7C4    msafeaddr    RO      0      selected record: [55:0] address (per source); 0 if invalid
+0x7C5    msafeinj     RW      0      [0] ARM (cleared when the array takes the injection), [1]
+                                     DOUBLE, [2] FIRED (RO; cleared by writing ARM = 1), [11:8]
+                                     array ID, [23:16] BIT0, [31:24] BIT1
+0x7C6    msafebto     RW      0      [15:0] bus response timeout in core cycles; 0 = timers off
+0x7C7    msafewdt     RW      0      [31:0] commit watchdog timeout in safety reference cycles;
+                                     0 = off; WARL: 1-15 are stored as 16
+0x7C8    msafectl     RW      1      [0] FATAL_SAFE: a fatal event requests the safe state
+=======  ===========  ======  =====  ==========================================================
+
+Unlisted bits read zero and ignore writes. Source IDs: 0 I-cache tag, 1 I-cache data, 2 D-cache
+tag, 3 D-cache data, 4-10 TLBs, walk cache, register files and ROB (no events yet), 16 bus
+response timeout, 17 write-back bus error, 18 watchdog. Injection array IDs are the source IDs
+0-15; only the I-cache arrays (0 and 1) have an injection hook in this release. Top-level
+tests (``dv/tests/top.list``): ``safety_csr`` (every register and field above, self-checking:
+Spike has no model of them), ``safety_ic_parity`` and ``safety_ic_inject`` (I-cache injection
+and its records); ``dv/tests/known_fail.list`` gives the configurations where they fail and
+why.
 
 Not built yet
 -------------
 
-* Custom machine-mode safety CSRs (error records, fault injection, watchdog control) in the
-  custom M range 0x7C0-0x7FF: not built; accesses are illegal.
 * PMP regions (the MMU), hardware performance events, ``menvcfg``, ``senvcfg``, ``mseccfg``,
   debug and trigger CSRs: not built; accesses other than the PMP CSRs above are illegal.

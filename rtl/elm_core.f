@@ -21,6 +21,7 @@ rtl/pkg/elm_mem_pkg.sv
 -f rtl/dcache/dcache.f
 -f rtl/commit/commit.f
 -f rtl/biu/biu.f
+-f rtl/safety/safety.f
 // Level 3: top (the configuration wrapper rtl/top/elm_core_top.sv is given to the tools
 // separately, as their top file)
 rtl/top/elm_core.sv

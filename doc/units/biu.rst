@@ -41,6 +41,9 @@ Port               Dir     Type                        Function
 ``axi_rsp_i``      in      ``axi_rsp_t``               the AXI4 master (B, R, AW/W/AR ready)
 ``timeout_i``      in      ``logic [15:0]``            response timeout in cycles, 0 = timers off
 ``timeout_o``      out     ``biu_timeout_t``           one-cycle event: a transaction timed out
+``quiesce_i``      in      logic                       safe state: grant no new AR or AW
+``b_err_o``        out     ``logic [NumPorts]``        a slave B with SLVERR/DECERR was delivered to
+                                                       the port (registered, one cycle)
 ``idle_o``         out     logic                       no transaction open, nothing held
 =================  ======  ==========================  =========================================
 
@@ -49,7 +52,12 @@ stores, 3 I-cache refill reads. Each port is an AXI4 slave port with its own loc
 starting at 0 (up to 16 local IDs per direction; a requester may use fewer). ``timeout_i`` is
 registered inside before use. ``timeout_o`` (``elm_biu_pkg::biu_timeout_t``) carries ``valid``,
 ``write``, ``port`` and the requester's local ``id``; it is registered and valid for one cycle
-per timed-out transaction, for the safety unit.
+per timed-out transaction, for the safety unit. ``quiesce_i`` (from the safety unit's safe-state
+sequencing) removes every port from the AR and AW arbitration; accepted writes still take their
+W beats and every open transaction gets its response, so ``idle_o`` rises once the open
+transactions are done. ``b_err_o`` carries, per port, the slave's SLVERR/DECERR write
+responses (not the answers the unit generates after a timeout); ``elm_core`` reports the
+write-back port's to the safety unit.
 
 External ID allocation
 ----------------------

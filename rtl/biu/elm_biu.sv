@@ -31,6 +31,9 @@ module elm_biu #(
     // ---- Timers -------------------------------------------------------------------------------
     input logic [15:0] timeout_i,  // response timeout in cycles, 0 = timers off
     output elm_biu_pkg::biu_timeout_t timeout_o,  // one-cycle event per timed-out transaction
+    // ---- Safe state and error events ----------------------------------------------------------
+    input logic quiesce_i,  // grant no new AR or AW (open transactions finish)
+    output logic [NumPorts-1:0] b_err_o,  // slave B with SLVERR/DECERR delivered to the port
     // ---- Status -------------------------------------------------------------------------------
     output logic idle_o  // no transaction open, nothing held
 );
@@ -173,11 +176,13 @@ module elm_biu #(
   assign aw_id_ok = free_any;
   assign ar_id_ok = free_two | (free_any & wr_held & ~(|aw_elig));
 
+  // quiesce_i (safe state) stops new grants only: accepted writes still get their W beats and
+  // every open transaction its response, so the unit drains to idle.
   for (genvar p = 0; p < NumPorts; p++) begin : gen_elig
     assign aw_elig[p] = port_req_i[p].aw_valid & ~busy_wr[p][port_req_i[p].aw.id]
-                      & aw_push_ready & wo_push_ready & aw_id_ok;
+                      & aw_push_ready & wo_push_ready & aw_id_ok & ~quiesce_i;
     assign ar_elig[p] = port_req_i[p].ar_valid & ~busy_rd[p][port_req_i[p].ar.id]
-                      & ar_push_ready & ar_id_ok;
+                      & ar_push_ready & ar_id_ok & ~quiesce_i;
   end
 
   // Every grant is accepted (eligibility includes room downstream), so advance with valid.
@@ -497,6 +502,27 @@ module elm_biu #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Bus-error events: a slave B with SLVERR or DECERR delivered to its requester, registered.
+  // Answers the unit generates after a timeout are not included (timeout_o reports those).
+  // ---------------------------------------------------------------------------------------------
+  logic [NumPorts-1:0] b_err_q;
+  logic [NumPorts-1:0] b_err_d;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_b_err
+    assign b_err_d[p] = b_dlv & b_head.resp[1] & (tbl_port[b_dlv_ext] == port_idx_t'(p));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : b_err_regs
+    if (!rst_ni) begin
+      b_err_q <= '0;
+    end else begin
+      b_err_q <= b_err_d;
+    end
+  end
+
+  assign b_err_o = b_err_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Idle: every ID free (no transaction open or quarantined) and nothing held in a slice
   // ---------------------------------------------------------------------------------------------
   assign idle_o = (&free_vec) & (ar_count == '0) & (aw_count == '0) & (w_count == '0)
@@ -647,6 +673,10 @@ module elm_biu #(
   else $error("elm_biu: slave B changed before BREADY");
 
   // Grants.
+  a_quiesce_no_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quiesce_i |-> !(ar_gnt_valid || aw_gnt_valid))
+  else $error("elm_biu: AR or AW granted while quiesced");
   a_ar_gnt_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ar_gnt))
   else $error("elm_biu: AR grant is not one-hot");

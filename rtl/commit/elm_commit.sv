@@ -4,7 +4,9 @@
 //   to Cfg.retire_width per cycle in program order (at most one store, SC or AMO), takes
 //   exceptions and interrupts at the ROB head (elm_trap), performs MRET, SRET, WFI, FENCE.I and
 //   SFENCE.VMA, and holds the CSRs and privilege level (elm_csr). doc/units/commit.rst
-//   specifies the rules.
+//   specifies the rules. For the safety unit: takes ExcHardwareError before the head while
+//   hw_err_i is high, holds every head event while halt_i (safe state) is high, forwards CSRs
+//   0x7C0-0x7FF (doc/units/safety.rst).
 // Latency: an entry completed in cycle c retires in c + 1 at the earliest. A head event decided
 //   in cycle t raises flush_o and redirect_o in t + 1 (one cycle); the CSR and privilege
 //   updates of the event are visible from t + 1. retire_o and lsu_o.ld_count/st_valid are
@@ -34,6 +36,14 @@ module elm_commit
     // ---- CSR access (ALU 0, instruction at the ROB head) ----------------------------------------
     input  csr_req_t                           csr_req_i,        // access
     output csr_rsp_t                           csr_rsp_o,        // old value, illegal (same cycle)
+    // ---- Safety unit ----------------------------------------------------------------------------
+    output csr_req_t                           safe_csr_req_o,   // access in 0x7C0-0x7FF
+    input  csr_rsp_t                           safe_csr_rsp_i,   // its answer (same cycle)
+    input  logic                               hw_err_i,         // take ExcHardwareError at head
+    input  xlen_t                              hw_err_tval_i,    // its mtval
+    output logic                               hw_err_ack_o,     // that trap decided (one cycle)
+    input  logic                               halt_i,           // safe state: no head event
+    output logic                               wfi_o,            // a WFI waits at the head
     // ---- Retirement -----------------------------------------------------------------------------
     output retire_map_t [Cfg.retire_width-1:0] retire_o,         // mappings to rename
     output commit_lsu_t                        lsu_o,            // loads/store retired, head
@@ -66,17 +76,18 @@ module elm_commit
 
   // What the head does this cycle.
   typedef enum logic [3:0] {
-    EvWait    = 4'd0,  // nothing retires (empty, not done, or waiting)
-    EvRetire  = 4'd1,  // a group of plain entries retires
-    EvIrq     = 4'd2,  // interrupt before the head
-    EvExc     = 4'd3,  // exception of the head
-    EvRefetch = 4'd4,  // flush and refetch the head
+    EvWait    = 4'd0,   // nothing retires (empty, not done, or waiting)
+    EvRetire  = 4'd1,   // a group of plain entries retires
+    EvIrq     = 4'd2,   // interrupt before the head
+    EvExc     = 4'd3,   // exception of the head
+    EvRefetch = 4'd4,   // flush and refetch the head
     EvMret    = 4'd5,
     EvSret    = 4'd6,
-    EvWfi     = 4'd7,  // WFI retires
-    EvFenceI  = 4'd8,  // FENCE.I retires, I-cache invalidated
-    EvSfence  = 4'd9,  // SFENCE.VMA retires
-    EvCsr     = 4'd10  // CSR access retires alone
+    EvWfi     = 4'd7,   // WFI retires
+    EvFenceI  = 4'd8,   // FENCE.I retires, I-cache invalidated
+    EvSfence  = 4'd9,   // SFENCE.VMA retires
+    EvCsr     = 4'd10,  // CSR access retires alone
+    EvHwErr   = 4'd11   // hardware-error exception before the head (safety unit request)
   } head_event_e;
 
   // ---------------------------------------------------------------------------------------------
@@ -158,6 +169,8 @@ module elm_commit
       .csr_req_i    (csr_req_i),
       .csr_en_i     (!flush_q),
       .csr_rsp_o    (csr_rsp_o),
+      .safe_req_o   (safe_csr_req_o),
+      .safe_rsp_i   (safe_csr_rsp_i),
       .retire_cnt_i (retire_cnt),
       .fflags_i     (retire_fflags),
       .fs_dirty_i   (retire_fs_dirty),
@@ -297,13 +310,30 @@ module elm_commit
     endcase
   end
 
+  // A waiting WFI at the head (for the watchdog's pause).
+  logic wfi_head;
+
+  assign wfi_head = slot[0].valid && slot[0].done && !head_exc && !slot[0].refetch
+                    && (slot[0].payload.sys_op == SysWfi);
+
+  // To the safety unit: the hardware-error trap is decided; WFI waits (watchdog pause).
+  always_comb begin : safety_status
+    hw_err_ack_o = (event_sel == EvHwErr);
+    wfi_o        = wfi_head && (event_sel == EvWait);
+  end
+
+  // The safety unit's halt (safe state) stops every head event: nothing retires or traps.
   always_comb begin : event_select
     event_sel = EvWait;
-    if (!flush_q && slot[0].valid) begin
-      if (slot[0].done && !head_exc && !slot[0].refetch && (slot[0].payload.sys_op == SysWfi)) begin
-        // WFI retires as soon as an interrupt is pending in mie; an enabled one is then taken
-        // before the next instruction.
-        event_sel = wfi_wake ? EvWfi : EvWait;
+    if (!flush_q && slot[0].valid && !halt_i) begin
+      if (wfi_head) begin
+        // WFI retires as soon as an interrupt is pending in mie, or a hardware error is
+        // requested; an enabled interrupt or the error is then taken before the next
+        // instruction.
+        event_sel = (wfi_wake || hw_err_i) ? EvWfi : EvWait;
+      end else if (hw_err_i && interruptible) begin
+        // Above every interrupt: an uncorrectable error with no instruction of its own.
+        event_sel = EvHwErr;
       end else if (irq_valid_q && interruptible) begin
         event_sel = EvIrq;
       end else if (slot[0].done) begin
@@ -388,11 +418,17 @@ module elm_commit
   always_comb begin : trap_event
     trap              = '0;
     trap.epc          = slot[0].payload.pc;
-    trap.valid        = (event_sel == EvIrq) || (event_sel == EvExc);
+    trap.valid        = (event_sel == EvIrq) || (event_sel == EvExc) || (event_sel == EvHwErr);
     trap.is_interrupt = (event_sel == EvIrq);
     trap.cause        = (event_sel == EvIrq) ? irq_cause_q : 5'(exc_cause);
     trap.to_s         = (event_sel == EvIrq) ? irq_to_s_q : exc_to_s;
     trap.tval         = (event_sel == EvIrq) ? '0 : exc_tval;
+    // The hardware error is never delegated (cause 19 is beyond medeleg).
+    if (event_sel == EvHwErr) begin
+      trap.cause = 5'(ExcHardwareError);
+      trap.to_s  = 1'b0;
+      trap.tval  = hw_err_tval_i;
+    end
   end
 
   assign mret = (event_sel == EvMret);
@@ -408,6 +444,7 @@ module elm_commit
     unique case (event_sel)
       EvIrq:              redirect_target_d = irq_target_q;
       EvExc:              redirect_target_d = exc_target;
+      EvHwErr:            redirect_target_d = {mtvec[XLen-1:2], 2'b00};
       EvRefetch:          redirect_target_d = slot[0].payload.pc;
       EvMret:             redirect_target_d = mepc;
       EvSret:             redirect_target_d = sepc;
@@ -562,6 +599,15 @@ module elm_commit
       trap.valid || mret || sret || (csr_req_i.valid && csr_req_i.write)
   ))
   else $error("elm_commit: interrupt taken from a choice made before a CSR state change");
+
+  a_hw_err_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hw_err_ack_o |-> (hw_err_i && !halt_i))
+  else $error("elm_commit: hardware-error trap without a request");
+
+  a_halt_no_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    halt_i |-> ((retire_mask == '0) && !trap.valid))
+  else $error("elm_commit: retirement or trap while halted");
 
   a_trap_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({trap.valid, mret, sret}))

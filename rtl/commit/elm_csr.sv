@@ -32,6 +32,9 @@ module elm_csr
     input csr_req_t csr_req_i,  // access at the ROB head
     input logic csr_en_i,  // the access may take effect
     output csr_rsp_t csr_rsp_o,  // old value and illegal
+    // ---- Custom CSR window 0x7C0-0x7FF (safety unit) --------------------------------------------
+    output csr_req_t safe_req_o,  // the access, valid once allowed to take effect
+    input csr_rsp_t safe_rsp_i,  // its old value and illegal (same cycle)
     // ---- Retirement -----------------------------------------------------------------------------
     input logic [$clog2(Cfg.retire_width+1)-1:0] retire_cnt_i,  // instructions retired
     input fflags_t fflags_i,  // flags of retiring FP ops
@@ -262,10 +265,12 @@ module elm_csr
   logic         cnt_hit;  // a counter CSR (elm_csr_counters)
   xlen_t        cnt_rdata;  // its value
   logic         is_pmpaddr;  // pmpaddr0..15
+  logic         is_safety;  // custom machine read/write window 0x7C0-0x7FF (safety unit)
 
   assign addr = csr_req_i.addr;
   assign is_counter = (addr[11:5] == 7'b1100_000);
   assign is_pmpaddr = (addr[11:4] == 8'h3B);
+  assign is_safety = (addr[11:6] == 6'b011111);
 
   always_comb begin : read_mux
     exists = 1'b1;
@@ -304,9 +309,9 @@ module elm_csr
       CsrMhartid:    rdata = hart_id_i;
       CsrMconfigptr: rdata = '0;
       default: begin
-        // Counters (elm_csr_counters); pmpaddr0..15 read zero.
-        exists = cnt_hit || is_pmpaddr;
-        rdata  = cnt_rdata;
+        // Counters (elm_csr_counters); pmpaddr0..15 read zero; the safety unit's window.
+        exists = cnt_hit || is_pmpaddr || is_safety;
+        rdata  = is_safety ? safe_rsp_i.rdata : cnt_rdata;
       end
     endcase
   end
@@ -336,7 +341,14 @@ module elm_csr
   assign unused_read = csr_req_i.read;
 
   assign csr_rsp_o.rdata = rdata;
-  assign csr_rsp_o.illegal = !exists || !priv_ok;
+  assign csr_rsp_o.illegal = !exists || !priv_ok || (is_safety && safe_rsp_i.illegal);
+
+  // The safety unit answers from addr and write alone and applies its own read-modify-write;
+  // valid tells it that the access passed the privilege check and may take effect.
+  always_comb begin : safe_csr_fwd
+    safe_req_o       = csr_req_i;
+    safe_req_o.valid = csr_req_i.valid && csr_en_i && is_safety && priv_ok;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Write value

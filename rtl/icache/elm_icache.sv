@@ -11,7 +11,11 @@
 //   invalidate_i starts a flash invalidate: ready_o low from that cycle until done, the F1
 //   lookup of that cycle answers hit = 0, refills in flight finish and are then cleared too;
 //   AXI4 read channels.
-// Errors: err_o is a one-cycle event per parity error found on a lookup.
+// Errors: err_o is a one-cycle event per parity error found on a lookup (syndrome[4] set for a
+//   tag error, [3:0] the failing data words). Fault injection: while inj_tag_arm_i
+//   (inj_data_arm_i) is high, the next tag (data) word written has bit inj_bit0_i, and with
+//   inj_double_i also bit inj_bit1_i, inverted after its parity is computed; inj_tag_fire_o
+//   (inj_data_fire_o) is high in the cycle of that write.
 module elm_icache
   import elm_pkg::*;
   import elm_bus_pkg::*;
@@ -21,20 +25,28 @@ module elm_icache
     parameter type axi_rsp_t = elm_bus_pkg::elm_axi_rsp_t  // AXI4 response channels
 ) (
     // ---- Clock and reset -----------------------------------------------------------------------
-    input  logic        clk_i,         // core clock
-    input  logic        rst_ni,        // asynchronous reset, active low
+    input  logic              clk_i,           // core clock
+    input  logic              rst_ni,          // asynchronous reset, active low
     // ---- Fetch port ----------------------------------------------------------------------------
-    input  icache_req_t req_i,         // fetch request (F0)
-    output logic        ready_o,       // request accepted this cycle
-    input  logic        kill_i,        // drop the request in F1
-    output icache_rsp_t rsp_o,         // response (F2)
+    input  icache_req_t       req_i,           // fetch request (F0)
+    output logic              ready_o,         // request accepted this cycle
+    input  logic              kill_i,          // drop the request in F1
+    output icache_rsp_t       rsp_o,           // response (F2)
     // ---- Maintenance ---------------------------------------------------------------------------
-    input  logic        invalidate_i,  // FENCE.I: invalidate every line
+    input  logic              invalidate_i,    // FENCE.I: invalidate every line
     // ---- AXI4 read port ------------------------------------------------------------------------
-    output axi_req_t    axi_req_o,     // AR channel, R ready (AW, W never valid)
-    input  axi_rsp_t    axi_rsp_i,     // AR ready, R channel
+    output axi_req_t          axi_req_o,       // AR channel, R ready (AW, W never valid)
+    input  axi_rsp_t          axi_rsp_i,       // AR ready, R channel
     // ---- Error reporting -----------------------------------------------------------------------
-    output array_err_t  err_o          // parity error found on a lookup
+    output array_err_t        err_o,           // parity error found on a lookup
+    // ---- Fault injection (safety unit) ---------------------------------------------------------
+    input  logic              inj_tag_arm_i,   // corrupt the next tag word written
+    input  logic              inj_data_arm_i,  // corrupt the next data word written
+    input  logic        [7:0] inj_bit0_i,      // bit to invert in that word
+    input  logic              inj_double_i,    // also invert inj_bit1_i
+    input  logic        [7:0] inj_bit1_i,      // second bit to invert
+    output logic              inj_tag_fire_o,  // the corrupted tag word is written this cycle
+    output logic              inj_data_fire_o  // the corrupted data word is written this cycle
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -237,7 +249,28 @@ module elm_icache
       .parity_o(wr_tag_par)
   );
 
-  assign wr_tag_word = {wr_tag_par, wr_tag};
+  // Fault injection: the inverted bits are applied after the parity, so the stored word fails
+  // its check on the next lookup. A position at or beyond the word width inverts nothing.
+  logic [DataWordWidth-1:0] inj_data_mask;
+  logic [ TagWordWidth-1:0] inj_tag_mask;
+  logic [DataWordWidth-1:0] wr_word_st;  // data word as stored
+  logic [ TagWordWidth-1:0] wr_tag_st;  // tag word as stored
+
+  for (genvar b = 0; b < DataWordWidth; b++) begin : gen_inj_data_mask
+    assign inj_data_mask[b] = inj_data_arm_i && ((inj_bit0_i == 8'(b))
+                              || (inj_double_i && (inj_bit1_i == 8'(b))));
+  end
+
+  for (genvar b = 0; b < TagWordWidth; b++) begin : gen_inj_tag_mask
+    assign inj_tag_mask[b] = inj_tag_arm_i && ((inj_bit0_i == 8'(b))
+                             || (inj_double_i && (inj_bit1_i == 8'(b))));
+  end
+
+  assign wr_tag_word     = {wr_tag_par, wr_tag};
+  assign wr_word_st      = wr_word ^ inj_data_mask;
+  assign wr_tag_st       = wr_tag_word ^ inj_tag_mask;
+  assign inj_data_fire_o = inj_data_arm_i && rf_wr_valid;
+  assign inj_tag_fire_o  = inj_tag_arm_i && rf_wr_last;
 
   // RAMs, one tag and one data RAM per way.
   logic   [NumWays-1:0][ TagWordWidth-1:0] tag_rdata;
@@ -265,7 +298,7 @@ module elm_icache
         .req_i  (tag_req),
         .we_i   (tag_we),
         .addr_i (tag_we ? wr_set : set0),
-        .wdata_i(wr_tag_word),
+        .wdata_i(wr_tag_st),
         .rdata_o(tag_rdata[w])
     );
 
@@ -277,7 +310,7 @@ module elm_icache
         .req_i  (data_req),
         .we_i   (data_we),
         .addr_i (data_addr),
-        .wdata_i(wr_word),
+        .wdata_i(wr_word_st),
         .rdata_o(data_rdata[w])
     );
   end
@@ -590,6 +623,9 @@ module elm_icache
   end
   if (Cfg.mem_size < 64'd4096) begin : gen_chk_mem
     $fatal(1, "Cfg.mem_size must be at least one page");
+  end
+  if (DataWordWidth > 256 || TagWordWidth > 256) begin : gen_chk_inj_width
+    $fatal(1, "elm_icache: an injection bit position (8 bits) must reach every stored bit");
   end
 
 `ifndef SYNTHESIS

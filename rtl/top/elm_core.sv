@@ -69,6 +69,15 @@ module elm_core
   localparam int unsigned BiuPortIcache = 3;  // I-cache line refills
   localparam int unsigned NumBiuPorts = 4;
 
+  // Array error ports of the safety unit.
+  localparam int unsigned ErrPortIcache = 0;  // I-cache tag and data parity
+  localparam int unsigned ErrPortDcache = 1;  // D-cache tag parity and data SECDED
+  localparam int unsigned NumErrPorts = 2;
+
+  // Injection array IDs with a hook (elm_safety_pkg source IDs 0..15).
+  localparam int unsigned InjIcTag = 32'(elm_safety_pkg::SrcIcTag);
+  localparam int unsigned InjIcData = 32'(elm_safety_pkg::SrcIcData);
+
   // ---------------------------------------------------------------------------------------------
   // Resets: asynchronous assertion, release synchronized to each clock
   // ---------------------------------------------------------------------------------------------
@@ -173,6 +182,27 @@ module elm_core
   axi_rsp_t                  [NumBiuPorts-1:0] biu_rsp;
   logic                                        biu_idle;
   elm_biu_pkg::biu_timeout_t                   biu_timeout;
+  logic                      [NumBiuPorts-1:0] biu_b_err;
+
+  // Safety unit
+  logic                                        core_halt;
+  logic                                        bus_quiesce;
+  logic                      [           15:0] bus_timeout;
+  csr_req_t                                    safe_csr_req;
+  csr_rsp_t                                    safe_csr_rsp;
+  logic                                        hw_err_valid;
+  xlen_t                                       hw_err_tval;
+  logic                                        hw_err_ack;
+  logic                                        wfi_wait;
+  logic                                        ic_inj_tag_fire;
+  logic                                        ic_inj_data_fire;
+  logic                                        ic_inj_tag_arm;
+  logic                                        ic_inj_data_arm;
+  logic                      [            7:0] ic_inj_bit0;
+  logic                                        ic_inj_double;
+  logic                      [            7:0] ic_inj_bit1;
+  icache_req_t                                 ic_req_gated;
+  logic                                        ic_ready_gated;
 
   // ---------------------------------------------------------------------------------------------
   // Front end and L1 instruction cache
@@ -184,7 +214,7 @@ module elm_core
       .rst_ni           (rst_core_n),
       .boot_addr_i      (boot_addr_i),
       .ic_req_o         (ic_req),
-      .ic_ready_i       (ic_ready),
+      .ic_ready_i       (ic_ready_gated),
       .ic_kill_o        (ic_kill),
       .ic_rsp_i         (ic_rsp),
       .fetch_valid_o    (fetch_valid),
@@ -195,21 +225,36 @@ module elm_core
       .bp_update_i      (bp_update)
   );
 
+  // Safe state: no new fetch while the core is halted (request and ready both held low, so the
+  // front end sees a busy cache and retries).
+  always_comb begin : fetch_halt
+    ic_req_gated       = ic_req;
+    ic_req_gated.valid = ic_req.valid && !core_halt;
+    ic_ready_gated     = ic_ready && !core_halt;
+  end
+
   elm_icache #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_icache (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_core_n),
-      .req_i       (ic_req),
-      .ready_o     (ic_ready),
-      .kill_i      (ic_kill),
-      .rsp_o       (ic_rsp),
-      .invalidate_i(ic_invalidate),
-      .axi_req_o   (biu_req[BiuPortIcache]),
-      .axi_rsp_i   (biu_rsp[BiuPortIcache]),
-      .err_o       (ic_err)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .req_i          (ic_req_gated),
+      .ready_o        (ic_ready),
+      .kill_i         (ic_kill),
+      .rsp_o          (ic_rsp),
+      .invalidate_i   (ic_invalidate),
+      .axi_req_o      (biu_req[BiuPortIcache]),
+      .axi_rsp_i      (biu_rsp[BiuPortIcache]),
+      .err_o          (ic_err),
+      .inj_tag_arm_i  (ic_inj_tag_arm),
+      .inj_data_arm_i (ic_inj_data_arm),
+      .inj_bit0_i     (ic_inj_bit0),
+      .inj_double_i   (ic_inj_double),
+      .inj_bit1_i     (ic_inj_bit1),
+      .inj_tag_fire_o (ic_inj_tag_fire),
+      .inj_data_fire_o(ic_inj_data_fire)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -402,6 +447,13 @@ module elm_core
       .br_update_i    (br_update),
       .csr_req_i      (csr_req),
       .csr_rsp_o      (csr_rsp),
+      .safe_csr_req_o (safe_csr_req),
+      .safe_csr_rsp_i (safe_csr_rsp),
+      .hw_err_i       (hw_err_valid),
+      .hw_err_tval_i  (hw_err_tval),
+      .hw_err_ack_o   (hw_err_ack),
+      .halt_i         (core_halt),
+      .wfi_o          (wfi_wait),
       .retire_o       (retire_map),
       .lsu_o          (commit_lsu),
       .sq_drained_i   (sq_drained),
@@ -436,34 +488,112 @@ module elm_core
       .port_rsp_o(biu_rsp),
       .axi_req_o (axi_req_o),
       .axi_rsp_i (axi_rsp_i),
-      .timeout_i (16'd0),
+      .timeout_i (bus_timeout),
       .timeout_o (biu_timeout),
+      .quiesce_i (bus_quiesce),
+      .b_err_o   (biu_b_err),
       .idle_o    (biu_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Fault reporting and safe state: the safety unit is not built yet. The fault outputs stay
-  // inactive; safe state is granted once requested and the bus interface has nothing open.
+  // Safety unit: error records, fault outputs, injection, watchdog, safe state
   // ---------------------------------------------------------------------------------------------
-  assign fault_corrected_o   = 1'b0;
-  assign fault_uncorrected_o = 1'b0;
-  assign fault_fatal_o       = 1'b0;
+  elm_safety_pkg::err_event_t  [NumErrPorts-1:0] arr_err;
+  elm_safety_pkg::inj_req_t    [           15:0] inj;
+  logic                        [           15:0] inj_fire;
+  elm_safety_pkg::hw_err_req_t                   hw_err_req;
+  logic                                          retire_any;
 
-  // Inputs and events that only the safety unit will consume.
-  /* verilator lint_off UNUSEDSIGNAL */  // consumers not built yet (doc/known_issues.rst)
-  logic unused_until_safety;
-  assign unused_until_safety = ^{fault_corrected_ack_i, fault_uncorrected_ack_i,
-                                 fault_fatal_ack_i, rst_ref_n, ic_err, dc_err, biu_timeout};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The I-cache reports both of its arrays on one port: syndrome[4] names the tag. Its parity
+  // errors are always recovered by refetch (corrected). The D-cache's one port does not say which
+  // array failed nor whether the word was dirty: its events are recorded as data-array events,
+  // corrected or uncorrected by its own flag, and never request the precise exception (a load
+  // that consumes a double-bit word traps on its own).
+  elm_safety_pkg::err_src_e                      ic_err_src;
 
-  logic safe_state_grant_q;
+  assign ic_err_src = ic_err.syndrome[4] ? elm_safety_pkg::SrcIcTag : elm_safety_pkg::SrcIcData;
 
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) safe_state_grant_q <= 1'b0;
-    else safe_state_grant_q <= safe_state_req_i & biu_idle;
+  always_comb begin : error_ports
+    arr_err                            = '0;
+    arr_err[ErrPortIcache].err         = ic_err;
+    arr_err[ErrPortIcache].src         = ic_err_src;
+    arr_err[ErrPortIcache].uncontained = 1'b0;
+    arr_err[ErrPortIcache].trap        = 1'b0;
+    arr_err[ErrPortDcache].err         = dc_err;
+    arr_err[ErrPortDcache].src         = elm_safety_pkg::SrcDcData;
+    arr_err[ErrPortDcache].uncontained = 1'b0;
+    arr_err[ErrPortDcache].trap        = 1'b0;
   end
 
-  assign safe_state_grant_o = safe_state_grant_q;
+  // Injection hooks of the I-cache: one arm per array, the bit fields shared (the unit copies
+  // them into every request).
+  always_comb begin : injection_hooks
+    ic_inj_tag_arm  = inj[InjIcTag].arm;
+    ic_inj_data_arm = inj[InjIcData].arm;
+    ic_inj_bit0     = inj[InjIcData].bit0;
+    ic_inj_double   = inj[InjIcData].double_flip;
+    ic_inj_bit1     = inj[InjIcData].bit1;
+  end
+
+  always_comb begin : injection_fire
+    inj_fire            = '0;
+    inj_fire[InjIcTag]  = ic_inj_tag_fire;
+    inj_fire[InjIcData] = ic_inj_data_fire;
+  end
+
+  always_comb begin : retire_heartbeat
+    retire_any = 1'b0;
+    for (int k = 0; k < RetireWidth; k++) begin
+      retire_any = retire_any || retire_map[k].valid;
+    end
+  end
+
+  elm_safety #(
+      .Cfg        (Cfg),
+      .NumErrPorts(NumErrPorts),
+      .csr_req_t  (csr_req_t),
+      .csr_rsp_t  (csr_rsp_t)
+  ) u_safety (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_core_n),
+      .clk_ref_i              (clk_ref_i),
+      .rst_ref_ni             (rst_ref_n),
+      .csr_req_i              (safe_csr_req),
+      .csr_rsp_o              (safe_csr_rsp),
+      .arr_err_i              (arr_err),
+      .bus_timeout_i          (biu_timeout),
+      .wb_err_i               (biu_b_err[BiuPortDcWb]),
+      .wb_err_addr_i          ('0),
+      .bus_timeout_o          (bus_timeout),
+      .bus_quiesce_o          (bus_quiesce),
+      .bus_idle_i             (biu_idle),
+      .inj_o                  (inj),
+      .inj_fire_i             (inj_fire),
+      .retire_i               (retire_any),
+      .wfi_i                  (wfi_wait),
+      .hw_err_req_o           (hw_err_req),
+      .hw_err_ack_i           (hw_err_ack),
+      .core_halt_o            (core_halt),
+      .fault_corrected_o      (fault_corrected_o),
+      .fault_corrected_ack_i  (fault_corrected_ack_i),
+      .fault_uncorrected_o    (fault_uncorrected_o),
+      .fault_uncorrected_ack_i(fault_uncorrected_ack_i),
+      .fault_fatal_o          (fault_fatal_o),
+      .fault_fatal_ack_i      (fault_fatal_ack_i),
+      .safe_state_req_i       (safe_state_req_i),
+      .safe_state_grant_o     (safe_state_grant_o)
+  );
+
+  assign hw_err_valid = hw_err_req.valid;
+  assign hw_err_tval  = hw_err_req.tval;
+
+  // Injection requests of arrays without a hook (D-cache, TLBs, register files, ROB) and the
+  // B errors of the ports other than the write-back port (the D-cache reports device-store
+  // errors itself, the read ports never receive a B).
+  /* verilator lint_off UNUSEDSIGNAL */  // hooks not built in those arrays (doc/units/safety.rst)
+  logic unused_inj;
+  assign unused_inj = ^{inj, biu_b_err};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

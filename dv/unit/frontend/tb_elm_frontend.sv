@@ -78,16 +78,24 @@ module tb_elm_frontend #(
       .axi_req_t(elm_axi_req_t),
       .axi_rsp_t(elm_axi_rsp_t)
   ) u_icache (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .req_i       (ic_req),
-      .ready_o     (ic_ready),
-      .kill_i      (ic_kill),
-      .rsp_o       (ic_rsp),
-      .invalidate_i(ic_invalidate),
-      .axi_req_o   (axi_req),
-      .axi_rsp_i   (axi_rsp),
-      .err_o       (ic_err)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .req_i          (ic_req),
+      .ready_o        (ic_ready),
+      .kill_i         (ic_kill),
+      .rsp_o          (ic_rsp),
+      .invalidate_i   (ic_invalidate),
+      .axi_req_o      (axi_req),
+      .axi_rsp_i      (axi_rsp),
+      .err_o          (ic_err),
+      // The safety unit's injection hooks are not used here (the RAM models flip the bits).
+      .inj_tag_arm_i  (1'b0),
+      .inj_data_arm_i (1'b0),
+      .inj_bit0_i     (8'd0),
+      .inj_double_i   (1'b0),
+      .inj_bit1_i     (8'd0),
+      .inj_tag_fire_o (),
+      .inj_data_fire_o()
   );
 
   // ---------------------------------------------------------------------------------------------

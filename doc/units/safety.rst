@@ -1,0 +1,487 @@
+Safety unit (elm_safety)
+========================
+
+The safety unit collects the error events of the core's protected arrays and of the bus
+interface into eight sticky error records, signals faults to the safety manager on three
+levels with acknowledge, asks commit for a precise hardware-error exception where an
+uncorrectable error has no instruction of its own to trap on, arms one-shot fault injections,
+programs the bus response timeout, runs the commit watchdog on the safety reference clock and
+sequences the safe state. Software sees it through custom machine-mode CSRs that the CSR file
+forwards.
+
+.. contents::
+   :local:
+
+Files
+-----
+
+======================================  ====================================================
+File                                    Content
+======================================  ====================================================
+``rtl/pkg/elm_safety_pkg.sv``           source IDs, severities, event, injection and
+                                        hardware-error request structs, CSR addresses
+``rtl/safety/elm_safety.sv``            top: fault outputs and acknowledge, hardware-error
+                                        request, safe-state sequencing, wiring
+``rtl/safety/elm_safety_records.sv``    event capture, round-robin selection, the eight
+                                        records
+``rtl/safety/elm_safety_csr.sv``        the custom CSRs: decode, read multiplexer, writes,
+                                        injection control
+``rtl/safety/elm_safety_wdt.sv``        commit watchdog and its clock-domain crossings
+``rtl/safety/safety.f``                 file list (after the packages, the common cells and
+                                        ``rtl/biu/elm_biu_pkg.sv``)
+``sw/elm_safety_regs.h``                C register header: addresses, fields, source IDs
+``sw/elm_safety.h``                     small machine-mode driver (records, clear,
+``sw/elm_safety.c``                     injection, timeouts): declarations, code
+======================================  ====================================================
+
+Ports
+-----
+
+``elm_safety #(Cfg, NumErrPorts = 2, csr_req_t, csr_rsp_t)``. ``NumErrPorts`` is the number of
+array error ports (1..11); every signal is in the ``clk_i`` domain except ``clk_ref_i`` and
+``rst_ref_ni``.
+
+===========================  ===  ==============================  ==================================
+Port                         Dir  Type                            Function
+===========================  ===  ==============================  ==================================
+``clk_i``, ``rst_ni``        in   logic                           core clock and reset
+``clk_ref_i``                in   logic                           safety reference clock
+``rst_ref_ni``               in   logic                           reference reset (released
+                                                                  synchronously to ``clk_ref_i``)
+``csr_req_i``                in   ``csr_req_t``                   access in 0x7C0-0x7FF from the CSR
+                                                                  file
+``csr_rsp_o``                out  ``csr_rsp_t``                   old value, illegal (combinational)
+``arr_err_i``                in   ``err_event_t [NumErrPorts]``   array error events
+``bus_timeout_i``            in   ``biu_timeout_t``               bus interface timeout event
+``wb_err_i``                 in   logic                           write-back bus error (one-cycle
+                                                                  event)
+``wb_err_addr_i``            in   ``logic [55:0]``                its line address (0 if unknown)
+``bus_timeout_o``            out  ``logic [15:0]``                response timeout for ``elm_biu``
+                                                                  ``timeout_i``; 0 = timers off
+``inj_o``                    out  ``inj_req_t [16]``              injection request per array ID
+``inj_fire_i``               in   ``logic [16]``                  the array took the injection
+``retire_i``                 in   logic                           at least one instruction retired
+``wfi_i``                    in   logic                           commit waits in WFI
+``hw_err_req_o``             out  ``hw_err_req_t``                precise hardware-error request
+``hw_err_ack_i``             in   logic                           commit took the request (one
+                                                                  cycle)
+``fault_corrected_o``        out  logic                           corrected fault (level)
+``fault_corrected_ack_i``    in   logic                           its acknowledge
+``fault_uncorrected_o``      out  logic                           uncorrected, contained fault
+                                                                  (level)
+``fault_uncorrected_ack_i``  in   logic                           its acknowledge
+``fault_fatal_o``            out  logic                           fatal fault (level)
+``fault_fatal_ack_i``        in   logic                           its acknowledge
+``safe_state_req_i``         in   logic                           safety manager requests safe state
+``safe_state_grant_o``       out  logic                           core quiesced, no bus transaction
+                                                                  open
+``core_halt_o``              out  logic                           front end and commit stop
+``bus_quiesce_o``            out  logic                           bus interface grants no new AR/AW
+``bus_idle_i``               in   logic                           ``elm_biu`` ``idle_o``
+===========================  ===  ==============================  ==================================
+
+Source IDs and severities
+-------------------------
+
+Every event carries a 5-bit source ID (``elm_safety_pkg::err_src_e``). IDs 0-15 name protected
+arrays and are also the injection array IDs; 16-18 are the non-array sources.
+
+=====  ===============  ====================================  =================================
+ID     Name             Source                                Address field of the record
+=====  ===============  ====================================  =================================
+0      SrcIcTag         I-cache tag parity                    physical line address
+1      SrcIcData        I-cache data parity                   physical line address
+2      SrcDcTag         D-cache tag parity                    physical line address
+3      SrcDcData        D-cache data SECDED                   physical address of the word
+4      SrcItlb          instruction micro-TLB (not built)     entry index
+5      SrcDtlb          data micro-TLB (not built)            entry index
+6      SrcL2tlb         L2 TLB (not built)                    set and way
+7      SrcWalkCache     page-walk cache (not built)           entry index
+8      SrcIntPrf        integer register file (not built)     physical register
+9      SrcFpPrf         FP register file (not built)          physical register
+10     SrcRob           ROB payload (not built)               entry index
+11-15  --               reserved arrays                       --
+16     SrcBusTimeout    ``biu_timeout_t`` event               ``{write, port[1:0], id[3:0]}``
+17     SrcBusWrErr      SLVERR/DECERR on a write-back B       line address from ``wb_err_addr_i``
+18     SrcWatchdog      commit watchdog expired               0
+=====  ===============  ====================================  =================================
+
+Severity (``err_sev_e``, 2 bits; 0 means no record):
+
+==============  =====  =====================================================================
+Severity        Code   Rule
+==============  =====  =====================================================================
+SevCorrected    1      array event with ``uncorrectable = 0`` (single-bit SECDED, a parity
+                       error in clean state that the owner recovers by refetch or re-walk)
+SevUncorrected  2      array event with ``uncorrectable = 1`` and ``uncontained = 0``; bus
+                       timeouts (the requester was answered with SLVERR); write-back bus
+                       errors (software gets the bus-error interrupt)
+SevFatal        3      array event with ``uncorrectable = 1`` and ``uncontained = 1``; the
+                       watchdog
+==============  =====  =====================================================================
+
+Array error event (``err_event_t``)
+-----------------------------------
+
+One per port and cycle, from the owner of the array (or built in ``elm_core`` from the
+owner's ``array_err_t``):
+
+* ``err`` (``elm_pkg::array_err_t``): ``valid``, ``uncorrectable``, ``addr``, ``syndrome``.
+* ``src``: the source ID (an owner that checks two arrays on one port, as the I-cache does,
+  names the array per event: ``syndrome[4]`` set means the tag for the I-cache).
+* ``uncontained``: the corrupt value has left, or will leave, the core's control (for example
+  a double-bit error in a dirty line being written back): severity fatal.
+* ``trap``: the error is in dirty data or a register and no instruction takes an exception for
+  it on its own path: the unit requests a precise hardware-error exception at the ROB head
+  (below). A load that consumes a double-bit word already completes with ``ExcHardwareError``
+  from the LSU; its event has ``trap = 0``, so the error is not trapped twice.
+
+``uncontained`` and ``trap`` are only meaningful with ``uncorrectable``; an assertion checks it.
+
+Records
+-------
+
+Eight records, in flops. Fields: valid, severity, source ID, address (56 bits), syndrome
+(8 bits, the last event's), occurrence count (16 bits, saturating at 65535).
+
+Capture and selection. Each source (``NumErrPorts`` array ports, then the timeout, the
+write-back error and the watchdog: ``NumSrc = NumErrPorts + 3``) has a one-entry pending
+register. An event loads it when it is empty or is being selected in the same cycle;
+otherwise the event is dropped and the ``dropped`` status flag is set (its severity's fault
+output is still raised). A round-robin arbiter (``elm_rr_arb``) selects one pending event per
+cycle into the update register, so no source waits for more than ``NumSrc - 1`` others.
+
+Update (the cycle after selection). The event is compared with every valid record on (source
+ID, address):
+
+* a match (at most one, asserted): count + 1 (saturating), severity = the higher of the two,
+  syndrome = the event's;
+* no match, a free record: the lowest free record takes the event with count 1;
+* no match, all eight valid: nothing is written and the ``overflow`` status flag is set.
+
+In all three cases the fault output of the event's severity is set (so a lost event is still
+signalled), and a fatal event with ``msafectl.FATAL_SAFE`` set requests the safe state.
+
+Latency: an event valid in cycle *d* is in the pending register in *d* + 1, selected in
+*d* + 1 when no other source waits, in the update register in *d* + 2, written at the end of
+*d* + 2; the fault output is high from *d* + 3. With every source waiting, at most
+*d* + 2 + ``NumSrc``. ``NumErrPorts`` is limited to 11 (``NumSrc`` at most 14) at elaboration,
+so a record and its fault output always follow within 16 cycles of detection.
+
+Clearing: ``msafeclr`` bits are registered and applied in the next cycle: the cleared records
+are excluded from that cycle's match and free search, so an event in that cycle allocates
+anew instead of counting into a record being cleared.
+
+CSRs
+----
+
+Range: 0x7C0-0x7FF. The privileged specification's CSR address allocation reserves two custom
+read/write machine-level ranges, 0x7C0-0x7FF and 0xBC0-0xBFF. Both have ``addr[9:8] = 3``
+(machine only) and ``addr[11:10] != 3`` (read/write), so the CSR file's generic privilege and
+read-only checks already fit. 0x7C0 is chosen because the 0xB00-0xBFF block holds the machine
+counters (``mcycle``, ``minstret``, ``mhpmcounter*``), and keeping non-counter state out of it
+lets counter-oriented code and tools treat that block uniformly; ``doc/registers.rst`` already
+reserves the 0x7C0 range for this unit. Addresses 0x7C9-0x7FF are not implemented (illegal).
+
+=======  ===========  ======  =====  ==========================================================
+Addr     Name         Access  Reset  Fields
+=======  ===========  ======  =====  ==========================================================
+0x7C0    msafestat    RO      0      [7:0] valid bit of each record, [8] overflow, [9]
+                                     dropped, [10] watchdog expired, [11] hardware-error
+                                     request pending, [12] ``fault_corrected_o``, [13]
+                                     ``fault_uncorrected_o``, [14] ``fault_fatal_o``, [15]
+                                     safe state requested, [16] ``safe_state_grant_o``,
+                                     [17] fatal safe-state request latched
+0x7C1    msafeclr     WO      --     write command, reads 0: [7:0] clear record *k*, [8] clear
+                                     overflow, [9] clear dropped, [10] clear watchdog expired
+0x7C2    msafesel     RW      0      [2:0] record shown by ``msafeinfo`` and ``msafeaddr``
+0x7C3    msafeinfo    RO      0      selected record: [0] valid, [3:2] severity, [12:8]
+                                     source ID, [23:16] syndrome, [47:32] count; 0 if invalid
+0x7C4    msafeaddr    RO      0      selected record: [55:0] address; 0 if invalid
+0x7C5    msafeinj     RW      0      [0] ARM, [1] DOUBLE, [2] FIRED (RO), [11:8] array ID,
+                                     [23:16] BIT0, [31:24] BIT1
+0x7C6    msafebto     RW      0      [15:0] bus response timeout in core cycles, 0 = off
+0x7C7    msafewdt     RW      0      [31:0] watchdog timeout in reference cycles, 0 = off;
+                                     WARL: 1-15 are stored as 16
+0x7C8    msafectl     RW      1      [0] FATAL_SAFE: a fatal event requests the safe state
+=======  ===========  ======  =====  ==========================================================
+
+A write to a read-only address (0x7C0, 0x7C3, 0x7C4) is illegal; a CSRRS/CSRRC with ``x0``
+there is a legal read. ``msafeclr`` reads as zero, so CSRRS with a mask clears the masked items
+and CSRRC does nothing. Writes apply at the end of the access cycle, except ``msafeclr``,
+which takes effect one cycle later (the CSR write is followed by a flush anyway).
+
+CSR-file interface
+~~~~~~~~~~~~~~~~~~
+
+The CSR file (``elm_csr``) forwards every access with ``addr[11:6] == 6'b011111``
+(0x7C0-0x7FF) on ``csr_req_i`` and uses ``csr_rsp_o`` in the same cycle:
+
+* ``csr_req_i.addr``, ``op``, ``wdata``, ``read``, ``write``: the access, unchanged.
+* ``csr_req_i.valid``: the access may take effect: the CSR file's ``csr_req_i.valid``,
+  ``csr_en_i``, the address in range and the privilege check passed (M mode).
+* ``csr_rsp_o.rdata`` and ``csr_rsp_o.illegal`` depend only on ``addr`` and ``write`` (not on
+  ``valid``) and on registers: the CSR file puts ``rdata`` on its read multiplexer for the
+  range and ORs ``illegal`` into its own illegal result.
+* The safety unit computes the read-modify-write itself (CSRRW: ``wdata``; CSRRS: old | wdata;
+  CSRRC: old & ~wdata) and writes when ``valid && write && !illegal``.
+
+Fault injection
+---------------
+
+``msafeinj`` arms one injection at a time. Writing ARM = 1 with an array ID, BIT0, BIT1 and
+DOUBLE raises ``inj_o[array].arm``; the fields are copied into every ``inj_o[k]`` (only the
+selected array's ``arm`` is high). ``inj_req_t`` fields: ``arm``, ``bit0`` (8 bits),
+``double_flip``, ``bit1`` (8 bits).
+
+Owner behaviour, identical for every protected array: while ``inj_o[id].arm`` is high, the
+next word the owner writes into that array (any address, any way or bank; refill, store, tag
+or register write) is written with bit ``bit0`` inverted, and also bit ``bit1`` when
+``double_flip`` is set, after the check bits (parity or SECDED) are computed, so that the
+stored word fails its check the next time it is read. In the cycle of that write the owner
+raises ``inj_fire_i[id]`` for one cycle. The unit clears ARM at that edge, so ``arm`` is low in
+the next cycle and exactly one word is corrupted; FIRED reads 1 until ARM is written again.
+Bit positions count over the stored word including check bits (I-cache data word 164 bits,
+tag 45; D-cache data word 72, tag 45); a position at or beyond the word width flips nothing
+(the write still fires). Software disarms by writing ARM = 0. An array ID whose owner has no
+injection hook never fires.
+
+Bus response timeout
+--------------------
+
+``msafebto[15:0]`` drives ``bus_timeout_o`` from a flop; ``elm_core`` connects it to the bus
+interface's ``timeout_i`` (which registers it again). 0 turns the timers off.
+
+Commit watchdog
+---------------
+
+Core domain: a retire counter (8 bits) steps by one in every cycle with ``retire_i`` and
+crosses to the reference domain through ``elm_gray_sync``. ``pause = wfi_i || core_halt_o``
+is registered and crosses through ``elm_sync``. The timeout value ``msafewdt`` crosses through
+``elm_handshake_sync`` after every write (a write during a crossing is sent again once the
+cell is ready; it is offered only while the cell is ready, so its data never changes while
+pending).
+
+Reference domain: the watchdog is enabled once a value has arrived and while it is non-zero.
+The counter is cleared while disabled or paused and whenever the synchronized retire count
+differs from the value seen in the previous reference cycle (progress). Otherwise it counts
+reference cycles; when it reaches the timeout it raises one pulse, which crosses back through
+``elm_pulse_sync``, and holds until progress, pause or disable re-arms it. So the watchdog
+fires after ``timeout`` to ``timeout + 1`` reference cycles without a retirement while the core
+is not in WFI, plus 1 core + 2 reference cycles of crossing in, and 1 reference + 3 core cycles
+back.
+
+Core domain: the pulse sets the ``watchdog expired`` status flag and enters the watchdog
+source's pending register as a fatal event (source 18, address 0), which records it, raises
+``fault_fatal_o`` and, with FATAL_SAFE, requests the safe state.
+
+Crossing limits: the 8-bit Gray counter is read correctly while fewer than 256 core cycles
+pass in 3 reference cycles (core clock below about 85 times the reference clock); the pulse
+synchronizer needs its pulses 3 core + 1 reference cycles apart, which the minimum timeout of
+16 reference cycles guarantees for any core clock above a fifth of the reference clock. The
+shipped pair (400 MHz, 100 MHz) is inside both. Both resets must be asserted together (the
+crossing cells require it); ``elm_core`` resets both from its ports.
+
+Fault outputs and acknowledge
+-----------------------------
+
+Each fault output is a flop. It is set by the update of an event of its severity (recorded,
+counted or lost to overflow or a full pending register) and cleared by the rising edge of its
+acknowledge (the acknowledge input is registered once for the edge detection). The
+acknowledge may be a pulse of one or more cycles, or a level that falls again after the output
+has fallen. An event in the cycle of the acknowledge edge keeps the output high. A held-high
+acknowledge does not clear later events: each needs a new rising edge.
+
+Precise hardware-error request
+------------------------------
+
+``hw_err_req_t``: ``valid`` and ``tval`` (64 bits: the event's address, zero-extended).
+Any array event with ``uncorrectable && trap`` in cycle *d* sets ``valid`` at the end of *d*
+(lowest port first, independent of the record queue), with its address. While ``valid`` is
+high a second such event does not replace the first (it is recorded); an event in the cycle of
+``hw_err_ack_i`` sets a new request.
+
+Commit behaviour (``elm_commit``, inputs ``hw_err_i`` and ``hw_err_tval_i``, output
+``hw_err_ack_o``): while ``hw_err_req_o.valid`` is high, commit
+takes an exception with cause ``ExcHardwareError`` (19, ``mcause[63] = 0``) before the
+instruction at the ROB head, at the first cycle in which the head is interruptible by the
+interrupt rules of ``doc/units/commit.rst``; ``epc`` is the head's PC, ``tval`` is
+``hw_err_req_o.tval``; the trap goes to M (``medeleg`` bit 19 is not writable). It ranks above
+every interrupt. A WFI waiting at the head retires as for a pending interrupt and the trap is
+taken before the next instruction. With an empty ROB the request waits for the next instruction
+to reach the head. Commit pulses ``hw_err_ack_i`` in the cycle it decides the trap (cycle *t*
+of its flush protocol); the unit drops ``valid`` at that edge.
+
+Latency: ``valid`` in *d* + 1; with the head interruptible, commit decides the trap in the same
+cycle (``hw_err_i`` comes from the unit's flop and enters commit's head-event choice directly)
+and flushes in *d* + 2, inside the 16 cycles of the requirement. A head that
+cannot be interrupted (an incomplete memory-queue micro-op, an at-head access under way) delays
+the trap until it completes, bounded by the bus response timeout when one is set.
+
+Safe-state sequencing
+---------------------
+
+Request: ``safe_state_req_i`` (a level) or the fatal request latched by a fatal event while
+``msafectl.FATAL_SAFE`` is set (held until reset).
+
+=============  ==========================================================================
+State          Behaviour
+=============  ==========================================================================
+SafeRun        outputs low. Request high: to SafeQuiesce.
+SafeQuiesce    ``core_halt_o`` and ``bus_quiesce_o`` high (flops). The bus interface grants no
+               new AR or AW (transactions already accepted finish, with their W beats);
+               the front end issues no new fetch; commit retires nothing and takes no trap
+               or interrupt. Once ``bus_idle_i`` has been high in two consecutive cycles of
+               this state: to SafeGranted (the first cycle of the state is never used, so a
+               bus interface that registers ``quiesce_i`` once still cannot open a
+               transaction behind the check). Request low: to SafeRun.
+SafeGranted    ``safe_state_grant_o`` high (flop), halt and quiesce stay high. Request low:
+               to SafeRun (all three fall; the core resumes). ``bus_idle_i`` falling here is
+               a design error (asserted); the unit then returns to SafeQuiesce.
+=============  ==========================================================================
+
+Grant latency: two cycles after ``bus_idle_i`` has risen in SafeQuiesce, and three cycles after
+entering SafeQuiesce when the bus interface is idle already. A response lost for
+good with the bus timers off keeps the bus interface busy, so the grant never comes; the
+fatal watchdog fault tells the safety manager. With a timer set, the transaction is answered
+with SLVERR, but its ID stays quarantined until the late response arrives (``idle_o`` stays
+low until then), so the grant also follows the late response.
+
+The watchdog is paused while ``core_halt_o`` is high.
+
+Clock crossings
+---------------
+
+Only the watchdog crosses: retire count (``elm_gray_sync``, core to reference), pause
+(``elm_sync``, core to reference), timeout value (``elm_handshake_sync``, core to reference),
+expiry (``elm_pulse_sync``, reference to core). Nothing else in the unit uses ``clk_ref_i``.
+
+Timing inside 2.5 ns (estimates, not measured)
+----------------------------------------------
+
+* Selection: round-robin over at most 14 pending bits (two priority scans), one-hot AND-OR of
+  the 71-bit event: about 10 gate levels, into the update register.
+* Update: eight 61-bit equality compares (XOR and a 6-level AND tree), an 8-bit priority
+  encoder for the free record, 16-bit saturating increment, record write enables: about 14
+  gate levels, from flops to flops.
+* CSR read: 12-bit address decode and the 8:1 record multiplexer (by ``msafesel``, a flop) in
+  parallel, then a 9:1 AND-OR: about 8 gate levels, combinational into the CSR file's read
+  multiplexer and ALU 0.
+* Watchdog: a 32-bit equality compare and increment per reference cycle (10 ns).
+
+What the tests must show
+------------------------
+
+* Record allocation: events from every source fill records lowest-free first with count 1,
+  severity, source, address and syndrome as specified; a repeat of the same source and address
+  counts (and saturates at 65535); a repeat with a higher severity raises the record's
+  severity; the ninth distinct event sets ``overflow`` and changes no record; clearing a
+  record frees it for the next allocation.
+* Simultaneous events on every source are all recorded, each within 16 cycles, and an event
+  on a source whose pending register is full sets ``dropped``.
+* Every CSR: reset values, read-back of RW fields, WARL of ``msafewdt``, illegal writes to
+  read-only addresses, illegal unimplemented addresses, CSRRS/CSRRC semantics, ``msafeclr``.
+* Fault outputs: set per severity, cleared by an acknowledge pulse and by a level; an event in
+  the acknowledge cycle keeps the output high; a held acknowledge does not clear a later event.
+* Injection: ARM raises only the selected ``inj_o[id].arm`` with the fields; ``inj_fire_i``
+  clears it at the next edge and sets FIRED; ARM = 0 disarms.
+* Hardware-error request: a ``trap`` event raises ``hw_err_req_o`` in the next cycle with its
+  address, held until ``hw_err_ack_i``.
+* Watchdog with the two clocks at unrelated frequencies (400 and 100 MHz, and other ratios
+  inside the limits): retirements keep it quiet; no retirement for the timeout fires one fatal
+  record; WFI and halt pause it; timeout 0 disables it; a new timeout written while counting
+  takes effect.
+* Safe state: request, halt and quiesce, grant only after the bus is idle two cycles, release
+  on request low; fatal with FATAL_SAFE enters safe state without the external request.
+* Reset from X: every output known after reset.
+
+Integration in elm_core
+-----------------------
+
+``elm_core`` instantiates the unit with ``NumErrPorts = 2`` and connects:
+
+====================================  ==============================================================
+Unit port                             Connection
+====================================  ==============================================================
+``csr_req_i``, ``csr_rsp_o``          ``elm_csr`` ``safe_req_o``/``safe_rsp_i`` (through
+                                      ``elm_commit`` ``safe_csr_req_o``/``safe_csr_rsp_i``): the
+                                      CSR file forwards 0x7C0-0x7FF, puts ``rdata`` on its read
+                                      multiplexer and ORs ``illegal`` into its own result
+``arr_err_i[0]``                      I-cache ``err_o``; source 0 (tag) when ``syndrome[4]`` is
+                                      set, else 1 (data); ``uncontained = trap = 0`` (a parity error
+                                      is always recovered by refetch)
+``arr_err_i[1]``                      D-cache ``err_o``; source 3 for every event, ``uncontained =
+                                      trap = 0`` (see "Not yet" below)
+``bus_timeout_i``                     ``elm_biu`` ``timeout_o``
+``wb_err_i``, ``wb_err_addr_i``       ``elm_biu`` ``b_err_o`` of the write-back port (a slave B
+                                      with SLVERR/DECERR delivered to the D-cache's write-back
+                                      requester, registered); address 0 (the bus interface does
+                                      not keep write addresses)
+``bus_timeout_o``                     ``elm_biu`` ``timeout_i``
+``bus_quiesce_o``                     ``elm_biu`` ``quiesce_i``: no AR or AW grant while high
+``bus_idle_i``                        ``elm_biu`` ``idle_o``
+``inj_o``, ``inj_fire_i``             arrays 0 and 1: the I-cache's ``inj_tag_*``/``inj_data_*``
+                                      hooks; every other array ID is left open and never fires
+``retire_i``                          OR of ``elm_commit`` ``retire_o[k].valid``
+``wfi_i``                             ``elm_commit`` ``wfi_o`` (a completed WFI waits at the head)
+``hw_err_req_o``, ``hw_err_ack_i``    ``elm_commit`` ``hw_err_i``, ``hw_err_tval_i``,
+                                      ``hw_err_ack_o``
+``core_halt_o``                       ``elm_commit`` ``halt_i`` (no head event: nothing retires, no
+                                      trap or interrupt) and the fetch port: the I-cache request
+                                      and ready are both held low, so the front end issues no new
+                                      fetch
+fault and safe-state ports            the ``elm_core`` ports of the same names
+``clk_ref_i``, ``rst_ref_ni``         ``elm_core`` ``clk_ref_i`` and its reset after
+                                      ``elm_rst_sync``
+====================================  ==============================================================
+
+Software: ``sw/elm_safety_regs.h`` (register addresses and fields) and ``sw/elm_safety.c`` with
+``sw/elm_safety.h`` (a small machine-mode driver: records, clear, injection, timeouts).
+
+What is built
+-------------
+
+Built and integrated in ``elm_core``: everything above, with these exceptions (not yet):
+
+* Injection hooks exist only in the I-cache (arrays 0 and 1). The D-cache (2, 3) has none: the
+  D-cache is not changed in this release, so ``inj_o[2]``/``inj_o[3]`` never fire. TLBs,
+  walk cache, register files and ROB (4-10) are not built with error checks or hooks.
+* The D-cache's single error port does not say which array failed (tag parity or data
+  SECDED), whether the word was dirty, or whether it is being written back: every D-cache
+  event is recorded as source 3 with the D-cache's own ``uncorrectable`` flag, never fatal and
+  never with ``trap``. A tag-parity error in a dirty line and a double-bit error in a
+  write-back therefore give an uncorrected record and ``fault_uncorrected_o`` but no fatal
+  fault and no precise hardware-error exception. A load that consumes a double-bit word traps
+  through the LSU (``ExcHardwareError``) independently of this unit.
+* No array of the core raises ``trap`` yet, so the precise hardware-error exception is built
+  in commit but not reached by any event in the top-level tests. It was run once outside the
+  committed tests, on a copy of ``elm_core`` with the I-cache events forced to
+  ``uncorrectable`` and ``trap``: an injected I-cache error gave one trap with ``mcause`` 19,
+  a line-aligned ``mtval``, the right program result after ``mret`` and
+  ``msafestat[11]`` clear afterwards (Management configuration).
+* Write-back bus-error records carry address 0.
+
+Checked:
+
+* The unit alone in both configurations and with ``NumErrPorts`` 1, 2 and 11: Verilator
+  ``--lint-only -Wall`` with ``lint/verilator.vlt``, slang; Verible format check.
+* The whole core: ``make lint`` and ``make elab`` (Yosys: no latch, loop, undriven or multiply
+  driven net) in both configurations, and the top-level tests
+  (``dv/scripts/run_tests.py --top-only``): every test that passed before the integration
+  still passes. New top-level tests, self-checking against the values of this document
+  because Spike has no model of these registers: ``safety_csr`` (every register, field,
+  reset value, the WARL of ``msafewdt``, the CSRRS/CSRRC forms and the illegal accesses from M
+  and U mode), ``safety_ic_parity`` (register-only: single-bit injection into the I-cache data
+  and tag arrays; refetch gives the right result, and a corrected record with the specified
+  source, syndrome and line address appears) and ``safety_ic_inject`` (the same through the
+  driver ``sw/elm_safety.c``). They pass in the Management configuration except
+  ``safety_ic_inject``; ``dv/tests/known_fail.list`` gives the reasons (the Application
+  configuration stops in reset for every top-level test; ``safety_ic_inject`` meets a
+  load-store-unit assertion). A planted fault (the I-cache data injection made a no-op) makes
+  ``safety_ic_parity`` fail.
+* Not run at the top level: the watchdog expiry and the safe-state handshake (the testbench
+  ends a test only through the program, which a halted core cannot reach), bus timeouts and
+  write-back errors (the top-level testbench has no option that drops a response or answers
+  a write-back with an error). They are left to the unit's own testbench
+  (``dv/unit/safety``).
+* Not run: synthesis and timing of the unit (the figures above are estimates).

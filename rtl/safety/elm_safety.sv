@@ -1,0 +1,439 @@
+// elm_safety: safety unit: error records, fault outputs, injection, watchdog, safe state.
+//
+// Function: normalizes the array error events, bus timeouts, write-back bus errors and the
+//   watchdog into severity-tagged events for the eight sticky records (elm_safety_records);
+//   holds the fault outputs until their acknowledge edge; requests a precise hardware-error
+//   exception from commit for uncorrectable errors with no trapping instruction; serves the
+//   custom CSRs 0x7C0-0x7C8 (elm_safety_csr), which program injection, the bus response timeout
+//   and the watchdog (elm_safety_wdt, reference clock); sequences the safe state (halt and
+//   quiesce, wait for the bus interface to be idle, grant).
+// Latency: event in cycle d: hw_err_req_o in d + 1; record written and fault output high in
+//   d + 3 (up to d + 2 + NumSrc with every source waiting). Safe state: halt and quiesce one
+//   cycle after the request, grant two cycles after bus_idle_i rises in the quiesce state.
+// Handshakes: fault outputs are levels cleared by the rising edge of their acknowledge;
+//   hw_err_req_o is held until hw_err_ack_i; safe_state_grant_o is held while requested.
+//   csr_rsp_o answers csr_req_i in the same cycle. Specified in doc/units/safety.rst.
+module elm_safety
+  import elm_safety_pkg::*;
+#(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
+    parameter int unsigned NumErrPorts = 2,  // array error event ports, 1..MaxErrPorts
+    parameter type csr_req_t = elm_pkg::csr_req_t,  // CSR access from the CSR file
+    parameter type csr_rsp_t = elm_pkg::csr_rsp_t  // CSR answer to the CSR file
+) (
+    // ---- Clocks and resets --------------------------------------------------------------------
+    input logic clk_i,  // core clock
+    input logic rst_ni,  // core reset, active low, asynchronous
+    input logic clk_ref_i,  // safety reference clock (watchdog)
+    input logic rst_ref_ni,  // reference reset, active low, asynchronous
+    // ---- CSR access (forwarded by the CSR file) -----------------------------------------------
+    input csr_req_t csr_req_i,  // access in 0x7C0-0x7FF
+    output csr_rsp_t csr_rsp_o,  // old value and illegal, same cycle
+    // ---- Error events -------------------------------------------------------------------------
+    input err_event_t [NumErrPorts-1:0] arr_err_i,  // protected-array check results
+    input elm_biu_pkg::biu_timeout_t bus_timeout_i,  // bus response timeout event
+    input logic wb_err_i,  // SLVERR/DECERR on a write-back (one-cycle event)
+    input logic [elm_pkg::PAddrWidth-1:0] wb_err_addr_i,  // its line address, 0 if unknown
+    // ---- Bus interface ------------------------------------------------------------------------
+    output logic [BusTimeoutWidth-1:0] bus_timeout_o,  // response timeout, 0 = timers off
+    output logic bus_quiesce_o,  // grant no new AR or AW
+    input logic bus_idle_i,  // no transaction open, nothing held
+    // ---- Fault injection ----------------------------------------------------------------------
+    output inj_req_t [NumInjArrays-1:0] inj_o,  // injection request per array ID
+    input logic [NumInjArrays-1:0] inj_fire_i,  // the array wrote the corrupted word
+    // ---- Commit -------------------------------------------------------------------------------
+    input logic retire_i,  // at least one instruction retired this cycle
+    input logic wfi_i,  // commit waits in WFI
+    output hw_err_req_t hw_err_req_o,  // take ExcHardwareError before the head instruction
+    input logic hw_err_ack_i,  // commit decided that trap (one cycle)
+    output logic core_halt_o,  // stop fetch, retirement and traps
+    // ---- Fault reporting and safe state -------------------------------------------------------
+    output logic fault_corrected_o,  // a corrected error was recorded (level until ack)
+    input logic fault_corrected_ack_i,  // acknowledge (rising edge)
+    output logic fault_uncorrected_o,  // an uncorrected, contained error was recorded
+    input logic fault_uncorrected_ack_i,  // acknowledge (rising edge)
+    output logic fault_fatal_o,  // a fatal error was recorded
+    input logic fault_fatal_ack_i,  // acknowledge (rising edge)
+    input logic safe_state_req_i,  // safety manager requests the safe state (level)
+    output logic safe_state_grant_o  // core halted, bus quiesced and idle
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned NumSrc = NumErrPorts + 3;  // array ports, timeout, write-back, watchdog
+  localparam int unsigned SrcTimeout = NumErrPorts;
+  localparam int unsigned SrcWbErr = NumErrPorts + 1;
+  localparam int unsigned SrcWdt = NumErrPorts + 2;
+  localparam int unsigned PortIdxWidth = elm_cfg_pkg::idx_width(NumErrPorts);
+  localparam int unsigned CfgError = elm_cfg_pkg::cfg_error(Cfg);
+
+  // ---------------------------------------------------------------------------------------------
+  // Event normalization
+  // ---------------------------------------------------------------------------------------------
+  logic        [NumSrc-1:0] ev_valid;
+  safe_event_t [NumSrc-1:0] ev;
+  logic                     wdt_expired;
+
+  always_comb begin : normalize
+    for (int p = 0; p < NumErrPorts; p++) begin
+      ev_valid[p]    = arr_err_i[p].err.valid;
+      ev[p].src      = arr_err_i[p].src;
+      ev[p].addr     = arr_err_i[p].err.addr;
+      ev[p].syndrome = arr_err_i[p].err.syndrome;
+      if (!arr_err_i[p].err.uncorrectable) begin
+        ev[p].sev = SevCorrected;
+      end else if (arr_err_i[p].uncontained) begin
+        ev[p].sev = SevFatal;
+      end else begin
+        ev[p].sev = SevUncorrected;
+      end
+    end
+    // Bus timeout: the requester was answered with SLVERR (contained).
+    ev_valid[SrcTimeout] = bus_timeout_i.valid;
+    ev[SrcTimeout].sev = SevUncorrected;
+    ev[SrcTimeout].src = SrcBusTimeout;
+    ev[SrcTimeout].addr = elm_pkg::PAddrWidth'({
+      bus_timeout_i.write, bus_timeout_i.port, bus_timeout_i.id
+    });
+    ev[SrcTimeout].syndrome = '0;
+    // Write-back bus error: software gets the imprecise bus-error interrupt.
+    ev_valid[SrcWbErr] = wb_err_i;
+    ev[SrcWbErr].sev = SevUncorrected;
+    ev[SrcWbErr].src = SrcBusWrErr;
+    ev[SrcWbErr].addr = wb_err_addr_i;
+    ev[SrcWbErr].syndrome = '0;
+    // Watchdog: fatal.
+    ev_valid[SrcWdt] = wdt_expired;
+    ev[SrcWdt].sev = SevFatal;
+    ev[SrcWdt].src = SrcWatchdog;
+    ev[SrcWdt].addr = '0;
+    ev[SrcWdt].syndrome = '0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Records and CSRs
+  // ---------------------------------------------------------------------------------------------
+  err_record_t  [NumRecords-1:0] rec;
+  logic                          overflow;
+  logic                          dropped;
+  logic         [           2:0] fault_set;  // {fatal, uncorrected, corrected}
+  logic         [NumRecords-1:0] clr_rec;
+  logic                          clr_overflow;
+  logic                          clr_dropped;
+  logic                          clr_wdt;
+  logic         [  WdtWidth-1:0] wdt_timeout;
+  logic                          wdt_timeout_we;
+  logic                          fatal_safe;
+  safe_status_t                  status;
+
+  elm_safety_records #(
+      .NumSrc(NumSrc)
+  ) u_records (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ev_valid_i    (ev_valid),
+      .ev_i          (ev),
+      .clr_rec_i     (clr_rec),
+      .clr_overflow_i(clr_overflow),
+      .clr_dropped_i (clr_dropped),
+      .rec_o         (rec),
+      .overflow_o    (overflow),
+      .dropped_o     (dropped),
+      .fault_set_o   (fault_set)
+  );
+
+  elm_safety_csr #(
+      .csr_req_t(csr_req_t),
+      .csr_rsp_t(csr_rsp_t)
+  ) u_csr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .csr_req_i       (csr_req_i),
+      .csr_rsp_o       (csr_rsp_o),
+      .rec_i           (rec),
+      .status_i        (status),
+      .clr_rec_o       (clr_rec),
+      .clr_overflow_o  (clr_overflow),
+      .clr_dropped_o   (clr_dropped),
+      .clr_wdt_o       (clr_wdt),
+      .inj_o           (inj_o),
+      .inj_fire_i      (inj_fire_i),
+      .bus_timeout_o   (bus_timeout_o),
+      .wdt_timeout_o   (wdt_timeout),
+      .wdt_timeout_we_o(wdt_timeout_we),
+      .fatal_safe_o    (fatal_safe)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Commit watchdog
+  // ---------------------------------------------------------------------------------------------
+  logic halt_q;
+
+  elm_safety_wdt u_wdt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .retire_i    (retire_i),
+      .pause_i     (wfi_i || halt_q),
+      .timeout_i   (wdt_timeout),
+      .timeout_we_i(wdt_timeout_we),
+      .expired_o   (wdt_expired),
+      .clk_ref_i   (clk_ref_i),
+      .rst_ref_ni  (rst_ref_ni)
+  );
+
+  logic wdt_flag_q;
+  logic wdt_flag_d;
+
+  assign wdt_flag_d = wdt_expired || (wdt_flag_q && !clr_wdt);
+
+  // ---------------------------------------------------------------------------------------------
+  // Fault outputs: set by an event, cleared by the rising edge of the acknowledge
+  // ---------------------------------------------------------------------------------------------
+  logic [2:0] fault_q;
+  logic [2:0] fault_d;
+  logic [2:0] ack;
+  logic [2:0] ack_q;
+  logic [2:0] ack_rise;
+
+  assign ack                 = {fault_fatal_ack_i, fault_uncorrected_ack_i, fault_corrected_ack_i};
+  assign ack_rise            = ack & ~ack_q;
+  assign fault_d             = fault_set | (fault_q & ~ack_rise);
+
+  assign fault_corrected_o   = fault_q[0];
+  assign fault_uncorrected_o = fault_q[1];
+  assign fault_fatal_o       = fault_q[2];
+
+  // ---------------------------------------------------------------------------------------------
+  // Precise hardware-error request
+  // ---------------------------------------------------------------------------------------------
+  logic           [ NumErrPorts-1:0] trap_ev;
+  logic           [PortIdxWidth-1:0] trap_idx;
+  logic                              trap_any;
+  logic                              hw_err_vld_q;
+  logic                              hw_err_vld_d;
+  logic                              hw_err_load;
+  elm_pkg::xlen_t                    hw_err_tval_q;
+
+  always_comb begin : trap_events
+    for (int p = 0; p < NumErrPorts; p++) begin
+      trap_ev[p] = arr_err_i[p].err.valid && arr_err_i[p].err.uncorrectable && arr_err_i[p].trap;
+    end
+  end
+
+  elm_prio_enc #(
+      .N(NumErrPorts)
+  ) u_trap_sel (
+      .in_i   (trap_ev),
+      .idx_o  (trap_idx),
+      .valid_o(trap_any)
+  );
+
+  // A request waiting for commit is not replaced (the later error is recorded); an event in
+  // the acknowledge cycle is a new request.
+  assign hw_err_load  = trap_any && (!hw_err_vld_q || hw_err_ack_i);
+  assign hw_err_vld_d = hw_err_load || (hw_err_vld_q && !hw_err_ack_i);
+
+  always_ff @(posedge clk_i) begin : hw_err_data_regs
+    if (hw_err_load) begin
+      hw_err_tval_q <= elm_pkg::xlen_t'(arr_err_i[trap_idx].err.addr);
+    end
+  end
+
+  assign hw_err_req_o.valid = hw_err_vld_q;
+  assign hw_err_req_o.tval  = hw_err_tval_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Safe-state sequencing
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    SafeRun     = 2'd0,  // normal operation
+    SafeQuiesce = 2'd1,  // halted and quiesced, waiting for the bus interface to be idle
+    SafeGranted = 2'd2   // safe state granted
+  } safe_state_e;
+
+  safe_state_e state_q;
+  safe_state_e state_d;
+  logic        fatal_req_q;  // a fatal event requested the safe state (held until reset)
+  logic        fatal_req_d;
+  logic        safe_req;
+  logic        idle_seen_q;  // bus_idle_i was high in the previous cycle of SafeQuiesce
+  logic        idle_seen_d;
+  logic        quiesce_q;  // the previous cycle was in SafeQuiesce
+  logic        quiesce_first;  // first cycle of SafeQuiesce
+  logic        halt_d;
+  logic        grant_q;
+  logic        grant_d;
+
+  assign fatal_req_d   = fatal_req_q || (fault_set[2] && fatal_safe);
+  assign safe_req      = safe_state_req_i || fatal_req_q;
+  assign quiesce_first = (state_q == SafeQuiesce) && !quiesce_q;
+
+  always_comb begin : safe_next
+    state_d     = state_q;
+    idle_seen_d = 1'b0;
+    unique case (state_q)
+      SafeRun: begin
+        if (safe_req) begin
+          state_d = SafeQuiesce;
+        end
+      end
+      SafeQuiesce: begin
+        // The first cycle of the state is not counted (a bus interface that registers
+        // quiesce once may still grant in it): bus_idle_i must then hold for two cycles.
+        idle_seen_d = bus_idle_i && !quiesce_first;
+        if (!safe_req) begin
+          state_d = SafeRun;
+        end else if (bus_idle_i && idle_seen_q) begin
+          state_d = SafeGranted;
+        end
+      end
+      SafeGranted: begin
+        if (!safe_req) begin
+          state_d = SafeRun;
+        end else if (!bus_idle_i) begin
+          state_d = SafeQuiesce;
+        end
+      end
+      default: state_d = SafeRun;
+    endcase
+  end
+
+  assign halt_d             = (state_d != SafeRun);
+  assign grant_d            = (state_d == SafeGranted);
+
+  assign core_halt_o        = halt_q;
+  assign bus_quiesce_o      = halt_q;
+  assign safe_state_grant_o = grant_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : status_view
+    status.fatal_latched  = fatal_req_q;
+    status.grant          = grant_q;
+    status.safe_req       = safe_req;
+    status.fault_fatal    = fault_q[2];
+    status.fault_uncorr   = fault_q[1];
+    status.fault_corr     = fault_q[0];
+    status.hw_err_pending = hw_err_vld_q;
+    status.wdt_expired    = wdt_flag_q;
+    status.dropped        = dropped;
+    status.overflow       = overflow;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : regs
+    if (!rst_ni) begin
+      fault_q      <= '0;
+      ack_q        <= '0;
+      hw_err_vld_q <= 1'b0;
+      wdt_flag_q   <= 1'b0;
+      state_q      <= SafeRun;
+      fatal_req_q  <= 1'b0;
+      idle_seen_q  <= 1'b0;
+      quiesce_q    <= 1'b0;
+      halt_q       <= 1'b0;
+      grant_q      <= 1'b0;
+    end else begin
+      fault_q      <= fault_d;
+      ack_q        <= ack;
+      hw_err_vld_q <= hw_err_vld_d;
+      wdt_flag_q   <= wdt_flag_d;
+      state_q      <= state_d;
+      fatal_req_q  <= fatal_req_d;
+      idle_seen_q  <= idle_seen_d;
+      quiesce_q    <= (state_q == SafeQuiesce);
+      halt_q       <= halt_d;
+      grant_q      <= grant_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  if (CfgError != 0) begin : gen_chk_cfg
+    $fatal(1, "elm_safety: configuration rule %0d of elm_cfg_pkg::cfg_error is broken", CfgError);
+  end
+  if (NumErrPorts < 1 || NumErrPorts > MaxErrPorts) begin : gen_chk_ports
+    $fatal(1, "elm_safety: NumErrPorts must be in 1..11 (recording within 16 cycles)");
+  end
+  if (elm_pkg::PAddrWidth < 1 + elm_biu_pkg::BiuPortWidth + elm_bus_pkg::AxiIdWidth)
+  begin : gen_chk_timeout_addr
+    $fatal(1, "elm_safety: the timeout event does not fit the address field");
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
+  for (genvar p = 0; p < NumErrPorts; p++) begin : gen_chk_events
+    a_flags_uncorrectable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (arr_err_i[p].err.valid && (arr_err_i[p].uncontained || arr_err_i[p].trap))
+      |-> arr_err_i[p].err.uncorrectable)
+    else $error("elm_safety: uncontained or trap set on a correctable event");
+    a_event_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(arr_err_i[p].err.valid))
+    else $error("elm_safety: array event valid unknown");
+  end
+
+  for (genvar f = 0; f < 3; f++) begin : gen_chk_faults
+    a_fault_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fault_q[f] && !ack_rise[f]) |=> fault_q[f])
+    else $error("elm_safety: fault output fell without an acknowledge");
+    a_fault_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fault_set[f] |=> fault_q[f])
+    else $error("elm_safety: fault event did not raise its output");
+  end
+
+  a_hw_err_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (hw_err_vld_q && !hw_err_ack_i) |=> (hw_err_vld_q && $stable(
+      hw_err_tval_q
+  )))
+  else $error("elm_safety: hardware-error request changed before its acknowledge");
+  a_hw_err_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hw_err_ack_i |-> hw_err_vld_q)
+  else $error("elm_safety: hardware-error acknowledge without a request");
+  a_grant_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_q |-> bus_idle_i)
+  else $error("elm_safety: bus interface not idle while the safe state is granted");
+  a_grant_halted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_q |-> halt_q)
+  else $error("elm_safety: grant without halt");
+  // The request may fall in any cycle; grant, halt and quiesce fall at the next edge.
+  a_grant_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !safe_req |=> !(grant_q || halt_q))
+  else $error("elm_safety: grant or halt held after the request fell");
+  a_grant_after_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      grant_q
+  ) |-> $past(
+      bus_idle_i && halt_q
+  ))
+  else $error("elm_safety: grant without two idle cycles under quiesce");
+  a_grant_two_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      grant_q
+  ) |-> ($past(
+      bus_idle_i
+  ) && $past(
+      bus_idle_i, 2
+  ) && $past(
+      quiesce_q
+  )))
+  else $error("elm_safety: grant without two idle cycles after the first quiesce cycle");
+  a_fatal_latched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_req_q |=> fatal_req_q)
+  else $error("elm_safety: fatal safe-state request released before reset");
+  a_outputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {fault_q, hw_err_vld_q, halt_q, grant_q, bus_timeout_o}
+  ))
+  else $error("elm_safety: control output unknown");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : elm_safety
