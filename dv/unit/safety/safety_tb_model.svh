@@ -1,0 +1,530 @@
+// safety_tb_model: cycle-level reference model of elm_safety in the core clock domain, written
+// from doc/units/safety.rst ("Records", "CSRs", "Fault injection", "Bus response timeout",
+// "Fault outputs and acknowledge", "Precise hardware-error request", "Safe-state sequencing").
+//
+// step() advances the model over one rising edge of the core clock with the inputs of the
+// cycle that ends there; the state then equals the unit's registers in the next cycle. The
+// watchdog expiry pulse enters as an input (wdt_pulse): the environment aligns it with the
+// cycle in which the unit's expiry flag rises and checks that cycle against the bounds of the
+// "Commit watchdog" section (safety_tb_wdt_bounds).
+//
+// Where the specification leaves a cycle open, the model keeps the value unknown for the few
+// cycles concerned and compares nothing there:
+// - a dropped event (pending register full) raises its fault output and the dropped flag at
+//   one of the edges ending cycles d, d + 1 or d + 2; an acknowledge edge or msafeclr in that
+//   window leaves the value unknown until the next definite set or clear;
+// - a status flag set and cleared by msafeclr at the same edge;
+// - FIRED after a write of msafeinj with ARM = 0 ("reads 1 until ARM is written again");
+// - msafestat[15] in a cycle in which the request changes.
+// Stimulus the specification does not define is reported by error_msg (a fatal event dropped
+// while FATAL_SAFE is set, an injection fire and a msafeinj write at the same edge, bus idle
+// falling in SafeGranted).
+class safety_tb_model;
+  int unsigned num_ports;
+  int unsigned num_src;
+  int unsigned src_timeout;
+  int unsigned src_wberr;
+
+  // Records, pending registers, update register, arbiter priority
+  tb_record_t rec[NumRecords];
+  bit pend_v[TbMaxSrc];
+  tb_event_t pend[TbMaxSrc];
+  bit upd_v;
+  tb_event_t upd;
+  bit [TbMaxSrc-1:0] rr_mask;
+
+  // Status flags and the clear command register
+  tb_flag_t overflow;
+  tb_flag_t dropped;
+  tb_flag_t wdt_exp;
+  int unsigned drop_win;
+  bit drop_win_clr;
+  logic [10:0] clr_q;
+
+  // Fault outputs (unknown windows after dropped events) and registered acknowledges
+  tb_flag_t fault[3];
+  int unsigned fwin[3];
+  bit fwin_ack[3];
+  bit ack_q[3];
+
+  // Hardware-error request
+  bit hw_v;
+  logic [63:0] hw_tval;
+
+  // CSR registers
+  logic [2:0] sel;
+  bit inj_arm;
+  bit inj_dbl;
+  tb_flag_t inj_fired;
+  logic [3:0] inj_id;
+  logic [7:0] inj_b0;
+  logic [7:0] inj_b1;
+  logic [15:0] bto;
+  logic [31:0] wdt;
+  bit ctl_fs;
+
+  // Safe state
+  bit fatal_latch;
+  tb_safe_e st;
+  bit q_first;
+  int unsigned idle_run;
+  bit req_prev;
+
+  // Stimulus the specification leaves undefined (the environment stops on it)
+  string error_msg;
+  string note;  // what the last update did (trace)
+
+  // Statistics
+  int unsigned n_upd;
+  int unsigned n_alloc;
+  int unsigned n_match;
+  int unsigned n_overflow;
+  int unsigned n_drop;
+  int unsigned n_sat;
+  int unsigned n_sev_raise;
+  int unsigned n_clear_excl;  // updates that skipped a record being cleared
+  int unsigned n_csr_wr;
+  int unsigned n_inj_fire;
+  int unsigned n_hw_req;
+  int unsigned n_fatal_latch;
+  int unsigned n_grant;
+
+  function new(int unsigned ports);
+    num_ports   = ports;
+    num_src     = ports + 3;
+    src_timeout = ports;
+    src_wberr   = ports + 1;
+    reset();
+  endfunction
+
+  // Reset values of doc/units/safety.rst (msafectl = 1, everything else 0).
+  function void reset();
+    for (int r = 0; r < NumRecords; r++) rec[r] = '{valid: 0, sev: SevNone, default: 0};
+    for (int s = 0; s < TbMaxSrc; s++) begin
+      pend_v[s] = 0;
+      pend[s]   = '{sev: SevNone, default: 0};
+    end
+    upd_v        = 0;
+    upd          = '{sev: SevNone, default: 0};
+    rr_mask      = '0;
+    overflow     = '{0, 0};
+    dropped      = '{0, 0};
+    wdt_exp      = '{0, 0};
+    drop_win     = 0;
+    drop_win_clr = 0;
+    clr_q        = '0;
+    for (int l = 0; l < 3; l++) begin
+      fault[l]    = '{0, 0};
+      fwin[l]     = 0;
+      fwin_ack[l] = 0;
+      ack_q[l]    = 0;
+    end
+    hw_v        = 0;
+    hw_tval     = '0;
+    sel         = '0;
+    inj_arm     = 0;
+    inj_dbl     = 0;
+    inj_fired   = '{0, 0};
+    inj_id      = '0;
+    inj_b0      = '0;
+    inj_b1      = '0;
+    bto         = '0;
+    wdt         = '0;
+    ctl_fs      = 1;
+    fatal_latch = 0;
+    st          = TbSafeRun;
+    q_first     = 0;
+    idle_run    = 0;
+    req_prev    = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Normalized events of the inputs
+  // ---------------------------------------------------------------------------------------------
+  function bit src_event(stim_t in, bit wdt_pulse, int unsigned s, output tb_event_t e);
+    e = '{sev: SevNone, default: 0};
+    if (s < num_ports) begin
+      e.sev  = arr_sev(in.arr[s]);
+      e.src  = in.arr[s].src;
+      e.addr = in.arr[s].err.addr;
+      e.syn  = in.arr[s].err.syndrome;
+      return in.arr[s].err.valid;
+    end
+    if (s == src_timeout) begin
+      e.sev  = SevUncorrected;
+      e.src  = SrcBusTimeout;
+      e.addr = PAddrWidth'({in.bto_ev.write, in.bto_ev.port, in.bto_ev.id});
+      return in.bto_ev.valid;
+    end
+    if (s == src_wberr) begin
+      e.sev  = SevUncorrected;
+      e.src  = SrcBusWrErr;
+      e.addr = in.wb_addr;
+      return in.wb_err;
+    end
+    e.sev = SevFatal;
+    e.src = SrcWatchdog;
+    return wdt_pulse;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // CSR decode and read
+  // ---------------------------------------------------------------------------------------------
+  function bit csr_illegal(logic [11:0] addr, logic write);
+    if (addr > CsrLastImpl) return 1;
+    if (write && (addr == CsrSafeStat || addr == CsrSafeInfo || addr == CsrSafeAddr)) return 1;
+    return 0;
+  endfunction
+
+  function logic [63:0] stat_value();
+    logic [63:0] v = '0;
+    for (int r = 0; r < NumRecords; r++) v[r] = rec[r].valid;
+    v[8]  = overflow.val;
+    v[9]  = dropped.val;
+    v[10] = wdt_exp.val;
+    v[11] = hw_v;
+    v[12] = fault[LvlCorr].val;
+    v[13] = fault[LvlUncorr].val;
+    v[14] = fault[LvlFatal].val;
+    v[15] = req_prev;
+    v[16] = (st == TbSafeGranted);
+    v[17] = fatal_latch;
+    return v;
+  endfunction
+
+  function logic [63:0] inj_value();
+    logic [63:0] v = '0;
+    v[0]     = inj_arm;
+    v[1]     = inj_dbl;
+    v[2]     = inj_fired.val;
+    v[11:8]  = inj_id;
+    v[23:16] = inj_b0;
+    v[31:24] = inj_b1;
+    return v;
+  endfunction
+
+  // Register value at addr (the old value of an access).
+  function logic [63:0] csr_value(logic [11:0] addr);
+    logic [63:0] v = '0;
+    tb_record_t r = rec[sel];
+    unique case (addr)
+      CsrSafeStat: v = stat_value();
+      CsrSafeClr:  v = '0;
+      CsrSafeSel:  v[2:0] = sel;
+      CsrSafeInfo: begin
+        if (r.valid) begin
+          v[0]     = 1'b1;
+          v[3:2]   = r.sev;
+          v[12:8]  = r.src;
+          v[23:16] = r.syn;
+          v[47:32] = 16'(r.count);
+        end
+      end
+      CsrSafeAddr: if (r.valid) v[PAddrWidth-1:0] = r.addr;
+      CsrSafeInj:  v = inj_value();
+      CsrSafeBto:  v[15:0] = bto;
+      CsrSafeWdt:  v[31:0] = wdt;
+      CsrSafeCtl:  v[0] = ctl_fs;
+      default:     v = '0;
+    endcase
+    return v;
+  endfunction
+
+  // The bits of csr_value that the model knows in this cycle (cur_req: the request now).
+  function logic [63:0] csr_care(logic [11:0] addr, bit cur_req);
+    logic [63:0] care = '1;
+    if (addr == CsrSafeStat) begin
+      if (overflow.unk) care[8] = 0;
+      if (dropped.unk) care[9] = 0;
+      if (wdt_exp.unk) care[10] = 0;
+      for (int l = 0; l < 3; l++) if (fault[l].unk) care[12+l] = 0;
+      if (cur_req != req_prev) care[15] = 0;
+    end
+    if (addr == CsrSafeInj && inj_fired.unk) care[2] = 0;
+    if (addr > CsrLastImpl) care = '0;
+    return care;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Expected outputs in the current cycle
+  // ---------------------------------------------------------------------------------------------
+  function inj_req_t inj_exp(logic [InjIdWidth-1:0] k);
+    inj_req_t q;
+    q.arm         = inj_arm && (inj_id == k);
+    q.bit0        = inj_b0;
+    q.double_flip = inj_dbl;
+    q.bit1        = inj_b1;
+    return q;
+  endfunction
+
+  function bit halt_exp();
+    return st != TbSafeRun;
+  endfunction
+
+  function bit grant_exp();
+    return st == TbSafeGranted;
+  endfunction
+
+  // Round-robin selection in the current cycle: the lowest pending source above the last
+  // selected one, else the lowest pending source; -1 when none is pending.
+  function int sel_now();
+    int r;
+    r = -1;
+    for (int s = int'(num_src) - 1; s >= 0; s--) if (pend_v[s]) r = s;
+    for (int s = int'(num_src) - 1; s >= 0; s--) if (pend_v[s] && rr_mask[s]) r = s;
+    return r;
+  endfunction
+
+  function bit pend_any();
+    for (int s = 0; s < int'(num_src); s++) if (pend_v[s]) return 1;
+    return 0;
+  endfunction
+
+  function bit fwin_open();
+    return fwin[0] != 0 || fwin[1] != 0 || fwin[2] != 0;
+  endfunction
+
+  // A fatal event is on its way to the records (it may still latch the safe-state request).
+  function bit fatal_in_flight();
+    if (upd_v && upd.sev == SevFatal) return 1;
+    for (int s = 0; s < int'(num_src); s++) if (pend_v[s] && pend[s].sev == SevFatal) return 1;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // One rising edge of the core clock
+  // ---------------------------------------------------------------------------------------------
+  function tb_flag_t flag_next(tb_flag_t f, bit set, bit clr);
+    if (set && clr) return '{val: 1, unk: 1};
+    if (set) return '{val: 1, unk: 0};
+    if (clr) return '{val: 0, unk: 0};
+    return f;
+  endfunction
+
+  function void step(stim_t in, bit wdt_pulse);
+    bit               ack_edge     [3];
+    bit               set_fault    [3];
+    bit               drop_lvl     [3];
+    bit               set_ov;
+    bit               any_drop;
+    bit               latch_d;
+    int               sel_src;
+    tb_event_t        ev;
+    bit               ev_v;
+    bit               req;
+    bit               wr;
+    logic      [63:0] old;
+    logic      [63:0] nv;
+    logic      [31:0] unused_nv_hi;
+    int               m;
+    int               f;
+
+    for (int l = 0; l < 3; l++) begin
+      ack_edge[l]  = in.ack[l] && !ack_q[l];
+      set_fault[l] = 0;
+      drop_lvl[l]  = 0;
+    end
+    set_ov = 0;
+    any_drop = 0;
+    latch_d = fatal_latch;
+
+    // Update register against the records; records being cleared take no part.
+    note = "";
+    if (upd_v) begin
+      n_upd++;
+      m = -1;
+      f = -1;
+      for (int r = 0; r < NumRecords; r++) begin
+        if (clr_q[r] && rec[r].valid && rec[r].src == upd.src && rec[r].addr == upd.addr) begin
+          n_clear_excl++;
+        end
+        if (!clr_q[r] && rec[r].valid && rec[r].src == upd.src && rec[r].addr == upd.addr) begin
+          if (m >= 0) error_msg = "model: two records match one event";
+          m = r;
+        end
+      end
+      for (int r = NumRecords - 1; r >= 0; r--) begin
+        if (!clr_q[r] && !rec[r].valid) f = r;
+      end
+      if (m >= 0) begin
+        n_match++;
+        if (rec[m].count == 65535) n_sat++;
+        else rec[m].count++;
+        if (upd.sev > rec[m].sev) begin
+          rec[m].sev = upd.sev;
+          n_sev_raise++;
+        end
+        rec[m].syn = upd.syn;
+        note = $sformatf("match %0d", m);
+      end else if (f >= 0) begin
+        n_alloc++;
+        note   = $sformatf("alloc %0d", f);
+        rec[f] = '{valid: 1, sev: upd.sev, src: upd.src, addr: upd.addr, syn: upd.syn, count: 1};
+      end else begin
+        n_overflow++;
+        set_ov = 1;
+        note   = "overflow";
+      end
+      set_fault[sev_lvl(upd.sev)] = 1;
+      if (upd.sev == SevFatal && ctl_fs) begin
+        if (!fatal_latch) n_fatal_latch++;
+        latch_d = 1;
+      end
+    end
+    for (int r = 0; r < NumRecords; r++) if (clr_q[r]) rec[r].valid = 0;
+
+    sel_src = sel_now();
+    upd_v   = (sel_src >= 0);
+    if (sel_src >= 0) begin
+      upd = pend[sel_src];
+      for (int s = 0; s < TbMaxSrc; s++) rr_mask[s] = (s > sel_src);
+    end
+
+    // Pending registers: load when empty or selected now, else drop.
+    for (int s = 0; s < int'(num_src); s++) begin
+      ev_v = src_event(in, wdt_pulse, s, ev);
+      if (ev_v && (!pend_v[s] || sel_src == s)) begin
+        pend_v[s] = 1;
+        pend[s]   = ev;
+      end else if (ev_v) begin
+        n_drop++;
+        any_drop = 1;
+        drop_lvl[sev_lvl(ev.sev)] = 1;
+        if (ev.sev == SevFatal && ctl_fs) begin
+          error_msg = "stimulus: fatal event dropped while FATAL_SAFE is set (unspecified)";
+        end
+      end else if (sel_src == s) begin
+        pend_v[s] = 0;
+      end
+    end
+
+    // Status flags
+    overflow = flag_next(overflow, set_ov, clr_q[ClrOverflowBit]);
+    wdt_exp  = flag_next(wdt_exp, wdt_pulse, clr_q[ClrWdtBit]);
+    if (any_drop && drop_win == 0) drop_win_clr = 0;
+    if (any_drop) drop_win = 3;
+    if (drop_win > 0) begin
+      if (clr_q[ClrDroppedBit]) drop_win_clr = 1;
+      drop_win--;
+      dropped = '{val: 1, unk: 1};
+      if (drop_win == 0) dropped = '{val: 1, unk: drop_win_clr};
+    end else begin
+      dropped = flag_next(dropped, 0, clr_q[ClrDroppedBit]);
+    end
+
+    // Fault outputs: set by an update (or a drop), cleared by an acknowledge edge; a set at
+    // the edge of the acknowledge wins.
+    for (int l = 0; l < 3; l++) begin
+      if (drop_lvl[l] && fwin[l] == 0) fwin_ack[l] = 0;
+      if (drop_lvl[l]) fwin[l] = 3;
+      if (fwin[l] > 0) begin
+        if (ack_edge[l]) fwin_ack[l] = 1;
+        fwin[l]--;
+        fault[l] = '{val: 1, unk: 1};
+        if (fwin[l] == 0) fault[l] = '{val: 1, unk: fwin_ack[l]};
+      end else if (set_fault[l]) begin
+        fault[l] = '{val: 1, unk: 0};
+      end else if (ack_edge[l]) begin
+        fault[l] = '{val: 0, unk: 0};
+      end
+      ack_q[l] = in.ack[l];
+    end
+
+    // Hardware-error request: the lowest port with an uncorrectable trapping event.
+    begin
+      bit          trap_v;
+      logic [63:0] trap_a;
+      trap_v = 0;
+      trap_a = '0;
+      for (int p = int'(num_ports) - 1; p >= 0; p--) begin
+        if (in.arr[p].err.valid && in.arr[p].err.uncorrectable && in.arr[p].trap) begin
+          trap_v = 1;
+          trap_a = 64'(in.arr[p].err.addr);
+        end
+      end
+      if (trap_v && (!hw_v || in.hw_ack)) begin
+        hw_v    = 1;
+        hw_tval = trap_a;
+        n_hw_req++;
+      end else if (in.hw_ack) begin
+        hw_v = 0;
+      end
+    end
+
+    // Safe-state sequencer (request of this cycle: the input level or the latched fatal).
+    req = in.safe_req || fatal_latch;
+    unique case (st)
+      TbSafeRun: begin
+        if (req) begin
+          st       = TbSafeQuiesce;
+          q_first  = 1;
+          idle_run = 0;
+        end
+      end
+      TbSafeQuiesce: begin
+        if (!req) begin
+          st = TbSafeRun;
+        end else if (q_first) begin
+          q_first  = 0;
+          idle_run = 0;
+        end else if (in.bus_idle) begin
+          idle_run++;
+          if (idle_run >= 2) begin
+            st = TbSafeGranted;
+            n_grant++;
+          end
+        end else begin
+          idle_run = 0;
+        end
+      end
+      default: begin
+        if (!req) st = TbSafeRun;
+        else if (!in.bus_idle) error_msg = "stimulus: bus_idle_i fell in SafeGranted";
+      end
+    endcase
+    req_prev    = req;
+    fatal_latch = latch_d;
+
+    // Injection: the fire input of the armed array clears ARM and sets FIRED.
+    wr = in.csr_valid && in.csr_write && !csr_illegal(in.csr_addr, 1'b1);
+    if (inj_arm && in.inj_fire[inj_id]) begin
+      if (wr && in.csr_addr == CsrSafeInj) begin
+        error_msg = "stimulus: injection fire and msafeinj write at the same edge (unspecified)";
+      end
+      inj_arm   = 0;
+      inj_fired = '{val: 1, unk: 0};
+      n_inj_fire++;
+    end
+
+    // CSR write: read-modify-write of the old value, applied at the end of the access cycle;
+    // msafeclr is registered and applied at the next edge.
+    clr_q = '0;
+    if (wr) begin
+      n_csr_wr++;
+      old = csr_value(in.csr_addr);
+      unique case (in.csr_op)
+        CsrRw:   nv = in.csr_wdata;
+        CsrRs:   nv = old | in.csr_wdata;
+        default: nv = old & ~in.csr_wdata;
+      endcase
+      unused_nv_hi = nv[63:32];
+      unique case (in.csr_addr)
+        CsrSafeClr: clr_q = nv[10:0];
+        CsrSafeSel: sel = nv[2:0];
+        CsrSafeInj: begin
+          if (nv[0]) inj_fired = '{val: 0, unk: 0};
+          else if (inj_fired.val || inj_fired.unk) inj_fired = '{val: 1, unk: 1};
+          inj_arm = nv[0];
+          inj_dbl = nv[1];
+          inj_id  = nv[11:8];
+          inj_b0  = nv[23:16];
+          inj_b1  = nv[31:24];
+        end
+        CsrSafeBto: bto = nv[15:0];
+        CsrSafeWdt: wdt = (nv[31:0] != 0 && nv[31:0] < WdtMinTimeout) ? WdtMinTimeout : nv[31:0];
+        CsrSafeCtl: ctl_fs = nv[0];
+        default: ;
+      endcase
+    end
+  endfunction
+endclass
