@@ -78,10 +78,12 @@ Port priority on each data macro: drain write (DC3) > refill beat > victim reado
 read. ``DcConflict`` (replay at once) is reported for: a lookup whose hit way's data port was
 taken; a second pipe reading the same bank at a different set (the lower pipe owns the bank);
 a lookup that finds no hit in the cycle a refill completes, because that way's tag port was
-being written and its tag is unknown (a lookup of the completing line itself hits); and a miss
-whose MSHR, seen in DC1, finished before DC2. Two loads per cycle to different banks (or to the
-same set and bank) never conflict; loads to consecutive words of a stream go to different
-banks.
+being written and its tag is unknown (a lookup of the completing line itself hits); a miss
+whose MSHR, seen in DC1, finished before DC2; and a write (drain, AMO, SC) whose DC1 hit is the
+victim of the allocation made in the previous cycle: its valid bit was still set in the DC1
+compare, and writing it would put the store into a line that has left the cache (a clean victim
+is not written back). Two loads per cycle to different banks (or to the same set and bank)
+never conflict; loads to consecutive words of a stream go to different banks.
 
 Drain pipelining: a drain's word may be written by the drain one or two passes ahead of it
 after it was read; the DC2 merge takes the word from the DC3 register or from the register of
@@ -95,7 +97,9 @@ Responses
 ``mshr_idx``: allocated now, merged, or the MSHR that reserved the chosen victim),
 ``DcNoMshr`` (no MSHR or WBB entry: wait for ``dc_status_o.mshr_avail``) or ``DcConflict``
 (replay at once). A hit through an MSHR (the chunk already refilled, the line not yet valid)
-is a hit. ``dc_kill_i[p]`` in DC2 suppresses allocation and the drain write.
+is a hit for a load; a write (drain, AMO, SC) gets ``DcMiss`` on that MSHR and waits until it
+is free, because the last refill beat marks the line clean. ``dc_kill_i[p]`` in DC2 suppresses
+allocation and the drain write.
 
 MSHRs
 -----
@@ -170,7 +174,32 @@ Device port
 One access at a time from ``dev_req_i`` (valid/ready): a load is one AR (``len`` 0, ``size``
 from the access, ``AxCACHE`` device), a store one AW and one W beat (data and strobes on the
 16-byte lane of the address). ``dev_rsp_o`` returns the read data or the B outcome with
-``err`` for SLVERR/DECERR. A store error also pulses ``bus_err_irq_o``.
+``err`` for SLVERR/DECERR. Device stores are non-posted: the LSU waits for the B response at the
+ROB head and turns an error into a precise store access fault, so only write-back errors pulse
+``bus_err_irq_o``.
+
+LR/SC reservation
+-----------------
+
+``DcOpLr`` is a load that, on a hit, sets the reservation: valid bit, the physical address of
+the LR and the way of its line. ``DcOpSc`` is a write that is performed only when the
+reservation is valid, holds the same address and the line hits; otherwise it answers ``DcHit``
+with ``sc_fail`` and writes and allocates nothing. Every SC that reaches DC2 without a port
+conflict clears the reservation. An allocation that evicts the reserved way clears it too: a
+line that left the cache can no longer be watched (the snoops that will clear it on another
+hart's write are not built). The reservation set is the addressed bytes, as the reference
+simulator checks it, not the whole line.
+
+Clean sweep (FENCE.I)
+---------------------
+
+``clean_req_i`` (a level, raised by the LSU with no lookup in flight and held until
+``clean_done_o``) starts a sweep: for each set, the tags are read from pipe 0's copy, the lowest
+dirty valid way gets a WBB entry (its line address from the tag) and is marked clean, its eight
+words are read into the entry like a victim (after any victim readout an MSHR waits for), and
+the set is looked at again until no dirty way is left. After the last set the sweep waits for
+the WBB to empty (every B response received) and raises ``clean_done_o``. The lines stay valid.
+Refills of earlier misses may complete during the sweep (their lines are clean).
 
 Snoops
 ------
@@ -192,16 +221,17 @@ What the unit tests must show
   latency, back-pressure and interleaved beats; refill SLVERR gives poisoned lines;
 * single-bit errors injected with ``flip_bit`` corrected with an ``err_o`` event, double-bit
   errors reported uncorrectable, tag parity error reported;
-* device load and store, error responses, ``bus_err_irq_o`` on write-back and device-store
-  errors.
+* device load and store, error responses, ``bus_err_irq_o`` on write-back errors only;
+* LR reservation, SC success and failure (other address, no reservation, evicted line), the
+  clean sweep leaving no dirty line and memory equal to the cache.
 
 What is built
 -------------
 
 Built: arrays, lookup pipes, MSHRs with merging and early restart, refill, victim readout,
 write-back buffer, device port, pseudo-LRU, SECDED correction and reporting, tag parity,
-poisoning on refill errors.
+poisoning on refill errors, the LR/SC reservation, the clean sweep for FENCE.I.
 
 Not built yet: snoops, scrubbing of corrected words, recovery of double-bit errors, the
-fault-injection CSR hooks. Only lint, slang, Yosys elaboration and a directed smoke
-simulation outside the repository have been run; no committed test exists yet.
+fault-injection CSR hooks. The cache runs in the top-level tests of ``dv/tests/top.list``
+(``make test``); there is no unit testbench yet.

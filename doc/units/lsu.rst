@@ -18,7 +18,9 @@ File                          Content
 ============================  ==========================================================
 ``rtl/pkg/elm_mem_pkg.sv``    structs between elm_lsu and elm_dcache, queue positions
 ``rtl/lsu/elm_lsu.sv``        top: address pipes AG/DC1/DC2, internal operations, stream
-                              prefetch, completion ports, fences, device sequencing
+                              prefetch, completion ports, fences, device loads, FENCE.I
+``rtl/lsu/elm_lsu_hu.sv``     head sequencer: LR/SC, AMOs (with the AMO ALU), device stores,
+                              loads and stores crossing a doubleword
 ``rtl/lsu/elm_lsu_lq.sv``     load queue: entries, replay states, replay select, device
                               load candidate, ordering-violation search
 ``rtl/lsu/elm_lsu_sq.sv``     store queue: entries, commit pointer, forwarding search and
@@ -50,15 +52,19 @@ Every queue is below the 4,096-bit limit per array and is built from flops: the 
 Queue positions carry a phase bit above the index (``{phase, idx}``): the phase flips each time
 the index wraps from ``entries - 1`` to 0 (sizes need not be powers of two). Position ``a`` is
 older than ``b`` when the phases are equal and ``a.idx < b.idx``, or the phases differ and
-``a.idx > b.idx``; this holds for any two positions less than ``entries`` apart, which every
-pair compared here is. At dispatch the phase of ``uop.lq_idx``/``uop.sq_idx`` is the tail's
-phase, flipped when the index is below the tail index (it wrapped within the group).
+``a.idx >= b.idx``; this holds for ``a`` from ``entries`` positions before ``b`` up to
+``entries - 1`` after it, which covers every pair compared here: an entry against the position
+recorded by a younger micro-op (in a full queue the head entry is exactly ``entries`` before the
+tail, with equal indices, and is older), and the commit pointer against the tail. At dispatch
+the phase of ``uop.lq_idx``/``uop.sq_idx`` is the tail's phase, flipped when the index is below
+the tail index (it wrapped within the group).
 
 Allocation and release
 ----------------------
 
-* Dispatch: a slot with ``FuLoad`` allocates LQ entry ``uop.lq_idx``; ``FuStore`` allocates SQ
-  entry ``uop.sq_idx``; ``FuAmo`` allocates both. The tails advance by the number allocated.
+* Dispatch: a slot with ``FuLoad`` or LR allocates LQ entry ``uop.lq_idx``; ``FuStore``, SC
+  and the other AMOs allocate SQ entry ``uop.sq_idx`` (``elm_pkg::uses_lq``/``uses_sq``). The
+  tails advance by the number allocated.
   ``lq_tail_o``/``sq_tail_o`` and the free counts ``lq_free_o``/``sq_free_o`` are registers
   (counts as of the last edge).
 * A load's entry records the SQ position of its first younger store (``uop.sq_idx`` and
@@ -80,8 +86,8 @@ Address pipes
 
 Pipe ``p`` takes ``mem_issue_i[p]`` (registered at the end of RF in the issue unit) or, when
 that is empty, an internal operation. The last pipe's empty slot carries, in this order of
-priority, a stream-prefetch lookup, then a store drain or a load replay (alternating when both
-wait); the empty slot of any other pipe carries a further load replay. When an internal
+priority, a head-sequencer pass, a stream-prefetch lookup, then a store drain or a load replay
+(alternating when both wait); the empty slot of any other pipe carries a further load replay. When an internal
 operation is waiting, ``agu_ready_o`` of the last pipe is low; the issue unit then selects
 nothing for that pipe, so its AG slot two cycles later is free. The candidates come from
 registered queue state in the AG cycle: the ``num_agus`` oldest LQ entries in ``LqReady``
@@ -179,36 +185,105 @@ the stream. Configurations with fewer than four MSHRs do not prefetch. The prefe
 for the streaming target (12 bytes per cycle against a 30-cycle memory): by Little's law about
 eight lines must be in flight, while the LQ alone holds only four lines of 8-byte loads.
 
+Head sequencer
+--------------
+
+Some operations are performed only when their instruction is at the ROB head and every older
+store is written: LR, SC and the AMOs (``FuAmo``, which the memory issue queue sends only at the
+head), device stores, and cacheable loads and stores that cross a doubleword (misaligned). The
+head sequencer (``elm_lsu_hu``) performs them, one at a time, through the last pipe; elm_lsu
+builds its passes and reports each pass's DC2 outcome back to it:
+
+=================  ============================================================================
+State              Work
+=================  ============================================================================
+``HuIdle``         takes an operation: the DC2 pass of an LR/SC/AMO without exception, the
+                   oldest uncommitted SQ entry when it is a device or crossing store at the ROB
+                   head (``hd_valid_o``), or the LQ head when it is a crossing load in
+                   ``LqWaitHead`` at the ROB head
+``HuDrain``        ``agu_ready_o`` is low on every pipe and no replay or prefetch starts; waits
+                   three cycles (micro-ops selected before arrive), for empty pipes and for
+                   every committed store to be written (``sq_drained``)
+``HuGo``           sends the next pass down the last pipe (``PipeHdRd``, ``PipeHdWr``) in its
+                   first empty issue slot
+``HuInPipe``       waits for the pass's DC2 outcome: done, next part, AMO value read, port
+                   conflict (send again), miss (``HuWaitMshr`` until the MSHR is free) or no
+                   MSHR (``HuWaitAvail`` until ``mshr_avail``)
+``HuCalc``         AMO: new value from the old value and rs2 (64-bit add, logic, signed and
+                   unsigned min/max; ``.W`` on the sign-extended low words), then the write
+``HuDevReq``       device store: one single-beat write on the device port
+``HuDevWait``      waits for the B response; SLVERR/DECERR makes the completion a store access
+                   fault
+``HuCpl``          sends a completion-only pass (``PipeHdCpl``): after a device store, or when
+                   a write pass used its completion slot for an ordering mark
+=================  ============================================================================
+
+Passes by operation:
+
+* LR: one read (``DcOpLr``); on a hit elm_dcache reserves the address; the value completes the
+  instruction and wakes its dependants like a load.
+* SC: one write (``DcOpSc``); elm_dcache writes only if the reservation holds the same address
+  and the line hits, and reports ``sc_fail`` otherwise (nothing written, no allocation). The
+  result is 0 on success and 1 on failure. Any SC clears the reservation.
+* AMO: a read (the old value goes to rd at once), ``HuCalc``, then a write (``DcOpStore``) of
+  the new value. A miss on either pass allocates an MSHR and the pass is sent again. Nothing
+  else uses the cache in between, so the read-modify-write is atomic for this hart; snoops
+  (not built) will have to wait for the sequencer.
+* Crossing load: reads of the doubleword at the address and of the next one; the second read
+  merges both (shift of the 16-byte pair by PA[2:0]) and completes. The two doublewords may be
+  in different lines; in bare mode (PA = VA) a page crossing is the same case.
+* Crossing store: writes of the low part (byte enables ``be``) and of the next doubleword
+  (``be_hi``); the data is kept rotated to the byte offset, so both parts take their bytes from
+  the same word.
+* Device store: see below.
+
+The acquire and release bits need nothing more: the operation starts after every older store
+is written and no younger memory operation executes until it completes. Loads younger than the
+operation that completed before the sequencer stopped issue are found by the ordering search of
+each write pass (the SQ entries of sequencer stores do not forward) and marked for refetch; the
+mark takes the write's completion slot, and the completion follows in a ``PipeHdCpl`` pass.
+
+SC and AMO entries get no address or data in the SQ (``ex_nop``): they are marked performed at
+execution and leave the SQ when they retire. Device and crossing stores are marked performed
+when the sequencer takes them (``hd_take_i``) and leave when they retire. An exception of the
+operation (misaligned LR/SC/AMO, device address, poisoned line, uncorrectable ECC error, device
+store error) completes it with the exception and the flush drops its uncommitted entry.
+
 Device accesses
 ---------------
 
 An access outside ``[Cfg.mem_base, Cfg.mem_base + Cfg.mem_size)`` is a device access (strongly
 ordered, non-cacheable). A device load's first pass cancels its wakeup and parks the entry in
 ``LqWaitHead``. When ``commit_i.head_valid``, ``head_idx`` equals its ROB index, no committed
-store is left in the SQ and the device port is idle, the LSU sends one single-beat read
-(``dev_req_o``) and waits. The response data (or error) is kept in one register; the load then
-replays through the last pipe, which returns the register's data aligned and extended instead
-of cache data and completes with ``dev_ld = 1``. SLVERR or DECERR completes it with
-``ExcLoadAccessFault`` and ``tval`` = the address.
+store is left in the SQ, the head sequencer is idle and the device port is idle, the LSU sends
+one single-beat read (``dev_req_o``) and waits. The response data (or error) is kept in one
+register; the load then replays through the last pipe, which returns the register's data
+aligned and extended instead of cache data and completes with ``dev_ld = 1``. SLVERR or DECERR
+completes it with ``ExcLoadAccessFault`` and ``tval`` = the address.
 
-Device stores complete normally (address and data in the SQ). After commit, when such a store
-is at the SQ head, one single-beat write is sent (strobes from the byte enables); the entry is
-freed when the B response arrives. A SLVERR or DECERR B response pulses ``bus_err_irq_o``
-(elm_dcache). Only one device access is outstanding at any time.
+A device store is performed non-posted before it retires: its first pass writes the SQ entry
+(address, byte enables, data) and completes nothing; the head sequencer takes it when it is the
+oldest uncommitted store, at the ROB head, with every older store written. It sends one
+single-beat write (strobes from the byte enables) and waits for the B response; the completion
+then carries ``dev_ld = 1`` (the side effect happened: commit takes no interrupt before it) and,
+for SLVERR or DECERR, ``ExcStoreAccessFault`` with ``tval`` = the address. Only one device
+access is outstanding at any time.
 
 A flush while a device load is outstanding drops the load; the response is discarded. The
 device was read: commit must not take an interrupt on a device load whose request has been
 sent (a request for the commit unit).
 
-Misaligned accesses and unimplemented operations
-------------------------------------------------
+Misaligned accesses
+-------------------
 
-A load or store whose address is not a multiple of its size completes with
-``ExcLoadMisaligned``/``ExcStoreMisaligned``, ``tval`` = the virtual address; splitting across
-lines and pages is not built. LR, SC and AMOs (``FuAmo``) are not built: they complete with
-``ExcIllegalInsn``. The plan: execute at the ROB head after the SQ is drained, as a locked
-read-modify-write drain pass with an AMO ALU in an extra stage, and a reservation register
-cleared by snoops and evictions of the reserved line.
+A cacheable load or store whose address is not a multiple of its size is performed: within a
+doubleword by the normal pipe (byte enables and shift by PA[2:0]); across a doubleword (and so
+across a line or a page) by the head sequencer, in two passes. A crossing load's first pass
+parks it in ``LqWaitHead`` (no forwarding is tried); a crossing store completes from the
+sequencer. A misaligned device access raises ``ExcLoadMisaligned``/``ExcStoreMisaligned``
+(before the access fault). LR, SC and AMOs need natural alignment: a misaligned LR raises
+``ExcLoadMisaligned``, a misaligned SC or AMO ``ExcStoreMisaligned``; LR/SC/AMOs on a device
+address raise the load or store access fault. ``tval`` is the virtual address.
 
 FENCE
 -----
@@ -221,6 +296,15 @@ waits or travels through AG/DC1/DC2, ``agu_ready_o`` is low on every pipe, so no
 operation executes before the older stores are written. The fence queue holds
 ``4 * num_agus`` entries, enough for the fences selected before the first one becomes visible.
 
+FENCE.I
+-------
+
+When FENCE.I is ready to retire at the ROB head, commit raises ``clean_req_i``. The LSU stops
+issue, replays and prefetches; once every committed store is written and the pipes are empty it
+raises ``dc_clean_req_o``, and elm_dcache writes back every dirty line (the lines stay valid and
+become clean). ``sq_drained_o`` stays low until ``dc_clean_done_i``, so commit invalidates the
+I-cache only after memory holds every stored instruction.
+
 Store drain
 -----------
 
@@ -228,10 +312,11 @@ The oldest committed store whose drain has not started is sent down the last pip
 operation (drain pointer, ahead of the SQ head): tag lookup and read of the word in AG/DC1,
 SECDED correction and byte merge in DC2, write in DC3 (elm_dcache). The entry is freed at the
 end of DC3, so a load either finds the store in the SQ (search in DC1 before the free) or reads
-the written word. A drain that misses allocates an MSHR (write-allocate) and waits for it;
-every younger drain already in the pipe is squashed (``dc_kill_o`` in DC2) and the drain
-pointer returns to the oldest failed entry, so stores are written strictly in order. Drains of
-consecutive stores to one word are pipelined by a bypass in elm_dcache.
+the written word. A drain that misses allocates an MSHR (write-allocate) and waits until the
+MSHR is free (a line is written only once valid); every younger drain already in the pipe is
+squashed (``dc_kill_o`` in DC2) and the drain pointer returns to the oldest failed entry, so
+stores are written strictly in order. Drains of consecutive stores to one word are pipelined by
+a bypass in elm_dcache.
 
 Completion ports
 ----------------
@@ -253,9 +338,12 @@ What the unit tests must show
 * ordering violation: a store resolving after an overlapping younger load marks that load
   with ``refetch`` no later than its own completion; non-overlapping loads are not marked;
 * miss, merge of a second load into the same MSHR, early restart on the critical chunk;
-* device load only at the head, data and SLVERR/DECERR access fault; device store after
-  commit with ``bus_err_irq_o`` on an error response;
-* misaligned load and store exceptions with ``tval``; AMO illegal-instruction completion;
+* device load only at the head, data and SLVERR/DECERR access fault; device store performed at
+  the head with a precise store access fault on an error response;
+* misaligned loads and stores within and across doublewords, lines and pages; misaligned
+  LR/SC/AMO exceptions with ``tval``; every AMO of both widths, LR/SC success and failure,
+  reservation cleared by SC;
+* FENCE.I: no ``sq_drained_o`` before every dirty line is written back;
 * mispredict restore of both tails (including a full LQ), flush with committed stores left
   draining; FENCE completion only after the older stores are written;
 * free counts equal occupancy; no entry is lost or completed twice (scoreboard against a
@@ -266,13 +354,12 @@ What is built
 
 Built: both pipes, LQ and SQ with phase-bit positions, forwarding with partial overlap,
 ordering-violation marks, replay states (replays on every empty slot), stream prefetch, device
-loads and stores, misaligned and access-fault exceptions, FENCE, ordered store drain with
-write-allocate.
+loads, device stores performed at the head with precise faults, the head sequencer (LR/SC,
+AMOs, loads and stores crossing a doubleword), misaligned and access-fault exceptions, FENCE,
+FENCE.I write-back, ordered store drain with write-allocate.
 
-Not built yet: data micro-TLB and Sv39 translation (bare mode only, PA = VA), store-set
-prediction, misaligned splitting, LR/SC and AMOs (illegal-instruction completion),
-snoop-driven load replays, ECC recovery beyond correction and reporting. Only lint, slang,
-Yosys elaboration and a directed smoke simulation outside the repository have been run; no
-committed test exists yet, and the streaming target has not been measured by one (the smoke
-simulation shows it is not met yet: each load that waits on a refill is replayed, and the
-replays compete with new loads for the pipes).
+Not built yet: data micro-TLB and Sv39 translation (bare mode only, PA = VA; the sequencer
+takes VA = PA for stores it takes from the SQ), store-set prediction, snoop-driven load replays
+and reservation clearing by snoops, ECC recovery beyond correction and reporting. The
+top-level tests of ``dv/tests/top.list`` run the unit in the core (``make test``); there is no
+unit testbench yet, and the streaming target has not been measured by one.

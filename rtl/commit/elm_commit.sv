@@ -38,6 +38,7 @@ module elm_commit
     output retire_map_t [Cfg.retire_width-1:0] retire_o,         // mappings to rename
     output commit_lsu_t                        lsu_o,            // loads/store retired, head
     input  logic                               sq_drained_i,     // committed stores all written
+    output logic                               dc_clean_o,       // FENCE.I waits: clean D-cache
     // ---- Flush and redirect ---------------------------------------------------------------------
     output logic                               flush_o,          // drop every in-flight micro-op
     output redirect_t                          redirect_o,       // fetch target, with flush_o
@@ -324,6 +325,11 @@ module elm_commit
     end
   end
 
+  // A FENCE.I ready to retire asks the LSU to write back the dirty D-cache lines first; it
+  // retires when sq_drained_i reports them written.
+  assign dc_clean_o = !flush_q && slot[0].valid && slot[0].done && !head_exc && !slot[0].refetch
+                      && (slot[0].payload.sys_op == SysFenceI);
+
   // ---------------------------------------------------------------------------------------------
   // Retire selection: leading plain entries, at most one store
   // ---------------------------------------------------------------------------------------------
@@ -497,14 +503,30 @@ module elm_commit
     end
   end
 
+  // SC: opcode AMO, funct5 00011.
+  function automatic logic is_sc(logic [4:0] funct5, logic [6:0] opcode);
+    return (opcode == 7'b0101111) && (funct5 == 5'b00011);
+  endfunction
+
   always_comb begin : trace_out
-    trace_o = trace_q;
+    logic sc_failed;
+    sc_failed = 1'b0;
+    trace_o   = trace_q;
     for (int k = 0; k < RetireWidth; k++) begin
       if (trace_q[k].valid && !trace_q[k].trap) begin
         trace_o[k].rd_wdata = trace_q[k].rd_valid ? trace_data[k].wdata : '0;
         if (trace_q[k].mem_valid && trace_mem[k]) begin
           trace_o[k].mem_addr  = trace_data[k].mem_addr;
           trace_o[k].mem_wdata = trace_q[k].mem_we ? trace_data[k].mem_wdata : '0;
+        end
+        // A store-conditional that failed (nonzero result) wrote nothing.
+        sc_failed = is_sc(trace_q[k].insn[31:27], trace_q[k].insn[6:0]) &&
+            (trace_data[k].wdata != '0);
+        if (sc_failed) begin
+          trace_o[k].mem_valid = 1'b0;
+          trace_o[k].mem_we    = 1'b0;
+          trace_o[k].mem_addr  = '0;
+          trace_o[k].mem_wdata = '0;
         end
       end
     end

@@ -7,10 +7,14 @@
 //   and early restart (elm_dcache_mshr), a Cfg.wbb_entries write-back buffer (elm_dcache_wbb) and
 //   the device port (elm_dcache_dev). Data in one 64 x 72 macro per (bank, way) with SECDED per
 //   word; tags with parity in one 64 x 45 macro per (pipe, way); valid, dirty, poison and
-//   pseudo-LRU bits in flops. Snoops are not built: snoop_rsp_o.req_ready is low.
+//   pseudo-LRU bits in flops. Load-reserved sets a reservation on the line, store-conditional
+//   writes only while it holds. A clean request (FENCE.I) writes back every dirty line through
+//   the write-back buffer and keeps the lines valid. Snoops are not built:
+//   snoop_rsp_o.req_ready is low.
 // Latency: request in AG (cycle t), response in DC2 (t + 2), drain write in DC3 (t + 3).
 // Handshakes: the lookup ports have no back-pressure (a lost port is DcConflict); dc_kill_i in
-//   DC2 cancels allocation and drain write; device port valid/ready; AXI4 on the three ports.
+//   DC2 cancels allocation and drain write; device port valid/ready; clean_req_i is a level held
+//   until clean_done_o (no lookup meanwhile); AXI4 on the three ports.
 module elm_dcache
   import elm_pkg::*;
   import elm_mem_pkg::*;
@@ -29,6 +33,8 @@ module elm_dcache
     input  logic        [Cfg.num_agus-1:0] dc_kill_i,         // DC2: no allocation, no drain write
     output dc_rsp_t     [Cfg.num_agus-1:0] dc_rsp_o,          // DC2: outcome per pipe
     output dc_status_t                     dc_status_o,       // MSHR state (levels)
+    input  logic                           clean_req_i,       // write back every dirty line
+    output logic                           clean_done_o,      // no dirty line, WBB empty
     // ---- Device port from the LSU ---------------------------------------------------------------
     input  dc_dev_req_t                    dev_req_i,         // device access (held until ready)
     output logic                           dev_ready_o,       // device port idle
@@ -46,7 +52,7 @@ module elm_dcache
     /* verilator lint_on UNUSEDSIGNAL */
     output snoop_rsp_t                     snoop_rsp_o,       // request ready (low) and response
     // ---- Events ---------------------------------------------------------------------------------
-    output logic                           bus_err_irq_o,     // write-back or device-store error
+    output logic                           bus_err_irq_o,     // write-back error (imprecise)
     output array_err_t                     err_o              // SECDED or tag parity event
 );
 
@@ -154,7 +160,6 @@ module elm_dcache
   logic       [      NumWbb-1:0][    LineW-1:0]                wbb_line;
   logic                                                        wbb_bus_err;
   array_err_t                                                  wbb_err;
-  logic                                                        dev_bus_err;
 
   // Victim readout in flight (data on the macros' outputs this cycle)
   logic                                                        evict_rd_valid_q;
@@ -181,6 +186,7 @@ module elm_dcache
     word_t               wdata;
     logic                hit;             // tag hit or refilled chunk of an MSHR
     logic                tag_hit;         // tag hit (pseudo-LRU update)
+    logic                mshr_only;       // hit only through a refilled chunk of an MSHR
     way_t                way;             // hit way
     code_t               code;            // code word of the hit way
     logic                conflict;        // port conflict
@@ -207,8 +213,44 @@ module elm_dcache
   wr_t dc3_q, dc3_d;
   code_t dc3_code_q;
   logic dc3_vld_q, dc3_vld_d;
-  wr_t                 dc4_q;  // word written one cycle ago (bypass source)
-  logic                dc4_vld_q;
+  wr_t  dc4_q;  // word written one cycle ago (bypass source)
+  logic dc4_vld_q;
+
+  // Write operations (store drain, AMO write, store-conditional).
+  function automatic logic is_wr(dc_op_e op);
+    return (op == DcOpStore) || (op == DcOpSc);
+  endfunction
+
+  // Clean sweep (FENCE.I): set by set, the lowest dirty way is read out into a write-back
+  // buffer entry and marked clean; the sweep then waits for the write-back buffer to empty.
+  typedef enum logic [2:0] {
+    ClnIdle  = 3'd0,  // no request
+    ClnRead  = 3'd1,  // read the tags of set cln_set (pipe 0's copy, port free)
+    ClnCheck = 3'd2,  // tags valid: pick a dirty way and reserve a WBB entry
+    ClnEvict = 3'd3,  // read the dirty line out into its WBB entry
+    ClnWait  = 3'd4,  // every set done: wait for the write-back buffer to empty
+    ClnDone  = 3'd5   // clean_done_o until the request drops
+  } cln_state_e;
+
+  cln_state_e cln_state_q, cln_state_d;
+  set_t cln_set_q, cln_set_d;
+  way_t cln_way_q, cln_way_d;
+  logic [WbbW-1:0] cln_wbb_q, cln_wbb_d;
+  logic cln_tag_rd;  // tag read of the sweep this cycle
+  logic cln_reserve;  // WBB entry reserved for the sweep this cycle
+  tag_t cln_tag;
+  logic cln_gnt;  // sweep readout this cycle
+  logic rd_gnt;  // a victim or sweep readout this cycle
+  set_t rd_set;
+  way_t rd_way;
+  logic [WbbW-1:0] rd_wbb;
+
+  // Reservation of LR/SC: the address of the LR, in a line that stays in the cache; cleared by
+  // any SC and by the eviction of its way. An SC succeeds only at the same address (the
+  // reservation set is the addressed bytes; the line is what the cache can watch).
+  logic res_valid_q, res_valid_d;
+  paddr_t res_addr_q, res_addr_d;
+  way_t res_way_q, res_way_d;
 
   // ---------------------------------------------------------------------------------------------
   // AG: port arbitration of the data and tag macros
@@ -229,12 +271,18 @@ module elm_dcache
   always_comb begin : drain_busy
     drain_in_flight = dc3_vld_q;
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      drain_in_flight |= s1_vld_q[p] && (s1_q[p].op == DcOpStore);
-      drain_in_flight |= s2_vld_q[p] && (s2_q[p].op == DcOpStore);
+      drain_in_flight |= s1_vld_q[p] && is_wr(s1_q[p].op);
+      drain_in_flight |= s2_vld_q[p] && is_wr(s2_q[p].op);
     end
   end
 
   assign evict_gnt = evict_req && !drain_in_flight && !(fill_valid && (fill_way == evict_way));
+  assign cln_gnt = (cln_state_q == ClnEvict) && !evict_req && !drain_in_flight &&
+                   !(fill_valid && (fill_way == cln_way_q));
+  assign rd_gnt = evict_gnt || cln_gnt;
+  assign rd_set = evict_gnt ? evict_set : cln_set_q;
+  assign rd_way = evict_gnt ? evict_way : cln_way_q;
+  assign rd_wbb = evict_gnt ? evict_wbb : cln_wbb_q;
 
   for (genvar gw = 0; gw < WordsPerBeat; gw++) begin : gen_fill_enc
     elm_secded72_enc u_enc (
@@ -261,9 +309,9 @@ module elm_dcache
           dm_we[b][w]    = 1'b1;
           dm_addr[b][w]  = fill_set;
           dm_wdata[b][w] = fill_code[b%WordsPerBeat];
-        end else if (evict_gnt && (evict_way == way_t'(w))) begin
+        end else if (rd_gnt && (rd_way == way_t'(w))) begin
           dm_req[b][w]  = 1'b1;
-          dm_addr[b][w] = evict_set;
+          dm_addr[b][w] = rd_set;
         end else begin
           for (int p = NumAgus - 1; p >= 0; p--) begin
             if (dc_req_i[p].valid && (ag_bank[p] == bank_t'(b))) begin
@@ -290,7 +338,7 @@ module elm_dcache
                          (fill_tag == dc_req_i[p].pa[PAddrWidth-1:TagLsb]);
       s1_d[p].fill_way = fill_way;
       for (int unsigned w = 0; w < NumWays; w++) begin
-        s1_d[p].blocked[w] = dm_we[ag_bank[p]][w] || (evict_gnt && (evict_way == way_t'(w)));
+        s1_d[p].blocked[w] = dm_we[ag_bank[p]][w] || (rd_gnt && (rd_way == way_t'(w)));
       end
       // A lower pipe reading the same bank at another set owns every way's port.
       for (int unsigned q = 0; q < p; q++) begin
@@ -308,8 +356,8 @@ module elm_dcache
     for (int unsigned p = 0; p < NumAgus; p++) begin
       for (int unsigned w = 0; w < NumWays; w++) begin
         tm_we[p][w]   = fill_last && (fill_way == way_t'(w));
-        tm_req[p][w]  = tm_we[p][w] || dc_req_i[p].valid;
-        tm_addr[p][w] = tm_we[p][w] ? fill_set : ag_set[p];
+        tm_req[p][w]  = tm_we[p][w] || dc_req_i[p].valid || ((p == 0) && cln_tag_rd);
+        tm_addr[p][w] = tm_we[p][w] ? fill_set : (dc_req_i[p].valid ? ag_set[p] : cln_set_q);
       end
     end
   end
@@ -432,6 +480,7 @@ module elm_dcache
       s2_d[p].wdata = s1_q[p].wdata;
       s2_d[p].hit = |hit_oh;
       s2_d[p].tag_hit = |tag_hit;
+      s2_d[p].mshr_only = mshr_hit && !(|tag_hit) && !s1_q[p].fill_hit;
       s2_d[p].way = hit_way;
       s2_d[p].code = code;
       // A way whose tag was being written is unknown: only a hit in another way, or a line an
@@ -463,6 +512,11 @@ module elm_dcache
   tag_t                      alloc_vic_tag;
   set_t                      alloc_set;
   logic   [NumAgus-1:0]      hit_ok;
+  // The allocation of the previous cycle: its victim was still valid in the DC1 tag compare of
+  // the lookups now in DC2.
+  logic                      alloc_prev_q;
+  set_t                      alloc_prev_set_q;
+  way_t                      alloc_prev_way_q;
 
   for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_dec
     elm_secded72_dec u_dec (
@@ -488,6 +542,7 @@ module elm_dcache
       logic                     lost;
       logic                     vic_reserved;
       logic                     vic_dirty;
+      logic                     stale_wr;
       mshr_idx_t                match_idx;
       mshr_idx_t                vic_idx;
       set_t                     set;
@@ -514,19 +569,38 @@ module elm_dcache
         vic_dirty = 1'b1;
       end
       for (int unsigned q = 0; q < NumAgus; q++) begin
-        if (s2_vld_q[q] && (s2_q[q].op == DcOpStore) && s2_q[q].hit &&
-            (s2_q[q].pa[SetIdxLsb+:SetW] == set) && (s2_q[q].way == s2_q[p].vic_way)) begin
+        if (s2_vld_q[q] && is_wr(
+                s2_q[q].op
+            ) && s2_q[q].hit && (s2_q[q].pa[SetIdxLsb+:SetW] == set) &&
+                (s2_q[q].way == s2_q[p].vic_way)) begin
           vic_dirty = 1'b1;
         end
       end
 
-      dc_rsp_o[p]          = '0;
-      dc_rsp_o[p].valid    = s2_vld_q[p];
-      dc_rsp_o[p].data     = dec_data[p];
-      dc_rsp_o[p].ecc_err  = dec_double[p];
+      dc_rsp_o[p] = '0;
+      dc_rsp_o[p].valid = s2_vld_q[p];
+      dc_rsp_o[p].data = dec_data[p];
+      dc_rsp_o[p].ecc_err = dec_double[p];
       dc_rsp_o[p].poisoned = s2_q[p].poisoned;
-      if (s2_q[p].conflict) begin
+      // A write whose DC1 hit is the victim of last cycle's allocation would land in a line that
+      // has left the cache (a clean victim is not written back): it retries and misses.
+      stale_wr = is_wr(s2_q[p].op) && s2_q[p].tag_hit && alloc_prev_q &&
+          (alloc_prev_set_q == set) && (alloc_prev_way_q == s2_q[p].way);
+      if (s2_q[p].conflict || stale_wr) begin
         dc_rsp_o[p].status = DcConflict;
+      end else if (s2_q[p].hit && is_wr(s2_q[p].op) && s2_q[p].mshr_only && (|match_now)) begin
+        // A write into a line still being refilled would be marked clean by the last beat: it
+        // waits for the MSHR to finish.
+        dc_rsp_o[p].status   = DcMiss;
+        dc_rsp_o[p].mshr_idx = match_idx;
+      end else if (s2_q[p].hit && is_wr(s2_q[p].op) && s2_q[p].mshr_only) begin
+        // The MSHR finished since DC1: the line is valid now, look again.
+        dc_rsp_o[p].status = DcConflict;
+      end else if (s2_q[p].op == DcOpSc) begin
+        // Store-conditional: written only on a hit of the reserved line; never allocates.
+        dc_rsp_o[p].status  = DcHit;
+        dc_rsp_o[p].sc_fail = !(s2_q[p].hit && res_valid_q && (res_addr_q == s2_q[p].pa));
+        hit_ok[p]           = s2_vld_q[p] && !dc_kill_i[p] && !dc_rsp_o[p].sc_fail;
       end else if (s2_q[p].hit) begin
         dc_rsp_o[p].status = DcHit;
         hit_ok[p]          = s2_vld_q[p] && !dc_kill_i[p];
@@ -588,7 +662,7 @@ module elm_dcache
       for (int unsigned k = 0; k < WordBytes; k++) begin
         merged[8*k+:8] = s2_q[p].be[k] ? s2_q[p].wdata[8*k+:8] : base[8*k+:8];
       end
-      if (hit_ok[p] && (s2_q[p].op == DcOpStore)) begin
+      if (hit_ok[p] && is_wr(s2_q[p].op)) begin
         dc3_vld_d  = 1'b1;
         dc3_d.set  = set;
         dc3_d.way  = s2_q[p].way;
@@ -624,7 +698,92 @@ module elm_dcache
     if (dc3_vld_q) begin
       dirty_d[dc3_q.set][dc3_q.way] = 1'b1;
     end
+    // The sweep's line is clean from its reservation on: no store writes during the sweep.
+    if (cln_reserve) begin
+      dirty_d[cln_set_q][cln_way_d] = 1'b0;
+    end
   end
+
+  // Reservation: an LR hit sets it; any SC that reaches DC2 without a conflict clears it, and
+  // so does an allocation that evicts the reserved way.
+  always_comb begin : reservation_next
+    res_valid_d = res_valid_q;
+    res_addr_d  = res_addr_q;
+    res_way_d   = res_way_q;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      if (hit_ok[p] && (s2_q[p].op == DcOpLr)) begin
+        res_valid_d = 1'b1;
+        res_addr_d  = s2_q[p].pa;
+        res_way_d   = s2_q[p].way;
+      end
+      if (s2_vld_q[p] && (s2_q[p].op == DcOpSc) && !s2_q[p].conflict && !dc_kill_i[p]) begin
+        res_valid_d = 1'b0;
+      end
+    end
+    if (alloc_valid && (alloc_set == res_addr_q[SetIdxLsb+:SetW]) && (alloc_way == res_way_q)) begin
+      res_valid_d = 1'b0;
+    end
+  end
+
+  // Clean sweep. No lookup arrives while clean_req_i is high, so pipe 0's tag copy is free for
+  // the sweep; refills of earlier misses may still complete (their ways are invalid and clean).
+  always_comb begin : clean_next
+    logic [NumWays-1:0] dirty_vec;
+    logic               pipes_idle;
+    cln_state_d = cln_state_q;
+    cln_set_d   = cln_set_q;
+    cln_way_d   = cln_way_q;
+    cln_wbb_d   = cln_wbb_q;
+    cln_tag_rd  = 1'b0;
+    cln_reserve = 1'b0;
+    dirty_vec   = valid_q[cln_set_q] & dirty_q[cln_set_q];
+    cln_tag     = tm_rdata[0][cln_way_d][TagWidth-1:0];
+    pipes_idle  = !dc3_vld_q;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      pipes_idle &= !s1_vld_q[p] && !s2_vld_q[p] && !dc_req_i[p].valid;
+    end
+    unique case (cln_state_q)
+      ClnIdle: begin
+        if (clean_req_i && pipes_idle) begin
+          cln_state_d = ClnRead;
+          cln_set_d   = '0;
+        end
+      end
+      ClnRead: begin
+        // A refill's tag write takes the port of its way in every copy.
+        if (!dc_req_i[0].valid && !fill_last) begin
+          cln_tag_rd  = 1'b1;
+          cln_state_d = ClnCheck;
+        end
+      end
+      ClnCheck: begin
+        if (dirty_vec == '0) begin
+          cln_set_d   = cln_set_q + 1'b1;
+          cln_state_d = (cln_set_q == set_t'(NumSets - 1)) ? ClnWait : ClnRead;
+        end else begin
+          for (int w = NumWays - 1; w >= 0; w--) begin
+            if (dirty_vec[w]) cln_way_d = way_t'(w);
+          end
+          cln_tag = tm_rdata[0][cln_way_d][TagWidth-1:0];
+          if (wbb_free && !(alloc_valid && alloc_evict)) begin
+            cln_reserve = 1'b1;
+            cln_wbb_d   = wbb_free_idx;
+            cln_state_d = ClnEvict;
+          end else begin
+            cln_state_d = ClnRead;
+          end
+        end
+      end
+      ClnEvict: if (cln_gnt) cln_state_d = ClnRead;  // look at the same set again
+      ClnWait:  if (wbb_busy == '0 && !evict_req) cln_state_d = ClnDone;
+      ClnDone:  ;
+      default:  cln_state_d = ClnIdle;
+    endcase
+    // A dropped request ends the sweep, except between a reservation and its readout.
+    if (!clean_req_i && (cln_state_q != ClnEvict)) cln_state_d = ClnIdle;
+  end
+
+  assign clean_done_o = (cln_state_q == ClnDone);
 
   always_comb begin : plru_next
     plru_d = plru_q;
@@ -650,16 +809,32 @@ module elm_dcache
       dc4_vld_q        <= 1'b0;
       s1_vld_q         <= '0;
       s2_vld_q         <= '0;
+      cln_state_q      <= ClnIdle;
+      cln_set_q        <= '0;
+      cln_way_q        <= '0;
+      cln_wbb_q        <= '0;
+      res_valid_q      <= 1'b0;
+      alloc_prev_q     <= 1'b0;
+      res_addr_q       <= '0;
+      res_way_q        <= '0;
     end else begin
       valid_q          <= valid_d;
       dirty_q          <= dirty_d;
       poison_q         <= poison_d;
       plru_q           <= plru_d;
-      evict_rd_valid_q <= evict_gnt;
+      evict_rd_valid_q <= rd_gnt;
       dc3_vld_q        <= dc3_vld_d;
       dc4_vld_q        <= dc3_vld_q;
       s1_vld_q         <= s1_vld_d;
       s2_vld_q         <= s2_vld_d;
+      cln_state_q      <= cln_state_d;
+      cln_set_q        <= cln_set_d;
+      cln_way_q        <= cln_way_d;
+      cln_wbb_q        <= cln_wbb_d;
+      res_valid_q      <= res_valid_d;
+      alloc_prev_q     <= alloc_valid;
+      res_addr_q       <= res_addr_d;
+      res_way_q        <= res_way_d;
     end
   end
 
@@ -674,9 +849,13 @@ module elm_dcache
       dc3_code_q <= dc3_code;
     end
     if (dc3_vld_q) dc4_q <= dc3_q;
-    if (evict_gnt) begin
-      evict_rd_wbb_q <= evict_wbb;
-      evict_rd_way_q <= evict_way;
+    if (alloc_valid) begin
+      alloc_prev_set_q <= alloc_set;
+      alloc_prev_way_q <= alloc_way;
+    end
+    if (rd_gnt) begin
+      evict_rd_wbb_q <= rd_wbb;
+      evict_rd_way_q <= rd_way;
     end
   end
 
@@ -737,8 +916,8 @@ module elm_dcache
   ) u_wbb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .reserve_valid_i(alloc_valid && alloc_evict),
-      .reserve_line_i ({alloc_vic_tag, alloc_set}),
+      .reserve_valid_i((alloc_valid && alloc_evict) || cln_reserve),
+      .reserve_line_i (cln_reserve ? {cln_tag, cln_set_q} : {alloc_vic_tag, alloc_set}),
       .free_o         (wbb_free),
       .free_idx_o     (wbb_free_idx),
       .fill_valid_i   (evict_rd_valid_q),
@@ -761,7 +940,6 @@ module elm_dcache
       .req_i    (dev_req_i),
       .ready_o  (dev_ready_o),
       .rsp_o    (dev_rsp_o),
-      .bus_err_o(dev_bus_err),
       .axi_req_o(dev_axi_req_o),
       .axi_rsp_i(dev_axi_rsp_i)
   );
@@ -776,7 +954,8 @@ module elm_dcache
     end
   end
 
-  assign bus_err_irq_o = wbb_bus_err || dev_bus_err;
+  // Device-store errors are precise store access faults (elm_lsu); only write-backs interrupt.
+  assign bus_err_irq_o = wbb_bus_err;
 
   // Snoops are not built: no request is ever accepted.
   always_comb begin : snoop_tie
@@ -838,6 +1017,16 @@ module elm_dcache
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid |-> !(fill_valid && (fill_set == alloc_set) && (fill_way == alloc_way)))
   else $error("elm_dcache: victim chosen in a way being refilled");
+  function automatic logic any_lookup();
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      if (dc_req_i[p].valid) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+  a_no_lookup_in_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cln_state_q != ClnIdle) && (cln_state_q != ClnDone) |-> !any_lookup() || !clean_req_i)
+  else $error("elm_dcache: lookup during the clean sweep");
   a_fill_invalid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_valid |-> !valid_q[fill_set][fill_way])

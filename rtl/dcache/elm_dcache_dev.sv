@@ -3,7 +3,7 @@
 // Function: one access at a time. A load is one AR (ID 0, len 0, size of the access, AxCACHE
 //   device) and returns the doubleword holding the address from the 16-byte R beat; a store is
 //   one AW and one W beat (data and strobes on the address's 16-byte lane) and returns the B
-//   outcome. SLVERR/DECERR set rsp.err; a store error also pulses bus_err_o.
+//   outcome. SLVERR/DECERR set rsp.err (a precise access fault in the LSU).
 // Latency: AR/AW valid the cycle after the request is accepted; the response one cycle after
 //   the R or B handshake.
 // Handshakes: req_i.valid/ready_o (ready only when idle); AXI4 valid/ready, payloads from
@@ -22,7 +22,6 @@ module elm_dcache_dev
     input  dc_dev_req_t req_i,      // access (valid held until ready)
     output logic        ready_o,    // idle: the request is taken
     output dc_dev_rsp_t rsp_o,      // one-cycle response
-    output logic        bus_err_o,  // store answered with SLVERR/DECERR (pulse)
     // ---- Device AXI4 port -----------------------------------------------------------------------
     output axi_req_t    axi_req_o,  // AR, AW, W and R/B ready
     input  axi_rsp_t    axi_rsp_i   // R, B and AR/AW/W ready
@@ -43,7 +42,6 @@ module elm_dcache_dev
   logic aw_done_q, aw_done_d;
   logic w_done_q, w_done_d;
   dc_dev_rsp_t rsp_q, rsp_d;
-  logic bus_err_q, bus_err_d;
 
   logic accept;
   logic ar_fire;
@@ -108,8 +106,7 @@ module elm_dcache_dev
   end
 
   always_comb begin : rsp_next
-    rsp_d     = '0;
-    bus_err_d = 1'b0;
+    rsp_d = '0;
     if (r_fire) begin
       rsp_d.valid = 1'b1;
       rsp_d.rdata = acc_q.addr[3] ? axi_rsp_i.r.data[127:64] : axi_rsp_i.r.data[63:0];
@@ -119,7 +116,6 @@ module elm_dcache_dev
       rsp_d.valid = 1'b1;
       rsp_d.we    = 1'b1;
       rsp_d.err   = axi_rsp_i.b.resp[1];
-      bus_err_d   = axi_rsp_i.b.resp[1];
     end
   end
 
@@ -129,13 +125,11 @@ module elm_dcache_dev
       aw_done_q <= 1'b0;
       w_done_q  <= 1'b0;
       rsp_q     <= '0;
-      bus_err_q <= 1'b0;
     end else begin
       state_q   <= state_d;
       aw_done_q <= aw_done_d;
       w_done_q  <= w_done_d;
       rsp_q     <= rsp_d;
-      bus_err_q <= bus_err_d;
     end
   end
 
@@ -143,8 +137,7 @@ module elm_dcache_dev
     if (accept) acc_q <= req_i;
   end
 
-  assign rsp_o     = rsp_q;
-  assign bus_err_o = bus_err_q;
+  assign rsp_o = rsp_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

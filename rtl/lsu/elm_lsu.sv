@@ -5,9 +5,11 @@
 // Function: memory micro-ops from the issue unit (or, in empty slots of the last pipe, load
 //   replays and store drains) compute their address in AG (bare mode: PA = VA), look up the
 //   D-cache (dc_req_o) and search the SQ (loads) or LQ (stores) in DC1, and finish in DC2 with
-//   the load result, a cancel of the AG-cycle wakeup, or a completion. Device accesses are
-//   made at the ROB head through elm_dcache's device port. The protocols are in
-//   doc/units/lsu.rst.
+//   the load result, a cancel of the AG-cycle wakeup, or a completion. Operations that run at
+//   the ROB head after every older store is written (LR, SC, AMOs, device stores, loads and
+//   stores crossing a doubleword) are sequenced by the head sequencer through the last pipe;
+//   device accesses use elm_dcache's device port. FENCE.I asks elm_dcache for a clean sweep
+//   before sq_drained_o rises. The protocols are in doc/units/lsu.rst.
 // Latency: load-to-use three cycles (ld_wakeup_o in AG, ld_res_o in DC2); completion in DC2.
 // Handshakes: dispatch has no back-pressure (rename checks lq_free_o/sq_free_o); agu_ready_o low
 //   means no issue-unit micro-op arrives in AG of that pipe two cycles later; dev_req_o is
@@ -19,37 +21,40 @@ module elm_lsu
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
     // ---- Clock and reset ------------------------------------------------------------------------
-    input  logic                                clk_i,         // clock
-    input  logic                                rst_ni,        // asynchronous reset, active low
+    input  logic                                clk_i,            // clock
+    input  logic                                rst_ni,           // asynchronous reset, active low
     // ---- Dispatch -------------------------------------------------------------------------------
-    input  logic         [Cfg.decode_width-1:0] dis_valid_i,   // dispatch slot valid
-    input  uop_t         [Cfg.decode_width-1:0] dis_uops_i,    // dispatched micro-ops
-    output lq_idx_t                             lq_tail_o,     // next LQ entry
-    output sq_idx_t                             sq_tail_o,     // next SQ entry
-    output logic         [        LqIdxWidth:0] lq_free_o,     // free LQ entries (registered)
-    output logic         [        SqIdxWidth:0] sq_free_o,     // free SQ entries (registered)
+    input  logic         [Cfg.decode_width-1:0] dis_valid_i,      // dispatch slot valid
+    input  uop_t         [Cfg.decode_width-1:0] dis_uops_i,       // dispatched micro-ops
+    output lq_idx_t                             lq_tail_o,        // next LQ entry
+    output sq_idx_t                             sq_tail_o,        // next SQ entry
+    output logic         [        LqIdxWidth:0] lq_free_o,        // free LQ entries (registered)
+    output logic         [        SqIdxWidth:0] sq_free_o,        // free SQ entries (registered)
     // ---- Issue ----------------------------------------------------------------------------------
-    input  issue_t       [    Cfg.num_agus-1:0] mem_issue_i,   // AG: rs1 = base, rs2 = data
-    output logic         [    Cfg.num_agus-1:0] agu_ready_o,   // 0: no selection this cycle
+    input  issue_t       [    Cfg.num_agus-1:0] mem_issue_i,      // AG: rs1 = base, rs2 = data
+    output logic         [    Cfg.num_agus-1:0] agu_ready_o,      // 0: no selection this cycle
     // ---- Results and completion -----------------------------------------------------------------
-    output load_result_t [    Cfg.num_agus-1:0] ld_res_o,      // DC2: load data
-    output wakeup_t      [    Cfg.num_agus-1:0] ld_wakeup_o,   // AG: load destination
-    output wakeup_t      [    Cfg.num_agus-1:0] ld_cancel_o,   // DC2: data did not come
-    output complete_t    [    Cfg.num_agus-1:0] mem_cpl_o,     // DC2: completions
+    output load_result_t [    Cfg.num_agus-1:0] ld_res_o,         // DC2: load data
+    output wakeup_t      [    Cfg.num_agus-1:0] ld_wakeup_o,      // AG: load destination
+    output wakeup_t      [    Cfg.num_agus-1:0] ld_cancel_o,      // DC2: data did not come
+    output complete_t    [    Cfg.num_agus-1:0] mem_cpl_o,        // DC2: completions
     // ---- Recovery and commit --------------------------------------------------------------------
-    input  br_update_t                          br_update_i,   // branch resolution
-    input  logic                                flush_i,       // drop every uncommitted op
-    input  commit_lsu_t                         commit_i,      // retirement and ROB head
-    output logic                                sq_drained_o,  // no committed store in the SQ
+    input  br_update_t                          br_update_i,      // branch resolution
+    input  logic                                flush_i,          // drop every uncommitted op
+    input  commit_lsu_t                         commit_i,         // retirement and ROB head
+    input  logic                                clean_req_i,      // FENCE.I at the head: clean
+    output logic                                sq_drained_o,     // stores written (and clean)
     // ---- D-cache lookup ports -------------------------------------------------------------------
-    output dc_req_t      [    Cfg.num_agus-1:0] dc_req_o,      // AG: lookup per pipe
-    output logic         [    Cfg.num_agus-1:0] dc_kill_o,     // DC2: squashed store drain
-    input  dc_rsp_t      [    Cfg.num_agus-1:0] dc_rsp_i,      // DC2: lookup outcome
-    input  dc_status_t                          dc_status_i,   // MSHR state
+    output dc_req_t      [    Cfg.num_agus-1:0] dc_req_o,         // AG: lookup per pipe
+    output logic         [    Cfg.num_agus-1:0] dc_kill_o,        // DC2: squashed store drain
+    input  dc_rsp_t      [    Cfg.num_agus-1:0] dc_rsp_i,         // DC2: lookup outcome
+    input  dc_status_t                          dc_status_i,      // MSHR state
+    output logic                                dc_clean_req_o,   // clean sweep request
+    input  logic                                dc_clean_done_i,  // every dirty line written
     // ---- Device port ----------------------------------------------------------------------------
-    output dc_dev_req_t                         dev_req_o,     // device access
-    input  logic                                dev_ready_i,   // device port idle
-    input  dc_dev_rsp_t                         dev_rsp_i      // device response
+    output dc_dev_req_t                         dev_req_o,        // device access
+    input  logic                                dev_ready_i,      // device port idle
+    input  dc_dev_rsp_t                         dev_rsp_i         // device response
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -70,14 +75,17 @@ module elm_lsu
   // (Little's law: 12 bytes/cycle x about 40 cycles of refill latency is about 8 lines).
   localparam int unsigned PfDist = (Cfg.mshr_entries >= 4) ? Cfg.mshr_entries - 1 : 0;
 
-  typedef enum logic [2:0] {
-    PipeNone = 3'd0,
-    PipeLoad = 3'd1,  // load (first pass or replay)
-    PipeStore = 3'd2,  // store address and data
-    PipeFence = 3'd3,  // FENCE
-    PipeAmo = 3'd4,  // LR, SC, AMO (not built: illegal instruction)
-    PipeDrain = 3'd5,  // committed store written to the cache
-    PipePrefetch = 3'd6  // line prefetch lookup (no queue entry, no completion)
+  typedef enum logic [3:0] {
+    PipeNone     = 4'd0,
+    PipeLoad     = 4'd1,  // load (first pass or replay)
+    PipeStore    = 4'd2,  // store address and data
+    PipeFence    = 4'd3,  // FENCE
+    PipeAmo      = 4'd4,  // LR, SC, AMO from the issue unit: checks, then the head sequencer
+    PipeDrain    = 4'd5,  // committed store written to the cache
+    PipePrefetch = 4'd6,  // line prefetch lookup (no queue entry, no completion)
+    PipeHdRd     = 4'd7,  // head sequencer read (AMO, LR, crossing load)
+    PipeHdWr     = 4'd8,  // head sequencer write (AMO, SC, crossing store)
+    PipeHdCpl    = 4'd9   // head sequencer completion (no lookup)
   } op_e;
 
   // One pipe stage.
@@ -85,6 +93,9 @@ module elm_lsu
     op_e        op;
     logic       replay;     // load pass from the LQ
     logic       dev;        // device access
+    logic       split;      // load crossing a doubleword: performed at the ROB head
+    logic       hd;         // store performed at the ROB head (device, crossing)
+    amo_op_e    amo_op;     // PipeAmo
     logic       dev_data;   // device load replay: data from the device register
     logic       exc_valid;  // exception found in AG
     exc_cause_e exc_cause;
@@ -102,7 +113,8 @@ module elm_lsu
     qpos_t      lq_pos;     // store: first younger load
     br_mask_t   mask;
     be_t        be;         // store: bytes
-    word_t      wdata;      // store: data aligned in the word
+    be_t        be_hi;      // store crossing a doubleword: bytes of the next one
+    word_t      wdata;      // store: data rotated to the byte offset
     xlen_t      st_value;   // store: value as written (trace)
     logic       squash;     // store drain squashed by an older failed drain
   } stage_t;
@@ -144,13 +156,21 @@ module elm_lsu
     return v;
   endfunction
 
-  function automatic xlen_t cut_size(xlen_t v, mem_size_e size);
+  // Access crosses a doubleword boundary.
+  function automatic logic crosses(logic [2:0] off, mem_size_e size);
+    return ({1'b0, off} + (4'd1 << size)) > 4'd8;
+  endfunction
+
+  // Byte enables of an access over two doublewords.
+  function automatic logic [2*WordBytes-1:0] size_be2(logic [2:0] off, mem_size_e size);
+    logic [2*WordBytes-1:0] m;
     unique case (size)
-      SizeByte: return {56'b0, v[7:0]};
-      SizeHalf: return {48'b0, v[15:0]};
-      SizeWord: return {32'b0, v[31:0]};
-      default:  return v;
+      SizeByte: m = 16'h0001;
+      SizeHalf: m = 16'h0003;
+      SizeWord: m = 16'h000f;
+      default:  m = 16'h00ff;
     endcase
+    return m << off;
   endfunction
 
   // ROB age relative to the head (no divider: compare and add).
@@ -207,6 +227,13 @@ module elm_lsu
   lq_idx_t    [  NumAgus-1:0]            viol_set_idx;
   logic       [  NumAgus-1:0]            st_search;
   logic       [    NumLq-1:0]            in_dc2;
+  logic       [  NumAgus-1:0]            lq_ag_split;
+  logic                                  dev_ld_split;
+  logic                                  lq_head_signed;
+  logic                                  lq_head_fp;
+  logic                                  lq_head_has_rd;
+  preg_t                                 lq_head_pdst;
+  lq_idx_t                               lq_head_idx;
   logic       [  NumAgus-1:0]            lq_viol_valid;
   lq_idx_t    [  NumAgus-1:0]            lq_viol_idx;
   rob_idx_t   [  NumAgus-1:0]            lq_viol_rob;
@@ -235,13 +262,19 @@ module elm_lsu
   mshr_idx_t                             drain_fail_mshr;
   logic                                  drain_dc3_q;
   logic                                  drain_dc3_d;
-  logic                                  dev_st_valid;
-  paddr_t                                dev_st_pa;
-  be_t                                   dev_st_be;
-  word_t                                 dev_st_data;
-  mem_size_e                             dev_st_size;
-  logic                                  dev_st_take;
-  logic                                  dev_st_done;
+  logic       [  NumAgus-1:0]            sq_ex_nop;
+  logic       [  NumAgus-1:0]            sq_ex_hd;
+  logic                                  sq_hd_valid;
+  logic                                  sq_hd_dev;
+  rob_idx_t                              sq_hd_rob;
+  paddr_t                                sq_hd_pa;
+  be_t                                   sq_hd_be;
+  be_t                                   sq_hd_be_hi;
+  word_t                                 sq_hd_data;
+  mem_size_e                             sq_hd_size;
+  qpos_t                                 sq_hd_lq_pos;
+  logic                                  sq_hd_take;
+  logic                                  sq_drained;
   logic       [  NumAgus-1:0]            cpl_defer;
   logic                                  sq_cpl_valid;
   rob_idx_t                              sq_cpl_rob;
@@ -268,6 +301,45 @@ module elm_lsu
   logic [LineW-1:0] pf_last_q, pf_last_d;
   logic pf_take;
 
+  // Head sequencer (elm_lsu_hu)
+  logic hu_busy;  // an operation is in progress
+  logic hu_quiet;  // issue has been stopped for three cycles
+  logic hu_pipes_empty;
+  logic hu_pass_req;  // a pass wants the last pipe
+  logic hu_pass_take;
+  logic hu_pass_cpl;  // completion-only pass
+  logic hu_pass_wr;  // write pass
+  logic hu_pass_has_rd;  // the pass writes the destination
+  paddr_t hu_pass_pa;
+  be_t hu_pass_be;
+  hd_kind_e hu_kind;
+  logic hu_step;
+  xlen_t hu_va;
+  mem_size_e hu_size;
+  logic hu_sgn;
+  logic hu_fp;
+  preg_t hu_pdst;
+  rob_idx_t hu_rob;
+  lq_idx_t hu_lq_idx;
+  qpos_t hu_lq_pos;
+  word_t hu_data;
+  xlen_t hu_mem_wdata;
+  xlen_t hu_rd_val;
+  word_t hu_lo;
+  logic hu_exc;
+  paddr_t hu_dev_pa;
+  hd_ev_e hu_ev;  // DC2 outcome of the pass
+  mshr_idx_t hu_ev_mshr;
+  word_t hu_ev_lo;
+  xlen_t hu_ev_val;
+  logic hu_cap_amo;  // DC2 of an LR/SC/AMO issue pass without exception
+  /* verilator lint_off UNUSEDSIGNAL */  // only the operand fields of the AMO pass are kept
+  stage_t hu_cap_st;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic hu_ld_take;  // crossing load at the LQ head taken
+  logic hu_dev_take;  // device store request sent
+  logic lsu_block;  // head sequencer busy or FENCE.I clean: no new work from the issue unit
+
   logic [FenceDepth-1:0] fq_valid_q, fq_valid_d;
   rob_idx_t [FenceDepth-1:0] fq_rob_q;
   sq_idx_t  [FenceDepth-1:0] fq_sq_q;
@@ -281,21 +353,25 @@ module elm_lsu
   // ---------------------------------------------------------------------------------------------
   // AG: source select, address, checks
   // ---------------------------------------------------------------------------------------------
-  // Internal operation for an empty slot of the last pipe: a load replay or a store drain,
-  // alternating when both wait. Replays (which complete) pause while a deferred completion
-  // waits for an empty completion slot.
+  // Internal operation for an empty slot of the last pipe: a head-sequencer pass first, else a
+  // load replay or a store drain, alternating when both wait. Replays (which complete) pause
+  // while a deferred completion waits for an empty completion slot, and, like prefetches,
+  // while the head sequencer or a FENCE.I clean holds the pipes.
   always_comb begin : int_select
     int unsigned next_cand;
     logic        replays_ok;
-    replays_ok = !sq_cpl_valid && !fq_head_ok && !flush_i;
+    logic        pf_ok;
+    replays_ok = !sq_cpl_valid && !fq_head_ok && !flush_i && !lsu_block;
+    pf_ok = pf_valid_q && !lsu_block;
+    hu_pass_take = hu_pass_req && !mem_issue_i[Last].valid && !flush_i;
     // A prefetch goes first: it is at most one lookup per line of a stream.
-    int_is_drain = drain_valid && (!(repl_valid[0] && replays_ok) || rr_drain_q) && !pf_valid_q;
-    use_int      = !mem_issue_i[Last].valid &&
-                   ((repl_valid[0] && replays_ok) || drain_valid || pf_valid_q);
-    pf_take = use_int && pf_valid_q;
+    int_is_drain = drain_valid && (!(repl_valid[0] && replays_ok) || rr_drain_q) && !pf_ok;
+    use_int      = !mem_issue_i[Last].valid && !hu_pass_take &&
+                   ((repl_valid[0] && replays_ok) || drain_valid || pf_ok);
+    pf_take = use_int && pf_ok;
     drain_take = use_int && int_is_drain;
     rr_drain_d = rr_drain_q;
-    if (use_int && !pf_valid_q) rr_drain_d = !int_is_drain;
+    if (use_int && !pf_ok) rr_drain_d = !int_is_drain;
     // Replays: the last pipe's internal slot first, then every other empty issue slot.
     repl_take = '0;
     pipe_repl = '0;
@@ -321,17 +397,26 @@ module elm_lsu
   always_comb begin : ag_stage
     for (int unsigned p = 0; p < NumAgus; p++) begin
       /* verilator lint_off UNUSEDSIGNAL */  // rs3_data and rm belong to the FP issue port
-      issue_t iss;
+      issue_t                   iss;
       /* verilator lint_on UNUSEDSIGNAL */
-      xlen_t  va;
-      logic   in_mem;
-      logic   acc_fault;
-      logic   mis;
+      xlen_t                    va;
+      logic                     in_mem;
+      logic                     acc_fault;
+      logic                     mis;
+      logic                     crossing;
+      logic                     is_lr;
+      logic   [2*WordBytes-1:0] be2;
       iss            = mem_issue_i[p];
       va             = iss.rs1_data + sext_imm(iss.uop.imm);
       in_mem         = ((va ^ MemBase) & MemMask) == 64'd0;
       acc_fault      = !in_mem && (va[XLen-1:PAddrWidth] != '0);
-      mis            = misaligned(va[2:0], iss.uop.mem_size);
+      // Misaligned accesses to memory are performed (within a doubleword directly, across one
+      // at the ROB head); outside memory they raise the misaligned exception, which the
+      // privileged specification orders before the access fault.
+      mis            = misaligned(va[2:0], iss.uop.mem_size) && !in_mem;
+      crossing       = crosses(va[2:0], iss.uop.mem_size);
+      is_lr          = (iss.uop.amo_op == AmoLr);
+      be2            = size_be2(va[2:0], iss.uop.mem_size);
 
       ag[p]          = '0;
       ag[p].va       = va;
@@ -348,34 +433,59 @@ module elm_lsu
       ag[p].lq_pos   = sq_ent_lq_pos[iss.uop.sq_idx[elm_cfg_pkg::idx_width(NumSq)-1:0]];
       ag[p].mask     = br_mask_update(iss.uop.br_mask, br_update_i);
       ag[p].dev      = !in_mem && !acc_fault;
-      ag[p].be       = size_be(va[2:0], iss.uop.mem_size);
-      ag[p].wdata    = iss.rs2_data << (8 * va[2:0]);
+      ag[p].be       = be2[WordBytes-1:0];
+      ag[p].be_hi    = be2[2*WordBytes-1:WordBytes];
+      ag[p].wdata    = rotl_bytes(iss.rs2_data, va[2:0]);
       ag[p].st_value = cut_size(iss.rs2_data, iss.uop.mem_size);
+      ag[p].amo_op   = iss.uop.amo_op;
       unique case (iss.uop.fu)
         FuLoad: begin
           ag[p].op        = PipeLoad;
           ag[p].exc_valid = mis || acc_fault;
           ag[p].exc_cause = mis ? ExcLoadMisaligned : ExcLoadAccessFault;
+          ag[p].split     = crossing && in_mem;
         end
         FuStore: begin
           ag[p].op        = PipeStore;
           ag[p].exc_valid = mis || acc_fault;
           ag[p].exc_cause = mis ? ExcStoreMisaligned : ExcStoreAccessFault;
+          ag[p].hd        = !in_mem || crossing;
         end
         FuFence: ag[p].op = PipeFence;
         FuAmo: begin
-          ag[p].op        = PipeAmo;
-          ag[p].exc_valid = 1'b1;
-          ag[p].exc_cause = ExcIllegalInsn;
+          // LR, SC and AMOs need natural alignment and cacheable memory.
+          ag[p].op = PipeAmo;
+          ag[p].exc_valid = misaligned(va[2:0], iss.uop.mem_size) || !in_mem;
+          if (misaligned(va[2:0], iss.uop.mem_size)) begin
+            ag[p].exc_cause = is_lr ? ExcLoadMisaligned : ExcStoreMisaligned;
+          end else begin
+            ag[p].exc_cause = is_lr ? ExcLoadAccessFault : ExcStoreAccessFault;
+          end
         end
         default: ag[p].op = PipeNone;
       endcase
       ag_valid[p] = iss.valid && !flush_i && !br_killed(iss.uop.br_mask, br_update_i) &&
           (ag[p].op != PipeNone);
 
-      if (((p == Last) && (pf_take || drain_take)) || pipe_repl[p]) begin
+      if (((p == Last) && (hu_pass_take || pf_take || drain_take)) || pipe_repl[p]) begin
         ag[p] = '0;
-        if ((p == Last) && pf_take) begin
+        if ((p == Last) && hu_pass_take) begin
+          if (hu_pass_cpl) ag[p].op = PipeHdCpl;
+          else ag[p].op = hu_pass_wr ? PipeHdWr : PipeHdRd;
+          ag[p].pa       = hu_pass_pa;
+          ag[p].va       = hu_va;
+          ag[p].size     = hu_size;
+          ag[p].sgn      = hu_sgn;
+          ag[p].fp       = hu_fp;
+          ag[p].has_rd   = hu_pass_has_rd;
+          ag[p].pdst     = hu_pdst;
+          ag[p].rob      = hu_rob;
+          ag[p].lq_idx   = hu_lq_idx;
+          ag[p].lq_pos   = hu_lq_pos;
+          ag[p].be       = hu_pass_be;
+          ag[p].wdata    = hu_data;
+          ag[p].st_value = hu_mem_wdata;
+        end else if ((p == Last) && pf_take) begin
           ag[p].op = PipePrefetch;
           ag[p].pa = {pf_line_q, 6'b000000};
           ag[p].va = XLen'(ag[p].pa);
@@ -404,7 +514,8 @@ module elm_lsu
           ag[p].sq_pos   = repl_sq_pos[pipe_cand[p]];
           ag[p].mask     = br_mask_update(repl_mask[pipe_cand[p]], br_update_i);
         end
-        ag_valid[p] = !(pipe_repl[p] && br_killed(repl_mask[pipe_cand[p]], br_update_i));
+        ag_valid[p] = !(pipe_repl[p] && br_killed(repl_mask[pipe_cand[p]], br_update_i)) &&
+            !(pipe_repl[p] && flush_i);
       end
     end
   end
@@ -417,18 +528,33 @@ module elm_lsu
       lq_ag_valid[p] = first_load;
       lq_ag_idx[p] = ag[p].lq_idx;
       lq_ag_ok[p] = !ag[p].exc_valid;
-      sq_ex_valid[p] = ag_valid[p] && (ag[p].op == PipeStore) && !ag[p].exc_valid;
+      lq_ag_split[p] = ag[p].split;
+      // SC and AMO entries get no data: they are released when they retire.
+      sq_ex_valid[p] = ag_valid[p] && !ag[p].exc_valid &&
+                       ((ag[p].op == PipeStore) || ((ag[p].op == PipeAmo) &&
+                                                     (ag[p].amo_op != AmoLr)));
+      sq_ex_nop[p] = (ag[p].op == PipeAmo);
+      sq_ex_hd[p] = ag[p].hd;
 
       dc_req_o[p] = '0;
       dc_req_o[p].valid = ag_valid[p] &&
-                          (((ag[p].op == PipeLoad) && !ag[p].exc_valid && !ag[p].dev) ||
-                           (ag[p].op == PipeDrain) || (ag[p].op == PipePrefetch));
-      dc_req_o[p].op = (ag[p].op == PipeDrain) ? DcOpStore : DcOpLoad;
+                          (((ag[p].op == PipeLoad) && !ag[p].exc_valid && !ag[p].dev &&
+                            !ag[p].split) || (ag[p].op == PipeDrain) ||
+                           (ag[p].op == PipePrefetch) || (ag[p].op == PipeHdRd) ||
+                           (ag[p].op == PipeHdWr));
+      unique case (ag[p].op)
+        PipeDrain: dc_req_o[p].op = DcOpStore;
+        PipeHdRd:  dc_req_o[p].op = (hu_kind == HkLr) ? DcOpLr : DcOpLoad;
+        PipeHdWr:  dc_req_o[p].op = (hu_kind == HkSc) ? DcOpSc : DcOpStore;
+        default:   dc_req_o[p].op = DcOpLoad;
+      endcase
       dc_req_o[p].pa = ag[p].pa;
       dc_req_o[p].be = ag[p].be;
       dc_req_o[p].wdata = ag[p].wdata;
 
-      ld_wakeup_o[p].valid = ag_valid[p] && (ag[p].op == PipeLoad) && ag[p].has_rd;
+      ld_wakeup_o[p].valid = ag_valid[p] && ag[p].has_rd &&
+                             ((ag[p].op == PipeLoad) || (ag[p].op == PipeHdRd) ||
+                              (ag[p].op == PipeHdWr));
       ld_wakeup_o[p].fp = ag[p].fp;
       ld_wakeup_o[p].pdst = ag[p].pdst;
     end
@@ -444,8 +570,11 @@ module elm_lsu
       kill1 = (s1_q[p].op != PipeDrain) && (flush_i || br_killed(s1_q[p].mask, br_update_i));
       s1_mask_d[p] = br_mask_update(s1_q[p].mask, br_update_i);
       s2_vld_d[p] = s1_vld_q[p] && !kill1;
-      fwd_search[p] = s1_vld_q[p] && (s1_q[p].op == PipeLoad) && !s1_q[p].exc_valid && !s1_q[p].dev;
-      st_search[p] = s1_vld_q[p] && (s1_q[p].op == PipeStore) && !s1_q[p].exc_valid;
+      fwd_search[p] = s1_vld_q[p] && (s1_q[p].op == PipeLoad) && !s1_q[p].exc_valid &&
+                      !s1_q[p].dev && !s1_q[p].split;
+      // Stores performed at the head search when they write (PipeHdWr), not at issue.
+      st_search[p] = s1_vld_q[p] && (((s1_q[p].op == PipeStore) && !s1_q[p].exc_valid &&
+                                      !s1_q[p].hd) || (s1_q[p].op == PipeHdWr));
       viol_vld_d[p] = lq_viol_valid[p];
       viol_idx_d[p] = lq_viol_idx[p];
       viol_rob_d[p] = lq_viol_rob[p];
@@ -463,8 +592,10 @@ module elm_lsu
   // Ordering marks sent by stores in DC2 this cycle; a squashed drain is killed in the cache.
   always_comb begin : dc2_marks
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      viol_set[p]     = s2_vld_q[p] && (s2_q[p].op == PipeStore) && !s2_q[p].exc_valid &&
-                        viol_vld_q[p] && !flush_i && !br_killed(s2_q[p].mask, br_update_i);
+      viol_set[p] = s2_vld_q[p] && viol_vld_q[p] && !flush_i &&
+          !br_killed(s2_q[p].mask, br_update_i) &&
+          (((s2_q[p].op == PipeStore) && !s2_q[p].exc_valid && !s2_q[p].hd) ||
+           ((s2_q[p].op == PipeHdWr) && (dc_rsp_i[p].status == DcHit) && !dc_rsp_i[p].sc_fail));
       viol_set_idx[p] = viol_idx_q[p];
       dc_kill_o[p] = s2_vld_q[p] && (s2_q[p].op == PipeDrain) && s2_q[p].squash;
     end
@@ -476,11 +607,20 @@ module elm_lsu
     drain_fail_idx  = '0;
     drain_fail_st   = DcConflict;
     drain_fail_mshr = '0;
+    hu_ev           = HeNone;
+    hu_ev_mshr      = dc_rsp_i[Last].mshr_idx;
+    hu_ev_lo        = dc_rsp_i[Last].data;
+    hu_ev_val       = '0;
+    hu_cap_amo      = 1'b0;
+    hu_cap_st       = s2_q[0];
     for (int unsigned p = 0; p < NumAgus; p++) begin
       /* verilator lint_off UNUSEDSIGNAL */  // the search positions are used in DC1 only
       stage_t s;
       /* verilator lint_on UNUSEDSIGNAL */
       logic   live;
+      logic   last_part;
+      logic   marks;
+      xlen_t  hu_val;
       be_t    ld_be;
       word_t  merged;
       logic   need_cache;
@@ -534,7 +674,7 @@ module elm_lsu
               ld_res_o[p].data = load_value(dev_data_q, s.pa[2:0], s.size, s.sgn, s.fp);
               done             = 1'b1;
             end
-          end else if (s.dev) begin
+          end else if (s.dev || s.split) begin
             lq_res_state[p] = LqWaitHead;
           end else if (!need_cache) begin
             ld_res_o[p].data = load_value(merged, s.pa[2:0], s.size, s.sgn, s.fp);
@@ -572,6 +712,9 @@ module elm_lsu
           if (s.exc_valid) begin
             cpl[p].valid     = live;
             cpl[p].exc_valid = 1'b1;
+          end else if (s.hd) begin
+            // Device and crossing stores complete from the head sequencer.
+            cpl[p].valid = 1'b0;
           end else if (viol_vld_q[p]) begin
             // The mark goes out now; the store's own completion comes later.
             cpl[p]         = '0;
@@ -584,9 +727,104 @@ module elm_lsu
           end
         end
         PipeAmo: begin
+          // Exceptions complete here; anything else goes to the head sequencer (the micro-op
+          // is at the ROB head, so only one is ever in flight).
+          if (s.exc_valid) begin
+            cpl[p].valid     = live;
+            cpl[p].exc_valid = 1'b1;
+          end else begin
+            hu_cap_amo = live;
+            hu_cap_st  = s;
+          end
+        end
+        PipeHdRd: begin
+          // AMO old value, LR, or one doubleword of a crossing load.
+          xlen_t two;
+          two = XLen'({dc_rsp_i[p].data, hu_lo} >> (8 * s.pa[2:0]));
+          if (hu_kind == HkLdSplit) begin
+            hu_val = load_value(two, 3'b000, s.size, s.sgn, s.fp);
+          end else begin
+            hu_val = load_value(dc_rsp_i[p].data, s.pa[2:0], s.size, s.sgn, s.fp);
+          end
+          lq_res_idx[p] = hu_lq_idx;
+          unique case (dc_rsp_i[p].status)
+            DcHit: begin
+              if (dc_rsp_i[p].ecc_err || dc_rsp_i[p].poisoned) begin
+                cpl[p].valid     = live;
+                cpl[p].exc_valid = 1'b1;
+                if (dc_rsp_i[p].ecc_err) cpl[p].exc_cause = ExcHardwareError;
+                else if (hu_kind == HkAmo) cpl[p].exc_cause = ExcStoreAccessFault;
+                else cpl[p].exc_cause = ExcLoadAccessFault;
+                lq_res_valid[p] = live && (hu_kind != HkAmo);
+                hu_ev           = HeDone;
+              end else if ((hu_kind == HkLdSplit) && !hu_step) begin
+                hu_ev = HeNext;
+              end else begin
+                ld_res_o[p].data = hu_val;
+                done             = 1'b1;
+                hu_ev_val        = hu_val;
+                if (hu_kind == HkAmo) begin
+                  hu_ev = HeCalc;
+                end else begin
+                  cpl[p].valid    = live;
+                  cpl[p].wdata    = hu_val;
+                  lq_res_valid[p] = live;
+                  hu_ev           = HeDone;
+                end
+              end
+            end
+            DcMiss:   hu_ev = HeMshr;
+            DcNoMshr: hu_ev = HeAvail;
+            default:  hu_ev = HeRetry;
+          endcase
+          ld_res_o[p].valid    = live && s.has_rd && done;
+          ld_cancel_o[p].valid = live && s.has_rd && !done;
+        end
+        PipeHdWr: begin
+          // AMO new value, SC, or one doubleword of a crossing store. Ordering marks found in
+          // DC1 go out first; the completion then follows in a pass of its own.
+          last_part        = (hu_kind != HkStSplit) || hu_step;
+          marks            = viol_set[p];
+          hu_val           = (hu_kind == HkSc) ? {63'b0, dc_rsp_i[p].sc_fail} : hu_rd_val;
+          cpl[p].mem_wdata = hu_mem_wdata;
+          cpl[p].wdata     = hu_val;
+          hu_ev_val        = hu_val;
+          if (dc_rsp_i[p].status == DcHit) begin
+            done = (hu_kind == HkSc);
+            ld_res_o[p].data = hu_val;
+            if (marks) begin
+              cpl[p]         = '0;
+              cpl[p].valid   = live;
+              cpl[p].rob_idx = viol_rob_q[p];
+              cpl[p].refetch = 1'b1;
+              hu_ev          = last_part ? HeCpl : HeNext;
+            end else if (last_part) begin
+              // Memory is written: commit takes no interrupt before the instruction retires.
+              cpl[p].valid  = live;
+              cpl[p].dev_ld = 1'b1;
+              hu_ev         = HeDone;
+            end else begin
+              hu_ev = HeNext;
+            end
+          end else if (dc_rsp_i[p].status == DcMiss) begin
+            hu_ev = HeMshr;
+          end else if (dc_rsp_i[p].status == DcNoMshr) begin
+            hu_ev = HeAvail;
+          end else begin
+            hu_ev = HeRetry;
+          end
+          ld_res_o[p].valid    = live && s.has_rd && done;
+          ld_cancel_o[p].valid = live && s.has_rd && !done;
+        end
+        PipeHdCpl: begin
           cpl[p].valid     = live;
-          cpl[p].exc_valid = 1'b1;
-          cpl[p].tval      = '0;
+          cpl[p].wdata     = hu_rd_val;
+          cpl[p].mem_wdata = hu_mem_wdata;
+          cpl[p].exc_valid = hu_exc;
+          cpl[p].exc_cause = ExcStoreAccessFault;
+          // The store has had its side effect: commit takes no interrupt before it.
+          cpl[p].dev_ld    = 1'b1;
+          hu_ev            = HeDone;
         end
         PipeFence: begin
           if (fq_valid_q == '0 && fence_ok(s.sq_idx, s.rob)) begin
@@ -611,6 +849,8 @@ module elm_lsu
       endcase
       cpl_primary[p] = cpl[p].valid;
     end
+    // The stage register keeps its payload when the stage empties: only a valid pass reports.
+    if (!s2_vld_q[Last]) hu_ev = HeNone;
   end
 
   // A failed drain squashes every younger drain already in the pipe (DC1 and AG).
@@ -656,6 +896,104 @@ module elm_lsu
       end
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Head sequencer: LR, SC, AMOs, device stores and accesses crossing a doubleword, one at a
+  // time, with the operation at the ROB head. While it is busy no micro-op is taken from the
+  // issue unit and no replay or prefetch starts, so once the pipes are empty and every older
+  // store is written, its passes down the last pipe see no other traffic. Loads younger than it
+  // that completed earlier are marked for refetch by the LQ search of its write passes.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : hu_pipes
+    hu_pipes_empty = 1'b1;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      hu_pipes_empty &= !s1_vld_q[p] && !s2_vld_q[p];
+    end
+  end
+
+  assign lsu_block = hu_busy || clean_req_i;
+
+  elm_lsu_hu #(
+      .Cfg(Cfg)
+  ) u_hu (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .block_i      (lsu_block),
+      .pipes_empty_i(hu_pipes_empty),
+      .sq_drained_i (sq_drained),
+      .head_valid_i (commit_i.head_valid),
+      .head_idx_i   (commit_i.head_idx),
+      .busy_o       (hu_busy),
+      .quiet_o      (hu_quiet),
+      .amo_valid_i  (hu_cap_amo),
+      .amo_op_i     (hu_cap_st.amo_op),
+      .amo_pa_i     (hu_cap_st.pa),
+      .amo_va_i     (hu_cap_st.va),
+      .amo_size_i   (hu_cap_st.size),
+      .amo_sgn_i    (hu_cap_st.sgn),
+      .amo_has_rd_i (hu_cap_st.has_rd),
+      .amo_pdst_i   (hu_cap_st.pdst),
+      .amo_rob_i    (hu_cap_st.rob),
+      .amo_lq_idx_i (hu_cap_st.lq_idx),
+      .amo_lq_pos_i (hu_cap_st.lq_pos),
+      .amo_src_i    (hu_cap_st.st_value),
+      .amo_be_i     (hu_cap_st.be),
+      .amo_wdata_i  (hu_cap_st.wdata),
+      .sq_valid_i   (sq_hd_valid),
+      .sq_dev_i     (sq_hd_dev),
+      .sq_rob_i     (sq_hd_rob),
+      .sq_pa_i      (sq_hd_pa),
+      .sq_be_i      (sq_hd_be),
+      .sq_be_hi_i   (sq_hd_be_hi),
+      .sq_data_i    (sq_hd_data),
+      .sq_size_i    (sq_hd_size),
+      .sq_lq_pos_i  (sq_hd_lq_pos),
+      .sq_take_o    (sq_hd_take),
+      .ld_valid_i   (dev_ld_valid && dev_ld_split),
+      .ld_pa_i      (dev_ld_pa),
+      .ld_size_i    (dev_ld_size),
+      .ld_sgn_i     (lq_head_signed),
+      .ld_fp_i      (lq_head_fp),
+      .ld_has_rd_i  (lq_head_has_rd),
+      .ld_pdst_i    (lq_head_pdst),
+      .ld_lq_idx_i  (lq_head_idx),
+      .ld_take_o    (hu_ld_take),
+      .pass_req_o   (hu_pass_req),
+      .pass_take_i  (hu_pass_take),
+      .pass_cpl_o   (hu_pass_cpl),
+      .pass_wr_o    (hu_pass_wr),
+      .pass_pa_o    (hu_pass_pa),
+      .pass_be_o    (hu_pass_be),
+      .pass_has_rd_o(hu_pass_has_rd),
+      .kind_o       (hu_kind),
+      .step_o       (hu_step),
+      .va_o         (hu_va),
+      .size_o       (hu_size),
+      .sgn_o        (hu_sgn),
+      .fp_o         (hu_fp),
+      .pdst_o       (hu_pdst),
+      .rob_o        (hu_rob),
+      .lq_idx_o     (hu_lq_idx),
+      .lq_pos_o     (hu_lq_pos),
+      .data_o       (hu_data),
+      .mem_wdata_o  (hu_mem_wdata),
+      .rd_val_o     (hu_rd_val),
+      .lo_o         (hu_lo),
+      .exc_o        (hu_exc),
+      .ev_i         (hu_ev),
+      .ev_mshr_i    (hu_ev_mshr),
+      .ev_lo_i      (hu_ev_lo),
+      .ev_val_i     (hu_ev_val),
+      .mshr_busy_i  (dc_status_i.busy),
+      .mshr_avail_i (dc_status_i.mshr_avail),
+      .dev_ready_i  (dev_ready_i),
+      .dev_ld_out_i (dev_ld_out_q),
+      .dev_take_o   (hu_dev_take),
+      .dev_pa_o     (hu_dev_pa),
+      .dev_st_rsp_i (dev_rsp_i.valid && dev_rsp_i.we),
+      .dev_st_err_i (dev_rsp_i.err)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Completion ports: a slot without a primary completion carries one deferred completion
@@ -735,7 +1073,7 @@ module elm_lsu
   always_comb begin : ready_out
     logic fence_block;
     logic int_want;
-    fence_block = |fq_valid_q;
+    fence_block = (|fq_valid_q) || lsu_block;
     for (int unsigned p = 0; p < NumAgus; p++) begin
       fence_block |= mem_issue_i[p].valid && (mem_issue_i[p].uop.fu == FuFence);
       fence_block |= s1_vld_q[p] && (s1_q[p].op == PipeFence);
@@ -752,25 +1090,21 @@ module elm_lsu
   // ---------------------------------------------------------------------------------------------
   always_comb begin : dev_port
     dev_req_o   = '0;
-    dev_st_take = 1'b0;
     dev_ld_take = 1'b0;
-    if (dev_ready_i && !dev_ld_out_q) begin
-      if (dev_st_valid) begin
-        dev_req_o.valid = 1'b1;
-        dev_req_o.we    = 1'b1;
-        dev_req_o.addr  = dev_st_pa;
-        dev_req_o.size  = dev_st_size;
-        dev_req_o.be    = dev_st_be;
-        dev_req_o.wdata = dev_st_data;
-        dev_st_take     = 1'b1;
-      end else if (dev_ld_valid && sq_drained_o && !flush_i) begin
-        dev_req_o.valid = 1'b1;
-        dev_req_o.addr  = dev_ld_pa;
-        dev_req_o.size  = dev_ld_size;
-        dev_ld_take     = 1'b1;
-      end
+    if (hu_dev_take) begin
+      dev_req_o.valid = 1'b1;
+      dev_req_o.we    = 1'b1;
+      dev_req_o.addr  = hu_dev_pa;
+      dev_req_o.size  = hu_size;
+      dev_req_o.be    = hu_pass_be;
+      dev_req_o.wdata = hu_data;
+    end else if (dev_ready_i && !dev_ld_out_q && dev_ld_valid && !dev_ld_split && sq_drained &&
+                 !hu_busy && !flush_i) begin
+      dev_req_o.valid = 1'b1;
+      dev_req_o.addr  = dev_ld_pa;
+      dev_req_o.size  = dev_ld_size;
+      dev_ld_take     = 1'b1;
     end
-    dev_st_done = dev_rsp_i.valid && dev_rsp_i.we;
     dev_ld_rsp = dev_rsp_i.valid && !dev_rsp_i.we && !dev_ld_drop_q && !flush_i;
     dev_ld_out_d = dev_ld_out_q;
     dev_ld_drop_d = dev_ld_drop_q;
@@ -781,6 +1115,24 @@ module elm_lsu
       dev_ld_drop_d = 1'b0;
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // FENCE.I: once every store is written and the pipes are empty, elm_dcache writes back every
+  // dirty line; sq_drained_o waits for it, so the I-cache is invalidated only after memory holds
+  // the stored code.
+  // ---------------------------------------------------------------------------------------------
+  logic clean_q, clean_d;
+
+  always_comb begin : clean_next
+    clean_d = clean_q;
+    if (clean_req_i && hu_quiet && hu_pipes_empty && sq_drained && !hu_busy) begin
+      clean_d = 1'b1;
+    end
+    if (!clean_req_i) clean_d = 1'b0;
+  end
+
+  assign dc_clean_req_o = clean_q && clean_req_i;
+  assign sq_drained_o   = sq_drained && (!clean_req_i || (clean_q && dc_clean_done_i));
 
   // ---------------------------------------------------------------------------------------------
   // Queues
@@ -803,6 +1155,7 @@ module elm_lsu
       .ag_pa_i       (pa_of(ag)),
       .ag_addr_ok_i  (lq_ag_ok),
       .ag_dev_i      (dev_of(ag)),
+      .ag_split_i    (lq_ag_split),
       .ent_sq_pos_o  (lq_ent_sq_pos),
       .ent_viol_o    (lq_ent_viol),
       .repl_valid_o  (repl_valid),
@@ -836,9 +1189,15 @@ module elm_lsu
       .head_valid_i  (commit_i.head_valid),
       .head_idx_i    (commit_i.head_idx),
       .dev_ld_valid_o(dev_ld_valid),
+      .dev_ld_split_o(dev_ld_split),
       .dev_ld_pa_o   (dev_ld_pa),
       .dev_ld_size_o (dev_ld_size),
-      .dev_ld_take_i (dev_ld_take),
+      .head_signed_o (lq_head_signed),
+      .head_fp_o     (lq_head_fp),
+      .head_has_rd_o (lq_head_has_rd),
+      .head_pdst_o   (lq_head_pdst),
+      .head_idx_o    (lq_head_idx),
+      .dev_ld_take_i (dev_ld_take || hu_ld_take),
       .dev_ld_rsp_i  (dev_ld_rsp)
   );
 
@@ -862,6 +1221,9 @@ module elm_lsu
       .ex_data_i        (wdata_of(ag)),
       .ex_size_i        (size_of(ag)),
       .ex_dev_i         (dev_of(ag)),
+      .ex_hd_i          (sq_ex_hd),
+      .ex_be_hi_i       (be_hi_of(ag)),
+      .ex_nop_i         (sq_ex_nop),
       .ent_lq_pos_o     (sq_ent_lq_pos),
       .fwd_valid_i      (fwd_search),
       .fwd_pa_i         (pa_of(s1_q)),
@@ -881,14 +1243,18 @@ module elm_lsu
       .drain_fail_st_i  (drain_fail_st),
       .drain_fail_mshr_i(drain_fail_mshr),
       .drain_done_i     (drain_dc3_q),
-      .dc_status_i      (dc_status_i),
-      .dev_st_valid_o   (dev_st_valid),
-      .dev_st_pa_o      (dev_st_pa),
-      .dev_st_be_o      (dev_st_be),
-      .dev_st_data_o    (dev_st_data),
-      .dev_st_size_o    (dev_st_size),
-      .dev_st_take_i    (dev_st_take),
-      .dev_st_done_i    (dev_st_done),
+      .mshr_busy_i      (dc_status_i.busy),
+      .mshr_avail_i     (dc_status_i.mshr_avail),
+      .hd_valid_o       (sq_hd_valid),
+      .hd_dev_o         (sq_hd_dev),
+      .hd_rob_o         (sq_hd_rob),
+      .hd_pa_o          (sq_hd_pa),
+      .hd_be_o          (sq_hd_be),
+      .hd_be_hi_o       (sq_hd_be_hi),
+      .hd_data_o        (sq_hd_data),
+      .hd_size_o        (sq_hd_size),
+      .hd_lq_pos_o      (sq_hd_lq_pos),
+      .hd_take_i        (sq_hd_take),
       .cpl_defer_i      (cpl_defer),
       .cpl_defer_idx_i  (sq_idx_of(s2_q)),
       .cpl_valid_o      (sq_cpl_valid),
@@ -900,7 +1266,7 @@ module elm_lsu
       .empty_o          (sq_empty),
       .full_o           (sq_full),
       .head_rob_o       (sq_head_rob),
-      .drained_o        (sq_drained_o)
+      .drained_o        (sq_drained)
   );
 
   // Field extraction of the stage arrays for the queue ports.
@@ -909,6 +1275,9 @@ module elm_lsu
   endfunction
   function automatic be_t [NumAgus-1:0] be_of(stage_t [NumAgus-1:0] st);
     for (int unsigned p = 0; p < NumAgus; p++) be_of[p] = st[p].be;
+  endfunction
+  function automatic be_t [NumAgus-1:0] be_hi_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) be_hi_of[p] = st[p].be_hi;
   endfunction
   function automatic word_t [NumAgus-1:0] wdata_of(stage_t [NumAgus-1:0] st);
     for (int unsigned p = 0; p < NumAgus; p++) wdata_of[p] = st[p].wdata;
@@ -950,6 +1319,7 @@ module elm_lsu
       fq_head_q     <= '0;
       fq_tail_q     <= '0;
       fq_mask_q     <= '0;
+      clean_q       <= 1'b0;
     end else begin
       s1_vld_q      <= s1_vld_d;
       s2_vld_q      <= s2_vld_d;
@@ -964,6 +1334,7 @@ module elm_lsu
       fq_head_q     <= fq_head_d;
       fq_tail_q     <= fq_tail_d;
       fq_mask_q     <= fq_mask_d;
+      clean_q       <= clean_d;
     end
   end
 

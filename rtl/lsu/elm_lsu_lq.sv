@@ -3,9 +3,10 @@
 // Function: Cfg.lq_entries loads in program order between head and tail, allocated at dispatch
 //   (uop.lq_idx) with the fields known there, given their address in the first pass (ag_*),
 //   and moved between the replay states by the DC2 outcome of each pass (res_*). Selects the
-//   Cfg.num_agus oldest loads ready to replay, offers the LQ head to the device port when it
-//   is a device load at the ROB head, and searches the loads younger than a resolving store
-//   for ordering violations (oldest overlapping load that has produced data).
+//   Cfg.num_agus oldest loads ready to replay, offers the LQ head when it is a device load or a
+//   load crossing a doubleword at the ROB head (device port or head sequencer), and searches
+//   the loads younger than a resolving store for ordering violations (oldest overlapping load
+//   that has produced data).
 // Latency: writes visible the next cycle; selections and searches combinational.
 // Handshakes: repl_valid_o/repl_take_i and dev_ld_valid_o/dev_ld_take_i (take in the same
 //   cycle); dev_ld_rsp_i ends the device wait.
@@ -37,6 +38,7 @@ module elm_lsu_lq
     input  paddr_t     [    NumAgus-1:0] ag_pa_i,         // physical address
     input  logic       [    NumAgus-1:0] ag_addr_ok_i,    // no exception: address is usable
     input  logic       [    NumAgus-1:0] ag_dev_i,        // device load
+    input  logic       [    NumAgus-1:0] ag_split_i,      // crossing a doubleword: at the head
     output qpos_t      [      NumLq-1:0] ent_sq_pos_o,    // first younger store per entry
     output logic       [      NumLq-1:0] ent_viol_o,      // entry is marked for refetch
     // ---- Replay selection (AG) ------------------------------------------------------------------
@@ -73,9 +75,15 @@ module elm_lsu_lq
     // ---- Device loads ---------------------------------------------------------------------------
     input  logic                         head_valid_i,    // the ROB is not empty
     input  rob_idx_t                     head_idx_i,      // ROB head
-    output logic                         dev_ld_valid_o,  // LQ head is a device load at the head
+    output logic                         dev_ld_valid_o,  // LQ head waits at the ROB head
+    output logic                         dev_ld_split_o,  // ... a crossing load (else device)
     output paddr_t                       dev_ld_pa_o,     // its address
     output mem_size_e                    dev_ld_size_o,   // its size
+    output logic                         head_signed_o,   // its sign extension
+    output logic                         head_fp_o,       // FP destination
+    output logic                         head_has_rd_o,   // writes a register
+    output preg_t                        head_pdst_o,     // destination
+    output lq_idx_t                      head_idx_o,      // its entry
     input  logic                         dev_ld_take_i,   // request sent
     input  logic                         dev_ld_rsp_i     // response arrived (not flushed)
 );
@@ -87,6 +95,7 @@ module elm_lsu_lq
   lq_state_e [NumLq-1:0] state_q, state_d;
   logic [NumLq-1:0] viol_q, viol_d;
   logic [NumLq-1:0] dev_q, dev_d;
+  logic [NumLq-1:0] split_q, split_d;
   br_mask_t [NumLq-1:0] mask_q, mask_d;
   qpos_t head_q, head_d;
   qpos_t tail_q, tail_d;
@@ -168,6 +177,7 @@ module elm_lsu_lq
     state_d = state_q;
     viol_d  = viol_q;
     dev_d   = dev_q;
+    split_d = split_q;
     for (int unsigned e = 0; e < NumLq; e++) begin
       mask_d[e] = br_mask_update(mask_q[e], br_update_i);
       // Wait states end on levels of the miss handling, so no event is lost.
@@ -188,6 +198,7 @@ module elm_lsu_lq
         state_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = LqIssue;
         viol_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         dev_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
+        split_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         mask_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = br_mask_update(dis_uops_i[s].br_mask, br_update_i);
       end
     end
@@ -195,6 +206,7 @@ module elm_lsu_lq
       if (ag_valid_i[p]) begin
         state_d[ag_idx_i[p][IdxW-1:0]] = LqInPipe;
         dev_d[ag_idx_i[p][IdxW-1:0]]   = ag_dev_i[p] && ag_addr_ok_i[p];
+        split_d[ag_idx_i[p][IdxW-1:0]] = ag_split_i[p] && ag_addr_ok_i[p];
       end
     end
     for (int unsigned k = 0; k < NumAgus; k++) begin
@@ -205,7 +217,7 @@ module elm_lsu_lq
       if (viol_set_i[p]) viol_d[viol_set_idx_i[p][IdxW-1:0]] = 1'b1;
     end
     if (dev_ld_take_i) state_d[ix(head_q)] = LqDevWait;
-    if (dev_ld_rsp_i) state_d[ix(head_q)] = LqReady;
+    if (dev_ld_rsp_i && !split_q[ix(head_q)]) state_d[ix(head_q)] = LqReady;
     for (int unsigned k = 0; k < 4; k++) begin
       if (k < 32'(retire_i)) valid_d[ix(pos_add(head_q, (QIdxWidth+1)'(k), QSize))] = 1'b0;
     end
@@ -265,8 +277,14 @@ module elm_lsu_lq
   )] == LqWaitHead) && head_valid_i && (rob_q[ix(
       head_q
   )] == head_idx_i);
+  assign dev_ld_split_o = split_q[ix(head_q)];
   assign dev_ld_pa_o = pa_q[ix(head_q)];
   assign dev_ld_size_o = size_q[ix(head_q)];
+  assign head_signed_o = signed_q[ix(head_q)];
+  assign head_fp_o = fp_q[ix(head_q)];
+  assign head_has_rd_o = has_rd_q[ix(head_q)];
+  assign head_pdst_o = pdst_q[ix(head_q)];
+  assign head_idx_o = lq_idx_t'(ix(head_q));
 
   // ---------------------------------------------------------------------------------------------
   // Ordering-violation search: loads at or after the store's LQ position that overlap it and
@@ -309,6 +327,7 @@ module elm_lsu_lq
       state_q <= {NumLq{LqIssue}};
       viol_q  <= '0;
       dev_q   <= '0;
+      split_q <= '0;
       mask_q  <= '0;
       head_q  <= '0;
       tail_q  <= '0;
@@ -318,6 +337,7 @@ module elm_lsu_lq
       state_q <= state_d;
       viol_q  <= viol_d;
       dev_q   <= dev_d;
+      split_q <= split_d;
       mask_q  <= mask_d;
       head_q  <= head_d;
       tail_q  <= tail_d;

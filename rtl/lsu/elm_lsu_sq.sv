@@ -3,13 +3,16 @@
 // Function: Cfg.sq_entries stores in program order between head (oldest, draining), commit
 //   pointer (first uncommitted) and tail. Entries are allocated at dispatch (uop.sq_idx), get
 //   address, byte enables and data when the store executes (ex_*), become committed in order
-//   (st_commit_i) and leave the head once written to the cache (drain_done_i) or, for device
-//   stores, once the B response arrived (dev_st_done_i). Provides the per-byte forwarding
-//   search (youngest older store per byte, DC1) and the forwarded data (DC2), the in-order drain
-//   pointer with its wait state, and deferred store completions.
+//   (st_commit_i) and leave the head once written to the cache (drain_done_i) or, for entries
+//   already performed before they retired (device and line-crossing stores, performed by the
+//   head sequencer; SC and AMOs, whose entry holds no data), as soon as they are committed.
+//   Provides the per-byte forwarding search (youngest older store per byte, DC1) and the
+//   forwarded data (DC2), the in-order drain pointer with its wait state, the offer of the
+//   oldest uncommitted entry when it must be performed at the ROB head, and deferred store
+//   completions.
 // Latency: allocation and execute writes visible the next cycle; searches combinational.
-// Handshakes: drain_valid_o/drain_take_i and dev_st_valid_o/dev_st_take_i (take in the same
-//   cycle); cpl_valid_o/cpl_take_i.
+// Handshakes: drain_valid_o/drain_take_i and hd_valid_o/hd_take_i (take in the same cycle);
+//   cpl_valid_o/cpl_take_i.
 module elm_lsu_sq
   import elm_pkg::*;
   import elm_mem_pkg::*;
@@ -40,6 +43,9 @@ module elm_lsu_sq
     input word_t [NumAgus-1:0] ex_data_i,  // data aligned in the word
     input mem_size_e [NumAgus-1:0] ex_size_i,  // access size
     input logic [NumAgus-1:0] ex_dev_i,  // device store
+    input logic [NumAgus-1:0] ex_hd_i,  // performed at the ROB head (device, line-crossing)
+    input be_t [NumAgus-1:0] ex_be_hi_i,  // line-crossing: bytes of the next doubleword
+    input logic [NumAgus-1:0] ex_nop_i,  // SC or AMO: no data, released at commit
     output qpos_t [NumSq-1:0] ent_lq_pos_o,  // first younger load
     // ---- Forwarding -----------------------------------------------------------------------------
     input logic [NumAgus-1:0] fwd_valid_i,  // DC1: load searches
@@ -61,15 +67,19 @@ module elm_lsu_sq
     input dc_status_e drain_fail_st_i,  // why
     input mshr_idx_t drain_fail_mshr_i,  // MSHR to wait for
     input logic drain_done_i,  // DC3: head written
-    input dc_status_t dc_status_i,  // MSHR state
-    // ---- Device stores --------------------------------------------------------------------------
-    output logic dev_st_valid_o,  // head is a device store
-    output paddr_t dev_st_pa_o,  // its address
-    output be_t dev_st_be_o,  // byte enables
-    output word_t dev_st_data_o,  // data
-    output mem_size_e dev_st_size_o,  // size
-    input logic dev_st_take_i,  // request accepted
-    input logic dev_st_done_i,  // B response arrived
+    input logic [MaxMshrs-1:0] mshr_busy_i,  // MSHR holds a line
+    input logic mshr_avail_i,  // an MSHR and a write-back entry are free
+    // ---- Stores performed at the ROB head -------------------------------------------------------
+    output logic hd_valid_o,  // oldest uncommitted entry is one, and the SQ is drained
+    output logic hd_dev_o,  // device store (else line-crossing)
+    output rob_idx_t hd_rob_o,  // its ROB entry
+    output paddr_t hd_pa_o,  // address
+    output be_t hd_be_o,  // byte enables (first doubleword)
+    output be_t hd_be_hi_o,  // byte enables of the next doubleword (line-crossing)
+    output word_t hd_data_o,  // data rotated to the byte offset
+    output mem_size_e hd_size_o,  // size
+    output qpos_t hd_lq_pos_o,  // first younger load
+    input logic hd_take_i,  // taken by the head sequencer: released when committed
     // ---- Deferred store completions -------------------------------------------------------------
     input logic [NumAgus-1:0] cpl_defer_i,  // DC2: completion deferred
     input sq_idx_t [NumAgus-1:0] cpl_defer_idx_i,  // its entry
@@ -90,7 +100,7 @@ module elm_lsu_sq
 
   typedef enum logic [1:0] {
     BlkNone  = 2'd0,  // the drain may go
-    BlkMshr  = 2'd1,  // wait for MSHR blk_mshr (free or chunk written)
+    BlkMshr  = 2'd1,  // wait for MSHR blk_mshr to finish
     BlkAvail = 2'd2   // wait for a free MSHR
   } blk_e;
 
@@ -99,6 +109,8 @@ module elm_lsu_sq
   logic [NumSq-1:0] committed_q, committed_d;
   logic [NumSq-1:0] addr_valid_q, addr_valid_d;
   logic [NumSq-1:0] dev_q, dev_d;
+  logic [NumSq-1:0] hd_q, hd_d;  // performed at the ROB head
+  logic [NumSq-1:0] perf_q, perf_d;  // performed (or no data): released once committed
   logic [NumSq-1:0] cpl_pend_q, cpl_pend_d;
   br_mask_t [NumSq-1:0] mask_q, mask_d;
   // Entry payload (flops, no reset)
@@ -108,6 +120,7 @@ module elm_lsu_sq
   paddr_t [NumSq-1:0] pa_q;
   be_t [NumSq-1:0] be_q;
   word_t [NumSq-1:0] data_q;
+  be_t [NumSq-1:0] be_hi_q;
   mem_size_e [NumSq-1:0] size_q;
   // Pointers
   qpos_t head_q, head_d;
@@ -116,13 +129,12 @@ module elm_lsu_sq
   qpos_t ptr_q, ptr_d;  // drain pointer
   blk_e blk_q, blk_d;
   mshr_idx_t blk_mshr_q, blk_mshr_d;
-  chunk_t blk_chunk_q, blk_chunk_d;
-  logic dev_busy_q, dev_busy_d;
   logic [SqIdxWidth:0] free_q, free_d;
 
   logic [DecodeWidth-1:0] alloc;
   logic [      NumSq-1:0] killed;
   logic [       IdxW-1:0] cpl_idx;
+  logic                   release_head;  // committed, performed head entry leaves
   logic                   mispredict;
 
   assign mispredict = br_update_i.valid && br_update_i.mispredict;
@@ -163,17 +175,17 @@ module elm_lsu_sq
     for (int unsigned s = 0; s < DecodeWidth; s++) begin
       n_alloc += int'(alloc[s]);
     end
-    if (drain_done_i || dev_st_done_i) begin
+    if (drain_done_i || release_head) begin
       head_d = pos_add(head_q, QSize1, QSize);
     end
     if (st_commit_i) begin
       cmt_d = pos_add(cmt_q, QSize1, QSize);
     end
     // Drain pointer: a failure returns it to the failed entry (every later drain in the pipe is
-    // squashed); a device store moves it with the head.
+    // squashed); a performed entry moves it with the head.
     if (drain_fail_i) begin
       ptr_d = {phase_q[drain_fail_idx_i[IdxW-1:0]], QIdxWidth'(drain_fail_idx_i)};
-    end else if (drain_take_i || dev_st_done_i) begin
+    end else if (drain_take_i || release_head) begin
       ptr_d = pos_add(ptr_q, QSize1, QSize);
     end
     if (flush_i) begin
@@ -194,6 +206,8 @@ module elm_lsu_sq
     committed_d  = committed_q;
     addr_valid_d = addr_valid_q;
     dev_d        = dev_q;
+    hd_d         = hd_q;
+    perf_d       = perf_q;
     cpl_pend_d   = cpl_pend_q;
     for (int unsigned e = 0; e < NumSq; e++) begin
       mask_d[e] = br_mask_update(mask_q[e], br_update_i);
@@ -204,20 +218,25 @@ module elm_lsu_sq
         committed_d[dis_uops_i[s].sq_idx[IdxW-1:0]] = 1'b0;
         addr_valid_d[dis_uops_i[s].sq_idx[IdxW-1:0]] = 1'b0;
         dev_d[dis_uops_i[s].sq_idx[IdxW-1:0]] = 1'b0;
+        hd_d[dis_uops_i[s].sq_idx[IdxW-1:0]] = 1'b0;
+        perf_d[dis_uops_i[s].sq_idx[IdxW-1:0]] = 1'b0;
         cpl_pend_d[dis_uops_i[s].sq_idx[IdxW-1:0]] = 1'b0;
         mask_d[dis_uops_i[s].sq_idx[IdxW-1:0]] = br_mask_update(dis_uops_i[s].br_mask, br_update_i);
       end
     end
     for (int unsigned p = 0; p < NumAgus; p++) begin
       if (ex_valid_i[p]) begin
-        addr_valid_d[ex_idx_i[p][IdxW-1:0]] = 1'b1;
+        addr_valid_d[ex_idx_i[p][IdxW-1:0]] = !ex_nop_i[p];
         dev_d[ex_idx_i[p][IdxW-1:0]]        = ex_dev_i[p];
+        hd_d[ex_idx_i[p][IdxW-1:0]]         = ex_hd_i[p] && !ex_nop_i[p];
+        perf_d[ex_idx_i[p][IdxW-1:0]]       = ex_nop_i[p];
       end
       if (cpl_defer_i[p]) cpl_pend_d[cpl_defer_idx_i[p][IdxW-1:0]] = 1'b1;
     end
     if (cpl_take_i) cpl_pend_d[cpl_idx] = 1'b0;
     if (st_commit_i) committed_d[ix(cmt_q)] = 1'b1;
-    if (drain_done_i || dev_st_done_i) valid_d[ix(head_q)] = 1'b0;
+    if (hd_take_i) perf_d[ix(cmt_q)] = 1'b1;
+    if (drain_done_i || release_head) valid_d[ix(head_q)] = 1'b0;
     for (int unsigned e = 0; e < NumSq; e++) begin
       if (killed[e] || (flush_i && !committed_d[e])) begin
         valid_d[e]    = 1'b0;
@@ -230,21 +249,20 @@ module elm_lsu_sq
   // Drain wait state and device stores
   // ---------------------------------------------------------------------------------------------
   always_comb begin : drain_block
-    blk_d       = blk_q;
-    blk_mshr_d  = blk_mshr_q;
-    blk_chunk_d = blk_chunk_q;
+    blk_d      = blk_q;
+    blk_mshr_d = blk_mshr_q;
     unique case (blk_q)
       BlkMshr: begin
-        if (!dc_status_i.busy[blk_mshr_q] || dc_status_i.chunk_done[blk_mshr_q][blk_chunk_q]) begin
+        // A store waits for the whole refill: a line is written only once it is valid.
+        if (!mshr_busy_i[blk_mshr_q]) begin
           blk_d = BlkNone;
         end
       end
-      BlkAvail: if (dc_status_i.mshr_avail) blk_d = BlkNone;
+      BlkAvail: if (mshr_avail_i) blk_d = BlkNone;
       default:  blk_d = BlkNone;
     endcase
     if (drain_fail_i) begin
-      blk_mshr_d  = drain_fail_mshr_i;
-      blk_chunk_d = pa_q[drain_fail_idx_i[IdxW-1:0]][SetIdxLsb-1:4];
+      blk_mshr_d = drain_fail_mshr_i;
       unique case (drain_fail_st_i)
         DcMiss:   blk_d = BlkMshr;
         DcNoMshr: blk_d = BlkAvail;
@@ -259,7 +277,9 @@ module elm_lsu_sq
       ptr_q
   )] && addr_valid_q[ix(
       ptr_q
-  )] && !dev_q[ix(
+  )] && !hd_q[ix(
+      ptr_q
+  )] && !perf_q[ix(
       ptr_q
   )] && (blk_q == BlkNone);
   assign drain_idx_o = sq_idx_t'(ix(ptr_q));
@@ -267,26 +287,37 @@ module elm_lsu_sq
   assign drain_be_o = be_q[ix(ptr_q)];
   assign drain_data_o = data_q[ix(ptr_q)];
 
-  // A device store goes when it is the head and no cacheable drain is in flight.
-  assign dev_st_valid_o = valid_q[ix(
+  // A performed entry leaves when it is committed and no drain of an older entry is in flight
+  // (the drain pointer is at the head).
+  assign release_head = valid_q[ix(
       head_q
   )] && committed_q[ix(
       head_q
-  )] && addr_valid_q[ix(
+  )] && perf_q[ix(
       head_q
-  )] && dev_q[ix(
-      head_q
-  )] && (ptr_q == head_q) && !dev_busy_q;
-  assign dev_st_pa_o = pa_q[ix(head_q)];
-  assign dev_st_be_o = be_q[ix(head_q)];
-  assign dev_st_data_o = data_q[ix(head_q)];
-  assign dev_st_size_o = size_q[ix(head_q)];
+  )] && (ptr_q == head_q);
 
-  always_comb begin : dev_busy_next
-    dev_busy_d = dev_busy_q;
-    if (dev_st_take_i) dev_busy_d = 1'b1;
-    if (dev_st_done_i) dev_busy_d = 1'b0;
-  end
+  // The oldest uncommitted entry is offered to the head sequencer once every older store is
+  // written (head == commit pointer); the sequencer checks that it is at the ROB head.
+  assign hd_valid_o = valid_q[ix(
+      cmt_q
+  )] && !committed_q[ix(
+      cmt_q
+  )] && (cmt_q != tail_q) && addr_valid_q[ix(
+      cmt_q
+  )] && hd_q[ix(
+      cmt_q
+  )] && !perf_q[ix(
+      cmt_q
+  )] && (head_q == cmt_q);
+  assign hd_dev_o = dev_q[ix(cmt_q)];
+  assign hd_rob_o = rob_q[ix(cmt_q)];
+  assign hd_pa_o = pa_q[ix(cmt_q)];
+  assign hd_be_o = be_q[ix(cmt_q)];
+  assign hd_be_hi_o = be_hi_q[ix(cmt_q)];
+  assign hd_data_o = data_q[ix(cmt_q)];
+  assign hd_size_o = size_q[ix(cmt_q)];
+  assign hd_lq_pos_o = lq_pos_q[ix(cmt_q)];
 
   // ---------------------------------------------------------------------------------------------
   // Deferred completions: the oldest pending entry from the head
@@ -334,8 +365,11 @@ module elm_lsu_sq
       for (int unsigned e = 0; e < NumSq; e++) begin
         qpos_t pos;
         pos = {phase_q[e], QIdxWidth'(e)};
-        match[e] = fwd_valid_i[p] && valid_q[e] && addr_valid_q[e] && pos_older(pos, fwd_pos_i[p])
-            && (pa_q[e][PAddrWidth-1:BankLsb] == fwd_pa_i[p][PAddrWidth-1:BankLsb]);
+        // Entries performed at the ROB head do not forward: the loads they overlap are marked
+        // for refetch when they are performed.
+        match[e] = fwd_valid_i[p] && valid_q[e] && addr_valid_q[e] && !hd_q[e] &&
+            pos_older(pos, fwd_pos_i[p]) &&
+            (pa_q[e][PAddrWidth-1:BankLsb] == fwd_pa_i[p][PAddrWidth-1:BankLsb]);
       end
       for (int unsigned b = 0; b < WordBytes; b++) begin
         fwd_sel_o[p][b] = '0;
@@ -372,6 +406,8 @@ module elm_lsu_sq
       committed_q  <= '0;
       addr_valid_q <= '0;
       dev_q        <= '0;
+      hd_q         <= '0;
+      perf_q       <= '0;
       cpl_pend_q   <= '0;
       mask_q       <= '0;
       head_q       <= '0;
@@ -380,14 +416,14 @@ module elm_lsu_sq
       ptr_q        <= '0;
       blk_q        <= BlkNone;
       blk_mshr_q   <= '0;
-      blk_chunk_q  <= '0;
-      dev_busy_q   <= 1'b0;
       free_q       <= (SqIdxWidth + 1)'(NumSq);
     end else begin
       valid_q      <= valid_d;
       committed_q  <= committed_d;
       addr_valid_q <= addr_valid_d;
       dev_q        <= dev_d;
+      hd_q         <= hd_d;
+      perf_q       <= perf_d;
       cpl_pend_q   <= cpl_pend_d;
       mask_q       <= mask_d;
       head_q       <= head_d;
@@ -396,8 +432,6 @@ module elm_lsu_sq
       ptr_q        <= ptr_d;
       blk_q        <= blk_d;
       blk_mshr_q   <= blk_mshr_d;
-      blk_chunk_q  <= blk_chunk_d;
-      dev_busy_q   <= dev_busy_d;
       free_q       <= free_d;
     end
   end
@@ -416,9 +450,10 @@ module elm_lsu_sq
     end
     for (int unsigned p = 0; p < NumAgus; p++) begin
       if (ex_valid_i[p]) begin
-        pa_q[ex_idx_i[p][IdxW-1:0]]   <= ex_pa_i[p];
-        be_q[ex_idx_i[p][IdxW-1:0]]   <= ex_be_i[p];
+        pa_q[ex_idx_i[p][IdxW-1:0]] <= ex_pa_i[p];
+        be_q[ex_idx_i[p][IdxW-1:0]] <= ex_be_i[p];
         data_q[ex_idx_i[p][IdxW-1:0]] <= ex_data_i[p];
+        be_hi_q[ex_idx_i[p][IdxW-1:0]] <= ex_be_hi_i[p];
         size_q[ex_idx_i[p][IdxW-1:0]] <= ex_size_i[p];
       end
     end
@@ -465,8 +500,11 @@ module elm_lsu_sq
   )])
   else $error("elm_lsu_sq: drain done for an entry that is not the committed head");
   a_done_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(drain_done_i && dev_st_done_i))
-  else $error("elm_lsu_sq: drain and device store done in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(drain_done_i && release_head))
+  else $error("elm_lsu_sq: drain and release of a performed entry in one cycle");
+  a_hd_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hd_take_i |-> hd_valid_o)
+  else $error("elm_lsu_sq: at-head store taken without an offer");
   a_free_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_q <= (SqIdxWidth + 1)'(NumSq))
   else $error("elm_lsu_sq: free count above the queue size");

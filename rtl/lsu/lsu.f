@@ -2,4 +2,5 @@
 // elm_mem_pkg.sv and the common cells (rtl/common/common.f) first.
 rtl/lsu/elm_lsu_lq.sv
 rtl/lsu/elm_lsu_sq.sv
+rtl/lsu/elm_lsu_hu.sv
 rtl/lsu/elm_lsu.sv

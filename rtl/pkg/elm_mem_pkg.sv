@@ -36,9 +36,11 @@ package elm_mem_pkg;
   // ---------------------------------------------------------------------------------------------
   // Lookup port (one per address pipe)
   // ---------------------------------------------------------------------------------------------
-  typedef enum logic {
-    DcOpLoad  = 1'b0,  // read one doubleword
-    DcOpStore = 1'b1   // store drain: read, merge be/wdata, write in DC3
+  typedef enum logic [1:0] {
+    DcOpLoad  = 2'd0,  // read one doubleword
+    DcOpStore = 2'd1,  // store drain or AMO write: read, merge be/wdata, write in DC3
+    DcOpLr    = 2'd2,  // load-reserved: read, and on a hit reserve the line
+    DcOpSc    = 2'd3   // store-conditional: write only on a hit of the reserved line
   } dc_op_e;
 
   // Request, AG cycle (combinational from the LSU).
@@ -64,6 +66,7 @@ package elm_mem_pkg;
     word_t      data;      // corrected doubleword (loads, DcHit)
     logic       ecc_err;   // uncorrectable (double-bit) error in the word (DcHit)
     logic       poisoned;  // the line was refilled with a bus error (DcHit)
+    logic       sc_fail;   // store-conditional: no reservation, nothing written (DcHit)
     mshr_idx_t  mshr_idx;  // MSHR to wait for (DcMiss)
   } dc_rsp_t;
 
@@ -83,8 +86,8 @@ package elm_mem_pkg;
     LqWaitAvail = 3'd2,  // waits for a free MSHR and write-back buffer entry
     LqReady     = 3'd3,  // replays on the next free slot
     LqInPipe    = 3'd4,  // a pass is in the pipe
-    LqWaitHead  = 3'd5,  // device load: waits for the ROB head
-    LqDevWait   = 3'd6,  // device load: request sent
+    LqWaitHead  = 3'd5,  // device or line-crossing load: waits for the ROB head
+    LqDevWait   = 3'd6,  // device load: request sent; crossing load: in the head sequencer
     LqDone      = 3'd7   // data delivered or exception completed
   } lq_state_e;
 
@@ -108,16 +111,61 @@ package elm_mem_pkg;
   } dc_dev_rsp_t;
 
   // ---------------------------------------------------------------------------------------------
+  // Head sequencer of the LSU (elm_lsu_hu): operations and the DC2 outcome of a pass
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    HkAmo     = 3'd0,  // AMO: read, compute, write
+    HkLr      = 3'd1,  // LR: read and reserve
+    HkSc      = 3'd2,  // SC: conditional write
+    HkLdSplit = 3'd3,  // load crossing a doubleword: read both, merge
+    HkStSplit = 3'd4,  // store crossing a doubleword: write both
+    HkDevSt   = 3'd5   // device store: one access on the device port, B response waited for
+  } hd_kind_e;
+
+  typedef enum logic [2:0] {
+    HeNone  = 3'd0,  // no pass in DC2
+    HeDone  = 3'd1,  // completed
+    HeNext  = 3'd2,  // next part (second doubleword, AMO write)
+    HeCalc  = 3'd3,  // AMO old value read
+    HeRetry = 3'd4,  // port conflict: send again
+    HeMshr  = 3'd5,  // miss: wait for the MSHR
+    HeAvail = 3'd6,  // no MSHR: wait for one
+    HeCpl   = 3'd7   // ordering marks sent: the completion follows in its own pass
+  } hd_ev_e;
+
+  // Store data is kept rotated to its byte offset, so the bytes of both doublewords of a
+  // crossing store sit at their own byte positions of one word.
+  function automatic word_t rotl_bytes(xlen_t v, logic [2:0] off);
+    return word_t'({v, v} >> (8 * (4'd8 - {1'b0, off})));
+  endfunction
+
+  function automatic xlen_t rotr_bytes(word_t v, logic [2:0] off);
+    return xlen_t'({v, v} >> (8 * off));
+  endfunction
+
+  // Value cut to the access size (zero-extended).
+  function automatic xlen_t cut_size(xlen_t v, mem_size_e size);
+    unique case (size)
+      SizeByte: return {56'b0, v[7:0]};
+      SizeHalf: return {48'b0, v[15:0]};
+      SizeWord: return {32'b0, v[31:0]};
+      default:  return v;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // Queue positions of the LQ and SQ: {phase, index}; the phase flips when the index wraps
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned QIdxWidth = (LqIdxWidth > SqIdxWidth) ? LqIdxWidth : SqIdxWidth;
 
   typedef logic [QIdxWidth:0] qpos_t;  // bit QIdxWidth is the phase
 
-  // a is older than b (both positions less than the queue size apart).
+  // a is older than b, for a from b - entries up to b + entries - 1. The far end matters: in a
+  // full queue the head entry is exactly `entries` positions before the tail (equal indices,
+  // phases differ), and it is older than a micro-op that recorded the tail as its position.
   function automatic logic pos_older(qpos_t a, qpos_t b);
     if (a[QIdxWidth] == b[QIdxWidth]) return a[QIdxWidth-1:0] < b[QIdxWidth-1:0];
-    return a[QIdxWidth-1:0] > b[QIdxWidth-1:0];
+    return a[QIdxWidth-1:0] >= b[QIdxWidth-1:0];
   endfunction
 
   // Position n entries after p in a queue of the given size (n < entries).

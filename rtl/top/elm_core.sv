@@ -162,6 +162,9 @@ module elm_core
   retire_map_t               [RetireWidth-1:0] retire_map;
   commit_lsu_t                                 commit_lsu;
   logic                                        sq_drained;
+  logic                                        dc_clean;  // FENCE.I waits at the head
+  logic                                        dc_clean_req;  // LSU: write back dirty lines
+  logic                                        dc_clean_done;  // D-cache: no dirty line left
   csr_req_t                                    csr_req;
   csr_rsp_t                                    csr_rsp;
   rm_e                                         frm;
@@ -328,31 +331,34 @@ module elm_core
   elm_lsu #(
       .Cfg(Cfg)
   ) u_lsu (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_core_n),
-      .dis_valid_i (dis_valid),
-      .dis_uops_i  (dis_uops),
-      .lq_tail_o   (lq_tail),
-      .sq_tail_o   (sq_tail),
-      .lq_free_o   (lq_free),
-      .sq_free_o   (sq_free),
-      .mem_issue_i (mem_issue),
-      .agu_ready_o (agu_ready),
-      .ld_res_o    (ld_res),
-      .ld_wakeup_o (ld_wakeup),
-      .ld_cancel_o (ld_cancel),
-      .mem_cpl_o   (mem_cpl),
-      .br_update_i (br_update),
-      .flush_i     (flush),
-      .commit_i    (commit_lsu),
-      .sq_drained_o(sq_drained),
-      .dc_req_o    (dc_req),
-      .dc_kill_o   (dc_kill),
-      .dc_rsp_i    (dc_rsp),
-      .dc_status_i (dc_status),
-      .dev_req_o   (dev_req),
-      .dev_ready_i (dev_ready),
-      .dev_rsp_i   (dev_rsp)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .dis_valid_i    (dis_valid),
+      .dis_uops_i     (dis_uops),
+      .lq_tail_o      (lq_tail),
+      .sq_tail_o      (sq_tail),
+      .lq_free_o      (lq_free),
+      .sq_free_o      (sq_free),
+      .mem_issue_i    (mem_issue),
+      .agu_ready_o    (agu_ready),
+      .ld_res_o       (ld_res),
+      .ld_wakeup_o    (ld_wakeup),
+      .ld_cancel_o    (ld_cancel),
+      .mem_cpl_o      (mem_cpl),
+      .br_update_i    (br_update),
+      .flush_i        (flush),
+      .commit_i       (commit_lsu),
+      .clean_req_i    (dc_clean),
+      .sq_drained_o   (sq_drained),
+      .dc_req_o       (dc_req),
+      .dc_kill_o      (dc_kill),
+      .dc_rsp_i       (dc_rsp),
+      .dc_status_i    (dc_status),
+      .dc_clean_req_o (dc_clean_req),
+      .dc_clean_done_i(dc_clean_done),
+      .dev_req_o      (dev_req),
+      .dev_ready_i    (dev_ready),
+      .dev_rsp_i      (dev_rsp)
   );
 
   elm_dcache #(
@@ -368,6 +374,8 @@ module elm_core
       .dc_kill_i       (dc_kill),
       .dc_rsp_o        (dc_rsp),
       .dc_status_o     (dc_status),
+      .clean_req_i     (dc_clean_req),
+      .clean_done_o    (dc_clean_done),
       .dev_req_i       (dev_req),
       .dev_ready_o     (dev_ready),
       .dev_rsp_o       (dev_rsp),
@@ -405,6 +413,7 @@ module elm_core
       .retire_o       (retire_map),
       .lsu_o          (commit_lsu),
       .sq_drained_i   (sq_drained),
+      .dc_clean_o     (dc_clean),
       .flush_o        (flush),
       .redirect_o     (commit_redirect),
       .ic_invalidate_o(ic_invalidate),
