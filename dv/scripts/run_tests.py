@@ -207,8 +207,6 @@ def build_verilator(top, flists, mdir, extra=()):
     return os.path.join(mdir, "V" + top)
 
 
-TB_CACHE = {}
-TB_LOCK = threading.Lock()
 SW_CACHE = {}
 SW_LOCK = threading.Lock()
 
@@ -228,37 +226,43 @@ def program(name, source):
     return lock[1]
 
 
+BUILD_CACHE = {}
+BUILD_LOCK = threading.Lock()
+
+
+def cached_build(key, build):
+    """Run build() once per key; tests with the same key share its result (or its failure).
+    Different keys build in parallel."""
+    with BUILD_LOCK:
+        entry = BUILD_CACHE.setdefault(key, [threading.Lock(), None])
+    with entry[0]:
+        if entry[1] is None:
+            try:
+                entry[1] = build()
+            except Fail as e:
+                entry[1] = e
+    if isinstance(entry[1], Fail):
+        raise entry[1]
+    return entry[1]
+
+
 def tb_binary(top, cfg):
-    with TB_LOCK:
-        return tb_binary_locked(top, cfg)
-
-
-def tb_binary_locked(top, cfg):
-    key = (top, cfg)
-    if key not in TB_CACHE:
-        try:
-            if top == "tb_elm_core":
-                TB_CACHE[key] = build_verilator(
-                    top, ["rtl/common/tech/generic/tech.f", "rtl/elm_core.f", "dv/tb/tb.f"],
-                    os.path.join(BUILD, "tb_" + cfg),
-                    ["--x-assign", "unique", "--x-initial", "unique", f"-GCfgName=\"{cfg}\""])
-            else:
-                TB_CACHE[key] = build_verilator(top, [f"dv/unit/dv_agents/{top_flist(top)}"],
-                                                os.path.join(BUILD, "unit", top))
-        except Fail as e:
-            TB_CACHE[key] = e
-    if isinstance(TB_CACHE[key], Fail):
-        raise TB_CACHE[key]
-    return TB_CACHE[key]
+    if top == "tb_elm_core":
+        return cached_build(("top", top, cfg), lambda: build_verilator(
+            top, ["rtl/common/tech/generic/tech.f", "rtl/elm_core.f", "dv/tb/tb.f"],
+            os.path.join(BUILD, "tb_" + cfg),
+            ["--x-assign", "unique", "--x-initial", "unique", f"-GCfgName=\"{cfg}\""]))
+    return cached_build(("top", top, cfg), lambda: build_verilator(
+        top, [f"dv/unit/dv_agents/{top_flist(top)}"], os.path.join(BUILD, "unit", top)))
 
 
 def top_flist(top):
     return {"elm_tb_sb_selftest": "sb_selftest.f"}.get(top, top + ".f")
 
 
-def simulate(binary, args, log, defaults=True):
+def simulate(binary, args, log, defaults=True, cwd=None):
     rc = run([binary] + (SIM_ARGS if defaults else []) + args, log, SIM_TIMEOUT,
-             cwd=os.path.dirname(binary))
+             cwd=cwd or os.path.dirname(binary))
     if rc != 0 or last_line(log) != "PASS":
         raise Fail(f"exit status {rc}, last line {last_line(log)!r} (log {log})")
 
@@ -292,10 +296,13 @@ def unit_tests():
 def unit_test(name, top, flist, extra):
     """Extra fields of a tests.list line are plusargs; the default seed and random-reset
     plusargs are replaced when the line gives its own."""
+    # One simulator per (top, file list), shared by every line that names them.
+    bdir = os.path.join(BUILD, "unit", "build", top + "." + flist.replace("/", "_"))
+    binary = cached_build(("unit", top, flist), lambda: build_verilator(top, [flist], bdir))
     mdir = os.path.join(BUILD, "unit", name)
-    binary = build_verilator(top, [flist], mdir)
+    os.makedirs(mdir, exist_ok=True)
     simulate(binary, extra, os.path.join(mdir, "run.log"),
-             defaults=not any(x.startswith("+verilator+") for x in extra))
+             defaults=not any(x.startswith("+verilator+") for x in extra), cwd=mdir)
 
 
 def top_tests(cfgs):
