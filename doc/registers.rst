@@ -47,7 +47,7 @@ Addr     Name          Access  Reset  Fields and notes
 0x144    sip           RW      --     ``mip`` bits delegated in ``mideleg``; SSIP writable
 0x180    satp          RW      0      [63:60] MODE (0 Bare, 8 Sv39; a write of another mode is
                                       ignored), [59:44] ASID (16 bits), [43:0] PPN; illegal in
-                                      S with ``mstatus.TVM``; no MMU behind it yet
+                                      S with ``mstatus.TVM``; read by the MMU (elm_mmu)
 =======  ============  ======  =====  =========================================================
 
 Machine
@@ -80,10 +80,16 @@ Addr     Name            Access  Reset         Fields and notes
                                                software bit (writable); [3] MSIP, [7] MTIP,
                                                [11] MEIP: lines (RO); [16] bus error: set by the
                                                imprecise write-back error, cleared by writing 0
-0x3A0,   pmpcfg0, 2      RW      0             no PMP regions yet: read zero, writes ignored
-0x3A2
-0x3B0-   pmpaddr0..15    RW      0             no PMP regions yet: read zero, writes ignored
-0x3BF
+0x3A0,   pmpcfg0, 2      RW      0             eight 8-bit entries each (regions 0-7, 8-15):
+0x3A2                                          [0] R, [1] W, [2] X, [4:3] A (0 OFF, 1 TOR,
+                                               2 NA4, 3 NAPOT), [7] L; [6:5] read zero; W = 1
+                                               with R = 0 is stored as W = 0; a locked entry
+                                               ignores writes. pmpcfg1 and pmpcfg3 do not exist
+                                               on RV64 (illegal)
+0x3B0-   pmpaddr0..15    RW      0             [53:0] address bits [55:2] (granularity 4
+0x3BF                                          bytes); [63:54] read zero; ignores writes while
+                                               its entry is locked, or the next entry is locked
+                                               in TOR mode
 0xB00    mcycle          RW      0             64-bit cycle counter (stops with mcountinhibit.CY)
 0xB02    minstret        RW      0             64-bit retired-instruction counter; a write by a
                                                CSR instruction replaces that instruction's count
@@ -100,13 +106,19 @@ Addr     Name            Access  Reset         Fields and notes
 with reset "--" hold data only and are not reset.
 
 Differences from Spike's default model that a comparison must allow for: ``marchid`` (Spike
-reports its own ID), ``mie``/``mip`` bit 16, and the PMP CSRs (run Spike with
-``--pmpregions=0``). Cycle counts differ by design.
+reports its own ID) and ``mie``/``mip`` bit 16. The 16 PMP regions match Spike's default
+(``--pmpregions=16``). Cycle counts differ by design.
+
+The MMU reads ``satp``, the privilege level, ``mstatus`` MPRV, MPP, SUM and MXR and the PMP
+registers as levels; every write of these takes effect for the instructions after the writing
+one (the write flushes the pipeline). Hardware update of the A and D bits is off (no
+``menvcfg.ADUE``): a leaf with A = 0, or D = 0 for a store, gives a page fault, as in Spike's
+default model.
 
 Not built yet
 -------------
 
 * Custom machine-mode safety CSRs (error records, fault injection, watchdog control) in the
   custom M range 0x7C0-0x7FF: not built; accesses are illegal.
-* PMP regions (the MMU), hardware performance events, ``menvcfg``, ``senvcfg``, ``mseccfg``,
-  debug and trigger CSRs: not built; accesses other than the PMP CSRs above are illegal.
+* Hardware performance events, ``menvcfg``, ``senvcfg``, ``mseccfg``, debug and trigger CSRs:
+  not built; accesses are illegal.

@@ -7,9 +7,11 @@ rtl/pkg/elm_cfg_pkg.sv
 rtl/pkg/elm_pkg.sv
 rtl/pkg/elm_bus_pkg.sv
 rtl/pkg/elm_mem_pkg.sv
+rtl/pkg/elm_mmu_pkg.sv
 // Level 1: common cells
 -f rtl/common/common.f
 // Level 2: units
+-f rtl/mmu/mmu.f
 -f rtl/frontend/frontend.f
 -f rtl/icache/icache.f
 -f rtl/decode/decode.f

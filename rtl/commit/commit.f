@@ -6,6 +6,7 @@ rtl/commit/elm_commit_pkg.sv
 rtl/commit/elm_rob_bank.sv
 rtl/commit/elm_trap.sv
 rtl/commit/elm_csr_counters.sv
+rtl/commit/elm_csr_pmp.sv
 // Level 2: storage and CSR file
 rtl/commit/elm_rob.sv
 rtl/commit/elm_csr.sv

@@ -14,6 +14,7 @@
 module elm_commit
   import elm_pkg::*;
   import elm_commit_pkg::*;
+  import elm_mmu_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
@@ -42,6 +43,10 @@ module elm_commit
     output logic                               flush_o,          // drop every in-flight micro-op
     output redirect_t                          redirect_o,       // fetch target, with flush_o
     output logic                               ic_invalidate_o,  // FENCE.I: invalidate I-cache
+    // ---- Address translation (MMU) --------------------------------------------------------------
+    output mmu_ctrl_t                          mmu_ctrl_o,       // privilege, satp, mstatus, PMP
+    output logic                               mmu_flush_o,      // flush that may change context
+    output sfence_req_t                        sfence_o,         // SFENCE.VMA retired
     // ---- FP state -------------------------------------------------------------------------------
     output rm_e                                frm_o,            // dynamic rounding mode
     output logic                               fp_enabled_o,     // mstatus.FS != Off
@@ -179,7 +184,8 @@ module elm_commit
       .mepc_o       (mepc),
       .sepc_o       (sepc),
       .frm_o        (frm_o),
-      .fp_enabled_o (fp_enabled_o)
+      .fp_enabled_o (fp_enabled_o),
+      .mmu_ctrl_o   (mmu_ctrl_o)
   );
 
   logic             irq_valid;
@@ -401,6 +407,8 @@ module elm_commit
   xlen_t redirect_target_d;
   xlen_t redirect_target_q;
   logic  ic_invalidate_q;
+  logic  mmu_flush_q;  // the flush is not a refetch of the head
+  logic  sfence_q;  // SFENCE.VMA retired in the previous cycle
 
   always_comb begin : flush_next
     flush_d           = 1'b1;
@@ -433,10 +441,14 @@ module elm_commit
       flush_q         <= 1'b0;
       ic_invalidate_q <= 1'b0;
       csr_wrote_q     <= 1'b0;
+      mmu_flush_q     <= 1'b0;
+      sfence_q        <= 1'b0;
     end else begin
       flush_q         <= flush_d;
       ic_invalidate_q <= (event_sel == EvFenceI);
       csr_wrote_q     <= csr_wrote_d;
+      mmu_flush_q     <= flush_d && (event_sel != EvRefetch);
+      sfence_q        <= (event_sel == EvSfence);
     end
   end
 
@@ -455,6 +467,20 @@ module elm_commit
 
   assign flush_o         = flush_q;
   assign ic_invalidate_o = ic_invalidate_q;
+
+  // The MMU drops its fault records on a flush that may change the translation context (trap,
+  // xRET, CSR write, fences); a refetch of the head keeps them, so that the refetched access
+  // finds the fault of the walk its first pass started.
+  assign mmu_flush_o     = mmu_flush_q;
+
+  // SFENCE.VMA: its rs1 and rs2 values do not reach commit (the instruction completes at
+  // dispatch), so every SFENCE.VMA invalidates all translations, a superset of what each of its
+  // forms requires. It comes with the flush, before the next instruction is fetched; the store
+  // queue has drained (the head waited for sq_drained_i).
+  always_comb begin : sfence_out
+    sfence_o       = '0;
+    sfence_o.valid = sfence_q;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Retire trace: slot fields registered; data fields from the ROB trace RAMs of the same cycle

@@ -12,6 +12,7 @@
 module elm_csr
   import elm_pkg::*;
   import elm_commit_pkg::*;
+  import elm_mmu_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
@@ -56,7 +57,8 @@ module elm_csr
     output xlen_t mepc_o,  // MRET target
     output xlen_t sepc_o,  // SRET target
     output rm_e frm_o,  // dynamic rounding mode
-    output logic fp_enabled_o  // mstatus.FS != Off
+    output logic fp_enabled_o,  // mstatus.FS != Off
+    output mmu_ctrl_t mmu_ctrl_o  // privilege, satp, mstatus fields and PMP to the MMU
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -90,8 +92,6 @@ module elm_csr
     CsrMcause     = 12'h342,
     CsrMtval      = 12'h343,
     CsrMip        = 12'h344,
-    CsrPmpcfg0    = 12'h3A0,
-    CsrPmpcfg2    = 12'h3A2,
     CsrMvendorid  = 12'hF11,
     CsrMarchid    = 12'hF12,
     CsrMimpid     = 12'hF13,
@@ -253,19 +253,20 @@ module elm_csr
   // ---------------------------------------------------------------------------------------------
   // Access check and read multiplexer
   // ---------------------------------------------------------------------------------------------
-  logic  [11:0] addr;
-  logic         exists;  // the address is implemented
-  logic         priv_ok;  // privilege and enables allow the access
-  xlen_t        rdata;  // value returned
-  xlen_t        rmw_old;  // value a read-modify-write starts from
-  logic         is_counter;  // unprivileged counter 0xC00-0xC1F
-  logic         cnt_hit;  // a counter CSR (elm_csr_counters)
-  xlen_t        cnt_rdata;  // its value
-  logic         is_pmpaddr;  // pmpaddr0..15
+  logic     [11:0] addr;
+  logic            exists;  // the address is implemented
+  logic            priv_ok;  // privilege and enables allow the access
+  xlen_t           rdata;  // value returned
+  xlen_t           rmw_old;  // value a read-modify-write starts from
+  logic            is_counter;  // unprivileged counter 0xC00-0xC1F
+  logic            cnt_hit;  // a counter CSR (elm_csr_counters)
+  xlen_t           cnt_rdata;  // its value
+  logic            pmp_hit;  // a PMP CSR (elm_csr_pmp)
+  xlen_t           pmp_rdata;  // its value
+  pmp_csr_t        pmp;  // PMP registers
 
   assign addr = csr_req_i.addr;
   assign is_counter = (addr[11:5] == 7'b1100_000);
-  assign is_pmpaddr = (addr[11:4] == 8'h3B);
 
   always_comb begin : read_mux
     exists = 1'b1;
@@ -296,17 +297,15 @@ module elm_csr
       CsrMcause:     rdata = mcause_q;
       CsrMtval:      rdata = mtval_q;
       CsrMip:        rdata = mip_rd;
-      CsrPmpcfg0:    rdata = '0;
-      CsrPmpcfg2:    rdata = '0;
       CsrMvendorid:  rdata = '0;
       CsrMarchid:    rdata = '0;
       CsrMimpid:     rdata = '0;
       CsrMhartid:    rdata = hart_id_i;
       CsrMconfigptr: rdata = '0;
       default: begin
-        // Counters (elm_csr_counters); pmpaddr0..15 read zero.
-        exists = cnt_hit || is_pmpaddr;
-        rdata  = cnt_rdata;
+        // Counters (elm_csr_counters) and PMP registers (elm_csr_pmp).
+        exists = cnt_hit || pmp_hit;
+        rdata  = pmp_hit ? pmp_rdata : cnt_rdata;
       end
     endcase
   end
@@ -368,6 +367,18 @@ module elm_csr
       .retire_cnt_i(retire_cnt_i),
       .trap_i      (trap_i.valid),
       .time_i      (time_i)
+  );
+
+  // PMP registers
+  elm_csr_pmp u_pmp (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .addr_i (addr),
+      .hit_o  (pmp_hit),
+      .rdata_o(pmp_rdata),
+      .we_i   (csr_we),
+      .wdata_i(wval),
+      .pmp_o  (pmp)
   );
 
   // MPP keeps only implemented privilege levels: the reserved value 2 becomes U.
@@ -612,8 +623,24 @@ module elm_csr
   assign mepc_o        = mepc_q;
   assign sepc_o        = sepc_q;
 
-  assign frm_o         = rm_e'(frm_q);
-  assign fp_enabled_o  = (mstatus_q.fs != FsOff);
+  // Translation and protection levels. Hardware A/D update is off (menvcfg.ADUE is not
+  // implemented): a leaf with A = 0, or D = 0 for a store, gives a page fault (Svade).
+  always_comb begin : mmu_ctrl
+    mmu_ctrl_o          = '0;
+    mmu_ctrl_o.priv     = priv_q;
+    mmu_ctrl_o.sv39     = (satp_mode_q == SatpSv39);
+    mmu_ctrl_o.asid     = satp_asid_q;
+    mmu_ctrl_o.root_ppn = satp_ppn_q;
+    mmu_ctrl_o.mprv     = mstatus_q.mprv;
+    mmu_ctrl_o.mpp      = mstatus_q.mpp;
+    mmu_ctrl_o.sum      = mstatus_q.sum;
+    mmu_ctrl_o.mxr      = mstatus_q.mxr;
+    mmu_ctrl_o.adue     = 1'b0;
+    mmu_ctrl_o.pmp      = pmp;
+  end
+
+  assign frm_o        = rm_e'(frm_q);
+  assign fp_enabled_o = (mstatus_q.fs != FsOff);
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -3,4 +3,5 @@
 rtl/dcache/elm_dcache_mshr.sv
 rtl/dcache/elm_dcache_wbb.sv
 rtl/dcache/elm_dcache_dev.sv
+rtl/dcache/elm_dcache_ptw.sv
 rtl/dcache/elm_dcache.sv

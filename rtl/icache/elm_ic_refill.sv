@@ -17,7 +17,7 @@ module elm_ic_refill
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
     parameter type axi_req_t = elm_bus_pkg::elm_axi_req_t,  // AXI4 request channels
     parameter type axi_rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // AXI4 response channels
-    parameter int unsigned LineAddrWidth = 50,  // physical line address bits (PA[55:6])
+    parameter int unsigned LineAddrWidth = 50,  // line tag: PA[55:6], above it cache-only bits
     parameter int unsigned WayIdxWidth = 2  // way index bits
 ) (
     // ---- Clock and reset -----------------------------------------------------------------------
@@ -58,6 +58,7 @@ module elm_ic_refill
   localparam int unsigned NumMshrs = Cfg.icache_misses;
   localparam int unsigned MshrIdxWidth = elm_cfg_pkg::idx_width(NumMshrs);
   localparam logic [1:0] LastBeat = 2'd3;
+  localparam int unsigned PaLineWidth = AxiAddrWidth - 6;  // physical line address PA[55:6]
 
   typedef logic [MshrIdxWidth-1:0] mshr_idx_t;
 
@@ -144,7 +145,7 @@ module elm_ic_refill
     axi_req_o.r_ready  = 1'b1;
     axi_req_o.ar_valid = ar_any;
     axi_req_o.ar.id    = axi_id_t'(ar_idx);
-    axi_req_o.ar.addr  = axi_addr_t'({mshr_q[ar_idx].line, mshr_q[ar_idx].crit, 4'b0000});
+    axi_req_o.ar.addr  = {mshr_q[ar_idx].line[PaLineWidth-1:0], mshr_q[ar_idx].crit, 4'b0000};
     axi_req_o.ar.len   = 8'd3;
     axi_req_o.ar.size  = 3'd4;
     axi_req_o.ar.burst = AxiBurstWrap;
@@ -246,6 +247,9 @@ module elm_ic_refill
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
+  if (LineAddrWidth < PaLineWidth) begin : gen_chk_line
+    $fatal(1, "elm_ic_refill: LineAddrWidth must hold the physical line address");
+  end
   if (NumMshrs < 2 || NumMshrs > 16) begin : gen_chk_mshrs
     $fatal(1, "Cfg.icache_misses must be between 2 and 16");
   end

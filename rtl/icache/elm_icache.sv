@@ -1,9 +1,12 @@
 // elm_icache: L1 instruction cache (read only, VIPT, 64-byte lines, way prediction, parity).
 //
 // Function: one 16-byte fetch block per accepted request with predecode bits per parcel. Tags
-//   of all ways and the data of the predicted way are read in F0; F1 compares tags, checks
-//   parity and region; the response is registered. A miss allocates an MSHR (elm_ic_refill);
-//   a way mispredict, parity error or busy MSHRs answer hit = 0 and the front end retries.
+//   of all ways and the data of the predicted way are read in F0 with the virtual index, and
+//   the instruction micro-TLB is looked up; F1 compares the tags with its physical page number,
+//   checks parity and region; the response is registered. A TLB miss answers hit = 0 (the
+//   front end retries until the walk is done); a TLB fault answers with its cause. A cache
+//   miss allocates an MSHR (elm_ic_refill); a way mispredict, parity error or busy MSHRs
+//   answer hit = 0 and the front end retries.
 //   Refill beats are written into the RAMs as they arrive and a written block of a pending
 //   line hits before the line is complete. Next-line prefetch after a demand miss.
 // Latency: rsp_o two cycles after a request accepted with ready_o (F0 -> F1 -> F2).
@@ -15,26 +18,30 @@
 module elm_icache
   import elm_pkg::*;
   import elm_bus_pkg::*;
+  import elm_mmu_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
     parameter type axi_req_t = elm_bus_pkg::elm_axi_req_t,  // AXI4 request channels
     parameter type axi_rsp_t = elm_bus_pkg::elm_axi_rsp_t  // AXI4 response channels
 ) (
     // ---- Clock and reset -----------------------------------------------------------------------
-    input  logic        clk_i,         // core clock
-    input  logic        rst_ni,        // asynchronous reset, active low
+    input  logic            clk_i,         // core clock
+    input  logic            rst_ni,        // asynchronous reset, active low
     // ---- Fetch port ----------------------------------------------------------------------------
-    input  icache_req_t req_i,         // fetch request (F0)
-    output logic        ready_o,       // request accepted this cycle
-    input  logic        kill_i,        // drop the request in F1
-    output icache_rsp_t rsp_o,         // response (F2)
+    input  icache_req_t     req_i,         // fetch request (F0)
+    output logic            ready_o,       // request accepted this cycle
+    input  logic            kill_i,        // drop the request in F1
+    output icache_rsp_t     rsp_o,         // response (F2)
+    // ---- Instruction micro-TLB (elm_mmu) -------------------------------------------------------
+    output tlb_lookup_req_t tlb_req_o,     // F0: lookup of the accepted fetch
+    input  tlb_lookup_rsp_t tlb_rsp_i,     // F1: physical address, miss or fault
     // ---- Maintenance ---------------------------------------------------------------------------
-    input  logic        invalidate_i,  // FENCE.I: invalidate every line
+    input  logic            invalidate_i,  // FENCE.I: invalidate every line
     // ---- AXI4 read port ------------------------------------------------------------------------
-    output axi_req_t    axi_req_o,     // AR channel, R ready (AW, W never valid)
-    input  axi_rsp_t    axi_rsp_i,     // AR ready, R channel
+    output axi_req_t        axi_req_o,     // AR channel, R ready (AW, W never valid)
+    input  axi_rsp_t        axi_rsp_i,     // AR ready, R channel
     // ---- Error reporting -----------------------------------------------------------------------
-    output array_err_t  err_o          // parity error found on a lookup
+    output array_err_t      err_o          // parity error found on a lookup
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -47,7 +54,11 @@ module elm_icache
   localparam int unsigned WayIdxWidth = elm_cfg_pkg::idx_width(NumWays);
   localparam int unsigned LineOffWidth = 6;  // 64-byte lines
   localparam int unsigned BlocksPerLine = 4;  // 16-byte blocks
-  localparam int unsigned LineAddrWidth = PAddrWidth - LineOffWidth;
+  // A line is named by its physical line address PA[55:6] and, above it, VA[12] when a way is
+  // 8 KiB and VA[12] indexes the set (else zero): the refill writes the line at its virtual set.
+  localparam int unsigned PaLineWidth = PAddrWidth - LineOffWidth;
+  localparam int unsigned LineAddrWidth = PaLineWidth + 1;
+  localparam bit VirtIndex = (SetIdxWidth + LineOffWidth > PageOffsetWidth);  // VA[12] indexes
   localparam int unsigned TagWidth = PAddrWidth - PageOffsetWidth;  // whole page number
   localparam int unsigned TagWordWidth = TagWidth + 1;  // tag and parity
   localparam int unsigned BlockBits = 8 * FetchBlockBytes;
@@ -78,10 +89,13 @@ module elm_icache
     return a[PAddrWidth-1:PageOffsetWidth];
   endfunction
 
-  // Bare translation: the physical address is the virtual address. The instruction micro-TLB
-  // replaces this function with its F1 result (page number and page fault).
-  function automatic logic [PAddrWidth-1:0] translate(xlen_t va);
-    return va[PAddrWidth-1:0];
+  // Virtual set of a line: VA[12] (kept above the physical line address) and PA[11:6].
+  function automatic set_t line_set(line_t l);
+    return set_t'({l[LineAddrWidth-1], l[PageOffsetWidth-LineOffWidth-1:0]});
+  endfunction
+
+  function automatic logic [PAddrWidth-1:0] line_pa(line_t l);
+    return {l[PaLineWidth-1:0], 6'b0};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -185,10 +199,20 @@ module elm_icache
   assign ready_o    = !rf_busy && !inv_pend_q && !invalidate_i && !probe_pend_q;
   assign accept     = req_i.valid && ready_o;
   assign probe_fire = probe_pend_q && !rf_busy && !inv_pend_q && !invalidate_i;
-  assign probe_pa   = {probe_line_q, 6'b0};
-  assign set0       = probe_fire ? addr_set(probe_pa) : addr_set(translate(req_i.vaddr));
+  assign probe_pa   = line_pa(probe_line_q);
+  assign set0       = probe_fire ? line_set(probe_line_q) : addr_set(req_i.vaddr[PAddrWidth-1:0]);
   assign pred0      = waypred_q[set0];
-  assign wr_set     = rf_wr_line[SetIdxWidth-1:0];
+  assign wr_set     = line_set(rf_wr_line);
+
+  // Instruction micro-TLB lookup of the accepted fetch (a probe is physical already).
+  always_comb begin : tlb_lookup
+    tlb_req_o         = '0;
+    tlb_req_o.valid   = accept;
+    tlb_req_o.vaddr   = req_i.vaddr;
+    tlb_req_o.access  = AccFetch;
+    tlb_req_o.size    = 3'd4;  // the 16-byte fetch block
+    tlb_req_o.nonspec = 1'b0;
+  end
 
   // Refill data word: beat data, predecode per parcel, parity per 32-bit word.
   logic [       PdBits-1:0] wr_pd;
@@ -228,7 +252,7 @@ module elm_icache
   tag_t                    wr_tag;
   logic                    wr_tag_par;
 
-  assign wr_tag = addr_tag({rf_wr_line, 6'b0});
+  assign wr_tag = addr_tag(line_pa(rf_wr_line));
 
   elm_parity_gen #(
       .Width(TagWidth)
@@ -292,10 +316,15 @@ module elm_icache
     end
   end
 
+  line_t f1_probe_line_q;  // line of the probe in F1
+
   always_ff @(posedge clk_i) begin : f1_data_reg
     if (accept || probe_fire) begin
       f1_vaddr_q <= probe_fire ? xlen_t'(probe_pa) : req_i.vaddr;
       f1_pred_q  <= pred0;
+    end
+    if (probe_fire) begin
+      f1_probe_line_q <= probe_line_q;
     end
   end
 
@@ -321,12 +350,29 @@ module elm_icache
   logic  [      ParBits-1:0] data_err;
   logic                      fline_hit;
 
-  assign pa1        = translate(f1_vaddr_q);
-  assign set1       = addr_set(pa1);
-  assign tag1       = addr_tag(pa1);
-  assign line1      = pa1[PAddrWidth-1:LineOffWidth];
-  assign blk1       = pa1[5:4];
-  assign in_region1 = ((f1_vaddr_q & MemMask) == MemBase);
+  // F1 of a fetch: the micro-TLB's physical address (its page number arrives about 0.4 ns after
+  // the edge, its status later; the tag compare waits for the page number only). F1 of a
+  // probe: the physical line and its virtual set bit.
+  logic                      tlb_hit1;  // the fetch translated and may proceed
+  logic                      tlb_wait1;  // the fetch missed in the micro-TLB: retry
+  logic                      tlb_fault1;  // the fetch faults with tlb_rsp_i.cause
+
+  assign tlb_hit1 = f1_valid_q && (tlb_rsp_i.status == TlbHit);
+  assign tlb_fault1 = f1_valid_q && (tlb_rsp_i.status == TlbFault);
+  assign tlb_wait1 = f1_valid_q && !tlb_hit1 && !tlb_fault1;
+  assign pa1 = f1_probe_q ? f1_vaddr_q[PAddrWidth-1:0] : tlb_rsp_i.pa;
+  assign set1 = f1_probe_q ? line_set(f1_probe_line_q) : addr_set(f1_vaddr_q[PAddrWidth-1:0]);
+  assign tag1 = addr_tag(pa1);
+  assign line1 = {
+    f1_probe_q ? f1_probe_line_q[LineAddrWidth-1] : (VirtIndex && f1_vaddr_q[PageOffsetWidth]),
+    pa1[PAddrWidth-1:LineOffWidth]
+  };
+  assign blk1 = pa1[5:4];
+  assign in_region1 = ((xlen_t'(pa1) & MemMask) == MemBase);
+
+  // valid repeats f1_valid_q; the miss slot is not watched (the front end simply retries).
+  logic unused_tlb_rsp;
+  assign unused_tlb_rsp = ^{tlb_rsp_i.valid, tlb_rsp_i.slot};
 
   for (genvar w = 0; w < NumWays; w++) begin : gen_cmp
     logic par_bad;
@@ -340,7 +386,7 @@ module elm_icache
     reserved   = '0;
     line_pend  = 1'b0;
     for (int m = 0; m < NumMshrs; m++) begin
-      if (mshr_valid[m] && mshr_line[m][SetIdxWidth-1:0] == set1) begin
+      if (mshr_valid[m] && line_set(mshr_line[m]) == set1) begin
         reserved[mshr_way[m]] = 1'b1;
       end
       if (mshr_valid[m] && mshr_line[m] == line1) begin
@@ -382,12 +428,13 @@ module elm_icache
 
   assign f1_live     = f1_valid_q && !kill_i;
   assign inv_block   = inv_pend_q || invalidate_i;
-  assign f1_fault    = !in_region1 || (fline_hit && !any_hit);
-  assign f1_tag_bad  = |tag_err;
-  assign f1_data_bad = any_hit && pred_ok && (|data_err);
-  assign f1_hit      = !f1_fault && !f1_tag_bad && any_hit && pred_ok && !f1_data_bad;
-  assign f1_waymiss  = !f1_fault && !f1_tag_bad && any_hit && !pred_ok;
-  assign f1_miss     = !f1_fault && !f1_tag_bad && !any_hit;
+  // A micro-TLB fault comes first; a micro-TLB miss makes no cache decision (hit = 0, retry).
+  assign f1_fault    = tlb_fault1 || (!tlb_wait1 && (!in_region1 || (fline_hit && !any_hit)));
+  assign f1_tag_bad  = !tlb_wait1 && (|tag_err);
+  assign f1_data_bad = !tlb_wait1 && any_hit && pred_ok && (|data_err);
+  assign f1_hit      = !tlb_wait1 && !f1_fault && !f1_tag_bad && any_hit && pred_ok && !f1_data_bad;
+  assign f1_waymiss  = !tlb_wait1 && !f1_fault && !f1_tag_bad && any_hit && !pred_ok;
+  assign f1_miss     = !tlb_wait1 && !f1_fault && !f1_tag_bad && !any_hit;
 
   // Victim: an invalid way not being refilled, else the replacement counter (skipping a way
   // another MSHR refills in this set; there is at most one other MSHR per set with two).
@@ -431,6 +478,7 @@ module elm_icache
   // Prefetch stays in the page (the micro-TLB translates one page per lookup) and therefore in
   // the memory region, which is at least a page.
   assign probe_next_ok  = (line1[PageOffsetWidth-LineOffWidth-1:0] != '1) && in_region1;
+  // (line1 + 1 stays in the page, so VA[12] above the physical line address is unchanged.)
 
   // ---------------------------------------------------------------------------------------------
   // Response and error registers (F1 -> F2)
@@ -441,7 +489,8 @@ module elm_icache
   array_err_t  err_q;  // payload; valid bit in err_valid_q
   logic        err_event;
 
-  assign err_event = f1_valid_q && in_region1 && (f1_tag_bad || f1_data_bad);
+  assign err_event = f1_valid_q && !tlb_wait1 && !tlb_fault1 && in_region1 &&
+                     (f1_tag_bad || f1_data_bad);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : rsp_valid_reg
     if (!rst_ni) begin
@@ -462,14 +511,14 @@ module elm_icache
     rsp_d.vaddr       = f1_vaddr_q;
     rsp_d.data        = dword[BlockBits-1:0];
     rsp_d.fault       = f1_fault;
-    rsp_d.fault_cause = ExcInsnAccessFault;
+    rsp_d.fault_cause = tlb_fault1 ? tlb_rsp_i.cause : ExcInsnAccessFault;
     for (int p = 0; p < FetchParcels; p++) begin
       rsp_d.pd_is32[p] = dword[BlockBits+4*p];
       rsp_d.pd_cf[p]   = cf_kind_e'(dword[BlockBits+4*p+1+:3]);
     end
     err_d               = '0;
     err_d.uncorrectable = 1'b0;
-    err_d.addr          = {line1, 6'b0};
+    err_d.addr          = line_pa(line1);
     err_d.syndrome      = 8'({f1_tag_bad, f1_data_bad ? data_err : '0});
   end
 
@@ -498,7 +547,7 @@ module elm_icache
 
   always_comb begin : valid_next
     valid_d = valid_q;
-    if (f1_valid_q && in_region1) begin
+    if (f1_valid_q && !tlb_wait1 && !tlb_fault1 && in_region1) begin
       valid_d[set1] = valid_q[set1] & ~tag_err;
       if (f1_data_bad && way_match[f1_pred_q]) begin
         valid_d[set1][f1_pred_q] = 1'b0;

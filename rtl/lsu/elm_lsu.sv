@@ -15,6 +15,7 @@
 module elm_lsu
   import elm_pkg::*;
   import elm_mem_pkg::*;
+  import elm_mmu_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
@@ -41,6 +42,11 @@ module elm_lsu
     input  logic                                flush_i,       // drop every uncommitted op
     input  commit_lsu_t                         commit_i,      // retirement and ROB head
     output logic                                sq_drained_o,  // no committed store in the SQ
+    // ---- Data micro-TLB (elm_mmu), answered in the AG cycle ------------------------------------
+    // verilog_format: off
+    output tlb_lookup_req_t [Cfg.num_agus-1:0] dtlb_req_o,     // AG: translation per pipe
+    input  tlb_lookup_rsp_t [Cfg.num_agus-1:0] dtlb_rsp_i,     // AG: PA, miss or fault
+    // verilog_format: on
     // ---- D-cache lookup ports -------------------------------------------------------------------
     output dc_req_t      [    Cfg.num_agus-1:0] dc_req_o,      // AG: lookup per pipe
     output logic         [    Cfg.num_agus-1:0] dc_kill_o,     // DC2: squashed store drain
@@ -105,6 +111,7 @@ module elm_lsu
     word_t      wdata;      // store: data aligned in the word
     xlen_t      st_value;   // store: value as written (trace)
     logic       squash;     // store drain squashed by an older failed drain
+    logic       xl_retry;   // micro-TLB miss: completes with refetch instead of exc_valid
   } stage_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -215,6 +222,14 @@ module elm_lsu
   mem_size_e                             dev_ld_size;
   logic                                  dev_ld_take;
   logic                                  dev_ld_rsp;
+
+  // First-pass VAs of the LQ entries (elm_mmu_lq_va), for the completions of replays
+  // verilog_format: off
+  xlen_t   [NumAgus-1:0]                      lq_ag_va;    // VA of a first pass
+  xlen_t   [NumAgus-1:0]                      lq_va;       // VA of the load in DC2
+  lq_idx_t [NumAgus-1:0]                      lq_va_ridx;  // its entry
+  logic    [NumAgus-1:0][PageOffsetWidth-1:0] lq_va_off;   // its page offset
+  // verilog_format: on
 
   // SQ
   qpos_t                                 sq_tail_pos;
@@ -373,6 +388,17 @@ module elm_lsu
       ag_valid[p] = iss.valid && !flush_i && !br_killed(iss.uop.br_mask, br_update_i) &&
           (ag[p].op != PipeNone);
 
+      // Translation and PMP of a first pass (replays, drains and prefetches carry a PA). A
+      // micro-TLB miss completes with refetch: the walk runs meanwhile and the access comes
+      // back from the ROB head.
+      if (dtlb_req_o[p].valid) begin
+        ag[p].pa        = dtlb_rsp_i[p].pa;
+        ag[p].dev       = ((XLen'(dtlb_rsp_i[p].pa) ^ MemBase) & MemMask) != 64'd0;
+        ag[p].exc_valid = (dtlb_rsp_i[p].status != TlbHit);
+        ag[p].exc_cause = dtlb_rsp_i[p].cause;
+        ag[p].xl_retry  = (dtlb_rsp_i[p].status != TlbHit) && (dtlb_rsp_i[p].status != TlbFault);
+      end
+
       if (((p == Last) && (pf_take || drain_take)) || pipe_repl[p]) begin
         ag[p] = '0;
         if ((p == Last) && pf_take) begin
@@ -409,6 +435,23 @@ module elm_lsu
     end
   end
 
+  // Data micro-TLB lookup of a first pass (a block of its own: the answer feeds ag_stage).
+  always_comb begin : ag_dtlb
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      xlen_t va;
+      va = mem_issue_i[p].rs1_data + sext_imm(mem_issue_i[p].uop.imm);
+      dtlb_req_o[p] = '0;
+      dtlb_req_o[p].valid = mem_issue_i[p].valid && !flush_i &&
+          !br_killed(mem_issue_i[p].uop.br_mask, br_update_i) &&
+          ((mem_issue_i[p].uop.fu == FuLoad) || (mem_issue_i[p].uop.fu == FuStore)) &&
+          !misaligned(va[2:0], mem_issue_i[p].uop.mem_size);
+      dtlb_req_o[p].vaddr = va;
+      dtlb_req_o[p].access = (mem_issue_i[p].uop.fu == FuStore) ? AccStore : AccLoad;
+      dtlb_req_o[p].size = {1'b0, mem_issue_i[p].uop.mem_size};
+      dtlb_req_o[p].nonspec = (mem_issue_i[p].uop.rob_idx == commit_i.head_idx);
+    end
+  end
+
   // Queue writes, D-cache requests and wakeups of the AG cycle.
   always_comb begin : ag_outputs
     for (int unsigned p = 0; p < NumAgus; p++) begin
@@ -416,6 +459,7 @@ module elm_lsu
       first_load = ag_valid[p] && (ag[p].op == PipeLoad) && !ag[p].replay;
       lq_ag_valid[p] = first_load;
       lq_ag_idx[p] = ag[p].lq_idx;
+      lq_ag_va[p] = ag[p].va;
       lq_ag_ok[p] = !ag[p].exc_valid;
       sq_ex_valid[p] = ag_valid[p] && (ag[p].op == PipeStore) && !ag[p].exc_valid;
 
@@ -518,12 +562,18 @@ module elm_lsu
       cpl_defer[p]        = 1'b0;
       fq_push[p]          = 1'b0;
       done                = 1'b0;
+      // A replay carries the PA only: its VA comes from the first pass (elm_mmu_lq_va).
+      if (s.replay) begin
+        cpl[p].tval     = lq_va[p];
+        cpl[p].mem_addr = lq_va[p];
+      end
 
       unique case (s.op)
         PipeLoad: begin
           if (s.exc_valid) begin
             cpl[p].valid     = live;
-            cpl[p].exc_valid = 1'b1;
+            cpl[p].exc_valid = !s.xl_retry;
+            cpl[p].refetch   = s.xl_retry;
           end else if (s.dev_data) begin
             cpl[p].valid  = live;
             cpl[p].dev_ld = 1'b1;
@@ -571,7 +621,8 @@ module elm_lsu
           cpl[p].mem_wdata = s.st_value;
           if (s.exc_valid) begin
             cpl[p].valid     = live;
-            cpl[p].exc_valid = 1'b1;
+            cpl[p].exc_valid = !s.xl_retry;
+            cpl[p].refetch   = s.xl_retry;
           end else if (viol_vld_q[p]) begin
             // The mark goes out now; the store's own completion comes later.
             cpl[p]         = '0;
@@ -785,6 +836,27 @@ module elm_lsu
   // ---------------------------------------------------------------------------------------------
   // Queues
   // ---------------------------------------------------------------------------------------------
+  // Virtual page numbers of the LQ entries, for the completions of replays.
+  always_comb begin : lq_va_read
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      lq_va_ridx[p] = s2_q[p].lq_idx;
+      lq_va_off[p]  = s2_q[p].pa[PageOffsetWidth-1:0];
+    end
+  end
+
+  elm_mmu_lq_va #(
+      .Cfg(Cfg)
+  ) u_lq_va (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (lq_ag_valid),
+      .widx_i(lq_ag_idx),
+      .va_i  (lq_ag_va),
+      .ridx_i(lq_va_ridx),
+      .off_i (lq_va_off),
+      .va_o  (lq_va)
+  );
+
   elm_lsu_lq #(
       .Cfg(Cfg)
   ) u_lq (

@@ -91,88 +91,107 @@ module elm_core
   // Signals between units
   // ---------------------------------------------------------------------------------------------
   // Front end <-> I-cache
-  icache_req_t                                 ic_req;
-  logic                                        ic_ready;
-  logic                                        ic_kill;
-  icache_rsp_t                                 ic_rsp;
-  logic                                        ic_invalidate;
-  array_err_t                                  ic_err;
+  icache_req_t                                    ic_req;
+  logic                                           ic_ready;
+  logic                                           ic_kill;
+  icache_rsp_t                                    ic_rsp;
+  logic                                           ic_invalidate;
+  array_err_t                                     ic_err;
+
+  // Address translation: I-cache and LSU <-> MMU <-> D-cache walker port
+  elm_mmu_pkg::tlb_lookup_req_t                   itlb_req;
+  elm_mmu_pkg::tlb_lookup_rsp_t                   itlb_rsp;
+  elm_mmu_pkg::tlb_status_t                       itlb_status;
+  elm_mmu_pkg::tlb_lookup_req_t [    NumAgus-1:0] dtlb_req;
+  elm_mmu_pkg::tlb_lookup_rsp_t [    NumAgus-1:0] dtlb_rsp;
+  elm_mmu_pkg::tlb_status_t                       dtlb_status;
+  elm_mmu_pkg::ptw_req_t                          ptw_req;
+  logic                                           ptw_ready;
+  elm_mmu_pkg::ptw_rsp_t                          ptw_rsp;
+  elm_mmu_pkg::mmu_ctrl_t                         mmu_ctrl;
+  logic                                           mmu_flush;
+  elm_mmu_pkg::sfence_req_t                       sfence;
+  array_err_t                                     mmu_err;
+  logic                                           mmu_busy;
 
   // Front end -> decode -> rename
-  logic                                        fetch_valid;
-  logic                                        fetch_ready;
-  fetch_slot_t               [ FetchWidth-1:0] fetch_slots;
-  logic                      [DecodeWidth-1:0] dec_valid;
-  uop_t                      [DecodeWidth-1:0] dec_uops;
-  logic                                        dec_ready;
+  logic                                           fetch_valid;
+  logic                                           fetch_ready;
+  fetch_slot_t                  [ FetchWidth-1:0] fetch_slots;
+  logic                         [DecodeWidth-1:0] dec_valid;
+  uop_t                         [DecodeWidth-1:0] dec_uops;
+  logic                                           dec_ready;
 
   // Dispatch (rename -> commit, issue, LSU) and the resources it consumes
-  logic                      [DecodeWidth-1:0] dis_valid;
-  uop_t                      [DecodeWidth-1:0] dis_uops;
-  rob_idx_t                                    rob_tail;
-  logic                      [  RobIdxWidth:0] rob_free;
-  logic                      [            4:0] int_iq_free;
-  logic                      [            4:0] mem_iq_free;
-  logic                      [            4:0] fp_iq_free;
-  lq_idx_t                                     lq_tail;
-  sq_idx_t                                     sq_tail;
-  logic                      [   LqIdxWidth:0] lq_free;
-  logic                      [   SqIdxWidth:0] sq_free;
+  logic                         [DecodeWidth-1:0] dis_valid;
+  uop_t                         [DecodeWidth-1:0] dis_uops;
+  rob_idx_t                                       rob_tail;
+  logic                         [  RobIdxWidth:0] rob_free;
+  logic                         [            4:0] int_iq_free;
+  logic                         [            4:0] mem_iq_free;
+  logic                         [            4:0] fp_iq_free;
+  lq_idx_t                                        lq_tail;
+  sq_idx_t                                        sq_tail;
+  logic                         [   LqIdxWidth:0] lq_free;
+  logic                         [   SqIdxWidth:0] sq_free;
 
   // Issue -> execution units
-  issue_t                    [    NumAlus-1:0] alu_issue;
-  issue_t                    [    NumAgus-1:0] mem_issue;
-  logic                      [    NumAgus-1:0] agu_ready;
-  issue_t                                      fp_issue;
-  fpu_ready_t                                  fpu_ready;
+  issue_t                       [    NumAlus-1:0] alu_issue;
+  issue_t                       [    NumAgus-1:0] mem_issue;
+  logic                         [    NumAgus-1:0] agu_ready;
+  issue_t                                         fp_issue;
+  fpu_ready_t                                     fpu_ready;
 
   // Divider state (exec -> issue)
-  logic                                        div_busy;
-  logic                                        div_wb_req;
+  logic                                           div_busy;
+  logic                                           div_wb_req;
 
   // Results, wakeups and completions
-  prf_write_t                [    NumAlus-1:0] int_wr;
-  wakeup_t                   [    NumAlus-1:0] int_wakeup;
-  complete_t                 [    NumAlus-1:0] int_cpl;
-  load_result_t              [    NumAgus-1:0] ld_res;
-  wakeup_t                   [    NumAgus-1:0] ld_wakeup;
-  wakeup_t                   [    NumAgus-1:0] ld_cancel;
-  complete_t                 [    NumAgus-1:0] mem_cpl;
-  fpu_result_t               [NumFpuPorts-1:0] fpu_res;
-  wakeup_t                   [NumFpuPorts-1:0] fpu_wakeup;
+  prf_write_t                   [    NumAlus-1:0] int_wr;
+  wakeup_t                      [    NumAlus-1:0] int_wakeup;
+  complete_t                    [    NumAlus-1:0] int_cpl;
+  load_result_t                 [    NumAgus-1:0] ld_res;
+  wakeup_t                      [    NumAgus-1:0] ld_wakeup;
+  wakeup_t                      [    NumAgus-1:0] ld_cancel;
+  complete_t                    [    NumAgus-1:0] mem_cpl;
+  fpu_result_t                  [NumFpuPorts-1:0] fpu_res;
+  wakeup_t                      [NumFpuPorts-1:0] fpu_wakeup;
 
   // Branch resolution and redirects
-  br_update_t                                  br_update;
-  redirect_t                                   br_redirect;
-  bp_update_t                                  bp_update;
-  redirect_t                                   commit_redirect;
-  logic                                        flush;
+  br_update_t                                     br_update;
+  redirect_t                                      br_redirect;
+  bp_update_t                                     bp_update;
+  redirect_t                                      commit_redirect;
+  logic                                           flush;
 
-  // Load-store unit <-> D-cache
-  elm_mem_pkg::dc_req_t      [    NumAgus-1:0] dc_req;
-  logic                      [    NumAgus-1:0] dc_kill;
-  elm_mem_pkg::dc_rsp_t      [    NumAgus-1:0] dc_rsp;
-  elm_mem_pkg::dc_status_t                     dc_status;
-  elm_mem_pkg::dc_dev_req_t                    dev_req;
-  logic                                        dev_ready;
-  elm_mem_pkg::dc_dev_rsp_t                    dev_rsp;
-  array_err_t                                  dc_err;
+  // Load-store unit <-> walker port <-> D-cache
+  elm_mem_pkg::dc_req_t         [    NumAgus-1:0] dc_req;
+  logic                         [    NumAgus-1:0] dc_kill;
+  elm_mem_pkg::dc_rsp_t         [    NumAgus-1:0] dc_rsp;
+  elm_mem_pkg::dc_req_t         [    NumAgus-1:0] dcp_req;
+  logic                         [    NumAgus-1:0] dcp_kill;
+  elm_mem_pkg::dc_rsp_t         [    NumAgus-1:0] dcp_rsp;
+  elm_mem_pkg::dc_status_t                        dc_status;
+  elm_mem_pkg::dc_dev_req_t                       dev_req;
+  logic                                           dev_ready;
+  elm_mem_pkg::dc_dev_rsp_t                       dev_rsp;
+  array_err_t                                     dc_err;
 
   // Commit
-  retire_map_t               [RetireWidth-1:0] retire_map;
-  commit_lsu_t                                 commit_lsu;
-  logic                                        sq_drained;
-  csr_req_t                                    csr_req;
-  csr_rsp_t                                    csr_rsp;
-  rm_e                                         frm;
-  logic                                        fp_enabled;
-  logic                                        bus_err_irq;
+  retire_map_t                  [RetireWidth-1:0] retire_map;
+  commit_lsu_t                                    commit_lsu;
+  logic                                           sq_drained;
+  csr_req_t                                       csr_req;
+  csr_rsp_t                                       csr_rsp;
+  rm_e                                            frm;
+  logic                                           fp_enabled;
+  logic                                           bus_err_irq;
 
   // Bus interface ports
-  axi_req_t                  [NumBiuPorts-1:0] biu_req;
-  axi_rsp_t                  [NumBiuPorts-1:0] biu_rsp;
-  logic                                        biu_idle;
-  elm_biu_pkg::biu_timeout_t                   biu_timeout;
+  axi_req_t                     [NumBiuPorts-1:0] biu_req;
+  axi_rsp_t                     [NumBiuPorts-1:0] biu_rsp;
+  logic                                           biu_idle;
+  elm_biu_pkg::biu_timeout_t                      biu_timeout;
 
   // ---------------------------------------------------------------------------------------------
   // Front end and L1 instruction cache
@@ -206,6 +225,8 @@ module elm_core
       .ready_o     (ic_ready),
       .kill_i      (ic_kill),
       .rsp_o       (ic_rsp),
+      .tlb_req_o   (itlb_req),
+      .tlb_rsp_i   (itlb_rsp),
       .invalidate_i(ic_invalidate),
       .axi_req_o   (biu_req[BiuPortIcache]),
       .axi_rsp_i   (biu_rsp[BiuPortIcache]),
@@ -346,6 +367,8 @@ module elm_core
       .flush_i     (flush),
       .commit_i    (commit_lsu),
       .sq_drained_o(sq_drained),
+      .dtlb_req_o  (dtlb_req),
+      .dtlb_rsp_i  (dtlb_rsp),
       .dc_req_o    (dc_req),
       .dc_kill_o   (dc_kill),
       .dc_rsp_i    (dc_rsp),
@@ -353,6 +376,24 @@ module elm_core
       .dev_req_o   (dev_req),
       .dev_ready_i (dev_ready),
       .dev_rsp_i   (dev_rsp)
+  );
+
+  // Walker port: page-table reads in the idle lookup slots of the last address pipe.
+  elm_dcache_ptw #(
+      .Cfg(Cfg)
+  ) u_dcache_ptw (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_core_n),
+      .ptw_req_i  (ptw_req),
+      .ptw_ready_o(ptw_ready),
+      .ptw_rsp_o  (ptw_rsp),
+      .lsu_req_i  (dc_req),
+      .lsu_kill_i (dc_kill),
+      .lsu_rsp_o  (dc_rsp),
+      .dc_req_o   (dcp_req),
+      .dc_kill_o  (dcp_kill),
+      .dc_rsp_i   (dcp_rsp),
+      .dc_status_i(dc_status)
   );
 
   elm_dcache #(
@@ -364,9 +405,9 @@ module elm_core
   ) u_dcache (
       .clk_i           (clk_i),
       .rst_ni          (rst_core_n),
-      .dc_req_i        (dc_req),
-      .dc_kill_i       (dc_kill),
-      .dc_rsp_o        (dc_rsp),
+      .dc_req_i        (dcp_req),
+      .dc_kill_i       (dcp_kill),
+      .dc_rsp_o        (dcp_rsp),
       .dc_status_o     (dc_status),
       .dev_req_i       (dev_req),
       .dev_ready_o     (dev_ready),
@@ -408,6 +449,9 @@ module elm_core
       .flush_o        (flush),
       .redirect_o     (commit_redirect),
       .ic_invalidate_o(ic_invalidate),
+      .mmu_ctrl_o     (mmu_ctrl),
+      .mmu_flush_o    (mmu_flush),
+      .sfence_o       (sfence),
       .frm_o          (frm),
       .fp_enabled_o   (fp_enabled),
       .irq_m_ext_i    (irq_m_ext_i),
@@ -419,6 +463,32 @@ module elm_core
       .bus_err_irq_i  (bus_err_irq),
       .time_i         (time_i),
       .trace_o        (trace_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Memory management unit: micro-TLBs, L2 TLB, walk cache, walkers, PMP
+  // ---------------------------------------------------------------------------------------------
+  elm_mmu #(
+      .Cfg(Cfg)
+  ) u_mmu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_core_n),
+      .ctrl_i     (mmu_ctrl),
+      .flush_i    (mmu_flush),
+      .sfence_i   (sfence),
+      .if_req_i   (itlb_req),
+      .if_kill_i  (ic_kill),
+      .if_rsp_o   (itlb_rsp),
+      .if_status_o(itlb_status),
+      .ls_req_i   (dtlb_req),
+      .ls_kill_i  ('0),
+      .ls_rsp_o   (dtlb_rsp),
+      .ls_status_o(dtlb_status),
+      .ptw_req_o  (ptw_req),
+      .ptw_ready_i(ptw_ready),
+      .ptw_rsp_i  (ptw_rsp),
+      .err_o      (mmu_err),
+      .busy_o     (mmu_busy)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -453,8 +523,15 @@ module elm_core
   /* verilator lint_off UNUSEDSIGNAL */  // consumers not built yet (doc/known_issues.rst)
   logic unused_until_safety;
   assign unused_until_safety = ^{fault_corrected_ack_i, fault_uncorrected_ack_i,
-                                 fault_fatal_ack_i, rst_ref_n, ic_err, dc_err, biu_timeout};
+                                 fault_fatal_ack_i, rst_ref_n, ic_err, dc_err, biu_timeout,
+                                 mmu_err};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The requesters retry a micro-TLB miss without watching the miss-slot levels (the I-cache
+  // answers hit = 0 and is asked again; the LSU refetches from the ROB head); busy is for
+  // the safety unit's quiescence check.
+  logic unused_mmu_status;
+  assign unused_mmu_status = ^{itlb_status, dtlb_status, mmu_busy};
 
   logic safe_state_grant_q;
 

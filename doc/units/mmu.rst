@@ -1,0 +1,486 @@
+Memory management unit (elm_mmu, elm_utlb, elm_pmp)
+===================================================
+
+The MMU translates Sv39 virtual addresses, checks page permissions and physical memory
+protection (PMP), and reports page faults and access faults, as the RISC-V privileged
+specification defines them (sections "Supervisor-Level ISA": Sv39, the A and D bits,
+SFENCE.VMA, MPRV/SUM/MXR; "Machine-Level ISA": physical memory protection). Its structures
+and the protocols with the units that call it are fixed here. All structs between the MMU and
+its users are in ``rtl/pkg/elm_mmu_pkg.sv``.
+
+.. contents::
+   :local:
+
+Organization
+------------
+
+The organization follows "Organization of the Motorola 88110 Superscalar RISC
+Microprocessor", section "Address translation facilities": two independent, concurrent,
+fully associative translation buffers, one for instruction and one for data addresses,
+looked up by content-addressable match in the access cycle, with hardware table walks on a
+miss and operations to invalidate single entries or whole classes of entries. The 88110 maps
+variable-size blocks with separate block entries; here every entry carries its page size
+(4 KiB, 2 MiB or 1 GiB), so superpages share the same entries. Behind the two first-level
+buffers (the micro-TLBs) sits a shared second level: a set-associative L2 TLB, a walk cache
+of non-leaf entries and the walkers.
+
+::
+
+   I-cache F0/F1                 LSU AG (one port per address pipe)
+        |                                  |
+   +----|----------------------------------|---------------------------+
+   | elm_mmu                               |                           |
+   | +--v-------+ miss req / refill  +-----v----+                      |
+   | | elm_utlb |<------------+ +--->| elm_utlb |  each with elm_pmp   |
+   | | (insn)   |             | |    | (data)   |  per lookup port     |
+   | +----------+         +---v-v--------------------------------+     |
+   |                      | elm_mmu_l2: request arbiter, sfence  |     |
+   |                      |  elm_mmu_l2tlb (elm_ram_1p per way)  |     |
+   |                      |  elm_mmu_walk_cache (flops)          |     |
+   |                      |  elm_mmu_walker x Cfg.num_walkers    |     |
+   |                      |    (elm_pmp per walker)              |     |
+   |                      +------------------+-------------------+     |
+   +-----------------------------------------|-------------------------+
+                                             | walker port (PTE read)
+                              elm_dcache_ptw (idle slots of the last pipe's lookup port)
+                                             |
+                                        elm_dcache
+
+Files
+-----
+
+================================  ==========================================================
+File                              Content
+================================  ==========================================================
+``rtl/pkg/elm_mmu_pkg.sv``        control struct, SFENCE.VMA request, PMP registers,
+                                  lookup, miss, refill and walker-port structs, PTE fields
+                                  and the permission function
+``rtl/mmu/elm_pmp.sv``            combinational PMP checker (one per access port)
+``rtl/mmu/elm_utlb.sv``           micro-TLB: entries, lookup ports, miss slots, refill
+``rtl/mmu/elm_mmu.sv``            top of the unit: both micro-TLBs and the second level
+``rtl/mmu/elm_mmu_l2.sv``         second level: request arbiter, SFENCE.VMA sequencing,
+                                  refill and walker-port arbitration
+``rtl/mmu/elm_mmu_l2tlb.sv``      L2 TLB: RAM ways, valid and global flops, probe
+                                  sequence, fill, invalidation, parity
+``rtl/mmu/elm_mmu_walk_cache.sv`` walk cache of non-leaf entries
+``rtl/mmu/elm_mmu_walker.sv``     one page-table walker
+``rtl/mmu/elm_mmu_lq_va.sv``      virtual page numbers of the load-queue entries (the VA of a
+                                  replayed load, for its trap value and the retire trace)
+``rtl/mmu/mmu.f``                 file list
+``rtl/dcache/elm_dcache_ptw.sv``  walker port of the D-cache (page-table reads as load
+                                  lookups in idle slots of the last address pipe)
+``rtl/commit/elm_csr_pmp.sv``     ``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0..15`` with their write
+                                  rules
+================================  ==========================================================
+
+Structures per configuration
+----------------------------
+
+==============================  ========================  ========================
+Structure                       Application               Management
+==============================  ========================  ========================
+instruction micro-TLB           16 entries, 1 port,       4 entries, 1 port,
+                                1 miss slot               1 miss slot
+data micro-TLB                  32 entries, 2 ports,      8 entries, 1 port,
+                                2 miss slots              1 miss slot
+micro-TLB entry (flops)         valid, VPN 27, ASID 16, global, level 2, PPN 44, R, W, X,
+                                U, D (95 bits; A is always set)
+L2 TLB                          1024 entries, 4-way,      64 entries, 4-way,
+                                256 sets                  16 sets
+L2 TLB RAM                      4 x elm_ram_1p 256 x 96   4 x elm_ram_1p 16 x 96
+L2 TLB flops                    valid and global,         valid and global,
+                                2 x 1024 bits             2 x 64 bits
+walk cache (flops)              16 entries                16 entries
+walkers                         2                         1
+PMP regions                     16                        16
+PMP checkers                    1 (I) + 2 (D) + 2 walkers 1 (I) + 1 (D) + 1 walker
+==============================  ========================  ========================
+
+Page sizes: level 0 = 4 KiB, level 1 = 2 MiB (megapage), level 2 = 1 GiB (gigapage). ASIDs
+are the full 16 bits of ``satp.ASID``.
+
+L2 TLB word (96 bits): VPN (27), ASID (16), global, level (2), PPN (44), R, W, X, U, D and an
+even parity bit over the other 95. The whole VPN is stored (the index bits are redundant;
+keeping them makes one word format for every page size). Valid and global bits are flops, so
+SFENCE.VMA of everything or of one ASID clears them in one cycle without a RAM search.
+
+Set index (S = log2 of the sets, at most 9): a page of level L lives in set
+``VPN[9L + S - 1 : 9L]``. A lookup probes the three sets of a VPN, one per level.
+
+Walk cache entry (flops): valid, kind (pointer read at level 2, to a level-1 table; or read at
+level 1, to a level-0 table), VPN[26:9] (a level-2 pointer compares VPN[26:18] only), ASID,
+global, PPN of the next table. First invalid entry is replaced, else a round-robin pointer.
+
+Interfaces and timing
+---------------------
+
+Control and SFENCE.VMA (from commit and the CSR file)
+  ``mmu_ctrl_t`` (levels, from CSR registers): ``priv``, ``satp`` mode (Sv39 or Bare), ASID and
+  root PPN, ``mstatus.MPRV``, ``MPP``, ``SUM``, ``MXR``, ``adue`` (hardware A/D update enabled:
+  the Svadu behaviour, ``menvcfg.ADUE``; 0 gives the Svade behaviour, a page fault when A or D
+  must be set) and ``pmp_csr_t`` (``pmpcfg0..15`` as bytes, ``pmpaddr0..15`` bits [53:0]).
+  The CSR file applies the write rules of the specification (a locked entry and the address
+  below a locked TOR entry ignore writes; ``W = 1`` with ``R = 0`` reads back ``W = 0``;
+  ``NA4`` is kept since the granularity is 4 bytes). Every CSR write is followed by a flush,
+  so a change reaches no access older than it.
+
+  ``sfence_req_t``: a one-cycle ``valid`` when SFENCE.VMA retires, with ``rs1_nz``, ``rs2_nz``
+  (register numbers not x0), ``vaddr`` (rs1 value) and ``asid`` (rs2[15:0]). The same struct
+  goes to both micro-TLBs and elm_mmu.
+
+Lookup (requester -> micro-TLB), one port per requester
+  Cycle t: ``tlb_lookup_req_t`` (``valid``, ``vaddr`` 64 bits, ``access`` fetch / load /
+  store, ``size`` log2 of bytes (0..3, 4 for a 16-byte fetch block), ``nonspec``: the access is
+  at the ROB head). The VA may arrive late in t (after the address add): t only holds the VPN
+  compare of every entry (27-bit equality under the entry's page mask, about 0.5 ns), whose
+  one-hot match vector is registered with the VA.
+
+  Cycle t + 1 (instruction side; the data side as built answers in t, see "Data side as
+  built" below): ``tlb_lookup_rsp_t`` (``valid``, ``status``, ``pa`` 56 bits, ``cause``,
+  ``slot``), combinational from registers: the physical page number by an AND-OR select of
+  the matching entry (about 0.4 ns after the edge), then permission check, PMP check
+  (about 1.4 ns more) and status (about 1.9 ns in total). ``kill_i[p]`` in t + 1 drops the
+  lookup: no miss slot is allocated and no fault record consumed.
+
+  =================  ======================================================================
+  ``status``         Meaning and what the requester does
+  =================  ======================================================================
+  ``TlbHit``         ``pa`` valid; access allowed
+  ``TlbMiss``        a walk for the page is pending in miss slot ``slot``: wait until
+                     ``status_o.slot_busy[slot]`` is low, then look up again
+  ``TlbMissFull``    no free miss slot: wait until ``status_o.slot_free`` is high, then
+                     look up again
+  ``TlbNeedHead``    a store hits a page whose D bit is clear, or a data access finds a
+                     fault record: repeat the lookup with ``nonspec = 1`` when the
+                     access is at the ROB head
+  ``TlbFault``       exception ``cause``: page fault or access fault of the access type
+                     (instruction, load, store/AMO)
+  =================  ======================================================================
+
+  The I-cache looks up in F0 and uses ``pa`` in F1 (its tag compare starts about 0.2 ns
+  later than with the registered bare address); the LSU looks up in AG and uses ``pa`` in
+  DC1, which moves the D-cache tag compare from the AG-supplied ``dc_req_t.pa`` to a DC1 page
+  number (see "Changes in the other units").
+
+Miss request and refill (micro-TLB <-> elm_mmu), one pair per side
+  ``utlb_miss_req_t`` valid/ready: ``vpn``, ``access``, effective ``priv``, ``nonspec``,
+  ``slot``. Payload held until ready. ``utlb_refill_t`` (one cycle, from elm_mmu registers):
+  ``slot``, ``result`` (``RefillFill`` with ``entry``, ``RefillFault`` with ``cause``,
+  ``RefillRetry``: nothing learnt, look up again). Every accepted request gets exactly one
+  refill for its slot.
+
+Walker port (elm_mmu -> elm_dcache)
+  ``ptw_req_t`` valid/ready: ``op`` (``PtwRead``, ``PtwCas``), ``id`` (walker), ``pa``
+  (doubleword-aligned), ``cmp_data``, ``swap_data``. ``ptw_rsp_t`` one cycle: ``id``,
+  ``rdata`` (the doubleword read), ``cas_ok``, ``err``. Responses may come in any order; each
+  walker has at most one request outstanding.
+
+Effective privilege and translation mode
+----------------------------------------
+
+Fetch uses ``priv``; loads and stores use ``MPP`` when ``MPRV`` is set, else ``priv``.
+Translation is on when ``satp.MODE`` is Sv39 and the effective privilege is not M.
+
+* Translation off: ``pa = vaddr[55:0]``; ``vaddr[63:56]`` nonzero is an access fault.
+* Translation on: ``vaddr[63:39]`` not all equal to ``vaddr[38]`` is a page fault.
+
+Permission check of a leaf (function ``elm_mmu_pkg::pte_allows``): fetch needs X, and U = 1
+in U mode, U = 0 in S mode (SUM does not apply to fetch); load needs R, or X with MXR; store
+and AMO need W; loads and stores in U mode need U = 1, in S mode U = 0 or SUM = 1. LR is a
+load; SC and AMOs are stores.
+
+Micro-TLB
+---------
+
+``elm_utlb #(Cfg, Entries, NumPorts, NumSlots, IsInsn)``: ``Entries`` fully associative
+entries in flops, ``NumPorts`` lookup ports, ``NumSlots`` miss slots.
+
+Lookup outcome in t + 1, in this order:
+
+1. translation off: access fault for ``vaddr[63:56] != 0``, else PMP check -> ``TlbHit`` or
+   access fault;
+2. non-canonical VA: page fault;
+3. an entry matches (valid, VPN under its page mask, ASID equal or global): permission fail
+   -> page fault; a store with D = 0 -> ``TlbNeedHead`` (``nonspec = 0``), a miss that asks
+   for the D update (``nonspec = 1``), or a page fault (``adue = 0``); else PMP -> ``TlbHit``
+   or access fault;
+4. a fault record of a miss slot matches (VPN and access type): ``TlbFault`` with its cause;
+   the record is consumed. On the data side only a lookup with ``nonspec = 1`` (the access is
+   at the ROB head) takes the record; any other data lookup answers ``TlbNeedHead``, so that a
+   younger access to the same page, which may be squashed, cannot consume the fault that the
+   head needs;
+5. a pending miss slot has the VPN: ``TlbMiss`` with that slot (misses merge);
+6. a miss slot is free (Idle first, else a fault record is reclaimed; on the data side only by
+   a lookup with ``nonspec = 1``): ``TlbMiss`` with the new slot; else ``TlbMissFull``. Two ports missing on one VPN in the same cycle share one slot.
+
+Miss slot states: Idle, Request (waits for ``miss_ready_i``), Walk (accepted), Fault (holds
+a fault record). The lowest slot in Request is offered to elm_mmu. On a refill for slot *s*:
+Fill writes the entry and frees the slot; Fault stores the record; Retry frees the slot.
+``status_o.slot_busy`` is high in Request and Walk.
+
+Refill write: every valid entry whose range overlaps the new entry (same ASID or either
+global, VPN equal under the larger page mask) is invalidated and the new entry takes the first
+of them, else the first invalid entry, else the round-robin victim. So no two valid entries
+ever match one address, and the AND-OR select of the lookup is exact (an assertion checks
+that the match vector is one-hot or zero).
+
+``flush_i`` (the context flush of commit: every flush except the refetch of the head): fault
+records are dropped; slots in Request or Walk are marked orphan: their Fill is still written
+(the translation is valid for the ASID it carries), their Fault is dropped. Lookups continue.
+
+PMP checker
+-----------
+
+``elm_pmp #(Cfg)``: combinational; ``addr`` (56-bit physical), ``size`` (log2 bytes, 0..4,
+naturally aligned), ``access``, ``priv`` (effective), the PMP registers -> ``allowed``.
+Granularity 4 bytes (G = 0). The access covers one to four 4-byte granules of one aligned
+16-byte block. Per region:
+
+* OFF never matches; TOR matches ``pmpaddr[i-1] <= a < pmpaddr[i]`` (0 for region 0);
+  NA4 matches the 4-byte granule ``pmpaddr[i]``; NAPOT matches the block given by the
+  trailing ones of ``pmpaddr[i]``.
+* Each boundary value is compared once with the upper address bits [55:4] (greater, equal)
+  and the result is refined per granule by its two low bits; TOR region i uses boundaries
+  i - 1 and i.
+
+The lowest-numbered region matching any byte decides: if it does not match every byte, the
+access fails; else M mode succeeds unless L is set, and then like S and U needs R, W or X for
+load, store or fetch. No matching region: M mode succeeds, S and U fail (16 regions are
+implemented). Fetch checks the whole 16-byte fetch block; walker reads are S-mode loads of 8
+bytes.
+
+Estimated depth: 52-bit magnitude compare about 0.7 ns, granule refinement and region match
+0.2 ns, lowest-region select over 16 regions 0.3 ns, permission 0.2 ns: about 1.4 ns.
+
+L2 TLB, walk cache and walkers
+------------------------------
+
+Request acceptance (elm_mmu): the instruction and data requests are arbitrated round-robin;
+one is accepted in a cycle when a walker is idle, the L2 probe sequence is free, no L2 fill is
+waiting and no SFENCE.VMA is pending or arriving. The walker captures the request and the
+translation context (root PPN, ASID, SUM, MXR, ``adue``) of that cycle.
+
+Probe sequence (elm_mmu_l2tlb): reads of the level-0, level-1 and level-2 sets in three
+consecutive cycles (c, c + 1, c + 2), each compared in the next cycle (4 ways, VPN under the
+level mask, level, ASID or global, parity); the result (hit, entry, level, way) is registered
+at the end of c + 3. The smallest page that hits wins; a parity error clears that way's valid
+bit, reports ``err_o`` and counts as a miss (recovery by re-walk).
+
+Walker states:
+
+============  =================================================================================
+State         Work
+============  =================================================================================
+Idle          free
+Probe         waits for the probe result. A usable hit (the access is allowed, and it is not
+              a ``nonspec`` store with D = 0 while ``adue`` is set) refills at once. Otherwise
+              the walk cache is searched: a level-1 pointer starts the walk at level 0, a
+              level-2 pointer at level 1, else the walk starts at level 2 from ``satp.PPN``
+Check         PTE address ``{table PPN, VPN[level], 000}``; main memory only (PMA) and PMP
+              (S mode, load, 8 bytes), both registered; a failure ends the walk with an
+              access fault of the original access type
+Read          ``PtwRead`` to the D-cache; waits for the response
+Pte           decodes the registered PTE (below)
+Cas           ``PtwCas`` with ``cmp_data`` = the PTE read, ``swap_data`` = it with A (and D)
+              set; on ``cas_ok`` = 0 the PTE changed: back to Check at the same level
+Fill          writes the L2 TLB (skipped for a refill from the L2 TLB, a fault, or a stale
+              walk)
+Respond       drives the refill of its side (one refill per side per cycle, lowest walker
+              first), then Idle
+============  =================================================================================
+
+PTE decode, in the specification's order: V = 0, or R = 0 with W = 1, or any of bits 63..54
+set (N, PBMT, reserved: Svnapot and Svpbmt are not implemented) -> page fault. R = 0 and
+X = 0 is a pointer: D, A or U set -> page fault; at level 0 -> page fault; else the walk cache
+takes the pointer and the walk goes down one level. A leaf: the permission check for the
+request, then a superpage with nonzero low PPN bits -> page fault. Then the A/D rule below.
+The leaf's global bit is ORed with the global bits of the pointers above it.
+``err`` on a walker response (bus error or uncorrectable ECC on the PTE line) ends the walk
+with an access fault.
+
+A/D update
+  A leaf that allows the access with A = 0, or a store with D = 0: with ``adue = 0`` a page
+  fault. With ``adue = 1``: the A bit may be set for a speculative access (the specification
+  allows speculative A updates); the D bit only for a store with ``nonspec = 1`` (D updates
+  must be exact). A store without ``nonspec`` whose PTE has D = 0 sets only A (if needed) and
+  refills with D = 0; its lookup then answers ``TlbNeedHead``. The update is one ``PtwCas``:
+  the D-cache compares the doubleword with the PTE the walker read and writes the new value
+  only if equal, in one read-modify-write that no store, drain, refill or snoop separates. A
+  mismatch (another store changed the PTE) makes the walker read the PTE again and re-decode
+  it, so the update always belongs to a PTE that grants the access. The update reaches memory
+  before the refill, hence before the access that needed it.
+
+SFENCE.VMA
+  In the cycle of ``sfence_i.valid``:
+
+  * micro-TLBs: x0, x0 clears every entry; rs1 only clears the entries that map ``vaddr``
+    (any ASID, also global); rs2 only clears non-global entries of the ASID; both clears the
+    non-global entries of the ASID that map ``vaddr``. One cycle (CAM compare, flops).
+  * L2 TLB: x0, x0 clears every valid bit; rs2 only clears the valid bit of every non-global
+    entry (a superset of that ASID's entries: the ASIDs are in the RAM); rs1 given: the three
+    sets of ``vaddr`` are probed and the matching ways (ASID equal and not global when rs2 is
+    given) are cleared. The probe runs when the probe sequence is free; until it is done no
+    request is accepted.
+  * walk cache: x0, x0 and rs2 only clear entries as for the micro-TLBs (ASIDs are in flops);
+    with rs1 the entries whose VPN tag covers ``vaddr`` are cleared as well (more than the
+    specification asks).
+  * every walk in flight is marked stale.
+
+  A stale walk keeps its memory access: a read or a compare-and-set already sent to the
+  D-cache completes there (a compare-and-set is atomic, so it either set A on an unchanged PTE
+  or found the PTE changed and wrote nothing). Then it stops at its next decision, writes
+  nothing into the L2 TLB or the walk cache, and refills its slot with ``RefillRetry``; the
+  requester walks again through the cleared structures. A refill presented in the SFENCE.VMA
+  cycle is turned into Retry by elm_mmu and ignored as Fill by the micro-TLB. This is the rule
+  for "SFENCE.VMA during an A/D update". Commit waits only for the store queue to drain: no
+  translation cached before the fence survives it, and no walk that read a PTE before it
+  fills anything after it. A compare-and-set of a stale walk can still set an A bit after the
+  fence retired; A updates may be speculative, and a PTE store after the fence either comes
+  after it or makes it fail.
+
+Walks for squashed accesses
+  A walk is never cancelled by a mispredict or flush: it completes and fills the L2 TLB and the
+  micro-TLB (the translation belongs to the ASID captured at its start and is valid whoever
+  asked). A fault for a squashed requester stays in its slot as a fault record until a lookup
+  of the same page and access type consumes it, a flush or SFENCE.VMA drops it, or a new miss
+  reclaims the slot (only when no slot is idle). Walks may be speculative; they read only main
+  memory, and their faults become exceptions only through the requester at commit. A D update
+  is only made for ``nonspec`` requests, which are never squashed by a branch (the store is at
+  the ROB head and the head is not interruptible while it is an incomplete memory operation).
+
+What the D-cache must do (walker port)
+--------------------------------------
+
+1. Accept ``ptw_req`` (valid/ready) as a lookup of the last address pipe's slot or of a port
+   of its own, with the physical address given (no translation); the request may wait.
+2. ``PtwRead``: read the doubleword as a load does: a hit answers with the corrected data;
+   a miss allocates or merges an MSHR, and the request is replayed when the chunk arrives; the
+   response carries ``rdata``. Dirty data in the cache is returned (the walker sees every store
+   that has left the store queue; stores still in the store queue are ordered by SFENCE.VMA,
+   which waits for the queue to drain).
+3. ``PtwCas``: as a store drain of the doubleword: read, compare all 64 bits with
+   ``cmp_data``, and if equal write ``swap_data`` (SECDED encoded, dirty bit set) in DC3;
+   answer ``cas_ok`` and the value read. Write-allocate on a miss. No store drain, refill,
+   eviction or snoop of the line may come between the read and the write of the pass (the
+   drain pipe already orders drains; a snoop of the line waits until DC3 is done).
+4. ``err = 1`` for an uncorrectable data error, a poisoned line or a bus error of the refill
+   (including a timeout reported by the bus interface); ``cas_ok`` is then 0 and nothing is
+   written.
+5. One response per request, with its ``id``, in any order; a one-cycle ``valid``.
+
+What is built and what is not
+-----------------------------
+
+Built, in both configurations (Application / Management): instruction micro-TLB of 16 / 4
+entries, data micro-TLB of 32 / 8 entries with 2 / 1 lookup ports and miss slots, L2 TLB of
+1024 / 64 entries, 4-way, in ``elm_ram_1p`` ways, with ASIDs, superpages and parity; 16-entry
+walk cache; 2 / 1 walkers; SFENCE.VMA by address and ASID in every structure; a 16-region PMP
+checker on every lookup port and walker. ``elm_mmu`` is the top of the unit and is instantiated
+in ``elm_core``.
+
+Integrated at the top level:
+
+* Commit and CSR file: ``mmu_ctrl_t`` from registers (privilege, ``satp``, ``mstatus`` MPRV,
+  MPP, SUM, MXR, PMP registers; ``adue`` = 0, see below), the PMP CSRs (``elm_csr_pmp``,
+  ``doc/registers.rst``), ``sfence_req_t`` in the cycle after SFENCE.VMA retires (with the
+  flush, after the store queue drained) and a context flush for the micro-TLBs' fault records
+  (every commit flush except the refetch of the head). A write of ``satp``, ``mstatus`` or a
+  PMP CSR flushes the pipeline like every CSR write, so no access older than it sees the new
+  value and none younger sees the old one.
+* Instruction side: the I-cache looks up the instruction micro-TLB in F0 for every accepted
+  fetch and compares its tags with the physical page number in F1; a miss answers ``hit = 0``
+  (the front end asks again until the walk is done), a fault answers ``fault = 1`` with the
+  page-fault or access-fault cause, which travels with the fetch packet to commit (``tval`` is
+  the address of the faulting parcel). The cache index stays virtual: with 8 KiB ways
+  (Application) VA[12] selects the set, and each line address carries that bit next to its
+  physical line address so that the refill writes the line at its virtual set.
+* Data side: the LSU looks up the data micro-TLB for every first pass of a load or store in AG
+  (below); replays, store drains and prefetches use the physical address kept in the queues.
+  Page faults and access faults complete with ``tval`` = the virtual address; a load replayed
+  from the load queue gets its virtual address back from ``elm_mmu_lq_va``.
+* Walker port: ``elm_dcache_ptw`` sends each PTE read as a doubleword load lookup in a cycle in
+  which the LSU leaves the last pipe's lookup port idle, so page-table reads see dirty lines
+  and misses allocate or merge MSHRs like loads.
+
+Data side as built
+  The data micro-TLB is instantiated with ``CombLookup = 1``: compare, select, permission and
+  PMP checks and the status are one combinational path in AG, after the address add (about
+  1.1 + 0.5 + 0.4 + 1.4 ns, more than the 2.5 ns clock), so that the LSU, the queues and the
+  D-cache keep receiving the physical address in AG. The t / t + 1 scheme above (physical page
+  number in DC1) is the form for 400 MHz; it needs the D-cache tag compare and the LQ/SQ
+  address writes to take the page number in DC1. A lookup that does not hit or fault
+  (``TlbMiss``, ``TlbMissFull``, ``TlbNeedHead``) completes the load or store with
+  ``refetch``: the walk runs while the access travels to the ROB head, and the refetched
+  access looks up again (a refetch does not drop the fault records, so the refetched access
+  finds the fault its first pass caused). ``nonspec`` is set when the access is at the ROB
+  head.
+
+Not built or not integrated:
+
+* Hardware A/D update at the top level: the CSR file drives ``adue = 0`` (no ``menvcfg.ADUE``,
+  Spike's default), and ``elm_dcache_ptw`` answers a compare-and-set with ``err = 1``. The
+  walkers' compare-and-set path is checked only by the unit testbench.
+* SFENCE.VMA at the top level always invalidates every translation: its rs1 and rs2 values do
+  not reach commit (the instruction completes at dispatch). The by-address and by-ASID forms
+  are built in the unit.
+* The lookup's ``kill`` is unused on the data side (the LSU looks up only live first passes).
+* Parity on the micro-TLBs and the walk cache (only the L2 TLB RAM has parity), Svnapot and
+  Svpbmt (their bits fault), the hypervisor extension, PMP granularity above 4 bytes,
+  performance counters of TLB events.
+* Fetch checks PMP on the whole 16-byte block: a region boundary inside a fetch block faults
+  the whole block (Spike checks each instruction). The SFENCE.VMA of one ASID clears every
+  non-global L2 TLB entry.
+* A store whose completion is deferred by an ordering-violation mark reports its physical
+  address on the retire trace (the store queue keeps the PA only); a wrong trace address, not
+  a wrong access.
+* The walker port uses only the cycles in which the LSU leaves the last pipe's lookup port
+  idle; it has no priority over LSU traffic.
+* The LSU's stream prefetch steps physical lines and may cross into the next physical page
+  (cacheable main memory only; the prefetch has no architectural effect).
+
+Checks run: ``make lint`` and ``make elab`` (the whole core, both configurations); the MMU alone
+(``elm_mmu`` as top in both configurations) with Verilator ``--lint-only -Wall`` and slang; the
+top-level tests ``mmu_sv39_smoke`` (S mode with Sv39: a gigapage and 4 KiB pages, loads and
+stores through them, delegated load and store page faults) and ``mmu_sv39_user`` (a U-mode
+process in two ASIDs, SUM, MXR, an instruction page fault, an MPRV load from M mode), both
+compared with Spike (``make test``). ``mmu_sv39_smoke`` passes in both configurations;
+``mmu_sv39_user`` passes in the Application configuration and fails in the Management
+configuration, where a walk reads zero from a page-table line that the 2-way D-cache had
+evicted after M mode stored it (listed in ``dv/tests/known_fail.list``). The unit testbench is
+in ``dv/unit/mmu``. Not run here: synthesis and timing of the MMU (``make synth``), coverage.
+
+What the tests must show
+------------------------
+
+Expected values come from a reference model of Sv39 and PMP written from the specification
+(or from Spike at the top level), never from the design.
+
+* translation of 4 KiB, 2 MiB and 1 GiB pages with the right physical address for offsets at
+  both ends of the page; Bare mode and M mode; MPRV with MPP = S and U for loads and stores,
+  not for fetch;
+* page faults: V = 0, R = 0 with W = 1, reserved bits, pointer at level 0, misaligned
+  superpage, non-canonical VA, and every permission case (U/S, SUM, MXR, fetch of a U page in
+  S mode) for fetch, load and store, with the cause of each access type;
+* A/D: A set by a load walk, D set only by a ``nonspec`` store, ``TlbNeedHead`` for a
+  speculative store, ``adue = 0`` faults, a compare-and-set that fails because the PTE changed
+  and the re-read, the PTE image in a reference memory afterwards;
+* SFENCE.VMA in its four forms on micro-TLBs, L2 TLB and walk cache: entries of other ASIDs
+  and global entries survive where they should; an SFENCE.VMA during a walk and during a
+  compare-and-set gives Retry and no stale entry;
+* two walks in flight at once (instruction and data, and two data misses) with out-of-order
+  walker responses; misses merging into one slot; ``TlbMissFull``;
+* a walk for a squashed access completes and fills; its fault is dropped by a flush;
+* PMP: OFF, TOR (including region 0 from address 0), NA4, NAPOT of several sizes; lowest
+  region wins; an access partly inside a region fails; L bit in M mode; no match in M and in
+  S/U; walker PTE reads outside PMP give access faults of the original access type;
+* L2 TLB parity error (``flip_bit``) gives ``err_o`` and a correct re-walk.
+
+Connections in the core
+-----------------------
+
+``elm_core`` instantiates ``elm_mmu`` (``u_mmu``) and ``elm_dcache_ptw`` (``u_dcache_ptw``,
+between the LSU's and the D-cache's lookup ports). Commit drives ``ctrl_i``, ``flush_i`` (the
+context flush) and ``sfence_i``; the I-cache drives the fetch lookup and its F1 kill; the LSU
+drives the data lookups (``ls_kill_i`` is tied to zero); the walker port goes to
+``u_dcache_ptw``. ``err_o`` (L2 TLB parity) and ``busy_o`` wait for the safety unit.
+``rtl/pkg/elm_mmu_pkg.sv`` and ``rtl/mmu/mmu.f`` are in ``rtl/elm_core.f``.

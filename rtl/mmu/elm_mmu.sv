@@ -1,0 +1,138 @@
+// elm_mmu: the memory management unit: instruction and data micro-TLBs (elm_utlb, with a PMP
+// checker per lookup port) and the shared second level (elm_mmu_l2: L2 TLB, walk cache,
+// walkers).
+//
+// Function: Sv39 translation, page permissions and PMP for one fetch port and one data port per
+//   address pipe; misses are walked by the second level, which reads page tables through the
+//   walker port of the D-cache. SFENCE.VMA and the control levels go to every structure.
+// Latency: fetch lookup response one cycle after the request (t + 1); data lookup response in
+//   the request cycle (the LSU's AG stage, see doc/units/mmu.rst); a micro-TLB miss refills
+//   6 cycles after its request is accepted on an L2 TLB hit, plus the walk on a miss.
+// Handshakes: lookups have no back-pressure (a miss answers TlbMiss or TlbMissFull and the
+//   requester looks up again when the status allows); *_kill_i in t + 1 drops a lookup;
+//   ptw_req_o valid/ready with the payload held; ptw_rsp_i one cycle, tagged by walker.
+module elm_mmu
+  import elm_pkg::*;
+  import elm_mmu_pkg::*;
+#(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
+    localparam int unsigned NumDataPorts = Cfg.num_agus  // one data lookup port per address pipe
+) (
+    // ---- Clock and reset -----------------------------------------------------------------------
+    input logic clk_i,  // core clock
+    input logic rst_ni,  // asynchronous reset, active low
+    // ---- Control -------------------------------------------------------------------------------
+    input mmu_ctrl_t ctrl_i,  // privilege, satp, mstatus, PMP
+    input logic flush_i,  // context flush (trap, xRET, CSR write, fence)
+    input sfence_req_t sfence_i,  // SFENCE.VMA retires
+    // ---- Fetch lookup (I-cache) ----------------------------------------------------------------
+    input tlb_lookup_req_t if_req_i,  // cycle t
+    input logic if_kill_i,  // cycle t + 1: drop the lookup
+    output tlb_lookup_rsp_t if_rsp_o,  // cycle t + 1
+    output tlb_status_t if_status_o,  // miss slot levels
+    // ---- Data lookup (LSU address pipes) -------------------------------------------------------
+    input tlb_lookup_req_t [NumDataPorts-1:0] ls_req_i,  // AG cycle t
+    input logic [NumDataPorts-1:0] ls_kill_i,  // cycle t: drop the lookup
+    output tlb_lookup_rsp_t [NumDataPorts-1:0] ls_rsp_o,  // cycle t (combinational)
+    output tlb_status_t ls_status_o,  // miss slot levels
+    // ---- Walker port (D-cache) -----------------------------------------------------------------
+    output ptw_req_t ptw_req_o,  // PTE read or A/D compare-and-set
+    input logic ptw_ready_i,  // request taken
+    input ptw_rsp_t ptw_rsp_i,  // response
+    // ---- Status --------------------------------------------------------------------------------
+    output array_err_t err_o,  // L2 TLB parity error
+    output logic busy_o  // a walk or invalidation runs
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned DataSlots = NumDataPorts;  // one miss slot per address pipe
+
+  // ---------------------------------------------------------------------------------------------
+  // Micro-TLBs
+  // ---------------------------------------------------------------------------------------------
+  utlb_miss_req_t itlb_miss;
+  logic           itlb_ready;
+  utlb_refill_t   itlb_refill;
+  utlb_miss_req_t dtlb_miss;
+  logic           dtlb_ready;
+  utlb_refill_t   dtlb_refill;
+
+  elm_utlb #(
+      .Cfg     (Cfg),
+      .Entries (Cfg.itlb_entries),
+      .NumPorts(1),
+      .NumSlots(1),
+      .IsInsn  (1'b1)
+  ) u_itlb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctrl_i       (ctrl_i),
+      .flush_i      (flush_i),
+      .sfence_i     (sfence_i),
+      .lookup_req_i (if_req_i),
+      .lookup_kill_i(if_kill_i),
+      .lookup_rsp_o (if_rsp_o),
+      .status_o     (if_status_o),
+      .miss_req_o   (itlb_miss),
+      .miss_ready_i (itlb_ready),
+      .refill_i     (itlb_refill)
+  );
+
+  elm_utlb #(
+      .Cfg       (Cfg),
+      .Entries   (Cfg.dtlb_entries),
+      .NumPorts  (NumDataPorts),
+      .NumSlots  (DataSlots),
+      .IsInsn    (1'b0),
+      .CombLookup(1'b1)
+  ) u_dtlb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctrl_i       (ctrl_i),
+      .flush_i      (flush_i),
+      .sfence_i     (sfence_i),
+      .lookup_req_i (ls_req_i),
+      .lookup_kill_i(ls_kill_i),
+      .lookup_rsp_o (ls_rsp_o),
+      .status_o     (ls_status_o),
+      .miss_req_o   (dtlb_miss),
+      .miss_ready_i (dtlb_ready),
+      .refill_i     (dtlb_refill)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Second level: L2 TLB, walk cache, walkers
+  // ---------------------------------------------------------------------------------------------
+  elm_mmu_l2 #(
+      .Cfg(Cfg)
+  ) u_l2 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctrl_i       (ctrl_i),
+      .sfence_i     (sfence_i),
+      .itlb_req_i   (itlb_miss),
+      .itlb_ready_o (itlb_ready),
+      .itlb_refill_o(itlb_refill),
+      .dtlb_req_i   (dtlb_miss),
+      .dtlb_ready_o (dtlb_ready),
+      .dtlb_refill_o(dtlb_refill),
+      .ptw_req_o    (ptw_req_o),
+      .ptw_ready_i  (ptw_ready_i),
+      .ptw_rsp_i    (ptw_rsp_i),
+      .err_o        (err_o),
+      .busy_o       (busy_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------------------------
+  if (NumDataPorts < 1 || NumDataPorts > MaxTlbSlots) begin : gen_chk_ports
+    $fatal(1, "elm_mmu: Cfg.num_agus must be 1..MaxTlbSlots");
+  end
+  if (Cfg.pmp_regions != MaxPmpRegions) begin : gen_chk_pmp
+    $fatal(1, "elm_mmu: Cfg.pmp_regions must be 16 (the PMP checker implements 16 regions)");
+  end
+
+endmodule : elm_mmu
