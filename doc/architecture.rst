@@ -112,8 +112,8 @@ LSU               elm_lsu (lsu)             address pipes, LQ, SQ, forwarding, o
 D-cache           elm_dcache (dcache)       32 KiB 8-way VIPT, MSHRs, write-back buffer
 Commit            elm_commit (commit)       ROB, retirement, traps, CSRs, trace
 Bus interface     elm_biu (biu)             AXI4 master, ID allocation, timers
-MMU               elm_mmu (mmu)             micro-TLBs, L2 TLB, walkers, PMP (not built yet)
-Safety            elm_safety (safety)       error records, injection, watchdog (not built yet)
+MMU               elm_mmu (mmu)             micro-TLBs, L2 TLB, walk cache, walkers, PMP
+Safety            elm_safety (safety)       error records, injection, watchdog, safe state
 ================  ========================  ===============================================
 
 The structs that cross these boundaries are defined in ``rtl/pkg/elm_pkg.sv`` and

@@ -15,7 +15,7 @@ What is built
 The top level ``elm_core`` has its final ports. The bus interface unit (``rtl/biu``) is built
 and checked on its own: Verilator ``-Wall`` lint, slang and Yosys elaboration in both
 configurations, and a random smoke test that is not part of the repository. The other units
-are being built in the order of the requirements; the MMU is not built yet. The safety unit
+are built and wired into ``elm_core``; the snoop channel is not built yet. The safety unit
 (``rtl/safety``, ``doc/units/safety.rst``) drives the fault outputs and the safe-state grant,
 programs the bus interface's response timers (off after reset) and runs the commit watchdog on
 ``clk_ref_i``. ``doc/known_issues.rst`` carries the current list of what is missing.

@@ -138,7 +138,7 @@ Each cycle slot 0 is classified in this order:
    FENCE.I     wait for ``sq_drained_i``, retire, pulse ``ic_invalidate_o``, flush,
                redirect to PC + 4 (PC + 2 compressed)
    SFENCE.VMA  illegal in U, or in S with TVM; else wait for ``sq_drained_i``, retire,
-               flush, redirect to the next PC (the MMU hook is not built yet)
+               flush, redirect to the next PC; the MMU drops its translations
    ==========  =====================================================================
 
 6. CSR access: retires alone; if it wrote a CSR (recorded when ``csr_req`` was accepted),
@@ -246,10 +246,12 @@ Built: the ROB for both configurations, retirement, precise exceptions and inter
 modes with delegation, U mode, the CSRs of ``doc/registers.rst``, counters ``mcycle``,
 ``minstret``, ``time``, ``mcountinhibit``, the flush protocol, FENCE.I, the trace.
 
-Not built: the SFENCE.VMA request to the MMU (address, ASID) and the ``satp``/``MPRV``/``SUM``/
-``MXR`` outputs to the MMU (ports not defined yet); PMP CSRs (read as zero: no regions);
+Built with the MMU: ``satp``, the privilege level, ``MPRV``/``MPP``/``SUM``/``MXR`` and the
+PMP CSRs (``elm_csr_pmp``) go to the MMU; SFENCE.VMA sends a flush of every translation (its
+address and ASID operands do not reach commit, so it never flushes less). With the safety
+unit: the custom CSR window 0x7C0-0x7FF and the hardware-error exception. Not built:
 hardware performance counters (``mhpmcounter3..31`` and ``mhpmevent3..31`` read zero);
-``menvcfg``/``senvcfg``; the custom safety CSRs; debug mode.
+``menvcfg``/``senvcfg``; debug mode.
 
 Checks run on the unit alone (both configurations): Verilator ``--lint-only -Wall``, slang,
 Yosys ``read_slang -DSYNTHESIS``, ``proc``, ``check -assert`` with no latch, and a simulation

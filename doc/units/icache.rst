@@ -139,5 +139,6 @@ and the first fetch after FENCE.I returns the modified bytes.
 Built and not built
 -------------------
 
-Built: everything above. Not built: the micro-TLB (bare mode only); prefetch of more than one
+Built: everything above, and the instruction micro-TLB lookup of ``doc/units/mmu.rst`` (F0,
+tags compared with the physical page in F1). Not built: prefetch of more than one
 line; AXI ``r_ready`` is always high (the cache never back-pressures the R channel).

@@ -358,8 +358,10 @@ loads, device stores performed at the head with precise faults, the head sequenc
 AMOs, loads and stores crossing a doubleword), misaligned and access-fault exceptions, FENCE,
 FENCE.I write-back, ordered store drain with write-allocate.
 
-Not built yet: data micro-TLB and Sv39 translation (bare mode only, PA = VA; the sequencer
-takes VA = PA for stores it takes from the SQ), store-set prediction, snoop-driven load replays
+Built with the MMU: the data micro-TLB lookup in AG for loads, stores, LR, SC and AMOs
+(``doc/units/mmu.rst``). Misaligned accesses are not translated (a misaligned access under
+Sv39 uses its virtual address, and a crossing's second pass the first pass's address plus 8).
+Not built yet: store-set prediction, snoop-driven load replays
 and reservation clearing by snoops, ECC recovery beyond correction and reporting. The
-top-level tests of ``dv/tests/top.list`` run the unit in the core (``make test``); there is no
-unit testbench yet, and the streaming target has not been measured by one.
+top-level tests of ``dv/tests/top.list`` run the unit in the core (``make test``); the
+streaming target is measured there by ``bench_stream``.

@@ -73,6 +73,18 @@ module tb_elm_frontend #(
       .bp_update_i      (bp_update)
   );
 
+  // Bare-mode instruction micro-TLB: every lookup is answered in the next cycle with the
+  // physical address equal to the virtual one (doc/units/mmu.rst, translation off).
+  elm_mmu_pkg::tlb_lookup_req_t itlb_req;
+  elm_mmu_pkg::tlb_lookup_rsp_t itlb_rsp;
+
+  always_ff @(posedge clk) begin
+    itlb_rsp        <= '0;
+    itlb_rsp.valid  <= itlb_req.valid;
+    itlb_rsp.status <= elm_mmu_pkg::TlbHit;
+    itlb_rsp.pa     <= elm_mmu_pkg::pa_t'(itlb_req.vaddr);
+  end
+
   elm_icache #(
       .Cfg      (Cfg),
       .axi_req_t(elm_axi_req_t),
@@ -84,6 +96,8 @@ module tb_elm_frontend #(
       .ready_o        (ic_ready),
       .kill_i         (ic_kill),
       .rsp_o          (ic_rsp),
+      .tlb_req_o      (itlb_req),
+      .tlb_rsp_i      (itlb_rsp),
       .invalidate_i   (ic_invalidate),
       .axi_req_o      (axi_req),
       .axi_rsp_i      (axi_rsp),
