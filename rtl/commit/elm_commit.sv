@@ -265,9 +265,17 @@ module elm_commit
 
   assign next_pc = slot[0].payload.pc + (slot[0].payload.is_rvc ? 64'd2 : 64'd4);
 
-  // At-head operations (CSR, AMO, LR, SC) may have executed; an incomplete memory-queue micro-op
-  // may be a device access on the bus; a completed device load has had its side effect.
-  assign interruptible = slot[0].valid && !slot[0].payload.at_head && !slot[0].payload.is_csr
+  // At-head operations (AMO, LR, SC) may have executed; an incomplete memory-queue micro-op may
+  // be a device access on the bus; a completed device load has had its side effect. A CSR
+  // instruction at the head may be interrupted until it writes: it has not written and makes no
+  // access in this cycle (an interrupt enabled by the CSR write just before it is taken here, as
+  // the privileged specification requires).
+  logic csr_head_clean;  // CSR instruction at the head with no write made or starting
+
+  assign csr_head_clean = slot[0].payload.is_csr && !csr_wrote_q && !csr_req_i.valid;
+  assign interruptible = slot[0].valid
+                         && (csr_head_clean || (!slot[0].payload.at_head
+                                                && !slot[0].payload.is_csr))
                          && !(slot[0].payload.is_mem && !slot[0].done)
                          && !(slot[0].done && slot[0].dev_ld);
 

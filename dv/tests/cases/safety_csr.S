@@ -223,6 +223,11 @@ t_rsv_w:
   CHECK s11, 8, 81
 
   // ---- U mode: every register of the window is machine-only --------------------------------
+  // PMP region 0 covers all of memory (NAPOT, RWX), so that U mode may fetch at all.
+  li t0, -1
+  csrw pmpaddr0, t0
+  li t0, 0x1f
+  csrw pmpcfg0, t0
   la s7, 4f
   li t0, 0x1800
   csrc mstatus, t0
