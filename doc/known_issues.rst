@@ -2,18 +2,65 @@ Known issues
 ============
 
 One line and a reason each: features not built yet, tests that fail, targets not met, checks
-not run. The list is kept in step with the repository.
+not run. Tests listed in ``dv/tests/known_fail.list`` are reported by ``make test`` as known
+failures and are not counted as failed.
 
 Features not built yet
 ----------------------
 
-- Floating-point unit (``rtl/fpu``): not built. The FP issue queue never issues and FP
-  instructions are illegal (mstatus.FS stays Off).
-- MMU (micro-TLBs, L2 TLB, walkers, PMP): not built; translation is bare (PA = VA) and S/U-mode
-  programs with Sv39 do not run.
-- Safety unit (error records, fault injection, commit watchdog, safe-state sequencing): not
-  built. ``fault_corrected_o``, ``fault_uncorrected_o`` and ``fault_fatal_o`` are tied low;
-  ``safe_state_grant_o`` follows ``safe_state_req_i`` once the bus interface is idle.
-- Snoop channel: not built; the core never raises ``snoop_rsp_o.req_ready``.
-- CI runs ``make lint``, ``make test`` and ``make elab`` only; coverage, formal, mutants, synth
-  and pnr targets do not exist yet.
+- Snoop channel: not built; the D-cache never raises ``snoop_rsp_o.req_ready`` (use case 4),
+  and the LR reservation is not cleared by snoops.
+- Store-set dependence prediction is not built; memory micro-ops issue strictly in age order.
+- D-cache double-bit errors are reported but not recovered (no refetch or precise
+  hardware-error policy); D-cache events reach the safety unit without the array, the dirty
+  state or the write-back address, so they are recorded as uncorrected data errors, never
+  fatal, and never request the precise hardware-error exception.
+- Fault injection: hooks only in the I-cache tag and data arrays; the D-cache, TLBs, walk
+  cache, register files and ROB have none. The precise hardware-error exception is built but
+  no array requests it, and no top-level test takes it.
+- Write-back bus-error records carry address 0 (the bus interface keeps no write addresses).
+- The L2 TLB parity event is not connected to the safety unit.
+- MMU: hardware A/D update is off (no ``menvcfg.ADUE``): a leaf with A = 0, or D = 0 for a
+  store, page-faults, as Spike's default model does. SFENCE.VMA always flushes every
+  translation (its operands do not reach commit). Fetch PMP is checked per 16-byte block.
+- Misaligned loads and stores are not translated: under Sv39 a misaligned access uses its
+  virtual address, and the second pass of a crossing access the first address plus 8.
+- Misaligned accesses that cross a doubleword are performed one at a time at the ROB head;
+  a store to a line being refilled waits for the whole refill.
+- Coverage, formal, mutants and pnr targets do not exist yet; CI runs ``make lint``,
+  ``make test`` and ``make elab``. The covergroups of ``dv/coverage`` are not collected.
+
+Tests that fail
+---------------
+
+- ``smode_kernel``, ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``, ``sv39_sfence`` (both
+  configurations): every retired instruction matches Spike, but the memory scoreboard keys
+  its image by the virtual address on the retire trace, so a physical page reached through
+  two virtual addresses is reported as a stale load. The trace carries no physical address.
+- ``fault_lost_read``, ``fault_late_read`` (both), ``fault_lost_walk`` (Application): the
+  dropped read becomes a precise load access fault, but more than 128 cycles after the
+  programmed 256-cycle bus response timeout.
+- ``fault_lost_walk`` (Management): no load access fault after a dropped page-walk read.
+
+Targets not met or not measured
+-------------------------------
+
+All figures are measured by ``make test`` in the Application configuration.
+
+- Sort-and-hash kernel: 1.007 IPC (target at least 1.6).
+- DAXPY, double precision, unrolled four times: 3.272 cycles per element (target at most 2.0).
+- Streaming loads against a 30-cycle memory: 6.901 bytes per cycle (target at least 12).
+- Timing at 400 MHz: ``make synth`` of the Application configuration was started but had not
+  finished at the time of writing; no timing figure exists. The data micro-TLB is looked up
+  in the address-generation stage together with the address add and PMP check, estimated at
+  about 3.4 ns against the 2.5 ns cycle; the physical page has to move to the next stage.
+- CI run time: ``make test`` takes about 20 minutes on this machine (the aim is ten); most of
+  it is Verilator builds of the two core testbenches and the unit benches.
+
+Design choices that depart from a rule
+--------------------------------------
+
+- The issue-queue payloads and the multi-ported physical register files are flop arrays over
+  4,096 bits: they need more ports than the one- and two-port RAM macros have.
+- ``rtl/lsu/elm_lsu.sv`` and ``rtl/dcache/elm_dcache.sv`` are past 600 lines of logic and are
+  not yet split into submodules.

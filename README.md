@@ -8,23 +8,47 @@ cluster L2, fault reporting outputs and a safe-state handshake.
 ```
  boot_addr -> [frontend: gshare BTB RAS resume-buffer] -> [decode] -> [rename] -> dispatch
                    |  ^ redirect                                          |
-                [icache]                          [issue: IQs, PRFs] <----+----> [commit: ROB, CSR]
-                   |                              |       |       |
-                   |                            [exec]  [FPU]   [LSU + dcache] <-- snoop
-                   +-------------- [bus interface: IDs, timers] ------+--> AXI4
+            [icache]--[MMU: uTLBs, L2 TLB,        [issue: IQs, PRFs] <----+----> [commit: ROB, CSR]
+                   |   walkers, PMP]--+           |       |       |                 |
+                   |                  |         [exec]  [FPU]   [LSU + dcache] <-- snoop
+                   |                  +---------------------------+                 |
+                   +-------------- [bus interface: IDs, timers] ------+--> AXI4   [safety unit]
+                                                                          fault outputs, safe state
 ```
 
 ## Status
 
-This repository is being built unit by unit. What works today is listed under Features; what
-does not is in [doc/known_issues.rst](doc/known_issues.rst).
+Every unit of the specification is built and wired into `rtl/top/elm_core.sv` except the snoop
+channel. What does not work yet, the targets that are missed and the checks that do not exist
+yet are listed in [doc/known_issues.rst](doc/known_issues.rst); the README claims only what
+the tests below show.
 
 ## Features
 
-- Packages: one configuration struct (`rtl/pkg/elm_cfg_pkg.sv`) with the Application and
-  Management constants, shared micro-op and interface structs (`rtl/pkg/elm_pkg.sv`), AXI4 and
-  snoop channel structs (`rtl/pkg/elm_bus_pkg.sv`).
-- The top level `rtl/top/elm_core.sv` with its final ports.
+- Front end: gshare (4K two-bit counters), 512-entry BTB, 16-entry return stack repaired from
+  checkpoints, resume buffer of fall-through packets behind predicted-taken branches, RVC
+  realignment, 8-entry fetch queue. L1 I-cache 32 KiB 4-way with way prediction, predecode
+  bits, parity, next-line prefetch, two misses.
+- Decode of RV64GC (I, M, A, F, D, C, Zicsr, Zifencei), four-wide rename with free lists,
+  busy bits and eight map-table checkpoints restored in one cycle.
+- Issue queues (integer 24, memory 24 in age order, FP 16) with speculative wakeup behind
+  loads and replay; two ALUs, pipelined multiplier, non-blocking radix-4 divider, full bypass.
+- FPU: IEEE 754 single and double, four-stage FMA, add/convert/compare pipe, non-blocking
+  divide and square root, all flags, dynamic rounding, NaN boxing.
+- LSU: two address pipes, 32-entry LQ, 24-entry SQ, forwarding with partial overlap, LR/SC
+  and AMOs at the ROB head, misaligned accesses split across lines and pages, device accesses
+  at the ROB head with precise access faults, FENCE.I with D-cache write-back.
+- L1 D-cache: 32 KiB 8-way VIPT (way = 4 KiB page), write-back, 8 MSHRs, 4-entry write-back
+  buffer, SECDED data, parity tags.
+- MMU: 16/32-entry micro-TLBs, 1024-entry 4-way L2 TLB with ASIDs and superpages, 16-entry
+  walk cache, two Sv39 walkers through the D-cache, 16-region PMP.
+- Commit: 96-entry ROB, four retired per cycle, precise traps, M/S/U with delegation, CSRs and
+  counters, retire trace port.
+- Bus interface: one AXI4 master (128-bit data, 16 IDs, INCR and WRAP), ID allocation across
+  fetch, refill, write-back and device paths, per-transaction response timers.
+- Safety unit: eight sticky error records in custom M-mode CSRs, one-shot fault injection
+  (I-cache arrays), commit watchdog on the safety reference clock, fault outputs with
+  acknowledge, safe-state sequencing; `sw/` has the register header and a small driver.
 
 ## Configurations
 
@@ -38,7 +62,7 @@ does not is in [doc/known_issues.rst](doc/known_issues.rst).
 | L1 I / D | 32 KiB 4-way / 32 KiB 8-way | 8 KiB 2-way / 8 KiB 2-way |
 | MSHRs | 8 | 2 |
 | TLBs (I / D / L2) | 16 / 32 / 1024 | 4 / 8 / 64 |
-| AXI IDs | 16 | 4 |
+| checkpoints / walkers / AXI IDs | 8 / 2 / 16 | 4 / 1 / 4 |
 
 ## Use
 
@@ -47,15 +71,30 @@ make lint    # Verilator -Wall, slang and Verible format check on both configura
 make elab    # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make test    # unit and top-level tests, ends with "N passed, N failed"
 make run PROG=file.elf CFG=application   # one bare-metal program against Spike
+make synth   # ASAP7 synthesis with OpenROAD-flow-scripts (SYN_CFG_ID=0 Application)
 ```
 
 `bash .ci/run` installs what the checks need (Debian packages `gcc-riscv64-unknown-elf`,
 `picolibc-riscv64-unknown-elf`, `device-tree-compiler`; Spike from PyPI's `spike` package into a
-virtual environment outside the repository) and runs the three checks.
+virtual environment outside the repository) and runs `make lint`, `make elab` and `make test`.
 
 ## Measured results
 
-None yet.
+Cycle figures from the benchmarks of `make test`, Application configuration, against the
+specification's targets (`doc/known_issues.rst` lists the misses):
+
+| Figure | Measured | Target |
+|---|---|---|
+| load-to-use (`bench_load_use`) | 2.995 cycles | 3 cycles |
+| branch resolution to correct-path rename (`bench_branch`) | 6 cycles | at most 8 |
+| IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 1.007 | at least 1.6 (missed) |
+| DAXPY, double, unrolled four times (`bench_daxpy`) | 3.272 cycles per element | at most 2.0 (missed) |
+| streaming loads, 30-cycle memory (`bench_stream`) | 6.901 bytes per cycle | at least 12 (missed) |
+
+`make test` runs every program and random stream on both configurations against Spike (commit
+trace and memory scoreboards) with randomized AXI latency, reordering and back-pressure, from
+random initial state; the unit benches check their units against reference models. No
+synthesis or timing result exists yet.
 
 ## Documents
 
