@@ -234,4 +234,6 @@ poisoning on refill errors, the LR/SC reservation, the clean sweep for FENCE.I.
 
 Not built yet: snoops, scrubbing of corrected words, recovery of double-bit errors, the
 fault-injection CSR hooks. The cache runs in the top-level tests of ``dv/tests/top.list``
-(``make test``); there is no unit testbench yet.
+(``make test``) and in its unit testbench ``dv/unit/dcache`` (reference model of the memory
+image, random loads, drains, LR/SC, clean sweeps, device operations and bus errors, both
+configurations).

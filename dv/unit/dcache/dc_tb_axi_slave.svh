@@ -230,9 +230,15 @@ class dc_tb_axi_slave;
         wr_pending[line]--;
         if (wr_pending[line] == 0) wr_pending.delete(line);
       end
+      // Device stores are non-posted: their error goes back on the device response (checked
+      // there); only a write-back error pulses bus_err_irq_o.
       if (b_q[b_sel].resp != AxiRespOkay) begin
-        sb.irq_expected++;
-        if (kind == PortWb) sb.wb_err++;
+        if (kind == PortWb) begin
+          sb.irq_expected++;
+          sb.wb_err++;
+        end else begin
+          sb.dev_wr_err++;
+        end
       end
       b_q.delete(b_sel);
       b_hold = 1'b0;

@@ -17,6 +17,7 @@ class dc_tb_gen;
   u64 last_store;
   int unsigned next_seq;
   dc_tb_op queue[$];  // directed operations
+  dc_tb_op pending;  // operation peeked and not yet taken (it has not entered the window)
 
   function new(dc_tb_rng rng, int unsigned num_ways);
     int unsigned s;
@@ -52,11 +53,10 @@ class dc_tb_gen;
   endfunction
 
   function bit has_next();
-    return queue.size() != 0 || random_on;
+    return pending != null || queue.size() != 0 || random_on;
   endfunction
 
   // Next operation (directed first); peek keeps it until take.
-  dc_tb_op pending;
 
   function dc_tb_op peek();
     if (pending == null) begin

@@ -7,7 +7,12 @@
 // the pipe with dc_kill_i in their DC2 cycle and drains again from the failed store. Loads are
 // also killed at random in DC2 (squash) and execute again. Device accesses wait for the ROB
 // head and an empty SQ and use the device port one at a time. Loads forward from older stores
-// still in the SQ in DC1 (stores leave the SQ at the end of DC3).
+// still in the SQ in DC1 (stores leave the SQ at the end of DC3). LR and SC, as the head
+// sequencer performs them, wait for an empty ROB and SQ and use the last pipe only; an SC is
+// checked against the reservation of the reference model and written in DC3 when it succeeds.
+// A write (drain, SC) that waits on an MSHR wakes when the MSHR is free (a write into a line
+// being refilled is not done); a drain written while the refill of its line is still on the
+// bus is an error.
 class dc_tb_lsu;
   dc_tb_rng rng;
   dc_tb_gen gen;
@@ -19,9 +24,9 @@ class dc_tb_lsu;
   int unsigned issue_pct;  // probability that a free pipe takes a new operation
   int unsigned kill_pml;  // loads killed in DC2, per thousand passes
   int unsigned last;  // last pipe
-  // Store drains wait for a line being refilled to complete instead of writing it through the
-  // MSHR (chunk written, line not yet valid): a variant that keeps random traffic away from
-  // that case, for runs that must look past a failure there.
+  // Store drains do not start while a refill of their line is on the bus (they would get DcMiss
+  // on its MSHR): a variant that keeps random traffic away from that case, for runs that must
+  // look past a failure there.
   bit drain_wait_fill;
 
   dc_tb_op rob[$];
@@ -120,9 +125,14 @@ class dc_tb_lsu;
   function void fill_req(dc_tb_op op, output dc_req_t r);
     r = dc_req_t'({rng.next(), rng.next()});
     r.valid = 1'b1;
-    r.op = (op.kind == TbStore) ? DcOpStore : DcOpLoad;
+    unique case (op.kind)
+      TbStore: r.op = DcOpStore;
+      TbLr: r.op = DcOpLr;
+      TbSc: r.op = DcOpSc;
+      default: r.op = DcOpLoad;
+    endcase
     r.pa = paddr_t'(op.addr);
-    if (op.kind == TbStore) begin
+    if (op.kind == TbStore || op.kind == TbSc) begin
       r.be = op.be;
       r.wdata = op.wdata;
     end
@@ -131,10 +141,19 @@ class dc_tb_lsu;
 
   // New operation from the program for a free pipe slot: load (lookup), store (enters the SQ,
   // the slot writes its address and data) or device access (enters the ROB, no slot).
-  function dc_tb_op dispatch();
+  function dc_tb_op dispatch(int p);
     dc_tb_op op;
     op = gen.peek();
     if (op == null || rob.size() >= rob_entries) return null;
+    if (op.kind == TbLr || op.kind == TbSc) begin
+      // at the ROB head with the SQ drained, on the last pipe
+      if (p != int'(last) || rob.size() != 0 || sq.size() != 0) return null;
+      gen.take();
+      op.exp_data = rf.arch.get(op.addr);
+      lq.push_back(op);
+      rob.push_back(op);
+      return op;
+    end
     if (op.kind == TbLoad) begin
       if (lq.size() >= lq_entries) return null;
       gen.take();
@@ -191,7 +210,7 @@ class dc_tb_lsu;
         else if (rp != null) op = rp;
         else op = dr;
       end
-      if (op == null && rng.chance(issue_pct)) op = dispatch();
+      if (op == null && rng.chance(issue_pct)) op = dispatch(p);
       if (op != null) begin
         fill_req(op, req[p]);
         op.passes++;
@@ -240,7 +259,7 @@ class dc_tb_lsu;
     sb.now = now;
     // DC1: forwarding from older stores still in the SQ (youngest older store per byte)
     for (int p = 0; p < int'(num_pipes); p++) begin
-      if (dc1[p] != null && !k_dc1[p] && dc1[p].kind == TbLoad) begin
+      if (dc1[p] != null && !k_dc1[p] && (dc1[p].kind == TbLoad || dc1[p].kind == TbLr)) begin
         dc1[p].fwd_mask = '0;
         dc1[p].fwd_data = '0;
         foreach (sq[i]) begin
@@ -257,7 +276,7 @@ class dc_tb_lsu;
     end
     // AG: the drained image this pass reads
     for (int p = 0; p < int'(num_pipes); p++) begin
-      if (ag[p] != null && ag[p].kind == TbLoad) begin
+      if (ag[p] != null && (ag[p].kind == TbLoad || ag[p].kind == TbLr)) begin
         ag[p].dsnap = rf.drained.get(ag[p].addr);
         ag[p].ag_cycle = now;
       end
@@ -293,7 +312,12 @@ class dc_tb_lsu;
     if (dc3 != null) begin
       rf.drain(dc3.addr, dc3.be, dc3.wdata);
       dbg(dc3.addr, now, $sformatf("DC3 drain write: %s", dc3.describe()));
-      sb.drains++;
+      if (dc3.kind == TbSc) begin
+        dc3.state = StDone;
+        dc3.done_cycle = now;
+      end else begin
+        sb.drains++;
+      end
       foreach (sq[i]) begin
         if (sq[i] == dc3) begin
           sq.delete(i);
@@ -302,8 +326,8 @@ class dc_tb_lsu;
       end
       last_progress = now;
     end
-    dc3 = (dc2[last] != null && !k_dc2[last] && dc2[last].kind == TbStore &&
-           dc2[last].state == StWritten) ? dc2[last] : null;
+    dc3 = (dc2[last] != null && !k_dc2[last] && (dc2[last].kind == TbStore ||
+           dc2[last].kind == TbSc) && dc2[last].state == StWritten) ? dc2[last] : null;
     for (int p = 0; p < MaxPipes; p++) begin
       dc2[p] = dc1[p];
       k_dc2[p] = k_dc1[p];
@@ -323,8 +347,10 @@ class dc_tb_lsu;
 
   function void wake(dc_tb_op op, dc_status_t st);
     if (op.state == StWaitMshr) begin
+      // A write (drain, SC) waits until its MSHR is free (doc/units/lsu.rst: a line is written
+      // only once valid); a load also wakes on its refilled chunk (early restart).
       if (!st.busy[op.mshr] || (st.chunk_done[op.mshr][op.chunk] &&
-                                !(drain_wait_fill && op.kind == TbStore)))
+                                op.kind != TbStore && op.kind != TbSc))
         op.state = StReady;
     end else if (op.state == StWaitAvail) begin
       if (st.mshr_avail) op.state = StReady;
@@ -343,10 +369,18 @@ class dc_tb_lsu;
         r.data,
         op.describe()
         ));
-    if (op.kind == TbLoad) begin
+    if (op.kind == TbSc) begin
+      sc_outcome(now, r);
+      return;
+    end
+    if (op.kind == TbLoad || op.kind == TbLr) begin
       unique case (r.status)
         DcHit: begin
           sb.check_load_hit(op, r);
+          if (op.kind == TbLr) begin
+            rf.lr_hit(op.addr);
+            sb.lr_hits++;
+          end
           op.state = StDone;
           op.done_cycle = now;
           last_done = now;
@@ -372,7 +406,18 @@ class dc_tb_lsu;
     end
     // Store drain
     unique case (r.status)
-      DcHit: op.state = StWritten;
+      DcHit: begin
+        // doc/units/dcache.rst, Responses: a write into a line whose refill is outstanding
+        // gets DcMiss on that MSHR (the last beat would mark the line clean)
+        if (sb.refill.line_busy(op.addr)) begin
+          sb.fail($sformatf(
+                  "store drain DcHit while the refill of line %h is on the bus: %s",
+                  op.addr >> 6 << 6,
+                  op.describe()
+                  ));
+        end
+        op.state = StWritten;
+      end
       DcMiss: begin
         if (int'(r.mshr_idx) >= int'(sb.refill.num_ids)) begin
           sb.fail($sformatf("DcMiss names MSHR %0d: %s", r.mshr_idx, op.describe()));
@@ -404,6 +449,50 @@ class dc_tb_lsu;
         ag[last].hist = {ag[last].hist, "S"};
       end
     end
+  endfunction
+
+  // DC2 outcome of an SC (last pipe): DcHit with sc_fail as the reservation model expects, a
+  // DcMiss on an MSHR refilling the line, or a conflict; it never allocates (no DcNoMshr).
+  function void sc_outcome(u64 now, dc_rsp_t r);
+    dc_tb_op op;
+    bit      exp_ok;
+    op = dc2[last];
+    unique case (r.status)
+      DcHit: begin
+        exp_ok = rf.sc_outcome(op.addr);
+        op.sc_fail = r.sc_fail;
+        if (r.sc_fail != !exp_ok) begin
+          sb.fail($sformatf(
+                  "SC sc_fail %b, reservation model expects %s: %s",
+                  r.sc_fail,
+                  exp_ok ? "success" : "failure",
+                  op.describe()
+                  ));
+        end
+        if (exp_ok) begin
+          rf.store(op.addr, op.be, op.wdata);
+          op.state = StWritten;
+          sb.sc_ok++;
+        end else begin
+          rf.touched[op.addr>>6] = 1'b1;
+          op.state = StDone;
+          op.done_cycle = now;
+          sb.sc_failed++;
+        end
+      end
+      DcMiss: begin
+        // reached DC2 without a port conflict: the reservation is cleared
+        void'(rf.sc_outcome(op.addr));
+        op.state = StWaitMshr;
+        op.mshr  = int'(r.mshr_idx);
+      end
+      DcNoMshr:
+      sb.fail($sformatf("SC answered DcNoMshr (an SC allocates nothing): %s", op.describe()));
+      default: begin
+        op.state = StReady;
+        sb.conflicts++;
+      end
+    endcase
   endfunction
 
   function void device_response(u64 now, dc_dev_rsp_t r);
@@ -464,7 +553,7 @@ class dc_tb_lsu;
     while (rob.size() != 0 && n < 4) begin
       dc_tb_op h;
       h = rob[0];
-      if (h.kind == TbLoad) begin
+      if (h.kind == TbLoad || h.kind == TbLr || h.kind == TbSc) begin
         if (h.state != StDone) break;
         foreach (lq[i]) begin
           if (lq[i] == h) begin

@@ -19,6 +19,7 @@ class dc_tb_op;
   u64          ag_cycle;  // AG cycle of the current pass
   u64          done_cycle;
   int          passes;
+  bit          sc_fail;  // store-conditional: sc_fail of its DcHit response
   string       hist;  // outcome of each pass, for failure reports
 
   function new(int unsigned seq, op_kind_e kind, u64 addr, int size, u64 data);

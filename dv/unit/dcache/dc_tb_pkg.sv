@@ -36,7 +36,9 @@ package dc_tb_pkg;
     TbLoad,
     TbStore,
     TbDevLoad,
-    TbDevStore
+    TbDevStore,
+    TbLr,  // load-reserved: a load that sets the reservation on a hit
+    TbSc  // store-conditional: written only while the reservation holds
   } op_kind_e;
 
   typedef enum int {

@@ -2,7 +2,8 @@
 // program order when it is generated; drained is the image the cache must hold (stores whose
 // DC3 write has happened, in drain order, which is program order); dev is device space, updated
 // by every device store that the device accepts. After a reset the images restart from the AXI
-// memory (dirty lines of the cache are lost with the reset).
+// memory (dirty lines of the cache are lost with the reset). It also holds the LR/SC
+// reservation the cache must keep.
 class dc_tb_ref;
   dc_tb_image arch;
   dc_tb_image drained;
@@ -28,7 +29,31 @@ class dc_tb_ref;
     dev.write(addr, be, wdata);
   endfunction
 
+  // LR/SC reservation (doc/units/dcache.rst, LR/SC reservation): an LR hit reserves its
+  // address; an SC succeeds only on the reserved address while the reservation holds, and every
+  // SC that reaches DC2 without a port conflict clears it; evicting the reserved line clears it.
+  // The test reports the evictions it causes (it fills the set with other lines).
+  bit resv_valid;
+  u64 resv_addr;
+
+  function void lr_hit(u64 addr);
+    resv_valid = 1'b1;
+    resv_addr  = addr;
+  endfunction
+
+  function bit sc_outcome(u64 addr);
+    bit ok;
+    ok = resv_valid && resv_addr == addr;
+    resv_valid = 1'b0;
+    return ok;
+  endfunction
+
+  function void evicted(u64 addr);
+    if (resv_valid && (resv_addr >> 6) == (addr >> 6)) resv_valid = 1'b0;
+  endfunction
+
   function void resync(dc_tb_image axi_mem, dc_tb_image dev_mem);
+    resv_valid = 1'b0;
     arch.copy(axi_mem);
     drained.copy(axi_mem);
     dev.copy(dev_mem);

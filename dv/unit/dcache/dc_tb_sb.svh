@@ -3,7 +3,8 @@
 // against the architectural image; every write-back line against the drained image; MSHR
 // merging (a miss on a line whose refill is outstanding waits on that refill's MSHR); poison
 // and ECC flags; err_o events against the injected faults; bus_err_irq_o against the error
-// responses given; and the final AXI memory against the architectural image.
+// responses given to write-backs (device store errors come back on the device response); and
+// the final AXI memory against the architectural image.
 class dc_tb_sb;
   dc_tb_ref rf;
   dc_tb_axi_slave refill;  // for the merge check (AR ID is the MSHR index)
@@ -21,7 +22,8 @@ class dc_tb_sb;
   // Counters
   int unsigned loads_checked, poisoned_hits, ecc_err_hits, misses, merges, nomshr, conflicts;
   int unsigned drains, drain_misses, drain_bypass, writebacks, wb_err, wbb_hits, dev_ops;
-  int unsigned err_events, irq_expected, irq_seen, kills, bank_pairs;
+  int unsigned err_events, irq_expected, irq_seen, kills, bank_pairs, dev_wr_err;
+  int unsigned lr_hits, sc_ok, sc_failed, cleans;
   u64 now;
 
   function new(dc_tb_ref rf);
@@ -206,6 +208,9 @@ class dc_tb_sb;
              wb_err, wbb_hits, poisoned_hits);
     $display("    device ops %0d, err_o events %0d, bus_err_irq pulses %0d of %0d expected,",
              dev_ops, err_events, irq_seen, irq_expected);
-    $display("    same-bank different-set pairs in DC2 %0d", bank_pairs);
+    $display("    same-bank different-set pairs in DC2 %0d, device store errors %0d,", bank_pairs,
+             dev_wr_err);
+    $display("    LR hits %0d, SC done %0d, SC failed %0d, clean sweeps %0d", lr_hits, sc_ok,
+             sc_failed, cleans);
   endfunction
 endclass

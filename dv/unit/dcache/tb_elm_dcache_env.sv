@@ -4,8 +4,9 @@
 // Plusargs: +test=random|directed|stream, +seed=N (stimulus, latencies, faults),
 //   +cycles=N (random traffic length), +resets=N (resets in the middle of traffic),
 //   +flips=N (single-bit data faults injected during random traffic), +lat=N (largest AXI
-//   latency), +ready=P (AXI ready percentage), +drain_wait_fill=1 (store drains wait for a
-//   refill of their line to complete instead of writing through the MSHR).
+//   latency), +ready=P (AXI ready percentage), +drain_wait_fill=1 (a store drain does not
+//   start while a refill of its line is on the bus), +cleans=N (clean sweeps at random points
+//   of the random traffic, each on a quiet cache).
 // Timing: inputs are driven at the falling clock edge, outputs and handshakes are sampled one
 //   time unit before the rising edge; the test flow acts one unit after the rising edge.
 // Ends with PASS as the last line, or $fatal with the first mismatch.
@@ -50,6 +51,8 @@ module tb_elm_dcache_env #(
   // verilator lint_on UNUSEDSIGNAL
   logic           bus_err_irq;
   array_err_t     err;
+  logic           clean_req;
+  logic           clean_done;
 
   elm_dcache #(
       .Cfg(Cfg)
@@ -60,6 +63,8 @@ module tb_elm_dcache_env #(
       .dc_kill_i       (dc_kill),
       .dc_rsp_o        (dc_rsp),
       .dc_status_o     (dc_status),
+      .clean_req_i     (clean_req),
+      .clean_done_o    (clean_done),
       .dev_req_i       (dev_req),
       .dev_ready_o     (dev_ready),
       .dev_rsp_o       (dev_rsp),
@@ -120,7 +125,7 @@ module tb_elm_dcache_env #(
   // Testbench objects
   // ---------------------------------------------------------------------------------------------
   string test_name;
-  int unsigned seed, cycles, resets, flips, lat, ready, drain_wait_fill;
+  int unsigned seed, cycles, resets, flips, lat, ready, drain_wait_fill, cleans;
   dc_tb_rng   rng;
   dc_tb_image axi_mem;
   dc_tb_image dev_mem;
@@ -132,7 +137,13 @@ module tb_elm_dcache_env #(
   u64       now = 0;
   bit       in_reset = 1'b1;
   bit       running = 1'b0;
-  u64       flipped         [u64];  // (set, bank, way) already given a fault
+  u64       flipped               [u64];  // (set, bank, way) already given a fault
+
+  // Clean request of the test flow, the request of the previous cycle, and the cycles
+  // clean_done_o was seen high
+  bit       clean_on = 1'b0;
+  logic     clean_req_prev = 1'b0;
+  u64       clean_done_cycles = 0;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -142,6 +153,7 @@ module tb_elm_dcache_env #(
     if (!$value$plusargs("flips=%d", flips)) flips = 0;
     if (!$value$plusargs("lat=%d", lat)) lat = 40;
     if (!$value$plusargs("ready=%d", ready)) ready = 70;
+    if (!$value$plusargs("cleans=%d", cleans)) cleans = 0;
     if (!$value$plusargs("dbg_line=%h", dbg_line)) dbg_line = '1;
     rng = new(u64'(seed));
     axi_mem = new(64'h0A11_0000_0000_0001);
@@ -177,6 +189,7 @@ module tb_elm_dcache_env #(
   dc_dev_req_t t_dev;
 
   initial begin
+    clean_req = 1'b0;
     dc_req = '0;
     dc_kill = '0;
     dev_req = '0;
@@ -188,6 +201,7 @@ module tb_elm_dcache_env #(
     forever begin
       @(negedge clk);
       if (in_reset) begin
+        clean_req = 1'b0;
         dc_req = '0;
         dc_kill = '0;
         dev_req = '0;
@@ -200,7 +214,8 @@ module tb_elm_dcache_env #(
           dc_req[p]  = t_req[p];
           dc_kill[p] = t_kill[p];
         end
-        dev_req = t_dev;
+        dev_req   = t_dev;
+        clean_req = clean_on;
         refill_axi.drive(now, refill_rsp);
         wb_axi.drive(now, wb_rsp);
         dev_axi.drive(now, dev_axi_rsp);
@@ -217,6 +232,12 @@ module tb_elm_dcache_env #(
         lsu.sample(now, t_rsp, dc_status, dev_ready, dev_rsp, dev_req);
         if (err.valid) sb.on_err(err);
         if (bus_err_irq) sb.irq_seen++;
+        // clean_done_o may lag the request's fall by one cycle (a registered state)
+        if (clean_done) begin
+          clean_done_cycles++;
+          if (!clean_req && !clean_req_prev) sb.fail("clean_done_o without a clean request");
+        end
+        clean_req_prev = clean_req;
         if (snoop_rsp.rsp_valid) sb.fail("snoop response without a snoop request");
         if (!lsu.idle() && now - lsu.last_progress > WatchdogCycles) begin
           $display("%s", lsu.dump());
@@ -277,6 +298,63 @@ module tb_elm_dcache_env #(
       end
     end
     step(4);
+  endtask
+
+  // Clean sweep (FENCE.I) on a quiet cache: clean_req_i held until clean_done_o. When it is
+  // done every B response has been received, and the AXI memory equals the architectural image
+  // of every line stored to. clean_wbs counts the write-backs the sweep made.
+  int unsigned clean_wbs;  // write-backs of the last clean sweep
+
+  task automatic do_clean(string what);
+    u64 t0;
+    int unsigned wb0;
+    wait_idle({what, ": before the clean sweep"});
+    wb0 = sb.writebacks;
+    clean_done_cycles = 0;
+    t0 = now;
+    clean_on = 1'b1;
+    while (clean_done_cycles == 0) begin
+      step();
+      if (!lsu.idle()) sb.fail({what, ": lookup traffic during the clean sweep"});
+      if (now - t0 > 200000) begin
+        sb.fail($sformatf(
+                "%s: clean_done_o not raised %0d cycles after clean_req_i (WBB path idle %b)",
+                what,
+                now - t0,
+                wb_axi.idle()
+                ));
+      end
+    end
+    // clean_done_o was sampled before this edge: the B responses it waits for are all taken
+    if (!wb_axi.idle()) begin
+      sb.fail($sformatf("%s: clean_done_o with write-backs still waiting for B", what));
+    end
+    // ... and every write-back has landed: memory is checked in the cycle of clean_done_o
+    sb.final_compare(axi_mem);
+    clean_on  = 1'b0;
+    clean_wbs = sb.writebacks - wb0;
+    sb.cleans++;
+    $display("[%0d] %s: clean sweep done in %0d cycles, %0d write-backs", now, what, now - t0,
+             clean_wbs);
+    // the write-back buffer was empty: no write-back follows the done
+    step(8);
+    if (!wb_axi.idle() || sb.writebacks != wb0 + clean_wbs) begin
+      sb.fail($sformatf("%s: write-back traffic after clean_done_o", what));
+    end
+  endtask
+
+  // Eviction sweep after a clean sweep: no dirty line was left, so nothing is written back.
+  task automatic sweep_after_clean(string what);
+    int unsigned wb0;
+    wb0 = sb.writebacks;
+    sweep(touched_sets());
+    if (sb.writebacks != wb0) begin
+      sb.fail($sformatf(
+              "%s: %0d lines written back by an eviction sweep after the clean sweep",
+              what,
+              sb.writebacks - wb0
+              ));
+    end
   endtask
 
   // Loads of 3 x ways clean lines into each set given: every dirty line there is written back.
@@ -350,9 +428,13 @@ module tb_elm_dcache_env #(
   task automatic test_random();
     u64 reset_at[$];
     u64 flip_at [$];
+    u64 clean_at[$];
     u64 t0;
     for (int i = 0; i < int'(resets); i++)
       reset_at.push_back(u64'(rng.range(cycles / 5, cycles * 4 / 5)));
+    for (int i = 0; i < int'(cleans); i++)
+      clean_at.push_back(u64'(rng.range(cycles / 10, cycles * 9 / 10)));
+    clean_at.sort();
     for (int i = 0; i < int'(flips); i++) flip_at.push_back(u64'(rng.range(100, cycles)));
     reset_at.sort();
     gen.random_on = 1'b1;
@@ -364,6 +446,12 @@ module tb_elm_dcache_env #(
         $display("[%0d] reset in the middle of traffic (%0d operations in flight)", now,
                  lsu.rob.size());
         do_reset(rng.range(1, 4));
+      end
+      if (clean_at.size() != 0 && now - t0 >= clean_at[0]) begin
+        void'(clean_at.pop_front());
+        gen.random_on = 1'b0;
+        do_clean("clean sweep in random traffic");
+        gen.random_on = 1'b1;
       end
       foreach (flip_at[i]) begin
         if (now - t0 == flip_at[i]) begin
@@ -385,7 +473,10 @@ module tb_elm_dcache_env #(
     gen.random_on = 1'b0;
     wait_idle("end of random traffic");
     sb.report("random traffic");
-    sweep(touched_sets());
+    // FENCE.I clean sweep: memory equals the reference without any eviction, and an eviction
+    // sweep afterwards finds no dirty line
+    do_clean("clean sweep after random traffic");
+    sweep_after_clean("random traffic");
     sb.final_compare(axi_mem);
     check_counts();
   endtask
@@ -401,19 +492,119 @@ module tb_elm_dcache_env #(
     end
     if (sb.irq_seen != sb.irq_expected) begin
       sb.fail($sformatf(
-              "bus_err_irq_o pulsed %0d cycles, %0d error responses to writes",
+              "bus_err_irq_o pulsed %0d cycles, %0d error responses to write-backs",
               sb.irq_seen,
               sb.irq_expected
               ));
     end
   endfunction
 
+  // Loads of 3 x ways other lines into the set of addr: every line there is evicted.
+  task automatic evict_set_of(u64 addr);
+    for (int unsigned k = 0; k < 3 * NumWays; k++) begin
+      gen.push(TbLoad, SweepBase + 64'(k) * 4096 + (addr & 64'hfc0), 3, 0);
+    end
+    wait_idle("eviction of a set");
+    rf.evicted(addr);
+  endtask
+
+  // One SC in a quiet cache: the reservation model gives the expected sc_fail (checked in the
+  // LSU model); here the test also checks the outcome it planned and that nothing was refilled.
+  task automatic run_sc(u64 addr, u64 data, bit exp_fail, string what);
+    dc_tb_op     op;
+    int unsigned rd0;
+    rd0 = refill_axi.reads_done;
+    run_op(TbSc, addr, 3, data, op);
+    if (op.state != StDone || op.sc_fail != exp_fail) begin
+      sb.fail($sformatf(
+              "SC, %s: %s, sc_fail %b, expected %b: %s",
+              what,
+              op.state.name(),
+              op.sc_fail,
+              exp_fail,
+              op.describe()
+              ));
+    end
+    if (exp_fail && refill_axi.reads_done != rd0) begin
+      sb.fail($sformatf("SC, %s: a failing SC refilled a line: %s", what, op.describe()));
+    end
+    $display("[%0d] SC, %s: sc_fail %b as expected", now, what, op.sc_fail);
+  endtask
+
+  // LR reservation, SC success and failure (other address, no reservation, evicted line).
+  task automatic lr_sc_directed();
+    dc_tb_op op;
+    u64 x;
+    x = DirBase + 64'h40000 + 64'(20) * 64 + 16;
+    run_op(TbLoad, x, 3, 0, op);
+    run_op(TbLr, x, 3, 0, op);
+    if (op.state != StDone || op.passes != 1)
+      sb.fail($sformatf("LR did not hit: %s", op.describe()));
+    run_sc(x, 64'h5c5c_0000_1111_2222, 1'b0, "reserved address");
+    run_op(TbLoad, x, 3, 0, op);
+    run_sc(x, 64'h5c5c_0000_3333_4444, 1'b1, "no reservation (the last SC cleared it)");
+    run_op(TbLr, x, 3, 0, op);
+    run_sc(x + 8, 64'h5c5c_0000_5555_6666, 1'b1, "other address of the reserved line");
+    run_sc(x, 64'h5c5c_0000_7777_8888, 1'b1, "after a failed SC (reservation cleared)");
+    run_op(TbLr, x, 3, 0, op);
+    evict_set_of(x);
+    run_sc(x, 64'h5c5c_0000_9999_aaaa, 1'b1, "reserved line evicted");
+    run_op(TbLr, x, 3, 0, op);
+    run_op(TbLr, x, 3, 0, op);
+    run_sc(x, 64'h5c5c_0000_bbbb_cccc, 1'b0, "line refilled and reserved again");
+    run_op(TbLoad, x, 3, 0, op);
+    if (sb.sc_ok < 2 || sb.sc_failed < 4 || sb.lr_hits < 4) begin
+      sb.fail("LR/SC: not every planned outcome was observed");
+    end
+  endtask
+
+  // Clean sweep: dirty lines in two sets (no more than the ways), the sweep writes each back,
+  // the lines stay valid (loads hit without refill), and no dirty line is left.
+  task automatic clean_directed();
+    dc_tb_op op;
+    u64      a  [$];
+    int unsigned rd0, irq0;
+    for (int unsigned k = 0; k < NumWays; k++) begin
+      int unsigned word;
+      word = k % LineWords;
+      a.push_back(DirBase + 64'h50000 + 64'(k) * 4096 + 64'(33) * 64 + 64'(word) * 8);
+    end
+    a.push_back(DirBase + 64'h58000 + 64'(34) * 64 + 40);
+    // a dirty line in the last set: its write-back is the last of the sweep, so clean_done_o
+    // must wait for its B response
+    a.push_back(DirBase + 64'h5c000 + 64'(63) * 64 + 16);
+    // a dirty line whose write-back is answered SLVERR: the one bus_err_irq_o pulse
+    a.push_back(ErrBase + 64'(35) * 64 + 8);
+    foreach (a[i]) run_op(TbStore, a[i], 3, 64'hc1ea_0000_0000_0000 | 64'(i), op);
+    irq0 = sb.irq_seen;
+    do_clean("directed clean sweep");
+    if (sb.irq_seen != irq0 + 1) begin
+      sb.fail($sformatf(
+              "bus_err_irq_o pulsed %0d cycles for one write-back error", sb.irq_seen - irq0));
+    end
+    if (clean_wbs < a.size()) begin
+      sb.fail($sformatf(
+              "clean sweep wrote back %0d lines, %0d lines were dirty", clean_wbs, a.size()));
+    end
+    rd0 = refill_axi.reads_done;
+    foreach (a[i]) begin
+      run_op(TbLoad, a[i], 3, 0, op);
+      if (op.passes != 1 || op.hist.substr(0, 1) != "Hi") begin
+        sb.fail($sformatf("line not valid after the clean sweep: %s", op.describe()));
+      end
+    end
+    if (refill_axi.reads_done != rd0) sb.fail("the clean sweep invalidated lines (refills)");
+    $display("[%0d] lines stay valid after the clean sweep", now);
+    sweep_after_clean("directed");
+    sb.final_compare(axi_mem);
+  endtask
+
   task automatic test_directed();
     dc_tb_op op;
     u64 a, b, cl;
     int unsigned sa, sb_set, sc, r1, r2, r3, tb;
     logic [NumWays-1:0] all_ways;
-    int unsigned wbs;
+    int unsigned wbs, irq0, dwe;
     all_ways = '1;
     sb.err_random = 1'b0;
     refill_axi.lat_max = 12;
@@ -507,9 +698,14 @@ module tb_elm_dcache_env #(
     run_op(TbDevStore, DevBase + 16 + 4, 2, 64'h1234_5678, op);
     run_op(TbDevLoad, DevBase + 16 + 4, 2, 0, op);
     run_op(TbDevLoad, DevBase + 8, 3, 0, op);
+    irq0 = sb.irq_seen;
+    dwe  = sb.dev_wr_err;
     run_op(TbDevStore, DevSlvErr + 2, 1, 64'h55aa, op);
     run_op(TbDevLoad, DevDecErr + 8, 3, 0, op);
     run_op(TbDevStore, DevDecErr + 1, 0, 64'h7, op);
+    // the two error stores came back on the device response (checked there), not as interrupts
+    if (sb.dev_wr_err != dwe + 2) sb.fail("device store error responses not given by the bus");
+    if (sb.irq_seen != irq0) sb.fail("bus_err_irq_o pulsed for a device store error");
     $display("[%0d] device loads and stores with OKAY, SLVERR and DECERR checked", now);
     // MSHR and write-back buffer exhaustion: more misses at once than MSHRs
     for (int unsigned k = 0; k < 2 * NumMshrs + 4; k++) begin
@@ -519,6 +715,8 @@ module tb_elm_dcache_env #(
     // Final image of everything stored so far
     sweep(touched_sets());
     sb.final_compare(axi_mem);
+    lr_sc_directed();
+    clean_directed();
     // Tag parity error on a dirty line: uncorrectable (the line's data is lost)
     cl = DirBase + 64'h30000 + 64'(sc) * 64;
     run_op(TbLoad, cl, 3, 0, op);
@@ -533,7 +731,7 @@ module tb_elm_dcache_env #(
     sb.report("directed");
     if (sb.irq_seen != sb.irq_expected) begin
       sb.fail($sformatf(
-              "bus_err_irq_o pulsed %0d cycles, %0d error responses to writes",
+              "bus_err_irq_o pulsed %0d cycles, %0d error responses to write-backs",
               sb.irq_seen,
               sb.irq_expected
               ));
