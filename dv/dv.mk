@@ -3,10 +3,10 @@
 #   make sw                   build every test program and its Spike reference trace
 #   make run PROG=x.elf CFG=application|management
 #                             one program: cycles, retired instructions, IPC, Spike verdict
-# Variables: BUILD_DIR (default build/dv), DV_JOBS (parallel tests, default 2), SPIKE (default
+# Variables: BUILD_DIR (default build/dv), DV_JOBS (parallel tests, default nproc), SPIKE (default
 # /opt/elm-venv/bin/spike), RISCV_CC (default riscv64-unknown-elf-gcc), DV_PYTHON (python3).
 BUILD_DIR ?= build/dv
-DV_JOBS ?= 2
+DV_JOBS ?= $(shell nproc)
 DV_PYTHON ?= python3
 CFG ?= application
 DV_RUNNER := BUILD_DIR=$(abspath $(BUILD_DIR)) $(DV_PYTHON) dv/scripts/run_tests.py
