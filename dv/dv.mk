@@ -1,7 +1,7 @@
 # dv/dv.mk: make targets of the verification environment, included by the top-level Makefile.
 #   make test                 unit tests and top-level tests, both configurations
 #   make sw                   build every test program and its Spike reference trace
-#   make run PROG=x.elf CFG=application|management
+#   make run [PROG=x.elf|x.c|x.S] [CFG=application|management]
 #                             one program: cycles, retired instructions, IPC, Spike verdict
 # Variables: BUILD_DIR (default build/dv), DV_JOBS (parallel tests, default nproc), SPIKE (default
 # /opt/elm-venv/bin/spike), RISCV_CC (default riscv64-unknown-elf-gcc), DV_PYTHON (python3).
@@ -19,6 +19,7 @@ test:
 sw:
 	$(DV_RUNNER) --sw-only
 
+# Default program: the integer sort-and-hash benchmark (a .c or .S source is compiled first).
+PROG ?= dv/tests/cases/bench_sort_hash.c
 run:
-	@test -n "$(PROG)" || { echo "usage: make run PROG=file.elf CFG=application|management"; exit 1; }
 	$(DV_RUNNER) --run $(PROG) --cfg $(CFG)

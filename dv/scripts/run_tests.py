@@ -488,11 +488,16 @@ def main():
 
 
 def run_one(elf, cfg):
+    """Run one program: an ELF, or a C or assembly source that is compiled first."""
     try:
-        elf = os.path.abspath(elf)
-        if not os.path.exists(elf):
-            raise Fail(f"missing {elf}")
-        ref = spike_reference(elf)
+        if elf.endswith((".c", ".S")):
+            elf, ref = build_program(os.path.splitext(os.path.basename(elf))[0],
+                                     os.path.abspath(elf))
+        else:
+            elf = os.path.abspath(elf)
+            if not os.path.exists(elf):
+                raise Fail(f"missing {elf}")
+            ref = spike_reference(elf)
         binary = tb_binary("tb_elm_core", cfg)
         log = os.path.splitext(elf)[0] + f".{cfg}.log"
         rc = run([binary] + SIM_ARGS + [f"+elf={elf}", f"+ref={ref}"], log, SIM_TIMEOUT,
