@@ -33,14 +33,15 @@ Features not built yet
 Tests that fail
 ---------------
 
-- ``smode_kernel``, ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``, ``sv39_sfence`` (both
-  configurations): every retired instruction matches Spike, but the memory scoreboard keys
-  its image by the virtual address on the retire trace, so a physical page reached through
-  two virtual addresses is reported as a stale load. The trace carries no physical address.
 - ``fault_lost_read``, ``fault_late_read`` (both), ``fault_lost_walk`` (Application): the
-  dropped read becomes a precise load access fault, but more than 128 cycles after the
-  programmed 256-cycle bus response timeout.
-- ``fault_lost_walk`` (Management): no load access fault after a dropped page-walk read.
+  dropped read becomes a precise load access fault 8 to 25 cycles after the programmed
+  256-cycle bus response timeout expires, but the program reads the trap cycle in its C trap
+  hook, after a cold I-cache fetch of the handler (150 to 240 cycles under random AXI
+  timing), and its window of timeout + 128 cycles is exceeded. The test's measurement is at
+  fault, not the core; it stays listed until the program measures the trap itself.
+- ``fault_lost_walk`` (Management): a speculative walk of a younger load reads the page-table
+  line first (critical word first at another address of the line), and the testbench drops
+  only a read of the exact address, so no read is dropped and no fault is raised.
 
 Targets not met or not measured
 -------------------------------
@@ -54,8 +55,8 @@ All figures are measured by ``make test`` in the Application configuration.
   finished at the time of writing; no timing figure exists. The data micro-TLB is looked up
   in the address-generation stage together with the address add and PMP check, estimated at
   about 3.4 ns against the 2.5 ns cycle; the physical page has to move to the next stage.
-- CI run time: ``make test`` takes about 20 minutes on this machine (the aim is ten); most of
-  it is Verilator builds of the two core testbenches and the unit benches.
+- CI run time: ``.ci/run`` took 26 minutes on this machine while other builds ran (the aim is
+  ten); most of it is Verilator builds of the two core testbenches and the unit benches.
 
 Design choices that depart from a rule
 --------------------------------------

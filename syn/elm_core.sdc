@@ -15,7 +15,8 @@ create_clock -name clk_ref  -period $ref_period  [get_ports clk_ref_i]
 # synchronizers (elm_sync, elm_pulse_sync, elm_handshake_sync).
 set_clock_groups -asynchronous -group {clk_core} -group {clk_ref}
 
-set core_inputs [remove_from_collection [all_inputs] [get_ports {clk_i clk_ref_i rst_ref_ni}]]
-set_input_delay  [expr {$core_period * $io_pct}] -clock clk_core $core_inputs
+# Every input but the clocks is timed against the core clock; rst_ref_ni is then timed against
+# the reference clock (the later set_input_delay on that port replaces the first).
+set_input_delay  [expr {$core_period * $io_pct}] -clock clk_core [all_inputs -no_clocks]
 set_output_delay [expr {$core_period * $io_pct}] -clock clk_core [all_outputs]
 set_input_delay  [expr {$ref_period * $io_pct}]  -clock clk_ref  [get_ports rst_ref_ni]
