@@ -4,13 +4,36 @@
 // builds a second image from the reference trace's stores; at the end of the test compares
 // the two images, and the AXI memory against the shadow where the caches have been written
 // back. Device space is not checked (HTIF and report words change outside the program).
+// Both images are kept by physical address: every retired access is translated by an Sv39
+// walk over the image it reads or writes (satp, MPRV, MPP, SUM and MXR of the retiring
+// instruction, given by set_context); an access whose walk faults is skipped and counted.
 class elm_mem_sb;
-  elm_tb_mem       shadow;
-  elm_tb_mem       ref_img;
-  longint unsigned ram_base      = 64'h8000_0000;
-  longint unsigned ram_size      = 64'h8000_0000;
-  int unsigned     loads_checked = 0;
-  int unsigned     errors        = 0;
+  elm_tb_mem              shadow;
+  elm_tb_mem              ref_img;
+  longint unsigned        ram_base      = 64'h8000_0000;
+  longint unsigned        ram_size      = 64'h8000_0000;
+  int unsigned            loads_checked = 0;
+  int unsigned            errors        = 0;
+  // Translation context of the instructions retiring now (set_context).
+  bit                     ctx_sv39      = 1'b0;
+  bit              [43:0] ctx_root_ppn  = '0;
+  bit                     ctx_mprv      = 1'b0;
+  bit              [ 1:0] ctx_mpp       = 2'd3;
+  bit                     ctx_sum       = 1'b0;
+  bit                     ctx_mxr       = 1'b0;
+  // Accesses by kind of address: physical (bare or M-mode), translated, skipped.
+  int unsigned            n_phys        = 0;
+  int unsigned            n_virt        = 0;
+  int unsigned            n_skip        = 0;
+  int unsigned            ref_applied   = 0;
+  int unsigned            ref_skip      = 0;
+
+  localparam bit [1:0] PrivU = 2'd0;
+  localparam bit [1:0] PrivS = 2'd1;
+  localparam bit [1:0] PrivM = 2'd3;
+  localparam int unsigned PageBits = 12;
+  localparam int unsigned VpnBits = 9;
+  localparam int unsigned Levels = 3;
 
   function new(elm_tb_mem elf_image);
     shadow  = new();
@@ -63,14 +86,88 @@ class elm_mem_sb;
     end
   endfunction
 
+  function void set_context(bit sv39, bit [43:0] root_ppn, bit mprv, bit [1:0] mpp, bit sum,
+                            bit mxr);
+    ctx_sv39     = sv39;
+    ctx_root_ppn = root_ppn;
+    ctx_mprv     = mprv;
+    ctx_mpp      = mpp;
+    ctx_sum      = sum;
+    ctx_mxr      = mxr;
+  endfunction
+
+  // Physical address of a data access of n bytes at va by an instruction at privilege priv, by
+  // the Sv39 walk of the privileged specification over img (no hardware A/D update: a leaf
+  // with A = 0, or D = 0 for a store, faults). Returns 0 when the walk faults, when a page
+  // table entry lies outside RAM, or when the access crosses a page (then it is not checked).
+  function bit translate(elm_tb_mem img, bit [63:0] va, bit [1:0] priv, bit store, int unsigned n,
+                         output bit [63:0] pa, output bit virt);
+    bit [1:0] eff = (ctx_mprv && priv == PrivM) ? ctx_mpp : priv;
+    bit [63:0] a = 64'(ctx_root_ppn) << PageBits;
+    // The walk reads V R W X U A D and the PPN; G, RSW and the upper reserved bits do not
+    // change the address.
+    // verilator lint_off UNUSEDSIGNAL
+    bit [63:0] pte = '0;
+    // verilator lint_on UNUSEDSIGNAL
+    int level;
+    pa   = va;
+    virt = 1'b0;
+    if (!ctx_sv39 || eff == PrivM) return 1'b1;
+    virt = 1'b1;
+    if (va[63:39] != {25{va[38]}}) return 1'b0;
+    if (n != 0 && 64'(va[PageBits-1:0]) + 64'(n) > (64'd1 << PageBits)) return 1'b0;
+    for (level = Levels - 1; level >= 0; level--) begin
+      bit [63:0] pte_addr = a + 64'(va[PageBits+VpnBits*level+:VpnBits]) * 8;
+      if (!in_ram(pte_addr)) return 1'b0;
+      pte = img.read64(pte_addr);
+      if (!pte[0] || (!pte[1] && pte[2])) return 1'b0;  // V = 0, or W without R
+      if (pte[1] || pte[3]) break;  // leaf: R or X
+      a = 64'(pte[53:10]) << PageBits;
+    end
+    if (level < 0) return 1'b0;
+    // Permissions: U pages from U mode, from S mode only with SUM; R (or X with MXR); W.
+    if (eff == PrivU && !pte[4]) return 1'b0;
+    if (eff == PrivS && pte[4] && !ctx_sum) return 1'b0;
+    if (store ? !pte[2] : !(pte[1] || (ctx_mxr && pte[3]))) return 1'b0;
+    if (!pte[6] || (store && !pte[7])) return 1'b0;  // A, D
+    // A superpage's low PPN fields must be zero; they are replaced by the virtual address.
+    if (level > 0 && (64'(pte[10+:VpnBits*2]) & ((64'd1 << (VpnBits * level)) - 1)) != 0)
+      return 1'b0;
+    pa = 64'(pte[53:10]) << PageBits;
+    pa = (pa & ~((64'd1 << (PageBits + VpnBits * level)) - 1)) |
+        (va & ((64'd1 << (PageBits + VpnBits * level)) - 1));
+    return 1'b1;
+  endfunction
+
+  // Only the opcode and funct5 fields tell an AMO or SC from LR.
+  // verilator lint_off UNUSEDSIGNAL
+  static function bit is_amo_or_sc(bit [31:0] i);
+    return i[1:0] == 2'b11 && i[6:0] == 7'h2f && i[31:27] != 5'b00010;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Check one trace entry; returns 1 on an error.
   function bit check(elm_retire_t d);
     int unsigned bytes;
     bit sext;
     bit nanbox;
     bit err = 1'b0;
+    bit [63:0] pa;
+    bit virt;
     if (d.trap) return 1'b0;
     load_kind(d.insn, bytes, sext, nanbox);
+    if (d.mem_kind != 0) begin
+      int unsigned n = d.mem_kind[1] ? d.mem_bytes : bytes;
+      if (!translate(
+              shadow, d.mem_addr, d.priv, d.mem_kind[1] || is_amo_or_sc(d.insn), n, pa, virt
+          )) begin
+        n_skip++;
+        return 1'b0;
+      end
+      if (virt) n_virt++;
+      else n_phys++;
+      d.mem_addr = pa;
+    end
     if (bytes != 0 && d.rd_kind != 0 && !(d.rd_kind == 1 && d.rd == 0)) begin
       if (!d.mem_kind[0] && !d.mem_kind[1]) begin
         $display("MEMORY SCOREBOARD: load at pc %h without an address on the trace", d.pc);
@@ -97,10 +194,28 @@ class elm_mem_sb;
     return err;
   endfunction
 
-  function void apply_ref(elm_retire_t e);
-    if (!e.trap && e.mem_kind[1] && in_ram(e.mem_addr)) begin
-      ref_img.write_bytes(e.mem_addr, e.mem_data, e.mem_bytes);
+  // Apply the stores of the reference entries q[ref_applied .. upto-1], in order, each
+  // translated over the reference image with its own privilege and the current context.
+  function void apply_ref(const ref elm_retire_t q[$], input int unsigned upto);
+    bit [63:0] pa;
+    // The reference stores are not counted by kind of address.
+    // verilator lint_off UNUSEDSIGNAL
+    bit virt;
+    // verilator lint_on UNUSEDSIGNAL
+    for (; ref_applied < upto && ref_applied < q.size(); ref_applied++) begin
+      elm_retire_t e = q[ref_applied];
+      if (!e.trap && e.mem_kind[1]) begin
+        if (!translate(ref_img, e.mem_addr, e.priv, 1'b1, e.mem_bytes, pa, virt)) ref_skip++;
+        else if (in_ram(pa)) ref_img.write_bytes(pa, e.mem_data, e.mem_bytes);
+      end
     end
+  endfunction
+
+  function void report();
+    $display("memory scoreboard: %0d physical and %0d translated accesses, %0d skipped %s", n_phys,
+             n_virt, n_skip, "(walk faults or page crossings)");
+    $display("memory scoreboard: %0d reference stores skipped (walk faults or page crossings)",
+             ref_skip);
   endfunction
 
   // Compare two images over every doubleword either holds in RAM; returns the mismatches.

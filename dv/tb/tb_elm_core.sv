@@ -304,7 +304,6 @@ module tb_elm_core #(
         $display("tb: reference trace %s unusable", ref_path);
         fails++;
       end
-      foreach (commit_sb.ref_q[i]) mem_sb.apply_ref(commit_sb.ref_q[i]);
     end
     $display("tb: %s configuration, %s, AXI seed %0d%s", CfgName, elf, seed,
              rnd != 0 ? ", random timing" : "");
@@ -325,7 +324,6 @@ module tb_elm_core #(
     mem_sb = new(image);
     mem_sb.ram_base = 64'(Cfg.mem_base);
     mem_sb.ram_size = 64'(Cfg.mem_size);
-    if (compare) foreach (commit_sb.ref_q[i]) mem_sb.apply_ref(commit_sb.ref_q[i]);
     commit_sb.ref_idx = 0;
     commit_sb.dut_hist.delete();
     u_htif.console = "";
@@ -384,7 +382,27 @@ module tb_elm_core #(
     return r;
   endfunction
 
+  // Translation context of the memory scoreboard. The trace follows retirement by one cycle
+  // and a CSR write (or a trap or xRET) takes effect at the edge that ends its retire cycle, so
+  // the CSR state sampled one edge earlier is the one the instructions on the trace executed
+  // with; the instructions after a CSR write retire later (it flushes the pipeline).
+  bit        vm_sv39_q;
+  bit [43:0] vm_ppn_q;
+  bit        vm_mprv_q;
+  bit [ 1:0] vm_mpp_q;
+  bit        vm_sum_q;
+  bit        vm_mxr_q;
+
   always @(posedge clk) begin
+    if (mem_sb != null) begin
+      mem_sb.set_context(vm_sv39_q, vm_ppn_q, vm_mprv_q, vm_mpp_q, vm_sum_q, vm_mxr_q);
+    end
+    vm_sv39_q <= (u_dut.u_commit.u_csr.satp_mode_q == 4'd8);
+    vm_ppn_q  <= u_dut.u_commit.u_csr.satp_ppn_q;
+    vm_mprv_q <= u_dut.u_commit.u_csr.mstatus_q.mprv;
+    vm_mpp_q  <= u_dut.u_commit.u_csr.mstatus_q.mpp;
+    vm_sum_q  <= u_dut.u_commit.u_csr.mstatus_q.sum;
+    vm_mxr_q  <= u_dut.u_commit.u_csr.mstatus_q.mxr;
     if (rst_n && !done) begin
       cycle++;
       for (int i = 0; i < RetireWidth; i++) begin
@@ -402,6 +420,7 @@ module tb_elm_core #(
             retired++;
           end
           if (compare && commit_sb.check(r)) done = 1'b1;
+          if (compare) mem_sb.apply_ref(commit_sb.ref_q, commit_sb.ref_idx);
           if (mem_sb.check(r)) done = 1'b1;
           if (!r.trap && r.mem_kind[1]) u_htif.store(r.mem_addr, r.mem_data, cycle);
           if (!r.trap && r.mem_kind == 2'd1) load_cycle.push_back(cycle);
@@ -464,6 +483,8 @@ module tb_elm_core #(
         fails++;
       end else begin
         verdict = $sformatf("match (%0d instructions and traps)", commit_sb.compared);
+        // Reference entries past the trace's last retirement (after the exit) use its context.
+        mem_sb.apply_ref(commit_sb.ref_q, commit_sb.ref_q.size());
         if (mem_sb.compare(
                 mem_sb.shadow, mem_sb.ref_img, "committed stores vs Spike", 8
             ) != 0) begin
@@ -492,6 +513,7 @@ module tb_elm_core #(
     $display("retired: %0d (traps %0d)", retired, traps);
     $display("IPC: %0.3f", (cycle == 0) ? 0.0 : real'(retired) / real'(cycle));
     $display("loads checked: %0d", mem_sb.loads_checked);
+    mem_sb.report();
     $display("AXI: %0d reads, %0d writes, %0d error responses", u_axi.num_reads, u_axi.num_writes,
              u_axi.num_errors);
     $display("Spike check: %s", verdict);
