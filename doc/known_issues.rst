@@ -51,10 +51,15 @@ All figures are measured by ``make test`` in the Application configuration.
 - Sort-and-hash kernel: 1.007 IPC (target at least 1.6).
 - DAXPY, double precision, unrolled four times: 3.272 cycles per element (target at most 2.0).
 - Streaming loads against a 30-cycle memory: 6.901 bytes per cycle (target at least 12).
-- Timing at 400 MHz: ``make synth`` of the Application configuration was started but had not
-  finished at the time of writing; no timing figure exists. The data micro-TLB is looked up
-  in the address-generation stage together with the address add and PMP check, estimated at
-  about 3.4 ns against the 2.5 ns cycle; the physical page has to move to the next stage.
+- Timing at 400 MHz: not measured. ``make synth`` of the Application configuration was run on
+  an earlier revision (before LR/SC, the MMU and the safety unit were merged): Yosys finished
+  (261,827 square micrometres of cells in its ``synth_stat`` report) and the flow then stopped
+  on an SDC command that OpenSTA lacks, since fixed in ``syn/elm_core.sdc``. ``make synth``
+  stops at the synthesized netlist, and an unplaced netlist without buffering or sizing gives
+  no usable slack (its reset net drives 8,910 pins from one inverter), so no timing figure
+  exists. By estimate, the data micro-TLB lookup in the address-generation stage (address add,
+  compare, select and PMP, about 3.4 ns) does not fit the 2.5 ns cycle; the physical page has
+  to move to the next stage.
 - CI run time: ``.ci/run`` took 26 minutes on this machine while other builds ran (the aim is
   ten); most of it is Verilator builds of the two core testbenches and the unit benches.
 

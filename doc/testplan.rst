@@ -65,9 +65,14 @@ Commit scoreboard          ``dv/scoreboards/elm_commit_sb.svh``: every trace slo
                            and the instructions in the HTIF poll loop and the report-mark code
                            (``htif_wait_begin``/``end``, ``mark_begin``/``end``).
 Memory scoreboard          ``dv/scoreboards/elm_mem_sb.svh``: shadow image from the ELF and the
-                           committed stores; checks every load value on the trace (width, sign
+                           committed stores, kept by physical address (each access translated
+                           by an Sv39 walk over the image with the retiring instruction's satp
+                           and effective privilege; walks that fault, page-table entries
+                           outside RAM and page-crossing accesses are skipped and counted);
+                           checks every load value on the trace (width, sign
                            extension, NaN boxing of FLW, LR and AMO old values); at the end
-                           compares the committed-store image with Spike's stores. The AXI
+                           compares the committed-store image with Spike's stores, walked with
+                           the core's satp and mstatus at the matching retirement. The AXI
                            memory is compared with the shadow only after a write-back of the
                            caches, which needs the snoop channel (not built).
 Coverage                   ``dv/coverage/elm_cov_trace.sv``: trap causes, interrupt causes,
