@@ -207,25 +207,6 @@ def build_verilator(top, flists, mdir, extra=()):
     return os.path.join(mdir, "V" + top)
 
 
-SW_CACHE = {}
-SW_LOCK = threading.Lock()
-
-
-def program(name, source):
-    """build_program once per name, shared by the configurations."""
-    with SW_LOCK:
-        lock = SW_CACHE.setdefault(name, [threading.Lock(), None])
-    with lock[0]:
-        if lock[1] is None:
-            try:
-                lock[1] = build_program(name, source)
-            except Fail as e:
-                lock[1] = e
-    if isinstance(lock[1], Fail):
-        raise lock[1]
-    return lock[1]
-
-
 BUILD_CACHE = {}
 BUILD_LOCK = threading.Lock()
 
@@ -244,6 +225,11 @@ def cached_build(key, build):
     if isinstance(entry[1], Fail):
         raise entry[1]
     return entry[1]
+
+
+def program(name, source):
+    """build_program once per name, shared by the configurations."""
+    return cached_build(("sw", name), lambda: build_program(name, source))
 
 
 def tb_binary(top, cfg):

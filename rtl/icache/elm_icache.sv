@@ -79,8 +79,6 @@ module elm_icache
   localparam int unsigned DataWordWidth = BlockBits + PdBits + ParBits;
   localparam int unsigned DataWords = NumSets * BlocksPerLine;
   localparam int unsigned DataAddrWidth = $clog2(DataWords);
-  localparam logic [XLen-1:0] MemBase = Cfg.mem_base;
-  localparam logic [XLen-1:0] MemMask = ~(Cfg.mem_size - 64'd1);
 
   typedef logic [SetIdxWidth-1:0] set_t;
   typedef logic [WayIdxWidth-1:0] way_t;
@@ -401,7 +399,7 @@ module elm_icache
     pa1[PAddrWidth-1:LineOffWidth]
   };
   assign blk1 = pa1[5:4];
-  assign in_region1 = ((xlen_t'(pa1) & MemMask) == MemBase);
+  assign in_region1 = elm_cfg_pkg::in_mem(Cfg, 64'(pa1));
 
   // valid repeats f1_valid_q; the miss slot is not watched (the front end simply retries).
   logic unused_tlb_rsp;

@@ -73,8 +73,6 @@ module elm_lsu
   localparam int unsigned Last = NumAgus - 1;  // the pipe that carries internal operations
   localparam int unsigned FenceDepth = 4 * NumAgus;
   localparam int unsigned FenceW = $clog2(FenceDepth);
-  localparam logic [63:0] MemBase = Cfg.mem_base;
-  localparam logic [63:0] MemMask = ~(Cfg.mem_size - 64'd1);
   localparam int unsigned LineW = PAddrWidth - SetIdxLsb;
   localparam int unsigned CandW = elm_cfg_pkg::idx_width(NumAgus);
   // Stream prefetch distance in lines: keeps the MSHRs busy on a sequential load stream
@@ -423,7 +421,7 @@ module elm_lsu
       logic   [2*WordBytes-1:0] be2;
       iss            = mem_issue_i[p];
       va             = iss.rs1_data + sext_imm(iss.uop.imm);
-      in_mem         = ((va ^ MemBase) & MemMask) == 64'd0;
+      in_mem         = elm_cfg_pkg::in_mem(Cfg, va);
       acc_fault      = !in_mem && (va[XLen-1:PAddrWidth] != '0);
       // Misaligned accesses to memory are performed (within a doubleword directly, across one
       // at the ROB head); outside memory they raise the misaligned exception, which the
@@ -487,7 +485,7 @@ module elm_lsu
       // back from the ROB head.
       if (dtlb_req_o[p].valid) begin
         ag[p].pa        = dtlb_rsp_i[p].pa;
-        ag[p].dev       = ((XLen'(dtlb_rsp_i[p].pa) ^ MemBase) & MemMask) != 64'd0;
+        ag[p].dev       = !elm_cfg_pkg::in_mem(Cfg, 64'(dtlb_rsp_i[p].pa));
         ag[p].exc_valid = (dtlb_rsp_i[p].status != TlbHit);
         ag[p].exc_cause = dtlb_rsp_i[p].cause;
         ag[p].xl_retry  = (dtlb_rsp_i[p].status != TlbHit) && (dtlb_rsp_i[p].status != TlbFault);

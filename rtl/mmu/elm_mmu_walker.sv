@@ -65,8 +65,6 @@ module elm_mmu_walker
   // Configuration
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned WayIdxWidth = elm_cfg_pkg::idx_width(Cfg.l2tlb_ways);
-  localparam logic [PAddrWidth-1:0] MemBase = PAddrWidth'(Cfg.mem_base);
-  localparam logic [PAddrWidth-1:0] MemMask = PAddrWidth'(~(Cfg.mem_size - 64'd1));
 
   typedef logic [WayIdxWidth-1:0] way_t;
 
@@ -138,7 +136,7 @@ module elm_mmu_walker
   logic pma_ok;
 
   assign pte_pa = {table_q, vpn_part(req_q.vpn, level_q), 3'b000};
-  assign pma_ok = (pte_pa & MemMask) == MemBase;
+  assign pma_ok = elm_cfg_pkg::in_mem(Cfg, 64'(pte_pa));
 
   elm_pmp #(
       .Cfg(Cfg)

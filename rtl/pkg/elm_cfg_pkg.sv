@@ -166,6 +166,12 @@ package elm_cfg_pkg;
     return (n != 0) && ((n & (n - 1)) == 0);
   endfunction
 
+  // The address lies in cacheable main memory (mem_base, mem_size: a power of two, base aligned,
+  // checked by cfg_error); every other address is device space or unmapped.
+  function automatic logic in_mem(elm_cfg_t cfg, logic [63:0] addr);
+    return ((addr ^ cfg.mem_base) & ~(cfg.mem_size - 64'd1)) == 64'd0;
+  endfunction
+
   // Sets of a cache or TLB.
   function automatic int unsigned icache_sets(elm_cfg_t cfg);
     return cfg.icache_bytes >> $clog2(cfg.icache_ways * cfg.line_bytes);
