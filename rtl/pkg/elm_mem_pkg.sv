@@ -77,6 +77,16 @@ package elm_mem_pkg;
     logic                               mshr_avail;  // an MSHR and a WBB entry are free
   } dc_status_t;
 
+  // Line removed by another agent, every cycle: the D-cache drives it in the cycle a snoop
+  // invalidates a line (invalidate, clean-and-invalidate) or drops a line being refilled. The LSU
+  // searches its LQ for loads of that line that already returned data while an older load of
+  // the same line has not (load-load ordering, doc/units/lsu.rst), and the D-cache clears an
+  // LR reservation on it.
+  typedef struct packed {
+    logic   valid;  // a line was invalidated this cycle
+    paddr_t line;   // its physical address (the low six bits are zero)
+  } dc_snoop_inv_t;
+
   // ---------------------------------------------------------------------------------------------
   // Load queue entry states (doc/units/lsu.rst, "Load replay states")
   // ---------------------------------------------------------------------------------------------
