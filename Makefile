@@ -3,7 +3,9 @@
 #   make elab   Yosys (read_slang) elaboration of each configuration: no latch, loop, undriven or
 #               multiply driven net
 #   make test   unit and top-level tests; ends with "N passed, N failed"
+#   make formal SymbiYosys proofs of the common control cells and their planted-bug check
 #   make run    PROG=file.elf CFG=application|management: one program against Spike
+#   make synth  ASAP7 synthesis (SYN_CFG_ID=0|1); make sta: per-unit timing of its netlist
 # Configurations: CfgId 0 = Application, 1 = Management (rtl/top/elm_core_top.sv).
 
 SHELL      := /bin/bash
@@ -26,7 +28,7 @@ VERIBLE_FLAGS := --column_limit 100 --indentation_spaces 2
 
 SV_SOURCES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab synth test run format
+.PHONY: all lint lint-verilator lint-slang lint-format elab formal synth sta test run format
 
 all: lint elab test
 
@@ -62,6 +64,9 @@ elab:
 	    $(YOSYS) -q -l $(BUILD_DIR)/elab/elab_$$id.log -c lint/elab.tcl || exit 1; \
 	done
 
+formal:
+	BUILD_DIR=$(BUILD_DIR) python3 dv/formal/run_formal.py
+
 # Synthesis of one configuration with the ASAP7 reference flow (SYN_CFG_ID=0 Application,
 # the main configuration; 1 Management). Reports land in $(BUILD_DIR)/syn/cfg<N>/.
 SYN_CFG_ID ?= 0
@@ -71,5 +76,18 @@ synth:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  ELM_ROOT=$(CURDIR) ELM_CFG_ID=$(SYN_CFG_ID) WORK_HOME=$(CURDIR)/$(BUILD_DIR)/syn/cfg$(SYN_CFG_ID) \
 	  NUM_CORES=$(JOBS) synth
+
+# Static timing of the netlist that make synth produced for SYN_CFG_ID (OpenROAD, slow corner,
+# ideal clocks, no wires, reset ports excluded): per unit, the worst setup path and its slack.
+# Exits 1 when a file or a report section is missing, 2 when a unit misses the 2.5 ns clock.
+# Units with registers (decode is combinational: its paths end in the rename registers).
+STA_UNITS  := frontend icache rename issue exec fpu lsu dcache_ptw dcache commit mmu biu safety
+STA_RESULTS = $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)/results/asap7/elm_core_cfg$(SYN_CFG_ID)/base
+sta:
+	@mkdir -p $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)
+	ELM_NETLIST=$(STA_RESULTS)/1_2_yosys.v ELM_SDC=$(CURDIR)/syn/elm_core.sdc ELM_TOP=$(TOP) \
+	  ELM_UNITS="$(STA_UNITS)" FLOW_HOME=$(FLOW_HOME) \
+	  openroad -no_init -exit syn/sta.tcl 2>&1 | tee $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)/sta.rpt; \
+	  exit $${PIPESTATUS[0]}
 
 include dv/dv.mk
