@@ -80,12 +80,11 @@ synth:
 # Static timing of the netlist that make synth produced for SYN_CFG_ID (OpenROAD, slow corner,
 # ideal clocks, no wires, reset ports excluded): per unit, the worst setup path and its slack.
 # Exits 1 when a file or a report section is missing, 2 when a unit misses the 2.5 ns clock.
-# Units with registers (decode is combinational: its paths end in the rename registers).
-STA_UNITS  := frontend icache rename issue exec fpu lsu dcache_ptw dcache commit mmu biu safety
+STA_UNITS  := frontend icache decode rename issue exec fpu lsu dcache_ptw dcache commit mmu biu safety
 STA_RESULTS = $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)/results/asap7/elm_core_cfg$(SYN_CFG_ID)/base
 sta:
 	@mkdir -p $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)
-	ELM_NETLIST=$(STA_RESULTS)/1_2_yosys.v ELM_SDC=$(CURDIR)/syn/elm_core.sdc ELM_TOP=$(TOP) \
+	ELM_NETLIST=$(STA_RESULTS)/1_synth.odb ELM_SDC=$(CURDIR)/syn/elm_core.sdc \
 	  ELM_UNITS="$(STA_UNITS)" FLOW_HOME=$(FLOW_HOME) \
 	  openroad -no_init -exit syn/sta.tcl 2>&1 | tee $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)/sta.rpt; \
 	  exit $${PIPESTATUS[0]}

@@ -1,12 +1,13 @@
 # Static timing of the synthesized netlist of elm_core_top (make sta), ASAP7 slow corner.
-# Reads the netlist that make synth left in the flow's results folder, the slow-corner RVT
+# Reads the netlist database that make synth left in the flow's results folder, the slow-corner RVT
 # standard-cell and macro Liberty files and the project's SDC, then prints, per unit, the worst
 # setup path into that unit's register and macro data pins: slack, start point, end point, and
 # the full path. What this excludes, printed at the top of the report: the reset ports (resets
 # are unbuffered before placement), clock latency and skew (ideal clocks) and wires (no
 # placement, no parasitics); hold is not checked. A unit without endpoints, a missing file or
 # an unconstrained endpoint set stops the script with status 1; negative slack gives status 2.
-# Environment: ELM_NETLIST, ELM_SDC, ELM_TOP, ELM_UNITS (instance names under u_core).
+# Environment: ELM_NETLIST (the flow's 1_synth.odb), ELM_SDC, ELM_UNITS (instance names under
+# u_core).
 
 set platform $::env(FLOW_HOME)/platforms/asap7
 set netlist $::env(ELM_NETLIST)
@@ -22,12 +23,6 @@ foreach f [list $netlist $sdc] {
   if {![file exists $f]} { fail "missing file $f" }
 }
 
-# Technology first: OpenROAD refuses a netlist before a technology LEF is read.
-read_lef $platform/lef/asap7_tech_1x_201209.lef
-read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-foreach lef [glob $platform/lef/fakeram*.lef $platform/lef/fakeregfile*.lef] {
-  read_lef $lef
-}
 foreach lib [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] {
   if {[string match "*DFFHQN*" $lib]} { continue }
   read_liberty $lib
@@ -35,8 +30,8 @@ foreach lib [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] {
 foreach lib [glob $platform/lib/NLDM/fakeram*.lib $platform/lib/NLDM/fakeregfile*.lib] {
   read_liberty $lib
 }
-read_verilog $netlist
-link_design $::env(ELM_TOP)
+# The flow's database of the synthesized netlist (technology, macros and netlist in one file).
+read_db $netlist
 read_sdc $sdc
 set_false_path -from [get_ports {rst_ni rst_ref_ni}]
 
@@ -75,6 +70,35 @@ foreach unit $units {
 foreach unit $units {
   puts "sta: worst path of unit $unit"
   report_checks -path_delay max -to $unit_eps($unit) -format full -digits 1 -group_path_count 1
+}
+# Area per unit: cells, flops and cell area (square micrometres) of every instance under
+# u_core/u_<unit>; instances of no unit (glue flattened into elm_core) are counted as "other".
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+array set area {}
+array set cells {}
+array set flops {}
+foreach unit [concat $units other] {
+  set area($unit) 0.0
+  set cells($unit) 0
+  set flops($unit) 0
+}
+foreach inst [$block getInsts] {
+  if {![regexp {^u_core[/.]u_([a-z0-9_]+)[/.]} [$inst getName] -> unit] ||
+      ![info exists area($unit)]} {
+    set unit other
+  }
+  set master [$inst getMaster]
+  set cell_area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  set area($unit) [expr {$area($unit) + $cell_area}]
+  incr cells($unit)
+  if {[string match "DFF*" [$master getName]] || [string match "ASYNC_DFF*" [$master getName]]} {
+    incr flops($unit)
+  }
+}
+foreach unit [concat $units other] {
+  puts [format "sta: area %-12s cells %8d  flops %7d  area %10.1f um2" \
+    $unit $cells($unit) $flops($unit) $area($unit)]
 }
 puts "sta: outputs"
 report_checks -path_delay max -to [all_outputs] -format full -digits 1 -group_path_count 1
