@@ -1,9 +1,12 @@
 # Elmwood-CPU build entry points.
+#   make setup  install the cross compiler, picolibc, dtc and Spike (as .ci/run does)
 #   make lint   Verilator -Wall and slang on each shipped configuration, Verible format check
 #   make elab   Yosys (read_slang) elaboration of each configuration: no latch, loop, undriven or
 #               multiply driven net
-#   make test   unit and top-level tests; ends with "N passed, N failed"
-#   make run    PROG=file.elf CFG=application|management: one program against Spike
+#   make test   unit and top-level tests (dv/tests/top.list); ends with "N passed, N failed"
+#   make nightly  make test plus the long tests of dv/tests/nightly.list
+#   make run    PROG=file.elf CFG=application|management [PLUSARGS=+axi_random]: any
+#               bare-metal ELF against Spike
 # Configurations: CfgId 0 = Application, 1 = Management (rtl/top/elm_core_top.sv).
 
 SHELL      := /bin/bash

@@ -1,25 +1,51 @@
 # dv/dv.mk: make targets of the verification environment, included by the top-level Makefile.
-#   make test                 unit tests and top-level tests, both configurations
+#   make setup                install the tools the tests use, as .ci/run does: Debian's cross
+#                             compiler, picolibc, binutils and device-tree compiler, and Spike
+#                             (PyPI package spike) in the virtual environment $(ELM_VENV)
+#   make test                 unit tests and the top-level tests of dv/tests/top.list, both
+#                             configurations (what CI runs)
+#   make nightly              the same plus the long tests of dv/tests/nightly.list
 #   make sw                   build every test program and its Spike reference trace
-#   make run [PROG=x.elf|x.c|x.S] [CFG=application|management]
-#                             one program: cycles, retired instructions, IPC, Spike verdict
+#   make run PROG=x.elf|x.c|x.S [CFG=application|management] [ISA=rv64gc...] [PLUSARGS=...]
+#                             one program (any bare-metal ELF that runs on Spike): cycles,
+#                             retired instructions, IPC, console, Spike verdict; the Spike
+#                             reference and the log go to a new folder under $(BUILD_DIR)/run;
+#                             PLUSARGS=+axi_random turns on random AXI timing
 # Variables: BUILD_DIR (default build/dv), DV_JOBS (parallel tests, default nproc), SPIKE (default
-# /opt/elm-venv/bin/spike), RISCV_CC (default riscv64-unknown-elf-gcc), DV_PYTHON (python3).
+# $(ELM_VENV)/bin/spike), RISCV_CC (default riscv64-unknown-elf-gcc), DV_PYTHON (python3).
 BUILD_DIR ?= build/dv
 DV_JOBS ?= $(shell nproc)
 DV_PYTHON ?= python3
+ELM_VENV ?= /opt/elm-venv
+SPIKE ?= $(ELM_VENV)/bin/spike
 CFG ?= application
-DV_RUNNER := BUILD_DIR=$(abspath $(BUILD_DIR)) $(DV_PYTHON) dv/scripts/run_tests.py
+ISA ?= rv64gc
+PLUSARGS ?=
+DV_RUNNER := BUILD_DIR=$(abspath $(BUILD_DIR)) SPIKE=$(SPIKE) $(DV_PYTHON) dv/scripts/run_tests.py
+SETUP_APT := gcc-riscv64-unknown-elf picolibc-riscv64-unknown-elf binutils-riscv64-unknown-elf \
+  device-tree-compiler python3-venv
 
-.PHONY: test sw run
+.PHONY: setup test nightly sw run
+
+setup:
+	apt-get update -qq
+	DEBIAN_FRONTEND=noninteractive apt-get install -y -qq $(SETUP_APT) >/dev/null
+	@if [ ! -x "$(SPIKE)" ]; then \
+	  python3 -m venv "$(ELM_VENV)" && "$(ELM_VENV)/bin/pip" install -q spike==0.0.5.dev20; \
+	fi
+	@$(SPIKE) --help >/dev/null 2>&1 || { echo "setup: $(SPIKE) does not run"; exit 1; }
+	@echo "setup: riscv64-unknown-elf-gcc, dtc and $(SPIKE) installed"
 
 test:
 	$(DV_RUNNER) -j $(DV_JOBS)
 
+nightly:
+	$(DV_RUNNER) -j $(DV_JOBS) --list dv/tests/top.list --list dv/tests/nightly.list
+
 sw:
-	$(DV_RUNNER) --sw-only
+	$(DV_RUNNER) --sw-only --list dv/tests/top.list --list dv/tests/nightly.list
 
 # Default program: the integer sort-and-hash benchmark (a .c or .S source is compiled first).
 PROG ?= dv/tests/cases/bench_sort_hash.c
 run:
-	$(DV_RUNNER) --run $(PROG) --cfg $(CFG)
+	$(DV_RUNNER) --run $(PROG) --cfg $(CFG) --isa $(ISA) $(PLUSARGS)

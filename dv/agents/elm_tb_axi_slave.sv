@@ -8,8 +8,16 @@
 //   ARREADY are deasserted and RVALID and BVALID delayed at random (back-pressure on all five
 //   channels). Address ranges programmed with add_error() answer SLVERR or DECERR; addresses
 //   outside RAM and the device windows answer DECERR. drop_read()/drop_write_rsp() make the
-//   next transaction to an address lose its response (or answer it late_cycles later).
-//   Writes to the HTIF word tohost are not stored (the HTIF handler consumes them).
+//   next transaction to any address of a 64-byte line lose its response (or answer it
+//   late_cycles later). Writes to the HTIF word tohost are not stored (the HTIF handler
+//   consumes them).
+// Lost-response checks: the ID of a dropped transaction must not be used again on the bus
+//   while its response is owed (the late response would reach the new transaction); with
+//   +fault_timeout=T the testbench's trap notices (note_trap) measure the cycles from the
+//   dropped transaction's address handshake to the first trap on the trace of the expected
+//   cause (+fault_cause=N, or +fault_irq=N for an interrupt), which must lie in
+//   [T - TimerSkew, T + slack] (+fault_slack=N, default 32); final_check() fails a drop that
+//   never happened and an expected trap that never came.
 // Latency: at least one cycle from the address handshake to the first response beat.
 // Handshakes: AXI4 valid/ready; payloads are held stable while valid and not ready.
 module elm_tb_axi_slave #(
@@ -57,6 +65,64 @@ module elm_tb_axi_slave #(
   int unsigned num_reads = 0;  // statistics
   int unsigned num_writes = 0;
   int unsigned num_errors = 0;
+  int unsigned num_check_errors = 0;  // lost-response check failures
+
+  // Lost-response monitor: the drop taken (one per direction), its ID, cycle and whether its
+  // late response is still owed; the trap window.
+  localparam int unsigned TimerSkew = 4;  // the BIU's timer starts before the bus handshake
+  bit              drop_armed = 1'b0;
+  bit              drop_taken = 1'b0;
+  bit              drop_is_write = 1'b0;
+  longint unsigned drop_line = 0;
+  int unsigned     drop_id = 0;
+  longint unsigned drop_cycle = 0;
+  bit              drop_owed = 1'b0;
+  int unsigned     fault_timeout = 0;
+  int unsigned     fault_slack = 32;
+  int              fault_cause = -1;
+  int              fault_irq = -1;
+  bit              fault_seen = 1'b0;
+
+  initial begin
+    void'($value$plusargs("fault_timeout=%d", fault_timeout));
+    void'($value$plusargs("fault_slack=%d", fault_slack));
+    void'($value$plusargs("fault_cause=%d", fault_cause));
+    void'($value$plusargs("fault_irq=%d", fault_irq));
+  end
+
+  function automatic void check_error(string msg);
+    num_check_errors++;
+    $display("AXI CHECK: %s (cycle %0d)", msg, cycle);
+  endfunction
+
+  // A trap on the trace: the first one of the expected cause after the drop is measured.
+  function automatic void note_trap(bit intr, int unsigned cause);
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned dt;
+    if (!drop_taken || fault_seen || fault_timeout == 0) return;
+    if (intr ? (fault_irq < 0 || cause != fault_irq) : (fault_cause < 0 || cause != fault_cause))
+      return;
+    fault_seen = 1'b1;
+    dt = cycle - drop_cycle;
+    lo = (fault_timeout > TimerSkew) ? 64'(fault_timeout - TimerSkew) : 0;
+    hi = 64'(fault_timeout) + 64'(fault_slack);
+    $display("lost response: %s of line %h (ID %0d) dropped in cycle %0d, trap (%s %0d) %0d %s",
+             drop_is_write ? "write response" : "read", drop_line, drop_id, drop_cycle,
+             intr ? "interrupt" : "cause", cause, dt, "cycles later");
+    if (dt < lo || dt > hi) begin
+      check_error($sformatf(
+                  "trap %0d cycles after the dropped response, outside [%0d, %0d]", dt, lo, hi));
+    end
+  endfunction
+
+  // End of test: a drop that was asked for happened, and the expected trap came.
+  function automatic int unsigned final_check();
+    if (drop_armed && !drop_taken) check_error("no transaction matched the dropped line");
+    if (drop_taken && fault_timeout != 0 && (fault_cause >= 0 || fault_irq >= 0) && !fault_seen)
+      check_error("no trap of the expected cause after the dropped response");
+    return num_check_errors;
+  endfunction
 
   function void configure(longint unsigned seed, int unsigned lat_min, int unsigned lat_max,
                           int unsigned rdy_pct, int unsigned vld_pct, bit interleave);
@@ -79,11 +145,13 @@ module elm_tb_axi_slave #(
   endfunction
 
   function void drop_read(longint unsigned addr);
-    drop_rd_addr.push_back(addr);
+    drop_rd_addr.push_back(addr & ~64'h3f);
+    drop_armed = 1'b1;
   endfunction
 
   function void drop_write_rsp(longint unsigned addr);
-    drop_wr_addr.push_back(addr);
+    drop_wr_addr.push_back(addr & ~64'h3f);
+    drop_armed = 1'b1;
   endfunction
 
   function automatic axi_resp_e decode(longint unsigned addr);
@@ -112,10 +180,18 @@ module elm_tb_axi_slave #(
     return a;
   endfunction
 
-  function automatic bit take_drop(ref longint unsigned q[$], input longint unsigned addr);
+  // The first transaction to any address of a dropped line loses its response.
+  function automatic bit take_drop(ref longint unsigned q[$], input longint unsigned addr,
+                                   input bit is_write, input int unsigned id);
     foreach (q[i]) begin
-      if (q[i] == addr) begin
+      if (q[i] == (addr & ~64'h3f)) begin
         q.delete(i);
+        drop_taken = 1'b1;
+        drop_is_write = is_write;
+        drop_line = addr & ~64'h3f;
+        drop_id = id;
+        drop_cycle = cycle;
+        drop_owed = 1'b1;
         return 1'b1;
       end
     end
@@ -127,10 +203,11 @@ module elm_tb_axi_slave #(
   // ---------------------------------------------------------------------------------------------
   typedef struct {
     axi_ax_t         ax;
-    longint unsigned due;   // first cycle the response may start
-    int unsigned     beat;  // next read beat
+    longint unsigned due;      // first cycle the response may start
+    int unsigned     beat;     // next read beat
     axi_resp_e       resp;
-    bit              lost;  // dropped: never answered
+    bit              lost;     // dropped: never answered
+    bit              dropped;  // the dropped transaction (answered late, or never)
   } txn_t;
 
   txn_t rd_q[$];  // accepted reads, oldest first
@@ -198,10 +275,11 @@ module elm_tb_axi_slave #(
       end
       num_writes++;
       if (resp != AxiRespOkay) num_errors++;
-      t.ax   = ax;
+      t.ax = ax;
       t.resp = resp;
       t.beat = 0;
-      t.lost = take_drop(drop_wr_addr, 64'(ax.addr));
+      t.lost = take_drop(drop_wr_addr, 64'(ax.addr), 1'b1, int'(ax.id));
+      t.dropped = t.lost;
       if (t.lost && late_cycles != 0) begin
         t.lost = 1'b0;
         t.due  = cycle + late_cycles;
@@ -237,7 +315,13 @@ module elm_tb_axi_slave #(
         t.ax   = req_i.ar;
         t.beat = 0;
         t.resp = decode(64'(req_i.ar.addr));
-        t.lost = take_drop(drop_rd_addr, 64'(req_i.ar.addr));
+        if (drop_owed && !drop_is_write && int'(req_i.ar.id) == drop_id) begin
+          check_error(
+              $sformatf(
+              "read ID %0d used again while the dropped read's response is %s", drop_id, "owed"));
+        end
+        t.lost = take_drop(drop_rd_addr, 64'(req_i.ar.addr), 1'b0, int'(req_i.ar.id));
+        t.dropped = t.lost;
         if (t.lost && late_cycles != 0) begin
           t.lost = 1'b0;
           t.due  = cycle + late_cycles;
@@ -249,13 +333,19 @@ module elm_tb_axi_slave #(
         num_reads++;
         if (t.resp != AxiRespOkay) num_errors++;
       end
-      if (req_i.aw_valid && rsp_o.aw_ready) aw_q.push_back(req_i.aw);
+      if (req_i.aw_valid && rsp_o.aw_ready) begin
+        if (drop_owed && drop_is_write && int'(req_i.aw.id) == drop_id) begin
+          check_error($sformatf("write ID %0d used again while the dropped B is owed", drop_id));
+        end
+        aw_q.push_back(req_i.aw);
+      end
       if (req_i.w_valid && rsp_o.w_ready) w_q.push_back(req_i.w);
       do_writes();
       // Read data channel.
       if (rsp_o.r_valid && req_i.r_ready) begin
         rd_q[r_cur].beat++;
         if (rsp_o.r.last) begin
+          if (rd_q[r_cur].dropped) drop_owed = 1'b0;
           rd_q.delete(r_cur);
           r_cur = -1;
         end
@@ -275,6 +365,7 @@ module elm_tb_axi_slave #(
       end
       // Write response channel.
       if (rsp_o.b_valid && req_i.b_ready) begin
+        if (b_q[b_cur].dropped) drop_owed = 1'b0;
         b_q.delete(b_cur);
         b_cur = -1;
         nxt.b_valid = 1'b0;

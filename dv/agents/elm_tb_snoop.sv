@@ -1,78 +1,359 @@
-// elm_tb_snoop: snoop-channel model of the inclusive cluster L2.
+// elm_tb_snoop: snoop-channel model of the inclusive cluster L2, with its response checks.
 //
-// Function: off by default (req_valid low). With +snoop_pct=<percent> it issues random
+// Function: idle by default. With +snoop_pct=<percent> it issues, at random times, random
 //   Clean and CleanInvalidate requests on lines of [clean_lo, clean_hi] and Invalidate requests
-//   on lines of [inval_lo, inval_hi] (a range the program never writes, since Invalidate
-//   discards dirty data). A request stays valid until the core raises req_ready (the model
-//   waits for ever if it never does). It checks exactly one response per request, in order,
-//   within RspTimeout cycles, and accepts responses with rsp_ready at random.
-// Handshakes: req_valid/req_ready, rsp_valid/rsp_ready.
+//   on lines of [inval_lo, inval_hi] (+snoop_clean=LO:HI, +snoop_inval=LO:HI, hex; Invalidate
+//   discards dirty data, so its range must be one the program never writes), at most MaxOpen
+//   at a time. host_request() queues a request of the HTIF host (before it writes a cacheable
+//   word); those go first. Every request and response is checked: a request not accepted within
+//   ReqTimeout cycles, a response missing after RspTimeout cycles or without a request, dirty
+//   without hit, ERROR without a failed write-back of the line, a hit on a line that was
+//   invalidated and not read on the bus since, a Clean or CleanInvalidate answered dirty
+//   without a completed write-back of the line (B seen) after the request, or answered before
+//   a write-back of the line that was open at the request completed. Monitoring the AXI
+//   master, it checks that every byte a write to RAM carries is a value the byte has held:
+//   the memory image's or one the retired stores or the host wrote (store_committed(),
+//   host_wrote()); on by default when snoops are on, +wb_check=0/1 overrides.
+// Handshakes: req_valid/req_ready, rsp_valid/rsp_ready; rsp_ready at random (80%).
 module elm_tb_snoop #(
     parameter type req_t = elm_bus_pkg::elm_snoop_req_t,  // L2 to core
     parameter type rsp_t = elm_bus_pkg::elm_snoop_rsp_t,  // core to L2
-    parameter int unsigned RspTimeout = 10000  // cycles from request to response
+    parameter type axi_req_t = elm_bus_pkg::elm_axi_req_t,  // AXI master to slave (monitored)
+    parameter type axi_rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // AXI slave to master (monitored)
+    parameter int unsigned ReqTimeout = 2000,  // cycles a request may wait for req_ready
+    parameter int unsigned RspTimeout = 10000,  // cycles from acceptance to response
+    parameter int unsigned MaxOpen = 4  // random requests outstanding at most
 ) (
-    input  logic clk_i,   // core clock
-    input  logic rst_ni,  // reset, active low
-    output req_t req_o,   // snoop request and response ready
-    input  rsp_t rsp_i    // request ready and snoop response
+    input  logic     clk_i,      // core clock
+    input  logic     rst_ni,     // reset, active low
+    output req_t     req_o,      // snoop request and response ready
+    input  rsp_t     rsp_i,      // request ready and snoop response
+    input  axi_req_t axi_req_i,  // core's AXI master port (monitor)
+    input  axi_rsp_t axi_rsp_i   // slave's answers (monitor)
 );
   import elm_bus_pkg::*;
   import elm_tb_pkg::*;
 
+  localparam int unsigned LineBytes = 64;
+  localparam longint unsigned LineMask = ~64'(LineBytes - 1);
+
+  // ---------------------------------------------------------------------------------------------
+  // Knobs and statistics
+  // ---------------------------------------------------------------------------------------------
   int unsigned     pct = 0;
   longint unsigned clean_lo = 64'h8000_0000;
   longint unsigned clean_hi = 64'h8000_ffff;
   longint unsigned inval_lo = 64'h8000_0000;
   longint unsigned inval_hi = 64'h8000_0fff;
+  longint unsigned ram_base = 64'h8000_0000;
+  longint unsigned ram_size = 64'h8000_0000;
+  bit              wb_check = 1'b0;
+  elm_tb_mem       init_img;  // memory before the program ran (copy of the ELF image)
   elm_tb_rng       rng;
-  longint unsigned sent_cycle               [$];
   longint unsigned cycle = 0;
   int unsigned     num_req = 0;
   int unsigned     num_rsp = 0;
+  int unsigned     num_hit = 0;
+  int unsigned     num_dirty = 0;
+  int unsigned     num_bytes_checked = 0;
   int unsigned     num_errors = 0;
+  int unsigned     host_answered = 0;  // host requests answered so far
+
+  typedef struct {
+    snoop_op_e       op;
+    longint unsigned line;
+    bit              host;
+  } snoop_t;
+
+  typedef struct {
+    snoop_t          s;
+    longint unsigned accepted;  // cycle of the request handshake
+    int unsigned     b_seen;    // write responses of the line seen before the request
+    int unsigned     wr_open;   // writes of the line open at the request
+    bit              b_error;   // a write of the line got an error response before the request
+  } open_t;
+
+  snoop_t host_q[$];
+  open_t open_q[$];
+  longint unsigned req_since = 0;  // cycle the request on req_o became valid
+
+  // Per line: writes open (AW seen, no B), B responses seen, last B with an error, reads open
+  // (AR seen, no RLAST), known absent from the L1 (invalidated, not read since).
+  int unsigned ln_wr_open[longint unsigned];
+  int unsigned ln_b_seen[longint unsigned];
+  int unsigned ln_b_err[longint unsigned];
+  int unsigned ln_rd_open[longint unsigned];
+  bit ln_absent[longint unsigned];
+  // Values each RAM byte has held (beyond its initial one), from stores and host writes.
+  bit [7:0] byte_hist[longint unsigned][$];
+
+  // AXI transactions in flight, for the monitor.
+  typedef struct {
+    axi_ax_t     ax;
+    int unsigned beat;
+  } mon_t;
+  mon_t aw_mon[$];  // write addresses whose data is still coming
+  longint unsigned wr_by_id[int unsigned][$];  // lines of writes awaiting B, by ID
+  longint unsigned rd_by_id[int unsigned][$];  // first lines of open reads, by ID
+  int unsigned rd_lines_by_id[int unsigned][$];  // lines each open read covers
+
+  function automatic void error(string msg);
+    num_errors++;
+    $display("SNOOP: %s (cycle %0d)", msg, cycle);
+  endfunction
 
   initial begin
+    string v;
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned w;
     if (!$value$plusargs("snoop_pct=%d", pct)) pct = 0;
+    if ($value$plusargs("snoop_clean=%s", v) && $sscanf(v, "%h:%h", lo, hi) == 2) begin
+      clean_lo = lo;
+      clean_hi = hi;
+    end
+    if ($value$plusargs("snoop_inval=%s", v) && $sscanf(v, "%h:%h", lo, hi) == 2) begin
+      inval_lo = lo;
+      inval_hi = hi;
+    end
+    wb_check = (pct != 0);
+    if ($value$plusargs("wb_check=%d", w)) wb_check = (w != 0);
     rng = new(64'h5e0e);
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Calls from the testbench
+  // ---------------------------------------------------------------------------------------------
+  function automatic bit in_ram(longint unsigned a);
+    return a >= ram_base && a - ram_base < ram_size;
+  endfunction
+
+  function automatic void note_byte(longint unsigned a, bit [7:0] b);
+    if (!wb_check || !in_ram(a)) return;
+    if (byte_hist.exists(a) && byte_hist[a].size() != 0 && byte_hist[a][$] == b) return;
+    byte_hist[a].push_back(b);
+  endfunction
+
+  // A store retired to physical address pa (n bytes of data).
+  function automatic void store_committed(longint unsigned pa, longint unsigned data,
+                                          int unsigned n);
+    for (int unsigned i = 0; i < n; i++) note_byte(pa + 64'(i), data[8*i+:8]);
+  endfunction
+
+  // The HTIF host wrote n bytes at physical address pa.
+  function automatic void host_wrote(longint unsigned pa, longint unsigned data, int unsigned n);
+    store_committed(pa, data, n);
+  endfunction
+
+  function automatic void host_request(snoop_op_e op, longint unsigned pa);
+    host_q.push_back('{op: op, line: pa & LineMask, host: 1'b1});
+  endfunction
+
+  // A byte of a write to RAM must be a value the byte has held.
+  function automatic void check_byte(longint unsigned a, bit [7:0] b);
+    bit ok;
+    if (!wb_check || !in_ram(a)) return;
+    num_bytes_checked++;
+    ok = (init_img != null) && (init_img.read8(a) == b);
+    if (!ok && byte_hist.exists(a)) begin
+      for (int i = 0; i < byte_hist[a].size(); i++) if (byte_hist[a][i] == b) ok = 1'b1;
+    end
+    if (!ok) error($sformatf("write to %h carries %h, a value the byte never held", a, b));
+  endfunction
+
+  // Address of beat n of a burst (AXI4 rules).
+  function automatic longint unsigned beat_addr(axi_ax_t ax, int unsigned n);
+    longint unsigned bytes = 64'd1 << ax.size;
+    longint unsigned start = 64'(ax.addr);
+    longint unsigned aligned = start & ~(bytes - 1);
+    longint unsigned total = bytes * (64'(ax.len) + 1);
+    longint unsigned wrap_lo = start & ~(total - 1);
+    longint unsigned a;
+    unique case (ax.burst)
+      AxiBurstFixed: a = start;
+      AxiBurstWrap: begin
+        a = aligned + bytes * n;
+        if (a >= wrap_lo + total) a -= total;
+      end
+      default: a = (n == 0) ? start : aligned + bytes * n;
+    endcase
+    return a;
+  endfunction
+
+  function automatic int unsigned get(const ref int unsigned m[longint unsigned],
+                                      input longint unsigned k);
+    return m.exists(k) ? m[k] : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI monitor
+  // ---------------------------------------------------------------------------------------------
+  task automatic monitor_axi();
+    if (axi_req_i.ar_valid && axi_rsp_i.ar_ready) begin
+      automatic axi_ax_t ax = axi_req_i.ar;
+      automatic longint unsigned first = beat_addr(ax, 0) & LineMask;
+      automatic int unsigned n = 0;
+      for (int unsigned b = 0; b <= ax.len; b++) begin
+        automatic longint unsigned l = beat_addr(ax, b) & LineMask;
+        if (b == 0 || l != (beat_addr(ax, b - 1) & LineMask)) begin
+          ln_rd_open[l] = get(ln_rd_open, l) + 1;
+          ln_absent[l]  = 1'b0;
+          n++;
+        end
+      end
+      rd_by_id[int'(ax.id)].push_back(first);
+      rd_lines_by_id[int'(ax.id)].push_back(n);
+    end
+    if (axi_rsp_i.r_valid && axi_req_i.r_ready && axi_rsp_i.r.last) begin
+      automatic int unsigned id = int'(axi_rsp_i.r.id);
+      if (rd_by_id.exists(id) && rd_by_id[id].size() != 0) begin
+        automatic longint unsigned l = rd_by_id[id].pop_front();
+        automatic int unsigned n = rd_lines_by_id[id].pop_front();
+        for (int unsigned k = 0; k < n; k++) begin
+          automatic longint unsigned lk = l + 64'(k) * LineBytes;
+          if (get(ln_rd_open, lk) != 0) ln_rd_open[lk]--;
+        end
+      end
+    end
+    if (axi_req_i.aw_valid && axi_rsp_i.aw_ready) begin
+      automatic longint unsigned l = 64'(axi_req_i.aw.addr) & LineMask;
+      aw_mon.push_back('{ax: axi_req_i.aw, beat: 0});
+      ln_wr_open[l] = get(ln_wr_open, l) + 1;
+      wr_by_id[int'(axi_req_i.aw.id)].push_back(l);
+    end
+    if (axi_req_i.w_valid && axi_rsp_i.w_ready) begin
+      if (aw_mon.size() != 0) begin
+        automatic longint unsigned a = beat_addr(aw_mon[0].ax, aw_mon[0].beat) & ~64'hf;
+        for (int b = 0; b < 16; b++) begin
+          if (axi_req_i.w.strb[b]) check_byte(a + 64'(b), axi_req_i.w.data[8*b+:8]);
+        end
+        aw_mon[0].beat++;
+        if (axi_req_i.w.last) void'(aw_mon.pop_front());
+      end
+    end
+    if (axi_rsp_i.b_valid && axi_req_i.b_ready) begin
+      automatic int unsigned id = int'(axi_rsp_i.b.id);
+      if (wr_by_id.exists(id) && wr_by_id[id].size() != 0) begin
+        automatic longint unsigned l = wr_by_id[id].pop_front();
+        if (get(ln_wr_open, l) != 0) ln_wr_open[l]--;
+        ln_b_seen[l] = get(ln_b_seen, l) + 1;
+        if (axi_rsp_i.b.resp != AxiRespOkay) ln_b_err[l] = get(ln_b_err, l) + 1;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Response check
+  // ---------------------------------------------------------------------------------------------
+  function automatic void check_response(open_t o, rsp_t r);
+    longint unsigned l = o.s.line;
+    bit clean_op = (o.s.op != SnoopInvalidate);
+    bit wb_after = get(ln_b_seen, l) > o.b_seen;
+    string what = $sformatf("%s of line %h accepted in cycle %0d", o.s.op.name(), l, o.accepted);
+    num_rsp++;
+    if (r.hit) num_hit++;
+    if (r.dirty) num_dirty++;
+    if (r.resp != SnoopRespOkay && r.resp != SnoopRespError) begin
+      error($sformatf("%s: reserved response code %0d", what, r.resp));
+    end
+    if (r.dirty && !r.hit) error($sformatf("%s: dirty without hit", what));
+    if (r.resp == SnoopRespError && get(ln_b_err, l) == 0) begin
+      error($sformatf("%s: ERROR without a failed write-back of the line", what));
+    end
+    if (r.hit && ln_absent.exists(l) && ln_absent[l]) begin
+      error($sformatf("%s: hit on a line invalidated and not read on the bus since", what));
+    end
+    if (clean_op && r.dirty && !wb_after) begin
+      error($sformatf("%s: answered dirty before the write-back's B response", what));
+    end
+    if (clean_op && o.wr_open != 0 && get(ln_b_seen, l) < o.b_seen + o.wr_open) begin
+      error($sformatf("%s: answered before the write-back open at the request completed", what));
+    end
+    if (o.s.op != SnoopClean) ln_absent[l] = (get(ln_rd_open, l) == 0);
+    if (o.s.host) host_answered++;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Request generation and the channel
+  // ---------------------------------------------------------------------------------------------
+  function automatic snoop_t random_snoop();
+    snoop_t s;
+    int unsigned k = rng.range(0, 2);
+    longint unsigned lo = (k == 0) ? inval_lo : clean_lo;
+    longint unsigned hi = (k == 0) ? inval_hi : clean_hi;
+    s.op   = (k == 0) ? SnoopInvalidate : (k == 1) ? SnoopClean : SnoopCleanInvalidate;
+    s.line = (lo + 64'(rng.range(0, int'((hi - lo) / LineBytes))) * LineBytes) & LineMask;
+    s.host = 1'b0;
+    return s;
+  endfunction
+
+  snoop_t cur;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_o <= '0;
-      sent_cycle.delete();
+      open_q.delete();
+      aw_mon.delete();
+      wr_by_id.delete();
+      rd_by_id.delete();
+      rd_lines_by_id.delete();
+      ln_wr_open.delete();
+      ln_rd_open.delete();
+      ln_absent.delete();
     end else begin
       automatic req_t nxt = req_o;
       cycle++;
+      monitor_axi();
       if (req_o.req_valid && rsp_i.req_ready) begin
+        automatic open_t o;
+        o.s = cur;
+        o.accepted = cycle;
+        o.b_seen = get(ln_b_seen, cur.line);
+        o.wr_open = get(ln_wr_open, cur.line);
+        o.b_error = get(ln_b_err, cur.line) != 0;
+        open_q.push_back(o);
         nxt.req_valid = 1'b0;
-        sent_cycle.push_back(cycle);
         num_req++;
+      end else if (req_o.req_valid && cycle - req_since > ReqTimeout) begin
+        error($sformatf(
+              "%s of line %h not accepted within %0d cycles", cur.op.name(), cur.line, ReqTimeout));
+        nxt.req_valid = 1'b0;
       end
       if (req_o.rsp_ready && rsp_i.rsp_valid) begin
-        if (sent_cycle.size() == 0) begin
-          num_errors++;
-          $display("SNOOP: response without an outstanding request");
-        end else begin
-          void'(sent_cycle.pop_front());
-          num_rsp++;
-        end
+        if (open_q.size() == 0) error("response without an outstanding request");
+        else check_response(open_q.pop_front(), rsp_i);
       end
-      if (sent_cycle.size() != 0 && cycle - sent_cycle[0] > RspTimeout) begin
-        num_errors++;
-        $display("SNOOP: no response within %0d cycles", RspTimeout);
-        void'(sent_cycle.pop_front());
+      if (open_q.size() != 0 && cycle - open_q[0].accepted > RspTimeout) begin
+        error($sformatf(
+              "no response within %0d cycles to %s of line %h",
+              RspTimeout,
+              open_q[0].s.op.name(),
+              open_q[0].s.line
+              ));
+        void'(open_q.pop_front());
       end
-      if (!nxt.req_valid && pct != 0 && rng.chance(pct)) begin
-        automatic int unsigned k = rng.range(0, 2);
-        automatic longint unsigned lo = (k == 0) ? inval_lo : clean_lo;
-        automatic longint unsigned hi = (k == 0) ? inval_hi : clean_hi;
+      if (!nxt.req_valid && (host_q.size() != 0 ||
+                             (pct != 0 && open_q.size() < MaxOpen && rng.chance(
+              pct
+          )))) begin
+        cur = (host_q.size() != 0) ? host_q.pop_front() : random_snoop();
         nxt.req_valid = 1'b1;
-        nxt.op = (k == 0) ? SnoopInvalidate : (k == 1) ? SnoopClean : SnoopCleanInvalidate;
-        nxt.addr = axi_addr_t'((lo + 64'(rng.range(0, int'((hi - lo) >> 6))) * 64) & ~64'h3f);
+        nxt.op = cur.op;
+        nxt.addr = axi_addr_t'(cur.line);
+        req_since = cycle;
       end
       nxt.rsp_ready = rng.chance(80);
       req_o <= nxt;
     end
   end
+
+  // Requests still waiting at the end of the test are missing responses.
+  function automatic int unsigned open_requests();
+    return open_q.size() + (req_o.req_valid ? 1 : 0);
+  endfunction
+
+  function automatic void report();
+    $display("snoops: %0d requests, %0d responses (%0d hit, %0d dirty), %0d bytes of writes %s",
+             num_req, num_rsp, num_hit, num_dirty, num_bytes_checked, "checked");
+  endfunction
 endmodule : elm_tb_snoop

@@ -6,7 +6,8 @@ dv/gen/seeds.list: random integer, multiply/divide, compressed, load/store and A
 on a 4 KiB data area (base in s0, x8), forward branches and jumps, bounded loops, and traps
 (ECALL, EBREAK, C.EBREAK, the illegal all-zero encoding, load access faults) that a handler
 skips. Reserved registers: x0, ra, sp, gp and tp (handler), s0 (data base), s1 (AMO and
-fault address). Results are checked by the commit scoreboard against Spike.
+fault address), with "big" also s2-s4 (bases in the large area). Results are checked by
+the commit scoreboard against Spike.
 
 Seeds with the feature "fp" (fourth field of the seed list) also draw F and D instructions:
 arithmetic and FMA under every static rounding mode and the dynamic one, divide and square
@@ -16,6 +17,17 @@ dynamic rounding mode while frm holds a reserved value. The FP registers start f
 and random values, some single-precision values NaN-boxed and some not. Seeds without the
 feature draw exactly the same stream as before the feature existed. The feature "noamo" draws
 integer loads in place of AMO, LR and SC instructions.
+
+The feature "big" adds, beside that stream, accesses over a 64 KiB data area (twice the
+Application D-cache, eight times the Management one) through three more base registers (s2, s3,
+s4: x18-x20) that are moved at random over the area: loads and stores of every width, AMOs and
+LR/SC on them, loads that overlap recent stores with another width or offset (forwarding and
+partial overlap), bursts of loads to one line (MSHR merging) and strides of one line (misses,
+evictions and write-backs); calls through JAL and JALR (link ra or t0) to leaf functions that
+return through JALR; and CSR accesses (mscratch, sscratch, mepc, mstatus read). The feature
+"mis" (with "big") also draws misaligned loads and stores, across doublewords, lines and pages
+(Spike must run with _zicclsm in its ISA string to perform them). Loop counters and leaf
+functions keep to disjoint registers.
 
 usage: elm_gen.py --seeds dv/gen/seeds.list --name NAME --out FILE.S
 """
@@ -50,8 +62,15 @@ FP_SPECIAL = [0x0, 0x8000000000000000, 0x3ff0000000000000, 0x7ff0000000000000,
               0xffffffff7f800001, 0xffffffff00000001, 0xffffffff7f7fffff, 0x000000003f800000]
 
 
+BIG_BYTES = 64 * 1024                            # large data area of the feature "big"
+BIG_BASES = [18, 19, 20]                         # its base registers (s2-s4)
+LEAF_REGS = [5, 6, 7]                            # registers the leaf functions write
+LINK_T0_REGS = [6, 7]                            # ... when t0 holds the return address
+BIG_CSRS = ["mscratch", "sscratch", "mepc"]
+
+
 class Gen:
-    def __init__(self, seed, with_traps, with_fp=False, no_amo=False):
+    def __init__(self, seed, with_traps, with_fp=False, no_amo=False, big=False, mis=False):
         self.r = random.Random(seed)
         self.lines = []
         self.label = 0
@@ -59,15 +78,21 @@ class Gen:
         self.with_fp = with_fp
         self.no_amo = no_amo
         self.busy = set()
+        self.big = big
+        self.mis = mis
+        self.pool = [p for p in POOL if p not in BIG_BASES] if big else POOL
+        self.base_off = {}
+        self.stores = []
+        self.leaves = []
 
     def x(self, n):
         return f"x{n}"
 
     def dst(self):
-        return self.x(self.r.choice([p for p in POOL if p not in self.busy]))
+        return self.x(self.r.choice([p for p in self.pool if p not in self.busy]))
 
     def src(self):
-        return self.x(self.r.choice(POOL))
+        return self.x(self.r.choice(self.pool))
 
     def emit(self, s):
         self.lines.append("  " + s)
@@ -83,6 +108,9 @@ class Gen:
 
     def one(self):
         r = self.r
+        if self.big and r.random() < 0.4:
+            self.big_one()
+            return
         if self.with_fp and r.random() < 0.45:
             self.fp_one()
             return
@@ -212,11 +240,129 @@ class Gen:
             self.emit(f"fadd{fmt} {self.f()}, {self.f()}, {self.f()}, dyn")
             self.emit(f"fsrmi {r.randrange(0, 5)}")
 
+    # ---- Feature "big" ---------------------------------------------------------------------
+    def rebase(self, b):
+        """Point base register b at a random doubleword of the large area, 2 KiB from its ends,
+        so that every 12-bit offset stays inside it."""
+        off = self.r.randrange(2048, BIG_BYTES - 2048, 8)
+        self.base_off[b] = off
+        self.emit(f"la x{b}, gen_big+{off}")
+
+    def big_addr(self, size, aligned=True):
+        """(base register, offset) of a size-byte access inside the large area."""
+        b = self.r.choice(BIG_BASES)
+        lo, hi = -2048, 2048 - size
+        off = self.r.randrange(lo, hi + 1)
+        if aligned:
+            off -= off % size
+        return b, off
+
+    def big_one(self):
+        r = self.r
+        k = r.random()
+        if k < 0.06:
+            self.rebase(r.choice(BIG_BASES))
+        elif k < 0.30:
+            op, sz = r.choice(LOADS)
+            b, off = self.big_addr(sz)
+            self.emit(f"{op} {self.dst()}, {off}(x{b})")
+        elif k < 0.48:
+            op, sz = r.choice(STORES)
+            b, off = self.big_addr(sz)
+            self.emit(f"{op} {self.src()}, {off}(x{b})")
+            self.stores = (self.stores + [(b, off, sz)])[-8:]
+        elif k < 0.60 and self.stores:
+            # A load overlapping a recent store: same bytes, a part of them, or a wider span.
+            b, off, sz = r.choice(self.stores)
+            op, lsz = r.choice(LOADS)
+            loff = off + r.randrange(-lsz + 1, sz)
+            loff -= loff % lsz
+            loff = max(-2048, min(2048 - lsz, loff))
+            self.emit(f"{op} {self.dst()}, {loff}(x{b})")
+        elif k < 0.68:
+            # Loads to the doublewords of one line (merged in one MSHR), or one per line at a
+            # stride of a line (misses, evictions of dirty lines).
+            b = r.choice(BIG_BASES)
+            stride = r.choice([8, 64, 64, 128])
+            n = r.randrange(3, 9)
+            start = r.randrange(-2048, 2048 - stride * n, 8)
+            for i in range(n):
+                self.emit(f"ld {self.dst()}, {start + stride * i}(x{b})")
+        elif k < 0.74 and not self.no_amo:
+            b, off = self.big_addr(8)
+            w = r.choice([".w", ".d"])
+            self.emit(f"addi s1, x{b}, {off}")
+            if r.random() < 0.3:
+                self.emit(f"lr{w} {self.dst()}, (s1)")
+                self.emit(f"sc{w} {self.dst()}, {self.src()}, (s1)")
+            else:
+                self.emit(f"{r.choice(AMOS)}{w} {self.dst()}, {self.src()}, (s1)")
+        elif k < 0.84:
+            self.call()
+        elif k < 0.92:
+            self.csr()
+        elif self.mis:
+            self.misaligned()
+        else:
+            op, sz = r.choice(LOADS)
+            b, off = self.big_addr(sz)
+            self.emit(f"{op} {self.dst()}, {off}(x{b})")
+
+    def call(self):
+        r = self.r
+        link_t0 = r.random() < 0.3
+        name = f"gen_leaf{len(self.leaves)}"
+        self.leaves.append((name, link_t0))
+        link = "t0" if link_t0 else "ra"
+        if r.random() < 0.5:
+            self.emit(f"jal {link}, {name}")
+        else:
+            self.emit(f"la s1, {name}")
+            self.emit(f"jalr {link}, {r.choice([0])}(s1)")
+
+    def leaf(self, name, link_t0):
+        regs = LINK_T0_REGS if link_t0 else LEAF_REGS
+        out = ["  .align 1", f"{name}:"]
+        for _ in range(self.r.randrange(1, 6)):
+            out.append(f"  {self.r.choice(ALU_RR)} x{self.r.choice(regs)}, "
+                       f"{self.src()}, {self.src()}")
+        out.append("  jr t0" if link_t0 else self.r.choice(["  ret", "  jalr x0, 0(ra)"]))
+        return out
+
+    def csr(self):
+        r = self.r
+        k = r.random()
+        c = r.choice(BIG_CSRS)
+        if k < 0.5:
+            self.emit(f"{r.choice(['csrrw', 'csrrs', 'csrrc'])} {self.dst()}, {c}, {self.src()}")
+        elif k < 0.8:
+            self.emit(f"{r.choice(['csrrwi', 'csrrsi', 'csrrci'])} {self.dst()}, {c}, "
+                      f"{r.randrange(32)}")
+        else:
+            self.emit(f"csrr {self.dst()}, {r.choice(['mstatus', 'mscratch', 'sscratch'])}")
+
+    def misaligned(self):
+        r = self.r
+        b = r.choice(BIG_BASES)
+        op, sz = r.choice([x for x in LOADS + STORES if x[1] > 1])
+        # Cross a doubleword, a line or (with the base's offset) a page boundary.
+        edge = r.choice([8, 64, 4096])
+        a = self.base_off[b] + r.randrange(-2048, 2048 - 16)
+        a = a - a % edge + edge - r.randrange(1, sz)
+        off = a - self.base_off[b]
+        if not -2048 <= off <= 2048 - sz:
+            off = r.randrange(-2047, 2040) | 1
+        if op.startswith("s"):
+            self.emit(f"{op} {self.src()}, {off}(x{b})")
+        else:
+            self.emit(f"{op} {self.dst()}, {off}(x{b})")
+
     def simple(self):
         self.emit(f"{self.r.choice(ALU_RR)} {self.dst()}, {self.src()}, {self.src()}")
 
     def loop(self, body):
-        cnt = self.r.choice([p for p in POOL if p not in self.busy])
+        cnt = self.r.choice([p for p in self.pool if p not in self.busy and
+                             not (self.big and p in LEAF_REGS)])
         self.busy.add(cnt)
         lab = self.new_label()
         self.emit(f"li x{cnt}, {self.r.randrange(2, 9)}")
@@ -240,7 +386,13 @@ class Gen:
                     self.r.getrandbits(64)
                 out += [f"  li t0, 0x{v:016x}", f"  fmv.d.x f{n}, t0"]
         for p in POOL:
-            out.append(f"  li x{p}, {self.imm64()}")
+            if not (self.big and p in BIG_BASES):
+                out.append(f"  li x{p}, {self.imm64()}")
+        if self.big:
+            for b in BIG_BASES:
+                off = self.r.randrange(2048, BIG_BYTES - 2048, 8)
+                self.base_off[b] = off
+                out.append(f"  la x{b}, gen_big+{off}")
         for _ in range(blocks):
             if self.r.random() < 0.2:
                 self.loop(self.r.randrange(3, 10))
@@ -252,17 +404,24 @@ class Gen:
                 "// Skip the trapping instruction (2 or 4 bytes).", "  .align 2", "gen_trap:",
                 "  csrr gp, mcause", "  csrr tp, mepc", "  lhu gp, 0(tp)", "  andi gp, gp, 3",
                 "  addi gp, gp, -3", "  addi tp, tp, 2", "  bnez gp, 1f", "  addi tp, tp, 2",
-                "1:", "  csrw mepc, tp", "  li gp, 0", "  mret", "", "  .data", "  .align 12",
-                "gen_data:"]
+                "1:", "  csrw mepc, tp", "  li gp, 0", "  mret", ""]
+        for name, link_t0 in self.leaves:
+            out += self.leaf(name, link_t0) + [""]
+        out += ["  .data", "  .align 12", "gen_data:"]
         for _ in range(512):
             out.append(f"  .dword 0x{self.r.getrandbits(64):016x}")
+        if self.big:
+            out += ["  .align 12", "gen_big:"]
+            for _ in range(BIG_BYTES // 8):
+                out.append(f"  .dword 0x{self.r.getrandbits(64):016x}")
         return "\n".join(out) + "\n"
 
 
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--seeds", required=True,
-                    help="seed list: <name> <seed> <blocks> [features, comma-separated: fp, noamo]")
+                    help="seed list: <name> <seed> <blocks> [features, comma-separated: fp, "
+                         "noamo, big, mis]")
     ap.add_argument("--name", required=True, help="entry of the seed list")
     ap.add_argument("--out", required=True, help="assembly file to write")
     a = ap.parse_args()
@@ -273,10 +432,13 @@ def main():
         if f[0] == a.name:
             features = f[3].split(",") if len(f) > 3 else []
             for x in features:
-                if x not in ("fp", "noamo"):
+                if x not in ("fp", "noamo", "big", "mis"):
                     sys.exit(f"elm_gen.py: unknown feature {x} of seed {f[0]}")
+            if "mis" in features and "big" not in features:
+                sys.exit(f"elm_gen.py: seed {f[0]}: feature mis needs big")
             g = Gen(int(f[1]), with_traps="traps" in f[0] or int(f[1]) % 2 == 0,
-                    with_fp="fp" in features, no_amo="noamo" in features)
+                    with_fp="fp" in features, no_amo="noamo" in features,
+                    big="big" in features, mis="mis" in features)
             with open(a.out, "w") as fo:
                 fo.write(g.program(int(f[2])))
             return 0

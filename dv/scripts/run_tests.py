@@ -3,15 +3,27 @@
 
 Runs (a) the unit tests listed in dv/unit/*/tests.list (<name> <top> <filelist.f> [+args]),
 (b) the top-level tests of dv/tests/top.list on both configurations with randomized AXI timing,
-each program first run on Spike, and prints one final line "N passed, N failed". Tests listed in
-dv/tests/known_fail.list are reported as known failures, not counted as failed. A missing tool
+each program first run on Spike, and prints one final line "N passed, N failed". A missing tool
 or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default build/dv).
 
-  run_tests.py [-j N] [--unit-only | --top-only] [--filter TEXT] [--cfg CFG]
+Known failures: a line of dv/tests/known_fail.list is <test>[:<cfg>] /<regex>/ <reason>. A listed
+test whose failure text (the runner's message and the diagnostic lines of its log) matches the
+regex is a known failure, not counted as failed; a listed test that fails for another reason
+is a failure, and one that passes is an unexpected pass, also counted as failed. A line
+without a /regex/ fails the tests it names.
+
+  run_tests.py [-j N] [--unit-only | --top-only] [--filter TEXT] [--cfg CFG] [--list L]
   run_tests.py --sw-only                      build every test program (and its Spike trace)
-  run_tests.py --run PROG.elf --cfg CFG       one program: cycles, instructions, IPC, Spike check
+  run_tests.py --run PROG.elf --cfg CFG [--isa ISA] [+plusarg ...]
+                                              one program: cycles, instructions, IPC, Spike check
+--list names the top-level list (default dv/tests/top.list; the nightly list adds
+dv/tests/nightly.list). --run takes any bare-metal ELF that runs on Spike (or a .c/.S source,
+compiled with dv/sw first); its Spike reference and log go to a directory of their own under
+$BUILD_DIR/run, so two runs of one ELF never share files; +axi_random turns on random AXI timing.
 top.list lines: <name> <source in dv/tests/cases | gen:SEEDNAME> [cfg=CFG] [tb=TOP]
-[compare=off] [figure=KIND:MARKS[:COUNT] min=V | max=V] [+plusarg ...]
+[compare=off] [isa=SPIKE_ISA (default rv64gc)] [sw=bare (no dv/sw start-up code or library)]
+[figure=KIND:MARKS[:COUNT] min=V | max=V]
+[+plusarg ...]
 A figure is computed from the testbench's report of marks A-B (MARKS "A-B"; several windows
 "A-B,C-D" for redirect): ipc (instructions per cycle), cpe (cycles per element, COUNT
 elements), latency (spacing in cycles of the retirements of the loads between the marks: the
@@ -28,7 +40,10 @@ import re
 import shutil
 import subprocess
 import sys
+import struct
+import tempfile
 import threading
+import time
 import zlib
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -39,7 +54,8 @@ CFGS = ["application", "management"]
 CFLAGS = ["-march=rv64gc", "-mabi=lp64d", "-mcmodel=medany", "-mno-relax", "-static",
           "-nostdlib", "-nostartfiles", "-ffreestanding", "-fno-tree-loop-distribute-patterns",
           "-O2", "-g", "-Wl,--no-warn-rwx-segments"]
-SPIKE_ARGS = ["--log-commits", "-l", "--isa=rv64gc", "-m0x40000000:0x1000,0x80000000:0x80000000"]
+SPIKE_ARGS = ["--log-commits", "-l", "-m0x40000000:0x1000,0x80000000:0x80000000"]
+DEFAULT_ISA = "rv64gc"
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal", "-j", "2"]
 SIM_ARGS = ["+verilator+seed+1", "+verilator+rand+reset+2"]
 SW_TIMEOUT, SPIKE_TIMEOUT, BUILD_TIMEOUT, SIM_TIMEOUT = 120, 300, 1800, 900
@@ -85,9 +101,30 @@ EXC = re.compile(r"^exception (.+), epc 0x([0-9a-f]+)$")
 TVAL = re.compile(r"^\s+tval 0x([0-9a-f]+)$")
 
 
-def spike_to_ref(log, out):
-    """Convert Spike's --log-commits -l log; any line of an unknown form is an error."""
-    entries = []
+def branch_target(pc, insn):
+    """Target of a conditional branch (B-type, C.BEQZ, C.BNEZ), or None for anything else."""
+    if insn & 3 == 3:
+        if insn & 0x7f != 0x63:
+            return None
+        imm = ((insn >> 31) & 1) << 12 | ((insn >> 7) & 1) << 11 | ((insn >> 25) & 0x3f) << 5 | \
+            ((insn >> 8) & 0xf) << 1
+        return pc + imm - (1 << 13 if imm & (1 << 12) else 0)
+    if insn & 3 != 1 or (insn >> 13) & 7 not in (6, 7):
+        return None
+    imm = ((insn >> 12) & 1) << 8 | ((insn >> 5) & 3) << 6 | ((insn >> 2) & 1) << 5 | \
+        ((insn >> 10) & 3) << 3 | ((insn >> 3) & 3) << 1
+    return pc + imm - (1 << 9 if imm & (1 << 8) else 0)
+
+
+def spike_to_ref(log, out, entry, htif_addrs=()):
+    """Convert Spike's --log-commits -l log; any line of an unknown form is an error.
+    The instructions before the first one at the ELF entry point are Spike's boot ROM and are
+    dropped; every later instruction is kept, at any address. Returns the number of entries
+    and the poll loops on the HTIF words: [lo, hi) PC ranges of a load of an address in
+    htif_addrs and the conditional branch after it back to (or before) the load, whose
+    iteration counts depend on the host's timing (the testbench skips them on both sides)."""
+    entries, loads, polls = [], [], set()
+    started = False
     for n, line in enumerate(open(log, errors="replace"), 1):
         line = line.rstrip("\n")
         if not line.startswith("core   0: "):
@@ -98,7 +135,8 @@ def spike_to_ref(log, out):
         m = COMMIT.match(rest)
         if m:
             priv, pc, insn, tail = int(m[1]), int(m[2], 16), int(m[3], 16), m[4].split()
-            if pc < 0x80000000:
+            started = started or pc == entry
+            if not started:
                 continue
             rd_kind, rd, rd_val, mem_kind, addr, data, nbytes = 0, 0, 0, 0, 0, 0, 0
             i = 0
@@ -124,11 +162,23 @@ def spike_to_ref(log, out):
                         i += 2
                 else:
                     raise Fail(f"{log}:{n}: unparsed field {t!r} in: {line[:100]}")
+            if mem_kind == 1 and (addr & ~7) in htif_addrs:
+                loads.append(pc)
+            elif loads:
+                tgt = branch_target(pc, insn)
+                if tgt is not None and tgt <= loads[0]:
+                    polls.add((tgt, pc + (4 if insn & 3 == 3 else 2)))
+                if tgt is not None or len(loads) > 4:
+                    loads = []
+                else:
+                    loads.append(pc)
             entries.append(f"R {pc:x} {insn:x} {priv:x} {rd_kind:x} {rd:x} {rd_val:x} {mem_kind:x} "
                            f"{addr:x} {data:x} {nbytes:x}")
             continue
         m = EXC.match(rest)
         if m:
+            if not started:
+                raise Fail(f"{log}:{n}: trap before the entry point 0x{entry:x}")
             name, epc = m[1], int(m[2], 16)
             im = re.match(r"interrupt #?(\d+)", name)
             if im:
@@ -146,17 +196,45 @@ def spike_to_ref(log, out):
             continue
         raise Fail(f"{log}:{n}: unparsed line: {line[:80]}")
     if not entries:
-        raise Fail(f"{log}: no committed instruction")
+        raise Fail(f"{log}: no committed instruction at or after the entry point 0x{entry:x}")
     with open(out, "w") as f:
         f.write("\n".join(entries) + "\n")
-    return len(entries)
+    return len(entries), sorted(polls)
+
+
+def elf_info(elf):
+    """Entry point and symbol table (name to address) of a 64-bit little-endian ELF."""
+    try:
+        data = open(elf, "rb").read()
+    except OSError as e:
+        raise Fail(f"cannot read {elf}: {e}")
+    if data[:4] != b"\x7fELF" or data[4] != 2 or data[5] != 1 or \
+            struct.unpack_from("<H", data, 18)[0] != 243:
+        raise Fail(f"{elf} is not a 64-bit little-endian RISC-V ELF")
+    entry, shoff = struct.unpack_from("<Q", data, 24)[0], struct.unpack_from("<Q", data, 40)[0]
+    shentsize, shnum = struct.unpack_from("<HH", data, 58)
+    syms = {}
+    for i in range(shnum):
+        sh = shoff + i * shentsize
+        if struct.unpack_from("<I", data, sh + 4)[0] != 2:  # SHT_SYMTAB
+            continue
+        off, size = struct.unpack_from("<QQ", data, sh + 24)
+        link = struct.unpack_from("<I", data, sh + 40)[0]
+        stroff = struct.unpack_from("<Q", data, shoff + link * shentsize + 24)[0]
+        for k in range(size // 24):
+            name_off = struct.unpack_from("<I", data, off + 24 * k)[0]
+            value = struct.unpack_from("<Q", data, off + 24 * k + 8)[0]
+            end = data.index(b"\0", stroff + name_off)
+            syms.setdefault(data[stroff + name_off:end].decode(errors="replace"), value)
+    return entry, syms
 
 
 # ------------------------------------------------------------------------------------------------
 # Programs
 # ------------------------------------------------------------------------------------------------
-def build_program(name, source):
-    """Compile one test program and run it on Spike; returns (elf, reference trace)."""
+def build_program(name, source, isa=DEFAULT_ISA, bare=False):
+    """Compile one test program (with dv/sw's start-up code and library unless bare) and run
+    it on Spike; returns (elf, reference, skip file)."""
     d = os.path.join(BUILD, "sw")
     os.makedirs(d, exist_ok=True)
     if source.startswith("gen:"):
@@ -172,24 +250,34 @@ def build_program(name, source):
     if not os.path.exists(src):
         raise Fail(f"missing source {src}")
     elf = os.path.join(d, name + ".elf")
-    cmd = [CC] + CFLAGS + ["-Idv/sw", "-Idv/tests/cases", "-T", "dv/sw/link.ld", "-o", elf,
-                           "dv/sw/crt0.S", "dv/sw/elm_lib.c", src, "-lgcc"]
+    cmd = [CC] + CFLAGS + ["-Idv/sw", "-Idv/tests/cases", "-T", "dv/sw/link.ld", "-o", elf] + \
+        ([src] if bare else ["dv/sw/crt0.S", "dv/sw/elm_lib.c", src, "-lgcc"])
     if run(cmd, os.path.join(d, name + ".cc.log"), SW_TIMEOUT):
         raise Fail(f"compile failed (log {d}/{name}.cc.log)")
-    return elf, spike_reference(elf)
+    return (elf,) + spike_reference(elf, os.path.join(d, name), isa)
 
 
-def spike_reference(elf):
-    base = os.path.splitext(elf)[0]
-    log, ref = base + ".spike.log", base + ".ref"
+def spike_reference(elf, base, isa=DEFAULT_ISA):
+    """Run elf on Spike; writes base.ref (reference trace) and base.skip (poll loops on the
+    HTIF words, "lo hi" in hex per line) and returns both paths."""
+    log, ref, skip = base + ".spike.log", base + ".ref", base + ".skip"
     if shutil.which("dtc") is None:
         raise Fail("tool not found: dtc (Spike needs it)")
-    rc = run([SPIKE] + SPIKE_ARGS + ["--log=" + log, elf], base + ".spike.out", SPIKE_TIMEOUT)
+    if not re.fullmatch(r"rv64[a-z0-9_]+", isa):
+        raise Fail(f"malformed Spike ISA string {isa!r}")
+    entry, syms = elf_info(elf)
+    if "tohost" not in syms:
+        raise Fail(f"{elf} has no symbol tohost (HTIF): Spike and the testbench cannot end it")
+    rc = run([SPIKE] + SPIKE_ARGS + ["--isa=" + isa, "--log=" + log, elf], base + ".spike.out",
+             SPIKE_TIMEOUT)
     if rc:
         raise Fail(f"Spike exit status {rc} (log {base}.spike.out)")
-    spike_to_ref(log, ref)
+    htif = {syms[k] for k in ("tohost", "fromhost") if k in syms}
+    _, polls = spike_to_ref(log, ref, entry, htif)
+    with open(skip, "w") as f:
+        f.write("".join(f"{lo:x} {hi:x}\n" for lo, hi in polls))
     os.remove(log)
-    return ref
+    return ref, skip
 
 
 # ------------------------------------------------------------------------------------------------
@@ -227,9 +315,9 @@ def cached_build(key, build):
     return entry[1]
 
 
-def program(name, source):
+def program(name, source, isa=DEFAULT_ISA, bare=False):
     """build_program once per name, shared by the configurations."""
-    return cached_build(("sw", name), lambda: build_program(name, source))
+    return cached_build(("sw", name), lambda: build_program(name, source, isa, bare))
 
 
 def tb_binary(top, cfg):
@@ -246,11 +334,35 @@ def top_flist(top):
     return {"elm_tb_sb_selftest": "sb_selftest.f"}.get(top, top + ".f")
 
 
+# Lines of a simulation log that say why it failed (the statistics lines are left out).
+DIAG = re.compile(r"tb:|MISMATCH|%Error|%Fatal|%Warning|[Aa]ssert|SNOOP|HTIF|MEM|AXI CHECK|"
+                  r"[Ee]rror|violat|FAIL:|time-out|timeout|exit code|mismatch")
+STATS = re.compile(r"^(tb: \w+ configuration, |AXI: \d+ reads|loads checked|Spike check: match|cycles:|retired:|IPC:|"
+                   r"marks? \d|console:|memory scoreboard: \d+ loads)")
+
+
+def diagnostics(log, limit=6):
+    """The first diagnostic lines of a log, joined by " | "."""
+    out = []
+    try:
+        for line in open(log, errors="replace"):
+            line = line.strip()
+            if line and not STATS.match(line) and DIAG.search(line):
+                out.append(line[:200])
+                if len(out) == limit:
+                    break
+    except OSError:
+        pass
+    return " | ".join(out)
+
+
 def simulate(binary, args, log, defaults=True, cwd=None):
     rc = run([binary] + (SIM_ARGS if defaults else []) + args, log, SIM_TIMEOUT,
              cwd=cwd or os.path.dirname(binary))
     if rc != 0 or last_line(log) != "PASS":
-        raise Fail(f"exit status {rc}, last line {last_line(log)!r} (log {log})")
+        diag = diagnostics(log)
+        raise Fail(f"exit status {rc}, last line {last_line(log)!r}"
+                   f"{': ' + diag if diag else ''} (log {log})")
 
 
 # ------------------------------------------------------------------------------------------------
@@ -291,9 +403,9 @@ def unit_test(name, top, flist, extra):
              defaults=not any(x.startswith("+verilator+") for x in extra), cwd=mdir)
 
 
-def top_tests(cfgs):
+def top_tests(cfgs, lists):
     tests = []
-    for f in read_list(os.path.join(ROOT, "dv", "tests", "top.list")):
+    for f in [f for lst in lists for f in read_list(os.path.join(ROOT, lst))]:
         name, source, opts = f[0], f[1], f[2:]
         kv = dict(o.split("=", 1) for o in opts if not o.startswith("+") and "=" in o)
         plus = [o for o in opts if o.startswith("+")]
@@ -378,10 +490,11 @@ def check_figure(log, cfg, kv):
 
 
 def top_test(name, source, cfg, tb, kv, plus):
-    elf, ref = program(name, source)
+    elf, ref, skip = program(name, source, kv.get("isa", DEFAULT_ISA), kv.get("sw") == "bare")
     binary = tb_binary(tb, cfg)
     seed = zlib.crc32(f"{name}:{cfg}".encode()) & 0xffff
-    args = [f"+elf={elf}", f"+ref={ref}", f"+axi_seed={seed}", "+axi_random=1"] + plus
+    args = [f"+elf={elf}", f"+ref={ref}", f"+skip_file={skip}", f"+axi_seed={seed}",
+            "+axi_random=1"] + plus
     if kv.get("compare") == "off":
         args.append("+compare=0")
     log = os.path.join(BUILD, "logs", f"{name}.{cfg}.log")
@@ -390,21 +503,49 @@ def top_test(name, source, cfg, tb, kv, plus):
     return check_figure(log, cfg, kv)
 
 
+KNOWN_LINE = re.compile(r"^(\S+)\s+/((?:[^/\\]|\\.)+)/\s*(.*)$")
+
+
 def known_failures():
+    """known_fail.list: test (or test:cfg) to (compiled pattern or None, reason, line)."""
     path = os.path.join(ROOT, "dv", "tests", "known_fail.list")
     known = {}
     if os.path.exists(path):
-        for line in open(path):
-            line = line.split("#", 1)[0].strip()
-            if line:
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+        for n, line in enumerate(open(path), 1):
+            line = line.split("#", 1)[0].strip() if line.lstrip().startswith("#") else line.strip()
+            if not line:
+                continue
+            m = KNOWN_LINE.match(line)
+            if not m:
+                known[line.split()[0]] = (None, f"known_fail.list:{n} has no /reason pattern/", n)
+                continue
+            try:
+                known[m[1]] = (re.compile(m[2]), m[3], n)
+            except re.error as e:
+                known[m[1]] = (None, f"known_fail.list:{n}: bad pattern ({e})", n)
     return known
 
 
-def is_known(test, known):
-    return test in known or test.split(":")[0] in known or \
-        (test.startswith("unit:") and test in known)
+def known_entry(test, known):
+    """The known_fail.list entry of a test: "name:cfg" first, then "name"."""
+    return known.get(test) or known.get(test.rsplit(":", 1)[0]) if ":" in test else \
+        known.get(test)
+
+
+def verdict(test, err, known):
+    """(state, counted as failed, detail) of one result under known_fail.list."""
+    k = known_entry(test, known)
+    if k is None:
+        return ("PASS", False, "") if err is None else ("FAIL", True, err)
+    pattern, reason, n = k
+    if pattern is None:
+        return "FAIL", True, f"{reason}" + (f"; {err}" if err else "")
+    if err is None:
+        return "UNEXPECTED PASS", True, f"listed in known_fail.list:{n} ({reason})"
+    if pattern.search(err):
+        return "KNOWN FAIL", False, err
+    return "FAIL", True, (f"listed in known_fail.list:{n} for /{pattern.pattern}/ ({reason}), "
+                          f"but failed otherwise: {err}")
 
 
 def main():
@@ -414,82 +555,103 @@ def main():
     ap.add_argument("--top-only", action="store_true")
     ap.add_argument("--filter", default="", help="run only tests whose name contains this")
     ap.add_argument("--cfg", default="", help="application or management (default both)")
+    ap.add_argument("--list", action="append", default=[],
+                    help="top-level list (repeatable; default dv/tests/top.list)")
     ap.add_argument("--sw-only", action="store_true", help="build programs and Spike traces")
     ap.add_argument("--run", metavar="ELF", help="run one program and print its figures")
-    a = ap.parse_args()
+    ap.add_argument("--isa", default=DEFAULT_ISA, help="Spike ISA string of --run")
+    a, plus = ap.parse_known_args()
+    bad = [p for p in plus if not p.startswith("+")]
+    if bad or (plus and not a.run):
+        ap.error(f"unexpected arguments {' '.join(plus)} (plusargs go with --run)")
+    lists = a.list or [os.path.join("dv", "tests", "top.list")]
     cfgs = [a.cfg] if a.cfg else CFGS
     for c in cfgs:
         if c not in CFGS:
             sys.exit(f"unknown configuration {c}")
     if a.run:
-        return run_one(a.run, cfgs[0])
+        return run_one(a.run, cfgs[0], a.isa, plus)
     if a.sw_only:
-        bad = 0
-        for f in read_list(os.path.join(ROOT, "dv", "tests", "top.list")):
+        failed = 0
+        for f in [f for lst in lists for f in read_list(os.path.join(ROOT, lst))]:
+            kv = dict(o.split("=", 1) for o in f[2:] if not o.startswith("+") and "=" in o)
             try:
-                build_program(f[0], f[1])
+                build_program(f[0], f[1], kv.get("isa", DEFAULT_ISA), kv.get("sw") == "bare")
                 print(f"built {f[0]}")
             except Fail as e:
                 print(f"FAIL {f[0]}: {e}")
-                bad += 1
-        return 1 if bad else 0
-    tests = []
-    if not a.top_only:
-        tests += unit_tests()
-    if not a.unit_only:
-        tests += top_tests(cfgs)
-    tests = [t for t in tests if a.filter in t[0]]
+                failed += 1
+        return 1 if failed else 0
+    # The core testbenches of the configurations with selected tests build first, in parallel
+    # with each other and with the unit benches; the top-level tests queue behind the unit tests.
+    units = [] if a.top_only else [t for t in unit_tests() if a.filter in t[0]]
+    tops = [] if a.unit_only else [t for t in top_tests(cfgs, lists) if a.filter in t[0]]
+    builds = [(f"build:tb_elm_core:{c}", lambda c=c: tb_binary("tb_elm_core", c) and None)
+              for c in cfgs if any(t[0].endswith(":" + c) for t in tops)]
+    tests = builds + units + tops
     known = known_failures()
     results = {}
 
     def one(t):
+        start = time.time()
         try:
             info = t[1]()
-            return t[0], None, info
+            return t[0], None, info, time.time() - start
         except Fail as e:
-            return t[0], str(e), None
+            return t[0], str(e), None, time.time() - start
         except Exception as e:  # a crash of the runner is a failure of that test
-            return t[0], f"runner error: {e!r}", None
+            return t[0], f"runner error: {e!r}", None, time.time() - start
 
-    # Build the testbench of each configuration once before the parallel runs.
-    if not a.unit_only:
-        for c in cfgs:
-            try:
-                tb_binary("tb_elm_core", c)
-            except Fail:
-                pass
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, a.j)) as ex:
-        for name, err, info in ex.map(one, tests):
-            results[name] = err
-            state = "PASS" if err is None else ("KNOWN FAIL" if is_known(name, known) else "FAIL")
-            detail = f": {err}" if err is not None else (f": {info}" if info else "")
-            print(f"{state} {name}{detail}", flush=True)
-    passed = sum(1 for e in results.values() if e is None)
-    kfail = [n for n, e in results.items() if e is not None and is_known(n, known)]
-    failed = sum(1 for n, e in results.items() if e is not None and not is_known(n, known))
+        futures = [ex.submit(one, t) for t in tests]
+        for fut in concurrent.futures.as_completed(futures):
+            name, err, info, secs = fut.result()
+            if name.startswith("build:"):
+                print(f"{'FAIL' if err else 'built'} {name} ({secs:.0f} s){': ' + err if err else ''}",
+                      flush=True)
+                continue
+            state, counted, detail = verdict(name, err, known)
+            results[name] = (state, counted)
+            detail = detail or (info or "")
+            print(f"{state} {name} ({secs:.0f} s){': ' + detail if detail else ''}", flush=True)
+    passed = sum(1 for st, _ in results.values() if st == "PASS")
+    kfail = sorted(n for n, (st, _) in results.items() if st == "KNOWN FAIL")
+    failed = sum(1 for _, c in results.values() if c)
     for n in kfail:
-        print(f"known failure: {n} ({known.get(n, known.get(n.split(':')[0], ''))})")
-    print(f"{passed} passed, {failed} failed")
+        print(f"known failure: {n} ({known_entry(n, known)[1]})")
+    print(f"{passed} passed, {failed} failed" + (f", {len(kfail)} known failures" if kfail else ""))
     return 1 if failed else 0
 
 
-def run_one(elf, cfg):
-    """Run one program: an ELF, or a C or assembly source that is compiled first."""
+def run_one(prog, cfg, isa, plus):
+    """Run one program: any bare-metal ELF that runs on Spike, or a C or assembly source that
+    is compiled with dv/sw first. Spike's reference, the skip file and the log go to a new
+    directory under $BUILD_DIR/run."""
     try:
-        if elf.endswith((".c", ".S")):
-            elf, ref = build_program(os.path.splitext(os.path.basename(elf))[0],
-                                     os.path.abspath(elf))
+        prog = os.path.abspath(prog)
+        if not os.path.exists(prog):
+            raise Fail(f"missing {prog}")
+        base = os.path.splitext(os.path.basename(prog))[0]
+        os.makedirs(os.path.join(BUILD, "run"), exist_ok=True)
+        rdir = tempfile.mkdtemp(prefix=f"{base}.{cfg}.", dir=os.path.join(BUILD, "run"))
+        if prog.endswith((".c", ".S")):
+            elf = os.path.join(rdir, base + ".elf")
+            cmd = [CC] + CFLAGS + ["-Idv/sw", "-Idv/tests/cases", "-T", "dv/sw/link.ld", "-o",
+                                   elf, "dv/sw/crt0.S", "dv/sw/elm_lib.c", prog, "-lgcc"]
+            if run(cmd, os.path.join(rdir, "cc.log"), SW_TIMEOUT):
+                raise Fail(f"compile failed (log {rdir}/cc.log)")
         else:
-            elf = os.path.abspath(elf)
-            if not os.path.exists(elf):
-                raise Fail(f"missing {elf}")
-            ref = spike_reference(elf)
+            elf = prog
+        ref, skip = spike_reference(elf, os.path.join(rdir, base), isa)
         binary = tb_binary("tb_elm_core", cfg)
-        log = os.path.splitext(elf)[0] + f".{cfg}.log"
-        rc = run([binary] + SIM_ARGS + [f"+elf={elf}", f"+ref={ref}"], log, SIM_TIMEOUT,
-                 cwd=os.path.dirname(binary))
+        # A bare +axi_random (or +axi_random=N) selects random AXI timing.
+        args = [p if p != "+axi_random" else "+axi_random=1" for p in plus]
+        log = os.path.join(rdir, "sim.log")
+        print(f"run directory: {rdir}")
+        rc = run([binary] + SIM_ARGS + [f"+elf={elf}", f"+ref={ref}", f"+skip_file={skip}"] +
+                 args, log, SIM_TIMEOUT, cwd=rdir)
         for line in open(log, errors="replace"):
-            if re.match(r"(cycles|retired|IPC|marks|mark|Spike check|console):", line):
+            if re.match(r"(cycles|retired|IPC|marks|mark|Spike check|console|tb|HTIF):", line):
                 print(line.rstrip())
         print(last_line(log))
         return 0 if rc == 0 and last_line(log) == "PASS" else 1

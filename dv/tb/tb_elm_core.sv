@@ -65,6 +65,7 @@ module tb_elm_core #(
   logic                             safe_state_grant;
   trace_t         [RetireWidth-1:0] trace;
   int unsigned                      axi_open;
+  logic           [           63:0] boot_addr = BootAddr;  // the ELF's entry point once loaded
 
   elm_core #(
       .Cfg        (Cfg),
@@ -78,7 +79,7 @@ module tb_elm_core #(
       .clk_ref_i              (clk_ref),
       .rst_ref_ni             (rst_ref_n),
       .hart_id_i              (64'h0),
-      .boot_addr_i            (BootAddr),
+      .boot_addr_i            (boot_addr),
       .axi_req_o              (axi_req),
       .axi_rsp_i              (axi_rsp),
       .snoop_req_i            (snoop_req),
@@ -135,10 +136,12 @@ module tb_elm_core #(
   );
 
   elm_tb_snoop u_snoop (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .req_o (snoop_req),
-      .rsp_i (snoop_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .req_o    (snoop_req),
+      .rsp_i    (snoop_rsp),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp)
   );
 
   elm_tb_irq u_irq (
@@ -198,8 +201,11 @@ module tb_elm_core #(
   //   +axi_latency=N (every read and write answered N cycles after its address, no
   //   back-pressure: the fixed-latency memory of the streaming benchmark), +axi_slverr=LO:HI,
   //   +axi_decerr=LO:HI, +axi_drop_read=ADDR and +axi_drop_write=ADDR (hex: the first read, or
-  //   the first write response, of a transaction at ADDR is lost), +axi_late=N (a lost response
-  //   is given N cycles later instead), +no_traps, +snoop_pct=N, +irq_random=N, +safe_state_at=N,
+  //   the first write response, of a transaction to the line of ADDR is lost), +axi_late=N (a
+  //   lost response is given N cycles later instead), +fault_timeout=N, +fault_slack=N,
+  //   +fault_cause=N, +fault_irq=N (the trap window of a lost response, elm_tb_axi_slave),
+  //   +skip_file=FILE (poll loops the commit scoreboard skips), +no_traps, +snoop_pct=N,
+  //   +snoop_clean=LO:HI, +snoop_inval=LO:HI, +wb_check=N, +irq_random=N, +safe_state_at=N,
   //   +reset_at=N (reset under traffic: from cycle N, the first cycle with an AXI read and an AXI
   //   write open, within 20000 cycles, asserts reset; the memory and the scoreboards restart and
   //   the program runs again from the start; the test fails if no such cycle comes).
@@ -230,6 +236,50 @@ module tb_elm_core #(
     end
     return longint'(s);
   endfunction
+
+  // A skip region of the commit scoreboard between two symbols, when the ELF has both.
+  function automatic void add_skip_symbols(string lo, string hi);
+    longint s_lo = elm_elf_symbol(lo);
+    longint s_hi = elm_elf_symbol(hi);
+    if (s_lo >= 0 && s_hi >= 0) commit_sb.add_skip(s_lo, s_hi);
+  endfunction
+
+  // Skip regions from +skip_file=FILE ("lo hi" in hex per line: the poll loops on the HTIF
+  // words that the runner found in Spike's trace).
+  function automatic void add_skip_file();
+    string path;
+    int fd;
+    longint unsigned lo;
+    longint unsigned hi;
+    if (!$value$plusargs("skip_file=%s", path)) return;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("tb: cannot open %s", path);
+      fails++;
+      return;
+    end
+    while ($fscanf(fd, "%h %h", lo, hi) == 2) commit_sb.add_skip(lo, hi);
+    $fclose(fd);
+  endfunction
+
+  // The HTIF host writes into the bus memory and the memory scoreboard's images.
+  function automatic void connect_htif();
+    u_htif.bus_mem  = image;
+    u_htif.arch_mem = mem_sb.shadow;
+    u_htif.ref_mem  = compare ? mem_sb.ref_img : null;
+  endfunction
+
+  // Host snoops and host writes, from the HTIF host to the snoop model.
+  always @(posedge clk) begin : htif_snoop_glue
+    while (u_htif.snoop_line_q.size() != 0) begin
+      u_snoop.host_request(snoop_op_e'(u_htif.snoop_op_q.pop_front()),
+                           u_htif.snoop_line_q.pop_front());
+    end
+    while (u_htif.wrote_addr_q.size() != 0) begin
+      u_snoop.host_wrote(u_htif.wrote_addr_q.pop_front(), u_htif.wrote_data_q.pop_front(), 8);
+    end
+    u_htif.snoop_answered = u_snoop.host_answered;
+  end
 
   function automatic void add_error_range(string arg, axi_resp_e resp);
     string v;
@@ -287,15 +337,26 @@ module tb_elm_core #(
     u_axi.add_device_window(HtifBase, HtifBase + 64'hfff);
     add_error_range("axi_slverr", AxiRespSlverr);
     add_error_range("axi_decerr", AxiRespDecerr);
+    if (elf != "") boot_addr = elm_elf_entry();
+    // HTIF words by physical address (tohost is required; the project's symbols are not).
     u_axi.tohost_addr = symbol("tohost", 1'b1);
     u_htif.tohost_addr = u_axi.tohost_addr;
-    u_htif.report_addr = symbol("elm_report", 1'b1);
+    u_htif.fromhost_addr = symbol("fromhost", 1'b0);
+    u_htif.report_addr = symbol("elm_report", 1'b0);
+    u_htif.ram_base = 64'(Cfg.mem_base);
+    u_htif.ram_size = 64'(Cfg.mem_size);
+    u_snoop.ram_base = 64'(Cfg.mem_base);
+    u_snoop.ram_size = 64'(Cfg.mem_size);
+    u_snoop.init_img = new();
+    u_snoop.init_img.copy_from(image);
     commit_sb = new();
-    commit_sb.add_skip(symbol("htif_wait_begin", 1'b1), symbol("htif_wait_end", 1'b1));
-    commit_sb.add_skip(symbol("mark_begin", 1'b1), symbol("mark_end", 1'b1));
+    add_skip_symbols("htif_wait_begin", "htif_wait_end");
+    add_skip_symbols("mark_begin", "mark_end");
+    add_skip_file();
     mem_sb = new(image);
     mem_sb.ram_base = 64'(Cfg.mem_base);
     mem_sb.ram_size = 64'(Cfg.mem_size);
+    connect_htif();
     if (compare) begin
       if (!$value$plusargs("ref=%s", ref_path)) begin
         $display("tb: +ref=FILE missing (or give +compare=0)");
@@ -324,6 +385,7 @@ module tb_elm_core #(
     mem_sb = new(image);
     mem_sb.ram_base = 64'(Cfg.mem_base);
     mem_sb.ram_size = 64'(Cfg.mem_size);
+    connect_htif();
     commit_sb.ref_idx = 0;
     commit_sb.dut_hist.delete();
     u_htif.console = "";
@@ -412,6 +474,7 @@ module tb_elm_core #(
           u_cov.sample(r.trap, r.interrupt, r.cause, r.insn, r.priv);
           if (r.trap) begin
             traps++;
+            u_axi.note_trap(r.interrupt, int'(r.cause));
             if (no_traps) begin
               $display("tb: trap at pc %h (cause %0d) with +no_traps", r.pc, r.cause);
               fails++;
@@ -422,7 +485,17 @@ module tb_elm_core #(
           if (compare && commit_sb.check(r)) done = 1'b1;
           if (compare) mem_sb.apply_ref(commit_sb.ref_q, commit_sb.ref_idx);
           if (mem_sb.check(r)) done = 1'b1;
-          if (!r.trap && r.mem_kind[1]) u_htif.store(r.mem_addr, r.mem_data, cycle);
+          if (!r.trap && r.mem_kind[1]) begin
+            automatic bit [63:0] pa;
+            automatic bit virt;
+            if (!mem_sb.translate(
+                    mem_sb.shadow, r.mem_addr, r.priv, 1'b1, r.mem_bytes, pa, virt
+                )) begin
+              pa = r.mem_addr;
+            end
+            u_htif.store(pa, r.mem_data, r.mem_bytes, cycle);
+            u_snoop.store_committed(pa, r.mem_data, r.mem_bytes);
+          end
           if (!r.trap && r.mem_kind == 2'd1) load_cycle.push_back(cycle);
         end
       end
@@ -437,7 +510,8 @@ module tb_elm_core #(
         fails++;
         done = 1'b1;
       end
-      if (u_axi_chk.num_errors != 0 || u_safety.num_errors != 0 || u_snoop.num_errors != 0) begin
+      if (u_axi_chk.num_errors != 0 || u_safety.num_errors != 0 || u_snoop.num_errors != 0 ||
+          u_axi.num_check_errors != 0) begin
         fails++;
         done = 1'b1;
       end
@@ -474,6 +548,7 @@ module tb_elm_core #(
       fails++;
     end
     if (u_htif.bad_command) fails++;
+    if (u_axi.final_check() != 0) fails++;
     if (compare) begin
       if (commit_sb.errors != 0) begin
         verdict = {"MISMATCH: ", commit_sb.first_error};
@@ -516,6 +591,7 @@ module tb_elm_core #(
     mem_sb.report();
     $display("AXI: %0d reads, %0d writes, %0d error responses", u_axi.num_reads, u_axi.num_writes,
              u_axi.num_errors);
+    u_snoop.report();
     $display("Spike check: %s", verdict);
     if (fails == 0) begin
       $display("PASS");

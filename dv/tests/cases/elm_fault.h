@@ -22,10 +22,8 @@
 #define CSR_MSAFEADDR 0x7c4
 #define CSR_MSAFEBTO 0x7c6
 #define SRC_BUS_TIMEOUT 16
-#define BUS_TIMEOUT 256  // programmed response timeout in core cycles
-// Cycles allowed from the access to the trap handler beyond the timeout: the issue of the
-// access to the AR handshake, and the error's way back through the cache and commit.
-#define TRAP_SLACK 128
+// Programmed response timeout in core cycles; the testbench's +fault_timeout must match it.
+#define BUS_TIMEOUT 256
 #define FAULT_AREA 0x80100000ull  // first fixed line; the image must end below it
 #define WAY_BYTES 4096ull         // L1 way size in both configurations (set index bits 11:6)
 #define EVICT_LINES 64            // conflicting lines read to evict a line

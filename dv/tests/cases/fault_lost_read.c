@@ -1,8 +1,9 @@
 // Lost read response. The testbench drops the R response of the
-// first read of FAULT_AREA (+axi_drop_read=80100000), and answers it late_cycles later when
-// +axi_late=N is given. With msafebto = BUS_TIMEOUT the load that missed becomes a precise load
-// access fault (mcause 5, mtval = the address) no earlier than the timeout and within
-// BUS_TIMEOUT + TRAP_SLACK cycles; a bus-timeout record is logged. Reads of other lines after
+// first read of the line at FAULT_AREA (+axi_drop_read=80100000), and answers it late_cycles
+// later when +axi_late=N is given. With msafebto = BUS_TIMEOUT the load that missed becomes a
+// precise load access fault (mcause 5, mtval = the address); the testbench measures the cycles
+// from the dropped read's address handshake to the trap on the trace (+fault_timeout,
+// +fault_cause); a bus-timeout record is logged. Reads of other lines after
 // the fault reuse the bus IDs and must return their own data, not the late response (zero);
 // the retried load completes. On Spike every load completes (see elm_fault.h).
 #include "elm_fault.h"
@@ -14,14 +15,11 @@ static const uint64_t check_lines[NCHECK][8] __attribute__((aligned(64))) = {
     {0x1000}, {0x1001}, {0x1002}, {0x1003}, {0x1004}, {0x1005}, {0x1006}, {0x1007},
     {0x1008}, {0x1009}, {0x100a}, {0x100b}, {0x100c}, {0x100d}, {0x100e}, {0x100f}};
 
-static volatile uint64_t trap_cycle;
-
 static int m_hook(uint64_t *regs, uint64_t cause, uint64_t epc, uint64_t tval)
 {
   if (cause != CAUSE_LOAD_ACCESS) {
     return 0;
   }
-  trap_cycle = CSRR(mcycle);
   CSRW(mepc, vm_fixup(regs, cause, epc, tval));
   return 1;
 }
@@ -38,15 +36,12 @@ int main(void)
     elm_check(CSRR_X(CSR_MSAFEBTO) == BUS_TIMEOUT, 2);
   }
   vm_clear_trap();
-  uint64_t start = CSRR(mcycle);
   uint64_t v = vm_ld(LOST);
   if (spike) {
     elm_check(vm_traps == 0 && v == 0, 3);
   } else {
     elm_check(vm_traps == 1 && vm_last_cause == CAUSE_LOAD_ACCESS, 4);
     elm_check(vm_last_tval == LOST && vm_last_epc == (uint64_t)(uintptr_t)vm_ld, 5);
-    elm_check(trap_cycle - start >= BUS_TIMEOUT, 6);
-    elm_check(trap_cycle - start <= BUS_TIMEOUT + TRAP_SLACK, 7);
   }
   uint64_t traps = vm_traps;
   for (int i = 0; i < NCHECK; i++) {

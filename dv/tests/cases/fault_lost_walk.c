@@ -4,7 +4,8 @@
 // drops its response (+axi_drop_read=80100000). Machine mode with MPRV = 1 and MPP = S loads
 // VA_DATA through Sv39: with msafebto = BUS_TIMEOUT the load becomes a load access fault (an
 // access fault during the walk is reported as an access fault of the access type, mtval = the
-// virtual address) within BUS_TIMEOUT + TRAP_SLACK cycles, a bus-timeout record is logged,
+// virtual address), the testbench measures the cycles from the dropped read to the trap on the
+// trace (+fault_timeout, +fault_cause), a bus-timeout record is logged,
 // and the retried load walks again and returns the data. On Spike the load completes.
 #include "elm_fault.h"
 
@@ -32,14 +33,11 @@ __asm__(
     ".popsection\n");
 extern uint8_t fault_tables[];
 
-static volatile uint64_t trap_cycle;
-
 static int m_hook(uint64_t *regs, uint64_t cause, uint64_t epc, uint64_t tval)
 {
   if (cause != CAUSE_LOAD_ACCESS) {
     return 0;
   }
-  trap_cycle = CSRR(mcycle);
   CSRW(mepc, vm_fixup(regs, cause, epc, tval));
   return 1;
 }
@@ -77,15 +75,12 @@ int main(void)
   CSRW(satp, VM_SATP(ASID, FAULT_AREA));
   __asm__ volatile("sfence.vma" ::: "memory");
   vm_clear_trap();
-  uint64_t start = CSRR(mcycle);
   uint64_t v = mprv_ld(VA_DATA);
   if (spike) {
     elm_check(vm_traps == 0 && v == 0xfeedf00d, 3);
   } else {
     elm_check(vm_traps == 1 && vm_last_cause == CAUSE_LOAD_ACCESS, 4);
     elm_check(vm_last_tval == VA_DATA, 5);
-    elm_check(trap_cycle - start >= BUS_TIMEOUT, 6);
-    elm_check(trap_cycle - start <= BUS_TIMEOUT + TRAP_SLACK, 7);
     elm_check(mprv_ld(VA_DATA) == 0xfeedf00d && vm_traps == 1, 8);
     elm_check(CSRR_X(CSR_MSAFESTAT) & 0xff, 9);
     CSRW_X(CSR_MSAFESEL, 0);
