@@ -29,19 +29,30 @@ Features not built yet
   a store to a line being refilled waits for the whole refill.
 - Coverage, formal, mutants and pnr targets do not exist yet; CI runs ``make lint``,
   ``make test`` and ``make elab``. The covergroups of ``dv/coverage`` are not collected.
+- A program whose ``tohost`` or ``fromhost`` lies in cacheable memory (the public riscv-tests
+  environment) cannot be answered by the HTIF host without the snoop channel: the host's
+  CleanInvalidate is never accepted and the test fails. Programs with the HTIF words in the
+  device page (``dv/sw/link.ld``) are served.
+- The lost-response tests with timers off (watchdog, safe state with no transaction open) and
+  with the core clock stopped do not exist; the snoop tests on lines being refilled, evicted,
+  reserved or in the store queue, with their counters, do not exist.
+- The random generator has no S- or U-mode streams under Sv39 with page faults.
 
 Tests that fail
 ---------------
 
-- ``fault_lost_read``, ``fault_late_read`` (both), ``fault_lost_walk`` (Application): the
-  dropped read becomes a precise load access fault 8 to 25 cycles after the programmed
-  256-cycle bus response timeout expires, but the program reads the trap cycle in its C trap
-  hook, after a cold I-cache fetch of the handler (150 to 240 cycles under random AXI
-  timing), and its window of timeout + 128 cycles is exceeded. The test's measurement is at
-  fault, not the core; it stays listed until the program measures the trap itself.
-- ``fault_lost_walk`` (Management): a speculative walk of a younger load reads the page-table
-  line first (critical word first at another address of the line), and the testbench drops
-  only a read of the exact address, so no read is dropped and no fault is raised.
+- ``fault_lost_read``, ``fault_late_read`` (both configurations): the dropped read becomes a
+  precise load access fault 263 cycles after its address handshake (programmed timeout 256,
+  measured by the testbench from the trace), but the next load of the lost line faults again
+  (exit code 8).
+- ``fault_lost_walk`` (both): the walk's lost read becomes a load access fault 277 to 278
+  cycles after the handshake, but the retried load does not return the data without a second
+  fault (exit code 8).
+- ``fault_lost_wb`` (both): the imprecise bus-error interrupt is taken 312 to 335 cycles after
+  the dropped write's data (timeout 256), beyond the testbench's allowance of 32 cycles;
+  ``fault_lost_wb_irq`` (the same program without the window) passes.
+- ``snoop_random`` (both): the snoop channel is not built; the first random request is never
+  accepted (the snoop model fails it after 2000 cycles).
 
 Targets not met or not measured
 -------------------------------

@@ -35,14 +35,28 @@ AXI4 slave model           ``dv/agents/elm_tb_axi_slave.sv``: 16 IDs, FIXED/INCR
                            1-40 cycles from a fixed seed, reordering across IDs, read-beat
                            interleaving, back-pressure on all five channels, SLVERR/DECERR
                            ranges (``+axi_slverr=LO:HI``, ``+axi_decerr=LO:HI``; DECERR outside
-                           RAM and the HTIF page), hooks that drop a read or a write response
-                           or answer it late.
+                           RAM and the HTIF page), hooks that drop the first read or write
+                           response of any address of a 64-byte line or answer it late; the
+                           lost-response monitor fails a reuse of the dropped transaction's ID
+                           while its response is owed, and with ``+fault_timeout=T`` measures
+                           the cycles from the dropped transaction's address handshake to the
+                           first trap on the trace of the expected cause (``+fault_cause``,
+                           ``+fault_irq``): they must lie in [T - 4, T + 32] (``+fault_slack``).
 Memory image and ELF       ``dv/agents/elm_tb_mem.svh``, ``dv/agents/elm_tb_elf.c`` (DPI-C
                            loader of the ELF segments and symbols).
-Snoop model                ``dv/agents/elm_tb_snoop.sv``: off unless ``+snoop_pct=N``; Clean and
-                           CleanInvalidate on a data range, Invalidate only on a range the
-                           program never writes; one response per request, in order, within
-                           10000 cycles.
+Snoop model                ``dv/agents/elm_tb_snoop.sv``: idle unless ``+snoop_pct=N`` (or the
+                           HTIF host asks); Clean and CleanInvalidate on a data range
+                           (``+snoop_clean``), Invalidate only on a range the program never
+                           writes (``+snoop_inval``), at random times, at most four open.
+                           Fails a request not accepted within 2000 cycles, a response missing
+                           after 10000, a response without a request, dirty without hit, ERROR
+                           without a failed write-back of the line, a hit on a line invalidated
+                           and not read on the bus since, a Clean or CleanInvalidate answered
+                           dirty before the B of a write-back of the line, or answered before a
+                           write-back of the line open at the request completed. It monitors
+                           the AXI master: every byte a write to RAM carries must be a value
+                           the byte has held (ELF image, retired stores by physical address,
+                           host writes); on with the snoops, ``+wb_check`` otherwise.
 Interrupt model            ``dv/agents/elm_tb_irq.sv``: six lines (low unless
                            ``+irq_random=N``), ``time_i`` counting at 10 MHz.
 Safety-manager model       ``dv/agents/elm_tb_safety.sv``: acknowledges each fault output, counts
@@ -80,23 +94,58 @@ Coverage                   ``dv/coverage/elm_cov_trace.sv``: trap causes, interr
                            format and with rounding mode (``cg_fp``). Read with
                            ``verilator_coverage`` (build with ``--coverage-user``; not yet in the
                            runner).
+HTIF host                  ``dv/tb/elm_tb_htif.sv``: a retired store to tohost (by physical
+                           address, translated by the memory scoreboard's Sv39 walk) is a
+                           command served as Spike's front end serves it: exit, console putchar
+                           (device 1, command 1), the syscall proxy (a 64-byte block; SYS_write
+                           prints, SYS_exit ends; the return value in the block, fromhost = 1);
+                           tohost cleared after each command. Host writes go to the bus memory
+                           and both scoreboard images; a word in cacheable memory is written
+                           behind a CleanInvalidate of its line and followed by an Invalidate
+                           (the snoop model), so that the core reads it from the bus. Only
+                           ``tohost`` is required of the ELF; ``fromhost``, the report slots
+                           and the scoreboard's skip symbols are optional, and the runner
+                           gives the poll loops it finds in Spike's trace (a load of tohost or
+                           fromhost and the branch back) as skip regions.
 Software                   ``dv/sw/crt0.S``, ``dv/sw/link.ld`` (RAM at 0x8000_0000, the HTIF
                            page with tohost, fromhost and the report slots at 0x4000_0000 in
                            device space), ``dv/sw/elm_lib.[ch]``.
 Random generator           ``dv/gen/elm_gen.py`` with the fixed seeds of ``dv/gen/seeds.list``;
                            the seed feature ``fp`` adds F and D instructions, ``noamo`` leaves
-                           out AMO, LR and SC.
+                           out AMO, LR and SC. ``big``: 1600 blocks (about 40,000 retired
+                           instructions) with accesses over a 64 KiB area (twice the
+                           Application D-cache) through three base registers moved at random,
+                           loads overlapping recent stores with another width or offset,
+                           bursts of loads to one line and strides of a line, AMOs and LR/SC
+                           there, calls to leaf functions through JAL and JALR (link ra or t0)
+                           returning through JALR, CSR accesses (mscratch, sscratch, mepc,
+                           mstatus); ``mis`` adds misaligned accesses across doublewords,
+                           lines and pages (run with ``isa=rv64gc_zicclsm``). Every seed runs
+                           on both configurations.
 Runner                     ``dv/scripts/run_tests.py``; make targets in ``dv/dv.mk``
-                           (``test``, ``sw``, ``run``). A ``figure=`` option of a
-                           ``dv/tests/top.list`` line computes a benchmark figure from the log
-                           and compares it with its ``min=`` or ``max=`` target in the
-                           Application configuration (see Measurements).
+                           (``setup``, ``test``, ``nightly``, ``sw``, ``run``). A ``figure=``
+                           option of a ``dv/tests/top.list`` line computes a benchmark figure
+                           from the log and compares it with its ``min=`` or ``max=`` target in
+                           the Application configuration (see Measurements); ``isa=`` is
+                           Spike's ISA string (default ``rv64gc``); ``sw=bare`` links the
+                           program without ``dv/sw``. Known failures
+                           (``dv/tests/known_fail.list``) carry a regular expression that must
+                           match the failure text (the runner's message and the log's
+                           diagnostic lines); a listed test failing otherwise, or passing, is
+                           counted as failed. The two core testbenches build first, in
+                           parallel with each other and with the unit benches. ``make run``
+                           (``--run``) takes any bare-metal ELF that runs on Spike and puts
+                           Spike's reference, the skip file and the log in a new folder under
+                           ``$BUILD_DIR/run``; ``PLUSARGS=+axi_random`` turns on random AXI
+                           timing. The Spike reference keeps every instruction from the ELF
+                           entry point on (only Spike's boot ROM is dropped).
 =========================  ====================================================================
 
 Test programs end through ``tohost``. Spike runs with
-``-m0x40000000:0x1000,0x80000000:0x80000000``. Spike raises address-misaligned exceptions on
-plain misaligned loads and stores, which the core performs: such accesses are only in
-``misaligned_access``, which runs without the Spike comparison. With ``--isa=rv64gc`` Spike has no
+``-m0x40000000:0x1000,0x80000000:0x80000000`` and ``--isa=`` the line's ``isa=`` (default
+``rv64gc``). With ``rv64gc`` Spike raises address-misaligned exceptions on plain misaligned
+loads and stores, which the core performs: ``misaligned_access`` runs without the Spike
+comparison, ``rand_big_mis`` with ``isa=rv64gc_zicclsm``. With ``--isa=rv64gc`` Spike has no
 Zicntr, so programs read mcycle and minstret only.
 
 Features, tests and cover points
@@ -190,6 +239,28 @@ against Spike                          (``+reset_at=40000``)
 Scoreboards fail on a divergence       ``sb_selftest_sort``,        altered entry found
                                        ``sb_selftest_traps``
 AXI model and checker                  ``unit:axi_slave_checker``   four planted violations
+Large random streams over a 64 KiB     ``rand_big_a``,              ``cg_insn``, ``cg_trap``
+area (misses, evictions, write-backs,  ``rand_big_traps``,
+overlap, calls, CSRs, traps, FP,       ``rand_big_fp``,
+misaligned)                            ``rand_big_mis``
+HTIF syscall proxy and console from a  ``htif_syscall``             console lines of the log
+program without dv/sw (own entry,      (``sw=bare``)
+tohost, fromhost)
+Random snoops against the snoop        ``snoop_random`` (known      ``snoops:`` line of the
+model's checks                         failure: channel not built)  log
+Lost read, write response and walk     ``fault_lost_read``,         ``lost response:`` line of
+read: fault within the timeout         ``fault_late_read``,         the log (cycles measured)
+measured from the trace, late          ``fault_lost_wb``,
+response discarded, no ID reuse        ``fault_lost_walk``,
+                                       ``fault_lost_wb_irq``
+RVC expansion of every compressed      ``unit:decode_seed1``,       counts per unit class in
+parcel; decode of random 32-bit words  ``unit:decode_seed2``        the log
+against an independent model
+Bus interface: ID allocation and       ``unit:biu_app_1``, ``_2``,  ``requests:`` and ``drop``
+reuse, reordering, WRAP, timers,       ``unit:biu_mgmt_1``, ``_2``  lines of the log
+late-response discard, quarantine,
+idle (four requesters with reference
+queues, the AXI slave model)
 =====================================  ===========================  ===========================
 
 Measurements. The testbench prints, for each pair of report marks 2k and 2k+1 written by
@@ -265,12 +336,14 @@ Not built yet
 - Interrupt tests: the interrupt model exists, but Spike cannot take the same interrupt at the
   same instruction; an interrupt on the trace fails the comparison. Self-checking interrupt
   programs and a scoreboard rule for them are missing.
-- Timeout tests: ``fault_lost_read``, ``fault_late_read``, ``fault_lost_wb`` and
-  ``fault_lost_walk`` exist and are known failures: no timeout CSR, and ``tb_elm_core`` has no
-  plusarg that drives the slave model's drop and late-response hooks (the hooks themselves
-  are self-tested).
-- Snoop tests and the end-of-test write-back through Clean snoops: the snoop model exists; the
-  core's snoop channel is not built.
+- Timeout tests with timers off (watchdog and safe state after a lost response) and with the
+  core clock stopped do not exist.
+- Snoop tests other than ``snoop_random`` (snoops on lines being refilled, evicted, reserved
+  or in the store queue, with counters) and the end-of-test write-back through Clean snoops:
+  the core's snoop channel is not built, so ``snoop_random`` fails on its first request.
+- A program whose tohost or fromhost lies in cacheable memory (the public riscv-tests
+  environment) needs the snoop channel: the host's writes wait for a CleanInvalidate that is
+  never accepted, and the test fails.
 - Fault injection, error records, safe-state sequencing: the safety-manager model exists; no
   tests.
 - Sv39, page faults, delegation, ASIDs, SFENCE.VMA (use case 1): ``smode_*`` and ``sv39_*``

@@ -4,7 +4,9 @@
 Runs (a) the unit tests listed in dv/unit/*/tests.list (<name> <top> <filelist.f> [+args]),
 (b) the top-level tests of dv/tests/top.list on both configurations with randomized AXI timing,
 each program first run on Spike, and prints one final line "N passed, N failed". A missing tool
-or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default build/dv).
+or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default build/dv). The two
+core testbenches build first, in parallel with each other and with the unit benches; the tests
+then run longest first, by the durations of the previous run ($BUILD_DIR/durations.json).
 
 Known failures: a line of dv/tests/known_fail.list is <test>[:<cfg>] /<regex>/ <reason>. A listed
 test whose failure text (the runner's message and the diagnostic lines of its log) matches the
@@ -35,6 +37,7 @@ need an I-cache read). It is printed in both configurations and compared with it
 import argparse
 import concurrent.futures
 import glob
+import json
 import os
 import re
 import shutil
@@ -58,7 +61,7 @@ SPIKE_ARGS = ["--log-commits", "-l", "-m0x40000000:0x1000,0x80000000:0x80000000"
 DEFAULT_ISA = "rv64gc"
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal", "-j", "2"]
 SIM_ARGS = ["+verilator+seed+1", "+verilator+rand+reset+2"]
-SW_TIMEOUT, SPIKE_TIMEOUT, BUILD_TIMEOUT, SIM_TIMEOUT = 120, 300, 1800, 900
+SW_TIMEOUT, SPIKE_TIMEOUT, BUILD_TIMEOUT, SIM_TIMEOUT = 600, 600, 3600, 1800
 
 TRAP_CAUSES = {
     "trap_instruction_address_misaligned": 0, "trap_instruction_access_fault": 1,
@@ -588,6 +591,15 @@ def main():
     tops = [] if a.unit_only else [t for t in top_tests(cfgs, lists) if a.filter in t[0]]
     builds = [(f"build:tb_elm_core:{c}", lambda c=c: tb_binary("tb_elm_core", c) and None)
               for c in cfgs if any(t[0].endswith(":" + c) for t in tops)]
+    # Longest first (durations of the previous run in $BUILD_DIR/durations.json; a test not
+    # seen before goes first), so that a long test does not start last and hold the run.
+    dur_path = os.path.join(BUILD, "durations.json")
+    try:
+        durations = json.load(open(dur_path))
+    except (OSError, ValueError):
+        durations = {}
+    units.sort(key=lambda t: -durations.get(t[0], 1e9))
+    tops.sort(key=lambda t: -durations.get(t[0], 1e9))
     tests = builds + units + tops
     known = known_failures()
     results = {}
@@ -612,8 +624,12 @@ def main():
                 continue
             state, counted, detail = verdict(name, err, known)
             results[name] = (state, counted)
+            durations[name] = round(secs, 1)
             detail = detail or (info or "")
             print(f"{state} {name} ({secs:.0f} s){': ' + detail if detail else ''}", flush=True)
+    os.makedirs(BUILD, exist_ok=True)
+    with open(dur_path, "w") as f:
+        json.dump(durations, f, indent=0, sort_keys=True)
     passed = sum(1 for st, _ in results.values() if st == "PASS")
     kfail = sorted(n for n, (st, _) in results.items() if st == "KNOWN FAIL")
     failed = sum(1 for _, c in results.values() if c)

@@ -1,0 +1,344 @@
+// tb_elm_biu: unit bench of the bus interface unit (elm_biu) against the reference models of
+// its four requesters (biu_tb_requester) and the testbench's AXI slave model.
+//
+// Function: four requesters issue random reads (INCR and WRAP) and writes on four local IDs
+//   each through the BIU to elm_tb_axi_slave (latency 1-60 cycles, reordering across IDs,
+//   read-beat interleaving, back-pressure on every channel); the AXI checker watches the
+//   master. Checked: every response reaches its requester with its local ID, data and response
+//   (the requesters' reference queues), write data lands in memory at its own address (final
+//   image against the requesters' record, so W bursts follow AW order), no external ID carries
+//   two open transactions (the slave model's ID-reuse check during a drop, and a tracker here),
+//   and idle_o is high exactly when nothing is open. Timers on (timeout_i = Timeout): one
+//   transaction at a time has its response dropped (a read or a write, on a fresh line) and
+//   answered late (+late=N cycles, default 400): the requester must get SLVERR within
+//   [Timeout - 4, Timeout + AnswerSlack] cycles of the master handshake, timeout_o must name its
+//   port, direction and local ID once, and the late response must reach nobody. One requester
+//   stalls its R and B for 3 * Timeout cycles: no timeout may follow. At the end one read is
+//   dropped for good: its requester is answered, and idle_o stays low (quarantined ID).
+// Plusargs: +seed=N, +txns=N (about the random transactions per requester, default 3000),
+//   +drops=N (default 24), +late=N. Pass: the last line is PASS.
+module tb_elm_biu #(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration under test
+);
+  timeunit 1ps; timeprecision 1ps;
+  import elm_bus_pkg::*;
+  import elm_tb_pkg::*;
+
+  localparam int unsigned NumPorts = 4;
+  localparam int unsigned Timeout = 200;
+  // Cycles beyond the timeout from the master handshake to the first answer beat: the BIU
+  // starts a generated error burst only while no other burst to the port is open.
+  localparam int unsigned AnswerSlack = 32;
+  localparam longint unsigned DropBase = 64'h3000_0000;
+
+  logic                                     clk = 1'b0;
+  logic                                     rst_n = 1'b0;
+  elm_axi_req_t                             port_req                   [NumPorts];
+  elm_axi_rsp_t                             port_rsp                   [NumPorts];
+  elm_axi_req_t              [NumPorts-1:0] port_req_packed;
+  elm_axi_rsp_t              [NumPorts-1:0] port_rsp_packed;
+  elm_axi_req_t                             axi_req;
+  elm_axi_rsp_t                             axi_rsp;
+  elm_biu_pkg::biu_timeout_t                timeout_ev;
+  logic                      [NumPorts-1:0] b_err;
+  logic                                     idle;
+  logic                      [        15:0] timeout_val = 16'(Timeout);
+  int unsigned                              axi_open;
+
+  always #1250 clk = ~clk;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_ports
+    assign port_req_packed[p] = port_req[p];
+    assign port_rsp[p] = port_rsp_packed[p];
+    biu_tb_requester #(
+        .Port(p)
+    ) u_req (
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .req_o (port_req[p]),
+        .rsp_i (port_rsp[p])
+    );
+  end
+
+  elm_biu #(
+      .Cfg      (Cfg),
+      .NumPorts (NumPorts),
+      .axi_req_t(elm_axi_req_t),
+      .axi_rsp_t(elm_axi_rsp_t)
+  ) u_dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .port_req_i(port_req_packed),
+      .port_rsp_o(port_rsp_packed),
+      .axi_req_o (axi_req),
+      .axi_rsp_i (axi_rsp),
+      .timeout_i (timeout_val),
+      .timeout_o (timeout_ev),
+      .quiesce_i (1'b0),
+      .b_err_o   (b_err),
+      .idle_o    (idle)
+  );
+
+  elm_tb_axi_slave #(
+      .NumIds(16)
+  ) u_slave (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
+  );
+
+  elm_axi_checker #(
+      .NumIds(Cfg.axi_ids)
+  ) u_chk (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .rsp_i (axi_rsp),
+      .open_o(axi_open)
+  );
+
+  elm_tb_mem ref_mem;
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void error(string msg);
+    errors++;
+    $display("BIU TB: %s (cycle %0d)", msg, cycle);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Master-side tracker: one open transaction per external ID
+  // ---------------------------------------------------------------------------------------------
+  bit ext_open[16];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        if (ext_open[axi_req.ar.id])
+          error($sformatf("AR on external ID %0d, still open", axi_req.ar.id));
+        ext_open[axi_req.ar.id] = 1'b1;
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        if (ext_open[axi_req.aw.id])
+          error($sformatf("AW on external ID %0d, still open", axi_req.aw.id));
+        ext_open[axi_req.aw.id] = 1'b1;
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) ext_open[axi_rsp.r.id] = 1'b0;
+      if (axi_rsp.b_valid && axi_req.b_ready) ext_open[axi_rsp.b.id] = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Timeout events against the expected drop
+  // ---------------------------------------------------------------------------------------------
+  bit          expect_timeout = 1'b0;
+  bit          exp_write;
+  int unsigned exp_port;
+  int unsigned exp_lid;
+  int unsigned timeouts = 0;
+  always @(posedge clk) begin
+    if (rst_n && timeout_ev.valid) begin
+      timeouts++;
+      if (!expect_timeout) begin
+        error($sformatf(
+              "timeout event (port %0d, local ID %0d, %s) without a dropped response",
+              timeout_ev.port,
+              timeout_ev.id,
+              timeout_ev.write ? "write" : "read"
+              ));
+      end else if (timeout_ev.write != exp_write || int'(timeout_ev.port) != exp_port ||
+                   int'(timeout_ev.id) != exp_lid) begin
+        error($sformatf(
+              "timeout event names port %0d ID %0d %s, expected port %0d ID %0d %s",
+              timeout_ev.port,
+              timeout_ev.id,
+              timeout_ev.write ? "write" : "read",
+              exp_port,
+              exp_lid,
+              exp_write ? "write" : "read"
+              ));
+      end
+      expect_timeout = 1'b0;
+    end
+  end
+
+  // idle_o against the requesters' and the slave's view.
+  function automatic int unsigned open_all();
+    int unsigned n = u_slave.open_transactions();
+    n += gen_ports[0].u_req.open_count() + gen_ports[1].u_req.open_count();
+    n += gen_ports[2].u_req.open_count() + gen_ports[3].u_req.open_count();
+    return n;
+  endfunction
+
+  function automatic int unsigned port_errors();
+    return gen_ports[0].u_req.num_errors + gen_ports[1].u_req.num_errors +
+        gen_ports[2].u_req.num_errors + gen_ports[3].u_req.num_errors;
+  endfunction
+
+  function automatic void set_random(bit on);
+    gen_ports[0].u_req.random_on = on;
+    gen_ports[1].u_req.random_on = on;
+    gen_ports[2].u_req.random_on = on;
+    gen_ports[3].u_req.random_on = on;
+  endfunction
+
+  // One dropped transaction on port p: a read (or a write) of a fresh line, answered late.
+  task automatic drop_one(int unsigned p, bit write, int unsigned k, int unsigned late);
+    longint unsigned line = DropBase + 64'(k) * 64;
+    int unsigned lid = 3;
+    int unsigned prior;
+    longint unsigned start;
+    u_slave.late_cycles = late;
+    if (write) u_slave.drop_write_rsp(line);
+    else u_slave.drop_read(line);
+    exp_write = write;
+    exp_port = p;
+    exp_lid = lid;
+    expect_timeout = 1'b1;
+    unique case (p)
+      0: begin
+        prior = gen_ports[0].u_req.answered_drops;
+        if (write) gen_ports[0].u_req.push_write(line, 1, lid, 1'b1);
+        else gen_ports[0].u_req.push_read(line, 3, 1'b0, lid, 1'b1);
+      end
+      1: begin
+        prior = gen_ports[1].u_req.answered_drops;
+        if (write) gen_ports[1].u_req.push_write(line, 1, lid, 1'b1);
+        else gen_ports[1].u_req.push_read(line, 3, 1'b0, lid, 1'b1);
+      end
+      2: begin
+        prior = gen_ports[2].u_req.answered_drops;
+        if (write) gen_ports[2].u_req.push_write(line, 1, lid, 1'b1);
+        else gen_ports[2].u_req.push_read(line, 3, 1'b0, lid, 1'b1);
+      end
+      default: begin
+        prior = gen_ports[3].u_req.answered_drops;
+        if (write) gen_ports[3].u_req.push_write(line, 1, lid, 1'b1);
+        else gen_ports[3].u_req.push_read(line, 3, 1'b0, lid, 1'b1);
+      end
+    endcase
+    start = cycle;
+    while (answered(p) == prior && cycle - start < 20 * Timeout) @(posedge clk);
+    if (answered(p) == prior) begin
+      error($sformatf("dropped %s on port %0d never answered", write ? "write" : "read", p));
+    end else begin
+      longint unsigned dt = answer_at(p) - u_slave.drop_cycle;
+      $display("drop %0d: %s on port %0d answered %0d cycles after the master handshake", k,
+               write ? "write" : "read", p, dt);
+      if (dt + 4 < Timeout || dt > Timeout + AnswerSlack) begin
+        error($sformatf(
+              "answer %0d cycles after the master handshake, outside [%0d, %0d]",
+              dt,
+              Timeout - 4,
+              Timeout + AnswerSlack
+              ));
+      end
+    end
+    repeat (4) @(posedge clk);
+    if (expect_timeout) error("no timeout event for the dropped response");
+  endtask
+
+  function automatic int unsigned answered(int unsigned p);
+    unique case (p)
+      0: return gen_ports[0].u_req.answered_drops;
+      1: return gen_ports[1].u_req.answered_drops;
+      2: return gen_ports[2].u_req.answered_drops;
+      default: return gen_ports[3].u_req.answered_drops;
+    endcase
+  endfunction
+
+  function automatic longint unsigned answer_at(int unsigned p);
+    unique case (p)
+      0: return gen_ports[0].u_req.answer_cycle;
+      1: return gen_ports[1].u_req.answer_cycle;
+      2: return gen_ports[2].u_req.answer_cycle;
+      default: return gen_ports[3].u_req.answer_cycle;
+    endcase
+  endfunction
+
+  task automatic wait_quiet(int unsigned limit);
+    longint unsigned start = cycle;
+    while (open_all() != 0 && cycle - start < limit) @(posedge clk);
+    if (open_all() != 0) error($sformatf("%0d transactions still open", open_all()));
+  endtask
+
+  initial begin
+    int unsigned seed = 1;
+    int unsigned txns = 3000;
+    int unsigned drops = 24;
+    int unsigned late = 400;
+    elm_tb_mem mem;
+    longint unsigned t0;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("txns=%d", txns));
+    void'($value$plusargs("drops=%d", drops));
+    void'($value$plusargs("late=%d", late));
+    mem = new();
+    ref_mem = new();
+    for (longint unsigned a = 64'h1000_0000; a < 64'h1001_0000; a += 16) begin
+      mem.write128(a, gen_ports[0].u_req.expected_data(a), '1);
+    end
+    u_slave.mem = mem;
+    u_slave.configure(64'(seed), 1, 60, 70, 70, 1'b1);
+    u_slave.ram_base = 64'h0;
+    u_slave.ram_size = 64'h1_0000_0000;
+    gen_ports[0].u_req.ref_mem = ref_mem;
+    gen_ports[1].u_req.ref_mem = ref_mem;
+    gen_ports[2].u_req.ref_mem = ref_mem;
+    gen_ports[3].u_req.ref_mem = ref_mem;
+    gen_ports[0].u_req.rng = new(64'(seed) * 4 + 0);
+    gen_ports[1].u_req.rng = new(64'(seed) * 4 + 1);
+    gen_ports[2].u_req.rng = new(64'(seed) * 4 + 2);
+    gen_ports[3].u_req.rng = new(64'(seed) * 4 + 3);
+    repeat (3) @(posedge clk);
+    #(617) rst_n = 1'b1;
+    // Random traffic with one dropped, late-answered response at a time.
+    set_random(1'b1);
+    for (int unsigned k = 0; k < drops; k++) begin
+      repeat (txns / drops * 4) @(posedge clk);
+      drop_one(k % NumPorts, (k % 3) == 1, k, late);
+    end
+    repeat (txns * 4) @(posedge clk);
+    // Responses stalled by a requester for longer than the timeout: no timeout.
+    gen_ports[1].u_req.stall_rsp = 1'b1;
+    repeat (3 * Timeout) @(posedge clk);
+    gen_ports[1].u_req.stall_rsp = 1'b0;
+    set_random(1'b0);
+    wait_quiet(20000);
+    // Late responses done and every ID free: idle.
+    t0 = cycle;
+    while (!idle && cycle - t0 < 2000) @(posedge clk);
+    if (!idle) error("idle_o low with no transaction open");
+    // One read dropped for good: answered, and the ID stays quarantined (idle_o low).
+    drop_one(2, 1'b0, drops, 0);
+    repeat (2000) @(posedge clk);
+    if (idle) error("idle_o high while a dropped read's ID is quarantined");
+    if (timeouts != drops + 1)
+      error($sformatf("%0d timeout events for %0d drops", timeouts, drops + 1));
+    if (u_slave.final_check() != 0) errors++;
+    if (mem.words.size() == 0) error("no write reached memory");
+    foreach (ref_mem.words[k]) begin
+      if (mem.words[k] != ref_mem.words[k]) begin
+        error($sformatf("memory at %h holds %h, written %h", k << 3, mem.words[k], ref_mem.words[k]
+              ));
+        break;
+      end
+    end
+    errors += port_errors() + u_chk.num_errors + u_slave.num_check_errors;
+    $display("requests: %0d/%0d/%0d/%0d reads, %0d/%0d/%0d/%0d writes; %0d timeouts",
+             gen_ports[0].u_req.num_rd, gen_ports[1].u_req.num_rd, gen_ports[2].u_req.num_rd,
+             gen_ports[3].u_req.num_rd, gen_ports[0].u_req.num_wr, gen_ports[1].u_req.num_wr,
+             gen_ports[2].u_req.num_wr, gen_ports[3].u_req.num_wr, timeouts);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL");
+    $finish;
+  end
+
+  // idle_o never high while anything is open (checked every cycle).
+  always @(posedge clk) begin
+    if (rst_n && idle && open_all() != 0 && u_slave.open_transactions() != 0) begin
+      error("idle_o high with transactions open at the slave");
+    end
+  end
+endmodule : tb_elm_biu

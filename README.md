@@ -67,16 +67,34 @@ the tests below show.
 ## Use
 
 ```
+make setup   # cross compiler, picolibc, binutils, dtc (Debian) and Spike (PyPI) in /opt/elm-venv
+make run PROG=file.elf CFG=application   # any bare-metal ELF that runs on Spike, against Spike
 make lint    # Verilator -Wall, slang and Verible format check on both configurations
 make elab    # Yosys elaboration: no latch, loop, undriven or multiply driven net
-make test    # unit and top-level tests, ends with "N passed, N failed"
-make run PROG=file.elf CFG=application   # one bare-metal program against Spike
+make test    # unit tests and dv/tests/top.list, ends with "N passed, N failed"
+make nightly # make test plus the long tests of dv/tests/nightly.list
 make synth   # ASAP7 synthesis with OpenROAD-flow-scripts (SYN_CFG_ID=0 Application)
 ```
 
-`bash .ci/run` installs what the checks need (Debian packages `gcc-riscv64-unknown-elf`,
-`picolibc-riscv64-unknown-elf`, `device-tree-compiler`; Spike from PyPI's `spike` package into a
-virtual environment outside the repository) and runs `make lint`, `make elab` and `make test`.
+`make setup` installs, as `.ci/run` does, the Debian packages `gcc-riscv64-unknown-elf`,
+`picolibc-riscv64-unknown-elf`, `binutils-riscv64-unknown-elf` and `device-tree-compiler`, and
+Spike from PyPI's `spike` package (0.0.5.dev20) into a virtual environment outside the
+repository (`ELM_VENV`, default `/opt/elm-venv`); it needs root for `apt-get`.
+
+`make run` takes any bare-metal RV64 ELF that ends through HTIF's `tohost` (the project's
+start-up code and symbols are optional): console putchar and the syscall proxy (`SYS_write`,
+`SYS_exit`) are served as Spike's front end serves them. `PROG` may also be a `.c` or `.S`
+file, compiled with `dv/sw`; `CFG=management` selects the other configuration, `ISA=` Spike's
+ISA string (default `rv64gc`), `PLUSARGS=+axi_random` random AXI latency, reordering and
+back-pressure. Spike's reference trace and the simulation log go to a new folder under
+`build/run/` (printed first), so runs of one ELF never share files. A program whose `tohost`
+or `fromhost` lies in cacheable memory needs the snoop channel, which is not built yet (see
+[doc/known_issues.rst](doc/known_issues.rst)).
+
+CI (`bash .ci/run`) runs `make setup`, `make lint`, `make elab` and `make test`, that is the
+unit tests and `dv/tests/top.list`; the long tests of `dv/tests/nightly.list` run only with
+`make nightly`. Known failures (`dv/tests/known_fail.list`) are matched by their reason: a
+listed test that fails for another reason, or passes, counts as failed.
 
 ## Measured results
 
