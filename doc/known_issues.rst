@@ -53,6 +53,9 @@ Tests that fail
   ``fault_lost_wb_irq`` (the same program without the window) passes.
 - ``snoop_random`` (both): the snoop channel is not built; the first random request is never
   accepted (the snoop model fails it after 2000 cycles).
+- ``htif_vm`` (both): a supervisor store to the HTIF page (device memory) through a virtual
+  address appears on the retire trace with its physical address; Spike reports the virtual
+  address (``htif_vm_ram``, the same with tohost in cacheable memory, is not affected).
 
 Targets not met or not measured
 -------------------------------
@@ -71,8 +74,19 @@ All figures are measured by ``make test`` in the Application configuration.
   exists. By estimate, the data micro-TLB lookup in the address-generation stage (address add,
   compare, select and PMP, about 3.4 ns) does not fit the 2.5 ns cycle; the physical page has
   to move to the next stage.
-- CI run time: ``.ci/run`` took 26 minutes on this machine while other builds ran (the aim is
-  ten); most of it is Verilator builds of the two core testbenches and the unit benches.
+- CI run time: not measured on a quiet machine. In the last top-level run
+  (``run_tests.py --top-only -j 3`` while other builds held the load average at 40 to 60, so
+  every figure is several times its unloaded value) the two core testbench builds took 727 s
+  (Management) and 1162 s (Application), and the longest tests were ``bench_sort_hash``
+  (Application, 894 s), ``fp_arith`` (Application, 599 s), ``fp_convert_compare``
+  (Application, 358 s), ``rand_big_fp`` (365 s) and ``rand_big_mis`` (331 s), the C programs
+  180 to 200 s each; ``make lint`` took 5 min 40 s (two Verilator ``-Wall`` passes of about
+  140 s each, in series). Done: the core testbenches build in parallel with each other and
+  with the unit benches (before, both built in series before any top-level test started), the
+  tests run longest first, ``.ci/run`` runs lint, elab and test side by side, and the
+  Management runs of the benchmarks and FP sweeps, the late reset and two large random
+  streams moved to ``dv/tests/nightly.list`` (``make nightly``). Whether ``.ci/run`` now meets
+  the ten-minute aim is not shown.
 
 Design choices that depart from a rule
 --------------------------------------

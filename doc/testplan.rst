@@ -330,6 +330,56 @@ Test                     Application                         Management
 The Management figures are printed only. The store-queue assertion (``elm_lsu_sq``: commit
 pointer beyond the tail) also ends ``c_list_recursion`` in both configurations.
 
+Runs of the runner, stimulus and bench changes (Verilator 5.052, random AXI timing, both
+configurations unless named; load average 40 to 60 from other builds): every top-level test
+of the previous list passed as before, apart from the known failures below and from compile
+and Spike time-outs of the loaded machine (the time-outs are now 600 s). ``rand_big_a``,
+``rand_big_traps``, ``rand_big_fp``, ``rand_big_mis``: pass (about 40,000 to 50,000 retired
+instructions each). ``htif_syscall``: pass (console lines ``syscall proxy: SYS_write`` and
+``*``; 41 instructions compared). ``htif_vm``: fails (device store reported with its physical
+address, see ``doc/known_issues.rst``). ``fault_lost_read``, ``fault_late_read``: the fault
+comes 263 cycles after the dropped read's handshake (timeout 256), then the program fails
+with exit code 8; ``fault_lost_walk``: 277 to 278 cycles, exit code 8; ``fault_lost_wb``: the
+interrupt comes 312 to 335 cycles after the dropped write, outside the window.
+``snoop_random``: fails on its first request (channel not built). ``unit:decode_seed1``,
+``_seed2``: pass (46,743 legal and 2,409 reserved compressed parcels; 300,000 and 600,000
+random words). ``unit:biu_*``: pass; the first SLVERR beat of a dropped read comes up to 26
+cycles after the 200-cycle timeout (the bench allows 32).
+
+Planted bugs (each applied to a scratch copy, never to the product) and the check that caught
+them:
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_decoder``: LR with rs2 != 0 accepted                      ``unit:decode`` (32-bit words)
+(``illegal || (rs2 != RegZero)`` -> ``illegal``)
+``elm_decoder``: JALR return also with rd != x0                 ``unit:decode`` (cf_kind)
+(``rd == RegZero && rs1_is_link`` -> ``rs1_is_link``)
+``elm_rvc_expand``: C.LWSP with rd = x0 legal                   ``unit:decode`` (RVC sweep)
+(``illegal_o = (rd_full == RegZero)`` -> ``1'b0``)
+``elm_rvc_expand``: C.LWSP offset bits 7:6 swapped              ``unit:decode`` (RVC sweep)
+(``cinsn_i[3:2]`` -> ``cinsn_i[2], cinsn_i[3]``)
+``elm_biu_table``: no quarantine after a timeout                ``unit:biu`` (ID tracker, slave
+(``... ? EntryFree : EntryQuarantine`` -> ``EntryFree``)        ID-reuse check, read data)
+``elm_biu_resp``: B local ID not restored                       ``unit:biu`` (requester queues)
+(``port_b_o.id = lid_i[b_ext]`` -> ``'0``)
+``elm_biu_table``: timers off (``timer_on = (timeout_q != '0)``  ``unit:biu`` (no SLVERR, late
+-> ``1'b0``)                                                    response delivered)
+``elm_biu_table``: expiry 40 cycles late                        ``unit:biu`` (answer window)
+(``>= timeout_q`` -> ``>= timeout_q + 40``)
+``elm_dcache_wbb``: bit 0 of the last write-back beat flipped   ``rand_big_wbcheck``
+                                                                (``+wb_check=1``, snoop model)
+Test input: ``+fault_timeout=200`` for a program that           ``fault_lost_read`` window
+programs 256                                                    (263 cycles outside [196, 232])
+Runner: reference without the instructions below 0x8000_0000    ``htif_vm`` (trace retires past
+(the former filter)                                             the end of the reference)
+Runner: ``rand_big_mis`` reference with ``--isa=rv64gc``        reference holds 836 misaligned
+                                                                traps the core does not take
+Known-failure list: failure text of another reason, and a       ``verdict()`` of the runner:
+pass, for a listed test                                         FAIL and UNEXPECTED PASS
+==============================================================  ===============================
+
 Not built yet
 -------------
 

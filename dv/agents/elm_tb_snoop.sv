@@ -93,6 +93,7 @@ module elm_tb_snoop #(
     int unsigned beat;
   } mon_t;
   mon_t aw_mon[$];  // write addresses whose data is still coming
+  axi_w_t w_mon[$];  // write beats not yet matched to an address
   longint unsigned wr_by_id[int unsigned][$];  // lines of writes awaiting B, by ID
   longint unsigned rd_by_id[int unsigned][$];  // first lines of open reads, by ID
   int unsigned rd_lines_by_id[int unsigned][$];  // lines each open read covers
@@ -221,15 +222,16 @@ module elm_tb_snoop #(
       ln_wr_open[l] = get(ln_wr_open, l) + 1;
       wr_by_id[int'(axi_req_i.aw.id)].push_back(l);
     end
-    if (axi_req_i.w_valid && axi_rsp_i.w_ready) begin
-      if (aw_mon.size() != 0) begin
-        automatic longint unsigned a = beat_addr(aw_mon[0].ax, aw_mon[0].beat) & ~64'hf;
-        for (int b = 0; b < 16; b++) begin
-          if (axi_req_i.w.strb[b]) check_byte(a + 64'(b), axi_req_i.w.data[8*b+:8]);
-        end
-        aw_mon[0].beat++;
-        if (axi_req_i.w.last) void'(aw_mon.pop_front());
+    // W beats may reach the bus before their AW (AXI4 allows it): match them in order.
+    if (axi_req_i.w_valid && axi_rsp_i.w_ready) w_mon.push_back(axi_req_i.w);
+    while (aw_mon.size() != 0 && w_mon.size() != 0) begin
+      automatic axi_w_t w = w_mon.pop_front();
+      automatic longint unsigned a = beat_addr(aw_mon[0].ax, aw_mon[0].beat) & ~64'hf;
+      for (int b = 0; b < 16; b++) begin
+        if (w.strb[b]) check_byte(a + 64'(b), w.data[8*b+:8]);
       end
+      aw_mon[0].beat++;
+      if (w.last) void'(aw_mon.pop_front());
     end
     if (axi_rsp_i.b_valid && axi_req_i.b_ready) begin
       automatic int unsigned id = int'(axi_rsp_i.b.id);
@@ -294,6 +296,7 @@ module elm_tb_snoop #(
       req_o <= '0;
       open_q.delete();
       aw_mon.delete();
+      w_mon.delete();
       wr_by_id.delete();
       rd_by_id.delete();
       rd_lines_by_id.delete();

@@ -389,6 +389,9 @@ class Gen:
             if not (self.big and p in BIG_BASES):
                 out.append(f"  li x{p}, {self.imm64()}")
         if self.big:
+            # Scratch and exception-PC registers are unspecified after reset: write them first.
+            for c in BIG_CSRS:
+                out += [f"  li t0, {self.imm64()}", f"  csrw {c}, t0"]
             for b in BIG_BASES:
                 off = self.r.randrange(2048, BIG_BYTES - 2048, 8)
                 self.base_off[b] = off

@@ -4,7 +4,9 @@
 // PA 0x4000_0000) at VA 0x2_0000 (R, W), opens PMP region 0 to everything, and enters S mode
 // at VA 0x1_0000 with MRET. There the program computes a checksum of its own work and writes
 // tohost = 1 (exit code 0) through VA 0x2_0000: the host must recognise tohost by its physical
-// address, and the reference must hold the instructions below 0x8000_0000.
+// address, and the reference must hold the instructions below 0x8000_0000. With TOHOST_IN_RAM
+// (htif_vm_ram.S) tohost and fromhost sit in cacheable RAM instead, and VA 0x2_0000 maps
+// their page there.
 #define PTE_V 0x01
 #define PTE_R 0x02
 #define PTE_W 0x04
@@ -15,6 +17,7 @@
 #define VA_HTIF 0x20000
 #define PA_HTIF 0x40000000
 #define SATP_SV39 (8 << 60)
+#define TOHOST_OFF 0  // tohost starts its page in both placements
 
   .text
   .align 2
@@ -41,7 +44,11 @@ _start:
   slli t0, t0, 10
   ori t0, t0, PTE_V | PTE_R | PTE_X | PTE_A | PTE_D
   sd t0, 8 * (VA_CODE >> 12)(s2)
+#ifdef TOHOST_IN_RAM
+  la t1, tohost
+#else
   li t1, PA_HTIF
+#endif
   srli t0, t1, 12
   slli t0, t0, 10
   ori t0, t0, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D
@@ -70,7 +77,7 @@ _start:
 // Any trap ends the test with exit code 2 (tohost by its physical address, from M mode).
   .align 2
 m_trap:
-  li t0, PA_HTIF
+  la t0, tohost
   li t1, (2 << 1) | 1
   sd t1, 0(t0)
 1:
@@ -89,7 +96,7 @@ s_page:
   xori a1, a1, 0x55
   addi t2, t2, -1
   bnez t2, 2b
-  li t0, VA_HTIF
+  li t0, VA_HTIF + TOHOST_OFF
   li t1, 1
   sd t1, 0(t0)
 3:
@@ -104,7 +111,12 @@ pt_l1:
 pt_l0:
   .space 4096
 
+#ifdef TOHOST_IN_RAM
+  .data
+  .balign 4096
+#else
   .section .tohost, "aw", @progbits
+#endif
   .align 6
   .globl tohost
 tohost:
