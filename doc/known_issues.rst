@@ -43,6 +43,12 @@ Tests that fail
   line first (critical word first at another address of the line), and the testbench drops
   only a read of the exact address, so no read is dropped and no fault is raised.
 
+- ``mepc`` and ``sepc`` are not reset and read back with a random bit 0 until their first
+  write (the privileged specification fixes bit 0 at zero); the co-simulation compares them
+  with bit 0 cleared.
+- The co-simulation cannot model the bus-error interrupt (cause 16): Spike has no such
+  interrupt, so a write-back bus error on the trace fails the co-simulation.
+
 Targets not met or not measured
 -------------------------------
 

@@ -43,11 +43,24 @@ Snoop model                ``dv/agents/elm_tb_snoop.sv``: off unless ``+snoop_pc
                            CleanInvalidate on a data range, Invalidate only on a range the
                            program never writes; one response per request, in order, within
                            10000 cycles.
-Interrupt model            ``dv/agents/elm_tb_irq.sv``: six lines (low unless
-                           ``+irq_random=N``), ``time_i`` counting at 10 MHz.
+Interrupt model            ``dv/agents/elm_tb_irq.sv``: six level lines, low unless
+                           ``+irq_random=N``: then in every cycle one idle line of
+                           ``+irq_mask=HEX`` (default all six) rises with a probability of N per
+                           mille (seed ``+irq_seed``, default the AXI seed); a line stays high
+                           until the core takes its interrupt (seen on the trace) and falls 1 to
+                           32 cycles later, like a controller's acknowledge; one rise in four is
+                           a pulse withdrawn after 20 to 400 cycles, taken or not. ``time_i``
+                           counts one tick per 40 cycles (10 MHz); with ``+irq_random`` it
+                           starts at a random value below 2^40 with a random period of 8 to 64
+                           cycles. Every read of ``time`` on the trace must return the time
+                           input of the last 4 ticks and never less than the previous read.
 Safety-manager model       ``dv/agents/elm_tb_safety.sv``: acknowledges each fault output, counts
-                           faults, raises ``safe_state_req_i`` at ``+safe_state_at=N`` and checks
-                           that no AXI transaction is open while ``safe_state_grant_o`` is high.
+                           faults, raises ``safe_state_req_i`` at ``+safe_state_at=N`` (held), or
+                           at random with ``+safe_state_random=N`` (each request 1000 to N cycles
+                           after the previous release, held until the grant and 1 to 200 cycles
+                           more); checks that no AXI transaction is open and no instruction
+                           retires while ``safe_state_grant_o`` is high, and that each random
+                           request is granted within 5000 cycles.
 AXI protocol checker       ``dv/assertions/elm_axi_checker.sv`` on the core's master port:
                            handshake stability on all five channels, known valid/ready,
                            reserved burst type, size within the bus, WRAP length and alignment,
@@ -55,6 +68,41 @@ AXI protocol checker       ``dv/assertions/elm_axi_checker.sv`` on the core's ma
                            WLAST position, WSTRB within the beat's lanes, no B before the
                            address and the last data beat, R and B IDs only for outstanding
                            transactions, RLAST position, valids low in reset.
+Co-simulation              ``dv/cosim/elm_cosim.cc`` (DPI-C, ``dv/cosim/elm_cosim_pkg.sv``),
+                           linked against the Spike wheel's ``libriscv.so`` and ``libfesvr.a``
+                           and built by the runner with Verilator's C++ compiler. Spike's
+                           ``processor_t`` (ISA ``rv64gc_zicntr_zihpm_zicclsm``: the core's
+                           counters and its misaligned accesses in hardware; ``+cosim_isa=``)
+                           runs on a memory of its own with the runner's map (RAM at
+                           0x8000_0000 for 2 GiB, the HTIF page at 0x4000_0000 as a device,
+                           every other address an access fault), loaded from the same ELF and
+                           started at the core's boot address in M mode, its PMP registers set
+                           to the core's reset values. Each trace slot steps Spike by one
+                           instruction or trap, and compares PC, instruction bits, privilege,
+                           the integer or FP register written and its value, the store (address,
+                           size, data), the load address, and for a trap its cause, tval and
+                           epc. After every cycle with retirements the core's CSR state
+                           (by hierarchical reference to the CSR file) is compared with Spike's:
+                           mstatus, medeleg, mideleg, mie, mtvec, mcounteren, mscratch, mepc,
+                           mcause, mtval, the software-written bits of mip, stvec, scounteren,
+                           sscratch, sepc, scause, stval, satp, fflags, frm, pmpcfg0/2,
+                           pmpaddr0-15 and the privilege level. Forced from the core into Spike
+                           (legitimately different): the value read from cycle, time, mcycle,
+                           hpmcounter3-31, mhpmcounter3-31, mip, sip, mvendorid, marchid,
+                           mimpid and mconfigptr; loads from device space and from
+                           tohost/fromhost; an SC that failed on the core (Spike's reservation
+                           is dropped before the step) or succeeded where the last LR reserved
+                           the same 64-byte granule; misa after a write; the custom M-mode CSR
+                           window 0x7C0-0x7FF (Spike gets the core's result and the next PC).
+                           An interrupt on the trace is raised in Spike's mip for that one step
+                           only, so Spike takes it at the same instruction (or the comparison
+                           fails); an interrupt that stays pending and enabled in Spike's state
+                           (the lines as the core sees them, mie, mideleg, mstatus, privilege)
+                           for more than 1000 cycles (``+cosim_irq_limit=N``) without being
+                           taken fails the test, except while the safe state is requested. The
+                           first divergence ends the test with both sides printed. On by
+                           default; ``+cosim=0`` (or ``+compare=0``) turns it off, ``+offline=0``
+                           keeps it and turns off the reference-trace comparison below.
 Commit scoreboard          ``dv/scoreboards/elm_commit_sb.svh``: every trace slot in order
                            against the reference converted from ``spike --log-commits -l
                            --isa=rv64gc``: PC, instruction bits, privilege, destination
@@ -72,14 +120,29 @@ Memory scoreboard          ``dv/scoreboards/elm_mem_sb.svh``: shadow image from 
                            checks every load value on the trace (width, sign
                            extension, NaN boxing of FLW, LR and AMO old values); at the end
                            compares the committed-store image with Spike's stores, walked with
-                           the core's satp and mstatus at the matching retirement. The AXI
-                           memory is compared with the shadow only after a write-back of the
-                           caches, which needs the snoop channel (not built).
-Coverage                   ``dv/coverage/elm_cov_trace.sv``: trap causes, interrupt causes,
-                           instruction class crossed with privilege, FP operation crossed with
-                           format and with rounding mode (``cg_fp``). Read with
-                           ``verilator_coverage`` (build with ``--coverage-user``; not yet in the
-                           runner).
+                           the core's satp and mstatus at the matching retirement. Final
+                           image (with the co-simulation): after the program's exit the store
+                           queue drains, the testbench requests the D-cache's clean sweep (the
+                           one FENCE.I uses, by forcing its request net while the core spins in
+                           the exit loop), and once no AXI transaction is open the AXI model's
+                           memory is compared with Spike's doubleword by doubleword over every
+                           page either holds (RAM only, tohost and fromhost excepted).
+Coverage                   ``dv/coverage/elm_cov_trace.sv`` (from the trace): trap causes,
+                           interrupt causes, instruction class crossed with privilege, FP
+                           operation crossed with format and with rounding mode (``cg_fp``),
+                           register hazards (``cg_reg_hazard``: producer class, consumer class,
+                           distance 1, 2, 3 or 4-8 retired instructions, integer or FP file)
+                           and memory hazards (``cg_mem_hazard``: store-load, load-store,
+                           store-store over the last 16 accesses, same bytes or partial
+                           overlap, distance). ``dv/coverage/elm_cov_core.sv`` (every cycle, by
+                           hierarchical reference): occupancy (empty, below half, half or more,
+                           full) of the fetch queue, the integer, memory and FP issue queues,
+                           the ROB, LQ and SQ (``cg_queues``, ROB crossed with LQ and SQ), each
+                           MSHR's state (free, AR, refill) and the number busy at once. With
+                           ``ELM_COVERAGE=1`` the runner builds the testbenches with
+                           ``--coverage-user`` into ``tb_<cfg>_cov``; each run writes
+                           ``coverage_<program>_<cfg>.dat`` there (``+cov_file=``), read with
+                           ``verilator_coverage``.
 Software                   ``dv/sw/crt0.S``, ``dv/sw/link.ld`` (RAM at 0x8000_0000, the HTIF
                            page with tohost, fromhost and the report slots at 0x4000_0000 in
                            device space), ``dv/sw/elm_lib.[ch]``.
@@ -93,7 +156,9 @@ Runner                     ``dv/scripts/run_tests.py``; make targets in ``dv/dv.
                            Application configuration (see Measurements).
 =========================  ====================================================================
 
-Test programs end through ``tohost``. Spike runs with
+Test programs end through ``tohost``. Every top-level test that compares with Spike is checked
+twice: in lock step by the co-simulation, and afterwards against the reference trace of a
+separate Spike run. Spike runs with
 ``-m0x40000000:0x1000,0x80000000:0x80000000``. Spike raises address-misaligned exceptions on
 plain misaligned loads and stores, which the core performs: such accesses are only in
 ``misaligned_access``, which runs without the Spike comparison. With ``--isa=rv64gc`` Spike has no
@@ -187,6 +252,16 @@ Reset under traffic: reset with AXI    ``reset_traffic``            ``resets und
 reads and writes open, memory          (``+reset_at=3000``),        line of the log (the test
 reloaded, the whole program again      ``reset_traffic_late``       fails without a reset)
 against Spike                          (``+reset_at=40000``)
+Interrupts from the six lines at       ``irq_random``,              ``cg_irq.cp_irq``
+random, taken in M mode; SSIP set by   ``irq_random_fast``
+software; time reads; mstatus.FS       (``+irq_random``,
+Clean to Dirty; each at the            ``+offline=0``)
+co-simulated instruction
+Supervisor interrupts delegated and    ``irq_smode``                ``cg_irq.cp_irq``,
+taken in S mode under Sv39, machine                                 ``cg_insn.cp_priv``
+interrupts taken from S mode
+Safe-state requests at random during   ``irq_random_safe``          ``safe state: N granted``
+interrupts: halt, grant, resume        (``+safe_state_random``)     line of the log
 Scoreboards fail on a divergence       ``sb_selftest_sort``,        altered entry found
                                        ``sb_selftest_traps``
 AXI model and checker                  ``unit:axi_slave_checker``   four planted violations
@@ -262,9 +337,9 @@ pointer beyond the tail) also ends ``c_list_recursion`` in both configurations.
 Not built yet
 -------------
 
-- Interrupt tests: the interrupt model exists, but Spike cannot take the same interrupt at the
-  same instruction; an interrupt on the trace fails the comparison. Self-checking interrupt
-  programs and a scoreboard rule for them are missing.
+- Interrupt tests run only with the co-simulation (the reference trace of Spike alone has no
+  interrupts). The bus-error interrupt (cause 16, a custom local interrupt) has no Spike model:
+  one on the trace fails the co-simulation.
 - Timeout tests: ``fault_lost_read``, ``fault_late_read``, ``fault_lost_wb`` and
   ``fault_lost_walk`` exist and are known failures: no timeout CSR, and ``tb_elm_core`` has no
   plusarg that drives the slave model's drop and late-response hooks (the hooks themselves
@@ -283,6 +358,5 @@ Not built yet
   program runs again; a reset that keeps the memory, a second reset, and reset while the
   safe-state handshake is in progress are not tested. The random initial state is drawn once,
   at time 0.
-- Coverage is not collected: the runner does not build with ``--coverage-user``, so no cover
-  point above (``cg_trap``, ``cg_irq``, ``cg_insn``, ``cg_fp``) has been read yet.
-  Covergroups on queue occupancy, hazard pairs and MSHR states need hierarchical names.
+- Coverage: the covergroups are built with ``ELM_COVERAGE=1``; line and toggle coverage and a
+  merge per unit are not part of the runner.

@@ -1,10 +1,16 @@
 // elm_tb_irq: interrupt-controller model: the six interrupt lines and the 64-bit time counter.
 //
-// Function: time_o counts up by one every TimeDiv core cycles from reset. Each line is a level
-//   that set_lines() drives (a bit mask in mip order: 1 SSIP, 3 MSIP, 5 STIP, 7 MTIP, 9 SEIP,
-//   11 MEIP); with +irq_random=<percent> the lines toggle at random from a fixed seed. All lines
-//   are low by default.
-// Latency: set_lines() takes effect at the next clock edge.
+// Function: each line is a level (mip order: 1 SSIP, 3 MSIP, 5 STIP, 7 MTIP, 9 SEIP, 11 MEIP).
+//   With +irq_random=N, in every cycle one idle line of +irq_mask=HEX (default all six) rises
+//   with a probability of N per mille, from a fixed seed (+irq_seed=S, default +axi_seed). A
+//   line stays high until the core takes its interrupt (taken(), called from the retire trace)
+//   and falls 1 to 32 cycles later, as the acknowledge of a real controller would clear it; one
+//   rise in four is a pulse that the controller withdraws after 20 to 400 cycles whether it was
+//   taken or not. time_o starts at 0 and counts up by one every TimeDiv core cycles; with
+//   +irq_random it starts at a random value below 2^40 and the period is drawn from 8 to 64
+//   cycles. set_lines() drives the lines directly (directed tests); all lines are low by
+//   default.
+// Latency: a rise or fall, and set_lines(), take effect at the next clock edge.
 module elm_tb_irq #(
     parameter int unsigned TimeDiv = 40  // core cycles per time tick (10 MHz at 400 MHz)
 ) (
@@ -20,30 +26,84 @@ module elm_tb_irq #(
 );
   import elm_tb_pkg::*;
 
-  logic [11:0] lines_q = '0;
-  int unsigned div_q;
-  int unsigned random_pct = 0;
-  elm_tb_rng rng;
+  localparam int unsigned NumLines = 12;  // mip bit positions 0..11 (odd ones are lines)
+  localparam int unsigned AckMin = 1;
+  localparam int unsigned AckMax = 32;
+  localparam int unsigned PulseMin = 20;
+  localparam int unsigned PulseMax = 400;
 
-  function automatic void set_lines(logic [11:0] mask);
-    lines_q = mask;
+  logic            [NumLines-1:0] lines_q = '0;
+  int unsigned                    div_q;
+  int unsigned                    period = TimeDiv;
+  longint unsigned                time_start = 0;
+  int unsigned                    random_permille = 0;
+  logic            [NumLines-1:0] mask = 12'haaa;
+  elm_tb_rng                      rng;
+  // Cycles until a line falls (0: no fall scheduled).
+  int unsigned                    fall_in             [NumLines];
+  // Statistics.
+  int unsigned                    num_rises = 0;
+  int unsigned                    num_taken = 0;
+  int unsigned                    num_withdrawn = 0;
+
+  function automatic void set_lines(logic [11:0] m);
+    lines_q = m;
+  endfunction
+
+  // The core took interrupt cause: its line falls after the acknowledge delay.
+  function automatic void taken(int unsigned cause);
+    if (cause < NumLines && lines_q[cause] && random_permille != 0) begin
+      num_taken++;
+      if (fall_in[cause] == 0 || fall_in[cause] > AckMax) begin
+        fall_in[cause] = rng.range(AckMin, AckMax);
+      end
+    end
   endfunction
 
   initial begin
-    if (!$value$plusargs("irq_random=%d", random_pct)) random_pct = 0;
-    rng = new(64'h1e5);
+    automatic longint unsigned seed = 1;
+    automatic logic [63:0] m;
+    if (!$value$plusargs("irq_random=%d", random_permille)) random_permille = 0;
+    if (!$value$plusargs("irq_seed=%d", seed)) void'($value$plusargs("axi_seed=%d", seed));
+    if ($value$plusargs("irq_mask=%h", m)) mask = m[NumLines-1:0] & 12'haaa;
+    rng = new(seed ^ 64'h1e5);
+    foreach (fall_in[i]) fall_in[i] = 0;
+    if (random_permille != 0) begin
+      time_start = 64'(rng.next() >> 24);
+      period = rng.range(8, 64);
+      $display("irq: random lines (mask %03h, %0d per mille per cycle), time from %0d every %0d %s",
+               mask, random_permille, time_start, period, "cycles");
+    end
   end
+
+  function automatic void random_lines();
+    for (int i = 1; i < NumLines; i += 2) begin
+      if (fall_in[i] != 0) begin
+        fall_in[i]--;
+        if (fall_in[i] == 0) lines_q[i] = 1'b0;
+      end
+    end
+    if (rng.range(0, 999) < random_permille) begin
+      int unsigned i = 2 * rng.range(0, 5) + 1;
+      if (mask[i] && !lines_q[i]) begin
+        lines_q[i] = 1'b1;
+        num_rises++;
+        if (rng.range(0, 3) == 0) begin
+          fall_in[i] = rng.range(PulseMin, PulseMax);
+          num_withdrawn++;
+        end
+      end
+    end
+  endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      time_o <= '0;
+      time_o <= time_start;
       div_q  <= 0;
     end else begin
-      div_q <= (div_q + 1 == TimeDiv) ? 0 : div_q + 1;
-      if (div_q + 1 == TimeDiv) time_o <= time_o + 1;
-      if (random_pct != 0 && rng.chance(random_pct)) begin
-        lines_q[2*rng.range(0, 5)+1] ^= 1'b1;
-      end
+      div_q <= (div_q + 1 == period) ? 0 : div_q + 1;
+      if (div_q + 1 == period) time_o <= time_o + 1;
+      if (random_permille != 0) random_lines();
     end
   end
 

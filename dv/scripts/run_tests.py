@@ -232,12 +232,34 @@ def program(name, source):
     return cached_build(("sw", name), lambda: build_program(name, source))
 
 
+def cosim_flags():
+    """Verilator arguments of the lock-step co-simulation: dv/cosim/elm_cosim.cc compiled with
+    Verilator's C++ compiler against the Spike wheel's headers, linked with its libriscv.so and
+    libfesvr.a ($SPIKE_DATA, default the riscv/data folder beside $SPIKE's virtual
+    environment). A missing wheel fails the build."""
+    data = os.environ.get("SPIKE_DATA") or next(iter(sorted(glob.glob(os.path.join(
+        os.path.dirname(os.path.dirname(SPIKE)), "lib", "python3*", "site-packages", "riscv",
+        "data")))), "")
+    lib = os.path.join(data, "lib")
+    if not os.path.exists(os.path.join(lib, "libriscv.so")):
+        raise Fail(f"Spike's libriscv.so not found (SPIKE_DATA={data!r})")
+    return [os.path.join(ROOT, "dv", "cosim", "elm_cosim.cc"),
+            os.path.join(ROOT, "dv", "cosim", "elm_cov_file.cc"),
+            "-CFLAGS", f"-I{data}/include -Wno-c++20-extensions",
+            "-LDFLAGS", f"-L{lib} -Wl,-rpath,{lib} -lriscv {lib}/libfesvr.a"]
+
+
 def tb_binary(top, cfg):
+    """The core testbench of a configuration; with ELM_COVERAGE=1 it is built with
+    --coverage-user into tb_<cfg>_cov, and each run writes coverage_<program>_<cfg>.dat
+    there."""
     if top == "tb_elm_core":
+        cov = os.environ.get("ELM_COVERAGE", "0") not in ("", "0")
         return cached_build(("top", top, cfg), lambda: build_verilator(
             top, ["rtl/common/tech/generic/tech.f", "rtl/elm_core.f", "dv/tb/tb.f"],
-            os.path.join(BUILD, "tb_" + cfg),
-            ["--x-assign", "unique", "--x-initial", "unique", f"-GCfgName=\"{cfg}\""]))
+            os.path.join(BUILD, "tb_" + cfg + ("_cov" if cov else "")),
+            ["--x-assign", "unique", "--x-initial", "unique", f"-GCfgName=\"{cfg}\""]
+            + (["--coverage-user"] if cov else []) + cosim_flags()))
     return cached_build(("top", top, cfg), lambda: build_verilator(
         top, [f"dv/unit/dv_agents/{top_flist(top)}"], os.path.join(BUILD, "unit", top)))
 

@@ -1,9 +1,12 @@
 // Top-level testbench of elm_core (paths relative to the repository root). Compile with
 // verilator --binary --timing --assert --top-module tb_elm_core -f rtl/common/tech/generic/tech.f
 // -f rtl/elm_core.f -f dv/tb/tb.f; the configuration is -GCfgName='"management"'.
+// The co-simulation needs dv/cosim/elm_cosim.cc and Spike's libraries on the command line (the
+// runner adds them).
 +incdir+dv/agents
 +incdir+dv/scoreboards
 dv/tb/elm_tb_pkg.sv
+dv/cosim/elm_cosim_pkg.sv
 dv/agents/elm_tb_elf.c
 dv/tb/elm_tb_clk_rst.sv
 dv/agents/elm_tb_axi_slave.sv
@@ -14,4 +17,5 @@ dv/assertions/elm_axi_checker.sv
 dv/tb/elm_tb_htif.sv
 dv/tb/elm_tb_perf.sv
 dv/coverage/elm_cov_trace.sv
+dv/coverage/elm_cov_core.sv
 dv/tb/tb_elm_core.sv

@@ -17,6 +17,7 @@ module tb_elm_core #(
   import elm_pkg::*;
   import elm_bus_pkg::*;
   import elm_tb_pkg::*;
+  import elm_cosim_pkg::*;
 
   localparam elm_cfg_pkg::elm_cfg_t Cfg = (CfgName == "management") ? elm_cfg_pkg::ElmCfgMgmt
                                                                       : elm_cfg_pkg::ElmCfgApp;
@@ -24,6 +25,10 @@ module tb_elm_core #(
   localparam int unsigned DecodeWidth = Cfg.decode_width;
   localparam longint unsigned BootAddr = 64'h8000_0000;
   localparam longint unsigned HtifBase = 64'h4000_0000;  // HTIF page (dv/sw/link.ld)
+  localparam longint unsigned HtifSize = 64'h1000;
+  // The core's ISA for the co-simulation: RV64GC with the counters, and misaligned loads and
+  // stores performed in hardware.
+  localparam string CosimIsa = "rv64gc_zicntr_zihpm_zicclsm";
 
   if (CfgName != "application" && CfgName != "management") begin : gen_chk_cfg
     $fatal(1, "CfgName must be \"application\" or \"management\"");
@@ -64,6 +69,7 @@ module tb_elm_core #(
   logic                             safe_state_req;
   logic                             safe_state_grant;
   trace_t         [RetireWidth-1:0] trace;
+  logic                             trace_any;  // a trace slot is valid
   int unsigned                      axi_open;
 
   elm_core #(
@@ -164,10 +170,16 @@ module tb_elm_core #(
       .fault_fatal_ack_o      (fault_fatal_ack),
       .safe_state_req_o       (safe_state_req),
       .safe_state_grant_i     (safe_state_grant),
-      .open_i                 (axi_open)
+      .open_i                 (axi_open),
+      .retire_i               (trace_any)
   );
 
   elm_tb_htif u_htif (.clk_i(clk));
+
+  always_comb begin
+    trace_any = 1'b0;
+    for (int i = 0; i < RetireWidth; i++) trace_any |= trace[i].valid;
+  end
 
   // Branch resolution to correct-path rename (signals of the core by hierarchical reference).
   logic [DecodeWidth*64-1:0] dis_pc;
@@ -190,6 +202,33 @@ module tb_elm_core #(
 
   elm_cov_trace u_cov ();
 
+  // Queue occupancy and MSHR states (signals of the core by hierarchical reference).
+  logic [Cfg.mshr_entries-1:0][1:0] cov_mshr_state;
+  always_comb begin
+    for (int m = 0; m < Cfg.mshr_entries; m++) begin
+      cov_mshr_state[m] = 2'(u_dut.u_dcache.u_mshr.state_q[m]);
+    end
+  end
+
+  elm_cov_core #(
+      .Cfg    (Cfg),
+      .FqCntW ($bits(u_dut.u_frontend.unused_fq_count)),
+      .RobCntW($bits(u_dut.u_commit.rob_free_o)),
+      .LqCntW ($bits(u_dut.u_lsu.lq_free_o)),
+      .SqCntW ($bits(u_dut.u_lsu.sq_free_o))
+  ) u_cov_core (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .fq_count_i   (u_dut.u_frontend.unused_fq_count),
+      .int_iq_free_i(u_dut.u_issue.int_free),
+      .mem_iq_free_i(u_dut.u_issue.mem_free),
+      .fp_iq_free_i (u_dut.u_issue.fp_free),
+      .rob_free_i   (u_dut.u_commit.rob_free_o),
+      .lq_free_i    (u_dut.u_lsu.lq_free_o),
+      .sq_free_i    (u_dut.u_lsu.sq_free_o),
+      .mshr_state_i (cov_mshr_state)
+  );
+
   // ---------------------------------------------------------------------------------------------
   // Test set-up
   // ---------------------------------------------------------------------------------------------
@@ -202,7 +241,11 @@ module tb_elm_core #(
   //   is given N cycles later instead), +no_traps, +snoop_pct=N, +irq_random=N, +safe_state_at=N,
   //   +reset_at=N (reset under traffic: from cycle N, the first cycle with an AXI read and an AXI
   //   write open, within 20000 cycles, asserts reset; the memory and the scoreboards restart and
-  //   the program runs again from the start; the test fails if no such cycle comes).
+  //   the program runs again from the start; the test fails if no such cycle comes),
+  //   +cosim=0 (no lock-step co-simulation with Spike; it is on unless this or +compare=0 is
+  //   given), +offline=0 (no comparison with the reference trace: the co-simulation only),
+  //   +cosim_isa=ISA (Spike's ISA string, default CosimIsa), +cosim_irq_limit=N
+  //   (cycles an interrupt may stay pending and enabled without being taken, default 1000).
   elm_tb_mem image;
   elm_commit_sb commit_sb;
   elm_mem_sb mem_sb;
@@ -221,6 +264,9 @@ module tb_elm_core #(
   bit reset_armed = 1'b0;
   int unsigned resets = 0;
   longint unsigned load_cycle[$];  // retire cycle of every load (statistics per marks pair)
+  bit cosim = 1'b1;
+  string cosim_isa = CosimIsa;
+  longint unsigned cosim_irq_limit = 1000;
 
   function automatic longint unsigned symbol(string name, bit required);
     longint s = elm_elf_symbol(name);
@@ -229,6 +275,18 @@ module tb_elm_core #(
       fails++;
     end
     return longint'(s);
+  endfunction
+
+  // File name of a path without its folder and extension.
+  function automatic string elf_base(string path);
+    int b = 0;
+    int e = path.len();
+    for (int i = 0; i < path.len(); i++) begin
+      if (path[i] == "/") b = i + 1;
+      if (path[i] == ".") e = i;
+    end
+    if (e <= b) e = path.len();
+    return path.substr(b, e - 1);
   endfunction
 
   function automatic void add_error_range(string arg, axi_resp_e resp);
@@ -259,6 +317,13 @@ module tb_elm_core #(
       elf = "";
     end
     if ($value$plusargs("compare=%d", cmp)) compare = (cmp != 0);
+    if ($value$plusargs("cosim=%d", cmp)) cosim = (cmp != 0);
+    cosim = cosim && compare;
+    // +offline=0: the co-simulation only (programs whose reference run on Spike alone differs,
+    // such as interrupt tests).
+    if ($value$plusargs("offline=%d", cmp)) compare = compare && (cmp != 0);
+    void'($value$plusargs("cosim_isa=%s", cosim_isa));
+    void'($value$plusargs("cosim_irq_limit=%d", cosim_irq_limit));
     no_traps = $test$plusargs("no_traps");
     void'($value$plusargs("axi_seed=%d", seed));
     void'($value$plusargs("axi_random=%d", rnd));
@@ -305,8 +370,15 @@ module tb_elm_core #(
         fails++;
       end
     end
-    $display("tb: %s configuration, %s, AXI seed %0d%s", CfgName, elf, seed,
-             rnd != 0 ? ", random timing" : "");
+    if (cosim) cosim_start();
+    // Coverage data (a build with --coverage-user): one file per program and configuration.
+    begin
+      automatic string cov_file = {"coverage_", elf_base(elf), "_", CfgName, ".dat"};
+      void'($value$plusargs("cov_file=%s", cov_file));
+      elm_cov_file(cov_file);
+    end
+    $display("tb: %s configuration, %s, AXI seed %0d%s%s", CfgName, elf, seed,
+             rnd != 0 ? ", random timing" : "", cosim ? ", co-simulation with Spike" : "");
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -327,6 +399,7 @@ module tb_elm_core #(
     commit_sb.ref_idx = 0;
     commit_sb.dut_hist.delete();
     u_htif.console = "";
+    if (cosim) cosim_start();
   endfunction
 
   function automatic bit traffic_open();
@@ -356,6 +429,255 @@ module tb_elm_core #(
       end
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Lock-step co-simulation with Spike (dv/cosim/elm_cosim.cc)
+  // ---------------------------------------------------------------------------------------------
+  // Every trace slot steps Spike by one instruction or trap and is compared there; after a
+  // cycle with retirements the core's CSR state (read from the CSR file by hierarchical
+  // reference, sampled like the translation context above: the state the slots on the trace
+  // left) is compared with Spike's. The first divergence ends the test.
+  bit    cosim_stepped = 1'b0;  // a slot was compared in this cycle
+  bit    cosim_synced = 1'b0;  // the core's CSR reset state has been written into Spike
+  string cosim_error = "";
+  bit    cosim_final_done = 1'b0;
+
+  function automatic void cosim_start();
+    cosim_synced = 1'b0;
+    if (elm_cosim_init(
+            elf_path, cosim_isa, BootAddr, 64'(Cfg.mem_base), 64'(Cfg.mem_size), HtifBase, HtifSize
+        ) != 0) begin
+      // The first slot or tick reports the failure (elm_cosim_message).
+      $display("tb: co-simulation not started: %s", elm_cosim_message());
+    end
+    elm_cosim_set_irq_limit(cosim_irq_limit);
+  endfunction
+
+  function automatic void cosim_fail();
+    if (cosim_error == "") begin
+      cosim_error = elm_cosim_message();
+      $display("COSIM MISMATCH at cycle %0d, trace slot %0d: %s", cycle, elm_cosim_stat(0),
+               cosim_error);
+      fails++;
+    end
+  endfunction
+
+  // One trace slot; returns 0 on a divergence.
+  function automatic bit cosim_slot(trace_t t);
+    if (elm_cosim_step(
+            t.pc,
+            t.insn,
+            int'(t.priv),
+            int'(t.trap),
+            int'(t.intr),
+            int'(t.cause),
+            t.tval,
+            int'(t.rd_valid),
+            int'(t.rd_fp),
+            int'(t.rd),
+            t.rd_wdata,
+            int'(t.mem_valid),
+            int'(t.mem_we),
+            t.mem_addr,
+            t.mem_wdata,
+            int'(t.mem_size)
+        ) != 0) begin
+      cosim_fail();
+      return 1'b0;
+    end
+    cosim_stepped = 1'b1;
+    return 1'b1;
+  endfunction
+
+  // The CSR state of the core, as software reads it (mip: the software-written bits only).
+  function automatic void cosim_core_csrs();
+    elm_cosim_core_csr('h300, u_dut.u_commit.u_csr.mstatus_rd);
+    elm_cosim_core_csr('h302, 64'(u_dut.u_commit.u_csr.medeleg_q));
+    elm_cosim_core_csr('h303, 64'(u_dut.u_commit.u_csr.mideleg_q));
+    elm_cosim_core_csr('h304, 64'(u_dut.u_commit.u_csr.mie_q) & 64'hfff);
+    elm_cosim_core_csr('h305, u_dut.u_commit.u_csr.mtvec_q);
+    elm_cosim_core_csr('h306, 64'(u_dut.u_commit.u_csr.mcounteren_q));
+    elm_cosim_core_csr('h340, u_dut.u_commit.u_csr.mscratch_q);
+    elm_cosim_core_csr('h341, u_dut.u_commit.u_csr.mepc_q);
+    elm_cosim_core_csr('h342, u_dut.u_commit.u_csr.mcause_q);
+    elm_cosim_core_csr('h343, u_dut.u_commit.u_csr.mtval_q);
+    elm_cosim_core_csr('h344,
+                       (64'(u_dut.u_commit.u_csr.ssip_sw_q) << 1) |
+                                    (64'(u_dut.u_commit.u_csr.stip_sw_q) << 5) |
+                                    (64'(u_dut.u_commit.u_csr.seip_sw_q) << 9));
+    elm_cosim_core_csr('h105, u_dut.u_commit.u_csr.stvec_q);
+    elm_cosim_core_csr('h106, 64'(u_dut.u_commit.u_csr.scounteren_q));
+    elm_cosim_core_csr('h140, u_dut.u_commit.u_csr.sscratch_q);
+    elm_cosim_core_csr('h141, u_dut.u_commit.u_csr.sepc_q);
+    elm_cosim_core_csr('h142, u_dut.u_commit.u_csr.scause_q);
+    elm_cosim_core_csr('h143, u_dut.u_commit.u_csr.stval_q);
+    elm_cosim_core_csr('h180, {
+                       u_dut.u_commit.u_csr.satp_mode_q,
+                       u_dut.u_commit.u_csr.satp_asid_q,
+                       u_dut.u_commit.u_csr.satp_ppn_q
+                       });
+    elm_cosim_core_csr('h001, 64'(u_dut.u_commit.u_csr.fflags_q));
+    elm_cosim_core_csr('h002, 64'(u_dut.u_commit.u_csr.frm_q));
+    cosim_core_pmp(1'b0);
+    elm_cosim_core_csr('hfff, 64'(u_dut.u_commit.u_csr.priv_q));  // privilege level
+  endfunction
+
+  // PMP registers: compared (sync = 0) or written into Spike directly (sync = 1).
+  function automatic void cosim_core_pmp(bit sync);
+    elm_mmu_pkg::pmp_csr_t p = u_dut.u_commit.u_csr.pmp;
+    for (int i = 0; i < 2; i++) begin
+      longint unsigned v = 64'(p.cfg[8*i+:8]);
+      if (sync) elm_cosim_sync_csr('h3a0 + 2 * i, v);
+      else elm_cosim_core_csr('h3a0 + 2 * i, v);
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (sync) elm_cosim_sync_csr('h3b0 + i, 64'(p.addr[i]));
+      else elm_cosim_core_csr('h3b0 + i, 64'(p.addr[i]));
+    end
+  endfunction
+
+  // Once per cycle, after the slots: the CSR state, the interrupt lines.
+  function automatic void cosim_cycle();
+    int lines;
+    if (!cosim_synced) begin
+      // Reset values the privileged specification leaves open are the core's.
+      cosim_core_csrs();
+      elm_cosim_sync_core_csrs();
+      cosim_synced = 1'b1;
+    end
+    if (cosim_stepped) begin
+      cosim_core_csrs();
+      if (elm_cosim_check_state(longint'(cycle)) != 0) begin
+        cosim_fail();
+        done = 1'b1;
+      end
+    end
+    cosim_stepped = 1'b0;
+    lines = (int'(irq_m_ext) << 11) | (int'(irq_s_ext) << 9) | (int'(irq_m_timer) << 7) |
+        (int'(irq_s_timer) << 5) | (int'(irq_m_soft) << 3) | (int'(irq_s_soft) << 1);
+    if (elm_cosim_tick(
+            lines, int'(safe_state_req || safe_state_grant || u_htif.exited), longint'(cycle)
+        ) != 0) begin
+      cosim_fail();
+      done = 1'b1;
+    end
+  endfunction
+
+  function automatic string cosim_verdict();
+    if (cosim_error != "") return {"MISMATCH: ", cosim_error};
+    if (elm_cosim_stat(0) == 0) return "nothing compared";
+    return $sformatf(
+        {
+          "match (%0d slots, %0d traps, %0d interrupts; %0d state checks; forced ",
+          "from the core: %0d CSR reads, %0d loads, %0d SC results, %0d custom CSR ",
+          "instructions)"
+        },
+        elm_cosim_stat(
+            0
+        ),
+        elm_cosim_stat(
+            1
+        ),
+        elm_cosim_stat(
+            2
+        ),
+        elm_cosim_stat(
+            7
+        ),
+        elm_cosim_stat(
+            3
+        ),
+        elm_cosim_stat(
+            4
+        ),
+        elm_cosim_stat(
+            5
+        ),
+        elm_cosim_stat(
+            6
+        )
+    );
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Final memory image (co-simulation)
+  // ---------------------------------------------------------------------------------------------
+  // After the program's exit the store queue drains, then the D-cache's clean sweep (the one
+  // FENCE.I uses; the testbench requests it by forcing the request net while the core spins in
+  // the exit loop, which makes no memory access) writes every dirty line back, and once no AXI
+  // transaction is open the AXI model's memory is compared with Spike's, doubleword by
+  // doubleword over every page either of them holds (RAM only; the host words tohost and
+  // fromhost excepted).
+  localparam int unsigned CleanLimit = 50000;  // cycles for the drain and the sweep
+  bit clean_start = 1'b0;
+  bit clean_done = 1'b0;
+  bit clean_ok = 1'b0;
+  int unsigned clean_cycles = 0;
+
+  initial begin : final_clean
+    wait (clean_start);
+    while (!u_dut.u_lsu.u_sq.empty_o && clean_cycles < CleanLimit) begin
+      @(posedge clk);
+      clean_cycles++;
+    end
+    force u_dut.dc_clean_req = 1'b1;
+    while (!(u_dut.dc_clean_done && axi_open == 0) && clean_cycles < CleanLimit) begin
+      @(posedge clk);
+      clean_cycles++;
+    end
+    clean_ok = u_dut.dc_clean_done && axi_open == 0;
+    release u_dut.dc_clean_req;
+    repeat (2) @(posedge clk);
+    clean_done = 1'b1;
+  end
+
+  function automatic bit host_word(longint unsigned a);
+    return a == (u_htif.tohost_addr & ~64'h7) ||
+        (elm_elf_symbol("fromhost") >= 0 && a == (elm_elf_symbol("fromhost") & ~64'h7));
+  endfunction
+
+  // Returns the number of differing doublewords (the first few are printed).
+  function automatic int unsigned final_image_compare();
+    int unsigned bad = 0;
+    int unsigned words = 0;
+    bit seen[bit [63:0]];
+    int unsigned n = elm_cosim_num_pages();
+    if (!clean_ok) begin
+      $display("MEMORY SCOREBOARD: the clean sweep did not finish in %0d cycles", CleanLimit);
+      return 1;
+    end
+    for (int i = 0; i < int'(n); i++) begin
+      longint unsigned base = elm_cosim_page_base(i);
+      for (int w = 0; w < 512; w++) begin
+        longint unsigned a = base + 64'(8 * w);
+        seen[a>>3] = 1'b1;
+        if (!mem_sb.in_ram(a) || host_word(a)) continue;
+        words++;
+        if (image.read64(a) != elm_cosim_mem64(a)) begin
+          if (bad < 8) begin
+            $display("MEMORY SCOREBOARD: final image differs at %h: AXI memory %h, Spike %h", a,
+                     image.read64(a), elm_cosim_mem64(a));
+          end
+          bad++;
+        end
+      end
+    end
+    foreach (image.words[k]) begin
+      longint unsigned a = k << 3;
+      if (seen.exists(k) || !mem_sb.in_ram(a) || host_word(a)) continue;
+      words++;
+      if (image.words[k] != 0) begin
+        if (bad < 8) begin
+          $display("MEMORY SCOREBOARD: final image differs at %h: AXI memory %h, Spike 0", a,
+                   image.words[k]);
+        end
+        bad++;
+      end
+    end
+    $display("memory scoreboard: final image, AXI memory after the clean sweep vs Spike: %0d %s",
+             words, bad == 0 ? "doublewords match" : $sformatf("doublewords, %0d differ", bad));
+    return bad;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Trace processing, one slot after the other (slot 0 is the oldest)
@@ -409,7 +731,10 @@ module tb_elm_core #(
         if (trace[i].valid && !u_htif.exited) begin
           automatic elm_retire_t r = from_trace(trace[i]);
           last_retire = cycle;
-          u_cov.sample(r.trap, r.interrupt, r.cause, r.insn, r.priv);
+          u_cov.sample(r.trap, r.interrupt, r.cause, r.insn, r.priv, r.rd_kind, r.rd, r.mem_kind,
+                       r.mem_addr, r.mem_bytes);
+          if (r.trap && r.interrupt) u_irq.taken(int'(r.cause));
+          if (!r.trap) check_time_read(r);
           if (r.trap) begin
             traps++;
             if (no_traps) begin
@@ -419,6 +744,7 @@ module tb_elm_core #(
           end else begin
             retired++;
           end
+          if (cosim && !cosim_slot(trace[i])) done = 1'b1;
           if (compare && commit_sb.check(r)) done = 1'b1;
           if (compare) mem_sb.apply_ref(commit_sb.ref_q, commit_sb.ref_idx);
           if (mem_sb.check(r)) done = 1'b1;
@@ -426,7 +752,14 @@ module tb_elm_core #(
           if (!r.trap && r.mem_kind == 2'd1) load_cycle.push_back(cycle);
         end
       end
-      if (u_htif.exited || u_htif.bad_command) done = 1'b1;
+      if (cosim && !done) cosim_cycle();
+      if (u_htif.bad_command) done = 1'b1;
+      if (u_htif.exited) begin
+        // With the co-simulation the caches are cleaned first and the AXI memory compared.
+        if (cosim && cosim_error == "" && !clean_done) clean_start = 1'b1;
+        else done = 1'b1;
+        last_retire = cycle;
+      end
       if (cycle - last_retire > watchdog) begin
         $display("tb: no instruction retired for %0d cycles (cycle %0d)", watchdog, cycle);
         fails++;
@@ -444,6 +777,26 @@ module tb_elm_core #(
       if (done) finish_test();
     end
   end
+
+  // A read of the time CSR returns the time input of the last few ticks (the read executes a
+  // few cycles before its retirement is on the trace), never less than an earlier read.
+  localparam longint unsigned TimeReadWindow = 4;  // ticks
+  longint unsigned last_time_read = 0;
+  int unsigned time_reads = 0;
+
+  function automatic void check_time_read(elm_retire_t r);
+    bit is_time = r.insn[6:0] == 7'h73 && r.insn[13:12] != 2'b00 && r.insn[31:20] == 12'hc01;
+    if (!is_time || r.rd_kind != 2'd1) return;
+    time_reads++;
+    if (r.rd_val > time_cnt || time_cnt - r.rd_val > TimeReadWindow || r.rd_val < last_time_read)
+    begin
+      $display("tb: time read at pc %h returned %0d; time input %0d, previous read %0d", r.pc,
+               r.rd_val, time_cnt, last_time_read);
+      fails++;
+      done = 1'b1;
+    end
+    last_time_read = r.rd_val;
+  endfunction
 
   // Loads retired between marks 2k and 2k+1: count, first and last retire cycle. For a chain of
   // dependent loads the spacing (last - first) / (count - 1) is the load-to-use latency, free
@@ -493,6 +846,10 @@ module tb_elm_core #(
       end
     end
     if (mem_sb.errors != 0) fails++;
+    if (cosim) begin
+      if (cosim_error == "" && elm_cosim_stat(0) == 0) fails++;
+      if (cosim_error == "" && u_htif.exited && final_image_compare() != 0) fails++;
+    end
     if (reset_armed && resets == 0) begin
       $display("tb: +reset_at=%0d given, but the program ended before the reset", reset_at);
       fails++;
@@ -509,6 +866,22 @@ module tb_elm_core #(
       if (u_htif.mark_seen[i] && u_htif.mark_seen[i+1]) report_loads(i);
     end
     if (reset_armed) $display("resets under traffic: %0d", resets);
+    if (u_irq.random_permille != 0) begin
+      $display("interrupt lines: %0d rises, %0d taken, %0d withdrawn; %0d time reads",
+               u_irq.num_rises, u_irq.num_taken, u_irq.num_withdrawn, time_reads);
+      if (u_irq.num_taken == 0) begin
+        $display("tb: +irq_random given, but the core took no interrupt from the lines");
+        fails++;
+      end
+    end
+    if (u_safety.random_max != 0) begin
+      $display("safe state: %0d random requests, %0d granted", u_safety.num_requests,
+               u_safety.num_grants);
+      if (u_safety.num_grants == 0) begin
+        $display("tb: +safe_state_random given, but no safe state was granted");
+        fails++;
+      end
+    end
     $display("cycles: %0d", cycle);
     $display("retired: %0d (traps %0d)", retired, traps);
     $display("IPC: %0.3f", (cycle == 0) ? 0.0 : real'(retired) / real'(cycle));
@@ -517,6 +890,7 @@ module tb_elm_core #(
     $display("AXI: %0d reads, %0d writes, %0d error responses", u_axi.num_reads, u_axi.num_writes,
              u_axi.num_errors);
     $display("Spike check: %s", verdict);
+    $display("Co-simulation: %s", cosim ? cosim_verdict() : "off");
     if (fails == 0) begin
       $display("PASS");
       $finish;
