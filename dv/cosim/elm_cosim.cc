@@ -144,6 +144,7 @@ struct cosim_t {
   uint64_t forced_load = 0;
   uint64_t forced_sc = 0;
   uint64_t emulated = 0;
+  uint64_t forced_cause = 0;
   uint64_t csr_checks = 0;
   // Last LR (for an SC that succeeds on the core).
   bool lr_valid = false;
@@ -371,6 +372,12 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
 
   // ---- Traps ----
   if (trap) {
+    uint64_t t_insn = 0;  // the trapping instruction as Spike fetches it (if it can)
+    try {
+      t_insn = g->proc->get_mmu()->load_insn(pc).insn.bits();
+    } catch (...) {
+      t_insn = 0;
+    }
     uint64_t mip_before = spike_csr(CSR_MIP);
     uint64_t bit = 1ull << cause;
     if (intr) {
@@ -391,6 +398,18 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
     uint64_t s_cause, s_tval, s_epc;
     spike_trap(s_cause, s_tval, s_epc);
     uint64_t c_cause = (static_cast<uint64_t>(intr != 0) << 63) | static_cast<uint64_t>(cause);
+    // A misaligned LR, SC or AMO may raise address-misaligned (the core) or access-fault
+    // (Spike with Zicclsm): the ISA allows both. The core's cause is written into Spike when
+    // both causes are delegated alike.
+    if (!intr && s_cause != c_cause && s_epc == pc && (t_insn & 0x7f) == kOpAmo &&
+        ((c_cause == 4 && s_cause == 5) || (c_cause == 6 && s_cause == 7))) {
+      uint64_t deleg = spike_csr(CSR_MEDELEG);
+      if (((deleg >> c_cause) & 1) == ((deleg >> s_cause) & 1)) {
+        g->proc->put_csr(st()->prv == PRV_S ? CSR_SCAUSE : CSR_MCAUSE, c_cause);
+        s_cause = c_cause;
+        g->forced_cause++;
+      }
+    }
     if (s_cause != c_cause || s_epc != pc) {
       fail("trap cause: core %s; Spike took cause %s%" PRIu64 " at epc %016" PRIx64,
            core.c_str(), (s_cause >> 63) ? "interrupt " : "exception ", s_cause & 0xff, s_epc);
@@ -664,6 +683,7 @@ long long elm_cosim_stat(int which) {
     case 5: return g->forced_sc;
     case 6: return g->emulated;
     case 7: return g->csr_checks;
+    case 8: return g->forced_cause;
     default: return 0;
   }
 }
