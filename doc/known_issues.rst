@@ -57,6 +57,12 @@ Tests that fail
   address appears on the retire trace with its physical address; Spike reports the virtual
   address (``htif_vm_ram``, the same with tohost in cacheable memory, is not affected).
 
+- ``mepc`` and ``sepc`` are not reset and read back with a random bit 0 until their first
+  write (the privileged specification fixes bit 0 at zero); the co-simulation compares them
+  with bit 0 cleared.
+- The co-simulation cannot model the bus-error interrupt (cause 16): Spike has no such
+  interrupt, so a write-back bus error on the trace fails the co-simulation.
+
 Targets not met or not measured
 -------------------------------
 
