@@ -60,10 +60,12 @@ Port            Dir  Width  Description
 
 Every control output takes its reset value while ``rst_ni`` is low. The only signals that
 cross between the two clocks belong to the watchdog and go through the common synchronizer
-cells inside the core; the integrator adds no crossing logic. Assert ``rst_ni`` and
-``rst_ref_ni`` together (release may differ): the watchdog's crossing cells need both of their
-sides reset together, and a reset of one domain alone can leave a false expiry or a lost
-timeout value in flight. The reference clock must run while the core is out of reset; the crossings
+cells inside the core; the integrator adds no crossing logic. ``rst_ni`` may be asserted alone:
+it also resets the watchdog's reference-clock side (through a reset synchronizer on
+``clk_ref_i``), so a core held in reset never makes the watchdog expire, and the watchdog is off
+after the reset until software programs it again. Assert ``rst_ref_ni`` only together with
+``rst_ni`` (release may differ): the watchdog's crossing cells need both of their sides reset
+together. The reference clock must run while the core is out of reset; the crossings
 are specified for a core clock between a fifth and about 85 times the reference clock
 (``doc/units/safety.rst``, "Commit watchdog").
 
@@ -133,11 +135,12 @@ Ordering and outstanding transactions:
 
 Response timeouts: software programs the timeout in core cycles through the safety CSR
 ``msafebto`` (``doc/registers.rst``); it is 0 (timers off, the core waits for every response)
-after reset. With a non-zero timeout, a transaction that waits longer than the timeout for its
-next R beat or its B is answered inside the core with SLVERR, recorded by the safety unit as an
-uncorrected error (``fault_uncorrected_o``), and its ID is not reused until the late response
-has arrived; the late response is accepted and discarded. An ID whose response never comes
-stays unused until reset.
+after reset. With a non-zero timeout, a read that waits longer than the timeout for its next R
+beat, or a write that is not complete (AW and W accepted, B returned) within the timeout of its
+AW, is answered inside the core with SLVERR, recorded by the safety unit as an uncorrected
+error with the transaction's address (``fault_uncorrected_o``), and its ID is not reused until
+the late response has arrived; the late response is accepted and discarded. An ID whose
+response never comes stays unused until reset.
 
 Snoop channel
 -------------
@@ -189,11 +192,19 @@ Port                         Dir  Width  Domain  Reset  Description
 ``fault_corrected_ack_i``    in   1      clk_i   --     acknowledges ``fault_corrected_o``
 ``fault_uncorrected_o``      out  1      clk_i   0      an uncorrected, contained error
 ``fault_uncorrected_ack_i``  in   1      clk_i   --     acknowledges ``fault_uncorrected_o``
-``fault_fatal_o``            out  1      clk_i   0      a fatal error (watchdog, uncontained)
+``fault_fatal_o``            out  1      see     0      a fatal error (watchdog, uncontained);
+                                             below         OR of a clk_i and a clk_ref_i flop
 ``fault_fatal_ack_i``        in   1      clk_i   --     acknowledges ``fault_fatal_o``
 ``safe_state_req_i``         in   1      clk_i   --     safety manager requests the safe state
 ``safe_state_grant_o``       out  1      clk_i   0      core quiesced: no AXI transaction open
 ===========================  ===  =====  ======  =====  =====================================
+
+``fault_fatal_o`` is the OR of two flops: the core-domain fault flop and the watchdog's
+reference-clock flop, which sets when the core domain does not take a watchdog expiry within 32
+reference cycles (core clock stopped). It can therefore rise without any ``clk_i`` edge; the
+safety manager samples it through its own synchronizer. With the core clock running the
+reference-clock flop never sets. It clears on reset or when the core clock returns (the
+core-domain flop then holds the fault until its acknowledge).
 
 Protocol: each fault output is a flop that, once raised, stays high until the rising edge of
 its acknowledge; the acknowledge is a level or a pulse of at least one ``clk_i`` cycle, and
@@ -206,15 +217,38 @@ reads the details in the eight error records (``doc/registers.rst``).
 
 The safety manager raises ``safe_state_req_i`` and holds it. The core then halts (no new
 fetch, no retirement, no trap or interrupt) and its bus interface grants no new AR or AW;
-transactions already accepted complete. ``safe_state_grant_o`` (a flop) rises once the bus
-interface has been idle (no transaction open, nothing held in its slices, no ID waiting for a
-late response) for two cycles under the halt, at the earliest three cycles after the request,
-and stays high while the request is high. When the
-request falls, grant, halt and quiesce fall together and the core resumes where it stopped. A
-fatal fault also requests the safe state by itself while ``msafectl.FATAL_SAFE`` is set (the
-reset value); that request holds until reset. With the bus timers off, a response that never
-comes keeps the grant low for good; the commit watchdog (when programmed) reports the hang as
-a fatal fault.
+transactions already accepted complete. The core waits for them for at most 1,024 core cycles
+(``elm_biu_pkg::BiuDrainCycles``), or less when a response timeout is programmed; every
+transaction still waiting for the slave then is abandoned: its requester inside the core gets
+an SLVERR answer, a bus-timeout record with the transaction's address is logged
+(``fault_uncorrected_o``), and its AXI ID is quarantined. ``safe_state_grant_o`` (a flop) rises
+once no transaction remains that the core waits for (every ID free or abandoned) for two
+cycles under the halt, at the earliest three cycles after the request and at the latest
+about 1,124 cycles after it, and stays high while the request is high. When the request falls,
+grant, halt and quiesce fall together and the core resumes where it stopped. A fatal fault
+also requests the safe state by itself while ``msafectl.FATAL_SAFE`` is set (the reset value);
+that request holds until reset. With the bus timers off, a response that never comes stops
+retirement; the commit watchdog (when programmed) raises the fatal fault, which requests the
+safe state, and the grant follows the drain bound.
+
+Abandoned transactions (after a response timeout, or at the drain bound): the core keeps
+``RREADY`` and ``BREADY`` high for them and discards a late response; the ID is not reused
+before its late response is complete, so a late response never reaches another transaction.
+An AR, AW or W beat of an abandoned transaction that the interconnect has not yet accepted
+stays valid on the master, as AXI4 requires, and goes out when accepted; the core also
+still delivers the remaining W beats of an abandoned write whose AW it issued. The
+integrator's interconnect (or the L2 and die-to-die link behind it) must therefore:
+
+* complete every transaction it has accepted from the core, or end it with a response on the
+  same ID, at any time later; the core accepts and drops it. It must never deliver a
+  response of one transaction on a reused ID of another (the core never reuses an ID with a
+  response outstanding, so this holds if the interconnect keeps AXI4 ID ordering);
+* when the safety manager resets the core after the safe state, isolate the core's master
+  port first (stop routing responses of the old transactions to it, and complete or drop the
+  transactions the core left open), because after reset the core's IDs are free again and a
+  late response would match a new transaction;
+* not wait for the core to withdraw a request: a held AR, AW or W beat of an abandoned
+  transaction stays valid until accepted.
 
 Retire trace
 ------------
@@ -287,7 +321,10 @@ Instantiation example
 What was run for this guide
 ---------------------------
 
-The port tables were read from ``rtl/top/elm_core.sv`` and ``rtl/pkg/elm_bus_pkg.sv``. The AXI4
+The port tables were read from ``rtl/top/elm_core.sv`` and ``rtl/pkg/elm_bus_pkg.sv``. The
+safe-state drain, the abandoned-transaction rules and the watchdog's reference-clock fatal
+path are taken from the RTL (``rtl/biu/elm_biu.sv``, ``rtl/safety/elm_safety_wdt.sv``); they pass
+lint and elaboration but are not yet run by a test that stops the core clock. The AXI4
 profile of the bus interface was checked by its assertions in a smoke test against a reordering
 slave model (both configurations). The corrected-fault output with its acknowledge (by the
 testbench's safety-manager model), the programming of the response timeout and the safety

@@ -18,7 +18,16 @@ Features not built yet
 - Fault injection: hooks only in the I-cache tag and data arrays; the D-cache, TLBs, walk
   cache, register files and ROB have none. The precise hardware-error exception is built but
   no array requests it, and no top-level test takes it.
-- Write-back bus-error records carry address 0 (the bus interface keeps no write addresses).
+- A write whose W beats the slave stops accepting once the bus interface's two-beat W slice is
+  full is reported as a bus timeout, but its requester is not answered and the safe-state
+  drain cannot abandon it (cutting the W stream would corrupt the next write's data).
+- Hardware performance events: rename stalls are one event (the rename unit exports no stall
+  cause); events 1-10 count at most once per cycle, not per pipe.
+- The counter-enable test from S and U cannot be compared with Spike by the runner, which
+  passes ``--isa=rv64gc`` (no Zicntr, Zihpm) to every test; the test runner has no per-test
+  ISA string.
+- The interrupt bound at a head AMO, LR, SC or crossing store is that access's own completion
+  (a cache miss, bounded by the bus response timeout); only a waiting head load is squashed.
 - The L2 TLB parity event is not connected to the safety unit.
 - MMU: hardware A/D update is off (no ``menvcfg.ADUE``): a leaf with A = 0, or D = 0 for a
   store, page-faults, as Spike's default model does. SFENCE.VMA always flushes every
@@ -42,6 +51,17 @@ Tests that fail
 - ``fault_lost_walk`` (Management): a speculative walk of a younger load reads the page-table
   line first (critical word first at another address of the line), and the testbench drops
   only a read of the exact address, so no read is dropped and no fault is raised.
+
+- ``counter_enable`` (both configurations): needs Spike with ``_zicntr_zihpm``; the runner
+  gives every test ``--isa=rv64gc``, under which Spike makes every counter read illegal.
+- Safety-unit bench (``dv/unit/safety``): ``safety_app_records``, ``safety_app_lost``,
+  ``safety_app_rand_1..3``, ``safety_mgmt_records``, ``safety_mgmt_lost``,
+  ``safety_mgmt_rand_1..2``, ``safety_one_records``, ``safety_one_rand_1`` fail against the
+  bench's reference model, which still follows the earlier specification: it expects a bus
+  timeout record with address ``{write, port, id}`` and syndrome 0 (now the transaction's
+  address, with ``{write, port, id}`` in the syndrome) and drops an event whose source's
+  pending register is full (now merged into the waiting event and counted in its record). The
+  model needs those two changes (``doc/units/safety.rst``, "Source IDs and severities" and "Records").
 
 Targets not met or not measured
 -------------------------------

@@ -24,8 +24,8 @@ Addr     Name          Access  Reset  Fields and notes
                                       ``scounteren.CY``
 0xC01    time          RO      --     ``time_i``; gated by the TM bits likewise
 0xC02    instret       RO      --     ``minstret``; gated by the IR bits likewise
-0xC03-   hpmcounter3   RO      0      read zero; gated by bits 3..31 likewise
-0xC1F    ..31
+0xC03-   hpmcounter3   RO      0      ``mhpmcounter3..10``; gated by bits 3..10 likewise;
+0xC1F    ..31                         11..31 read zero (gated by their bits)
 =======  ============  ======  =====  =========================================================
 
 Supervisor
@@ -69,8 +69,11 @@ Addr     Name            Access  Reset         Fields and notes
 0x305    mtvec           RW      0             [63:2] base, [0] mode (0 direct, 1 vectored); bit 1
                                                reads zero
 0x306    mcounteren      RW      0             [31:0] counter enables for S mode
-0x320    mcountinhibit   RW      0             [0] CY, [2] IR writable; others zero
-0x323-   mhpmevent3      RW      0             read zero, writes ignored (no events)
+0x320    mcountinhibit   RW      0             [0] CY, [2] IR, [10:3] HPM3..HPM10 writable;
+                                               others zero
+0x323-   mhpmevent3      RW      0             [3:0] event number (table below), 0 = none; WARL:
+0x32A    ..10                                  a value above 11 is stored as 0
+0x32B-   mhpmevent11     RW      0             read zero, writes ignored
 0x33F    ..31
 0x340    mscratch        RW      --            64 bits
 0x341    mepc            RW      --            bit 0 reads zero
@@ -93,7 +96,9 @@ Addr     Name            Access  Reset         Fields and notes
 0xB00    mcycle          RW      0             64-bit cycle counter (stops with mcountinhibit.CY)
 0xB02    minstret        RW      0             64-bit retired-instruction counter; a write by a
                                                CSR instruction replaces that instruction's count
-0xB03-   mhpmcounter3    RW      0             read zero, writes ignored
+0xB03-   mhpmcounter3    RW      0             64-bit count of the event its ``mhpmevent``
+0xB0A    ..10                                  selects (stops with its ``mcountinhibit`` bit)
+0xB0B-   mhpmcounter11   RW      0             read zero, writes ignored
 0xB1F    ..31
 0xF11    mvendorid       RO      0             non-commercial implementation
 0xF12    marchid         RO      0             no architecture ID allocated
@@ -107,12 +112,55 @@ with reset "--" hold data only and are not reset.
 
 Differences from Spike's default model that a comparison must allow for: ``marchid`` (Spike
 reports its own ID), ``mie``/``mip`` bit 16 and the custom safety registers (Spike has none
-and raises an illegal-instruction exception). The 16 PMP regions match Spike's default
+and raises an illegal-instruction exception), and ``mhpmcounter3..10``/``mhpmevent3..10``
+(Spike's read zero; compare them only where Spike defines the value, or check them in a
+self-checking test). The 16 PMP regions match Spike's default
 (``--pmpregions=16``). Cycle counts differ by design.
 
 The MMU reads ``satp``, the privilege level, ``mstatus`` MPRV, MPP, SUM and MXR and the PMP
 registers as levels; every write of these takes effect for the instructions after the writing
-one (the write flushes the pipeline). Hardware update of the A and D bits is off (no
+one (the write flushes the pipeline). Which CSR writes flush the pipeline, and why the others
+need not, is specified in ``doc/units/commit.rst`` ("CSR execution"): ``mstatus``/``sstatus``,
+``satp``, ``menvcfg``, the PMP registers, ``frm``/``fcsr`` and ``mie``/``mip``/``mideleg``
+(and their S views) flush; every other CSR does not.
+
+Hardware performance monitoring
+-------------------------------
+
+Eight counters, ``mhpmcounter3`` to ``mhpmcounter10``, each count the event whose number its
+``mhpmevent`` holds, by one in every cycle in which the event occurs (an event that occurs
+several times in a cycle, in several pipes, counts once), one cycle after it. Counting stops
+while the counter's ``mcountinhibit`` bit is set. M mode writes a counter (the write replaces
+that cycle's count). ``hpmcounter3..10`` read them from S mode when the counter's bit in
+``mcounteren`` is set, and from U mode when its bit is set in both ``mcounteren`` and
+``scounteren``; otherwise the read is an illegal-instruction exception, as for ``cycle``,
+``time`` and ``instret``. Events (``elm_commit_pkg::hpm_event_e``):
+
+======  =====================================================================================
+Event   Counts the cycles in which
+======  =====================================================================================
+0       nothing (the counter holds)
+1       the I-cache sends a line refill request (AR accepted by the bus interface): I-cache
+        miss
+2       the D-cache sends a line refill request (AR accepted; misses merged into one MSHR and
+        prefetches count once per line): D-cache miss
+3       a conditional branch resolves mispredicted (direction)
+4       a jump (JAL, JALR, call, return) resolves with a mispredicted target
+5       a fetch or load-store micro-TLB lookup misses
+6       the page-table walker sends a memory access (PTE read or A/D update): L2 TLB misses
+        and walk-cache misses
+7       the load-store unit completes a micro-op with a refetch request (memory-ordering
+        violation and the LSU's other refetch causes)
+8       decode holds micro-ops that rename does not accept (rename stall: no free physical
+        register, ROB, queue or LQ/SQ entry, or a branch checkpoint)
+9       an issue queue (integer, memory or FP) has no free entry
+10      a load's speculative wakeup is cancelled (its dependents replay)
+11      commit flushes the pipeline (trap, interrupt, xRET, FENCE.I, SFENCE.VMA, a flushing CSR
+        write, refetch)
+======  =====================================================================================
+
+Rename stalls are counted as one event; the causes are not told apart, because the rename
+unit reports only its ready signal to the top level. Hardware update of the A and D bits is off (no
 ``menvcfg.ADUE``): a leaf with A = 0, or D = 0 for a store, gives a page fault, as in Spike's
 default model.
 
@@ -130,13 +178,13 @@ legal reads of the read-only registers. The C register header is ``sw/elm_safety
 Addr     Name         Access  Reset  Fields and notes
 =======  ===========  ======  =====  ==========================================================
 0x7C0    msafestat    RO      0      [7:0] valid bit of each record, [8] overflow, [9]
-                                     dropped, [10] watchdog expired, [11] hardware-error
+                                     merged, [10] watchdog expired, [11] hardware-error
                                      request pending, [12] ``fault_corrected_o``, [13]
                                      ``fault_uncorrected_o``, [14] ``fault_fatal_o``, [15]
                                      safe state requested, [16] ``safe_state_grant_o``, [17]
                                      fatal safe-state request latched
 0x7C1    msafeclr     WO      --     reads 0; a write of 1 frees record *k* ([7:0]) and clears
-                                     overflow [8], dropped [9], watchdog expired [10], one cycle
+                                     overflow [8], merged [9], watchdog expired [10], one cycle
                                      after the write
 0x7C2    msafesel     RW      0      [2:0] record shown by ``msafeinfo`` and ``msafeaddr``
 0x7C3    msafeinfo    RO      0      selected record: [0] valid, [3:2] severity (1 corrected,
@@ -155,7 +203,11 @@ Addr     Name         Access  Reset  Fields and notes
 
 Unlisted bits read zero and ignore writes. Source IDs: 0 I-cache tag, 1 I-cache data, 2 D-cache
 tag, 3 D-cache data, 4-10 TLBs, walk cache, register files and ROB (no events yet), 16 bus
-response timeout, 17 write-back bus error, 18 watchdog. Injection array IDs are the source IDs
+response timeout or abandoned transaction (address: the transaction's AxADDR; syndrome:
+``{0, write, port[1:0], id[3:0]}``), 17 write-back bus error (address: its AWADDR), 18
+watchdog. ``msafestat[9]`` (merged): an event arrived while an event of the same source was
+waiting for the records; it was counted in that event's record, whose address it may not share
+(``doc/units/safety.rst``, "Records"). Injection array IDs are the source IDs
 0-15; only the I-cache arrays (0 and 1) have an injection hook in this release. Top-level
 tests (``dv/tests/top.list``): ``safety_csr`` (every register and field above, self-checking:
 Spike has no model of them), ``safety_ic_parity`` and ``safety_ic_inject`` (I-cache injection
@@ -165,5 +217,5 @@ why.
 Not built yet
 -------------
 
-* Hardware performance events, ``menvcfg``, ``senvcfg``, ``mseccfg``, debug and trigger CSRs:
-  not built; accesses are illegal.
+* ``senvcfg``, ``mseccfg``, debug and trigger CSRs: not built; accesses are illegal.
+* ``mhpmcounter11..31`` and ``mhpmevent11..31``: read zero.

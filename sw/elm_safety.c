@@ -38,7 +38,7 @@ void elm_safety_clear(uint32_t mask, uint32_t flags)
 {
   ELM_SAFETY_CSR_WRITE(ELM_CSR_MSAFECLR, (mask & ELM_MSAFECLR_REC_ALL) |
                                              (flags & (ELM_MSAFECLR_OVERFLOW |
-                                                       ELM_MSAFECLR_DROPPED | ELM_MSAFECLR_WDT)));
+                                                       ELM_MSAFECLR_MERGED | ELM_MSAFECLR_WDT)));
 }
 
 void elm_safety_inject(unsigned array, unsigned bit0, int double_flip, unsigned bit1)

@@ -30,7 +30,7 @@ int elm_safety_read_record(unsigned idx, struct elm_safety_record *rec);
 /* Find the lowest valid record of a source; returns its index, or -1. */
 int elm_safety_find_record(unsigned source, struct elm_safety_record *rec);
 /* Free the records in mask (bit k = record k) and clear the flags in flags
- * (ELM_MSAFECLR_OVERFLOW, _DROPPED, _WDT). Takes effect one cycle after the write. */
+ * (ELM_MSAFECLR_OVERFLOW, _MERGED, _WDT). Takes effect one cycle after the write. */
 void elm_safety_clear(uint32_t mask, uint32_t flags);
 /* Arm a one-shot injection into array (0..15): the next word the array writes gets bit0
  * inverted, and bit1 as well when double_flip is set. */

@@ -25,7 +25,9 @@
 /* ---- msafestat ------------------------------------------------------------------------------ */
 #define ELM_MSAFESTAT_REC_VALID_MASK 0xFFull           /* [7:0] valid bit of record k */
 #define ELM_MSAFESTAT_OVERFLOW       (1ull << 8)       /* an event found no free record */
-#define ELM_MSAFESTAT_DROPPED        (1ull << 9)       /* an event found its source busy */
+#define ELM_MSAFESTAT_MERGED         (1ull << 9)       /* an event joined a waiting event of
+                                                          its source (counted in its record) */
+#define ELM_MSAFESTAT_DROPPED        ELM_MSAFESTAT_MERGED /* same bit (merged) */
 #define ELM_MSAFESTAT_WDT_EXPIRED    (1ull << 10)      /* the commit watchdog expired */
 #define ELM_MSAFESTAT_HW_ERR_PENDING (1ull << 11)      /* hardware-error exception requested */
 #define ELM_MSAFESTAT_FAULT_CORR     (1ull << 12)      /* fault_corrected_o */
@@ -39,7 +41,8 @@
 #define ELM_MSAFECLR_REC(k)    (1ull << (k))          /* free record k */
 #define ELM_MSAFECLR_REC_ALL   0xFFull
 #define ELM_MSAFECLR_OVERFLOW  (1ull << 8)
-#define ELM_MSAFECLR_DROPPED   (1ull << 9)
+#define ELM_MSAFECLR_MERGED    (1ull << 9)
+#define ELM_MSAFECLR_DROPPED   ELM_MSAFECLR_MERGED    /* same bit (merged) */
 #define ELM_MSAFECLR_WDT       (1ull << 10)
 
 /* ---- msafesel ------------------------------------------------------------------------------- */
@@ -93,7 +96,7 @@
 #define ELM_SAFETY_SRC_INT_PRF     8
 #define ELM_SAFETY_SRC_FP_PRF      9
 #define ELM_SAFETY_SRC_ROB         10
-#define ELM_SAFETY_SRC_BUS_TIMEOUT 16 /* address field {write, port[1:0], id[3:0]} */
+#define ELM_SAFETY_SRC_BUS_TIMEOUT 16 /* address: AxADDR; syndrome {0, write, port[1:0], id[3:0]} */
 #define ELM_SAFETY_SRC_BUS_WR_ERR  17 /* SLVERR/DECERR on a write-back */
 #define ELM_SAFETY_SRC_WATCHDOG    18
 

@@ -44,20 +44,25 @@ Port               Dir     Type                        Function
 ``quiesce_i``      in      logic                       safe state: grant no new AR or AW
 ``b_err_o``        out     ``logic [NumPorts]``        a slave B with SLVERR/DECERR was delivered to
                                                        the port (registered, one cycle)
-``idle_o``         out     logic                       no transaction open, nothing held
+``b_err_addr_o``   out     ``axi_addr_t``              AWADDR of that write (valid with
+                                                       ``b_err_o``)
+``idle_o``         out     logic                       no transaction waited for: every external
+                                                       ID free or abandoned (quarantined)
 =================  ======  ==========================  =========================================
 
 Requester ports, in elm_core: 0 D-cache refill reads, 1 D-cache write-backs, 2 device loads and
 stores, 3 I-cache refill reads. Each port is an AXI4 slave port with its own local ID space
 starting at 0 (up to 16 local IDs per direction; a requester may use fewer). ``timeout_i`` is
 registered inside before use. ``timeout_o`` (``elm_biu_pkg::biu_timeout_t``) carries ``valid``,
-``write``, ``port`` and the requester's local ``id``; it is registered and valid for one cycle
-per timed-out transaction, for the safety unit. ``quiesce_i`` (from the safety unit's safe-state
-sequencing) removes every port from the AR and AW arbitration; accepted writes still take their
-W beats and every open transaction gets its response, so ``idle_o`` rises once the open
-transactions are done. ``b_err_o`` carries, per port, the slave's SLVERR/DECERR write
-responses (not the answers the unit generates after a timeout); ``elm_core`` reports the
-write-back port's to the safety unit.
+``write``, ``port``, the requester's local ``id`` and ``addr``, the transaction's AxADDR (its
+physical address); it is registered and valid for one cycle per timed-out or abandoned
+transaction, for the safety unit. ``quiesce_i`` (from the safety unit's safe-state sequencing)
+removes every port from the AR and AW arbitration; accepted writes still take their W beats and
+every open transaction gets its response, times out, or is abandoned at the drain bound (below),
+so ``idle_o`` rises within a bound. ``b_err_o`` carries, per port, the slave's SLVERR/DECERR
+write responses (not the answers the unit generates after a timeout), and ``b_err_addr_o`` the
+AWADDR of that write, held until the next delivered B; ``elm_core`` reports the write-back
+port's to the safety unit.
 
 External ID allocation
 ----------------------
@@ -70,9 +75,10 @@ slave may return responses in any order.
 * A free-ID bit vector (an entry of the ID table in state ``Free``) feeds two priority encoders:
   the lowest free ID goes to the AR grant, the highest free ID to the AW grant, so a read and a
   write can be allocated in the same cycle. There is no search over the table.
-* The table holds, per external ID: state, read/write, port, local ID, beats still owed to the
-  requester, burst started, write data complete, final response arrived, late response seen,
-  and the 16-bit timer.
+* The table holds, per external ID: state, read/write, port, local ID, AxADDR (56 bits, for the
+  timeout event and the write-error address), beats still owed to the requester, burst
+  started, write data complete, final response arrived, late response seen, and the 16-bit
+  timer.
 * Busy bits, one per (port, direction, local ID), 128 flops: a request whose local ID already
   has a transaction open in its direction waits. Transactions with one local ID are therefore
   serialized, which keeps the AXI4 per-ID response order for the requester without a reorder
@@ -116,8 +122,11 @@ Response timers
 One 16-bit counter per external ID, in flops.
 
 * Start: a read's timer starts when the BIU accepts the AR from the requester, and restarts at
-  every R beat accepted on the master. A write's timer starts when the BIU accepts the last W
-  beat from the requester (the write is then complete at the BIU).
+  every R beat accepted on the master. A write's timer starts when the BIU accepts the AW from
+  the requester (the AW grant), so a write whose AW, or whose W data, the slave never accepts
+  times out like one whose B never comes. The requesters present their W beats right after
+  the AW (the D-cache write-back buffer and the device path do), so the timer does not wait
+  for the requester.
 * Stop: when the final R beat or the B has been accepted on the master.
 * Pause: read timers hold while the BIU back-pressures R (``RREADY`` low), write timers while
   it back-pressures B, so a requester that stalls its responses never causes a timeout.
@@ -126,8 +135,13 @@ One 16-bit counter per external ID, in flops.
   ID first); an entry whose beat is at the head of the response slice does not expire (its
   response is there). The expiring entry's event goes out on ``timeout_o`` one cycle later.
 * Answer: the BIU answers the requester itself with SLVERR: for a read, the beats still owed
-  (zero data, ``RLAST`` on the final one), for a write, the B. Then the requester's local ID is
-  released.
+  (zero data, ``RLAST`` on the final one), for a write, the B, once the requester's last W beat
+  has been accepted by the BIU (a B never precedes the write data on the requester's port).
+  Then the requester's local ID is released. The timeout event reports the transaction at
+  expiry, whether or not the answer can go out yet. A write whose W beats the slave stops
+  accepting after the BIU's two-beat W slice is full leaves its requester unanswered with beats
+  still to send: its timeout is reported, but the W stream cannot be cut without breaking the
+  next write's data, so the entry stays in ``Answer`` (``doc/known_issues.rst``).
 
 Quarantine of timed-out IDs
 ---------------------------
@@ -139,6 +153,27 @@ order. A late response therefore never reaches a transaction that reused the ID,
 transactions are ever open on one external ID. An ID whose late response never comes stays
 quarantined until reset; once every ID is lost, the BIU accepts no further request, and the
 core's commit watchdog reports the hang.
+
+Safe-state drain and abandoned transactions
+-------------------------------------------
+
+While ``quiesce_i`` is high the drain counter (``BiuDrainWidth`` bits) counts core cycles from
+0; it is cleared while ``quiesce_i`` is low. When it reaches ``BiuDrainCycles`` (1,024 cycles,
+2.56 us at 400 MHz) every ``Active`` entry still waiting for the slave (AW, W, R or B) expires
+as if its timer had run out, one per cycle, lowest ID first, also with the timers off: it
+reports a timeout event, is answered with SLVERR and is quarantined. These are the abandoned
+transactions. With a timer set below the bound, the entries time out earlier on their own.
+
+``idle_o`` is high when no entry is ``Active`` or ``Answer``: every ID is free or abandoned.
+So the safe-state grant needs no late response: a response for an abandoned ID that arrives
+later, also during the safe state, is accepted and discarded and frees the ID; it never
+reaches a requester and never matches a reused ID, because a quarantined ID is not allocated
+again before its late response is complete. An AR, AW or W beat of an abandoned transaction
+still held in a master register slice stays valid there (AXI4 does not allow a valid to be
+withdrawn) and goes out when the slave accepts it. ``idle_o`` does not fall when a late
+response arrives. The worst-case time from ``quiesce_i`` to ``idle_o`` is ``BiuDrainCycles`` plus
+one cycle per abandoned entry plus the answers: about 1,024 + 2 x 16 + 16 x 4 cycles with all
+16 IDs open (Application).
 
 Entry states: ``Free`` -> ``Active`` (allocation) -> ``Free`` (final response delivered), or
 ``Active`` -> ``Answer`` (expired; requester not yet answered) -> ``Quarantine`` (answered,
@@ -161,8 +196,9 @@ Timing inside 2.5 ns (estimates from the planning figures, not measured)
   -> ready and slice write: about 10 gate levels.
 * Response routing: slice head ID -> table lookup (16:1 mux of state, port, local ID) ->
   port valid; requester ready -> slice pop and entry update: about 12 gate levels.
-* Expiry: 16-bit compare (under the 1.1 ns of a 32-bit add) -> 16-bit priority encoder ->
-  entry update.
+* Expiry: 16-bit compare (under the 1.1 ns of a 32-bit add), ORed with the registered drain
+  bound (an 11-bit equality compare of a flop) -> 16-bit priority encoder -> entry update and
+  a 16:1 multiplexer of the 56-bit address into the registered timeout event.
 * Timers: 16-bit increment, below the 32-bit add figure.
 
 No path crosses more than one table lookup. The BIU has not been synthesized yet.
@@ -188,20 +224,31 @@ What the tests must show
   and write data arrives in AW order, compared with a reference model of memory.
 * SLVERR/DECERR from the slave reach the requester unchanged.
 * A dropped R response and a dropped B, with the timer on: the requester gets SLVERR within
-  ``timeout_i`` plus a few cycles, ``timeout_o`` names it, the late response (if sent) is
-  discarded, and a transaction that reused other IDs is not disturbed.
+  ``timeout_i`` plus a few cycles, ``timeout_o`` names it with its address, the late response
+  (if sent) is discarded, and a transaction that reused other IDs is not disturbed.
+* A write whose AW is never accepted (``AWREADY`` held low) and one whose W beats are never
+  accepted: ``timeout_o`` reports each ``timeout_i`` cycles after its AW grant.
+* Quiesce with a lost response, timers on and off: ``idle_o`` rises at the latest
+  ``BiuDrainCycles`` plus the answer cycles after ``quiesce_i``, with the abandoned ID reported
+  on ``timeout_o``; a late response afterwards is discarded and ``idle_o`` stays high.
+* ``b_err_addr_o`` carries the AWADDR of a write answered with SLVERR or DECERR.
 * A read timing out after some of its beats: the remaining beats come as SLVERR with ``RLAST``
   on the final one.
 * With timers off, a dropped response leaves the BIU not idle forever (no answer).
 * Requester back-pressure on R and B for longer than the timeout causes no timeout.
-* ``idle_o`` falls on the first accepted request and rises only after every response, including
-  late ones.
+* ``idle_o`` falls on the first accepted request and rises once no ID is ``Active`` or
+  ``Answer`` (late responses of abandoned IDs are not waited for).
 * The Management configuration (4 IDs): write reservation and stall on ID exhaustion.
 
 What is built
 -------------
 
-Built: everything above. Run so far, in both configurations: Verilator ``-Wall`` lint, slang,
+Built: everything above. The write timers from the AW grant, the transaction address in the
+timeout event and in ``b_err_addr_o``, the answer of a write gated on its W data, and the
+safe-state drain bound with ``idle_o`` ignoring abandoned IDs are built and pass ``make lint`` and
+``make elab``; they are exercised at the top level by the ``fault_*`` and ``safety_*`` tests
+(``dv/tests/top.list``) and await the unit's own testbench. Earlier, before these changes, run in
+both configurations: Verilator ``-Wall`` lint, slang,
 and Yosys ``read_slang`` + ``proc`` + ``check -assert`` with no latch; a smoke test outside the
 repository on four seeds: four random requesters (reads and writes, INCR and WRAP, 1 to 16
 beats, four local IDs each, random ready), a slave model that reorders and interleaves

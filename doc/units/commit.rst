@@ -23,8 +23,8 @@ elm_rob             entry state, pointers, dispatch, completion, mispredict reco
 elm_rob_bank        one payload bank: ``elm_ram_2p`` with write-to-read forwarding
 elm_trap            interrupt selection and priority, delegation, trap vector
 elm_csr             CSR file, privilege level, trap and xRET state updates, access checks
-elm_csr_counters    ``mcycle``, ``minstret``, ``mcountinhibit``, ``time`` and the (read-zero)
-                    performance counters
+elm_csr_counters    ``mcycle``, ``minstret``, ``mcountinhibit``, ``time`` and the hardware
+                    performance counters ``mhpmcounter3..10`` with ``mhpmevent3..10``
 elm_commit_pkg      types local to the unit (payload, head view, trap event)
 ==================  ==========================================================================
 
@@ -66,8 +66,11 @@ State per entry is split by who writes it:
   one cycle later. Integer and FPU ports store the result (64 bits), address-pipe ports the
   result, address and store data (192 bits).
 * Exception value: a single oldest-exception record (index, cause, tval). A completion with an
-  exception replaces it when it is older (by age) than the recorded one; a mispredict clears it
-  when it is younger than the branch; a flush clears it. It always describes the oldest
+  exception is registered first (one register per completion port) and competes in the next
+  cycle, from flops, with the record by age; the older one stays. A mispredict clears it when
+  it is younger than the branch; it is cleared once its entry is no longer in the buffer (the
+  entry retired: checked from the head and count registers, one cycle after the retirement,
+  long before the index can be reused), and by a flush. It always describes the oldest
   excepting entry, which is the only one that can trap.
 
 Dispatch
@@ -78,9 +81,14 @@ Dispatch
   path) and in the flush cycle.
 
 Completion
-  Every valid ``int_cpl``, ``mem_cpl`` and ``fpu_res`` sets done for its entry and records
-  exception, refetch, device load, FP flags and the completing port. ``fpu_res.illegal`` is an
-  illegal-instruction exception.
+  Every valid ``int_cpl``, ``mem_cpl`` and ``fpu_res`` without an exception sets done for its
+  entry and records refetch, device load, FP flags and the completing port at once. A
+  completion with an exception (``fpu_res.illegal`` is an illegal-instruction exception) is
+  registered and sets done, the exception bit and the other status in the next cycle, together
+  with the exception record, unless its entry was killed in between (mispredict: its age is
+  then beyond the count; flush). So the head never sees an excepting entry done before the
+  record holds it, and the record's select starts from flops. An excepting entry therefore
+  reaches the head one cycle later than a plain one; it traps, which costs a flush anyway.
 
 Mispredict
   ``br_update.valid && mispredict`` sets the tail to ``br_update.rob_idx + 1``; the count
@@ -173,11 +181,30 @@ Interrupts
   STI, then 16.
 
   The head is interruptible when the ROB is not empty and the head entry is not an at-head
-  micro-op (CSR access, AMO, LR, SC: it may already have executed), not an incomplete
-  memory-queue micro-op (it may be a device access already on the bus), and not a completed
-  device load (its side effect happened; it must retire). Each of these completes or retires
-  in bounded time, so the interrupt waits a bounded number of cycles. With an empty ROB the
-  interrupt waits for the next instruction to reach the head.
+  micro-op (AMO, LR, SC: it may already have executed; a CSR access only once it has written),
+  not an incomplete store (it may be a device store under way), and not a completed device
+  load (its side effect happened; it must retire).
+
+  A load at the head that has not completed, a cacheable load waiting for its miss or a device
+  load not yet sent, does not hold the interrupt back. In the cycle *t* in which an interrupt
+  (or the safety unit's hardware-error request) is pending and the head is such a load, commit
+  sets ``head_hold``: from *t* + 1 ``lsu_o.head_valid`` is low, so the LSU starts no head access
+  (device loads and device or crossing stores start only with ``head_valid``). In *t* + 1 the
+  head is interruptible unless a device access accepted in *t* or earlier is still unanswered
+  (``dev_start_i``/``dev_done_i``, the device port handshake in ``elm_core``: one access at a
+  time). The trap flushes the load; it executes again after the handler returns, like any
+  instruction after the interrupted one. Only a device load already sent keeps the interrupt
+  waiting, until its response; then it retires first.
+
+  Bound (cycles from the line change at the port to the trap decision at the head): 2 (input
+  register and the registered choice) + 1 (``head_hold``) when the head is a waiting load, any
+  other plain instruction, or a CSR access that has not written; otherwise the head's own
+  completion: a device load or store under way waits for its response (bounded by the bus
+  response timeout when one is set, ``msafebto``); an incomplete store that is not a device
+  store issues within the issue-queue latency (its operands are ready once it is the head) and
+  completes at address generation; a crossing store, an AMO, LR or SC at the head waits for its
+  cache access, at worst a miss (bounded by the bus response timeout likewise). With an empty
+  ROB the interrupt waits for the next instruction to reach the head.
 
 CSR execution
 -------------
@@ -188,8 +215,33 @@ privilege below ``addr[9:8]``, write to a read-only address ``addr[11:10] == 2'b
 with ``FS = Off``, counter not enabled by ``mcounteren``/``scounteren``, ``satp`` in S with
 ``TVM``). A legal write takes effect at the end of that cycle; ALU 0 completes the instruction
 (with an illegal-instruction exception when ``illegal``). The unit records that the head CSR has
-written; interrupts stay blocked while the head is a CSR access; when it retires the unit
-flushes and refetches the next instruction, so every younger instruction sees the new state.
+written, and whether the written CSR is one that flushes; interrupts stay blocked while the
+head is a CSR access that has written.
+
+Flush rule: a retiring CSR write flushes the pipeline and refetches the next instruction only
+when younger instructions, already fetched, decoded or issued, may have used the old value
+(``elm_commit_pkg::csr_write_flushes``):
+
+==============================================  ===============================================
+CSR                                             Why younger instructions depend on it
+==============================================  ===============================================
+``mstatus``, ``sstatus``                        MPRV, MPP, SUM, MXR (translation of younger
+                                                accesses), FS (decode of FP instructions), MIE
+                                                and SIE (interrupt enables), TVM, TW, TSR
+``satp``, ``menvcfg``                           translation of younger fetches and accesses
+``pmpcfg0..3``, ``pmpaddr0..63`` (0x3A0-0x3EF)  protection of younger fetches and accesses
+``frm``, ``fcsr``                               FP instructions read ``frm`` at issue
+``mie``, ``mip``, ``mideleg``, ``sie``, ``sip``  interrupt enables, pending bits and delegation
+==============================================  ===============================================
+
+Every other CSR write retires without a flush: ``mscratch``, ``sscratch``, ``mepc``, ``sepc``,
+``mcause``, ``scause``, ``mtval``, ``stval``, ``mtvec``, ``stvec``, ``medeleg``, ``mcounteren``,
+``scounteren``, ``mcountinhibit``, the counters and events, ``fflags`` and the custom safety
+registers. They are read only by instructions at the ROB head (CSR accesses, xRET, the trap
+logic), which execute after the write; ``fflags`` is accumulated at retirement, in order; the
+registered interrupt choice is never taken in the cycle after a CSR write (the CSR instruction
+is still the head then). Such a CSR instruction costs its issue at the head and one retire
+cycle instead of the flush and refetch (about 8 cycles more).
 
 Flush protocol
 --------------
@@ -209,8 +261,18 @@ Timing inside 2.5 ns
 * Retire selection: status flops and payload RAM data (about 0.22 ns after the clock) ->
   per-slot ready -> prefix AND over the slots -> retire count -> next head (add, compare,
   subtract on 7 bits) -> payload RAM read address. Estimated 1.8 ns at the slow corner.
-* Oldest-exception record: per-candidate age (7-bit subtract), a pairwise age matrix over the
-  record and the completion ports, AND-OR select of cause and tval.
+* Oldest-exception record: from flops only (the registered excepting completions, the record,
+  head and count): per-candidate age (7-bit subtract, about 0.4 ns), the in-buffer compare
+  (7-bit), a pairwise age matrix over the record and the completion ports (7 candidates in
+  Application: one 7-bit compare level), AND-OR select of cause and tval into the record:
+  about 1.5 ns. The completion ports themselves only load the per-port registers.
+* Head hold for interrupts: the registered interrupt choice, the head slot's status flops and
+  payload RAM data (0.22 ns) -> a few gates -> ``head_hold`` flop; ``lsu_o.head_valid`` is the
+  AND of two flops. The interruptible term adds two flop inputs to the event select.
+* Performance counters: event pulses in flops -> 16:1 event select by ``mhpmevent`` (flops)
+  -> 64-bit incrementer (a carry chain no longer than the 64-bit ``mcycle`` one, about 1.4 ns)
+  -> counter flop. The CSR read multiplexer grows by 16 registers (counters and events),
+  decoded by ``addr[2:0]`` and the group.
 * Trap target: the interrupt vector (``xtvec`` base + 4 x cause) is computed from registers
   into its own register one cycle ahead; the exception vector is the base alone. The redirect
   register takes a multiplexer of registered values and the head PC + 2/4.
@@ -238,20 +300,38 @@ Tests that must pass
   one-store limit under random completion order.
 * Mispredict recovery with exceptions recorded on the wrong path, interrupt while a device load
   is outstanding (the load retires first), WFI wake-up.
+* ``csr_flush`` (compared with Spike): a dynamic-rounding FDIV right behind FSRM/FSCSR rounds
+  with the new mode, an FP instruction behind ``mstatus.FS = Off`` is illegal, an interrupt
+  enabled by ``mie`` is taken before the next instruction, an ECALL behind a ``mtvec`` write and
+  an MRET behind a ``mepc`` write use the new values, scratch registers read back.
+* ``hpm_counters`` (self-checking from ``doc/registers.rst`` and this document): the flush
+  counter (event 11) counts one flush per write of each flushing CSR and none for the others,
+  inhibit, WARL events, read-back, D-cache refills and conditional mispredicts counted, and the
+  counter enables from S and U.
+* ``counter_enable`` (compared with Spike): reads of cycle, time, instret and hpmcounter3 from S
+  and U under nine ``mcounteren``/``scounteren`` patterns trap exactly where the enables are
+  clear.
 
 What is built and what is not
 -----------------------------
 
 Built: the ROB for both configurations, retirement, precise exceptions and interrupts, M and S
 modes with delegation, U mode, the CSRs of ``doc/registers.rst``, counters ``mcycle``,
-``minstret``, ``time``, ``mcountinhibit``, the flush protocol, FENCE.I, the trace.
+``minstret``, ``time``, ``mcountinhibit``, eight hardware performance counters with eleven
+events, the flush protocol with the CSR flush rule above, interrupts that do not wait for a
+head load's miss, excepting completions registered before the exception record, FENCE.I, the
+trace.
 
 Built with the MMU: ``satp``, the privilege level, ``MPRV``/``MPP``/``SUM``/``MXR`` and the
 PMP CSRs (``elm_csr_pmp``) go to the MMU; SFENCE.VMA sends a flush of every translation (its
 address and ASID operands do not reach commit, so it never flushes less). With the safety
 unit: the custom CSR window 0x7C0-0x7FF and the hardware-error exception. Not built:
-hardware performance counters (``mhpmcounter3..31`` and ``mhpmevent3..31`` read zero);
-``menvcfg``/``senvcfg``; debug mode.
+``mhpmcounter11..31`` and ``mhpmevent11..31`` (read zero); ``senvcfg``; debug mode.
+
+Performance events: ``hpm_event_i`` (``NumHpmExtEvents`` pulses from ``elm_core``, one per
+event and cycle, at most one count each) and commit's own flush event form the event vector of
+``elm_csr_counters``; the events are listed in ``doc/registers.rst``. The pulses are registered
+once before the event select (a 16:1 multiplexer by ``mhpmevent``) and the 64-bit increment.
 
 Checks run on the unit alone (both configurations): Verilator ``--lint-only -Wall``, slang,
 Yosys ``read_slang -DSYNTHESIS``, ``proc``, ``check -assert`` with no latch, and a simulation

@@ -55,7 +55,7 @@ Port                         Dir  Type                            Function
 ``bus_timeout_i``            in   ``biu_timeout_t``               bus interface timeout event
 ``wb_err_i``                 in   logic                           write-back bus error (one-cycle
                                                                   event)
-``wb_err_addr_i``            in   ``logic [55:0]``                its line address (0 if unknown)
+``wb_err_addr_i``            in   ``logic [55:0]``                AWADDR of that write-back
 ``bus_timeout_o``            out  ``logic [15:0]``                response timeout for ``elm_biu``
                                                                   ``timeout_i``; 0 = timers off
 ``inj_o``                    out  ``inj_req_t [16]``              injection request per array ID
@@ -70,7 +70,8 @@ Port                         Dir  Type                            Function
 ``fault_uncorrected_o``      out  logic                           uncorrected, contained fault
                                                                   (level)
 ``fault_uncorrected_ack_i``  in   logic                           its acknowledge
-``fault_fatal_o``            out  logic                           fatal fault (level)
+``fault_fatal_o``            out  logic                           fatal fault (level; OR of a core
+                                                                  flop and a reference-clock flop)
 ``fault_fatal_ack_i``        in   logic                           its acknowledge
 ``safe_state_req_i``         in   logic                           safety manager requests safe state
 ``safe_state_grant_o``       out  logic                           core quiesced, no bus transaction
@@ -101,8 +102,11 @@ ID     Name             Source                                Address field of t
 9      SrcFpPrf         FP register file (not built)          physical register
 10     SrcRob           ROB payload (not built)               entry index
 11-15  --               reserved arrays                       --
-16     SrcBusTimeout    ``biu_timeout_t`` event               ``{write, port[1:0], id[3:0]}``
-17     SrcBusWrErr      SLVERR/DECERR on a write-back B       line address from ``wb_err_addr_i``
+16     SrcBusTimeout    ``biu_timeout_t`` event               AxADDR of the transaction (physical);
+                                                              syndrome ``{0, write, port[1:0],
+                                                              id[3:0]}``
+17     SrcBusWrErr      SLVERR/DECERR on a write-back B       AWADDR of the write-back from
+                                                              ``wb_err_addr_i`` (line address)
 18     SrcWatchdog      commit watchdog expired               0
 =====  ===============  ====================================  =================================
 
@@ -144,23 +148,36 @@ Records
 Eight records, in flops. Fields: valid, severity, source ID, address (56 bits), syndrome
 (8 bits, the last event's), occurrence count (16 bits, saturating at 65535).
 
-Capture and selection. Each source (``NumErrPorts`` array ports, then the timeout, the
-write-back error and the watchdog: ``NumSrc = NumErrPorts + 3``) has a one-entry pending
-register. An event loads it when it is empty or is being selected in the same cycle;
-otherwise the event is dropped and the ``dropped`` status flag is set (its severity's fault
-output is still raised). A round-robin arbiter (``elm_rr_arb``) selects one pending event per
-cycle into the update register, so no source waits for more than ``NumSrc - 1`` others.
+Capture and selection. Error events are queued, never dropped. Each source (``NumErrPorts``
+array ports, then the timeout, the write-back error and the watchdog: ``NumSrc = NumErrPorts +
+3``) has a one-entry pending register holding an event and its occurrence count (16 bits,
+saturating). An event loads it with count 1 when it is empty or is being selected in the same
+cycle. Otherwise the event joins the waiting event of its source: the count grows by one, the
+severity becomes the higher of the two, and the address and syndrome stay those of the waiting
+event, and the ``merged`` status flag is set (software then knows that a record may also count
+an event of another address of that source).
+The joining event raises its severity's fault output at once (the fault output of the update
+below follows for the waiting event). A round-robin arbiter (``elm_rr_arb``) selects one
+pending event per cycle into the update register.
+
+Which events wait, and for how long: the records accept one event per cycle. When more sources
+have an event in a cycle, the arbiter takes them in round-robin order starting after the
+source it took last; a source that is passed over waits at most ``NumSrc - 1`` cycles (every
+other source taken once), and every later event of that source joins it and is recorded with
+it. So no event waits for more than ``NumSrc - 1`` cycles in its pending register, none is lost,
+and each is counted in exactly one record (or in ``overflow``).
 
 Update (the cycle after selection). The event is compared with every valid record on (source
 ID, address):
 
-* a match (at most one, asserted): count + 1 (saturating), severity = the higher of the two,
-  syndrome = the event's;
-* no match, a free record: the lowest free record takes the event with count 1;
+* a match (at most one, asserted): count + the event's count (saturating), severity = the
+  higher of the two, syndrome = the event's;
+* no match, a free record: the lowest free record takes the event with its count;
 * no match, all eight valid: nothing is written and the ``overflow`` status flag is set.
 
-In all three cases the fault output of the event's severity is set (so a lost event is still
-signalled), and a fatal event with ``msafectl.FATAL_SAFE`` set requests the safe state.
+In all three cases the fault output of the event's severity is set (so an event that finds no
+record is still signalled), and a fatal event with ``msafectl.FATAL_SAFE`` set requests the
+safe state.
 
 Latency: an event valid in cycle *d* is in the pending register in *d* + 1, selected in
 *d* + 1 when no other source waits, in the update register in *d* + 2, written at the end of
@@ -187,13 +204,13 @@ reserves the 0x7C0 range for this unit. Addresses 0x7C9-0x7FF are not implemente
 Addr     Name         Access  Reset  Fields
 =======  ===========  ======  =====  ==========================================================
 0x7C0    msafestat    RO      0      [7:0] valid bit of each record, [8] overflow, [9]
-                                     dropped, [10] watchdog expired, [11] hardware-error
+                                     merged, [10] watchdog expired, [11] hardware-error
                                      request pending, [12] ``fault_corrected_o``, [13]
                                      ``fault_uncorrected_o``, [14] ``fault_fatal_o``, [15]
                                      safe state requested, [16] ``safe_state_grant_o``,
                                      [17] fatal safe-state request latched
 0x7C1    msafeclr     WO      --     write command, reads 0: [7:0] clear record *k*, [8] clear
-                                     overflow, [9] clear dropped, [10] clear watchdog expired
+                                     overflow, [9] clear merged, [10] clear watchdog expired
 0x7C2    msafesel     RW      0      [2:0] record shown by ``msafeinfo`` and ``msafeaddr``
 0x7C3    msafeinfo    RO      0      selected record: [0] valid, [3:2] severity, [12:8]
                                      source ID, [23:16] syndrome, [47:32] count; 0 if invalid
@@ -209,7 +226,9 @@ Addr     Name         Access  Reset  Fields
 A write to a read-only address (0x7C0, 0x7C3, 0x7C4) is illegal; a CSRRS/CSRRC with ``x0``
 there is a legal read. ``msafeclr`` reads as zero, so CSRRS with a mask clears the masked items
 and CSRRC does nothing. Writes apply at the end of the access cycle, except ``msafeclr``,
-which takes effect one cycle later (the CSR write is followed by a flush anyway).
+which takes effect one cycle later: the next CSR instruction executes at the ROB head at
+least two cycles after the write, so it sees the clear (a write of these registers does not
+flush the pipeline).
 
 CSR-file interface
 ~~~~~~~~~~~~~~~~~~
@@ -275,18 +294,39 @@ Core domain: the pulse sets the ``watchdog expired`` status flag and enters the 
 source's pending register as a fatal event (source 18, address 0), which records it, raises
 ``fault_fatal_o`` and, with FATAL_SAFE, requests the safe state.
 
+Fatal output without the core clock: the core domain returns every expiry pulse it receives to
+the reference domain (a second ``elm_pulse_sync``, core to reference). In the reference domain a
+6-bit counter starts at each expiry; when ``CoreLossCycles`` = 32 reference cycles pass without
+the return (the core clock is stopped or far too slow), a reference-clock flop sets, and
+``fault_fatal_o`` is the OR of the core-domain fatal flop and this flop. So the fatal output
+rises 33 reference cycles (330 ns at 100 MHz) after the expiry even with no core-clock edge at
+all. With the core clock running (at least a fifth of the reference clock, the crossings'
+limit), the return arrives after 1 reference + 3 core + 1 core + 3 reference cycles, at most 24
+reference cycles, before the count ends, so the flop never sets
+and the output is the core-domain flop's alone, with the acknowledge protocol below. The flop
+clears when a late return arrives (the core domain then holds the fault in its own flop) or on
+reset. ``msafestat[14]`` shows the core-domain flop.
+
+Resets: every reference-domain flop of the watchdog, and the reference side of its crossing
+cells, is reset by ``rst_ref_ni`` or by the core reset, combined and released synchronously to
+``clk_ref_i`` (``elm_rst_sync``). Resetting the core alone therefore resets the watchdog too: it
+is disabled (no timeout value has arrived) until software writes ``msafewdt`` again, and it
+cannot expire while the core is held in reset.
+
 Crossing limits: the 8-bit Gray counter is read correctly while fewer than 256 core cycles
 pass in 3 reference cycles (core clock below about 85 times the reference clock); the pulse
 synchronizer needs its pulses 3 core + 1 reference cycles apart, which the minimum timeout of
 16 reference cycles guarantees for any core clock above a fifth of the reference clock. The
-shipped pair (400 MHz, 100 MHz) is inside both. Both resets must be asserted together (the
-crossing cells require it); ``elm_core`` resets both from its ports.
+shipped pair (400 MHz, 100 MHz) is inside both. ``rst_ref_ni`` is asserted only together with
+``rst_ni`` (the crossing cells need both sides reset together); ``rst_ni`` alone may be
+asserted, as it also resets the watchdog's reference side.
 
 Fault outputs and acknowledge
 -----------------------------
 
-Each fault output is a flop. It is set by the update of an event of its severity (recorded,
-counted or lost to overflow or a full pending register) and cleared by the rising edge of its
+Each fault output is a flop (``fault_fatal_o`` also the watchdog's reference-clock flop above).
+It is set by the update of an event of its severity (recorded, counted or lost to overflow) or
+by an event joining a waiting one of its source, and cleared by the rising edge of its
 acknowledge (the acknowledge input is registered once for the edge detection). The
 acknowledge may be a pulse of one or more cycles, or a level that falls again after the output
 has fallen. An event in the cycle of the acknowledge edge keeps the output high. A held-high
@@ -341,11 +381,17 @@ SafeGranted    ``safe_state_grant_o`` high (flop), halt and quiesce stay high. R
 =============  ==========================================================================
 
 Grant latency: two cycles after ``bus_idle_i`` has risen in SafeQuiesce, and three cycles after
-entering SafeQuiesce when the bus interface is idle already. A response lost for
-good with the bus timers off keeps the bus interface busy, so the grant never comes; the
-fatal watchdog fault tells the safety manager. With a timer set, the transaction is answered
-with SLVERR, but its ID stays quarantined until the late response arrives (``idle_o`` stays
-low until then), so the grant also follows the late response.
+entering SafeQuiesce when the bus interface is idle already. The bus interface bounds the wait
+(``doc/units/biu.rst``, "Safe-state drain and abandoned transactions"): with ``bus_quiesce_o``
+high it grants nothing new, lets the open transactions finish, answers a timed-out one with
+SLVERR, and ``BiuDrainCycles`` (1,024) cycles after the quiesce began abandons every
+transaction still waiting for the slave, with the timers on or off; each abandoned transaction
+is reported as a bus timeout (source 16, with its address). Its ID stays quarantined and a
+late response is discarded, but ``idle_o`` does not wait for it. So the grant comes at the
+latest about 1,024 + 100 cycles after the request, with no transaction the core still waits
+for. With the timers off, a lost response first stops retirement; the watchdog then raises
+the fatal fault, the fatal request (FATAL_SAFE) starts the quiesce, and the grant follows
+after the drain bound.
 
 The watchdog is paused while ``core_halt_o`` is high.
 
@@ -377,8 +423,9 @@ What the tests must show
   counts (and saturates at 65535); a repeat with a higher severity raises the record's
   severity; the ninth distinct event sets ``overflow`` and changes no record; clearing a
   record frees it for the next allocation.
-* Simultaneous events on every source are all recorded, each within 16 cycles, and an event
-  on a source whose pending register is full sets ``dropped``.
+* Simultaneous events on every source are all recorded, each within 16 cycles; an event on a
+  source whose pending register is full joins the waiting event (the record's count includes
+  it, its severity reaches the record and its fault output), and sets ``merged``.
 * Every CSR: reset values, read-back of RW fields, WARL of ``msafewdt``, illegal writes to
   read-only addresses, illegal unimplemented addresses, CSRRS/CSRRC semantics, ``msafeclr``.
 * Fault outputs: set per severity, cleared by an acknowledge pulse and by a level; an event in
@@ -390,7 +437,11 @@ What the tests must show
 * Watchdog with the two clocks at unrelated frequencies (400 and 100 MHz, and other ratios
   inside the limits): retirements keep it quiet; no retirement for the timeout fires one fatal
   record; WFI and halt pause it; timeout 0 disables it; a new timeout written while counting
-  takes effect.
+  takes effect; with the core clock stopped after the timeout is programmed, ``fault_fatal_o``
+  rises within the timeout plus 35 reference cycles; a core reset held longer than the timeout
+  (reference clock running) gives no expiry.
+* A bus timeout record carries the transaction's address and ``{write, port, id}`` in its
+  syndrome; a write-back error record the AWADDR.
 * Safe state: request, halt and quiesce, grant only after the bus is idle two cycles, release
   on request low; fatal with FATAL_SAFE enters safe state without the external request.
 * Reset from X: every output known after reset.
@@ -415,8 +466,7 @@ Unit port                             Connection
 ``bus_timeout_i``                     ``elm_biu`` ``timeout_o``
 ``wb_err_i``, ``wb_err_addr_i``       ``elm_biu`` ``b_err_o`` of the write-back port (a slave B
                                       with SLVERR/DECERR delivered to the D-cache's write-back
-                                      requester, registered); address 0 (the bus interface does
-                                      not keep write addresses)
+                                      requester, registered) and ``b_err_addr_o`` (its AWADDR)
 ``bus_timeout_o``                     ``elm_biu`` ``timeout_i``
 ``bus_quiesce_o``                     ``elm_biu`` ``quiesce_i``: no AR or AW grant while high
 ``bus_idle_i``                        ``elm_biu`` ``idle_o``
@@ -459,7 +509,12 @@ Built and integrated in ``elm_core``: everything above, with these exceptions (n
   ``uncorrectable`` and ``trap``: an injected I-cache error gave one trap with ``mcause`` 19,
   a line-aligned ``mtval``, the right program result after ``mret`` and
   ``msafestat[11]`` clear afterwards (Management configuration).
-* Write-back bus-error records carry address 0.
+* The bus timeout record's address, the write-back error address, the merge of events into a
+  waiting one (instead of the former drop), the watchdog's reference-clock fatal path and its
+  reset by the core reset are built and pass ``make lint`` and ``make elab``. The unit
+  testbench's reference model still forms the timeout record as address ``{write, port, id}``
+  with syndrome 0 and models a full pending register as a drop; the unit tests that reach
+  those cases fail against it until the model follows this document (``doc/known_issues.rst``).
 
 Checked:
 

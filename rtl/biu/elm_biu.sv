@@ -5,7 +5,9 @@
 //   AR and AW are arbitrated round-robin among the eligible ports; W bursts follow AW order
 //   through the W-order FIFO; R and B are routed back by ID with the local ID restored
 //   (elm_biu_resp). Per-ID timers answer a requester with SLVERR when the slave does not respond
-//   within timeout_i cycles and quarantine the ID until its late response (elm_biu_table).
+//   within timeout_i cycles and quarantine the ID until its late response (elm_biu_table). While
+//   quiesced (safe state) the unit grants nothing new and, after BiuDrainCycles, abandons every
+//   transaction still waiting for the slave the same way; idle_o then ignores abandoned IDs.
 // Latency: port request to master valid two cycles (grant, then register slice); master response
 //   to port valid two cycles (slice, then lookup). Full throughput on every channel.
 // Handshakes: AXI4 valid/ready on every port and on the master. Port ARREADY/AWREADY depend on
@@ -34,8 +36,9 @@ module elm_biu #(
     // ---- Safe state and error events ----------------------------------------------------------
     input logic quiesce_i,  // grant no new AR or AW (open transactions finish)
     output logic [NumPorts-1:0] b_err_o,  // slave B with SLVERR/DECERR delivered to the port
+    output elm_bus_pkg::axi_addr_t b_err_addr_o,  // AWADDR of that write (with b_err_o)
     // ---- Status -------------------------------------------------------------------------------
-    output logic idle_o  // no transaction open, nothing held
+    output logic idle_o  // no transaction waited for (every ID free or abandoned)
 );
 
   import elm_bus_pkg::AxiIdWidth;
@@ -77,52 +80,55 @@ module elm_biu #(
   // Signals
   // ---------------------------------------------------------------------------------------------
   // Table contents
-  biu_entry_e [         NumIds-1:0]                   tbl_state;
-  logic       [         NumIds-1:0]                   tbl_write;
-  logic       [         NumIds-1:0][PortIdxWidth-1:0] tbl_port;
-  axi_id_t    [         NumIds-1:0]                   tbl_lid;
-  logic       [         NumIds-1:0][             7:0] tbl_rem;
-  logic       [         NumIds-1:0]                   tbl_started;
-  logic       [       NumPorts-1:0][     NumLids-1:0] busy_rd;
-  logic       [       NumPorts-1:0][     NumLids-1:0] busy_wr;
+  biu_entry_e [NumIds-1:0] tbl_state;
+  logic [NumIds-1:0] tbl_write;
+  logic [NumIds-1:0][PortIdxWidth-1:0] tbl_port;
+  axi_id_t [NumIds-1:0] tbl_lid;
+  logic [NumIds-1:0][7:0] tbl_rem;
+  logic [NumIds-1:0] tbl_started;
+  logic [NumIds-1:0] tbl_w_done;
+  elm_bus_pkg::axi_addr_t [NumIds-1:0] tbl_addr;
+  logic drain_abandon;  // safe-state drain ended
+  logic [NumPorts-1:0][NumLids-1:0] busy_rd;
+  logic [NumPorts-1:0][NumLids-1:0] busy_wr;
 
   // Register slices (master side)
-  logic                                               ar_push;
-  logic                                               ar_push_ready;
-  axi_ax_t                                            ar_push_data;
-  logic       [SliceCountWidth-1:0]                   ar_count;
-  logic                                               aw_push;
-  logic                                               aw_push_ready;
-  axi_ax_t                                            aw_push_data;
-  logic       [SliceCountWidth-1:0]                   aw_count;
-  logic                                               w_push;
-  logic                                               w_push_ready;
-  axi_w_t                                             w_push_data;
-  logic       [SliceCountWidth-1:0]                   w_count;
-  logic                                               r_head_valid;
-  logic                                               r_head_ready;
-  axi_r_t                                             r_head;
-  logic                                               r_push_ready;
-  logic       [SliceCountWidth-1:0]                   r_count;
-  logic                                               b_head_valid;
-  logic                                               b_head_ready;
-  axi_b_t                                             b_head;
-  logic                                               b_push_ready;
-  logic       [SliceCountWidth-1:0]                   b_count;
+  logic ar_push;
+  logic ar_push_ready;
+  axi_ax_t ar_push_data;
+  logic [SliceCountWidth-1:0] ar_count;
+  logic aw_push;
+  logic aw_push_ready;
+  axi_ax_t aw_push_data;
+  logic [SliceCountWidth-1:0] aw_count;
+  logic w_push;
+  logic w_push_ready;
+  axi_w_t w_push_data;
+  logic [SliceCountWidth-1:0] w_count;
+  logic r_head_valid;
+  logic r_head_ready;
+  axi_r_t r_head;
+  logic r_push_ready;
+  logic [SliceCountWidth-1:0] r_count;
+  logic b_head_valid;
+  logic b_head_ready;
+  axi_b_t b_head;
+  logic b_push_ready;
+  logic [SliceCountWidth-1:0] b_count;
 
   // ---------------------------------------------------------------------------------------------
   // Free-ID selection: lowest free ID for reads, highest for writes
   // ---------------------------------------------------------------------------------------------
-  logic       [         NumIds-1:0]                   free_vec;
-  logic       [         NumIds-1:0]                   free_vec_rev;
-  logic       [         NumIds-1:0]                   wr_held_vec;
-  ext_id_t                                            free_lo;
-  ext_id_t                                            free_hi_rev;
-  ext_id_t                                            free_hi;
-  logic                                               free_any;
-  logic                                               free_any_rev;
-  logic                                               free_two;  // at least two IDs free
-  logic                                               wr_held;  // some ID is held by a write
+  logic [NumIds-1:0] free_vec;
+  logic [NumIds-1:0] free_vec_rev;
+  logic [NumIds-1:0] wr_held_vec;
+  ext_id_t free_lo;
+  ext_id_t free_hi_rev;
+  ext_id_t free_hi;
+  logic free_any;
+  logic free_any_rev;
+  logic free_two;  // at least two IDs free
+  logic wr_held;  // some ID is held by a write
 
   for (genvar e = 0; e < NumIds; e++) begin : gen_free
     assign free_vec[e]              = (tbl_state[e] == EntryFree);
@@ -396,10 +402,13 @@ module elm_biu #(
       .alloc_rd_port_i(ar_gnt_idx),
       .alloc_rd_lid_i (port_req_i[ar_gnt_idx].ar.id),
       .alloc_rd_len_i (port_req_i[ar_gnt_idx].ar.len),
+      .alloc_rd_addr_i(port_req_i[ar_gnt_idx].ar.addr),
       .alloc_wr_i     (aw_push),
       .alloc_wr_ext_i (free_hi),
       .alloc_wr_port_i(aw_gnt_idx),
       .alloc_wr_lid_i (port_req_i[aw_gnt_idx].aw.id),
+      .alloc_wr_addr_i(port_req_i[aw_gnt_idx].aw.addr),
+      .abandon_i      (drain_abandon),
       .w_done_i       (w_last_accept),
       .w_done_ext_i   (wo_head.ext),
       .mst_r_hs_i     (mst_r_hs),
@@ -433,6 +442,8 @@ module elm_biu #(
       .lid_o          (tbl_lid),
       .rem_o          (tbl_rem),
       .started_o      (tbl_started),
+      .w_done_o       (tbl_w_done),
+      .addr_o         (tbl_addr),
       .busy_rd_o      (busy_rd),
       .busy_wr_o      (busy_wr),
       .timeout_o      (timeout_o)
@@ -462,6 +473,7 @@ module elm_biu #(
       .lid_i         (tbl_lid),
       .rem_i         (tbl_rem),
       .started_i     (tbl_started),
+      .w_done_i      (tbl_w_done),
       .r_head_valid_o(r_tbl_head_valid),
       .r_head_ext_o  (r_tbl_head_ext),
       .b_head_valid_o(b_tbl_head_valid),
@@ -505,8 +517,9 @@ module elm_biu #(
   // Bus-error events: a slave B with SLVERR or DECERR delivered to its requester, registered.
   // Answers the unit generates after a timeout are not included (timeout_o reports those).
   // ---------------------------------------------------------------------------------------------
-  logic [NumPorts-1:0] b_err_q;
-  logic [NumPorts-1:0] b_err_d;
+  logic                   [NumPorts-1:0] b_err_q;
+  logic                   [NumPorts-1:0] b_err_d;
+  elm_bus_pkg::axi_addr_t                b_err_addr_q;
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_b_err
     assign b_err_d[p] = b_dlv & b_head.resp[1] & (tbl_port[b_dlv_ext] == port_idx_t'(p));
@@ -520,13 +533,52 @@ module elm_biu #(
     end
   end
 
-  assign b_err_o = b_err_q;
+  always_ff @(posedge clk_i) begin : b_err_addr_reg
+    if (b_dlv) begin
+      b_err_addr_q <= tbl_addr[b_dlv_ext];
+    end
+  end
+
+  assign b_err_o      = b_err_q;
+  assign b_err_addr_o = b_err_addr_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Idle: every ID free (no transaction open or quarantined) and nothing held in a slice
+  // Safe-state drain bound and idle
   // ---------------------------------------------------------------------------------------------
-  assign idle_o = (&free_vec) & (ar_count == '0) & (aw_count == '0) & (w_count == '0)
-                & (r_count == '0) & (b_count == '0) & (wo_count == '0);
+  // While quiesced the unit grants nothing new; the open transactions finish, time out, or, once
+  // the drain counter reaches BiuDrainCycles, are abandoned (answered with SLVERR and
+  // quarantined, as after a timeout), also with the timers off. Idle: every ID is free or
+  // abandoned. A request or W beat of an abandoned transaction still held in a master slice
+  // stays valid there (AXI4 does not allow withdrawing it), and a late response is discarded;
+  // neither keeps idle_o low, so it does not fall when a late response arrives.
+  logic [BiuDrainWidth-1:0] drain_q;
+  logic [BiuDrainWidth-1:0] drain_d;
+  logic [       NumIds-1:0] waited_vec;  // Active or Answer: the core still waits for it
+
+  assign drain_abandon = quiesce_i & (drain_q == BiuDrainWidth'(BiuDrainCycles));
+
+  always_comb begin : drain_next
+    drain_d = drain_q;
+    if (!quiesce_i) begin
+      drain_d = '0;
+    end else if (!drain_abandon) begin
+      drain_d = drain_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : drain_regs
+    if (!rst_ni) begin
+      drain_q <= '0;
+    end else begin
+      drain_q <= drain_d;
+    end
+  end
+
+  for (genvar e = 0; e < NumIds; e++) begin : gen_waited
+    assign waited_vec[e] = (tbl_state[e] == EntryActive) | (tbl_state[e] == EntryAnswer);
+  end
+
+  assign idle_o = ~(|waited_vec);
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -751,9 +803,24 @@ module elm_biu #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (axi_rsp_i.b_valid && axi_req_o.b_ready) |-> (mst_b_known && mst_open_q[mst_b_ext]))
   else $error("elm_biu: slave B for an external ID with no transaction open");
+  logic [NumIds-1:0] quarantined_vec;
+  for (genvar e = 0; e < NumIds; e++) begin : gen_quarantined
+    assign quarantined_vec[e] = (tbl_state[e] == EntryQuarantine);
+  end
+
   a_idle_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> (mst_open_q == '0))
-  else $error("elm_biu: idle while a transaction is open on the master");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> ((mst_open_q & ~quarantined_vec) == '0))
+  else $error("elm_biu: idle while a transaction that is not abandoned is open on the master");
+  a_idle_no_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (idle_o && quiesce_i && (quarantined_vec == '0))
+    |-> ((ar_count == '0) && (aw_count == '0) && (w_count == '0) && (wo_count == '0)
+         && (r_count == '0) && (b_count == '0)))
+  else $error("elm_biu: idle under quiesce with a request held and no ID abandoned");
+  a_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_q <= BiuDrainWidth'(BiuDrainCycles))
+  else $error("elm_biu: drain counter beyond its bound");
 `endif
 
 endmodule : elm_biu

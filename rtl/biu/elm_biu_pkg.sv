@@ -1,7 +1,8 @@
 // elm_biu_pkg: types of the bus interface unit.
 //
 // biu_timeout_t is the timeout event of elm_biu (for the safety unit): valid for one cycle per
-// transaction that the unit answered itself because the slave did not respond in time.
+// transaction that the unit answers itself because the slave did not respond in time, or that it
+// abandons when the safe-state drain bound ends.
 // biu_entry_e is the state of one external-ID table entry (see doc/units/biu.rst).
 package elm_biu_pkg;
 
@@ -9,14 +10,20 @@ package elm_biu_pkg;
   localparam int unsigned MaxBiuPorts = 4;
   localparam int unsigned BiuPortWidth = 2;
 
+  // Cycles the unit waits, while quiesced for the safe state, for its open transactions before it
+  // abandons every one that still waits for the slave (independent of the response timers).
+  localparam int unsigned BiuDrainCycles = 1024;
+  localparam int unsigned BiuDrainWidth = 11;  // counter of the drain bound (0..BiuDrainCycles)
+
   typedef logic [BiuPortWidth-1:0] biu_port_t;
 
   // Timeout event.
   typedef struct packed {
-    logic                 valid;  // a transaction timed out (one-cycle event)
-    logic                 write;  // 1: write (B), 0: read (R)
-    biu_port_t            port;   // requester port
-    elm_bus_pkg::axi_id_t id;     // requester's local ID
+    logic                   valid;  // a transaction timed out (one-cycle event)
+    logic                   write;  // 1: write (B), 0: read (R)
+    biu_port_t              port;   // requester port
+    elm_bus_pkg::axi_id_t   id;     // requester's local ID
+    elm_bus_pkg::axi_addr_t addr;   // AxADDR of the transaction (physical address)
   } biu_timeout_t;
 
   // External-ID table entry state.

@@ -43,6 +43,7 @@ module elm_biu_resp #(
     input elm_bus_pkg::axi_id_t [NumIds-1:0] lid_i,  // requester's local ID
     input logic [NumIds-1:0][7:0] rem_i,  // R beats owed minus one
     input logic [NumIds-1:0] started_i,  // R burst partly delivered
+    input logic [NumIds-1:0] w_done_i,  // write: requester's last W beat accepted
     // ---- Slice heads for the timers -----------------------------------------------------------
     output logic r_head_valid_o,  // R head holds a known ID
     output logic [ExtIdWidth-1:0] r_head_ext_o,  // its external ID
@@ -235,7 +236,9 @@ module elm_biu_resp #(
   logic                   b_accept;
 
   for (genvar e = 0; e < NumIds; e++) begin : gen_b_cand
-    assign b_gen_cand[e] = (state_i[e] == EntryAnswer) & write_i[e];
+    // A write that expired before its requester delivered the last W beat is answered only
+    // after it (a B never precedes the write data on the requester's port).
+    assign b_gen_cand[e] = (state_i[e] == EntryAnswer) & write_i[e] & w_done_i[e];
   end
 
   elm_prio_enc #(

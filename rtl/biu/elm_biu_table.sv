@@ -5,10 +5,11 @@
 //   16-bit timer). Entries change only on the one-cycle events from elm_biu (allocation, last W
 //   accepted, master handshakes) and from elm_biu_resp (delivery, discard, generated answer).
 //   Busy bits mark every (port, direction, local ID) with a transaction open toward the requester.
-//   Timers: started at allocation (reads) or at the last W beat (writes), restarted by each R
-//   beat on the master, stopped by the final response, paused while the BIU back-pressures the
-//   response channel. An Active entry whose timer reached timeout expires (lowest ID first, one
-//   per cycle) and moves to Answer; timeout_o reports it one cycle later.
+//   Timers: started at allocation (the AR or AW grant), restarted by each R beat on the master,
+//   stopped by the final response, paused while the BIU back-pressures the response channel. An
+//   Active entry whose timer reached timeout, or any Active entry still waiting while abandon_i
+//   is high, expires (lowest ID first, one per cycle) and moves to Answer; timeout_o reports it,
+//   with the transaction's address, one cycle later.
 // Latency: all outputs come from flops; the events take effect at the next clock edge.
 // Handshakes: none (events are single-cycle strobes, checked against the entry state below).
 module elm_biu_table #(
@@ -30,10 +31,14 @@ module elm_biu_table #(
     input logic [PortIdxWidth-1:0] alloc_rd_port_i,  // its requester port
     input elm_bus_pkg::axi_id_t alloc_rd_lid_i,  // its local ID
     input logic [7:0] alloc_rd_len_i,  // its burst length minus one
+    input elm_bus_pkg::axi_addr_t alloc_rd_addr_i,  // its address
     input logic alloc_wr_i,  // write allocated this cycle
     input logic [ExtIdWidth-1:0] alloc_wr_ext_i,  // its external ID
     input logic [PortIdxWidth-1:0] alloc_wr_port_i,  // its requester port
     input elm_bus_pkg::axi_id_t alloc_wr_lid_i,  // its local ID
+    input elm_bus_pkg::axi_addr_t alloc_wr_addr_i,  // its address
+    // ---- Safe-state drain ---------------------------------------------------------------------
+    input logic abandon_i,  // drain bound ended: every waiting entry expires
     // ---- Write data ---------------------------------------------------------------------------
     input logic w_done_i,  // last W beat accepted
     input logic [ExtIdWidth-1:0] w_done_ext_i,  // external ID of that write
@@ -72,6 +77,8 @@ module elm_biu_table #(
     output elm_bus_pkg::axi_id_t [NumIds-1:0] lid_o,  // requester's local ID
     output logic [NumIds-1:0][7:0] rem_o,  // R beats owed minus one
     output logic [NumIds-1:0] started_o,  // R burst partly delivered
+    output logic [NumIds-1:0] w_done_o,  // write: last W beat accepted from the requester
+    output elm_bus_pkg::axi_addr_t [NumIds-1:0] addr_o,  // transaction address
     // ---- Local-ID busy bits ---------------------------------------------------------------------
     output logic [NumPorts-1:0][NumLids-1:0] busy_rd_o,  // read open per local ID
     output logic [NumPorts-1:0][NumLids-1:0] busy_wr_o,  // write open per local ID
@@ -107,6 +114,7 @@ module elm_biu_table #(
   logic [NumIds-1:0] write_q;
   logic [NumIds-1:0][PortIdxWidth-1:0] port_q;
   elm_bus_pkg::axi_id_t [NumIds-1:0] lid_q;
+  elm_bus_pkg::axi_addr_t [NumIds-1:0] addr_q;
   logic [NumIds-1:0][7:0] rem_q;
   logic [NumIds-1:0][7:0] rem_d;
   logic [NumIds-1:0] rem_en;
@@ -123,7 +131,7 @@ module elm_biu_table #(
   // Timer control and expiry selection
   // ---------------------------------------------------------------------------------------------
   logic timer_on;
-  logic [NumIds-1:0] waiting;  // Active entry waiting for a slave response
+  logic [NumIds-1:0] waiting;  // Active entry waiting for the slave (AW, W, R or B)
   logic [NumIds-1:0] counting;  // its timer advances this cycle
   logic [NumIds-1:0] head_block;  // its response is at a slice head
   logic [NumIds-1:0] expire_cand;  // timer reached the timeout
@@ -134,11 +142,13 @@ module elm_biu_table #(
   assign timer_on = (timeout_q != '0);
 
   for (genvar e = 0; e < NumIds; e++) begin : gen_timer_ctrl
-    assign waiting[e] = (state_q[e] == EntryActive) & ~arrived_q[e] & (~write_q[e] | w_done_q[e]);
+    // A write waits from its AW grant: an AW or W that the slave never accepts also times out.
+    assign waiting[e] = (state_q[e] == EntryActive) & ~arrived_q[e];
     assign counting[e] = waiting[e] & timer_on & (write_q[e] ? mst_b_ready_i : mst_r_ready_i);
     assign head_block[e] = (r_head_valid_i & (r_head_ext_i == ext_id_t'(e)))
                          | (b_head_valid_i & (b_head_ext_i == ext_id_t'(e)));
-    assign expire_cand[e] = waiting[e] & timer_on & (timer_q[e] >= timeout_q) & ~head_block[e];
+    assign expire_cand[e] = waiting[e] & ~head_block[e]
+                          & ((timer_on & (timer_q[e] >= timeout_q)) | abandon_i);
     assign expire_hit[e] = expire_valid & (expire_idx == ext_id_t'(e));
   end
 
@@ -156,6 +166,7 @@ module elm_biu_table #(
     timeout_event_d.write = write_q[expire_idx];
     timeout_event_d.port  = biu_port_t'(port_q[expire_idx]);
     timeout_event_d.id    = lid_q[expire_idx];
+    timeout_event_d.addr  = addr_q[expire_idx];
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -265,10 +276,10 @@ module elm_biu_table #(
       end
     end
 
-    // Timer: restart on allocation, on every R beat and on the last W beat; saturating count.
+    // Timer: restart on allocation and on every R beat; saturating count.
     always_comb begin : timer_next
       timer_d[e] = timer_q[e];
-      if (alloc_rd_hit || alloc_wr_hit || mst_r_hit || w_done_hit) begin
+      if (alloc_rd_hit || alloc_wr_hit || mst_r_hit) begin
         timer_d[e] = '0;
       end else if (counting[e] && (timer_q[e] != TimerMax)) begin
         timer_d[e] = timer_q[e] + 1'b1;
@@ -299,10 +310,12 @@ module elm_biu_table #(
         write_q[e] <= 1'b0;
         port_q[e]  <= alloc_rd_port_i;
         lid_q[e]   <= alloc_rd_lid_i;
+        addr_q[e]  <= alloc_rd_addr_i;
       end else if (alloc_wr_hit) begin
         write_q[e] <= 1'b1;
         port_q[e]  <= alloc_wr_port_i;
         lid_q[e]   <= alloc_wr_lid_i;
+        addr_q[e]  <= alloc_wr_addr_i;
       end
     end
 
@@ -367,6 +380,8 @@ module elm_biu_table #(
   assign lid_o     = lid_q;
   assign rem_o     = rem_q;
   assign started_o = started_q;
+  assign w_done_o  = w_done_q;
+  assign addr_o    = addr_q;
   assign busy_rd_o = busy_rd_q;
   assign busy_wr_o = busy_wr_q;
   assign timeout_o = timeout_event_q;

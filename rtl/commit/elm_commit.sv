@@ -50,6 +50,8 @@ module elm_commit
     output commit_lsu_t                        lsu_o,            // loads/store retired, head
     input  logic                               sq_drained_i,     // committed stores all written
     output logic                               dc_clean_o,       // FENCE.I waits: clean D-cache
+    input  logic                               dev_start_i,      // device access accepted
+    input  logic                               dev_done_i,       // device access answered
     // ---- Flush and redirect ---------------------------------------------------------------------
     output logic                               flush_o,          // drop every in-flight micro-op
     output redirect_t                          redirect_o,       // fetch target, with flush_o
@@ -70,6 +72,8 @@ module elm_commit
     input  logic                               irq_s_soft_i,     // supervisor software (level)
     input  logic                               bus_err_irq_i,    // write-back bus error (pulse)
     input  xlen_t                              time_i,           // platform time
+    // ---- Performance monitoring -----------------------------------------------------------------
+    input  logic        [ NumHpmExtEvents-1:0] hpm_event_i,      // event pulses (hpm_event_e)
     // ---- Retire trace ---------------------------------------------------------------------------
     output trace_t      [Cfg.retire_width-1:0] trace_o           // one per retire slot
 );
@@ -157,6 +161,8 @@ module elm_commit
   logic               retire_fs_dirty;
   logic               csr_wrote_q;  // the CSR access at the head has written
   logic               csr_wrote_d;
+  logic               csr_flush_q;  // that write needs a pipeline flush (csr_write_flushes)
+  logic               csr_flush_d;
 
   elm_csr #(
       .Cfg(Cfg)
@@ -180,6 +186,7 @@ module elm_commit
       .retire_cnt_i (retire_cnt),
       .fflags_i     (retire_fflags),
       .fs_dirty_i   (retire_fs_dirty),
+      .hpm_event_i  ({flush_q, hpm_event_i}),
       .trap_i       (trap),
       .mret_i       (mret),
       .sret_i       (sret),
@@ -265,19 +272,60 @@ module elm_commit
 
   assign next_pc = slot[0].payload.pc + (slot[0].payload.is_rvc ? 64'd2 : 64'd4);
 
-  // At-head operations (AMO, LR, SC) may have executed; an incomplete memory-queue micro-op may
-  // be a device access on the bus; a completed device load has had its side effect. A CSR
-  // instruction at the head may be interrupted until it writes: it has not written and makes no
-  // access in this cycle (an interrupt enabled by the CSR write just before it is taken here, as
-  // the privileged specification requires).
+  // At-head operations (AMO, LR, SC) may have executed; an incomplete store may be a device
+  // store under way; a completed device load has had its side effect. A CSR instruction at the
+  // head may be interrupted until it writes: it has not written and makes no access in this
+  // cycle (an interrupt enabled by the CSR write just before it is taken here, as the
+  // privileged specification requires).
+  //
+  // A load at the head that has not completed (a cacheable load waiting for its miss, or a
+  // device load not yet sent) is interrupted without waiting for it: with a trap pending,
+  // commit withdraws the head permission (lsu_o.head_valid low from the next cycle), so that no
+  // device load can start, and in that next cycle takes the trap unless a device access
+  // accepted (dev_start_i) in the cycle before or earlier is still unanswered. The load is squashed by
+  // the flush and executes again after the handler. Only a device load already sent delays the
+  // trap, until its response (bounded by the bus response timeout when one is set).
   logic csr_head_clean;  // CSR instruction at the head with no write made or starting
+  logic ld_head_wait;  // the head is a load still executing
+  logic head_hold_q;  // head permission withdrawn in this cycle (a trap is pending)
+  logic head_hold_d;
+  logic dev_busy_q;  // a device access is under way (accepted, not yet answered)
+  logic dev_busy_d;
+  logic ld_head_quiet;  // the waiting head load cannot have started a device access
 
   assign csr_head_clean = slot[0].payload.is_csr && !csr_wrote_q && !csr_req_i.valid;
+  assign ld_head_wait = slot[0].valid && slot[0].payload.is_load && !slot[0].payload.at_head
+                        && !slot[0].done;
+  // With the head permission withdrawn no device access can start for the head (device loads
+  // start only at the head, and a device store is performed before it retires, so none older
+  // than a head load exists); an assertion checks dev_start_i.
+  assign ld_head_quiet = ld_head_wait && head_hold_q && !dev_busy_q;
   assign interruptible = slot[0].valid
                          && (csr_head_clean || (!slot[0].payload.at_head
                                                 && !slot[0].payload.is_csr))
-                         && !(slot[0].payload.is_mem && !slot[0].done)
+                         && (!(slot[0].payload.is_mem && !slot[0].done) || ld_head_quiet)
                          && !(slot[0].done && slot[0].dev_ld);
+
+  assign head_hold_d = (irq_valid_q || hw_err_i) && ld_head_wait && !flush_q && !halt_i;
+
+  always_comb begin : dev_busy_next
+    dev_busy_d = dev_busy_q;
+    if (dev_start_i) begin
+      dev_busy_d = 1'b1;
+    end else if (dev_done_i) begin
+      dev_busy_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : head_hold_regs
+    if (!rst_ni) begin
+      head_hold_q <= 1'b0;
+      dev_busy_q  <= 1'b0;
+    end else begin
+      head_hold_q <= head_hold_d;
+      dev_busy_q  <= dev_busy_d;
+    end
+  end
 
   always_comb begin : sys_check
     unique case (slot[0].payload.sys_op)
@@ -428,7 +476,7 @@ module elm_commit
       end
     end
     lsu_o.ld_count   = ld_count;
-    lsu_o.head_valid = head_valid;
+    lsu_o.head_valid = head_valid && !head_hold_q;
     lsu_o.head_idx   = head_idx;
   end
 
@@ -471,19 +519,23 @@ module elm_commit
       EvMret:             redirect_target_d = mepc;
       EvSret:             redirect_target_d = sepc;
       EvFenceI, EvSfence: redirect_target_d = next_pc;
-      EvCsr:              flush_d = csr_wrote_q;
+      EvCsr:              flush_d = csr_flush_q;
       default:            flush_d = 1'b0;
     endcase
   end
 
-  // The CSR access at the head wrote: it flushes when it retires.
+  // The CSR access at the head wrote; it flushes when it retires if the CSR is one whose new
+  // value younger instructions may already have missed (csr_write_flushes).
   always_comb begin : csr_wrote_next
     csr_wrote_d = csr_wrote_q;
+    csr_flush_d = csr_flush_q;
     if (csr_req_i.valid && !flush_q && csr_req_i.write && !csr_rsp_o.illegal) begin
       csr_wrote_d = 1'b1;
+      csr_flush_d = csr_write_flushes(csr_req_i.addr);
     end
     if (event_sel == EvCsr || flush_d) begin
       csr_wrote_d = 1'b0;
+      csr_flush_d = 1'b0;
     end
   end
 
@@ -492,12 +544,14 @@ module elm_commit
       flush_q         <= 1'b0;
       ic_invalidate_q <= 1'b0;
       csr_wrote_q     <= 1'b0;
+      csr_flush_q     <= 1'b0;
       mmu_flush_q     <= 1'b0;
       sfence_q        <= 1'b0;
     end else begin
       flush_q         <= flush_d;
       ic_invalidate_q <= (event_sel == EvFenceI);
       csr_wrote_q     <= csr_wrote_d;
+      csr_flush_q     <= csr_flush_d;
       mmu_flush_q     <= flush_d && (event_sel != EvRefetch);
       sfence_q        <= (event_sel == EvSfence);
     end
@@ -664,6 +718,18 @@ module elm_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     halt_i |-> ((retire_mask == '0) && !trap.valid))
   else $error("elm_commit: retirement or trap while halted");
+
+  // A waiting head load is interrupted only with the head permission withdrawn and no device
+  // access under way.
+  a_irq_load_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((event_sel == EvIrq || event_sel == EvHwErr) && ld_head_wait)
+      |-> (head_hold_q && !dev_busy_q && !dev_start_i && !lsu_o.head_valid))
+  else $error("elm_commit: waiting head load interrupted while it may access a device");
+
+  a_dev_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dev_start_i |-> !dev_busy_q || dev_done_i)
+  else $error("elm_commit: second device access while one is under way");
 
   a_trap_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({trap.valid, mret, sret}))

@@ -63,6 +63,45 @@ package elm_commit_pkg;
     xlen_t      tval;          // trap value
   } trap_event_t;
 
+  // Hardware performance monitoring: mhpmcounter3..(2 + NumHpmCounters) count the event whose
+  // number (1..NumHpmEvents) their mhpmevent holds; event number k is bit k - 1 of the event
+  // vector (one-cycle pulses, at most one count per event and cycle). doc/registers.rst lists
+  // the events.
+  localparam int unsigned NumHpmCounters = 8;
+  localparam int unsigned NumHpmExtEvents = 10;  // events from other units (elm_commit input)
+  localparam int unsigned NumHpmEvents = NumHpmExtEvents + 1;  // and commit's own
+  localparam int unsigned HpmEventWidth = 4;  // event number field of mhpmevent
+
+  typedef enum logic [HpmEventWidth-1:0] {
+    HpmIcMiss      = 4'd0,  // I-cache line refill requested (event 1)
+    HpmDcMiss      = 4'd1,  // D-cache line refill requested (event 2)
+    HpmCondMispred = 4'd2,  // conditional branch direction mispredicted (event 3)
+    HpmJumpMispred = 4'd3,  // jump or return target mispredicted (event 4)
+    HpmUtlbMiss    = 4'd4,  // micro-TLB miss, fetch or load-store (event 5)
+    HpmPtwAccess   = 4'd5,  // page-table walker memory access: PTE read or A/D update (event 6)
+    HpmLsuRefetch  = 4'd6,  // load-store refetch request (ordering violation, event 7)
+    HpmRenameStall = 4'd7,  // decode held by rename (event 8)
+    HpmIqFull      = 4'd8,  // an issue queue has no free entry (event 9)
+    HpmLoadReplay  = 4'd9,  // speculative load wakeup cancelled: dependents replay (event 10)
+    HpmFlush       = 4'd10  // commit flushed the pipeline (trap, xRET, fence, CSR, refetch; 11)
+  } hpm_event_e;
+
+  // A CSR write flushes the pipeline when younger instructions may already use the old value:
+  // translation and protection (satp, mstatus and sstatus, menvcfg, PMP), FP state (mstatus.FS,
+  // frm, fcsr: younger FP operations read frm at issue) and interrupt enables and delegation
+  // (mie, mip, mideleg and their S views). Every other CSR is read only by instructions at the
+  // ROB head (CSR accesses, xRET, traps), which execute after the write.
+  function automatic logic csr_write_flushes(logic [11:0] addr);
+    unique casez (addr)
+      12'h002, 12'h003: return 1'b1;  // frm, fcsr
+      12'h100, 12'h104, 12'h144, 12'h180: return 1'b1;  // sstatus, sie, sip, satp
+      12'h300, 12'h303, 12'h304, 12'h30A, 12'h344:
+      return 1'b1;  // mstatus, mideleg, mie, menvcfg, mip
+      12'h3A?, 12'h3B?, 12'h3C?, 12'h3D?, 12'h3E?: return 1'b1;  // pmpcfg, pmpaddr
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Cause codes of ECALL by privilege.
   function automatic exc_cause_e ecall_cause(priv_e priv);
     unique case (priv)

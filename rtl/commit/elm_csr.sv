@@ -40,6 +40,8 @@ module elm_csr
     input logic [$clog2(Cfg.retire_width+1)-1:0] retire_cnt_i,  // instructions retired
     input fflags_t fflags_i,  // flags of retiring FP ops
     input logic fs_dirty_i,  // FP state changed
+    // ---- Performance events ---------------------------------------------------------------------
+    input logic [NumHpmEvents-1:0] hpm_event_i,  // event pulses (elm_commit_pkg::hpm_event_e)
     // ---- Traps and returns ----------------------------------------------------------------------
     input trap_event_t trap_i,  // trap taken this cycle
     input logic mret_i,  // MRET retires this cycle
@@ -378,6 +380,7 @@ module elm_csr
       .wdata_i     (wval),
       .retire_cnt_i(retire_cnt_i),
       .trap_i      (trap_i.valid),
+      .hpm_event_i (hpm_event_i),
       .time_i      (time_i)
   );
 

@@ -4,7 +4,10 @@
 //   bank e mod DecodeWidth). Dispatch writes up to DecodeWidth entries at the tail; every
 //   completion port marks its entry done; a mispredict moves the tail to the branch + 1; the
 //   commit logic retires retire_cnt_i entries at the head or empties the buffer with flush_i.
-//   The oldest exception raised in execution is kept in one record (cause and tval).
+//   The oldest exception raised in execution is kept in one record (cause and tval). A
+//   completion with an exception is registered first and enters the entry status and the
+//   record's age select in the next cycle, from flops; the record is cleared when its entry
+//   retires, is killed by a mispredict, or on flush_i.
 // Latency: slot_o shows the head entries from registers and the payload banks (read one cycle
 //   ahead with the next head). trace_data_o carries the trace data of the slots of the previous
 //   cycle. tail_o, free_o, head_*_o are registers.
@@ -234,6 +237,49 @@ module elm_rob
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Excepting completions, registered: they reach the status and the exception record one
+  // cycle later, so that the record's age select starts from flops. Such an entry shows done
+  // only together with its record, so the head never sees it done before the record has it.
+  // A registered completion whose entry was killed meanwhile (mispredict, flush) is dropped.
+  // ---------------------------------------------------------------------------------------------
+  logic       [NumPorts-1:0] xcpl_vld_q;
+  idx_t       [NumPorts-1:0] xcpl_idx_q;
+  exc_cause_e [NumPorts-1:0] xcpl_cause_q;
+  xlen_t      [NumPorts-1:0] xcpl_tval_q;
+  logic       [NumPorts-1:0] xcpl_refetch_q;
+  logic       [NumPorts-1:0] xcpl_devld_q;
+  fflags_t    [NumPorts-1:0] xcpl_fflags_q;
+  logic       [NumPorts-1:0] xcpl_live;  // registered, and its entry is still in the buffer
+
+  always_comb begin : xcpl_check
+    for (int p = 0; p < NumPorts; p++) begin
+      xcpl_live[p] = xcpl_vld_q[p] && !hold_i &&
+          (count_t'(age_of(xcpl_idx_q[p], head_q)) < count_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : xcpl_ctrl_regs
+    if (!rst_ni) begin
+      xcpl_vld_q <= '0;
+    end else begin
+      xcpl_vld_q <= cpl_valid & cpl_exc & {NumPorts{!flush_i}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : xcpl_data_regs
+    for (int p = 0; p < NumPorts; p++) begin
+      if (cpl_valid[p] && cpl_exc[p]) begin
+        xcpl_idx_q[p]     <= cpl_idx[p];
+        xcpl_cause_q[p]   <= cpl_cause[p];
+        xcpl_tval_q[p]    <= cpl_tval[p];
+        xcpl_refetch_q[p] <= cpl_refetch[p];
+        xcpl_devld_q[p]   <= cpl_devld[p];
+        xcpl_fflags_q[p]  <= cpl_fflags[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Entry status: initialized at dispatch, set by completion. A completion never targets an
   // entry dispatched in the same cycle (that micro-op has not issued yet).
   // ---------------------------------------------------------------------------------------------
@@ -254,20 +300,29 @@ module elm_rob
       end
     end
     for (int p = 0; p < NumPorts; p++) begin
-      if (cpl_valid[p]) begin
+      if (cpl_valid[p] && !cpl_exc[p]) begin
         done_d[cpl_idx[p]]    = 1'b1;
-        cexc_d[cpl_idx[p]]    = cpl_exc[p];
+        cexc_d[cpl_idx[p]]    = 1'b0;
         refetch_d[cpl_idx[p]] = cpl_refetch[p];
         devld_d[cpl_idx[p]]   = cpl_devld[p];
         fflags_d[cpl_idx[p]]  = cpl_fflags[p];
         port_d[cpl_idx[p]]    = port_t'(p);
       end
+      if (xcpl_live[p]) begin
+        done_d[xcpl_idx_q[p]]    = 1'b1;
+        cexc_d[xcpl_idx_q[p]]    = 1'b1;
+        refetch_d[xcpl_idx_q[p]] = xcpl_refetch_q[p];
+        devld_d[xcpl_idx_q[p]]   = xcpl_devld_q[p];
+        fflags_d[xcpl_idx_q[p]]  = xcpl_fflags_q[p];
+        port_d[xcpl_idx_q[p]]    = port_t'(p);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Oldest exception record: the record and every excepting completion compete by age; a
-  // mispredict removes candidates younger than the branch.
+  // Oldest exception record: the record and every registered excepting completion compete by
+  // age; a mispredict removes candidates younger than the branch, and the record is removed
+  // once its entry is no longer in the buffer (retired).
   // ---------------------------------------------------------------------------------------------
   logic       [NumCand-1:0] cand_valid;
   idx_t       [NumCand-1:0] cand_idx;
@@ -281,12 +336,14 @@ module elm_rob
 
   always_comb begin : exc_candidates
     for (int c = 0; c < NumPorts; c++) begin
-      cand_valid[c] = cpl_valid[c] && cpl_exc[c];
-      cand_idx[c]   = cpl_idx[c];
-      cand_cause[c] = cpl_cause[c];
-      cand_tval[c]  = cpl_tval[c];
+      cand_valid[c] = xcpl_live[c];
+      cand_idx[c]   = xcpl_idx_q[c];
+      cand_cause[c] = xcpl_cause_q[c];
+      cand_tval[c]  = xcpl_tval_q[c];
     end
-    cand_valid[NumPorts] = exc_q.valid;
+    // The record's entry left the buffer (it retired in the previous cycle): the record goes.
+    // Checked from flops, one cycle after the retirement, long before the index is reused.
+    cand_valid[NumPorts] = exc_q.valid && (count_t'(age_of(idx_t'(exc_q.idx), head_q)) < count_q);
     cand_idx[NumPorts]   = idx_t'(exc_q.idx);
     cand_cause[NumPorts] = exc_q.cause;
     cand_tval[NumPorts]  = exc_q.tval;

@@ -98,7 +98,7 @@ package elm_safety_pkg;
 
   // Clear command bits (msafeclr)
   localparam int unsigned ClrOverflowBit = 8;
-  localparam int unsigned ClrDroppedBit = 9;
+  localparam int unsigned ClrMergedBit = 9;
   localparam int unsigned ClrWdtBit = 10;
 
   // Status flags the CSR block reads (msafestat bits 8 and up, see doc/units/safety.rst).
@@ -111,7 +111,7 @@ package elm_safety_pkg;
     logic fault_corr;      // [12]
     logic hw_err_pending;  // [11]
     logic wdt_expired;     // [10]
-    logic dropped;         // [9]
+    logic merged;          // [9] an event was merged into another's record
     logic overflow;        // [8]
   } safe_status_t;
 

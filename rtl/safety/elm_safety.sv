@@ -93,10 +93,8 @@ module elm_safety
     ev_valid[SrcTimeout] = bus_timeout_i.valid;
     ev[SrcTimeout].sev = SevUncorrected;
     ev[SrcTimeout].src = SrcBusTimeout;
-    ev[SrcTimeout].addr = elm_pkg::PAddrWidth'({
-      bus_timeout_i.write, bus_timeout_i.port, bus_timeout_i.id
-    });
-    ev[SrcTimeout].syndrome = '0;
+    ev[SrcTimeout].addr = elm_pkg::PAddrWidth'(bus_timeout_i.addr);
+    ev[SrcTimeout].syndrome = 8'({bus_timeout_i.write, bus_timeout_i.port, bus_timeout_i.id});
     // Write-back bus error: software gets the imprecise bus-error interrupt.
     ev_valid[SrcWbErr] = wb_err_i;
     ev[SrcWbErr].sev = SevUncorrected;
@@ -116,11 +114,11 @@ module elm_safety
   // ---------------------------------------------------------------------------------------------
   err_record_t  [NumRecords-1:0] rec;
   logic                          overflow;
-  logic                          dropped;
+  logic                          merged;
   logic         [           2:0] fault_set;  // {fatal, uncorrected, corrected}
   logic         [NumRecords-1:0] clr_rec;
   logic                          clr_overflow;
-  logic                          clr_dropped;
+  logic                          clr_merged;
   logic                          clr_wdt;
   logic         [  WdtWidth-1:0] wdt_timeout;
   logic                          wdt_timeout_we;
@@ -136,10 +134,10 @@ module elm_safety
       .ev_i          (ev),
       .clr_rec_i     (clr_rec),
       .clr_overflow_i(clr_overflow),
-      .clr_dropped_i (clr_dropped),
+      .clr_merged_i  (clr_merged),
       .rec_o         (rec),
       .overflow_o    (overflow),
-      .dropped_o     (dropped),
+      .merged_o      (merged),
       .fault_set_o   (fault_set)
   );
 
@@ -155,7 +153,7 @@ module elm_safety
       .status_i        (status),
       .clr_rec_o       (clr_rec),
       .clr_overflow_o  (clr_overflow),
-      .clr_dropped_o   (clr_dropped),
+      .clr_merged_o    (clr_merged),
       .clr_wdt_o       (clr_wdt),
       .inj_o           (inj_o),
       .inj_fire_i      (inj_fire_i),
@@ -169,6 +167,7 @@ module elm_safety
   // Commit watchdog
   // ---------------------------------------------------------------------------------------------
   logic halt_q;
+  logic wdt_fatal_ref;  // expiry the core domain did not take (reference-clock flop)
 
   elm_safety_wdt u_wdt (
       .clk_i       (clk_i),
@@ -179,7 +178,8 @@ module elm_safety
       .timeout_we_i(wdt_timeout_we),
       .expired_o   (wdt_expired),
       .clk_ref_i   (clk_ref_i),
-      .rst_ref_ni  (rst_ref_ni)
+      .rst_ref_ni  (rst_ref_ni),
+      .fatal_ref_o (wdt_fatal_ref)
   );
 
   logic wdt_flag_q;
@@ -202,7 +202,9 @@ module elm_safety
 
   assign fault_corrected_o   = fault_q[0];
   assign fault_uncorrected_o = fault_q[1];
-  assign fault_fatal_o       = fault_q[2];
+  // The fatal output also rises from the watchdog's reference-clock flop, without a core-clock
+  // edge, when the core domain does not take an expiry (core clock stopped). Both are flops.
+  assign fault_fatal_o       = fault_q[2] | wdt_fatal_ref;
 
   // ---------------------------------------------------------------------------------------------
   // Precise hardware-error request
@@ -318,7 +320,7 @@ module elm_safety
     status.fault_corr     = fault_q[0];
     status.hw_err_pending = hw_err_vld_q;
     status.wdt_expired    = wdt_flag_q;
-    status.dropped        = dropped;
+    status.merged         = merged;
     status.overflow       = overflow;
   end
 
@@ -360,9 +362,11 @@ module elm_safety
   if (NumErrPorts < 1 || NumErrPorts > MaxErrPorts) begin : gen_chk_ports
     $fatal(1, "elm_safety: NumErrPorts must be in 1..11 (recording within 16 cycles)");
   end
-  if (elm_pkg::PAddrWidth < 1 + elm_biu_pkg::BiuPortWidth + elm_bus_pkg::AxiIdWidth)
-  begin : gen_chk_timeout_addr
-    $fatal(1, "elm_safety: the timeout event does not fit the address field");
+  if (8 < 1 + elm_biu_pkg::BiuPortWidth + elm_bus_pkg::AxiIdWidth) begin : gen_chk_timeout_syn
+    $fatal(1, "elm_safety: write, port and ID of the timeout event do not fit the syndrome");
+  end
+  if (elm_pkg::PAddrWidth != elm_bus_pkg::AxiAddrWidth) begin : gen_chk_timeout_addr
+    $fatal(1, "elm_safety: the bus address width differs from the record address width");
   end
 
 `ifndef SYNTHESIS

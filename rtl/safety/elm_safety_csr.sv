@@ -27,7 +27,7 @@ module elm_safety_csr
     // ---- Clear commands -----------------------------------------------------------------------
     output logic [NumRecords-1:0] clr_rec_o,  // free these records
     output logic clr_overflow_o,  // clear the overflow flag
-    output logic clr_dropped_o,  // clear the dropped flag
+    output logic clr_merged_o,  // clear the merged flag
     output logic clr_wdt_o,  // clear the watchdog-expired flag
     // ---- Fault injection ----------------------------------------------------------------------
     output inj_req_t [NumInjArrays-1:0] inj_o,  // one request per array ID
@@ -260,7 +260,7 @@ module elm_safety_csr
 
   assign clr_rec_o        = clr_q[NumRecords-1:0];
   assign clr_overflow_o   = clr_q[ClrOverflowBit];
-  assign clr_dropped_o    = clr_q[ClrDroppedBit];
+  assign clr_merged_o     = clr_q[ClrMergedBit];
   assign clr_wdt_o        = clr_q[ClrWdtBit];
   assign bus_timeout_o    = bto_q;
   assign wdt_timeout_o    = wdt_q;

@@ -1,11 +1,14 @@
 // elm_safety_records: event capture, selection and the eight sticky error records.
 //
-// Function: every source has a one-entry pending register; an event loads it when it is empty
-//   or being selected, otherwise the event is dropped (dropped_o set). A round-robin arbiter
-//   moves one pending event per cycle into the update register. In the update cycle the event
-//   is compared with every valid record on (source, address): a match counts (saturating),
-//   raises the severity and takes the syndrome; otherwise the lowest free record is allocated
-//   with count 1; with all records valid nothing is written and overflow_o is set.
+// Function: every source has a one-entry pending register with an occurrence count; an event
+//   loads it when it is empty or being selected, otherwise it is merged into the waiting event
+//   (count + 1, the higher severity; its address and syndrome are those of the waiting event;
+//   merged_o is set). No event is lost. A round-robin arbiter moves one pending event per
+//   cycle into the update register. In the update cycle the event
+//   is compared with every valid record on (source, address): a match adds its count
+//   (saturating), raises the severity and takes the syndrome; otherwise the lowest free record
+//   is allocated with its count; with all records valid nothing is written and overflow_o is
+//   set.
 // Latency: event in cycle d, pending in d + 1, update register in d + 2 (with no other source
 //   waiting), records and fault_set_o in d + 2 (fault_set_o is combinational from the update
 //   register). With every source waiting, at most NumSrc - 1 cycles more.
@@ -25,12 +28,12 @@ module elm_safety_records
     // ---- Clear commands (registered in elm_safety_csr) ----------------------------------------
     input logic [NumRecords-1:0] clr_rec_i,  // free these records
     input logic clr_overflow_i,  // clear the overflow flag
-    input logic clr_dropped_i,  // clear the dropped flag
+    input logic clr_merged_i,  // clear the merged flag
     // ---- State --------------------------------------------------------------------------------
     output err_record_t [NumRecords-1:0] rec_o,  // the records (fields valid with valid)
     output logic overflow_o,  // an event found no free record
-    output logic dropped_o,  // an event found its pending register full
-    output logic [2:0] fault_set_o  // {fatal, uncorrected, corrected} event taken or lost
+    output logic merged_o,  // an event was merged into a waiting event of its source
+    output logic [2:0] fault_set_o  // {fatal, uncorrected, corrected} event recorded or merged
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -42,15 +45,19 @@ module elm_safety_records
   // ---------------------------------------------------------------------------------------------
   // Pending registers and selection
   // ---------------------------------------------------------------------------------------------
-  logic        [     NumSrc-1:0] pend_vld_q;
-  logic        [     NumSrc-1:0] pend_vld_d;
-  safe_event_t [     NumSrc-1:0] pend_q;
-  logic        [     NumSrc-1:0] pend_load;  // the source's event is taken this cycle
-  logic        [     NumSrc-1:0] pend_drop;  // the source's event is lost this cycle
-  logic        [     NumSrc-1:0] gnt;
-  logic        [SrcIdxWidth-1:0] gnt_idx;
-  logic                          gnt_valid;
-  safe_event_t                   sel_ev;
+  logic [NumSrc-1:0] pend_vld_q;
+  logic [NumSrc-1:0] pend_vld_d;
+  safe_event_t [NumSrc-1:0] pend_q;
+  logic [NumSrc-1:0] pend_load;  // the source's event is taken this cycle
+  logic [NumSrc-1:0] pend_merge;  // the source's event joins its waiting event
+  logic [CountWidth-1:0] pend_cnt_q[NumSrc];  // occurrences of the waiting event
+  err_sev_e pend_sev_q[NumSrc];  // highest severity among them
+  logic [CountWidth-1:0] sel_cnt;
+  err_sev_e sel_sev;
+  logic [NumSrc-1:0] gnt;
+  logic [SrcIdxWidth-1:0] gnt_idx;
+  logic gnt_valid;
+  safe_event_t sel_ev;
 
   elm_rr_arb #(
       .N(NumSrc)
@@ -68,17 +75,21 @@ module elm_safety_records
   always_comb begin : pend_next
     for (int s = 0; s < NumSrc; s++) begin
       pend_load[s]  = ev_valid_i[s] && (!pend_vld_q[s] || gnt[s]);
-      pend_drop[s]  = ev_valid_i[s] && pend_vld_q[s] && !gnt[s];
+      pend_merge[s] = ev_valid_i[s] && pend_vld_q[s] && !gnt[s];
       pend_vld_d[s] = pend_load[s] || (pend_vld_q[s] && !gnt[s]);
     end
   end
 
   // One-hot AND-OR select of the granted event.
   always_comb begin : select
-    sel_ev = '0;
+    sel_ev  = '0;
+    sel_cnt = '0;
+    sel_sev = SevNone;
     for (int s = 0; s < NumSrc; s++) begin
       if (gnt[s]) begin
-        sel_ev = sel_ev | pend_q[s];
+        sel_ev  = sel_ev | pend_q[s];
+        sel_cnt = sel_cnt | pend_cnt_q[s];
+        sel_sev = err_sev_e'(sel_sev | pend_sev_q[s]);
       end
     end
   end
@@ -94,7 +105,12 @@ module elm_safety_records
   for (genvar s = 0; s < NumSrc; s++) begin : gen_pend
     always_ff @(posedge clk_i) begin : pend_data_regs
       if (pend_load[s]) begin
-        pend_q[s] <= ev_i[s];
+        pend_q[s]     <= ev_i[s];
+        pend_cnt_q[s] <= CountWidth'(1);
+        pend_sev_q[s] <= ev_i[s].sev;
+      end else if (pend_merge[s]) begin
+        pend_sev_q[s] <= (ev_i[s].sev > pend_sev_q[s]) ? ev_i[s].sev : pend_sev_q[s];
+        pend_cnt_q[s] <= (pend_cnt_q[s] == CountMax) ? CountMax : pend_cnt_q[s] + 1'b1;
       end
     end
   end
@@ -102,8 +118,10 @@ module elm_safety_records
   // ---------------------------------------------------------------------------------------------
   // Update register
   // ---------------------------------------------------------------------------------------------
-  logic        upd_vld_q;
-  safe_event_t upd_q;
+  logic                         upd_vld_q;
+  safe_event_t                  upd_q;
+  logic        [CountWidth-1:0] upd_cnt_q;  // occurrences the update carries (1 or more)
+  err_sev_e                     upd_sev_q;  // their highest severity (upd_q.sev: the first's)
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : upd_ctrl_regs
     if (!rst_ni) begin
@@ -115,25 +133,28 @@ module elm_safety_records
 
   always_ff @(posedge clk_i) begin : upd_data_regs
     if (gnt_valid) begin
-      upd_q <= sel_ev;
+      upd_q     <= sel_ev;
+      upd_cnt_q <= sel_cnt;
+      upd_sev_q <= sel_sev;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
   // Match, allocation and overflow
   // ---------------------------------------------------------------------------------------------
-  logic        [ NumRecords-1:0] rec_vld_q;
-  logic        [ NumRecords-1:0] rec_vld_d;
-  logic        [ NumRecords-1:0] rec_vld_eff;  // valid and not being cleared
-  err_record_t [ NumRecords-1:0] rec_q;  // fields (the valid bit of the struct is unused)
-  err_record_t [ NumRecords-1:0] rec_d;
-  logic        [ NumRecords-1:0] rec_we;
-  logic        [ NumRecords-1:0] match;
-  logic                          hit;
-  logic        [RecIdxWidth-1:0] free_idx;
-  logic                          free_any;
-  logic                          alloc;
-  logic                          overflow_set;
+  logic [NumRecords-1:0] rec_vld_q;
+  logic [NumRecords-1:0] rec_vld_d;
+  logic [NumRecords-1:0] rec_vld_eff;  // valid and not being cleared
+  err_record_t [NumRecords-1:0] rec_q;  // fields (the valid bit of the struct is unused)
+  err_record_t [NumRecords-1:0] rec_d;
+  logic [NumRecords-1:0] rec_we;
+  logic [NumRecords-1:0] match;
+  logic hit;
+  logic [RecIdxWidth-1:0] free_idx;
+  logic free_any;
+  logic alloc;
+  logic overflow_set;
+  logic [CountWidth:0] count_sum[NumRecords];  // record count plus the update's
 
   assign rec_vld_eff = rec_vld_q & ~clr_rec_i;
 
@@ -158,6 +179,12 @@ module elm_safety_records
   assign alloc        = upd_vld_q && !hit && free_any;
   assign overflow_set = upd_vld_q && !hit && !free_any;
 
+  always_comb begin : count_add
+    for (int k = 0; k < NumRecords; k++) begin
+      count_sum[k] = {1'b0, rec_q[k].count} + {1'b0, upd_cnt_q};
+    end
+  end
+
   always_comb begin : record_next
     for (int k = 0; k < NumRecords; k++) begin
       rec_d[k]       = rec_q[k];
@@ -167,16 +194,16 @@ module elm_safety_records
       if (alloc && (free_idx == RecIdxWidth'(k))) begin
         rec_we[k]         = 1'b1;
         rec_vld_d[k]      = 1'b1;
-        rec_d[k].sev      = upd_q.sev;
+        rec_d[k].sev      = upd_sev_q;
         rec_d[k].src      = upd_q.src;
         rec_d[k].addr     = upd_q.addr;
         rec_d[k].syndrome = upd_q.syndrome;
-        rec_d[k].count    = CountWidth'(1);
+        rec_d[k].count    = upd_cnt_q;
       end else if (upd_vld_q && match[k]) begin
         rec_we[k]         = 1'b1;
-        rec_d[k].sev      = (upd_q.sev > rec_q[k].sev) ? upd_q.sev : rec_q[k].sev;
+        rec_d[k].sev      = (upd_sev_q > rec_q[k].sev) ? upd_sev_q : rec_q[k].sev;
         rec_d[k].syndrome = upd_q.syndrome;
-        rec_d[k].count    = (rec_q[k].count == CountMax) ? CountMax : rec_q[k].count + 1'b1;
+        rec_d[k].count    = count_sum[k][CountWidth] ? CountMax : count_sum[k][CountWidth-1:0];
       end
     end
   end
@@ -207,27 +234,28 @@ module elm_safety_records
   // ---------------------------------------------------------------------------------------------
   logic overflow_q;
   logic overflow_d;
-  logic dropped_q;
-  logic dropped_d;
+  logic merged_q;
+  logic merged_d;
 
   // A set in the cycle of a clear wins: the new event is not lost from view.
   assign overflow_d = overflow_set || (overflow_q && !clr_overflow_i);
-  assign dropped_d  = (|pend_drop) || (dropped_q && !clr_dropped_i);
+  assign merged_d   = (|pend_merge) || (merged_q && !clr_merged_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : flag_regs
     if (!rst_ni) begin
       overflow_q <= 1'b0;
-      dropped_q  <= 1'b0;
+      merged_q   <= 1'b0;
     end else begin
       overflow_q <= overflow_d;
-      dropped_q  <= dropped_d;
+      merged_q   <= merged_d;
     end
   end
 
   assign overflow_o = overflow_q;
-  assign dropped_o  = dropped_q;
+  assign merged_o   = merged_q;
 
-  // A dropped event still raises its severity's fault output, in its capture cycle.
+  // The update raises the fault output of its first event's severity; a merged event raised
+  // its own in its capture cycle (it may wait up to NumSrc - 1 cycles with the event it joined).
   always_comb begin : fault_strobes
     fault_set_o = '0;
     if (upd_vld_q) begin
@@ -236,7 +264,7 @@ module elm_safety_records
       fault_set_o[2] = (upd_q.sev == SevFatal);
     end
     for (int s = 0; s < NumSrc; s++) begin
-      if (pend_drop[s]) begin
+      if (pend_merge[s]) begin
         fault_set_o[0] = fault_set_o[0] | (ev_i[s].sev == SevCorrected);
         fault_set_o[1] = fault_set_o[1] | (ev_i[s].sev == SevUncorrected);
         fault_set_o[2] = fault_set_o[2] | (ev_i[s].sev == SevFatal);
@@ -285,6 +313,11 @@ module elm_safety_records
   a_no_duplicate :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> (match == '0))
   else $error("elm_safety_records: allocation of an event that matches a record");
+  for (genvar s = 0; s < NumSrc; s++) begin : gen_chk_cnt
+    a_pend_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pend_vld_q[s] |-> (pend_cnt_q[s] != '0))
+    else $error("elm_safety_records: waiting event with a zero count");
+  end
   a_rec_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(rec_vld_q))
   else $error("elm_safety_records: record valid bits unknown");

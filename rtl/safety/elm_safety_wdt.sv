@@ -6,12 +6,16 @@
 //   reference domain a counter of cycles without progress (the synchronized count unchanged) is
 //   cleared by progress, pause or a zero timeout; when it reaches the timeout the watchdog
 //   raises one pulse, which returns to the core domain through elm_pulse_sync, and holds until
-//   progress, pause or disable re-arms it.
+//   progress, pause or disable re-arms it. The core domain returns each expiry it received
+//   (elm_pulse_sync); an expiry not returned within CoreLossCycles reference cycles (core clock
+//   stopped) sets fatal_ref_o, a reference-clock flop, until the return arrives or reset.
 // Latency: retirement to reference domain 1 core + 2 reference cycles; expiry to expired_o
-//   1 reference + 3 core cycles; a timeout write reaches the reference domain after about
-//   1 core + 3 reference cycles.
+//   1 reference + 3 core cycles; to fatal_ref_o CoreLossCycles + 1 reference cycles when the
+//   core clock is stopped; a timeout write reaches the reference domain after about 1 core +
+//   3 reference cycles.
 // Handshakes: timeout_we_i is a one-cycle strobe in the cycle before timeout_i takes the new
-//   value; expired_o is a one-cycle event. Both resets are asserted together.
+//   value; expired_o is a one-cycle event. The reference side is reset by rst_ref_ni and also by
+//   the core reset (synchronized to clk_ref_i), so a reset of the core alone never expires it.
 module elm_safety_wdt
   import elm_safety_pkg::*;
 (
@@ -25,13 +29,33 @@ module elm_safety_wdt
     output logic expired_o,  // one-cycle event: the watchdog expired
     // ---- Reference domain ---------------------------------------------------------------------
     input logic clk_ref_i,  // safety reference clock
-    input logic rst_ref_ni  // reference reset, active low, asynchronous
+    input logic rst_ref_ni,  // reference reset, active low, asynchronous
+    output logic fatal_ref_o  // expiry not taken by the core domain (clk_ref_i flop)
 );
 
   // ---------------------------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned RetireCntWidth = 8;  // heartbeat counter (see the crossing limits)
+  // Reference cycles within which the core domain returns an expiry: 1 reference + 3 core cycles
+  // there, 1 core + 3 reference cycles back, 24 reference cycles with the slowest core clock the
+  // crossings are specified for (a fifth of the reference clock); 32 leaves a margin.
+  localparam int unsigned CoreLossCycles = 32;
+  localparam int unsigned LossCntWidth = 6;
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference-side reset: the reference reset or the core reset, released on clk_ref_i
+  // ---------------------------------------------------------------------------------------------
+  logic rst_ref_any_n;  // either reset asserted (asynchronous)
+  logic rst_wdt_ref_n;  // reset of every reference-domain flop of the watchdog
+
+  assign rst_ref_any_n = rst_ni & rst_ref_ni;
+
+  elm_rst_sync u_ref_rst_sync (
+      .clk_i (clk_ref_i),
+      .rst_ni(rst_ref_any_n),
+      .rst_no(rst_wdt_ref_n)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Core domain: heartbeat, pause and the timeout value
@@ -79,6 +103,7 @@ module elm_safety_wdt
   logic                      limit_valid_ref;
   logic [      WdtWidth-1:0] limit_ref;
   logic                      fire_ref;
+  logic                      taken_ref;  // the core domain received an expiry
 
   elm_gray_sync #(
       .Width(RetireCntWidth)
@@ -87,7 +112,7 @@ module elm_safety_wdt
       .rst_src_ni(rst_ni),
       .bin_i     (retire_cnt_q),
       .clk_dst_i (clk_ref_i),
-      .rst_dst_ni(rst_ref_ni),
+      .rst_dst_ni(rst_wdt_ref_n),
       .bin_o     (retire_cnt_ref)
   );
 
@@ -97,7 +122,7 @@ module elm_safety_wdt
       .ResetValue(1'b0)
   ) u_pause_sync (
       .clk_i (clk_ref_i),
-      .rst_ni(rst_ref_ni),
+      .rst_ni(rst_wdt_ref_n),
       .d_i   (pause_q),
       .q_o   (pause_ref)
   );
@@ -111,18 +136,28 @@ module elm_safety_wdt
       .src_ready_o(send_ready),
       .src_data_i (timeout_i),
       .clk_dst_i  (clk_ref_i),
-      .rst_dst_ni (rst_ref_ni),
+      .rst_dst_ni (rst_wdt_ref_n),
       .dst_valid_o(limit_valid_ref),
       .dst_data_o (limit_ref)
   );
 
   elm_pulse_sync u_expired_sync (
       .clk_src_i (clk_ref_i),
-      .rst_src_ni(rst_ref_ni),
+      .rst_src_ni(rst_wdt_ref_n),
       .pulse_i   (fire_ref),
       .clk_dst_i (clk_i),
       .rst_dst_ni(rst_ni),
       .pulse_o   (expired_o)
+  );
+
+  // The core domain returns every expiry it received.
+  elm_pulse_sync u_taken_sync (
+      .clk_src_i (clk_i),
+      .rst_src_ni(rst_ni),
+      .pulse_i   (expired_o),
+      .clk_dst_i (clk_ref_i),
+      .rst_dst_ni(rst_wdt_ref_n),
+      .pulse_o   (taken_ref)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -157,8 +192,8 @@ module elm_safety_wdt
     end
   end
 
-  always_ff @(posedge clk_ref_i or negedge rst_ref_ni) begin : ref_regs
-    if (!rst_ref_ni) begin
+  always_ff @(posedge clk_ref_i or negedge rst_wdt_ref_n) begin : ref_regs
+    if (!rst_wdt_ref_n) begin
       seen_cnt_q    <= '0;
       limit_known_q <= 1'b0;
       count_q       <= '0;
@@ -174,6 +209,53 @@ module elm_safety_wdt
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Reference domain: expiry not taken by the core domain (stopped core clock)
+  // ---------------------------------------------------------------------------------------------
+  // After each expiry the counter runs until the core domain returns it; at CoreLossCycles the
+  // fatal flop sets. The fault output therefore rises without any core-clock edge, and with a
+  // running core clock the return always comes first, so the output is then the core-domain
+  // record's alone.
+  logic                    wait_taken_q;
+  logic                    wait_taken_d;
+  logic [LossCntWidth-1:0] loss_cnt_q;
+  logic [LossCntWidth-1:0] loss_cnt_d;
+  logic                    fatal_ref_q;
+  logic                    fatal_ref_d;
+
+  always_comb begin : loss_next
+    wait_taken_d = wait_taken_q;
+    loss_cnt_d   = loss_cnt_q;
+    fatal_ref_d  = fatal_ref_q;
+    if (taken_ref) begin
+      wait_taken_d = 1'b0;
+      fatal_ref_d  = 1'b0;
+    end else if (fire_ref) begin
+      wait_taken_d = 1'b1;
+      loss_cnt_d   = '0;
+    end else if (wait_taken_q) begin
+      if (loss_cnt_q == LossCntWidth'(CoreLossCycles)) begin
+        fatal_ref_d = 1'b1;
+      end else begin
+        loss_cnt_d = loss_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_ref_i or negedge rst_wdt_ref_n) begin : loss_regs
+    if (!rst_wdt_ref_n) begin
+      wait_taken_q <= 1'b0;
+      loss_cnt_q   <= '0;
+      fatal_ref_q  <= 1'b0;
+    end else begin
+      wait_taken_q <= wait_taken_d;
+      loss_cnt_q   <= loss_cnt_d;
+      fatal_ref_q  <= fatal_ref_d;
+    end
+  end
+
+  assign fatal_ref_o = fatal_ref_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -182,18 +264,22 @@ module elm_safety_wdt
   assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid |-> send_ready)
   else $error("elm_safety_wdt: timeout offered to a busy crossing");
   a_fire_enabled :
-  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_ni)
+  assert property (@(posedge clk_ref_i) disable iff (!rst_wdt_ref_n)
     fire_ref |-> (enabled && !pause_ref && !progress))
   else $error("elm_safety_wdt: fired while disabled, paused or progressing");
   a_fire_spacing :
-  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_ni)
+  assert property (@(posedge clk_ref_i) disable iff (!rst_wdt_ref_n)
     fire_ref |=> !fire_ref [* (WdtMinTimeout)])
   else $error("elm_safety_wdt: expiry pulses closer than the minimum timeout");
   a_limit_known :
-  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_ni) limit_known_q |-> !$isunknown(
+  assert property (@(posedge clk_ref_i) disable iff (!rst_wdt_ref_n) limit_known_q |-> !$isunknown(
       limit_ref
   ))
   else $error("elm_safety_wdt: timeout value unknown after its transfer");
+  a_loss_bound :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_wdt_ref_n)
+    loss_cnt_q <= LossCntWidth'(CoreLossCycles))
+  else $error("elm_safety_wdt: loss counter beyond its bound");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

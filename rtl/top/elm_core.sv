@@ -100,131 +100,133 @@ module elm_core
   // Signals between units
   // ---------------------------------------------------------------------------------------------
   // Front end <-> I-cache
-  icache_req_t                                    ic_req;
-  logic                                           ic_ready;
-  logic                                           ic_kill;
-  icache_rsp_t                                    ic_rsp;
-  logic                                           ic_invalidate;
-  array_err_t                                     ic_err;
+  icache_req_t ic_req;
+  logic ic_ready;
+  logic ic_kill;
+  icache_rsp_t ic_rsp;
+  logic ic_invalidate;
+  array_err_t ic_err;
 
   // Address translation: I-cache and LSU <-> MMU <-> D-cache walker port
-  elm_mmu_pkg::tlb_lookup_req_t                   itlb_req;
-  elm_mmu_pkg::tlb_lookup_rsp_t                   itlb_rsp;
-  elm_mmu_pkg::tlb_status_t                       itlb_status;
-  elm_mmu_pkg::tlb_lookup_req_t [    NumAgus-1:0] dtlb_req;
-  elm_mmu_pkg::tlb_lookup_rsp_t [    NumAgus-1:0] dtlb_rsp;
-  elm_mmu_pkg::tlb_status_t                       dtlb_status;
-  elm_mmu_pkg::ptw_req_t                          ptw_req;
-  logic                                           ptw_ready;
-  elm_mmu_pkg::ptw_rsp_t                          ptw_rsp;
-  elm_mmu_pkg::mmu_ctrl_t                         mmu_ctrl;
-  logic                                           mmu_flush;
-  elm_mmu_pkg::sfence_req_t                       sfence;
-  array_err_t                                     mmu_err;
-  logic                                           mmu_busy;
+  elm_mmu_pkg::tlb_lookup_req_t itlb_req;
+  elm_mmu_pkg::tlb_lookup_rsp_t itlb_rsp;
+  elm_mmu_pkg::tlb_status_t itlb_status;
+  elm_mmu_pkg::tlb_lookup_req_t [NumAgus-1:0] dtlb_req;
+  elm_mmu_pkg::tlb_lookup_rsp_t [NumAgus-1:0] dtlb_rsp;
+  elm_mmu_pkg::tlb_status_t dtlb_status;
+  elm_mmu_pkg::ptw_req_t ptw_req;
+  logic ptw_ready;
+  elm_mmu_pkg::ptw_rsp_t ptw_rsp;
+  elm_mmu_pkg::mmu_ctrl_t mmu_ctrl;
+  logic mmu_flush;
+  elm_mmu_pkg::sfence_req_t sfence;
+  array_err_t mmu_err;
+  logic mmu_busy;
 
   // Front end -> decode -> rename
-  logic                                           fetch_valid;
-  logic                                           fetch_ready;
-  fetch_slot_t                  [ FetchWidth-1:0] fetch_slots;
-  logic                         [DecodeWidth-1:0] dec_valid;
-  uop_t                         [DecodeWidth-1:0] dec_uops;
-  logic                                           dec_ready;
+  logic fetch_valid;
+  logic fetch_ready;
+  fetch_slot_t [FetchWidth-1:0] fetch_slots;
+  logic [DecodeWidth-1:0] dec_valid;
+  uop_t [DecodeWidth-1:0] dec_uops;
+  logic dec_ready;
 
   // Dispatch (rename -> commit, issue, LSU) and the resources it consumes
-  logic                         [DecodeWidth-1:0] dis_valid;
-  uop_t                         [DecodeWidth-1:0] dis_uops;
-  rob_idx_t                                       rob_tail;
-  logic                         [  RobIdxWidth:0] rob_free;
-  logic                         [            4:0] int_iq_free;
-  logic                         [            4:0] mem_iq_free;
-  logic                         [            4:0] fp_iq_free;
-  lq_idx_t                                        lq_tail;
-  sq_idx_t                                        sq_tail;
-  logic                         [   LqIdxWidth:0] lq_free;
-  logic                         [   SqIdxWidth:0] sq_free;
+  logic [DecodeWidth-1:0] dis_valid;
+  uop_t [DecodeWidth-1:0] dis_uops;
+  rob_idx_t rob_tail;
+  logic [RobIdxWidth:0] rob_free;
+  logic [4:0] int_iq_free;
+  logic [4:0] mem_iq_free;
+  logic [4:0] fp_iq_free;
+  lq_idx_t lq_tail;
+  sq_idx_t sq_tail;
+  logic [LqIdxWidth:0] lq_free;
+  logic [SqIdxWidth:0] sq_free;
 
   // Issue -> execution units
-  issue_t                       [    NumAlus-1:0] alu_issue;
-  issue_t                       [    NumAgus-1:0] mem_issue;
-  logic                         [    NumAgus-1:0] agu_ready;
-  issue_t                                         fp_issue;
-  fpu_ready_t                                     fpu_ready;
+  issue_t [NumAlus-1:0] alu_issue;
+  issue_t [NumAgus-1:0] mem_issue;
+  logic [NumAgus-1:0] agu_ready;
+  issue_t fp_issue;
+  fpu_ready_t fpu_ready;
 
   // Divider state (exec -> issue)
-  logic                                           div_busy;
-  logic                                           div_wb_req;
+  logic div_busy;
+  logic div_wb_req;
 
   // Results, wakeups and completions
-  prf_write_t                   [    NumAlus-1:0] int_wr;
-  wakeup_t                      [    NumAlus-1:0] int_wakeup;
-  complete_t                    [    NumAlus-1:0] int_cpl;
-  load_result_t                 [    NumAgus-1:0] ld_res;
-  wakeup_t                      [    NumAgus-1:0] ld_wakeup;
-  wakeup_t                      [    NumAgus-1:0] ld_cancel;
-  complete_t                    [    NumAgus-1:0] mem_cpl;
-  fpu_result_t                  [NumFpuPorts-1:0] fpu_res;
-  wakeup_t                      [NumFpuPorts-1:0] fpu_wakeup;
+  prf_write_t [NumAlus-1:0] int_wr;
+  wakeup_t [NumAlus-1:0] int_wakeup;
+  complete_t [NumAlus-1:0] int_cpl;
+  load_result_t [NumAgus-1:0] ld_res;
+  wakeup_t [NumAgus-1:0] ld_wakeup;
+  wakeup_t [NumAgus-1:0] ld_cancel;
+  complete_t [NumAgus-1:0] mem_cpl;
+  fpu_result_t [NumFpuPorts-1:0] fpu_res;
+  wakeup_t [NumFpuPorts-1:0] fpu_wakeup;
 
   // Branch resolution and redirects
-  br_update_t                                     br_update;
-  redirect_t                                      br_redirect;
-  bp_update_t                                     bp_update;
-  redirect_t                                      commit_redirect;
-  logic                                           flush;
+  br_update_t br_update;
+  redirect_t br_redirect;
+  bp_update_t bp_update;
+  redirect_t commit_redirect;
+  logic flush;
 
   // Load-store unit <-> walker port <-> D-cache
-  elm_mem_pkg::dc_req_t         [    NumAgus-1:0] dc_req;
-  logic                         [    NumAgus-1:0] dc_kill;
-  elm_mem_pkg::dc_rsp_t         [    NumAgus-1:0] dc_rsp;
-  elm_mem_pkg::dc_req_t         [    NumAgus-1:0] dcp_req;
-  logic                         [    NumAgus-1:0] dcp_kill;
-  elm_mem_pkg::dc_rsp_t         [    NumAgus-1:0] dcp_rsp;
-  elm_mem_pkg::dc_status_t                        dc_status;
-  elm_mem_pkg::dc_dev_req_t                       dev_req;
-  logic                                           dev_ready;
-  elm_mem_pkg::dc_dev_rsp_t                       dev_rsp;
-  array_err_t                                     dc_err;
+  elm_mem_pkg::dc_req_t [NumAgus-1:0] dc_req;
+  logic [NumAgus-1:0] dc_kill;
+  elm_mem_pkg::dc_rsp_t [NumAgus-1:0] dc_rsp;
+  elm_mem_pkg::dc_req_t [NumAgus-1:0] dcp_req;
+  logic [NumAgus-1:0] dcp_kill;
+  elm_mem_pkg::dc_rsp_t [NumAgus-1:0] dcp_rsp;
+  elm_mem_pkg::dc_status_t dc_status;
+  elm_mem_pkg::dc_dev_req_t dev_req;
+  logic dev_ready;
+  elm_mem_pkg::dc_dev_rsp_t dev_rsp;
+  array_err_t dc_err;
 
   // Commit
-  retire_map_t                  [RetireWidth-1:0] retire_map;
-  commit_lsu_t                                    commit_lsu;
-  logic                                           sq_drained;
-  logic                                           dc_clean;  // FENCE.I waits at the head
-  logic                                           dc_clean_req;  // LSU: write back dirty lines
-  logic                                           dc_clean_done;  // D-cache: no dirty line left
-  csr_req_t                                       csr_req;
-  csr_rsp_t                                       csr_rsp;
-  rm_e                                            frm;
-  logic                                           fp_enabled;
-  logic                                           bus_err_irq;
+  retire_map_t [RetireWidth-1:0] retire_map;
+  commit_lsu_t commit_lsu;
+  logic sq_drained;
+  logic dc_clean;  // FENCE.I waits at the head
+  logic dc_clean_req;  // LSU: write back dirty lines
+  logic dc_clean_done;  // D-cache: no dirty line left
+  csr_req_t csr_req;
+  csr_rsp_t csr_rsp;
+  rm_e frm;
+  logic fp_enabled;
+  logic bus_err_irq;
+  logic [elm_commit_pkg::NumHpmExtEvents-1:0] hpm_event;  // performance event pulses
 
   // Bus interface ports
-  axi_req_t                     [NumBiuPorts-1:0] biu_req;
-  axi_rsp_t                     [NumBiuPorts-1:0] biu_rsp;
-  logic                                           biu_idle;
-  elm_biu_pkg::biu_timeout_t                      biu_timeout;
-  logic                         [NumBiuPorts-1:0] biu_b_err;
+  axi_req_t [NumBiuPorts-1:0] biu_req;
+  axi_rsp_t [NumBiuPorts-1:0] biu_rsp;
+  logic biu_idle;
+  elm_biu_pkg::biu_timeout_t biu_timeout;
+  logic [NumBiuPorts-1:0] biu_b_err;
+  elm_bus_pkg::axi_addr_t biu_b_err_addr;
 
   // Safety unit
-  logic                                           core_halt;
-  logic                                           bus_quiesce;
-  logic                         [           15:0] bus_timeout;
-  csr_req_t                                       safe_csr_req;
-  csr_rsp_t                                       safe_csr_rsp;
-  logic                                           hw_err_valid;
-  xlen_t                                          hw_err_tval;
-  logic                                           hw_err_ack;
-  logic                                           wfi_wait;
-  logic                                           ic_inj_tag_fire;
-  logic                                           ic_inj_data_fire;
-  logic                                           ic_inj_tag_arm;
-  logic                                           ic_inj_data_arm;
-  logic                         [            7:0] ic_inj_bit0;
-  logic                                           ic_inj_double;
-  logic                         [            7:0] ic_inj_bit1;
-  icache_req_t                                    ic_req_gated;
-  logic                                           ic_ready_gated;
+  logic core_halt;
+  logic bus_quiesce;
+  logic [15:0] bus_timeout;
+  csr_req_t safe_csr_req;
+  csr_rsp_t safe_csr_rsp;
+  logic hw_err_valid;
+  xlen_t hw_err_tval;
+  logic hw_err_ack;
+  logic wfi_wait;
+  logic ic_inj_tag_fire;
+  logic ic_inj_data_fire;
+  logic ic_inj_tag_arm;
+  logic ic_inj_data_arm;
+  logic [7:0] ic_inj_bit0;
+  logic ic_inj_double;
+  logic [7:0] ic_inj_bit1;
+  icache_req_t ic_req_gated;
+  logic ic_ready_gated;
 
   // ---------------------------------------------------------------------------------------------
   // Front end and L1 instruction cache
@@ -507,6 +509,8 @@ module elm_core
       .lsu_o          (commit_lsu),
       .sq_drained_i   (sq_drained),
       .dc_clean_o     (dc_clean),
+      .dev_start_i    (dev_req.valid && dev_ready),
+      .dev_done_i     (dev_rsp.valid),
       .flush_o        (flush),
       .redirect_o     (commit_redirect),
       .ic_invalidate_o(ic_invalidate),
@@ -523,6 +527,7 @@ module elm_core
       .irq_s_soft_i   (irq_s_soft_i),
       .bus_err_irq_i  (bus_err_irq),
       .time_i         (time_i),
+      .hpm_event_i    (hpm_event),
       .trace_o        (trace_o)
   );
 
@@ -561,22 +566,56 @@ module elm_core
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_biu (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_core_n),
-      .port_req_i(biu_req),
-      .port_rsp_o(biu_rsp),
-      .axi_req_o (axi_req_o),
-      .axi_rsp_i (axi_rsp_i),
-      .timeout_i (bus_timeout),
-      .timeout_o (biu_timeout),
-      .quiesce_i (bus_quiesce),
-      .b_err_o   (biu_b_err),
-      .idle_o    (biu_idle)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .port_req_i  (biu_req),
+      .port_rsp_o  (biu_rsp),
+      .axi_req_o   (axi_req_o),
+      .axi_rsp_i   (axi_rsp_i),
+      .timeout_i   (bus_timeout),
+      .timeout_o   (biu_timeout),
+      .quiesce_i   (bus_quiesce),
+      .b_err_o     (biu_b_err),
+      .b_err_addr_o(biu_b_err_addr),
+      .idle_o      (biu_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Safety unit: error records, fault outputs, injection, watchdog, safe state
   // ---------------------------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------------------------
+  // Performance events for the mhpmcounters (elm_commit_pkg::hpm_event_e), from unit signals
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : perf_events
+    logic utlb_miss;
+    logic lsu_refetch;
+    logic ld_replay;
+    utlb_miss   = itlb_rsp.valid && (itlb_rsp.status == elm_mmu_pkg::TlbMiss);
+    lsu_refetch = 1'b0;
+    ld_replay   = 1'b0;
+    for (int p = 0; p < NumAgus; p++) begin
+      utlb_miss = utlb_miss || (dtlb_rsp[p].valid && (dtlb_rsp[p].status == elm_mmu_pkg::TlbMiss));
+      lsu_refetch = lsu_refetch || (mem_cpl[p].valid && mem_cpl[p].refetch);
+      ld_replay = ld_replay || ld_cancel[p].valid;
+    end
+    hpm_event = '0;
+    hpm_event[elm_commit_pkg::HpmIcMiss]      = biu_req[BiuPortIcache].ar_valid
+                                                && biu_rsp[BiuPortIcache].ar_ready;
+    hpm_event[elm_commit_pkg::HpmDcMiss]      = biu_req[BiuPortDcRefill].ar_valid
+                                                && biu_rsp[BiuPortDcRefill].ar_ready;
+    hpm_event[elm_commit_pkg::HpmCondMispred] = bp_update.valid && bp_update.mispredict
+                                                && (bp_update.cf_kind == CfCond);
+    hpm_event[elm_commit_pkg::HpmJumpMispred] = bp_update.valid && bp_update.mispredict
+                                                && (bp_update.cf_kind != CfCond);
+    hpm_event[elm_commit_pkg::HpmUtlbMiss] = utlb_miss;
+    hpm_event[elm_commit_pkg::HpmPtwAccess] = ptw_req.valid && ptw_ready;
+    hpm_event[elm_commit_pkg::HpmLsuRefetch] = lsu_refetch;
+    hpm_event[elm_commit_pkg::HpmRenameStall] = dec_valid[0] && !dec_ready;
+    hpm_event[elm_commit_pkg::HpmIqFull]      = (int_iq_free == '0) || (mem_iq_free == '0)
+                                                || (fp_iq_free == '0);
+    hpm_event[elm_commit_pkg::HpmLoadReplay] = ld_replay;
+  end
+
   elm_safety_pkg::err_event_t  [NumErrPorts-1:0] arr_err;
   elm_safety_pkg::inj_req_t    [           15:0] inj;
   logic                        [           15:0] inj_fire;
@@ -650,7 +689,7 @@ module elm_core
       .arr_err_i              (arr_err),
       .bus_timeout_i          (biu_timeout),
       .wb_err_i               (biu_b_err[BiuPortDcWb]),
-      .wb_err_addr_i          ('0),
+      .wb_err_addr_i          (biu_b_err_addr),
       .bus_timeout_o          (bus_timeout),
       .bus_quiesce_o          (bus_quiesce),
       .bus_idle_i             (biu_idle),

@@ -3,14 +3,15 @@
 // quiesce request was high in the previous cycle (the bus interface registers quiesce_i once,
 // so one more transaction may open in the first quiesce cycle); each is answered after a
 // random latency or never (lost). With a bus timeout programmed, a transaction without a
-// response for that many cycles raises one timeout event (valid for one cycle, write, port and
-// local ID) and stays open, quarantined, until its late response arrives. idle is high when no
-// transaction is open.
+// response for that many cycles raises one timeout event (valid for one cycle, write, port,
+// local ID and the transaction's physical address) and stays open, quarantined, until its late
+// response arrives. idle is high when no transaction is open.
 class safety_tb_bus;
   typedef struct {
     int unsigned id;
     bit          write;
     int unsigned port;
+    logic [55:0] addr;       // AxADDR of the transaction
     longint      left;       // cycles to the response, -1: lost
     int unsigned age;
     bit          timed_out;
@@ -54,6 +55,7 @@ class safety_tb_bus;
     t.id        = rng.below(16);
     t.write     = rng.chance(1, 2);
     t.port      = rng.below(4);
+    t.addr      = {24'(rng.below(1 << 24)), 32'(rng.below(32'hffff_ffff))};
     t.left      = lost ? (lost_forever ? -1 : longint'(late_lat)) : longint'(rng.range(1, max_lat));
     t.age       = 0;
     t.timed_out = 0;
@@ -88,6 +90,7 @@ class safety_tb_bus;
         timeout_ev.write    = open_q[i].write;
         timeout_ev.port     = 2'(open_q[i].port);
         timeout_ev.id       = 4'(open_q[i].id);
+        timeout_ev.addr     = open_q[i].addr;
         n_timeout++;
       end
     end

@@ -404,12 +404,12 @@ class safety_tb_model;
     if (any_drop && drop_win == 0) drop_win_clr = 0;
     if (any_drop) drop_win = 3;
     if (drop_win > 0) begin
-      if (clr_q[ClrDroppedBit]) drop_win_clr = 1;
+      if (clr_q[ClrMergedBit]) drop_win_clr = 1;
       drop_win--;
       dropped = '{val: 1, unk: 1};
       if (drop_win == 0) dropped = '{val: 1, unk: drop_win_clr};
     end else begin
-      dropped = flag_next(dropped, 0, clr_q[ClrDroppedBit]);
+      dropped = flag_next(dropped, 0, clr_q[ClrMergedBit]);
     end
 
     // Fault outputs: set by an update (or a drop), cleared by an acknowledge edge; a set at
