@@ -190,11 +190,12 @@ Interrupts
   (or the safety unit's hardware-error request) is pending and the head is such a load, commit
   sets ``head_hold``: from *t* + 1 ``lsu_o.head_valid`` is low, so the LSU starts no head access
   (device loads and device or crossing stores start only with ``head_valid``). In *t* + 1 the
-  head is interruptible unless a device access accepted in *t* or earlier is still unanswered
-  (``dev_start_i``/``dev_done_i``, the device port handshake in ``elm_core``: one access at a
-  time). The trap flushes the load; it executes again after the handler returns, like any
-  instruction after the interrupted one. Only a device load already sent keeps the interrupt
-  waiting, until its response; then it retires first.
+  head is interruptible unless a device access was accepted since the head last changed
+  (``dev_start_i``, the device port handshake in ``elm_core``; device accesses start only for
+  the head, one at a time; the flag clears with a retirement or a flush). The trap flushes the
+  load; it executes again after the handler returns, like any instruction after the
+  interrupted one. Only a device load already sent keeps the interrupt waiting: it completes
+  and retires first (its device read has happened).
 
   Bound (cycles from the line change at the port to the trap decision at the head): 2 (input
   register and the registered choice) + 1 (``head_hold``) when the head is a waiting load, any

@@ -51,7 +51,6 @@ module elm_commit
     input  logic                               sq_drained_i,     // committed stores all written
     output logic                               dc_clean_o,       // FENCE.I waits: clean D-cache
     input  logic                               dev_start_i,      // device access accepted
-    input  logic                               dev_done_i,       // device access answered
     // ---- Flush and redirect ---------------------------------------------------------------------
     output logic                               flush_o,          // drop every in-flight micro-op
     output redirect_t                          redirect_o,       // fetch target, with flush_o
@@ -281,15 +280,16 @@ module elm_commit
   // A load at the head that has not completed (a cacheable load waiting for its miss, or a
   // device load not yet sent) is interrupted without waiting for it: with a trap pending,
   // commit withdraws the head permission (lsu_o.head_valid low from the next cycle), so that no
-  // device load can start, and in that next cycle takes the trap unless a device access
-  // accepted (dev_start_i) in the cycle before or earlier is still unanswered. The load is squashed by
-  // the flush and executes again after the handler. Only a device load already sent delays the
-  // trap, until its response (bounded by the bus response timeout when one is set).
+  // device load can start, and in that next cycle takes the trap unless a device access was
+  // accepted (dev_start_i) since the head last changed: that access belongs to the head, whose
+  // side effect has happened, so it must complete and retire. The load is squashed by the
+  // flush and executes again after the handler. Only a device load already sent delays the
+  // trap, until it completes (bounded by the bus response timeout when one is set).
   logic csr_head_clean;  // CSR instruction at the head with no write made or starting
   logic ld_head_wait;  // the head is a load still executing
   logic head_hold_q;  // head permission withdrawn in this cycle (a trap is pending)
   logic head_hold_d;
-  logic dev_busy_q;  // a device access is under way (accepted, not yet answered)
+  logic dev_busy_q;  // a device access for the current head was accepted
   logic dev_busy_d;
   logic ld_head_quiet;  // the waiting head load cannot have started a device access
 
@@ -308,11 +308,13 @@ module elm_commit
 
   assign head_hold_d = (irq_valid_q || hw_err_i) && ld_head_wait && !flush_q && !halt_i;
 
+  // Device accesses start only for the head (one at a time), so the flag holds until the head
+  // changes: a retirement or a flush.
   always_comb begin : dev_busy_next
     dev_busy_d = dev_busy_q;
     if (dev_start_i) begin
       dev_busy_d = 1'b1;
-    end else if (dev_done_i) begin
+    end else if (flush_q || (retire_cnt != '0)) begin
       dev_busy_d = 1'b0;
     end
   end
@@ -728,8 +730,8 @@ module elm_commit
   else $error("elm_commit: waiting head load interrupted while it may access a device");
 
   a_dev_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dev_start_i |-> !dev_busy_q || dev_done_i)
-  else $error("elm_commit: second device access while one is under way");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dev_start_i |-> !dev_busy_q)
+  else $error("elm_commit: second device access for one head");
 
   a_trap_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({trap.valid, mret, sret}))

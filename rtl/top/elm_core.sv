@@ -510,7 +510,6 @@ module elm_core
       .sq_drained_i   (sq_drained),
       .dc_clean_o     (dc_clean),
       .dev_start_i    (dev_req.valid && dev_ready),
-      .dev_done_i     (dev_rsp.valid),
       .flush_o        (flush),
       .redirect_o     (commit_redirect),
       .ic_invalidate_o(ic_invalidate),
