@@ -19,10 +19,16 @@ Features not built yet
   cache, register files and ROB have none. The precise hardware-error exception is built but
   no array requests it, and no top-level test takes it.
 - Write-back bus-error records carry address 0 (the bus interface keeps no write addresses).
-- The L2 TLB parity event is not connected to the safety unit.
-- MMU: hardware A/D update is off (no ``menvcfg.ADUE``): a leaf with A = 0, or D = 0 for a
-  store, page-faults, as Spike's default model does. SFENCE.VMA always flushes every
-  translation (its operands do not reach commit). Fetch PMP is checked per 16-byte block.
+- L2 TLB: its parity event reaches the safety unit, but it has no fault-injection hook.
+- MMU: fetch PMP and fetch permission are checked per 16-byte fetch block, not per
+  instruction: a PMP region boundary inside a block faults the whole block (the I-cache's
+  lookup is the front end's).
+- MMU: the hardware A/D update (``menvcfg.ADUE`` = 1) is atomic against this hart's accesses
+  only; the D-cache's snoops, when built, must hold a snoop of the walker port's locked line.
+- MMU: the LSU's head sequencer does not tell the walker port that it holds the pipes, so a
+  walker lookup or A/D update can fall between the passes of an AMO, LR or SC at the head.
+- MMU: an SFENCE.VMA with rs2 = ASID clears every non-global L2 TLB entry (ASIDs live in the
+  RAM only), more than the specification requires.
 - Misaligned loads and stores are not translated: under Sv39 a misaligned access uses its
   virtual address, and the second pass of a crossing access the first address plus 8.
 - Misaligned accesses that cross a doubleword are performed one at a time at the ROB head;
@@ -32,6 +38,12 @@ Features not built yet
 
 Tests that fail
 ---------------
+
+- ``sv39_svadu`` (both): the test runner runs Spike with one ISA string, ``rv64gc``, without
+  ``_svadu``, so Spike keeps ``menvcfg.ADUE`` = 0 and takes the page faults that the core's
+  hardware update avoids; the traces differ from the ``menvcfg`` read on. The same program's
+  own checks pass on Spike with ``--isa=rv64gc_svadu`` (run by hand) and run on the core as
+  ``sv39_svadu_self``.
 
 - ``fault_lost_read``, ``fault_late_read`` (both), ``fault_lost_walk`` (Application): the
   dropped read becomes a precise load access fault 8 to 25 cycles after the programmed

@@ -128,6 +128,20 @@ Control and SFENCE.VMA (from commit and the CSR file)
   (register numbers not x0), ``vaddr`` (rs1 value) and ``asid`` (rs2[15:0]). The same struct
   goes to both micro-TLBs and elm_mmu.
 
+  Operand path: decode sends SFENCE.VMA to the integer queue as an at-head operation of the
+  CSR unit (``FuCsr``, ``at_head``), so it executes in ALU 0 when it is the oldest
+  instruction, like a CSR access. ALU 0 makes no CSR access for it (``csr_req_o.valid`` = 0)
+  and drives ``sfence_ops_t`` (``valid``, ``vaddr`` = rs1 value, ``asid`` = rs2[15:0]) to
+  commit in the same cycle; commit keeps the values, and when the instruction retires (after
+  the store queue drained) it takes ``rs1_nz`` and ``rs2_nz`` from the register fields of the
+  instruction and drives ``sfence_req_t`` from registers in the next cycle, with the flush. An
+  interrupt taken between execution and retirement re-executes it after the handler.
+
+  ``menvcfg`` (0x30A, M mode, in ``elm_csr``): FIOM (bit 0) and ADUE (bit 61) are writable and
+  reset to 0; the fields of extensions that are not implemented (Zicbom, Zicboz, Svpbmt, Sstc,
+  Smcdeleg, pointer masking) read zero. ``mmu_ctrl_t.adue`` is ADUE. ``henvcfg`` belongs to the
+  hypervisor extension and is not implemented.
+
 Lookup (requester -> micro-TLB), one port per requester
   Cycle t: ``tlb_lookup_req_t`` (``valid``, ``vaddr`` 64 bits, ``access`` fetch / load /
   store, ``size`` log2 of bytes (0..3, 4 for a 16-byte fetch block), ``nonspec``: the access is
@@ -173,7 +187,10 @@ Walker port (elm_mmu -> elm_dcache)
   ``ptw_req_t`` valid/ready: ``op`` (``PtwRead``, ``PtwCas``), ``id`` (walker), ``pa``
   (doubleword-aligned), ``cmp_data``, ``swap_data``. ``ptw_rsp_t`` one cycle: ``id``,
   ``rdata`` (the doubleword read), ``cas_ok``, ``err``. Responses may come in any order; each
-  walker has at most one request outstanding.
+  walker has at most one request outstanding, and ``elm_dcache_ptw`` holds one request slot per
+  walker (``Cfg.num_walkers``: 2 in the Application configuration, 1 in Management), so a
+  walk is accepted while another one waits for its D-cache miss. The request and response
+  structs are type parameters of ``elm_dcache_ptw``.
 
 Effective privilege and translation mode
 ----------------------------------------
@@ -278,7 +295,10 @@ Probe         waits for the probe result. A usable hit (the access is allowed, a
               level-2 pointer at level 1, else the walk starts at level 2 from ``satp.PPN``
 Check         PTE address ``{table PPN, VPN[level], 000}``; main memory only (PMA) and PMP
               (S mode, load, 8 bytes), both registered; a failure ends the walk with an
-              access fault of the original access type
+              access fault of the original access type. A second PMP checker registers the
+              S-mode 8-byte store check of the same address, used by Pte: an A/D update of a
+              PTE that PMP does not let S mode write ends the walk with an access fault of the
+              original access type and writes nothing
 Read          ``PtwRead`` to the D-cache; waits for the response
 Pte           decodes the registered PTE (below)
 Cas           ``PtwCas`` with ``cmp_data`` = the PTE read, ``swap_data`` = it with A (and D)
@@ -321,10 +341,20 @@ SFENCE.VMA
     sets of ``vaddr`` are probed and the matching ways (ASID equal and not global when rs2 is
     given) are cleared. The probe runs when the probe sequence is free; until it is done no
     request is accepted.
-  * walk cache: x0, x0 and rs2 only clear entries as for the micro-TLBs (ASIDs are in flops);
-    with rs1 the entries whose VPN tag covers ``vaddr`` are cleared as well (more than the
-    specification asks).
+  * walk cache (non-leaf PTEs only): x0, x0 clears every entry; rs2 only clears the entries
+    of that ASID that are not global (a pointer reached through a global pointer keeps its
+    global bit, as the specification's "accesses to global mappings are not ordered" allows);
+    rs1 given: the specification orders only the leaf PTEs of ``vaddr`` (software that changes
+    a non-leaf PTE uses rs1 = x0), so nothing would have to be cleared; the entries whose VPN
+    tag covers ``vaddr`` (with the ASID condition when rs2 is given) are cleared as well, which
+    costs only re-walks of that region.
   * every walk in flight is marked stale.
+
+  Global entries survive an ASID fence in every structure: the micro-TLBs and the walk cache
+  compare the global bit, and the L2 TLB's flash clear keeps the ways whose global flop is
+  set. The L2 TLB keeps ASIDs only in the RAM, so an ASID fence clears every non-global entry
+  of every ASID (a superset that the specification allows; a RAM search would be needed for
+  the exact set).
 
   A stale walk keeps its memory access: a read or a compare-and-set already sent to the
   D-cache completes there (a compare-and-set is atomic, so it either set A on an unchanged PTE
@@ -348,25 +378,80 @@ Walks for squashed accesses
   is only made for ``nonspec`` requests, which are never squashed by a branch (the store is at
   the ROB head and the head is not interruptible while it is an incomplete memory operation).
 
-What the D-cache must do (walker port)
---------------------------------------
+Walker port of the D-cache (elm_dcache_ptw)
+-------------------------------------------
 
-1. Accept ``ptw_req`` (valid/ready) as a lookup of the last address pipe's slot or of a port
-   of its own, with the physical address given (no translation); the request may wait.
-2. ``PtwRead``: read the doubleword as a load does: a hit answers with the corrected data;
-   a miss allocates or merges an MSHR, and the request is replayed when the chunk arrives; the
-   response carries ``rdata``. Dirty data in the cache is returned (the walker sees every store
-   that has left the store queue; stores still in the store queue are ordered by SFENCE.VMA,
-   which waits for the queue to drain).
-3. ``PtwCas``: as a store drain of the doubleword: read, compare all 64 bits with
-   ``cmp_data``, and if equal write ``swap_data`` (SECDED encoded, dirty bit set) in DC3;
-   answer ``cas_ok`` and the value read. Write-allocate on a miss. No store drain, refill,
-   eviction or snoop of the line may come between the read and the write of the pass (the
-   drain pipe already orders drains; a snoop of the line waits until DC3 is done).
-4. ``err = 1`` for an uncorrectable data error, a poisoned line or a bus error of the refill
-   (including a timeout reported by the bus interface); ``cas_ok`` is then 0 and nothing is
-   written.
-5. One response per request, with its ``id``, in any order; a one-cycle ``valid``.
+``elm_dcache_ptw`` sits on every lookup port between the LSU and ``elm_dcache`` and uses the
+D-cache's ordinary lookup operations (``DcOpLoad``, ``DcOpStore``) in the slots of the last
+address pipe that the LSU leaves free.
+
+Request slots: one per walker. A slot takes a request when it is free (``ptw_ready`` = a
+slot is free) and runs its own sequence:
+
+============  ===============================================================================
+Slot state    Work
+============  ===============================================================================
+Idle          free
+Send          waits for a free slot of the last pipe: the LSU sends nothing there (or its
+              lookup was refused by the lock, below), ``hold_i`` is low and the LSU's clean
+              request is low; lowest slot first. A compare-and-set step also waits for the
+              lock and its three-cycle wait
+Lookup        the lookup is in DC1 or DC2; the DC2 outcome is read from the last pipe's
+              response, which the LSU sees as not valid: ``DcHit`` answers (or, for the read
+              step of a compare-and-set, compares), ``DcMiss`` waits for the MSHR,
+              ``DcNoMshr`` waits for ``mshr_avail``, ``DcConflict`` sends again
+WaitMshr      a read goes on when its chunk is written or the MSHR is free; a write only when
+              the MSHR is free (the line is valid then)
+WaitAvail     waits for ``mshr_avail``
+============  ===============================================================================
+
+Two slots can be in the pipe in consecutive cycles; one DC2 outcome per cycle, so at most one
+response per cycle (registered, one cycle ``valid``).
+
+``PtwRead``: a doubleword load lookup; the response carries the corrected data, ``err`` for
+an uncorrectable error or a poisoned line. Dirty data is returned (the walker sees every store
+that has left the store queue; stores still in the store queue are ordered by SFENCE.VMA,
+which waits for the queue to drain).
+
+``PtwCas`` (the A/D update):
+
+1. Lock: the slot takes the lock (one at a time) when it is in Send and the pipes are not
+   held. From the next cycle every LSU lookup of the locked doubleword, on any pipe, is
+   refused: it is not passed to the D-cache, and the port answers it with ``DcConflict`` in
+   its DC2 cycle (the LSU replays it, as for any port conflict). A refused lookup of the last
+   pipe leaves that slot to the walker, so a store drain that retries every cycle cannot keep
+   the walker out.
+2. Wait three cycles, so that an LSU write of the doubleword sent before the lock has left DC3
+   and is in the array.
+3. Read step: a load lookup. Hit: the 64 bits are compared with ``cmp_data``; unequal (or an
+   uncorrectable error) answers at once with the value read and ``cas_ok`` = 0; equal goes to
+   the write step. Miss: as a read.
+4. Write step: a store lookup with all byte enables and ``swap_data``; it writes in DC3 (SECDED
+   encoded, dirty bit set). Hit answers ``cas_ok`` = 1; a miss (the line was evicted after the
+   read, or is being refilled) waits for the MSHR and sends the write again: no other writer
+   of the doubleword exists while the lock is held, so the refilled data equal the value
+   compared (a dirty victim reaches memory before the refill reads it).
+5. The lock ends with the response; LSU lookups of the doubleword stay refused until the write
+   has left DC3.
+
+Pipe holds: ``hold_i`` (a FENCE.I waiting at the head: commit's ``dc_clean_o``; the LSU's head
+sequencer, when the LSU exports it) stops new lookups. A lock that is not in the pipe when the
+hold rises is dropped and the compare-and-set starts again from its read step after the hold,
+so a head-sequencer AMO or the clean sweep never waits for the walker. The LSU's clean request
+reaches the D-cache (``clean_req_o``) only when no walker lookup is in DC1, DC2 or (a write)
+DC3, so the sweep never overlaps a walker lookup.
+
+``lock_valid_o`` / ``lock_line_o`` name the line held. What the D-cache must do with them when
+snoops are built: a snoop (invalidate, clean, clean-and-invalidate) of that line waits until
+``lock_valid_o`` falls (at most the compare-and-set's read, a miss and its write), so that no
+other agent's write comes between the compare and the write; an eviction needs nothing (it is
+handled above). Until then the update is atomic against this hart's stores, AMOs and SCs,
+not against other agents.
+
+Timing at 2.5 ns: the refusal compares each pipe's AG address (53 bits) with the locked
+doubleword, about 0.4 ns after the LSU's address; the request multiplexer adds a 2-to-1 select
+on the last pipe's request (0.1 ns). The DC2 compare of 64 bits and the slot decision follow
+the D-cache's DC2 correction (about 0.7 ns) with about 0.5 ns and end in registers.
 
 What is built and what is not
 -----------------------------
@@ -417,12 +502,15 @@ Data side as built
 
 Not built or not integrated:
 
-* Hardware A/D update at the top level: the CSR file drives ``adue = 0`` (no ``menvcfg.ADUE``,
-  Spike's default), and ``elm_dcache_ptw`` answers a compare-and-set with ``err = 1``. The
-  walkers' compare-and-set path is checked only by the unit testbench.
-* SFENCE.VMA at the top level always invalidates every translation: its rs1 and rs2 values do
-  not reach commit (the instruction completes at dispatch). The by-address and by-ASID forms
-  are built in the unit.
+* The A/D update is atomic against this hart's accesses only: the D-cache's snoops are not
+  built, and when they are they must wait for the walker port's lock (above).
+* The LSU's head sequencer does not export its pipe hold: ``hold_i`` of the walker port is
+  only the FENCE.I level of commit, so a walker lookup (and a compare-and-set of a PTE that an
+  AMO at the head is updating) can come between the passes of an LR, SC or AMO.
+* No injection hook for the L2 TLB (its parity event goes to the safety unit's error port
+  ``ErrPortL2tlb`` as a corrected event, source ``SrcL2tlb``).
+* Top-level tests run Spike with ``--isa=rv64gc`` (the runner has one ISA string), so the
+  hardware A/D update cannot be compared with Spike instruction by instruction there.
 * The lookup's ``kill`` is unused on the data side (the LSU looks up only live first passes).
 * Parity on the micro-TLBs and the walk cache (only the L2 TLB RAM has parity), Svnapot and
   Svpbmt (their bits fault), the hypervisor extension, PMP granularity above 4 bytes,
@@ -430,6 +518,8 @@ Not built or not integrated:
 * Fetch checks PMP on the whole 16-byte block: a region boundary inside a fetch block faults
   the whole block (Spike checks each instruction). The SFENCE.VMA of one ASID clears every
   non-global L2 TLB entry.
+* The walker port's refusal compare sits in AG after the LSU's address and its combinational
+  data micro-TLB lookup (see "Data side as built"), a path that does not meet 2.5 ns today.
 * A store whose completion is deferred by an ordering-violation mark reports its physical
   address on the retire trace (the store queue keeps the PA only); a wrong trace address, not
   a wrong access.

@@ -382,6 +382,16 @@ module tb_elm_core #(
     return r;
   endfunction
 
+  // Hardware A/D updates (the walker port's compare-and-set writes) are implicit stores: the
+  // shadow image takes each one in the cycle the D-cache performs it, before the access that
+  // needed it retires.
+  always @(posedge clk) begin
+    if (mem_sb != null && rst_n && u_dut.u_dcache_ptw.ad_write) begin
+      mem_sb.shadow.write64(64'(u_dut.u_dcache_ptw.ad_write_pa), u_dut.u_dcache_ptw.ad_write_data,
+                            8'hFF);
+    end
+  end
+
   // Translation context of the memory scoreboard. The trace follows retirement by one cycle
   // and a CSR write (or a trap or xRET) takes effect at the edge that ends its retire cycle, so
   // the CSR state sampled one edge earlier is the one the instructions on the trace executed

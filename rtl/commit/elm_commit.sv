@@ -37,6 +37,7 @@ module elm_commit
     // ---- CSR access (ALU 0, instruction at the ROB head) ----------------------------------------
     input  csr_req_t                           csr_req_i,        // access
     output csr_rsp_t                           csr_rsp_o,        // old value, illegal (same cycle)
+    input  sfence_ops_t                        sfence_ops_i,     // SFENCE.VMA rs1, rs2 values
     // ---- Safety unit ----------------------------------------------------------------------------
     output csr_req_t                           safe_csr_req_o,   // access in 0x7C0-0x7FF
     input  csr_rsp_t                           safe_csr_rsp_i,   // its answer (same cycle)
@@ -524,13 +525,33 @@ module elm_commit
   // finds the fault of the walk its first pass started.
   assign mmu_flush_o     = mmu_flush_q;
 
-  // SFENCE.VMA: its rs1 and rs2 values do not reach commit (the instruction completes at
-  // dispatch), so every SFENCE.VMA invalidates all translations, a superset of what each of its
-  // forms requires. It comes with the flush, before the next instruction is fetched; the store
-  // queue has drained (the head waited for sq_drained_i).
+  // SFENCE.VMA: ALU 0 executes it at the head and hands its rs1 (virtual address) and rs2 (ASID)
+  // values next to the CSR path; they are kept until it retires, when the register numbers of the
+  // instruction tell which forms apply (x0 or not). The fence comes with the flush, before the
+  // next instruction is fetched; the store queue has drained (the head waited for sq_drained_i).
+  xlen_t        sf_vaddr_q;
+  logic  [15:0] sf_asid_q;
+  logic         sf_rs1_nz_q;
+  logic         sf_rs2_nz_q;
+
+  always_ff @(posedge clk_i) begin : sfence_operand_regs
+    if (sfence_ops_i.valid && !flush_q) begin
+      sf_vaddr_q <= sfence_ops_i.vaddr;
+      sf_asid_q  <= sfence_ops_i.asid;
+    end
+    if (event_sel == EvSfence) begin
+      sf_rs1_nz_q <= (slot[0].payload.insn[19:15] != 5'd0);
+      sf_rs2_nz_q <= (slot[0].payload.insn[24:20] != 5'd0);
+    end
+  end
+
   always_comb begin : sfence_out
-    sfence_o       = '0;
-    sfence_o.valid = sfence_q;
+    sfence_o        = '0;
+    sfence_o.valid  = sfence_q;
+    sfence_o.rs1_nz = sf_rs1_nz_q;
+    sfence_o.rs2_nz = sf_rs2_nz_q;
+    sfence_o.vaddr  = sf_vaddr_q;
+    sfence_o.asid   = sf_asid_q;
   end
 
   // ---------------------------------------------------------------------------------------------

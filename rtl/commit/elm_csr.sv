@@ -268,6 +268,8 @@ module elm_csr
   xlen_t           pmp_rdata;  // its value
   pmp_csr_t        pmp;  // PMP registers
   logic            is_safety;  // custom machine read/write window 0x7C0-0x7FF (safety unit)
+  logic            envcfg_hit;  // menvcfg (below, with the MMU controls)
+  xlen_t           envcfg_rdata;  // its value
 
   assign addr = csr_req_i.addr;
   assign is_counter = (addr[11:5] == 7'b1100_000);
@@ -309,8 +311,9 @@ module elm_csr
       CsrMconfigptr: rdata = '0;
       default: begin
         // Counters (elm_csr_counters), PMP registers (elm_csr_pmp), the safety unit's window.
-        exists = cnt_hit || pmp_hit || is_safety;
+        exists = cnt_hit || pmp_hit || is_safety || envcfg_hit;
         rdata  = is_safety ? safe_rsp_i.rdata : (pmp_hit ? pmp_rdata : cnt_rdata);
+        if (envcfg_hit) rdata = envcfg_rdata;
       end
     endcase
   end
@@ -635,8 +638,36 @@ module elm_csr
   assign mepc_o        = mepc_q;
   assign sepc_o        = sepc_q;
 
-  // Translation and protection levels. Hardware A/D update is off (menvcfg.ADUE is not
-  // implemented): a leaf with A = 0, or D = 0 for a store, gives a page fault (Svade).
+  // menvcfg (M mode): FIOM and ADUE are writable, the fields of extensions not implemented
+  // (Zicbom, Zicboz, Svpbmt, Sstc, Smcdeleg, pointer masking) read zero. ADUE = 1 turns on the
+  // hardware A/D update (Svadu); ADUE = 0, the reset value, gives a page fault when a leaf has
+  // A = 0, or D = 0 for a store (Svade).
+  localparam logic [11:0] CsrMenvcfg = 12'h30A;
+  localparam int unsigned EnvcfgFiom = 0;  // fence of I/O implies memory (U mode)
+  localparam int unsigned EnvcfgAdue = 61;  // hardware A/D update enable
+
+  logic envcfg_fiom_q;
+  logic envcfg_adue_q;
+
+  assign envcfg_hit = (addr == CsrMenvcfg);
+
+  always_comb begin : envcfg_read
+    envcfg_rdata             = '0;
+    envcfg_rdata[EnvcfgFiom] = envcfg_fiom_q;
+    envcfg_rdata[EnvcfgAdue] = envcfg_adue_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : envcfg_regs
+    if (!rst_ni) begin
+      envcfg_fiom_q <= 1'b0;
+      envcfg_adue_q <= 1'b0;
+    end else if (csr_we && envcfg_hit) begin
+      envcfg_fiom_q <= wval[EnvcfgFiom];
+      envcfg_adue_q <= wval[EnvcfgAdue];
+    end
+  end
+
+  // Translation and protection levels.
   always_comb begin : mmu_ctrl
     mmu_ctrl_o          = '0;
     mmu_ctrl_o.priv     = priv_q;
@@ -647,7 +678,7 @@ module elm_csr
     mmu_ctrl_o.mpp      = mstatus_q.mpp;
     mmu_ctrl_o.sum      = mstatus_q.sum;
     mmu_ctrl_o.mxr      = mstatus_q.mxr;
-    mmu_ctrl_o.adue     = 1'b0;
+    mmu_ctrl_o.adue     = envcfg_adue_q;
     mmu_ctrl_o.pmp      = pmp;
   end
 

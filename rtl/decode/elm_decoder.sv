@@ -395,8 +395,12 @@ module elm_decoder
             end else if (insn == InsnWfi) begin
               dec.sys_op = SysWfi;
             end else if (funct7 == F7SfenceVma && rd == RegZero) begin
-              // Virtual address and ASID operands are renamed for the unit that performs it.
+              // Executed at the ROB head by ALU 0 on the CSR path, which hands the virtual
+              // address (rs1) and ASID (rs2) values to commit; commit performs the fence.
               dec.sys_op   = SysSfence;
+              dec.iq       = IqInt;
+              dec.fu       = FuCsr;
+              dec.at_head  = 1'b1;
               dec.rs1_type = RegInt;
               dec.rs2_type = RegInt;
             end else begin

@@ -17,25 +17,26 @@ module elm_exec
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
-    input  logic                          clk_i,          // clock
-    input  logic                          rst_ni,         // asynchronous reset, active low
+    input  logic                           clk_i,          // clock
+    input  logic                           rst_ni,         // asynchronous reset, active low
     // ---- Issue ----------------------------------------------------------------------------
-    input  issue_t     [Cfg.num_alus-1:0] alu_issue_i,    // micro-op entering EX per ALU
-    output logic                          div_busy_o,     // no divide may be selected
-    output logic                          div_wb_req_o,   // divider waits for its write slot
+    input  issue_t      [Cfg.num_alus-1:0] alu_issue_i,    // micro-op entering EX per ALU
+    output logic                           div_busy_o,     // no divide may be selected
+    output logic                           div_wb_req_o,   // divider waits for its write slot
     // ---- Results --------------------------------------------------------------------------
-    output prf_write_t [Cfg.num_alus-1:0] int_wr_o,       // register writes (bypass)
-    output wakeup_t    [Cfg.num_alus-1:0] int_wakeup_o,   // multiplier/divider wakeups
-    output complete_t  [Cfg.num_alus-1:0] int_cpl_o,      // completions to the ROB
+    output prf_write_t  [Cfg.num_alus-1:0] int_wr_o,       // register writes (bypass)
+    output wakeup_t     [Cfg.num_alus-1:0] int_wakeup_o,   // multiplier/divider wakeups
+    output complete_t   [Cfg.num_alus-1:0] int_cpl_o,      // completions to the ROB
     // ---- Branch resolution ----------------------------------------------------------------
-    output br_update_t                    br_update_o,    // resolution broadcast
-    output redirect_t                     br_redirect_o,  // front-end redirect
-    output bp_update_t                    bp_update_o,    // predictor training
+    output br_update_t                     br_update_o,    // resolution broadcast
+    output redirect_t                      br_redirect_o,  // front-end redirect
+    output bp_update_t                     bp_update_o,    // predictor training
     // ---- CSR file -------------------------------------------------------------------------
-    output csr_req_t                      csr_req_o,      // CSR access (EX of ALU 0)
-    input  csr_rsp_t                      csr_rsp_i,      // same-cycle answer
+    output csr_req_t                       csr_req_o,      // CSR access (EX of ALU 0)
+    input  csr_rsp_t                       csr_rsp_i,      // same-cycle answer
+    output sfence_ops_t                    sfence_ops_o,   // SFENCE.VMA operands (EX of ALU 0)
     // ---- Flush ----------------------------------------------------------------------------
-    input  logic                          flush_i         // drop every micro-op
+    input  logic                           flush_i         // drop every micro-op
 );
 
   // ---------------------------------------------------------------------------------------
@@ -110,14 +111,25 @@ module elm_exec
   assign br_valid  = ex_live[0] && (ex0_uop.fu == FuBranch);
   assign csr_valid = ex_live[0] && (ex0_uop.fu == FuCsr);
 
+  // SFENCE.VMA uses the CSR path for its operands only: no CSR access (valid = 0).
+  logic sfence_op;
+  assign sfence_op = (ex0_uop.sys_op == SysSfence);
+
   always_comb begin : csr_request
     csr_req_o       = '0;
-    csr_req_o.valid = csr_valid;
+    csr_req_o.valid = csr_valid && !sfence_op;
     csr_req_o.op    = ex0_uop.csr_op;
     csr_req_o.addr  = ex0_uop.insn[31:20];
     csr_req_o.wdata = ex0_uop.csr_imm ? XLen'(ex0_uop.rs1) : alu_issue_i[0].rs1_data;
     csr_req_o.read  = (ex0_uop.csr_op != CsrRw) || (ex0_uop.rd_type != RegNone);
     csr_req_o.write = (ex0_uop.csr_op == CsrRw) || (ex0_uop.rs1 != '0);
+  end
+
+  always_comb begin : sfence_operands
+    sfence_ops_o       = '0;
+    sfence_ops_o.valid = csr_valid && sfence_op;
+    sfence_ops_o.vaddr = alu_issue_i[0].rs1_data;
+    sfence_ops_o.asid  = alu_issue_i[0].rs2_data[15:0];
   end
 
   always_comb begin : ex_results
@@ -267,7 +279,7 @@ module elm_exec
       cpl_d[p].valid    = ex_live[p] && ex_single[p];
       cpl_d[p].rob_idx  = alu_issue_i[p].uop.rob_idx;
       cpl_d[p].wdata    = ex_res[p];
-      if (p == 0 && ex0_uop.fu == FuCsr && csr_rsp_i.illegal) begin
+      if (p == 0 && ex0_uop.fu == FuCsr && !sfence_op && csr_rsp_i.illegal) begin
         cpl_d[p].exc_valid = 1'b1;
         cpl_d[p].exc_cause = ExcIllegalInsn;
         cpl_d[p].tval      = XLen'(ex0_uop.insn);

@@ -2,10 +2,11 @@
 //
 // Function: takes an accepted miss request, waits for the L2 TLB probe started with it, and
 //   either refills from a usable L2 hit or walks: start level and table from the walk cache or
-//   satp, then per level PMA and PMP check of the PTE address (registered), PTE read through
-//   the walker port, decode (faults, pointers into the walk cache, leaf permission and
-//   alignment), A/D update by compare-and-set (A may be set speculatively, D only for nonspec
-//   stores; a failed compare re-reads the PTE), L2 TLB fill and refill of the micro-TLB.
+//   satp, then per level PMA and PMP check of the PTE address (read, and write for the A/D
+//   update; registered), PTE read through the walker port, decode (faults, pointers into the
+//   walk cache, leaf permission and alignment), A/D update by compare-and-set (A may be set
+//   speculatively, D only for nonspec stores; a failed compare re-reads the PTE; a PTE that
+//   PMP does not let S mode write gives an access fault), L2 TLB fill and micro-TLB refill.
 //   stale_i (SFENCE.VMA) marks the walk: an access already sent completes, then the walk
 //   answers RefillRetry and writes nothing.
 // Latency: L2 hit: refill 6 cycles after acceptance; walk: 4 + per level (2 + D-cache latency).
@@ -133,6 +134,8 @@ module elm_mmu_walker
   // ---------------------------------------------------------------------------------------------
   pa_t  pte_pa;
   logic pmp_ok;
+  logic pmp_wr_ok;  // the PTE may be written (A/D update)
+  logic pmp_wr_ok_q;
   logic pma_ok;
 
   assign pte_pa = {table_q, vpn_part(req_q.vpn, level_q), 3'b000};
@@ -147,6 +150,19 @@ module elm_mmu_walker
       .access_i (AccLoad),
       .priv_i   (PrivS),
       .allowed_o(pmp_ok)
+  );
+
+  // The A/D update writes the PTE: an S-mode store of 8 bytes, checked with the read and
+  // registered, so that the decode cycle only reads a flop.
+  elm_pmp #(
+      .Cfg(Cfg)
+  ) u_pmp_wr (
+      .pmp_i    (ctrl_i.pmp),
+      .addr_i   (pte_pa),
+      .size_i   (3'd3),
+      .access_i (AccStore),
+      .priv_i   (PrivS),
+      .allowed_o(pmp_wr_ok)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -295,6 +311,11 @@ module elm_mmu_walker
           result_d = RefillFault;
           cause_d  = page_fault_cause(req_q.access);
           state_d  = WkRespond;
+        end else if ((need_a || (need_d && req_q.nonspec)) && !pmp_wr_ok_q) begin
+          // The A/D update would write a PTE that PMP does not let S mode write.
+          result_d = RefillFault;
+          cause_d  = access_fault_cause(req_q.access);
+          state_d  = WkRespond;
         end else if (need_a || (need_d && req_q.nonspec)) begin
           // A may be set for a speculative access; D only for a store at the ROB head.
           set_d_d = need_d && req_q.nonspec;
@@ -374,6 +395,7 @@ module elm_mmu_walker
       l2_level_q <= probe_entry_i.level;
       l2_way_q   <= probe_way_i;
     end
+    if (state_q == WkCheck) pmp_wr_ok_q <= pmp_wr_ok;
     level_q <= level_d;
     table_q <= table_d;
     g_acc_q <= g_acc_d;

@@ -478,6 +478,13 @@ package elm_pkg;
     logic  illegal;  // no such CSR, no privilege, or write to a read-only CSR
   } csr_rsp_t;
 
+  // SFENCE.VMA operands from ALU 0 (at the ROB head) to commit, in the cycle it executes.
+  typedef struct packed {
+    logic        valid;
+    xlen_t       vaddr;  // rs1 value: virtual address
+    logic [15:0] asid;   // rs2 value, bits 15:0: ASID
+  } sfence_ops_t;
+
   // ---------------------------------------------------------------------------------------------
   // Front end to L1 instruction cache
   // ---------------------------------------------------------------------------------------------

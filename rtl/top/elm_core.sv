@@ -72,7 +72,8 @@ module elm_core
   // Array error ports of the safety unit.
   localparam int unsigned ErrPortIcache = 0;  // I-cache tag and data parity
   localparam int unsigned ErrPortDcache = 1;  // D-cache tag parity and data SECDED
-  localparam int unsigned NumErrPorts = 2;
+  localparam int unsigned ErrPortL2tlb = 2;  // L2 TLB parity (recovered by re-walk)
+  localparam int unsigned NumErrPorts = 3;
 
   // Injection array IDs with a hook (elm_safety_pkg source IDs 0..15).
   localparam int unsigned InjIcTag = 32'(elm_safety_pkg::SrcIcTag);
@@ -122,6 +123,8 @@ module elm_core
   elm_mmu_pkg::sfence_req_t                       sfence;
   array_err_t                                     mmu_err;
   logic                                           mmu_busy;
+  logic                                           ptw_lock_valid;  // A/D update holds a line
+  elm_mem_pkg::paddr_t                            ptw_lock_line;
 
   // Front end -> decode -> rename
   logic                                           fetch_valid;
@@ -193,8 +196,10 @@ module elm_core
   logic                                           dc_clean;  // FENCE.I waits at the head
   logic                                           dc_clean_req;  // LSU: write back dirty lines
   logic                                           dc_clean_done;  // D-cache: no dirty line left
+  logic                                           dcp_clean_req;  // walker port: sweep may start
   csr_req_t                                       csr_req;
   csr_rsp_t                                       csr_rsp;
+  sfence_ops_t                                    sfence_ops;  // SFENCE.VMA rs1, rs2 values
   rm_e                                            frm;
   logic                                           fp_enabled;
   logic                                           bus_err_irq;
@@ -369,6 +374,7 @@ module elm_core
       .br_redirect_o(br_redirect),
       .bp_update_o  (bp_update),
       .csr_req_o    (csr_req),
+      .sfence_ops_o (sfence_ops),
       .csr_rsp_i    (csr_rsp),
       .flush_i      (flush),
       .div_busy_o   (div_busy),
@@ -433,18 +439,23 @@ module elm_core
   elm_dcache_ptw #(
       .Cfg(Cfg)
   ) u_dcache_ptw (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_core_n),
-      .ptw_req_i  (ptw_req),
-      .ptw_ready_o(ptw_ready),
-      .ptw_rsp_o  (ptw_rsp),
-      .lsu_req_i  (dc_req),
-      .lsu_kill_i (dc_kill),
-      .lsu_rsp_o  (dc_rsp),
-      .dc_req_o   (dcp_req),
-      .dc_kill_o  (dcp_kill),
-      .dc_rsp_i   (dcp_rsp),
-      .dc_status_i(dc_status)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .ptw_req_i   (ptw_req),
+      .ptw_ready_o (ptw_ready),
+      .ptw_rsp_o   (ptw_rsp),
+      .hold_i      (dc_clean),
+      .clean_req_i (dc_clean_req),
+      .clean_req_o (dcp_clean_req),
+      .lock_valid_o(ptw_lock_valid),
+      .lock_line_o (ptw_lock_line),
+      .lsu_req_i   (dc_req),
+      .lsu_kill_i  (dc_kill),
+      .lsu_rsp_o   (dc_rsp),
+      .dc_req_o    (dcp_req),
+      .dc_kill_o   (dcp_kill),
+      .dc_rsp_i    (dcp_rsp),
+      .dc_status_i (dc_status)
   );
 
   elm_dcache #(
@@ -460,7 +471,7 @@ module elm_core
       .dc_kill_i       (dcp_kill),
       .dc_rsp_o        (dcp_rsp),
       .dc_status_o     (dc_status),
-      .clean_req_i     (dc_clean_req),
+      .clean_req_i     (dcp_clean_req),
       .clean_done_o    (dc_clean_done),
       .dev_req_i       (dev_req),
       .dev_ready_o     (dev_ready),
@@ -495,6 +506,7 @@ module elm_core
       .fpu_res_i      (fpu_res),
       .br_update_i    (br_update),
       .csr_req_i      (csr_req),
+      .sfence_ops_i   (sfence_ops),
       .csr_rsp_o      (csr_rsp),
       .safe_csr_req_o (safe_csr_req),
       .safe_csr_rsp_i (safe_csr_rsp),
@@ -594,10 +606,11 @@ module elm_core
 
   // The requesters retry a micro-TLB miss without watching the miss-slot levels (the I-cache
   // answers hit = 0 and is asked again; the LSU refetches from the ROB head); busy is for
-  // the safety unit's quiescence check. The L2 TLB parity event has no safety-unit port yet.
+  // the safety unit's quiescence check. The line held by a walker's A/D update is for the
+  // D-cache's snoop logic, which is not built yet (doc/units/mmu.rst).
   /* verilator lint_off UNUSEDSIGNAL */  // doc/known_issues.rst
   logic unused_mmu_status;
-  assign unused_mmu_status = ^{itlb_status, dtlb_status, mmu_busy, mmu_err};
+  assign unused_mmu_status = ^{itlb_status, dtlb_status, mmu_busy, ptw_lock_valid, ptw_lock_line};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin : error_ports
@@ -610,6 +623,10 @@ module elm_core
     arr_err[ErrPortDcache].src         = elm_safety_pkg::SrcDcData;
     arr_err[ErrPortDcache].uncontained = 1'b0;
     arr_err[ErrPortDcache].trap        = 1'b0;
+    arr_err[ErrPortL2tlb].err          = mmu_err;
+    arr_err[ErrPortL2tlb].src          = elm_safety_pkg::SrcL2tlb;
+    arr_err[ErrPortL2tlb].uncontained  = 1'b0;
+    arr_err[ErrPortL2tlb].trap         = 1'b0;
   end
 
   // Injection hooks of the I-cache: one arm per array, the bit fields shared (the unit copies

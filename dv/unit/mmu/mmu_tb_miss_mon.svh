@@ -109,7 +109,7 @@ class mmu_tb_miss_mon;
       n_skipped++;
       return;
     end
-    m = model.walk(r.vpn, r.root_ppn, r.access, r.priv, r.sum, r.mxr, r.adue, c.pmp);
+    m = model.walk(r.vpn, r.root_ppn, r.access, r.priv, r.sum, r.mxr, r.adue, c.pmp, r.nonspec);
     // With hardware update off, an L2 TLB entry (A set) of a store whose PTE has D clear may be
     // refilled with D clear: the micro-TLB then answers the page fault itself.
     if (m.fault && m.reason == RsnNoAdue && m.leaf[PteA] && rf.result == RefillFill && !e.d) begin

@@ -55,9 +55,11 @@ class mmu_tb_model;
     return r;
   endfunction
 
-  // Page-table walk of one VPN (implicit S-mode 8-byte loads of main memory for the PTEs).
+  // Page-table walk of one VPN (implicit S-mode 8-byte loads of main memory for the PTEs). With
+  // hardware update the A/D write of the leaf is an implicit S-mode 8-byte store: PMP must allow
+  // it (A for any access, D only for a store at the ROB head, nonspec).
   function xlat_t walk(vpn_t vpn, ppn_t root, tlb_access_e acc, priv_e priv, bit sum, bit mxr,
-                       bit adue, pmp_csr_t pmp);
+                       bit adue, pmp_csr_t pmp, bit nonspec = 1'b0);
     xlat_t r = none();
     u64    a = u64'(root) << 12;
     int    i = 2;
@@ -95,6 +97,11 @@ class mmu_tb_model;
     if ((!p[PteA] || (acc == AccStore && !p[PteD])) && !adue) begin
       return fail(r, RsnNoAdue, 1'b0, acc);
     end
+    if (adue && (!p[PteA] || (acc == AccStore && !p[PteD] && nonspec)) && !mmu_tb_pmp::allows(
+            pmp, pa, 8, AccStore, PrivS
+        )) begin
+      return fail(r, RsnPtePmp, 1'b1, acc);
+    end
     r.walk_fault = 1'b0;
     return r;
   endfunction
@@ -104,7 +111,7 @@ class mmu_tb_model;
   endfunction
 
   // Outcome of one access of 2^size bytes at va (naturally aligned) under the control state.
-  function xlat_t lookup(u64 va, tlb_access_e acc, int size, mmu_ctrl_t c);
+  function xlat_t lookup(u64 va, tlb_access_e acc, int size, mmu_ctrl_t c, bit nonspec = 1'b0);
     xlat_t r;
     priv_e eff = eff_priv(c, acc);
     int    nbytes = 1 << size;
@@ -122,7 +129,7 @@ class mmu_tb_model;
       r.walk_fault = 1'b1;
       return fail(r, RsnNonCanon, 1'b0, acc);
     end
-    r = walk(vpn_t'(va >> 12), c.root_ppn, acc, eff, c.sum, c.mxr, c.adue, c.pmp);
+    r = walk(vpn_t'(va >> 12), c.root_ppn, acc, eff, c.sum, c.mxr, c.adue, c.pmp, nonspec);
     if (r.fault) return r;
     mask = level_bytes(r.level) - 1;
     r.pa = ((u64'(r.leaf[53:10]) << 12) & ~mask) | (va & mask);

@@ -188,7 +188,7 @@ class mmu_tb_port;
 
   function void check_rsp(longint cycle, tlb_lookup_rsp_t rsp, mmu_ctrl_t c);
     acc_t a = pool[prev];
-    xlat_t e = model.lookup(a.va, a.acc, a.size, c);
+    xlat_t e = model.lookup(a.va, a.acc, a.size, c, a.nonspec);
     bit final_only = !e.translated || e.reason == RsnNonCanon;
     string what = $sformatf("cyc %0d %s", cycle, acc_str(a, ctrl));
     string exp = e.fault ? $sformatf(

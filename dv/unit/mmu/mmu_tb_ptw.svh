@@ -139,7 +139,7 @@ class mmu_tb_ptw;
         walk_req_t r = mons[s].out[k];
         xlat_t     m;
         if (!r.valid || !r.adue) continue;
-        m = model.walk(r.vpn, r.root_ppn, r.access, r.priv, r.sum, r.mxr, 1'b1, c.pmp);
+        m = model.walk(r.vpn, r.root_ppn, r.access, r.priv, r.sum, r.mxr, 1'b1, c.pmp, r.nonspec);
         if (m.fault || m.leaf_addr != u64'(req.pa)) continue;
         if (d_set && !(r.access == AccStore && r.nonspec)) continue;
         found = 1'b1;
