@@ -32,6 +32,17 @@ Features not built yet
 - MMU: hardware A/D update is off (no ``menvcfg.ADUE``): a leaf with A = 0, or D = 0 for a
   store, page-faults, as Spike's default model does. SFENCE.VMA always flushes every
   translation (its operands do not reach commit). Fetch PMP is checked per 16-byte block.
+- Write-back bus-error records carry address 0 (the bus interface keeps no write addresses).
+- L2 TLB: its parity event reaches the safety unit, but it has no fault-injection hook.
+- MMU: fetch PMP and fetch permission are checked per 16-byte fetch block, not per
+  instruction: a PMP region boundary inside a block faults the whole block (the I-cache's
+  lookup is the front end's).
+- MMU: the hardware A/D update (``menvcfg.ADUE`` = 1) is atomic against this hart's accesses
+  only; the D-cache's snoops, when built, must hold a snoop of the walker port's locked line.
+- MMU: the LSU's head sequencer does not tell the walker port that it holds the pipes, so a
+  walker lookup or A/D update can fall between the passes of an AMO, LR or SC at the head.
+- MMU: an SFENCE.VMA with rs2 = ASID clears every non-global L2 TLB entry (ASIDs live in the
+  RAM only), more than the specification requires.
 - Misaligned loads and stores are not translated: under Sv39 a misaligned access uses its
   virtual address, and the second pass of a crossing access the first address plus 8.
 - Misaligned accesses that cross a doubleword are performed one at a time at the ROB head;
@@ -82,6 +93,21 @@ Tests that fail
   address, with ``{write, port, id}`` in the syndrome) and drops an event whose source's
   pending register is full (now merged into the waiting event and counted in its record). The
   model needs those two changes (``doc/units/safety.rst``, "Source IDs and severities" and "Records").
+- ``sv39_svadu`` (both): the test runner runs Spike with one ISA string, ``rv64gc``, without
+  ``_svadu``, so Spike keeps ``menvcfg.ADUE`` = 0 and takes the page faults that the core's
+  hardware update avoids; the traces differ from the ``menvcfg`` read on. The same program's
+  own checks pass on Spike with ``--isa=rv64gc_svadu`` (run by hand) and run on the core as
+  ``sv39_svadu_self``.
+
+- ``fault_lost_read``, ``fault_late_read`` (both), ``fault_lost_walk`` (Application): the
+  dropped read becomes a precise load access fault 8 to 25 cycles after the programmed
+  256-cycle bus response timeout expires, but the program reads the trap cycle in its C trap
+  hook, after a cold I-cache fetch of the handler (150 to 240 cycles under random AXI
+  timing), and its window of timeout + 128 cycles is exceeded. The test's measurement is at
+  fault, not the core; it stays listed until the program measures the trap itself.
+- ``fault_lost_walk`` (Management): a speculative walk of a younger load reads the page-table
+  line first (critical word first at another address of the line), and the testbench drops
+  only a read of the exact address, so no read is dropped and no fault is raised.
 
 Targets not met or not measured
 -------------------------------
