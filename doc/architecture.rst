@@ -191,6 +191,19 @@ Exceptions, interrupts and flushes
   ``csr_req``/``csr_rsp`` in the EX cycle and every CSR write is followed by a flush and
   refetch of the next instruction, so younger instructions see the new state.
 
+Coherence (snoop channel)
+  The inclusive cluster L2 snoops the D-cache (``snoop_req_t``/``snoop_rsp_t``, one snoop at a
+  time, one response per request, in order; ``doc/integration.rst``). A snoop is ordered at one
+  cycle of the D-cache (its ordering point, ``doc/units/dcache.rst``): lookups before it see the
+  old line, lookups after it miss. From its acceptance to its response the D-cache replays
+  every write into the line and every allocation of it; it waits for a refill of the line and
+  for an AMO's read-write window (``amo_window_i`` from the LSU) to close, answers a line in the
+  write-back buffer after that write-back's B, and writes dirty data back before its response.
+  At the ordering point of an invalidating snoop the D-cache drives ``snoop_inv_o``
+  (``elm_mem_pkg::dc_snoop_inv_t``) for one cycle: it clears the LR reservation of that line,
+  and the LSU searches its load queue for loads of the line that returned data while an older
+  load of the same line has not (load-load ordering, ``doc/units/lsu.rst``).
+
 Retirement
   Up to ``retire_width`` completed micro-ops retire per cycle, at most one store (or SC/AMO),
   stopping at the first incomplete or excepting entry. Commit sends ``retire_map`` to rename

@@ -15,7 +15,7 @@ What is built
 The top level ``elm_core`` has its final ports. The bus interface unit (``rtl/biu``) is built
 and checked on its own: Verilator ``-Wall`` lint, slang and Yosys elaboration in both
 configurations, and a random smoke test that is not part of the repository. The other units
-are built and wired into ``elm_core``; the snoop channel is not built yet. The safety unit
+are built and wired into ``elm_core``, the snoop channel included. The safety unit
 (``rtl/safety``, ``doc/units/safety.rst``) drives the fault outputs and the safe-state grant,
 programs the bus interface's response timers (off after reset) and runs the commit watchdog on
 ``clk_ref_i``. ``doc/known_issues.rst`` carries the current list of what is missing.
@@ -156,7 +156,31 @@ bits ignored). The core sends exactly one response per accepted request, in requ
 SLVERR/DECERR; the line is then dropped), ``hit`` and ``dirty``. Dirty data leaves the core as
 an ordinary AXI4 write-back on the master; the snoop response for that line is sent only after
 the write-back's B response, so the L2 owns the data before it sees the response. Invalidate
-discards dirty data (the L2 holds the copy).
+discards dirty data (the L2 holds the copy) and answers ``dirty`` = 1.
+
+Protocol rules the L2 can rely on (the design is in ``doc/units/dcache.rst``, "Snoops"):
+
+* One snoop is served at a time: ``req_ready`` is low from the acceptance of a request until its
+  response has been taken. The L2 may hold ``req_valid`` with the next request meanwhile.
+* Latency: 5 cycles from the request handshake to ``rsp_valid`` for a line that needs no
+  write-back, at most 9 under any load traffic; a dirty line adds its write-back up to the B
+  response; a refill of the same line in flight, an AMO's read-write window or a FENCE.I clean
+  sweep delays the snoop until it ends.
+* Ordering with the core's own transactions on the same line: a write-back of the line already
+  in flight (an eviction) is completed first and answers the snoop (``hit`` = ``dirty`` = 1, its
+  error in ``resp``); a refill of the line in flight is completed first, then the snoop acts on
+  the refilled line; no new refill of the line is issued while the snoop is open. The L2 must
+  therefore serve the core's refills and write-backs while a snoop to the same line is open
+  (it must not wait for the snoop response to answer them). Device accesses are never cached
+  and never involve a snoop.
+* A write-back that arrives for a line the L2 is invalidating is the line's newest data and
+  arrives before the response.
+* ``hit`` = 0 means no copy and no write-back in flight for the line; clean lines leave the
+  L1 silently, so the L2 may snoop lines the core no longer holds.
+* Reset: ``req_ready`` and ``rsp_valid`` are low while ``rst_ni`` is asserted; a snoop open at
+  reset gets no response, and the L2 must drop it (the L1 is empty after reset).
+* Safe state: snoops are served; one that needs a write-back waits while the bus interface
+  grants no new transaction (safe-state quiesce) and is answered after the release.
 
 Interrupts and time
 -------------------

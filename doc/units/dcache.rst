@@ -12,16 +12,26 @@ tagged, with one lookup port per address pipe, Cfg.mshr_entries miss status hold
 Files
 -----
 
-=================================  ======================================================
-File                               Content
-=================================  ======================================================
-``rtl/dcache/elm_dcache.sv``       top: arrays, per-pipe lookup (AG/DC1/DC2), drain write
-                                   (DC3), pseudo-LRU, valid/dirty/poison bits, err_o
-``rtl/dcache/elm_dcache_mshr.sv``  MSHR file and the refill AXI port
-``rtl/dcache/elm_dcache_wbb.sv``   write-back buffer and the write-back AXI port
-``rtl/dcache/elm_dcache_dev.sv``   device AXI port (one single-beat access at a time)
-``rtl/dcache/dcache.f``            file list
-=================================  ======================================================
+==================================  =====================================================
+File                                Content
+==================================  =====================================================
+``rtl/dcache/elm_dcache.sv``        top: valid/dirty/poison/pseudo-LRU bits, LR/SC
+                                    reservation, line-readout and write-back-buffer
+                                    reservation arbiters, error-event arbiter, err_o
+``rtl/dcache/elm_dcache_tag.sv``    tag macros, their port arbitration, tag injection
+``rtl/dcache/elm_dcache_data.sv``   data macros, their port arbitration, refill encoders,
+                                    line readout, data injection
+``rtl/dcache/elm_dcache_dc1.sv``    one pipe: AG-to-DC1 register, tag and MSHR compare,
+                                    way select, victim choice
+``rtl/dcache/elm_dcache_dc2.sv``    all pipes: DC2 correction, responses, miss handling,
+                                    error containment and events, drain merge, DC3
+``rtl/dcache/elm_dcache_clean.sv``  FENCE.I clean sweep
+``rtl/dcache/elm_dcache_snoop.sv``  snoop channel
+``rtl/dcache/elm_dcache_mshr.sv``   MSHR file and the refill AXI port
+``rtl/dcache/elm_dcache_wbb.sv``    write-back buffer and the write-back AXI port
+``rtl/dcache/elm_dcache_dev.sv``    device AXI port (one single-beat access at a time)
+``rtl/dcache/dcache.f``             file list
+==================================  =====================================================
 
 Organization per configuration
 ------------------------------
@@ -58,20 +68,26 @@ Lookup pipeline (per pipe)
 --------------------------
 
 =====  ==============================================================================
-Stage  Work
+Stage  Work and path at 2.5 ns
 =====  ==============================================================================
 AG     ``dc_req_i[p]``: bank and way port arbitration; tag read of all ways from the
        pipe's copy; data read of bank PA[5:3] in all ways. A port taken by a higher
-       priority user marks the way blocked for this request.
+       priority user marks the way blocked for this request. Path: request from the
+       LSU, about 0.8 ns of arbitration to the macro inputs.
 DC1    tag compare and parity check per way (44-bit compare, 0.22 ns after the clock
        edge plus about 0.5 ns), valid bits, MSHR address compare with the snapshot of
-       refill chunks written, victim choice (invalid way, else pseudo-LRU, skipping ways
-       reserved by MSHRs), then the hit way selects its 72-bit code (one-hot AND-OR),
-       about 1.3 ns in total. Registered: code, hit, way, victim, conflict.
-DC2    SECDED correction of the selected code (about 0.7 ns), ``dc_rsp_o[p]``; miss
-       handling (merge into a matching MSHR or allocate one); pseudo-LRU update; for a
-       store drain, byte merge and SECDED encoding into the DC3 register.
-DC3    store drain write of one (bank, way) macro; dirty bit set.
+       refill chunks written, victim choice (invalid or parity-failed way, else
+       pseudo-LRU, skipping ways reserved by MSHRs or by an open snoop), then the hit
+       way selects its 72-bit code (one-hot AND-OR), about 1.3 ns in total.
+       Registered: code, hit, way, victim, conflict, parity-failed ways.
+DC2    SECDED correction of the selected code (about 0.7 ns) and classification of the
+       error (about 0.3 ns); ``dc_rsp_o[p]``; miss handling (merge into a matching MSHR
+       or allocate one); the event grant (the write-back buffer's event, then pipe 0,
+       then pipe 1: pipe 1's status waits for pipe 0's decoder, about 1.9 ns in all);
+       pseudo-LRU update; invalidation of failed ways; for a store drain, byte merge
+       and SECDED encoding into the DC3 register (about 2.2 ns), for a load with a
+       corrected single-bit error the corrected word into the DC3 register (scrub).
+DC3    drain or scrub write of one (bank, way) macro; dirty bit set (not by a scrub).
 =====  ==============================================================================
 
 Port priority on each data macro: drain write (DC3) > refill beat > victim readout > lookup
@@ -82,8 +98,16 @@ being written and its tag is unknown (a lookup of the completing line itself hit
 whose MSHR, seen in DC1, finished before DC2; and a write (drain, AMO, SC) whose DC1 hit is the
 victim of the allocation made in the previous cycle: its valid bit was still set in the DC1
 compare, and writing it would put the store into a line that has left the cache (a clean victim
-is not written back). Two loads per cycle to different banks (or to the same set and bank)
-never conflict; loads to consecutive words of a stream go to different banks.
+is not written back; DC2 compares the way's valid bit now, which also covers a way dropped for
+an error or by a snoop in the previous cycle). Further ``DcConflict`` cases: the last pipe's
+tag port taken by a snoop in AG; a tag-parity error in the set (the failed ways are dropped);
+an error event that the event port cannot take in this cycle; a double-bit error in a clean
+line (the way is dropped: the replay misses and refetches); a load whose erroneous word was
+rewritten by the DC3 write of this or the previous cycle; a double-bit error in a chunk of a
+line still being refilled; and, while a snoop is open, a write that would hit its line or a
+miss that would allocate its line or its held way. Two loads per cycle to different banks (or
+to the same set and bank) never conflict; loads to consecutive words of a stream go to
+different banks.
 
 Drain pipelining: a drain's word may be written by the drain one or two passes ahead of it
 after it was read; the DC2 merge takes the word from the DC3 register or from the register of
@@ -96,8 +120,10 @@ Responses
 ``dc_rsp_o[p].status`` in DC2: ``DcHit`` (data valid, corrected), ``DcMiss`` (wait for MSHR
 ``mshr_idx``: allocated now, merged, or the MSHR that reserved the chosen victim),
 ``DcNoMshr`` (no MSHR or WBB entry: wait for ``dc_status_o.mshr_avail``) or ``DcConflict``
-(replay at once). A hit through an MSHR (the chunk already refilled, the line not yet valid)
-is a hit for a load; a write (drain, AMO, SC) gets ``DcMiss`` on that MSHR and waits until it
+(replay at once). ``ecc_err`` is set on a ``DcHit`` of a load that read a double-bit error
+in dirty data, or that found no hit in a set where a dirty way was lost through a tag-parity
+error: the LSU makes it a precise hardware-error exception on that load. A hit through an
+MSHR (the chunk already refilled, the line not yet valid) is a hit for a load; a write (drain, AMO, SC) gets ``DcMiss`` on that MSHR and waits until it
 is free, because the last refill beat marks the line clean. ``dc_kill_i[p]`` in DC2 suppresses
 allocation and the drain write.
 
@@ -155,18 +181,68 @@ WBB state     Meaning / transition
 ``WbbResp``   waiting for B; SLVERR/DECERR pulses ``bus_err_irq_o``; then free
 ============  =======================================================================
 
-Protection
-----------
+Protection and containment
+--------------------------
 
-* Data: SECDED (72,64) per word. A single-bit error is corrected on every read (load, drain,
-  write-back) and reported on ``err_o`` (``uncorrectable = 0``, syndrome, physical address);
-  the stored word is not rewritten (scrubbing is not built). A double-bit error is reported
-  with ``uncorrectable = 1``; a load completes with ``ExcHardwareError``. Recovery (refetch of
-  a clean line, containment of dirty data) comes with the safety unit.
-* Tags: even parity over the 44 tag bits. A parity error makes that way miss for the lookup
-  and is reported (``uncorrectable`` when the way is dirty).
-* One ``err_o`` event per cycle: pipe 0, pipe 1, write-back decode, in that order (others of
-  the same cycle are dropped; they recur on the next read).
+Data: SECDED (72,64) per word. Tags: even parity over the 44 tag bits. Valid, dirty and poison
+bits are flops shared by every tag copy, so dropping a way drops it in every copy.
+
+=====================================  ======================================================
+Error found (in DC2 unless said)       Action
+=====================================  ======================================================
+single-bit, load                       corrected data returned; corrected event; the
+                                       corrected word is written back in DC3 (scrub) when no
+                                       drain takes DC3 in that cycle (else a later read does)
+single-bit, drain, AMO write, SC       the corrected word is merged and written (scrubbed)
+double-bit, clean line                 the way is dropped, ``DcConflict``; the replay misses
+                                       and refetches; corrected event (recovered from the
+                                       copy in memory)
+double-bit, dirty line, load           ``DcHit`` with ``ecc_err`` (precise exception on the
+                                       load); uncorrected event; the word stays as stored
+double-bit, dirty line, partial write  merged and written with two check bits inverted
+                                       (weight-2 syndrome): the word stays poisoned and reads
+                                       as a double-bit error; a write of the whole
+                                       doubleword writes good data; uncorrected event
+double-bit, chunk of a refilling line  ``DcConflict`` (no event yet): the replay after the
+                                       refill finds it in a valid line
+tag parity, any way of the set         the failed ways are dropped (valid and dirty cleared),
+                                       ``DcConflict``; corrected event, or uncorrected when a
+                                       failed way was dirty (its data is lost, never written
+                                       back through the bad tag); then a load with no other
+                                       hit gets ``DcHit`` with ``ecc_err`` (the precise
+                                       exception on the load that missed), otherwise the
+                                       event has ``trap`` set (the safety unit requests the
+                                       exception at the ROB head)
+tag parity in the sweep or a snoop     the failed ways are dropped before any write-back;
+                                       event as above, ``trap`` when a dirty way was lost
+double-bit in a write-back (WBB)       the data leaves the core: ``uncontained`` (fatal)
+                                       event; a double-bit word of a beat is reported before
+                                       a single-bit one of the same beat
+=====================================  ======================================================
+
+Error events (``err_o``, ``elm_safety_pkg::err_event_t``, registered): at most one per cycle.
+Order: the write-back buffer's event (it is always taken, so an error in data leaving the core
+is never dropped), then pipe 0, pipe 1, the snoop, the clean sweep. A pipe whose event is not
+taken answers ``DcConflict`` without acting, and its replay reports it (at most two cycles of
+waiting behind the other sources in a cycle, then the replay); the snoop and the sweep repeat
+the step. ``src`` is ``SrcDcTag`` or ``SrcDcData``; the address is the physical word (data) or
+line (tag) of the lookup; the syndrome is the SECDED syndrome, or 0x01 for a tag. The safety
+unit's pending register per port can still drop an event that follows its predecessor within
+its selection time (``doc/units/safety.rst``).
+
+Fault injection (``inj_tag_i``, ``inj_data_i``: ``elm_safety_pkg::inj_req_t``, source IDs 2 and
+3): while ``arm`` is high, the next word written into that array has ``bit0`` (and ``bit1`` with
+``double_flip``) inverted after its check bits are computed, and ``inj_*_fire_o`` is high in
+that cycle. Data: the DC3 word, else the lower word of a refill beat (the critical chunk of a
+refill is its first beat). Tag: the tag written by a refill's last beat, in every copy.
+
+Assertions (at the end of each module): one tag hit per lookup and per snoop compare, one MSHR
+per line, one event grant per cycle, no invalidation without its event, ``ecc_err`` only on a
+``DcHit``, no poisoned scrub, one write-back buffer reservation and one line readout per cycle,
+the write-back buffer's event always taken, the sweep and a snoop never both in their
+line-state phase, no readout in a cycle that writes its way, no write-back through a tag that
+failed parity, the snoop response stable until taken and never dirty without hit, and known
+values on every valid and request output.
 
 Device port
 -----------
@@ -184,10 +260,11 @@ LR/SC reservation
 ``DcOpLr`` is a load that, on a hit, sets the reservation: valid bit, the physical address of
 the LR and the way of its line. ``DcOpSc`` is a write that is performed only when the
 reservation is valid, holds the same address and the line hits; otherwise it answers ``DcHit``
-with ``sc_fail`` and writes and allocates nothing. Every SC that reaches DC2 without a port
-conflict clears the reservation. An allocation that evicts the reserved way clears it too: a
-line that left the cache can no longer be watched (the snoops that will clear it on another
-hart's write are not built). The reservation set is the addressed bytes, as the reference
+with ``sc_fail`` and writes and allocates nothing. Every SC answered ``DcHit`` or ``DcMiss``
+clears the reservation (a replayed one does not). The reservation is also cleared as soon as
+its way is seen invalid: an allocation that evicts it, an error that drops it, or a snoop that
+invalidates the line (another agent's write); a line that left the cache can no longer be
+watched. The reservation set is the addressed bytes, as the reference
 simulator checks it, not the whole line.
 
 Clean sweep (FENCE.I)
@@ -204,10 +281,74 @@ Refills of earlier misses may complete during the sweep (their lines are clean).
 Snoops
 ------
 
-Not built: ``snoop_rsp_o.req_ready`` is tied low, so the L2 never gets a request accepted. The
-plan: a snoop takes a lookup slot of the last pipe, compares with the MSHRs (a snoop on a line
-being refilled waits for the refill), the WBB (answered from the WBB) and the SQ drain, and
-writes back dirty data through the WBB before the response.
+The snoop channel (``elm_bus_pkg``, ``doc/integration.rst``) is served by ``elm_dcache_snoop``,
+one snoop at a time: ``req_ready`` is high only while no snoop is open (and low during and
+right after reset), the response is held until ``rsp_ready``, and then the next request is
+taken. From acceptance to its response a snoop is open on its line; while it is open a lookup
+gives no allocation of that line or of the way the snoop holds, and no write (drain, AMO
+write, SC) into that line: they answer ``DcConflict`` and replay. Loads that hit the line are
+served.
+
+=========  ===================================================================================
+State      Work
+=========  ===================================================================================
+SnpWait    waits while ``amo_window_i`` is high (an AMO has read its line and not yet
+           written it: the snoop never splits the read-modify-write), while the clean sweep
+           runs, and while an MSHR refills the line (the refill completes and the line
+           becomes valid; no new MSHR for the line can be allocated while the snoop is open)
+SnpTag     reads the set's tags from the last pipe's copy when that pipe has no lookup; after
+           ``SnpSlotWait`` (2) cycles it takes the port from the lookup, which replays; a
+           refill's tag write goes first
+SnpCmp     tag compare and parity (0.22 ns + 0.5 ns, registered)
+SnpAct     the ordering point, one cycle: the hit way is checked still valid; ways whose tag
+           failed parity are dropped (an event, which may have to wait a cycle); Invalidate
+           drops the line (dirty data is discarded), Clean marks a dirty line clean, and
+           CleanInvalidate drops it; a dirty line to be cleaned gets a write-back buffer
+           entry (after an MSHR's victim and the sweep, else the step repeats); an
+           invalidating snoop pulses ``snoop_inv_o`` with the line, whether it was present or
+           not (a clean line may have left silently); the LR reservation of the line is
+           cleared when its way turns invalid. A line not in the tags but in the write-back
+           buffer (evicted, written back or waiting for its B) is answered from that entry.
+           Path: valid and dirty bit select (about 0.5 ns), write-back buffer line compare
+           (about 0.5 ns), grants (about 0.3 ns)
+SnpRead    reads the dirty line out into its entry (after a victim readout and the sweep's,
+           with no write in DC1..DC3 and no refill beat in its way); the way stays held
+SnpWbb     waits for the write-back's B response: SLVERR/DECERR gives ``SnoopRespError``
+SnpRsp     ``rsp_valid`` with ``hit`` (the line was in the tags or the write-back buffer),
+           ``dirty`` (it held dirty data: written back for Clean and CleanInvalidate,
+           discarded for Invalidate)
+=========  ===================================================================================
+
+Latency bound: a snoop with nothing to wait for in SnpWait and no dirty data is answered 5
+cycles after its request handshake (SnpWait, SnpTag, SnpCmp, SnpAct, then ``rsp_valid``), and at
+most ``SnpSlotWait`` + 2 = 4 cycles later under any lookup traffic, streaming loads included
+(one cycle for a refill's tag write, one for a waiting event). Dirty data adds the readout (at
+most 3 cycles behind writes in flight) and the write-back up to its B; a refill of the line, an
+AMO window or the clean sweep adds its own duration. The directed unit test measured 6 cycles
+for a clean or absent line.
+
+Ordering with the other paths to the same line:
+
+* Write-back (an evicted dirty line in the write-back buffer): the snoop answers after that
+  write-back's B, with ``hit`` = ``dirty`` = 1 and its error, so the L2 has the data before the
+  response. A refill of the line waits for that B as well (MSHR rule).
+* Refill: the snoop waits for the refill to complete; the line is then valid and the snoop acts
+  on it. Loads served by the refill before the ordering point read the old data, which is
+  allowed (they are ordered before the snoop); the LSU's search on ``snoop_inv_o`` orders
+  younger loads that read it against older ones that did not.
+* Device access: device space is never cached, so no snoop concerns it; the device port is
+  independent of the snoop.
+* Store drains, AMO writes and SCs into the line replay while the snoop is open; a drain that
+  reached DC2 before the acceptance completes first (its DC3 write is before the ordering
+  point).
+
+Clean sweep: a snoop accepted during the sweep waits in SnpWait until the sweep has finished
+(``clean_done_o``); the sweep does not start while a snoop is between SnpTag and SnpRead.
+Safe-state entry: snoops are served as usual; a snoop that needs a write-back waits while the
+bus interface grants no new AW (quiesce), so its response may follow the release of the safe
+state; one that needs no write-back is answered. Reset: an open snoop is dropped without a
+response and ``req_ready`` is low while the reset is asserted; after reset the cache is empty, so
+every snoop answers ``hit`` = 0 until lines are refilled.
 
 What the unit tests must show
 -----------------------------
@@ -219,21 +360,32 @@ What the unit tests must show
 * drain writes of consecutive stores to one word (bypass), write-allocate on a store miss;
 * MSHR and WBB exhaustion with ``DcNoMshr`` and later progress; refill with randomized
   latency, back-pressure and interleaved beats; refill SLVERR gives poisoned lines;
-* single-bit errors injected with ``flip_bit`` corrected with an ``err_o`` event, double-bit
-  errors reported uncorrectable, tag parity error reported;
+* single-bit errors corrected with an event and scrubbed; double-bit errors in a clean line
+  dropped and refetched; in dirty data ``ecc_err`` on the load, kept poisoned by a partial
+  store, and an uncontained event on a write-back; tag parity errors dropping the way, with
+  ``ecc_err`` when a dirty line was lost and no write-back through the bad tag; the injection
+  hooks (one and two data bits, a tag bit) firing once;
 * device load and store, error responses, ``bus_err_irq_o`` on write-back errors only;
-* LR reservation, SC success and failure (other address, no reservation, evicted line), the
-  clean sweep leaving no dirty line and memory equal to the cache.
+* LR reservation, SC success and failure (other address, no reservation, evicted line, line
+  invalidated by a snoop), the clean sweep leaving no dirty line and memory equal to the cache;
+* snoops, random against the reference model and directed: every response (hit, dirty,
+  error, order, time-out), the memory image at each Clean or CleanInvalidate response, one
+  ``snoop_inv_o`` per invalidating snoop, no later hit on an invalidated line without a new
+  refill, Invalidate on lines that the L2 model rewrites, and counted cases: lines being
+  refilled, in the write-back path, LR-reserved, dirty, during a clean sweep, under an AMO
+  window.
 
 What is built
 -------------
 
 Built: arrays, lookup pipes, MSHRs with merging and early restart, refill, victim readout,
-write-back buffer, device port, pseudo-LRU, SECDED correction and reporting, tag parity,
-poisoning on refill errors, the LR/SC reservation, the clean sweep for FENCE.I.
-
-Not built yet: snoops, scrubbing of corrected words, recovery of double-bit errors, the
-fault-injection CSR hooks. The cache runs in the top-level tests of ``dv/tests/top.list``
-(``make test``) and in its unit testbench ``dv/unit/dcache`` (reference model of the memory
-image, random loads, drains, LR/SC, clean sweeps, device operations and bus errors, both
-configurations).
+write-back buffer, device port, pseudo-LRU, SECDED correction, scrubbing and containment of
+double-bit and tag-parity errors, poisoning on refill errors and of double-bit words under
+partial writes, the error-event arbiter, the injection hooks, the LR/SC reservation, the
+clean sweep for FENCE.I, and the snoop channel. Module sizes: ``elm_dcache.sv`` about 830 lines
+(most of them declarations and port connections of the ten submodules), ``elm_dcache_dc2.sv``
+about 570, the others under 370. The cache runs in the top-level tests of
+``dv/tests/top.list`` and in its unit testbench ``dv/unit/dcache`` (reference model of the
+memory image, random loads, drains, LR/SC, snoops, clean sweeps, device operations and bus
+errors, both configurations). In ``elm_core`` the AMO window input is tied low and the
+line-invalidation notice is not yet read by the LSU (``doc/known_issues.rst``).
