@@ -8,16 +8,21 @@ failures and are not counted as failed.
 Features not built yet
 ----------------------
 
-- Snoop channel: not built; the D-cache never raises ``snoop_rsp_o.req_ready`` (use case 4),
-  and the LR reservation is not cleared by snoops.
+- Snoop channel: the D-cache side is built; in ``elm_core`` the LSU's AMO read-write window
+  (``elm_dcache.amo_window_i``) is tied low and the D-cache's line-invalidation notice
+  (``dc_snoop_inv_from_dc``) is not read by the LSU yet, so a snoop may split an AMO's read
+  and write and load-load ordering under snoops is not kept (the LSU side is separate work).
+- Snoops are served one at a time (no second snoop is accepted before the first response).
+- The top-level testbench's snoop agent is off in every top-level test (``+snoop_pct`` unset);
+  use case 4 runs in the D-cache unit bench only.
 - Store-set dependence prediction is not built; memory micro-ops issue strictly in age order.
-- D-cache double-bit errors are reported but not recovered (no refetch or precise
-  hardware-error policy); D-cache events reach the safety unit without the array, the dirty
-  state or the write-back address, so they are recorded as uncorrected data errors, never
-  fatal, and never request the precise hardware-error exception.
-- Fault injection: hooks only in the I-cache tag and data arrays; the D-cache, TLBs, walk
+- D-cache: the precise exception of a load answered with ``ecc_err`` is the LSU's part, and
+  no top-level test injects into the D-cache yet; the safety unit's one-entry pending
+  register per error port can drop a D-cache event that follows the previous one within its
+  selection time; two single-bit errors in one write-back beat report only one.
+- Fault injection: hooks in the I-cache and D-cache tag and data arrays; the TLBs, walk
   cache, register files and ROB have none. The precise hardware-error exception is built but
-  no array requests it, and no top-level test takes it.
+  only a D-cache tag-parity loss of a dirty line requests it, and no top-level test takes it.
 - Write-back bus-error records carry address 0 (the bus interface keeps no write addresses).
 - The L2 TLB parity event is not connected to the safety unit.
 - MMU: hardware A/D update is off (no ``menvcfg.ADUE``): a leaf with A = 0, or D = 0 for a
@@ -68,5 +73,5 @@ Design choices that depart from a rule
 
 - The issue-queue payloads and the multi-ported physical register files are flop arrays over
   4,096 bits: they need more ports than the one- and two-port RAM macros have.
-- ``rtl/lsu/elm_lsu.sv`` and ``rtl/dcache/elm_dcache.sv`` are past 600 lines of logic and are
+- ``rtl/lsu/elm_lsu.sv`` is past 600 lines of logic and is
   not yet split into submodules.

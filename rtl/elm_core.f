@@ -20,10 +20,11 @@ rtl/pkg/elm_mmu_pkg.sv
 -f rtl/exec/exec.f
 -f rtl/fpu/fpu.f
 -f rtl/lsu/lsu.f
--f rtl/dcache/dcache.f
 -f rtl/commit/commit.f
 -f rtl/biu/biu.f
 -f rtl/safety/safety.f
+// The D-cache after the safety unit: its error-event and injection ports use elm_safety_pkg
+-f rtl/dcache/dcache.f
 // Level 3: top (the configuration wrapper rtl/top/elm_core_top.sv is given to the tools
 // separately, as their top file)
 rtl/top/elm_core.sv

@@ -2,19 +2,20 @@
 // physically tagged with each way equal to the 4 KiB page (no synonyms: the index lies in the
 // page offset).
 //
-// Function: one lookup port per address pipe (dc_req_i in AG, dc_rsp_o in DC2), store drains
-//   as read-modify-write lookups that write in DC3, Cfg.mshr_entries MSHRs with same-line merging
-//   and early restart (elm_dcache_mshr), a Cfg.wbb_entries write-back buffer (elm_dcache_wbb) and
-//   the device port (elm_dcache_dev). Data in one 64 x 72 macro per (bank, way) with SECDED per
-//   word; tags with parity in one 64 x 45 macro per (pipe, way); valid, dirty, poison and
-//   pseudo-LRU bits in flops. Load-reserved sets a reservation on the line, store-conditional
-//   writes only while it holds. A clean request (FENCE.I) writes back every dirty line through
-//   the write-back buffer and keeps the lines valid. Snoops are not built:
-//   snoop_rsp_o.req_ready is low.
-// Latency: request in AG (cycle t), response in DC2 (t + 2), drain write in DC3 (t + 3).
+// Function: one lookup port per address pipe (dc_req_i in AG, dc_rsp_o in DC2; elm_dcache_dc1,
+//   elm_dcache_dc2), store drains as read-modify-write lookups that write in DC3, MSHRs with
+//   same-line merging and early restart (elm_dcache_mshr), a write-back buffer (elm_dcache_wbb),
+//   the device port (elm_dcache_dev), data and tag arrays (elm_dcache_data, elm_dcache_tag),
+//   the FENCE.I clean sweep (elm_dcache_clean) and the snoop channel (elm_dcache_snoop). Here:
+//   valid, dirty, poison and pseudo-LRU bits, the LR/SC reservation, the line readout arbiter
+//   and the error-event arbiter. SECDED errors are corrected and scrubbed, double-bit errors in
+//   clean lines refetched and in dirty data reported on the load; tag-parity errors invalidate.
+// Latency: request in AG (cycle t), response in DC2 (t + 2), drain write in DC3 (t + 3); error
+//   events on err_o one cycle after detection.
 // Handshakes: the lookup ports have no back-pressure (a lost port is DcConflict); dc_kill_i in
 //   DC2 cancels allocation and drain write; device port valid/ready; clean_req_i is a level held
-//   until clean_done_o (no lookup meanwhile); AXI4 on the three ports.
+//   until clean_done_o (no lookup meanwhile); snoop request and response valid/ready; AXI4 on
+//   the three AXI ports; snoop_inv_o and the injection fire outputs are one-cycle pulses.
 module elm_dcache
   import elm_pkg::*;
   import elm_mem_pkg::*;
@@ -26,34 +27,39 @@ module elm_dcache
     parameter type snoop_rsp_t = elm_bus_pkg::elm_snoop_rsp_t  // snoop response (to L2)
 ) (
     // ---- Clock and reset ------------------------------------------------------------------------
-    input  logic                           clk_i,             // clock
-    input  logic                           rst_ni,            // asynchronous reset, active low
+    input logic clk_i,  // clock
+    input logic rst_ni,  // asynchronous reset, active low
     // ---- Lookup ports from the LSU --------------------------------------------------------------
-    input  dc_req_t     [Cfg.num_agus-1:0] dc_req_i,          // AG: lookup request per pipe
-    input  logic        [Cfg.num_agus-1:0] dc_kill_i,         // DC2: no allocation, no drain write
-    output dc_rsp_t     [Cfg.num_agus-1:0] dc_rsp_o,          // DC2: outcome per pipe
-    output dc_status_t                     dc_status_o,       // MSHR state (levels)
-    input  logic                           clean_req_i,       // write back every dirty line
-    output logic                           clean_done_o,      // no dirty line, WBB empty
+    input dc_req_t [Cfg.num_agus-1:0] dc_req_i,  // AG: lookup request per pipe
+    input logic [Cfg.num_agus-1:0] dc_kill_i,  // DC2: no allocation, no write
+    output dc_rsp_t [Cfg.num_agus-1:0] dc_rsp_o,  // DC2: outcome per pipe
+    output dc_status_t dc_status_o,  // MSHR state (levels)
+    input logic clean_req_i,  // write back every dirty line
+    output logic clean_done_o,  // no dirty line, WBB empty
+    input logic amo_window_i,  // an AMO read its line, not
+                               // yet written: snoops wait
+    output dc_snoop_inv_t snoop_inv_o,  // line invalidated by a snoop
     // ---- Device port from the LSU ---------------------------------------------------------------
-    input  dc_dev_req_t                    dev_req_i,         // device access (held until ready)
-    output logic                           dev_ready_o,       // device port idle
-    output dc_dev_rsp_t                    dev_rsp_o,         // device response (one cycle)
+    input dc_dev_req_t dev_req_i,  // device access (until ready)
+    output logic dev_ready_o,  // device port idle
+    output dc_dev_rsp_t dev_rsp_o,  // device response (one cycle)
     // ---- AXI4 ports to the bus interface (local IDs from 0) -------------------------------------
-    output axi_req_t                       refill_axi_req_o,  // line refills (AR, R)
-    input  axi_rsp_t                       refill_axi_rsp_i,
-    output axi_req_t                       wb_axi_req_o,      // write-backs (AW, W, B)
-    input  axi_rsp_t                       wb_axi_rsp_i,
-    output axi_req_t                       dev_axi_req_o,     // device loads and stores
-    input  axi_rsp_t                       dev_axi_rsp_i,
-    // ---- Snoop channel (not built) --------------------------------------------------------------
-    /* verilator lint_off UNUSEDSIGNAL */  // snoops are not built yet
-    input  snoop_req_t                     snoop_req_i,       // snoop request from the L2
-    /* verilator lint_on UNUSEDSIGNAL */
-    output snoop_rsp_t                     snoop_rsp_o,       // request ready (low) and response
-    // ---- Events ---------------------------------------------------------------------------------
-    output logic                           bus_err_irq_o,     // write-back error (imprecise)
-    output array_err_t                     err_o              // SECDED or tag parity event
+    output axi_req_t refill_axi_req_o,  // line refills (AR, R)
+    input axi_rsp_t refill_axi_rsp_i,
+    output axi_req_t wb_axi_req_o,  // write-backs (AW, W, B)
+    input axi_rsp_t wb_axi_rsp_i,
+    output axi_req_t dev_axi_req_o,  // device loads and stores
+    input axi_rsp_t dev_axi_rsp_i,
+    // ---- Snoop channel from the cluster L2 ------------------------------------------------------
+    input snoop_req_t snoop_req_i,  // snoop request, rsp ready
+    output snoop_rsp_t snoop_rsp_o,  // request ready and response
+    // ---- Events and fault injection -------------------------------------------------------------
+    output logic bus_err_irq_o,  // write-back error (imprecise)
+    output elm_safety_pkg::err_event_t err_o,  // SECDED or tag parity event
+    input elm_safety_pkg::inj_req_t inj_tag_i,  // corrupt the next tag written
+    input elm_safety_pkg::inj_req_t inj_data_i,  // ... the next data word
+    output logic inj_tag_fire_o,  // corrupted tag written now
+    output logic inj_data_fire_o  // corrupted word written now
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -71,27 +77,14 @@ module elm_dcache
   localparam int unsigned LineW = PAddrWidth - SetIdxLsb;
   localparam int unsigned TagEntryW = TagWidth + 1;  // tag and even parity
   localparam int unsigned PlruW = (NumWays > 1) ? NumWays - 1 : 1;
+  localparam int unsigned Last = NumAgus - 1;  // the pipe whose tag copy snoops read
 
   typedef logic [SetW-1:0] set_t;
-  typedef logic [BankW-1:0] bank_t;
   typedef logic [WayW-1:0] way_t;
   typedef logic [NumWays-1:0] way_vec_t;
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [CodeWidth-1:0] code_t;
   typedef logic [PlruW-1:0] plru_t;
-
-  // ---------------------------------------------------------------------------------------------
-  // Pseudo-LRU tree: node i has children 2i+1 (left) and 2i+2 (right); a node bit of 0 points
-  // the victim search to the left subtree. Leaves NumWays-1 .. 2*NumWays-2 are ways 0..N-1.
-  // ---------------------------------------------------------------------------------------------
-  function automatic way_t plru_victim(plru_t bits);
-    int unsigned node;
-    node = 0;
-    for (int unsigned l = 0; l < WayW; l++) begin
-      node = 2 * node + 1 + int'(bits[node]);
-    end
-    return way_t'(node - (NumWays - 1));
-  endfunction
 
   function automatic plru_t plru_touch(plru_t bits, way_t way);
     plru_t       b;
@@ -110,573 +103,454 @@ module elm_dcache
   // ---------------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------------
-  // Control flops
   logic [NumSets-1:0][NumWays-1:0] valid_q, valid_d;
   logic [NumSets-1:0][NumWays-1:0] dirty_q, dirty_d;
   logic [NumSets-1:0][NumWays-1:0] poison_q, poison_d;
   plru_t [NumSets-1:0] plru_q, plru_d;
 
-  // Data macros
-  logic       [   LineWords-1:0][  NumWays-1:0]                dm_req;
-  logic       [   LineWords-1:0][  NumWays-1:0]                dm_we;
-  set_t       [   LineWords-1:0][  NumWays-1:0]                dm_addr;
-  code_t      [   LineWords-1:0][  NumWays-1:0]                dm_wdata;
-  code_t      [   LineWords-1:0][  NumWays-1:0]                dm_rdata;
-
-  // Tag macros
-  logic       [     NumAgus-1:0][  NumWays-1:0]                tm_req;
-  logic       [     NumAgus-1:0][  NumWays-1:0]                tm_we;
-  set_t       [     NumAgus-1:0][  NumWays-1:0]                tm_addr;
-  logic       [     NumAgus-1:0][  NumWays-1:0][TagEntryW-1:0] tm_rdata;
-  logic       [   TagEntryW-1:0]                               tm_wdata;
+  // Arrays
+  logic                       [    NumAgus-1:0][  NumWays-1:0]                tag_blk;
+  logic                                                                       stolen;
+  logic                       [    NumAgus-1:0][  NumWays-1:0][TagEntryW-1:0] tm_rdata;
+  logic                       [    NumAgus-1:0][  NumWays-1:0]                dm_blocked;
+  logic                       [  LineWords-1:0][  NumWays-1:0][CodeWidth-1:0] dm_rdata;
+  code_t                      [  LineWords-1:0]                               rd_code;
 
   // MSHR file
-  logic                                                        mshr_free;
-  mshr_idx_t                                                   mshr_alloc_idx;
-  logic       [    NumMshrs-1:0]                               mshr_busy;
-  logic       [    NumMshrs-1:0][    LineW-1:0]                mshr_line;
-  logic       [    NumMshrs-1:0][     WayW-1:0]                mshr_way;
-  logic       [    NumMshrs-1:0][LineBeats-1:0]                mshr_chunk_done;
-  logic       [    NumMshrs-1:0]                               mshr_err;
-  logic                                                        evict_req;
-  set_t                                                        evict_set;
-  way_t                                                        evict_way;
-  logic       [        WbbW-1:0]                               evict_wbb;
-  logic                                                        evict_gnt;
-  logic                                                        fill_valid;
-  set_t                                                        fill_set;
-  way_t                                                        fill_way;
-  chunk_t                                                      fill_chunk;
-  logic       [ 8*BeatBytes-1:0]                               fill_data;
-  logic                                                        fill_last;
-  logic                                                        fill_err;
-  tag_t                                                        fill_tag;
-  code_t      [WordsPerBeat-1:0]                               fill_code;
+  logic                                                                       mshr_free;
+  mshr_idx_t                                                                  mshr_alloc_idx;
+  logic                       [   NumMshrs-1:0]                               mshr_busy;
+  logic                       [   NumMshrs-1:0][    LineW-1:0]                mshr_line;
+  logic                       [   NumMshrs-1:0][     WayW-1:0]                mshr_way;
+  logic                       [   NumMshrs-1:0][LineBeats-1:0]                mshr_chunk_done;
+  logic                       [   NumMshrs-1:0]                               mshr_err;
+  logic                                                                       evict_req;
+  set_t                                                                       evict_set;
+  way_t                                                                       evict_way;
+  logic                       [       WbbW-1:0]                               evict_wbb;
+  logic                                                                       evict_gnt;
+  logic                                                                       fill_valid;
+  set_t                                                                       fill_set;
+  way_t                                                                       fill_way;
+  chunk_t                                                                     fill_chunk;
+  logic                       [8*BeatBytes-1:0]                               fill_data;
+  logic                                                                       fill_last;
+  logic                                                                       fill_err;
+  tag_t                                                                       fill_tag;
 
   // Write-back buffer
-  logic                                                        wbb_free;
-  logic       [        WbbW-1:0]                               wbb_free_idx;
-  logic       [      NumWbb-1:0]                               wbb_busy;
-  logic       [      NumWbb-1:0][    LineW-1:0]                wbb_line;
-  logic                                                        wbb_bus_err;
-  array_err_t                                                  wbb_err;
+  logic                                                                       wbb_free;
+  logic                       [       WbbW-1:0]                               wbb_free_idx;
+  logic                       [     NumWbb-1:0]                               wbb_busy;
+  logic                       [     NumWbb-1:0][    LineW-1:0]                wbb_line;
+  logic                       [     NumWbb-1:0]                               wbb_done;
+  logic                                                                       wbb_done_err;
+  logic                                                                       wbb_bus_err;
+  array_err_t                                                                 wbb_err;
+  logic                                                                       wbb_reserve;
+  logic                       [      LineW-1:0]                               wbb_reserve_line;
 
-  // Victim readout in flight (data on the macros' outputs this cycle)
-  logic                                                        evict_rd_valid_q;
-  logic       [        WbbW-1:0]                               evict_rd_wbb_q;
-  way_t                                                        evict_rd_way_q;
-  logic       [   LineWords-1:0][CodeWidth-1:0]                evict_code;
+  // Line readout (victim, clean sweep, snoop) in flight
+  logic                                                                       rd_gnt;
+  set_t                                                                       rd_set;
+  way_t                                                                       rd_way;
+  logic                       [       WbbW-1:0]                               rd_wbb;
+  logic                                                                       rd_valid_q;
+  logic                       [       WbbW-1:0]                               rd_wbb_q;
 
-  // Pipe stages
-  typedef struct packed {
-    dc_op_e   op;
-    paddr_t   pa;
-    be_t      be;
-    word_t    wdata;
-    way_vec_t blocked;   // data port of this way was taken by a higher-priority user
-    way_vec_t tag_blk;   // tag port of this way was written this cycle (not read)
-    logic     fill_hit;  // the line completing its refill in this cycle is the one looked up
-    way_t     fill_way;  // its way
-  } s1_t;
+  // Lookup pipes
+  logic                       [    NumAgus-1:0]                               d1_vld;
+  dc_req_t                    [    NumAgus-1:0]                               d1_req;
+  logic                       [    NumAgus-1:0]                               d1_hit;
+  logic                       [    NumAgus-1:0]                               d1_tag_hit;
+  logic                       [    NumAgus-1:0]                               d1_mshr_only;
+  logic                       [    NumAgus-1:0][     WayW-1:0]                d1_way;
+  logic                       [    NumAgus-1:0][CodeWidth-1:0]                d1_code;
+  logic                       [    NumAgus-1:0]                               d1_conflict;
+  logic                       [    NumAgus-1:0][ NumMshrs-1:0]                d1_mshr_match;
+  logic                       [    NumAgus-1:0]                               d1_vic_valid;
+  logic                       [    NumAgus-1:0][     WayW-1:0]                d1_vic_way;
+  logic                       [    NumAgus-1:0][ TagWidth-1:0]                d1_vic_tag;
+  logic                       [    NumAgus-1:0]                               d1_poisoned;
+  logic                       [    NumAgus-1:0][  NumWays-1:0]                d1_perr;
+  logic                       [    NumAgus-1:0]                               d1_perr_dirty;
+  logic                                                                       alloc_valid;
+  paddr_t                                                                     alloc_pa;
+  way_t                                                                       alloc_way;
+  set_t                                                                       alloc_set;
+  logic                                                                       alloc_evict;
+  tag_t                                                                       alloc_vic_tag;
+  logic                       [    NumAgus-1:0]                               hit_ok;
+  logic                       [    NumAgus-1:0]                               s2_tag_hit;
+  logic                       [    NumAgus-1:0][     WayW-1:0]                s2_way;
+  dc_op_e                     [    NumAgus-1:0]                               s2_op;
+  paddr_t                     [    NumAgus-1:0]                               s2_pa;
+  logic                       [    NumAgus-1:0]                               sc_clear;
+  logic                       [    NumAgus-1:0]                               inv_valid;
+  logic                       [    NumAgus-1:0][     SetW-1:0]                inv_set;
+  logic                       [    NumAgus-1:0][  NumWays-1:0]                inv_ways;
+  logic                                                                       drain_busy;
+  logic                       [    NumAgus-1:0]                               pipe_ev_want;
+  elm_safety_pkg::err_event_t [    NumAgus-1:0]                               pipe_ev;
+  logic                                                                       dc3_valid;
+  logic                                                                       dc3_scrub;
+  set_t                                                                       dc3_set;
+  way_t                                                                       dc3_way;
+  logic                       [      BankW-1:0]                               dc3_bank;
+  code_t                                                                      dc3_code;
+  logic                       [    NumAgus-1:0]                               ag_fill_hit;
 
-  typedef struct packed {
-    dc_op_e              op;
-    paddr_t              pa;
-    be_t                 be;
-    word_t               wdata;
-    logic                hit;             // tag hit or refilled chunk of an MSHR
-    logic                tag_hit;         // tag hit (pseudo-LRU update)
-    logic                mshr_only;       // hit only through a refilled chunk of an MSHR
-    way_t                way;             // hit way
-    code_t               code;            // code word of the hit way
-    logic                conflict;        // port conflict
-    logic [NumMshrs-1:0] mshr_match;      // MSHRs holding the line in DC1
-    logic                vic_valid;       // a victim way is available
-    way_t                vic_way;
-    tag_t                vic_tag;
-    logic                poisoned;
-    logic                tag_perr;        // tag parity error in some way
-    logic                tag_perr_dirty;
-  } s2_t;
+  // Clean sweep
+  logic                                                                       cln_active;
+  logic                                                                       cln_tag_rd;
+  set_t                                                                       cln_set;
+  logic                                                                       cln_reserve;
+  way_t                                                                       cln_reserve_way;
+  logic                       [      LineW-1:0]                               cln_reserve_line;
+  logic                                                                       cln_inv_valid;
+  way_vec_t                                                                   cln_inv_ways;
+  logic                                                                       cln_rd_req;
+  way_t                                                                       cln_rd_way;
+  logic                       [       WbbW-1:0]                               cln_rd_wbb;
+  logic                                                                       cln_gnt;
+  logic                                                                       cln_ev_want;
+  elm_safety_pkg::err_event_t                                                 cln_ev;
+  logic                                                                       cln_ev_grant;
+  logic                                                                       pipes_idle;
 
-  typedef struct packed {
-    set_t  set;
-    way_t  way;
-    bank_t bank;
-    word_t data;
-  } wr_t;
+  // Snoop
+  logic                                                                       snp_busy;
+  logic                                                                       snp_tag_req;
+  logic                                                                       snp_tag_steal;
+  set_t                                                                       snp_tag_set;
+  logic                                                                       snp_tag_gnt;
+  logic                                                                       snp_upd_valid;
+  set_t                                                                       snp_upd_set;
+  way_vec_t                                                                   snp_upd_inv;
+  way_vec_t                                                                   snp_upd_clean;
+  logic                                                                       snp_open;
+  logic                       [      LineW-1:0]                               snp_line;
+  logic                                                                       snp_resv;
+  set_t                                                                       snp_resv_set;
+  way_t                                                                       snp_resv_way;
+  logic                                                                       snp_rsv_req;
+  logic                                                                       snp_rsv_gnt;
+  logic                                                                       snp_rd_req;
+  way_t                                                                       snp_rd_way;
+  logic                       [       WbbW-1:0]                               snp_rd_wbb;
+  logic                                                                       snp_gnt;
+  logic                                                                       snp_ev_want;
+  elm_safety_pkg::err_event_t                                                 snp_ev;
+  logic                                                                       snp_ev_grant;
 
-  s1_t [NumAgus-1:0] s1_q, s1_d;
-  s2_t [NumAgus-1:0] s2_q, s2_d;
-  logic [NumAgus-1:0] s1_vld_q, s1_vld_d;
-  logic [NumAgus-1:0] s2_vld_q, s2_vld_d;
-  wr_t dc3_q, dc3_d;
-  code_t dc3_code_q;
-  logic dc3_vld_q, dc3_vld_d;
-  wr_t  dc4_q;  // word written one cycle ago (bypass source)
-  logic dc4_vld_q;
-
-  // Write operations (store drain, AMO write, store-conditional).
-  function automatic logic is_wr(dc_op_e op);
-    return (op == DcOpStore) || (op == DcOpSc);
-  endfunction
-
-  // Clean sweep (FENCE.I): set by set, the lowest dirty way is read out into a write-back
-  // buffer entry and marked clean; the sweep then waits for the write-back buffer to empty.
-  typedef enum logic [2:0] {
-    ClnIdle  = 3'd0,  // no request
-    ClnRead  = 3'd1,  // read the tags of set cln_set (pipe 0's copy, port free)
-    ClnCheck = 3'd2,  // tags valid: pick a dirty way and reserve a WBB entry
-    ClnEvict = 3'd3,  // read the dirty line out into its WBB entry
-    ClnWait  = 3'd4,  // every set done: wait for the write-back buffer to empty
-    ClnDone  = 3'd5   // clean_done_o until the request drops
-  } cln_state_e;
-
-  cln_state_e cln_state_q, cln_state_d;
-  set_t cln_set_q, cln_set_d;
-  way_t cln_way_q, cln_way_d;
-  logic [WbbW-1:0] cln_wbb_q, cln_wbb_d;
-  logic cln_tag_rd;  // tag read of the sweep this cycle
-  logic cln_reserve;  // WBB entry reserved for the sweep this cycle
-  tag_t cln_tag;
-  logic cln_gnt;  // sweep readout this cycle
-  logic rd_gnt;  // a victim or sweep readout this cycle
-  set_t rd_set;
-  way_t rd_way;
-  logic [WbbW-1:0] rd_wbb;
-
-  // Reservation of LR/SC: the address of the LR, in a line that stays in the cache; cleared by
-  // any SC and by the eviction of its way. An SC succeeds only at the same address (the
-  // reservation set is the addressed bytes; the line is what the cache can watch).
+  // Reservation of LR/SC: the address of the LR in a line that stays in the cache. Cleared by
+  // any SC, and as soon as its way is seen invalid (eviction, error, snoop invalidation): a line
+  // that left the cache can no longer be watched. An SC succeeds only at the same address.
   logic res_valid_q, res_valid_d;
   paddr_t res_addr_q, res_addr_d;
   way_t res_way_q, res_way_d;
 
   // ---------------------------------------------------------------------------------------------
-  // AG: port arbitration of the data and tag macros
-  // ---------------------------------------------------------------------------------------------
-  set_t  [NumAgus-1:0] ag_set;
-  bank_t [NumAgus-1:0] ag_bank;
-  logic                drain_in_flight;
-
-  always_comb begin : ag_fields
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      ag_set[p]  = dc_req_i[p].pa[SetIdxLsb+:SetW];
-      ag_bank[p] = dc_req_i[p].pa[BankLsb+:BankW];
-    end
-  end
-
-  // A victim is read out only when no drain that might still write its way is in DC1..DC3 and
-  // no refill beat uses its way's macros in this cycle.
-  always_comb begin : drain_busy
-    drain_in_flight = dc3_vld_q;
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      drain_in_flight |= s1_vld_q[p] && is_wr(s1_q[p].op);
-      drain_in_flight |= s2_vld_q[p] && is_wr(s2_q[p].op);
-    end
-  end
-
-  assign evict_gnt = evict_req && !drain_in_flight && !(fill_valid && (fill_way == evict_way));
-  assign cln_gnt = (cln_state_q == ClnEvict) && !evict_req && !drain_in_flight &&
-                   !(fill_valid && (fill_way == cln_way_q));
-  assign rd_gnt = evict_gnt || cln_gnt;
-  assign rd_set = evict_gnt ? evict_set : cln_set_q;
-  assign rd_way = evict_gnt ? evict_way : cln_way_q;
-  assign rd_wbb = evict_gnt ? evict_wbb : cln_wbb_q;
-
-  for (genvar gw = 0; gw < WordsPerBeat; gw++) begin : gen_fill_enc
-    elm_secded72_enc u_enc (
-        .data_i(fill_data[64*gw+:64]),
-        .code_o(fill_code[gw])
-    );
-  end
-
-  always_comb begin : data_port_arb
-    for (int unsigned b = 0; b < LineWords; b++) begin
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        dm_req[b][w]   = 1'b0;
-        dm_we[b][w]    = 1'b0;
-        dm_addr[b][w]  = '0;
-        dm_wdata[b][w] = '0;
-        if (dc3_vld_q && (dc3_q.bank == bank_t'(b)) && (dc3_q.way == way_t'(w))) begin
-          dm_req[b][w]   = 1'b1;
-          dm_we[b][w]    = 1'b1;
-          dm_addr[b][w]  = dc3_q.set;
-          dm_wdata[b][w] = dc3_code_q;
-        end else if (fill_valid && (fill_way == way_t'(w)) &&
-                     (fill_chunk == chunk_t'(b / WordsPerBeat))) begin
-          dm_req[b][w]   = 1'b1;
-          dm_we[b][w]    = 1'b1;
-          dm_addr[b][w]  = fill_set;
-          dm_wdata[b][w] = fill_code[b%WordsPerBeat];
-        end else if (rd_gnt && (rd_way == way_t'(w))) begin
-          dm_req[b][w]  = 1'b1;
-          dm_addr[b][w] = rd_set;
-        end else begin
-          for (int p = NumAgus - 1; p >= 0; p--) begin
-            if (dc_req_i[p].valid && (ag_bank[p] == bank_t'(b))) begin
-              dm_req[b][w]  = 1'b1;
-              dm_addr[b][w] = ag_set[p];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin : ag_blocked
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      s1_vld_d[p]   = dc_req_i[p].valid;
-      s1_d[p].op    = dc_req_i[p].op;
-      s1_d[p].pa    = dc_req_i[p].pa;
-      s1_d[p].be    = dc_req_i[p].be;
-      s1_d[p].wdata = dc_req_i[p].wdata;
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        s1_d[p].tag_blk[w] = fill_last && (fill_way == way_t'(w));
-      end
-      s1_d[p].fill_hit = fill_last && (fill_set == ag_set[p]) &&
-                         (fill_tag == dc_req_i[p].pa[PAddrWidth-1:TagLsb]);
-      s1_d[p].fill_way = fill_way;
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        s1_d[p].blocked[w] = dm_we[ag_bank[p]][w] || (rd_gnt && (rd_way == way_t'(w)));
-      end
-      // A lower pipe reading the same bank at another set owns every way's port.
-      for (int unsigned q = 0; q < p; q++) begin
-        if (dc_req_i[q].valid && (ag_bank[q] == ag_bank[p]) && (ag_set[q] != ag_set[p])) begin
-          s1_d[p].blocked = '1;
-        end
-      end
-    end
-  end
-
-  // Tag macros: a refill's last beat writes its way's tag into every pipe's copy.
-  assign tm_wdata = {^fill_tag, fill_tag};
-
-  always_comb begin : tag_port
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        tm_we[p][w]   = fill_last && (fill_way == way_t'(w));
-        tm_req[p][w]  = tm_we[p][w] || dc_req_i[p].valid || ((p == 0) && cln_tag_rd);
-        tm_addr[p][w] = tm_we[p][w] ? fill_set : (dc_req_i[p].valid ? ag_set[p] : cln_set_q);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
   // Arrays
   // ---------------------------------------------------------------------------------------------
-  for (genvar gb = 0; gb < LineWords; gb++) begin : gen_bank
-    for (genvar gw = 0; gw < NumWays; gw++) begin : gen_way
-      elm_ram_1p #(
-          .NumWords (NumSets),
-          .DataWidth(CodeWidth)
-      ) u_data (
-          .clk_i  (clk_i),
-          .req_i  (dm_req[gb][gw]),
-          .we_i   (dm_we[gb][gw]),
-          .addr_i (dm_addr[gb][gw]),
-          .wdata_i(dm_wdata[gb][gw]),
-          .rdata_o(dm_rdata[gb][gw])
-      );
-    end
-  end
+  elm_dcache_tag #(
+      .Cfg(Cfg)
+  ) u_tag (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (dc_req_i),
+      .tag_blk_o  (tag_blk),
+      .stolen_o   (stolen),
+      .fill_last_i(fill_last),
+      .fill_set_i (fill_set),
+      .fill_way_i (fill_way),
+      .fill_tag_i (fill_tag),
+      .cln_rd_i   (cln_tag_rd),
+      .cln_set_i  (cln_set),
+      .snp_req_i  (snp_tag_req),
+      .snp_steal_i(snp_tag_steal),
+      .snp_set_i  (snp_tag_set),
+      .snp_gnt_o  (snp_tag_gnt),
+      .rdata_o    (tm_rdata),
+      .inj_i      (inj_tag_i),
+      .inj_fire_o (inj_tag_fire_o)
+  );
 
-  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_tag_copy
-    for (genvar gw = 0; gw < NumWays; gw++) begin : gen_way
-      elm_ram_1p #(
-          .NumWords (NumSets),
-          .DataWidth(TagEntryW)
-      ) u_tag (
-          .clk_i  (clk_i),
-          .req_i  (tm_req[gp][gw]),
-          .we_i   (tm_we[gp][gw]),
-          .addr_i (tm_addr[gp][gw]),
-          .wdata_i(tm_wdata),
-          .rdata_o(tm_rdata[gp][gw])
-      );
-    end
-  end
+  elm_dcache_data #(
+      .Cfg(Cfg)
+  ) u_data (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (dc_req_i),
+      .blocked_o   (dm_blocked),
+      .dc3_valid_i (dc3_valid),
+      .dc3_set_i   (dc3_set),
+      .dc3_way_i   (dc3_way),
+      .dc3_bank_i  (dc3_bank),
+      .dc3_code_i  (dc3_code),
+      .fill_valid_i(fill_valid),
+      .fill_set_i  (fill_set),
+      .fill_way_i  (fill_way),
+      .fill_chunk_i(fill_chunk),
+      .fill_data_i (fill_data),
+      .rd_valid_i  (rd_gnt),
+      .rd_set_i    (rd_set),
+      .rd_way_i    (rd_way),
+      .rd_code_o   (rd_code),
+      .rdata_o     (dm_rdata),
+      .inj_i       (inj_data_i),
+      .inj_fire_o  (inj_data_fire_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
-  // DC1: tag compare, MSHR compare, victim choice, way select
+  // Lookup pipes: DC1 per pipe, DC2 and DC3 for all
   // ---------------------------------------------------------------------------------------------
-  always_comb begin : dc1
+  always_comb begin : ag_fill_hit_logic
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      set_t     set;
-      bank_t    bank;
-      way_vec_t tag_hit;
-      way_vec_t hit_oh;
-      way_vec_t reserved;
-      way_vec_t inv_free;
-      way_vec_t perr;
-      logic     mshr_hit;
-      way_t     mshr_hit_way;
-      logic     mshr_hit_err;
-      way_t     plru_way;
-      way_t     hit_way;
-      code_t    code;
-      logic     vic_found;
-      way_t     vic;
-
-      set          = s1_q[p].pa[SetIdxLsb+:SetW];
-      bank         = s1_q[p].pa[BankLsb+:BankW];
-      mshr_hit     = 1'b0;
-      mshr_hit_way = '0;
-      mshr_hit_err = 1'b0;
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        logic par_ok;
-        par_ok = ~^tm_rdata[p][w];
-        tag_hit[w] = valid_q[set][w] && par_ok && !s1_q[p].tag_blk[w] &&
-                     (tm_rdata[p][w][TagWidth-1:0] == s1_q[p].pa[PAddrWidth-1:TagLsb]);
-        perr[w] = valid_q[set][w] && !par_ok && !s1_q[p].tag_blk[w];
-      end
-      for (int unsigned m = 0; m < NumMshrs; m++) begin
-        s2_d[p].mshr_match[m] = mshr_busy[m] &&
-                                (mshr_line[m] == s1_q[p].pa[PAddrWidth-1:SetIdxLsb]);
-        if (s2_d[p].mshr_match[m] && mshr_chunk_done[m][s1_q[p].pa[SetIdxLsb-1:4]]) begin
-          mshr_hit     = 1'b1;
-          mshr_hit_way = mshr_way[m];
-          mshr_hit_err = mshr_err[m];
-        end
-      end
-      hit_oh = tag_hit;
-      if (mshr_hit) hit_oh[mshr_hit_way] = 1'b1;
-      if (s1_q[p].fill_hit) hit_oh[s1_q[p].fill_way] = 1'b1;
-      hit_way = '0;
-      code    = '0;
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        if (hit_oh[w]) begin
-          hit_way = way_t'(w);
-          code    = code | dm_rdata[bank][w];
-        end
-      end
-      // Victim: an invalid way, else the pseudo-LRU way, else any way; never a reserved one.
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        reserved[w] = 1'b0;
-        for (int unsigned m = 0; m < NumMshrs; m++) begin
-          reserved[w] |= mshr_busy[m] && (mshr_line[m][SetW-1:0] == set) &&
-                         (mshr_way[m] == way_t'(w));
-        end
-        inv_free[w] = !valid_q[set][w] && !reserved[w];
-      end
-      plru_way  = plru_victim(plru_q[set]);
-      vic_found = 1'b0;
-      vic       = '0;
-      for (int w = NumWays - 1; w >= 0; w--) begin
-        if (!reserved[w]) begin
-          vic_found = 1'b1;
-          vic       = way_t'(w);
-        end
-      end
-      if (!reserved[plru_way]) vic = plru_way;
-      for (int w = NumWays - 1; w >= 0; w--) begin
-        if (inv_free[w]) vic = way_t'(w);
-      end
-
-      s2_vld_d[p] = s1_vld_q[p];
-      s2_d[p].op = s1_q[p].op;
-      s2_d[p].pa = s1_q[p].pa;
-      s2_d[p].be = s1_q[p].be;
-      s2_d[p].wdata = s1_q[p].wdata;
-      s2_d[p].hit = |hit_oh;
-      s2_d[p].tag_hit = |tag_hit;
-      s2_d[p].mshr_only = mshr_hit && !(|tag_hit) && !s1_q[p].fill_hit;
-      s2_d[p].way = hit_way;
-      s2_d[p].code = code;
-      // A way whose tag was being written is unknown: only a hit in another way, or a line an
-      // MSHR holds (never in the array), is certain.
-      s2_d[p].conflict = ((|s1_q[p].tag_blk) && !(|hit_oh) && !(|s2_d[p].mshr_match)) ||
-                         |(hit_oh & s1_q[p].blocked);
-      s2_d[p].vic_valid = vic_found;
-      s2_d[p].vic_way = vic;
-      s2_d[p].vic_tag = tm_rdata[p][vic][TagWidth-1:0];
-      s2_d[p].poisoned       = |(tag_hit & poison_q[set]) || (mshr_hit && mshr_hit_err) ||
-                               (s1_q[p].fill_hit && poison_q[set][s1_q[p].fill_way]);
-      s2_d[p].tag_perr = s1_vld_q[p] && |perr;
-      s2_d[p].tag_perr_dirty = |(perr & dirty_q[set]);
+      ag_fill_hit[p] = fill_last && (fill_set == dc_req_i[p].pa[SetIdxLsb+:SetW]) &&
+                       (fill_tag == dc_req_i[p].pa[PAddrWidth-1:TagLsb]);
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // DC2: correction, miss handling, drain merge
-  // ---------------------------------------------------------------------------------------------
-  word_t  [NumAgus-1:0]      dec_data;
-  logic   [NumAgus-1:0][7:0] dec_syn;
-  logic   [NumAgus-1:0]      dec_single;
-  logic   [NumAgus-1:0]      dec_double;
-  logic                      alloc_valid;
-  logic   [NumAgus-1:0]      alloc_pipe;
-  paddr_t                    alloc_pa;
-  way_t                      alloc_way;
-  logic                      alloc_evict;
-  tag_t                      alloc_vic_tag;
-  set_t                      alloc_set;
-  logic   [NumAgus-1:0]      hit_ok;
-  // The allocation of the previous cycle: its victim was still valid in the DC1 tag compare of
-  // the lookups now in DC2.
-  logic                      alloc_prev_q;
-  set_t                      alloc_prev_set_q;
-  way_t                      alloc_prev_way_q;
-
-  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_dec
-    elm_secded72_dec u_dec (
-        .code_i      (s2_q[gp].code),
-        .data_o      (dec_data[gp]),
-        .syndrome_o  (dec_syn[gp]),
-        .single_err_o(dec_single[gp]),
-        .double_err_o(dec_double[gp])
+  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_dc1
+    elm_dcache_dc1 #(
+        .Cfg(Cfg)
+    ) u_dc1 (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .req_i       (dc_req_i[gp]),
+        .blocked_i   (dm_blocked[gp]),
+        .tag_blk_i   (tag_blk[gp]),
+        .stolen_i    ((gp == Last) && stolen),
+        .fill_hit_i  (ag_fill_hit[gp]),
+        .fill_way_i  (fill_way),
+        .tag_rdata_i (tm_rdata[gp]),
+        .data_rdata_i(dm_rdata),
+        .valid_i     (valid_q),
+        .dirty_i     (dirty_q),
+        .poison_i    (poison_q),
+        .plru_i      (plru_q),
+        .mshr_busy_i (mshr_busy),
+        .mshr_line_i (mshr_line),
+        .mshr_way_i  (mshr_way),
+        .mshr_chunk_i(mshr_chunk_done),
+        .mshr_err_i  (mshr_err),
+        .snp_resv_i  (snp_resv),
+        .snp_set_i   (snp_resv_set),
+        .snp_way_i   (snp_resv_way),
+        .vld_o       (d1_vld[gp]),
+        .req_o       (d1_req[gp]),
+        .hit_o       (d1_hit[gp]),
+        .tag_hit_o   (d1_tag_hit[gp]),
+        .mshr_only_o (d1_mshr_only[gp]),
+        .way_o       (d1_way[gp]),
+        .code_o      (d1_code[gp]),
+        .conflict_o  (d1_conflict[gp]),
+        .mshr_match_o(d1_mshr_match[gp]),
+        .vic_valid_o (d1_vic_valid[gp]),
+        .vic_way_o   (d1_vic_way[gp]),
+        .vic_tag_o   (d1_vic_tag[gp]),
+        .poisoned_o  (d1_poisoned[gp]),
+        .perr_o      (d1_perr[gp]),
+        .perr_dirty_o(d1_perr_dirty[gp])
     );
   end
 
-  always_comb begin : dc2_miss
-    alloc_valid   = 1'b0;
-    alloc_pipe    = '0;
-    alloc_pa      = '0;
-    alloc_way     = '0;
-    alloc_evict   = 1'b0;
-    alloc_vic_tag = '0;
-    alloc_set     = '0;
-    hit_ok        = '0;
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      logic      [NumMshrs-1:0] match_now;
-      logic                     lost;
-      logic                     vic_reserved;
-      logic                     vic_dirty;
-      logic                     stale_wr;
-      mshr_idx_t                match_idx;
-      mshr_idx_t                vic_idx;
-      set_t                     set;
+  elm_dcache_dc2 #(
+      .Cfg(Cfg)
+  ) u_dc2 (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .d1_vld_i        (d1_vld),
+      .d1_req_i        (d1_req),
+      .d1_hit_i        (d1_hit),
+      .d1_tag_hit_i    (d1_tag_hit),
+      .d1_mshr_only_i  (d1_mshr_only),
+      .d1_way_i        (d1_way),
+      .d1_code_i       (d1_code),
+      .d1_conflict_i   (d1_conflict),
+      .d1_mshr_match_i (d1_mshr_match),
+      .d1_vic_valid_i  (d1_vic_valid),
+      .d1_vic_way_i    (d1_vic_way),
+      .d1_vic_tag_i    (d1_vic_tag),
+      .d1_poisoned_i   (d1_poisoned),
+      .d1_perr_i       (d1_perr),
+      .d1_perr_dirty_i (d1_perr_dirty),
+      .dc_kill_i       (dc_kill_i),
+      .dc_rsp_o        (dc_rsp_o),
+      .valid_i         (valid_q),
+      .dirty_i         (dirty_q),
+      .mshr_busy_i     (mshr_busy),
+      .mshr_line_i     (mshr_line),
+      .mshr_way_i      (mshr_way),
+      .mshr_free_i     (mshr_free),
+      .mshr_alloc_idx_i(mshr_alloc_idx),
+      .wbb_free_i      (wbb_free),
+      .res_valid_i     (res_valid_q),
+      .res_addr_i      (res_addr_q),
+      .snp_open_i      (snp_open),
+      .snp_line_i      (snp_line),
+      .snp_resv_i      (snp_resv),
+      .snp_set_i       (snp_resv_set),
+      .snp_way_i       (snp_resv_way),
+      .ev_busy_i       (wbb_err.valid),
+      .alloc_valid_o   (alloc_valid),
+      .alloc_pa_o      (alloc_pa),
+      .alloc_way_o     (alloc_way),
+      .alloc_set_o     (alloc_set),
+      .alloc_evict_o   (alloc_evict),
+      .alloc_vic_tag_o (alloc_vic_tag),
+      .hit_ok_o        (hit_ok),
+      .s2_tag_hit_o    (s2_tag_hit),
+      .s2_way_o        (s2_way),
+      .s2_op_o         (s2_op),
+      .s2_pa_o         (s2_pa),
+      .sc_clear_o      (sc_clear),
+      .inv_valid_o     (inv_valid),
+      .inv_set_o       (inv_set),
+      .inv_ways_o      (inv_ways),
+      .drain_busy_o    (drain_busy),
+      .ev_want_o       (pipe_ev_want),
+      .ev_o            (pipe_ev),
+      .dc3_valid_o     (dc3_valid),
+      .dc3_scrub_o     (dc3_scrub),
+      .dc3_set_o       (dc3_set),
+      .dc3_way_o       (dc3_way),
+      .dc3_bank_o      (dc3_bank),
+      .dc3_code_o      (dc3_code)
+  );
 
-      set          = s2_q[p].pa[SetIdxLsb+:SetW];
-      match_idx    = '0;
-      vic_idx      = '0;
-      vic_reserved = 1'b0;
-      for (int m = NumMshrs - 1; m >= 0; m--) begin
-        match_now[m] = mshr_busy[m] && (mshr_line[m] == s2_q[p].pa[PAddrWidth-1:SetIdxLsb]);
-        if (match_now[m]) match_idx = mshr_idx_t'(m);
-        if (mshr_busy[m] && (mshr_line[m][SetW-1:0] == set) &&
-            (mshr_way[m] == s2_q[p].vic_way)) begin
-          vic_reserved = 1'b1;
-          vic_idx      = mshr_idx_t'(m);
-        end
-      end
-      // An MSHR seen in DC1 has finished since: the line is now valid, look again.
-      lost = |(s2_q[p].mshr_match & ~mshr_busy);
-      // The victim's dirty bit as of now: a drain in DC2 or DC3 may be writing it, and the
-      // readout then waits for that write.
-      vic_dirty = valid_q[set][s2_q[p].vic_way] && dirty_q[set][s2_q[p].vic_way];
-      if (dc3_vld_q && (dc3_q.set == set) && (dc3_q.way == s2_q[p].vic_way)) begin
-        vic_dirty = 1'b1;
-      end
-      for (int unsigned q = 0; q < NumAgus; q++) begin
-        if (s2_vld_q[q] && is_wr(
-                s2_q[q].op
-            ) && s2_q[q].hit && (s2_q[q].pa[SetIdxLsb+:SetW] == set) &&
-                (s2_q[q].way == s2_q[p].vic_way)) begin
-          vic_dirty = 1'b1;
-        end
-      end
+  // ---------------------------------------------------------------------------------------------
+  // Line readout: a dirty victim, then the clean sweep, then a snoop; a victim or sweep line only
+  // when no write that might still change its way is in DC1..DC3, and none while a DC3 write or
+  // a refill beat uses its way's macros.
+  // ---------------------------------------------------------------------------------------------
+  assign evict_gnt = evict_req && !drain_busy && !(fill_valid && (fill_way == evict_way));
+  assign cln_gnt = cln_rd_req && !evict_req && !drain_busy &&
+                   !(fill_valid && (fill_way == cln_rd_way));
+  // Every write into the snooped line was done before the snoop's ordering point and later ones
+  // replay, so the snoop's readout waits only for the ports of its way.
+  assign snp_gnt = snp_rd_req && !evict_req && !cln_rd_req &&
+                   !(dc3_valid && (dc3_way == snp_rd_way)) &&
+                   !(fill_valid && (fill_way == snp_rd_way));
+  assign rd_gnt = evict_gnt || cln_gnt || snp_gnt;
 
-      dc_rsp_o[p] = '0;
-      dc_rsp_o[p].valid = s2_vld_q[p];
-      dc_rsp_o[p].data = dec_data[p];
-      dc_rsp_o[p].ecc_err = dec_double[p];
-      dc_rsp_o[p].poisoned = s2_q[p].poisoned;
-      // A write whose DC1 hit is the victim of last cycle's allocation would land in a line that
-      // has left the cache (a clean victim is not written back): it retries and misses.
-      stale_wr = is_wr(s2_q[p].op) && s2_q[p].tag_hit && alloc_prev_q &&
-          (alloc_prev_set_q == set) && (alloc_prev_way_q == s2_q[p].way);
-      if (s2_q[p].conflict || stale_wr) begin
-        dc_rsp_o[p].status = DcConflict;
-      end else if (s2_q[p].hit && is_wr(s2_q[p].op) && s2_q[p].mshr_only && (|match_now)) begin
-        // A write into a line still being refilled would be marked clean by the last beat: it
-        // waits for the MSHR to finish.
-        dc_rsp_o[p].status   = DcMiss;
-        dc_rsp_o[p].mshr_idx = match_idx;
-      end else if (s2_q[p].hit && is_wr(s2_q[p].op) && s2_q[p].mshr_only) begin
-        // The MSHR finished since DC1: the line is valid now, look again.
-        dc_rsp_o[p].status = DcConflict;
-      end else if (s2_q[p].op == DcOpSc) begin
-        // Store-conditional: written only on a hit of the reserved line; never allocates.
-        dc_rsp_o[p].status  = DcHit;
-        dc_rsp_o[p].sc_fail = !(s2_q[p].hit && res_valid_q && (res_addr_q == s2_q[p].pa));
-        hit_ok[p]           = s2_vld_q[p] && !dc_kill_i[p] && !dc_rsp_o[p].sc_fail;
-      end else if (s2_q[p].hit) begin
-        dc_rsp_o[p].status = DcHit;
-        hit_ok[p]          = s2_vld_q[p] && !dc_kill_i[p];
-      end else if (lost) begin
-        dc_rsp_o[p].status = DcConflict;
-      end else if (|match_now) begin
-        dc_rsp_o[p].status   = DcMiss;
-        dc_rsp_o[p].mshr_idx = match_idx;
-      end else if (alloc_valid &&
-                   (alloc_pa[PAddrWidth-1:SetIdxLsb] == s2_q[p].pa[PAddrWidth-1:SetIdxLsb])) begin
-        // Same line allocated by a lower pipe in this cycle: merge.
-        dc_rsp_o[p].status   = DcMiss;
-        dc_rsp_o[p].mshr_idx = mshr_alloc_idx;
-      end else if (vic_reserved) begin
-        dc_rsp_o[p].status   = DcMiss;
-        dc_rsp_o[p].mshr_idx = vic_idx;
-      end else if (alloc_valid) begin
-        // One allocation per cycle.
-        dc_rsp_o[p].status = DcConflict;
-      end else if (!s2_q[p].vic_valid || !mshr_free || (vic_dirty && !wbb_free)) begin
-        dc_rsp_o[p].status = DcNoMshr;
-      end else begin
-        dc_rsp_o[p].status   = DcMiss;
-        dc_rsp_o[p].mshr_idx = mshr_alloc_idx;
-        if (s2_vld_q[p] && !dc_kill_i[p]) begin
-          alloc_valid   = 1'b1;
-          alloc_pipe[p] = 1'b1;
-          alloc_pa      = s2_q[p].pa;
-          alloc_way     = s2_q[p].vic_way;
-          alloc_evict   = vic_dirty;
-          alloc_vic_tag = s2_q[p].vic_tag;
-          alloc_set     = set;
-        end
-      end
+  always_comb begin : readout_sel
+    if (evict_gnt) begin
+      rd_set = evict_set;
+      rd_way = evict_way;
+      rd_wbb = evict_wbb;
+    end else if (cln_gnt) begin
+      rd_set = cln_set;
+      rd_way = cln_rd_way;
+      rd_wbb = cln_rd_wbb;
+    end else begin
+      rd_set = snp_upd_set;
+      rd_way = snp_rd_way;
+      rd_wbb = snp_rd_wbb;
     end
   end
 
-  // Drain merge: the word may have been written by the one or two drains ahead of this one
-  // after this drain read it; take the newer copy from DC3 or DC4.
-  always_comb begin : dc2_drain
-    dc3_d     = '0;
-    dc3_vld_d = 1'b0;
+  // Write-back buffer reservation: an MSHR's dirty victim, else the sweep, else a snoop.
+  assign snp_rsv_gnt = snp_rsv_req && wbb_free && !(alloc_valid && alloc_evict) && !cln_reserve;
+  assign wbb_reserve = (alloc_valid && alloc_evict) || cln_reserve || snp_rsv_gnt;
+
+  always_comb begin : reserve_line
+    if (alloc_valid && alloc_evict) wbb_reserve_line = {alloc_vic_tag, alloc_set};
+    else if (cln_reserve) wbb_reserve_line = cln_reserve_line;
+    else wbb_reserve_line = snp_line;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Clean sweep and snoop
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : idle_check
+    pipes_idle = !dc3_valid && !drain_busy;
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      word_t base;
-      word_t merged;
-      set_t  set;
-      bank_t bank;
-      set  = s2_q[p].pa[SetIdxLsb+:SetW];
-      bank = s2_q[p].pa[BankLsb+:BankW];
-      base = dec_data[p];
-      if (dc4_vld_q && (dc4_q.set == set) && (dc4_q.way == s2_q[p].way) &&
-          (dc4_q.bank == bank)) begin
-        base = dc4_q.data;
-      end
-      if (dc3_vld_q && (dc3_q.set == set) && (dc3_q.way == s2_q[p].way) &&
-          (dc3_q.bank == bank)) begin
-        base = dc3_q.data;
-      end
-      for (int unsigned k = 0; k < WordBytes; k++) begin
-        merged[8*k+:8] = s2_q[p].be[k] ? s2_q[p].wdata[8*k+:8] : base[8*k+:8];
-      end
-      if (hit_ok[p] && is_wr(s2_q[p].op)) begin
-        dc3_vld_d  = 1'b1;
-        dc3_d.set  = set;
-        dc3_d.way  = s2_q[p].way;
-        dc3_d.bank = bank;
-        dc3_d.data = merged;
-      end
+      pipes_idle &= !d1_vld[p] && !dc_req_i[p].valid && !dc_rsp_o[p].valid;
     end
   end
 
-  code_t dc3_code;
+  elm_dcache_clean #(
+      .Cfg(Cfg)
+  ) u_clean (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clean_req_i   (clean_req_i),
+      .clean_done_o  (clean_done_o),
+      .pipes_idle_i  (pipes_idle),
+      .snp_busy_i    (snp_busy),
+      .active_o      (cln_active),
+      .look0_i       (dc_req_i[0].valid),
+      .fill_last_i   (fill_last),
+      .tag_rd_o      (cln_tag_rd),
+      .set_o         (cln_set),
+      .tag_rdata_i   (tm_rdata[0]),
+      .valid_i       (valid_q),
+      .dirty_i       (dirty_q),
+      .reserve_o     (cln_reserve),
+      .reserve_way_o (cln_reserve_way),
+      .reserve_line_o(cln_reserve_line),
+      .inv_valid_o   (cln_inv_valid),
+      .inv_ways_o    (cln_inv_ways),
+      .wbb_free_i    (wbb_free),
+      .wbb_free_idx_i(wbb_free_idx),
+      .alloc_evict_i (alloc_valid && alloc_evict),
+      .wbb_empty_i   ((wbb_busy == '0) && !evict_req),
+      .rd_req_o      (cln_rd_req),
+      .rd_way_o      (cln_rd_way),
+      .rd_wbb_o      (cln_rd_wbb),
+      .rd_gnt_i      (cln_gnt),
+      .ev_want_o     (cln_ev_want),
+      .ev_o          (cln_ev),
+      .ev_grant_i    (cln_ev_grant)
+  );
 
-  elm_secded72_enc u_dc3_enc (
-      .data_i(dc3_d.data),
-      .code_o(dc3_code)
+  elm_dcache_snoop #(
+      .Cfg        (Cfg),
+      .snoop_req_t(snoop_req_t),
+      .snoop_rsp_t(snoop_rsp_t)
+  ) u_snoop (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .snoop_req_i   (snoop_req_i),
+      .snoop_rsp_o   (snoop_rsp_o),
+      .amo_window_i  (amo_window_i),
+      .cln_active_i  (cln_active),
+      .mshr_busy_i   (mshr_busy),
+      .mshr_line_i   (mshr_line),
+      .busy_o        (snp_busy),
+      .tag_req_o     (snp_tag_req),
+      .tag_steal_o   (snp_tag_steal),
+      .tag_set_o     (snp_tag_set),
+      .tag_gnt_i     (snp_tag_gnt),
+      .tag_rdata_i   (tm_rdata[Last]),
+      .valid_i       (valid_q),
+      .dirty_i       (dirty_q),
+      .upd_valid_o   (snp_upd_valid),
+      .upd_set_o     (snp_upd_set),
+      .upd_inv_o     (snp_upd_inv),
+      .upd_clean_o   (snp_upd_clean),
+      .open_o        (snp_open),
+      .line_o        (snp_line),
+      .resv_o        (snp_resv),
+      .resv_set_o    (snp_resv_set),
+      .resv_way_o    (snp_resv_way),
+      .snoop_inv_o   (snoop_inv_o),
+      .wbb_busy_i    (wbb_busy),
+      .wbb_line_i    (wbb_line),
+      .wbb_done_i    (wbb_done),
+      .wbb_done_err_i(wbb_done_err),
+      .wbb_free_idx_i(wbb_free_idx),
+      .rsv_req_o     (snp_rsv_req),
+      .rsv_gnt_i     (snp_rsv_gnt),
+      .rd_req_o      (snp_rd_req),
+      .rd_way_o      (snp_rd_way),
+      .rd_wbb_o      (snp_rd_wbb),
+      .rd_gnt_i      (snp_gnt),
+      .ev_want_o     (snp_ev_want),
+      .ev_o          (snp_ev),
+      .ev_grant_i    (snp_ev_grant)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -695,102 +569,63 @@ module elm_dcache
       dirty_d[fill_set][fill_way]  = 1'b0;
       poison_d[fill_set][fill_way] = fill_err;
     end
-    if (dc3_vld_q) begin
-      dirty_d[dc3_q.set][dc3_q.way] = 1'b1;
+    if (dc3_valid && !dc3_scrub) begin
+      dirty_d[dc3_set][dc3_way] = 1'b1;
     end
     // The sweep's line is clean from its reservation on: no store writes during the sweep.
     if (cln_reserve) begin
-      dirty_d[cln_set_q][cln_way_d] = 1'b0;
+      dirty_d[cln_set][cln_reserve_way] = 1'b0;
+    end
+    // Ways dropped for an error (a clean copy is refetched; dirty data there is lost).
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      if (inv_valid[p]) begin
+        valid_d[inv_set[p]] = valid_d[inv_set[p]] & ~inv_ways[p];
+        dirty_d[inv_set[p]] = dirty_d[inv_set[p]] & ~inv_ways[p];
+      end
+    end
+    if (cln_inv_valid) begin
+      valid_d[cln_set] = valid_d[cln_set] & ~cln_inv_ways;
+      dirty_d[cln_set] = dirty_d[cln_set] & ~cln_inv_ways;
+    end
+    if (snp_upd_valid) begin
+      valid_d[snp_upd_set] = valid_d[snp_upd_set] & ~snp_upd_inv;
+      dirty_d[snp_upd_set] = dirty_d[snp_upd_set] & ~(snp_upd_inv | snp_upd_clean);
     end
   end
 
-  // Reservation: an LR hit sets it; any SC that reaches DC2 without a conflict clears it, and
-  // so does an allocation that evicts the reserved way.
+  // A reservation taken through a refilled chunk waits for its line to become valid.
+  logic res_refilling;
+
+  always_comb begin : reservation_refill
+    res_refilling = 1'b0;
+    for (int unsigned m = 0; m < NumMshrs; m++) begin
+      res_refilling |= mshr_busy[m] && (mshr_line[m] == res_addr_q[PAddrWidth-1:SetIdxLsb]);
+    end
+  end
+
   always_comb begin : reservation_next
-    res_valid_d = res_valid_q;
-    res_addr_d  = res_addr_q;
-    res_way_d   = res_way_q;
+    res_valid_d = res_valid_q && (valid_q[res_addr_q[SetIdxLsb+:SetW]][res_way_q] || res_refilling);
+    res_addr_d = res_addr_q;
+    res_way_d = res_way_q;
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (hit_ok[p] && (s2_q[p].op == DcOpLr)) begin
+      if (hit_ok[p] && (s2_op[p] == DcOpLr)) begin
         res_valid_d = 1'b1;
-        res_addr_d  = s2_q[p].pa;
-        res_way_d   = s2_q[p].way;
+        res_addr_d  = s2_pa[p];
+        res_way_d   = s2_way[p];
       end
-      if (s2_vld_q[p] && (s2_q[p].op == DcOpSc) && !s2_q[p].conflict && !dc_kill_i[p]) begin
-        res_valid_d = 1'b0;
-      end
+      if (sc_clear[p]) res_valid_d = 1'b0;
     end
     if (alloc_valid && (alloc_set == res_addr_q[SetIdxLsb+:SetW]) && (alloc_way == res_way_q)) begin
       res_valid_d = 1'b0;
     end
   end
 
-  // Clean sweep. No lookup arrives while clean_req_i is high, so pipe 0's tag copy is free for
-  // the sweep; refills of earlier misses may still complete (their ways are invalid and clean).
-  always_comb begin : clean_next
-    logic [NumWays-1:0] dirty_vec;
-    logic               pipes_idle;
-    cln_state_d = cln_state_q;
-    cln_set_d   = cln_set_q;
-    cln_way_d   = cln_way_q;
-    cln_wbb_d   = cln_wbb_q;
-    cln_tag_rd  = 1'b0;
-    cln_reserve = 1'b0;
-    dirty_vec   = valid_q[cln_set_q] & dirty_q[cln_set_q];
-    cln_tag     = tm_rdata[0][cln_way_d][TagWidth-1:0];
-    pipes_idle  = !dc3_vld_q;
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      pipes_idle &= !s1_vld_q[p] && !s2_vld_q[p] && !dc_req_i[p].valid;
-    end
-    unique case (cln_state_q)
-      ClnIdle: begin
-        if (clean_req_i && pipes_idle) begin
-          cln_state_d = ClnRead;
-          cln_set_d   = '0;
-        end
-      end
-      ClnRead: begin
-        // A refill's tag write takes the port of its way in every copy.
-        if (!dc_req_i[0].valid && !fill_last) begin
-          cln_tag_rd  = 1'b1;
-          cln_state_d = ClnCheck;
-        end
-      end
-      ClnCheck: begin
-        if (dirty_vec == '0) begin
-          cln_set_d   = cln_set_q + 1'b1;
-          cln_state_d = (cln_set_q == set_t'(NumSets - 1)) ? ClnWait : ClnRead;
-        end else begin
-          for (int w = NumWays - 1; w >= 0; w--) begin
-            if (dirty_vec[w]) cln_way_d = way_t'(w);
-          end
-          cln_tag = tm_rdata[0][cln_way_d][TagWidth-1:0];
-          if (wbb_free && !(alloc_valid && alloc_evict)) begin
-            cln_reserve = 1'b1;
-            cln_wbb_d   = wbb_free_idx;
-            cln_state_d = ClnEvict;
-          end else begin
-            cln_state_d = ClnRead;
-          end
-        end
-      end
-      ClnEvict: if (cln_gnt) cln_state_d = ClnRead;  // look at the same set again
-      ClnWait:  if (wbb_busy == '0 && !evict_req) cln_state_d = ClnDone;
-      ClnDone:  ;
-      default:  cln_state_d = ClnIdle;
-    endcase
-    // A dropped request ends the sweep, except between a reservation and its readout.
-    if (!clean_req_i && (cln_state_q != ClnEvict)) cln_state_d = ClnIdle;
-  end
-
-  assign clean_done_o = (cln_state_q == ClnDone);
-
   always_comb begin : plru_next
     plru_d = plru_q;
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (hit_ok[p] && s2_q[p].tag_hit) begin
-        plru_d[s2_q[p].pa[SetIdxLsb+:SetW]] =
-            plru_touch(plru_d[s2_q[p].pa[SetIdxLsb+:SetW]], s2_q[p].way);
+      if (hit_ok[p] && s2_tag_hit[p]) begin
+        plru_d[s2_pa[p][SetIdxLsb+:SetW]] =
+            plru_touch(plru_d[s2_pa[p][SetIdxLsb+:SetW]], s2_way[p]);
       end
     end
     if (fill_last) begin
@@ -800,63 +635,28 @@ module elm_dcache
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : state_regs
     if (!rst_ni) begin
-      valid_q          <= '0;
-      dirty_q          <= '0;
-      poison_q         <= '0;
-      plru_q           <= '0;
-      evict_rd_valid_q <= 1'b0;
-      dc3_vld_q        <= 1'b0;
-      dc4_vld_q        <= 1'b0;
-      s1_vld_q         <= '0;
-      s2_vld_q         <= '0;
-      cln_state_q      <= ClnIdle;
-      cln_set_q        <= '0;
-      cln_way_q        <= '0;
-      cln_wbb_q        <= '0;
-      res_valid_q      <= 1'b0;
-      alloc_prev_q     <= 1'b0;
-      res_addr_q       <= '0;
-      res_way_q        <= '0;
+      valid_q     <= '0;
+      dirty_q     <= '0;
+      poison_q    <= '0;
+      plru_q      <= '0;
+      rd_valid_q  <= 1'b0;
+      res_valid_q <= 1'b0;
+      res_addr_q  <= '0;
+      res_way_q   <= '0;
     end else begin
-      valid_q          <= valid_d;
-      dirty_q          <= dirty_d;
-      poison_q         <= poison_d;
-      plru_q           <= plru_d;
-      evict_rd_valid_q <= rd_gnt;
-      dc3_vld_q        <= dc3_vld_d;
-      dc4_vld_q        <= dc3_vld_q;
-      s1_vld_q         <= s1_vld_d;
-      s2_vld_q         <= s2_vld_d;
-      cln_state_q      <= cln_state_d;
-      cln_set_q        <= cln_set_d;
-      cln_way_q        <= cln_way_d;
-      cln_wbb_q        <= cln_wbb_d;
-      res_valid_q      <= res_valid_d;
-      alloc_prev_q     <= alloc_valid;
-      res_addr_q       <= res_addr_d;
-      res_way_q        <= res_way_d;
+      valid_q     <= valid_d;
+      dirty_q     <= dirty_d;
+      poison_q    <= poison_d;
+      plru_q      <= plru_d;
+      rd_valid_q  <= rd_gnt;
+      res_valid_q <= res_valid_d;
+      res_addr_q  <= res_addr_d;
+      res_way_q   <= res_way_d;
     end
   end
 
-  // Pipe payloads: datapath registers without reset.
-  always_ff @(posedge clk_i) begin : pipe_regs
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (s1_vld_d[p]) s1_q[p] <= s1_d[p];
-      if (s2_vld_d[p]) s2_q[p] <= s2_d[p];
-    end
-    if (dc3_vld_d) begin
-      dc3_q      <= dc3_d;
-      dc3_code_q <= dc3_code;
-    end
-    if (dc3_vld_q) dc4_q <= dc3_q;
-    if (alloc_valid) begin
-      alloc_prev_set_q <= alloc_set;
-      alloc_prev_way_q <= alloc_way;
-    end
-    if (rd_gnt) begin
-      evict_rd_wbb_q <= rd_wbb;
-      evict_rd_way_q <= rd_way;
-    end
+  always_ff @(posedge clk_i) begin : readout_regs
+    if (rd_gnt) rd_wbb_q <= rd_wbb;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -888,9 +688,9 @@ module elm_dcache
       .evict_gnt_i  (evict_gnt),
       .wbb_busy_i   (wbb_busy),
       .wbb_line_i   (wbb_line),
-      .dc3_valid_i  (dc3_vld_q),
-      .dc3_way_i    (dc3_q.way),
-      .dc3_chunk_i  (chunk_t'(dc3_q.bank[BankW-1:1])),
+      .dc3_valid_i  (dc3_valid),
+      .dc3_way_i    (dc3_way),
+      .dc3_chunk_i  (chunk_t'(dc3_bank[BankW-1:1])),
       .fill_valid_o (fill_valid),
       .fill_set_o   (fill_set),
       .fill_way_o   (fill_way),
@@ -903,12 +703,6 @@ module elm_dcache
       .axi_rsp_i    (refill_axi_rsp_i)
   );
 
-  always_comb begin : evict_data
-    for (int unsigned b = 0; b < LineWords; b++) begin
-      evict_code[b] = dm_rdata[b][evict_rd_way_q];
-    end
-  end
-
   elm_dcache_wbb #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
@@ -916,15 +710,17 @@ module elm_dcache
   ) u_wbb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .reserve_valid_i((alloc_valid && alloc_evict) || cln_reserve),
-      .reserve_line_i (cln_reserve ? {cln_tag, cln_set_q} : {alloc_vic_tag, alloc_set}),
+      .reserve_valid_i(wbb_reserve),
+      .reserve_line_i (wbb_reserve_line),
       .free_o         (wbb_free),
       .free_idx_o     (wbb_free_idx),
-      .fill_valid_i   (evict_rd_valid_q),
-      .fill_idx_i     (evict_rd_wbb_q),
-      .fill_code_i    (evict_code),
+      .fill_valid_i   (rd_valid_q),
+      .fill_idx_i     (rd_wbb_q),
+      .fill_code_i    (rd_code),
       .busy_o         (wbb_busy),
       .line_o         (wbb_line),
+      .done_o         (wbb_done),
+      .done_err_o     (wbb_done_err),
       .bus_err_o      (wbb_bus_err),
       .err_o          (wbb_err),
       .axi_req_o      (wb_axi_req_o),
@@ -957,31 +753,30 @@ module elm_dcache
   // Device-store errors are precise store access faults (elm_lsu); only write-backs interrupt.
   assign bus_err_irq_o = wbb_bus_err;
 
-  // Snoops are not built: no request is ever accepted.
-  always_comb begin : snoop_tie
-    snoop_rsp_o = '0;
-  end
+  // ---------------------------------------------------------------------------------------------
+  // Error events, one per cycle: the write-back buffer's (registered, always taken: an error in
+  // data leaving the core is never dropped), then the pipes (a pipe whose event is not taken
+  // replays and reports again), then the snoop and the clean sweep (they retry the step).
+  // ---------------------------------------------------------------------------------------------
+  elm_safety_pkg::err_event_t err_q, err_d;
 
-  // ---------------------------------------------------------------------------------------------
-  // Error events: pipe 0 before pipe 1 before the write-back buffer
-  // ---------------------------------------------------------------------------------------------
-  array_err_t err_q, err_d;
+  assign snp_ev_grant = snp_ev_want && !wbb_err.valid && !(|pipe_ev_want);
+  assign cln_ev_grant = cln_ev_want && !wbb_err.valid && !(|pipe_ev_want) && !snp_ev_want;
 
   always_comb begin : err_next
-    err_d = wbb_err;
+    err_d = '0;
+    if (wbb_err.valid) begin
+      // A double-bit word has left the core in a write-back: uncontained.
+      err_d.err         = wbb_err;
+      err_d.src         = elm_safety_pkg::SrcDcData;
+      err_d.uncontained = wbb_err.uncorrectable;
+    end else if (snp_ev_grant) begin
+      err_d = snp_ev;
+    end else if (cln_ev_grant) begin
+      err_d = cln_ev;
+    end
     for (int p = NumAgus - 1; p >= 0; p--) begin
-      if (s2_vld_q[p] && s2_q[p].tag_perr) begin
-        err_d.valid         = 1'b1;
-        err_d.uncorrectable = s2_q[p].tag_perr_dirty;
-        err_d.addr          = {s2_q[p].pa[PAddrWidth-1:SetIdxLsb], 6'b000000};
-        err_d.syndrome      = 8'h01;
-      end
-      if (s2_vld_q[p] && s2_q[p].hit && !s2_q[p].conflict && (dec_single[p] || dec_double[p])) begin
-        err_d.valid         = 1'b1;
-        err_d.uncorrectable = dec_double[p];
-        err_d.addr          = {s2_q[p].pa[PAddrWidth-1:BankLsb], 3'b000};
-        err_d.syndrome      = dec_syn[p];
-      end
+      if (pipe_ev[p].err.valid) err_d = pipe_ev[p];
     end
   end
 
@@ -1010,37 +805,37 @@ module elm_dcache
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
-  a_one_alloc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_pipe))
-  else $error("elm_dcache: more than one MSHR allocation in a cycle");
   a_victim_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid |-> !(fill_valid && (fill_set == alloc_set) && (fill_way == alloc_way)))
   else $error("elm_dcache: victim chosen in a way being refilled");
-  function automatic logic any_lookup();
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (dc_req_i[p].valid) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-  a_no_lookup_in_clean :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (cln_state_q != ClnIdle) && (cln_state_q != ClnDone) |-> !any_lookup() || !clean_req_i)
-  else $error("elm_dcache: lookup during the clean sweep");
   a_fill_invalid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_valid |-> !valid_q[fill_set][fill_way])
   else $error("elm_dcache: refill into a valid way");
-  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_pipe
-    a_hit_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) s1_vld_q[gp] |-> $onehot0(
-        s2_d[gp].mshr_match
-    ))
-    else $error("elm_dcache: a line matches two MSHRs");
-    a_req_known :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(dc_req_i[gp].valid))
-    else $error("elm_dcache: unknown request valid");
-  end
+  a_one_reserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {alloc_valid && alloc_evict, cln_reserve, snp_rsv_gnt}
+  ))
+  else $error("elm_dcache: two write-back buffer reservations in a cycle");
+  a_one_readout :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({evict_gnt, cln_gnt, snp_gnt}))
+  else $error("elm_dcache: two line readouts in a cycle");
+  a_wbb_event_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wbb_err.valid |-> (err_d.err == wbb_err))
+  else $error("elm_dcache: the write-back buffer's error event was dropped");
+  a_snoop_clean_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cln_active && snp_busy))
+  else $error("elm_dcache: clean sweep and snoop act on lines at once");
+  a_no_lookup_in_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cln_active && clean_req_i |-> !(|d1_vld))
+  else $error("elm_dcache: lookup during the clean sweep");
+  a_err_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(err_o.err.valid))
+  else $error("elm_dcache: unknown error event valid");
+  a_snoop_inv_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(snoop_inv_o.valid))
+  else $error("elm_dcache: unknown snoop invalidation valid");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

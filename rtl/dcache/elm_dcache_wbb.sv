@@ -34,6 +34,8 @@ module elm_dcache_wbb
     // ---- Lines held (refills of the same line wait) ---------------------------------------------
     output logic [NumWbb-1:0] busy_o,  // entry holds a line
     output logic [NumWbb-1:0][LineW-1:0] line_o,  // its line address
+    output logic [NumWbb-1:0] done_o,  // entry's B response received this cycle
+    output logic done_err_o,  // that B is SLVERR/DECERR
     // ---- Events ---------------------------------------------------------------------------------
     output logic bus_err_o,  // B with SLVERR/DECERR (pulse)
     output array_err_t err_o,  // SECDED event on a sent word
@@ -103,6 +105,14 @@ module elm_dcache_wbb
   );
 
   assign line_o = line_q;
+
+  // B of this cycle, for a snoop answered from the entry.
+  always_comb begin : done_out
+    done_o = '0;
+    if (b_fire) done_o[b_idx] = 1'b1;
+  end
+
+  assign done_err_o = b_fire && axi_rsp_i.b.resp[1];
 
   // ---------------------------------------------------------------------------------------------
   // W data: two decoders on the current beat
@@ -204,7 +214,7 @@ module elm_dcache_wbb
   always_comb begin : err_next
     err_d = '0;
     for (int gw = WordsPerBeat - 1; gw >= 0; gw--) begin
-      if (w_fire && (w_single[gw] || w_double[gw])) begin
+      if (w_fire && (w_single[gw] || w_double[gw]) && !(err_d.valid && err_d.uncorrectable)) begin
         err_d.valid         = 1'b1;
         err_d.uncorrectable = w_double[gw];
         err_d.addr          = {line_q[cur_q], beat_q, 1'(gw), 3'b000};

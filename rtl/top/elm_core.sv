@@ -77,6 +77,8 @@ module elm_core
   // Injection array IDs with a hook (elm_safety_pkg source IDs 0..15).
   localparam int unsigned InjIcTag = 32'(elm_safety_pkg::SrcIcTag);
   localparam int unsigned InjIcData = 32'(elm_safety_pkg::SrcIcData);
+  localparam int unsigned InjDcTag = 32'(elm_safety_pkg::SrcDcTag);
+  localparam int unsigned InjDcData = 32'(elm_safety_pkg::SrcDcData);
 
   // ---------------------------------------------------------------------------------------------
   // Resets: asynchronous assertion, release synchronized to each clock
@@ -184,7 +186,13 @@ module elm_core
   elm_mem_pkg::dc_dev_req_t                       dev_req;
   logic                                           dev_ready;
   elm_mem_pkg::dc_dev_rsp_t                       dev_rsp;
-  array_err_t                                     dc_err;
+  elm_safety_pkg::err_event_t                     dc_err;
+  elm_mem_pkg::dc_snoop_inv_t                     dc_snoop_inv_from_dc;
+  logic                                           dc_amo_window_to_dc;
+  elm_safety_pkg::inj_req_t                       dc_inj_tag;
+  elm_safety_pkg::inj_req_t                       dc_inj_data;
+  logic                                           dc_inj_tag_fire;
+  logic                                           dc_inj_data_fire;
 
   // Commit
   retire_map_t                  [RetireWidth-1:0] retire_map;
@@ -471,11 +479,25 @@ module elm_core
       .wb_axi_rsp_i    (biu_rsp[BiuPortDcWb]),
       .dev_axi_req_o   (biu_req[BiuPortDevice]),
       .dev_axi_rsp_i   (biu_rsp[BiuPortDevice]),
+      .amo_window_i    (dc_amo_window_to_dc),
+      .snoop_inv_o     (dc_snoop_inv_from_dc),
       .snoop_req_i     (snoop_req_i),
       .snoop_rsp_o     (snoop_rsp_o),
       .bus_err_irq_o   (bus_err_irq),
-      .err_o           (dc_err)
+      .err_o           (dc_err),
+      .inj_tag_i       (dc_inj_tag),
+      .inj_data_i      (dc_inj_data),
+      .inj_tag_fire_o  (dc_inj_tag_fire),
+      .inj_data_fire_o (dc_inj_data_fire)
   );
+
+  // The LSU's AMO read-write window and its input of the D-cache's line-invalidation notice are
+  // joined at integration; until then no AMO window holds a snoop back.
+  assign dc_amo_window_to_dc = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */  // the LSU's load-load ordering input joins it
+  logic unused_dc_snoop_inv;
+  assign unused_dc_snoop_inv = ^dc_snoop_inv_from_dc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------------------------
   // Reorder buffer, commit, traps and CSRs
@@ -584,10 +606,9 @@ module elm_core
   logic                                          retire_any;
 
   // The I-cache reports both of its arrays on one port: syndrome[4] names the tag. Its parity
-  // errors are always recovered by refetch (corrected). The D-cache's one port does not say which
-  // array failed nor whether the word was dirty: its events are recorded as data-array events,
-  // corrected or uncorrected by its own flag, and never request the precise exception (a load
-  // that consumes a double-bit word traps on its own).
+  // errors are always recovered by refetch (corrected). The D-cache builds its events itself:
+  // the array, uncontained (a double-bit word written back) and trap (dirty data lost with no
+  // instruction of its own to trap on; a load that reads a double-bit word traps on its own).
   elm_safety_pkg::err_src_e                      ic_err_src;
 
   assign ic_err_src = ic_err.syndrome[4] ? elm_safety_pkg::SrcIcTag : elm_safety_pkg::SrcIcData;
@@ -606,10 +627,7 @@ module elm_core
     arr_err[ErrPortIcache].src         = ic_err_src;
     arr_err[ErrPortIcache].uncontained = 1'b0;
     arr_err[ErrPortIcache].trap        = 1'b0;
-    arr_err[ErrPortDcache].err         = dc_err;
-    arr_err[ErrPortDcache].src         = elm_safety_pkg::SrcDcData;
-    arr_err[ErrPortDcache].uncontained = 1'b0;
-    arr_err[ErrPortDcache].trap        = 1'b0;
+    arr_err[ErrPortDcache]             = dc_err;
   end
 
   // Injection hooks of the I-cache: one arm per array, the bit fields shared (the unit copies
@@ -620,12 +638,16 @@ module elm_core
     ic_inj_bit0     = inj[InjIcData].bit0;
     ic_inj_double   = inj[InjIcData].double_flip;
     ic_inj_bit1     = inj[InjIcData].bit1;
+    dc_inj_tag      = inj[InjDcTag];
+    dc_inj_data     = inj[InjDcData];
   end
 
   always_comb begin : injection_fire
     inj_fire            = '0;
     inj_fire[InjIcTag]  = ic_inj_tag_fire;
     inj_fire[InjIcData] = ic_inj_data_fire;
+    inj_fire[InjDcTag]  = dc_inj_tag_fire;
+    inj_fire[InjDcData] = dc_inj_data_fire;
   end
 
   always_comb begin : retire_heartbeat

@@ -232,6 +232,7 @@ class dc_tb_axi_slave;
       end
       // Device stores are non-posted: their error goes back on the device response (checked
       // there); only a write-back error pulses bus_err_irq_o.
+      if (kind == PortWb) sb.rf.wb_done(line);
       if (b_q[b_sel].resp != AxiRespOkay) begin
         if (kind == PortWb) begin
           sb.irq_expected++;
@@ -290,6 +291,7 @@ class dc_tb_axi_slave;
         r.data[2*i+1] = mem.get(base + 8);
       end
       r.resp = mem_resp(r.addr);
+      sb.last_ar[r.addr>>6] = now;
     end else begin
       if (ar.len != 0 || ar.size > 3'd3 || ar.cache != AxiCacheDevice) begin
         fail($sformatf("device AR %p is not one beat of at most 8 bytes, device type", ar));

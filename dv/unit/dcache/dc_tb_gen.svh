@@ -14,6 +14,9 @@ class dc_tb_gen;
   int unsigned dev_pct;  // device accesses per thousand operations
   int unsigned err_pml;  // accesses to error lines per thousand
   int unsigned same_word_pct;  // stores to the previous store's doubleword
+  int unsigned ro_pct;  // loads of the read-only lines (rewritten by the L2 model's snoops)
+  int unsigned lrsc_pml;  // LR and SC per thousand operations
+  u64 last_lr;
   u64 last_store;
   int unsigned next_seq;
   dc_tb_op queue[$];  // directed operations
@@ -33,12 +36,24 @@ class dc_tb_gen;
     dev_pct       = 8;
     err_pml       = 15;
     same_word_pct = 30;
+    ro_pct        = 0;
+    lrsc_pml      = 0;
+    last_lr       = pool_line(0, sets[0]);
     last_store    = pool_line(0, sets[0]);
     next_seq      = 0;
   endfunction
 
   function u64 pool_line(int unsigned tag, int unsigned set);
     return PoolBase + 64'(tag) * 4096 + 64'(set) * 64;
+  endfunction
+
+  // Read-only lines: two tags past the pool's in each pool set; never stored to.
+  function u64 ro_line(int unsigned k);
+    return pool_line(num_tags + k % 2, sets[(k/2)%num_sets]);
+  endfunction
+
+  function u64 ro_pick();
+    return ro_line(rng.below(2 * num_sets));
   endfunction
 
   function dc_tb_op make(op_kind_e kind, u64 addr, int size, u64 data);
@@ -97,7 +112,20 @@ class dc_tb_gen;
       addr = line + 64'(rng.below(64) * 8) + offset(size);
       return make(kind, addr, int'(size), data);
     end
+    if (lrsc_pml != 0 && rng.below(1000) < lrsc_pml) begin
+      // LR on a pool line, or an SC, mostly to the address of the last LR
+      if (rng.chance(50)) begin
+        last_lr = pool_line(rng.below(num_tags), sets[rng.below(num_sets)]) + 64'(rng.below(8) * 8);
+        return make(TbLr, last_lr, 3, data);
+      end
+      addr = rng.chance(75) ? last_lr :
+          pool_line(rng.below(num_tags), sets[rng.below(num_sets)]) + 64'(rng.below(8) * 8);
+      return make(TbSc, addr, 3, data);
+    end
     kind = rng.chance(load_pct) ? TbLoad : TbStore;
+    if (kind == TbLoad && ro_pct != 0 && rng.chance(ro_pct)) begin
+      return make(TbLoad, ro_pick() + 64'(rng.below(8) * 8) + offset(size), int'(size), data);
+    end
     if (kind == TbStore && rng.chance(same_word_pct)) begin
       addr = {last_store[63:3], 3'b000} + offset(size);
     end else begin

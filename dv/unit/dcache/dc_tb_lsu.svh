@@ -392,6 +392,7 @@ class dc_tb_lsu;
           op.state = StWaitMshr;
           op.mshr  = int'(r.mshr_idx);
           sb.on_miss(op, op.mshr);
+          rf.allocation_in_set(op.addr);
         end
         DcNoMshr: begin
           op.state = StWaitAvail;
@@ -426,6 +427,7 @@ class dc_tb_lsu;
         op.mshr  = int'(r.mshr_idx);
         sb.drain_misses++;
         sb.on_miss(op, op.mshr);
+        rf.allocation_in_set(op.addr);
       end
       DcNoMshr: begin
         op.state = StWaitAvail;
@@ -459,8 +461,15 @@ class dc_tb_lsu;
     op = dc2[last];
     unique case (r.status)
       DcHit: begin
+        bit uncertain;
+        uncertain = rf.resv_uncertain;
         exp_ok = rf.sc_outcome(op.addr);
         op.sc_fail = r.sc_fail;
+        if (uncertain && exp_ok && r.sc_fail) begin
+          // the reserved line may have been evicted by an allocation in its set
+          exp_ok = 1'b0;
+          sb.sc_evicted++;
+        end
         if (r.sc_fail != !exp_ok) begin
           sb.fail($sformatf(
                   "SC sc_fail %b, reservation model expects %s: %s",

@@ -13,17 +13,28 @@ class dc_tb_sb;
   // err_o checking: in random mode every event must match an injected single-bit flip
   bit err_random;
   logic [7:0] flip_syn[int unsigned][$];  // addr[11:3] -> syndromes of flips there
-  array_err_t err_log[$];
+  elm_safety_pkg::err_event_t err_log[$];
   u64 err_cycle[$];
   u64 ecc_double_dw;  // doubleword expected to have a double-bit error
   bit ecc_double_on;
   bit lost[u64];  // lines whose data the test destroys on purpose
+  // Snoops: the cycle of the last invalidation notice of a line, the refill AR accepted last
+  // for a line, and the previous version of lines that the L2 model rewrites (read-only lines
+  // invalidated by Invalidate snoops: the program never stores to them)
+  u64 inv_time[u64];
+  u64 last_ar[u64];
+  bit ro_line[u64];
+  u64 ro_prev[u64];  // doubleword -> value before the last rewrite
+  u64 ro_bump[u64];  // line -> cycle of the last rewrite
+  int unsigned ro_checked, ro_old_seen, stale_checked;
 
   // Counters
   int unsigned loads_checked, poisoned_hits, ecc_err_hits, misses, merges, nomshr, conflicts;
   int unsigned drains, drain_misses, drain_bypass, writebacks, wb_err, wbb_hits, dev_ops;
   int unsigned err_events, irq_expected, irq_seen, kills, bank_pairs, dev_wr_err;
   int unsigned lr_hits, sc_ok, sc_failed, cleans;
+  int unsigned sc_evicted;  // SCs failing after a possible eviction of the reserved line
+  int unsigned ecc_clean_refetch, ecc_dirty_hits, lost_ecc_hits, wbb_uncontained;
   u64 now;
 
   function new(dc_tb_ref rf);
@@ -50,6 +61,11 @@ class dc_tb_sb;
     end
     if (rsp.poisoned)
       fail($sformatf("poisoned = 1 on a line refilled without error: %s", op.describe()));
+    if (rsp.ecc_err && lost.exists(op.addr >> 6)) begin
+      // a dirty line lost through a tag-parity error: the load takes the exception
+      lost_ecc_hits++;
+      return;
+    end
     if (rsp.ecc_err) begin
       if (!(ecc_double_on && ecc_double_dw == (op.addr >> 3))) begin
         fail($sformatf("ecc_err = 1 on a word with no double-bit fault: %s", op.describe()));
@@ -61,6 +77,46 @@ class dc_tb_sb;
       fail($sformatf("double-bit error not flagged by ecc_err: %s", op.describe()));
     end
     if (lost.exists(op.addr >> 6)) return;
+    // After a snoop invalidated the line, a hit needs a refill accepted after the notice.
+    if (inv_time.exists(op.addr >> 6) && op.ag_cycle > inv_time[op.addr>>6]) begin
+      stale_checked++;
+      if (!last_ar.exists(op.addr >> 6) || last_ar[op.addr>>6] <= inv_time[op.addr>>6]) begin
+        fail($sformatf(
+             "load hit on line %h invalidated by a snoop in cycle %0d, not refilled since: %s",
+             op.addr >> 6 << 6,
+             inv_time[op.addr>>6],
+             op.describe()
+             ));
+      end
+    end
+    if (ro_line.exists(op.addr >> 6)) begin
+      // A line the L2 rewrote: the new value, or the old one for a lookup that read it before
+      // the invalidation notice.
+      ro_checked++;
+      if (rsp.data == op.dsnap) return;
+      if (ro_prev.exists(
+              op.addr >> 3
+          ) && rsp.data == ro_prev[op.addr>>3] && (!inv_time.exists(
+              op.addr >> 6
+          ) || inv_time[op.addr>>6] < ro_bump[op.addr>>6] ||
+              op.ag_cycle <= inv_time[op.addr>>6])) begin
+        ro_old_seen++;
+        return;
+      end
+      fail($sformatf(
+           "L2-rewritten line: load %h, current %h, previous %h (AG %0d, notice %0d): %s",
+           rsp.data,
+           op.dsnap,
+           ro_prev.exists(
+               op.addr >> 3
+           ) ? ro_prev[op.addr>>3] : 64'd0,
+           op.ag_cycle,
+           inv_time.exists(
+               op.addr >> 6
+           ) ? inv_time[op.addr>>6] : 64'd0,
+           op.describe()
+           ));
+    end
     loads_checked++;
     if (rsp.data != op.dsnap) begin
       fail($sformatf(
@@ -146,11 +202,13 @@ class dc_tb_sb;
     flip_syn[set*8+bank].push_back(hsiao_column(bitpos));
   endfunction
 
-  function void on_err(array_err_t e);
+  function void on_err(elm_safety_pkg::err_event_t ev);
     int unsigned key;
     bit          found;
+    array_err_t  e;
+    e = ev.err;
     err_events++;
-    err_log.push_back(e);
+    err_log.push_back(ev);
     err_cycle.push_back(now);
     if (!err_random) return;
     if (e.uncorrectable)

@@ -7,6 +7,7 @@ rtl/pkg/elm_pkg.sv
 rtl/pkg/elm_bus_pkg.sv
 rtl/pkg/elm_mmu_pkg.sv
 rtl/pkg/elm_mem_pkg.sv
+rtl/pkg/elm_safety_pkg.sv
 -f rtl/dcache/dcache.f
 dv/unit/dcache/dc_tb_pkg.sv
 dv/unit/dcache/tb_elm_dcache_env.sv

@@ -45,14 +45,16 @@ module tb_elm_dcache_env #(
   dc_dev_rsp_t                dev_rsp;
   elm_axi_req_t refill_req, wb_req, dev_axi_req;
   elm_axi_rsp_t refill_rsp, wb_rsp, dev_axi_rsp;
-  elm_snoop_req_t snoop_req;
-  // verilator lint_off UNUSEDSIGNAL
-  elm_snoop_rsp_t snoop_rsp;  // only rsp_valid is checked (snoops are not built)
-  // verilator lint_on UNUSEDSIGNAL
-  logic           bus_err_irq;
-  array_err_t     err;
-  logic           clean_req;
-  logic           clean_done;
+  elm_snoop_req_t             snoop_req;
+  elm_snoop_rsp_t             snoop_rsp;
+  dc_snoop_inv_t              snoop_inv;
+  logic                       amo_window;
+  logic                       bus_err_irq;
+  elm_safety_pkg::err_event_t err;
+  elm_safety_pkg::inj_req_t inj_tag, inj_data;
+  logic inj_tag_fire, inj_data_fire;
+  logic clean_req;
+  logic clean_done;
 
   elm_dcache #(
       .Cfg(Cfg)
@@ -74,15 +76,21 @@ module tb_elm_dcache_env #(
       .wb_axi_rsp_i    (wb_rsp),
       .dev_axi_req_o   (dev_axi_req),
       .dev_axi_rsp_i   (dev_axi_rsp),
+      .amo_window_i    (amo_window),
+      .snoop_inv_o     (snoop_inv),
       .snoop_req_i     (snoop_req),
       .snoop_rsp_o     (snoop_rsp),
       .bus_err_irq_o   (bus_err_irq),
-      .err_o           (err)
+      .err_o           (err),
+      .inj_tag_i       (inj_tag),
+      .inj_data_i      (inj_data),
+      .inj_tag_fire_o  (inj_tag_fire),
+      .inj_data_fire_o (inj_data_fire)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Fault injection through the RAM models' flip_bit (data: gen_bank[b].gen_way[w].u_data,
-  // tags: gen_tag_copy[p].gen_way[w].u_tag); one request flips a bit in every selected way
+  // Fault injection through the RAM models' flip_bit (data: u_data.gen_bank[b].gen_way[w].u_data,
+  // tags: u_tag.gen_tag_copy[p].gen_way[w].u_tag); one request flips a bit in every selected way
   // ---------------------------------------------------------------------------------------------
   int unsigned               fl_cnt = 0;
   bit                        fl_tag;
@@ -95,7 +103,7 @@ module tb_elm_dcache_env #(
     for (genvar gw = 0; gw < NumWays; gw++) begin : gen_flip_way
       always @(fl_cnt) begin
         if (!fl_tag && fl_bank == gb && fl_ways[gw]) begin
-          u_dut.gen_bank[gb].gen_way[gw].u_data.flip_bit(fl_set, fl_bit);
+          u_dut.u_data.gen_bank[gb].gen_way[gw].u_data.flip_bit(fl_set, fl_bit);
         end
       end
     end
@@ -104,7 +112,7 @@ module tb_elm_dcache_env #(
     for (genvar gw = 0; gw < NumWays; gw++) begin : gen_flip_way
       always @(fl_cnt) begin
         if (fl_tag && fl_ways[gw]) begin
-          u_dut.gen_tag_copy[gp].gen_way[gw].u_tag.flip_bit(fl_set, fl_bit);
+          u_dut.u_tag.gen_tag_copy[gp].gen_way[gw].u_tag.flip_bit(fl_set, fl_bit);
         end
       end
     end
@@ -133,17 +141,25 @@ module tb_elm_dcache_env #(
   dc_tb_gen   gen;
   dc_tb_sb    sb;
   dc_tb_axi_slave refill_axi, wb_axi, dev_axi;
-  dc_tb_lsu lsu;
-  u64       now = 0;
-  bit       in_reset = 1'b1;
-  bit       running = 1'b0;
-  u64       flipped               [u64];  // (set, bank, way) already given a fault
+  dc_tb_lsu    lsu;
+  dc_tb_snoop  snp;
+  // the snoop model's own random stream: the other models' streams stay as they were
+  dc_tb_rng    snp_rng;
+  bit          inj_data_fired = 1'b0;  // injection fired: disarm at the next falling edge
+  bit          inj_tag_fired = 1'b0;
+  int unsigned inj_data_fires = 0;  // injections fired
+  int unsigned inj_tag_fires = 0;
+  int unsigned snoops, lrsc;
+  u64   now = 0;
+  bit   in_reset = 1'b1;
+  bit   running = 1'b0;
+  u64   flipped               [u64];  // (set, bank, way) already given a fault
 
   // Clean request of the test flow, the request of the previous cycle, and the cycles
   // clean_done_o was seen high
-  bit       clean_on = 1'b0;
-  logic     clean_req_prev = 1'b0;
-  u64       clean_done_cycles = 0;
+  bit   clean_on = 1'b0;
+  logic clean_req_prev = 1'b0;
+  u64   clean_done_cycles = 0;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -156,6 +172,7 @@ module tb_elm_dcache_env #(
     if (!$value$plusargs("cleans=%d", cleans)) cleans = 0;
     if (!$value$plusargs("dbg_line=%h", dbg_line)) dbg_line = '1;
     rng = new(u64'(seed));
+    snp_rng = new(u64'(seed) ^ 64'h5e00_9000_0000_0001);
     axi_mem = new(64'h0A11_0000_0000_0001);
     dev_mem = new(64'h0DE7_0000_0000_0002);
     rf = new(axi_mem.salt, dev_mem.salt);
@@ -175,6 +192,10 @@ module tb_elm_dcache_env #(
     lsu = new(rng, gen, rf, sb, dev_axi, NumPipes, Cfg.lq_entries, Cfg.sq_entries, Cfg.rob_entries);
     if (!$value$plusargs("drain_wait_fill=%d", drain_wait_fill)) drain_wait_fill = 0;
     lsu.drain_wait_fill = (drain_wait_fill != 0);
+    snp = new(snp_rng, rf, sb, gen, axi_mem, refill_axi, wb_axi);
+    if (!$value$plusargs("snoops=%d", snoops)) snoops = 0;
+    if (!$value$plusargs("lrsc=%d", lrsc)) lrsc = 0;
+    for (int unsigned k = 0; k < 2 * gen.num_sets; k++) sb.ro_line[gen.ro_line(k)>>6] = 1'b1;
     $display("tb_elm_dcache: %0d pipes, %0d ways, %0d MSHRs, %0d WBB entries; test %s seed %0d",
              NumPipes, NumWays, NumMshrs, NumWbb, test_name, seed);
     running = 1'b1;
@@ -197,6 +218,9 @@ module tb_elm_dcache_env #(
     wb_rsp = '0;
     dev_axi_rsp = '0;
     snoop_req = '0;
+    amo_window = 1'b0;
+    inj_tag = '0;
+    inj_data = '0;
     wait (running);
     forever begin
       @(negedge clk);
@@ -208,6 +232,7 @@ module tb_elm_dcache_env #(
         refill_rsp = '0;
         wb_rsp = '0;
         dev_axi_rsp = '0;
+        snoop_req = '0;
       end else begin
         lsu.drive(now, t_req, t_kill, t_dev);
         for (int p = 0; p < int'(NumPipes); p++) begin
@@ -219,10 +244,18 @@ module tb_elm_dcache_env #(
         refill_axi.drive(now, refill_rsp);
         wb_axi.drive(now, wb_rsp);
         dev_axi.drive(now, dev_axi_rsp);
+        snp.drive(now);
+        snoop_req = snp.req;
+        // the safety unit clears ARM at the edge of the corrupted write
+        if (inj_data_fired) inj_data.arm = 1'b0;
+        if (inj_tag_fired) inj_tag.arm = 1'b0;
+        inj_data_fired = 1'b0;
+        inj_tag_fired  = 1'b0;
       end
       #4;
       now++;
       sb.now = now;
+      rf.now = now;
       if (!in_reset) begin
         for (int p = 0; p < MaxPipes; p++) t_rsp[p] = '0;
         for (int p = 0; p < int'(NumPipes); p++) t_rsp[p] = dc_rsp[p];
@@ -230,7 +263,18 @@ module tb_elm_dcache_env #(
         wb_axi.sample(now, wb_req, wb_rsp);
         dev_axi.sample(now, dev_axi_req, dev_axi_rsp);
         lsu.sample(now, t_rsp, dc_status, dev_ready, dev_rsp, dev_req);
-        if (err.valid) sb.on_err(err);
+        snp.sample(now, snoop_rsp, snoop_inv);
+        if (inj_data_fire) begin
+          if (!inj_data.arm) sb.fail("inj_data_fire_o without an armed request");
+          inj_data_fired = 1'b1;
+          inj_data_fires++;
+        end
+        if (inj_tag_fire) begin
+          if (!inj_tag.arm) sb.fail("inj_tag_fire_o without an armed request");
+          inj_tag_fired = 1'b1;
+          inj_tag_fires++;
+        end
+        if (err.err.valid) sb.on_err(err);
         if (bus_err_irq) sb.irq_seen++;
         // clean_done_o may lag the request's fall by one cycle (a registered state)
         if (clean_done) begin
@@ -238,7 +282,6 @@ module tb_elm_dcache_env #(
           if (!clean_req && !clean_req_prev) sb.fail("clean_done_o without a clean request");
         end
         clean_req_prev = clean_req;
-        if (snoop_rsp.rsp_valid) sb.fail("snoop response without a snoop request");
         if (!lsu.idle() && now - lsu.last_progress > WatchdogCycles) begin
           $display("%s", lsu.dump());
           $display("MSHR busy %b, mshr_avail %b", dc_status.busy, dc_status.mshr_avail);
@@ -266,6 +309,7 @@ module tb_elm_dcache_env #(
     refill_axi.reset();
     wb_axi.reset();
     dev_axi.reset();
+    snp.reset();
     step(n);
     rf.resync(axi_mem, dev_mem);
     rst_n = 1'b1;
@@ -276,7 +320,7 @@ module tb_elm_dcache_env #(
 
   function automatic bit all_idle();
     return lsu.idle() && refill_axi.idle() && wb_axi.idle() && dev_axi.idle() &&
-           dc_status.busy == '0;
+           dc_status.busy == '0 && snp.idle();
   endfunction
 
   task automatic wait_idle(string what);
@@ -304,6 +348,7 @@ module tb_elm_dcache_env #(
   // done every B response has been received, and the AXI memory equals the architectural image
   // of every line stored to. clean_wbs counts the write-backs the sweep made.
   int unsigned clean_wbs;  // write-backs of the last clean sweep
+  bit          snoop_in_clean = 1'b0;  // send a snoop while the sweep runs
 
   task automatic do_clean(string what);
     u64 t0;
@@ -313,6 +358,13 @@ module tb_elm_dcache_env #(
     clean_done_cycles = 0;
     t0 = now;
     clean_on = 1'b1;
+    if (snoop_in_clean) begin
+      // a snoop during the sweep waits for its end (doc/units/dcache.rst, Snoops)
+      snp.directed = 1'b1;
+      snp.start(elm_bus_pkg::SnoopCleanInvalidate, gen.pool_line(
+                rng.below(gen.num_tags), gen.sets[rng.below(gen.num_sets)]) >> 6);
+      snp.n_in_clean++;
+    end
     while (clean_done_cycles == 0) begin
       step();
       if (!lsu.idle()) sb.fail({what, ": lookup traffic during the clean sweep"});
@@ -398,7 +450,7 @@ module tb_elm_dcache_env #(
     end
     foreach (sb.err_log[i]) begin
       array_err_t e;
-      e = sb.err_log[i];
+      e = sb.err_log[i].err;
       if (e.uncorrectable != unc || (check_addr && u64'(e.addr) >> 3 != dw) ||
           (check_syn && e.syndrome != syn)) begin
         sb.fail($sformatf(
@@ -437,6 +489,9 @@ module tb_elm_dcache_env #(
     clean_at.sort();
     for (int i = 0; i < int'(flips); i++) flip_at.push_back(u64'(rng.range(100, cycles)));
     reset_at.sort();
+    gen.lrsc_pml = lrsc;
+    if (snoops != 0) gen.ro_pct = 10;
+    snp.pml = snoops;
     gen.random_on = 1'b1;
     t0 = now;
     while (now - t0 < u64'(cycles)) begin
@@ -450,7 +505,11 @@ module tb_elm_dcache_env #(
       if (clean_at.size() != 0 && now - t0 >= clean_at[0]) begin
         void'(clean_at.pop_front());
         gen.random_on = 1'b0;
+        snp.pml = 0;
+        snoop_in_clean = (snoops != 0);
         do_clean("clean sweep in random traffic");
+        snoop_in_clean = 1'b0;
+        snp.pml = snoops;
         gen.random_on = 1'b1;
       end
       foreach (flip_at[i]) begin
@@ -471,8 +530,21 @@ module tb_elm_dcache_env #(
       end
     end
     gen.random_on = 1'b0;
+    snp.pml = 0;
     wait_idle("end of random traffic");
     sb.report("random traffic");
+    if (snoops != 0) begin
+      snp.report("random snoops");
+      if (snp.n_rsp == 0 || snp.n_inv == 0 || snp.n_cln == 0 || snp.n_cinv == 0 ||
+          snp.n_hit == 0 || snp.n_dirty == 0 || snp.n_notices == 0 || snp.n_refilling == 0 ||
+          snp.n_wb == 0 || sb.stale_checked == 0 || sb.ro_checked == 0 ||
+          (lrsc != 0 && snp.n_resv == 0) || (cleans != 0 && snp.n_in_clean == 0)) begin
+        sb.fail({
+                "a snoop case (operation, hit, dirty, notice, refilling line, line in the ",
+                "write-back path, reserved line, load after a notice) did not occur"
+                });
+      end
+    end
     // FENCE.I clean sweep: memory equals the reference without any eviction, and an eviction
     // sweep afterwards finds no dirty line
     do_clean("clean sweep after random traffic");
@@ -599,12 +671,249 @@ module tb_elm_dcache_env #(
     sb.final_compare(axi_mem);
   endtask
 
+
+  // ---------------------------------------------------------------------------------------------
+  // Double-bit errors in dirty data, fault-injection hooks, snoops (directed)
+  // ---------------------------------------------------------------------------------------------
+  task automatic ecc_dirty_directed();
+    dc_tb_op op;
+    u64 d, e;
+    int unsigned r1, r2, eh0, wbs, n_unc;
+    logic [NumWays-1:0] all_ways;
+    all_ways = '1;
+    d = DirBase + 64'h60000 + 64'(14) * 64 + 16;
+    run_op(TbLoad, d, 3, 0, op);
+    run_op(TbStore, d, 2, 64'h1111_2222, op);
+    r1 = rng.below(CodeWidth);
+    r2 = (r1 + 1 + rng.below(CodeWidth - 1)) % CodeWidth;
+    flip(1'b0, 14, 2, all_ways, r1);
+    flip(1'b0, 14, 2, all_ways, r2);
+    sb.ecc_double_on = 1'b1;
+    sb.ecc_double_dw = d >> 3;
+    clear_events();
+    eh0 = sb.ecc_err_hits;
+    run_op(TbLoad, d, 3, 0, op);
+    if (sb.ecc_err_hits != eh0 + 1) sb.fail("double-bit error in dirty data: no ecc_err");
+    check_events("double-bit error, dirty data", 1, 1'b1, d >> 3, 1'b1, hsiao_column(r1
+                 ) ^ hsiao_column(r2), 1'b1);
+    sb.ecc_dirty_hits++;
+    // a partial store merges into the word and keeps it poisoned
+    clear_events();
+    run_op(TbStore, d + 4, 2, 64'h3333_4444, op);
+    check_events("partial store into a double-bit word", 1, 1'b1, d >> 3, 1'b1, hsiao_column(r1
+                 ) ^ hsiao_column(r2), 1'b1);
+    clear_events();
+    run_op(TbLoad, d, 3, 0, op);
+    if (sb.ecc_err_hits != eh0 + 2) sb.fail("a partial store re-encoded a double-bit word as good");
+    check_events("load after the partial store (still poisoned)", 1, 1'b1, d >> 3, 1'b1, 8'h03,
+                 1'b1);
+    // a store of the whole doubleword writes good data
+    clear_events();
+    run_op(TbStore, d, 3, 64'h5555_6666_7777_8888, op);
+    sb.ecc_double_on = 1'b0;
+    clear_events();
+    run_op(TbLoad, d, 3, 0, op);
+    if (sb.err_log.size() != 0) sb.fail("event after a full store replaced the poisoned word");
+    $display("[%0d] double-bit error in dirty data: ecc_err, kept poisoned by a partial store",
+             now);
+    // a double-bit word of a dirty line written back: an uncontained event, never dropped
+    e = DirBase + 64'h64000 + 64'(15) * 64 + 40;
+    run_op(TbLoad, e, 3, 0, op);
+    run_op(TbStore, e, 1, 64'h9abc, op);
+    flip(1'b0, 15, 5, all_ways, r1);
+    flip(1'b0, 15, 5, all_ways, r2);
+    sb.lost[e>>6] = 1'b1;
+    clear_events();
+    wbs = sb.writebacks;
+    evict_set_of(e);
+    n_unc = 0;
+    foreach (sb.err_log[i]) begin
+      if (sb.err_log[i].err.uncorrectable && sb.err_log[i].uncontained &&
+          sb.err_log[i].src == elm_safety_pkg::SrcDcData && (u64'(sb.err_log[i].err.addr) >> 3) ==
+          (e >> 3)) begin
+        n_unc++;
+      end
+    end
+    if (sb.writebacks != wbs + 1 || n_unc != 1) begin
+      sb.fail($sformatf(
+              "write-back of a double-bit word: %0d write-backs, %0d uncontained events",
+              sb.writebacks - wbs,
+              n_unc
+              ));
+    end
+    sb.wbb_uncontained++;
+    $display("[%0d] double-bit word written back: one uncontained event", now);
+  endtask
+
+  task automatic inject_directed();
+    dc_tb_op op;
+    u64 x;
+    int unsigned b, bt, f0, rd0;
+    // data, one bit: the first word written after arming is the refill's critical word
+    x = DirBase + 64'h68000 + 64'(16) * 64 + 32;
+    b = rng.below(CodeWidth);
+    f0 = inj_data_fires;
+    inj_data = '{arm: 1'b1, bit0: 8'(b), double_flip: 1'b0, bit1: 8'd0};
+    clear_events();
+    run_op(TbLoad, x, 3, 0, op);
+    if (inj_data_fires != f0 + 1 || inj_data.arm) sb.fail("data injection did not fire once");
+    check_events("injected single-bit data error", 1, 1'b0, x >> 3, 1'b1, hsiao_column(b), 1'b1);
+    // data, two bits in a clean line: dropped and refetched
+    x = DirBase + 64'h68000 + 64'(17) * 64 + 32;
+    rd0 = refill_axi.reads_done;
+    inj_data = '{arm: 1'b1, bit0: 8'(b), double_flip: 1'b1, bit1: 8'((b + 1) % CodeWidth)};
+    clear_events();
+    run_op(TbLoad, x, 3, 0, op);
+    if (inj_data_fires != f0 + 2 || refill_axi.reads_done != rd0 + 2) begin
+      sb.fail($sformatf(
+              "double-bit injection: %0d fires, %0d refills",
+              inj_data_fires - f0,
+              refill_axi.reads_done - rd0
+              ));
+    end
+    check_events("injected double-bit data error, clean line", 1, 1'b0, x >> 3, 1'b1, hsiao_column(b
+                 ) ^ hsiao_column((b + 1) % CodeWidth), 1'b1);
+    // tag: the refill's tag is stored with a flipped bit; the next lookup drops and refetches
+    x = DirBase + 64'h68000 + 64'(18) * 64;
+    bt = rng.below(TagBits);
+    f0 = inj_tag_fires;
+    rd0 = refill_axi.reads_done;
+    inj_tag = '{arm: 1'b1, bit0: 8'(bt), double_flip: 1'b0, bit1: 8'd0};
+    run_op(TbLoad, x, 3, 0, op);
+    clear_events();
+    run_op(TbLoad, x, 3, 0, op);
+    if (inj_tag_fires != f0 + 1 || refill_axi.reads_done != rd0 + 2) begin
+      sb.fail(
+          $sformatf(
+          "tag injection: %0d fires, %0d refills", inj_tag_fires - f0, refill_axi.reads_done - rd0
+          ));
+    end
+    check_events("injected tag parity error", 1, 1'b0, 0, 1'b0, 8'h01, 1'b1);
+    if (sb.err_log[0].src != elm_safety_pkg::SrcDcTag) sb.fail("tag event with a data source");
+    $display("[%0d] injection hooks: data (one and two bits) and tag, each fired once", now);
+  endtask
+
+  // One directed snoop on a quiet cache: the model checks the response; the test checks the
+  // expected hit and dirty flags.
+  task automatic snoop_run(elm_bus_pkg::snoop_op_e op, u64 addr, bit exp_hit, bit exp_dirty,
+                           bit exp_err, string what);
+    u64 t0;
+    snp.directed = 1'b1;
+    snp.start(op, addr >> 6);
+    t0 = now;
+    while (!snp.idle()) begin
+      step();
+      if (now - t0 > 50000) sb.fail({what, ": snoop not answered"});
+    end
+    if (snp.last_rsp.hit != exp_hit || snp.last_rsp.dirty != exp_dirty ||
+        (snp.last_rsp.resp == elm_bus_pkg::SnoopRespError) != exp_err) begin
+      sb.fail($sformatf(
+              "%s: snoop %s of %h answered hit %b dirty %b resp %s",
+              what,
+              op.name(),
+              addr,
+              snp.last_rsp.hit,
+              snp.last_rsp.dirty,
+              snp.last_rsp.resp.name()
+              ));
+    end
+    $display("[%0d] snoop, %s: hit %b dirty %b resp %s in %0d cycles", now, what, snp.last_rsp.hit,
+             snp.last_rsp.dirty, snp.last_rsp.resp.name(), now - t0);
+  endtask
+
+  task automatic snoop_directed();
+    dc_tb_op op;
+    u64 y;
+    int unsigned rd0, wbs, n0;
+    y = DirBase + 64'h70000 + 64'(40) * 64 + 8;
+    // Clean of a dirty line: written back, the line stays valid and clean
+    run_op(TbStore, y, 3, 64'h0c1e_a000_0000_0001, op);
+    snoop_run(elm_bus_pkg::SnoopClean, y, 1'b1, 1'b1, 1'b0, "clean of a dirty line");
+    rd0 = refill_axi.reads_done;
+    run_op(TbLoad, y, 3, 0, op);
+    if (refill_axi.reads_done != rd0 || op.passes != 1) sb.fail("line left the cache on Clean");
+    snoop_run(elm_bus_pkg::SnoopClean, y, 1'b1, 1'b0, 1'b0, "clean of the now clean line");
+    // CleanInvalidate of a dirty line: written back and dropped; the next load refetches
+    run_op(TbStore, y, 3, 64'h0c1e_a000_0000_0002, op);
+    snoop_run(elm_bus_pkg::SnoopCleanInvalidate, y, 1'b1, 1'b1, 1'b0, "clean-invalidate, dirty");
+    rd0 = refill_axi.reads_done;
+    run_op(TbLoad, y, 3, 0, op);
+    if (refill_axi.reads_done != rd0 + 1) sb.fail("line still valid after CleanInvalidate");
+    // Invalidate of a dirty line: the dirty data is discarded, nothing is written back
+    run_op(TbStore, y, 3, 64'h0c1e_a000_0000_0003, op);
+    wbs = sb.writebacks;
+    snoop_run(elm_bus_pkg::SnoopInvalidate, y, 1'b1, 1'b1, 1'b0, "invalidate of a dirty line");
+    if (sb.writebacks != wbs) sb.fail("Invalidate wrote dirty data back");
+    run_op(TbLoad, y, 3, 0, op);
+    // A line not in the cache
+    snoop_run(elm_bus_pkg::SnoopCleanInvalidate, y + 64'h1000, 1'b0, 1'b0, 1'b0, "absent line");
+    // The LR reservation: cleared by an invalidation of its line, kept by a Clean
+    run_op(TbLr, y, 3, 0, op);
+    snoop_run(elm_bus_pkg::SnoopClean, y, 1'b1, 1'b0, 1'b0, "clean of the reserved line");
+    run_sc(y, 64'h5c5c_0000_0000_0001, 1'b0, "reserved line cleaned by a snoop");
+    run_op(TbLr, y, 3, 0, op);
+    snoop_run(elm_bus_pkg::SnoopCleanInvalidate, y, 1'b1, 1'b1, 1'b0, "reserved line");
+    run_sc(y, 64'h5c5c_0000_0000_0002, 1'b1, "reserved line invalidated by a snoop");
+    // A line being refilled: the snoop waits for the refill, then drops the line
+    refill_axi.set_fixed(300);
+    gen.push(TbLoad, y + 64'h2000, 3, 0);
+    while (!refill_axi.line_busy(y + 64'h2000)) step();
+    step(20);
+    snoop_run(elm_bus_pkg::SnoopCleanInvalidate, y + 64'h2000, 1'b1, 1'b0, 1'b0,
+              "line being refilled");
+    wait_idle("refill under a snoop");
+    refill_axi.lat_max   = 12;
+    refill_axi.lat_min   = 2;
+    refill_axi.ready_pct = ready;
+    refill_axi.valid_pct = 75;
+    refill_axi.reorder   = 1'b1;
+    // A line in the write-back buffer (evicted, B not yet received): answered from it
+    run_op(TbStore, y + 64'h3000, 3, 64'h0c1e_a000_0000_0004, op);
+    wb_axi.set_fixed(400);
+    for (int unsigned k = 0; k < 3 * NumWays; k++) begin
+      gen.push(TbLoad, SweepBase + 64'(k) * 4096 + ((y + 64'h3000) & 64'hfc0), 3, 0);
+    end
+    while (!wb_axi.write_pending(y + 64'h3000)) step();
+    n0 = snp.n_wb;
+    snoop_run(elm_bus_pkg::SnoopClean, y + 64'h3000, 1'b1, 1'b1, 1'b0, "line in the WBB");
+    if (snp.n_wb != n0 + 1) sb.fail("the snoop did not meet the line in the write-back path");
+    wait_idle("eviction under a snoop");
+    wb_axi.lat_max   = 40;
+    wb_axi.lat_min   = 2;
+    wb_axi.ready_pct = ready;
+    wb_axi.valid_pct = 75;
+    wb_axi.reorder   = 1'b1;
+    // A dirty line whose write-back gets SLVERR: SnoopRespError
+    run_op(TbStore, ErrBase + 64'(41) * 64 + 8, 3, 64'h0e22, op);
+    snoop_run(elm_bus_pkg::SnoopClean, ErrBase + 64'(41) * 64, 1'b1, 1'b1, 1'b1,
+              "write-back error");
+    // An AMO's read-write window holds the snoop back
+    run_op(TbStore, y, 3, 64'h0c1e_a000_0000_0005, op);
+    amo_window   = 1'b1;
+    snp.directed = 1'b1;
+    snp.start(elm_bus_pkg::SnoopClean, y >> 6);
+    n0 = snp.n_rsp;
+    step(60);
+    if (snp.n_rsp != n0) sb.fail("snoop answered while an AMO window was open");
+    amo_window = 1'b0;
+    snoop_run(elm_bus_pkg::SnoopClean, y + 64'h4000, 1'b0, 1'b0, 1'b0, "after the AMO window");
+    if (snp.n_rsp != n0 + 2) sb.fail("snoop held by the AMO window not answered");
+    // A snoop during the clean sweep waits for the sweep's end
+    run_op(TbStore, y, 3, 64'h0c1e_a000_0000_0006, op);
+    snoop_in_clean = 1'b1;
+    do_clean("clean sweep with a snoop");
+    snoop_in_clean = 1'b0;
+    wait_idle("snoop after the clean sweep");
+    $display("[%0d] snoop directed cases done", now);
+    snp.report("directed snoops");
+  endtask
+
   task automatic test_directed();
     dc_tb_op op;
     u64 a, b, cl;
     int unsigned sa, sb_set, sc, r1, r2, r3, tb;
     logic [NumWays-1:0] all_ways;
-    int unsigned wbs, irq0, dwe;
+    int unsigned wbs, irq0, dwe, rd0, ecc0, lh0;
     all_ways = '1;
     sb.err_random = 1'b0;
     refill_axi.lat_max = 12;
@@ -620,7 +929,8 @@ module tb_elm_dcache_env #(
     $display("[%0d] hit latency: %0d cycles from request (AG) to data (DC2), load-to-use %0d", now,
              op.done_cycle - op.ag_cycle, op.done_cycle - op.ag_cycle + 1);
     if (op.done_cycle - op.ag_cycle != 2) sb.fail("hit latency is not two cycles (AG to DC2)");
-    // Single-bit data error: corrected on every load, reported, not scrubbed
+    // Single-bit data error: corrected on the load, reported, and scrubbed (the corrected
+    // word written back): the next load of the word finds no error
     r1 = rng.below(CodeWidth);
     flip(1'b0, sa, 3, all_ways, r1);
     clear_events();
@@ -628,28 +938,40 @@ module tb_elm_dcache_env #(
     check_events("single-bit error, load", 1, 1'b0, a >> 3, 1'b1, hsiao_column(r1), 1'b1);
     clear_events();
     run_op(TbLoad, a + 4, 2, 0, op);
-    check_events("single-bit error, second load (no scrubbing)", 1, 1'b0, a >> 3, 1'b1,
-                 hsiao_column(r1), 1'b1);
-    flip(1'b0, sa, 3, all_ways, r1);
-    // Double-bit data error: ecc_err on the load, uncorrectable event
+    if (sb.err_log.size() != 0 || op.passes != 1) begin
+      sb.fail($sformatf(
+              "single-bit error not scrubbed: %0d events on the next load: %s",
+              sb.err_log.size(),
+              op.describe()
+              ));
+    end
+    $display("[%0d] single-bit error scrubbed: no event on the next load", now);
+    // Double-bit data error in a clean line: the way is dropped (a corrected event), the load
+    // replays, misses and refetches the line from memory, and its value is checked
     r1 = rng.below(CodeWidth);
     r2 = (r1 + 1 + rng.below(CodeWidth - 1)) % CodeWidth;
     flip(1'b0, sa, 3, all_ways, r1);
     flip(1'b0, sa, 3, all_ways, r2);
-    sb.ecc_double_on = 1'b1;
-    sb.ecc_double_dw = a >> 3;
+    clear_events();
+    rd0  = refill_axi.reads_done;
+    ecc0 = sb.ecc_err_hits;
+    run_op(TbLoad, a, 3, 0, op);
+    if (refill_axi.reads_done != rd0 + 1 || sb.ecc_err_hits != ecc0) begin
+      sb.fail($sformatf(
+              "double-bit error in a clean line: %0d refills, ecc_err %0d: %s",
+              refill_axi.reads_done - rd0,
+              sb.ecc_err_hits - ecc0,
+              op.describe()
+              ));
+    end
+    check_events("double-bit error, clean line", 1, 1'b0, a >> 3, 1'b1, hsiao_column(r1
+                 ) ^ hsiao_column(r2), 1'b1);
+    sb.ecc_clean_refetch++;
     clear_events();
     run_op(TbLoad, a, 3, 0, op);
-    if (sb.ecc_err_hits != 1) sb.fail("double-bit error: load without ecc_err");
-    check_events("double-bit error, load", 1, 1'b1, a >> 3, 1'b1, hsiao_column(r1) ^ hsiao_column(r2
-                 ), 1'b1);
-    flip(1'b0, sa, 3, all_ways, r1);
-    flip(1'b0, sa, 3, all_ways, r2);
-    sb.ecc_double_on = 1'b0;
-    clear_events();
-    run_op(TbLoad, a, 3, 0, op);
-    check_events("after restoring the word", 0, 1'b0, a >> 3, 1'b1, 8'h00, 1'b0);
-    if (sb.err_log.size() != 0) sb.fail("err_o event after the fault was removed");
+    check_events("after the refetch", 0, 1'b0, a >> 3, 1'b1, 8'h00, 1'b0);
+    if (sb.err_log.size() != 0) sb.fail("err_o event after the line was refetched");
+    $display("[%0d] double-bit error in a clean line: dropped and refetched", now);
     // Store drain reads the word with a single-bit error: corrected, merged, written clean
     r1 = rng.below(CodeWidth);
     flip(1'b0, sa, 3, all_ways, r1);
@@ -725,8 +1047,33 @@ module tb_elm_dcache_env #(
     flip(1'b1, sc, 0, all_ways, tb);
     sb.lost[cl>>6] = 1'b1;
     clear_events();
+    lh0 = sb.lost_ecc_hits;
     run_op(TbLoad, cl + 8, 3, 0, op);
     check_events("tag parity error, dirty line", 1, 1'b1, 0, 1'b0, 8'h00, 1'b0);
+    if (sb.err_log[0].src != elm_safety_pkg::SrcDcTag || sb.lost_ecc_hits != lh0 + 1) begin
+      sb.fail($sformatf(
+              "tag parity error, dirty line: event %p, ecc_err on the load %0d",
+              sb.err_log[0],
+              sb.lost_ecc_hits - lh0
+              ));
+    end
+    // the way was dropped in every copy: an eviction of the set writes nothing back (never
+    // through the bad tag), and no further event is reported
+    clear_events();
+    wbs = sb.writebacks;
+    evict_set_of(cl);
+    if (sb.writebacks != wbs || sb.err_log.size() != 0) begin
+      sb.fail($sformatf(
+              "after a tag parity error: %0d write-backs, %0d events",
+              sb.writebacks - wbs,
+              sb.err_log.size()
+              ));
+    end
+    $display("[%0d] tag parity error on a dirty line: dropped, precise ecc_err, no write-back",
+             now);
+    ecc_dirty_directed();
+    inject_directed();
+    snoop_directed();
     do_reset(3);
     sb.report("directed");
     if (sb.irq_seen != sb.irq_expected) begin

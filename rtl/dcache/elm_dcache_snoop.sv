@@ -1,0 +1,365 @@
+// elm_dcache_snoop: snoop channel of the L1 data cache (invalidate, clean, clean-and-invalidate
+// from the inclusive cluster L2), one snoop at a time, one response per request, in order.
+//
+// Function: an accepted snoop first waits (SnpWait) while an AMO's read-write window is open,
+//   the clean sweep runs, or an MSHR refills its line (the refill completes, then the snoop
+//   finds the line valid); from acceptance on, the lookups give no allocation and no write on
+//   its line (they replay). It reads the tags of its set from the last pipe's copy (SnpTag: a
+//   free slot, or taken from the lookup after SnpSlotWait cycles), compares them (SnpCmp), and
+//   acts in one cycle (SnpAct, the ordering point): ways with a tag-parity error are
+//   invalidated (an event), the line is invalidated or cleaned, a dirty line to be cleaned gets
+//   a write-back buffer entry and is read out into it (SnpRead), and an invalidating snoop
+//   pulses snoop_inv_o. A line found in the write-back buffer is answered from it. Dirty data
+//   is answered after its write-back's B response (SnpWbb); SLVERR/DECERR there gives
+//   SnoopRespError. The response is held until the L2 takes it (SnpRsp).
+// Latency: with no wait, response valid 5 cycles after the request handshake for a line that
+//   needs no write-back (accept, wait, tag, compare, act), plus SnpSlotWait under a busy pipe.
+// Handshakes: snoop request and response valid/ready; req_ready low during and right after reset.
+module elm_dcache_snoop
+  import elm_pkg::*;
+  import elm_mem_pkg::*;
+#(
+    parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
+    parameter type snoop_req_t = elm_bus_pkg::elm_snoop_req_t,  // snoop request (from L2)
+    parameter type snoop_rsp_t = elm_bus_pkg::elm_snoop_rsp_t,  // snoop response (to L2)
+    parameter int unsigned SnpSlotWait = 2,  // cycles before a snoop takes a lookup's tag port
+    localparam int unsigned NumWays = Cfg.dcache_ways,
+    localparam int unsigned NumSets = elm_cfg_pkg::dcache_sets(Cfg),
+    localparam int unsigned NumMshrs = Cfg.mshr_entries,
+    localparam int unsigned NumWbb = Cfg.wbb_entries,
+    localparam int unsigned WayW = elm_cfg_pkg::idx_width(NumWays),
+    localparam int unsigned WbbW = elm_cfg_pkg::idx_width(NumWbb),
+    localparam int unsigned SetW = $clog2(NumSets),
+    localparam int unsigned LineW = PAddrWidth - SetIdxLsb,
+    localparam int unsigned TagEntryW = TagWidth + 1
+) (
+    // ---- Clock and reset ------------------------------------------------------------------------
+    input logic clk_i,  // clock
+    input logic rst_ni,  // reset, active low
+    // ---- Snoop channel --------------------------------------------------------------------------
+    input snoop_req_t snoop_req_i,  // request, response ready
+    output snoop_rsp_t snoop_rsp_o,  // request ready, response
+    // ---- Conditions to start --------------------------------------------------------------------
+    input logic amo_window_i,  // an AMO read-write window
+    input logic cln_active_i,  // the clean sweep runs
+    input logic [NumMshrs-1:0] mshr_busy_i,  // MSHR holds a line
+    input logic [NumMshrs-1:0][LineW-1:0] mshr_line_i,  // its line
+    output logic busy_o,  // line-state phase
+    // ---- Tag read (the last pipe's copy) --------------------------------------------------------
+    output logic tag_req_o,  // read the set's tags
+    output logic tag_steal_o,  // take the lookup's port
+    output logic [SetW-1:0] tag_set_o,  // set
+    input logic tag_gnt_i,  // read this cycle
+    input logic [NumWays-1:0][TagEntryW-1:0] tag_rdata_i,  // tags (cycle after)
+    // ---- Line state -----------------------------------------------------------------------------
+    input logic [NumSets-1:0][NumWays-1:0] valid_i,  // valid bits
+    input logic [NumSets-1:0][NumWays-1:0] dirty_i,  // dirty bits
+    output logic upd_valid_o,  // update a set
+    output logic [SetW-1:0] upd_set_o,  // the set
+    output logic [NumWays-1:0] upd_inv_o,  // ways invalidated
+    output logic [NumWays-1:0] upd_clean_o,  // ways marked clean
+    output logic open_o,  // a snoop is open
+    output logic [LineW-1:0] line_o,  // its line
+    output logic resv_o,  // it holds a way
+    output logic [SetW-1:0] resv_set_o,  // that set
+    output logic [WayW-1:0] resv_way_o,  // that way
+    output dc_snoop_inv_t snoop_inv_o,  // line invalidated
+    // ---- Write-back buffer ----------------------------------------------------------------------
+    input logic [NumWbb-1:0] wbb_busy_i,  // entry holds a line
+    input logic [NumWbb-1:0][LineW-1:0] wbb_line_i,  // its line
+    input logic [NumWbb-1:0] wbb_done_i,  // B received now
+    input logic wbb_done_err_i,  // ... SLVERR/DECERR
+    input logic [WbbW-1:0] wbb_free_idx_i,  // entry reserved on grant
+    output logic rsv_req_o,  // reserve an entry
+    input logic rsv_gnt_i,  // reserved this cycle
+    output logic rd_req_o,  // read the line out
+    output logic [WayW-1:0] rd_way_o,  // its way (set: upd_set_o)
+    output logic [WbbW-1:0] rd_wbb_o,  // into this entry
+    input logic rd_gnt_i,  // read out this cycle
+    // ---- Error event ----------------------------------------------------------------------------
+    output logic ev_want_o,  // tag-parity event
+    output elm_safety_pkg::err_event_t ev_o,  // the event
+    input logic ev_grant_i  // taken this cycle
+);
+
+  typedef enum logic [2:0] {
+    SnpIdle = 3'd0,  // request ready
+    SnpWait = 3'd1,  // AMO window, clean sweep or refill of the line
+    SnpTag  = 3'd2,  // tag read of the set
+    SnpCmp  = 3'd3,  // tag compare
+    SnpAct  = 3'd4,  // ordering point: invalidate, clean, reserve a WBB entry
+    SnpRead = 3'd5,  // read the dirty line out into its WBB entry
+    SnpWbb  = 3'd6,  // wait for the write-back's B response
+    SnpRsp  = 3'd7   // response valid
+  } snp_state_e;
+
+  localparam int unsigned WaitW = $clog2(SnpSlotWait + 1);
+
+  typedef logic [SetW-1:0] set_t;
+  typedef logic [WayW-1:0] way_t;
+  typedef logic [NumWays-1:0] way_vec_t;
+
+  snp_state_e state_q, state_d;
+  logic ready_q;
+  elm_bus_pkg::snoop_op_e op_q;
+  logic [LineW-1:0] line_q;
+  logic [WaitW-1:0] wait_q, wait_d;
+  logic hit_q, hit_d;
+  way_t way_q, way_d;
+  way_vec_t perr_q, perr_d;
+  logic [WbbW-1:0] wbb_q, wbb_d;
+  logic rsp_hit_q, rsp_hit_d;
+  logic rsp_dirty_q, rsp_dirty_d;
+  logic rsp_err_q, rsp_err_d;
+
+  set_t set;
+  logic req_fire;
+  logic rsp_fire;
+  logic invalidating;
+
+  assign set          = line_q[SetW-1:0];
+  assign req_fire     = snoop_req_i.req_valid && snoop_rsp_o.req_ready;
+  assign rsp_fire     = snoop_rsp_o.rsp_valid && snoop_req_i.rsp_ready;
+  assign invalidating = (op_q != elm_bus_pkg::SnoopClean);
+
+  // ---------------------------------------------------------------------------------------------
+  // Start conditions and tag compare
+  // ---------------------------------------------------------------------------------------------
+  logic     refilling;
+  logic     go;
+  way_vec_t cmp_hit;
+  way_vec_t cmp_perr;
+
+  always_comb begin : start
+    refilling = 1'b0;
+    for (int unsigned m = 0; m < NumMshrs; m++) begin
+      refilling |= mshr_busy_i[m] && (mshr_line_i[m] == line_q);
+    end
+    go = (state_q == SnpWait) && !amo_window_i && !cln_active_i && !refilling;
+  end
+
+  always_comb begin : compare
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      logic par_ok;
+      par_ok = ~^tag_rdata_i[w];
+      cmp_hit[w]  = valid_i[set][w] && par_ok &&
+                    (tag_rdata_i[w][TagWidth-1:0] == line_q[LineW-1:SetW]);
+      cmp_perr[w] = valid_i[set][w] && !par_ok;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Ordering point (SnpAct)
+  // ---------------------------------------------------------------------------------------------
+  logic                hv;  // the hit way still holds the line
+  logic                dirty;
+  logic                need_wb;
+  logic                need_ev;
+  logic                commit;
+  logic                wbb_hit;
+  logic     [WbbW-1:0] wbb_idx;
+  way_vec_t            perr_now;
+
+  always_comb begin : act
+    hv       = hit_q && valid_i[set][way_q];
+    dirty    = dirty_i[set][way_q];
+    perr_now = perr_q & valid_i[set];
+    need_ev  = |perr_now;
+    need_wb  = hv && dirty && (op_q != elm_bus_pkg::SnoopInvalidate);
+    wbb_hit  = 1'b0;
+    wbb_idx  = '0;
+    for (int e = NumWbb - 1; e >= 0; e--) begin
+      if (wbb_busy_i[e] && (wbb_line_i[e] == line_q)) begin
+        wbb_hit = 1'b1;
+        wbb_idx = WbbW'(e);
+      end
+    end
+    commit = (state_q == SnpAct) && (!need_ev || ev_grant_i) && (!need_wb || rsv_gnt_i);
+  end
+
+  assign ev_want_o = (state_q == SnpAct) && need_ev;
+  assign rsv_req_o = (state_q == SnpAct) && need_wb && (!need_ev || ev_grant_i);
+
+  always_comb begin : event_out
+    ev_o                   = '0;
+    ev_o.err.valid         = ev_want_o && ev_grant_i;
+    ev_o.err.uncorrectable = |(perr_now & dirty_i[set]);
+    ev_o.err.addr          = {line_q, 6'b000000};
+    ev_o.err.syndrome      = 8'h01;
+    ev_o.src               = elm_safety_pkg::SrcDcTag;
+    ev_o.trap              = |(perr_now & dirty_i[set]);
+  end
+
+  always_comb begin : line_update
+    upd_valid_o = commit;
+    upd_set_o   = set;
+    upd_inv_o   = perr_now;
+    upd_clean_o = '0;
+    if (hv && invalidating) upd_inv_o[way_q] = 1'b1;
+    if (hv && !invalidating && dirty) upd_clean_o[way_q] = 1'b1;
+  end
+
+  assign snoop_inv_o.valid = commit && invalidating;
+  assign snoop_inv_o.line  = {line_q, 6'b000000};
+
+  // ---------------------------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : next
+    state_d     = state_q;
+    wait_d      = wait_q;
+    hit_d       = hit_q;
+    way_d       = way_q;
+    perr_d      = perr_q;
+    wbb_d       = wbb_q;
+    rsp_hit_d   = rsp_hit_q;
+    rsp_dirty_d = rsp_dirty_q;
+    rsp_err_d   = rsp_err_q;
+    unique case (state_q)
+      SnpIdle: if (req_fire) state_d = SnpWait;
+      SnpWait: begin
+        wait_d = '0;
+        if (go) state_d = SnpTag;
+      end
+      SnpTag: begin
+        if (wait_q != WaitW'(SnpSlotWait)) wait_d = wait_q + 1'b1;
+        if (tag_gnt_i) state_d = SnpCmp;
+      end
+      SnpCmp: begin
+        hit_d  = |cmp_hit;
+        perr_d = cmp_perr;
+        way_d  = '0;
+        for (int unsigned w = 0; w < NumWays; w++) begin
+          if (cmp_hit[w]) way_d = way_t'(w);
+        end
+        state_d = SnpAct;
+      end
+      SnpAct: begin
+        if (commit) begin
+          rsp_err_d = 1'b0;
+          if (need_wb) begin
+            rsp_hit_d   = 1'b1;
+            rsp_dirty_d = 1'b1;
+            wbb_d       = wbb_free_idx_i;
+            state_d     = SnpRead;
+          end else if (hv) begin
+            rsp_hit_d   = 1'b1;
+            rsp_dirty_d = dirty;
+            state_d     = SnpRsp;
+          end else if (wbb_hit) begin
+            // Answered from the write-back buffer: the response follows its B.
+            rsp_hit_d   = 1'b1;
+            rsp_dirty_d = 1'b1;
+            wbb_d       = wbb_idx;
+            rsp_err_d   = wbb_done_i[wbb_idx] && wbb_done_err_i;
+            state_d     = wbb_done_i[wbb_idx] ? SnpRsp : SnpWbb;
+          end else begin
+            rsp_hit_d   = 1'b0;
+            rsp_dirty_d = 1'b0;
+            state_d     = SnpRsp;
+          end
+        end
+      end
+      SnpRead: if (rd_gnt_i) state_d = SnpWbb;
+      SnpWbb: begin
+        if (wbb_done_i[wbb_q]) begin
+          rsp_err_d = wbb_done_err_i;
+          state_d   = SnpRsp;
+        end
+      end
+      SnpRsp:  if (rsp_fire) state_d = SnpIdle;
+      default: state_d = SnpIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
+    if (!rst_ni) begin
+      state_q     <= SnpIdle;
+      ready_q     <= 1'b0;
+      wait_q      <= '0;
+      hit_q       <= 1'b0;
+      perr_q      <= '0;
+      rsp_hit_q   <= 1'b0;
+      rsp_dirty_q <= 1'b0;
+      rsp_err_q   <= 1'b0;
+    end else begin
+      state_q     <= state_d;
+      ready_q     <= 1'b1;
+      wait_q      <= wait_d;
+      hit_q       <= hit_d;
+      perr_q      <= perr_d;
+      rsp_hit_q   <= rsp_hit_d;
+      rsp_dirty_q <= rsp_dirty_d;
+      rsp_err_q   <= rsp_err_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : data_regs
+    if (req_fire) begin
+      op_q   <= snoop_req_i.op;
+      line_q <= snoop_req_i.addr[PAddrWidth-1:SetIdxLsb];
+    end
+    way_q <= way_d;
+    wbb_q <= wbb_d;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : rsp_out
+    snoop_rsp_o           = '0;
+    snoop_rsp_o.req_ready = ready_q && (state_q == SnpIdle);
+    snoop_rsp_o.rsp_valid = (state_q == SnpRsp);
+    snoop_rsp_o.resp      = rsp_err_q ? elm_bus_pkg::SnoopRespError : elm_bus_pkg::SnoopRespOkay;
+    snoop_rsp_o.hit       = rsp_hit_q;
+    snoop_rsp_o.dirty     = rsp_dirty_q;
+  end
+
+  assign busy_o      = go || (state_q inside {SnpTag, SnpCmp, SnpAct, SnpRead});
+  assign tag_req_o   = (state_q == SnpTag);
+  assign tag_steal_o = (wait_q == WaitW'(SnpSlotWait));
+  assign tag_set_o   = set;
+  assign open_o      = (state_q != SnpIdle);
+  assign line_o      = line_q;
+  assign resv_o      = (state_q == SnpAct) || (state_q == SnpRead);
+  assign resv_set_o  = set;
+  assign resv_way_o  = way_q;
+  assign rd_req_o    = (state_q == SnpRead);
+  assign rd_way_o    = way_q;
+  assign rd_wbb_o    = wbb_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  if (SnpSlotWait < 1) begin : gen_chk_wait
+    $fatal(1, "elm_dcache_snoop: SnpSlotWait must be at least 1");
+  end
+  if ($bits(snoop_req_i.addr) < PAddrWidth) begin : gen_chk_addr
+    $fatal(1, "elm_dcache_snoop: snoop_req_t.addr must hold a physical address");
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
+  a_rsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_rsp_o.rsp_valid && !snoop_req_i.rsp_ready |=> snoop_rsp_o.rsp_valid && $stable(
+      {snoop_rsp_o.resp, snoop_rsp_o.hit, snoop_rsp_o.dirty}
+  ))
+  else $error("elm_dcache_snoop: response changed or dropped before rsp_ready");
+  a_one_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire |-> (state_q == SnpIdle))
+  else $error("elm_dcache_snoop: request accepted while a snoop is open");
+  a_cmp_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == SnpCmp) |-> $onehot0(cmp_hit))
+  else $error("elm_dcache_snoop: a snoop hits two ways");
+  a_dirty_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_rsp_o.rsp_valid |-> !(snoop_rsp_o.dirty && !snoop_rsp_o.hit))
+  else $error("elm_dcache_snoop: dirty response without a hit");
+  a_req_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(snoop_req_i.req_valid))
+  else $error("elm_dcache_snoop: unknown request valid");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule : elm_dcache_snoop
