@@ -1,13 +1,13 @@
 // elm_core: top level of the Elmwood-CPU core.
 //
 // Function: a four-wide (Application) or two-wide (Management) out-of-order RV64GC hart. The units
-//   are connected here by name; the protocols between them are specified in doc/architecture.rst.
+// are connected here by name; the protocols between them are specified in doc/architecture.rst.
 // Clocks: clk_i (core clock, 400 MHz) and clk_ref_i (safety reference clock, 100 MHz, unrelated).
 // Resets: rst_ni and rst_ref_ni, active low, asserted asynchronously, released synchronously to
-//   their clock inside (elm_rst_sync).
+// their clock inside (elm_rst_sync).
 // Handshakes: AXI4 (valid/ready per channel); snoop request and response valid/ready, one response
-//   per request in order; fault outputs are levels held until their acknowledge; safe state is
-//   requested by the safety manager and granted by the core once no AXI transaction is open.
+// per request in order; fault outputs are levels held until their acknowledge; safe state is
+// requested by the safety manager and granted by the core once no AXI transaction is open.
 module elm_core
   import elm_pkg::*;
 #(
@@ -78,6 +78,8 @@ module elm_core
   // Injection array IDs with a hook (elm_safety_pkg source IDs 0..15).
   localparam int unsigned InjIcTag = 32'(elm_safety_pkg::SrcIcTag);
   localparam int unsigned InjIcData = 32'(elm_safety_pkg::SrcIcData);
+  localparam int unsigned InjDcTag = 32'(elm_safety_pkg::SrcDcTag);
+  localparam int unsigned InjDcData = 32'(elm_safety_pkg::SrcDcData);
 
   // ---------------------------------------------------------------------------------------------
   // Resets: asynchronous assertion, release synchronized to each clock
@@ -123,8 +125,8 @@ module elm_core
   elm_mmu_pkg::sfence_req_t sfence;
   array_err_t mmu_err;
   logic mmu_busy;
-  logic                                           ptw_lock_valid;  // A/D update holds a line
-  elm_mem_pkg::paddr_t                            ptw_lock_line;
+  logic ptw_lock_valid;  // A/D update holds a line
+  elm_mem_pkg::paddr_t ptw_lock_line;
 
   // Front end -> decode -> rename
   logic fetch_valid;
@@ -187,7 +189,13 @@ module elm_core
   elm_mem_pkg::dc_dev_req_t dev_req;
   logic dev_ready;
   elm_mem_pkg::dc_dev_rsp_t dev_rsp;
-  array_err_t dc_err;
+  elm_safety_pkg::err_event_t dc_err;
+  elm_mem_pkg::dc_snoop_inv_t dc_snoop_inv_from_dc;
+  logic dc_amo_window_to_dc;
+  elm_safety_pkg::inj_req_t dc_inj_tag;
+  elm_safety_pkg::inj_req_t dc_inj_data;
+  logic dc_inj_tag_fire;
+  logic dc_inj_data_fire;
 
   // Commit
   retire_map_t [RetireWidth-1:0] retire_map;
@@ -196,10 +204,10 @@ module elm_core
   logic dc_clean;  // FENCE.I waits at the head
   logic dc_clean_req;  // LSU: write back dirty lines
   logic dc_clean_done;  // D-cache: no dirty line left
-  logic                                           dcp_clean_req;  // walker port: sweep may start
+  logic dcp_clean_req;  // walker port: sweep may start
   csr_req_t csr_req;
   csr_rsp_t csr_rsp;
-  sfence_ops_t                                    sfence_ops;  // SFENCE.VMA rs1, rs2 values
+  sfence_ops_t sfence_ops;  // SFENCE.VMA rs1, rs2 values
   rm_e frm;
   logic fp_enabled;
   logic bus_err_irq;
@@ -239,52 +247,52 @@ module elm_core
   elm_frontend #(
       .Cfg(Cfg)
   ) u_frontend (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_core_n),
-      .boot_addr_i      (boot_addr_i),
-      .ic_req_o         (ic_req),
-      .ic_ready_i       (ic_ready_gated),
-      .ic_kill_o        (ic_kill),
-      .ic_rsp_i         (ic_rsp),
-      .fetch_valid_o    (fetch_valid),
-      .fetch_ready_i    (fetch_ready),
-      .fetch_slots_o    (fetch_slots),
-      .br_redirect_i    (br_redirect),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .boot_addr_i(boot_addr_i),
+      .ic_req_o(ic_req),
+      .ic_ready_i(ic_ready_gated),
+      .ic_kill_o(ic_kill),
+      .ic_rsp_i(ic_rsp),
+      .fetch_valid_o(fetch_valid),
+      .fetch_ready_i(fetch_ready),
+      .fetch_slots_o(fetch_slots),
+      .br_redirect_i(br_redirect),
       .commit_redirect_i(commit_redirect),
-      .bp_update_i      (bp_update)
+      .bp_update_i(bp_update)
   );
 
   // Safe state: no new fetch while the core is halted (request and ready both held low, so the
   // front end sees a busy cache and retries).
   always_comb begin : fetch_halt
-    ic_req_gated       = ic_req;
+    ic_req_gated = ic_req;
     ic_req_gated.valid = ic_req.valid && !core_halt;
-    ic_ready_gated     = ic_ready && !core_halt;
+    ic_ready_gated = ic_ready && !core_halt;
   end
 
   elm_icache #(
-      .Cfg      (Cfg),
+      .Cfg(Cfg),
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_icache (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_core_n),
-      .req_i          (ic_req_gated),
-      .ready_o        (ic_ready),
-      .kill_i         (ic_kill),
-      .rsp_o          (ic_rsp),
-      .tlb_req_o      (itlb_req),
-      .tlb_rsp_i      (itlb_rsp),
-      .invalidate_i   (ic_invalidate),
-      .axi_req_o      (biu_req[BiuPortIcache]),
-      .axi_rsp_i      (biu_rsp[BiuPortIcache]),
-      .err_o          (ic_err),
-      .inj_tag_arm_i  (ic_inj_tag_arm),
-      .inj_data_arm_i (ic_inj_data_arm),
-      .inj_bit0_i     (ic_inj_bit0),
-      .inj_double_i   (ic_inj_double),
-      .inj_bit1_i     (ic_inj_bit1),
-      .inj_tag_fire_o (ic_inj_tag_fire),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .req_i(ic_req_gated),
+      .ready_o(ic_ready),
+      .kill_i(ic_kill),
+      .rsp_o(ic_rsp),
+      .tlb_req_o(itlb_req),
+      .tlb_rsp_i(itlb_rsp),
+      .invalidate_i(ic_invalidate),
+      .axi_req_o(biu_req[BiuPortIcache]),
+      .axi_rsp_i(biu_rsp[BiuPortIcache]),
+      .err_o(ic_err),
+      .inj_tag_arm_i(ic_inj_tag_arm),
+      .inj_data_arm_i(ic_inj_data_arm),
+      .inj_bit0_i(ic_inj_bit0),
+      .inj_double_i(ic_inj_double),
+      .inj_bit1_i(ic_inj_bit1),
+      .inj_tag_fire_o(ic_inj_tag_fire),
       .inj_data_fire_o(ic_inj_data_fire)
   );
 
@@ -294,40 +302,40 @@ module elm_core
   elm_decode #(
       .Cfg(Cfg)
   ) u_decode (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_core_n),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
       .fetch_valid_i(fetch_valid),
       .fetch_ready_o(fetch_ready),
       .fetch_slots_i(fetch_slots),
-      .dec_valid_o  (dec_valid),
-      .dec_uops_o   (dec_uops),
-      .dec_ready_i  (dec_ready),
-      .flush_i      (flush | br_redirect.valid),
-      .fp_enabled_i (fp_enabled)
+      .dec_valid_o(dec_valid),
+      .dec_uops_o(dec_uops),
+      .dec_ready_i(dec_ready),
+      .flush_i(flush | br_redirect.valid),
+      .fp_enabled_i(fp_enabled)
   );
 
   elm_rename #(
       .Cfg(Cfg)
   ) u_rename (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_core_n),
-      .dec_valid_i  (dec_valid),
-      .dec_uops_i   (dec_uops),
-      .dec_ready_o  (dec_ready),
-      .dis_valid_o  (dis_valid),
-      .dis_uops_o   (dis_uops),
-      .rob_tail_i   (rob_tail),
-      .rob_free_i   (rob_free),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .dec_valid_i(dec_valid),
+      .dec_uops_i(dec_uops),
+      .dec_ready_o(dec_ready),
+      .dis_valid_o(dis_valid),
+      .dis_uops_o(dis_uops),
+      .rob_tail_i(rob_tail),
+      .rob_free_i(rob_free),
       .int_iq_free_i(int_iq_free),
       .mem_iq_free_i(mem_iq_free),
-      .fp_iq_free_i (fp_iq_free),
-      .lq_tail_i    (lq_tail),
-      .sq_tail_i    (sq_tail),
-      .lq_free_i    (lq_free),
-      .sq_free_i    (sq_free),
-      .br_update_i  (br_update),
-      .retire_i     (retire_map),
-      .flush_i      (flush)
+      .fp_iq_free_i(fp_iq_free),
+      .lq_tail_i(lq_tail),
+      .sq_tail_i(sq_tail),
+      .lq_free_i(lq_free),
+      .sq_free_i(sq_free),
+      .br_update_i(br_update),
+      .retire_i(retire_map),
+      .flush_i(flush)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -336,51 +344,51 @@ module elm_core
   elm_issue #(
       .Cfg(Cfg)
   ) u_issue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_core_n),
-      .dis_valid_i  (dis_valid),
-      .dis_uops_i   (dis_uops),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .dis_valid_i(dis_valid),
+      .dis_uops_i(dis_uops),
       .int_iq_free_o(int_iq_free),
       .mem_iq_free_o(mem_iq_free),
-      .fp_iq_free_o (fp_iq_free),
-      .alu_issue_o  (alu_issue),
-      .mem_issue_o  (mem_issue),
-      .agu_ready_i  (agu_ready),
-      .fp_issue_o   (fp_issue),
-      .fpu_ready_i  (fpu_ready),
-      .int_wr_i     (int_wr),
-      .int_wakeup_i (int_wakeup),
-      .ld_res_i     (ld_res),
-      .ld_wakeup_i  (ld_wakeup),
-      .ld_cancel_i  (ld_cancel),
-      .fpu_res_i    (fpu_res),
-      .fpu_wakeup_i (fpu_wakeup),
-      .br_update_i  (br_update),
-      .flush_i      (flush),
-      .commit_i     (commit_lsu),
-      .frm_i        (frm),
-      .div_busy_i   (div_busy),
-      .div_wb_req_i (div_wb_req)
+      .fp_iq_free_o(fp_iq_free),
+      .alu_issue_o(alu_issue),
+      .mem_issue_o(mem_issue),
+      .agu_ready_i(agu_ready),
+      .fp_issue_o(fp_issue),
+      .fpu_ready_i(fpu_ready),
+      .int_wr_i(int_wr),
+      .int_wakeup_i(int_wakeup),
+      .ld_res_i(ld_res),
+      .ld_wakeup_i(ld_wakeup),
+      .ld_cancel_i(ld_cancel),
+      .fpu_res_i(fpu_res),
+      .fpu_wakeup_i(fpu_wakeup),
+      .br_update_i(br_update),
+      .flush_i(flush),
+      .commit_i(commit_lsu),
+      .frm_i(frm),
+      .div_busy_i(div_busy),
+      .div_wb_req_i(div_wb_req)
   );
 
   elm_exec #(
       .Cfg(Cfg)
   ) u_exec (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_core_n),
-      .alu_issue_i  (alu_issue),
-      .int_wr_o     (int_wr),
-      .int_wakeup_o (int_wakeup),
-      .int_cpl_o    (int_cpl),
-      .br_update_o  (br_update),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .alu_issue_i(alu_issue),
+      .int_wr_o(int_wr),
+      .int_wakeup_o(int_wakeup),
+      .int_cpl_o(int_cpl),
+      .br_update_o(br_update),
       .br_redirect_o(br_redirect),
-      .bp_update_o  (bp_update),
-      .csr_req_o    (csr_req),
-      .sfence_ops_o (sfence_ops),
-      .csr_rsp_i    (csr_rsp),
-      .flush_i      (flush),
-      .div_busy_o   (div_busy),
-      .div_wb_req_o (div_wb_req)
+      .bp_update_o(bp_update),
+      .csr_req_o(csr_req),
+      .sfence_ops_o(sfence_ops),
+      .csr_rsp_i(csr_rsp),
+      .flush_i(flush),
+      .div_busy_o(div_busy),
+      .div_wb_req_o(div_wb_req)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -389,14 +397,14 @@ module elm_core
   elm_fpu #(
       .Cfg(Cfg)
   ) u_fpu (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_core_n),
-      .issue_i    (fp_issue),
-      .ready_o    (fpu_ready),
-      .res_o      (fpu_res),
-      .wakeup_o   (fpu_wakeup),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .issue_i(fp_issue),
+      .ready_o(fpu_ready),
+      .res_o(fpu_res),
+      .wakeup_o(fpu_wakeup),
       .br_update_i(br_update),
-      .flush_i    (flush)
+      .flush_i(flush)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -405,90 +413,104 @@ module elm_core
   elm_lsu #(
       .Cfg(Cfg)
   ) u_lsu (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_core_n),
-      .dis_valid_i    (dis_valid),
-      .dis_uops_i     (dis_uops),
-      .lq_tail_o      (lq_tail),
-      .sq_tail_o      (sq_tail),
-      .lq_free_o      (lq_free),
-      .sq_free_o      (sq_free),
-      .mem_issue_i    (mem_issue),
-      .agu_ready_o    (agu_ready),
-      .ld_res_o       (ld_res),
-      .ld_wakeup_o    (ld_wakeup),
-      .ld_cancel_o    (ld_cancel),
-      .mem_cpl_o      (mem_cpl),
-      .br_update_i    (br_update),
-      .flush_i        (flush),
-      .commit_i       (commit_lsu),
-      .clean_req_i    (dc_clean),
-      .sq_drained_o   (sq_drained),
-      .dtlb_req_o     (dtlb_req),
-      .dtlb_rsp_i     (dtlb_rsp),
-      .dc_req_o       (dc_req),
-      .dc_kill_o      (dc_kill),
-      .dc_rsp_i       (dc_rsp),
-      .dc_status_i    (dc_status),
-      .dc_clean_req_o (dc_clean_req),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .dis_valid_i(dis_valid),
+      .dis_uops_i(dis_uops),
+      .lq_tail_o(lq_tail),
+      .sq_tail_o(sq_tail),
+      .lq_free_o(lq_free),
+      .sq_free_o(sq_free),
+      .mem_issue_i(mem_issue),
+      .agu_ready_o(agu_ready),
+      .ld_res_o(ld_res),
+      .ld_wakeup_o(ld_wakeup),
+      .ld_cancel_o(ld_cancel),
+      .mem_cpl_o(mem_cpl),
+      .br_update_i(br_update),
+      .flush_i(flush),
+      .commit_i(commit_lsu),
+      .clean_req_i(dc_clean),
+      .sq_drained_o(sq_drained),
+      .dtlb_req_o(dtlb_req),
+      .dtlb_rsp_i(dtlb_rsp),
+      .dc_req_o(dc_req),
+      .dc_kill_o(dc_kill),
+      .dc_rsp_i(dc_rsp),
+      .dc_status_i(dc_status),
+      .dc_clean_req_o(dc_clean_req),
       .dc_clean_done_i(dc_clean_done),
-      .dev_req_o      (dev_req),
-      .dev_ready_i    (dev_ready),
-      .dev_rsp_i      (dev_rsp)
+      .dev_req_o(dev_req),
+      .dev_ready_i(dev_ready),
+      .dev_rsp_i(dev_rsp)
   );
 
   // Walker port: page-table reads in the idle lookup slots of the last address pipe.
   elm_dcache_ptw #(
       .Cfg(Cfg)
   ) u_dcache_ptw (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_core_n),
-      .ptw_req_i  (ptw_req),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .ptw_req_i(ptw_req),
       .ptw_ready_o(ptw_ready),
-      .ptw_rsp_o  (ptw_rsp),
-      .hold_i      (dc_clean),
-      .clean_req_i (dc_clean_req),
-      .clean_req_o (dcp_clean_req),
+      .ptw_rsp_o(ptw_rsp),
+      .hold_i(dc_clean),
+      .clean_req_i(dc_clean_req),
+      .clean_req_o(dcp_clean_req),
       .lock_valid_o(ptw_lock_valid),
-      .lock_line_o (ptw_lock_line),
-      .lsu_req_i  (dc_req),
-      .lsu_kill_i (dc_kill),
-      .lsu_rsp_o  (dc_rsp),
-      .dc_req_o   (dcp_req),
-      .dc_kill_o  (dcp_kill),
-      .dc_rsp_i   (dcp_rsp),
+      .lock_line_o(ptw_lock_line),
+      .lsu_req_i(dc_req),
+      .lsu_kill_i(dc_kill),
+      .lsu_rsp_o(dc_rsp),
+      .dc_req_o(dcp_req),
+      .dc_kill_o(dcp_kill),
+      .dc_rsp_i(dcp_rsp),
       .dc_status_i(dc_status)
   );
 
   elm_dcache #(
-      .Cfg        (Cfg),
-      .axi_req_t  (axi_req_t),
-      .axi_rsp_t  (axi_rsp_t),
+      .Cfg(Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
       .snoop_req_t(snoop_req_t),
       .snoop_rsp_t(snoop_rsp_t)
   ) u_dcache (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_core_n),
-      .dc_req_i        (dcp_req),
-      .dc_kill_i       (dcp_kill),
-      .dc_rsp_o        (dcp_rsp),
-      .dc_status_o     (dc_status),
-      .clean_req_i     (dcp_clean_req),
-      .clean_done_o    (dc_clean_done),
-      .dev_req_i       (dev_req),
-      .dev_ready_o     (dev_ready),
-      .dev_rsp_o       (dev_rsp),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .dc_req_i(dcp_req),
+      .dc_kill_i(dcp_kill),
+      .dc_rsp_o(dcp_rsp),
+      .dc_status_o(dc_status),
+      .clean_req_i(dcp_clean_req),
+      .clean_done_o(dc_clean_done),
+      .dev_req_i(dev_req),
+      .dev_ready_o(dev_ready),
+      .dev_rsp_o(dev_rsp),
       .refill_axi_req_o(biu_req[BiuPortDcRefill]),
       .refill_axi_rsp_i(biu_rsp[BiuPortDcRefill]),
-      .wb_axi_req_o    (biu_req[BiuPortDcWb]),
-      .wb_axi_rsp_i    (biu_rsp[BiuPortDcWb]),
-      .dev_axi_req_o   (biu_req[BiuPortDevice]),
-      .dev_axi_rsp_i   (biu_rsp[BiuPortDevice]),
-      .snoop_req_i     (snoop_req_i),
-      .snoop_rsp_o     (snoop_rsp_o),
-      .bus_err_irq_o   (bus_err_irq),
-      .err_o           (dc_err)
+      .wb_axi_req_o(biu_req[BiuPortDcWb]),
+      .wb_axi_rsp_i(biu_rsp[BiuPortDcWb]),
+      .dev_axi_req_o(biu_req[BiuPortDevice]),
+      .dev_axi_rsp_i(biu_rsp[BiuPortDevice]),
+      .amo_window_i(dc_amo_window_to_dc),
+      .snoop_inv_o(dc_snoop_inv_from_dc),
+      .snoop_req_i(snoop_req_i),
+      .snoop_rsp_o(snoop_rsp_o),
+      .bus_err_irq_o(bus_err_irq),
+      .err_o(dc_err),
+      .inj_tag_i(dc_inj_tag),
+      .inj_data_i(dc_inj_data),
+      .inj_tag_fire_o(dc_inj_tag_fire),
+      .inj_data_fire_o(dc_inj_data_fire)
   );
+
+  // The LSU's AMO read-write window and its input of the D-cache's line-invalidation notice are
+  // joined at integration; until then no AMO window holds a snoop back.
+  assign dc_amo_window_to_dc = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */  // the LSU's load-load ordering input joins it
+  logic unused_dc_snoop_inv;
+  assign unused_dc_snoop_inv = ^dc_snoop_inv_from_dc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------------------------
   // Reorder buffer, commit, traps and CSRs
@@ -496,50 +518,50 @@ module elm_core
   elm_commit #(
       .Cfg(Cfg)
   ) u_commit (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_core_n),
-      .hart_id_i      (hart_id_i),
-      .dis_valid_i    (dis_valid),
-      .dis_uops_i     (dis_uops),
-      .rob_tail_o     (rob_tail),
-      .rob_free_o     (rob_free),
-      .int_cpl_i      (int_cpl),
-      .mem_cpl_i      (mem_cpl),
-      .fpu_res_i      (fpu_res),
-      .br_update_i    (br_update),
-      .csr_req_i      (csr_req),
-      .sfence_ops_i   (sfence_ops),
-      .csr_rsp_o      (csr_rsp),
-      .safe_csr_req_o (safe_csr_req),
-      .safe_csr_rsp_i (safe_csr_rsp),
-      .hw_err_i       (hw_err_valid),
-      .hw_err_tval_i  (hw_err_tval),
-      .hw_err_ack_o   (hw_err_ack),
-      .halt_i         (core_halt),
-      .wfi_o          (wfi_wait),
-      .retire_o       (retire_map),
-      .lsu_o          (commit_lsu),
-      .sq_drained_i   (sq_drained),
-      .dc_clean_o     (dc_clean),
-      .dev_start_i    (dev_req.valid && dev_ready),
-      .flush_o        (flush),
-      .redirect_o     (commit_redirect),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .hart_id_i(hart_id_i),
+      .dis_valid_i(dis_valid),
+      .dis_uops_i(dis_uops),
+      .rob_tail_o(rob_tail),
+      .rob_free_o(rob_free),
+      .int_cpl_i(int_cpl),
+      .mem_cpl_i(mem_cpl),
+      .fpu_res_i(fpu_res),
+      .br_update_i(br_update),
+      .csr_req_i(csr_req),
+      .sfence_ops_i(sfence_ops),
+      .csr_rsp_o(csr_rsp),
+      .safe_csr_req_o(safe_csr_req),
+      .safe_csr_rsp_i(safe_csr_rsp),
+      .hw_err_i(hw_err_valid),
+      .hw_err_tval_i(hw_err_tval),
+      .hw_err_ack_o(hw_err_ack),
+      .halt_i(core_halt),
+      .wfi_o(wfi_wait),
+      .retire_o(retire_map),
+      .lsu_o(commit_lsu),
+      .sq_drained_i(sq_drained),
+      .dc_clean_o(dc_clean),
+      .dev_start_i(dev_req.valid && dev_ready),
+      .flush_o(flush),
+      .redirect_o(commit_redirect),
       .ic_invalidate_o(ic_invalidate),
-      .mmu_ctrl_o     (mmu_ctrl),
-      .mmu_flush_o    (mmu_flush),
-      .sfence_o       (sfence),
-      .frm_o          (frm),
-      .fp_enabled_o   (fp_enabled),
-      .irq_m_ext_i    (irq_m_ext_i),
-      .irq_m_timer_i  (irq_m_timer_i),
-      .irq_m_soft_i   (irq_m_soft_i),
-      .irq_s_ext_i    (irq_s_ext_i),
-      .irq_s_timer_i  (irq_s_timer_i),
-      .irq_s_soft_i   (irq_s_soft_i),
-      .bus_err_irq_i  (bus_err_irq),
-      .time_i         (time_i),
-      .hpm_event_i    (hpm_event),
-      .trace_o        (trace_o)
+      .mmu_ctrl_o(mmu_ctrl),
+      .mmu_flush_o(mmu_flush),
+      .sfence_o(sfence),
+      .frm_o(frm),
+      .fp_enabled_o(fp_enabled),
+      .irq_m_ext_i(irq_m_ext_i),
+      .irq_m_timer_i(irq_m_timer_i),
+      .irq_m_soft_i(irq_m_soft_i),
+      .irq_s_ext_i(irq_s_ext_i),
+      .irq_s_timer_i(irq_s_timer_i),
+      .irq_s_soft_i(irq_s_soft_i),
+      .bus_err_irq_i(bus_err_irq),
+      .time_i(time_i),
+      .hpm_event_i(hpm_event),
+      .trace_o(trace_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -548,47 +570,47 @@ module elm_core
   elm_mmu #(
       .Cfg(Cfg)
   ) u_mmu (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_core_n),
-      .ctrl_i     (mmu_ctrl),
-      .flush_i    (mmu_flush),
-      .sfence_i   (sfence),
-      .if_req_i   (itlb_req),
-      .if_kill_i  (ic_kill),
-      .if_rsp_o   (itlb_rsp),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .ctrl_i(mmu_ctrl),
+      .flush_i(mmu_flush),
+      .sfence_i(sfence),
+      .if_req_i(itlb_req),
+      .if_kill_i(ic_kill),
+      .if_rsp_o(itlb_rsp),
       .if_status_o(itlb_status),
-      .ls_req_i   (dtlb_req),
-      .ls_kill_i  ('0),
-      .ls_rsp_o   (dtlb_rsp),
+      .ls_req_i(dtlb_req),
+      .ls_kill_i('0),
+      .ls_rsp_o(dtlb_rsp),
       .ls_status_o(dtlb_status),
-      .ptw_req_o  (ptw_req),
+      .ptw_req_o(ptw_req),
       .ptw_ready_i(ptw_ready),
-      .ptw_rsp_i  (ptw_rsp),
-      .err_o      (mmu_err),
-      .busy_o     (mmu_busy)
+      .ptw_rsp_i(ptw_rsp),
+      .err_o(mmu_err),
+      .busy_o(mmu_busy)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Bus interface: one AXI4 master shared by the caches and the device path
   // ---------------------------------------------------------------------------------------------
   elm_biu #(
-      .Cfg      (Cfg),
-      .NumPorts (NumBiuPorts),
+      .Cfg(Cfg),
+      .NumPorts(NumBiuPorts),
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_biu (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_core_n),
-      .port_req_i  (biu_req),
-      .port_rsp_o  (biu_rsp),
-      .axi_req_o   (axi_req_o),
-      .axi_rsp_i   (axi_rsp_i),
-      .timeout_i   (bus_timeout),
-      .timeout_o   (biu_timeout),
-      .quiesce_i   (bus_quiesce),
-      .b_err_o     (biu_b_err),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .port_req_i(biu_req),
+      .port_rsp_o(biu_rsp),
+      .axi_req_o(axi_req_o),
+      .axi_rsp_i(axi_rsp_i),
+      .timeout_i(bus_timeout),
+      .timeout_o(biu_timeout),
+      .quiesce_i(bus_quiesce),
+      .b_err_o(biu_b_err),
       .b_err_addr_o(biu_b_err_addr),
-      .idle_o      (biu_idle)
+      .idle_o(biu_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -610,9 +632,9 @@ module elm_core
       ld_replay = ld_replay || ld_cancel[p].valid;
     end
     hpm_event = '0;
-    hpm_event[elm_commit_pkg::HpmIcMiss]      = biu_req[BiuPortIcache].ar_valid
+    hpm_event[elm_commit_pkg::HpmIcMiss] = biu_req[BiuPortIcache].ar_valid
                                                 && biu_rsp[BiuPortIcache].ar_ready;
-    hpm_event[elm_commit_pkg::HpmDcMiss]      = biu_req[BiuPortDcRefill].ar_valid
+    hpm_event[elm_commit_pkg::HpmDcMiss] = biu_req[BiuPortDcRefill].ar_valid
                                                 && biu_rsp[BiuPortDcRefill].ar_ready;
     hpm_event[elm_commit_pkg::HpmCondMispred] = bp_update.valid && bp_update.mispredict
                                                 && (bp_update.cf_kind == CfCond);
@@ -622,23 +644,22 @@ module elm_core
     hpm_event[elm_commit_pkg::HpmPtwAccess] = ptw_req.valid && ptw_ready;
     hpm_event[elm_commit_pkg::HpmLsuRefetch] = lsu_refetch;
     hpm_event[elm_commit_pkg::HpmRenameStall] = dec_valid[0] && !dec_ready;
-    hpm_event[elm_commit_pkg::HpmIqFull]      = (int_iq_free == '0) || (mem_iq_free == '0)
+    hpm_event[elm_commit_pkg::HpmIqFull] = (int_iq_free == '0) || (mem_iq_free == '0)
                                                 || (fp_iq_free == '0);
     hpm_event[elm_commit_pkg::HpmLoadReplay] = ld_replay;
   end
 
-  elm_safety_pkg::err_event_t  [NumErrPorts-1:0] arr_err;
-  elm_safety_pkg::inj_req_t    [           15:0] inj;
-  logic                        [           15:0] inj_fire;
-  elm_safety_pkg::hw_err_req_t                   hw_err_req;
-  logic                                          retire_any;
+  elm_safety_pkg::err_event_t [NumErrPorts-1:0] arr_err;
+  elm_safety_pkg::inj_req_t [15:0] inj;
+  logic [15:0] inj_fire;
+  elm_safety_pkg::hw_err_req_t hw_err_req;
+  logic retire_any;
 
   // The I-cache reports both of its arrays on one port: syndrome[4] names the tag. Its parity
-  // errors are always recovered by refetch (corrected). The D-cache's one port does not say which
-  // array failed nor whether the word was dirty: its events are recorded as data-array events,
-  // corrected or uncorrected by its own flag, and never request the precise exception (a load
-  // that consumes a double-bit word traps on its own).
-  elm_safety_pkg::err_src_e                      ic_err_src;
+  // errors are always recovered by refetch (corrected). The D-cache builds its events itself:
+  // the array, uncontained (a double-bit word written back) and trap (dirty data lost with no
+  // instruction of its own to trap on; a load that reads a double-bit word traps on its own).
+  elm_safety_pkg::err_src_e ic_err_src;
 
   assign ic_err_src = ic_err.syndrome[4] ? elm_safety_pkg::SrcIcTag : elm_safety_pkg::SrcIcData;
 
@@ -652,35 +673,36 @@ module elm_core
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin : error_ports
-    arr_err                            = '0;
-    arr_err[ErrPortIcache].err         = ic_err;
-    arr_err[ErrPortIcache].src         = ic_err_src;
+    arr_err = '0;
+    arr_err[ErrPortIcache].err = ic_err;
+    arr_err[ErrPortIcache].src = ic_err_src;
     arr_err[ErrPortIcache].uncontained = 1'b0;
-    arr_err[ErrPortIcache].trap        = 1'b0;
-    arr_err[ErrPortDcache].err         = dc_err;
-    arr_err[ErrPortDcache].src         = elm_safety_pkg::SrcDcData;
-    arr_err[ErrPortDcache].uncontained = 1'b0;
-    arr_err[ErrPortDcache].trap        = 1'b0;
-    arr_err[ErrPortL2tlb].err          = mmu_err;
-    arr_err[ErrPortL2tlb].src          = elm_safety_pkg::SrcL2tlb;
-    arr_err[ErrPortL2tlb].uncontained  = 1'b0;
-    arr_err[ErrPortL2tlb].trap         = 1'b0;
+    arr_err[ErrPortIcache].trap = 1'b0;
+    arr_err[ErrPortDcache] = dc_err;
+    arr_err[ErrPortL2tlb].err = mmu_err;
+    arr_err[ErrPortL2tlb].src = elm_safety_pkg::SrcL2tlb;
+    arr_err[ErrPortL2tlb].uncontained = 1'b0;
+    arr_err[ErrPortL2tlb].trap = 1'b0;
   end
 
   // Injection hooks of the I-cache: one arm per array, the bit fields shared (the unit copies
   // them into every request).
   always_comb begin : injection_hooks
-    ic_inj_tag_arm  = inj[InjIcTag].arm;
+    ic_inj_tag_arm = inj[InjIcTag].arm;
     ic_inj_data_arm = inj[InjIcData].arm;
-    ic_inj_bit0     = inj[InjIcData].bit0;
-    ic_inj_double   = inj[InjIcData].double_flip;
-    ic_inj_bit1     = inj[InjIcData].bit1;
+    ic_inj_bit0 = inj[InjIcData].bit0;
+    ic_inj_double = inj[InjIcData].double_flip;
+    ic_inj_bit1 = inj[InjIcData].bit1;
+    dc_inj_tag = inj[InjDcTag];
+    dc_inj_data = inj[InjDcData];
   end
 
   always_comb begin : injection_fire
-    inj_fire            = '0;
-    inj_fire[InjIcTag]  = ic_inj_tag_fire;
+    inj_fire = '0;
+    inj_fire[InjIcTag] = ic_inj_tag_fire;
     inj_fire[InjIcData] = ic_inj_data_fire;
+    inj_fire[InjDcTag] = dc_inj_tag_fire;
+    inj_fire[InjDcData] = dc_inj_data_fire;
   end
 
   always_comb begin : retire_heartbeat
@@ -691,39 +713,39 @@ module elm_core
   end
 
   elm_safety #(
-      .Cfg        (Cfg),
+      .Cfg(Cfg),
       .NumErrPorts(NumErrPorts),
-      .csr_req_t  (csr_req_t),
-      .csr_rsp_t  (csr_rsp_t)
+      .csr_req_t(csr_req_t),
+      .csr_rsp_t(csr_rsp_t)
   ) u_safety (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_core_n),
-      .clk_ref_i              (clk_ref_i),
-      .rst_ref_ni             (rst_ref_n),
-      .csr_req_i              (safe_csr_req),
-      .csr_rsp_o              (safe_csr_rsp),
-      .arr_err_i              (arr_err),
-      .bus_timeout_i          (biu_timeout),
-      .wb_err_i               (biu_b_err[BiuPortDcWb]),
-      .wb_err_addr_i          (biu_b_err_addr),
-      .bus_timeout_o          (bus_timeout),
-      .bus_quiesce_o          (bus_quiesce),
-      .bus_idle_i             (biu_idle),
-      .inj_o                  (inj),
-      .inj_fire_i             (inj_fire),
-      .retire_i               (retire_any),
-      .wfi_i                  (wfi_wait),
-      .hw_err_req_o           (hw_err_req),
-      .hw_err_ack_i           (hw_err_ack),
-      .core_halt_o            (core_halt),
-      .fault_corrected_o      (fault_corrected_o),
-      .fault_corrected_ack_i  (fault_corrected_ack_i),
-      .fault_uncorrected_o    (fault_uncorrected_o),
+      .clk_i(clk_i),
+      .rst_ni(rst_core_n),
+      .clk_ref_i(clk_ref_i),
+      .rst_ref_ni(rst_ref_n),
+      .csr_req_i(safe_csr_req),
+      .csr_rsp_o(safe_csr_rsp),
+      .arr_err_i(arr_err),
+      .bus_timeout_i(biu_timeout),
+      .wb_err_i(biu_b_err[BiuPortDcWb]),
+      .wb_err_addr_i(biu_b_err_addr),
+      .bus_timeout_o(bus_timeout),
+      .bus_quiesce_o(bus_quiesce),
+      .bus_idle_i(biu_idle),
+      .inj_o(inj),
+      .inj_fire_i(inj_fire),
+      .retire_i(retire_any),
+      .wfi_i(wfi_wait),
+      .hw_err_req_o(hw_err_req),
+      .hw_err_ack_i(hw_err_ack),
+      .core_halt_o(core_halt),
+      .fault_corrected_o(fault_corrected_o),
+      .fault_corrected_ack_i(fault_corrected_ack_i),
+      .fault_uncorrected_o(fault_uncorrected_o),
       .fault_uncorrected_ack_i(fault_uncorrected_ack_i),
-      .fault_fatal_o          (fault_fatal_o),
-      .fault_fatal_ack_i      (fault_fatal_ack_i),
-      .safe_state_req_i       (safe_state_req_i),
-      .safe_state_grant_o     (safe_state_grant_o)
+      .fault_fatal_o(fault_fatal_o),
+      .fault_fatal_ack_i(fault_fatal_ack_i),
+      .safe_state_req_i(safe_state_req_i),
+      .safe_state_grant_o(safe_state_grant_o)
   );
 
   assign hw_err_valid = hw_err_req.valid;
