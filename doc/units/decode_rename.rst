@@ -94,9 +94,11 @@ MUL*, DIV*, REM*           IqInt             FuMul /   ``is_word`` for the W for
                                              FuDiv
 JAL, JALR, Bxx             IqInt             FuBranch  op1 = PC, op2 = ``Op2Four`` (link), imm =
                                                        offset; ``cf_kind`` call when rd is x1 or
-                                                       x5, return for JALR with rd = x0 and rs1
-                                                       x1 or x5 (any offset), jump for JAL
-                                                       without link, indirect otherwise
+                                                       x5, pop-then-push (CfCallRet) for JALR
+                                                       with rd and rs1 different link
+                                                       registers, return for JALR with rd = x0
+                                                       and rs1 x1 or x5 (any offset), jump for
+                                                       JAL without link, indirect otherwise
 CSRRW/S/C[I]               IqInt, at_head    FuCsr     imm[11:0] = CSR address (zero-extended);
                                                        ``csr_imm`` with the uimm in the ``rs1``
                                                        field

@@ -2,184 +2,223 @@ Front end (elm_frontend)
 ========================
 
 Top module ``elm_frontend`` (``rtl/frontend``): next-PC selection, branch prediction (gshare,
-BTB, return stack), RVC realignment, the resume buffer and the fetch queue. The I-cache is
-``elm_icache`` (see its document); decompression is done in decode.
+BTB, return stack), RVC realignment, the resume buffer and the instruction fetch queue. The
+I-cache is ``elm_icache`` (see its document); decompression is done in decode.
 
 .. contents::
    :local:
 
+Fetch window and bandwidth
+--------------------------
+
+A fetch reads one *window*: ``Cfg.fetch_bytes`` bytes (32 in Application, 16 in Management)
+made of 16-byte *halves*. Half 0 is the 16-byte block holding the fetch address; half 1 is the
+next block when it lies in the same 64-byte line. The I-cache keeps even and odd blocks in
+separate data banks (the even/odd organisation of "Organization of the Motorola 88110
+Superscalar RISC Microprocessor", section "Instruction cache"), so a window starting in any
+block of a line reads two blocks in one access; a window whose first block is the last of its
+line returns half 0 only (the next line has its own tag and may be in another page). A
+sequential fetch continues at the end of what was returned.
+
+The fetch queue holds instructions, not packets. F2 writes up to ``PushWidth``
+(2 x ``Cfg.fetch_width``: 8 in Application, 4 in Management) instructions per cycle; decode
+takes up to ``Cfg.fetch_width`` instructions per cycle from the queue head, whatever window
+or taken branch they came from. The handshake to decode is unchanged: ``fetch_slot_t`` per slot,
+valid slots contiguous from slot 0, ``fetch_valid_o``/``fetch_ready_i`` moving every offered
+slot. A packet may therefore hold several predicted-taken branches, calls and returns, and
+slots of several windows; every slot carries its own ``pred_taken``, ``pred_target`` and
+``bp_meta``.
+
 Structures
 ----------
-
-Both configurations have the same predictor sizes; only the packet width differs
-(``Cfg.fetch_width`` = 4 in Application, 2 in Management).
 
 ======================  ==========================================================================
 Structure               Organisation
 ======================  ==========================================================================
-gshare                  4096 two-bit counters in two banks of 256 rows x 16 bits (elm_ram_1p).
-                        A row holds the 8 counters of one fetch block. Index bits
-                        ``{row, col} = {pc[12:4], pc[3:1]} ^ ghist[11:0]``; ``row[0]`` is the bank.
-BTB                     512 entries in two banks of 256 x 62 (elm_ram_1p each): valid, tag
-                        ``pc[27:12]``, parcel offset of the branch in its block (3), kind
-                        (cf_kind_e), target (39 bits, sign-extended). The two banks are the two
-                        ways of a set at index ``pc[11:4]``: the bank is not a function of the
-                        address. A fetch block reads both entries and a slot uses the entry whose
-                        offset equals its parcel. The bank a branch is written into is chosen
-                        at training (see below), so any two branches of one block, at any two
-                        parcels, are both kept; a branch at a third parcel offset of the same
-                        index replaces one of them.
-BTB bank table          Flops beside the BTB RAMs, 256 indices x 2 banks x 4 bits: entry
-                        written since reset, and its parcel offset. Reset to not written.
-Return stack            16 x 64 flops, pointer to the top entry, a valid bit per entry.
-Global history          12 bits (``Cfg.gshare_entries`` = 4096).
-Block buffer            3 cache responses with their BTB and gshare reads (flops), between the
-                        cache response and the F2 logic; bypassed when empty.
-Resume buffer           ``Cfg.resume_packets`` (4) entries of one fetch block each (flops).
-Fetch queue             ``Cfg.fetch_queue_entries`` (8) packets (elm_fifo, flops): per packet
-                        the first PC, per slot raw bits, ``is_rvc``, ``cf_kind`` and
-                        ``bp_meta.ghist``; prediction, fault and return-stack state once per
-                        packet (only its last slot can be taken, a call or a return).
+gshare                  ``Cfg.gshare_entries`` (4096) two-bit counters in two one-port banks
+                        (elm_ram_1p) of rows of one window's counters (Application: 2 x 128
+                        rows x 32 bits; Management: 2 x 256 x 16). Index
+                        ``{row, col} = pc[12:1] ^ ghist[11:0]``; ``row[0]`` is the bank.
+BTB                     ``Cfg.btb_entries`` (512) entries, 4 ways of 128 sets indexed by the
+                        window address (``pc[11:5]`` Application, ``pc[10:4]`` Management);
+                        each way is two one-port banks (elm_ram_1p, 64 x 63) of the even and
+                        the odd sets. Entry: valid, tag (15 bits above the index),
+                        parcel offset in the window, kind (cf_kind_e), 16-bit flag, target
+                        (39 bits, sign-extended). Up to four branches of one window are kept.
+BTB location table      Flops beside the BTB RAMs, per set and way: written since reset and the
+                        parcel offset. Chooses the training way without reading the RAMs.
+BTB write buffer        2 entries (flops): training writes wait here and enter their bank in a
+                        cycle in which the fetch lookup reads the other bank (or none); a
+                        lookup sees a buffered entry in place of its way's RAM data
+                        (forwarded at F0).
+Return stack            16 x 64 flops, top pointer, a written bit per entry.
+Global history          12 bits, speculative, updated in F2 from the instructions it writes.
+Block buffer            3 windows (cache response and the F1 prediction), flops, between the
+                        cache response and F2; bypassed when empty.
+Resume buffer           ``Cfg.resume_packets`` (4) windows (flops), each with its fall-through
+                        address and the address of the window after it, both computed at
+                        allocation.
+Fetch queue             ``Cfg.fetch_queue_entries`` x ``Cfg.fetch_width`` instructions (32 in
+                        Application, 16 in Management), a ring of flops (elm_fe_fetch_queue):
+                        per instruction the ``fetch_slot_t`` fields.
 ======================  ==========================================================================
 
 Pipeline
 --------
 
+Budgets at 2.5 ns from the planning figures (SRAM data 0.22 ns after the clock; a 16-bit
+equality about 0.25 ns; a 4:1 mux of 64 bits about 0.2 ns; a 128:1 flop read about 0.5 ns).
+
 ======  ===================================================================================
 Cycle   Work (2.5 ns each)
 ======  ===================================================================================
-F0      next PC: ``commit_redirect`` > ``br_redirect`` (or resume-buffer hit) > F2 redirect
-        (predicted taken, miss retry) > sequential block. Request to the I-cache; BTB read;
-        gshare bank read at ``row ^ ghist`` with the history after this cycle's update.
-F1      I-cache SRAM; BTB tag compare; gshare row registered.
-F2      cache response (registered in the cache) or block-buffer head; instruction
-        boundaries from predecode ``is32`` starting at the fetch offset; up to
-        ``fetch_width`` instructions; direction (counter of the branch's parcel) and target
-        (BTB, or return stack for returns); first predicted-taken slot ends the packet and
-        redirects F0 in the same cycle (two-cycle taken bubble); push into the fetch queue.
-FQ      fetch queue; ``fetch_slots_o`` from the queue head (slot PCs are the packet's first
-        PC plus the sizes of the earlier slots: short increments).
+F0      next PC (``elm_frontend``): ``commit_redirect`` > ``br_redirect`` (or resume-buffer
+        hit) > F2 retry of a miss > F3 correction > F1 predicted-taken target > sequential.
+        Request to the I-cache (tags, way predictor, data banks of the predicted way, the
+        instruction micro-TLB); BTB ways read at the window's set, with the write buffer's
+        entry for that set and way registered in its place; gshare row read at
+        ``pc ^ ghist_q`` (the registered history, or the repaired history in a redirect cycle).
+        Path: F1 target (1.15 ns, below) -> 5:1 next-PC mux (0.2) -> set index -> way
+        predictor flop read (0.5) -> data-bank enables and address setup (0.1): 1.95 ns.
+F1      ``elm_fe_predict``: BTB tag compare per way (RAM data 0.22 + 0.25), the entry's
+        offset not below the window's first parcel and not past its last returned parcel,
+        direction from the gshare counter of that parcel (row data 0.22, 16:1 mux 0.3), the
+        first taken entry by offset (pairwise offset compares in parallel with the tag
+        compare; AND-OR select 0.2), target select (BTB target, or the return-stack top for a
+        return; 0.2): predicted target at about 1.15 ns. The target drives F0 in the same
+        cycle: a predicted-taken branch found by the BTB costs no fetch bubble. The return
+        stack is pushed (call) or popped (return) for the predicted branch. A 32-bit
+        branch in the window's last parcel is not redirected here (its second half is in
+        the next window): it is carried to F2.
+F2      ``elm_fe_extract``: instruction starts, per parcel and in parallel, from the
+        predecode ``is32`` bits (a parcel starts an instruction when the one before it does
+        not start a 32-bit one: a 16-step carry chain of one gate each, 0.6 ns), slot
+        selection by prefix counts (each slot is the k-th start), per-slot fields, the
+        prediction marked on the slot at the predicted parcel; up to ``PushWidth`` slots
+        written into the fetch queue; history update registered. Nothing in F2 drives the F0
+        address except the registered miss flag (retry, 0.3 ns to the next-PC mux).
+F3      correction (registered from F2, one cycle): the F1 prediction named a parcel that is
+        not an instruction start of its kind (aliasing tag, modified code), or a 32-bit
+        branch predicted across the window end. F0 is redirected to the right address, F1
+        and F2 are dropped, the return stack is restored from the window's recorded state.
+FQ      fetch queue; ``fetch_slots_o`` from the queue head (registered entries, 4:1 rotation).
 ======  ===================================================================================
 
-Timing: the longest path is the F2 to F0 loop: response flops, 8-step boundary chain
-(two gates per parcel), per-slot BTB offset match and counter select, first-taken priority,
-target and history mux, next-PC mux, SRAM address (about 1.9 ns planned). ``br_redirect_i``
-is assumed to come from a register: its target is compared with the resume entries (64-bit
-equality) in the F0 cycle.
+The loop that closes in one cycle is F1 -> F0 (BTB and gshare RAM outputs to the I-cache, BTB
+and gshare addresses). The F2 logic does not enter it: the history the gshare read uses is the
+registered one, so the index is ``pc_sel ^ ghist_q`` (one XOR after the next-PC mux), and the
+extraction's results reach F0 only through registers (F3). ``br_redirect_i`` and
+``commit_redirect_i`` come from registers; the resume-buffer lookup compares the redirect
+target with the stored fall-through addresses (64-bit equality, 0.5 ns) and selects the stored
+next-window address, with no adder in the cycle.
 
-Packets and realignment
------------------------
+Latency: a redirect reaches decode 3 cycles later on an I-cache hit (F0, F1, F2 writes the
+queue, the queue offers it), 2 cycles later with a resume-buffer hit (F2 from the resume
+window in the next cycle). A BTB-predicted taken branch costs no bubble; a 32-bit branch across
+a window end and a correction cost two.
 
-A packet holds consecutive instructions of one fetch block, slot 0 first. It ends at the
-block end, after ``fetch_width`` instructions (the rest of the block is sent next cycle
-without a new cache access), at a predicted-taken branch, and after any call or return (so a
-packet changes the return stack at most once and all its slots share ``bp_meta``). A 32-bit
-instruction starting in parcel 7 leaves its low parcel, PC and prediction pending; it becomes
-slot 0 of the packet made from the next block, whatever lies between (a line or a page
+Extraction and realignment
+--------------------------
+
+F2 takes the window from the block buffer head (or the response itself when the buffer is
+empty), starting at the fetch offset (or where the previous F2 cycle stopped in this window).
+It writes consecutive instructions, in program order, up to ``PushWidth`` per cycle, up to the
+predicted-taken slot, and up to the end of the returned window. A 32-bit instruction starting
+in the window's last returned parcel leaves its low parcel, PC and F1 prediction pending; it
+becomes slot 0 of the next window's instructions, whatever lies between (a line or a page
 boundary, a miss and its retries). Its kind is recomputed from the assembled bits. A fault
 response produces one slot with ``fault`` set (``fault_hi`` when the pending low parcel came
-from the previous block) and stops fetch until a redirect.
+from the previous window) and stops fetch until a redirect.
 
 Prediction and repair
 ---------------------
 
 - Conditional: taken when the BTB has the branch at its parcel and the counter's upper bit is
-  set. JAL and indirect: taken when the BTB has them. Return (predecode): taken to the
-  return-stack top when that entry has been written since reset. Kinds come from predecode; a
-  BTB entry counts only if its kind agrees.
-- History: each conditional branch in a packet shifts its predicted direction into ``ghist``.
-  ``bp_meta.ghist`` of every slot of a block is the history with which the block's gshare row
-  was read; the training index is computed from it, so training hits the counter used.
-- ``br_redirect`` (``from_branch``): history = ``{meta.ghist, taken}`` for a conditional,
-  ``meta.ghist`` otherwise; return stack pointer and top entry restored from ``bp_meta``, then
-  a call pushes ``link`` and a return pops. ``commit_redirect`` wins in the same cycle; it
-  repairs only when ``from_branch`` is set.
-- The history a block's row is read with is the one after the F2 update of its F0 cycle, so
-  the branches of blocks then in F1, in the block buffer or not yet predicted are not in it.
-  The index therefore depends on fetch timing; that costs accuracy, not correctness, because
-  training uses the same recorded value.
-- After reset the BTB banks are swept invalid and the gshare banks to weakly not-taken
-  (256 cycles each, in parallel); meanwhile lookups miss, counters read weakly not-taken and
-  training is dropped.
-- Training from ``bp_update_i``: a conditional enters a 4-entry update queue (dropped when
-  full); each update reads its row from the bank that fetch does not use in that cycle, then
-  writes the new counter the same way (read-modify-write, one update at a time).
-- BTB write: a mispredicted taken branch other than a return is written in the cycle of its
-  ``bp_update_i``. The bank is chosen from the bank table at the branch's index, without
-  reading the RAMs, in this order: the bank that holds the same parcel offset (the same
-  branch, or the branch at that parcel of another block with the same index), a bank not yet
-  written, otherwise a round-robin bit (one flop, toggled on each such choice). A parcel
-  offset is thus held in at most one bank of an index, and two branches of one block stay
-  until a branch at a third offset of that index is written. The write takes its bank's
-  port: the block fetched in that cycle sees no hit from that bank. Fetch never stalls for
-  training.
+  set. JAL, JALR, returns: taken when the BTB has them (BTB kind return: target from the
+  return-stack top, when that entry has been written). A BTB entry counts only if F2 finds an
+  instruction start of the same kind at its parcel; otherwise the F3 correction.
+- Calls push the address after the call, returns pop, in F1 when they are predicted taken.
+  The pop-then-push form (JALR with rd and rs1 both link registers, different) has its own
+  predecode kind ``CfCallRet``: it pops (target = top) and pushes its link in one step.
+- History: ``ghist`` shifts in one bit per conditional branch that F2 writes (1 for the
+  predicted-taken one). ``bp_meta.ghist`` of a slot is the history its window's gshare row was
+  read with (the training index uses it, so training hits the counter used);
+  ``bp_meta.spec_ghist`` is the history just before the slot: the register at F2 shifted by the
+  conditional branches written before the slot in the same cycle.
+- Repair (``from_branch`` on ``br_redirect`` or ``commit_redirect``): history =
+  ``{spec_ghist, taken}`` for a conditional, ``spec_ghist`` otherwise; return stack pointer,
+  top entry and the top's written bit restored from ``bp_meta``, then a call pushes ``link``,
+  a return pops, a pop-then-push pops and pushes. A commit flush of a non-branch (replay,
+  refetch, ordering violation, exception) repairs the same way when commit sends the flushed
+  instruction's ``bp_meta`` with ``from_branch`` set and ``cf_kind = CfNone``. A repair never
+  marks an entry written that was not written before it.
+- Training from ``bp_update_i``: a conditional enters the gshare's 4-entry update queue (dropped
+  when full), read-modify-write in the bank fetch does not read. A mispredicted taken branch
+  (any kind) enters the BTB write buffer (dropped when both entries are taken): way = the way
+  that holds the same parcel offset in that set, else a way not written, else a way holding a
+  conditional (from the round-robin way on, so conditionals do not evict a jump, call or
+  return), else the round-robin way. The branch's size (for the link of a call predicted in
+  F1) follows from the link the back end sends with the mispredict redirect of the same
+  cycle.
+- After reset the BTB ways are swept invalid and the gshare banks to weakly not-taken; lookups
+  miss and training is dropped meanwhile.
 
 Resume buffer
 -------------
 
-After "MIPS R10000 Uses Decoupled Architecture", section "Speculative Execution Beyond
-Branches". When a conditional branch predicted taken ends a packet and its fetch block has
-parcels after it, the block (data, predecode, BTB and gshare reads, fault) is written into the
-next entry (round robin) with the fall-through PC as its address. A ``br_redirect`` whose target
-equals an entry's address loads that block into the block
-buffer in the same cycle and requests the next block from the I-cache, so the first
-fall-through packet is in F2 one cycle after the redirect and the next block two cycles after.
-An entry is kept until it is used, overwritten by a newer allocation, or cleared by
-``commit_redirect``. Only the branch's own block is kept, not the next sequential block.
-Instruction bytes change for fetch only at a FENCE.I, which always comes with a
-``commit_redirect``, so an entry that matches a ``br_redirect`` holds the current bytes.
+After "Organization of the Motorola 88110 Superscalar RISC Microprocessor", section "Control
+hazards" (its target instruction cache supplies the first instructions of a path while the
+cache fetches the rest). When F2 writes a conditional branch predicted taken with parcels after
+it in its window, the window is written into the next entry (round robin) with the fall-through
+address and the address of the window after it (both computed at allocation, in F2). A
+``br_redirect`` whose target equals an entry's fall-through address loads that window into the
+block buffer in the same cycle and requests the stored next window, so the first fall-through
+instructions are in F2 one cycle after the redirect. The resumed window carries the second
+taken branch F1 found in the window after the resolved one (not a call or return) and a
+taken branch across its end; since fetch did not follow that prediction yet, F2 redirects to
+its target through F3 when it accepts it. An entry is kept until used,
+overwritten, or cleared by ``commit_redirect`` (FENCE.I always comes with one).
 
 Hazards
 -------
 
-- Cache responses after a redirect: ``ic_kill_o`` with every redirect drops the F1 request;
-  the response arriving in the redirect cycle is not used.
-- Block buffer credit: a request is issued only when buffered blocks plus requests in F1 and
-  F2 are below 3, so a stalled F2 (fetch queue full, several packets per block) never loses a
-  response.
+- Cache responses after a redirect: ``ic_kill_o`` drops the F1 request; the response arriving
+  in the redirect cycle is not used. An F1 predicted-taken target kills nothing (the F0 request
+  of that cycle is the target).
+- Block buffer credit: a request is issued only when buffered windows plus requests in F1 and
+  F2 are below 3, so a stalled F2 never loses a response.
+- Fetch-queue room: F2 writes only when ``PushWidth`` entries are free (registered count).
 - A miss or way mispredict (``hit = 0``) redirects F0 to the same address; the pending low
-  parcel is kept.
-- Redirects in the same cycle: ``commit_redirect`` over ``br_redirect`` over F2.
-- FENCE.I: the back end raises the I-cache's ``invalidate_i`` (from a register) in the cycle
-  of the ``commit_redirect`` to the instruction after the FENCE.I. Every fetch-side copy of
-  instruction bytes is then dropped or refetched:
-
-  ==========================  ==============================================================
-  Store                       Across ``commit_redirect`` (with or without FENCE.I)
-  ==========================  ==============================================================
-  I-cache lines               FENCE.I only: flash invalidate once the refills in flight are
-                              done, which also clears the lines they wrote (I-cache
-                              document).
-  F0 request, redirect cycle  With FENCE.I not accepted (``ready_o`` low from the
-                              ``invalidate_i`` cycle on); issued again after the
-                              invalidate, it misses and refetches.
-  F1 request                  Dropped by ``ic_kill_o``; with FENCE.I its lookup also
-                              answers ``hit = 0``.
-  F2 response register        Not used in the redirect cycle.
-  Block buffer                Emptied (every redirect).
-  Partly sent F2 block        Dropped (every redirect).
-  Pending low parcel          Dropped (every redirect).
-  Resume buffer               Cleared (``commit_redirect`` only).
-  Fetch queue                 Flushed (every redirect).
-  ==========================  ==============================================================
-
-  The first packet after a FENCE.I is therefore made from bytes read from memory after it.
+  parcel is kept; the return stack is restored to the state recorded before the window's F1.
+- FENCE.I: as before: the I-cache's ``invalidate_i`` comes with the ``commit_redirect``; the block
+  buffer, a partly written window, the pending parcel and the fetch queue are dropped on every
+  redirect, the resume buffer on every ``commit_redirect``.
 
 What the unit tests must show
 -----------------------------
 
-Program order over straight-line 32-bit code, pure RVC code and mixed code with 32-bit
-instructions at every parcel offset, including across a block, a line and a page; packets of
-at most ``fetch_width`` slots; taken branch after training redirects in F2; return through the
-return stack after call; ``br_redirect`` and ``commit_redirect`` in the same cycle;
-mispredict repair of history and return stack; two branches of one block, at any two parcels,
-both predicted after training; resume-buffer replay to the fall-through
-address without an I-cache request for that block; fetch fault in slot with ``fault_hi``;
-new bytes after FENCE.I with modified code (no stale line, block, parcel or packet);
-fetch-queue backpressure without loss; both configurations.
+Program order over straight-line 32-bit, RVC and mixed code, crossings of windows, lines and
+pages; taken branches predicted from the BTB; return through the return stack; both redirect
+kinds in one cycle; repair of history and return stack; resume-buffer replay; fetch faults
+with ``fault_hi``; FENCE.I with modified code; back-pressure without loss; both
+configurations. Figures, with thresholds that fail (Application; the measure test, every seed
+1 to 16):
+
+- delivered instructions per cycle with a taken jump every six instructions, 32-bit code and
+  mixed code: at least 3.0;
+- taken-branch bubble (I-cache requests beyond the windows the correct path occupies, per
+  taken jump of the loop): at most 1;
+- redirect to first instruction leaving the queue: at most 3 cycles (I-cache hit) and at
+  most 2 (resume-buffer hit) in at least 95% of the redirects (not counted: a target whose
+  first instruction is 32-bit in a window's last parcel, which needs two windows, and
+  redirects with a refill in flight).
 
 Built and not built
 -------------------
 
-Built: all of the above. Not built: a second resume block per branch; prediction of more
-than one taken branch per cycle; the micro-TLB page-fault path (bare mode).
+Built: all of the above. Not built (each listed in ``doc/known_issues.rst``): commit-flush
+repair (commit sends no predictor state yet), windows starting at an odd 16-byte block, fetch
+PMP per instruction, a registered I-TLB request, invalidation of a BTB entry that F2 rejects.
+The resume figures count only redirects whose fall-through the bench's model expects to be
+held (F2 runs ahead of decode on the wrong path and may overwrite entries the model does not
+see): at least 80% of them must hit.

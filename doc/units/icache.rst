@@ -2,7 +2,8 @@ L1 instruction cache (elm_icache)
 =================================
 
 Top module ``elm_icache`` (``rtl/icache``). Read-only, virtually indexed and physically tagged,
-64-byte lines, one 16-byte fetch block per access, answer two cycles after an accepted request.
+64-byte lines, one fetch window per access (``Cfg.fetch_bytes``: two 16-byte halves in
+Application, one in Management), answer two cycles after an accepted request.
 
 .. contents::
    :local:
@@ -21,19 +22,33 @@ Way predictor                  128 x 2 flops                64 x 1 flops
 Miss entries (MSHR)            2 (``Cfg.icache_misses``)    2
 =============================  ===========================  ===========================
 
-Data word (one 16-byte block of a line; address ``{set, block}``): 128 data bits, 32 predecode
-bits (per 16-bit parcel: ``is32`` and ``cf_kind``), 4 parity bits. Parity bit *i* is the even
-parity of data word *i* (32 bits) and the predecode bits of its two parcels (8 bits).
+Data banks: bank 0 holds the even blocks of every line (blocks 0 and 2), bank 1 the odd ones
+(after the even/odd banks of "Organization of the Motorola 88110 Superscalar RISC
+Microprocessor", section "Instruction cache"). A window starting in block *b* reads block *b*
+(half 0) and, in Application when *b* is not the line's last block, block *b* + 1 (half 1) from
+the other bank in the same cycle, both in the predicted way: bank 0 at ``{set, (b+1)[1]}``,
+bank 1 at ``{set, b[1]}``. In Management only half 0 is read.
+
+Data word (one 16-byte block of a line; address ``{set, block[1]}`` in its bank): 128 data bits,
+32 predecode bits (per 16-bit parcel: ``is32`` and ``cf_kind``), 4 parity bits. Parity bit *i*
+is the even parity of data word *i* (32 bits) and the predecode bits of its two parcels (8
+bits).
 
 Tag word: physical address bits [55:12] (the whole page number, 44 bits, so the tag is
 correct whatever index bits come from the virtual address) and one even-parity bit.
 
+Fault state: the line address of a failed demand refill is kept per miss entry (one register
+per MSHR), so two failed lines are both reported; each is cleared by the lookup that answers
+its fault.
+
 Predecode at refill, per parcel, as if an instruction started there: ``is32`` is
 ``bits[1:0] == 2'b11``; ``cf_kind`` is CfCond for BRANCH, C.BEQZ, C.BNEZ; CfJump for C.J and
-JAL with rd not x1/x5; CfCall for JAL/JALR with rd x1/x5 and C.JALR; CfReturn for JALR with rd
-x0 and rs1 x1/x5 and C.JR with rs1 x1/x5; CfIndirect for other JALR and C.JR. For a 32-bit
-instruction starting in the last parcel of a block, rs1 is incomplete; the front end
-recomputes that one instruction's kind from the assembled bits (same rule).
+JAL with rd not x1/x5; CfCallRet (pop, then push) for JALR with rd and rs1 two different link
+registers and C.JALR with rs1 x5; CfCall for the other JAL/JALR with rd x1/x5 and C.JALR;
+CfReturn for JALR with rd x0 and rs1 x1/x5 and C.JR with rs1 x1/x5; CfIndirect for other JALR
+and C.JR. For a 32-bit instruction starting in the last parcel of a block, rs1 is incomplete;
+the front end recomputes that instruction's kind from the assembled bits (same rule), both
+inside a 32-byte window and across a window end.
 
 Pipeline
 --------
@@ -45,8 +60,9 @@ F0      request accepted (``req_i.valid && ready_o``). Way predictor (flops) rea
         set index; tag RAMs of all ways and the data RAM of the predicted way only are
         enabled, address ``{set, block}``.
 F1      RAM data about 0.22 ns after the edge; tag compare of every way (44 bits), tag and
-        data parity, valid bits, memory-region check, MSHR address compare; miss or way
-        mispredict decided; response registered.
+        data parity of both halves, valid bits, memory-region check, MSHR address compare;
+        miss or way mispredict decided; half 1 present when its block is valid in the hit
+        way (a line being refilled: when its block has been written); response registered.
 F2      ``rsp_o`` from registers (no logic between the flops and the port).
 ======  ===================================================================================
 
@@ -78,13 +94,16 @@ bit and points the way predictor at the victim way; each written block is marked
 MSHR's block mask, and a lookup of a block already written hits (the critical block is
 therefore usable two cycles after its beat arrives, before the line is complete). The last
 beat writes the tag and sets the valid bit. A beat with SLVERR/DECERR ends the line without
-installing it; for a demand miss the line address is kept in a fault register and the next
+installing it; for a demand miss the line address is kept in its entry's fault register and the next
 lookup of that line answers ``fault = 1`` (then the register is cleared).
 
-Next-line prefetch: a demand miss to line *L* queues a probe of *L* + 1 when *L* + 1 is in the
-same 4 KiB page and in the memory region. The probe reads the tag RAMs in a cycle with
-``ready_o`` low and, if the line is absent and not pending, allocates a free MSHR.
-A prefetch refill that fails installs nothing and records no fault.
+Next-line prefetch: a demand miss to line *L*, and a demand hit to a line that a prefetch
+installed (a flop per set and way, set when a prefetch refill completes, cleared on the first
+demand hit), queue a probe of *L* + 1 when *L* + 1 is in the same 4 KiB page and in the memory
+region. The probe reads the tag RAMs in a cycle without a fetch request (``ready_o`` does not
+depend on it, so a queued probe never blocks fetch) and, if the line is absent and not
+pending, allocates a free MSHR. A newer probe replaces a queued one. A prefetch refill that
+fails installs nothing and records no fault.
 
 Hazards
 -------
@@ -106,7 +125,7 @@ Hazards
   a demand miss nor a probe; the queued probe is dropped), and the lookup in F1 in the
   ``invalidate_i`` cycle answers ``hit = 0``. Refills already in flight finish and write their
   beats; once every MSHR and the beat register are idle and F1 is empty, all valid bits are
-  cleared in one cycle (flash invalidate), with the fault register. So every store of
+  cleared in one cycle (flash invalidate), with the fault registers. So every store of
   instruction bytes in the cache (lines, a partly written line, the R beat register) is
   cleared, and the first lookup after the invalidate misses and reads memory. The response
   register presented in the ``invalidate_i`` cycle holds an older lookup; the front end
@@ -126,7 +145,8 @@ tag in F1 and a page fault in the response.
 What the unit tests must show
 -----------------------------
 
-Hit after refill with the right data for every block of a line and both configurations;
+Hit after refill with the right data for every block of a line, both halves, and both
+configurations;
 critical-block-first order and early hit on a partially filled line; two outstanding misses
 with interleaved R beats of both IDs; way mispredict costs one ``hit = 0`` and no AR; SLVERR
 and DECERR become ``fault = 1`` and the line is not installed; out-of-region fetch faults

@@ -194,7 +194,9 @@ module elm_decoder
         dec.imm      = imm_i;
         dec.rs1_type = RegInt;
         dec.rd_type  = RegInt;
-        if (rd_is_link) begin
+        if (rd_is_link && rs1_is_link && rs1 != rd) begin
+          dec.cf_kind = CfCallRet;  // pop, then push
+        end else if (rd_is_link) begin
           dec.cf_kind = CfCall;
         end else if (rd == RegZero && rs1_is_link) begin
           dec.cf_kind = CfReturn;

@@ -1,16 +1,18 @@
-// elm_fe_btb: branch target buffer, Cfg.btb_entries entries in two banks.
+// elm_fe_btb: branch target buffer, Cfg.btb_entries entries in BtbWays ways.
 //
-// Function: entry = valid, partial tag, parcel offset of the branch in its 16-byte block, kind
-//   and a 39-bit target (sign-extended on read). The two banks form a two-way set at index
-//   pc[11:4] (Application sizes): a fetch block reads both entries and the front end matches
-//   each entry's offset, so any two branches of a block can both be predicted. Read in F0, tag
-//   compare in F1. Written from branch resolution when a taken branch mispredicted (not for
-//   returns, which the return stack predicts) into the bank chosen from a flop table of the
-//   offsets held per index (see the training section), in the cycle of the update; the write
-//   takes that bank's one RAM port, so the block fetched in that cycle sees no hit from it.
-//   After reset every entry is swept invalid (Cfg.btb_entries / 2 cycles); lookups miss and
-//   training is dropped meanwhile.
-// Latency: hit_o and the entry fields are valid in the cycle after rd_en_i (F1).
+// Function: a set per aligned fetch window (index above the window offset); an entry holds
+//   valid, a partial tag, the parcel offset of the branch in its window, kind, a 16-bit flag and
+//   a 39-bit target (sign-extended on read). A window reads every way of its set in F0; F1 sees
+//   per way hit, offset, kind, size and target. Each way is two one-port banks (even and odd
+//   sets). Training (a mispredicted taken branch) enters a two-entry write buffer; the oldest
+//   buffered write enters its bank in a cycle in which the lookup reads the other bank (or
+//   none), so a training write never takes the port from a lookup. A lookup whose set and way
+//   match a buffered write sees that entry instead of the RAM's (chosen in F0, registered). The
+//   way is chosen from a flop table of the offsets written per set: the way holding the same
+//   offset, else a way not written, else a conditional's way from the round-robin way on, else
+//   the round-robin way; a write arriving with the buffer full is
+//   dropped. After reset every way is swept invalid; lookups miss and training is dropped.
+// Latency: the F1 outputs are valid in the cycle after rd_en_i.
 module elm_fe_btb
   import elm_pkg::*;
   import elm_fe_pkg::*;
@@ -18,39 +20,55 @@ module elm_fe_btb
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
     // ---- Clock and reset -----------------------------------------------------------------------
-    input  logic                       clk_i,     // core clock
-    input  logic                       rst_ni,    // asynchronous reset, active low
+    input  logic                     clk_i,     // core clock
+    input  logic                     rst_ni,    // asynchronous reset, active low
     // ---- Lookup --------------------------------------------------------------------------------
-    input  logic                       rd_en_i,   // look up this fetch block (F0)
-    input  xlen_t                      rd_pc_i,   // fetch address (F0)
-    output logic        [BtbBanks-1:0] hit_o,     // entry valid and tag equal, per bank (F1)
-    output parcel_idx_t [BtbBanks-1:0] off_o,     // parcel of the branch (F1)
-    output cf_kind_e    [BtbBanks-1:0] kind_o,    // kind of the branch (F1)
-    output xlen_t       [BtbBanks-1:0] target_o,  // target (F1)
+    input  logic                     rd_en_i,   // look up this window (F0)
+    input  xlen_t                    rd_pc_i,   // fetch address (F0)
+    output logic       [BtbWays-1:0] hit_o,     // entry valid and tag equal, per way (F1)
+    output wparcel_t   [BtbWays-1:0] off_o,     // parcel of the branch (F1)
+    output cf_kind_e   [BtbWays-1:0] kind_o,    // kind of the branch (F1)
+    output logic       [BtbWays-1:0] rvc_o,     // the branch is a 16-bit instruction (F1)
+    output xlen_t      [BtbWays-1:0] target_o,  // target (F1)
     // ---- Training ------------------------------------------------------------------------------
-    input  bp_update_t                 upd_i      // resolved branch
+    input  bp_update_t               upd_i,     // resolved branch
+    input  logic                     upd_rvc_i  // it is a 16-bit instruction
 );
 
   // ---------------------------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned NumEntries = Cfg.btb_entries;
-  localparam int unsigned BankEntries = NumEntries / BtbBanks;
-  localparam int unsigned IdxWidth = $clog2(BankEntries);
-  localparam int unsigned TagWidth = 16;
-  localparam int unsigned IdxLsb = $clog2(FetchBlockBytes);
+  localparam int unsigned NumSets = NumEntries / BtbWays;
+  localparam int unsigned IdxWidth = $clog2(NumSets);
+  localparam int unsigned TagWidth = 15;
+  localparam int unsigned IdxLsb = $clog2(Cfg.fetch_bytes);  // window offset bits
+  localparam int unsigned OffWidth = IdxLsb - 1;  // parcel offset bits used
   localparam int unsigned TagLsb = IdxLsb + IdxWidth;
+  localparam int unsigned WayWidth = $clog2(BtbWays);
+  localparam int unsigned WbDepth = 2;  // write buffer entries
+  localparam int unsigned NumBanks = 2;  // banks per way, by the set's lowest bit
 
   typedef logic [IdxWidth-1:0] idx_t;
+  typedef logic [IdxWidth-2:0] bidx_t;
   typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [WayWidth-1:0] way_t;
 
   typedef struct packed {
     logic                      valid;
     tag_t                      tag;
-    parcel_idx_t               off;
+    wparcel_t                  off;
     cf_kind_e                  kind;
+    logic                      rvc;
     logic [BtbTargetWidth-1:0] target;
   } entry_t;
+
+  typedef struct packed {
+    logic   valid;
+    idx_t   idx;
+    way_t   way;
+    entry_t entry;
+  } wb_t;
 
   localparam int unsigned EntryWidth = $bits(entry_t);
 
@@ -63,6 +81,10 @@ module elm_fe_btb
   function automatic tag_t pc_tag(xlen_t pc);
     return pc[TagLsb+:TagWidth];
   endfunction
+
+  function automatic wparcel_t pc_off(xlen_t pc);
+    return wparcel_t'(pc[IdxLsb-1:1]);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------------------------
@@ -70,7 +92,6 @@ module elm_fe_btb
   // ---------------------------------------------------------------------------------------------
   logic init_q;
   idx_t init_idx_q;
-  tag_t f1_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : init_reg
     if (!rst_ni) begin
@@ -78,87 +99,75 @@ module elm_fe_btb
       init_idx_q <= '0;
     end else if (init_q) begin
       init_idx_q <= init_idx_q + 1'b1;
-      init_q     <= (init_idx_q != idx_t'(BankEntries - 1));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : f1_data_reg
-    if (rd_en_i) begin
-      f1_tag_q <= pc_tag(rd_pc_i);
+      init_q     <= (init_idx_q != idx_t'(NumSets - 1));
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Training write and bank choice
+  // Training: way choice
   // ---------------------------------------------------------------------------------------------
-  // The two banks form a two-way set per index; the parcel offset is part of each entry and
-  // fetch matches it. A flop table beside the RAMs holds, per index and bank, whether the entry
-  // has been written since reset and its parcel offset, so the bank is chosen in the cycle of
-  // the update without reading the RAMs: the bank holding the same offset at this index (the
-  // same branch, or the branch at that parcel of an aliasing block), else a bank not yet
-  // written, else the round-robin bank. One parcel offset is therefore in at most one bank, and
-  // two branches of one block, at any parcels, are both kept until a branch at a third parcel
-  // offset of the same index (this block or an aliasing one) is written.
-  logic wr;  // a resolved branch is written
-  idx_t wr_idx;
-  parcel_idx_t wr_off;
-  entry_t wr_entry;
-  logic [BtbBanks-1:0] same;  // bank holds this parcel offset at this index
-  logic [BtbBanks-1:0] empty;  // bank not written at this index
-  logic wr_bank;  // bank written
-  logic rr_q;  // round-robin bank when both hold other offsets
-  logic rr_d;
-  logic [BankEntries-1:0][BtbBanks-1:0] loc_valid_q;  // entry written since reset
-  logic [BankEntries-1:0][BtbBanks-1:0] loc_valid_d;
-  parcel_idx_t [BankEntries-1:0][BtbBanks-1:0] loc_off_q;  // its parcel offset
-  entry_t [BtbBanks-1:0] rd_entry;  // RAM read data, per bank
+  logic                                upd_wr;  // a resolved branch is to be written
+  idx_t                                upd_idx;
+  wparcel_t                            upd_off;
+  logic     [BtbWays-1:0]              same;  // way holds this offset in this set
+  logic     [BtbWays-1:0]              empty;  // way not written in this set
+  way_t                                upd_way;
+  way_t                                rr_q;  // round-robin way
+  way_t                                rr_d;
+  logic     [NumSets-1:0][BtbWays-1:0] loc_valid_q;  // entry written since reset
+  logic     [NumSets-1:0][BtbWays-1:0] loc_valid_d;
+  wparcel_t [NumSets-1:0][BtbWays-1:0] loc_off_q;  // its parcel offset
+  logic     [NumSets-1:0][BtbWays-1:0] loc_cond_q;  // it holds a conditional branch
+  logic                                wb_push;
 
-  assign wr = upd_i.valid && upd_i.mispredict && upd_i.taken && (upd_i.cf_kind != CfNone) &&
-              (upd_i.cf_kind != CfReturn) && !init_q;
-  assign wr_idx = pc_idx(upd_i.pc);
-  assign wr_off = upd_i.pc[IdxLsb-1:1];
+  assign upd_wr  = upd_i.valid && upd_i.mispredict && upd_i.taken &&
+                   (upd_i.cf_kind != CfNone) && !init_q;
+  assign upd_idx = pc_idx(upd_i.pc);
+  assign upd_off = pc_off(upd_i.pc);
 
-  always_comb begin : wr_entry_build
-    wr_entry        = '0;
-    wr_entry.valid  = 1'b1;
-    wr_entry.tag    = pc_tag(upd_i.pc);
-    wr_entry.off    = wr_off;
-    wr_entry.kind   = upd_i.cf_kind;
-    wr_entry.target = upd_i.target[BtbTargetWidth-1:0];
+  for (genvar w = 0; w < BtbWays; w++) begin : gen_way_sel
+    assign same[w]  = loc_valid_q[upd_idx][w] && (loc_off_q[upd_idx][w] == upd_off);
+    assign empty[w] = !loc_valid_q[upd_idx][w];
   end
 
-  for (genvar b = 0; b < BtbBanks; b++) begin : gen_way_sel
-    assign same[b]  = loc_valid_q[wr_idx][b] && (loc_off_q[wr_idx][b] == wr_off);
-    assign empty[b] = !loc_valid_q[wr_idx][b];
-  end
-
-  always_comb begin : bank_sel
-    rr_d = rr_q;
-    if (same[0]) begin
-      wr_bank = 1'b0;
-    end else if (same[1]) begin
-      wr_bank = 1'b1;
-    end else if (empty[0]) begin
-      wr_bank = 1'b0;
-    end else if (empty[1]) begin
-      wr_bank = 1'b1;
-    end else begin
-      wr_bank = rr_q;
-      rr_d    = wr ? !rr_q : rr_q;
+  always_comb begin : way_choice
+    logic found;
+    found   = 1'b0;
+    upd_way = rr_q;
+    for (int w = 0; w < BtbWays; w++) begin
+      if (!found && same[w]) begin
+        found   = 1'b1;
+        upd_way = way_t'(w);
+      end
     end
+    for (int w = 0; w < BtbWays; w++) begin
+      if (!found && empty[w]) begin
+        found   = 1'b1;
+        upd_way = way_t'(w);
+      end
+    end
+    // Replacement: a conditional branch first (from the round-robin way on), so conditionals
+    // of a window do not evict its jump, call or return.
+    for (int k = 0; k < BtbWays; k++) begin
+      if (!found && loc_cond_q[upd_idx][way_t'(rr_q+way_t'(k))]) begin
+        found   = 1'b1;
+        upd_way = way_t'(rr_q + way_t'(k));
+      end
+    end
+    rr_d = (wb_push && !(|same) && !(|empty)) ? rr_q + 1'b1 : rr_q;
   end
 
   always_comb begin : loc_next
     loc_valid_d = loc_valid_q;
-    if (wr) begin
-      loc_valid_d[wr_idx][wr_bank] = 1'b1;
+    if (wb_push) begin
+      loc_valid_d[upd_idx][upd_way] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : loc_ctrl_reg
     if (!rst_ni) begin
       loc_valid_q <= '0;
-      rr_q        <= 1'b0;
+      rr_q        <= '0;
     end else begin
       loc_valid_q <= loc_valid_d;
       rr_q        <= rr_d;
@@ -166,67 +175,173 @@ module elm_fe_btb
   end
 
   always_ff @(posedge clk_i) begin : loc_data_reg
-    if (wr) begin
-      loc_off_q[wr_idx][wr_bank] <= wr_off;
+    if (wb_push) begin
+      loc_off_q[upd_idx][upd_way]  <= upd_off;
+      loc_cond_q[upd_idx][upd_way] <= (upd_i.cf_kind == CfCond);
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Banks
+  // Write buffer: slot 0 is the oldest. Drained into the RAM in a cycle without a lookup.
   // ---------------------------------------------------------------------------------------------
-  for (genvar b = 0; b < BtbBanks; b++) begin : gen_bank
-    logic   bank_wr;
-    logic   ram_req;
-    logic   ram_we;
-    idx_t   ram_addr;
-    entry_t ram_wdata;
-    logic   f1_read_q;  // the bank was read for the block in F1
+  idx_t rd_idx;  // set of the lookup
 
-    assign bank_wr   = wr && (wr_bank == 1'(b));
-    assign ram_req   = init_q || bank_wr || rd_en_i;
-    assign ram_we    = init_q || bank_wr;
-    assign ram_addr  = init_q ? init_idx_q : (bank_wr ? wr_idx : pc_idx(rd_pc_i));
-    assign ram_wdata = init_q ? '0 : wr_entry;
+  assign rd_idx = pc_idx(rd_pc_i);
 
-    elm_ram_1p #(
-        .NumWords (BankEntries),
-        .DataWidth(EntryWidth)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req),
-        .we_i   (ram_we),
-        .addr_i (ram_addr),
-        .wdata_i(ram_wdata),
-        .rdata_o(rd_entry[b])
-    );
+  wb_t  [WbDepth-1:0] wb_q;
+  wb_t  [WbDepth-1:0] wb_d;
+  wb_t                wb_new;
+  logic               wb_drain;
 
-    // A write takes the port: the fetch block sees no hit from the bank.
-    always_ff @(posedge clk_i or negedge rst_ni) begin : f1_ctrl_reg
-      if (!rst_ni) begin
-        f1_read_q <= 1'b0;
-      end else if (rd_en_i) begin
-        f1_read_q <= !ram_we;
+  assign wb_push  = upd_wr && !(wb_q[WbDepth-1].valid && !wb_drain);
+  assign wb_drain = wb_q[0].valid && !(rd_en_i && rd_idx[0] == wb_q[0].idx[0]) && !init_q;
+
+  always_comb begin : wb_entry
+    wb_new              = '0;
+    wb_new.valid        = 1'b1;
+    wb_new.idx          = upd_idx;
+    wb_new.way          = upd_way;
+    wb_new.entry.valid  = 1'b1;
+    wb_new.entry.tag    = pc_tag(upd_i.pc);
+    wb_new.entry.off    = upd_off;
+    wb_new.entry.kind   = upd_i.cf_kind;
+    wb_new.entry.rvc    = upd_rvc_i;
+    wb_new.entry.target = upd_i.target[BtbTargetWidth-1:0];
+  end
+
+  always_comb begin : wb_next
+    wb_d = wb_q;
+    if (wb_drain) begin
+      for (int k = 0; k < WbDepth - 1; k++) begin
+        wb_d[k] = wb_q[k+1];
+      end
+      wb_d[WbDepth-1] = '0;
+    end
+    if (wb_push) begin
+      if (!wb_d[0].valid) begin
+        wb_d[0] = wb_new;
+      end else begin
+        wb_d[1] = wb_new;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : wb_reg
+    if (!rst_ni) begin
+      wb_q <= '0;
+    end else begin
+      wb_q <= wb_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Ways and forwarding
+  // ---------------------------------------------------------------------------------------------
+  tag_t f1_tag_q;
+
+  always_ff @(posedge clk_i) begin : f1_data_reg
+    if (rd_en_i) begin
+      f1_tag_q <= pc_tag(rd_pc_i);
+    end
+  end
+
+  for (genvar w = 0; w < BtbWays; w++) begin : gen_way
+    entry_t [NumBanks-1:0] bank_rdata;
+    entry_t                ram_rdata;
+    logic                  drain_here;  // the buffer's oldest write enters this way
+    logic                  fwd;  // a buffered write for this set and way replaces the RAM data
+    entry_t                fwd_entry;
+    logic                  f1_fwd_q;
+    entry_t                f1_fwd_entry_q;
+    logic                  f1_read_q;  // the way was read (not swept) for the window in F1
+    logic                  f1_bank_q;  // bank the window's set is in
+    entry_t                rd;
+
+    assign drain_here = wb_drain && (wb_q[0].way == way_t'(w));
+
+    // Two banks per way by the set's lowest bit: a lookup reads one, a training write may
+    // enter the other in the same cycle.
+    for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
+      logic   rd_here;
+      logic   wr_here;
+      logic   ram_req;
+      logic   ram_we;
+      bidx_t  ram_addr;
+      entry_t ram_wdata;
+
+      assign rd_here = rd_en_i && (rd_idx[0] == 1'(b));
+      assign wr_here = drain_here && (wb_q[0].idx[0] == 1'(b));
+      assign ram_req = init_q || wr_here || rd_here;
+      assign ram_we = init_q || wr_here;
+      assign ram_addr  = init_q ? init_idx_q[IdxWidth-1:1] :
+                         (wr_here ? wb_q[0].idx[IdxWidth-1:1] : rd_idx[IdxWidth-1:1]);
+      assign ram_wdata = init_q ? '0 : wb_q[0].entry;
+
+      elm_ram_1p #(
+          .NumWords (NumSets / NumBanks),
+          .DataWidth(EntryWidth)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (ram_req),
+          .we_i   (ram_we),
+          .addr_i (ram_addr),
+          .wdata_i(ram_wdata),
+          .rdata_o(bank_rdata[b])
+      );
+    end
+
+    assign ram_rdata = bank_rdata[f1_bank_q];
+
+    // The youngest buffered write for this set and way (slot 1 is younger than slot 0).
+    always_comb begin : fwd_sel
+      fwd       = 1'b0;
+      fwd_entry = '0;
+      for (int k = 0; k < WbDepth; k++) begin
+        if (wb_q[k].valid && wb_q[k].idx == rd_idx && wb_q[k].way == way_t'(w)) begin
+          fwd       = 1'b1;
+          fwd_entry = wb_q[k].entry;
+        end
       end
     end
 
-    assign hit_o[b]    = f1_read_q && rd_entry[b].valid && (rd_entry[b].tag == f1_tag_q);
-    assign off_o[b]    = rd_entry[b].off;
-    assign kind_o[b]   = rd_entry[b].kind;
-    assign target_o[b] = btb_sext(rd_entry[b].target);
+    always_ff @(posedge clk_i or negedge rst_ni) begin : f1_ctrl_reg
+      if (!rst_ni) begin
+        f1_read_q <= 1'b0;
+        f1_fwd_q  <= 1'b0;
+        f1_bank_q <= 1'b0;
+      end else if (rd_en_i) begin
+        f1_read_q <= !init_q;
+        f1_fwd_q  <= fwd;
+        f1_bank_q <= rd_idx[0];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin : f1_fwd_reg
+      if (rd_en_i && fwd) begin
+        f1_fwd_entry_q <= fwd_entry;
+      end
+    end
+
+    assign rd          = f1_fwd_q ? f1_fwd_entry_q : ram_rdata;
+    assign hit_o[w]    = f1_read_q && rd.valid && (rd.tag == f1_tag_q);
+    assign off_o[w]    = rd.off;
+    assign kind_o[w]   = rd.kind;
+    assign rvc_o[w]    = rd.rvc;
+    assign target_o[w] = btb_sext(rd.target);
   end
 
   // Address bits outside index and tag, and training fields the BTB does not use.
   logic unused_bits;
-  assign unused_bits = ^{upd_i.pc[0], upd_i.target[XLen-1:BtbTargetWidth], upd_i.ghist};
+  assign unused_bits = ^{upd_i.pc, upd_i.target[XLen-1:BtbTargetWidth], upd_i.ghist};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
-  if (!elm_cfg_pkg::is_pow2(NumEntries) || NumEntries < 4) begin : gen_chk_entries
-    $fatal(1, "Cfg.btb_entries must be a power of two, at least 4");
+  if (!elm_cfg_pkg::is_pow2(NumEntries) || NumEntries < 2 * BtbWays) begin : gen_chk_entries
+    $fatal(1, "Cfg.btb_entries must be a power of two, at least 2 * BtbWays");
   end
-  if (BtbBanks != 2) begin : gen_chk_banks
-    $fatal(1, "elm_fe_btb chooses between exactly two banks");
+  if (OffWidth > WinParcelIdxWidth) begin : gen_chk_off
+    $fatal(1, "elm_fe_btb: Cfg.fetch_bytes exceeds the widest window");
   end
 
 `ifndef SYNTHESIS
@@ -235,11 +350,12 @@ module elm_fe_btb
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(hit_o))
   else $error("elm_fe_btb: unknown hit");
   a_no_duplicate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr |-> !(&same))
-  else $error("elm_fe_btb: one parcel offset held in both banks of an index");
-  a_hit_one_offset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (&hit_o) |-> (off_o[0] != off_o[1]))
-  else $error("elm_fe_btb: both banks hit with the same parcel offset");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_wr |-> $onehot0(same))
+  else $error("elm_fe_btb: one parcel offset held in two ways of a set");
+  a_drain_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_drain |-> !(rd_en_i && rd_idx[0] == wb_q[0].idx[0]))
+  else $error("elm_fe_btb: training write took the port of a lookup");
 `endif
 
 endmodule

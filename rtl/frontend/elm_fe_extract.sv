@@ -1,61 +1,88 @@
-// elm_fe_extract: F2 instruction extraction, RVC realignment and prediction for one packet.
+// elm_fe_extract: F2 instruction extraction and RVC realignment of one fetch window.
 //
-// Function: from the fetch block, the first parcel and the pending low parcel of a 32-bit
-//   instruction that crossed into this block, finds the instruction boundaries (predecode
-//   is32), takes up to FetchWidth instructions in program order and predicts each branch:
-//   conditional taken when the BTB names it and the counter's upper bit is set; JAL, JALR
-//   taken when the BTB names them; return taken to the return-stack top. The packet ends at the
-//   first predicted-taken branch, after a call or return, after FetchWidth instructions or at
-//   the block end. A 32-bit instruction starting in the last parcel becomes the new pending
-//   parcel. Fault and miss responses are handled by the caller.
-// Latency: combinational (F2).
+// Function: per parcel, in parallel: a parcel at or after the first one starts an instruction
+//   when the parcel before it does not start a 32-bit one. The F1 prediction is accepted when
+//   its parcel starts an instruction of the predicted kind and size; instructions after an
+//   accepted taken branch are not written. Each start (and the pending low parcel of a 32-bit
+//   instruction from the previous window, as slot 0) gets its rank among the window's
+//   instructions; slot k is the start of rank k, so up to PushWidth slots are written per
+//   cycle and the rest of the window follows in the next cycle. A 32-bit instruction starting in
+//   the last parcel becomes the new pending parcel. Also gives the history after the slots,
+//   the resume-buffer allocation, and the registered (F3) redirect: a prediction F2 rejects,
+//   or a taken branch across the window end. Fault and miss responses are handled by the
+//   caller.
+// Latency: combinational (F2); its outputs reach F0 only through registers.
 module elm_fe_extract
   import elm_pkg::*;
   import elm_fe_pkg::*;
 #(
-    parameter int unsigned FetchWidth = 4  // instructions per packet
+    parameter int unsigned WinParcels = 16,  // parcels per window
+    parameter int unsigned PushWidth  = 8    // slots written per cycle
 ) (
     // ---- Inputs --------------------------------------------------------------------------------
-    input fe_block_t blk_i,  // fetch block (a hit)
-    input parcel_idx_t start_i,  // first parcel to take
+    input fe_block_t blk_i,  // fetch window (a hit)
+    input wparcel_t start_i,  // first parcel to take
     input fe_pend_t pend_i,  // pending low parcel
-    input xlen_t ras_top_i,  // return-stack top
-    input logic ras_top_valid_i,  // top entry written
-    // ---- Packet --------------------------------------------------------------------------------
-    output logic [$clog2(FetchWidth+1)-1:0] count_o,  // instructions in the packet
-    output xlen_t pc0_o,  // address of slot 0
-    output logic [FetchWidth-1:0][ILen-1:0] insn_o,  // raw bits per slot
-    output logic [FetchWidth-1:0] is_rvc_o,  // 16-bit instruction per slot
-    output cf_kind_e [FetchWidth-1:0] cf_o,  // branch kind per slot
-    output ghist_t [FetchWidth-1:0] ghist_o,  // history of the slot's row
-    output logic taken_o,  // last slot predicted taken
-    output xlen_t target_o,  // its predicted target
+    input ghist_t ghist_i,  // speculative history before the slots
+    // ---- Slots ---------------------------------------------------------------------------------
+    output logic [$clog2(PushWidth+1)-1:0] count_o,  // slots written
+    output fetch_slot_t [PushWidth-1:0] slots_o,  // slots, valid contiguous from 0
     // ---- Next state ----------------------------------------------------------------------------
-    output logic done_o,  // block finished
-    output parcel_idx_t next_start_o,  // first parcel next cycle
-    output fe_pend_t pend_o,  // new pending low parcel
-    output logic [$clog2(FetchWidth+1)-1:0] hist_n_o,  // conditional branches in packet
-    output logic hist_taken_o,  // the last of them is taken
-    output logic ras_push_o,  // a call is in the packet
-    output logic ras_pop_o,  // a return is in the packet
-    output xlen_t ras_link_o,  // return address of the call
-    output logic resume_o,  // keep the block for resume
-    output xlen_t resume_pc_o  // fall-through address
+    output logic done_o,  // window finished this cycle
+    output wparcel_t next_start_o,  // first parcel next cycle (not done)
+    output fe_pend_t pend_o,  // new pending low parcel (when done)
+    output ghist_t ghist_o,  // history after the slots
+    output logic resume_o,  // keep the window for resume
+    output xlen_t resume_pc_o,  // its fall-through address
+    output xlen_t resume_next_o,  // address of the window after it
+    output fe_f3_t f3_o  // redirect for the next cycle (when done)
 );
 
-  localparam int unsigned CountWidth = $clog2(FetchWidth + 1);
-  localparam int unsigned BlockEnd = FetchParcels;  // parcel position past the block
+  localparam int unsigned RankWidth = $clog2(MaxWinParcels + 2);
+  localparam int unsigned CountWidth = $clog2(PushWidth + 1);
+  localparam int unsigned WinOffWidth = $clog2(2 * WinParcels);  // byte offset in a window
+  localparam wparcel_t LastParcel = wparcel_t'(WinParcels - 1);
+  localparam int unsigned ColWidth = $clog2(WinParcels);
 
-  typedef logic [CountWidth-1:0] count_t;
-  typedef logic [ParcelIdxWidth:0] pos_t;  // 0 .. FetchParcels
+  typedef logic [RankWidth-1:0] rank_t;
 
-  xlen_t    base;
-  xlen_t    next_block;
-  cf_kind_e pend_kind;
-  logic     pend_is32;
+  xlen_t                     base;  // window address
+  xlen_t                     base_next;  // next window
+  logic     [WinParcels-1:0] is32;
+  cf_kind_e [WinParcels-1:0] kind;
+  logic     [WinParcels-1:0] st;  // an instruction starts here
+  logic     [WinParcels-1:0] emit;  // ... and is written (this or a later cycle)
+  rank_t    [WinParcels-1:0] rank;  // slot number of the instruction starting here
+  wparcel_t                  first;  // first parcel that can start an instruction
+  logic                      cross_here;  // a 32-bit instruction starts in the last parcel
+  logic                      pred_ok;  // F1's taken prediction names an instruction start
+  wparcel_t                  pt;  // its parcel
+  logic     [  ColWidth-1:0] pti;  // ... as an index into this window
+  cf_kind_e                  pend_kind;
+  logic                      pend_is32;
+  logic                      pend_taken;  // the pending instruction is predicted taken
 
-  assign base       = {blk_i.vaddr[XLen-1:4], 4'b0000};
-  assign next_block = {blk_i.vaddr[XLen-1:4] + 60'd1, 4'b0000};
+  assign base      = {blk_i.vaddr[XLen-1:WinOffWidth], WinOffWidth'(0)};
+  assign base_next = base + xlen_t'(2 * WinParcels);
+  assign pt        = blk_i.pred.off;
+  assign pti       = pt[ColWidth-1:0];
+
+  // The cache predecodes each 16-byte half alone: the kind of a 32-bit instruction starting in
+  // a half's last parcel lacked rs1[4:1]; inside the window it is recomputed here.
+  for (genvar p = 0; p < WinParcels; p++) begin : gen_pd
+    assign is32[p] = blk_i.pd_is32[p];
+    if (p % FetchParcels == FetchParcels - 1 && p != WinParcels - 1) begin : gen_fix
+      logic unused_is32;
+      elm_ic_predecode u_pd (
+          .lo_i     (blk_i.data[16*p+:16]),
+          .hi_i     (blk_i.data[16*(p+1)+:4]),
+          .is32_o   (unused_is32),
+          .cf_kind_o(kind[p])
+      );
+    end else begin : gen_keep
+      assign kind[p] = blk_i.pd_cf[p];
+    end
+  end
 
   // Kind of the crossing instruction from its assembled bits (the cache's predecode of the
   // last parcel lacked rs1[4:1]).
@@ -66,157 +93,187 @@ module elm_fe_extract
       .cf_kind_o(pend_kind)
   );
 
-  // Helpers read a few fields of their arguments.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [15:0] parcel(fe_block_t b, parcel_idx_t p);
-    return b.data[16*p+:16];
-  endfunction
+  assign pend_taken = pend_i.valid && pend_i.taken && (pend_i.kind == pend_kind);
 
-  // Address of a parcel position in this block; position 8 is the next block.
-  function automatic xlen_t pos_pc(xlen_t bs, xlen_t nb, pos_t p);
-    return p[ParcelIdxWidth] ? nb : {bs[XLen-1:4], p[ParcelIdxWidth-1:0], 1'b0};
+  // ---------------------------------------------------------------------------------------------
+  // Instruction starts: the parcel after the pending instruction's upper half, or the fetch
+  // offset, starts one; each later parcel starts one unless the parcel before starts a 32-bit
+  // instruction.
+  // ---------------------------------------------------------------------------------------------
+  assign first = pend_i.valid ? wparcel_t'(1) : start_i;
+
+  for (genvar p = 0; p < WinParcels; p++) begin : gen_start
+    if (p == 0) begin : gen_p0
+      assign st[p] = (first == '0);
+    end else begin : gen_pn
+      assign st[p] = (wparcel_t'(p) == first) ||
+                     ((wparcel_t'(p) > first) && !(st[p-1] && is32[p-1]));
+    end
+  end
+
+  // Compares against the window size are constant in one configuration.
+  /* verilator lint_off CMPCONST */
+  /* verilator lint_off UNSIGNED */
+  assign cross_here = st[WinParcels-1] && is32[WinParcels-1];
+  assign pred_ok    = blk_i.pred.taken && (pt <= LastParcel) && st[pti] &&
+                      (kind[pti] == blk_i.pred.kind) && (is32[pti] == !blk_i.pred.rvc) &&
+                      !(pt == LastParcel && is32[pti]);
+
+  // Written instructions: starts, not the crossing one, none after an accepted taken branch,
+  // none at all when the pending instruction is taken.
+  for (genvar p = 0; p < WinParcels; p++) begin : gen_emit
+    assign emit[p] = st[p] && !(p == WinParcels - 1 && is32[p]) &&
+                     !(pred_ok && wparcel_t'(p) > pt) && !pend_taken;
+  end
+
+  /* verilator lint_on CMPCONST */
+  /* verilator lint_on UNSIGNED */
+
+  // Rank: the pending instruction is slot 0; each start counts the starts before it.
+  always_comb begin : ranks
+    rank_t r;
+    r = rank_t'(pend_i.valid);
+    for (int p = 0; p < WinParcels; p++) begin
+      rank[p] = r;
+      r       = r + rank_t'(emit[p]);
+    end
+  end
+
+  rank_t total;  // instructions of the window left to write
+
+  assign total = rank_t'(pend_i.valid) + rank_t'($countones(emit));
+
+  // ---------------------------------------------------------------------------------------------
+  // Slots: slot k is the instruction of rank k.
+  // ---------------------------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [15:0] parcel(fe_block_t b, int p);
+    return b.data[16*p+:16];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin : extract
-    pos_t        pos;
-    pos_t        end_pos;
-    logic        stop;
-    count_t      cnt;
-    count_t      ncond;
-    parcel_idx_t p;
-    logic        is32;
-    cf_kind_e    kind;
-    logic        btb_ok;
-    xlen_t       btb_tgt;
-    logic        ctr_hi;  // upper bit of the branch's counter
-    logic        t;
-    logic        emit;
+  logic        [PushWidth-1:0] slot_cond;  // slot holds a conditional branch
+  fetch_slot_t [PushWidth-1:0] slot_base;  // slot before its speculative history
+  ghist_t      [PushWidth-1:0] slot_hist;  // history just before the slot
 
-    pos          = pos_t'(start_i);
-    stop         = 1'b0;
-    cnt          = '0;
-    ncond        = '0;
-    insn_o       = '0;
-    is_rvc_o     = '0;
-    cf_o         = {FetchWidth{CfNone}};
-    ghist_o      = '0;
-    taken_o      = 1'b0;
-    target_o     = '0;
-    pend_o       = '0;
-    hist_taken_o = 1'b0;
-    ras_push_o   = 1'b0;
-    ras_pop_o    = 1'b0;
-    ras_link_o   = '0;
-    resume_o     = 1'b0;
-    resume_pc_o  = '0;
-    pc0_o        = pend_i.valid ? pend_i.pc : pos_pc(base, next_block, pos);
-
-    for (int k = 0; k < FetchWidth; k++) begin
-      emit    = 1'b0;
-      p       = pos[ParcelIdxWidth-1:0];
-      is32    = 1'b0;
-      kind    = CfNone;
-      btb_ok  = 1'b0;
-      btb_tgt = '0;
-      ctr_hi  = 1'b0;
-      t       = 1'b0;
-      end_pos = pos;
-      if (!stop) begin
-        if (k == 0 && pend_i.valid) begin
-          emit       = 1'b1;
-          is32       = 1'b1;
-          kind       = pend_kind;
-          insn_o[k]  = {blk_i.data[15:0], pend_i.parcel};
-          ghist_o[k] = pend_i.ghist;
-          btb_ok     = pend_i.btb_match && (pend_i.btb_kind == pend_kind);
-          btb_tgt    = pend_i.btb_target;
-          ctr_hi     = pend_i.counter[1];
-          end_pos    = pos_t'(1);
-        end else if (pos[ParcelIdxWidth]) begin
-          stop = 1'b1;
-        end else if (blk_i.pd_is32[p] && p == parcel_idx_t'(FetchParcels - 1)) begin
-          stop = 1'b1;  // crossing instruction: made pending below
-        end else begin
-          emit = 1'b1;
-          is32 = blk_i.pd_is32[p];
-          kind = blk_i.pd_cf[p];
-          insn_o[k] = is32 ?
-              {parcel(blk_i, p + 1'b1), parcel(blk_i, p)} : {16'h0000, parcel(blk_i, p)};
-          ghist_o[k] = blk_i.ghist;
-          for (int b = 0; b < BtbBanks; b++) begin
-            if (blk_i.btb_hit[b] && (blk_i.btb_off[b] == p) && (blk_i.btb_kind[b] == kind)) begin
-              btb_ok  = 1'b1;
-              btb_tgt = blk_i.btb_target[b];
-            end
-          end
-          ctr_hi  = blk_i.gs_row[2*(p^blk_i.ghist[ParcelIdxWidth-1:0])+1];
-          end_pos = pos + (is32 ? pos_t'(2) : pos_t'(1));
-        end
-      end
-      if (emit) begin
-        cnt         = cnt + 1'b1;
-        is_rvc_o[k] = !is32;
-        cf_o[k]     = kind;
-        pos         = end_pos;
-        unique case (kind)
-          CfCond: begin
-            ncond = ncond + 1'b1;
-            t     = btb_ok && ctr_hi;
-          end
-          CfJump, CfIndirect: t = btb_ok;
-          CfCall: begin
-            t          = btb_ok;
-            stop       = 1'b1;
-            ras_push_o = 1'b1;
-            ras_link_o = pos_pc(base, next_block, end_pos);
-          end
-          CfReturn: begin
-            t         = ras_top_valid_i;
-            btb_tgt   = ras_top_i;
-            stop      = 1'b1;
-            ras_pop_o = 1'b1;
-          end
-          default:            t = 1'b0;
-        endcase
-        if (t) begin
-          stop     = 1'b1;
-          taken_o  = 1'b1;
-          target_o = btb_tgt;
-          if (kind == CfCond) begin
-            hist_taken_o = 1'b1;
-            resume_o     = !end_pos[ParcelIdxWidth];
-            resume_pc_o  = pos_pc(base, next_block, end_pos);
+  for (genvar k = 0; k < PushWidth; k++) begin : gen_slot
+    always_comb begin : slot_sel
+      slot_base[k]                       = '0;
+      slot_base[k].fault_cause           = ExcInsnAccessFault;
+      slot_base[k].bp_meta.ghist         = blk_i.ghist;
+      slot_base[k].bp_meta.ras_ptr       = blk_i.ras.ptr;
+      slot_base[k].bp_meta.ras_top       = blk_i.ras.top;
+      slot_base[k].bp_meta.ras_top_valid = blk_i.ras.top_valid;
+      if (k == 0 && pend_i.valid) begin
+        slot_base[k].valid         = 1'b1;
+        slot_base[k].pc            = pend_i.pc;
+        slot_base[k].insn          = {blk_i.data[15:0], pend_i.parcel};
+        slot_base[k].is_rvc        = 1'b0;
+        slot_base[k].cf_kind       = pend_kind;
+        slot_base[k].pred_taken    = pend_taken;
+        slot_base[k].pred_target   = pend_i.target;
+        slot_base[k].bp_meta.ghist = pend_i.ghist;
+      end else begin
+        for (int p = 0; p < WinParcels; p++) begin
+          if (emit[p] && rank[p] == rank_t'(k)) begin
+            slot_base[k].valid = 1'b1;
+            slot_base[k].pc = {base[XLen-1:WinOffWidth], WinOffWidth'(2 * p)};
+            slot_base[k].insn = is32[p] ? {parcel(blk_i, (p + 1) % WinParcels), parcel(blk_i, p)} :
+                {16'h0000, parcel(blk_i, p)};
+            slot_base[k].is_rvc = !is32[p];
+            slot_base[k].cf_kind = kind[p];
+            slot_base[k].pred_taken = pred_ok && (wparcel_t'(p) == pt);
+            slot_base[k].pred_target = blk_i.pred.target;
           end
         end
       end
     end
+    assign slot_cond[k] = slot_base[k].valid && (slot_base[k].cf_kind == CfCond);
+  end
 
-    // A 32-bit instruction in the last parcel waits for the next block.
-    if (!taken_o && pos == pos_t'(FetchParcels - 1) && blk_i.pd_is32[FetchParcels-1]) begin
+  // History before each slot: the earlier conditionals of this cycle are predicted not taken,
+  // so each shifts in a zero.
+  always_comb begin : spec_hist
+    ghist_t h;
+    h = ghist_i;
+    for (int k = 0; k < PushWidth; k++) begin
+      slot_hist[k] = h;
+      if (slot_cond[k]) begin
+        h = {h[MaxGhistWidth-2:0], 1'b0};
+      end
+    end
+    ghist_o = h;
+    for (int k = 0; k < PushWidth; k++) begin
+      if (slot_cond[k] && slot_base[k].pred_taken) begin
+        ghist_o = h | ghist_t'(1);
+      end
+    end
+  end
+
+  always_comb begin : slot_out
+    for (int k = 0; k < PushWidth; k++) begin
+      slots_o[k]                    = slot_base[k];
+      slots_o[k].bp_meta.spec_ghist = slot_hist[k];
+    end
+  end
+
+  assign count_o = (total > rank_t'(PushWidth)) ? CountWidth'(PushWidth) : CountWidth'(total);
+  assign done_o  = (total <= rank_t'(PushWidth));
+
+  always_comb begin : next_start
+    next_start_o = '0;
+    for (int p = 0; p < WinParcels; p++) begin
+      if (emit[p] && rank[p] == rank_t'(PushWidth)) begin
+        next_start_o = wparcel_t'(p);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Pending parcel, resume allocation, F3 redirect (all when the window is done)
+  // ---------------------------------------------------------------------------------------------
+  logic [WinOffWidth:0] ft_off;  // byte offset after the predicted branch
+
+  assign ft_off = {1'b0, pti, 1'b0} + (blk_i.pred.rvc ? (WinOffWidth + 1)'(2) :
+                                                         (WinOffWidth + 1)'(4));
+
+  always_comb begin : pend_next
+    pend_o = '0;
+    if (cross_here && !pred_ok && !pend_taken) begin
       pend_o.valid  = 1'b1;
-      pend_o.parcel = parcel(blk_i, parcel_idx_t'(FetchParcels - 1));
-      pend_o.pc     = pos_pc(base, next_block, pos);
-      for (int b = 0; b < BtbBanks; b++) begin
-        if (blk_i.btb_hit[b] && (blk_i.btb_off[b] == parcel_idx_t'(FetchParcels - 1))) begin
-          pend_o.btb_match  = 1'b1;
-          pend_o.btb_kind   = blk_i.btb_kind[b];
-          pend_o.btb_target = blk_i.btb_target[b];
-        end
-      end
-      pend_o.counter    = blk_i.gs_row[2*(parcel_idx_t'(FetchParcels-1)^
-                                          blk_i.ghist[ParcelIdxWidth-1:0])+:2];
-      pend_o.ghist = blk_i.ghist;
-      pos = pos_t'(BlockEnd);
+      pend_o.parcel = parcel(blk_i, WinParcels - 1);
+      pend_o.pc     = {base[XLen-1:WinOffWidth], WinOffWidth'(2 * (WinParcels - 1))};
+      pend_o.taken  = blk_i.pred.span;
+      pend_o.kind   = blk_i.pred.span_kind;
+      pend_o.target = blk_i.pred.span_target;
+      pend_o.ghist  = blk_i.ghist;
     end
+  end
 
-    count_o      = cnt;
-    hist_n_o     = ncond;
-    done_o       = taken_o || pos[ParcelIdxWidth];
-    next_start_o = pos[ParcelIdxWidth-1:0];
+  assign resume_o      = pred_ok && (blk_i.pred.kind == CfCond) && !ft_off[WinOffWidth];
+  assign resume_pc_o   = {base[XLen-1:WinOffWidth], ft_off[WinOffWidth-1:0]};
+  assign resume_next_o = base_next;
+
+  always_comb begin : f3_next
+    f3_o     = '0;
+    f3_o.ras = blk_i.ras;
+    if (pend_taken) begin
+      f3_o.valid  = 1'b1;
+      f3_o.target = pend_i.target;
+      f3_o.push   = (pend_kind == CfCall) || (pend_kind == CfCallRet);
+      f3_o.pop    = (pend_kind == CfReturn) || (pend_kind == CfCallRet);
+      f3_o.link   = pend_i.pc + 64'd4;
+    end else if (pred_ok && blk_i.pred.late) begin
+      f3_o.valid  = 1'b1;
+      f3_o.target = blk_i.pred.target;
+    end else if (blk_i.pred.taken && !pred_ok) begin
+      f3_o.valid     = 1'b1;
+      f3_o.target    = base_next;
+      f3_o.keep_pend = 1'b1;
+    end
   end
 
   logic unused_pend;
-  assign unused_pend = ^{pend_is32, pend_i.counter[0]};
+  assign unused_pend = ^{pend_is32, base[WinOffWidth-1:0], pt};
 
 endmodule

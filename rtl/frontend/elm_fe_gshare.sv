@@ -1,8 +1,8 @@
 // elm_fe_gshare: gshare direction predictor, Cfg.gshare_entries two-bit counters.
 //
 // Function: the counter index is pc[G:1] ^ ghist (G = log2 of the entries); its upper bits pick
-//   a row of the 8 counters of one fetch block, the lowest row bit picks one of two one-port
-//   banks. Fetch reads one row per cycle. Training (bp_update_i, conditional branches) enters a
+//   a row of the counters of one fetch window (Cfg.fetch_bytes / 2), the lowest row bit picks one
+//   of two one-port banks. Fetch reads one row per cycle. Training (bp_update_i, conditional branches) enters a
 //   4-entry queue (an update arriving with the queue full is dropped) and is a read-modify-write
 //   done in the bank fetch does not use in that cycle, one update at a time: fetch never waits.
 //   After reset both banks are swept to weakly not-taken; reads return that value meanwhile.
@@ -20,7 +20,7 @@ module elm_fe_gshare
     input  logic                       rd_en_i,     // read the row of this block
     input  xlen_t                      rd_pc_i,     // fetch address
     input  ghist_t                     rd_ghist_i,  // history for the index
-    output logic       [GsRowBits-1:0] row_o,       // counters of the block (F1)
+    output logic       [GsRowBits-1:0] row_o,       // counters of the window (F1), low bits
     // ---- Training ------------------------------------------------------------------------------
     input  bp_update_t                 upd_i        // resolved branch
 );
@@ -29,19 +29,21 @@ module elm_fe_gshare
   // Configuration
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned GhistWidth = elm_cfg_pkg::ghist_width(Cfg);
-  localparam int unsigned RowIdxWidth = GhistWidth - ParcelIdxWidth;
+  localparam int unsigned ColWidth = $clog2(Cfg.fetch_bytes) - 1;  // parcel in a window
+  localparam int unsigned RowBits = 2 * (2 ** ColWidth);  // counters of one row
+  localparam int unsigned RowIdxWidth = GhistWidth - ColWidth;
   localparam int unsigned BankRows = 2 ** (RowIdxWidth - 1);
   localparam int unsigned BankAddrWidth = RowIdxWidth - 1;
   localparam int unsigned UpdQueueDepth = 4;
-  localparam logic [GsRowBits-1:0] InitRow = {FetchParcels{2'b01}};  // weakly not taken
+  localparam logic [RowBits-1:0] InitRow = {(2 ** ColWidth) {2'b01}};  // weakly not taken
 
   typedef logic [RowIdxWidth-1:0] row_idx_t;
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
 
   typedef struct packed {
-    row_idx_t    row;
-    parcel_idx_t col;
-    logic        taken;
+    row_idx_t            row;
+    logic [ColWidth-1:0] col;
+    logic                taken;
   } upd_t;
 
   typedef enum logic [1:0] {
@@ -76,15 +78,15 @@ module elm_fe_gshare
   // ---------------------------------------------------------------------------------------------
   // Fetch read
   // ---------------------------------------------------------------------------------------------
-  logic     [GhistWidth-1:0]                rd_idx;
-  row_idx_t                                 rd_row;
-  logic                                     rd_bank;
-  logic                                     f1_bank_q;
-  logic                                     f1_init_q;
-  logic     [           1:0][GsRowBits-1:0] bank_rdata;
+  logic     [GhistWidth-1:0]              rd_idx;
+  row_idx_t                               rd_row;
+  logic                                   rd_bank;
+  logic                                   f1_bank_q;
+  logic                                   f1_init_q;
+  logic     [           1:0][RowBits-1:0] bank_rdata;
 
   assign rd_idx  = gs_index(rd_pc_i, rd_ghist_i);
-  assign rd_row  = rd_idx[GhistWidth-1:ParcelIdxWidth];
+  assign rd_row  = rd_idx[GhistWidth-1:ColWidth];
   assign rd_bank = rd_row[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : f1_reg
@@ -97,7 +99,7 @@ module elm_fe_gshare
     end
   end
 
-  assign row_o = f1_init_q ? InitRow : bank_rdata[f1_bank_q];
+  assign row_o = GsRowBits'(f1_init_q ? InitRow : bank_rdata[f1_bank_q]);
 
   // ---------------------------------------------------------------------------------------------
   // Training: queue and read-modify-write engine
@@ -113,15 +115,15 @@ module elm_fe_gshare
   upd_state_e st_q;
   upd_state_e st_d;
   upd_t cur_q;  // update in the engine
-  logic [GsRowBits-1:0] new_row_q;
-  logic [GsRowBits-1:0] new_row_d;
+  logic [RowBits-1:0] new_row_q;
+  logic [RowBits-1:0] new_row_d;
   logic cur_bank;
   logic bank_free;  // the engine's bank is not read by fetch this cycle
-  logic [GsRowBits-1:0] mod_row;
+  logic [RowBits-1:0] mod_row;
 
   assign upd_idx    = gs_index(upd_i.pc, upd_i.ghist);
-  assign q_in.row   = upd_idx[GhistWidth-1:ParcelIdxWidth];
-  assign q_in.col   = upd_idx[ParcelIdxWidth-1:0];
+  assign q_in.row   = upd_idx[GhistWidth-1:ColWidth];
+  assign q_in.col   = upd_idx[ColWidth-1:0];
   assign q_in.taken = upd_i.taken;
   assign q_push     = upd_i.valid && (upd_i.cf_kind == CfCond) && q_ready;  // full: dropped
 
@@ -216,7 +218,7 @@ module elm_fe_gshare
   // ---------------------------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------------------------
-  logic [GsRowBits-1:0] wr_row;
+  logic [RowBits-1:0] wr_row;
 
   assign wr_row = (st_q == UpdRead) ? mod_row : new_row_q;
 
@@ -247,7 +249,7 @@ module elm_fe_gshare
 
     elm_ram_1p #(
         .NumWords (BankRows),
-        .DataWidth(GsRowBits)
+        .DataWidth(RowBits)
     ) u_bank (
         .clk_i  (clk_i),
         .req_i  (req),
@@ -260,12 +262,12 @@ module elm_fe_gshare
 
   // Fields of the update not used for training the counters.
   logic unused_upd;
-  assign unused_upd = ^{upd_i.target, upd_i.mispredict, rd_idx[ParcelIdxWidth-1:0]};
+  assign unused_upd = ^{upd_i.target, upd_i.mispredict, rd_idx[ColWidth-1:0]};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
-  if (GhistWidth > MaxGhistWidth || GhistWidth < ParcelIdxWidth + 2) begin : gen_chk_size
+  if (GhistWidth > MaxGhistWidth || GhistWidth < ColWidth + 2) begin : gen_chk_size
     $fatal(1, "Cfg.gshare_entries must be between 32 and 2**MaxGhistWidth");
   end
 

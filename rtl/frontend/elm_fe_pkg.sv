@@ -1,48 +1,83 @@
 // elm_fe_pkg: records passed between the front-end stages.
 //
-// A fetch block is one I-cache response together with the BTB and gshare reads made for it in
-// F0/F1. It is held in the block buffer, the resume buffer and F2. Widths are fixed by the
-// 16-byte fetch block and the largest gshare (elm_pkg MaxGhistWidth).
+// A fetch window is one I-cache response (Cfg.fetch_bytes, aligned) together with the F1
+// prediction made for it from the BTB and gshare reads. It is held in the block buffer, the
+// resume buffer and F2. Widths are those of the widest window (elm_pkg MaxWinParcels); a
+// 16-byte window uses the lower half.
 package elm_fe_pkg;
 
   import elm_pkg::*;
 
-  localparam int unsigned ParcelIdxWidth = $clog2(FetchParcels);  // parcel in a block
-  localparam int unsigned GsRowBits = 2 * FetchParcels;  // counters of one block
+  localparam int unsigned WinParcelIdxWidth = $clog2(MaxWinParcels);  // parcel in a window
+  localparam int unsigned GsRowBits = 2 * MaxWinParcels;  // counters of one window
   localparam int unsigned BtbTargetWidth = VAddrWidth;  // stored target, sign-extended on read
-  localparam int unsigned BtbBanks = 2;  // BTB ways (banks) read per fetch block
+  localparam int unsigned BtbWays = 4;  // BTB ways read per window
 
-  typedef logic [ParcelIdxWidth-1:0] parcel_idx_t;
+  typedef logic [WinParcelIdxWidth-1:0] wparcel_t;
   typedef logic [MaxGhistWidth-1:0] ghist_t;
 
-  // One fetch block and its predictor reads.
+  // Return-stack state recorded with a window (before its F1 operation).
+  typedef struct packed {
+    logic [MaxRasPtrWidth-1:0] ptr;        // top pointer
+    xlen_t                     top;        // top entry
+    logic                      top_valid;  // top entry written
+  } ras_state_t;
+
+  // F1 prediction of a window.
+  typedef struct packed {
+    logic     late;         // fetch did not follow the prediction yet (a resumed window): F2
+                            // redirects through F3 when it accepts it
+    logic     taken;        // F1 redirected fetch to target
+    wparcel_t off;          // parcel of the predicted branch
+    cf_kind_e kind;         // its kind (from the BTB)
+    logic     rvc;          // it is a 16-bit instruction
+    xlen_t    target;       // predicted target
+    logic     span;         // a taken 32-bit branch starts in the window's last parcel
+    cf_kind_e span_kind;    // its kind
+    xlen_t    span_target;  // its target (not redirected in F1)
+    logic     next;         // a second taken branch after the predicted one (not a call or
+                            // return): the prediction of a resumed window
+    wparcel_t next_off;
+    cf_kind_e next_kind;
+    logic     next_rvc;
+    xlen_t    next_target;
+  } fe_pred_t;
+
+  // One fetch window and its prediction.
   typedef struct packed {
     logic                         hit;          // data valid (else: retry this address)
-    xlen_t                        vaddr;        // fetch address; [3:1] is the first parcel
-    logic [8*FetchBlockBytes-1:0] data;         // 16 bytes
-    logic [FetchParcels-1:0]      pd_is32;      // predecode: 32-bit instruction starts here
-    cf_kind_e [FetchParcels-1:0]  pd_cf;        // predecode: branch kind
-    logic                         fault;        // fetch fault for the block
+    xlen_t                        vaddr;        // fetch address: its parcel is the first one
+    logic [16*MaxWinParcels-1:0]  data;         // the window's bytes
+    logic [MaxWinParcels-1:0]     pd_is32;      // predecode: 32-bit instruction starts here
+    cf_kind_e [MaxWinParcels-1:0] pd_cf;        // predecode: branch kind
+    logic                         fault;        // fetch fault for the window
     exc_cause_e                   fault_cause;
-    logic [BtbBanks-1:0]          btb_hit;      // BTB entries for this block, one per bank
-    parcel_idx_t [BtbBanks-1:0]   btb_off;      // parcel of the branch an entry describes
-    cf_kind_e [BtbBanks-1:0]      btb_kind;     // its kind
-    xlen_t [BtbBanks-1:0]         btb_target;   // its target
-    logic [GsRowBits-1:0]         gs_row;       // gshare counters read for the block
-    ghist_t                       ghist;        // history the row was read with
+    fe_pred_t                     pred;         // F1 prediction
+    ghist_t                       ghist;        // history the gshare row was read with
+    ras_state_t                   ras;          // return stack before the window's F1
   } fe_block_t;
 
-  // Low parcel of a 32-bit instruction that starts in the last parcel of a block.
+  // Low parcel of a 32-bit instruction that starts in the last parcel of a window.
   typedef struct packed {
     logic        valid;
-    logic [15:0] parcel;      // bits [15:0] of the instruction
-    xlen_t       pc;          // its address
-    logic        btb_match;   // the BTB entry of its block names it
-    cf_kind_e    btb_kind;
-    xlen_t       btb_target;
-    logic [1:0]  counter;     // its gshare counter
-    ghist_t      ghist;       // history of its block's row
+    logic [15:0] parcel;  // bits [15:0] of the instruction
+    xlen_t       pc;      // its address
+    logic        taken;   // F1 found it in the BTB, predicted taken
+    cf_kind_e    kind;    // the BTB entry's kind
+    xlen_t       target;  // its predicted target
+    ghist_t      ghist;   // history of its window's gshare read
   } fe_pend_t;
+
+  // Registered redirect from F2 (taken effect in the next cycle, F3).
+  typedef struct packed {
+    logic       valid;
+    xlen_t      target;     // next fetch address
+    ras_state_t ras;        // return stack to restore
+    logic       push;       // then push link (a call across a window end)
+    logic       pop;        // then pop (a return across a window end)
+    xlen_t      link;       // the call's return address
+    logic       keep_pend;  // the pending low parcel stays (continuation of the window)
+  } fe_f3_t;
 
   // Sign-extend a stored BTB target.
   function automatic xlen_t btb_sext(logic [BtbTargetWidth-1:0] t);

@@ -1,9 +1,10 @@
-// elm_fe_resume: resume buffer, Cfg.resume_packets entries of one fetch block each.
+// elm_fe_resume: resume buffer, Cfg.resume_packets entries of one fetch window each.
 //
-// Function: F2 writes the fetch block of a conditional branch it predicts taken, with the
-//   fall-through address as the block's address, into the next entry (round robin). A redirect
-//   target equal to an entry's address hits: the block is returned in the same cycle and the
-//   entry is freed. commit_redirect (trap, FENCE.I, SFENCE.VMA, CSR write) clears every entry;
+// Function: F2 writes the window of a conditional branch it predicts taken, with the
+//   fall-through address as the window's address and the address of the window after it (both
+//   computed at allocation), into the next entry (round robin). A redirect target equal to an
+//   entry's address hits: the window and its next address are returned in the same cycle (no
+//   adder after the compare) and the entry is freed. commit_redirect (trap, FENCE.I, SFENCE.VMA, CSR write) clears every entry;
 //   an entry is otherwise kept until used or overwritten. Instruction bytes change for fetch
 //   only at FENCE.I, which comes with a commit_redirect, so an entry that matches holds the
 //   current bytes.
@@ -15,18 +16,20 @@ module elm_fe_resume
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
     // ---- Clock and reset -----------------------------------------------------------------------
-    input  logic      clk_i,        // core clock
-    input  logic      rst_ni,       // asynchronous reset, active low
+    input  logic      clk_i,         // core clock
+    input  logic      rst_ni,        // asynchronous reset, active low
     // ---- Allocation (F2) -----------------------------------------------------------------------
-    input  logic      alloc_i,      // keep this block
-    input  fe_block_t alloc_blk_i,  // block, vaddr = fall-through address
+    input  logic      alloc_i,       // keep this block
+    input  fe_block_t alloc_blk_i,   // window, vaddr = fall-through address
+    input  xlen_t     alloc_next_i,  // address of the window after it
     // ---- Lookup on a redirect ------------------------------------------------------------------
-    input  logic      lookup_i,     // a redirect is taken this cycle
-    input  xlen_t     target_i,     // its target
-    output logic      hit_o,        // an entry holds the target's block from the target on
-    output fe_block_t blk_o,        // that entry
+    input  logic      lookup_i,      // a redirect is taken this cycle
+    input  xlen_t     target_i,      // its target
+    output logic      hit_o,         // an entry holds the target's block from the target on
+    output fe_block_t blk_o,         // that entry
+    output xlen_t     next_o,        // its next-window address
     // ---- Clear ---------------------------------------------------------------------------------
-    input  logic      clear_i       // drop every entry
+    input  logic      clear_i        // drop every entry
 );
 
   localparam int unsigned NumEntries = Cfg.resume_packets;
@@ -35,6 +38,7 @@ module elm_fe_resume
   typedef logic [IdxWidth-1:0] idx_t;
 
   fe_block_t [NumEntries-1:0] blk_q;
+  xlen_t     [NumEntries-1:0] next_q;
   logic      [NumEntries-1:0] valid_q;
   logic      [NumEntries-1:0] valid_d;
   idx_t                       wr_idx_q;
@@ -54,7 +58,8 @@ module elm_fe_resume
       .valid_o(hit_o)
   );
 
-  assign blk_o = blk_q[hit_idx];
+  assign blk_o  = blk_q[hit_idx];
+  assign next_o = next_q[hit_idx];
 
   always_comb begin : valid_next
     valid_d = valid_q;
@@ -83,7 +88,8 @@ module elm_fe_resume
 
   always_ff @(posedge clk_i) begin : data_reg
     if (alloc_i) begin
-      blk_q[wr_idx_q] <= alloc_blk_i;
+      blk_q[wr_idx_q]  <= alloc_blk_i;
+      next_q[wr_idx_q] <= alloc_next_i;
     end
   end
 

@@ -5,5 +5,7 @@ rtl/frontend/elm_fe_gshare.sv
 rtl/frontend/elm_fe_btb.sv
 rtl/frontend/elm_fe_ras.sv
 rtl/frontend/elm_fe_resume.sv
+rtl/frontend/elm_fe_predict.sv
 rtl/frontend/elm_fe_extract.sv
+rtl/frontend/elm_fe_fetch_queue.sv
 rtl/frontend/elm_frontend.sv

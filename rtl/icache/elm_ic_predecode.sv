@@ -3,7 +3,8 @@
 //
 // Function: is32 is bits[1:0] == 2'b11. cf_kind classifies RVC C.J, C.BEQZ, C.BNEZ, C.JR,
 //   C.JALR and the 32-bit BRANCH, JAL and JALR opcodes; rd or rs1 equal to x1 or x5 marks a
-//   link register (call when rd is a link, return for JALR x0 / C.JR through a link). The upper
+//   link register (call when rd is a link, return for JALR x0 / C.JR through a link, pop then
+//   push when rd and rs1 are different link registers). The upper
 //   parcel supplies rs1[4:1] of a 32-bit JALR; callers that do not have it pass zero and fix
 //   the kind up later.
 // Latency: combinational.
@@ -45,7 +46,9 @@ module elm_ic_predecode
           7'b1100011: cf_kind_o = CfCond;
           7'b1101111: cf_kind_o = rd_link ? CfCall : CfJump;
           7'b1100111: begin
-            if (rd_link) begin
+            if (rd_link && rs1_link && rd != rs1) begin
+              cf_kind_o = CfCallRet;
+            end else if (rd_link) begin
               cf_kind_o = CfCall;
             end else if (rd == 5'd0 && rs1_link) begin
               cf_kind_o = CfReturn;
@@ -67,7 +70,7 @@ module elm_ic_predecode
       2'b10: begin
         if (insn[15:13] == 3'b100 && c_rs2 == 5'd0 && c_rs1 != 5'd0) begin
           if (insn[12]) begin
-            cf_kind_o = CfCall;
+            cf_kind_o = (c_rs1 == 5'd5) ? CfCallRet : CfCall;  // C.JALR writes x1
           end else begin
             cf_kind_o = c_rs1_link ? CfReturn : CfIndirect;
           end

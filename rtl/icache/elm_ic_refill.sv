@@ -44,8 +44,10 @@ module elm_ic_refill
     output logic [127:0] wr_data_o,  // beat data
     output logic wr_first_o,  // first beat: drop the victim
     output logic wr_last_o,  // last good beat: write the tag
+    output logic wr_prefetch_o,  // the beat belongs to a next-line prefetch
     output logic fault_valid_o,  // a demand line failed
     output logic [LineAddrWidth-1:0] fault_line_o,  // its line address
+    output logic [elm_cfg_pkg::idx_width(Cfg.icache_misses)-1:0] fault_idx_o,  // its entry
     output logic idle_o,  // no entry busy, no beat held
     // ---- AXI4 port -----------------------------------------------------------------------------
     output axi_req_t axi_req_o,  // AR channel, R ready
@@ -197,6 +199,8 @@ module elm_ic_refill
   assign wr_last_o     = beat_valid_q && !beat_fail && beat_last;
   assign fault_valid_o = beat_valid_q && beat_fail && beat_last && !beat_mshr.prefetch;
   assign fault_line_o  = beat_mshr.line;
+  assign fault_idx_o   = beat_id_q;
+  assign wr_prefetch_o = beat_mshr.prefetch;
   assign idle_o        = !beat_valid_q && (free_vec == '1);
 
   // Channels and fields the read-only port does not use.

@@ -1,14 +1,17 @@
 // elm_icache: L1 instruction cache (read only, VIPT, 64-byte lines, way prediction, parity).
 //
-// Function: one 16-byte fetch block per accepted request with predecode bits per parcel. Tags
-//   of all ways and the data of the predicted way are read in F0 with the virtual index, and
+// Function: one fetch window per accepted request (Cfg.fetch_bytes: the 16-byte block of the
+//   address and, in 32-byte windows, the next block when it is in the same line, from the other
+//   data bank) with predecode bits per parcel. Tags of all ways and the data banks of the
+//   predicted way are read in F0 with the virtual index, and
 //   the instruction micro-TLB is looked up; F1 compares the tags with its physical page number,
 //   checks parity and region; the response is registered. A TLB miss answers hit = 0 (the
 //   front end retries until the walk is done); a TLB fault answers with its cause. A cache
 //   miss allocates an MSHR (elm_ic_refill); a way mispredict, parity error or busy MSHRs
 //   answer hit = 0 and the front end retries.
 //   Refill beats are written into the RAMs as they arrive and a written block of a pending
-//   line hits before the line is complete. Next-line prefetch after a demand miss.
+//   line hits before the line is complete. Next-line prefetch after a demand miss and on the
+//   first demand hit to a prefetched line, probed in a cycle without a fetch request.
 // Latency: rsp_o two cycles after a request accepted with ready_o (F0 -> F1 -> F2).
 // Handshakes: req_i.valid/ready_o; kill_i drops the request in F1 (no response for it);
 //   invalidate_i starts a flash invalidate: ready_o low from that cycle until done, the F1
@@ -62,6 +65,8 @@ module elm_icache
   localparam int unsigned NumSets = elm_cfg_pkg::icache_sets(Cfg);
   localparam int unsigned NumWays = Cfg.icache_ways;
   localparam int unsigned NumMshrs = Cfg.icache_misses;
+  localparam int unsigned NumHalves = elm_cfg_pkg::fetch_halves(Cfg);  // blocks per window
+  localparam int unsigned NumBanks = 2;  // data banks per way: even and odd blocks
   localparam int unsigned SetIdxWidth = elm_cfg_pkg::idx_width(NumSets);
   localparam int unsigned WayIdxWidth = elm_cfg_pkg::idx_width(NumWays);
   localparam int unsigned LineOffWidth = 6;  // 64-byte lines
@@ -77,8 +82,11 @@ module elm_icache
   localparam int unsigned PdBits = 4 * FetchParcels;  // per parcel {cf_kind, is32}
   localparam int unsigned ParBits = BlockBits / 32;  // one parity bit per 32-bit word
   localparam int unsigned DataWordWidth = BlockBits + PdBits + ParBits;
-  localparam int unsigned DataWords = NumSets * BlocksPerLine;
+  localparam int unsigned DataWords = NumSets * BlocksPerLine / NumBanks;  // words per bank
   localparam int unsigned DataAddrWidth = $clog2(DataWords);
+  localparam int unsigned MshrIdxWidth = elm_cfg_pkg::idx_width(NumMshrs);
+  localparam int unsigned ProbeAgeWidth = 3;
+  localparam logic [ProbeAgeWidth-1:0] ProbeWaitMax = '1;  // cycles a probe waits for a gap
 
   typedef logic [SetIdxWidth-1:0] set_t;
   typedef logic [WayIdxWidth-1:0] way_t;
@@ -112,52 +120,59 @@ module elm_icache
   // ---------------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------------
-  logic  [  NumSets-1:0][NumWays-1:0] valid_q;
-  logic  [  NumSets-1:0][NumWays-1:0] valid_d;
-  way_t  [  NumSets-1:0]              waypred_q;
-  way_t  [  NumSets-1:0]              waypred_d;
-  way_t                               rr_way_q;  // replacement counter
-  logic                               inv_pend_q;  // flash invalidate waiting for idle MSHRs
-  logic                               inv_pend_d;
-  logic                               probe_pend_q;  // next-line probe queued
-  logic                               probe_pend_d;
-  line_t                              probe_line_q;
-  line_t                              probe_line_d;
-  logic                               fline_valid_q;  // a demand line failed on the bus
-  logic                               fline_valid_d;
-  line_t                              fline_q;
-  line_t                              fline_d;
+  logic  [      NumSets-1:0][NumWays-1:0] valid_q;
+  logic  [      NumSets-1:0][NumWays-1:0] valid_d;
+  way_t  [      NumSets-1:0]              waypred_q;
+  way_t  [      NumSets-1:0]              waypred_d;
+  way_t                                   rr_way_q;  // replacement counter
+  logic                                   inv_pend_q;  // flash invalidate waiting for idle MSHRs
+  logic                                   inv_pend_d;
+  logic                                   probe_pend_q;  // next-line probe queued
+  logic                                   probe_pend_d;
+  logic  [ProbeAgeWidth-1:0]              probe_age_q;  // cycles the probe has waited
+  logic  [ProbeAgeWidth-1:0]              probe_age_d;
+  line_t                                  probe_line_q;
+  line_t                                  probe_line_d;
+  logic  [      NumSets-1:0][NumWays-1:0] pf_q;  // line installed by a prefetch, not yet used
+  logic  [      NumSets-1:0][NumWays-1:0] pf_d;
+  // Fetch-fault state per miss entry: the line of a failed demand refill, until looked up.
+  logic  [     NumMshrs-1:0]              fline_valid_q;
+  logic  [     NumMshrs-1:0]              fline_valid_d;
+  line_t [     NumMshrs-1:0]              fline_q;
+  line_t [     NumMshrs-1:0]              fline_d;
 
   // F1 stage registers
-  logic                               f1_valid_q;  // fetch request in F1
-  logic                               f1_probe_q;  // next-line probe in F1
-  xlen_t                              f1_vaddr_q;
-  way_t                               f1_pred_q;
+  logic                                   f1_valid_q;  // fetch request in F1
+  logic                                   f1_probe_q;  // next-line probe in F1
+  xlen_t                                  f1_vaddr_q;
+  way_t                                   f1_pred_q;
 
   // ---------------------------------------------------------------------------------------------
   // Refill engine
   // ---------------------------------------------------------------------------------------------
-  logic                               alloc_valid;
-  line_t                              alloc_line;
-  logic  [          1:0]              alloc_blk;
-  way_t                               alloc_way;
-  logic                               alloc_prefetch;
-  logic                               mshr_free;
-  logic  [ NumMshrs-1:0]              mshr_valid;
-  line_t [ NumMshrs-1:0]              mshr_line;
-  way_t  [ NumMshrs-1:0]              mshr_way;
-  logic  [ NumMshrs-1:0][        3:0] mshr_mask;
-  logic                               rf_busy;
-  logic                               rf_wr_valid;
-  line_t                              rf_wr_line;
-  way_t                               rf_wr_way;
-  logic  [          1:0]              rf_wr_blk;
-  logic  [BlockBits-1:0]              rf_wr_data;
-  logic                               rf_wr_first;
-  logic                               rf_wr_last;
-  logic                               rf_fault_valid;
-  line_t                              rf_fault_line;
-  logic                               rf_idle;
+  logic                                   alloc_valid;
+  line_t                                  alloc_line;
+  logic  [              1:0]              alloc_blk;
+  way_t                                   alloc_way;
+  logic                                   alloc_prefetch;
+  logic                                   mshr_free;
+  logic  [     NumMshrs-1:0]              mshr_valid;
+  line_t [     NumMshrs-1:0]              mshr_line;
+  way_t  [     NumMshrs-1:0]              mshr_way;
+  logic  [     NumMshrs-1:0][        3:0] mshr_mask;
+  logic                                   rf_busy;
+  logic                                   rf_wr_valid;
+  line_t                                  rf_wr_line;
+  way_t                                   rf_wr_way;
+  logic  [              1:0]              rf_wr_blk;
+  logic  [    BlockBits-1:0]              rf_wr_data;
+  logic                                   rf_wr_first;
+  logic                                   rf_wr_last;
+  logic                                   rf_wr_prefetch;
+  logic                                   rf_fault_valid;
+  line_t                                  rf_fault_line;
+  logic  [ MshrIdxWidth-1:0]              rf_fault_idx;
+  logic                                   rf_idle;
 
   elm_ic_refill #(
       .Cfg          (Cfg),
@@ -186,8 +201,10 @@ module elm_icache
       .wr_data_o       (rf_wr_data),
       .wr_first_o      (rf_wr_first),
       .wr_last_o       (rf_wr_last),
+      .wr_prefetch_o   (rf_wr_prefetch),
       .fault_valid_o   (rf_fault_valid),
       .fault_line_o    (rf_fault_line),
+      .fault_idx_o     (rf_fault_idx),
       .idle_o          (rf_idle),
       .axi_req_o       (axi_req_o),
       .axi_rsp_i       (axi_rsp_i)
@@ -198,21 +215,26 @@ module elm_icache
   // ---------------------------------------------------------------------------------------------
   logic accept;
   logic probe_fire;
+  logic probe_due;  // the queued probe has waited long enough: it takes the port
   set_t set0;
   way_t pred0;
   set_t wr_set;
   logic [PAddrWidth-1:0] probe_pa;
 
-  // The refill write owns the RAM port; a probe takes the tag port before a fetch request.
-  // invalidate_i itself closes the port: a request accepted in the FENCE.I cycle would read a
-  // line that the flash invalidate is about to clear (invalidate_i comes from a register).
-  assign ready_o    = !rf_busy && !inv_pend_q && !invalidate_i && !probe_pend_q;
-  assign accept     = req_i.valid && ready_o;
-  assign probe_fire = probe_pend_q && !rf_busy && !inv_pend_q && !invalidate_i;
-  assign probe_pa   = line_pa(probe_line_q);
-  assign set0       = probe_fire ? line_set(probe_line_q) : addr_set(req_i.vaddr[PAddrWidth-1:0]);
-  assign pred0      = waypred_q[set0];
-  assign wr_set     = line_set(rf_wr_line);
+  // The refill write owns the RAM port; a probe takes the tag port only in a cycle without a
+  // fetch request, so a queued probe never blocks fetch. invalidate_i itself closes the port:
+  // a request accepted in the FENCE.I cycle would read a line that the flash invalidate is
+  // about to clear (invalidate_i comes from a register).
+  // A probe that has waited ProbeWaitMax cycles takes one cycle from fetch (from a register).
+  assign probe_due = probe_pend_q && (probe_age_q == ProbeWaitMax);
+  assign ready_o = !rf_busy && !inv_pend_q && !invalidate_i && !probe_due;
+  assign accept = req_i.valid && ready_o;
+  assign probe_fire = probe_pend_q && (!req_i.valid || probe_due) && !rf_busy && !inv_pend_q &&
+                      !invalidate_i;
+  assign probe_pa = line_pa(probe_line_q);
+  assign set0 = probe_fire ? line_set(probe_line_q) : addr_set(req_i.vaddr[PAddrWidth-1:0]);
+  assign pred0 = waypred_q[set0];
+  assign wr_set = line_set(rf_wr_line);
 
   // Instruction micro-TLB lookup of the accepted fetch (a probe is physical already).
   always_comb begin : tlb_lookup
@@ -294,23 +316,37 @@ module elm_icache
   assign inj_data_fire_o = inj_data_arm_i && rf_wr_valid;
   assign inj_tag_fire_o  = inj_tag_arm_i && rf_wr_last;
 
-  // RAMs, one tag and one data RAM per way.
-  logic   [NumWays-1:0][ TagWordWidth-1:0] tag_rdata;
-  logic   [NumWays-1:0][DataWordWidth-1:0] data_rdata;
-  daddr_t                                  data_addr;
+  // RAMs: one tag RAM and two data banks (even and odd blocks) per way. A window starting in
+  // block b reads b from its bank and b + 1 from the other: bank 0 at {set, (b + 1)[1]}, bank 1
+  // at {set, b[1]}. Half 1 is read only in 32-byte windows and when b is not the last block.
+  logic [NumWays-1:0][TagWordWidth-1:0] tag_rdata;
+  logic [NumWays-1:0][NumBanks-1:0][DataWordWidth-1:0] data_rdata;
+  logic [1:0] blk0;
+  logic [NumBanks-1:0] bank_rd;  // bank read for this request
+  daddr_t [NumBanks-1:0] bank_addr;
 
-  assign data_addr = rf_wr_valid ? {wr_set, rf_wr_blk} : {set0, req_i.vaddr[5:4]};
+  assign blk0 = req_i.vaddr[5:4];
+
+  always_comb begin : bank_sel
+    bank_rd          = '0;
+    bank_rd[blk0[0]] = 1'b1;
+    if (NumHalves > 1 && blk0 != 2'd3) begin
+      bank_rd[!blk0[0]] = 1'b1;
+    end
+    bank_addr[0] = {set0, blk0[1] | blk0[0]};
+    bank_addr[1] = {set0, blk0[1]};
+    if (rf_wr_valid) begin
+      bank_addr[0] = {wr_set, rf_wr_blk[1]};
+      bank_addr[1] = {wr_set, rf_wr_blk[1]};
+    end
+  end
 
   for (genvar w = 0; w < NumWays; w++) begin : gen_way
     logic tag_req;
     logic tag_we;
-    logic data_req;
-    logic data_we;
 
-    assign tag_we   = rf_wr_last && (rf_wr_way == way_t'(w));
-    assign tag_req  = accept || probe_fire || tag_we;
-    assign data_we  = rf_wr_valid && (rf_wr_way == way_t'(w));
-    assign data_req = (accept && (pred0 == way_t'(w))) || data_we;
+    assign tag_we  = rf_wr_last && (rf_wr_way == way_t'(w));
+    assign tag_req = accept || probe_fire || tag_we;
 
     elm_ram_1p #(
         .NumWords (NumSets),
@@ -324,17 +360,25 @@ module elm_icache
         .rdata_o(tag_rdata[w])
     );
 
-    elm_ram_1p #(
-        .NumWords (DataWords),
-        .DataWidth(DataWordWidth)
-    ) u_data_ram (
-        .clk_i  (clk_i),
-        .req_i  (data_req),
-        .we_i   (data_we),
-        .addr_i (data_addr),
-        .wdata_i(wr_word_st),
-        .rdata_o(data_rdata[w])
-    );
+    for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
+      logic data_req;
+      logic data_we;
+
+      assign data_we  = rf_wr_valid && (rf_wr_way == way_t'(w)) && (rf_wr_blk[0] == 1'(b));
+      assign data_req = (accept && (pred0 == way_t'(w)) && bank_rd[b]) || data_we;
+
+      elm_ram_1p #(
+          .NumWords (DataWords),
+          .DataWidth(DataWordWidth)
+      ) u_data_ram (
+          .clk_i  (clk_i),
+          .req_i  (data_req),
+          .we_i   (data_we),
+          .addr_i (bank_addr[b]),
+          .wdata_i(wr_word_st),
+          .rdata_o(data_rdata[w][b])
+      );
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : f1_ctrl_reg
@@ -371,14 +415,20 @@ module elm_icache
   logic  [      NumWays-1:0] tag_err;  // parity error in a valid way's tag
   logic  [      NumWays-1:0] way_match;  // valid line with matching tag
   logic  [      NumWays-1:0] part_match;  // pending line with this block written
+  logic  [      NumWays-1:0] part_hi;  // pending line with the next block written too
   logic  [      NumWays-1:0] reserved;  // way being refilled in this set
   logic                      line_pend;  // an MSHR holds this line
   logic  [      NumWays-1:0] hit_oh;
   logic                      any_hit;
   way_t                      hit_way;
   logic                      pred_ok;
-  logic  [DataWordWidth-1:0] dword;
+  logic  [DataWordWidth-1:0] dword;  // half 0
+  logic  [DataWordWidth-1:0] dword_hi;  // half 1
+  logic                      hi_req1;  // half 1 was read
+  logic                      hi_ok;  // half 1 holds data of this line
   logic  [      ParBits-1:0] data_err;
+  logic  [      ParBits-1:0] data_err_hi;
+  logic  [     NumMshrs-1:0] fline_match;
   logic                      fline_hit;
 
   // F1 of a fetch: the micro-TLB's physical address (its page number arrives about 0.4 ns after
@@ -414,6 +464,7 @@ module elm_icache
 
   always_comb begin : pending_match
     part_match = '0;
+    part_hi    = '0;
     reserved   = '0;
     line_pend  = 1'b0;
     for (int m = 0; m < NumMshrs; m++) begin
@@ -425,14 +476,20 @@ module elm_icache
         if (mshr_mask[m][blk1]) begin
           part_match[mshr_way[m]] = 1'b1;
         end
+        if (mshr_mask[m][blk1] && blk1 != 2'd3 && mshr_mask[m][blk1+2'd1]) begin
+          part_hi[mshr_way[m]] = 1'b1;
+        end
       end
     end
   end
 
   assign hit_oh  = way_match | part_match;
   assign any_hit = |hit_oh;
-  assign pred_ok = hit_oh[f1_pred_q];
-  assign dword   = data_rdata[f1_pred_q];
+  assign pred_ok  = hit_oh[f1_pred_q];
+  assign dword    = data_rdata[f1_pred_q][blk1[0]];
+  assign dword_hi = data_rdata[f1_pred_q][!blk1[0]];
+  assign hi_req1  = (NumHalves > 1) && (blk1 != 2'd3);
+  assign hi_ok    = hi_req1 && (way_match[f1_pred_q] || part_hi[f1_pred_q]);
 
   elm_onehot_to_bin #(
       .N(NumWays)
@@ -443,9 +500,15 @@ module elm_icache
 
   for (genvar i = 0; i < ParBits; i++) begin : gen_chk_par
     assign data_err[i] = ^{dword[BlockBits+PdBits+i], dword[BlockBits+8*i+:8], dword[32*i+:32]};
+    assign data_err_hi[i] = hi_ok && (^{dword_hi[BlockBits+PdBits+i], dword_hi[BlockBits+8*i+:8],
+                                        dword_hi[32*i+:32]});
   end
 
-  assign fline_hit = fline_valid_q && (fline_q == line1);
+  for (genvar m = 0; m < NumMshrs; m++) begin : gen_fline
+    assign fline_match[m] = fline_valid_q[m] && (fline_q[m] == line1);
+  end
+
+  assign fline_hit = |fline_match;
 
   // Outcome of the lookup in F1.
   logic f1_live;  // fetch request not killed
@@ -462,7 +525,7 @@ module elm_icache
   // A micro-TLB fault comes first; a micro-TLB miss makes no cache decision (hit = 0, retry).
   assign f1_fault    = tlb_fault1 || (!tlb_wait1 && (!in_region1 || (fline_hit && !any_hit)));
   assign f1_tag_bad  = !tlb_wait1 && (|tag_err);
-  assign f1_data_bad = !tlb_wait1 && any_hit && pred_ok && (|data_err);
+  assign f1_data_bad = !tlb_wait1 && any_hit && pred_ok && (|{data_err, data_err_hi});
   assign f1_hit      = !tlb_wait1 && !f1_fault && !f1_tag_bad && any_hit && pred_ok && !f1_data_bad;
   assign f1_waymiss  = !tlb_wait1 && !f1_fault && !f1_tag_bad && any_hit && !pred_ok;
   assign f1_miss     = !tlb_wait1 && !f1_fault && !f1_tag_bad && !any_hit;
@@ -497,18 +560,22 @@ module elm_icache
   logic  probe_next_ok;
   line_t next_line;
 
-  assign probe_absent   = f1_probe_q && !(|way_match) && !f1_tag_bad && !line_pend;
+  logic  pf_first_hit;  // first demand hit to a prefetched line
+
+  assign probe_absent = f1_probe_q && !(|way_match) && !f1_tag_bad && !line_pend;
+  assign pf_first_hit   = f1_live && f1_hit && way_match[f1_pred_q] && pf_q[set1][f1_pred_q] &&
+                          !inv_block;
   // No refill starts once FENCE.I is seen: its data could predate the invalidate.
-  assign demand_alloc   = f1_live && f1_miss && !line_pend && mshr_free && !inv_block;
-  assign alloc_valid    = demand_alloc || (probe_absent && mshr_free && !inv_block);
-  assign alloc_line     = line1;
-  assign alloc_blk      = f1_probe_q ? 2'd0 : blk1;
-  assign alloc_way      = victim;
+  assign demand_alloc = f1_live && f1_miss && !line_pend && mshr_free && !inv_block;
+  assign alloc_valid = demand_alloc || (probe_absent && mshr_free && !inv_block);
+  assign alloc_line = line1;
+  assign alloc_blk = f1_probe_q ? 2'd0 : blk1;
+  assign alloc_way = victim;
   assign alloc_prefetch = f1_probe_q;
-  assign next_line      = line1 + 1'b1;
+  assign next_line = line1 + 1'b1;
   // Prefetch stays in the page (the micro-TLB translates one page per lookup) and therefore in
   // the memory region, which is at least a page.
-  assign probe_next_ok  = (line1[PageOffsetWidth-LineOffWidth-1:0] != '1) && in_region1;
+  assign probe_next_ok = (line1[PageOffsetWidth-LineOffWidth-1:0] != '1) && in_region1;
   // (line1 + 1 stays in the page, so VA[12] above the physical line address is unchanged.)
 
   // ---------------------------------------------------------------------------------------------
@@ -540,17 +607,25 @@ module elm_icache
     rsp_d             = '0;
     rsp_d.hit         = (f1_hit || f1_fault) && !invalidate_i;
     rsp_d.vaddr       = f1_vaddr_q;
-    rsp_d.data        = dword[BlockBits-1:0];
+    rsp_d.data[0]     = dword[BlockBits-1:0];
+    rsp_d.hi_valid    = hi_ok;
     rsp_d.fault       = f1_fault;
     rsp_d.fault_cause = tlb_fault1 ? tlb_rsp_i.cause : ExcInsnAccessFault;
     for (int p = 0; p < FetchParcels; p++) begin
       rsp_d.pd_is32[p] = dword[BlockBits+4*p];
       rsp_d.pd_cf[p]   = cf_kind_e'(dword[BlockBits+4*p+1+:3]);
     end
+    if (NumHalves > 1) begin
+      rsp_d.data[1] = dword_hi[BlockBits-1:0];
+      for (int p = 0; p < FetchParcels; p++) begin
+        rsp_d.pd_is32[FetchParcels+p] = dword_hi[BlockBits+4*p];
+        rsp_d.pd_cf[FetchParcels+p]   = cf_kind_e'(dword_hi[BlockBits+4*p+1+:3]);
+      end
+    end
     err_d               = '0;
     err_d.uncorrectable = 1'b0;
     err_d.addr          = line_pa(line1);
-    err_d.syndrome      = 8'({f1_tag_bad, f1_data_bad ? data_err : '0});
+    err_d.syndrome      = 8'({f1_tag_bad, f1_data_bad ? (data_err | data_err_hi) : '0});
   end
 
   always_ff @(posedge clk_i) begin : rsp_data_reg
@@ -595,6 +670,22 @@ module elm_icache
     end
   end
 
+
+  // Prefetched-line bits: set when a prefetch refill installs its line, cleared when the line's
+  // way is refilled again and on the first demand hit (which queues the next probe).
+  always_comb begin : pf_next
+    pf_d = pf_q;
+    if (pf_first_hit) begin
+      pf_d[set1][f1_pred_q] = 1'b0;
+    end
+    if (rf_wr_first) begin
+      pf_d[wr_set][rf_wr_way] = 1'b0;
+    end
+    if (rf_wr_last && rf_wr_prefetch) begin
+      pf_d[wr_set][rf_wr_way] = 1'b1;
+    end
+  end
+
   always_comb begin : waypred_next
     waypred_d = waypred_q;
     if (f1_live && f1_waymiss) begin
@@ -611,23 +702,25 @@ module elm_icache
     probe_line_d  = probe_line_q;
     fline_valid_d = fline_valid_q;
     fline_d       = fline_q;
-    if (demand_alloc && probe_next_ok) begin
+    probe_age_d   = (probe_pend_q && !probe_due) ? probe_age_q + 1'b1 : '0;
+    if ((demand_alloc || pf_first_hit) && probe_next_ok) begin
       probe_pend_d = 1'b1;
       probe_line_d = next_line;
+      probe_age_d  = '0;
     end
-    if (f1_live && fline_hit && !any_hit) begin
-      fline_valid_d = 1'b0;
+    if (f1_live && !any_hit) begin
+      fline_valid_d = fline_valid_q & ~fline_match;
     end
     if (rf_fault_valid) begin
-      fline_valid_d = 1'b1;
-      fline_d       = rf_fault_line;
+      fline_valid_d[rf_fault_idx] = 1'b1;
+      fline_d[rf_fault_idx]       = rf_fault_line;
     end
     if (inv_pend_q) begin
       probe_pend_d = 1'b0;
     end
     if (inv_now) begin
       inv_pend_d    = 1'b0;
-      fline_valid_d = 1'b0;
+      fline_valid_d = '0;
     end
   end
 
@@ -639,7 +732,9 @@ module elm_icache
       inv_pend_q    <= 1'b0;
       probe_pend_q  <= 1'b0;
       probe_line_q  <= '0;
-      fline_valid_q <= 1'b0;
+      probe_age_q   <= '0;
+      pf_q          <= '0;
+      fline_valid_q <= '0;
       fline_q       <= '0;
     end else begin
       valid_q       <= valid_d;
@@ -648,6 +743,8 @@ module elm_icache
       inv_pend_q    <= inv_pend_d;
       probe_pend_q  <= probe_pend_d;
       probe_line_q  <= probe_line_d;
+      probe_age_q   <= probe_age_d;
+      pf_q          <= pf_d;
       fline_valid_q <= fline_valid_d;
       fline_q       <= fline_d;
     end

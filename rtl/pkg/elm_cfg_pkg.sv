@@ -26,7 +26,8 @@ package elm_cfg_pkg;
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     // Pipeline widths
-    int unsigned fetch_width;          // instructions per fetch packet
+    int unsigned fetch_width;          // instructions per cycle from the fetch queue to decode
+    int unsigned fetch_bytes;          // bytes per fetch access: 16 or 32 (two 16-byte halves)
     int unsigned decode_width;         // instructions decoded, renamed and dispatched per cycle
     int unsigned retire_width;         // instructions retired per cycle (at most one store)
     // Window
@@ -45,7 +46,7 @@ package elm_cfg_pkg;
     int unsigned gshare_entries;       // two-bit counters of the gshare predictor
     int unsigned btb_entries;          // branch target buffer
     int unsigned ras_entries;          // return address stack
-    int unsigned fetch_queue_entries;  // fetch packets between fetch and decode
+    int unsigned fetch_queue_entries;  // fetch queue, in units of fetch_width instructions
     int unsigned resume_packets;       // fall-through packets kept by the resume buffer
     // L1 instruction cache
     int unsigned icache_bytes;         // capacity
@@ -75,6 +76,7 @@ package elm_cfg_pkg;
   // Application configuration: the four-wide core.
   localparam elm_cfg_t ElmCfgApp = '{
       fetch_width: 4,
+      fetch_bytes: 32,
       decode_width: 4,
       retire_width: 4,
       rob_entries: 96,
@@ -116,6 +118,7 @@ package elm_cfg_pkg;
   // Management configuration: the two-wide core for housekeeping tasks.
   localparam elm_cfg_t ElmCfgMgmt = '{
       fetch_width: 2,
+      fetch_bytes: 16,
       decode_width: 2,
       retire_width: 2,
       rob_entries: 32,
@@ -185,6 +188,11 @@ package elm_cfg_pkg;
     return cfg.l2tlb_entries >> $clog2(cfg.l2tlb_ways);
   endfunction
 
+  // 16-byte halves of one fetch window.
+  function automatic int unsigned fetch_halves(elm_cfg_t cfg);
+    return cfg.fetch_bytes / 16;
+  endfunction
+
   // Global history bits of the gshare predictor.
   function automatic int unsigned ghist_width(elm_cfg_t cfg);
     return $clog2(cfg.gshare_entries);
@@ -220,6 +228,7 @@ package elm_cfg_pkg;
     if (cfg.mem_size == 0 || (cfg.mem_size & (cfg.mem_size - 1)) != 0) return 25;
     if ((cfg.mem_base & (cfg.mem_size - 1)) != 0) return 26;
     if (cfg.fetch_queue_entries < 2 || cfg.resume_packets < 1) return 27;
+    if (cfg.fetch_bytes != 16 && cfg.fetch_bytes != 32) return 28;
     return 0;
   endfunction
 

@@ -163,7 +163,8 @@ package elm_pkg;
     CfJump     = 3'd2,  // JAL without link
     CfCall     = 3'd3,  // JAL/JALR writing x1 or x5
     CfReturn   = 3'd4,  // JALR x0, 0(x1 or x5)
-    CfIndirect = 3'd5   // other JALR
+    CfIndirect = 3'd5,  // other JALR
+    CfCallRet  = 3'd6   // JALR rd = x1/x5, rs1 = the other link register: pop, then push
   } cf_kind_e;
 
   typedef enum logic [1:0] {
@@ -300,9 +301,11 @@ package elm_pkg;
   localparam int unsigned MaxRasPtrWidth = 4;  // log2 of the largest return stack
 
   typedef struct packed {
-    logic [MaxGhistWidth-1:0]  ghist;    // global history before this instruction's prediction
-    logic [MaxRasPtrWidth-1:0] ras_ptr;  // return stack top pointer before this instruction
-    xlen_t                     ras_top;  // return stack top entry before this instruction
+    logic [MaxGhistWidth-1:0]  ghist;          // history the gshare row was read with (training)
+    logic [MaxGhistWidth-1:0]  spec_ghist;     // speculative history just before this instruction
+    logic [MaxRasPtrWidth-1:0] ras_ptr;        // return stack top pointer before this instruction
+    xlen_t                     ras_top;        // return stack top entry before this instruction
+    logic                      ras_top_valid;  // that entry had been written
   } bp_meta_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -481,13 +484,15 @@ package elm_pkg;
   // ---------------------------------------------------------------------------------------------
   // Front end to L1 instruction cache
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned FetchBlockBytes = 16;  // bytes returned per fetch access
-  localparam int unsigned FetchParcels = FetchBlockBytes / 2;  // 16-bit parcels per block
+  localparam int unsigned FetchBlockBytes = 16;  // bytes of one half of a fetch window
+  localparam int unsigned FetchParcels = FetchBlockBytes / 2;  // 16-bit parcels per half
+  localparam int unsigned MaxFetchHalves = 2;  // halves of the widest fetch window
+  localparam int unsigned MaxWinParcels = MaxFetchHalves * FetchParcels;  // parcels per window
 
   // Fetch request, cycle F0. The cache answers two cycles later (F2) unless killed.
   typedef struct packed {
     logic  valid;
-    xlen_t vaddr;  // fetch address; the cache returns the aligned 16-byte block holding it
+    xlen_t vaddr;  // fetch address; the cache returns the window from its 16-byte block on
   } icache_req_t;
 
   // Fetch response, cycle F2.
@@ -495,10 +500,11 @@ package elm_pkg;
     logic valid;  // answer to the request of two cycles earlier
     logic hit;  // data valid; on a miss the front end retries
     xlen_t vaddr;  // address of the request
-    logic [8*FetchBlockBytes-1:0] data;  // the 16-byte block
-    logic [FetchParcels-1:0] pd_is32;  // predecode per parcel: bits [1:0] == 2'b11
-    cf_kind_e [FetchParcels-1:0] pd_cf;  // predecode per parcel: branch kind if it starts one
-    logic fault;  // access or page fault for this block
+    logic [MaxFetchHalves-1:0][8*FetchBlockBytes-1:0] data;  // half 0: the 16-byte block
+    logic [MaxWinParcels-1:0] pd_is32;  // predecode per parcel: bits [1:0] == 2'b11
+    cf_kind_e [MaxWinParcels-1:0] pd_cf;  // predecode per parcel: branch kind if it starts one
+    logic hi_valid;  // half 1 (the next block of the same line) holds data
+    logic fault;  // access or page fault for this window
     exc_cause_e fault_cause;
   } icache_rsp_t;
 

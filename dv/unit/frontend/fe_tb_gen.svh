@@ -183,6 +183,32 @@ class fe_tb_gen;
     return a;
   endfunction
 
+  // Taken-jump loop at base: n_grp groups of five plain instructions and a JAL x0 to the next
+  // group, which starts 2 to 40 bytes after the jump (any 2-byte alignment), the last group
+  // jumping back to base. Mode 0: 32-bit instructions; 2: mixed RVC and 32-bit (the JALs are
+  // 32-bit). Returns the PC of the closing JAL.
+  function addr_t gen_taken6(addr_t base, int unsigned n_grp, int unsigned mode);
+    addr_t      a = base;
+    insn_info_t j;
+    for (int g = 0; g < n_grp; g++) begin
+      for (int k = 0; k < 5; k++) begin
+        int unsigned s = (mode == 0) ? 4 : (rng.chance(1, 2) ? 2 : 4);
+        img.put(blank(a, s, KPlain), rng);
+        a += s;
+      end
+      j = blank(a, 4, KJump);
+      if (g == n_grp - 1) begin
+        j.target = base;
+        img.put(j, rng);
+        return a;
+      end
+      j.target = a + 4 + 2 * addr_t'(rng.range(1, 20));
+      img.put(j, rng);
+      a = j.target;
+    end
+    return a;
+  endfunction
+
   // Call and return loop at base: L: plain x4; JAL x1,F; plain x3; C.JALR x6 (to F);
   // plain x4; JAL x0,L. F: plain x5; JALR x0,0(x1). At most one transfer per fetch block, so
   // that no two share a BTB bank under either reading of the bank rule.

@@ -88,6 +88,7 @@ package fe_tb_pkg;
         7'b1100011: return CfCond;
         7'b1101111: return is_link(b[11:7]) ? CfCall : CfJump;
         7'b1100111: begin
+          if (is_link(b[11:7]) && is_link(b[19:15]) && b[11:7] != b[19:15]) return CfCallRet;
           if (is_link(b[11:7])) return CfCall;
           if (b[11:7] == 0 && is_link(b[19:15])) return CfReturn;
           return CfIndirect;
@@ -101,7 +102,7 @@ package fe_tb_pkg;
       return CfNone;
     end
     if (b[1:0] == 2'b10 && b[15:13] == 3'b100 && b[6:2] == 0 && b[11:7] != 0) begin
-      if (b[12]) return CfCall;
+      if (b[12]) return (b[11:7] == 5) ? CfCallRet : CfCall;
       return is_link(b[11:7]) ? CfReturn : CfIndirect;
     end
     return CfNone;

@@ -1,6 +1,6 @@
 // fe_tb_scoreboard: checks every consumed fetch packet. Structure (valid slots contiguous from
-// slot 0, slot PCs consecutive, one fetch block per packet apart from a 32-bit slot 0 that
-// crosses into it, only the last slot predicted taken, a call or a return, a fault slot alone)
+// slot 0, each slot at the predicted next address of the one before, nothing after a fault
+// slot)
 // and every slot's PC, raw bits, is_rvc, cf_kind and fault fields against the expectation
 // from the image and the reference walker. On a mismatch it stops with the mismatch and the
 // packets consumed before it.
@@ -39,23 +39,16 @@ class fe_tb_scoreboard;
       end
     end
     if (n == 0) fail("fetch_valid with no valid slot");
-    blk = pkt[n-1].pc >> 4;
-    for (int k = 0; k < n; k++) begin
+    // The fetch queue holds instructions: a packet may span windows and taken branches, so
+    // each slot follows the previous one's predicted next address.
+    for (int k = 0; k + 1 < n; k++) begin
       fetch_slot_t s0 = pkt[k];
-      bit crossing = (k == 0) && !s0.is_rvc && (s0.pc[3:1] == 3'd7) && ((s0.pc >> 4) + 1 == blk);
-      if ((s0.pc >> 4) != blk && !crossing) begin
-        fail($sformatf("slot %0d pc %h outside the packet's fetch block %h", k, s0.pc, blk << 4));
+      addr_t nxt = s0.pred_taken ? s0.pred_target : s0.pc + (s0.is_rvc ? 2 : 4);
+      if (pkt[k+1].pc != nxt) begin
+        fail($sformatf(
+             "slot %0d pc %h does not follow slot %0d (expected %h)", k + 1, pkt[k+1].pc, k, nxt));
       end
-      if (k + 1 < n) begin
-        if (pkt[k+1].pc != s0.pc + (s0.is_rvc ? 2 : 4)) begin
-          fail($sformatf("slot %0d pc %h does not follow slot %0d", k + 1, pkt[k+1].pc, k));
-        end
-        if (s0.pred_taken) fail($sformatf("slot %0d predicted taken but not last", k));
-        if (s0.cf_kind == CfCall || s0.cf_kind == CfReturn) begin
-          fail($sformatf("slot %0d is a call or return but not last", k));
-        end
-      end
-      if (s0.fault && n != 1) fail("fault slot is not alone in its packet");
+      if (s0.fault) fail($sformatf("fault slot %0d is followed by slot %0d", k, k + 1));
     end
   endfunction
 

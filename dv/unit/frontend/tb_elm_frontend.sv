@@ -122,12 +122,15 @@ module tb_elm_frontend #(
   int unsigned inj_word;
   int unsigned inj_bit;
 
+  // A data word {set, block} is word {set, block[1]} of bank block[0] (even and odd blocks).
   for (genvar w = 0; w < NumWays; w++) begin : gen_inj
     always @(negedge clk) begin
       #2;
       if (inj_valid && (inj_all || inj_way == w)) begin
         if (inj_tag) u_icache.gen_way[w].u_tag_ram.flip_bit(inj_word, inj_bit);
-        else u_icache.gen_way[w].u_data_ram.flip_bit(inj_word, inj_bit);
+        else if (inj_word % 2 == 0)
+          u_icache.gen_way[w].gen_bank[0].u_data_ram.flip_bit(inj_word / 2, inj_bit);
+        else u_icache.gen_way[w].gen_bank[1].u_data_ram.flip_bit(inj_word / 2, inj_bit);
       end
     end
   end
@@ -162,13 +165,15 @@ module tb_elm_frontend #(
   logic            [64:0] exp_err     [$];  // directed flips: {tag, line address}
 
   // Measurement segments
-  addr_t                  seg_start   [5];
-  addr_t                  seg_mark    [5];
-  longint                 seg_len     [5];
-  string                  seg_name    [5];
-  real                    seg_ipc     [5];
-  int unsigned            seg_idx;
-  longint                 seg_end;
+  localparam int unsigned NumSeg = 7;
+  addr_t       seg_start [NumSeg];
+  addr_t       seg_mark  [NumSeg];
+  longint      seg_len   [NumSeg];
+  string       seg_name  [NumSeg];
+  real         seg_ipc   [NumSeg];
+  real         seg_bubble[NumSeg];  // extra I-cache requests per taken jump
+  int unsigned seg_idx;
+  longint      seg_end;
 
   function automatic void drive_idle();
     fetch_ready     = 1'b0;
@@ -188,22 +193,30 @@ module tb_elm_frontend #(
     gen   = new(img, rng);
     ref_m = new(img);
     if (test == "measure") begin
-      for (int k = 0; k < 5; k++) seg_start[k] = addr_t'(Cfg.mem_base) + 'h10_0000 + k * 'h1000 + 6;
-      seg_mark[0] = gen.gen_straight(seg_start[0], 256, 0);
-      seg_mark[1] = gen.gen_straight(seg_start[1], 512, 1);
-      seg_mark[2] = gen.gen_straight(seg_start[2], 340, 2);
+      for (int k = 0; k < NumSeg; k++) begin
+        seg_start[k] = addr_t'(Cfg.mem_base) + 'h10_0000 + k * 'h1000 + 6;
+      end
+      seg_start[5] = seg_start[5] + 2 * rng.below(8);
+      seg_start[6] = seg_start[6] + 2 * rng.below(8);
+      seg_mark[0]  = gen.gen_straight(seg_start[0], 256, 0);
+      seg_mark[1]  = gen.gen_straight(seg_start[1], 512, 1);
+      seg_mark[2]  = gen.gen_straight(seg_start[2], 340, 2);
       gen.gen_random(seg_start[3], 768, 50, 1'b1, lay);
       seg_mark[3] = 0;
       gen.gen_call_return(seg_start[4]);
       seg_mark[4] = 0;
+      seg_mark[5] = gen.gen_taken6(seg_start[5], 64, 0);
+      seg_mark[6] = gen.gen_taken6(seg_start[6], 64, 2);
       seg_name = '{
           "straight 32-bit",
           "straight RVC",
           "straight mixed",
           "branch loop",
-          "call/return loop"
+          "call/return loop",
+          "taken jump every 6, 32-bit",
+          "taken jump every 6, mixed"
       };
-      seg_len = '{3000, 3000, 3000, 24000, 3000};
+      seg_len = '{3000, 3000, 3000, 24000, 3000, 3000, 3000};
       gen.starts = lay;
       base = seg_start[0];
     end else begin
@@ -215,6 +228,7 @@ module tb_elm_frontend #(
     sb              = new(FetchWidth);
     be              = new(FetchWidth, test == "measure", img, ref_m, sb, axi, 64'(seed));
     be.ready_pct    = ready_pct;
+    be.win_bytes    = Cfg.fetch_bytes;
     be.trap_targets = gen.starts;
     be.tail_pc      = gen.gen_region_tail();
     be.boot         = base;
@@ -320,9 +334,41 @@ module tb_elm_frontend #(
     $display("  parity flips %0d, err_o events %0d; resets under traffic %0d", n_flips, n_err,
              n_resets);
     $display("  redirect latency, br_redirect cycle to first correct-path slot leaving the fetch");
-    $display("  queue (cycles with fetch_ready high throughout):");
+    $display("  queue (cycles with fetch_ready high and no refill in flight throughout):");
     $display("    I-cache request of the target: %s", be.lat_str(0));
     $display("    resume buffer:                 %s", be.lat_str(1));
+    $display("  resume buffer: %0d of %0d redirects the model expects resumed hit",
+             be.n_rs_exp_hit, be.n_rs_exp);
+  endfunction
+
+  // Figures of doc/units/frontend.rst ("What the unit tests must show"), Application only.
+  function automatic void measure_checks();
+    if (FetchWidth != 4) return;
+    for (int k = 5; k < NumSeg; k++) begin
+      if (seg_ipc[k] < 3.0)
+        sb.fail($sformatf(
+                "%s: %.2f instructions per cycle, target at least 3.0", seg_name[k], seg_ipc[k]));
+      if (seg_bubble[k] > 1.0)
+        sb.fail($sformatf(
+                "%s: %.2f bubbles per taken jump, target at most 1", seg_name[k], seg_bubble[k]));
+    end
+    if (be.n_rs_exp == 0 || be.n_rs_exp_hit * 100 < be.n_rs_exp * 80)
+      sb.fail($sformatf(
+              "resume buffer: %0d of %0d expected fall-through redirects hit",
+              be.n_rs_exp_hit,
+              be.n_rs_exp
+              ));
+    for (int k = 0; k < 2; k++) begin
+      if (be.lat[k].n_le * 100 < be.lat[k].n * 95)
+        sb.fail($sformatf(
+                "redirect latency class %0d: fewer than 95%% within %0d cycles (%s)",
+                k,
+                be.lat_limit[k],
+                be.lat_str(
+                    k
+                )
+                ));
+    end
   endfunction
 
   function automatic void final_checks();
@@ -382,12 +428,17 @@ module tb_elm_frontend #(
         continue;
       end
       if (test == "measure" && cycle >= seg_end) begin
-        if (seg_idx > 0) seg_ipc[seg_idx-1] = be.seg_ipc;
-        if (seg_idx == 5) break;
+        if (seg_idx > 0) begin
+          seg_ipc[seg_idx-1] = be.seg_ipc;
+          seg_bubble[seg_idx-1] = (be.seg_jumps == 0) ? 99.0 :
+              real'(be.seg_reqs - be.seg_wins) / real'(be.seg_jumps);
+        end
+        if (seg_idx == NumSeg) break;
         be.start_segment(seg_start[seg_idx], seg_mark[seg_idx], 1'b1);
         seg_end = cycle + seg_len[seg_idx];
         seg_idx++;
       end
+      if (ic_req.valid && ic_ready) be.req_count++;
       be.drive(cycle);
       axi.drive(cycle, axi_rsp);
       fetch_ready     = be.fetch_ready;
@@ -418,6 +469,11 @@ module tb_elm_frontend #(
         $display("  fetch rate, %s, I-cache hits, back end ready: %.2f instructions per cycle",
                  seg_name[k], seg_ipc[k]);
       end
+      for (int k = 5; k < NumSeg; k++) begin
+        $display("  delivered rate, %s: %.2f instructions per cycle, %.2f bubbles per jump",
+                 seg_name[k], seg_ipc[k], seg_bubble[k]);
+      end
+      measure_checks();
     end
     final_checks();
     $display("PASS");
