@@ -602,8 +602,8 @@ module elm_commit
   end
 
   always_comb begin : sfence_out
-    sfence_o       = '0;
-    sfence_o.valid = sfence_q;
+    sfence_o        = '0;
+    sfence_o.valid  = sfence_q;
     sfence_o.rs1_nz = sf_rs1_nz_q;
     sfence_o.rs2_nz = sf_rs2_nz_q;
     sfence_o.vaddr  = sf_vaddr_q;

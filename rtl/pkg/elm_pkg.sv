@@ -303,8 +303,8 @@ package elm_pkg;
   typedef struct packed {
     logic [MaxGhistWidth-1:0]  ghist;          // history the gshare row was read with (training)
     logic [MaxGhistWidth-1:0]  spec_ghist;     // speculative history just before this instruction
-    logic [MaxRasPtrWidth-1:0] ras_ptr;  // return stack top pointer before this instruction
-    xlen_t                     ras_top;  // return stack top entry before this instruction
+    logic [MaxRasPtrWidth-1:0] ras_ptr;        // return stack top pointer before this instruction
+    xlen_t                     ras_top;        // return stack top entry before this instruction
     logic                      ras_top_valid;  // that entry had been written
   } bp_meta_t;
 
