@@ -22,7 +22,7 @@ module elm_cov_core #(
     input logic [          SqCntW-1:0]      sq_free_i,      // store queue: free entries
     input logic [Cfg.mshr_entries-1:0][1:0] mshr_state_i    // MSHR state (0 free, 1 AR, 2 R)
 );
-  localparam int unsigned NumFq = Cfg.fetch_queue_entries;
+  localparam int unsigned NumFq = Cfg.fetch_queue_entries * Cfg.fetch_width;  // instructions
   localparam int unsigned NumIntIq = Cfg.int_iq_entries;
   localparam int unsigned NumMemIq = Cfg.mem_iq_entries;
   localparam int unsigned NumFpIq = Cfg.fp_iq_entries;

@@ -206,6 +206,9 @@ module tb_elm_core #(
   elm_cov_trace u_cov ();
 
   // Queue occupancy and MSHR states (signals of the core by hierarchical reference).
+  localparam int unsigned CovFqCntW = $clog2(Cfg.fetch_queue_entries * Cfg.fetch_width + 1);
+  logic [CovFqCntW-1:0] cov_fq_count;  // fetch-queue instructions held
+  assign cov_fq_count = u_dut.u_frontend.u_fetch_queue.count_q;
   logic [Cfg.mshr_entries-1:0][1:0] cov_mshr_state;
   always_comb begin
     for (int m = 0; m < Cfg.mshr_entries; m++) begin
@@ -215,21 +218,21 @@ module tb_elm_core #(
 
   elm_cov_core #(
       .Cfg    (Cfg),
-      .FqCntW ($bits(u_dut.u_frontend.unused_fq_count)),
+      .FqCntW (CovFqCntW),
       .RobCntW($bits(u_dut.u_commit.rob_free_o)),
       .LqCntW ($bits(u_dut.u_lsu.lq_free_o)),
       .SqCntW ($bits(u_dut.u_lsu.sq_free_o))
   ) u_cov_core (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .fq_count_i   (u_dut.u_frontend.unused_fq_count),
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .fq_count_i(cov_fq_count),
       .int_iq_free_i(u_dut.u_issue.int_free),
       .mem_iq_free_i(u_dut.u_issue.mem_free),
-      .fp_iq_free_i (u_dut.u_issue.fp_free),
-      .rob_free_i   (u_dut.u_commit.rob_free_o),
-      .lq_free_i    (u_dut.u_lsu.lq_free_o),
-      .sq_free_i    (u_dut.u_lsu.sq_free_o),
-      .mshr_state_i (cov_mshr_state)
+      .fp_iq_free_i(u_dut.u_issue.fp_free),
+      .rob_free_i(u_dut.u_commit.rob_free_o),
+      .lq_free_i(u_dut.u_lsu.lq_free_o),
+      .sq_free_i(u_dut.u_lsu.sq_free_o),
+      .mshr_state_i(cov_mshr_state)
   );
 
   // ---------------------------------------------------------------------------------------------
