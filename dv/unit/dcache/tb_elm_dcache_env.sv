@@ -853,6 +853,8 @@ module tb_elm_dcache_env #(
     run_sc(y, 64'h5c5c_0000_0000_0001, 1'b0, "reserved line cleaned by a snoop");
     run_op(TbLr, y, 3, 0, op);
     snoop_run(elm_bus_pkg::SnoopCleanInvalidate, y, 1'b1, 1'b1, 1'b0, "reserved line");
+    // the line comes back: only the cleared reservation can make the SC fail now
+    run_op(TbLoad, y, 3, 0, op);
     run_sc(y, 64'h5c5c_0000_0000_0002, 1'b1, "reserved line invalidated by a snoop");
     // A line being refilled: the snoop waits for the refill, then drops the line
     refill_axi.set_fixed(300);
