@@ -13,6 +13,9 @@ Features not built yet
   (``dc_snoop_inv_from_dc``) is not read by the LSU yet, so a snoop may split an AMO's read
   and write and load-load ordering under snoops is not kept (the LSU side is separate work).
 - Snoops are served one at a time (no second snoop is accepted before the first response).
+- No D-cache unit test isolates the clearing of the LR reservation by an invalidation when the
+  line is refilled into another way before the SC (the allocation rule clears it in the tested
+  cases, so a planted removal of the invalidation rule went unnoticed).
 - The top-level testbench's snoop agent is off in every top-level test (``+snoop_pct`` unset);
   use case 4 runs in the D-cache unit bench only.
 - Store-set dependence prediction is not built; memory micro-ops issue strictly in age order.
