@@ -325,7 +325,7 @@ most ``SnpSlotWait`` + 2 = 4 cycles later under any lookup traffic, streaming lo
 (one cycle for a refill's tag write, one for a waiting event). Dirty data adds the readout (at
 most 3 cycles behind writes in flight) and the write-back up to its B; a refill of the line, an
 AMO window or the clean sweep adds its own duration. The directed unit test measured 6 cycles
-for a clean or absent line.
+for a clean or absent line, counted from the cycle the request is first valid.
 
 Ordering with the other paths to the same line:
 
