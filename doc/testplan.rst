@@ -336,7 +336,8 @@ of the previous list passed as before, apart from the known failures below and f
 and Spike time-outs of the loaded machine (the time-outs are now 600 s). ``rand_big_a``,
 ``rand_big_traps``, ``rand_big_fp``, ``rand_big_mis``: pass (about 40,000 to 50,000 retired
 instructions each). ``htif_syscall``: pass (console lines ``syscall proxy: SYS_write`` and
-``*``; 41 instructions compared). ``htif_vm``: fails (device store reported with its physical
+``*``; 41 instructions compared). ``htif_vm_ram``: pass. ``rand_big_wbcheck`` (Management):
+pass. ``fault_lost_wb_irq``: pass. ``htif_vm``: fails (device store reported with its physical
 address, see ``doc/known_issues.rst``). ``fault_lost_read``, ``fault_late_read``: the fault
 comes 263 cycles after the dropped read's handshake (timeout 256), then the program fails
 with exit code 8; ``fault_lost_walk``: 277 to 278 cycles, exit code 8; ``fault_lost_wb``: the
@@ -368,8 +369,12 @@ Planted bug (old text -> new text)                              Caught by
 -> ``1'b0``)                                                    response delivered)
 ``elm_biu_table``: expiry 40 cycles late                        ``unit:biu`` (answer window)
 (``>= timeout_q`` -> ``>= timeout_q + 40``)
-``elm_dcache_wbb``: bit 0 of the last write-back beat flipped   ``rand_big_wbcheck``
-                                                                (``+wb_check=1``, snoop model)
+``elm_dcache_wbb``: last write-back beat corrupted               ``rand_big_wbcheck``
+(``w.data = w_word`` -> ``(beat_q == LineBeats - 1) ?``         (``+wb_check=1``, snoop model:
+``{w_word[127:1], ~w_word[0]} : w_word``)                       bytes the line never held)
+Testbench: HTIF host given the trace's virtual address          ``htif_vm_ram`` (never exits:
+(``u_htif.store(pa, ...)`` -> ``u_htif.store(r.mem_addr,       the trace retires past the end
+...)``)                                                         of the reference)
 Test input: ``+fault_timeout=200`` for a program that           ``fault_lost_read`` window
 programs 256                                                    (263 cycles outside [196, 232])
 Runner: reference without the instructions below 0x8000_0000    ``htif_vm`` (trace retires past
