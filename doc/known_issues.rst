@@ -49,6 +49,14 @@ Tests that fail
 - The co-simulation cannot model the bus-error interrupt (cause 16): Spike has no such
   interrupt, so a write-back bus error on the trace fails the co-simulation.
 
+- The co-simulation is on by default but has not yet been run on every top-level test: the
+  long tests and most of the Application configuration are unrun with it (machine load; the
+  list of tests run is in the test plan, Co-simulation results). It costs about 40 percent of
+  simulation speed (the CSR state is read and compared after every cycle with retirements).
+- Coverage numbers have not been read: no testbench has been built with ``ELM_COVERAGE=1``
+  yet (machine load), so the covergroups of ``dv/coverage`` are built into the testbench but
+  their bins are unmeasured.
+
 Targets not met or not measured
 -------------------------------
 

@@ -334,6 +334,33 @@ Test                     Application                         Management
 The Management figures are printed only. The store-queue assertion (``elm_lsu_sq``: commit
 pointer beyond the tail) also ends ``c_list_recursion`` in both configurations.
 
+Co-simulation results
+---------------------
+
+Run on this machine with the co-simulation on (Verilator 5.052, random AXI timing, the
+runner's per-test seeds), while eight other builds shared it:
+
+- Management configuration, match and PASS: ``rv64i_alu``, ``rv64i_branch``,
+  ``rv64i_load_store``, ``rv64m``, ``rv64a``, ``rv64c``, ``zicsr``, ``rv64dc_fcsr``,
+  ``trap_illegal``, ``trap_ecall``, ``trap_ebreak``, ``trap_misaligned``,
+  ``trap_access_fault``, ``trap_slverr``, ``trap_mret``, ``trap_user``, ``mmu_sv39_smoke``,
+  ``mmu_sv39_user``, ``c_hello``, ``c_string``, ``c_sort``, ``smode_delegation``,
+  ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``, ``sv39_sfence``, ``fp_arith``,
+  ``fp_convert_compare``, ``fp_loadstore``, ``fp_rm_illegal``, ``rand_alu_mem_a``.
+- Application configuration, match and PASS: ``rv64i_alu``, ``c_sort`` (the final image of
+  ``c_sort``: 9216 doublewords of the AXI memory after the clean sweep equal to Spike's).
+- Not run with the co-simulation yet (the machine's load made each build take 40 minutes and
+  each long test exceed the runner's 900-second limit): every other top-level test, and the
+  Application configuration beyond the two above. ``smode_kernel`` (Management) reached the
+  time limit.
+- What the co-simulation found and how it is handled: Spike without a device tree has no
+  MMU (satp stays bare, page faults cannot be delegated): the glue sets Sv39; Spike's
+  ``libriscv.so`` uses the pre-C++11 string ABI (the glue is compiled for it); the reset
+  values of CSRs that the specification leaves open are taken from the core; ``mepc`` and
+  ``sepc`` keep a random bit 0 after reset (a known issue); a misaligned LR/SC/AMO is an
+  address-misaligned exception on the core and an access fault in Spike with Zicclsm, both
+  allowed.
+
 Not built yet
 -------------
 

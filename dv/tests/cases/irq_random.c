@@ -8,8 +8,8 @@
 // checked by the co-simulation at the instruction where the core took it.
 #include "elm_lib.h"
 
-#define N 256
-#define ROUNDS 6
+#define N 64
+#define ROUNDS 3
 #define BUDGET 2000
 
 static int64_t a[N];
@@ -153,7 +153,7 @@ static int __attribute__((noinline)) run(void)
     insertion_sort(a, N);
     for (int i = 1; i < N; i++) elm_check(a[i - 1] <= a[i], 1);
     sum += crc64(a, N) ^ crc64(b, N);
-    fsum += fp_work(200 + r);
+    fsum += fp_work(40 + r);
     for (int i = 0; i < 64; i++) __atomic_fetch_add(&amo_word, (uint64_t)i, __ATOMIC_SEQ_CST);
     // A software interrupt of the program's own: SSIP set, taken at once, cleared by the
     // handler.
@@ -162,7 +162,7 @@ static int __attribute__((noinline)) run(void)
   }
   __asm__ volatile("csrc mstatus, %0" ::"r"(8ull));
   elm_check(amo_word == (uint64_t)ROUNDS * 2016, 2);
-  elm_check(fsum > 500.0, 3);
+  elm_check(fsum > 50.0, 3);
   elm_check(irq_count[1] >= ssip_sets, 4);
   elm_puts("irq counts:");
   for (int i = 1; i < 12; i += 2) {

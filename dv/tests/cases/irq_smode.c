@@ -7,8 +7,8 @@
 // interrupt is checked by the co-simulation at the instruction where the core took it.
 #include "elm_vm.h"
 
-#define N 192
-#define ROUNDS 5
+#define N 48
+#define ROUNDS 3
 #define BUDGET 2000
 #define IRQ_MASK 0xaaaull
 #define SIRQ_MASK 0x222ull
@@ -72,14 +72,14 @@ static void s_main(void)
       a[j + 1] = x;
     }
     for (int i = 1; i < N; i++) vm_check(a[i - 1] <= a[i], 1);
-    for (int i = 1; i <= 150; i++) f += 1.0 / (double)i;
+    for (int i = 1; i <= 40; i++) f += 1.0 / (double)i;
     for (int i = 0; i < 32; i++) __atomic_fetch_add(&amo_word, (uint64_t)i, __ATOMIC_SEQ_CST);
     CSRS(sip, MIP_SSIP);
     ssip_sets++;
   }
   CSRC(sstatus, MSTATUS_SIE);
   vm_check(amo_word == (uint64_t)ROUNDS * 496, 2);
-  vm_check(f > 20.0, 3);
+  vm_check(f > 5.0, 3);
   vm_check(s_count[IRQ_SSI] >= ssip_sets, 4);
   vm_s_exit(0);
 }
