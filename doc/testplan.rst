@@ -347,6 +347,24 @@ runner's per-test seeds), while eight other builds shared it:
   ``mmu_sv39_user``, ``c_hello``, ``c_string``, ``c_sort``, ``smode_delegation``,
   ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``, ``sv39_sfence``, ``fp_arith``,
   ``fp_convert_compare``, ``fp_loadstore``, ``fp_rm_illegal``, ``rand_alu_mem_a``.
+- Interrupts, Management configuration, match and PASS: ``irq_random`` (5701 interrupts, all
+  six causes, 5702 time reads), ``irq_random_fast`` (11746 interrupts), ``irq_random_safe``
+  (5780 interrupts, 201 random safe-state requests granted, no retirement and no AXI
+  transaction open under a grant), ``irq_smode`` (6742 interrupts, S-mode handler under Sv39).
+- Planted bugs (scratch copies of the RTL, Management configuration):
+
+  =========================  ====================================  =============================
+  Bug                        Old text / new text                   Caught by
+  =========================  ====================================  =============================
+  Machine external           ``elm_trap.sv``: ``assign pending =   ``irq_random``: interrupt
+  interrupt ignored          mip_i & mie_i;`` /                    not taken (mip 800 pending
+                             ``... & mie_i & ~17'h800;``           and enabled for 1001 cycles)
+  mstatus.FS never turns     ``elm_csr.sv``, retirement of FP      ``irq_random``: CSR 300 after
+  Dirty on FP results        instructions: ``mstatus_d.fs =        the FP add that follows FS
+                             FsDirty;`` / ``mstatus_d.fs =         Clean (``fp_arith`` passes:
+                             mstatus_q.fs;``                       its fcsr write sets Dirty)
+  =========================  ====================================  =============================
+
 - Application configuration, match and PASS: ``rv64i_alu``, ``c_sort`` (the final image of
   ``c_sort``: 9216 doublewords of the AXI memory after the clean sweep equal to Spike's).
 - Not run with the co-simulation yet (the machine's load made each build take 40 minutes and
