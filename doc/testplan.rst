@@ -351,19 +351,17 @@ runner's per-test seeds), while eight other builds shared it:
   six causes, 5702 time reads), ``irq_random_fast`` (11746 interrupts), ``irq_random_safe``
   (5780 interrupts, 201 random safe-state requests granted, no retirement and no AXI
   transaction open under a grant), ``irq_smode`` (6742 interrupts, S-mode handler under Sv39).
-- Planted bugs (scratch copies of the RTL, Management configuration):
+- Planted bugs (scratch copies of the RTL, Management configuration), old text, new text and
+  the catching test:
 
-  =========================  ====================================  =============================
-  Bug                        Old text / new text                   Caught by
-  =========================  ====================================  =============================
-  Machine external           ``elm_trap.sv``: ``assign pending =   ``irq_random``: interrupt
-  interrupt ignored          mip_i & mie_i;`` /                    not taken (mip 800 pending
-                             ``... & mie_i & ~17'h800;``           and enabled for 1001 cycles)
-  mstatus.FS never turns     ``elm_csr.sv``, retirement of FP      ``irq_random``: CSR 300 after
-  Dirty on FP results        instructions: ``mstatus_d.fs =        the FP add that follows FS
-                             FsDirty;`` / ``mstatus_d.fs =         Clean (``fp_arith`` passes:
-                             mstatus_q.fs;``                       its fcsr write sets Dirty)
-  =========================  ====================================  =============================
+  - Machine external interrupt ignored, ``rtl/commit/elm_trap.sv``:
+    ``assign pending = mip_i & mie_i;`` became
+    ``assign pending = mip_i & mie_i & ~17'h800;``. Caught by ``irq_random``: interrupt not
+    taken (mip 800 pending and enabled for 1001 cycles).
+  - mstatus.FS never turns Dirty on FP results, ``rtl/commit/elm_csr.sv`` (retirement of FP
+    instructions): ``mstatus_d.fs = FsDirty;`` became ``mstatus_d.fs = mstatus_q.fs;``.
+    Caught by ``irq_random``: CSR 300 differs after the FP add that follows FS = Clean.
+    ``fp_arith`` passes with this bug (its fcsr write makes FS Dirty through the CSR path).
 
 - Application configuration, match and PASS: ``rv64i_alu``, ``c_sort`` (the final image of
   ``c_sort``: 9216 doublewords of the AXI memory after the clean sweep equal to Spike's).
