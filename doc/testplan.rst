@@ -346,7 +346,10 @@ runner's per-test seeds), while eight other builds shared it:
   ``trap_access_fault``, ``trap_slverr``, ``trap_mret``, ``trap_user``, ``mmu_sv39_smoke``,
   ``mmu_sv39_user``, ``c_hello``, ``c_string``, ``c_sort``, ``smode_delegation``,
   ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``, ``sv39_sfence``, ``fp_arith``,
-  ``fp_convert_compare``, ``fp_loadstore``, ``fp_rm_illegal``, ``rand_alu_mem_a``.
+  ``fp_convert_compare``, ``fp_loadstore``, ``fp_rm_illegal``, ``rand_alu_mem_a``,
+  ``rand_alu_mem_b``, ``rand_branchy``, ``rand_traps``, ``rand_fp_a``, ``rand_fp_b``,
+  ``c_crc_hash``, ``c_list_recursion``, ``bench_load_use``, ``bench_branch``,
+  ``reset_traffic`` (every final image equal to Spike's).
 - Interrupts, Management configuration, match and PASS: ``irq_random`` (5701 interrupts, all
   six causes, 5702 time reads), ``irq_random_fast`` (11746 interrupts), ``irq_random_safe``
   (5780 interrupts, 201 random safe-state requests granted, no retirement and no AXI
