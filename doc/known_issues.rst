@@ -57,6 +57,12 @@ Tests that fail
   yet (machine load), so the covergroups of ``dv/coverage`` are built into the testbench but
   their bins are unmeasured.
 
+- ``irq_random`` (Application): the machine external and timer interrupts stayed pending and
+  enabled for more than 1000 cycles, not taken, while a loop of 64 ``amoadd.d.aqrl`` retired
+  (the co-simulation's limit for an interrupt not taken is 1000 cycles); the Management
+  configuration takes them. ``irq_random_fast``, ``irq_random_safe`` and ``irq_smode`` have not
+  been run in the Application configuration.
+
 Targets not met or not measured
 -------------------------------
 

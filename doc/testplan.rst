@@ -366,8 +366,14 @@ runner's per-test seeds), while eight other builds shared it:
     Caught by ``irq_random``: CSR 300 differs after the FP add that follows FS = Clean.
     ``fp_arith`` passes with this bug (its fcsr write makes FS Dirty through the CSR path).
 
-- Application configuration, match and PASS: ``rv64i_alu``, ``c_sort`` (the final image of
-  ``c_sort``: 9216 doublewords of the AXI memory after the clean sweep equal to Spike's).
+- Application configuration, match and PASS: ``rv64i_alu``, ``rv64i_branch``,
+  ``rv64i_load_store``, ``rv64m``, ``rv64a``, ``rv64c``, ``zicsr``, ``rv64dc_fcsr``,
+  ``trap_illegal``, ``trap_ecall``, ``trap_misaligned``, ``trap_access_fault``, ``trap_mret``,
+  ``trap_user``, ``mmu_sv39_smoke``, ``mmu_sv39_user``, ``c_hello``, ``c_sort``,
+  ``smode_delegation``, ``sv39_ad``, ``sv39_sfence``, ``fp_arith``, ``fp_loadstore`` (the final
+  image of ``c_sort``: 9216 doublewords of the AXI memory after the clean sweep equal to
+  Spike's). ``irq_random`` fails: an interrupt not taken for 1001 cycles during a loop of AMOs
+  (``doc/known_issues.rst``).
 - Not run with the co-simulation yet (the machine's load made each build take 40 minutes and
   each long test exceed the runner's 900-second limit): every other top-level test, and the
   Application configuration beyond the two above. ``smode_kernel`` (Management) reached the
