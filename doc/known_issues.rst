@@ -141,6 +141,26 @@ Tests that fail
   line first (critical word first at another address of the line), and the testbench drops
   only a read of the exact address, so no read is dropped and no fault is raised.
 
+- ``mepc`` and ``sepc`` are not reset and read back with a random bit 0 until their first
+  write (the privileged specification fixes bit 0 at zero); the co-simulation compares them
+  with bit 0 cleared.
+- The co-simulation cannot model the bus-error interrupt (cause 16): Spike has no such
+  interrupt, so a write-back bus error on the trace fails the co-simulation.
+
+- The co-simulation is on by default but has not yet been run on every top-level test: the
+  long tests and most of the Application configuration are unrun with it (machine load; the
+  list of tests run is in the test plan, Co-simulation results). It costs about 40 percent of
+  simulation speed (the CSR state is read and compared after every cycle with retirements).
+- Coverage numbers have not been read: no testbench has been built with ``ELM_COVERAGE=1``
+  yet (machine load), so the covergroups of ``dv/coverage`` are built into the testbench but
+  their bins are unmeasured.
+
+- ``irq_random`` (Application): the machine external and timer interrupts stayed pending and
+  enabled for more than 1000 cycles, not taken, while a loop of 64 ``amoadd.d.aqrl`` retired
+  (the co-simulation's limit for an interrupt not taken is 1000 cycles); the Management
+  configuration takes them. ``irq_random_fast``, ``irq_random_safe`` and ``irq_smode`` have not
+  been run in the Application configuration.
+
 Targets not met or not measured
 -------------------------------
 

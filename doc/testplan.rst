@@ -425,7 +425,6 @@ cycles after the 200-cycle timeout (the bench allows 32).
 Planted bugs (each applied to a scratch copy, never to the product) and the check that caught
 them:
 
-==============================================================  ===============================
 Planted bug (old text -> new text)                              Caught by
 ==============================================================  ===============================
 ``elm_decoder``: LR with rs2 != 0 accepted                      ``unit:decode`` (32-bit words)
@@ -459,6 +458,58 @@ Runner: ``rand_big_mis`` reference with ``--isa=rv64gc``        reference holds 
 Known-failure list: failure text of another reason, and a       ``verdict()`` of the runner:
 pass, for a listed test                                         FAIL and UNEXPECTED PASS
 ==============================================================  ===============================
+=======
+Co-simulation results
+---------------------
+
+Run on this machine with the co-simulation on (Verilator 5.052, random AXI timing, the
+runner's per-test seeds), while eight other builds shared it:
+
+- Management configuration, match and PASS: ``rv64i_alu``, ``rv64i_branch``,
+  ``rv64i_load_store``, ``rv64m``, ``rv64a``, ``rv64c``, ``zicsr``, ``rv64dc_fcsr``,
+  ``trap_illegal``, ``trap_ecall``, ``trap_ebreak``, ``trap_misaligned``,
+  ``trap_access_fault``, ``trap_slverr``, ``trap_mret``, ``trap_user``, ``mmu_sv39_smoke``,
+  ``mmu_sv39_user``, ``c_hello``, ``c_string``, ``c_sort``, ``smode_delegation``,
+  ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``, ``sv39_sfence``, ``fp_arith``,
+  ``fp_convert_compare``, ``fp_loadstore``, ``fp_rm_illegal``, ``rand_alu_mem_a``,
+  ``rand_alu_mem_b``, ``rand_branchy``, ``rand_traps``, ``rand_fp_a``, ``rand_fp_b``,
+  ``c_crc_hash``, ``c_list_recursion``, ``bench_load_use``, ``bench_branch``,
+  ``reset_traffic`` (every final image equal to Spike's).
+- Interrupts, Management configuration, match and PASS: ``irq_random`` (5701 interrupts, all
+  six causes, 5702 time reads), ``irq_random_fast`` (11746 interrupts), ``irq_random_safe``
+  (5780 interrupts, 201 random safe-state requests granted, no retirement and no AXI
+  transaction open under a grant), ``irq_smode`` (6742 interrupts, S-mode handler under Sv39).
+- Planted bugs (scratch copies of the RTL, Management configuration), old text, new text and
+  the catching test:
+
+  - Machine external interrupt ignored, ``rtl/commit/elm_trap.sv``:
+    ``assign pending = mip_i & mie_i;`` became
+    ``assign pending = mip_i & mie_i & ~17'h800;``. Caught by ``irq_random``: interrupt not
+    taken (mip 800 pending and enabled for 1001 cycles).
+  - mstatus.FS never turns Dirty on FP results, ``rtl/commit/elm_csr.sv`` (retirement of FP
+    instructions): ``mstatus_d.fs = FsDirty;`` became ``mstatus_d.fs = mstatus_q.fs;``.
+    Caught by ``irq_random``: CSR 300 differs after the FP add that follows FS = Clean.
+    ``fp_arith`` passes with this bug (its fcsr write makes FS Dirty through the CSR path).
+
+- Application configuration, match and PASS: ``rv64i_alu``, ``rv64i_branch``,
+  ``rv64i_load_store``, ``rv64m``, ``rv64a``, ``rv64c``, ``zicsr``, ``rv64dc_fcsr``,
+  ``trap_illegal``, ``trap_ecall``, ``trap_misaligned``, ``trap_access_fault``, ``trap_mret``,
+  ``trap_user``, ``mmu_sv39_smoke``, ``mmu_sv39_user``, ``c_hello``, ``c_sort``,
+  ``smode_delegation``, ``sv39_ad``, ``sv39_sfence``, ``fp_arith``, ``fp_loadstore`` (the final
+  image of ``c_sort``: 9216 doublewords of the AXI memory after the clean sweep equal to
+  Spike's). ``irq_random`` fails: an interrupt not taken for 1001 cycles during a loop of AMOs
+  (``doc/known_issues.rst``).
+- Not run with the co-simulation yet (the machine's load made each build take 40 minutes and
+  each long test exceed the runner's 900-second limit): every other top-level test, and the
+  Application configuration beyond the two above. ``smode_kernel`` (Management) reached the
+  time limit.
+- What the co-simulation found and how it is handled: Spike without a device tree has no
+  MMU (satp stays bare, page faults cannot be delegated): the glue sets Sv39; Spike's
+  ``libriscv.so`` uses the pre-C++11 string ABI (the glue is compiled for it); the reset
+  values of CSRs that the specification leaves open are taken from the core; ``mepc`` and
+  ``sepc`` keep a random bit 0 after reset (a known issue); a misaligned LR/SC/AMO is an
+  address-misaligned exception on the core and an access fault in Spike with Zicclsm, both
+  allowed.
 
 Not built yet
 -------------
