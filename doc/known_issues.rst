@@ -29,6 +29,8 @@ Features not built yet
   walker lookup or A/D update can fall between the passes of an AMO, LR or SC at the head.
 - MMU: an SFENCE.VMA with rs2 = ASID clears every non-global L2 TLB entry (ASIDs live in the
   RAM only), more than the specification requires.
+- MMU: no directed top-level tests yet of the races "SFENCE.VMA during an A/D update" and "a
+  walk completing for a squashed load" (the stale-walk rule is checked by the unit testbench).
 - Misaligned loads and stores are not translated: under Sv39 a misaligned access uses its
   virtual address, and the second pass of a crossing access the first address plus 8.
 - Misaligned accesses that cross a doubleword are performed one at a time at the ROB head;

@@ -528,16 +528,39 @@ Not built or not integrated:
 * The LSU's stream prefetch steps physical lines and may cross into the next physical page
   (cacheable main memory only; the prefetch has no architectural effect).
 
-Checks run: ``make lint`` and ``make elab`` (the whole core, both configurations); the MMU alone
-(``elm_mmu`` as top in both configurations) with Verilator ``--lint-only -Wall`` and slang; the
-top-level tests ``mmu_sv39_smoke`` (S mode with Sv39: a gigapage and 4 KiB pages, loads and
-stores through them, delegated load and store page faults) and ``mmu_sv39_user`` (a U-mode
-process in two ASIDs, SUM, MXR, an instruction page fault, an MPRV load from M mode), both
-compared with Spike (``make test``). ``mmu_sv39_smoke`` passes in both configurations;
-``mmu_sv39_user`` passes in the Application configuration and fails in the Management
-configuration, where a walk reads zero from a page-table line that the 2-way D-cache had
-evicted after M mode stored it (listed in ``dv/tests/known_fail.list``). The unit testbench is
-in ``dv/unit/mmu``. Not run here: synthesis and timing of the MMU (``make synth``), coverage.
+Checks run: ``make lint`` and ``make elab`` (the whole core, both configurations); the unit
+testbench ``dv/unit/mmu`` (its reference model now includes the PMP write check of the A/D
+update); the top-level tests of ``dv/tests/top.list`` named below, compared with Spike
+(``--isa=rv64gc``) unless marked:
+
+* ``mmu_sv39_smoke``, ``mmu_sv39_user``, ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``,
+  ``sv39_sfence``: the existing Sv39 tests;
+* ``sv39_sfence_asid``: SFENCE.VMA in each operand form between satp switches of two ASIDs,
+  with non-global 4 KiB, 2 MiB and 1 GiB pages and global 4 KiB and 1 GiB pages, PTEs
+  changed from the other address space, PTEs made invalid and valid again;
+* ``smode_demand``: an S-mode kernel that maps every page of a U-mode process on demand from
+  its page-fault handler (copy into a fresh frame, FENCE.I, SFENCE.VMA of page and ASID, SRET),
+  three runs under two ASIDs and an ASID reused after its fence;
+* ``sv39_svadu``: menvcfg.ADUE = 1, U and S pages that start with A = D = 0 (fetch, load,
+  store, AMO, a read-only page, a 2 MiB and a 1 GiB page, a page whose PTE PMP does not let S
+  mode write); a known failure, since the runner's Spike has no ``_svadu`` and keeps ADUE = 0;
+  ``sv39_svadu_self`` runs the same program with ``compare=off``: its own checks of the
+  page-table image (taken from the privileged specification, and passed by Spike run by hand
+  with ``--isa=rv64gc_svadu``) and the memory scoreboard, which takes the walker port's
+  compare-and-set writes as implicit stores.
+
+Results of the last runs: the unit testbench passes its eight tests (both configurations). In
+the Management configuration every test above passes except the known failure ``sv39_svadu``
+(its trace differs from Spike's at the ``menvcfg`` read, as expected), and so do ``c_sort``,
+``rand_alu_mem_a``, ``rv64i_alu``, ``smode_kernel``, ``smode_delegation`` and the trap tests
+that were run (``trap_illegal``, ``trap_ecall``, ``trap_access_fault``, ``trap_user``). In the
+Application configuration the Sv39 tests and ``smode_demand`` passed on the revision before
+the last changes of the walker port (refused-lookup response order, the named A/D write for
+the testbench); the final revision was not run there. Planted faults, each applied to a copy:
+the compare-and-set writing the compared value instead of the new one is caught by
+``sv39_svadu_self`` (the memory scoreboard sees the PTE read without its A bit). Not run here:
+synthesis and timing of the MMU (``make synth``), coverage, and the races "SFENCE.VMA during
+an A/D update" and "a walk completing for a squashed load" as directed tests.
 
 What the tests must show
 ------------------------
