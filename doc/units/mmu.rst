@@ -549,18 +549,30 @@ update); the top-level tests of ``dv/tests/top.list`` named below, compared with
   with ``--isa=rv64gc_svadu``) and the memory scoreboard, which takes the walker port's
   compare-and-set writes as implicit stores.
 
-Results of the last runs: the unit testbench passes its eight tests (both configurations). In
-the Management configuration every test above passes except the known failure ``sv39_svadu``
-(its trace differs from Spike's at the ``menvcfg`` read, as expected), and so do ``c_sort``,
-``rand_alu_mem_a``, ``rv64i_alu``, ``smode_kernel``, ``smode_delegation`` and the trap tests
-that were run (``trap_illegal``, ``trap_ecall``, ``trap_access_fault``, ``trap_user``). In the
-Application configuration the Sv39 tests and ``smode_demand`` passed on the revision before
-the last changes of the walker port (refused-lookup response order, the named A/D write for
-the testbench); the final revision was not run there. Planted faults, each applied to a copy:
-the compare-and-set writing the compared value instead of the new one is caught by
-``sv39_svadu_self`` (the memory scoreboard sees the PTE read without its A bit). Not run here:
-synthesis and timing of the MMU (``make synth``), coverage, and the races "SFENCE.VMA during
-an A/D update" and "a walk completing for a squashed load" as directed tests.
+Results of the last runs (final revision): the unit testbench passes its eight tests (both
+configurations). In both configurations ``mmu_sv39_smoke``, ``sv39_sfence``,
+``sv39_sfence_asid``, ``smode_demand``, ``sv39_svadu_self``, ``smode_kernel``, ``c_sort``,
+``rand_alu_mem_a``, ``rv64i_alu`` and ``trap_illegal`` pass, and ``sv39_svadu`` fails as
+listed (its trace differs from Spike's at the ``menvcfg`` read); in the Management
+configuration also ``mmu_sv39_user``, ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``,
+``smode_delegation``, ``fp_arith`` and ``trap_ecall``, ``trap_access_fault``, ``trap_user``
+(those passed in the Application configuration on the revision before the last walker-port
+changes). Planted faults, each applied to a copy of the RTL and run in the Management
+configuration:
+
+========================================================  =====================================
+Fault                                                     Caught by
+========================================================  =====================================
+SFENCE.VMA address one page off (commit keeps             ``sv39_sfence``, ``sv39_sfence_asid``
+``vaddr ^ 0x1000``)                                       (Spike mismatch)
+SFENCE.VMA ASID taken from rs1 (ALU 0)                    ``sv39_sfence_asid`` (Spike mismatch)
+compare-and-set writes ``cmp_data`` instead of            ``sv39_svadu_self`` (memory
+``swap_data``                                             scoreboard: PTE read without A)
+========================================================  =====================================
+
+Not run here: synthesis and timing of the MMU (``make synth``), coverage, and the races
+"SFENCE.VMA during an A/D update" and "a walk completing for a squashed load" as directed
+tests.
 
 What the tests must show
 ------------------------
