@@ -29,6 +29,9 @@ Features not built yet
   walker lookup or A/D update can fall between the passes of an AMO, LR or SC at the head.
 - MMU: an SFENCE.VMA with rs2 = ASID clears every non-global L2 TLB entry (ASIDs live in the
   RAM only), more than the specification requires.
+- MMU: no test yet catches a walker lookup during the FENCE.I clean sweep (a planted fault
+  that removes the walker port's hold survived ``smode_demand``; the D-cache's assertion and
+  the port's own assertion are the only checks).
 - MMU: no directed top-level tests yet of the races "SFENCE.VMA during an A/D update" and "a
   walk completing for a squashed load" (the stale-walk rule is checked by the unit testbench).
 - Misaligned loads and stores are not translated: under Sv39 a misaligned access uses its

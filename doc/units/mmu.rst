@@ -552,10 +552,10 @@ update); the top-level tests of ``dv/tests/top.list`` named below, compared with
 Results of the last runs (final revision): the unit testbench passes its eight tests (both
 configurations). In both configurations ``mmu_sv39_smoke``, ``sv39_sfence``,
 ``sv39_sfence_asid``, ``smode_demand``, ``sv39_svadu_self``, ``smode_kernel``, ``c_sort``,
-``rand_alu_mem_a``, ``rv64i_alu`` and ``trap_illegal`` pass, and ``sv39_svadu`` fails as
+``rand_alu_mem_a``, ``rv64i_alu``, ``fp_arith`` and ``trap_illegal`` pass, and ``sv39_svadu`` fails as
 listed (its trace differs from Spike's at the ``menvcfg`` read); in the Management
 configuration also ``mmu_sv39_user``, ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``,
-``smode_delegation``, ``fp_arith`` and ``trap_ecall``, ``trap_access_fault``, ``trap_user``
+``smode_delegation`` and ``trap_ecall``, ``trap_access_fault``, ``trap_user``
 (those passed in the Application configuration on the revision before the last walker-port
 changes). Planted faults, each applied to a copy of the RTL and run in the Management
 configuration:
@@ -569,6 +569,11 @@ SFENCE.VMA ASID taken from rs1 (ALU 0)                    ``sv39_sfence_asid`` (
 compare-and-set writes ``cmp_data`` instead of            ``sv39_svadu_self`` (memory
 ``swap_data``                                             scoreboard: PTE read without A)
 ========================================================  =====================================
+
+A fourth fault, the walker port sending lookups while the pipes are held for FENCE.I (the
+hold and clean-request terms removed from the free-slot condition), was not caught by
+``smode_demand`` in the Management configuration: no walk fell into a clean sweep there, so
+that check has no test that fails yet (listed in ``doc/known_issues.rst``).
 
 Not run here: synthesis and timing of the MMU (``make synth``), coverage, and the races
 "SFENCE.VMA during an A/D update" and "a walk completing for a squashed load" as directed
