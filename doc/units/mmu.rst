@@ -528,16 +528,56 @@ Not built or not integrated:
 * The LSU's stream prefetch steps physical lines and may cross into the next physical page
   (cacheable main memory only; the prefetch has no architectural effect).
 
-Checks run: ``make lint`` and ``make elab`` (the whole core, both configurations); the MMU alone
-(``elm_mmu`` as top in both configurations) with Verilator ``--lint-only -Wall`` and slang; the
-top-level tests ``mmu_sv39_smoke`` (S mode with Sv39: a gigapage and 4 KiB pages, loads and
-stores through them, delegated load and store page faults) and ``mmu_sv39_user`` (a U-mode
-process in two ASIDs, SUM, MXR, an instruction page fault, an MPRV load from M mode), both
-compared with Spike (``make test``). ``mmu_sv39_smoke`` passes in both configurations;
-``mmu_sv39_user`` passes in the Application configuration and fails in the Management
-configuration, where a walk reads zero from a page-table line that the 2-way D-cache had
-evicted after M mode stored it (listed in ``dv/tests/known_fail.list``). The unit testbench is
-in ``dv/unit/mmu``. Not run here: synthesis and timing of the MMU (``make synth``), coverage.
+Checks run: ``make lint`` and ``make elab`` (the whole core, both configurations); the unit
+testbench ``dv/unit/mmu`` (its reference model now includes the PMP write check of the A/D
+update); the top-level tests of ``dv/tests/top.list`` named below, compared with Spike
+(``--isa=rv64gc``) unless marked:
+
+* ``mmu_sv39_smoke``, ``mmu_sv39_user``, ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``,
+  ``sv39_sfence``: the existing Sv39 tests;
+* ``sv39_sfence_asid``: SFENCE.VMA in each operand form between satp switches of two ASIDs,
+  with non-global 4 KiB, 2 MiB and 1 GiB pages and global 4 KiB and 1 GiB pages, PTEs
+  changed from the other address space, PTEs made invalid and valid again;
+* ``smode_demand``: an S-mode kernel that maps every page of a U-mode process on demand from
+  its page-fault handler (copy into a fresh frame, FENCE.I, SFENCE.VMA of page and ASID, SRET),
+  three runs under two ASIDs and an ASID reused after its fence;
+* ``sv39_svadu``: menvcfg.ADUE = 1, U and S pages that start with A = D = 0 (fetch, load,
+  store, AMO, a read-only page, a 2 MiB and a 1 GiB page, a page whose PTE PMP does not let S
+  mode write); a known failure, since the runner's Spike has no ``_svadu`` and keeps ADUE = 0;
+  ``sv39_svadu_self`` runs the same program with ``compare=off``: its own checks of the
+  page-table image (taken from the privileged specification, and passed by Spike run by hand
+  with ``--isa=rv64gc_svadu``) and the memory scoreboard, which takes the walker port's
+  compare-and-set writes as implicit stores.
+
+Results of the last runs (final revision): the unit testbench passes its eight tests (both
+configurations). In both configurations ``mmu_sv39_smoke``, ``sv39_sfence``,
+``sv39_sfence_asid``, ``smode_demand``, ``sv39_svadu_self``, ``smode_kernel``, ``c_sort``,
+``rand_alu_mem_a``, ``rv64i_alu``, ``fp_arith`` and ``trap_illegal`` pass, and ``sv39_svadu`` fails as
+listed (its trace differs from Spike's at the ``menvcfg`` read); in the Management
+configuration also ``mmu_sv39_user``, ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``,
+``smode_delegation`` and ``trap_ecall``, ``trap_access_fault``, ``trap_user``
+(those passed in the Application configuration on the revision before the last walker-port
+changes). Planted faults, each applied to a copy of the RTL and run in the Management
+configuration:
+
+========================================================  =====================================
+Fault                                                     Caught by
+========================================================  =====================================
+SFENCE.VMA address one page off (commit keeps             ``sv39_sfence``, ``sv39_sfence_asid``
+``vaddr ^ 0x1000``)                                       (Spike mismatch)
+SFENCE.VMA ASID taken from rs1 (ALU 0)                    ``sv39_sfence_asid`` (Spike mismatch)
+compare-and-set writes ``cmp_data`` instead of            ``sv39_svadu_self`` (memory
+``swap_data``                                             scoreboard: PTE read without A)
+========================================================  =====================================
+
+A fourth fault, the walker port sending lookups while the pipes are held for FENCE.I (the
+hold and clean-request terms removed from the free-slot condition), was not caught by
+``smode_demand`` in the Management configuration: no walk fell into a clean sweep there, so
+that check has no test that fails yet (listed in ``doc/known_issues.rst``).
+
+Not run here: synthesis and timing of the MMU (``make synth``), coverage, and the races
+"SFENCE.VMA during an A/D update" and "a walk completing for a squashed load" as directed
+tests.
 
 What the tests must show
 ------------------------
