@@ -10,7 +10,19 @@ Features not built yet
 
 - Snoop channel: not built; the D-cache never raises ``snoop_rsp_o.req_ready`` (use case 4),
   and the LR reservation is not cleared by snoops.
-- Store-set dependence prediction is not built; memory micro-ops issue strictly in age order.
+- Memory pipeline: stores are not split into a store-address and a store-data part (a store
+  issues when its base and data are both ready): the data part needs a register-file read
+  port of its own in ``elm_issue``, which the LSU does not own.
+- Memory pipeline: the AG/DC1 retiming of the D-cache request side (micro-TLB match
+  registered, physical page, tag compare and PMP in DC1) is not built, because the D-cache
+  request side is changed at the same time; the plan is in ``doc/units/lsu.rst``. Refill data
+  for merged loads still replays them through the pipe, a micro-TLB miss still refetches from
+  the ROB head, and committed stores still drain through the last address pipe.
+- The D-cache does not drive the LSU's ``snoop_inv_i`` yet (tied to zero in ``elm_core``), so
+  the load-load ordering marks on invalidations are built but never exercised.
+- ``ev_viol_o`` and ``ev_snoop_o`` of the LSU (ordering violations, load-load refetches) are not
+  counted by the testbench yet, so the test report gives no violations per thousand
+  instructions.
 - D-cache double-bit errors are reported but not recovered (no refetch or precise
   hardware-error policy); D-cache events reach the safety unit without the array, the dirty
   state or the write-back address, so they are recorded as uncorrected data errors, never
@@ -23,8 +35,6 @@ Features not built yet
 - MMU: hardware A/D update is off (no ``menvcfg.ADUE``): a leaf with A = 0, or D = 0 for a
   store, page-faults, as Spike's default model does. SFENCE.VMA always flushes every
   translation (its operands do not reach commit). Fetch PMP is checked per 16-byte block.
-- Misaligned loads and stores are not translated: under Sv39 a misaligned access uses its
-  virtual address, and the second pass of a crossing access the first address plus 8.
 - Misaligned accesses that cross a doubleword are performed one at a time at the ROB head;
   a store to a line being refilled waits for the whole refill.
 - Coverage, formal, mutants and pnr targets do not exist yet; CI runs ``make lint``,
@@ -32,6 +42,13 @@ Features not built yet
 
 Tests that fail
 ---------------
+
+- ``sv39_misaligned`` (both): the runner runs Spike with ``--isa=rv64gc``, where misaligned
+  accesses trap, and cannot pass a per-test ISA string; the test needs
+  ``--isa=rv64gc_zicclsm`` (Spike then performs misaligned accesses, as the core does).
+- The memory scoreboard skips accesses that cross a page (it does not split them), so a
+  program that reads with an aligned load the bytes a page-crossing store wrote fails it;
+  ``sv39_misaligned`` rewrites those bytes with aligned stores first.
 
 - ``fault_lost_read``, ``fault_late_read`` (both), ``fault_lost_walk`` (Application): the
   dropped read becomes a precise load access fault 8 to 25 cycles after the programmed
@@ -68,5 +85,7 @@ Design choices that depart from a rule
 
 - The issue-queue payloads and the multi-ported physical register files are flop arrays over
   4,096 bits: they need more ports than the one- and two-port RAM macros have.
-- ``rtl/lsu/elm_lsu.sv`` and ``rtl/dcache/elm_dcache.sv`` are past 600 lines of logic and are
-  not yet split into submodules.
+- ``rtl/lsu/elm_lsu.sv`` (about 1,380 lines with declarations and instances: AG stage,
+  prefetch, fences, device port, queue instances) is still past 600 lines; its DC2 stage is
+  split out (``elm_lsu_dc2``), the AG stage and the fence and device control are not yet.
+  ``rtl/dcache/elm_dcache.sv`` is past 600 lines of logic and not yet split into submodules.

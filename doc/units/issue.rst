@@ -23,7 +23,8 @@ elm_issue_pkg       internal types: speculative wakeup bus, operand state and it
                     function (shared by the busy tables and every queue operand)
 elm_busy_table      one per register file: ready bit and load-dependence bits per register
 elm_iq_age          integer and FP queues: free-vector allocation, age matrix, select
-elm_iq_mem          memory queue: circular buffer, in-order issue, two per cycle
+elm_iq_mem          memory queue: free-vector allocation, age matrix, oldest-ready select with
+                    barriers (FENCE, ROB-head operations), two per cycle
 elm_prf             register file of flops with write-through read (the bypass network)
 ==================  ==========================================================================
 
@@ -35,8 +36,8 @@ Queue                  Application      Management     Select
 =====================  ===============  =============  ==========================================
 integer (elm_iq_age)   24 entries,      8 entries,     oldest ready per ALU (elm_age_matrix);
                        2 ports          1 port         ALU 0 takes a ready FuBranch first
-memory (elm_iq_mem)    24 entries,      8 entries,     strictly in order: the oldest unissued
-                       2 ports          1 port         entry, and in Application the next one
+memory (elm_iq_mem)    24 entries,      8 entries,     strictly age-ordered: the oldest ready
+                       2 ports          1 port         entry, then the oldest of the rest
 FP (elm_iq_age)        16 entries,      8 entries,     oldest ready whose FPU pipe is ready
                        1 port           1 port
 =====================  ===============  =============  ==========================================
@@ -51,8 +52,8 @@ Dispatch
   A slot of ``dis_valid_i`` whose ``uop.iq`` names a queue takes the next free entry of that
   queue. Slots going to one queue are numbered in program order by a prefix count; the integer
   and FP queues give the k-th one the k-th free entry, found by a chain of priority encoders on
-  the registered free vector, and tell the age matrix the program order. The memory queue
-  writes them at ``tail``, ``tail + 1``, ... (wrap by compare and subtract). Rename only
+  the registered free vector, and tell the age matrix the program order; the memory queue does
+  the same with an age matrix of its own (it needs the second-oldest ready entry). Rename only
   dispatches when ``*_iq_free_o`` covers the group; the counts are registered and include the
   allocations and frees of the previous cycle. Slots killed by a same-cycle mispredict or by
   ``flush_i`` are not written; surviving slots have ``br_mask`` updated.
@@ -139,9 +140,8 @@ it waits for the replayed load's next wakeup. Entries are freed only when their 
 leaves RF unkilled, which is the point where every load-sourced operand is confirmed (a
 micro-op depends at most on loads woken one and two cycles before its select).
 
-In the memory queue a cancelled micro-op also cancels every younger memory micro-op in RF
-and in IS, and the issue pointer moves back to it, so memory micro-ops still reach the address
-pipes strictly in age order.
+The memory queue treats a cancelled micro-op the same way: it returns to its entry and nothing
+else is cancelled.
 
 Correctness: a micro-op is issued to a unit exactly when it leaves RF valid, and its entry is
 freed in the same cycle; a killed one keeps its entry and is selected again later, so none is
@@ -151,8 +151,34 @@ two-cycle window and each level carries the dependence.
 
 No livelock: a cancelled micro-op does not retry by itself; it waits for a new broadcast of
 its tag, i.e. for the LSU to replay the load when the data can arrive, which the LSU
-guarantees (a replay after a refill hits). The memory queue's younger micro-ops killed with it
-are ready and issue behind it in order.
+guarantees (a replay after a refill hits).
+
+Memory queue (elm_iq_mem)
+-------------------------
+
+The memory queue issues out of order with strictly age-ordered selection, as the address
+queue of "MIPS R10000 Uses Decoupled Architecture" (Microprocessor Report, 1994, section
+Dynamic Instruction Issue) prioritizes by age and issues out of order only past stalled older
+entries: on each address pipe the oldest *ready* entry issues, through an age matrix. Port 0
+takes the oldest ready entry and port 1 the oldest of the remaining ready entries (two AND-OR
+levels over the 24-entry age matrix, one after the other); when only the last pipe is ready
+it takes the oldest.
+
+A load issues ahead of an older store whose address is not known; the LSU's ordering check
+flushes from the load when the guess was wrong, and its store-set predictor makes a load that
+was caught before wait in the load queue for the address of the youngest older store of its
+set (``doc/units/lsu.rst``). A store issues when its base and data registers are both ready
+(the store-address / store-data split is not built, see ``doc/known_issues.rst``).
+
+Barriers. An entry is not ready while an older, unissued FENCE or ``at_head`` micro-op (LR,
+SC, AMO) is in the queue. A FENCE is ready only when it is the oldest entry, is the last
+micro-op selected in its cycle, and while it is in RF nothing is selected; from AG on the
+LSU holds ``agu_ready`` low until the fence is satisfied. So no younger memory micro-op is
+selected in the fence's own select cycle or after it before it completes.
+
+Stage budget at 2.5 ns (select cycle): ready (source bits, barrier AND-OR over the age row,
+about 0.4 ns), first select (AND-OR over 24 bits, about 0.4 ns), second select (0.4 ns),
+one-hot to payload mux (about 0.5 ns) into the RF-stage register: about 1.7 ns.
 
 Register files
 --------------
@@ -195,8 +221,10 @@ Tests that must pass
 
 * dependent ALU chains issue back to back (one cycle between selects);
 * oldest-ready-first per port; a ready branch wins ALU 0 over an older ALU micro-op;
-* memory micro-ops reach the pipes in age order, two per cycle in Application; ``agu_ready``
-  low stops the pipe; an at_head micro-op waits for the head;
+* memory queue: the oldest ready entry issues past older waiting ones, two per cycle in
+  Application; ``agu_ready`` low stops the pipe; an at_head micro-op waits for the head; a
+  FENCE issues only as the oldest entry and alone in its select cycle, nothing in the cycle
+  after it, and nothing younger passes an unissued FENCE or at_head micro-op;
 * load wakeup then cancel: the dependent (and its dependent) is killed in RF or IS, is not
   lost and executes once after the replayed wakeup, with the correct data;
 * mispredict squash of entries, RF stage and dispatch slots; mask bits clear on resolution;

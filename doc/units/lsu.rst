@@ -17,14 +17,19 @@ Files
 File                          Content
 ============================  ==========================================================
 ``rtl/pkg/elm_mem_pkg.sv``    structs between elm_lsu and elm_dcache, queue positions
-``rtl/lsu/elm_lsu.sv``        top: address pipes AG/DC1/DC2, internal operations, stream
+``rtl/lsu/elm_lsu_pkg.sv``    pipe-stage operation and payload types, byte-enable, alignment
+                              and load-value functions
+``rtl/lsu/elm_lsu.sv``        top: address pipes AG/DC1, internal operations, stream
                               prefetch, completion ports, fences, device loads, FENCE.I
+``rtl/lsu/elm_lsu_dc2.sv``    DC2 stage: load results, cancels, completions, LQ outcomes,
+                              ordering marks, drain and head-sequencer pass outcomes
 ``rtl/lsu/elm_lsu_hu.sv``     head sequencer: LR/SC, AMOs (with the AMO ALU), device stores,
                               loads and stores crossing a doubleword
 ``rtl/lsu/elm_lsu_lq.sv``     load queue: entries, replay states, replay select, device
                               load candidate, ordering-violation search
 ``rtl/lsu/elm_lsu_sq.sv``     store queue: entries, commit pointer, forwarding search and
                               data merge, drain pointer, deferred store completions
+``rtl/lsu/elm_lsu_ssp.sv``    store-set dependence predictor: SSIT, LFST, training, clear
 ``rtl/lsu/lsu.f``             file list
 ============================  ==========================================================
 
@@ -38,13 +43,15 @@ address pipes           2                      1
 load queue              32 entries (flops)     8 entries (flops)
 store queue             24 entries (flops)     8 entries (flops)
 fence queue             8 entries              4 entries
+store-set ID table      256 entries            64 entries
+store sets (LFST)       32                     8
 ======================  =====================  =====================
 
 An LQ entry holds the physical address (56 bits), size, sign, FP and destination flags, the
-destination register, ROB index, SQ position, branch mask, state and the MSHR it waits for
-(about 100 bits). An SQ entry holds the physical address, byte enables, data (64 bits), size,
+destination register, ROB index, SQ position, branch mask, state, the MSHR it waits for, the
+predicted store's SQ position and the SSIT index of its PC (about 115 bits). An SQ entry holds the physical address, byte enables, data (64 bits), size,
 ROB index, LQ position, branch mask and the committed, device and completion-pending flags
-(about 160 bits).
+and the virtual page number (about 210 bits).
 
 Every queue is below the 4,096-bit limit per array and is built from flops: the searches
 (forwarding, ordering) need every entry in parallel.
@@ -91,20 +98,21 @@ priority, a head-sequencer pass, a stream-prefetch lookup, then a store drain or
 operation is waiting, ``agu_ready_o`` of the last pipe is low; the issue unit then selects
 nothing for that pipe, so its AG slot two cycles later is free. The candidates come from
 registered queue state in the AG cycle: the ``num_agus`` oldest LQ entries in ``LqReady``
-(a rotating priority select from the LQ head) and the SQ drain pointer; the AG cycle muxes their
+(an age mask from the LQ head index and a lowest-one priority encoder, applied once per
+candidate) and the SQ drain pointer; the AG cycle muxes their
 stored physical address, so a replay needs no address add.
 
 =====  ===============================================================================
 Stage  Work (2.5 ns budget)
 =====  ===============================================================================
 AG     VA = rs1 + sign-extended immediate (64-bit add, about 1.4 ns; the 9 index bits
-       [11:3] come first); bare-mode translation PA = VA (hook: the 32-entry data
-       micro-TLB lookup goes here and a miss will become a replay state); range checks:
-       VA[63:56] nonzero is an access fault, outside ``[mem_base, mem_base + mem_size)``
-       is device space; alignment check; SQ entry write for stores (address, byte enables,
-       data aligned to the doubleword); LQ address write for loads; ``ld_wakeup_o`` for
-       loads with a destination; D-cache request (``dc_req_o``: index, bank, op) for
-       cacheable loads, replays and drains.
+       [11:3] come first); data micro-TLB lookup of every load and store, misaligned ones
+       included (permissions and PMP for the bytes of the first doubleword; a miss
+       completes with refetch); device space is outside ``[mem_base, mem_base +
+       mem_size)`` by the physical address; alignment check; SQ entry write for stores
+       (address, byte enables, data aligned to the doubleword, virtual page); LQ address
+       write for loads; ``ld_wakeup_o`` for loads with a destination; D-cache request
+       (``dc_req_o``: index, bank, op) for cacheable loads, replays and drains.
 DC1    D-cache SRAM read and tag compare (in elm_dcache). In the LSU: forwarding search
        (SQ address compare with the doubleword address and per-byte youngest-older
        select), ordering-violation search for stores (LQ compare). Both results are
@@ -126,15 +134,15 @@ Store-to-load forwarding
 A load compares its doubleword address (PA[55:3]) with every SQ entry whose address is known
 and that is older than the load (position before the load's recorded SQ position, including
 committed entries still draining). Per byte of the doubleword the youngest older store that
-writes the byte supplies it (a rotating priority select starting below the load's SQ position);
+writes the byte supplies it (an age mask from the load's SQ index and a leading-one priority
+encoder: the last candidate in circular order before that index);
 bytes no store writes come from the cache. A load can therefore merge bytes from several
 stores and the cache in one pass (partial overlap); no forwarding case replays. A load all of
 whose bytes are forwarded completes even if the cache misses. Store data always arrives with
 the address (``issue_t`` carries both), so a forwarding store never lacks its data.
 
-Older stores whose address is still unknown are assumed not to alias; the ordering check
-below repairs a wrong guess. (Store-set prediction is not built; it will delay loads
-predicted to depend on an unresolved store.)
+Older stores whose address is still unknown are assumed not to alias, unless the store-set
+predictor names one of them (below); the ordering check repairs a wrong guess.
 
 Ordering violation
 ------------------
@@ -143,14 +151,46 @@ A store in DC1 compares its doubleword address and byte enables with every LQ en
 than the store (position at or after the store's recorded LQ position) whose address is known
 and that has produced data: completed loads, and loads in DC2 in this cycle (their search ran
 before the store's address was visible). Loads in AG or DC1 in this cycle see the store in
-their own search. In DC2 the store picks the oldest match and sends, on its own pipe's
+their own search. The oldest match is the first in circular order from the store's LQ index
+(an age mask and a lowest-one priority encoder). In DC2 the store sends, on its own pipe's
 ``mem_cpl_o``, a completion of that load with ``refetch = 1``; the load's LQ entry is marked,
 so any later completion of it also carries ``refetch``. The store's own completion is deferred
 (``completion pending`` in the SQ) and sent on a later free completion slot, so the mark is
 always earlier than the store's completion. The check is conservative (a load that got its
-bytes from a younger store than the resolving one is refetched too). With the memory queue
-issuing strictly in age order a store always resolves before younger loads execute; the check
-is there for store-set prediction and out-of-order memory issue.
+bytes from a younger store than the resolving one is refetched too). The memory queue issues
+loads ahead of older stores whose address is unknown (``doc/units/issue.rst``), so this is the
+path that repairs a wrong guess: the flush starts at the load (the existing refetch), and the
+mark trains the store-set predictor. ``ev_viol_o`` pulses in each cycle with a mark, for the
+test report's violations per thousand instructions.
+
+Memory dependence prediction (store sets)
+-----------------------------------------
+
+Store sets as in Chrysos and Emer, "Memory Dependence Prediction using Store Sets" (ISCA 1998),
+built in ``elm_lsu_ssp`` so that the issue queue needs nothing but its age-ordered select:
+
+* Store-set ID table (SSIT): 256 entries in Application, 64 in Management, indexed by
+  ``pc[8:1] ^ pc[16:9]`` (resp. six bits); each holds a valid bit and a store-set number
+  (32 resp. 8 sets).
+* Last-fetched-store table (LFST): one entry per set, the SQ position of the youngest
+  dispatched store of the set. At dispatch a load in a set records the LFST position as its
+  predicted store; a store in a set replaces the entry (slots of one group see the stores of
+  earlier slots). An entry is cleared when its store writes its address (AG), and all entries
+  on a flush or mispredict.
+* Use: a load whose predicted store has no address yet is parked in DC2 of its pass
+  (state ``LqReady`` with the wait condition, wakeup cancelled, nothing completed) and is
+  selected for replay only once that SQ entry has its address or has left. The wait is a
+  level on the SQ entry (valid, address known, phase), so no event is lost; the entry cannot
+  wrap twice while the load is in the LQ, so index and phase identify the store.
+* Training: a store's ordering mark (one per cycle, the lowest pipe) puts the store and the
+  load into one set: a new set numbered by the store's SSIT index when neither has one,
+  the set of the one that has one, or the smaller number when both do.
+* The SSIT is cleared every 65,536 cycles (a 16-bit counter), so stale pairings age out.
+
+Stage budgets: the SSIT and LFST reads at dispatch are a 256:1 and a 32:1 mux of flops (about
+0.8 ns) in the LSU's dispatch cycle, whose other work is the LQ/SQ allocation; the wait check
+is a 24:1 mux of registered SQ bits per LQ entry, into the replay select (about 0.5 ns before
+the select's priority encoder).
 
 Load replay states
 ------------------
@@ -162,7 +202,8 @@ LQ state            Leaves when
 ``LqWaitMshr``      miss merged into MSHR m: ready when m is free or the 16-byte chunk
                     of the load has been written (critical word first, early restart)
 ``LqWaitMshrFree``  no MSHR or write-back buffer entry: ready when the D-cache reports one
-``LqReady``         port conflict, or woken: replays on the next free slot
+``LqReady``         port conflict, or woken: replays on the next free slot (a load whose
+                    predicted store has no address replays once it has one)
 ``LqInPipe``        replay in flight
 ``LqWaitHead``      device load: waits for ROB head, empty committed SQ, idle device port
 ``LqDevWait``       device request sent: waits for the response
@@ -229,12 +270,19 @@ Passes by operation:
   the new value. A miss on either pass allocates an MSHR and the pass is sent again. Nothing
   else uses the cache in between, so the read-modify-write is atomic for this hart; snoops
   (not built) will have to wait for the sequencer.
-* Crossing load: reads of the doubleword at the address and of the next one; the second read
-  merges both (shift of the 16-byte pair by PA[2:0]) and completes. The two doublewords may be
-  in different lines; in bare mode (PA = VA) a page crossing is the same case.
-* Crossing store: writes of the low part (byte enables ``be``) and of the next doubleword
-  (``be_hi``); the data is kept rotated to the byte offset, so both parts take their bytes from
-  the same word.
+* Crossing load: a translation pass (``PipeHdXl``) of the next doubleword's virtual address
+  through the last pipe's micro-TLB port (permissions and PMP for the bytes of the second
+  part, ``nonspec`` = 1), then reads of the doubleword at the address and of the next one at
+  the translated address; the second read merges both (shift of the 16-byte pair by PA[2:0])
+  and completes. The two doublewords may be in different lines and pages.
+* Crossing store: the same translation pass, then writes of the low part (byte enables
+  ``be``) and of the next doubleword (``be_hi``) at its translated address; the data is kept
+  rotated to the byte offset, so both parts take their bytes from the same word. No part is
+  written before both are checked.
+* The translation pass ends the operation on a fault (completion with the exception), on a
+  device address (the misaligned exception) or on a micro-TLB miss (completion with
+  refetch: the walk runs meanwhile); otherwise the physical address of the second part is
+  kept (``pa2``) for the data passes.
 * Device store: see below.
 
 The acquire and release bits need nothing more: the operation starts after every older store
@@ -276,25 +324,78 @@ sent (a request for the commit unit).
 Misaligned accesses
 -------------------
 
-A cacheable load or store whose address is not a multiple of its size is performed: within a
-doubleword by the normal pipe (byte enables and shift by PA[2:0]); across a doubleword (and so
-across a line or a page) by the head sequencer, in two passes. A crossing load's first pass
-parks it in ``LqWaitHead`` (no forwarding is tried); a crossing store completes from the
-sequencer. A misaligned device access raises ``ExcLoadMisaligned``/``ExcStoreMisaligned``
-(before the access fault). LR, SC and AMOs need natural alignment: a misaligned LR raises
-``ExcLoadMisaligned``, a misaligned SC or AMO ``ExcStoreMisaligned``; LR/SC/AMOs on a device
-address raise the load or store access fault. ``tval`` is the virtual address.
+No access ever uses an untranslated address. A load or store whose address is not a multiple
+of its size is translated in AG like any other: the micro-TLB checks the page and the
+permissions, and the PMP check is given the bytes in the first doubleword (one 4-byte granule,
+size 2, or both, size 3). It is then performed: within a doubleword by the normal pipe (byte
+enables and shift by PA[2:0], forwarding as for any load); across a doubleword (and so across
+a line or a page) by the head sequencer, which first translates and checks the second part
+(the next doubleword's virtual address, PMP for its bytes) and only then reads or writes the
+two parts. A crossing load's first pass parks it in ``LqWaitHead`` (no forwarding is tried:
+the sequencer starts once every older store is written); a crossing store completes from the
+sequencer.
+
+The first faulting part's exception is taken: a fault of the first part completes the first
+pass; a fault of the second part completes the translation pass. ``tval`` is the virtual
+address of the access, except for a fault of the second part of an access that crosses a page,
+where it is the virtual address of the first byte of the second page: the privileged
+specification allows either, and the reference simulator (Spike with misaligned accesses in
+hardware, Zicclsm) splits at the page boundary and reports that address. A crossing store
+that faults writes nothing (the ISA allows a partial write; the reference writes the first
+page).
+
+A misaligned access whose first or second part is in device space raises
+``ExcLoadMisaligned``/``ExcStoreMisaligned`` (before the access fault). LR, SC and AMOs need
+natural alignment: a misaligned LR raises ``ExcLoadMisaligned``, a misaligned SC or AMO
+``ExcStoreMisaligned``, without a translation (the misaligned exception is ordered before the
+page fault); LR/SC/AMOs on a device address raise the load or store access fault.
 
 FENCE
 -----
 
-``FuFence`` comes through a pipe. In DC2 it completes if no store older than it is left in the
-SQ (the SQ head position equals the fence's recorded SQ position; when the SQ is full and the
-indices are equal, the head entry's ROB age decides). Otherwise it waits in the fence queue,
-and it completes on the first free completion slot once the condition holds. While a fence
-waits or travels through AG/DC1/DC2, ``agu_ready_o`` is low on every pipe, so no younger memory
-operation executes before the older stores are written. The fence queue holds
-``4 * num_agus`` entries, enough for the fences selected before the first one becomes visible.
+``FuFence`` comes through a pipe. The memory issue queue selects it only as its oldest entry,
+selects nothing younger in the fence's own select cycle or in the next (the fence in RF), and
+lets nothing younger pass it while it waits (``doc/units/issue.rst``). From AG on, while the
+fence travels through AG/DC1/DC2 or waits, ``agu_ready_o`` is low on every pipe. In DC2 it
+completes when it is satisfied: every older load has produced data (the LQ's oldest load
+without data, an age-ordered priority encoder, is younger than the fence by ROB age) and no
+store older than it is left in the SQ (the SQ head position equals the fence's recorded SQ
+position; when the SQ is full and the indices are equal, the head entry's ROB age decides).
+Otherwise it waits in the fence queue and completes on the first free completion slot once the
+condition holds. So no younger memory operation is selected in the fence's select cycle or
+after it before the older loads have their data and the older stores are written. The fence
+queue holds ``4 * num_agus`` entries.
+
+The predecessor and successor sets are not decoded: every FENCE orders all four pairs, which
+is a superset of each set the ISA defines, and FENCE.TSO (``fm`` = 1000, RW,RW), whose
+orderings are a subset of FENCE RW,RW, is performed the same way, as the ISA permits.
+
+Load-load ordering on line invalidations
+----------------------------------------
+
+``snoop_inv_i`` (``dc_snoop_inv_t``) names a line that another agent invalidated this cycle
+(elm_dcache drives it from its snoop path). The LQ classifies its entries by the line: those
+that read it (done, or in DC2 this cycle; a crossing load counts as reading any line) and
+those that may read it later (not done, with an unknown address or the same line). Every
+waiting load that is older than a load that read the line is marked for refetch: a suffix OR
+over the entries in age order (vectors rotated by the head). The mark makes the older load's
+completion flush and refetch from that load, so the younger load, which may hold the old
+data, executes again after the older one. Marking the older load instead of the younger one
+needs no completion slot and cannot race the younger load's retirement, which cannot happen
+before the older load completes. ``ev_snoop_o`` pulses in each cycle that marked a load (for
+the test report). Device loads are not searched.
+
+Uncorrectable data errors
+-------------------------
+
+A load whose data comes from a word with an uncorrectable (double-bit) error
+(``dc_rsp_i.ecc_err`` with ``DcHit``) completes with ``ExcHardwareError`` and the load's
+virtual address as ``tval``; commit takes it precisely on that load (not at whichever
+instruction is at the ROB head). The wakeup is cancelled (no data). A load whose bytes are all
+forwarded from the SQ does not consume the word and completes normally. elm_dcache answers a
+double-bit error in a clean line with ``DcConflict`` after invalidating the line, so the load
+replays and misses; ``ecc_err`` is set only for dirty data. The head sequencer's reads (LR,
+AMO, crossing load) do the same.
 
 FENCE.I
 -------
@@ -323,7 +424,8 @@ Completion ports
 
 ``mem_cpl_o[p]`` carries, in DC2, the completion of the operation in the pipe (load with data,
 store, fence, exception, ordering mark). A slot left empty (bubble, cancelled load) carries one
-deferred completion: a store whose completion was deferred by an ordering mark (oldest first)
+deferred completion: a store whose completion was deferred by an ordering mark (oldest first,
+an age mask from the SQ head and a priority encoder)
 or the oldest waiting fence whose stores are written. While a deferred completion waits, no
 replay is started (drains and prefetches complete nothing) and ``agu_ready_o`` of the last
 pipe is low, so an empty completion slot comes within four cycles.
@@ -358,10 +460,48 @@ loads, device stores performed at the head with precise faults, the head sequenc
 AMOs, loads and stores crossing a doubleword), misaligned and access-fault exceptions, FENCE,
 FENCE.I write-back, ordered store drain with write-allocate.
 
-Built with the MMU: the data micro-TLB lookup in AG for loads, stores, LR, SC and AMOs
-(``doc/units/mmu.rst``). Misaligned accesses are not translated (a misaligned access under
-Sv39 uses its virtual address, and a crossing's second pass the first pass's address plus 8).
-Not built yet: store-set prediction, snoop-driven load replays
-and reservation clearing by snoops, ECC recovery beyond correction and reporting. The
-top-level tests of ``dv/tests/top.list`` run the unit in the core (``make test``); the
-streaming target is measured there by ``bench_stream``.
+Built with the MMU: the data micro-TLB lookup in AG for every load and store (misaligned ones
+included) and for aligned LR, SC and AMOs, and the head sequencer's translation of the second
+part of a crossing access (``doc/units/mmu.rst``). Built: store-set prediction, load-load
+ordering marks on line invalidations (the D-cache's ``snoop_inv`` output is not connected
+yet), FENCE satisfied by older loads and stores, the precise hardware-error exception on
+uncorrectable data. Not built: see ``doc/known_issues.rst`` (the AG/DC1 retiming below, the
+store-address / store-data split, the refill delivery without replay, the micro-TLB miss
+replay state, drains without an address pipe). The top-level tests of ``dv/tests/top.list``
+run the unit in the core (``make test``); the streaming target is measured there by
+``bench_stream``.
+
+Event outputs
+-------------
+
+``ev_viol_o`` (a store's ordering mark this cycle) and ``ev_snoop_o`` (line-invalidation marks
+this cycle) are one-cycle pulses for the test report's counters; they change nothing in the
+core.
+
+Timing and the AG/DC1 retiming plan
+-----------------------------------
+
+As built the AG stage holds, in one cycle, the 64-bit address add (about 1.5 ns), the 32-entry
+micro-TLB match and select (about 0.9 ns), PMP (about 0.85 ns), the LSU's classification and
+the D-cache port arbitration into the tag-array read: about 4.2 ns after synthesis in
+Application, which does not fit 2.5 ns. The plan, not built in this revision because the
+D-cache request side changes at the same time:
+
+=====  ===============================================================================
+Stage  Work (2.5 ns budget)
+=====  ===============================================================================
+AG     address add (about 1.5 ns); the D-cache set index VA[11:6] and bank VA[5:3] go to
+       the SRAMs from the virtual address (VIPT, each way equal to the 4 KiB page), before
+       the add's upper bits settle; micro-TLB CAM match of VA[38:12] against the 32 entries
+       (about 0.7 ns after the add's upper bits), registered as a one-hot vector.
+DC1    AND-OR select of the physical page by the registered match (about 0.4 ns), tag
+       compare against the array output (SRAM data 0.22 ns after the clock, 44-bit
+       compare about 0.5 ns), PMP (about 0.85 ns, in parallel with the compare),
+       main-memory range check, SQ forwarding search (physical address) and LQ ordering
+       search; hit, forward and bank conflict registered.
+DC2    way select, SECDED correction, alignment and the forwarding merge (about 1.6 ns);
+       the speculative-wakeup cancel from registered DC1 outcomes only.
+=====  ===============================================================================
+
+The SQ address written in AG today then moves to DC1 (with the physical page), so the store's
+path into the SQ no longer holds the add, the micro-TLB and PMP in series.

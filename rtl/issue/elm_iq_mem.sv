@@ -1,12 +1,16 @@
-// elm_iq_mem: memory issue queue, strictly age ordered.
+// elm_iq_mem: memory issue queue, out of order with strictly age-ordered selection.
 //
-// Function: a circular buffer in program order. Dispatch writes at tail; the oldest unissued
-//   entry (at iss) and, with two pipes, the next one issue in order: candidate k issues only
-//   if candidates 0..k-1 issue, its sources are ready and port_ready_i[k] is high; pipe k
-//   takes candidate k. Issued micro-ops sit in the RF stage for one cycle and are then freed
-//   at head. A micro-op cancelled in RF (a load it rests on was cancelled) cancels every
-//   younger one in RF and IS, and iss moves back to it, so the pipes still see age order.
-//   A mispredict kills a suffix of the buffer and moves tail back by the killed count.
+// Function: up to NumAlloc micro-ops per cycle are written into free entries (the k-th slot
+//   takes the k-th free entry, a chain of priority encoders); an age matrix orders them. On
+//   each address pipe the oldest ready entry issues past older entries that wait: port 0 (or
+//   the only ready port) takes the oldest ready entry, port 1 the oldest of the rest. A load
+//   may issue ahead of an older store whose address is unknown (the LSU's ordering check and,
+//   for loads it predicts dependent, its store-set wait repair or prevent a wrong guess).
+//   Barriers: a FENCE is ready only when it is the oldest entry and is the last micro-op
+//   selected in its cycle; nothing is selected while it is in RF (from AG on the LSU holds
+//   port_ready_i low until the fence is satisfied); no entry younger than an unissued FENCE or
+//   ROB-head operation (LR, SC, AMO) is ready. A micro-op cancelled in RF (a load it rests on
+//   was cancelled) returns to its entry; an entry is freed when its micro-op leaves RF valid.
 // Latency: allocated in cycle c, selectable in c + 1; select in c, RF in c + 1 (rf_*_o).
 // Handshakes: the caller allocates only when free_cnt_o (registered) allows.
 module elm_iq_mem
@@ -14,7 +18,7 @@ module elm_iq_mem
   import elm_issue_pkg::*;
 #(
     parameter int unsigned NumEntries = 24,  // queue entries
-    parameter int unsigned NumPorts   = 2,   // address pipes
+    parameter int unsigned NumPorts   = 2,   // address pipes (1 or 2)
     parameter int unsigned NumAlloc   = 4,   // allocation slots per cycle
     parameter int unsigned NumSrc     = 2    // sources (base, store data)
 ) (
@@ -44,193 +48,237 @@ module elm_iq_mem
 
   localparam int unsigned IdxWidth = $clog2(NumEntries);
   localparam int unsigned CntWidth = $clog2(NumEntries + 1);
-  localparam int unsigned PortCntWidth = $clog2(NumPorts + 1);
 
   typedef logic [IdxWidth-1:0] idx_t;
   typedef logic [CntWidth-1:0] cnt_t;
-
-  // Pointer plus offset, modulo NumEntries (offset at most NumEntries).
-  function automatic idx_t ptr_add(idx_t ptr, cnt_t off);
-    logic [CntWidth:0] sum;
-    sum = (CntWidth + 1)'(ptr) + (CntWidth + 1)'(off);
-    if (sum >= (CntWidth + 1)'(NumEntries)) begin
-      sum = sum - (CntWidth + 1)'(NumEntries);
-    end
-    return idx_t'(sum);
-  endfunction
-
-  // Pointer minus offset, modulo NumEntries (the top bit of dif is always zero at the end).
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic idx_t ptr_sub(idx_t ptr, cnt_t off);
-    logic [CntWidth:0] dif;
-    if ((CntWidth + 1)'(ptr) >= (CntWidth + 1)'(off)) begin
-      dif = (CntWidth + 1)'(ptr) - (CntWidth + 1)'(off);
-    end else begin
-      dif = (CntWidth + 1)'(ptr) + (CntWidth + 1)'(NumEntries) - (CntWidth + 1)'(off);
-    end
-    return idx_t'(dif);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  typedef logic [NumEntries-1:0] vec_t;
 
   // ---- State ----------------------------------------------------------------------------
-  logic [NumEntries-1:0] valid_q, valid_d;
+  vec_t valid_q, valid_d;
+  vec_t issued_q, issued_d;  // in RF (returns to the queue on a cancel)
   uop_t [NumEntries-1:0] uop_q, uop_d;  // payload; its br_mask field is not used
   br_mask_t [NumEntries-1:0] mask_q, mask_d;  // branch masks (control, updated every cycle)
-  logic [NumEntries-1:0] wr_en;  // entry payload written this cycle
+  vec_t wr_en;  // entry payload written this cycle
   src_state_t [NumEntries-1:0][NumSrc-1:0] src_q, src_d;
   logic [NumEntries-1:0][NumSrc-1:0] fp_q, fp_d;
   preg_t [NumEntries-1:0][NumSrc-1:0] tag_q, tag_d;
-  idx_t head_q, head_d;  // oldest entry (in RF or not)
-  idx_t iss_q, iss_d;  // oldest unissued entry
-  idx_t tail_q, tail_d;  // next entry to allocate
-  cnt_t count_q, count_d;  // allocated entries
-  cnt_t free_cnt_q;
+  vec_t [NumEntries-1:0] older_q, older_d;  // older_q[i][j]: entry j is older than entry i
+  cnt_t free_cnt_q, free_cnt_d;
 
   logic [NumPorts-1:0] rf_valid_q, rf_valid_d;
   idx_t [NumPorts-1:0] rf_idx_q, rf_idx_d;
   uop_t [NumPorts-1:0] rf_uop_q, rf_uop_d;
   ld_dep_t [NumPorts-1:0] rf_dep_q, rf_dep_d;
+  logic [NumPorts-1:0] rf_cancel;  // cancelled in RF: back to the queue
 
-  // ---- RF stage: leave in order until the first cancelled or killed slot ----------------
-  logic                    rf_roll;  // some RF slot is cancelled or killed
-  idx_t                    rf_roll_idx;  // entry of the oldest such slot
-  logic [PortCntWidth-1:0] n_exit;  // slots that leave RF valid
+  // ---- Allocation: the k-th slot takes the k-th free entry ------------------------------
+  vec_t [NumAlloc-1:0] free_vec;
+  idx_t [NumAlloc-1:0] alloc_idx;
+  logic [NumAlloc-1:0] alloc_found;
+  logic [NumAlloc-1:0] alloc_go;
 
-  always_comb begin : rf_stage
-    logic stop;
-    stop        = 1'b0;
-    rf_roll     = 1'b0;
-    rf_roll_idx = '0;
-    n_exit      = '0;
+  assign free_vec[0] = ~valid_q;
+  assign alloc_go    = alloc_valid_i & ~{NumAlloc{flush_i}};
+
+  for (genvar gs = 0; gs < NumAlloc; gs++) begin : gen_alloc
+    elm_prio_enc #(
+        .N(NumEntries)
+    ) u_free_enc (
+        .in_i   (free_vec[gs]),
+        .idx_o  (alloc_idx[gs]),
+        .valid_o(alloc_found[gs])
+    );
+    if (gs + 1 < NumAlloc) begin : gen_next
+      assign free_vec[gs+1] = free_vec[gs] & ~(NumEntries'(alloc_found[gs]) << alloc_idx[gs]);
+    end
+  end
+
+  // ---- Age matrix: an allocated entry is younger than every live entry and than the
+  // entries of earlier slots of its cycle; its column is cleared in every other row (an
+  // entry freed and allocated again is young). A stale row of a free entry is never used.
+  always_comb begin : age_next
+    vec_t earlier;
+    older_d = older_q;
+    earlier = '0;
+    for (int unsigned a = 0; a < NumAlloc; a++) begin
+      if (alloc_go[a]) begin
+        for (int unsigned i = 0; i < NumEntries; i++) older_d[i][alloc_idx[a]] = 1'b0;
+      end
+    end
+    for (int unsigned a = 0; a < NumAlloc; a++) begin
+      if (alloc_go[a]) begin
+        older_d[alloc_idx[a]] = valid_q | earlier;
+        earlier[alloc_idx[a]] = 1'b1;
+      end
+    end
+  end
+
+  // ---- Ready entries --------------------------------------------------------------------
+  vec_t entry_ready;
+  vec_t barrier;  // unissued FENCE or ROB-head operation
+  ld_dep_t [NumEntries-1:0] entry_dq0;
+  ld_dep_t [NumEntries-1:0] entry_dq1;
+  logic fence_in_rf;  // a FENCE is in RF: the LSU's port_ready_i reflects it only from AG on
+
+  always_comb begin : barriers
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      barrier[e] = valid_q[e] && !issued_q[e] && ((uop_q[e].fu == FuFence) || uop_q[e].at_head);
+    end
+    fence_in_rf = 1'b0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      logic kill;
-      kill = ((rf_dep_q[p] & cancel_i) != '0) || br_killed(rf_uop_q[p].br_mask, br_update_i);
-      rf_valid_o[p] = rf_valid_q[p] && !stop && !kill && !flush_i;
+      fence_in_rf |= rf_valid_q[p] && (rf_uop_q[p].fu == FuFence);
+    end
+  end
+
+  always_comb begin : entry_requests
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      logic srcs_rdy;
+      logic order_ok;
+      srcs_rdy     = 1'b1;
+      entry_dq0[e] = '0;
+      entry_dq1[e] = '0;
+      for (int unsigned s = 0; s < NumSrc; s++) begin
+        srcs_rdy     = srcs_rdy & src_q[e][s].rdy;
+        entry_dq0[e] = entry_dq0[e] | src_q[e][s].dq0;
+        entry_dq1[e] = entry_dq1[e] | src_q[e][s].dq1;
+      end
+      // A FENCE waits until it is the oldest entry; nothing passes an unissued barrier.
+      order_ok = ((barrier & older_q[e]) == '0) &&
+          ((uop_q[e].fu != FuFence) || ((valid_q & older_q[e]) == '0));
+      entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_rdy && order_ok && !fence_in_rf &&
+          !flush_i && ((entry_dq1[e] & cancel_i) == '0) &&
+          !br_killed(mask_q[e], br_update_i) &&
+          (!uop_q[e].at_head || (head_valid_i && head_idx_i == uop_q[e].rob_idx));
+    end
+  end
+
+  // ---- Select: the oldest ready entry, then the oldest of the rest ----------------------
+  vec_t first_sel;  // oldest ready entry
+  vec_t rest_req;  // ready entries without the oldest (none after a FENCE)
+  vec_t second_sel;  // oldest of those
+  vec_t [NumPorts-1:0] grant;
+
+  always_comb begin : select_first
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      first_sel[i] = entry_ready[i] && ((entry_ready & older_q[i]) == '0);
+    end
+  end
+
+  always_comb begin : select_second
+    logic first_fence;
+    first_fence = 1'b0;
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      first_fence |= first_sel[i] && (uop_q[i].fu == FuFence);
+    end
+    rest_req = first_fence ? '0 : (entry_ready & ~first_sel);
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      second_sel[i] = rest_req[i] && ((rest_req & older_q[i]) == '0);
+    end
+  end
+
+  // Port 0 takes the oldest when it is ready, port 1 the next; with port 0 not ready, port 1
+  // takes the oldest.
+  always_comb begin : port_grants
+    grant = '0;
+    if (port_ready_i[0]) begin
+      grant[0] = first_sel;
+      if (NumPorts > 1) begin
+        if (port_ready_i[NumPorts-1]) grant[NumPorts-1] = second_sel;
+      end
+    end else if (NumPorts > 1) begin
+      if (port_ready_i[NumPorts-1]) grant[NumPorts-1] = first_sel;
+    end
+  end
+
+  // ---- Selected entry per port: index, payload, dependence ------------------------------
+  idx_t    [NumPorts-1:0] sel_idx;
+  logic    [NumPorts-1:0] sel_valid;
+  uop_t    [NumPorts-1:0] sel_uop;
+  ld_dep_t [NumPorts-1:0] sel_dq0;
+
+  for (genvar gp = 0; gp < NumPorts; gp++) begin : gen_sel
+    elm_onehot_to_bin #(
+        .N(NumEntries)
+    ) u_sel_bin (
+        .onehot_i(grant[gp]),
+        .bin_o   (sel_idx[gp])
+    );
+
+    always_comb begin : sel_mux
+      sel_uop[gp] = '0;
+      sel_dq0[gp] = '0;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (grant[gp][e]) begin
+          sel_uop[gp] = sel_uop[gp] | uop_q[e];
+          sel_dq0[gp] = sel_dq0[gp] | entry_dq0[e];
+        end
+      end
+    end
+
+    assign sel_valid[gp] = |grant[gp];
+  end
+
+  // ---- RF stage -------------------------------------------------------------------------
+  always_comb begin : rf_next
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      rf_valid_d[p]       = sel_valid[p];
+      rf_idx_d[p]         = sel_idx[p];
+      rf_uop_d[p]         = sel_uop[p];
+      rf_uop_d[p].br_mask = br_mask_update(mask_q[sel_idx[p]], br_update_i);
+      rf_dep_d[p]         = sel_dq0[p];
+    end
+  end
+
+  always_comb begin : rf_out
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      rf_cancel[p] = rf_valid_q[p] && ((rf_dep_q[p] & cancel_i) != '0);
+      rf_valid_o[p] = rf_valid_q[p] && !rf_cancel[p] && !flush_i &&
+          !br_killed(rf_uop_q[p].br_mask, br_update_i);
       rf_uop_o[p] = rf_uop_q[p];
       rf_uop_o[p].br_mask = br_mask_update(rf_uop_q[p].br_mask, br_update_i);
-      if (rf_valid_q[p] && !stop && kill) begin
-        rf_roll     = 1'b1;
-        rf_roll_idx = rf_idx_q[p];
-        stop        = 1'b1;
-      end
-      if (rf_valid_o[p]) begin
-        n_exit = n_exit + 1'b1;
-      end
     end
   end
 
-  // ---- Select: candidates iss, iss + 1, ... in order ------------------------------------
-  cnt_t                    n_rf;  // entries in RF (head .. iss)
-  cnt_t                    n_unissued;
-  idx_t [    NumPorts-1:0] cand_idx;
-  logic [    NumPorts-1:0] sel_ok;  // candidate enters RF
-  logic [PortCntWidth-1:0] n_sel;
-
-  always_comb begin : select
-    logic go;
-    n_rf = '0;
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      n_rf = n_rf + cnt_t'(rf_valid_q[p]);
-    end
-    n_unissued = count_q - n_rf;
-    go         = !rf_roll && !flush_i;
-    n_sel      = '0;
-    for (int unsigned k = 0; k < NumPorts; k++) begin
-      logic     srcs_rdy;
-      ld_dep_t  dq1;
-      br_mask_t u_mask;
-      logic     u_at_head;
-      rob_idx_t u_rob_idx;
-      cand_idx[k] = ptr_add(iss_q, cnt_t'(k));
-      u_mask      = mask_q[cand_idx[k]];
-      u_at_head   = uop_q[cand_idx[k]].at_head;
-      u_rob_idx   = uop_q[cand_idx[k]].rob_idx;
-      srcs_rdy    = 1'b1;
-      dq1         = '0;
-      for (int unsigned s = 0; s < NumSrc; s++) begin
-        srcs_rdy = srcs_rdy & src_q[cand_idx[k]][s].rdy;
-        dq1      = dq1 | src_q[cand_idx[k]][s].dq1;
-      end
-      go = go && (cnt_t'(k) < n_unissued) && srcs_rdy && port_ready_i[k] &&
-           ((dq1 & cancel_i) == '0) && !br_killed(u_mask, br_update_i) &&
-          (!u_at_head || (head_valid_i && head_idx_i == u_rob_idx));
-      sel_ok[k] = go;
-      if (go) begin
-        n_sel = n_sel + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin : rf_next
-    for (int unsigned k = 0; k < NumPorts; k++) begin
-      rf_valid_d[k]       = sel_ok[k];
-      rf_idx_d[k]         = cand_idx[k];
-      rf_uop_d[k]         = uop_q[cand_idx[k]];
-      rf_uop_d[k].br_mask = br_mask_update(mask_q[cand_idx[k]], br_update_i);
-      rf_dep_d[k]         = '0;
-      for (int unsigned s = 0; s < NumSrc; s++) begin
-        rf_dep_d[k] = rf_dep_d[k] | src_q[cand_idx[k]][s].dq0;
-      end
-    end
-  end
-
-  // ---- Entries and pointers -------------------------------------------------------------
-  cnt_t n_kill;  // entries killed by a mispredict (a suffix)
-  cnt_t n_alloc;
-
+  // ---- Entry next state -----------------------------------------------------------------
   always_comb begin : entry_next
-    idx_t i;
-    i       = '0;
-    valid_d = valid_q;
-    uop_d   = uop_q;
-    wr_en   = '0;
-    fp_d    = fp_q;
-    tag_d   = tag_q;
-    n_kill  = '0;
-    n_alloc = '0;
+    valid_d  = valid_q;
+    issued_d = issued_q;
+    uop_d    = uop_q;
+    wr_en    = '0;
+    fp_d     = fp_q;
+    tag_d    = tag_q;
     for (int unsigned e = 0; e < NumEntries; e++) begin
       mask_d[e] = br_mask_update(mask_q[e], br_update_i);
       for (int unsigned s = 0; s < NumSrc; s++) begin
         src_d[e][s] = src_next(src_q[e][s], fp_q[e][s], tag_q[e][s], wake_i, cancel_i);
       end
-      if (valid_q[e] && br_killed(mask_q[e], br_update_i)) begin
-        valid_d[e] = 1'b0;
-        n_kill     = n_kill + 1'b1;
-      end
+      if (br_killed(mask_q[e], br_update_i)) valid_d[e] = 1'b0;
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (rf_valid_o[p]) begin
-        valid_d[rf_idx_q[p]] = 1'b0;
-      end
+      if (sel_valid[p]) issued_d[sel_idx[p]] = 1'b1;
+      if (rf_cancel[p]) issued_d[rf_idx_q[p]] = 1'b0;
+      if (rf_valid_o[p]) valid_d[rf_idx_q[p]] = 1'b0;
     end
     for (int unsigned a = 0; a < NumAlloc; a++) begin
-      if (alloc_valid_i[a]) begin
-        i          = ptr_add(tail_q, cnt_t'(a));
-        valid_d[i] = 1'b1;
-        uop_d[i]   = alloc_uop_i[a];
-        mask_d[i]  = alloc_uop_i[a].br_mask;
-        wr_en[i]   = 1'b1;
-        src_d[i]   = alloc_src_i[a];
-        fp_d[i]    = alloc_fp_i[a];
-        tag_d[i]   = alloc_tag_i[a];
-        n_alloc    = n_alloc + 1'b1;
+      if (alloc_go[a]) begin
+        valid_d[alloc_idx[a]]  = 1'b1;
+        issued_d[alloc_idx[a]] = 1'b0;
+        uop_d[alloc_idx[a]]    = alloc_uop_i[a];
+        mask_d[alloc_idx[a]]   = alloc_uop_i[a].br_mask;
+        wr_en[alloc_idx[a]]    = 1'b1;
+        src_d[alloc_idx[a]]    = alloc_src_i[a];
+        fp_d[alloc_idx[a]]     = alloc_fp_i[a];
+        tag_d[alloc_idx[a]]    = alloc_tag_i[a];
       end
     end
-    if (flush_i) begin
-      valid_d = '0;
-    end
+    if (flush_i) valid_d = '0;
   end
 
-  always_comb begin : pointers_next
-    head_d  = ptr_add(head_q, cnt_t'(n_exit));
-    iss_d   = rf_roll ? rf_roll_idx : ptr_add(iss_q, cnt_t'(n_sel));
-    tail_d  = ptr_add(ptr_sub(tail_q, n_kill), n_alloc);
-    count_d = count_q - cnt_t'(n_exit) - n_kill + n_alloc;
-    if (flush_i) begin
-      head_d  = '0;
-      iss_d   = '0;
-      tail_d  = '0;
-      count_d = '0;
+  // Free entries after this cycle's allocations and frees.
+  always_comb begin : free_count
+    free_cnt_d = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      free_cnt_d = free_cnt_d + cnt_t'(!valid_d[e]);
     end
   end
 
@@ -240,23 +288,19 @@ module elm_iq_mem
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
       valid_q    <= '0;
+      issued_q   <= '0;
       mask_q     <= '0;
       src_q      <= '0;
-      head_q     <= '0;
-      iss_q      <= '0;
-      tail_q     <= '0;
-      count_q    <= '0;
+      older_q    <= '0;
       free_cnt_q <= cnt_t'(NumEntries);
       rf_valid_q <= '0;
     end else begin
       valid_q    <= valid_d;
+      issued_q   <= issued_d;
       mask_q     <= mask_d;
       src_q      <= src_d;
-      head_q     <= head_d;
-      iss_q      <= iss_d;
-      tail_q     <= tail_d;
-      count_q    <= count_d;
-      free_cnt_q <= cnt_t'(NumEntries) - count_d;
+      older_q    <= older_d;
+      free_cnt_q <= free_cnt_d;
       rf_valid_q <= rf_valid_d;
     end
   end
@@ -285,32 +329,52 @@ module elm_iq_mem
   if (NumEntries < 2 || NumEntries > 31) begin : gen_chk_entries
     $fatal(1, "elm_iq_mem: NumEntries must be in 2..31 (free count is 5 bits)");
   end
-  if (NumPorts < 1 || NumPorts > NumEntries) begin : gen_chk_ports
-    $fatal(1, "elm_iq_mem: NumPorts must be in 1..NumEntries");
+  if (NumPorts < 1 || NumPorts > 2) begin : gen_chk_ports
+    $fatal(1, "elm_iq_mem: NumPorts must be 1 or 2");
+  end
+  if (NumAlloc < 1 || NumAlloc > NumEntries) begin : gen_chk_alloc
+    $fatal(1, "elm_iq_mem: NumAlloc must be in 1..NumEntries");
   end
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously
-  a_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= cnt_t'(NumEntries))
-  else $error("elm_iq_mem: more entries allocated than exist");
-  a_count_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == cnt_t'($countones(valid_q)))
-  else $error("elm_iq_mem: entry count does not match the valid bits");
-  a_alloc_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (n_alloc <= cnt_t'(NumEntries) - count_q))
-  else $error("elm_iq_mem: allocation into a full queue");
-  a_kill_no_alloc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (n_kill != '0) |-> (n_alloc == '0))
-  else $error("elm_iq_mem: allocation in the cycle of a mispredict kill");
-  for (genvar gp = 1; gp < NumPorts; gp++) begin : gen_chk_order
-    a_rf_in_order :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rf_valid_q[gp] |-> rf_valid_q[gp-1])
-    else $error("elm_iq_mem: younger pipe issued without the older");
+  for (genvar gs = 0; gs < NumAlloc; gs++) begin : gen_chk_alloc_free
+    a_alloc_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_go[gs] |-> alloc_found[gs])
+    else $error("elm_iq_mem: allocation without a free entry");
+    if (gs > 0) begin : gen_contig
+      a_alloc_contig :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_valid_i[gs] |-> alloc_valid_i[gs-1])
+      else $error("elm_iq_mem: allocation slots not contiguous");
+    end
   end
-  a_head_is_rf0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rf_valid_q[0] |-> (rf_idx_q[0] == head_q))
-  else $error("elm_iq_mem: RF slot 0 is not the oldest entry");
+  for (genvar gp = 0; gp < NumPorts; gp++) begin : gen_chk_grant
+    a_grant_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant[gp]))
+    else $error("elm_iq_mem: grant not one-hot");
+    a_grant_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (grant[gp] & ~entry_ready) == '0)
+    else $error("elm_iq_mem: grant of an entry that is not ready");
+    a_rf_issued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rf_valid_q[gp] |-> (valid_q[rf_idx_q[gp]] && issued_q[rf_idx_q[gp]]))
+    else $error("elm_iq_mem: RF micro-op without its issued entry");
+  end
+  if (NumPorts > 1) begin : gen_chk_two
+    a_grant_distinct :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (grant[0] & grant[1]) == '0)
+    else $error("elm_iq_mem: one entry granted to two ports");
+  end
+  a_fence_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_in_rf |=> (rf_valid_q == '0))
+  else $error("elm_iq_mem: a micro-op was selected while a FENCE was in RF");
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(free_cnt_q) == NumEntries - $countones(
+      valid_q
+  ))
+  else $error("elm_iq_mem: free count does not match the entries");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

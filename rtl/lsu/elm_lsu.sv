@@ -1,14 +1,14 @@
 // elm_lsu: load-store unit: Cfg.num_agus address pipes (AG, DC1, DC2), load queue
 // (elm_lsu_lq), store queue (elm_lsu_sq), store-to-load forwarding with partial overlap,
-// ordering-violation marks, FENCE, device-access sequencing and the in-order store drain.
-//
+// ordering-violation marks, store-set prediction (elm_lsu_ssp), load-load ordering on line
+// invalidations, FENCE, device-access sequencing and the in-order store drain.
 // Function: memory micro-ops from the issue unit (or, in empty slots of the last pipe, load
-//   replays and store drains) compute their address in AG (bare mode: PA = VA), look up the
-//   D-cache (dc_req_o) and search the SQ (loads) or LQ (stores) in DC1, and finish in DC2 with
-//   the load result, a cancel of the AG-cycle wakeup, or a completion. Operations that run at
-//   the ROB head after every older store is written (LR, SC, AMOs, device stores, loads and
-//   stores crossing a doubleword) are sequenced by the head sequencer through the last pipe;
-//   device accesses use elm_dcache's device port. FENCE.I asks elm_dcache for a clean sweep
+//   replays and store drains) compute and translate their address in AG (data micro-TLB),
+//   look up the D-cache (dc_req_o), search the SQ (loads) or LQ (stores) in DC1, and finish in
+//   DC2 with the load result, a cancel of the AG-cycle wakeup, or a completion. Operations that
+//   run at the ROB head after every older store is written (LR, SC, AMOs, device stores, loads
+//   and stores crossing a doubleword) are sequenced by the head sequencer through the last
+//   pipe; device accesses use elm_dcache's device port. FENCE.I asks elm_dcache for a clean sweep
 //   before sq_drained_o rises. The protocols are in doc/units/lsu.rst.
 // Latency: load-to-use three cycles (ld_wakeup_o in AG, ld_res_o in DC2); completion in DC2.
 // Handshakes: dispatch has no back-pressure (rename checks lq_free_o/sq_free_o); agu_ready_o low
@@ -18,6 +18,7 @@ module elm_lsu
   import elm_pkg::*;
   import elm_mem_pkg::*;
   import elm_mmu_pkg::*;
+  import elm_lsu_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
@@ -60,7 +61,12 @@ module elm_lsu
     // ---- Device port ----------------------------------------------------------------------------
     output dc_dev_req_t                         dev_req_o,        // device access
     input  logic                                dev_ready_i,      // device port idle
-    input  dc_dev_rsp_t                         dev_rsp_i         // device response
+    input  dc_dev_rsp_t                         dev_rsp_i,        // device response
+    // ---- Line invalidations by another agent (elm_dcache) --------------------------------------
+    input  dc_snoop_inv_t                       snoop_inv_i,      // line invalidated this cycle
+    // ---- Event pulses (test report counters) ---------------------------------------------------
+    output logic                                ev_viol_o,        // store-load ordering violation
+    output logic                                ev_snoop_o  // load-load refetch on snoop
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -78,105 +84,10 @@ module elm_lsu
   // Stream prefetch distance in lines: keeps the MSHRs busy on a sequential load stream
   // (Little's law: 12 bytes/cycle x about 40 cycles of refill latency is about 8 lines).
   localparam int unsigned PfDist = (Cfg.mshr_entries >= 4) ? Cfg.mshr_entries - 1 : 0;
-
-  typedef enum logic [3:0] {
-    PipeNone     = 4'd0,
-    PipeLoad     = 4'd1,  // load (first pass or replay)
-    PipeStore    = 4'd2,  // store address and data
-    PipeFence    = 4'd3,  // FENCE
-    PipeAmo      = 4'd4,  // LR, SC, AMO from the issue unit: checks, then the head sequencer
-    PipeDrain    = 4'd5,  // committed store written to the cache
-    PipePrefetch = 4'd6,  // line prefetch lookup (no queue entry, no completion)
-    PipeHdRd     = 4'd7,  // head sequencer read (AMO, LR, crossing load)
-    PipeHdWr     = 4'd8,  // head sequencer write (AMO, SC, crossing store)
-    PipeHdCpl    = 4'd9   // head sequencer completion (no lookup)
-  } op_e;
-
-  // One pipe stage.
-  typedef struct packed {
-    op_e        op;
-    logic       replay;     // load pass from the LQ
-    logic       dev;        // device access
-    logic       split;      // load crossing a doubleword: performed at the ROB head
-    logic       hd;         // store performed at the ROB head (device, crossing)
-    amo_op_e    amo_op;     // PipeAmo
-    logic       dev_data;   // device load replay: data from the device register
-    logic       exc_valid;  // exception found in AG
-    exc_cause_e exc_cause;
-    xlen_t      va;         // virtual address (tval, trace)
-    paddr_t     pa;         // physical address
-    mem_size_e  size;
-    logic       sgn;        // sign-extend
-    logic       fp;         // FP destination
-    logic       has_rd;     // writes a register
-    preg_t      pdst;
-    rob_idx_t   rob;
-    lq_idx_t    lq_idx;
-    sq_idx_t    sq_idx;
-    qpos_t      sq_pos;     // load: first younger store
-    qpos_t      lq_pos;     // store: first younger load
-    br_mask_t   mask;
-    be_t        be;         // store: bytes
-    be_t        be_hi;      // store crossing a doubleword: bytes of the next one
-    word_t      wdata;      // store: data rotated to the byte offset
-    xlen_t      st_value;   // store: value as written (trace)
-    logic       squash;     // store drain squashed by an older failed drain
-    logic       xl_retry;   // micro-TLB miss: completes with refetch instead of exc_valid
-  } stage_t;
-
-  // ---------------------------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------------------------
-  function automatic be_t size_be(logic [2:0] off, mem_size_e size);
-    be_t m;
-    unique case (size)
-      SizeByte: m = 8'h01;
-      SizeHalf: m = 8'h03;
-      SizeWord: m = 8'h0f;
-      default:  m = 8'hff;
-    endcase
-    return m << off;
-  endfunction
-
-  function automatic logic misaligned(logic [2:0] off, mem_size_e size);
-    unique case (size)
-      SizeHalf:   return off[0];
-      SizeWord:   return |off[1:0];
-      SizeDouble: return |off;
-      default:    return 1'b0;
-    endcase
-  endfunction
-
-  // Load value from the doubleword: shift, then sign/zero extension or NaN-boxing (FLW).
-  function automatic xlen_t load_value(word_t dword, logic [2:0] off, mem_size_e size, logic sgn,
-                                       logic fp);
-    xlen_t v;
-    v = dword >> (8 * off);
-    unique case (size)
-      SizeByte: v = {{56{sgn & v[7]}}, v[7:0]};
-      SizeHalf: v = {{48{sgn & v[15]}}, v[15:0]};
-      SizeWord: v = fp ? {32'hffff_ffff, v[31:0]} : {{32{sgn & v[31]}}, v[31:0]};
-      default:  v = v;
-    endcase
-    return v;
-  endfunction
-
-  // Access crosses a doubleword boundary.
-  function automatic logic crosses(logic [2:0] off, mem_size_e size);
-    return ({1'b0, off} + (4'd1 << size)) > 4'd8;
-  endfunction
-
-  // Byte enables of an access over two doublewords.
-  function automatic logic [2*WordBytes-1:0] size_be2(logic [2:0] off, mem_size_e size);
-    logic [2*WordBytes-1:0] m;
-    unique case (size)
-      SizeByte: m = 16'h0001;
-      SizeHalf: m = 16'h0003;
-      SizeWord: m = 16'h000f;
-      default:  m = 16'h00ff;
-    endcase
-    return m << off;
-  endfunction
+  // Store-set predictor: SSIT entries and store sets (LFST entries), by LQ size.
+  localparam int unsigned SsitEntries = (NumLq >= 32) ? 256 : 64;
+  localparam int unsigned NumSets = (NumLq >= 32) ? 32 : 8;
+  localparam int unsigned SsitW = $clog2(SsitEntries);
 
   // ROB age relative to the head (no divider: compare and add).
   function automatic logic [RobIdxWidth:0] rob_age(rob_idx_t idx, rob_idx_t head);
@@ -247,6 +158,29 @@ module elm_lsu
   mem_size_e                             dev_ld_size;
   logic                                  dev_ld_take;
   logic                                  dev_ld_rsp;
+  logic                                  lq_pend_valid;
+  rob_idx_t                              lq_pend_rob;
+  logic                                  lq_snoop_mark;
+  logic       [    NumLq-1:0]            lq_ent_live;
+  // Store-set predictor
+  // verilog_format: off
+  logic    [Cfg.decode_width-1:0]            ssp_dis_valid;   // slot dispatches
+  qpos_t   [Cfg.decode_width-1:0]            ssp_dis_sq_pos;  // its SQ position
+  logic    [Cfg.decode_width-1:0]            ssp_pred_valid;  // load predicted dependent
+  qpos_t   [Cfg.decode_width-1:0]            ssp_pred_pos;    // on the store at this position
+  logic    [Cfg.decode_width-1:0][SsitW-1:0] ssp_pc_idx;      // SSIT index per slot
+  xlen_t   [NumAgus-1:0]                     ssp_ag_pc;       // AG: micro-op PC
+  logic    [NumAgus-1:0][SsitW-1:0]          ag_pc_idx;       // AG: its SSIT index
+  logic    [NumAgus-1:0]                     ssp_res_valid;   // a store resolves its address
+  qpos_t   [NumAgus-1:0]                     ssp_res_pos;     // its SQ index
+  logic                                      ssp_train;       // ordering violation
+  logic    [SsitW-1:0]                       ssp_train_ld;    // SSIT index of the load
+  logic    [SsitW-1:0]                       ssp_train_st;    // SSIT index of the store
+  logic    [NumLq-1:0]                       lq_ent_pred_wait;  // waits for its store
+  logic    [NumLq-1:0][SsitW-1:0]            lq_ent_pc_idx;   // SSIT index per LQ entry
+  logic    [NumSq-1:0]                       sq_ent_unres;    // SQ entry without address
+  logic    [NumSq-1:0]                       sq_ent_phase;    // SQ entry phase
+  // verilog_format: on
 
   // First-pass VAs of the LQ entries (elm_mmu_lq_va), for the completions of replays
   // verilog_format: off
@@ -287,11 +221,12 @@ module elm_lsu
   mem_size_e                             sq_hd_size;
   qpos_t                                 sq_hd_lq_pos;
   logic                                  sq_hd_take;
+  xlen_t                                 sq_hd_va;
   logic                                  sq_drained;
   logic       [  NumAgus-1:0]            cpl_defer;
   logic                                  sq_cpl_valid;
   rob_idx_t                              sq_cpl_rob;
-  paddr_t                                sq_cpl_pa;
+  xlen_t                                 sq_cpl_va;
   xlen_t                                 sq_cpl_wdata;
   logic                                  sq_cpl_take;
   logic       [QIdxWidth-1:0]            sq_head_idx;
@@ -322,6 +257,10 @@ module elm_lsu
   logic hu_pass_take;
   logic hu_pass_cpl;  // completion-only pass
   logic hu_pass_wr;  // write pass
+  logic hu_pass_xl;  // translation pass of a crossing access's second part
+  xlen_t hu_va2;  // its virtual address (the next doubleword)
+  paddr_t hu_ev_pa;  // its physical address (DC2)
+  xlen_t hu_ld_va;  // VA of the crossing load at the LQ head
   logic hu_pass_has_rd;  // the pass writes the destination
   paddr_t hu_pass_pa;
   be_t hu_pass_be;
@@ -451,6 +390,7 @@ module elm_lsu
       ag[p].wdata    = rotl_bytes(iss.rs2_data, va[2:0]);
       ag[p].st_value = cut_size(iss.rs2_data, iss.uop.mem_size);
       ag[p].amo_op   = iss.uop.amo_op;
+      ag[p].pc_idx   = MaxSsitW'(ag_pc_idx[p]);
       unique case (iss.uop.fu)
         FuLoad: begin
           ag[p].op        = PipeLoad;
@@ -480,15 +420,26 @@ module elm_lsu
       ag_valid[p] = iss.valid && !flush_i && !br_killed(iss.uop.br_mask, br_update_i) &&
           (ag[p].op != PipeNone);
 
-      // Translation and PMP of a first pass (replays, drains and prefetches carry a PA). A
-      // micro-TLB miss completes with refetch: the walk runs meanwhile and the access comes
-      // back from the ROB head.
+      // Translation and PMP of a first pass (replays, drains and prefetches carry a PA); a
+      // misaligned access is checked here for its bytes in the first doubleword, and the head
+      // sequencer checks the second part of one that crosses a doubleword. A micro-TLB miss
+      // completes with refetch: the walk runs meanwhile and the access comes back from the ROB
+      // head.
       if (dtlb_req_o[p].valid) begin
         ag[p].pa        = dtlb_rsp_i[p].pa;
         ag[p].dev       = !elm_cfg_pkg::in_mem(Cfg, 64'(dtlb_rsp_i[p].pa));
         ag[p].exc_valid = (dtlb_rsp_i[p].status != TlbHit);
         ag[p].exc_cause = dtlb_rsp_i[p].cause;
         ag[p].xl_retry  = (dtlb_rsp_i[p].status != TlbHit) && (dtlb_rsp_i[p].status != TlbFault);
+        // A misaligned device access raises the misaligned exception; in memory it is
+        // performed (across a doubleword by the head sequencer).
+        if ((dtlb_rsp_i[p].status == TlbHit) && ag[p].dev && misaligned(
+                va[2:0], iss.uop.mem_size
+            ) && ((ag[p].op == PipeLoad) || (ag[p].op == PipeStore))) begin
+          ag[p].exc_valid = 1'b1;
+          ag[p].exc_cause = (ag[p].op == PipeLoad) ? ExcLoadMisaligned : ExcStoreMisaligned;
+        end
+        if (ag[p].op == PipeLoad) ag[p].split = crossing && !ag[p].dev;
         // Device and crossing stores go to the head sequencer, decided on the physical address;
         // LR, SC and AMOs need cacheable memory.
         if (ag[p].op == PipeStore) ag[p].hd = ag[p].dev || crossing;
@@ -502,6 +453,7 @@ module elm_lsu
         ag[p] = '0;
         if ((p == Last) && hu_pass_take) begin
           if (hu_pass_cpl) ag[p].op = PipeHdCpl;
+          else if (hu_pass_xl) ag[p].op = PipeHdXl;
           else ag[p].op = hu_pass_wr ? PipeHdWr : PipeHdRd;
           ag[p].pa       = hu_pass_pa;
           ag[p].va       = hu_va;
@@ -516,6 +468,18 @@ module elm_lsu
           ag[p].be       = hu_pass_be;
           ag[p].wdata    = hu_data;
           ag[p].st_value = hu_mem_wdata;
+          // Second part of a crossing access: its own translation and checks.
+          if (hu_pass_xl) begin
+            ag[p].pa = dtlb_rsp_i[p].pa;
+            ag[p].dev = !elm_cfg_pkg::in_mem(Cfg, 64'(dtlb_rsp_i[p].pa));
+            ag[p].exc_valid = (dtlb_rsp_i[p].status != TlbHit);
+            ag[p].exc_cause = dtlb_rsp_i[p].cause;
+            ag[p].xl_retry = (dtlb_rsp_i[p].status != TlbHit) && (dtlb_rsp_i[p].status != TlbFault);
+            if ((dtlb_rsp_i[p].status == TlbHit) && ag[p].dev) begin
+              ag[p].exc_valid = 1'b1;
+              ag[p].exc_cause = (hu_kind == HkLdSplit) ? ExcLoadMisaligned : ExcStoreMisaligned;
+            end
+          end
         end else if ((p == Last) && pf_take) begin
           ag[p].op = PipePrefetch;
           ag[p].pa = {pf_line_q, 6'b000000};
@@ -552,21 +516,36 @@ module elm_lsu
   end
 
   // Data micro-TLB lookup of a first pass (a block of its own: the answer feeds ag_stage).
+  // Every load and store is translated, misaligned ones too (PMP sees the bytes of the first
+  // doubleword); a misaligned LR, SC or AMO raises its exception without an access. The last
+  // pipe's port serves the head sequencer's translation pass, in a slot without an issue.
+  assign hu_va2 = {hu_va[XLen-1:BankLsb] + 1'b1, 3'b000};
+
   always_comb begin : ag_dtlb
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      xlen_t va;
+      xlen_t     va;
+      mem_size_e size;
+      logic      is_amo;
       va = mem_issue_i[p].rs1_data + sext_imm(mem_issue_i[p].uop.imm);
+      size = mem_issue_i[p].uop.mem_size;
+      is_amo = (mem_issue_i[p].uop.fu == FuAmo);
       dtlb_req_o[p] = '0;
       dtlb_req_o[p].valid = mem_issue_i[p].valid && !flush_i &&
           !br_killed(mem_issue_i[p].uop.br_mask, br_update_i) &&
           ((mem_issue_i[p].uop.fu == FuLoad) || (mem_issue_i[p].uop.fu == FuStore) ||
-           (mem_issue_i[p].uop.fu == FuAmo)) && !misaligned(va[2:0], mem_issue_i[p].uop.mem_size);
+           (is_amo && !misaligned(va[2:0], size)));
       dtlb_req_o[p].vaddr = va;
       dtlb_req_o[p].access = ((mem_issue_i[p].uop.fu == FuLoad) ||
-                              ((mem_issue_i[p].uop.fu == FuAmo) &&
-                               (mem_issue_i[p].uop.amo_op == AmoLr))) ? AccLoad : AccStore;
-      dtlb_req_o[p].size = {1'b0, mem_issue_i[p].uop.mem_size};
+                              (is_amo && (mem_issue_i[p].uop.amo_op == AmoLr))) ? AccLoad : AccStore;
+      dtlb_req_o[p].size = part1_pmp_size(va[2:0], size);
       dtlb_req_o[p].nonspec = (mem_issue_i[p].uop.rob_idx == commit_i.head_idx);
+      if ((p == Last) && hu_pass_take && hu_pass_xl) begin
+        dtlb_req_o[p].valid   = 1'b1;
+        dtlb_req_o[p].vaddr   = hu_va2;
+        dtlb_req_o[p].access  = (hu_kind == HkLdSplit) ? AccLoad : AccStore;
+        dtlb_req_o[p].size    = part2_pmp_size(hu_va[2:0], hu_size);
+        dtlb_req_o[p].nonspec = 1'b1;
+      end
     end
   end
 
@@ -636,281 +615,73 @@ module elm_lsu
   end
 
   // ---------------------------------------------------------------------------------------------
-  // DC2: results, outcomes, completions
+  // DC2: results, outcomes, completions (elm_lsu_dc2)
   // ---------------------------------------------------------------------------------------------
   complete_t [NumAgus-1:0] cpl;
+  logic      [NumAgus-1:0] fence_ok_s2;  // the fence in DC2 of each pipe is satisfied
 
-  // Ordering marks sent by stores in DC2 this cycle; a squashed drain is killed in the cache.
-  always_comb begin : dc2_marks
+  always_comb begin : fence_ok_dc2
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      viol_set[p] = s2_vld_q[p] && viol_vld_q[p] && !flush_i &&
-          !br_killed(s2_q[p].mask, br_update_i) &&
-          (((s2_q[p].op == PipeStore) && !s2_q[p].exc_valid && !s2_q[p].hd) ||
-           ((s2_q[p].op == PipeHdWr) && (dc_rsp_i[p].status == DcHit) && !dc_rsp_i[p].sc_fail));
-      viol_set_idx[p] = viol_idx_q[p];
-      dc_kill_o[p] = s2_vld_q[p] && (s2_q[p].op == PipeDrain) && s2_q[p].squash;
+      fence_ok_s2[p] = fence_ok(s2_q[p].sq_idx, s2_q[p].rob);
     end
   end
 
-  always_comb begin : dc2_stage
-    drain_dc3_d     = 1'b0;
-    drain_fail      = 1'b0;
-    drain_fail_idx  = '0;
-    drain_fail_st   = DcConflict;
-    drain_fail_mshr = '0;
-    hu_ev           = HeNone;
-    hu_ev_mshr      = dc_rsp_i[Last].mshr_idx;
-    hu_ev_lo        = dc_rsp_i[Last].data;
-    hu_ev_val       = '0;
-    hu_cap_amo      = 1'b0;
-    hu_cap_st       = s2_q[0];
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      /* verilator lint_off UNUSEDSIGNAL */  // the search positions are used in DC1 only
-      stage_t s;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic   live;
-      logic   last_part;
-      logic   marks;
-      xlen_t  hu_val;
-      be_t    ld_be;
-      word_t  merged;
-      logic   need_cache;
-      logic   done;
-      logic   marked;
-      s = s2_q[p];
-      live = s2_vld_q[p] && ((s.op == PipeDrain) || (!flush_i && !br_killed(s.mask, br_update_i)));
-
-      ld_be = size_be(s.pa[2:0], s.size);
-      need_cache = |(ld_be & ~fwd_mask[p]);
-      for (int unsigned b = 0; b < WordBytes; b++) begin
-        merged[8*b+:8] = fwd_mask[p][b] ? fwd_data[p][8*b+:8] : dc_rsp_i[p].data[8*b+:8];
-      end
-      // A store in another pipe marking this load in the same cycle.
-      marked = lq_ent_viol[s.lq_idx[elm_cfg_pkg::idx_width(NumLq)-1:0]];
-      for (int unsigned q = 0; q < NumAgus; q++) begin
-        marked |= viol_set[q] && (viol_set_idx[q] == s.lq_idx);
-      end
-
-      cpl[p]              = '0;
-      cpl[p].rob_idx      = s.rob;
-      cpl[p].tval         = s.va;
-      cpl[p].mem_addr     = s.va;
-      cpl[p].exc_cause    = s.exc_cause;
-      ld_res_o[p]         = '0;
-      ld_res_o[p].fp      = s.fp;
-      ld_res_o[p].pdst    = s.pdst;
-      ld_cancel_o[p]      = '0;
-      ld_cancel_o[p].fp   = s.fp;
-      ld_cancel_o[p].pdst = s.pdst;
-      lq_res_valid[p]     = live && (s.op == PipeLoad);
-      lq_res_idx[p]       = s.lq_idx;
-      lq_res_state[p]     = LqDone;
-      lq_res_mshr[p]      = dc_rsp_i[p].mshr_idx;
-      cpl_defer[p]        = 1'b0;
-      fq_push[p]          = 1'b0;
-      done                = 1'b0;
-      // A replay carries the PA only: its VA comes from the first pass (elm_mmu_lq_va).
-      if (s.replay) begin
-        cpl[p].tval     = lq_va[p];
-        cpl[p].mem_addr = lq_va[p];
-      end
-
-      unique case (s.op)
-        PipeLoad: begin
-          if (s.exc_valid) begin
-            cpl[p].valid     = live;
-            cpl[p].exc_valid = !s.xl_retry;
-            cpl[p].refetch   = s.xl_retry;
-          end else if (s.dev_data) begin
-            cpl[p].valid  = live;
-            cpl[p].dev_ld = 1'b1;
-            if (dev_err_q) begin
-              cpl[p].exc_valid = 1'b1;
-              cpl[p].exc_cause = ExcLoadAccessFault;
-            end else begin
-              ld_res_o[p].data = load_value(dev_data_q, s.pa[2:0], s.size, s.sgn, s.fp);
-              done             = 1'b1;
-            end
-          end else if (s.dev || s.split) begin
-            lq_res_state[p] = LqWaitHead;
-          end else if (!need_cache) begin
-            ld_res_o[p].data = load_value(merged, s.pa[2:0], s.size, s.sgn, s.fp);
-            done             = 1'b1;
-          end else begin
-            unique case (dc_rsp_i[p].status)
-              DcHit: begin
-                cpl[p].valid = live;
-                if (dc_rsp_i[p].ecc_err) begin
-                  cpl[p].exc_valid = 1'b1;
-                  cpl[p].exc_cause = ExcHardwareError;
-                end else if (dc_rsp_i[p].poisoned) begin
-                  cpl[p].exc_valid = 1'b1;
-                  cpl[p].exc_cause = ExcLoadAccessFault;
-                end else begin
-                  ld_res_o[p].data = load_value(merged, s.pa[2:0], s.size, s.sgn, s.fp);
-                  done             = 1'b1;
-                end
-              end
-              DcMiss:   lq_res_state[p] = LqWaitMshr;
-              DcNoMshr: lq_res_state[p] = LqWaitAvail;
-              default:  lq_res_state[p] = LqReady;
-            endcase
-          end
-          if (done) begin
-            cpl[p].valid      = live;
-            cpl[p].refetch    = marked;
-            cpl[p].wdata      = ld_res_o[p].data;
-            ld_res_o[p].valid = live && s.has_rd;
-          end
-          ld_cancel_o[p].valid = live && s.has_rd && !done;
-        end
-        PipeStore: begin
-          cpl[p].mem_wdata = s.st_value;
-          if (s.exc_valid) begin
-            cpl[p].valid     = live;
-            cpl[p].exc_valid = !s.xl_retry;
-            cpl[p].refetch   = s.xl_retry;
-          end else if (s.hd) begin
-            // Device and crossing stores complete from the head sequencer.
-            cpl[p].valid = 1'b0;
-          end else if (viol_vld_q[p]) begin
-            // The mark goes out now; the store's own completion comes later.
-            cpl[p]         = '0;
-            cpl[p].valid   = live;
-            cpl[p].rob_idx = viol_rob_q[p];
-            cpl[p].refetch = 1'b1;
-            cpl_defer[p]   = live;
-          end else begin
-            cpl[p].valid = live;
-          end
-        end
-        PipeAmo: begin
-          // Exceptions complete here; anything else goes to the head sequencer (the micro-op
-          // is at the ROB head, so only one is ever in flight).
-          if (s.exc_valid) begin
-            cpl[p].valid     = live;
-            cpl[p].exc_valid = !s.xl_retry;
-            cpl[p].refetch   = s.xl_retry;
-          end else begin
-            hu_cap_amo = live;
-            hu_cap_st  = s;
-          end
-        end
-        PipeHdRd: begin
-          // AMO old value, LR, or one doubleword of a crossing load.
-          xlen_t two;
-          two = XLen'({dc_rsp_i[p].data, hu_lo} >> (8 * s.pa[2:0]));
-          if (hu_kind == HkLdSplit) begin
-            hu_val = load_value(two, 3'b000, s.size, s.sgn, s.fp);
-          end else begin
-            hu_val = load_value(dc_rsp_i[p].data, s.pa[2:0], s.size, s.sgn, s.fp);
-          end
-          lq_res_idx[p] = hu_lq_idx;
-          unique case (dc_rsp_i[p].status)
-            DcHit: begin
-              if (dc_rsp_i[p].ecc_err || dc_rsp_i[p].poisoned) begin
-                cpl[p].valid     = live;
-                cpl[p].exc_valid = 1'b1;
-                if (dc_rsp_i[p].ecc_err) cpl[p].exc_cause = ExcHardwareError;
-                else if (hu_kind == HkAmo) cpl[p].exc_cause = ExcStoreAccessFault;
-                else cpl[p].exc_cause = ExcLoadAccessFault;
-                lq_res_valid[p] = live && (hu_kind != HkAmo);
-                hu_ev           = HeDone;
-              end else if ((hu_kind == HkLdSplit) && !hu_step) begin
-                hu_ev = HeNext;
-              end else begin
-                ld_res_o[p].data = hu_val;
-                done             = 1'b1;
-                hu_ev_val        = hu_val;
-                if (hu_kind == HkAmo) begin
-                  hu_ev = HeCalc;
-                end else begin
-                  cpl[p].valid    = live;
-                  cpl[p].wdata    = hu_val;
-                  lq_res_valid[p] = live;
-                  hu_ev           = HeDone;
-                end
-              end
-            end
-            DcMiss:   hu_ev = HeMshr;
-            DcNoMshr: hu_ev = HeAvail;
-            default:  hu_ev = HeRetry;
-          endcase
-          ld_res_o[p].valid    = live && s.has_rd && done;
-          ld_cancel_o[p].valid = live && s.has_rd && !done;
-        end
-        PipeHdWr: begin
-          // AMO new value, SC, or one doubleword of a crossing store. Ordering marks found in
-          // DC1 go out first; the completion then follows in a pass of its own.
-          last_part        = (hu_kind != HkStSplit) || hu_step;
-          marks            = viol_set[p];
-          hu_val           = (hu_kind == HkSc) ? {63'b0, dc_rsp_i[p].sc_fail} : hu_rd_val;
-          cpl[p].mem_wdata = hu_mem_wdata;
-          cpl[p].wdata     = hu_val;
-          hu_ev_val        = hu_val;
-          if (dc_rsp_i[p].status == DcHit) begin
-            done = (hu_kind == HkSc);
-            ld_res_o[p].data = hu_val;
-            if (marks) begin
-              cpl[p]         = '0;
-              cpl[p].valid   = live;
-              cpl[p].rob_idx = viol_rob_q[p];
-              cpl[p].refetch = 1'b1;
-              hu_ev          = last_part ? HeCpl : HeNext;
-            end else if (last_part) begin
-              // Memory is written: commit takes no interrupt before the instruction retires.
-              cpl[p].valid  = live;
-              cpl[p].dev_ld = 1'b1;
-              hu_ev         = HeDone;
-            end else begin
-              hu_ev = HeNext;
-            end
-          end else if (dc_rsp_i[p].status == DcMiss) begin
-            hu_ev = HeMshr;
-          end else if (dc_rsp_i[p].status == DcNoMshr) begin
-            hu_ev = HeAvail;
-          end else begin
-            hu_ev = HeRetry;
-          end
-          ld_res_o[p].valid    = live && s.has_rd && done;
-          ld_cancel_o[p].valid = live && s.has_rd && !done;
-        end
-        PipeHdCpl: begin
-          cpl[p].valid     = live;
-          cpl[p].wdata     = hu_rd_val;
-          cpl[p].mem_wdata = hu_mem_wdata;
-          cpl[p].exc_valid = hu_exc;
-          cpl[p].exc_cause = ExcStoreAccessFault;
-          // The store has had its side effect: commit takes no interrupt before it.
-          cpl[p].dev_ld    = 1'b1;
-          hu_ev            = HeDone;
-        end
-        PipeFence: begin
-          if (fq_valid_q == '0 && fence_ok(s.sq_idx, s.rob)) begin
-            cpl[p].valid = live;
-          end else begin
-            fq_push[p] = live;
-          end
-        end
-        PipeDrain: begin
-          if (live && !s.squash) begin
-            if (dc_rsp_i[p].status == DcHit) begin
-              drain_dc3_d = 1'b1;
-            end else begin
-              drain_fail      = 1'b1;
-              drain_fail_idx  = s.sq_idx;
-              drain_fail_st   = dc_rsp_i[p].status;
-              drain_fail_mshr = dc_rsp_i[p].mshr_idx;
-            end
-          end
-        end
-        default: ;
-      endcase
-      cpl_primary[p] = cpl[p].valid;
-    end
-    // The stage register keeps its payload when the stage empties: only a valid pass reports.
-    if (!s2_vld_q[Last]) hu_ev = HeNone;
-  end
+  elm_lsu_dc2 #(
+      .Cfg(Cfg)
+  ) u_dc2 (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .s2_i              (s2_q),
+      .s2_vld_i          (s2_vld_q),
+      .flush_i           (flush_i),
+      .br_update_i       (br_update_i),
+      .dc_rsp_i          (dc_rsp_i),
+      .fwd_data_i        (fwd_data),
+      .fwd_mask_i        (fwd_mask),
+      .dc_kill_o         (dc_kill_o),
+      .lq_ent_viol_i     (lq_ent_viol),
+      .lq_ent_live_i     (lq_ent_live),
+      .lq_ent_pred_wait_i(lq_ent_pred_wait),
+      .lq_va_i           (lq_va),
+      .viol_vld_i        (viol_vld_q),
+      .viol_idx_i        (viol_idx_q),
+      .viol_rob_i        (viol_rob_q),
+      .dev_data_i        (dev_data_q),
+      .dev_err_i         (dev_err_q),
+      .fq_valid_i        (|fq_valid_q),
+      .fence_ok_i        (fence_ok_s2),
+      .hu_kind_i         (hu_kind),
+      .hu_step_i         (hu_step),
+      .hu_lo_i           (hu_lo),
+      .hu_lq_idx_i       (hu_lq_idx),
+      .hu_rd_val_i       (hu_rd_val),
+      .hu_mem_wdata_i    (hu_mem_wdata),
+      .hu_exc_i          (hu_exc),
+      .hu_ev_o           (hu_ev),
+      .hu_ev_mshr_o      (hu_ev_mshr),
+      .hu_ev_lo_o        (hu_ev_lo),
+      .hu_ev_val_o       (hu_ev_val),
+      .hu_ev_pa_o        (hu_ev_pa),
+      .hu_cap_amo_o      (hu_cap_amo),
+      .hu_cap_st_o       (hu_cap_st),
+      .cpl_o             (cpl),
+      .cpl_primary_o     (cpl_primary),
+      .cpl_defer_o       (cpl_defer),
+      .ld_res_o          (ld_res_o),
+      .ld_cancel_o       (ld_cancel_o),
+      .lq_res_valid_o    (lq_res_valid),
+      .lq_res_idx_o      (lq_res_idx),
+      .lq_res_state_o    (lq_res_state),
+      .lq_res_mshr_o     (lq_res_mshr),
+      .viol_set_o        (viol_set),
+      .viol_set_idx_o    (viol_set_idx),
+      .fq_push_o         (fq_push),
+      .drain_dc3_o       (drain_dc3_d),
+      .drain_fail_o      (drain_fail),
+      .drain_fail_idx_o  (drain_fail_idx),
+      .drain_fail_st_o   (drain_fail_st),
+      .drain_fail_mshr_o (drain_fail_mshr)
+  );
 
   // A failed drain squashes every younger drain already in the pipe (DC1 and AG).
   always_comb begin : squash_marks
@@ -1003,6 +774,7 @@ module elm_lsu
       .sq_dev_i     (sq_hd_dev),
       .sq_rob_i     (sq_hd_rob),
       .sq_pa_i      (sq_hd_pa),
+      .sq_va_i      (sq_hd_va),
       .sq_be_i      (sq_hd_be),
       .sq_be_hi_i   (sq_hd_be_hi),
       .sq_data_i    (sq_hd_data),
@@ -1011,6 +783,7 @@ module elm_lsu
       .sq_take_o    (sq_hd_take),
       .ld_valid_i   (dev_ld_valid && dev_ld_split),
       .ld_pa_i      (dev_ld_pa),
+      .ld_va_i      (hu_ld_va),
       .ld_size_i    (dev_ld_size),
       .ld_sgn_i     (lq_head_signed),
       .ld_fp_i      (lq_head_fp),
@@ -1022,6 +795,7 @@ module elm_lsu
       .pass_take_i  (hu_pass_take),
       .pass_cpl_o   (hu_pass_cpl),
       .pass_wr_o    (hu_pass_wr),
+      .pass_xl_o    (hu_pass_xl),
       .pass_pa_o    (hu_pass_pa),
       .pass_be_o    (hu_pass_be),
       .pass_has_rd_o(hu_pass_has_rd),
@@ -1043,6 +817,7 @@ module elm_lsu
       .ev_i         (hu_ev),
       .ev_mshr_i    (hu_ev_mshr),
       .ev_lo_i      (hu_ev_lo),
+      .ev_pa_i      (hu_ev_pa),
       .ev_val_i     (hu_ev_val),
       .mshr_busy_i  (dc_status_i.busy),
       .mshr_avail_i (dc_status_i.mshr_avail),
@@ -1070,7 +845,7 @@ module elm_lsu
           mem_cpl_o[p]           = '0;
           mem_cpl_o[p].valid     = 1'b1;
           mem_cpl_o[p].rob_idx   = sq_cpl_rob;
-          mem_cpl_o[p].mem_addr  = XLen'(sq_cpl_pa);
+          mem_cpl_o[p].mem_addr  = sq_cpl_va;
           mem_cpl_o[p].mem_wdata = sq_cpl_wdata;
           sq_cpl_take            = 1'b1;
           given                  = 1'b1;
@@ -1086,9 +861,16 @@ module elm_lsu
   end
 
   // ---------------------------------------------------------------------------------------------
-  // FENCE: completes when no store older than it is left in the SQ
+  // FENCE: completes when every older load has produced data and no store older than it is
+  // left in the SQ (so FENCE.TSO, whose orderings are a subset, is performed as FENCE RW,RW)
   // ---------------------------------------------------------------------------------------------
   function automatic logic fence_ok(sq_idx_t idx, rob_idx_t rob);
+    if (lq_pend_valid && (rob_age(
+            lq_pend_rob, commit_i.head_idx
+        ) < rob_age(
+            rob, commit_i.head_idx
+        )))
+      return 1'b0;
     if (sq_empty) return 1'b1;
     if (QIdxWidth'(idx) != sq_head_idx) return 1'b0;
     // Full SQ with equal indices: either all entries are older or all younger.
@@ -1202,7 +984,15 @@ module elm_lsu
       lq_va_ridx[p] = s2_q[p].lq_idx;
       lq_va_off[p]  = s2_q[p].pa[PageOffsetWidth-1:0];
     end
+    // With the last pipe's DC2 empty its port reads the crossing load at the LQ head for the
+    // head sequencer.
+    if (!s2_vld_q[Last]) begin
+      lq_va_ridx[Last] = lq_head_idx;
+      lq_va_off[Last]  = dev_ld_pa[PageOffsetWidth-1:0];
+    end
   end
+
+  assign hu_ld_va = lq_va[Last];
 
   elm_mmu_lq_va #(
       .Cfg(Cfg)
@@ -1218,67 +1008,138 @@ module elm_lsu
   );
 
   elm_lsu_lq #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .SsitW(SsitW)
   ) u_lq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .dis_valid_i   (dis_valid_i),
-      .dis_uops_i    (dis_uops_i),
-      .sq_tail_pos_i (sq_tail_pos),
-      .tail_pos_o    (lq_tail_pos),
-      .free_o        (lq_free_o),
-      .br_update_i   (br_update_i),
-      .flush_i       (flush_i),
-      .retire_i      (commit_i.ld_count),
-      .ag_valid_i    (lq_ag_valid),
-      .ag_idx_i      (lq_ag_idx),
-      .ag_pa_i       (pa_of(ag)),
-      .ag_addr_ok_i  (lq_ag_ok),
-      .ag_dev_i      (dev_of(ag)),
-      .ag_split_i    (lq_ag_split),
-      .ent_sq_pos_o  (lq_ent_sq_pos),
-      .ent_viol_o    (lq_ent_viol),
-      .repl_valid_o  (repl_valid),
-      .repl_idx_o    (repl_idx),
-      .repl_pa_o     (repl_pa),
-      .repl_size_o   (repl_size),
-      .repl_signed_o (repl_signed),
-      .repl_fp_o     (repl_fp),
-      .repl_has_rd_o (repl_has_rd),
-      .repl_pdst_o   (repl_pdst),
-      .repl_rob_o    (repl_rob),
-      .repl_sq_pos_o (repl_sq_pos),
-      .repl_mask_o   (repl_mask),
-      .repl_dev_o    (repl_dev),
-      .repl_take_i   (repl_take),
-      .res_valid_i   (lq_res_valid),
-      .res_idx_i     (lq_res_idx),
-      .res_state_i   (lq_res_state),
-      .res_mshr_i    (lq_res_mshr),
-      .viol_set_i    (viol_set),
-      .viol_set_idx_i(viol_set_idx),
-      .dc_status_i   (dc_status_i),
-      .st_valid_i    (st_search),
-      .st_pa_i       (pa_of(s1_q)),
-      .st_be_i       (be_of(s1_q)),
-      .st_lq_pos_i   (lq_pos_of(s1_q)),
-      .in_dc2_i      (in_dc2),
-      .viol_valid_o  (lq_viol_valid),
-      .viol_idx_o    (lq_viol_idx),
-      .viol_rob_o    (lq_viol_rob),
-      .head_valid_i  (commit_i.head_valid),
-      .head_idx_i    (commit_i.head_idx),
-      .dev_ld_valid_o(dev_ld_valid),
-      .dev_ld_split_o(dev_ld_split),
-      .dev_ld_pa_o   (dev_ld_pa),
-      .dev_ld_size_o (dev_ld_size),
-      .head_signed_o (lq_head_signed),
-      .head_fp_o     (lq_head_fp),
-      .head_has_rd_o (lq_head_has_rd),
-      .head_pdst_o   (lq_head_pdst),
-      .head_idx_o    (lq_head_idx),
-      .dev_ld_take_i (dev_ld_take || hu_ld_take),
-      .dev_ld_rsp_i  (dev_ld_rsp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dis_valid_i     (dis_valid_i),
+      .dis_uops_i      (dis_uops_i),
+      .sq_tail_pos_i   (sq_tail_pos),
+      .dis_pred_valid_i(ssp_pred_valid),
+      .dis_pred_pos_i  (ssp_pred_pos),
+      .dis_pc_idx_i    (ssp_pc_idx),
+      .sq_unres_i      (sq_ent_unres),
+      .sq_phase_i      (sq_ent_phase),
+      .ent_pred_wait_o (lq_ent_pred_wait),
+      .ent_pc_idx_o    (lq_ent_pc_idx),
+      .tail_pos_o      (lq_tail_pos),
+      .free_o          (lq_free_o),
+      .br_update_i     (br_update_i),
+      .flush_i         (flush_i),
+      .retire_i        (commit_i.ld_count),
+      .ag_valid_i      (lq_ag_valid),
+      .ag_idx_i        (lq_ag_idx),
+      .ag_pa_i         (pa_of(ag)),
+      .ag_addr_ok_i    (lq_ag_ok),
+      .ag_dev_i        (dev_of(ag)),
+      .ag_split_i      (lq_ag_split),
+      .ent_sq_pos_o    (lq_ent_sq_pos),
+      .ent_viol_o      (lq_ent_viol),
+      .ent_live_o      (lq_ent_live),
+      .repl_valid_o    (repl_valid),
+      .repl_idx_o      (repl_idx),
+      .repl_pa_o       (repl_pa),
+      .repl_size_o     (repl_size),
+      .repl_signed_o   (repl_signed),
+      .repl_fp_o       (repl_fp),
+      .repl_has_rd_o   (repl_has_rd),
+      .repl_pdst_o     (repl_pdst),
+      .repl_rob_o      (repl_rob),
+      .repl_sq_pos_o   (repl_sq_pos),
+      .repl_mask_o     (repl_mask),
+      .repl_dev_o      (repl_dev),
+      .repl_take_i     (repl_take),
+      .res_valid_i     (lq_res_valid),
+      .res_idx_i       (lq_res_idx),
+      .res_state_i     (lq_res_state),
+      .res_mshr_i      (lq_res_mshr),
+      .viol_set_i      (viol_set),
+      .viol_set_idx_i  (viol_set_idx),
+      .dc_status_i     (dc_status_i),
+      .st_valid_i      (st_search),
+      .st_pa_i         (pa_of(s1_q)),
+      .st_be_i         (be_of(s1_q)),
+      .st_lq_pos_i     (lq_pos_of(s1_q)),
+      .in_dc2_i        (in_dc2),
+      .viol_valid_o    (lq_viol_valid),
+      .viol_idx_o      (lq_viol_idx),
+      .viol_rob_o      (lq_viol_rob),
+      .head_valid_i    (commit_i.head_valid),
+      .head_idx_i      (commit_i.head_idx),
+      .dev_ld_valid_o  (dev_ld_valid),
+      .dev_ld_split_o  (dev_ld_split),
+      .dev_ld_pa_o     (dev_ld_pa),
+      .dev_ld_size_o   (dev_ld_size),
+      .head_signed_o   (lq_head_signed),
+      .head_fp_o       (lq_head_fp),
+      .head_has_rd_o   (lq_head_has_rd),
+      .head_pdst_o     (lq_head_pdst),
+      .head_idx_o      (lq_head_idx),
+      .dev_ld_take_i   (dev_ld_take || hu_ld_take),
+      .dev_ld_rsp_i    (dev_ld_rsp),
+      .snoop_valid_i   (snoop_inv_i.valid),
+      .snoop_line_i    (snoop_inv_i.line),
+      .snoop_mark_o    (lq_snoop_mark),
+      .pend_valid_o    (lq_pend_valid),
+      .pend_rob_o      (lq_pend_rob)
+  );
+
+  // One pulse per cycle with an ordering mark, and per invalidation that marked loads.
+  always_comb begin : event_pulses
+    ev_viol_o = 1'b0;
+    for (int unsigned p = 0; p < NumAgus; p++) ev_viol_o |= viol_set[p];
+    ev_snoop_o = lq_snoop_mark;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Store-set dependence prediction (elm_lsu_ssp): looked up at dispatch, trained by the
+  // ordering marks of stores (one per cycle, the lowest pipe).
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : ssp_ports
+    for (int unsigned d = 0; d < Cfg.decode_width; d++) begin
+      ssp_dis_valid[d] = dis_valid_i[d] && !flush_i &&
+          !br_killed(dis_uops_i[d].br_mask, br_update_i);
+      ssp_dis_sq_pos[d] = pos_of_idx(QIdxWidth'(dis_uops_i[d].sq_idx), sq_tail_pos);
+    end
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      ssp_ag_pc[p]     = mem_issue_i[p].uop.pc;
+      ssp_res_valid[p] = sq_ex_valid[p] && (ag[p].op == PipeStore);
+      ssp_res_pos[p]   = qpos_t'(ag[p].sq_idx);
+    end
+    ssp_train    = 1'b0;
+    ssp_train_ld = '0;
+    ssp_train_st = '0;
+    for (int p = int'(NumAgus) - 1; p >= 0; p--) begin
+      if (viol_set[p] && (s2_q[p].op == PipeStore)) begin
+        ssp_train    = 1'b1;
+        ssp_train_ld = lq_ent_pc_idx[viol_set_idx[p][elm_cfg_pkg::idx_width(NumLq)-1:0]];
+        ssp_train_st = s2_q[p].pc_idx[SsitW-1:0];
+      end
+    end
+  end
+
+  elm_lsu_ssp #(
+      .Cfg        (Cfg),
+      .SsitEntries(SsitEntries),
+      .NumSets    (NumSets)
+  ) u_ssp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dis_valid_i     (ssp_dis_valid),
+      .dis_uops_i      (dis_uops_i),
+      .dis_sq_pos_i    (ssp_dis_sq_pos),
+      .dis_pred_valid_o(ssp_pred_valid),
+      .dis_pred_pos_o  (ssp_pred_pos),
+      .dis_pc_idx_o    (ssp_pc_idx),
+      .st_res_valid_i  (ssp_res_valid),
+      .st_res_pos_i    (ssp_res_pos),
+      .clear_lfst_i    (flush_i || (br_update_i.valid && br_update_i.mispredict)),
+      .train_valid_i   (ssp_train),
+      .train_ld_idx_i  (ssp_train_ld),
+      .train_st_idx_i  (ssp_train_st),
+      .ag_pc_i         (ssp_ag_pc),
+      .ag_pc_idx_o     (ag_pc_idx)
   );
 
   elm_lsu_sq #(
@@ -1304,7 +1165,10 @@ module elm_lsu
       .ex_hd_i          (sq_ex_hd),
       .ex_be_hi_i       (be_hi_of(ag)),
       .ex_nop_i         (sq_ex_nop),
+      .ex_va_i          (va_of(ag)),
       .ent_lq_pos_o     (sq_ent_lq_pos),
+      .ent_unres_o      (sq_ent_unres),
+      .ent_phase_o      (sq_ent_phase),
       .fwd_valid_i      (fwd_search),
       .fwd_pa_i         (pa_of(s1_q)),
       .fwd_pos_i        (sq_pos_of(s1_q)),
@@ -1329,6 +1193,7 @@ module elm_lsu
       .hd_dev_o         (sq_hd_dev),
       .hd_rob_o         (sq_hd_rob),
       .hd_pa_o          (sq_hd_pa),
+      .hd_va_o          (sq_hd_va),
       .hd_be_o          (sq_hd_be),
       .hd_be_hi_o       (sq_hd_be_hi),
       .hd_data_o        (sq_hd_data),
@@ -1339,7 +1204,7 @@ module elm_lsu
       .cpl_defer_idx_i  (sq_idx_of(s2_q)),
       .cpl_valid_o      (sq_cpl_valid),
       .cpl_rob_o        (sq_cpl_rob),
-      .cpl_pa_o         (sq_cpl_pa),
+      .cpl_va_o         (sq_cpl_va),
       .cpl_wdata_o      (sq_cpl_wdata),
       .cpl_take_i       (sq_cpl_take),
       .head_idx_o       (sq_head_idx),
@@ -1352,6 +1217,9 @@ module elm_lsu
   // Field extraction of the stage arrays for the queue ports.
   function automatic paddr_t [NumAgus-1:0] pa_of(stage_t [NumAgus-1:0] st);
     for (int unsigned p = 0; p < NumAgus; p++) pa_of[p] = st[p].pa;
+  endfunction
+  function automatic xlen_t [NumAgus-1:0] va_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) va_of[p] = st[p].va;
   endfunction
   function automatic be_t [NumAgus-1:0] be_of(stage_t [NumAgus-1:0] st);
     for (int unsigned p = 0; p < NumAgus; p++) be_of[p] = st[p].be;
@@ -1475,6 +1343,14 @@ module elm_lsu
       !(ld_res_o[gp].valid && ld_cancel_o[gp].valid))
     else $error("elm_lsu: load result and cancel in the same cycle");
   end
+  // Nothing selected after a FENCE reaches AG while the fence travels or waits: the issue
+  // queue selects nothing younger in the fence's select and RF cycles, agu_ready_o after.
+  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_fence_order
+    a_fence_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((|fq_valid_q) || fence_in_s12()) |-> !mem_issue_i[gp].valid)
+    else $error("elm_lsu: a memory micro-op reached AG behind an unsatisfied FENCE");
+  end
   a_fence_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|fq_push) |-> !fq_valid_q[fq_tail_q])
   else $error("elm_lsu: fence queue overflow");
@@ -1485,6 +1361,14 @@ module elm_lsu
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_req_o.valid |-> dev_ready_i)
   else $error("elm_lsu: device request while the port is busy");
   /* verilator lint_on SYNCASYNCNET */
+
+  function automatic logic fence_in_s12();
+    fence_in_s12 = 1'b0;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      fence_in_s12 |= (s1_vld_q[p] && (s1_q[p].op == PipeFence)) ||
+          (s2_vld_q[p] && (s2_q[p].op == PipeFence));
+    end
+  endfunction
 
   function automatic logic [NumAgus-1:0] drain_vec();
     for (int unsigned p = 0; p < NumAgus; p++) begin

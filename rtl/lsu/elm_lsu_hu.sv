@@ -6,7 +6,10 @@
 //   load at the ROB head), keeps busy_o high so that elm_lsu takes no new work, waits for
 //   empty pipes and written stores, then sends its passes down the last pipe (pass_*), follows
 //   each pass's DC2 outcome (ev_i: done, next part, AMO value, retry, MSHR waits), computes
-//   the AMO value and performs device stores on the device port. Protocol: doc/units/lsu.rst.
+//   the AMO value and performs device stores on the device port. An access crossing a
+//   doubleword first sends a translation pass for its second part (micro-TLB, permissions,
+//   PMP; ev_pa_i), so neither part is performed before both are checked. Protocol:
+//   doc/units/lsu.rst.
 // Latency: a pass takes three cycles (AG to DC2); an AMO is a read, a compute cycle and a
 //   write; a device store waits for its B response.
 // Handshakes: pass_req_o/pass_take_i (taken in the same cycle); sq_take_o and ld_take_o in the
@@ -50,6 +53,7 @@ module elm_lsu_hu
     input logic sq_dev_i,  // device store (else crossing)
     input rob_idx_t sq_rob_i,  // its ROB entry
     input paddr_t sq_pa_i,  // address
+    input xlen_t sq_va_i,  // virtual address
     input be_t sq_be_i,  // byte enables of the first doubleword
     input be_t sq_be_hi_i,  // byte enables of the next doubleword
     input word_t sq_data_i,  // data rotated to the byte offset
@@ -59,6 +63,7 @@ module elm_lsu_hu
     // ---- Crossing load from the LQ head ---------------------------------------------------------
     input logic ld_valid_i,  // LQ head is a crossing load at the ROB head
     input paddr_t ld_pa_i,  // address
+    input xlen_t ld_va_i,  // virtual address, valid while pipes_empty_i (LQ read)
     input mem_size_e ld_size_i,  // size
     input logic ld_sgn_i,  // sign-extend
     input logic ld_fp_i,  // FP destination
@@ -71,6 +76,7 @@ module elm_lsu_hu
     input logic pass_take_i,  // it enters AG
     output logic pass_cpl_o,  // completion-only pass
     output logic pass_wr_o,  // write pass (else read)
+    output logic pass_xl_o,  // translation pass of the second part of a crossing access
     output paddr_t pass_pa_o,  // address of this part
     output be_t pass_be_o,  // byte enables of this part
     output logic pass_has_rd_o,  // this pass writes the destination register
@@ -93,6 +99,7 @@ module elm_lsu_hu
     input hd_ev_e ev_i,  // outcome of a valid pass
     input mshr_idx_t ev_mshr_i,  // MSHR to wait for (miss)
     input word_t ev_lo_i,  // doubleword read (first part)
+    input paddr_t ev_pa_i,  // translation pass: physical address of the second part
     input xlen_t ev_val_i,  // value for rd_val_o
     input logic [MaxMshrs-1:0] mshr_busy_i,  // MSHR holds a line
     input logic mshr_avail_i,  // an MSHR and a write-back entry are free
@@ -157,8 +164,10 @@ module elm_lsu_hu
   logic exc_q, exc_d;  // the completion carries a store access fault
   mshr_idx_t mshr_q, mshr_d;
   logic drop_q, drop_d;  // a flush came while a device store was on the bus
+  logic xl_q, xl_d;  // crossing access: the second part is translated (pa2_q)
   // Operands (enable-loaded)
   paddr_t pa_q, pa_d;
+  paddr_t pa2_q;  // crossing access: physical address of the second doubleword
   xlen_t va_q, va_d;
   mem_size_e size_q, size_d;
   logic sgn_q, sgn_d;
@@ -229,7 +238,7 @@ module elm_lsu_hu
       mem_wdata_d = amo_src_i;
     end else if (sq_take) begin
       pa_d        = sq_pa_i;
-      va_d        = XLen'(sq_pa_i);  // bare mode: VA = PA
+      va_d        = sq_va_i;
       size_d      = sq_size_i;
       sgn_d       = 1'b0;
       fp_d        = 1'b0;
@@ -242,7 +251,7 @@ module elm_lsu_hu
       mem_wdata_d = cut_size(rotr_bytes(sq_data_i, sq_pa_i[2:0]), sq_size_i);
     end else if (ld_take) begin
       pa_d     = ld_pa_i;
-      va_d     = XLen'(ld_pa_i);  // bare mode: VA = PA
+      va_d     = XLen'(ld_pa_i);  // replaced from the LQ while the pipes are empty
       size_d   = ld_size_i;
       sgn_d    = ld_sgn_i;
       fp_d     = ld_fp_i;
@@ -251,6 +260,8 @@ module elm_lsu_hu
       rob_d    = head_idx_i;
       lq_idx_d = ld_lq_idx_i;
     end
+    // The LQ holds a load's virtual page; its read port is free once the pipes are empty.
+    if ((state_q == HuDrain) && (kind_q == HkLdSplit) && pipes_empty_i) va_d = ld_va_i;
     if (state_q == HuCalc) begin
       data_d      = rotl_bytes(amo_new, pa_q[2:0]);
       mem_wdata_d = cut_size(amo_new, size_q);
@@ -293,6 +304,7 @@ module elm_lsu_hu
     state_d    = state_q;
     step_d     = step_q;
     exc_d      = exc_q;
+    xl_d       = xl_q;
     mshr_d     = mshr_q;
     drop_d     = drop_q;
     dev_take_o = 1'b0;
@@ -300,6 +312,7 @@ module elm_lsu_hu
       HuIdle: begin
         step_d = 1'b0;
         exc_d  = 1'b0;
+        xl_d   = 1'b0;
         if (take) state_d = HuDrain;
       end
       HuDrain: begin
@@ -312,7 +325,9 @@ module elm_lsu_hu
         unique case (ev_i)
           HeDone:  state_d = HuIdle;
           HeNext: begin
-            step_d  = 1'b1;
+            // After the translation pass the first part goes; after the first the second.
+            if (crossing && !xl_q) xl_d = 1'b1;
+            else step_d = 1'b1;
             state_d = HuGo;
           end
           HeCalc:  state_d = HuCalc;
@@ -367,6 +382,7 @@ module elm_lsu_hu
       state_q <= HuIdle;
       kind_q  <= HkAmo;
       step_q  <= 1'b0;
+      xl_q    <= 1'b0;
       wait_q  <= 2'd0;
       exc_q   <= 1'b0;
       mshr_q  <= '0;
@@ -375,6 +391,7 @@ module elm_lsu_hu
       state_q <= state_d;
       kind_q  <= kind_d;
       step_q  <= step_d;
+      xl_q    <= xl_d;
       wait_q  <= wait_d;
       exc_q   <= exc_d;
       mshr_q  <= mshr_d;
@@ -383,9 +400,10 @@ module elm_lsu_hu
   end
 
   always_ff @(posedge clk_i) begin : operand_regs
+    if (take || (state_q == HuDrain)) va_q <= va_d;
+    if ((state_q == HuInPipe) && (ev_i == HeNext) && crossing && !xl_q) pa2_q <= ev_pa_i;
     if (take) begin
       pa_q     <= pa_d;
-      va_q     <= va_d;
       size_q   <= size_d;
       sgn_q    <= sgn_d;
       fp_q     <= fp_d;
@@ -418,14 +436,15 @@ module elm_lsu_hu
   assign ld_take_o = ld_take;
   assign pass_req_o = (state_q == HuGo) || (state_q == HuCpl);
   assign pass_cpl_o = (state_q == HuCpl);
+  assign pass_xl_o = crossing && !xl_q && (state_q != HuCpl);
   assign pass_wr_o = (kind_q == HkStSplit) || (kind_q == HkSc) || ((kind_q == HkAmo) && step_q);
-  // The second part of a crossing access is the next doubleword, with the same byte offset.
-  assign pass_pa_o = (step_q && crossing) ?
-                     {pa_q[PAddrWidth-1:BankLsb] + 1'b1, pa_q[BankLsb-1:0]} : pa_q;
+  // The second part of a crossing access is the next doubleword, translated by its own pass,
+  // with the same byte offset (the shift of the merge and of the store data).
+  assign pass_pa_o = (step_q && crossing) ? {pa2_q[PAddrWidth-1:BankLsb], pa_q[BankLsb-1:0]} : pa_q;
   assign pass_be_o = (step_q && (kind_q == HkStSplit)) ? be_hi_q : be_q;
   assign pass_has_rd_o = has_rd_q && (state_q != HuCpl) &&
                          ((kind_q == HkLr) || (kind_q == HkSc) || ((kind_q == HkAmo) && !step_q) ||
-                          ((kind_q == HkLdSplit) && step_q));
+                          ((kind_q == HkLdSplit) && step_q && xl_q));
   assign kind_o = kind_q;
   assign step_o = step_q;
   assign va_o = va_q;
@@ -442,6 +461,10 @@ module elm_lsu_hu
   assign lo_o = lo_q;
   assign exc_o = exc_q;
   assign dev_pa_o = pa_q;
+
+  // The translated second part keeps the byte offset of the first.
+  logic unused_pa2_off;
+  assign unused_pa2_off = ^pa2_q[BankLsb-1:0];
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

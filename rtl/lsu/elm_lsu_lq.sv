@@ -6,7 +6,9 @@
 //   Cfg.num_agus oldest loads ready to replay, offers the LQ head when it is a device load or a
 //   load crossing a doubleword at the ROB head (device port or head sequencer), and searches
 //   the loads younger than a resolving store for ordering violations (oldest overlapping load
-//   that has produced data).
+//   that has produced data). On a line invalidation by another agent (snoop_*) every load that
+//   has not produced data and is older than a load that read the line is marked for refetch
+//   (load-load ordering). Reports the oldest load that has not produced data (FENCE).
 // Latency: writes visible the next cycle; selections and searches combinational.
 // Handshakes: repl_valid_o/repl_take_i and dev_ld_valid_o/dev_ld_take_i (take in the same
 //   cycle); dev_ld_rsp_i ends the device wait.
@@ -17,75 +19,92 @@ module elm_lsu_lq
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
     localparam int unsigned NumAgus = Cfg.num_agus,
     localparam int unsigned NumLq = Cfg.lq_entries,
-    localparam int unsigned DecodeWidth = Cfg.decode_width
+    parameter int unsigned SsitW = 8,  // SSIT index width of the store-set predictor
+    localparam int unsigned DecodeWidth = Cfg.decode_width,
+    localparam int unsigned NumSq = Cfg.sq_entries
 ) (
     // ---- Clock and reset ------------------------------------------------------------------------
-    input  logic                         clk_i,           // clock
-    input  logic                         rst_ni,          // asynchronous reset, active low
+    input logic clk_i,  // clock
+    input logic rst_ni,  // asynchronous reset, active low
     // ---- Dispatch -------------------------------------------------------------------------------
-    input  logic       [DecodeWidth-1:0] dis_valid_i,     // dispatch slot valid
-    input  uop_t       [DecodeWidth-1:0] dis_uops_i,      // dispatched micro-ops
-    input  qpos_t                        sq_tail_pos_i,   // SQ tail (store positions)
-    output qpos_t                        tail_pos_o,      // LQ tail position
-    output logic       [   LqIdxWidth:0] free_o,          // free entries (registered)
+    input logic [DecodeWidth-1:0] dis_valid_i,  // dispatch slot valid
+    input uop_t [DecodeWidth-1:0] dis_uops_i,  // dispatched micro-ops
+    input qpos_t sq_tail_pos_i,  // SQ tail (store positions)
+    input logic [DecodeWidth-1:0] dis_pred_valid_i,  // load predicted to depend
+    input qpos_t [DecodeWidth-1:0] dis_pred_pos_i,  // on the store at this position
+    input logic [DecodeWidth-1:0][SsitW-1:0] dis_pc_idx_i,  // SSIT index of the PC
+    input logic [NumSq-1:0] sq_unres_i,  // SQ entry without its address
+    input logic [NumSq-1:0] sq_phase_i,  // SQ entry phase
+    output logic [NumLq-1:0] ent_pred_wait_o,  // predicted store unresolved
+    output logic [NumLq-1:0][SsitW-1:0] ent_pc_idx_o,  // SSIT index per entry
+    output qpos_t tail_pos_o,  // LQ tail position
+    output logic [LqIdxWidth:0] free_o,  // free entries (registered)
     // ---- Recovery and retirement ----------------------------------------------------------------
-    input  br_update_t                   br_update_i,     // branch resolution
-    input  logic                         flush_i,         // drop every load
-    input  logic       [            2:0] retire_i,        // loads retiring from the head
+    input br_update_t br_update_i,  // branch resolution
+    input logic flush_i,  // drop every load
+    input logic [2:0] retire_i,  // loads retiring from the head
     // ---- First pass (AG) ------------------------------------------------------------------------
-    input  logic       [    NumAgus-1:0] ag_valid_i,      // a load from the issue unit
-    input  lq_idx_t    [    NumAgus-1:0] ag_idx_i,        // its entry
-    input  paddr_t     [    NumAgus-1:0] ag_pa_i,         // physical address
-    input  logic       [    NumAgus-1:0] ag_addr_ok_i,    // no exception: address is usable
-    input  logic       [    NumAgus-1:0] ag_dev_i,        // device load
-    input  logic       [    NumAgus-1:0] ag_split_i,      // crossing a doubleword: at the head
-    output qpos_t      [      NumLq-1:0] ent_sq_pos_o,    // first younger store per entry
-    output logic       [      NumLq-1:0] ent_viol_o,      // entry is marked for refetch
+    input logic [NumAgus-1:0] ag_valid_i,  // a load from the issue unit
+    input lq_idx_t [NumAgus-1:0] ag_idx_i,  // its entry
+    input paddr_t [NumAgus-1:0] ag_pa_i,  // physical address
+    input logic [NumAgus-1:0] ag_addr_ok_i,  // no exception: address is usable
+    input logic [NumAgus-1:0] ag_dev_i,  // device load
+    input logic [NumAgus-1:0] ag_split_i,  // crossing a doubleword: at the head
+    output qpos_t [NumLq-1:0] ent_sq_pos_o,  // first younger store per entry
+    output logic [NumLq-1:0] ent_viol_o,  // entry is marked for refetch
+    output logic [NumLq-1:0] ent_live_o,  // entry valid and not killed now
     // ---- Replay selection (AG) ------------------------------------------------------------------
-    output logic       [    NumAgus-1:0] repl_valid_o,    // candidate k is ready to replay
-    output lq_idx_t    [    NumAgus-1:0] repl_idx_o,      // the k-th oldest ready load
-    output paddr_t     [    NumAgus-1:0] repl_pa_o,       // its fields
-    output mem_size_e  [    NumAgus-1:0] repl_size_o,
-    output logic       [    NumAgus-1:0] repl_signed_o,
-    output logic       [    NumAgus-1:0] repl_fp_o,
-    output logic       [    NumAgus-1:0] repl_has_rd_o,
-    output preg_t      [    NumAgus-1:0] repl_pdst_o,
-    output rob_idx_t   [    NumAgus-1:0] repl_rob_o,
-    output qpos_t      [    NumAgus-1:0] repl_sq_pos_o,
-    output br_mask_t   [    NumAgus-1:0] repl_mask_o,
-    output logic       [    NumAgus-1:0] repl_dev_o,      // device load with its data ready
-    input  logic       [    NumAgus-1:0] repl_take_i,     // candidate k sent down a pipe
+    output logic [NumAgus-1:0] repl_valid_o,  // candidate k is ready to replay
+    output lq_idx_t [NumAgus-1:0] repl_idx_o,  // the k-th oldest ready load
+    output paddr_t [NumAgus-1:0] repl_pa_o,  // its fields
+    output mem_size_e [NumAgus-1:0] repl_size_o,
+    output logic [NumAgus-1:0] repl_signed_o,
+    output logic [NumAgus-1:0] repl_fp_o,
+    output logic [NumAgus-1:0] repl_has_rd_o,
+    output preg_t [NumAgus-1:0] repl_pdst_o,
+    output rob_idx_t [NumAgus-1:0] repl_rob_o,
+    output qpos_t [NumAgus-1:0] repl_sq_pos_o,
+    output br_mask_t [NumAgus-1:0] repl_mask_o,
+    output logic [NumAgus-1:0] repl_dev_o,  // device load with its data ready
+    input logic [NumAgus-1:0] repl_take_i,  // candidate k sent down a pipe
     // ---- Outcome of a pass (DC2) ----------------------------------------------------------------
-    input  logic       [    NumAgus-1:0] res_valid_i,     // a load pass ended
-    input  lq_idx_t    [    NumAgus-1:0] res_idx_i,       // its entry
-    input  lq_state_e  [    NumAgus-1:0] res_state_i,     // next state
-    input  mshr_idx_t  [    NumAgus-1:0] res_mshr_i,      // MSHR to wait for
-    input  logic       [    NumAgus-1:0] viol_set_i,      // mark an entry for refetch
-    input  lq_idx_t    [    NumAgus-1:0] viol_set_idx_i,  // the entry
-    input  dc_status_t                   dc_status_i,     // MSHR state
+    input logic [NumAgus-1:0] res_valid_i,  // a load pass ended
+    input lq_idx_t [NumAgus-1:0] res_idx_i,  // its entry
+    input lq_state_e [NumAgus-1:0] res_state_i,  // next state
+    input mshr_idx_t [NumAgus-1:0] res_mshr_i,  // MSHR to wait for
+    input logic [NumAgus-1:0] viol_set_i,  // mark an entry for refetch
+    input lq_idx_t [NumAgus-1:0] viol_set_idx_i,  // the entry
+    input dc_status_t dc_status_i,  // MSHR state
     // ---- Ordering-violation search (DC1 of a store) ---------------------------------------------
-    input  logic       [    NumAgus-1:0] st_valid_i,      // a store searches
-    input  paddr_t     [    NumAgus-1:0] st_pa_i,         // its address
-    input  be_t        [    NumAgus-1:0] st_be_i,         // its bytes
-    input  qpos_t      [    NumAgus-1:0] st_lq_pos_i,     // its first younger load
-    input  logic       [      NumLq-1:0] in_dc2_i,        // loads in DC2 this cycle
-    output logic       [    NumAgus-1:0] viol_valid_o,    // an overlapping younger load exists
-    output lq_idx_t    [    NumAgus-1:0] viol_idx_o,      // the oldest one
-    output rob_idx_t   [    NumAgus-1:0] viol_rob_o,      // its ROB entry
+    input logic [NumAgus-1:0] st_valid_i,  // a store searches
+    input paddr_t [NumAgus-1:0] st_pa_i,  // its address
+    input be_t [NumAgus-1:0] st_be_i,  // its bytes
+    input qpos_t [NumAgus-1:0] st_lq_pos_i,  // its first younger load
+    input logic [NumLq-1:0] in_dc2_i,  // loads in DC2 this cycle
+    output logic [NumAgus-1:0] viol_valid_o,  // an overlapping younger load exists
+    output lq_idx_t [NumAgus-1:0] viol_idx_o,  // the oldest one
+    output rob_idx_t [NumAgus-1:0] viol_rob_o,  // its ROB entry
     // ---- Device loads ---------------------------------------------------------------------------
-    input  logic                         head_valid_i,    // the ROB is not empty
-    input  rob_idx_t                     head_idx_i,      // ROB head
-    output logic                         dev_ld_valid_o,  // LQ head waits at the ROB head
-    output logic                         dev_ld_split_o,  // ... a crossing load (else device)
-    output paddr_t                       dev_ld_pa_o,     // its address
-    output mem_size_e                    dev_ld_size_o,   // its size
-    output logic                         head_signed_o,   // its sign extension
-    output logic                         head_fp_o,       // FP destination
-    output logic                         head_has_rd_o,   // writes a register
-    output preg_t                        head_pdst_o,     // destination
-    output lq_idx_t                      head_idx_o,      // its entry
-    input  logic                         dev_ld_take_i,   // request sent
-    input  logic                         dev_ld_rsp_i     // response arrived (not flushed)
+    input logic head_valid_i,  // the ROB is not empty
+    input rob_idx_t head_idx_i,  // ROB head
+    output logic dev_ld_valid_o,  // LQ head waits at the ROB head
+    output logic dev_ld_split_o,  // ... a crossing load (else device)
+    output paddr_t dev_ld_pa_o,  // its address
+    output mem_size_e dev_ld_size_o,  // its size
+    output logic head_signed_o,  // its sign extension
+    output logic head_fp_o,  // FP destination
+    output logic head_has_rd_o,  // writes a register
+    output preg_t head_pdst_o,  // destination
+    output lq_idx_t head_idx_o,  // its entry
+    input logic dev_ld_take_i,  // request sent
+    input logic dev_ld_rsp_i,  // response arrived (not flushed)
+    // ---- Line invalidations by another agent ----------------------------------------------------
+    input logic snoop_valid_i,  // a line was invalidated this cycle
+    input paddr_t snoop_line_i,  // its address
+    output logic snoop_mark_o,  // loads were marked for refetch
+    // ---- Oldest load without data (FENCE) -------------------------------------------------------
+    output logic pend_valid_o,  // some load has not produced data
+    output rob_idx_t pend_rob_o  // ROB entry of the oldest one
 );
 
   localparam int unsigned IdxW = elm_cfg_pkg::idx_width(NumLq);
@@ -96,26 +115,34 @@ module elm_lsu_lq
   logic [NumLq-1:0] viol_q, viol_d;
   logic [NumLq-1:0] dev_q, dev_d;
   logic [NumLq-1:0] split_q, split_d;
+  logic [NumLq-1:0] pred_q, pred_d;  // predicted to depend on the store at pred_pos_q
   br_mask_t [NumLq-1:0] mask_q, mask_d;
   qpos_t head_q, head_d;
   qpos_t tail_q, tail_d;
   logic [LqIdxWidth:0] free_q, free_d;
   // Payload (flops, no reset)
-  logic      [      NumLq-1:0]           phase_q;
-  qpos_t     [      NumLq-1:0]           sq_pos_q;
-  rob_idx_t  [      NumLq-1:0]           rob_q;
-  preg_t     [      NumLq-1:0]           pdst_q;
-  logic      [      NumLq-1:0]           fp_q;
-  logic      [      NumLq-1:0]           has_rd_q;
-  mem_size_e [      NumLq-1:0]           size_q;
-  logic      [      NumLq-1:0]           signed_q;
-  paddr_t    [      NumLq-1:0]           pa_q;
-  mshr_idx_t [      NumLq-1:0]           mshr_q;
+  logic [NumLq-1:0] phase_q;
+  qpos_t [NumLq-1:0] sq_pos_q;
+  rob_idx_t [NumLq-1:0] rob_q;
+  preg_t [NumLq-1:0] pdst_q;
+  logic [NumLq-1:0] fp_q;
+  logic [NumLq-1:0] has_rd_q;
+  mem_size_e [NumLq-1:0] size_q;
+  logic [NumLq-1:0] signed_q;
+  paddr_t [NumLq-1:0] pa_q;
+  mshr_idx_t [NumLq-1:0] mshr_q;
+  qpos_t [NumLq-1:0] pred_pos_q;
+  logic [NumLq-1:0][SsitW-1:0] pc_idx_q;
+  logic [NumLq-1:0] pred_wait;
 
-  logic      [DecodeWidth-1:0]           alloc;
-  logic      [      NumLq-1:0]           killed;
-  logic      [    NumAgus-1:0][IdxW-1:0] repl_idx;
-  logic                                  mispredict;
+  logic [DecodeWidth-1:0] alloc;
+  logic [NumLq-1:0] killed;
+  logic [NumAgus-1:0][IdxW-1:0] repl_idx;
+  logic mispredict;
+  logic [NumLq-1:0] ent_done;  // produced data (LqDone, or data read in DC2 this cycle)
+  logic [NumLq-1:0] snoop_read;  // read the invalidated line
+  logic [NumLq-1:0] snoop_wait;  // may read the line later
+  logic [NumLq-1:0] snoop_mark;  // marked for refetch
 
   assign mispredict = br_update_i.valid && br_update_i.mispredict;
 
@@ -137,6 +164,36 @@ module elm_lsu_lq
       default:  m = 8'hff;
     endcase
     return m << off;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Age masks: positions in circular order from a start index, selected by priority encoders
+  // ---------------------------------------------------------------------------------------------
+  typedef logic [NumLq-1:0] lq_vec_t;
+
+  // Entries with an index at or above start (a thermometer mask).
+  function automatic lq_vec_t from_mask(logic [IdxW-1:0] start);
+    lq_vec_t m;
+    for (int unsigned e = 0; e < NumLq; e++) m[e] = (IdxW'(e) >= start);
+    return m;
+  endfunction
+
+  function automatic lq_vec_t lowest_one(lq_vec_t v);
+    return v & (~v + 1'b1);
+  endfunction
+
+  // The first set entry in circular order from start (the oldest from a position).
+  function automatic lq_vec_t first_from(lq_vec_t v, logic [IdxW-1:0] start);
+    lq_vec_t up;
+    up = v & from_mask(start);
+    return (up != '0) ? lowest_one(up) : lowest_one(v);
+  endfunction
+
+  function automatic logic [IdxW-1:0] onehot_idx(lq_vec_t v);
+    logic [IdxW-1:0] i;
+    i = '0;
+    for (int unsigned e = 0; e < NumLq; e++) i |= {IdxW{v[e]}} & IdxW'(e);
+    return i;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -178,6 +235,7 @@ module elm_lsu_lq
     viol_d  = viol_q;
     dev_d   = dev_q;
     split_d = split_q;
+    pred_d  = pred_q;
     for (int unsigned e = 0; e < NumLq; e++) begin
       mask_d[e] = br_mask_update(mask_q[e], br_update_i);
       // Wait states end on levels of the miss handling, so no event is lost.
@@ -199,6 +257,7 @@ module elm_lsu_lq
         viol_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         dev_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         split_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
+        pred_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = dis_pred_valid_i[s];
         mask_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = br_mask_update(dis_uops_i[s].br_mask, br_update_i);
       end
     end
@@ -216,6 +275,7 @@ module elm_lsu_lq
       if (res_valid_i[p]) state_d[res_idx_i[p][IdxW-1:0]] = res_state_i[p];
       if (viol_set_i[p]) viol_d[viol_set_idx_i[p][IdxW-1:0]] = 1'b1;
     end
+    viol_d = viol_d | snoop_mark;
     if (dev_ld_take_i) state_d[ix(head_q)] = LqDevWait;
     if (dev_ld_rsp_i && !split_q[ix(head_q)]) state_d[ix(head_q)] = LqReady;
     for (int unsigned k = 0; k < 4; k++) begin
@@ -229,25 +289,18 @@ module elm_lsu_lq
   // ---------------------------------------------------------------------------------------------
   // Replay selection: the oldest ready entry from the head
   // ---------------------------------------------------------------------------------------------
+  // Candidate k is the first ready entry from the head after candidates 0..k-1.
   always_comb begin : repl_select
-    logic [NumLq-1:0] taken;
-    taken = '0;
+    lq_vec_t ready;
+    for (int unsigned e = 0; e < NumLq; e++) begin
+      ready[e] = valid_q[e] && (state_q[e] == LqReady) && !pred_wait[e];
+    end
     for (int unsigned k = 0; k < NumAgus; k++) begin
-      repl_valid_o[k] = 1'b0;
-      repl_idx[k]     = '0;
-      for (int i = 2 * NumLq - 1; i >= 0; i--) begin
-        logic [IdxW-1:0] e;
-        e = IdxW'((i >= NumLq) ? i - NumLq : i);
-        if (valid_q[e] && (state_q[e] == LqReady) && !taken[e] && (i >= int'(ix(
-                head_q
-            ))) && (i < int'(ix(
-                head_q
-            )) + NumLq)) begin
-          repl_valid_o[k] = 1'b1;
-          repl_idx[k]     = e;
-        end
-      end
-      if (repl_valid_o[k]) taken[repl_idx[k]] = 1'b1;
+      lq_vec_t first;
+      first           = first_from(ready, ix(head_q));
+      repl_valid_o[k] = |ready;
+      repl_idx[k]     = onehot_idx(first);
+      ready           = ready & ~first;
     end
   end
 
@@ -292,9 +345,9 @@ module elm_lsu_lq
   // ---------------------------------------------------------------------------------------------
   always_comb begin : viol_search
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      logic        [NumLq-1:0] match;
-      int unsigned             lo;
-      lo = int'(ix(st_lq_pos_i[p]));
+      logic [NumLq-1:0] match;
+      logic [ IdxW-1:0] lo;
+      lo = ix(st_lq_pos_i[p]);
       for (int unsigned e = 0; e < NumLq; e++) begin
         qpos_t pos;
         pos = {phase_q[e], QIdxWidth'(e)};
@@ -304,17 +357,77 @@ module elm_lsu_lq
             (pa_q[e][PAddrWidth-1:BankLsb] == st_pa_i[p][PAddrWidth-1:BankLsb]) &&
             |(size_be(pa_q[e][2:0], size_q[e]) & st_be_i[p]);
       end
-      viol_valid_o[p] = 1'b0;
-      viol_idx_o[p]   = '0;
-      for (int i = 2 * NumLq - 1; i >= 0; i--) begin
-        logic [IdxW-1:0] e;
-        e = IdxW'((i >= NumLq) ? i - NumLq : i);
-        if ((i >= int'(lo)) && (i < int'(lo) + NumLq) && match[e]) begin
-          viol_valid_o[p] = 1'b1;
-          viol_idx_o[p]   = lq_idx_t'(e);
-        end
-      end
-      viol_rob_o[p] = rob_q[viol_idx_o[p][IdxW-1:0]];
+      // The oldest match: the first in circular order from the store's LQ position.
+      viol_valid_o[p] = |match;
+      viol_idx_o[p]   = lq_idx_t'(onehot_idx(first_from(match, lo)));
+      viol_rob_o[p]   = rob_q[viol_idx_o[p][IdxW-1:0]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Load-load ordering on a line invalidation. A load that read the line (done, or in DC2) while
+  // an older load has not read yet (its address unknown, or the same line) would return older
+  // data than that older load will see: every such older load is marked, so its completion
+  // refetches and the younger load executes again. Marking the older load, not the completed
+  // younger one, needs no completion slot and cannot race the younger load's retirement (it
+  // cannot retire before the older one). Loads crossing a doubleword count as reading any line.
+  // The search runs in age order from the head (rotated vectors, one suffix OR).
+  // ---------------------------------------------------------------------------------------------
+  // Entry at age rank r (0: the head).
+  function automatic logic [IdxW-1:0] at_rank(logic [IdxW:0] r);
+    logic [IdxW:0] sum;
+    sum = {1'b0, ix(head_q)} + r;
+    if (sum >= (IdxW + 1)'(NumLq)) sum = sum - (IdxW + 1)'(NumLq);
+    return sum[IdxW-1:0];
+  endfunction
+
+  always_comb begin : snoop_classify
+    for (int unsigned e = 0; e < NumLq; e++) begin
+      logic line_eq;
+      line_eq = (pa_q[e][PAddrWidth-1:SetIdxLsb] == snoop_line_i[PAddrWidth-1:SetIdxLsb]);
+      ent_done[e] = valid_q[e] && ((state_q[e] == LqDone) || in_dc2_i[e]);
+      snoop_read[e] = snoop_valid_i && ent_done[e] && !dev_q[e] && (line_eq || split_q[e]);
+      snoop_wait[e] = snoop_valid_i && valid_q[e] && !ent_done[e] && !dev_q[e] &&
+          ((state_q[e] == LqIssue) || line_eq || split_q[e]);
+    end
+  end
+
+  always_comb begin : snoop_search
+    logic [NumLq-1:0] rank_read;
+    logic [NumLq-1:0] rank_mark;
+    logic             younger_read;
+    for (int unsigned r = 0; r < NumLq; r++) begin
+      rank_read[r] = snoop_read[at_rank((IdxW+1)'(r))];
+    end
+    younger_read = 1'b0;
+    for (int r = int'(NumLq) - 1; r >= 0; r--) begin
+      rank_mark[r] = snoop_wait[at_rank((IdxW+1)'(r))] && younger_read;
+      younger_read |= rank_read[r];
+    end
+    snoop_mark = '0;
+    for (int unsigned r = 0; r < NumLq; r++) begin
+      if (rank_mark[r]) snoop_mark[at_rank((IdxW+1)'(r))] = 1'b1;
+    end
+  end
+
+  assign snoop_mark_o = |snoop_mark;
+
+  // The invalidation names a line: its offset bits are zero.
+  logic unused_line_off;
+  assign unused_line_off = ^snoop_line_i[SetIdxLsb-1:0];
+
+  // Oldest load without data: the lowest set bit of the age-ranked vector, AND-OR select.
+  always_comb begin : pend_oldest
+    logic [NumLq-1:0] rank_pend;
+    logic [NumLq-1:0] first;
+    for (int unsigned r = 0; r < NumLq; r++) begin
+      rank_pend[r] = valid_q[at_rank((IdxW+1)'(r))] && !ent_done[at_rank((IdxW+1)'(r))];
+    end
+    first        = rank_pend & (~rank_pend + 1'b1);
+    pend_valid_o = |rank_pend;
+    pend_rob_o   = '0;
+    for (int unsigned r = 0; r < NumLq; r++) begin
+      pend_rob_o |= {RobIdxWidth{first[r]}} & rob_q[at_rank((IdxW+1)'(r))];
     end
   end
 
@@ -328,6 +441,7 @@ module elm_lsu_lq
       viol_q  <= '0;
       dev_q   <= '0;
       split_q <= '0;
+      pred_q  <= '0;
       mask_q  <= '0;
       head_q  <= '0;
       tail_q  <= '0;
@@ -338,6 +452,7 @@ module elm_lsu_lq
       viol_q  <= viol_d;
       dev_q   <= dev_d;
       split_q <= split_d;
+      pred_q  <= pred_d;
       mask_q  <= mask_d;
       head_q  <= head_d;
       tail_q  <= tail_d;
@@ -360,6 +475,8 @@ module elm_lsu_lq
         has_rd_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= (dis_uops_i[s].rd_type != RegNone);
         size_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= dis_uops_i[s].mem_size;
         signed_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= dis_uops_i[s].mem_signed;
+        pred_pos_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= dis_pred_pos_i[s];
+        pc_idx_q[dis_uops_i[s].lq_idx[IdxW-1:0]] <= dis_pc_idx_i[s];
       end
     end
     for (int unsigned p = 0; p < NumAgus; p++) begin
@@ -377,6 +494,20 @@ module elm_lsu_lq
   assign free_o       = free_q;
   assign ent_sq_pos_o = sq_pos_q;
   assign ent_viol_o   = viol_q;
+  assign ent_live_o   = valid_q & ~killed & ~{NumLq{flush_i}};
+  assign ent_pc_idx_o = pc_idx_q;
+
+  // A load predicted to depend on a store waits while that store (same index and phase: the
+  // entry cannot have wrapped twice while the load is in the queue) has no address.
+  always_comb begin : pred_check
+    for (int unsigned e = 0; e < NumLq; e++) begin
+      logic [elm_cfg_pkg::idx_width(NumSq)-1:0] si;
+      si = pred_pos_q[e][elm_cfg_pkg::idx_width(NumSq)-1:0];
+      pred_wait[e] = pred_q[e] && sq_unres_i[si] && (sq_phase_i[si] == pred_pos_q[e][QIdxWidth]);
+    end
+  end
+
+  assign ent_pred_wait_o = pred_wait;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -46,7 +46,10 @@ module elm_lsu_sq
     input logic [NumAgus-1:0] ex_hd_i,  // performed at the ROB head (device, line-crossing)
     input be_t [NumAgus-1:0] ex_be_hi_i,  // line-crossing: bytes of the next doubleword
     input logic [NumAgus-1:0] ex_nop_i,  // SC or AMO: no data, released at commit
+    input xlen_t [NumAgus-1:0] ex_va_i,  // virtual address (its page number is kept)
     output qpos_t [NumSq-1:0] ent_lq_pos_o,  // first younger load
+    output logic [NumSq-1:0] ent_unres_o,  // allocated, address not yet known
+    output logic [NumSq-1:0] ent_phase_o,  // phase of the entry's position
     // ---- Forwarding -----------------------------------------------------------------------------
     input logic [NumAgus-1:0] fwd_valid_i,  // DC1: load searches
     input paddr_t [NumAgus-1:0] fwd_pa_i,  // DC1: load address
@@ -74,6 +77,7 @@ module elm_lsu_sq
     output logic hd_dev_o,  // device store (else line-crossing)
     output rob_idx_t hd_rob_o,  // its ROB entry
     output paddr_t hd_pa_o,  // address
+    output xlen_t hd_va_o,  // virtual address
     output be_t hd_be_o,  // byte enables (first doubleword)
     output be_t hd_be_hi_o,  // byte enables of the next doubleword (line-crossing)
     output word_t hd_data_o,  // data rotated to the byte offset
@@ -85,7 +89,7 @@ module elm_lsu_sq
     input sq_idx_t [NumAgus-1:0] cpl_defer_idx_i,  // its entry
     output logic cpl_valid_o,  // a deferred completion waits
     output rob_idx_t cpl_rob_o,  // its ROB entry
-    output paddr_t cpl_pa_o,  // address (trace)
+    output xlen_t cpl_va_o,  // virtual address (trace)
     output xlen_t cpl_wdata_o,  // store data (trace)
     input logic cpl_take_i,  // sent this cycle
     // ---- State for FENCE and commit -------------------------------------------------------------
@@ -97,6 +101,9 @@ module elm_lsu_sq
 );
 
   localparam int unsigned IdxW = elm_cfg_pkg::idx_width(NumSq);
+  localparam int unsigned VPageW = XLen - PageOffsetWidth;
+
+  typedef logic [VPageW-1:0] vpage_t;
 
   typedef enum logic [1:0] {
     BlkNone  = 2'd0,  // the drain may go
@@ -122,6 +129,7 @@ module elm_lsu_sq
   word_t [NumSq-1:0] data_q;
   be_t [NumSq-1:0] be_hi_q;
   mem_size_e [NumSq-1:0] size_q;
+  vpage_t [NumSq-1:0] vpage_q;  // VA[63:12]; the page offset is the PA's
   // Pointers
   qpos_t head_q, head_d;
   qpos_t cmt_q, cmt_d;
@@ -148,6 +156,40 @@ module elm_lsu_sq
     return p[IdxW-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------------------------
+  // Age masks: positions in circular order from a start index, selected by priority encoders
+  // ---------------------------------------------------------------------------------------------
+  typedef logic [NumSq-1:0] sq_vec_t;
+
+  // Entries with an index at or above start (a thermometer mask).
+  function automatic sq_vec_t from_mask(logic [IdxW-1:0] start);
+    sq_vec_t m;
+    for (int unsigned e = 0; e < NumSq; e++) m[e] = (IdxW'(e) >= start);
+    return m;
+  endfunction
+
+  function automatic sq_vec_t lowest_one(sq_vec_t v);
+    return v & (~v + 1'b1);
+  endfunction
+
+  function automatic sq_vec_t highest_one(sq_vec_t v);
+    return {<<{lowest_one({<<{v}})}};
+  endfunction
+
+  // The first set entry in circular order from start (the oldest from a head position).
+  function automatic sq_vec_t first_from(sq_vec_t v, logic [IdxW-1:0] start);
+    sq_vec_t up;
+    up = v & from_mask(start);
+    return (up != '0) ? lowest_one(up) : lowest_one(v);
+  endfunction
+
+  // The last set entry in circular order before start (the youngest below a position).
+  function automatic sq_vec_t last_before(sq_vec_t v, logic [IdxW-1:0] start);
+    sq_vec_t down;
+    down = v & ~from_mask(start);
+    return (down != '0) ? highest_one(down) : highest_one(v);
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Dispatch and kill
@@ -313,6 +355,7 @@ module elm_lsu_sq
   assign hd_dev_o = dev_q[ix(cmt_q)];
   assign hd_rob_o = rob_q[ix(cmt_q)];
   assign hd_pa_o = pa_q[ix(cmt_q)];
+  assign hd_va_o = {vpage_q[ix(cmt_q)], pa_q[ix(cmt_q)][PageOffsetWidth-1:0]};
   assign hd_be_o = be_q[ix(cmt_q)];
   assign hd_be_hi_o = be_hi_q[ix(cmt_q)];
   assign hd_data_o = data_q[ix(cmt_q)];
@@ -323,20 +366,15 @@ module elm_lsu_sq
   // Deferred completions: the oldest pending entry from the head
   // ---------------------------------------------------------------------------------------------
   always_comb begin : cpl_select
-    cpl_valid_o = 1'b0;
+    sq_vec_t first;
+    first       = first_from(cpl_pend_q, ix(head_q));
+    cpl_valid_o = |cpl_pend_q;
     cpl_idx     = '0;
-    for (int i = 2 * NumSq - 1; i >= 0; i--) begin
-      logic [IdxW-1:0] e;
-      e = IdxW'((i >= NumSq) ? i - NumSq : i);
-      if (cpl_pend_q[e] && (i >= int'(ix(head_q))) && (i < int'(ix(head_q)) + NumSq)) begin
-        cpl_valid_o = 1'b1;
-        cpl_idx     = IdxW'(e);
-      end
-    end
+    for (int unsigned e = 0; e < NumSq; e++) cpl_idx |= {IdxW{first[e]}} & IdxW'(e);
   end
 
   assign cpl_rob_o   = rob_q[cpl_idx];
-  assign cpl_pa_o    = pa_q[cpl_idx];
+  assign cpl_va_o    = {vpage_q[cpl_idx], pa_q[cpl_idx][PageOffsetWidth-1:0]};
   assign cpl_wdata_o = store_value(data_q[cpl_idx], pa_q[cpl_idx][2:0], size_q[cpl_idx]);
 
   // Store value as the program wrote it (trace): shifted down and cut to the size.
@@ -353,15 +391,15 @@ module elm_lsu_sq
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Forwarding search: per byte the youngest store older than the load that writes it. The
-  // window of 2 * NumSq positions ending just below the load's position orders candidates
-  // from oldest to youngest; the last one found wins.
+  // Forwarding search: per byte the youngest store older than the load that writes it: the
+  // last candidate in circular order before the load's position (an age mask from that index
+  // and a leading-one priority encoder).
   // ---------------------------------------------------------------------------------------------
   always_comb begin : fwd_search
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      logic        [NumSq-1:0] match;
-      int unsigned             lo;
-      lo = int'(ix(fwd_pos_i[p]));
+      logic [NumSq-1:0] match;
+      logic [ IdxW-1:0] lo;
+      lo = ix(fwd_pos_i[p]);
       for (int unsigned e = 0; e < NumSq; e++) begin
         qpos_t pos;
         pos = {phase_q[e], QIdxWidth'(e)};
@@ -372,15 +410,9 @@ module elm_lsu_sq
             (pa_q[e][PAddrWidth-1:BankLsb] == fwd_pa_i[p][PAddrWidth-1:BankLsb]);
       end
       for (int unsigned b = 0; b < WordBytes; b++) begin
-        fwd_sel_o[p][b] = '0;
-        for (int unsigned i = 0; i < 2 * NumSq; i++) begin
-          logic [IdxW-1:0] e;
-          e = IdxW'((i >= NumSq) ? i - NumSq : i);
-          if ((i >= lo) && (i < lo + NumSq) && match[e] && be_q[e][b]) begin
-            fwd_sel_o[p][b]    = '0;
-            fwd_sel_o[p][b][e] = 1'b1;
-          end
-        end
+        sq_vec_t cand;
+        for (int unsigned e = 0; e < NumSq; e++) cand[e] = match[e] && be_q[e][b];
+        fwd_sel_o[p][b] = last_before(cand, lo);
       end
     end
   end
@@ -455,7 +487,17 @@ module elm_lsu_sq
         data_q[ex_idx_i[p][IdxW-1:0]] <= ex_data_i[p];
         be_hi_q[ex_idx_i[p][IdxW-1:0]] <= ex_be_hi_i[p];
         size_q[ex_idx_i[p][IdxW-1:0]] <= ex_size_i[p];
+        vpage_q[ex_idx_i[p][IdxW-1:0]] <= ex_va_i[p][XLen-1:PageOffsetWidth];
       end
+    end
+  end
+
+  // The page offset of a virtual address equals the physical address's.
+  logic unused_va_off;
+  always_comb begin : unused_fold
+    unused_va_off = 1'b0;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      unused_va_off ^= ^ex_va_i[p][PageOffsetWidth-1:0];
     end
   end
 
@@ -465,6 +507,8 @@ module elm_lsu_sq
   assign tail_pos_o = tail_q;
   assign free_o = free_q;
   assign ent_lq_pos_o = lq_pos_q;
+  assign ent_unres_o = valid_q & ~addr_valid_q & ~perf_q;
+  assign ent_phase_o = phase_q;
   assign head_idx_o = head_q[QIdxWidth-1:0];
   assign empty_o = (head_q == tail_q);
   assign full_o       = (head_q[QIdxWidth] != tail_q[QIdxWidth]) &&

@@ -1,6 +1,9 @@
 // Load-store unit, in dependency order. Needs rtl/pkg/elm_cfg_pkg.sv, elm_pkg.sv, elm_bus_pkg.sv,
 // elm_mem_pkg.sv and the common cells (rtl/common/common.f) first.
+rtl/lsu/elm_lsu_pkg.sv
+rtl/lsu/elm_lsu_ssp.sv
 rtl/lsu/elm_lsu_lq.sv
 rtl/lsu/elm_lsu_sq.sv
 rtl/lsu/elm_lsu_hu.sv
+rtl/lsu/elm_lsu_dc2.sv
 rtl/lsu/elm_lsu.sv

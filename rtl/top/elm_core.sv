@@ -394,6 +394,10 @@ module elm_core
   // ---------------------------------------------------------------------------------------------
   // Load-store unit and L1 data cache
   // ---------------------------------------------------------------------------------------------
+  elm_mem_pkg::dc_snoop_inv_t dc_snoop_inv;  // line invalidated by a snoop (to the LSU)
+  logic lsu_ev_viol;  // LSU: ordering violation mark sent
+  logic lsu_ev_snoop;  // LSU: loads marked for refetch by a line invalidation
+
   elm_lsu #(
       .Cfg(Cfg)
   ) u_lsu (
@@ -426,8 +430,17 @@ module elm_core
       .dc_clean_done_i(dc_clean_done),
       .dev_req_o      (dev_req),
       .dev_ready_i    (dev_ready),
-      .dev_rsp_i      (dev_rsp)
+      .dev_rsp_i      (dev_rsp),
+      .snoop_inv_i    (dc_snoop_inv),
+      .ev_viol_o      (lsu_ev_viol),
+      .ev_snoop_o     (lsu_ev_snoop)
   );
+
+  // Line invalidations by snoops: driven by the D-cache once its snoop port is built.
+  assign dc_snoop_inv = '0;
+  // LSU event pulses for the test report (ordering violations, load-load refetches on snoops).
+  logic unused_lsu_ev;
+  assign unused_lsu_ev = ^{lsu_ev_viol, lsu_ev_snoop};
 
   // Walker port: page-table reads in the idle lookup slots of the last address pipe.
   elm_dcache_ptw #(
