@@ -65,7 +65,6 @@ Targets not met or not measured
 
 All figures are measured by ``make test`` in the Application configuration.
 
-- Sort-and-hash kernel: 1.007 IPC (target at least 1.6).
 - DAXPY, double precision, unrolled four times: 3.272 cycles per element (target at most 2.0).
 - Streaming loads against a 30-cycle memory: 6.901 bytes per cycle (target at least 12).
 - Timing at 400 MHz: not measured. ``make synth`` of the Application configuration was run on
@@ -85,7 +84,8 @@ Design choices that depart from a rule
 
 - The issue-queue payloads and the multi-ported physical register files are flop arrays over
   4,096 bits: they need more ports than the one- and two-port RAM macros have.
-- ``rtl/lsu/elm_lsu.sv`` (about 1,380 lines with declarations and instances: AG stage,
-  prefetch, fences, device port, queue instances) is still past 600 lines; its DC2 stage is
-  split out (``elm_lsu_dc2``), the AG stage and the fence and device control are not yet.
+- ``rtl/lsu/elm_lsu.sv`` (about 1,170 lines, most of them declarations, port maps and
+  assertions; its logic is DC1, prefetch, fences, device port and completion ports) is still
+  past 600 lines; the AG and DC2 stages are split out (``elm_lsu_ag``, ``elm_lsu_dc2``), the
+  fence and device control not yet.
   ``rtl/dcache/elm_dcache.sv`` is past 600 lines of logic and not yet split into submodules.

@@ -19,8 +19,10 @@ File                          Content
 ``rtl/pkg/elm_mem_pkg.sv``    structs between elm_lsu and elm_dcache, queue positions
 ``rtl/lsu/elm_lsu_pkg.sv``    pipe-stage operation and payload types, byte-enable, alignment
                               and load-value functions
-``rtl/lsu/elm_lsu.sv``        top: address pipes AG/DC1, internal operations, stream
-                              prefetch, completion ports, fences, device loads, FENCE.I
+``rtl/lsu/elm_lsu_ag.sv``     AG stage: slot source (issue, head-sequencer pass, prefetch,
+                              drain, replay), address, micro-TLB lookups, checks, AG outputs
+``rtl/lsu/elm_lsu.sv``        top: DC1 searches, stage registers, stream prefetch, completion
+                              ports, fences, device loads, FENCE.I, queue instances
 ``rtl/lsu/elm_lsu_dc2.sv``    DC2 stage: load results, cancels, completions, LQ outcomes,
                               ordering marks, drain and head-sequencer pass outcomes
 ``rtl/lsu/elm_lsu_hu.sv``     head sequencer: LR/SC, AMOs (with the AMO ALU), device stores,

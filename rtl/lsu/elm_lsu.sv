@@ -80,7 +80,6 @@ module elm_lsu
   localparam int unsigned FenceDepth = 4 * NumAgus;
   localparam int unsigned FenceW = $clog2(FenceDepth);
   localparam int unsigned LineW = PAddrWidth - SetIdxLsb;
-  localparam int unsigned CandW = elm_cfg_pkg::idx_width(NumAgus);
   // Stream prefetch distance in lines: keeps the MSHRs busy on a sequential load stream
   // (Little's law: 12 bytes/cycle x about 40 cycles of refill latency is about 8 lines).
   localparam int unsigned PfDist = (Cfg.mshr_entries >= 4) ? Cfg.mshr_entries - 1 : 0;
@@ -130,8 +129,6 @@ module elm_lsu
   br_mask_t   [  NumAgus-1:0]            repl_mask;
   logic       [  NumAgus-1:0]            repl_dev;
   logic       [  NumAgus-1:0]            repl_take;
-  logic       [  NumAgus-1:0]            pipe_repl;  // the pipe carries a replay this cycle
-  logic       [  NumAgus-1:0][CandW-1:0] pipe_cand;  // which replay candidate
   logic       [  NumAgus-1:0]            lq_ag_valid;
   lq_idx_t    [  NumAgus-1:0]            lq_ag_idx;
   logic       [  NumAgus-1:0]            lq_ag_ok;
@@ -240,8 +237,6 @@ module elm_lsu
   word_t dev_data_q;
   logic  dev_err_q;
   logic rr_drain_q, rr_drain_d;
-  logic               use_int;
-  logic               int_is_drain;
   logic [NumAgus-1:0] cpl_primary;
   logic               pf_valid_q;
   logic pf_active_q, pf_active_d;
@@ -258,7 +253,6 @@ module elm_lsu
   logic hu_pass_cpl;  // completion-only pass
   logic hu_pass_wr;  // write pass
   logic hu_pass_xl;  // translation pass of a crossing access's second part
-  xlen_t hu_va2;  // its virtual address (the next doubleword)
   paddr_t hu_ev_pa;  // its physical address (DC2)
   xlen_t hu_ld_va;  // VA of the crossing load at the LQ head
   logic hu_pass_has_rd;  // the pass writes the destination
@@ -303,292 +297,83 @@ module elm_lsu
   logic               fq_pop;
 
   // ---------------------------------------------------------------------------------------------
-  // AG: source select, address, checks
+  // AG: source select, address, translation, checks (elm_lsu_ag)
   // ---------------------------------------------------------------------------------------------
-  // Internal operation for an empty slot of the last pipe: a head-sequencer pass first, else a
-  // load replay or a store drain, alternating when both wait. Replays (which complete) pause
-  // while a deferred completion waits for an empty completion slot, and, like prefetches,
-  // while the head sequencer or a FENCE.I clean holds the pipes.
-  always_comb begin : int_select
-    int unsigned next_cand;
-    logic        replays_ok;
-    logic        pf_ok;
-    replays_ok = !sq_cpl_valid && !fq_head_ok && !flush_i && !lsu_block;
-    pf_ok = pf_valid_q && !lsu_block;
-    hu_pass_take = hu_pass_req && !mem_issue_i[Last].valid && !flush_i;
-    // A prefetch goes first: it is at most one lookup per line of a stream.
-    int_is_drain = drain_valid && (!(repl_valid[0] && replays_ok) || rr_drain_q) && !pf_ok;
-    use_int      = !mem_issue_i[Last].valid && !hu_pass_take &&
-                   ((repl_valid[0] && replays_ok) || drain_valid || pf_ok);
-    pf_take = use_int && pf_ok;
-    drain_take = use_int && int_is_drain;
-    rr_drain_d = rr_drain_q;
-    if (use_int && !pf_ok) rr_drain_d = !int_is_drain;
-    // Replays: the last pipe's internal slot first, then every other empty issue slot.
-    repl_take = '0;
-    pipe_repl = '0;
-    pipe_cand = '0;
-    next_cand = 0;
-    if (use_int && !pf_take && !drain_take) begin
-      pipe_repl[Last] = 1'b1;
-      repl_take[0]    = 1'b1;
-      next_cand       = 1;
-    end
-    for (int p = 0; p < int'(Last); p++) begin
-      if (!mem_issue_i[p].valid && replays_ok && (next_cand < NumAgus)) begin
-        if (repl_valid[CandW'(next_cand)]) begin
-          pipe_repl[p]                 = 1'b1;
-          pipe_cand[p]                 = CandW'(next_cand);
-          repl_take[CandW'(next_cand)] = 1'b1;
-          next_cand                    = next_cand + 1;
-        end
-      end
-    end
-  end
-
-  always_comb begin : ag_stage
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      /* verilator lint_off UNUSEDSIGNAL */  // rs3_data and rm belong to the FP issue port
-      issue_t                   iss;
-      /* verilator lint_on UNUSEDSIGNAL */
-      xlen_t                    va;
-      logic                     in_mem;
-      logic                     acc_fault;
-      logic                     mis;
-      logic                     crossing;
-      logic                     is_lr;
-      logic   [2*WordBytes-1:0] be2;
-      iss            = mem_issue_i[p];
-      va             = iss.rs1_data + sext_imm(iss.uop.imm);
-      in_mem         = elm_cfg_pkg::in_mem(Cfg, va);
-      acc_fault      = !in_mem && (va[XLen-1:PAddrWidth] != '0);
-      // Misaligned accesses to memory are performed (within a doubleword directly, across one
-      // at the ROB head); outside memory they raise the misaligned exception, which the
-      // privileged specification orders before the access fault.
-      mis            = misaligned(va[2:0], iss.uop.mem_size) && !in_mem;
-      crossing       = crosses(va[2:0], iss.uop.mem_size);
-      is_lr          = (iss.uop.amo_op == AmoLr);
-      be2            = size_be2(va[2:0], iss.uop.mem_size);
-
-      ag[p]          = '0;
-      ag[p].va       = va;
-      ag[p].pa       = va[PAddrWidth-1:0];
-      ag[p].size     = iss.uop.mem_size;
-      ag[p].sgn      = iss.uop.mem_signed;
-      ag[p].fp       = (iss.uop.rd_type == RegFp);
-      ag[p].has_rd   = (iss.uop.rd_type != RegNone);
-      ag[p].pdst     = iss.uop.pdst;
-      ag[p].rob      = iss.uop.rob_idx;
-      ag[p].lq_idx   = iss.uop.lq_idx;
-      ag[p].sq_idx   = iss.uop.sq_idx;
-      ag[p].sq_pos   = lq_ent_sq_pos[iss.uop.lq_idx[elm_cfg_pkg::idx_width(NumLq)-1:0]];
-      ag[p].lq_pos   = sq_ent_lq_pos[iss.uop.sq_idx[elm_cfg_pkg::idx_width(NumSq)-1:0]];
-      ag[p].mask     = br_mask_update(iss.uop.br_mask, br_update_i);
-      ag[p].dev      = !in_mem && !acc_fault;
-      ag[p].be       = be2[WordBytes-1:0];
-      ag[p].be_hi    = be2[2*WordBytes-1:WordBytes];
-      ag[p].wdata    = rotl_bytes(iss.rs2_data, va[2:0]);
-      ag[p].st_value = cut_size(iss.rs2_data, iss.uop.mem_size);
-      ag[p].amo_op   = iss.uop.amo_op;
-      ag[p].pc_idx   = MaxSsitW'(ag_pc_idx[p]);
-      unique case (iss.uop.fu)
-        FuLoad: begin
-          ag[p].op        = PipeLoad;
-          ag[p].exc_valid = mis || acc_fault;
-          ag[p].exc_cause = mis ? ExcLoadMisaligned : ExcLoadAccessFault;
-          ag[p].split     = crossing && in_mem;
-        end
-        FuStore: begin
-          ag[p].op        = PipeStore;
-          ag[p].exc_valid = mis || acc_fault;
-          ag[p].exc_cause = mis ? ExcStoreMisaligned : ExcStoreAccessFault;
-          ag[p].hd        = !in_mem || crossing;
-        end
-        FuFence: ag[p].op = PipeFence;
-        FuAmo: begin
-          // LR, SC and AMOs need natural alignment and cacheable memory.
-          ag[p].op = PipeAmo;
-          ag[p].exc_valid = misaligned(va[2:0], iss.uop.mem_size) || !in_mem;
-          if (misaligned(va[2:0], iss.uop.mem_size)) begin
-            ag[p].exc_cause = is_lr ? ExcLoadMisaligned : ExcStoreMisaligned;
-          end else begin
-            ag[p].exc_cause = is_lr ? ExcLoadAccessFault : ExcStoreAccessFault;
-          end
-        end
-        default: ag[p].op = PipeNone;
-      endcase
-      ag_valid[p] = iss.valid && !flush_i && !br_killed(iss.uop.br_mask, br_update_i) &&
-          (ag[p].op != PipeNone);
-
-      // Translation and PMP of a first pass (replays, drains and prefetches carry a PA); a
-      // misaligned access is checked here for its bytes in the first doubleword, and the head
-      // sequencer checks the second part of one that crosses a doubleword. A micro-TLB miss
-      // completes with refetch: the walk runs meanwhile and the access comes back from the ROB
-      // head.
-      if (dtlb_req_o[p].valid) begin
-        ag[p].pa        = dtlb_rsp_i[p].pa;
-        ag[p].dev       = !elm_cfg_pkg::in_mem(Cfg, 64'(dtlb_rsp_i[p].pa));
-        ag[p].exc_valid = (dtlb_rsp_i[p].status != TlbHit);
-        ag[p].exc_cause = dtlb_rsp_i[p].cause;
-        ag[p].xl_retry  = (dtlb_rsp_i[p].status != TlbHit) && (dtlb_rsp_i[p].status != TlbFault);
-        // A misaligned device access raises the misaligned exception; in memory it is
-        // performed (across a doubleword by the head sequencer).
-        if ((dtlb_rsp_i[p].status == TlbHit) && ag[p].dev && misaligned(
-                va[2:0], iss.uop.mem_size
-            ) && ((ag[p].op == PipeLoad) || (ag[p].op == PipeStore))) begin
-          ag[p].exc_valid = 1'b1;
-          ag[p].exc_cause = (ag[p].op == PipeLoad) ? ExcLoadMisaligned : ExcStoreMisaligned;
-        end
-        if (ag[p].op == PipeLoad) ag[p].split = crossing && !ag[p].dev;
-        // Device and crossing stores go to the head sequencer, decided on the physical address;
-        // LR, SC and AMOs need cacheable memory.
-        if (ag[p].op == PipeStore) ag[p].hd = ag[p].dev || crossing;
-        if ((ag[p].op == PipeAmo) && (dtlb_rsp_i[p].status == TlbHit) && ag[p].dev) begin
-          ag[p].exc_valid = 1'b1;
-          ag[p].exc_cause = is_lr ? ExcLoadAccessFault : ExcStoreAccessFault;
-        end
-      end
-
-      if (((p == Last) && (hu_pass_take || pf_take || drain_take)) || pipe_repl[p]) begin
-        ag[p] = '0;
-        if ((p == Last) && hu_pass_take) begin
-          if (hu_pass_cpl) ag[p].op = PipeHdCpl;
-          else if (hu_pass_xl) ag[p].op = PipeHdXl;
-          else ag[p].op = hu_pass_wr ? PipeHdWr : PipeHdRd;
-          ag[p].pa       = hu_pass_pa;
-          ag[p].va       = hu_va;
-          ag[p].size     = hu_size;
-          ag[p].sgn      = hu_sgn;
-          ag[p].fp       = hu_fp;
-          ag[p].has_rd   = hu_pass_has_rd;
-          ag[p].pdst     = hu_pdst;
-          ag[p].rob      = hu_rob;
-          ag[p].lq_idx   = hu_lq_idx;
-          ag[p].lq_pos   = hu_lq_pos;
-          ag[p].be       = hu_pass_be;
-          ag[p].wdata    = hu_data;
-          ag[p].st_value = hu_mem_wdata;
-          // Second part of a crossing access: its own translation and checks.
-          if (hu_pass_xl) begin
-            ag[p].pa = dtlb_rsp_i[p].pa;
-            ag[p].dev = !elm_cfg_pkg::in_mem(Cfg, 64'(dtlb_rsp_i[p].pa));
-            ag[p].exc_valid = (dtlb_rsp_i[p].status != TlbHit);
-            ag[p].exc_cause = dtlb_rsp_i[p].cause;
-            ag[p].xl_retry = (dtlb_rsp_i[p].status != TlbHit) && (dtlb_rsp_i[p].status != TlbFault);
-            if ((dtlb_rsp_i[p].status == TlbHit) && ag[p].dev) begin
-              ag[p].exc_valid = 1'b1;
-              ag[p].exc_cause = (hu_kind == HkLdSplit) ? ExcLoadMisaligned : ExcStoreMisaligned;
-            end
-          end
-        end else if ((p == Last) && pf_take) begin
-          ag[p].op = PipePrefetch;
-          ag[p].pa = {pf_line_q, 6'b000000};
-          ag[p].va = XLen'(ag[p].pa);
-        end else if ((p == Last) && drain_take) begin
-          ag[p].op     = PipeDrain;
-          ag[p].pa     = drain_pa;
-          ag[p].va     = XLen'(drain_pa);
-          ag[p].be     = drain_be;
-          ag[p].wdata  = drain_data;
-          ag[p].sq_idx = drain_idx;
-          ag[p].squash = drain_fail;
-        end else begin
-          ag[p].op       = PipeLoad;
-          ag[p].replay   = 1'b1;
-          ag[p].dev      = repl_dev[pipe_cand[p]];
-          ag[p].dev_data = repl_dev[pipe_cand[p]];
-          ag[p].pa       = repl_pa[pipe_cand[p]];
-          ag[p].va       = XLen'(repl_pa[pipe_cand[p]]);
-          ag[p].size     = repl_size[pipe_cand[p]];
-          ag[p].sgn      = repl_signed[pipe_cand[p]];
-          ag[p].fp       = repl_fp[pipe_cand[p]];
-          ag[p].has_rd   = repl_has_rd[pipe_cand[p]];
-          ag[p].pdst     = repl_pdst[pipe_cand[p]];
-          ag[p].rob      = repl_rob[pipe_cand[p]];
-          ag[p].lq_idx   = repl_idx[pipe_cand[p]];
-          ag[p].sq_pos   = repl_sq_pos[pipe_cand[p]];
-          ag[p].mask     = br_mask_update(repl_mask[pipe_cand[p]], br_update_i);
-        end
-        ag_valid[p] = !(pipe_repl[p] && br_killed(repl_mask[pipe_cand[p]], br_update_i)) &&
-            !(pipe_repl[p] && flush_i);
-      end
-    end
-  end
-
-  // Data micro-TLB lookup of a first pass (a block of its own: the answer feeds ag_stage).
-  // Every load and store is translated, misaligned ones too (PMP sees the bytes of the first
-  // doubleword); a misaligned LR, SC or AMO raises its exception without an access. The last
-  // pipe's port serves the head sequencer's translation pass, in a slot without an issue.
-  assign hu_va2 = {hu_va[XLen-1:BankLsb] + 1'b1, 3'b000};
-
-  always_comb begin : ag_dtlb
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      xlen_t     va;
-      mem_size_e size;
-      logic      is_amo;
-      va = mem_issue_i[p].rs1_data + sext_imm(mem_issue_i[p].uop.imm);
-      size = mem_issue_i[p].uop.mem_size;
-      is_amo = (mem_issue_i[p].uop.fu == FuAmo);
-      dtlb_req_o[p] = '0;
-      dtlb_req_o[p].valid = mem_issue_i[p].valid && !flush_i &&
-          !br_killed(mem_issue_i[p].uop.br_mask, br_update_i) &&
-          ((mem_issue_i[p].uop.fu == FuLoad) || (mem_issue_i[p].uop.fu == FuStore) ||
-           (is_amo && !misaligned(va[2:0], size)));
-      dtlb_req_o[p].vaddr = va;
-      dtlb_req_o[p].access = ((mem_issue_i[p].uop.fu == FuLoad) ||
-                              (is_amo && (mem_issue_i[p].uop.amo_op == AmoLr))) ? AccLoad : AccStore;
-      dtlb_req_o[p].size = part1_pmp_size(va[2:0], size);
-      dtlb_req_o[p].nonspec = (mem_issue_i[p].uop.rob_idx == commit_i.head_idx);
-      if ((p == Last) && hu_pass_take && hu_pass_xl) begin
-        dtlb_req_o[p].valid   = 1'b1;
-        dtlb_req_o[p].vaddr   = hu_va2;
-        dtlb_req_o[p].access  = (hu_kind == HkLdSplit) ? AccLoad : AccStore;
-        dtlb_req_o[p].size    = part2_pmp_size(hu_va[2:0], hu_size);
-        dtlb_req_o[p].nonspec = 1'b1;
-      end
-    end
-  end
-
-  // Queue writes, D-cache requests and wakeups of the AG cycle.
-  always_comb begin : ag_outputs
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      logic first_load;
-      first_load = ag_valid[p] && (ag[p].op == PipeLoad) && !ag[p].replay;
-      lq_ag_valid[p] = first_load;
-      lq_ag_idx[p] = ag[p].lq_idx;
-      lq_ag_va[p] = ag[p].va;
-      lq_ag_ok[p] = !ag[p].exc_valid;
-      lq_ag_split[p] = ag[p].split;
-      // SC and AMO entries get no data: they are released when they retire.
-      sq_ex_valid[p] = ag_valid[p] && !ag[p].exc_valid &&
-                       ((ag[p].op == PipeStore) || ((ag[p].op == PipeAmo) &&
-                                                     (ag[p].amo_op != AmoLr)));
-      sq_ex_nop[p] = (ag[p].op == PipeAmo);
-      sq_ex_hd[p] = ag[p].hd;
-
-      dc_req_o[p] = '0;
-      dc_req_o[p].valid = ag_valid[p] &&
-                          (((ag[p].op == PipeLoad) && !ag[p].exc_valid && !ag[p].dev &&
-                            !ag[p].split) || (ag[p].op == PipeDrain) ||
-                           (ag[p].op == PipePrefetch) || (ag[p].op == PipeHdRd) ||
-                           (ag[p].op == PipeHdWr));
-      unique case (ag[p].op)
-        PipeDrain: dc_req_o[p].op = DcOpStore;
-        PipeHdRd:  dc_req_o[p].op = (hu_kind == HkLr) ? DcOpLr : DcOpLoad;
-        PipeHdWr:  dc_req_o[p].op = (hu_kind == HkSc) ? DcOpSc : DcOpStore;
-        default:   dc_req_o[p].op = DcOpLoad;
-      endcase
-      dc_req_o[p].pa = ag[p].pa;
-      dc_req_o[p].be = ag[p].be;
-      dc_req_o[p].wdata = ag[p].wdata;
-
-      ld_wakeup_o[p].valid = ag_valid[p] && ag[p].has_rd &&
-                             ((ag[p].op == PipeLoad) || (ag[p].op == PipeHdRd) ||
-                              (ag[p].op == PipeHdWr));
-      ld_wakeup_o[p].fp = ag[p].fp;
-      ld_wakeup_o[p].pdst = ag[p].pdst;
-    end
-  end
+  elm_lsu_ag #(
+      .Cfg  (Cfg),
+      .SsitW(SsitW)
+  ) u_ag (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .mem_issue_i(mem_issue_i),
+      .flush_i(flush_i),
+      .br_update_i(br_update_i),
+      .head_idx_i(commit_i.head_idx),
+      .dtlb_rsp_i(dtlb_rsp_i),
+      .ag_pc_idx_i(ag_pc_idx),
+      .lq_ent_sq_pos_i(lq_ent_sq_pos),
+      .sq_ent_lq_pos_i(sq_ent_lq_pos),
+      .lsu_block_i(lsu_block),
+      .sq_cpl_valid_i(sq_cpl_valid),
+      .fq_head_ok_i(fq_head_ok),
+      .repl_valid_i(repl_valid),
+      .repl_idx_i(repl_idx),
+      .repl_pa_i(repl_pa),
+      .repl_size_i(repl_size),
+      .repl_signed_i(repl_signed),
+      .repl_fp_i(repl_fp),
+      .repl_has_rd_i(repl_has_rd),
+      .repl_pdst_i(repl_pdst),
+      .repl_rob_i(repl_rob),
+      .repl_sq_pos_i(repl_sq_pos),
+      .repl_mask_i(repl_mask),
+      .repl_dev_i(repl_dev),
+      .drain_valid_i(drain_valid),
+      .drain_idx_i(drain_idx),
+      .drain_pa_i(drain_pa),
+      .drain_be_i(drain_be),
+      .drain_data_i(drain_data),
+      .drain_fail_i(drain_fail),
+      .pf_valid_i(pf_valid_q),
+      .pf_line_i(pf_line_q),
+      .rr_drain_i(rr_drain_q),
+      .hu_pass_req_i(hu_pass_req),
+      .hu_pass_cpl_i(hu_pass_cpl),
+      .hu_pass_xl_i(hu_pass_xl),
+      .hu_pass_wr_i(hu_pass_wr),
+      .hu_pass_has_rd_i(hu_pass_has_rd),
+      .hu_pass_pa_i(hu_pass_pa),
+      .hu_pass_be_i(hu_pass_be),
+      .hu_kind_i(hu_kind),
+      .hu_va_i(hu_va),
+      .hu_size_i(hu_size),
+      .hu_sgn_i(hu_sgn),
+      .hu_fp_i(hu_fp),
+      .hu_pdst_i(hu_pdst),
+      .hu_rob_i(hu_rob),
+      .hu_lq_idx_i(hu_lq_idx),
+      .hu_lq_pos_i(hu_lq_pos),
+      .hu_data_i(hu_data),
+      .hu_mem_wdata_i(hu_mem_wdata),
+      .ag_o(ag),
+      .ag_valid_o(ag_valid),
+      .dtlb_req_o(dtlb_req_o),
+      .dc_req_o(dc_req_o),
+      .ld_wakeup_o(ld_wakeup_o),
+      .hu_pass_take_o(hu_pass_take),
+      .pf_take_o(pf_take),
+      .drain_take_o(drain_take),
+      .rr_drain_o(rr_drain_d),
+      .repl_take_o(repl_take),
+      .lq_ag_valid_o(lq_ag_valid),
+      .lq_ag_idx_o(lq_ag_idx),
+      .lq_ag_va_o(lq_ag_va),
+      .lq_ag_ok_o(lq_ag_ok),
+      .lq_ag_split_o(lq_ag_split),
+      .sq_ex_valid_o(sq_ex_valid),
+      .sq_ex_nop_o(sq_ex_nop),
+      .sq_ex_hd_o(sq_ex_hd)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // DC1: SQ forwarding search (loads), LQ ordering search (stores)
