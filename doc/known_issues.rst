@@ -65,7 +65,7 @@ Targets not met or not measured
 
 All figures are measured by ``make test`` in the Application configuration.
 
-- DAXPY, double precision, unrolled four times: 3.272 cycles per element (target at most 2.0).
+- DAXPY, double precision, unrolled four times: 2.320 cycles per element (target at most 2.0).
 - Streaming loads against a 30-cycle memory: 6.901 bytes per cycle (target at least 12).
 - Timing at 400 MHz: not measured. ``make synth`` of the Application configuration was run on
   an earlier revision (before LR/SC, the MMU and the safety unit were merged): Yosys finished
