@@ -24,6 +24,26 @@ Features not built yet
   register per error port can drop a D-cache event that follows the previous one within its
   selection time; two single-bit errors in one write-back beat report only one.
 - Fault injection: hooks in the I-cache and D-cache tag and data arrays; the TLBs, walk
+- Snoop channel: not built; the D-cache never raises ``snoop_rsp_o.req_ready`` (use case 4),
+  and the LR reservation is not cleared by snoops.
+- Memory pipeline: stores are not split into a store-address and a store-data part (a store
+  issues when its base and data are both ready): the data part needs a register-file read
+  port of its own in ``elm_issue``, which the LSU does not own.
+- Memory pipeline: the AG/DC1 retiming of the D-cache request side (micro-TLB match
+  registered, physical page, tag compare and PMP in DC1) is not built, because the D-cache
+  request side is changed at the same time; the plan is in ``doc/units/lsu.rst``. Refill data
+  for merged loads still replays them through the pipe, a micro-TLB miss still refetches from
+  the ROB head, and committed stores still drain through the last address pipe.
+- The D-cache does not drive the LSU's ``snoop_inv_i`` yet (tied to zero in ``elm_core``), so
+  the load-load ordering marks on invalidations are built but never exercised.
+- ``ev_viol_o`` and ``ev_snoop_o`` of the LSU (ordering violations, load-load refetches) are not
+  counted by the testbench yet, so the test report gives no violations per thousand
+  instructions.
+- D-cache double-bit errors are reported but not recovered (no refetch or precise
+  hardware-error policy); D-cache events reach the safety unit without the array, the dirty
+  state or the write-back address, so they are recorded as uncorrected data errors, never
+  fatal, and never request the precise hardware-error exception.
+- Fault injection: hooks only in the I-cache tag and data arrays; the D-cache, TLBs, walk
   cache, register files and ROB have none. The precise hardware-error exception is built but
   no array requests it, and no top-level test takes it.
 - A write whose W beats the slave stops accepting once the bus interface's two-beat W slice is
@@ -135,6 +155,12 @@ Tests that fail
   hardware update avoids; the traces differ from the ``menvcfg`` read on. The same program's
   own checks pass on Spike with ``--isa=rv64gc_svadu`` (run by hand) and run on the core as
   ``sv39_svadu_self``.
+- ``sv39_misaligned`` (both): the runner runs Spike with ``--isa=rv64gc``, where misaligned
+  accesses trap, and cannot pass a per-test ISA string; the test needs
+  ``--isa=rv64gc_zicclsm`` (Spike then performs misaligned accesses, as the core does).
+- The memory scoreboard skips accesses that cross a page (it does not split them), so a
+  program that reads with an aligned load the bytes a page-crossing store wrote fails it;
+  ``sv39_misaligned`` rewrites those bytes with aligned stores first.
 
 - ``fault_lost_read``, ``fault_late_read`` (both), ``fault_lost_walk`` (Application): the
   dropped read becomes a precise load access fault 8 to 25 cycles after the programmed
@@ -171,8 +197,7 @@ Targets not met or not measured
 
 All figures are measured by ``make test`` in the Application configuration.
 
-- Sort-and-hash kernel: 1.007 IPC (target at least 1.6).
-- DAXPY, double precision, unrolled four times: 3.272 cycles per element (target at most 2.0).
+- DAXPY, double precision, unrolled four times: 2.320 cycles per element (target at most 2.0).
 - Streaming loads against a 30-cycle memory: 6.901 bytes per cycle (target at least 12).
 - Timing at 400 MHz: not measured. ``make synth`` of the Application configuration was run on
   an earlier revision (before LR/SC, the MMU and the safety unit were merged): Yosys finished
@@ -204,3 +229,8 @@ Design choices that depart from a rule
   4,096 bits: they need more ports than the one- and two-port RAM macros have.
 - ``rtl/lsu/elm_lsu.sv`` is past 600 lines of logic and is
   not yet split into submodules.
+- ``rtl/lsu/elm_lsu.sv`` (about 1,170 lines, most of them declarations, port maps and
+  assertions; its logic is DC1, prefetch, fences, device port and completion ports) is still
+  past 600 lines; the AG and DC2 stages are split out (``elm_lsu_ag``, ``elm_lsu_dc2``), the
+  fence and device control not yet.
+  ``rtl/dcache/elm_dcache.sv`` is past 600 lines of logic and not yet split into submodules.
