@@ -417,43 +417,43 @@ module elm_core
   elm_lsu #(
       .Cfg(Cfg)
   ) u_lsu (
-      .clk_i(clk_i),
-      .rst_ni(rst_core_n),
-      .dis_valid_i(dis_valid),
-      .dis_uops_i(dis_uops),
-      .lq_tail_o(lq_tail),
-      .sq_tail_o(sq_tail),
-      .lq_free_o(lq_free),
-      .sq_free_o(sq_free),
-      .mem_issue_i(mem_issue),
-      .agu_ready_o(agu_ready),
-      .ld_res_o(ld_res),
-      .ld_wakeup_o(ld_wakeup),
-      .ld_cancel_o(ld_cancel),
-      .mem_cpl_o(mem_cpl),
-      .br_update_i(br_update),
-      .flush_i(flush),
-      .commit_i(commit_lsu),
-      .clean_req_i(dc_clean),
-      .sq_drained_o(sq_drained),
-      .dtlb_req_o(dtlb_req),
-      .dtlb_rsp_i(dtlb_rsp),
-      .dc_req_o(dc_req),
-      .dc_kill_o(dc_kill),
-      .dc_rsp_i(dc_rsp),
-      .dc_status_i(dc_status),
-      .dc_clean_req_o(dc_clean_req),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .dis_valid_i    (dis_valid),
+      .dis_uops_i     (dis_uops),
+      .lq_tail_o      (lq_tail),
+      .sq_tail_o      (sq_tail),
+      .lq_free_o      (lq_free),
+      .sq_free_o      (sq_free),
+      .mem_issue_i    (mem_issue),
+      .agu_ready_o    (agu_ready),
+      .ld_res_o       (ld_res),
+      .ld_wakeup_o    (ld_wakeup),
+      .ld_cancel_o    (ld_cancel),
+      .mem_cpl_o      (mem_cpl),
+      .br_update_i    (br_update),
+      .flush_i        (flush),
+      .commit_i       (commit_lsu),
+      .clean_req_i    (dc_clean),
+      .sq_drained_o   (sq_drained),
+      .dtlb_req_o     (dtlb_req),
+      .dtlb_rsp_i     (dtlb_rsp),
+      .dc_req_o       (dc_req),
+      .dc_kill_o      (dc_kill),
+      .dc_rsp_i       (dc_rsp),
+      .dc_status_i    (dc_status),
+      .dc_clean_req_o (dc_clean_req),
       .dc_clean_done_i(dc_clean_done),
-      .dev_req_o(dev_req),
-      .dev_ready_i(dev_ready),
+      .dev_req_o      (dev_req),
+      .dev_ready_i    (dev_ready),
       .dev_rsp_i      (dev_rsp),
       .snoop_inv_i    (dc_snoop_inv),
       .ev_viol_o      (lsu_ev_viol),
       .ev_snoop_o     (lsu_ev_snoop)
   );
 
-  // Line invalidations by snoops: driven by the D-cache once its snoop port is built.
-  assign dc_snoop_inv = '0;
+  // Line invalidations by snoops, from the D-cache to the LSU's load-load ordering search.
+  assign dc_snoop_inv = dc_snoop_inv_from_dc;
   // LSU event pulses for the test report (ordering violations, load-load refetches on snoops).
   logic unused_lsu_ev;
   assign unused_lsu_ev = ^{lsu_ev_viol, lsu_ev_snoop};
@@ -517,13 +517,10 @@ module elm_core
       .inj_data_fire_o(dc_inj_data_fire)
   );
 
-  // The LSU's AMO read-write window and its input of the D-cache's line-invalidation notice are
-  // joined at integration; until then no AMO window holds a snoop back.
+  // No AMO read-write window holds a snoop back yet: the LSU does not export one, and the
+  // D-cache's write freeze from snoop acceptance would hold the AMO's write against a waiting
+  // snoop (doc/known_issues.rst).
   assign dc_amo_window_to_dc = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */  // the LSU's load-load ordering input joins it
-  logic unused_dc_snoop_inv;
-  assign unused_dc_snoop_inv = ^dc_snoop_inv_from_dc;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------------------------
   // Reorder buffer, commit, traps and CSRs
