@@ -89,6 +89,7 @@ class fe_tb_backend;
   int unsigned     seg_jumps;     // taken transfers in it
   int unsigned     seg_jumps_cur;
   addr_t           seg_last_win;
+  bit              seg_prev_taken;
   bit              seg_strict;    // unconditional transfers must be predicted once trained
   // Statistics
   longint          n_correct;
@@ -411,11 +412,15 @@ class fe_tb_backend;
       seg_wins_cur  = 0;
       seg_jumps_cur = 0;
       seg_last_win  = '1;
+      seg_prev_taken = 1'b0;
     end
     if (seg_c0_valid) begin
       seg_n++;
-      if (s.pc / win_bytes != seg_last_win) seg_wins_cur++;
-      seg_last_win = s.pc / win_bytes;
+      // A new fetch is needed for a new window and after every taken transfer (also to a
+      // target in the same window).
+      if (s.pc / win_bytes != seg_last_win || seg_prev_taken) seg_wins_cur++;
+      seg_last_win   = s.pc / win_bytes;
+      seg_prev_taken = s.pred_taken;
       if (s.pred_taken) seg_jumps_cur++;
     end
     if (s.pc == seg_mark && seg_c0_valid) begin
