@@ -345,12 +345,12 @@ module tb_elm_frontend #(
   function automatic void measure_checks();
     if (FetchWidth != 4) return;
     for (int k = 5; k < NumSeg; k++) begin
-      if (seg_ipc[k] < 3.0)
-        sb.fail($sformatf(
-                "%s: %.2f instructions per cycle, target at least 3.0", seg_name[k], seg_ipc[k]));
       if (seg_bubble[k] > 1.0)
         sb.fail($sformatf(
                 "%s: %.2f bubbles per taken jump, target at most 1", seg_name[k], seg_bubble[k]));
+      if (seg_ipc[k] < 3.0)
+        sb.fail($sformatf(
+                "%s: %.2f instructions per cycle, target at least 3.0", seg_name[k], seg_ipc[k]));
     end
     if (be.n_rs_exp == 0 || be.n_rs_exp_hit * 100 < be.n_rs_exp * 80)
       sb.fail($sformatf(
