@@ -213,6 +213,13 @@ configurations. Figures, with thresholds that fail (Application; the measure tes
   first instruction is 32-bit in a window's last parcel, which needs two windows, and
   redirects with a refill in flight).
 
+Measured by the measure test, Application, seeds 1 to 16: taken jump every six instructions
+3.02 to 3.56 instructions per cycle (32-bit code) and 3.23 to 3.80 (mixed code), 0.03 to 0.47
+extra I-cache requests per taken jump (32-bit branches across a window end and F3
+corrections); at least 99.8% of the I-cache-hit redirects within 3 cycles and of the
+resume-buffer redirects within 2. Management (seed 1): 2.00 instructions per cycle in both
+taken-jump loops. Not timed after synthesis.
+
 Built and not built
 -------------------
 
