@@ -149,14 +149,25 @@ dispatched ``pdst`` busy at dispatch and clears it on wakeup.
 Free list
 ~~~~~~~~~
 
-One bit per physical register, 1 = free. Four pops per cycle without any search loop: a
-log-depth parallel prefix (``elm_rename_rank``, Kogge-Stone over saturating counters of
-``clog2(DecodeWidth + 1)`` bits) gives every register the number of free registers below it,
-saturated at DecodeWidth. Register *j* is the *k*-th candidate when it is free and its rank is
-*k*; the *k*-th destination of the group (in program order, per register file) takes candidate
-*k*. The pop mask is "free and rank < number of destinations", so pop and candidate selection come
-from the same registered vector and no state is searched. The saturated total is the number of
-free registers the stall check compares with the number of destinations of the group.
+One bit per physical register, 1 = free (the *pool*), and a registered list of DecodeWidth
+pre-selected free registers taken out of the pool, with a registered count of valid list
+entries. Allocation reads only registers: the *k*-th destination of the group (in program
+order, per register file) takes list entry *k* (a 4:1 mux of flops), and the group fits when
+the registered count is at least the number of destinations (a 3-bit compare), so rename never
+counts or searches the free registers in the cycle it allocates. The 300-load fan-out of each
+allocated bit hangs on list flops.
+
+Refill, in the same cycle from registers: a log-depth parallel prefix (``elm_rename_rank``,
+Kogge-Stone over saturating counters of ``clog2(DecodeWidth + 1)`` bits) over the registered
+pool gives every free register the number of free registers below it; pool register *j* is
+candidate *k* when its rank is *k*. The list entries left after the pops shift down, and the
+free places are filled with candidates 0, 1, ... (taken out of the pool). Refill timing:
+prefix (7 levels for 128 registers, 1.3 ns) -> candidate AND-OR (0.4 ns) -> 4:1 merge mux by
+the number of entries left (0.3 ns) -> list flops: about 2.0 ns, with no fan-out beyond the
+list and the pool enables. A flush rebuilds the pool as the complement of the registers the
+architectural maps hold and of the list entries; a mispredict ORs the checkpoint's
+allocated-since vector into the pool; list entries are never allocated to a micro-op, so both
+keep the list.
 
 Retirement returns ``stale_pdst`` of each ``retire_i`` slot (one-hot OR into the vector).
 
@@ -239,12 +250,12 @@ Timing inside 2.5 ns
 * D: RVC expansion (a few mux levels on 16 bits) then decode (opcode and function-field compares,
   about ten gate levels) into the output register.
 * R: from registers, in parallel: the 32:1 map reads, the source/destination compares within the
-  group, the free-list prefix (7 levels of 3-bit saturating adds for 128 registers) and the
-  checkpoint prefix. Then candidate selection (4:1 mux), the final dependency mux, the map and
-  checkpoint write muxes and the dispatch register. The longest path is the prefix, candidate
-  mux and dependency mux, with no adder wider than 3 bits.
+  group, the registered list of free registers (no prefix in the allocation path) and the
+  checkpoint prefix. Then the list entry mux (4:1), the final dependency mux, the map and
+  checkpoint write muxes and the dispatch register. The free-list refill (prefix, candidate
+  select, list merge) is a path of its own into the list and pool flops (about 2.0 ns).
 * ``dec_ready_o`` is formed from registered counts (dispatch register needs vs. free counts) and
-  the prefix totals; it feeds decode's ``fetch_ready_o`` and the fetch queue.
+  the registered list counts; it feeds decode's ``fetch_ready_o`` and the fetch queue.
 * DS: one 7-bit add with wrap per index and the dispatch valid gate.
 
 No timing figure has been measured for these units yet.

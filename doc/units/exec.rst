@@ -95,7 +95,8 @@ fix          1: quotient negated when the operand signs differ, remainder takes 
              quotient all ones and remainder = dividend (W: sign-extended low word);
              overflow (most negative / -1) falls out of the magnitude arithmetic
              (quotient = most negative, remainder 0)
-done         1 or more: waits for the write port of the last ALU
+done         1 or more: waits for a slot on the multiplier/divider write port (wakeup in
+             the slot cycle, write two cycles later)
 ===========  ============================================================================
 
 The divider is non-blocking: younger independent micro-ops issue and complete while it
@@ -105,17 +106,44 @@ mispredict with its mask bit or by ``flush_i``.
 Write-back arbitration
 ----------------------
 
-Each ALU has one write port (``int_wr_o``), one wakeup port (``int_wakeup_o``) and one
-completion port (``int_cpl_o``, registered, the cycle after the write). On the last ALU
-three sources share them:
+Each ALU has one write port (``int_wr_o``), one wakeup port (``int_wakeup_o``, unused: the
+issue unit wakes single-cycle results at select) and one completion port (``int_cpl_o``,
+registered, the cycle after the write) for its single-cycle micro-ops, which write in EX and
+are never delayed. The multiplier and the divider share a port of their own:
 
-* single-cycle micro-ops write in EX;
-* a multiply writes in M3; the issue unit selects no single-cycle micro-op for this ALU two
-  cycles after it selected a multiply;
-* the divider writes and wakes in a cycle with no single-cycle micro-op in EX, no multiply
-  in M3 and no multiply wakeup in M1. While it waits it raises ``div_wb_req_o``, and the issue
-  unit stops selecting single-cycle micro-ops and multiplies for this ALU, so the slot comes
-  within four cycles. The divider's wakeup is in its write cycle (dependents read the array).
+* ``muldiv_wr_o``: a multiply writes in M3; the divider writes in the cycle g + 2 of a slot
+  taken in g, a cycle with no multiply in M1 (so no multiply writes in g + 2).
+* ``muldiv_wakeup_o``: a multiply wakes in M1, the divider in g: both two cycles before the
+  write, as every other unit does. While the divider waits for a slot it raises
+  ``div_wb_req_o`` and the issue unit selects no multiply, so a slot comes within three
+  cycles.
+* Completions: the ROB has one integer completion port per ALU, so a multiply or divide
+  completion enters a four-entry completion buffer and leaves on the completion port of an ALU
+  that has no single-cycle completion in that cycle (the last ALU first, then ALU 0). The
+  buffer keeps the branch mask of each entry and drops killed ones. ``muldiv_stall_o`` is
+  raised when the registered occupancy leaves room for fewer than the multiplies and divides
+  that may still arrive (selected up to four cycles earlier); the issue unit then selects no
+  multiply and no divide. A completion reaches the ROB one or more cycles after the write;
+  dependents are not affected, since they read the register file or the bypass.
+
+Stage timing (2.5 ns; planning figures: 32-bit add about 1.1 ns, 16 x 16 multiply about
+1.5 ns; not measured):
+
+=============  ==============================================================================
+Stage          Path and estimate
+=============  ==============================================================================
+EX (ALU)       issue flop -> operand select (0.15) -> 64-bit add, shift or logic (1.4) ->
+               result mux (0.15) -> register-read bypass legs and the write register of the
+               register file (0.45): 2.15 ns
+EX (branch)    issue flop -> 64-bit compare and target add (1.4) -> next-PC compare with the
+               prediction (0.4) -> ``br_update`` / ``br_redirect`` flops: 1.95 ns
+EX (CSR)       issue flop -> request fields (0.1) -> CSR file read and legality (commit,
+               about 1.0) -> result mux -> bypass legs: about 1.9 ns
+M1 / M2 / M3   16 x 16 products (1.5) / 9 -> 2 carry-save rows and low 64-bit add (2.2) /
+               high 64-bit add and select (1.6), into the write port of its own
+divider        one radix-4 step: three 66-bit subtractions in parallel and a 4:1 select
+               (1.9 ns)
+=============  ==============================================================================
 
 Kill
 ----
@@ -137,7 +165,11 @@ Tests that must pass
   most negative / -1, dividend smaller than divisor), with younger ALU micro-ops completing
   during the divide, and a divide killed by a mispredict and by a flush;
 * write-back: no two writes on one port in a cycle (assertion), and every micro-op completes
-  once.
+  once; a single-cycle micro-op on the last ALU in the write cycle of a multiply and of a
+  divide;
+* the unit bench checks every ALU, branch and CSR-path operation against a reference model
+  written from the RISC-V unprivileged specification (RV64I and Zicsr chapters), not from this
+  design.
 
 What is built
 -------------

@@ -3,7 +3,8 @@ Floating-point unit (elm_fpu)
 
 ``elm_fpu`` (``rtl/fpu``) executes the micro-ops of the FP issue queue: IEEE 754-2008 binary32
 and binary64 arithmetic as the RISC-V F and D extensions define it. It has three pipes behind
-one issue port and two result ports:
+two issue ports (port 0: FMA pipe; port 1: misc pipe and divide/square root) and two result
+ports:
 
 * the FMA pipe (four stages, one operation per cycle): FMADD, FMSUB, FNMSUB, FNMADD, FADD,
   FSUB, FMUL;
@@ -46,12 +47,15 @@ Port               Dir    Type             Function
 =================  =====  ===============  ==================================================
 clk_i              in     logic            core clock
 rst_ni             in     logic            asynchronous reset, active low
-issue_i            in     issue_t          one micro-op per cycle with final operands
+issue_i[0]         in     issue_t          FMA-pipe micro-op with operands and bypass bits
+issue_i[1]         in     issue_t          misc or divide/square-root micro-op
 ready_o            out    fpu_ready_t      pipes that may be selected in this cycle
 res_o[0]           out    fpu_result_t     FMA pipe results
 res_o[1]           out    fpu_result_t     misc pipe and divide/square-root results
 wakeup_o[0]        out    wakeup_t         wakeup for res_o[0], two cycles ahead
 wakeup_o[1]        out    wakeup_t         wakeup for res_o[1], two cycles ahead
+fma_wakeup_o       out    wakeup_t         early wakeup of res_o[0], three cycles ahead, for
+                                           FP-queue consumers only
 br_update_i        in     br_update_t      branch resolution: clear or kill by mask
 flush_i            in     logic            kill every micro-op in the FPU
 =================  =====  ===============  ==================================================
@@ -109,11 +113,18 @@ FDIV/FSQRT with a NaN, infinite or    1              t + 4 or later   result cyc
 zero operand, or divide by zero
 ====================================  =============  ===============  ====================
 
-FMA and misc pipe latencies are fixed. The divide/square-root result is ready in its hold
+FMA and misc pipe latencies are fixed. The FMA result reaches a dependent FP micro-op four
+cycles after its own issue: ``fma_wakeup_o`` in t + 1 (F2) lets the FP queue select the
+dependent in t + 2; its RF stage (t + 3) sets the operand's bypass bit, and in its first cycle
+t + 4 the FPU takes that operand from the port-0 result register instead of ``rs*_data``
+(one 2:1 mux per operand in front of the unpack, both issue ports). A consumer outside the FP
+queue (store data, integer moves) is woken by ``wakeup_o[0]`` in t + 2 and reads the register
+file. ``res_o[0]`` never has ``fp`` = 0 (no FMA-pipe operation writes an integer register), so
+the issue unit has no integer write port for it. The divide/square-root result is ready in its hold
 register at t + 28 (single) or t + 57 (double), or t + 2 for the special operands; it then
 takes port 1 in the first cycle g in which the misc pipe's stage M2 is empty (its wakeup is in
-g, its result in g + 2). A dependent of an FMA result issues (EX) at t + 5, of a misc result at
-t + 4.
+g, its result in g + 2). A dependent FP micro-op of an FMA result issues at t + 4 (early
+wakeup and bypass), of a misc result at t + 4.
 
 Port 1 arbitration: the misc pipe has fixed slots and priority. A misc micro-op in stage M2 in
 cycle c owns port 1 in c + 2; the divide/square-root unit takes port 1 in c + 2 only if M2 is
@@ -179,7 +190,8 @@ subnormal inputs are normalized by a leading-zero count and shift.
 
 FMA pipe (FADD/FSUB use b = 1.0, FMUL uses an absent addend):
 
-* F1: unpack a, b, c (NaN-box check, classify, leading-zero count and shift of subnormal
+* F1: operand bypass from the port-0 result register (2:1 mux, 0.1 ns), unpack a, b, c
+  (NaN-box check, classify, leading-zero count and shift of subnormal
   significands); product exponent plus offset ``ea + eb + 58``; special results (NaN,
   infinity, zero product) and NV.
 * F2: 53 x 53 partial products (AND array) reduced by a 3:2 carry-save tree of nine levels to

@@ -37,13 +37,15 @@ integer (elm_iq_age)   24 entries,      8 entries,     oldest ready per ALU (elm
                        2 ports          1 port         ALU 0 takes a ready FuBranch first
 memory (elm_iq_mem)    24 entries,      8 entries,     strictly in order: the oldest unissued
                        2 ports          1 port         entry, and in Application the next one
-FP (elm_iq_age)        16 entries,      8 entries,     oldest ready whose FPU pipe is ready
-                       1 port           1 port
+FP (elm_iq_age)        16 entries,      8 entries,     port 0: oldest ready FMA-pipe entry;
+                       2 ports          2 ports        port 1: oldest ready misc or
+                                                       divide/square-root entry whose pipe
+                                                       is ready
 =====================  ===============  =============  ==========================================
 
-Each entry holds the full ``uop_t`` (payload), a valid and an issued bit, and per source its
-physical tag, register file, ready bit and load-dependence bits. The integer queue also holds
-the ALU port of the entry and its class (single-cycle, branch, multiply, divide); the FP queue
+Each entry of the integer and FP queues holds the micro-op payload, a valid and an issued bit,
+and per source its physical tag, register file, ready bit and load-dependence bits. The integer
+queue also holds the entry's class (single-cycle, ALU 0 only, multiply, divide); the FP queue
 holds the FPU pipe (FMA: FMADD..FNMADD, FADD, FSUB, FMUL; divide/square root: FDIV, FSQRT;
 misc: everything else).
 
@@ -57,15 +59,32 @@ Dispatch
   allocations and frees of the previous cycle. Slots killed by a same-cycle mispredict or by
   ``flush_i`` are not written; surviving slots have ``br_mask`` updated.
 
-Port assignment (integer queue, at dispatch)
-  FuBranch and FuCsr: ALU 0. FuMul and FuDiv: the last ALU (ALU 1 in Application, ALU 0 in
-  Management). FuAlu: alternating between the ALUs, the k-th FuAlu of the cycle taking
-  ``toggle ^ k[0]``; the toggle flips with the parity of the FuAlu count. Fixing the port at
-  dispatch keeps the two selects independent (one age-matrix pass each) inside the wakeup loop.
+Integer classes and ALU choice (at select)
+  ``ClsSingle`` (FuAlu): either ALU. ``ClsAlu0`` (FuBranch, FuCsr): ALU 0 only, which resolves
+  branches and owns the CSR path; these have priority on ALU 0. ``ClsMul`` and ``ClsDiv``: the
+  last ALU (ALU 1 in Application, ALU 0 in Management), whose multiplier and divider results
+  leave on a write port of their own. Nothing is bound to an ALU at dispatch. In each cycle:
+
+  * ALU 0 takes the oldest ready ``ClsAlu0`` entry; without one, the oldest ready
+    ``ClsSingle`` entry (``g0s``). With one ALU (Management), ALU 0 takes the oldest ready entry
+    of any enabled class, ``ClsAlu0`` first.
+  * ALU 1 takes the oldest ready entry among ``ClsSingle``, ``ClsMul`` (enabled) and ``ClsDiv``
+    (enabled), excluding ``g0s`` when ALU 0 took it: a second age-matrix pass on the request
+    vector with ``g0s`` masked out. The two oldest ready single-cycle micro-ops therefore issue
+    in the same cycle whenever no branch is ready.
+
+Select timing (IS, 2.5 ns; planning figures, not measured): source ready flops and class
+enables -> requests (0.15 ns) -> first age-matrix pass (one AND-OR over 24 bits, 0.25 ns) and,
+in parallel, the ALU 0 priority pass -> mask of ``g0s`` and second pass for ALU 1 (0.3 ns) ->
+one-hot mux of ``pdst`` and dependence bits (0.3 ns) -> 7-bit tag compare in every source of
+every entry, with the fan-out of 48 sources (0.45 ns) -> ``src_next`` and ready flop setup
+(0.2 ns): about 1.7 ns. The payload mux runs in parallel into the RF-stage register.
 
 at_head micro-ops
-  An entry with ``uop.at_head`` requests only while ``commit_i.head_valid`` and
-  ``commit_i.head_idx == uop.rob_idx``.
+  An entry with ``uop.at_head`` requests only while its registered at-head bit is set; the bit is
+  loaded every cycle with ``commit_i.head_valid && commit_i.head_idx == uop.rob_idx``, so the
+  ROB head compare is outside the select loop (an at-head micro-op issues one cycle after it
+  reaches the head).
 
 Squash
   An entry, a register-read stage slot or a dispatch slot with ``br_killed(br_mask,
@@ -80,42 +99,56 @@ Wakeup, select and register read
 
 Pipeline of one micro-op: DS (entry written) -> IS (select) -> RF (register read) -> EX.
 
-Wakeup buses (tag broadcast), ``NumWake = 2 * num_alus + num_agus + 2``:
+Wakeup buses (tag broadcast), ``NumWake = 2 * num_alus + num_agus + 3``:
 
 * one per ALU, driven at select for single-cycle micro-ops (FuAlu, FuBranch, FuCsr) with an
-  integer destination: selected in cycle c, the result is written by ``elm_exec`` in EX (c + 2)
+  integer destination: selected in cycle c, the result is produced by ``elm_exec`` in EX (c + 2)
   and the dependent, selected in c + 1, reads it through the bypass in its RF (c + 2);
-* ``int_wakeup_i`` from ``elm_exec`` (multiplier at its first stage, divider when it writes);
+* ``muldiv_wakeup_i`` from ``elm_exec``: the multiplier in M1, two cycles before its write,
+  and the divider two cycles before its write (see below); the remaining ``int_wakeup`` buses
+  of ``elm_exec`` are unused and tied off;
 * ``ld_wakeup_i`` from the LSU in the load's AG cycle (result in DC2, two cycles later);
-* ``fpu_wakeup_i`` from the FPU (integer or FP destination per ``fp``).
+* ``fpu_wakeup_i`` from the FPU, two cycles before the result (integer or FP per ``fp``);
+* ``fma_wakeup_i`` from the FPU (the early FMA wakeup, F2 of the producer, three cycles before
+  its result register): heard only by FP-queue sources, whose consumers take the value from the
+  FPU's own result bypass (see FP issue). The busy tables and the other queues do not hear it.
 
 A source matches a bus when ``valid``, ``fp`` equals the source's register file and ``pdst``
 equals its tag. The ready bits are registered, so a broadcast in cycle c makes the dependent
 selectable in c + 1.
 
-Timing inside the 2.5 ns cycle (IS; planned, no timing run yet): ready flops -> request (AND of
-source ready bits, port and class enables) -> age-matrix select (one AND-OR over 24 bits) ->
-branch-first choice on ALU 0 -> one-hot mux of ``pdst`` and dependence bits -> 7-bit tag
-compare in every source of every entry and in the busy table -> ready flop. The payload mux
-(one-hot AND-OR of ``uop_t``) runs in parallel into the RF-stage register. The memory queue and
-the FP queue do not wake at select, so their select is outside this loop.
-
 Register read (RF): the RF-stage register holds the selected micro-op and its entry index;
 ``elm_prf`` reads the array with the source tags and returns, per read port, the data of a
-write port of the same cycle with the same tag instead of the array. This is the whole bypass
-network: ``elm_exec`` drives its ALU results on ``int_wr_i`` combinationally in EX, loads
-write in DC2, the multiplier in its last stage. The ``issue_t`` outputs are registered at the
-end of RF. Critical path of RF: ALU adder in EX -> ``int_wr_i`` -> tag-matched bypass mux ->
-``issue_t`` flop.
+write bus of the same cycle with the same tag, else of a write of the previous cycle (the
+write register), else the array. The write buses of the current cycle and the write register
+are the whole bypass network. The array is written from the write register, one cycle after
+the result: the ALU result in EX drives only the bypass legs of the read ports and the D pins
+of the write register, not the write decode and the 128 enables of the array. The ``issue_t``
+outputs are registered at the end of RF.
 
-Busy tables
+RF timing (2.5 ns): the single-cycle loop is issue flop -> operand mux in EX (0.15 ns) ->
+64-bit add (about 1.4 ns: two 32-bit planning adds with a carry select) -> result mux (0.15 ns)
+-> bypass leg: per read port a 7-bit tag compare done in parallel from flops and an AND-OR of
+the write buses (0.35 ns) -> ``issue_t`` flop (0.1 ns setup): about 2.15 ns. The write
+register adds one flop load per result bit; the array write (decode of the tag, 128 enables,
+write-data mux of the ports) runs from the write register in the next cycle.
+
+Dispatch and the busy tables
   One ``elm_busy_table`` per register file (``int_pregs`` and ``fp_pregs`` entries). A
   dispatched ``pdst`` becomes busy; a wakeup makes it ready; a cancel makes it busy again (see
-  below). Dispatch reads the table's next state, i.e. the registered state combined with the
-  wakeups and cancels of the same cycle, so no wakeup is lost between rename and the entry
-  write. A source that names the ``pdst`` of an older slot of the same group is not ready.
-  Integer physical register 0 is the constant zero: always ready, reads zero, writes to it are
-  dropped; rename maps x0 to it and never allocates it. FP register 0 is an ordinary register.
+  below). Dispatch reads the table's registered state with the cancels of the same cycle (a
+  ready bit resting on a cancelled load is busy), not the wakeups of the same cycle: the wakeup
+  buses of the cycle are registered (``wake_q``, with their load dependence shifted by one
+  cycle and a wakeup already cancelled dropped), and every entry written in cycle c matches its
+  sources against ``wake_q`` in c + 1 as well as against the buses of c + 1. So no wakeup is
+  lost between rename and the entry write, and the path select -> wakeup -> busy table ->
+  queue source state of the same cycle does not exist. Dispatch timing (DS, 2.5 ns): busy-table
+  read (128:1 mux of 5 bits, 0.5 ns), cancel AND (0.1 ns), same-group compare (from the
+  dispatch register, in parallel), routing to allocation slots (0.4 ns) and the entry write
+  mux (0.3 ns): about 1.4 ns. A source that names the ``pdst`` of an older slot of the same
+  group is not ready. Integer physical register 0 is the constant zero: always ready, reads
+  zero, writes to it are dropped; rename maps x0 to it and never allocates it. FP register 0 is
+  an ordinary register.
 
 Speculative wakeup behind loads and cancel
 ------------------------------------------
@@ -161,34 +194,81 @@ Register files
                     Integer (``int_pregs``)     FP (``fp_pregs``)
 ==================  ==========================  =========================================
 size                128 x 64 / 48 x 64          128 x 64 / 40 x 64
-read ports          2 per ALU, 2 per address    3 for FP issue, 1 per address pipe (FSW,
-                    pipe, 1 for FP issue        FSD data): App 5, Mgmt 4
-                    (FMV.W.X, FCVT from int):
-                    App 9, Mgmt 5
+read ports          2 per ALU, 2 per address    3 for the FMA port, 2 for the misc port,
+                    pipe, 1 for the FP misc     1 per address pipe (FSW, FSD data):
+                    port (FMV.W.X, FCVT from    App 7, Mgmt 6
+                    int): App 9, Mgmt 5
 write ports         1 per ALU (``int_wr_i``),   1 per address pipe (``ld_res_i`` with
-                    1 per address pipe          ``fp``), 2 FPU (``fpu_res_i`` with ``fp``
-                    (``ld_res_i``), 2 FPU       and ``rd_valid``): App 4, Mgmt 3
-                    (``fpu_res_i`` to int):
+                    1 multiplier/divider        ``fp``), 2 FPU (``fpu_res_i`` with ``fp``
+                    (``muldiv_wr_i``), 1 per    and ``rd_valid``): App 4, Mgmt 3
+                    address pipe, 1 FPU (port
+                    1: compares, classify,
+                    FMV.X, FCVT to integer):
                     App 6, Mgmt 4
 ==================  ==========================  =========================================
 
+The FMA pipe never writes an integer register, so its result has no integer write port.
 Both files are packed flop arrays with a write enable per register (a many-ported file is not
-a one- or two-port RAM). Reads are write-through: the same-cycle bypass.
+a one- or two-port RAM), written from the write register; reads bypass the write buses and
+the write register.
 
-Multiplier and divider write-port reservation
----------------------------------------------
+Multiplier and divider write port
+---------------------------------
 
-Added ports between ``elm_issue`` and ``elm_exec``:
+The multiplier and the divider of the last ALU share one write port, wakeup bus and
+completion path of their own (``muldiv_wr``, ``muldiv_wakeup``), so single-cycle micro-ops on
+the last ALU are never held back by a multiply or a divide. Ports between ``elm_issue`` and
+``elm_exec``:
 
 * ``div_busy``: the divider holds a divide or one is in EX; with a divide in its own RF stage,
   the integer queue then selects no FuDiv.
-* ``div_wb_req``: the divider holds a finished result; the integer queue then selects no
-  single-cycle micro-op and no multiply for the last ALU, so a write slot on that port comes
-  free within four cycles.
+* ``div_wb_req``: the divider holds a finished result that has not been given a slot; the
+  integer queue then selects no multiply, so the port's wakeup slot (M1) comes free within
+  three cycles.
+* ``muldiv_stall``: the completion buffer of ``elm_exec`` may not have room for every
+  multiply and divide in flight; the queue then selects no FuMul and no FuDiv.
 
-A multiply selected in cycle s writes in s + 4, the EX cycle of a single-cycle micro-op
-selected in s + 2; the issue unit keeps a two-bit shift register and selects no single-cycle
-micro-op for the last ALU in s + 2.
+A multiply selected in cycle s wakes in s + 2 (M1) and writes in s + 4 (M3). The divider takes
+the slot in a cycle g with no multiply in M1: it wakes in g and writes in g + 2, when no
+multiply can write (a multiply writing in g + 2 would have been in M1 in g).
+
+FP issue
+--------
+
+Two FP issue ports (``fp_issue_o[0]``: FMA pipe; ``fp_issue_o[1]``: add/convert/compare pipe
+and divide/square root), one age-matrix pass each, with the FPU's ready bits as class enables.
+The FP queue does not wake at select.
+
+FMA to dependent in four cycles: an FMA issued (F1) in t has its result in the FPU's port-0
+result register in t + 4. The FPU announces it on ``fma_wakeup`` in t + 1; an FP-queue source
+woken by it is selectable in t + 2, reads in RF in t + 3 and executes in t + 4. In RF the value
+is not in any register file yet, so the RF stage marks the source for the FPU's result bypass
+instead: ``byp[k]`` is set when source k is an FP source whose tag equals the ``pdst`` of the
+early FMA wakeup of two cycles before (a registered copy, ``fma_wake_q2``), and the FPU takes
+the operand from its port-0 result register in the first cycle of its pipe. Both FP issue
+ports carry the bypass bits. The busy tables, the memory queue and the integer queue hear only
+the normal FPU wakeups (two cycles before the result), since their consumers read the register
+files.
+
+Per-queue payloads
+------------------
+
+The payload held per entry and per RF-stage slot (``$bits`` of the types, Application sizes):
+
+==============================  ========================================================  =====
+Where                           Fields                                                    Bits
+==============================  ========================================================  =====
+``uop_t`` (dispatch)            every field of every unit                                 425
+integer queue entry and ALU RF  ``uop_t`` today; target ``int_payload_t``: PC, immediate,  425
+slot                            operand selects, ALU/branch/multiply/divide/CSR ops,
+                                ``insn`` (CSR address and illegal ``tval``), prediction
+                                (taken, target, ``bp_meta``, ``cf_kind``), ``pdst``,
+                                ``rob_idx``, LQ/SQ tails, ``br_tag``
+FP queue entry and FP RF slot   ``uop_t`` today; target ``fp_payload_t``: FP op, formats,  425
+                                ``rm``, source types, ``rd_type``, ``pdst``, ``rob_idx``
+                                (no PC, no prediction state, no immediate): 40 bits
+memory queue                    see the memory-queue section
+==============================  ========================================================  =====
 
 Tests that must pass
 --------------------
