@@ -3,39 +3,43 @@
 //
 // Function: alu_issue_i (registered by elm_issue, final operands) is executed in EX. Single-
 //   cycle results (ALU, branch link, CSR read data) are driven on int_wr_o in EX, so the
-//   register-read stage bypasses them the same cycle. The multiplier writes two cycles after
-//   EX (woken in EX on int_wakeup_o), the divider when the last ALU's write port is free
-//   (woken in its write cycle). Branch resolution, redirect and predictor training are
+//   register-read stage bypasses them the same cycle. The multiplier and the divider have a
+//   write port of their own (muldiv_wr_o): a multiply writes two cycles after EX and wakes in
+//   EX; the divider takes a slot in a cycle with no multiply in EX, wakes then and writes two
+//   cycles later. Their completions wait in elm_exec_cpl_buf for an ALU completion slot that
+//   no single-cycle micro-op uses. Branch resolution, redirect and predictor training are
 //   registered: br_update_o is valid the cycle after the branch's EX.
-// Latency: single-cycle 1, multiply 3, divide 35 (19 for W) or more.
-// Handshakes: csr_req_o is answered by csr_rsp_i in the same cycle. div_busy_o / div_wb_req_o
-//   tell elm_issue not to select a divide, or a last-ALU writer, respectively.
-//   int_cpl_o is registered (the cycle after the write).
+// Latency: single-cycle 1, multiply 3, divide 37 (21 for W) or more.
+// Handshakes: csr_req_o is answered by csr_rsp_i in the same cycle. div_busy_o: select no
+//   divide; div_wb_req_o: select no multiply (the divider waits for a slot); muldiv_stall_o:
+//   select no multiply and no divide (completion buffer). int_cpl_o is registered.
 module elm_exec
   import elm_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
-    input  logic                          clk_i,          // clock
-    input  logic                          rst_ni,         // asynchronous reset, active low
+    input  logic                          clk_i,            // clock
+    input  logic                          rst_ni,           // asynchronous reset, active low
     // ---- Issue ----------------------------------------------------------------------------
-    input  issue_t     [Cfg.num_alus-1:0] alu_issue_i,    // micro-op entering EX per ALU
-    output logic                          div_busy_o,     // no divide may be selected
-    output logic                          div_wb_req_o,   // divider waits for its write slot
+    input  issue_t     [Cfg.num_alus-1:0] alu_issue_i,      // micro-op entering EX per ALU
+    output logic                          div_busy_o,       // no divide may be selected
+    output logic                          div_wb_req_o,     // divider waits for its write slot
+    output logic                          muldiv_stall_o,   // completion buffer nearly full
     // ---- Results --------------------------------------------------------------------------
-    output prf_write_t [Cfg.num_alus-1:0] int_wr_o,       // register writes (bypass)
-    output wakeup_t    [Cfg.num_alus-1:0] int_wakeup_o,   // multiplier/divider wakeups
-    output complete_t  [Cfg.num_alus-1:0] int_cpl_o,      // completions to the ROB
+    output prf_write_t [Cfg.num_alus-1:0] int_wr_o,         // single-cycle writes (bypass)
+    output prf_write_t                    muldiv_wr_o,      // multiplier/divider write
+    output wakeup_t                       muldiv_wakeup_o,  // multiplier/divider wakeup
+    output complete_t  [Cfg.num_alus-1:0] int_cpl_o,        // completions to the ROB
     // ---- Branch resolution ----------------------------------------------------------------
-    output br_update_t                    br_update_o,    // resolution broadcast
-    output redirect_t                     br_redirect_o,  // front-end redirect
-    output bp_update_t                    bp_update_o,    // predictor training
+    output br_update_t                    br_update_o,      // resolution broadcast
+    output redirect_t                     br_redirect_o,    // front-end redirect
+    output bp_update_t                    bp_update_o,      // predictor training
     // ---- CSR file -------------------------------------------------------------------------
-    output csr_req_t                      csr_req_o,      // CSR access (EX of ALU 0)
-    input  csr_rsp_t                      csr_rsp_i,      // same-cycle answer
+    output csr_req_t                      csr_req_o,        // CSR access (EX of ALU 0)
+    input  csr_rsp_t                      csr_rsp_i,        // same-cycle answer
     // ---- Flush ----------------------------------------------------------------------------
-    input  logic                          flush_i         // drop every micro-op
+    input  logic                          flush_i           // drop every micro-op
 );
 
   // ---------------------------------------------------------------------------------------
@@ -212,10 +216,26 @@ module elm_exec
       .busy_m3_o    (mul_busy_m3)
   );
 
-  // The divider writes and wakes in a cycle with no single-cycle micro-op in EX, no multiply
-  // in M3 and no multiply wakeup (M1) on the last ALU.
-  assign div_grant = div_done_live && !ex_single[LastAlu] && !mul_busy_m3 &&
-                     !(alu_issue_i[LastAlu].valid && exl_uop.fu == FuMul);
+  // The divider takes the slot of cycle g + 2 in a cycle g with no multiply in EX (M1): no
+  // multiply wakes in g or writes in g + 2. It wakes its destination in g.
+  logic [1:0] div_slot_q;  // [0]: slot taken one cycle ago, [1]: two cycles ago (write now)
+  logic [1:0] div_slot_d;
+  logic       div_slot;  // slot taken this cycle
+  logic       div_write;  // the held result is written this cycle
+
+  assign div_slot = div_done_live && (div_slot_q == '0) &&
+                    !(alu_issue_i[LastAlu].valid && exl_uop.fu == FuMul);
+  assign div_write = div_slot_q[1] && div_done_live;
+  assign div_grant = div_write;
+
+  // The multiplier's M3 flag is not needed: its write port is its own.
+  logic unused_mul_m3;
+  assign unused_mul_m3 = mul_busy_m3;
+
+  always_comb begin : div_slot_next
+    div_slot_d[0] = div_slot && !flush_i;
+    div_slot_d[1] = div_slot_q[0] && !flush_i;
+  end
 
   elm_div u_div (
       .clk_i      (clk_i),
@@ -243,7 +263,7 @@ module elm_exec
   );
 
   assign div_busy_o   = div_busy || (alu_issue_i[LastAlu].valid && exl_uop.fu == FuDiv);
-  assign div_wb_req_o = div_done;
+  assign div_wb_req_o = div_done && (div_slot_q == '0);
 
   // ---------------------------------------------------------------------------------------
   // Write ports, wakeups and completions
@@ -253,14 +273,23 @@ module elm_exec
   br_mask_t  [NumAlus-1:0] cpl_mask_d;
   br_mask_t  [NumAlus-1:0] cpl_mask_q;
   logic      [NumAlus-1:0] cpl_valid_q;
+  logic                    buf_push;
+  rob_idx_t                buf_push_rob;
+  xlen_t                   buf_push_data;
+  br_mask_t                buf_push_mask;
+  logic                    buf_valid;
+  rob_idx_t                buf_rob;
+  xlen_t                   buf_data;
+  br_mask_t                buf_mask;
+  logic                    buf_take;
+  logic      [NumAlus-1:0] buf_slot;  // ALU completion slot that takes the buffer head
 
-  always_comb begin : write_back
+  // Single-cycle micro-ops: write and complete in EX on their ALU.
+  always_comb begin : single_write_back
     for (int unsigned p = 0; p < NumAlus; p++) begin
       int_wr_o[p]       = '0;
-      int_wakeup_o[p]   = '0;
       cpl_d[p]          = '0;
       cpl_mask_d[p]     = br_mask_update(alu_issue_i[p].uop.br_mask, br_update_q);
-      // Single-cycle micro-op in EX.
       int_wr_o[p].valid = ex_live[p] && ex_single[p] && (alu_issue_i[p].uop.rd_type == RegInt);
       int_wr_o[p].pdst  = alu_issue_i[p].uop.pdst;
       int_wr_o[p].data  = ex_res[p];
@@ -272,34 +301,80 @@ module elm_exec
         cpl_d[p].exc_cause = ExcIllegalInsn;
         cpl_d[p].tval      = XLen'(ex0_uop.insn);
       end
-      if (p == LastAlu) begin
-        // Multiply wakeup two cycles before its write.
-        int_wakeup_o[p].valid = mul_start && (exl_uop.rd_type == RegInt);
-        int_wakeup_o[p].pdst  = exl_uop.pdst;
-        if (mul_valid) begin
-          int_wr_o[p].valid = mul_rd;
-          int_wr_o[p].pdst  = mul_pdst;
-          int_wr_o[p].data  = mul_data;
-          cpl_d[p]          = '0;
-          cpl_d[p].valid    = 1'b1;
-          cpl_d[p].rob_idx  = mul_rob_idx;
-          cpl_d[p].wdata    = mul_data;
-          cpl_mask_d[p]     = mul_br_mask;
-        end else if (div_grant) begin
-          int_wr_o[p].valid     = div_rd;
-          int_wr_o[p].pdst      = div_pdst;
-          int_wr_o[p].data      = div_data;
-          int_wakeup_o[p].valid = div_rd;
-          int_wakeup_o[p].pdst  = div_pdst;
-          cpl_d[p]              = '0;
-          cpl_d[p].valid        = 1'b1;
-          cpl_d[p].rob_idx      = div_rob_idx;
-          cpl_d[p].wdata        = div_data;
-          cpl_mask_d[p]         = div_br_mask;
-        end
+      if (buf_slot[p]) begin
+        cpl_d[p]         = '0;
+        cpl_d[p].valid   = 1'b1;
+        cpl_d[p].rob_idx = buf_rob;
+        cpl_d[p].wdata   = buf_data;
+        cpl_mask_d[p]    = buf_mask;
       end
     end
   end
+
+  // The buffer head takes the last ALU's completion slot when it is free, else ALU 0's.
+  always_comb begin : buffer_slot
+    buf_slot = '0;
+    if (buf_valid) begin
+      if (!(ex_live[LastAlu] && ex_single[LastAlu])) begin
+        buf_slot[LastAlu] = 1'b1;
+      end else if (!(ex_live[0] && ex_single[0])) begin
+        buf_slot[0] = 1'b1;
+      end
+    end
+  end
+
+  assign buf_take = |buf_slot;
+
+  // Multiplier/divider port: the multiply wakes in M1 and writes in M3; the divider wakes in
+  // its slot cycle and writes two cycles later.
+  always_comb begin : muldiv_write_back
+    muldiv_wr_o           = '0;
+    muldiv_wakeup_o       = '0;
+    muldiv_wakeup_o.valid = mul_start && (exl_uop.rd_type == RegInt);
+    muldiv_wakeup_o.pdst  = exl_uop.pdst;
+    if (div_slot && div_rd) begin
+      muldiv_wakeup_o.valid = 1'b1;
+      muldiv_wakeup_o.pdst  = div_pdst;
+    end
+    buf_push      = 1'b0;
+    buf_push_rob  = mul_rob_idx;
+    buf_push_data = mul_data;
+    buf_push_mask = mul_br_mask;
+    if (mul_valid) begin
+      muldiv_wr_o.valid = mul_rd;
+      muldiv_wr_o.pdst  = mul_pdst;
+      muldiv_wr_o.data  = mul_data;
+      buf_push          = 1'b1;
+    end else if (div_write) begin
+      muldiv_wr_o.valid = div_rd;
+      muldiv_wr_o.pdst  = div_pdst;
+      muldiv_wr_o.data  = div_data;
+      buf_push          = 1'b1;
+      buf_push_rob      = div_rob_idx;
+      buf_push_data     = div_data;
+      buf_push_mask     = div_br_mask;
+    end
+  end
+
+  elm_exec_cpl_buf #(
+      .Depth    (8),
+      .StallFill(3)
+  ) u_cpl_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (buf_push),
+      .push_rob_i (buf_push_rob),
+      .push_data_i(buf_push_data),
+      .push_mask_i(buf_push_mask),
+      .stall_o    (muldiv_stall_o),
+      .out_valid_o(buf_valid),
+      .out_rob_o  (buf_rob),
+      .out_data_o (buf_data),
+      .out_mask_o (buf_mask),
+      .out_take_i (buf_take),
+      .br_update_i(br_update_q),
+      .flush_i    (flush_i)
+  );
 
   // Completions leave one cycle later; a mispredict or flush in that cycle still kills them.
   always_comb begin : completion_out
@@ -323,7 +398,9 @@ module elm_exec
       bp_update_q   <= '0;
       cpl_valid_q   <= '0;
       cpl_mask_q    <= '0;
+      div_slot_q    <= '0;
     end else begin
+      div_slot_q    <= div_slot_d;
       br_update_q   <= br_update_d;
       br_redirect_q <= br_redirect_d;
       bp_update_q   <= bp_update_d;
@@ -351,14 +428,17 @@ module elm_exec
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously
-  // One writer per port and cycle on the last ALU.
-  a_last_port_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(ex_live[LastAlu] && ex_single[LastAlu] && (mul_valid || div_grant)))
-  else $error("elm_exec: two results on the last ALU's write port");
+  // One writer per cycle on the multiplier/divider port, one wakeup per cycle on its bus.
   a_mul_div_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mul_valid && div_grant))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mul_valid && div_write))
   else $error("elm_exec: multiplier and divider write in one cycle");
+  a_mul_div_wake_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mul_start && div_slot))
+  else $error("elm_exec: multiplier and divider wake in one cycle");
+  a_div_wake_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (div_slot && div_rd && !flush_i) ##2 (div_done_live && !flush_i) |-> div_write)
+  else $error("elm_exec: divider woke its destination but did not write two cycles later");
   a_div_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |-> !div_busy)
   else $error("elm_exec: divide issued while the divider is busy");

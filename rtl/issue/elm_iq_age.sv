@@ -2,9 +2,11 @@
 //
 // Function: up to NumAlloc micro-ops per cycle are written into free entries (the k-th
 //   allocation slot takes the k-th free entry, by a chain of priority encoders). Each source
-//   keeps its operand state (elm_issue_pkg::src_next). Per port, the oldest ready entry bound
-//   to that port whose class is enabled is selected (elm_age_matrix); with BranchPrio, port 0
-//   takes the oldest ready ClsBranch entry first. The selected micro-op enters the RF stage
+//   keeps its operand state (elm_issue_pkg::src_next). No entry is bound to a port: port p
+//   takes the classes enabled in cls_en_i[p]. Port 0 takes the oldest ready entry (with
+//   Alu0Prio, the oldest ready ClsAlu0 entry first); port 1 takes the oldest ready entry of its
+//   classes, or the second-oldest when the oldest is the one port 0 took (elm_iq_age_order
+//   gives both in parallel). The selected micro-op enters the RF stage
 //   register; it is cancelled there (or already in IS) if a load it rests on is cancelled, and
 //   its entry returns to not issued. An entry is freed when its micro-op leaves RF valid.
 // Latency: allocated in cycle c, selectable in c + 1; select in c, RF in c + 1 (rf_*_o).
@@ -17,42 +19,42 @@ module elm_iq_age
     parameter int unsigned NumPorts   = 2,    // issue ports
     parameter int unsigned NumAlloc   = 4,    // allocation slots per cycle
     parameter int unsigned NumSrc     = 2,    // sources per micro-op (2 or 3)
-    parameter bit          BranchPrio = 1'b0  // port 0 selects ClsBranch entries first
+    parameter bit          Alu0Prio   = 1'b0  // port 0 selects ClsAlu0 entries first
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
-    input  logic                                      clk_i,          // clock
-    input  logic                                      rst_ni,         // async reset, active low
+    input  logic                                    clk_i,          // clock
+    input  logic                                    rst_ni,         // async reset, active low
     // ---- Allocation (slots in program order, contiguous from slot 0) ----------------------
-    input  logic         [NumAlloc-1:0]               alloc_valid_i,  // slot allocates an entry
-    input  uop_t         [NumAlloc-1:0]               alloc_uop_i,    // micro-op (mask updated)
-    input  src_state_t   [NumAlloc-1:0][  NumSrc-1:0] alloc_src_i,    // source states, next cycle
-    input  logic         [NumAlloc-1:0][  NumSrc-1:0] alloc_fp_i,     // source is an FP register
-    input  preg_t        [NumAlloc-1:0][  NumSrc-1:0] alloc_tag_i,    // source register
-    input  logic         [NumAlloc-1:0][NumPorts-1:0] alloc_port_i,   // ports it may use
-    input  logic         [NumAlloc-1:0][         1:0] alloc_cls_i,    // class
-    input  logic         [NumAlloc-1:0]               alloc_wake_i,   // woken at select
-    output logic         [         4:0]               free_cnt_o,     // free entries (registered)
+    input  logic         [NumAlloc-1:0]             alloc_valid_i,  // slot allocates an entry
+    input  uop_t         [NumAlloc-1:0]             alloc_uop_i,    // micro-op (mask updated)
+    input  src_state_t   [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,    // source states, next cycle
+    input  logic         [NumAlloc-1:0][NumSrc-1:0] alloc_fp_i,     // source is an FP register
+    input  preg_t        [NumAlloc-1:0][NumSrc-1:0] alloc_tag_i,    // source register
+    input  logic         [NumAlloc-1:0][       1:0] alloc_cls_i,    // class
+    input  logic         [NumAlloc-1:0]             alloc_wake_i,   // woken at select
+    output logic         [         4:0]             free_cnt_o,     // free entries (registered)
     // ---- Wakeup, cancel, squash -----------------------------------------------------------
-    input  spec_wakeup_t [ MaxWake-1:0]               wake_i,         // wakeup buses
-    input  ld_dep_t                                   cancel_i,       // load cancel per pipe
-    input  br_update_t                                br_update_i,    // branch resolution
-    input  logic                                      flush_i,        // empty the queue
-    input  logic                                      head_valid_i,   // ROB not empty
-    input  rob_idx_t                                  head_idx_i,     // ROB head
+    input  spec_wakeup_t [ MaxWake-1:0]             wake_i,         // wakeup buses
+    input  ld_dep_t                                 cancel_i,       // load cancel per pipe
+    input  br_update_t                              br_update_i,    // branch resolution
+    input  logic                                    flush_i,        // empty the queue
+    input  logic                                    head_valid_i,   // ROB not empty
+    input  rob_idx_t                                head_idx_i,     // ROB head
     // ---- Select ---------------------------------------------------------------------------
-    input  logic         [NumPorts-1:0][         3:0] cls_en_i,       // class enables per port
-    output logic         [NumPorts-1:0]               sel_valid_o,    // port selected an entry
-    output logic         [NumPorts-1:0][         1:0] sel_cls_o,      // class of the selection
-    output spec_wakeup_t [NumPorts-1:0]               sel_wake_o,     // select-time wakeup
+    input  logic         [NumPorts-1:0][       3:0] cls_en_i,       // class enables per port
+    output logic         [NumPorts-1:0]             sel_valid_o,    // port selected an entry
+    output logic         [NumPorts-1:0][       1:0] sel_cls_o,      // class of the selection
+    output spec_wakeup_t [NumPorts-1:0]             sel_wake_o,     // select-time wakeup
     // ---- RF stage -------------------------------------------------------------------------
-    output logic         [NumPorts-1:0]               rf_pending_o,   // RF register occupied
-    output logic         [NumPorts-1:0][         1:0] rf_cls_o,       // class in the RF register
-    output logic         [NumPorts-1:0]               rf_valid_o,     // leaves RF to the unit
-    output uop_t         [NumPorts-1:0]               rf_uop_o        // micro-op in RF
+    output logic         [NumPorts-1:0]             rf_pending_o,   // RF register occupied
+    output logic         [NumPorts-1:0][       1:0] rf_cls_o,       // class in the RF register
+    output logic         [NumPorts-1:0]             rf_valid_o,     // leaves RF to the unit
+    output uop_t         [NumPorts-1:0]             rf_uop_o        // micro-op in RF
 );
 
   localparam int unsigned IdxWidth = $clog2(NumEntries);
-  localparam int unsigned NumReq = NumPorts + (BranchPrio ? 1 : 0);
+  localparam int unsigned NumReq = NumPorts + (Alu0Prio ? 1 : 0);
+  localparam int unsigned ReqPrio = NumReq - 1;  // request vector of the ClsAlu0 entries
   localparam int unsigned CntWidth = $clog2(NumEntries + 1);
 
   typedef logic [IdxWidth-1:0] idx_t;
@@ -67,7 +69,6 @@ module elm_iq_age
   src_state_t [NumEntries-1:0][NumSrc-1:0] src_q, src_d;
   logic [NumEntries-1:0][NumSrc-1:0] fp_q, fp_d;
   preg_t [NumEntries-1:0][NumSrc-1:0] tag_q, tag_d;
-  logic [NumEntries-1:0][NumPorts-1:0] port_q, port_d;
   logic [NumEntries-1:0][1:0] cls_q, cls_d;
   logic [NumEntries-1:0] wsel_q, wsel_d;
   logic [CntWidth-1:0] free_cnt_q, free_cnt_d;
@@ -104,6 +105,7 @@ module elm_iq_age
   logic    [NumEntries-1:0]                 entry_ready;
   logic    [    NumReq-1:0][NumEntries-1:0] req;
   logic    [    NumReq-1:0][NumEntries-1:0] oldest;
+  logic    [    NumReq-1:0][NumEntries-1:0] second;
   logic    [  NumPorts-1:0][NumEntries-1:0] grant;
   ld_dep_t [NumEntries-1:0]                 entry_dq0;
   ld_dep_t [NumEntries-1:0]                 entry_dq1;
@@ -129,10 +131,10 @@ module elm_iq_age
     for (int unsigned p = 0; p < NumPorts; p++) begin
       for (int unsigned e = 0; e < NumEntries; e++) begin
         logic r;
-        r = entry_ready[e] && port_q[e][p] && cls_en_i[p][cls_q[e]];
-        if (BranchPrio && p == 0) begin
-          req[0][e]        = r && (cls_q[e] != ClsBranch);
-          req[NumReq-1][e] = r && (cls_q[e] == ClsBranch);
+        r = entry_ready[e] && cls_en_i[p][cls_q[e]];
+        if (Alu0Prio && p == 0) begin
+          req[0][e]       = r && (cls_q[e] != ClsAlu0);
+          req[ReqPrio][e] = r && (cls_q[e] == ClsAlu0);
         end else begin
           req[p][e] = r;
         end
@@ -140,7 +142,7 @@ module elm_iq_age
     end
   end
 
-  elm_age_matrix #(
+  elm_iq_age_order #(
       .NumEntries(NumEntries),
       .NumAlloc  (NumAlloc),
       .NumReq    (NumReq)
@@ -150,18 +152,25 @@ module elm_iq_age
       .alloc_valid_i(alloc_valid_i & ~{NumAlloc{flush_i}}),
       .alloc_idx_i  (alloc_idx),
       .req_i        (req),
-      .oldest_o     (oldest)
+      .oldest_o     (oldest),
+      .second_o     (second)
   );
 
-  // Port 0 with branch priority: a ready branch wins over any other micro-op.
+  // Port 0: a ready ClsAlu0 entry wins over any other micro-op. Port 1: its oldest requester,
+  // or its second-oldest when port 0 took that same entry (a class both ports accept).
   always_comb begin : grants
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      grant[p] = oldest[p];
+    grant[0] = oldest[0];
+    if (Alu0Prio && (oldest[ReqPrio] != '0)) begin
+      grant[0] = oldest[ReqPrio];
     end
-    if (BranchPrio && (oldest[NumReq-1] != '0)) begin
-      grant[0] = oldest[NumReq-1];
+    for (int unsigned p = 1; p < NumPorts; p++) begin
+      grant[p] = ((oldest[p] & grant[0]) != '0) ? second[p] : oldest[p];
     end
   end
+
+  // Second-oldest requests of port 0 and of the priority vector are not used.
+  logic unused_second;
+  assign unused_second = ^{second[0], second[NumReq-1]};
 
   // ---- Selected entry per port: index, payload, dependence ------------------------------
   idx_t    [NumPorts-1:0] sel_idx;
@@ -244,7 +253,6 @@ module elm_iq_age
     wr_en    = '0;
     fp_d     = fp_q;
     tag_d    = tag_q;
-    port_d   = port_q;
     cls_d    = cls_q;
     wsel_d   = wsel_q;
     for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -279,7 +287,6 @@ module elm_iq_age
         src_d[alloc_idx[a]]    = alloc_src_i[a];
         fp_d[alloc_idx[a]]     = alloc_fp_i[a];
         tag_d[alloc_idx[a]]    = alloc_tag_i[a];
-        port_d[alloc_idx[a]]   = alloc_port_i[a];
         cls_d[alloc_idx[a]]    = alloc_cls_i[a];
         wsel_d[alloc_idx[a]]   = alloc_wake_i[a];
       end
@@ -325,7 +332,6 @@ module elm_iq_age
         uop_q[e]  <= uop_d[e];
         fp_q[e]   <= fp_d[e];
         tag_q[e]  <= tag_d[e];
-        port_q[e] <= port_d[e];
         cls_q[e]  <= cls_d[e];
         wsel_q[e] <= wsel_d[e];
       end
@@ -359,8 +365,8 @@ module elm_iq_age
   if (NumSrc < 1 || NumSrc > 3) begin : gen_chk_src
     $fatal(1, "elm_iq_age: NumSrc must be in 1..3");
   end
-  if (NumPorts < 1) begin : gen_chk_ports
-    $fatal(1, "elm_iq_age: NumPorts must be at least 1");
+  if (NumPorts < 1 || NumPorts > 2) begin : gen_chk_ports
+    $fatal(1, "elm_iq_age: NumPorts must be 1 or 2 (port 1 takes the second-oldest)");
   end
 
 `ifndef SYNTHESIS

@@ -1,16 +1,16 @@
 // elm_issue: issue queues, busy tables, physical register files and register read.
 //
 // Function: dispatch (elm_issue_dispatch: busy tables, routing) writes micro-ops into the
-//   integer (elm_iq_age, one port per ALU), memory (elm_iq_mem, in order, one port per address
-//   pipe) and FP (elm_iq_age, one port) queues;
+//   integer (elm_iq_age, one port per ALU, the ALU chosen at select), memory (elm_iq_mem, in
+//   order, one port per address pipe) and FP (elm_iq_age, one port) queues;
 //   sources start from the busy tables' next state. Wakeups: integer single-cycle micro-ops at
-//   select, multiplier/divider (int_wakeup_i), loads in AG (ld_wakeup_i, cancelled by
+//   select, multiplier/divider (muldiv_wakeup_i), loads in AG (ld_wakeup_i, cancelled by
 //   ld_cancel_i in DC2), FPU (fpu_wakeup_i). The RF stage reads both register files with
 //   same-cycle bypass of every write port and registers issue_t with final operands.
 // Latency: dispatch c, select c + 1 at the earliest, RF c + 2, issue_t valid in c + 3 (EX).
 // Handshakes: dispatch is unconditional (rename checks *_iq_free_o, registered); agu_ready_i
-//   and fpu_ready_i are sampled in the select cycle; div_busy_i / div_wb_req_i from elm_exec
-//   gate selection of divides and of last-ALU writers (write-port reservation).
+//   and fpu_ready_i are sampled in the select cycle; div_busy_i, div_wb_req_i and
+//   muldiv_stall_i from elm_exec gate selection of divides and multiplies.
 module elm_issue
   import elm_pkg::*;
   import elm_issue_pkg::*;
@@ -18,37 +18,39 @@ module elm_issue
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
-    input  logic                                clk_i,          // clock
-    input  logic                                rst_ni,         // asynchronous reset, active low
+    input  logic                                clk_i,            // clock
+    input  logic                                rst_ni,           // asynchronous reset, active low
     // ---- Dispatch -------------------------------------------------------------------------
-    input  logic         [Cfg.decode_width-1:0] dis_valid_i,    // slot dispatches
-    input  uop_t         [Cfg.decode_width-1:0] dis_uops_i,     // renamed micro-ops
-    output logic         [                 4:0] int_iq_free_o,  // free integer queue entries
-    output logic         [                 4:0] mem_iq_free_o,  // free memory queue entries
-    output logic         [                 4:0] fp_iq_free_o,   // free FP queue entries
+    input  logic         [Cfg.decode_width-1:0] dis_valid_i,      // slot dispatches
+    input  uop_t         [Cfg.decode_width-1:0] dis_uops_i,       // renamed micro-ops
+    output logic         [                 4:0] int_iq_free_o,    // free integer queue entries
+    output logic         [                 4:0] mem_iq_free_o,    // free memory queue entries
+    output logic         [                 4:0] fp_iq_free_o,     // free FP queue entries
     // ---- Issue to execution units ---------------------------------------------------------
-    output issue_t       [    Cfg.num_alus-1:0] alu_issue_o,    // to elm_exec, one per ALU
-    output issue_t       [    Cfg.num_agus-1:0] mem_issue_o,    // to the address pipes
-    input  logic         [    Cfg.num_agus-1:0] agu_ready_i,    // pipe takes a micro-op
-    output issue_t                              fp_issue_o,     // to the FPU
-    input  fpu_ready_t                          fpu_ready_i,    // FPU pipes that take one
+    output issue_t       [    Cfg.num_alus-1:0] alu_issue_o,      // to elm_exec, one per ALU
+    output issue_t       [    Cfg.num_agus-1:0] mem_issue_o,      // to the address pipes
+    input  logic         [    Cfg.num_agus-1:0] agu_ready_i,      // pipe takes a micro-op
+    output issue_t                              fp_issue_o,       // to the FPU
+    input  fpu_ready_t                          fpu_ready_i,      // FPU pipes that take one
     // ---- Integer execution ----------------------------------------------------------------
-    input  prf_write_t   [    Cfg.num_alus-1:0] int_wr_i,       // ALU/mul/div results
-    input  wakeup_t      [    Cfg.num_alus-1:0] int_wakeup_i,   // mul/div wakeups
-    input  logic                                div_busy_i,     // divider holds or gets one
-    input  logic                                div_wb_req_i,   // divider waits for its write
+    input  prf_write_t   [    Cfg.num_alus-1:0] int_wr_i,         // single-cycle ALU results
+    input  prf_write_t                          muldiv_wr_i,      // multiplier/divider result
+    input  wakeup_t                             muldiv_wakeup_i,  // multiplier/divider wakeup
+    input  logic                                div_busy_i,       // divider holds or gets one
+    input  logic                                div_wb_req_i,     // divider waits for a slot
+    input  logic                                muldiv_stall_i,   // completion buffer full
     // ---- Load-store unit ------------------------------------------------------------------
-    input  load_result_t [    Cfg.num_agus-1:0] ld_res_i,       // load results (DC2)
-    input  wakeup_t      [    Cfg.num_agus-1:0] ld_wakeup_i,    // load wakeups (AG)
-    input  wakeup_t      [    Cfg.num_agus-1:0] ld_cancel_i,    // load cancels (DC2)
+    input  load_result_t [    Cfg.num_agus-1:0] ld_res_i,         // load results (DC2)
+    input  wakeup_t      [    Cfg.num_agus-1:0] ld_wakeup_i,      // load wakeups (AG)
+    input  wakeup_t      [    Cfg.num_agus-1:0] ld_cancel_i,      // load cancels (DC2)
     // ---- FPU ------------------------------------------------------------------------------
-    input  fpu_result_t  [                 1:0] fpu_res_i,      // FPU results
-    input  wakeup_t      [                 1:0] fpu_wakeup_i,   // FPU wakeups
+    input  fpu_result_t  [                 1:0] fpu_res_i,        // FPU results
+    input  wakeup_t      [                 1:0] fpu_wakeup_i,     // FPU wakeups
     // ---- Branch resolution, flush, commit -------------------------------------------------
-    input  br_update_t                          br_update_i,    // resolution (from elm_exec)
-    input  logic                                flush_i,        // drop every micro-op
-    input  commit_lsu_t                         commit_i,       // ROB head for at_head uops
-    input  rm_e                                 frm_i           // dynamic rounding mode
+    input  br_update_t                          br_update_i,      // resolution (from elm_exec)
+    input  logic                                flush_i,          // drop every micro-op
+    input  commit_lsu_t                         commit_i,         // ROB head for at_head uops
+    input  rm_e                                 frm_i             // dynamic rounding mode
 );
 
   // ---------------------------------------------------------------------------------------
@@ -68,15 +70,18 @@ module elm_issue
   localparam int unsigned IntRdAgu = 2 * NumAlus;  // first address-pipe read port
   localparam int unsigned IntRdFp = 2 * NumAlus + 2 * NumAgus;  // FP issue integer operand
   localparam int unsigned NumIntRd = IntRdFp + 1;
-  localparam int unsigned NumIntWr = NumAlus + NumAgus + NumFpuPorts;
+  localparam int unsigned IntWrMulDiv = NumAlus;  // multiplier/divider write port
+  localparam int unsigned IntWrLoad = NumAlus + 1;  // first load write port
+  localparam int unsigned IntWrFpu = NumAlus + 1 + NumAgus;  // FPU port 1 (integer results)
+  localparam int unsigned NumIntWr = NumAlus + 1 + NumAgus + 1;
   localparam int unsigned FpRdAgu = 3;  // first store-data read port
   localparam int unsigned NumFpRd = 3 + NumAgus;
   localparam int unsigned NumFpWr = NumAgus + NumFpuPorts;
   // Wakeup bus positions
   localparam int unsigned WakeSel = 0;
-  localparam int unsigned WakeExec = elm_cfg_pkg::MaxAlus;
-  localparam int unsigned WakeLoad = 2 * elm_cfg_pkg::MaxAlus;
-  localparam int unsigned WakeFpu = 2 * elm_cfg_pkg::MaxAlus + elm_cfg_pkg::MaxAgus;
+  localparam int unsigned WakeMulDiv = elm_cfg_pkg::MaxAlus;
+  localparam int unsigned WakeLoad = elm_cfg_pkg::MaxAlus + 1;
+  localparam int unsigned WakeFpu = elm_cfg_pkg::MaxAlus + 1 + elm_cfg_pkg::MaxAgus;
 
   // ---------------------------------------------------------------------------------------
   // Wakeup buses and cancels
@@ -89,11 +94,11 @@ module elm_issue
     wake   = '0;
     cancel = '0;
     for (int unsigned p = 0; p < NumAlus; p++) begin
-      wake[WakeSel+p]        = int_sel_wake[p];
-      wake[WakeExec+p].valid = int_wakeup_i[p].valid;
-      wake[WakeExec+p].fp    = int_wakeup_i[p].fp;
-      wake[WakeExec+p].pdst  = int_wakeup_i[p].pdst;
+      wake[WakeSel+p] = int_sel_wake[p];
     end
+    wake[WakeMulDiv].valid = muldiv_wakeup_i.valid;
+    wake[WakeMulDiv].fp    = muldiv_wakeup_i.fp;
+    wake[WakeMulDiv].pdst  = muldiv_wakeup_i.pdst;
     for (int unsigned a = 0; a < NumAgus; a++) begin
       wake[WakeLoad+a].valid     = ld_wakeup_i[a].valid;
       wake[WakeLoad+a].fp        = ld_wakeup_i[a].fp;
@@ -106,29 +111,29 @@ module elm_issue
       wake[WakeFpu+f].fp    = fpu_wakeup_i[f].fp;
       wake[WakeFpu+f].pdst  = fpu_wakeup_i[f].pdst;
     end
+    wake[WakeFmaEarly] = '0;
   end
 
   // Dispatch: per-queue allocation slots in program order, integer port assignment
   // ---------------------------------------------------------------------------------------
-  logic       [DecodeWidth-1:0]              int_alloc_valid;
-  uop_t       [DecodeWidth-1:0]              int_alloc_uop;
-  src_state_t [DecodeWidth-1:0][        1:0] int_alloc_src;
-  logic       [DecodeWidth-1:0][        1:0] int_alloc_fp;
-  preg_t      [DecodeWidth-1:0][        1:0] int_alloc_tag;
-  logic       [DecodeWidth-1:0][NumAlus-1:0] int_alloc_port;
-  logic       [DecodeWidth-1:0][        1:0] int_alloc_cls;
-  logic       [DecodeWidth-1:0]              int_alloc_wake;
-  logic       [DecodeWidth-1:0]              mem_alloc_valid;
-  uop_t       [DecodeWidth-1:0]              mem_alloc_uop;
-  src_state_t [DecodeWidth-1:0][        1:0] mem_alloc_src;
-  logic       [DecodeWidth-1:0][        1:0] mem_alloc_fp;
-  preg_t      [DecodeWidth-1:0][        1:0] mem_alloc_tag;
-  logic       [DecodeWidth-1:0]              fp_alloc_valid;
-  uop_t       [DecodeWidth-1:0]              fp_alloc_uop;
-  src_state_t [DecodeWidth-1:0][        2:0] fp_alloc_src;
-  logic       [DecodeWidth-1:0][        2:0] fp_alloc_fp;
-  preg_t      [DecodeWidth-1:0][        2:0] fp_alloc_tag;
-  logic       [DecodeWidth-1:0][        1:0] fp_alloc_cls;
+  logic       [DecodeWidth-1:0]      int_alloc_valid;
+  uop_t       [DecodeWidth-1:0]      int_alloc_uop;
+  src_state_t [DecodeWidth-1:0][1:0] int_alloc_src;
+  logic       [DecodeWidth-1:0][1:0] int_alloc_fp;
+  preg_t      [DecodeWidth-1:0][1:0] int_alloc_tag;
+  logic       [DecodeWidth-1:0][1:0] int_alloc_cls;
+  logic       [DecodeWidth-1:0]      int_alloc_wake;
+  logic       [DecodeWidth-1:0]      mem_alloc_valid;
+  uop_t       [DecodeWidth-1:0]      mem_alloc_uop;
+  src_state_t [DecodeWidth-1:0][1:0] mem_alloc_src;
+  logic       [DecodeWidth-1:0][1:0] mem_alloc_fp;
+  preg_t      [DecodeWidth-1:0][1:0] mem_alloc_tag;
+  logic       [DecodeWidth-1:0]      fp_alloc_valid;
+  uop_t       [DecodeWidth-1:0]      fp_alloc_uop;
+  src_state_t [DecodeWidth-1:0][2:0] fp_alloc_src;
+  logic       [DecodeWidth-1:0][2:0] fp_alloc_fp;
+  preg_t      [DecodeWidth-1:0][2:0] fp_alloc_tag;
+  logic       [DecodeWidth-1:0][1:0] fp_alloc_cls;
 
   elm_issue_dispatch #(
       .Cfg(Cfg)
@@ -146,7 +151,6 @@ module elm_issue
       .int_alloc_src_o  (int_alloc_src),
       .int_alloc_fp_o   (int_alloc_fp),
       .int_alloc_tag_o  (int_alloc_tag),
-      .int_alloc_port_o (int_alloc_port),
       .int_alloc_cls_o  (int_alloc_cls),
       .int_alloc_wake_o (int_alloc_wake),
       .mem_alloc_valid_o(mem_alloc_valid),
@@ -163,7 +167,7 @@ module elm_issue
   );
 
   // ---------------------------------------------------------------------------------------
-  // Integer queue and write-port reservations of the last ALU
+  // Integer queue: classes per ALU, chosen at select
   // ---------------------------------------------------------------------------------------
   logic [NumAlus-1:0][3:0] int_cls_en;
   logic [NumAlus-1:0]      int_sel_valid;
@@ -172,24 +176,20 @@ module elm_issue
   logic [NumAlus-1:0][1:0] int_rf_cls;
   logic [NumAlus-1:0]      int_rf_valid;
   uop_t [NumAlus-1:0]      int_rf_uop;
-  logic [1:0] mul_resv_q, mul_resv_d;  // [0]: EX write slot taken in two cycles
-  logic [4:0] int_free;
+  logic [        4:0]      int_free;
 
-  // A multiply selected in s writes in s + 4, the EX cycle of a micro-op selected in s + 2.
-  always_comb begin : mul_reservation
-    mul_resv_d[1] = int_sel_valid[LastAlu] && (int_sel_cls[LastAlu] == ClsMul) && !flush_i;
-    mul_resv_d[0] = mul_resv_q[1] && !flush_i;
-  end
-
+  // Every ALU takes single-cycle micro-ops; ALU 0 takes branches and CSR accesses; the last
+  // ALU takes multiplies (not while the divider waits for its write slot) and divides (one at
+  // a time); neither while the completion buffer may be full.
   always_comb begin : int_class_enable
     for (int unsigned p = 0; p < NumAlus; p++) begin
-      int_cls_en[p] = 4'b1111;
+      int_cls_en[p]            = '0;
+      int_cls_en[p][ClsSingle] = 1'b1;
+      int_cls_en[p][ClsAlu0]   = (p == 0);
       if (p == LastAlu) begin
-        int_cls_en[p][ClsSingle] = !mul_resv_q[0] && !div_wb_req_i;
-        int_cls_en[p][ClsBranch] = !mul_resv_q[0] && !div_wb_req_i;
-        int_cls_en[p][ClsMul]    = !div_wb_req_i;
-        int_cls_en[p][ClsDiv]    = !div_busy_i &&
-                                   !(int_rf_pending[p] && int_rf_cls[p] == ClsDiv);
+        int_cls_en[p][ClsMul] = !div_wb_req_i && !muldiv_stall_i;
+        int_cls_en[p][ClsDiv] = !div_busy_i && !muldiv_stall_i &&
+                                !(int_rf_pending[p] && int_rf_cls[p] == ClsDiv);
       end
     end
   end
@@ -199,7 +199,7 @@ module elm_issue
       .NumPorts  (NumAlus),
       .NumAlloc  (DecodeWidth),
       .NumSrc    (2),
-      .BranchPrio(1'b1)
+      .Alu0Prio  (1'b1)
   ) u_int_iq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -208,7 +208,6 @@ module elm_issue
       .alloc_src_i  (int_alloc_src),
       .alloc_fp_i   (int_alloc_fp),
       .alloc_tag_i  (int_alloc_tag),
-      .alloc_port_i (int_alloc_port),
       .alloc_cls_i  (int_alloc_cls),
       .alloc_wake_i (int_alloc_wake),
       .free_cnt_o   (int_free),
@@ -285,7 +284,7 @@ module elm_issue
       .NumPorts  (1),
       .NumAlloc  (DecodeWidth),
       .NumSrc    (3),
-      .BranchPrio(1'b0)
+      .Alu0Prio  (1'b0)
   ) u_fp_iq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -294,7 +293,6 @@ module elm_issue
       .alloc_src_i  (fp_alloc_src),
       .alloc_fp_i   (fp_alloc_fp),
       .alloc_tag_i  (fp_alloc_tag),
-      .alloc_port_i ({DecodeWidth{1'b1}}),
       .alloc_cls_i  (fp_alloc_cls),
       .alloc_wake_i ('0),
       .free_cnt_o   (fp_free),
@@ -334,22 +332,25 @@ module elm_issue
       int_wr_preg[p]  = int_wr_i[p].pdst;
       int_wr_data[p]  = int_wr_i[p].data;
     end
+    int_wr_valid[IntWrMulDiv] = muldiv_wr_i.valid && !muldiv_wr_i.fp;
+    int_wr_preg[IntWrMulDiv]  = muldiv_wr_i.pdst;
+    int_wr_data[IntWrMulDiv]  = muldiv_wr_i.data;
     for (int unsigned a = 0; a < NumAgus; a++) begin
-      int_wr_valid[NumAlus+a] = ld_res_i[a].valid && !ld_res_i[a].fp;
-      int_wr_preg[NumAlus+a]  = ld_res_i[a].pdst;
-      int_wr_data[NumAlus+a]  = ld_res_i[a].data;
-      fp_wr_valid[a]          = ld_res_i[a].valid && ld_res_i[a].fp;
-      fp_wr_preg[a]           = ld_res_i[a].pdst;
-      fp_wr_data[a]           = ld_res_i[a].data;
+      int_wr_valid[IntWrLoad+a] = ld_res_i[a].valid && !ld_res_i[a].fp;
+      int_wr_preg[IntWrLoad+a]  = ld_res_i[a].pdst;
+      int_wr_data[IntWrLoad+a]  = ld_res_i[a].data;
+      fp_wr_valid[a]            = ld_res_i[a].valid && ld_res_i[a].fp;
+      fp_wr_preg[a]             = ld_res_i[a].pdst;
+      fp_wr_data[a]             = ld_res_i[a].data;
     end
+    // FPU port 0 (FMA pipe) never has an integer destination.
+    int_wr_valid[IntWrFpu] = fpu_res_i[1].valid && fpu_res_i[1].rd_valid && !fpu_res_i[1].fp;
+    int_wr_preg[IntWrFpu]  = fpu_res_i[1].pdst;
+    int_wr_data[IntWrFpu]  = fpu_res_i[1].data;
     for (int unsigned f = 0; f < NumFpuPorts; f++) begin
-      int_wr_valid[NumAlus+NumAgus+f] = fpu_res_i[f].valid && fpu_res_i[f].rd_valid &&
-                                        !fpu_res_i[f].fp;
-      int_wr_preg[NumAlus+NumAgus+f] = fpu_res_i[f].pdst;
-      int_wr_data[NumAlus+NumAgus+f] = fpu_res_i[f].data;
       fp_wr_valid[NumAgus+f] = fpu_res_i[f].valid && fpu_res_i[f].rd_valid && fpu_res_i[f].fp;
-      fp_wr_preg[NumAgus+f] = fpu_res_i[f].pdst;
-      fp_wr_data[NumAgus+f] = fpu_res_i[f].data;
+      fp_wr_preg[NumAgus+f]  = fpu_res_i[f].pdst;
+      fp_wr_data[NumAgus+f]  = fpu_res_i[f].data;
     end
   end
 
@@ -445,12 +446,10 @@ module elm_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
-      mul_resv_q  <= '0;
       alu_valid_q <= '0;
       mem_valid_q <= '0;
       fp_valid_q  <= 1'b0;
     end else begin
-      mul_resv_q <= mul_resv_d;
       for (int unsigned p = 0; p < NumAlus; p++) begin
         alu_valid_q[p] <= alu_issue_d[p].valid;
       end
@@ -494,7 +493,7 @@ module elm_issue
   // Status bits of the FP queue and of commit that this unit does not use.
   logic unused_status;
   assign unused_status = ^{fp_sel_wake, fp_rf_pending, fp_rf_cls, commit_i.ld_count,
-                           commit_i.st_valid};
+                           commit_i.st_valid, int_sel_valid, int_sel_cls};
 
   // Free counts are registered inside the queues.
   assign int_iq_free_o = int_free;
@@ -537,13 +536,10 @@ module elm_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fp_sel_valid[0] |-> fp_cls_en[0][fp_sel_cls[0]])
   else $error("elm_issue: FP micro-op selected for a pipe that is not ready");
-  a_last_alu_port :
+  a_fma_no_int_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (alu_valid_q[LastAlu] && alu_issue_q[LastAlu].uop.fu != FuMul &&
-     alu_issue_q[LastAlu].uop.fu != FuDiv) |-> !$past(
-      mul_resv_q[0], 2
-  ))
-  else $error("elm_issue: single-cycle micro-op issued into a reserved write slot");
+    (fpu_res_i[0].valid && fpu_res_i[0].rd_valid) |-> fpu_res_i[0].fp)
+  else $error("elm_issue: FMA-pipe result with an integer destination");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

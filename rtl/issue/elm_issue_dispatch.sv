@@ -4,8 +4,8 @@
 //   reads the integer and FP busy tables (next state: this cycle's wakeups and cancels
 //   included), marks sources written by an older slot of the same group not ready, marks the
 //   destinations busy, and packs the slots of each queue into allocation slots in program
-//   order. Integer port assignment: branches and CSR on ALU 0, multiply and divide on the last
-//   ALU, other ALU micro-ops alternate between the ALUs (toggle register).
+//   order, with the integer class (elm_issue_pkg::int_class) and the FP pipe of each micro-op.
+//   No ALU is chosen here: the integer queue chooses at select.
 // Latency: combinational to the queues' allocation inputs; busy tables update at the clock.
 module elm_issue_dispatch
   import elm_pkg::*;
@@ -14,48 +14,43 @@ module elm_issue_dispatch
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
-    input  logic                                                  clk_i,              // clock
-    input  logic                                                  rst_ni,             // async reset
+    input  logic                                     clk_i,              // clock
+    input  logic                                     rst_ni,             // async reset
     // ---- Dispatch -------------------------------------------------------------------------
-    input  logic         [Cfg.decode_width-1:0]                   dis_valid_i,        // slot valid
-    input  uop_t         [Cfg.decode_width-1:0]                   dis_uops_i,         // micro-ops
+    input  logic         [Cfg.decode_width-1:0]      dis_valid_i,        // slot valid
+    input  uop_t         [Cfg.decode_width-1:0]      dis_uops_i,         // micro-ops
     // ---- Wakeup, cancel, squash -----------------------------------------------------------
-    input  spec_wakeup_t [         MaxWake-1:0]                   wake_i,             // wakeups
-    input  ld_dep_t                                               cancel_i,           // cancels
-    input  br_update_t                                            br_update_i,        // resolution
-    input  logic                                                  flush_i,            // drop all
+    input  spec_wakeup_t [         MaxWake-1:0]      wake_i,             // wakeups
+    input  ld_dep_t                                  cancel_i,           // cancels
+    input  br_update_t                               br_update_i,        // resolution
+    input  logic                                     flush_i,            // drop all
     // ---- Integer queue allocation ---------------------------------------------------------
-    output logic         [Cfg.decode_width-1:0]                   int_alloc_valid_o,  // slot
-    output uop_t         [Cfg.decode_width-1:0]                   int_alloc_uop_o,    // uop
-    output src_state_t   [Cfg.decode_width-1:0][             1:0] int_alloc_src_o,    // state
-    output logic         [Cfg.decode_width-1:0][             1:0] int_alloc_fp_o,     // FP src
-    output preg_t        [Cfg.decode_width-1:0][             1:0] int_alloc_tag_o,    // tags
-    output logic         [Cfg.decode_width-1:0][Cfg.num_alus-1:0] int_alloc_port_o,   // ALU
-    output logic         [Cfg.decode_width-1:0][             1:0] int_alloc_cls_o,    // class
-    output logic         [Cfg.decode_width-1:0]                   int_alloc_wake_o,   // wake
+    output logic         [Cfg.decode_width-1:0]      int_alloc_valid_o,  // slot
+    output uop_t         [Cfg.decode_width-1:0]      int_alloc_uop_o,    // uop
+    output src_state_t   [Cfg.decode_width-1:0][1:0] int_alloc_src_o,    // state
+    output logic         [Cfg.decode_width-1:0][1:0] int_alloc_fp_o,     // FP src
+    output preg_t        [Cfg.decode_width-1:0][1:0] int_alloc_tag_o,    // tags
+    output logic         [Cfg.decode_width-1:0][1:0] int_alloc_cls_o,    // class
+    output logic         [Cfg.decode_width-1:0]      int_alloc_wake_o,   // wake
     // ---- Memory queue allocation ----------------------------------------------------------
-    output logic         [Cfg.decode_width-1:0]                   mem_alloc_valid_o,  // slot
-    output uop_t         [Cfg.decode_width-1:0]                   mem_alloc_uop_o,    // uop
-    output src_state_t   [Cfg.decode_width-1:0][             1:0] mem_alloc_src_o,    // state
-    output logic         [Cfg.decode_width-1:0][             1:0] mem_alloc_fp_o,     // FP src
-    output preg_t        [Cfg.decode_width-1:0][             1:0] mem_alloc_tag_o,    // tags
+    output logic         [Cfg.decode_width-1:0]      mem_alloc_valid_o,  // slot
+    output uop_t         [Cfg.decode_width-1:0]      mem_alloc_uop_o,    // uop
+    output src_state_t   [Cfg.decode_width-1:0][1:0] mem_alloc_src_o,    // state
+    output logic         [Cfg.decode_width-1:0][1:0] mem_alloc_fp_o,     // FP src
+    output preg_t        [Cfg.decode_width-1:0][1:0] mem_alloc_tag_o,    // tags
     // ---- FP queue allocation --------------------------------------------------------------
-    output logic         [Cfg.decode_width-1:0]                   fp_alloc_valid_o,   // slot
-    output uop_t         [Cfg.decode_width-1:0]                   fp_alloc_uop_o,     // uop
-    output src_state_t   [Cfg.decode_width-1:0][             2:0] fp_alloc_src_o,     // state
-    output logic         [Cfg.decode_width-1:0][             2:0] fp_alloc_fp_o,      // FP src
-    output preg_t        [Cfg.decode_width-1:0][             2:0] fp_alloc_tag_o,     // tags
-    output logic         [Cfg.decode_width-1:0][             1:0] fp_alloc_cls_o      // pipe
+    output logic         [Cfg.decode_width-1:0]      fp_alloc_valid_o,   // slot
+    output uop_t         [Cfg.decode_width-1:0]      fp_alloc_uop_o,     // uop
+    output src_state_t   [Cfg.decode_width-1:0][2:0] fp_alloc_src_o,     // state
+    output logic         [Cfg.decode_width-1:0][2:0] fp_alloc_fp_o,      // FP src
+    output preg_t        [Cfg.decode_width-1:0][2:0] fp_alloc_tag_o,     // tags
+    output logic         [Cfg.decode_width-1:0][1:0] fp_alloc_cls_o      // pipe
 );
 
   localparam int unsigned DecodeWidth = Cfg.decode_width;
-  localparam int unsigned NumAlus = Cfg.num_alus;
   localparam int unsigned NumIntPregs = Cfg.int_pregs;
   localparam int unsigned NumFpPregs = Cfg.fp_pregs;
-  localparam int unsigned LastAlu = NumAlus - 1;  // multiplier and divider
   localparam int unsigned NumSrcMax = 3;  // rs1, rs2, rs3
-
-  logic alu_toggle_q, alu_toggle_d;  // ALU of the next FuAlu micro-op
 
   // ---------------------------------------------------------------------------------------
   // Dispatch: kill, sources, busy tables
@@ -157,21 +152,19 @@ module elm_issue_dispatch
   end
 
   // ---------------------------------------------------------------------------------------
-  // Dispatch: per-queue allocation slots in program order, integer port assignment
+  // Dispatch: per-queue allocation slots in program order
   // ---------------------------------------------------------------------------------------
 
   always_comb begin : dispatch_route
     int unsigned       n_int;
     int unsigned       n_mem;
     int unsigned       n_fp;
-    logic              toggle;
     logic        [1:0] cls;
     int_alloc_valid_o = '0;
     int_alloc_uop_o   = '0;
     int_alloc_src_o   = '0;
     int_alloc_fp_o    = '0;
     int_alloc_tag_o   = '0;
-    int_alloc_port_o  = '0;
     int_alloc_cls_o   = '0;
     int_alloc_wake_o  = '0;
     mem_alloc_valid_o = '0;
@@ -188,7 +181,6 @@ module elm_issue_dispatch
     n_int             = 0;
     n_mem             = 0;
     n_fp              = 0;
-    toggle            = alu_toggle_q;
     cls               = '0;
     for (int unsigned i = 0; i < DecodeWidth; i++) begin
       if (dis_live[i] && dis_uops_i[i].iq == IqInt) begin
@@ -196,22 +188,12 @@ module elm_issue_dispatch
         int_alloc_valid_o[n_int] = 1'b1;
         int_alloc_uop_o[n_int] = dis_uop[i];
         int_alloc_cls_o[n_int] = cls;
-        int_alloc_wake_o[n_int]  = (cls == ClsSingle || cls == ClsBranch) &&
+        int_alloc_wake_o[n_int]  = (cls == ClsSingle || cls == ClsAlu0) &&
                                  (dis_uops_i[i].rd_type == RegInt);
         for (int unsigned s = 0; s < 2; s++) begin
           int_alloc_src_o[n_int][s] = src_state[i][s];
           int_alloc_fp_o[n_int][s]  = (src_type[i][s] == RegFp);
           int_alloc_tag_o[n_int][s] = src_tag[i][s];
-        end
-        // Port: branches and CSR on ALU 0, multiply and divide on the last ALU, other ALU
-        // micro-ops alternate.
-        if (cls == ClsBranch || dis_uops_i[i].fu == FuCsr) begin
-          int_alloc_port_o[n_int][0] = 1'b1;
-        end else if (cls == ClsMul || cls == ClsDiv) begin
-          int_alloc_port_o[n_int][LastAlu] = 1'b1;
-        end else begin
-          int_alloc_port_o[n_int][(NumAlus>1)?int'(toggle) : 0] = 1'b1;
-          toggle = ~toggle;
         end
         n_int++;
       end
@@ -236,16 +218,6 @@ module elm_issue_dispatch
         end
         n_fp++;
       end
-    end
-    alu_toggle_d = toggle;
-  end
-
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : toggle_reg
-    if (!rst_ni) begin
-      alu_toggle_q <= 1'b0;
-    end else begin
-      alu_toggle_q <= alu_toggle_d;
     end
   end
 

@@ -10,9 +10,11 @@ package elm_issue_pkg;
   import elm_pkg::*;
   import elm_cfg_pkg::*;
 
-  // Wakeup buses: one per ALU (select), one per ALU (multiplier/divider), one per address pipe
-  // (loads) and two from the FPU.
-  localparam int unsigned MaxWake = 2 * MaxAlus + MaxAgus + 2;
+  // Wakeup buses: one per ALU (select), one per ALU position of elm_exec (the last one carries
+  // the multiplier/divider), one per address pipe (loads), two from the FPU result ports and
+  // the early FMA wakeup (heard by FP-queue sources only).
+  localparam int unsigned MaxWake = 2 * MaxAlus + MaxAgus + 3;
+  localparam int unsigned WakeFmaEarly = MaxWake - 1;  // bus of the early FMA wakeup
 
   typedef logic [MaxAgus-1:0] ld_dep_t;  // one bit per address pipe
 
@@ -66,12 +68,12 @@ package elm_issue_pkg;
     return nxt;
   endfunction
 
-  // Integer queue class of a micro-op: what the port may take this cycle.
+  // Integer queue class of a micro-op: which ALU may take it, chosen at select.
   typedef enum logic [1:0] {
-    ClsSingle = 2'd0,  // FuAlu, FuCsr: result in EX
-    ClsBranch = 2'd1,  // FuBranch: result in EX, priority on ALU 0
-    ClsMul    = 2'd2,  // FuMul: result three cycles after EX
-    ClsDiv    = 2'd3   // FuDiv: divider
+    ClsSingle = 2'd0,  // FuAlu: result in EX, either ALU
+    ClsAlu0   = 2'd1,  // FuBranch, FuCsr: result in EX, ALU 0 only, priority there
+    ClsMul    = 2'd2,  // FuMul: last ALU, result two cycles after EX on its own port
+    ClsDiv    = 2'd3   // FuDiv: last ALU, divider
   } int_cls_e;
 
   // FP queue class: the FPU pipe.
@@ -83,7 +85,8 @@ package elm_issue_pkg;
 
   function automatic logic [1:0] int_class(fu_e fu);
     unique case (fu)
-      FuBranch: return ClsBranch;
+      FuBranch: return ClsAlu0;
+      FuCsr:    return ClsAlu0;
       FuMul:    return ClsMul;
       FuDiv:    return ClsDiv;
       default:  return ClsSingle;

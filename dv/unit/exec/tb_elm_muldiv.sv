@@ -1,16 +1,19 @@
 // Unit test of the multiplier and divider of elm_exec, driven through alu_issue_i as elm_issue
-// drives it (doc/units/exec.rst, doc/units/issue.rst "Multiplier and divider write-port
-// reservation"): a multiply or single-cycle micro-op may be selected for the last ALU unless
-// div_wb_req_o is high, no single-cycle micro-op two cycles after a multiply, no divide while
-// div_busy_o is high or a divide is in register read. Expected values come from md_tb_ref (the
+// drives it (doc/units/exec.rst "Write-back arbitration", doc/units/issue.rst "Multiplier and
+// divider write port"): a multiply is selected for the last ALU unless div_wb_req_o or
+// muldiv_stall_o is high, a divide unless div_busy_o or muldiv_stall_o is high or a divide is in
+// register read; single-cycle micro-ops are never held back. Expected values come from md_tb_ref (the
 // RISC-V M extension), never from the design.
 //
 // Phases: corner operands (every pair of a corner list, all thirteen operations), back-to-back
 // multiplies (one per cycle, throughput measured), then random operations with independent
 // ALU micro-ops beside them, mispredicted and correctly predicted branches on ALU 0 (kills and
 // mask clears), flushes and a reset under traffic. Checked every cycle: each write on int_wr_o
-// (port, cycle, register, data), each wakeup on int_wakeup_o, each completion on int_cpl_o,
-// each br_update_o, and that killed micro-ops write, wake and complete nothing.
+// and muldiv_wr_o (port, cycle, register, data), each wakeup on muldiv_wakeup_o (two cycles
+// before the write), each completion on int_cpl_o (single-cycle ones the cycle after EX on
+// their ALU, multiplies and divides in write order on a free slot), each br_update_o, that
+// killed micro-ops write, wake and complete nothing, and that single-cycle micro-ops on the
+// last ALU write in the same cycle as a multiply and as a divide.
 // Plusargs: +seed=N, +cycles=N (random phase), +corners=0 (skip the corner phase).
 // Pass: the last line is PASS; the first mismatch stops the test with $fatal.
 module tb_elm_muldiv #(
@@ -25,7 +28,8 @@ module tb_elm_muldiv #(
   localparam int unsigned NumTags = Cfg.checkpoints;
   localparam int unsigned NumPregs = Cfg.int_pregs;
   localparam int DivTimeout = 48;  // cycles from EX to the divider's write, at most
-  localparam int DivSlotWait = 4;  // cycles the divider may wait for its write slot
+  localparam int DivSlotWait = 3;  // cycles the divider may wait for its slot
+  localparam int CplTimeout = 64;  // cycles from a multiply/divide write to its completion
 
   typedef enum int {
     KAlu,
@@ -69,7 +73,9 @@ module tb_elm_muldiv #(
   logic                     div_busy;
   logic                     div_wb_req;
   prf_write_t [NumAlus-1:0] int_wr;
-  wakeup_t    [NumAlus-1:0] int_wakeup;
+  logic                     muldiv_stall;
+  prf_write_t               muldiv_wr;
+  wakeup_t                  muldiv_wakeup;
   complete_t  [NumAlus-1:0] int_cpl;
   br_update_t               br_update;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -90,20 +96,22 @@ module tb_elm_muldiv #(
   elm_exec #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .alu_issue_i  (alu_issue),
-      .div_busy_o   (div_busy),
-      .div_wb_req_o (div_wb_req),
-      .int_wr_o     (int_wr),
-      .int_wakeup_o (int_wakeup),
-      .int_cpl_o    (int_cpl),
-      .br_update_o  (br_update),
-      .br_redirect_o(br_redirect),
-      .bp_update_o  (bp_update),
-      .csr_req_o    (csr_req),
-      .csr_rsp_i    (csr_rsp),
-      .flush_i      (flush)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .alu_issue_i    (alu_issue),
+      .div_busy_o     (div_busy),
+      .div_wb_req_o   (div_wb_req),
+      .int_wr_o       (int_wr),
+      .muldiv_stall_o (muldiv_stall),
+      .muldiv_wr_o    (muldiv_wr),
+      .muldiv_wakeup_o(muldiv_wakeup),
+      .int_cpl_o      (int_cpl),
+      .br_update_o    (br_update),
+      .br_redirect_o  (br_redirect),
+      .bp_update_o    (bp_update),
+      .csr_req_o      (csr_req),
+      .csr_rsp_i      (csr_rsp),
+      .flush_i        (flush)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -129,6 +137,7 @@ module tb_elm_muldiv #(
   int n_killed[string];  // micro-ops killed after EX, by kind
   int div_lat_min, div_lat_max, div_wait_max;
   int div_req_since;  // first cycle of the current div_wb_req_o, or -1
+  int div_woke;  // cycle the pending divide took its slot (woke), or -1
   int last_mul_wr;  // cycle of the latest multiply write
   bit in_reset;
   bit allow_flush;
@@ -345,13 +354,21 @@ module tb_elm_muldiv #(
     n_checked["branch"]++;
   endtask
 
-  // Fixed-cycle writer of port p in this cycle: single-cycle micro-op in EX, multiply in M3.
+  // Single-cycle writer of ALU port p in this cycle (its EX).
   function automatic int fixed_writer(int unsigned p);
     int w = -1;
     foreach (ops[id]) begin
       if (ops[id].port != p || ops[id].killed) continue;
       if ((ops[id].kind == KAlu || ops[id].kind == KBranch) && ops[id].ex == cycle) w = id;
-      if (ops[id].kind == KMul && ops[id].ex + 2 == cycle) w = id;
+    end
+    return w;
+  endfunction
+
+  // Multiply in M3 this cycle.
+  function automatic int mul_writer();
+    int w = -1;
+    foreach (ops[id]) begin
+      if (ops[id].kind == KMul && !ops[id].killed && ops[id].ex + 2 == cycle) w = id;
     end
     return w;
   endfunction
@@ -364,110 +381,171 @@ module tb_elm_muldiv #(
     return -1;
   endfunction
 
-  task automatic check_writes();
+  task automatic check_alu_writes();
     for (int unsigned p = 0; p < NumAlus; p++) begin
       int w = fixed_writer(p);
-      int d = (p == LastAlu) ? pending_div() : -1;
-      int mw = -1;
-      // Wakeups expected this cycle: a multiply in M1, a divide writing now.
-      foreach (ops[id]) begin
-        if (ops[id].port == p && ops[id].kind == KMul && ops[id].ex == cycle &&
-            !ops[id].killed && ops[id].rd)
-          mw = id;
-      end
-      if (w >= 0) begin
-        if (ops[w].rd) begin
-          if (!int_wr[p].valid || int_wr[p].fp || int_wr[p].pdst != ops[w].pdst ||
-              int_wr[p].data != ops[w].res) begin
-            fail($sformatf(
-                 "int_wr_o[%0d] valid %0b pdst %0d data %s, expected %s",
-                 p,
-                 int_wr[p].valid,
-                 int_wr[p].pdst,
-                 hex(
-                     int_wr[p].data
-                 ),
-                 describe(
-                     w
-                 )
-                 ));
-          end
-        end else if (int_wr[p].valid) begin
+      if (w >= 0 && ops[w].rd) begin
+        if (!int_wr[p].valid || int_wr[p].fp || int_wr[p].pdst != ops[w].pdst ||
+            int_wr[p].data != ops[w].res)
           fail($sformatf(
-               "int_wr_o[%0d] writes pdst %0d for %s (no destination)",
+               "int_wr_o[%0d] valid %0b pdst %0d data %s, expected %s",
                p,
-               int_wr[p].pdst,
-               describe(
-                   w
-               )
-               ));
-        end
-        ops[w].wrote  = 1;
-        ops[w].wr_cyc = cycle;
-        n_checked[ops[w].kind==KMul?"mul" : "alu"]++;
-        if (ops[w].kind == KMul) last_mul_wr = cycle;
-      end else if (int_wr[p].valid) begin
-        if (d < 0 || !ops[d].rd || int_wr[p].fp || int_wr[p].pdst != ops[d].pdst ||
-            int_wr[p].data != ops[d].res) begin
-          fail($sformatf(
-               "int_wr_o[%0d] pdst %0d data %s: not an expected write%s",
-               p,
+               int_wr[p].valid,
                int_wr[p].pdst,
                hex(
                    int_wr[p].data
                ),
-               d >= 0 ? {"; the pending divide is ", describe(
-                   d
-               )} : ""
-               ));
-        end
-        if (cycle < ops[d].ex + 1)
-          fail($sformatf("divide written in its EX cycle: %s", describe(d)));
-        ops[d].wrote  = 1;
-        ops[d].wr_cyc = cycle;
-        n_checked["div"]++;
-        if (cycle - ops[d].ex < div_lat_min) div_lat_min = cycle - ops[d].ex;
-        if (cycle - ops[d].ex > div_lat_max) div_lat_max = cycle - ops[d].ex;
-        if (int_wakeup[p].valid == 1'b0 || int_wakeup[p].fp || int_wakeup[p].pdst != ops[d].pdst)
-          fail($sformatf("divide write without its wakeup on int_wakeup_o[%0d]: %s", p, describe(d)
-               ));
-        if (div_req_since >= 0 && cycle - div_req_since > DivSlotWait)
-          fail($sformatf("divider waited %0d cycles for its write slot", cycle - div_req_since));
-        if (div_req_since >= 0 && cycle - div_req_since > div_wait_max)
-          div_wait_max = cycle - div_req_since;
-        mw = -2;  // the wakeup was the divider's
-      end
-      if (mw >= 0) begin
-        if (!int_wakeup[p].valid || int_wakeup[p].fp || int_wakeup[p].pdst != ops[mw].pdst)
-          fail($sformatf(
-               "int_wakeup_o[%0d] valid %0b pdst %0d, expected multiply wakeup of %s",
-               p,
-               int_wakeup[p].valid,
-               int_wakeup[p].pdst,
                describe(
-                   mw
+                   w
                )
                ));
-      end else if (mw == -1 && int_wakeup[p].valid) begin
-        fail($sformatf("unexpected int_wakeup_o[%0d] pdst %0d", p, int_wakeup[p].pdst));
+      end else if (int_wr[p].valid) begin
+        fail($sformatf("int_wr_o[%0d] writes pdst %0d: no single-cycle writer", p, int_wr[p].pdst));
       end
-      if (d >= 0 && cycle - ops[d].ex > DivTimeout)
-        fail($sformatf("divide not written after %0d cycles: %s", DivTimeout, describe(d)));
+      if (w >= 0) begin
+        ops[w].wrote  = 1;
+        ops[w].wr_cyc = cycle;
+        n_checked["alu"]++;
+        if (p == LastAlu && mul_writer() >= 0) n_checked["alu beside mul write"]++;
+        if (p == LastAlu && muldiv_wr.valid && mul_writer() < 0)
+          n_checked["alu beside div write"]++;
+      end
     end
   endtask
 
-  // Completion expected on port p this cycle (the cycle after the write or EX).
+  // Multiplier/divider port: a multiply wakes in M1 and writes in M3; the divider wakes and
+  // writes two cycles later, in a cycle with no multiply write.
+  task automatic check_muldiv_writes();
+    int w = mul_writer();
+    int d = pending_div();
+    int mw = -1;
+    if (d < 0) div_woke = -1;  // a divide that woke and was killed before its write
+    foreach (ops[id]) begin
+      if (ops[id].kind == KMul && ops[id].ex == cycle && !ops[id].killed && ops[id].rd) mw = id;
+    end
+    if (w >= 0) begin
+      if (ops[w].rd) begin
+        if (!muldiv_wr.valid || muldiv_wr.fp || muldiv_wr.pdst != ops[w].pdst ||
+            muldiv_wr.data != ops[w].res)
+          fail($sformatf(
+               "muldiv_wr_o valid %0b pdst %0d data %s, expected %s",
+               muldiv_wr.valid,
+               muldiv_wr.pdst,
+               hex(
+                   muldiv_wr.data
+               ),
+               describe(
+                   w
+               )
+               ));
+      end else if (muldiv_wr.valid) begin
+        fail($sformatf(
+             "muldiv_wr_o writes pdst %0d for %s (no destination)", muldiv_wr.pdst, describe(w)));
+      end
+      ops[w].wrote  = 1;
+      ops[w].wr_cyc = cycle;
+      n_checked["mul"]++;
+      last_mul_wr = cycle;
+    end else if (d >= 0 && ops[d].rd && div_woke >= 0 && cycle == div_woke + 2) begin
+      // The divide that took its slot two cycles ago writes now.
+      if (ops[d].rd) begin
+        if (!muldiv_wr.valid || muldiv_wr.fp || muldiv_wr.pdst != ops[d].pdst ||
+            muldiv_wr.data != ops[d].res)
+          fail($sformatf(
+               "muldiv_wr_o valid %0b pdst %0d data %s, expected divide %s",
+               muldiv_wr.valid,
+               muldiv_wr.pdst,
+               hex(
+                   muldiv_wr.data
+               ),
+               describe(
+                   d
+               )
+               ));
+      end else if (muldiv_wr.valid) begin
+        fail($sformatf(
+             "muldiv_wr_o writes pdst %0d for %s (no destination)", muldiv_wr.pdst, describe(d)));
+      end
+      ops[d].wrote  = 1;
+      ops[d].wr_cyc = cycle;
+      n_checked["div"]++;
+      if (cycle - ops[d].ex < div_lat_min) div_lat_min = cycle - ops[d].ex;
+      if (cycle - ops[d].ex > div_lat_max) div_lat_max = cycle - ops[d].ex;
+      div_woke = -1;
+    end else if (muldiv_wr.valid) begin
+      fail($sformatf(
+           "muldiv_wr_o pdst %0d data %s: not an expected write%s",
+           muldiv_wr.pdst,
+           hex(
+               muldiv_wr.data
+           ),
+           d >= 0 ? {"; pending ", describe(
+               d
+           )} : ""
+           ));
+    end
+    // Wakeups: the multiply in M1, or the divider taking its slot (two cycles ahead).
+    if (mw >= 0) begin
+      if (!muldiv_wakeup.valid || muldiv_wakeup.fp || muldiv_wakeup.pdst != ops[mw].pdst)
+        fail($sformatf(
+             "muldiv_wakeup_o valid %0b pdst %0d, expected multiply wakeup of %s",
+             muldiv_wakeup.valid,
+             muldiv_wakeup.pdst,
+             describe(
+                 mw
+             )
+             ));
+    end else if (muldiv_wakeup.valid) begin
+      if (d < 0 || !ops[d].rd || div_woke >= 0 || muldiv_wakeup.fp ||
+          muldiv_wakeup.pdst != ops[d].pdst)
+        fail($sformatf(
+             "unexpected muldiv_wakeup_o pdst %0d%s",
+             muldiv_wakeup.pdst,
+             d >= 0 ? {"; pending ", describe(
+                 d
+             )} : ""
+             ));
+      if (cycle < ops[d].ex + 1) fail($sformatf("divide woken in its EX cycle: %s", describe(d)));
+      if (div_req_since >= 0 && cycle - div_req_since > DivSlotWait)
+        fail($sformatf("divider waited %0d cycles for its slot", cycle - div_req_since));
+      if (div_req_since >= 0 && cycle - div_req_since > div_wait_max)
+        div_wait_max = cycle - div_req_since;
+      div_woke = cycle;
+    end
+    if (d >= 0 && cycle - ops[d].ex > DivTimeout)
+      fail($sformatf("divide not written after %0d cycles: %s", DivTimeout, describe(d)));
+  endtask
+
+  // Single-cycle completion expected on port p this cycle (the cycle after EX).
   function automatic int fixed_cpl(int unsigned p);
     int c = -1;
     foreach (ops[id]) begin
       if (ops[id].port != p || ops[id].cpl_seen) continue;
       if (ops[id].killed && ops[id].kill_cyc < cycle) continue;
       if ((ops[id].kind == KAlu || ops[id].kind == KBranch) && ops[id].ex == cycle - 1) c = id;
-      if (ops[id].kind == KMul && ops[id].ex + 3 == cycle) c = id;
-      if (ops[id].kind == KDiv && ops[id].wrote && ops[id].rd && ops[id].wr_cyc == cycle - 1)
-        c = id;
     end
     return c;
+  endfunction
+
+  // A multiply or divide completion on an ALU completion slot: the oldest written one not yet
+  // completed (the buffer is in write order); a divide without destination may also be the
+  // one pending.
+  function automatic int muldiv_cpl_match(rob_idx_t rob);
+    int best = -1;
+    foreach (ops[id]) begin
+      if (ops[id].kind != KMul && ops[id].kind != KDiv) continue;
+      if (ops[id].cpl_seen || (ops[id].killed && ops[id].kill_cyc < cycle)) continue;
+      if (ops[id].wrote && ops[id].wr_cyc < cycle) begin
+        if (best < 0 || ops[id].wr_cyc < ops[best].wr_cyc) best = id;
+      end
+    end
+    if (best >= 0 && ops[best].rob == rob) return best;
+    foreach (ops[id]) begin
+      if (ops[id].kind == KDiv && !ops[id].rd && !ops[id].cpl_seen && ops[id].rob == rob &&
+          !(ops[id].killed && ops[id].kill_cyc < cycle))
+        return id;
+    end
+    return -1;
   endfunction
 
   task automatic check_completions();
@@ -498,29 +576,40 @@ module tb_elm_muldiv #(
           ops[c].cpl_seen = 1;
         end
       end else if (int_cpl[p].valid) begin
-        int d = (p == LastAlu) ? pending_div() : -1;
-        bit ok = 0;
-        // A divide without destination completes when it finishes.
-        foreach (ops[id]) begin
-          if (ops[id].kind == KDiv && !ops[id].rd && !ops[id].cpl_seen &&
-              !(ops[id].killed && ops[id].kill_cyc < cycle) &&
-              ops[id].rob == int_cpl[p].rob_idx && p == LastAlu) begin
-            ok = 1;
-            ops[id].cpl_seen = 1;
-            ops[id].wrote = 1;
-            n_checked["div"]++;
-          end
-        end
-        if (!ok)
+        int m = muldiv_cpl_match(int_cpl[p].rob_idx);
+        if (m < 0)
           fail($sformatf(
-               "unexpected int_cpl_o[%0d] rob %0d%s",
+               "unexpected int_cpl_o[%0d] rob %0d (no multiply or divide waiting)",
                p,
-               int_cpl[p].rob_idx,
-               d >= 0 ? {"; pending ", describe(
-                   d
-               )} : ""
+               int_cpl[p].rob_idx
                ));
+        if (int_cpl[p].exc_valid || (ops[m].rd && int_cpl[p].wdata != ops[m].res))
+          fail($sformatf(
+               "int_cpl_o[%0d] exc %0b wdata %s, expected %s",
+               p,
+               int_cpl[p].exc_valid,
+               hex(
+                   int_cpl[p].wdata
+               ),
+               describe(
+                   m
+               )
+               ));
+        if (!ops[m].wrote) begin
+          ops[m].wrote  = 1;
+          ops[m].wr_cyc = cycle - 1;
+          n_checked["div"]++;
+          div_woke = -1;
+        end
+        ops[m].cpl_seen = 1;
+        n_checked[$sformatf("mul/div completion on ALU %0d", p)]++;
       end
+    end
+    // Every written multiply or divide completes within a bounded time.
+    foreach (ops[id]) begin
+      if ((ops[id].kind == KMul || ops[id].kind == KDiv) && ops[id].wrote &&
+          !ops[id].cpl_seen && !ops[id].killed && cycle - ops[id].wr_cyc > CplTimeout)
+        fail($sformatf("no completion %0d cycles after the write: %s", CplTimeout, describe(id)));
     end
   endtask
 
@@ -553,7 +642,7 @@ module tb_elm_muldiv #(
   // of the waiting micro-ops that the last ALU's rules allow is taken.
   function automatic bit blocked(int unsigned p, op_t o);
     if (p != LastAlu) return 0;
-    if ((o.kind == KAlu || o.kind == KBranch) && (mul_sel_2 || div_wb_req)) return 1;
+    if ((o.kind == KMul || o.kind == KDiv) && muldiv_stall) return 1;
     if (o.kind == KMul && div_wb_req) return 1;
     if (o.kind == KDiv && (div_busy || div_in_flight_sel())) return 1;
     return 0;
@@ -646,6 +735,7 @@ module tb_elm_muldiv #(
     mul_sel_2 = 0;
     tag_used = '0;
     div_req_since = -1;
+    div_woke = -1;
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -660,14 +750,15 @@ module tb_elm_muldiv #(
     apply_kills();
     if (!in_reset) begin
       check_br_update();
-      check_writes();
+      check_alu_writes();
+      check_muldiv_writes();
       check_completions();
     end else begin
       for (int unsigned p = 0; p < NumAlus; p++) begin
-        if (int_wr[p].valid || int_wakeup[p].valid || int_cpl[p].valid)
-          fail("output valid during reset");
+        if (int_wr[p].valid || int_cpl[p].valid) fail("output valid during reset");
       end
-      if (br_update.valid) fail("br_update_o valid during reset");
+      if (br_update.valid || muldiv_wr.valid || muldiv_wakeup.valid)
+        fail("output valid during reset");
     end
     if (div_wb_req && div_req_since < 0) div_req_since = cycle;
     if (!div_wb_req) div_req_since = -1;
@@ -780,7 +871,9 @@ module tb_elm_muldiv #(
     foreach (n_killed[k]) $display("killed %-18s %0d", k, n_killed[k]);
     if (n_checked["mul"] == 0 || n_checked["div"] == 0 || n_checked["alu"] == 0 ||
         n_checked["branch"] == 0 || n_killed["div by flush"] == 0 ||
-        (NumAlus > 1 && n_killed["div by mispredict"] == 0))
+        (NumAlus > 1 && n_killed["div by mispredict"] == 0) ||
+        (NumAlus > 1 && n_checked["alu beside mul write"] == 0) ||
+        (NumAlus > 1 && n_checked["alu beside div write"] == 0))
       fail("an operation kind was never checked");
   endtask
 

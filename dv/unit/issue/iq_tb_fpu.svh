@@ -3,7 +3,7 @@
 // random ready bits per pipe (sampled by the FP queue in the select cycle, two cycles before
 // the micro-op arrives), and two result ports: each result is woken on fpu_wakeup_i two cycles
 // before (sometimes one cycle before) it is written on fpu_res_i, to the FP or the integer file
-// per the destination; a result without destination has rd_valid low (and a stray register
+// per the destination (integer results on port 1 only); a result without destination has rd_valid low (and a stray register
 // number, which must not be written). A micro-op killed by a mispredict or a flush wakes and
 // writes nothing afterwards. Error found here: a micro-op of a pipe whose ready bit was low.
 class iq_tb_fpu;
@@ -49,6 +49,8 @@ class iq_tb_fpu;
     for (int tries = 0; tries < 64; tries++, t++) begin
       for (int p = 0; p < 2; p++) begin
         int wk = (t - (early ? 1 : 2)) * 2 + p;
+        // Port 0 (FMA pipe) has no integer results.
+        if (p == 0 && r.has_dst && !r.dst_fp) continue;
         if (!res_at.exists(t * 2 + p) && !wake_at.exists(wk)) begin
           res_at[t*2+p] = r.id;
           if (r.has_dst) wake_at[wk] = r.id;
@@ -110,7 +112,7 @@ class iq_tb_fpu;
             r.written = 1;
           end else begin
             // A stray register number: must not be written.
-            fpu_res[p].fp = rng.chance(50);
+            fpu_res[p].fp = (p == 0) ? 1'b1 : rng.chance(50);
           end
           r.completed = 1;
         end

@@ -33,6 +33,7 @@ class iq_tb_ref;
   rob_idx_t h_head_idx[int];
   bit h_div_busy[int];
   bit h_div_wb_req[int];
+  bit h_muldiv_stall[int];
   bit h_cancel[int];  // an ld_cancel_i in the cycle
   bit h_squash[int];  // a mispredict, a flush or a reset in the cycle
   int h_sel_int[int];  // key cycle * 4 + port: id selected (issue cycle - 2)

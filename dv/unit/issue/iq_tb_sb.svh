@@ -2,16 +2,16 @@
 // and fp_issue_o it checks, against the reference (iq_tb_ref):
 //   - it was dispatched, not killed before, and is issued once (payload as dispatched, br_mask
 //     with the resolved bits cleared, right queue, ALU 0 for branches and CSR, the last ALU
-//     for multiply and divide);
+//     for multiply and divide, any ALU for the other single-cycle micro-ops);
 //   - it was selected no earlier than the cycle after its dispatch and after every source's
 //     final wakeup, and each operand equals the value of the source's producer (bypass
 //     included; integer register 0 reads zero); FP issue carries the resolved rounding mode;
 //   - an at_head micro-op was selected while it was the ROB head;
 //   - memory micro-ops leave in strict age order;
 //   - select order, checked when a micro-op issues, for each earlier cycle in which it was
-//     ready and no load cancel, mispredict or flush could hide a select: its port selected
-//     something (no idle port), an older micro-op (oldest ready first) or, on ALU 0 for a
-//     non-branch, a branch (branches first); the memory queue was not idle with its oldest
+//     ready and no load cancel, mispredict or flush could hide a select: every ALU that may
+//     take it selected something (no idle ALU) older than it (oldest ready first), or, on
+//     ALU 0, a branch or CSR access (those first); the memory queue was not idle with its oldest
 //     micro-op ready and every pipe ready; the FP queue selected an older micro-op;
 // and every cycle that the free counts equal the occupancy, and that something issues while
 // micro-ops wait (watchdog). It measures the cycles between dependent selects (back to back)
@@ -76,58 +76,59 @@ class iq_tb_sb;
     return hbit(rf.h_head_valid, t) && rf.h_head_idx.exists(t) && rf.h_head_idx[t] == r.uop.rob_idx;
   endfunction
 
-  function bit blocked_int(iq_tb_rec r, int p, int t);
+  // ALU 0 only: branches and CSR accesses (priority there).
+  function bit alu0_only(iq_tb_rec r);
+    return r.uop.fu == FuBranch || r.uop.fu == FuCsr;
+  endfunction
+
+  function bit blocked_int(iq_tb_rec r, int t);
     int last = cfg.num_alus - 1;
     if (!head_ok(r, t)) return 1;
-    if (p == last) begin
-      // A multiply selected in t - 2 reserves the write slot even when a load cancel in that
-      // cycle kept it from entering RF (the select itself is what the reservation records).
-      if (r.single_cycle() && (hbit(
-              rf.h_div_wb_req, t
-          ) || sel_is(
-              t - 2, last, FuMul
-          ) || hbit(
-              rf.h_cancel, t - 2
-          )))
-        return 1;
-      if (r.uop.fu == FuMul && hbit(rf.h_div_wb_req, t)) return 1;
-      if (r.uop.fu == FuDiv && (hbit(rf.h_div_busy, t) || sel_is(t - 1, last, FuDiv))) return 1;
-    end
+    if ((r.uop.fu == FuMul || r.uop.fu == FuDiv) && hbit(rf.h_muldiv_stall, t)) return 1;
+    if (r.uop.fu == FuMul && hbit(rf.h_div_wb_req, t)) return 1;
+    if (r.uop.fu == FuDiv && (hbit(rf.h_div_busy, t) || sel_is(t - 1, last, FuDiv))) return 1;
     return 0;
   endfunction
 
-  function void check_select_int(iq_tb_rec r, int p, int s);
+  // Ready in cycle t and not selected: every ALU that may take it selected an older micro-op,
+  // or ALU 0 a branch or CSR access (a ready one of those wins ALU 0 at any age).
+  function void check_select_int(iq_tb_rec r, int s);
     int w0 = rf.ready_time(r);
+    int last = cfg.num_alus - 1;
     if (w0 < s - 64) w0 = s - 64;
     for (int t = w0; t < s; t++) begin
-      int x;
-      if (!clean(t) || blocked_int(r, p, t)) continue;
+      if (!clean(t) || blocked_int(r, t)) continue;
       n_select_checks++;
-      x = sel_int(t, p);
-      if (x < 0) begin
-        fail($sformatf("ALU %0d selected nothing in cycle %0d while ready: %s", p, t, r.describe()
-             ));
-        return;
-      end
-      if (p == 0 && r.is_branch && !rf.recs[x].is_branch) begin
-        fail($sformatf(
-             "ALU 0 selected a non-branch in cycle %0d over a ready branch: %s over %s",
-             t,
-             rf.recs[x].describe(),
-             r.describe()
-             ));
-        return;
-      end
-      if (p == 0 && !r.is_branch && rf.recs[x].is_branch) continue;
-      if (x > r.id) begin
-        fail($sformatf(
-             "ALU %0d selected a younger micro-op in cycle %0d: %s over the ready %s",
-             p,
-             t,
-             rf.recs[x].describe(),
-             r.describe()
-             ));
-        return;
+      for (int q = 0; q <= last; q++) begin
+        int x;
+        if (alu0_only(r) && q != 0) continue;
+        if ((r.uop.fu == FuMul || r.uop.fu == FuDiv) && q != last) continue;
+        x = sel_int(t, q);
+        if (x < 0) begin
+          fail($sformatf("ALU %0d selected nothing in cycle %0d while ready: %s", q, t, r.describe()
+               ));
+          return;
+        end
+        if (q == 0 && alu0_only(r) && !alu0_only(rf.recs[x])) begin
+          fail($sformatf(
+               "ALU 0 selected %s in cycle %0d over a ready branch or CSR access: %s",
+               rf.recs[x].describe(),
+               t,
+               r.describe()
+               ));
+          return;
+        end
+        if (q == 0 && !alu0_only(r) && alu0_only(rf.recs[x])) continue;
+        if (x > r.id) begin
+          fail($sformatf(
+               "ALU %0d selected a younger micro-op in cycle %0d: %s over the ready %s",
+               q,
+               t,
+               rf.recs[x].describe(),
+               r.describe()
+               ));
+          return;
+        end
       end
     end
   endfunction
@@ -359,7 +360,7 @@ class iq_tb_sb;
     for (int p = 0; p < cfg.num_alus; p++) begin
       int id = alu[p].valid ? id_of(alu[p].uop) : -1;
       if (id >= 0 && rf.recs.exists(id) && rf.recs[id].issue_cyc == rf.cycle) begin
-        check_select_int(rf.recs[id], p, s);
+        check_select_int(rf.recs[id], s);
         measure(rf.recs[id]);
       end
     end

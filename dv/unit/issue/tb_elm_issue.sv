@@ -41,7 +41,9 @@ module tb_elm_issue #(
   issue_t                         fp_issue;
   fpu_ready_t                     fpu_ready;
   prf_write_t   [    NumAlus-1:0] int_wr;
-  wakeup_t      [    NumAlus-1:0] int_wakeup;
+  prf_write_t                     muldiv_wr;
+  wakeup_t                        muldiv_wakeup;
+  logic                           muldiv_stall;
   logic                           div_busy;
   logic                           div_wb_req;
   load_result_t [    NumAgus-1:0] ld_res;
@@ -62,31 +64,33 @@ module tb_elm_issue #(
   elm_issue #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .dis_valid_i  (dis_valid),
-      .dis_uops_i   (dis_uops),
-      .int_iq_free_o(int_iq_free),
-      .mem_iq_free_o(mem_iq_free),
-      .fp_iq_free_o (fp_iq_free),
-      .alu_issue_o  (alu_issue),
-      .mem_issue_o  (mem_issue),
-      .agu_ready_i  (agu_ready),
-      .fp_issue_o   (fp_issue),
-      .fpu_ready_i  (fpu_ready),
-      .int_wr_i     (int_wr),
-      .int_wakeup_i (int_wakeup),
-      .div_busy_i   (div_busy),
-      .div_wb_req_i (div_wb_req),
-      .ld_res_i     (ld_res),
-      .ld_wakeup_i  (ld_wakeup),
-      .ld_cancel_i  (ld_cancel),
-      .fpu_res_i    (fpu_res),
-      .fpu_wakeup_i (fpu_wakeup),
-      .br_update_i  (br_update),
-      .flush_i      (flush),
-      .commit_i     (commit),
-      .frm_i        (frm)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .dis_valid_i    (dis_valid),
+      .dis_uops_i     (dis_uops),
+      .int_iq_free_o  (int_iq_free),
+      .mem_iq_free_o  (mem_iq_free),
+      .fp_iq_free_o   (fp_iq_free),
+      .alu_issue_o    (alu_issue),
+      .mem_issue_o    (mem_issue),
+      .agu_ready_i    (agu_ready),
+      .fp_issue_o     (fp_issue),
+      .fpu_ready_i    (fpu_ready),
+      .int_wr_i       (int_wr),
+      .muldiv_wr_i    (muldiv_wr),
+      .muldiv_wakeup_i(muldiv_wakeup),
+      .muldiv_stall_i (muldiv_stall),
+      .div_busy_i     (div_busy),
+      .div_wb_req_i   (div_wb_req),
+      .ld_res_i       (ld_res),
+      .ld_wakeup_i    (ld_wakeup),
+      .ld_cancel_i    (ld_cancel),
+      .fpu_res_i      (fpu_res),
+      .fpu_wakeup_i   (fpu_wakeup),
+      .br_update_i    (br_update),
+      .flush_i        (flush),
+      .commit_i       (commit),
+      .frm_i          (frm)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -115,7 +119,9 @@ module tb_elm_issue #(
     dis_valid = '0;
     dis_uops = '0;
     int_wr = '0;
-    int_wakeup = '0;
+    muldiv_wr = '0;
+    muldiv_wakeup = '0;
+    muldiv_stall = 1'b0;
     ld_res = '0;
     ld_wakeup = '0;
     ld_cancel = '0;
@@ -255,6 +261,7 @@ module tb_elm_issue #(
     rf.h_head_idx[rf.cycle] = commit.head_idx;
     rf.h_div_busy[rf.cycle] = alu.div_busy;
     rf.h_div_wb_req[rf.cycle] = alu.div_wb_req;
+    rf.h_muldiv_stall[rf.cycle] = alu.muldiv_stall;
     rf.h_cancel[rf.cycle] = lsu.ld_cancel[0].valid || lsu.ld_cancel[1].valid;
     // Drive
     for (int s = 0; s < DecodeWidth; s++) begin
@@ -263,7 +270,6 @@ module tb_elm_issue #(
     end
     for (int p = 0; p < NumAlus; p++) begin
       int_wr[p] = alu.int_wr[p];
-      int_wakeup[p] = alu.int_wakeup[p];
     end
     for (int a = 0; a < NumAgus; a++) begin
       ld_res[a] = lsu.ld_res[a];
@@ -278,6 +284,9 @@ module tb_elm_issue #(
     fpu_ready = fpu.fpu_ready;
     div_busy = alu.div_busy;
     div_wb_req = alu.div_wb_req;
+    muldiv_wr = alu.muldiv_wr;
+    muldiv_wakeup = alu.muldiv_wakeup;
+    muldiv_stall = alu.muldiv_stall;
     br_update = bu;
     flush = fl;
     // End of cycle
