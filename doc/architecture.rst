@@ -83,7 +83,8 @@ R           rename: map-table read, intra-group dependency check, free-list pop,
             checkpoint allocation for branches
 DS          dispatch: ROB, issue-queue, LQ and SQ entries written; busy-table read with
             same-cycle wakeups
-IS          wakeup and select (oldest ready first; branches first on ALU 0)
+IS          wakeup and select (oldest ready first, the ALU chosen at select; branches
+            first on ALU 0)
 RF          register read; every value written in the same cycle is bypassed
 EX          ALU / branch resolution / first multiplier stage; AG for loads and stores
             (address add, micro-TLB, D-cache SRAM address)
@@ -147,7 +148,10 @@ Wakeup and register read
   register-read stage returns every value written in the same cycle (the write bus is the
   bypass network), so execution units receive final operands in ``issue_t``. ALU results are
   woken by the issue unit at select; loads are woken by the LSU in their AG cycle
-  (``ld_wakeup``); the multiplier, divider and FPU wake their own results.
+    (``ld_wakeup``); the multiplier, divider and FPU wake their own results. The FPU also
+  broadcasts an early FMA wakeup three cycles before the FMA result, heard only by the FP
+  queue, whose consumer takes the result through the FPU's own operand bypass, so an FMA
+  reaches a dependent FMA four cycles after its issue.
 
 Speculative load wakeup and replay
   A load's dependents are woken in its AG cycle assuming a hit. When the load cannot return

@@ -27,6 +27,17 @@ Features not built yet
   virtual address, and the second pass of a crossing access the first address plus 8.
 - Misaligned accesses that cross a doubleword are performed one at a time at the ROB head;
   a store to a line being refilled waits for the whole refill.
+- Rename: the registered list of pre-selected free registers and the registered "enough free"
+  flag (``doc/units/decode_rename.rst``) are not built; allocation still counts and selects
+  from the free vector in the rename cycle (2.34 ns after synthesis, before wires).
+- Dispatch still reads the busy tables' next state with the wakeups of the same cycle, and the
+  at-head check of the integer queue still compares ``commit_i.head_idx`` in the select cycle
+  (``doc/units/issue.rst``, "Dispatch and the busy tables", "at_head micro-ops"): not built.
+- Register files: the write register that takes the array write out of the single-cycle ALU
+  loop (``doc/units/issue.rst``, "Register read") is not built; the ALU result still drives the
+  array's write decode in its own cycle.
+- Per-queue payloads (``int_payload_t``, ``fp_payload_t``): not built; every integer and FP
+  queue entry and register-read slot still holds the whole ``uop_t`` (425 bits).
 - Coverage, formal, mutants and pnr targets do not exist yet; CI runs ``make lint``,
   ``make test`` and ``make elab``. The covergroups of ``dv/coverage`` are not collected.
 
@@ -42,6 +53,10 @@ Tests that fail
 - ``fault_lost_walk`` (Management): a speculative walk of a younger load reads the page-table
   line first (critical word first at another address of the line), and the testbench drops
   only a read of the exact address, so no read is dropped and no fault is raised.
+
+- ``bench_alu_chain`` and ``bench_fma_chain`` (new): results not known at the time of writing
+  (the machine's load kept the top-level run from finishing); listed in
+  ``dv/tests/known_fail.list`` until a run shows their figures.
 
 Targets not met or not measured
 -------------------------------

@@ -291,6 +291,10 @@ Rename (against a reference rename model in the testbench):
 What is built and what is not
 -----------------------------
 
+Not built yet: the registered list of pre-selected free registers described under "Free
+lists" (``doc/known_issues.rst``); ``elm_rename_free_list`` still counts and selects the free
+registers in the rename cycle.
+
 Built: ``elm_decode`` (with ``elm_rvc_expand``, ``elm_decoder``, ``elm_decoder_fp``) and
 ``elm_rename`` (with ``elm_rename_map``, ``elm_rename_free_list``, ``elm_rename_ckpt`` and
 ``elm_rename_rank``). Run on both configurations: Verilator -Wall and slang lint, and Yosys

@@ -106,9 +106,9 @@ mispredict with its mask bit or by ``flush_i``.
 Write-back arbitration
 ----------------------
 
-Each ALU has one write port (``int_wr_o``), one wakeup port (``int_wakeup_o``, unused: the
-issue unit wakes single-cycle results at select) and one completion port (``int_cpl_o``,
-registered, the cycle after the write) for its single-cycle micro-ops, which write in EX and
+Each ALU has one write port (``int_wr_o``) and one completion port (``int_cpl_o``,
+registered, the cycle after the write) for its single-cycle micro-ops (the issue unit wakes
+their dependents at select), which write in EX and
 are never delayed. The multiplier and the divider share a port of their own:
 
 * ``muldiv_wr_o``: a multiply writes in M3; the divider writes in the cycle g + 2 of a slot
@@ -174,13 +174,15 @@ Tests that must pass
 What is built
 -------------
 
-Built: everything above, for both configurations. Run: Verilator ``--lint-only -Wall`` and
-slang on both configurations, Yosys ``read_slang -DSYNTHESIS`` + ``proc`` + ``check -assert``
-on both, and a directed smoke test kept outside the repository (ALU chain, a mispredicted and
-a correctly predicted branch, the five multiplies and eight divides on four operand pairs
-including divide by zero and most negative / -1, against a reference written in the test).
-The committed reference checks, random operands and a timing run are not done yet.
-Not built: early termination of the divider for small dividends.
+Built: everything above, for both configurations, including the multiplier/divider write port
+and the completion buffer (``elm_exec_cpl_buf``). Run: Verilator ``--lint-only -Wall`` and
+slang on both configurations, ``make elab``, the multiplier/divider bench
+(``dv/unit/exec/tb_elm_muldiv``: M-extension reference, write port, wakeups two cycles ahead,
+completions in write order on free slots, single-cycle micro-ops on the last ALU in the write
+cycle of a multiply and of a divide) and the ALU/branch/CSR bench
+(``dv/unit/exec/tb_elm_exec_ops`` against ``ex_tb_isa``, written from the RISC-V unprivileged
+specification). Not built: early termination of the divider for small dividends. The stage
+timing above is estimated, not measured.
 
 ``br_update_o`` is registered: units see a resolution in the cycle after the branch's EX and
 kill in that cycle.

@@ -234,7 +234,8 @@ the critical path is one 56-bit prefix subtraction and a select):
 What is built
 -------------
 
-Everything in this document. Not built: a faster (radix-4 or SRT) divider, leading-zero
+Everything in this document, including the two issue ports, the early FMA wakeup and the
+operand bypass from the port-0 result register. Not built: a faster (radix-4 or SRT) divider, leading-zero
 anticipation in the FMA, early wakeup of the divide/square-root result before its hold
 register.
 
@@ -242,7 +243,9 @@ Checks run on this version
 --------------------------
 
 ``verilator --lint-only -Wall`` and ``slang`` on ``elm_fpu`` in both configurations, and Yosys
-``read_slang -DSYNTHESIS`` with ``proc`` and ``check -assert``, all clean. A random smoke test
+``read_slang -DSYNTHESIS`` with ``proc`` and ``check -assert``, all clean. The unit bench
+(``dv/unit/fpu``) drives both issue ports, takes random FP operands through the bypass from
+the FMA result four cycles after its producer's issue, and checks the early FMA wakeup. A random smoke test
 against Berkeley SoftFloat (RISC-V specialization) outside the repository: every operation,
 both formats, all rounding modes, kills, flushes and resets under traffic. The unit testbench
 of the project (``dv/unit/fpu``) is written separately from this specification. No synthesis

@@ -105,8 +105,7 @@ Wakeup buses (tag broadcast), ``NumWake = 2 * num_alus + num_agus + 3``:
   integer destination: selected in cycle c, the result is produced by ``elm_exec`` in EX (c + 2)
   and the dependent, selected in c + 1, reads it through the bypass in its RF (c + 2);
 * ``muldiv_wakeup_i`` from ``elm_exec``: the multiplier in M1, two cycles before its write,
-  and the divider two cycles before its write (see below); the remaining ``int_wakeup`` buses
-  of ``elm_exec`` are unused and tied off;
+  and the divider two cycles before its write (see below);
 * ``ld_wakeup_i`` from the LSU in the load's AG cycle (result in DC2, two cycles later);
 * ``fpu_wakeup_i`` from the FPU, two cycles before the result (integer or FP per ``fp``);
 * ``fma_wakeup_i`` from the FPU (the early FMA wakeup, F2 of the producer, three cycles before
@@ -288,12 +287,22 @@ Tests that must pass
 What is built
 -------------
 
-Built: everything above, for both configurations. Run: Verilator ``--lint-only -Wall`` and
-slang on both configurations, Yosys ``read_slang -DSYNTHESIS`` + ``proc`` + ``check -assert``
-(no latch) on both, and a directed smoke test kept outside the repository (dependent chain
-back to back, load wakeup with cancel and replay, mispredict squash, branch priority on ALU 0,
-in-order memory issue, multiply and divide). The committed queue testbench, the coverage and
-the timing of the select loop are not done yet.
+Built, for both configurations: the queues with the ALU chosen at select
+(``elm_iq_age_order``: oldest and second-oldest ready in parallel), the multiplier/divider
+write port with its wakeup two cycles ahead and the stall from the completion buffer, the two
+FP issue ports with the early FMA wakeup and the operand-bypass bits, the integer write ports
+without the FMA pipe's, the busy tables, the register files and the memory-queue interface.
+Not built yet (``doc/known_issues.rst``): the registered wakeup buses for dispatch and the
+registered at-head bit (dispatch still reads the busy tables' next state with the wakeups of
+the same cycle, and the head compare is still in the select cycle), the write register of the
+register files (the array is still written from the write buses in their own cycle) and the
+per-queue payload types (the queues still hold ``uop_t``).
+
+Run: Verilator ``--lint-only -Wall`` and slang on both configurations, ``make elab``, and the
+unit bench ``dv/unit/issue`` (random traffic with load cancels, mispredicts, flushes, resets,
+divider and completion-buffer stalls; the chain test: dependent ALU selects one cycle apart,
+load-to-use three cycles, FMA to dependent FMA four cycles through the bypass). The timing
+figures above are planning estimates; no synthesis of this version was run.
 
 Assumptions on neighbouring units (checked by assertions where possible): ``ld_cancel`` comes
 exactly two cycles after ``ld_wakeup`` on the same pipe with the same ``pdst``; a load, FPU

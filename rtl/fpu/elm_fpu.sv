@@ -1,12 +1,15 @@
 // elm_fpu: floating-point unit (RISC-V F and D): FMA pipe, misc pipe, divide/square root.
 //
-// Function: routes each issued micro-op to its pipe (elm_fpu_pkg::op_pipe), marks operations
+// Function: issue port 0 feeds the FMA pipe, issue port 1 the misc pipe and the divide/square-
+//   root unit (elm_fpu_pkg::op_pipe); an operand whose fp_byp bit is set is taken from the
+//   port-0 result register (FMA to dependent in four cycles). Marks operations
 //   with a reserved rounding mode illegal, and arbitrates result port 1 between the misc pipe
 //   (fixed slots, priority) and the divide/square-root unit (takes the slot two cycles after a
 //   cycle with an empty misc stage M2, and wakes its destination in that cycle).
 // Latency: FMA pipe 4 cycles (res_o[0]), misc pipe 3 cycles (res_o[1]); divide/square root
 //   30 (single) or 59 (double) cycles or more, 4 for special operands (res_o[1]). wakeup_o[p]
-//   in cycle c announces the result on res_o[p] in c + 2.
+//   in cycle c announces the result on res_o[p] in c + 2; fma_wakeup_o in c the FMA result in
+//   c + 3, for FP-queue consumers that take it through the operand bypass.
 // Handshakes: ready_o is sampled by the FP issue queue in its select cycle; the micro-op arrives
 //   in issue_i two cycles later. ready_o.fma is always 1; ready_o.misc is 0 while a divide/square
 //   root result is held; ready_o.divsqrt is 1 only when the unit is idle, nothing arrives for it
@@ -19,58 +22,69 @@ module elm_fpu
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
     // ---- Clock and reset ------------------------------------------------------------------------
-    input  logic              clk_i,        // clock
-    input  logic              rst_ni,       // asynchronous reset, active low
+    input  logic              clk_i,         // clock
+    input  logic              rst_ni,        // asynchronous reset, active low
     // ---- Issue ----------------------------------------------------------------------------------
-    input  issue_t            issue_i,      // micro-op with final operands and resolved rm
-    output fpu_ready_t        ready_o,      // pipes that may be selected this cycle
+    input  issue_t      [1:0] issue_i,       // 0: FMA pipe; 1: misc pipe and divide/sqrt
+    output fpu_ready_t        ready_o,       // pipes that may be selected this cycle
     // ---- Results and wakeups --------------------------------------------------------------------
-    output fpu_result_t [1:0] res_o,        // 0: FMA pipe; 1: misc pipe and divide/sqrt
-    output wakeup_t     [1:0] wakeup_o,     // result on res_o[p] two cycles later
+    output fpu_result_t [1:0] res_o,         // 0: FMA pipe; 1: misc pipe and divide/sqrt
+    output wakeup_t     [1:0] wakeup_o,      // result on res_o[p] two cycles later
+    output wakeup_t           fma_wakeup_o,  // result on res_o[0] three cycles later
     // ---- Kill -----------------------------------------------------------------------------------
-    input  br_update_t        br_update_i,  // branch resolution
-    input  logic              flush_i       // drop every micro-op
+    input  br_update_t        br_update_i,   // branch resolution
+    input  logic              flush_i        // drop every micro-op
 );
 
   localparam int unsigned NumCheckpoints = Cfg.checkpoints;
 
   // ---------------------------------------------------------------------------------------------
-  // Issue decode
+  // Issue decode and operand bypass
   // ---------------------------------------------------------------------------------------------
-  logic     in_valid;  // issued micro-op not killed in its first cycle
-  fp_pipe_e in_pipe;
-  fp_tag_t  in_tag;
+  logic     [1:0]      in_valid;  // issued micro-op not killed in its first cycle
+  fp_pipe_e [1:0]      in_pipe;
+  fp_tag_t  [1:0]      in_tag;
+  flen_t    [1:0][2:0] in_opnd;  // operands a, b, c after the bypass
+  flen_t               res0_data;  // port-0 result register (the bypass source)
 
   always_comb begin : issue_decode
-    in_valid        = issue_i.valid && !flush_i && !br_killed(issue_i.uop.br_mask, br_update_i);
-    in_pipe         = op_pipe(issue_i.uop.fp_op);
-    in_tag.rd_valid = (issue_i.uop.rd_type != RegNone);
-    in_tag.fp       = op_writes_fp(issue_i.uop.fp_op);
-    in_tag.pdst     = issue_i.uop.pdst;
-    in_tag.rob_idx  = issue_i.uop.rob_idx;
-    in_tag.br_mask  = br_mask_update(issue_i.uop.br_mask, br_update_i);
-    in_tag.illegal  = op_uses_rm(issue_i.uop.fp_op) && !rm_legal(issue_i.rm);
+    for (int unsigned p = 0; p < 2; p++) begin
+      in_valid[p] = issue_i[p].valid && !flush_i && !br_killed(issue_i[p].uop.br_mask, br_update_i);
+      in_pipe[p] = op_pipe(issue_i[p].uop.fp_op);
+      in_tag[p].rd_valid = (issue_i[p].uop.rd_type != RegNone);
+      in_tag[p].fp = op_writes_fp(issue_i[p].uop.fp_op);
+      in_tag[p].pdst = issue_i[p].uop.pdst;
+      in_tag[p].rob_idx = issue_i[p].uop.rob_idx;
+      in_tag[p].br_mask = br_mask_update(issue_i[p].uop.br_mask, br_update_i);
+      in_tag[p].illegal = op_uses_rm(issue_i[p].uop.fp_op) && !rm_legal(issue_i[p].rm);
+      in_opnd[p][0] = issue_i[p].fp_byp[0] ? res0_data : issue_i[p].rs1_data;
+      in_opnd[p][1] = issue_i[p].fp_byp[1] ? res0_data : issue_i[p].rs2_data;
+      in_opnd[p][2] = issue_i[p].fp_byp[2] ? res0_data : issue_i[p].rs3_data;
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // FMA pipe: result port 0
+  // FMA pipe: issue port 0, result port 0
   // ---------------------------------------------------------------------------------------------
   elm_fpu_fma u_fma (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (in_valid && (in_pipe == PipeFma)),
-      .op_i       (issue_i.uop.fp_op),
-      .fmt_i      (issue_i.uop.fp_fmt),
-      .rm_i       (issue_i.rm),
-      .a_i        (issue_i.rs1_data),
-      .b_i        (issue_i.rs2_data),
-      .c_i        (issue_i.rs3_data),
-      .tag_i      (in_tag),
-      .br_update_i(br_update_i),
-      .flush_i    (flush_i),
-      .wake_o     (wakeup_o[0]),
-      .res_o      (res_o[0])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (in_valid[0] && (in_pipe[0] == PipeFma)),
+      .op_i        (issue_i[0].uop.fp_op),
+      .fmt_i       (issue_i[0].uop.fp_fmt),
+      .rm_i        (issue_i[0].rm),
+      .a_i         (in_opnd[0][0]),
+      .b_i         (in_opnd[0][1]),
+      .c_i         (in_opnd[0][2]),
+      .tag_i       (in_tag[0]),
+      .br_update_i (br_update_i),
+      .flush_i     (flush_i),
+      .wake_early_o(fma_wakeup_o),
+      .wake_o      (wakeup_o[0]),
+      .res_o       (res_o[0])
   );
+
+  assign res0_data = res_o[0].data;
 
   // ---------------------------------------------------------------------------------------------
   // Misc pipe
@@ -83,14 +97,14 @@ module elm_fpu
   elm_fpu_misc u_misc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (in_valid && (in_pipe == PipeMisc)),
-      .op_i       (issue_i.uop.fp_op),
-      .fmt_i      (issue_i.uop.fp_fmt),
-      .int_fmt_i  (issue_i.uop.fp_int_fmt),
-      .rm_i       (issue_i.rm),
-      .a_i        (issue_i.rs1_data),
-      .b_i        (issue_i.rs2_data),
-      .tag_i      (in_tag),
+      .valid_i    (in_valid[1] && (in_pipe[1] == PipeMisc)),
+      .op_i       (issue_i[1].uop.fp_op),
+      .fmt_i      (issue_i[1].uop.fp_fmt),
+      .int_fmt_i  (issue_i[1].uop.fp_int_fmt),
+      .rm_i       (issue_i[1].rm),
+      .a_i        (in_opnd[1][0]),
+      .b_i        (in_opnd[1][1]),
+      .tag_i      (in_tag[1]),
       .br_update_i(br_update_i),
       .flush_i    (flush_i),
       .wake_o     (misc_wake),
@@ -111,13 +125,13 @@ module elm_fpu
   elm_fpu_divsqrt u_divsqrt (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .start_i    (in_valid && (in_pipe == PipeDivSqrt)),
-      .op_i       (issue_i.uop.fp_op),
-      .fmt_i      (issue_i.uop.fp_fmt),
-      .rm_i       (issue_i.rm),
-      .a_i        (issue_i.rs1_data),
-      .b_i        (issue_i.rs2_data),
-      .tag_i      (in_tag),
+      .start_i    (in_valid[1] && (in_pipe[1] == PipeDivSqrt)),
+      .op_i       (issue_i[1].uop.fp_op),
+      .fmt_i      (issue_i[1].uop.fp_fmt),
+      .rm_i       (issue_i[1].rm),
+      .a_i        (in_opnd[1][0]),
+      .b_i        (in_opnd[1][1]),
+      .tag_i      (in_tag[1]),
       .idle_o     (ds_idle),
       .br_update_i(br_update_i),
       .flush_i    (flush_i),
@@ -191,7 +205,7 @@ module elm_fpu
   logic ds_ready_q;  // ready_o.divsqrt of the previous cycle
   logic ds_ready;
 
-  assign ds_ready = ds_idle && !(issue_i.valid && (in_pipe == PipeDivSqrt)) && !ds_ready_q;
+  assign ds_ready = ds_idle && !(issue_i[1].valid && (in_pipe[1] == PipeDivSqrt)) && !ds_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ds_ready_reg
     if (!rst_ni) ds_ready_q <= 1'b0;
@@ -206,7 +220,7 @@ module elm_fpu
 
   // Operand fields the FPU does not read (the micro-op carries every unit's fields).
   logic unused_issue;
-  assign unused_issue = ^{issue_i};
+  assign unused_issue = ^{issue_i, in_opnd[1][2]};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -219,18 +233,25 @@ module elm_fpu
   /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously
   // The issue queue selected the micro-op two cycles ago, when its pipe was ready.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_i.valid && (in_pipe == PipeDivSqrt) |-> $past(
+    issue_i[1].valid && (in_pipe[1] == PipeDivSqrt) |-> $past(
       ready_o.divsqrt, 2
   ))
   else $error("elm_fpu: divide/square root issued while the unit was not ready");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_i.valid && (in_pipe == PipeMisc) |-> $past(
+    issue_i[1].valid && (in_pipe[1] == PipeMisc) |-> $past(
       ready_o.misc, 2
   ))
   else $error("elm_fpu: misc operation issued while the misc pipe was not ready");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_valid && (in_pipe == PipeDivSqrt) |-> ds_idle)
+    in_valid[1] && (in_pipe[1] == PipeDivSqrt) |-> ds_idle)
   else $error("elm_fpu: divide/square root arrived while the unit was busy");
+  // Each issue port carries only its own pipes' operations.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_i[0].valid |-> (in_pipe[0] == PipeFma))
+  else $error("elm_fpu: a non-FMA operation on issue port 0");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_i[1].valid |-> (in_pipe[1] != PipeFma))
+  else $error("elm_fpu: an FMA-pipe operation on issue port 1");
   // Port 1 carries one result: a granted slot is never taken by the misc pipe.
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ds_wb_q && misc_res.valid))
   else $error("elm_fpu: misc result in a slot granted to divide/square root");

@@ -7,7 +7,7 @@
 //   from the top, product in bits 105:0), one 3:2 level adds it. F3 adds (S + C and S + C + 1,
 //   so the magnitude of a negative difference is ~(S + C)), counts leading zeros and limits the
 //   normalization shift by the exponent range. F4 shifts, rounds once and packs.
-// Latency: valid_i in cycle t gives res_o in t + 4 and wake_o in t + 2.
+// Latency: valid_i in cycle t gives res_o in t + 4, wake_early_o in t + 1 and wake_o in t + 2.
 // Handshakes: none (one operation per cycle is always accepted). Every stage applies
 //   br_update_i and flush_i; res_o and wake_o are also gated by the kill of their cycle.
 module elm_fpu_fma
@@ -15,23 +15,24 @@ module elm_fpu_fma
   import elm_fpu_pkg::*;
 (
     // ---- Clock and reset ------------------------------------------------------------------------
-    input  logic        clk_i,        // clock
-    input  logic        rst_ni,       // asynchronous reset, active low
+    input  logic        clk_i,         // clock
+    input  logic        rst_ni,        // asynchronous reset, active low
     // ---- Operation (F1) -------------------------------------------------------------------------
-    input  logic        valid_i,      // an FMA-pipe operation enters (not killed, mask updated)
-    input  fp_op_e      op_i,         // operation
-    input  fp_fmt_e     fmt_i,        // format
-    input  rm_e         rm_i,         // rounding mode
-    input  flen_t       a_i,          // operand a (rs1)
-    input  flen_t       b_i,          // operand b (rs2)
-    input  flen_t       c_i,          // operand c (rs3)
-    input  fp_tag_t     tag_i,        // destination, ROB entry, branch mask, illegal
+    input  logic        valid_i,       // an FMA-pipe operation enters (not killed, mask updated)
+    input  fp_op_e      op_i,          // operation
+    input  fp_fmt_e     fmt_i,         // format
+    input  rm_e         rm_i,          // rounding mode
+    input  flen_t       a_i,           // operand a (rs1)
+    input  flen_t       b_i,           // operand b (rs2)
+    input  flen_t       c_i,           // operand c (rs3)
+    input  fp_tag_t     tag_i,         // destination, ROB entry, branch mask, illegal
     // ---- Kill -----------------------------------------------------------------------------------
-    input  br_update_t  br_update_i,  // branch resolution
-    input  logic        flush_i,      // drop every operation
+    input  br_update_t  br_update_i,   // branch resolution
+    input  logic        flush_i,       // drop every operation
     // ---- Wakeup and result ----------------------------------------------------------------------
-    output wakeup_t     wake_o,       // result on res_o two cycles later
-    output fpu_result_t res_o         // result (registered)
+    output wakeup_t     wake_early_o,  // result on res_o three cycles later (FMA bypass)
+    output wakeup_t     wake_o,        // result on res_o two cycles later
+    output fpu_result_t res_o          // result (registered)
 );
 
   localparam int unsigned ProdWidth = 2 * ManWidth;  // 106-bit product
@@ -565,6 +566,11 @@ module elm_fpu_fma
         !br_killed(f3_tag_q.br_mask, br_update_i);
     wake_o.fp = 1'b1;
     wake_o.pdst = f3_tag_q.pdst;
+    wake_early_o = '0;
+    wake_early_o.valid = f2_valid_q && f2_tag_q.rd_valid && !flush_i &&
+        !br_killed(f2_tag_q.br_mask, br_update_i);
+    wake_early_o.fp = 1'b1;
+    wake_early_o.pdst = f2_tag_q.pdst;
   end
 
   // ---------------------------------------------------------------------------------------------

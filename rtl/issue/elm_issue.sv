@@ -30,7 +30,7 @@ module elm_issue
     output issue_t       [    Cfg.num_alus-1:0] alu_issue_o,      // to elm_exec, one per ALU
     output issue_t       [    Cfg.num_agus-1:0] mem_issue_o,      // to the address pipes
     input  logic         [    Cfg.num_agus-1:0] agu_ready_i,      // pipe takes a micro-op
-    output issue_t                              fp_issue_o,       // to the FPU
+    output issue_t       [                 1:0] fp_issue_o,       // to the FPU: FMA, misc
     input  fpu_ready_t                          fpu_ready_i,      // FPU pipes that take one
     // ---- Integer execution ----------------------------------------------------------------
     input  prf_write_t   [    Cfg.num_alus-1:0] int_wr_i,         // single-cycle ALU results
@@ -46,6 +46,7 @@ module elm_issue
     // ---- FPU ------------------------------------------------------------------------------
     input  fpu_result_t  [                 1:0] fpu_res_i,        // FPU results
     input  wakeup_t      [                 1:0] fpu_wakeup_i,     // FPU wakeups
+    input  wakeup_t                             fma_wakeup_i,     // early FMA wakeup (FP queue)
     // ---- Branch resolution, flush, commit -------------------------------------------------
     input  br_update_t                          br_update_i,      // resolution (from elm_exec)
     input  logic                                flush_i,          // drop every micro-op
@@ -68,14 +69,16 @@ module elm_issue
   localparam int unsigned NumFpuPorts = 2;
   // Register file ports
   localparam int unsigned IntRdAgu = 2 * NumAlus;  // first address-pipe read port
-  localparam int unsigned IntRdFp = 2 * NumAlus + 2 * NumAgus;  // FP issue integer operand
+  localparam int unsigned IntRdFp = 2 * NumAlus + 2 * NumAgus;  // FP misc port integer operand
   localparam int unsigned NumIntRd = IntRdFp + 1;
   localparam int unsigned IntWrMulDiv = NumAlus;  // multiplier/divider write port
   localparam int unsigned IntWrLoad = NumAlus + 1;  // first load write port
   localparam int unsigned IntWrFpu = NumAlus + 1 + NumAgus;  // FPU port 1 (integer results)
   localparam int unsigned NumIntWr = NumAlus + 1 + NumAgus + 1;
-  localparam int unsigned FpRdAgu = 3;  // first store-data read port
-  localparam int unsigned NumFpRd = 3 + NumAgus;
+  localparam int unsigned FpRdMisc = 3;  // FP misc port: rs1, rs2 (FMA port: 0..2)
+  localparam int unsigned FpRdAgu = 5;  // first store-data read port
+  localparam int unsigned NumFpRd = 5 + NumAgus;
+  localparam int unsigned NumFpPorts = 2;  // FP issue ports: FMA pipe, misc and divide/sqrt
   localparam int unsigned NumFpWr = NumAgus + NumFpuPorts;
   // Wakeup bus positions
   localparam int unsigned WakeSel = 0;
@@ -86,7 +89,8 @@ module elm_issue
   // ---------------------------------------------------------------------------------------
   // Wakeup buses and cancels
   // ---------------------------------------------------------------------------------------
-  spec_wakeup_t [MaxWake-1:0] wake;
+  spec_wakeup_t [MaxWake-1:0] wake;  // every bus but the early FMA wakeup
+  spec_wakeup_t [MaxWake-1:0] wake_fp;  // with the early FMA wakeup (FP queue only)
   spec_wakeup_t [NumAlus-1:0] int_sel_wake;
   ld_dep_t                    cancel;
 
@@ -112,6 +116,10 @@ module elm_issue
       wake[WakeFpu+f].pdst  = fpu_wakeup_i[f].pdst;
     end
     wake[WakeFmaEarly] = '0;
+    wake_fp = wake;
+    wake_fp[WakeFmaEarly].valid = fma_wakeup_i.valid && fma_wakeup_i.fp;
+    wake_fp[WakeFmaEarly].fp = 1'b1;
+    wake_fp[WakeFmaEarly].pdst = fma_wakeup_i.pdst;
   end
 
   // Dispatch: per-queue allocation slots in program order, integer port assignment
@@ -262,26 +270,26 @@ module elm_issue
   // ---------------------------------------------------------------------------------------
   // FP queue
   // ---------------------------------------------------------------------------------------
-  logic         [0:0][3:0] fp_cls_en;
-  logic         [0:0]      fp_sel_valid;
-  logic         [0:0][1:0] fp_sel_cls;
-  spec_wakeup_t [0:0]      fp_sel_wake;
-  logic         [0:0]      fp_rf_pending;
-  logic         [0:0][1:0] fp_rf_cls;
-  logic         [0:0]      fp_rf_valid;
-  uop_t         [0:0]      fp_rf_uop;
-  logic         [4:0]      fp_free;
+  logic         [NumFpPorts-1:0][3:0] fp_cls_en;
+  logic         [NumFpPorts-1:0]      fp_sel_valid;
+  logic         [NumFpPorts-1:0][1:0] fp_sel_cls;
+  spec_wakeup_t [NumFpPorts-1:0]      fp_sel_wake;
+  logic         [NumFpPorts-1:0]      fp_rf_pending;
+  logic         [NumFpPorts-1:0][1:0] fp_rf_cls;
+  logic         [NumFpPorts-1:0]      fp_rf_valid;
+  uop_t         [NumFpPorts-1:0]      fp_rf_uop;
+  logic         [           4:0]      fp_free;
 
   always_comb begin : fp_class_enable
     fp_cls_en                = '0;
     fp_cls_en[0][ClsFma]     = fpu_ready_i.fma;
-    fp_cls_en[0][ClsMisc]    = fpu_ready_i.misc;
-    fp_cls_en[0][ClsDivSqrt] = fpu_ready_i.divsqrt;
+    fp_cls_en[1][ClsMisc]    = fpu_ready_i.misc;
+    fp_cls_en[1][ClsDivSqrt] = fpu_ready_i.divsqrt;
   end
 
   elm_iq_age #(
       .NumEntries(FpIqEntries),
-      .NumPorts  (1),
+      .NumPorts  (NumFpPorts),
       .NumAlloc  (DecodeWidth),
       .NumSrc    (3),
       .Alu0Prio  (1'b0)
@@ -296,7 +304,7 @@ module elm_issue
       .alloc_cls_i  (fp_alloc_cls),
       .alloc_wake_i ('0),
       .free_cnt_o   (fp_free),
-      .wake_i       (wake),
+      .wake_i       (wake_fp),
       .cancel_i     (cancel),
       .br_update_i  (br_update_i),
       .flush_i      (flush_i),
@@ -364,10 +372,12 @@ module elm_issue
       int_rd_preg[IntRdAgu+2*a+1] = mem_rf_uop[a].prs2;
       fp_rd_preg[FpRdAgu+a]       = mem_rf_uop[a].prs2;
     end
-    int_rd_preg[IntRdFp] = fp_rf_uop[0].prs1;
-    fp_rd_preg[0]        = fp_rf_uop[0].prs1;
-    fp_rd_preg[1]        = fp_rf_uop[0].prs2;
-    fp_rd_preg[2]        = fp_rf_uop[0].prs3;
+    int_rd_preg[IntRdFp]   = fp_rf_uop[1].prs1;
+    fp_rd_preg[0]          = fp_rf_uop[0].prs1;
+    fp_rd_preg[1]          = fp_rf_uop[0].prs2;
+    fp_rd_preg[2]          = fp_rf_uop[0].prs3;
+    fp_rd_preg[FpRdMisc]   = fp_rf_uop[1].prs1;
+    fp_rd_preg[FpRdMisc+1] = fp_rf_uop[1].prs2;
   end
 
   elm_prf #(
@@ -408,11 +418,44 @@ module elm_issue
   endfunction
 
   // ---------------------------------------------------------------------------------------
+  // FMA to dependent: an FP source in RF whose tag is the destination of the early FMA wakeup
+  // of two cycles ago takes the FPU's port-0 result register in its first FPU cycle
+  // ---------------------------------------------------------------------------------------
+  wakeup_t                       fma_wake_q1;  // early FMA wakeup of one cycle ago
+  wakeup_t                       fma_wake_q2;  // ... of two cycles ago (result next cycle)
+  logic    [NumFpPorts-1:0][2:0] fp_byp;
+
+  always_comb begin : fma_bypass
+    for (int unsigned f = 0; f < NumFpPorts; f++) begin
+      fp_byp[f][0] = fma_wake_q2.valid && fp_rf_uop[f].rs1_type == RegFp &&
+                     fp_rf_uop[f].prs1 == fma_wake_q2.pdst;
+      fp_byp[f][1] = fma_wake_q2.valid && fp_rf_uop[f].rs2_type == RegFp &&
+                     fp_rf_uop[f].prs2 == fma_wake_q2.pdst;
+      fp_byp[f][2] = fma_wake_q2.valid && fp_rf_uop[f].rs3_type == RegFp &&
+                     fp_rf_uop[f].prs3 == fma_wake_q2.pdst && (f == 0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : fma_wake_regs
+    if (!rst_ni) begin
+      fma_wake_q1 <= '0;
+      fma_wake_q2 <= '0;
+    end else begin
+      fma_wake_q1.valid <= fma_wakeup_i.valid && fma_wakeup_i.fp && !flush_i;
+      fma_wake_q1.fp    <= 1'b1;
+      fma_wake_q1.pdst  <= fma_wakeup_i.pdst;
+      fma_wake_q2.valid <= fma_wake_q1.valid && !flush_i;
+      fma_wake_q2.fp    <= 1'b1;
+      fma_wake_q2.pdst  <= fma_wake_q1.pdst;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Issue registers (end of RF)
   // ---------------------------------------------------------------------------------------
   issue_t [NumAlus-1:0] alu_issue_q, alu_issue_d;
   issue_t [NumAgus-1:0] mem_issue_q, mem_issue_d;
-  issue_t fp_issue_q, fp_issue_d;
+  issue_t [NumFpPorts-1:0] fp_issue_q, fp_issue_d;
 
   always_comb begin : issue_next
     for (int unsigned p = 0; p < NumAlus; p++) begin
@@ -422,6 +465,7 @@ module elm_issue
       alu_issue_d[p].rs2_data = operand(int_rf_uop[p].rs2_type, int_rd_data[2*p+1], '0);
       alu_issue_d[p].rs3_data = '0;
       alu_issue_d[p].rm       = int_rf_uop[p].rm;
+      alu_issue_d[p].fp_byp   = '0;
     end
     for (int unsigned a = 0; a < NumAgus; a++) begin
       mem_issue_d[a].valid = mem_rf_valid[a];
@@ -431,24 +475,32 @@ module elm_issue
           operand(mem_rf_uop[a].rs2_type, int_rd_data[IntRdAgu+2*a+1], fp_rd_data[FpRdAgu+a]);
       mem_issue_d[a].rs3_data = '0;
       mem_issue_d[a].rm = mem_rf_uop[a].rm;
+      mem_issue_d[a].fp_byp = '0;
     end
-    fp_issue_d.valid    = fp_rf_valid[0];
-    fp_issue_d.uop      = fp_rf_uop[0];
-    fp_issue_d.rs1_data = operand(fp_rf_uop[0].rs1_type, int_rd_data[IntRdFp], fp_rd_data[0]);
-    fp_issue_d.rs2_data = operand(fp_rf_uop[0].rs2_type, '0, fp_rd_data[1]);
-    fp_issue_d.rs3_data = operand(fp_rf_uop[0].rs3_type, '0, fp_rd_data[2]);
-    fp_issue_d.rm       = (fp_rf_uop[0].rm == RmDyn) ? frm_i : fp_rf_uop[0].rm;
+    for (int unsigned f = 0; f < NumFpPorts; f++) begin
+      fp_issue_d[f].valid  = fp_rf_valid[f];
+      fp_issue_d[f].uop    = fp_rf_uop[f];
+      fp_issue_d[f].rm     = (fp_rf_uop[f].rm == RmDyn) ? frm_i : fp_rf_uop[f].rm;
+      fp_issue_d[f].fp_byp = fp_byp[f];
+    end
+    fp_issue_d[0].rs1_data = operand(fp_rf_uop[0].rs1_type, '0, fp_rd_data[0]);
+    fp_issue_d[0].rs2_data = operand(fp_rf_uop[0].rs2_type, '0, fp_rd_data[1]);
+    fp_issue_d[0].rs3_data = operand(fp_rf_uop[0].rs3_type, '0, fp_rd_data[2]);
+    fp_issue_d[1].rs1_data =
+        operand(fp_rf_uop[1].rs1_type, int_rd_data[IntRdFp], fp_rd_data[FpRdMisc]);
+    fp_issue_d[1].rs2_data = operand(fp_rf_uop[1].rs2_type, '0, fp_rd_data[FpRdMisc+1]);
+    fp_issue_d[1].rs3_data = '0;
   end
 
   logic [NumAlus-1:0] alu_valid_q;
   logic [NumAgus-1:0] mem_valid_q;
-  logic               fp_valid_q;
+  logic [NumFpPorts-1:0] fp_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
       alu_valid_q <= '0;
       mem_valid_q <= '0;
-      fp_valid_q  <= 1'b0;
+      fp_valid_q  <= '0;
     end else begin
       for (int unsigned p = 0; p < NumAlus; p++) begin
         alu_valid_q[p] <= alu_issue_d[p].valid;
@@ -456,7 +508,9 @@ module elm_issue
       for (int unsigned a = 0; a < NumAgus; a++) begin
         mem_valid_q[a] <= mem_issue_d[a].valid;
       end
-      fp_valid_q <= fp_issue_d.valid;
+      for (int unsigned f = 0; f < NumFpPorts; f++) begin
+        fp_valid_q[f] <= fp_issue_d[f].valid;
+      end
     end
   end
 
@@ -472,8 +526,10 @@ module elm_issue
         mem_issue_q[a] <= mem_issue_d[a];
       end
     end
-    if (fp_issue_d.valid) begin
-      fp_issue_q <= fp_issue_d;
+    for (int unsigned f = 0; f < NumFpPorts; f++) begin
+      if (fp_issue_d[f].valid) begin
+        fp_issue_q[f] <= fp_issue_d[f];
+      end
     end
   end
 
@@ -487,13 +543,16 @@ module elm_issue
     for (int unsigned a = 0; a < NumAgus; a++) begin
       mem_issue_o[a].valid = mem_valid_q[a];
     end
-    fp_issue_o.valid = fp_valid_q;
+    for (int unsigned f = 0; f < NumFpPorts; f++) begin
+      fp_issue_o[f].valid = fp_valid_q[f];
+    end
   end
 
   // Status bits of the FP queue and of commit that this unit does not use.
   logic unused_status;
   assign unused_status = ^{fp_sel_wake, fp_rf_pending, fp_rf_cls, commit_i.ld_count,
-                           commit_i.st_valid, int_sel_valid, int_sel_cls};
+                           commit_i.st_valid, int_sel_valid, int_sel_cls,
+                           fma_wake_q1.fp, fma_wake_q2.fp};
 
   // Free counts are registered inside the queues.
   assign int_iq_free_o = int_free;
@@ -532,10 +591,12 @@ module elm_issue
     ) == ld_cancel_i[ga].pdst))
     else $error("elm_issue: load cancel without the wakeup two cycles earlier");
   end
-  a_fp_issue_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fp_sel_valid[0] |-> fp_cls_en[0][fp_sel_cls[0]])
-  else $error("elm_issue: FP micro-op selected for a pipe that is not ready");
+  for (genvar gf = 0; gf < NumFpPorts; gf++) begin : gen_chk_fp
+    a_fp_issue_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fp_sel_valid[gf] |-> fp_cls_en[gf][fp_sel_cls[gf]])
+    else $error("elm_issue: FP micro-op selected for a pipe that is not ready");
+  end
   a_fma_no_int_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (fpu_res_i[0].valid && fpu_res_i[0].rd_valid) |-> fpu_res_i[0].fp)

@@ -148,7 +148,7 @@ module elm_core
   issue_t                       [    NumAlus-1:0] alu_issue;
   issue_t                       [    NumAgus-1:0] mem_issue;
   logic                         [    NumAgus-1:0] agu_ready;
-  issue_t                                         fp_issue;
+  issue_t                       [            1:0] fp_issue;
   fpu_ready_t                                     fpu_ready;
 
   // Divider state (exec -> issue)
@@ -167,6 +167,7 @@ module elm_core
   complete_t                    [    NumAgus-1:0] mem_cpl;
   fpu_result_t                  [NumFpuPorts-1:0] fpu_res;
   wakeup_t                      [NumFpuPorts-1:0] fpu_wakeup;
+  wakeup_t                                        fma_wakeup;
 
   // Branch resolution and redirects
   br_update_t                                     br_update;
@@ -352,6 +353,7 @@ module elm_core
       .ld_cancel_i    (ld_cancel),
       .fpu_res_i      (fpu_res),
       .fpu_wakeup_i   (fpu_wakeup),
+      .fma_wakeup_i   (fma_wakeup),
       .br_update_i    (br_update),
       .flush_i        (flush),
       .commit_i       (commit_lsu),
@@ -387,14 +389,15 @@ module elm_core
   elm_fpu #(
       .Cfg(Cfg)
   ) u_fpu (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_core_n),
-      .issue_i    (fp_issue),
-      .ready_o    (fpu_ready),
-      .res_o      (fpu_res),
-      .wakeup_o   (fpu_wakeup),
-      .br_update_i(br_update),
-      .flush_i    (flush)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .issue_i     (fp_issue),
+      .ready_o     (fpu_ready),
+      .res_o       (fpu_res),
+      .wakeup_o    (fpu_wakeup),
+      .fma_wakeup_o(fma_wakeup),
+      .br_update_i (br_update),
+      .flush_i     (flush)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -1,6 +1,9 @@
-// Unit test of elm_fpu against Berkeley SoftFloat (elm_fpu_tb_pkg). Drives the FP issue port
-// as the FP issue queue does (a pipe is selected when its ready bit was 1 two cycles before the
-// micro-op arrives), with directed vectors first, then random operations of every kind in both
+// Unit test of elm_fpu against Berkeley SoftFloat (elm_fpu_tb_pkg). Drives the two FP issue
+// ports (0: FMA pipe; 1: misc pipe and divide/square root) as the FP issue queue does (a pipe is
+// selected when its ready bit was 1 two cycles before the micro-op arrives); in the random
+// phases an FP operand is taken, at random, through the operand bypass (fp_byp) from the FMA
+// result of that cycle, four cycles after its producer's issue, with junk on rs*_data. Directed
+// vectors first, then random operations of every kind in both
 // formats and all rounding modes: at full rate, with random gaps, with divides and square roots
 // overlapping the other pipes, with random branch kills, mask clears and flushes, and with a
 // reset in the middle of traffic, from a random initial state (+verilator+rand+reset+2).
@@ -20,6 +23,7 @@ module tb_elm_fpu;
   localparam int unsigned DrainCycles = 200;  // cycles allowed to empty the FPU at the end
   localparam int unsigned MiscStallLimit = 64;  // cycles ready_o.misc may stay low
   localparam int unsigned DivStallLimit = 200;  // cycles ready_o.divsqrt may stay low
+  localparam int FmaBypassDist = 4;  // FMA issue to a dependent's issue through the bypass
   // Operation kinds by name: FMA pipe 7 x 2 formats, FDIV/FSQRT 2 x 2, FSGNJ* FMIN FMAX FEQ FLT
   // FLE FCLASS 9 x 2, FCVT.S.D/D.S 2, FCVT to and from integers 8 + 8, FMV 2 + 2.
   localparam int unsigned NumOpKinds = 58;
@@ -38,10 +42,11 @@ module tb_elm_fpu;
   // ---------------------------------------------------------------------------------------------
   logic              clk;
   logic              rst_n;
-  issue_t            issue;
+  issue_t      [1:0] issue;
   fpu_ready_t        ready;
   fpu_result_t [1:0] res;
   wakeup_t     [1:0] wakeup;
+  wakeup_t           fma_wakeup;
   br_update_t        br_update;
   logic              flush;
 
@@ -53,14 +58,15 @@ module tb_elm_fpu;
   elm_fpu #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .issue_i    (issue),
-      .ready_o    (ready),
-      .res_o      (res),
-      .wakeup_o   (wakeup),
-      .br_update_i(br_update),
-      .flush_i    (flush)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .issue_i     (issue),
+      .ready_o     (ready),
+      .res_o       (res),
+      .wakeup_o    (wakeup),
+      .fma_wakeup_o(fma_wakeup),
+      .br_update_i (br_update),
+      .flush_i     (flush)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -86,6 +92,9 @@ module tb_elm_fpu;
   longint unsigned issued[3];  // micro-ops issued per pipe
   longint unsigned phase_cycles[5];  // by phase_e
   longint unsigned full_rate_ops;  // micro-ops issued in PhaseFullRate
+  elm_fpu_tb_op fma_hist[longint];  // FMA-pipe micro-op issued in a cycle
+  longint unsigned num_bypassed;  // operands taken through the FMA result bypass
+  longint unsigned num_dual;  // cycles with a micro-op on both issue ports
 
   // Whole-test watchdog in clock cycles from time 0 (the test needs about 1.1 x num_cycles).
   longint unsigned clock_count;
@@ -119,7 +128,7 @@ module tb_elm_fpu;
   endfunction
 
   // The issue port for one micro-op: unrelated fields random, the FPU's fields from o.
-  function automatic issue_t make_issue(elm_fpu_tb_op o);
+  function automatic issue_t make_issue(elm_fpu_tb_op o, logic [2:0] byp);
     issue_t is = junk_issue();
     is.valid = 1'b1;
     is.uop.iq = IqFp;
@@ -140,6 +149,11 @@ module tb_elm_fpu;
     is.rs2_data = o.b;
     is.rs3_data = o.c;
     is.rm = rm_e'(o.rm);
+    // A bypassed operand comes from the FPU's port-0 result: rs*_data is junk.
+    is.fp_byp = byp;
+    if (byp[0]) is.rs1_data = {$urandom(), $urandom()};
+    if (byp[1]) is.rs2_data = {$urandom(), $urandom()};
+    if (byp[2]) is.rs3_data = {$urandom(), $urandom()};
     return is;
   endfunction
 
@@ -181,13 +195,30 @@ module tb_elm_fpu;
     end
   endfunction
 
-  // Micro-op of this cycle, or null.
-  function automatic elm_fpu_tb_op make_op();
+  // FMA-pipe micro-op whose result is on res_o[0] in this cycle and survives its kills, or
+  // null: the source of the operand bypass.
+  function automatic elm_fpu_tb_op bypass_source(br_update_t upd, logic fl);
+    elm_fpu_tb_op pr;
+    if (fl || !fma_hist.exists(longint'(cycle) - FmaBypassDist)) return null;
+    pr = fma_hist[longint'(cycle)-FmaBypassDist];
+    if (!sb.inflight.exists(int'(pr.rob_idx)) || sb.inflight[int'(pr.rob_idx)] != pr) return null;
+    if (br_killed(pr.br_mask, upd) || pr.rd_type != RegFp) return null;
+    return pr;
+  endfunction
+
+  // Micro-op of this cycle for issue port p, or null; byp: its operands taken from the bypass.
+  function automatic elm_fpu_tb_op make_op(int p, br_update_t upd, logic fl,
+                                           output logic [2:0] byp);
     elm_fpu_tb_op o;
+    elm_fpu_tb_op pr;
     bit [2:0] allowed;
-    allowed[PipeFma]  = ready_q2.fma;
-    allowed[PipeMisc] = ready_q2.misc;
-    allowed[PipeDiv]  = ready_q2.divsqrt;
+    byp = '0;
+    allowed = '0;
+    if (p == 0) allowed[PipeFma] = ready_q2.fma;
+    else begin
+      allowed[PipeMisc] = ready_q2.misc;
+      allowed[PipeDiv]  = ready_q2.divsqrt;
+    end
     if (allowed == 3'b000) return null;
     unique case (phase)
       PhaseDirected: begin
@@ -206,6 +237,22 @@ module tb_elm_fpu;
     if (!sb.alloc_tag(o)) return null;
     for (int i = 0; i < NumCheckpoints; i++)
     o.br_mask[i] = br_active[i] && ($urandom_range(1, 0) == 1);
+    // Operand bypass from the FMA result of this cycle (FP operands only).
+    pr = (phase == PhaseDirected) ? null : bypass_source(upd, fl);
+    if (pr != null) begin
+      if (!(o.op inside {FpCvtIF, FpMvXF}) && $urandom_range(99, 0) < 30) begin
+        byp[0] = 1'b1;
+        o.a = pr.exp_data;
+      end
+      if ($urandom_range(99, 0) < 20) begin
+        byp[1] = 1'b1;
+        o.b = pr.exp_data;
+      end
+      if (op_pipe(o.op) == PipeFma && $urandom_range(99, 0) < 20) begin
+        byp[2] = 1'b1;
+        o.c = pr.exp_data;
+      end
+    end
     ref_model.predict(o);
     return o;
   endfunction
@@ -214,13 +261,13 @@ module tb_elm_fpu;
   // One cycle: drive at the falling edge, check just before the next rising edge
   // ---------------------------------------------------------------------------------------------
   task automatic run_cycle();
-    elm_fpu_tb_op o;
-    br_update_t   upd;
-    logic         fl;
-    int           resolved_tag;
+    elm_fpu_tb_op       o;
+    br_update_t         upd;
+    logic               fl;
+    int                 resolved_tag;
+    logic         [2:0] byp;
     @(negedge clk);
     make_branch(upd, fl, resolved_tag);
-    o = make_op();
     if (fl) br_active = '0;
     else if (resolved_tag >= 0) begin
       br_active[resolved_tag] = 1'b0;
@@ -228,19 +275,27 @@ module tb_elm_fpu;
     end
     br_update = upd;
     flush = fl;
-    if (o != null) begin
-      issue = make_issue(o);
-      sb.add(o, longint'(cycle));
-      issued[op_pipe(o.op)]++;
-      if (phase == PhaseFullRate) full_rate_ops++;
-    end else begin
-      issue = ($urandom_range(1, 0) == 1) ? junk_issue() : '0;
-      issue.valid = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      o = make_op(p, upd, fl, byp);
+      if (o != null) begin
+        issue[p] = make_issue(o, byp);
+        sb.add(o, longint'(cycle));
+        issued[op_pipe(o.op)]++;
+        num_bypassed += longint'($countones(byp));
+        if (p == 0) fma_hist[longint'(cycle)] = o;
+        if (phase == PhaseFullRate) full_rate_ops++;
+        if (p == 1 && issue[0].valid) num_dual++;
+      end else begin
+        issue[p] = ($urandom_range(1, 0) == 1) ? junk_issue() : '0;
+        issue[p].valid = 1'b0;
+      end
     end
+    if (fma_hist.exists(longint'(cycle) - 8)) fma_hist.delete(longint'(cycle) - 8);
     #4;
     sb.kill(upd, fl);
     for (int p = 0; p < 2; p++) void'(sb.check_result(p, res[p], longint'(cycle)));
     for (int p = 0; p < 2; p++) sb.check_wakeup(p, wakeup[p], longint'(cycle));
+    check_fma_wakeup();
     sb.clear(upd);
     sb.check_deadlines(longint'(cycle));
     check_ready();
@@ -249,6 +304,29 @@ module tb_elm_fpu;
     phase_cycles[int'(phase)]++;
     cycle++;
   endtask
+
+  // Early FMA wakeup: in the cycle after an FMA-pipe issue, for its destination, unless killed.
+  function automatic void check_fma_wakeup();
+    elm_fpu_tb_op pr = null;
+    if (fma_hist.exists(longint'(cycle) - 1)) pr = fma_hist[longint'(cycle)-1];
+    if (pr != null && !(sb.inflight.exists(
+            int'(pr.rob_idx)
+        ) && sb.inflight[int'(pr.rob_idx)] == pr))
+      pr = null;
+    if (pr != null && pr.rd_type != RegNone) begin
+      if (fma_wakeup.valid !== 1'b1 || fma_wakeup.fp !== 1'b1 || fma_wakeup.pdst !== pr.pdst)
+        $fatal(
+            1,
+            "cycle %0d: fma_wakeup_o valid %b pdst %0d, expected pdst %0d",
+            cycle,
+            fma_wakeup.valid,
+            fma_wakeup.pdst,
+            pr.pdst
+        );
+    end else if (fma_wakeup.valid !== 1'b0) begin
+      $fatal(1, "cycle %0d: unexpected fma_wakeup_o (pdst %0d)", cycle, fma_wakeup.pdst);
+    end
+  endfunction
 
   // Ready bits: FMA always ready; misc and divide/square root never stuck.
   function automatic void check_ready();
@@ -276,6 +354,7 @@ module tb_elm_fpu;
     br_update = '0;
     flush = 1'b0;
     sb.reset();
+    fma_hist.delete();
     br_active = '0;
     ready_q1  = '0;
     ready_q2  = '0;
@@ -311,6 +390,8 @@ module tb_elm_fpu;
     misc_stall = 0;
     div_stall = 0;
     full_rate_ops = 0;
+    num_bypassed = 0;
+    num_dual = 0;
     ready_q1 = '0;
     ready_q2 = '0;
     foreach (issued[i]) issued[i] = 0;
@@ -352,6 +433,10 @@ module tb_elm_fpu;
         issued[PipeFma], issued[PipeMisc], issued[PipeDiv], full_rate_ops,
         phase_cycles[int'(PhaseFullRate)]);
     $display("fpu_tb: SoftFloat NaN results checked canonical: %0d", ref_model.nan_results);
+    $display("fpu_tb: operands through the FMA result bypass %0d; cycles with two issues %0d",
+             num_bypassed, num_dual);
+    if (num_bypassed == 0 || num_dual == 0)
+      $fatal(1, "the operand bypass or dual issue was never exercised");
     if (sb.checked.num() != NumOpKinds) begin
       $fatal(1, "only %0d of the %0d operation kinds were checked", sb.checked.num(), NumOpKinds);
     end

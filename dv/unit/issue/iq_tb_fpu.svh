@@ -1,24 +1,30 @@
-// iq_tb_fpu: model of the FPU as the issue unit sees it: three pipes with their own latencies
-// (FMA 4 cycles, add/convert/compare 2 or 3, divide/square root 8 to 20 and non-blocking),
-// random ready bits per pipe (sampled by the FP queue in the select cycle, two cycles before
-// the micro-op arrives), and two result ports: each result is woken on fpu_wakeup_i two cycles
-// before (sometimes one cycle before) it is written on fpu_res_i, to the FP or the integer file
-// per the destination (integer results on port 1 only); a result without destination has rd_valid low (and a stray register
-// number, which must not be written). A micro-op killed by a mispredict or a flush wakes and
-// writes nothing afterwards. Error found here: a micro-op of a pipe whose ready bit was low.
+// iq_tb_fpu: model of the FPU as the issue unit sees it: two issue ports (0: FMA pipe, 1: misc
+// pipe and divide/square root), three pipes with their own latencies (FMA 4 cycles,
+// add/convert/compare 2 or 3, divide/square root 8 to 20 and non-blocking), random ready bits
+// per pipe (sampled by the FP queue in the select cycle, two cycles before the micro-op
+// arrives), and two result ports. An FMA result is written on port 0 four cycles after its
+// issue, with the early FMA wakeup (fma_wakeup_i) one cycle after the issue and the normal
+// wakeup two cycles before the write; the other results take port 1, woken two cycles before
+// (sometimes one cycle before) they are written, to the FP or the integer file per the
+// destination; a result without destination has rd_valid low (and a stray register number,
+// which must not be written). A micro-op killed by a mispredict or a flush wakes and writes
+// nothing afterwards. Errors found here: a micro-op of a pipe whose ready bit was low, or on
+// the wrong issue port.
 class iq_tb_fpu;
 
   iq_tb_ref    rf;
   elm_tb_rng   rng;
   int          ready_pct;
   // Outputs of this cycle
-  fpu_result_t fpu_res                                                     [2];
-  wakeup_t     fpu_wakeup                                                  [2];
+  fpu_result_t fpu_res                                                          [2];
+  wakeup_t     fpu_wakeup                                                       [2];
+  wakeup_t     fma_wakeup;
   fpu_ready_t  fpu_ready;
   string       error;
   // State
   int          res_at[int];  // key cycle * 2 + port: micro-op written then
   int          wake_at[int];  // key cycle * 2 + port: micro-op woken then
+  int          early_at[int];  // cycle: FMA micro-op with its early wakeup then
   fpu_ready_t  ready_hist[int];
 
   function new(iq_tb_ref r, elm_tb_rng g);
@@ -31,6 +37,7 @@ class iq_tb_fpu;
   function void clear();
     res_at.delete();
     wake_at.delete();
+    early_at.delete();
   endfunction
 
   // Pipe of a micro-op (doc/units/issue.rst, "Queue organisation").
@@ -45,23 +52,33 @@ class iq_tb_fpu;
     int lat = (pipe == 0) ? 4 : (pipe == 1) ? rng.range(2, 3) : rng.range(8, 20);
     int t = rf.cycle + lat;
     bit early = rng.chance(20);  // wakeup one cycle before the write instead of two
-    // A write port free at t whose wakeup slot is free too.
+    if (pipe == 0) begin
+      // FMA: port 0, fixed latency (one FMA per cycle, so the slot is free).
+      if (res_at.exists(t * 2)) error = "FPU model: two FMA results in one cycle";
+      res_at[t*2]   = r.id;
+      r.fp_res_cyc  = t;
+      r.fp_res_port = 0;
+      if (r.has_dst) begin
+        wake_at[(t-2)*2] = r.id;
+        early_at[rf.cycle+1] = r.id;
+      end
+      return;
+    end
+    // Other pipes: port 1, a write slot free at t whose wakeup slot is free too.
     for (int tries = 0; tries < 64; tries++, t++) begin
-      for (int p = 0; p < 2; p++) begin
-        int wk = (t - (early ? 1 : 2)) * 2 + p;
-        // Port 0 (FMA pipe) has no integer results.
-        if (p == 0 && r.has_dst && !r.dst_fp) continue;
-        if (!res_at.exists(t * 2 + p) && !wake_at.exists(wk)) begin
-          res_at[t*2+p] = r.id;
-          if (r.has_dst) wake_at[wk] = r.id;
-          return;
-        end
+      int wk = (t - (early ? 1 : 2)) * 2 + 1;
+      if (!res_at.exists(t * 2 + 1) && !wake_at.exists(wk)) begin
+        res_at[t*2+1] = r.id;
+        r.fp_res_cyc  = t;
+        r.fp_res_port = 1;
+        if (r.has_dst) wake_at[wk] = r.id;
+        return;
       end
     end
     error = "FPU model: no write slot";
   endfunction
 
-  function void step(issue_t fp_issue);
+  function void step(issue_t fp_issue[2]);
     error = "";
     for (int p = 0; p < 2; p++) begin
       fpu_res[p] = '0;
@@ -70,17 +87,33 @@ class iq_tb_fpu;
       fpu_wakeup[p] = '0;
       fpu_wakeup[p].pdst = preg_t'(rng.next());
     end
-    if (fp_issue.valid) begin
-      int id = int'((fp_issue.uop.pc - 64'h0000_0040_0000_0000) >> 2);
+    fma_wakeup = '0;
+    fma_wakeup.pdst = preg_t'(rng.next());
+    for (int f = 0; f < 2; f++) begin
+      int id;
+      if (!fp_issue[f].valid) continue;
+      id = int'((fp_issue[f].uop.pc - 64'h0000_0040_0000_0000) >> 2);
       if (rf.recs.exists(id) && !rf.recs[id].killed) begin
         int pipe = pipe_of(rf.recs[id].uop.fp_op);
         fpu_ready_t h = ready_hist.exists(rf.cycle - 2) ? ready_hist[rf.cycle-2] : '1;
+        if ((pipe == 0) != (f == 0))
+          error = $sformatf("FP micro-op on issue port %0d: %s", f, rf.recs[id].describe());
         if ((pipe == 0 && !h.fma) || (pipe == 1 && !h.misc) || (pipe == 2 && !h.divsqrt))
           error = $sformatf(
               "FP micro-op of a pipe that was not ready two cycles before: %s",
               rf.recs[id].describe()
           );
         accept(rf.recs[id]);
+      end
+    end
+    if (early_at.exists(rf.cycle)) begin
+      iq_tb_rec r = rf.recs[early_at[rf.cycle]];
+      early_at.delete(rf.cycle);
+      if (!r.killed) begin
+        fma_wakeup.valid = 1'b1;
+        fma_wakeup.fp = 1'b1;
+        fma_wakeup.pdst = r.uop.pdst;
+        r.early_wake = rf.cycle;
       end
     end
     for (int p = 0; p < 2; p++) begin

@@ -16,6 +16,7 @@ class iq_tb_gen;
   int chain_len;  // micro-ops of the current chain
   int chain_prev;  // last micro-op of the chain (its destination feeds the next)
   bit chain_loads;  // the chain alternates loads and ALU micro-ops
+  bit chain_fma;  // the chain is of FMADD micro-ops (FP queue)
   int live_target[2];
   int disp_pct;  // percent of cycles with a dispatch group
   int mispredict_pct;
@@ -149,7 +150,16 @@ class iq_tb_gen;
     r.q = q;
     r.uop.iq = (q == QInt) ? IqInt : (q == QMem) ? IqMem : (q == QFp) ? IqFp : IqNone;
     r.value = rng.next();
-    if (chain_src >= -1 && chain_mode) begin
+    if (chain_src >= -1 && chain_mode && chain_fma) begin
+      // FMA chain element: rs3 (the addend) from the previous element, FP destination.
+      r.uop.fu = FuFpu;
+      r.uop.fp_op = FpMadd;
+      void'(add_src(r, 0, 1));
+      void'(add_src(r, 1, 1));
+      if (chain_src >= 0) set_src(r, 2, 1, int'(rf.recs[chain_src].uop.pdst));
+      else void'(add_src(r, 2, 1));
+      dst_f = 1;
+    end else if (chain_src >= -1 && chain_mode) begin
       // Chain element: one integer source from the previous element, one integer destination.
       r.uop.fu = chain_load ? FuLoad : FuAlu;
       if (chain_src >= 0) set_src(r, 0, 0, int'(rf.recs[chain_src].uop.pdst));
@@ -318,7 +328,7 @@ class iq_tb_gen;
       int       src = -2;
       if (chain_mode) begin
         ld  = chain_loads && (chain_len % 2 == 1);
-        q   = ld ? QMem : QInt;
+        q   = chain_fma ? QFp : ld ? QMem : QInt;
         src = (chain_prev >= 0 && rf.recs[chain_prev].has_dst) ? chain_prev : -1;
       end else begin
         q = (k < q_pct[0]) ? QInt : (k < q_pct[1]) ? QMem : (k < q_pct[2]) ? QFp : QNone;

@@ -23,6 +23,9 @@ class iq_tb_rec;
   int issue_cyc = -1;  // cycle on the issue output (select cycle + 2)
   int port = -1;
   int final_wake = -1;  // cycle of the wakeup its consumers finally use
+  int early_wake = -1;  // FMA pipe: cycle of the early FMA wakeup (FP-queue consumers)
+  int fp_res_cyc = -1;  // FP queue: cycle and FPU port of its result
+  int fp_res_port = -1;
   bit written;  // result written to the register file
   bit completed;
   int ag_cyc = -1;  // loads: AG cycle of the attempt that returned data

@@ -52,6 +52,9 @@ class iq_tb_ref;
   function int src_ready(iq_tb_rec r, int k);
     int p = r.src_prod[k];
     if (!r.src_used[k] || p < 0) return 0;
+    // An FP-queue entry present at the early FMA wakeup hears it (the busy tables do not).
+    if (r.q == QFp && recs[p].early_wake >= 0 && r.disp_cyc < recs[p].early_wake)
+      return recs[p].early_wake + 1;
     if (recs[p].final_wake < 0) return Never;
     return recs[p].final_wake + 1;
   endfunction

@@ -31,6 +31,8 @@ class iq_tb_sb;
   int       n_same_cycle_wake;  // dispatched in the cycle of the producer's wakeup
   int       n_group_dep;  // source produced by an older slot of the same group
   int       n_select_checks;
+  int       n_fma_bypass;  // FP operands taken from the FMA result bypass
+  int       fma_dep_hist[int];  // FMA to dependent FMA: issue distance
   int       max_occ                                                                [3];
 
   function new(iq_tb_ref r, tb_cfg_t c);
@@ -136,6 +138,7 @@ class iq_tb_sb;
   function void check_select_fp(iq_tb_rec r, int s, ref fpu_ready_t hist[int]);
     int w0 = rf.ready_time(r);
     int pipe = iq_tb_fpu::pipe_of(r.uop.fp_op);
+    int fp_port = (pipe == 0) ? 0 : 1;  // FMA pipe on port 0, the others on port 1
     if (w0 < s - 64) w0 = s - 64;
     for (int t = w0; t < s; t++) begin
       fpu_ready_t h;
@@ -144,10 +147,11 @@ class iq_tb_sb;
       h = hist[t];
       if ((pipe == 0 && !h.fma) || (pipe == 1 && !h.misc) || (pipe == 2 && !h.divsqrt)) continue;
       n_select_checks++;
-      x = rf.h_sel_fp.exists(t) ? rf.h_sel_fp[t] : -1;
+      x = rf.h_sel_fp.exists(t * 2 + fp_port) ? rf.h_sel_fp[t*2+fp_port] : -1;
       if (x < 0 || x > r.id) begin
         fail($sformatf(
-             "FP queue selected %s in cycle %0d while ready: %s",
+             "FP queue port %0d selected %s in cycle %0d while ready: %s",
+             fp_port,
              x < 0 ? "nothing" : rf.recs[x].describe(),
              t,
              r.describe()
@@ -244,6 +248,20 @@ class iq_tb_sb;
     end
     for (int k = 0; k < 3; k++) begin
       bit [63:0] d = (k == 0) ? is.rs1_data : (k == 1) ? is.rs2_data : is.rs3_data;
+      // FMA to dependent: the operand is the FMA result written on FPU port 0 in this cycle.
+      if (q == QFp && is.fp_byp[k]) begin
+        iq_tb_rec pr = (r.src_used[k] && r.src_prod[k] >= 0) ? rf.recs[r.src_prod[k]] : null;
+        if (pr == null || !r.src_fp[k] || pr.fp_res_port != 0 || pr.fp_res_cyc != rf.cycle)
+          fail($sformatf(
+               "operand %0d marked for the FMA result bypass, but its producer's result is not on FPU port 0 now: %s",
+               k + 1,
+               r.describe()
+               ));
+        else n_fma_bypass++;
+        continue;
+      end
+      if (q != QFp && is.fp_byp != '0)
+        fail($sformatf("bypass bits off the FP issue: %s", r.describe()));
       if (r.src_used[k] && d != r.src_val[k]) begin
         string how = "";
         if (r.src_prod[k] >= 0) begin
@@ -310,11 +328,13 @@ class iq_tb_sb;
         b2b_hist[s-(pr.issue_cyc-2)]++;
       if (pr.q == QInt && pr.single_cycle() && r.q == QMem) alu_to_load[s-(pr.issue_cyc-2)]++;
       if (pr.q == QMem && pr.ag_cyc >= 0 && r.q == QInt) ltu_hist[r.issue_cyc-pr.ag_cyc]++;
+      if (pr.q == QFp && r.q == QFp && pr.fp_res_port == 0 && iq_tb_fpu::pipe_of(r.uop.fp_op) == 0)
+        fma_dep_hist[r.issue_cyc-pr.issue_cyc]++;
     end
   endfunction
 
   // All issue outputs of this cycle.
-  function void issue_cycle(issue_t alu[2], issue_t mem[2], issue_t fp, ref fpu_ready_t fh[int],
+  function void issue_cycle(issue_t alu[2], issue_t mem[2], issue_t fp[2], ref fpu_ready_t fh[int],
                             ref bit [1:0] ah[int]);
     int       mem_ids          [$];
     iq_tb_rec r;
@@ -346,9 +366,10 @@ class iq_tb_sb;
       if (r == null) continue;
       rf.h_sel_mem_n[s]++;
     end
-    if (fp.valid) begin
-      r = accept(QFp, 0, fp);
-      if (r != null) rf.h_sel_fp[s] = r.id;
+    for (int f = 0; f < 2; f++) begin
+      if (!fp[f].valid) continue;
+      r = accept(QFp, f, fp[f]);
+      if (r != null) rf.h_sel_fp[s*2+f] = r.id;
     end
     // Remove the issued ones from the waiting lists, then check select order and measure.
     for (int q = 0; q < 3; q++) begin
@@ -370,8 +391,16 @@ class iq_tb_sb;
         measure(rf.recs[mem_ids[i]]);
       end
     end
-    if (fp.valid && rf.recs.exists(id_of(fp.uop)) && rf.recs[id_of(fp.uop)].issue_cyc == rf.cycle)
-      check_select_fp(rf.recs[id_of(fp.uop)], s, fh);
+    for (int f = 0; f < 2; f++) begin
+      if (fp[f].valid && rf.recs.exists(
+              id_of(fp[f].uop)
+          ) && rf.recs[id_of(
+              fp[f].uop
+          )].issue_cyc == rf.cycle) begin
+        check_select_fp(rf.recs[id_of(fp[f].uop)], s, fh);
+        measure(rf.recs[id_of(fp[f].uop)]);
+      end
+    end
   endfunction
 
   // Free counts of this cycle against the occupancy.

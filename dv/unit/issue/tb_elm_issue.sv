@@ -38,7 +38,8 @@ module tb_elm_issue #(
   issue_t       [    NumAlus-1:0] alu_issue;
   issue_t       [    NumAgus-1:0] mem_issue;
   logic         [    NumAgus-1:0] agu_ready;
-  issue_t                         fp_issue;
+  issue_t       [            1:0] fp_issue;
+  wakeup_t                        fma_wakeup;
   fpu_ready_t                     fpu_ready;
   prf_write_t   [    NumAlus-1:0] int_wr;
   prf_write_t                     muldiv_wr;
@@ -87,6 +88,7 @@ module tb_elm_issue #(
       .ld_cancel_i    (ld_cancel),
       .fpu_res_i      (fpu_res),
       .fpu_wakeup_i   (fpu_wakeup),
+      .fma_wakeup_i   (fma_wakeup),
       .br_update_i    (br_update),
       .flush_i        (flush),
       .commit_i       (commit),
@@ -142,7 +144,7 @@ module tb_elm_issue #(
   task automatic check_idle_outputs(string when);
     for (int p = 0; p < NumAlus; p++) if (alu_issue[p].valid) fail({"alu_issue_o valid ", when});
     for (int a = 0; a < NumAgus; a++) if (mem_issue[a].valid) fail({"mem_issue_o valid ", when});
-    if (fp_issue.valid) fail({"fp_issue_o valid ", when});
+    for (int f = 0; f < 2; f++) if (fp_issue[f].valid) fail({"fp_issue_o valid ", when});
   endtask
 
   task automatic reset_and_init();
@@ -213,6 +215,7 @@ module tb_elm_issue #(
   task automatic step(bit dispatch_on, bit flush_on);
     issue_t     ai  [2];
     issue_t     mi  [2];
+    issue_t     fi  [2];
     int         free[3];
     bit         gv  [4];
     uop_t       gu  [4];
@@ -234,7 +237,9 @@ module tb_elm_issue #(
     if (bu.valid) n_resolve++;
     if (bu.valid && bu.mispredict) n_mispredict++;
     if (fl) n_flush++;
-    sb.issue_cycle(ai, mi, fp_issue, fpu.ready_hist, lsu.ready_hist);
+    fi[0] = fp_issue[0];
+    fi[1] = fp_issue[1];
+    sb.issue_cycle(ai, mi, fi, fpu.ready_hist, lsu.ready_hist);
     if (sb.error != "") fail(sb.error);
     sb.check_free(free);
     if (sb.error != "") fail(sb.error);
@@ -251,7 +256,7 @@ module tb_elm_issue #(
     if (alu.error != "") fail(alu.error);
     lsu.step(mi);
     if (lsu.error != "") fail(lsu.error);
-    fpu.step(fp_issue);
+    fpu.step(fi);
     if (fpu.error != "") fail(fpu.error);
     // Select-rule history of this cycle
     commit = rf.head();
@@ -281,6 +286,7 @@ module tb_elm_issue #(
     fpu_res[1] = fpu.fpu_res[1];
     fpu_wakeup[0] = fpu.fpu_wakeup[0];
     fpu_wakeup[1] = fpu.fpu_wakeup[1];
+    fma_wakeup = fpu.fma_wakeup;
     fpu_ready = fpu.fpu_ready;
     div_busy = alu.div_busy;
     div_wb_req = alu.div_wb_req;
@@ -340,11 +346,16 @@ module tb_elm_issue #(
              ));
     $display("ALU to dependent load select, distance:count%s", hist_str(sb.alu_to_load));
     $display("load-to-use: load AG to consumer EX, cycles:count%s", hist_str(sb.ltu_hist));
+    $display("FMA to dependent FMA: issue distance, cycles:count%s; operands bypassed %0d",
+             hist_str(sb.fma_dep_hist), sb.n_fma_bypass);
     if (test == "chain") begin
       if (sb.b2b_hist.size() == 0 || sb.ltu_hist.size() == 0) fail("chain test measured nothing");
       foreach (sb.b2b_hist[k])
       if (k != 1) fail($sformatf("dependent ALU selects %0d cycles apart", k));
       foreach (sb.ltu_hist[k]) if (k != 3) fail($sformatf("load-to-use of %0d cycles", k));
+      if (sb.fma_dep_hist.size() == 0) fail("chain test measured no FMA to dependent FMA");
+      foreach (sb.fma_dep_hist[k])
+      if (k != 4) fail($sformatf("FMA to dependent FMA issued %0d cycles apart (target 4)", k));
       $display("back-to-back dependent ALU issue: %0d pairs, all in consecutive cycles",
                sb.b2b_hist[1]);
       $display("load-to-use: %0d pairs, all 3 cycles", sb.ltu_hist[3]);
@@ -404,6 +415,11 @@ module tb_elm_issue #(
       for (int i = 0; i < cycles / 2; i++) step(1, 0);
       drain(2000);
       gen.chain_loads = 1;
+      gen.chain_prev  = -1;
+      for (int i = 0; i < cycles / 2; i++) step(1, 0);
+      drain(2000);
+      gen.chain_loads = 0;
+      gen.chain_fma   = 1;
       gen.chain_prev  = -1;
       for (int i = 0; i < cycles / 2; i++) step(1, 0);
       drain(2000);
