@@ -54,17 +54,18 @@ Tests that fail
   line first (critical word first at another address of the line), and the testbench drops
   only a read of the exact address, so no read is dropped and no fault is raised.
 
-- ``bench_alu_chain`` and ``bench_fma_chain`` (new): results not known at the time of writing
-  (the machine's load kept the top-level run from finishing); listed in
-  ``dv/tests/known_fail.list`` until a run shows their figures.
 
 Targets not met or not measured
 -------------------------------
 
 All figures are measured by ``make test`` in the Application configuration.
 
-- Sort-and-hash kernel: 1.007 IPC (target at least 1.6).
-- DAXPY, double precision, unrolled four times: 3.272 cycles per element (target at most 2.0).
+- Sort-and-hash kernel: 1.007 IPC (target at least 1.6); not re-measured after the back-end
+  changes (the Application run exceeded the runner's 900 s simulation limit on the loaded
+  machine).
+- DAXPY, double precision, unrolled four times: 3.272 cycles per element (target at most 2.0);
+  not re-measured after the back-end changes (the program's compile exceeded the runner's
+  120 s limit on the loaded machine).
 - Streaming loads against a 30-cycle memory: 6.901 bytes per cycle (target at least 12).
 - Timing at 400 MHz: not measured. ``make synth`` of the Application configuration was run on
   an earlier revision (before LR/SC, the MMU and the safety unit were merged): Yosys finished

@@ -301,8 +301,11 @@ per-queue payload types (the queues still hold ``uop_t``).
 Run: Verilator ``--lint-only -Wall`` and slang on both configurations, ``make elab``, and the
 unit bench ``dv/unit/issue`` (random traffic with load cancels, mispredicts, flushes, resets,
 divider and completion-buffer stalls; the chain test: dependent ALU selects one cycle apart,
-load-to-use three cycles, FMA to dependent FMA four cycles through the bypass). The timing
-figures above are planning estimates; no synthesis of this version was run.
+load-to-use three cycles, FMA to dependent FMA four cycles through the bypass). Top-level
+figures (``bench_alu_chain``, ``bench_fma_chain``, Application): 1.025 cycles per dependent
+ADD (target at most 1.1) and 3.922 cycles per dependent FMADD.D (target at most 4.1); in
+Management 1.314 and 4.082 (not checked there). The timing figures above are planning
+estimates; no synthesis of this version was run.
 
 Assumptions on neighbouring units (checked by assertions where possible): ``ld_cancel`` comes
 exactly two cycles after ``ld_wakeup`` on the same pipe with the same ``pdst``; a load, FPU
