@@ -1,16 +1,16 @@
 // elm_issue: issue queues, busy tables, physical register files and register read.
 //
 // Function: dispatch (elm_issue_dispatch: busy tables, routing) writes micro-ops into the
-//   integer (elm_iq_age, one port per ALU), memory (elm_iq_mem, in order, one port per address
-//   pipe) and FP (elm_iq_age, one port) queues;
+//   integer (elm_iq_age, one port per ALU, the ALU chosen at select), memory (elm_iq_mem, in
+//   order, one port per address pipe) and FP (elm_iq_age, one port) queues;
 //   sources start from the busy tables' next state. Wakeups: integer single-cycle micro-ops at
-//   select, multiplier/divider (int_wakeup_i), loads in AG (ld_wakeup_i, cancelled by
+//   select, multiplier/divider (muldiv_wakeup_i), loads in AG (ld_wakeup_i, cancelled by
 //   ld_cancel_i in DC2), FPU (fpu_wakeup_i). The RF stage reads both register files with
 //   same-cycle bypass of every write port and registers issue_t with final operands.
 // Latency: dispatch c, select c + 1 at the earliest, RF c + 2, issue_t valid in c + 3 (EX).
 // Handshakes: dispatch is unconditional (rename checks *_iq_free_o, registered); agu_ready_i
-//   and fpu_ready_i are sampled in the select cycle; div_busy_i / div_wb_req_i from elm_exec
-//   gate selection of divides and of last-ALU writers (write-port reservation).
+//   and fpu_ready_i are sampled in the select cycle; div_busy_i, div_wb_req_i and
+//   muldiv_stall_i from elm_exec gate selection of divides and multiplies.
 module elm_issue
   import elm_pkg::*;
   import elm_issue_pkg::*;
@@ -18,37 +18,40 @@ module elm_issue
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
-    input  logic                                clk_i,          // clock
-    input  logic                                rst_ni,         // asynchronous reset, active low
+    input  logic                                clk_i,            // clock
+    input  logic                                rst_ni,           // asynchronous reset, active low
     // ---- Dispatch -------------------------------------------------------------------------
-    input  logic         [Cfg.decode_width-1:0] dis_valid_i,    // slot dispatches
-    input  uop_t         [Cfg.decode_width-1:0] dis_uops_i,     // renamed micro-ops
-    output logic         [                 4:0] int_iq_free_o,  // free integer queue entries
-    output logic         [                 4:0] mem_iq_free_o,  // free memory queue entries
-    output logic         [                 4:0] fp_iq_free_o,   // free FP queue entries
+    input  logic         [Cfg.decode_width-1:0] dis_valid_i,      // slot dispatches
+    input  uop_t         [Cfg.decode_width-1:0] dis_uops_i,       // renamed micro-ops
+    output logic         [                 4:0] int_iq_free_o,    // free integer queue entries
+    output logic         [                 4:0] mem_iq_free_o,    // free memory queue entries
+    output logic         [                 4:0] fp_iq_free_o,     // free FP queue entries
     // ---- Issue to execution units ---------------------------------------------------------
-    output issue_t       [    Cfg.num_alus-1:0] alu_issue_o,    // to elm_exec, one per ALU
-    output issue_t       [    Cfg.num_agus-1:0] mem_issue_o,    // to the address pipes
-    input  logic         [    Cfg.num_agus-1:0] agu_ready_i,    // pipe takes a micro-op
-    output issue_t                              fp_issue_o,     // to the FPU
-    input  fpu_ready_t                          fpu_ready_i,    // FPU pipes that take one
+    output issue_t       [    Cfg.num_alus-1:0] alu_issue_o,      // to elm_exec, one per ALU
+    output issue_t       [    Cfg.num_agus-1:0] mem_issue_o,      // to the address pipes
+    input  logic         [    Cfg.num_agus-1:0] agu_ready_i,      // pipe takes a micro-op
+    output issue_t       [                 1:0] fp_issue_o,       // to the FPU: FMA, misc
+    input  fpu_ready_t                          fpu_ready_i,      // FPU pipes that take one
     // ---- Integer execution ----------------------------------------------------------------
-    input  prf_write_t   [    Cfg.num_alus-1:0] int_wr_i,       // ALU/mul/div results
-    input  wakeup_t      [    Cfg.num_alus-1:0] int_wakeup_i,   // mul/div wakeups
-    input  logic                                div_busy_i,     // divider holds or gets one
-    input  logic                                div_wb_req_i,   // divider waits for its write
+    input  prf_write_t   [    Cfg.num_alus-1:0] int_wr_i,         // single-cycle ALU results
+    input  prf_write_t                          muldiv_wr_i,      // multiplier/divider result
+    input  wakeup_t                             muldiv_wakeup_i,  // multiplier/divider wakeup
+    input  logic                                div_busy_i,       // divider holds or gets one
+    input  logic                                div_wb_req_i,     // divider waits for a slot
+    input  logic                                muldiv_stall_i,   // completion buffer full
     // ---- Load-store unit ------------------------------------------------------------------
-    input  load_result_t [    Cfg.num_agus-1:0] ld_res_i,       // load results (DC2)
-    input  wakeup_t      [    Cfg.num_agus-1:0] ld_wakeup_i,    // load wakeups (AG)
-    input  wakeup_t      [    Cfg.num_agus-1:0] ld_cancel_i,    // load cancels (DC2)
+    input  load_result_t [    Cfg.num_agus-1:0] ld_res_i,         // load results (DC2)
+    input  wakeup_t      [    Cfg.num_agus-1:0] ld_wakeup_i,      // load wakeups (AG)
+    input  wakeup_t      [    Cfg.num_agus-1:0] ld_cancel_i,      // load cancels (DC2)
     // ---- FPU ------------------------------------------------------------------------------
-    input  fpu_result_t  [                 1:0] fpu_res_i,      // FPU results
-    input  wakeup_t      [                 1:0] fpu_wakeup_i,   // FPU wakeups
+    input  fpu_result_t  [                 1:0] fpu_res_i,        // FPU results
+    input  wakeup_t      [                 1:0] fpu_wakeup_i,     // FPU wakeups
+    input  wakeup_t                             fma_wakeup_i,     // early FMA wakeup (FP queue)
     // ---- Branch resolution, flush, commit -------------------------------------------------
-    input  br_update_t                          br_update_i,    // resolution (from elm_exec)
-    input  logic                                flush_i,        // drop every micro-op
-    input  commit_lsu_t                         commit_i,       // ROB head for at_head uops
-    input  rm_e                                 frm_i           // dynamic rounding mode
+    input  br_update_t                          br_update_i,      // resolution (from elm_exec)
+    input  logic                                flush_i,          // drop every micro-op
+    input  commit_lsu_t                         commit_i,         // ROB head for at_head uops
+    input  rm_e                                 frm_i             // dynamic rounding mode
 );
 
   // ---------------------------------------------------------------------------------------
@@ -66,22 +69,28 @@ module elm_issue
   localparam int unsigned NumFpuPorts = 2;
   // Register file ports
   localparam int unsigned IntRdAgu = 2 * NumAlus;  // first address-pipe read port
-  localparam int unsigned IntRdFp = 2 * NumAlus + 2 * NumAgus;  // FP issue integer operand
+  localparam int unsigned IntRdFp = 2 * NumAlus + 2 * NumAgus;  // FP misc port integer operand
   localparam int unsigned NumIntRd = IntRdFp + 1;
-  localparam int unsigned NumIntWr = NumAlus + NumAgus + NumFpuPorts;
-  localparam int unsigned FpRdAgu = 3;  // first store-data read port
-  localparam int unsigned NumFpRd = 3 + NumAgus;
+  localparam int unsigned IntWrMulDiv = NumAlus;  // multiplier/divider write port
+  localparam int unsigned IntWrLoad = NumAlus + 1;  // first load write port
+  localparam int unsigned IntWrFpu = NumAlus + 1 + NumAgus;  // FPU port 1 (integer results)
+  localparam int unsigned NumIntWr = NumAlus + 1 + NumAgus + 1;
+  localparam int unsigned FpRdMisc = 3;  // FP misc port: rs1, rs2 (FMA port: 0..2)
+  localparam int unsigned FpRdAgu = 5;  // first store-data read port
+  localparam int unsigned NumFpRd = 5 + NumAgus;
+  localparam int unsigned NumFpPorts = 2;  // FP issue ports: FMA pipe, misc and divide/sqrt
   localparam int unsigned NumFpWr = NumAgus + NumFpuPorts;
   // Wakeup bus positions
   localparam int unsigned WakeSel = 0;
-  localparam int unsigned WakeExec = elm_cfg_pkg::MaxAlus;
-  localparam int unsigned WakeLoad = 2 * elm_cfg_pkg::MaxAlus;
-  localparam int unsigned WakeFpu = 2 * elm_cfg_pkg::MaxAlus + elm_cfg_pkg::MaxAgus;
+  localparam int unsigned WakeMulDiv = elm_cfg_pkg::MaxAlus;
+  localparam int unsigned WakeLoad = elm_cfg_pkg::MaxAlus + 1;
+  localparam int unsigned WakeFpu = elm_cfg_pkg::MaxAlus + 1 + elm_cfg_pkg::MaxAgus;
 
   // ---------------------------------------------------------------------------------------
   // Wakeup buses and cancels
   // ---------------------------------------------------------------------------------------
-  spec_wakeup_t [MaxWake-1:0] wake;
+  spec_wakeup_t [MaxWake-1:0] wake;  // every bus but the early FMA wakeup
+  spec_wakeup_t [MaxWake-1:0] wake_fp;  // with the early FMA wakeup (FP queue only)
   spec_wakeup_t [NumAlus-1:0] int_sel_wake;
   ld_dep_t                    cancel;
 
@@ -89,11 +98,11 @@ module elm_issue
     wake   = '0;
     cancel = '0;
     for (int unsigned p = 0; p < NumAlus; p++) begin
-      wake[WakeSel+p]        = int_sel_wake[p];
-      wake[WakeExec+p].valid = int_wakeup_i[p].valid;
-      wake[WakeExec+p].fp    = int_wakeup_i[p].fp;
-      wake[WakeExec+p].pdst  = int_wakeup_i[p].pdst;
+      wake[WakeSel+p] = int_sel_wake[p];
     end
+    wake[WakeMulDiv].valid = muldiv_wakeup_i.valid;
+    wake[WakeMulDiv].fp    = muldiv_wakeup_i.fp;
+    wake[WakeMulDiv].pdst  = muldiv_wakeup_i.pdst;
     for (int unsigned a = 0; a < NumAgus; a++) begin
       wake[WakeLoad+a].valid     = ld_wakeup_i[a].valid;
       wake[WakeLoad+a].fp        = ld_wakeup_i[a].fp;
@@ -106,29 +115,33 @@ module elm_issue
       wake[WakeFpu+f].fp    = fpu_wakeup_i[f].fp;
       wake[WakeFpu+f].pdst  = fpu_wakeup_i[f].pdst;
     end
+    wake[WakeFmaEarly] = '0;
+    wake_fp = wake;
+    wake_fp[WakeFmaEarly].valid = fma_wakeup_i.valid && fma_wakeup_i.fp;
+    wake_fp[WakeFmaEarly].fp = 1'b1;
+    wake_fp[WakeFmaEarly].pdst = fma_wakeup_i.pdst;
   end
 
   // Dispatch: per-queue allocation slots in program order, integer port assignment
   // ---------------------------------------------------------------------------------------
-  logic       [DecodeWidth-1:0]              int_alloc_valid;
-  uop_t       [DecodeWidth-1:0]              int_alloc_uop;
-  src_state_t [DecodeWidth-1:0][        1:0] int_alloc_src;
-  logic       [DecodeWidth-1:0][        1:0] int_alloc_fp;
-  preg_t      [DecodeWidth-1:0][        1:0] int_alloc_tag;
-  logic       [DecodeWidth-1:0][NumAlus-1:0] int_alloc_port;
-  logic       [DecodeWidth-1:0][        1:0] int_alloc_cls;
-  logic       [DecodeWidth-1:0]              int_alloc_wake;
-  logic       [DecodeWidth-1:0]              mem_alloc_valid;
-  uop_t       [DecodeWidth-1:0]              mem_alloc_uop;
-  src_state_t [DecodeWidth-1:0][        1:0] mem_alloc_src;
-  logic       [DecodeWidth-1:0][        1:0] mem_alloc_fp;
-  preg_t      [DecodeWidth-1:0][        1:0] mem_alloc_tag;
-  logic       [DecodeWidth-1:0]              fp_alloc_valid;
-  uop_t       [DecodeWidth-1:0]              fp_alloc_uop;
-  src_state_t [DecodeWidth-1:0][        2:0] fp_alloc_src;
-  logic       [DecodeWidth-1:0][        2:0] fp_alloc_fp;
-  preg_t      [DecodeWidth-1:0][        2:0] fp_alloc_tag;
-  logic       [DecodeWidth-1:0][        1:0] fp_alloc_cls;
+  logic       [DecodeWidth-1:0]      int_alloc_valid;
+  uop_t       [DecodeWidth-1:0]      int_alloc_uop;
+  src_state_t [DecodeWidth-1:0][1:0] int_alloc_src;
+  logic       [DecodeWidth-1:0][1:0] int_alloc_fp;
+  preg_t      [DecodeWidth-1:0][1:0] int_alloc_tag;
+  logic       [DecodeWidth-1:0][1:0] int_alloc_cls;
+  logic       [DecodeWidth-1:0]      int_alloc_wake;
+  logic       [DecodeWidth-1:0]      mem_alloc_valid;
+  uop_t       [DecodeWidth-1:0]      mem_alloc_uop;
+  src_state_t [DecodeWidth-1:0][1:0] mem_alloc_src;
+  logic       [DecodeWidth-1:0][1:0] mem_alloc_fp;
+  preg_t      [DecodeWidth-1:0][1:0] mem_alloc_tag;
+  logic       [DecodeWidth-1:0]      fp_alloc_valid;
+  uop_t       [DecodeWidth-1:0]      fp_alloc_uop;
+  src_state_t [DecodeWidth-1:0][2:0] fp_alloc_src;
+  logic       [DecodeWidth-1:0][2:0] fp_alloc_fp;
+  preg_t      [DecodeWidth-1:0][2:0] fp_alloc_tag;
+  logic       [DecodeWidth-1:0][1:0] fp_alloc_cls;
 
   elm_issue_dispatch #(
       .Cfg(Cfg)
@@ -146,7 +159,6 @@ module elm_issue
       .int_alloc_src_o  (int_alloc_src),
       .int_alloc_fp_o   (int_alloc_fp),
       .int_alloc_tag_o  (int_alloc_tag),
-      .int_alloc_port_o (int_alloc_port),
       .int_alloc_cls_o  (int_alloc_cls),
       .int_alloc_wake_o (int_alloc_wake),
       .mem_alloc_valid_o(mem_alloc_valid),
@@ -163,7 +175,7 @@ module elm_issue
   );
 
   // ---------------------------------------------------------------------------------------
-  // Integer queue and write-port reservations of the last ALU
+  // Integer queue: classes per ALU, chosen at select
   // ---------------------------------------------------------------------------------------
   logic [NumAlus-1:0][3:0] int_cls_en;
   logic [NumAlus-1:0]      int_sel_valid;
@@ -172,24 +184,20 @@ module elm_issue
   logic [NumAlus-1:0][1:0] int_rf_cls;
   logic [NumAlus-1:0]      int_rf_valid;
   uop_t [NumAlus-1:0]      int_rf_uop;
-  logic [1:0] mul_resv_q, mul_resv_d;  // [0]: EX write slot taken in two cycles
-  logic [4:0] int_free;
+  logic [        4:0]      int_free;
 
-  // A multiply selected in s writes in s + 4, the EX cycle of a micro-op selected in s + 2.
-  always_comb begin : mul_reservation
-    mul_resv_d[1] = int_sel_valid[LastAlu] && (int_sel_cls[LastAlu] == ClsMul) && !flush_i;
-    mul_resv_d[0] = mul_resv_q[1] && !flush_i;
-  end
-
+  // Every ALU takes single-cycle micro-ops; ALU 0 takes branches and CSR accesses; the last
+  // ALU takes multiplies (not while the divider waits for its write slot) and divides (one at
+  // a time); neither while the completion buffer may be full.
   always_comb begin : int_class_enable
     for (int unsigned p = 0; p < NumAlus; p++) begin
-      int_cls_en[p] = 4'b1111;
+      int_cls_en[p]            = '0;
+      int_cls_en[p][ClsSingle] = 1'b1;
+      int_cls_en[p][ClsAlu0]   = (p == 0);
       if (p == LastAlu) begin
-        int_cls_en[p][ClsSingle] = !mul_resv_q[0] && !div_wb_req_i;
-        int_cls_en[p][ClsBranch] = !mul_resv_q[0] && !div_wb_req_i;
-        int_cls_en[p][ClsMul]    = !div_wb_req_i;
-        int_cls_en[p][ClsDiv]    = !div_busy_i &&
-                                   !(int_rf_pending[p] && int_rf_cls[p] == ClsDiv);
+        int_cls_en[p][ClsMul] = !div_wb_req_i && !muldiv_stall_i;
+        int_cls_en[p][ClsDiv] = !div_busy_i && !muldiv_stall_i &&
+                                !(int_rf_pending[p] && int_rf_cls[p] == ClsDiv);
       end
     end
   end
@@ -199,7 +207,7 @@ module elm_issue
       .NumPorts  (NumAlus),
       .NumAlloc  (DecodeWidth),
       .NumSrc    (2),
-      .BranchPrio(1'b1)
+      .Alu0Prio  (1'b1)
   ) u_int_iq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -208,7 +216,6 @@ module elm_issue
       .alloc_src_i  (int_alloc_src),
       .alloc_fp_i   (int_alloc_fp),
       .alloc_tag_i  (int_alloc_tag),
-      .alloc_port_i (int_alloc_port),
       .alloc_cls_i  (int_alloc_cls),
       .alloc_wake_i (int_alloc_wake),
       .free_cnt_o   (int_free),
@@ -263,29 +270,29 @@ module elm_issue
   // ---------------------------------------------------------------------------------------
   // FP queue
   // ---------------------------------------------------------------------------------------
-  logic         [0:0][3:0] fp_cls_en;
-  logic         [0:0]      fp_sel_valid;
-  logic         [0:0][1:0] fp_sel_cls;
-  spec_wakeup_t [0:0]      fp_sel_wake;
-  logic         [0:0]      fp_rf_pending;
-  logic         [0:0][1:0] fp_rf_cls;
-  logic         [0:0]      fp_rf_valid;
-  uop_t         [0:0]      fp_rf_uop;
-  logic         [4:0]      fp_free;
+  logic         [NumFpPorts-1:0][3:0] fp_cls_en;
+  logic         [NumFpPorts-1:0]      fp_sel_valid;
+  logic         [NumFpPorts-1:0][1:0] fp_sel_cls;
+  spec_wakeup_t [NumFpPorts-1:0]      fp_sel_wake;
+  logic         [NumFpPorts-1:0]      fp_rf_pending;
+  logic         [NumFpPorts-1:0][1:0] fp_rf_cls;
+  logic         [NumFpPorts-1:0]      fp_rf_valid;
+  uop_t         [NumFpPorts-1:0]      fp_rf_uop;
+  logic         [           4:0]      fp_free;
 
   always_comb begin : fp_class_enable
     fp_cls_en                = '0;
     fp_cls_en[0][ClsFma]     = fpu_ready_i.fma;
-    fp_cls_en[0][ClsMisc]    = fpu_ready_i.misc;
-    fp_cls_en[0][ClsDivSqrt] = fpu_ready_i.divsqrt;
+    fp_cls_en[1][ClsMisc]    = fpu_ready_i.misc;
+    fp_cls_en[1][ClsDivSqrt] = fpu_ready_i.divsqrt;
   end
 
   elm_iq_age #(
       .NumEntries(FpIqEntries),
-      .NumPorts  (1),
+      .NumPorts  (NumFpPorts),
       .NumAlloc  (DecodeWidth),
       .NumSrc    (3),
-      .BranchPrio(1'b0)
+      .Alu0Prio  (1'b0)
   ) u_fp_iq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -294,11 +301,10 @@ module elm_issue
       .alloc_src_i  (fp_alloc_src),
       .alloc_fp_i   (fp_alloc_fp),
       .alloc_tag_i  (fp_alloc_tag),
-      .alloc_port_i ({DecodeWidth{1'b1}}),
       .alloc_cls_i  (fp_alloc_cls),
       .alloc_wake_i ('0),
       .free_cnt_o   (fp_free),
-      .wake_i       (wake),
+      .wake_i       (wake_fp),
       .cancel_i     (cancel),
       .br_update_i  (br_update_i),
       .flush_i      (flush_i),
@@ -334,22 +340,25 @@ module elm_issue
       int_wr_preg[p]  = int_wr_i[p].pdst;
       int_wr_data[p]  = int_wr_i[p].data;
     end
+    int_wr_valid[IntWrMulDiv] = muldiv_wr_i.valid && !muldiv_wr_i.fp;
+    int_wr_preg[IntWrMulDiv]  = muldiv_wr_i.pdst;
+    int_wr_data[IntWrMulDiv]  = muldiv_wr_i.data;
     for (int unsigned a = 0; a < NumAgus; a++) begin
-      int_wr_valid[NumAlus+a] = ld_res_i[a].valid && !ld_res_i[a].fp;
-      int_wr_preg[NumAlus+a]  = ld_res_i[a].pdst;
-      int_wr_data[NumAlus+a]  = ld_res_i[a].data;
-      fp_wr_valid[a]          = ld_res_i[a].valid && ld_res_i[a].fp;
-      fp_wr_preg[a]           = ld_res_i[a].pdst;
-      fp_wr_data[a]           = ld_res_i[a].data;
+      int_wr_valid[IntWrLoad+a] = ld_res_i[a].valid && !ld_res_i[a].fp;
+      int_wr_preg[IntWrLoad+a]  = ld_res_i[a].pdst;
+      int_wr_data[IntWrLoad+a]  = ld_res_i[a].data;
+      fp_wr_valid[a]            = ld_res_i[a].valid && ld_res_i[a].fp;
+      fp_wr_preg[a]             = ld_res_i[a].pdst;
+      fp_wr_data[a]             = ld_res_i[a].data;
     end
+    // FPU port 0 (FMA pipe) never has an integer destination.
+    int_wr_valid[IntWrFpu] = fpu_res_i[1].valid && fpu_res_i[1].rd_valid && !fpu_res_i[1].fp;
+    int_wr_preg[IntWrFpu]  = fpu_res_i[1].pdst;
+    int_wr_data[IntWrFpu]  = fpu_res_i[1].data;
     for (int unsigned f = 0; f < NumFpuPorts; f++) begin
-      int_wr_valid[NumAlus+NumAgus+f] = fpu_res_i[f].valid && fpu_res_i[f].rd_valid &&
-                                        !fpu_res_i[f].fp;
-      int_wr_preg[NumAlus+NumAgus+f] = fpu_res_i[f].pdst;
-      int_wr_data[NumAlus+NumAgus+f] = fpu_res_i[f].data;
       fp_wr_valid[NumAgus+f] = fpu_res_i[f].valid && fpu_res_i[f].rd_valid && fpu_res_i[f].fp;
-      fp_wr_preg[NumAgus+f] = fpu_res_i[f].pdst;
-      fp_wr_data[NumAgus+f] = fpu_res_i[f].data;
+      fp_wr_preg[NumAgus+f]  = fpu_res_i[f].pdst;
+      fp_wr_data[NumAgus+f]  = fpu_res_i[f].data;
     end
   end
 
@@ -363,10 +372,12 @@ module elm_issue
       int_rd_preg[IntRdAgu+2*a+1] = mem_rf_uop[a].prs2;
       fp_rd_preg[FpRdAgu+a]       = mem_rf_uop[a].prs2;
     end
-    int_rd_preg[IntRdFp] = fp_rf_uop[0].prs1;
-    fp_rd_preg[0]        = fp_rf_uop[0].prs1;
-    fp_rd_preg[1]        = fp_rf_uop[0].prs2;
-    fp_rd_preg[2]        = fp_rf_uop[0].prs3;
+    int_rd_preg[IntRdFp]   = fp_rf_uop[1].prs1;
+    fp_rd_preg[0]          = fp_rf_uop[0].prs1;
+    fp_rd_preg[1]          = fp_rf_uop[0].prs2;
+    fp_rd_preg[2]          = fp_rf_uop[0].prs3;
+    fp_rd_preg[FpRdMisc]   = fp_rf_uop[1].prs1;
+    fp_rd_preg[FpRdMisc+1] = fp_rf_uop[1].prs2;
   end
 
   elm_prf #(
@@ -407,11 +418,44 @@ module elm_issue
   endfunction
 
   // ---------------------------------------------------------------------------------------
+  // FMA to dependent: an FP source in RF whose tag is the destination of the early FMA wakeup
+  // of two cycles ago takes the FPU's port-0 result register in its first FPU cycle
+  // ---------------------------------------------------------------------------------------
+  wakeup_t                       fma_wake_q1;  // early FMA wakeup of one cycle ago
+  wakeup_t                       fma_wake_q2;  // ... of two cycles ago (result next cycle)
+  logic    [NumFpPorts-1:0][2:0] fp_byp;
+
+  always_comb begin : fma_bypass
+    for (int unsigned f = 0; f < NumFpPorts; f++) begin
+      fp_byp[f][0] = fma_wake_q2.valid && fp_rf_uop[f].rs1_type == RegFp &&
+                     fp_rf_uop[f].prs1 == fma_wake_q2.pdst;
+      fp_byp[f][1] = fma_wake_q2.valid && fp_rf_uop[f].rs2_type == RegFp &&
+                     fp_rf_uop[f].prs2 == fma_wake_q2.pdst;
+      fp_byp[f][2] = fma_wake_q2.valid && fp_rf_uop[f].rs3_type == RegFp &&
+                     fp_rf_uop[f].prs3 == fma_wake_q2.pdst && (f == 0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : fma_wake_regs
+    if (!rst_ni) begin
+      fma_wake_q1 <= '0;
+      fma_wake_q2 <= '0;
+    end else begin
+      fma_wake_q1.valid <= fma_wakeup_i.valid && fma_wakeup_i.fp && !flush_i;
+      fma_wake_q1.fp    <= 1'b1;
+      fma_wake_q1.pdst  <= fma_wakeup_i.pdst;
+      fma_wake_q2.valid <= fma_wake_q1.valid && !flush_i;
+      fma_wake_q2.fp    <= 1'b1;
+      fma_wake_q2.pdst  <= fma_wake_q1.pdst;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Issue registers (end of RF)
   // ---------------------------------------------------------------------------------------
   issue_t [NumAlus-1:0] alu_issue_q, alu_issue_d;
   issue_t [NumAgus-1:0] mem_issue_q, mem_issue_d;
-  issue_t fp_issue_q, fp_issue_d;
+  issue_t [NumFpPorts-1:0] fp_issue_q, fp_issue_d;
 
   always_comb begin : issue_next
     for (int unsigned p = 0; p < NumAlus; p++) begin
@@ -421,6 +465,7 @@ module elm_issue
       alu_issue_d[p].rs2_data = operand(int_rf_uop[p].rs2_type, int_rd_data[2*p+1], '0);
       alu_issue_d[p].rs3_data = '0;
       alu_issue_d[p].rm       = int_rf_uop[p].rm;
+      alu_issue_d[p].fp_byp   = '0;
     end
     for (int unsigned a = 0; a < NumAgus; a++) begin
       mem_issue_d[a].valid = mem_rf_valid[a];
@@ -430,34 +475,42 @@ module elm_issue
           operand(mem_rf_uop[a].rs2_type, int_rd_data[IntRdAgu+2*a+1], fp_rd_data[FpRdAgu+a]);
       mem_issue_d[a].rs3_data = '0;
       mem_issue_d[a].rm = mem_rf_uop[a].rm;
+      mem_issue_d[a].fp_byp = '0;
     end
-    fp_issue_d.valid    = fp_rf_valid[0];
-    fp_issue_d.uop      = fp_rf_uop[0];
-    fp_issue_d.rs1_data = operand(fp_rf_uop[0].rs1_type, int_rd_data[IntRdFp], fp_rd_data[0]);
-    fp_issue_d.rs2_data = operand(fp_rf_uop[0].rs2_type, '0, fp_rd_data[1]);
-    fp_issue_d.rs3_data = operand(fp_rf_uop[0].rs3_type, '0, fp_rd_data[2]);
-    fp_issue_d.rm       = (fp_rf_uop[0].rm == RmDyn) ? frm_i : fp_rf_uop[0].rm;
+    for (int unsigned f = 0; f < NumFpPorts; f++) begin
+      fp_issue_d[f].valid  = fp_rf_valid[f];
+      fp_issue_d[f].uop    = fp_rf_uop[f];
+      fp_issue_d[f].rm     = (fp_rf_uop[f].rm == RmDyn) ? frm_i : fp_rf_uop[f].rm;
+      fp_issue_d[f].fp_byp = fp_byp[f];
+    end
+    fp_issue_d[0].rs1_data = operand(fp_rf_uop[0].rs1_type, '0, fp_rd_data[0]);
+    fp_issue_d[0].rs2_data = operand(fp_rf_uop[0].rs2_type, '0, fp_rd_data[1]);
+    fp_issue_d[0].rs3_data = operand(fp_rf_uop[0].rs3_type, '0, fp_rd_data[2]);
+    fp_issue_d[1].rs1_data =
+        operand(fp_rf_uop[1].rs1_type, int_rd_data[IntRdFp], fp_rd_data[FpRdMisc]);
+    fp_issue_d[1].rs2_data = operand(fp_rf_uop[1].rs2_type, '0, fp_rd_data[FpRdMisc+1]);
+    fp_issue_d[1].rs3_data = '0;
   end
 
   logic [NumAlus-1:0] alu_valid_q;
   logic [NumAgus-1:0] mem_valid_q;
-  logic               fp_valid_q;
+  logic [NumFpPorts-1:0] fp_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
-      mul_resv_q  <= '0;
       alu_valid_q <= '0;
       mem_valid_q <= '0;
-      fp_valid_q  <= 1'b0;
+      fp_valid_q  <= '0;
     end else begin
-      mul_resv_q <= mul_resv_d;
       for (int unsigned p = 0; p < NumAlus; p++) begin
         alu_valid_q[p] <= alu_issue_d[p].valid;
       end
       for (int unsigned a = 0; a < NumAgus; a++) begin
         mem_valid_q[a] <= mem_issue_d[a].valid;
       end
-      fp_valid_q <= fp_issue_d.valid;
+      for (int unsigned f = 0; f < NumFpPorts; f++) begin
+        fp_valid_q[f] <= fp_issue_d[f].valid;
+      end
     end
   end
 
@@ -473,8 +526,10 @@ module elm_issue
         mem_issue_q[a] <= mem_issue_d[a];
       end
     end
-    if (fp_issue_d.valid) begin
-      fp_issue_q <= fp_issue_d;
+    for (int unsigned f = 0; f < NumFpPorts; f++) begin
+      if (fp_issue_d[f].valid) begin
+        fp_issue_q[f] <= fp_issue_d[f];
+      end
     end
   end
 
@@ -488,13 +543,16 @@ module elm_issue
     for (int unsigned a = 0; a < NumAgus; a++) begin
       mem_issue_o[a].valid = mem_valid_q[a];
     end
-    fp_issue_o.valid = fp_valid_q;
+    for (int unsigned f = 0; f < NumFpPorts; f++) begin
+      fp_issue_o[f].valid = fp_valid_q[f];
+    end
   end
 
   // Status bits of the FP queue and of commit that this unit does not use.
   logic unused_status;
   assign unused_status = ^{fp_sel_wake, fp_rf_pending, fp_rf_cls, commit_i.ld_count,
-                           commit_i.st_valid};
+                           commit_i.st_valid, int_sel_valid, int_sel_cls,
+                           fma_wake_q1.fp, fma_wake_q2.fp};
 
   // Free counts are registered inside the queues.
   assign int_iq_free_o = int_free;
@@ -533,17 +591,16 @@ module elm_issue
     ) == ld_cancel_i[ga].pdst))
     else $error("elm_issue: load cancel without the wakeup two cycles earlier");
   end
-  a_fp_issue_ready :
+  for (genvar gf = 0; gf < NumFpPorts; gf++) begin : gen_chk_fp
+    a_fp_issue_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fp_sel_valid[gf] |-> fp_cls_en[gf][fp_sel_cls[gf]])
+    else $error("elm_issue: FP micro-op selected for a pipe that is not ready");
+  end
+  a_fma_no_int_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fp_sel_valid[0] |-> fp_cls_en[0][fp_sel_cls[0]])
-  else $error("elm_issue: FP micro-op selected for a pipe that is not ready");
-  a_last_alu_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (alu_valid_q[LastAlu] && alu_issue_q[LastAlu].uop.fu != FuMul &&
-     alu_issue_q[LastAlu].uop.fu != FuDiv) |-> !$past(
-      mul_resv_q[0], 2
-  ))
-  else $error("elm_issue: single-cycle micro-op issued into a reserved write slot");
+    (fpu_res_i[0].valid && fpu_res_i[0].rd_valid) |-> fpu_res_i[0].fp)
+  else $error("elm_issue: FMA-pipe result with an integer destination");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

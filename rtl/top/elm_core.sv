@@ -153,16 +153,18 @@ module elm_core
   issue_t [NumAlus-1:0] alu_issue;
   issue_t [NumAgus-1:0] mem_issue;
   logic [NumAgus-1:0] agu_ready;
-  issue_t fp_issue;
+  issue_t                       [            1:0] fp_issue;
   fpu_ready_t fpu_ready;
 
   // Divider state (exec -> issue)
   logic div_busy;
   logic div_wb_req;
+  logic                                           muldiv_stall;
 
   // Results, wakeups and completions
   prf_write_t [NumAlus-1:0] int_wr;
-  wakeup_t [NumAlus-1:0] int_wakeup;
+  prf_write_t                                     muldiv_wr;
+  wakeup_t                                        muldiv_wakeup;
   complete_t [NumAlus-1:0] int_cpl;
   load_result_t [NumAgus-1:0] ld_res;
   wakeup_t [NumAgus-1:0] ld_wakeup;
@@ -170,6 +172,7 @@ module elm_core
   complete_t [NumAgus-1:0] mem_cpl;
   fpu_result_t [NumFpuPorts-1:0] fpu_res;
   wakeup_t [NumFpuPorts-1:0] fpu_wakeup;
+  wakeup_t                                        fma_wakeup;
 
   // Branch resolution and redirects
   br_update_t br_update;
@@ -357,12 +360,15 @@ module elm_core
       .fp_issue_o(fp_issue),
       .fpu_ready_i(fpu_ready),
       .int_wr_i(int_wr),
-      .int_wakeup_i(int_wakeup),
+      .muldiv_wr_i    (muldiv_wr),
+      .muldiv_wakeup_i(muldiv_wakeup),
+      .muldiv_stall_i (muldiv_stall),
       .ld_res_i(ld_res),
       .ld_wakeup_i(ld_wakeup),
       .ld_cancel_i(ld_cancel),
       .fpu_res_i(fpu_res),
       .fpu_wakeup_i(fpu_wakeup),
+      .fma_wakeup_i   (fma_wakeup),
       .br_update_i(br_update),
       .flush_i(flush),
       .commit_i(commit_lsu),
@@ -378,7 +384,9 @@ module elm_core
       .rst_ni(rst_core_n),
       .alu_issue_i(alu_issue),
       .int_wr_o(int_wr),
-      .int_wakeup_o(int_wakeup),
+      .muldiv_wr_o    (muldiv_wr),
+      .muldiv_wakeup_o(muldiv_wakeup),
+      .muldiv_stall_o (muldiv_stall),
       .int_cpl_o(int_cpl),
       .br_update_o(br_update),
       .br_redirect_o(br_redirect),
@@ -403,6 +411,7 @@ module elm_core
       .ready_o(fpu_ready),
       .res_o(fpu_res),
       .wakeup_o(fpu_wakeup),
+      .fma_wakeup_o(fma_wakeup),
       .br_update_i(br_update),
       .flush_i(flush)
   );
