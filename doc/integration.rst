@@ -324,7 +324,9 @@ What was run for this guide
 The port tables were read from ``rtl/top/elm_core.sv`` and ``rtl/pkg/elm_bus_pkg.sv``. The
 safe-state drain, the abandoned-transaction rules and the watchdog's reference-clock fatal
 path are taken from the RTL (``rtl/biu/elm_biu.sv``, ``rtl/safety/elm_safety_wdt.sv``); they pass
-lint and elaboration but are not yet run by a test that stops the core clock. The AXI4
+lint and elaboration; the top-level tests with a dropped response (``fault_*``) run the timers,
+but no test yet stops the core clock, holds the safe-state request through the drain bound, or
+resets the core alone. The AXI4
 profile of the bus interface was checked by its assertions in a smoke test against a reordering
 slave model (both configurations). The corrected-fault output with its acknowledge (by the
 testbench's safety-manager model), the programming of the response timeout and the safety

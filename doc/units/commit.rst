@@ -334,7 +334,18 @@ event and cycle, at most one count each) and commit's own flush event form the e
 ``elm_csr_counters``; the events are listed in ``doc/registers.rst``. The pulses are registered
 once before the event select (a 16:1 multiplexer by ``mhpmevent``) and the 64-bit increment.
 
-Checks run on the unit alone (both configurations): Verilator ``--lint-only -Wall``, slang,
+Run for the interrupt, CSR-flush, counter and exception-record changes (Management
+configuration, testbench built with the runner's Verilator options at ``-O0``): ``csr_flush``,
+``hpm_counters``, ``irq_load_miss`` (1,832 interrupts in 30,107 retired instructions, the sum
+exact), ``zicsr``, every ``trap_*``, ``safety_*`` and ``fault_lost_wb`` pass; ``fault_lost_read``,
+``fault_late_read`` and ``fault_lost_walk`` fail for their listed reasons (exit codes 7, 7, 4).
+``counter_enable`` passes on Spike with ``--isa=rv64gc_zicntr_zihpm`` and fails on the runner's
+``--isa=rv64gc`` (code 2). Planted faults, each on a copy of the RTL: ``frm`` and ``fcsr`` taken
+out of the flush rule make ``csr_flush`` diverge from Spike at the FDIV.D behind FSRM
+(``0x3FD5555555555555`` for ``0x3FD5555555555556``); ``mscratch`` added to it makes
+``hpm_counters`` fail its check 2.
+
+Checks run on the unit alone (both configurations), before these changes: Verilator ``--lint-only -Wall``, slang,
 Yosys ``read_slang -DSYNTHESIS``, ``proc``, ``check -assert`` with no latch, and a simulation
 smoke test (dispatch, out-of-order completion, mispredict, traps, delegation, CSR access,
 interrupts, WFI, FENCE.I, random dispatch and completion with mispredicts). That smoke test is

@@ -515,6 +515,15 @@ Built and integrated in ``elm_core``: everything above, with these exceptions (n
   testbench's reference model still forms the timeout record as address ``{write, port, id}``
   with syndrome 0 and models a full pending register as a drop; the unit tests that reach
   those cases fail against it until the model follows this document (``doc/known_issues.rst``).
+  Run: the unit bench (``dv/unit/safety``), 15 of 26 pass and the 11 listed in
+  ``dv/tests/known_fail.list`` fail on the timeout record or on a merged event's count. On a
+  scratch copy of the RTL that forms the timeout record the old way and does not count merged
+  events (the two points where the model is behind), the whole bench passes. On such a copy,
+  ``CoreLossCycles`` set to 8 instead of 32 makes ``safety_app_rand_3`` (core clock 100 MHz,
+  reference clock 369 MHz) fail: the reference-clock fatal flop set while the core clock ran.
+  At the top level (both configurations): ``safety_csr``, ``safety_ic_parity``,
+  ``safety_ic_inject`` and ``fault_lost_wb`` pass. Not run: a test that stops the core clock or
+  resets the core alone (the top-level testbench has neither).
 
 Checked:
 

@@ -7,7 +7,9 @@
 //   specifies the rules. For the safety unit: takes ExcHardwareError before the head while
 //   hw_err_i is high, holds every head event while halt_i (safe state) is high, forwards CSRs
 //   0x7C0-0x7FF (doc/units/safety.rst).
-// Latency: an entry completed in cycle c retires in c + 1 at the earliest. A head event decided
+// Latency: an entry completed in cycle c retires in c + 1 at the earliest (one that completed
+//   with an exception traps in c + 2). An interrupt is taken at a head load waiting for a miss
+//   one cycle after the head permission is withdrawn (lsu_o.head_valid). A head event decided
 //   in cycle t raises flush_o and redirect_o in t + 1 (one cycle); the CSR and privilege
 //   updates of the event are visible from t + 1. retire_o and lsu_o.ld_count/st_valid are
 //   combinational in the retire cycle; trace_o follows the retire cycle by one cycle.
