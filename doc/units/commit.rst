@@ -334,16 +334,22 @@ event and cycle, at most one count each) and commit's own flush event form the e
 ``elm_csr_counters``; the events are listed in ``doc/registers.rst``. The pulses are registered
 once before the event select (a 16:1 multiplexer by ``mhpmevent``) and the 64-bit increment.
 
-Run for the interrupt, CSR-flush, counter and exception-record changes (Management
-configuration, testbench built with the runner's Verilator options at ``-O0``): ``csr_flush``,
-``hpm_counters``, ``irq_load_miss`` (1,832 interrupts in 30,107 retired instructions, the sum
-exact), ``zicsr``, every ``trap_*``, ``safety_*`` and ``fault_lost_wb`` pass; ``fault_lost_read``,
-``fault_late_read`` and ``fault_lost_walk`` fail for their listed reasons (exit codes 7, 7, 4).
+Run for the interrupt, CSR-flush, counter and exception-record changes, in both
+configurations (testbench built with the runner's Verilator options and C++ at ``-O0``, run with
+the runner's arguments): ``csr_flush``, ``hpm_counters``, ``irq_load_miss`` (1,832 interrupts in
+30,107 retired instructions in Management, 1,857 in 30,307 in Application, the sum exact),
+``zicsr``, every ``trap_*``, ``safety_*``, ``fault_lost_wb``, ``smode_kernel``,
+``smode_delegation``, ``c_sort``, ``rand_traps``, ``rand_alu_mem_a``, ``rv64i_alu`` (Management),
+``fp_arith`` and ``sv39_sfence`` pass; ``fault_lost_read``,
+``fault_late_read`` and ``fault_lost_walk`` fail for their listed reasons (exit codes 7, 7 and
+4 in Management, 7 in Application).
 ``counter_enable`` passes on Spike with ``--isa=rv64gc_zicntr_zihpm`` and fails on the runner's
 ``--isa=rv64gc`` (code 2). Planted faults, each on a copy of the RTL: ``frm`` and ``fcsr`` taken
 out of the flush rule make ``csr_flush`` diverge from Spike at the FDIV.D behind FSRM
 (``0x3FD5555555555555`` for ``0x3FD5555555555556``); ``mscratch`` added to it makes
-``hpm_counters`` fail its check 2.
+``hpm_counters`` fail its check 2; a waiting head load made interruptible without the head
+hold (``ld_head_quiet = ld_head_wait``) makes ``irq_load_miss`` stop on the assertion
+``a_irq_load_quiet``.
 
 Checks run on the unit alone (both configurations), before these changes: Verilator ``--lint-only -Wall``, slang,
 Yosys ``read_slang -DSYNTHESIS``, ``proc``, ``check -assert`` with no latch, and a simulation
