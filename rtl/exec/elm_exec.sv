@@ -19,28 +19,28 @@ module elm_exec
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
-    input  logic                           clk_i,          // clock
-    input  logic                           rst_ni,         // asynchronous reset, active low
+    input  logic                           clk_i,            // clock
+    input  logic                           rst_ni,           // asynchronous reset, active low
     // ---- Issue ----------------------------------------------------------------------------
-    input  issue_t      [Cfg.num_alus-1:0] alu_issue_i,    // micro-op entering EX per ALU
-    output logic                           div_busy_o,     // no divide may be selected
-    output logic                           div_wb_req_o,   // divider waits for its write slot
-    output logic                          muldiv_stall_o,   // completion buffer nearly full
+    input  issue_t      [Cfg.num_alus-1:0] alu_issue_i,      // micro-op entering EX per ALU
+    output logic                           div_busy_o,       // no divide may be selected
+    output logic                           div_wb_req_o,     // divider waits for its write slot
+    output logic                           muldiv_stall_o,   // completion buffer nearly full
     // ---- Results --------------------------------------------------------------------------
-    output prf_write_t [Cfg.num_alus-1:0] int_wr_o,         // single-cycle writes (bypass)
-    output prf_write_t                    muldiv_wr_o,      // multiplier/divider write
-    output wakeup_t                       muldiv_wakeup_o,  // multiplier/divider wakeup
-    output complete_t   [Cfg.num_alus-1:0] int_cpl_o,      // completions to the ROB
+    output prf_write_t  [Cfg.num_alus-1:0] int_wr_o,         // single-cycle writes (bypass)
+    output prf_write_t                     muldiv_wr_o,      // multiplier/divider write
+    output wakeup_t                        muldiv_wakeup_o,  // multiplier/divider wakeup
+    output complete_t   [Cfg.num_alus-1:0] int_cpl_o,        // completions to the ROB
     // ---- Branch resolution ----------------------------------------------------------------
-    output br_update_t                     br_update_o,    // resolution broadcast
-    output redirect_t                      br_redirect_o,  // front-end redirect
-    output bp_update_t                     bp_update_o,    // predictor training
+    output br_update_t                     br_update_o,      // resolution broadcast
+    output redirect_t                      br_redirect_o,    // front-end redirect
+    output bp_update_t                     bp_update_o,      // predictor training
     // ---- CSR file -------------------------------------------------------------------------
-    output csr_req_t                       csr_req_o,      // CSR access (EX of ALU 0)
-    input  csr_rsp_t                       csr_rsp_i,      // same-cycle answer
-    output sfence_ops_t                    sfence_ops_o,   // SFENCE.VMA operands (EX of ALU 0)
+    output csr_req_t                       csr_req_o,        // CSR access (EX of ALU 0)
+    input  csr_rsp_t                       csr_rsp_i,        // same-cycle answer
+    output sfence_ops_t                    sfence_ops_o,     // SFENCE.VMA operands (EX of ALU 0)
     // ---- Flush ----------------------------------------------------------------------------
-    input  logic                           flush_i         // drop every micro-op
+    input  logic                           flush_i           // drop every micro-op
 );
 
   // ---------------------------------------------------------------------------------------
@@ -352,7 +352,7 @@ module elm_exec
     buf_push_rob  = mul_rob_idx;
     buf_push_data = mul_data;
     buf_push_mask = mul_br_mask;
-        if (mul_valid) begin
+    if (mul_valid) begin
       muldiv_wr_o.valid = mul_rd;
       muldiv_wr_o.pdst  = mul_pdst;
       muldiv_wr_o.data  = mul_data;

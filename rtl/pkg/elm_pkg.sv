@@ -520,12 +520,12 @@ package elm_pkg;
   // ---------------------------------------------------------------------------------------------
   // Operands are final: the register-read stage bypasses every value written in the same cycle.
   typedef struct packed {
-    logic  valid;
-    uop_t  uop;
-    xlen_t rs1_data;  // integer or FP value per uop.rs1_type
-    xlen_t rs2_data;
-    xlen_t rs3_data;  // FMA third operand (FP issue only)
-    rm_e   rm;        // resolved rounding mode (FP issue only; RmDyn replaced by frm)
+    logic       valid;
+    uop_t       uop;
+    xlen_t      rs1_data;  // integer or FP value per uop.rs1_type
+    xlen_t      rs2_data;
+    xlen_t      rs3_data;  // FMA third operand (FP issue only)
+    rm_e        rm;        // resolved rounding mode (FP issue only; RmDyn replaced by frm)
     logic [2:0] fp_byp;    // FP issue only: operand k (rs1, rs2, rs3) is the FPU's port-0 result
                            // of this cycle (FMA to dependent), not rs*_data
   } issue_t;

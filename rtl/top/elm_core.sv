@@ -153,18 +153,18 @@ module elm_core
   issue_t [NumAlus-1:0] alu_issue;
   issue_t [NumAgus-1:0] mem_issue;
   logic [NumAgus-1:0] agu_ready;
-  issue_t                       [            1:0] fp_issue;
+  issue_t [1:0] fp_issue;
   fpu_ready_t fpu_ready;
 
   // Divider state (exec -> issue)
   logic div_busy;
   logic div_wb_req;
-  logic                                           muldiv_stall;
+  logic muldiv_stall;
 
   // Results, wakeups and completions
   prf_write_t [NumAlus-1:0] int_wr;
-  prf_write_t                                     muldiv_wr;
-  wakeup_t                                        muldiv_wakeup;
+  prf_write_t muldiv_wr;
+  wakeup_t muldiv_wakeup;
   complete_t [NumAlus-1:0] int_cpl;
   load_result_t [NumAgus-1:0] ld_res;
   wakeup_t [NumAgus-1:0] ld_wakeup;
@@ -172,7 +172,7 @@ module elm_core
   complete_t [NumAgus-1:0] mem_cpl;
   fpu_result_t [NumFpuPorts-1:0] fpu_res;
   wakeup_t [NumFpuPorts-1:0] fpu_wakeup;
-  wakeup_t                                        fma_wakeup;
+  wakeup_t fma_wakeup;
 
   // Branch resolution and redirects
   br_update_t br_update;
@@ -347,56 +347,56 @@ module elm_core
   elm_issue #(
       .Cfg(Cfg)
   ) u_issue (
-      .clk_i(clk_i),
-      .rst_ni(rst_core_n),
-      .dis_valid_i(dis_valid),
-      .dis_uops_i(dis_uops),
-      .int_iq_free_o(int_iq_free),
-      .mem_iq_free_o(mem_iq_free),
-      .fp_iq_free_o(fp_iq_free),
-      .alu_issue_o(alu_issue),
-      .mem_issue_o(mem_issue),
-      .agu_ready_i(agu_ready),
-      .fp_issue_o(fp_issue),
-      .fpu_ready_i(fpu_ready),
-      .int_wr_i(int_wr),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .dis_valid_i    (dis_valid),
+      .dis_uops_i     (dis_uops),
+      .int_iq_free_o  (int_iq_free),
+      .mem_iq_free_o  (mem_iq_free),
+      .fp_iq_free_o   (fp_iq_free),
+      .alu_issue_o    (alu_issue),
+      .mem_issue_o    (mem_issue),
+      .agu_ready_i    (agu_ready),
+      .fp_issue_o     (fp_issue),
+      .fpu_ready_i    (fpu_ready),
+      .int_wr_i       (int_wr),
       .muldiv_wr_i    (muldiv_wr),
       .muldiv_wakeup_i(muldiv_wakeup),
       .muldiv_stall_i (muldiv_stall),
-      .ld_res_i(ld_res),
-      .ld_wakeup_i(ld_wakeup),
-      .ld_cancel_i(ld_cancel),
-      .fpu_res_i(fpu_res),
-      .fpu_wakeup_i(fpu_wakeup),
+      .ld_res_i       (ld_res),
+      .ld_wakeup_i    (ld_wakeup),
+      .ld_cancel_i    (ld_cancel),
+      .fpu_res_i      (fpu_res),
+      .fpu_wakeup_i   (fpu_wakeup),
       .fma_wakeup_i   (fma_wakeup),
-      .br_update_i(br_update),
-      .flush_i(flush),
-      .commit_i(commit_lsu),
-      .frm_i(frm),
-      .div_busy_i(div_busy),
-      .div_wb_req_i(div_wb_req)
+      .br_update_i    (br_update),
+      .flush_i        (flush),
+      .commit_i       (commit_lsu),
+      .frm_i          (frm),
+      .div_busy_i     (div_busy),
+      .div_wb_req_i   (div_wb_req)
   );
 
   elm_exec #(
       .Cfg(Cfg)
   ) u_exec (
-      .clk_i(clk_i),
-      .rst_ni(rst_core_n),
-      .alu_issue_i(alu_issue),
-      .int_wr_o(int_wr),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .alu_issue_i    (alu_issue),
+      .int_wr_o       (int_wr),
       .muldiv_wr_o    (muldiv_wr),
       .muldiv_wakeup_o(muldiv_wakeup),
       .muldiv_stall_o (muldiv_stall),
-      .int_cpl_o(int_cpl),
-      .br_update_o(br_update),
-      .br_redirect_o(br_redirect),
-      .bp_update_o(bp_update),
-      .csr_req_o(csr_req),
-      .sfence_ops_o(sfence_ops),
-      .csr_rsp_i(csr_rsp),
-      .flush_i(flush),
-      .div_busy_o(div_busy),
-      .div_wb_req_o(div_wb_req)
+      .int_cpl_o      (int_cpl),
+      .br_update_o    (br_update),
+      .br_redirect_o  (br_redirect),
+      .bp_update_o    (bp_update),
+      .csr_req_o      (csr_req),
+      .sfence_ops_o   (sfence_ops),
+      .csr_rsp_i      (csr_rsp),
+      .flush_i        (flush),
+      .div_busy_o     (div_busy),
+      .div_wb_req_o   (div_wb_req)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -310,10 +310,12 @@ module tb_elm_biu #(
     t0 = cycle;
     while (!idle && cycle - t0 < 2000) @(posedge clk);
     if (!idle) error("idle_o low with no transaction open");
-    // One read dropped for good: answered, and the ID stays quarantined (idle_o low).
+    // One read dropped for good: answered with SLVERR at its timeout; its ID is abandoned
+    // (quarantined), so idle_o is high again although the slave still holds the read
+    // (doc/units/biu.rst: idle_o ignores abandoned IDs).
     drop_one(2, 1'b0, drops, 0);
     repeat (2000) @(posedge clk);
-    if (idle) error("idle_o high while a dropped read's ID is quarantined");
+    if (!idle) error("idle_o low with only an abandoned ID open");
     if (timeouts != drops + 1)
       error($sformatf("%0d timeout events for %0d drops", timeouts, drops + 1));
     if (u_slave.final_check() != 0) errors++;
@@ -335,10 +337,16 @@ module tb_elm_biu #(
     $finish;
   end
 
-  // idle_o never high while anything is open (checked every cycle).
+  // idle_o never high while a requester waits for a transaction that is open at the slave
+  // (checked every cycle); an abandoned transaction's requester has been answered.
+  function automatic int unsigned req_open();
+    return gen_ports[0].u_req.open_count() + gen_ports[1].u_req.open_count() +
+        gen_ports[2].u_req.open_count() + gen_ports[3].u_req.open_count();
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && idle && open_all() != 0 && u_slave.open_transactions() != 0) begin
-      error("idle_o high with transactions open at the slave");
+    if (rst_n && idle && req_open() != 0 && u_slave.open_transactions() != 0) begin
+      error("idle_o high while a requester waits for a transaction open at the slave");
     end
   end
 endmodule : tb_elm_biu

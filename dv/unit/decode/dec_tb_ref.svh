@@ -401,7 +401,10 @@ class dec_tb_ref;
         e.imm = imm_i(i);
         set_rs(e, 1, RegInt, rs1);
         int_rd(e, rd);
-        e.cf_kind = is_link(rd) ? CfCall : (rd == 0 && is_link(rs1)) ? CfReturn : CfIndirect;
+        // Return-address stack hints of JALR (unprivileged ISA, JALR): rd and rs1 both link
+        // registers and different is pop-then-push; rd a link register otherwise is a push.
+        if (is_link(rd) && is_link(rs1) && rd != rs1) e.cf_kind = CfCallRet;
+        else e.cf_kind = is_link(rd) ? CfCall : (rd == 0 && is_link(rs1)) ? CfReturn : CfIndirect;
       end
       OBranch: begin
         if (f3 inside {3'b010, 3'b011}) return illegal();

@@ -7,7 +7,8 @@
 //     final wakeup, and each operand equals the value of the source's producer (bypass
 //     included; integer register 0 reads zero); FP issue carries the resolved rounding mode;
 //   - an at_head micro-op was selected while it was the ROB head;
-//   - memory micro-ops leave in strict age order;
+//   - memory micro-ops never pass an unissued FENCE or ROB-head operation, and a FENCE
+//     leaves only as the oldest (strictly age-ordered, out-of-order memory queue);
 //   - select order, checked when a micro-op issues, for each earlier cycle in which it was
 //     ready and no load cancel, mispredict or flush could hide a select: every ALU that may
 //     take it selected something (no idle ALU) older than it (oldest ready first), or, on
@@ -346,18 +347,33 @@ class iq_tb_sb;
       if (r == null) continue;
       rf.h_sel_int[s*4+p] = r.id;
     end
-    // Memory: the micro-ops of this cycle are the oldest waiting ones.
+    // Memory: strictly age-ordered, out of order (doc/units/issue.rst, memory queue): a
+    // micro-op never passes an older unissued FENCE or ROB-head operation (AMO, LR, SC, device
+    // access), and a FENCE leaves only as the oldest waiting memory micro-op.
     for (int a = 0; a < cfg.num_agus; a++) if (mem[a].valid) mem_ids.push_back(id_of(mem[a].uop));
     foreach (mem_ids[i]) begin
-      bit found = 0;
-      for (int j = 0; j < mem_ids.size() && j < rf.pending[QMem].size(); j++)
-      if (rf.pending[QMem][j] == mem_ids[i]) found = 1;
-      if (!found && rf.recs.exists(mem_ids[i]) && !rf.recs[mem_ids[i]].issued)
-        fail($sformatf(
-             "memory micro-op out of age order: %s; oldest waiting %s",
-             rf.recs[mem_ids[i]].describe(),
-             rf.recs[rf.pending[QMem][0]].describe()
-             ));
+      iq_tb_rec me;
+      if (!rf.recs.exists(mem_ids[i]) || rf.recs[mem_ids[i]].issued) continue;
+      me = rf.recs[mem_ids[i]];
+      foreach (rf.pending[QMem][j]) begin
+        iq_tb_rec older;
+        if (rf.pending[QMem][j] == mem_ids[i]) break;
+        if (!rf.recs.exists(rf.pending[QMem][j])) continue;
+        older = rf.recs[rf.pending[QMem][j]];
+        if (older.issued || (older.id inside {mem_ids})) continue;
+        if (older.uop.fu == FuFence || older.uop.at_head)
+          fail($sformatf(
+               "memory micro-op passed an unissued barrier: %s; barrier %s",
+               me.describe(),
+               older.describe()
+               ));
+        else if (me.uop.fu == FuFence)
+          fail($sformatf(
+               "FENCE issued before an older memory micro-op: %s; older %s",
+               me.describe(),
+               older.describe()
+               ));
+      end
     end
     rf.h_sel_mem_n[s] = 0;
     for (int a = 0; a < cfg.num_agus; a++) begin

@@ -785,7 +785,7 @@ class safety_tb_env;
     $display("tb_elm_safety: %0d events, %0d updates: %0d allocated, %0d counted, %0d saturated,",
              n_events, m.n_upd, m.n_alloc, m.n_match, m.n_sat);
     $display("  %0d overflowed, %0d dropped, %0d severity raises, %0d skipped a cleared record",
-             m.n_overflow, m.n_drop, m.n_sev_raise, m.n_clear_excl);
+             m.n_overflow, m.n_merge, m.n_sev_raise, m.n_clear_excl);
     $display("tb_elm_safety: %0d CSR writes, %0d acknowledge edges, %0d injections fired,",
              m.n_csr_wr, n_ack_edges, m.n_inj_fire);
     $display("  %0d hardware-error requests, %0d fatal safe-state latches, %0d grants", m.n_hw_req,

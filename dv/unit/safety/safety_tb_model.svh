@@ -10,15 +10,14 @@
 //
 // Where the specification leaves a cycle open, the model keeps the value unknown for the few
 // cycles concerned and compares nothing there:
-// - a dropped event (pending register full) raises its fault output and the dropped flag at
-//   one of the edges ending cycles d, d + 1 or d + 2; an acknowledge edge or msafeclr in that
-//   window leaves the value unknown until the next definite set or clear;
+// - an event that joins a waiting one (pending register full) raises its fault output and the
+//   merged flag at one of the edges ending cycles d, d + 1 or d + 2; an acknowledge edge or
+//   msafeclr in that window leaves the value unknown until the next definite set or clear;
 // - a status flag set and cleared by msafeclr at the same edge;
 // - FIRED after a write of msafeinj with ARM = 0 ("reads 1 until ARM is written again");
 // - msafestat[15] in a cycle in which the request changes.
-// Stimulus the specification does not define is reported by error_msg (a fatal event dropped
-// while FATAL_SAFE is set, an injection fire and a msafeinj write at the same edge, bus idle
-// falling in SafeGranted).
+// Stimulus the specification does not define is reported by error_msg (an injection fire and a
+// msafeinj write at the same edge, bus idle falling in SafeGranted).
 class safety_tb_model;
   int unsigned num_ports;
   int unsigned num_src;
@@ -79,7 +78,7 @@ class safety_tb_model;
   int unsigned n_alloc;
   int unsigned n_match;
   int unsigned n_overflow;
-  int unsigned n_drop;
+  int unsigned n_merge;
   int unsigned n_sat;
   int unsigned n_sev_raise;
   int unsigned n_clear_excl;  // updates that skipped a record being cleared
@@ -153,7 +152,8 @@ class safety_tb_model;
     if (s == src_timeout) begin
       e.sev  = SevUncorrected;
       e.src  = SrcBusTimeout;
-      e.addr = PAddrWidth'({in.bto_ev.write, in.bto_ev.port, in.bto_ev.id});
+      e.addr = in.bto_ev.addr;
+      e.syn  = {1'b0, in.bto_ev.write, in.bto_ev.port, in.bto_ev.id};
       return in.bto_ev.valid;
     end
     if (s == src_wberr) begin
@@ -348,8 +348,8 @@ class safety_tb_model;
       end
       if (m >= 0) begin
         n_match++;
-        if (rec[m].count == 65535) n_sat++;
-        else rec[m].count++;
+        if (rec[m].count + upd.cnt > 65535) n_sat++;
+        rec[m].count = (rec[m].count + upd.cnt > 65535) ? 65535 : rec[m].count + upd.cnt;
         if (upd.sev > rec[m].sev) begin
           rec[m].sev = upd.sev;
           n_sev_raise++;
@@ -358,8 +358,15 @@ class safety_tb_model;
         note = $sformatf("match %0d", m);
       end else if (f >= 0) begin
         n_alloc++;
-        note   = $sformatf("alloc %0d", f);
-        rec[f] = '{valid: 1, sev: upd.sev, src: upd.src, addr: upd.addr, syn: upd.syn, count: 1};
+        note = $sformatf("alloc %0d", f);
+        rec[f] = '{
+            valid: 1,
+            sev: upd.sev,
+            src: upd.src,
+            addr: upd.addr,
+            syn: upd.syn,
+            count: upd.cnt
+        };
       end else begin
         n_overflow++;
         set_ov = 1;
@@ -380,19 +387,21 @@ class safety_tb_model;
       for (int s = 0; s < TbMaxSrc; s++) rr_mask[s] = (s > sel_src);
     end
 
-    // Pending registers: load when empty or selected now, else drop.
+    // Pending registers: load with count 1 when empty or selected now; otherwise the event joins
+    // the waiting one (count + 1, saturating; the higher severity; the waiting event's address
+    // and syndrome), sets the merged flag and raises its own severity's fault output.
     for (int s = 0; s < int'(num_src); s++) begin
       ev_v = src_event(in, wdt_pulse, s, ev);
       if (ev_v && (!pend_v[s] || sel_src == s)) begin
         pend_v[s] = 1;
-        pend[s]   = ev;
+        pend[s] = ev;
+        pend[s].cnt = 1;
       end else if (ev_v) begin
-        n_drop++;
+        n_merge++;
         any_drop = 1;
         drop_lvl[sev_lvl(ev.sev)] = 1;
-        if (ev.sev == SevFatal && ctl_fs) begin
-          error_msg = "stimulus: fatal event dropped while FATAL_SAFE is set (unspecified)";
-        end
+        if (pend[s].cnt < 65535) pend[s].cnt++;
+        if (ev.sev > pend[s].sev) pend[s].sev = ev.sev;
       end else if (sel_src == s) begin
         pend_v[s] = 0;
       end
@@ -412,7 +421,7 @@ class safety_tb_model;
       dropped = flag_next(dropped, 0, clr_q[ClrMergedBit]);
     end
 
-    // Fault outputs: set by an update (or a drop), cleared by an acknowledge edge; a set at
+    // Fault outputs: set by an update (or a joining event), cleared by an acknowledge edge; a set at
     // the edge of the acknowledge wins.
     for (int l = 0; l < 3; l++) begin
       if (drop_lvl[l] && fwin[l] == 0) fwin_ack[l] = 0;

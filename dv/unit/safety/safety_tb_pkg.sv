@@ -55,6 +55,7 @@ package safety_tb_pkg;
     logic [4:0]            src;
     logic [PAddrWidth-1:0] addr;
     logic [7:0]            syn;
+    int unsigned           cnt;   // occurrences held in a pending register (joined events)
   } tb_event_t;
 
   // One record of the model.

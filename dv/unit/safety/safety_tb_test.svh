@@ -17,8 +17,9 @@ class safety_tb_test;
     return env.num_ports + 2;
   endfunction
 
-  // Puts one event of source s into the next cycle. For the timeout source addr[6:0] gives
-  // {write, port, id}; timeout and write-back errors are uncorrected.
+  // Puts one event of source s into the next cycle. For the timeout source addr is the
+  // transaction's address and addr[6:0] gives {write, port, id}; timeout and write-back errors
+  // are uncorrected.
   function void put_event(int unsigned s, logic [4:0] src, logic [PAddrWidth-1:0] addr,
                           logic [7:0] syn, err_sev_e sev, bit trap = 0);
     if (s < env.num_ports) begin
@@ -28,6 +29,7 @@ class safety_tb_test;
       env.in.bto_ev.write = addr[6];
       env.in.bto_ev.port  = addr[5:4];
       env.in.bto_ev.id    = addr[3:0];
+      env.in.bto_ev.addr  = addr;
     end else begin
       env.in.wb_err  = 1'b1;
       env.in.wb_addr = addr;
@@ -40,12 +42,15 @@ class safety_tb_test;
     return (s == env.num_ports) ? 5'(SrcBusTimeout) : 5'(SrcBusWrErr);
   endfunction
 
+  // A timeout record keeps the transaction's address and {0, write, port, id} as its syndrome
+  // (doc/units/safety.rst, source table); a write-back error record has syndrome 0.
   function logic [PAddrWidth-1:0] rec_addr(int unsigned s, logic [PAddrWidth-1:0] addr);
-    return (s == env.num_ports) ? PAddrWidth'(addr[6:0]) : addr;
+    return addr;
   endfunction
 
-  function logic [7:0] rec_syn(int unsigned s, logic [7:0] syn);
-    return (s < env.num_ports) ? syn : 8'h00;
+  function logic [7:0] rec_syn(int unsigned s, logic [7:0] syn, logic [PAddrWidth-1:0] addr = '0);
+    if (s < env.num_ports) return syn;
+    return (s == env.num_ports) ? {1'b0, addr[6:0]} : 8'h00;
   endfunction
 
   // msafeinfo of a valid record: [0] valid, [3:2] severity, [12:8] source, [23:16] syndrome,

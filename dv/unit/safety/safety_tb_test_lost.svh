@@ -63,8 +63,9 @@ class safety_tb_test_lost extends safety_tb_test;
     env.expect_true(env.bus.n_timeout == 1, "no timeout event");
     env.drain();
     env.read_record(0, info, addr);
-    env.expect_true(info == info_word(SevUncorrected, 5'(SrcBusTimeout), 8'h0, 1
-                    ) && addr == 64'({t.write, 2'(t.port), 4'(t.id)}), "timeout record");
+    env.expect_true(info == info_word(
+                    SevUncorrected, 5'(SrcBusTimeout), {1'b0, t.write, 2'(t.port), 4'(t.id)}, 1
+                    ) && addr == 64'(t.addr), "timeout record");
     env.expect_true(env.vif.fault[LvlUncorr] === 1'b1, "uncorrected output");
     env.safe_req_level = 1;
     env.ticks(100);

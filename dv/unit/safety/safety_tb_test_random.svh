@@ -58,7 +58,7 @@ class safety_tb_test_random extends safety_tb_test;
     env.report();
     env.expect_true(env.m.n_alloc > 0 && env.m.n_match > 0 && env.m.n_overflow > 0,
                     "random run: allocation, counting and overflow not all seen");
-    env.expect_true(env.m.n_drop > 0, "random run: no dropped event");
+    env.expect_true(env.m.n_merge > 0, "random run: no event joined a waiting one");
     env.expect_true(env.n_ack_edges > 0 && env.m.n_hw_req > 0 && env.m.n_inj_fire > 0,
                     "random run: acknowledges, hardware-error requests or injections missing");
     env.expect_true(env.m.n_grant > 0, "random run: no safe-state grant");

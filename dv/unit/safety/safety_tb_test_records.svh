@@ -27,12 +27,12 @@ class safety_tb_test_records extends safety_tb_test;
       a   = PAddrWidth'(56'h00AB_0000_0000 + 56'(round) * 56'h1000 + 56'(i) * 56'h40 + 56'(s));
       syn = 8'(32'h30 + i + round * 16);
       sev = (s >= env.num_ports || i % 2 == 1) ? SevUncorrected : SevCorrected;
-      // The timeout's address field is {write, port, id}: keep it distinct per event.
-      if (s == env.num_ports) a = PAddrWidth'(i + 16 * round);
+      // The timeout's syndrome is {0, write, port, id} from a[6:0]: keep it distinct per event.
+      if (s == env.num_ports) a = {a[PAddrWidth-1:7], 7'(i + 16 * round)};
       put_event(s, src, a, syn, sev);
       env.tick();
       env.drain();
-      exp_info[i] = info_word(sev, rec_src(s, src), rec_syn(s, syn), 1);
+      exp_info[i] = info_word(sev, rec_src(s, src), rec_syn(s, syn, a), 1);
       exp_addr[i] = rec_addr(s, a);
       expect_record(i, exp_info[i], exp_addr[i]);
     end
@@ -104,7 +104,7 @@ class safety_tb_test_records extends safety_tb_test;
       env.tick();
     end
     env.drain();
-    env.expect_true(env.m.n_drop > 0, "no event was dropped");
+    env.expect_true(env.m.n_merge > 0, "no event joined a waiting one");
     expect_stat(64'h200, 64'h200, "dropped flag");
     env.csr_write(CsrSafeClr, 64'h200);
     env.ticks(2);

@@ -15,7 +15,7 @@ class safety_tb_test_saturate extends safety_tb_test;
       env.tick();
     end
     env.drain();
-    env.expect_true(env.m.n_drop == 0, "events dropped by a single source");
+    env.expect_true(env.m.n_merge == 0, "events of a single source joined a waiting one");
     env.expect_true(env.m.n_sat == NumEvents - 65535, "saturation count of the model");
     expect_record(0, info_word(SevCorrected, 5'd3, 8'(NumEvents - 1), 65535), 56'h0012_3456_7800);
     put_event(0, 5'd3, 56'h0012_3456_7800, 8'hAA, SevUncorrected);
