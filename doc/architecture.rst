@@ -95,6 +95,39 @@ DC2         way select, alignment, store-to-load forwarding merge, load result
 Back-to-back dependent ALU instructions issue in consecutive cycles. Load-to-use is three
 cycles: a load in EX (AG) in cycle t lets a dependent execute in t + 3.
 
+Measured timing
+~~~~~~~~~~~~~~~
+
+``make synth SYN_CFG_ID=1`` followed by ``make sta SYN_CFG_ID=1`` (slow corner, RVT cells and
+the platform's macros, ideal clocks, no wires, reset ports and asynchronous set/reset pins
+excluded, setup only) on the Management netlist of the revision before the present
+memory-pipeline, front-end, back-end and D-cache changes: worst slack at 400 MHz per unit, in
+picoseconds.
+
+==============  ======  =============================================================
+Unit            Slack   Worst path (end point)
+==============  ======  =============================================================
+front end       +192    fetch block state to the gshare bank read data
+I-cache         +417    fetch block state to the tag RAM output register
+decode          +1332   fetch-queue read pointer to the decoded micro-op register
+rename          +547    ROB head to the FP free list
+issue           +179    ROB head to the memory queue's source state
+execution       +1039   multiplier to the completion register
+FPU             +455    FMA normalization to the result register
+LSU             -156    memory issue register, address add, micro-TLB, PMP, to SQ data
+walker port     -58     memory issue register to the walker port's in-flight state
+D-cache         -567    memory issue register, address add, micro-TLB, PMP, port
+                        arbitration, to the flop tag copies
+commit          +588    D-cache DC2 register to the ROB's exception record
+MMU             +590    fetch block state to the I-TLB match register
+bus interface   +1106   R slice pointer to the ID table's busy state
+safety          +2282   a reference-clock synchronizer (crossing held to one core period)
+==============  ======  =============================================================
+
+The three misses are the address-generation path that the AG/DC1 retiming removes
+(``doc/units/lsu.rst``). The present revision and the Application configuration have not been
+timed (``doc/known_issues.rst``).
+
 Unit boundaries
 ---------------
 

@@ -511,6 +511,25 @@ runner's per-test seeds), while eight other builds shared it:
   address-misaligned exception on the core and an access fault in Spike with Zicclsm, both
   allowed.
 
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal/run_formal.py``) runs SymbiYosys (engine ``abc pdr``, unbounded
+proofs) on four common control cells, each inside a harness with free inputs and a shadow
+model: ``elm_rr_arb`` (one-hot grant, grant only with a request, index and valid consistent, a
+requester that keeps requesting is granted before N - 1 other accepted grants),
+``elm_fifo`` (count, ready and valid against a shadow queue, data order; depth 3),
+``elm_credit_counter`` (count equals the credits not returned, bound, available flag; five
+credits) and ``elm_age_matrix`` (the selected entry is the requesting live entry of lowest
+allocation rank: the strictly age-ordered rule; four entries, two allocations per cycle). Each
+property is written twice: as an immediate assertion for the proof and as concurrent SVA that
+``unit:formal_harness`` (``dv/formal/tb_elm_formal_sim.sv``) runs in Verilator under random
+stimulus with a reset in mid-run. ``dv/formal/planted.list`` holds seven deliberate test bugs,
+each applied to a copy of one RTL file; ``make formal`` requires each proof to fail on its
+bug. Run here: 4 proofs PASS, 7 planted bugs FAIL their proofs (11 passed, 0 failed); the
+age-matrix bug ``blocked | older_q[j][i]`` (requests ignored) also fails ``formal_harness``.
+The proofs are not part of ``.ci/run``.
+
 Not built yet
 -------------
 

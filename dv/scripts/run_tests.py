@@ -514,12 +514,24 @@ def check_figure(log, cfg, kv):
     return text + ", met"
 
 
+COSIM_ISA = "rv64gc_zicntr_zihpm_zicclsm"  # the co-simulation's Spike (tb_elm_core CosimIsa)
+
+
+def cosim_isa_arg(isa):
+    """+cosim_isa for a test whose Spike reference runs with isa: the co-simulation's default
+    extensions and every further extension of isa (e.g. _svadu)."""
+    exts = COSIM_ISA.split("_")
+    exts += [e for e in isa.split("_")[1:] if e not in exts]
+    return "+cosim_isa=" + "_".join(exts)
+
+
 def top_test(name, source, cfg, tb, kv, plus):
-    elf, ref, skip = program(name, source, kv.get("isa", DEFAULT_ISA), kv.get("sw") == "bare")
+    isa = kv.get("isa", DEFAULT_ISA)
+    elf, ref, skip = program(name, source, isa, kv.get("sw") == "bare")
     binary = tb_binary(tb, cfg)
     seed = zlib.crc32(f"{name}:{cfg}".encode()) & 0xffff
     args = [f"+elf={elf}", f"+ref={ref}", f"+skip_file={skip}", f"+axi_seed={seed}",
-            "+axi_random=1"] + plus
+            "+axi_random=1", cosim_isa_arg(isa)] + plus
     if kv.get("compare") == "off":
         args.append("+compare=0")
     log = os.path.join(BUILD, "logs", f"{name}.{cfg}.log")
@@ -684,6 +696,7 @@ def run_one(prog, cfg, isa, plus):
         binary = tb_binary("tb_elm_core", cfg)
         # A bare +axi_random (or +axi_random=N) selects random AXI timing.
         args = [p if p != "+axi_random" else "+axi_random=1" for p in plus]
+        args.append(cosim_isa_arg(isa))
         log = os.path.join(rdir, "sim.log")
         print(f"run directory: {rdir}")
         rc = run([binary] + SIM_ARGS + [f"+elf={elf}", f"+ref={ref}", f"+skip_file={skip}"] +

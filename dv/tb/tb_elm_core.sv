@@ -510,7 +510,7 @@ module tb_elm_core #(
   function automatic void cosim_start();
     cosim_synced = 1'b0;
     if (elm_cosim_init(
-            elf_path, cosim_isa, BootAddr, 64'(Cfg.mem_base), 64'(Cfg.mem_size), HtifBase, HtifSize
+            elf_path, cosim_isa, boot_addr, 64'(Cfg.mem_base), 64'(Cfg.mem_size), HtifBase, HtifSize
         ) != 0) begin
       // The first slot or tick reports the failure (elm_cosim_message).
       $display("tb: co-simulation not started: %s", elm_cosim_message());

@@ -510,7 +510,13 @@ class dec_tb_ref;
             32'h1050_0073: e.sys_op = SysWfi;
             default: begin
               if (f7 != 7'b0001001 || rd != 0) return illegal();
-              e.sys_op = SysSfence;
+              // SFENCE.VMA reads rs1 and rs2 at the ROB head on ALU 0's CSR path
+              // (doc/units/mmu.rst, SFENCE.VMA), so it goes to the integer queue.
+              e.sys_op    = SysSfence;
+              e.iq        = IqInt;
+              e.fu        = FuCsr;
+              e.at_head   = 1'b1;
+              e.c_at_head = 1'b1;
               set_rs(e, 1, RegInt, rs1);
               set_rs(e, 2, RegInt, rs2);
             end

@@ -18,37 +18,45 @@ cluster L2, fault reporting outputs and a safe-state handshake.
 
 ## Status
 
-Every unit of the specification is built and wired into `rtl/top/elm_core.sv` except the snoop
-channel. What does not work yet, the targets that are missed and the checks that do not exist
-yet are listed in [doc/known_issues.rst](doc/known_issues.rst); the README claims only what
-the tests below show.
+Every unit of the specification is built and wired into `rtl/top/elm_core.sv`, the snoop
+channel included. What does not work yet, the targets that are missed and the checks that do
+not exist yet are listed in [doc/known_issues.rst](doc/known_issues.rst); the README claims only
+what the tests below show.
 
 ## Features
 
 - Front end: gshare (4K two-bit counters), 512-entry BTB, 16-entry return stack repaired from
   checkpoints, resume buffer of fall-through packets behind predicted-taken branches, RVC
-  realignment, 8-entry fetch queue. L1 I-cache 32 KiB 4-way with way prediction, predecode
-  bits, parity, next-line prefetch, two misses.
+  realignment; 32-byte fetch (Application) with BTB prediction in the fetch stage and an
+  instruction fetch queue from which decode takes four per cycle. L1 I-cache 32 KiB 4-way with
+  way prediction, predecode bits, parity, next-line prefetch, two misses.
 - Decode of RV64GC (I, M, A, F, D, C, Zicsr, Zifencei), four-wide rename with free lists,
   busy bits and eight map-table checkpoints restored in one cycle.
-- Issue queues (integer 24, memory 24 in age order, FP 16) with speculative wakeup behind
-  loads and replay; two ALUs, pipelined multiplier, non-blocking radix-4 divider, full bypass.
+- Issue queues (integer 24, memory 24 strictly age-ordered and out of order, FP 16 with two
+  ports) with speculative wakeup behind loads and replay; two ALUs chosen at select, pipelined
+  multiplier and non-blocking radix-4 divider on a write port of their own, full bypass.
 - FPU: IEEE 754 single and double, four-stage FMA, add/convert/compare pipe, non-blocking
   divide and square root, all flags, dynamic rounding, NaN boxing.
-- LSU: two address pipes, 32-entry LQ, 24-entry SQ, forwarding with partial overlap, LR/SC
-  and AMOs at the ROB head, misaligned accesses split across lines and pages, device accesses
-  at the ROB head with precise access faults, FENCE.I with D-cache write-back.
+- LSU: two address pipes, 32-entry LQ, 24-entry SQ, forwarding with partial overlap,
+  store-set dependence prediction with ordering-violation flush, LR/SC and AMOs at the ROB
+  head, misaligned accesses translated and split across lines and pages, load-load ordering on
+  snoop invalidations, device accesses at the ROB head with precise access faults, FENCE.I
+  with D-cache write-back.
 - L1 D-cache: 32 KiB 8-way VIPT (way = 4 KiB page), write-back, 8 MSHRs, 4-entry write-back
-  buffer, SECDED data, parity tags.
+  buffer, SECDED data with scrubbing and poisoning, parity tags, the snoop channel
+  (invalidate, clean, clean-and-invalidate, dirty data written back before the response).
 - MMU: 16/32-entry micro-TLBs, 1024-entry 4-way L2 TLB with ASIDs and superpages, 16-entry
-  walk cache, two Sv39 walkers through the D-cache, 16-region PMP.
+  walk cache, two walks in flight through the D-cache, hardware A/D update (menvcfg.ADUE),
+  SFENCE.VMA by address and ASID, 16-region PMP.
 - Commit: 96-entry ROB, four retired per cycle, precise traps, M/S/U with delegation, CSRs and
-  counters, retire trace port.
+  counters with eight mhpmcounters on real events, retire trace port.
 - Bus interface: one AXI4 master (128-bit data, 16 IDs, INCR and WRAP), ID allocation across
-  fetch, refill, write-back and device paths, per-transaction response timers.
+  fetch, refill, write-back and device paths, per-transaction response timers (writes from
+  AW), quarantine of timed-out IDs and a bounded safe-state drain.
 - Safety unit: eight sticky error records in custom M-mode CSRs, one-shot fault injection
-  (I-cache arrays), commit watchdog on the safety reference clock, fault outputs with
-  acknowledge, safe-state sequencing; `sw/` has the register header and a small driver.
+  (I-cache and D-cache arrays), commit watchdog on the safety reference clock whose fatal
+  output works without the core clock, fault outputs with acknowledge, safe-state sequencing;
+  `sw/` has the register header and a small driver.
 
 ## Configurations
 
@@ -73,7 +81,9 @@ make lint    # Verilator -Wall, slang and Verible format check on both configura
 make elab    # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make test    # unit tests and dv/tests/top.list, ends with "N passed, N failed"
 make nightly # make test plus the long tests of dv/tests/nightly.list
+make formal  # SymbiYosys proofs of the arbiter, FIFO, credit counter and age matrix
 make synth   # ASAP7 synthesis with OpenROAD-flow-scripts (SYN_CFG_ID=0 Application)
+make sta     # per-unit worst path, cells, flops and area of make synth's netlist (SYN_CFG_ID)
 ```
 
 `make setup` installs, as `.ci/run` does, the Debian packages `gcc-riscv64-unknown-elf`,
@@ -87,9 +97,7 @@ start-up code and symbols are optional): console putchar and the syscall proxy (
 file, compiled with `dv/sw`; `CFG=management` selects the other configuration, `ISA=` Spike's
 ISA string (default `rv64gc`), `PLUSARGS=+axi_random` random AXI latency, reordering and
 back-pressure. Spike's reference trace and the simulation log go to a new folder under
-`build/run/` (printed first), so runs of one ELF never share files. A program whose `tohost`
-or `fromhost` lies in cacheable memory needs the snoop channel, which is not built yet (see
-[doc/known_issues.rst](doc/known_issues.rst)).
+`build/run/` (printed first), so runs of one ELF never share files.
 
 CI (`bash .ci/run`) runs `make setup`, `make lint`, `make elab` and `make test`, that is the
 unit tests and `dv/tests/top.list`; the long tests of `dv/tests/nightly.list` run only with
@@ -103,16 +111,25 @@ specification's targets (`doc/known_issues.rst` lists the misses):
 
 | Figure | Measured | Target |
 |---|---|---|
-| load-to-use (`bench_load_use`) | 2.995 cycles | 3 cycles |
-| branch resolution to correct-path rename (`bench_branch`) | 6 cycles | at most 8 |
-| IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 1.007 | at least 1.6 (missed) |
-| DAXPY, double, unrolled four times (`bench_daxpy`) | 3.272 cycles per element | at most 2.0 (missed) |
-| streaming loads, 30-cycle memory (`bench_stream`) | 6.901 bytes per cycle | at least 12 (missed) |
+| load-to-use (`bench_load_use`) | 2.986 cycles | 3 cycles |
+| branch resolution to correct-path rename (`bench_branch`) | 8 cycles | at most 8 |
+| IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 2.340 | at least 1.6 |
+| DAXPY, double, unrolled four times (`bench_daxpy`) | 2.333 cycles per element | at most 2.0 (missed) |
+| streaming loads, 30-cycle memory (`bench_stream`) | 6.678 bytes per cycle | at least 12 (missed) |
+| dependent ALU operations (`bench_alu_chain`) | 1.044 cycles | 1 cycle (limit 1.1) |
+| FMA to dependent FMA (`bench_fma_chain`) | 3.974 cycles | 4 cycles (limit 4.1) |
 
-`make test` runs every program and random stream on both configurations against Spike (commit
-trace and memory scoreboards) with randomized AXI latency, reordering and back-pressure, from
-random initial state; the unit benches check their units against reference models. No
-synthesis or timing result exists yet.
+`make test` runs every program and random stream on both configurations in lock step with
+Spike (co-simulation over DPI-C) and against Spike's commit log, with memory scoreboards and
+randomized AXI latency, reordering and back-pressure, from random initial state; the unit
+benches check their units against reference models. `make formal` proves the properties of
+the common arbiter, FIFO, credit counter and age matrix and shows that each of its planted
+bugs fails its proof.
+
+Timing: `make sta SYN_CFG_ID=1` on the Management netlist of an earlier revision (before the
+memory-pipeline, front-end, back-end and D-cache changes of this one) gave positive slack at
+400 MHz in every unit but three: D-cache -567 ps, LSU -156 ps, walker port -58 ps (slow
+corner, ideal clocks, no wires). The present revision has not been synthesized.
 
 ## Documents
 
