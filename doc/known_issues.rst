@@ -133,7 +133,7 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
   record of ``doc/units/safety.rst``) and the RTL differ on a fault output or
   ``msafestat[14:12]`` after an event joins a waiting one; which side is wrong is not yet
   analysed.
-- Bus-interface bench ``biu_app_1``, ``_2``, ``biu_mgmt_1``, ``_2``: the bench measures a
+- Bus-interface bench ``biu_app_1``, ``_2``, ``biu_mgmt_1``: the bench measures a
   timeout from the AXI address handshake, while write timers start when AW is issued, so a
   write whose AW waits is answered before the bench's window (and one answer came one cycle
   after it); the bench must measure from AW valid.

@@ -360,10 +360,11 @@ def top_flist(top):
 
 
 # Lines of a simulation log that say why it failed (the statistics lines are left out).
-DIAG = re.compile(r"tb:|MISMATCH|%Error|%Fatal|%Warning|[Aa]ssert|SNOOP|HTIF|MEM|AXI CHECK|"
-                  r"[Ee]rror|violat|FAIL:|time-out|timeout|exit code|mismatch")
+DIAG = re.compile(r"tb:|TB: |^cycle \d+: |MISMATCH|%Error|%Fatal|%Warning|[Aa]ssert|SNOOP|HTIF|"
+                  r"MEM|AXI CHECK|[Ee]rror|violat|FAIL:|time-out|timeout|exit code|mismatch")
 STATS = re.compile(r"^(tb: \w+ configuration, |AXI: \d+ reads|loads checked|Spike check: match|cycles:|retired:|IPC:|"
-                   r"marks? \d|console:|memory scoreboard: \d+ loads)")
+                   r"marks? \d|console:|memory scoreboard: \d+ loads|"
+                   r"tb_elm_safety: watchdog expired \d+ ps after the quiet start)")
 
 
 def diagnostics(log, limit=6):
