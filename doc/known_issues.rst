@@ -158,8 +158,9 @@ Figures from ``make test`` in the Application configuration unless named.
   wires, reset ports excluded). The Application configuration was not synthesized (about two
   hours on this machine), and the present revision was not synthesized in either
   configuration.
-- CI run time: ``.ci/run`` aims at ten minutes; its last measured run took longer (see the
-  README for the figure of the run that checked this revision).
+- CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, otherwise idle) it
+  took 18 minutes on a fresh clone with an empty HOME (253 passed, 0 failed, 25 known
+  failures); most of it is the two core testbench builds and the co-simulated top-level tests.
 
 Design choices that depart from a rule
 --------------------------------------
