@@ -56,7 +56,8 @@ module elm_age_matrix_fv #(
       .alloc_valid_i(alloc),
       .alloc_idx_i  (alloc_idx_i),
       .req_i        (reqs),
-      .oldest_o     (oldest)
+      .oldest_o     (oldest),
+      .older_o      ()              // the order itself is not checked here
   );
 
   // Shadow ranks: a survivor loses one rank per older entry freed; a new entry ranks behind

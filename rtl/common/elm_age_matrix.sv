@@ -11,7 +11,7 @@
 // only compared while it requests, and a free entry must not request.
 // Latency: alloc_*_i update the matrix at the next clock edge (an entry allocated this cycle
 // may request from the next cycle); req_i to oldest_o is combinational (one AND-OR level
-// over NumEntries bits per entry).
+// over NumEntries bits per entry); older_o is the registered matrix.
 module elm_age_matrix #(
     parameter int unsigned NumEntries = 24,  // queue entries, at least 2
     parameter int unsigned NumAlloc   = 4,   // allocation slots per cycle, at least 1
@@ -25,7 +25,9 @@ module elm_age_matrix #(
     input logic [NumAlloc-1:0][$clog2(NumEntries)-1:0] alloc_idx_i,  // entry of each slot
     // Selection
     input logic [NumReq-1:0][NumEntries-1:0] req_i,  // requesting entries per vector
-    output logic [NumReq-1:0][NumEntries-1:0] oldest_o  // oldest requesting entry
+    output logic [NumReq-1:0][NumEntries-1:0] oldest_o,  // oldest requesting entry
+    // Order, for selects built on it (registered)
+    output logic [NumEntries-1:0][NumEntries-1:0] older_o  // [i][j]: i allocated before j
 );
 
   localparam int unsigned IdxWidth = $clog2(NumEntries);
@@ -76,6 +78,8 @@ module elm_age_matrix #(
       older_q <= older_d;
     end
   end
+
+  assign older_o = older_q;
 
   // Entry i is the oldest requester when no other requester is older than it.
   always_comb begin : select_oldest

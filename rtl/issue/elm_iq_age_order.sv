@@ -1,13 +1,11 @@
 // elm_iq_age_order: age order of an issue queue with oldest and second-oldest select.
 //
-// Function: older_q[i][j] set means entry i was allocated before entry j (allocation as in
-//   elm_age_matrix: slot 0 is the oldest of a cycle, every entry allocated in a cycle is younger
-//   than all entries allocated earlier; a freed entry's row goes stale, harmlessly, since a free
-//   entry never requests). For each of NumReq request vectors, oldest_o is one-hot at the
-//   requesting entry with no older requester, and second_o at the requesting entry with exactly
-//   one older requester (the oldest once the oldest is taken by another port). Both come from
-//   the same registered matrix in parallel: "no older" is an OR over NumEntries bits, "exactly
-//   one" an (any, two or more) reduction tree of the same depth plus one gate per level.
+// Function: the allocation order is kept by the common elm_age_matrix (older_q[i][j] set means
+//   entry i was allocated before entry j), which also gives oldest_o, one-hot at the requesting
+//   entry with no older requester, for each of NumReq request vectors. second_o is one-hot at
+//   the requesting entry with exactly one older requester (the oldest once the oldest is taken
+//   by another port), from the same registered matrix in parallel: an (any, two or more)
+//   reduction tree over NumEntries bits, one gate per level deeper than the OR of oldest_o.
 // Latency: alloc_*_i update the matrix at the next clock edge; req_i to oldest_o / second_o is
 //   combinational.
 module elm_iq_age_order #(
@@ -27,54 +25,22 @@ module elm_iq_age_order #(
     output logic [  NumReq-1:0][        NumEntries-1:0] second_o        // second-oldest one
 );
 
-  localparam int unsigned IdxWidth = $clog2(NumEntries);
-  localparam int unsigned SlotWidth = (NumAlloc > 1) ? $clog2(NumAlloc) : 1;
-
+  // Allocation order and the oldest requester of each vector: the common age matrix.
   logic [NumEntries-1:0][NumEntries-1:0] older_q;
-  logic [NumEntries-1:0][NumEntries-1:0] older_d;
-  logic [NumEntries-1:0]                 alloc_hit;
-  logic [NumEntries-1:0][ SlotWidth-1:0] alloc_slot;
 
-  // Which entries are allocated this cycle, and by which slot.
-  always_comb begin : decode_alloc
-    alloc_hit  = '0;
-    alloc_slot = '0;
-    for (int unsigned s = 0; s < NumAlloc; s++) begin
-      for (int unsigned e = 0; e < NumEntries; e++) begin
-        if (alloc_valid_i[s] && (alloc_idx_i[s] == IdxWidth'(e))) begin
-          alloc_hit[e]  = 1'b1;
-          alloc_slot[e] = SlotWidth'(s);
-        end
-      end
-    end
-  end
-
-  // Row of an allocated entry: older only than entries of later slots in the same cycle.
-  // Column of an allocated entry: every entry not allocated this cycle is older.
-  always_comb begin : matrix_next
-    older_d = older_q;
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      for (int unsigned j = 0; j < NumEntries; j++) begin
-        if (i == j) begin
-          older_d[i][j] = 1'b0;
-        end else if (alloc_hit[i] && alloc_hit[j]) begin
-          older_d[i][j] = (alloc_slot[i] < alloc_slot[j]);
-        end else if (alloc_hit[i]) begin
-          older_d[i][j] = 1'b0;
-        end else if (alloc_hit[j]) begin
-          older_d[i][j] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : matrix_regs
-    if (!rst_ni) begin
-      older_q <= '0;
-    end else begin
-      older_q <= older_d;
-    end
-  end
+  elm_age_matrix #(
+      .NumEntries(NumEntries),
+      .NumAlloc  (NumAlloc),
+      .NumReq    (NumReq)
+  ) u_age (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_idx_i  (alloc_idx_i),
+      .req_i        (req_i),
+      .oldest_o     (oldest_o),
+      .older_o      (older_q)
+  );
 
   // Entry i: any older requester, and two or more older requesters, by a balanced tree of
   // (any, two) pairs in heap order (node n has children 2n and 2n + 1, leaves from Leaves):
@@ -97,7 +63,6 @@ module elm_iq_age_order #(
         assign any_t[gn] = any_t[2*gn] | any_t[2*gn+1];
         assign two_t[gn] = two_t[2*gn] | two_t[2*gn+1] | (any_t[2*gn] & any_t[2*gn+1]);
       end
-      assign oldest_o[gr][gi] = req_i[gr][gi] & ~any_t[1];
       assign second_o[gr][gi] = req_i[gr][gi] & any_t[1] & ~two_t[1];
     end
   end

@@ -64,7 +64,8 @@ module tb_elm_age_matrix;
         .alloc_valid_i(alloc_valid),
         .alloc_idx_i  (alloc_idx),
         .req_i        (req),
-        .oldest_o     (oldest)
+        .oldest_o     (oldest),
+        .older_o      ()              // the order itself is not checked here
     );
 
     initial begin
