@@ -161,25 +161,6 @@ module elm_tb_axi_slave #(
     return AxiRespDecerr;
   endfunction
 
-  // Address of beat n of a burst (AXI4 burst address rules).
-  function automatic longint unsigned beat_addr(axi_ax_t ax, int unsigned n);
-    longint unsigned bytes = 64'd1 << ax.size;
-    longint unsigned start = 64'(ax.addr);
-    longint unsigned aligned = start & ~(bytes - 1);
-    longint unsigned total = bytes * (64'(ax.len) + 1);
-    longint unsigned wrap_lo = start & ~(total - 1);
-    longint unsigned a;
-    unique case (ax.burst)
-      AxiBurstFixed: a = start;
-      AxiBurstWrap: begin
-        a = aligned + bytes * n;
-        if (a >= wrap_lo + total) a -= total;
-      end
-      default: a = (n == 0) ? start : aligned + bytes * n;
-    endcase
-    return a;
-  endfunction
-
   // The first transaction to any address of a dropped line loses its response.
   function automatic bit take_drop(ref longint unsigned q[$], input longint unsigned addr,
                                    input bit is_write, input int unsigned id);

@@ -162,25 +162,6 @@ module elm_tb_snoop #(
     if (!ok) error($sformatf("write to %h carries %h, a value the byte never held", a, b));
   endfunction
 
-  // Address of beat n of a burst (AXI4 rules).
-  function automatic longint unsigned beat_addr(axi_ax_t ax, int unsigned n);
-    longint unsigned bytes = 64'd1 << ax.size;
-    longint unsigned start = 64'(ax.addr);
-    longint unsigned aligned = start & ~(bytes - 1);
-    longint unsigned total = bytes * (64'(ax.len) + 1);
-    longint unsigned wrap_lo = start & ~(total - 1);
-    longint unsigned a;
-    unique case (ax.burst)
-      AxiBurstFixed: a = start;
-      AxiBurstWrap: begin
-        a = aligned + bytes * n;
-        if (a >= wrap_lo + total) a -= total;
-      end
-      default: a = (n == 0) ? start : aligned + bytes * n;
-    endcase
-    return a;
-  endfunction
-
   function automatic int unsigned get(const ref int unsigned m[longint unsigned],
                                       input longint unsigned k);
     return m.exists(k) ? m[k] : 0;

@@ -1,5 +1,6 @@
 // elm_tb_pkg: classes and DPI imports of the top-level testbench (one class per included file):
-// random numbers, memory image, reference-trace reader and the commit and memory scoreboards.
+// random numbers, memory image, reference-trace reader and the commit and memory scoreboards;
+// and the AXI4 burst address rule that the AXI slave and snoop models share.
 package elm_tb_pkg;
 
   // ELF loader (dv/agents/elm_tb_elf.c).
@@ -13,6 +14,25 @@ package elm_tb_pkg;
   );
   import "DPI-C" function longint elm_elf_entry();
   import "DPI-C" function longint elm_elf_symbol(input string name);
+
+  // Address of beat n of a burst (AXI4 burst address rules), for the AXI slave and snoop models.
+  function automatic longint unsigned beat_addr(elm_bus_pkg::axi_ax_t ax, int unsigned n);
+    longint unsigned bytes = 64'd1 << ax.size;
+    longint unsigned start = 64'(ax.addr);
+    longint unsigned aligned = start & ~(bytes - 1);
+    longint unsigned total = bytes * (64'(ax.len) + 1);
+    longint unsigned wrap_lo = start & ~(total - 1);
+    longint unsigned a;
+    unique case (ax.burst)
+      elm_bus_pkg::AxiBurstFixed: a = start;
+      elm_bus_pkg::AxiBurstWrap: begin
+        a = aligned + bytes * n;
+        if (a >= wrap_lo + total) a -= total;
+      end
+      default: a = (n == 0) ? start : aligned + bytes * n;
+    endcase
+    return a;
+  endfunction
 
   `include "elm_tb_rng.svh"
   `include "elm_tb_mem.svh"
