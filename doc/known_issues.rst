@@ -137,10 +137,6 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
   timeout from the AXI address handshake, while write timers start when AW is issued, so a
   write whose AW waits is answered before the bench's window (and one answer came one cycle
   after it); the bench must measure from AW valid.
-- Issue bench ``iq_app_rand_1``, ``_2``, ``iq_mgmt_rand_1``, ``_2``: with the out-of-order
-  memory queue, the bench's select-order check finds cycles in which the memory queue selects
-  fewer micro-ops than are ready with a pipe free; not yet analysed (lost selection in the
-  queue, or a queue rule the bench does not know).
 
 Targets not met or not measured
 -------------------------------

@@ -208,6 +208,26 @@ micro-op selected in its cycle, and while it is in RF nothing is selected; from 
 LSU holds ``agu_ready`` low until the fence is satisfied. So no younger memory micro-op is
 selected in the fence's own select cycle or after it before it completes.
 
+Select rule, per cycle t (what ``elm_iq_mem`` does and the unit bench checks on every cycle
+without a load cancel in t - 1 .. t + 1 or a mispredict, flush or reset in t - 2 .. t + 1):
+
+* an entry is *present* from the cycle after its dispatch until its micro-op leaves RF valid
+  (its select cycle + 1, the entry is free from select + 2) or it is squashed; it is
+  *unissued* until its select cycle (a micro-op cancelled in RF is unissued again);
+* an entry is *ready* when it is unissued, every source is available, an ``at_head``
+  micro-op is the ROB head, no older present entry is an unissued FENCE or ``at_head``
+  micro-op (an ``at_head`` micro-op selected in t still blocks the younger ones in t), a FENCE
+  has no older present entry (micro-ops still in RF count), and no FENCE was selected in
+  t - 1;
+* ``agu_ready`` of t decides the pipes: with pipe 0 ready, port 0 takes the oldest ready
+  entry and port 1 (pipe 1 ready) the second oldest, none when the oldest is a FENCE; with pipe
+  0 not ready, port 1 takes the oldest. The selects of t are exactly these: fewer is a lost
+  selection, another entry is an age-order error.
+
+Store-set waits are not a queue rule: a load predicted dependent waits in the load queue
+(``doc/units/lsu.rst``), and a pipe slot the LSU keeps for itself (a load replay, for
+example) reaches the queue only as ``agu_ready`` low in the select cycle.
+
 Stage budget at 2.5 ns (select cycle): ready (source bits, barrier AND-OR over the age row,
 about 0.4 ns), first select (AND-OR over 24 bits, about 0.4 ns), second select (0.4 ns),
 one-hot to payload mux (about 0.5 ns) into the RF-stage register: about 1.7 ns.
@@ -301,7 +321,8 @@ Tests that must pass
 * dependent ALU chains issue back to back (one cycle between selects);
 * oldest-ready-first per port; a ready branch wins ALU 0 over an older ALU micro-op;
 * memory queue: the oldest ready entry issues past older waiting ones, two per cycle in
-  Application; ``agu_ready`` low stops the pipe; an at_head micro-op waits for the head; a
+  Application; in every checked cycle the selects are exactly those of the select rule above
+  (no lost selection, no other entry); ``agu_ready`` low stops the pipe; an at_head micro-op waits for the head; a
   FENCE issues only as the oldest entry and alone in its select cycle, nothing in the cycle
   after it, and nothing younger passes an unissued FENCE or at_head micro-op;
 * load wakeup then cancel: the dependent (and its dependent) is killed in RF or IS, is not

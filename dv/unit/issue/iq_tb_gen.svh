@@ -303,6 +303,7 @@ class iq_tb_gen;
     rf.rob_next = (rf.rob_next + 1) % cfg.rob_entries;
     if (r.q != QNone) rf.pending[r.q].push_back(r.id);
     else r.completed = 1;
+    if (r.q == QMem) rf.mem_order.push_back(r.id);
   endfunction
 
   // ---------------------------------------------------------------------------------------------

@@ -37,7 +37,8 @@ class iq_tb_ref;
   bit h_cancel[int];  // an ld_cancel_i in the cycle
   bit h_squash[int];  // a mispredict, a flush or a reset in the cycle
   int h_sel_int[int];  // key cycle * 4 + port: id selected (issue cycle - 2)
-  int h_sel_mem_n[int];  // memory micro-ops selected in the cycle
+  int h_sel_mem[int];  // key cycle * 2 + pipe: id selected (issue cycle - 2)
+  int mem_order[$];  // memory micro-ops in program order, from the oldest that may be present
   int h_sel_fp[int];
 
   function new(tb_cfg_t c);

@@ -12,8 +12,9 @@
 //   - select order, checked when a micro-op issues, for each earlier cycle in which it was
 //     ready and no load cancel, mispredict or flush could hide a select: every ALU that may
 //     take it selected something (no idle ALU) older than it (oldest ready first), or, on
-//     ALU 0, a branch or CSR access (those first); the memory queue was not idle with its oldest
-//     micro-op ready and every pipe ready; the FP queue selected an older micro-op;
+//     ALU 0, a branch or CSR access (those first); the FP queue selected an older micro-op;
+//   - memory queue select, every clean cycle: exactly the oldest ready entries on the ready
+//     pipes, with the barrier rules (check_select_mem);
 // and every cycle that the free counts equal the occupancy, and that something issues while
 // micro-ops wait (watchdog). It measures the cycles between dependent selects (back to back)
 // and from a load's AG to its consumer's EX.
@@ -25,16 +26,17 @@ class iq_tb_sb;
   rm_e      frm;
   int       last_issue;
   int       watchdog;
-  int       n_issued                                                               [3];
+  int       n_issued                                                                [3];
   int       b2b_hist[int];  // select distance of dependent single-cycle pairs
   int       ltu_hist[int];  // load AG to consumer EX
   int       alu_to_load[int];  // ALU select to dependent load select
   int       n_same_cycle_wake;  // dispatched in the cycle of the producer's wakeup
   int       n_group_dep;  // source produced by an older slot of the same group
   int       n_select_checks;
+  int       n_mem_select_checks;  // memory select cycles checked with a ready entry
   int       n_fma_bypass;  // FP operands taken from the FMA result bypass
   int       fma_dep_hist[int];  // FMA to dependent FMA: issue distance
-  int       max_occ                                                                [3];
+  int       max_occ                                                                 [3];
 
   function new(iq_tb_ref r, tb_cfg_t c);
     rf = r;
@@ -162,46 +164,94 @@ class iq_tb_sb;
     end
   endfunction
 
-  // The memory queue issues in age order, candidate k on pipe k: in a cycle after its older
-  // neighbour's select r is candidate 0 and needs pipe 0; in the cycle its older neighbour was
-  // selected alone (as candidate 0), r is candidate 1 and needs pipe 1 (Application). Earlier
-  // cycles cannot select it.
-  function void check_select_mem(iq_tb_rec r, int s, ref bit [1:0] hist[int]);
-    int w0 = rf.ready_time(r);
-    int so = -1;  // select cycle of the next older memory micro-op still in flight
-    for (int i = r.id - 1; i >= 0 && i >= r.id - 4096; i--) begin
-      if (!rf.recs.exists(i)) break;
-      if (rf.recs[i].q != QMem || rf.recs[i].killed) continue;
-      if (rf.recs[i].issued) so = rf.recs[i].issue_cyc - 2;
-      break;
+  // Memory queue, per select cycle t (doc/units/issue.rst, memory queue): strictly
+  // age-ordered, out of order. An entry is present from the cycle after its dispatch until the
+  // cycle its micro-op is on the issue output (freed when it leaves RF) or it is killed;
+  // unissued until its select cycle. It is ready when its sources are available, an at_head
+  // micro-op is the ROB head, no older unissued FENCE or at_head micro-op is present, a FENCE
+  // is the oldest present entry, and no FENCE was selected in t - 1 (it is in RF). Port 0,
+  // when its pipe is ready, takes the oldest ready entry and port 1 the next (none after a
+  // FENCE); with pipe 0 not ready, port 1 takes the oldest. The selects of t must be exactly
+  // these; checked in the cycle they reach the issue output (t + 2), on clean cycles only.
+  function bit mem_present(iq_tb_rec x, int t);
+    if (x.disp_cyc >= t) return 0;
+    if (x.killed && x.kill_cyc <= t) return 0;
+    if (x.issued && x.issue_cyc <= t) return 0;
+    return 1;
+  endfunction
+
+  function bit mem_unissued(iq_tb_rec x, int t);
+    return mem_present(x, t) && !(x.issued && x.issue_cyc - 2 < t);
+  endfunction
+
+  function bit mem_barrier(iq_tb_rec x);
+    return x.uop.fu == FuFence || x.uop.at_head;
+  endfunction
+
+  function int sel_mem(int t, int a);
+    return rf.h_sel_mem.exists(t * 2 + a) ? rf.h_sel_mem[t*2+a] : -1;
+  endfunction
+
+  function string mem_name(int id);
+    return id < 0 ? "nothing" : rf.recs[id].describe();
+  endfunction
+
+  function void check_select_mem(int t, ref bit [1:0] hist[int]);
+    int ready[$];
+    bit older_barrier = 0;
+    bit older_present = 0;
+    bit fence_in_rf = 0;
+    int exp_sel[2];
+    int cand1;
+    // Memory micro-ops that can no longer be present in cycle t leave the window.
+    while (rf.mem_order.size() != 0) begin
+      iq_tb_rec x = rf.recs[rf.mem_order[0]];
+      if (!((x.killed && x.kill_cyc < t - 4) || (x.issued && x.issue_cyc < t - 4))) break;
+      void'(rf.mem_order.pop_front());
     end
-    if (w0 < s - 64) w0 = s - 64;
-    if (w0 < so) w0 = so;
-    for (int t = w0; t < s; t++) begin
-      int n;
-      int pipe;
-      if (!clean(t) || !hist.exists(t) || !head_ok(r, t)) continue;
-      n = rf.h_sel_mem_n.exists(t) ? rf.h_sel_mem_n[t] : 0;
-      if (t == so) begin
-        // second candidate behind its neighbour selected alone in this cycle
-        if (cfg.num_agus < 2 || n != 1) continue;
-        pipe = 1;
-      end else begin
-        pipe = 0;
+    if (!clean(t) || !hist.exists(t)) return;
+    for (int a = 0; a < cfg.num_agus; a++) begin
+      int x = sel_mem(t - 1, a);
+      if (x >= 0 && rf.recs[x].uop.fu == FuFence) fence_in_rf = 1;
+    end
+    foreach (rf.mem_order[i]) begin
+      iq_tb_rec x = rf.recs[rf.mem_order[i]];
+      if (!mem_present(x, t)) continue;
+      if (mem_unissued(
+              x, t
+          ) && !older_barrier && !fence_in_rf && rf.ready_time(
+              x
+          ) <= t && head_ok(
+              x, t
+          ) && (x.uop.fu != FuFence || !older_present))
+        ready.push_back(x.id);
+      older_present = 1;
+      if (mem_unissued(x, t) && mem_barrier(x)) older_barrier = 1;
+    end
+    cand1   = (ready.size() > 1 && rf.recs[ready[0]].uop.fu != FuFence) ? ready[1] : -1;
+    exp_sel = '{-1, -1};
+    if (hist[t][0]) begin
+      exp_sel[0] = ready.size() > 0 ? ready[0] : -1;
+      if (cfg.num_agus > 1 && hist[t][1]) exp_sel[1] = cand1;
+    end else if (cfg.num_agus > 1 && hist[t][1]) begin
+      exp_sel[1] = ready.size() > 0 ? ready[0] : -1;
+    end
+    if (ready.size() != 0) n_mem_select_checks++;
+    for (int a = 0; a < cfg.num_agus; a++) begin
+      int got = sel_mem(t, a);
+      if (got != exp_sel[a]) begin
+        fail({
+             $sformatf(
+                 "memory queue selected on pipe %0d in cycle %0d (pipes ready %b, %0d ready): ",
+                 a,
+                 t,
+                 hist[t],
+                 ready.size()
+             ),
+             $sformatf("%s, expected %s", mem_name(got), mem_name(exp_sel[a]))
+             });
+        return;
       end
-      if (!hist[t][pipe]) continue;
-      n_select_checks++;
-      fail({
-           $sformatf(
-               "memory queue selected %0d in cycle %0d with %s ready as candidate %0d",
-               n,
-               t,
-               t == so ? "the next" : "the oldest",
-               pipe
-           ),
-           $sformatf(" and its pipe ready: %s", r.describe())
-           });
-      return;
     end
   endfunction
 
@@ -375,12 +425,11 @@ class iq_tb_sb;
                ));
       end
     end
-    rf.h_sel_mem_n[s] = 0;
     for (int a = 0; a < cfg.num_agus; a++) begin
       if (!mem[a].valid) continue;
       r = accept(QMem, a, mem[a]);
       if (r == null) continue;
-      rf.h_sel_mem_n[s]++;
+      rf.h_sel_mem[s*2+a] = r.id;
     end
     for (int f = 0; f < 2; f++) begin
       if (!fp[f].valid) continue;
@@ -402,11 +451,10 @@ class iq_tb_sb;
       end
     end
     foreach (mem_ids[i]) begin
-      if (rf.recs.exists(mem_ids[i]) && rf.recs[mem_ids[i]].issue_cyc == rf.cycle) begin
-        check_select_mem(rf.recs[mem_ids[i]], s, ah);
+      if (rf.recs.exists(mem_ids[i]) && rf.recs[mem_ids[i]].issue_cyc == rf.cycle)
         measure(rf.recs[mem_ids[i]]);
-      end
     end
+    check_select_mem(s, ah);
     for (int f = 0; f < 2; f++) begin
       if (fp[f].valid && rf.recs.exists(
               id_of(fp[f].uop)

@@ -340,7 +340,8 @@ module tb_elm_issue #(
     $display("load cancels %0d, replays %0d", lsu.n_cancels, lsu.n_replays);
     $write("dispatched in the producer's wakeup cycle %0d; same-group dependences %0d; ",
            sb.n_same_cycle_wake, sb.n_group_dep);
-    $display("select-order checks %0d", sb.n_select_checks);
+    $display("select-order checks %0d; memory select cycles checked %0d", sb.n_select_checks,
+             sb.n_mem_select_checks);
     $display("divider: longest wait for the write slot %0d cycles", alu.div_wait_max);
     $display("back-to-back: dependent single-cycle selects, distance:count%s", hist_str(sb.b2b_hist
              ));
@@ -361,7 +362,7 @@ module tb_elm_issue #(
       $display("load-to-use: %0d pairs, all 3 cycles", sb.ltu_hist[3]);
     end else begin
       if (sb.n_issued[0] == 0 || sb.n_issued[1] == 0 || sb.n_issued[2] == 0 || n_mispredict == 0 ||
-          lsu.n_replays == 0 || sb.n_select_checks == 0)
+          lsu.n_replays == 0 || sb.n_select_checks == 0 || sb.n_mem_select_checks == 0)
         fail("the random test did not reach every kind of traffic");
     end
   endtask
