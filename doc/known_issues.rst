@@ -166,8 +166,5 @@ Design choices that depart from a rule
 - ``rtl/lsu/elm_lsu.sv`` (about 1,170 lines, most of them declarations, port maps and
   assertions) and ``rtl/dcache/elm_dcache.sv`` (842 lines, about 300 of logic) are past 600
   lines; the LSU's fence and device control are not yet split out.
-- ``rtl/issue/elm_iq_age_order.sv`` repeats the age-matrix upkeep of the common
-  ``elm_age_matrix`` (it adds the second-oldest select), and ``elm_iq_mem`` repeats the source
-  wakeup logic of ``elm_iq_age``; both are to become one common cell each.
 - The lookup ports of the D-cache and the unit-to-unit interfaces inside the core use fixed
   package types; only the AXI and snoop ports take their structs as type parameters.

@@ -22,9 +22,14 @@ elm_issue_dispatch  squash of dispatch slots, busy-table reads, same-group depen
 elm_issue_pkg       internal types: speculative wakeup bus, operand state and its next-state
                     function (shared by the busy tables and every queue operand)
 elm_busy_table      one per register file: ready bit and load-dependence bits per register
-elm_iq_age          integer and FP queues: free-vector allocation, age matrix, select
-elm_iq_mem          memory queue: free-vector allocation, age matrix, oldest-ready select with
-                    barriers (FENCE, ROB-head operations), two per cycle
+elm_iq_age          integer and FP queues: free-vector allocation, select per class
+elm_iq_mem          memory queue: free-vector allocation, oldest-ready select with barriers
+                    (FENCE, ROB-head operations), two per cycle
+elm_iq_src          every queue: source tags, register files and operand state, their wakeup
+                    and cancel (``src_next``), per entry all-ready and load dependence
+elm_iq_age_order    every queue: allocation order in the common ``elm_age_matrix``
+                    (``rtl/common``), oldest and second-oldest requester in parallel, the
+                    registered matrix for order rules
 elm_prf             register file of flops with write-through read (the bypass network)
 ==================  ==========================================================================
 
@@ -45,7 +50,8 @@ FP (elm_iq_age)        16 entries,      8 entries,     port 0: oldest ready FMA-
 =====================  ===============  =============  ==========================================
 
 Each entry of the integer and FP queues holds the micro-op payload, a valid and an issued bit,
-and per source its physical tag, register file, ready bit and load-dependence bits. The integer
+and per source (``elm_iq_src``) its physical tag, register file, ready bit and load-dependence
+bits. The integer
 queue also holds the entry's class (single-cycle, ALU 0 only, multiply, divide); the FP queue
 holds the FPU pipe (FMA: FMADD..FNMADD, FADD, FSUB, FMUL; divide/square root: FDIV, FSQRT;
 misc: everything else).
@@ -55,7 +61,8 @@ Dispatch
   queue. Slots going to one queue are numbered in program order by a prefix count; the integer
   and FP queues give the k-th one the k-th free entry, found by a chain of priority encoders on
   the registered free vector, and tell the age matrix the program order; the memory queue does
-  the same with an age matrix of its own (it needs the second-oldest ready entry). Rename only
+  the same. All three keep the order in one common cell (``elm_iq_age_order`` on
+  ``elm_age_matrix``) and their sources in another (``elm_iq_src``). Rename only
   dispatches when ``*_iq_free_o`` covers the group; the counts are registered and include the
   allocations and frees of the previous cycle. Slots killed by a same-cycle mispredict or by
   ``flush_i`` are not written; surviving slots have ``br_mask`` updated.

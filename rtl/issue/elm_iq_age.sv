@@ -1,8 +1,8 @@
 // elm_iq_age: issue queue with oldest-ready-first select (integer and FP queues).
 //
 // Function: up to NumAlloc micro-ops per cycle are written into free entries (the k-th
-//   allocation slot takes the k-th free entry, by a chain of priority encoders). Each source
-//   keeps its operand state (elm_issue_pkg::src_next). No entry is bound to a port: port p
+//   allocation slot takes the k-th free entry, by a chain of priority encoders). The sources
+//   and their wakeup are kept by elm_iq_src. No entry is bound to a port: port p
 //   takes the classes enabled in cls_en_i[p]. Port 0 takes the oldest ready entry (with
 //   Alu0Prio, the oldest ready ClsAlu0 entry first); port 1 takes the oldest ready entry of its
 //   classes, or the second-oldest when the oldest is the one port 0 took (elm_iq_age_order
@@ -66,9 +66,6 @@ module elm_iq_age
   br_mask_t [NumEntries-1:0] mask_q, mask_d;  // branch masks (control, updated every cycle)
   uop_t [NumEntries-1:0] uop_cur;  // payload with the current mask
   logic [NumEntries-1:0] wr_en;  // entry payload written this cycle
-  src_state_t [NumEntries-1:0][NumSrc-1:0] src_q, src_d;
-  logic [NumEntries-1:0][NumSrc-1:0] fp_q, fp_d;
-  preg_t [NumEntries-1:0][NumSrc-1:0] tag_q, tag_d;
   logic [NumEntries-1:0][1:0] cls_q, cls_d;
   logic [NumEntries-1:0] wsel_q, wsel_d;
   logic [CntWidth-1:0] free_cnt_q, free_cnt_d;
@@ -107,22 +104,37 @@ module elm_iq_age
   logic    [    NumReq-1:0][NumEntries-1:0] oldest;
   logic    [    NumReq-1:0][NumEntries-1:0] second;
   logic    [  NumPorts-1:0][NumEntries-1:0] grant;
+  logic    [NumEntries-1:0][NumEntries-1:0] older;  // age matrix: no order rule beyond select
   ld_dep_t [NumEntries-1:0]                 entry_dq0;
   ld_dep_t [NumEntries-1:0]                 entry_dq1;
 
+  logic    [NumEntries-1:0]                 srcs_ready;
+
+  // Source operands: tags, wakeup and cancel (the common cell of every queue).
+  elm_iq_src #(
+      .NumEntries(NumEntries),
+      .NumAlloc  (NumAlloc),
+      .NumSrc    (NumSrc)
+  ) u_src (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_idx_i  (alloc_idx),
+      .alloc_src_i  (alloc_src_i),
+      .alloc_fp_i   (alloc_fp_i),
+      .alloc_tag_i  (alloc_tag_i),
+      .wake_i       (wake_i),
+      .cancel_i     (cancel_i),
+      .ready_o      (srcs_ready),
+      .dq0_o        (entry_dq0),
+      .dq1_o        (entry_dq1)
+  );
+
   always_comb begin : entry_requests
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      logic srcs_rdy;
-      srcs_rdy     = 1'b1;
-      entry_dq0[e] = '0;
-      entry_dq1[e] = '0;
-      for (int unsigned s = 0; s < NumSrc; s++) begin
-        srcs_rdy     = srcs_rdy & src_q[e][s].rdy;
-        entry_dq0[e] = entry_dq0[e] | src_q[e][s].dq0;
-        entry_dq1[e] = entry_dq1[e] | src_q[e][s].dq1;
-      end
-      entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_rdy && !br_killed(mask_q[e], br_update_i)
-          && (!uop_q[e].at_head || (head_valid_i && head_idx_i == uop_q[e].rob_idx));
+      entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_ready[e] &&
+          !br_killed(mask_q[e], br_update_i) &&
+          (!uop_q[e].at_head || (head_valid_i && head_idx_i == uop_q[e].rob_idx));
     end
   end
 
@@ -153,7 +165,8 @@ module elm_iq_age
       .alloc_idx_i  (alloc_idx),
       .req_i        (req),
       .oldest_o     (oldest),
-      .second_o     (second)
+      .second_o     (second),
+      .older_o      (older)
   );
 
   // Port 0: a ready ClsAlu0 entry wins over any other micro-op. Port 1: its oldest requester,
@@ -168,9 +181,10 @@ module elm_iq_age
     end
   end
 
-  // Second-oldest requests of port 0 and of the priority vector are not used.
+  // Second-oldest requests of port 0 and of the priority vector, and the matrix itself, are not
+  // used.
   logic unused_second;
-  assign unused_second = ^{second[0], second[NumReq-1]};
+  assign unused_second = ^{second[0], second[NumReq-1], older};
 
   // ---- Selected entry per port: index, payload, dependence ------------------------------
   idx_t    [NumPorts-1:0] sel_idx;
@@ -251,15 +265,10 @@ module elm_iq_age
     issued_d = issued_q;
     uop_d    = uop_q;
     wr_en    = '0;
-    fp_d     = fp_q;
-    tag_d    = tag_q;
     cls_d    = cls_q;
     wsel_d   = wsel_q;
     for (int unsigned e = 0; e < NumEntries; e++) begin
       mask_d[e] = br_mask_update(mask_q[e], br_update_i);
-      for (int unsigned s = 0; s < NumSrc; s++) begin
-        src_d[e][s] = src_next(src_q[e][s], fp_q[e][s], tag_q[e][s], wake_i, cancel_i);
-      end
       if (br_killed(mask_q[e], br_update_i)) begin
         valid_d[e] = 1'b0;
       end
@@ -284,9 +293,6 @@ module elm_iq_age
         uop_d[alloc_idx[a]]    = alloc_uop_i[a];
         mask_d[alloc_idx[a]]   = alloc_uop_i[a].br_mask;
         wr_en[alloc_idx[a]]    = 1'b1;
-        src_d[alloc_idx[a]]    = alloc_src_i[a];
-        fp_d[alloc_idx[a]]     = alloc_fp_i[a];
-        tag_d[alloc_idx[a]]    = alloc_tag_i[a];
         cls_d[alloc_idx[a]]    = alloc_cls_i[a];
         wsel_d[alloc_idx[a]]   = alloc_wake_i[a];
       end
@@ -312,14 +318,12 @@ module elm_iq_age
       valid_q    <= '0;
       issued_q   <= '0;
       mask_q     <= '0;
-      src_q      <= '0;
       rf_valid_q <= '0;
       free_cnt_q <= CntWidth'(NumEntries);
     end else begin
       valid_q    <= valid_d;
       issued_q   <= issued_d;
       mask_q     <= mask_d;
-      src_q      <= src_d;
       rf_valid_q <= rf_valid_d;
       free_cnt_q <= free_cnt_d;
     end
@@ -330,8 +334,6 @@ module elm_iq_age
     for (int unsigned e = 0; e < NumEntries; e++) begin
       if (wr_en[e]) begin
         uop_q[e]  <= uop_d[e];
-        fp_q[e]   <= fp_d[e];
-        tag_q[e]  <= tag_d[e];
         cls_q[e]  <= cls_d[e];
         wsel_q[e] <= wsel_d[e];
       end

@@ -6,6 +6,7 @@
 //   the requesting entry with exactly one older requester (the oldest once the oldest is taken
 //   by another port), from the same registered matrix in parallel: an (any, two or more)
 //   reduction tree over NumEntries bits, one gate per level deeper than the OR of oldest_o.
+//   older_o is the registered matrix, for order rules of the queue (barriers).
 // Latency: alloc_*_i update the matrix at the next clock edge; req_i to oldest_o / second_o is
 //   combinational.
 module elm_iq_age_order #(
@@ -14,19 +15,23 @@ module elm_iq_age_order #(
     parameter int unsigned NumReq     = 2    // request vectors, at least 1
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
-    input  logic                                        clk_i,          // clock
-    input  logic                                        rst_ni,         // async reset, low
+    input  logic                                          clk_i,          // clock
+    input  logic                                          rst_ni,         // async reset, low
     // ---- Allocation, slots in program order -----------------------------------------------
-    input  logic [NumAlloc-1:0]                         alloc_valid_i,  // slot allocates
-    input  logic [NumAlloc-1:0][$clog2(NumEntries)-1:0] alloc_idx_i,    // entry of each slot
+    input  logic [  NumAlloc-1:0]                         alloc_valid_i,  // slot allocates
+    input  logic [  NumAlloc-1:0][$clog2(NumEntries)-1:0] alloc_idx_i,    // entry of each slot
     // ---- Selection ------------------------------------------------------------------------
-    input  logic [  NumReq-1:0][        NumEntries-1:0] req_i,          // requests per vector
-    output logic [  NumReq-1:0][        NumEntries-1:0] oldest_o,       // oldest requester
-    output logic [  NumReq-1:0][        NumEntries-1:0] second_o        // second-oldest one
+    input  logic [    NumReq-1:0][        NumEntries-1:0] req_i,          // requests per vector
+    output logic [    NumReq-1:0][        NumEntries-1:0] oldest_o,       // oldest requester
+    output logic [    NumReq-1:0][        NumEntries-1:0] second_o,       // second-oldest one
+    // ---- Order, for rules built on it (registered) ----------------------------------------
+    output logic [NumEntries-1:0][        NumEntries-1:0] older_o         // [i][j]: i before j
 );
 
   // Allocation order and the oldest requester of each vector: the common age matrix.
   logic [NumEntries-1:0][NumEntries-1:0] older_q;
+
+  assign older_o = older_q;
 
   elm_age_matrix #(
       .NumEntries(NumEntries),

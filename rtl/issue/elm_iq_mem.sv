@@ -1,7 +1,8 @@
 // elm_iq_mem: memory issue queue, out of order with strictly age-ordered selection.
 //
 // Function: up to NumAlloc micro-ops per cycle are written into free entries (the k-th slot
-//   takes the k-th free entry, a chain of priority encoders); an age matrix orders them. On
+//   takes the k-th free entry, a chain of priority encoders); the common age matrix
+//   (elm_iq_age_order) orders them and elm_iq_src keeps the sources. On
 //   each address pipe the oldest ready entry issues past older entries that wait: port 0 (or
 //   the only ready port) takes the oldest ready entry, port 1 the oldest of the rest. A load
 //   may issue ahead of an older store whose address is unknown (the LSU's ordering check and,
@@ -59,10 +60,7 @@ module elm_iq_mem
   uop_t [NumEntries-1:0] uop_q, uop_d;  // payload; its br_mask field is not used
   br_mask_t [NumEntries-1:0] mask_q, mask_d;  // branch masks (control, updated every cycle)
   vec_t wr_en;  // entry payload written this cycle
-  src_state_t [NumEntries-1:0][NumSrc-1:0] src_q, src_d;
-  logic [NumEntries-1:0][NumSrc-1:0] fp_q, fp_d;
-  preg_t [NumEntries-1:0][NumSrc-1:0] tag_q, tag_d;
-  vec_t [NumEntries-1:0] older_q, older_d;  // older_q[i][j]: entry j is older than entry i
+  vec_t [NumEntries-1:0] older;  // older[i][j]: entry i was allocated before entry j
   cnt_t free_cnt_q, free_cnt_d;
 
   logic [NumPorts-1:0] rf_valid_q, rf_valid_d;
@@ -93,32 +91,35 @@ module elm_iq_mem
     end
   end
 
-  // ---- Age matrix: an allocated entry is younger than every live entry and than the
-  // entries of earlier slots of its cycle; its column is cleared in every other row (an
-  // entry freed and allocated again is young). A stale row of a free entry is never used.
-  always_comb begin : age_next
-    vec_t earlier;
-    older_d = older_q;
-    earlier = '0;
-    for (int unsigned a = 0; a < NumAlloc; a++) begin
-      if (alloc_go[a]) begin
-        for (int unsigned i = 0; i < NumEntries; i++) older_d[i][alloc_idx[a]] = 1'b0;
-      end
-    end
-    for (int unsigned a = 0; a < NumAlloc; a++) begin
-      if (alloc_go[a]) begin
-        older_d[alloc_idx[a]] = valid_q | earlier;
-        earlier[alloc_idx[a]] = 1'b1;
-      end
-    end
-  end
-
   // ---- Ready entries --------------------------------------------------------------------
   vec_t entry_ready;
+  vec_t srcs_ready;  // every source of the entry ready
   vec_t barrier;  // unissued FENCE or ROB-head operation
+  vec_t older_barrier;  // an older entry is an unissued barrier
+  vec_t older_valid;  // an older entry is in the queue (or in RF)
   ld_dep_t [NumEntries-1:0] entry_dq0;
   ld_dep_t [NumEntries-1:0] entry_dq1;
   logic fence_in_rf;  // a FENCE is in RF: the LSU's port_ready_i reflects it only from AG on
+
+  // Source operands: tags, wakeup and cancel (the common cell of every queue).
+  elm_iq_src #(
+      .NumEntries(NumEntries),
+      .NumAlloc  (NumAlloc),
+      .NumSrc    (NumSrc)
+  ) u_src (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(alloc_go),
+      .alloc_idx_i  (alloc_idx),
+      .alloc_src_i  (alloc_src_i),
+      .alloc_fp_i   (alloc_fp_i),
+      .alloc_tag_i  (alloc_tag_i),
+      .wake_i       (wake_i),
+      .cancel_i     (cancel_i),
+      .ready_o      (srcs_ready),
+      .dq0_o        (entry_dq0),
+      .dq1_o        (entry_dq1)
+  );
 
   always_comb begin : barriers
     for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -130,39 +131,52 @@ module elm_iq_mem
     end
   end
 
+  // Column e of the age matrix: the entries older than e. The row of a free entry is stale;
+  // barrier and valid_q mask it.
+  always_comb begin : older_entries
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      older_barrier[e] = 1'b0;
+      older_valid[e]   = 1'b0;
+      for (int unsigned j = 0; j < NumEntries; j++) begin
+        older_barrier[e] |= barrier[j] && older[j][e];
+        older_valid[e] |= valid_q[j] && older[j][e];
+      end
+    end
+  end
+
   always_comb begin : entry_requests
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      logic srcs_rdy;
       logic order_ok;
-      srcs_rdy     = 1'b1;
-      entry_dq0[e] = '0;
-      entry_dq1[e] = '0;
-      for (int unsigned s = 0; s < NumSrc; s++) begin
-        srcs_rdy     = srcs_rdy & src_q[e][s].rdy;
-        entry_dq0[e] = entry_dq0[e] | src_q[e][s].dq0;
-        entry_dq1[e] = entry_dq1[e] | src_q[e][s].dq1;
-      end
       // A FENCE waits until it is the oldest entry; nothing passes an unissued barrier.
-      order_ok = ((barrier & older_q[e]) == '0) &&
-          ((uop_q[e].fu != FuFence) || ((valid_q & older_q[e]) == '0));
-      entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_rdy && order_ok && !fence_in_rf &&
+      order_ok = !older_barrier[e] && ((uop_q[e].fu != FuFence) || !older_valid[e]);
+      entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_ready[e] && order_ok && !fence_in_rf &&
           !flush_i && ((entry_dq1[e] & cancel_i) == '0) &&
           !br_killed(mask_q[e], br_update_i) &&
           (!uop_q[e].at_head || (head_valid_i && head_idx_i == uop_q[e].rob_idx));
     end
   end
 
-  // ---- Select: the oldest ready entry, then the oldest of the rest ----------------------
+  // ---- Select: the oldest ready entry and the oldest of the rest, in parallel ------------
   vec_t first_sel;  // oldest ready entry
-  vec_t rest_req;  // ready entries without the oldest (none after a FENCE)
-  vec_t second_sel;  // oldest of those
+  vec_t second_ready;  // ready entry with exactly one older ready entry
+  vec_t second_sel;  // the oldest of the rest (none after a FENCE)
   vec_t [NumPorts-1:0] grant;
 
-  always_comb begin : select_first
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      first_sel[i] = entry_ready[i] && ((entry_ready & older_q[i]) == '0);
-    end
-  end
+  // Allocation order (the common age matrix) with the oldest and second-oldest select.
+  elm_iq_age_order #(
+      .NumEntries(NumEntries),
+      .NumAlloc  (NumAlloc),
+      .NumReq    (1)
+  ) u_age (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(alloc_go),
+      .alloc_idx_i  (alloc_idx),
+      .req_i        (entry_ready),
+      .oldest_o     (first_sel),
+      .second_o     (second_ready),
+      .older_o      (older)
+  );
 
   always_comb begin : select_second
     logic first_fence;
@@ -170,10 +184,7 @@ module elm_iq_mem
     for (int unsigned i = 0; i < NumEntries; i++) begin
       first_fence |= first_sel[i] && (uop_q[i].fu == FuFence);
     end
-    rest_req = first_fence ? '0 : (entry_ready & ~first_sel);
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      second_sel[i] = rest_req[i] && ((rest_req & older_q[i]) == '0);
-    end
+    second_sel = first_fence ? '0 : second_ready;
   end
 
   // Port 0 takes the oldest when it is ready, port 1 the next; with port 0 not ready, port 1
@@ -245,13 +256,8 @@ module elm_iq_mem
     issued_d = issued_q;
     uop_d    = uop_q;
     wr_en    = '0;
-    fp_d     = fp_q;
-    tag_d    = tag_q;
     for (int unsigned e = 0; e < NumEntries; e++) begin
       mask_d[e] = br_mask_update(mask_q[e], br_update_i);
-      for (int unsigned s = 0; s < NumSrc; s++) begin
-        src_d[e][s] = src_next(src_q[e][s], fp_q[e][s], tag_q[e][s], wake_i, cancel_i);
-      end
       if (br_killed(mask_q[e], br_update_i)) valid_d[e] = 1'b0;
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
@@ -266,9 +272,6 @@ module elm_iq_mem
         uop_d[alloc_idx[a]]    = alloc_uop_i[a];
         mask_d[alloc_idx[a]]   = alloc_uop_i[a].br_mask;
         wr_en[alloc_idx[a]]    = 1'b1;
-        src_d[alloc_idx[a]]    = alloc_src_i[a];
-        fp_d[alloc_idx[a]]     = alloc_fp_i[a];
-        tag_d[alloc_idx[a]]    = alloc_tag_i[a];
       end
     end
     if (flush_i) valid_d = '0;
@@ -290,16 +293,12 @@ module elm_iq_mem
       valid_q    <= '0;
       issued_q   <= '0;
       mask_q     <= '0;
-      src_q      <= '0;
-      older_q    <= '0;
       free_cnt_q <= cnt_t'(NumEntries);
       rf_valid_q <= '0;
     end else begin
       valid_q    <= valid_d;
       issued_q   <= issued_d;
       mask_q     <= mask_d;
-      src_q      <= src_d;
-      older_q    <= older_d;
       free_cnt_q <= free_cnt_d;
       rf_valid_q <= rf_valid_d;
     end
@@ -310,8 +309,6 @@ module elm_iq_mem
     for (int unsigned e = 0; e < NumEntries; e++) begin
       if (wr_en[e]) begin
         uop_q[e] <= uop_d[e];
-        fp_q[e]  <= fp_d[e];
-        tag_q[e] <= tag_d[e];
       end
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
