@@ -75,8 +75,10 @@ Back end
   integer queue's at-head check compares ``commit_i.head_idx`` in the select cycle.
 - The register-file write register that takes the array write out of the single-cycle ALU loop
   is not built.
-- Per-queue payloads are not built: every integer and FP queue entry and register-read slot
-  holds the whole ``uop_t`` (425 bits).
+- Per-queue payloads: the integer payload (377 bits) still carries the prediction state and
+  the raw instruction, which a branch-information table beside the ROB would hold once per
+  branch; the memory payload carries the whole PC, of which the store-set hash reads the low
+  bits (``doc/units/issue.rst``, per-queue payloads).
 - Performance events: rename stalls are one event (rename exports only its ready); "TLB misses"
   counts micro-TLB misses and walker memory accesses; "ordering violations" counts every LSU
   refetch request; events 1-10 count at most once per cycle.

@@ -22,9 +22,10 @@ elm_issue_dispatch  squash of dispatch slots, busy-table reads, same-group depen
 elm_issue_pkg       internal types: speculative wakeup bus, operand state and its next-state
                     function (shared by the busy tables and every queue operand)
 elm_busy_table      one per register file: ready bit and load-dependence bits per register
-elm_iq_age          integer and FP queues: free-vector allocation, select per class
+elm_iq_age          integer and FP queues: free-vector allocation, select per class; payload
+                    type as a parameter (``int_payload_t``, ``fp_payload_t``)
 elm_iq_mem          memory queue: free-vector allocation, oldest-ready select with barriers
-                    (FENCE, ROB-head operations), two per cycle
+                    (FENCE, ROB-head operations), two per cycle; ``mem_payload_t``
 elm_iq_src          every queue: source tags, register files and operand state, their wakeup
                     and cancel (``src_next``), per entry all-ready and load dependence
 elm_iq_age_order    every queue: allocation order in the common ``elm_age_matrix``
@@ -49,9 +50,9 @@ FP (elm_iq_age)        16 entries,      8 entries,     port 0: oldest ready FMA-
                                                        is ready
 =====================  ===============  =============  ==========================================
 
-Each entry of the integer and FP queues holds the micro-op payload, a valid and an issued bit,
-and per source (``elm_iq_src``) its physical tag, register file, ready bit and load-dependence
-bits. The integer
+Each entry of the integer and FP queues holds the queue's payload (see Per-queue payloads), a
+valid and an issued bit, and per source (``elm_iq_src``) its physical tag, register file,
+ready bit and load-dependence bits. The integer
 queue also holds the entry's class (single-cycle, ALU 0 only, multiply, divide); the FP queue
 holds the FPU pipe (FMA: FMADD..FNMADD, FADD, FSUB, FMUL; divide/square root: FDIV, FSQRT;
 misc: everything else).
@@ -305,22 +306,52 @@ files.
 Per-queue payloads
 ------------------
 
-The payload held per entry and per RF-stage slot (``$bits`` of the types, Application sizes):
+Each queue entry and each RF-stage slot holds a payload type of its own (``elm_issue_pkg``):
+the fields that the units behind the queue read from ``issue_t.uop``, the source types and
+tags register read needs, and ``at_head``, ``rob_idx``, ``pdst`` and ``br_mask`` for select
+and squash. Source tags, register files and operand states are in ``elm_iq_src`` (as before);
+the class bits of the integer and FP queues are beside the payload. At the end of RF,
+``int_uop``, ``mem_uop`` and ``fp_uop`` rebuild the ``uop_t`` of ``issue_t`` with every other
+field zero (``iq`` and, for FP, ``fu`` constant; ``is_fence`` from ``fu``); ``issue_t.rm`` is
+zero on the ALU and memory ports (FP issue only). The interfaces to ``elm_exec``, the LSU and
+the FPU keep their types; the zero fields are constants there.
 
-==============================  ========================================================  =====
-Where                           Fields                                                    Bits
-==============================  ========================================================  =====
-``uop_t`` (dispatch)            every field of every unit                                 425
-integer queue entry and ALU RF  ``uop_t`` today; target ``int_payload_t``: PC, immediate,  425
-slot                            operand selects, ALU/branch/multiply/divide/CSR ops,
-                                ``insn`` (CSR address and illegal ``tval``), prediction
-                                (taken, target, ``bp_meta``, ``cf_kind``), ``pdst``,
-                                ``rob_idx``, LQ/SQ tails, ``br_tag``
-FP queue entry and FP RF slot   ``uop_t`` today; target ``fp_payload_t``: FP op, formats,  425
-                                ``rm``, source types, ``rd_type``, ``pdst``, ``rob_idx``
-                                (no PC, no prediction state, no immediate): 40 bits
-memory queue                    see the memory-queue section
-==============================  ========================================================  =====
+===============  ==========================================================  =====================
+Payload          Fields                                                      Bits; flops (App)
+===============  ==========================================================  =====================
+``uop_t``        every field of every unit (dispatch; before, every          438
+                 queue entry and RF slot)
+int_payload_t    ``pc``, ``insn`` (CSR address, tval of an illegal           377; 24 entries +
+                 CSR access), ``is_rvc``, ``fu``, ``at_head``, the           2 RF slots
+                 ALU, branch, multiply, divide, CSR and system ops,
+                 ``is_word``, ``csr_imm``, ``rs1`` (CSR immediate),
+                 ``cf_kind``, operand selects, ``imm``, ``rs1_type``,
+                 ``rs2_type``, ``rd_type``, ``pred_taken``,
+                 ``pred_target``, ``bp_meta``, ``prs1``, ``prs2``,
+                 ``pdst``, ``rob_idx``, LQ/SQ tails, ``br_mask``,
+                 ``br_tag``
+mem_payload_t    ``pc`` (store-set index at AG), ``fu``, ``at_head``,        160; 24 entries +
+                 ``mem_size``, ``mem_signed``, ``amo_op``, ``imm``,          2 RF slots
+                 ``rs1_type``, ``rs2_type``, ``rd_type``, ``prs1``,
+                 ``prs2``, ``pdst``, ``rob_idx``, ``lq_idx``,
+                 ``sq_idx``, ``br_mask``
+fp_payload_t     ``at_head``, ``fp_op``, ``fp_fmt``, ``fp_int_fmt``,         63; 16 entries +
+                 ``rm``, source and destination types, ``prs1`` ..           2 RF slots
+                 ``prs3``, ``pdst``, ``rob_idx``, ``br_mask``
+===============  ==========================================================  =====================
+
+Widths are ``$bits`` of the package types (Application and Management share them: the index
+fields are sized for the largest configuration). Payload flops, Application: integer 26 x 377
+= 9,802 bits, memory 26 x 160 = 4,160, FP 18 x 63 = 1,134, together 15,096 bits against
+70 x 438 = 30,660 with ``uop_t`` (Management: 8-entry queues, one ALU and one address pipe,
+9 x 377 + 9 x 160 + 10 x 63 = 5,463 against 28 x 438 = 12,264). The issue registers at the end
+of RF keep ``issue_t``, and synthesis removes their constant fields.
+
+Not narrowed yet: the integer payload carries the prediction state (``pred_target``,
+``bp_meta``: 157 bits) and ``insn``, which a branch-information table beside the ROB, read
+by ``rob_idx`` at resolution, would hold once per branch instead of once per entry; the
+memory payload carries the whole PC, of which the LSU's store-set hash reads only the low
+bits (narrowing it is an LSU interface change). Neither is built.
 
 Tests that must pass
 --------------------
@@ -334,6 +365,7 @@ Tests that must pass
   after it, and nothing younger passes an unissued FENCE or at_head micro-op;
 * load wakeup then cancel: the dependent (and its dependent) is killed in RF or IS, is not
   lost and executes once after the replayed wakeup, with the correct data;
+* each issue port carries exactly the fields of its queue's payload (the others zero);
 * mispredict squash of entries, RF stage and dispatch slots; mask bits clear on resolution;
   flush empties the queues; free counts match the occupancy;
 * busy table: dispatch in the cycle of the producer's wakeup sees it ready; intra-group
@@ -350,18 +382,24 @@ FP issue ports with the early FMA wakeup and the operand-bypass bits, the intege
 without the FMA pipe's, the busy tables, the register files and the memory-queue interface.
 Not built yet (``doc/known_issues.rst``): the registered wakeup buses for dispatch and the
 registered at-head bit (dispatch still reads the busy tables' next state with the wakeups of
-the same cycle, and the head compare is still in the select cycle), the write register of the
-register files (the array is still written from the write buses in their own cycle) and the
-per-queue payload types (the queues still hold ``uop_t``).
+the same cycle, and the head compare is still in the select cycle) and the write register of
+the register files (the array is still written from the write buses in their own cycle). The
+per-queue payloads are built; their remaining wide fields are listed in Per-queue payloads.
 
 Run: Verilator ``--lint-only -Wall`` and slang on both configurations, ``make elab``, and the
 unit bench ``dv/unit/issue`` (random traffic with load cancels, mispredicts, flushes, resets,
-divider and completion-buffer stalls; the chain test: dependent ALU selects one cycle apart,
-load-to-use three cycles, FMA to dependent FMA four cycles through the bypass). Top-level
-figures (``bench_alu_chain``, ``bench_fma_chain``, Application): 1.025 cycles per dependent
-ADD (target at most 1.1) and 3.922 cycles per dependent FMADD.D (target at most 4.1); in
-Management 1.314 and 4.082 (not checked there). The timing figures above are planning
-estimates; no synthesis of this version was run.
+divider and completion-buffer stalls, every clean memory select cycle against the select rule,
+every issue port against its payload's fields; the chain test: dependent ALU selects one
+cycle apart, load-to-use three cycles, FMA to dependent FMA four cycles through the bypass):
+all six tests pass in both configurations. Top-level tests of ``dv/tests/top.list`` whose
+names contain rv64, sort, bench or rand (31 lines, run by ``dv/scripts/run_tests.py
+--top-only``, the runner of ``make test``): Application 26 passed and 5 known failures
+(``bench_daxpy``, ``bench_stream``, ``irq_random``, ``irq_random_fast``, ``irq_random_safe``),
+Management 27 passed. The rest of ``make test`` was not run for this version. Top-level
+figures (``bench_alu_chain``, ``bench_fma_chain``): 1.044 cycles per dependent ADD (target at
+most 1.1) and 3.974 cycles per dependent FMADD.D (target at most 4.1) in Application; 1.310
+and 4.062 in Management (not checked there). The timing figures above are planning estimates; no synthesis of this
+version was run.
 
 Assumptions on neighbouring units (checked by assertions where possible): ``ld_cancel`` comes
 exactly two cycles after ``ld_wakeup`` on the same pipe with the same ``pdst``; a load, FPU
@@ -370,6 +408,6 @@ or divider micro-op killed by a mispredict or flush wakes nothing afterwards; ``
 Destinations of squashed micro-ops stay busy until rename allocates them again (dispatch then
 marks them busy anyway).
 
-Not built: payload RAMs. The queue payload is held in flops; in Application a queue's payload
-(24 x ``uop_t``) is larger than 4,096 bits. A banked payload RAM needs one write port per
+Not built: payload RAMs. The queue payload is held in flops; in Application the integer and
+memory queues' payloads (24 x 377 and 24 x 160 bits) are larger than 4,096 bits. A banked payload RAM needs one write port per
 dispatch slot and one read port per issue port, which the RAM wrappers do not offer.

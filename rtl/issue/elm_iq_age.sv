@@ -2,31 +2,35 @@
 //
 // Function: up to NumAlloc micro-ops per cycle are written into free entries (the k-th
 //   allocation slot takes the k-th free entry, by a chain of priority encoders). The sources
-//   and their wakeup are kept by elm_iq_src. No entry is bound to a port: port p
-//   takes the classes enabled in cls_en_i[p]. Port 0 takes the oldest ready entry (with
-//   Alu0Prio, the oldest ready ClsAlu0 entry first); port 1 takes the oldest ready entry of its
-//   classes, or the second-oldest when the oldest is the one port 0 took (elm_iq_age_order
-//   gives both in parallel). The selected micro-op enters the RF stage
-//   register; it is cancelled there (or already in IS) if a load it rests on is cancelled, and
-//   its entry returns to not issued. An entry is freed when its micro-op leaves RF valid.
+//   and their wakeup are kept by elm_iq_src; the payload is of the queue's own type
+//   (payload_t). No entry is bound to a port: port p takes the classes enabled in cls_en_i[p].
+//   Port 0 takes the oldest ready entry (with Alu0Prio, the oldest ready ClsAlu0 entry first);
+//   port 1 takes the oldest ready entry of its classes, or the second-oldest when the oldest is
+//   the one port 0 took (elm_iq_age_order gives both in parallel). The selected micro-op enters
+//   the RF stage register; it is cancelled there (or already in IS) if a load it rests on is
+//   cancelled, and its entry returns to not issued. An entry is freed when its micro-op leaves
+//   RF valid.
 // Latency: allocated in cycle c, selectable in c + 1; select in c, RF in c + 1 (rf_*_o).
 // Handshakes: none; the caller allocates only when free_cnt_o (registered) allows.
 module elm_iq_age
   import elm_pkg::*;
   import elm_issue_pkg::*;
 #(
-    parameter int unsigned NumEntries = 24,   // queue entries
-    parameter int unsigned NumPorts   = 2,    // issue ports
-    parameter int unsigned NumAlloc   = 4,    // allocation slots per cycle
-    parameter int unsigned NumSrc     = 2,    // sources per micro-op (2 or 3)
-    parameter bit          Alu0Prio   = 1'b0  // port 0 selects ClsAlu0 entries first
+    parameter int unsigned NumEntries = 24,            // queue entries
+    parameter int unsigned NumPorts   = 2,             // issue ports
+    parameter int unsigned NumAlloc   = 4,             // allocation slots per cycle
+    parameter int unsigned NumSrc     = 2,             // sources per micro-op (2 or 3)
+    parameter bit          Alu0Prio   = 1'b0,          // port 0 selects ClsAlu0 entries first
+    // Payload of an entry (elm_issue_pkg: int_payload_t, fp_payload_t); it has the fields
+    // at_head, rob_idx, pdst and br_mask
+    parameter type         payload_t  = int_payload_t
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
     input  logic                                    clk_i,          // clock
     input  logic                                    rst_ni,         // async reset, active low
     // ---- Allocation (slots in program order, contiguous from slot 0) ----------------------
     input  logic         [NumAlloc-1:0]             alloc_valid_i,  // slot allocates an entry
-    input  uop_t         [NumAlloc-1:0]             alloc_uop_i,    // micro-op (mask updated)
+    input  payload_t     [NumAlloc-1:0]             alloc_uop_i,    // payload (mask updated)
     input  src_state_t   [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,    // source states, next cycle
     input  logic         [NumAlloc-1:0][NumSrc-1:0] alloc_fp_i,     // source is an FP register
     input  preg_t        [NumAlloc-1:0][NumSrc-1:0] alloc_tag_i,    // source register
@@ -49,7 +53,7 @@ module elm_iq_age
     output logic         [NumPorts-1:0]             rf_pending_o,   // RF register occupied
     output logic         [NumPorts-1:0][       1:0] rf_cls_o,       // class in the RF register
     output logic         [NumPorts-1:0]             rf_valid_o,     // leaves RF to the unit
-    output uop_t         [NumPorts-1:0]             rf_uop_o        // micro-op in RF
+    output payload_t     [NumPorts-1:0]             rf_uop_o        // payload in RF
 );
 
   localparam int unsigned IdxWidth = $clog2(NumEntries);
@@ -62,9 +66,9 @@ module elm_iq_age
   // ---- Entry state ----------------------------------------------------------------------
   logic [NumEntries-1:0] valid_q, valid_d;
   logic [NumEntries-1:0] issued_q, issued_d;
-  uop_t [NumEntries-1:0] uop_q, uop_d;  // payload; its br_mask field is not used
+  payload_t [NumEntries-1:0] uop_q, uop_d;  // payload; its br_mask field is not used
   br_mask_t [NumEntries-1:0] mask_q, mask_d;  // branch masks (control, updated every cycle)
-  uop_t [NumEntries-1:0] uop_cur;  // payload with the current mask
+  payload_t [NumEntries-1:0] uop_cur;  // payload with the current mask
   logic [NumEntries-1:0] wr_en;  // entry payload written this cycle
   logic [NumEntries-1:0][1:0] cls_q, cls_d;
   logic [NumEntries-1:0] wsel_q, wsel_d;
@@ -73,7 +77,7 @@ module elm_iq_age
   // ---- RF stage -------------------------------------------------------------------------
   logic [NumPorts-1:0] rf_valid_q, rf_valid_d;
   idx_t [NumPorts-1:0] rf_idx_q, rf_idx_d;
-  uop_t [NumPorts-1:0] rf_uop_q, rf_uop_d;
+  payload_t [NumPorts-1:0] rf_uop_q, rf_uop_d;
   ld_dep_t [NumPorts-1:0] rf_dep_q, rf_dep_d;
   logic [NumPorts-1:0][1:0] rf_cls_q, rf_cls_d;
   logic [NumPorts-1:0]                 rf_cancel;  // cancelled in RF: back to queue
@@ -189,7 +193,7 @@ module elm_iq_age
   // ---- Selected entry per port: index, payload, dependence ------------------------------
   idx_t    [NumPorts-1:0] sel_idx;
   logic    [NumPorts-1:0] sel_kill;  // selected, but rests on a load cancelled now
-  uop_t    [NumPorts-1:0] sel_uop;
+  payload_t [NumPorts-1:0] sel_uop;
   ld_dep_t [NumPorts-1:0] sel_dq0;
   ld_dep_t [NumPorts-1:0] sel_dq1;
   logic    [NumPorts-1:0] sel_wsel;

@@ -28,7 +28,7 @@ module elm_iq_mem
     input  logic                                    rst_ni,         // async reset, active low
     // ---- Allocation (slots in program order, contiguous from slot 0) ----------------------
     input  logic         [NumAlloc-1:0]             alloc_valid_i,  // slot allocates an entry
-    input  uop_t         [NumAlloc-1:0]             alloc_uop_i,    // micro-op (mask updated)
+    input  mem_payload_t [NumAlloc-1:0]             alloc_uop_i,    // payload (mask updated)
     input  src_state_t   [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,    // source states, next cycle
     input  logic         [NumAlloc-1:0][NumSrc-1:0] alloc_fp_i,     // source is an FP register
     input  preg_t        [NumAlloc-1:0][NumSrc-1:0] alloc_tag_i,    // source register
@@ -44,7 +44,7 @@ module elm_iq_mem
     input  logic         [NumPorts-1:0]             port_ready_i,   // pipe takes a micro-op
     // ---- RF stage -------------------------------------------------------------------------
     output logic         [NumPorts-1:0]             rf_valid_o,     // leaves RF to the pipe
-    output uop_t         [NumPorts-1:0]             rf_uop_o        // micro-op in RF
+    output mem_payload_t [NumPorts-1:0]             rf_uop_o        // payload in RF
 );
 
   localparam int unsigned IdxWidth = $clog2(NumEntries);
@@ -57,7 +57,7 @@ module elm_iq_mem
   // ---- State ----------------------------------------------------------------------------
   vec_t valid_q, valid_d;
   vec_t issued_q, issued_d;  // in RF (returns to the queue on a cancel)
-  uop_t [NumEntries-1:0] uop_q, uop_d;  // payload; its br_mask field is not used
+  mem_payload_t [NumEntries-1:0] uop_q, uop_d;  // payload; its br_mask field is not used
   br_mask_t [NumEntries-1:0] mask_q, mask_d;  // branch masks (control, updated every cycle)
   vec_t wr_en;  // entry payload written this cycle
   vec_t [NumEntries-1:0] older;  // older[i][j]: entry i was allocated before entry j
@@ -65,7 +65,7 @@ module elm_iq_mem
 
   logic [NumPorts-1:0] rf_valid_q, rf_valid_d;
   idx_t [NumPorts-1:0] rf_idx_q, rf_idx_d;
-  uop_t [NumPorts-1:0] rf_uop_q, rf_uop_d;
+  mem_payload_t [NumPorts-1:0] rf_uop_q, rf_uop_d;
   ld_dep_t [NumPorts-1:0] rf_dep_q, rf_dep_d;
   logic [NumPorts-1:0] rf_cancel;  // cancelled in RF: back to the queue
 
@@ -204,7 +204,7 @@ module elm_iq_mem
   // ---- Selected entry per port: index, payload, dependence ------------------------------
   idx_t    [NumPorts-1:0] sel_idx;
   logic    [NumPorts-1:0] sel_valid;
-  uop_t    [NumPorts-1:0] sel_uop;
+  mem_payload_t [NumPorts-1:0] sel_uop;
   ld_dep_t [NumPorts-1:0] sel_dq0;
 
   for (genvar gp = 0; gp < NumPorts; gp++) begin : gen_sel

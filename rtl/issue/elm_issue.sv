@@ -1,8 +1,9 @@
 // elm_issue: issue queues, busy tables, physical register files and register read.
 //
 // Function: dispatch (elm_issue_dispatch: busy tables, routing) writes micro-ops into the
-//   integer (elm_iq_age, one port per ALU, the ALU chosen at select), memory (elm_iq_mem, in
-//   order, one port per address pipe) and FP (elm_iq_age, one port) queues;
+//   integer (elm_iq_age, one port per ALU, the ALU chosen at select), memory (elm_iq_mem,
+//   oldest ready first, one port per address pipe) and FP (elm_iq_age, two ports) queues, each
+//   with a payload of its own (elm_issue_pkg);
 //   sources start from the busy tables' next state. Wakeups: integer single-cycle micro-ops at
 //   select, multiplier/divider (muldiv_wakeup_i), loads in AG (ld_wakeup_i, cancelled by
 //   ld_cancel_i in DC2), FPU (fpu_wakeup_i). The RF stage reads both register files with
@@ -174,6 +175,19 @@ module elm_issue
       .fp_alloc_cls_o   (fp_alloc_cls)
   );
 
+  // Queue payloads: only the fields the units behind each queue read (elm_issue_pkg).
+  int_payload_t [DecodeWidth-1:0] int_alloc_pl;
+  mem_payload_t [DecodeWidth-1:0] mem_alloc_pl;
+  fp_payload_t  [DecodeWidth-1:0] fp_alloc_pl;
+
+  always_comb begin : queue_payloads
+    for (int unsigned s = 0; s < DecodeWidth; s++) begin
+      int_alloc_pl[s] = int_payload(int_alloc_uop[s]);
+      mem_alloc_pl[s] = mem_payload(mem_alloc_uop[s]);
+      fp_alloc_pl[s]  = fp_payload(fp_alloc_uop[s]);
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Integer queue: classes per ALU, chosen at select
   // ---------------------------------------------------------------------------------------
@@ -183,7 +197,6 @@ module elm_issue
   logic [NumAlus-1:0]      int_rf_pending;
   logic [NumAlus-1:0][1:0] int_rf_cls;
   logic [NumAlus-1:0]      int_rf_valid;
-  uop_t [NumAlus-1:0]      int_rf_uop;
   logic [        4:0]      int_free;
 
   // Every ALU takes single-cycle micro-ops; ALU 0 takes branches and CSR accesses; the last
@@ -202,17 +215,21 @@ module elm_issue
     end
   end
 
+  int_payload_t [NumAlus-1:0] int_rf_uop;  // integer payload in RF
+  mem_payload_t [NumAgus-1:0] mem_rf_uop;  // memory payload in RF
+
   elm_iq_age #(
       .NumEntries(IntIqEntries),
       .NumPorts  (NumAlus),
       .NumAlloc  (DecodeWidth),
       .NumSrc    (2),
-      .Alu0Prio  (1'b1)
+      .Alu0Prio  (1'b1),
+      .payload_t (int_payload_t)
   ) u_int_iq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .alloc_valid_i(int_alloc_valid),
-      .alloc_uop_i  (int_alloc_uop),
+      .alloc_uop_i  (int_alloc_pl),
       .alloc_src_i  (int_alloc_src),
       .alloc_fp_i   (int_alloc_fp),
       .alloc_tag_i  (int_alloc_tag),
@@ -239,7 +256,6 @@ module elm_issue
   // Memory queue
   // ---------------------------------------------------------------------------------------
   logic [NumAgus-1:0] mem_rf_valid;
-  uop_t [NumAgus-1:0] mem_rf_uop;
   logic [        4:0] mem_free;
 
   elm_iq_mem #(
@@ -251,7 +267,7 @@ module elm_issue
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .alloc_valid_i(mem_alloc_valid),
-      .alloc_uop_i  (mem_alloc_uop),
+      .alloc_uop_i  (mem_alloc_pl),
       .alloc_src_i  (mem_alloc_src),
       .alloc_fp_i   (mem_alloc_fp),
       .alloc_tag_i  (mem_alloc_tag),
@@ -277,7 +293,6 @@ module elm_issue
   logic         [NumFpPorts-1:0]      fp_rf_pending;
   logic         [NumFpPorts-1:0][1:0] fp_rf_cls;
   logic         [NumFpPorts-1:0]      fp_rf_valid;
-  uop_t         [NumFpPorts-1:0]      fp_rf_uop;
   logic         [           4:0]      fp_free;
 
   always_comb begin : fp_class_enable
@@ -287,17 +302,20 @@ module elm_issue
     fp_cls_en[1][ClsDivSqrt] = fpu_ready_i.divsqrt;
   end
 
+  fp_payload_t [NumFpPorts-1:0] fp_rf_uop;  // payload in RF
+
   elm_iq_age #(
       .NumEntries(FpIqEntries),
       .NumPorts  (NumFpPorts),
       .NumAlloc  (DecodeWidth),
       .NumSrc    (3),
-      .Alu0Prio  (1'b0)
+      .Alu0Prio  (1'b0),
+      .payload_t (fp_payload_t)
   ) u_fp_iq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .alloc_valid_i(fp_alloc_valid),
-      .alloc_uop_i  (fp_alloc_uop),
+      .alloc_uop_i  (fp_alloc_pl),
       .alloc_src_i  (fp_alloc_src),
       .alloc_fp_i   (fp_alloc_fp),
       .alloc_tag_i  (fp_alloc_tag),
@@ -460,26 +478,26 @@ module elm_issue
   always_comb begin : issue_next
     for (int unsigned p = 0; p < NumAlus; p++) begin
       alu_issue_d[p].valid    = int_rf_valid[p];
-      alu_issue_d[p].uop      = int_rf_uop[p];
+      alu_issue_d[p].uop      = int_uop(int_rf_uop[p]);
       alu_issue_d[p].rs1_data = operand(int_rf_uop[p].rs1_type, int_rd_data[2*p], '0);
       alu_issue_d[p].rs2_data = operand(int_rf_uop[p].rs2_type, int_rd_data[2*p+1], '0);
       alu_issue_d[p].rs3_data = '0;
-      alu_issue_d[p].rm       = int_rf_uop[p].rm;
+      alu_issue_d[p].rm       = RmRne;  // FP issue only
       alu_issue_d[p].fp_byp   = '0;
     end
     for (int unsigned a = 0; a < NumAgus; a++) begin
       mem_issue_d[a].valid = mem_rf_valid[a];
-      mem_issue_d[a].uop = mem_rf_uop[a];
+      mem_issue_d[a].uop = mem_uop(mem_rf_uop[a]);
       mem_issue_d[a].rs1_data = operand(mem_rf_uop[a].rs1_type, int_rd_data[IntRdAgu+2*a], '0);
       mem_issue_d[a].rs2_data =
           operand(mem_rf_uop[a].rs2_type, int_rd_data[IntRdAgu+2*a+1], fp_rd_data[FpRdAgu+a]);
       mem_issue_d[a].rs3_data = '0;
-      mem_issue_d[a].rm = mem_rf_uop[a].rm;
+      mem_issue_d[a].rm = RmRne;  // FP issue only
       mem_issue_d[a].fp_byp = '0;
     end
     for (int unsigned f = 0; f < NumFpPorts; f++) begin
       fp_issue_d[f].valid  = fp_rf_valid[f];
-      fp_issue_d[f].uop    = fp_rf_uop[f];
+      fp_issue_d[f].uop    = fp_uop(fp_rf_uop[f]);
       fp_issue_d[f].rm     = (fp_rf_uop[f].rm == RmDyn) ? frm_i : fp_rf_uop[f].rm;
       fp_issue_d[f].fp_byp = fp_byp[f];
     end

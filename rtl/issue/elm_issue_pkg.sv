@@ -101,4 +101,268 @@ package elm_issue_pkg;
     endcase
   endfunction
 
+  // ---------------------------------------------------------------------------------------------
+  // Per-queue payloads: what an entry and a register-read slot hold besides the sources (tags,
+  // register files and operand state are in elm_iq_src). Each holds the fields that the units
+  // behind the queue read from issue_t.uop, plus what register read needs (source types and
+  // tags) and what select needs (at_head, rob_idx, pdst, br_mask); the other fields of uop_t
+  // leave register read as zero. Every queue payload has the fields at_head, rob_idx, pdst and
+  // br_mask (elm_iq_age reads them by name).
+  // ---------------------------------------------------------------------------------------------
+  // Integer queue: elm_exec (ALUs, branch unit, CSR and SFENCE.VMA path, multiplier, divider,
+  // completion and branch update).
+  typedef struct packed {
+    xlen_t       pc;           // link value, AUIPC, branch target, predictor training
+    insn_t       insn;         // CSR address, tval of an illegal CSR access
+    logic        is_rvc;       // link value
+    fu_e         fu;
+    logic        at_head;
+    alu_op_e     alu_op;
+    br_op_e      br_op;
+    mul_op_e     mul_op;
+    div_op_e     div_op;
+    logic        is_word;
+    csr_op_e     csr_op;
+    logic        csr_imm;
+    sys_op_e     sys_op;       // SFENCE.VMA on the CSR path
+    cf_kind_e    cf_kind;
+    op1_sel_e    op1_sel;
+    op2_sel_e    op2_sel;
+    logic [31:0] imm;
+    reg_type_e   rs1_type;
+    areg_t       rs1;          // CSR immediate and the CSR write rule
+    reg_type_e   rs2_type;
+    reg_type_e   rd_type;
+    logic        pred_taken;
+    xlen_t       pred_target;
+    bp_meta_t    bp_meta;
+    preg_t       prs1;
+    preg_t       prs2;
+    preg_t       pdst;
+    rob_idx_t    rob_idx;
+    lq_idx_t     lq_idx;       // tails a mispredicted branch restores
+    sq_idx_t     sq_idx;
+    br_mask_t    br_mask;
+    br_tag_t     br_tag;
+  } int_payload_t;
+
+  // Memory queue: the address pipes of elm_lsu (address, access, LQ/SQ entry, store-set PC hash).
+  typedef struct packed {
+    xlen_t       pc;          // store-set predictor index at AG
+    fu_e         fu;
+    logic        at_head;
+    mem_size_e   mem_size;
+    logic        mem_signed;
+    amo_op_e     amo_op;
+    logic [31:0] imm;         // address offset
+    reg_type_e   rs1_type;
+    reg_type_e   rs2_type;    // store data: integer or FP file
+    reg_type_e   rd_type;
+    preg_t       prs1;
+    preg_t       prs2;
+    preg_t       pdst;
+    rob_idx_t    rob_idx;
+    lq_idx_t     lq_idx;
+    sq_idx_t     sq_idx;
+    br_mask_t    br_mask;
+  } mem_payload_t;
+
+  // FP queue: elm_fpu (operation, formats, rounding mode; result tag).
+  typedef struct packed {
+    logic        at_head;
+    fp_op_e      fp_op;
+    fp_fmt_e     fp_fmt;
+    fp_int_fmt_e fp_int_fmt;
+    rm_e         rm;          // as encoded; register read resolves RmDyn
+    reg_type_e   rs1_type;
+    reg_type_e   rs2_type;
+    reg_type_e   rs3_type;
+    reg_type_e   rd_type;
+    preg_t       prs1;
+    preg_t       prs2;
+    preg_t       prs3;
+    preg_t       pdst;
+    rob_idx_t    rob_idx;
+    br_mask_t    br_mask;
+  } fp_payload_t;
+
+  // The payload keeps some fields of the micro-op; the others are not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int_payload_t int_payload(uop_t u);
+    int_payload_t p;
+    p.pc          = u.pc;
+    p.insn        = u.insn;
+    p.is_rvc      = u.is_rvc;
+    p.fu          = u.fu;
+    p.at_head     = u.at_head;
+    p.alu_op      = u.alu_op;
+    p.br_op       = u.br_op;
+    p.mul_op      = u.mul_op;
+    p.div_op      = u.div_op;
+    p.is_word     = u.is_word;
+    p.csr_op      = u.csr_op;
+    p.csr_imm     = u.csr_imm;
+    p.sys_op      = u.sys_op;
+    p.cf_kind     = u.cf_kind;
+    p.op1_sel     = u.op1_sel;
+    p.op2_sel     = u.op2_sel;
+    p.imm         = u.imm;
+    p.rs1_type    = u.rs1_type;
+    p.rs1         = u.rs1;
+    p.rs2_type    = u.rs2_type;
+    p.rd_type     = u.rd_type;
+    p.pred_taken  = u.pred_taken;
+    p.pred_target = u.pred_target;
+    p.bp_meta     = u.bp_meta;
+    p.prs1        = u.prs1;
+    p.prs2        = u.prs2;
+    p.pdst        = u.pdst;
+    p.rob_idx     = u.rob_idx;
+    p.lq_idx      = u.lq_idx;
+    p.sq_idx      = u.sq_idx;
+    p.br_mask     = u.br_mask;
+    p.br_tag      = u.br_tag;
+    return p;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The micro-op of issue_t from an integer payload; fields elm_exec does not read are zero.
+  function automatic uop_t int_uop(int_payload_t p);
+    uop_t u;
+    u             = '0;
+    u.iq          = IqInt;
+    u.pc          = p.pc;
+    u.insn        = p.insn;
+    u.is_rvc      = p.is_rvc;
+    u.fu          = p.fu;
+    u.at_head     = p.at_head;
+    u.alu_op      = p.alu_op;
+    u.br_op       = p.br_op;
+    u.mul_op      = p.mul_op;
+    u.div_op      = p.div_op;
+    u.is_word     = p.is_word;
+    u.csr_op      = p.csr_op;
+    u.csr_imm     = p.csr_imm;
+    u.sys_op      = p.sys_op;
+    u.cf_kind     = p.cf_kind;
+    u.op1_sel     = p.op1_sel;
+    u.op2_sel     = p.op2_sel;
+    u.imm         = p.imm;
+    u.rs1_type    = p.rs1_type;
+    u.rs1         = p.rs1;
+    u.rs2_type    = p.rs2_type;
+    u.rd_type     = p.rd_type;
+    u.pred_taken  = p.pred_taken;
+    u.pred_target = p.pred_target;
+    u.bp_meta     = p.bp_meta;
+    u.prs1        = p.prs1;
+    u.prs2        = p.prs2;
+    u.pdst        = p.pdst;
+    u.rob_idx     = p.rob_idx;
+    u.lq_idx      = p.lq_idx;
+    u.sq_idx      = p.sq_idx;
+    u.br_mask     = p.br_mask;
+    u.br_tag      = p.br_tag;
+    return u;
+  endfunction
+
+  // The payload keeps some fields of the micro-op; the others are not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic mem_payload_t mem_payload(uop_t u);
+    mem_payload_t p;
+    p.pc         = u.pc;
+    p.fu         = u.fu;
+    p.at_head    = u.at_head;
+    p.mem_size   = u.mem_size;
+    p.mem_signed = u.mem_signed;
+    p.amo_op     = u.amo_op;
+    p.imm        = u.imm;
+    p.rs1_type   = u.rs1_type;
+    p.rs2_type   = u.rs2_type;
+    p.rd_type    = u.rd_type;
+    p.prs1       = u.prs1;
+    p.prs2       = u.prs2;
+    p.pdst       = u.pdst;
+    p.rob_idx    = u.rob_idx;
+    p.lq_idx     = u.lq_idx;
+    p.sq_idx     = u.sq_idx;
+    p.br_mask    = u.br_mask;
+    return p;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The micro-op of issue_t from a memory payload; fields the address pipes do not read are
+  // zero (is_fence follows fu).
+  function automatic uop_t mem_uop(mem_payload_t p);
+    uop_t u;
+    u            = '0;
+    u.iq         = IqMem;
+    u.pc         = p.pc;
+    u.fu         = p.fu;
+    u.at_head    = p.at_head;
+    u.is_fence   = (p.fu == FuFence);
+    u.mem_size   = p.mem_size;
+    u.mem_signed = p.mem_signed;
+    u.amo_op     = p.amo_op;
+    u.imm        = p.imm;
+    u.rs1_type   = p.rs1_type;
+    u.rs2_type   = p.rs2_type;
+    u.rd_type    = p.rd_type;
+    u.prs1       = p.prs1;
+    u.prs2       = p.prs2;
+    u.pdst       = p.pdst;
+    u.rob_idx    = p.rob_idx;
+    u.lq_idx     = p.lq_idx;
+    u.sq_idx     = p.sq_idx;
+    u.br_mask    = p.br_mask;
+    return u;
+  endfunction
+
+  // The payload keeps some fields of the micro-op; the others are not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic fp_payload_t fp_payload(uop_t u);
+    fp_payload_t p;
+    p.at_head    = u.at_head;
+    p.fp_op      = u.fp_op;
+    p.fp_fmt     = u.fp_fmt;
+    p.fp_int_fmt = u.fp_int_fmt;
+    p.rm         = u.rm;
+    p.rs1_type   = u.rs1_type;
+    p.rs2_type   = u.rs2_type;
+    p.rs3_type   = u.rs3_type;
+    p.rd_type    = u.rd_type;
+    p.prs1       = u.prs1;
+    p.prs2       = u.prs2;
+    p.prs3       = u.prs3;
+    p.pdst       = u.pdst;
+    p.rob_idx    = u.rob_idx;
+    p.br_mask    = u.br_mask;
+    return p;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The micro-op of issue_t from an FP payload; fields the FPU does not read are zero.
+  function automatic uop_t fp_uop(fp_payload_t p);
+    uop_t u;
+    u            = '0;
+    u.iq         = IqFp;
+    u.fu         = FuFpu;
+    u.at_head    = p.at_head;
+    u.fp_op      = p.fp_op;
+    u.fp_fmt     = p.fp_fmt;
+    u.fp_int_fmt = p.fp_int_fmt;
+    u.rm         = p.rm;
+    u.rs1_type   = p.rs1_type;
+    u.rs2_type   = p.rs2_type;
+    u.rs3_type   = p.rs3_type;
+    u.rd_type    = p.rd_type;
+    u.prs1       = p.prs1;
+    u.prs2       = p.prs2;
+    u.prs3       = p.prs3;
+    u.pdst       = p.pdst;
+    u.rob_idx    = p.rob_idx;
+    u.br_mask    = p.br_mask;
+    return u;
+  endfunction
+
 endpackage : elm_issue_pkg

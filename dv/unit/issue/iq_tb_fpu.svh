@@ -92,7 +92,7 @@ class iq_tb_fpu;
     for (int f = 0; f < 2; f++) begin
       int id;
       if (!fp_issue[f].valid) continue;
-      id = int'((fp_issue[f].uop.pc - 64'h0000_0040_0000_0000) >> 2);
+      id = rf.fp_issue_id[f];
       if (rf.recs.exists(id) && !rf.recs[id].killed) begin
         int pipe = pipe_of(rf.recs[id].uop.fp_op);
         fpu_ready_t h = ready_hist.exists(rf.cycle - 2) ? ready_hist[rf.cycle-2] : '1;

@@ -40,6 +40,7 @@ class iq_tb_ref;
   int h_sel_mem[int];  // key cycle * 2 + pipe: id selected (issue cycle - 2)
   int mem_order[$];  // memory micro-ops in program order, from the oldest that may be present
   int h_sel_fp[int];
+  int fp_issue_id[2];  // FP micro-op on each FP issue port this cycle (-1: none)
 
   function new(tb_cfg_t c);
     cfg = c;
@@ -69,6 +70,17 @@ class iq_tb_ref;
       if (s > t) t = s;
     end
     return t;
+  endfunction
+
+  // FP issue carries no PC: the micro-op is the oldest waiting FP micro-op with the ROB index and
+  // destination of the issued one (-1: none). ROB indices alone may repeat here, since the
+  // reference does not move its ROB tail back on a mispredict.
+  function int id_of_fp(rob_idx_t idx, preg_t pdst);
+    foreach (pending[QFp][i]) begin
+      iq_tb_rec r = recs[pending[QFp][i]];
+      if (!r.issued && r.uop.rob_idx == idx && r.uop.pdst == pdst) return r.id;
+    end
+    return -1;
   endfunction
 
   function int file_of(bit fp);

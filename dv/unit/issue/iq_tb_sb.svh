@@ -49,6 +49,76 @@ class iq_tb_sb;
     return int'((u.pc - 64'h0000_0040_0000_0000) >> 2);
   endfunction
 
+  // Micro-op on an issue port: the PC carries the id on integer and memory issue; FP issue
+  // carries no PC, its ROB index and destination name the micro-op.
+  function int issued_id(q_e q, uop_t u);
+    return (q == QFp) ? rf.id_of_fp(u.rob_idx, u.pdst) : id_of(u);
+  endfunction
+
+  // The fields of the dispatched micro-op that an issue port carries (doc/units/issue.rst,
+  // per-queue payloads); every other field of issue_t.uop is zero.
+  function uop_t carried(q_e q, uop_t d);
+    uop_t u = '0;
+    u.iq = d.iq;
+    u.at_head = d.at_head;
+    u.pdst = d.pdst;
+    u.rob_idx = d.rob_idx;
+    u.br_mask = d.br_mask;
+    u.rs1_type = d.rs1_type;
+    u.rs2_type = d.rs2_type;
+    u.rd_type = d.rd_type;
+    u.prs1 = d.prs1;
+    u.prs2 = d.prs2;
+    unique case (q)
+      QInt: begin
+        u.pc = d.pc;
+        u.insn = d.insn;
+        u.is_rvc = d.is_rvc;
+        u.fu = d.fu;
+        u.alu_op = d.alu_op;
+        u.br_op = d.br_op;
+        u.mul_op = d.mul_op;
+        u.div_op = d.div_op;
+        u.is_word = d.is_word;
+        u.csr_op = d.csr_op;
+        u.csr_imm = d.csr_imm;
+        u.sys_op = d.sys_op;
+        u.cf_kind = d.cf_kind;
+        u.op1_sel = d.op1_sel;
+        u.op2_sel = d.op2_sel;
+        u.imm = d.imm;
+        u.rs1 = d.rs1;
+        u.pred_taken = d.pred_taken;
+        u.pred_target = d.pred_target;
+        u.bp_meta = d.bp_meta;
+        u.lq_idx = d.lq_idx;
+        u.sq_idx = d.sq_idx;
+        u.br_tag = d.br_tag;
+      end
+      QMem: begin
+        u.pc = d.pc;
+        u.fu = d.fu;
+        u.is_fence = d.is_fence;
+        u.mem_size = d.mem_size;
+        u.mem_signed = d.mem_signed;
+        u.amo_op = d.amo_op;
+        u.imm = d.imm;
+        u.lq_idx = d.lq_idx;
+        u.sq_idx = d.sq_idx;
+      end
+      default: begin
+        u.fu = d.fu;
+        u.fp_op = d.fp_op;
+        u.fp_fmt = d.fp_fmt;
+        u.fp_int_fmt = d.fp_int_fmt;
+        u.rm = d.rm;
+        u.rs3_type = d.rs3_type;
+        u.prs3 = d.prs3;
+      end
+    endcase
+    return u;
+  endfunction
+
   function void fail(string s);
     if (error == "") error = s;
   endfunction
@@ -259,12 +329,14 @@ class iq_tb_sb;
   // One issued micro-op (called for the issue outputs of this cycle, before the kills of it)
   // ---------------------------------------------------------------------------------------------
   function iq_tb_rec accept(q_e q, int p, issue_t is);
-    int       id = id_of(is.uop);
+    int       id = issued_id(q, is.uop);
     iq_tb_rec r;
     uop_t     exp;
     int       s = rf.cycle - 2;
     if (!rf.recs.exists(id)) begin
-      fail($sformatf("%s port %0d: unknown micro-op (pc %h)", q.name(), p, is.uop.pc));
+      fail($sformatf(
+           "%s port %0d: unknown micro-op (pc %h rob %0d)", q.name(), p, is.uop.pc, is.uop.rob_idx
+           ));
       return null;
     end
     r = rf.recs[id];
@@ -279,9 +351,10 @@ class iq_tb_sb;
     if (r.q != q) fail($sformatf("issued from the wrong queue (%s): %s", q.name(), r.describe()));
     exp = r.uop;
     exp.br_mask = r.mask;
+    exp = carried(q, exp);
     if (is.uop != exp) begin
       fail($sformatf(
-           "payload differs from the dispatched micro-op: %s\n  got      %h\n  expected %h",
+           "payload differs from the carried fields of the dispatched micro-op: %s\n  got %h\n  exp %h",
            r.describe(),
            is.uop,
            exp
@@ -388,6 +461,7 @@ class iq_tb_sb;
   function void issue_cycle(issue_t alu[2], issue_t mem[2], issue_t fp[2], ref fpu_ready_t fh[int],
                             ref bit [1:0] ah[int]);
     int       mem_ids          [$];
+    int       fp_ids           [2];
     iq_tb_rec r;
     int       s = rf.cycle - 2;
     error = "";
@@ -432,9 +506,14 @@ class iq_tb_sb;
       rf.h_sel_mem[s*2+a] = r.id;
     end
     for (int f = 0; f < 2; f++) begin
+      fp_ids[f] = -1;
+      rf.fp_issue_id[f] = -1;
       if (!fp[f].valid) continue;
       r = accept(QFp, f, fp[f]);
-      if (r != null) rf.h_sel_fp[s*2+f] = r.id;
+      if (r == null) continue;
+      rf.h_sel_fp[s*2+f] = r.id;
+      fp_ids[f] = r.id;
+      rf.fp_issue_id[f] = r.id;
     end
     // Remove the issued ones from the waiting lists, then check select order and measure.
     for (int q = 0; q < 3; q++) begin
@@ -456,13 +535,10 @@ class iq_tb_sb;
     end
     check_select_mem(s, ah);
     for (int f = 0; f < 2; f++) begin
-      if (fp[f].valid && rf.recs.exists(
-              id_of(fp[f].uop)
-          ) && rf.recs[id_of(
-              fp[f].uop
-          )].issue_cyc == rf.cycle) begin
-        check_select_fp(rf.recs[id_of(fp[f].uop)], s, fh);
-        measure(rf.recs[id_of(fp[f].uop)]);
+      int id = fp[f].valid ? fp_ids[f] : -1;
+      if (id >= 0 && rf.recs.exists(id) && rf.recs[id].issue_cyc == rf.cycle) begin
+        check_select_fp(rf.recs[id], s, fh);
+        measure(rf.recs[id]);
       end
     end
   endfunction
