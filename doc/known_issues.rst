@@ -47,9 +47,10 @@ Fault containment
 - A write whose W beats the slave stops accepting once the bus interface's two-beat W slice
   is full is reported as a bus timeout, but its requester is not answered and the safe-state
   drain cannot abandon it (cutting the W stream would corrupt the next write's data).
-- At the ROB head an AMO, LR, SC or a store that crosses a doubleword delays an interrupt until
-  its own access completes (bounded by the bus response timeout); only a waiting head load is
-  squashed for an interrupt.
+- At the ROB head an AMO, LR, SC or a store that crosses a doubleword that already had the head
+  permission delays an interrupt until its own access completes (bounded by the bus response
+  timeout; the next one is interrupted before it starts); only a waiting head load is squashed
+  for an interrupt once started.
 
 MMU and front end
 
@@ -122,10 +123,6 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
 - ``fault_lost_walk`` (both): the walk's lost read becomes a load access fault 277 to 278
   cycles after the handshake, but the retried load does not return the data without a second
   fault (exit code 8).
-- ``irq_random``, ``irq_random_fast`` (Application): an enabled machine interrupt stays
-  pending for more than 1000 cycles without being taken (``irq_random``: during a loop of 64
-  ``amoadd.d.aqrl``); the Management configuration takes them. Not yet analysed: a possible
-  interrupt starvation in commit.
 - ``irq_random_safe`` (Application): a read of ``time`` returns a value 7 ticks older than the
   time input when it retires (the testbench allows 4). Not yet analysed.
 - Safety-unit bench ``safety_app_fault``, ``safety_app_rand_1..3``, ``safety_mgmt_rand_1..2``,

@@ -180,32 +180,53 @@ Interrupts
   M-level interrupts win over S-level ones; within a level the order is MEI, MSI, MTI, SEI, SSI,
   STI, then 16.
 
-  The head is interruptible when the ROB is not empty and the head entry is not an at-head
-  micro-op (AMO, LR, SC: it may already have executed; a CSR access only once it has written),
-  not an incomplete store (it may be a device store under way), and not a completed device
-  load (its side effect happened; it must retire).
+  The head is interruptible when the ROB is not empty and either the head has never had the
+  head permission (below), or it is not an at-head micro-op (AMO, LR, SC, SFENCE.VMA: it may
+  already have executed; a CSR access only once it has written), not an incomplete store (it
+  may be a device store under way), and not a completed device load (its side effect
+  happened; it must retire).
+
+  Head permission. ``lsu_o.head_valid`` (with ``head_idx``) is the permission for the head:
+  the issue queues send an at-head micro-op (AMO, LR, SC, CSR access, SFENCE.VMA) only in a
+  cycle in which it is high for its entry, and the LSU starts a device load, a device store or
+  an access crossing a doubleword only then. In the cycle *t* in which an interrupt (or the
+  safety unit's hardware-error request) is pending, commit sets ``head_hold`` for *t* + 1
+  (``lsu_o.head_valid`` low) when the head changes at the end of *t* (a retirement), when the
+  ROB is empty, when the head is a load that has not completed, or when the head has not had
+  the permission since it became the head (``head_granted``, set by every cycle with
+  ``lsu_o.head_valid`` high, cleared when the head changes). A head in *t* + 1 with
+  ``head_hold`` set and ``head_granted`` clear has never had the permission: nothing of it can
+  have started, whatever it is, and the interrupt is taken before it. The hold is not kept for
+  a head that it cannot make interruptible (an at-head micro-op or a store that had the
+  permission, a device load already sent), so that head gets the permission back in the next
+  cycle and completes.
 
   A load at the head that has not completed, a cacheable load waiting for its miss or a device
-  load not yet sent, does not hold the interrupt back. In the cycle *t* in which an interrupt
-  (or the safety unit's hardware-error request) is pending and the head is such a load, commit
-  sets ``head_hold``: from *t* + 1 ``lsu_o.head_valid`` is low, so the LSU starts no head access
-  (device loads and device or crossing stores start only with ``head_valid``). In *t* + 1 the
-  head is interruptible unless a device access was accepted since the head last changed
+  load not yet sent, does not hold the interrupt back even after it had the permission: in *t*
+  + 1 it is interruptible unless a device access was accepted since the head last changed
   (``dev_start_i``, the device port handshake in ``elm_core``; device accesses start only for
   the head, one at a time; the flag clears with a retirement or a flush). The trap flushes the
   load; it executes again after the handler returns, like any instruction after the
   interrupted one. Only a device load already sent keeps the interrupt waiting: it completes
   and retires first (its device read has happened).
 
+  An interrupt therefore never waits on a stream of younger instructions: a loop of AMOs,
+  LR/SC pairs, device stores or crossing accesses lets through at most the one operation that
+  holds the permission when the interrupt becomes pending; the instruction after it becomes
+  the head under the hold and is interrupted.
+
   Bound (cycles from the line change at the port to the trap decision at the head): 2 (input
-  register and the registered choice) + 1 (``head_hold``) when the head is a waiting load, any
-  other plain instruction, or a CSR access that has not written; otherwise the head's own
-  completion: a device load or store under way waits for its response (bounded by the bus
-  response timeout when one is set, ``msafebto``); an incomplete store that is not a device
-  store issues within the issue-queue latency (its operands are ready once it is the head) and
-  completes at address generation; a crossing store, an AMO, LR or SC at the head waits for its
-  cache access, at worst a miss (bounded by the bus response timeout likewise). With an empty
-  ROB the interrupt waits for the next instruction to reach the head.
+  register and the registered choice) + 1 (``head_hold``) when the head is a waiting load, a
+  plain instruction, a CSR access that has not written, or a head that has not had the
+  permission. When the head had the permission and is an at-head micro-op, an incomplete
+  store or a device load already sent: 2 + its own completion + 1 (the next head, under the
+  hold). Its completion is bounded: a device load or store under way waits for its response
+  (bounded by the bus response timeout when one is set, ``msafebto``); an incomplete store
+  that is not a device store issues within the issue-queue latency (its operands are ready
+  once it is the head) and completes at address generation; a crossing store, an AMO, LR or SC
+  waits for its cache accesses, at worst a miss each (bounded by the bus response timeout
+  likewise). With an empty ROB the interrupt is taken before the next instruction that reaches
+  the head, one cycle after it arrives.
 
 CSR execution
 -------------
@@ -274,6 +295,10 @@ Timing inside 2.5 ns
   -> 64-bit incrementer (a carry chain no longer than the 64-bit ``mcycle`` one, about 1.4 ns)
   -> counter flop. The CSR read multiplexer grows by 16 registers (counters and events),
   decoded by ``addr[2:0]`` and the group.
+* Head permission: ``head_hold`` and ``head_granted`` are flops; their next state is the
+  registered interrupt choice, the head's status and payload bits and the retire count
+  (already on the retire-selection path) through a few gates. ``head_fresh`` is the AND of
+  two flops and the slot-0 valid bit.
 * Trap target: the interrupt vector (``xtvec`` base + 4 x cause) is computed from registers
   into its own register one cycle ahead; the exception vector is the base alone. The redirect
   register takes a multiplexer of registered values and the head PC + 2/4.

@@ -274,24 +274,37 @@ module elm_commit
 
   assign next_pc = slot[0].payload.pc + (slot[0].payload.is_rvc ? 64'd2 : 64'd4);
 
-  // At-head operations (AMO, LR, SC) may have executed; an incomplete store may be a device
-  // store under way; a completed device load has had its side effect. A CSR instruction at the
-  // head may be interrupted until it writes: it has not written and makes no access in this
-  // cycle (an interrupt enabled by the CSR write just before it is taken here, as the
-  // privileged specification requires).
+  // At-head operations (AMO, LR, SC, SFENCE.VMA) may have executed once they had the head
+  // permission; an incomplete store may be a device store under way; a completed device load
+  // has had its side effect. A CSR instruction at the head may be interrupted until it writes:
+  // it has not written and makes no access in this cycle (an interrupt enabled by the CSR write
+  // just before it is taken here, as the privileged specification requires).
+  //
+  // Head permission (lsu_o.head_valid): at-head micro-ops issue, device loads and device or
+  // crossing stores start only in a cycle in which it is high for their ROB entry. With a trap
+  // pending, commit withdraws it (head_hold) from the first cycle of every new head: after a
+  // retirement, while the ROB is empty, and while the head is one that the hold makes
+  // interruptible. A head that has never had the permission (head_fresh) has no side effect
+  // under way, whatever it is, and is interrupted; so a stream of AMOs, LR/SC pairs or device
+  // stores, each of which must finish once started, delays an interrupt by at most the one
+  // that holds the permission when the interrupt arrives.
   //
   // A load at the head that has not completed (a cacheable load waiting for its miss, or a
-  // device load not yet sent) is interrupted without waiting for it: with a trap pending,
-  // commit withdraws the head permission (lsu_o.head_valid low from the next cycle), so that no
-  // device load can start, and in that next cycle takes the trap unless a device access was
-  // accepted (dev_start_i) since the head last changed: that access belongs to the head, whose
-  // side effect has happened, so it must complete and retire. The load is squashed by the
-  // flush and executes again after the handler. Only a device load already sent delays the
-  // trap, until it completes (bounded by the bus response timeout when one is set).
+  // device load not yet sent) is interrupted even when it had the permission: commit withdraws
+  // it (lsu_o.head_valid low from the next cycle), so that no device load can start, and in
+  // that next cycle takes the trap unless a device access was accepted (dev_start_i) since the
+  // head last changed: that access belongs to the head, whose side effect has happened, so it
+  // must complete and retire. The load is squashed by the flush and executes again after the
+  // handler. Only a device load already sent delays the trap, until it completes (bounded by
+  // the bus response timeout when one is set).
   logic csr_head_clean;  // CSR instruction at the head with no write made or starting
   logic ld_head_wait;  // the head is a load still executing
   logic head_hold_q;  // head permission withdrawn in this cycle (a trap is pending)
   logic head_hold_d;
+  logic head_granted_q;  // the head permission was given to the current head
+  logic head_granted_d;
+  logic head_fresh;  // the head has never had the permission and does not get it now
+  logic head_change;  // the head entry changes at the end of this cycle
   logic dev_busy_q;  // a device access for the current head was accepted
   logic dev_busy_d;
   logic ld_head_quiet;  // the waiting head load cannot have started a device access
@@ -299,17 +312,32 @@ module elm_commit
   assign csr_head_clean = slot[0].payload.is_csr && !csr_wrote_q && !csr_req_i.valid;
   assign ld_head_wait = slot[0].valid && slot[0].payload.is_load && !slot[0].payload.at_head
                         && !slot[0].done;
+  assign head_fresh = slot[0].valid && head_hold_q && !head_granted_q;
   // With the head permission withdrawn no device access can start for the head (device loads
   // start only at the head, and a device store is performed before it retires, so none older
   // than a head load exists); an assertion checks dev_start_i.
   assign ld_head_quiet = ld_head_wait && head_hold_q && !dev_busy_q;
-  assign interruptible = slot[0].valid
-                         && (csr_head_clean || (!slot[0].payload.at_head
-                                                && !slot[0].payload.is_csr))
-                         && (!(slot[0].payload.is_mem && !slot[0].done) || ld_head_quiet)
-                         && !(slot[0].done && slot[0].dev_ld);
+  assign interruptible = head_fresh
+                         || (slot[0].valid
+                             && (csr_head_clean || (!slot[0].payload.at_head
+                                                    && !slot[0].payload.is_csr))
+                             && (!(slot[0].payload.is_mem && !slot[0].done) || ld_head_quiet)
+                             && !(slot[0].done && slot[0].dev_ld));
 
-  assign head_hold_d = (irq_valid_q || hw_err_i) && ld_head_wait && !flush_q && !halt_i;
+  assign head_change = flush_q || flush_d || (retire_cnt != '0);
+
+  // The hold is kept only where it makes the head interruptible in the next cycle (or the head
+  // changes, or the ROB is empty), so a head it cannot help (a store or AMO that had the
+  // permission, a device load already sent) gets the permission back and completes.
+  assign head_hold_d = (irq_valid_q || hw_err_i) && !flush_q && !halt_i
+                       && (ld_head_wait || head_fresh || !slot[0].valid || (retire_cnt != '0));
+
+  always_comb begin : head_granted_next
+    head_granted_d = head_granted_q || lsu_o.head_valid;
+    if (head_change) begin
+      head_granted_d = 1'b0;
+    end
+  end
 
   // Device accesses start only for the head (one at a time), so the flag holds until the head
   // changes: a retirement or a flush.
@@ -324,11 +352,13 @@ module elm_commit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : head_hold_regs
     if (!rst_ni) begin
-      head_hold_q <= 1'b0;
-      dev_busy_q  <= 1'b0;
+      head_hold_q    <= 1'b0;
+      head_granted_q <= 1'b0;
+      dev_busy_q     <= 1'b0;
     end else begin
-      head_hold_q <= head_hold_d;
-      dev_busy_q  <= dev_busy_d;
+      head_hold_q    <= head_hold_d;
+      head_granted_q <= head_granted_d;
+      dev_busy_q     <= dev_busy_d;
     end
   end
 
@@ -751,6 +781,23 @@ module elm_commit
     ((event_sel == EvIrq || event_sel == EvHwErr) && ld_head_wait)
       |-> (head_hold_q && !dev_busy_q && !dev_start_i && !lsu_o.head_valid))
   else $error("elm_commit: waiting head load interrupted while it may access a device");
+
+  // Device accesses start only for a head that has had the head permission, so a head that
+  // never had it has none under way.
+  a_dev_start_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dev_start_i |-> (head_granted_q || lsu_o.head_valid))
+  else $error("elm_commit: device access for a head that never had the head permission");
+
+  // An at-head micro-op that may have executed, or an incomplete store that may be a device
+  // store under way, is interrupted only if it never had the head permission.
+  a_irq_started_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((event_sel == EvIrq || event_sel == EvHwErr)
+     && ((slot[0].payload.at_head && !csr_head_clean)
+         || (slot[0].payload.is_store && !slot[0].done)))
+      |-> (head_hold_q && !head_granted_q && !lsu_o.head_valid))
+  else $error("elm_commit: interrupt at a head that may have started its access");
 
   a_dev_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_start_i |-> !dev_busy_q)
