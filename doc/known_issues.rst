@@ -59,9 +59,6 @@ MMU and front end
   a region boundary inside a window faults the whole window.
 - An SFENCE.VMA with rs2 = ASID clears every non-global L2 TLB entry (ASIDs are kept in the
   RAM only), more than the specification requires.
-- The global history and return stack are repaired on a commit flush only when commit sends
-  the flushed instruction's ``bp_meta``; commit sends none yet, so replays, refetches, ordering
-  violations and exceptions leave the speculative history and return stack as they were.
 - Fetch windows are aligned to 32 bytes; a window does not start at an odd 16-byte block.
 - The resumed window carries only the second taken branch F1 found in it if that is not a call
   or return; a BTB entry that F2 rejects is not invalidated.

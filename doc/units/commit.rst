@@ -271,11 +271,22 @@ Flush protocol
 The event is decided in cycle t from registered state; CSR and privilege updates, the ROB
 reset (head = tail = 0, empty) and the redirect target are written at the end of t.
 ``flush_o`` is high for exactly cycle t + 1, with ``redirect_o`` (``valid``, ``target``,
-``from_branch = 0``) and, for FENCE.I, ``ic_invalidate_o``. In t + 1 the ROB ignores dispatch,
+``from_branch = 1``, ``bp_meta`` of the head instruction, ``cf_kind = CfNone``, ``taken = 0``)
+and, for FENCE.I, ``ic_invalidate_o``. In t + 1 the ROB ignores dispatch,
 completions and branch updates; from t + 2 no micro-op of the old path may complete. Events
 that flush: every trap, MRET, SRET, FENCE.I, SFENCE.VMA, a retiring CSR write, and refetch.
 The retirements of cycle t (an xRET, FENCE.I, SFENCE.VMA or CSR) are on ``retire_o`` in t, so
 the architectural map rename copies in t + 1 includes them.
+
+Predictor repair: every flush carries the ``bp_meta`` that the front end recorded for the head
+instruction (history just before it, return stack pointer, top entry and its written bit), so
+the front end discards the history and return-stack updates of the squashed younger path
+(``doc/units/frontend.rst``, "Prediction and repair"). ``cf_kind = CfNone`` restores that
+state without a push, pop or history bit: right for a trap or refetch before the head, and for
+a flush after a retiring xRET, fence or CSR write, none of which is a branch. ``bp_meta`` is
+kept in a bank of its own per ROB bank (93 bits per entry, written at dispatch with the
+payload, read one cycle ahead like it); only slot 0's is used, registered with the redirect
+target.
 
 Timing inside 2.5 ns
 --------------------

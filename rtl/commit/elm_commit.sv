@@ -106,6 +106,7 @@ module elm_commit
   // Reorder buffer
   // ---------------------------------------------------------------------------------------------
   rob_slot_t       [RetireWidth-1:0] slot;
+  bp_meta_t                          head_bp_meta;  // predictor state before the head
   rob_exc_t                          rob_exc;
   logic                              head_valid;
   rob_idx_t                          head_idx;
@@ -118,25 +119,26 @@ module elm_commit
   elm_rob #(
       .Cfg(Cfg)
   ) u_rob (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .dis_valid_i (dis_valid_i),
-      .dis_uops_i  (dis_uops_i),
-      .tail_o      (rob_tail_o),
-      .free_o      (rob_free_o),
-      .int_cpl_i   (int_cpl_i),
-      .mem_cpl_i   (mem_cpl_i),
-      .fpu_res_i   (fpu_res_i),
-      .br_update_i (br_update_i),
-      .retire_cnt_i(retire_cnt),
-      .flush_i     (flush_d),
-      .hold_i      (flush_q),
-      .head_valid_o(head_valid),
-      .head_idx_o  (head_idx),
-      .slot_o      (slot),
-      .exc_o       (rob_exc),
-      .trace_data_o(trace_data),
-      .trace_mem_o (trace_mem)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dis_valid_i   (dis_valid_i),
+      .dis_uops_i    (dis_uops_i),
+      .tail_o        (rob_tail_o),
+      .free_o        (rob_free_o),
+      .int_cpl_i     (int_cpl_i),
+      .mem_cpl_i     (mem_cpl_i),
+      .fpu_res_i     (fpu_res_i),
+      .br_update_i   (br_update_i),
+      .retire_cnt_i  (retire_cnt),
+      .flush_i       (flush_d),
+      .hold_i        (flush_q),
+      .head_valid_o  (head_valid),
+      .head_idx_o    (head_idx),
+      .slot_o        (slot),
+      .head_bp_meta_o(head_bp_meta),
+      .exc_o         (rob_exc),
+      .trace_data_o  (trace_data),
+      .trace_mem_o   (trace_mem)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -537,8 +539,9 @@ module elm_commit
   assign mret = (event_sel == EvMret);
   assign sret = (event_sel == EvSret);
 
-  xlen_t redirect_target_d;
-  xlen_t redirect_target_q;
+  xlen_t    redirect_target_d;
+  xlen_t    redirect_target_q;
+  bp_meta_t redirect_bp_meta_q;  // predictor state before the flushed head instruction
   logic  ic_invalidate_q;
   logic  mmu_flush_q;  // the flush is not a refetch of the head
   logic  sfence_q;  // SFENCE.VMA retired in the previous cycle
@@ -594,15 +597,26 @@ module elm_commit
 
   always_ff @(posedge clk_i) begin : redirect_reg
     if (flush_d) begin
-      redirect_target_q <= redirect_target_d;
+      redirect_target_q  <= redirect_target_d;
+      redirect_bp_meta_q <= head_bp_meta;
     end
   end
 
+  // Every flush repairs the front end's history and return stack from the predictor state
+  // recorded before the head instruction (from_branch with cf_kind = CfNone: history =
+  // spec_ghist, return stack pointer and top restored, no push or pop). That is the state
+  // after the head as well when the head retires in the flush (xRET, fences, CSR write): none
+  // of these is a branch. Without it, the history and return stack would keep the updates of
+  // the squashed younger path.
   always_comb begin : redirect_out
     redirect_o             = '0;
     redirect_o.valid       = flush_q;
     redirect_o.target      = redirect_target_q;
-    redirect_o.from_branch = 1'b0;
+    redirect_o.from_branch = 1'b1;
+    redirect_o.bp_meta     = redirect_bp_meta_q;
+    redirect_o.taken       = 1'b0;
+    redirect_o.cf_kind     = CfNone;
+    redirect_o.link        = '0;
   end
 
   assign flush_o         = flush_q;

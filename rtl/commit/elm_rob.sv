@@ -38,6 +38,7 @@ module elm_rob
     output logic head_valid_o,  // not empty
     output rob_idx_t head_idx_o,  // oldest entry
     output rob_slot_t [Cfg.retire_width-1:0] slot_o,  // entries head .. head+W-1
+    output bp_meta_t head_bp_meta_o,  // predictor state before the head (slot 0)
     output rob_exc_t exc_o,  // oldest execution exception
     output rob_trace_data_t [Cfg.retire_width-1:0] trace_data_o,  // data of last cycle's slots
     output logic [Cfg.retire_width-1:0] trace_mem_o  // ... from an address pipe
@@ -63,6 +64,7 @@ module elm_rob
   localparam int unsigned RowWidth = IdxWidth - BankWidth;
   localparam int unsigned PortWidth = elm_cfg_pkg::idx_width(NumPorts);
   localparam int unsigned PayloadWidth = $bits(rob_payload_t);
+  localparam int unsigned BpMetaWidth = $bits(bp_meta_t);
 
   typedef logic [IdxWidth-1:0] idx_t;
   typedef logic [IdxWidth:0] count_t;
@@ -454,20 +456,23 @@ module elm_rob
   // Payload banks: written at dispatch, read one cycle ahead with the next head
   // ---------------------------------------------------------------------------------------------
   rob_payload_t [NumBanks-1:0] bank_rdata;
+  bp_meta_t     [NumBanks-1:0] bank_bp_meta;
 
   for (genvar gb = 0; gb < NumBanks; gb++) begin : gen_bank
     logic wr_en;
     row_t wr_row;
     rob_payload_t wr_data;
+    bp_meta_t wr_bp_meta;
     row_t rd_row;
 
     // Slot k = (b - tail bank) mod NumBanks writes this bank.
     always_comb begin : bank_write
       bank_t slot;
-      slot    = bank_t'(gb) - bank_of(tail_q);
-      wr_en   = dis_en && dis_valid_i[slot];
-      wr_row  = row_of(dis_idx[slot]);
-      wr_data = payload_of(dis_uops_i[slot]);
+      slot       = bank_t'(gb) - bank_of(tail_q);
+      wr_en      = dis_en && dis_valid_i[slot];
+      wr_row     = row_of(dis_idx[slot]);
+      wr_data    = payload_of(dis_uops_i[slot]);
+      wr_bp_meta = dis_uops_i[slot].bp_meta;
     end
 
     assign rd_row = bank_row(head_d, bank_t'(gb));
@@ -484,7 +489,23 @@ module elm_rob
         .wr_addr_i(wr_row),
         .wr_data_i(wr_data)
     );
+
+    // Predictor state, read only for slot 0: a bank of its own keeps the payload banks' shape.
+    elm_rob_bank #(
+        .NumWords (NumRows),
+        .DataWidth(BpMetaWidth)
+    ) u_bp_meta_bank (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .rd_addr_i(rd_row),
+        .rd_data_o(bank_bp_meta[gb]),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(wr_row),
+        .wr_data_i(wr_bp_meta)
+    );
   end
+
+  assign head_bp_meta_o = bank_bp_meta[bank_of(head_q)];
 
   // ---------------------------------------------------------------------------------------------
   // Head view
