@@ -120,8 +120,6 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
 - ``fault_lost_walk`` (both): the walk's lost read becomes a load access fault 277 to 278
   cycles after the handshake, but the retried load does not return the data without a second
   fault (exit code 8).
-- ``irq_random_safe`` (Application): a read of ``time`` returns a value 7 ticks older than the
-  time input when it retires (the testbench allows 4). Not yet analysed.
 - Safety-unit bench ``safety_app_fault``, ``safety_app_rand_1..3``, ``safety_mgmt_rand_1..2``,
   ``safety_one_rand_1``: the bench's reference model (updated to the merge rule and the timeout
   record of ``doc/units/safety.rst``) and the RTL differ on a fault output or

@@ -67,7 +67,9 @@ Interrupt model            ``dv/agents/elm_tb_irq.sv``: six level lines, low unl
                            counts one tick per 40 cycles (10 MHz); with ``+irq_random`` it
                            starts at a random value below 2^40 with a random period of 8 to 64
                            cycles. Every read of ``time`` on the trace must return the time
-                           input of the last 4 ticks and never less than the previous read.
+                           input of the last 4 ticks seen while the core was not halted (a
+                           read that executed before a safe-state halt retires after it),
+                           at most the current one and never less than the previous read.
 Safety-manager model       ``dv/agents/elm_tb_safety.sv``: acknowledges each fault output, counts
                            faults, raises ``safe_state_req_i`` at ``+safe_state_at=N`` (held), or
                            at random with ``+safe_state_random=N`` (each request 1000 to N cycles

@@ -865,23 +865,53 @@ module tb_elm_core #(
     end
   end
 
-  // A read of the time CSR returns the time input of the last few ticks (the read executes a
-  // few cycles before its retirement is on the trace), never less than an earlier read.
-  localparam longint unsigned TimeReadWindow = 4;  // ticks
+  // A read of the time CSR executes at the ROB head and retires in the next cycle, unless the
+  // safe state halts the core in between: the halted core retires nothing and resumes where it
+  // stopped when the request falls (doc/integration.rst, "Fault reporting and safe state"),
+  // and time_i is read without latency (a clk_i input, no crossing), so the value is as old as
+  // the halt is long. The window therefore counts the ticks of the time input seen while the
+  // core was not halted (request low in this and the previous cycle): a read returns at least
+  // the time input of TimeReadWindow such ticks ago, at most the current one, and never less
+  // than the previous read.
+  localparam int unsigned TimeReadWindow = 4;  // ticks
   longint unsigned last_time_read = 0;
   int unsigned time_reads = 0;
+  int unsigned time_reads_halted = 0;  // reads older than the window only because of a halt
+  longint unsigned run_tick_time[$];  // time input after each of the last ticks seen running
+  logic [63:0] time_prev_q;
+  logic halt_prev_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_tick_time.delete();
+      time_prev_q <= time_cnt;
+      halt_prev_q <= 1'b0;
+    end else begin
+      if (time_cnt != time_prev_q && !safe_state_req && !halt_prev_q) begin
+        run_tick_time.push_back(time_cnt);
+        if (run_tick_time.size() > TimeReadWindow + 1) void'(run_tick_time.pop_front());
+      end
+      time_prev_q <= time_cnt;
+      halt_prev_q <= safe_state_req;
+    end
+  end
 
   function automatic void check_time_read(elm_retire_t r);
     bit is_time = r.insn[6:0] == 7'h73 && r.insn[13:12] != 2'b00 && r.insn[31:20] == 12'hc01;
+    longint unsigned floor;
     if (!is_time || r.rd_kind != 2'd1) return;
     time_reads++;
-    if (r.rd_val > time_cnt || time_cnt - r.rd_val > TimeReadWindow || r.rd_val < last_time_read)
-    begin
-      $display("tb: time read at pc %h returned %0d; time input %0d, previous read %0d", r.pc,
-               r.rd_val, time_cnt, last_time_read);
+    floor = time_cnt >= TimeReadWindow ? time_cnt - TimeReadWindow : 0;
+    if (run_tick_time.size() == TimeReadWindow + 1 && run_tick_time[0] < floor) begin
+      floor = run_tick_time[0];
+    end
+    if (r.rd_val > time_cnt || r.rd_val < floor || r.rd_val < last_time_read) begin
+      $display("tb: time read at pc %h returned %0d; time input %0d, oldest allowed %0d, %s %0d",
+               r.pc, r.rd_val, time_cnt, floor, "previous read", last_time_read);
       fails++;
       done = 1'b1;
     end
+    if (time_cnt - r.rd_val > TimeReadWindow) time_reads_halted++;
     last_time_read = r.rd_val;
   endfunction
 
@@ -955,8 +985,9 @@ module tb_elm_core #(
     end
     if (reset_armed) $display("resets under traffic: %0d", resets);
     if (u_irq.random_permille != 0) begin
-      $display("interrupt lines: %0d rises, %0d taken, %0d withdrawn; %0d time reads",
-               u_irq.num_rises, u_irq.num_taken, u_irq.num_withdrawn, time_reads);
+      $display("interrupt lines: %0d rises, %0d taken, %0d withdrawn; %0d time reads (%0d %s)",
+               u_irq.num_rises, u_irq.num_taken, u_irq.num_withdrawn, time_reads,
+               time_reads_halted, "older than the window across a safe-state halt");
       if (u_irq.num_taken == 0) begin
         $display("tb: +irq_random given, but the core took no interrupt from the lines");
         fails++;
