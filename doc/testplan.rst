@@ -313,6 +313,10 @@ taken in S mode under Sv39, machine                                 ``cg_insn.cp
 interrupts taken from S mode
 Safe-state requests at random during   ``irq_random_safe``          ``safe state: N granted``
 interrupts: halt, grant, resume        (``+safe_state_random``)     line of the log
+Interrupt while a device load is       ``irq_dev_load``             ``cg_irq.cp_irq``; the
+outstanding at the ROB head: device    (``+irq_random=60``,         program's count of
+stores and loads in a loop, the load   ``+irq_mask=808``,           interrupts right after a
+retires first                          ``+offline=0``)              device load (at least one)
 Scoreboards fail on a divergence       ``sb_selftest_sort``,        altered entry found
                                        ``sb_selftest_traps``
 AXI model and checker                  ``unit:axi_slave_checker``   four planted violations

@@ -335,8 +335,13 @@ Tests that must pass
   order, traps and interrupts with cause and tval, ECALL/EBREAK/MRET/SRET, delegation to S,
   CSR read/write, FP flags and ``FS``, FENCE.I after self-modifying code, retire width and the
   one-store limit under random completion order.
-* Mispredict recovery with exceptions recorded on the wrong path, interrupt while a device load
-  is outstanding (the load retires first), WFI wake-up.
+* Mispredict recovery with exceptions recorded on the wrong path, WFI wake-up.
+* ``irq_dev_load`` (co-simulation with Spike): an interrupt while a device load is outstanding
+  at the head; device stores and loads in a loop under random software and external lines, each
+  load returns the value just stored, and at least one interrupt is taken right after a device
+  load retired.
+* ``irq_random``, ``irq_random_fast``, ``irq_random_safe``, ``irq_smode`` (co-simulation): no
+  enabled interrupt stays pending 1000 cycles, also in the loops of AMOs.
 * ``csr_flush`` (compared with Spike): a dynamic-rounding FDIV right behind FSRM/FSCSR rounds
   with the new mode, an FP instruction behind ``mstatus.FS = Off`` is illegal, an interrupt
   enabled by ``mie`` is taken before the next instruction, an ECALL behind a ``mtvec`` write and
@@ -386,6 +391,28 @@ out of the flush rule make ``csr_flush`` diverge from Spike at the FDIV.D behind
 ``hpm_counters`` fail its check 2; a waiting head load made interruptible without the head
 hold (``ld_head_quiet = ld_head_wait``) makes ``irq_load_miss`` stop on the assertion
 ``a_irq_load_quiet``.
+
+Run for the head permission, the flush's predictor repair and ``irq_dev_load``, in both
+configurations (the runner, ``dv/scripts/run_tests.py --top-only``, as ``make test`` calls it),
+Application: ``rv64i_alu``, ``rv64i_branch``, ``rv64i_load_store``, ``zicsr``, ``csr_flush``,
+``rv64dc_fcsr``, ``safety_csr``, every ``trap_*``, ``c_sort``, ``sb_selftest_sort``,
+``sb_selftest_traps``, ``rand_traps``, ``rand_fp_traps``, ``fault_lost_wb_irq``,
+``irq_load_miss``, ``irq_random`` (5,024 interrupts), ``irq_random_fast``, ``irq_random_safe``
+(118 safe-state requests; 4 of 5,041 time reads older than the plain window, each across a
+halt), ``irq_smode``, ``irq_dev_load`` (1,779 interrupts), ``bench_branch`` and
+``bench_sort_hash`` pass; Management: the same list without ``bench_sort_hash`` and the
+self-tests of the scoreboards (Application only). Figures before and after the predictor
+repair, Application: ``bench_branch`` 8.000 cycles (largest branch-resolution-to-rename
+latency of marks 0-1 and 4-5; 511 redirects, mean 4.96 cycles, 10,201 cycles in both) and
+``bench_sort_hash`` 2.340 IPC (111,679 cycles in both): unchanged, neither program flushes
+in its measured marks. Management after: ``bench_branch`` 5.000 cycles. The front-end unit
+tests (``unit:fe_*``, 25) pass. Planted faults, each on a copy of the RTL (Management):
+``AddrTime: rdata_o = time_i;`` in ``elm_csr_counters`` made ``time_i - 64'd6`` makes
+``irq_random`` fail the bench's time check (returned 51229071476, time input 51229071483,
+oldest allowed 51229071479); the LQ's device-load offer without ``head_valid_i`` makes
+``irq_load_miss`` stop on ``a_irq_load_quiet``; ``head_fresh`` without ``!head_granted_q``,
+with the hold also kept for every at-head head, makes ``irq_random`` and ``irq_smode`` stop on
+``a_irq_started_head``. ``make lint`` and ``make elab`` pass on both configurations.
 
 Checks run on the unit alone (both configurations), before these changes: Verilator ``--lint-only -Wall``, slang,
 Yosys ``read_slang -DSYNTHESIS``, ``proc``, ``check -assert`` with no latch, and a simulation

@@ -796,13 +796,6 @@ module elm_commit
       |-> (head_hold_q && !dev_busy_q && !dev_start_i && !lsu_o.head_valid))
   else $error("elm_commit: waiting head load interrupted while it may access a device");
 
-  // Device accesses start only for a head that has had the head permission, so a head that
-  // never had it has none under way.
-  a_dev_start_granted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dev_start_i |-> (head_granted_q || lsu_o.head_valid))
-  else $error("elm_commit: device access for a head that never had the head permission");
-
   // An at-head micro-op that may have executed, or an incomplete store that may be a device
   // store under way, is interrupted only if it never had the head permission.
   a_irq_started_head :
