@@ -503,8 +503,9 @@ runner's per-test seeds), while eight other builds shared it:
   ``trap_user``, ``mmu_sv39_smoke``, ``mmu_sv39_user``, ``c_hello``, ``c_sort``,
   ``smode_delegation``, ``sv39_ad``, ``sv39_sfence``, ``fp_arith``, ``fp_loadstore`` (the final
   image of ``c_sort``: 9216 doublewords of the AXI memory after the clean sweep equal to
-  Spike's). ``irq_random`` fails: an interrupt not taken for 1001 cycles during a loop of AMOs
-  (``doc/known_issues.rst``).
+  Spike's). ``irq_random``, ``irq_random_fast``, ``irq_random_safe``, ``irq_smode`` and
+  ``irq_dev_load`` pass in both configurations since commit interrupts a head that never had
+  the head permission (``doc/units/commit.rst``, "Interrupts").
 - Not run with the co-simulation yet (the machine's load made each build take 40 minutes and
   each long test exceed the runner's 900-second limit): every other top-level test, and the
   Application configuration beyond the two above. ``smode_kernel`` (Management) reached the
