@@ -67,7 +67,9 @@ Interrupt model            ``dv/agents/elm_tb_irq.sv``: six level lines, low unl
                            counts one tick per 40 cycles (10 MHz); with ``+irq_random`` it
                            starts at a random value below 2^40 with a random period of 8 to 64
                            cycles. Every read of ``time`` on the trace must return the time
-                           input of the last 4 ticks and never less than the previous read.
+                           input of the last 4 ticks seen while the core was not halted (a
+                           read that executed before a safe-state halt retires after it),
+                           at most the current one and never less than the previous read.
 Safety-manager model       ``dv/agents/elm_tb_safety.sv``: acknowledges each fault output, counts
                            faults, raises ``safe_state_req_i`` at ``+safe_state_at=N`` (held), or
                            at random with ``+safe_state_random=N`` (each request 1000 to N cycles
@@ -311,6 +313,10 @@ taken in S mode under Sv39, machine                                 ``cg_insn.cp
 interrupts taken from S mode
 Safe-state requests at random during   ``irq_random_safe``          ``safe state: N granted``
 interrupts: halt, grant, resume        (``+safe_state_random``)     line of the log
+Interrupt while a device load is       ``irq_dev_load``             ``cg_irq.cp_irq``; the
+outstanding at the ROB head: device    (``+irq_random=60``,         program's count of
+stores and loads in a loop, the load   ``+irq_mask=808``,           interrupts right after a
+retires first                          ``+offline=0``)              device load (at least one)
 Scoreboards fail on a divergence       ``sb_selftest_sort``,        altered entry found
                                        ``sb_selftest_traps``
 AXI model and checker                  ``unit:axi_slave_checker``   four planted violations
@@ -497,8 +503,9 @@ runner's per-test seeds), while eight other builds shared it:
   ``trap_user``, ``mmu_sv39_smoke``, ``mmu_sv39_user``, ``c_hello``, ``c_sort``,
   ``smode_delegation``, ``sv39_ad``, ``sv39_sfence``, ``fp_arith``, ``fp_loadstore`` (the final
   image of ``c_sort``: 9216 doublewords of the AXI memory after the clean sweep equal to
-  Spike's). ``irq_random`` fails: an interrupt not taken for 1001 cycles during a loop of AMOs
-  (``doc/known_issues.rst``).
+  Spike's). ``irq_random``, ``irq_random_fast``, ``irq_random_safe``, ``irq_smode`` and
+  ``irq_dev_load`` pass in both configurations since commit interrupts a head that never had
+  the head permission (``doc/units/commit.rst``, "Interrupts").
 - Not run with the co-simulation yet (the machine's load made each build take 40 minutes and
   each long test exceed the runner's 900-second limit): every other top-level test, and the
   Application configuration beyond the two above. ``smode_kernel`` (Management) reached the

@@ -180,32 +180,53 @@ Interrupts
   M-level interrupts win over S-level ones; within a level the order is MEI, MSI, MTI, SEI, SSI,
   STI, then 16.
 
-  The head is interruptible when the ROB is not empty and the head entry is not an at-head
-  micro-op (AMO, LR, SC: it may already have executed; a CSR access only once it has written),
-  not an incomplete store (it may be a device store under way), and not a completed device
-  load (its side effect happened; it must retire).
+  The head is interruptible when the ROB is not empty and either the head has never had the
+  head permission (below), or it is not an at-head micro-op (AMO, LR, SC, SFENCE.VMA: it may
+  already have executed; a CSR access only once it has written), not an incomplete store (it
+  may be a device store under way), and not a completed device load (its side effect
+  happened; it must retire).
+
+  Head permission. ``lsu_o.head_valid`` (with ``head_idx``) is the permission for the head:
+  the issue queues send an at-head micro-op (AMO, LR, SC, CSR access, SFENCE.VMA) only in a
+  cycle in which it is high for its entry, and the LSU starts a device load, a device store or
+  an access crossing a doubleword only then. In the cycle *t* in which an interrupt (or the
+  safety unit's hardware-error request) is pending, commit sets ``head_hold`` for *t* + 1
+  (``lsu_o.head_valid`` low) when the head changes at the end of *t* (a retirement), when the
+  ROB is empty, when the head is a load that has not completed, or when the head has not had
+  the permission since it became the head (``head_granted``, set by every cycle with
+  ``lsu_o.head_valid`` high, cleared when the head changes). A head in *t* + 1 with
+  ``head_hold`` set and ``head_granted`` clear has never had the permission: nothing of it can
+  have started, whatever it is, and the interrupt is taken before it. The hold is not kept for
+  a head that it cannot make interruptible (an at-head micro-op or a store that had the
+  permission, a device load already sent), so that head gets the permission back in the next
+  cycle and completes.
 
   A load at the head that has not completed, a cacheable load waiting for its miss or a device
-  load not yet sent, does not hold the interrupt back. In the cycle *t* in which an interrupt
-  (or the safety unit's hardware-error request) is pending and the head is such a load, commit
-  sets ``head_hold``: from *t* + 1 ``lsu_o.head_valid`` is low, so the LSU starts no head access
-  (device loads and device or crossing stores start only with ``head_valid``). In *t* + 1 the
-  head is interruptible unless a device access was accepted since the head last changed
+  load not yet sent, does not hold the interrupt back even after it had the permission: in *t*
+  + 1 it is interruptible unless a device access was accepted since the head last changed
   (``dev_start_i``, the device port handshake in ``elm_core``; device accesses start only for
   the head, one at a time; the flag clears with a retirement or a flush). The trap flushes the
   load; it executes again after the handler returns, like any instruction after the
   interrupted one. Only a device load already sent keeps the interrupt waiting: it completes
   and retires first (its device read has happened).
 
+  An interrupt therefore never waits on a stream of younger instructions: a loop of AMOs,
+  LR/SC pairs, device stores or crossing accesses lets through at most the one operation that
+  holds the permission when the interrupt becomes pending; the instruction after it becomes
+  the head under the hold and is interrupted.
+
   Bound (cycles from the line change at the port to the trap decision at the head): 2 (input
-  register and the registered choice) + 1 (``head_hold``) when the head is a waiting load, any
-  other plain instruction, or a CSR access that has not written; otherwise the head's own
-  completion: a device load or store under way waits for its response (bounded by the bus
-  response timeout when one is set, ``msafebto``); an incomplete store that is not a device
-  store issues within the issue-queue latency (its operands are ready once it is the head) and
-  completes at address generation; a crossing store, an AMO, LR or SC at the head waits for its
-  cache access, at worst a miss (bounded by the bus response timeout likewise). With an empty
-  ROB the interrupt waits for the next instruction to reach the head.
+  register and the registered choice) + 1 (``head_hold``) when the head is a waiting load, a
+  plain instruction, a CSR access that has not written, or a head that has not had the
+  permission. When the head had the permission and is an at-head micro-op, an incomplete
+  store or a device load already sent: 2 + its own completion + 1 (the next head, under the
+  hold). Its completion is bounded: a device load or store under way waits for its response
+  (bounded by the bus response timeout when one is set, ``msafebto``); an incomplete store
+  that is not a device store issues within the issue-queue latency (its operands are ready
+  once it is the head) and completes at address generation; a crossing store, an AMO, LR or SC
+  waits for its cache accesses, at worst a miss each (bounded by the bus response timeout
+  likewise). With an empty ROB the interrupt is taken before the next instruction that reaches
+  the head, one cycle after it arrives.
 
 CSR execution
 -------------
@@ -250,11 +271,22 @@ Flush protocol
 The event is decided in cycle t from registered state; CSR and privilege updates, the ROB
 reset (head = tail = 0, empty) and the redirect target are written at the end of t.
 ``flush_o`` is high for exactly cycle t + 1, with ``redirect_o`` (``valid``, ``target``,
-``from_branch = 0``) and, for FENCE.I, ``ic_invalidate_o``. In t + 1 the ROB ignores dispatch,
+``from_branch = 1``, ``bp_meta`` of the head instruction, ``cf_kind = CfNone``, ``taken = 0``)
+and, for FENCE.I, ``ic_invalidate_o``. In t + 1 the ROB ignores dispatch,
 completions and branch updates; from t + 2 no micro-op of the old path may complete. Events
 that flush: every trap, MRET, SRET, FENCE.I, SFENCE.VMA, a retiring CSR write, and refetch.
 The retirements of cycle t (an xRET, FENCE.I, SFENCE.VMA or CSR) are on ``retire_o`` in t, so
 the architectural map rename copies in t + 1 includes them.
+
+Predictor repair: every flush carries the ``bp_meta`` that the front end recorded for the head
+instruction (history just before it, return stack pointer, top entry and its written bit), so
+the front end discards the history and return-stack updates of the squashed younger path
+(``doc/units/frontend.rst``, "Prediction and repair"). ``cf_kind = CfNone`` restores that
+state without a push, pop or history bit: right for a trap or refetch before the head, and for
+a flush after a retiring xRET, fence or CSR write, none of which is a branch. ``bp_meta`` is
+kept in a bank of its own per ROB bank (93 bits per entry, written at dispatch with the
+payload, read one cycle ahead like it); only slot 0's is used, registered with the redirect
+target.
 
 Timing inside 2.5 ns
 --------------------
@@ -274,6 +306,10 @@ Timing inside 2.5 ns
   -> 64-bit incrementer (a carry chain no longer than the 64-bit ``mcycle`` one, about 1.4 ns)
   -> counter flop. The CSR read multiplexer grows by 16 registers (counters and events),
   decoded by ``addr[2:0]`` and the group.
+* Head permission: ``head_hold`` and ``head_granted`` are flops; their next state is the
+  registered interrupt choice, the head's status and payload bits and the retire count
+  (already on the retire-selection path) through a few gates. ``head_fresh`` is the AND of
+  two flops and the slot-0 valid bit.
 * Trap target: the interrupt vector (``xtvec`` base + 4 x cause) is computed from registers
   into its own register one cycle ahead; the exception vector is the base alone. The redirect
   register takes a multiplexer of registered values and the head PC + 2/4.
@@ -299,8 +335,13 @@ Tests that must pass
   order, traps and interrupts with cause and tval, ECALL/EBREAK/MRET/SRET, delegation to S,
   CSR read/write, FP flags and ``FS``, FENCE.I after self-modifying code, retire width and the
   one-store limit under random completion order.
-* Mispredict recovery with exceptions recorded on the wrong path, interrupt while a device load
-  is outstanding (the load retires first), WFI wake-up.
+* Mispredict recovery with exceptions recorded on the wrong path, WFI wake-up.
+* ``irq_dev_load`` (co-simulation with Spike): an interrupt while a device load is outstanding
+  at the head; device stores and loads in a loop under random software and external lines, each
+  load returns the value just stored, and at least one interrupt is taken right after a device
+  load retired.
+* ``irq_random``, ``irq_random_fast``, ``irq_random_safe``, ``irq_smode`` (co-simulation): no
+  enabled interrupt stays pending 1000 cycles, also in the loops of AMOs.
 * ``csr_flush`` (compared with Spike): a dynamic-rounding FDIV right behind FSRM/FSCSR rounds
   with the new mode, an FP instruction behind ``mstatus.FS = Off`` is illegal, an interrupt
   enabled by ``mie`` is taken before the next instruction, an ECALL behind a ``mtvec`` write and
@@ -350,6 +391,28 @@ out of the flush rule make ``csr_flush`` diverge from Spike at the FDIV.D behind
 ``hpm_counters`` fail its check 2; a waiting head load made interruptible without the head
 hold (``ld_head_quiet = ld_head_wait``) makes ``irq_load_miss`` stop on the assertion
 ``a_irq_load_quiet``.
+
+Run for the head permission, the flush's predictor repair and ``irq_dev_load``, in both
+configurations (the runner, ``dv/scripts/run_tests.py --top-only``, as ``make test`` calls it),
+Application: ``rv64i_alu``, ``rv64i_branch``, ``rv64i_load_store``, ``zicsr``, ``csr_flush``,
+``rv64dc_fcsr``, ``safety_csr``, every ``trap_*``, ``c_sort``, ``sb_selftest_sort``,
+``sb_selftest_traps``, ``rand_traps``, ``rand_fp_traps``, ``fault_lost_wb_irq``,
+``irq_load_miss``, ``irq_random`` (5,024 interrupts), ``irq_random_fast``, ``irq_random_safe``
+(118 safe-state requests; 4 of 5,041 time reads older than the plain window, each across a
+halt), ``irq_smode``, ``irq_dev_load`` (1,779 interrupts), ``bench_branch`` and
+``bench_sort_hash`` pass; Management: the same list without ``bench_sort_hash`` and the
+self-tests of the scoreboards (Application only). Figures before and after the predictor
+repair, Application: ``bench_branch`` 8.000 cycles (largest branch-resolution-to-rename
+latency of marks 0-1 and 4-5; 511 redirects, mean 4.96 cycles, 10,201 cycles in both) and
+``bench_sort_hash`` 2.340 IPC (111,679 cycles in both): unchanged, neither program flushes
+in its measured marks. Management after: ``bench_branch`` 5.000 cycles. The front-end unit
+tests (``unit:fe_*``, 25) pass. Planted faults, each on a copy of the RTL (Management):
+``AddrTime: rdata_o = time_i;`` in ``elm_csr_counters`` made ``time_i - 64'd6`` makes
+``irq_random`` fail the bench's time check (returned 51229071476, time input 51229071483,
+oldest allowed 51229071479); the LQ's device-load offer without ``head_valid_i`` makes
+``irq_load_miss`` stop on ``a_irq_load_quiet``; ``head_fresh`` without ``!head_granted_q``,
+with the hold also kept for every at-head head, makes ``irq_random`` and ``irq_smode`` stop on
+``a_irq_started_head``. ``make lint`` and ``make elab`` pass on both configurations.
 
 Checks run on the unit alone (both configurations), before these changes: Verilator ``--lint-only -Wall``, slang,
 Yosys ``read_slang -DSYNTHESIS``, ``proc``, ``check -assert`` with no latch, and a simulation
