@@ -223,8 +223,8 @@ taken-jump loops. Not timed after synthesis.
 Built and not built
 -------------------
 
-Built: all of the above. Not built (each listed in ``doc/known_issues.rst``): commit-flush
-repair (commit sends no predictor state yet), windows starting at an odd 16-byte block, fetch
+Built: all of the above, with commit-flush repair (commit sends the head's ``bp_meta`` on every
+flush). Not built (each listed in ``doc/known_issues.rst``): windows starting at an odd 16-byte block, fetch
 PMP per instruction, a registered I-TLB request, invalidation of a BTB entry that F2 rejects.
 The resume figures count only redirects whose fall-through the bench's model expects to be
 held (F2 runs ahead of decode on the wrong path and may overwrite entries the model does not
