@@ -364,7 +364,8 @@ DIAG = re.compile(r"tb:|TB: |^cycle \d+: |MISMATCH|%Error|%Fatal|%Warning|[Aa]ss
                   r"MEM|AXI CHECK|[Ee]rror|violat|FAIL:|time-out|timeout|exit code|mismatch")
 STATS = re.compile(r"^(tb: \w+ configuration, |AXI: \d+ reads|loads checked|Spike check: match|cycles:|retired:|IPC:|"
                    r"marks? \d|console:|memory scoreboard: \d+ loads|"
-                   r"tb_elm_safety: watchdog expired \d+ ps after the quiet start)")
+                   r"tb_elm_safety: watchdog expired \d+ ps after the quiet start|"
+                   r"ordering violations: \d+ in)")
 
 
 def diagnostics(log, limit=6):
@@ -538,7 +539,19 @@ def top_test(name, source, cfg, tb, kv, plus):
     log = os.path.join(BUILD, "logs", f"{name}.{cfg}.log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
     simulate(binary, args, log)
-    return check_figure(log, cfg, kv)
+    return "; ".join(t for t in (check_figure(log, cfg, kv), violations(log)) if t)
+
+
+VIOL_LINE = re.compile(r"^ordering violations: (\d+) in (\d+) instructions, ([0-9.]+) per 1000")
+
+
+def violations(log):
+    """The LSU's ordering-violation count of a test log (elm_tb_perf), for the report line."""
+    for line in open(log, errors="replace"):
+        m = VIOL_LINE.match(line)
+        if m:
+            return f"{m[1]} ordering violations ({m[3]} per 1000 instructions)"
+    return ""
 
 
 KNOWN_LINE = re.compile(r"^(\S+)\s+/((?:[^/\\]|\\.)+)/\s*(.*)$")

@@ -1,27 +1,61 @@
-// elm_tb_perf: latency monitor of the testbench: branch resolution to correct-path rename.
+// elm_tb_perf: latency monitor and event counters of the testbench.
 //
-// Function: a mispredicted branch resolves in the cycle the execution unit's redirect is valid
-//   (resolve_i, with the correct-path address target_i). The latency of that event is the
-//   number of cycles until the first dispatch slot of rename carries a micro-op whose PC is
-//   that address (the first correct-path instruction renamed). A newer redirect before then
-//   replaces the pending one; a commit flush drops it. An event during which the I-cache sent
-//   a read to the bus (icache_read_i: its correct path, or a prefetch, missed) is counted
-//   apart: its latency includes the memory's. report() prints the count, minimum, maximum and
-//   mean of the latencies of the events without an I-cache read resolved in a cycle range,
-//   and the count and maximum of the others.
+// Function: (1) branch resolution to correct-path rename: a mispredicted branch resolves in the
+//   cycle the execution unit's redirect is valid (resolve_i, correct-path address target_i);
+//   the latency is the number of cycles until the first dispatch slot carries a micro-op at
+//   that address. A newer redirect replaces the pending one; a commit flush drops it; an event
+//   during which the I-cache sent a bus read (icache_read_i) is counted apart. report() prints
+//   count, minimum, maximum and mean for a cycle range. (2) Counters of the races of the
+//   specification's verification section, from core signals given by hierarchical reference
+//   (definitions in doc/testplan.rst, "Races"), and of the LSU's ordering violations
+//   (ev_viol_i). race_report() prints them, with violations per thousand instructions, and
+//   fails every race named by +race=NAME[,NAME...] whose counter is zero.
 // Latency and handshakes: passive; cycles are counted as the testbench counts them (rising
 //   edges with reset released).
 module elm_tb_perf #(
-    parameter int unsigned Width = 4  // dispatch slots
+    parameter int unsigned Width = 4,  // dispatch slots
+    parameter int unsigned NumAgus = 2,  // LSU address pipes
+    parameter int unsigned NumWalkers = 2,  // page-table walkers
+    parameter int unsigned NumSq = 24  // store-queue entries
 ) (
-    input logic                clk_i,         // core clock
-    input logic                rst_ni,        // core reset, active low
-    input logic                resolve_i,     // mispredict redirect valid
-    input logic [        63:0] target_i,      // correct-path address
-    input logic                flush_i,       // commit flush
-    input logic [   Width-1:0] dis_valid_i,   // rename dispatch slots valid
-    input logic [Width*64-1:0] dis_pc_i,      // PC of each dispatch slot
-    input logic                icache_read_i  // I-cache read address valid on its bus port
+    input logic clk_i,  // core clock
+    input logic rst_ni,  // core reset, active low
+    input logic resolve_i,  // mispredict redirect valid
+    input logic [63:0] target_i,  // correct-path address
+    input logic flush_i,  // commit flush
+    input logic [Width-1:0] dis_valid_i,  // rename dispatch slots valid
+    input logic [Width*64-1:0] dis_pc_i,  // PC of each dispatch slot
+    input logic icache_read_i,  // I-cache read address valid on its bus port
+    // ---- Race and violation counters (core signals by hierarchical reference) -----------------
+    input logic flush_cmt_i,  // commit flush
+    input logic ev_viol_i,  // LSU ordering-violation mark
+    input logic ev_snoop_i,  // LSU load-load snoop mark
+    input logic snp_open_i,  // a snoop is open (accepted, not answered)
+    input logic snp_wait_i,  // snoop waits (SnpWait)
+    input logic snp_refill_i,  // ... for a refill of its line
+    input elm_mem_pkg::paddr_t snp_line_i,  // snoop line address
+    input elm_mem_pkg::dc_snoop_inv_t snoop_inv_i,  // line invalidated by a snoop
+    input logic [NumAgus-1:0] s2_vld_i,  // LSU DC2 stage valid
+    input elm_lsu_pkg::stage_t [NumAgus-1:0] s2_i,  // LSU DC2 stage
+    input elm_mem_pkg::dc_rsp_t [NumAgus-1:0] lsu_rsp_i,  // D-cache answers to the LSU
+    input logic [NumAgus-1:0] ecc_replay_i,  // DC2 replay for an ECC error
+    input logic [NumWalkers-1:0] wk_busy_i,  // walker not idle
+    input logic [NumWalkers-1:0] wk_respond_i,  // walker refills its requester
+    input logic [NumWalkers-1:0] wk_data_i,  // ... for the data side
+    input logic [NumWalkers-1:0] wk_cas_i,  // walker's A/D compare-and-set
+    input elm_mmu_pkg::vpn_t [NumWalkers-1:0] wk_vpn_i,  // page of each walk
+    input logic ptw_lock_i,  // A/D update holds its line
+    input logic sfence_i,  // SFENCE.VMA performed
+    input logic [NumSq-1:0] sq_valid_i,  // SQ entry valid
+    input logic [NumSq-1:0] sq_addr_i,  // ... with its address
+    input logic [NumSq-1:0] sq_phase_i,  // ... queue phase
+    input elm_mem_pkg::paddr_t [NumSq-1:0] sq_pa_i,  // ... physical address
+    input elm_mem_pkg::be_t [NumSq-1:0] sq_be_i,  // ... byte enables
+    input logic hu_ld_split_i,  // head sequencer: crossing load
+    input logic dev_ld_out_i,  // device load request sent
+    input logic irq_valid_i,  // enabled interrupt pending
+    input logic [15:0] irq_ctx_i,  // commit and LSU state, printed when nothing retires for 500 cycles
+    input logic retire_i  // a trace slot is valid
 );
   timeunit 1ps; timeprecision 1ps;
 
@@ -95,5 +129,217 @@ module elm_tb_perf #(
                n_miss, mx_miss);
     end
     return mx;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Race counters
+  // ---------------------------------------------------------------------------------------------
+  import elm_pkg::*;
+  import elm_mem_pkg::*;
+  import elm_lsu_pkg::*;
+
+  localparam int unsigned NumRaces = 6;
+  localparam int unsigned PageBytes = 4096;
+  typedef enum int unsigned {
+    RcSnoopRefill = 0,
+    RcFlushEcc    = 1,
+    RcWalkSquash  = 2,
+    RcSfenceAd    = 3,
+    RcMisFwdFault = 4,
+    RcIrqDev      = 5
+  } race_e;
+
+  longint unsigned race_cnt[NumRaces];
+
+  // Counter names, as +race= names them.
+  function automatic string race_name(int unsigned i);
+    unique case (i)
+      RcSnoopRefill: return "snoop_refill";  // snoop on a line whose refill served a load
+      RcFlushEcc: return "flush_ecc";  // mispredict redirect in the cycle of an ECC replay
+      RcWalkSquash: return "walk_squash";  // data walk completing after a squash
+      RcSfenceAd: return "sfence_ad";  // SFENCE.VMA during an A/D compare-and-set
+      RcMisFwdFault: return "mis_fwd_fault";  // crossing load over two stores, page fault
+      default: return "irq_dev";  // interrupt pending while a device load is outstanding
+    endcase
+  endfunction
+  longint unsigned snoop_marked = 0;  // snoop_refill events that marked a load for refetch
+  longint unsigned viol_cnt = 0;  // ordering-violation marks
+  longint unsigned dev_flush = 0;  // commit flushes with a device load's read sent
+  longint unsigned ecc_replays = 0;  // cycles with an ECC replay (any pipe)
+  longint unsigned refill_waits = 0;  // cycles a snoop waited for its line's refill
+  longint unsigned range_walks = 0;  // data walks of +race_walk_va pages completed
+  int unsigned irq_wait = 0;  // cycles without a retirement
+  bit race_trace = 1'b0;  // +race_trace: print SFENCE.VMA and A/D update cycles
+  bit cas_q = 1'b0;
+  longint unsigned cas_cycles = 0;  // cycles with a walker in its A/D compare-and-set
+  longint unsigned sfences = 0;  // SFENCE.VMA performed
+  longint unsigned split_first = 0;  // crossing loads' first passes over two older stores
+  bit snp_served = 1'b0;  // a load hit the snooped line during its refill wait
+  bit wk_squashed[NumWalkers];  // a redirect or flush since the walk began
+  bit wk_respond_q[NumWalkers];
+  // Virtual doublewords of crossing loads that overlapped two older stores at their first pass.
+  bit split_two[longint unsigned];
+  bit irq_dev_q = 1'b0;
+  longint unsigned walk_va_lo = 0;  // +race_walk_va=LO:HI: pages only squashed loads touch
+  longint unsigned walk_va_hi = 0;
+
+  initial begin
+    string v;
+    longint unsigned lo;
+    longint unsigned hi;
+    foreach (race_cnt[i]) race_cnt[i] = 0;
+    race_trace = $test$plusargs("race_trace");
+    foreach (wk_squashed[i]) wk_squashed[i] = 1'b0;
+    foreach (wk_respond_q[i]) wk_respond_q[i] = 1'b0;
+    if ($value$plusargs("race_walk_va=%s", v) && $sscanf(v, "%h:%h", lo, hi) == 2) begin
+      walk_va_lo = lo;
+      walk_va_hi = hi;
+    end
+  end
+
+  // Older SQ entries holding a byte of the crossing load in s (its doubleword and the next).
+  function automatic int unsigned split_overlaps(stage_t s);
+    int unsigned n = 0;
+    logic [2*WordBytes-1:0] be2 = size_be2(s.pa[2:0], s.size);
+    paddr_t dw = {s.pa[PAddrWidth-1:BankLsb], 3'b000};
+    for (int unsigned e = 0; e < NumSq; e++) begin
+      qpos_t pos = {sq_phase_i[e], QIdxWidth'(e)};
+      paddr_t edw = {sq_pa_i[e][PAddrWidth-1:BankLsb], 3'b000};
+      bit hit_lo = (edw == dw) && ((sq_be_i[e] & be2[WordBytes-1:0]) != '0);
+      bit hit_hi = (edw == dw + paddr_t'(WordBytes)) &&
+          ((sq_be_i[e] & be2[2*WordBytes-1:WordBytes]) != '0);
+      if (sq_valid_i[e] && sq_addr_i[e] && pos_older(pos, s.sq_pos) && (hit_lo || hit_hi)) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic bit walk_page(elm_mmu_pkg::vpn_t vpn);
+    longint unsigned va = longint'(vpn) * PageBytes;
+    return walk_va_hi != 0 && va >= (walk_va_lo & ~64'(PageBytes - 1)) && va <= walk_va_hi;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      bit ecc_rpl;
+      bit cas;
+      bit irq_dev;
+      ecc_rpl = 1'b0;
+      cas = 1'b0;
+      irq_dev = dev_ld_out_i && irq_valid_i;
+      if (ev_viol_i) viol_cnt++;
+      // Snoop on a line under refill: a load served from that refill while the snoop waits,
+      // then the snoop's invalidation (the ordering point) of the same line.
+      if (snoop_inv_i.valid && snp_served && snoop_inv_i.line == snp_line_i) begin
+        race_cnt[RcSnoopRefill]++;
+        if (ev_snoop_i) snoop_marked++;
+      end
+      if (!snp_open_i) snp_served = 1'b0;
+      for (int unsigned p = 0; p < NumAgus; p++) begin
+        if (snp_wait_i && snp_refill_i && s2_vld_i[p] && s2_i[p].op == PipeLoad &&
+            lsu_rsp_i[p].valid && lsu_rsp_i[p].status == DcHit &&
+            s2_i[p].pa[PAddrWidth-1:SetIdxLsb] == snp_line_i[PAddrWidth-1:SetIdxLsb]) begin
+          snp_served = 1'b1;
+        end
+        ecc_rpl |= ecc_replay_i[p];
+        // First pass of a crossing load with two older stores to its bytes in the SQ. Its
+        // second part is checked later (the sequencer's translation pass, possibly after a
+        // refetch for a micro-TLB miss): the access is recorded by its virtual doubleword.
+        if (s2_vld_i[p] && s2_i[p].op == PipeLoad && s2_i[p].split && !s2_i[p].replay &&
+            !s2_i[p].exc_valid && split_overlaps(
+                s2_i[p]
+            ) >= 2) begin
+          split_two[s2_i[p].va>>BankLsb] = 1'b1;
+          split_first++;
+        end
+      end
+      if (ecc_rpl) ecc_replays++;
+      if (snp_wait_i && snp_refill_i) refill_waits++;
+      if (resolve_i && ecc_rpl) race_cnt[RcFlushEcc]++;
+      // Second-part translation of such a load ends in a page fault across a page.
+      if (s2_vld_i[NumAgus-1] && s2_i[NumAgus-1].op == PipeHdXl && hu_ld_split_i &&
+          s2_i[NumAgus-1].exc_valid && !s2_i[NumAgus-1].xl_retry &&
+          s2_i[NumAgus-1].exc_cause == ExcLoadPageFault &&
+          s2_i[NumAgus-1].va[PageOffsetWidth-1:BankLsb] == '1 &&
+          split_two.exists(
+              s2_i[NumAgus-1].va >> BankLsb
+          )) begin
+        race_cnt[RcMisFwdFault]++;
+        split_two.delete(s2_i[NumAgus-1].va >> BankLsb);
+      end
+      for (int unsigned w = 0; w < NumWalkers; w++) begin
+        cas |= wk_cas_i[w];
+        if (wk_respond_i[w] && !wk_respond_q[w] && wk_data_i[w] && wk_squashed[w] && walk_page(
+                wk_vpn_i[w]
+            )) begin
+          race_cnt[RcWalkSquash]++;
+        end
+        if (!wk_busy_i[w]) wk_squashed[w] = 1'b0;
+        else if (resolve_i || flush_cmt_i) wk_squashed[w] = 1'b1;
+        wk_respond_q[w] = wk_respond_i[w];
+      end
+      if (sfence_i && (cas || ptw_lock_i)) race_cnt[RcSfenceAd]++;
+      if (cas || ptw_lock_i) cas_cycles++;
+      if (race_trace && sfences < 40 && (sfence_i || (cas || ptw_lock_i) != cas_q)) begin
+        $display(
+            "race trace: cycle %0d: %s", cycle,
+            sfence_i ? "SFENCE.VMA performed" : cas_q ? "A/D update ends" : "A/D update starts");
+      end
+      cas_q = cas || ptw_lock_i;
+      if (sfence_i) sfences++;
+      if (irq_dev && !irq_dev_q) race_cnt[RcIrqDev]++;
+      if (flush_cmt_i && dev_ld_out_i) dev_flush++;
+      // Diagnostic: the state of commit and the LSU after 500 cycles without a retirement.
+      irq_wait = retire_i ? 0 : irq_wait + 1;
+      if (irq_wait == 500) begin
+        $display("cycle %0d: no retirement for 500 cycles; interrupt %b, commit/LSU state %h",
+                 cycle, irq_valid_i, irq_ctx_i);
+      end
+      irq_dev_q = irq_dev;
+    end
+  end
+
+  // Print the counters and the violation rate; returns the number of races named by +race=
+  // that never occurred (and 1 for an unknown name).
+  function automatic int unsigned race_report(longint unsigned retired);
+    string want;
+    string line = "race counters:";
+    int unsigned bad = 0;
+    foreach (race_cnt[i]) line = {line, $sformatf(" %s %0d", race_name(i), race_cnt[i])};
+    $display("%s", line);
+    $display({"race context: %0d snoop_refill events marked a load, %0d cycles a snoop waited ",
+              "for a refill, %0d cycles with an ECC replay, %0d walks of +race_walk_va pages, ",
+              "%0d SFENCE.VMA, %0d cycles of A/D compare-and-set, %0d crossing loads over two ",
+              "stores, %0d commit flushes with a device read sent"}, snoop_marked, refill_waits,
+               ecc_replays, range_walks, sfences, cas_cycles, split_first, dev_flush);
+    $display("ordering violations: %0d in %0d instructions, %0.3f per 1000 instructions", viol_cnt,
+             retired, retired == 0 ? 0.0 : 1000.0 * real'(viol_cnt) / real'(retired));
+    if (!$value$plusargs("race=%s", want)) return 0;
+    while (want.len() != 0) begin
+      int k = 0;
+      string name;
+      bit found = 1'b0;
+      while (k < want.len() && want[k] != ",") k++;
+      name = want.substr(0, k - 1);
+      want = (k + 1 < want.len()) ? want.substr(k + 1, want.len() - 1) : "";
+      foreach (race_cnt[i]) begin
+        if (race_name(i) == name) begin
+          found = 1'b1;
+          if (race_cnt[i] == 0) begin
+            $display("tb: race %s never occurred (counter 0)", name);
+            bad++;
+          end
+          if (i == RcIrqDev && dev_flush != 0) begin
+            $display("tb: %0d commit flushes dropped a device load whose read had been sent",
+                     dev_flush);
+            bad++;
+          end
+        end
+      end
+      if (!found) begin
+        $display("tb: +race=%s: unknown race counter", name);
+        bad++;
+      end
+    end
+    return bad;
   endfunction
 endmodule : elm_tb_perf

@@ -190,17 +190,87 @@ module tb_elm_core #(
     for (int unsigned i = 0; i < DecodeWidth; i++) dis_pc[64*i+:64] = u_dut.dis_uops[i].pc;
   end
 
+  // Race and ordering-violation counters (elm_tb_perf; encodings of elm_dcache_snoop's SnpWait
+  // and elm_mmu_walker's states).
+  localparam int unsigned NumAgus = Cfg.num_agus;
+  localparam int unsigned NumWalkers = Cfg.num_walkers;
+  logic [NumAgus-1:0] race_ecc_replay;
+  logic [NumWalkers-1:0] race_wk_busy;
+  logic [NumWalkers-1:0] race_wk_respond;
+  logic [NumWalkers-1:0] race_wk_data;
+  logic [NumWalkers-1:0] race_wk_cas;
+  elm_mmu_pkg::vpn_t [NumWalkers-1:0] race_wk_vpn;
+  always_comb begin
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      race_ecc_replay[p] = u_dut.u_dcache.u_dc2.dc_rsp_o[p].valid &&
+          (u_dut.u_dcache.u_dc2.dc_rsp_o[p].status == elm_mem_pkg::DcConflict) &&
+          (u_dut.u_dcache.u_dc2.ecc[p] || u_dut.u_dcache.u_dc2.ecc_fill[p]);
+    end
+  end
+  for (genvar w = 0; w < NumWalkers; w++) begin : gen_race_wk
+    assign race_wk_busy[w] = 4'(u_dut.u_mmu.u_l2.gen_walker[w].u_walker.state_q) != 4'd0;
+    assign race_wk_respond[w] = 4'(u_dut.u_mmu.u_l2.gen_walker[w].u_walker.state_q) == 4'd9;
+    assign race_wk_cas[w] = 4'(u_dut.u_mmu.u_l2.gen_walker[w].u_walker.state_q) inside {4'd6, 4'd7};
+    assign race_wk_data[w] = u_dut.u_mmu.u_l2.gen_walker[w].u_walker.side_q;
+    assign race_wk_vpn[w] = u_dut.u_mmu.u_l2.gen_walker[w].u_walker.req_q.vpn;
+  end
+
   elm_tb_perf #(
-      .Width(DecodeWidth)
+      .Width     (DecodeWidth),
+      .NumAgus   (NumAgus),
+      .NumWalkers(NumWalkers),
+      .NumSq     (Cfg.sq_entries)
   ) u_perf (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .resolve_i    (u_dut.br_redirect.valid),
-      .target_i     (u_dut.br_redirect.target),
-      .flush_i      (u_dut.flush),
-      .dis_valid_i  (u_dut.dis_valid),
-      .dis_pc_i     (dis_pc),
-      .icache_read_i(u_dut.u_icache.axi_req_o.ar_valid)
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .resolve_i(u_dut.br_redirect.valid),
+      .target_i(u_dut.br_redirect.target),
+      .flush_i(u_dut.flush),
+      .dis_valid_i(u_dut.dis_valid),
+      .dis_pc_i(dis_pc),
+      .icache_read_i(u_dut.u_icache.axi_req_o.ar_valid),
+      .flush_cmt_i(u_dut.flush),
+      .ev_viol_i(u_dut.lsu_ev_viol),
+      .ev_snoop_i(u_dut.u_lsu.ev_snoop_o),
+      .snp_open_i(u_dut.u_dcache.u_snoop.open_o),
+      .snp_wait_i(3'(u_dut.u_dcache.u_snoop.state_q) == 3'd1),
+      .snp_refill_i(u_dut.u_dcache.u_snoop.refilling),
+      .snp_line_i({u_dut.u_dcache.u_snoop.line_q, 6'b000000}),
+      .snoop_inv_i(u_dut.dc_snoop_inv),
+      .s2_vld_i(u_dut.u_lsu.s2_vld_q),
+      .s2_i(u_dut.u_lsu.s2_q),
+      .lsu_rsp_i(u_dut.u_lsu.dc_rsp_i),
+      .ecc_replay_i(race_ecc_replay),
+      .wk_busy_i(race_wk_busy),
+      .wk_respond_i(race_wk_respond),
+      .wk_data_i(race_wk_data),
+      .wk_cas_i(race_wk_cas),
+      .wk_vpn_i(race_wk_vpn),
+      .ptw_lock_i(u_dut.ptw_lock_valid),
+      .sfence_i(u_dut.sfence.valid),
+      .sq_valid_i(u_dut.u_lsu.u_sq.valid_q),
+      .sq_addr_i(u_dut.u_lsu.u_sq.addr_valid_q),
+      .sq_phase_i(u_dut.u_lsu.u_sq.phase_q),
+      .sq_pa_i(u_dut.u_lsu.u_sq.pa_q),
+      .sq_be_i(u_dut.u_lsu.u_sq.be_q),
+      .hu_ld_split_i(u_dut.u_lsu.hu_kind == elm_mem_pkg::HkLdSplit),
+      .dev_ld_out_i(u_dut.u_lsu.dev_ld_out_q),
+      .irq_valid_i(u_dut.u_commit.u_trap.irq_valid_o),
+      // {event, LQ head state, head hold, device busy, head load waiting, interruptible,
+      // registered interrupt, device load sent, device load candidate, committed stores written}
+      .irq_ctx_i({
+        4'(u_dut.u_commit.event_sel),
+        4'(u_dut.u_lsu.u_lq.state_q[u_dut.u_lsu.u_lq.head_idx_o]),
+        u_dut.u_commit.head_hold_q,
+        u_dut.u_commit.dev_busy_q,
+        u_dut.u_commit.ld_head_wait,
+        u_dut.u_commit.interruptible,
+        u_dut.u_commit.irq_valid_q,
+        u_dut.u_lsu.dev_ld_out_q,
+        u_dut.u_lsu.dev_ld_valid,
+        u_dut.u_lsu.sq_drained
+      }),
+      .retire_i(trace_any)
   );
 
   elm_cov_trace u_cov ();
@@ -943,6 +1013,7 @@ module tb_elm_core #(
       fails++;
     end
     u_htif.print_marks();
+    if (u_perf.race_report(retired) != 0) fails++;
     void'(u_perf.report("(whole run)", 0, cycle));
     for (int i = 0; i < 16; i += 2) begin
       if (u_htif.mark_seen[i] && u_htif.mark_seen[i+1]) begin
