@@ -31,8 +31,9 @@ Memory pipeline and coherence
 - The LSU's head sequencer does not tell the walker port that it holds the D-cache pipes, so a
   walker lookup or A/D update can fall between the passes of an AMO, LR or SC at the head.
 - Snoops are served one at a time (no second snoop is accepted before the first response).
-- The load-load ordering search of the LQ on snoop invalidations is connected but no test
-  shows that it fired (the snoop tests with counters below are not written).
+- The load-load ordering search of the LQ on snoop invalidations is connected; ``race_snoop_refill``
+  prints how many of its counted snoops marked a load (``ev_snoop_o``), but no test requires
+  one.
 - FENCE.TSO is performed as a full fence.
 
 Fault containment
@@ -94,22 +95,26 @@ Verification
 - The mutant target (30 one-line RTL faults with the catching test each) and ``make pnr`` do
   not exist.
 - Not written: the lost-response tests with timers off (watchdog, safe state with no
-  transaction open) and with the core clock stopped; the snoop tests on lines being refilled,
-  evicted, reserved or in the store queue, with counters; the five named races as directed
-  tests with counters (a snoop on a line whose refill forwarded to a younger load; a mispredict
-  flush in the cycle of an ECC replay and a walk completing for a squashed load; SFENCE.VMA
-  during an A/D update; a misaligned load forwarding from two stores and faulting on its second
-  page; an interrupt while a device load is outstanding); an LSU unit bench with its own
-  memory model; a commit unit bench; the MMU unit bench's model of what each TLB holds.
-- The random generator has no S- or U-mode streams under Sv39 with page faults.
+  transaction open) and with the core clock stopped; the snoop tests on lines being evicted,
+  reserved or in the store queue, with counters; an LSU unit bench with its own memory model; a
+  commit unit bench; the MMU unit bench's model of what each TLB holds.
+- The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
+  "Races"). The misaligned-load race is counted as the design performs it: a load crossing a
+  doubleword does not forward (the head sequencer performs it once the older stores are
+  written), so the counter takes a crossing load that overlapped two older stores still in the
+  store queue at its first pass and then faulted on its second page.
+- ``race_sfence_ad`` runs in the Application configuration only: in the Management one (8-entry
+  queues, 32-entry ROB, one walker) the loads behind a waiting SFENCE.VMA did not start their
+  walks before it retired in any round, so the race was never produced there (the counter
+  stayed zero in 160 rounds).
+- The random streams under Sv39 (feature ``vm``) have no instruction page faults, no
+  superpages and no misaligned accesses, and do not change page tables while they run.
 - The memory scoreboard skips accesses that cross a page; ``sv39_misaligned`` rewrites those
   bytes with aligned stores before it reads them back.
 - No D-cache unit test isolates the clearing of the LR reservation by an invalidation when the
   line is refilled into another way before the SC (a planted removal of that rule survived).
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
-- The ordering-violation count of the LSU (``ev_viol_o``) is not printed in the test report,
-  so violations per thousand instructions are not given.
 
 Tests that fail
 ---------------
@@ -126,6 +131,16 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
   pending for more than 1000 cycles without being taken (``irq_random``: during a loop of 64
   ``amoadd.d.aqrl``); the Management configuration takes them. Not yet analysed: a possible
   interrupt starvation in commit.
+- ``race_irq_device`` (both configurations): while the program loops over device loads in the
+  HTIF page, an enabled machine software or external interrupt is not taken for more than 1000
+  cycles (the co-simulation's limit), though about 500 instructions retire meanwhile (Management,
+  cycles 3063 to 4064 of the test's seed); with the limit raised the run passes and takes every
+  interrupt. The race counter shows the interrupt pending while a device read was outstanding
+  (3 times before the failure in Management, 34 in Application), and no commit flush dropped a
+  device load whose read had been sent. Not yet analysed: the testbench's monitor of commit's
+  interrupt selection (``u_trap.irq_valid_o``) never saw the interrupt pending for 500 cycles
+  without a gap, so the core's and the reference's views of the pending interrupt differ in
+  that window.
 - ``irq_random_safe`` (Application): a read of ``time`` returns a value 7 ticks older than the
   time input when it retires (the testbench allows 4). Not yet analysed.
 - Safety-unit bench ``safety_app_fault``, ``safety_app_rand_1..3``, ``safety_mgmt_rand_1..2``,

@@ -30,7 +30,13 @@ Latency monitor            ``dv/tb/elm_tb_perf.sv``: cycles from each mispredict
                            hierarchical reference; events during which the I-cache sent a bus
                            read are counted apart. Printed for the whole run and per marks
                            pair. The testbench also prints, per marks pair, the number of
-                           loads retired and the cycles of the first and last.
+                           loads retired and the cycles of the first and last. The same module
+                           counts the races of the section "Races" below and the LSU's
+                           ordering-violation marks (``ev_viol_o``); every test log ends with
+                           ``race counters:`` and ``ordering violations: N in M
+                           instructions, X per 1000 instructions``, which the runner adds to
+                           the test's result line. ``+race=NAME[,NAME]`` fails a test whose
+                           named counter stayed zero.
 AXI4 slave model           ``dv/agents/elm_tb_axi_slave.sv``: 16 IDs, FIXED/INCR/WRAP, latency
                            1-40 cycles from a fixed seed, reordering across IDs, read-beat
                            interleaving, back-pressure on all five channels, SLVERR/DECERR
@@ -183,8 +189,9 @@ Random generator           ``dv/gen/elm_gen.py`` with the fixed seeds of ``dv/ge
                            there, calls to leaf functions through JAL and JALR (link ra or t0)
                            returning through JALR, CSR accesses (mscratch, sscratch, mepc,
                            mstatus); ``mis`` adds misaligned accesses across doublewords,
-                           lines and pages (run with ``isa=rv64gc_zicclsm``). Every seed runs
-                           on both configurations.
+                           lines and pages (run with ``isa=rv64gc_zicclsm``). ``vm``: the
+                           stream in U mode under Sv39 (section "Random streams under Sv39").
+                           Every seed runs on both configurations.
 Runner                     ``dv/scripts/run_tests.py``; make targets in ``dv/dv.mk``
                            (``setup``, ``test``, ``nightly``, ``sw``, ``run``). A ``figure=``
                            option of a ``dv/tests/top.list`` line computes a benchmark figure
@@ -362,6 +369,82 @@ bound by them):
   vectors after a warm-up pass).
 - ``bpc``: 65536 bytes / cycles of marks 0-1 (``bench_stream``: 64 KiB of LD, every line a
   D-cache miss, memory latency 30 cycles from the address handshake, no back-pressure).
+
+Races
+-----
+
+The five races of the specification's verification section are directed tests
+(``dv/tests/cases/race_*.c``, lines ``race_*`` of ``dv/tests/top.list``; the second race is two
+tests). ``elm_tb_perf`` counts each race from core signals by hierarchical reference, and each
+test names its counter with ``+race=``: a test whose race never happened fails ("tb: race NAME
+never occurred"), so none can pass vacuously. The counters are printed in every test's log.
+
+==================  ======================  ===================================================
+Test                Counter (``+race=``)    The event counted
+==================  ======================  ===================================================
+``race_snoop_       ``snoop_refill``        an invalidating snoop reaches its ordering point
+refill``                                    (``snoop_inv``) on a line for which, while the
+                                            snoop waited in ``SnpWait`` for the line's refill,
+                                            a load was answered ``DcHit`` from that refill
+                                            (the critical chunk served it before the line was
+                                            valid). Also printed: how many of them marked an
+                                            older load for refetch (``ev_snoop_o``).
+``race_flush_ecc``  ``flush_ecc``           a mispredict redirect (``br_redirect``) in the cycle
+                                            a D-cache lookup answers ``DcConflict`` because of a
+                                            data ECC error (a double-bit error in a refilling
+                                            chunk or a clean line, or an error event not
+                                            taken): the replay and the flush meet.
+``race_walk_        ``walk_squash``         a data-side walk of a page in ``+race_walk_va``
+squash``                                    (pages that only loads on a mispredicted path
+                                            touch) reaches its refill after a mispredict
+                                            redirect or commit flush that came while it ran.
+``race_sfence_ad``  ``sfence_ad``           ``SFENCE.VMA`` performed (``sfence_req_t.valid``)
+                                            while a walker is in its A/D compare-and-set
+                                            (``Cas``/``CasWait``) or the walker port holds the
+                                            PTE line for it.
+``race_mis_fault``  ``mis_fwd_fault``       a load crossing a page that overlapped, at its first
+                                            pass, at least two older stores still in the store
+                                            queue, and whose second-part translation then ended
+                                            in a load page fault.
+``race_irq_device`` ``irq_dev``             an enabled interrupt becomes pending
+                                            (``irq_valid``) while a device load's read is
+                                            outstanding; the test also fails when a commit
+                                            flush drops a device load whose read was sent.
+==================  ======================  ===================================================
+
+Spike comparison: ``race_snoop_refill``, ``race_walk_squash`` (Spike never executes the
+squashed loads) and ``race_mis_fault`` (``isa=rv64gc_zicclsm``) against the reference trace and
+the co-simulation; ``race_sfence_ad`` (``isa=rv64gc_svadu``) and ``race_irq_device``
+(interrupts) with the co-simulation only (``+offline=0``); ``race_flush_ecc`` has none
+(the fault-injection CSR is not in Spike): the program checks every value and that its
+injections fired, and the memory scoreboard checks every load.
+
+How each program makes its race likely: ``race_snoop_refill`` reads eight lines that the snoop
+model invalidates at random (``+snoop_pct=15``), in pairs of an older load waiting for a divide
+and a younger load of the same line; ``race_flush_ecc`` arms a double-bit injection before
+each load miss and runs 24 branches on random bytes behind the load; ``race_walk_squash`` puts
+two loads after a call whose return the return stack mispredicts, with the callee's return
+address waiting for 0 to 15 multiplies; ``race_sfence_ad`` clears the A bits of four pages,
+then fences behind stores that drain and 0 to 7 square roots, while loads whose address waits
+for 0 to 15 multiplies walk and set A; ``race_mis_fault`` stores two values into the last bytes of a page and loads across
+into an unmapped page or a user page (from S mode); ``race_irq_device`` loops over device loads
+and stores in the HTIF page while the interrupt model raises the machine lines at random.
+
+Random streams under Sv39
+-------------------------
+
+The seed feature ``vm`` of ``dv/gen/elm_gen.py`` (seeds ``rand_vm_a``, ``rand_vm_b``,
+``rand_vm_fp_traps`` in ``dv/gen/seeds.list``, random AXI timing as every top-level test) runs
+the random stream in U mode. The generated program builds, in machine mode, two Sv39 page
+tables (ASIDs 1 and 2) with the kernel's 1 GiB identity pages, the user code pages and eight
+user data pages: s0's page (read, write), a page mapped to another frame in each ASID, a
+read-only page, a page not mapped in ASID 1, a supervisor page, a page not mapped, a page with A
+clear and a page with D clear. It delegates illegal instruction, breakpoint, ECALL from U and
+the three page faults to S mode and enters the stream in U mode through an S-mode start. Loads,
+stores, AMOs and (with ``fp``) FP loads and stores go through s0 and through s2-s4, which the
+stream moves at random to the middle of the data pages; the faults are taken in S mode, whose
+handler skips the instruction. ECALL from U switches the ASID (satp ^= sscratch) and executes
+SFENCE.VMA for the new ASID. Spike checks every retired instruction.
 
 Results
 -------
