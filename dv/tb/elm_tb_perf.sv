@@ -55,7 +55,7 @@ module elm_tb_perf #(
     input logic dev_ld_out_i,  // device load request sent
     input logic irq_valid_i,  // enabled interrupt pending
     input logic [15:0] irq_ctx_i,  // commit and LSU state, printed when nothing retires for 500 cycles
-    input logic retire_i  // a trace slot is valid
+    input logic irq_taken_i  // an interrupt is taken (on the trace)
 );
   timeunit 1ps; timeprecision 1ps;
 
@@ -168,7 +168,8 @@ module elm_tb_perf #(
   longint unsigned ecc_replays = 0;  // cycles with an ECC replay (any pipe)
   longint unsigned refill_waits = 0;  // cycles a snoop waited for its line's refill
   longint unsigned range_walks = 0;  // data walks of +race_walk_va pages completed
-  int unsigned irq_wait = 0;  // cycles without a retirement
+  int unsigned irq_wait = 0;  // cycles an enabled interrupt has waited
+  bit irq_valid_q = 1'b0;
   bit race_trace = 1'b0;  // +race_trace: print SFENCE.VMA and A/D update cycles
   bit cas_q = 1'b0;
   longint unsigned cas_cycles = 0;  // cycles with a walker in its A/D compare-and-set
@@ -177,6 +178,7 @@ module elm_tb_perf #(
   bit snp_served = 1'b0;  // a load hit the snooped line during its refill wait
   bit wk_squashed[NumWalkers];  // a redirect or flush since the walk began
   bit wk_respond_q[NumWalkers];
+  bit wk_busy_q[NumWalkers];
   // Virtual doublewords of crossing loads that overlapped two older stores at their first pass.
   bit split_two[longint unsigned];
   bit irq_dev_q = 1'b0;
@@ -191,6 +193,7 @@ module elm_tb_perf #(
     race_trace = $test$plusargs("race_trace");
     foreach (wk_squashed[i]) wk_squashed[i] = 1'b0;
     foreach (wk_respond_q[i]) wk_respond_q[i] = 1'b0;
+    foreach (wk_busy_q[i]) wk_busy_q[i] = 1'b0;
     if ($value$plusargs("race_walk_va=%s", v) && $sscanf(v, "%h:%h", lo, hi) == 2) begin
       walk_va_lo = lo;
       walk_va_hi = hi;
@@ -268,10 +271,14 @@ module elm_tb_perf #(
       end
       for (int unsigned w = 0; w < NumWalkers; w++) begin
         cas |= wk_cas_i[w];
-        if (wk_respond_i[w] && !wk_respond_q[w] && wk_data_i[w] && wk_squashed[w] && walk_page(
-                wk_vpn_i[w]
-            )) begin
-          race_cnt[RcWalkSquash]++;
+        if (race_trace && sfences < 40 && wk_busy_i[w] != wk_busy_q[w]) begin
+          $display("race trace: cycle %0d: walker %0d %s (%s side, page %h)", cycle, w,
+                   wk_busy_i[w] ? "starts" : "ends", wk_data_i[w] ? "data" : "fetch", wk_vpn_i[w]);
+        end
+        wk_busy_q[w] = wk_busy_i[w];
+        if (wk_respond_i[w] && !wk_respond_q[w] && wk_data_i[w] && walk_page(wk_vpn_i[w])) begin
+          range_walks++;
+          if (wk_squashed[w]) race_cnt[RcWalkSquash]++;
         end
         if (!wk_busy_i[w]) wk_squashed[w] = 1'b0;
         else if (resolve_i || flush_cmt_i) wk_squashed[w] = 1'b1;
@@ -288,13 +295,16 @@ module elm_tb_perf #(
       if (sfence_i) sfences++;
       if (irq_dev && !irq_dev_q) race_cnt[RcIrqDev]++;
       if (flush_cmt_i && dev_ld_out_i) dev_flush++;
-      // Diagnostic: the state of commit and the LSU after 500 cycles without a retirement.
-      irq_wait = retire_i ? 0 : irq_wait + 1;
-      if (irq_wait == 500) begin
-        $display("cycle %0d: no retirement for 500 cycles; interrupt %b, commit/LSU state %h",
-                 cycle, irq_valid_i, irq_ctx_i);
+      // Diagnostic: the state of commit and the LSU while an enabled interrupt has waited 500
+      // to 900 cycles (since the last interrupt taken) with no gap longer than a cycle.
+      if (irq_taken_i || (!irq_valid_i && !irq_valid_q)) irq_wait = 0;
+      else irq_wait++;
+      if (irq_wait >= 500 && irq_wait <= 900 && irq_wait % 100 == 0) begin
+        $display("cycle %0d: interrupt waiting %0d cycles; commit/LSU state %h", cycle, irq_wait,
+                 irq_ctx_i);
       end
-      irq_dev_q = irq_dev;
+      irq_valid_q = irq_valid_i;
+      irq_dev_q   = irq_dev;
     end
   end
 

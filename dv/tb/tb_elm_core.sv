@@ -179,9 +179,13 @@ module tb_elm_core #(
 
   elm_tb_htif u_htif (.clk_i(clk));
 
+  logic trace_irq;  // a trace slot takes an interrupt
   always_comb begin
     trace_any = 1'b0;
+    trace_irq = 1'b0;
     for (int i = 0; i < RetireWidth; i++) trace_any |= trace[i].valid;
+    for (int i = 0; i < RetireWidth; i++)
+    trace_irq |= trace[i].valid && trace[i].trap && trace[i].intr;
   end
 
   // Branch resolution to correct-path rename (signals of the core by hierarchical reference).
@@ -270,7 +274,7 @@ module tb_elm_core #(
         u_dut.u_lsu.dev_ld_valid,
         u_dut.u_lsu.sq_drained
       }),
-      .retire_i(trace_any)
+      .irq_taken_i(trace_irq)
   );
 
   elm_cov_trace u_cov ();
