@@ -426,9 +426,48 @@ each load miss and runs 24 branches on random bytes behind the load; ``race_walk
 two loads after a call whose return the return stack mispredicts, with the callee's return
 address waiting for 0 to 15 multiplies; ``race_sfence_ad`` clears the A bits of four pages,
 then fences behind stores that drain and 0 to 7 square roots, while loads whose address waits
-for 0 to 15 multiplies walk and set A; ``race_mis_fault`` stores two values into the last bytes of a page and loads across
-into an unmapped page or a user page (from S mode); ``race_irq_device`` loops over device loads
-and stores in the HTIF page while the interrupt model raises the machine lines at random.
+for 0 to 15 multiplies walk and set A; ``race_mis_fault`` stores two values into the last bytes
+of a page and loads across into an unmapped page or a user page (from S mode);
+``race_irq_device`` loops over device loads and stores in the HTIF page while the interrupt
+model raises the machine lines at random.
+
+Run here (``python3 dv/scripts/run_tests.py -j 2 --top-only`` on the ``race_*`` lines, Verilator
+5.052, random AXI timing from the runner's fixed per-test seeds, both configurations); the
+counter values of each log's ``race counters:`` line:
+
+=====================  ==============================  ======================================
+Test                   Application                     Management
+=====================  ==============================  ======================================
+``race_snoop_refill``  pass, ``snoop_refill`` 70       pass, 65
+``race_flush_ecc``     pass, ``flush_ecc`` 24          pass, 4
+``race_walk_squash``   pass, ``walk_squash`` 314       pass, 235
+``race_sfence_ad``     pass, ``sfence_ad`` 13          not run (``cfg=application``): 0 in
+                                                       160 rounds, ``doc/known_issues.rst``
+``race_mis_fault``     pass, ``mis_fwd_fault`` 57      pass, 96
+``race_irq_device``    known failure, ``irq_dev`` 34   known failure, 3
+                       before it
+=====================  ==============================  ======================================
+
+``race_irq_device`` fails in both configurations: the co-simulation reports an enabled
+machine interrupt not taken for 1001 cycles during the device-load loop
+(``doc/known_issues.rst``).
+
+Planted changes (scratch copies of the RTL, Management configuration), old text, new text and
+what caught them:
+
+- ``rtl/frontend/elm_fe_predict.sv``: returns predicted by the return stack
+  (``CfReturn, CfCallRet: dir = ras_i.top_valid;`` became ``dir = 1'b0;``). Every retired
+  instruction still matched Spike; ``race_walk_squash`` failed with "tb: race walk_squash never
+  occurred (counter 0)" (no load ran on the mispredicted return path).
+- ``rtl/dcache/elm_dcache_dc1.sv``: no load hit through a refilling MSHR (``&& 1'b0`` added to
+  the chunk-hit condition). Spike and the snoop model matched; ``race_snoop_refill`` failed
+  with "tb: race snoop_refill never occurred (counter 0)".
+- ``rtl/dcache/elm_dcache_snoop.sv``: a snoop no longer waits for a refill of its line
+  (``&& !refilling`` removed from ``go``). ``race_snoop_refill`` failed on the snoop model's
+  check ("hit on a line invalidated and not read on the bus since").
+- ``rtl/commit/elm_commit.sv``: a head load may be interrupted with its device read sent
+  (``&& !dev_busy_q`` removed from ``ld_head_quiet``). ``race_irq_device`` failed on the
+  assertion ``a_irq_load_quiet`` before the end-of-test check of flushed device reads ran.
 
 Random streams under Sv39
 -------------------------
@@ -445,6 +484,18 @@ stores, AMOs and (with ``fp``) FP loads and stores go through s0 and through s2-
 stream moves at random to the middle of the data pages; the faults are taken in S mode, whose
 handler skips the instruction. ECALL from U switches the ASID (satp ^= sscratch) and executes
 SFENCE.VMA for the new ASID. Spike checks every retired instruction.
+
+Run here (both configurations, random AXI timing): ``rand_vm_a``, ``rand_vm_b`` and
+``rand_vm_fp_traps`` pass (about 25,000 to 35,000 retired instructions each, 2,200 to 4,200 of
+them in U mode, 270 to 690 delegated page faults and 45 to 95 ASID switches, from Spike's
+reference traces). With them, the existing ``--filter sv39`` and ``--filter rand`` tests passed
+in both configurations on the testbench with the race counters, apart from the known failures
+of ``dv/tests/known_fail.list`` (``irq_random``, ``irq_random_fast``, ``irq_random_safe`` in
+Application).
+
+Ordering violations (``ev_viol_o``, the runner's result line) in those runs: at most 0.4 per
+thousand instructions (``rand_big_mis``: 16 in Application, 0.399 per 1000; 6 in Management,
+0.150); 0 to 0.33 in the other random streams, 0 to 0.03 in the Sv39 programs.
 
 Results
 -------
