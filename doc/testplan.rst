@@ -680,9 +680,8 @@ Not built yet
   never accepted, and the test fails.
 - Fault injection, error records, safe-state sequencing: the safety-manager model exists; no
   tests.
-- Sv39, page faults, delegation, ASIDs, SFENCE.VMA (use case 1): ``smode_*`` and ``sv39_*``
-  exist and are known failures (translation is bare). FP and AMOs in S and U mode are not
-  tested.
+- Sv39 (use case 1): the random streams under Sv39 (``rand_vm_*``) run FP and AMOs in U mode
+  only; none runs in S mode under translation or changes a page table while it runs.
 - FP not covered: mstatus.FS becoming Dirty and the SD bit after FP writes (no test reads
   mstatus after FP instructions), FP loads and stores that fault or are misaligned, FP
   instructions with mstatus.FS = Off other than the one in ``trap_illegal``.
