@@ -6,7 +6,9 @@ Runs (a) the unit tests listed in dv/unit/*/tests.list (<name> <top> <filelist.f
 each program first run on Spike, and prints one final line "N passed, N failed". A missing tool
 or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default build/dv). The two
 core testbenches build first, in parallel with each other and with the unit benches; the tests
-then run longest first, by the durations of the previous run ($BUILD_DIR/durations.json).
+then run longest first, by the durations of the previous run ($BUILD_DIR/durations.json). The
+result line of a top-level test ends with the LSU's ordering violations of its run and their
+rate per thousand instructions (the testbench's "ordering violations:" line).
 
 Known failures: a line of dv/tests/known_fail.list is <test>[:<cfg>] /<regex>/ <reason>. A listed
 test whose failure text (the runner's message and the diagnostic lines of its log) matches the
