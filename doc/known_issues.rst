@@ -131,16 +131,20 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
   pending for more than 1000 cycles without being taken (``irq_random``: during a loop of 64
   ``amoadd.d.aqrl``); the Management configuration takes them. Not yet analysed: a possible
   interrupt starvation in commit.
-- ``race_irq_device`` (both configurations): while the program loops over device loads in the
-  HTIF page, an enabled machine software or external interrupt is not taken for more than 1000
-  cycles (the co-simulation's limit), though about 500 instructions retire meanwhile (Management,
-  cycles 3063 to 4064 of the test's seed); with the limit raised the run passes and takes every
-  interrupt. The race counter shows the interrupt pending while a device read was outstanding
-  (3 times before the failure in Management, 34 in Application), and no commit flush dropped a
-  device load whose read had been sent. Not yet analysed: the testbench's monitor of commit's
-  interrupt selection (``u_trap.irq_valid_o``) never saw the interrupt pending for 500 cycles
-  without a gap, so the core's and the reference's views of the pending interrupt differ in
-  that window.
+- ``race_irq_device`` (both configurations): the machine software interrupt line and the
+  supervisor external line are swapped in ``mip``. ``elm_csr`` registers the lines as
+  ``irq_lines_q = {s_soft, s_timer, s_ext, m_soft, m_timer, m_ext}`` but reads MSIP (bit 3)
+  from ``irq_lines_q[3]`` (the supervisor external line) and SEIP (bit 9) from
+  ``irq_lines_q[2]`` (the machine software line). With ``mie`` = MSIE | MEIE, a raised machine
+  software line is seen as SEIP, which is not enabled, and is never taken; the co-simulation
+  reports "interrupt not taken: mip 008 pending and enabled ... for 1001 cycles" (Management at
+  cycle 4064 of the test's seed, Application at cycle 19445). With only the supervisor
+  external line raised (``+irq_mask=200``) the core took 223 interrupts in 20,000 cycles while
+  the interrupt model saw none of its line's interrupts taken. ``irq_random`` enables all six
+  causes, and the co-simulation raises in Spike the interrupt the core took, so it did not see
+  the swap. ``race_irq_device_mei`` (machine external line only) passes and shows the race
+  itself: 213 times an enabled interrupt pending while a device read was outstanding, no
+  device load flushed after its read was sent (Management, 516 interrupts taken).
 - ``irq_random_safe`` (Application): a read of ``time`` returns a value 7 ticks older than the
   time input when it retires (the testbench allows 4). Not yet analysed.
 - Safety-unit bench ``safety_app_fault``, ``safety_app_rand_1..3``, ``safety_mgmt_rand_1..2``,

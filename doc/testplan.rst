@@ -446,11 +446,14 @@ Test                   Application                     Management
 ``race_mis_fault``     pass, ``mis_fwd_fault`` 57      pass, 96
 ``race_irq_device``    known failure, ``irq_dev`` 34   known failure, 3
                        before it
+``race_irq_device_     see the final run below         pass, ``irq_dev`` 213 (with the
+mei``                                                  program's own seed: 516 interrupts)
 =====================  ==============================  ======================================
 
 ``race_irq_device`` fails in both configurations: the co-simulation reports an enabled
-machine interrupt not taken for 1001 cycles during the device-load loop
-(``doc/known_issues.rst``).
+machine software interrupt not taken for 1001 cycles. The cause is the swap of the machine
+software and supervisor external lines in ``mip`` (``doc/known_issues.rst``); the same program
+with the machine external line only, ``race_irq_device_mei``, shows the race itself.
 
 Planted changes (scratch copies of the RTL, Management configuration), old text, new text and
 what caught them:
