@@ -143,8 +143,8 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
   the interrupt model saw none of its line's interrupts taken. ``irq_random`` enables all six
   causes, and the co-simulation raises in Spike the interrupt the core took, so it did not see
   the swap. ``race_irq_device_mei`` (machine external line only) passes and shows the race
-  itself: 213 times an enabled interrupt pending while a device read was outstanding, no
-  device load flushed after its read was sent (Management, 516 interrupts taken).
+  itself: 213 (Application) and 212 (Management) times an enabled interrupt pending while a
+  device read was outstanding, no device load flushed after its read was sent.
 - ``irq_random_safe`` (Application): a read of ``time`` returns a value 7 ticks older than the
   time input when it retires (the testbench allows 4). Not yet analysed.
 - Safety-unit bench ``safety_app_fault``, ``safety_app_rand_1..3``, ``safety_mgmt_rand_1..2``,

@@ -446,8 +446,8 @@ Test                   Application                     Management
 ``race_mis_fault``     pass, ``mis_fwd_fault`` 57      pass, 96
 ``race_irq_device``    known failure, ``irq_dev`` 34   known failure, 3
                        before it
-``race_irq_device_     see the final run below         pass, ``irq_dev`` 213 (with the
-mei``                                                  program's own seed: 516 interrupts)
+``race_irq_device_     pass, ``irq_dev`` 213 (375      pass, 212 (518 interrupts taken)
+mei``                  interrupts taken)
 =====================  ==============================  ======================================
 
 ``race_irq_device`` fails in both configurations: the co-simulation reports an enabled
