@@ -238,14 +238,22 @@ module elm_csr
     sstatus_rd[63]    = sd;
   end
 
+  // Bit positions of the interrupt lines in irq_lines_q.
+  localparam int unsigned LineMExt = 0;
+  localparam int unsigned LineMTimer = 1;
+  localparam int unsigned LineMSoft = 2;
+  localparam int unsigned LineSExt = 3;
+  localparam int unsigned LineSTimer = 4;
+  localparam int unsigned LineSSoft = 5;
+
   always_comb begin : ip_read
     mip_rd     = '0;
-    mip_rd[1]  = ssip_sw_q | irq_lines_q[5];
-    mip_rd[3]  = irq_lines_q[3];
-    mip_rd[5]  = stip_sw_q | irq_lines_q[4];
-    mip_rd[7]  = irq_lines_q[1];
-    mip_rd[9]  = seip_sw_q | irq_lines_q[2];
-    mip_rd[11] = irq_lines_q[0];
+    mip_rd[1]  = ssip_sw_q | irq_lines_q[LineSSoft];
+    mip_rd[3]  = irq_lines_q[LineMSoft];
+    mip_rd[5]  = stip_sw_q | irq_lines_q[LineSTimer];
+    mip_rd[7]  = irq_lines_q[LineMTimer];
+    mip_rd[9]  = seip_sw_q | irq_lines_q[LineSExt];
+    mip_rd[11] = irq_lines_q[LineMExt];
     mip_rd[16] = bus_err_q;
     mip_sw     = mip_rd;
     mip_sw[1]  = ssip_sw_q;
