@@ -17,9 +17,12 @@ Memory pipeline and coherence
 - The AG/DC1 retiming of the D-cache request side is not built (micro-TLB match registered,
   physical page, tag compare and PMP in DC1); the plan is in ``doc/units/lsu.rst``. The
   address-generation path misses 2.5 ns (see Targets).
-- Refill data for merged loads still replays them through the pipe; a data micro-TLB miss
-  still refetches from the ROB head; committed stores still drain through the last address
-  pipe.
+- Refill data for merged loads still replays them through the pipe: a delivery from the
+  refill beat would still need a load-result slot of an address pipe (the issue unit's load
+  wakeup and cancel are per pipe), so it cannot raise the streaming figure; it needs a
+  load-result port and non-speculative wakeup bus of its own in ``elm_issue`` and
+  ``elm_core`` (design and reasons in ``doc/units/lsu.rst``, "Refill delivery to merged
+  loads"). A data micro-TLB miss still refetches from the ROB head.
 - No AMO read-write window holds a snoop back: the LSU does not export one
   (``elm_dcache.amo_window_i`` is tied low in ``elm_core``), so a snoop may fall between an
   AMO's read and its write. The D-cache freezes writes to a snooped line from the snoop's
@@ -147,8 +150,11 @@ Targets not met or not measured
 
 Figures from ``make test`` in the Application configuration unless named.
 
-- DAXPY, double precision, unrolled four times: 2.320 cycles per element (target at most 2.0).
-- Streaming loads against a 30-cycle memory: 6.901 bytes per cycle (target at least 12).
+- Streaming loads against a 30-cycle memory (``bench_stream``): 6.678 bytes per cycle (target
+  at least 12). The two address pipes deliver at most two load results per cycle and a load
+  that misses uses one on its first pass and one on its replay, which bounds the figure near
+  7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
+  that would lift it needs a load-result port of its own (Features not built yet).
 - Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist of the revision
   before the present memory-pipeline, front-end, back-end and D-cache changes (``make synth
   SYN_CFG_ID=1``, 48 minutes here) misses 2.5 ns in three units: D-cache -567 ps (the

@@ -96,9 +96,12 @@ Address pipes
 Pipe ``p`` takes ``mem_issue_i[p]`` (registered at the end of RF in the issue unit) or, when
 that is empty, an internal operation. The last pipe's empty slot carries, in this order of
 priority, a head-sequencer pass, a stream-prefetch lookup, then a store drain or a load replay
-(alternating when both wait); the empty slot of any other pipe carries a further load replay. When an internal
-operation is waiting, ``agu_ready_o`` of the last pipe is low; the issue unit then selects
-nothing for that pipe, so its AG slot two cycles later is free. The candidates come from
+(alternating when both wait); the empty slot of any other pipe carries a further load replay.
+When a head-sequencer pass, a replay, a prefetch or a deferred completion waits, or a store
+drain has waited four cycles for a free lookup port (see Store drain), ``agu_ready_o`` of the
+last pipe is low; the issue unit then selects nothing for that pipe, so its AG slot two cycles
+later is free. A store drain otherwise uses the D-cache lookup port of a slot whose operation
+does not look up the cache, and takes no issue slot. The candidates come from
 registered queue state in the AG cycle: the ``num_agus`` oldest LQ entries in ``LqReady``
 (an age mask from the LQ head index and a lowest-one priority encoder, applied once per
 candidate) and the SQ drain pointer; the AG cycle muxes their
@@ -129,6 +132,59 @@ Load-to-use is three cycles: AG in t, data on ``ld_res_o`` in t + 2, dependent i
 DC2 path: DC1/DC2 register (72-bit code) -> SECDED correction (about 0.7 ns) -> byte merge
 (one AND-OR level, forwarded bytes prepared in parallel) -> 8:1 byte shift -> extension:
 about 1.6 ns.
+
+Issue slots of the two memory benchmarks
+----------------------------------------
+
+Measured with ``make test`` (``run_tests.py --filter bench``, Application, before the drain
+change below): ``bench_stream`` 6.678 bytes per cycle (65,536 bytes in 9,814 cycles, 8,192
+loads retired, 0.83 per cycle), ``bench_daxpy`` 2.333 cycles per element (9,554 cycles for
+4,096 elements). The test report has no LSU counters (the eight mhpmcounters count commit
+events), so the split below is derived from the design's slot rules and these figures, not
+counted in the pipes.
+
+* Every load, first pass or replay, owns one AG slot, the load wakeup bus of its pipe in AG
+  (``ld_wakeup_o``) and the result slot of that pipe two cycles later (``ld_res_o``): the
+  issue unit's speculative wakeup ties a dependent to the cancel of the pipe whose bus woke it
+  (``elm_issue_pkg::src_next``), so a result can only be delivered in the DC2 slot of the pipe
+  whose bus announced it two cycles before. The two pipes therefore deliver at most two load
+  results per cycle, and a load that misses spends one on its first pass (wakeup, then
+  cancel).
+* ``bench_stream``: a 64-byte line holds eight loads; each misses (the demand reaches the
+  refill front: two pipes issue 16 bytes per cycle, 8 MSHRs at about 40 cycles of refill
+  latency deliver at most 12.8), merges into the MSHR and replays after its chunk: 16 load
+  slots plus one prefetch lookup per line, 8.5 cycles per line of two pipes, at most 7.5 bytes
+  per cycle. The measured 9.6 cycles per line leaves about 2 slots per line to conflicts and
+  to replays after ``DcNoMshr``. 12 bytes per cycle needs at most 10.7 slots per line.
+* ``bench_daxpy``: each element is two FLD, one FSD and, before this revision, one drain lookup
+  in an issue slot of the last pipe: four slots of two pipes, at least 2.0 cycles per element,
+  the target itself.
+
+Refill delivery to merged loads: the design and why it is not built
+--------------------------------------------------------------------
+
+A refill beat (16 bytes, two words) could complete the loads merged into its MSHR without a
+replay lookup: the LQ matches the entries in ``LqWaitMshr`` on that MSHR and chunk, the beat
+words are registered with the chunk, and the selected load gets its result and completion two
+cycles after a wakeup, as in DC2. By the wakeup rule above this needs the wakeup bus of a pipe
+in a cycle where that pipe's AG operation broadcasts none (a store, a prefetch, a drain, an
+empty slot), and that pipe's result and completion slots two cycles later; where forwarding
+cannot happen the entry becomes ``LqReady`` and replays as now. Such a delivery saves the
+replay's lookup and about four cycles of latency, but not a result slot, which is what limits
+``bench_stream``: every load still needs two (first pass and delivery), so the bound stays
+near 8 bytes per cycle (one prefetch slot per line is shared). Forwarding pays only with a
+load-result port of its own in the issue unit: a third integer and FP register-file write
+port and a non-speculative wakeup bus (``ld_new`` = 0, so no cancel applies), on which a
+delivery is granted whenever a refill beat has a waiting load. With it each streaming load
+costs one slot, about 4.5 cycles per line of two pipes (about 14 bytes per cycle), and the
+eight MSHRs become the limit. That port is an interface change of ``elm_issue`` and
+``elm_core``, not made in this revision; ``doc/known_issues.rst`` lists it. Rules the
+delivery must keep, for when the port exists: the SECDED code of a beat is computed on the way
+into the array, so the forwarded words are the bus data (no correction needed), and a beat with
+SLVERR/DECERR forwards nothing (the load replays and finds the poisoned line); a load whose
+first pass took bytes from the SQ, or that an older store resolving while it waits overlaps
+(the ordering search, extended to waiting entries), replays instead; the forwarded load counts
+as in DC2 for the ordering-violation and snoop searches in its result cycle.
 
 Store-to-load forwarding
 ------------------------
@@ -411,15 +467,44 @@ I-cache only after memory holds every stored instruction.
 Store drain
 -----------
 
-The oldest committed store whose drain has not started is sent down the last pipe as a drain
-operation (drain pointer, ahead of the SQ head): tag lookup and read of the word in AG/DC1,
-SECDED correction and byte merge in DC2, write in DC3 (elm_dcache). The entry is freed at the
-end of DC3, so a load either finds the store in the SQ (search in DC1 before the free) or reads
-the written word. A drain that misses allocates an MSHR (write-allocate) and waits until the
-MSHR is free (a line is written only once valid); every younger drain already in the pipe is
-squashed (``dc_kill_o`` in DC2) and the drain pointer returns to the oldest failed entry, so
-stores are written strictly in order. Drains of consecutive stores to one word are pipelined by
-a bypass in elm_dcache.
+The oldest committed store whose drain has not started (drain pointer, ahead of the SQ head) is
+written by a drain lookup: tag lookup and read of the word in AG/DC1, SECDED correction and byte
+merge in DC2, write in DC3 (elm_dcache). The entry is freed at the end of DC3, so a load either
+finds the store in the SQ (search in DC1 before the free) or reads the written word.
+
+A drain takes a D-cache lookup port, not an issue slot. In each cycle it starts on the first of:
+
+1. the empty slot of the last pipe, when the AG stage's internal select picks it (a head
+   sequencer pass, a prefetch and the replay/drain alternation come first, as before);
+2. a free lookup port: the port of a pipe whose AG operation does not use the cache, that is a
+   store from the issue unit (a store writes the SQ in AG and looks nothing up), or, on a pipe
+   other than the last, an empty issue slot while no load waits to replay; the last pipe is
+   tried first (on a bank shared with a lower pipe the lower pipe wins, so a drain on the last
+   pipe never blocks a load of pipe 0). The condition is taken from ``mem_issue_i``
+   (registered in the issue unit) and the LQ's registered replay candidates, so it adds no
+   path behind the address add or the micro-TLB. The drain travels in DC1/DC2 registers of
+   its own beside the pipe's operation (``sd1_*``/``sd2_*`` in ``elm_lsu.sv``); elm_dcache
+   sees an ordinary drain lookup on that port and answers it in DC2 on ``dc_rsp_o`` of that
+   pipe, which the store in that DC2 stage does not use;
+3. an issue slot, only after the drain has waited ``DrainWait`` (4) cycles without a port:
+   ``agu_ready_o`` of the last pipe goes low (the old rule, which lowered it whenever a drain
+   waited), and the slot two cycles later is case 1.
+
+At most one drain starts per cycle (case 1 goes first), so drains reach DC2 one per cycle and
+in SQ order, whatever pipe they use. A drain that misses allocates an MSHR (write-allocate) and
+waits until the MSHR is free (a line is written only once valid); every younger drain already
+in flight (pipe stages or the free-port registers) is squashed (``dc_kill_o`` in DC2 on its
+pipe) and the drain pointer returns to the oldest failed entry, so stores are written strictly
+in order. Drains of consecutive stores to one word are pipelined by a bypass in elm_dcache,
+which compares set, way and bank on every pipe. Every rule of elm_dcache for a write (a line
+being refilled, the victim of the last allocation, an open snoop's line, the data-port
+priority) applies unchanged, because the drain is a lookup like before; only the port differs.
+
+Why: in ``bench_daxpy`` every element takes two loads, one store and one drain; with the drain
+in an issue slot that is four slots of two pipes, at least 2.0 cycles per element, the
+target itself. Riding the store's own unused lookup port, the bound is three slots, 1.5 cycles
+per element. Figures: ``doc/known_issues.rst`` and the README (``make test``,
+``bench_daxpy``).
 
 Completion ports
 ----------------
@@ -469,7 +554,8 @@ ordering marks on line invalidations (the D-cache's ``snoop_inv`` output is not 
 yet), FENCE satisfied by older loads and stores, the precise hardware-error exception on
 uncorrectable data. Not built: see ``doc/known_issues.rst`` (the AG/DC1 retiming below, the
 store-address / store-data split, the refill delivery without replay, the micro-TLB miss
-replay state, drains without an address pipe). The top-level tests of ``dv/tests/top.list``
+replay state). Built: store drains on a free D-cache lookup port (a store's slot or an empty
+one), with an issue slot only after four cycles of waiting. The top-level tests of ``dv/tests/top.list``
 run the unit in the core (``make test``); the streaming target is measured there by
 ``bench_stream``.
 

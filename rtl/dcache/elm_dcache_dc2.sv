@@ -550,6 +550,11 @@ module elm_dcache_dc2
       ev_grant
   ) && !(ev_busy_i && (|ev_grant)))
   else $error("elm_dcache_dc2: two error events granted in a cycle");
+  // A write may come on any pipe's port; the LSU starts at most one per cycle, so at most one
+  // reaches the DC3 register (a second one would be lost).
+  a_one_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_hit_vec()))
+  else $error("elm_dcache_dc2: two writes hit in DC2 in one cycle");
   a_poison_dirty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dc3_vld_d && dc3_d.poison |-> !dc3_d.scrub)
@@ -569,6 +574,12 @@ module elm_dcache_dc2
     else $error("elm_dcache_dc2: unknown response status");
   end
   /* verilator lint_on SYNCASYNCNET */
+
+  function automatic logic [NumAgus-1:0] wr_hit_vec();
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      wr_hit_vec[p] = hit_ok_o[p] && is_wr(s2_q[p].req.op);
+    end
+  endfunction
 `endif
 
 endmodule : elm_dcache_dc2

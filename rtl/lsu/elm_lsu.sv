@@ -199,8 +199,15 @@ module elm_lsu
   paddr_t                                drain_pa;
   be_t                                   drain_be;
   word_t                                 drain_data;
-  logic                                  drain_take;
-  logic                                  drain_fail;
+  logic                                  drain_take;  // the AG stage takes the drain
+  logic                                  drain_fail;  // the drain in DC2 failed (either path)
+  logic                                  drain_take_any;  // a drain starts this cycle
+  logic                                  pd_dc3;  // pipe-slot drain hit (elm_lsu_dc2)
+  logic                                  pd_fail;  // pipe-slot drain failed
+  sq_idx_t                               pd_fail_idx;
+  dc_status_e                            pd_fail_st;
+  mshr_idx_t                             pd_fail_mshr;
+  logic       [  NumAgus-1:0]            pd_kill;  // squashed pipe-slot drain
   sq_idx_t                               drain_fail_idx;
   dc_status_e                            drain_fail_st;
   mshr_idx_t                             drain_fail_mshr;
@@ -358,7 +365,7 @@ module elm_lsu
       .ag_o(ag),
       .ag_valid_o(ag_valid),
       .dtlb_req_o(dtlb_req_o),
-      .dc_req_o(dc_req_o),
+      .dc_req_o(ag_dc_req),
       .ld_wakeup_o(ld_wakeup_o),
       .hu_pass_take_o(hu_pass_take),
       .pf_take_o(pf_take),
@@ -423,7 +430,7 @@ module elm_lsu
       .dc_rsp_i          (dc_rsp_i),
       .fwd_data_i        (fwd_data),
       .fwd_mask_i        (fwd_mask),
-      .dc_kill_o         (dc_kill_o),
+      .dc_kill_o         (pd_kill),
       .lq_ent_viol_i     (lq_ent_viol),
       .lq_ent_live_i     (lq_ent_live),
       .lq_ent_pred_wait_i(lq_ent_pred_wait),
@@ -461,11 +468,11 @@ module elm_lsu
       .viol_set_o        (viol_set),
       .viol_set_idx_o    (viol_set_idx),
       .fq_push_o         (fq_push),
-      .drain_dc3_o       (drain_dc3_d),
-      .drain_fail_o      (drain_fail),
-      .drain_fail_idx_o  (drain_fail_idx),
-      .drain_fail_st_o   (drain_fail_st),
-      .drain_fail_mshr_o (drain_fail_mshr)
+      .drain_dc3_o       (pd_dc3),
+      .drain_fail_o      (pd_fail),
+      .drain_fail_idx_o  (pd_fail_idx),
+      .drain_fail_st_o   (pd_fail_st),
+      .drain_fail_mshr_o (pd_fail_mshr)
   );
 
   // A failed drain squashes every younger drain already in the pipe (DC1 and AG).
@@ -475,6 +482,121 @@ module elm_lsu
       s2_squash_d[p] = s1_q[p].squash || drain_fail;
       s2_mask_d[p]   = s1_mask_d[p];
       s1_vld_d[p]    = ag_valid[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Store drain on a free lookup port: a committed store drains through the D-cache lookup port
+  // of a pipe whose AG operation does not use it (a store from the issue unit, or, on a lower
+  // pipe, an empty slot with no replay waiting), the last pipe first, so it takes no issue slot.
+  // It travels in DC1/DC2 registers of its own beside the pipe's operation; the cache sees a
+  // drain lookup on that port. The AG stage's own drain (an empty slot of the last pipe) goes
+  // first, so at most one drain starts per cycle and drains reach DC2 in SQ order. Only a drain
+  // that has waited DrainWait cycles for a port asks for an issue slot (agu_ready_o low).
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned DrainWait = 4;
+  localparam int unsigned DrainWaitW = $clog2(DrainWait + 1);
+  localparam int unsigned PipeW = elm_cfg_pkg::idx_width(NumAgus);
+
+  dc_req_t [NumAgus-1:0] ag_dc_req;  // lookups of the AG stage's operations
+  logic    [NumAgus-1:0] port_free;  // the pipe's AG operation leaves its lookup port free
+  logic                  sd_take;  // a drain takes a free port this cycle
+  logic    [  PipeW-1:0] sd_pipe;  // ... of this pipe
+  logic sd1_vld_q, sd1_vld_d;
+  logic sd2_vld_q, sd2_vld_d;
+  logic [PipeW-1:0] sd1_pipe_q, sd2_pipe_q;
+  sq_idx_t sd1_idx_q, sd2_idx_q;
+  logic sd1_squash_q, sd2_squash_q;
+  logic [DrainWaitW-1:0] dwait_q, dwait_d;
+  logic drain_urgent;  // the drain has waited: it asks for an issue slot
+  logic sd_dc3;  // free-port drain hit: written in DC3
+  logic sd_fail;  // free-port drain failed
+
+  always_comb begin : port_scan
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      port_free[p] = mem_issue_i[p].valid && (mem_issue_i[p].uop.fu == FuStore);
+      if (p != Last) port_free[p] |= !mem_issue_i[p].valid && (repl_valid == '0);
+    end
+    sd_take = 1'b0;
+    sd_pipe = PipeW'(Last);
+    for (int p = 0; p < int'(NumAgus); p++) begin
+      if (port_free[p]) begin
+        sd_take = 1'b1;
+        sd_pipe = PipeW'(p);
+      end
+    end
+    sd_take = sd_take && drain_valid && !drain_take && !lsu_block;
+  end
+
+  always_comb begin : port_req
+    dc_req_o = ag_dc_req;
+    if (sd_take) begin
+      dc_req_o[sd_pipe]       = '0;
+      dc_req_o[sd_pipe].valid = 1'b1;
+      dc_req_o[sd_pipe].op    = DcOpStore;
+      dc_req_o[sd_pipe].pa    = drain_pa;
+      dc_req_o[sd_pipe].be    = drain_be;
+      dc_req_o[sd_pipe].wdata = drain_data;
+    end
+  end
+
+  assign drain_take_any = drain_take || sd_take;
+  assign sd1_vld_d      = sd_take;
+  assign sd2_vld_d      = sd1_vld_q;
+
+  // DC2 outcome: as a drain of the pipe (elm_lsu_dc2), a squashed one is killed in the cache.
+  always_comb begin : sd_outcome
+    sd_dc3  = 1'b0;
+    sd_fail = 1'b0;
+    if (sd2_vld_q && !sd2_squash_q) begin
+      if (dc_rsp_i[sd2_pipe_q].status == DcHit) sd_dc3 = 1'b1;
+      else sd_fail = 1'b1;
+    end
+    dc_kill_o = pd_kill;
+    if (sd2_vld_q && sd2_squash_q) dc_kill_o[sd2_pipe_q] = 1'b1;
+    drain_dc3_d     = pd_dc3 || sd_dc3;
+    drain_fail      = pd_fail || sd_fail;
+    drain_fail_idx  = pd_fail_idx;
+    drain_fail_st   = pd_fail_st;
+    drain_fail_mshr = pd_fail_mshr;
+    if (sd_fail) begin
+      drain_fail_idx  = sd2_idx_q;
+      drain_fail_st   = dc_rsp_i[sd2_pipe_q].status;
+      drain_fail_mshr = dc_rsp_i[sd2_pipe_q].mshr_idx;
+    end
+  end
+
+  always_comb begin : drain_wait
+    dwait_d = dwait_q;
+    if (!drain_valid || drain_take_any) dwait_d = '0;
+    else if (dwait_q != DrainWaitW'(DrainWait)) dwait_d = dwait_q + 1'b1;
+  end
+
+  assign drain_urgent = drain_valid && (dwait_q == DrainWaitW'(DrainWait));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : sd_ctrl_regs
+    if (!rst_ni) begin
+      sd1_vld_q <= 1'b0;
+      sd2_vld_q <= 1'b0;
+      dwait_q   <= '0;
+    end else begin
+      sd1_vld_q <= sd1_vld_d;
+      sd2_vld_q <= sd2_vld_d;
+      dwait_q   <= dwait_d;
+    end
+  end
+
+  // A failed drain squashes every younger drain in flight, as in the pipe stages.
+  always_ff @(posedge clk_i) begin : sd_data_regs
+    if (sd1_vld_d) begin
+      sd1_pipe_q   <= sd_pipe;
+      sd1_idx_q    <= drain_idx;
+      sd1_squash_q <= drain_fail;
+    end
+    if (sd2_vld_d) begin
+      sd2_pipe_q   <= sd1_pipe_q;
+      sd2_idx_q    <= sd1_idx_q;
+      sd2_squash_q <= sd1_squash_q || drain_fail;
     end
   end
 
@@ -705,7 +827,7 @@ module elm_lsu
       fence_block |= s1_vld_q[p] && (s1_q[p].op == PipeFence);
       fence_block |= s2_vld_q[p] && (s2_q[p].op == PipeFence);
     end
-    int_want = repl_valid[0] || drain_valid || sq_cpl_valid || pf_valid_q;
+    int_want = repl_valid[0] || drain_urgent || sq_cpl_valid || pf_valid_q;
     for (int unsigned p = 0; p < NumAgus; p++) begin
       agu_ready_o[p] = !fence_block && !((p == Last) && int_want);
     end
@@ -966,7 +1088,7 @@ module elm_lsu
       .drain_pa_o       (drain_pa),
       .drain_be_o       (drain_be),
       .drain_data_o     (drain_data),
-      .drain_take_i     (drain_take),
+      .drain_take_i     (drain_take_any),
       .drain_fail_i     (drain_fail),
       .drain_fail_idx_i (drain_fail_idx),
       .drain_fail_st_i  (drain_fail_st),
@@ -1142,6 +1264,15 @@ module elm_lsu
   a_one_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(drain_vec()))
   else $error("elm_lsu: more than one drain per cycle");
+  a_one_drain_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(drain_take && sd_take))
+  else $error("elm_lsu: a pipe drain and a free-port drain start in one cycle");
+  a_one_drain_dc2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sd2_vld_q && drain_in_dc2()))
+  else $error("elm_lsu: two drains in DC2 in one cycle");
+  a_free_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sd_take |-> !ag_dc_req[sd_pipe].valid)
+  else $error("elm_lsu: a free-port drain on a lookup port in use");
   a_dev_req_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_req_o.valid |-> dev_ready_i)
   else $error("elm_lsu: device request while the port is busy");
@@ -1152,6 +1283,13 @@ module elm_lsu
     for (int unsigned p = 0; p < NumAgus; p++) begin
       fence_in_s12 |= (s1_vld_q[p] && (s1_q[p].op == PipeFence)) ||
           (s2_vld_q[p] && (s2_q[p].op == PipeFence));
+    end
+  endfunction
+
+  function automatic logic drain_in_dc2();
+    drain_in_dc2 = 1'b0;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      drain_in_dc2 |= s2_vld_q[p] && (s2_q[p].op == PipeDrain);
     end
   endfunction
 

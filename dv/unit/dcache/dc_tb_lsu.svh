@@ -1,7 +1,9 @@
 // dc_tb_lsu: model of the load-store unit as the D-cache sees it (doc/units/lsu.rst). Program
 // operations enter a ROB-ordered window (LQ, SQ and ROB sizes of the configuration); loads take
-// their first pass in program order on any pipe, replays and store drains use the last pipe
-// only and have priority there; a load waits after DcMiss for its MSHR to be free or its chunk
+// their first pass in program order on any pipe, replays use the last pipe only and have
+// priority there; a store drain uses the last pipe, or (at random, one cycle in three) the
+// lookup port of a lower pipe that takes no new operation, as the LSU's free-port drain does;
+// at most one drain starts per cycle. A load waits after DcMiss for its MSHR to be free or its chunk
 // written, after DcNoMshr for mshr_avail, and replays at once after DcConflict. Committed stores
 // drain strictly in order, pipelined; a drain that does not hit squashes the younger drains in
 // the pipe with dc_kill_i in their DC2 cycle and drains again from the failed store. Loads are
@@ -42,6 +44,8 @@ class dc_tb_lsu;
   dc_tb_op dev_op;  // device access in progress
   bit dev_sent;  // request accepted by the port
   u64 last_drain_dw;
+  bit drain_low;  // this cycle's drain may use a lower pipe's free port
+  bit drain_started;  // a drain started in this cycle's AG
   u64 last_drain_cycle;
   u64 last_progress;
   u64 retired;
@@ -197,7 +201,10 @@ class dc_tb_lsu;
       end
       kill[p] = k_dc2[p];
     end
-    // AG: internal operations on the last pipe first, new operations in program order
+    // AG: internal operations on the last pipe first, new operations in program order; in a
+    // cycle chosen for it the drain goes to the first lower pipe left without an operation
+    drain_low = (num_pipes > 1) && rng.chance(33);
+    drain_started = 1'b0;
     for (int p = 0; p < int'(num_pipes); p++) begin
       dc_tb_op op;
       op = null;
@@ -205,12 +212,17 @@ class dc_tb_lsu;
         dc_tb_op rp;
         dc_tb_op dr;
         rp = replay_candidate();
-        dr = drain_candidate();
+        dr = (drain_low || drain_started) ? null : drain_candidate();
         if (rp != null && dr != null) op = rng.chance(50) ? rp : dr;
         else if (rp != null) op = rp;
         else op = dr;
       end
       if (op == null && rng.chance(issue_pct)) op = dispatch(p);
+      if (op == null && p != int'(last) && drain_low && !drain_started) begin
+        op = drain_candidate();
+        if (op != null) sb.drain_low++;
+      end
+      if (op != null && op.kind == TbStore) drain_started = 1'b1;
       if (op != null) begin
         fill_req(op, req[p]);
         op.passes++;
@@ -326,8 +338,13 @@ class dc_tb_lsu;
       end
       last_progress = now;
     end
-    dc3 = (dc2[last] != null && !k_dc2[last] && (dc2[last].kind == TbStore ||
-           dc2[last].kind == TbSc) && dc2[last].state == StWritten) ? dc2[last] : null;
+    dc3 = null;
+    for (int p = 0; p < int'(num_pipes); p++) begin
+      if (dc2[p] != null && !k_dc2[p] && (dc2[p].kind == TbStore || dc2[p].kind == TbSc) &&
+          dc2[p].state == StWritten) begin
+        dc3 = dc2[p];
+      end
+    end
     for (int p = 0; p < MaxPipes; p++) begin
       dc2[p] = dc1[p];
       k_dc2[p] = k_dc1[p];
@@ -439,16 +456,18 @@ class dc_tb_lsu;
       end
     endcase
     if (op.state != StWritten) begin
-      // squash the younger drains in DC1 and AG; they drain again after this one
-      if (dc1[last] != null && dc1[last].kind == TbStore && !k_dc1[last]) begin
-        k_dc1[last] = 1'b1;
-        dc1[last].state = StReady;
-        dc1[last].hist = {dc1[last].hist, "S"};
-      end
-      if (ag[last] != null && ag[last].kind == TbStore && !k_ag[last]) begin
-        k_ag[last] = 1'b1;
-        ag[last].state = StReady;
-        ag[last].hist = {ag[last].hist, "S"};
+      // squash the younger drains in DC1 and AG of every pipe; they drain again after this one
+      for (int q = 0; q < int'(num_pipes); q++) begin
+        if (dc1[q] != null && dc1[q].kind == TbStore && !k_dc1[q]) begin
+          k_dc1[q] = 1'b1;
+          dc1[q].state = StReady;
+          dc1[q].hist = {dc1[q].hist, "S"};
+        end
+        if (ag[q] != null && ag[q].kind == TbStore && !k_ag[q]) begin
+          k_ag[q] = 1'b1;
+          ag[q].state = StReady;
+          ag[q].hist = {ag[q].hist, "S"};
+        end
       end
     end
   endfunction

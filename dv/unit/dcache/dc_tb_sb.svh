@@ -31,6 +31,7 @@ class dc_tb_sb;
   // Counters
   int unsigned loads_checked, poisoned_hits, ecc_err_hits, misses, merges, nomshr, conflicts;
   int unsigned drains, drain_misses, drain_bypass, writebacks, wb_err, wbb_hits, dev_ops;
+  int unsigned drain_low;  // drains started on a lower pipe's port
   int unsigned err_events, irq_expected, irq_seen, kills, bank_pairs, dev_wr_err;
   int unsigned lr_hits, sc_ok, sc_failed, cleans;
   int unsigned sc_evicted;  // SCs failing after a possible eviction of the reserved line
@@ -260,8 +261,9 @@ class dc_tb_sb;
   function void report(string tag);
     $display("[%0d] %s: loads checked %0d, misses %0d, merges %0d, no-MSHR %0d, conflicts %0d,",
              now, tag, loads_checked, misses, merges, nomshr, conflicts);
-    $display("    drains %0d (misses %0d, same-word back-to-back %0d), kills %0d, write-backs %0d",
-             drains, drain_misses, drain_bypass, kills, writebacks);
+    $display("    drains %0d (misses %0d, same-word back-to-back %0d, %0d passes on a lower pipe),",
+             drains, drain_misses, drain_bypass, drain_low);
+    $display("    kills %0d, write-backs %0d", kills, writebacks);
     $display("    (error B %0d), misses on lines in the write-back path %0d, poisoned hits %0d,",
              wb_err, wbb_hits, poisoned_hits);
     $display("    device ops %0d, err_o events %0d, bus_err_irq pulses %0d of %0d expected,",

@@ -562,6 +562,9 @@ module tb_elm_dcache_env #(
               "did not occur"
               });
     end
+    if (lsu.num_pipes > 1 && sb.drain_low == 0) begin
+      sb.fail("no store drain used the lookup port of a lower pipe");
+    end
     if (sb.irq_seen != sb.irq_expected) begin
       sb.fail($sformatf(
               "bus_err_irq_o pulsed %0d cycles, %0d error responses to write-backs",
