@@ -109,6 +109,14 @@ miss that would allocate its line or its held way. Two loads per cycle to differ
 to the same set and bank) never conflict; loads to consecutive words of a stream go to
 different banks.
 
+Writes on any port: a drain may come on the lookup port of any pipe (the LSU sends it on a
+port that its own operation leaves free, ``doc/units/lsu.rst`` "Store drain"); every rule above
+is per pipe. The LSU starts at most one drain per cycle and an AMO write or SC only with the
+pipes empty, so at most one write per cycle reaches DC2 and the single DC3 register
+(``a_one_write`` in ``elm_dcache_dc2``). In one cycle of three, chosen at random, the unit
+testbench's LSU model sends its drain on the lower pipe's port when that pipe takes no new
+operation, and the random tests fail if no drain went there.
+
 Drain pipelining: a drain's word may be written by the drain one or two passes ahead of it
 after it was read; the DC2 merge takes the word from the DC3 register or from the register of
 the word written one cycle earlier when set, way and bank match. A drain three passes apart

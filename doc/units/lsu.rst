@@ -136,12 +136,14 @@ about 1.6 ns.
 Issue slots of the two memory benchmarks
 ----------------------------------------
 
-Measured with ``make test`` (``run_tests.py --filter bench``, Application, before the drain
-change below): ``bench_stream`` 6.678 bytes per cycle (65,536 bytes in 9,814 cycles, 8,192
-loads retired, 0.83 per cycle), ``bench_daxpy`` 2.333 cycles per element (9,554 cycles for
-4,096 elements). The test report has no LSU counters (the eight mhpmcounters count commit
-events), so the split below is derived from the design's slot rules and these figures, not
-counted in the pipes.
+Measured by the runner of ``make test`` (``dv/scripts/run_tests.py --top-only --filter bench
+--cfg application``), before the drain change below: ``bench_stream`` 6.678 bytes per cycle
+(65,536 bytes in 9,814 cycles, 8,192 loads retired, 0.83 per cycle), ``bench_daxpy`` 2.333
+cycles per element (9,554 cycles for 4,096 elements). The test report prints no counters of
+the LSU's pipes, so the split below is derived from the design's slot rules and these figures,
+not counted in the pipes. After the drain change the same run gave ``bench_daxpy`` 1.792 cycles
+per element (7,341 cycles), ``bench_stream`` unchanged (it has no stores) and
+``bench_sort_hash`` 2.304 IPC (2.340 before).
 
 * Every load, first pass or replay, owns one AG slot, the load wakeup bus of its pipe in AG
   (``ld_wakeup_o``) and the result slot of that pipe two cycles later (``ld_res_o``): the

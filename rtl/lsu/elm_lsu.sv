@@ -8,8 +8,9 @@
 //   DC2 with the load result, a cancel of the AG-cycle wakeup, or a completion. Operations that
 //   run at the ROB head after every older store is written (LR, SC, AMOs, device stores, loads
 //   and stores crossing a doubleword) are sequenced by the head sequencer through the last
-//   pipe; device accesses use elm_dcache's device port. FENCE.I asks elm_dcache for a clean sweep
-//   before sq_drained_o rises. The protocols are in doc/units/lsu.rst.
+//   pipe; device accesses use elm_dcache's device port. Committed stores drain on the lookup
+//   port of a slot whose operation does not use it, else in an empty last-pipe slot. FENCE.I
+//   asks elm_dcache for a clean sweep before sq_drained_o rises. Protocols: doc/units/lsu.rst.
 // Latency: load-to-use three cycles (ld_wakeup_o in AG, ld_res_o in DC2); completion in DC2.
 // Handshakes: dispatch has no back-pressure (rename checks lq_free_o/sq_free_o); agu_ready_o low
 //   means no issue-unit micro-op arrives in AG of that pipe two cycles later; dev_req_o is

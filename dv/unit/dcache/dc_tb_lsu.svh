@@ -3,10 +3,11 @@
 // their first pass in program order on any pipe, replays use the last pipe only and have
 // priority there; a store drain uses the last pipe, or (at random, one cycle in three) the
 // lookup port of a lower pipe that takes no new operation, as the LSU's free-port drain does;
-// at most one drain starts per cycle. A load waits after DcMiss for its MSHR to be free or its chunk
-// written, after DcNoMshr for mshr_avail, and replays at once after DcConflict. Committed stores
-// drain strictly in order, pipelined; a drain that does not hit squashes the younger drains in
-// the pipe with dc_kill_i in their DC2 cycle and drains again from the failed store. Loads are
+// at most one drain starts per cycle. A load waits after DcMiss for its MSHR to be free or its
+// chunk written, after DcNoMshr for mshr_avail, and replays at once after DcConflict.
+// Committed stores drain strictly in order, pipelined; a drain that does not hit squashes the
+// younger drains in every pipe with dc_kill_i in their DC2 cycle and drains again from the
+// failed store. Loads are
 // also killed at random in DC2 (squash) and execute again. Device accesses wait for the ROB
 // head and an empty SQ and use the device port one at a time. Loads forward from older stores
 // still in the SQ in DC1 (stores leave the SQ at the end of DC3). LR and SC, as the head
