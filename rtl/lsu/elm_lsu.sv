@@ -209,6 +209,7 @@ module elm_lsu
   dc_status_e                            pd_fail_st;
   mshr_idx_t                             pd_fail_mshr;
   logic       [  NumAgus-1:0]            pd_kill;  // squashed pipe-slot drain
+  dc_req_t    [  NumAgus-1:0]            ag_dc_req;  // lookups of the AG stage's operations
   sq_idx_t                               drain_fail_idx;
   dc_status_e                            drain_fail_st;
   mshr_idx_t                             drain_fail_mshr;
@@ -499,10 +500,9 @@ module elm_lsu
   localparam int unsigned DrainWaitW = $clog2(DrainWait + 1);
   localparam int unsigned PipeW = elm_cfg_pkg::idx_width(NumAgus);
 
-  dc_req_t [NumAgus-1:0] ag_dc_req;  // lookups of the AG stage's operations
-  logic    [NumAgus-1:0] port_free;  // the pipe's AG operation leaves its lookup port free
-  logic                  sd_take;  // a drain takes a free port this cycle
-  logic    [  PipeW-1:0] sd_pipe;  // ... of this pipe
+  logic [NumAgus-1:0] port_free;  // the pipe's AG operation leaves its lookup port free
+  logic               sd_take;  // a drain takes a free port this cycle
+  logic [  PipeW-1:0] sd_pipe;  // ... of this pipe
   logic sd1_vld_q, sd1_vld_d;
   logic sd2_vld_q, sd2_vld_d;
   logic [PipeW-1:0] sd1_pipe_q, sd2_pipe_q;
