@@ -146,7 +146,8 @@ MSHR state        Meaning / transition
 ``MshrRefill``    each R beat is encoded (two SECDED encoders) and written to banks
                   2c, 2c+1 of the way; its chunk bit is set (early restart)
 (last beat)       tag written to every tag copy, valid set, dirty cleared, poison set if
-                  any beat had SLVERR/DECERR, pseudo-LRU points away from the way; free
+                  any beat had SLVERR/DECERR (the first load that hits it faults and drops
+                  it, see Protection), pseudo-LRU points away from the way; free
 ================  ================================================================
 
 A dirty victim sets the MSHR's evict flag: the victim line is read (8 banks of its way, one
@@ -218,6 +219,14 @@ tag parity in the sweep or a snoop     the failed ways are dropped before any wr
 double-bit in a write-back (WBB)       the data leaves the core: ``uncontained`` (fatal)
                                        event; a double-bit word of a beat is reported before
                                        a single-bit one of the same beat
+poisoned line (no event)               the refill had SLVERR, DECERR or the bus interface's
+                                       timeout answer. A load hit in the array: ``DcHit``
+                                       with ``poisoned`` (precise access fault) and the way
+                                       is dropped, so the next access refetches (one fault
+                                       per failed refill). A load on a chunk of the line
+                                       still refilling, or a write hit (drain, SC, A/D
+                                       update): ``DcConflict``; a write also drops the way
+                                       (it refetches rather than merge into lost data)
 =====================================  ======================================================
 
 Error events (``err_o``, ``elm_safety_pkg::err_event_t``, registered): at most one per cycle.
