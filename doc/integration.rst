@@ -136,8 +136,9 @@ Ordering and outstanding transactions:
 Response timeouts: software programs the timeout in core cycles through the safety CSR
 ``msafebto`` (``doc/registers.rst``); it is 0 (timers off, the core waits for every response)
 after reset. With a non-zero timeout, a read that waits longer than the timeout for its next R
-beat, or a write that is not complete (AW and W accepted, B returned) within the timeout of its
-AW, is answered inside the core with SLVERR, recorded by the safety unit as an uncorrected
+beat, or a write that is not complete (AW and W accepted, B returned) within the timeout from
+the cycle the core issued its AW (a write whose AW or W is never accepted times out too), is
+answered inside the core with SLVERR, recorded by the safety unit as an uncorrected
 error with the transaction's address (``fault_uncorrected_o``), and its ID is not reused until
 the late response has arrived; the late response is accepted and discarded. An ID whose
 response never comes stays unused until reset.
@@ -259,8 +260,10 @@ Abandoned transactions (after a response timeout, or at the drain bound): the co
 ``RREADY`` and ``BREADY`` high for them and discards a late response; the ID is not reused
 before its late response is complete, so a late response never reaches another transaction.
 An AR, AW or W beat of an abandoned transaction that the interconnect has not yet accepted
-stays valid on the master, as AXI4 requires, and goes out when accepted; the core also
-still delivers the remaining W beats of an abandoned write whose AW it issued. The
+stays valid on the master, as AXI4 requires, and goes out when accepted. The W burst of an
+abandoned write is always completed to ``AWLEN`` + 1 beats: the beats the requester had not
+yet handed over are replaced by fill beats with ``WSTRB = 0`` (zero data, no byte written),
+sent when the interconnect takes them and before the next write's data. The
 integrator's interconnect (or the L2 and die-to-die link behind it) must therefore:
 
 * complete every transaction it has accepted from the core, or end it with a response on the

@@ -16,12 +16,14 @@ Files
 File                     Contents
 =======================  ==================================================================
 ``elm_biu_pkg.sv``       timeout event type, ID-table entry states
-``elm_biu.sv``           top: register slices, ID selection, AR/AW arbitration, W sequencing,
+``elm_biu.sv``           top: register slices, ID selection, AR/AW arbitration, drain bound,
                          idle, port and master assertions
 ``elm_biu_table.sv``     ID table (one entry per external ID), local-ID busy bits, response
                          timers, expiry selection, timeout event
 ``elm_biu_resp.sv``      R and B routing, error-response generation, discard of late
                          responses
+``elm_biu_wseq.sv``      W-order FIFO, W slice, sinking of timed-out writes and their fill
+                         beats
 ``biu.f``                file list in dependency order (after the common cells)
 =======================  ==================================================================
 
@@ -59,7 +61,7 @@ physical address); it is registered and valid for one cycle per timed-out or aba
 transaction, for the safety unit. ``quiesce_i`` (from the safety unit's safe-state sequencing)
 removes every port from the AR and AW arbitration; accepted writes still take their W beats and
 every open transaction gets its response, times out, or is abandoned at the drain bound (below),
-so ``idle_o`` rises within a bound. ``b_err_o`` carries, per port, the slave's SLVERR/DECERR
+so ``idle_o`` rises within a bound (an abandoned write's remaining W beats are sunk). ``b_err_o`` carries, per port, the slave's SLVERR/DECERR
 write responses (not the answers the unit generates after a timeout), and ``b_err_addr_o`` the
 AWADDR of that write, held until the next delivered B; ``elm_core`` reports the write-back
 port's to the safety unit.
@@ -116,6 +118,22 @@ a whole burst at a time; the head is popped with the beat that has ``WLAST``. So
 the master follow AW order, as AXI4 requires. A requester must not wait for ``WREADY`` before
 driving ``AWVALID`` (the AXI4 dependency rule); the BIU accepts W only after the AW.
 
+Timed-out writes (sunk bursts). When the head write's entry is in ``Answer`` (it timed out, or
+was abandoned at the drain bound) while beats are still to come from its requester, the head
+is *sunk*: the port's ``WREADY`` is high whatever the master does, and the requester's
+remaining beats are accepted and discarded. With its ``WLAST`` taken the head is popped and
+the requester is answered (below), even if the slave never takes another W beat. The burst on
+the master is then completed with *fill beats*: zero data, ``WSTRB = 0`` (no byte is written),
+``WLAST`` on beat ``AWLEN``. The count the burst still owes (``AWLEN`` + 1 minus the beats
+already forwarded, at least one) is pushed into the fill FIFO (``Cfg.axi_ids`` entries of 8
+bits) at the pop; fill beats go into the W slice before any later burst's beats, so the slave
+always receives ``AWLEN`` + 1 beats per AW and the next write's data is never taken for the
+sunk one's. A sunk write keeps its ID (``Answer``, then ``Quarantine``) until the slave's B,
+which cannot come before its last fill beat, so the fill FIFO never holds more than
+``Cfg.axi_ids`` entries. The fill beats go out when the slave takes them, also after the
+requester has been answered and after ``idle_o`` has risen. A beat of the head write forwarded
+in the cycle its entry expires counts as forwarded (the state is a flop).
+
 Response timers
 ---------------
 
@@ -137,11 +155,15 @@ One 16-bit counter per external ID, in flops.
 * Answer: the BIU answers the requester itself with SLVERR: for a read, the beats still owed
   (zero data, ``RLAST`` on the final one), for a write, the B, once the requester's last W beat
   has been accepted by the BIU (a B never precedes the write data on the requester's port).
-  Then the requester's local ID is released. The timeout event reports the transaction at
-  expiry, whether or not the answer can go out yet. A write whose W beats the slave stops
-  accepting after the BIU's two-beat W slice is full leaves its requester unanswered with beats
-  still to send: its timeout is reported, but the W stream cannot be cut without breaking the
-  next write's data, so the entry stays in ``Answer`` (``doc/known_issues.rst``).
+  A write whose W beats are still to come (the slave stopped taking W beats once the two-beat
+  W slice was full, or never took the AW) is sunk when it reaches the W-order head (Write-channel
+  sequencing above), so its last beat is taken without the slave and the answer is bounded by
+  the requester's own W beats. Then the requester's local ID is released. The timeout event
+  reports the transaction at expiry, whether or not the answer can go out yet.
+* Why the write timer starts at the AW grant, not at the master's AW handshake: a slave that
+  never accepts the AW (or the W beats) must time out as well, and from the requester's side
+  the transaction is open from its AW handshake on. The measured timeout therefore includes the
+  time in the AW slice.
 
 Quarantine of timed-out IDs
 ---------------------------
@@ -170,8 +192,8 @@ later, also during the safe state, is accepted and discarded and frees the ID; i
 reaches a requester and never matches a reused ID, because a quarantined ID is not allocated
 again before its late response is complete. An AR, AW or W beat of an abandoned transaction
 still held in a master register slice stays valid there (AXI4 does not allow a valid to be
-withdrawn) and goes out when the slave accepts it. ``idle_o`` does not fall when a late
-response arrives. The worst-case time from ``quiesce_i`` to ``idle_o`` is ``BiuDrainCycles`` plus
+withdrawn) and goes out when the slave accepts it, followed by the fill beats of a sunk W
+burst. ``idle_o`` does not fall when a late response arrives. The worst-case time from ``quiesce_i`` to ``idle_o`` is ``BiuDrainCycles`` plus
 one cycle per abandoned entry plus the answers: about 1,024 + 2 x 16 + 16 x 4 cycles with all
 16 IDs open (Application).
 
@@ -200,6 +222,9 @@ Timing inside 2.5 ns (estimates from the planning figures, not measured)
   bound (an 11-bit equality compare of a flop) -> 16-bit priority encoder -> entry update and
   a 16:1 multiplexer of the 56-bit address into the registered timeout event.
 * Timers: 16-bit increment, below the 32-bit add figure.
+* W sequencing: W-order head's external ID -> 16:1 mux of the 2-bit entry state (flops) and
+  the fill FIFO's valid -> port ``WREADY``, W slice write and the 8-bit beat counters: about 8
+  gate levels.
 
 No path crosses more than one table lookup. The BIU has not been synthesized yet.
 
@@ -213,7 +238,10 @@ AxCACHE one of the two values the core uses, ``WLAST`` exactly on beat ``AWLEN``
 one-hot AR and AW grants, at most one port valid per response channel, allocation only into a
 free entry and never onto a busy local ID, response events only for entries in the matching
 state, busy bit set for every entry that owes its requester a response, and a shadow tracker
-on the master showing that no external ID ever has two transactions open.
+on the master showing that no external ID ever has two transactions open. W sequencing: the
+W-order head is an open write (``Active`` or ``Answer``), a sunk burst finds room in the fill
+FIFO, a fill beat has no strobe, and no requester beat is forwarded while fill beats are owed
+or while its write is sunk.
 
 What the tests must show
 ------------------------
@@ -223,11 +251,14 @@ What the tests must show
   channel; every response reaches the right requester with its local ID, data and response code,
   and write data arrives in AW order, compared with a reference model of memory.
 * SLVERR/DECERR from the slave reach the requester unchanged.
-* A dropped R response and a dropped B, with the timer on: the requester gets SLVERR within
-  ``timeout_i`` plus a few cycles, ``timeout_o`` names it with its address, the late response
-  (if sent) is discarded, and a transaction that reused other IDs is not disturbed.
-* A write whose AW is never accepted (``AWREADY`` held low) and one whose W beats are never
-  accepted: ``timeout_o`` reports each ``timeout_i`` cycles after its AW grant.
+* A dropped R response and a dropped B, with the timer on: the requester gets SLVERR no
+  earlier than ``timeout_i`` cycles after its AR or AW handshake on the port and at most the
+  paused cycles plus a few more later, ``timeout_o`` names it with its address, the late
+  response (if sent) is discarded, and a transaction that reused other IDs is not disturbed.
+* A write to a slave that takes neither its AW nor its W beats, and one whose W beats the
+  slave stops taking part way: each is answered in the same window from its AW grant and
+  reported once on ``timeout_o``; the beats that reach memory are a prefix of the burst with
+  its data, the others are fill beats (``WSTRB = 0``), and writes issued after it land whole.
 * Quiesce with a lost response, timers on and off: ``idle_o`` rises at the latest
   ``BiuDrainCycles`` plus the answer cycles after ``quiesce_i``, with the abandoned ID reported
   on ``timeout_o``; a late response afterwards is discarded and ``idle_o`` stays high.
@@ -243,18 +274,21 @@ What the tests must show
 What is built
 -------------
 
-Built: everything above. The write timers from the AW grant, the transaction address in the
-timeout event and in ``b_err_addr_o``, the answer of a write gated on its W data, and the
-safe-state drain bound with ``idle_o`` ignoring abandoned IDs are built and pass ``make lint`` and
-``make elab``; they are exercised at the top level by the ``fault_*`` and ``safety_*`` tests
-(``dv/tests/top.list``) and await the unit's own testbench. Earlier, before these changes, run in
-both configurations: Verilator ``-Wall`` lint, slang,
-and Yosys ``read_slang`` + ``proc`` + ``check -assert`` with no latch; a smoke test outside the
-repository on four seeds: four random requesters (reads and writes, INCR and WRAP, 1 to 16
-beats, four local IDs each, random ready), a slave model that reorders and interleaves
-responses and checks W data against AW order, one read stalled after its first beat (late
-remainder discarded), one late B, one read never answered (its ID stays quarantined, idle stays
-low), and one requester stalling R and B for 600 cycles with a 200-cycle timeout (no
-timeout). Four planted faults (local ID not restored, quarantine skipped, timers disabled, W
-order broken) each made it fail. Not run: the timers-off case, synthesis and timing. Not built:
-the unit's committed testbench.
+Built: everything above. The unit bench ``dv/unit/biu`` (``tb_elm_biu``, Application, and
+``tb_elm_biu_mgmt``, Management; ``dv/unit/biu/tests.list``) runs four requesters with their
+reference queues against the testbench's AXI slave model (latency 1 to 60 cycles, reordering
+and interleaving, 70 % ready and valid), 24 dropped responses answered late, a requester
+stalling R and B for three timeouts, a write to a slave that takes no write (AWREADY and
+WREADY low until the answer), a write whose W beats the slave stops taking after one beat,
+and a read dropped for good; the answer window is measured from the port handshake, where the
+timer starts. Run with ``python3 dv/scripts/run_tests.py --unit-only --filter biu``:
+``biu_app_1``, ``biu_app_2``, ``biu_mgmt_1``, ``biu_mgmt_2`` pass (answers 203 to 234 cycles
+after the handshake with a 200-cycle timeout, the longest with 9 paused cycles; the stalled
+writes end with 2 of 8 and 3 of 8 beats written and 6 and 5 fill beats). Planted in a copy of
+the RTL, caught by the bench: fill beats with every strobe set (``check_stalled``: a beat
+written after an unwritten beat), no fill beats (the next write's data taken for the sunk
+burst), a timer that expires eight cycles early (answer before the window). At the top level
+the unit runs in every test of ``dv/tests/top.list``; the ``fault_*`` tests drop a read, a
+write response and a walker read. ``make lint`` and ``make elab`` pass. Not run: the quiesce
+and timers-off cases in the unit bench (they run at the top level in the ``safety_*`` and
+``irq_random_safe`` tests only), synthesis and timing.

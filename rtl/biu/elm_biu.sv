@@ -3,7 +3,8 @@
 // Function: each port is an AXI4 slave port with its own local IDs. Every request gets a free
 //   external ID (lowest free to AR, highest free to AW, so both can be allocated in a cycle);
 //   AR and AW are arbitrated round-robin among the eligible ports; W bursts follow AW order
-//   through the W-order FIFO; R and B are routed back by ID with the local ID restored
+//   (elm_biu_wseq, which also completes a timed-out write's burst with fill beats on the
+//   master); R and B are routed back by ID with the local ID restored
 //   (elm_biu_resp). Per-ID timers answer a requester with SLVERR when the slave does not respond
 //   within timeout_i cycles and quarantine the ID until its late response (elm_biu_table). While
 //   quiesced (safe state) the unit grants nothing new and, after BiuDrainCycles, abandons every
@@ -69,12 +70,6 @@ module elm_biu #(
   typedef logic [ExtIdWidth-1:0] ext_id_t;
   typedef logic [PortIdxWidth-1:0] port_idx_t;
 
-  // W-order FIFO entry: the write whose W burst comes next.
-  typedef struct packed {
-    port_idx_t  port;  // requester port
-    ext_id_t    ext;   // external ID
-    logic [7:0] len;   // AWLEN
-  } w_order_t;
 
   // ---------------------------------------------------------------------------------------------
   // Signals
@@ -101,9 +96,6 @@ module elm_biu #(
   logic aw_push_ready;
   axi_ax_t aw_push_data;
   logic [SliceCountWidth-1:0] aw_count;
-  logic w_push;
-  logic w_push_ready;
-  axi_w_t w_push_data;
   logic [SliceCountWidth-1:0] w_count;
   logic r_head_valid;
   logic r_head_ready;
@@ -171,10 +163,6 @@ module elm_biu #(
   logic                             ar_id_ok;
   logic                             aw_id_ok;
   logic                             wo_push_ready;
-  logic                             wo_pop_valid;
-  logic                             wo_pop_ready;
-  w_order_t                         wo_head;
-  w_order_t                         wo_push_data;
   logic      [WOrderCountWidth-1:0] wo_count;
 
   // Write reservation: a read takes the last free ID only while a write holds an ID and no
@@ -223,12 +211,9 @@ module elm_biu #(
   end
 
   always_comb begin : aw_issue
-    aw_push           = aw_gnt_valid;
-    aw_push_data      = port_req_i[aw_gnt_idx].aw;
-    aw_push_data.id   = axi_id_t'(free_hi);
-    wo_push_data.port = aw_gnt_idx;
-    wo_push_data.ext  = free_hi;
-    wo_push_data.len  = port_req_i[aw_gnt_idx].aw.len;
+    aw_push         = aw_gnt_valid;
+    aw_push_data    = port_req_i[aw_gnt_idx].aw;
+    aw_push_data.id = axi_id_t'(free_hi);
   end
 
   elm_fifo #(
@@ -264,47 +249,45 @@ module elm_biu #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // W sequencing: W bursts in AW order, a whole burst from the port at the W-order FIFO head
+  // W sequencing: W bursts in AW order; a timed-out head write is sunk and its burst completed
+  // on the master with fill beats (elm_biu_wseq)
   // ---------------------------------------------------------------------------------------------
-  logic w_src_valid;
-  logic w_last_accept;  // last W beat of the head write accepted
+  logic                           w_done;  // last W beat of a write accepted from its requester
+  ext_id_t                        w_done_ext;
+  logic    [        NumPorts-1:0] port_w_valid;
+  axi_w_t  [        NumPorts-1:0] port_w;
+  logic    [        NumPorts-1:0] port_w_ready;
+  logic    [WOrderCountWidth-1:0] fill_count;
 
-  elm_fifo #(
-      .T    (w_order_t),
-      .Depth(NumIds)
-  ) u_w_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(aw_push),
-      .push_ready_o(wo_push_ready),
-      .push_data_i (wo_push_data),
-      .pop_valid_o (wo_pop_valid),
-      .pop_ready_i (wo_pop_ready),
-      .pop_data_o  (wo_head),
-      .count_o     (wo_count)
-  );
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port_w
+    assign port_w_valid[p] = port_req_i[p].w_valid;
+    assign port_w[p]       = port_req_i[p].w;
+  end
 
-  assign w_src_valid   = wo_pop_valid & port_req_i[wo_head.port].w_valid;
-  assign w_push        = w_src_valid & w_push_ready;
-  assign w_push_data   = port_req_i[wo_head.port].w;
-  assign w_last_accept = w_push & w_push_data.last;
-  assign wo_pop_ready  = w_last_accept;
-
-  elm_fifo #(
-      .T    (axi_w_t),
-      .Depth(SliceDepth)
-  ) u_w_slice (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(w_push),
-      .push_ready_o(w_push_ready),
-      .push_data_i (w_push_data),
-      .pop_valid_o (axi_req_o.w_valid),
-      .pop_ready_i (axi_rsp_i.w_ready),
-      .pop_data_o  (axi_req_o.w),
-      .count_o     (w_count)
+  elm_biu_wseq #(
+      .NumIds  (NumIds),
+      .NumPorts(NumPorts)
+  ) u_wseq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .aw_push_i     (aw_push),
+      .aw_port_i     (aw_gnt_idx),
+      .aw_ext_i      (free_hi),
+      .aw_len_i      (port_req_i[aw_gnt_idx].aw.len),
+      .order_ready_o (wo_push_ready),
+      .port_w_valid_i(port_w_valid),
+      .port_w_i      (port_w),
+      .port_w_ready_o(port_w_ready),
+      .state_i       (tbl_state),
+      .write_i       (tbl_write),
+      .w_done_o      (w_done),
+      .w_done_ext_o  (w_done_ext),
+      .mst_w_valid_o (axi_req_o.w_valid),
+      .mst_w_o       (axi_req_o.w),
+      .mst_w_ready_i (axi_rsp_i.w_ready),
+      .order_count_o (wo_count),
+      .fill_count_o  (fill_count),
+      .slice_count_o (w_count)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -409,8 +392,8 @@ module elm_biu #(
       .alloc_wr_lid_i (port_req_i[aw_gnt_idx].aw.id),
       .alloc_wr_addr_i(port_req_i[aw_gnt_idx].aw.addr),
       .abandon_i      (drain_abandon),
-      .w_done_i       (w_last_accept),
-      .w_done_ext_i   (wo_head.ext),
+      .w_done_i       (w_done),
+      .w_done_ext_i   (w_done_ext),
       .mst_r_hs_i     (mst_r_hs),
       .mst_r_ext_i    (axi_rsp_i.r.id[ExtIdWidth-1:0]),
       .mst_r_last_i   (axi_rsp_i.r.last),
@@ -504,7 +487,7 @@ module elm_biu #(
     always_comb begin : port_rsp_drive
       port_rsp_o[p]          = '0;
       port_rsp_o[p].aw_ready = aw_gnt[p];
-      port_rsp_o[p].w_ready  = wo_pop_valid & (wo_head.port == port_idx_t'(p)) & w_push_ready;
+      port_rsp_o[p].w_ready  = port_w_ready[p];
       port_rsp_o[p].b        = port_b;
       port_rsp_o[p].b_valid  = port_b_valid[p];
       port_rsp_o[p].ar_ready = ar_gnt[p];
@@ -630,16 +613,6 @@ module elm_biu #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port_chk
-    logic [7:0] w_beat_q;  // W beats of the current burst already accepted from this port
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin : w_beat_regs
-      if (!rst_ni) begin
-        w_beat_q <= '0;
-      end else if (port_req_i[p].w_valid && port_rsp_o[p].w_ready) begin
-        w_beat_q <= port_req_i[p].w.last ? 8'd0 : w_beat_q + 8'd1;
-      end
-    end
-
     a_ar_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (port_req_i[p].ar_valid && !port_rsp_o[p].ar_ready)
@@ -685,11 +658,6 @@ module elm_biu #(
         port_req_i[p].aw
     ))
     else $error("elm_biu: port %0d AW burst is not legal", p);
-    a_w_last :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (port_req_i[p].w_valid && port_rsp_o[p].w_ready)
-      |-> (port_req_i[p].w.last == (w_beat_q == wo_head.len)))
-    else $error("elm_biu: port %0d WLAST does not match AWLEN", p);
   end
 
   // Master channels.
@@ -816,7 +784,7 @@ module elm_biu #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (idle_o && quiesce_i && (quarantined_vec == '0))
     |-> ((ar_count == '0) && (aw_count == '0) && (w_count == '0) && (wo_count == '0)
-         && (r_count == '0) && (b_count == '0)))
+         && (fill_count == '0) && (r_count == '0) && (b_count == '0)))
   else $error("elm_biu: idle under quiesce with a request held and no ID abandoned");
   a_drain_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_q <= BiuDrainWidth'(BiuDrainCycles))
