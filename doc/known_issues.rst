@@ -44,9 +44,6 @@ Fault containment
   interleaved), so two flipped adjacent bits in one group are not detected.
 - No top-level test injects into the D-cache; use case 2 for the D-cache runs in its unit bench
   only. Two single-bit errors in one write-back beat report one event.
-- A write whose W beats the slave stops accepting once the bus interface's two-beat W slice
-  is full is reported as a bus timeout, but its requester is not answered and the safe-state
-  drain cannot abandon it (cutting the W stream would corrupt the next write's data).
 - At the ROB head an AMO, LR, SC or a store that crosses a doubleword delays an interrupt until
   its own access completes (bounded by the bus response timeout); only a waiting head load is
   squashed for an interrupt.
@@ -116,12 +113,6 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
 
-- ``fault_lost_read``, ``fault_late_read`` (both configurations): the dropped read becomes a
-  precise load access fault 263 cycles after its address handshake (programmed timeout 256,
-  measured from the trace), but the next load of the lost line faults again (exit code 8).
-- ``fault_lost_walk`` (both): the walk's lost read becomes a load access fault 277 to 278
-  cycles after the handshake, but the retried load does not return the data without a second
-  fault (exit code 8).
 - ``irq_random``, ``irq_random_fast`` (Application): an enabled machine interrupt stays
   pending for more than 1000 cycles without being taken (``irq_random``: during a loop of 64
   ``amoadd.d.aqrl``); the Management configuration takes them. Not yet analysed: a possible
@@ -133,10 +124,6 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
   record of ``doc/units/safety.rst``) and the RTL differ on a fault output or
   ``msafestat[14:12]`` after an event joins a waiting one; which side is wrong is not yet
   analysed.
-- Bus-interface bench ``biu_app_1``, ``_2``, ``biu_mgmt_1``: the bench measures a
-  timeout from the AXI address handshake, while write timers start when AW is issued, so a
-  write whose AW waits is answered before the bench's window (and one answer came one cycle
-  after it); the bench must measure from AW valid.
 - Issue bench ``iq_app_rand_1``, ``_2``, ``iq_mgmt_rand_1``, ``_2``: with the out-of-order
   memory queue, the bench's select-order check finds cycles in which the memory queue selects
   fewer micro-ops than are ready with a pipe free; not yet analysed (lost selection in the

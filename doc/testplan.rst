@@ -335,7 +335,10 @@ Bus interface: ID allocation and       ``unit:biu_app_1``, ``_2``,  ``requests:`
 reuse, reordering, WRAP, timers,       ``unit:biu_mgmt_1``, ``_2``  lines of the log
 late-response discard, quarantine,
 idle (four requesters with reference
-queues, the AXI slave model)
+queues, the AXI slave model); writes
+the slave stalls (no AW, W stopped
+part way): answer window from the
+port handshake, fill beats
 =====================================  ===========================  ===========================
 
 Measurements. The testbench prints, for each pair of report marks 2k and 2k+1 written by

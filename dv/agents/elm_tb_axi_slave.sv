@@ -9,7 +9,9 @@
 //   channels). Address ranges programmed with add_error() answer SLVERR or DECERR; addresses
 //   outside RAM and the device windows answer DECERR. drop_read()/drop_write_rsp() make the
 //   next transaction to any address of a 64-byte line lose its response (or answer it
-//   late_cycles later). Writes to the HTIF word tohost are not stored (the HTIF handler
+//   late_cycles later). stall_w() makes the slave stop taking W beats for a while once it has
+//   some beats of the next write to a line; hold_write keeps AWREADY and WREADY low (a slave
+//   that takes no write). Writes to the HTIF word tohost are not stored (the HTIF handler
 //   consumes them).
 // Lost-response checks: the ID of a dropped transaction must not be used again on the bus
 //   while its response is owed (the late response would reach the new transaction); with
@@ -61,11 +63,24 @@ module elm_tb_axi_slave #(
   longint unsigned drop_rd_addr[$];  // next read to each address loses its data
   longint unsigned drop_wr_addr[$];  // next write to each address loses its B
   int unsigned late_cycles = 0;  // 0: dropped for good; else answered this much later
+  bit hold_write = 1'b0;  // AWREADY and WREADY low while set
+
+  // W stall: once the slave holds w_stall_after beats of the next write to w_stall_line, WREADY
+  // stays low for w_stall_cycles.
+  bit w_stall_armed = 1'b0;
+  longint unsigned w_stall_line = 0;
+  int unsigned w_stall_after = 0;
+  int unsigned w_stall_cycles = 0;
+  bit w_stall_pending = 1'b0;
+  longint unsigned w_stall_at = 0;  // W beats accepted in all when the stall begins
+  longint unsigned w_stall_until = 0;  // first cycle WREADY may rise again
+  longint unsigned w_beats = 0;  // W beats accepted in all
 
   int unsigned num_reads = 0;  // statistics
   int unsigned num_writes = 0;
   int unsigned num_errors = 0;
   int unsigned num_check_errors = 0;  // lost-response check failures
+  int unsigned num_lost_open = 0;  // transactions dropped for good (never answered)
 
   // Lost-response monitor: the drop taken (one per direction), its ID, cycle and whether its
   // late response is still owed; the trap window.
@@ -152,6 +167,13 @@ module elm_tb_axi_slave #(
   function void drop_write_rsp(longint unsigned addr);
     drop_wr_addr.push_back(addr & ~64'h3f);
     drop_armed = 1'b1;
+  endfunction
+
+  function void stall_w(longint unsigned addr, int unsigned after_beats, int unsigned cycles);
+    w_stall_armed  = 1'b1;
+    w_stall_line   = addr & ~64'h3f;
+    w_stall_after  = after_beats;
+    w_stall_cycles = cycles;
   endfunction
 
   function automatic axi_resp_e decode(longint unsigned addr);
@@ -267,6 +289,7 @@ module elm_tb_axi_slave #(
       end else begin
         t.due = due_after(cycle, wr_lat_min, wr_lat_max, last_due_wr[ax.id]);
       end
+      if (t.lost) num_lost_open++;
       last_due_wr[ax.id] = t.due;
       b_q.push_back(t);
     end
@@ -284,6 +307,7 @@ module elm_tb_axi_slave #(
       b_q.delete();
       r_cur = -1;
       b_cur = -1;
+      num_lost_open = 0;
       foreach (last_due_rd[i]) last_due_rd[i] = 0;
       foreach (last_due_wr[i]) last_due_wr[i] = 0;
       if (rng == null) rng = new(1);
@@ -309,6 +333,7 @@ module elm_tb_axi_slave #(
         end else begin
           t.due = due_after(cycle, rd_lat_min, rd_lat_max, last_due_rd[req_i.ar.id]);
         end
+        if (t.lost) num_lost_open++;
         last_due_rd[req_i.ar.id] = t.due;
         rd_q.push_back(t);
         num_reads++;
@@ -318,9 +343,25 @@ module elm_tb_axi_slave #(
         if (drop_owed && drop_is_write && int'(req_i.aw.id) == drop_id) begin
           check_error($sformatf("write ID %0d used again while the dropped B is owed", drop_id));
         end
+        if (w_stall_armed && (64'(req_i.aw.addr) & ~64'h3f) == w_stall_line) begin
+          // Beats still owed to the earlier addresses come first (W follows AW order).
+          automatic longint owed = -longint'(w_q.size());
+          foreach (aw_q[i]) owed += longint'(aw_q[i].len) + 1;
+          if (owed < 0) owed = 0;
+          w_stall_armed = 1'b0;
+          w_stall_pending = 1'b1;
+          w_stall_at = w_beats + 64'(owed) + 64'(w_stall_after);
+        end
         aw_q.push_back(req_i.aw);
       end
-      if (req_i.w_valid && rsp_o.w_ready) w_q.push_back(req_i.w);
+      if (req_i.w_valid && rsp_o.w_ready) begin
+        w_q.push_back(req_i.w);
+        w_beats++;
+      end
+      if (w_stall_pending && w_beats >= w_stall_at) begin
+        w_stall_pending = 1'b0;
+        w_stall_until   = cycle + 64'(w_stall_cycles);
+      end
       do_writes();
       // Read data channel.
       if (rsp_o.r_valid && req_i.r_ready) begin
@@ -362,8 +403,9 @@ module elm_tb_axi_slave #(
       end
       // Ready back-pressure for the next cycle.
       nxt.ar_ready = rng.chance(ready_pct);
-      nxt.aw_ready = rng.chance(ready_pct);
-      nxt.w_ready  = rng.chance(ready_pct) && (w_q.size() < 512);
+      nxt.aw_ready = rng.chance(ready_pct) && !hold_write;
+      nxt.w_ready = rng.chance(ready_pct) && (w_q.size() < 512) && !hold_write &&
+          (cycle + 1 >= w_stall_until);
       rsp_o <= nxt;
     end
   end

@@ -8,9 +8,12 @@
 //   addresses used once, whose data is recorded in ref_mem when the AW is issued. The reference
 //   of the responses is one queue per direction and local ID (AXI4 keeps the order within an
 //   ID): each R beat must carry the expected data and OKAY with RLAST on the last beat, each B
-//   OKAY; a transaction pushed as dropped must be answered with SLVERR (zero data) and the
-//   cycle of its first answer beat is recorded (answer_cycle). A response without an open transaction, or with the
-//   wrong ID, last flag, response or data, is an error.
+//   OKAY; a transaction pushed as dropped must be answered with SLVERR (zero data), and the
+//   cycles of its address handshake on the port (issue_cycle, where the BIU's timer starts) and
+//   of its first answer beat (answer_cycle) are recorded. A write pushed with record = 0 is not
+//   entered in ref_mem (the bench checks what of it reached memory); its data stays in
+//   last_data. A response without an open transaction, or with the wrong ID, last flag,
+//   response or data, is an error.
 // Handshakes: AXI4 valid/ready; payload held while valid and not ready; W after its AW.
 module biu_tb_requester #(
     parameter int unsigned Port = 0,  // port number (for messages and the write region)
@@ -32,6 +35,7 @@ module biu_tb_requester #(
     bit           write;
     axi_ax_t      ax;
     bit           drop;
+    bit           record;   // write: enter its data in ref_mem
     logic [127:0] data[$];  // write beats
   } txn_t;
 
@@ -45,6 +49,8 @@ module biu_tb_requester #(
   longint unsigned wr_next = WrBase;
   longint unsigned cycle = 0;
   longint unsigned answer_cycle = 0;  // cycle the last dropped transaction was answered
+  longint unsigned issue_cycle = 0;  // cycle of the last dropped transaction's AR or AW handshake
+  logic [127:0] last_data[$];  // beats of the last write pushed
   int unsigned answered_drops = 0;
   int unsigned num_errors = 0;
   int unsigned num_rd = 0;
@@ -100,12 +106,14 @@ module biu_tb_requester #(
   endfunction
 
   function automatic void push_write(longint unsigned addr, int unsigned len, int unsigned lid,
-                                     bit drop);
+                                     bit drop, bit record = 1'b1);
     txn_t t;
     t.write = 1'b1;
     t.ax = make_ax(addr, len, 1'b0, lid);
     t.drop = drop;
+    t.record = record;
     for (int unsigned n = 0; n <= len; n++) t.data.push_back({rng.next(), rng.next()});
+    last_data = t.data;
     aw_q.push_back(t);
   endfunction
 
@@ -130,6 +138,13 @@ module biu_tb_requester #(
     end else begin
       push_write(next_write_line(), rng.range(0, 3), lid, 1'b0);
     end
+  endfunction
+
+  // Transactions whose AR or AW the BIU has accepted and whose final response has not come.
+  function automatic int unsigned issued_count();
+    int unsigned n = 0;
+    for (int i = 0; i < NumLids; i++) n += rd_open[i].size() + wr_open[i].size();
+    return n;
   endfunction
 
   function automatic int unsigned open_count();
@@ -205,6 +220,7 @@ module biu_tb_requester #(
       if (req_o.ar_valid && rsp_i.ar_ready) begin
         automatic txn_t t = ar_q.pop_front();
         rd_open[int'(t.ax.id)].push_back(t);
+        if (t.drop) issue_cycle = cycle;
         nxt.ar_valid = 1'b0;
         num_rd++;
       end
@@ -212,7 +228,8 @@ module biu_tb_requester #(
         automatic txn_t t = aw_q.pop_front();
         wr_open[int'(t.ax.id)].push_back(t);
         w_q.push_back(t);
-        foreach (t.data[n]) ref_mem.write128(beat_addr(t.ax, n), t.data[n], '1);
+        if (t.record) foreach (t.data[n]) ref_mem.write128(beat_addr(t.ax, n), t.data[n], '1);
+        if (t.drop) issue_cycle = cycle;
         nxt.aw_valid = 1'b0;
         num_wr++;
       end

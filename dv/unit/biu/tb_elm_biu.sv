@@ -11,10 +11,16 @@
 //   and idle_o is high exactly when nothing is open. Timers on (timeout_i = Timeout): one
 //   transaction at a time has its response dropped (a read or a write, on a fresh line) and
 //   answered late (+late=N cycles, default 400): the requester must get SLVERR within
-//   [Timeout - 4, Timeout + AnswerSlack] cycles of the master handshake, timeout_o must name its
-//   port, direction and local ID once, and the late response must reach nobody. One requester
-//   stalls its R and B for 3 * Timeout cycles: no timeout may follow. At the end one read is
-//   dropped for good: its requester is answered, and idle_o stays low (quarantined ID).
+//   [Timeout, Timeout + AnswerSlack] cycles of its AR or AW handshake on the port (where the
+//   timer starts, doc/units/biu.rst), timeout_o must name its port, direction and local ID once,
+//   and the late response must reach nobody. One requester stalls its R and B for 3 * Timeout
+//   cycles: no timeout may follow. Then, without other traffic, a write to a slave that takes
+//   no write (AWREADY and WREADY low) and a write whose W beats the slave stops taking after
+//   one beat: each is answered with SLVERR in the same window and reported once; its beats
+//   that reached memory are a prefix of the burst with its own data, the rest are the fill
+//   beats (WSTRB = 0) seen on the master, and writes issued after it land whole at their own
+//   addresses. At the end one read is dropped for good: its requester is answered, and idle_o
+//   is high again (the quarantined ID is abandoned).
 // Plusargs: +seed=N, +txns=N (about the random transactions per requester, default 3000),
 //   +drops=N (default 24), +late=N. Pass: the last line is PASS.
 module tb_elm_biu #(
@@ -26,10 +32,12 @@ module tb_elm_biu #(
 
   localparam int unsigned NumPorts = 4;
   localparam int unsigned Timeout = 200;
-  // Cycles beyond the timeout from the master handshake to the first answer beat: the BIU
+  // Cycles beyond the timeout from the port handshake to the first answer beat: the BIU
   // starts a generated error burst only while no other burst to the port is open.
   localparam int unsigned AnswerSlack = 32;
   localparam longint unsigned DropBase = 64'h3000_0000;
+  localparam longint unsigned StallBase = 64'h3800_0000;  // writes the slave stalls
+  localparam int unsigned StallLen = 7;  // their AWLEN: more beats than the W slice holds
 
   logic                                     clk = 1'b0;
   logic                                     rst_n = 1'b0;
@@ -129,6 +137,20 @@ module tb_elm_biu #(
     end
   end
 
+  // Cycles in which the BIU back-pressures R or B on the master (its timers pause then).
+  longint unsigned r_pause = 0;
+  longint unsigned b_pause = 0;
+  always @(posedge clk) begin
+    if (rst_n && !axi_req.r_ready) r_pause++;
+    if (rst_n && !axi_req.b_ready) b_pause++;
+  end
+
+  // Fill beats (WSTRB = 0) on the master; the requesters always drive every strobe.
+  int unsigned fill_beats = 0;
+  always @(posedge clk) begin
+    if (rst_n && axi_req.w_valid && axi_rsp.w_ready && axi_req.w.strb == '0) fill_beats++;
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Timeout events against the expected drop
   // ---------------------------------------------------------------------------------------------
@@ -183,60 +205,127 @@ module tb_elm_biu #(
     gen_ports[3].u_req.random_on = on;
   endfunction
 
-  // One dropped transaction on port p: a read (or a write) of a fresh line, answered late.
-  task automatic drop_one(int unsigned p, bit write, int unsigned k, int unsigned late);
-    longint unsigned line = DropBase + 64'(k) * 64;
-    int unsigned lid = 3;
-    int unsigned prior;
-    longint unsigned start;
-    u_slave.late_cycles = late;
-    if (write) u_slave.drop_write_rsp(line);
-    else u_slave.drop_read(line);
+  function automatic void push_write_p(int unsigned p, longint unsigned addr, int unsigned len,
+                                       int unsigned lid, bit drop, bit record);
+    unique case (p)
+      0: gen_ports[0].u_req.push_write(addr, len, lid, drop, record);
+      1: gen_ports[1].u_req.push_write(addr, len, lid, drop, record);
+      2: gen_ports[2].u_req.push_write(addr, len, lid, drop, record);
+      default: gen_ports[3].u_req.push_write(addr, len, lid, drop, record);
+    endcase
+  endfunction
+
+  function automatic void push_read_p(int unsigned p, longint unsigned addr, int unsigned len,
+                                      int unsigned lid, bit drop);
+    unique case (p)
+      0: gen_ports[0].u_req.push_read(addr, len, 1'b0, lid, drop);
+      1: gen_ports[1].u_req.push_read(addr, len, 1'b0, lid, drop);
+      2: gen_ports[2].u_req.push_read(addr, len, 1'b0, lid, drop);
+      default: gen_ports[3].u_req.push_read(addr, len, 1'b0, lid, drop);
+    endcase
+  endfunction
+
+  // Expect one timeout of (write, p, lid) and wait for its requester's SLVERR answer, which must
+  // come [Timeout, Timeout + pause + AnswerSlack] cycles after the port handshake (the timer's
+  // start), pause being the cycles the BIU back-pressured the transaction's response channel.
+  task automatic expect_answer(int unsigned p, bit write, int unsigned lid, int unsigned prior,
+                               string what);
+    longint unsigned start = cycle;
+    longint unsigned pause0 = write ? b_pause : r_pause;
+    while (answered(p) == prior && cycle - start < 20 * Timeout) @(posedge clk);
+    if (answered(p) == prior) begin
+      error($sformatf("%s on port %0d never answered", what, p));
+    end else begin
+      longint unsigned dt = answer_at(p) - issue_at(p);
+      longint unsigned pause = (write ? b_pause : r_pause) - pause0;
+      longint unsigned hi = 64'(Timeout) + pause + 64'(AnswerSlack);
+      $display("%s on port %0d answered %0d cycles after its port handshake (%0d paused)", what, p,
+               dt, pause);
+      if (dt < 64'(Timeout) || dt > hi) begin
+        error($sformatf(
+              "answer %0d cycles after the port handshake, outside [%0d, %0d]", dt, Timeout, hi));
+      end
+    end
+    repeat (4) @(posedge clk);
+    if (expect_timeout) error($sformatf("no timeout event for the %s", what));
+  endtask
+
+  function automatic void arm_timeout(int unsigned p, bit write, int unsigned lid);
     exp_write = write;
     exp_port = p;
     exp_lid = lid;
     expect_timeout = 1'b1;
-    unique case (p)
-      0: begin
-        prior = gen_ports[0].u_req.answered_drops;
-        if (write) gen_ports[0].u_req.push_write(line, 1, lid, 1'b1);
-        else gen_ports[0].u_req.push_read(line, 3, 1'b0, lid, 1'b1);
-      end
-      1: begin
-        prior = gen_ports[1].u_req.answered_drops;
-        if (write) gen_ports[1].u_req.push_write(line, 1, lid, 1'b1);
-        else gen_ports[1].u_req.push_read(line, 3, 1'b0, lid, 1'b1);
-      end
-      2: begin
-        prior = gen_ports[2].u_req.answered_drops;
-        if (write) gen_ports[2].u_req.push_write(line, 1, lid, 1'b1);
-        else gen_ports[2].u_req.push_read(line, 3, 1'b0, lid, 1'b1);
-      end
-      default: begin
-        prior = gen_ports[3].u_req.answered_drops;
-        if (write) gen_ports[3].u_req.push_write(line, 1, lid, 1'b1);
-        else gen_ports[3].u_req.push_read(line, 3, 1'b0, lid, 1'b1);
-      end
-    endcase
-    start = cycle;
-    while (answered(p) == prior && cycle - start < 20 * Timeout) @(posedge clk);
-    if (answered(p) == prior) begin
-      error($sformatf("dropped %s on port %0d never answered", write ? "write" : "read", p));
-    end else begin
-      longint unsigned dt = answer_at(p) - u_slave.drop_cycle;
-      $display("drop %0d: %s on port %0d answered %0d cycles after the master handshake", k,
-               write ? "write" : "read", p, dt);
-      if (dt + 4 < Timeout || dt > Timeout + AnswerSlack) begin
-        error($sformatf(
-              "answer %0d cycles after the master handshake, outside [%0d, %0d]",
-              dt,
-              Timeout - 4,
-              Timeout + AnswerSlack
-              ));
+  endfunction
+
+  // One dropped transaction on port p: a read (or a write) of a fresh line, answered late.
+  task automatic drop_one(int unsigned p, bit write, int unsigned k, int unsigned late);
+    longint unsigned line = DropBase + 64'(k) * 64;
+    int unsigned lid = 3;
+    int unsigned prior = answered(p);
+    u_slave.late_cycles = late;
+    if (write) u_slave.drop_write_rsp(line);
+    else u_slave.drop_read(line);
+    arm_timeout(p, write, lid);
+    if (write) push_write_p(p, line, 1, lid, 1'b1, 1'b1);
+    else push_read_p(p, line, 3, lid, 1'b1);
+    expect_answer(p, write, lid, prior, $sformatf("drop %0d: %s", k, write ? "write" : "read"));
+  endtask
+
+  // The beats of a stalled write that reached memory: a prefix of the burst with its own data;
+  // the others were fill beats, counted on the master.
+  function automatic void check_stalled(longint unsigned addr, logic [127:0] data[$],
+                                        int unsigned fills, string what);
+    int unsigned written = 0;
+    for (int unsigned n = 0; n < data.size(); n++) begin
+      longint unsigned a = addr + 64'(n) * 16;
+      bit present = u_slave.mem.words.exists(a >> 3) || u_slave.mem.words.exists((a >> 3) + 1);
+      if (present) begin
+        if (n != written) error($sformatf("%s: beat %0d written after an unwritten beat", what, n));
+        else if (u_slave.mem.read128(a) != data[n]) begin
+          error($sformatf(
+                "%s: beat %0d holds %h, written %h", what, n, u_slave.mem.read128(a), data[n]));
+        end
+        written++;
       end
     end
-    repeat (4) @(posedge clk);
-    if (expect_timeout) error("no timeout event for the dropped response");
+    $display("%s: %0d of %0d beats written, %0d fill beats", what, written, data.size(), fills);
+    if (written + fills != data.size()) begin
+      error($sformatf(
+            "%s: %0d beats written and %0d fill beats for a burst of %0d",
+            what,
+            written,
+            fills,
+            data.size()
+            ));
+    end
+  endfunction
+
+  // A write the slave stalls: hold = 1, the slave takes no write until after the answer;
+  // hold = 0, it stops taking W beats after one beat of the burst for Timeout + 60 cycles.
+  // Writes issued right after the answer (ports p and p + 1) must land whole.
+  task automatic stall_one(int unsigned p, bit hold, int unsigned k);
+    longint unsigned line = StallBase + 64'(k) * 256;
+    int unsigned lid = 2;
+    int unsigned prior = answered(p);
+    int unsigned fills0 = fill_beats;
+    string what = hold ? "write to a slave that takes no write" : "write whose W stalls";
+    logic [127:0] data[$];
+    if (hold) u_slave.hold_write = 1'b1;
+    else u_slave.stall_w(line, 1, Timeout + 60);
+    arm_timeout(p, 1'b1, lid);
+    push_write_p(p, line, StallLen, lid, 1'b1, 1'b0);
+    unique case (p)
+      0: data = gen_ports[0].u_req.last_data;
+      1: data = gen_ports[1].u_req.last_data;
+      2: data = gen_ports[2].u_req.last_data;
+      default: data = gen_ports[3].u_req.last_data;
+    endcase
+    expect_answer(p, 1'b1, lid, prior, what);
+    u_slave.hold_write = 1'b0;
+    push_write_p(p, line + 128, 3, 0, 1'b0, 1'b1);
+    push_write_p((p + 1) % NumPorts, line + 192, 2, 1, 1'b0, 1'b1);
+    wait_quiet(4 * Timeout);
+    check_stalled(line, data, fill_beats - fills0, what);
   endtask
 
   function automatic int unsigned answered(int unsigned p);
@@ -245,6 +334,15 @@ module tb_elm_biu #(
       1: return gen_ports[1].u_req.answered_drops;
       2: return gen_ports[2].u_req.answered_drops;
       default: return gen_ports[3].u_req.answered_drops;
+    endcase
+  endfunction
+
+  function automatic longint unsigned issue_at(int unsigned p);
+    unique case (p)
+      0: return gen_ports[0].u_req.issue_cycle;
+      1: return gen_ports[1].u_req.issue_cycle;
+      2: return gen_ports[2].u_req.issue_cycle;
+      default: return gen_ports[3].u_req.issue_cycle;
     endcase
   endfunction
 
@@ -310,14 +408,20 @@ module tb_elm_biu #(
     t0 = cycle;
     while (!idle && cycle - t0 < 2000) @(posedge clk);
     if (!idle) error("idle_o low with no transaction open");
+    // Writes the slave stalls: on the address and data, and on the data after one beat.
+    stall_one(1, 1'b1, 0);
+    stall_one(2, 1'b0, 1);
+    t0 = cycle;
+    while (!idle && cycle - t0 < 2000) @(posedge clk);
+    if (!idle) error("idle_o low after the stalled writes");
     // One read dropped for good: answered with SLVERR at its timeout; its ID is abandoned
     // (quarantined), so idle_o is high again although the slave still holds the read
     // (doc/units/biu.rst: idle_o ignores abandoned IDs).
     drop_one(2, 1'b0, drops, 0);
     repeat (2000) @(posedge clk);
     if (!idle) error("idle_o low with only an abandoned ID open");
-    if (timeouts != drops + 1)
-      error($sformatf("%0d timeout events for %0d drops", timeouts, drops + 1));
+    if (timeouts != drops + 3)
+      error($sformatf("%0d timeout events for %0d drops and stalls", timeouts, drops + 3));
     if (u_slave.final_check() != 0) errors++;
     if (mem.words.size() == 0) error("no write reached memory");
     foreach (ref_mem.words[k]) begin
@@ -337,16 +441,19 @@ module tb_elm_biu #(
     $finish;
   end
 
-  // idle_o never high while a requester waits for a transaction that is open at the slave
-  // (checked every cycle); an abandoned transaction's requester has been answered.
-  function automatic int unsigned req_open();
-    return gen_ports[0].u_req.open_count() + gen_ports[1].u_req.open_count() +
-        gen_ports[2].u_req.open_count() + gen_ports[3].u_req.open_count();
+  // idle_o never high while a requester waits for the answer of a transaction the BIU has
+  // accepted (the entry is Active or Answer until the requester has its final response; an
+  // abandoned transaction's requester has been answered). Sampled between clock edges, where
+  // the requesters' records and the BIU's table reflect the same handshakes.
+  function automatic int unsigned req_issued();
+    return gen_ports[0].u_req.issued_count() + gen_ports[1].u_req.issued_count() +
+        gen_ports[2].u_req.issued_count() + gen_ports[3].u_req.issued_count();
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && idle && req_open() != 0 && u_slave.open_transactions() != 0) begin
-      error("idle_o high while a requester waits for a transaction open at the slave");
+  always @(negedge clk) begin
+    if (rst_n && idle && req_issued() != 0) begin
+      error($sformatf(
+            "idle_o high while requesters wait for %0d accepted transactions", req_issued()));
     end
   end
 endmodule : tb_elm_biu
