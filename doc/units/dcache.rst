@@ -147,7 +147,7 @@ MSHR state        Meaning / transition
                   2c, 2c+1 of the way; its chunk bit is set (early restart)
 (last beat)       tag written to every tag copy, valid set, dirty cleared, poison set if
                   any beat had SLVERR/DECERR (the first load that hits it faults and drops
-                  it, see Protection), pseudo-LRU points away from the way; free
+                  a clean line, see Protection), pseudo-LRU points away from the way; free
 ================  ================================================================
 
 A dirty victim sets the MSHR's evict flag: the victim line is read (8 banks of its way, one
@@ -221,12 +221,12 @@ double-bit in a write-back (WBB)       the data leaves the core: ``uncontained``
                                        a single-bit one of the same beat
 poisoned line (no event)               the refill had SLVERR, DECERR or the bus interface's
                                        timeout answer. A load hit in the array: ``DcHit``
-                                       with ``poisoned`` (precise access fault) and the way
+                                       with ``poisoned`` (precise access fault); a clean way
                                        is dropped, so the next access refetches (one fault
-                                       per failed refill). A load on a chunk of the line
-                                       still refilling, or a write hit (drain, SC, A/D
-                                       update): ``DcConflict``; a write also drops the way
-                                       (it refetches rather than merge into lost data)
+                                       per failed refill), a way a store has written stays.
+                                       A load on a chunk of the line still refilling:
+                                       ``DcConflict`` (it faults once the line is in the
+                                       array). A write merges as into any line
 =====================================  ======================================================
 
 Error events (``err_o``, ``elm_safety_pkg::err_event_t``, registered): at most one per cycle.

@@ -379,17 +379,10 @@ module elm_dcache_dc2
         inv_set_o[p]               = set;
         inv_ways_o[p]              = '0;
         inv_ways_o[p][s2_q[p].way] = 1'b1;
-      end else if (s2_q[p].hit && s2_q[p].poisoned && (s2_q[p].mshr_only || !is_load)) begin
-        // A line refilled with a bus error: a write drops it and replays (it refetches rather
-        // than merge into data that never arrived); a load on a chunk of a line still
-        // refilling replays until the line is in the array, where the next rule applies.
+      end else if (s2_q[p].hit && s2_q[p].poisoned && s2_q[p].mshr_only && is_load) begin
+        // A load on a chunk of a line still refilling with a bus error replays until the line
+        // is in the array, where it faults and drops the line (below): one fault per refill.
         dc_rsp_o[p].status = DcConflict;
-        if (!s2_q[p].mshr_only && !dc_kill_i[p]) begin
-          inv_valid_o[p]             = 1'b1;
-          inv_set_o[p]               = set;
-          inv_ways_o[p]              = '0;
-          inv_ways_o[p][s2_q[p].way] = 1'b1;
-        end
       end else if (s2_q[p].req.op == DcOpSc) begin
         // Store-conditional: written only on a hit of the reserved line; never allocates.
         dc_rsp_o[p].status  = DcHit;
@@ -402,9 +395,10 @@ module elm_dcache_dc2
         hit_ok_o[p]         = !dc_kill_i[p];
         scrub_req[p]        = ecc[p] && dec_single[p] && is_load && !s2_q[p].mshr_only;
         poison_wr[p]        = ecc[p] && dec_double[p] && !is_load;
-        // A load that finds a line refilled with a bus error takes the access fault
-        // (poisoned) and drops the way: one fault per failed refill, the next access refetches.
-        if (s2_q[p].poisoned && !dc_kill_i[p]) begin
+        // A load that finds a clean line refilled with a bus error takes the access fault
+        // (poisoned) and drops the way: one fault per failed refill, the next access
+        // refetches. A poisoned line a store has written stays (its data is not in memory).
+        if (is_load && s2_q[p].poisoned && !line_dirty[p] && !dc_kill_i[p]) begin
           inv_valid_o[p]             = 1'b1;
           inv_set_o[p]               = set;
           inv_ways_o[p]              = '0;
@@ -577,7 +571,7 @@ module elm_dcache_dc2
     a_inv_only_granted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       inv_valid_o[gp] |-> (ev_grant[gp] || (s2_q[gp].hit && s2_q[gp].poisoned
-                                            && !s2_q[gp].mshr_only)))
+                                            && !s2_q[gp].mshr_only && !line_dirty[gp])))
     else $error("elm_dcache_dc2: a way invalidated without its error event or a poisoned hit");
     a_ecc_err_hit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
