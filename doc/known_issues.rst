@@ -90,8 +90,7 @@ Verification
   ``make coverage`` target reads it yet, and no line or branch coverage figure exists.
 - The mutant target (30 one-line RTL faults with the catching test each) and ``make pnr`` do
   not exist.
-- Not written: the lost-response tests with timers off (watchdog, safe state with no
-  transaction open) and with the core clock stopped; the snoop tests on lines being refilled,
+- Not written: the lost-response test with the core clock stopped; the snoop tests on lines being refilled,
   evicted, reserved or in the store queue, with counters; the five named races as directed
   tests with counters (a snoop on a line whose refill forwarded to a younger load; a mispredict
   flush in the cycle of an ECC replay and a walk completing for a squashed load; SFENCE.VMA
@@ -113,6 +112,13 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
 
+- ``fault_lost_walk`` (Application): the walk's lost read is answered with SLVERR at its
+  timeout and logged, but the load takes no access fault and completes with its data (exit
+  code 4, on AXI seeds 1 to 3 and the runner's). A poisoned line is dropped by the first load
+  or walker read that faults on it, so a second lookup of the line refetches it; with the two
+  walkers of this configuration a lookup other than the load's own walk (a second walk of the
+  same page, not yet confirmed) probably takes the fault first. The Management configuration
+  passes.
 - ``irq_random``, ``irq_random_fast`` (Application): an enabled machine interrupt stays
   pending for more than 1000 cycles without being taken (``irq_random``: during a loop of 64
   ``amoadd.d.aqrl``); the Management configuration takes them. Not yet analysed: a possible

@@ -326,8 +326,9 @@ model's checks                         failure: channel not built)  log
 Lost read, write response and walk     ``fault_lost_read``,         ``lost response:`` line of
 read: fault within the timeout         ``fault_late_read``,         the log (cycles measured)
 measured from the trace, late          ``fault_lost_wb``,
-response discarded, no ID reuse        ``fault_lost_walk``,
-                                       ``fault_lost_wb_irq``
+response discarded, no ID reuse;       ``fault_lost_walk``,
+timers off: watchdog fatal, safe       ``fault_lost_wb_irq``,
+state with only the dropped read open  ``fault_lost_wdt``
 RVC expansion of every compressed      ``unit:decode_seed1``,       counts per unit class in
 parcel; decode of random 32-bit words  ``unit:decode_seed2``        the log
 against an independent model
@@ -539,8 +540,7 @@ Not built yet
 - Interrupt tests run only with the co-simulation (the reference trace of Spike alone has no
   interrupts). The bus-error interrupt (cause 16, a custom local interrupt) has no Spike model:
   one on the trace fails the co-simulation.
-- Timeout tests with timers off (watchdog and safe state after a lost response) and with the
-  core clock stopped do not exist.
+- A timeout test with the core clock stopped does not exist.
 - Snoop tests other than ``snoop_random`` (snoops on lines being refilled, evicted, reserved
   or in the store queue, with counters) and the end-of-test write-back through Clean snoops:
   the core's snoop channel is not built, so ``snoop_random`` fails on its first request.

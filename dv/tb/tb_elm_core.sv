@@ -162,6 +162,11 @@ module tb_elm_core #(
       .time_o       (time_cnt)
   );
 
+  // Open AXI transactions the safe-state check counts: those the slave model dropped for good
+  // are never answered by anyone; the core abandons them (doc/integration.rst).
+  int unsigned safety_open;
+  assign safety_open = axi_open - u_axi.num_lost_open;
+
   elm_tb_safety u_safety (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
@@ -173,7 +178,7 @@ module tb_elm_core #(
       .fault_fatal_ack_o      (fault_fatal_ack),
       .safe_state_req_o       (safe_state_req),
       .safe_state_grant_i     (safe_state_grant),
-      .open_i                 (axi_open),
+      .open_i                 (safety_open),
       .retire_i               (trace_any)
   );
 
@@ -254,7 +259,11 @@ module tb_elm_core #(
   //   +cosim=0 (no lock-step co-simulation with Spike; it is on unless this or +compare=0 is
   //   given), +offline=0 (no comparison with the reference trace: the co-simulation only),
   //   +cosim_isa=ISA (Spike's ISA string, default CosimIsa), +cosim_irq_limit=N
-  //   (cycles an interrupt may stay pending and enabled without being taken, default 1000).
+  //   (cycles an interrupt may stay pending and enabled without being taken, default 1000),
+  //   +safe_state_end (the test ends when the core grants the safe state, which must follow a
+  //   fatal fault within elm_biu_pkg::BiuDrainCycles + SafeGrantSlack cycles and an
+  //   uncorrected one; the safety model's checks run for SafeHoldCycles of the grant; the
+  //   program does not exit).
   elm_tb_mem image;
   elm_commit_sb commit_sb;
   elm_mem_sb mem_sb;
@@ -276,6 +285,12 @@ module tb_elm_core #(
   bit cosim = 1'b1;
   string cosim_isa = CosimIsa;
   longint unsigned cosim_irq_limit = 1000;
+  localparam longint unsigned SafeGrantSlack = 100;  // grant after the drain bound (specified)
+  localparam longint unsigned SafeHoldCycles = 16;  // cycles of the grant checked at the end
+  bit safe_end = 1'b0;
+  bit safe_reached = 1'b0;
+  longint unsigned fatal_cycle = 0;
+  longint unsigned safe_cycle = 0;
 
   function automatic longint unsigned symbol(string name, bit required);
     longint s = elm_elf_symbol(name);
@@ -378,6 +393,7 @@ module tb_elm_core #(
     void'($value$plusargs("cosim_isa=%s", cosim_isa));
     void'($value$plusargs("cosim_irq_limit=%d", cosim_irq_limit));
     no_traps = $test$plusargs("no_traps");
+    safe_end = $test$plusargs("safe_state_end");
     void'($value$plusargs("axi_seed=%d", seed));
     void'($value$plusargs("axi_random=%d", rnd));
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -846,6 +862,15 @@ module tb_elm_core #(
         else done = 1'b1;
         last_retire = cycle;
       end
+      if (fault_fatal && fatal_cycle == 0) fatal_cycle = cycle;
+      if (safe_end && safe_state_grant) begin
+        if (!safe_reached) begin
+          safe_reached = 1'b1;
+          safe_cycle   = cycle;
+        end else if (cycle - safe_cycle >= SafeHoldCycles) begin
+          done = 1'b1;
+        end
+      end
       if (cycle - last_retire > watchdog) begin
         $display("tb: no instruction retired for %0d cycles (cycle %0d)", watchdog, cycle);
         fails++;
@@ -908,7 +933,24 @@ module tb_elm_core #(
   // ---------------------------------------------------------------------------------------------
   function automatic void finish_test();
     string verdict = "not run (+compare=0)";
-    if (!u_htif.exited) fails++;
+    if (safe_end) begin
+      if (!safe_reached) begin
+        $display("tb: +safe_state_end given, but no safe state was granted");
+        fails++;
+      end else if (fatal_cycle == 0 || u_safety.num_uncorrected == 0) begin
+        $display("tb: safe state granted without a fatal and an uncorrected fault");
+        fails++;
+      end else begin
+        $display("tb: safe state granted %0d cycles after the fatal fault, %0d %s",
+                 safe_cycle - fatal_cycle, u_axi.num_lost_open,
+                 "transactions dropped for good left open");
+        if (safe_cycle - fatal_cycle > 64'(elm_biu_pkg::BiuDrainCycles) + SafeGrantSlack) begin
+          $display("tb: safe state granted later than %0d cycles after the fatal fault",
+                   64'(elm_biu_pkg::BiuDrainCycles) + SafeGrantSlack);
+          fails++;
+        end
+      end
+    end else if (!u_htif.exited) fails++;
     else if (u_htif.exit_code != 0) begin
       $display("tb: program exit code %0d", u_htif.exit_code);
       fails++;
