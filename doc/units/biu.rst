@@ -281,14 +281,21 @@ and interleaving, 70 % ready and valid), 24 dropped responses answered late, a r
 stalling R and B for three timeouts, a write to a slave that takes no write (AWREADY and
 WREADY low until the answer), a write whose W beats the slave stops taking after one beat,
 and a read dropped for good; the answer window is measured from the port handshake, where the
-timer starts. Run with ``python3 dv/scripts/run_tests.py --unit-only --filter biu``:
-``biu_app_1``, ``biu_app_2``, ``biu_mgmt_1``, ``biu_mgmt_2`` pass (answers 203 to 234 cycles
-after the handshake with a 200-cycle timeout, the longest with 9 paused cycles; the stalled
-writes end with 2 of 8 and 3 of 8 beats written and 6 and 5 fill beats). Planted in a copy of
-the RTL, caught by the bench: fill beats with every strobe set (``check_stalled``: a beat
-written after an unwritten beat), no fill beats (the next write's data taken for the sunk
-burst), a timer that expires eight cycles early (answer before the window). At the top level
-the unit runs in every test of ``dv/tests/top.list``; the ``fault_*`` tests drop a read, a
-write response and a walker read. ``make lint`` and ``make elab`` pass. Not run: the quiesce
-and timers-off cases in the unit bench (they run at the top level in the ``safety_*`` and
-``irq_random_safe`` tests only), synthesis and timing.
+timer starts, and widened by the cycles the BIU back-pressured the response channel.
+
+Run with ``python3 dv/scripts/run_tests.py --unit-only --filter biu``: ``biu_app_1``,
+``biu_app_2``, ``biu_mgmt_1``, ``biu_mgmt_2`` pass (answers 203 to 234 cycles after the
+handshake with a 200-cycle timeout, up to 9 paused cycles; the stalled writes end with 2 of 8
+and 3 of 8 beats written and 6 and 5 fill beats). Planted in a copy of the RTL, each caught by
+``biu_app_1``: fill beats with strobes set (the stalled write's beats 2 to 7 hold zeros), no
+fill-FIFO entry for a sunk burst (the AXI checker: ``WLAST`` on beat 6 of a burst of 8),
+expiry eight cycles early (answers 195 and 196 cycles after the handshake, outside
+[200, 232]), ``idle_o`` ignoring entries in ``Answer`` (idle while a requester waits for an
+accepted transaction).
+
+At the top level the unit runs in every test of ``dv/tests/top.list``; ``fault_lost_read``,
+``fault_late_read``, ``fault_lost_wb``, ``fault_lost_wb_irq`` and ``fault_lost_wdt`` (timers
+off: watchdog fatal, safe state granted 1,033 cycles after it with only the dropped read open)
+pass in the Application configuration, ``fault_lost_walk`` fails there
+(``doc/known_issues.rst``). ``make lint`` passes. Not run: the quiesce and timers-off cases in
+the unit bench (they run at the top level only), synthesis and timing.
