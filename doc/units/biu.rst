@@ -61,10 +61,10 @@ physical address); it is registered and valid for one cycle per timed-out or aba
 transaction, for the safety unit. ``quiesce_i`` (from the safety unit's safe-state sequencing)
 removes every port from the AR and AW arbitration; accepted writes still take their W beats and
 every open transaction gets its response, times out, or is abandoned at the drain bound (below),
-so ``idle_o`` rises within a bound (an abandoned write's remaining W beats are sunk). ``b_err_o`` carries, per port, the slave's SLVERR/DECERR
-write responses (not the answers the unit generates after a timeout), and ``b_err_addr_o`` the
-AWADDR of that write, held until the next delivered B; ``elm_core`` reports the write-back
-port's to the safety unit.
+so ``idle_o`` rises within a bound (an abandoned write's remaining W beats are sunk).
+``b_err_o`` carries, per port, the slave's SLVERR/DECERR write responses (not the answers the
+unit generates after a timeout), and ``b_err_addr_o`` the AWADDR of that write, held until the
+next delivered B; ``elm_core`` reports the write-back port's to the safety unit.
 
 External ID allocation
 ----------------------
@@ -193,9 +193,10 @@ reaches a requester and never matches a reused ID, because a quarantined ID is n
 again before its late response is complete. An AR, AW or W beat of an abandoned transaction
 still held in a master register slice stays valid there (AXI4 does not allow a valid to be
 withdrawn) and goes out when the slave accepts it, followed by the fill beats of a sunk W
-burst. ``idle_o`` does not fall when a late response arrives. The worst-case time from ``quiesce_i`` to ``idle_o`` is ``BiuDrainCycles`` plus
-one cycle per abandoned entry plus the answers: about 1,024 + 2 x 16 + 16 x 4 cycles with all
-16 IDs open (Application).
+burst. ``idle_o`` does not fall when a late response arrives. The worst-case time from
+``quiesce_i`` to ``idle_o`` is ``BiuDrainCycles`` plus one cycle per abandoned entry plus the
+answers: about 1,024 + 2 x 16 + 16 x 4 cycles with all 16 IDs open (Application), plus the
+requesters' own W beats of a sunk write.
 
 Entry states: ``Free`` -> ``Active`` (allocation) -> ``Free`` (final response delivered), or
 ``Active`` -> ``Answer`` (expired; requester not yet answered) -> ``Quarantine`` (answered,
