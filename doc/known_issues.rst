@@ -90,13 +90,13 @@ Verification
   ``make coverage`` target reads it yet, and no line or branch coverage figure exists.
 - The mutant target (30 one-line RTL faults with the catching test each) and ``make pnr`` do
   not exist.
-- Not written: the lost-response test with the core clock stopped; the snoop tests on lines
-  being refilled, evicted, reserved or in the store queue, with counters; the five named
-  races as directed tests with counters (a snoop on a line whose refill forwarded to a younger load; a mispredict
-  flush in the cycle of an ECC replay and a walk completing for a squashed load; SFENCE.VMA
-  during an A/D update; a misaligned load forwarding from two stores and faulting on its second
-  page; an interrupt while a device load is outstanding); an LSU unit bench with its own
-  memory model; a commit unit bench; the MMU unit bench's model of what each TLB holds.
+- Not written: the lost-response test with the core clock stopped; the snoop tests on lines being
+  refilled, evicted, reserved or in the store queue, with counters; the five named races as directed
+  tests with counters (a snoop on a line whose refill forwarded to a younger load; a mispredict
+  flush in the cycle of an ECC replay and a walk completing for a squashed load; SFENCE.VMA during
+  an A/D update; a misaligned load forwarding from two stores and faulting on its second page; an
+  interrupt while a device load is outstanding); an LSU unit bench with its own memory model; a
+  commit unit bench; the MMU unit bench's model of what each TLB holds.
 - The random generator has no S- or U-mode streams under Sv39 with page faults.
 - The memory scoreboard skips accesses that cross a page; ``sv39_misaligned`` rewrites those
   bytes with aligned stores before it reads them back.
