@@ -112,14 +112,6 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
 
-- ``fault_lost_walk`` (Application): the walk's lost read is answered with SLVERR at its
-  timeout and logged, but the load takes no access fault and completes with its data (exit
-  code 4, on AXI seeds 1 to 3 and the runner's); the Management configuration passes. A
-  poisoned line is dropped by the first load or walker read that faults on it, so the next
-  lookup refetches it, while the MMU drops a data-side fault record on a context flush and
-  relies on the re-walk to find the fault again; the re-walk now refetches good data. Not yet
-  confirmed by a trace. A fix that keeps both: the D-cache keeps a clean poisoned line until
-  the core takes a trap and drops it then (an input from commit), instead of on the first hit.
 - ``irq_random``, ``irq_random_fast`` (Application): an enabled machine interrupt stays
   pending for more than 1000 cycles without being taken (``irq_random``: during a loop of 64
   ``amoadd.d.aqrl``); the Management configuration takes them. Not yet analysed: a possible

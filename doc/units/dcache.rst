@@ -146,8 +146,9 @@ MSHR state        Meaning / transition
 ``MshrRefill``    each R beat is encoded (two SECDED encoders) and written to banks
                   2c, 2c+1 of the way; its chunk bit is set (early restart)
 (last beat)       tag written to every tag copy, valid set, dirty cleared, poison set if
-                  any beat had SLVERR/DECERR (the first load that hits it faults and drops
-                  a clean line, see Protection), pseudo-LRU points away from the way; free
+                  any beat had SLVERR/DECERR (a clean poisoned line is dropped when the core
+                  takes an exception, see Protection), pseudo-LRU points away from the way;
+                  free
 ================  ================================================================
 
 A dirty victim sets the MSHR's evict flag: the victim line is read (8 banks of its way, one
@@ -220,13 +221,14 @@ double-bit in a write-back (WBB)       the data leaves the core: ``uncontained``
                                        event; a double-bit word of a beat is reported before
                                        a single-bit one of the same beat
 poisoned line (no event)               the refill had SLVERR, DECERR or the bus interface's
-                                       timeout answer. A load hit in the array: ``DcHit``
-                                       with ``poisoned`` (precise access fault); a clean way
-                                       is dropped, so the next access refetches (one fault
-                                       per failed refill), a way a store has written stays.
-                                       A load on a chunk of the line still refilling:
-                                       ``DcConflict`` (it faults once the line is in the
-                                       array). A write merges as into any line
+                                       timeout answer. A load or walker read: ``DcHit`` with
+                                       ``poisoned`` (precise access fault), every time until
+                                       the core takes an exception (``trap_i``, from the
+                                       retire trace in ``elm_core``); then every clean
+                                       poisoned way is dropped, so the access retried after
+                                       the trap refetches (one exception per failed refill).
+                                       A write merges as into any line; a way a store has
+                                       written stays
 =====================================  ======================================================
 
 Error events (``err_o``, ``elm_safety_pkg::err_event_t``, registered): at most one per cycle.

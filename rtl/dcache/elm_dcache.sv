@@ -55,6 +55,7 @@ module elm_dcache
     output snoop_rsp_t snoop_rsp_o,  // request ready and response
     // ---- Events and fault injection -------------------------------------------------------------
     output logic bus_err_irq_o,  // write-back error (imprecise)
+    input logic trap_i,  // commit took an exception: drop the clean poisoned lines
     output elm_safety_pkg::err_event_t err_o,  // SECDED or tag parity event
     input elm_safety_pkg::inj_req_t inj_tag_i,  // corrupt the next tag written
     input elm_safety_pkg::inj_req_t inj_data_i,  // ... the next data word
@@ -560,6 +561,14 @@ module elm_dcache
     valid_d  = valid_q;
     dirty_d  = dirty_q;
     poison_d = poison_q;
+    // A clean line refilled with a bus error answers every lookup with poisoned (each load
+    // or walk that needs it faults, also a re-walk after a dropped fault record) until the
+    // core takes an exception; then it is dropped, so the access retried after the trap
+    // refetches: one exception per failed refill. A line a store has written stays. Applied
+    // before this cycle's fill, which keeps a line completed in the trap's cycle.
+    if (trap_i) begin
+      valid_d = valid_q & ~(poison_q & ~dirty_q);
+    end
     // The victim leaves the cache at allocation: no new hit, no drain write.
     if (alloc_valid) begin
       valid_d[alloc_set][alloc_way] = 1'b0;

@@ -379,10 +379,6 @@ module elm_dcache_dc2
         inv_set_o[p]               = set;
         inv_ways_o[p]              = '0;
         inv_ways_o[p][s2_q[p].way] = 1'b1;
-      end else if (s2_q[p].hit && s2_q[p].poisoned && s2_q[p].mshr_only && is_load) begin
-        // A load on a chunk of a line still refilling with a bus error replays until the line
-        // is in the array, where it faults and drops the line (below): one fault per refill.
-        dc_rsp_o[p].status = DcConflict;
       end else if (s2_q[p].req.op == DcOpSc) begin
         // Store-conditional: written only on a hit of the reserved line; never allocates.
         dc_rsp_o[p].status  = DcHit;
@@ -395,15 +391,6 @@ module elm_dcache_dc2
         hit_ok_o[p]         = !dc_kill_i[p];
         scrub_req[p]        = ecc[p] && dec_single[p] && is_load && !s2_q[p].mshr_only;
         poison_wr[p]        = ecc[p] && dec_double[p] && !is_load;
-        // A load that finds a clean line refilled with a bus error takes the access fault
-        // (poisoned) and drops the way: one fault per failed refill, the next access
-        // refetches. A poisoned line a store has written stays (its data is not in memory).
-        if (is_load && s2_q[p].poisoned && !line_dirty[p] && !dc_kill_i[p]) begin
-          inv_valid_o[p]             = 1'b1;
-          inv_set_o[p]               = set;
-          inv_ways_o[p]              = '0;
-          inv_ways_o[p][s2_q[p].way] = 1'b1;
-        end
       end else if (lost) begin
         dc_rsp_o[p].status = DcConflict;
       end else if (|match_now) begin
@@ -569,10 +556,8 @@ module elm_dcache_dc2
   else $error("elm_dcache_dc2: a scrub writes a poisoned word");
   for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_pipe
     a_inv_only_granted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      inv_valid_o[gp] |-> (ev_grant[gp] || (s2_q[gp].hit && s2_q[gp].poisoned
-                                            && !s2_q[gp].mshr_only && !line_dirty[gp])))
-    else $error("elm_dcache_dc2: a way invalidated without its error event or a poisoned hit");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) inv_valid_o[gp] |-> ev_grant[gp])
+    else $error("elm_dcache_dc2: a way invalidated without its error event");
     a_ecc_err_hit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       dc_rsp_o[gp].ecc_err |-> (dc_rsp_o[gp].status == DcHit) && ev_grant[gp])

@@ -490,6 +490,16 @@ module elm_core
       .dc_status_i(dc_status)
   );
 
+  // An exception on the retire trace (not an interrupt): the D-cache drops its clean poisoned
+  // lines, so the access retried after the trap refetches a line whose refill failed.
+  logic exc_taken;
+  always_comb begin : exc_taken_reduce
+    exc_taken = 1'b0;
+    for (int unsigned s = 0; s < Cfg.retire_width; s++) begin
+      exc_taken |= trace_o[s].valid & trace_o[s].trap & ~trace_o[s].intr;
+    end
+  end
+
   elm_dcache #(
       .Cfg(Cfg),
       .axi_req_t(axi_req_t),
@@ -519,6 +529,7 @@ module elm_core
       .snoop_req_i(snoop_req_i),
       .snoop_rsp_o(snoop_rsp_o),
       .bus_err_irq_o(bus_err_irq),
+      .trap_i(exc_taken),
       .err_o(dc_err),
       .inj_tag_i(dc_inj_tag),
       .inj_data_i(dc_inj_data),

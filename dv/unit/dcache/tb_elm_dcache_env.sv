@@ -81,6 +81,7 @@ module tb_elm_dcache_env #(
       .snoop_req_i     (snoop_req),
       .snoop_rsp_o     (snoop_rsp),
       .bus_err_irq_o   (bus_err_irq),
+      .trap_i          (1'b0),
       .err_o           (err),
       .inj_tag_i       (inj_tag),
       .inj_data_i      (inj_data),
