@@ -44,6 +44,10 @@ Fault containment
   interleaved), so two flipped adjacent bits in one group are not detected.
 - No top-level test injects into the D-cache; use case 2 for the D-cache runs in its unit bench
   only. Two single-bit errors in one write-back beat report one event.
+- A store that write-allocates a line whose refill failed (SLVERR, DECERR or a bus timeout)
+  merges into the poisoned line, which then stays dirty and is written back with zeros in the
+  bytes the store did not write; after a timeout on real memory this overwrites the rest of
+  the line. No test covers it.
 - At the ROB head an AMO, LR, SC or a store that crosses a doubleword delays an interrupt until
   its own access completes (bounded by the bus response timeout); only a waiting head load is
   squashed for an interrupt.
