@@ -48,9 +48,10 @@ Fault containment
   interleaved), so two flipped adjacent bits in one group are not detected.
 - No top-level test injects into the D-cache; use case 2 for the D-cache runs in its unit bench
   only. Two single-bit errors in one write-back beat report one event.
-- A write whose W beats the slave stops accepting once the bus interface's two-beat W slice
-  is full is reported as a bus timeout, but its requester is not answered and the safe-state
-  drain cannot abandon it (cutting the W stream would corrupt the next write's data).
+- A store that write-allocates a line whose refill failed (SLVERR, DECERR or a bus timeout)
+  merges into the poisoned line, which then stays dirty and is written back with zeros in the
+  bytes the store did not write; after a timeout on real memory this overwrites the rest of
+  the line. No test covers it.
 - At the ROB head an AMO, LR, SC or a store that crosses a doubleword that already had the head
   permission delays an interrupt until its own access completes (bounded by the bus response
   timeout; the next one is interrupted before it starts); only a waiting head load is squashed
@@ -97,8 +98,7 @@ Verification
   ``make coverage`` target reads it yet, and no line or branch coverage figure exists.
 - The mutant target (30 one-line RTL faults with the catching test each) and ``make pnr`` do
   not exist.
-- Not written: the lost-response tests with timers off (watchdog, safe state with no
-  transaction open) and with the core clock stopped; the snoop tests on lines being evicted,
+- Not written: the lost-response test with the core clock stopped; the snoop tests on lines being evicted,
   reserved or in the store queue, with counters; an LSU unit bench with its own memory model; a
   commit unit bench; the MMU unit bench's model of what each TLB holds.
 - The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
@@ -124,21 +124,11 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
 
-- ``fault_lost_read``, ``fault_late_read`` (both configurations): the dropped read becomes a
-  precise load access fault 263 cycles after its address handshake (programmed timeout 256,
-  measured from the trace), but the next load of the lost line faults again (exit code 8).
-- ``fault_lost_walk`` (both): the walk's lost read becomes a load access fault 277 to 278
-  cycles after the handshake, but the retried load does not return the data without a second
-  fault (exit code 8).
 - Safety-unit bench ``safety_app_fault``, ``safety_app_rand_1..3``, ``safety_mgmt_rand_1..2``,
   ``safety_one_rand_1``: the bench's reference model (updated to the merge rule and the timeout
   record of ``doc/units/safety.rst``) and the RTL differ on a fault output or
   ``msafestat[14:12]`` after an event joins a waiting one; which side is wrong is not yet
   analysed.
-- Bus-interface bench ``biu_app_1``, ``_2``, ``biu_mgmt_1``: the bench measures a
-  timeout from the AXI address handshake, while write timers start when AW is issued, so a
-  write whose AW waits is answered before the bench's window (and one answer came one cycle
-  after it); the bench must measure from AW valid.
 
 Targets not met or not measured
 -------------------------------
