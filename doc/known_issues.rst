@@ -128,11 +128,6 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
   interrupt starvation in commit.
 - ``irq_random_safe`` (Application): a read of ``time`` returns a value 7 ticks older than the
   time input when it retires (the testbench allows 4). Not yet analysed.
-- Safety-unit bench ``safety_app_fault``, ``safety_app_rand_1..3``, ``safety_mgmt_rand_1..2``,
-  ``safety_one_rand_1``: the bench's reference model (updated to the merge rule and the timeout
-  record of ``doc/units/safety.rst``) and the RTL differ on a fault output or
-  ``msafestat[14:12]`` after an event joins a waiting one; which side is wrong is not yet
-  analysed.
 - Bus-interface bench ``biu_app_1``, ``_2``, ``biu_mgmt_1``: the bench measures a
   timeout from the AXI address handshake, while write timers start when AW is issued, so a
   write whose AW waits is answered before the bench's window (and one answer came one cycle

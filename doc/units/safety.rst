@@ -151,14 +151,26 @@ Eight records, in flops. Fields: valid, severity, source ID, address (56 bits), 
 Capture and selection. Error events are queued, never dropped. Each source (``NumErrPorts``
 array ports, then the timeout, the write-back error and the watchdog: ``NumSrc = NumErrPorts +
 3``) has a one-entry pending register holding an event and its occurrence count (16 bits,
-saturating). An event loads it with count 1 when it is empty or is being selected in the same
-cycle. Otherwise the event joins the waiting event of its source: the count grows by one, the
-severity becomes the higher of the two, and the address and syndrome stay those of the waiting
-event, and the ``merged`` status flag is set (software then knows that a record may also count
-an event of another address of that source).
-The joining event raises its severity's fault output at once (the fault output of the update
-below follows for the waiting event). A round-robin arbiter (``elm_rr_arb``) selects one
-pending event per cycle into the update register.
+saturating), the severity of the event that loaded it (its first event) and the highest
+severity of the events it holds. An event loads it with count 1 when it is empty or is being
+selected in the same cycle. Otherwise the event joins the waiting event of its source: the
+count grows by one, the highest severity becomes the higher of the two, the address and
+syndrome stay those of the waiting event, and the ``merged`` status flag is set (software then
+knows that a record may also count an event of another address of that source).
+
+Every event raises the fault output of its own severity exactly once, within the 16 cycles:
+
+* a joining event sets its severity's fault output at the end of its own cycle *d* (high from
+  *d* + 1), and a joining fatal event with ``msafectl.FATAL_SAFE`` set latches the safe-state
+  request at the same edge;
+* the first event sets its severity's fault output when the pending register reaches the
+  update (below), and so does a fatal first event with FATAL_SAFE latch the request.
+
+So a corrected event that is joined by an uncorrected one still raises
+``fault_corrected_o``: each level the safety manager acknowledges separately sees every event
+of its level, whether it was recorded alone or joined another. The record takes the highest
+severity. A round-robin arbiter (``elm_rr_arb``) selects one pending event per cycle into the
+update register.
 
 Which events wait, and for how long: the records accept one event per cycle. When more sources
 have an event in a cycle, the arbiter takes them in round-robin order starting after the
@@ -170,14 +182,16 @@ and each is counted in exactly one record (or in ``overflow``).
 Update (the cycle after selection). The event is compared with every valid record on (source
 ID, address):
 
-* a match (at most one, asserted): count + the event's count (saturating), severity = the
-  higher of the two, syndrome = the event's;
-* no match, a free record: the lowest free record takes the event with its count;
+* a match (at most one, asserted): count + the pending register's count (saturating),
+  severity = the higher of the record's and the pending register's highest severity, syndrome
+  = the event's;
+* no match, a free record: the lowest free record takes the event with its count and its
+  highest severity;
 * no match, all eight valid: nothing is written and the ``overflow`` status flag is set.
 
-In all three cases the fault output of the event's severity is set (so an event that finds no
-record is still signalled), and a fatal event with ``msafectl.FATAL_SAFE`` set requests the
-safe state.
+In all three cases the fault output of the first event's severity is set (so an event that
+finds no record is still signalled; the joined events have set theirs already), and a fatal
+first event with ``msafectl.FATAL_SAFE`` set requests the safe state.
 
 Latency: an event valid in cycle *d* is in the pending register in *d* + 1, selected in
 *d* + 1 when no other source waits, in the update register in *d* + 2, written at the end of

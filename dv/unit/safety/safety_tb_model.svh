@@ -101,10 +101,10 @@ class safety_tb_model;
     for (int r = 0; r < NumRecords; r++) rec[r] = '{valid: 0, sev: SevNone, default: 0};
     for (int s = 0; s < TbMaxSrc; s++) begin
       pend_v[s] = 0;
-      pend[s]   = '{sev: SevNone, default: 0};
+      pend[s]   = '{sev: SevNone, first_sev: SevNone, default: 0};
     end
     upd_v        = 0;
-    upd          = '{sev: SevNone, default: 0};
+    upd          = '{sev: SevNone, first_sev: SevNone, default: 0};
     rr_mask      = '0;
     overflow     = '{0, 0};
     dropped      = '{0, 0};
@@ -141,7 +141,7 @@ class safety_tb_model;
   // Normalized events of the inputs
   // ---------------------------------------------------------------------------------------------
   function bit src_event(stim_t in, bit wdt_pulse, int unsigned s, output tb_event_t e);
-    e = '{sev: SevNone, default: 0};
+    e = '{sev: SevNone, first_sev: SevNone, default: 0};
     if (s < num_ports) begin
       e.sev  = arr_sev(in.arr[s]);
       e.src  = in.arr[s].src;
@@ -372,8 +372,10 @@ class safety_tb_model;
         set_ov = 1;
         note   = "overflow";
       end
-      set_fault[sev_lvl(upd.sev)] = 1;
-      if (upd.sev == SevFatal && ctl_fs) begin
+      // The update raises the output of the event that loaded the pending register; every
+      // event that joined it raised its own output when it was captured.
+      set_fault[sev_lvl(upd.first_sev)] = 1;
+      if (upd.first_sev == SevFatal && ctl_fs) begin
         if (!fatal_latch) n_fatal_latch++;
         latch_d = 1;
       end
@@ -388,13 +390,15 @@ class safety_tb_model;
     end
 
     // Pending registers: load with count 1 when empty or selected now; otherwise the event joins
-    // the waiting one (count + 1, saturating; the higher severity; the waiting event's address
-    // and syndrome), sets the merged flag and raises its own severity's fault output.
+    // the waiting one (count + 1, saturating; the higher severity for the record; the waiting
+    // event's address and syndrome), sets the merged flag and raises its own severity's fault
+    // output; a joining fatal event with FATAL_SAFE latches the safe-state request at once.
     for (int s = 0; s < int'(num_src); s++) begin
       ev_v = src_event(in, wdt_pulse, s, ev);
       if (ev_v && (!pend_v[s] || sel_src == s)) begin
         pend_v[s] = 1;
         pend[s] = ev;
+        pend[s].first_sev = ev.sev;
         pend[s].cnt = 1;
       end else if (ev_v) begin
         n_merge++;
@@ -402,6 +406,10 @@ class safety_tb_model;
         drop_lvl[sev_lvl(ev.sev)] = 1;
         if (pend[s].cnt < 65535) pend[s].cnt++;
         if (ev.sev > pend[s].sev) pend[s].sev = ev.sev;
+        if (ev.sev == SevFatal && ctl_fs) begin
+          if (!latch_d) n_fatal_latch++;
+          latch_d = 1;
+        end
       end else if (sel_src == s) begin
         pend_v[s] = 0;
       end

@@ -51,11 +51,12 @@ package safety_tb_pkg;
 
   // A normalized event as the model holds it.
   typedef struct {
-    err_sev_e              sev;
+    err_sev_e              sev;        // highest severity of the events held
+    err_sev_e              first_sev;  // severity of the event that loaded the pending register
     logic [4:0]            src;
     logic [PAddrWidth-1:0] addr;
     logic [7:0]            syn;
-    int unsigned           cnt;   // occurrences held in a pending register (joined events)
+    int unsigned           cnt;        // occurrences held in a pending register (joined events)
   } tb_event_t;
 
   // One record of the model.
