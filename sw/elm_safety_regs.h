@@ -4,7 +4,7 @@
  * Addresses and fields as doc/registers.rst and doc/units/safety.rst define them. The registers
  * are CSRs in the custom machine-level read/write range 0x7C0-0x7FF, reached with the Zicsr
  * instructions from M mode only; every other privilege level, a write to a read-only register
- * and an address 0x7C9-0x7FF raise an illegal-instruction exception.
+ * and an address 0x7CB-0x7FF raise an illegal-instruction exception.
  */
 #ifndef ELM_SAFETY_REGS_H
 #define ELM_SAFETY_REGS_H
@@ -19,6 +19,8 @@
 #define ELM_CSR_MSAFEBTO  0x7C6 /* RW  bus response timeout (core cycles, 0 = off) */
 #define ELM_CSR_MSAFEWDT  0x7C7 /* RW  watchdog timeout (reference cycles, 0 = off) */
 #define ELM_CSR_MSAFECTL  0x7C8 /* RW  control */
+#define ELM_CSR_MSAFEINJX 0x7C9 /* RW  integer register-file injection */
+#define ELM_CSR_MSAFEINJF 0x7CA /* RW  FP register-file injection */
 
 #define ELM_SAFETY_NUM_RECORDS 8
 
@@ -70,6 +72,9 @@
 #define ELM_MSAFEINJ_ARRAY_MASK  0xFull
 #define ELM_MSAFEINJ_BIT0_SHIFT  16
 #define ELM_MSAFEINJ_BIT1_SHIFT  24
+/* msafeinjx / msafeinjf: the msafeinj fields, with the physical register in place of the array */
+#define ELM_MSAFEINJR_REG_SHIFT  8
+#define ELM_MSAFEINJR_REG_MASK   0xFFull
 #define ELM_MSAFEINJ_BIT_MASK    0xFFull
 
 /* ---- msafebto, msafewdt, msafectl ----------------------------------------------------------- */
@@ -93,8 +98,8 @@
 #define ELM_SAFETY_SRC_DTLB        5
 #define ELM_SAFETY_SRC_L2TLB       6
 #define ELM_SAFETY_SRC_WALK_CACHE  7
-#define ELM_SAFETY_SRC_INT_PRF     8
-#define ELM_SAFETY_SRC_FP_PRF      9
+#define ELM_SAFETY_SRC_INT_PRF     8  /* integer register-file parity (msafeinjx) */
+#define ELM_SAFETY_SRC_FP_PRF      9  /* FP register-file parity (msafeinjf) */
 #define ELM_SAFETY_SRC_ROB         10
 #define ELM_SAFETY_SRC_BUS_TIMEOUT 16 /* address: AxADDR; syndrome {0, write, port[1:0], id[3:0]} */
 #define ELM_SAFETY_SRC_BUS_WR_ERR  17 /* SLVERR/DECERR on a write-back */

@@ -19,6 +19,8 @@ package elm_safety_pkg;
   localparam int unsigned WdtWidth = 32;  // watchdog timeout (reference cycles)
   localparam int unsigned WdtMinTimeout = 16;  // smallest non-zero watchdog timeout
   localparam int unsigned MaxErrPorts = 11;  // array error ports (16-cycle recording bound)
+  localparam int unsigned NumRfInj = 2;  // register-file injections: 0 integer, 1 FP
+  localparam int unsigned RfInjRegWidth = 8;  // physical register field of msafeinjx/f
 
   // ---------------------------------------------------------------------------------------------
   // Error sources
@@ -70,6 +72,17 @@ package elm_safety_pkg;
     logic [InjBitWidth-1:0] bit1;         // second bit position
   } inj_req_t;
 
+  // Register-file injection (msafeinjx, msafeinjf): while arm is high, the next write of
+  // physical register preg stores its word with bit0 (and bit1 when double_flip) inverted,
+  // counting over {parity, data}; the file pulses its fire input in that cycle.
+  typedef struct packed {
+    logic                     arm;          // inject into the next write of preg
+    logic [RfInjRegWidth-1:0] preg;         // physical register
+    logic [InjBitWidth-1:0]   bit0;         // first bit position in {parity, data}
+    logic                     double_flip;  // also invert bit1
+    logic [InjBitWidth-1:0]   bit1;         // second bit position
+  } rf_inj_req_t;
+
   // ---------------------------------------------------------------------------------------------
   // Precise hardware-error request to commit
   // ---------------------------------------------------------------------------------------------
@@ -93,7 +106,9 @@ package elm_safety_pkg;
     CsrSafeInj  = 12'h7C5,  // fault-injection control
     CsrSafeBto  = 12'h7C6,  // bus response timeout
     CsrSafeWdt  = 12'h7C7,  // watchdog timeout
-    CsrSafeCtl  = 12'h7C8   // control
+    CsrSafeCtl  = 12'h7C8,  // control
+    CsrSafeInjX = 12'h7C9,  // integer register-file injection
+    CsrSafeInjF = 12'h7CA   // FP register-file injection
   } safe_csr_e;
 
   // Clear command bits (msafeclr)

@@ -4,7 +4,7 @@
 //   watchdog into severity-tagged events for the eight sticky records (elm_safety_records);
 //   holds the fault outputs until their acknowledge edge; requests a precise hardware-error
 //   exception from commit for uncorrectable errors with no trapping instruction; serves the
-//   custom CSRs 0x7C0-0x7C8 (elm_safety_csr), which program injection, the bus response timeout
+//   custom CSRs 0x7C0-0x7CA (elm_safety_csr), which program injection, the bus response timeout
 //   and the watchdog (elm_safety_wdt, reference clock); sequences the safe state (halt and
 //   quiesce, wait for the bus interface to be idle, grant).
 // Latency: event in cycle d: hw_err_req_o in d + 1; record written and fault output high in
@@ -41,6 +41,8 @@ module elm_safety
     // ---- Fault injection ----------------------------------------------------------------------
     output inj_req_t [NumInjArrays-1:0] inj_o,  // injection request per array ID
     input logic [NumInjArrays-1:0] inj_fire_i,  // the array wrote the corrupted word
+    output rf_inj_req_t [NumRfInj-1:0] rf_inj_o,  // register-file injection, 0 int, 1 FP
+    input logic [NumRfInj-1:0] rf_inj_fire_i,  // the file wrote the corrupted register
     // ---- Commit -------------------------------------------------------------------------------
     input logic retire_i,  // at least one instruction retired this cycle
     input logic wfi_i,  // commit waits in WFI
@@ -157,6 +159,8 @@ module elm_safety
       .clr_wdt_o       (clr_wdt),
       .inj_o           (inj_o),
       .inj_fire_i      (inj_fire_i),
+      .rf_inj_o        (rf_inj_o),
+      .rf_inj_fire_i   (rf_inj_fire_i),
       .bus_timeout_o   (bus_timeout_o),
       .wdt_timeout_o   (wdt_timeout),
       .wdt_timeout_we_o(wdt_timeout_we),

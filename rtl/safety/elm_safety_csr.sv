@@ -1,8 +1,9 @@
-// elm_safety_csr: the custom machine-mode CSRs of the safety unit (0x7C0-0x7C8).
+// elm_safety_csr: the custom machine-mode CSRs of the safety unit (0x7C0-0x7CA).
 //
 // Function: decodes the forwarded CSR access, returns the old value and illegal, and applies
 //   the read-modify-write of CSRRW/CSRRS/CSRRC itself. Holds the record select, the injection
-//   control (ARM clears itself when the selected array fires), the bus response timeout, the
+//   control (ARM clears itself when the selected array fires), the two register-file
+//   injection registers (the same, per file, with a register field), the bus response timeout, the
 //   watchdog timeout (WARL: 1..15 stored as 16) and the control register. msafeclr writes are
 //   registered into one-cycle clear commands.
 // Latency: csr_rsp_o is combinational from addr, write and registers; writes take effect at the
@@ -32,6 +33,8 @@ module elm_safety_csr
     // ---- Fault injection ----------------------------------------------------------------------
     output inj_req_t [NumInjArrays-1:0] inj_o,  // one request per array ID
     input logic [NumInjArrays-1:0] inj_fire_i,  // the array took the injection
+    output rf_inj_req_t [NumRfInj-1:0] rf_inj_o,  // register-file injection, 0 int, 1 FP
+    input logic [NumRfInj-1:0] rf_inj_fire_i,  // the file wrote the corrupted register
     // ---- Timeouts and control -----------------------------------------------------------------
     output logic [BusTimeoutWidth-1:0] bus_timeout_o,  // bus response timeout, 0 = off
     output logic [WdtWidth-1:0] wdt_timeout_o,  // watchdog timeout, 0 = off
@@ -66,6 +69,11 @@ module elm_safety_csr
   logic                                 fatal_safe_d;
   logic           [       ClrWidth-1:0] clr_q;
   logic           [       ClrWidth-1:0] clr_d;
+  rf_inj_req_t    [       NumRfInj-1:0] rf_inj_q;  // ARM and fields per register file
+  rf_inj_req_t    [       NumRfInj-1:0] rf_inj_d;
+  logic           [       NumRfInj-1:0] rf_fired_q;
+  logic           [       NumRfInj-1:0] rf_fired_d;
+  logic           [       NumRfInj-1:0] rf_inj_we;  // msafeinjx / msafeinjf written
 
   // ---------------------------------------------------------------------------------------------
   // Decode and read multiplexer
@@ -78,6 +86,7 @@ module elm_safety_csr
   err_record_t                          sel_rec;  // selected record, zero when invalid
   elm_pkg::xlen_t                       info;
   elm_pkg::xlen_t                       inj_rd;
+  elm_pkg::xlen_t [       NumRfInj-1:0] rf_inj_rd;
 
   logic           [     NumRecords-1:0] rec_valid;  // valid bit of each record
 
@@ -113,6 +122,19 @@ module elm_safety_csr
     inj_rd[31:24] = inj_bit1_q;
   end
 
+  // msafeinjx/f: the msafeinj layout with the physical register in [15:8].
+  always_comb begin : rf_inj_view
+    for (int f = 0; f < NumRfInj; f++) begin
+      rf_inj_rd[f]        = '0;
+      rf_inj_rd[f][0]     = rf_inj_q[f].arm;
+      rf_inj_rd[f][1]     = rf_inj_q[f].double_flip;
+      rf_inj_rd[f][2]     = rf_fired_q[f];
+      rf_inj_rd[f][15:8]  = rf_inj_q[f].preg;
+      rf_inj_rd[f][23:16] = rf_inj_q[f].bit0;
+      rf_inj_rd[f][31:24] = rf_inj_q[f].bit1;
+    end
+  end
+
   always_comb begin : read_mux
     exists    = 1'b1;
     read_only = 1'b0;
@@ -123,8 +145,8 @@ module elm_safety_csr
         rdata[7:0]  = rec_valid;
         rdata[17:8] = status_i;
       end
-      CsrSafeClr: rdata = '0;
-      CsrSafeSel: rdata[RecIdxWidth-1:0] = sel_q;
+      CsrSafeClr:  rdata = '0;
+      CsrSafeSel:  rdata[RecIdxWidth-1:0] = sel_q;
       CsrSafeInfo: begin
         read_only = 1'b1;
         rdata     = info;
@@ -133,11 +155,13 @@ module elm_safety_csr
         read_only = 1'b1;
         rdata     = elm_pkg::xlen_t'(sel_rec.addr);
       end
-      CsrSafeInj: rdata = inj_rd;
-      CsrSafeBto: rdata[BusTimeoutWidth-1:0] = bto_q;
-      CsrSafeWdt: rdata[WdtWidth-1:0] = wdt_q;
-      CsrSafeCtl: rdata[0] = fatal_safe_q;
-      default:    exists = 1'b0;
+      CsrSafeInj:  rdata = inj_rd;
+      CsrSafeBto:  rdata[BusTimeoutWidth-1:0] = bto_q;
+      CsrSafeWdt:  rdata[WdtWidth-1:0] = wdt_q;
+      CsrSafeCtl:  rdata[0] = fatal_safe_q;
+      CsrSafeInjX: rdata = rf_inj_rd[0];
+      CsrSafeInjF: rdata = rf_inj_rd[1];
+      default:     exists = 1'b0;
     endcase
   end
 
@@ -220,6 +244,42 @@ module elm_safety_csr
     end
   end
 
+  // Register-file injection: as msafeinj, one register per file.
+  assign rf_inj_we[0] = we && (addr == CsrSafeInjX);
+  assign rf_inj_we[1] = we && (addr == CsrSafeInjF);
+
+  always_comb begin : rf_inj_next
+    for (int f = 0; f < NumRfInj; f++) begin
+      rf_inj_d[f]   = rf_inj_q[f];
+      rf_fired_d[f] = rf_fired_q[f];
+      if (rf_inj_we[f]) begin
+        rf_inj_d[f].arm         = wval[0];
+        rf_inj_d[f].double_flip = wval[1];
+        rf_inj_d[f].preg        = wval[15:8];
+        rf_inj_d[f].bit0        = wval[23:16];
+        rf_inj_d[f].bit1        = wval[31:24];
+        if (wval[0]) begin
+          rf_fired_d[f] = 1'b0;
+        end
+      end else if (rf_inj_q[f].arm && rf_inj_fire_i[f]) begin
+        rf_inj_d[f].arm = 1'b0;
+        rf_fired_d[f]   = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rf_inj_regs
+    if (!rst_ni) begin
+      rf_inj_q   <= '0;
+      rf_fired_q <= '0;
+    end else begin
+      rf_inj_q   <= rf_inj_d;
+      rf_fired_q <= rf_fired_d;
+    end
+  end
+
+  assign rf_inj_o = rf_inj_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : regs
     if (!rst_ni) begin
       sel_q        <= '0;
@@ -294,6 +354,10 @@ module elm_safety_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (inj_arm_q && inj_fire_i[inj_id_q] && !we) |=> !inj_arm_q)
   else $error("elm_safety_csr: ARM still set after the injection fired");
+  a_rf_fire_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rf_inj_fire_i & ~{rf_inj_q[1].arm, rf_inj_q[0].arm}) == '0)
+  else $error("elm_safety_csr: a register file fired an injection it was not armed for");
   a_wdt_warl :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (wdt_q == '0) || (wdt_q >= WdtWidth'(WdtMinTimeout)))

@@ -186,6 +186,7 @@ class safety_tb_env;
     vif.wb_err         = in.wb_err;
     vif.wb_err_addr    = in.wb_addr;
     vif.inj_fire       = in.inj_fire;
+    vif.rf_inj_fire    = in.rf_inj_fire;
     vif.retire         = in.retire;
     vif.wfi            = in.wfi;
     vif.hw_err_ack     = in.hw_ack;
@@ -227,6 +228,9 @@ class safety_tb_env;
     if (m.hw_v) cmp("hw_err_req_o.tval", vif.hw_err_req.tval, m.hw_tval);
     for (int k = 0; k < NumInjArrays; k++) begin
       cmp($sformatf("inj_o[%0d]", k), 64'(vif.inj[k]), 64'(m.inj_exp(InjIdWidth'(k))));
+    end
+    for (int f = 0; f < NumRfInj; f++) begin
+      cmp($sformatf("rf_inj_o[%0d]", f), 64'(vif.rf_inj[f]), 64'(m.rf_inj_exp(f)));
     end
     cmp("bus_timeout_o", 64'(vif.bus_timeout), 64'(m.bto));
     cmp("core_halt_o", 64'(vif.core_halt), 64'(m.halt_exp()));
@@ -627,8 +631,8 @@ class safety_tb_env;
     if (!rng.chance(csr_pct, 100)) return;
     k = rng.below(100);
     if (k < 15) a = CsrSafeClr;
-    else if (k < 88) a = 12'h7C0 + 12'(rng.below(9));
-    else a = 12'h7C9 + 12'(rng.below(55));
+    else if (k < 88) a = 12'h7C0 + 12'(rng.below(11));
+    else a = 12'h7CB + 12'(rng.below(53));
     unique case (a)
       CsrSafeClr: begin
         d = rng.chance(1, 2) ? 64'(1) << rng.below(11) : rng.next();
@@ -636,6 +640,10 @@ class safety_tb_env;
       CsrSafeSel: d = rng.next() & (rng.chance(1, 2) ? 64'h7 : '1);
       CsrSafeInj: begin
         d = rng.next() & 64'hFFFF_0F03;
+        if (rng.chance(1, 4)) d[23:16] = 8'(rng.below(80));
+      end
+      CsrSafeInjX, CsrSafeInjF: begin
+        d = rng.next() & 64'hFFFF_FF03;
         if (rng.chance(1, 4)) d[23:16] = 8'(rng.below(80));
       end
       CsrSafeBto: d = rng.chance(1, 3) ? '0 : rng.chance(1, 2) ? 64'(rng.range(4, 60)) : rng.next();
@@ -698,6 +706,11 @@ class safety_tb_env;
     inj_write = in.csr_valid && in.csr_write && in.csr_addr == CsrSafeInj;
     for (int k = 0; k < NumInjArrays; k++) begin
       if (vif.inj[k].arm && !inj_write && rng.chance(15, 100)) in.inj_fire[k] = 1'b1;
+    end
+    for (int f = 0; f < NumRfInj; f++) begin
+      inj_write = in.csr_valid && in.csr_write &&
+          in.csr_addr == ((f == 0) ? CsrSafeInjX : CsrSafeInjF);
+      if (vif.rf_inj[f].arm && !inj_write && rng.chance(15, 100)) in.rf_inj_fire[f] = 1'b1;
     end
   endfunction
 

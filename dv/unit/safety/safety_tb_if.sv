@@ -25,6 +25,8 @@ interface safety_tb_if;
   // Injection
   inj_req_t inj[NumInjArrays];
   logic [NumInjArrays-1:0] inj_fire;
+  rf_inj_req_t rf_inj[NumRfInj];  // register-file injection (0 integer, 1 FP)
+  logic [NumRfInj-1:0] rf_inj_fire;
   // Commit
   logic retire;
   logic wfi;

@@ -58,6 +58,13 @@ class safety_tb_model;
   logic [3:0] inj_id;
   logic [7:0] inj_b0;
   logic [7:0] inj_b1;
+  // Register-file injection (msafeinjx, msafeinjf)
+  bit rfi_arm[NumRfInj];
+  bit rfi_dbl[NumRfInj];
+  tb_flag_t rfi_fired[NumRfInj];
+  logic [7:0] rfi_reg[NumRfInj];
+  logic [7:0] rfi_b0[NumRfInj];
+  logic [7:0] rfi_b1[NumRfInj];
   logic [15:0] bto;
   logic [31:0] wdt;
   bit ctl_fs;
@@ -118,15 +125,23 @@ class safety_tb_model;
       fwin_ack[l] = 0;
       ack_q[l]    = 0;
     end
-    hw_v        = 0;
-    hw_tval     = '0;
-    sel         = '0;
-    inj_arm     = 0;
-    inj_dbl     = 0;
-    inj_fired   = '{0, 0};
-    inj_id      = '0;
-    inj_b0      = '0;
-    inj_b1      = '0;
+    hw_v      = 0;
+    hw_tval   = '0;
+    sel       = '0;
+    inj_arm   = 0;
+    inj_dbl   = 0;
+    inj_fired = '{0, 0};
+    inj_id    = '0;
+    inj_b0    = '0;
+    inj_b1    = '0;
+    for (int f = 0; f < NumRfInj; f++) begin
+      rfi_arm[f]   = 0;
+      rfi_dbl[f]   = 0;
+      rfi_fired[f] = '{0, 0};
+      rfi_reg[f]   = '0;
+      rfi_b0[f]    = '0;
+      rfi_b1[f]    = '0;
+    end
     bto         = '0;
     wdt         = '0;
     ctl_fs      = 1;
@@ -203,6 +218,18 @@ class safety_tb_model;
     return v;
   endfunction
 
+  // msafeinjx (f = 0) and msafeinjf (f = 1): the msafeinj layout with the register in [15:8].
+  function logic [63:0] rf_inj_value(int f);
+    logic [63:0] v = '0;
+    v[0]     = rfi_arm[f];
+    v[1]     = rfi_dbl[f];
+    v[2]     = rfi_fired[f].val;
+    v[15:8]  = rfi_reg[f];
+    v[23:16] = rfi_b0[f];
+    v[31:24] = rfi_b1[f];
+    return v;
+  endfunction
+
   // Register value at addr (the old value of an access).
   function logic [63:0] csr_value(logic [11:0] addr);
     logic [63:0] v = '0;
@@ -225,6 +252,8 @@ class safety_tb_model;
       CsrSafeBto:  v[15:0] = bto;
       CsrSafeWdt:  v[31:0] = wdt;
       CsrSafeCtl:  v[0] = ctl_fs;
+      CsrSafeInjX: v = rf_inj_value(0);
+      CsrSafeInjF: v = rf_inj_value(1);
       default:     v = '0;
     endcase
     return v;
@@ -241,6 +270,8 @@ class safety_tb_model;
       if (cur_req != req_prev) care[15] = 0;
     end
     if (addr == CsrSafeInj && inj_fired.unk) care[2] = 0;
+    if (addr == CsrSafeInjX && rfi_fired[0].unk) care[2] = 0;
+    if (addr == CsrSafeInjF && rfi_fired[1].unk) care[2] = 0;
     if (addr > CsrLastImpl) care = '0;
     return care;
   endfunction
@@ -254,6 +285,16 @@ class safety_tb_model;
     q.bit0        = inj_b0;
     q.double_flip = inj_dbl;
     q.bit1        = inj_b1;
+    return q;
+  endfunction
+
+  function rf_inj_req_t rf_inj_exp(int f);
+    rf_inj_req_t q;
+    q.arm         = rfi_arm[f];
+    q.preg        = rfi_reg[f];
+    q.bit0        = rfi_b0[f];
+    q.double_flip = rfi_dbl[f];
+    q.bit1        = rfi_b1[f];
     return q;
   endfunction
 
@@ -513,6 +554,17 @@ class safety_tb_model;
       n_inj_fire++;
     end
 
+    for (int f = 0; f < NumRfInj; f++) begin
+      if (rfi_arm[f] && in.rf_inj_fire[f]) begin
+        if (wr && in.csr_addr == ((f == 0) ? CsrSafeInjX : CsrSafeInjF)) begin
+          error_msg = "stimulus: register-file fire and its CSR write at the same edge";
+        end
+        rfi_arm[f]   = 0;
+        rfi_fired[f] = '{val: 1, unk: 0};
+        n_inj_fire++;
+      end
+    end
+
     // CSR write: read-modify-write of the old value, applied at the end of the access cycle;
     // msafeclr is registered and applied at the next edge.
     clr_q = '0;
@@ -536,6 +588,17 @@ class safety_tb_model;
           inj_id  = nv[11:8];
           inj_b0  = nv[23:16];
           inj_b1  = nv[31:24];
+        end
+        CsrSafeInjX, CsrSafeInjF: begin
+          int f;
+          f = (in.csr_addr == CsrSafeInjX) ? 0 : 1;
+          if (nv[0]) rfi_fired[f] = '{val: 0, unk: 0};
+          else if (rfi_fired[f].val || rfi_fired[f].unk) rfi_fired[f] = '{val: 1, unk: 1};
+          rfi_arm[f] = nv[0];
+          rfi_dbl[f] = nv[1];
+          rfi_reg[f] = nv[15:8];
+          rfi_b0[f]  = nv[23:16];
+          rfi_b1[f]  = nv[31:24];
         end
         CsrSafeBto: bto = nv[15:0];
         CsrSafeWdt: wdt = (nv[31:0] != 0 && nv[31:0] < WdtMinTimeout) ? WdtMinTimeout : nv[31:0];

@@ -22,7 +22,7 @@ package safety_tb_pkg;
   localparam int unsigned LvlFatal = 2;
 
   // Last implemented address of the range.
-  localparam logic [11:0] CsrLastImpl = 12'h7C8;
+  localparam logic [11:0] CsrLastImpl = 12'h7CA;
 
   // Timing of the testbench inside a core cycle (ps after the rising edge).
   localparam int unsigned DriveDelay = 200;  // inputs change
@@ -41,6 +41,7 @@ package safety_tb_pkg;
     logic                      wb_err;
     logic [PAddrWidth-1:0]     wb_addr;
     logic [NumInjArrays-1:0]   inj_fire;
+    logic [NumRfInj-1:0]       rf_inj_fire;      // register file wrote its corrupted register
     logic                      retire;
     logic                      wfi;
     logic                      hw_ack;
@@ -104,16 +105,17 @@ package safety_tb_pkg;
     s.csr_read  = 1'b1;
     s.csr_write = 1'b0;
     for (int p = 0; p < TbMaxPorts; p++) s.arr[p] = '0;
-    s.bto_ev   = '0;
-    s.wb_err   = 1'b0;
-    s.wb_addr  = '0;
-    s.inj_fire = '0;
-    s.retire   = 1'b0;
-    s.wfi      = 1'b0;
-    s.hw_ack   = 1'b0;
-    s.ack      = '0;
-    s.safe_req = 1'b0;
-    s.bus_idle = 1'b1;
+    s.bto_ev      = '0;
+    s.wb_err      = 1'b0;
+    s.wb_addr     = '0;
+    s.inj_fire    = '0;
+    s.rf_inj_fire = '0;
+    s.retire      = 1'b0;
+    s.wfi         = 1'b0;
+    s.hw_ack      = 1'b0;
+    s.ack         = '0;
+    s.safe_req    = 1'b0;
+    s.bus_idle    = 1'b1;
     return s;
   endfunction
 

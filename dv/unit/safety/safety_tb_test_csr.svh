@@ -1,7 +1,7 @@
 // safety_tb_test_csr (+test=csr): every CSR of the "CSRs" table. Reset values; read-back of
 // the RW fields (unimplemented bits read zero); WARL of msafewdt (1-15 read 16); writes to the
 // read-only addresses are illegal and change nothing, CSRRS/CSRRC with x0 there are legal
-// reads; every address 0x7C9-0x7FF is illegal for reads and writes and changes nothing;
+// reads; every address 0x7CB-0x7FF is illegal for reads and writes and changes nothing;
 // CSRRW/CSRRS/CSRRC read-modify-write; msafeclr reads zero, CSRRS with a mask clears, CSRRC
 // clears nothing; an access with valid low takes no effect. Values are written out from the
 // table; the model compares every answer as well.
@@ -37,10 +37,18 @@ class safety_tb_test_csr extends safety_tb_test;
     logic [63:0] d;
     logic [63:0] v;
     bit          ill;
-    logic [63:0] rw_mask[5];
-    logic [11:0] rw_addr[5];
-    rw_addr = '{CsrSafeSel, CsrSafeInj, CsrSafeBto, CsrSafeWdt, CsrSafeCtl};
-    rw_mask = '{64'h7, 64'hFFFF_0F03, 64'hFFFF, 64'hFFFF_FFFF, 64'h1};
+    logic [63:0] rw_mask[7];
+    logic [11:0] rw_addr[7];
+    rw_addr = '{
+        CsrSafeSel,
+        CsrSafeInj,
+        CsrSafeBto,
+        CsrSafeWdt,
+        CsrSafeCtl,
+        CsrSafeInjX,
+        CsrSafeInjF
+    };
+    rw_mask = '{64'h7, 64'hFFFF_0F03, 64'hFFFF, 64'hFFFF_FFFF, 64'h1, 64'hFFFF_FF03, 64'hFFFF_FF03};
     env.retire_level = 1;  // retirement in every cycle: watchdog timeouts written here never expire
     env.ticks(3);
     // Reset values.
@@ -53,18 +61,23 @@ class safety_tb_test_csr extends safety_tb_test;
     expect_read(CsrSafeBto, '0, "reset");
     expect_read(CsrSafeWdt, '0, "reset");
     expect_read(CsrSafeCtl, 64'h1, "reset");
+    expect_read(CsrSafeInjX, '0, "reset");
+    expect_read(CsrSafeInjF, '0, "reset");
 
     // Read-back of the RW fields with random patterns (ARM is kept low here).
     for (int i = 0; i < 40; i++) begin
-      for (int k = 0; k < 5; k++) begin
+      for (int k = 0; k < 7; k++) begin
         d = env.rng.next();
-        if (rw_addr[k] == CsrSafeInj) d[0] = 1'b0;
+        if (rw_addr[k] == CsrSafeInj || rw_addr[k] == CsrSafeInjX || rw_addr[k] == CsrSafeInjF)
+          d[0] = 1'b0;
         if (rw_addr[k] == CsrSafeWdt) d[31:4] = d[31:4] | 28'h1;
         env.csr_write(rw_addr[k], d);
         expect_read(rw_addr[k], d & rw_mask[k], "read-back");
       end
     end
     env.csr_write(CsrSafeBto, 64'h0);
+    env.csr_write(CsrSafeInjX, 64'h0);
+    env.csr_write(CsrSafeInjF, 64'h0);
 
     // WARL of msafewdt.
     for (int t = 0; t < 40; t++) begin
@@ -136,7 +149,7 @@ class safety_tb_test_csr extends safety_tb_test;
     expect_read(CsrSafeAddr, 64'h1000, "after illegal writes");
 
     // Unimplemented addresses: illegal for every access, no effect on any register.
-    for (int a = 32'h7C9; a <= 32'h7FF; a++) begin
+    for (int a = 32'h7CB; a <= 32'h7FF; a++) begin
       expect_illegal(CsrRs, 12'(a), '0, 1'b0, 1'b1);
       expect_illegal(CsrRw, 12'(a), '1, 1'b1, 1'b1);
       expect_illegal(CsrRc, 12'(a), '1, 1'b1, 1'b1);
@@ -147,6 +160,8 @@ class safety_tb_test_csr extends safety_tb_test;
     expect_read(CsrSafeBto, 64'h0, "after unimplemented accesses");
     expect_read(CsrSafeWdt, 64'h0, "after unimplemented accesses");
     expect_read(CsrSafeCtl, 64'h1, "after unimplemented accesses");
+    expect_read(CsrSafeInjX, 64'h0, "after unimplemented accesses");
+    expect_read(CsrSafeInjF, 64'h0, "after unimplemented accesses");
 
     // Random traffic for a while (the model compares every answer).
     env.gen_csr = 1;

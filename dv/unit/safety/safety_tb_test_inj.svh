@@ -3,7 +3,7 @@
 // the owner's fire input clears ARM at that edge (arm low in the next cycle) and FIRED reads 1
 // until ARM is written again; ARM = 0 disarms without a fire; re-arming another ID moves the
 // request. Then random arming and owner writes for a while (the owner fires only while its
-// arm is high).
+// arm is high). The same for the two register-file injection registers.
 class safety_tb_test_inj extends safety_tb_test;
   function new(safety_tb_env env);
     super.new(env);
@@ -67,6 +67,37 @@ class safety_tb_test_inj extends safety_tb_test;
       expect_arm((id + 1) % NumInjArrays, 1, "moved to the next ID");
       env.csr_write(CsrSafeInj, 64'h0);
       expect_arm(0, 0, "disarmed");
+    end
+    // Register-file injection (msafeinjx, msafeinjf): ARM raises only that file's request,
+    // with the register and bit fields; the file's fire clears ARM and sets FIRED.
+    for (int f = 0; f < NumRfInj; f++) begin
+      logic [11:0] a;
+      a = (f == 0) ? CsrSafeInjX : CsrSafeInjF;
+      d = 64'(1) | (64'(f) << 1) | (64'(env.rng.below(256)) << 8) |
+          (64'(env.rng.below(256)) << 16) | (64'(env.rng.below(256)) << 24);
+      env.csr_write(a, d);
+      for (int g = 0; g < NumRfInj; g++) begin
+        env.expect_true(env.vif.rf_inj[g].arm === (g == f), "only the written file is armed");
+      end
+      env.expect_true(
+          env.vif.rf_inj[f].preg === d[15:8] && env.vif.rf_inj[f].bit0 === d[23:16]
+                      && env.vif.rf_inj[f].bit1 === d[31:24] &&
+                      env.vif.rf_inj[f].double_flip === d[1],
+          "register-file request fields");
+      expect_arm(0, 0, "array injections untouched");
+      env.csr_read(a, v);
+      env.expect_true(v == d, "msafeinjx/f reads back armed, FIRED 0");
+      env.ticks(env.rng.range(0, 20));
+      env.in.rf_inj_fire[f] = 1'b1;
+      env.tick();
+      env.expect_true(env.vif.rf_inj[f].arm === 1'b0, "register-file ARM cleared at the fire");
+      env.csr_read(a, v);
+      env.expect_true(v == ((d & ~64'h1) | 64'h4), "register-file FIRED set, ARM clear");
+      env.csr_write(a, d);
+      env.csr_write(a, d & ~64'h1);
+      env.expect_true(env.vif.rf_inj[f].arm === 1'b0, "register-file injection disarmed");
+      env.csr_read(a, v);
+      env.expect_true(v[2] == 1'b0, "re-arming cleared FIRED");
     end
     // Random arming by CSR traffic and owners that write at random while armed.
     env.gen_csr = 1;

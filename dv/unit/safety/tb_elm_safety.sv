@@ -80,6 +80,10 @@ module tb_elm_safety #(
   for (genvar k = 0; k < NumInjArrays; k++) begin : gen_inj
     assign tb_if.inj[k] = inj[k];
   end
+  rf_inj_req_t [NumRfInj-1:0] rf_inj;
+  for (genvar f = 0; f < NumRfInj; f++) begin : gen_rf_inj
+    assign tb_if.rf_inj[f] = rf_inj[f];
+  end
 
   elm_safety #(
       .Cfg        (Cfg),
@@ -102,6 +106,8 @@ module tb_elm_safety #(
       .bus_idle_i             (tb_if.bus_idle),
       .inj_o                  (inj),
       .inj_fire_i             (tb_if.inj_fire),
+      .rf_inj_o               (rf_inj),
+      .rf_inj_fire_i          (tb_if.rf_inj_fire),
       .retire_i               (tb_if.retire),
       .wfi_i                  (tb_if.wfi),
       .hw_err_req_o           (tb_if.hw_err_req),
