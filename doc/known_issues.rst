@@ -37,9 +37,16 @@ Memory pipeline and coherence
 
 Fault containment
 
-- Fault injection hooks exist in the I-cache and D-cache tag and data arrays only; the L2 TLB
-  (its parity event reaches the safety unit), the walk cache, the micro-TLBs, the register
-  files and the ROB have none, and the register files have no parity or ECC.
+- Fault injection hooks exist in the I-cache and D-cache tag and data arrays and the two
+  register files only; the L2 TLB (its parity event reaches the safety unit), the walk cache,
+  the micro-TLBs and the ROB have none.
+- The register files have one parity bit per register: a double-bit error in one register is
+  not detected. A parity error read by a memory-queue or FPU micro-op is trapped at the ROB
+  head by the safety unit's request (``mepc`` the oldest unretired instruction, ``mtval`` the
+  physical register), not by the reader's own completion, because the load-store unit's and
+  the FPU's completions carry no hardware-error cause; a device load at the ROB head whose
+  address register failed may make its device read before the trap. When several read ports of
+  one file flag in one cycle, only the lowest is recorded.
 - I-cache parity is one bit per 32-bit data word and its predecode, and one bit per tag (not
   interleaved), so two flipped adjacent bits in one group are not detected.
 - No top-level test injects into the D-cache; use case 2 for the D-cache runs in its unit bench

@@ -167,10 +167,10 @@ default model.
 Custom machine-mode safety registers
 ------------------------------------
 
-The safety unit (``rtl/safety``, ``doc/units/safety.rst``) implements nine registers in the
+The safety unit (``rtl/safety``, ``doc/units/safety.rst``) implements eleven registers in the
 privileged specification's custom machine-level read/write range 0x7C0-0x7FF. The CSR file
 forwards every access of the range to the unit; the generic checks above apply (M mode only),
-and the unit adds its own: a write to a read-only register, and any access to 0x7C9-0x7FF, is an
+and the unit adds its own: a write to a read-only register, and any access to 0x7CB-0x7FF, is an
 illegal instruction. CSRRS and CSRRC with ``x0`` (and CSRRSI/CSRRCI with 0) do not write and are
 legal reads of the read-only registers. The C register header is ``sw/elm_safety_regs.h``.
 
@@ -199,19 +199,36 @@ Addr     Name         Access  Reset  Fields and notes
 0x7C7    msafewdt     RW      0      [31:0] commit watchdog timeout in safety reference cycles;
                                      0 = off; WARL: 1-15 are stored as 16
 0x7C8    msafectl     RW      1      [0] FATAL_SAFE: a fatal event requests the safe state
+0x7C9    msafeinjx    RW      0      integer register-file injection, the ``msafeinj`` layout
+                                     with the physical register in place of the array ID: [0]
+                                     ARM (cleared when the register is written), [1] DOUBLE,
+                                     [2] FIRED (RO; cleared by writing ARM = 1), [15:8]
+                                     physical register, [23:16] BIT0, [31:24] BIT1 (bit
+                                     positions over the stored {parity, data} word: 0-63 data,
+                                     64 parity, 65 and up flip nothing)
+0x7CA    msafeinjf    RW      0      FP register-file injection, the same layout
 =======  ===========  ======  =====  ==========================================================
 
 Unlisted bits read zero and ignore writes. Source IDs: 0 I-cache tag, 1 I-cache data, 2 D-cache
-tag, 3 D-cache data, 4-10 TLBs, walk cache, register files and ROB (no events yet), 16 bus
+tag, 3 D-cache data, 6 L2 TLB, 8 integer register file and 9 FP register file (address: the
+physical register; syndrome: the read port), 4, 5, 7 and 10 micro-TLBs, walk cache and ROB (no
+events yet), 16 bus
 response timeout or abandoned transaction (address: the transaction's AxADDR; syndrome:
 ``{0, write, port[1:0], id[3:0]}``), 17 write-back bus error (address: its AWADDR), 18
 watchdog. ``msafestat[9]`` (merged): an event arrived while an event of the same source was
 waiting for the records; it was counted in that event's record, whose address it may not share
 (``doc/units/safety.rst``, "Records"). Injection array IDs are the source IDs
-0-15; only the I-cache arrays (0 and 1) have an injection hook in this release. Top-level
-tests (``dv/tests/top.list``): ``safety_csr`` (every register and field above, self-checking:
-Spike has no model of them), ``safety_ic_parity`` and ``safety_ic_inject`` (I-cache injection
-and its records); ``dv/tests/known_fail.list`` gives the configurations where they fail and
+0-15; the I-cache and D-cache arrays (0-3) have an injection hook in this release; the
+register files are injected through ``msafeinjx`` and ``msafeinjf`` (a register number past
+the file's registers, or integer register 0, never fires). A register-file parity error makes
+the micro-op that reads the register take the hardware-error exception (``mcause`` 19):
+integer-queue micro-ops trap themselves with ``mtval`` 0; memory and FPU micro-ops get the
+exception at the ROB head from the safety unit, with ``mtval`` the physical register
+(``doc/units/safety.rst``, "Register files"). Top-level tests (``dv/tests/top.list``):
+``safety_csr`` (every register and field 0x7C0-0x7C8, self-checking: Spike has no model of
+them), ``safety_ic_parity`` and ``safety_ic_inject`` (I-cache injection and its records),
+``safety_rf_inject`` (both register-file injection registers, the trap, the record and the
+uncorrected output); ``dv/tests/known_fail.list`` gives the configurations where they fail and
 why.
 
 Not built yet

@@ -60,6 +60,10 @@ Port                         Dir  Type                            Function
                                                                   ``timeout_i``; 0 = timers off
 ``inj_o``                    out  ``inj_req_t [16]``              injection request per array ID
 ``inj_fire_i``               in   ``logic [16]``                  the array took the injection
+``rf_inj_o``                 out  ``rf_inj_req_t [2]``            register-file injection: [0]
+                                                                  integer, [1] FP file
+``rf_inj_fire_i``            in   ``logic [2]``                   the file wrote the corrupted
+                                                                  register
 ``retire_i``                 in   logic                           at least one instruction retired
 ``wfi_i``                    in   logic                           commit waits in WFI
 ``hw_err_req_o``             out  ``hw_err_req_t``                precise hardware-error request
@@ -98,8 +102,10 @@ ID     Name             Source                                Address field of t
 5      SrcDtlb          data micro-TLB (not built)            entry index
 6      SrcL2tlb         L2 TLB (not built)                    set and way
 7      SrcWalkCache     page-walk cache (not built)           entry index
-8      SrcIntPrf        integer register file (not built)     physical register
-9      SrcFpPrf         FP register file (not built)          physical register
+8      SrcIntPrf        integer register file parity          physical register; syndrome: read
+                                                              port
+9      SrcFpPrf         FP register file parity               physical register; syndrome: read
+                                                              port
 10     SrcRob           ROB payload (not built)               entry index
 11-15  --               reserved arrays                       --
 16     SrcBusTimeout    ``biu_timeout_t`` event               AxADDR of the transaction (physical);
@@ -212,7 +218,7 @@ read/write machine-level ranges, 0x7C0-0x7FF and 0xBC0-0xBFF. Both have ``addr[9
 read-only checks already fit. 0x7C0 is chosen because the 0xB00-0xBFF block holds the machine
 counters (``mcycle``, ``minstret``, ``mhpmcounter*``), and keeping non-counter state out of it
 lets counter-oriented code and tools treat that block uniformly; ``doc/registers.rst`` already
-reserves the 0x7C0 range for this unit. Addresses 0x7C9-0x7FF are not implemented (illegal).
+reserves the 0x7C0 range for this unit. Addresses 0x7CB-0x7FF are not implemented (illegal).
 
 =======  ===========  ======  =====  ==========================================================
 Addr     Name         Access  Reset  Fields
@@ -235,6 +241,10 @@ Addr     Name         Access  Reset  Fields
 0x7C7    msafewdt     RW      0      [31:0] watchdog timeout in reference cycles, 0 = off;
                                      WARL: 1-15 are stored as 16
 0x7C8    msafectl     RW      1      [0] FATAL_SAFE: a fatal event requests the safe state
+0x7C9    msafeinjx    RW      0      integer register file: [0] ARM, [1] DOUBLE, [2] FIRED
+                                     (RO), [15:8] physical register, [23:16] BIT0, [31:24]
+                                     BIT1
+0x7CA    msafeinjf    RW      0      FP register file: the same fields
 =======  ===========  ======  =====  ==========================================================
 
 A write to a read-only address (0x7C0, 0x7C3, 0x7C4) is illegal; a CSRRS/CSRRC with ``x0``
@@ -278,6 +288,84 @@ Bit positions count over the stored word including check bits (I-cache data word
 tag 45; D-cache data word 72, tag 45); a position at or beyond the word width flips nothing
 (the write still fires). Software disarms by writing ARM = 0. An array ID whose owner has no
 injection hook never fires.
+
+Register-file injection registers. ``msafeinjx`` (integer file) and ``msafeinjf`` (FP file)
+have the ``msafeinj`` layout with the physical register in [15:8] where ``msafeinj`` has the
+array ID, and behave the same way: writing ARM = 1 raises ``rf_inj_o[f].arm`` with the
+register and bit fields, FIRED clears; ``rf_inj_fire_i[f]`` (the file wrote that register with
+the corruption) clears ARM at that edge and sets FIRED, which reads 1 until ARM is written
+again; ARM = 0 disarms. A write of the register in the cycle of its fire wins (the fire
+belongs to the old setup). The two registers and ``msafeinj`` are independent: one injection
+of each may be armed at a time.
+
+Register files
+--------------
+
+Both physical register files (``rtl/issue/elm_prf.sv``: integer 128 and FP 128 registers in
+the Application configuration, 48 and 40 in Management) store each register as 64 data bits
+and one even-parity bit. Parity is generated per write port from the write data (one 64-bit
+XOR tree per port, beside the per-register write multiplexer) and stored with the word. Every
+read port checks the word it reads from the array: a 65-bit XOR tree on the array read,
+in parallel with the same-cycle bypass multiplexer; a read that takes a same-cycle write
+(the bypass) is not checked, and integer register 0 never flags. With one parity bit a
+detected error cannot be corrected: every one is uncorrectable (severity uncorrected, never
+fatal: the corrupt value has not left the core). A double-bit error in one word is not
+detected.
+
+Qualification (``elm_issue``, register-read stage). A port's flag counts only for a source the
+micro-op uses from that file (``rs*_type``), for a micro-op that leaves the stage valid (not
+cancelled behind a load whose speculative wakeup failed, not killed by a branch or a flush: a
+cancelled micro-op may read a register that has not been written yet), and not for an FP
+operand that takes the FMA result bypass (the array word read is stale).
+
+Reaction. Per file, the lowest flagged read port of the cycle gives one event, registered at
+the end of the register-read cycle *d*: ``err.valid`` in *d* + 1, ``uncorrectable = 1``,
+``addr`` = the physical register, ``syndrome`` = the read port, ``uncontained = 0``. Other
+flagged ports of the same cycle are not recorded separately (their micro-ops still trap; a
+later read of the same register flags again). The reading micro-op takes the precise
+hardware-error exception (``ExcHardwareError``, 19, the cause of the D-cache's double-bit load
+error):
+
+* an integer-queue micro-op (ALU, branch, CSR, multiply, divide) is issued with
+  ``uop.exc_valid`` and ``exc_cause = ExcHardwareError``; ``elm_exec`` completes it in EX with
+  that exception and ``tval`` 0, makes no CSR access or SFENCE for it and does not start a
+  multiply or divide; a branch still resolves. The trap is taken when it reaches the ROB head,
+  with ``mepc`` its PC;
+* a memory-queue micro-op (address or store data) or an FPU micro-op: the load-store unit's and
+  the FPU's completions carry no hardware-error cause, so the event has ``trap = 1`` and the
+  unit requests the exception at the ROB head ("Precise hardware-error request"): ``mepc`` is
+  the oldest instruction not yet retired, the reader or an older one, ``mtval`` the physical
+  register. The reader cannot retire first: the request is valid in *d* + 2, and the reader,
+  at the earliest, completes in *d* + 3. A device load at the ROB head whose address register
+  failed may still make its device read before the trap (an at-head access is not
+  interruptible).
+
+The record and ``fault_uncorrected_o`` follow the event: written at the end of *d* + 3, the
+output high from *d* + 4; with every source of ``elm_core``'s unit (``NumSrc`` = 8) waiting,
+at most *d* + 11, inside the 16 cycles of the requirement. The exception is precise and is
+taken when the reader (integer queue) or the ROB head (others) may trap, like every
+exception.
+
+Injection. While ``rf_inj_o[f].arm`` is high, the next write of physical register
+``preg`` (any write port) stores its word with bit ``bit0`` (and ``bit1`` with ``double_flip``)
+of {parity, data} inverted (0-63 data, 64 parity, 65 and up nothing), and the file raises
+``rf_inj_fire_i[f]`` in that cycle. A register number beyond the file, or integer register 0,
+never fires. Software cannot see which physical register an architectural register uses; a
+test arms one register after the other and writes registers until a trap comes
+(``safety_rf_inject``).
+
+Timing (estimates, not measured). The register-read cycle starts from the RF-stage register
+(the physical register numbers). Data: the NumRegs:1 read multiplexer of 64 bits (128:1, seven
+levels), then the bypass AND-OR over the write ports (the register-number compares run in
+parallel with the array read), the operand select and the issue register. The parity flag
+takes the same array read, then the 65-bit XOR tree (seven XOR2 levels, or four of XOR4), an
+AND with the qualification (types and valid, known early) and either the issue register's
+``uop.exc_valid`` (one more AND-OR) or the lowest-port priority encoder and the event
+register (about five levels): about four gate levels more than the data path's bypass and
+operand multiplexers, inside 2.5 ns next to a 64-bit add (about 1.5 ns). On the write side the
+parity tree of the write port follows the write data (for an ALU result, after the ALU's add
+and result multiplexer) and runs beside the bypass path that the same result already takes
+into the register-read stage.
 
 Bus response timeout
 --------------------
@@ -463,7 +551,7 @@ What the tests must show
 Integration in elm_core
 -----------------------
 
-``elm_core`` instantiates the unit with ``NumErrPorts = 2`` and connects:
+``elm_core`` instantiates the unit with ``NumErrPorts = 5`` and connects:
 
 ====================================  ==============================================================
 Unit port                             Connection
@@ -475,8 +563,12 @@ Unit port                             Connection
 ``arr_err_i[0]``                      I-cache ``err_o``; source 0 (tag) when ``syndrome[4]`` is
                                       set, else 1 (data); ``uncontained = trap = 0`` (a parity error
                                       is always recovered by refetch)
-``arr_err_i[1]``                      D-cache ``err_o``; source 3 for every event, ``uncontained =
-                                      trap = 0`` (see "Not yet" below)
+``arr_err_i[1]``                      D-cache ``err_o`` (the D-cache builds the event itself:
+                                      array, ``uncontained``, ``trap``)
+``arr_err_i[2]``                      L2 TLB parity (source 6, recovered by re-walk)
+``arr_err_i[3]``, ``arr_err_i[4]``    ``elm_issue`` ``rf_err_o[0]``/``[1]``: sources 8 and 9,
+                                      ``uncontained = 0``, ``trap`` = ``rf_err_trap_o`` (a
+                                      memory or FPU micro-op read the register)
 ``bus_timeout_i``                     ``elm_biu`` ``timeout_o``
 ``wb_err_i``, ``wb_err_addr_i``       ``elm_biu`` ``b_err_o`` of the write-back port (a slave B
                                       with SLVERR/DECERR delivered to the D-cache's write-back
@@ -484,8 +576,11 @@ Unit port                             Connection
 ``bus_timeout_o``                     ``elm_biu`` ``timeout_i``
 ``bus_quiesce_o``                     ``elm_biu`` ``quiesce_i``: no AR or AW grant while high
 ``bus_idle_i``                        ``elm_biu`` ``idle_o``
-``inj_o``, ``inj_fire_i``             arrays 0 and 1: the I-cache's ``inj_tag_*``/``inj_data_*``
+``inj_o``, ``inj_fire_i``             arrays 0-3: the I-cache's and the D-cache's tag and data
                                       hooks; every other array ID is left open and never fires
+``rf_inj_o``, ``rf_inj_fire_i``       ``elm_issue`` ``rf_inj_*_i``/``rf_inj_fire_o`` (the two
+                                      register files; a register field past ``PregWidth`` bits
+                                      does not arm)
 ``retire_i``                          OR of ``elm_commit`` ``retire_o[k].valid``
 ``wfi_i``                             ``elm_commit`` ``wfi_o`` (a completed WFI waits at the head)
 ``hw_err_req_o``, ``hw_err_ack_i``    ``elm_commit`` ``hw_err_i``, ``hw_err_tval_i``,
@@ -507,37 +602,27 @@ What is built
 
 Built and integrated in ``elm_core``: everything above, with these exceptions (not yet):
 
-* Injection hooks exist only in the I-cache (arrays 0 and 1). The D-cache (2, 3) has none: the
-  D-cache is not changed in this release, so ``inj_o[2]``/``inj_o[3]`` never fire. TLBs,
-  walk cache, register files and ROB (4-10) are not built with error checks or hooks.
-* The D-cache's single error port does not say which array failed (tag parity or data
-  SECDED), whether the word was dirty, or whether it is being written back: every D-cache
-  event is recorded as source 3 with the D-cache's own ``uncorrectable`` flag, never fatal and
-  never with ``trap``. A tag-parity error in a dirty line and a double-bit error in a
-  write-back therefore give an uncorrected record and ``fault_uncorrected_o`` but no fatal
-  fault and no precise hardware-error exception. A load that consumes a double-bit word traps
-  through the LSU (``ExcHardwareError``) independently of this unit.
-* No array of the core raises ``trap`` yet, so the precise hardware-error exception is built
-  in commit but not reached by any event in the top-level tests. It was run once outside the
-  committed tests, on a copy of ``elm_core`` with the I-cache events forced to
-  ``uncorrectable`` and ``trap``: an injected I-cache error gave one trap with ``mcause`` 19,
-  a line-aligned ``mtval``, the right program result after ``mret`` and
-  ``msafestat[11]`` clear afterwards (Management configuration).
+* Injection hooks exist in the I-cache and D-cache tag and data arrays (IDs 0-3) and, through
+  ``msafeinjx``/``msafeinjf``, in the two register files. The micro-TLBs, the walk cache and the
+  ROB (IDs 4, 5, 7, 10) have no error check or hook; the L2 TLB (6) reports parity events but
+  has no hook. The D-cache builds its own events (array, ``uncontained``, ``trap``;
+  ``doc/units/dcache.rst``).
+* Register files ("Register files"): parity, the checks at every read port, the event per file,
+  the exception of integer-queue readers through ``elm_exec`` and the head trap for memory and
+  FPU readers, and the injection registers are built. Run: the unit bench (the two injection
+  registers: reset, read-back, ARM, fire, FIRED, random traffic against the model) and the
+  top-level test ``safety_rf_inject`` (see "Checked").
 * The bus timeout record's address, the write-back error address, the merge of events into a
-  waiting one (instead of the former drop), the watchdog's reference-clock fatal path and its
-  reset by the core reset are built and pass ``make lint`` and ``make elab``. The unit
-  testbench's reference model still forms the timeout record as address ``{write, port, id}``
-  with syndrome 0 and models a full pending register as a drop; the unit tests that reach
-  those cases fail against it until the model follows this document (``doc/known_issues.rst``).
-  Run: the unit bench (``dv/unit/safety``), 15 of 26 pass and the 11 listed in
-  ``dv/tests/known_fail.list`` fail on the timeout record or on a merged event's count. On a
-  scratch copy of the RTL that forms the timeout record the old way and does not count merged
-  events (the two points where the model is behind), the whole bench passes. On such a copy,
-  ``CoreLossCycles`` set to 8 instead of 32 makes ``safety_app_rand_3`` (core clock 100 MHz,
-  reference clock 369 MHz) fail: the reference-clock fatal flop set while the core clock ran.
-  At the top level (both configurations): ``safety_csr``, ``safety_ic_parity``,
-  ``safety_ic_inject`` and ``fault_lost_wb`` pass. Not run: a test that stops the core clock or
-  resets the core alone (the top-level testbench has neither).
+  waiting one, the watchdog's reference-clock fatal path and its reset by the core reset are
+  built. Run: the unit bench (``dv/unit/safety``, ``run_tests.py --unit-only --filter safety``):
+  26 of 26 pass. Its reference model raises, for an event that joins a waiting one, that
+  event's own fault output at capture and the first event's at the update ("Records"); a copy
+  of the RTL whose update raises the output of the highest severity instead fails
+  ``safety_app_rand_1..3``, ``safety_mgmt_rand_1..2`` and others (``fault output 0: expected
+  1, got 0`` and ``msafestat`` mismatches). Earlier, on a copy with ``CoreLossCycles`` set to 8
+  instead of 32, ``safety_app_rand_3`` (core clock 100 MHz, reference clock 369 MHz) failed:
+  the reference-clock fatal flop set while the core clock ran. Not run: a top-level test that
+  stops the core clock or resets the core alone (the top-level testbench has neither).
 
 Checked:
 

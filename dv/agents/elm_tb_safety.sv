@@ -1,7 +1,8 @@
 // elm_tb_safety: safety-manager model.
 //
 // Function: acknowledges each fault output (corrected, uncorrected, fatal) AckDelay cycles
-//   after it rises, holding the acknowledge until the output falls, and counts the faults.
+//   after it rises (+safety_ack_delay=N replaces AckDelay, so that a program can read the
+//   output in msafestat), holding the acknowledge until the output falls, and counts the faults.
 //   Requests the safe state at the cycle given by +safe_state_at=<cycle> (never by default; held
 //   to the end), or at random with +safe_state_random=N: each request comes 1000 to N cycles
 //   after the previous release (seed +axi_seed), is held until granted and then for 1 to 200
@@ -45,10 +46,12 @@ module elm_tb_safety #(
   int unsigned num_requests = 0;
   int unsigned num_grants = 0;
   bit grant_seen = 1'b0;
+  int unsigned ack_delay = AckDelay;
 
   initial begin
     automatic longint unsigned seed = 1;
     if (!$value$plusargs("safe_state_at=%d", safe_at)) safe_at = '1;
+    void'($value$plusargs("safety_ack_delay=%d", ack_delay));
     void'($value$plusargs("axi_seed=%d", seed));
     rng = new(seed ^ 64'h5afe);
     if ($value$plusargs("safe_state_random=%d", random_max)) begin
@@ -102,9 +105,9 @@ module elm_tb_safety #(
       if (fault_corrected_i && cnt_c == 0) num_corrected++;
       if (fault_uncorrected_i && cnt_u == 0) num_uncorrected++;
       if (fault_fatal_i && cnt_f == 0) num_fatal++;
-      fault_corrected_ack_o <= fault_corrected_i && cnt_c >= AckDelay;
-      fault_uncorrected_ack_o <= fault_uncorrected_i && cnt_u >= AckDelay;
-      fault_fatal_ack_o <= fault_fatal_i && cnt_f >= AckDelay;
+      fault_corrected_ack_o <= fault_corrected_i && cnt_c >= ack_delay;
+      fault_uncorrected_ack_o <= fault_uncorrected_i && cnt_u >= ack_delay;
+      fault_fatal_ack_o <= fault_fatal_i && cnt_f >= ack_delay;
       if (cycle >= safe_at) safe_state_req_o <= 1'b1;
       else if (random_max != 0) random_request();
       if (safe_state_grant_i && open_i != 0) begin

@@ -8,7 +8,9 @@
 //   EX; the divider takes a slot in a cycle with no multiply in EX, wakes then and writes two
 //   cycles later. Their completions wait in elm_exec_cpl_buf for an ALU completion slot that
 //   no single-cycle micro-op uses. Branch resolution, redirect and predictor training are
-//   registered: br_update_o is valid the cycle after the branch's EX.
+//   registered: br_update_o is valid the cycle after the branch's EX. A micro-op issued with
+//   uop.exc_valid (a source failed the register file's parity check) completes in EX with
+//   that exception: it makes no CSR access or SFENCE, and a multiply or divide is not started.
 // Latency: single-cycle 1, multiply 3, divide 37 (21 for W) or more.
 // Handshakes: csr_req_o is answered by csr_rsp_i in the same cycle. div_busy_o: select no
 //   divide; div_wb_req_o: select no multiply (the divider waits for a slot); muldiv_stall_o:
@@ -58,6 +60,7 @@ module elm_exec
   // ---------------------------------------------------------------------------------------
   logic  [NumAlus-1:0] ex_live;  // valid and not killed
   logic  [NumAlus-1:0] ex_single;  // single-cycle micro-op completes in EX
+  logic  [NumAlus-1:0] ex_rf_err;  // a source failed its parity check in RF (safety)
   xlen_t [NumAlus-1:0] alu_res;
   xlen_t [NumAlus-1:0] ex_res;
 
@@ -78,8 +81,10 @@ module elm_exec
     assign ex_live[gp] = alu_issue_i[gp].valid && !flush_i && !br_killed(
         alu_issue_i[gp].uop.br_mask, br_update_q
     );
-    assign ex_single[gp] = alu_issue_i[gp].valid && (alu_issue_i[gp].uop.fu != FuMul) &&
-                           (alu_issue_i[gp].uop.fu != FuDiv);
+    // Register-file parity (safety): elm_issue marks the micro-op; it completes here.
+    assign ex_rf_err[gp] = alu_issue_i[gp].uop.exc_valid;
+    assign ex_single[gp] = alu_issue_i[gp].valid && (((alu_issue_i[gp].uop.fu != FuMul) &&
+                           (alu_issue_i[gp].uop.fu != FuDiv)) || ex_rf_err[gp]);
   end
 
   // ---- Branch unit and CSR access (ALU 0) -----------------------------------------------
@@ -121,7 +126,7 @@ module elm_exec
 
   always_comb begin : csr_request
     csr_req_o       = '0;
-    csr_req_o.valid = csr_valid && !sfence_op;
+    csr_req_o.valid = csr_valid && !sfence_op && !ex_rf_err[0];
     csr_req_o.op    = ex0_uop.csr_op;
     csr_req_o.addr  = ex0_uop.insn[31:20];
     csr_req_o.wdata = ex0_uop.csr_imm ? XLen'(ex0_uop.rs1) : alu_issue_i[0].rs1_data;
@@ -131,7 +136,7 @@ module elm_exec
 
   always_comb begin : sfence_operands
     sfence_ops_o       = '0;
-    sfence_ops_o.valid = csr_valid && sfence_op;
+    sfence_ops_o.valid = csr_valid && sfence_op && !ex_rf_err[0];
     sfence_ops_o.vaddr = alu_issue_i[0].rs1_data;
     sfence_ops_o.asid  = alu_issue_i[0].rs2_data[15:0];
   end
@@ -202,8 +207,8 @@ module elm_exec
   br_mask_t div_br_mask;
 
   assign exl_uop   = alu_issue_i[LastAlu].uop;
-  assign mul_start = ex_live[LastAlu] && (exl_uop.fu == FuMul);
-  assign div_start = ex_live[LastAlu] && (exl_uop.fu == FuDiv);
+  assign mul_start = ex_live[LastAlu] && (exl_uop.fu == FuMul) && !ex_rf_err[LastAlu];
+  assign div_start = ex_live[LastAlu] && (exl_uop.fu == FuDiv) && !ex_rf_err[LastAlu];
 
   elm_mul u_mul (
       .clk_i        (clk_i),
@@ -312,6 +317,12 @@ module elm_exec
         cpl_d[p].exc_valid = 1'b1;
         cpl_d[p].exc_cause = ExcIllegalInsn;
         cpl_d[p].tval      = XLen'(ex0_uop.insn);
+      end
+      // Register-file parity (safety): the hardware-error exception, mtval 0.
+      if (ex_rf_err[p]) begin
+        cpl_d[p].exc_valid = 1'b1;
+        cpl_d[p].exc_cause = alu_issue_i[p].uop.exc_cause;
+        cpl_d[p].tval      = '0;
       end
       if (buf_slot[p]) begin
         cpl_d[p]         = '0;

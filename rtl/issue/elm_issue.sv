@@ -6,7 +6,11 @@
 //   sources start from the busy tables' next state. Wakeups: integer single-cycle micro-ops at
 //   select, multiplier/divider (muldiv_wakeup_i), loads in AG (ld_wakeup_i, cancelled by
 //   ld_cancel_i in DC2), FPU (fpu_wakeup_i). The RF stage reads both register files with
-//   same-cycle bypass of every write port and registers issue_t with final operands.
+//   same-cycle bypass of every write port and registers issue_t with final operands. Both
+//   files keep a parity bit per register; a source read from the array with a parity error
+//   marks an integer-queue micro-op with ExcHardwareError (uop.exc_valid: elm_exec completes
+//   it with the exception) and reports one event per file (rf_err_o, registered; trap set when
+//   a memory or FPU micro-op read it: the safety unit then requests the trap at the ROB head).
 // Latency: dispatch c, select c + 1 at the earliest, RF c + 2, issue_t valid in c + 3 (EX).
 // Handshakes: dispatch is unconditional (rename checks *_iq_free_o, registered); agu_ready_i
 //   and fpu_ready_i are sampled in the select cycle; div_busy_i, div_wb_req_i and
@@ -51,7 +55,16 @@ module elm_issue
     input  br_update_t                          br_update_i,      // resolution (from elm_exec)
     input  logic                                flush_i,          // drop every micro-op
     input  commit_lsu_t                         commit_i,         // ROB head for at_head uops
-    input  rm_e                                 frm_i             // dynamic rounding mode
+    input  rm_e                                 frm_i,            // dynamic rounding mode
+    // ---- Register-file parity and injection (safety unit): [0] integer, [1] FP file -------
+    input  logic         [                 1:0] rf_inj_arm_i,     // corrupt the next write
+    input  preg_t        [                 1:0] rf_inj_preg_i,    // ... of this register
+    input  logic         [                15:0] rf_inj_bit0_i,    // bit over {parity, data}, x 2
+    input  logic         [                 1:0] rf_inj_double_i,  // also invert bit1
+    input  logic         [                15:0] rf_inj_bit1_i,    // second bit, x 2
+    output logic         [                 1:0] rf_inj_fire_o,    // corrupted word written
+    output array_err_t   [                 1:0] rf_err_o,         // parity error read (RF + 1)
+    output logic         [                 1:0] rf_err_trap_o     // ... by a memory or FPU uop
 );
 
   // ---------------------------------------------------------------------------------------
@@ -333,6 +346,8 @@ module elm_issue
   xlen_t [NumIntRd-1:0] int_rd_data;
   preg_t [ NumFpRd-1:0] fp_rd_preg;
   xlen_t [ NumFpRd-1:0] fp_rd_data;
+  logic  [NumIntRd-1:0] int_rd_err;  // parity error of the array word read (unqualified)
+  logic  [ NumFpRd-1:0] fp_rd_err;
 
   always_comb begin : write_ports
     for (int unsigned p = 0; p < NumAlus; p++) begin
@@ -386,12 +401,19 @@ module elm_issue
       .NumWr  (NumIntWr),
       .ZeroReg(1'b1)
   ) u_int_prf (
-      .clk_i     (clk_i),
-      .wr_valid_i(int_wr_valid),
-      .wr_preg_i (int_wr_preg),
-      .wr_data_i (int_wr_data),
-      .rd_preg_i (int_rd_preg),
-      .rd_data_o (int_rd_data)
+      .clk_i       (clk_i),
+      .wr_valid_i  (int_wr_valid),
+      .wr_preg_i   (int_wr_preg),
+      .wr_data_i   (int_wr_data),
+      .rd_preg_i   (int_rd_preg),
+      .rd_data_o   (int_rd_data),
+      .rd_err_o    (int_rd_err),
+      .inj_arm_i   (rf_inj_arm_i[0]),
+      .inj_preg_i  (rf_inj_preg_i[0]),
+      .inj_bit0_i  (rf_inj_bit0_i[7:0]),
+      .inj_double_i(rf_inj_double_i[0]),
+      .inj_bit1_i  (rf_inj_bit1_i[7:0]),
+      .inj_fire_o  (rf_inj_fire_o[0])
   );
 
   elm_prf #(
@@ -400,12 +422,19 @@ module elm_issue
       .NumWr  (NumFpWr),
       .ZeroReg(1'b0)
   ) u_fp_prf (
-      .clk_i     (clk_i),
-      .wr_valid_i(fp_wr_valid),
-      .wr_preg_i (fp_wr_preg),
-      .wr_data_i (fp_wr_data),
-      .rd_preg_i (fp_rd_preg),
-      .rd_data_o (fp_rd_data)
+      .clk_i       (clk_i),
+      .wr_valid_i  (fp_wr_valid),
+      .wr_preg_i   (fp_wr_preg),
+      .wr_data_i   (fp_wr_data),
+      .rd_preg_i   (fp_rd_preg),
+      .rd_data_o   (fp_rd_data),
+      .rd_err_o    (fp_rd_err),
+      .inj_arm_i   (rf_inj_arm_i[1]),
+      .inj_preg_i  (rf_inj_preg_i[1]),
+      .inj_bit0_i  (rf_inj_bit0_i[15:8]),
+      .inj_double_i(rf_inj_double_i[1]),
+      .inj_bit1_i  (rf_inj_bit1_i[15:8]),
+      .inj_fire_o  (rf_inj_fire_o[1])
   );
 
   // Operand by register file of the source (zero without a source).
@@ -451,6 +480,122 @@ module elm_issue
   end
 
   // ---------------------------------------------------------------------------------------
+  // Register-file parity (safety): qualify the read ports' parity flags
+  // ---------------------------------------------------------------------------------------
+  // A flag counts only for a source the micro-op uses from that file, for a micro-op that
+  // leaves RF valid (a micro-op cancelled behind a load read a register not yet written) and
+  // not for an FP operand taken from the FMA result bypass (the array word is stale). The
+  // flags come from the array read and a 65-bit XOR tree beside the bypass multiplexer; they
+  // end in the issue register (uop.exc_valid) and in the event register below.
+  logic [NumIntRd-1:0] int_err_q_rd;  // qualified integer read-port errors
+  logic [ NumFpRd-1:0] fp_err_q_rd;  // qualified FP read-port errors
+  logic [ NumAlus-1:0] alu_rf_err;  // integer-queue micro-op read a failing register
+
+  always_comb begin : rf_err_qualify
+    int_err_q_rd = '0;
+    fp_err_q_rd  = '0;
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      int_err_q_rd[2*p] = int_rf_valid[p] && (int_rf_uop[p].rs1_type == RegInt) && int_rd_err[2*p];
+      int_err_q_rd[2*p+1] = int_rf_valid[p] && (int_rf_uop[p].rs2_type == RegInt) &&
+                            int_rd_err[2*p+1];
+      alu_rf_err[p] = int_err_q_rd[2*p] || int_err_q_rd[2*p+1];
+    end
+    for (int unsigned a = 0; a < NumAgus; a++) begin
+      int_err_q_rd[IntRdAgu+2*a] = mem_rf_valid[a] && (mem_rf_uop[a].rs1_type == RegInt) &&
+                                   int_rd_err[IntRdAgu+2*a];
+      int_err_q_rd[IntRdAgu+2*a+1] = mem_rf_valid[a] && (mem_rf_uop[a].rs2_type == RegInt) &&
+                                     int_rd_err[IntRdAgu+2*a+1];
+      fp_err_q_rd[FpRdAgu+a] = mem_rf_valid[a] && (mem_rf_uop[a].rs2_type == RegFp) &&
+                               fp_rd_err[FpRdAgu+a];
+    end
+    int_err_q_rd[IntRdFp] = fp_rf_valid[1] && (fp_rf_uop[1].rs1_type == RegInt) &&
+                            int_rd_err[IntRdFp];
+    fp_err_q_rd[0] = fp_rf_valid[0] && (fp_rf_uop[0].rs1_type == RegFp) && !fp_byp[0][0] &&
+                     fp_rd_err[0];
+    fp_err_q_rd[1] = fp_rf_valid[0] && (fp_rf_uop[0].rs2_type == RegFp) && !fp_byp[0][1] &&
+                     fp_rd_err[1];
+    fp_err_q_rd[2] = fp_rf_valid[0] && (fp_rf_uop[0].rs3_type == RegFp) && !fp_byp[0][2] &&
+                     fp_rd_err[2];
+    fp_err_q_rd[FpRdMisc] = fp_rf_valid[1] && (fp_rf_uop[1].rs1_type == RegFp) &&
+                            !fp_byp[1][0] && fp_rd_err[FpRdMisc];
+    fp_err_q_rd[FpRdMisc+1] = fp_rf_valid[1] && (fp_rf_uop[1].rs2_type == RegFp) &&
+                              !fp_byp[1][1] && fp_rd_err[FpRdMisc+1];
+  end
+
+  // One event per file and cycle: the lowest failing read port (its register is the record's
+  // address, the port its syndrome). Every micro-op that read a failing register still traps.
+  localparam int unsigned IntRdIdxW = (NumIntRd > 1) ? $clog2(NumIntRd) : 1;
+  localparam int unsigned FpRdIdxW = (NumFpRd > 1) ? $clog2(NumFpRd) : 1;
+
+  logic       [IntRdIdxW-1:0] int_err_port;
+  logic                       int_err_any;
+  logic       [ FpRdIdxW-1:0] fp_err_port;
+  logic                       fp_err_any;
+  array_err_t [          1:0] rf_err_d;
+  logic       [          1:0] rf_err_trap_d;
+  logic       [          1:0] rf_err_vld_q;
+  array_err_t [          1:0] rf_err_q;  // payload (valid bit unused)
+  logic       [          1:0] rf_err_trap_q;
+
+  elm_prio_enc #(
+      .N(NumIntRd)
+  ) u_int_err_port (
+      .in_i   (int_err_q_rd),
+      .idx_o  (int_err_port),
+      .valid_o(int_err_any)
+  );
+
+  elm_prio_enc #(
+      .N(NumFpRd)
+  ) u_fp_err_port (
+      .in_i   (fp_err_q_rd),
+      .idx_o  (fp_err_port),
+      .valid_o(fp_err_any)
+  );
+
+  always_comb begin : rf_err_event
+    rf_err_d                  = '0;
+    rf_err_d[0].valid         = int_err_any;
+    rf_err_d[0].uncorrectable = 1'b1;
+    rf_err_d[0].addr          = PAddrWidth'(int_rd_preg[int_err_port]);
+    rf_err_d[0].syndrome      = 8'(int_err_port);
+    rf_err_d[1].valid         = fp_err_any;
+    rf_err_d[1].uncorrectable = 1'b1;
+    rf_err_d[1].addr          = PAddrWidth'(fp_rd_preg[fp_err_port]);
+    rf_err_d[1].syndrome      = 8'(fp_err_port);
+    // Memory and FPU completions carry no hardware-error cause: those readers get the trap
+    // at the ROB head from the safety unit.
+    rf_err_trap_d[0]          = (int_err_q_rd[NumIntRd-1:IntRdAgu] != '0);
+    rf_err_trap_d[1]          = fp_err_any;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rf_err_ctrl_regs
+    if (!rst_ni) begin
+      rf_err_vld_q <= '0;
+    end else begin
+      rf_err_vld_q <= {rf_err_d[1].valid, rf_err_d[0].valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : rf_err_data_regs
+    for (int unsigned f = 0; f < 2; f++) begin
+      if (rf_err_d[f].valid) begin
+        rf_err_q[f]      <= rf_err_d[f];
+        rf_err_trap_q[f] <= rf_err_trap_d[f];
+      end
+    end
+  end
+
+  always_comb begin : rf_err_out
+    rf_err_o = rf_err_q;
+    for (int unsigned f = 0; f < 2; f++) begin
+      rf_err_o[f].valid = rf_err_vld_q[f];
+    end
+  end
+
+  assign rf_err_trap_o = rf_err_trap_q;
+
+  // ---------------------------------------------------------------------------------------
   // Issue registers (end of RF)
   // ---------------------------------------------------------------------------------------
   issue_t [NumAlus-1:0] alu_issue_q, alu_issue_d;
@@ -466,6 +611,11 @@ module elm_issue
       alu_issue_d[p].rs3_data = '0;
       alu_issue_d[p].rm       = int_rf_uop[p].rm;
       alu_issue_d[p].fp_byp   = '0;
+      // Register-file parity (safety): elm_exec completes the micro-op with the exception.
+      if (alu_rf_err[p]) begin
+        alu_issue_d[p].uop.exc_valid = 1'b1;
+        alu_issue_d[p].uop.exc_cause = ExcHardwareError;
+      end
     end
     for (int unsigned a = 0; a < NumAgus; a++) begin
       mem_issue_d[a].valid = mem_rf_valid[a];

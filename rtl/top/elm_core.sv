@@ -73,7 +73,9 @@ module elm_core
   localparam int unsigned ErrPortIcache = 0;  // I-cache tag and data parity
   localparam int unsigned ErrPortDcache = 1;  // D-cache tag parity and data SECDED
   localparam int unsigned ErrPortL2tlb = 2;  // L2 TLB parity (recovered by re-walk)
-  localparam int unsigned NumErrPorts = 3;
+  localparam int unsigned ErrPortIntPrf = 3;  // integer register-file parity
+  localparam int unsigned ErrPortFpPrf = 4;  // FP register-file parity
+  localparam int unsigned NumErrPorts = 5;
 
   // Injection array IDs with a hook (elm_safety_pkg source IDs 0..15).
   localparam int unsigned InjIcTag = 32'(elm_safety_pkg::SrcIcTag);
@@ -155,6 +157,16 @@ module elm_core
   logic [NumAgus-1:0] agu_ready;
   issue_t [1:0] fp_issue;
   fpu_ready_t fpu_ready;
+
+  // Issue <-> safety unit: register-file parity events and injection (0 integer, 1 FP)
+  logic [1:0] rf_inj_arm;
+  preg_t [1:0] rf_inj_preg;
+  logic [15:0] rf_inj_bit0;  // {FP, integer}
+  logic [1:0] rf_inj_double;
+  logic [15:0] rf_inj_bit1;
+  logic [1:0] rf_inj_fire;
+  array_err_t [1:0] rf_err;
+  logic [1:0] rf_err_trap;
 
   // Divider state (exec -> issue)
   logic div_busy;
@@ -374,7 +386,15 @@ module elm_core
       .commit_i       (commit_lsu),
       .frm_i          (frm),
       .div_busy_i     (div_busy),
-      .div_wb_req_i   (div_wb_req)
+      .div_wb_req_i   (div_wb_req),
+      .rf_inj_arm_i   (rf_inj_arm),
+      .rf_inj_preg_i  (rf_inj_preg),
+      .rf_inj_bit0_i  (rf_inj_bit0),
+      .rf_inj_double_i(rf_inj_double),
+      .rf_inj_bit1_i  (rf_inj_bit1),
+      .rf_inj_fire_o  (rf_inj_fire),
+      .rf_err_o       (rf_err),
+      .rf_err_trap_o  (rf_err_trap)
   );
 
   elm_exec #(
@@ -669,6 +689,7 @@ module elm_core
   end
 
   elm_safety_pkg::err_event_t [NumErrPorts-1:0] arr_err;
+  elm_safety_pkg::rf_inj_req_t [elm_safety_pkg::NumRfInj-1:0] rf_inj;
   elm_safety_pkg::inj_req_t [15:0] inj;
   logic [15:0] inj_fire;
   elm_safety_pkg::hw_err_req_t hw_err_req;
@@ -702,6 +723,28 @@ module elm_core
     arr_err[ErrPortL2tlb].src = elm_safety_pkg::SrcL2tlb;
     arr_err[ErrPortL2tlb].uncontained = 1'b0;
     arr_err[ErrPortL2tlb].trap = 1'b0;
+    // Register files: a parity error is uncorrectable and contained; an integer-queue reader
+    // completes with the exception itself, a memory or FPU reader needs the head trap.
+    arr_err[ErrPortIntPrf].err = rf_err[0];
+    arr_err[ErrPortIntPrf].src = elm_safety_pkg::SrcIntPrf;
+    arr_err[ErrPortIntPrf].uncontained = 1'b0;
+    arr_err[ErrPortIntPrf].trap = rf_err_trap[0];
+    arr_err[ErrPortFpPrf].err = rf_err[1];
+    arr_err[ErrPortFpPrf].src = elm_safety_pkg::SrcFpPrf;
+    arr_err[ErrPortFpPrf].uncontained = 1'b0;
+    arr_err[ErrPortFpPrf].trap = rf_err_trap[1];
+  end
+
+  // Register-file injection requests of the safety unit (msafeinjx, msafeinjf).
+  always_comb begin : rf_injection
+    for (int f = 0; f < elm_safety_pkg::NumRfInj; f++) begin
+      // A register number past the file's numbering never fires (no aliasing by truncation).
+      rf_inj_arm[f]    = rf_inj[f].arm && ((rf_inj[f].preg >> PregWidth) == '0);
+      rf_inj_preg[f]   = preg_t'(rf_inj[f].preg);
+      rf_inj_bit0[8*f+:8]   = rf_inj[f].bit0;
+      rf_inj_double[f] = rf_inj[f].double_flip;
+      rf_inj_bit1[8*f+:8]   = rf_inj[f].bit1;
+    end
   end
 
   // Injection hooks of the I-cache: one arm per array, the bit fields shared (the unit copies
@@ -752,6 +795,8 @@ module elm_core
       .bus_idle_i(biu_idle),
       .inj_o(inj),
       .inj_fire_i(inj_fire),
+      .rf_inj_o(rf_inj),
+      .rf_inj_fire_i(rf_inj_fire),
       .retire_i(retire_any),
       .wfi_i(wfi_wait),
       .hw_err_req_o(hw_err_req),

@@ -1,4 +1,5 @@
-// Custom machine-mode safety CSRs 0x7C0-0x7C8 (doc/registers.rst, doc/units/safety.rst):
+// Custom machine-mode safety CSRs 0x7C0-0x7C8 (doc/registers.rst, doc/units/safety.rst; the
+// register-file injection registers 0x7C9 and 0x7CA are exercised by safety_rf_inject):
 // reset values, read-back of every read/write field and the bits that read zero, WARL of the
 // watchdog timeout (1..15 stored as 16), CSRRS/CSRRC/CSRRSI/CSRRCI semantics, msafeclr reading
 // zero, the injection control of an array without a hook (armed, never fires, disarmed), and
@@ -205,7 +206,7 @@ t_addr_wi:
   csrrwi s4, MSAFEADDR, 0
   CHECK_ILLEGAL t_addr_wi, 74
 t_rsv_lo:
-  csrr s4, 0x7c9
+  csrr s4, 0x7cb
   CHECK_ILLEGAL t_rsv_lo, 75
 t_rsv_hi:
   csrr s4, 0x7ff
