@@ -647,4 +647,21 @@ Checked:
   write-back errors (the top-level testbench has no option that drops a response or answers
   a write-back with an error). They are left to the unit's own testbench
   (``dv/unit/safety``).
-* Not run: synthesis and timing of the unit (the figures above are estimates).
+* Register files (``dv/scripts/run_tests.py``, both configurations): ``safety_rf_inject``
+  passes; in the integer part the trap comes from an integer-queue reader (``mtval`` 0), in the
+  FP part from the safety unit's head request (``mtval`` the register), each with its record
+  and ``fault_uncorrected_o`` read in ``msafestat`` (the safety-manager model acknowledges
+  after ``+safety_ack_delay`` cycles). A copy of the RTL whose ``elm_exec`` drops the
+  exception of a marked micro-op fails it (``tb: program exit code 2``: no injection reached
+  a trap). The unit bench covers both injection registers; a copy whose register-file fire
+  does not clear ARM fails ``safety_app_inj`` (``register-file ARM cleared at the fire``).
+  With the register files protected, the top-level tests whose names contain rv64, fp, sort,
+  rand or safety (``run_tests.py --top-only --list``, without the scoreboard self-test) pass:
+  Application 29 passed and the three listed ``irq_random*`` known failures, Management 29
+  passed; ``make lint`` and ``make elab`` are clean; the unit tests of ``elm_exec``
+  (``exec_ops_*``, ``muldiv_*``) pass. The issue unit bench was not run again.
+  Not run: a test that injects into a register read by a memory micro-op, by the FPU's integer
+  operand or by a multiply or divide, and a double-bit injection (not detected by parity).
+* Not run: synthesis and timing of the unit and of the register files (the figures above are
+  estimates; a Yosys and ABC mapping of ``elm_prf`` alone for a measured read path did not
+  finish in 30 minutes on the shared machine).
