@@ -659,7 +659,8 @@ Checked:
   rand or safety (``run_tests.py --top-only --list``, without the scoreboard self-test) pass:
   Application 29 passed and the three listed ``irq_random*`` known failures, Management 29
   passed; ``make lint`` and ``make elab`` are clean; the unit tests of ``elm_exec``
-  (``exec_ops_*``, ``muldiv_*``) pass. The issue unit bench was not run again.
+  (``exec_ops_*``, ``muldiv_*``) pass; the issue unit bench gives 2 passed and its four listed
+  known failures (memory-queue select order), as before.
   Not run: a test that injects into a register read by a memory micro-op, by the FPU's integer
   operand or by a multiply or divide, and a double-bit injection (not detected by parity).
 * Not run: synthesis and timing of the unit and of the register files (the figures above are
