@@ -11,6 +11,15 @@
 #                             retired instructions, IPC, console, Spike verdict; the Spike
 #                             reference and the log go to a new folder under $(BUILD_DIR)/run;
 #                             PLUSARGS=+axi_random turns on random AXI timing
+#   make coverage [COV_CFG=management]
+#                             line, branch and covergroup coverage of the top-level tests
+#                             (dv/scripts/coverage.py): per unit folder of rtl/ and in total,
+#                             after dv/coverage/exclusions.txt, and the cover points of
+#                             dv/coverage/cover_points.txt; fails under 90 % or on a missed
+#                             cover point. Run by hand, not by CI.
+#   make mutants              the 30 one-line RTL faults of dv/mutants/mutants.tsv, each on a
+#                             copy of the tree against its test (dv/scripts/mutants.py), two at
+#                             a time; fails on a survivor that is not explained. Run by hand.
 # Variables: BUILD_DIR (default build/dv), DV_JOBS (parallel tests, default nproc), SPIKE (default
 # $(ELM_VENV)/bin/spike), RISCV_CC (default riscv64-unknown-elf-gcc), DV_PYTHON (python3).
 BUILD_DIR ?= build/dv
@@ -25,7 +34,7 @@ DV_RUNNER := BUILD_DIR=$(abspath $(BUILD_DIR)) SPIKE=$(SPIKE) $(DV_PYTHON) dv/sc
 SETUP_APT := gcc-riscv64-unknown-elf picolibc-riscv64-unknown-elf binutils-riscv64-unknown-elf \
   device-tree-compiler python3-venv
 
-.PHONY: setup test nightly sw run
+.PHONY: setup test nightly sw run coverage mutants
 
 setup:
 	apt-get update -qq
@@ -49,3 +58,14 @@ sw:
 PROG ?= dv/tests/cases/bench_sort_hash.c
 run:
 	$(DV_RUNNER) --run $(PROG) --cfg $(CFG) --isa $(ISA) $(PLUSARGS)
+
+# Coverage and mutants (run by hand; results in doc/testplan.rst). COV_CFG empty: both
+# configurations.
+COV_CFG ?=
+COV_JOBS ?= 2
+coverage:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) SPIKE=$(SPIKE) $(DV_PYTHON) dv/scripts/coverage.py \
+	  -j $(COV_JOBS) $(foreach c,$(COV_CFG),--cfg $(c))
+
+mutants:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) SPIKE=$(SPIKE) $(DV_PYTHON) dv/scripts/mutants.py run -j 2
