@@ -2,7 +2,8 @@
 """make coverage: line, branch and functional coverage of the core from the top-level tests
 (Python standard library, Verilator, verilator_coverage, the project's test runner).
 
-  coverage.py [-j 2] [--cfg application|management ...] [--filter TEXT] [--report-only]
+  coverage.py [-j 2] [--cfg application|management ...] [--filter TEXT] [--tests A,B]
+              [--stop-at HH:MM] [--report-only]
 
 1. Builds the core testbench of each configuration with Verilator's --coverage-line (line and
    branch points) and --coverage-user (the covergroups of dv/coverage/) into
@@ -44,8 +45,8 @@ TARGET = 90.0
 COV_FLAGS = ["--coverage-line", "--coverage-user"]
 # The instrumented model is about 50 MB of C++: -O1 compiles it in minutes where the default -Os
 # takes hours on a shared machine, and simulates at a similar speed.
-OPT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O1", "-MAKEFLAGS",
-             "OPT_GLOBAL=-O1"]
+OPT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS",
+             "OPT_GLOBAL=-O0"]
 
 
 class Fail(Exception):
@@ -61,8 +62,10 @@ def build(cfg):
         OPT_FLAGS + rt.cosim_flags()))
 
 
-def run_tests(cfgs, filt, jobs):
-    """Run the top-level tests; returns {test: (state, data file)} for every test that ran."""
+def run_tests(cfgs, filt, jobs, stop_at=None, names=()):
+    """Run the top-level tests in list order; returns {test: (state, data file)} for every test
+    that ran. With stop_at (seconds since the epoch) no test starts after that time: the ones
+    left are reported as not run."""
     for cfg in cfgs:
         print(f"coverage: building tb_{cfg}_cov", flush=True)
         binary = build(cfg)
@@ -73,12 +76,15 @@ def run_tests(cfgs, filt, jobs):
     for f in rt.read_list(os.path.join(ROOT, lists[0])):
         kv_of[f[0]] = dict(o.split("=", 1) for o in f[2:] if "=" in o and not o.startswith("+"))
     tests = [t for t in rt.top_tests(cfgs, lists) if filt in t[0] and
+             (not names or t[0].rsplit(":", 1)[0] in names) and
              kv_of[t[0].rsplit(":", 1)[0]].get("tb", "tb_elm_core") == "tb_elm_core"]
     known = rt.known_failures()
     results = {}
 
     def one(t):
         start = time.time()
+        if stop_at and start > stop_at:
+            return t[0], "NOT RUN", 0.0
         try:
             t[1]()
             return t[0], None, time.time() - start
@@ -90,6 +96,9 @@ def run_tests(cfgs, filt, jobs):
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as ex:
         for fut in concurrent.futures.as_completed([ex.submit(one, t) for t in tests]):
             name, err, secs = fut.result()
+            if err == "NOT RUN":
+                print(f"NOT RUN {name}: the --stop-at time had passed", flush=True)
+                continue
             state, _, detail = rt.verdict(name, err, known)
             test, cfg = name.rsplit(":", 1)
             dat = os.path.join(rt.BUILD, f"tb_{cfg}_cov", f"coverage_{test}_{cfg}.dat")
@@ -302,6 +311,10 @@ def main():
     ap.add_argument("-j", type=int, default=2, help="parallel tests")
     ap.add_argument("--cfg", action="append", default=[], help="configuration (default both)")
     ap.add_argument("--filter", default="", help="run only tests whose name contains this")
+    ap.add_argument("--tests", default="", metavar="NAME,NAME",
+                    help="run only these tests of dv/tests/top.list (exact names)")
+    ap.add_argument("--stop-at", default="", metavar="HH:MM",
+                    help="start no test after this UTC time (the rest are listed as not run)")
     ap.add_argument("--report-only", action="store_true",
                     help="report from $BUILD_DIR/coverage/merged.dat of an earlier run")
     a = ap.parse_args()
@@ -312,7 +325,13 @@ def main():
             if not os.path.exists(total):
                 raise Fail(f"no {total}: run without --report-only first")
         else:
-            results = run_tests(cfgs, a.filter, a.j)
+            stop = None
+            if a.stop_at:
+                hh, mm = (int(x) for x in a.stop_at.split(":"))
+                now = time.gmtime()
+                stop = time.time() + ((hh * 60 + mm) - (now.tm_hour * 60 + now.tm_min)) * 60 \
+                    - now.tm_sec
+            results = run_tests(cfgs, a.filter, a.j, stop, [t for t in a.tests.split(",") if t])
             total, used = merge(results, cfgs)
             ran = sum(1 for s, _ in results.values() if s in ("PASS", "KNOWN FAIL"))
             print(f"coverage: {ran} of {len(results)} test runs merged "

@@ -8,7 +8,8 @@ right-hand side is not a bare name or constant, or an if condition, outside the 
 assertions and the `ifndef SYNTHESIS blocks), split into control lines (conditions, and
 assignments to valid, ready, state, pointer, count, enable, select, flush, hit and similar
 signals, and one-bit decisions: logical operators and equality compares) and datapath lines;
-parameter conditions, the reset branch and the sinks of unused inputs are not logic lines; fifteen from each pool, by:
+parameter conditions, the reset branch and the sinks of unused inputs are not logic lines.
+Fifteen were drawn from each pool, by:
 
   python3 dv/scripts/mutants.py draw     # writes $BUILD_DIR/mutants/pool_{control,datapath}.txt
   shuf -n 15 --random-source=<(yes elmwood-mutants) $BUILD_DIR/mutants/pool_control.txt
@@ -22,13 +23,16 @@ line, the test expected to catch the fault, old text, new text, and the expectat
   python3 dv/scripts/mutants.py run [-j 2] [--id N ...]
 
 copies the tree (git ls-files) for each mutant, replaces old text by new text on that line (the
-line must hold the old text once), and runs the test with dv/scripts/run_tests.py in the copy.
-Before the mutants, every named test runs once on an unchanged copy and must pass. A mutant is
-killed when its test fails; a build error, a runner error or a wall-clock time-out is not a
-kill (the testbenches' cycle watchdogs are). Core-testbench mutants run one at a time in one
-copy (its build folder is reused, so Verilator rebuilds only what the fault changes); unit-bench
-mutants run in copies of their own. Exit status 1 when a mutant expected to be killed survives
-or cannot be run, or when more than two are waived.
+line must hold the old text once), and runs the test in the copy: a unit bench with
+dv/scripts/run_tests.py, a top-level test with dv/scripts/coverage.py on the core testbench
+build of make coverage ($BUILD_DIR/tb_<cfg>_cov, copied into the copy once, so that Verilator
+rebuilds only the files the fault changes and one core build serves both targets). Before the
+mutants, every named test runs once on an unchanged copy and must pass. A mutant is killed when
+its test fails; a build error, a runner error or a wall-clock time-out is not a kill (the
+testbenches' cycle watchdogs are). Core-testbench mutants run one at a time in one copy, next
+to one unit-bench mutant at a time in copies of their own. Results of earlier calls (other --id
+sets) are kept in $BUILD_DIR/mutants/results.tsv. Exit status 1 when a mutant expected to be
+killed survives or was not run, or when more than two are waived.
 """
 import argparse
 import concurrent.futures
@@ -178,34 +182,41 @@ NOT_A_KILL = re.compile(r"Verilator build of|compile failed|time-out after|runne
                         r"tool not found|missing (file|source)|generator failed")
 
 
-def run_test(tree, row, log, extra=(), reuse=False):
-    """(state, detail) of the row's test in the copy: pass, fail (a kill), or error. With reuse
-    the log of an earlier call (the same extra arguments) is read instead of running again."""
+def run_test(tree, row, log, core_tests=()):
+    """(state, detail) of the row's test in the copy: pass, fail (a kill), or error. Unit
+    benches run with the test runner; top-level tests with dv/scripts/coverage.py, whose core
+    testbench build (seeded from $BUILD_DIR/tb_<cfg>_cov of make coverage) the copy reuses.
+    core_tests: run these top-level tests in one call (the baseline) and read the row's."""
     test = row["test"]
     name = test if test.startswith("unit:") else f"{test}:{row['cfg']}"
-    args = [sys.executable, "dv/scripts/run_tests.py"] + (list(extra) or ["-j", "1"])
-    if extra:
-        args += ["--top-only", "--cfg", row["cfg"]]
-    elif test.startswith("unit:"):
-        args += ["--unit-only", "--filter", test]
+    if test.startswith("unit:"):
+        args = [sys.executable, "dv/scripts/run_tests.py", "-j", "1", "--unit-only", "--filter",
+                test]
     else:
-        args += ["--top-only", "--filter", test, "--cfg", row["cfg"]]
-    # C++ at -O1 (make's command-line variables through MAKEFLAGS): the core model compiles in
-    # minutes where the default -Os takes far longer, and a rebuild after a fault recompiles
-    # only the files the fault changes.
+        seed = os.path.join(BUILD, f"tb_{row['cfg']}_cov")
+        mine = os.path.join(tree, "build", f"tb_{row['cfg']}_cov")
+        if not os.path.exists(mine):
+            if not os.path.exists(os.path.join(seed, "Vtb_elm_core")):
+                return "error", f"no coverage build {seed} to start from (run make coverage)"
+            os.makedirs(os.path.dirname(mine), exist_ok=True)
+            subprocess.run(["cp", "-a", seed, mine], check=True)
+        args = [sys.executable, "dv/scripts/coverage.py", "-j", "2" if core_tests else "1",
+                "--cfg", row["cfg"], "--tests", ",".join(core_tests or [test])]
+    # C++ at -O0 (make's command-line variables through MAKEFLAGS): a unit bench compiles in
+    # seconds, and a core rebuild after a fault recompiles only the files the fault changes.
     env = dict(os.environ, BUILD_DIR=os.path.join(tree, "build"),
-               MAKEFLAGS="OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1")
-    if not (reuse and os.path.exists(log) and log in RAN):
+               MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+    if not (core_tests and log in RAN):
         RAN.add(log)
         try:
             with open(log, "w") as f:
                 subprocess.run(args, cwd=tree, env=env, stdout=f, stderr=subprocess.STDOUT,
-                               timeout=TEST_TIMEOUT * (3 if extra else 1))
+                               timeout=TEST_TIMEOUT * (3 if core_tests else 1))
         except subprocess.TimeoutExpired:
             return "error", f"wall-clock time-out after {TEST_TIMEOUT} s"
     for line in open(log, errors="replace"):
         line = line.rstrip("\n")
-        if line.startswith("FAIL build:"):
+        if line.startswith("FAIL build:") or line.startswith("coverage: FAIL: Verilator"):
             return "error", line
         m = RESULT.match(line)
         if m and m[2] == name:
@@ -218,19 +229,10 @@ def run_test(tree, row, log, extra=(), reuse=False):
     return "error", f"no result line for {name} (log {log})"
 
 
-def top_line(test):
-    """The dv/tests/top.list line of a top-level test."""
-    for line in open(os.path.join(ROOT, "dv", "tests", "top.list")):
-        f = line.split("#", 1)[0].split()
-        if f and f[0] == test:
-            return " ".join(f)
-    raise RuntimeError(f"{test} is not in dv/tests/top.list")
-
-
 def baseline(rows, log):
-    """Every named test on an unchanged copy: the top-level ones in one runner call on the
-    core copy (which also builds the testbench the core mutants reuse), the unit ones in a copy
-    of their own. Returns the number that did not pass."""
+    """Every named test on an unchanged copy: the top-level ones in one call on the core copy
+    (whose build the core mutants then reuse), the unit ones in a copy of their own. Returns
+    the number that did not pass."""
     bad = 0
     core = {(r["test"], r["cfg"]) for r in rows if not r["test"].startswith("unit:")}
     units = sorted({r["test"] for r in rows if r["test"].startswith("unit:")})
@@ -240,16 +242,11 @@ def baseline(rows, log):
         tree = os.path.join(MDIR, "core")
         copy_tree(tree)
         for cfg in sorted({c for _, c in core}):
-            lst = os.path.join(tree, "build", f"baseline_{cfg}.list")
-            os.makedirs(os.path.dirname(lst), exist_ok=True)
-            with open(lst, "w") as f:
-                f.write("".join(top_line(t) + "\n" for t, c in sorted(core) if c == cfg))
-            for t, c in sorted(core):
-                if c != cfg:
-                    continue
-                state, detail = run_test(tree, {"test": t, "cfg": c}, log(f"base_core_{cfg}"),
-                                         ["--list", lst, "-j", "2"], reuse=True)
-                print(f"baseline {t}:{c}: {state}{': ' + detail[:300] if detail else ''}",
+            names = sorted(t for t, c in core if c == cfg)
+            for t in names:
+                state, detail = run_test(tree, {"test": t, "cfg": cfg}, log(f"base_core_{cfg}"),
+                                         names)
+                print(f"baseline {t}:{cfg}: {state}{': ' + detail[:300] if detail else ''}",
                       flush=True)
                 n += state != "pass"
         return n
