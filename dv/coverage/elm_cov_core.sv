@@ -4,6 +4,8 @@
 // store queue (empty, below half, half or more, full), and the state of every D-cache MSHR
 // (free, address not yet accepted, refilling) with the number of MSHRs busy at once. Results
 // are read from the coverage data file with verilator_coverage (build with --coverage-user).
+// Every coverpoint names its bins: Verilator's automatic bins split the 32-bit range of an
+// enum into 64 ranges, which would put every value into the first.
 module elm_cov_core #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // core configuration
     parameter int unsigned FqCntW = 4,  // width of the fetch-queue count
@@ -56,13 +58,27 @@ module elm_cov_core #(
   endfunction
 
   covergroup cg_queues;
-    cp_fq: coverpoint occ_fq;
-    cp_int_iq: coverpoint occ_int_iq;
-    cp_mem_iq: coverpoint occ_mem_iq;
-    cp_fp_iq: coverpoint occ_fp_iq;
-    cp_rob: coverpoint occ_rob;
-    cp_lq: coverpoint occ_lq;
-    cp_sq: coverpoint occ_sq;
+    cp_fq: coverpoint occ_fq {
+      bins empty = {OccEmpty}; bins low = {OccLow}; bins high = {OccHigh}; bins full = {OccFull};
+    }
+    cp_int_iq: coverpoint occ_int_iq {
+      bins empty = {OccEmpty}; bins low = {OccLow}; bins high = {OccHigh}; bins full = {OccFull};
+    }
+    cp_mem_iq: coverpoint occ_mem_iq {
+      bins empty = {OccEmpty}; bins low = {OccLow}; bins high = {OccHigh}; bins full = {OccFull};
+    }
+    cp_fp_iq: coverpoint occ_fp_iq {
+      bins empty = {OccEmpty}; bins low = {OccLow}; bins high = {OccHigh}; bins full = {OccFull};
+    }
+    cp_rob: coverpoint occ_rob {
+      bins empty = {OccEmpty}; bins low = {OccLow}; bins high = {OccHigh}; bins full = {OccFull};
+    }
+    cp_lq: coverpoint occ_lq {
+      bins empty = {OccEmpty}; bins low = {OccLow}; bins high = {OccHigh}; bins full = {OccFull};
+    }
+    cp_sq: coverpoint occ_sq {
+      bins empty = {OccEmpty}; bins low = {OccLow}; bins high = {OccHigh}; bins full = {OccFull};
+    }
     x_rob_lq: cross cp_rob, cp_lq;
     x_rob_sq: cross cp_rob, cp_sq;
   endgroup

@@ -6,7 +6,8 @@
 // 16 (store then load, load then store, store then store; the same bytes or a partial
 // overlap; distance). Queue occupancy and MSHR states are in elm_cov_core. sample() is called
 // by the testbench for every valid trace slot; the results are read from the coverage data
-// file with verilator_coverage.
+// file with verilator_coverage. Every coverpoint names its bins: Verilator's automatic bins
+// split the 32-bit range of an enum into 64 ranges, which would put every value into the first.
 module elm_cov_trace;
   typedef enum int {
     ClsAlu,
@@ -97,8 +98,36 @@ module elm_cov_trace;
   int unsigned mem_dist;
 
   covergroup cg_reg_hazard;
-    cp_prod: coverpoint haz_prod {ignore_bins other = {ClsOther, ClsCompressed};}
-    cp_cons: coverpoint haz_cons {ignore_bins other = {ClsOther, ClsCompressed};}
+    cp_prod: coverpoint haz_prod {
+      bins alu = {ClsAlu};
+      bins mul = {ClsMul};
+      bins div = {ClsDiv};
+      bins branch = {ClsBranch};
+      bins jump = {ClsJump};
+      bins load = {ClsLoad};
+      bins store = {ClsStore};
+      bins amo = {ClsAmo};
+      bins lrsc = {ClsLrSc};
+      bins csr = {ClsCsr};
+      bins system = {ClsSystem};
+      bins fence = {ClsFence};
+      bins fp = {ClsFp};
+    }
+    cp_cons: coverpoint haz_cons {
+      bins alu = {ClsAlu};
+      bins mul = {ClsMul};
+      bins div = {ClsDiv};
+      bins branch = {ClsBranch};
+      bins jump = {ClsJump};
+      bins load = {ClsLoad};
+      bins store = {ClsStore};
+      bins amo = {ClsAmo};
+      bins lrsc = {ClsLrSc};
+      bins csr = {ClsCsr};
+      bins system = {ClsSystem};
+      bins fence = {ClsFence};
+      bins fp = {ClsFp};
+    }
     cp_dist: coverpoint haz_dist {
       bins d1 = {1}; bins d2 = {2}; bins d3 = {3}; bins d4_8 = {[4 : 8]};
     }
@@ -128,7 +157,22 @@ module elm_cov_trace;
   endgroup
 
   covergroup cg_insn;
-    cp_cls: coverpoint cls;
+    cp_cls: coverpoint cls {
+      bins alu = {ClsAlu};
+      bins mul = {ClsMul};
+      bins div = {ClsDiv};
+      bins branch = {ClsBranch};
+      bins jump = {ClsJump};
+      bins load = {ClsLoad};
+      bins store = {ClsStore};
+      bins amo = {ClsAmo};
+      bins lrsc = {ClsLrSc};
+      bins csr = {ClsCsr};
+      bins system = {ClsSystem};
+      bins fence = {ClsFence};
+      bins fp = {ClsFp};
+      bins compressed = {ClsCompressed};
+    }
     cp_priv: coverpoint priv {bins u = {0}; bins s = {1}; bins m = {3};}
     x_cls_priv: cross cp_cls, cp_priv;
   endgroup
@@ -136,7 +180,25 @@ module elm_cov_trace;
   // FP operations of the OP-FP and FMA opcodes: operation, format (S, D) and the rm field of
   // the forms that round (FpSgnj, FpMinMax, FpCmp, FpMvClass and FpMvIF use it as funct3).
   covergroup cg_fp;
-    cp_op: coverpoint fp_op {ignore_bins other = {FpOther};}
+    cp_op: coverpoint fp_op {
+      bins add = {FpAdd};
+      bins sub = {FpSub};
+      bins mul = {FpMul};
+      bins div = {FpDiv};
+      bins sqrt = {FpSqrt};
+      bins sgnj = {FpSgnj};
+      bins minmax = {FpMinMax};
+      bins cvtff = {FpCvtFF};
+      bins cmp = {FpCmp};
+      bins cvtfi = {FpCvtFI};
+      bins cvtif = {FpCvtIF};
+      bins mvclass = {FpMvClass};
+      bins mvif = {FpMvIF};
+      bins madd = {FpMadd};
+      bins msub = {FpMsub};
+      bins nmsub = {FpNmsub};
+      bins nmadd = {FpNmadd};
+    }
     cp_fmt: coverpoint fp_fmt {bins s = {0}; bins d = {1};}
     cp_rm: coverpoint fp_rm {
       bins rne = {0};
