@@ -152,11 +152,14 @@ Coverage                   ``dv/coverage/elm_cov_trace.sv`` (from the trace): tr
                            hierarchical reference): occupancy (empty, below half, half or more,
                            full) of the fetch queue, the integer, memory and FP issue queues,
                            the ROB, LQ and SQ (``cg_queues``, ROB crossed with LQ and SQ), each
-                           MSHR's state (free, AR, refill) and the number busy at once. With
-                           ``ELM_COVERAGE=1`` the runner builds the testbenches with
-                           ``--coverage-user`` into ``tb_<cfg>_cov``; each run writes
-                           ``coverage_<program>_<cfg>.dat`` there (``+cov_file=``), read with
-                           ``verilator_coverage``.
+                           MSHR's state (free, AR, refill) and the number busy at once. Every
+                           coverpoint names its bins (Verilator's automatic bins would put
+                           every value of an enum into one). With ``ELM_COVERAGE=1`` the
+                           runner builds the testbenches with ``--coverage-user`` into
+                           ``tb_<cfg>_cov``; each run writes ``coverage_<program>_<cfg>.dat``
+                           there (``+cov_file=``), read with ``verilator_coverage``. ``make
+                           coverage`` (``dv/scripts/coverage.py``) adds line and branch points
+                           and reports them per unit (see Coverage results).
 HTIF host                  ``dv/tb/elm_tb_htif.sv``: a retired store to tohost (by physical
                            address, translated by the memory scoreboard's Sv39 walk) is a
                            command served as Spike's front end serves it: exit, console putchar

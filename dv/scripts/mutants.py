@@ -200,6 +200,11 @@ def run_test(tree, row, log, core_tests=()):
                 return "error", f"no coverage build {seed} to start from (run make coverage)"
             os.makedirs(os.path.dirname(mine), exist_ok=True)
             subprocess.run(["cp", "-a", seed, mine], check=True)
+            # The testbench's own C sources are named by paths relative to the build folder:
+            # their objects and dependency files are rebuilt in the copy.
+            for f in os.listdir(mine):
+                if f.endswith((".o", ".d")) and not f.startswith(("V", "verilated")):
+                    os.remove(os.path.join(mine, f))
         args = [sys.executable, "dv/scripts/coverage.py", "-j", "2" if core_tests else "1",
                 "--cfg", row["cfg"], "--tests", ",".join(core_tests or [test])]
     # C++ at -O0 (make's command-line variables through MAKEFLAGS): a unit bench compiles in
@@ -295,8 +300,14 @@ def run(a):
     def log(key):
         return os.path.join(MDIR, key + ".log")
 
+    if a.baseline_from:
+        # Top-level tests: the unchanged-tree runs are those of a make coverage log (the same
+        # build); each core mutant waits for its test's line there.
+        rows_base = [r for r in rows if r["test"].startswith("unit:")]
+    else:
+        rows_base = rows
     if not a.no_baseline:
-        bad = baseline(rows, log)
+        bad = baseline(rows_base, log)
         if bad:
             print(f"{bad} baseline runs did not pass: no mutant verdict without them")
             return 1
@@ -305,8 +316,29 @@ def run(a):
     results = {}
     lock = threading.Lock()
 
+    def base_state(r):
+        """PASS, another state, or None (not yet) of the row's test in --baseline-from."""
+        name = f"{r['test']}:{r['cfg']}"
+        for line in open(a.baseline_from, errors="replace"):
+            m = RESULT.match(line.rstrip("\n"))
+            if m and m[2] == name:
+                return m[1]
+        return None
+
     def worker(queue):
         for r in queue:
+            if a.baseline_from and not r["test"].startswith("unit:"):
+                deadline = time.time() + 3600
+                while base_state(r) is None and time.time() < deadline:
+                    time.sleep(30)
+                state = base_state(r)
+                if state != "PASS":
+                    with lock:
+                        results[int(r["id"])] = (r, "not run", f"baseline {state}")
+                        print(f"mutant {r['id']}: not run: baseline of {r['test']} {state}",
+                              flush=True)
+                    continue
+                print(f"baseline {r['test']}:{r['cfg']}: pass ({a.baseline_from})", flush=True)
             verdict, detail, secs = mutant(r, log)
             with lock:
                 results[int(r["id"])] = (r, verdict, detail)
@@ -314,7 +346,10 @@ def run(a):
                       f"{verdict} ({secs:.0f} s){': ' + detail[:300] if detail else ''}",
                       flush=True)
 
-    queues = [[r for r in rows if not r["test"].startswith("unit:")],
+    order = [l.split()[0] for l in open(os.path.join(ROOT, "dv", "tests", "top.list"))
+             if l.strip() and not l.startswith("#")]
+    queues = [sorted([r for r in rows if not r["test"].startswith("unit:")],
+                     key=lambda r: order.index(r["test"]) if r["test"] in order else 0),
               [r for r in rows if r["test"].startswith("unit:")]]
     threads = [threading.Thread(target=worker, args=(q,)) for q in queues]
     for t in threads:
@@ -356,6 +391,9 @@ def main():
     ap.add_argument("cmd", choices=["draw", "run"])
     ap.add_argument("-j", type=int, default=2, help="mutants at a time (at most 2)")
     ap.add_argument("--id", type=int, action="append", default=[], help="run only this mutant")
+    ap.add_argument("--baseline-from", default="", metavar="LOG",
+                    help="a make coverage log whose results are the top-level tests' unchanged "
+                    "runs (same build)")
     ap.add_argument("--no-baseline", action="store_true",
                     help="skip the unchanged-tree runs (only after they passed in this folder)")
     a = ap.parse_args()
