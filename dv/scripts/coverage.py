@@ -3,7 +3,7 @@
 (Python standard library, Verilator, verilator_coverage, the project's test runner).
 
   coverage.py [-j 2] [--cfg application|management ...] [--filter TEXT] [--tests A,B]
-              [--stop-at HH:MM] [--report-only]
+              [--stop-at HH:MM] [--no-build] [--also LOG] [--report-only]
 
 1. Builds the core testbench of each configuration with Verilator's --coverage-line (line and
    branch points) and --coverage-user (the covergroups of dv/coverage/) into
@@ -32,6 +32,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -62,15 +63,22 @@ def build(cfg):
         OPT_FLAGS + rt.cosim_flags()))
 
 
-def run_tests(cfgs, filt, jobs, stop_at=None, names=()):
+def run_tests(cfgs, filt, jobs, stop_at=None, names=(), no_build=False, keep=False):
     """Run the top-level tests in list order; returns {test: (state, data file)} for every test
     that ran. With stop_at (seconds since the epoch) no test starts after that time: the ones
     left are reported as not run."""
     for cfg in cfgs:
-        print(f"coverage: building tb_{cfg}_cov", flush=True)
-        binary = build(cfg)
-        for old in glob.glob(os.path.join(os.path.dirname(binary), "coverage_*.dat")):
-            os.remove(old)
+        if no_build:
+            binary = os.path.join(rt.BUILD, "tb_" + cfg + "_cov", "Vtb_elm_core")
+            if not os.path.exists(binary):
+                raise Fail(f"--no-build: {binary} does not exist")
+            rt.BUILD_CACHE[("top", "tb_elm_core", cfg)] = [threading.Lock(), binary]
+        else:
+            print(f"coverage: building tb_{cfg}_cov", flush=True)
+            binary = build(cfg)
+        if not keep:
+            for old in glob.glob(os.path.join(os.path.dirname(binary), "coverage_*.dat")):
+                os.remove(old)
     lists = [os.path.join("dv", "tests", "top.list")]
     kv_of = {}
     for f in rt.read_list(os.path.join(ROOT, lists[0])):
@@ -315,6 +323,10 @@ def main():
                     help="run only these tests of dv/tests/top.list (exact names)")
     ap.add_argument("--stop-at", default="", metavar="HH:MM",
                     help="start no test after this UTC time (the rest are listed as not run)")
+    ap.add_argument("--no-build", action="store_true",
+                    help="use the coverage build of an earlier run as it is")
+    ap.add_argument("--also", default="", metavar="LOG",
+                    help="merge too the tests of an earlier run's log (their data files kept)")
     ap.add_argument("--report-only", action="store_true",
                     help="report from $BUILD_DIR/coverage/merged.dat of an earlier run")
     a = ap.parse_args()
@@ -331,7 +343,14 @@ def main():
                 now = time.gmtime()
                 stop = time.time() + ((hh * 60 + mm) - (now.tm_hour * 60 + now.tm_min)) * 60 \
                     - now.tm_sec
-            results = run_tests(cfgs, a.filter, a.j, stop, [t for t in a.tests.split(",") if t])
+            results = run_tests(cfgs, a.filter, a.j, stop, [t for t in a.tests.split(",") if t],
+                                a.no_build, bool(a.also))
+            if a.also:
+                for line in open(a.also, errors="replace"):
+                    m = re.match(r"^(PASS|FAIL|KNOWN FAIL|UNEXPECTED PASS) (\S+):(\w+) \(", line)
+                    if m and f"{m[2]}:{m[3]}" not in results:
+                        results[f"{m[2]}:{m[3]}"] = (m[1], os.path.join(
+                            rt.BUILD, f"tb_{m[3]}_cov", f"coverage_{m[2]}_{m[3]}.dat"))
             total, used = merge(results, cfgs)
             ran = sum(1 for s, _ in results.values() if s in ("PASS", "KNOWN FAIL"))
             print(f"coverage: {ran} of {len(results)} test runs merged "
