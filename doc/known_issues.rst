@@ -89,10 +89,24 @@ Verification
 - ``mepc`` and ``sepc`` are not reset and read back with a random bit 0 until their first
   write (the privileged specification fixes bit 0 at zero); the co-simulation compares them
   with bit 0 cleared.
-- Coverage is built into the testbench (``ELM_COVERAGE=1``) but has not been collected: no
-  ``make coverage`` target reads it yet, and no line or branch coverage figure exists.
-- The mutant target (30 one-line RTL faults with the catching test each) and ``make pnr`` do
-  not exist.
+- Coverage (``make coverage COV_CFG=management``, 44 of the 74 Management top-level tests merged;
+  the list is in ``doc/testplan.rst``): 92.2 % of lines, 89.2 % of branches (target 90 %,
+  missed); under 90 % of lines: FPU 74.8 %, decode 84.7 %, MMU 89.7 %; under 90 % of branches:
+  FPU 73.0 %, safety 75.7 %, BIU 78.6 %, D-cache 80.1 %, LSU 89.0 %. Ten cover points have missed
+  bins: ``cg_trap.cp_exc`` (hw_error: no top-level test injects the double-bit errors that raise
+  it), ``cg_irq.cp_irq`` (bus_error, s_ext), ``cg_fp.cp_op``, ``cg_fp.cp_rm``, ``cg_fp.x_op_fmt``
+  and ``cg_fp.x_op_rm`` (the FP tests that cover them run in the Application configuration or
+  did not run), ``cg_reg_hazard.x_prod_dist`` (fp_x_d2), ``cg_queues.cp_fp_iq`` (full),
+  ``cg_queues.x_rob_lq`` and ``x_rob_sq`` (full_x_full). The Application configuration and the
+  remaining 30 Management tests were not measured: with the instrumented model at ``-O0`` on the
+  loaded machine long tests took 5 to 30 minutes each.
+- Mutants (``make mutants``, ``doc/testplan.rst``): 17 of 30 killed, 2 waived (mutants 22 and 29,
+  front-end predictions that no test bounds), 11 not run (mutants 1, 3, 5, 7, 11, 13, 15, 17, 24,
+  25 and 27, all on the core testbench: each needs a ten-minute rebuild of the instrumented core
+  model, one at a time); the target fails until they run. Mutant 3 (load-load ordering on snoop
+  invalidations disabled) is expected to survive ``snoop_random``: no test shows that search
+  fire (above).
+- ``make pnr`` does not exist.
 - Not written: the lost-response tests with timers off (watchdog, safe state with no
   transaction open) and with the core clock stopped; the snoop tests on lines being refilled,
   evicted, reserved or in the store queue, with counters; the five named races as directed

@@ -533,6 +533,214 @@ bug. Run here: 4 proofs PASS, 7 planted bugs FAIL their proofs (11 passed, 0 fai
 age-matrix bug ``blocked | older_q[j][i]`` (requests ignored) also fails ``formal_harness``.
 The proofs are not part of ``.ci/run``.
 
+Coverage results
+----------------
+
+``make coverage`` (``dv/scripts/coverage.py``; ``COV_CFG=`` selects one configuration) builds the
+core testbench with Verilator's ``--coverage-line`` (line and branch points) and ``--coverage-user``
+(the covergroups) into ``$BUILD_DIR/tb_<cfg>_cov``, its C++ at ``-O0`` (the instrumented model is
+about 50 MB of C++; at the default ``-Os`` its first two files had not compiled after ten minutes on
+the shared machine, at ``-O0`` the whole build took eight), runs the top-level tests of
+``dv/tests/top.list`` on it (the scoreboard self-tests hold no RTL and are left out), merges the
+data files of the tests that passed or failed for their known reason with ``verilator_coverage
+-write``, annotates the sources into ``$BUILD_DIR/coverage/annotated`` and lists every missed line
+and branch in ``$BUILD_DIR/coverage/missed.txt``. Line coverage counts the source lines of
+Verilator's line points, branch coverage its branch points (both arms of every ``if``, every
+``case`` item, both sides of every ``?:``), each point merged over the instances of a module and
+over the tests. ``dv/coverage/exclusions.txt`` holds the exclusions, each with its reason: the
+``ifndef SYNTHESIS`` blocks (assertions and their helper logic) and covergroup bins that no
+instruction stream reaches. ``dv/coverage/cover_points.txt`` lists the test plan's cover points;
+every bin of each must be hit. The target fails (exit status 1) under 90 % of lines or branches in
+total, on a missed cover point, on an exclusion without a reason, and when a step cannot run. CI
+does not run it.
+
+Measured with ``make coverage COV_CFG=management`` on 2026-12-19 (Verilator 5.052, runner seeds,
+random AXI timing, the co-simulation on). 44 of the 74 top-level tests that run in the Management
+configuration were merged (two calls: the first ran the list in order up to ``rand_long`` and
+``smode_delegation``, the second, with ``--no-build --also``, six more S-mode and Sv39 tests); each
+ran as passing on this build. Not merged: ``c_crc_hash`` (time-out after 1800 s: the -O0
+instrumented model on a machine with a load of 30 to 40 runs a long C program 20 to 30 times slower
+than CI), ``smode_kernel``, ``smode_demand`` and ``sv39_svadu`` (stopped to end the run in time),
+and, not started in the time: ``sv39_svadu_self``, ``sv39_misaligned``, ``fp_loadstore``,
+``fp_rm_illegal``, ``rand_fp_*``, ``rand_big_*``, ``reset_traffic``, the ``fault_*`` tests,
+``htif_*``, ``snoop_random``, the ``irq_*`` tests other than ``irq_load_miss``, ``bench_alu_chain``
+and ``bench_fma_chain``.
+
+=========  ===============  ======  ================  ======
+Unit       Lines hit/total  %       Branches hit/all  %
+=========  ===============  ======  ================  ======
+biu        94/104           90.4    55/70             78.6
+commit     549/562          97.7    195/206           94.7
+common     83/85            97.6    60/62             96.8
+dcache     550/611          90.0    218/272           80.1
+decode     365/431          84.7    38/38             100.0
+exec       215/216          99.5    107/108           99.1
+fpu        395/528          74.8    149/204           73.0
+frontend   314/315          99.7    201/204           98.5
+icache     111/114          97.4    105/110           95.5
+issue      382/385          99.2    96/104            92.3
+lsu        843/879          95.9    267/300           89.0
+mmu        429/478          89.7    184/200           92.0
+rename     127/137          92.7    96/96             100.0
+safety     188/200          94.0    53/70             75.7
+top        60/60            100.0   2/2               100.0
+total      4705/5105        92.2    1826/2046         89.2
+=========  ===============  ======  ================  ======
+
+Total: 92.2 % of lines (target 90 %, met) and 89.2 % of branches (target 90 %, missed); with the
+missed cover points below, ``make coverage`` fails. The units under 90 % are those whose tests did
+not run or are not written: the FP unit and the FP decoder (``fp_arith`` and ``fp_convert_compare``
+run in the Application configuration only, and the longer random FP streams did not run), the
+D-cache's snoop and error paths, the walker, the bus interface's error and timeout paths and the
+safety unit's branches. Every missed line and branch is in ``$BUILD_DIR/coverage/missed.txt``.
+
+Cover points hit in every bin: ``cg_insn.cp_cls``, ``cg_insn.cp_priv``, ``cg_reg_hazard.cp_file``,
+``cg_mem_hazard.x_pair_overlap``, ``cg_mem_hazard.x_pair_dist``, ``cg_queues.cp_fq``,
+``cg_queues.cp_int_iq``, ``cg_queues.cp_mem_iq``, ``cg_queues.cp_rob``, ``cg_queues.cp_lq``,
+``cg_queues.cp_sq``, ``cg_mshr.x_idx_state``, ``cg_mshr_busy.cp_busy``.
+
+Cover points with missed bins (bins hit of bins counted, the missed ones):
+
+- ``cg_trap.cp_exc``: 13 of 14 bins (hw_error).
+- ``cg_irq.cp_irq``: 5 of 7 bins (bus_error s_ext).
+- ``cg_fp.cp_op``: 4 of 17 bins (cmp cvtff cvtfi cvtif madd minmax msub mul nmadd nmsub sgnj sqrt
+  and 1 more).
+- ``cg_fp.cp_rm``: 2 of 6 bins (rdn rmm rtz rup).
+- ``cg_fp.x_op_fmt``: 4 of 34 bins (add_x_s cmp_x_d cmp_x_s cvtff_x_d cvtff_x_s cvtfi_x_d cvtfi_x_s
+  cvtif_x_d cvtif_x_s div_x_s madd_x_d madd_x_s and 18 more).
+- ``cg_fp.x_op_rm``: 2 of 72 bins (add_x_rdn add_x_rmm add_x_rne add_x_rtz add_x_rup cvtff_x_dyn
+  cvtff_x_rdn cvtff_x_rmm cvtff_x_rne cvtff_x_rtz cvtff_x_rup cvtfi_x_dyn and 58 more).
+- ``cg_reg_hazard.x_prod_dist``: 35 of 36 bins (fp_x_d2).
+- ``cg_queues.cp_fp_iq``: 3 of 4 bins (full).
+- ``cg_queues.x_rob_lq``: 14 of 15 bins (full_x_full).
+- ``cg_queues.x_rob_sq``: 15 of 16 bins (full_x_full).
+
+Not measured: the Application configuration (its coverage build and tests did not fit in the time on
+the shared machine next to the mutant runs, one core build at a time), toggle coverage.
+
+Mutants
+-------
+
+``make mutants`` (``dv/scripts/mutants.py``) runs the 30 one-line RTL faults of
+``dv/mutants/mutants.tsv``. The lines were drawn once with ``shuf`` (the exact commands are
+in the script's header; ``mutants.py draw`` repeats them): from the 2148 control lines and
+the 1137 datapath lines of ``rtl/<unit>/*.sv`` (packages and technology models left out; a
+logic line is a one-line assign, a procedural assignment whose right-hand side is not a bare
+name or constant, or an ``if`` condition, outside the port lists, the assertions and the
+``ifndef SYNTHESIS`` blocks; parameter conditions, the reset branch and the sinks of unused
+inputs are not logic lines), fifteen from each. The table gives per line the unit, the class,
+the file and line, the smallest configuration that has the line (Management for every line
+but mutant 20, whose second fetch half exists in the Application configuration only), the
+test expected to catch the fault, the old and the new text, and the expectation. Each mutant
+is applied to a copy of the tree in the build folder (never a switch in the RTL) and run
+against its test: a unit bench through the runner, a top-level test through
+``coverage.py`` on a copy of the coverage build, so that Verilator recompiles only what the
+fault changes. Every test first passes on the unchanged tree (the top-level ones in the
+``make coverage`` run of the same build). A build error, a runner error or a wall-clock
+time-out is not a kill; a testbench's cycle watchdog is.
+
+Run on 2026-12-19 (``mutants.py run``, several calls with ``--id``; Verilator 5.052, unit
+benches and the Management core testbench of ``make coverage``): 17 killed, 2 survived and
+waived, 11 not run, so ``make mutants`` fails. Control lines (1-15): 9 killed, 6 not run.
+Datapath lines (16-30): 8 killed, 2 waived, 5 not run. Five first named tests let their mutant
+survive, and a stronger existing test was found for three: mutants 10 and 18 (the LR/SC
+reservation) survive the random snoop bench and are killed by the directed D-cache test, whose
+reservation model checks every SC; mutant 14 (tag-parity errors ignored) survives the random
+bench, whose injected faults are data faults only, and is killed by the directed test's tag
+parity cases. Mutants 22 and 29 change only a front-end prediction (the predicted branch's RVC
+flag, the first taken branch of the second BTB window): the front-end bench's model checks every
+instruction, which a wrong prediction does not change, its measurement test does not bound those
+predictions, and no equivalence proof was made; both are waived with their reasons in the table.
+Mutants 21 and 23 were killed by an RTL assertion (``a_dis_idx`` of ``elm_rob``) and by the
+co-simulation; mutant 16 by the testbench's retire watchdog (20000 cycles), a cycle limit, not a
+wall-clock one. The 11 not run are core-testbench mutants: each needs a rebuild of the
+instrumented core model (about ten minutes on the loaded machine, one at a time), and their
+run was stopped at the end of the time. Per mutant (old text -> new text; the tests run, in
+order, and the first failure message of the killing test):
+
+- 1 (commit, control) ``rtl/commit/elm_csr.sv:677``: ``(satp_mode_q == SatpSv39)`` -> ``(satp_mode_q
+  != SatpSv39)``. not run.
+- 2 (fpu, control) ``rtl/fpu/elm_fpu_unpack.sv:38``: ``(data_i[51:0] == '0)`` -> ``(data_i[50:0] ==
+  '0)``. ``unit:fpu_seed1``: killed (MISMATCH in cycle 229: wrong result on port 1).
+- 3 (lsu, control) ``rtl/lsu/elm_lsu_lq.sv:404``: ``&& younger_read;`` -> ``&& 1'b0;``. not run.
+- 4 (dcache, control) ``rtl/dcache/elm_dcache_wbb.sv:131``: ``(send_q == SendW) &&
+  axi_rsp_i.w_ready`` -> ``(send_q == SendW)``. ``unit:dc_mgmt_rand_2``: killed (MISMATCH:
+  write-back port: W changed or dropped before WREADY).
+- 5 (issue, control) ``rtl/issue/elm_iq_mem.sv:110``: ``valid_q | earlier`` -> ``earlier``. not run.
+- 6 (fpu, control) ``rtl/fpu/elm_fpu_fma.sv:309``: ``f2_valid_q && !flush_i &&`` -> ``f2_valid_q
+  &&``. ``unit:fpu_seed1``: killed (MISMATCH in cycle 52147: wakeup on port 0 for pdst 35 (fp=1), no
+  micro-op in flight writes it).
+- 7 (issue, control) ``rtl/issue/elm_iq_mem.sv:260``: ``if (rf_valid_o[p])`` -> ``if
+  (sel_valid[p])``. not run.
+- 8 (rename, control) ``rtl/rename/elm_rename.sv:113``: ``(br_update_i.valid &&
+  br_update_i.mispredict)`` -> ``br_update_i.valid``. ``unit:rn_mgmt_mis``: killed (Assertion failed
+  in tb_elm_rename_mgmt.u_tb.fail: rename tb FAIL seed=2 cycle=50 cfg=2-wide: dis_valid_o[0] exp 1
+  got 0).
+- 9 (icache, control) ``rtl/icache/elm_icache.sv:656``: ``&& in_region1)`` -> ``&& !in_region1)``.
+  ``unit:fe_mgmt_rand_3``: killed (Assertion failed in fe_tb_pkg.fe_tb_scoreboard.fail: cycle 9362:
+  err_o: 9 events for 8 flips).
+- 10 (dcache, control) ``rtl/dcache/elm_dcache.sv:616``: ``if (sc_clear[p])`` -> ``if (1'b0)``.
+  ``unit:dc_mgmt_snoop_1``: survived; ``unit:dc_mgmt_directed``: killed (MISMATCH: SC sc_fail 0,
+  reservation model expects failure: op #42 TbSc addr 0000000083040510 size 8 be 11111111 wdata
+  5c5c000033334444 passes 1 [Hi]).
+- 11 (lsu, control) ``rtl/lsu/elm_lsu_lq.sv:268``: ``ag_split_i[p] && ag_addr_ok_i[p]`` ->
+  ``ag_split_i[p] || ag_addr_ok_i[p]``. not run.
+- 12 (icache, control) ``rtl/icache/elm_icache.sv:632``: ``if (f1_valid_q)`` -> ``if
+  (!f1_valid_q)``. ``unit:fe_mgmt_rand_1``: killed (Assertion failed in
+  fe_tb_pkg.fe_tb_scoreboard.fail: cycle 39: instruction mismatch: wrong-path slot
+  pc=000000008001003e insn=80824617 rvc=0 cf=CfNone pt=0 ptgt).
+- 13 (lsu, control) ``rtl/lsu/elm_lsu.sv:386``: ``br_mask_update(s1_q[p].mask, br_update_i)`` ->
+  ``s1_q[p].mask``. not run.
+- 14 (dcache, control) ``rtl/dcache/elm_dcache_dc2.sv:352``: ``else if (pe[p])`` -> ``else if
+  (1'b0)``. ``unit:dc_mgmt_rand_1``: survived; ``unit:dc_mgmt_directed``: killed (MISMATCH:
+  write-back port: write-back of 0040000083030300 outside memory).
+- 15 (issue, control) ``rtl/issue/elm_iq_mem.sv:267``: ``= alloc_uop_i[a].br_mask;`` -> ``= '0;``.
+  not run.
+- 16 (lsu, datapath) ``rtl/lsu/elm_lsu_sq.sv:356``: ``rob_q[ix(cmt_q)]`` -> ``rob_q[ix(tail_q)]``.
+  ``rv64i_load_store:management``: killed (Assertion failed in tb_elm_core.finish_test: test
+  failed).
+- 17 (commit, datapath) ``rtl/commit/elm_csr.sv:247``: ``seip_sw_q | irq_lines_q[2]`` ->
+  ``seip_sw_q``. not run.
+- 18 (dcache, datapath) ``rtl/dcache/elm_dcache_dc2.sv:440``: ``= s2_q[p].req.pa;`` -> ``=
+  s2_q[p].req.pa ^ paddr_t'(64);``. ``unit:dc_mgmt_snoop_1``: survived; ``unit:dc_mgmt_directed``:
+  killed (MISMATCH: SC sc_fail 1, reservation model expects success: op #40 TbSc addr
+  0000000083040510 size 8 be 11111111 wdata 5c5c000011112222 passes 1 [Hi]).
+- 19 (rename, datapath) ``rtl/rename/elm_rename_ckpt.sv:55``: ``(br_mask_t'(1) << upd_idx)`` ->
+  ``(br_mask_t'(2) << upd_idx)``. ``unit:rn_mgmt_ckpt``: killed (Assertion failed in
+  tb_elm_rename_mgmt.u_tb.fail: rename tb FAIL seed=3 cycle=5 cfg=2-wide: dis_uops_o[0]: br_mask exp
+  00000110 got 00000101;).
+- 20 (icache, datapath) ``rtl/icache/elm_icache.sv:619``: ``= dword_hi[BlockBits-1:0];`` -> ``=
+  dword[BlockBits-1:0];``. ``unit:fe_app_rand_1``: killed (Assertion failed in
+  fe_tb_pkg.fe_tb_scoreboard.fail: cycle 18: instruction mismatch: correct-path slot
+  pc=0000000080010030 insn=00006255 rvc=1 cf=CfCond pt=0 pt).
+- 21 (commit, datapath) ``rtl/commit/elm_rob.sv:185``: ``wrap_add(tail_q, count_t'(k))`` ->
+  ``wrap_add(tail_q, count_t'(0))``. ``rv64i_alu:management``: killed (Assertion failed in
+  tb_elm_core.u_dut.u_commit.u_rob.gen_chk_dis[1].a_dis_idx: elm_rob: dispatch slot 1 rob_idx
+  differs from tail + slot).
+- 22 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:134``: ``= rvc_i[w];`` -> ``=
+  !rvc_i[w];``. ``unit:fe_mgmt_rand_1``: survived; ``unit:fe_mgmt_measure``: survived.
+- 23 (commit, datapath) ``rtl/commit/elm_rob.sv:78``: ``count_t'(idx) + n;`` -> ``count_t'(idx) |
+  n;``. ``rv64i_alu:management``: killed (MISMATCH at cycle 40, trace slot 3: PC: core pc
+  0000000080000020 insn 00000493 x9=4c7e03d119629a7e; Spike is at pc 0000000080000008).
+- 24 (commit, datapath) ``rtl/commit/elm_csr.sv:668``: ``<= wval[EnvcfgFiom];`` -> ``<=
+  wval[EnvcfgAdue];``. not run.
+- 25 (commit, datapath) ``rtl/commit/elm_csr.sv:527``: ``= wval[59:44];`` -> ``= wval[58:43];``. not
+  run.
+- 26 (lsu, datapath) ``rtl/lsu/elm_lsu_dc2.sv:200``: ``s.size, s.sgn, s.fp)`` -> ``s.size, 1'b1,
+  s.fp)``. ``rv64i_load_store:management``: killed (MISMATCH at cycle 206, trace slot 53:
+  destination value: core pc 0000000080000312 insn 00044a03 x20=ffffffffffffff88
+  load[0000000080000640]; Spike: pc 000000008).
+- 27 (commit, datapath) ``rtl/commit/elm_rob.sv:505``: ``= fflags_q[slot_idx[k]];`` -> ``=
+  fflags_q[slot_idx[0]];``. not run.
+- 28 (exec, datapath) ``rtl/exec/elm_branch_unit.sv:38``: ``($signed(rs1_i) < $signed(rs2_i))`` ->
+  ``(rs1_i < rs2_i)``. ``unit:exec_ops_mgmt_1``: killed (Assertion failed in
+  tb_elm_exec_ops_mgmt.u_tb.fail: tb_elm_exec_ops: mismatch).
+- 29 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:105``: ``win2[w] = cand2[w];`` ->
+  ``win2[w] = !cand2[w];``. ``unit:fe_mgmt_rand_1``: survived; ``unit:fe_mgmt_measure``: survived.
+- 30 (dcache, datapath) ``rtl/dcache/elm_dcache_dc2.sv:208``: ``[SetIdxLsb+:SetW];`` ->
+  ``[SetIdxLsb+1+:SetW];``. ``unit:dc_mgmt_rand_1``: killed (MISMATCH: watchdog: no operation
+  retired or drained for 20000 cycles).
+
 Not built yet
 -------------
 
@@ -559,5 +767,5 @@ Not built yet
   program runs again; a reset that keeps the memory, a second reset, and reset while the
   safe-state handshake is in progress are not tested. The random initial state is drawn once,
   at time 0.
-- Coverage: the covergroups are built with ``ELM_COVERAGE=1``; line and toggle coverage and a
-  merge per unit are not part of the runner.
+- Coverage: toggle coverage is not collected; ``make coverage`` was run in the Management
+  configuration only (see Coverage results).

@@ -82,6 +82,8 @@ make elab    # Yosys elaboration: no latch, loop, undriven or multiply driven ne
 make test    # unit tests and dv/tests/top.list, ends with "N passed, N failed"
 make nightly # make test plus the long tests of dv/tests/nightly.list
 make formal  # SymbiYosys proofs of the arbiter, FIFO, credit counter and age matrix
+make coverage  # line, branch and cover-point coverage of the top-level tests (by hand, not CI)
+make mutants   # the 30 one-line RTL faults of dv/mutants/mutants.tsv against their tests (by hand)
 make synth   # ASAP7 synthesis with OpenROAD-flow-scripts (SYN_CFG_ID=0 Application)
 make sta     # per-unit worst path, cells, flops and area of make synth's netlist (SYN_CFG_ID)
 ```
@@ -125,6 +127,11 @@ randomized AXI latency, reordering and back-pressure, from random initial state;
 benches check their units against reference models. `make formal` proves the properties of
 the common arbiter, FIFO, credit counter and age matrix and shows that each of its planted
 bugs fails its proof.
+
+Coverage (`make coverage COV_CFG=management`, 44 of the 74 Management top-level tests): 92.2 %
+of RTL lines and 89.2 % of branches (target 90 % each); ten cover points have missed bins
+(`doc/known_issues.rst`). Mutants (`make mutants`): 17 of the 30 one-line RTL faults killed, 2
+waived, 11 not run yet. Neither target is part of CI.
 
 Timing: `make sta SYN_CFG_ID=1` on the Management netlist of an earlier revision (before the
 memory-pipeline, front-end, back-end and D-cache changes of this one) gave positive slack at
