@@ -641,8 +641,8 @@ time-out is not a kill; a testbench's cycle watchdog is.
 
 Run on 2026-12-19 (``mutants.py run``, several calls with ``--id``; Verilator 5.052, unit
 benches and the Management core testbench of ``make coverage``): 17 killed, 2 survived and
-waived, 11 not run, so ``make mutants`` fails. Control lines (1-15): 9 killed, 6 not run.
-Datapath lines (16-30): 8 killed, 2 waived, 5 not run. Five first named tests let their mutant
+waived, 11 not run, so ``make mutants`` fails. Control lines (1-15): 8 killed, 7 not run.
+Datapath lines (16-30): 9 killed, 2 waived, 4 not run. Five first named tests let their mutant
 survive, and a stronger existing test was found for three: mutants 10 and 18 (the LR/SC
 reservation) survive the random snoop bench and are killed by the directed D-cache test, whose
 reservation model checks every SC; mutant 14 (tag-parity errors ignored) survives the random
