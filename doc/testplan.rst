@@ -685,8 +685,8 @@ order, and the first failure message of the killing test):
   5c5c000033334444 passes 1 [Hi]).
 - 11 (lsu, control) ``rtl/lsu/elm_lsu_lq.sv:268``: ``ag_split_i[p] && ag_addr_ok_i[p]`` ->
   ``ag_split_i[p] || ag_addr_ok_i[p]``. not run to the end: ``misaligned_access`` was stopped
-  after 20 minutes with its log showing repeated address-misaligned traps under ``+no_traps`` (a stop
-  is not a kill).
+  after 20 minutes with its log showing repeated address-misaligned traps under ``+no_traps``
+  (a stop is not a kill).
 - 12 (icache, control) ``rtl/icache/elm_icache.sv:632``: ``if (f1_valid_q)`` -> ``if
   (!f1_valid_q)``. ``unit:fe_mgmt_rand_1``: killed (Assertion failed in
   fe_tb_pkg.fe_tb_scoreboard.fail: cycle 39: instruction mismatch: wrong-path slot
