@@ -457,16 +457,17 @@ Test                   Application                     Management
 ``race_sfence_ad``     pass, ``sfence_ad`` 13          not run (``cfg=application``): 0 in
                                                        160 rounds, ``doc/known_issues.rst``
 ``race_mis_fault``     pass, ``mis_fwd_fault`` 57      pass, 96
-``race_irq_device``    known failure, ``irq_dev`` 34   known failure, 3
-                       before it
-``race_irq_device_     pass, ``irq_dev`` 213 (375      pass, 212 (518 interrupts taken)
-mei``                  interrupts taken)
+``race_irq_device``    pass, ``irq_dev`` 393           pass, 410
+``race_irq_device_     pass, ``irq_dev`` 205           pass, 207
+mei``
 =====================  ==============================  ======================================
 
-``race_irq_device`` fails in both configurations: the co-simulation reports an enabled
-machine software interrupt not taken for 1001 cycles. The cause is the swap of the machine
-software and supervisor external lines in ``mip`` (``doc/known_issues.rst``); the same program
-with the machine external line only, ``race_irq_device_mei``, shows the race itself.
+``race_irq_device`` found that ``mip`` read the machine software line as SEIP and the
+supervisor external line as MSIP, so an enabled machine software interrupt was never taken;
+``elm_csr`` reads each line at its named position now, and the test passes in both
+configurations (the ``irq_dev`` figures of its two rows are from that run). The same program
+with the machine external line only, ``race_irq_device_mei``, stays as a second seed of the
+race.
 
 Planted changes (scratch copies of the RTL, Management configuration), old text, new text and
 what caught them:
