@@ -124,8 +124,9 @@ bus interface   +1106   R slice pointer to the ID table's busy state
 safety          +2282   a reference-clock synchronizer (crossing held to one core period)
 ==============  ======  =============================================================
 
-The three misses are the address-generation path that the AG/DC1 retiming removes
-(``doc/units/lsu.rst``). The present revision and the Application configuration have not been
+The three misses are the address-generation path that the AG/DC1 split of
+``doc/units/lsu.rst`` ("Timing and the AG/DC1 retiming plan") removes; the split is built, and
+its figures there are out of context (the whole core was not synthesized again). The present revision and the Application configuration have not been
 timed (``doc/known_issues.rst``).
 
 Unit boundaries

@@ -14,9 +14,12 @@ Memory pipeline and coherence
 - Stores are not split into a store-address and a store-data part: a store issues when its
   base and its data are both ready (the data part needs a register-file read port of its own in
   ``elm_issue``).
-- The AG/DC1 retiming of the D-cache request side is not built (micro-TLB match registered,
-  physical page, tag compare and PMP in DC1); the plan is in ``doc/units/lsu.rst``. The
-  address-generation path misses 2.5 ns (see Targets).
+- The walker port's lock refuses every LSU lookup with the page offset of the locked PTE
+  doubleword (the LSU's page arrives in DC1), so lookups of other pages at that offset replay
+  while a compare-and-set holds the lock.
+- A load and an older overlapping store in DC1 of two pipes in the same cycle (Application)
+  see each other in neither queue search: the load completes with refetch instead of
+  forwarding; the rate of these refetches is not counted.
 - Refill data for merged loads still replays them through the pipe; a data micro-TLB miss
   still refetches from the ROB head; committed stores still drain through the last address
   pipe.

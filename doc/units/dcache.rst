@@ -70,16 +70,22 @@ Lookup pipeline (per pipe)
 =====  ==============================================================================
 Stage  Work and path at 2.5 ns
 =====  ==============================================================================
-AG     ``dc_req_i[p]``: bank and way port arbitration; tag read of all ways from the
-       pipe's copy; data read of bank PA[5:3] in all ways. A port taken by a higher
-       priority user marks the way blocked for this request. Path: request from the
-       LSU, about 0.8 ns of arbitration to the macro inputs.
-DC1    tag compare and parity check per way (44-bit compare, 0.22 ns after the clock
-       edge plus about 0.5 ns), valid bits, MSHR address compare with the snapshot of
-       refill chunks written, victim choice (invalid or parity-failed way, else
-       pseudo-LRU, skipping ways reserved by MSHRs or by an open snoop), then the hit
-       way selects its 72-bit code (one-hot AND-OR), about 1.3 ns in total.
-       Registered: code, hit, way, victim, conflict, parity-failed ways.
+AG     ``dc_req_i[p]`` (valid, op, PA[11:0], which equals VA[11:0]: each way is one
+       4 KiB page): bank and way port arbitration; tag read of set PA[11:6] in all ways
+       from the pipe's copy; data read of bank PA[5:3] in all ways; a refill completing
+       on the set is noted (its tag port is written). A port taken by a higher priority
+       user marks the way blocked for this request. Nothing here reads PA[55:12]. Path:
+       request valid and the LSU's index bits (about 0.7 ns after the edge, the add's low
+       bits), about 0.8 ns of arbitration to the macro inputs: about 1.6 ns.
+DC1    ``dc_ppn_i[p]``: the physical page PA[55:12] from the requester's translation
+       (about 0.5 ns after the edge from the micro-TLB's select). Tag compare and parity
+       check per way (44-bit compare, array data 0.22 ns after the edge, about 0.5 ns
+       after the later of the two), compare with the tag of a refill noted in AG, valid
+       bits, MSHR address compare with the snapshot of refill chunks written, victim
+       choice (invalid or parity-failed way, else pseudo-LRU, skipping ways reserved by
+       MSHRs or by an open snoop), then the hit way selects its 72-bit code (one-hot
+       AND-OR): about 1.5 ns from the edge. Registered: the request with its page, code,
+       hit, way, victim, conflict, parity-failed ways.
 DC2    SECDED correction of the selected code (about 0.7 ns) and classification of the
        error (about 0.3 ns); ``dc_rsp_o[p]``; miss handling (merge into a matching MSHR
        or allocate one); the event grant (the write-back buffer's event, then pipe 0,
@@ -125,7 +131,9 @@ in dirty data, or that found no hit in a set where a dirty way was lost through 
 error: the LSU makes it a precise hardware-error exception on that load. A hit through an
 MSHR (the chunk already refilled, the line not yet valid) is a hit for a load; a write (drain, AMO, SC) gets ``DcMiss`` on that MSHR and waits until it
 is free, because the last refill beat marks the line clean. ``dc_kill_i[p]`` in DC2 suppresses
-allocation and the drain write.
+allocation, the LR reservation and the drain write: the LSU kills the squashed drains and the
+lookup of a first-pass load that its DC1 found faulting, missing the micro-TLB or in device
+space (the lookup started in AG before the translation).
 
 MSHRs
 -----

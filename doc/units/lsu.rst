@@ -105,24 +105,39 @@ candidate) and the SQ drain pointer; the AG cycle muxes their
 stored physical address, so a replay needs no address add.
 
 =====  ===============================================================================
-Stage  Work (2.5 ns budget)
+Stage  Work and path (2.5 ns budget)
 =====  ===============================================================================
-AG     VA = rs1 + sign-extended immediate (64-bit add, about 1.4 ns; the 9 index bits
-       [11:3] come first); data micro-TLB lookup of every load and store, misaligned ones
-       included (permissions and PMP for the bytes of the first doubleword; a miss
-       completes with refetch); device space is outside ``[mem_base, mem_base +
-       mem_size)`` by the physical address; alignment check; SQ entry write for stores
-       (address, byte enables, data aligned to the doubleword, virtual page); LQ address
-       write for loads; ``ld_wakeup_o`` for loads with a destination; D-cache request
-       (``dc_req_o``: index, bank, op) for cacheable loads, replays and drains.
-DC1    D-cache SRAM read and tag compare (in elm_dcache). In the LSU: forwarding search
-       (SQ address compare with the doubleword address and per-byte youngest-older
-       select), ordering-violation search for stores (LQ compare). Both results are
-       registered.
+AG     VA = rs1 + sign-extended immediate (64-bit add, about 1.5 ns; the 9 index bits
+       [11:3] settle after about 0.7 ns). The D-cache request (``dc_req_o``: valid, op,
+       set VA[11:6], bank VA[5:3], byte enables, data) goes to the arrays from the index
+       bits and from registered state only: a first-pass load requests unless it crosses
+       a doubleword (VA[2:0] and the size), replays, drains, prefetches and head-sequencer
+       passes carry a registered address. The data micro-TLB (``dtlb_req_o``) compares
+       VA[38:12] with every entry after the add (about 0.5 ns) and registers the one-hot
+       match vector and hit. ``ld_wakeup_o`` for loads with a destination; the LQ
+       virtual-address copy (``elm_mmu_lq_va``). Path: add, CAM compare, register:
+       about 2.1 ns; index bits to the macro inputs (port arbitration, about 0.8 ns):
+       about 1.6 ns. Nothing here depends on the add's upper bits beyond the CAM.
+DC1    Translation outcome (``elm_lsu_dc1``): physical page by an AND-OR select of the
+       registered match (about 0.4 ns), permissions, PMP (about 1.4 ns) and status from
+       ``dtlb_rsp_i`` (about 1.9 ns after the edge); main-memory range check of the
+       physical address; misaligned-device, crossing and head-sequencer classification.
+       To the D-cache: ``dc_ppn_o`` (PA[55:12], about 0.5 ns; tag compare, MSHR compare,
+       fill-hit compare in elm_dcache about 1.3 ns more) and ``dc_drop_o`` (the lookup of a
+       first-pass load that faulted, missed the micro-TLB or is a device access: no state
+       change, no response; about 2.1 ns). SQ address write of stores (address, byte
+       enables, data aligned to the doubleword, virtual page) and LQ address write of
+       loads, with the physical address. Forwarding search of loads (SQ compare of
+       PA[55:3] and per-byte youngest-older select, about 0.5 + 1.1 ns after the page) and
+       ordering-violation search of stores (LQ compare); a load and an older overlapping
+       store in DC1 of two pipes in the same cycle do not see each other in the queues:
+       the load completes with ``refetch``. Registered: translated payload, forwarding
+       select, violation.
 DC2    D-cache way select, SECDED correction (in elm_dcache, ``dc_rsp_i``). In the LSU:
        per-byte merge of forwarded bytes over cache data, alignment (shift by PA[2:0]),
-       sign or zero extension, NaN-boxing of FLW, ``ld_res_o``, ``ld_cancel_o``,
-       ``mem_cpl_o``, LQ/SQ state update.
+       sign or zero extension, NaN-boxing of FLW, ``ld_res_o``, ``ld_cancel_o`` (from the
+       registered DC1 outcome and the D-cache response only), ``mem_cpl_o``, LQ/SQ state
+       update.
 =====  ===============================================================================
 
 Load-to-use is three cycles: AG in t, data on ``ld_res_o`` in t + 2, dependent in EX in t + 3.
@@ -152,8 +167,11 @@ Ordering violation
 A store in DC1 compares its doubleword address and byte enables with every LQ entry younger
 than the store (position at or after the store's recorded LQ position) whose address is known
 and that has produced data: completed loads, and loads in DC2 in this cycle (their search ran
-before the store's address was visible). Loads in AG or DC1 in this cycle see the store in
-their own search. The oldest match is the first in circular order from the store's LQ index
+before the store's address was visible). Loads in AG in this cycle see the store in their own
+search in DC1 (the store's SQ entry is written at the end of its DC1). A younger load in DC1 of
+another pipe in the same cycle sees neither the store in the SQ nor is seen by it in the LQ:
+when their doublewords and bytes overlap, the load completes with ``refetch`` (as on a
+micro-TLB miss) and executes again after the store. The oldest match is the first in circular order from the store's LQ index
 (an age mask and a lowest-one priority encoder). In DC2 the store sends, on its own pipe's
 ``mem_cpl_o``, a completion of that load with ``refetch = 1``; the load's LQ entry is marked,
 so any later completion of it also carries ``refetch``. The store's own completion is deferred
@@ -177,7 +195,7 @@ built in ``elm_lsu_ssp`` so that the issue queue needs nothing but its age-order
 * Last-fetched-store table (LFST): one entry per set, the SQ position of the youngest
   dispatched store of the set. At dispatch a load in a set records the LFST position as its
   predicted store; a store in a set replaces the entry (slots of one group see the stores of
-  earlier slots). An entry is cleared when its store writes its address (AG), and all entries
+  earlier slots). An entry is cleared when its store writes its address (DC1), and all entries
   on a flush or mispredict.
 * Use: a load whose predicted store has no address yet is parked in DC2 of its pass
   (state ``LqReady`` with the wait condition, wakeup cancelled, nothing completed) and is
@@ -462,12 +480,12 @@ loads, device stores performed at the head with precise faults, the head sequenc
 AMOs, loads and stores crossing a doubleword), misaligned and access-fault exceptions, FENCE,
 FENCE.I write-back, ordered store drain with write-allocate.
 
-Built with the MMU: the data micro-TLB lookup in AG for every load and store (misaligned ones
-included) and for aligned LR, SC and AMOs, and the head sequencer's translation of the second
+Built with the MMU: the data micro-TLB lookup (match in AG, translation and checks in DC1) for
+every load and store (misaligned ones included) and for aligned LR, SC and AMOs, and the head sequencer's translation of the second
 part of a crossing access (``doc/units/mmu.rst``). Built: store-set prediction, load-load
 ordering marks on line invalidations (the D-cache's ``snoop_inv`` output is not connected
 yet), FENCE satisfied by older loads and stores, the precise hardware-error exception on
-uncorrectable data. Not built: see ``doc/known_issues.rst`` (the AG/DC1 retiming below, the
+uncorrectable data. Not built: see ``doc/known_issues.rst`` (the
 store-address / store-data split, the refill delivery without replay, the micro-TLB miss
 replay state, drains without an address pipe). The top-level tests of ``dv/tests/top.list``
 run the unit in the core (``make test``); the streaming target is measured there by
@@ -483,27 +501,33 @@ core.
 Timing and the AG/DC1 retiming plan
 -----------------------------------
 
-As built the AG stage holds, in one cycle, the 64-bit address add (about 1.5 ns), the 32-entry
-micro-TLB match and select (about 0.9 ns), PMP (about 0.85 ns), the LSU's classification and
-the D-cache port arbitration into the tag-array read: about 4.2 ns after synthesis in
-Application, which does not fit 2.5 ns. The plan, not built in this revision because the
-D-cache request side changes at the same time:
+Before this split the AG stage held, in one cycle, the 64-bit address add (about 1.5 ns), the
+32-entry micro-TLB match and select (about 0.9 ns), PMP (about 0.85 ns), the LSU's
+classification and the D-cache port arbitration into the tag-array read: 4.17 ns in
+Application and 3.06 ns in Management after ``make synth`` and ``make sta``. The pipeline is now
+split as in the stage table of "Address pipes" above (VIPT: each way equals the 4 KiB page, so
+the set and bank bits are page-offset bits and need no translation):
 
-=====  ===============================================================================
-Stage  Work (2.5 ns budget)
-=====  ===============================================================================
-AG     address add (about 1.5 ns); the D-cache set index VA[11:6] and bank VA[5:3] go to
-       the SRAMs from the virtual address (VIPT, each way equal to the 4 KiB page), before
-       the add's upper bits settle; micro-TLB CAM match of VA[38:12] against the 32 entries
-       (about 0.7 ns after the add's upper bits), registered as a one-hot vector.
-DC1    AND-OR select of the physical page by the registered match (about 0.4 ns), tag
-       compare against the array output (SRAM data 0.22 ns after the clock, 44-bit
-       compare about 0.5 ns), PMP (about 0.85 ns, in parallel with the compare),
-       main-memory range check, SQ forwarding search (physical address) and LQ ordering
-       search; hit, forward and bank conflict registered.
-DC2    way select, SECDED correction, alignment and the forwarding merge (about 1.6 ns);
-       the speculative-wakeup cancel from registered DC1 outcomes only.
-=====  ===============================================================================
+* AG: address add; set VA[11:6] and bank VA[5:3] to the arrays; the port arbitration of
+  elm_dcache and of the walker port (``elm_dcache_ptw``, whose lock refusal now compares the
+  page offset only) sees the request valid, the op and the index bits, never the upper bits of
+  the add or the micro-TLB; micro-TLB CAM match of VA[38:12], registered as a one-hot vector and
+  a hit bit (``elm_utlb`` with ``CombLookup = 0``).
+* DC1: AND-OR select of the physical page by the registered match, permissions, PMP,
+  main-memory range check (``elm_lsu_dc1``); the tag compare takes the page (``dc_ppn_o``);
+  SQ address write, LQ address write, SQ forwarding search and LQ ordering search with the
+  physical address; the searches are enabled from the registered payload only, so the PMP
+  result is not on their path. Registered: translated payload, forwarding select, violation.
+* DC2: unchanged in function. The wakeup cancel comes from the registered DC1 outcome and the
+  D-cache response. A first-pass load that DC1 found faulting, missing the micro-TLB or in
+  device space had its D-cache lookup started in AG: ``dc_kill_o`` in DC2 (registered inputs)
+  stops its allocation and reservation.
 
-The SQ address written in AG today then moves to DC1 (with the physical page), so the store's
-path into the SQ no longer holds the add, the micro-TLB and PMP in series.
+Consequences for the queues: a store's SQ entry (and the LFST clear of its store set) is
+written at the end of DC1 instead of AG, and a load's LQ address likewise; a load and an older
+overlapping store in DC1 of two pipes in the same cycle therefore see each other in neither
+search, and the load completes with ``refetch`` ("Ordering violation"). Load-to-use stays at
+three cycles (``bench_load_use``).
+
+Measured: see the out-of-context figures below; the whole core has not been synthesized again
+(``make synth`` and ``make sta`` were not run on this revision).

@@ -149,9 +149,8 @@ Lookup (requester -> micro-TLB), one port per requester
   compare of every entry (27-bit equality under the entry's page mask, about 0.5 ns), whose
   one-hot match vector is registered with the VA.
 
-  Cycle t + 1 (instruction side; the data side as built answers in t, see "Data side as
-  built" below): ``tlb_lookup_rsp_t`` (``valid``, ``status``, ``pa`` 56 bits, ``cause``,
-  ``slot``), combinational from registers: the physical page number by an AND-OR select of
+  Cycle t + 1 (both sides, see "Data side as built" below): ``tlb_lookup_rsp_t``
+  (``valid``, ``status``, ``pa`` 56 bits, ``cause``, ``slot``), combinational from registers: the physical page number by an AND-OR select of
   the matching entry (about 0.4 ns after the edge), then permission check, PMP check
   (about 1.4 ns more) and status (about 1.9 ns in total). ``kill_i[p]`` in t + 1 drops the
   lookup: no miss slot is allocated and no fault record consumed.
@@ -488,12 +487,11 @@ Integrated at the top level:
   and misses allocate or merge MSHRs like loads.
 
 Data side as built
-  The data micro-TLB is instantiated with ``CombLookup = 1``: compare, select, permission and
-  PMP checks and the status are one combinational path in AG, after the address add (about
-  1.1 + 0.5 + 0.4 + 1.4 ns, more than the 2.5 ns clock), so that the LSU, the queues and the
-  D-cache keep receiving the physical address in AG. The t / t + 1 scheme above (physical page
-  number in DC1) is the form for 400 MHz; it needs the D-cache tag compare and the LQ/SQ
-  address writes to take the page number in DC1. A lookup that does not hit or fault
+  The data micro-TLB is instantiated with ``CombLookup = 0`` like the fetch side: the LSU looks
+  up in AG (VPN compare after the address add, match vector and hit registered) and takes the
+  response in DC1 (``elm_lsu_dc1``), where the physical page goes to the D-cache's tag compare
+  and to the LQ/SQ address writes. ``ls_kill_i[p]`` in DC1 drops the lookup of an operation
+  killed by a flush or a mispredict. A lookup that does not hit or fault
   (``TlbMiss``, ``TlbMissFull``, ``TlbNeedHead``) completes the load or store with
   ``refetch``: the walk runs while the access travels to the ROB head, and the refetched
   access looks up again (a refetch does not drop the fault records, so the refetched access
@@ -511,15 +509,15 @@ Not built or not integrated:
   ``ErrPortL2tlb`` as a corrected event, source ``SrcL2tlb``).
 * Top-level tests run Spike with ``--isa=rv64gc`` (the runner has one ISA string), so the
   hardware A/D update cannot be compared with Spike instruction by instruction there.
-* The lookup's ``kill`` is unused on the data side (the LSU looks up only live first passes).
 * Parity on the micro-TLBs and the walk cache (only the L2 TLB RAM has parity), Svnapot and
   Svpbmt (their bits fault), the hypervisor extension, PMP granularity above 4 bytes,
   performance counters of TLB events.
 * Fetch checks PMP on the whole 16-byte block: a region boundary inside a fetch block faults
   the whole block (Spike checks each instruction). The SFENCE.VMA of one ASID clears every
   non-global L2 TLB entry.
-* The walker port's refusal compare sits in AG after the LSU's address and its combinational
-  data micro-TLB lookup (see "Data side as built"), a path that does not meet 2.5 ns today.
+* The walker port's lock refuses LSU lookups by the page offset of the locked doubleword only
+  (the LSU's page comes in DC1), so lookups of other pages at that offset also replay while a
+  compare-and-set holds the lock.
 * A store whose completion is deferred by an ordering-violation mark reports its physical
   address on the retire trace (the store queue keeps the PA only); a wrong trace address, not
   a wrong access.

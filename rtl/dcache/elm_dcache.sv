@@ -2,15 +2,17 @@
 // physically tagged with each way equal to the 4 KiB page (no synonyms: the index lies in the
 // page offset).
 //
-// Function: one lookup port per address pipe (dc_req_i in AG, dc_rsp_o in DC2; elm_dcache_dc1,
-//   elm_dcache_dc2), store drains as read-modify-write lookups that write in DC3, MSHRs with
+// Function: one lookup port per address pipe (dc_req_i in AG with the page offset, which
+//   drives the arrays; the physical page dc_ppn_i in DC1 for the tag compare; dc_rsp_o in DC2;
+//   elm_dcache_dc1, elm_dcache_dc2), store drains as read-modify-write lookups that write in DC3, MSHRs with
 //   same-line merging and early restart (elm_dcache_mshr), a write-back buffer (elm_dcache_wbb),
 //   the device port (elm_dcache_dev), data and tag arrays (elm_dcache_data, elm_dcache_tag),
 //   the FENCE.I clean sweep (elm_dcache_clean) and the snoop channel (elm_dcache_snoop). Here:
 //   valid, dirty, poison and pseudo-LRU bits, the LR/SC reservation, the line readout arbiter
 //   and the error-event arbiter. SECDED errors are corrected and scrubbed, double-bit errors in
 //   clean lines refetched and in dirty data reported on the load; tag-parity errors invalidate.
-// Latency: request in AG (cycle t), response in DC2 (t + 2), drain write in DC3 (t + 3); error
+// Latency: request in AG (cycle t), page in DC1 (t + 1), response in DC2 (t + 2), drain write in
+//   DC3 (t + 3); error
 //   events on err_o one cycle after detection.
 // Handshakes: the lookup ports have no back-pressure (a lost port is DcConflict); dc_kill_i in
 //   DC2 cancels allocation and drain write; device port valid/ready; clean_req_i is a level held
@@ -30,7 +32,8 @@ module elm_dcache
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
     // ---- Lookup ports from the LSU --------------------------------------------------------------
-    input dc_req_t [Cfg.num_agus-1:0] dc_req_i,  // AG: lookup request per pipe
+    input dc_req_t [Cfg.num_agus-1:0] dc_req_i,  // AG: lookup request per pipe (PA[11:0])
+    input logic [Cfg.num_agus-1:0][TagWidth-1:0] dc_ppn_i,  // DC1: its PA[55:12]
     input logic [Cfg.num_agus-1:0] dc_kill_i,  // DC2: no allocation, no write
     output dc_rsp_t [Cfg.num_agus-1:0] dc_rsp_o,  // DC2: outcome per pipe
     output dc_status_t dc_status_o,  // MSHR state (levels)
@@ -305,10 +308,11 @@ module elm_dcache
   // ---------------------------------------------------------------------------------------------
   // Lookup pipes: DC1 per pipe, DC2 and DC3 for all
   // ---------------------------------------------------------------------------------------------
+  // A refill completing in AG on the request's set: its tag port was written, so DC1 compares
+  // the refill's tag with the page instead (only the page offset is known in AG).
   always_comb begin : ag_fill_hit_logic
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      ag_fill_hit[p] = fill_last && (fill_set == dc_req_i[p].pa[SetIdxLsb+:SetW]) &&
-                       (fill_tag == dc_req_i[p].pa[PAddrWidth-1:TagLsb]);
+      ag_fill_hit[p] = fill_last && (fill_set == dc_req_i[p].pa[SetIdxLsb+:SetW]);
     end
   end
 
@@ -324,6 +328,8 @@ module elm_dcache
         .stolen_i    ((gp == Last) && stolen),
         .fill_hit_i  (ag_fill_hit[gp]),
         .fill_way_i  (fill_way),
+        .fill_tag_i  (fill_tag),
+        .ppn_i       (dc_ppn_i[gp]),
         .tag_rdata_i (tm_rdata[gp]),
         .data_rdata_i(dm_rdata),
         .valid_i     (valid_q),

@@ -1,13 +1,15 @@
 // elm_dcache_dc1: DC1 stage of one lookup pipe of the L1 data cache.
 //
-// Function: registers the AG request of its pipe with the port-arbitration flags of that cycle,
-//   then, in DC1, compares the tags of every way read from the pipe's tag copy (with their even
-//   parity) and the MSHRs holding the line (a refilled chunk hits), selects the 72-bit code of
+// Function: registers the AG request of its pipe (page offset only) with the port-arbitration
+//   flags of that cycle, then, in DC1, takes the physical page (ppn_i, from the requester's
+//   translation), compares it with the tags of every way read from the pipe's tag copy (with
+//   their even parity), with the tag of a refill completing in AG, and the line with the MSHRs
+//   holding it (a refilled chunk hits), selects the 72-bit code of
 //   the hit way (one-hot AND-OR), chooses a victim (an invalid or parity-failed way, else the
 //   pseudo-LRU way, never a way reserved by an MSHR or by an open snoop) and flags a conflict
 //   (data port of the hit way taken, tag port written or taken by a snoop in AG).
-// Latency: request in AG (cycle t), results combinational in DC1 (t + 1), registered by the
-//   DC2 stage (elm_dcache_dc2).
+// Latency: request in AG (cycle t), page in DC1 (t + 1), results combinational in DC1,
+//   registered by the DC2 stage (elm_dcache_dc2).
 // Handshakes: none; a request that loses a port is reported as a conflict and replayed.
 module elm_dcache_dc1
   import elm_pkg::*;
@@ -31,8 +33,11 @@ module elm_dcache_dc1
     input logic [NumWays-1:0] blocked_i,  // data port taken
     input logic [NumWays-1:0] tag_blk_i,  // tag port written
     input logic stolen_i,  // tag port to a snoop
-    input logic fill_hit_i,  // line completes now
+    input logic fill_hit_i,  // a refill of the set completes now
     input logic [WayW-1:0] fill_way_i,  // its way
+    input logic [TagWidth-1:0] fill_tag_i,  // its tag
+    // ---- DC1: physical page of the request ------------------------------------------------------
+    input logic [TagWidth-1:0] ppn_i,  // PA[55:12]
     // ---- DC1: arrays and line state -------------------------------------------------------------
     input logic [NumWays-1:0][TagEntryW-1:0] tag_rdata_i,  // this pipe's tag copy
     input logic [LineWords-1:0][NumWays-1:0][CodeWidth-1:0] data_rdata_i,  // every data macro
@@ -86,12 +91,13 @@ module elm_dcache_dc1
   // AG to DC1 register
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    dc_req_t  req;
-    way_vec_t blocked;
-    way_vec_t tag_blk;
-    logic     stolen;
-    logic     fill_hit;
-    way_t     fill_way;
+    dc_req_t             req;
+    way_vec_t            blocked;
+    way_vec_t            tag_blk;
+    logic                stolen;
+    logic                fill_hit;
+    way_t                fill_way;
+    logic [TagWidth-1:0] fill_tag;
   } s1_t;
 
   s1_t  s1_q;
@@ -110,6 +116,7 @@ module elm_dcache_dc1
       s1_q.stolen   <= stolen_i;
       s1_q.fill_hit <= fill_hit_i;
       s1_q.fill_way <= fill_way_i;
+      s1_q.fill_tag <= fill_tag_i;
     end
   end
 
@@ -118,6 +125,8 @@ module elm_dcache_dc1
   // ---------------------------------------------------------------------------------------------
   set_t                         set;
   logic     [BankLsb+2:BankLsb] bank;
+  paddr_t                       pa;  // the page from DC1 over the registered page offset
+  logic                         fill_hit;  // the line whose refill completed in AG
   way_vec_t                     tag_hit;
   way_vec_t                     perr;
   way_vec_t                     hit_oh;
@@ -125,15 +134,17 @@ module elm_dcache_dc1
   way_t                         mshr_hit_way;
   logic                         mshr_hit_err;
 
-  assign set  = s1_q.req.pa[SetIdxLsb+:SetW];
-  assign bank = s1_q.req.pa[BankLsb+:3];
+  assign pa       = {ppn_i, s1_q.req.pa[TagLsb-1:0]};
+  assign set      = s1_q.req.pa[SetIdxLsb+:SetW];
+  assign bank     = s1_q.req.pa[BankLsb+:3];
+  assign fill_hit = s1_q.fill_hit && (s1_q.fill_tag == ppn_i);
 
   always_comb begin : tag_compare
     for (int unsigned w = 0; w < NumWays; w++) begin
       logic par_ok;
       par_ok = ~^tag_rdata_i[w];
       tag_hit[w] = valid_i[set][w] && par_ok && !s1_q.tag_blk[w] && !s1_q.stolen &&
-                   (tag_rdata_i[w][TagWidth-1:0] == s1_q.req.pa[PAddrWidth-1:TagLsb]);
+                   (tag_rdata_i[w][TagWidth-1:0] == ppn_i);
       perr[w] = valid_i[set][w] && !par_ok && !s1_q.tag_blk[w] && !s1_q.stolen;
     end
   end
@@ -143,8 +154,8 @@ module elm_dcache_dc1
     mshr_hit_way = '0;
     mshr_hit_err = 1'b0;
     for (int unsigned m = 0; m < NumMshrs; m++) begin
-      mshr_match_o[m] = mshr_busy_i[m] && (mshr_line_i[m] == s1_q.req.pa[PAddrWidth-1:SetIdxLsb]);
-      if (mshr_match_o[m] && mshr_chunk_i[m][s1_q.req.pa[SetIdxLsb-1:4]]) begin
+      mshr_match_o[m] = mshr_busy_i[m] && (mshr_line_i[m] == pa[PAddrWidth-1:SetIdxLsb]);
+      if (mshr_match_o[m] && mshr_chunk_i[m][pa[SetIdxLsb-1:4]]) begin
         mshr_hit     = 1'b1;
         mshr_hit_way = mshr_way_i[m];
         mshr_hit_err = mshr_err_i[m];
@@ -155,7 +166,7 @@ module elm_dcache_dc1
   always_comb begin : way_select
     hit_oh = tag_hit;
     if (mshr_hit) hit_oh[mshr_hit_way] = 1'b1;
-    if (s1_q.fill_hit) hit_oh[s1_q.fill_way] = 1'b1;
+    if (fill_hit) hit_oh[s1_q.fill_way] = 1'b1;
     way_o  = '0;
     code_o = '0;
     for (int unsigned w = 0; w < NumWays; w++) begin
@@ -205,10 +216,16 @@ module elm_dcache_dc1
   // Outputs
   // ---------------------------------------------------------------------------------------------
   assign vld_o = vld_q;
-  assign req_o = s1_q.req;
+
+  // The request with its physical page.
+  always_comb begin : req_out
+    req_o    = s1_q.req;
+    req_o.pa = pa;
+  end
+
   assign hit_o = |hit_oh;
   assign tag_hit_o = |tag_hit;
-  assign mshr_only_o = mshr_hit && !(|tag_hit) && !s1_q.fill_hit;
+  assign mshr_only_o = mshr_hit && !(|tag_hit) && !fill_hit;
   // A way whose tag was being written is unknown: only a hit in another way, or a line an MSHR
   // holds (never in the array), is certain. A tag port taken by a snoop read another set.
   assign conflict_o  = s1_q.stolen || ((|s1_q.tag_blk) && !(|hit_oh) && !(|mshr_match_o)) ||
@@ -217,7 +234,7 @@ module elm_dcache_dc1
   assign vic_way_o = vic;
   assign vic_tag_o = tag_rdata_i[vic][TagWidth-1:0];
   assign poisoned_o  = |(tag_hit & poison_i[set]) || (mshr_hit && mshr_hit_err) ||
-                       (s1_q.fill_hit && poison_i[set][s1_q.fill_way]);
+                       (fill_hit && poison_i[set][s1_q.fill_way]);
   assign perr_o = vld_q ? perr : '0;
   assign perr_dirty_o = vld_q && |(perr & dirty_i[set]);
 

@@ -5,8 +5,9 @@
 //   slots; each walks its own sequence, so a second walk is served while the first waits for
 //   its D-cache miss. A read is one doubleword load lookup sent in a cycle where the LSU leaves
 //   the last pipe idle (dirty data is returned, a miss allocates or merges an MSHR). A
-//   compare-and-set locks the PTE doubleword (every LSU lookup of it answers DcConflict and its
-//   slot is free for the walker), waits three cycles for older writes to leave DC3, reads,
+//   compare-and-set locks the PTE doubleword (every LSU lookup of the same page offset answers
+//   DcConflict and its slot is free for the walker: the LSU's page arrives only in DC1, after
+//   the slot is decided), waits three cycles for older writes to leave DC3, reads,
 //   compares all 64 bits and, if equal, writes swap_data with a store lookup; the lock ends when
 //   the write has left DC3. No lookup is sent while hold_i (head sequencer, FENCE.I) is high;
 //   a lock not in the pipe is then dropped and the compare-and-set starts again afterwards.
@@ -39,11 +40,17 @@ module elm_dcache_ptw
     output logic                     lock_valid_o,  // a compare-and-set holds the line
     output paddr_t                   lock_line_o,   // its line address (low six bits zero)
     // ---- Lookup ports, LSU side ----------------------------------------------------------------
-    input  dc_req_t    [NumAgus-1:0] lsu_req_i,     // AG: requests of the LSU
+    input  dc_req_t    [NumAgus-1:0] lsu_req_i,     // AG: requests of the LSU (PA[11:0])
+    // verilog_format: off
+    input  logic [NumAgus-1:0][TagWidth-1:0] lsu_ppn_i,  // DC1: their PA[55:12]
+    // verilog_format: on
     input  logic       [NumAgus-1:0] lsu_kill_i,    // DC2: kills of the LSU
     output dc_rsp_t    [NumAgus-1:0] lsu_rsp_o,     // DC2: responses to the LSU
     // ---- Lookup ports, D-cache side ------------------------------------------------------------
     output dc_req_t    [NumAgus-1:0] dc_req_o,      // AG: requests to the D-cache
+    // verilog_format: off
+    output logic [NumAgus-1:0][TagWidth-1:0] dc_ppn_o,  // DC1: their PA[55:12]
+    // verilog_format: on
     output logic       [NumAgus-1:0] dc_kill_o,     // DC2: kills to the D-cache
     input  dc_rsp_t    [NumAgus-1:0] dc_rsp_i,      // DC2: responses of the D-cache
     input  dc_status_t               dc_status_i    // MSHR state
@@ -149,10 +156,13 @@ module elm_dcache_ptw
   // reads the doubleword before the new value is in the array.
   assign lock_eff = lock_q || dc1_wr_q || dc2_wr_q || dc3_wr_q;
 
+  // An LSU request carries only its page offset in AG: every lookup of the locked doubleword's
+  // offset is refused (a superset of the doubleword, for the few cycles of a lock), so that the
+  // slot decision does not wait for the LSU's translation.
   always_comb begin : lock_refuse
     for (int unsigned p = 0; p < NumAgus; p++) begin
       blk_ag[p] = lock_eff && lsu_req_i[p].valid &&
-                  (lsu_req_i[p].pa[PAddrWidth-1:DwLsb] == lock_dw_q);
+                  (lsu_req_i[p].pa[TagLsb-1:DwLsb] == lock_dw_q[TagLsb-1:DwLsb]);
     end
   end
 
@@ -192,6 +202,7 @@ module elm_dcache_ptw
   // ---------------------------------------------------------------------------------------------
   always_comb begin : port_mux
     dc_req_o  = lsu_req_i;
+    dc_ppn_o  = lsu_ppn_i;
     dc_kill_o = lsu_kill_i;
     lsu_rsp_o = dc_rsp_i;
     if (send) begin
@@ -202,6 +213,8 @@ module elm_dcache_ptw
       dc_req_o[Last].be    = '1;
       dc_req_o[Last].wdata = req_q[send_slot].swap_data;
     end
+    // The walker's lookup in DC1 carries the page of its held request.
+    if (dc1_vld_q) dc_ppn_o[Last] = req_q[dc1_slot_q].pa[PAddrWidth-1:TagLsb];
     if (dc2_vld_q) begin
       dc_kill_o[Last]       = 1'b0;
       lsu_rsp_o[Last].valid = 1'b0;

@@ -3,8 +3,10 @@
 // ordering-violation marks, store-set prediction (elm_lsu_ssp), load-load ordering on line
 // invalidations, FENCE, device-access sequencing and the in-order store drain.
 // Function: memory micro-ops from the issue unit (or, in empty slots of the last pipe, load
-//   replays and store drains) compute and translate their address in AG (data micro-TLB),
-//   look up the D-cache (dc_req_o), search the SQ (loads) or LQ (stores) in DC1, and finish in
+//   replays and store drains) compute their address and look up the data micro-TLB and the
+//   D-cache arrays (dc_req_o, page offset only) in AG; in DC1 they take the translation
+//   (elm_lsu_dc1), give the D-cache the physical page (dc_ppn_o), write their LQ or SQ
+//   entry and search the SQ (loads) or LQ (stores), and finish in
 //   DC2 with the load result, a cancel of the AG-cycle wakeup, or a completion. Operations that
 //   run at the ROB head after every older store is written (LR, SC, AMOs, device stores, loads
 //   and stores crossing a doubleword) are sequenced by the head sequencer through the last
@@ -46,14 +48,18 @@ module elm_lsu
     input  commit_lsu_t                         commit_i,         // retirement and ROB head
     input  logic                                clean_req_i,      // FENCE.I at the head: clean
     output logic                                sq_drained_o,     // stores written (and clean)
-    // ---- Data micro-TLB (elm_mmu), answered in the AG cycle ------------------------------------
+    // ---- Data micro-TLB (elm_mmu): lookup in AG, answer in DC1 ---------------------------------
     // verilog_format: off
     output tlb_lookup_req_t [Cfg.num_agus-1:0] dtlb_req_o,     // AG: translation per pipe
-    input  tlb_lookup_rsp_t [Cfg.num_agus-1:0] dtlb_rsp_i,     // AG: PA, miss or fault
+    output logic            [Cfg.num_agus-1:0] dtlb_kill_o,    // DC1: drop the lookup
+    input  tlb_lookup_rsp_t [Cfg.num_agus-1:0] dtlb_rsp_i,     // DC1: PA, miss or fault
     // verilog_format: on
     // ---- D-cache lookup ports -------------------------------------------------------------------
     output dc_req_t      [    Cfg.num_agus-1:0] dc_req_o,         // AG: lookup per pipe
-    output logic         [    Cfg.num_agus-1:0] dc_kill_o,        // DC2: squashed store drain
+    // verilog_format: off
+    output logic [Cfg.num_agus-1:0][TagWidth-1:0] dc_ppn_o,  // DC1: PA[55:12] of the lookup
+    // verilog_format: on
+    output logic         [    Cfg.num_agus-1:0] dc_kill_o,        // DC2: no allocation, no write
     input  dc_rsp_t      [    Cfg.num_agus-1:0] dc_rsp_i,         // DC2: lookup outcome
     input  dc_status_t                          dc_status_i,      // MSHR state
     output logic                                dc_clean_req_o,   // clean sweep request
@@ -100,6 +106,12 @@ module elm_lsu
   stage_t [NumAgus-1:0] ag;  // AG stage (combinational)
   logic   [NumAgus-1:0] ag_valid;
   stage_t [NumAgus-1:0] s1_q;
+  stage_t [NumAgus-1:0] s1x;  // DC1 payload with the translation (elm_lsu_dc1)
+  logic   [NumAgus-1:0] s1_xl_q;  // the DC1 operation looked up the micro-TLB in AG
+  logic   [NumAgus-1:0] s1_refetch;  // DC1 load overlapped by an older store in DC1
+  logic   [NumAgus-1:0] lq_wr_valid;  // DC1: LQ address write
+  logic   [NumAgus-1:0] lq_wr_ok;
+  logic   [NumAgus-1:0] dc_kill_dc2;  // DC2 kills of elm_lsu_dc2 (squashed drains)
   stage_t [NumAgus-1:0] s2_q;
   logic [NumAgus-1:0] s1_vld_q, s1_vld_d;
   logic [NumAgus-1:0] s2_vld_q, s2_vld_d;
@@ -131,7 +143,6 @@ module elm_lsu
   logic       [  NumAgus-1:0]            repl_take;
   logic       [  NumAgus-1:0]            lq_ag_valid;
   lq_idx_t    [  NumAgus-1:0]            lq_ag_idx;
-  logic       [  NumAgus-1:0]            lq_ag_ok;
   logic       [  NumAgus-1:0]            lq_res_valid;
   lq_idx_t    [  NumAgus-1:0]            lq_res_idx;
   lq_state_e  [  NumAgus-1:0]            lq_res_state;
@@ -140,7 +151,6 @@ module elm_lsu
   lq_idx_t    [  NumAgus-1:0]            viol_set_idx;
   logic       [  NumAgus-1:0]            st_search;
   logic       [    NumLq-1:0]            in_dc2;
-  logic       [  NumAgus-1:0]            lq_ag_split;
   logic                                  dev_ld_split;
   logic                                  lq_head_signed;
   logic                                  lq_head_fp;
@@ -207,7 +217,6 @@ module elm_lsu
   logic                                  drain_dc3_q;
   logic                                  drain_dc3_d;
   logic       [  NumAgus-1:0]            sq_ex_nop;
-  logic       [  NumAgus-1:0]            sq_ex_hd;
   logic                                  sq_hd_valid;
   logic                                  sq_hd_dev;
   rob_idx_t                              sq_hd_rob;
@@ -309,7 +318,6 @@ module elm_lsu
       .flush_i(flush_i),
       .br_update_i(br_update_i),
       .head_idx_i(commit_i.head_idx),
-      .dtlb_rsp_i(dtlb_rsp_i),
       .ag_pc_idx_i(ag_pc_idx),
       .lq_ent_sq_pos_i(lq_ent_sq_pos),
       .sq_ent_lq_pos_i(sq_ent_lq_pos),
@@ -367,17 +375,38 @@ module elm_lsu
       .repl_take_o(repl_take),
       .lq_ag_valid_o(lq_ag_valid),
       .lq_ag_idx_o(lq_ag_idx),
-      .lq_ag_va_o(lq_ag_va),
-      .lq_ag_ok_o(lq_ag_ok),
-      .lq_ag_split_o(lq_ag_split),
-      .sq_ex_valid_o(sq_ex_valid),
-      .sq_ex_nop_o(sq_ex_nop),
-      .sq_ex_hd_o(sq_ex_hd)
+      .lq_ag_va_o(lq_ag_va)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // DC1: SQ forwarding search (loads), LQ ordering search (stores)
+  // DC1: translation outcome (elm_lsu_dc1), physical page to the D-cache, LQ and SQ address
+  // writes, SQ forwarding search (loads), LQ ordering search (stores)
   // ---------------------------------------------------------------------------------------------
+  elm_lsu_dc1 #(
+      .Cfg(Cfg)
+  ) u_dc1 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .s1_i         (s1_q),
+      .s1_vld_i     (s1_vld_q),
+      .s1_xl_i      (s1_xl_q),
+      .flush_i      (flush_i),
+      .br_update_i  (br_update_i),
+      .head_idx_i   (commit_i.head_idx),
+      .hu_kind_i    (hu_kind),
+      .dtlb_rsp_i   (dtlb_rsp_i),
+      .dtlb_kill_o  (dtlb_kill_o),
+      .s1_o         (s1x),
+      .refetch_o    (s1_refetch),
+      .dc_ppn_o     (dc_ppn_o),
+      .lq_wr_valid_o(lq_wr_valid),
+      .lq_wr_ok_o   (lq_wr_ok),
+      .sq_wr_valid_o(sq_ex_valid),
+      .sq_wr_nop_o  (sq_ex_nop),
+      .fwd_search_o (fwd_search),
+      .st_search_o  (st_search)
+  );
+
   always_comb begin : dc1_stage
     in_dc2 = '0;
     for (int unsigned p = 0; p < NumAgus; p++) begin
@@ -385,11 +414,6 @@ module elm_lsu
       kill1 = (s1_q[p].op != PipeDrain) && (flush_i || br_killed(s1_q[p].mask, br_update_i));
       s1_mask_d[p] = br_mask_update(s1_q[p].mask, br_update_i);
       s2_vld_d[p] = s1_vld_q[p] && !kill1;
-      fwd_search[p] = s1_vld_q[p] && (s1_q[p].op == PipeLoad) && !s1_q[p].exc_valid &&
-                      !s1_q[p].dev && !s1_q[p].split;
-      // Stores performed at the head search when they write (PipeHdWr), not at issue.
-      st_search[p] = s1_vld_q[p] && (((s1_q[p].op == PipeStore) && !s1_q[p].exc_valid &&
-                                      !s1_q[p].hd) || (s1_q[p].op == PipeHdWr));
       viol_vld_d[p] = lq_viol_valid[p];
       viol_idx_d[p] = lq_viol_idx[p];
       viol_rob_d[p] = lq_viol_rob[p];
@@ -423,7 +447,7 @@ module elm_lsu
       .dc_rsp_i          (dc_rsp_i),
       .fwd_data_i        (fwd_data),
       .fwd_mask_i        (fwd_mask),
-      .dc_kill_o         (dc_kill_o),
+      .dc_kill_o         (dc_kill_dc2),
       .lq_ent_viol_i     (lq_ent_viol),
       .lq_ent_live_i     (lq_ent_live),
       .lq_ent_pred_wait_i(lq_ent_pred_wait),
@@ -467,6 +491,16 @@ module elm_lsu
       .drain_fail_st_o   (drain_fail_st),
       .drain_fail_mshr_o (drain_fail_mshr)
   );
+
+  // D-cache kills in DC2: squashed drains (elm_lsu_dc2), and the lookup of a first-pass load
+  // that DC1 found faulting, missing the micro-TLB, overlapped or in device space (its AG
+  // request did not wait for the translation): no allocation, no reservation.
+  always_comb begin : dc_kills
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      dc_kill_o[p] = dc_kill_dc2[p] || (s2_vld_q[p] && (s2_q[p].op == PipeLoad) &&
+                                        !s2_q[p].replay && (s2_q[p].exc_valid || s2_q[p].dev));
+    end
+  end
 
   // A failed drain squashes every younger drain already in the pipe (DC1 and AG).
   always_comb begin : squash_marks
@@ -813,12 +847,12 @@ module elm_lsu
       .br_update_i     (br_update_i),
       .flush_i         (flush_i),
       .retire_i        (commit_i.ld_count),
-      .ag_valid_i      (lq_ag_valid),
-      .ag_idx_i        (lq_ag_idx),
-      .ag_pa_i         (pa_of(ag)),
-      .ag_addr_ok_i    (lq_ag_ok),
-      .ag_dev_i        (dev_of(ag)),
-      .ag_split_i      (lq_ag_split),
+      .ag_valid_i      (lq_wr_valid),
+      .ag_idx_i        (lq_idx_of(s1_q)),
+      .ag_pa_i         (pa_of(s1x)),
+      .ag_addr_ok_i    (lq_wr_ok),
+      .ag_dev_i        (dev_of(s1x)),
+      .ag_split_i      (split_of(s1x)),
       .ent_sq_pos_o    (lq_ent_sq_pos),
       .ent_viol_o      (lq_ent_viol),
       .ent_live_o      (lq_ent_live),
@@ -843,7 +877,7 @@ module elm_lsu
       .viol_set_idx_i  (viol_set_idx),
       .dc_status_i     (dc_status_i),
       .st_valid_i      (st_search),
-      .st_pa_i         (pa_of(s1_q)),
+      .st_pa_i         (pa_of(s1x)),
       .st_be_i         (be_of(s1_q)),
       .st_lq_pos_i     (lq_pos_of(s1_q)),
       .in_dc2_i        (in_dc2),
@@ -889,8 +923,8 @@ module elm_lsu
     end
     for (int unsigned p = 0; p < NumAgus; p++) begin
       ssp_ag_pc[p]     = mem_issue_i[p].uop.pc;
-      ssp_res_valid[p] = sq_ex_valid[p] && (ag[p].op == PipeStore);
-      ssp_res_pos[p]   = qpos_t'(ag[p].sq_idx);
+      ssp_res_valid[p] = sq_ex_valid[p] && (s1_q[p].op == PipeStore);
+      ssp_res_pos[p]   = qpos_t'(s1_q[p].sq_idx);
     end
     ssp_train    = 1'b0;
     ssp_train_ld = '0;
@@ -941,21 +975,21 @@ module elm_lsu
       .flush_i          (flush_i),
       .st_commit_i      (commit_i.st_valid),
       .ex_valid_i       (sq_ex_valid),
-      .ex_idx_i         (sq_idx_of(ag)),
-      .ex_pa_i          (pa_of(ag)),
-      .ex_be_i          (be_of(ag)),
-      .ex_data_i        (wdata_of(ag)),
-      .ex_size_i        (size_of(ag)),
-      .ex_dev_i         (dev_of(ag)),
-      .ex_hd_i          (sq_ex_hd),
-      .ex_be_hi_i       (be_hi_of(ag)),
+      .ex_idx_i         (sq_idx_of(s1_q)),
+      .ex_pa_i          (pa_of(s1x)),
+      .ex_be_i          (be_of(s1_q)),
+      .ex_data_i        (wdata_of(s1_q)),
+      .ex_size_i        (size_of(s1_q)),
+      .ex_dev_i         (dev_of(s1x)),
+      .ex_hd_i          (hd_of(s1x)),
+      .ex_be_hi_i       (be_hi_of(s1_q)),
       .ex_nop_i         (sq_ex_nop),
-      .ex_va_i          (va_of(ag)),
+      .ex_va_i          (va_of(s1_q)),
       .ent_lq_pos_o     (sq_ent_lq_pos),
       .ent_unres_o      (sq_ent_unres),
       .ent_phase_o      (sq_ent_phase),
       .fwd_valid_i      (fwd_search),
-      .fwd_pa_i         (pa_of(s1_q)),
+      .fwd_pa_i         (pa_of(s1x)),
       .fwd_pos_i        (sq_pos_of(s1_q)),
       .fwd_sel_o        (fwd_sel_d),
       .fwd_sel_i        (fwd_sel_q),
@@ -1021,6 +1055,15 @@ module elm_lsu
   function automatic logic [NumAgus-1:0] dev_of(stage_t [NumAgus-1:0] st);
     for (int unsigned p = 0; p < NumAgus; p++) dev_of[p] = st[p].dev;
   endfunction
+  function automatic logic [NumAgus-1:0] split_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) split_of[p] = st[p].split;
+  endfunction
+  function automatic logic [NumAgus-1:0] hd_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) hd_of[p] = st[p].hd;
+  endfunction
+  function automatic lq_idx_t [NumAgus-1:0] lq_idx_of(stage_t [NumAgus-1:0] st);
+    for (int unsigned p = 0; p < NumAgus; p++) lq_idx_of[p] = st[p].lq_idx;
+  endfunction
   function automatic sq_idx_t [NumAgus-1:0] sq_idx_of(stage_t [NumAgus-1:0] st);
     for (int unsigned p = 0; p < NumAgus; p++) sq_idx_of[p] = st[p].sq_idx;
   endfunction
@@ -1040,6 +1083,7 @@ module elm_lsu
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
       s1_vld_q      <= '0;
+      s1_xl_q       <= '0;
       s2_vld_q      <= '0;
       drain_dc3_q   <= 1'b0;
       dev_ld_out_q  <= 1'b0;
@@ -1054,8 +1098,9 @@ module elm_lsu
       fq_mask_q     <= '0;
       clean_q       <= 1'b0;
     end else begin
-      s1_vld_q      <= s1_vld_d;
-      s2_vld_q      <= s2_vld_d;
+      s1_vld_q <= s1_vld_d;
+      s2_vld_q <= s2_vld_d;
+      for (int unsigned p = 0; p < NumAgus; p++) s1_xl_q[p] <= dtlb_req_o[p].valid;
       drain_dc3_q   <= drain_dc3_d;
       dev_ld_out_q  <= dev_ld_out_d;
       dev_ld_drop_q <= dev_ld_drop_d;
@@ -1079,7 +1124,12 @@ module elm_lsu
         s1_q[p].squash <= s1_squash_d[p];
       end
       if (s2_vld_d[p]) begin
-        s2_q[p]        <= s1_q[p];
+        s2_q[p] <= s1x[p];
+        // A load overlapped by an older store of the same DC1 cycle completes with refetch.
+        if (s1_refetch[p]) begin
+          s2_q[p].exc_valid <= 1'b1;
+          s2_q[p].xl_retry  <= 1'b1;
+        end
         s2_q[p].mask   <= s2_mask_d[p];
         s2_q[p].squash <= s2_squash_d[p];
         fwd_sel_q[p]   <= fwd_sel_d[p];

@@ -3,11 +3,12 @@
 // Function: per pipe, the source of the AG slot (the issue unit's micro-op, or in an empty
 //   slot a head-sequencer pass, a stream-prefetch lookup, a store drain or a load replay, in
 //   that order of priority on the last pipe and replays on the others), the virtual address
-//   (rs1 + immediate), the data micro-TLB lookup of every load and store (misaligned ones
-//   included, PMP for the bytes of the first doubleword) and of the head sequencer's
-//   translation pass, the exception checks, and the AG-cycle outputs: LQ and SQ writes,
-//   D-cache request and load wakeup. Protocols: doc/units/lsu.rst.
-// Latency: combinational (AG cycle; the micro-TLB answers in the same cycle).
+//   (rs1 + immediate), the data micro-TLB lookup request of every load and store (misaligned
+//   ones included, PMP for the bytes of the first doubleword) and of the head sequencer's
+//   translation pass, the alignment checks of LR/SC/AMOs, and the AG-cycle outputs: D-cache
+//   request (set and bank from the address's page offset), LQ virtual-address write and load
+//   wakeup. The translation outcome is taken in DC1 (elm_lsu_dc1). Protocols: doc/units/lsu.rst.
+// Latency: combinational (AG cycle; the micro-TLB answers in DC1).
 // Handshakes: the *_take outputs accept the internal operations offered in this cycle.
 module elm_lsu_ag
   import elm_pkg::*;
@@ -29,7 +30,6 @@ module elm_lsu_ag
     input logic flush_i,  // commit flush
     input br_update_t br_update_i,  // branch resolution
     input rob_idx_t head_idx_i,  // ROB head
-    input tlb_lookup_rsp_t [NumAgus-1:0] dtlb_rsp_i,  // micro-TLB answer, this cycle
     input logic [NumAgus-1:0][SsitW-1:0] ag_pc_idx_i,  // SSIT index of the micro-op PC
     input qpos_t [NumLq-1:0] lq_ent_sq_pos_i,  // first younger store per LQ entry
     input qpos_t [NumSq-1:0] sq_ent_lq_pos_i,  // first younger load per SQ entry
@@ -87,12 +87,7 @@ module elm_lsu_ag
     output logic [NumAgus-1:0] repl_take_o,  // replay candidate k enters AG
     output logic [NumAgus-1:0] lq_ag_valid_o,  // first pass of a load
     output lq_idx_t [NumAgus-1:0] lq_ag_idx_o,  // its LQ entry
-    output xlen_t [NumAgus-1:0] lq_ag_va_o,  // its virtual address
-    output logic [NumAgus-1:0] lq_ag_ok_o,  // no exception
-    output logic [NumAgus-1:0] lq_ag_split_o,  // crossing a doubleword
-    output logic [NumAgus-1:0] sq_ex_valid_o,  // a store writes its SQ entry
-    output logic [NumAgus-1:0] sq_ex_nop_o,  // SC or AMO: no data
-    output logic [NumAgus-1:0] sq_ex_hd_o  // performed at the ROB head
+    output xlen_t [NumAgus-1:0] lq_ag_va_o  // its virtual address
 );
 
   localparam int unsigned Last = NumAgus - 1;  // the pipe that carries internal operations
@@ -151,20 +146,14 @@ module elm_lsu_ag
       issue_t                   iss;
       /* verilator lint_on UNUSEDSIGNAL */
       xlen_t                    va;
-      logic                     in_mem;
-      logic                     acc_fault;
-      logic                     mis;
       logic                     crossing;
       logic                     is_lr;
       logic   [2*WordBytes-1:0] be2;
       iss              = mem_issue_i[p];
       va               = iss.rs1_data + sext_imm(iss.uop.imm);
-      in_mem           = elm_cfg_pkg::in_mem(Cfg, va);
-      acc_fault        = !in_mem && (va[XLen-1:PAddrWidth] != '0);
-      // Misaligned accesses to memory are performed (within a doubleword directly, across one
-      // at the ROB head); outside memory they raise the misaligned exception, which the
-      // privileged specification orders before the access fault.
-      mis              = misaligned(va[2:0], iss.uop.mem_size) && !in_mem;
+      // Only the page offset of the address and the micro-op decide here: the translation,
+      // the main-memory range check and what follows from them (device access, access
+      // fault, head-sequencer store) are taken in DC1 from the micro-TLB's answer.
       crossing         = crosses(va[2:0], iss.uop.mem_size);
       is_lr            = (iss.uop.amo_op == AmoLr);
       be2              = size_be2(va[2:0], iss.uop.mem_size);
@@ -183,7 +172,6 @@ module elm_lsu_ag
       ag_o[p].sq_pos   = lq_ent_sq_pos_i[iss.uop.lq_idx[elm_cfg_pkg::idx_width(NumLq)-1:0]];
       ag_o[p].lq_pos   = sq_ent_lq_pos_i[iss.uop.sq_idx[elm_cfg_pkg::idx_width(NumSq)-1:0]];
       ag_o[p].mask     = br_mask_update(iss.uop.br_mask, br_update_i);
-      ag_o[p].dev      = !in_mem && !acc_fault;
       ag_o[p].be       = be2[WordBytes-1:0];
       ag_o[p].be_hi    = be2[2*WordBytes-1:WordBytes];
       ag_o[p].wdata    = rotl_bytes(iss.rs2_data, va[2:0]);
@@ -192,61 +180,25 @@ module elm_lsu_ag
       ag_o[p].pc_idx   = MaxSsitW'(ag_pc_idx_i[p]);
       unique case (iss.uop.fu)
         FuLoad: begin
-          ag_o[p].op        = PipeLoad;
-          ag_o[p].exc_valid = mis || acc_fault;
-          ag_o[p].exc_cause = mis ? ExcLoadMisaligned : ExcLoadAccessFault;
-          ag_o[p].split     = crossing && in_mem;
+          ag_o[p].op    = PipeLoad;
+          ag_o[p].split = crossing;
         end
         FuStore: begin
-          ag_o[p].op        = PipeStore;
-          ag_o[p].exc_valid = mis || acc_fault;
-          ag_o[p].exc_cause = mis ? ExcStoreMisaligned : ExcStoreAccessFault;
-          ag_o[p].hd        = !in_mem || crossing;
+          ag_o[p].op = PipeStore;
+          ag_o[p].hd = crossing;
         end
         FuFence: ag_o[p].op = PipeFence;
         FuAmo: begin
-          // LR, SC and AMOs need natural alignment and cacheable memory.
-          ag_o[p].op = PipeAmo;
-          ag_o[p].exc_valid = misaligned(va[2:0], iss.uop.mem_size) || !in_mem;
-          if (misaligned(va[2:0], iss.uop.mem_size)) begin
-            ag_o[p].exc_cause = is_lr ? ExcLoadMisaligned : ExcStoreMisaligned;
-          end else begin
-            ag_o[p].exc_cause = is_lr ? ExcLoadAccessFault : ExcStoreAccessFault;
-          end
+          // LR, SC and AMOs need natural alignment: a misaligned one raises its exception
+          // without a translation; an aligned one is checked in DC1.
+          ag_o[p].op        = PipeAmo;
+          ag_o[p].exc_valid = misaligned(va[2:0], iss.uop.mem_size);
+          ag_o[p].exc_cause = is_lr ? ExcLoadMisaligned : ExcStoreMisaligned;
         end
         default: ag_o[p].op = PipeNone;
       endcase
       ag_valid_o[p] = iss.valid && !flush_i && !br_killed(iss.uop.br_mask, br_update_i) &&
           (ag_o[p].op != PipeNone);
-
-      // Translation and PMP of a first pass (replays, drains and prefetches carry a PA); a
-      // misaligned access is checked here for its bytes in the first doubleword, and the head
-      // sequencer checks the second part of one that crosses a doubleword. A micro-TLB miss
-      // completes with refetch: the walk runs meanwhile and the access comes back from the ROB
-      // head.
-      if (dtlb_req_o[p].valid) begin
-        ag_o[p].pa        = dtlb_rsp_i[p].pa;
-        ag_o[p].dev       = !elm_cfg_pkg::in_mem(Cfg, 64'(dtlb_rsp_i[p].pa));
-        ag_o[p].exc_valid = (dtlb_rsp_i[p].status != TlbHit);
-        ag_o[p].exc_cause = dtlb_rsp_i[p].cause;
-        ag_o[p].xl_retry  = (dtlb_rsp_i[p].status != TlbHit) && (dtlb_rsp_i[p].status != TlbFault);
-        // A misaligned device access raises the misaligned exception; in memory it is
-        // performed (across a doubleword by the head sequencer).
-        if ((dtlb_rsp_i[p].status == TlbHit) && ag_o[p].dev && misaligned(
-                va[2:0], iss.uop.mem_size
-            ) && ((ag_o[p].op == PipeLoad) || (ag_o[p].op == PipeStore))) begin
-          ag_o[p].exc_valid = 1'b1;
-          ag_o[p].exc_cause = (ag_o[p].op == PipeLoad) ? ExcLoadMisaligned : ExcStoreMisaligned;
-        end
-        if (ag_o[p].op == PipeLoad) ag_o[p].split = crossing && !ag_o[p].dev;
-        // Device and crossing stores go to the head sequencer, decided on the physical address;
-        // LR, SC and AMOs need cacheable memory.
-        if (ag_o[p].op == PipeStore) ag_o[p].hd = ag_o[p].dev || crossing;
-        if ((ag_o[p].op == PipeAmo) && (dtlb_rsp_i[p].status == TlbHit) && ag_o[p].dev) begin
-          ag_o[p].exc_valid = 1'b1;
-          ag_o[p].exc_cause = is_lr ? ExcLoadAccessFault : ExcStoreAccessFault;
-        end
-      end
 
       if (((p == Last) && (hu_pass_take_o || pf_take_o || drain_take_o)) || pipe_repl[p]) begin
         ag_o[p] = '0;
@@ -267,18 +219,7 @@ module elm_lsu_ag
           ag_o[p].be       = hu_pass_be_i;
           ag_o[p].wdata    = hu_data_i;
           ag_o[p].st_value = hu_mem_wdata_i;
-          // Second part of a crossing access: its own translation and checks.
-          if (hu_pass_xl_i) begin
-            ag_o[p].pa = dtlb_rsp_i[p].pa;
-            ag_o[p].dev = !elm_cfg_pkg::in_mem(Cfg, 64'(dtlb_rsp_i[p].pa));
-            ag_o[p].exc_valid = (dtlb_rsp_i[p].status != TlbHit);
-            ag_o[p].exc_cause = dtlb_rsp_i[p].cause;
-            ag_o[p].xl_retry = (dtlb_rsp_i[p].status != TlbHit) && (dtlb_rsp_i[p].status != TlbFault);
-            if ((dtlb_rsp_i[p].status == TlbHit) && ag_o[p].dev) begin
-              ag_o[p].exc_valid = 1'b1;
-              ag_o[p].exc_cause = (hu_kind_i == HkLdSplit) ? ExcLoadMisaligned : ExcStoreMisaligned;
-            end
-          end
+          // A translation pass (PipeHdXl) takes the second part's address and checks in DC1.
         end else if ((p == Last) && pf_take_o) begin
           ag_o[p].op = PipePrefetch;
           ag_o[p].pa = {pf_line_i, 6'b000000};
@@ -314,7 +255,7 @@ module elm_lsu_ag
     end
   end
 
-  // Data micro-TLB lookup of a first pass (a block of its own: the answer feeds ag_stage).
+  // Data micro-TLB lookup of a first pass (the answer comes in DC1, elm_lsu_dc1).
   // Every load and store is translated, misaligned ones too (PMP sees the bytes of the first
   // doubleword); a misaligned LR, SC or AMO raises its exception without an access. The last
   // pipe's port serves the head sequencer's translation pass, in a slot without an issue.
@@ -348,7 +289,7 @@ module elm_lsu_ag
     end
   end
 
-  // Queue writes, D-cache requests and wakeups of the AG cycle.
+  // D-cache requests, the LQ virtual-address write and wakeups of the AG cycle.
   always_comb begin : ag_outputs
     for (int unsigned p = 0; p < NumAgus; p++) begin
       logic first_load;
@@ -356,15 +297,11 @@ module elm_lsu_ag
       lq_ag_valid_o[p] = first_load;
       lq_ag_idx_o[p] = ag_o[p].lq_idx;
       lq_ag_va_o[p] = ag_o[p].va;
-      lq_ag_ok_o[p] = !ag_o[p].exc_valid;
-      lq_ag_split_o[p] = ag_o[p].split;
-      // SC and AMO entries get no data: they are released when they retire.
-      sq_ex_valid_o[p] = ag_valid_o[p] && !ag_o[p].exc_valid &&
-                       ((ag_o[p].op == PipeStore) || ((ag_o[p].op == PipeAmo) &&
-                                                     (ag_o[p].amo_op != AmoLr)));
-      sq_ex_nop_o[p] = (ag_o[p].op == PipeAmo);
-      sq_ex_hd_o[p] = ag_o[p].hd;
 
+      // The request depends on the micro-op, the address's page offset and registered state
+      // only: a first-pass load asks unless it crosses a doubleword (split); one that turns
+      // out to fault or to be a device access in DC1 is killed in DC2 (no allocation). Only
+      // PA[11:0] is read here: the page follows in DC1 (dc_ppn_o of elm_lsu).
       dc_req_o[p] = '0;
       dc_req_o[p].valid = ag_valid_o[p] &&
                           (((ag_o[p].op == PipeLoad) && !ag_o[p].exc_valid && !ag_o[p].dev &&

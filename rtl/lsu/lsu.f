@@ -6,5 +6,6 @@ rtl/lsu/elm_lsu_lq.sv
 rtl/lsu/elm_lsu_sq.sv
 rtl/lsu/elm_lsu_hu.sv
 rtl/lsu/elm_lsu_ag.sv
+rtl/lsu/elm_lsu_dc1.sv
 rtl/lsu/elm_lsu_dc2.sv
 rtl/lsu/elm_lsu.sv

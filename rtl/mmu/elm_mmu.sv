@@ -5,8 +5,8 @@
 // Function: Sv39 translation, page permissions and PMP for one fetch port and one data port per
 //   address pipe; misses are walked by the second level, which reads page tables through the
 //   walker port of the D-cache. SFENCE.VMA and the control levels go to every structure.
-// Latency: fetch lookup response one cycle after the request (t + 1); data lookup response in
-//   the request cycle (the LSU's AG stage, see doc/units/mmu.rst); a micro-TLB miss refills
+// Latency: lookup responses one cycle after the request (t + 1: the LSU's DC1 stage for the
+//   data ports, see doc/units/mmu.rst); a micro-TLB miss refills
 //   6 cycles after its request is accepted on an L2 TLB hit, plus the walk on a miss.
 // Handshakes: lookups have no back-pressure (a miss answers TlbMiss or TlbMissFull and the
 //   requester looks up again when the status allows); *_kill_i in t + 1 drops a lookup;
@@ -32,8 +32,8 @@ module elm_mmu
     output tlb_status_t if_status_o,  // miss slot levels
     // ---- Data lookup (LSU address pipes) -------------------------------------------------------
     input tlb_lookup_req_t [NumDataPorts-1:0] ls_req_i,  // AG cycle t
-    input logic [NumDataPorts-1:0] ls_kill_i,  // cycle t: drop the lookup
-    output tlb_lookup_rsp_t [NumDataPorts-1:0] ls_rsp_o,  // cycle t (combinational)
+    input logic [NumDataPorts-1:0] ls_kill_i,  // cycle t + 1: drop the lookup
+    output tlb_lookup_rsp_t [NumDataPorts-1:0] ls_rsp_o,  // cycle t + 1
     output tlb_status_t ls_status_o,  // miss slot levels
     // ---- Walker port (D-cache) -----------------------------------------------------------------
     output ptw_req_t ptw_req_o,  // PTE read or A/D compare-and-set
@@ -86,7 +86,7 @@ module elm_mmu
       .NumPorts  (NumDataPorts),
       .NumSlots  (DataSlots),
       .IsInsn    (1'b0),
-      .CombLookup(1'b1)
+      .CombLookup(1'b0)
   ) u_dtlb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -1,7 +1,8 @@
 // elm_utlb: fully associative micro-TLB with NumPorts lookup ports and NumSlots miss slots.
 //
 // Function: Entries translations (4 KiB, 2 MiB, 1 GiB) in flops, tagged with ASID and global
-//   bit. A lookup compares the VPN with every entry in cycle t and registers the match vector;
+//   bit. A lookup compares the VPN with every entry in cycle t and registers the one-hot match
+//   vector and the hit;
 //   in t + 1 the matching entry is selected (AND-OR), the translation mode (Bare or Sv39,
 //   privilege, MPRV/MPP on the data side), canonical form, permissions (SUM, MXR), the D bit
 //   and PMP (elm_pmp per port) give the status. A miss takes a miss slot (merging misses to one
@@ -91,12 +92,14 @@ module elm_utlb
   logic            [NumPorts-1:0] s1_valid_q;
   tlb_lookup_req_t [NumPorts-1:0] s1_req_q;
   entry_vec_t      [NumPorts-1:0] s1_match_q;
+  logic            [NumPorts-1:0] s1_hit_q;  // some entry matches
   entry_vec_t      [NumPorts-1:0] match;
   // What the checks of the response cycle see: the registered lookup, or with CombLookup the
   // lookup of this cycle.
   logic            [NumPorts-1:0] s1_valid;
   tlb_lookup_req_t [NumPorts-1:0] s1_req;
   entry_vec_t      [NumPorts-1:0] s1_match;
+  logic            [NumPorts-1:0] s1_hit;
 
   // ---------------------------------------------------------------------------------------------
   // Cycle t: VPN compare with every entry
@@ -138,6 +141,7 @@ module elm_utlb
       if (lookup_req_i[p].valid) begin
         s1_req_q[p]   <= lookup_req_i[p];
         s1_match_q[p] <= match[p] & ~entry_change;
+        s1_hit_q[p]   <= |(match[p] & ~entry_change);
       end
     end
   end
@@ -150,15 +154,17 @@ module elm_utlb
         s1_valid[p] = lookup_req_i[p].valid;
         s1_req[p]   = lookup_req_i[p];
         s1_match[p] = match[p];
+        s1_hit[p]   = |match[p];
       end
     end
     // The registered copy is used by the t + 1 form only.
     logic unused_s1_regs;
-    assign unused_s1_regs = ^{s1_valid_q, s1_req_q, s1_match_q, entry_change};
+    assign unused_s1_regs = ^{s1_valid_q, s1_req_q, s1_match_q, s1_hit_q, entry_change};
   end else begin : gen_reg_lookup
     assign s1_valid = s1_valid_q;
     assign s1_req   = s1_req_q;
     assign s1_match = s1_match_q;
+    assign s1_hit   = s1_hit_q;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -191,7 +197,7 @@ module elm_utlb
     logic       perm_ok;
 
     assign s1_vpn[gp] = s1_req[gp].vaddr[PageOffsetWidth+:VpnWidth];
-    assign hit        = |s1_match[gp];
+    assign hit        = s1_hit[gp];
 
     // AND-OR select: at most one entry matches (refill keeps entries disjoint).
     always_comb begin : select_entry
@@ -259,6 +265,12 @@ module elm_utlb
             pre_cause[gp]  = page_fault_cause(s1_req[gp].access);
           end else if (!s1_req[gp].nonspec) begin
             pre_status[gp] = TlbNeedHead;
+          end else if (|frec_hit[gp]) begin
+            // The walk that was to set D faulted (the entry stays): its record answers, or
+            // the access would walk again for ever.
+            pre_status[gp] = TlbFault;
+            pre_cause[gp]  = slot_cause_q[frec_idx[gp]];
+            consume[gp]    = !lookup_kill_i[gp] && !flush_i && s1_valid[gp];
           end else begin
             want_miss[gp] = 1'b1;  // the walk sets D
           end

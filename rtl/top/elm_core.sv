@@ -116,6 +116,7 @@ module elm_core
   elm_mmu_pkg::tlb_status_t itlb_status;
   elm_mmu_pkg::tlb_lookup_req_t [NumAgus-1:0] dtlb_req;
   elm_mmu_pkg::tlb_lookup_rsp_t [NumAgus-1:0] dtlb_rsp;
+  logic [NumAgus-1:0] dtlb_kill;
   elm_mmu_pkg::tlb_status_t dtlb_status;
   elm_mmu_pkg::ptw_req_t ptw_req;
   logic ptw_ready;
@@ -183,6 +184,8 @@ module elm_core
 
   // Load-store unit <-> walker port <-> D-cache
   elm_mem_pkg::dc_req_t [NumAgus-1:0] dc_req;
+  logic [NumAgus-1:0][elm_mem_pkg::TagWidth-1:0] dc_ppn;
+  logic [NumAgus-1:0][elm_mem_pkg::TagWidth-1:0] dcp_ppn;
   logic [NumAgus-1:0] dc_kill;
   elm_mem_pkg::dc_rsp_t [NumAgus-1:0] dc_rsp;
   elm_mem_pkg::dc_req_t [NumAgus-1:0] dcp_req;
@@ -446,8 +449,10 @@ module elm_core
       .clean_req_i    (dc_clean),
       .sq_drained_o   (sq_drained),
       .dtlb_req_o     (dtlb_req),
+      .dtlb_kill_o    (dtlb_kill),
       .dtlb_rsp_i     (dtlb_rsp),
       .dc_req_o       (dc_req),
+      .dc_ppn_o       (dc_ppn),
       .dc_kill_o      (dc_kill),
       .dc_rsp_i       (dc_rsp),
       .dc_status_i    (dc_status),
@@ -482,9 +487,11 @@ module elm_core
       .lock_valid_o(ptw_lock_valid),
       .lock_line_o(ptw_lock_line),
       .lsu_req_i(dc_req),
+      .lsu_ppn_i(dc_ppn),
       .lsu_kill_i(dc_kill),
       .lsu_rsp_o(dc_rsp),
       .dc_req_o(dcp_req),
+      .dc_ppn_o(dcp_ppn),
       .dc_kill_o(dcp_kill),
       .dc_rsp_i(dcp_rsp),
       .dc_status_i(dc_status)
@@ -500,6 +507,7 @@ module elm_core
       .clk_i(clk_i),
       .rst_ni(rst_core_n),
       .dc_req_i(dcp_req),
+      .dc_ppn_i(dcp_ppn),
       .dc_kill_i(dcp_kill),
       .dc_rsp_o(dcp_rsp),
       .dc_status_o(dc_status),
@@ -599,7 +607,7 @@ module elm_core
       .if_rsp_o(itlb_rsp),
       .if_status_o(itlb_status),
       .ls_req_i(dtlb_req),
-      .ls_kill_i('0),
+      .ls_kill_i(dtlb_kill),
       .ls_rsp_o(dtlb_rsp),
       .ls_status_o(dtlb_status),
       .ptw_req_o(ptw_req),

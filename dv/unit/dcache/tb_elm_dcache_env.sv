@@ -36,7 +36,12 @@ module tb_elm_dcache_env #(
   end
   always #5 clk = ~clk;
 
-  dc_req_t     [NumPipes-1:0] dc_req;
+  dc_req_t [NumPipes-1:0]               dc_req;
+  // The physical page of each request follows in DC1, as from the LSU's translation.
+  logic    [NumPipes-1:0][TagWidth-1:0] dc_ppn;
+  always_ff @(posedge clk) begin : dc1_page
+    for (int p = 0; p < NumPipes; p++) dc_ppn[p] <= dc_req[p].pa[PAddrWidth-1:TagLsb];
+  end
   logic        [NumPipes-1:0] dc_kill;
   dc_rsp_t     [NumPipes-1:0] dc_rsp;
   dc_status_t                 dc_status;
@@ -62,6 +67,7 @@ module tb_elm_dcache_env #(
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .dc_req_i        (dc_req),
+      .dc_ppn_i        (dc_ppn),
       .dc_kill_i       (dc_kill),
       .dc_rsp_o        (dc_rsp),
       .dc_status_o     (dc_status),

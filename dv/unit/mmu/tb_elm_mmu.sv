@@ -26,8 +26,8 @@ module tb_elm_mmu #(
   localparam int unsigned NumDPorts = Cfg.num_agus;  // data lookup ports (address pipes)
   localparam int unsigned NumDSlots = Cfg.num_agus;  // data miss slots
   localparam int unsigned NumAsids = 4;  // address spaces of the page tables
-  // Fetch lookups answer in t + 1; data lookups in the lookup cycle t (elm_mmu's LSU port).
-  localparam int unsigned DataRspLatency = 0;
+  // Fetch and data lookups answer in t + 1 (elm_mmu's LSU port answers in the LSU's DC1).
+  localparam int unsigned DataRspLatency = 1;
 
   // ---------------------------------------------------------------------------------------------
   // Clock, reset and DUT signals
