@@ -18,8 +18,8 @@ Memory pipeline and coherence
   doubleword (the LSU's page arrives in DC1), so lookups of other pages at that offset replay
   while a compare-and-set holds the lock.
 - A load and an older overlapping store in DC1 of two pipes in the same cycle (Application)
-  see each other in neither queue search: the load completes with refetch instead of
-  forwarding; the rate of these refetches is not counted.
+  see each other in neither queue search: the load replays instead of forwarding at once; the
+  rate of these replays is not counted.
 - Refill data for merged loads still replays them through the pipe; a data micro-TLB miss
   still refetches from the ROB head; committed stores still drain through the last address
   pipe.

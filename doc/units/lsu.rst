@@ -131,8 +131,8 @@ DC1    Translation outcome (``elm_lsu_dc1``): physical page by an AND-OR select 
        PA[55:3] and per-byte youngest-older select, about 0.5 + 1.1 ns after the page) and
        ordering-violation search of stores (LQ compare); a load and an older overlapping
        store in DC1 of two pipes in the same cycle do not see each other in the queues:
-       the load completes with ``refetch``. Registered: translated payload, forwarding
-       select, violation.
+       the load replays (below). Registered: translated payload, forwarding select,
+       violation, same-cycle overlap.
 DC2    D-cache way select, SECDED correction (in elm_dcache, ``dc_rsp_i``). In the LSU:
        per-byte merge of forwarded bytes over cache data, alignment (shift by PA[2:0]),
        sign or zero extension, NaN-boxing of FLW, ``ld_res_o``, ``ld_cancel_o`` (from the
@@ -170,8 +170,9 @@ and that has produced data: completed loads, and loads in DC2 in this cycle (the
 before the store's address was visible). Loads in AG in this cycle see the store in their own
 search in DC1 (the store's SQ entry is written at the end of its DC1). A younger load in DC1 of
 another pipe in the same cycle sees neither the store in the SQ nor is seen by it in the LQ:
-when their doublewords and bytes overlap, the load completes with ``refetch`` (as on a
-micro-TLB miss) and executes again after the store. The oldest match is the first in circular order from the store's LQ index
+when their doublewords and bytes overlap (and the store is older by ROB age), the load sees a
+port conflict in DC2 and no forwarded bytes, so it replays (``LqReady``, wakeup cancelled) and
+forwards from the store on its next pass. The oldest match is the first in circular order from the store's LQ index
 (an age mask and a lowest-one priority encoder). In DC2 the store sends, on its own pipe's
 ``mem_cpl_o``, a completion of that load with ``refetch = 1``; the load's LQ entry is marked,
 so any later completion of it also carries ``refetch``. The store's own completion is deferred
@@ -526,7 +527,7 @@ the set and bank bits are page-offset bits and need no translation):
 Consequences for the queues: a store's SQ entry (and the LFST clear of its store set) is
 written at the end of DC1 instead of AG, and a load's LQ address likewise; a load and an older
 overlapping store in DC1 of two pipes in the same cycle therefore see each other in neither
-search, and the load completes with ``refetch`` ("Ordering violation"). Load-to-use stays at
+search, and the load replays ("Ordering violation"). Load-to-use stays at
 three cycles (``bench_load_use``).
 
 Measured: see the out-of-context figures below; the whole core has not been synthesized again

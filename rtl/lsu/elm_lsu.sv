@@ -108,7 +108,10 @@ module elm_lsu
   stage_t [NumAgus-1:0] s1_q;
   stage_t [NumAgus-1:0] s1x;  // DC1 payload with the translation (elm_lsu_dc1)
   logic   [NumAgus-1:0] s1_xl_q;  // the DC1 operation looked up the micro-TLB in AG
-  logic   [NumAgus-1:0] s1_refetch;  // DC1 load overlapped by an older store in DC1
+  logic   [NumAgus-1:0] s1_overlap;  // DC1 load overlapped by an older store in DC1
+  logic   [NumAgus-1:0] s2_overlap_q;  // ... now in DC2: it replays
+  dc_rsp_t [NumAgus-1:0] dc2_rsp;  // D-cache responses as elm_lsu_dc2 sees them
+  be_t    [NumAgus-1:0] dc2_fwd_mask;  // forwarded bytes as elm_lsu_dc2 sees them
   logic   [NumAgus-1:0] lq_wr_valid;  // DC1: LQ address write
   logic   [NumAgus-1:0] lq_wr_ok;
   logic   [NumAgus-1:0] dc_kill_dc2;  // DC2 kills of elm_lsu_dc2 (squashed drains)
@@ -397,7 +400,7 @@ module elm_lsu
       .dtlb_rsp_i   (dtlb_rsp_i),
       .dtlb_kill_o  (dtlb_kill_o),
       .s1_o         (s1x),
-      .refetch_o    (s1_refetch),
+      .st_overlap_o (s1_overlap),
       .dc_ppn_o     (dc_ppn_o),
       .lq_wr_valid_o(lq_wr_valid),
       .lq_wr_ok_o   (lq_wr_ok),
@@ -444,9 +447,9 @@ module elm_lsu
       .s2_vld_i          (s2_vld_q),
       .flush_i           (flush_i),
       .br_update_i       (br_update_i),
-      .dc_rsp_i          (dc_rsp_i),
+      .dc_rsp_i          (dc2_rsp),
       .fwd_data_i        (fwd_data),
-      .fwd_mask_i        (fwd_mask),
+      .fwd_mask_i        (dc2_fwd_mask),
       .dc_kill_o         (dc_kill_dc2),
       .lq_ent_viol_i     (lq_ent_viol),
       .lq_ent_live_i     (lq_ent_live),
@@ -492,8 +495,22 @@ module elm_lsu
       .drain_fail_mshr_o (drain_fail_mshr)
   );
 
+  // A load that an older store of its DC1 cycle overlaps (another pipe) forwarded without that
+  // store: it sees a port conflict and no forwarded bytes, so it replays (LqReady, wakeup
+  // cancelled) and finds the store in the SQ on its next pass.
+  always_comb begin : dc2_overlap
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      dc2_rsp[p]      = dc_rsp_i[p];
+      dc2_fwd_mask[p] = fwd_mask[p];
+      if (s2_overlap_q[p]) begin
+        dc2_rsp[p].status = DcConflict;
+        dc2_fwd_mask[p]   = '0;
+      end
+    end
+  end
+
   // D-cache kills in DC2: squashed drains (elm_lsu_dc2), and the lookup of a first-pass load
-  // that DC1 found faulting, missing the micro-TLB, overlapped or in device space (its AG
+  // that DC1 found faulting, missing the micro-TLB or in device space (its AG
   // request did not wait for the translation): no allocation, no reservation.
   always_comb begin : dc_kills
     for (int unsigned p = 0; p < NumAgus; p++) begin
@@ -1084,6 +1101,7 @@ module elm_lsu
     if (!rst_ni) begin
       s1_vld_q      <= '0;
       s1_xl_q       <= '0;
+      s2_overlap_q  <= '0;
       s2_vld_q      <= '0;
       drain_dc3_q   <= 1'b0;
       dev_ld_out_q  <= 1'b0;
@@ -1101,6 +1119,7 @@ module elm_lsu
       s1_vld_q <= s1_vld_d;
       s2_vld_q <= s2_vld_d;
       for (int unsigned p = 0; p < NumAgus; p++) s1_xl_q[p] <= dtlb_req_o[p].valid;
+      s2_overlap_q  <= s1_overlap & s2_vld_d;
       drain_dc3_q   <= drain_dc3_d;
       dev_ld_out_q  <= dev_ld_out_d;
       dev_ld_drop_q <= dev_ld_drop_d;
@@ -1124,12 +1143,7 @@ module elm_lsu
         s1_q[p].squash <= s1_squash_d[p];
       end
       if (s2_vld_d[p]) begin
-        s2_q[p] <= s1x[p];
-        // A load overlapped by an older store of the same DC1 cycle completes with refetch.
-        if (s1_refetch[p]) begin
-          s2_q[p].exc_valid <= 1'b1;
-          s2_q[p].xl_retry  <= 1'b1;
-        end
+        s2_q[p]        <= s1x[p];
         s2_q[p].mask   <= s2_mask_d[p];
         s2_q[p].squash <= s2_squash_d[p];
         fwd_sel_q[p]   <= fwd_sel_d[p];

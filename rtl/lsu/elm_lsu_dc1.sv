@@ -6,8 +6,8 @@
 //   accesses, loads crossing a doubleword (split) and stores for the head sequencer. It gives
 //   the D-cache the physical page of every lookup in DC1, the LQ and SQ their address writes,
 //   the queue searches their enables, and flags a load that an older store in DC1 of another
-//   pipe overlaps in the same cycle (neither sees the other in the queues: the load completes
-//   with refetch). Protocols and stage budgets: doc/units/lsu.rst.
+//   pipe overlaps in the same cycle (neither sees the other in the queues: the load replays).
+//   Protocols and stage budgets: doc/units/lsu.rst.
 // Latency: combinational in DC1 (the micro-TLB answers one cycle after its AG lookup).
 // Handshakes: none; dtlb_kill_o drops the micro-TLB lookup of a killed DC1 operation.
 module elm_lsu_dc1
@@ -36,7 +36,7 @@ module elm_lsu_dc1
     output logic [NumAgus-1:0] dtlb_kill_o,  // the operation is killed: drop the lookup
     // ---- Translated payload ----------------------------------------------------------------------
     output stage_t [NumAgus-1:0] s1_o,  // DC1 payload with the physical address
-    output logic [NumAgus-1:0] refetch_o,  // load overlapped by an older store in DC1
+    output logic [NumAgus-1:0] st_overlap_o,  // load overlapped by an older store in DC1
     // ---- D-cache --------------------------------------------------------------------------------
     output logic [NumAgus-1:0][TagWidth-1:0] dc_ppn_o,  // PA[55:12] of the DC1 lookup
     // ---- Queue writes and searches --------------------------------------------------------------
@@ -110,8 +110,7 @@ module elm_lsu_dc1
           PipeHdXl: begin
             if (hit && s1_o[p].dev) begin
               s1_o[p].exc_valid = 1'b1;
-              s1_o[p].exc_cause = (hu_kind_i == HkLdSplit) ? ExcLoadMisaligned :
-                  ExcStoreMisaligned;
+              s1_o[p].exc_cause = (hu_kind_i == HkLdSplit) ? ExcLoadMisaligned : ExcStoreMisaligned;
             end
           end
           default: ;
@@ -150,8 +149,8 @@ module elm_lsu_dc1
   // ---------------------------------------------------------------------------------------------
   // Same-cycle pairs: a store writes its SQ entry at the end of DC1 and a load's LQ address is
   // written then too, so a load and an older store in DC1 of two pipes see each other in
-  // neither search. An overlap of their doublewords and bytes makes the load complete with
-  // refetch (it executes again after the store, which then forwards or is written).
+  // neither search. An overlap of their doublewords and bytes makes the load replay (it looks
+  // again once the store is in the SQ and forwards from it).
   // ---------------------------------------------------------------------------------------------
   always_comb begin : same_cycle_pairs
     for (int unsigned p = 0; p < NumAgus; p++) begin
@@ -159,13 +158,17 @@ module elm_lsu_dc1
       be_t  ld_be;
       ld_ok = fwd_search_o[p] && !s1_o[p].exc_valid && !s1_o[p].dev && !s1_o[p].split;
       ld_be = size_be(s1_o[p].pa[2:0], s1_o[p].size);
-      refetch_o[p] = 1'b0;
+      st_overlap_o[p] = 1'b0;
       for (int unsigned q = 0; q < NumAgus; q++) begin
         if ((q != p) && st_search_o[q] && !s1_o[q].exc_valid && !s1_o[q].hd && ld_ok &&
             (s1_o[q].pa[PAddrWidth-1:BankLsb] == s1_o[p].pa[PAddrWidth-1:BankLsb]) &&
             (|(ld_be & s1_o[q].be)) &&
-            (rob_age(s1_i[q].rob, head_idx_i) < rob_age(s1_i[p].rob, head_idx_i))) begin
-          refetch_o[p] = 1'b1;
+            (rob_age(
+                s1_i[q].rob, head_idx_i
+            ) < rob_age(
+                s1_i[p].rob, head_idx_i
+            ))) begin
+          st_overlap_o[p] = 1'b1;
         end
       end
     end
