@@ -255,6 +255,10 @@ partial overlap, FP load-use chain,
 Reserved rounding modes (static 101,   ``fp_rm_illegal``            ``cg_trap.cp_exc`` illegal,
 110; dynamic with frm 101-111) per                                  ``cg_fp.cp_rm`` dyn
 pipe; no trap for ops without rm
+A store and a younger load of the same  ``mem_dep_same_cycle``       none yet
+bytes sent to the two address pipes
+in one cycle (full and partial
+overlap, no overlap)
 Misaligned loads and stores across     ``misaligned_access``        none yet
 beat, line and page                    (``+no_traps``)
 Illegal instruction (cause 2)          ``trap_illegal``             ``cg_trap.cp_exc`` illegal
