@@ -19,7 +19,10 @@ Memory pipeline and coherence
   while a compare-and-set holds the lock.
 - A load and an older overlapping store in DC1 of two pipes in the same cycle (Application)
   see each other in neither queue search: the load replays instead of forwarding at once; the
-  rate of these replays is not counted.
+  rate of these replays is not counted. With the AG/DC1 split (store-queue and load-queue
+  addresses written in DC1, these replays) ``bench_sort_hash`` went from 2.340 to 2.062 IPC
+  in the Application configuration (``make test`` runner, both on this machine; target 1.6
+  met); which of the two costs more is not yet measured.
 - Refill data for merged loads still replays them through the pipe; a data micro-TLB miss
   still refetches from the ROB head; committed stores still drain through the last address
   pipe.
