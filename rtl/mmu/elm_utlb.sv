@@ -106,6 +106,7 @@ module elm_utlb
   // ---------------------------------------------------------------------------------------------
   entry_vec_t                     ctx_ok;  // ASID equal or global (from registers)
   entry_vec_t                     entry_change;  // valid or content changes at edge
+  logic                           refill_fill;  // a Fill is written this cycle
 
   always_comb begin : context_match
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -125,6 +126,26 @@ module elm_utlb
 
   assign entry_change = entry_we | (valid_q ^ valid_d);
 
+  // A lookup in the cycle of a refill of its page matches the entry written at this edge (the
+  // registered vector then selects the new entry): without it, a requester that looks up again
+  // exactly when the refill arrives would miss and start the same walk once more.
+  entry_vec_t [NumPorts-1:0] fill_match;
+
+  always_comb begin : refill_bypass
+    logic ctx;
+    ctx = refill_i.entry.g || (refill_i.entry.asid == ctrl_i.asid);
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      fill_match[p] = '0;
+      if (refill_fill && ctx && (((refill_i.entry.vpn ^
+                                   lookup_req_i[p].vaddr[PageOffsetWidth+:VpnWidth]) &
+                                  vpn_cmp_mask(
+              refill_i.entry.level
+          )) == '0)) begin
+        fill_match[p] = entry_we;
+      end
+    end
+  end
+
   // A match on an entry rewritten at this edge is dropped (the lookup then misses).
   always_ff @(posedge clk_i or negedge rst_ni) begin : s1_ctrl_regs
     if (!rst_ni) begin
@@ -140,8 +161,8 @@ module elm_utlb
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (lookup_req_i[p].valid) begin
         s1_req_q[p]   <= lookup_req_i[p];
-        s1_match_q[p] <= match[p] & ~entry_change;
-        s1_hit_q[p]   <= |(match[p] & ~entry_change);
+        s1_match_q[p] <= (match[p] & ~entry_change) | fill_match[p];
+        s1_hit_q[p]   <= |((match[p] & ~entry_change) | fill_match[p]);
       end
     end
   end
@@ -159,7 +180,7 @@ module elm_utlb
     end
     // The registered copy is used by the t + 1 form only.
     logic unused_s1_regs;
-    assign unused_s1_regs = ^{s1_valid_q, s1_req_q, s1_match_q, s1_hit_q, entry_change};
+    assign unused_s1_regs = ^{s1_valid_q, s1_req_q, s1_match_q, s1_hit_q, entry_change, fill_match};
   end else begin : gen_reg_lookup
     assign s1_valid = s1_valid_q;
     assign s1_req   = s1_req_q;
@@ -398,8 +419,6 @@ module elm_utlb
   // ---------------------------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------------------------
-  logic refill_fill;  // a Fill is written this cycle
-
   assign refill_fill = refill_i.valid && (refill_i.result == RefillFill) && !sfence_i.valid;
 
   always_comb begin : slot_next
