@@ -530,5 +530,10 @@ overlapping store in DC1 of two pipes in the same cycle therefore see each other
 search, and the load replays ("Ordering violation"). Load-to-use stays at
 three cycles (``bench_load_use``).
 
-Measured: see the out-of-context figures below; the whole core has not been synthesized again
-(``make synth`` and ``make sta`` were not run on this revision).
+Not measured on this revision: ``make synth`` and ``make sta`` were not run, and an
+out-of-context synthesis of ``elm_lsu`` with the data micro-TLB (Yosys ``abc -D 2500``,
+Management) gave only an unbuffered netlist whose timing is not meaningful, so the budgets in
+the stage table are estimates by logic level. The longest DC1 path by level is the micro-TLB
+select, PMP and status into the SQ entry write enables (about 0.4 + 1.4 + 0.15 + 0.3 ns, with
+the clock-to-output about 2.4 ns), followed by the physical page into the D-cache tag compare
+and code select (about 0.5 + 1.0 ns after the edge).

@@ -147,7 +147,12 @@ Lookup (requester -> micro-TLB), one port per requester
   store, ``size`` log2 of bytes (0..3, 4 for a 16-byte fetch block), ``nonspec``: the access is
   at the ROB head). The VA may arrive late in t (after the address add): t only holds the VPN
   compare of every entry (27-bit equality under the entry's page mask, about 0.5 ns), whose
-  one-hot match vector is registered with the VA.
+  one-hot match vector and hit are registered with the VA. A refill that is written at the end
+  of t and covers the VPN is compared too and matches as the entry it is written to (an entry
+  rewritten or dropped at that edge never matches otherwise), so a requester that looks up
+  again in the refill's cycle hits instead of walking again. A data access at the ROB head that
+  needs the D bit set finds the fault record of a walk that faulted for it (a PMP fault on the
+  PTE) before walking again.
 
   Cycle t + 1 (both sides, see "Data side as built" below): ``tlb_lookup_rsp_t``
   (``valid``, ``status``, ``pa`` 56 bits, ``cause``, ``slot``), combinational from registers: the physical page number by an AND-OR select of
