@@ -163,9 +163,9 @@ Figures from ``make test`` in the Application configuration unless named.
   queue's data), walker port -58 ps; every other unit has positive slack (ideal clocks, no
   wires, reset ports excluded). The Application configuration was not synthesized (about two
   hours on this machine), and the present revision was not synthesized in either
-  configuration: the AG/DC1 split that removes that path (``doc/units/lsu.rst``) is built but
-  its timing is estimated by logic level only, with the DC1 path from the micro-TLB select
-  through PMP into the store queue's write enables at about 2.4 ns.
+  configuration: the AG/DC1 split that removes that path (``doc/units/lsu.rst``) is built and
+  was timed out of context only (``elm_lsu`` with the data micro-TLB, Management: worst path
+  1.63 ns, see ``doc/units/lsu.rst``).
 - CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, otherwise idle) it
   took 18 minutes on a fresh clone with an empty HOME (253 passed, 0 failed, 25 known
   failures); most of it is the two core testbench builds and the co-simulated top-level tests.

@@ -530,10 +530,12 @@ overlapping store in DC1 of two pipes in the same cycle therefore see each other
 search, and the load replays ("Ordering violation"). Load-to-use stays at
 three cycles (``bench_load_use``).
 
-Not measured on this revision: ``make synth`` and ``make sta`` were not run, and an
-out-of-context synthesis of ``elm_lsu`` with the data micro-TLB (Yosys ``abc -D 2500``,
-Management) gave only an unbuffered netlist whose timing is not meaningful, so the budgets in
-the stage table are estimates by logic level. The longest DC1 path by level is the micro-TLB
-select, PMP and status into the SQ entry write enables (about 0.4 + 1.4 + 0.15 + 0.3 ns, with
-the clock-to-output about 2.4 ns), followed by the physical page into the D-cache tag compare
-and code select (about 0.5 + 1.0 ns after the edge).
+Measured out of context only: ``make synth`` and ``make sta`` were not run on this revision.
+``elm_lsu`` with the data micro-TLB (``elm_utlb``, ``CombLookup = 0``), Management
+configuration, read with ``read_slang`` and mapped by Yosys with ``abc -D 2500`` and the
+reference flow's ``abc_speed`` script (54,000 cells), timed by OpenROAD at the slow corner (ideal
+clock, no wires, inputs at the clock edge, outputs unconstrained): worst setup path 1.63 ns
+into a register, slack +0.83 ns, no failing endpoint. The D-cache side of DC1 (the page into
+the tag compare and code select, about 0.5 + 1.0 ns after the edge by logic level) and the
+Application configuration were not synthesized. The revision measured precedes the micro-TLB's
+refill match (one 27-bit compare in AG beside the CAM).
