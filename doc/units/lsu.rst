@@ -123,9 +123,9 @@ DC1    Translation outcome (``elm_lsu_dc1``): physical page by an AND-OR select 
        ``dtlb_rsp_i`` (about 1.9 ns after the edge); main-memory range check of the
        physical address; misaligned-device, crossing and head-sequencer classification.
        To the D-cache: ``dc_ppn_o`` (PA[55:12], about 0.5 ns; tag compare, MSHR compare,
-       fill-hit compare in elm_dcache about 1.3 ns more) and ``dc_drop_o`` (the lookup of a
-       first-pass load that faulted, missed the micro-TLB or is a device access: no state
-       change, no response; about 2.1 ns). SQ address write of stores (address, byte
+       fill-hit compare in elm_dcache about 1.3 ns more); the lookup of a first-pass load
+       that faulted, missed the micro-TLB or is a device access is killed in DC2
+       (``dc_kill_o``, from the registered outcome: no allocation). SQ address write of stores (address, byte
        enables, data aligned to the doubleword, virtual page) and LQ address write of
        loads, with the physical address. Forwarding search of loads (SQ compare of
        PA[55:3] and per-byte youngest-older select, about 0.5 + 1.1 ns after the page) and
