@@ -14,9 +14,15 @@ Memory pipeline and coherence
 - Stores are not split into a store-address and a store-data part: a store issues when its
   base and its data are both ready (the data part needs a register-file read port of its own in
   ``elm_issue``).
-- The AG/DC1 retiming of the D-cache request side is not built (micro-TLB match registered,
-  physical page, tag compare and PMP in DC1); the plan is in ``doc/units/lsu.rst``. The
-  address-generation path misses 2.5 ns (see Targets).
+- The walker port's lock refuses every LSU lookup with the page offset of the locked PTE
+  doubleword (the LSU's page arrives in DC1), so lookups of other pages at that offset replay
+  while a compare-and-set holds the lock.
+- A load and an older overlapping store in DC1 of two pipes in the same cycle (Application)
+  see each other in neither queue search: the load replays instead of forwarding at once; the
+  rate of these replays is not counted. With the AG/DC1 split (store-queue and load-queue
+  addresses written in DC1, these replays) ``bench_sort_hash`` went from 2.340 to 2.062 IPC
+  in the Application configuration (``make test`` runner, both on this machine; target 1.6
+  met); which of the two costs more is not yet measured.
 - Refill data for merged loads still replays them through the pipe: a delivery from the
   refill beat would still need a load-result slot of an address pipe (the issue unit's load
   wakeup and cancel are per pipe), so it cannot raise the streaming figure; it needs a
@@ -164,7 +170,9 @@ Figures from ``make test`` in the Application configuration unless named.
   queue's data), walker port -58 ps; every other unit has positive slack (ideal clocks, no
   wires, reset ports excluded). The Application configuration was not synthesized (about two
   hours on this machine), and the present revision was not synthesized in either
-  configuration.
+  configuration: the AG/DC1 split that removes that path (``doc/units/lsu.rst``) is built and
+  was timed out of context only (``elm_lsu`` with the data micro-TLB, Management: worst path
+  1.63 ns, see ``doc/units/lsu.rst``).
 - CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, otherwise idle) it
   took 18 minutes on a fresh clone with an empty HOME (253 passed, 0 failed, 25 known
   failures); most of it is the two core testbench builds and the co-simulated top-level tests.

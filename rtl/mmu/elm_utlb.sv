@@ -1,7 +1,8 @@
 // elm_utlb: fully associative micro-TLB with NumPorts lookup ports and NumSlots miss slots.
 //
 // Function: Entries translations (4 KiB, 2 MiB, 1 GiB) in flops, tagged with ASID and global
-//   bit. A lookup compares the VPN with every entry in cycle t and registers the match vector;
+//   bit. A lookup compares the VPN with every entry in cycle t and registers the one-hot match
+//   vector and the hit;
 //   in t + 1 the matching entry is selected (AND-OR), the translation mode (Bare or Sv39,
 //   privilege, MPRV/MPP on the data side), canonical form, permissions (SUM, MXR), the D bit
 //   and PMP (elm_pmp per port) give the status. A miss takes a miss slot (merging misses to one
@@ -91,18 +92,21 @@ module elm_utlb
   logic            [NumPorts-1:0] s1_valid_q;
   tlb_lookup_req_t [NumPorts-1:0] s1_req_q;
   entry_vec_t      [NumPorts-1:0] s1_match_q;
+  logic            [NumPorts-1:0] s1_hit_q;  // some entry matches
   entry_vec_t      [NumPorts-1:0] match;
   // What the checks of the response cycle see: the registered lookup, or with CombLookup the
   // lookup of this cycle.
   logic            [NumPorts-1:0] s1_valid;
   tlb_lookup_req_t [NumPorts-1:0] s1_req;
   entry_vec_t      [NumPorts-1:0] s1_match;
+  logic            [NumPorts-1:0] s1_hit;
 
   // ---------------------------------------------------------------------------------------------
   // Cycle t: VPN compare with every entry
   // ---------------------------------------------------------------------------------------------
   entry_vec_t                     ctx_ok;  // ASID equal or global (from registers)
   entry_vec_t                     entry_change;  // valid or content changes at edge
+  logic                           refill_fill;  // a Fill is written this cycle
 
   always_comb begin : context_match
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -122,6 +126,26 @@ module elm_utlb
 
   assign entry_change = entry_we | (valid_q ^ valid_d);
 
+  // A lookup in the cycle of a refill of its page matches the entry written at this edge (the
+  // registered vector then selects the new entry): without it, a requester that looks up again
+  // exactly when the refill arrives would miss and start the same walk once more.
+  entry_vec_t [NumPorts-1:0] fill_match;
+
+  always_comb begin : refill_bypass
+    logic ctx;
+    ctx = refill_i.entry.g || (refill_i.entry.asid == ctrl_i.asid);
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      fill_match[p] = '0;
+      if (refill_fill && ctx && (((refill_i.entry.vpn ^
+                                   lookup_req_i[p].vaddr[PageOffsetWidth+:VpnWidth]) &
+                                  vpn_cmp_mask(
+              refill_i.entry.level
+          )) == '0)) begin
+        fill_match[p] = entry_we;
+      end
+    end
+  end
+
   // A match on an entry rewritten at this edge is dropped (the lookup then misses).
   always_ff @(posedge clk_i or negedge rst_ni) begin : s1_ctrl_regs
     if (!rst_ni) begin
@@ -137,7 +161,8 @@ module elm_utlb
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (lookup_req_i[p].valid) begin
         s1_req_q[p]   <= lookup_req_i[p];
-        s1_match_q[p] <= match[p] & ~entry_change;
+        s1_match_q[p] <= (match[p] & ~entry_change) | fill_match[p];
+        s1_hit_q[p]   <= |((match[p] & ~entry_change) | fill_match[p]);
       end
     end
   end
@@ -150,15 +175,17 @@ module elm_utlb
         s1_valid[p] = lookup_req_i[p].valid;
         s1_req[p]   = lookup_req_i[p];
         s1_match[p] = match[p];
+        s1_hit[p]   = |match[p];
       end
     end
     // The registered copy is used by the t + 1 form only.
     logic unused_s1_regs;
-    assign unused_s1_regs = ^{s1_valid_q, s1_req_q, s1_match_q, entry_change};
+    assign unused_s1_regs = ^{s1_valid_q, s1_req_q, s1_match_q, s1_hit_q, entry_change, fill_match};
   end else begin : gen_reg_lookup
     assign s1_valid = s1_valid_q;
     assign s1_req   = s1_req_q;
     assign s1_match = s1_match_q;
+    assign s1_hit   = s1_hit_q;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -191,7 +218,7 @@ module elm_utlb
     logic       perm_ok;
 
     assign s1_vpn[gp] = s1_req[gp].vaddr[PageOffsetWidth+:VpnWidth];
-    assign hit        = |s1_match[gp];
+    assign hit        = s1_hit[gp];
 
     // AND-OR select: at most one entry matches (refill keeps entries disjoint).
     always_comb begin : select_entry
@@ -259,6 +286,12 @@ module elm_utlb
             pre_cause[gp]  = page_fault_cause(s1_req[gp].access);
           end else if (!s1_req[gp].nonspec) begin
             pre_status[gp] = TlbNeedHead;
+          end else if (|frec_hit[gp]) begin
+            // The walk that was to set D faulted (the entry stays): its record answers, or
+            // the access would walk again for ever.
+            pre_status[gp] = TlbFault;
+            pre_cause[gp]  = slot_cause_q[frec_idx[gp]];
+            consume[gp]    = !lookup_kill_i[gp] && !flush_i && s1_valid[gp];
           end else begin
             want_miss[gp] = 1'b1;  // the walk sets D
           end
@@ -386,8 +419,6 @@ module elm_utlb
   // ---------------------------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------------------------
-  logic refill_fill;  // a Fill is written this cycle
-
   assign refill_fill = refill_i.valid && (refill_i.result == RefillFill) && !sfence_i.valid;
 
   always_comb begin : slot_next
