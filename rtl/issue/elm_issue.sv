@@ -419,11 +419,11 @@ module elm_issue
       .NumWr  (NumIntWr),
       .ZeroReg(1'b1)
   ) u_int_prf (
-      .clk_i     (clk_i),
-      .wr_valid_i(int_wr_valid),
-      .wr_preg_i (int_wr_preg),
-      .wr_data_i (int_wr_data),
-      .rd_preg_i (int_rd_preg),
+      .clk_i       (clk_i),
+      .wr_valid_i  (int_wr_valid),
+      .wr_preg_i   (int_wr_preg),
+      .wr_data_i   (int_wr_data),
+      .rd_preg_i   (int_rd_preg),
       .rd_data_o   (int_rd_data),
       .rd_err_o    (int_rd_err),
       .inj_arm_i   (rf_inj_arm_i[0]),
@@ -440,11 +440,11 @@ module elm_issue
       .NumWr  (NumFpWr),
       .ZeroReg(1'b0)
   ) u_fp_prf (
-      .clk_i     (clk_i),
-      .wr_valid_i(fp_wr_valid),
-      .wr_preg_i (fp_wr_preg),
-      .wr_data_i (fp_wr_data),
-      .rd_preg_i (fp_rd_preg),
+      .clk_i       (clk_i),
+      .wr_valid_i  (fp_wr_valid),
+      .wr_preg_i   (fp_wr_preg),
+      .wr_data_i   (fp_wr_data),
+      .rd_preg_i   (fp_rd_preg),
       .rd_data_o   (fp_rd_data),
       .rd_err_o    (fp_rd_err),
       .inj_arm_i   (rf_inj_arm_i[1]),
