@@ -36,7 +36,7 @@ module tb_elm_dcache_env #(
   end
   always #5 clk = ~clk;
 
-  dc_req_t     [NumPipes-1:0] dc_req;
+  dc_req_t [NumPipes-1:0]               dc_req;
   // The physical page of each request follows in DC1, as from the LSU's translation.
   logic    [NumPipes-1:0][TagWidth-1:0] dc_ppn;
   always_ff @(posedge clk) begin : dc1_page
