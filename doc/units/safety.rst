@@ -307,7 +307,11 @@ and one even-parity bit. Parity is generated per write port from the write data 
 XOR tree per port, beside the per-register write multiplexer) and stored with the word. Every
 read port checks the word it reads from the array: a 65-bit XOR tree on the array read,
 in parallel with the same-cycle bypass multiplexer; a read that takes a same-cycle write
-(the bypass) is not checked, and integer register 0 never flags. With one parity bit a
+(the bypass) is not checked, and integer register 0 never flags. A register not written since
+reset holds whatever its flops powered up with (the architectural registers are unspecified
+at reset), so a written bit per register, reset to zero and set by any write, qualifies its
+check: a read of a never-written register returns an unspecified value and does not flag.
+With one parity bit a
 detected error cannot be corrected: every one is uncorrectable (severity uncorrected, never
 fatal: the corrupt value has not left the core). A double-bit error in one word is not
 detected.

@@ -420,6 +420,7 @@ module elm_issue
       .ZeroReg(1'b1)
   ) u_int_prf (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .wr_valid_i  (int_wr_valid),
       .wr_preg_i   (int_wr_preg),
       .wr_data_i   (int_wr_data),
@@ -441,6 +442,7 @@ module elm_issue
       .ZeroReg(1'b0)
   ) u_fp_prf (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .wr_valid_i  (fp_wr_valid),
       .wr_preg_i   (fp_wr_preg),
       .wr_data_i   (fp_wr_data),

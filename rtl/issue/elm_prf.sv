@@ -9,9 +9,12 @@
 //   while inj_arm_i is high, the next write to register inj_preg_i stores its word with bit
 //   inj_bit0_i (and inj_bit1_i with inj_double_i) inverted, counting over {parity, data} (bit
 //   64 is the parity bit, 65 and up flip nothing), and pulses inj_fire_o in that cycle.
+//   A register not written since reset holds an unspecified word (random initial state) and
+//   never flags: a written bit per register, reset, qualifies the check.
 // Latency: writes update the array at the next clock edge; reads and rd_err_o are
 //   combinational (the parity tree runs beside the bypass multiplexer).
-// Storage: a packed array of flops with one enable per register (no reset: datapath).
+// Storage: a packed array of flops with one enable per register (no reset: datapath); the
+//   written bits are control state (reset).
 module elm_prf
   import elm_pkg::*;
 #(
@@ -22,6 +25,7 @@ module elm_prf
 ) (
     // ---- Clock ----------------------------------------------------------------------------
     input  logic              clk_i,         // clock
+    input  logic              rst_ni,        // asynchronous reset, active low
     // ---- Write ports ----------------------------------------------------------------------
     input  logic  [NumWr-1:0] wr_valid_i,    // write this cycle
     input  preg_t [NumWr-1:0] wr_preg_i,     // register written
@@ -118,12 +122,36 @@ module elm_prf
     end
   end
 
+  // Written since reset: an unwritten register's word (and parity) is whatever the flops
+  // powered up with, so its parity check means nothing.
+  logic [NumRegs-1:0] written_q;
+  logic [NumRegs-1:0] written_d;
+
+  always_comb begin : written_next
+    written_d = written_q;
+    for (int unsigned w = 0; w < NumWr; w++) begin
+      if (wr_valid_i[w] && in_range(wr_preg_i[w])) begin
+        written_d[wr_preg_i[w][RegIdxWidth-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : written_flop
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      written_q <= written_d;
+    end
+  end
+
   // Read with same-cycle bypass; the parity of the array word is checked in parallel.
   always_comb begin : read_ports
     for (int unsigned r = 0; r < NumRd; r++) begin
       logic  hit;
+      logic  written;
       word_t word;
       hit          = 1'b0;
+      written      = 1'b0;
       word         = '0;
       rd_data_o[r] = '0;
       for (int unsigned w = 0; w < NumWr; w++) begin
@@ -133,12 +161,13 @@ module elm_prf
         end
       end
       if (in_range(rd_preg_i[r])) begin
-        word = regs_q[rd_preg_i[r][RegIdxWidth-1:0]];
+        word    = regs_q[rd_preg_i[r][RegIdxWidth-1:0]];
+        written = written_q[rd_preg_i[r][RegIdxWidth-1:0]];
       end
       if (!hit) begin
         rd_data_o[r] = word[XLen-1:0];
       end
-      rd_err_o[r] = !hit && (^word);
+      rd_err_o[r] = !hit && written && (^word);
       if (ZeroReg && (rd_preg_i[r] == '0)) begin
         rd_data_o[r] = '0;
         rd_err_o[r]  = 1'b0;

@@ -92,7 +92,15 @@ module tb_elm_issue #(
       .br_update_i    (br_update),
       .flush_i        (flush),
       .commit_i       (commit),
-      .frm_i          (frm)
+      .frm_i          (frm),
+      .rf_inj_arm_i   ('0),
+      .rf_inj_preg_i  ('0),
+      .rf_inj_bit0_i  ('0),
+      .rf_inj_double_i('0),
+      .rf_inj_bit1_i  ('0),
+      .rf_inj_fire_o  (),
+      .rf_err_o       (),
+      .rf_err_trap_o  ()
   );
 
   // ---------------------------------------------------------------------------------------------
