@@ -162,17 +162,19 @@ Figures from ``make test`` in the Application configuration unless named.
   that misses uses one on its first pass and one on its replay, which bounds the figure near
   7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
   that would lift it needs a load-result port of its own (Features not built yet).
-- Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist of the revision
-  before the present memory-pipeline, front-end, back-end and D-cache changes (``make synth
-  SYN_CFG_ID=1``, 48 minutes here) misses 2.5 ns in three units: D-cache -567 ps (the
-  address-generation path from the memory issue register through the address add, micro-TLB,
-  PMP and port arbitration into the flop tag copies), LSU -156 ps (the same path into the store
-  queue's data), walker port -58 ps; every other unit has positive slack (ideal clocks, no
-  wires, reset ports excluded). The Application configuration was not synthesized (about two
-  hours on this machine), and the present revision was not synthesized in either
-  configuration: the AG/DC1 split that removes that path (``doc/units/lsu.rst``) is built and
-  was timed out of context only (``elm_lsu`` with the data micro-TLB, Management: worst path
-  1.63 ns, see ``doc/units/lsu.rst``).
+- Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
+  SYN_CFG_ID=1``, about an hour here) of the revision before the AG/DC1 split, the issue-queue
+  payloads, the register-file parity and the store-drain change misses 2.5 ns in five units:
+  D-cache -1,264 ps, LSU -683 ps, walker port -659 ps, issue -151 ps, commit -43 ps (slow
+  corner, ideal clocks, no wires, reset ports excluded). Four of the five worst paths run from
+  commit's flush register through the AG stage's valid, the data micro-TLB match and PMP (about
+  2.2 ns of the path) into the D-cache tag copies, the LQ, the walker port's state and the
+  performance-event registers; the issue unit's runs from the LSU's DC2 register through the LQ
+  and the AG stage into the memory queue's sources; every other unit has positive slack (front
+  end +338, I-cache +522, rename +539, FPU +353, MMU +721). The AG/DC1 split, which takes the
+  micro-TLB select and PMP out of AG (``doc/units/lsu.rst``), is built and was timed out of
+  context only (``elm_lsu`` with the data micro-TLB, Management: worst path 1.63 ns). The
+  Application configuration was not synthesized (about two hours on this machine).
 - CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, otherwise idle) it
   took 18 minutes on a fresh clone with an empty HOME (253 passed, 0 failed, 25 known
   failures); most of it is the two core testbench builds and the co-simulated top-level tests.

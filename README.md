@@ -133,10 +133,11 @@ of RTL lines and 89.2 % of branches (target 90 % each); ten cover points have mi
 (`doc/known_issues.rst`). Mutants (`make mutants`): 17 of the 30 one-line RTL faults killed, 2
 waived, 11 not run yet. Neither target is part of CI.
 
-Timing: `make sta SYN_CFG_ID=1` on the Management netlist of an earlier revision (before the
-memory-pipeline, front-end, back-end and D-cache changes of this one) gave positive slack at
-400 MHz in every unit but three: D-cache -567 ps, LSU -156 ps, walker port -58 ps (slow
-corner, ideal clocks, no wires). The present revision has not been synthesized.
+Timing: `make sta SYN_CFG_ID=1` on the Management netlist of the revision before the AG/DC1
+split of the address pipes misses 400 MHz in five units, worst D-cache -1,264 ps, all on the
+path from the flush register through the data micro-TLB and PMP in AG (slow corner, ideal
+clocks, no wires; `doc/known_issues.rst`). The split that removes that path is timed out of
+context only.
 
 ## Documents
 
