@@ -297,7 +297,9 @@ accepted transaction).
 At the top level the unit runs in every test of ``dv/tests/top.list``; ``fault_lost_read``,
 ``fault_late_read``, ``fault_lost_wb``, ``fault_lost_wb_irq``, ``fault_lost_walk`` and
 ``fault_lost_wdt`` (timers off: watchdog fatal, safe state granted 1,033 cycles after it in
-the Application configuration, with only the dropped read open) pass in both configurations
-(``python3 dv/scripts/run_tests.py --top-only``). ``make lint`` and ``make elab`` pass. Not
+the Application configuration, with only the dropped read open) passed in both configurations
+(``python3 dv/scripts/run_tests.py --top-only``) before the AG/DC1 split of the LSU was joined;
+with it, ``fault_lost_walk`` in Management traps 14 cycles past its window
+(``doc/known_issues.rst``). ``make lint`` and ``make elab`` pass. Not
 run: the quiesce and timers-off cases in the unit bench (they run at the top level only),
 synthesis and timing.
