@@ -100,34 +100,40 @@ Measured timing
 
 ``make synth SYN_CFG_ID=1`` followed by ``make sta SYN_CFG_ID=1`` (slow corner, RVT cells and
 the platform's macros, ideal clocks, no wires, reset ports and asynchronous set/reset pins
-excluded, setup only) on the Management netlist of the revision before the present
-memory-pipeline, front-end, back-end and D-cache changes: worst slack at 400 MHz per unit, in
-picoseconds.
+excluded, setup only) on the Management netlist of this revision but its last register-file
+change (the written bit per register), with the AG/DC1 split: worst slack at 400 MHz per unit,
+in picoseconds; "before" is the previous revision on main, without the split.
 
-==============  ======  =============================================================
-Unit            Slack   Worst path (end point)
-==============  ======  =============================================================
-front end       +192    fetch block state to the gshare bank read data
-I-cache         +417    fetch block state to the tag RAM output register
-decode          +1332   fetch-queue read pointer to the decoded micro-op register
-rename          +547    ROB head to the FP free list
-issue           +179    ROB head to the memory queue's source state
-execution       +1039   multiplier to the completion register
-FPU             +455    FMA normalization to the result register
-LSU             -156    memory issue register, address add, micro-TLB, PMP, to SQ data
-walker port     -58     memory issue register to the walker port's in-flight state
-D-cache         -567    memory issue register, address add, micro-TLB, PMP, port
-                        arbitration, to the flop tag copies
-commit          +588    D-cache DC2 register to the ROB's exception record
-MMU             +590    fetch block state to the I-TLB match register
-bus interface   +1106   R slice pointer to the ID table's busy state
-safety          +2282   a reference-clock synchronizer (crossing held to one core period)
-==============  ======  =============================================================
+==============  ======  ======  ====================================================
+Unit            Slack   Before  Worst path now (end point)
+==============  ======  ======  ====================================================
+front end       +369    +338    BTB F1 bank register to a BTB way's read register
+I-cache         +573    +522    privilege register to the refill MSHR
+decode          +1254   +1214   fetch-queue read pointer to the decoded micro-op
+rename          +550    +539    ROB head to the FP free list
+issue           -185    -151    LSU DC2 valid, LQ, replay choice in AG, load
+                                wakeup at dispatch, to the integer queue's sources
+execution       +924    +1054   ALU issue register to the multiplier's partial
+                                products
+FPU             +431    +353    FMA normalization to the result register
+LSU             +272    -683    LSU DC2 valid to the SQ pointer
+walker port     -2      -659    LSU DC2 valid, LQ, replay choice in AG, to the
+                                walker port's state
+D-cache         -571    -1264   LSU DC2 valid, LQ, replay choice in AG, walker
+                                port, to the flop tag copies
+commit          +232    -43     LSU DC2 valid to the ROB's FP flags
+MMU             +666    +721    BTB F1 bank register to the I-TLB hit register
+bus interface   +1083   +1106   R slice pointer to the ID table
+safety          +2282   +2282   a reference-clock synchronizer (crossing held to one
+                                core period)
+==============  ======  ======  ====================================================
 
-The three misses are the address-generation path that the AG/DC1 split of
-``doc/units/lsu.rst`` ("Timing and the AG/DC1 retiming plan") removes; the split is built, and
-its figures there are out of context (the whole core was not synthesized again). The present revision and the Application configuration have not been
-timed (``doc/known_issues.rst``).
+Before the split, four of the five misses ran from commit's flush register through the AG
+stage's valid, the data micro-TLB match and PMP; the split of ``doc/units/lsu.rst`` ("Timing
+and the AG/DC1 retiming plan") removed that path. The three misses left start at the LSU's
+DC2 valid register: the DC2 outcome updates the LQ, whose ready entries choose the replay of
+the next AG slot in the same cycle; registering the replay candidates takes them out. The
+Application configuration has not been timed (``doc/known_issues.rst``).
 
 Unit boundaries
 ---------------

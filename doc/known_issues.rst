@@ -171,18 +171,19 @@ Figures from ``make test`` in the Application configuration unless named.
   7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
   that would lift it needs a load-result port of its own (Features not built yet).
 - Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
-  SYN_CFG_ID=1``, about an hour here) of the revision before the AG/DC1 split, the issue-queue
-  payloads, the register-file parity and the store-drain change misses 2.5 ns in five units:
-  D-cache -1,264 ps, LSU -683 ps, walker port -659 ps, issue -151 ps, commit -43 ps (slow
-  corner, ideal clocks, no wires, reset ports excluded). Four of the five worst paths run from
-  commit's flush register through the AG stage's valid, the data micro-TLB match and PMP (about
-  2.2 ns of the path) into the D-cache tag copies, the LQ, the walker port's state and the
-  performance-event registers; the issue unit's runs from the LSU's DC2 register through the LQ
-  and the AG stage into the memory queue's sources; every other unit has positive slack (front
-  end +338, I-cache +522, rename +539, FPU +353, MMU +721). The AG/DC1 split, which takes the
-  micro-TLB select and PMP out of AG (``doc/units/lsu.rst``), is built and was timed out of
-  context only (``elm_lsu`` with the data micro-TLB, Management: worst path 1.63 ns). The
-  Application configuration was not synthesized (about two hours on this machine).
+  SYN_CFG_ID=1``, about an hour here; slow corner, ideal clocks, no wires, reset ports
+  excluded). Of this revision but the last register-file change (the written bit per register):
+  three units miss 2.5 ns, D-cache -571 ps, issue -185 ps, walker port -2 ps; every other unit
+  has positive slack (LSU +272, commit +232, front end +369, I-cache +573, rename +550, FPU
+  +431, MMU +666, execution +924). All three worst paths start at the LSU's DC2 valid register:
+  the DC2 outcome updates the LQ, whose ready entries choose the replay of the next AG slot in
+  the same cycle, into the walker port's arbitration and the D-cache tag copies, and into the
+  integer queue's sources through the load wakeup at dispatch; registering the replay candidates
+  is the next step. Of the revision before the AG/DC1 split (the previous one on main): five
+  units missed, D-cache -1,264 ps, LSU -683 ps, walker port -659 ps, issue -151 ps, commit -43
+  ps, four of them from commit's flush register through the AG stage's valid, the data micro-TLB
+  match and PMP (about 2.2 ns of the path), the path that the split removed. The Application
+  configuration was not synthesized (about two hours on this machine).
 - CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, three of them taken
   by a synthesis run) it took 21.5 minutes on a fresh clone with an empty HOME (303 passed, 1
   failed, 1 known failure, before ``fault_lost_walk`` in Management was listed); most of it is

@@ -618,7 +618,10 @@ overlapping store in DC1 of two pipes in the same cycle therefore see each other
 search, and the load replays ("Ordering violation"). Load-to-use stays at
 three cycles (``bench_load_use``).
 
-Measured out of context only: ``make synth`` and ``make sta`` were not run on this revision.
+Measured after synthesis of the whole core (``make synth SYN_CFG_ID=1``, ``make sta``,
+Management, ``doc/architecture.rst``, "Measured timing"): LSU +272 ps; the D-cache (-571 ps),
+walker port (-2 ps) and issue (-185 ps) misses left run from the DC2 valid register through the
+LQ's replay choice into the next AG request. Measured before that, out of context:
 ``elm_lsu`` with the data micro-TLB (``elm_utlb``, ``CombLookup = 0``), Management
 configuration, read with ``read_slang`` and mapped by Yosys with ``abc -D 2500`` and the
 reference flow's ``abc_speed`` script (54,000 cells), timed by OpenROAD at the slow corner (ideal

@@ -133,11 +133,11 @@ of RTL lines and 89.2 % of branches (target 90 % each); ten cover points have mi
 (`doc/known_issues.rst`). Mutants (`make mutants`): 17 of the 30 one-line RTL faults killed, 2
 waived, 11 not run yet. Neither target is part of CI.
 
-Timing: `make sta SYN_CFG_ID=1` on the Management netlist of the revision before the AG/DC1
-split of the address pipes misses 400 MHz in five units, worst D-cache -1,264 ps, all on the
-path from the flush register through the data micro-TLB and PMP in AG (slow corner, ideal
-clocks, no wires; `doc/known_issues.rst`). The split that removes that path is timed out of
-context only.
+Timing: `make sta SYN_CFG_ID=1` on the Management netlist (slow corner, ideal clocks, no
+wires) misses 400 MHz in three units, worst D-cache -571 ps, on the path from the LSU's DC2
+register through the LQ's replay choice into the next AG request (`doc/known_issues.rst`); the
+AG/DC1 split took the earlier worst path (-1,264 ps, through the micro-TLB and PMP) away. The
+Application configuration has not been synthesized.
 
 ## Documents
 
