@@ -188,7 +188,7 @@ Wakeup and register read
   register-read stage returns every value written in the same cycle (the write bus is the
   bypass network), so execution units receive final operands in ``issue_t``. ALU results are
   woken by the issue unit at select; loads are woken by the LSU in their AG cycle
-    (``ld_wakeup``); the multiplier, divider and FPU wake their own results. The FPU also
+  (``ld_wakeup``); the multiplier, divider and FPU wake their own results. The FPU also
   broadcasts an early FMA wakeup three cycles before the FMA result, heard only by the FP
   queue, whose consumer takes the result through the FPU's own operand bypass, so an FMA
   reaches a dependent FMA four cycles after its issue.
