@@ -396,38 +396,38 @@ tests). ``elm_tb_perf`` counts each race from core signals by hierarchical refer
 test names its counter with ``+race=``: a test whose race never happened fails ("tb: race NAME
 never occurred"), so none can pass vacuously. The counters are printed in every test's log.
 
-==================  ======================  ===================================================
-Test                Counter (``+race=``)    The event counted
-==================  ======================  ===================================================
-``race_snoop_       ``snoop_refill``        an invalidating snoop reaches its ordering point
-refill``                                    (``snoop_inv``) on a line for which, while the
-                                            snoop waited in ``SnpWait`` for the line's refill,
-                                            a load was answered ``DcHit`` from that refill
-                                            (the critical chunk served it before the line was
-                                            valid). Also printed: how many of them marked an
-                                            older load for refetch (``ev_snoop_o``).
-``race_flush_ecc``  ``flush_ecc``           a mispredict redirect (``br_redirect``) in the cycle
-                                            a D-cache lookup answers ``DcConflict`` because of a
-                                            data ECC error (a double-bit error in a refilling
-                                            chunk or a clean line, or an error event not
-                                            taken): the replay and the flush meet.
-``race_walk_        ``walk_squash``         a data-side walk of a page in ``+race_walk_va``
-squash``                                    (pages that only loads on a mispredicted path
-                                            touch) reaches its refill after a mispredict
-                                            redirect or commit flush that came while it ran.
-``race_sfence_ad``  ``sfence_ad``           ``SFENCE.VMA`` performed (``sfence_req_t.valid``)
-                                            while a walker is in its A/D compare-and-set
-                                            (``Cas``/``CasWait``) or the walker port holds the
-                                            PTE line for it.
-``race_mis_fault``  ``mis_fwd_fault``       a load crossing a page that overlapped, at its first
-                                            pass, at least two older stores still in the store
-                                            queue, and whose second-part translation then ended
-                                            in a load page fault.
-``race_irq_device`` ``irq_dev``             an enabled interrupt becomes pending
-                                            (``irq_valid``) while a device load's read is
-                                            outstanding; the test also fails when a commit
-                                            flush drops a device load whose read was sent.
-==================  ======================  ===================================================
+======================  ======================  ===================================================
+Test                    Counter (``+race=``)    The event counted
+======================  ======================  ===================================================
+``race_snoop_refill``   ``snoop_refill``        an invalidating snoop reaches its ordering point
+                                                (``snoop_inv``) on a line for which, while the
+                                                snoop waited in ``SnpWait`` for the line's refill,
+                                                a load was answered ``DcHit`` from that refill
+                                                (the critical chunk served it before the line was
+                                                valid). Also printed: how many of them marked an
+                                                older load for refetch (``ev_snoop_o``).
+``race_flush_ecc``      ``flush_ecc``           a mispredict redirect (``br_redirect``) in the cycle
+                                                a D-cache lookup answers ``DcConflict`` because of a
+                                                data ECC error (a double-bit error in a refilling
+                                                chunk or a clean line, or an error event not
+                                                taken): the replay and the flush meet.
+``race_walk_squash``    ``walk_squash``         a data-side walk of a page in ``+race_walk_va``
+                                                (pages that only loads on a mispredicted path
+                                                touch) reaches its refill after a mispredict
+                                                redirect or commit flush that came while it ran.
+``race_sfence_ad``      ``sfence_ad``           ``SFENCE.VMA`` performed (``sfence_req_t.valid``)
+                                                while a walker is in its A/D compare-and-set
+                                                (``Cas``/``CasWait``) or the walker port holds the
+                                                PTE line for it.
+``race_mis_fault``      ``mis_fwd_fault``       a load crossing a page that overlapped, at its first
+                                                pass, at least two older stores still in the store
+                                                queue, and whose second-part translation then ended
+                                                in a load page fault.
+``race_irq_device``     ``irq_dev``             an enabled interrupt becomes pending
+                                                (``irq_valid``) while a device load's read is
+                                                outstanding; the test also fails when a commit
+                                                flush drops a device load whose read was sent.
+======================  ======================  ===================================================
 
 Spike comparison: ``race_snoop_refill``, ``race_walk_squash`` (Spike never executes the
 squashed loads) and ``race_mis_fault`` (``isa=rv64gc_zicclsm``) against the reference trace and
@@ -452,19 +452,18 @@ Run here (``python3 dv/scripts/run_tests.py -j 2 --top-only`` on the ``race_*`` 
 5.052, random AXI timing from the runner's fixed per-test seeds, both configurations); the
 counter values of each log's ``race counters:`` line:
 
-=====================  ==============================  ======================================
-Test                   Application                     Management
-=====================  ==============================  ======================================
-``race_snoop_refill``  pass, ``snoop_refill`` 70       pass, 65
-``race_flush_ecc``     pass, ``flush_ecc`` 24          pass, 4
-``race_walk_squash``   pass, ``walk_squash`` 314       pass, 235
-``race_sfence_ad``     pass, ``sfence_ad`` 13          not run (``cfg=application``): 0 in
-                                                       160 rounds, ``doc/known_issues.rst``
-``race_mis_fault``     pass, ``mis_fwd_fault`` 57      pass, 96
-``race_irq_device``    pass, ``irq_dev`` 393           pass, 410
-``race_irq_device_     pass, ``irq_dev`` 205           pass, 207
-mei``
-=====================  ==============================  ======================================
+=========================  ==============================  ======================================
+Test                       Application                     Management
+=========================  ==============================  ======================================
+``race_snoop_refill``      pass, ``snoop_refill`` 70       pass, 65
+``race_flush_ecc``         pass, ``flush_ecc`` 24          pass, 4
+``race_walk_squash``       pass, ``walk_squash`` 314       pass, 235
+``race_sfence_ad``         pass, ``sfence_ad`` 13          not run (``cfg=application``): 0 in
+                                                           160 rounds, ``doc/known_issues.rst``
+``race_mis_fault``         pass, ``mis_fwd_fault`` 57      pass, 96
+``race_irq_device``        pass, ``irq_dev`` 393           pass, 410
+``race_irq_device_mei``    pass, ``irq_dev`` 205           pass, 207
+=========================  ==============================  ======================================
 
 ``race_irq_device`` found that ``mip`` read the machine software line as SEIP and the
 supervisor external line as MSIP, so an enabled machine software interrupt was never taken;
