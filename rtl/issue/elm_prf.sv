@@ -94,10 +94,15 @@ module elm_prf
 
   assign inj_fire_o = inj_arm_i && inj_hit;
 
+  // Written since reset: an unwritten register's word (and parity) is whatever the flops
+  // powered up with, so its parity check means nothing. Set by the register's write enable.
+  logic [NumRegs-1:0] written_q;
+
   // One enable and one data mux per register.
   for (genvar gp = 0; gp < NumRegs; gp++) begin : gen_reg
     if (ZeroReg && gp == 0) begin : gen_zero
-      assign regs_q[gp] = '0;
+      assign regs_q[gp]    = '0;
+      assign written_q[gp] = 1'b0;
     end else begin : gen_flop
       logic  we;
       word_t wdata;
@@ -119,28 +124,13 @@ module elm_prf
           regs_q[gp] <= wdata;
         end
       end
-    end
-  end
-
-  // Written since reset: an unwritten register's word (and parity) is whatever the flops
-  // powered up with, so its parity check means nothing.
-  logic [NumRegs-1:0] written_q;
-  logic [NumRegs-1:0] written_d;
-
-  always_comb begin : written_next
-    written_d = written_q;
-    for (int unsigned w = 0; w < NumWr; w++) begin
-      if (wr_valid_i[w] && in_range(wr_preg_i[w])) begin
-        written_d[wr_preg_i[w][RegIdxWidth-1:0]] = 1'b1;
+      always_ff @(posedge clk_i or negedge rst_ni) begin : written_flop
+        if (!rst_ni) begin
+          written_q[gp] <= 1'b0;
+        end else if (we) begin
+          written_q[gp] <= 1'b1;
+        end
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : written_flop
-    if (!rst_ni) begin
-      written_q <= '0;
-    end else begin
-      written_q <= written_d;
     end
   end
 
