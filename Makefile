@@ -31,7 +31,7 @@ VERIBLE_FLAGS := --column_limit 100 --indentation_spaces 2
 
 SV_SOURCES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab formal synth sta test run format
+.PHONY: all lint lint-verilator lint-slang lint-format elab formal synth sta pnr test run format
 
 all: lint elab test
 
@@ -77,7 +77,7 @@ synth:
 	@mkdir -p $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)
 	@printf -- '-f %s\n-f %s\n' $(SYN_TECH_F) $(RTL_F) > $(BUILD_DIR)/syn/files.f
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  ELM_ROOT=$(CURDIR) ELM_CFG_ID=$(SYN_CFG_ID) WORK_HOME=$(CURDIR)/$(BUILD_DIR)/syn/cfg$(SYN_CFG_ID) \
+	  ELM_ROOT=$(CURDIR) ELM_CFG_ID=$(SYN_CFG_ID) ELM_FILES_F=$(CURDIR)/$(BUILD_DIR)/syn/files.f WORK_HOME=$(CURDIR)/$(BUILD_DIR)/syn/cfg$(SYN_CFG_ID) \
 	  NUM_CORES=$(JOBS) synth
 
 # Static timing of the netlist that make synth produced for SYN_CFG_ID (OpenROAD, slow corner,
@@ -91,5 +91,26 @@ sta:
 	  ELM_UNITS="$(STA_UNITS)" FLOW_HOME=$(FLOW_HOME) \
 	  openroad -no_init -exit syn/sta.tcl 2>&1 | tee $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)/sta.rpt; \
 	  exit $${PIPESTATUS[0]}
+
+# Layout of the smallest shipped configuration (Management), unit by unit (past 40,000 cells the
+# core is laid out per unit): for each unit of PNR_UNITS the stock flow from synthesis to the
+# final report with syn/pnr.mk and syn/elm_unit.sdc, then syn/pnr_check.py (every net routed, no
+# DRC violation, no negative setup or hold slack at the slow and fast corners). Runs outside CI.
+# PNR_PARAMS_<unit> are the unit's integer parameters as rtl/top/elm_core.sv sets them.
+PNR_CFG_ID ?= 1
+PNR_UNITS  ?= elm_safety elm_biu elm_decode elm_exec elm_mmu elm_rename elm_fpu elm_dcache_ptw \
+              elm_icache elm_dcache elm_lsu elm_commit elm_issue elm_frontend
+PNR_PARAMS_elm_biu    := NumPorts 4
+PNR_PARAMS_elm_safety := NumErrPorts 5
+PNR_WORK = $(CURDIR)/$(BUILD_DIR)/pnr/$*
+.PHONY: pnr
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+pnr-%:
+	@mkdir -p $(BUILD_DIR)/syn $(PNR_WORK)
+	@printf -- '-f %s\n-f %s\n' $(SYN_TECH_F) $(RTL_F) > $(BUILD_DIR)/syn/files.f
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk ELM_ROOT=$(CURDIR) \
+	  ELM_CFG_ID=$(PNR_CFG_ID) ELM_UNIT=$* ELM_UNIT_PARAMS="$(PNR_PARAMS_$*)" \
+	  ELM_FILES_F=$(CURDIR)/$(BUILD_DIR)/syn/files.f WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS) finish
+	python3 syn/pnr_check.py $(PNR_WORK)/logs/asap7/$*_cfg$(PNR_CFG_ID)/base $*
 
 include dv/dv.mk

@@ -1,0 +1,51 @@
+#!/usr/bin/env python3
+"""Sign-off check of one unit's layout from the flow's metrics (make pnr).
+
+Reads the metrics files that OpenROAD-flow-scripts writes in LOG_DIR (5_1_grt.json,
+5_2_route.json, 6_report.json) and fails unless: every net of global routing is detail-routed,
+the detailed router leaves no DRC violation, and the worst setup and hold slacks after
+extraction (worst over the flow's corners, slow WC and fast BC) are not negative. A missing file
+or metric is a failure.  usage: pnr_check.py LOG_DIR UNIT
+"""
+import json
+import os
+import sys
+
+
+def metric(log_dir, name, key):
+    path = os.path.join(log_dir, name)
+    try:
+        with open(path) as f:
+            data = json.load(f)
+    except (OSError, ValueError) as e:
+        sys.exit(f"pnr: FAIL: cannot read {path}: {e}")
+    if key not in data:
+        sys.exit(f"pnr: FAIL: {path} has no metric {key}")
+    return data[key]
+
+
+def main():
+    log_dir, unit = sys.argv[1], sys.argv[2]
+    gr_nets = metric(log_dir, "5_1_grt.json", "globalroute__route__net")
+    dr_nets = metric(log_dir, "5_2_route.json", "detailedroute__route__net")
+    drc = metric(log_dir, "5_2_route.json", "detailedroute__route__drc_errors")
+    setup = metric(log_dir, "6_report.json", "finish__timing__setup__ws")
+    hold = metric(log_dir, "6_report.json", "finish__timing__hold__ws")
+    cells = metric(log_dir, "6_report.json", "finish__design__instance__count__stdcell")
+    fails = []
+    if dr_nets != gr_nets:
+        fails.append(f"{dr_nets} of {gr_nets} nets detail-routed")
+    if drc != 0:
+        fails.append(f"{drc} DRC violations")
+    if setup < 0:
+        fails.append(f"setup slack {setup:.1f} ps")
+    if hold < 0:
+        fails.append(f"hold slack {hold:.1f} ps")
+    print(f"pnr: {unit}: {cells} cells, {dr_nets} nets routed, {drc} DRC violations, "
+          f"worst setup slack {setup:.1f} ps, worst hold slack {hold:.1f} ps: "
+          + ("FAIL (" + "; ".join(fails) + ")" if fails else "PASS"))
+    sys.exit(1 if fails else 0)
+
+
+if __name__ == "__main__":
+    main()
