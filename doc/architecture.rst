@@ -240,9 +240,15 @@ Coherence (snoop channel)
   time, one response per request, in order; ``doc/integration.rst``). A snoop is ordered at one
   cycle of the D-cache (its ordering point, ``doc/units/dcache.rst``): lookups before it see the
   old line, lookups after it miss. From its acceptance to its response the D-cache replays
-  every write into the line and every allocation of it; it waits for a refill of the line and
-  for an AMO's read-write window (``amo_window_i`` from the LSU) to close, answers a line in the
-  write-back buffer after that write-back's B, and writes dirty data back before its response.
+  every write into the line and every allocation of it, except while a hold is active; it waits
+  for a refill of the line and for the holds to end, answers a line in the write-back buffer
+  after that write-back's B, and writes dirty data back before its response. Holds: the LSU's
+  head sequencer asks for an AMO read-write window (``amo_window``, granted by the D-cache only
+  with no snoop open) before the AMO's read, and the walker port takes its A/D-update lock only
+  with the same grant; a snoop accepted afterwards waits until the hold ends (at most 8 and 10
+  cycles when the hold's lookups hit), and the hold's own writes are not refused. While the head
+  sequencer performs an LR, SC or AMO the walker port sends no lookup (``doc/units/dcache.rst``,
+  "Line holds").
   At the ordering point of an invalidating snoop the D-cache drives ``snoop_inv_o``
   (``elm_mem_pkg::dc_snoop_inv_t``) for one cycle: it clears the LR reservation of that line,
   and the LSU searches its load queue for loads of the line that returned data while an older

@@ -12,26 +12,33 @@ tagged, with one lookup port per address pipe, Cfg.mshr_entries miss status hold
 Files
 -----
 
-==================================  =====================================================
-File                                Content
-==================================  =====================================================
-``rtl/dcache/elm_dcache.sv``        top: valid/dirty/poison/pseudo-LRU bits, LR/SC
-                                    reservation, line-readout and write-back-buffer
-                                    reservation arbiters, error-event arbiter, err_o
-``rtl/dcache/elm_dcache_tag.sv``    tag macros, their port arbitration, tag injection
-``rtl/dcache/elm_dcache_data.sv``   data macros, their port arbitration, refill encoders,
-                                    line readout, data injection
-``rtl/dcache/elm_dcache_dc1.sv``    one pipe: AG-to-DC1 register, tag and MSHR compare,
-                                    way select, victim choice
-``rtl/dcache/elm_dcache_dc2.sv``    all pipes: DC2 correction, responses, miss handling,
-                                    error containment and events, drain merge, DC3
-``rtl/dcache/elm_dcache_clean.sv``  FENCE.I clean sweep
-``rtl/dcache/elm_dcache_snoop.sv``  snoop channel
-``rtl/dcache/elm_dcache_mshr.sv``   MSHR file and the refill AXI port
-``rtl/dcache/elm_dcache_wbb.sv``    write-back buffer and the write-back AXI port
-``rtl/dcache/elm_dcache_dev.sv``    device AXI port (one single-beat access at a time)
-``rtl/dcache/dcache.f``             file list
-==================================  =====================================================
+====================================  =====================================================
+File                                  Content
+====================================  =====================================================
+``rtl/dcache/elm_dcache.sv``          top: connects the submodules, the snoop freeze and the
+                                      MSHR status outputs (no state of its own)
+``rtl/dcache/elm_dcache_lstate.sv``   valid/dirty/poison/pseudo-LRU bits, LR/SC reservation
+``rtl/dcache/elm_dcache_arb.sv``      line-readout, write-back-buffer reservation and
+                                      error-event arbiters, ``err_o``, ``bus_err_irq_o``
+``rtl/dcache/elm_dcache_hold.sv``     line holds against snoops: the AMO read-write window
+                                      and the walker port's A/D-update lock
+``rtl/dcache/elm_dcache_tag.sv``      tag macros, their port arbitration, tag injection
+``rtl/dcache/elm_dcache_data.sv``     data macros, their port arbitration, refill encoders,
+                                      line readout, data injection
+``rtl/dcache/elm_dcache_dc1.sv``      one pipe: AG-to-DC1 register, tag and MSHR compare,
+                                      way select, victim choice
+``rtl/dcache/elm_dcache_dc2.sv``      all pipes: DC2 correction, responses, miss handling,
+                                      error containment and events, drain merge, DC3
+``rtl/dcache/elm_dcache_clean.sv``    FENCE.I clean sweep
+``rtl/dcache/elm_dcache_snoop.sv``    snoop channel
+``rtl/dcache/elm_dcache_mshr.sv``     MSHR file and the refill AXI port
+``rtl/dcache/elm_dcache_wbb.sv``      write-back buffer and the write-back AXI port
+``rtl/dcache/elm_dcache_dev.sv``      device AXI port (one single-beat access at a time)
+``rtl/dcache/elm_dcache_ptw.sv``      walker port (in ``elm_core`` between the LSU and the
+                                      cache, ``doc/units/mmu.rst``); its A/D-update lock
+                                      (below, "Line holds")
+``rtl/dcache/dcache.f``               file list
+====================================  =====================================================
 
 Organization per configuration
 ------------------------------
@@ -243,9 +250,34 @@ poisoned line (no event)               the refill had SLVERR, DECERR or the bus 
                                        retire trace in ``elm_core``); then every clean
                                        poisoned way is dropped, so the access retried after
                                        the trap refetches (one exception per failed refill).
-                                       A write merges as into any line; a way a store has
-                                       written stays
+                                       A write is never merged into it (below): the line
+                                       stays clean, so it is never written back
 =====================================  ======================================================
+
+Writes into a poisoned line. The bytes of a poisoned line that a store does not write were
+never received from memory (the refill failed; after a time-out they are zeros, not memory's
+data), so no write may make such a line dirty:
+
+* A store drain or an AMO write (``DcOpStore``) that hits a poisoned line (a tag hit on a
+  way whose poison bit is set, or the line of a refill completing in its AG cycle with an
+  error) is not performed: nothing is merged, DC3 writes nothing, the dirty, poison and
+  pseudo-LRU bits are unchanged. It answers ``DcHit`` with ``poisoned`` set, so the LSU
+  completes it (a drained store is committed and cannot fault precisely), and, unless
+  ``dc_kill_i`` cancels it, ``bus_err_irq_o`` pulses one cycle after its DC2 cycle: the
+  imprecise bus-error interrupt that a failed write-back raises, because memory did not
+  take the store's bytes. The store's bytes are lost; loads of the line keep faulting until
+  the next exception drops the clean poisoned way, and the access retried after it
+  refetches the line from memory.
+* An AMO's read pass on a poisoned line already takes the precise store access fault, so an
+  AMO write reaches a poisoned line only when its line was dropped and refetched with an
+  error between the two passes; it then behaves as a drain.
+* An SC (``DcOpSc``) that hits a poisoned line answers ``DcHit`` with ``sc_fail`` and
+  ``poisoned``: nothing is written, no interrupt (an SC may fail; the LR that retries it
+  faults precisely on the poisoned line). It clears the reservation like any SC.
+* A write that hits a chunk of a line still being refilled waits for the MSHR (``DcMiss``,
+  as before); it replays when the refill is complete and then finds the poison bit.
+* Consequence, checked by ``a_no_poison_dirty`` in ``elm_dcache_lstate``: no way is ever
+  both poisoned and dirty, so a write-back never carries bytes the core did not have.
 
 Error events (``err_o``, ``elm_safety_pkg::err_event_t``, registered): at most one per cycle.
 Order: the write-back buffer's event (it is always taken, so an error in data leaving the core
@@ -263,13 +295,16 @@ Fault injection (``inj_tag_i``, ``inj_data_i``: ``elm_safety_pkg::inj_req_t``, s
 that cycle. Data: the DC3 word, else the lower word of a refill beat (the critical chunk of a
 refill is its first beat). Tag: the tag written by a refill's last beat, in every copy.
 
-Assertions (at the end of each module): one tag hit per lookup and per snoop compare, one MSHR
-per line, one event grant per cycle, no invalidation without its event, ``ecc_err`` only on a
+Assertions (at the end of each module): one tag hit and one hit way per lookup (where the hit
+vector is formed, ``elm_dcache_dc1``) and per snoop compare, one MSHR per line, one event grant per cycle, no invalidation without its event, ``ecc_err`` only on a
 ``DcHit``, no poisoned scrub, one write-back buffer reservation and one line readout per cycle,
 the write-back buffer's event always taken, the sweep and a snoop never both in their
 line-state phase, no readout in a cycle that writes its way, no write-back through a tag that
-failed parity, the snoop response stable until taken and never dirty without hit, and known
-values on every valid and request output.
+failed parity, the snoop response stable until taken and never dirty without hit, no write
+merged into a poisoned line and no way both poisoned and dirty, no snoop past SnpWait while
+a hold is active and no grant with a snoop open, no walker lookup sent while the head
+sequencer holds the pipes, and known values on every
+valid and request output.
 
 Device port
 -----------
@@ -311,18 +346,19 @@ Snoops
 The snoop channel (``elm_bus_pkg``, ``doc/integration.rst``) is served by ``elm_dcache_snoop``,
 one snoop at a time: ``req_ready`` is high only while no snoop is open (and low during and
 right after reset), the response is held until ``rsp_ready``, and then the next request is
-taken. From acceptance to its response a snoop is open on its line; while it is open a lookup
-gives no allocation of that line or of the way the snoop holds, and no write (drain, AMO
-write, SC) into that line: they answer ``DcConflict`` and replay. Loads that hit the line are
-served.
+taken. From acceptance to its response a snoop is open on its line; while it is open and its
+line is not held (below, "Line holds"), a lookup gives no allocation of that line or of the
+way the snoop holds, and no write (drain, AMO write, SC) into that line: they answer
+``DcConflict`` and replay (the snoop freeze). Loads that hit the line are served.
 
 =========  ===================================================================================
 State      Work
 =========  ===================================================================================
-SnpWait    waits while ``amo_window_i`` is high (an AMO has read its line and not yet
-           written it: the snoop never splits the read-modify-write), while the clean sweep
+SnpWait    waits while its line is held (an open AMO window or the walker port's A/D lock on
+           the line: the snoop never splits their read-modify-write), while the clean sweep
            runs, and while an MSHR refills the line (the refill completes and the line
-           becomes valid; no new MSHR for the line can be allocated while the snoop is open)
+           becomes valid; no new MSHR for the line can be allocated while the snoop is open
+           and the line is not held)
 SnpTag     reads the set's tags from the last pipe's copy when that pipe has no lookup; after
            ``SnpSlotWait`` (2) cycles it takes the port from the lookup, which replays; a
            refill's tag write goes first
@@ -351,8 +387,9 @@ cycles after its request handshake (SnpWait, SnpTag, SnpCmp, SnpAct, then ``rsp_
 most ``SnpSlotWait`` + 2 = 4 cycles later under any lookup traffic, streaming loads included
 (one cycle for a refill's tag write, one for a waiting event). Dirty data adds the readout (at
 most 3 cycles behind writes in flight) and the write-back up to its B; a refill of the line, an
-AMO window or the clean sweep adds its own duration. The directed unit test measured 6 cycles
-for a clean or absent line, counted from the cycle the request is first valid.
+AMO window or A/D lock on the line (bounds in "Line holds") or the clean sweep adds its own
+duration. The directed unit test measured 6 cycles for a clean or absent line, counted from the
+cycle the request is first valid.
 
 Ordering with the other paths to the same line:
 
@@ -365,9 +402,11 @@ Ordering with the other paths to the same line:
   younger loads that read it against older ones that did not.
 * Device access: device space is never cached, so no snoop concerns it; the device port is
   independent of the snoop.
-* Store drains, AMO writes and SCs into the line replay while the snoop is open; a drain that
-  reached DC2 before the acceptance completes first (its DC3 write is before the ordering
-  point).
+* Store drains, AMO writes and SCs into the line replay while the snoop is open and the line
+  is not held; a drain that reached DC2 before the acceptance completes first (its DC3 write
+  is before the ordering point).
+* AMO and A/D compare-and-set: their read and write are never split by a snoop of the line
+  ("Line holds").
 
 Clean sweep: a snoop accepted during the sweep waits in SnpWait until the sweep has finished
 (``clean_done_o``); the sweep does not start while a snoop is between SnpTag and SnpRead.
@@ -376,6 +415,85 @@ bus interface grants no new AW (quiesce), so its response may follow the release
 state; one that needs no write-back is answered. Reset: an open snoop is dropped without a
 response and ``req_ready`` is low while the reset is asserted; after reset the cache is empty, so
 every snoop answers ``hit`` = 0 until lines are refilled.
+
+Line holds: AMO window and A/D lock
+-----------------------------------
+
+Two read-modify-writes must not be split by a snoop of their line: an AMO performed by the
+LSU's head sequencer (a read pass, a compute cycle, a write pass) and the walker port's
+compare-and-set of a PTE (``elm_dcache_ptw``: a read and, if equal, a write). Each takes a
+hold with a request/grant handshake, which the snoop respects (``elm_dcache_hold``). The snoop
+freeze alone cannot do it: it starts at the snoop's acceptance, so a snoop waiting for a
+read-modify-write would refuse that read-modify-write's own write (deadlock). A hold holds
+back every snoop, not only one of its line: it lasts a few cycles, one snoop is open at a
+time, and no line compare is then needed in the grant, the snoop's wait or the freeze.
+
+==========================  ====  =========================================================
+Signal (``elm_dcache``)     Dir   Meaning
+==========================  ====  =========================================================
+``amo_window_i``            in    head sequencer: an AMO asks for its window (level)
+``amo_window_gnt_o``        out   the window is open (level, in the cycle of the request)
+``ptw_lock_valid_i``        in    walker port: the A/D lock is held (from its take until
+                                  the compare-and-set write has left DC3)
+``ptw_lock_gnt_o``          out   a lock may be taken in this cycle (no snoop open)
+==========================  ====  =========================================================
+
+Rules (``elm_dcache_hold``, ``elm_dcache_snoop``, ``elm_dcache_ptw``, ``elm_lsu_hu``):
+
+* **Grant.** A hold is granted only while no snoop is open: ``amo_window_gnt_o`` = request
+  and (window already open, or no snoop open); ``ptw_lock_gnt_o`` = no snoop open. "Open" is
+  the registered snoop state (accepted, not yet answered), so a snoop accepted in the grant
+  cycle is open one cycle later and finds the hold: the hold goes first. A granted window
+  stays open while its request stays high and closes in the cycle the request falls; the lock
+  is held while ``ptw_lock_valid_i`` is high (the walker port takes it only in a cycle with the
+  grant).
+* **Held snoops.** While a hold is active (window open or lock valid), an open snoop waits in
+  SnpWait (it reads no tags and has no ordering point yet), and the snoop freeze is lifted:
+  writes and allocations of its line are performed, and what they write is ordered before the
+  snoop, whose ordering point comes after the hold ends. Invariant (``a_held_snoop_waits``):
+  while a hold is active the snoop is idle or in SnpWait.
+* **Head sequencer (``elm_lsu_hu``).** For an AMO (not LR, SC, crossing or device accesses)
+  it raises ``amo_window`` once its drain is complete (three quiet cycles, empty pipes,
+  committed stores written) and sends the read pass only in a cycle with the grant. It keeps
+  the request until the AMO ends: the write pass's DC2 outcome, an exception outcome of the
+  read pass, or a flush. The LSU exports it as ``amo_window_o`` / ``amo_window_gnt_i``.
+* **Walker port (``elm_dcache_ptw``).** A compare-and-set takes the lock only in a cycle with
+  ``lock_gnt_i``. While the lock is held, its read and write lookups take the last pipe's AG
+  slot before an LSU lookup, which answers ``DcConflict`` and replays, so that the lock's
+  duration does not depend on LSU traffic.
+* **Bounds.** AMO window: granted in cycle g, the read pass is in AG at g+1 and DC2 at g+3,
+  the compute cycle at g+4, the write pass in AG at g+5 and DC2 at g+7; the request falls at
+  g+8, the cycle of the write's DC3 array write. A waiting snoop leaves SnpWait in g+8 and
+  reaches its ordering point at g+11 at the earliest, after the write. A/D lock: taken in cycle
+  t, the read is in AG at t+4 (three cycles for older writes to leave DC3), DC2 at t+6; the
+  write in AG at t+7, DC2 at t+9, DC3 at t+10; the lock is valid in t+1..t+10 and a waiting
+  snoop leaves SnpWait at t+11 (a failed compare ends the lock at t+7). So a snoop waits at
+  most 8 (window) or 10 (lock) cycles for a hold whose lookups hit; each ``DcConflict`` replay
+  of one of those lookups adds 3 cycles, a miss adds its refill (bounded by the bus
+  interface's response timer) and ``DcNoMshr`` the wait for a free MSHR and write-back entry.
+  A window and a lock may overlap (the head sequencer's hold, below, drops a lock not in the
+  pipe, which ends it). A hold waits for at most one snoop: the snoop open at the request is
+  answered (its waits are for refills, write-backs, the sweep and the L2's ``rsp_ready``, none
+  of which depends on the hold's requester), no second snoop is accepted before that
+  response, and the hold wins the cycle in which the next one is accepted.
+* **No deadlock.** A snoop waits for a hold only once the hold is granted, and a granted
+  hold's lookups are never refused for that snoop (freeze lifted); a hold waits only for a
+  snoop that was open before it and waits for nothing the hold's requester owns.
+
+Walker hold by the head sequencer. While the head sequencer performs an LR, SC or AMO (from
+the cycle after it takes the operation until it is idle again) the LSU raises
+``head_hold_o``; ``elm_core`` drives the walker port's ``hold_i`` with it or the FENCE.I hold.
+Under the hold the walker port sends no lookup and drops a lock that is not in the pipe (the
+compare-and-set starts again with its read afterwards). A walker lookup already sent when the
+hold rises has left DC3 before the head sequencer's first pass reaches AG (the sequencer waits
+three quiet cycles and for empty pipes first), so no walker lookup or A/D update falls between
+the passes of an AMO or next to an LR or SC at the head. Crossing loads and stores and device
+stores do not hold the walker: a crossing access's translation pass may need a walk.
+
+Timing: the grants are formed from registers (the snoop state, the head sequencer's state, the
+window register) with two gates, into the head sequencer's next state and the walker port's
+lock register; the held flag comes from registers and is ANDed into the DC2 freeze compare,
+one gate on that path.
 
 What the unit tests must show
 -----------------------------
@@ -400,19 +518,32 @@ What the unit tests must show
   ``snoop_inv_o`` per invalidating snoop, no later hit on an invalidated line without a new
   refill, Invalidate on lines that the L2 model rewrites, and counted cases: lines being
   refilled, in the write-back path, LR-reserved, dirty, during a clean sweep, under an AMO
-  window.
+  window;
+* line holds: a snoop of a line under an open AMO window or A/D lock is answered after the
+  hold's write (a Clean or CleanInvalidate response finds the AMO's or the A/D update's value
+  in the memory image; an Invalidate never falls between the read and the write); a snoop
+  accepted in the grant cycle waits for the hold; an AMO or A/D update started while a snoop
+  is open starts its read only after that snoop's response; the waiting times stay within
+  the bounds above;
+* no walker lookup in DC1..DC3 between the first and the last pass of an AMO, LR or SC at the
+  head;
+* writes into a poisoned line (refill SLVERR, DECERR, time-out): a drain or AMO write is not
+  performed, the line is never written back, ``bus_err_irq_o`` pulses once per write that
+  was not killed, an SC fails, and loads of the line take the precise access fault; the
+  memory image keeps memory's bytes of that line.
 
 What is built
 -------------
 
 Built: arrays, lookup pipes, MSHRs with merging and early restart, refill, victim readout,
 write-back buffer, device port, pseudo-LRU, SECDED correction, scrubbing and containment of
-double-bit and tag-parity errors, poisoning on refill errors and of double-bit words under
-partial writes, the error-event arbiter, the injection hooks, the LR/SC reservation, the
-clean sweep for FENCE.I, and the snoop channel. Module sizes: ``elm_dcache.sv`` about 830 lines
-(most of them declarations and port connections of the ten submodules), ``elm_dcache_dc2.sv``
-about 570, the others under 370. The cache runs in the top-level tests of
-``dv/tests/top.list`` and in its unit testbench ``dv/unit/dcache`` (reference model of the
-memory image, random loads, drains, LR/SC, snoops, clean sweeps, device operations and bus
-errors, both configurations). In ``elm_core`` the AMO window input is tied low and the
-line-invalidation notice is not yet read by the LSU (``doc/known_issues.rst``).
+double-bit and tag-parity errors, poisoning on refill errors (no write merged into a poisoned
+line) and of double-bit words under partial writes, the error-event arbiter, the injection
+hooks, the LR/SC reservation, the clean sweep for FENCE.I, the snoop channel, and the line
+holds (AMO window and A/D lock) with the walker hold by the head sequencer. The cache runs in
+the top-level tests of ``dv/tests/top.list`` and in its unit testbench ``dv/unit/dcache``
+(reference model of the memory image, random loads, drains, LR/SC, snoops, clean sweeps,
+device operations and bus errors, both configurations). The unit testbench instantiates
+``elm_dcache`` without the walker port and without a head sequencer: it drives
+``amo_window_i`` itself (no grant check) and leaves ``ptw_lock_valid_i`` low, so the walker
+lock, the grants and the walker hold run in the top-level tests only.
