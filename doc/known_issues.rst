@@ -30,17 +30,16 @@ Memory pipeline and coherence
   load-result port and non-speculative wakeup bus of its own in ``elm_issue`` and
   ``elm_core`` (design and reasons in ``doc/units/lsu.rst``, "Refill delivery to merged
   loads"). A data micro-TLB miss still refetches from the ROB head.
-- No AMO read-write window holds a snoop back: the LSU does not export one
-  (``elm_dcache.amo_window_i`` is tied low in ``elm_core``), so a snoop may fall between an
-  AMO's read and its write. The D-cache freezes writes to a snooped line from the snoop's
-  acceptance on, while the snoop waits for an open AMO window; joining the two as they are
-  would hold the AMO's write against the waiting snoop, so the window needs its own handshake
-  first.
-- The walker port's A/D-update lock (``ptw_lock_valid``/``ptw_lock_line``) is not joined to the
-  snoop channel: the hardware A/D update is atomic against this hart's accesses only.
-- The LSU's head sequencer does not tell the walker port that it holds the D-cache pipes, so a
-  walker lookup or A/D update can fall between the passes of an AMO, LR or SC at the head.
 - Snoops are served one at a time (no second snoop is accepted before the first response).
+- An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most
+  8 and 10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds"); the
+  snoop latency this adds is not measured. While an A/D lock is held its lookups displace an
+  LSU lookup of the last pipe (which replays); the rate is not counted.
+- No test covers the line holds (a snoop under an AMO window or an A/D lock, a hold waiting for
+  an open snoop), the walker hold during an LR, SC or AMO at the head, or a store into a
+  poisoned line at the top level: their checks are the assertions (``a_held_snoop_waits``,
+  ``a_lock_take_gnt``, ``a_no_send_held``, ``a_amo_in_window``, ``a_no_poison_merge``,
+  ``a_no_poison_dirty``).
 - The load-load ordering search of the LQ on snoop invalidations is connected; ``race_snoop_refill``
   prints how many of its counted snoops marked a load (``ev_snoop_o``), but no test requires
   one.
@@ -62,10 +61,11 @@ Fault containment
   interleaved), so two flipped adjacent bits in one group are not detected.
 - No top-level test injects into the D-cache; use case 2 for the D-cache runs in its unit bench
   only. Two single-bit errors in one write-back beat report one event.
-- A store that write-allocates a line whose refill failed (SLVERR, DECERR or a bus timeout)
-  merges into the poisoned line, which then stays dirty and is written back with zeros in the
-  bytes the store did not write; after a timeout on real memory this overwrites the rest of
-  the line. No test covers it.
+- A store into a line whose refill failed (SLVERR, DECERR or a bus time-out) is not performed:
+  it completes, its bytes are lost, and the imprecise bus-error interrupt reports it
+  (``doc/units/dcache.rst``, "Writes into a poisoned line"); the line is never written back.
+  The lock-step co-simulation cannot model that interrupt (cause 16), and no refetch is tried
+  for a store after a transient time-out.
 - At the ROB head an AMO, LR, SC or a store that crosses a doubleword that already had the head
   permission delays an interrupt until its own access completes (bounded by the bus response
   timeout; the next one is interrupted before it starts); only a waiting head load is squashed
@@ -195,7 +195,9 @@ Design choices that depart from a rule
 - The issue-queue payloads and the multi-ported physical register files are flop arrays over
   4,096 bits: they need more ports than the one- and two-port RAM macros have.
 - ``rtl/lsu/elm_lsu.sv`` (about 1,170 lines, most of them declarations, port maps and
-  assertions) and ``rtl/dcache/elm_dcache.sv`` (842 lines, about 300 of logic) are past 600
-  lines; the LSU's fence and device control are not yet split out.
+  assertions) is past 600 lines; the LSU's fence and device control are not yet split out.
+  ``rtl/dcache/elm_dcache.sv`` (768 lines) holds only ports, declarations, the port maps of its
+  thirteen submodules, two assignments and its assertions; every D-cache module has under 450
+  lines of logic (``elm_dcache_dc2.sv`` 611 lines in all).
 - The lookup ports of the D-cache and the unit-to-unit interfaces inside the core use fixed
   package types; only the AXI and snoop ports take their structs as type parameters.

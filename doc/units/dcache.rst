@@ -456,7 +456,7 @@ Rules (``elm_dcache_hold``, ``elm_dcache_snoop``, ``elm_dcache_ptw``, ``elm_lsu_
   it raises ``amo_window`` once its drain is complete (three quiet cycles, empty pipes,
   committed stores written) and sends the read pass only in a cycle with the grant. It keeps
   the request until the AMO ends: the write pass's DC2 outcome, an exception outcome of the
-  read pass, or a flush. The LSU exports it as ``amo_window_o`` / ``amo_window_gnt_i``.
+  read pass, or a flush. The LSU exports it as ``amo_win_req_o`` / ``amo_win_gnt_i``.
 * **Walker port (``elm_dcache_ptw``).** A compare-and-set takes the lock only in a cycle with
   ``lock_gnt_i``. While the lock is held, its read and write lookups take the last pipe's AG
   slot before an LSU lookup, which answers ``DcConflict`` and replays, so that the lock's
@@ -482,7 +482,7 @@ Rules (``elm_dcache_hold``, ``elm_dcache_snoop``, ``elm_dcache_ptw``, ``elm_lsu_
 
 Walker hold by the head sequencer. While the head sequencer performs an LR, SC or AMO (from
 the cycle after it takes the operation until it is idle again) the LSU raises
-``head_hold_o``; ``elm_core`` drives the walker port's ``hold_i`` with it or the FENCE.I hold.
+``walker_hold_o``; ``elm_core`` drives the walker port's ``hold_i`` with it or the FENCE.I hold.
 Under the hold the walker port sends no lookup and drops a lock that is not in the pipe (the
 compare-and-set starts again with its read afterwards). A walker lookup already sent when the
 hold rises has left DC3 before the head sequencer's first pass reaches AG (the sequencer waits

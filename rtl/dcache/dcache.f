@@ -10,4 +10,7 @@ rtl/dcache/elm_dcache_dc1.sv
 rtl/dcache/elm_dcache_dc2.sv
 rtl/dcache/elm_dcache_clean.sv
 rtl/dcache/elm_dcache_snoop.sv
+rtl/dcache/elm_dcache_hold.sv
+rtl/dcache/elm_dcache_lstate.sv
+rtl/dcache/elm_dcache_arb.sv
 rtl/dcache/elm_dcache.sv

@@ -7,17 +7,21 @@
 //   elm_dcache_dc1, elm_dcache_dc2), store drains as read-modify-write lookups that write in DC3, MSHRs with
 //   same-line merging and early restart (elm_dcache_mshr), a write-back buffer (elm_dcache_wbb),
 //   the device port (elm_dcache_dev), data and tag arrays (elm_dcache_data, elm_dcache_tag),
-//   the FENCE.I clean sweep (elm_dcache_clean) and the snoop channel (elm_dcache_snoop). Here:
-//   valid, dirty, poison and pseudo-LRU bits, the LR/SC reservation, the line readout arbiter
-//   and the error-event arbiter. SECDED errors are corrected and scrubbed, double-bit errors in
-//   clean lines refetched and in dirty data reported on the load; tag-parity errors invalidate.
+//   the FENCE.I clean sweep (elm_dcache_clean), the snoop channel (elm_dcache_snoop) with its
+//   holds for AMO windows and A/D locks (elm_dcache_hold), the line state and LR/SC reservation
+//   (elm_dcache_lstate), and the readout, reservation and error-event arbiters
+//   (elm_dcache_arb). Here: connections only, and the snoop freeze lifted under a hold. SECDED
+//   errors are corrected and scrubbed, double-bit errors in clean lines refetched and in dirty
+//   data reported on the load; tag-parity errors invalidate; no write merges into a poisoned
+//   line.
 // Latency: request in AG (cycle t), page in DC1 (t + 1), response in DC2 (t + 2), drain write in
 //   DC3 (t + 3); error
 //   events on err_o one cycle after detection.
 // Handshakes: the lookup ports have no back-pressure (a lost port is DcConflict); dc_kill_i in
 //   DC2 cancels allocation and drain write; device port valid/ready; clean_req_i is a level held
-//   until clean_done_o (no lookup meanwhile); snoop request and response valid/ready; AXI4 on
-//   the three AXI ports; snoop_inv_o and the injection fire outputs are one-cycle pulses.
+//   until clean_done_o (no lookup meanwhile); snoop request and response valid/ready; AMO
+//   window request/grant levels, A/D lock grant in the cycle of the take; AXI4 on the three AXI
+//   ports; snoop_inv_o, bus_err_irq_o and the injection fire outputs are one-cycle pulses.
 module elm_dcache
   import elm_pkg::*;
   import elm_mem_pkg::*;
@@ -39,9 +43,12 @@ module elm_dcache
     output dc_status_t dc_status_o,  // MSHR state (levels)
     input logic clean_req_i,  // write back every dirty line
     output logic clean_done_o,  // no dirty line, WBB empty
-    input logic amo_window_i,  // an AMO read its line, not
-                               // yet written: snoops wait
     output dc_snoop_inv_t snoop_inv_o,  // line invalidated by a snoop
+    // ---- Snoop holds: AMO window (LSU head sequencer) and A/D lock (walker port) ---------------
+    input logic amo_window_i,  // an AMO asks for its read-write window
+    output logic amo_window_gnt_o,  // the window is open: snoops wait
+    input logic ptw_lock_valid_i,  // the walker port holds its A/D lock
+    output logic ptw_lock_gnt_o,  // the lock may be taken now (no snoop open)
     // ---- Device port from the LSU ---------------------------------------------------------------
     input dc_dev_req_t dev_req_i,  // device access (until ready)
     output logic dev_ready_o,  // device port idle
@@ -57,7 +64,7 @@ module elm_dcache
     input snoop_req_t snoop_req_i,  // snoop request, rsp ready
     output snoop_rsp_t snoop_rsp_o,  // request ready and response
     // ---- Events and fault injection -------------------------------------------------------------
-    output logic bus_err_irq_o,  // write-back error (imprecise)
+    output logic bus_err_irq_o,  // write-back error, store into a failed line (imprecise)
     input logic trap_i,  // commit took an exception: drop the clean poisoned lines
     output elm_safety_pkg::err_event_t err_o,  // SECDED or tag parity event
     input elm_safety_pkg::inj_req_t inj_tag_i,  // corrupt the next tag written
@@ -90,169 +97,154 @@ module elm_dcache
   typedef logic [CodeWidth-1:0] code_t;
   typedef logic [PlruW-1:0] plru_t;
 
-  function automatic plru_t plru_touch(plru_t bits, way_t way);
-    plru_t       b;
-    int unsigned node;
-    logic        dir;
-    b    = bits;
-    node = 0;
-    for (int unsigned l = 0; l < WayW; l++) begin
-      dir     = way[WayW-1-l];
-      b[node] = ~dir;  // point away from the way just used
-      node    = 2 * node + 1 + int'(dir);
-    end
-    return b;
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------------
-  logic [NumSets-1:0][NumWays-1:0] valid_q, valid_d;
-  logic [NumSets-1:0][NumWays-1:0] dirty_q, dirty_d;
-  logic [NumSets-1:0][NumWays-1:0] poison_q, poison_d;
-  plru_t [NumSets-1:0] plru_q, plru_d;
+  // Line state (elm_dcache_lstate)
+  logic [NumSets-1:0][NumWays-1:0] valid;
+  logic [NumSets-1:0][NumWays-1:0] dirty;
+  logic [NumSets-1:0][NumWays-1:0] poison;
+  plru_t [NumSets-1:0] plru;
+  logic res_valid;  // LR reservation held
+  paddr_t res_addr;  // its address
 
   // Arrays
-  logic                       [    NumAgus-1:0][  NumWays-1:0]                tag_blk;
-  logic                                                                       stolen;
-  logic                       [    NumAgus-1:0][  NumWays-1:0][TagEntryW-1:0] tm_rdata;
-  logic                       [    NumAgus-1:0][  NumWays-1:0]                dm_blocked;
-  logic                       [  LineWords-1:0][  NumWays-1:0][CodeWidth-1:0] dm_rdata;
-  code_t                      [  LineWords-1:0]                               rd_code;
+  logic [NumAgus-1:0][NumWays-1:0] tag_blk;
+  logic stolen;
+  logic [NumAgus-1:0][NumWays-1:0][TagEntryW-1:0] tm_rdata;
+  logic [NumAgus-1:0][NumWays-1:0] dm_blocked;
+  logic [LineWords-1:0][NumWays-1:0][CodeWidth-1:0] dm_rdata;
+  code_t [LineWords-1:0] rd_code;
 
   // MSHR file
-  logic                                                                       mshr_free;
-  mshr_idx_t                                                                  mshr_alloc_idx;
-  logic                       [   NumMshrs-1:0]                               mshr_busy;
-  logic                       [   NumMshrs-1:0][    LineW-1:0]                mshr_line;
-  logic                       [   NumMshrs-1:0][     WayW-1:0]                mshr_way;
-  logic                       [   NumMshrs-1:0][LineBeats-1:0]                mshr_chunk_done;
-  logic                       [   NumMshrs-1:0]                               mshr_err;
-  logic                                                                       evict_req;
-  set_t                                                                       evict_set;
-  way_t                                                                       evict_way;
-  logic                       [       WbbW-1:0]                               evict_wbb;
-  logic                                                                       evict_gnt;
-  logic                                                                       fill_valid;
-  set_t                                                                       fill_set;
-  way_t                                                                       fill_way;
-  chunk_t                                                                     fill_chunk;
-  logic                       [8*BeatBytes-1:0]                               fill_data;
-  logic                                                                       fill_last;
-  logic                                                                       fill_err;
-  tag_t                                                                       fill_tag;
+  logic mshr_free;
+  mshr_idx_t mshr_alloc_idx;
+  logic [NumMshrs-1:0] mshr_busy;
+  logic [NumMshrs-1:0][LineW-1:0] mshr_line;
+  logic [NumMshrs-1:0][WayW-1:0] mshr_way;
+  logic [NumMshrs-1:0][LineBeats-1:0] mshr_chunk_done;
+  logic [NumMshrs-1:0] mshr_err;
+  logic evict_req;
+  set_t evict_set;
+  way_t evict_way;
+  logic [WbbW-1:0] evict_wbb;
+  logic evict_gnt;
+  logic fill_valid;
+  set_t fill_set;
+  way_t fill_way;
+  chunk_t fill_chunk;
+  logic [8*BeatBytes-1:0] fill_data;
+  logic fill_last;
+  logic fill_err;
+  tag_t fill_tag;
 
   // Write-back buffer
-  logic                                                                       wbb_free;
-  logic                       [       WbbW-1:0]                               wbb_free_idx;
-  logic                       [     NumWbb-1:0]                               wbb_busy;
-  logic                       [     NumWbb-1:0][    LineW-1:0]                wbb_line;
-  logic                       [     NumWbb-1:0]                               wbb_done;
-  logic                                                                       wbb_done_err;
-  logic                                                                       wbb_bus_err;
-  array_err_t                                                                 wbb_err;
-  logic                                                                       wbb_reserve;
-  logic                       [      LineW-1:0]                               wbb_reserve_line;
+  logic wbb_free;
+  logic [WbbW-1:0] wbb_free_idx;
+  logic [NumWbb-1:0] wbb_busy;
+  logic [NumWbb-1:0][LineW-1:0] wbb_line;
+  logic [NumWbb-1:0] wbb_done;
+  logic wbb_done_err;
+  logic wbb_bus_err;
+  array_err_t wbb_err;
+  logic wbb_reserve;
+  logic [LineW-1:0] wbb_reserve_line;
 
   // Line readout (victim, clean sweep, snoop) in flight
-  logic                                                                       rd_gnt;
-  set_t                                                                       rd_set;
-  way_t                                                                       rd_way;
-  logic                       [       WbbW-1:0]                               rd_wbb;
-  logic                                                                       rd_valid_q;
-  logic                       [       WbbW-1:0]                               rd_wbb_q;
+  logic rd_gnt;
+  set_t rd_set;
+  way_t rd_way;
+  logic rd_fill;
+  logic [WbbW-1:0] rd_fill_wbb;
 
   // Lookup pipes
-  logic                       [    NumAgus-1:0]                               d1_vld;
-  dc_req_t                    [    NumAgus-1:0]                               d1_req;
-  logic                       [    NumAgus-1:0]                               d1_hit;
-  logic                       [    NumAgus-1:0]                               d1_tag_hit;
-  logic                       [    NumAgus-1:0]                               d1_mshr_only;
-  logic                       [    NumAgus-1:0][     WayW-1:0]                d1_way;
-  logic                       [    NumAgus-1:0][CodeWidth-1:0]                d1_code;
-  logic                       [    NumAgus-1:0]                               d1_conflict;
-  logic                       [    NumAgus-1:0][ NumMshrs-1:0]                d1_mshr_match;
-  logic                       [    NumAgus-1:0]                               d1_vic_valid;
-  logic                       [    NumAgus-1:0][     WayW-1:0]                d1_vic_way;
-  logic                       [    NumAgus-1:0][ TagWidth-1:0]                d1_vic_tag;
-  logic                       [    NumAgus-1:0]                               d1_poisoned;
-  logic                       [    NumAgus-1:0][  NumWays-1:0]                d1_perr;
-  logic                       [    NumAgus-1:0]                               d1_perr_dirty;
-  logic                                                                       alloc_valid;
-  paddr_t                                                                     alloc_pa;
-  way_t                                                                       alloc_way;
-  set_t                                                                       alloc_set;
-  logic                                                                       alloc_evict;
-  tag_t                                                                       alloc_vic_tag;
-  logic                       [    NumAgus-1:0]                               hit_ok;
-  logic                       [    NumAgus-1:0]                               s2_tag_hit;
-  logic                       [    NumAgus-1:0][     WayW-1:0]                s2_way;
-  dc_op_e                     [    NumAgus-1:0]                               s2_op;
-  paddr_t                     [    NumAgus-1:0]                               s2_pa;
-  logic                       [    NumAgus-1:0]                               sc_clear;
-  logic                       [    NumAgus-1:0]                               inv_valid;
-  logic                       [    NumAgus-1:0][     SetW-1:0]                inv_set;
-  logic                       [    NumAgus-1:0][  NumWays-1:0]                inv_ways;
-  logic                                                                       drain_busy;
-  logic                       [    NumAgus-1:0]                               pipe_ev_want;
-  elm_safety_pkg::err_event_t [    NumAgus-1:0]                               pipe_ev;
-  logic                                                                       dc3_valid;
-  logic                                                                       dc3_scrub;
-  set_t                                                                       dc3_set;
-  way_t                                                                       dc3_way;
-  logic                       [      BankW-1:0]                               dc3_bank;
-  code_t                                                                      dc3_code;
-  logic                       [    NumAgus-1:0]                               ag_fill_hit;
+  logic [NumAgus-1:0] d1_vld;
+  dc_req_t [NumAgus-1:0] d1_req;
+  logic [NumAgus-1:0] d1_hit;
+  logic [NumAgus-1:0] d1_tag_hit;
+  logic [NumAgus-1:0] d1_mshr_only;
+  logic [NumAgus-1:0][WayW-1:0] d1_way;
+  logic [NumAgus-1:0][CodeWidth-1:0] d1_code;
+  logic [NumAgus-1:0] d1_conflict;
+  logic [NumAgus-1:0][NumMshrs-1:0] d1_mshr_match;
+  logic [NumAgus-1:0] d1_vic_valid;
+  logic [NumAgus-1:0][WayW-1:0] d1_vic_way;
+  logic [NumAgus-1:0][TagWidth-1:0] d1_vic_tag;
+  logic [NumAgus-1:0] d1_poisoned;
+  logic [NumAgus-1:0][NumWays-1:0] d1_perr;
+  logic [NumAgus-1:0] d1_perr_dirty;
+  logic alloc_valid;
+  paddr_t alloc_pa;
+  way_t alloc_way;
+  set_t alloc_set;
+  logic alloc_evict;
+  tag_t alloc_vic_tag;
+  logic [NumAgus-1:0] hit_ok;
+  logic [NumAgus-1:0] s2_tag_hit;
+  logic [NumAgus-1:0][WayW-1:0] s2_way;
+  dc_op_e [NumAgus-1:0] s2_op;
+  paddr_t [NumAgus-1:0] s2_pa;
+  logic [NumAgus-1:0] sc_clear;
+  logic [NumAgus-1:0] inv_valid;
+  logic [NumAgus-1:0][SetW-1:0] inv_set;
+  logic [NumAgus-1:0][NumWays-1:0] inv_ways;
+  logic drain_busy;
+  logic poison_drop;
+  logic [NumAgus-1:0] pipe_ev_want;
+  elm_safety_pkg::err_event_t [NumAgus-1:0] pipe_ev;
+  logic dc3_valid;
+  logic dc3_scrub;
+  set_t dc3_set;
+  way_t dc3_way;
+  logic [BankW-1:0] dc3_bank;
+  code_t dc3_code;
+  logic [NumAgus-1:0] ag_fill_hit;
 
   // Clean sweep
-  logic                                                                       cln_active;
-  logic                                                                       cln_tag_rd;
-  set_t                                                                       cln_set;
-  logic                                                                       cln_reserve;
-  way_t                                                                       cln_reserve_way;
-  logic                       [      LineW-1:0]                               cln_reserve_line;
-  logic                                                                       cln_inv_valid;
-  way_vec_t                                                                   cln_inv_ways;
-  logic                                                                       cln_rd_req;
-  way_t                                                                       cln_rd_way;
-  logic                       [       WbbW-1:0]                               cln_rd_wbb;
-  logic                                                                       cln_gnt;
-  logic                                                                       cln_ev_want;
-  elm_safety_pkg::err_event_t                                                 cln_ev;
-  logic                                                                       cln_ev_grant;
-  logic                                                                       pipes_idle;
+  logic cln_active;
+  logic cln_tag_rd;
+  set_t cln_set;
+  logic cln_reserve;
+  way_t cln_reserve_way;
+  logic [LineW-1:0] cln_reserve_line;
+  logic cln_inv_valid;
+  way_vec_t cln_inv_ways;
+  logic cln_rd_req;
+  way_t cln_rd_way;
+  logic [WbbW-1:0] cln_rd_wbb;
+  logic cln_gnt;
+  logic cln_ev_want;
+  elm_safety_pkg::err_event_t cln_ev;
+  logic cln_ev_grant;
+  logic pipes_idle;
 
   // Snoop
-  logic                                                                       snp_busy;
-  logic                                                                       snp_tag_req;
-  logic                                                                       snp_tag_steal;
-  set_t                                                                       snp_tag_set;
-  logic                                                                       snp_tag_gnt;
-  logic                                                                       snp_upd_valid;
-  set_t                                                                       snp_upd_set;
-  way_vec_t                                                                   snp_upd_inv;
-  way_vec_t                                                                   snp_upd_clean;
-  logic                                                                       snp_open;
-  logic                       [      LineW-1:0]                               snp_line;
-  logic                                                                       snp_resv;
-  set_t                                                                       snp_resv_set;
-  way_t                                                                       snp_resv_way;
-  logic                                                                       snp_rsv_req;
-  logic                                                                       snp_rsv_gnt;
-  logic                                                                       snp_rd_req;
-  way_t                                                                       snp_rd_way;
-  logic                       [       WbbW-1:0]                               snp_rd_wbb;
-  logic                                                                       snp_gnt;
-  logic                                                                       snp_ev_want;
-  elm_safety_pkg::err_event_t                                                 snp_ev;
-  logic                                                                       snp_ev_grant;
-
-  // Reservation of LR/SC: the address of the LR in a line that stays in the cache. Cleared by
-  // any SC, and as soon as its way is seen invalid (eviction, error, snoop invalidation): a line
-  // that left the cache can no longer be watched. An SC succeeds only at the same address.
-  logic res_valid_q, res_valid_d;
-  paddr_t res_addr_q, res_addr_d;
-  way_t res_way_q, res_way_d;
+  logic snp_busy;
+  logic snp_tag_req;
+  logic snp_tag_steal;
+  set_t snp_tag_set;
+  logic snp_tag_gnt;
+  logic snp_upd_valid;
+  set_t snp_upd_set;
+  way_vec_t snp_upd_inv;
+  way_vec_t snp_upd_clean;
+  logic snp_open;
+  logic snp_waiting;
+  logic snp_held;
+  logic snp_frz_open;
+  logic [LineW-1:0] snp_line;
+  logic snp_resv;
+  set_t snp_resv_set;
+  way_t snp_resv_way;
+  logic snp_rsv_req;
+  logic snp_rsv_gnt;
+  logic snp_rd_req;
+  way_t snp_rd_way;
+  logic [WbbW-1:0] snp_rd_wbb;
+  logic snp_gnt;
+  logic snp_ev_want;
+  elm_safety_pkg::err_event_t snp_ev;
+  logic snp_ev_grant;
 
   // ---------------------------------------------------------------------------------------------
   // Arrays
@@ -333,10 +325,10 @@ module elm_dcache
         .ppn_i       (dc_ppn_i[gp]),
         .tag_rdata_i (tm_rdata[gp]),
         .data_rdata_i(dm_rdata),
-        .valid_i     (valid_q),
-        .dirty_i     (dirty_q),
-        .poison_i    (poison_q),
-        .plru_i      (plru_q),
+        .valid_i     (valid),
+        .dirty_i     (dirty),
+        .poison_i    (poison),
+        .plru_i      (plru),
         .mshr_busy_i (mshr_busy),
         .mshr_line_i (mshr_line),
         .mshr_way_i  (mshr_way),
@@ -385,17 +377,17 @@ module elm_dcache
       .d1_perr_dirty_i (d1_perr_dirty),
       .dc_kill_i       (dc_kill_i),
       .dc_rsp_o        (dc_rsp_o),
-      .valid_i         (valid_q),
-      .dirty_i         (dirty_q),
+      .valid_i         (valid),
+      .dirty_i         (dirty),
       .mshr_busy_i     (mshr_busy),
       .mshr_line_i     (mshr_line),
       .mshr_way_i      (mshr_way),
       .mshr_free_i     (mshr_free),
       .mshr_alloc_idx_i(mshr_alloc_idx),
       .wbb_free_i      (wbb_free),
-      .res_valid_i     (res_valid_q),
-      .res_addr_i      (res_addr_q),
-      .snp_open_i      (snp_open),
+      .res_valid_i     (res_valid),
+      .res_addr_i      (res_addr),
+      .snp_open_i      (snp_frz_open),
       .snp_line_i      (snp_line),
       .snp_resv_i      (snp_resv),
       .snp_set_i       (snp_resv_set),
@@ -417,6 +409,7 @@ module elm_dcache
       .inv_set_o       (inv_set),
       .inv_ways_o      (inv_ways),
       .drain_busy_o    (drain_busy),
+      .poison_drop_o   (poison_drop),
       .ev_want_o       (pipe_ev_want),
       .ev_o            (pipe_ev),
       .dc3_valid_o     (dc3_valid),
@@ -428,45 +421,62 @@ module elm_dcache
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Line readout: a dirty victim, then the clean sweep, then a snoop; a victim or sweep line only
-  // when no write that might still change its way is in DC1..DC3, and none while a DC3 write or
-  // a refill beat uses its way's macros.
+  // Line readout, write-back buffer reservation, error events, bus-error interrupt
   // ---------------------------------------------------------------------------------------------
-  assign evict_gnt = evict_req && !drain_busy && !(fill_valid && (fill_way == evict_way));
-  assign cln_gnt = cln_rd_req && !evict_req && !drain_busy &&
-                   !(fill_valid && (fill_way == cln_rd_way));
-  // Every write into the snooped line was done before the snoop's ordering point and later ones
-  // replay, so the snoop's readout waits only for the ports of its way.
-  assign snp_gnt = snp_rd_req && !evict_req && !cln_rd_req &&
-                   !(dc3_valid && (dc3_way == snp_rd_way)) &&
-                   !(fill_valid && (fill_way == snp_rd_way));
-  assign rd_gnt = evict_gnt || cln_gnt || snp_gnt;
-
-  always_comb begin : readout_sel
-    if (evict_gnt) begin
-      rd_set = evict_set;
-      rd_way = evict_way;
-      rd_wbb = evict_wbb;
-    end else if (cln_gnt) begin
-      rd_set = cln_set;
-      rd_way = cln_rd_way;
-      rd_wbb = cln_rd_wbb;
-    end else begin
-      rd_set = snp_upd_set;
-      rd_way = snp_rd_way;
-      rd_wbb = snp_rd_wbb;
-    end
-  end
-
-  // Write-back buffer reservation: an MSHR's dirty victim, else the sweep, else a snoop.
-  assign snp_rsv_gnt = snp_rsv_req && wbb_free && !(alloc_valid && alloc_evict) && !cln_reserve;
-  assign wbb_reserve = (alloc_valid && alloc_evict) || cln_reserve || snp_rsv_gnt;
-
-  always_comb begin : reserve_line
-    if (alloc_valid && alloc_evict) wbb_reserve_line = {alloc_vic_tag, alloc_set};
-    else if (cln_reserve) wbb_reserve_line = cln_reserve_line;
-    else wbb_reserve_line = snp_line;
-  end
+  elm_dcache_arb #(
+      .Cfg(Cfg)
+  ) u_arb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .drain_busy_i      (drain_busy),
+      .dc3_valid_i       (dc3_valid),
+      .dc3_way_i         (dc3_way),
+      .fill_valid_i      (fill_valid),
+      .fill_way_i        (fill_way),
+      .evict_req_i       (evict_req),
+      .evict_set_i       (evict_set),
+      .evict_way_i       (evict_way),
+      .evict_wbb_i       (evict_wbb),
+      .evict_gnt_o       (evict_gnt),
+      .cln_rd_req_i      (cln_rd_req),
+      .cln_set_i         (cln_set),
+      .cln_rd_way_i      (cln_rd_way),
+      .cln_rd_wbb_i      (cln_rd_wbb),
+      .cln_gnt_o         (cln_gnt),
+      .snp_rd_req_i      (snp_rd_req),
+      .snp_set_i         (snp_upd_set),
+      .snp_rd_way_i      (snp_rd_way),
+      .snp_rd_wbb_i      (snp_rd_wbb),
+      .snp_gnt_o         (snp_gnt),
+      .rd_gnt_o          (rd_gnt),
+      .rd_set_o          (rd_set),
+      .rd_way_o          (rd_way),
+      .rd_fill_o         (rd_fill),
+      .rd_fill_wbb_o     (rd_fill_wbb),
+      .wbb_free_i        (wbb_free),
+      .alloc_evict_i     (alloc_valid && alloc_evict),
+      .alloc_vic_line_i  ({alloc_vic_tag, alloc_set}),
+      .cln_reserve_i     (cln_reserve),
+      .cln_reserve_line_i(cln_reserve_line),
+      .snp_rsv_req_i     (snp_rsv_req),
+      .snp_line_i        (snp_line),
+      .snp_rsv_gnt_o     (snp_rsv_gnt),
+      .wbb_reserve_o     (wbb_reserve),
+      .wbb_reserve_line_o(wbb_reserve_line),
+      .wbb_err_i         (wbb_err),
+      .pipe_ev_want_i    (pipe_ev_want),
+      .pipe_ev_i         (pipe_ev),
+      .snp_ev_want_i     (snp_ev_want),
+      .snp_ev_i          (snp_ev),
+      .snp_ev_grant_o    (snp_ev_grant),
+      .cln_ev_want_i     (cln_ev_want),
+      .cln_ev_i          (cln_ev),
+      .cln_ev_grant_o    (cln_ev_grant),
+      .err_o             (err_o),
+      .wbb_bus_err_i     (wbb_bus_err),
+      .poison_drop_i     (poison_drop),
+      .bus_err_irq_o     (bus_err_irq_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Clean sweep and snoop
@@ -493,8 +503,8 @@ module elm_dcache
       .tag_rd_o      (cln_tag_rd),
       .set_o         (cln_set),
       .tag_rdata_i   (tm_rdata[0]),
-      .valid_i       (valid_q),
-      .dirty_i       (dirty_q),
+      .valid_i       (valid),
+      .dirty_i       (dirty),
       .reserve_o     (cln_reserve),
       .reserve_way_o (cln_reserve_way),
       .reserve_line_o(cln_reserve_line),
@@ -522,18 +532,19 @@ module elm_dcache
       .rst_ni        (rst_ni),
       .snoop_req_i   (snoop_req_i),
       .snoop_rsp_o   (snoop_rsp_o),
-      .amo_window_i  (amo_window_i),
+      .held_i        (snp_held),
       .cln_active_i  (cln_active),
       .mshr_busy_i   (mshr_busy),
       .mshr_line_i   (mshr_line),
       .busy_o        (snp_busy),
+      .waiting_o     (snp_waiting),
       .tag_req_o     (snp_tag_req),
       .tag_steal_o   (snp_tag_steal),
       .tag_set_o     (snp_tag_set),
       .tag_gnt_i     (snp_tag_gnt),
       .tag_rdata_i   (tm_rdata[Last]),
-      .valid_i       (valid_q),
-      .dirty_i       (dirty_q),
+      .valid_i       (valid),
+      .dirty_i       (dirty),
       .upd_valid_o   (snp_upd_valid),
       .upd_set_o     (snp_upd_set),
       .upd_inv_o     (snp_upd_inv),
@@ -560,119 +571,70 @@ module elm_dcache
       .ev_grant_i    (snp_ev_grant)
   );
 
+  // Snoop holds: while an AMO window is open or the walker port holds its A/D lock, the open
+  // snoop waits before its tag read, and its freeze of writes and allocations is lifted so that
+  // the hold's own write is performed (the snoop's ordering point comes after the hold).
+  elm_dcache_hold u_hold (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .snp_open_i      (snp_open),
+      .snp_waiting_i   (snp_waiting),
+      .held_o          (snp_held),
+      .amo_window_i    (amo_window_i),
+      .amo_window_gnt_o(amo_window_gnt_o),
+      .ptw_lock_gnt_o  (ptw_lock_gnt_o),
+      .ptw_lock_valid_i(ptw_lock_valid_i)
+  );
+
+  assign snp_frz_open = snp_open && !snp_held;
+
   // ---------------------------------------------------------------------------------------------
-  // Valid, dirty, poison and pseudo-LRU bits
+  // Valid, dirty, poison and pseudo-LRU bits, LR/SC reservation
   // ---------------------------------------------------------------------------------------------
-  always_comb begin : line_state_next
-    valid_d  = valid_q;
-    dirty_d  = dirty_q;
-    poison_d = poison_q;
-    // A clean line refilled with a bus error answers every lookup with poisoned (each load
-    // or walk that needs it faults, also a re-walk after a dropped fault record) until the
-    // core takes an exception; then it is dropped, so the access retried after the trap
-    // refetches: one exception per failed refill. A line a store has written stays. Applied
-    // before this cycle's fill, which keeps a line completed in the trap's cycle.
-    if (trap_i) begin
-      valid_d = valid_q & ~(poison_q & ~dirty_q);
-    end
-    // The victim leaves the cache at allocation: no new hit, no drain write.
-    if (alloc_valid) begin
-      valid_d[alloc_set][alloc_way] = 1'b0;
-    end
-    if (fill_last) begin
-      valid_d[fill_set][fill_way]  = 1'b1;
-      dirty_d[fill_set][fill_way]  = 1'b0;
-      poison_d[fill_set][fill_way] = fill_err;
-    end
-    if (dc3_valid && !dc3_scrub) begin
-      dirty_d[dc3_set][dc3_way] = 1'b1;
-    end
-    // The sweep's line is clean from its reservation on: no store writes during the sweep.
-    if (cln_reserve) begin
-      dirty_d[cln_set][cln_reserve_way] = 1'b0;
-    end
-    // Ways dropped for an error (a clean copy is refetched; dirty data there is lost).
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (inv_valid[p]) begin
-        valid_d[inv_set[p]] = valid_d[inv_set[p]] & ~inv_ways[p];
-        dirty_d[inv_set[p]] = dirty_d[inv_set[p]] & ~inv_ways[p];
-      end
-    end
-    if (cln_inv_valid) begin
-      valid_d[cln_set] = valid_d[cln_set] & ~cln_inv_ways;
-      dirty_d[cln_set] = dirty_d[cln_set] & ~cln_inv_ways;
-    end
-    if (snp_upd_valid) begin
-      valid_d[snp_upd_set] = valid_d[snp_upd_set] & ~snp_upd_inv;
-      dirty_d[snp_upd_set] = dirty_d[snp_upd_set] & ~(snp_upd_inv | snp_upd_clean);
-    end
-  end
-
-  // A reservation taken through a refilled chunk waits for its line to become valid.
-  logic res_refilling;
-
-  always_comb begin : reservation_refill
-    res_refilling = 1'b0;
-    for (int unsigned m = 0; m < NumMshrs; m++) begin
-      res_refilling |= mshr_busy[m] && (mshr_line[m] == res_addr_q[PAddrWidth-1:SetIdxLsb]);
-    end
-  end
-
-  always_comb begin : reservation_next
-    res_valid_d = res_valid_q && (valid_q[res_addr_q[SetIdxLsb+:SetW]][res_way_q] || res_refilling);
-    res_addr_d = res_addr_q;
-    res_way_d = res_way_q;
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (hit_ok[p] && (s2_op[p] == DcOpLr)) begin
-        res_valid_d = 1'b1;
-        res_addr_d  = s2_pa[p];
-        res_way_d   = s2_way[p];
-      end
-      if (sc_clear[p]) res_valid_d = 1'b0;
-    end
-    if (alloc_valid && (alloc_set == res_addr_q[SetIdxLsb+:SetW]) && (alloc_way == res_way_q)) begin
-      res_valid_d = 1'b0;
-    end
-  end
-
-  always_comb begin : plru_next
-    plru_d = plru_q;
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (hit_ok[p] && s2_tag_hit[p]) begin
-        plru_d[s2_pa[p][SetIdxLsb+:SetW]] =
-            plru_touch(plru_d[s2_pa[p][SetIdxLsb+:SetW]], s2_way[p]);
-      end
-    end
-    if (fill_last) begin
-      plru_d[fill_set] = plru_touch(plru_d[fill_set], fill_way);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : state_regs
-    if (!rst_ni) begin
-      valid_q     <= '0;
-      dirty_q     <= '0;
-      poison_q    <= '0;
-      plru_q      <= '0;
-      rd_valid_q  <= 1'b0;
-      res_valid_q <= 1'b0;
-      res_addr_q  <= '0;
-      res_way_q   <= '0;
-    end else begin
-      valid_q     <= valid_d;
-      dirty_q     <= dirty_d;
-      poison_q    <= poison_d;
-      plru_q      <= plru_d;
-      rd_valid_q  <= rd_gnt;
-      res_valid_q <= res_valid_d;
-      res_addr_q  <= res_addr_d;
-      res_way_q   <= res_way_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : readout_regs
-    if (rd_gnt) rd_wbb_q <= rd_wbb;
-  end
+  elm_dcache_lstate #(
+      .Cfg(Cfg)
+  ) u_lstate (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .trap_i           (trap_i),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_set_i      (alloc_set),
+      .alloc_way_i      (alloc_way),
+      .fill_last_i      (fill_last),
+      .fill_set_i       (fill_set),
+      .fill_way_i       (fill_way),
+      .fill_err_i       (fill_err),
+      .mshr_busy_i      (mshr_busy),
+      .mshr_line_i      (mshr_line),
+      .hit_ok_i         (hit_ok),
+      .s2_tag_hit_i     (s2_tag_hit),
+      .s2_way_i         (s2_way),
+      .s2_op_i          (s2_op),
+      .s2_pa_i          (s2_pa),
+      .sc_clear_i       (sc_clear),
+      .inv_valid_i      (inv_valid),
+      .inv_set_i        (inv_set),
+      .inv_ways_i       (inv_ways),
+      .dc3_valid_i      (dc3_valid),
+      .dc3_scrub_i      (dc3_scrub),
+      .dc3_set_i        (dc3_set),
+      .dc3_way_i        (dc3_way),
+      .cln_reserve_i    (cln_reserve),
+      .cln_set_i        (cln_set),
+      .cln_reserve_way_i(cln_reserve_way),
+      .cln_inv_valid_i  (cln_inv_valid),
+      .cln_inv_ways_i   (cln_inv_ways),
+      .snp_upd_valid_i  (snp_upd_valid),
+      .snp_upd_set_i    (snp_upd_set),
+      .snp_upd_inv_i    (snp_upd_inv),
+      .snp_upd_clean_i  (snp_upd_clean),
+      .valid_o          (valid),
+      .dirty_o          (dirty),
+      .poison_o         (poison),
+      .plru_o           (plru),
+      .res_valid_o      (res_valid),
+      .res_addr_o       (res_addr)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Miss handling, write-back buffer and device port
@@ -729,8 +691,8 @@ module elm_dcache
       .reserve_line_i (wbb_reserve_line),
       .free_o         (wbb_free),
       .free_idx_o     (wbb_free_idx),
-      .fill_valid_i   (rd_valid_q),
-      .fill_idx_i     (rd_wbb_q),
+      .fill_valid_i   (rd_fill),
+      .fill_idx_i     (rd_fill_wbb),
       .fill_code_i    (rd_code),
       .busy_o         (wbb_busy),
       .line_o         (wbb_line),
@@ -765,42 +727,6 @@ module elm_dcache
     end
   end
 
-  // Device-store errors are precise store access faults (elm_lsu); only write-backs interrupt.
-  assign bus_err_irq_o = wbb_bus_err;
-
-  // ---------------------------------------------------------------------------------------------
-  // Error events, one per cycle: the write-back buffer's (registered, always taken: an error in
-  // data leaving the core is never dropped), then the pipes (a pipe whose event is not taken
-  // replays and reports again), then the snoop and the clean sweep (they retry the step).
-  // ---------------------------------------------------------------------------------------------
-  elm_safety_pkg::err_event_t err_q, err_d;
-
-  assign snp_ev_grant = snp_ev_want && !wbb_err.valid && !(|pipe_ev_want);
-  assign cln_ev_grant = cln_ev_want && !wbb_err.valid && !(|pipe_ev_want) && !snp_ev_want;
-
-  always_comb begin : err_next
-    err_d = '0;
-    if (wbb_err.valid) begin
-      // A double-bit word has left the core in a write-back: uncontained.
-      err_d.err         = wbb_err;
-      err_d.src         = elm_safety_pkg::SrcDcData;
-      err_d.uncontained = wbb_err.uncorrectable;
-    end else if (snp_ev_grant) begin
-      err_d = snp_ev;
-    end else if (cln_ev_grant) begin
-      err_d = cln_ev;
-    end
-    for (int p = NumAgus - 1; p >= 0; p--) begin
-      if (pipe_ev[p].err.valid) err_d = pipe_ev[p];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : err_regs
-    if (!rst_ni) err_q <= '0;
-    else err_q <= err_d;
-  end
-
-  assign err_o = err_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -825,29 +751,14 @@ module elm_dcache
     alloc_valid |-> !(fill_valid && (fill_set == alloc_set) && (fill_way == alloc_way)))
   else $error("elm_dcache: victim chosen in a way being refilled");
   a_fill_invalid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid |-> !valid_q[fill_set][fill_way])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid |-> !valid[fill_set][fill_way])
   else $error("elm_dcache: refill into a valid way");
-  a_one_reserve :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {alloc_valid && alloc_evict, cln_reserve, snp_rsv_gnt}
-  ))
-  else $error("elm_dcache: two write-back buffer reservations in a cycle");
-  a_one_readout :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({evict_gnt, cln_gnt, snp_gnt}))
-  else $error("elm_dcache: two line readouts in a cycle");
-  a_wbb_event_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wbb_err.valid |-> (err_d.err == wbb_err))
-  else $error("elm_dcache: the write-back buffer's error event was dropped");
   a_snoop_clean_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cln_active && snp_busy))
   else $error("elm_dcache: clean sweep and snoop act on lines at once");
   a_no_lookup_in_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cln_active && clean_req_i |-> !(|d1_vld))
   else $error("elm_dcache: lookup during the clean sweep");
-  a_err_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(err_o.err.valid))
-  else $error("elm_dcache: unknown error event valid");
   a_snoop_inv_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(snoop_inv_o.valid))
   else $error("elm_dcache: unknown snoop invalidation valid");

@@ -250,6 +250,11 @@ module elm_dcache_dc1
   a_tag_hit_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vld_q |-> $onehot0(tag_hit))
   else $error("elm_dcache_dc1: a lookup hits two ways");
+  // The hit vector (tag hit, chunk of a refilling line, refill completing in AG) selects the
+  // code with a one-hot AND-OR: a lookup hits at most one way.
+  a_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vld_q |-> $onehot0(hit_oh))
+  else $error("elm_dcache_dc1: a lookup selects the code of two ways");
   a_mshr_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vld_q |-> $onehot0(mshr_match_o))
   else $error("elm_dcache_dc1: a line matches two MSHRs");

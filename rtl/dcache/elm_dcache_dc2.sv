@@ -11,7 +11,9 @@
 //   one error event per pass; a pass whose event is not taken (the write-back buffer's event
 //   and lower pipes first) replays without acting. A write (drain, AMO write, SC) or an
 //   allocation on the line of an open snoop replays. Merges the drain's bytes with the word
-//   (or the newer copy written one or two cycles before) into the DC3 write register.
+//   (or the newer copy written one or two cycles before) into the DC3 write register. A write
+//   into a poisoned line (its refill failed) is never merged: a drain or AMO write completes
+//   unperformed (poison_drop_o, the bus-error interrupt), an SC fails.
 // Latency: DC1 results registered at the end of DC1, responses combinational in DC2, the drain
 //   or scrub write in DC3 (the cycle after).
 // Handshakes: dc_kill_i in DC2 cancels the allocation and the drain write of its pipe.
@@ -86,6 +88,7 @@ module elm_dcache_dc2
     output logic [NumAgus-1:0][SetW-1:0] inv_set_o,  // that set
     output logic [NumAgus-1:0][NumWays-1:0] inv_ways_o,  // those ways
     output logic drain_busy_o,  // a write in DC1..DC3
+    output logic poison_drop_o,  // a write into a poisoned line was not performed
     // ---- Error events ---------------------------------------------------------------------------
     output logic [NumAgus-1:0] ev_want_o,  // a pass has an event
     output elm_safety_pkg::err_event_t [NumAgus-1:0] ev_o,  // the event
@@ -303,6 +306,7 @@ module elm_dcache_dc2
   // ---------------------------------------------------------------------------------------------
   logic [NumAgus-1:0] scrub_req;  // a load corrected a single-bit error: write the word back
   logic [NumAgus-1:0] poison_wr;  // a write merges into a word with a double-bit error
+  logic [NumAgus-1:0] drop_wr;  // a write into a poisoned line is not performed
 
   always_comb begin : dc2_miss
     alloc_valid_o   = 1'b0;
@@ -314,6 +318,7 @@ module elm_dcache_dc2
     hit_ok_o        = '0;
     scrub_req       = '0;
     poison_wr       = '0;
+    drop_wr         = '0;
     inv_valid_o     = '0;
     inv_set_o       = '0;
     inv_ways_o      = '0;
@@ -380,11 +385,19 @@ module elm_dcache_dc2
         inv_ways_o[p]              = '0;
         inv_ways_o[p][s2_q[p].way] = 1'b1;
       end else if (s2_q[p].req.op == DcOpSc) begin
-        // Store-conditional: written only on a hit of the reserved line; never allocates.
-        dc_rsp_o[p].status  = DcHit;
-        dc_rsp_o[p].sc_fail = !(s2_q[p].hit && res_valid_i && (res_addr_i == s2_q[p].req.pa));
-        hit_ok_o[p]         = !dc_kill_i[p] && !dc_rsp_o[p].sc_fail;
-        poison_wr[p]        = ecc[p] && dec_double[p];
+        // Store-conditional: written only on a hit of the reserved line; never allocates. Its
+        // line's other bytes never came from memory when the line is poisoned: it fails.
+        dc_rsp_o[p].status = DcHit;
+        dc_rsp_o[p].sc_fail = !(s2_q[p].hit && res_valid_i && (res_addr_i == s2_q[p].req.pa)) ||
+                              s2_q[p].poisoned;
+        hit_ok_o[p] = !dc_kill_i[p] && !dc_rsp_o[p].sc_fail;
+        poison_wr[p] = ecc[p] && dec_double[p];
+      end else if (s2_q[p].hit && !is_load && s2_q[p].poisoned) begin
+        // A drain or AMO write into a line whose refill failed: merging would make the line
+        // dirty with bytes memory never delivered. It completes unperformed (the store was
+        // committed and cannot fault precisely) and raises the bus-error interrupt.
+        dc_rsp_o[p].status = DcHit;
+        drop_wr[p]         = !dc_kill_i[p];
       end else if (s2_q[p].hit) begin
         dc_rsp_o[p].status  = DcHit;
         dc_rsp_o[p].ecc_err = ecc[p] && dec_double[p] && is_load;
@@ -529,12 +542,13 @@ module elm_dcache_dc2
     end
   end
 
+  assign poison_drop_o = |drop_wr;
   assign dc3_valid_o = dc3_vld_q;
   assign dc3_scrub_o = dc3_q.scrub;
-  assign dc3_set_o   = dc3_q.set;
-  assign dc3_way_o   = dc3_q.way;
-  assign dc3_bank_o  = dc3_q.bank;
-  assign dc3_code_o  = dc3_code_q;
+  assign dc3_set_o = dc3_q.set;
+  assign dc3_way_o = dc3_q.way;
+  assign dc3_bank_o = dc3_q.bank;
+  assign dc3_code_o = dc3_code_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -559,6 +573,12 @@ module elm_dcache_dc2
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dc3_vld_d && dc3_d.poison |-> !dc3_d.scrub)
   else $error("elm_dcache_dc2: a scrub writes a poisoned word");
+  // No byte of a store is merged into a line whose refill failed.
+  a_no_poison_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      wr_hit_vec()
+  ) && ((wr_hit_vec() & poisoned_vec()) == '0))
+  else $error("elm_dcache_dc2: a write merged into a poisoned line");
   for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_pipe
     a_inv_only_granted :
     assert property (@(posedge clk_i) disable iff (!rst_ni) inv_valid_o[gp] |-> ev_grant[gp])
@@ -574,6 +594,12 @@ module elm_dcache_dc2
     else $error("elm_dcache_dc2: unknown response status");
   end
   /* verilator lint_on SYNCASYNCNET */
+
+  function automatic logic [NumAgus-1:0] poisoned_vec();
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      poisoned_vec[p] = vld_q[p] && s2_q[p].poisoned;
+    end
+  endfunction
 
   function automatic logic [NumAgus-1:0] wr_hit_vec();
     for (int unsigned p = 0; p < NumAgus; p++) begin

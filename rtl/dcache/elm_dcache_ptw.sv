@@ -9,13 +9,17 @@
 //   DcConflict and its slot is free for the walker: the LSU's page arrives only in DC1, after
 //   the slot is decided), waits three cycles for older writes to leave DC3, reads,
 //   compares all 64 bits and, if equal, writes swap_data with a store lookup; the lock ends when
-//   the write has left DC3. No lookup is sent while hold_i (head sequencer, FENCE.I) is high;
-//   a lock not in the pipe is then dropped and the compare-and-set starts again afterwards.
+//   the write has left DC3. The lock is taken only with lock_gnt_i (no snoop open), and the
+//   snoops wait while it is held (lock_valid_o); its two lookups take the last pipe's slot
+//   before an LSU lookup (which answers DcConflict), so it lasts ten cycles when both hit.
+//   No lookup is sent while hold_i (head sequencer, FENCE.I) is high; a lock not in the pipe
+//   is then dropped and the compare-and-set starts again afterwards.
 //   The clean request reaches the D-cache only when no walker lookup is in DC1..DC3.
 // Latency: a read hit answers three cycles after the request is taken when the port is idle;
 //   a compare-and-set hit about nine.
 // Handshakes: ptw_req_i valid/ready (ready while a slot is free); ptw_rsp_o one cycle, one per
-//   request, in any order between slots; lock_o a level.
+//   request, in any order between slots; lock_gnt_i a same-cycle permission, lock_valid_o a
+//   level.
 module elm_dcache_ptw
   import elm_pkg::*;
   import elm_mem_pkg::*;
@@ -37,6 +41,7 @@ module elm_dcache_ptw
     input  logic                     clean_req_i,   // LSU: clean sweep request (level)
     output logic                     clean_req_o,   // to the D-cache: no walker lookup in flight
     // ---- Line held for an A/D update (D-cache snoop logic) -------------------------------------
+    input  logic                     lock_gnt_i,    // the lock may be taken (no snoop open)
     output logic                     lock_valid_o,  // a compare-and-set holds the line
     output paddr_t                   lock_line_o,   // its line address (low six bits zero)
     // ---- Lookup ports, LSU side ----------------------------------------------------------------
@@ -120,8 +125,10 @@ module elm_dcache_ptw
   ptw_rsp_t                   rsp_q;
   ptw_rsp_t                   rsp_d;
 
-  // LSU lookups refused by the lock: answered DcConflict in DC2.
+  // LSU lookups refused by the lock (its doubleword's offset, or the slot the lock's own
+  // lookup takes): answered DcConflict in DC2.
   logic        [ NumAgus-1:0] blk_ag;
+  logic        [ NumAgus-1:0] ref_ag;
   logic        [ NumAgus-1:0] blk1_q;
   logic        [ NumAgus-1:0] blk2_q;
 
@@ -182,15 +189,25 @@ module elm_dcache_ptw
 
   assign port_free = (!lsu_req_i[Last].valid || blk_ag[Last]) && !hold_i && !clean_req_i;
 
+  // The lock's lookups go first, also before an LSU lookup: a snoop waits while the lock is
+  // held, so its duration must not depend on the LSU's traffic.
+  logic lock_go;
+  assign lock_go = lock_q && slot_rdy[lock_slot_q] && !hold_i && !clean_req_i;
+
   always_comb begin : send_select
-    send      = 1'b0;
-    send_slot = '0;
+    send      = lock_go;
+    send_slot = lock_slot_q;
     for (int unsigned s = 0; s < NumSlots; s++) begin
       if (slot_rdy[s] && port_free && !send) begin
         send      = 1'b1;
         send_slot = slot_t'(s);
       end
     end
+  end
+
+  always_comb begin : refuse
+    ref_ag       = blk_ag;
+    ref_ag[Last] = blk_ag[Last] || (lock_go && lsu_req_i[Last].valid);
   end
 
   logic send_wr;  // the lookup sent is the write of a compare-and-set
@@ -221,7 +238,7 @@ module elm_dcache_ptw
     end
     // A refused LSU lookup (its slot possibly taken by the walker) gets DcConflict in DC2.
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (blk_ag[p] && !(send && (p == Last))) dc_req_o[p].valid = 1'b0;
+      if (ref_ag[p] && !(send && (p == Last))) dc_req_o[p].valid = 1'b0;
       if (blk2_q[p]) begin
         lsu_rsp_o[p]        = '0;
         lsu_rsp_o[p].valid  = 1'b1;
@@ -346,7 +363,7 @@ module elm_dcache_ptw
       end else if (hold_i && (st_q[lock_slot_q] != SlLookup)) begin
         lock_d = 1'b0;
       end
-    end else if (cas_want && (st_q[cas_slot] == SlSend) && !hold_i && !clean_req_i) begin
+    end else if (cas_want && (st_q[cas_slot] == SlSend) && !hold_i && !clean_req_i && lock_gnt_i) begin
       lock_d      = 1'b1;
       lock_slot_d = cas_slot;
       lock_wait_d = wait_cnt_t'(LockWait);
@@ -390,7 +407,7 @@ module elm_dcache_ptw
       lock_slot_q <= lock_slot_d;
       lock_wait_q <= lock_wait_d;
       rsp_vld_q   <= rsp_vld_d;
-      blk1_q      <= blk_ag;
+      blk1_q      <= ref_ag;
       blk2_q      <= blk1_q;
     end
   end
@@ -435,8 +452,14 @@ module elm_dcache_ptw
 `ifndef SYNTHESIS
   a_send_free_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send |-> ((!lsu_req_i[Last].valid || blk_ag[Last]) && !hold_i && !clean_req_i))
+      send |-> ((!lsu_req_i[Last].valid || ref_ag[Last]) && !hold_i && !clean_req_i))
   else $error("elm_dcache_ptw: walker lookup sent on a busy or held port");
+  a_no_send_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !send && !lock_take)
+  else $error("elm_dcache_ptw: walker lookup or lock while the pipes are held");
+  a_lock_take_gnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_take |-> lock_gnt_i)
+  else $error("elm_dcache_ptw: lock taken while a snoop is open");
   a_rsp_valid_dc2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dc2_vld_q |-> dc_rsp_i[Last].valid)
   else $error("elm_dcache_ptw: no D-cache response for the walker lookup");

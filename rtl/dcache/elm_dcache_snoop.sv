@@ -1,10 +1,11 @@
 // elm_dcache_snoop: snoop channel of the L1 data cache (invalidate, clean, clean-and-invalidate
 // from the inclusive cluster L2), one snoop at a time, one response per request, in order.
 //
-// Function: an accepted snoop first waits (SnpWait) while an AMO's read-write window is open,
-//   the clean sweep runs, or an MSHR refills its line (the refill completes, then the snoop
-//   finds the line valid); from acceptance on, the lookups give no allocation and no write on
-//   its line (they replay). It reads the tags of its set from the last pipe's copy (SnpTag: a
+// Function: an accepted snoop first waits (SnpWait) while a hold is active (an AMO's read-write
+//   window or the walker port's A/D lock, elm_dcache_hold), the clean sweep runs, or an MSHR
+//   refills its line (the refill completes, then the snoop finds the line valid); from
+//   acceptance on, while no hold is active, the lookups give no allocation and no write on its
+//   line (they replay). It reads the tags of its set from the last pipe's copy (SnpTag: a
 //   free slot, or taken from the lookup after SnpSlotWait cycles), compares them (SnpCmp), and
 //   acts in one cycle (SnpAct, the ordering point): ways with a tag-parity error are
 //   invalidated (an event), the line is invalidated or cleaned, a dirty line to be cleaned gets
@@ -40,11 +41,12 @@ module elm_dcache_snoop
     input snoop_req_t snoop_req_i,  // request, response ready
     output snoop_rsp_t snoop_rsp_o,  // request ready, response
     // ---- Conditions to start --------------------------------------------------------------------
-    input logic amo_window_i,  // an AMO read-write window
+    input logic held_i,  // a hold is active: wait
     input logic cln_active_i,  // the clean sweep runs
     input logic [NumMshrs-1:0] mshr_busy_i,  // MSHR holds a line
     input logic [NumMshrs-1:0][LineW-1:0] mshr_line_i,  // its line
     output logic busy_o,  // line-state phase
+    output logic waiting_o,  // in SnpWait
     // ---- Tag read (the last pipe's copy) --------------------------------------------------------
     output logic tag_req_o,  // read the set's tags
     output logic tag_steal_o,  // take the lookup's port
@@ -84,7 +86,7 @@ module elm_dcache_snoop
 
   typedef enum logic [2:0] {
     SnpIdle = 3'd0,  // request ready
-    SnpWait = 3'd1,  // AMO window, clean sweep or refill of the line
+    SnpWait = 3'd1,  // hold, clean sweep or refill of the line
     SnpTag  = 3'd2,  // tag read of the set
     SnpCmp  = 3'd3,  // tag compare
     SnpAct  = 3'd4,  // ordering point: invalidate, clean, reserve a WBB entry
@@ -135,7 +137,7 @@ module elm_dcache_snoop
     for (int unsigned m = 0; m < NumMshrs; m++) begin
       refilling |= mshr_busy_i[m] && (mshr_line_i[m] == line_q);
     end
-    go = (state_q == SnpWait) && !amo_window_i && !cln_active_i && !refilling;
+    go = (state_q == SnpWait) && !held_i && !cln_active_i && !refilling;
   end
 
   always_comb begin : compare
@@ -316,6 +318,7 @@ module elm_dcache_snoop
   end
 
   assign busy_o      = go || (state_q inside {SnpTag, SnpCmp, SnpAct, SnpRead});
+  assign waiting_o   = (state_q == SnpWait);
   assign tag_req_o   = (state_q == SnpTag);
   assign tag_steal_o = (wait_q == WaitW'(SnpSlotWait));
   assign tag_set_o   = set;

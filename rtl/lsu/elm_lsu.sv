@@ -65,6 +65,9 @@ module elm_lsu
     input  dc_status_t                          dc_status_i,      // MSHR state
     output logic                                dc_clean_req_o,   // clean sweep request
     input  logic                                dc_clean_done_i,  // every dirty line written
+    output logic                                amo_win_req_o,    // an AMO asks for its window
+    input  logic                                amo_win_gnt_i,    // window open: snoops wait
+    output logic                                walker_hold_o,    // LR/SC/AMO: no walker lookup
     // ---- Device port ----------------------------------------------------------------------------
     output dc_dev_req_t                         dev_req_o,        // device access
     input  logic                                dev_ready_i,      // device port idle
@@ -723,6 +726,9 @@ module elm_lsu
       .head_idx_i   (commit_i.head_idx),
       .busy_o       (hu_busy),
       .quiet_o      (hu_quiet),
+      .walker_hold_o(walker_hold_o),
+      .win_req_o    (amo_win_req_o),
+      .win_gnt_i    (amo_win_gnt_i),
       .amo_valid_i  (hu_cap_amo),
       .amo_op_i     (hu_cap_st.amo_op),
       .amo_pa_i     (hu_cap_st.pa),

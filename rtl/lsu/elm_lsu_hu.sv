@@ -8,13 +8,17 @@
 //   each pass's DC2 outcome (ev_i: done, next part, AMO value, retry, MSHR waits), computes
 //   the AMO value and performs device stores on the device port. An access crossing a
 //   doubleword first sends a translation pass for its second part (micro-TLB, permissions,
-//   PMP; ev_pa_i), so neither part is performed before both are checked. Protocol:
-//   doc/units/lsu.rst.
+//   PMP; ev_pa_i), so neither part is performed before both are checked. An AMO asks the
+//   D-cache for its read-write window once drained (win_req_o) and sends its read only with the
+//   grant; snoops wait until the window closes with the AMO. While it performs an LR, SC or
+//   AMO, walker_hold_o keeps the walker port's lookups and A/D updates out of the pipes.
+//   Protocols: doc/units/lsu.rst, doc/units/dcache.rst ("Line holds").
 // Latency: a pass takes three cycles (AG to DC2); an AMO is a read, a compute cycle and a
 //   write; a device store waits for its B response.
 // Handshakes: pass_req_o/pass_take_i (taken in the same cycle); sq_take_o and ld_take_o in the
 //   cycle of the offer; dev_take_o only while dev_ready_i and no device load is out; block_i
-//   stops issue, so three cycles later (quiet) nothing more arrives from the issue unit.
+//   stops issue, so three cycles later (quiet) nothing more arrives from the issue unit;
+//   win_req_o/win_gnt_i request/grant levels, the request held until the AMO ends.
 module elm_lsu_hu
   import elm_pkg::*;
   import elm_mem_pkg::*;
@@ -33,6 +37,10 @@ module elm_lsu_hu
     input rob_idx_t head_idx_i,  // ROB head
     output logic busy_o,  // an operation is in progress
     output logic quiet_o,  // block_i has been high for three cycles
+    output logic walker_hold_o,  // an LR, SC or AMO owns the pipes: no walker lookup
+    // ---- AMO read-write window (D-cache snoop hold) ---------------------------------------------
+    output logic win_req_o,  // the AMO asks for its window (until it ends)
+    input logic win_gnt_i,  // the window is open: snoops wait
     // ---- LR, SC, AMO from the pipe (DC2) --------------------------------------------------------
     input logic amo_valid_i,  // the pass of an LR/SC/AMO without exception
     input amo_op_e amo_op_i,  // its operation
@@ -187,6 +195,7 @@ module elm_lsu_hu
   word_t lo_q, lo_d;  // crossing load: first doubleword
 
   logic  take;  // a new operation is taken
+  logic  drained;  // quiet, pipes empty, committed stores written
   logic  sq_take;
   logic  ld_take;
   logic  crossing;
@@ -316,7 +325,8 @@ module elm_lsu_hu
         if (take) state_d = HuDrain;
       end
       HuDrain: begin
-        if ((wait_q == 2'd3) && pipes_empty_i && sq_drained_i) begin
+        // An AMO sends its read only inside its window: no snoop acts between read and write.
+        if (drained && ((kind_q != HkAmo) || win_gnt_i)) begin
           state_d = (kind_q == HkDevSt) ? HuDevReq : HuGo;
         end
       end
@@ -431,6 +441,15 @@ module elm_lsu_hu
   // Outputs
   // ---------------------------------------------------------------------------------------------
   assign busy_o = (state_q != HuIdle);
+  assign drained = (wait_q == 2'd3) && pipes_empty_i && sq_drained_i;
+  // The walker's lookups (page-table reads and A/D updates) stay out between the passes of an
+  // operation that must be atomic; a crossing access's translation pass may need a walk.
+  assign walker_hold_o = (state_q != HuIdle) && ((kind_q == HkAmo) || (kind_q == HkLr) ||
+                                                 (kind_q == HkSc));
+  // From the drain's end to the AMO's end (write outcome, read exception or flush).
+  assign win_req_o = (kind_q == HkAmo) && (((state_q == HuDrain) && drained) ||
+                                           (state_q inside {HuGo, HuInPipe, HuWaitMshr, HuWaitAvail,
+                                                            HuCalc, HuCpl}));
   assign quiet_o = (wait_q == 2'd3);
   assign sq_take_o = sq_take;
   assign ld_take_o = ld_take;
@@ -490,6 +509,14 @@ module elm_lsu_hu
   a_dev_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_take_o |-> dev_ready_i)
   else $error("elm_lsu_hu: device store while the port is busy");
+  a_amo_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pass_take_i && (kind_q == HkAmo) && !pass_cpl_o |-> win_req_o && win_gnt_i)
+  else $error("elm_lsu_hu: AMO pass sent outside its read-write window");
+  a_hold_amo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_take_i && (kind_q inside {
+      HkAmo, HkLr, HkSc}) |-> walker_hold_o)
+  else $error("elm_lsu_hu: LR/SC/AMO pass without the walker hold");
   a_ev_in_pipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ev_i != HeNone) |-> (state_q == HuInPipe))

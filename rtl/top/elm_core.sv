@@ -209,7 +209,10 @@ module elm_core
   elm_mem_pkg::dc_dev_rsp_t dev_rsp;
   elm_safety_pkg::err_event_t dc_err;
   elm_mem_pkg::dc_snoop_inv_t dc_snoop_inv_from_dc;
-  logic dc_amo_window_to_dc;
+  logic dc_amo_window;  // LSU head sequencer: an AMO asks for its read-write window
+  logic dc_amo_window_gnt;  // D-cache: the window is open, snoops wait
+  logic lsu_walker_hold;  // LSU head sequencer: an LR, SC or AMO owns the pipes
+  logic ptw_lock_gnt;  // D-cache: the walker port may take its A/D lock (no snoop open)
   elm_safety_pkg::inj_req_t dc_inj_tag;
   elm_safety_pkg::inj_req_t dc_inj_data;
   logic dc_inj_tag_fire;
@@ -478,6 +481,9 @@ module elm_core
       .dc_status_i    (dc_status),
       .dc_clean_req_o (dc_clean_req),
       .dc_clean_done_i(dc_clean_done),
+      .amo_win_req_o  (dc_amo_window),
+      .amo_win_gnt_i  (dc_amo_window_gnt),
+      .walker_hold_o  (lsu_walker_hold),
       .dev_req_o      (dev_req),
       .dev_ready_i    (dev_ready),
       .dev_rsp_i      (dev_rsp),
@@ -501,9 +507,10 @@ module elm_core
       .ptw_req_i(ptw_req),
       .ptw_ready_o(ptw_ready),
       .ptw_rsp_o(ptw_rsp),
-      .hold_i(dc_clean),
+      .hold_i(dc_clean || lsu_walker_hold),
       .clean_req_i(dc_clean_req),
       .clean_req_o(dcp_clean_req),
+      .lock_gnt_i(ptw_lock_gnt),
       .lock_valid_o(ptw_lock_valid),
       .lock_line_o(ptw_lock_line),
       .lsu_req_i(dc_req),
@@ -552,7 +559,10 @@ module elm_core
       .wb_axi_rsp_i(biu_rsp[BiuPortDcWb]),
       .dev_axi_req_o(biu_req[BiuPortDevice]),
       .dev_axi_rsp_i(biu_rsp[BiuPortDevice]),
-      .amo_window_i(dc_amo_window_to_dc),
+      .amo_window_i(dc_amo_window),
+      .amo_window_gnt_o(dc_amo_window_gnt),
+      .ptw_lock_valid_i(ptw_lock_valid),
+      .ptw_lock_gnt_o(ptw_lock_gnt),
       .snoop_inv_o(dc_snoop_inv_from_dc),
       .snoop_req_i(snoop_req_i),
       .snoop_rsp_o(snoop_rsp_o),
@@ -564,11 +574,6 @@ module elm_core
       .inj_tag_fire_o(dc_inj_tag_fire),
       .inj_data_fire_o(dc_inj_data_fire)
   );
-
-  // No AMO read-write window holds a snoop back yet: the LSU does not export one, and the
-  // D-cache's write freeze from snoop acceptance would hold the AMO's write against a waiting
-  // snoop (doc/known_issues.rst).
-  assign dc_amo_window_to_dc = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Reorder buffer, commit, traps and CSRs
@@ -728,7 +733,7 @@ module elm_core
   // D-cache's snoop logic, which is not built yet (doc/units/mmu.rst).
   /* verilator lint_off UNUSEDSIGNAL */  // doc/known_issues.rst
   logic unused_mmu_status;
-  assign unused_mmu_status = ^{itlb_status, dtlb_status, mmu_busy, ptw_lock_valid, ptw_lock_line};
+  assign unused_mmu_status = ^{itlb_status, dtlb_status, mmu_busy, ptw_lock_line};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin : error_ports
