@@ -245,8 +245,8 @@ Coherence (snoop channel)
   after that write-back's B, and writes dirty data back before its response. Holds: the LSU's
   head sequencer asks for an AMO read-write window (``amo_window``, granted by the D-cache only
   with no snoop open) before the AMO's read, and the walker port takes its A/D-update lock only
-  with the same grant; a snoop accepted afterwards waits until the hold ends (at most 8 and 10
-  cycles when the hold's lookups hit), and the hold's own writes are not refused. While the head
+  with the same grant; a snoop accepted afterwards waits until the hold ends (by design at most
+  8 and 10 cycles when the hold's lookups hit; not measured), and the hold's own writes are not refused. While the head
   sequencer performs an LR, SC or AMO the walker port sends no lookup (``doc/units/dcache.rst``,
   "Line holds").
   At the ordering point of an invalidating snoop the D-cache drives ``snoop_inv_o``

@@ -168,9 +168,10 @@ Protocol rules the L2 can rely on (the design is in ``doc/units/dcache.rst``, "S
   response has been taken. The L2 may hold ``req_valid`` with the next request meanwhile.
 * Latency: 5 cycles from the request handshake to ``rsp_valid`` for a line that needs no
   write-back, at most 9 under any load traffic; a dirty line adds its write-back up to the B
-  response; a refill of the same line in flight, an AMO's read-write window, a page-table A/D
-  update or a FENCE.I clean sweep delays the snoop until it ends (a window or an A/D update
-  whose accesses hit ends within 8 and 10 cycles; a refill they need adds its duration).
+  response; a refill of the same line in flight, an AMO's read-write window or a page-table
+  A/D update (on any line), or a FENCE.I clean sweep delays the snoop until it ends (a window or an A/D update
+  whose accesses hit ends within 8 and 10 cycles by design, not yet measured; a refill they need
+  adds its duration).
 * Ordering with the core's own transactions on the same line: a write-back of the line already
   in flight (an eviction) is completed first and answers the snoop (``hit`` = ``dirty`` = 1, its
   error in ``resp``); a refill of the line in flight is completed first, then the snoop acts on

@@ -313,8 +313,8 @@ One access at a time from ``dev_req_i`` (valid/ready): a load is one AR (``len``
 from the access, ``AxCACHE`` device), a store one AW and one W beat (data and strobes on the
 16-byte lane of the address). ``dev_rsp_o`` returns the read data or the B outcome with
 ``err`` for SLVERR/DECERR. Device stores are non-posted: the LSU waits for the B response at the
-ROB head and turns an error into a precise store access fault, so only write-back errors pulse
-``bus_err_irq_o``.
+ROB head and turns an error into a precise store access fault, so a device store never pulses
+``bus_err_irq_o`` (write-back errors and stores into poisoned lines do).
 
 LR/SC reservation
 -----------------
@@ -471,7 +471,8 @@ Rules (``elm_dcache_hold``, ``elm_dcache_snoop``, ``elm_dcache_ptw``, ``elm_lsu_
   most 8 (window) or 10 (lock) cycles for a hold whose lookups hit; each ``DcConflict`` replay
   of one of those lookups adds 3 cycles, a miss adds its refill (bounded by the bus
   interface's response timer) and ``DcNoMshr`` the wait for a free MSHR and write-back entry.
-  A window and a lock may overlap (the head sequencer's hold, below, drops a lock not in the
+  These are design bounds from the pipeline timing above; no test measures them yet
+  (``doc/known_issues.rst``). A window and a lock may overlap (the head sequencer's hold, below, drops a lock not in the
   pipe, which ends it). A hold waits for at most one snoop: the snoop open at the request is
   answered (its waits are for refills, write-backs, the sweep and the L2's ``rsp_ready``, none
   of which depends on the hold's requester), no second snoop is accepted before that
@@ -510,7 +511,8 @@ What the unit tests must show
   store, and an uncontained event on a write-back; tag parity errors dropping the way, with
   ``ecc_err`` when a dirty line was lost and no write-back through the bad tag; the injection
   hooks (one and two data bits, a tag bit) firing once;
-* device load and store, error responses, ``bus_err_irq_o`` on write-back errors only;
+* device load and store, error responses, ``bus_err_irq_o`` on write-back errors and stores
+  into poisoned lines only;
 * LR reservation, SC success and failure (other address, no reservation, evicted line, line
   invalidated by a snoop), the clean sweep leaving no dirty line and memory equal to the cache;
 * snoops, random against the reference model and directed: every response (hit, dirty,
