@@ -154,6 +154,15 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
 
+- The D-cache unit tests ``dc_app_*`` and ``dc_mgmt_*`` except ``dc_*_stream`` (15 tests): the
+  unit bench's reference model still merges a store into a line whose refill failed, as the
+  earlier rule did, so it expects that line dirty, written back and answered ``dirty`` by a
+  snoop, and no bus-error interrupt for the store; the RTL now follows "Writes into a poisoned
+  line" (``doc/units/dcache.rst``). With the bench's model changed to that rule (the store not
+  performed, one interrupt, an SC failing) all 17 pass (``run_tests.py --unit-only --filter
+  dc_``). The bench then has no write-back error case left: it needs an address range whose
+  refills succeed and whose write-backs fail. Not yet in ``dv/tests/known_fail.list``.
+
 - ``fault_lost_walk`` (Management): the walk's lost read becomes the load access fault 302
   cycles after its handshake, 46 cycles after the programmed timeout of 256 (the testbench
   allows 32); the Application configuration takes it within the window, and both did before
@@ -196,8 +205,9 @@ Design choices that depart from a rule
   4,096 bits: they need more ports than the one- and two-port RAM macros have.
 - ``rtl/lsu/elm_lsu.sv`` (about 1,170 lines, most of them declarations, port maps and
   assertions) is past 600 lines; the LSU's fence and device control are not yet split out.
-  ``rtl/dcache/elm_dcache.sv`` (768 lines) holds only ports, declarations, the port maps of its
-  thirteen submodules, two assignments and its assertions; every D-cache module has under 450
-  lines of logic (``elm_dcache_dc2.sv`` 611 lines in all).
+  ``rtl/dcache/elm_dcache.sv`` (769 lines) is past 600 lines too, but holds only ports,
+  declarations, the port maps of its thirteen submodules, two assignments and its assertions;
+  the largest logic module, ``elm_dcache_dc2.sv``, has 373 lines of statements between its
+  ports and its assertions (612 in all).
 - The lookup ports of the D-cache and the unit-to-unit interfaces inside the core use fixed
   package types; only the AXI and snoop ports take their structs as type parameters.

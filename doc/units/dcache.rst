@@ -464,11 +464,14 @@ Rules (``elm_dcache_hold``, ``elm_dcache_snoop``, ``elm_dcache_ptw``, ``elm_lsu_
 * **Bounds.** AMO window: granted in cycle g, the read pass is in AG at g+1 and DC2 at g+3,
   the compute cycle at g+4, the write pass in AG at g+5 and DC2 at g+7; the request falls at
   g+8, the cycle of the write's DC3 array write. A waiting snoop leaves SnpWait in g+8 and
-  reaches its ordering point at g+11 at the earliest, after the write. A/D lock: taken in cycle
+  reaches its ordering point at g+11 at the earliest, after the write. A write pass that
+  carries an ordering mark (``HuCpl``, ``doc/units/lsu.rst``) keeps the request through its
+  completion pass: 4 cycles more. A/D lock: taken in cycle
   t, the read is in AG at t+4 (three cycles for older writes to leave DC3), DC2 at t+6; the
   write in AG at t+7, DC2 at t+9, DC3 at t+10; the lock is valid in t+1..t+10 and a waiting
   snoop leaves SnpWait at t+11 (a failed compare ends the lock at t+7). So a snoop waits at
-  most 8 (window) or 10 (lock) cycles for a hold whose lookups hit; each ``DcConflict`` replay
+  most 8 (window; 12 with a completion pass) or 10 (lock) cycles for a hold whose lookups
+  hit; each ``DcConflict`` replay
   of one of those lookups adds 3 cycles, a miss adds its refill (bounded by the bus
   interface's response timer) and ``DcNoMshr`` the wait for a free MSHR and write-back entry.
   These are design bounds from the pipeline timing above; no test measures them yet
