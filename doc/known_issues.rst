@@ -146,6 +146,12 @@ Verification
   bytes with aligned stores before it reads them back.
 - No D-cache unit test isolates the clearing of the LR reservation by an invalidation when the
   line is refilled into another way before the SC (a planted removal of that rule survived).
+- Not shown to fire on a planted bug: ``a_amo_in_window`` and ``a_hold_amo``
+  (``elm_lsu_hu``), ``a_no_send_held`` and ``a_lock_take_gnt`` (``elm_dcache_ptw``),
+  ``a_lock_granted`` (``elm_dcache_hold``): they need the core testbench with snoops during
+  AMOs and A/D updates, whose planted-bug build was not run; ``a_hit_onehot``
+  (``elm_dcache_dc1``): the two planted compare faults tried gave a wrong single hit, which the
+  unit scoreboard caught first.
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 
