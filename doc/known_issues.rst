@@ -146,6 +146,10 @@ Verification
   bytes with aligned stores before it reads them back.
 - No D-cache unit test isolates the clearing of the LR reservation by an invalidation when the
   line is refilled into another way before the SC (a planted removal of that rule survived).
+- The core testbench's snoop agent learns only committed stores, not hardware A/D updates, so
+  with snoops and Svadu together it reports the write-back of an updated PTE as "a value the
+  byte never held" (seen running ``race_sfence_ad.c`` with ``+snoop_pct=30`` in the
+  Management configuration, not a listed test); no listed test combines the two.
 - Not shown to fire on a planted bug: ``a_amo_in_window`` and ``a_hold_amo``
   (``elm_lsu_hu``), ``a_no_send_held`` and ``a_lock_take_gnt`` (``elm_dcache_ptw``),
   ``a_lock_granted`` (``elm_dcache_hold``): they need the core testbench with snoops during
