@@ -150,10 +150,8 @@ Verification
   with snoops and Svadu together it reports the write-back of an updated PTE as "a value the
   byte never held" (seen running ``race_sfence_ad.c`` with ``+snoop_pct=30`` in the
   Management configuration, not a listed test); no listed test combines the two.
-- Not shown to fire on a planted bug: ``a_amo_in_window`` and ``a_hold_amo``
-  (``elm_lsu_hu``), ``a_no_send_held`` and ``a_lock_take_gnt`` (``elm_dcache_ptw``),
-  ``a_lock_granted`` (``elm_dcache_hold``): they need the core testbench with snoops during
-  AMOs and A/D updates, whose planted-bug build was not run; ``a_hit_onehot``
+- Not shown to fire on a planted bug: ``a_hold_amo`` (``elm_lsu_hu``) and ``a_lock_granted``
+  (``elm_dcache_hold``), for which no planted-bug run was made; ``a_hit_onehot``
   (``elm_dcache_dc1``): the two planted compare faults tried gave a wrong single hit, which the
   unit scoreboard caught first.
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
