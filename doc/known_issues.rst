@@ -150,6 +150,10 @@ Verification
   with snoops and Svadu together it reports the write-back of an updated PTE as "a value the
   byte never held" (seen running ``race_sfence_ad.c`` with ``+snoop_pct=30`` in the
   Management configuration, not a listed test); no listed test combines the two.
+- The AMO window, A/D lock, walker hold and poisoned-store rule ran at the top level in the
+  Management configuration only (the ``run_tests.py`` tests ``rv64a``, ``snoop_random``,
+  ``race_*``, ``fault_*``, ``rand_vm_*`` and others passed); the Application testbench build
+  timed out after 3600 s on the loaded machine, so no Application top-level test ran on them.
 - Not shown to fire on a planted bug: ``a_hold_amo`` (``elm_lsu_hu``) and ``a_lock_granted``
   (``elm_dcache_hold``), for which no planted-bug run was made; ``a_hit_onehot``
   (``elm_dcache_dc1``): the two planted compare faults tried gave a wrong single hit, which the
