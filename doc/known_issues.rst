@@ -58,8 +58,10 @@ Fault containment
   the FPU's completions carry no hardware-error cause; a device load at the ROB head whose
   address register failed may make its device read before the trap. When several read ports of
   one file flag in one cycle, only the lowest is recorded.
-- I-cache parity is one bit per 32-bit data word and its predecode, and one bit per tag (not
-  interleaved), so two flipped adjacent bits in one group are not detected.
+- I-cache parity is interleaved two ways per protected word (even and odd bit positions of
+  each 32-bit data word with its predecode, and of the tag): two flipped bits of one protected
+  word at an even distance (for example bits 0 and 2) are not detected. Two adjacent flips
+  are, but no test injects a double flip into the I-cache (the injection hook can).
 - No top-level test injects into the D-cache; use case 2 for the D-cache runs in its unit bench
   only. Two single-bit errors in one write-back beat report one event.
 - A store that write-allocates a line whose refill failed (SLVERR, DECERR or a bus timeout)
@@ -73,9 +75,10 @@ Fault containment
 
 MMU and front end
 
-- Fetch PMP and fetch permission are checked per fetch window, not per instruction: an
-  instruction across a region or page boundary takes the fault of the window it starts in, and
-  a region boundary inside a window faults the whole window.
+- Fetch PMP is checked per instruction (``doc/units/frontend.rst``, "Fetch faults per
+  instruction"), but no test of the suite covers a PMP region boundary inside a fetch window
+  or a 32-bit instruction across one: the front-end unit bench runs in machine mode without
+  PMP regions, and the top-level test of the fetch boundary cases is not written yet.
 - An SFENCE.VMA with rs2 = ASID clears every non-global L2 TLB entry (ASIDs are kept in the
   RAM only), more than the specification requires.
 - Fetch windows are aligned to 32 bytes; a window does not start at an odd 16-byte block.

@@ -11,9 +11,9 @@ I-cache is ``elm_icache`` (see its document); decompression is done in decode.
 Fetch window and bandwidth
 --------------------------
 
-A fetch reads one *window*: ``Cfg.fetch_bytes`` bytes (32 in Application, 16 in Management)
-made of 16-byte *halves*. Half 0 is the 16-byte block holding the fetch address; half 1 is the
-next block when it lies in the same 64-byte line. The I-cache keeps even and odd blocks in
+A fetch reads one *window*: ``Cfg.fetch_bytes`` bytes (32 in Application, 16 in Management),
+aligned to its size, made of 16-byte *halves*. The request carries the fetch address itself (the
+first parcel F2 needs); the cache returns the aligned window that holds it. The I-cache keeps even and odd blocks in
 separate data banks (the even/odd organisation of "Organization of the Motorola 88110
 Superscalar RISC Microprocessor", section "Instruction cache"), so a window starting in any
 block of a line reads two blocks in one access; a window whose first block is the last of its
@@ -94,9 +94,12 @@ F2      ``elm_fe_extract``: instruction starts, per parcel and in parallel, from
         predecode ``is32`` bits (a parcel starts an instruction when the one before it does
         not start a 32-bit one: a 16-step carry chain of one gate each, 0.6 ns), slot
         selection by prefix counts (each slot is the k-th start), per-slot fields, the
-        prediction marked on the slot at the predicted parcel; up to ``PushWidth`` slots
-        written into the fetch queue; history update registered. Nothing in F2 drives the F0
-        address except the registered miss flag (retry, 0.3 ns to the next-PC mux).
+        prediction marked on the slot at the predicted parcel; fetch PMP per instruction
+        from the cache's per-granule result (below; a gate per start and a 16-step prefix
+        OR, 0.6 ns, in parallel with the prefix counts, then one AND on the slot select);
+        up to ``PushWidth`` slots written into the fetch queue; history update registered.
+        Nothing in F2 drives the F0 address except the registered miss flag (retry, 0.3 ns
+        to the next-PC mux) and the cache's registered fault flag.
 F3      correction (registered from F2, one cycle): the F1 prediction named a parcel that is
         not an instruction start of its kind (aliasing tag, modified code), or a 32-bit
         branch predicted across the window end. F0 is redirected to the right address, F1
@@ -129,6 +132,40 @@ becomes slot 0 of the next window's instructions, whatever lies between (a line 
 boundary, a miss and its retries). Its kind is recomputed from the assembled bits. A fault
 response produces one slot with ``fault`` set (``fault_hi`` when the pending low parcel came
 from the previous window) and stops fetch until a redirect.
+
+Fetch faults per instruction
+----------------------------
+
+Each instruction takes the fault of its own parcels, as the privileged specification
+describes a fetch fault: ``mepc`` is the instruction's address and ``mtval`` the address of the
+faulting part (the instruction's address, or its address plus 2 when only the second parcel
+faults; Spike reports the same). The checks:
+
+- Page permission and translation (X, U/S, page faults, access faults of the walk): per window,
+  by the instruction micro-TLB in the I-cache's F0/F1. A window lies in one page, so every
+  instruction that starts and ends in the window has the window's result. The lookup is made
+  for the parcel at the fetch address, the first one F2 needs.
+- PMP: in the I-cache's F1 for every 4-byte granule of the window (PMP's granularity), from the
+  micro-TLB's physical page (about 0.4 ns) through one ``elm_pmp`` per granule (about 1.4 ns),
+  registered with the response (``rsp_pmp_fault_o``, 1.8 ns of 2.5). The micro-TLB's own PMP
+  check covers the first needed parcel only, so it never faults a parcel before a region
+  boundary.
+- In F2, per instruction start *p*: it faults when parcel *p* lies in a failing granule, or
+  when it is 32-bit and parcel *p* + 1 does (``fault_hi``); the pending low parcel of an
+  instruction from the previous window faults (``fault_hi``) when parcel 0 does.
+
+What a fault does: a whole-window fault of the cache (``fault = 1``: page fault, access fault
+of the first needed parcel, bus error of the line, address outside memory) gives one fault slot
+for the first instruction F2 needs (``fault_hi`` when that is the pending instruction's second
+part). A PMP fault inside a hit window: the instructions before the faulting one are written
+as usual; the faulting instruction is written as a fault slot (cause instruction access fault,
+no instruction bits, no prediction) and ends the window: no slot after it, no pending parcel,
+no resume-buffer entry, no F3 redirect. Either way fetch stops (``stop_q``, registered; the
+requests still in flight are dropped from the next cycle on) until a redirect. A 32-bit
+instruction across a window or page end takes its second part's fault from the next window
+(the pending-parcel path), whatever lies between. PMP registers change only with a CSR write,
+which comes with a ``commit_redirect``: the block buffer and the resume buffer, which keep the
+per-granule result with their windows, are cleared by it.
 
 Prediction and repair
 ---------------------
@@ -224,8 +261,10 @@ Built and not built
 -------------------
 
 Built: all of the above, with commit-flush repair (commit sends the head's ``bp_meta`` on every
-flush). Not built (each listed in ``doc/known_issues.rst``): windows starting at an odd 16-byte block, fetch
-PMP per instruction, a registered I-TLB request, invalidation of a BTB entry that F2 rejects.
+flush) and fetch faults per instruction. Not built (each listed in ``doc/known_issues.rst``):
+windows starting at an odd 16-byte block, a registered I-TLB request, invalidation of a BTB
+entry that F2 rejects. The unit bench runs in machine mode without PMP regions, so it does
+not exercise per-granule PMP faults; no test in the suite does yet (``doc/known_issues.rst``).
 The resume figures count only redirects whose fall-through the bench's model expects to be
 held (F2 runs ahead of decode on the wrong path and may overwrite entries the model does not
 see): at least 80% of them must hit.

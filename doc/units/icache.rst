@@ -3,7 +3,9 @@ L1 instruction cache (elm_icache)
 
 Top module ``elm_icache`` (``rtl/icache``). Read-only, virtually indexed and physically tagged,
 64-byte lines, one fetch window per access (``Cfg.fetch_bytes``: two 16-byte halves in
-Application, one in Management), answer two cycles after an accepted request.
+Application, one in Management; the window aligned to its size that holds the request address),
+answer two cycles after an accepted request. It instantiates ``elm_pmp`` (``rtl/mmu``) for the
+fetch PMP of each 4-byte granule of the window.
 
 .. contents::
    :local:
@@ -15,8 +17,8 @@ Structures
 Structure                      Application (32 KiB, 4-way)  Management (8 KiB, 2-way)
 =============================  ===========================  ===========================
 Sets                           128                          64
-Data RAM, one per way          512 x 164 (elm_ram_1p)       256 x 164 (elm_ram_1p)
-Tag RAM, one per way           128 x 45 (elm_ram_1p)        64 x 45 (elm_ram_1p)
+Data RAM, one per way          512 x 168 (elm_ram_1p)       256 x 168 (elm_ram_1p)
+Tag RAM, one per way           128 x 46 (elm_ram_1p)        64 x 46 (elm_ram_1p)
 Valid bits                     128 x 4 flops                64 x 2 flops
 Way predictor                  128 x 2 flops                64 x 1 flops
 Miss entries (MSHR)            2 (``Cfg.icache_misses``)    2
@@ -24,18 +26,31 @@ Miss entries (MSHR)            2 (``Cfg.icache_misses``)    2
 
 Data banks: bank 0 holds the even blocks of every line (blocks 0 and 2), bank 1 the odd ones
 (after the even/odd banks of "Organization of the Motorola 88110 Superscalar RISC
-Microprocessor", section "Instruction cache"). A window starting in block *b* reads block *b*
-(half 0) and, in Application when *b* is not the line's last block, block *b* + 1 (half 1) from
-the other bank in the same cycle, both in the predicted way: bank 0 at ``{set, (b+1)[1]}``,
-bank 1 at ``{set, b[1]}``. In Management only half 0 is read.
+Microprocessor", section "Instruction cache"). A window starts in block *b* = the address's
+block with bit 0 cleared in Application (32-byte windows), the address's block in Management.
+It reads block *b* (half 0) and, in Application, block *b* + 1 (half 1) from the other bank in
+the same cycle, both in the predicted way: bank 0 at ``{set, (b+1)[1]}``, bank 1 at
+``{set, b[1]}``. In Management only half 0 is read.
 
-Data word (one 16-byte block of a line; address ``{set, block[1]}`` in its bank): 128 data bits,
-32 predecode bits (per 16-bit parcel: ``is32`` and ``cf_kind``), 4 parity bits. Parity bit *i*
-is the even parity of data word *i* (32 bits) and the predecode bits of its two parcels (8
-bits).
+Data word (one 16-byte block of a line; address ``{set, block[1]}`` in its bank), 168 bits:
+128 data bits at [127:0], 32 predecode bits at [159:128] (per 16-bit parcel: ``is32`` and
+``cf_kind``), 8 parity bits at [167:160]. The protected word *w* (0 to 3) is data bits
+[32w+31:32w] with the predecode bits of its two parcels [128+8w+7:128+8w]. Its parity is
+interleaved two ways: bit [160+2w+g] (g = 0, 1) is the even parity of the bits of word *w* whose
+position in the stored word has the evenness *g*, and it sits at a position of that evenness
+itself. So every group holds every other bit of its word, with its check bit in the same
+alternation.
 
-Tag word: physical address bits [55:12] (the whole page number, 44 bits, so the tag is
-correct whatever index bits come from the virtual address) and one even-parity bit.
+Tag word, 46 bits: physical address bits [55:12] (the whole page number, 44 bits, so the tag is
+correct whatever index bits come from the virtual address) at [43:0], the even parity of the
+tag bits at even positions at [44] and of the odd positions at [45].
+
+Detection (positions over the stored word, as the injection hook counts them): every single
+flipped bit; every two flipped bits that are adjacent, or at an odd distance, or in two
+different protected words (for the data word: two different 32-bit words or their predecode),
+in both the data and the tag word. Not detected: two flipped bits of one protected word (or of
+the tag word) at an even distance, for example bits 0 and 2 of the stored data word. The
+syndrome names the protected word (``[3:0]``) or the tag (``[4]``), as before interleaving.
 
 Fault state: the line address of a failed demand refill is kept per miss entry (one register
 per MSHR), so two failed lines are both reported; each is cleared by the lookup that answers
@@ -60,9 +75,12 @@ F0      request accepted (``req_i.valid && ready_o``). Way predictor (flops) rea
         set index; tag RAMs of all ways and the data RAM of the predicted way only are
         enabled, address ``{set, block}``.
 F1      RAM data about 0.22 ns after the edge; tag compare of every way (44 bits), tag and
-        data parity of both halves, valid bits, memory-region check, MSHR address compare;
-        miss or way mispredict decided; half 1 present when its block is valid in the hit
-        way (a line being refilled: when its block has been written); response registered.
+        data parity of both halves (two 20-bit XOR trees per protected word, 0.4 ns),
+        valid bits, memory-region check, MSHR address compare; miss or way mispredict
+        decided; half 1 present when its block is valid in the hit way (a line being
+        refilled: when its block has been written); fetch PMP of every 4-byte granule of the
+        window (``elm_pmp``, one per granule, after the micro-TLB's physical page at about
+        0.4 ns: about 1.8 ns); response registered.
 F2      ``rsp_o`` from registers (no logic between the flops and the port).
 ======  ===================================================================================
 
@@ -73,10 +91,14 @@ is ``hit = 0`` (no miss, no bus access) and the predictor entry of the set is re
 the front end's retry two cycles later hits. The alternative (all data ways read, late
 select) costs four data reads per access and a 4:1 mux of 160 bits after the tag compare.
 
-Responses: ``hit = 1`` with data and predecode, or ``hit = 1, fault = 1`` (access fault:
-fetch address outside ``Cfg.mem_base``/``Cfg.mem_size``, or the line's refill answered
+Responses: ``hit = 1`` with data and predecode, or ``hit = 1, fault = 1`` (page fault or
+access fault of the micro-TLB lookup, which checks the parcel at the request address; fetch
+address outside ``Cfg.mem_base``/``Cfg.mem_size``; or the line's refill answered
 SLVERR/DECERR), or ``hit = 0`` (miss, way mispredict, parity error, or miss entries busy:
-the front end retries). ``kill_i`` in cycle *c* drops the request in F1, so no response
+the front end retries). With every response, ``rsp_pmp_fault_o`` (from registers) has a bit per
+4-byte granule of the window: set when the fetch PMP check of that granule fails (effective
+privilege of fetch, ``mmu_ctrl_i``); bits beyond the window are zero. The front end uses it
+per instruction (``doc/units/frontend.rst``, "Fetch faults per instruction"). ``kill_i`` in cycle *c* drops the request in F1, so no response
 appears in *c* + 1; the response presented in *c* itself is the front end's to ignore.
 
 Misses and refill
@@ -116,8 +138,8 @@ Hazards
   MSHR and does not allocate.
 - Parity error in a valid way's tag, or in the data of the hit way: response ``hit = 0``,
   that way's valid bit cleared, one ``err_o`` event (``uncorrectable = 0``, ``addr`` = line
-  address, ``syndrome`` = failing parity bits: [3:0] data words, [4] tag); the retry misses
-  and refetches the line.
+  address, ``syndrome``: [3:0] the protected data words with a failing group, [4] a failing
+  tag group); the retry misses and refetches the line.
 - FENCE.I (``invalidate_i``, a one-cycle event from a register, in the cycle of the
   ``commit_redirect`` that refetches the next instruction). From that cycle on, until the
   flash invalidate: ``ready_o`` is low (the request of the ``invalidate_i`` cycle itself is
@@ -137,10 +159,10 @@ Hazards
 Translation hook
 ----------------
 
-Bare mode: the physical address is the virtual address (function ``translate`` of elm_icache). The
-16-entry instruction micro-TLB is to be looked up in F0/F1 in parallel with the RAM read
-(index bits below 4 KiB except bit 12, see above), giving the page number compared with the
-tag in F1 and a page fault in the response.
+The instruction micro-TLB is looked up in F0 for every accepted fetch, for one 16-bit parcel at
+the request address (``size`` = 1): the parcel the front end needs first, so the lookup's
+PMP check never faults a parcel before it. Its physical page is compared with the tags in F1
+and drives the per-granule PMP checks; its fault is the response's.
 
 What the unit tests must show
 -----------------------------

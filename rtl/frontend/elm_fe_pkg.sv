@@ -12,6 +12,7 @@ package elm_fe_pkg;
   localparam int unsigned GsRowBits = 2 * MaxWinParcels;  // counters of one window
   localparam int unsigned BtbTargetWidth = VAddrWidth;  // stored target, sign-extended on read
   localparam int unsigned BtbWays = 4;  // BTB ways read per window
+  localparam int unsigned WinGrans = MaxWinParcels / 2;  // 4-byte PMP granules of a window
 
   typedef logic [WinParcelIdxWidth-1:0] wparcel_t;
   typedef logic [MaxGhistWidth-1:0] ghist_t;
@@ -50,8 +51,9 @@ package elm_fe_pkg;
     logic [16*MaxWinParcels-1:0]  data;         // the window's bytes
     logic [MaxWinParcels-1:0]     pd_is32;      // predecode: 32-bit instruction starts here
     cf_kind_e [MaxWinParcels-1:0] pd_cf;        // predecode: branch kind
-    logic                         fault;        // fetch fault for the window
+    logic                         fault;        // fetch fault of the first parcel needed
     exc_cause_e                   fault_cause;
+    logic [WinGrans-1:0]          pmp_fault;    // per 4-byte granule: fetch PMP fails
     fe_pred_t                     pred;         // F1 prediction
     ghist_t                       ghist;        // history the gshare row was read with
     ras_state_t                   ras;          // return stack before the window's F1

@@ -100,4 +100,43 @@ module elm_fe_resume
     $fatal(1, "Cfg.resume_packets must be at least 1");
   end
 
+`ifndef SYNTHESIS
+  localparam int unsigned WinBytes = Cfg.fetch_bytes;
+
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
+  // Input contract: a kept window is a hit without a fault, marked late (fetch has not
+  // followed its prediction), and its next address is the aligned window after its own.
+  a_alloc_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_i |-> alloc_blk_i.hit && !alloc_blk_i.fault && alloc_blk_i.pred.late)
+  else $error("elm_fe_resume: a miss, fault or non-late window kept");
+  a_alloc_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> (alloc_next_i[$clog2(
+      WinBytes
+  )-1:0] == '0) && (alloc_next_i > alloc_blk_i.vaddr) &&
+      (alloc_next_i - alloc_blk_i.vaddr <= 64'(WinBytes)))
+  else $error("elm_fe_resume: next-window address is not the window after the entry's");
+  // State: a written entry is valid in the next cycle unless cleared; a clear empties the
+  // buffer; an entry used by a redirect is freed.
+  a_alloc_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_i && !clear_i) |=> valid_q[$past(
+      wr_idx_q
+  )])
+  else $error("elm_fe_resume: allocated entry not valid");
+  a_clear_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> valid_q == '0)
+  else $error("elm_fe_resume: entries left after a clear");
+  a_hit_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (lookup_i && hit_o && !(alloc_i && wr_idx_q == hit_idx)) |=> !valid_q[$past(
+      hit_idx
+  )])
+  else $error("elm_fe_resume: entry kept after its use");
+  // Output contract: a hit names a valid entry that holds the target.
+  a_hit_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hit_o |-> valid_q[hit_idx] && (blk_o.vaddr == target_i))
+  else $error("elm_fe_resume: hit on an entry that does not hold the target");
+`endif
+
 endmodule

@@ -30,6 +30,7 @@ module elm_frontend
     input  logic                              ic_ready_i,         // request accepted
     output logic                              ic_kill_o,          // drop the request in F1
     input  icache_rsp_t                       ic_rsp_i,           // response (F2)
+    input  logic        [       WinGrans-1:0] ic_pmp_fault_i,     // with it: granules failing PMP
     // ---- Decode --------------------------------------------------------------------------------
     output logic                              fetch_valid_o,      // slot 0 is offered
     input  logic                              fetch_ready_i,      // decode takes the offered slots
@@ -264,6 +265,7 @@ module elm_frontend
     rsp_blk.pd_cf       = ic_rsp_i.pd_cf;
     rsp_blk.fault       = ic_rsp_i.fault;
     rsp_blk.fault_cause = ic_rsp_i.fault_cause;
+    rsp_blk.pmp_fault   = ic_pmp_fault_i;
     rsp_blk.pred        = f2_pred_q;
     rsp_blk.ghist       = f2_ghist_q;
     rsp_blk.ras         = f2_ras_q;
@@ -281,21 +283,34 @@ module elm_frontend
   // ---------------------------------------------------------------------------------------------
   // F2: extraction
   // ---------------------------------------------------------------------------------------------
-  push_count_t                 ex_count;
+  logic fq_push_ready;
+  logic flush_all;  // back-end or F3 redirect: every younger fetch is dropped
+  logic f2_go;  // a live window is in F2
+  logic f2_retry;  // hit = 0: fetch the same address again
+  logic f2_fault;  // fault slot sent
+  logic f2_norm;  // slots made from a hit window
+  logic f2_consume;  // the window leaves F2
+  logic flush;  // the F1 request and the block buffer are dropped
+
+  push_count_t ex_count;
   fetch_slot_t [PushWidth-1:0] ex_slots;
-  logic                        ex_done;
-  wparcel_t                    ex_next_start;
-  fe_pend_t                    ex_pend;
-  ghist_t                      ex_ghist;
-  logic                        ex_resume;
-  xlen_t                       ex_resume_pc;
-  xlen_t                       ex_resume_next;
-  fe_f3_t                      ex_f3;
+  logic ex_done;
+  logic ex_fault;
+  wparcel_t ex_next_start;
+  fe_pend_t ex_pend;
+  ghist_t ex_ghist;
+  logic ex_resume;
+  xlen_t ex_resume_pc;
+  xlen_t ex_resume_next;
+  fe_f3_t ex_f3;
 
   elm_fe_extract #(
       .WinParcels(WinParcels),
       .PushWidth (PushWidth)
   ) u_extract (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (f2_norm),
       .blk_i        (cur),
       .start_i      (start),
       .pend_i       (pend_q),
@@ -303,6 +318,7 @@ module elm_frontend
       .count_o      (ex_count),
       .slots_o      (ex_slots),
       .done_o       (ex_done),
+      .fault_o      (ex_fault),
       .next_start_o (ex_next_start),
       .pend_o       (ex_pend),
       .ghist_o      (ex_ghist),
@@ -313,14 +329,6 @@ module elm_frontend
   );
 
   // F2 outcome. Nothing happens in F2 in a cycle with a back-end or F3 redirect.
-  logic fq_push_ready;
-  logic flush_all;  // back-end or F3 redirect: every younger fetch is dropped
-  logic f2_go;  // a live window is in F2
-  logic f2_retry;  // hit = 0: fetch the same address again
-  logic f2_fault;  // fault slot sent
-  logic f2_norm;  // slots made from a hit window
-  logic f2_consume;  // the window leaves F2
-  logic flush;  // the F1 request and the block buffer are dropped
 
   assign flush_all  = ext_any || f3_q.valid;
   assign f2_go      = cur_valid && !flush_all && !stop_q;
@@ -426,12 +434,15 @@ module elm_frontend
   always_comb begin : req_out
     ic_req_o       = '0;
     ic_req_o.valid = issue;
-    ic_req_o.vaddr = win_base(pc_sel);
+    ic_req_o.vaddr = {pc_sel[XLen-1:1], 1'b0};  // the cache aligns the window
   end
 
   assign ic_kill_o = flush;
   assign pc_d      = req_accept ? win_next(pc_sel) : pc_sel;
-  assign stop_d    = ext_any ? 1'b0 : (f2_fault ? 1'b1 : stop_q);
+  // A fault slot stops fetch: from the cache's fault (f2_fault, also the F0 request of this
+  // cycle) or from an instruction of a hit window that fails PMP (ex_fault, registered only:
+  // the requests still in flight are dropped from the next cycle on).
+  assign stop_d    = ext_any ? 1'b0 : ((f2_fault || ex_fault) ? 1'b1 : stop_q);
 
   // ---------------------------------------------------------------------------------------------
   // History, return stack

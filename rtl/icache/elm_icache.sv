@@ -1,27 +1,23 @@
 // elm_icache: L1 instruction cache (read only, VIPT, 64-byte lines, way prediction, parity).
 //
-// Function: one fetch window per accepted request (Cfg.fetch_bytes: the 16-byte block of the
-//   address and, in 32-byte windows, the next block when it is in the same line, from the other
-//   data bank) with predecode bits per parcel. Tags of all ways and the data banks of the
-//   predicted way are read in F0 with the virtual index, and
-//   the instruction micro-TLB is looked up; F1 compares the tags with its physical page number,
-//   checks parity and region; the response is registered. A TLB miss answers hit = 0 (the
-//   front end retries until the walk is done); a TLB fault answers with its cause. A cache
-//   miss allocates an MSHR (elm_ic_refill); a way mispredict, parity error or busy MSHRs
-//   answer hit = 0 and the front end retries.
-//   Refill beats are written into the RAMs as they arrive and a written block of a pending
-//   line hits before the line is complete. Next-line prefetch after a demand miss and on the
-//   first demand hit to a prefetched line, probed in a cycle without a fetch request.
-// Latency: rsp_o two cycles after a request accepted with ready_o (F0 -> F1 -> F2).
+// Function: one fetch window per accepted request (the Cfg.fetch_bytes-aligned window holding
+//   the address: one or two 16-byte blocks, the second from the other data bank) with
+//   predecode bits per parcel. Tags of all ways and the data banks of the predicted way are
+//   read in F0 with the virtual index, and the instruction micro-TLB is looked up for the
+//   parcel at the address (the first one the front end needs); F1 compares the tags with its
+//   physical page number, checks parity, region and the PMP of every 4-byte granule of the
+//   window; the response is registered. A TLB miss answers hit = 0 (the front end retries);
+//   a TLB fault answers with its cause. A cache miss allocates an MSHR (elm_ic_refill); a way
+//   mispredict, parity error or busy MSHRs answer hit = 0 and the front end retries. Refill
+//   beats are written as they arrive; a written block of a pending line hits early. Next-line
+//   prefetch after a demand miss and on the first demand hit to a prefetched line.
+// Latency: rsp_o and rsp_pmp_fault_o two cycles after a request accepted with ready_o.
 // Handshakes: req_i.valid/ready_o; kill_i drops the request in F1 (no response for it);
-//   invalidate_i starts a flash invalidate: ready_o low from that cycle until done, the F1
-//   lookup of that cycle answers hit = 0, refills in flight finish and are then cleared too;
-//   AXI4 read channels.
-// Errors: err_o is a one-cycle event per parity error found on a lookup (syndrome[4] set for a
-//   tag error, [3:0] the failing data words). Fault injection: while inj_tag_arm_i
-//   (inj_data_arm_i) is high, the next tag (data) word written has bit inj_bit0_i, and with
-//   inj_double_i also bit inj_bit1_i, inverted after its parity is computed; inj_tag_fire_o
-//   (inj_data_fire_o) is high in the cycle of that write.
+//   invalidate_i starts a flash invalidate (ready_o low until done); AXI4 read channels.
+// Errors: err_o, one event per parity error found on a lookup (syndrome[4] tag, [3:0] data
+//   words). Parity is interleaved: even and odd bit positions of each protected word have a
+//   bit each. Injection: while inj_tag_arm_i (inj_data_arm_i) is high, the next tag (data) word
+//   written has bit inj_bit0_i (and with inj_double_i inj_bit1_i) inverted after its parity.
 module elm_icache
   import elm_pkg::*;
   import elm_bus_pkg::*;
@@ -32,31 +28,34 @@ module elm_icache
     parameter type axi_rsp_t = elm_bus_pkg::elm_axi_rsp_t  // AXI4 response channels
 ) (
     // ---- Clock and reset -----------------------------------------------------------------------
-    input  logic                  clk_i,           // core clock
-    input  logic                  rst_ni,          // asynchronous reset, active low
+    input logic clk_i,  // core clock
+    input logic rst_ni,  // asynchronous reset, active low
     // ---- Fetch port ----------------------------------------------------------------------------
-    input  icache_req_t           req_i,           // fetch request (F0)
-    output logic                  ready_o,         // request accepted this cycle
-    input  logic                  kill_i,          // drop the request in F1
-    output icache_rsp_t           rsp_o,           // response (F2)
+    input icache_req_t req_i,  // fetch request (F0)
+    output logic ready_o,  // request accepted this cycle
+    input logic kill_i,  // drop the request in F1
+    output icache_rsp_t rsp_o,  // response (F2)
+    output logic [MaxWinParcels/2-1:0] rsp_pmp_fault_o,  // F2: granule g of the window fails PMP
     // ---- Instruction micro-TLB (elm_mmu) -------------------------------------------------------
-    output tlb_lookup_req_t       tlb_req_o,       // F0: lookup of the accepted fetch
-    input  tlb_lookup_rsp_t       tlb_rsp_i,       // F1: physical address, miss or fault
+    output tlb_lookup_req_t tlb_req_o,  // F0: lookup of the accepted fetch
+    input tlb_lookup_rsp_t tlb_rsp_i,  // F1: physical address, miss or fault
+    // ---- Translation and protection state (CSR file) -------------------------------------------
+    input mmu_ctrl_t mmu_ctrl_i,  // privilege and PMP registers
     // ---- Maintenance ---------------------------------------------------------------------------
-    input  logic                  invalidate_i,    // FENCE.I: invalidate every line
+    input logic invalidate_i,  // FENCE.I: invalidate every line
     // ---- AXI4 read port ------------------------------------------------------------------------
-    output axi_req_t              axi_req_o,       // AR channel, R ready (AW, W never valid)
-    input  axi_rsp_t              axi_rsp_i,       // AR ready, R channel
+    output axi_req_t axi_req_o,  // AR channel, R ready (AW, W never valid)
+    input axi_rsp_t axi_rsp_i,  // AR ready, R channel
     // ---- Error reporting -----------------------------------------------------------------------
-    output array_err_t            err_o,           // parity error found on a lookup
+    output array_err_t err_o,  // parity error found on a lookup
     // ---- Fault injection (safety unit) ---------------------------------------------------------
-    input  logic                  inj_tag_arm_i,   // corrupt the next tag word written
-    input  logic                  inj_data_arm_i,  // corrupt the next data word written
-    input  logic            [7:0] inj_bit0_i,      // bit to invert in that word
-    input  logic                  inj_double_i,    // also invert inj_bit1_i
-    input  logic            [7:0] inj_bit1_i,      // second bit to invert
-    output logic                  inj_tag_fire_o,  // the corrupted tag word is written this cycle
-    output logic                  inj_data_fire_o  // the corrupted data word is written this cycle
+    input logic inj_tag_arm_i,  // corrupt the next tag word written
+    input logic inj_data_arm_i,  // corrupt the next data word written
+    input logic [7:0] inj_bit0_i,  // bit to invert in that word
+    input logic inj_double_i,  // also invert inj_bit1_i
+    input logic [7:0] inj_bit1_i,  // second bit to invert
+    output logic inj_tag_fire_o,  // the corrupted tag word is written this cycle
+    output logic inj_data_fire_o  // the corrupted data word is written this cycle
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -77,11 +76,21 @@ module elm_icache
   localparam int unsigned LineAddrWidth = PaLineWidth + 1;
   localparam bit VirtIndex = (SetIdxWidth + LineOffWidth > PageOffsetWidth);  // VA[12] indexes
   localparam int unsigned TagWidth = PAddrWidth - PageOffsetWidth;  // whole page number
-  localparam int unsigned TagWordWidth = TagWidth + 1;  // tag and parity
+  // Parity is interleaved two ways: the even and the odd bit positions of a protected word
+  // form two groups with a parity bit each, stored at a position of the same evenness, so two
+  // flipped adjacent bits always fall into two groups.
+  localparam int unsigned ParWays = 2;  // parity groups per protected word
+  localparam int unsigned TagParBits = ParWays;  // tag word: {odd parity, even parity, tag}
+  localparam int unsigned TagWordWidth = TagWidth + TagParBits;
   localparam int unsigned BlockBits = 8 * FetchBlockBytes;
   localparam int unsigned PdBits = 4 * FetchParcels;  // per parcel {cf_kind, is32}
-  localparam int unsigned ParBits = BlockBits / 32;  // one parity bit per 32-bit word
+  localparam int unsigned ParWordBits = 40;  // protected word: 32 data bits, 8 predecode bits
+  localparam int unsigned ParWords = BlockBits / 32;  // protected words of a data word
+  localparam int unsigned ParBits = ParWays * ParWords;  // data word parity bits
   localparam int unsigned DataWordWidth = BlockBits + PdBits + ParBits;
+  localparam int unsigned WinGrans = MaxWinParcels / 2;  // 4-byte PMP granules, widest window
+  localparam int unsigned NumGrans = NumHalves * FetchBlockBytes / 4;  // granules of a window
+  localparam int unsigned WinOffWidth = $clog2(NumHalves * FetchBlockBytes);  // window offset
   localparam int unsigned DataWords = NumSets * BlocksPerLine / NumBanks;  // words per bank
   localparam int unsigned DataAddrWidth = $clog2(DataWords);
   localparam int unsigned MshrIdxWidth = elm_cfg_pkg::idx_width(NumMshrs);
@@ -114,6 +123,25 @@ module elm_icache
 
   function automatic logic [PAddrWidth-1:0] line_pa(line_t l);
     return {l[PaLineWidth-1:0], 6'b0};
+  endfunction
+
+  // First block of the window that holds the address: windows are Cfg.fetch_bytes aligned.
+  function automatic logic [1:0] win_blk(logic [PAddrWidth-1:0] a);
+    return {a[5], (NumHalves == 1) && a[4]};
+  endfunction
+
+  // Bits of one parity group (g = 0: even positions, 1: odd) of a protected word or a tag.
+  function automatic logic [ParWordBits/ParWays-1:0] group_bits(logic [ParWordBits-1:0] w,
+                                                                int unsigned g);
+    for (int unsigned b = 0; b < ParWordBits / ParWays; b++) begin
+      group_bits[b] = w[ParWays*b+g];
+    end
+  endfunction
+
+  function automatic logic [TagWidth/ParWays-1:0] tag_group_bits(tag_t t, int unsigned g);
+    for (int unsigned b = 0; b < TagWidth / ParWays; b++) begin
+      tag_group_bits[b] = t[ParWays*b+g];
+    end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -236,17 +264,23 @@ module elm_icache
   assign pred0 = waypred_q[set0];
   assign wr_set = line_set(rf_wr_line);
 
-  // Instruction micro-TLB lookup of the accepted fetch (a probe is physical already).
+  // Instruction micro-TLB lookup of the accepted fetch (a probe is physical already): the
+  // parcel at the address, the first one the front end needs from the window. Its PMP fault
+  // is that instruction's (or, with a pending low parcel, its second part's); the rest of the
+  // window is checked per granule in F1, so a region boundary later in the window does not
+  // fault the parcels before it.
   always_comb begin : tlb_lookup
     tlb_req_o         = '0;
     tlb_req_o.valid   = accept;
-    tlb_req_o.vaddr   = req_i.vaddr;
+    tlb_req_o.vaddr   = {req_i.vaddr[XLen-1:1], 1'b0};
     tlb_req_o.access  = AccFetch;
-    tlb_req_o.size    = 3'd4;  // the 16-byte fetch block
+    tlb_req_o.size    = 3'd1;  // one 16-bit parcel
     tlb_req_o.nonspec = 1'b0;
   end
 
-  // Refill data word: beat data, predecode per parcel, parity per 32-bit word.
+  // Refill data word: beat data, predecode per parcel, two parity bits per protected word
+  // (32-bit data word w and the predecode of its two parcels): bit 2w + g (stored at position
+  // BlockBits + PdBits + 2w + g, of the evenness g) covers the bits of evenness g.
   logic [       PdBits-1:0] wr_pd;
   logic [      ParBits-1:0] wr_par;
   logic [DataWordWidth-1:0] wr_word;
@@ -268,30 +302,34 @@ module elm_icache
     assign wr_pd[4*p+:4] = {cf, is32};
   end
 
-  for (genvar i = 0; i < ParBits; i++) begin : gen_wr_par
-    elm_parity_gen #(
-        .Width(40)
-    ) u_par (
-        .data_i  ({wr_pd[8*i+:8], rf_wr_data[32*i+:32]}),
-        .parity_o(wr_par[i])
-    );
+  for (genvar i = 0; i < ParWords; i++) begin : gen_wr_par
+    for (genvar g = 0; g < ParWays; g++) begin : gen_group
+      elm_parity_gen #(
+          .Width(ParWordBits / ParWays)
+      ) u_par (
+          .data_i  (group_bits({wr_pd[8*i+:8], rf_wr_data[32*i+:32]}, g)),
+          .parity_o(wr_par[ParWays*i+g])
+      );
+    end
   end
 
   assign wr_word = {wr_par, wr_pd, rf_wr_data};
 
-  // Tag word written with the last beat.
+  // Tag word written with the last beat: {odd-position parity, even-position parity, tag}.
   logic [TagWordWidth-1:0] wr_tag_word;
   tag_t                    wr_tag;
-  logic                    wr_tag_par;
+  logic [  TagParBits-1:0] wr_tag_par;
 
   assign wr_tag = addr_tag(line_pa(rf_wr_line));
 
-  elm_parity_gen #(
-      .Width(TagWidth)
-  ) u_tag_par (
-      .data_i  (wr_tag),
-      .parity_o(wr_tag_par)
-  );
+  for (genvar g = 0; g < ParWays; g++) begin : gen_tag_par
+    elm_parity_gen #(
+        .Width(TagWidth / ParWays)
+    ) u_tag_par (
+        .data_i  (tag_group_bits(wr_tag, g)),
+        .parity_o(wr_tag_par[g])
+    );
+  end
 
   // Fault injection: the inverted bits are applied after the parity, so the stored word fails
   // its check on the next lookup. A position at or beyond the word width inverts nothing.
@@ -325,7 +363,7 @@ module elm_icache
   logic [NumBanks-1:0] bank_rd;  // bank read for this request
   daddr_t [NumBanks-1:0] bank_addr;
 
-  assign blk0 = req_i.vaddr[5:4];
+  assign blk0 = win_blk(req_i.vaddr[PAddrWidth-1:0]);
 
   always_comb begin : bank_sel
     bank_rd          = '0;
@@ -426,8 +464,8 @@ module elm_icache
   logic  [DataWordWidth-1:0] dword_hi;  // half 1
   logic                      hi_req1;  // half 1 was read
   logic                      hi_ok;  // half 1 holds data of this line
-  logic  [      ParBits-1:0] data_err;
-  logic  [      ParBits-1:0] data_err_hi;
+  logic  [     ParWords-1:0] data_err;  // a parity group of protected word i fails (half 0)
+  logic  [     ParWords-1:0] data_err_hi;  // ... (half 1)
   logic  [     NumMshrs-1:0] fline_match;
   logic                      fline_hit;
 
@@ -448,16 +486,55 @@ module elm_icache
     f1_probe_q ? f1_probe_line_q[LineAddrWidth-1] : (VirtIndex && f1_vaddr_q[PageOffsetWidth]),
     pa1[PAddrWidth-1:LineOffWidth]
   };
-  assign blk1 = pa1[5:4];
+  assign blk1 = win_blk(pa1);
   assign in_region1 = elm_cfg_pkg::in_mem(Cfg, 64'(pa1));
 
   // valid repeats f1_valid_q; the miss slot is not watched (the front end simply retries).
   logic unused_tlb_rsp;
   assign unused_tlb_rsp = ^{tlb_rsp_i.valid, tlb_rsp_i.slot};
 
+  // Fetch PMP of every 4-byte granule of the window (the granularity of PMP regions), from
+  // the physical page (about 0.4 ns after the edge) through elm_pmp (about 1.4 ns): about
+  // 1.8 ns into the response register. The front end marks the first instruction that has a
+  // failing parcel. Page permission needs no such check: a window lies in one page.
+  logic  [WinGrans-1:0] pmp_fault1;  // granule g of the window fails
+  priv_e                fetch_priv;  // privilege of fetch (MPRV does not apply)
+
+  assign fetch_priv = eff_priv(mmu_ctrl_i, 1'b1);
+
+  for (genvar g = 0; g < WinGrans; g++) begin : gen_pmp
+    if (g < NumGrans) begin : gen_check
+      logic allowed;
+      elm_pmp #(
+          .Cfg(Cfg)
+      ) u_pmp (
+          .pmp_i    (mmu_ctrl_i.pmp),
+          .addr_i   ({pa1[PAddrWidth-1:WinOffWidth], WinOffWidth'(4 * g)}),
+          .size_i   (3'd2),
+          .access_i (AccFetch),
+          .priv_i   (fetch_priv),
+          .allowed_o(allowed)
+      );
+      assign pmp_fault1[g] = !allowed;
+    end else begin : gen_none
+      assign pmp_fault1[g] = 1'b0;  // beyond the window of this configuration
+    end
+  end
+
+  // Translation state is the micro-TLB's; only the fetch privilege and PMP are read here.
+  logic unused_ctrl;
+  assign unused_ctrl = ^{mmu_ctrl_i.sv39, mmu_ctrl_i.asid, mmu_ctrl_i.root_ppn, mmu_ctrl_i.mprv,
+                         mmu_ctrl_i.mpp, mmu_ctrl_i.sum, mmu_ctrl_i.mxr, mmu_ctrl_i.adue};
+
   for (genvar w = 0; w < NumWays; w++) begin : gen_cmp
-    logic par_bad;
-    assign par_bad      = ^tag_rdata[w];
+    logic [TagParBits-1:0] par_grp_bad;  // a parity group of the tag word fails
+    logic                  par_bad;
+    for (genvar g = 0; g < ParWays; g++) begin : gen_grp
+      assign par_grp_bad[g] = ^{tag_rdata[w][TagWidth+g], tag_group_bits(
+          tag_rdata[w][TagWidth-1:0], g
+      )};
+    end
+    assign par_bad      = |par_grp_bad;
     assign tag_err[w]   = valid_q[set1][w] && par_bad;
     assign way_match[w] = valid_q[set1][w] && !par_bad && (tag_rdata[w][TagWidth-1:0] == tag1);
   end
@@ -498,10 +575,20 @@ module elm_icache
       .bin_o   (hit_way)
   );
 
-  for (genvar i = 0; i < ParBits; i++) begin : gen_chk_par
-    assign data_err[i] = ^{dword[BlockBits+PdBits+i], dword[BlockBits+8*i+:8], dword[32*i+:32]};
-    assign data_err_hi[i] = hi_ok && (^{dword_hi[BlockBits+PdBits+i], dword_hi[BlockBits+8*i+:8],
-                                        dword_hi[32*i+:32]});
+  // Syndrome per protected word: either of its two groups fails.
+  for (genvar i = 0; i < ParWords; i++) begin : gen_chk_par
+    logic [ParWays-1:0] grp_bad;
+    logic [ParWays-1:0] grp_bad_hi;
+    for (genvar g = 0; g < ParWays; g++) begin : gen_grp
+      assign grp_bad[g] = ^{dword[BlockBits+PdBits+ParWays*i+g], group_bits(
+          {dword[BlockBits+8*i+:8], dword[32*i+:32]}, g
+      )};
+      assign grp_bad_hi[g] = ^{dword_hi[BlockBits+PdBits+ParWays*i+g], group_bits(
+          {dword_hi[BlockBits+8*i+:8], dword_hi[32*i+:32]}, g
+      )};
+    end
+    assign data_err[i]    = |grp_bad;
+    assign data_err_hi[i] = hi_ok && (|grp_bad_hi);
   end
 
   for (genvar m = 0; m < NumMshrs; m++) begin : gen_fline
@@ -628,9 +715,12 @@ module elm_icache
     err_d.syndrome      = 8'({f1_tag_bad, f1_data_bad ? (data_err | data_err_hi) : '0});
   end
 
+  logic [WinGrans-1:0] rsp_pmp_fault_q;  // with rsp_q
+
   always_ff @(posedge clk_i) begin : rsp_data_reg
     if (f1_valid_q) begin
-      rsp_q <= rsp_d;
+      rsp_q           <= rsp_d;
+      rsp_pmp_fault_q <= pmp_fault1;
     end
     if (err_event) begin
       err_q <= err_d;
@@ -638,10 +728,11 @@ module elm_icache
   end
 
   always_comb begin : rsp_out
-    rsp_o       = rsp_q;
-    rsp_o.valid = rsp_valid_q;
-    err_o       = err_q;
-    err_o.valid = err_valid_q;
+    rsp_o           = rsp_q;
+    rsp_o.valid     = rsp_valid_q;
+    rsp_pmp_fault_o = rsp_pmp_fault_q;
+    err_o           = err_q;
+    err_o.valid     = err_valid_q;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -792,6 +883,34 @@ module elm_icache
   a_no_accept_inv :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !inv_block)
   else $error("elm_icache: request accepted during FENCE.I");
+  localparam logic [WinGrans-1:0] GranMask = WinGrans'((64'd1 << NumGrans) - 64'd1);
+  a_pmp_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_o.valid |-> (rsp_pmp_fault_o & ~GranMask) == '0)
+  else $error("elm_icache: PMP fault beyond the window");
+
+  // Every word the refill writes passes the check the lookup applies (before an injection):
+  // the parity groups of the writer and of the checker are the same bit positions.
+  logic [ParWords-1:0] chk_wr_bad;
+  logic [ ParWays-1:0] chk_tag_bad;
+
+  always_comb begin : chk_written_parity
+    for (int unsigned i = 0; i < ParWords; i++) begin
+      chk_wr_bad[i] = 1'b0;
+      for (int unsigned g = 0; g < ParWays; g++) begin
+        chk_wr_bad[i] = chk_wr_bad[i] | (^{wr_word[BlockBits+PdBits+ParWays*i+g], group_bits(
+                                           {wr_word[BlockBits+8*i+:8], wr_word[32*i+:32]}, g)});
+      end
+    end
+    for (int unsigned g = 0; g < ParWays; g++) begin
+      chk_tag_bad[g] = ^{wr_tag_word[TagWidth+g], tag_group_bits(wr_tag_word[TagWidth-1:0], g)};
+    end
+  end
+
+  a_wr_parity_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rf_wr_valid |-> (chk_wr_bad == '0) && (!rf_wr_last || chk_tag_bad == '0))
+  else $error("elm_icache: refill word fails its own parity check");
 `endif
 
 endmodule

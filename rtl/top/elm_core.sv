@@ -109,6 +109,7 @@ module elm_core
   logic ic_ready;
   logic ic_kill;
   icache_rsp_t ic_rsp;
+  logic [MaxWinParcels/2-1:0] ic_pmp_fault;  // per 4-byte granule of the window: PMP fails
   logic ic_invalidate;
   array_err_t ic_err;
 
@@ -272,6 +273,7 @@ module elm_core
       .ic_ready_i(ic_ready_gated),
       .ic_kill_o(ic_kill),
       .ic_rsp_i(ic_rsp),
+      .ic_pmp_fault_i(ic_pmp_fault),
       .fetch_valid_o(fetch_valid),
       .fetch_ready_i(fetch_ready),
       .fetch_slots_o(fetch_slots),
@@ -299,8 +301,10 @@ module elm_core
       .ready_o(ic_ready),
       .kill_i(ic_kill),
       .rsp_o(ic_rsp),
+      .rsp_pmp_fault_o(ic_pmp_fault),
       .tlb_req_o(itlb_req),
       .tlb_rsp_i(itlb_rsp),
+      .mmu_ctrl_i(mmu_ctrl),
       .invalidate_i(ic_invalidate),
       .axi_req_o(biu_req[BiuPortIcache]),
       .axi_rsp_i(biu_rsp[BiuPortIcache]),
