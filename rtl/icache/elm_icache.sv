@@ -28,34 +28,34 @@ module elm_icache
     parameter type axi_rsp_t = elm_bus_pkg::elm_axi_rsp_t  // AXI4 response channels
 ) (
     // ---- Clock and reset -----------------------------------------------------------------------
-    input logic clk_i,  // core clock
-    input logic rst_ni,  // asynchronous reset, active low
+    input  logic                  clk_i,            // core clock
+    input  logic                  rst_ni,           // asynchronous reset, active low
     // ---- Fetch port ----------------------------------------------------------------------------
-    input icache_req_t req_i,  // fetch request (F0)
-    output logic ready_o,  // request accepted this cycle
-    input logic kill_i,  // drop the request in F1
-    output icache_rsp_t rsp_o,  // response (F2)
-    output logic [MaxWinParcels/2-1:0] rsp_pmp_fault_o,  // F2: granule g of the window fails PMP
+    input  icache_req_t           req_i,            // fetch request (F0)
+    output logic                  ready_o,          // request accepted this cycle
+    input  logic                  kill_i,           // drop the request in F1
+    output icache_rsp_t           rsp_o,            // response (F2)
+    output logic            [7:0] rsp_pmp_fault_o,  // F2: per 4-byte granule, PMP fails
     // ---- Instruction micro-TLB (elm_mmu) -------------------------------------------------------
-    output tlb_lookup_req_t tlb_req_o,  // F0: lookup of the accepted fetch
-    input tlb_lookup_rsp_t tlb_rsp_i,  // F1: physical address, miss or fault
+    output tlb_lookup_req_t       tlb_req_o,        // F0: lookup of the accepted fetch
+    input  tlb_lookup_rsp_t       tlb_rsp_i,        // F1: physical address, miss or fault
     // ---- Translation and protection state (CSR file) -------------------------------------------
-    input mmu_ctrl_t mmu_ctrl_i,  // privilege and PMP registers
+    input  mmu_ctrl_t             mmu_ctrl_i,       // privilege and PMP registers
     // ---- Maintenance ---------------------------------------------------------------------------
-    input logic invalidate_i,  // FENCE.I: invalidate every line
+    input  logic                  invalidate_i,     // FENCE.I: invalidate every line
     // ---- AXI4 read port ------------------------------------------------------------------------
-    output axi_req_t axi_req_o,  // AR channel, R ready (AW, W never valid)
-    input axi_rsp_t axi_rsp_i,  // AR ready, R channel
+    output axi_req_t              axi_req_o,        // AR channel, R ready (AW, W never valid)
+    input  axi_rsp_t              axi_rsp_i,        // AR ready, R channel
     // ---- Error reporting -----------------------------------------------------------------------
-    output array_err_t err_o,  // parity error found on a lookup
+    output array_err_t            err_o,            // parity error found on a lookup
     // ---- Fault injection (safety unit) ---------------------------------------------------------
-    input logic inj_tag_arm_i,  // corrupt the next tag word written
-    input logic inj_data_arm_i,  // corrupt the next data word written
-    input logic [7:0] inj_bit0_i,  // bit to invert in that word
-    input logic inj_double_i,  // also invert inj_bit1_i
-    input logic [7:0] inj_bit1_i,  // second bit to invert
-    output logic inj_tag_fire_o,  // the corrupted tag word is written this cycle
-    output logic inj_data_fire_o  // the corrupted data word is written this cycle
+    input  logic                  inj_tag_arm_i,    // corrupt the next tag word written
+    input  logic                  inj_data_arm_i,   // corrupt the next data word written
+    input  logic            [7:0] inj_bit0_i,       // bit to invert in that word
+    input  logic                  inj_double_i,     // also invert inj_bit1_i
+    input  logic            [7:0] inj_bit1_i,       // second bit to invert
+    output logic                  inj_tag_fire_o,   // the corrupted tag word is written this cycle
+    output logic                  inj_data_fire_o   // the corrupted data word is written this cycle
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -858,6 +858,9 @@ module elm_icache
   end
   if (Cfg.mem_size < 64'd4096) begin : gen_chk_mem
     $fatal(1, "Cfg.mem_size must be at least one page");
+  end
+  if (WinGrans != 8) begin : gen_chk_grans
+    $fatal(1, "elm_icache: rsp_pmp_fault_o has 8 bits, one per 4-byte granule of the window");
   end
   if (DataWordWidth > 256 || TagWordWidth > 256) begin : gen_chk_inj_width
     $fatal(1, "elm_icache: an injection bit position (8 bits) must reach every stored bit");
