@@ -7,6 +7,7 @@ rtl/pkg/elm_cfg_pkg.sv
 rtl/pkg/elm_pkg.sv
 rtl/pkg/elm_bus_pkg.sv
 rtl/pkg/elm_mmu_pkg.sv
+rtl/mmu/elm_pmp.sv
 -f rtl/icache/icache.f
 -f rtl/frontend/frontend.f
 dv/unit/frontend/fe_tb_pkg.sv

@@ -26,29 +26,31 @@ module tb_elm_frontend #(
   localparam int unsigned NumWays = Cfg.icache_ways;
   localparam int unsigned NumSets = elm_cfg_pkg::icache_sets(Cfg);
   localparam int unsigned DataWords = NumSets * 4;  // one word per 16-byte block
-  localparam int unsigned TagWordWidth = 45;  // page number (44) and parity
-  localparam int unsigned DataWordWidth = 164;  // data, predecode and parity
+  localparam int unsigned TagWordWidth = 46;  // page number (44) and two interleaved parity bits
+  localparam int unsigned DataWordWidth = 168;  // data, predecode and interleaved parity
 
   // ---------------------------------------------------------------------------------------------
   // Clock, reset and DUT signals
   // ---------------------------------------------------------------------------------------------
-  logic                          clk;
-  logic                          rst_n;
-  xlen_t                         boot_addr;
-  icache_req_t                   ic_req;
-  logic                          ic_ready;
-  logic                          ic_kill;
-  icache_rsp_t                   ic_rsp;
-  logic                          ic_invalidate;
-  elm_axi_req_t                  axi_req;
-  elm_axi_rsp_t                  axi_rsp;
-  array_err_t                    ic_err;
-  logic                          fetch_valid;
-  logic                          fetch_ready;
-  fetch_slot_t  [FetchWidth-1:0] fetch_slots;
-  redirect_t                     br_redirect;
-  redirect_t                     commit_redirect;
-  bp_update_t                    bp_update;
+  logic clk;
+  logic rst_n;
+  xlen_t boot_addr;
+  icache_req_t ic_req;
+  logic ic_ready;
+  logic ic_kill;
+  icache_rsp_t ic_rsp;
+  logic [MaxWinParcels/2-1:0] ic_pmp_fault;  // PMP fault per 4-byte granule of the window
+  elm_mmu_pkg::mmu_ctrl_t mmu_ctrl;
+  logic ic_invalidate;
+  elm_axi_req_t axi_req;
+  elm_axi_rsp_t axi_rsp;
+  array_err_t ic_err;
+  logic fetch_valid;
+  logic fetch_ready;
+  fetch_slot_t [FetchWidth-1:0] fetch_slots;
+  redirect_t br_redirect;
+  redirect_t commit_redirect;
+  bp_update_t bp_update;
 
   initial begin
     clk = 1'b0;
@@ -65,6 +67,7 @@ module tb_elm_frontend #(
       .ic_ready_i       (ic_ready),
       .ic_kill_o        (ic_kill),
       .ic_rsp_i         (ic_rsp),
+      .ic_pmp_fault_i   (ic_pmp_fault),
       .fetch_valid_o    (fetch_valid),
       .fetch_ready_i    (fetch_ready),
       .fetch_slots_o    (fetch_slots),
@@ -72,6 +75,12 @@ module tb_elm_frontend #(
       .commit_redirect_i(commit_redirect),
       .bp_update_i      (bp_update)
   );
+
+  // Machine mode, translation off, no PMP region: every fetch passes PMP.
+  always_comb begin : mmu_ctrl_bare
+    mmu_ctrl      = '0;
+    mmu_ctrl.priv = PrivM;
+  end
 
   // Bare-mode instruction micro-TLB: every lookup is answered in the next cycle with the
   // physical address equal to the virtual one (doc/units/mmu.rst, translation off).
@@ -96,8 +105,10 @@ module tb_elm_frontend #(
       .ready_o        (ic_ready),
       .kill_i         (ic_kill),
       .rsp_o          (ic_rsp),
+      .rsp_pmp_fault_o(ic_pmp_fault),
       .tlb_req_o      (itlb_req),
       .tlb_rsp_i      (itlb_rsp),
+      .mmu_ctrl_i     (mmu_ctrl),
       .invalidate_i   (ic_invalidate),
       .axi_req_o      (axi_req),
       .axi_rsp_i      (axi_rsp),
