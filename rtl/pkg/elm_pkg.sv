@@ -499,7 +499,8 @@ package elm_pkg;
   // Fetch request, cycle F0. The cache answers two cycles later (F2) unless killed.
   typedef struct packed {
     logic  valid;
-    xlen_t vaddr;  // fetch address; the cache returns the window from its 16-byte block on
+    xlen_t vaddr;  // fetch address (the first parcel needed); the cache returns the window that
+                   // holds it
   } icache_req_t;
 
   // Fetch response, cycle F2.
