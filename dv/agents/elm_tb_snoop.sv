@@ -14,6 +14,17 @@
 //   master, it checks that every byte a write to RAM carries is a value the byte has held:
 //   the memory image's or one the retired stores or the host wrote (store_committed(),
 //   host_wrote()); on by default when snoops are on, +wb_check=0/1 overrides.
+//   SC outcomes (from the core's retire trace, u_dut.trace_o by hierarchical reference; the
+//   program runs without translation, so its addresses are physical): an SC that succeeded
+//   without an LR of the same address since the last SC, or after an invalidating snoop
+//   (Invalidate, CleanInvalidate) of its line that was accepted after the LR retired and
+//   answered before the instruction ahead of the SC retired, fails the test: that snoop
+//   reached its ordering point while the reservation was held, which clears it. With
+//   +sc_fail_cause=1 an SC that failed after an LR of the same address must have an
+//   invalidating snoop of its line that may have reached its ordering point after the LR
+//   (accepted before the SC retired, answered at most ScCauseSlack cycles before the LR
+//   retired or later): for programs in which nothing else can clear the reservation. On with
+//   the snoops; +sc_check=0/1 overrides.
 // Handshakes: req_valid/req_ready, rsp_valid/rsp_ready; rsp_ready at random (80%).
 module elm_tb_snoop #(
     parameter type req_t = elm_bus_pkg::elm_snoop_req_t,  // L2 to core
@@ -22,7 +33,8 @@ module elm_tb_snoop #(
     parameter type axi_rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // AXI slave to master (monitored)
     parameter int unsigned ReqTimeout = 2000,  // cycles a request may wait for req_ready
     parameter int unsigned RspTimeout = 10000,  // cycles from acceptance to response
-    parameter int unsigned MaxOpen = 4  // random requests outstanding at most
+    parameter int unsigned MaxOpen = 4,  // random requests outstanding at most
+    parameter int unsigned ScCauseSlack = 16  // cycles an LR may have performed before it retired
 ) (
     input  logic     clk_i,      // core clock
     input  logic     rst_ni,     // reset, active low
@@ -58,6 +70,13 @@ module elm_tb_snoop #(
   int unsigned     num_bytes_checked = 0;
   int unsigned     num_errors = 0;
   int unsigned     host_answered = 0;  // host requests answered so far
+  int unsigned     page_lines = 0;  // +snoop_page_lines=N: only the first N lines of each page
+  bit              sc_check = 1'b0;
+  bit              sc_fail_cause = 1'b0;
+  int unsigned     num_lr = 0;
+  int unsigned     num_sc_ok = 0;
+  int unsigned     num_sc_fail = 0;
+  int unsigned     num_sc_fail_snooped = 0;  // failed SCs with an invalidating snoop in reach
 
   typedef struct {
     snoop_op_e       op;
@@ -74,7 +93,24 @@ module elm_tb_snoop #(
   } open_t;
 
   snoop_t host_q[$];
-  open_t open_q[$];
+  open_t  open_q[$];
+  // Invalidating snoops, for the SC check: line, request and response cycles (0: open).
+  typedef struct {
+    longint unsigned line;
+    longint unsigned accepted;
+    longint unsigned answered;
+    int unsigned     id;
+  } inv_t;
+  localparam int unsigned InvKeep = 1024;  // invalidating snoops remembered
+  inv_t inv_q[$];
+  int unsigned inv_id = 0;
+  int unsigned open_inv_id[$];  // per entry of open_q: its inv_q id, or 0 (not invalidating)
+  // The last LR since the last SC (address, trace cycle) and the trace cycle of the last
+  // retirement.
+  bit lr_valid = 1'b0;
+  longint unsigned lr_addr = 0;
+  longint unsigned lr_cycle = 0;
+  longint unsigned last_retire_cycle = 0;
   longint unsigned req_since = 0;  // cycle the request on req_o became valid
 
   // Per line: writes open (AW seen, no B), B responses seen, last B with an error, reads open
@@ -119,6 +155,10 @@ module elm_tb_snoop #(
     end
     wb_check = (pct != 0);
     if ($value$plusargs("wb_check=%d", w)) wb_check = (w != 0);
+    sc_check = (pct != 0);
+    if ($value$plusargs("sc_check=%d", w)) sc_check = (w != 0);
+    if ($value$plusargs("sc_fail_cause=%d", w)) sc_fail_cause = (w != 0);
+    if (!$value$plusargs("snoop_page_lines=%d", page_lines)) page_lines = 0;
     rng = new(64'h5e0e);
   end
 
@@ -257,6 +297,121 @@ module elm_tb_snoop #(
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // SC outcomes against the invalidating snoops
+  // ---------------------------------------------------------------------------------------------
+  localparam logic [6:0] OpcAmo = 7'h2f;
+  localparam logic [4:0] Funct5Lr = 5'h02;
+  localparam logic [4:0] Funct5Sc = 5'h03;
+
+  function automatic void inv_answered(int unsigned id);
+    foreach (inv_q[i]) if (inv_q[i].id == id) inv_q[i].answered = cycle;
+  endfunction
+
+  // An invalidating snoop of the line that certainly reached its ordering point between the
+  // LR's access and the SC's: accepted after the LR retired, answered before the instruction
+  // ahead of the SC retired (the SC performs only at the ROB head after it).
+  function automatic int snooped_within(longint unsigned line, longint unsigned t_prev);
+    foreach (inv_q[i]) begin
+      if (inv_q[i].line == line && inv_q[i].accepted >= lr_cycle && inv_q[i].answered != 0 &&
+          inv_q[i].answered <= t_prev) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // An invalidating snoop of the line that may have reached its ordering point after the LR.
+  function automatic bit snooped_maybe(longint unsigned line, longint unsigned t_sc);
+    foreach (inv_q[i]) begin
+      if (inv_q[i].line == line && inv_q[i].accepted <= t_sc &&
+          (inv_q[i].answered == 0 || inv_q[i].answered + ScCauseSlack >= lr_cycle)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The last invalidating snoops of a line, for failure reports.
+  function automatic string inv_history(longint unsigned line);
+    string h = "";
+    int n = 0;
+    for (int i = inv_q.size() - 1; i >= 0 && n < 3; i--) begin
+      if (inv_q[i].line == line) begin
+        h = {
+          h, $sformatf("; snoop accepted %0d answered %0d", inv_q[i].accepted, inv_q[i].answered)
+        };
+        n++;
+      end
+    end
+    return (n == 0) ? "; no invalidating snoop of the line kept" : h;
+  endfunction
+
+  // A failed SC makes no memory access, so its trace entry carries no address: it is taken as
+  // the address of the LR before it (an SC to another address fails by rule).
+  function automatic void check_trace_slot(elm_pkg::trace_t t, longint unsigned t_prev);
+    bit amo = t.valid && !t.trap && t.insn[6:0] == OpcAmo &&
+        (t.insn[14:12] == 3'b010 || t.insn[14:12] == 3'b011);
+    longint unsigned a = 64'(t.mem_addr);
+    if (!amo) return;
+    if (t.insn[31:27] == Funct5Lr) begin
+      num_lr++;
+      lr_valid = 1'b1;
+      lr_addr  = a;
+      lr_cycle = cycle;
+    end else if (t.insn[31:27] == Funct5Sc && t.rd_valid && t.rd != 0) begin
+      bit ok = (t.rd_wdata == 0);
+      string at;
+      if (!t.mem_valid) a = lr_addr;
+      at = $sformatf("SC at pc %h to %h", t.pc, a);
+      if (ok) num_sc_ok++;
+      else num_sc_fail++;
+      if (ok && !(lr_valid && lr_addr == a)) begin
+        error({at, " succeeded without an LR of that address since the last SC"});
+      end else if (ok) begin
+        int k = snooped_within(a & LineMask, t_prev);
+        if (k >= 0) begin
+          error({
+                at,
+                $sformatf(
+                    " succeeded after an invalidating snoop of its line (accepted in cycle %0d,",
+                    inv_q[k].accepted
+                ),
+                $sformatf(
+                    " answered in %0d) that followed its LR (cycle %0d)",
+                    inv_q[k].answered,
+                    lr_cycle
+                )
+                });
+        end
+      end else if (lr_valid) begin
+        if (snooped_maybe(a & LineMask, cycle)) num_sc_fail_snooped++;
+        else if (sc_fail_cause) begin
+          error({
+                at,
+                $sformatf(
+                    " failed with no invalidating snoop of its line after its LR (cycle %0d)",
+                    lr_cycle
+                ),
+                inv_history(a & LineMask)
+                });
+        end
+      end
+      lr_valid = 1'b0;
+    end
+  endfunction
+
+  task automatic monitor_trace();
+    longint unsigned t_prev = last_retire_cycle;
+    for (int i = 0; i < $size(u_dut.trace_o); i++) begin
+      if (u_dut.trace_o[i].valid) begin
+        if (sc_check) check_trace_slot(u_dut.trace_o[i], t_prev);
+        t_prev = cycle;
+        last_retire_cycle = cycle;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Request generation and the channel
   // ---------------------------------------------------------------------------------------------
   function automatic snoop_t random_snoop();
@@ -266,6 +421,11 @@ module elm_tb_snoop #(
     longint unsigned hi = (k == 0) ? inval_hi : clean_hi;
     s.op   = (k == 0) ? SnoopInvalidate : (k == 1) ? SnoopClean : SnoopCleanInvalidate;
     s.line = (lo + 64'(rng.range(0, int'((hi - lo) / LineBytes))) * LineBytes) & LineMask;
+    if (page_lines != 0) begin
+      // Only the first page_lines lines of each 4 KiB page (sets the program uses).
+      s.line = (s.line & ~64'hfff) | (64'(rng.range(0, int'(page_lines) - 1)) * LineBytes);
+      if (s.line < lo) s.line = lo & LineMask;
+    end
     s.host = 1'b0;
     return s;
   endfunction
@@ -276,6 +436,9 @@ module elm_tb_snoop #(
     if (!rst_ni) begin
       req_o <= '0;
       open_q.delete();
+      open_inv_id.delete();
+      inv_q.delete();
+      lr_valid = 1'b0;
       aw_mon.delete();
       w_mon.delete();
       wr_by_id.delete();
@@ -288,6 +451,7 @@ module elm_tb_snoop #(
       automatic req_t nxt = req_o;
       cycle++;
       monitor_axi();
+      monitor_trace();
       if (req_o.req_valid && rsp_i.req_ready) begin
         automatic open_t o;
         o.s = cur;
@@ -296,6 +460,14 @@ module elm_tb_snoop #(
         o.wr_open = get(ln_wr_open, cur.line);
         o.b_error = get(ln_b_err, cur.line) != 0;
         open_q.push_back(o);
+        if (cur.op != SnoopClean) begin
+          inv_id++;
+          inv_q.push_back('{line: cur.line, accepted: cycle, answered: 0, id: inv_id});
+          if (inv_q.size() > InvKeep) void'(inv_q.pop_front());
+          open_inv_id.push_back(inv_id);
+        end else begin
+          open_inv_id.push_back(0);
+        end
         nxt.req_valid = 1'b0;
         num_req++;
       end else if (req_o.req_valid && cycle - req_since > ReqTimeout) begin
@@ -305,7 +477,11 @@ module elm_tb_snoop #(
       end
       if (req_o.rsp_ready && rsp_i.rsp_valid) begin
         if (open_q.size() == 0) error("response without an outstanding request");
-        else check_response(open_q.pop_front(), rsp_i);
+        else begin
+          check_response(open_q.pop_front(), rsp_i);
+          if (open_inv_id[0] != 0) inv_answered(open_inv_id[0]);
+          void'(open_inv_id.pop_front());
+        end
       end
       if (open_q.size() != 0 && cycle - open_q[0].accepted > RspTimeout) begin
         error($sformatf(
@@ -315,6 +491,7 @@ module elm_tb_snoop #(
               open_q[0].s.line
               ));
         void'(open_q.pop_front());
+        void'(open_inv_id.pop_front());
       end
       if (!nxt.req_valid && (host_q.size() != 0 ||
                              (pct != 0 && open_q.size() < MaxOpen && rng.chance(
@@ -339,5 +516,11 @@ module elm_tb_snoop #(
   function automatic void report();
     $display("snoops: %0d requests, %0d responses (%0d hit, %0d dirty), %0d bytes of writes %s",
              num_req, num_rsp, num_hit, num_dirty, num_bytes_checked, "checked");
+    if (sc_check) begin
+      $display("snoop SC check: %0d LR, %0d SC succeeded, %0d failed", num_lr, num_sc_ok,
+               num_sc_fail);
+      $display("snoop SC check: %0d failed SCs had an invalidating snoop of the line after the LR",
+               num_sc_fail_snooped);
+    end
   endfunction
 endmodule : elm_tb_snoop

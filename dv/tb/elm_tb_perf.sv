@@ -9,7 +9,13 @@
 //   specification's verification section, from core signals given by hierarchical reference
 //   (definitions in doc/testplan.rst, "Races"), and of the LSU's ordering violations
 //   (ev_viol_i). race_report() prints them, with violations per thousand instructions, and
-//   fails every race named by +race=NAME[,NAME...] whose counter is zero.
+//   fails every race named by +race=NAME[,NAME...] whose counter is zero. (3) Counters of the
+//   snoop cases of the specification's use case 4 (doc/testplan.rst, "Snoop cases"), read from
+//   the core by hierarchical reference (u_dut, resolved in the testbench top): a snoop whose
+//   ordering point finds its line in the write-back buffer, an invalidation of the line of an
+//   LR retired with no SC retired since, a snoop whose ordering point finds a committed, not yet written store
+//   of its line in the SQ, and a refetch of a load that the LQ's search on a line invalidation
+//   marked. +snoop_case=NAME[,NAME...] fails each named case whose counter is zero.
 // Latency and handshakes: passive; cycles are counted as the testbench counts them (rising
 //   edges with reset released).
 module elm_tb_perf #(
@@ -310,22 +316,156 @@ module elm_tb_perf #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Snoop cases (use case 4). The core's signals are read by hierarchical reference: the ports
+  // of elm_dcache_snoop (its line-state update is the ordering point, the write-back buffer's
+  // busy and line vectors), the retire trace (LR and SC), the SQ's entry state, the LQ's snoop
+  // marks and commit's head event.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned NumSnoopCases = 4;
+  localparam int unsigned LineLsb = 6;  // 64-byte lines
+  localparam int unsigned HeadEvRefetch = 4;  // elm_commit's EvRefetch head event
+  typedef enum int unsigned {
+    ScWbb       = 0,
+    ScLrResv    = 1,
+    ScSqPend    = 2,
+    ScLoadOrder = 3
+  } snoop_case_e;
+
+  longint unsigned snoop_case_cnt[NumSnoopCases];
+  longint unsigned snoop_acts = 0;  // snoop ordering points
+  longint unsigned snoop_marks = 0;  // cycles in which the LQ marked loads on an invalidation
+  bit snoop_marked_rob[int unsigned];  // ROB entries of loads marked and not yet refetched
+  bit lr_open = 1'b0;  // an LR retired, no SC since
+  logic [PAddrWidth-LineLsb-1:0] lr_line;  // its line
+
+  // Counter names, as +snoop_case= names them.
+  function automatic string snoop_case_name(int unsigned i);
+    unique case (i)
+      ScWbb: return "wbb";  // ordering point with the line in the write-back buffer
+      ScLrResv: return "lr_resv";  // invalidation of the line of an LR, before its SC
+      ScSqPend: return "sq_pend";  // ordering point with a committed store of the line unwritten
+      default: return "load_order";  // refetch of a load marked on a line invalidation
+    endcase
+  endfunction
+
+  initial foreach (snoop_case_cnt[i]) snoop_case_cnt[i] = 0;
+
+
+  always @(posedge clk_i) begin : snoop_cases
+    if (!rst_ni) begin
+      snoop_marked_rob.delete();
+      lr_open = 1'b0;
+    end else begin
+      automatic bit act = u_dut.u_dcache.u_snoop.upd_valid_o;
+      automatic paddr_t line = {u_dut.u_dcache.u_snoop.line_o, 6'b000000};
+      automatic bit in_wbb = 1'b0;
+      automatic bit sq_pend = 1'b0;
+      if (act) begin
+        snoop_acts++;
+        for (int unsigned e = 0; e < $size(u_dut.u_dcache.u_snoop.wbb_busy_i); e++) begin
+          if (u_dut.u_dcache.u_snoop.wbb_busy_i[e] &&
+              {u_dut.u_dcache.u_snoop.wbb_line_i[e], 6'b000000} == line) begin
+            in_wbb = 1'b1;
+          end
+        end
+        for (int unsigned e = 0; e < NumSq; e++) begin
+          if (u_dut.u_lsu.u_sq.valid_q[e] && u_dut.u_lsu.u_sq.committed_q[e] &&
+              !u_dut.u_lsu.u_sq.perf_q[e] && !u_dut.u_lsu.u_sq.dev_q[e] &&
+              u_dut.u_lsu.u_sq.pa_q[e][PAddrWidth-1:LineLsb] == line[PAddrWidth-1:LineLsb]) begin
+            sq_pend = 1'b1;
+          end
+        end
+        if (in_wbb) snoop_case_cnt[ScWbb]++;
+        if (sq_pend) snoop_case_cnt[ScSqPend]++;
+      end
+      if (snoop_inv_i.valid && lr_open && lr_line == snoop_inv_i.line[PAddrWidth-1:LineLsb]) begin
+        snoop_case_cnt[ScLrResv]++;
+      end
+      // The reservation as the program sees it: an LR retired and no SC retired since (the
+      // trace, without translation: the address is physical).
+      for (int unsigned i = 0; i < $size(u_dut.trace_o); i++) begin
+        automatic trace_t t = u_dut.trace_o[i];
+        if (t.valid && !t.trap && t.insn[6:0] == 7'h2f && t.insn[14:13] == 2'b01) begin
+          if (t.insn[31:27] == 5'h02) begin
+            lr_open = 1'b1;
+            lr_line = t.mem_addr[PAddrWidth-1:LineLsb];
+          end else if (t.insn[31:27] == 5'h03) begin
+            lr_open = 1'b0;
+          end
+        end
+      end
+      // A head refetch of a load that a line invalidation marked: the flush that orders it
+      // after the younger load that read the line. A flush empties the ROB: the marks go.
+      if (4'(u_dut.u_commit.event_sel) == 4'(HeadEvRefetch) && snoop_marked_rob.exists(
+              int'(u_dut.u_commit.head_idx)
+          )) begin
+        snoop_case_cnt[ScLoadOrder]++;
+      end
+      if (flush_cmt_i) snoop_marked_rob.delete();
+      if (ev_snoop_i) snoop_marks++;
+      for (int unsigned e = 0; e < $size(u_dut.u_lsu.u_lq.snoop_mark); e++) begin
+        if (u_dut.u_lsu.u_lq.snoop_mark[e]) snoop_marked_rob[int'(u_dut.u_lsu.u_lq.rob_q[e])] = 1;
+      end
+    end
+  end
+
+  // Print the snoop-case counters; returns the number of cases named by +snoop_case= whose
+  // counter stayed zero (and 1 for an unknown name).
+  function automatic int unsigned snoop_case_report();
+    string want;
+    string line = "snoop cases:";
+    int unsigned bad = 0;
+    foreach (snoop_case_cnt[i]) begin
+      line = {line, $sformatf(" %s %0d", snoop_case_name(i), snoop_case_cnt[i])};
+    end
+    $display("%s (of %0d ordering points; %0d cycles with load marks)", line, snoop_acts,
+             snoop_marks);
+    if (!$value$plusargs("snoop_case=%s", want)) return 0;
+    while (want.len() != 0) begin
+      int k = 0;
+      string name;
+      bit found = 1'b0;
+      while (k < want.len() && want[k] != ",") k++;
+      name = want.substr(0, k - 1);
+      want = (k + 1 < want.len()) ? want.substr(k + 1, want.len() - 1) : "";
+      foreach (snoop_case_cnt[i]) begin
+        if (snoop_case_name(i) == name) begin
+          found = 1'b1;
+          if (snoop_case_cnt[i] == 0) begin
+            $display("tb: snoop case %s never occurred (counter 0)", name);
+            bad++;
+          end
+        end
+      end
+      if (!found) begin
+        $display("tb: +snoop_case=%s: unknown snoop case", name);
+        bad++;
+      end
+    end
+    return bad;
+  endfunction
+
   // Print the counters and the violation rate; returns the number of races named by +race=
-  // that never occurred (and 1 for an unknown name).
+  // that never occurred (and 1 for an unknown name), plus the snoop cases of +snoop_case=.
   function automatic int unsigned race_report(longint unsigned retired);
     string want;
     string line = "race counters:";
     int unsigned bad = 0;
     foreach (race_cnt[i]) line = {line, $sformatf(" %s %0d", race_name(i), race_cnt[i])};
     $display("%s", line);
-    $display({"race context: %0d snoop_refill events marked a load, %0d cycles a snoop waited ",
-              "for a refill, %0d cycles with an ECC replay, %0d walks of +race_walk_va pages, ",
-              "%0d SFENCE.VMA, %0d cycles of A/D compare-and-set, %0d crossing loads over two ",
-              "stores, %0d commit flushes with a device read sent"}, snoop_marked, refill_waits,
-               ecc_replays, range_walks, sfences, cas_cycles, split_first, dev_flush);
+    $display("%s", {
+             $sformatf("race context: %0d snoop_refill events marked a load, ", snoop_marked),
+             $sformatf("%0d cycles a snoop waited for a refill, ", refill_waits),
+             $sformatf("%0d cycles with an ECC replay, ", ecc_replays),
+             $sformatf("%0d walks of +race_walk_va pages, %0d SFENCE.VMA, ", range_walks, sfences),
+             $sformatf("%0d cycles of A/D compare-and-set, ", cas_cycles),
+             $sformatf("%0d crossing loads over two stores, ", split_first),
+             $sformatf("%0d commit flushes with a device read sent", dev_flush)});
     $display("ordering violations: %0d in %0d instructions, %0.3f per 1000 instructions", viol_cnt,
              retired, retired == 0 ? 0.0 : 1000.0 * real'(viol_cnt) / real'(retired));
-    if (!$value$plusargs("race=%s", want)) return 0;
+    bad = snoop_case_report();
+    if (!$value$plusargs("race=%s", want)) return bad;
     while (want.len() != 0) begin
       int k = 0;
       string name;

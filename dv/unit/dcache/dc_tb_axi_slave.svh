@@ -287,10 +287,10 @@ class dc_tb_axi_slave;
       // WRAP: beat i is chunk (critical + i) mod 4
       for (int i = 0; i < 4; i++) begin
         base = {r.addr[63:6], 6'b0} + {58'd0, 2'(int'(r.addr[5:4]) + i), 4'd0};
-        r.data[2*i] = mem.get(base);
-        r.data[2*i+1] = mem.get(base + 8);
+        r.data[2*i] = is_rd_err_line(base) ? 64'd0 : mem.get(base);
+        r.data[2*i+1] = is_rd_err_line(base) ? 64'd0 : mem.get(base + 8);
       end
-      r.resp = mem_resp(r.addr);
+      r.resp = refill_resp(r.addr);
       sb.last_ar[r.addr>>6] = now;
     end else begin
       if (ar.len != 0 || ar.size > 3'd3 || ar.cache != AxiCacheDevice) begin

@@ -435,6 +435,30 @@ class dc_tb_lsu;
                   op.describe()
                   ));
         end
+        if (sb.poison_rule && r.poisoned) begin
+          // doc/units/dcache.rst, "Writes into a poisoned line": not performed (no DC3 write),
+          // the store completes and bus_err_irq_o pulses once
+          if (!is_poison_line(op.addr)) begin
+            sb.fail($sformatf(
+                    "drain DcHit poisoned on a line refilled without error: %s", op.describe()));
+          end
+          op.state = StDone;
+          op.done_cycle = now;
+          sb.poison_drains++;
+          sb.irq_expected++;
+          foreach (sq[i]) begin
+            if (sq[i] == op) begin
+              sq.delete(i);
+              break;
+            end
+          end
+          last_progress = now;
+          return;
+        end
+        if (sb.poison_rule && is_poison_line(op.addr)) begin
+          sb.fail($sformatf(
+                  "drain DcHit without poisoned on a line whose refill failed: %s", op.describe()));
+        end
         op.state = StWritten;
       end
       DcMiss: begin
@@ -484,6 +508,8 @@ class dc_tb_lsu;
         bit uncertain;
         uncertain = rf.resv_uncertain;
         exp_ok = rf.sc_outcome(op.addr);
+        // an SC on a poisoned line fails (doc/units/dcache.rst, "Writes into a poisoned line")
+        if (sb.poison_rule && is_poison_line(op.addr)) exp_ok = 1'b0;
         op.sc_fail = r.sc_fail;
         if (uncertain && exp_ok && r.sc_fail) begin
           // the reserved line may have been evicted by an allocation in its set

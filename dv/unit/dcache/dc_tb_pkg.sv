@@ -24,6 +24,14 @@ package dc_tb_pkg;
   localparam u64 PoolBase = 64'h0000_0000_8000_0000;  // random traffic: tag t, set s
   localparam u64 ErrBase = 64'h0000_0000_8040_0000;  // refill/write errors: even page SLVERR,
   localparam u64 ErrEnd = 64'h0000_0000_8041_0000;  // odd page DECERR
+  // Refills answered SLVERR with zero data, write-backs OKAY: memory that a refill could not
+  // read (as after the bus interface's time-out answer) but that takes writes.
+  localparam u64 RdErrBase = 64'h0000_0000_8044_0000;
+  localparam u64 RdErrEnd = 64'h0000_0000_8045_0000;
+  // Refills OKAY, write-backs answered SLVERR: a line the cache holds and makes dirty, whose
+  // write-back fails.
+  localparam u64 WrErrBase = 64'h0000_0000_8046_0000;
+  localparam u64 WrErrEnd = 64'h0000_0000_8047_0000;
   localparam u64 SweepBase = 64'h0000_0000_8100_0000;  // clean lines for eviction sweeps
   localparam u64 StreamBase = 64'h0000_0000_8200_0000;  // streaming-load region
   localparam u64 DirBase = 64'h0000_0000_8300_0000;  // directed tests
@@ -50,11 +58,12 @@ package dc_tb_pkg;
     StDone        // load: data returned; device op: response received
   } op_state_e;
 
-  // Bus response of main memory for an address (refill and write-back ports).
+  // Bus response of main memory to a write (write-back port); refill_resp() gives the read's.
   function automatic axi_resp_e mem_resp(u64 addr);
     if (addr >= ErrBase && addr < ErrEnd) begin
       return addr[12] ? AxiRespDecerr : AxiRespSlverr;
     end
+    if (addr >= WrErrBase && addr < WrErrEnd) return AxiRespSlverr;
     return AxiRespOkay;
   endfunction
 
@@ -65,8 +74,30 @@ package dc_tb_pkg;
     return AxiRespOkay;
   endfunction
 
+  // Refills and write-backs of the line fail.
   function automatic bit is_err_line(u64 addr);
+    return addr >= ErrBase && addr < ErrEnd;
+  endfunction
+
+  // Write-backs of the line fail.
+  function automatic bit is_wb_err_line(u64 addr);
     return mem_resp(addr) != AxiRespOkay;
+  endfunction
+
+  function automatic bit is_rd_err_line(u64 addr);
+    return addr >= RdErrBase && addr < RdErrEnd;
+  endfunction
+
+  // Response of main memory to a refill read.
+  function automatic axi_resp_e refill_resp(u64 addr);
+    if (is_rd_err_line(addr)) return AxiRespSlverr;
+    if (addr >= WrErrBase && addr < WrErrEnd) return AxiRespOkay;
+    return mem_resp(addr);
+  endfunction
+
+  // Every refill of the line fails: the line is poisoned whenever it is in the cache.
+  function automatic bit is_poison_line(u64 addr);
+    return is_err_line(addr) || is_rd_err_line(addr);
   endfunction
 
   // Initial content of a doubleword (splitmix64 of its address and a salt).

@@ -38,6 +38,12 @@ class dc_tb_sb;
   int unsigned ecc_clean_refetch, ecc_dirty_hits, lost_ecc_hits, wbb_uncontained;
   u64 now;
 
+  // +poison_rule=1: the rule of doc/units/dcache.rst, "Writes into a poisoned line" (a drain
+  // that hits a poisoned line is not performed and pulses bus_err_irq_o; an SC there fails).
+  bit poison_rule;
+  int unsigned poison_drains;  // drains answered DcHit with poisoned (not performed)
+  int unsigned rd_err_wbs;  // write-backs of lines whose refill failed
+
   function new(dc_tb_ref rf);
     this.rf = rf;
     err_random = 1'b1;
@@ -52,7 +58,7 @@ class dc_tb_sb;
     u64 fm;
     u64 bm;
     u64 merged;
-    if (is_err_line(op.addr)) begin
+    if (is_poison_line(op.addr)) begin
       if (!rsp.poisoned) begin
         fail($sformatf("hit on a line refilled with a bus error has poisoned = 0: %s", op.describe()
              ));
@@ -183,7 +189,13 @@ class dc_tb_sb;
 
   function void check_writeback(u64 line_addr, u64 data[8]);
     writebacks++;
-    if (is_err_line(line_addr) || lost.exists(line_addr >> 6)) return;
+    if (is_rd_err_line(line_addr) && poison_rule) begin
+      // doc/units/dcache.rst, "Writes into a poisoned line": no write makes it dirty
+      fail($sformatf(
+           "write-back of line %h, whose refill failed (%h %h ...)", line_addr, data[0], data[1]));
+    end
+    if (is_rd_err_line(line_addr)) rd_err_wbs++;
+    if (is_poison_line(line_addr) || lost.exists(line_addr >> 6)) return;
     for (int i = 0; i < 8; i++) begin
       if (data[i] != rf.drained.get(line_addr + 64'(8 * i))) begin
         fail($sformatf(
@@ -233,7 +245,7 @@ class dc_tb_sb;
     foreach (rf.touched[l]) begin
       u64 la;
       la = l << 6;
-      if (is_err_line(la) || lost.exists(l)) continue;
+      if (is_poison_line(la) || is_wb_err_line(la) || lost.exists(l)) continue;
       lines++;
       for (int i = 0; i < 8; i++) begin
         u64 a;

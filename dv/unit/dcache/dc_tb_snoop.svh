@@ -44,6 +44,7 @@ class dc_tb_snoop;
   snp_t cur;  // request being driven
   bit cur_valid;
   bit directed;  // a directed request is being driven
+  bit held;  // an AMO window is open: writes into a snooped line are performed (no freeze)
   elm_bus_pkg::elm_snoop_rsp_t last_rsp;  // the last response taken
 
   // Counters of the cases (test report)
@@ -169,7 +170,7 @@ class dc_tb_snoop;
     foreach (open_q[i]) begin
       if (rf.last_drain.exists(
               open_q[i].line
-          ) && rf.last_drain[open_q[i].line] == now && now > open_q[i].accepted + 1) begin
+          ) && rf.last_drain[open_q[i].line] == now && now > open_q[i].accepted + 1 && !held) begin
         sb.fail($sformatf(
                 "drain into line %h of an open snoop accepted in cycle %0d",
                 open_q[i].line << 6,
@@ -220,7 +221,7 @@ class dc_tb_snoop;
     last_rsp = rsp;
     la = s.line << 6;
     cleaning = (s.op != elm_bus_pkg::SnoopInvalidate);
-    err_line = is_err_line(la);
+    err_line = is_wb_err_line(la);
     if (rsp.hit) n_hit++;
     if (rsp.dirty) n_dirty++;
     if (rsp.resp == elm_bus_pkg::SnoopRespError) n_err++;

@@ -157,16 +157,17 @@ module tb_elm_dcache_env #(
   int unsigned inj_data_fires = 0;  // injections fired
   int unsigned inj_tag_fires = 0;
   int unsigned snoops, lrsc;
-  u64   now = 0;
-  bit   in_reset = 1'b1;
-  bit   running = 1'b0;
-  u64   flipped               [u64];  // (set, bank, way) already given a fault
+  int unsigned poison_rule;  // +poison_rule=1: writes into a poisoned line are not performed
+  u64 now = 0;
+  bit in_reset = 1'b1;
+  bit running = 1'b0;
+  u64 flipped[u64];  // (set, bank, way) already given a fault
 
   // Clean request of the test flow, the request of the previous cycle, and the cycles
   // clean_done_o was seen high
-  bit   clean_on = 1'b0;
+  bit clean_on = 1'b0;
   logic clean_req_prev = 1'b0;
-  u64   clean_done_cycles = 0;
+  u64 clean_done_cycles = 0;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -178,6 +179,7 @@ module tb_elm_dcache_env #(
     if (!$value$plusargs("ready=%d", ready)) ready = 70;
     if (!$value$plusargs("cleans=%d", cleans)) cleans = 0;
     if (!$value$plusargs("dbg_line=%h", dbg_line)) dbg_line = '1;
+    if (!$value$plusargs("poison_rule=%d", poison_rule)) poison_rule = 0;
     rng = new(u64'(seed));
     snp_rng = new(u64'(seed) ^ 64'h5e00_9000_0000_0001);
     axi_mem = new(64'h0A11_0000_0000_0001);
@@ -185,6 +187,7 @@ module tb_elm_dcache_env #(
     rf = new(axi_mem.salt, dev_mem.salt);
     gen = new(rng, NumWays);
     sb = new(rf);
+    sb.poison_rule = (poison_rule != 0);
     refill_axi = new(dc_tb_axi_slave::PortRefill, "refill", rng, axi_mem, sb, NumMshrs);
     wb_axi = new(dc_tb_axi_slave::PortWb, "write-back", rng, axi_mem, sb, NumWbb);
     dev_axi = new(dc_tb_axi_slave::PortDev, "device", rng, dev_mem, sb, 1);
@@ -656,7 +659,7 @@ module tb_elm_dcache_env #(
     // must wait for its B response
     a.push_back(DirBase + 64'h5c000 + 64'(63) * 64 + 16);
     // a dirty line whose write-back is answered SLVERR: the one bus_err_irq_o pulse
-    a.push_back(ErrBase + 64'(35) * 64 + 8);
+    a.push_back(WrErrBase + 64'(35) * 64 + 8);
     foreach (a[i]) run_op(TbStore, a[i], 3, 64'hc1ea_0000_0000_0000 | 64'(i), op);
     irq0 = sb.irq_seen;
     do_clean("directed clean sweep");
@@ -896,8 +899,8 @@ module tb_elm_dcache_env #(
     wb_axi.valid_pct = 75;
     wb_axi.reorder   = 1'b1;
     // A dirty line whose write-back gets SLVERR: SnoopRespError
-    run_op(TbStore, ErrBase + 64'(41) * 64 + 8, 3, 64'h0e22, op);
-    snoop_run(elm_bus_pkg::SnoopClean, ErrBase + 64'(41) * 64, 1'b1, 1'b1, 1'b1,
+    run_op(TbStore, WrErrBase + 64'(41) * 64 + 8, 3, 64'h0e22, op);
+    snoop_run(elm_bus_pkg::SnoopClean, WrErrBase + 64'(41) * 64, 1'b1, 1'b1, 1'b1,
               "write-back error");
     // An AMO's read-write window holds the snoop back
     run_op(TbStore, y, 3, 64'h0c1e_a000_0000_0005, op);
@@ -1129,6 +1132,216 @@ module tb_elm_dcache_env #(
     if (op.passes != 1 || op.done_cycle - op.ag_cycle != 2) sb.fail("hit latency is not 2");
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Writes into lines whose refill failed (doc/units/dcache.rst, "Writes into a poisoned line")
+  // ---------------------------------------------------------------------------------------------
+  // Lines of RdErrBase: every refill answers SLVERR with zero data, write-backs are taken. A
+  // store that write-allocates such a line, and a second store that hits it, must never put the
+  // bytes the core never had (memory's bytes, which the refill did not deliver) into memory:
+  // every byte of the line that no store wrote keeps its memory value after evictions and a
+  // clean sweep. With +poison_rule=1 the rule of the specification: neither store is performed
+  // (the line is never written back, each drain pulses bus_err_irq_o once), loads of the line
+  // are poisoned, an SC after an LR of the line fails.
+  task automatic test_poison_write();
+    localparam int unsigned NumLines = 4;
+    localparam int unsigned Sets[NumLines] = '{3, 17, 29, 45};
+    dc_tb_op op;
+    u64 la[NumLines];
+    u64 orig[NumLines][8];
+    be_t stored[NumLines][8];  // bytes a store wrote, per doubleword
+    int unsigned irq0, drains0, wbs0;
+    sb.err_random = 1'b0;
+    lsu.kill_pml = 0;
+    refill_axi.lat_max = 20;
+    irq0 = sb.irq_seen;
+    drains0 = sb.poison_drains;
+    for (int unsigned i = 0; i < NumLines; i++) begin
+      la[i] = RdErrBase + 64'(i) * 4096 + 64'(Sets[i]) * 64;
+      for (int w = 0; w < 8; w++) begin
+        orig[i][w]   = axi_mem.get(la[i] + 64'(8 * w));
+        stored[i][w] = '0;
+      end
+    end
+    for (int unsigned i = 0; i < NumLines; i++) begin
+      // write-allocate: the drain misses, the refill fails, the drain meets the poisoned line
+      run_op(TbStore, la[i] + 8, 3, 64'h5d5d_0000_0000_0001 + 64'(i), op);
+      stored[i][1] = '1;
+      // a load of the line: poisoned (checked by the scoreboard)
+      run_op(TbLoad, la[i] + 16, 3, 0, op);
+      // a store of four bytes that hits the poisoned line
+      run_op(TbStore, la[i] + 36, 2, 64'h5e5e_0001 + 64'(i), op);
+      stored[i][4] = 8'hf0;
+    end
+    wbs0 = sb.writebacks;
+    for (int unsigned i = 0; i < NumLines; i++) evict_set_of(la[i]);
+    $display("[%0d] poisoned lines evicted: %0d write-backs, %0d of lines whose refill failed",
+             now, sb.writebacks - wbs0, sb.rd_err_wbs);
+    // an SC after an LR of the poisoned line
+    if (sb.poison_rule) begin
+      for (int unsigned i = 0; i < NumLines; i++) begin
+        run_op(TbLr, la[i], 3, 0, op);
+        run_sc(la[i], 64'h5f5f_0000_0000_0001, 1'b1, "line whose refill failed");
+      end
+    end
+    do_clean("after the writes into poisoned lines");
+    for (int unsigned i = 0; i < NumLines; i++) begin
+      for (int w = 0; w < 8; w++) begin
+        u64 m;
+        m = axi_mem.get(la[i] + 64'(8 * w));
+        for (int b = 0; b < 8; b++) begin
+          bit keep;
+          keep = !stored[i][w][b] || sb.poison_rule;
+          if (keep && m[8*b+:8] != orig[i][w][8*b+:8]) begin
+            sb.fail($sformatf(
+                    "memory byte %h of a line whose refill failed is %h, memory held %h%s",
+                    la[i] + 64'(8 * w + b),
+                    m[8*b+:8],
+                    orig[i][w][8*b+:8],
+                    stored[i][w][b] ? " (a store that must not be performed)" :
+                        " (a byte the core never had)"
+                    ));
+          end
+        end
+      end
+    end
+    if (sb.poison_rule) begin
+      if (sb.poison_drains - drains0 != 2 * NumLines) begin
+        sb.fail(
+            $sformatf(
+            "%0d drains answered poisoned, expected %0d", sb.poison_drains - drains0, 2 * NumLines
+            ));
+      end
+      if (sb.irq_seen - irq0 != 2 * NumLines) begin
+        sb.fail($sformatf(
+                "bus_err_irq_o pulsed %0d cycles for %0d stores into poisoned lines",
+                sb.irq_seen - irq0,
+                2 * NumLines
+                ));
+      end
+    end
+    if (sb.irq_seen != sb.irq_expected) begin
+      sb.fail($sformatf(
+              "bus_err_irq_o pulsed %0d cycles, %0d expected", sb.irq_seen, sb.irq_expected));
+    end
+    $display("[%0d] writes into poisoned lines: memory keeps its bytes of %0d lines", now,
+             NumLines);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // AMO read-write window against a waiting snoop (doc/units/dcache.rst, "Line holds")
+  // ---------------------------------------------------------------------------------------------
+  // The test drives the head sequencer's side of the window: amo_window_i rises with no snoop
+  // open (so the grant of the specification is given at once; the grant output itself is not
+  // read), the AMO's read pass (a load) and its write pass (a drain) follow, and the window falls
+  // after the write. A Clean or CleanInvalidate of the line accepted during the window, or in
+  // the cycle the window rises, waits: it is not answered and gives no invalidation notice
+  // before the window falls, the write pass is performed within AmoWriteBound cycles (the
+  // freeze is lifted while the window holds the snoop), and the response, within
+  // AmoRspBound cycles of the window's fall, is dirty with the AMO's value in memory (the snoop
+  // model compares the memory image at every Clean or CleanInvalidate response). Cases: line
+  // present and dirty, present and clean, absent (the read pass refills it), and the snoop
+  // accepted in the cycle the window rises; each with Clean and CleanInvalidate.
+  localparam int unsigned AmoWriteBound = 2000;
+  localparam int unsigned AmoRspBound = 400;
+
+  task automatic amo_snoop_case(u64 y, int unsigned kind, elm_bus_pkg::snoop_op_e sop, u64 newval,
+                                string what);
+    dc_tb_op op;
+    u64 t0;
+    int unsigned rsp0, not0;
+    if (kind == 0) run_op(TbStore, y, 3, 64'h0a0a_0000_0000_0001, op);  // present, dirty
+    if (kind == 1) begin  // present, clean: written, then cleaned
+      run_op(TbStore, y, 3, 64'h0a0a_0000_0000_0002, op);
+      snoop_run(elm_bus_pkg::SnoopClean, y, 1'b1, 1'b1, 1'b0, {what, ": cleaning first"});
+    end
+    if (kind == 2) begin  // absent
+      run_op(TbLoad, y, 3, 0, op);
+      snoop_run(elm_bus_pkg::SnoopCleanInvalidate, y, 1'b1, 1'b0, 1'b0, {what, ": drop first"});
+    end
+    wait_idle({what, ": before the window"});
+    rsp0 = snp.n_rsp;
+    not0 = snp.n_notices;
+    if (kind == 3) begin
+      // the snoop and the window in the same cycle: the window goes first
+      snp.directed = 1'b1;
+      snp.start(sop, y >> 6);
+    end
+    amo_window = 1'b1;
+    snp.held = 1'b1;
+    // read pass
+    op = gen.make(TbLoad, y, 3, 0);
+    gen.queue.push_back(op);
+    if (kind != 3) begin
+      step(2);
+      snp.directed = 1'b1;
+      snp.start(sop, y >> 6);
+    end
+    t0 = now;
+    while (op.state != StDone) begin
+      step();
+      if (now - t0 > AmoWriteBound) sb.fail({what, ": AMO read pass not done under its window"});
+    end
+    // write pass
+    op = gen.make(TbStore, y, 3, newval);
+    gen.queue.push_back(op);
+    t0 = now;
+    while (!lsu.idle()) begin
+      step();
+      if (now - t0 > AmoWriteBound) begin
+        sb.fail($sformatf(
+                "%s: AMO write pass not performed %0d cycles after its read while its window holds a snoop of the line",
+                what,
+                AmoWriteBound
+                ));
+      end
+    end
+    step(2);
+    if (snp.n_rsp != rsp0 || snp.n_notices != not0) begin
+      sb.fail(
+          $sformatf(
+          "%s: snoop %s answered or invalidated the line inside the AMO window", what, sop.name()));
+    end
+    amo_window = 1'b0;
+    snp.held = 1'b0;
+    t0 = now;
+    while (!snp.idle()) begin
+      step();
+      if (now - t0 > AmoRspBound) begin
+        sb.fail($sformatf(
+                "%s: snoop not answered %0d cycles after the AMO window closed", what, AmoRspBound
+                ));
+      end
+    end
+    if (snp.n_rsp != rsp0 + 1 || !snp.last_rsp.hit || !snp.last_rsp.dirty) begin
+      sb.fail($sformatf(
+              "%s: snoop %s after the AMO window answered hit %b dirty %b (the AMO wrote the line)",
+              what,
+              sop.name(),
+              snp.last_rsp.hit,
+              snp.last_rsp.dirty
+              ));
+    end
+    $display("[%0d] AMO window, %s, %s: the write went first, answered %0d cycles after the window",
+             now, what, sop.name(), now - t0);
+    wait_idle({what, ": after the snoop"});
+  endtask
+
+  task automatic test_amo_snoop();
+    string names[4] = '{"dirty line", "clean line", "absent line", "snoop in the grant cycle"};
+    sb.err_random = 1'b0;
+    lsu.kill_pml  = 0;
+    for (int unsigned kind = 0; kind < 4; kind++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        u64 y;
+        y = DirBase + 64'h78000 + 64'(kind) * 4096 + 64'(8 + 2 * c) * 64 + 64'(8 * kind);
+        amo_snoop_case(y, kind,
+                       (c == 0) ? elm_bus_pkg::SnoopClean : elm_bus_pkg::SnoopCleanInvalidate,
+                       64'ha3a3_0000_0000_0000 | 64'(16 * kind + c), names[kind]);
+      end
+    end
+    do_clean("after the AMO windows");
+  endtask
+
   initial begin
     wait (running);
     step(2);
@@ -1137,6 +1350,8 @@ module tb_elm_dcache_env #(
       "random": test_random();
       "directed": test_directed();
       "stream": test_stream();
+      "poison_write": test_poison_write();
+      "amo_snoop": test_amo_snoop();
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase
     sb.report("end");
