@@ -35,15 +35,12 @@ Memory pipeline and coherence
   AMO's read and its write. The D-cache freezes writes to a snooped line from the snoop's
   acceptance on, while the snoop waits for an open AMO window; joining the two as they are
   would hold the AMO's write against the waiting snoop, so the window needs its own handshake
-  first.
+  first (``unit:dc_*_amo_snoop``, Tests that fail).
 - The walker port's A/D-update lock (``ptw_lock_valid``/``ptw_lock_line``) is not joined to the
   snoop channel: the hardware A/D update is atomic against this hart's accesses only.
 - The LSU's head sequencer does not tell the walker port that it holds the D-cache pipes, so a
   walker lookup or A/D update can fall between the passes of an AMO, LR or SC at the head.
 - Snoops are served one at a time (no second snoop is accepted before the first response).
-- The load-load ordering search of the LQ on snoop invalidations is connected; ``race_snoop_refill``
-  prints how many of its counted snoops marked a load (``ev_snoop_o``), but no test requires
-  one.
 - FENCE.TSO is performed as a full fence.
 
 Fault containment
@@ -65,7 +62,7 @@ Fault containment
 - A store that write-allocates a line whose refill failed (SLVERR, DECERR or a bus timeout)
   merges into the poisoned line, which then stays dirty and is written back with zeros in the
   bytes the store did not write; after a timeout on real memory this overwrites the rest of
-  the line. No test covers it.
+  the line. ``unit:dc_*_poison_write`` shows it (Tests that fail).
 - At the ROB head an AMO, LR, SC or a store that crosses a doubleword that already had the head
   permission delays an interrupt until its own access completes (bounded by the bus response
   timeout; the next one is interrupted before it starts); only a waiting head load is squashed
@@ -125,11 +122,13 @@ Verification
   front-end predictions that no test bounds), 11 not run (mutants 1, 3, 5, 7, 11, 13, 15, 17, 24,
   25 and 27, all on the core testbench: each needs a ten-minute rebuild of the instrumented core
   model, one at a time); the target fails until they run. Mutant 3 (load-load ordering on snoop
-  invalidations disabled) is expected to survive ``snoop_random``: no test shows that search
-  fire (above).
+  invalidations disabled) is expected to survive ``snoop_random``, the test its row names;
+  ``snoop_load_order`` requires the refetch that search causes (``doc/testplan.rst``, "Snoop
+  cases").
 - ``make pnr`` does not exist.
-- Not written: the lost-response test with the core clock stopped; the snoop tests on lines
-  being evicted, reserved or in the store queue, with counters; an LSU unit bench with its own
+- Not written: the lost-response test with the core clock stopped; a test of a snoop on a line
+  locked by the walker's A/D compare-and-set (the D-cache unit bench has no walker port, and
+  the lock's grant is not a port of ``elm_dcache`` here); an LSU unit bench with its own
   memory model; a commit unit bench; the MMU unit bench's model of what each TLB holds.
 - The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
   "Races"). The misaligned-load race is counted as the design performs it: a load crossing a
@@ -159,6 +158,23 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
   allows 32); the Application configuration takes it within the window, and both did before
   the AG/DC1 split was joined with the poisoned-line rule. Not yet analysed: the faulting load
   is probably re-executed once more from the ROB head before it traps.
+- ``snoop_lrsc_cause`` (Management; Application not yet run): an SC fails with no
+  invalidating snoop of its line after its LR. ``elm_dcache_dc2`` clears the reservation for
+  every SC that reached DC2 without a DC1 port conflict (``sc_clear_o``), also for one answered
+  ``DcConflict`` for another reason (a Clean snoop of its line open, a write into a line still
+  being refilled, a tag-parity error, an event not taken), whose replay then fails; the D-cache
+  document clears it only for an SC answered ``DcHit`` or ``DcMiss``. An SC may fail
+  spuriously, so no program result is wrong, but an LR/SC loop under Clean snoops of its line
+  retries more often than it must. ``snoop_lrsc`` (the success direction of the SC check) passes.
+- ``unit:dc_app_poison_write``, ``unit:dc_mgmt_poison_write``: a store that write-allocates, or
+  hits, a line whose refill failed merges into the poisoned line, which is then written back
+  with the bytes the refill did not deliver (zeros from the unit bench's failing memory): the
+  known issue above (Fault containment). The test follows the rule of the D-cache document's
+  next revision ("Writes into a poisoned line", ``+poison_rule=1``).
+- ``unit:dc_app_amo_snoop``, ``unit:dc_mgmt_amo_snoop``: a Clean or CleanInvalidate of a line
+  under an open AMO window waits for the window, and the snoop freeze refuses the AMO's write
+  pass while it waits, so the write never completes (the known issue above, Memory pipeline
+  and coherence).
 
 Targets not met or not measured
 -------------------------------

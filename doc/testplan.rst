@@ -341,8 +341,13 @@ misaligned)                            ``rand_big_mis``
 HTIF syscall proxy and console from a  ``htif_syscall``             console lines of the log
 program without dv/sw (own entry,      (``sw=bare``)
 tohost, fromhost)
-Random snoops against the snoop        ``snoop_random`` (known      ``snoops:`` line of the
-model's checks                         failure: channel not built)  log
+Random snoops against the snoop        ``snoop_random``             ``snoops:`` line of the
+model's checks                                                      log
+Snoops on lines in the write-back      ``snoop_evict``,             ``snoop cases:`` line of
+path, with committed stores in the     ``snoop_sq``,                the log (``+snoop_case``,
+SQ, reserved by LR (SC outcome         ``snoop_lrsc``,              section "Snoop cases")
+checked), load-load refetch on an      ``snoop_load_order``
+invalidation
 Lost read, write response and walk     ``fault_lost_read``,         ``lost response:`` line of
 read: fault within the timeout         ``fault_late_read``,         the log (cycles measured)
 measured from the trace, late          ``fault_lost_wb``,
@@ -488,6 +493,78 @@ what caught them:
 - ``rtl/commit/elm_commit.sv``: a head load may be interrupted with its device read sent
   (``&& !dev_busy_q`` removed from ``ld_head_quiet``). ``race_irq_device`` failed on the
   assertion ``a_irq_load_quiet`` before the end-of-test check of flushed device reads ran.
+
+Snoop cases
+-----------
+
+Use case 4 of the specification (random snoops on lines being refilled, evicted, reserved or
+pending in the store queue; a memory scoreboard checking every load, SC outcome and the final
+image) has one directed test per case besides ``snoop_random`` and ``race_snoop_refill`` (the
+refill case): ``dv/tests/cases/snoop_*.c``, lines ``snoop_*`` of ``dv/tests/top.list``, both
+configurations, random AXI timing. ``elm_tb_perf`` counts each case from core signals by
+hierarchical reference and prints ``snoop cases:`` in every log; ``+snoop_case=NAME`` fails a
+test whose case never occurred ("tb: snoop case NAME never occurred (counter 0)"). The snoop
+model sends Clean and CleanInvalidate only to lines a program may write, Invalidate (which
+discards dirty data) only to its code or read-only data; ``+snoop_page_lines=N`` restricts the
+random lines to the first N lines of each 4 KiB page of the range.
+
+====================  =================  ===================================================
+Test                  Counter            The event counted
+====================  =================  ===================================================
+``snoop_evict``       ``wbb``            a snoop's ordering point (the line-state update of
+                                         ``elm_dcache_snoop``) while its line is in the
+                                         write-back buffer: an evicted dirty line waiting for
+                                         its readout, its AW and W, or its B
+``snoop_sq``          ``sq_pend``        a snoop's ordering point while the store queue holds
+                                         a committed store of its line that is not yet
+                                         written to the cache
+``snoop_lrsc``        ``lr_resv``        an invalidating snoop's ordering point
+                                         (``snoop_inv``) on the line of an LR that has
+                                         retired while its SC has not
+``snoop_load_order``  ``load_order``     a head refetch (commit's ``EvRefetch``) of a load
+                                         that the LQ's search on a line invalidation marked
+                                         (``snoop_mark``): the flush that orders the older
+                                         load after a younger one that read the line
+====================  =================  ===================================================
+
+How each program makes its case likely: ``snoop_evict`` writes 12 lines in each of four sets
+(stride 4 KiB, more lines than ways in both configurations), so that nearly every store evicts
+a dirty line, and reads back what the previous round wrote; the snoop model cleans those four
+sets (``+snoop_page_lines=4``). ``snoop_sq`` stores in bursts of eight into four lines that
+the snoop model cleans and invalidates at a high rate, so that a store's drain waits for the
+refill of its line while the stores behind it retire; it reads the values back (forwarded or
+from the cache). ``snoop_lrsc`` increments four counters with LR.D/SC.D loops whose LR and SC
+are apart by three dependent divides and a load of another doubleword of the reserved line
+(which refills the line when a snoop took it); a failed SC retries. ``snoop_load_order`` pairs
+an older load whose address waits for two divides with a younger load of the same line that
+issues at once, on two read-only lines that the snoop model invalidates at a high rate.
+
+Checks: the co-simulation and the reference trace compare every retired instruction with Spike
+(``snoop_lrsc``: the co-simulation only, below); the memory scoreboard checks every load value
+and, after the clean sweep at the end, the AXI memory against Spike's image; the snoop model
+checks every response (hit, dirty only after the B of the write-back, never before a
+write-back of the line open at the request, no hit on a line invalidated and not read since)
+and every byte the AXI master writes (a value the byte has held).
+
+SC outcomes. A snoop that invalidates a reserved line makes the SC fail on the core but not in
+Spike, which has no snoops: the reference trace of a separate Spike run would diverge at the
+first such SC, so ``snoop_lrsc`` runs with ``+offline=0``. The co-simulation steps Spike with
+the core and, for an SC that failed on the core, drops Spike's reservation first, so both run
+the retry loop the same way and every other instruction is still compared; it does not judge
+the outcome. The snoop model does (``elm_tb_snoop``, from the retire trace, on with the
+snoops): an SC that succeeds without an LR of the same address since the last SC, or after an
+invalidating snoop of its line that was accepted after the LR retired and answered before the
+instruction ahead of the SC retired, fails the test ("SC ... succeeded after an invalidating
+snoop of its line"). The window is conservative: the snoop's ordering point lies between its
+acceptance and its response, the LR performs before it retires and the SC performs at the ROB
+head, after the instruction ahead of it retired. With ``+sc_fail_cause=1`` (``snoop_lrsc``,
+whose program has nothing else that can clear the reservation: no other access to the
+reserved sets, no trap, no eviction) an SC that fails must have an invalidating snoop of its
+line that may have reached its ordering point after the LR (accepted before the SC retired,
+answered at most 16 cycles before the LR retired or later). A failed SC makes no memory
+access, so its trace entry has no address: the check takes the LR's. The final counters are
+then the same on both sides, and the memory scoreboard checks the LR values and the final
+image.
 
 Random streams under Sv39
 -------------------------
@@ -902,9 +979,8 @@ Not built yet
   interrupts). The bus-error interrupt (cause 16, a custom local interrupt) has no Spike model:
   one on the trace fails the co-simulation.
 - A timeout test with the core clock stopped does not exist.
-- Snoop tests other than ``snoop_random`` (snoops on lines being refilled, evicted, reserved
-  or in the store queue, with counters) and the end-of-test write-back through Clean snoops:
-  the core's snoop channel is not built, so ``snoop_random`` fails on its first request.
+- Snoops on a line locked by the walker's A/D compare-and-set, and the end-of-test write-back
+  through Clean snoops, have no test; no top-level test holds a snoop with an AMO window.
 - A program whose tohost or fromhost lies in cacheable memory (the public riscv-tests
   environment) needs the snoop channel: the host's writes wait for a CleanInvalidate that is
   never accepted, and the test fails.
