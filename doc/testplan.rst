@@ -535,7 +535,8 @@ the snoop model cleans and invalidates at a high rate, so that a store's drain w
 refill of its line while the stores behind it retire; it reads the values back (forwarded or
 from the cache). ``snoop_lrsc`` increments four counters with LR.D/SC.D loops whose LR and SC
 are apart by three dependent divides and a load of another doubleword of the reserved line
-(which refills the line when a snoop took it); a failed SC retries. ``snoop_load_order`` pairs
+whose address depends on the divides (so it comes late in the window and refills the line when
+a snoop took it); a failed SC retries. ``snoop_load_order`` pairs
 an older load whose address waits for two divides with a younger load of the same line that
 issues at once, on two read-only lines that the snoop model invalidates at a high rate.
 
@@ -565,6 +566,89 @@ answered at most 16 cycles before the LR retired or later). A failed SC makes no
 access, so its trace entry has no address: the check takes the LR's. The final counters are
 then the same on both sides, and the memory scoreboard checks the LR values and the final
 image.
+
+Run here (``python3 dv/scripts/run_tests.py -j 2 --top-only --cfg management --filter snoop``,
+Verilator 5.052, random AXI timing from the runner's fixed per-test seeds); the counters of each
+log's ``snoop cases:`` line and the snoop model's ``snoop SC check:`` lines:
+
+========================  =========================================================================
+Test                      Management
+========================  =========================================================================
+``snoop_evict``           pass, ``wbb`` 56 of 4035 ordering points (``sq_pend`` 50), 35533
+                          instructions
+``snoop_sq``              pass, ``sq_pend`` 1194 of 2374 ordering points, 49390 instructions
+``snoop_lrsc``            pass, ``lr_resv`` 91; 333 LR, 240 SC succeeded, 93 failed (90 of them
+                          with an invalidating snoop of the line after the LR)
+``snoop_lrsc_cause``      known failure: an SC failed with no invalidating snoop of its line
+                          after its LR (``doc/known_issues.rst``)
+``snoop_load_order``      pass, ``load_order`` 426 refetches (1233 cycles with load marks)
+``race_snoop_refill``     pass (``snoop_refill`` 14; ``load_order`` 75)
+``snoop_random``          pass
+========================  =========================================================================
+
+APPLICATION_RESULTS
+
+``snoop_lrsc_cause`` found that ``elm_dcache_dc2`` clears the reservation for every SC that
+reached DC2 without a DC1 port conflict (``sc_clear_o``), also for one answered ``DcConflict``
+for another reason, such as an open Clean snoop of its line, so its replay fails; the D-cache
+document clears it only for an SC answered ``DcHit`` or ``DcMiss``. With ``sc_clear_o`` also
+requiring one of those two answers, in a scratch copy of the RTL, the test passed.
+
+Planted changes (scratch copies of the RTL in the build folder, each enabled by a plusarg of
+the copy, Management configuration), old text, new text and what caught them:
+
+- ``rtl/dcache/elm_dcache_snoop.sv``: a snoop that finds its line in the write-back buffer
+  answers at once (``state_d = wbb_done_i[wbb_idx] ? SnpRsp : SnpWbb;`` became ``state_d =
+  SnpRsp;``). ``snoop_evict`` failed on the snoop model's check ("SnoopClean of line ...:
+  answered dirty before the write-back's B response"), then on the final image against Spike.
+- ``rtl/dcache/elm_dcache_dc2.sv``: an SC succeeds on a hit of the reserved address whether the
+  reservation is still valid or not (``res_valid_i &&`` removed from ``sc_fail``). PLANT_SCRES
+- ``rtl/dcache/elm_dcache_dc2.sv``: a write whose DC1 tag hit was invalidated since is
+  performed (``stale_wr`` forced to 0). PLANT_STALE
+- ``rtl/lsu/elm_lsu_lq.sv`` (mutant 3 of ``dv/mutants/mutants.tsv``): the load-load search
+  marks nothing (``&& younger_read;`` became ``&& 1'b0;``). Spike and the snoop model still
+  matched; ``snoop_load_order`` failed with "tb: snoop case load_order never occurred
+  (counter 0)".
+- Survived: ``rtl/dcache/elm_dcache.sv``, the reservation kept when its way turns invalid
+  (``|| 1'b1`` added to the valid-bit term of ``res_valid_d``) survived ``snoop_lrsc``: the
+  refill of the reserved line after the invalidation allocates into the reserved way, which
+  clears the reservation as well, so every SC still failed (76 failures, 74 with a snoop). And
+  ``rtl/dcache/elm_dcache_dc2.sv``, no snoop freeze (``frozen`` forced to 0) survived
+  ``snoop_sq``: a write into the line of an open snoop is ordered before the snoop's line-state
+  update (the stale-write and dirty-bit checks of DC2 and the snoop's reads of the live valid
+  and dirty bits), and no check here showed a loss.
+
+D-cache unit tests of the line rules (``dv/unit/dcache``, ``tests.list``), written from the
+D-cache document's next revision ("Writes into a poisoned line", "Line holds"):
+
+- ``dc_app_poison_write``, ``dc_mgmt_poison_write`` (``+test=poison_write +poison_rule=1``):
+  four lines of a range whose refills answer SLVERR with zero data while write-backs are taken
+  (memory that a refill could not read, as after the bus interface's time-out answer). A store
+  that write-allocates each line, a load (poisoned), a store that hits it, evictions of the
+  sets, an LR and SC, a clean sweep. Checks: no write-back of such a line; every byte of it
+  keeps memory's value in the AXI image (the bytes no store wrote, which the core never had,
+  and with the rule also the stores' own bytes, which are not performed); one
+  ``bus_err_irq_o`` pulse per store; the SC fails; the scoreboard's load checks (poisoned).
+  ``+poison_rule=1`` makes the bench's model follow the rule everywhere (a drain answered
+  ``DcHit`` with ``poisoned`` is not performed and expects one pulse; an SC on a line whose
+  refills fail is expected to fail); without it the model follows the revision in this
+  repository, so the other D-cache tests run unchanged.
+- ``dc_app_amo_snoop``, ``dc_mgmt_amo_snoop`` (``+test=amo_snoop``): the bench raises
+  ``amo_window_i`` with no snoop open (where the revision's grant is given at once; the grant
+  port is not read, as it does not exist here), sends the AMO's read pass and its write pass,
+  and lowers the window after the write. A Clean or CleanInvalidate of the line accepted two
+  cycles into the window, or in its first cycle, must not be answered or invalidate the line
+  before the window falls; the write pass must be performed within 2000 cycles; the response,
+  within 400 cycles after the window, is dirty, and the snoop model finds the AMO's value in
+  the memory image. Lines dirty, clean and absent (the read pass refills it). The write-back
+  error cases of the other directed tests use a range whose refills succeed and whose
+  write-backs fail, so that they hold under both revisions.
+
+Run here (``run_tests.py --unit-only --filter dc_``): on this repository's RTL the four tests
+fail as listed in ``dv/tests/known_fail.list`` (a write-back of a line whose refill failed;
+the AMO's write refused by the snoop freeze) and the 17 other D-cache tests pass; on a copy of
+the next revision's RTL in the build folder, with ``+poison_rule=1`` on every line, all 21
+pass.
 
 Random streams under Sv39
 -------------------------

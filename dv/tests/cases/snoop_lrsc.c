@@ -2,7 +2,8 @@
 // four lines that the snoop model cleans and invalidates at random (+snoop_clean over the
 // lines; Invalidate only on the code). Between the LR and its SC the program waits for a chain
 // of three divides that depends on the LR's value, then loads another doubleword of the
-// reserved line (which refills it if a snoop took it away). An invalidating snoop that reaches
+// reserved line at an address that depends on the divides (so the load comes late in the
+// window and refills the line if a snoop took it away). An invalidating snoop that reaches
 // its ordering point while the reservation is held clears it and the SC fails; the loop tries
 // again. The snoop model checks every SC outcome against the snoops it sent (a success after an
 // invalidation inside the LR-SC window fails the test; with +sc_fail_cause=1 so does a failure
@@ -31,7 +32,9 @@ static unsigned increment(volatile uint64_t *p, uint64_t div)
       "   divu %1, %1, %5\n"
       "   divu %1, %1, %5\n"
       "   divu %1, %1, %5\n"
-      "   ld %2, 8(%4)\n"
+      "   andi %2, %1, 0\n"
+      "   add %2, %2, %4\n"
+      "   ld %2, 8(%2)\n"
       "   add %1, %1, %2\n"
       "   andi %1, %1, 0\n"
       "   add %1, %1, %0\n"
