@@ -144,7 +144,13 @@ Verification
 - The memory scoreboard skips accesses that cross a page; ``sv39_misaligned`` rewrites those
   bytes with aligned stores before it reads them back.
 - No D-cache unit test isolates the clearing of the LR reservation by an invalidation when the
-  line is refilled into another way before the SC (a planted removal of that rule survived).
+  line is refilled into another way before the SC (a planted removal of that rule survived),
+  and neither does ``snoop_lrsc``: its refill after the invalidation takes the reserved way
+  again, whose allocation clears the reservation too (a planted removal survived it).
+- The snoop-case counters (``elm_tb_perf``) and the snoop model's SC check (``elm_tb_snoop``)
+  read the core (``u_dut``: the snoop channel's ports, the SQ and LQ state, commit's head event,
+  the retire trace) by hierarchical reference from inside those modules, not through ports of
+  ``tb_elm_core``; the SC check assumes untranslated addresses (M mode).
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 

@@ -36,7 +36,8 @@ Latency monitor            ``dv/tb/elm_tb_perf.sv``: cycles from each mispredict
                            ``race counters:`` and ``ordering violations: N in M
                            instructions, X per 1000 instructions``, which the runner adds to
                            the test's result line. ``+race=NAME[,NAME]`` fails a test whose
-                           named counter stayed zero.
+                           named counter stayed zero. It also counts the snoop cases of section
+                           "Snoop cases" (``snoop cases:`` line, ``+snoop_case=NAME``).
 AXI4 slave model           ``dv/agents/elm_tb_axi_slave.sv``: 16 IDs, FIXED/INCR/WRAP, latency
                            1-40 cycles from a fixed seed, reordering across IDs, read-beat
                            interleaving, back-pressure on all five channels, SLVERR/DECERR
@@ -62,7 +63,11 @@ Snoop model                ``dv/agents/elm_tb_snoop.sv``: idle unless ``+snoop_p
                            write-back of the line open at the request completed. It monitors
                            the AXI master: every byte a write to RAM carries must be a value
                            the byte has held (ELF image, retired stores by physical address,
-                           host writes); on with the snoops, ``+wb_check`` otherwise.
+                           host writes); on with the snoops, ``+wb_check`` otherwise. It checks
+                           every SC outcome on the retire trace against the invalidating snoops
+                           it sent (section "Snoop cases"; ``+sc_check``, ``+sc_fail_cause``);
+                           ``+snoop_page_lines=N`` keeps its random lines to the first N lines
+                           of each page.
 Interrupt model            ``dv/agents/elm_tb_irq.sv``: six level lines, low unless
                            ``+irq_random=N``: then in every cycle one idle line of
                            ``+irq_mask=HEX`` (default all six) rises with a probability of N per
@@ -577,7 +582,7 @@ Test                      Management
 ``snoop_evict``           pass, ``wbb`` 56 of 4035 ordering points (``sq_pend`` 50), 35533
                           instructions
 ``snoop_sq``              pass, ``sq_pend`` 1194 of 2374 ordering points, 49390 instructions
-``snoop_lrsc``            pass, ``lr_resv`` 91; 333 LR, 240 SC succeeded, 93 failed (90 of them
+``snoop_lrsc``            pass, ``lr_resv`` 77; 316 LR, 240 SC succeeded, 76 failed (72 of them
                           with an invalidating snoop of the line after the LR)
 ``snoop_lrsc_cause``      known failure: an SC failed with no invalidating snoop of its line
                           after its LR (``doc/known_issues.rst``)
@@ -602,21 +607,28 @@ the copy, Management configuration), old text, new text and what caught them:
   SnpRsp;``). ``snoop_evict`` failed on the snoop model's check ("SnoopClean of line ...:
   answered dirty before the write-back's B response"), then on the final image against Spike.
 - ``rtl/dcache/elm_dcache_dc2.sv``: an SC succeeds on a hit of the reserved address whether the
-  reservation is still valid or not (``res_valid_i &&`` removed from ``sc_fail``). PLANT_SCRES
+  reservation is still valid or not (``res_valid_i &&`` became ``(res_valid_i || 1'b1) &&``
+  in ``sc_fail``). ``snoop_lrsc`` failed on the snoop model's SC check ("SC at pc ...366 to
+  ...80110000 succeeded after an invalidating snoop of its line (accepted in cycle 453,
+  answered in 460) that followed its LR (cycle 356)"). With the program's first version, whose
+  load of the reserved line did not wait for the divides (its refill came early in the
+  window, before the snoops that cleared the reservation), it survived; the program was
+  changed.
 - ``rtl/dcache/elm_dcache_dc2.sv``: a write whose DC1 tag hit was invalidated since is
-  performed (``stale_wr`` forced to 0). PLANT_STALE
+  performed (``stale_wr`` forced to 0) together with no snoop freeze (``frozen`` forced to 0):
+  ``snoop_sq`` failed on the co-simulation (a load of ``0x8012_0020`` returned a value that a
+  later store had replaced in Spike's memory). Each of the two alone survived (below).
 - ``rtl/lsu/elm_lsu_lq.sv`` (mutant 3 of ``dv/mutants/mutants.tsv``): the load-load search
   marks nothing (``&& younger_read;`` became ``&& 1'b0;``). Spike and the snoop model still
   matched; ``snoop_load_order`` failed with "tb: snoop case load_order never occurred
   (counter 0)".
 - Survived: ``rtl/dcache/elm_dcache.sv``, the reservation kept when its way turns invalid
-  (``|| 1'b1`` added to the valid-bit term of ``res_valid_d``) survived ``snoop_lrsc``: the
-  refill of the reserved line after the invalidation allocates into the reserved way, which
-  clears the reservation as well, so every SC still failed (76 failures, 74 with a snoop). And
-  ``rtl/dcache/elm_dcache_dc2.sv``, no snoop freeze (``frozen`` forced to 0) survived
-  ``snoop_sq``: a write into the line of an open snoop is ordered before the snoop's line-state
-  update (the stale-write and dirty-bit checks of DC2 and the snoop's reads of the live valid
-  and dirty bits), and no check here showed a loss.
+  (``|| 1'b1`` added to the valid-bit term of ``res_valid_d``) survived ``snoop_lrsc`` (both
+  program versions): the refill of the reserved line after the invalidation allocates into the
+  reserved way, which clears the reservation as well, so the SCs still failed. No snoop freeze
+  alone (``frozen`` forced to 0) survived ``snoop_sq``, and so did the stale-write check alone
+  (``stale_wr`` forced to 0): a drain whose DC1 hit a snoop then invalidated is refused by
+  either, so each covers the other for snoops.
 
 D-cache unit tests of the line rules (``dv/unit/dcache``, ``tests.list``), written from the
 D-cache document's next revision ("Writes into a poisoned line", "Line holds"):
