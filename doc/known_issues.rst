@@ -164,7 +164,7 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
   allows 32); the Application configuration takes it within the window, and both did before
   the AG/DC1 split was joined with the poisoned-line rule. Not yet analysed: the faulting load
   is probably re-executed once more from the ROB head before it traps.
-- ``snoop_lrsc_cause`` (Management; Application not yet run): an SC fails with no
+- ``snoop_lrsc_cause`` (both configurations): an SC fails with no
   invalidating snoop of its line after its LR. ``elm_dcache_dc2`` clears the reservation for
   every SC that reached DC2 without a DC1 port conflict (``sc_clear_o``), also for one answered
   ``DcConflict`` for another reason (a Clean snoop of its line open, a write into a line still

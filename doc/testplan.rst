@@ -591,7 +591,21 @@ Test                      Management
 ``snoop_random``          pass
 ========================  =========================================================================
 
-APPLICATION_RESULTS
+The same tests in the Application configuration (``--cfg application``, same runner and
+seeds):
+
+========================  =========================================================================
+Test                      Application
+========================  =========================================================================
+``snoop_evict``           pass, ``wbb`` 31 of 3625 ordering points (``sq_pend`` 1087)
+``snoop_sq``              pass, ``sq_pend`` 1047 of 1660 ordering points
+``snoop_lrsc``            pass, ``lr_resv`` 58; 299 LR, 240 SC succeeded, 59 failed (58 of them
+                          with an invalidating snoop of the line after the LR)
+``snoop_lrsc_cause``      known failure, as in Management
+``snoop_load_order``      pass, ``load_order`` 398 refetches (2144 cycles with load marks)
+``race_snoop_refill``     pass (``snoop_refill`` 83; ``load_order`` 154)
+``snoop_random``          pass
+========================  =========================================================================
 
 ``snoop_lrsc_cause`` found that ``elm_dcache_dc2`` clears the reservation for every SC that
 reached DC2 without a DC1 port conflict (``sc_clear_o``), also for one answered ``DcConflict``
@@ -605,7 +619,7 @@ the copy, Management configuration), old text, new text and what caught them:
 - ``rtl/dcache/elm_dcache_snoop.sv``: a snoop that finds its line in the write-back buffer
   answers at once (``state_d = wbb_done_i[wbb_idx] ? SnpRsp : SnpWbb;`` became ``state_d =
   SnpRsp;``). ``snoop_evict`` failed on the snoop model's check ("SnoopClean of line ...:
-  answered dirty before the write-back's B response"), then on the final image against Spike.
+  answered dirty before the write-back's B response").
 - ``rtl/dcache/elm_dcache_dc2.sv``: an SC succeeds on a hit of the reserved address whether the
   reservation is still valid or not (``res_valid_i &&`` became ``(res_valid_i || 1'b1) &&``
   in ``sc_fail``). ``snoop_lrsc`` failed on the snoop model's SC check ("SC at pc ...366 to
