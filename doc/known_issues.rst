@@ -35,14 +35,13 @@ Memory pipeline and coherence
   8 and 10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds"); the
   snoop latency this adds is not measured. While an A/D lock is held its lookups displace an
   LSU lookup of the last pipe (which replays); the rate is not counted.
-- No test covers the line holds (a snoop under an AMO window or an A/D lock, a hold waiting for
-  an open snoop), the walker hold during an LR, SC or AMO at the head, or a store into a
-  poisoned line at the top level: their checks are the assertions (``a_held_snoop_waits``,
-  ``a_lock_take_gnt``, ``a_no_send_held``, ``a_amo_in_window``, ``a_no_poison_merge``,
-  ``a_no_poison_dirty``).
-- The load-load ordering search of the LQ on snoop invalidations is connected; ``race_snoop_refill``
-  prints how many of its counted snoops marked a load (``ev_snoop_o``), but no test requires
-  one.
+- No top-level test covers the line holds (a snoop under an AMO window or an A/D lock, a hold
+  waiting for an open snoop), the walker hold during an LR, SC or AMO at the head, or a store
+  into a poisoned line; the D-cache unit bench covers a snoop during an AMO window
+  (``dc_*_amo_snoop``) and stores into poisoned lines (``dc_*_poison_write``), and no test
+  covers a snoop against the A/D lock (the unit bench has no walker port). Their other checks
+  are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
+  ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
 - FENCE.TSO is performed as a full fence.
 
 Fault containment
@@ -128,11 +127,13 @@ Verification
   front-end predictions that no test bounds), 11 not run (mutants 1, 3, 5, 7, 11, 13, 15, 17, 24,
   25 and 27, all on the core testbench: each needs a ten-minute rebuild of the instrumented core
   model, one at a time); the target fails until they run. Mutant 3 (load-load ordering on snoop
-  invalidations disabled) is expected to survive ``snoop_random``: no test shows that search
-  fire (above).
+  invalidations disabled) is expected to survive ``snoop_random``, the test its row names;
+  ``snoop_load_order`` requires the refetch that search causes (``doc/testplan.rst``, "Snoop
+  cases").
 - ``make pnr`` does not exist.
-- Not written: the lost-response test with the core clock stopped; the snoop tests on lines
-  being evicted, reserved or in the store queue, with counters; an LSU unit bench with its own
+- Not written: the lost-response test with the core clock stopped; a test of a snoop on a line
+  locked by the walker's A/D compare-and-set (the D-cache unit bench has no walker port, and
+  the lock's grant is not a port of ``elm_dcache`` here); an LSU unit bench with its own
   memory model; a commit unit bench; the MMU unit bench's model of what each TLB holds.
 - The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
   "Races"). The misaligned-load race is counted as the design performs it: a load crossing a
@@ -148,7 +149,9 @@ Verification
 - The memory scoreboard skips accesses that cross a page; ``sv39_misaligned`` rewrites those
   bytes with aligned stores before it reads them back.
 - No D-cache unit test isolates the clearing of the LR reservation by an invalidation when the
-  line is refilled into another way before the SC (a planted removal of that rule survived).
+  line is refilled into another way before the SC (a planted removal of that rule survived),
+  and neither does ``snoop_lrsc``: its refill after the invalidation takes the reserved way
+  again, whose allocation clears the reservation too (a planted removal survived it).
 - The core testbench's snoop agent learns only committed stores, not hardware A/D updates, so
   with snoops and Svadu together it reports the write-back of an updated PTE as "a value the
   byte never held" (seen running ``race_sfence_ad.c`` with ``+snoop_pct=30`` in the
@@ -161,6 +164,10 @@ Verification
   (``elm_dcache_hold``), for which no planted-bug run was made; ``a_hit_onehot``
   (``elm_dcache_dc1``): the two planted compare faults tried gave a wrong single hit, which the
   unit scoreboard caught first.
+- The snoop-case counters (``elm_tb_perf``) and the snoop model's SC check (``elm_tb_snoop``)
+  read the core (``u_dut``: the snoop channel's ports, the SQ and LQ state, commit's head event,
+  the retire trace) by hierarchical reference from inside those modules, not through ports of
+  ``tb_elm_core``; the SC check assumes untranslated addresses (M mode).
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 
@@ -183,6 +190,23 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
   allows 32); the Application configuration takes it within the window, and both did before
   the AG/DC1 split was joined with the poisoned-line rule. Not yet analysed: the faulting load
   is probably re-executed once more from the ROB head before it traps.
+- ``snoop_lrsc_cause`` (both configurations): an SC fails with no
+  invalidating snoop of its line after its LR. ``elm_dcache_dc2`` clears the reservation for
+  every SC that reached DC2 without a DC1 port conflict (``sc_clear_o``), also for one answered
+  ``DcConflict`` for another reason (a Clean snoop of its line open, a write into a line still
+  being refilled, a tag-parity error, an event not taken), whose replay then fails; the D-cache
+  document clears it only for an SC answered ``DcHit`` or ``DcMiss``. An SC may fail
+  spuriously, so no program result is wrong, but an LR/SC loop under Clean snoops of its line
+  retries more often than it must. ``snoop_lrsc`` (the success direction of the SC check) passes.
+- ``unit:dc_app_poison_write``, ``unit:dc_mgmt_poison_write``: a store that write-allocates, or
+  hits, a line whose refill failed merges into the poisoned line, which is then written back
+  with the bytes the refill did not deliver (zeros from the unit bench's failing memory): the
+  known issue above (Fault containment). The test follows the rule of the D-cache document's
+  next revision ("Writes into a poisoned line", ``+poison_rule=1``).
+- ``unit:dc_app_amo_snoop``, ``unit:dc_mgmt_amo_snoop``: a Clean or CleanInvalidate of a line
+  under an open AMO window waits for the window, and the snoop freeze refuses the AMO's write
+  pass while it waits, so the write never completes (the known issue above, Memory pipeline
+  and coherence).
 
 Targets not met or not measured
 -------------------------------

@@ -36,7 +36,8 @@ Latency monitor            ``dv/tb/elm_tb_perf.sv``: cycles from each mispredict
                            ``race counters:`` and ``ordering violations: N in M
                            instructions, X per 1000 instructions``, which the runner adds to
                            the test's result line. ``+race=NAME[,NAME]`` fails a test whose
-                           named counter stayed zero.
+                           named counter stayed zero. It also counts the snoop cases of section
+                           "Snoop cases" (``snoop cases:`` line, ``+snoop_case=NAME``).
 AXI4 slave model           ``dv/agents/elm_tb_axi_slave.sv``: 16 IDs, FIXED/INCR/WRAP, latency
                            1-40 cycles from a fixed seed, reordering across IDs, read-beat
                            interleaving, back-pressure on all five channels, SLVERR/DECERR
@@ -62,7 +63,11 @@ Snoop model                ``dv/agents/elm_tb_snoop.sv``: idle unless ``+snoop_p
                            write-back of the line open at the request completed. It monitors
                            the AXI master: every byte a write to RAM carries must be a value
                            the byte has held (ELF image, retired stores by physical address,
-                           host writes); on with the snoops, ``+wb_check`` otherwise.
+                           host writes); on with the snoops, ``+wb_check`` otherwise. It checks
+                           every SC outcome on the retire trace against the invalidating snoops
+                           it sent (section "Snoop cases"; ``+sc_check``, ``+sc_fail_cause``);
+                           ``+snoop_page_lines=N`` keeps its random lines to the first N lines
+                           of each page.
 Interrupt model            ``dv/agents/elm_tb_irq.sv``: six level lines, low unless
                            ``+irq_random=N``: then in every cycle one idle line of
                            ``+irq_mask=HEX`` (default all six) rises with a probability of N per
@@ -341,8 +346,13 @@ misaligned)                            ``rand_big_mis``
 HTIF syscall proxy and console from a  ``htif_syscall``             console lines of the log
 program without dv/sw (own entry,      (``sw=bare``)
 tohost, fromhost)
-Random snoops against the snoop        ``snoop_random`` (known      ``snoops:`` line of the
-model's checks                         failure: channel not built)  log
+Random snoops against the snoop        ``snoop_random``             ``snoops:`` line of the
+model's checks                                                      log
+Snoops on lines in the write-back      ``snoop_evict``,             ``snoop cases:`` line of
+path, with committed stores in the     ``snoop_sq``,                the log (``+snoop_case``,
+SQ, reserved by LR (SC outcome         ``snoop_lrsc``,              section "Snoop cases")
+checked), load-load refetch on an      ``snoop_load_order``
+invalidation
 Lost read, write response and walk     ``fault_lost_read``,         ``lost response:`` line of
 read: fault within the timeout         ``fault_late_read``,         the log (cycles measured)
 measured from the trace, late          ``fault_lost_wb``,
@@ -488,6 +498,183 @@ what caught them:
 - ``rtl/commit/elm_commit.sv``: a head load may be interrupted with its device read sent
   (``&& !dev_busy_q`` removed from ``ld_head_quiet``). ``race_irq_device`` failed on the
   assertion ``a_irq_load_quiet`` before the end-of-test check of flushed device reads ran.
+
+Snoop cases
+-----------
+
+Use case 4 of the specification (random snoops on lines being refilled, evicted, reserved or
+pending in the store queue; a memory scoreboard checking every load, SC outcome and the final
+image) has one directed test per case besides ``snoop_random`` and ``race_snoop_refill`` (the
+refill case): ``dv/tests/cases/snoop_*.c``, lines ``snoop_*`` of ``dv/tests/top.list``, both
+configurations, random AXI timing. ``elm_tb_perf`` counts each case from core signals by
+hierarchical reference and prints ``snoop cases:`` in every log; ``+snoop_case=NAME`` fails a
+test whose case never occurred ("tb: snoop case NAME never occurred (counter 0)"). The snoop
+model sends Clean and CleanInvalidate only to lines a program may write, Invalidate (which
+discards dirty data) only to its code or read-only data; ``+snoop_page_lines=N`` restricts the
+random lines to the first N lines of each 4 KiB page of the range.
+
+====================  =================  ===================================================
+Test                  Counter            The event counted
+====================  =================  ===================================================
+``snoop_evict``       ``wbb``            a snoop's ordering point (the line-state update of
+                                         ``elm_dcache_snoop``) while its line is in the
+                                         write-back buffer: an evicted dirty line waiting for
+                                         its readout, its AW and W, or its B
+``snoop_sq``          ``sq_pend``        a snoop's ordering point while the store queue holds
+                                         a committed store of its line that is not yet
+                                         written to the cache
+``snoop_lrsc``        ``lr_resv``        an invalidating snoop's ordering point
+                                         (``snoop_inv``) on the line of an LR that has
+                                         retired while its SC has not
+``snoop_load_order``  ``load_order``     a head refetch (commit's ``EvRefetch``) of a load
+                                         that the LQ's search on a line invalidation marked
+                                         (``snoop_mark``): the flush that orders the older
+                                         load after a younger one that read the line
+====================  =================  ===================================================
+
+How each program makes its case likely: ``snoop_evict`` writes 12 lines in each of four sets
+(stride 4 KiB, more lines than ways in both configurations), so that nearly every store evicts
+a dirty line, and reads back what the previous round wrote; the snoop model cleans those four
+sets (``+snoop_page_lines=4``). ``snoop_sq`` stores in bursts of eight into four lines that
+the snoop model cleans and invalidates at a high rate, so that a store's drain waits for the
+refill of its line while the stores behind it retire; it reads the values back (forwarded or
+from the cache). ``snoop_lrsc`` increments four counters with LR.D/SC.D loops whose LR and SC
+are apart by three dependent divides and a load of another doubleword of the reserved line
+whose address depends on the divides (so it comes late in the window and refills the line when
+a snoop took it); a failed SC retries. ``snoop_load_order`` pairs
+an older load whose address waits for two divides with a younger load of the same line that
+issues at once, on two read-only lines that the snoop model invalidates at a high rate.
+
+Checks: the co-simulation and the reference trace compare every retired instruction with Spike
+(``snoop_lrsc``: the co-simulation only, below); the memory scoreboard checks every load value
+and, after the clean sweep at the end, the AXI memory against Spike's image; the snoop model
+checks every response (hit, dirty only after the B of the write-back, never before a
+write-back of the line open at the request, no hit on a line invalidated and not read since)
+and every byte the AXI master writes (a value the byte has held).
+
+SC outcomes. A snoop that invalidates a reserved line makes the SC fail on the core but not in
+Spike, which has no snoops: the reference trace of a separate Spike run would diverge at the
+first such SC, so ``snoop_lrsc`` runs with ``+offline=0``. The co-simulation steps Spike with
+the core and, for an SC that failed on the core, drops Spike's reservation first, so both run
+the retry loop the same way and every other instruction is still compared; it does not judge
+the outcome. The snoop model does (``elm_tb_snoop``, from the retire trace, on with the
+snoops): an SC that succeeds without an LR of the same address since the last SC, or after an
+invalidating snoop of its line that was accepted after the LR retired and answered before the
+instruction ahead of the SC retired, fails the test ("SC ... succeeded after an invalidating
+snoop of its line"). The window is conservative: the snoop's ordering point lies between its
+acceptance and its response, the LR performs before it retires and the SC performs at the ROB
+head, after the instruction ahead of it retired. With ``+sc_fail_cause=1`` (``snoop_lrsc``,
+whose program has nothing else that can clear the reservation: no other access to the
+reserved sets, no trap, no eviction) an SC that fails must have an invalidating snoop of its
+line that may have reached its ordering point after the LR (accepted before the SC retired,
+answered at most 16 cycles before the LR retired or later). A failed SC makes no memory
+access, so its trace entry has no address: the check takes the LR's. The final counters are
+then the same on both sides, and the memory scoreboard checks the LR values and the final
+image.
+
+Run here (``python3 dv/scripts/run_tests.py -j 2 --top-only --cfg management --filter snoop``,
+Verilator 5.052, random AXI timing from the runner's fixed per-test seeds); the counters of each
+log's ``snoop cases:`` line and the snoop model's ``snoop SC check:`` lines:
+
+========================  =========================================================================
+Test                      Management
+========================  =========================================================================
+``snoop_evict``           pass, ``wbb`` 56 of 4035 ordering points (``sq_pend`` 50), 35533
+                          instructions
+``snoop_sq``              pass, ``sq_pend`` 1194 of 2374 ordering points, 49390 instructions
+``snoop_lrsc``            pass, ``lr_resv`` 77; 316 LR, 240 SC succeeded, 76 failed (72 of them
+                          with an invalidating snoop of the line after the LR)
+``snoop_lrsc_cause``      known failure: an SC failed with no invalidating snoop of its line
+                          after its LR (``doc/known_issues.rst``)
+``snoop_load_order``      pass, ``load_order`` 426 refetches (1233 cycles with load marks)
+``race_snoop_refill``     pass (``snoop_refill`` 14; ``load_order`` 75)
+``snoop_random``          pass
+========================  =========================================================================
+
+The same tests in the Application configuration (``--cfg application``, same runner and
+seeds):
+
+========================  =========================================================================
+Test                      Application
+========================  =========================================================================
+``snoop_evict``           pass, ``wbb`` 31 of 3625 ordering points (``sq_pend`` 1087)
+``snoop_sq``              pass, ``sq_pend`` 1047 of 1660 ordering points
+``snoop_lrsc``            pass, ``lr_resv`` 58; 299 LR, 240 SC succeeded, 59 failed (58 of them
+                          with an invalidating snoop of the line after the LR)
+``snoop_lrsc_cause``      known failure, as in Management
+``snoop_load_order``      pass, ``load_order`` 398 refetches (2144 cycles with load marks)
+``race_snoop_refill``     pass (``snoop_refill`` 83; ``load_order`` 154)
+``snoop_random``          pass
+========================  =========================================================================
+
+``snoop_lrsc_cause`` found that ``elm_dcache_dc2`` clears the reservation for every SC that
+reached DC2 without a DC1 port conflict (``sc_clear_o``), also for one answered ``DcConflict``
+for another reason, such as an open Clean snoop of its line, so its replay fails; the D-cache
+document clears it only for an SC answered ``DcHit`` or ``DcMiss``. With ``sc_clear_o`` also
+requiring one of those two answers, in a scratch copy of the RTL, the test passed.
+
+Planted changes (scratch copies of the RTL in the build folder, each enabled by a plusarg of
+the copy, Management configuration), old text, new text and what caught them:
+
+- ``rtl/dcache/elm_dcache_snoop.sv``: a snoop that finds its line in the write-back buffer
+  answers at once (``state_d = wbb_done_i[wbb_idx] ? SnpRsp : SnpWbb;`` became ``state_d =
+  SnpRsp;``). ``snoop_evict`` failed on the snoop model's check ("SnoopClean of line ...:
+  answered dirty before the write-back's B response").
+- ``rtl/dcache/elm_dcache_dc2.sv``: an SC succeeds on a hit of the reserved address whether the
+  reservation is still valid or not (``res_valid_i &&`` became ``(res_valid_i || 1'b1) &&``
+  in ``sc_fail``). ``snoop_lrsc`` failed on the snoop model's SC check ("SC at pc ...366 to
+  ...80110000 succeeded after an invalidating snoop of its line (accepted in cycle 453,
+  answered in 460) that followed its LR (cycle 356)"). With the program's first version, whose
+  load of the reserved line did not wait for the divides (its refill came early in the
+  window, before the snoops that cleared the reservation), it survived; the program was
+  changed.
+- ``rtl/dcache/elm_dcache_dc2.sv``: a write whose DC1 tag hit was invalidated since is
+  performed (``stale_wr`` forced to 0) together with no snoop freeze (``frozen`` forced to 0):
+  ``snoop_sq`` failed on the co-simulation (a load of ``0x8012_0020`` returned a value that a
+  later store had replaced in Spike's memory). Each of the two alone survived (below).
+- ``rtl/lsu/elm_lsu_lq.sv`` (mutant 3 of ``dv/mutants/mutants.tsv``): the load-load search
+  marks nothing (``&& younger_read;`` became ``&& 1'b0;``). Spike and the snoop model still
+  matched; ``snoop_load_order`` failed with "tb: snoop case load_order never occurred
+  (counter 0)".
+- Survived: ``rtl/dcache/elm_dcache.sv``, the reservation kept when its way turns invalid
+  (``|| 1'b1`` added to the valid-bit term of ``res_valid_d``) survived ``snoop_lrsc`` (both
+  program versions): the refill of the reserved line after the invalidation allocates into the
+  reserved way, which clears the reservation as well, so the SCs still failed. No snoop freeze
+  alone (``frozen`` forced to 0) survived ``snoop_sq``, and so did the stale-write check alone
+  (``stale_wr`` forced to 0): a drain whose DC1 hit a snoop then invalidated is refused by
+  either, so each covers the other for snoops.
+
+D-cache unit tests of the line rules (``dv/unit/dcache``, ``tests.list``), written from the
+D-cache document's next revision ("Writes into a poisoned line", "Line holds"):
+
+- ``dc_app_poison_write``, ``dc_mgmt_poison_write`` (``+test=poison_write +poison_rule=1``):
+  four lines of a range whose refills answer SLVERR with zero data while write-backs are taken
+  (memory that a refill could not read, as after the bus interface's time-out answer). A store
+  that write-allocates each line, a load (poisoned), a store that hits it, evictions of the
+  sets, an LR and SC, a clean sweep. Checks: no write-back of such a line; every byte of it
+  keeps memory's value in the AXI image (the bytes no store wrote, which the core never had,
+  and with the rule also the stores' own bytes, which are not performed); one
+  ``bus_err_irq_o`` pulse per store; the SC fails; the scoreboard's load checks (poisoned).
+  ``+poison_rule=1`` makes the bench's model follow the rule everywhere (a drain answered
+  ``DcHit`` with ``poisoned`` is not performed and expects one pulse; an SC on a line whose
+  refills fail is expected to fail); without it the model follows the revision in this
+  repository, so the other D-cache tests run unchanged.
+- ``dc_app_amo_snoop``, ``dc_mgmt_amo_snoop`` (``+test=amo_snoop``): the bench raises
+  ``amo_window_i`` with no snoop open (where the revision's grant is given at once; the grant
+  port is not read, as it does not exist here), sends the AMO's read pass and its write pass,
+  and lowers the window after the write. A Clean or CleanInvalidate of the line accepted two
+  cycles into the window, or in its first cycle, must not be answered or invalidate the line
+  before the window falls; the write pass must be performed within 2000 cycles; the response,
+  within 400 cycles after the window, is dirty, and the snoop model finds the AMO's value in
+  the memory image. Lines dirty, clean and absent (the read pass refills it). The write-back
+  error cases of the other directed tests use a range whose refills succeed and whose
+  write-backs fail, so that they hold under both revisions.
+
+Run here (``run_tests.py --unit-only --filter dc_``): on this repository's RTL the four tests
+fail as listed in ``dv/tests/known_fail.list`` (a write-back of a line whose refill failed;
+the AMO's write refused by the snoop freeze) and the 17 other D-cache tests pass; on a copy of
+the next revision's RTL in the build folder, with ``+poison_rule=1`` on every line, all 21
+pass.
 
 Random streams under Sv39
 -------------------------
@@ -902,9 +1089,8 @@ Not built yet
   interrupts). The bus-error interrupt (cause 16, a custom local interrupt) has no Spike model:
   one on the trace fails the co-simulation.
 - A timeout test with the core clock stopped does not exist.
-- Snoop tests other than ``snoop_random`` (snoops on lines being refilled, evicted, reserved
-  or in the store queue, with counters) and the end-of-test write-back through Clean snoops:
-  the core's snoop channel is not built, so ``snoop_random`` fails on its first request.
+- Snoops on a line locked by the walker's A/D compare-and-set, and the end-of-test write-back
+  through Clean snoops, have no test; no top-level test holds a snoop with an AMO window.
 - A program whose tohost or fromhost lies in cacheable memory (the public riscv-tests
   environment) needs the snoop channel: the host's writes wait for a CleanInvalidate that is
   never accepted, and the test fails.
