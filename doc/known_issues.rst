@@ -176,37 +176,16 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
 
-- The D-cache unit tests ``dc_app_*`` and ``dc_mgmt_*`` except ``dc_*_stream`` (15 tests): the
-  unit bench's reference model still merges a store into a line whose refill failed, as the
-  earlier rule did, so it expects that line dirty, written back and answered ``dirty`` by a
-  snoop, and no bus-error interrupt for the store; the RTL now follows "Writes into a poisoned
-  line" (``doc/units/dcache.rst``). With the bench's model changed to that rule (the store not
-  performed, one interrupt, an SC failing) all 17 pass (``run_tests.py --unit-only --filter
-  dc_``). The bench then has no write-back error case left: it needs an address range whose
-  refills succeed and whose write-backs fail. Not yet in ``dv/tests/known_fail.list``.
-
 - ``fault_lost_walk`` (Management): the walk's lost read becomes the load access fault 302
   cycles after its handshake, 46 cycles after the programmed timeout of 256 (the testbench
-  allows 32); the Application configuration takes it within the window, and both did before
-  the AG/DC1 split was joined with the poisoned-line rule. Not yet analysed: the faulting load
-  is probably re-executed once more from the ROB head before it traps.
-- ``snoop_lrsc_cause`` (both configurations): an SC fails with no
-  invalidating snoop of its line after its LR. ``elm_dcache_dc2`` clears the reservation for
-  every SC that reached DC2 without a DC1 port conflict (``sc_clear_o``), also for one answered
-  ``DcConflict`` for another reason (a Clean snoop of its line open, a write into a line still
-  being refilled, a tag-parity error, an event not taken), whose replay then fails; the D-cache
-  document clears it only for an SC answered ``DcHit`` or ``DcMiss``. An SC may fail
-  spuriously, so no program result is wrong, but an LR/SC loop under Clean snoops of its line
-  retries more often than it must. ``snoop_lrsc`` (the success direction of the SC check) passes.
-- ``unit:dc_app_poison_write``, ``unit:dc_mgmt_poison_write``: a store that write-allocates, or
-  hits, a line whose refill failed merges into the poisoned line, which is then written back
-  with the bytes the refill did not deliver (zeros from the unit bench's failing memory): the
-  known issue above (Fault containment). The test follows the rule of the D-cache document's
-  next revision ("Writes into a poisoned line", ``+poison_rule=1``).
-- ``unit:dc_app_amo_snoop``, ``unit:dc_mgmt_amo_snoop``: a Clean or CleanInvalidate of a line
-  under an open AMO window waits for the window, and the snoop freeze refuses the AMO's write
-  pass while it waits, so the write never completes (the known issue above, Memory pipeline
-  and coherence).
+  allows 32); the Application configuration takes it within the window. Traced with probes on
+  a copy of the core: the dropped read belongs to the walk of a younger load (its page's
+  root-PTE line is the dropped line); Management has one walker, so the faulting load at the
+  ROB head gets ``TlbMissFull`` and, as every micro-TLB miss does, completes with refetch and
+  comes back from the ROB head every 12 cycles. The time-out ends that walk with an error
+  (T+260), the head load then needs two further passes of that 12-cycle loop and a walk of its
+  own, which reads the now poisoned line and fails, before it traps (T+302). A load parked in
+  the LQ until its miss slot frees (not built, Features not built yet) would trap near T+270.
 
 Targets not met or not measured
 -------------------------------

@@ -438,10 +438,12 @@ module elm_dcache_dc2
     end
   end
 
-  // Every SC that reaches DC2 without a port conflict clears the reservation.
+  // An SC clears the reservation when its outcome is final (hit or miss); an SC answered
+  // DcConflict (a port conflict, or an open snoop of its line) replays with the reservation kept.
   always_comb begin : sc_clear
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      sc_clear_o[p] = vld_q[p] && (s2_q[p].req.op == DcOpSc) && !s2_q[p].conflict && !dc_kill_i[p];
+      sc_clear_o[p] = vld_q[p] && (s2_q[p].req.op == DcOpSc) && !s2_q[p].conflict &&
+                      !dc_kill_i[p] && (dc_rsp_o[p].status inside {DcHit, DcMiss});
     end
   end
 

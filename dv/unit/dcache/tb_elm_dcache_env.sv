@@ -157,7 +157,7 @@ module tb_elm_dcache_env #(
   int unsigned inj_data_fires = 0;  // injections fired
   int unsigned inj_tag_fires = 0;
   int unsigned snoops, lrsc;
-  int unsigned poison_rule;  // +poison_rule=1: writes into a poisoned line are not performed
+  int unsigned poison_rule;  // writes into a poisoned line are not performed (default)
   u64 now = 0;
   bit in_reset = 1'b1;
   bit running = 1'b0;
@@ -179,7 +179,8 @@ module tb_elm_dcache_env #(
     if (!$value$plusargs("ready=%d", ready)) ready = 70;
     if (!$value$plusargs("cleans=%d", cleans)) cleans = 0;
     if (!$value$plusargs("dbg_line=%h", dbg_line)) dbg_line = '1;
-    if (!$value$plusargs("poison_rule=%d", poison_rule)) poison_rule = 0;
+    // +poison_rule=0 turns the rule off in the model (for a planted-bug run only).
+    if (!$value$plusargs("poison_rule=%d", poison_rule)) poison_rule = 1;
     rng = new(u64'(seed));
     snp_rng = new(u64'(seed) ^ 64'h5e00_9000_0000_0001);
     axi_mem = new(64'h0A11_0000_0000_0001);
