@@ -48,9 +48,13 @@ Memory pipeline and coherence
 
 Fault containment
 
-- Fault injection hooks exist in the I-cache and D-cache tag and data arrays and the two
-  register files only; the L2 TLB (its parity event reaches the safety unit), the walk cache,
-  the micro-TLBs and the ROB have none.
+- Fault injection hooks exist in the I-cache and D-cache tag and data arrays, the MMU arrays
+  (micro-TLBs, L2 TLB, walk cache) and the two register files; the ROB has none.
+- The MMU arrays' check code detects one- and two-bit errors per entry; an error of three or
+  more bits in one entry can escape and give a wrong translation. An MMU injection takes the
+  next entry written (``msafeinj`` has no entry field), and when several entries of one MMU
+  array fail in one cycle, one that SFENCE.VMA clears or a refill overwrites before its report
+  is not reported (it is never used).
 - The register files have one parity bit per register: a double-bit error in one register is
   not detected. A parity error read by a memory-queue or FPU micro-op is trapped at the ROB
   head by the safety unit's request (``mepc`` the oldest unretired instruction, ``mtval`` the

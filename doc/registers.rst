@@ -210,15 +210,19 @@ Addr     Name         Access  Reset  Fields and notes
 =======  ===========  ======  =====  ==========================================================
 
 Unlisted bits read zero and ignore writes. Source IDs: 0 I-cache tag, 1 I-cache data, 2 D-cache
-tag, 3 D-cache data, 6 L2 TLB, 8 integer register file and 9 FP register file (address: the
-physical register; syndrome: the read port), 4, 5, 7 and 10 micro-TLBs, walk cache and ROB (no
-events yet), 16 bus
+tag, 3 D-cache data, 4 instruction micro-TLB, 5 data micro-TLB, 6 L2 TLB and 7 walk cache
+(address: the entry index, for the L2 TLB ``set * ways + way``; syndrome: the check-code
+syndrome, ``doc/units/mmu.rst``, "Error protection and fault injection"; always corrected), 8
+integer register file and 9 FP register file (address: the
+physical register; syndrome: the read port), 10 ROB (no events yet), 16 bus
 response timeout or abandoned transaction (address: the transaction's AxADDR; syndrome:
 ``{0, write, port[1:0], id[3:0]}``), 17 write-back bus error (address: its AWADDR), 18
 watchdog. ``msafestat[9]`` (merged): an event arrived while an event of the same source was
 waiting for the records; it was counted in that event's record, whose address it may not share
 (``doc/units/safety.rst``, "Records"). Injection array IDs are the source IDs
-0-15; the I-cache and D-cache arrays (0-3) have an injection hook in this release; the
+0-15; the I-cache and D-cache arrays (0-3) and the MMU arrays (4-7; the next entry written
+takes the flip, bit positions over the stored word of ``doc/units/mmu.rst``) have an injection
+hook in this release; the
 register files are injected through ``msafeinjx`` and ``msafeinjf`` (a register number past
 the file's registers, or integer register 0, never fires). A register-file parity error makes
 the micro-op that reads the register take the hardware-error exception (``mcause`` 19):

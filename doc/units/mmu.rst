@@ -55,13 +55,16 @@ File                              Content
 ``rtl/pkg/elm_mmu_pkg.sv``        control struct, SFENCE.VMA request, PMP registers,
                                   lookup, miss, refill and walker-port structs, PTE fields
                                   and the permission function
+``rtl/mmu/elm_mmu_prot_pkg.sv``   check code of the MMU arrays (columns, check bits,
+                                  syndrome), injection request and mask
 ``rtl/mmu/elm_pmp.sv``            combinational PMP checker (one per access port)
-``rtl/mmu/elm_utlb.sv``           micro-TLB: entries, lookup ports, miss slots, refill
+``rtl/mmu/elm_utlb.sv``           micro-TLB: entries, lookup ports, miss slots, refill,
+                                  check and injection
 ``rtl/mmu/elm_mmu.sv``            top of the unit: both micro-TLBs and the second level
 ``rtl/mmu/elm_mmu_l2.sv``         second level: request arbiter, SFENCE.VMA sequencing,
                                   refill and walker-port arbitration
 ``rtl/mmu/elm_mmu_l2tlb.sv``      L2 TLB: RAM ways, valid and global flops, probe
-                                  sequence, fill, invalidation, parity
+                                  sequence, fill, invalidation, check code, injection
 ``rtl/mmu/elm_mmu_walk_cache.sv`` walk cache of non-leaf entries
 ``rtl/mmu/elm_mmu_walker.sv``     one page-table walker
 ``rtl/mmu/elm_mmu_lq_va.sv``      virtual page numbers of the load-queue entries (the VA of a
@@ -84,13 +87,14 @@ instruction micro-TLB           16 entries, 1 port,       4 entries, 1 port,
 data micro-TLB                  32 entries, 2 ports,      8 entries, 1 port,
                                 2 miss slots              1 miss slot
 micro-TLB entry (flops)         valid, VPN 27, ASID 16, global, level 2, PPN 44, R, W, X,
-                                U, D (95 bits; A is always set)
+                                U, D (95 bits; A is always set), 7 check bits
 L2 TLB                          1024 entries, 4-way,      64 entries, 4-way,
                                 256 sets                  16 sets
-L2 TLB RAM                      4 x elm_ram_1p 256 x 96   4 x elm_ram_1p 16 x 96
+L2 TLB RAM                      4 x elm_ram_1p 256 x 102  4 x elm_ram_1p 16 x 102
 L2 TLB flops                    valid and global,         valid and global,
                                 2 x 1024 bits             2 x 64 bits
-walk cache (flops)              16 entries                16 entries
+walk cache (flops)              16 entries of 80 bits     16 entries of 80 bits
+                                and 7 check bits          and 7 check bits
 walkers                         2                         1
 PMP regions                     16                        16
 PMP checkers                    1 (I) + 2 (D) + 2 walkers 1 (I) + 1 (D) + 1 walker
@@ -99,8 +103,8 @@ PMP checkers                    1 (I) + 2 (D) + 2 walkers 1 (I) + 1 (D) + 1 walk
 Page sizes: level 0 = 4 KiB, level 1 = 2 MiB (megapage), level 2 = 1 GiB (gigapage). ASIDs
 are the full 16 bits of ``satp.ASID``.
 
-L2 TLB word (96 bits): VPN (27), ASID (16), global, level (2), PPN (44), R, W, X, U, D and an
-even parity bit over the other 95. The whole VPN is stored (the index bits are redundant;
+L2 TLB word (102 bits): VPN (27), ASID (16), global, level (2), PPN (44), R, W, X, U, D and
+7 check bits of the code of "Error protection and fault injection" (below). The whole VPN is stored (the index bits are redundant;
 keeping them makes one word format for every page size). Valid and global bits are flops, so
 SFENCE.VMA of everything or of one ASID clears them in one cycle without a RAM search.
 
@@ -283,9 +287,10 @@ translation context (root PPN, ASID, SUM, MXR, ``adue``) of that cycle.
 
 Probe sequence (elm_mmu_l2tlb): reads of the level-0, level-1 and level-2 sets in three
 consecutive cycles (c, c + 1, c + 2), each compared in the next cycle (4 ways, VPN under the
-level mask, level, ASID or global, parity); the result (hit, entry, level, way) is registered
-at the end of c + 3. The smallest page that hits wins; a parity error clears that way's valid
-bit, reports ``err_o`` and counts as a miss (recovery by re-walk).
+level mask, level, ASID or global, check code); the result (hit, entry, level, way) is
+registered at the end of c + 3. The smallest page that hits wins; a way in error never hits,
+and the lowest way in error of the set is cleared and reported on ``err_o`` (recovery by
+re-walk; "Error protection and fault injection").
 
 Walker states:
 
@@ -382,6 +387,130 @@ Walks for squashed accesses
   is only made for ``nonspec`` requests, which are never squashed by a branch (the store is at
   the ROB head and the head is not interruptible while it is an incomplete memory operation).
 
+Error protection and fault injection
+------------------------------------
+
+Every MMU array is protected: the two micro-TLBs and the walk cache (flops) and the L2 TLB
+(RAM). Their content is clean, a copy of the page tables in memory, so every detected error is
+recovered by dropping the entry and translating again: the lookup that meets it is a miss, the
+entry is invalidated, and the request goes to the second level (the L2 TLB, else a walk), or,
+for the walk cache, the walk does not use the pointer. Use case 2 of the requirements ("double-
+bit errors in clean state recover by refetch or re-walk"; single-bit errors "leave the trace
+identical to Spike and log a corrected record") is met for single- and double-bit errors.
+
+Code
+  One check code per entry (not per field group): 7 check bits of a distance-3 code over the
+  whole entry (``elm_mmu_prot_pkg``). The code detects every single-bit and every double-bit
+  error of the stored word (entry and check bits); it does not correct (the copy in memory
+  does). An error of three or more bits in one entry can escape (see "Not built or not
+  integrated"). Columns: data bit *i* of the entry (bit 0 = the entry's least significant bit)
+  has the column *c(i)* = the (*i* + 1)-th 7-bit value, in increasing order, that has at least
+  two bits set (``c(0) = 0x03``, ``c(1) = 0x05``, ``c(2) = 0x06``, ``c(3) = 0x07``,
+  ``c(4) = 0x09``, ``c(5) = 0x0A``, ...; 120 such values, so entries up to 120 bits). Check bit
+  *j* is the XOR of the data bits whose column has bit *j* set, and has the column ``1 << j``.
+  The syndrome is the stored check bits XOR the check bits recomputed from the stored entry:
+  zero for a good word; for flipped bits, the XOR of their columns (never zero for one or two
+  bits, since the columns are distinct and nonzero).
+
+Stored words (bit positions used by the injection)
+  ==============================  =========================================================
+  Array                           Stored word, bit 0 first
+  ==============================  =========================================================
+  instruction and data micro-TLB  ``tlb_entry_t`` in bits 0-94 (D 0, U 1, X 2, W 3, R 4,
+  entry; L2 TLB RAM word          PPN 5-48, level 49-50, G 51, ASID 52-67, VPN 68-94), check
+                                  bits 0-6 in bits 95-101 (102 bits)
+  walk cache entry                PPN of the next table 0-43, G 44, ASID 45-60, VPN[26:9]
+                                  key 61-78, kind (pointer to a level-0 table) 79, check
+                                  bits 0-6 in bits 80-86 (87 bits)
+  ==============================  =========================================================
+
+  The valid bits (and the L2 TLB's global flops, a copy of the RAM's G bit used by the flash
+  clear) are control flops outside the code, reset like all control state.
+
+Where the check runs
+  * Micro-TLBs and walk cache: every valid entry is checked in every cycle, from its flops (the
+    CAM compare of every lookup reads every entry, so every entry is a used read). An entry in
+    error matches no lookup in that cycle (its bit of the match vector is forced low); a match
+    registered in the previous cycle on an entry found in error in the response cycle answers
+    as if no entry had matched (a miss). The refill bypass (a lookup in the refill cycle
+    matches the entry being written) is not taken for a refill that is injected, so no lookup
+    ever selects a word that has not been checked.
+  * L2 TLB: every valid way of every set a probe reads (a lookup probe or the invalidating probe
+    of SFENCE.VMA with an address) is checked in the compare cycle; a way in error does not hit
+    (the probe goes on, and the walk follows when nothing else hits).
+
+Invalidation and report
+  In the cycle an entry is found in error, the lowest entry (micro-TLB, walk cache) or the
+  lowest way of the set compared (L2 TLB) in error is invalidated at the end of the cycle and
+  reported: ``array_err_t`` from a register, valid in the next cycle, ``uncorrectable`` = 0,
+  ``addr`` = the entry index (micro-TLBs, walk cache) or ``set * ways + way`` (L2 TLB; set and
+  way as ``{set, way}``), ``syndrome`` = ``{0, syndrome[6:0]}``. Each structure has one copy of
+  an entry (the two lookup ports of the Application's data micro-TLB compare the same flops),
+  so the invalidation clears every copy; the same page in another structure has its own check
+  and stays. Further entries in error in the same cycle stay valid but masked (they never
+  match) and are invalidated and reported one per cycle, lowest first, so no detected error
+  is dropped; one that SFENCE.VMA clears or a refill overwrites before its turn is not reported
+  (it was never used). The safety unit queues the events (never drops them): sources 4 (data
+  side: 5), 6 and 7 on error ports of their own.
+
+  Severity: corrected, for single- and double-bit errors alike. The entry is clean: the
+  translation it held is read again from the page table, the failing word was never used, and
+  no architectural state is lost, so the error is corrected in the sense of the requirements
+  (recovered with an identical trace). The syndrome of a single-bit error is the column of that
+  bit; that of a double-bit error is the XOR of two columns, which may equal the column of a
+  third bit, so a record does not always tell the two apart (that would take an eighth check
+  bit, which recovery does not need).
+
+Fault injection (``msafeinj`` array IDs 4-7)
+  ID 4 the instruction micro-TLB, 5 the data micro-TLB, 6 the L2 TLB, 7 the walk cache. While
+  the array's ``inj`` request is armed, the next entry written into that array (the entry the
+  hardware chooses for it: the micro-TLB refill's victim, the L2 TLB fill's way, the walk cache
+  insert's entry) is stored with the stored-word bits BIT0 and, with DOUBLE, BIT1 inverted,
+  after its check bits are computed; positions past the stored word flip nothing. The array
+  pulses its fire output in the cycle of that write (the safety unit clears ARM and sets
+  FIRED): one-shot. A write that does not happen (a refill presented in the SFENCE.VMA cycle, a
+  walk cache insert in that cycle) does not fire. ``msafeinj`` has no entry field (its layout
+  and its unused bits, which read zero, are fixed), so the entry is the next one written; the
+  record's address names it.
+
+  How software makes the injected entry be written and read (for tests):
+
+  * micro-TLBs: after ``SFENCE.VMA x0, x0`` every entry is invalid and the next refill takes
+    entry 0 (the victim is an overlapping entry, else the lowest invalid entry, else the
+    round-robin pointer). Arm, then touch a page (data) or jump to a page (fetch) that misses.
+    The injected entry is found in error in the cycle after the refill (record within 16
+    cycles), the access misses again and refills from the L2 TLB; the trace equals Spike's.
+  * L2 TLB: the next L2 fill is the next walk that completes (after ``SFENCE.VMA x0, x0`` all
+    ways are invalid, and the fill takes way 0 of its set: the set of a 4 KiB page is
+    ``VPN[S-1:0]``, S = 4 in the Management, 8 in the Application configuration). The corrupt
+    word is read by the next probe of its set: the next micro-TLB miss of a page of that set and
+    level, or ``SFENCE.VMA`` with ``rs1`` = an address of the page (the invalidating probe
+    checks, reports and clears it).
+  * walk cache: the next pointer a walk reads (a walk from the root after ``SFENCE.VMA x0,
+    x0`` inserts its level-2 pointer first); found in error in the next cycle.
+
+Timing inside 2.5 ns (estimates, not measured)
+  * Check of a stored entry: 7 XOR trees of at most about 60 inputs (6 levels) and a 7-input
+    OR, about 0.45 ns from the flops; in a micro-TLB this runs in parallel with the VA's
+    address add, before the VPN compare (forcing a match bit low is one AND). The response
+    cycle's "match on an entry in error" is an AND-OR over the entries (about 0.2 ns) into
+    the hit term, well before the PMP result (about 1.9 ns).
+  * Report: lowest entry in error (priority over at most 32) and the syndrome select into the
+    event register: about 0.5 ns after the check.
+  * Write: check bits of the refill, fill or insert word (6 XOR levels, about 0.35 ns) and the
+    injection XOR (one level; the mask is decoded from ``msafeinj`` flops) before the entry
+    flops or the RAM's write data.
+  * L2 TLB: the check of the four words read (from the RAM's read data, about 0.22 ns after the
+    edge) runs in parallel with the VPN compare; the hit is ANDed with it.
+
+Interfaces
+  ``elm_mmu`` ports: ``err_o`` (L2 TLB), ``itlb_err_o``, ``dtlb_err_o``, ``wc_err_o``
+  (``array_err_t``, from registers); ``inj_i`` (``elm_mmu_prot_pkg::mmu_inj_t [4]``: arm,
+  BIT0, DOUBLE, BIT1 per array, indexed ``MmuArrItlb`` 0, ``MmuArrDtlb`` 1, ``MmuArrL2tlb`` 2,
+  ``MmuArrWc`` 3; default all zero, so a bench that leaves the port open injects nothing) and
+  ``inj_fire_o`` (``logic [4]``, one cycle per injected write). ``elm_core`` connects them
+  to the safety unit (``doc/units/safety.rst``, "Integration in elm_core").
+
 Walker port of the D-cache (elm_dcache_ptw)
 -------------------------------------------
 
@@ -462,8 +591,9 @@ What is built and what is not
 
 Built, in both configurations (Application / Management): instruction micro-TLB of 16 / 4
 entries, data micro-TLB of 32 / 8 entries with 2 / 1 lookup ports and miss slots, L2 TLB of
-1024 / 64 entries, 4-way, in ``elm_ram_1p`` ways, with ASIDs, superpages and parity; 16-entry
-walk cache; 2 / 1 walkers; SFENCE.VMA by address and ASID in every structure; a 16-region PMP
+1024 / 64 entries, 4-way, in ``elm_ram_1p`` ways, with ASIDs and superpages; 16-entry
+walk cache; the check code, invalidation, error report and injection hook of every array
+("Error protection and fault injection"); 2 / 1 walkers; SFENCE.VMA by address and ASID in every structure; a 16-region PMP
 checker on every lookup port and walker. ``elm_mmu`` is the top of the unit and is instantiated
 in ``elm_core``.
 
@@ -510,12 +640,11 @@ Not built or not integrated:
 * The LSU's head sequencer does not export its pipe hold: ``hold_i`` of the walker port is
   only the FENCE.I level of commit, so a walker lookup (and a compare-and-set of a PTE that an
   AMO at the head is updating) can come between the passes of an LR, SC or AMO.
-* No injection hook for the L2 TLB (its parity event goes to the safety unit's error port
-  ``ErrPortL2tlb`` as a corrected event, source ``SrcL2tlb``).
+* The check code has distance 3: an error of three or more bits in one entry can escape
+  detection and give a wrong translation.
 * Top-level tests run Spike with ``--isa=rv64gc`` (the runner has one ISA string), so the
   hardware A/D update cannot be compared with Spike instruction by instruction there.
-* Parity on the micro-TLBs and the walk cache (only the L2 TLB RAM has parity), Svnapot and
-  Svpbmt (their bits fault), the hypervisor extension, PMP granularity above 4 bytes,
+* Svnapot and Svpbmt (their bits fault), the hypervisor extension, PMP granularity above 4 bytes,
   performance counters of TLB events.
 * Fetch checks PMP on the whole 16-byte block: a region boundary inside a fetch block faults
   the whole block (Spike checks each instruction). The SFENCE.VMA of one ASID clears every
@@ -606,7 +735,11 @@ Expected values come from a reference model of Sv39 and PMP written from the spe
 * PMP: OFF, TOR (including region 0 from address 0), NA4, NAPOT of several sizes; lowest
   region wins; an access partly inside a region fails; L bit in M mode; no match in M and in
   S/U; walker PTE reads outside PMP give access faults of the original access type;
-* L2 TLB parity error (``flip_bit``) gives ``err_o`` and a correct re-walk.
+* L2 TLB word error (``flip_bit``) gives ``err_o`` and a correct re-walk;
+* injection into each array (IDs 4-7), single and double bit, in an entry field, a check bit
+  and past the word: the trace equals Spike's, FIRED is set and ARM clear, one corrected record
+  with the source, the entry index (or set and way) and the syndrome of the code table, or no
+  record for a position past the word; a lookup never hits an entry in error.
 
 Connections in the core
 -----------------------
@@ -615,5 +748,7 @@ Connections in the core
 between the LSU's and the D-cache's lookup ports). Commit drives ``ctrl_i``, ``flush_i`` (the
 context flush) and ``sfence_i``; the I-cache drives the fetch lookup and its F1 kill; the LSU
 drives the data lookups (``ls_kill_i`` is tied to zero); the walker port goes to
-``u_dcache_ptw``. ``err_o`` (L2 TLB parity) and ``busy_o`` wait for the safety unit.
+``u_dcache_ptw``. ``err_o``, ``itlb_err_o``, ``dtlb_err_o`` and ``wc_err_o`` go to error ports
+of the safety unit, ``inj_i`` and ``inj_fire_o`` to its injection requests 4-7; ``busy_o``
+is unused.
 ``rtl/pkg/elm_mmu_pkg.sv`` and ``rtl/mmu/mmu.f`` are in ``rtl/elm_core.f``.

@@ -98,10 +98,14 @@ ID     Name             Source                                Address field of t
 1      SrcIcData        I-cache data parity                   physical line address
 2      SrcDcTag         D-cache tag parity                    physical line address
 3      SrcDcData        D-cache data SECDED                   physical address of the word
-4      SrcItlb          instruction micro-TLB (not built)     entry index
-5      SrcDtlb          data micro-TLB (not built)            entry index
-6      SrcL2tlb         L2 TLB (not built)                    set and way
-7      SrcWalkCache     page-walk cache (not built)           entry index
+4      SrcItlb          instruction micro-TLB check code      entry index; syndrome: code
+                                                              syndrome (``doc/units/mmu.rst``)
+5      SrcDtlb          data micro-TLB check code             entry index; syndrome: code
+                                                              syndrome
+6      SrcL2tlb         L2 TLB check code                     ``set * ways + way``; syndrome:
+                                                              code syndrome
+7      SrcWalkCache     page-walk cache check code            entry index; syndrome: code
+                                                              syndrome
 8      SrcIntPrf        integer register file parity          physical register; syndrome: read
                                                               port
 9      SrcFpPrf         FP register file parity               physical register; syndrome: read
@@ -538,6 +542,10 @@ What the tests must show
   the acknowledge cycle keeps the output high; a held acknowledge does not clear a later event.
 * Injection: ARM raises only the selected ``inj_o[id].arm`` with the fields; ``inj_fire_i``
   clears it at the next edge and sets FIRED; ARM = 0 disarms.
+* MMU arrays (IDs 4-7; top level, ``doc/units/mmu.rst``, "Error protection and fault
+  injection"): a single- or double-bit injection leaves the trace identical to Spike and
+  gives one corrected record with the source, the entry index (L2 TLB: set and way) and the
+  code syndrome; ``fault_corrected_o`` rises.
 * Hardware-error request: a ``trap`` event raises ``hw_err_req_o`` in the next cycle with its
   address, held until ``hw_err_ack_i``.
 * Watchdog with the two clocks at unrelated frequencies (400 and 100 MHz, and other ratios
@@ -555,7 +563,7 @@ What the tests must show
 Integration in elm_core
 -----------------------
 
-``elm_core`` instantiates the unit with ``NumErrPorts = 5`` and connects:
+``elm_core`` instantiates the unit with ``NumErrPorts = 8`` and connects:
 
 ====================================  ==============================================================
 Unit port                             Connection
@@ -569,10 +577,18 @@ Unit port                             Connection
                                       is always recovered by refetch)
 ``arr_err_i[1]``                      D-cache ``err_o`` (the D-cache builds the event itself:
                                       array, ``uncontained``, ``trap``)
-``arr_err_i[2]``                      L2 TLB parity (source 6, recovered by re-walk)
+``arr_err_i[2]``                      ``elm_mmu`` ``err_o``: L2 TLB check code (source 6)
 ``arr_err_i[3]``, ``arr_err_i[4]``    ``elm_issue`` ``rf_err_o[0]``/``[1]``: sources 8 and 9,
                                       ``uncontained = 0``, ``trap`` = ``rf_err_trap_o`` (a
                                       memory or FPU micro-op read the register)
+``arr_err_i[5]``                      ``elm_mmu`` ``itlb_err_o``: instruction micro-TLB (source
+                                      4)
+``arr_err_i[6]``                      ``elm_mmu`` ``dtlb_err_o``: data micro-TLB (source 5)
+``arr_err_i[7]``                      ``elm_mmu`` ``wc_err_o``: walk cache (source 7). Ports 2, 5,
+                                      6 and 7: ``uncontained = trap = 0``; every MMU error is
+                                      corrected, recovered by invalidating the entry and
+                                      translating again (``doc/units/mmu.rst``, "Error
+                                      protection and fault injection")
 ``bus_timeout_i``                     ``elm_biu`` ``timeout_o``
 ``wb_err_i``, ``wb_err_addr_i``       ``elm_biu`` ``b_err_o`` of the write-back port (a slave B
                                       with SLVERR/DECERR delivered to the D-cache's write-back
@@ -581,7 +597,10 @@ Unit port                             Connection
 ``bus_quiesce_o``                     ``elm_biu`` ``quiesce_i``: no AR or AW grant while high
 ``bus_idle_i``                        ``elm_biu`` ``idle_o``
 ``inj_o``, ``inj_fire_i``             arrays 0-3: the I-cache's and the D-cache's tag and data
-                                      hooks; every other array ID is left open and never fires
+                                      hooks; arrays 4-7: ``elm_mmu`` ``inj_i``/``inj_fire_o``
+                                      (instruction and data micro-TLB, L2 TLB, walk cache:
+                                      the next entry written); every other array ID is left
+                                      open and never fires
 ``rf_inj_o``, ``rf_inj_fire_i``       ``elm_issue`` ``rf_inj_*_i``/``rf_inj_fire_o`` (the two
                                       register files; a register field past ``PregWidth`` bits
                                       does not arm)
@@ -606,10 +625,10 @@ What is built
 
 Built and integrated in ``elm_core``: everything above, with these exceptions (not yet):
 
-* Injection hooks exist in the I-cache and D-cache tag and data arrays (IDs 0-3) and, through
-  ``msafeinjx``/``msafeinjf``, in the two register files. The micro-TLBs, the walk cache and the
-  ROB (IDs 4, 5, 7, 10) have no error check or hook; the L2 TLB (6) reports parity events but
-  has no hook. The D-cache builds its own events (array, ``uncontained``, ``trap``;
+* Injection hooks exist in the I-cache and D-cache tag and data arrays (IDs 0-3), in the MMU
+  arrays (IDs 4-7: micro-TLBs, L2 TLB, walk cache, each with its check code and events) and,
+  through ``msafeinjx``/``msafeinjf``, in the two register files. The ROB (ID 10) has no error
+  check or hook. The D-cache builds its own events (array, ``uncontained``, ``trap``;
   ``doc/units/dcache.rst``).
 * Register files ("Register files"): parity, the checks at every read port, the event per file,
   the exception of integer-queue readers through ``elm_exec`` and the head trap for memory and
