@@ -94,10 +94,10 @@
 #define ELM_SAFETY_SRC_IC_DATA     1  /* I-cache data parity (injection hook built) */
 #define ELM_SAFETY_SRC_DC_TAG      2  /* D-cache tag parity */
 #define ELM_SAFETY_SRC_DC_DATA     3  /* D-cache data SECDED */
-#define ELM_SAFETY_SRC_ITLB        4
-#define ELM_SAFETY_SRC_DTLB        5
-#define ELM_SAFETY_SRC_L2TLB       6
-#define ELM_SAFETY_SRC_WALK_CACHE  7
+#define ELM_SAFETY_SRC_ITLB        4  /* instruction micro-TLB (injection hook built) */
+#define ELM_SAFETY_SRC_DTLB        5  /* data micro-TLB (injection hook built) */
+#define ELM_SAFETY_SRC_L2TLB       6  /* L2 TLB (injection hook built) */
+#define ELM_SAFETY_SRC_WALK_CACHE  7  /* walk cache (injection hook built) */
 #define ELM_SAFETY_SRC_INT_PRF     8  /* integer register-file parity (msafeinjx) */
 #define ELM_SAFETY_SRC_FP_PRF      9  /* FP register-file parity (msafeinjf) */
 #define ELM_SAFETY_SRC_ROB         10
@@ -108,6 +108,14 @@
 /* Stored word widths of the arrays with an injection hook (bit positions count check bits). */
 #define ELM_SAFETY_IC_DATA_BITS 164
 #define ELM_SAFETY_IC_TAG_BITS  45
+/* MMU arrays: the next entry written takes the flip. Micro-TLB and L2 TLB word: D 0, U 1, X 2,
+ * W 3, R 4, PPN 5-48, level 49-50, G 51, ASID 52-67, VPN 68-94, check bits 95-101. Walk cache
+ * word: PPN 0-43, G 44, ASID 45-60, VPN[26:9] 61-78, kind 79, check bits 80-86. Records: address
+ * the entry index (L2 TLB: set * ways + way), syndrome the 7-bit check-code syndrome. */
+#define ELM_SAFETY_TLB_BITS        102
+#define ELM_SAFETY_TLB_CHECK_LSB   95
+#define ELM_SAFETY_WC_BITS         87
+#define ELM_SAFETY_WC_CHECK_LSB    80
 
 /* ---- Access ------------------------------------------------------------------------------- */
 #define ELM_SAFETY_STR_(x) #x

@@ -11,9 +11,13 @@
 // Handshakes: lookups have no back-pressure (a miss answers TlbMiss or TlbMissFull and the
 //   requester looks up again when the status allows); *_kill_i in t + 1 drops a lookup;
 //   ptw_req_o valid/ready with the payload held; ptw_rsp_i one cycle, tagged by walker.
+//   Every array is checked (elm_mmu_prot_pkg): *err_o report entries found in error (corrected,
+//   recovered by translating again); inj_i[a] corrupts the next entry written into array a and
+//   inj_fire_o[a] pulses with that write.
 module elm_mmu
   import elm_pkg::*;
   import elm_mmu_pkg::*;
+  import elm_mmu_prot_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
     localparam int unsigned NumDataPorts = Cfg.num_agus  // one data lookup port per address pipe
@@ -39,8 +43,14 @@ module elm_mmu
     output ptw_req_t ptw_req_o,  // PTE read or A/D compare-and-set
     input logic ptw_ready_i,  // request taken
     input ptw_rsp_t ptw_rsp_i,  // response
+    // ---- Fault injection (default: none) and errors --------------------------------------------
+    input mmu_inj_t [NumMmuArrays-1:0] inj_i = '0,  // per array: MmuArrItlb .. MmuArrWc
+    output logic [NumMmuArrays-1:0] inj_fire_o,  // the array stored the corrupted entry
+    output array_err_t err_o,  // L2 TLB way found in error
+    output array_err_t itlb_err_o,  // instruction micro-TLB entry found in error
+    output array_err_t dtlb_err_o,  // data micro-TLB entry found in error
+    output array_err_t wc_err_o,  // walk cache entry found in error
     // ---- Status --------------------------------------------------------------------------------
-    output array_err_t err_o,  // L2 TLB parity error
     output logic busy_o  // a walk or invalidation runs
 );
 
@@ -77,7 +87,10 @@ module elm_mmu
       .status_o     (if_status_o),
       .miss_req_o   (itlb_miss),
       .miss_ready_i (itlb_ready),
-      .refill_i     (itlb_refill)
+      .refill_i     (itlb_refill),
+      .inj_i        (inj_i[MmuArrItlb]),
+      .inj_fire_o   (inj_fire_o[MmuArrItlb]),
+      .err_o        (itlb_err_o)
   );
 
   elm_utlb #(
@@ -99,7 +112,10 @@ module elm_mmu
       .status_o     (ls_status_o),
       .miss_req_o   (dtlb_miss),
       .miss_ready_i (dtlb_ready),
-      .refill_i     (dtlb_refill)
+      .refill_i     (dtlb_refill),
+      .inj_i        (inj_i[MmuArrDtlb]),
+      .inj_fire_o   (inj_fire_o[MmuArrDtlb]),
+      .err_o        (dtlb_err_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -121,7 +137,12 @@ module elm_mmu
       .ptw_req_o    (ptw_req_o),
       .ptw_ready_i  (ptw_ready_i),
       .ptw_rsp_i    (ptw_rsp_i),
+      .l2tlb_inj_i  (inj_i[MmuArrL2tlb]),
+      .l2tlb_fire_o (inj_fire_o[MmuArrL2tlb]),
+      .wc_inj_i     (inj_i[MmuArrWc]),
+      .wc_fire_o    (inj_fire_o[MmuArrWc]),
       .err_o        (err_o),
+      .wc_err_o     (wc_err_o),
       .busy_o       (busy_o)
   );
 
@@ -134,5 +155,21 @@ module elm_mmu
   if (Cfg.pmp_regions != MaxPmpRegions) begin : gen_chk_pmp
     $fatal(1, "elm_mmu: Cfg.pmp_regions must be 16 (the PMP checker implements 16 regions)");
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  for (genvar ga = 0; ga < NumMmuArrays; ga++) begin : gen_inj_sva
+    a_fire_armed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) inj_fire_o[ga] |-> inj_i[ga].arm)
+    else $error("elm_mmu: an array stored a corrupted entry without an armed injection");
+  end
+  a_err_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {err_o.valid, itlb_err_o.valid, dtlb_err_o.valid, wc_err_o.valid, inj_fire_o, busy_o}
+  ))
+  else $error("elm_mmu: unknown error, injection or busy output");
+`endif
 
 endmodule : elm_mmu

@@ -15,6 +15,7 @@
 module elm_mmu_l2
   import elm_pkg::*;
   import elm_mmu_pkg::*;
+  import elm_mmu_prot_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
@@ -36,8 +37,14 @@ module elm_mmu_l2
     output ptw_req_t       ptw_req_o,      // PTE read or A/D compare-and-set
     input  logic           ptw_ready_i,    // request taken
     input  ptw_rsp_t       ptw_rsp_i,      // response
+    // ---- Fault injection and errors ------------------------------------------------------------
+    input  mmu_inj_t       l2tlb_inj_i,    // injection into the next L2 TLB fill
+    output logic           l2tlb_fire_o,   // that fill is stored corrupted
+    input  mmu_inj_t       wc_inj_i,       // injection into the next walk cache insert
+    output logic           wc_fire_o,      // that insert is stored corrupted
+    output array_err_t     err_o,          // L2 TLB way found in error
+    output array_err_t     wc_err_o,       // walk cache entry found in error
     // ---- Status --------------------------------------------------------------------------------
-    output array_err_t     err_o,          // L2 TLB parity error
     output logic           busy_o          // a walk or an invalidation is in progress
 );
 
@@ -235,6 +242,8 @@ module elm_mmu_l2
       .fill_ready_o     (l2_fill_ready),
       .flush_all_i      (l2_flush_all),
       .flush_nonglobal_i(l2_flush_nonglobal),
+      .inj_i            (l2tlb_inj_i),
+      .inj_fire_o       (l2tlb_fire_o),
       .err_o            (err_o)
   );
 
@@ -271,7 +280,10 @@ module elm_mmu_l2
       .insert_asid_i (wk_wc_asid[wc_ins_idx]),
       .insert_g_i    (wk_wc_g[wc_ins_idx]),
       .insert_ppn_i  (wk_wc_ppn[wc_ins_idx]),
-      .sfence_i      (sfence_i)
+      .sfence_i      (sfence_i),
+      .inj_i         (wc_inj_i),
+      .inj_fire_o    (wc_fire_o),
+      .err_o         (wc_err_o)
   );
 
   // L2 TLB fill: lowest walker first.
@@ -465,7 +477,11 @@ module elm_mmu_l2
         ptw_req_o.valid,
         itlb_refill_o.valid,
         dtlb_refill_o.valid,
-        sf_pend_q
+        sf_pend_q,
+        err_o.valid,
+        wc_err_o.valid,
+        l2tlb_fire_o,
+        wc_fire_o
       }
   ))
   else $error("elm_mmu_l2: unknown control output");

@@ -1,19 +1,22 @@
-// elm_mmu_l2tlb: set-associative L2 TLB holding pages of every size, with ASIDs and parity.
+// elm_mmu_l2tlb: set-associative L2 TLB holding pages of every size, with ASIDs and a check code.
 //
-// Function: Cfg.l2tlb_ways ways of elm_ram_1p (Sets x 96: entry and even parity); valid and
-//   global bits in flops. A page of level L lives in set VPN[9L +: SetIdxWidth]. A probe reads
-//   the level-0, -1 and -2 sets in three consecutive cycles and compares each one cycle later
-//   (VPN under the level mask, level, ASID or global, parity); the smallest page that hits is
-//   the result. An invalidating probe (SFENCE.VMA with an address) clears the matching ways
-//   instead. A fill writes one way (the way given, else an invalid way, else a round-robin
-//   way). Flash invalidation of every entry or of every non-global entry takes one cycle.
-//   A parity error clears the way, reports err_o and counts as a miss.
+// Function: Cfg.l2tlb_ways ways of elm_ram_1p (Sets x 102: entry and the check bits of
+//   elm_mmu_prot_pkg); valid and global bits in flops. A page of level L lives in set
+//   VPN[9L +: SetIdxWidth]. A probe reads the level-0, -1 and -2 sets in three consecutive cycles
+//   and compares each one cycle later (VPN under the level mask, level, ASID or global, check
+//   code); the smallest page that hits is the result. An invalidating probe (SFENCE.VMA with an
+//   address) clears the matching ways instead. A fill writes one way (the way given, else an
+//   invalid way, else a round-robin way). Flash invalidation of every entry or of every
+//   non-global entry takes one cycle. A way in error never hits; the lowest way in error of the
+//   set compared is cleared and reported on err_o (registered). With the injection armed, the
+//   next fill is stored with the chosen bits of its word inverted and inj_fire_o pulses.
 // Latency: probe_done_o four cycles after probe_start_i (c + 4), result from registers.
 // Handshakes: probe_start_i only while probe_busy_o is low and no fill is offered;
 //   fill_valid_i/fill_ready_o (ready while no probe reads the RAMs).
 module elm_mmu_l2tlb
   import elm_pkg::*;
   import elm_mmu_pkg::*;
+  import elm_mmu_prot_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
@@ -40,8 +43,10 @@ module elm_mmu_l2tlb
     // ---- Flash invalidation (SFENCE.VMA without an address) ------------------------------------
     input logic flush_all_i,  // every entry
     input logic flush_nonglobal_i,  // non-global ones
-    // ---- Errors --------------------------------------------------------------------------------
-    output array_err_t err_o  // parity error
+    // ---- Fault injection and errors ------------------------------------------------------------
+    input mmu_inj_t inj_i,  // injection into the next fill
+    output logic inj_fire_o,  // the fill is stored corrupted
+    output array_err_t err_o  // way found in error (registered)
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -52,7 +57,7 @@ module elm_mmu_l2tlb
   localparam int unsigned WayIdxWidth = elm_cfg_pkg::idx_width(NumWays);
   localparam int unsigned SetIdxWidth = elm_cfg_pkg::idx_width(NumSets);
   localparam int unsigned EntryWidth = $bits(tlb_entry_t);
-  localparam int unsigned WordWidth = EntryWidth + 1;  // entry and parity
+  localparam int unsigned WordWidth = EntryWidth + CheckWidth;  // {check, entry}
 
   typedef logic [WayIdxWidth-1:0] way_t;
   typedef logic [SetIdxWidth-1:0] set_t;
@@ -113,7 +118,13 @@ module elm_mmu_l2tlb
   assign fill_ready_o = !seq_busy_q;  // a probe never starts while a fill is offered
   assign fill_now = fill_valid_i && fill_ready_o;
   assign fill_set = set_of(fill_entry_i.vpn, fill_entry_i.level);
-  assign fill_word = {^fill_entry_i, fill_entry_i};
+  // The check bits are computed from the clean entry; the injection then inverts stored bits.
+  assign inj_fire_o = inj_i.arm && fill_now;
+  assign fill_word = {code_check(
+      code_data_t'(fill_entry_i)
+  ), fill_entry_i} ^ inj_mask(
+      inj_i
+  ) [WordWidth-1:0];
 
   // Victim: the way given (a stale copy of the page), else an invalid way, else round robin.
   always_comb begin : victim
@@ -148,22 +159,41 @@ module elm_mmu_l2tlb
   // Compare of the set read in the previous cycle
   // ---------------------------------------------------------------------------------------------
   way_vec_t hit_way;
-  way_vec_t clear_way;  // invalidated by an invalidating probe or a parity error
-  way_vec_t par_err;
+  way_vec_t clear_way;  // invalidated by an invalidating probe or as the way reported in error
+  way_vec_t bad;  // valid way whose word fails the check
+  check_t [NumWays-1:0] syn;
+  way_t bad_way;  // lowest way in error
+  logic bad_any;
 
   // The compare reads the tag fields of each word; the rest is the result payload.
   /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin : word_check
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      syn[w] =
+          code_syndrome(code_data_t'(rdata[w][EntryWidth-1:0]), rdata[w][WordWidth-1:EntryWidth]);
+      bad[w] = cmp_valid_q && valid_q[cmp_set_q][w] && (syn[w] != '0);
+    end
+  end
+
+  elm_prio_enc #(
+      .N(NumWays)
+  ) u_bad_enc (
+      .in_i   (bad),
+      .idx_o  (bad_way),
+      .valid_o(bad_any)
+  );
+
+  // Other ways in error of the set stay valid but never hit; a later read reports them.
   always_comb begin : compare
     tlb_entry_t e;
     logic       page_m;
     for (int unsigned w = 0; w < NumWays; w++) begin
       e = rdata[w][EntryWidth-1:0];
-      par_err[w] = cmp_valid_q && valid_q[cmp_set_q][w] && (^rdata[w]);
-      page_m     = cmp_valid_q && valid_q[cmp_set_q][w] && !par_err[w] &&
+      page_m     = cmp_valid_q && valid_q[cmp_set_q][w] && !bad[w] &&
                    (e.level == page_level_e'(cmp_level_q)) &&
                    (((e.vpn ^ p_vpn_q) & vpn_cmp_mask(page_level_e'(cmp_level_q))) == '0);
       hit_way[w] = !p_inval_q && page_m && (e.g || (e.asid == p_asid_q));
-      clear_way[w] = par_err[w] ||
+      clear_way[w] = (bad_any && (bad_way == way_t'(w))) ||
           (p_inval_q && page_m && (!p_asid_only_q || (!e.g && (e.asid == p_asid_q))));
     end
   end
@@ -283,19 +313,32 @@ module elm_mmu_l2tlb
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Error report: one event per compare with a parity error
+  // Error report: the lowest way in error of each compare, from registers
   // ---------------------------------------------------------------------------------------------
-  always_comb begin : error_report
-    way_t err_way;
-    err_way = '0;
-    for (int unsigned w = NumWays; w > 0; w--) begin
-      if (par_err[w-1]) err_way = way_t'(w - 1);
+  logic   err_valid_q;
+  set_t   err_set_q;
+  way_t   err_way_q;
+  check_t err_syn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : err_ctrl_regs
+    if (!rst_ni) err_valid_q <= 1'b0;
+    else err_valid_q <= bad_any;
+  end
+
+  always_ff @(posedge clk_i) begin : err_data_regs
+    if (bad_any) begin
+      err_set_q <= cmp_set_q;
+      err_way_q <= bad_way;
+      err_syn_q <= syn[bad_way];
     end
+  end
+
+  always_comb begin : error_report
     err_o               = '0;
-    err_o.valid         = |par_err;
+    err_o.valid         = err_valid_q;
     err_o.uncorrectable = 1'b0;
-    err_o.addr          = PAddrWidth'({cmp_set_q, err_way});
-    err_o.syndrome      = 8'(par_err);
+    err_o.addr          = PAddrWidth'({err_set_q, err_way_q});
+    err_o.syndrome      = 8'(err_syn_q);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -306,6 +349,9 @@ module elm_mmu_l2tlb
   end
   if (NumWays < 2 || NumWays > 8) begin : gen_chk_ways
     $fatal(1, "elm_mmu_l2tlb: Cfg.l2tlb_ways must be 2..8");
+  end
+  if (EntryWidth > MaxDataWidth || WordWidth > MaskWidth) begin : gen_chk_width
+    $fatal(1, "elm_mmu_l2tlb: the entry is wider than the check code covers");
   end
 
 `ifndef SYNTHESIS
@@ -318,9 +364,24 @@ module elm_mmu_l2tlb
   a_done_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) probe_start_i |-> ##4 probe_done_o)
   else $error("elm_mmu_l2tlb: probe result not four cycles after the start");
+  // A way that hits has a word whose check bits agree with it (recomputed here from the RAM
+  // data, apart from the compare's own check).
+  for (genvar gw = 0; gw < NumWays; gw++) begin : gen_way_sva
+    a_hit_checked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hit_way[gw] |-> ((rdata[gw][
+        WordWidth-1:EntryWidth] ^ code_check(
+        code_data_t'(rdata[gw][EntryWidth-1:0])
+    )) == '0))
+    else $error("elm_mmu_l2tlb: a probe hit a way that fails its check");
+  end
+  // The way reported was cleared at the edge (no fill writes while a probe compares).
+  a_err_invalidates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_valid_q |-> !valid_q[err_set_q][err_way_q])
+  else $error("elm_mmu_l2tlb: a way reported in error is still valid");
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {seq_busy_q, done_q, valid_q, fill_ready_o}
+      {seq_busy_q, done_q, valid_q, fill_ready_o, err_valid_q, inj_fire_o}
   ))
   else $error("elm_mmu_l2tlb: unknown control state");
 `endif

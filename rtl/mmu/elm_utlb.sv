@@ -9,7 +9,9 @@
 //   page) which requests a walk from elm_mmu; the refill writes the entry, a fault or a retry.
 //   Fault results stay in their slot as records until a lookup of the page consumes them (on
 //   the data side only a lookup at the ROB head, nonspec; others answer TlbNeedHead).
-//   SFENCE.VMA clears entries in one cycle; flush drops fault records.
+//   SFENCE.VMA clears entries in one cycle; flush drops fault records. The entries are checked
+//   in every cycle (elm_utlb_entries): an entry in error never hits, and is invalidated and
+//   reported on err_o; the injection hook corrupts the next refill.
 // Latency: response one cycle after the lookup (t + 1), combinational from registers; with
 //   CombLookup in the lookup cycle t (compare, select and checks in one path).
 // Handshakes: lookup_req_i.valid without back-pressure; lookup_kill_i[p] in the response cycle
@@ -18,6 +20,7 @@
 module elm_utlb
   import elm_pkg::*;
   import elm_mmu_pkg::*;
+  import elm_mmu_prot_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
     parameter int unsigned Entries = 16,  // translation entries, 2..32
@@ -41,18 +44,20 @@ module elm_utlb
     // ---- Miss request and refill (elm_mmu) -----------------------------------------------------
     output utlb_miss_req_t                 miss_req_o,     // walk request
     input  logic                           miss_ready_i,   // walk request accepted
-    input  utlb_refill_t                   refill_i        // answer to an accepted request
+    input  utlb_refill_t                   refill_i,       // answer to an accepted request
+    // ---- Fault injection and errors ------------------------------------------------------------
+    input  mmu_inj_t                       inj_i,          // injection into the next refill
+    output logic                           inj_fire_o,     // the refill is stored corrupted
+    output array_err_t                     err_o           // entry found in error
 );
 
   // ---------------------------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned EntryIdxWidth = elm_cfg_pkg::idx_width(Entries);
   localparam int unsigned VaTopLsb = PageOffsetWidth + VpnWidth - 1;  // VA[63:38] equal (Sv39)
 
   localparam int unsigned PortIdxWidth = elm_cfg_pkg::idx_width(NumPorts);
 
-  typedef logic [EntryIdxWidth-1:0] entry_idx_t;
   typedef logic [PortIdxWidth-1:0] port_idx_t;
   typedef logic [Entries-1:0] entry_vec_t;
   typedef logic [NumSlots-1:0] slot_vec_t;
@@ -68,12 +73,10 @@ module elm_utlb
   // State
   // ---------------------------------------------------------------------------------------------
   entry_vec_t                     valid_q;
-  entry_vec_t                     valid_d;
   tlb_entry_t      [ Entries-1:0] entry_q;
+  check_t          [ Entries-1:0] check_q;  // stored check bits
+  entry_vec_t                     entry_bad;  // valid entry failing its check this cycle
   entry_vec_t                     entry_we;  // entry written this cycle
-  tlb_entry_t                     entry_wdata;
-  entry_idx_t                     rr_q;  // round-robin victim
-  entry_idx_t                     rr_d;
 
   slot_state_e     [NumSlots-1:0] slot_state_q;
   slot_state_e     [NumSlots-1:0] slot_state_d;
@@ -110,7 +113,7 @@ module elm_utlb
 
   always_comb begin : context_match
     for (int unsigned e = 0; e < Entries; e++) begin
-      ctx_ok[e] = valid_q[e] && (entry_q[e].g || (entry_q[e].asid == ctrl_i.asid));
+      ctx_ok[e] = valid_q[e] && !entry_bad[e] && (entry_q[e].g || (entry_q[e].asid == ctrl_i.asid));
     end
   end
 
@@ -124,11 +127,10 @@ module elm_utlb
     end
   end
 
-  assign entry_change = entry_we | (valid_q ^ valid_d);
-
   // A lookup in the cycle of a refill of its page matches the entry written at this edge (the
   // registered vector then selects the new entry): without it, a requester that looks up again
-  // exactly when the refill arrives would miss and start the same walk once more.
+  // exactly when the refill arrives would miss and start the same walk once more. An injected
+  // refill is not bypassed: its corrupt word is checked before any lookup may select it.
   entry_vec_t [NumPorts-1:0] fill_match;
 
   always_comb begin : refill_bypass
@@ -136,7 +138,7 @@ module elm_utlb
     ctx = refill_i.entry.g || (refill_i.entry.asid == ctrl_i.asid);
     for (int unsigned p = 0; p < NumPorts; p++) begin
       fill_match[p] = '0;
-      if (refill_fill && ctx && (((refill_i.entry.vpn ^
+      if (refill_fill && !inj_fire_o && ctx && (((refill_i.entry.vpn ^
                                    lookup_req_i[p].vaddr[PageOffsetWidth+:VpnWidth]) &
                                   vpn_cmp_mask(
               refill_i.entry.level
@@ -217,8 +219,9 @@ module elm_utlb
     logic       canonical;
     logic       perm_ok;
 
+    // A match registered on an entry found in error in this cycle counts as no match.
     assign s1_vpn[gp] = s1_req[gp].vaddr[PageOffsetWidth+:VpnWidth];
-    assign hit        = s1_hit[gp];
+    assign hit        = s1_hit[gp] && !(|(s1_match[gp] & entry_bad));
 
     // AND-OR select: at most one entry matches (refill keeps entries disjoint).
     always_comb begin : select_entry
@@ -489,81 +492,26 @@ module elm_utlb
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Entries: refill write and SFENCE.VMA
+  // Entries: refill write, SFENCE.VMA, check and injection
   // ---------------------------------------------------------------------------------------------
-  entry_vec_t overlap;  // valid entries whose range overlaps the refill
-  entry_vec_t sf_inv;  // entries cleared by SFENCE.VMA
-
-  always_comb begin : refill_overlap
-    for (int unsigned e = 0; e < Entries; e++) begin
-      overlap[e] = valid_q[e] &&
-          (entry_q[e].g || refill_i.entry.g || (entry_q[e].asid == refill_i.entry.asid)) &&
-          (((entry_q[e].vpn ^ refill_i.entry.vpn) & vpn_cmp_mask(entry_q[e].level) &
-          vpn_cmp_mask(refill_i.entry.level)) == '0);
-    end
-  end
-
-  always_comb begin : sfence_match
-    logic addr_m;
-    logic asid_m;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      addr_m = ((entry_q[e].vpn ^ sfence_i.vaddr[PageOffsetWidth+:VpnWidth]) &
-                vpn_cmp_mask(entry_q[e].level)) == '0;
-      asid_m = !entry_q[e].g && (entry_q[e].asid == sfence_i.asid);
-      sf_inv[e] = sfence_i.valid && (!sfence_i.rs1_nz || addr_m) && (!sfence_i.rs2_nz || asid_m);
-    end
-  end
-
-  always_comb begin : entry_next
-    entry_idx_t victim;
-    logic       found;
-    logic       use_rr;
-    valid_d     = valid_q;
-    entry_we    = '0;
-    entry_wdata = refill_i.entry;
-    rr_d        = rr_q;
-    victim      = rr_q;
-    found       = 1'b0;
-    use_rr      = 1'b0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (overlap[e] && !found) begin
-        found  = 1'b1;
-        victim = entry_idx_t'(e);
-      end
-    end
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (!valid_q[e] && !found) begin
-        found  = 1'b1;
-        victim = entry_idx_t'(e);
-      end
-    end
-    use_rr = !found;
-    if (refill_fill) begin
-      valid_d          = valid_q & ~overlap;
-      valid_d[victim]  = 1'b1;
-      entry_we[victim] = 1'b1;
-      if (use_rr) begin
-        rr_d = (32'(rr_q) == Entries - 1) ? '0 : rr_q + entry_idx_t'(1);
-      end
-    end
-    valid_d = valid_d & ~sf_inv;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : entry_ctrl_regs
-    if (!rst_ni) begin
-      valid_q <= '0;
-      rr_q    <= '0;
-    end else begin
-      valid_q <= valid_d;
-      rr_q    <= rr_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : entry_data_regs
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (entry_we[e]) entry_q[e] <= entry_wdata;
-    end
-  end
+  elm_utlb_entries #(
+      .Entries(Entries)
+  ) u_entries (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fill_i      (refill_fill),
+      .fill_entry_i(refill_i.entry),
+      .sfence_i    (sfence_i),
+      .valid_o     (valid_q),
+      .entry_o     (entry_q),
+      .check_o     (check_q),
+      .bad_o       (entry_bad),
+      .we_o        (entry_we),
+      .change_o    (entry_change),
+      .inj_i       (inj_i),
+      .inj_fire_o  (inj_fire_o),
+      .err_o       (err_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Status
@@ -601,6 +549,25 @@ module elm_utlb
         lookup_rsp_o[gp].status
     ))
     else $error("elm_utlb: unknown lookup status");
+    // A hit under translation uses a word whose check bits agree with it (computed here from
+    // the selected entry and check bits, apart from the array's own check).
+    tlb_entry_t sva_sel;
+    check_t     sva_chk;
+    always_comb begin : sva_select
+      sva_sel = '0;
+      sva_chk = '0;
+      for (int unsigned e = 0; e < Entries; e++) begin
+        sva_sel = sva_sel | (entry_q[e] & {$bits(tlb_entry_t) {s1_match[gp][e]}});
+        sva_chk = sva_chk | (check_q[e] & {CheckWidth{s1_match[gp][e]}});
+      end
+    end
+    a_hit_checked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (s1_valid[gp] && xlate && (lookup_rsp_o[gp].status == TlbHit)) |->
+        (code_syndrome(
+        code_data_t'(sva_sel), sva_chk
+    ) == '0))
+    else $error("elm_utlb: a lookup hit an entry that fails its check");
   end
 
   a_refill_slot_walk :
@@ -619,7 +586,7 @@ module elm_utlb
   else $error("elm_utlb: miss request changed before it was accepted");
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {miss_req_o.valid, s1_valid, valid_q, slot_state_q}
+      {miss_req_o.valid, s1_valid, valid_q, slot_state_q, err_o.valid, inj_fire_o}
   ))
   else $error("elm_utlb: unknown control state");
 `endif

@@ -72,16 +72,23 @@ module elm_core
   // Array error ports of the safety unit.
   localparam int unsigned ErrPortIcache = 0;  // I-cache tag and data parity
   localparam int unsigned ErrPortDcache = 1;  // D-cache tag parity and data SECDED
-  localparam int unsigned ErrPortL2tlb = 2;  // L2 TLB parity (recovered by re-walk)
+  localparam int unsigned ErrPortL2tlb = 2;  // L2 TLB check code (recovered by re-walk)
   localparam int unsigned ErrPortIntPrf = 3;  // integer register-file parity
   localparam int unsigned ErrPortFpPrf = 4;  // FP register-file parity
-  localparam int unsigned NumErrPorts = 5;
+  localparam int unsigned ErrPortItlb = 5;  // instruction micro-TLB check code
+  localparam int unsigned ErrPortDtlb = 6;  // data micro-TLB check code
+  localparam int unsigned ErrPortWalkCache = 7;  // walk cache check code
+  localparam int unsigned NumErrPorts = 8;
 
   // Injection array IDs with a hook (elm_safety_pkg source IDs 0..15).
   localparam int unsigned InjIcTag = 32'(elm_safety_pkg::SrcIcTag);
   localparam int unsigned InjIcData = 32'(elm_safety_pkg::SrcIcData);
   localparam int unsigned InjDcTag = 32'(elm_safety_pkg::SrcDcTag);
   localparam int unsigned InjDcData = 32'(elm_safety_pkg::SrcDcData);
+  localparam int unsigned InjItlb = 32'(elm_safety_pkg::SrcItlb);
+  localparam int unsigned InjDtlb = 32'(elm_safety_pkg::SrcDtlb);
+  localparam int unsigned InjL2tlb = 32'(elm_safety_pkg::SrcL2tlb);
+  localparam int unsigned InjWalkCache = 32'(elm_safety_pkg::SrcWalkCache);
 
   // ---------------------------------------------------------------------------------------------
   // Resets: asynchronous assertion, release synchronized to each clock
@@ -126,7 +133,12 @@ module elm_core
   elm_mmu_pkg::mmu_ctrl_t mmu_ctrl;
   logic mmu_flush;
   elm_mmu_pkg::sfence_req_t sfence;
-  array_err_t mmu_err;
+  array_err_t mmu_err;  // L2 TLB
+  array_err_t itlb_err;
+  array_err_t dtlb_err;
+  array_err_t wc_err;
+  elm_mmu_prot_pkg::mmu_inj_t [elm_mmu_prot_pkg::NumMmuArrays-1:0] mmu_inj;
+  logic [elm_mmu_prot_pkg::NumMmuArrays-1:0] mmu_inj_fire;
   logic mmu_busy;
   logic ptw_lock_valid;  // A/D update holds a line
   elm_mem_pkg::paddr_t ptw_lock_line;
@@ -644,7 +656,12 @@ module elm_core
       .ptw_req_o(ptw_req),
       .ptw_ready_i(ptw_ready),
       .ptw_rsp_i(ptw_rsp),
+      .inj_i(mmu_inj),
+      .inj_fire_o(mmu_inj_fire),
       .err_o(mmu_err),
+      .itlb_err_o(itlb_err),
+      .dtlb_err_o(dtlb_err),
+      .wc_err_o(wc_err),
       .busy_o(mmu_busy)
   );
 
@@ -742,6 +759,19 @@ module elm_core
     arr_err[ErrPortL2tlb].src = elm_safety_pkg::SrcL2tlb;
     arr_err[ErrPortL2tlb].uncontained = 1'b0;
     arr_err[ErrPortL2tlb].trap = 1'b0;
+    // Micro-TLBs and walk cache: clean copies, every error is recovered by translating again.
+    arr_err[ErrPortItlb].err = itlb_err;
+    arr_err[ErrPortItlb].src = elm_safety_pkg::SrcItlb;
+    arr_err[ErrPortItlb].uncontained = 1'b0;
+    arr_err[ErrPortItlb].trap = 1'b0;
+    arr_err[ErrPortDtlb].err = dtlb_err;
+    arr_err[ErrPortDtlb].src = elm_safety_pkg::SrcDtlb;
+    arr_err[ErrPortDtlb].uncontained = 1'b0;
+    arr_err[ErrPortDtlb].trap = 1'b0;
+    arr_err[ErrPortWalkCache].err = wc_err;
+    arr_err[ErrPortWalkCache].src = elm_safety_pkg::SrcWalkCache;
+    arr_err[ErrPortWalkCache].uncontained = 1'b0;
+    arr_err[ErrPortWalkCache].trap = 1'b0;
     // Register files: a parity error is uncorrectable and contained; an integer-queue reader
     // completes with the exception itself, a memory or FPU reader needs the head trap.
     arr_err[ErrPortIntPrf].err = rf_err[0];
@@ -778,12 +808,45 @@ module elm_core
     dc_inj_data = inj[InjDcData];
   end
 
+  // Injection requests of the MMU arrays (IDs 4-7), field by field (the MMU's own struct).
+  always_comb begin : mmu_injection
+    mmu_inj = '0;
+    mmu_inj[elm_mmu_prot_pkg::MmuArrItlb] = '{
+        arm: inj[InjItlb].arm,
+        bit0: inj[InjItlb].bit0,
+        double_flip: inj[InjItlb].double_flip,
+        bit1: inj[InjItlb].bit1
+    };
+    mmu_inj[elm_mmu_prot_pkg::MmuArrDtlb] = '{
+        arm: inj[InjDtlb].arm,
+        bit0: inj[InjDtlb].bit0,
+        double_flip: inj[InjDtlb].double_flip,
+        bit1: inj[InjDtlb].bit1
+    };
+    mmu_inj[elm_mmu_prot_pkg::MmuArrL2tlb] = '{
+        arm: inj[InjL2tlb].arm,
+        bit0: inj[InjL2tlb].bit0,
+        double_flip: inj[InjL2tlb].double_flip,
+        bit1: inj[InjL2tlb].bit1
+    };
+    mmu_inj[elm_mmu_prot_pkg::MmuArrWc] = '{
+        arm: inj[InjWalkCache].arm,
+        bit0: inj[InjWalkCache].bit0,
+        double_flip: inj[InjWalkCache].double_flip,
+        bit1: inj[InjWalkCache].bit1
+    };
+  end
+
   always_comb begin : injection_fire
     inj_fire = '0;
     inj_fire[InjIcTag] = ic_inj_tag_fire;
     inj_fire[InjIcData] = ic_inj_data_fire;
     inj_fire[InjDcTag] = dc_inj_tag_fire;
     inj_fire[InjDcData] = dc_inj_data_fire;
+    inj_fire[InjItlb] = mmu_inj_fire[elm_mmu_prot_pkg::MmuArrItlb];
+    inj_fire[InjDtlb] = mmu_inj_fire[elm_mmu_prot_pkg::MmuArrDtlb];
+    inj_fire[InjL2tlb] = mmu_inj_fire[elm_mmu_prot_pkg::MmuArrL2tlb];
+    inj_fire[InjWalkCache] = mmu_inj_fire[elm_mmu_prot_pkg::MmuArrWc];
   end
 
   always_comb begin : retire_heartbeat
