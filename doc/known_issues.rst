@@ -81,7 +81,11 @@ MMU and front end
   instruction across a region or page boundary takes the fault of the window it starts in, and
   a region boundary inside a window faults the whole window.
 - An SFENCE.VMA with rs2 = ASID clears every non-global L2 TLB entry (ASIDs are kept in the
-  RAM only), more than the specification requires.
+  RAM only), more than the specification requires. The exact set needs the ASIDs in flops
+  (16,384 in the Application configuration) or a sweep of every set; a sweep that stops
+  translation for its 258 cycles was tried and halved the translations of the MMU unit test
+  ``mmu_app_3`` (23,138 lookups instead of 39,500; no 2 MiB page hit any more, which the test
+  requires), so it was not kept.
 - Fetch windows are aligned to 32 bytes; a window does not start at an odd 16-byte block.
 - The resumed window carries only the second taken branch F1 found in it if that is not a call
   or return; a BTB entry that F2 rejects is not invalidated.

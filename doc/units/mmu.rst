@@ -49,56 +49,60 @@ of non-leaf entries and the walkers.
 Files
 -----
 
-================================  ==========================================================
-File                              Content
-================================  ==========================================================
-``rtl/pkg/elm_mmu_pkg.sv``        control struct, SFENCE.VMA request, PMP registers,
-                                  lookup, miss, refill and walker-port structs, PTE fields
-                                  and the permission function
-``rtl/mmu/elm_mmu_prot_pkg.sv``   check code of the MMU arrays (columns, check bits,
-                                  syndrome), injection request and mask
-``rtl/mmu/elm_pmp.sv``            combinational PMP checker (one per access port)
-``rtl/mmu/elm_utlb.sv``           micro-TLB: entries, lookup ports, miss slots, refill,
-                                  check and injection
-``rtl/mmu/elm_mmu.sv``            top of the unit: both micro-TLBs and the second level
-``rtl/mmu/elm_mmu_l2.sv``         second level: request arbiter, SFENCE.VMA sequencing,
-                                  refill and walker-port arbitration
-``rtl/mmu/elm_mmu_l2tlb.sv``      L2 TLB: RAM ways, valid and global flops, probe
-                                  sequence, fill, invalidation, check code, injection
-``rtl/mmu/elm_mmu_walk_cache.sv`` walk cache of non-leaf entries
-``rtl/mmu/elm_mmu_walker.sv``     one page-table walker
-``rtl/mmu/elm_mmu_lq_va.sv``      virtual page numbers of the load-queue entries (the VA of a
-                                  replayed load, for its trap value and the retire trace)
-``rtl/mmu/mmu.f``                 file list
-``rtl/dcache/elm_dcache_ptw.sv``  walker port of the D-cache (page-table reads as load
-                                  lookups in idle slots of the last address pipe)
-``rtl/commit/elm_csr_pmp.sv``     ``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0..15`` with their write
-                                  rules
-================================  ==========================================================
+==================================  ==========================================================
+File                                Content
+==================================  ==========================================================
+``rtl/pkg/elm_mmu_pkg.sv``          control struct, SFENCE.VMA request, PMP registers,
+                                    lookup, miss, refill and walker-port structs, PTE fields
+                                    and the permission function
+``rtl/mmu/elm_mmu_prot_pkg.sv``     check code of the MMU arrays (columns, check bits,
+                                    syndrome), injection request and mask
+``rtl/mmu/elm_pmp.sv``              combinational PMP checker (one per access port)
+``rtl/mmu/elm_utlb.sv``             micro-TLB: lookup ports, miss slots, refill
+``rtl/mmu/elm_utlb_entries.sv``     micro-TLB entry array: refill write, SFENCE.VMA, check
+                                    code, error report, injection
+``rtl/mmu/elm_mmu.sv``              top of the unit: both micro-TLBs and the second level
+``rtl/mmu/elm_mmu_l2.sv``           second level: request arbiter, SFENCE.VMA sequencing,
+                                    refill and walker-port arbitration
+``rtl/mmu/elm_mmu_l2tlb.sv``        L2 TLB: RAM ways, valid and global flops, probe
+                                    sequence, fill, invalidation, check code, injection
+``rtl/mmu/elm_mmu_walk_cache.sv``   walk cache of non-leaf entries
+``rtl/mmu/elm_mmu_walker.sv``       one page-table walker
+``rtl/mmu/elm_mmu_lq_va.sv``        virtual page numbers of the load-queue entries (the VA of a
+                                    replayed load, for its trap value and the retire trace)
+``rtl/mmu/mmu.f``                   file list
+``rtl/dcache/elm_dcache_ptw.sv``    walker port of the D-cache (page-table reads as load
+                                    lookups in idle slots of the last address pipe)
+``rtl/commit/elm_csr_pmp.sv``       ``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0..15`` with their write
+                                    rules
+==================================  ==========================================================
 
 Structures per configuration
 ----------------------------
 
-==============================  ========================  ========================
-Structure                       Application               Management
-==============================  ========================  ========================
-instruction micro-TLB           16 entries, 1 port,       4 entries, 1 port,
-                                1 miss slot               1 miss slot
-data micro-TLB                  32 entries, 2 ports,      8 entries, 1 port,
-                                2 miss slots              1 miss slot
-micro-TLB entry (flops)         valid, VPN 27, ASID 16, global, level 2, PPN 44, R, W, X,
-                                U, D (95 bits; A is always set), 7 check bits
-L2 TLB                          1024 entries, 4-way,      64 entries, 4-way,
-                                256 sets                  16 sets
-L2 TLB RAM                      4 x elm_ram_1p 256 x 102  4 x elm_ram_1p 16 x 102
-L2 TLB flops                    valid and global,         valid and global,
-                                2 x 1024 bits             2 x 64 bits
-walk cache (flops)              16 entries of 80 bits     16 entries of 80 bits
-                                and 7 check bits          and 7 check bits
-walkers                         2                         1
-PMP regions                     16                        16
-PMP checkers                    1 (I) + 2 (D) + 2 walkers 1 (I) + 1 (D) + 1 walker
-==============================  ========================  ========================
+==============================  ==========================  ==========================
+Structure                       Application                 Management
+==============================  ==========================  ==========================
+instruction micro-TLB           16 entries, 1 port,         4 entries, 1 port,
+                                1 miss slot                 1 miss slot
+data micro-TLB                  32 entries, 2 ports,        8 entries, 1 port,
+                                2 miss slots                1 miss slot
+micro-TLB entry (flops)         valid, VPN 27, ASID 16,     the same
+                                global, level 2, PPN 44,
+                                R, W, X, U, D (95 bits; A
+                                is always set), 7 check
+                                bits
+L2 TLB                          1024 entries, 4-way,        64 entries, 4-way,
+                                256 sets                    16 sets
+L2 TLB RAM                      4 x elm_ram_1p 256 x 102    4 x elm_ram_1p 16 x 102
+L2 TLB flops                    valid and global,           valid and global,
+                                2 x 1024 bits               2 x 64 bits
+walk cache (flops)              16 entries of 80 bits       16 entries of 80 bits
+                                and 7 check bits            and 7 check bits
+walkers                         2                           1
+PMP regions                     16                          16
+PMP checkers                    1 (I) + 2 (D) + 2 walkers   1 (I) + 1 (D) + 1 walker
+==============================  ==========================  ==========================
 
 Page sizes: level 0 = 4 KiB, level 1 = 2 MiB (megapage), level 2 = 1 GiB (gigapage). ASIDs
 are the full 16 bits of ``satp.ASID``.
@@ -362,8 +366,8 @@ SFENCE.VMA
   Global entries survive an ASID fence in every structure: the micro-TLBs and the walk cache
   compare the global bit, and the L2 TLB's flash clear keeps the ways whose global flop is
   set. The L2 TLB keeps ASIDs only in the RAM, so an ASID fence clears every non-global entry
-  of every ASID (a superset that the specification allows; a RAM search would be needed for
-  the exact set).
+  of every ASID (a superset that the specification allows; the exact set would need the ASIDs
+  in flops or a sweep of every set, see ``doc/known_issues.rst``).
 
   A stale walk keeps its memory access: a read or a compare-and-set already sent to the
   D-cache completes there (a compare-and-set is atomic, so it either set A on an unchanged PTE

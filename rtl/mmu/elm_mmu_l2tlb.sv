@@ -110,6 +110,8 @@ module elm_mmu_l2tlb
   logic                     fill_now;
   set_t                     fill_set;
   way_t                     fill_way;
+  check_t                   fill_check;  // check bits of the fill
+  word_t                    fill_flip;  // bits the injection inverts
   word_t                    fill_word;
   word_t      [NumWays-1:0] rdata;
 
@@ -120,11 +122,9 @@ module elm_mmu_l2tlb
   assign fill_set = set_of(fill_entry_i.vpn, fill_entry_i.level);
   // The check bits are computed from the clean entry; the injection then inverts stored bits.
   assign inj_fire_o = inj_i.arm && fill_now;
-  assign fill_word = {code_check(
-      code_data_t'(fill_entry_i)
-  ), fill_entry_i} ^ inj_mask(
-      inj_i
-  ) [WordWidth-1:0];
+  assign fill_check = code_check(code_data_t'(fill_entry_i));
+  assign fill_flip = word_t'(inj_mask(inj_i));
+  assign fill_word = {fill_check, fill_entry_i} ^ fill_flip;
 
   // Victim: the way given (a stale copy of the page), else an invalid way, else round robin.
   always_comb begin : victim
@@ -367,11 +367,11 @@ module elm_mmu_l2tlb
   // A way that hits has a word whose check bits agree with it (recomputed here from the RAM
   // data, apart from the compare's own check).
   for (genvar gw = 0; gw < NumWays; gw++) begin : gen_way_sva
+    check_t sva_recheck;
+    assign sva_recheck = code_check(code_data_t'(rdata[gw][EntryWidth-1:0]));
     a_hit_checked :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) hit_way[gw] |-> ((rdata[gw][
-        WordWidth-1:EntryWidth] ^ code_check(
-        code_data_t'(rdata[gw][EntryWidth-1:0])
-    )) == '0))
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        hit_way[gw] |-> (rdata[gw][WordWidth-1:EntryWidth] == sva_recheck))
     else $error("elm_mmu_l2tlb: a probe hit a way that fails its check");
   end
   // The way reported was cleared at the edge (no fill writes while a probe compares).

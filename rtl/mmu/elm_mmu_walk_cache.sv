@@ -90,6 +90,8 @@ module elm_mmu_walk_cache
   check_t     [NumEntries-1:0] check_q;
   entry_vec_t                  entry_we;
   wc_entry_t                   entry_wdata;
+  check_t                      wcheck;  // check bits of the insert
+  word_t                       wflip;  // bits the injection inverts
   word_t                       wword;  // stored word of the insert, injection applied
   idx_t                        rr_q;
   idx_t                        rr_d;
@@ -226,11 +228,9 @@ module elm_mmu_walk_cache
 
   // The check bits are computed from the clean entry; the injection then inverts stored bits.
   assign inj_fire_o = inj_i.arm && insert_valid_i && !sfence_i.valid;
-  assign wword = {code_check(
-      code_data_t'(entry_wdata)
-  ), entry_wdata} ^ inj_mask(
-      inj_i
-  ) [WordWidth-1:0];
+  assign wcheck = code_check(code_data_t'(entry_wdata));
+  assign wflip = word_t'(inj_mask(inj_i));
+  assign wword = {wcheck, entry_wdata} ^ wflip;
 
   always_ff @(posedge clk_i) begin : data_regs
     for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -282,11 +282,11 @@ module elm_mmu_walk_cache
   // A lookup hit uses an entry whose check bits agree with it (recomputed here from the entry
   // the hit selects, apart from the array's own check).
   for (genvar gl = 0; gl < NumLookups; gl++) begin : gen_lookup_sva
+    check_t sva_recheck;
+    assign sva_recheck = code_check(code_data_t'(entry_q[hit_idx[gl]]));
     a_hit_checked :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_hit_o[gl] |-> ((check_q[
-        hit_idx[gl]] ^ code_check(
-        code_data_t'(entry_q[hit_idx[gl]])
-    )) == '0))
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lookup_hit_o[gl] |-> (check_q[hit_idx[gl]] == sva_recheck))
     else $error("elm_mmu_walk_cache: a lookup used an entry that fails its check");
   end
   // An injection that inverts a bit of the stored word is found in error in the next cycle.
@@ -297,7 +297,7 @@ module elm_mmu_walk_cache
       inj_seen_q <= 1'b0;
       inj_idx_q  <= '0;
     end else begin
-      inj_seen_q <= inj_fire_o && (inj_mask(inj_i) [WordWidth-1:0] != '0);
+      inj_seen_q <= inj_fire_o && (wflip != '0);
       for (int unsigned e = 0; e < NumEntries; e++) begin
         if (entry_we[e]) inj_idx_q <= idx_t'(e);
       end

@@ -561,12 +561,12 @@ module elm_utlb
         sva_chk = sva_chk | (check_q[e] & {CheckWidth{s1_match[gp][e]}});
       end
     end
+    check_t sva_recheck;
+    assign sva_recheck = code_check(code_data_t'(sva_sel));
     a_hit_checked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (s1_valid[gp] && xlate && (lookup_rsp_o[gp].status == TlbHit)) |->
-        (code_syndrome(
-        code_data_t'(sva_sel), sva_chk
-    ) == '0))
+        (sva_chk == sva_recheck))
     else $error("elm_utlb: a lookup hit an entry that fails its check");
   end
 

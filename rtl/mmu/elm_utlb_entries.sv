@@ -57,6 +57,8 @@ module elm_utlb_entries
   tlb_entry_t [Entries-1:0] entry_q;
   check_t     [Entries-1:0] check_q;
   entry_vec_t               entry_we;
+  check_t                   wcheck;  // check bits of the refill
+  word_t                    wflip;  // bits the injection inverts
   word_t                    wword;  // stored word of the refill, injection applied
   idx_t                     rr_q;  // round-robin victim
   idx_t                     rr_d;
@@ -113,11 +115,9 @@ module elm_utlb_entries
 
   // The check bits are computed from the clean entry; the injection then inverts stored bits.
   assign inj_fire_o = inj_i.arm && fill_i;
-  assign wword = {code_check(
-      code_data_t'(fill_entry_i)
-  ), fill_entry_i} ^ inj_mask(
-      inj_i
-  ) [WordWidth-1:0];
+  assign wcheck = code_check(code_data_t'(fill_entry_i));
+  assign wflip = word_t'(inj_mask(inj_i));
+  assign wword = {wcheck, fill_entry_i} ^ wflip;
 
   always_comb begin : entry_next
     idx_t victim;
@@ -230,7 +230,7 @@ module elm_utlb_entries
       inj_seen_q <= 1'b0;
       inj_idx_q  <= '0;
     end else begin
-      inj_seen_q <= inj_fire_o && (inj_mask(inj_i) [WordWidth-1:0] != '0);
+      inj_seen_q <= inj_fire_o && (wflip != '0);
       for (int unsigned e = 0; e < Entries; e++) begin
         if (entry_we[e]) inj_idx_q <= idx_t'(e);
       end
