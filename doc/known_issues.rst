@@ -55,6 +55,11 @@ Fault containment
   next entry written (``msafeinj`` has no entry field), and when several entries of one MMU
   array fail in one cycle, one that SFENCE.VMA clears or a refill overwrites before its report
   is not reported (it is never used).
+- No top-level test has run on the MMU check code and its injection hooks (IDs 4-7): the
+  Management core testbench did not finish building on the shared machine; ``make elab`` and
+  the MMU and safety unit tests pass. No test reaches the one cycle in which a corrupt
+  micro-TLB refill is stored but not yet invalidated, so the masking of entries in error in
+  that cycle is not covered.
 - The register files have one parity bit per register: a double-bit error in one register is
   not detected. A parity error read by a memory-queue or FPU micro-op is trapped at the ROB
   head by the safety unit's request (``mepc`` the oldest unretired instruction, ``mtval`` the
@@ -84,8 +89,9 @@ MMU and front end
   RAM only), more than the specification requires. The exact set needs the ASIDs in flops
   (16,384 in the Application configuration) or a sweep of every set; a sweep that stops
   translation for its 258 cycles was tried and halved the translations of the MMU unit test
-  ``mmu_app_3`` (23,138 lookups instead of 39,500; no 2 MiB page hit any more, which the test
-  requires), so it was not kept.
+  ``mmu_app_3`` (``make test``'s runner, ``run_tests.py --unit-only --filter mmu_app_3``:
+  23,138 lookups instead of 39,500, and no 2 MiB page hit any more, which the test requires),
+  so it was not kept.
 - Fetch windows are aligned to 32 bytes; a window does not start at an odd 16-byte block.
 - The resumed window carries only the second taken branch F1 found in it if that is not a call
   or return; a BTB entry that F2 rejects is not invalidated.

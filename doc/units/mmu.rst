@@ -715,6 +715,42 @@ Not run here: synthesis and timing of the MMU (``make synth``), coverage, and th
 "SFENCE.VMA during an A/D update" and "a walk completing for a squashed load" as directed
 tests.
 
+Error protection and injection (this revision), what was run:
+
+* ``make elab`` (both configurations) on the first revision with the check code; the MMU unit
+  testbench (``run_tests.py --unit-only --filter mmu_``, the runner of ``make test``): 8 of 8
+  pass in both configurations on the final revision; its random L2 TLB word flips
+  (``flip_bit`` on bits 0-95 of the 102-bit word) are found and re-walked with the new code.
+  The safety unit testbench (``--filter safety_``): 26 of 26 pass (the safety unit itself is
+  unchanged; the core connects 8 error ports).
+* The injection ports were driven from a copy of the MMU unit testbench that was not kept (the
+  injection tests belong to the test plan's own benches): random arming of all four arrays,
+  single and double flips anywhere in the stored word. Every micro-TLB and walk cache
+  injection gave exactly one error event, and the testbench's reference model found no wrong
+  translation.
+* Planted faults, each on a copy of the RTL, run in that driven copy (Management):
+
+  ===============================================  =======================================
+  Fault                                            Caught by
+  ===============================================  =======================================
+  micro-TLB entry in error not invalidated         ``a_err_invalidates`` (elm_utlb_entries)
+  L2 TLB way in error may hit                      ``a_hit_checked`` (elm_mmu_l2tlb)
+  L2 TLB way in error not cleared                  ``a_err_invalidates`` (elm_mmu_l2tlb)
+  walk cache entry in error may hit                ``a_hit_checked`` (elm_mmu_walk_cache)
+  walk cache entry in error not invalidated        ``a_err_invalidates`` (elm_mmu_walk_cache)
+  micro-TLB refill fires without an armed request  ``a_fire_armed`` (elm_mmu)
+  ===============================================  =======================================
+
+  Not caught: a micro-TLB whose lookups do not mask entries in error (the entry is invalidated
+  one cycle after the corrupt refill, and no random lookup fell into that cycle); with the
+  invalidation removed as well, the testbench's model reports the wrong translation before
+  ``a_hit_checked`` of ``elm_utlb`` is sampled, so that assertion has not been seen to fire.
+  The X checks cannot fire in Verilator's two-state simulation.
+* Not run: the Sv39, ``rand_vm``, ``smode``, ``race_walk`` and ``race_sfence`` top-level tests
+  and the safety top-level tests on this revision (the Management core testbench did not
+  finish building within 45 minutes on the shared machine, twice); synthesis and timing of the
+  check code (the timing figures above are estimates).
+
 What the tests must show
 ------------------------
 

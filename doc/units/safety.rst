@@ -686,6 +686,10 @@ Checked:
   known failures (memory-queue select order), as before.
   Not run: a test that injects into a register read by a memory micro-op, by the FPU's integer
   operand or by a multiply or divide, and a double-bit injection (not detected by parity).
+* MMU arrays (sources and injection IDs 4-7, ``doc/units/mmu.rst``, "Error protection and
+  fault injection"): ``make elab``, the MMU unit testbench (8 of 8) and this unit's testbench
+  (26 of 26) pass with the eight error ports; no top-level test of the MMU injection has been
+  run yet (``doc/known_issues.rst``).
 * Not run: synthesis and timing of the unit and of the register files (the figures above are
   estimates; a Yosys and ABC mapping of ``elm_prf`` alone for a measured read path did not
   finish in 30 minutes on the shared machine).
