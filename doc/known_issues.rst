@@ -55,11 +55,9 @@ Fault containment
   next entry written (``msafeinj`` has no entry field), and when several entries of one MMU
   array fail in one cycle, one that SFENCE.VMA clears or a refill overwrites before its report
   is not reported (it is never used).
-- No top-level test has run on the MMU check code and its injection hooks (IDs 4-7): the
-  Management core testbench did not finish building on the shared machine; ``make elab`` and
-  the MMU and safety unit tests pass. No test reaches the one cycle in which a corrupt
-  micro-TLB refill is stored but not yet invalidated, so the masking of entries in error in
-  that cycle is not covered.
+- No test reaches the one cycle in which a corrupt micro-TLB refill is stored but not yet
+  invalidated, so the masking of entries in error in that cycle is not covered. The MMU check
+  code has run at the top level in the Management configuration only.
 - The register files have one parity bit per register: a double-bit error in one register is
   not detected. A parity error read by a memory-queue or FPU micro-op is trapped at the ROB
   head by the safety unit's request (``mepc`` the oldest unretired instruction, ``mtval`` the

@@ -452,9 +452,10 @@ Invalidation and report
   an entry (the two lookup ports of the Application's data micro-TLB compare the same flops),
   so the invalidation clears every copy; the same page in another structure has its own check
   and stays. Further entries in error in the same cycle stay valid but masked (they never
-  match) and are invalidated and reported one per cycle, lowest first, so no detected error
-  is dropped; one that SFENCE.VMA clears or a refill overwrites before its turn is not reported
-  (it was never used). The safety unit queues the events (never drops them): sources 4 (data
+  match) and are invalidated and reported one per cycle, lowest first (L2 TLB: further ways in
+  error of the set stay valid, never hit, and are reported by a later read of the set), so no
+  detected error is dropped; one that SFENCE.VMA clears or a refill overwrites before its turn
+  is not reported (it was never used). The safety unit queues the events (never drops them): sources 4 (data
   side: 5), 6 and 7 on error ports of their own.
 
   Severity: corrected, for single- and double-bit errors alike. The entry is clean: the
@@ -739,6 +740,8 @@ Error protection and injection (this revision), what was run:
   walk cache entry in error may hit                ``a_hit_checked`` (elm_mmu_walk_cache)
   walk cache entry in error not invalidated        ``a_err_invalidates`` (elm_mmu_walk_cache)
   micro-TLB refill fires without an armed request  ``a_fire_armed`` (elm_mmu)
+  micro-TLB check bits computed after the flip     ``a_inj_detected`` (elm_utlb_entries)
+  walk cache check bits computed after the flip    ``a_inj_detected`` (elm_mmu_walk_cache)
   ===============================================  =======================================
 
   Not caught: a micro-TLB whose lookups do not mask entries in error (the entry is invalidated
@@ -746,10 +749,18 @@ Error protection and injection (this revision), what was run:
   invalidation removed as well, the testbench's model reports the wrong translation before
   ``a_hit_checked`` of ``elm_utlb`` is sampled, so that assertion has not been seen to fire.
   The X checks cannot fire in Verilator's two-state simulation.
-* Not run: the Sv39, ``rand_vm``, ``smode``, ``race_walk`` and ``race_sfence`` top-level tests
-  and the safety top-level tests on this revision (the Management core testbench did not
-  finish building within 45 minutes on the shared machine, twice); synthesis and timing of the
-  check code (the timing figures above are estimates).
+* Top-level tests in the Management configuration (``run_tests.py --top-only --cfg
+  management`` with the tests of ``dv/tests/top.list`` whose names contain sv39, rand_vm,
+  smode, race_walk, race_sfence or safety): 22 passed, 0 failed (``mmu_sv39_smoke``,
+  ``mmu_sv39_user``, ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``, ``sv39_sfence``,
+  ``sv39_sfence_asid``, ``sv39_svadu``, ``sv39_svadu_self``, ``sv39_misaligned``,
+  ``smode_kernel``, ``smode_delegation``, ``smode_demand``, ``irq_smode``, ``rand_vm_a``,
+  ``rand_vm_b``, ``rand_vm_fp_traps``, ``race_walk_squash``, ``safety_csr``,
+  ``safety_ic_parity``, ``safety_ic_inject``, ``safety_rf_inject``); ``race_sfence_ad`` runs in
+  the Application configuration only and was not run. ``make lint`` passes.
+* Not run: the Application configuration at the top level, ``make elab`` on the last
+  revision (it passed on the first revision with the check code; the last one renames
+  signals), synthesis and timing of the check code (the timing figures above are estimates).
 
 What the tests must show
 ------------------------
