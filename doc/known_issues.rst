@@ -46,9 +46,16 @@ Memory pipeline and coherence
 
 Fault containment
 
-- Fault injection hooks exist in the I-cache and D-cache tag and data arrays and the two
-  register files only; the L2 TLB (its parity event reaches the safety unit), the walk cache,
-  the micro-TLBs and the ROB have none.
+- Fault injection hooks exist in the I-cache and D-cache tag and data arrays, the MMU arrays
+  (micro-TLBs, L2 TLB, walk cache) and the two register files; the ROB has none.
+- The MMU arrays' check code detects one- and two-bit errors per entry; an error of three or
+  more bits in one entry can escape and give a wrong translation. An MMU injection takes the
+  next entry written (``msafeinj`` has no entry field), and when several entries of one MMU
+  array fail in one cycle, one that SFENCE.VMA clears or a refill overwrites before its report
+  is not reported (it is never used).
+- No test reaches the one cycle in which a corrupt micro-TLB refill is stored but not yet
+  invalidated, so the masking of entries in error in that cycle is not covered. The MMU check
+  code has run at the top level in the Management configuration only.
 - The register files have one parity bit per register: a double-bit error in one register is
   not detected. A parity error read by a memory-queue or FPU micro-op is trapped at the ROB
   head by the safety unit's request (``mepc`` the oldest unretired instruction, ``mtval`` the
@@ -79,7 +86,12 @@ MMU and front end
   or a 32-bit instruction across one: the front-end unit bench runs in machine mode without
   PMP regions, and the top-level test of the fetch boundary cases is not written yet.
 - An SFENCE.VMA with rs2 = ASID clears every non-global L2 TLB entry (ASIDs are kept in the
-  RAM only), more than the specification requires.
+  RAM only), more than the specification requires. The exact set needs the ASIDs in flops
+  (16,384 in the Application configuration) or a sweep of every set; a sweep that stops
+  translation for its 258 cycles was tried and halved the translations of the MMU unit test
+  ``mmu_app_3`` (``make test``'s runner, ``run_tests.py --unit-only --filter mmu_app_3``:
+  23,138 lookups instead of 39,500, and no 2 MiB page hit any more, which the test requires),
+  so it was not kept.
 - Fetch windows are aligned to 32 bytes; a window does not start at an odd 16-byte block.
 - The resumed window carries only the second taken branch F1 found in it if that is not a call
   or return; a BTB entry that F2 rejects is not invalidated.
