@@ -101,7 +101,7 @@ walk cache (flops)              16 entries of 80 bits       16 entries of 80 bit
                                 and 7 check bits            and 7 check bits
 walkers                         2                           1
 PMP regions                     16                          16
-PMP checkers                    1 (I) + 2 (D) + 2 walkers   1 (I) + 1 (D) + 1 walker
+PMP checkers                    1+8 (I) + 2 (D) + 2 walk.   1+4 (I) + 1 (D) + 1 walker
 ==============================  ==========================  ==========================
 
 Page sizes: level 0 = 4 KiB, level 1 = 2 MiB (megapage), level 2 = 1 GiB (gigapage). ASIDs
@@ -152,7 +152,7 @@ Control and SFENCE.VMA (from commit and the CSR file)
 
 Lookup (requester -> micro-TLB), one port per requester
   Cycle t: ``tlb_lookup_req_t`` (``valid``, ``vaddr`` 64 bits, ``access`` fetch / load /
-  store, ``size`` log2 of bytes (0..3, 4 for a 16-byte fetch block), ``nonspec``: the access is
+  store, ``size`` log2 of bytes (0..3; a fetch looks up its first parcel, size 1), ``nonspec``: the access is
   at the ROB head). The VA may arrive late in t (after the address add): t only holds the VPN
   compare of every entry (27-bit equality under the entry's page mask, about 0.5 ns), whose
   one-hot match vector and hit are registered with the VA. A refill that is written at the end
@@ -275,8 +275,9 @@ Granularity 4 bytes (G = 0). The access covers one to four 4-byte granules of on
 The lowest-numbered region matching any byte decides: if it does not match every byte, the
 access fails; else M mode succeeds unless L is set, and then like S and U needs R, W or X for
 load, store or fetch. No matching region: M mode succeeds, S and U fail (16 regions are
-implemented). Fetch checks the whole 16-byte fetch block; walker reads are S-mode loads of 8
-bytes.
+implemented). A fetch lookup checks the parcel at the fetch address; the I-cache checks every
+4-byte granule of the window with ``elm_pmp`` instances of its own (``doc/units/icache.rst``);
+walker reads are S-mode loads of 8 bytes.
 
 Estimated depth: 52-bit magnitude compare about 0.7 ns, granule refinement and region match
 0.2 ns, lowest-region select over 16 regions 0.3 ns, permission 0.2 ns: about 1.4 ns.
@@ -640,28 +641,25 @@ Data side as built
 
 Not built or not integrated:
 
-* The A/D update is atomic against this hart's accesses only: the D-cache's snoops are not
-  built, and when they are they must wait for the walker port's lock (above).
-* The LSU's head sequencer does not export its pipe hold: ``hold_i`` of the walker port is
-  only the FENCE.I level of commit, so a walker lookup (and a compare-and-set of a PTE that an
-  AMO at the head is updating) can come between the passes of an LR, SC or AMO.
+* The A/D update's lock is taken only with the D-cache's grant (no snoop open) and holds
+  snoops back until its write is done; while it is held its lookups take the last pipe's slot
+  ahead of LSU lookups, which replay. ``hold_i`` is the FENCE.I level of commit or the LSU
+  head sequencer's hold during an LR, SC or AMO (``doc/units/dcache.rst``, "Line holds").
 * The check code has distance 3: an error of three or more bits in one entry can escape
   detection and give a wrong translation.
 * Top-level tests run Spike with ``--isa=rv64gc`` (the runner has one ISA string), so the
   hardware A/D update cannot be compared with Spike instruction by instruction there.
 * Svnapot and Svpbmt (their bits fault), the hypervisor extension, PMP granularity above 4 bytes,
   performance counters of TLB events.
-* Fetch checks PMP on the whole 16-byte block: a region boundary inside a fetch block faults
-  the whole block (Spike checks each instruction). The SFENCE.VMA of one ASID clears every
-  non-global L2 TLB entry.
+* The SFENCE.VMA of one ASID clears every non-global L2 TLB entry.
 * The walker port's lock refuses LSU lookups by the page offset of the locked doubleword only
   (the LSU's page comes in DC1), so lookups of other pages at that offset also replay while a
   compare-and-set holds the lock.
 * A store whose completion is deferred by an ordering-violation mark reports its physical
   address on the retire trace (the store queue keeps the PA only); a wrong trace address, not
   a wrong access.
-* The walker port uses only the cycles in which the LSU leaves the last pipe's lookup port
-  idle; it has no priority over LSU traffic.
+* Apart from a held A/D lock, the walker port uses only the cycles in which the LSU leaves the
+  last pipe's lookup port idle; it has no priority over LSU traffic.
 * The LSU's stream prefetch steps physical lines and may cross into the next physical page
   (cacheable main memory only; the prefetch has no architectural effect).
 

@@ -288,8 +288,8 @@ or register write) is written with bit ``bit0`` inverted, and also bit ``bit1`` 
 stored word fails its check the next time it is read. In the cycle of that write the owner
 raises ``inj_fire_i[id]`` for one cycle. The unit clears ARM at that edge, so ``arm`` is low in
 the next cycle and exactly one word is corrupted; FIRED reads 1 until ARM is written again.
-Bit positions count over the stored word including check bits (I-cache data word 164 bits,
-tag 45; D-cache data word 72, tag 45); a position at or beyond the word width flips nothing
+Bit positions count over the stored word including check bits (I-cache data word 168 bits,
+tag 46; D-cache data word 72, tag 45); a position at or beyond the word width flips nothing
 (the write still fires). Software disarms by writing ARM = 0. An array ID whose owner has no
 injection hook never fires.
 
