@@ -29,7 +29,12 @@ Memory pipeline and coherence
   wakeup and cancel are per pipe), so it cannot raise the streaming figure; it needs a
   load-result port and non-speculative wakeup bus of its own in ``elm_issue`` and
   ``elm_core`` (design and reasons in ``doc/units/lsu.rst``, "Refill delivery to merged
-  loads"). A data micro-TLB miss still refetches from the ROB head.
+  loads"). A delivery with one lane per address pipe (a wakeup bus and a register-file write
+  port per lane, completions through the address pipes' free completion slots) was built and
+  measured by the ``make test`` runner: ``bench_stream`` 6.177 bytes per cycle, below the
+  6.678 without it, with the other benchmarks unchanged; it was not adopted. Its completions
+  compete with the pipes' own for completion slots, so a delivery also needs a completion port
+  of its own into the ROB. A data micro-TLB miss still refetches from the ROB head.
 - Snoops are served one at a time (no second snoop is accepted before the first response).
 - An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most
   8 and 10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds"); the
