@@ -3,9 +3,11 @@
 // Holds the shared types and helper functions and includes the testbench classes, one per file:
 // the random number generator, the PMP reference checker, the memory model of the page tables,
 // the page-table builder, the Sv39 reference model, the walker-port responder, the miss and
-// refill monitor, the lookup requester and the control sequencer. Expected values come from
-// the reference model, written from the RISC-V privileged specification (Sv39, A/D update,
-// SFENCE.VMA, MPRV/SUM/MXR, PMP) and doc/units/mmu.rst; nothing is read from the design.
+// refill monitor, the lookup requester, the control sequencer, and the model of what the
+// micro-TLBs, the L2 TLB and the walk cache hold (one structure, and the four together).
+// Expected values come from the reference models, written from the RISC-V privileged
+// specification (Sv39, A/D update, SFENCE.VMA, MPRV/SUM/MXR, PMP) and doc/units/mmu.rst; nothing
+// is read from the design.
 package mmu_tb_pkg;
 
   import elm_pkg::*;
@@ -124,5 +126,7 @@ package mmu_tb_pkg;
   `include "mmu_tb_miss_mon.svh"
   `include "mmu_tb_port.svh"
   `include "mmu_tb_ctrl.svh"
+  `include "mmu_tb_tlbm.svh"
+  `include "mmu_tb_tlbs.svh"
 
 endpackage : mmu_tb_pkg
