@@ -130,12 +130,21 @@ Verification
 - ``make pnr`` does not exist.
 - Not written: the lost-response test with the core clock stopped; the snoop tests on lines
   being evicted, reserved or in the store queue, with counters; an LSU unit bench with its own
-  memory model; a commit unit bench; the MMU unit bench's model of what each TLB holds.
+  memory model; a commit unit bench.
 - The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
   "Races"). The misaligned-load race is counted as the design performs it: a load crossing a
   doubleword does not forward (the head sequencer performs it once the older stores are
   written), so the counter takes a crossing load that overlapped two older stores still in the
   store queue at its first pass and then faulted on its second page.
+- ``safety_mmu_inject`` (both configurations, listed in ``dv/tests/known_fail.list``) fails:
+  this revision's MMU arrays have no check code and no injection hook, so an ``msafeinj``
+  injection into array IDs 4-7 never fires (the program stops at its first FIRED check).
+- The MMU unit bench's model of what the TLBs hold (``tb_elm_mmu_tlbs``) takes an L2 TLB fill
+  into a set with a free way to evict nothing, which ``doc/units/mmu.rst`` does not state (it
+  fixes the victim only for the micro-TLBs and the walk cache); every victim in a full set is
+  checked as a bound (a run of hits cannot cover more pages than the set has ways), not
+  exactly. Its sequences run one access at a time: merged misses, two walks in flight and an
+  SFENCE.VMA during a walk are left to the random tests.
 - ``race_sfence_ad`` runs in the Application configuration only: in the Management one (8-entry
   queues, 32-entry ROB, one walker) the loads behind a waiting SFENCE.VMA did not start their
   walks before it retired in any round, so the race was never produced there (the counter

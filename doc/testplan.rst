@@ -360,6 +360,35 @@ queues, the AXI slave model); writes
 the slave stalls (no AW, W stopped
 part way): answer window from the
 port handshake, fill beats
+MMU unit bench, random: lookups on     ``unit:mmu_app_1`` to        event counts of the log
+every port against the Sv39/PMP        ``_4``, ``unit:mmu_mgmt_1``  (each must be nonzero)
+model, PTE changes with SFENCE.VMA,    to ``_4``
+control, PMP and A/D-update changes,
+flushes, L2 TLB parity flips, reset
+under traffic
+MMU unit bench, what the TLBs hold:    ``unit:mmu_app_tlbs_1``,     exact and bounded lookups
+every lookup's micro-TLB hit or miss   ``_2``,                      per sequence, L2 TLB hits,
+and every miss's walker reads against  ``unit:mmu_mgmt_tlbs_1``,    walks by start level,
+a model of the micro-TLBs, L2 TLB and  ``_2``                       ambiguous fills (log; each
+walk cache (exact where the            (``tb_elm_mmu_tlbs``)        kind must occur)
+specification fixes the outcome,
+capacities as bounds where
+replacement is the implementation's):
+repeat lookups of 4 KiB, 2 MiB and 1
+GiB pages; walk-cache reuse (same 2
+MiB region: one read; same 1 GiB
+region: two); the L2 TLB shared by
+both sides; each SFENCE.VMA form with
+two ASIDs, global leaves and a global
+pointer; faults, which fill nothing;
+micro-TLB and L2 TLB set capacity
+MMU array fault injection              ``safety_mmu_inject``        the program's checks (exit
+(``msafeinj`` IDs 4-7: instruction     (known failure until the     code names the failed one)
+and data micro-TLB, L2 TLB, walk       MMU check code is built)
+cache), single- and double-bit: the
+access's result, FIRED, one corrected
+record with source, syndrome and
+entry index
 =====================================  ===========================  ===========================
 
 Measurements. The testbench prints, for each pair of report marks 2k and 2k+1 written by

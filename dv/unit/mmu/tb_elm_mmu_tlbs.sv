@@ -236,8 +236,8 @@ module tb_elm_mmu_tlbs #(
       ptw_ready = rng != null && rng.chance(ready_pct, 100);
       #2;
       if (mmu_err.valid) tb_fail($sformatf("cyc %0d err_o without a parity error", cycle));
-      if ((u_mmu.itlb_miss.valid && u_mmu.itlb_ready) || (u_mmu.dtlb_miss.valid && u_mmu.dtlb_ready))
-        n_miss_req++;
+      if (u_mmu.itlb_miss.valid && u_mmu.itlb_ready) n_miss_req++;
+      if (u_mmu.dtlb_miss.valid && u_mmu.dtlb_ready) n_miss_req++;
       if (ptw_req.valid && ptw_ready) begin
         if (ptw_req.op != PtwRead) begin
           tb_fail($sformatf(
