@@ -641,6 +641,52 @@ Runner: ``rand_big_mis`` reference with ``--isa=rv64gc``        reference holds 
 Known-failure list: failure text of another reason, and a       ``verdict()`` of the runner:
 pass, for a listed test                                         FAIL and UNEXPECTED PASS
 ==============================================================  ===============================
+
+MMU unit bench of what the TLBs hold (``tb_elm_mmu_tlbs``, ``dv/unit/mmu``): the model
+(``mmu_tb_tlbm``, ``mmu_tb_tlbs``) keeps each structure's entries as held (the specification
+fixes that the structure has them) or maybe (a victim the specification leaves to the
+implementation may have removed them). Exact: a micro-TLB or walk-cache fill takes the first
+invalid entry, a 4-way L2 TLB set holds four pages, each SFENCE.VMA form removes what
+``doc/units/mmu.rst`` ("SFENCE.VMA") says (the L2 TLB's rs2-only form every non-global entry),
+global entries survive an ASID fence, an L2 TLB hit makes no walker read, a walk starts below
+the deepest walk-cache pointer of its VPN and reads one PTE per level, and faults fill neither
+TLB. Bounded: after a fill into a full set (the micro-TLBs' and walk cache's round-robin
+victim, any L2 TLB victim), every outcome the model allows passes, and a set may never be seen
+to hold more pages than it has ways. The L2 TLB's choice of a free way is not stated in
+``doc/units/mmu.rst``; the model assumes a fill into a set with a free way evicts nothing.
+Last run (``dv/scripts/run_tests.py --unit-only --filter mmu_``, as ``make test`` runs it):
+``unit:mmu_app_tlbs_1``, ``_2``: pass, 430 lookups, 325 checked exactly and 103 as bounds, 18
+L2 TLB hits, walks from level 0/1/2: 68/11/36; ``unit:mmu_mgmt_tlbs_1``, ``_2``: pass, 250
+lookups, 217 exact and 31 bounded, 18 L2 TLB hits, walks 35/8/36. Each sequence's counts are
+printed in the log.
+
+Planted bugs of the MMU bench, in copies of ``rtl/mmu`` in the build folder (never in the
+product): the first as the one-line change itself; all five also in one copy in which each
+changed line takes its planted form when a plusarg names it (one build per bench top, the
+unchanged form passing). They are not rows of ``dv/mutants/mutants.tsv``: that table holds the
+30 lines drawn once with shuf, and its verdict counts them; these are chosen to show what the
+random MMU tests (``unit:mmu_app_1`` to ``_4``, ``unit:mmu_mgmt_1`` to ``_4``) cannot see.
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_utlb`` line 513, SFENCE.VMA clears every micro-TLB entry  ``unit:mmu_app_tlbs_1``, ``_2``:
+(``sf_inv[e] = sfence_i.valid && (...) && (...)`` ->            a global page lost after an
+``sf_inv[e] = sfence_i.valid``)                                 rs1-only fence of another page
+``elm_mmu_l2`` line 123, every SFENCE.VMA flash-clears the L2   ``unit:mmu_app_tlbs_1``, ``_2``:
+TLB (``sfence_i.valid && ((`` ->                                a fetch walks a page the L2
+``sfence_i.valid || 1'b0 && ((``)                               TLB must still hold
+``elm_mmu_walk_cache`` line 126, SFENCE.VMA clears every walk-  ``unit:mmu_app_tlbs_1``, ``_2``:
+cache entry (as for ``elm_utlb``)                               a walk reads one level more
+                                                                than the kept pointer allows
+``elm_mmu_l2`` line 322, the walk cache never hits              ``unit:mmu_app_tlbs_1``, ``_2``:
+(``.wc_hit_i (wc_hit[gw])`` -> ``.wc_hit_i (1'b0)``)            two reads for a 2 MiB page
+                                                                below a cached pointer
+``elm_mmu_l2tlb`` line 251, the L2 TLB never hits               ``unit:mmu_app_tlbs_1``, ``_2``:
+(``found_q && !p_inval_q`` -> ``1'b0``)                         a fetch of a page the data side
+                                                                filled walks
+==============================================================  ===============================
+
 =======
 Co-simulation results
 ---------------------
