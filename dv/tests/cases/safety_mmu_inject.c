@@ -8,9 +8,9 @@
 // of the columns of the flipped bits).
 //
 // Each injection starts from empty structures (SFENCE.VMA x0, x0; the kernel's 1 GiB page is
-// translated again before the injection is armed), arms through an M-mode service, and then
-// makes the armed array write a new entry: a load (data micro-TLB, walk cache) or a fetch
-// (instruction micro-TLB) of a page mapped at a fresh virtual address, or a load whose walk
+// translated again before the injection is armed), arms through an M-mode service, maps a page
+// at a fresh virtual address, and then makes the armed array write a new entry: a load (data
+// micro-TLB, walk cache) or a fetch (instruction micro-TLB) of that page, or a load whose walk
 // fills the L2 TLB followed by a fetch of the same page, which probes that set. Checks: the
 // value loaded or returned by the fetched code, FIRED set and ARM clear, exactly one record of
 // the source with severity corrected, count 1, the syndrome and an entry index inside the
@@ -112,13 +112,21 @@ static uint64_t *root;
 static uint64_t *data_page;
 static uint64_t *code_page;
 
-// A fresh 2 MiB region per trial: its page maps the data page or the code page.
-static uint64_t map_alias(uint64_t *frame, uint64_t flags)
+// A fresh 2 MiB region per trial, whose page is mapped (to the data page or the code page) only
+// after the injection is armed: a speculative access that runs ahead of the arming ECALL finds
+// no translation and can write no entry, so the first entry written for the page is the
+// injected one. SFENCE.VMA of the page orders the PTE store before the access.
+static uint64_t next_alias(void)
 {
   uint64_t va = VA_BASE + (uint64_t)trial * MEGA_SIZE + ((uint64_t)trial & 7) * PAGE_SIZE;
   trial++;
-  vm_map(root, va, (uint64_t)(uintptr_t)frame, 0, flags);
   return va;
+}
+
+static void map_alias(uint64_t va, uint64_t *frame, uint64_t flags)
+{
+  vm_map(root, va, (uint64_t)(uintptr_t)frame, 0, flags);
+  vm_sfence_va(va);
 }
 
 // Empty TLBs and walk cache, then translate the kernel page again before arming (so that the
@@ -172,9 +180,10 @@ static unsigned syndrome_of(unsigned bit0, int dbl, unsigned bit1, unsigned data
 // Data micro-TLB (ID 5): the refill of a load's page.
 static void trial_dtlb(unsigned bit0, int dbl, unsigned bit1, uint64_t code)
 {
-  uint64_t va = map_alias(data_page, DATA_FLAGS);
+  uint64_t va = next_alias();
   fresh_structures();
   arm(ELM_SAFETY_SRC_DTLB, bit0, dbl, bit1);
+  map_alias(va, data_page, DATA_FLAGS);
   VM_EXPECT_VALUE(vm_ld(va + 16), DATA_VALUE, code);
   VM_EXPECT_VALUE(vm_ld(va + 24), ~DATA_VALUE, code + 12);
   check_record(ELM_SAFETY_SRC_DTLB, syndrome_of(bit0, dbl, bit1, TLB_DATA_BITS), DTLB_MAX, code);
@@ -183,9 +192,10 @@ static void trial_dtlb(unsigned bit0, int dbl, unsigned bit1, uint64_t code)
 // Instruction micro-TLB (ID 4): the refill of a fetch's page.
 static void trial_itlb(unsigned bit0, int dbl, unsigned bit1, uint64_t code)
 {
-  uint64_t va = map_alias(code_page, CODE_FLAGS);
+  uint64_t va = next_alias();
   fresh_structures();
   arm(ELM_SAFETY_SRC_ITLB, bit0, dbl, bit1);
+  map_alias(va, code_page, CODE_FLAGS);
   VM_EXPECT_VALUE(vm_exec(va), CODE_VALUE, code);
   VM_EXPECT_VALUE(vm_exec(va), CODE_VALUE, code + 12);
   check_record(ELM_SAFETY_SRC_ITLB, syndrome_of(bit0, dbl, bit1, TLB_DATA_BITS), ITLB_MAX, code);
@@ -195,9 +205,10 @@ static void trial_itlb(unsigned bit0, int dbl, unsigned bit1, uint64_t code)
 // instruction micro-TLB does not hold it).
 static void trial_l2tlb(unsigned bit0, int dbl, unsigned bit1, uint64_t code)
 {
-  uint64_t va = map_alias(code_page, CODE_FLAGS);
+  uint64_t va = next_alias();
   fresh_structures();
   arm(ELM_SAFETY_SRC_L2TLB, bit0, dbl, bit1);
+  map_alias(va, code_page, CODE_FLAGS);
   VM_EXPECT_VALUE(vm_lw(va), code_page[0] & 0xffffffffull, code);
   VM_EXPECT_VALUE(vm_exec(va), CODE_VALUE, code + 12);
   VM_EXPECT_VALUE(vm_exec(va), CODE_VALUE, code + 13);
@@ -207,9 +218,10 @@ static void trial_l2tlb(unsigned bit0, int dbl, unsigned bit1, uint64_t code)
 // Walk cache (ID 7): the level-2 pointer that a load's walk from the root reads.
 static void trial_wc(unsigned bit0, int dbl, unsigned bit1, uint64_t code)
 {
-  uint64_t va = map_alias(data_page, DATA_FLAGS);
+  uint64_t va = next_alias();
   fresh_structures();
   arm(ELM_SAFETY_SRC_WALK_CACHE, bit0, dbl, bit1);
+  map_alias(va, data_page, DATA_FLAGS);
   VM_EXPECT_VALUE(vm_ld(va + 16), DATA_VALUE, code);
   VM_EXPECT_VALUE(vm_ld(va + 24), ~DATA_VALUE, code + 12);
   check_record(ELM_SAFETY_SRC_WALK_CACHE, syndrome_of(bit0, dbl, bit1, WC_DATA_BITS), WC_MAX, code);
