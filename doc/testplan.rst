@@ -665,24 +665,28 @@ product): the first as the one-line change itself; all five also in one copy in 
 changed line takes its planted form when a plusarg names it (one build per bench top, the
 unchanged form passing). They are not rows of ``dv/mutants/mutants.tsv``: that table holds the
 30 lines drawn once with shuf, and its verdict counts them; these are chosen to show what the
-random MMU tests (``unit:mmu_app_1`` to ``_4``, ``unit:mmu_mgmt_1`` to ``_4``) cannot see.
+random MMU tests (``unit:mmu_app_1`` to ``_4``, ``unit:mmu_mgmt_1`` to ``_4``) cannot see. Each
+fails all four ``tlbs`` tests (``mmu_app_tlbs_*`` and ``mmu_mgmt_tlbs_*``, the first check
+that fails is named below); the eight random tests passed with every one of them, except
+``mmu_app_3`` with the walk cache disabled, which failed its event count ("a page size never
+hit"), not a check.
 
 ==============================================================  ===============================
 Planted bug (old text -> new text)                              Caught by
 ==============================================================  ===============================
-``elm_utlb`` line 513, SFENCE.VMA clears every micro-TLB entry  ``unit:mmu_app_tlbs_1``, ``_2``:
+``elm_utlb`` line 513, SFENCE.VMA clears every micro-TLB entry  ``unit:mmu_*_tlbs_1``, ``_2``:
 (``sf_inv[e] = sfence_i.valid && (...) && (...)`` ->            a global page lost after an
 ``sf_inv[e] = sfence_i.valid``)                                 rs1-only fence of another page
-``elm_mmu_l2`` line 123, every SFENCE.VMA flash-clears the L2   ``unit:mmu_app_tlbs_1``, ``_2``:
+``elm_mmu_l2`` line 123, every SFENCE.VMA flash-clears the L2   ``unit:mmu_*_tlbs_1``, ``_2``:
 TLB (``sfence_i.valid && ((`` ->                                a fetch walks a page the L2
 ``sfence_i.valid || 1'b0 && ((``)                               TLB must still hold
-``elm_mmu_walk_cache`` line 126, SFENCE.VMA clears every walk-  ``unit:mmu_app_tlbs_1``, ``_2``:
+``elm_mmu_walk_cache`` line 126, SFENCE.VMA clears every walk-  ``unit:mmu_*_tlbs_1``, ``_2``:
 cache entry (as for ``elm_utlb``)                               a walk reads one level more
                                                                 than the kept pointer allows
-``elm_mmu_l2`` line 322, the walk cache never hits              ``unit:mmu_app_tlbs_1``, ``_2``:
+``elm_mmu_l2`` line 322, the walk cache never hits              ``unit:mmu_*_tlbs_1``, ``_2``:
 (``.wc_hit_i (wc_hit[gw])`` -> ``.wc_hit_i (1'b0)``)            two reads for a 2 MiB page
                                                                 below a cached pointer
-``elm_mmu_l2tlb`` line 251, the L2 TLB never hits               ``unit:mmu_app_tlbs_1``, ``_2``:
+``elm_mmu_l2tlb`` line 251, the L2 TLB never hits               ``unit:mmu_*_tlbs_1``, ``_2``:
 (``found_q && !p_inval_q`` -> ``1'b0``)                         a fetch of a page the data side
                                                                 filled walks
 ==============================================================  ===============================
