@@ -129,6 +129,14 @@ static void map_alias(uint64_t va, uint64_t *frame, uint64_t flags)
   vm_sfence_va(va);
 }
 
+// The page of a finished trial is unmapped: a later speculative access to it (a jump predicted
+// to its old target) faults and fills nothing, so it cannot take a later injection.
+static void unmap_alias(uint64_t va)
+{
+  *vm_pte(root, va, 0) = 0;
+  vm_sfence_va(va);
+}
+
 // Empty TLBs and walk cache, then translate the kernel page again before arming (so that the
 // next entry written belongs to the access under test).
 static void fresh_structures(void)
@@ -186,6 +194,7 @@ static void trial_dtlb(unsigned bit0, int dbl, unsigned bit1, uint64_t code)
   map_alias(va, data_page, DATA_FLAGS);
   VM_EXPECT_VALUE(vm_ld(va + 16), DATA_VALUE, code);
   VM_EXPECT_VALUE(vm_ld(va + 24), ~DATA_VALUE, code + 12);
+  unmap_alias(va);
   check_record(ELM_SAFETY_SRC_DTLB, syndrome_of(bit0, dbl, bit1, TLB_DATA_BITS), DTLB_MAX, code);
 }
 
@@ -198,6 +207,7 @@ static void trial_itlb(unsigned bit0, int dbl, unsigned bit1, uint64_t code)
   map_alias(va, code_page, CODE_FLAGS);
   VM_EXPECT_VALUE(vm_exec(va), CODE_VALUE, code);
   VM_EXPECT_VALUE(vm_exec(va), CODE_VALUE, code + 12);
+  unmap_alias(va);
   check_record(ELM_SAFETY_SRC_ITLB, syndrome_of(bit0, dbl, bit1, TLB_DATA_BITS), ITLB_MAX, code);
 }
 
@@ -212,6 +222,7 @@ static void trial_l2tlb(unsigned bit0, int dbl, unsigned bit1, uint64_t code)
   VM_EXPECT_VALUE(vm_lw(va), code_page[0] & 0xffffffffull, code);
   VM_EXPECT_VALUE(vm_exec(va), CODE_VALUE, code + 12);
   VM_EXPECT_VALUE(vm_exec(va), CODE_VALUE, code + 13);
+  unmap_alias(va);
   check_record(ELM_SAFETY_SRC_L2TLB, syndrome_of(bit0, dbl, bit1, TLB_DATA_BITS), L2TLB_MAX, code);
 }
 
@@ -224,6 +235,7 @@ static void trial_wc(unsigned bit0, int dbl, unsigned bit1, uint64_t code)
   map_alias(va, data_page, DATA_FLAGS);
   VM_EXPECT_VALUE(vm_ld(va + 16), DATA_VALUE, code);
   VM_EXPECT_VALUE(vm_ld(va + 24), ~DATA_VALUE, code + 12);
+  unmap_alias(va);
   check_record(ELM_SAFETY_SRC_WALK_CACHE, syndrome_of(bit0, dbl, bit1, WC_DATA_BITS), WC_MAX, code);
 }
 
