@@ -149,14 +149,19 @@ Verification
   cases").
 - ``make pnr`` does not exist.
 - Not written: the lost-response test with the core clock stopped; a test of a snoop on a line
-  locked by the walker's A/D compare-and-set (the D-cache unit bench has no walker port, and
-  the lock's grant is not a port of ``elm_dcache`` here); an LSU unit bench with its own
-  memory model; a commit unit bench; the MMU unit bench's model of what each TLB holds.
+  locked by the walker's A/D compare-and-set (the D-cache unit bench has no walker port); an
+  LSU unit bench with its own memory model; a commit unit bench.
 - The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
   "Races"). The misaligned-load race is counted as the design performs it: a load crossing a
   doubleword does not forward (the head sequencer performs it once the older stores are
   written), so the counter takes a crossing load that overlapped two older stores still in the
   store queue at its first pass and then faulted on its second page.
+- The MMU unit bench's model of what the TLBs hold (``tb_elm_mmu_tlbs``) takes an L2 TLB fill
+  into a set with a free way to evict nothing (``doc/units/mmu.rst``: the way of a stale copy
+  of the page, else an invalid way, else round robin); every victim in a full set is
+  checked as a bound (a run of hits cannot cover more pages than the set has ways), not
+  exactly. Its sequences run one access at a time: merged misses, two walks in flight and an
+  SFENCE.VMA during a walk are left to the random tests.
 - ``race_sfence_ad`` runs in the Application configuration only: in the Management one (8-entry
   queues, 32-entry ROB, one walker) the loads behind a waiting SFENCE.VMA did not start their
   walks before it retired in any round, so the race was never produced there (the counter

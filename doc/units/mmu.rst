@@ -108,12 +108,14 @@ Page sizes: level 0 = 4 KiB, level 1 = 2 MiB (megapage), level 2 = 1 GiB (gigapa
 are the full 16 bits of ``satp.ASID``.
 
 L2 TLB word (102 bits): VPN (27), ASID (16), global, level (2), PPN (44), R, W, X, U, D and
-7 check bits of the code of "Error protection and fault injection" (below). The whole VPN is stored (the index bits are redundant;
-keeping them makes one word format for every page size). Valid and global bits are flops, so
+7 check bits of the code of "Error protection and fault injection" (below). The whole VPN is
+stored (the index bits are redundant; keeping them makes one word format for every page size). Valid and global bits are flops, so
 SFENCE.VMA of everything or of one ASID clears them in one cycle without a RAM search.
 
 Set index (S = log2 of the sets, at most 9): a page of level L lives in set
-``VPN[9L + S - 1 : 9L]``. A lookup probes the three sets of a VPN, one per level.
+``VPN[9L + S - 1 : 9L]``. A lookup probes the three sets of a VPN, one per level. A fill writes
+the way the probe found holding a stale copy of the page, else an invalid way of the set, else
+the way of a round-robin pointer.
 
 Walk cache entry (flops): valid, kind (pointer read at level 2, to a level-1 table; or read at
 level 1, to a level-0 table), VPN[26:9] (a level-2 pointer compares VPN[26:18] only), ASID,
@@ -665,7 +667,9 @@ Not built or not integrated:
 
 Checks run: ``make lint`` and ``make elab`` (the whole core, both configurations); the unit
 testbench ``dv/unit/mmu`` (its reference model now includes the PMP write check of the A/D
-update); the top-level tests of ``dv/tests/top.list`` named below, compared with Spike
+update) and its ``tb_elm_mmu_tlbs`` (``unit:mmu_*_tlbs_*``: hit or miss of every lookup and
+the walker reads of every miss against a model of the micro-TLBs, the L2 TLB and the walk
+cache); the top-level tests of ``dv/tests/top.list`` named below, compared with Spike
 (``--isa=rv64gc``) unless marked:
 
 * ``mmu_sv39_smoke``, ``mmu_sv39_user``, ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``,
