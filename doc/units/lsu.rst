@@ -101,11 +101,11 @@ When a head-sequencer pass, a replay, a prefetch or a deferred completion waits,
 drain has waited four cycles for a free lookup port (see Store drain), ``agu_ready_o`` of the
 last pipe is low; the issue unit then selects nothing for that pipe, so its AG slot two cycles
 later is free. A store drain otherwise uses the D-cache lookup port of a slot whose operation
-does not look up the cache, and takes no issue slot. The candidates come from
-registered queue state in the AG cycle: the ``num_agus`` oldest LQ entries in ``LqReady``
-(an age mask from the LQ head index and a lowest-one priority encoder, applied once per
-candidate) and the SQ drain pointer; the AG cycle muxes their
-stored physical address, so a replay needs no address add.
+does not look up the cache, and takes no issue slot. The candidates are registers: the LQ's
+``num_agus`` replay candidate registers (valid and entry index, see "Replay candidates"
+below) and the SQ drain pointer; the AG cycle muxes their stored physical address by the
+registered index, so a replay needs no address add and no priority encoder sits in front of
+the AG choice.
 
 =====  ===============================================================================
 Stage  Work and path (2.5 ns budget)
@@ -147,6 +147,40 @@ Load-to-use is three cycles: AG in t, data on ``ld_res_o`` in t + 2, dependent i
 DC2 path: DC1/DC2 register (72-bit code) -> SECDED correction (about 0.7 ns) -> byte merge
 (one AND-OR level, forwarded bytes prepared in parallel) -> 8:1 byte shift -> extension:
 about 1.6 ns.
+
+Replay candidates
+-----------------
+
+The LQ keeps ``num_agus`` candidate registers (valid, entry index), filled from slot 0 up;
+candidate 0 feeds the last pipe's internal slot, the others the empty issue slots of the
+other pipes, in order. In every cycle the next candidates are written from LQ flops only:
+
+* a candidate that is not taken (``repl_take_i``) and whose load is not killed by this
+  cycle's mispredict stays, in its order;
+* the free slots after them take the oldest ready entries that are not candidates already:
+  valid, ``LqReady``, not waiting for a predicted store, not killed this cycle (an age mask
+  from the LQ head index and a lowest-one priority encoder, applied once per slot);
+* a flush empties every slot.
+
+A DC2 outcome is written into the LQ's state at the end of DC2 (cycle t); in t + 1 the select
+reads that state and writes the candidate; in t + 2 the AG stage can take it. The cost is one
+cycle from a DC2 outcome (or an MSHR wake-up, or a device response) to the replay: a select
+that fed the AG stage directly would replay in t + 1. A registered candidate is still ready
+when it is offered: an ``LqReady`` entry changes state only by its own replay, and the
+predicted-store wait of a ready load cannot come back (the SQ entry cannot wrap twice).
+Candidates are not strictly the oldest ready loads: a kept candidate goes before an older load
+that became ready after it was chosen. Neither correctness nor progress needs the age order:
+every replay slot takes a candidate, and the new picks are the oldest ready loads that are not
+candidates, so every ready load becomes a candidate.
+
+Stage budgets (2.5 ns): the candidate cycle is flops of the state and predicted-store wait
+(a 24:1 mux of SQ flops, about 0.5 ns), the masks, two priority encoders from the head (about
+0.8 ns for 32 entries) and the kept/new mux (controlled by ``repl_take_i`` from the AG choice,
+about 0.3 ns at the end) into the candidate registers: about 1.6 ns. The AG choice then reads
+the candidate valid (a flop), the deferred-completion and fence flags (flops, see FENCE) and
+the issue slot valid, and muxes the candidate's fields by a registered index (a 32:1 mux of
+flops, about 0.5 ns) into the D-cache request, the walker port's arbitration and the load
+wakeup. No path crosses DC2 outcome -> LQ -> AG choice -> D-cache in one cycle.
 
 Issue slots of the two memory benchmarks
 ----------------------------------------
@@ -281,8 +315,9 @@ LQ state            Leaves when
 ``LqWaitMshr``      miss merged into MSHR m: ready when m is free or the 16-byte chunk
                     of the load has been written (critical word first, early restart)
 ``LqWaitMshrFree``  no MSHR or write-back buffer entry: ready when the D-cache reports one
-``LqReady``         port conflict, or woken: replays on the next free slot (a load whose
-                    predicted store has no address replays once it has one)
+``LqReady``         port conflict, or woken: a replay candidate in the next cycle, replays
+                    on a free slot from the cycle after (a load whose predicted store has
+                    no address becomes a candidate once it has one)
 ``LqInPipe``        replay in flight
 ``LqWaitHead``      device load: waits for ROB head, empty committed SQ, idle device port
 ``LqDevWait``       device request sent: waits for the response
@@ -436,12 +471,18 @@ FENCE
 selects nothing younger in the fence's own select cycle or in the next (the fence in RF), and
 lets nothing younger pass it while it waits (``doc/units/issue.rst``). From AG on, while the
 fence travels through AG/DC1/DC2 or waits, ``agu_ready_o`` is low on every pipe. In DC2 it
-completes when it is satisfied: every older load has produced data (the LQ's oldest load
-without data, an age-ordered priority encoder, is younger than the fence by ROB age) and no
-store older than it is left in the SQ (the SQ head position equals the fence's recorded SQ
-position; when the SQ is full and the indices are equal, the head entry's ROB age decides).
-Otherwise it waits in the fence queue and completes on the first free completion slot once the
-condition holds. So no younger memory operation is selected in the fence's select cycle or
+completes when it is satisfied: every older load has produced data (the LQ's oldest load not
+in ``LqDone``, an age-ordered priority encoder over LQ flops, is younger than the fence by ROB
+age; a load in DC2 does not count as done, since it may still miss) and no store older than
+it is left in the SQ (the SQ head position equals the fence's recorded SQ position; when the
+SQ is full and the indices are equal, the head entry's ROB age decides). Otherwise it waits in
+the fence queue and completes on the first free completion slot once the condition holds. The
+check of the fence queue's head is registered: it is computed in cycle t from queue flops and
+used in t + 1 (to complete the fence and to pause replays for its completion slot), which is
+exact because, for one fence, the condition only turns from false to true (older loads only
+reach ``LqDone``, older stores only leave); the register is cleared when the head moves, is
+killed or is flushed. A waiting fence thus completes one cycle later than a combinational
+check would allow, and the check is not on the path into the AG choice. So no younger memory operation is selected in the fence's select cycle or
 after it before the older loads have their data and the older stores are written. The fence
 queue holds ``4 * num_agus`` entries.
 

@@ -315,7 +315,8 @@ module elm_lsu
   logic [FenceW-1:0] fq_tail_q, fq_tail_d;
   logic [NumAgus-1:0] fq_push;
   logic               fq_head_ok;
-  logic               fq_pop;
+  logic fq_ok_q, fq_ok_d;  // the head fence was satisfied in the last cycle
+  logic fq_pop;
 
   // ---------------------------------------------------------------------------------------------
   // AG: source select, address, translation, checks (elm_lsu_ag)
@@ -872,7 +873,17 @@ module elm_lsu
     end
   end
 
-  assign fq_head_ok = fq_valid_q[fq_head_q] && fence_ok(fq_sq_q[fq_head_q], fq_rob_q[fq_head_q]);
+  // The check of the head fence is registered: its inputs (the LQ's oldest pending load, the SQ
+  // head) would otherwise run through the replay choice into the AG request. For one fence the
+  // check can only turn from false to true (older loads only reach LqDone, older stores only
+  // leave the SQ), so last cycle's answer still holds; it is dropped when the head moves, is
+  // killed or flushed, and the next head is checked a cycle later.
+  always_comb begin : fq_ok_next
+    fq_ok_d = fq_valid_q[fq_head_q] && !br_killed(fq_mask_q[fq_head_q], br_update_i) && !fq_pop &&
+        !flush_i && fence_ok(fq_sq_q[fq_head_q], fq_rob_q[fq_head_q]);
+  end
+
+  assign fq_head_ok = fq_valid_q[fq_head_q] && fq_ok_q;
 
   // ---------------------------------------------------------------------------------------------
   // Issue back-pressure: a fence stops every pipe; internal work and deferred completions
@@ -1245,6 +1256,7 @@ module elm_lsu
       fq_head_q     <= '0;
       fq_tail_q     <= '0;
       fq_mask_q     <= '0;
+      fq_ok_q       <= 1'b0;
       clean_q       <= 1'b0;
     end else begin
       s1_vld_q <= s1_vld_d;
@@ -1262,6 +1274,7 @@ module elm_lsu
       fq_head_q     <= fq_head_d;
       fq_tail_q     <= fq_tail_d;
       fq_mask_q     <= fq_mask_d;
+      fq_ok_q       <= fq_ok_d;
       clean_q       <= clean_d;
     end
   end
@@ -1331,6 +1344,12 @@ module elm_lsu
       ((|fq_valid_q) || fence_in_s12()) |-> !mem_issue_i[gp].valid)
     else $error("elm_lsu: a memory micro-op reached AG behind an unsatisfied FENCE");
   end
+  // The registered check of the head fence still holds in the cycle it is used.
+  a_fence_ok_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fq_head_ok |-> fence_ok(
+      fq_sq_q[fq_head_q], fq_rob_q[fq_head_q]
+  ))
+  else $error("elm_lsu: the head fence completes while an older load or store is pending");
   a_fence_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|fq_push) |-> !fq_valid_q[fq_tail_q])
   else $error("elm_lsu: fence queue overflow");

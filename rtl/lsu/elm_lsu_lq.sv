@@ -2,14 +2,17 @@
 //
 // Function: Cfg.lq_entries loads in program order between head and tail, allocated at dispatch
 //   (uop.lq_idx) with the fields known there, given their address in the first pass (ag_*),
-//   and moved between the replay states by the DC2 outcome of each pass (res_*). Selects the
-//   Cfg.num_agus oldest loads ready to replay, offers the LQ head when it is a device load or a
-//   load crossing a doubleword at the ROB head (device port or head sequencer), and searches
-//   the loads younger than a resolving store for ordering violations (oldest overlapping load
-//   that has produced data). On a line invalidation by another agent (snoop_*) every load that
-//   has not produced data and is older than a load that read the line is marked for refetch
-//   (load-load ordering). Reports the oldest load that has not produced data (FENCE).
-// Latency: writes visible the next cycle; selections and searches combinational.
+//   and moved between the replay states by the DC2 outcome of each pass (res_*). Keeps up to
+//   Cfg.num_agus registered replay candidates, oldest ready loads first, chosen from the state
+//   registers only; offers the LQ head when it is a device load or a load crossing a
+//   doubleword at the ROB head (device port or head sequencer), and searches the loads
+//   younger than a resolving store for ordering violations (oldest overlapping load that has
+//   produced data). On a line invalidation by another agent (snoop_*) every load that has not
+//   produced data and is older than a load that read the line is marked for refetch
+//   (load-load ordering). Reports the oldest load not yet in LqDone (FENCE).
+// Latency: writes visible the next cycle; a load that becomes ready is a replay candidate one
+//   cycle later (two cycles after its DC2 outcome); the other selections and searches are
+//   combinational.
 // Handshakes: repl_valid_o/repl_take_i and dev_ld_valid_o/dev_ld_take_i (take in the same
 //   cycle); dev_ld_rsp_i ends the device wait.
 module elm_lsu_lq
@@ -137,7 +140,13 @@ module elm_lsu_lq
 
   logic [DecodeWidth-1:0] alloc;
   logic [NumLq-1:0] killed;
-  logic [NumAgus-1:0][IdxW-1:0] repl_idx;
+  // Replay candidates (control, reset): valid from slot 0 up, entry of each
+  logic [NumAgus-1:0] cand_vld_q, cand_vld_d;
+  logic [NumAgus-1:0][IdxW-1:0] cand_idx_q, cand_idx_d;
+  logic [NumLq-1:0] ready;  // valid, LqReady and not waiting for a predicted store
+  logic [NumLq-1:0] cand_mask;  // entries that are candidates now
+  logic [NumAgus-1:0] pick_vld;  // new choice from the ready entries that are not candidates
+  logic [NumAgus-1:0][IdxW-1:0] pick_idx;
   logic mispredict;
   logic [NumLq-1:0] ent_done;  // produced data (LqDone, or data read in DC2 this cycle)
   logic [NumLq-1:0] snoop_read;  // read the invalidated line
@@ -269,7 +278,7 @@ module elm_lsu_lq
       end
     end
     for (int unsigned k = 0; k < NumAgus; k++) begin
-      if (repl_take_i[k]) state_d[repl_idx[k]] = LqInPipe;
+      if (repl_take_i[k]) state_d[cand_idx_q[k]] = LqInPipe;
     end
     for (int unsigned p = 0; p < NumAgus; p++) begin
       if (res_valid_i[p]) state_d[res_idx_i[p][IdxW-1:0]] = res_state_i[p];
@@ -287,36 +296,77 @@ module elm_lsu_lq
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Replay selection: the oldest ready entry from the head
+  // Replay candidates: registered, chosen from LQ flops only
   // ---------------------------------------------------------------------------------------------
-  // Candidate k is the first ready entry from the head after candidates 0..k-1.
-  always_comb begin : repl_select
-    lq_vec_t ready;
+  // The DC2 outcome of a pass reaches state_q at the edge; in the next cycle the select reads
+  // state_q and writes the candidate registers, which the AG stage reads in the cycle after.
+  // So no path runs from DC2 through the select into the AG request (one cycle more from a DC2
+  // outcome to the replay). A candidate stays until it is taken or its load is killed: an
+  // LqReady entry changes state only by its replay (repl_take_i), so a registered candidate is
+  // still ready when it is offered. New candidates are the oldest ready entries from the head
+  // that are not candidates already; taken and killed candidates leave, and the slots are kept
+  // filled from 0 up (candidate 0 feeds the last pipe's internal slot).
+  always_comb begin : repl_ready
     for (int unsigned e = 0; e < NumLq; e++) begin
       ready[e] = valid_q[e] && (state_q[e] == LqReady) && !pred_wait[e];
     end
+    cand_mask = '0;
     for (int unsigned k = 0; k < NumAgus; k++) begin
-      lq_vec_t first;
-      first           = first_from(ready, ix(head_q));
-      repl_valid_o[k] = |ready;
-      repl_idx[k]     = onehot_idx(first);
-      ready           = ready & ~first;
+      if (cand_vld_q[k]) cand_mask[cand_idx_q[k]] = 1'b1;
     end
   end
 
+  // Candidate k of the new choice is the first ready entry from the head after picks 0..k-1.
+  always_comb begin : repl_select
+    lq_vec_t avail;
+    avail = ready & ~cand_mask & ~killed;
+    for (int unsigned k = 0; k < NumAgus; k++) begin
+      lq_vec_t first;
+      first       = first_from(avail, ix(head_q));
+      pick_vld[k] = |avail;
+      pick_idx[k] = onehot_idx(first);
+      avail       = avail & ~first;
+    end
+  end
+
+  // Kept candidates first (in their order), then the new picks.
+  always_comb begin : repl_next
+    int unsigned n;
+    n          = 0;
+    cand_vld_d = '0;
+    cand_idx_d = cand_idx_q;
+    for (int unsigned k = 0; k < NumAgus; k++) begin
+      if (cand_vld_q[k] && !repl_take_i[k] && !killed[cand_idx_q[k]] && (n < NumAgus)) begin
+        cand_vld_d[n] = 1'b1;
+        cand_idx_d[n] = cand_idx_q[k];
+        n             = n + 1;
+      end
+    end
+    for (int unsigned k = 0; k < NumAgus; k++) begin
+      if (pick_vld[k] && (n < NumAgus)) begin
+        cand_vld_d[n] = 1'b1;
+        cand_idx_d[n] = pick_idx[k];
+        n             = n + 1;
+      end
+    end
+    if (flush_i) cand_vld_d = '0;
+  end
+
+  assign repl_valid_o = cand_vld_q;
+
   always_comb begin : repl_fields
     for (int unsigned k = 0; k < NumAgus; k++) begin
-      repl_idx_o[k]    = lq_idx_t'(repl_idx[k]);
-      repl_pa_o[k]     = pa_q[repl_idx[k]];
-      repl_size_o[k]   = size_q[repl_idx[k]];
-      repl_signed_o[k] = signed_q[repl_idx[k]];
-      repl_fp_o[k]     = fp_q[repl_idx[k]];
-      repl_has_rd_o[k] = has_rd_q[repl_idx[k]];
-      repl_pdst_o[k]   = pdst_q[repl_idx[k]];
-      repl_rob_o[k]    = rob_q[repl_idx[k]];
-      repl_sq_pos_o[k] = sq_pos_q[repl_idx[k]];
-      repl_mask_o[k]   = mask_q[repl_idx[k]];
-      repl_dev_o[k]    = dev_q[repl_idx[k]];
+      repl_idx_o[k]    = lq_idx_t'(cand_idx_q[k]);
+      repl_pa_o[k]     = pa_q[cand_idx_q[k]];
+      repl_size_o[k]   = size_q[cand_idx_q[k]];
+      repl_signed_o[k] = signed_q[cand_idx_q[k]];
+      repl_fp_o[k]     = fp_q[cand_idx_q[k]];
+      repl_has_rd_o[k] = has_rd_q[cand_idx_q[k]];
+      repl_pdst_o[k]   = pdst_q[cand_idx_q[k]];
+      repl_rob_o[k]    = rob_q[cand_idx_q[k]];
+      repl_sq_pos_o[k] = sq_pos_q[cand_idx_q[k]];
+      repl_mask_o[k]   = mask_q[cand_idx_q[k]];
+      repl_dev_o[k]    = dev_q[cand_idx_q[k]];
     end
   end
 
@@ -416,12 +466,15 @@ module elm_lsu_lq
   logic unused_line_off;
   assign unused_line_off = ^snoop_line_i[SetIdxLsb-1:0];
 
-  // Oldest load without data: the lowest set bit of the age-ranked vector, AND-OR select.
+  // Oldest load without data: the lowest set bit of the age-ranked vector, AND-OR select. Only
+  // LqDone counts as data produced (not a load in DC2, which may still miss): the answer then
+  // reads LQ flops only and, for a given fence, can only change from pending to done, so elm_lsu
+  // may register the fence check built on it.
   always_comb begin : pend_oldest
     logic [NumLq-1:0] rank_pend;
     logic [NumLq-1:0] first;
     for (int unsigned r = 0; r < NumLq; r++) begin
-      rank_pend[r] = valid_q[at_rank((IdxW+1)'(r))] && !ent_done[at_rank((IdxW+1)'(r))];
+      rank_pend[r] = valid_q[at_rank((IdxW+1)'(r))] && (state_q[at_rank((IdxW+1)'(r))] != LqDone);
     end
     first        = rank_pend & (~rank_pend + 1'b1);
     pend_valid_o = |rank_pend;
@@ -438,25 +491,29 @@ module elm_lsu_lq
     if (!rst_ni) begin
       valid_q <= '0;
       state_q <= {NumLq{LqIssue}};
-      viol_q  <= '0;
-      dev_q   <= '0;
+      viol_q <= '0;
+      dev_q <= '0;
       split_q <= '0;
-      pred_q  <= '0;
-      mask_q  <= '0;
-      head_q  <= '0;
-      tail_q  <= '0;
-      free_q  <= (LqIdxWidth + 1)'(NumLq);
+      pred_q <= '0;
+      mask_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      free_q <= (LqIdxWidth + 1)'(NumLq);
+      cand_vld_q <= '0;
+      cand_idx_q <= '0;
     end else begin
       valid_q <= valid_d;
       state_q <= state_d;
-      viol_q  <= viol_d;
-      dev_q   <= dev_d;
+      viol_q <= viol_d;
+      dev_q <= dev_d;
       split_q <= split_d;
-      pred_q  <= pred_d;
-      mask_q  <= mask_d;
-      head_q  <= head_d;
-      tail_q  <= tail_d;
-      free_q  <= free_d;
+      pred_q <= pred_d;
+      mask_q <= mask_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
+      free_q <= free_d;
+      cand_vld_q <= cand_vld_d;
+      cand_idx_q <= cand_idx_d;
     end
   end
 
@@ -539,6 +596,28 @@ module elm_lsu_lq
   a_repl_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (repl_take_i & ~repl_valid_o) == '0)
   else $error("elm_lsu_lq: replay taken without a candidate");
+  a_repl_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cand_vld_q & (cand_vld_q + 1'b1)) == '0)
+  else $error("elm_lsu_lq: replay candidates not filled from slot 0");
+  for (genvar gk = 0; gk < NumAgus; gk++) begin : gen_chk_cand
+    a_cand_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cand_vld_q[gk] |-> ready[cand_idx_q[gk]])
+    else $error("elm_lsu_lq: replay candidate is not a ready load");
+    for (genvar gj = gk + 1; gj < NumAgus; gj++) begin : gen_chk_distinct
+      a_cand_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cand_vld_q[gk] && cand_vld_q[gj] |-> (cand_idx_q[gk] != cand_idx_q[gj]))
+      else $error("elm_lsu_lq: one load is two replay candidates");
+    end
+    a_cand_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+        cand_vld_q[gk]
+    ) && (cand_vld_q[gk] -> !$isunknown(
+        cand_idx_q[gk]
+    )))
+    else $error("elm_lsu_lq: replay candidate X");
+  end
   a_dev_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_ld_take_i |-> dev_ld_valid_o)
   else $error("elm_lsu_lq: device load sent without a candidate");
