@@ -153,7 +153,8 @@ Replay candidates
 
 The LQ keeps ``num_agus`` candidate registers (valid, entry index), filled from slot 0 up;
 candidate 0 feeds the last pipe's internal slot, the others the empty issue slots of the
-other pipes, in order. In every cycle the next candidates are written from LQ flops only:
+other pipes, in order. In every cycle the next candidates are written from LQ flops, this
+cycle's mispredict and flush, and the AG stage's takes (``repl_take_i``), never from DC2:
 
 * a candidate that is not taken (``repl_take_i``) and whose load is not killed by this
   cycle's mispredict stays, in its order;
@@ -662,7 +663,15 @@ three cycles (``bench_load_use``).
 Measured after synthesis of the whole core (``make synth SYN_CFG_ID=1``, ``make sta``,
 Management, ``doc/architecture.rst``, "Measured timing"): LSU +272 ps; the D-cache (-571 ps),
 walker port (-2 ps) and issue (-185 ps) misses left run from the DC2 valid register through the
-LQ's replay choice into the next AG request. Measured before that, out of context:
+LQ's replay choice into the next AG request (the revision before the registered replay
+candidates of "Replay candidates"). The path from that register: the DC2 valid marked the
+load in DC2 as having produced data (``in_dc2``), which fed the LQ's oldest-pending-load
+encoder, the head fence's check and so the AG stage's replay permission, the AG choice and
+the request. It is cut by counting only ``LqDone`` as done and registering the head fence's
+check (FENCE); the candidate registers also take the replay select's priority encoders out of
+the AG cycle. The AG choice, the D-cache request, the walker port's arbitration and the load
+wakeup now start at flops and at the issue unit's registered micro-op. Earlier, out of
+context:
 ``elm_lsu`` with the data micro-TLB (``elm_utlb``, ``CombLookup = 0``), Management
 configuration, read with ``read_slang`` and mapped by Yosys with ``abc -D 2500`` and the
 reference flow's ``abc_speed`` script (54,000 cells), timed by OpenROAD at the slow corner (ideal
