@@ -22,8 +22,9 @@ Memory pipeline and coherence
   rate of these replays is not counted. With the AG/DC1 split (store-queue and load-queue
   addresses written in DC1, these replays) ``bench_sort_hash`` went from 2.340 to 2.062 IPC
   in the Application configuration (``make test`` runner, both on this machine; target 1.6
-  met), and to 2.043 with the store drain through free lookup ports (``make test``); which of
-  these costs more is not yet measured.
+  met), to 2.043 with the store drain through free lookup ports (``make test``), and to 1.989
+  with the registered replay candidates (one cycle more from a DC2 outcome to the replay,
+  ``make test``); which of these costs more is not yet measured.
 - Refill data for merged loads still replays them through the pipe: a delivery from the
   refill beat would still need a load-result slot of an address pipe (the issue unit's load
   wakeup and cancel are per pipe), so it cannot raise the streaming figure; it needs a
@@ -146,6 +147,13 @@ Verification
   bytes with aligned stores before it reads them back.
 - No D-cache unit test isolates the clearing of the LR reservation by an invalidation when the
   line is refilled into another way before the SC (a planted removal of that rule survived).
+- The LQ's replay-candidate assertions were shown to fail only by a bounded model check of
+  ``elm_lsu_lq`` alone (SymbiYosys, depth 9, not part of ``make formal``) with planted faults (a
+  taken candidate kept, the candidate mask dropped), both caught by the ready check; the
+  registered fence check's assertion (``a_fence_ok_holds`` in ``elm_lsu``) has not been shown to
+  fail: no build of a planted copy of the core fitted in the time of the shared machine.
+- ``dv/mutants/mutants.tsv`` rows 3, 11 and 13 name LSU line numbers that no longer hold their
+  text (the LQ's registered replay candidates moved them; row 13 was already off before).
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 

@@ -174,6 +174,12 @@ that became ready after it was chosen. Neither correctness nor progress needs th
 every replay slot takes a candidate, and the new picks are the oldest ready loads that are not
 candidates, so every ready load becomes a candidate.
 
+Measured cost (the runner of ``make test``, ``dv/scripts/run_tests.py --top-only --filter bench
+--cfg application``, with the registered candidates and fence check): ``bench_sort_hash``
+1.989 IPC (2.043 before, the README's figure; target at least 1.6), ``bench_daxpy`` 1.792
+cycles per element (unchanged), ``bench_load_use`` 2.992 cycles, ``bench_stream`` 6.653 bytes
+per cycle (6.678 before).
+
 Stage budgets (2.5 ns): the candidate cycle is flops of the state and predicted-store wait
 (a 24:1 mux of SQ flops, about 0.5 ns), the masks, two priority encoders from the head (about
 0.8 ns for 32 entries) and the kept/new mux (controlled by ``repl_take_i`` from the AG choice,
