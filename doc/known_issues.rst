@@ -22,8 +22,9 @@ Memory pipeline and coherence
   rate of these replays is not counted. With the AG/DC1 split (store-queue and load-queue
   addresses written in DC1, these replays) ``bench_sort_hash`` went from 2.340 to 2.062 IPC
   in the Application configuration (``make test`` runner, both on this machine; target 1.6
-  met), and to 2.043 with the store drain through free lookup ports (``make test``); which of
-  these costs more is not yet measured.
+  met), to 2.043 with the store drain through free lookup ports (``make test``), and to 1.989
+  with the registered replay candidates (one cycle more from a DC2 outcome to the replay,
+  ``make test``); which of these costs more is not yet measured.
 - Refill data for merged loads still replays them through the pipe: a delivery from the
   refill beat would still need a load-result slot of an address pipe (the issue unit's load
   wakeup and cancel are per pipe), so it cannot raise the streaming figure; it needs a
@@ -190,6 +191,11 @@ Verification
   read the core (``u_dut``: the snoop channel's ports, the SQ and LQ state, commit's head event,
   the retire trace) by hierarchical reference from inside those modules, not through ports of
   ``tb_elm_core``; the SC check assumes untranslated addresses (M mode).
+- The LQ's replay-candidate assertions were shown to fail only by a bounded model check of
+  ``elm_lsu_lq`` alone (SymbiYosys, depth 9, not part of ``make formal``) with planted faults (a
+  taken candidate kept, the candidate mask dropped), both caught by the ready check; the
+  registered fence check's assertion (``a_fence_ok_holds`` in ``elm_lsu``) has not been shown to
+  fail: no build of a planted copy of the core fitted in the time of the shared machine.
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 
@@ -221,18 +227,23 @@ Figures from ``make test`` in the Application configuration unless named.
   that would lift it needs a load-result port of its own (Features not built yet).
 - Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
   SYN_CFG_ID=1``, about an hour here; slow corner, ideal clocks, no wires, reset ports
-  excluded). Of this revision but the last register-file change (the written bit per register):
-  three units miss 2.5 ns, D-cache -571 ps, issue -185 ps, walker port -2 ps; every other unit
-  has positive slack (LSU +272, commit +232, front end +369, I-cache +573, rename +550, FPU
-  +431, MMU +666, execution +924). All three worst paths start at the LSU's DC2 valid register:
-  the DC2 outcome updates the LQ, whose ready entries choose the replay of the next AG slot in
-  the same cycle, into the walker port's arbitration and the D-cache tag copies, and into the
-  integer queue's sources through the load wakeup at dispatch; registering the replay candidates
-  is the next step. Of the revision before the AG/DC1 split (the previous one on main): five
-  units missed, D-cache -1,264 ps, LSU -683 ps, walker port -659 ps, issue -151 ps, commit -43
-  ps, four of them from commit's flush register through the AG stage's valid, the data micro-TLB
-  match and PMP (about 2.2 ns of the path), the path that the split removed. The Application
-  configuration was not synthesized (about two hours on this machine).
+  excluded). Of the revision before the registered replay candidates, without its last
+  register-file change (the written bit per register): three units miss 2.5 ns, D-cache -571 ps,
+  issue -185 ps, walker port -2 ps; every other unit has positive slack (LSU +272, commit +232,
+  front end +369, I-cache +573, rename +550, FPU +431, MMU +666, execution +924). All three
+  worst paths start at the LSU's DC2 valid register: the load in DC2 counted as having data for
+  the LQ's oldest pending load, the head fence's check and the AG stage's replay permission,
+  into the walker port's arbitration and the D-cache tag copies, and into the integer queue's
+  sources through the load wakeup at dispatch. The registered replay candidates and the
+  registered fence check (``doc/units/lsu.rst``, "Replay candidates", FENCE) cut that path.
+  ``make synth SYN_CFG_ID=1`` of that change was started but had not finished when this revision
+  was committed (the machine was shared by many builds), so its slacks are not measured yet; the
+  three misses above stand until ``make sta SYN_CFG_ID=1`` shows otherwise. Of the revision
+  before the AG/DC1 split: five units missed, D-cache -1,264 ps, LSU -683 ps, walker port -659
+  ps, issue -151 ps, commit -43 ps, four of them from commit's flush register through the AG
+  stage's valid, the data micro-TLB match and PMP (about 2.2 ns of the path), the path that the
+  split removed. The Application configuration was not synthesized (about two hours on this
+  machine).
 - CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, three of them taken
   by a synthesis run) it took 21.5 minutes on a fresh clone with an empty HOME (303 passed, 1
   failed, 1 known failure, before ``fault_lost_walk`` in Management was listed); most of it is
