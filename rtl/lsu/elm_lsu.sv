@@ -319,7 +319,7 @@ module elm_lsu
   logic [NumAgus-1:0] fq_push;
   logic               fq_head_ok;
   logic fq_ok_q, fq_ok_d;  // the head fence was satisfied in the last cycle
-  logic               fq_pop;
+  logic fq_pop;
 
   // ---------------------------------------------------------------------------------------------
   // AG: source select, address, translation, checks (elm_lsu_ag)
