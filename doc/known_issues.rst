@@ -86,8 +86,6 @@ MMU and front end
 
 Back end
 
-- Rename: the registered list of pre-selected free registers and the registered "enough
-  free" flag are not built; allocation still counts and selects in the rename cycle.
 - Dispatch still reads the busy tables' next state with the wakeups of the same cycle, and the
   integer queue's at-head check compares ``commit_i.head_idx`` in the select cycle.
 - The register-file write register that takes the array write out of the single-cycle ALU loop

@@ -129,7 +129,8 @@ Structure (flops)                              Application          Management
 Speculative map, integer / FP                  31 x 7 / 32 x 7      31 x 7 / 32 x 7
 Architectural (retirement) map, integer / FP   31 x 7 / 32 x 7      31 x 7 / 32 x 7
 Checkpoint maps, integer / FP                  8 x 32 x 7 each      4 x 32 x 7 each
-Free list (bit vector), integer / FP           128 / 128 bits       48 / 40 bits
+Free-list pool (bit vector), integer / FP      128 / 128 bits       48 / 40 bits
+Pre-selected list, per file                    4 x 7 + 4 + 3 bits   2 x 7 + 2 + 2 bits
 Allocated-since vectors, integer / FP          8 x 128 / 8 x 128    4 x 48 / 4 x 40
 Checkpoint busy bits, older-checkpoint masks   8, 8 x 8             4, 4 x 4
 Dispatch register                              4 ``uop_t``          2 ``uop_t``
@@ -151,27 +152,68 @@ dispatched ``pdst`` busy at dispatch and clears it on wakeup.
 Free list
 ~~~~~~~~~
 
-One bit per physical register, 1 = free (the *pool*), and a registered list of DecodeWidth
-pre-selected free registers taken out of the pool, with a registered count of valid list
-entries. Allocation reads only registers: the *k*-th destination of the group (in program
-order, per register file) takes list entry *k* (a 4:1 mux of flops), and the group fits when
-the registered count is at least the number of destinations (a 3-bit compare), so rename never
-counts or searches the free registers in the cycle it allocates. The 300-load fan-out of each
-allocated bit hangs on list flops.
+Per register file (``elm_rename_free_list``), the free registers are split in two registered
+parts:
 
-Refill, in the same cycle from registers: a log-depth parallel prefix (``elm_rename_rank``,
-Kogge-Stone over saturating counters of ``clog2(DecodeWidth + 1)`` bits) over the registered
-pool gives every free register the number of free registers below it; pool register *j* is
-candidate *k* when its rank is *k*. The list entries left after the pops shift down, and the
-free places are filled with candidates 0, 1, ... (taken out of the pool). Refill timing:
-prefix (7 levels for 128 registers, 1.3 ns) -> candidate AND-OR (0.4 ns) -> 4:1 merge mux by
-the number of entries left (0.3 ns) -> list flops: about 2.0 ns, with no fan-out beyond the
-list and the pool enables. A flush rebuilds the pool as the complement of the registers the
-architectural maps hold and of the list entries; a mispredict ORs the checkpoint's
-allocated-since vector into the pool; list entries are never allocated to a micro-op, so both
-keep the list.
+* the *pool*: one bit per physical register, 1 = free and not pre-selected;
+* the *list*: ``DecodeWidth`` entries of pre-selected free registers (``preg_t`` each), taken out
+  of the pool, with registered valid flags that form a thermometer code from entry 0 (entry *k*
+  valid = at least *k* + 1 registers pre-selected) and a registered count of the valid entries.
+  The valid flags are the registered "enough free" flags.
 
-Retirement returns ``stale_pdst`` of each ``retire_i`` slot (one-hot OR into the vector).
+**Allocation** reads only these registers. The *k*-th destination of the group (in program
+order, per register file) takes list entry *k*: a ``DecodeWidth``:1 mux of list flops, selected
+by the number of older destinations in the group (a prefix count of four decode bits). The group
+fits when the valid flag of entry *n* - 1 is set, *n* being the group's number of destinations
+in that file (no destination: always fits). Rename never counts or searches the free registers
+in the cycle it allocates, and the fan-out of each allocated bit (about 300 loads: dependency
+muxes, map and checkpoint writes, the dispatch register, the allocated-since vectors) hangs on
+list flops. A popped entry is OR-ed, as a one-hot decode of its register number, into the
+allocated-since vector of every checkpoint in its micro-op's ``br_mask``.
+
+**Refill** happens in every cycle without a restore or a flush, from registers:
+
+1. ``elm_rename_rank`` (a Kogge-Stone prefix of saturating counters of
+   ``clog2(DecodeWidth + 1)`` bits, 7 levels for 128 registers) over the registered pool gives
+   every pool register the number of pool registers below it; pool register *j* is candidate
+   *k* when its rank is *k* (an AND-OR per candidate).
+2. The entries left after this cycle's pops (*left* = count - pops, pops = *n* when R fires,
+   else 0) shift down to entries 0 .. *left* - 1; entries *left* and up take candidates 0, 1, ...
+3. The count becomes min(``DecodeWidth``, *left* + pool registers), and the candidates moved
+   into the list leave the pool.
+
+Registers returned in a cycle enter the pool at its end and the list, at the earliest, at the end
+of the next cycle, so a returned register can be allocated two cycles after its return (one
+cycle later than a free list searched in the rename cycle). After a refill the list is full
+unless the pool gave it all it had.
+
+* **After an allocation**: the refill of the same cycle replaces the popped entries, so the list
+  is full again in the next cycle as long as the pool holds ``DecodeWidth`` registers.
+* **After a retirement**: ``stale_pdst`` of each retiring slot is OR-ed into the pool (one-hot
+  decode); it reaches the list through the refill of the next cycle.
+* **Mispredict (restore)** of checkpoint *t*: the pool takes the allocated-since vector *t*,
+  minus the registers the list holds (see below), plus the retirements of the cycle. The list is
+  kept as it is and not refilled in that cycle (R does not fire, so nothing was popped). In the
+  cycle after a restore the list is as full as before the mispredict, so rename can allocate for
+  the first correct-path group at once; the restored registers are in the pool and reach the list
+  by the refills from that cycle on.
+* **Flush (rebuild)**: the pool becomes the complement of the registers the architectural map
+  holds (including the retirements of the same cycle) and of the list entries; the list is kept
+  and not refilled in that cycle. List entries are free registers that no micro-op holds, so they
+  belong to neither map and survive both recoveries.
+
+Why the restore masks the list: an allocated-since vector may keep a register that a younger
+checkpoint's mispredict already returned. That register can meanwhile have moved from the pool
+into the list; OR-ing it into the pool again would put it in both, and it could be given to two
+micro-ops. The restore therefore takes vector *t* AND NOT the list's one-hot mask (four decodes of
+the registered list). Registers of the vector that are in the pool already are OR-ed in again
+harmlessly, and those now held by micro-ops younger than *t* are freed with them.
+
+Reset: the pool holds physical registers 32 and up, the list is empty; the first refill, in the
+cycle after reset, fills it, so the first group with a destination renames in the second cycle
+after reset.
+
+Retirement returns ``stale_pdst`` of each ``retire_i`` slot (one-hot OR into the pool).
 
 Checkpoints
 ~~~~~~~~~~~
@@ -249,18 +291,30 @@ wrapped at ``Cfg.lq_entries``; ``sq_idx`` likewise.
 Timing inside 2.5 ns
 ~~~~~~~~~~~~~~~~~~~~
 
+Estimates from the slow-corner figures of the reference flow (a 32-bit add about 1.1 ns, a
+gate level about 0.1 ns); measured figures are in ``doc/known_issues.rst`` (``make sta``).
+
 * D: RVC expansion (a few mux levels on 16 bits) then decode (opcode and function-field compares,
   about ten gate levels) into the output register.
-* R: from registers, in parallel: the 32:1 map reads, the source/destination compares within the
-  group, the registered list of free registers (no prefix in the allocation path) and the
-  checkpoint prefix. Then the list entry mux (4:1), the final dependency mux, the map and
-  checkpoint write muxes and the dispatch register. The free-list refill (prefix, candidate
-  select, list merge) is a path of its own into the list and pool flops (about 2.0 ns).
-* ``dec_ready_o`` is formed from registered counts (dispatch register needs vs. free counts) and
-  the registered list counts; it feeds decode's ``fetch_ready_o`` and the fetch queue.
+* R, allocation and map path: from registers, in parallel, the 32:1 map reads, the
+  source/destination compares within the group and the checkpoint prefix (about 0.8 ns); the
+  list entry mux (4:1 by a 2-bit prefix count of the decode bits, 0.3 ns) and the buffer tree of
+  the allocated register (0.3 ns) arrive before the dependency compares are done. Then the final
+  dependency mux, the map and checkpoint write muxes and the dispatch register: about 1.6 ns.
+* R, fit check: the registered valid flags, a 5:1 mux by the destination count (0.2 ns), AND
+  with the checkpoint and dispatch-register terms into ``dec_ready_o`` and ``r_fire`` (about
+  0.6 ns with the dispatch check from registered counts). ``r_fire`` enables the map, the
+  checkpoint and allocated-since registers (several thousand flops): its fan-out tree is about
+  0.4 ns, 1.0 ns in all.
+* R, refill (a path of its own into the list and pool flops): rank prefix over the registered
+  pool (7 levels of 3-bit saturating adds, about 1.3 ns), candidate AND-OR (0.4 ns), then the
+  list merge mux (0.3 ns): about 2.0 ns. The late ``r_fire`` and branch resolution only select
+  the number of pops, the last mux level before the list flops (each merge is computed for
+  every pop count), and the pool's take compare (rank < candidates taken) is the same depth as
+  the merge.
+* Restore into the pool: 8:1 mux of the allocated-since vectors by the resolution tag, AND NOT the
+  list mask, OR into the pool: about 0.8 ns after the resolution arrives.
 * DS: one 7-bit add with wrap per index and the dispatch valid gate.
-
-No timing figure has been measured for these units yet.
 
 What the unit tests must show
 -----------------------------
@@ -293,20 +347,14 @@ Rename (against a reference rename model in the testbench):
 What is built and what is not
 -----------------------------
 
-Not built yet: the registered list of pre-selected free registers described under "Free
-lists" (``doc/known_issues.rst``); ``elm_rename_free_list`` still counts and selects the free
-registers in the rename cycle.
-
 Built: ``elm_decode`` (with ``elm_rvc_expand``, ``elm_decoder``, ``elm_decoder_fp``) and
-``elm_rename`` (with ``elm_rename_map``, ``elm_rename_free_list``, ``elm_rename_ckpt`` and
-``elm_rename_rank``). Run on both configurations: Verilator -Wall and slang lint, and Yosys
-elaboration (read_slang, proc, check -assert, no latch). A smoke test kept outside the repository
-was also run: RVC expansion against the 32-bit forms the GNU assembler produces, instruction
-classes and illegal encodings against values typed from the specifications, the decode register
-under random back-pressure and flushes, and random rename traffic (retirement, out-of-order
-resolution, mispredicts, flushes, resource stalls) against a reference rename model with the
-conservation check above. The committed unit testbenches described above are not written yet, and
-no timing has been measured.
+``elm_rename`` (with ``elm_rename_map``, ``elm_rename_free_list`` with the registered list of
+pre-selected free registers, ``elm_rename_ckpt`` and ``elm_rename_rank``), each with run-time
+assertions at its end. The rename unit bench (``dv/unit/rename``, its reference model written
+from this document, including the list and its refill) runs in ``make test`` on both
+configurations; the decode unit bench (``dv/unit/decode``) likewise. No timing figure of the
+list has been measured: the rename row of ``make sta`` in ``doc/known_issues.rst`` is of the
+revision before it.
 
 Not built: micro-op fusion or cracking (every instruction is one micro-op); a fetch width larger
 than the decode width.

@@ -8,10 +8,14 @@
 // holds that checkpoint, instead of an allocated-since vector.
 //
 // step() takes the inputs of one cycle, returns the outputs expected in that cycle (dec_ready_o,
-// dis_valid_o, dis_uops_o) and moves the state to the next cycle. Registers are allocated in
-// ascending number (the k-th destination of a file takes the k-th lowest free register),
-// checkpoints likewise; everything the cycle's retirement, resolution and flush change is seen
-// from the next cycle on.
+// dis_valid_o, dis_uops_o) and moves the state to the next cycle. Per file, the free registers
+// are a pool and a list of up to decode-width pre-selected registers ("Free list"): the k-th
+// destination of the group takes list entry k, the group fits when the list holds enough
+// entries, and in every cycle without a mispredict or flush the entries left after the pops are
+// followed by the lowest pool registers of the cycle's start (not this cycle's releases) until
+// the list is full; a mispredict or flush keeps the list as it is. Checkpoints are taken in
+// ascending number; everything the cycle's retirement, resolution and flush change is seen from
+// the next cycle on.
 class rn_tb_ref;
   // configuration
   int unsigned dw;
@@ -27,8 +31,10 @@ class rn_tb_ref;
   int unsigned map_f[32];
   int unsigned arch_i[32];
   int unsigned arch_f[32];
-  bit free_i[MaxIntPregs];
+  bit free_i[MaxIntPregs];  // free: in the pool or in the list
   bit free_f[MaxFpPregs];
+  int unsigned list_i[$];  // pre-selected free registers, entry 0 first
+  int unsigned list_f[$];
   bit ck_busy[MaxCheckpoints];
   int unsigned ck_map_i[MaxCheckpoints][32];
   int unsigned ck_map_f[MaxCheckpoints][32];
@@ -64,6 +70,8 @@ class rn_tb_ref;
     end
     for (int unsigned p = 0; p < MaxIntPregs; p++) free_i[p] = (p >= 32) && (p < nint);
     for (int unsigned p = 0; p < MaxFpPregs; p++) free_f[p] = (p >= 32) && (p < nfp);
+    list_i.delete();
+    list_f.delete();
     for (int unsigned c = 0; c < MaxCheckpoints; c++) begin
       ck_busy[c]  = 1'b0;
       ck_older[c] = '0;
@@ -127,6 +135,30 @@ class rn_tb_ref;
     return '0;
   endfunction
 
+  // Pool registers (free, not in the list) in ascending order.
+  function void pool_regs(bit is_int, output int unsigned q[$]);
+    bit inl[MaxIntPregs];
+    q.delete();
+    for (int unsigned p = 0; p < MaxIntPregs; p++) inl[p] = 1'b0;
+    if (is_int) begin
+      foreach (list_i[k]) inl[list_i[k]] = 1'b1;
+      for (int unsigned p = 0; p < nint; p++) if (free_i[p] && !inl[p]) q.push_back(p);
+    end else begin
+      foreach (list_f[k]) inl[list_f[k]] = 1'b1;
+      for (int unsigned p = 0; p < nfp; p++) if (free_f[p] && !inl[p]) q.push_back(p);
+    end
+  endfunction
+
+  // List refill at the end of a cycle without recovery: pops from the front, then pool
+  // registers of the cycle's start until the list holds dw entries.
+  function void refill(int unsigned pop_i, int unsigned pop_f, int unsigned pi[$],
+                       int unsigned pf[$]);
+    repeat (pop_i) void'(list_i.pop_front());
+    repeat (pop_f) void'(list_f.pop_front());
+    foreach (pi[k]) if (list_i.size() < dw) list_i.push_back(pi[k]);
+    foreach (pf[k]) if (list_f.size() < dw) list_f.push_back(pf[k]);
+  endfunction
+
   function void step(cyc_in_t in, rn_tb_op ret_ops[$], output cyc_out_t o);
     bit mis_raw = in.br.valid && in.br.mispredict;
     bit cor = in.br.valid && !in.br.mispredict && !in.flush;
@@ -148,6 +180,8 @@ class rn_tb_ref;
     bit fit_i;
     bit fit_f;
     bit fit_c;
+    int unsigned pi[$];
+    int unsigned pf[$];
 
     o = '{default: 0};
     dis_ops.delete();
@@ -158,9 +192,11 @@ class rn_tb_ref;
           o.ret_same_rd = 1'b1;
       end
     end
-    // candidates from the registered state, in ascending order
-    for (int unsigned p = 0; p < nint; p++) if (free_i[p]) fi.push_back(p);
-    for (int unsigned p = 0; p < nfp; p++) if (free_f[p]) ff.push_back(p);
+    // allocation from the lists, refill candidates from the pools, both of the cycle's start
+    fi = list_i;
+    ff = list_f;
+    pool_regs(1'b1, pi);
+    pool_regs(1'b0, pf);
     for (int unsigned c = 0; c < nck; c++) if (!ck_busy[c]) fc.push_back(c);
     o.int_free  = fi.size();
     o.fp_free   = ff.size();
@@ -389,6 +425,7 @@ class rn_tb_ref;
       map_f  = mf;
       dreg_n = n_v;
     end
+    refill(o.fire ? n_i : 0, o.fire ? n_f : 0, pi, pf);
   endfunction
 
   // Every physical register exactly once in the free list, the architectural map or the
@@ -403,6 +440,16 @@ class rn_tb_ref;
       cnt_f[arch_f[r]]++;
       if (free_i[map_i[r]]) return $sformatf("x%0d maps to free preg %0d", r, map_i[r]);
       if (free_f[map_f[r]]) return $sformatf("f%0d maps to free preg %0d", r, map_f[r]);
+    end
+    foreach (list_i[k]) begin
+      if (!free_i[list_i[k]]) return $sformatf("x-preg %0d in the list but not free", list_i[k]);
+      for (int m = k + 1; m < list_i.size(); m++)
+      if (list_i[m] == list_i[k]) return $sformatf("x-preg %0d twice in the list", list_i[k]);
+    end
+    foreach (list_f[k]) begin
+      if (!free_f[list_f[k]]) return $sformatf("f-preg %0d in the list but not free", list_f[k]);
+      for (int m = k + 1; m < list_f.size(); m++)
+      if (list_f[m] == list_f[k]) return $sformatf("f-preg %0d twice in the list", list_f[k]);
     end
     foreach (inflight[k]) begin
       if (inflight[k].int_dst) cnt_i[inflight[k].u.pdst]++;
