@@ -106,4 +106,51 @@ module elm_csr_pmp
   logic unused_wdata;
   assign unused_wdata = ^wdata_i[XLen-1:PmpAddrWidth];
 
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
+  a_state_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(pmp_q))
+  else $error("elm_csr_pmp: PMP registers unknown");
+
+  a_read_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      addr_i
+  ) |-> !$isunknown(
+      {hit_o, rdata_o}
+  ))
+  else $error("elm_csr_pmp: read unknown with a known address");
+
+  // Nothing changes without a write.
+  a_write_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !we_i |=> (pmp_q == $past(pmp_q)))
+  else $error("elm_csr_pmp: PMP registers changed without a write");
+
+  for (genvar gi = 0; gi < MaxPmpRegions; gi++) begin : gen_chk_entry
+    // Stored configurations are legal: bits [6:5] zero, never W = 1 with R = 0.
+    a_cfg_legal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (pmp_q.cfg[gi].zero == '0) && !(pmp_q.cfg[gi].w && !pmp_q.cfg[gi].r))
+    else $error("elm_csr_pmp: pmpcfg%0d holds a reserved value", gi);
+
+    // A locked entry keeps its configuration and address until reset.
+    a_cfg_locked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pmp_q.cfg[gi].l |=> (pmp_q.cfg[gi] == $past(
+        pmp_q.cfg[gi]
+    )))
+    else $error("elm_csr_pmp: locked pmpcfg%0d changed", gi);
+
+    a_addr_locked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      addr_locked[gi] |=> (pmp_q.addr[gi] == $past(
+        pmp_q.addr[gi]
+    )))
+    else $error("elm_csr_pmp: locked pmpaddr%0d changed", gi);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule : elm_csr_pmp

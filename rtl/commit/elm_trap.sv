@@ -97,7 +97,84 @@ module elm_trap
   assign unused_tvec = mtvec_i[1] ^ stvec_i[1];
 
   // ---------------------------------------------------------------------------------------------
-  // Assertions: combinational module without parameters; the commit unit checks its use.
+  // Assertions: output properties that hold for every CSR state
   // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Interrupt codes this module takes.
+  logic [16:0] chk_impl;
+  // Takeable interrupts per level, restated from the privileged specification's rule (a level
+  // is enabled below its privilege, or at it with its xIE bit) instead of the logic above.
+  logic [16:0] chk_take_m;
+  logic [16:0] chk_take_s;
+
+  assign chk_take_m = mip_i & mie_i & ~mideleg_i & chk_impl &
+      {17{(priv_i == PrivU) || (priv_i == PrivS) || mstatus_mie_i}};
+  assign chk_take_s = mip_i & mie_i & mideleg_i & chk_impl &
+      {17{(priv_i == PrivU) || ((priv_i == PrivS) && mstatus_sie_i)}};
+
+  always_comb begin : chk_impl_mask
+    chk_impl = '0;
+    for (int i = 0; i < NumPrio; i++) begin
+      chk_impl[PrioOrder[i]] = 1'b1;
+    end
+  end
+
+  always_comb begin : chk_trap
+    if (!$isunknown(
+            {
+              priv_i,
+              mstatus_mie_i,
+              mstatus_sie_i,
+              mip_i,
+              mie_i,
+              mideleg_i,
+              medeleg_i,
+              mtvec_i,
+              stvec_i,
+              exc_cause_i
+            }
+        )) begin
+      a_known :
+      assert (!$isunknown(
+          {irq_valid_o, irq_cause_o, irq_to_s_o, irq_target_o, wfi_wake_o, exc_to_s_o, exc_target_o}
+      ))
+      else $error("elm_trap: outputs unknown with known CSR state");
+      // The interrupt taken is implemented, pending and enabled.
+      a_irq_pending :
+      assert (!irq_valid_o || (chk_impl[irq_cause_o] && mip_i[irq_cause_o] && mie_i[irq_cause_o]))
+      else $error("elm_trap: interrupt taken that is not pending and enabled");
+      a_irq_exists :
+      assert (irq_valid_o == ((chk_take_m | chk_take_s) != '0))
+      else $error("elm_trap: an interrupt is takeable but none is taken, or the reverse");
+      a_irq_wakes :
+      assert (!irq_valid_o || wfi_wake_o)
+      else $error("elm_trap: interrupt taken without a WFI wake-up");
+      // M-level interrupts come before S-level ones; delegation follows mideleg.
+      a_irq_level :
+      assert (!irq_valid_o || (irq_to_s_o == mideleg_i[irq_cause_o]))
+      else $error("elm_trap: interrupt level differs from its delegation");
+      a_irq_m_first :
+      assert (!irq_to_s_o || (chk_take_m == '0))
+      else $error("elm_trap: S-level interrupt taken while an M-level one is takeable");
+      a_to_s_priv :
+      assert (!(irq_to_s_o || exc_to_s_o) || (priv_i != PrivM))
+      else $error("elm_trap: trap from M mode delegated to S");
+      a_exc_deleg :
+      assert (!exc_to_s_o || (!exc_cause_i[4] && medeleg_i[exc_cause_i[3:0]]))
+      else $error("elm_trap: exception delegated without its medeleg bit");
+      a_vector_aligned :
+      assert ((irq_target_o[1:0] == 2'b00) && (exc_target_o[1:0] == 2'b00))
+      else $error("elm_trap: trap vector not 4-byte aligned");
+      // Exceptions always go to the base; an interrupt in direct mode too.
+      a_exc_base :
+      assert (exc_target_o[XLen-1:2] == (exc_to_s_o ? stvec_i[XLen-1:2] : mtvec_i[XLen-1:2]))
+      else $error("elm_trap: exception vector is not the base of its level");
+      a_irq_direct :
+      assert ((irq_to_s_o ? stvec_i[0] : mtvec_i[0]) ||
+              (irq_target_o[XLen-1:2] == (irq_to_s_o ? stvec_i[XLen-1:2] : mtvec_i[XLen-1:2])))
+      else $error("elm_trap: direct-mode interrupt vector is not the base");
+    end
+  end
+`endif
 
 endmodule : elm_trap

@@ -479,4 +479,64 @@ module elm_decoder
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Assertions: output properties that hold for every slot
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Queue of each functional unit (doc/units/decode_rename.rst, "Field usage").
+  function automatic iq_e fu_queue(fu_e fu);
+    unique case (fu)
+      FuAlu, FuBranch, FuMul, FuDiv, FuCsr: return IqInt;
+      FuLoad, FuStore, FuAmo, FuFence:      return IqMem;
+      FuFpu:                                return IqFp;
+      default:                              return IqNone;
+    endcase
+  endfunction
+
+  always_comb begin : chk_uop
+    if (!$isunknown({slot_i.insn, slot_i.is_rvc, slot_i.fault, fp_enabled_i})) begin
+      a_known :
+      assert (!$isunknown(
+          {
+            uop_o.iq,
+            uop_o.fu,
+            uop_o.exc_valid,
+            uop_o.rd_type,
+            uop_o.rs1_type,
+            uop_o.rs2_type,
+            uop_o.rs3_type
+          }
+      ))
+      else $error("elm_decoder: routing unknown with a known slot");
+      a_fu_queue :
+      assert (uop_o.iq == fu_queue(uop_o.fu))
+      else $error("elm_decoder: functional unit and issue queue disagree");
+      a_x0_not_renamed :
+      assert ((uop_o.rd_type != RegInt) || (uop_o.rd != RegZero))
+      else $error("elm_decoder: x0 as an integer destination");
+      // An exception carries no operation and no register operand.
+      a_exc_no_operands :
+      assert (!uop_o.exc_valid || ((uop_o.iq == IqNone) && (uop_o.rd_type == RegNone) &&
+                                   (uop_o.rs1_type == RegNone) && (uop_o.rs2_type == RegNone) &&
+                                   (uop_o.rs3_type == RegNone)))
+      else $error("elm_decoder: exception with an operation or register operands");
+      a_fault_cause :
+      assert (!slot_i.fault || (uop_o.exc_valid && (uop_o.exc_cause == slot_i.fault_cause)))
+      else $error("elm_decoder: fetch fault lost or with another cause");
+      a_illegal_cause :
+      assert (slot_i.fault || !uop_o.exc_valid || (uop_o.exc_cause == ExcIllegalInsn))
+      else $error("elm_decoder: exception without fetch fault is not illegal instruction");
+      // With mstatus.FS = Off nothing reads or writes an FP register.
+      a_fp_disabled :
+      assert (fp_enabled_i || ((uop_o.iq != IqFp) && (uop_o.rd_type != RegFp) &&
+                               (uop_o.rs1_type != RegFp) && (uop_o.rs2_type != RegFp) &&
+                               (uop_o.rs3_type != RegFp)))
+      else $error("elm_decoder: FP operation or register with FP disabled");
+      a_rvc_illegal :
+      assert (!slot_i.is_rvc || !rvc_illegal || uop_o.exc_valid)
+      else $error("elm_decoder: reserved compressed encoding decoded as legal");
+    end
+  end
+`endif
+
 endmodule : elm_decoder

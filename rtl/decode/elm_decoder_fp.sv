@@ -179,4 +179,35 @@ module elm_decoder_fp
   // The rounding mode is passed as encoded; RmDyn is resolved from frm at FP issue.
   assign rm_o = uses_rm ? rm_e'(funct3) : RmRne;
 
+  // ---------------------------------------------------------------------------------------------
+  // Assertions: output properties that hold for every instruction word
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  always_comb begin : chk_decode
+    if (!$isunknown(insn_i)) begin
+      a_known :
+      assert (!$isunknown(
+          illegal_o
+      ) && (illegal_o || !$isunknown(
+          {fp_op_o, fp_fmt_o, fp_int_fmt_o, rm_o, rs1_type_o, rs2_type_o, rs3_type_o, rd_type_o}
+      )))
+      else $error("elm_decoder_fp: output unknown with a known instruction");
+      a_rm_defined :
+      assert (illegal_o || ((rm_o != rm_e'(RmReserved5)) && (rm_o != rm_e'(RmReserved6))))
+      else $error("elm_decoder_fp: legal instruction with a reserved rounding mode");
+      a_fmt_defined :
+      assert (illegal_o || (insn_i[26:25] == FmtFieldS) || (insn_i[26:25] == FmtFieldD))
+      else $error("elm_decoder_fp: legal instruction with format H or Q");
+      // Every F/D computational instruction writes a register and reads rs1.
+      a_has_dest :
+      assert (illegal_o || ((rd_type_o != RegNone) && (rs1_type_o != RegNone)))
+      else $error("elm_decoder_fp: legal instruction without destination or first source");
+      // Only the fused multiply-adds read rs3.
+      a_rs3_fma :
+      assert (illegal_o || ((rs3_type_o != RegNone) == (insn_i[6:4] == 3'b100)))
+      else $error("elm_decoder_fp: rs3 read by a non-FMA or not read by an FMA");
+    end
+  end
+`endif
+
 endmodule : elm_decoder_fp

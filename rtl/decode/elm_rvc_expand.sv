@@ -232,4 +232,40 @@ module elm_rvc_expand
     endcase
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Assertions: output properties that hold for every parcel
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Base opcodes an RV64C instruction expands to.
+  function automatic logic rvc_target_opcode(opcode_e op);
+    unique case (op)
+      OpLoad, OpLoadFp, OpImm, OpImm32, OpStore, OpStoreFp, OpReg, OpReg32, OpLui, OpBranch,
+      OpJalr, OpJal, OpSystem:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  always_comb begin : chk_expand
+    if (!$isunknown(cinsn_i)) begin
+      a_known :
+      assert (!$isunknown(illegal_o) && (illegal_o || !$isunknown(insn_o)))
+      else $error("elm_rvc_expand: output unknown with a known parcel");
+      a_not_compressed :
+      assert ((cinsn_i[1:0] != 2'b11) || illegal_o)
+      else $error("elm_rvc_expand: a 32-bit parcel expanded as legal");
+      a_zero_parcel :
+      assert ((cinsn_i != '0) || illegal_o)
+      else $error("elm_rvc_expand: the all-zero parcel expanded as legal");
+      // A legal expansion is a 32-bit encoding of a base opcode the C extension maps to.
+      a_insn_32bit :
+      assert (illegal_o || (insn_o[1:0] == 2'b11))
+      else $error("elm_rvc_expand: expansion is not a 32-bit encoding");
+      a_insn_opcode :
+      assert (illegal_o || rvc_target_opcode(opcode_e'(insn_o[6:2])))
+      else $error("elm_rvc_expand: expansion has an opcode the C extension does not produce");
+    end
+  end
+`endif
+
 endmodule : elm_rvc_expand

@@ -78,4 +78,41 @@ module elm_alu
     result_o = (is_word_i && alu_op_i != AluLui) ? {{32{res[31]}}, res[31:0]} : res;
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Assertions: output properties that hold for any operands (the unit has no valid input)
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  always_comb begin : chk_result
+    if (!$isunknown(
+            {alu_op_i, is_word_i, op1_sel_i, op2_sel_i, imm_i, pc_i, is_rvc_i, rs1_i, rs2_i}
+        )) begin
+      a_result_known :
+      assert (!$isunknown(result_o))
+      else $error("elm_alu: result unknown with known inputs");
+      // W forms sign-extend bit 31.
+      a_word_sext :
+      assert (!is_word_i || (alu_op_i == AluLui) || (result_o[XLen-1:32] == {32{result_o[31]}}))
+      else $error("elm_alu: W-form result not sign-extended");
+      // Compares against the language's signed and unsigned compare, not the adder.
+      a_slt :
+      assert (is_word_i || (alu_op_i != AluSlt) || (result_o == XLen'($signed(
+          op_a
+      ) < $signed(
+          op_b
+      ))))
+      else $error("elm_alu: SLT result differs from the signed compare");
+      a_sltu :
+      assert (is_word_i || (alu_op_i != AluSltu) || (result_o == XLen'(op_a < op_b)))
+      else $error("elm_alu: SLTU result differs from the unsigned compare");
+      // A difference added back to the subtrahend gives the minuend.
+      a_sub_inverse :
+      assert (is_word_i || (alu_op_i != AluSub) || ((result_o + op_b) == op_a))
+      else $error("elm_alu: SUB result plus operand 2 is not operand 1");
+      a_add :
+      assert (is_word_i || (alu_op_i != AluAdd) || ((result_o - op_b) == op_a))
+      else $error("elm_alu: ADD result minus operand 2 is not operand 1");
+    end
+  end
+`endif
+
 endmodule : elm_alu

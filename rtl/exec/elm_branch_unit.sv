@@ -59,4 +59,53 @@ module elm_branch_unit
   assign pred_next    = pred_taken_i ? pred_target_i : link_o;
   assign mispredict_o = (next_pc_o != pred_next);
 
+  // ---------------------------------------------------------------------------------------------
+  // Assertions: output properties that hold for any operands (the unit has no valid input)
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [XLen:0] chk_diff;  // rs1 - rs2 with the borrow in the top bit
+
+  assign chk_diff = {1'b0, rs1_i} - {1'b0, rs2_i};
+
+  always_comb begin : chk_resolution
+    if (!$isunknown(
+            {br_op_i, pc_i, is_rvc_i, imm_i, rs1_i, rs2_i, pred_taken_i, pred_target_i}
+        )) begin
+      a_known :
+      assert (!$isunknown({taken_o, target_o, next_pc_o, link_o, mispredict_o}))
+      else $error("elm_branch_unit: outputs unknown with known inputs");
+      a_jump_taken :
+      assert (!((br_op_i == BrJal) || (br_op_i == BrJalr)) || taken_o)
+      else $error("elm_branch_unit: JAL/JALR not taken");
+      a_jalr_even :
+      assert ((br_op_i != BrJalr) || !target_o[0])
+      else $error("elm_branch_unit: JALR target bit 0 set");
+      a_link :
+      assert (link_o == (pc_i + (is_rvc_i ? XLen'(2) : XLen'(4))))
+      else $error("elm_branch_unit: link is not the fall-through address");
+      a_next_pc :
+      assert (next_pc_o == (taken_o ? target_o : link_o))
+      else $error("elm_branch_unit: next PC is neither target nor fall-through");
+      // Conditions from the subtraction's borrow, independent of the compare operators.
+      a_cond_eq :
+      assert (!((br_op_i == BrEq) || (br_op_i == BrNe)) ||
+              (taken_o == ((chk_diff[XLen-1:0] == '0) == (br_op_i == BrEq))))
+      else $error("elm_branch_unit: BEQ/BNE direction wrong");
+      a_cond_ltu :
+      assert (!((br_op_i == BrLtu) || (br_op_i == BrGeu)) ||
+              (taken_o == (chk_diff[XLen] == (br_op_i == BrLtu))))
+      else $error("elm_branch_unit: BLTU/BGEU direction wrong");
+      a_cond_lt :
+      assert (!((br_op_i == BrLt) || (br_op_i == BrGe)) ||
+              (taken_o == (((rs1_i[XLen-1] != rs2_i[XLen-1]) ? rs1_i[XLen-1] : chk_diff[XLen-1])
+                           == (br_op_i == BrLt))))
+      else $error("elm_branch_unit: BLT/BGE direction wrong");
+      a_mispredict :
+      assert (mispredict_o == (pred_taken_i ? (next_pc_o != pred_target_i) : taken_o &&
+                               (target_o != link_o)))
+      else $error("elm_branch_unit: mispredict flag wrong");
+    end
+  end
+`endif
+
 endmodule : elm_branch_unit

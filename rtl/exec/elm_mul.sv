@@ -199,4 +199,62 @@ module elm_mul
     $fatal(1, "elm_mul: the row packing assumes four 16-bit chunks per operand");
   end
 
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
+  // Reference product of the language's multiply, on the operands that entered M1 two cycles
+  // before (the pipeline never stalls).
+  function automatic xlen_t ref_product(mul_op_e op, logic word, xlen_t a, xlen_t b);
+    logic signed [  ProdWidth:0] sa;
+    logic signed [  ProdWidth:0] sb;
+    logic        [ProdWidth-1:0] p;
+    sa = (op == MulHigh || op == MulHighSu) ? (ProdWidth + 1)'($signed(a)) : {65'b0, a};
+    sb = (op == MulHigh) ? (ProdWidth + 1)'($signed(b)) : {65'b0, b};
+    p  = ProdWidth'(sa * sb);
+    if (op == MulLow) begin
+      return word ? {{32{p[31]}}, p[31:0]} : p[XLen-1:0];
+    end
+    return p[ProdWidth-1:XLen];
+  endfunction
+
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {m2_valid_q, m3_valid_q, out_valid_o}
+  ))
+  else $error("elm_mul: stage valid unknown");
+
+  a_out_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !$isunknown(
+      {out_data_o, out_rd_o, out_pdst_o, out_rob_idx_o}
+  ))
+  else $error("elm_mul: result unknown while valid");
+
+  // Input contract: only MUL has a W form.
+  a_word_is_low :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i |-> (!in_word_i || (in_op_i == MulLow)))
+  else $error("elm_mul: W form of a high multiply");
+
+  // A result leaves exactly two cycles after its operands entered, with their product.
+  a_result_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
+      in_valid_i, 2
+  ) && (out_data_o == ref_product(
+      m3_meta_q.op, m3_meta_q.word, $past(in_a_i, 2), $past(in_b_i, 2)
+  )))
+  else $error("elm_mul: result is not the product of the operands of two cycles before");
+
+  // A flush empties the pipeline.
+  a_flush_kills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !m2_valid_q && !m3_valid_q)
+  else $error("elm_mul: a stage survives a flush");
+
+  // A mispredict kills every younger micro-op in M3.
+  a_mispredict_kills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (br_update_i.valid && br_update_i.mispredict && m3_valid_q &&
+     m3_meta_q.br_mask[br_update_i.br_tag]) |-> !out_valid_o)
+  else $error("elm_mul: result of a killed micro-op");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule : elm_mul

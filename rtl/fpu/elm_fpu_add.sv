@@ -64,4 +64,24 @@ module elm_fpu_add #(
     $fatal(1, "elm_fpu_add: Width must be at least 2");
   end
 
+`ifndef SYNTHESIS
+  // Both sums against the language's adder, for every operand pair.
+  logic [Width:0] chk_sum0;
+  logic [Width:0] chk_sum1;
+
+  assign chk_sum0 = {1'b0, a_i} + {1'b0, b_i};
+  assign chk_sum1 = {1'b0, a_i} + {1'b0, b_i} + (Width + 1)'(1);
+
+  always_comb begin : chk_sums
+    if (!$isunknown({a_i, b_i})) begin
+      a_sum0 :
+      assert ({cout0_o, sum0_o} == chk_sum0)
+      else $error("elm_fpu_add: a + b wrong");
+      a_sum1 :
+      assert ({cout1_o, sum1_o} == chk_sum1)
+      else $error("elm_fpu_add: a + b + 1 wrong");
+    end
+  end
+`endif
+
 endmodule : elm_fpu_add

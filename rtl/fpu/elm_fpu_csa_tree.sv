@@ -80,4 +80,20 @@ module elm_fpu_csa_tree #(
     $fatal(1, "elm_fpu_csa_tree: NumRows must be at least 3 and Width at least 2");
   end
 
+`ifndef SYNTHESIS
+  // The two rows add up to the sum of the inputs, modulo 2^Width.
+  always_comb begin : chk_sum
+    logic [Width-1:0] total;
+    total = '0;
+    for (int unsigned r = 0; r < NumRows; r++) begin
+      total = total + rows_i[r];
+    end
+    if (!$isunknown(rows_i)) begin
+      a_sum :
+      assert ((sum_o + carry_o) == total)
+      else $error("elm_fpu_csa_tree: sum and carry rows do not add up to the inputs");
+    end
+  end
+`endif
+
 endmodule : elm_fpu_csa_tree

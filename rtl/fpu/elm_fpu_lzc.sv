@@ -66,4 +66,19 @@ module elm_fpu_lzc #(
     $fatal(1, "elm_fpu_lzc: Width must be at least 2");
   end
 
+`ifndef SYNTHESIS
+  // The count points at the leading one: shifting it down to bit 0 leaves exactly 1.
+  always_comb begin : chk_count
+    if (!$isunknown(in_i)) begin
+      a_zero :
+      assert (zero_o == (in_i == '0))
+      else $error("elm_fpu_lzc: zero flag wrong");
+      a_count :
+      assert (zero_o ? (cnt_o == CntWidth'(Width)) :
+              ((32'(cnt_o) < Width) && ((in_i >> (Width - 1 - 32'(cnt_o))) == Width'(1))))
+      else $error("elm_fpu_lzc: count does not point at the leading one");
+    end
+  end
+`endif
+
 endmodule : elm_fpu_lzc

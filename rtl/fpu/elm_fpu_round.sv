@@ -143,4 +143,51 @@ module elm_fpu_round
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Assertions: output properties that hold for every input
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic chk_dropped;  // bits below the kept significand are nonzero
+
+  assign chk_dropped = ((fmt_i == FmtDouble) ? (|man_i[10:0]) : (|man_i[39:0])) || sticky_i;
+
+  always_comb begin : chk_rounded
+    if (!$isunknown({fmt_i, rm_i, sign_i, exp_i, man_i, sticky_i, denorm_i})) begin
+      a_known :
+      assert (!$isunknown({data_o, fflags_o}))
+      else $error("elm_fpu_round: output unknown with known inputs");
+      a_no_nv_dz :
+      assert ((fflags_o[FlagNv] == 1'b0) && (fflags_o[FlagDz] == 1'b0))
+      else $error("elm_fpu_round: NV or DZ raised by rounding");
+      a_of_uf_inexact :
+      assert (!(fflags_o[FlagOf] || fflags_o[FlagUf]) || fflags_o[FlagNx])
+      else $error("elm_fpu_round: overflow or underflow without inexact");
+      a_nx_dropped :
+      assert (fflags_o[FlagOf] || (fflags_o[FlagNx] == chk_dropped))
+      else $error("elm_fpu_round: inexact differs from the dropped bits");
+      a_single_boxed :
+      assert ((fmt_i == FmtDouble) || (data_o[63:32] == 32'hffff_ffff))
+      else $error("elm_fpu_round: binary32 result not NaN-boxed");
+      a_sign :
+      assert (((fmt_i == FmtDouble) ? data_o[63] : data_o[31]) == sign_i)
+      else $error("elm_fpu_round: result sign differs");
+      // Rounding never makes a NaN.
+      a_not_nan :
+      assert ((fmt_i == FmtDouble) ? !((data_o[62:52] == '1) && (data_o[51:0] != '0)) :
+              !((data_o[30:23] == '1) && (data_o[22:0] != '0)))
+      else $error("elm_fpu_round: rounding produced a NaN");
+      // Toward zero never increments the truncated value.
+      a_rtz_truncates :
+      assert ((rm_i != RmRtz) || fflags_o[FlagOf] ||
+              ((fmt_i == FmtDouble) ? (data_o[62:0] == pre_d) : (data_o[30:0] == pre_s)))
+      else $error("elm_fpu_round: round toward zero incremented");
+      // On overflow the result is infinity or the largest finite number.
+      a_overflow_value :
+      assert (!fflags_o[FlagOf] || ((fmt_i == FmtDouble) ? (data_o[62:53] == '1) :
+                                    (data_o[30:24] == '1)))
+      else $error("elm_fpu_round: overflow result is neither infinity nor the largest finite");
+    end
+  end
+`endif
+
 endmodule : elm_fpu_round

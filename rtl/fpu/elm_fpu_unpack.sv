@@ -75,4 +75,37 @@ module elm_fpu_unpack
     op_o.value   = (fmt_i == FmtDouble) ? data_i : {32'hffff_ffff, value_s};
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Assertions: output properties that hold for every operand
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  always_comb begin : chk_unpacked
+    if (!$isunknown({data_i, fmt_i})) begin
+      a_known :
+      assert (!$isunknown(op_o))
+      else $error("elm_fpu_unpack: output unknown with a known operand");
+      a_class_onehot :
+      assert ($onehot0({op_o.is_zero, op_o.is_sub, op_o.is_inf, op_o.is_nan}))
+      else $error("elm_fpu_unpack: more than one class");
+      a_snan_is_nan :
+      assert (!op_o.is_snan || op_o.is_nan)
+      else $error("elm_fpu_unpack: signalling NaN not a NaN");
+      // A finite nonzero operand is normalized (subnormals included); a zero has no bits.
+      a_normalized :
+      assert ((op_o.is_zero || op_o.is_inf || op_o.is_nan) || op_o.man[ManWidth-1])
+      else $error("elm_fpu_unpack: finite nonzero significand not normalized");
+      a_zero_man :
+      assert (!op_o.is_zero || (op_o.man == '0))
+      else $error("elm_fpu_unpack: zero with significand bits");
+      a_single_boxed :
+      assert ((fmt_i == FmtDouble) || (op_o.value[63:32] == 32'hffff_ffff))
+      else $error("elm_fpu_unpack: binary32 value not NaN-boxed");
+      // An improperly boxed binary32 operand is the canonical quiet NaN.
+      a_unboxed_nan :
+      assert ((fmt_i == FmtDouble) || (&data_i[63:32]) || (op_o.is_nan && !op_o.is_snan))
+      else $error("elm_fpu_unpack: improperly boxed binary32 is not a quiet NaN");
+    end
+  end
+`endif
+
 endmodule : elm_fpu_unpack

@@ -64,4 +64,23 @@ module elm_rename_rank #(
     $fatal(1, "elm_rename_rank: MaxCount must be at least 1");
   end
 
+`ifndef SYNTHESIS
+  // Every rank against a running saturated count of the bits below it.
+  always_comb begin : chk_rank
+    int unsigned count;
+    count = 0;
+    if (!$isunknown(in_i)) begin
+      for (int unsigned j = 0; j < N; j++) begin
+        a_rank :
+        assert (32'(rank_o[j]) == ((count < MaxCount) ? count : MaxCount))
+        else $error("elm_rename_rank: rank of bit %0d wrong", j);
+        count = count + 32'(in_i[j]);
+      end
+      a_total :
+      assert (32'(total_o) == ((count < MaxCount) ? count : MaxCount))
+      else $error("elm_rename_rank: total wrong");
+    end
+  end
+`endif
+
 endmodule : elm_rename_rank
