@@ -146,11 +146,21 @@ Verification
   line is refilled into another way before the SC (a planted removal of that rule survived).
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
+- The X checks among the assertions of the execution, decode, FPU, rename, trap and PMP-CSR
+  modules (``a_known``, ``a_*_known``) were never seen to fire: Verilator simulates two states,
+  and Icarus Verilog does not read the packages. ``a_mispredict_kills`` of the multiplier did not
+  fire on a planted fault either: the multiplier unit bench never mispredicts a branch older
+  than a multiply in its third stage.
 
 Tests that fail
 ---------------
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
+
+- ``fetch_boundary`` (both configurations): fetch PMP and fetch permission are checked per
+  fetch window ("MMU and front end" above), so the instructions before a PMP region boundary
+  inside a window fault with it, and an instruction across a region or page boundary takes the
+  fault of the window it starts in; the per-instruction check is not on main yet.
 
 - ``fault_lost_walk`` (Management): the walk's lost read becomes the load access fault 302
   cycles after its handshake, 46 cycles after the programmed timeout of 256 (the testbench
