@@ -100,27 +100,34 @@ module elm_trap
   // Assertions: output properties that hold for every CSR state
   // ---------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Interrupt codes this module takes.
-  logic [16:0] chk_impl;
+  // Interrupt codes this module takes (a constant: no evaluation order at time 0).
+  function automatic logic [16:0] impl_mask();
+    logic [16:0] m;
+    m = '0;
+    for (int i = 0; i < NumPrio; i++) begin
+      m[PrioOrder[i]] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  localparam logic [16:0] ChkImpl = impl_mask();
   // Takeable interrupts per level, restated from the privileged specification's rule (a level
   // is enabled below its privilege, or at it with its xIE bit) instead of the logic above.
   logic [16:0] chk_take_m;
   logic [16:0] chk_take_s;
 
-  assign chk_take_m = mip_i & mie_i & ~mideleg_i & chk_impl &
+  assign chk_take_m = mip_i & mie_i & ~mideleg_i & ChkImpl &
       {17{(priv_i == PrivU) || (priv_i == PrivS) || mstatus_mie_i}};
-  assign chk_take_s = mip_i & mie_i & mideleg_i & chk_impl &
+  assign chk_take_s = mip_i & mie_i & mideleg_i & ChkImpl &
       {17{(priv_i == PrivU) || ((priv_i == PrivS) && mstatus_sie_i)}};
 
-  always_comb begin : chk_impl_mask
-    chk_impl = '0;
-    for (int i = 0; i < NumPrio; i++) begin
-      chk_impl[PrioOrder[i]] = 1'b1;
-    end
-  end
+  // Checked for a defined privilege level only (the register is random before reset).
+  logic chk_priv_defined;
+
+  assign chk_priv_defined = (priv_i == PrivU) || (priv_i == PrivS) || (priv_i == PrivM);
 
   always_comb begin : chk_trap
-    if (!$isunknown(
+    if (chk_priv_defined && !$isunknown(
             {
               priv_i,
               mstatus_mie_i,
@@ -141,7 +148,7 @@ module elm_trap
       else $error("elm_trap: outputs unknown with known CSR state");
       // The interrupt taken is implemented, pending and enabled.
       a_irq_pending :
-      assert (!irq_valid_o || (chk_impl[irq_cause_o] && mip_i[irq_cause_o] && mie_i[irq_cause_o]))
+      assert (!irq_valid_o || (ChkImpl[irq_cause_o] && mip_i[irq_cause_o] && mie_i[irq_cause_o]))
       else $error("elm_trap: interrupt taken that is not pending and enabled");
       a_irq_exists :
       assert (irq_valid_o == ((chk_take_m | chk_take_s) != '0))
