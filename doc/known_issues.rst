@@ -146,6 +146,13 @@ Verification
   line is refilled into another way before the SC (a planted removal of that rule survived).
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
+- With the registered free-register list in rename, the rename unit bench ran on both
+  configurations; of the top-level tests only these ran, in the Application configuration,
+  all passing: ``bench_sort_hash`` (2.043 IPC, target met), ``bench_branch`` (8 cycles, target
+  met), ``bench_load_use``, ``rand_alu_mem_a``, ``rand_alu_mem_b``, ``rand_branchy``,
+  ``rand_traps``, ``rand_fp_a``, ``irq_load_miss``, ``irq_smode`` and the eight ``trap_*``
+  tests. The other ``rand_*``, ``irq_*`` and ``bench_*`` tests and every Management top-level
+  test were not run with it.
 - The X checks among the assertions of the execution, decode, FPU, rename, trap and PMP-CSR
   modules (``a_known``, ``a_*_known``) were never seen to fire: Verilator simulates two states,
   and Icarus Verilog does not read the packages. ``a_mispredict_kills`` of the multiplier did not
