@@ -106,8 +106,6 @@ MMU and front end
 
 Back end
 
-- Rename: the registered list of pre-selected free registers and the registered "enough
-  free" flag are not built; allocation still counts and selects in the rename cycle.
 - Dispatch still reads the busy tables' next state with the wakeups of the same cycle, and the
   integer queue's at-head check compares ``commit_i.head_idx`` in the select cycle.
 - The register-file write register that takes the array write out of the single-cycle ALU loop
@@ -198,11 +196,28 @@ Verification
   fail: no build of a planted copy of the core fitted in the time of the shared machine.
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
+- With the registered free-register list in rename, the rename unit bench ran on both
+  configurations; of the top-level tests only these ran, in the Application configuration,
+  all passing: ``bench_sort_hash`` (2.043 IPC, target met), ``bench_branch`` (8 cycles, target
+  met), ``bench_load_use``, ``rand_alu_mem_a``, ``rand_alu_mem_b``, ``rand_branchy``,
+  ``rand_traps``, ``rand_fp_a``, ``irq_load_miss``, ``irq_smode`` and the eight ``trap_*``
+  tests. The other ``rand_*``, ``irq_*`` and ``bench_*`` tests and every Management top-level
+  test were not run with it.
+- The X checks among the assertions of the execution, decode, FPU, rename, trap and PMP-CSR
+  modules (``a_known``, ``a_*_known``) were never seen to fire: Verilator simulates two states,
+  and Icarus Verilog does not read the packages. ``a_mispredict_kills`` of the multiplier did not
+  fire on a planted fault either: the multiplier unit bench never mispredicts a branch older
+  than a multiply in its third stage.
 
 Tests that fail
 ---------------
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
+
+- ``fetch_boundary`` (both configurations): fetch PMP and fetch permission are checked per
+  fetch window ("MMU and front end" above), so the instructions before a PMP region boundary
+  inside a window fault with it, and an instruction across a region or page boundary takes the
+  fault of the window it starts in; the per-instruction check is not on main yet.
 
 - ``fault_lost_walk`` (Management): the walk's lost read becomes the load access fault 302
   cycles after its handshake, 46 cycles after the programmed timeout of 256 (the testbench
