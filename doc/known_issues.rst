@@ -142,7 +142,8 @@ Verification
 - Mutants (``make mutants``, ``doc/testplan.rst``): 17 of 30 killed, 2 waived (mutants 22 and 29,
   front-end predictions that no test bounds), 11 not run (mutants 1, 3, 5, 7, 11, 13, 15, 17, 24,
   25 and 27, all on the core testbench: each needs a ten-minute rebuild of the instrumented core
-  model, one at a time); the target fails until they run. Mutant 3 (load-load ordering on snoop
+  model, one at a time); the target fails until they run. The line of mutant 5 (the memory queue's own age matrix) no
+  longer exists: the queue moved to the common age matrix, so that mutant cannot run as drawn. Mutant 3 (load-load ordering on snoop
   invalidations disabled) is expected to survive ``snoop_random``, the test its row names;
   ``snoop_load_order`` requires the refetch that search causes (``doc/testplan.rst``, "Snoop
   cases").
