@@ -393,12 +393,19 @@ two ASIDs, global leaves and a global
 pointer; faults, which fill nothing;
 micro-TLB and L2 TLB set capacity
 MMU array fault injection              ``safety_mmu_inject``        the program's checks (exit
-(``msafeinj`` IDs 4-7: instruction     (known failure until the     code names the failed one)
-and data micro-TLB, L2 TLB, walk       MMU check code is built)
+(``msafeinj`` IDs 4-7: instruction                                  code names the failed one)
+and data micro-TLB, L2 TLB, walk
 cache), single- and double-bit: the
 access's result, FIRED, one corrected
 record with source, syndrome and
 entry index
+Fetch PMP and fetch permission per     ``fetch_boundary``           the Spike comparison (every
+instruction: a region boundary inside                               retired instruction, mepc
+a 16- or 32-byte window, jumps into a                               and mtval of each fault)
+hole, RVC and 32-bit instructions
+ending at or crossing a region
+boundary and a page boundary (Sv39,
+next page not executable or unmapped)
 =====================================  ===========================  ===========================
 
 Measurements. The testbench prints, for each pair of report marks 2k and 2k+1 written by
