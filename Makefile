@@ -101,7 +101,7 @@ PNR_CFG_ID ?= 1
 PNR_UNITS  ?= elm_safety elm_biu elm_decode elm_exec elm_mmu elm_rename elm_fpu elm_dcache_ptw \
               elm_icache elm_dcache elm_lsu elm_commit elm_issue elm_frontend
 PNR_PARAMS_elm_biu    := NumPorts 4
-PNR_PARAMS_elm_safety := NumErrPorts 5
+PNR_PARAMS_elm_safety := NumErrPorts 8
 PNR_WORK = $(CURDIR)/$(BUILD_DIR)/pnr/$*
 .PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))

@@ -86,6 +86,7 @@ make coverage  # line, branch and cover-point coverage of the top-level tests (b
 make mutants   # the 30 one-line RTL faults of dv/mutants/mutants.tsv against their tests (by hand)
 make synth   # ASAP7 synthesis with OpenROAD-flow-scripts (SYN_CFG_ID=0 Application)
 make sta     # per-unit worst path, cells, flops and area of make synth's netlist (SYN_CFG_ID)
+make pnr     # layout of the Management configuration unit by unit (stock flow, by hand, not CI)
 ```
 
 `make setup` installs, as `.ci/run` does, the Debian packages `gcc-riscv64-unknown-elf`,
