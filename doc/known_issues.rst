@@ -88,9 +88,9 @@ Fault containment
 MMU and front end
 
 - Fetch PMP is checked per instruction (``doc/units/frontend.rst``, "Fetch faults per
-  instruction"), but no test of the suite covers a PMP region boundary inside a fetch window
-  or a 32-bit instruction across one: the front-end unit bench runs in machine mode without
-  PMP regions, and the top-level test of the fetch boundary cases is not written yet.
+  instruction"); its top-level test is ``fetch_boundary`` (both configurations, against
+  Spike). The front-end unit bench runs in machine mode without PMP regions, so no unit test
+  covers it.
 - An SFENCE.VMA with rs2 = ASID clears every non-global L2 TLB entry (ASIDs are kept in the
   RAM only), more than the specification requires. The exact set needs the ASIDs in flops
   (16,384 in the Application configuration) or a sweep of every set; a sweep that stops
@@ -214,11 +214,6 @@ Tests that fail
 ---------------
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
-
-- ``fetch_boundary`` (both configurations): fetch PMP and fetch permission are checked per
-  fetch window ("MMU and front end" above), so the instructions before a PMP region boundary
-  inside a window fault with it, and an instruction across a region or page boundary takes the
-  fault of the window it starts in; the per-instruction check is not on main yet.
 
 - ``fault_lost_walk`` (Management): the walk's lost read becomes the load access fault 302
   cycles after its handshake, 46 cycles after the programmed timeout of 256 (the testbench
