@@ -147,7 +147,14 @@ Verification
   invalidations disabled) is expected to survive ``snoop_random``, the test its row names;
   ``snoop_load_order`` requires the refetch that search causes (``doc/testplan.rst``, "Snoop
   cases").
-- ``make pnr`` does not exist.
+- ``make pnr`` lays out the Management configuration unit by unit; it has been run for the
+  safety unit only (``make pnr-elm_safety``, with the five error ports of the revision before
+  the MMU's three: 12,722 cells, every net routed, no DRC violation, worst setup slack +852 ps
+  and hold slack +29 ps over the slow and fast corners; about two hours on the loaded
+  machine). The other 13 units were not run; the front end (about 297,000 cells) and the issue
+  unit (about 174,000) are far past the size this machine routes (about 60,000 cells in 18 GB).
+  The gate-level run of the synthesized netlist (one top-level test, and reset from X in
+  Icarus with every control output known) that the release check also asks for is not built.
 - Not written: the lost-response test with the core clock stopped; a test of a snoop on a line
   locked by the walker's A/D compare-and-set (the D-cache unit bench has no walker port); an
   LSU unit bench with its own memory model; a commit unit bench.
@@ -231,9 +238,10 @@ Targets not met or not measured
 
 Figures from ``make test`` in the Application configuration unless named.
 
-- Streaming loads against a 30-cycle memory (``bench_stream``): 6.678 bytes per cycle (target
-  at least 12). The two address pipes deliver at most two load results per cycle and a load
-  that misses uses one on its first pass and one on its replay, which bounds the figure near
+- Streaming loads against a 30-cycle memory (``bench_stream``): 6.653 bytes per cycle (target
+  at least 12; 6.678 before the registered replay candidates). The two address pipes deliver at
+  most two load results per cycle and a load that misses uses one on its first pass and one on
+  its replay, which bounds the figure near
   7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
   that would lift it needs a load-result port of its own (Features not built yet).
 - Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth

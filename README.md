@@ -114,11 +114,11 @@ specification's targets (`doc/known_issues.rst` lists the misses):
 
 | Figure | Measured | Target |
 |---|---|---|
-| load-to-use (`bench_load_use`) | 2.986 cycles | 3 cycles |
+| load-to-use (`bench_load_use`) | 2.992 cycles | 3 cycles |
 | branch resolution to correct-path rename (`bench_branch`) | 8 cycles | at most 8 |
-| IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 2.043 | at least 1.6 |
+| IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 1.989 | at least 1.6 |
 | DAXPY, double, unrolled four times (`bench_daxpy`) | 1.792 cycles per element | at most 2.0 |
-| streaming loads, 30-cycle memory (`bench_stream`) | 6.678 bytes per cycle | at least 12 (missed) |
+| streaming loads, 30-cycle memory (`bench_stream`) | 6.653 bytes per cycle | at least 12 (missed) |
 | dependent ALU operations (`bench_alu_chain`) | 1.044 cycles | 1 cycle (limit 1.1) |
 | FMA to dependent FMA (`bench_fma_chain`) | 3.974 cycles | 4 cycles (limit 4.1) |
 
