@@ -263,10 +263,10 @@ Figures from ``make test`` in the Application configuration unless named.
   stage's valid, the data micro-TLB match and PMP (about 2.2 ns of the path), the path that the
   split removed. The Application configuration was not synthesized (about two hours on this
   machine).
-- CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, three of them taken
-  by a synthesis run) it took 21.5 minutes on a fresh clone with an empty HOME (303 passed, 1
-  failed, 1 known failure, before ``fault_lost_walk`` in Management was listed); most of it is
-  the two core testbench builds and the co-simulated top-level tests.
+- CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, four of them taken
+  by a synthesis run) it took 36 minutes on a fresh clone with an empty HOME (325 passed, 0
+  failed, 2 known failures); most of it is the two core testbench builds and the co-simulated
+  top-level tests.
 
 Design choices that depart from a rule
 --------------------------------------
