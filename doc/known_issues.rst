@@ -271,6 +271,9 @@ Figures from ``make test`` in the Application configuration unless named.
 Design choices that depart from a rule
 --------------------------------------
 
+- The micro-TLB entry array (``elm_utlb_entries``), the walk cache and the L2 TLB each repeat
+  the check-code test of an entry, the lowest-error select, the injection flip and their
+  assertions; one common protected-entry cell would serve all three.
 - The issue-queue payloads and the multi-ported physical register files are flop arrays over
   4,096 bits: they need more ports than the one- and two-port RAM macros have.
 - ``rtl/lsu/elm_lsu.sv`` (about 1,170 lines, most of them declarations, port maps and
