@@ -100,40 +100,41 @@ Measured timing
 
 ``make synth SYN_CFG_ID=1`` followed by ``make sta SYN_CFG_ID=1`` (slow corner, RVT cells and
 the platform's macros, ideal clocks, no wires, reset ports and asynchronous set/reset pins
-excluded, setup only) on the Management netlist of this revision but its last register-file
-change (the written bit per register), with the AG/DC1 split: worst slack at 400 MHz per unit,
-in picoseconds; "before" is the previous revision on main, without the split.
+excluded, setup only) on the Management netlist of this revision: worst slack at 400 MHz per
+unit, in picoseconds; "before" is the revision with the AG/DC1 split but without the registered
+replay candidates and head-fence check (and without this revision's D-cache, MMU, front-end and
+rename changes).
 
 ==============  ======  ======  ====================================================
 Unit            Slack   Before  Worst path now (end point)
 ==============  ======  ======  ====================================================
-front end       +369    +338    BTB F1 bank register to a BTB way's read register
-I-cache         +573    +522    privilege register to the refill MSHR
-decode          +1254   +1214   fetch-queue read pointer to the decoded micro-op
-rename          +550    +539    ROB head to the FP free list
-issue           -185    -151    LSU DC2 valid, LQ, replay choice in AG, load
-                                wakeup at dispatch, to the integer queue's sources
-execution       +924    +1054   ALU issue register to the multiplier's partial
+front end       +322    +369    BTB F1 bank register to the gshare bank's read
+                                register
+I-cache         +494    +573    BTB F1 bank register to the data macro's enable
+decode          +1239   +1254   fetch-queue read pointer to the decoded micro-op
+rename          +420    +550    ROB head to the FP free list
+issue           +126    -185    ROB head to the FP queue's sources
+execution       +922    +924    ALU issue register to the multiplier's partial
                                 products
-FPU             +431    +353    FMA normalization to the result register
-LSU             +272    -683    LSU DC2 valid to the SQ pointer
-walker port     -2      -659    LSU DC2 valid, LQ, replay choice in AG, to the
-                                walker port's state
-D-cache         -571    -1264   LSU DC2 valid, LQ, replay choice in AG, walker
-                                port, to the flop tag copies
-commit          +232    -43     LSU DC2 valid to the ROB's FP flags
-MMU             +666    +721    BTB F1 bank register to the I-TLB hit register
-bus interface   +1083   +1106   R slice pointer to the ID table
+FPU             +315    +431    FMA normalization to the result register
+LSU             +264    +272    privilege register to the LQ's prediction state
+walker port     +448    -2      ROB head to the walker port's state
+D-cache         -142    -571    ROB head, commit's head information to the LSU,
+                                the AG stage's head check, the walker port's
+                                lock compare, to the flop tag copies
+commit          +363    +232    D-cache DC2 register to the ROB's FP flags
+MMU             +673    +666    BTB F1 bank register to the I-TLB hit register
+bus interface   +1094   +1083   R slice pointer to the ID table
 safety          +2282   +2282   a reference-clock synchronizer (crossing held to one
                                 core period)
 ==============  ======  ======  ====================================================
 
-Before the split, four of the five misses ran from commit's flush register through the AG
-stage's valid, the data micro-TLB match and PMP; the split of ``doc/units/lsu.rst`` ("Timing
-and the AG/DC1 retiming plan") removed that path. The three misses left start at the LSU's
-DC2 valid register: the DC2 outcome updates the LQ, whose ready entries choose the replay of
-the next AG slot in the same cycle; registering the replay candidates takes them out. The
-Application configuration has not been timed (``doc/known_issues.rst``).
+The registered replay candidates and head-fence check took the LSU's DC2 outcome out of the AG
+choice (the three misses before started there). The one miss left starts at the ROB head:
+commit's head information to the LSU (``commit_lsu``) is combinational from the head pointer,
+the AG stage's head check and the walker port's lock compare follow it in the same cycle;
+registering commit's outputs to the LSU removes it. The Application configuration has not been
+timed (``doc/known_issues.rst``).
 
 Unit boundaries
 ---------------

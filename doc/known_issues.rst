@@ -244,25 +244,18 @@ Figures from ``make test`` in the Application configuration unless named.
   its replay, which bounds the figure near
   7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
   that would lift it needs a load-result port of its own (Features not built yet).
-- Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
-  SYN_CFG_ID=1``, about an hour here; slow corner, ideal clocks, no wires, reset ports
-  excluded). Of the revision before the registered replay candidates, without its last
-  register-file change (the written bit per register): three units miss 2.5 ns, D-cache -571 ps,
-  issue -185 ps, walker port -2 ps; every other unit has positive slack (LSU +272, commit +232,
-  front end +369, I-cache +573, rename +550, FPU +431, MMU +666, execution +924). All three
-  worst paths start at the LSU's DC2 valid register: the load in DC2 counted as having data for
-  the LQ's oldest pending load, the head fence's check and the AG stage's replay permission,
-  into the walker port's arbitration and the D-cache tag copies, and into the integer queue's
-  sources through the load wakeup at dispatch. The registered replay candidates and the
-  registered fence check (``doc/units/lsu.rst``, "Replay candidates", FENCE) cut that path.
-  ``make synth SYN_CFG_ID=1`` of that change was started but had not finished when this revision
-  was committed (the machine was shared by many builds), so its slacks are not measured yet; the
-  three misses above stand until ``make sta SYN_CFG_ID=1`` shows otherwise. Of the revision
-  before the AG/DC1 split: five units missed, D-cache -1,264 ps, LSU -683 ps, walker port -659
-  ps, issue -151 ps, commit -43 ps, four of them from commit's flush register through the AG
-  stage's valid, the data micro-TLB match and PMP (about 2.2 ns of the path), the path that the
-  split removed. The Application configuration was not synthesized (about two hours on this
-  machine).
+- Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist of this revision
+  (``make synth SYN_CFG_ID=1``, about 80 minutes on the loaded machine; slow corner, ideal
+  clocks, no wires, reset ports excluded): one unit misses 2.5 ns, the D-cache, -142 ps, on the
+  path from the ROB head pointer through commit's head information to the LSU, the AG stage's
+  head check and the walker port's lock compare into the flop tag copies; registering commit's
+  outputs to the LSU is the next step. Every other unit has positive slack (issue +126, front
+  end +322, FPU +315, LSU +264, commit +363, rename +420, walker port +448, I-cache +494;
+  ``doc/architecture.rst``, "Measured timing"). The revision before the registered replay
+  candidates missed in three units (D-cache -571 ps, issue -185 ps, walker port -2 ps), all
+  from the LSU's DC2 valid through the LQ and the AG choice; the one before the AG/DC1 split in
+  five (D-cache -1,264 ps). The Application configuration was not synthesized (about two hours
+  on this machine).
 - CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, four of them taken
   by a synthesis run) it took 36 minutes on a fresh clone with an empty HOME (325 passed, 0
   failed, 2 known failures); most of it is the two core testbench builds and the co-simulated

@@ -135,10 +135,11 @@ of RTL lines and 89.2 % of branches (target 90 % each); ten cover points have mi
 waived, 11 not run yet. Neither target is part of CI.
 
 Timing: `make sta SYN_CFG_ID=1` on the Management netlist (slow corner, ideal clocks, no
-wires) misses 400 MHz in three units, worst D-cache -571 ps, on the path from the LSU's DC2
-register through the LQ's replay choice into the next AG request (`doc/known_issues.rst`); the
-AG/DC1 split took the earlier worst path (-1,264 ps, through the micro-TLB and PMP) away. The
-Application configuration has not been synthesized.
+wires) misses 400 MHz in one unit, the D-cache, by 142 ps, on the path from the ROB head through
+commit's head information to the LSU and the walker port into the tag copies
+(`doc/known_issues.rst`); every other unit meets it. The Application configuration has not been
+synthesized. `make pnr` has laid out the safety unit (routed, no DRC violation, positive setup
+and hold slack at both corners); the other units have not been run.
 
 ## Documents
 
