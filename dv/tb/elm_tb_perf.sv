@@ -410,6 +410,17 @@ module elm_tb_perf #(
     end
   end
 
+  // The first name of a comma-separated plusarg list (+race=, +snoop_case=), removed from the
+  // list with its comma.
+  function automatic string next_name(inout string list);
+    int    k = 0;
+    string name;
+    while (k < list.len() && list[k] != ",") k++;
+    name = list.substr(0, k - 1);
+    list = (k + 1 < list.len()) ? list.substr(k + 1, list.len() - 1) : "";
+    return name;
+  endfunction
+
   // Print the snoop-case counters; returns the number of cases named by +snoop_case= whose
   // counter stayed zero (and 1 for an unknown name).
   function automatic int unsigned snoop_case_report();
@@ -423,12 +434,8 @@ module elm_tb_perf #(
              snoop_marks);
     if (!$value$plusargs("snoop_case=%s", want)) return 0;
     while (want.len() != 0) begin
-      int k = 0;
-      string name;
+      string name = next_name(want);
       bit found = 1'b0;
-      while (k < want.len() && want[k] != ",") k++;
-      name = want.substr(0, k - 1);
-      want = (k + 1 < want.len()) ? want.substr(k + 1, want.len() - 1) : "";
       foreach (snoop_case_cnt[i]) begin
         if (snoop_case_name(i) == name) begin
           found = 1'b1;
@@ -467,12 +474,8 @@ module elm_tb_perf #(
     bad = snoop_case_report();
     if (!$value$plusargs("race=%s", want)) return bad;
     while (want.len() != 0) begin
-      int k = 0;
-      string name;
+      string name = next_name(want);
       bit found = 1'b0;
-      while (k < want.len() && want[k] != ",") k++;
-      name = want.substr(0, k - 1);
-      want = (k + 1 < want.len()) ? want.substr(k + 1, want.len() - 1) : "";
       foreach (race_cnt[i]) begin
         if (race_name(i) == name) begin
           found = 1'b1;
