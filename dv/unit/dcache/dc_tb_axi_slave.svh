@@ -52,6 +52,7 @@ class dc_tb_axi_slave;
   int unsigned ready_pct;  // AR/AW/W ready probability
   int unsigned valid_pct;  // R/B valid probability per cycle when a response is due
   bit reorder;
+  bit aw_block;  // AWREADY held low (a directed test holds write-backs in the buffer)
   int unsigned max_out;
 
   rd_t rd_q[$];
@@ -144,7 +145,8 @@ class dc_tb_axi_slave;
     int cand[$];
     rsp = '0;
     ar_rdy = (kind != PortWb) && rd_q.size() < max_out && rng.chance(ready_pct);
-    aw_rdy = (kind != PortRefill) && aw_q.size() + b_q.size() < max_out && rng.chance(ready_pct);
+    aw_rdy = (kind != PortRefill) && aw_q.size() + b_q.size() < max_out && !aw_block &&
+             rng.chance(ready_pct);
     w_rdy = (aw_q.size() != 0) && rng.chance(ready_pct);
     // R: a beat is held until accepted; otherwise pick a due transaction, the oldest of its ID
     if (!r_hold) begin
