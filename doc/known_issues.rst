@@ -156,8 +156,9 @@ Verification
   The gate-level run of the synthesized netlist (one top-level test, and reset from X in
   Icarus with every control output known) that the release check also asks for is not built.
 - Not written: the lost-response test with the core clock stopped; a test of a snoop on a line
-  locked by the walker's A/D compare-and-set (the D-cache unit bench has no walker port); an
-  LSU unit bench with its own memory model; a commit unit bench.
+  locked by the walker's A/D compare-and-set (the D-cache unit bench now has the walker port and
+  its agent, but no test snoops a locked line yet); an LSU unit bench with its own memory model;
+  a commit unit bench.
 - The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
   "Races"). The misaligned-load race is counted as the design performs it: a load crossing a
   doubleword does not forward (the head sequencer performs it once the older stores are
@@ -221,6 +222,21 @@ Tests that fail
 ---------------
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
+
+- D-cache unit tests of the next revision's write, write-back and walker rules
+  (``doc/testplan.rst``), failing on this revision's RTL: ``dc_*_poison_flip`` (a poisoned word
+  has a weight-2 syndrome, so one more flip reads as a correctable word and returns wrong data
+  without ``ecc_err``), ``dc_*_snoop_tag_wait`` (a snoop waiting for a write-back entry logs its
+  tag-parity event every cycle), ``dc_*_clean_abort`` (a snoop of a line whose write-back from an
+  ended clean sweep waits for B answers clean at once), ``dc_*_wbb_order`` (the write-back
+  buffer sends the lowest full index first, so a newer write-back of a line overtakes the
+  older), ``dc_app_tag_drop_drain`` (a drain answered ``DcHit`` into a way the other pipe drops
+  for tag parity in that cycle is lost), ``dc_app_ad_drain`` (a walker compare-and-set write and
+  a pipe-0 drain hit in one DC2 cycle; one DC3 register), ``dc_*_ad_evict`` (the write step after
+  an eviction of the PTE line writes without a new compare), ``dc_*_snoop_evict_bound`` (a
+  snoop's write-back entry has no priority over dirty evictions). Only ``dc_app_poison_flip``
+  was run on this RTL so far (the machine's load made each bench build take over an hour); the
+  patterns of the others are the checks that the defects trip, not yet seen.
 
 - ``fault_lost_walk`` (Management): the walk's lost read becomes the load access fault 302
   cycles after its handshake, 46 cycles after the programmed timeout of 256 (the testbench

@@ -712,6 +712,71 @@ the AMO's write refused by the snoop freeze) and the 17 other D-cache tests pass
 the next revision's RTL in the build folder, with ``+poison_rule=1`` on every line, all 21
 pass.
 
+D-cache unit tests of the write, write-back and walker rules (``dv/unit/dcache``,
+``tests.list``), written from the D-cache document's next revision ("Tag-parity drops and
+writes in flight", "Writes on any port", "Send order", "Poison code of a word", "Snoops",
+"Line holds") and the snoop latency rule of the integration document ("Snoop channel"). The
+bench now has the walker port as in ``elm_core``: ``elm_dcache_ptw`` between the LSU model and
+the cache (transparent while no walker request is queued), driven by a walker-port agent
+(``dc_tb_ptw``: PTE reads and compare-and-set requests, each response checked against the
+reference images, a successful compare-and-set written into them). Raw lookups let a test put
+exact requests on each pipe in a chosen cycle; ``flip`` can change one pipe's tag copy only (a
+stored bit changed through hierarchy: the injection hook writes every copy), and ``way_of``
+reads which way holds a line from the stored tags (hierarchy, read only).
+
+- ``dc_app_ad_drain`` (``+test=ad_drain``, Application): 24 compare-and-set writes of one PTE
+  doubleword (A and D bits, new PPN bits) while a raw store drain goes on pipe 0 in every cycle,
+  to other banks of eight present lines. A drain answered ``DcHit`` is performed in the
+  reference images, any other answer is not performed. Checks: the walker agent's response
+  checks, read-back of every drained doubleword and of the PTE, memory after a clean sweep.
+  Case counter: a walker write hit and a pipe-0 drain in the same DC2 cycle (printed each time,
+  at least one needed).
+- ``dc_app_tag_drop_drain`` (``+test=tag_drop_drain``, Application): six trials each of a clean
+  line whose way's tag is flipped in pipe 0's copy only, with a raw load of the set on pipe 0
+  and a raw drain into the line on pipe 1 in the same AG cycle (the drain answered ``DcHit``
+  must be read back; otherwise it drains again through the LSU model), and six with the drain
+  one cycle earlier (its DC3 write in the cycle of the drop: the event must be uncorrectable and
+  the line counts as lost). Case: the load answers ``DcConflict`` with one tag event.
+- ``dc_app_clean_abort``, ``dc_mgmt_clean_abort`` (``+test=clean_abort +clean_part=1``): a clean
+  sweep whose request falls (interrupt or flush) once a write-back of the sweep waits for its B
+  (B 600 cycles after the data); a Clean snoop of that line must answer after the B with
+  ``hit`` = ``dirty`` = 1 (the snoop model fails a clean answer while the line's write-back is in
+  flight and compares memory with the cache's data at the answer). Case: the snoop met the
+  line's write-back at acceptance.
+- ``dc_app_wbb_order``, ``dc_mgmt_wbb_order`` (``+test=clean_abort +clean_part=2``): a sweep's
+  write-back of line x held at AW (the AXI model's AW ready low) after an earlier entry of the
+  sweep was sent and freed; the sweep ended; a store into x and an eviction of x put a second
+  write-back of x in the buffer, then AW is released. Checks: the write-backs of x carry the
+  line's two versions in order (scoreboard), no AW of x while another write-back of x waits
+  for B (AXI model, on in this test), memory ends with the newer version. Case: two
+  write-backs of x seen.
+- ``dc_app_snoop_tag_wait``, ``dc_mgmt_snoop_tag_wait`` (``+test=snoop_tag_wait``): every
+  write-back entry busy (four dirty lines evicted, B 800 cycles after the data), a tag bit of
+  one clean way flipped in every copy, then a Clean snoop of a dirty line of the same set:
+  exactly one tag event, correctable, with syndrome 0x01; answer hit and dirty. Case: the snoop
+  waited at least 50 cycles.
+- ``dc_app_snoop_evict_bound``, ``dc_mgmt_snoop_evict_bound`` (``+test=snoop_evict_bound``):
+  every way of 16 sets dirty, then loads that evict them all (many misses at once, refill 10
+  cycles, B 30 cycles after the data, AW and W always ready); three Clean snoops of dirty lines
+  in a set the loads do not touch. Bound per snoop, acceptance to response, from the
+  integration document's rule: 9 (lookup traffic) + SnpWbbPrio (4) + 3 (readout) + (write-back
+  entries + 1) x (5 + 30), 191 cycles with 4 entries (each write-back ahead holds an entry for
+  at most its AW and four W beats and its B). Case: a snoop accepted with evictions going on
+  and at least 4 write-backs before its answer.
+- ``dc_app_ad_evict``, ``dc_mgmt_ad_evict`` (``+test=ad_evict``): every way but the PTE's of one
+  set reserved by a miss whose refill takes 3000 cycles; a compare-and-set of the PTE; one
+  cycle after its read is in AG a raw miss of the set evicts the PTE line; when the write step
+  gets no ``DcHit`` the PTE is changed in memory and the reference images (another agent, the
+  line out of the cache). The compare-and-set must compare again: ``cas_ok`` = 0 and ``rdata``
+  the new value (walker agent's check). Case: the write step did not hit.
+- ``dc_app_poison_flip``, ``dc_mgmt_poison_flip`` (``+test=poison_flip``): for each of the 72
+  stored bit positions, a word of its own: dirty, two flips (a double-bit error), a partial
+  store (poisoned), a load (ecc_err, its syndrome must be the poison code 8'h7F), one more flip
+  at that position, two loads that must take ``ecc_err`` with uncorrectable events of syndrome
+  8'h7F XOR the flipped column, then a full store that makes the word good. The directed test's
+  load after a partial store now checks the uncorrectable event without its syndrome (the
+  syndrome is this test's check).
+
 Random streams under Sv39
 -------------------------
 

@@ -55,7 +55,8 @@ class dc_tb_ptw;
   endfunction
 
   function void cas(u64 pa, u64 cmp, u64 swap);
-    pend_q.push_back('{op: elm_mmu_pkg::PtwCas, id: 0, pa: pa, cmp: cmp, swap: swap, sent: 0});
+    pend_q.push_back('{op: elm_mmu_pkg::PtwCas, id: 0, pa: pa, cmp: cmp, swap: swap, sent: 0
+                     });
     rf.touched[pa>>6] = 1'b1;
   endfunction
 
@@ -87,7 +88,7 @@ class dc_tb_ptw;
   endfunction
 
   // Sample (before the positive edge): the handshake and the response of this cycle.
-  function void sample(u64 now, logic ready, elm_mmu_pkg::ptw_rsp_t rsp);
+  function void sample (u64 now, logic ready, elm_mmu_pkg::ptw_rsp_t rsp);
     if (rsp.valid) on_response(now, rsp);
     if (req.valid && ready) begin
       preq_t p;
@@ -97,11 +98,10 @@ class dc_tb_ptw;
     end
     foreach (out_q[i]) begin
       if (now - out_q[i].sent > RspTimeout) begin
-        sb.fail($sformatf(
-                "walker port: no response %0d cycles after the request for %h",
-                RspTimeout,
-                out_q[i].pa
-                ));
+        sb.fail(
+            $sformatf(
+            "walker port: no response %0d cycles after the request for %h", RspTimeout, out_q[i].pa
+            ));
       end
     end
   endfunction
@@ -131,8 +131,8 @@ class dc_tb_ptw;
     if (p.op == elm_mmu_pkg::PtwRead) begin
       n_read++;
       if (rsp.rdata != cur) begin
-        sb.fail($sformatf("walker port: read of %h returned %h, the cache holds %h", p.pa,
-                          rsp.rdata, cur));
+        sb.fail($sformatf(
+                "walker port: read of %h returned %h, the cache holds %h", p.pa, rsp.rdata, cur));
       end
       return;
     end
@@ -150,22 +150,31 @@ class dc_tb_ptw;
     if (rsp.cas_ok) begin
       n_cas_ok++;
       if (rsp.rdata != p.cmp) begin
-        sb.fail($sformatf("walker port: compare-and-set of %h succeeded with rdata %h, not %h",
-                          p.pa, rsp.rdata, p.cmp));
+        sb.fail($sformatf(
+                "walker port: compare-and-set of %h succeeded with rdata %h, not %h",
+                p.pa,
+                rsp.rdata,
+                p.cmp
+                ));
       end
       rf.store(p.pa, '1, p.swap);
       rf.drain(p.pa, '1, p.swap);
     end else begin
       n_cas_fail++;
       if (rsp.rdata != cur) begin
-        sb.fail($sformatf("walker port: failed compare-and-set of %h returned %h, the cache holds %h",
-                          p.pa, rsp.rdata, cur));
+        sb.fail($sformatf(
+                "walker port: failed compare-and-set of %h returned %h, the cache holds %h",
+                p.pa,
+                rsp.rdata,
+                cur
+                ));
       end
     end
   endfunction
 
   function void report(string tag);
-    $display("[%0d] %s: walker reads %0d, compare-and-set %0d (written %0d, not equal %0d), errors %0d",
-             sb.now, tag, n_read, n_cas, n_cas_ok, n_cas_fail, n_err);
+    $display(
+        "[%0d] %s: walker reads %0d, compare-and-set %0d (written %0d, not equal %0d), errors %0d",
+        sb.now, tag, n_read, n_cas, n_cas_ok, n_cas_fail, n_err);
   endfunction
 endclass

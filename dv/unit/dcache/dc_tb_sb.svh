@@ -214,7 +214,13 @@ class dc_tb_sb;
         if (data[i] != v[i]) begin
           fail($sformatf(
                "write-back %0d of line %h word %0d: %h, version %0d of the line is %h (write-backs of one line out of order)",
-               n, line_addr, i, data[i], n, v[i]));
+               n,
+               line_addr,
+               i,
+               data[i],
+               n,
+               v[i]
+               ));
         end
       end
       return;

@@ -46,24 +46,24 @@ module tb_elm_dcache_env #(
   always_ff @(posedge clk) begin : dc1_page
     for (int p = 0; p < NumPipes; p++) lsu_ppn[p] <= lsu_req[p].pa[PAddrWidth-1:TagLsb];
   end
-  logic        [NumPipes-1:0] lsu_kill;
-  dc_rsp_t     [NumPipes-1:0] lsu_rsp;
-  dc_req_t     [NumPipes-1:0] dc_req;
-  logic        [NumPipes-1:0][TagWidth-1:0] dc_ppn;
-  logic        [NumPipes-1:0] dc_kill;
-  dc_rsp_t     [NumPipes-1:0] dc_rsp;
-  elm_mmu_pkg::ptw_req_t      ptw_req;
-  logic                       ptw_ready;
-  elm_mmu_pkg::ptw_rsp_t      ptw_rsp;
-  logic                       ptw_lock_gnt;
-  logic                       ptw_lock_valid;
-  paddr_t                     ptw_lock_line;
-  logic                       amo_window_gnt;
-  logic                       dc_clean_req;
-  dc_status_t                 dc_status;
-  dc_dev_req_t                dev_req;
-  logic                       dev_ready;
-  dc_dev_rsp_t                dev_rsp;
+  logic                  [NumPipes-1:0]               lsu_kill;
+  dc_rsp_t               [NumPipes-1:0]               lsu_rsp;
+  dc_req_t               [NumPipes-1:0]               dc_req;
+  logic                  [NumPipes-1:0][TagWidth-1:0] dc_ppn;
+  logic                  [NumPipes-1:0]               dc_kill;
+  dc_rsp_t               [NumPipes-1:0]               dc_rsp;
+  elm_mmu_pkg::ptw_req_t                              ptw_req;
+  logic                                               ptw_ready;
+  elm_mmu_pkg::ptw_rsp_t                              ptw_rsp;
+  logic                                               ptw_lock_gnt;
+  logic                                               ptw_lock_valid;
+  paddr_t                                             ptw_lock_line;
+  logic                                               amo_window_gnt;
+  logic                                               dc_clean_req;
+  dc_status_t                                         dc_status;
+  dc_dev_req_t                                        dev_req;
+  logic                                               dev_ready;
+  dc_dev_rsp_t                                        dev_rsp;
   elm_axi_req_t refill_req, wb_req, dev_axi_req;
   elm_axi_rsp_t refill_rsp, wb_rsp, dev_axi_rsp;
   elm_snoop_req_t             snoop_req;
@@ -143,12 +143,12 @@ module tb_elm_dcache_env #(
   // Fault injection through the RAM models' flip_bit (data: u_data.gen_bank[b].gen_way[w].u_data,
   // tags: u_tag.gen_tag_copy[p].gen_way[w].u_tag); one request flips a bit in every selected way
   // ---------------------------------------------------------------------------------------------
-  int unsigned               fl_cnt = 0;
-  bit                        fl_tag;
-  int unsigned               fl_bank;
-  int unsigned               fl_set;
-  int unsigned               fl_bit;
-  logic        [NumWays-1:0] fl_ways;
+  int unsigned                fl_cnt = 0;
+  bit                         fl_tag;
+  int unsigned                fl_bank;
+  int unsigned                fl_set;
+  int unsigned                fl_bit;
+  logic        [ NumWays-1:0] fl_ways;
   logic        [NumPipes-1:0] fl_pipes = '1;  // tag flips: the pipes' copies to change
 
   for (genvar gb = 0; gb < LineWords; gb++) begin : gen_flip_bank
@@ -173,11 +173,11 @@ module tb_elm_dcache_env #(
   task automatic flip(bit tag, int unsigned set, int unsigned bank, logic [NumWays-1:0] ways,
                       int unsigned bitpos, logic [NumPipes-1:0] pipes = '1);
     fl_pipes = pipes;
-    fl_tag  = tag;
-    fl_set  = set;
-    fl_bank = bank;
-    fl_ways = ways;
-    fl_bit  = bitpos;
+    fl_tag   = tag;
+    fl_set   = set;
+    fl_bank  = bank;
+    fl_ways  = ways;
+    fl_bit   = bitpos;
     fl_cnt++;
     #1;
   endtask
@@ -249,6 +249,7 @@ module tb_elm_dcache_env #(
     if (!$value$plusargs("lat=%d", lat)) lat = 40;
     if (!$value$plusargs("ready=%d", ready)) ready = 70;
     if (!$value$plusargs("cleans=%d", cleans)) cleans = 0;
+    if (!$value$plusargs("clean_part=%d", clean_part)) clean_part = 0;
     if (!$value$plusargs("dbg_line=%h", dbg_line)) dbg_line = '1;
     // +poison_rule=0 turns the rule off in the model (for a planted-bug run only).
     if (!$value$plusargs("poison_rule=%d", poison_rule)) poison_rule = 1;
@@ -301,12 +302,12 @@ module tb_elm_dcache_env #(
     u64      cycle;
     dc_rsp_t rsp;
   } raw_out_t;
-  bit       raw_on = 1'b0;
-  dc_req_t  raw_req [MaxPipes];
-  int       raw_tag [MaxPipes];
-  int       raw_ag  [MaxPipes];
-  int       raw_dc1 [MaxPipes];
-  int       raw_dc2 [MaxPipes];
+  bit raw_on = 1'b0;
+  dc_req_t raw_req[MaxPipes];
+  int raw_tag[MaxPipes];
+  int raw_ag[MaxPipes];
+  int raw_dc1[MaxPipes];
+  int raw_dc2[MaxPipes];
   raw_out_t raw_done[$];
 
   // Walker lookups seen on the D-cache side of the walker port (a last-pipe request that is not
@@ -314,13 +315,13 @@ module tb_elm_dcache_env #(
   int unsigned w_ag = 0;  // 0 none, 1 read, 2 write (compare-and-set write step)
   int unsigned w_dc1 = 0;
   int unsigned w_dc2 = 0;
-  bit          s0_dc1 = 1'b0;  // a store lookup on pipe 0 (not the last pipe)
-  bit          s0_dc2 = 1'b0;
+  bit s0_dc1 = 1'b0;  // a store lookup on pipe 0 (not the last pipe)
+  bit s0_dc2 = 1'b0;
   int unsigned w_wr_dc2[dc_status_e];  // DC2 outcomes of walker writes
   int unsigned w_wr_with_drain = 0;  // walker write and a pipe-0 drain both DcHit in one DC2
   int unsigned w_wr_and_drain = 0;  // walker write hit and a pipe-0 drain in one DC2 cycle
-  u64          w_wr_nohit_cycle = 0;  // last cycle a walker write got no DcHit
-  u64          w_rd_ag_cycle = 0;  // last cycle a walker read was in AG
+  u64 w_wr_nohit_cycle = 0;  // last cycle a walker write got no DcHit
+  u64 w_rd_ag_cycle = 0;  // last cycle a walker read was in AG
 
   function automatic void observe_walker(u64 t);
     localparam int unsigned L = NumPipes - 1;
@@ -333,13 +334,14 @@ module tb_elm_dcache_env #(
       if (NumPipes > 1 && s0_dc2 && !dc_kill[0] && dc_rsp[L].status == DcHit) begin
         w_wr_and_drain++;
         if (dc_rsp[0].status == DcHit) w_wr_with_drain++;
-        $display("[%0d] walker compare-and-set write (pipe %0d, DcHit) and a store drain (pipe 0, %s) in the same DC2 cycle",
-                 t, L, dc_rsp[0].status.name());
+        $display(
+            "[%0d] walker compare-and-set write (pipe %0d, DcHit) and a store drain (pipe 0, %s) in the same DC2 cycle",
+            t, L, dc_rsp[0].status.name());
       end
     end
     w_dc2 = w_dc1;
     w_dc1 = w_ag;
-    w_ag = walker ? ((dc_req[L].op == DcOpStore) ? 2 : 1) : 0;
+    w_ag  = walker ? ((dc_req[L].op == DcOpStore) ? 2 : 1) : 0;
     if (w_ag == 1) w_rd_ag_cycle = t;
     s0_dc2 = s0_dc1;
     s0_dc1 = (NumPipes > 1) && dc_req[0].valid && (dc_req[0].op == DcOpStore);
@@ -394,9 +396,9 @@ module tb_elm_dcache_env #(
           lsu_req[p]  = t_req[p];
           lsu_kill[p] = t_kill[p];
         end
-        dev_req   = t_dev;
+        dev_req = t_dev;
         pw.drive(now);
-        ptw_req = pw.req;
+        ptw_req   = pw.req;
         clean_req = clean_on;
         refill_axi.drive(now, refill_rsp);
         wb_axi.drive(now, wb_rsp);
@@ -1538,7 +1540,7 @@ module tb_elm_dcache_env #(
       u64 d;
       int unsigned set, bank, r1, r2, eh0, unc0;
       logic [7:0] syn_p;  // syndrome of the poisoned word before the third flip
-      set  = 16 + b3 / LineWords;
+      set = 16 + b3 / LineWords;
       bank = b3 % LineWords;
       d = DirBase + 64'h7c000 + 64'(b3 % 4) * 4096 + 64'(set) * 64 + 64'(bank) * 8;
       run_op(TbLoad, d, 3, 0, op);
@@ -1559,8 +1561,13 @@ module tb_elm_dcache_env #(
       check_events("poisoned word", 1, 1'b1, d >> 3, 1'b1, 8'h00, 1'b0);
       syn_p = sb.err_log[0].err.syndrome;
       if (sb.ecc_err_hits != eh0 + 2) begin
-        sb.fail($sformatf("poisoned word %h (flips %0d, %0d): %0d ecc_err loads of 2 before the third flip",
-                          d, r1, r2, sb.ecc_err_hits - eh0));
+        sb.fail($sformatf(
+                "poisoned word %h (flips %0d, %0d): %0d ecc_err loads of 2 before the third flip",
+                d,
+                r1,
+                r2,
+                sb.ecc_err_hits - eh0
+                ));
       end
       // one more flip into the poisoned word
       clear_events();
@@ -1573,19 +1580,30 @@ module tb_elm_dcache_env #(
       unc0 = 0;
       foreach (sb.err_log[i]) begin
         if (sb.err_log[i].err.uncorrectable && (u64'(sb.err_log[i].err.addr) >> 3) == (d >> 3) &&
-            sb.err_log[i].err.syndrome == (PoisonSyndrome ^ hsiao_column(b3)))
+            sb.err_log[i].err.syndrome == (PoisonSyndrome ^ hsiao_column(
+                b3
+            )))
           unc0++;
         else
-          sb.fail($sformatf("poisoned word %h with one more flip at bit %0d: err_o event %p is not an uncorrectable event of the word",
-                            d, b3, sb.err_log[i]));
+          sb.fail($sformatf(
+                  "poisoned word %h with one more flip at bit %0d: err_o event %p is not an uncorrectable event of the word",
+                  d,
+                  b3,
+                  sb.err_log[i]
+                  ));
       end
       if (sb.ecc_err_hits != eh0 + 4 || unc0 < 2) begin
-        sb.fail($sformatf("poisoned word %h with one more flip at bit %0d: %0d of 2 loads took ecc_err, %0d uncorrectable events",
-                          d, b3, sb.ecc_err_hits - eh0 - 2, unc0));
+        sb.fail($sformatf(
+                "poisoned word %h with one more flip at bit %0d: %0d of 2 loads took ecc_err, %0d uncorrectable events",
+                d,
+                b3,
+                sb.ecc_err_hits - eh0 - 2,
+                unc0
+                ));
       end
       if (syn_p != PoisonSyndrome) begin
-        sb.fail($sformatf("poisoned word %h: syndrome %h, the poison code is %h", d, syn_p,
-                          PoisonSyndrome));
+        sb.fail($sformatf(
+                "poisoned word %h: syndrome %h, the poison code is %h", d, syn_p, PoisonSyndrome));
       end
       n_unc++;
       // a store of the whole doubleword writes good data again
@@ -1657,23 +1675,32 @@ module tb_elm_dcache_env #(
     snp.start(elm_bus_pkg::SnoopClean, y >> 6);
     while (!snp.idle()) begin
       step();
-      if (now - t0 > 50000) sb.fail("snoop of a dirty line with a full write-back buffer not answered");
+      if (now - t0 > 50000)
+        sb.fail("snoop of a dirty line with a full write-back buffer not answered");
     end
     wait_c = int'(now - t0);
-    n_tag = 0;
+    n_tag  = 0;
     foreach (sb.err_log[i]) begin
       if (sb.err_log[i].src == elm_safety_pkg::SrcDcTag) n_tag++;
     end
-    $display("[%0d] snoop Clean of a dirty line with the write-back buffer full and a tag parity error in way %0d: answered after %0d cycles, %0d tag events",
-             now, way_z, wait_c, n_tag);
+    $display(
+        "[%0d] snoop Clean of a dirty line with the write-back buffer full and a tag parity error in way %0d: answered after %0d cycles, %0d tag events",
+        now, way_z, wait_c, n_tag);
     if (wait_c < SnoopWaitMin) begin
-      sb.fail($sformatf("case not reached: the snoop waited %0d cycles (at least %0d needed)", wait_c,
-                        SnoopWaitMin));
+      sb.fail($sformatf(
+              "case not reached: the snoop waited %0d cycles (at least %0d needed)",
+              wait_c,
+              SnoopWaitMin
+              ));
     end
-    if (!snp.last_rsp.hit || !snp.last_rsp.dirty) sb.fail("snoop of the dirty line not answered hit, dirty");
+    if (!snp.last_rsp.hit || !snp.last_rsp.dirty)
+      sb.fail("snoop of the dirty line not answered hit, dirty");
     if (n_tag != 1) begin
-      sb.fail($sformatf("one tag parity error gave %0d err_o events while the snoop waited %0d cycles for a write-back entry",
-                        n_tag, wait_c));
+      sb.fail($sformatf(
+              "one tag parity error gave %0d err_o events while the snoop waited %0d cycles for a write-back entry",
+              n_tag,
+              wait_c
+              ));
     end
     check_events("tag parity error seen by a waiting snoop", 1, 1'b0, 0, 1'b0, 8'h01, 1'b1);
     wait_idle("after the snoop");
@@ -1693,31 +1720,42 @@ module tb_elm_dcache_env #(
   // reach memory in the order they were made (the scoreboard checks each write-back against
   // the versions of the line in order, and memory ends with the newer one).
   // ---------------------------------------------------------------------------------------------
+  int unsigned clean_part;  // +clean_part=1: the snoop part only, 2: the order part only
+
   task automatic test_clean_abort();
-    dc_tb_op op;
     u64 a[3];
-    u64 x, t0;
-    int unsigned wb0, n0;
-    u64 v_old[8];
-    u64 v_new[8];
     sb.err_random = 1'b0;
-    lsu.kill_pml = 0;
+    lsu.kill_pml  = 0;
     for (int i = 0; i < 3; i++) a[i] = DirBase + 64'h7e000 + 64'(2 + 3 * i) * 64 + 16;
+    if (clean_part != 2) clean_abort_snoop(a);
+    if (clean_part != 1) clean_abort_order(a);
+    wb_axi.lat_min = 2;
+    wb_axi.lat_max = 40;
+    do_clean("after the ended sweeps");
+  endtask
+
+  task automatic clean_abort_snoop(u64 a[3]);
+    dc_tb_op op;
+    u64 t0;
+    int unsigned n0;
     // Part 1: B responses come late
     foreach (a[i]) run_op(TbStore, a[i], 3, 64'hab00_0000_0000_0000 | 64'(i), op);
     wait_idle("before the sweep");
     wb_axi.set_fixed(1200);
     clean_on = 1'b1;
     t0 = now;
-    while (!wb_axi.write_pending(a[0])) begin
+    while (!wb_axi.write_pending(
+        a[0]
+    )) begin
       step();
       if (now - t0 > 5000) sb.fail("the clean sweep wrote the dirty line back in 5000 cycles");
     end
     step(2);
     clean_on = 1'b0;  // the sweep is ended by an interrupt
     step(2);
-    $display("[%0d] clean sweep ended after %0d cycles, clean_done_o seen %0d cycles; write-back of %h waiting for B",
-             now, now - t0, clean_done_cycles, a[0]);
+    $display(
+        "[%0d] clean sweep ended after %0d cycles, clean_done_o seen %0d cycles; write-back of %h waiting for B",
+        now, now - t0, clean_done_cycles, a[0]);
     n0 = snp.n_wb;
     snp.directed = 1'b1;
     snp.start(elm_bus_pkg::SnoopClean, a[0] >> 6);
@@ -1726,13 +1764,30 @@ module tb_elm_dcache_env #(
       step();
       if (now - t0 > 50000) sb.fail("snoop of a line in the write-back buffer not answered");
     end
-    $display("[%0d] snoop Clean of %h (written back by the ended sweep, B outstanding at acceptance): hit %b dirty %b after %0d cycles",
-             now, a[0], snp.last_rsp.hit, snp.last_rsp.dirty, now - t0);
-    if (snp.n_wb != n0 + 1) sb.fail("case not reached: the snoop did not meet the line's write-back");
-    if (!snp.last_rsp.hit) sb.fail("snoop of a line in the write-back buffer answered hit 0");
+    $display(
+        "[%0d] snoop Clean of %h (written back by the ended sweep, B outstanding at acceptance): hit %b dirty %b after %0d cycles",
+        now, a[0], snp.last_rsp.hit, snp.last_rsp.dirty, now - t0);
+    if (snp.n_wb != n0 + 1)
+      sb.fail("case not reached: the snoop did not meet the line's write-back");
+    if (!snp.last_rsp.hit || !snp.last_rsp.dirty) begin
+      sb.fail($sformatf(
+              "snoop of a line whose write-back waited for B answered hit %b dirty %b",
+              snp.last_rsp.hit,
+              snp.last_rsp.dirty
+              ));
+    end
     wait_idle("after part 1");
+  endtask
+
+  task automatic clean_abort_order(u64 a[3]);
+    dc_tb_op op;
+    u64 x, t0;
+    int unsigned wb0;
+    u64 v_old[8];
+    u64 v_new[8];
     // Part 2: the sweep's write-back of x held at AW, a store into x and its eviction
     wb_axi.set_fixed(20);
+    wb_axi.line_order_check = 1'b1;
     x = DirBase + 64'h7f000 + 64'(7) * 64;
     run_op(TbStore, x + 8, 3, 64'h0001_0000_0000_0001, op);
     run_op(TbStore, a[1], 3, 64'h0001_0000_0000_0002, op);
@@ -1742,7 +1797,9 @@ module tb_elm_dcache_env #(
     t0 = now;
     // the sweep writes a[1] (set 5) back first; once its AW is taken, no further AW is, so the
     // sweep's write-back of x (set 7) waits in the buffer while a[1]'s entry becomes free
-    while (!wb_axi.write_pending(a[1])) begin
+    while (!wb_axi.write_pending(
+        a[1]
+    )) begin
       step();
       if (now - t0 > 5000) sb.fail("the second clean sweep wrote nothing back in 5000 cycles");
     end
@@ -1762,21 +1819,29 @@ module tb_elm_dcache_env #(
     wb0 = sb.writebacks;
     wb_axi.aw_block = 1'b0;
     wait_idle("after the held write-backs");
-    $display("[%0d] write-backs of line %h: %0d of 2 versions seen in order (%0d write-backs)", now,
-             x, sb.wb_versions_seen[x>>6], sb.writebacks - wb0);
+    $display("[%0d] write-backs of line %h: %0d of 2 versions seen in order (%0d write-backs)",
+             now, x, sb.wb_versions_seen[x>>6], sb.writebacks - wb0);
     if (sb.wb_versions_seen[x>>6] != 2) begin
-      sb.fail($sformatf("case not reached: %0d write-backs of line %h after the ended sweep",
-                        sb.wb_versions_seen[x>>6], x));
+      sb.fail($sformatf(
+              "case not reached: %0d write-backs of line %h after the ended sweep",
+              sb.wb_versions_seen[x>>6],
+              x
+              ));
     end
     for (int i = 0; i < 8; i++) begin
       if (axi_mem.get(x + 64'(8 * i)) != v_new[i]) begin
-        sb.fail($sformatf("memory of line %h word %0d is %h, the newer write-back has %h", x, i,
-                          axi_mem.get(x + 64'(8 * i)), v_new[i]));
+        sb.fail($sformatf(
+                "memory of line %h word %0d is %h, the newer write-back has %h",
+                x,
+                i,
+                axi_mem.get(
+                    x + 64'(8 * i)
+                ),
+                v_new[i]
+                ));
       end
     end
-    wb_axi.lat_min = 2;
-    wb_axi.lat_max = 40;
-    do_clean("after the ended sweeps");
+    wb_axi.line_order_check = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1891,12 +1956,16 @@ module tb_elm_dcache_env #(
           if (sb.err_log[i].err.uncorrectable) n_unc++;
         end
       end
-      $display("[%0d] tag parity drop in pipe 0's copy of way %0d, set %0d, %s: load %s, drain %s (cycle %0d / %0d), %0d tag events (%0d uncorrectable)",
-               now, way, set, dc3_case ? "drain one cycle earlier (in DC3)" : "drain in the same cycle",
-               ol.rsp.status.name(), os.rsp.status.name(), ol.cycle, os.cycle, n_tag, n_unc);
+      $display(
+          "[%0d] tag parity drop in pipe 0's copy of way %0d, set %0d, %s: load %s, drain %s (cycle %0d / %0d), %0d tag events (%0d uncorrectable)",
+          now, way, set, dc3_case ? "drain one cycle earlier (in DC3)" : "drain in the same cycle",
+          ol.rsp.status.name(), os.rsp.status.name(), ol.cycle, os.cycle, n_tag, n_unc);
       if (ol.rsp.status != DcConflict || n_tag != 1) begin
-        sb.fail($sformatf("case not reached: the load through the failed copy answered %s with %0d tag events",
-                          ol.rsp.status.name(), n_tag));
+        sb.fail($sformatf(
+                "case not reached: the load through the failed copy answered %s with %0d tag events",
+                ol.rsp.status.name(),
+                n_tag
+                ));
       end
       if (dc3_case) begin
         if (os.rsp.status == DcHit) begin
@@ -1905,8 +1974,10 @@ module tb_elm_dcache_env #(
           raw_store_done(x + 16, '1, v);
           sb.lost[x>>6] = 1'b1;
           if (n_unc != 1) begin
-            sb.fail($sformatf("tag parity drop of way %0d in the DC3 cycle of a store into it (answered DcHit): the event is not uncorrectable (the store is lost with the line)",
-                              way));
+            sb.fail($sformatf(
+                    "tag parity drop of way %0d in the DC3 cycle of a store into it (answered DcHit): the event is not uncorrectable (the store is lost with the line)",
+                    way
+                    ));
           end
         end else begin
           run_op(TbStore, x + 16, 3, v, op);
@@ -1924,8 +1995,9 @@ module tb_elm_dcache_env #(
       end
       wait_idle("after the tag parity trial");
     end
-    $display("[%0d] tag parity drops beside a store drain: %0d in the same cycle, %0d in the DC3 cycle",
-             now, n_same, n_dc3);
+    $display(
+        "[%0d] tag parity drops beside a store drain: %0d in the same cycle, %0d in the DC3 cycle",
+        now, n_same, n_dc3);
     if (n_same != Trials || n_dc3 == 0) sb.fail("case not reached: not every trial met its drain");
     sweep(touched_sets());
     sb.final_compare(axi_mem);
@@ -1969,7 +2041,7 @@ module tb_elm_dcache_env #(
       pw.cas(pte, cur, (cur ^ 64'(i + 1) << 10) | 64'hc0);  // new PPN bits, A and D set
       while (!pw.idle() || raw_done.size() != 0 || raw_busy()) begin
         if (!pw.idle()) begin
-          void'(raw_send(0, DcOpStore, tgt[nd % tgt.size()], '1, 64'hd4a1_0000_0000_0000 | 64'(nd)));
+          void'(raw_send(0, DcOpStore, tgt[nd%tgt.size()], '1, 64'hd4a1_0000_0000_0000 | 64'(nd)));
           nd++;
         end
         step();
@@ -1977,7 +2049,7 @@ module tb_elm_dcache_env #(
           raw_out_t o;
           o = raw_done.pop_front();
           if (o.rsp.status == DcHit) begin
-            raw_store_done(tgt[o.id % tgt.size()], '1, 64'hd4a1_0000_0000_0000 | 64'(o.id));
+            raw_store_done(tgt[o.id%tgt.size()], '1, 64'hd4a1_0000_0000_0000 | 64'(o.id));
             n_hit++;
           end else begin
             n_other++;
@@ -1987,8 +2059,9 @@ module tb_elm_dcache_env #(
     end
     raw_stop();
     pw.report("compare-and-set beside drains");
-    $display("[%0d] drains on pipe 0: %0d sent, %0d performed, %0d not (replay); walker write and drain in one DC2 cycle: %0d",
-             now, nd, n_hit, n_other, w_wr_and_drain);
+    $display(
+        "[%0d] drains on pipe 0: %0d sent, %0d performed, %0d not (replay); walker write and drain in one DC2 cycle: %0d",
+        now, nd, n_hit, n_other, w_wr_and_drain);
     if (w_wr_and_drain == 0 || pw.n_cas_ok == 0) begin
       sb.fail("case not reached: no walker write and pipe-0 drain in one DC2 cycle");
     end
@@ -2045,8 +2118,8 @@ module tb_elm_dcache_env #(
       if (!sent && w_rd_ag_cycle == now) begin
         id = raw_send(0, DcOpLoad, DirBase + 64'hb0000 + 64'(NumWays) * 4096 + 64'(s) * 64, '1, 0);
         sent = 1'b1;
-        $display("[%0d] compare-and-set read of %h in AG; a miss of set %0d follows on pipe 0", now,
-                 pte, s);
+        $display("[%0d] compare-and-set read of %h in AG; a miss of set %0d follows on pipe 0",
+                 now, pte, s);
       end
       if (sent && !rewritten && w_wr_nohit_cycle == now) begin
         // another agent's update of the PTE while its line is out of the cache
@@ -2055,19 +2128,20 @@ module tb_elm_dcache_env #(
         rf.arch.put(pte, v2);
         rf.drained.put(pte, v2);
         rewritten = 1'b1;
-        $display("[%0d] the compare-and-set write step did not hit (PTE line evicted); memory's PTE changed to %h",
-                 now, v2);
+        $display(
+            "[%0d] the compare-and-set write step did not hit (PTE line evicted); memory's PTE changed to %h",
+            now, v2);
       end
       if (now - t0 > 30000) sb.fail("compare-and-set not answered");
     end
     raw_stop();
     pw.report("compare-and-set with the PTE line evicted");
     if (!rewritten) sb.fail("case not reached: the write step of the compare-and-set hit");
-    refill_axi.lat_min = 2;
-    refill_axi.lat_max = 20;
+    refill_axi.lat_min   = 2;
+    refill_axi.lat_max   = 20;
     refill_axi.ready_pct = ready;
     refill_axi.valid_pct = 75;
-    refill_axi.reorder = 1'b1;
+    refill_axi.reorder   = 1'b1;
     wait_idle("after the compare-and-set");
     pw.read(pte);
     wait_idle("read-back of the PTE");
@@ -2102,7 +2176,7 @@ module tb_elm_dcache_env #(
     lat_max = 0;
     n_case = 0;
     refill_axi.set_fixed(10);
-    // dirty lines: every way of EvSets sets, and the snooped lines in set 60
+    // dirty lines: every way of EvSets sets, and the snooped lines in sets 60 to 62
     for (int unsigned k = 0; k < NumWays; k++) begin
       for (int unsigned e = 0; e < EvSets; e++) begin
         gen.push(TbStore, DirBase + 64'hc0000 + 64'(k) * 4096 + 64'(e) * 64 + 8, 3,
@@ -2110,7 +2184,7 @@ module tb_elm_dcache_env #(
       end
     end
     for (int unsigned n = 0; n < Snoops; n++) begin
-      gen.push(TbStore, DirBase + 64'hc0000 + 64'(n) * 4096 + 64'(60) * 64, 3,
+      gen.push(TbStore, DirBase + 64'hc0000 + 64'(60 + n) * 64, 3,
                64'h5e5e_0000_0000_0000 | 64'(n));
     end
     wait_idle("dirty lines");
@@ -2126,7 +2200,7 @@ module tb_elm_dcache_env #(
       u64 t0, y;
       int unsigned wb0, wait_c;
       bit busy;
-      y = DirBase + 64'hc0000 + 64'(n) * 4096 + 64'(60) * 64;
+      y = DirBase + 64'hc0000 + 64'(60 + n) * 64;
       wb0 = sb.writebacks;
       busy = !lsu.idle() && (wb_axi.aw_q.size() + wb_axi.b_q.size() != 0);
       snp.directed = 1'b1;
@@ -2138,19 +2212,29 @@ module tb_elm_dcache_env #(
       end
       wait_c = int'(now - t0);
       if (wait_c > lat_max) lat_max = wait_c;
-      $display("[%0d] snoop Clean of dirty line %h under dirty evictions: answered hit %b dirty %b in %0d cycles (bound %0d), %0d write-backs meanwhile, evictions going on at the request %b",
-               now, y, snp.last_rsp.hit, snp.last_rsp.dirty, wait_c, bound, sb.writebacks - wb0, busy);
+      $display(
+          "[%0d] snoop Clean of dirty line %h under dirty evictions: answered hit %b dirty %b in %0d cycles (bound %0d), %0d write-backs meanwhile, evictions going on at the request %b",
+          now, y, snp.last_rsp.hit, snp.last_rsp.dirty, wait_c, bound, sb.writebacks - wb0, busy);
       if (busy && sb.writebacks - wb0 >= NumWbb) n_case++;
-      if (!snp.last_rsp.hit || !snp.last_rsp.dirty) sb.fail("snoop of a dirty line not answered hit, dirty");
+      if (!snp.last_rsp.hit || !snp.last_rsp.dirty)
+        sb.fail("snoop of a dirty line not answered hit, dirty");
       if (wait_c > bound) begin
-        sb.fail($sformatf("snoop latency %0d cycles under steady dirty evictions, bound %0d (SnpWbbPrio %0d, %0d write-back entries, B after %0d cycles)",
-                          wait_c, bound, SnpWbbPrio, NumWbb, WbLat));
+        sb.fail($sformatf(
+                "snoop latency %0d cycles under steady dirty evictions, bound %0d (SnpWbbPrio %0d, %0d write-back entries, B after %0d cycles)",
+                wait_c,
+                bound,
+                SnpWbbPrio,
+                NumWbb,
+                WbLat
+                ));
       end
       step(40);
     end
-    $display("[%0d] snoops under dirty evictions: %0d of %0d met the case, largest latency %0d (bound %0d)",
-             now, n_case, Snoops, lat_max, bound);
-    if (n_case == 0) sb.fail("case not reached: no snoop waited while evictions took the write-back entries");
+    $display(
+        "[%0d] snoops under dirty evictions: %0d of %0d met the case, largest latency %0d (bound %0d)",
+        now, n_case, Snoops, lat_max, bound);
+    if (n_case == 0)
+      sb.fail("case not reached: no snoop waited while evictions took the write-back entries");
     wait_idle("after the evictions");
     wb_axi.lat_min = 2;
     wb_axi.lat_max = 40;
