@@ -777,6 +777,13 @@ reads which way holds a line from the stored tags (hierarchy, read only).
   load after a partial store now checks the uncorrectable event without its syndrome (the
   syndrome is this test's check).
 
+Run here: only ``dc_app_poison_flip``, on this repository's RTL, at the bench revision before
+the poison-code syndrome check was added: it fails at the first position (bit 0, the word read
+as correctable without ``ecc_err``). The other tests above were written and linted
+(``verilator --lint-only -Wall`` on both tops) but not run, neither on this RTL nor on the
+next revision's (bench builds took over an hour on the loaded machine); their entries in
+``dv/tests/known_fail.list`` carry the message each check gives, not yet seen.
+
 Random streams under Sv39
 -------------------------
 
