@@ -67,7 +67,15 @@ Snoop model                ``dv/agents/elm_tb_snoop.sv``: idle unless ``+snoop_p
                            every SC outcome on the retire trace against the invalidating snoops
                            it sent (section "Snoop cases"; ``+sc_check``, ``+sc_fail_cause``);
                            ``+snoop_page_lines=N`` keeps its random lines to the first N lines
-                           of each page.
+                           of each page. Second coherent agent (``+agent=1``,
+                           ``dv/agents/elm_tb_l2_agent.svh``): runs the program's script
+                           ``elm_agent_script`` (``dv/tests/cases/elm_agent.h``) as another core
+                           would, through the same channel: a write takes the line with a
+                           CleanInvalidate (Invalidate for lines the core never writes) and
+                           writes the AXI model's memory in the cycle the response is taken; a
+                           read cleans the line (Clean) and reads the memory then; reads can be
+                           logged and the log written into the program's memory (section
+                           "Litmus tests").
 Interrupt model            ``dv/agents/elm_tb_irq.sv``: six level lines, low unless
                            ``+irq_random=N``: then in every cycle one idle line of
                            ``+irq_mask=HEX`` (default all six) rises with a probability of N per
@@ -154,6 +162,19 @@ Memory scoreboard          ``dv/scoreboards/elm_mem_sb.svh``: shadow image from 
                            the exit loop), and once no AXI transaction is open the AXI model's
                            memory is compared with Spike's doubleword by doubleword over every
                            page either holds (RAM only, tohost and fromhost excepted).
+                           With the second agent its writes enter the shadow in the cycle they
+                           reach the AXI memory, and a load of a byte the agent wrote must
+                           return the bytes as they all were at one time of the load's window:
+                           from the trace cycle of the instruction a ROB size older, less 2
+                           cycles (the load was dispatched after it left the ROB), to the
+                           load's retirement, each byte no older than the core's own last store
+                           to it; anything else, a value never written or one overwritten
+                           before the window, fails. Without the co-simulation the caches are
+                           cleaned at the exit and the AXI memory compared with the shadow.
+                           An agent write to a byte whose core store may still be in the store
+                           queue, or an AMO or SC changing a byte the agent wrote in its
+                           window, fails as a test-construction error (their order is not
+                           modeled); an AMO that writes back the value it read is not applied.
 Coverage                   ``dv/coverage/elm_cov_trace.sv`` (from the trace): trap causes,
                            interrupt causes, instruction class crossed with privilege, FP
                            operation crossed with format and with rounding mode (``cg_fp``),

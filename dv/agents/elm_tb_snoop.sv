@@ -25,6 +25,10 @@
 //   (accepted before the SC retired, answered at most ScCauseSlack cycles before the LR
 //   retired or later): for programs in which nothing else can clear the reservation. On with
 //   the snoops; +sc_check=0/1 overrides.
+//   Second agent (+agent=1, +agent_seed=N): elm_tb_l2_agent runs the program's script
+//   elm_agent_script, writing and reading lines of the AXI model's memory as another core
+//   would, through this channel (after the host's requests, before the random ones); the write
+//   and SC checks above are on with it, and its writes are values the bytes have held.
 // Handshakes: req_valid/req_ready, rsp_valid/rsp_ready; rsp_ready at random (80%).
 module elm_tb_snoop #(
     parameter type req_t = elm_bus_pkg::elm_snoop_req_t,  // L2 to core
@@ -77,11 +81,16 @@ module elm_tb_snoop #(
   int unsigned     num_sc_ok = 0;
   int unsigned     num_sc_fail = 0;
   int unsigned     num_sc_fail_snooped = 0;  // failed SCs with an invalidating snoop in reach
+  bit              agent_on = 1'b0;  // +agent=1
+  bit              agent_loaded = 1'b0;
+  elm_tb_l2_agent  agent;
+  elm_tb_mem       bus_mem;  // the AXI model's memory (set by the testbench)
 
   typedef struct {
     snoop_op_e       op;
     longint unsigned line;
     bit              host;
+    bit              agent;  // a request of the second agent
   } snoop_t;
 
   typedef struct {
@@ -159,6 +168,16 @@ module elm_tb_snoop #(
     if ($value$plusargs("sc_check=%d", w)) sc_check = (w != 0);
     if ($value$plusargs("sc_fail_cause=%d", w)) sc_fail_cause = (w != 0);
     if (!$value$plusargs("snoop_page_lines=%d", page_lines)) page_lines = 0;
+    if ($value$plusargs("agent=%d", w)) agent_on = (w != 0);
+    if (agent_on) begin
+      automatic longint unsigned seed = 64'h2a9e;
+      void'($value$plusargs("agent_seed=%d", seed));
+      agent = new(seed);
+      wb_check = 1'b1;
+      sc_check = 1'b1;
+      if ($value$plusargs("wb_check=%d", w)) wb_check = (w != 0);
+      if ($value$plusargs("sc_check=%d", w)) sc_check = (w != 0);
+    end
     rng = new(64'h5e0e);
   end
 
@@ -187,7 +206,7 @@ module elm_tb_snoop #(
   endfunction
 
   function automatic void host_request(snoop_op_e op, longint unsigned pa);
-    host_q.push_back('{op: op, line: pa & LineMask, host: 1'b1});
+    host_q.push_back('{op: op, line: pa & LineMask, host: 1'b1, agent: 1'b0});
   endfunction
 
   // A byte of a write to RAM must be a value the byte has held.
@@ -426,7 +445,8 @@ module elm_tb_snoop #(
       s.line = (s.line & ~64'hfff) | (64'(rng.range(0, int'(page_lines) - 1)) * LineBytes);
       if (s.line < lo) s.line = lo & LineMask;
     end
-    s.host = 1'b0;
+    s.host  = 1'b0;
+    s.agent = 1'b0;
     return s;
   endfunction
 
@@ -475,10 +495,37 @@ module elm_tb_snoop #(
               "%s of line %h not accepted within %0d cycles", cur.op.name(), cur.line, ReqTimeout));
         nxt.req_valid = 1'b0;
       end
+      if (agent_on && !agent_loaded && init_img != null && bus_mem != null) begin
+        automatic longint script = elm_elf_symbol("elm_agent_script");
+        agent_loaded = 1'b1;
+        agent.mem = bus_mem;
+        if (script < 0) error("+agent=1, but the ELF has no symbol elm_agent_script");
+        else begin
+          automatic longint present = elm_elf_symbol("elm_agent_present");
+          agent.load(init_img, longint'(script));
+          // The program's sign that the agent runs (before the core can have read it).
+          if (present >= 0) begin
+            agent.write64(longint'(present), 64'd1, cycle);
+            note_byte(longint'(present), 8'd1);
+          end
+        end
+      end
       if (req_o.rsp_ready && rsp_i.rsp_valid) begin
         if (open_q.size() == 0) error("response without an outstanding request");
         else begin
+          automatic bit by_agent = open_q[0].s.agent;
           check_response(open_q.pop_front(), rsp_i);
+          if (by_agent) begin
+            // The agent's access happens in the response cycle; its writes are values the
+            // bytes have held, for the write-back check.
+            automatic int unsigned n0 = agent.wr_q.size();
+            agent.answered(cycle);
+            for (int unsigned i = n0; i < agent.wr_q.size(); i++) begin
+              for (int unsigned b = 0; b < 8; b++) begin
+                note_byte(agent.wr_q[i].addr + 64'(b), agent.wr_q[i].data[8*b+:8]);
+              end
+            end
+          end
           if (open_inv_id[0] != 0) inv_answered(open_inv_id[0]);
           void'(open_inv_id.pop_front());
         end
@@ -492,6 +539,17 @@ module elm_tb_snoop #(
               ));
         void'(open_q.pop_front());
         void'(open_inv_id.pop_front());
+      end
+      if (!nxt.req_valid && host_q.size() == 0 && agent_loaded && agent.active) begin
+        automatic int unsigned op;
+        automatic longint unsigned line;
+        if (agent.next_request(cycle, op, line)) begin
+          cur = '{op: snoop_op_e'(op), line: line, host: 1'b0, agent: 1'b1};
+          nxt.req_valid = 1'b1;
+          nxt.op = cur.op;
+          nxt.addr = axi_addr_t'(cur.line);
+          req_since = cycle;
+        end
       end
       if (!nxt.req_valid && (host_q.size() != 0 ||
                              (pct != 0 && open_q.size() < MaxOpen && rng.chance(
@@ -522,5 +580,6 @@ module elm_tb_snoop #(
       $display("snoop SC check: %0d failed SCs had an invalidating snoop of the line after the LR",
                num_sc_fail_snooped);
     end
+    if (agent_on && agent != null) $display("second agent: %s", agent.status());
   endfunction
 endmodule : elm_tb_snoop

@@ -7,6 +7,20 @@
 // Both images are kept by physical address: every retired access is translated by an Sv39
 // walk over the image it reads or writes (satp, MPRV, MPP, SUM and MXR of the retiring
 // instruction, given by set_context); an access whose walk faults is skipped and counted.
+// Second agent (agent_write, elm_tb_l2_agent): its writes enter the shadow in the cycle they
+// reach the AXI memory, and each byte it writes keeps its history of values with their cycles
+// (the core's stores to it included, at retirement). A load that reads such a byte was
+// performed at some time between its dispatch and its retirement; the testbench bounds the
+// dispatch from below by window_lo (the retirement of the instruction a ROB size older, which
+// had to leave the ROB first). The load must return the bytes as they all were at one time s in
+// [window_lo, retirement], each byte no older than the core's last store to it before the load
+// (program order); a value the bytes never held together in that window is an error (stale
+// data included: a value overwritten before window_lo). The core's and the agent's writes to
+// one byte are ordered only where the order is known: an agent write to a byte whose last core
+// store may still sit in the store queue (retired after the queue was last seen empty), or an
+// AMO or SC changing a byte the agent wrote in the instruction's window, is reported as a
+// test-construction error; an AMO that writes back the value it read changes nothing and is
+// not applied.
 class elm_mem_sb;
   elm_tb_mem              shadow;
   elm_tb_mem              ref_img;
@@ -27,6 +41,20 @@ class elm_mem_sb;
   int unsigned            n_skip        = 0;
   int unsigned            ref_applied   = 0;
   int unsigned            ref_skip      = 0;
+  // Second agent: byte histories, last core store per byte, the load window.
+  typedef struct {
+    longint unsigned t;
+    bit [7:0]        v;
+    bit              core;
+  } hist_t;
+  hist_t hist[longint unsigned][$];
+  longint unsigned core_st_t[longint unsigned];
+  bit agent_on = 1'b0;
+  longint unsigned window_lo = 0;  // earliest dispatch of the loads retiring now
+  longint unsigned now = 0;  // cycle of the entries checked now
+  longint unsigned sq_empty_cycle = 0;  // last cycle the store queue was seen empty
+  int unsigned agent_loads = 0;  // loads of agent-written bytes checked
+  int unsigned agent_old = 0;  // of those, values older than the newest
 
   localparam bit [1:0] PrivU = 2'd0;
   localparam bit [1:0] PrivS = 2'd1;
@@ -146,6 +174,105 @@ class elm_mem_sb;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // A write of the second agent reached the AXI memory in cycle t.
+  function void agent_write(bit [63:0] addr, bit [63:0] data, longint unsigned t);
+    for (int unsigned i = 0; i < 8; i++) begin
+      bit [63:0] b = addr + 64'(i);
+      if (!in_ram(b)) continue;
+      if (core_st_t.exists(b) && core_st_t[b] >= sq_empty_cycle) begin
+        $display("MEMORY SCOREBOARD: second agent writes %h while the core's store to it (%0d) %s",
+                 b, core_st_t[b], "may still be in the store queue: their order is not modeled");
+        errors++;
+      end
+      if (!hist.exists(b)) hist[b].push_back('{t: 0, v: shadow.read8(b), core: 1'b0});
+      hist[b].push_back('{t: t, v: data[8*i+:8], core: 1'b0});
+      shadow.write8(b, data[8*i+:8]);
+    end
+  endfunction
+
+  function bit [7:0] byte_at(bit [63:0] b, longint unsigned s);
+    for (int i = hist[b].size() - 1; i > 0; i--) if (hist[b][i].t <= s) return hist[b][i].v;
+    return hist[b][0].v;
+  endfunction
+
+  function longint unsigned last_core(bit [63:0] b);
+    for (int i = hist[b].size() - 1; i > 0; i--) if (hist[b][i].core) return hist[b][i].t;
+    return 0;
+  endfunction
+
+  // A value the bytes [a, a + n) held together at one time of the load's window (see above).
+  function bit window_value(bit [63:0] a, int unsigned n, bit sext, bit nanbox, bit [63:0] val,
+                            output bit older);
+    longint unsigned ts[$];
+    ts.push_back(window_lo);
+    older = 1'b0;
+    for (int unsigned i = 0; i < n; i++) begin
+      bit [63:0] b = a + 64'(i);
+      if (!hist.exists(b)) continue;
+      foreach (hist[b][j]) begin
+        if (!hist[b][j].core && hist[b][j].t > window_lo && hist[b][j].t <= now) begin
+          ts.push_back(hist[b][j].t);
+        end
+      end
+    end
+    // Newest first: a match with the newest time is not counted as an older value.
+    ts.sort();
+    for (int j = ts.size() - 1; j >= 0; j--) begin
+      bit [63:0] v = '0;
+      for (int unsigned i = 0; i < n; i++) begin
+        bit [63:0] b = a + 64'(i);
+        if (!hist.exists(b)) v[8*i+:8] = shadow.read8(b);
+        else begin
+          longint unsigned s = ts[j];
+          if (last_core(b) > s) s = last_core(b);
+          v[8*i+:8] = byte_at(b, s);
+        end
+      end
+      if (n < 8) begin
+        if (nanbox) v = v | (~64'h0 << (8 * n));
+        else if (sext && v[8*n-1]) v = v | (~64'h0 << (8 * n));
+      end
+      if (v == val) begin
+        older = (j != ts.size() - 1);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function bit agent_bytes(bit [63:0] a, int unsigned n);
+    for (int unsigned i = 0; i < n; i++) if (hist.exists(a + 64'(i))) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A store of the core (retired now) to bytes of the agent: returns 1 when it is not applied
+  // (an AMO that writes back what it read); reports the orders the model cannot tell.
+  function bit core_store(elm_retire_t d);
+    bit silent = 1'b1;
+    bit rmw = is_amo_or_sc(d.insn);
+    for (int unsigned i = 0; i < d.mem_bytes; i++) begin
+      if (d.mem_data[8*i+:8] != d.rd_val[8*i+:8]) silent = 1'b0;
+    end
+    if (!rmw || (d.insn[31:27] == 5'b00011)) silent = 1'b0;  // stores and SCs change memory
+    if (silent) return 1'b1;
+    for (int unsigned i = 0; i < d.mem_bytes; i++) begin
+      bit [63:0] b = d.mem_addr + 64'(i);
+      if (!hist.exists(b)) continue;
+      if (rmw) begin
+        foreach (hist[b][j]) begin
+          if (!hist[b][j].core && hist[b][j].t > window_lo) begin
+            $display("MEMORY SCOREBOARD: AMO or SC at pc %h changes %h, which the second %s", d.pc,
+                     b, "agent wrote within its window: their order is not modeled");
+            errors++;
+            break;
+          end
+        end
+      end
+      hist[b].push_back('{t: now, v: d.mem_data[8*i+:8], core: 1'b1});
+    end
+    return 1'b0;
+  endfunction
+
   // Check one trace entry; returns 1 on an error.
   function bit check(elm_retire_t d);
     int unsigned bytes;
@@ -173,6 +300,23 @@ class elm_mem_sb;
         $display("MEMORY SCOREBOARD: load at pc %h without an address on the trace", d.pc);
         errors++;
         err = 1'b1;
+      end else if (in_ram(
+              d.mem_addr
+          ) && in_ram(
+              d.mem_addr + bytes - 1
+          ) && agent_on && agent_bytes(
+              d.mem_addr, bytes
+          )) begin
+        bit older;
+        loads_checked++;
+        agent_loads++;
+        if (!window_value(d.mem_addr, bytes, sext, nanbox, d.rd_val, older)) begin
+          $display("MEMORY SCOREBOARD: load at pc %h from %h returned %h, %s %0d-%0d (now %h)",
+                   d.pc, d.mem_addr, d.rd_val, "a value the bytes did not hold in cycles",
+                   window_lo, now, shadow.read_bytes(d.mem_addr, bytes));
+          errors++;
+          err = 1'b1;
+        end else if (older) agent_old++;
       end else if (in_ram(d.mem_addr) && in_ram(d.mem_addr + bytes - 1)) begin
         bit [63:0] v = shadow.read_bytes(d.mem_addr, bytes);
         if (bytes < 8) begin
@@ -189,7 +333,15 @@ class elm_mem_sb;
       end
     end
     if (d.mem_kind[1] && in_ram(d.mem_addr)) begin
-      shadow.write_bytes(d.mem_addr, d.mem_data, d.mem_bytes);
+      bit skip = 1'b0;
+      if (agent_on) begin
+        if (agent_bytes(d.mem_addr, d.mem_bytes)) skip = core_store(d);
+        // Plain stores are performed after they retire (AMOs and SCs before).
+        if (!is_amo_or_sc(d.insn)) begin
+          for (int unsigned i = 0; i < d.mem_bytes; i++) core_st_t[d.mem_addr+64'(i)] = now;
+        end
+      end
+      if (!skip) shadow.write_bytes(d.mem_addr, d.mem_data, d.mem_bytes);
     end
     return err;
   endfunction
@@ -216,6 +368,10 @@ class elm_mem_sb;
              n_virt, n_skip, "(walk faults or page crossings)");
     $display("memory scoreboard: %0d reference stores skipped (walk faults or page crossings)",
              ref_skip);
+    if (agent_on) begin
+      $display("memory scoreboard: %0d loads of bytes the second agent wrote, %0d %s", agent_loads,
+               agent_old, "of them returned a value older than the newest (within the window)");
+    end
   endfunction
 
   // Compare two images over every doubleword either holds in RAM; returns the mismatches.

@@ -1,5 +1,6 @@
 // elm_tb_pkg: classes and DPI imports of the top-level testbench (one class per included file):
-// random numbers, memory image, reference-trace reader and the commit and memory scoreboards;
+// random numbers, memory image, reference-trace reader, the commit and memory scoreboards and
+// the second coherent agent of the L2 model;
 // and the AXI4 burst address rule that the AXI slave and snoop models share.
 package elm_tb_pkg;
 
@@ -39,5 +40,6 @@ package elm_tb_pkg;
   `include "elm_tb_retire.svh"
   `include "elm_commit_sb.svh"
   `include "elm_mem_sb.svh"
+  `include "elm_tb_l2_agent.svh"
 
 endpackage : elm_tb_pkg

@@ -326,7 +326,9 @@ module tb_elm_core #(
   //   lost response is given N cycles later instead), +fault_timeout=N, +fault_slack=N,
   //   +fault_cause=N, +fault_irq=N (the trap window of a lost response, elm_tb_axi_slave),
   //   +skip_file=FILE (poll loops the commit scoreboard skips), +no_traps, +snoop_pct=N,
-  //   +snoop_clean=LO:HI, +snoop_inval=LO:HI, +wb_check=N, +irq_random=N, +safe_state_at=N,
+  //   +snoop_clean=LO:HI, +snoop_inval=LO:HI, +wb_check=N, +agent=1 and +agent_seed=N (the
+  //   second coherent agent of elm_tb_snoop; with it the caches are cleaned at the exit and the
+  //   AXI memory compared with the memory scoreboard's shadow), +irq_random=N, +safe_state_at=N,
   //   +reset_at=N (reset under traffic: from cycle N, the first cycle with an AXI read and an AXI
   //   write open, within 20000 cycles, asserts reset; the memory and the scoreboards restart and
   //   the program runs again from the start; the test fails if no such cycle comes),
@@ -507,6 +509,7 @@ module tb_elm_core #(
     u_snoop.ram_size = 64'(Cfg.mem_size);
     u_snoop.init_img = new();
     u_snoop.init_img.copy_from(image);
+    u_snoop.bus_mem = image;
     commit_sb = new();
     add_skip_symbols("htif_wait_begin", "htif_wait_end");
     add_skip_symbols("mark_begin", "mark_end");
@@ -514,6 +517,7 @@ module tb_elm_core #(
     mem_sb = new(image);
     mem_sb.ram_base = 64'(Cfg.mem_base);
     mem_sb.ram_size = 64'(Cfg.mem_size);
+    mem_sb.agent_on = u_snoop.agent_on;
     connect_htif();
     if (compare) begin
       if (!$value$plusargs("ref=%s", ref_path)) begin
@@ -550,6 +554,8 @@ module tb_elm_core #(
     mem_sb = new(image);
     mem_sb.ram_base = 64'(Cfg.mem_base);
     mem_sb.ram_size = 64'(Cfg.mem_size);
+    mem_sb.agent_on = u_snoop.agent_on;
+    rob_ring.delete();
     connect_htif();
     commit_sb.ref_idx = 0;
     commit_sb.dut_hist.delete();
@@ -869,6 +875,60 @@ module tb_elm_core #(
     end
   end
 
+  // Second agent (elm_tb_snoop, +agent=1): its memory writes enter the memory scoreboard in the
+  // cycle they are seen, before this cycle's trace; a load's window starts at the trace cycle of
+  // the instruction a ROB size older (it had left the ROB before the load was dispatched), less
+  // AgentWindowSlack cycles for the one-cycle lag of the trace and of this hand-over.
+  localparam int unsigned AgentWindowSlack = 2;
+  longint unsigned rob_ring[$];  // trace cycles of the last Cfg.rob_entries instructions
+
+  function automatic void agent_glue();
+    if (!u_snoop.agent_on || u_snoop.agent == null) return;
+    if (u_dut.u_lsu.u_sq.empty_o) mem_sb.sq_empty_cycle = cycle;
+    while (u_snoop.agent.wr_q.size() != 0) begin
+      automatic elm_tb_l2_agent::wr_t w = u_snoop.agent.wr_q.pop_front();
+      mem_sb.agent_write(w.addr, w.data, cycle);
+    end
+  endfunction
+
+  function automatic void set_load_window();
+    mem_sb.now = cycle;
+    mem_sb.window_lo = 0;
+    if (rob_ring.size() >= Cfg.rob_entries && rob_ring[0] > 64'(AgentWindowSlack)) begin
+      mem_sb.window_lo = rob_ring[0] - 64'(AgentWindowSlack);
+    end
+  endfunction
+
+  // AXI memory after the clean sweep against the memory scoreboard's shadow (which holds the
+  // second agent's writes), for runs without the co-simulation's final image; returns the
+  // number of differing doublewords (RAM only, the host words excepted).
+  function automatic int unsigned shadow_image_compare();
+    int unsigned bad = 0;
+    int unsigned words = 0;
+    bit [63:0] keys[$];
+    if (!clean_ok) begin
+      $display("MEMORY SCOREBOARD: the clean sweep did not finish in %0d cycles", CleanLimit);
+      return 1;
+    end
+    foreach (image.words[k]) keys.push_back(k);
+    foreach (mem_sb.shadow.words[k]) if (!image.words.exists(k)) keys.push_back(k);
+    foreach (keys[i]) begin
+      automatic longint unsigned a = keys[i] << 3;
+      if (!mem_sb.in_ram(a) || host_word(a)) continue;
+      words++;
+      if (image.read64(a) != mem_sb.shadow.read64(a)) begin
+        if (bad < 8) begin
+          $display("MEMORY SCOREBOARD: final image differs at %h: AXI memory %h, shadow %h", a,
+                   image.read64(a), mem_sb.shadow.read64(a));
+        end
+        bad++;
+      end
+    end
+    $display("memory scoreboard: final image, AXI memory after the clean sweep vs shadow: %0d %s",
+             words, bad == 0 ? "doublewords match" : $sformatf("doublewords, %0d differ", bad));
+    return bad;
+  endfunction
+
   // Translation context of the memory scoreboard. The trace follows retirement by one cycle
   // and a CSR write (or a trap or xRET) takes effect at the edge that ends its retire cycle, so
   // the CSR state sampled one edge earlier is the one the instructions on the trace executed
@@ -892,9 +952,13 @@ module tb_elm_core #(
     vm_mxr_q  <= u_dut.u_commit.u_csr.mstatus_q.mxr;
     if (rst_n && !done) begin
       cycle++;
+      agent_glue();
       for (int i = 0; i < RetireWidth; i++) begin
         if (trace[i].valid && !u_htif.exited) begin
           automatic elm_retire_t r = from_trace(trace[i]);
+          set_load_window();
+          rob_ring.push_back(cycle);
+          if (rob_ring.size() > Cfg.rob_entries) void'(rob_ring.pop_front());
           last_retire = cycle;
           u_cov.sample(r.trap, r.interrupt, r.cause, r.insn, r.priv, r.rd_kind, r.rd, r.mem_kind,
                        r.mem_addr, r.mem_bytes);
@@ -932,7 +996,9 @@ module tb_elm_core #(
       if (u_htif.bad_command) done = 1'b1;
       if (u_htif.exited) begin
         // With the co-simulation the caches are cleaned first and the AXI memory compared.
-        if (cosim && cosim_error == "" && !clean_done) clean_start = 1'b1;
+        // So are they with the second agent, whose writes the shadow image holds.
+        if (u_snoop.agent_on && u_snoop.agent != null) u_snoop.agent.freeze();
+        if ((cosim && cosim_error == "" || u_snoop.agent_on) && !clean_done) clean_start = 1'b1;
         else done = 1'b1;
         last_retire = cycle;
       end
@@ -956,7 +1022,8 @@ module tb_elm_core #(
         done = 1'b1;
       end
       if (u_axi_chk.num_errors != 0 || u_safety.num_errors != 0 || u_snoop.num_errors != 0 ||
-          u_axi.num_check_errors != 0) begin
+          u_axi.num_check_errors != 0 ||
+          (u_snoop.agent_on && u_snoop.agent != null && u_snoop.agent.num_errors != 0)) begin
         fails++;
         done = 1'b1;
       end
@@ -1083,6 +1150,13 @@ module tb_elm_core #(
     if (cosim) begin
       if (cosim_error == "" && elm_cosim_stat(0) == 0) fails++;
       if (cosim_error == "" && u_htif.exited && final_image_compare() != 0) fails++;
+    end else if (u_snoop.agent_on && u_htif.exited && shadow_image_compare() != 0) fails++;
+    if (u_snoop.agent_on) begin
+      if (u_snoop.agent == null || !u_snoop.agent_loaded ||
+          u_snoop.agent.num_writes + u_snoop.agent.num_reads + u_snoop.agent.num_polls == 0) begin
+        $display("tb: +agent=1 given, but the second agent made no access");
+        fails++;
+      end
     end
     if (reset_armed && resets == 0) begin
       $display("tb: +reset_at=%0d given, but the program ended before the reset", reset_at);
