@@ -217,6 +217,20 @@ Verification
   fire on a planted fault either: the multiplier unit bench never mispredicts a branch older
   than a multiply in its third stage.
 
+- The litmus tests (``litmus_*``), ``race_snoop_refill_agent`` and the second coherent agent
+  they use have not been run: the testbench builds of their revision did not finish on the
+  shared machine in the time available (the runner's build time-out of 3600 s). Their planted
+  bugs (``doc/testplan.rst``, "Litmus tests") are prepared, not run. ``litmus_mp_amo`` and
+  ``litmus_sb_amo`` are expected to be able to fail on this revision (AMOs ignore aq and rl:
+  younger loads can execute before the AMO is performed); not measured, so not in
+  ``dv/tests/known_fail.list``.
+- The memory scoreboard's window for loads of words the second agent writes starts at the
+  retirement of the instruction a ROB size older: sound but wide (up to 96 instructions in the
+  Application configuration), so a stale value is caught only once the agent's write is older
+  than that window. The order of a core store and an agent write to the same byte is not
+  modeled (reported as a test-construction error); the litmus programs give each thread's
+  words lines of their own.
+
 Tests that fail
 ---------------
 

@@ -701,6 +701,75 @@ the copy, Management configuration), old text, new text and what caught them:
   (``stale_wr`` forced to 0): a drain whose DC1 hit a snoop then invalidated is refused by
   either, so each covers the other for snoops.
 
+Litmus tests
+------------
+
+Use case 4, "Stay coherent": the core against a second coherent agent of the L2 model
+(``+agent=1``, ``dv/agents/elm_tb_l2_agent.svh``, run by ``elm_tb_snoop``). The agent runs the
+program's script ``elm_agent_script`` (``dv/tests/cases/elm_agent.h``: write, write a pair in
+one line, write a new version of a random line, read and log, poll, loop, random delay, write
+the log into the program's memory). A write takes the line from the core with a
+CleanInvalidate (Invalidate or CleanInvalidate at random for lines the core never writes) and
+writes the AXI model's memory in the cycle the response is taken: the core issues no refill of
+the line while the snoop is open (``doc/integration.rst``), so a copy the core keeps after that
+is stale. A read cleans the line with a Clean and reads the memory in the response cycle. The
+agent sets ``elm_agent_present`` when it loads the script; the programs end at once on Spike
+(marchid 5), which has no agent, and fail with code 9 on the core without it.
+
+The programs (``dv/tests/cases/litmus_*.c`` with ``litmus_mp.h``, ``litmus_sb.h``,
+``litmus_lb.h``; lines ``litmus_*`` of ``dv/tests/top.list``, both configurations,
+``compare=off`` because Spike cannot know the agent's writes) count every outcome, print the
+counts, exit with code 3 on an outcome RVWMO forbids and with code 4 when fewer than
+``LITMUS_MIN_WINDOW`` (5) iterations fell in the racy window:
+
+- MP, the agent writes data then flag (two lines; then both in one line by one snoop), the core
+  reads the flag, then the data: ``ld; fence r,r; ld`` / ``amoor.d.aq`` of the flag (which
+  writes back what it read) / ``lr.d.aq`` of the flag. Forbidden: data < flag; racy window:
+  data > flag.
+- MP, the core writes data then flag, the agent reads the flag, then the data: ``sd; fence
+  w,w; sd`` / ``amoswap.d.rl`` of the flag / ``lr.d`` and ``sc.d.rl`` of the flag. Forbidden:
+  data < flag; racy window: data > flag.
+- SB, each writes its word, then reads the other's: ``sd x; fence rw,rw; ld y`` /
+  ``amoswap.d.aqrl`` of x / ``lr.d`` and ``sc.d.aqrl`` of x, then ``ld y``. Forbidden: both
+  reads old; racy window: both new.
+- LB, each reads the other's word, then writes its own: ``ld x; fence r,w; sd y`` /
+  ``amoor.d.aq`` of x and ``amoswap.d.rl`` of y / ``lr.d.aq`` of x and ``lr.d``, ``sc.d.rl``
+  of y. Forbidden: both reads new; racy window: both old.
+
+SB and LB iterations are started by the core (it writes ``start`` = k, which the agent polls)
+and end when the core sees the agent's write of the iteration; the agent logs its reads and
+writes the log into ``agent_log`` at the end. The memory scoreboard checks every load of an
+agent-written word against the values the word held in the load's window (the memory
+scoreboard's row above) and, after the clean sweep at the exit, the AXI memory against its
+shadow; the snoop model checks every response, every SC outcome and every written-back byte
+(the agent's values included).
+
+``race_snoop_refill_agent`` runs ``race_snoop_refill`` with the agent, which writes a new
+version of a random one of the eight lines every 10 to 100 cycles (upper half of each word; the
+lower half keeps the word's tag): a younger load that returns an older version than the older
+load of its pair fails the test (code 2: the older load was performed after the invalidation,
+so the younger one had to be refetched), and ``+snoop_case=load_order`` requires refetches of
+marked loads.
+
+Run here: none. The testbench builds of this revision did not finish on the shared machine in
+the time available (the Management build timed out after the runner's 3600 s); the litmus
+tests, ``race_snoop_refill_agent`` and the planted bugs below are therefore not run in either
+configuration, and no outcome count is recorded. Expected from the LSU's design (not
+measured): ``litmus_mp_amo`` and ``litmus_sb_amo`` may fail on this revision, whose AMOs do
+not use aq and rl (younger loads can execute before the AMO is performed).
+
+Planted bugs prepared (deliberate test bugs in a scratch copy of the tree, each enabled by a
+plusarg of the copy, Management configuration; not run):
+
+- ``rtl/lsu/elm_lsu_lq.sv``: the load-load search marks nothing (``&& younger_read;`` became
+  ``&& younger_read && !mut_ll;``), for ``race_snoop_refill_agent`` without
+  ``+snoop_case=load_order`` (the program's version check and the memory scoreboard).
+- ``rtl/lsu/elm_lsu.sv``: ``fence_ok`` returns 1 at once (``if (mut_fence) return 1'b1;``), for
+  ``litmus_sb_fence`` and ``litmus_mp_fence``.
+- ``dv/agents/elm_tb_l2_agent.svh``: the agent's writes take the line with a Clean instead of a
+  CleanInvalidate (``+mut_noinv``): the core keeps a stale copy, for ``litmus_mp_fence`` and
+  ``race_snoop_refill_agent`` (the memory scoreboard's window check).
+
 D-cache unit tests of the line rules (``dv/unit/dcache``, ``tests.list``), written from the
 D-cache document's next revision ("Writes into a poisoned line", "Line holds"):
 
