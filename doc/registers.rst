@@ -63,7 +63,9 @@ Addr     Name            Access  Reset         Fields and notes
                                                (RO), [63] SD = (FS == Dirty) (RO); other bits zero
 0x301    misa            RO      0x8000_0000   MXL = 2; A C D F I M S U. Writes are ignored.
                                  _0014_112D
-0x302    medeleg         RW      0             WARL: bits 0-9, 12, 13, 15 writable
+0x302    medeleg         RW      0             WARL: bits 1-9, 12, 13, 15 writable; bit 0
+                                               read-only zero (C is always on: no fetch is
+                                               misaligned)
 0x303    mideleg         RW      0             WARL: bits 1, 5, 9 writable
 0x304    mie             RW      0             bits 1, 3, 5, 7, 9, 11 and 16 (bus error) writable
 0x305    mtvec           RW      0             [63:2] base, [0] mode (0 direct, 1 vectored); bit 1

@@ -121,9 +121,20 @@ Co-simulation              ``dv/cosim/elm_cosim.cc`` (DPI-C, ``dv/cosim/elm_cosi
                            is dropped before the step) or succeeded where the last LR reserved
                            the same 64-byte granule; misa after a write; the custom M-mode CSR
                            window 0x7C0-0x7FF (Spike gets the core's result and the next PC).
-                           An interrupt on the trace is raised in Spike's mip for that one step
-                           only, so Spike takes it at the same instruction (or the comparison
-                           fails); an interrupt that stays pending and enabled in Spike's state
+                           Interrupts: the co-simulation records the six lines as the interrupt
+                           agent drives them, every cycle; the core samples them one edge later
+                           (no synchronizer on the ports, ``doc/integration.rst``) and takes an
+                           interrupt a fixed number of cycles after that (3 trace cycles from
+                           the agent's drive to the trap's slot by the RTL's stages; the check
+                           accepts 2 to 5, not yet measured). For an interrupt on the trace
+                           Spike's mip gets the lines of the cycle in that window whose lines
+                           make Spike choose the core's cause (software-written bits kept),
+                           Spike decides whether and which interrupt to take (its priority,
+                           enables and delegation) and the core's cause must be Spike's; the
+                           lines stay out of Spike's mip during every other step. So an
+                           interrupt taken on a line that is low, below a higher-priority
+                           pending one, or after its line fell fails the test. An interrupt
+                           that stays pending and enabled in Spike's state
                            (the lines as the core sees them, mie, mideleg, mstatus, privilege)
                            for more than 1000 cycles (``+cosim_irq_limit=N``) without being
                            taken fails the test, except while the safe state is requested. The
@@ -148,10 +159,13 @@ Memory scoreboard          ``dv/scoreboards/elm_mem_sb.svh``: shadow image from 
                            extension, NaN boxing of FLW, LR and AMO old values); at the end
                            compares the committed-store image with Spike's stores, walked with
                            the core's satp and mstatus at the matching retirement. Final
-                           image (with the co-simulation): after the program's exit the store
-                           queue drains, the testbench requests the D-cache's clean sweep (the
-                           one FENCE.I uses, by forcing its request net while the core spins in
-                           the exit loop), and once no AXI transaction is open the AXI model's
+                           image (with the co-simulation): after the program's exit the
+                           testbench halts the core (it forces the safety unit's halt net: no
+                           fetch, retirement or trap; the bus keeps granting), so that an exit
+                           loop that stores to tohost again and again adds nothing; the
+                           committed stores drain, the testbench requests the D-cache's clean
+                           sweep (the one FENCE.I uses, by forcing its request net), and once
+                           no AXI transaction is open the AXI model's
                            memory is compared with Spike's doubleword by doubleword over every
                            page either holds (RAM only, tohost and fromhost excepted).
 Coverage                   ``dv/coverage/elm_cov_trace.sv`` (from the trace): trap causes,
@@ -207,12 +221,21 @@ Runner                     ``dv/scripts/run_tests.py``; make targets in ``dv/dv.
                            option of a ``dv/tests/top.list`` line computes a benchmark figure
                            from the log and compares it with its ``min=`` or ``max=`` target in
                            the Application configuration (see Measurements); ``isa=`` is
-                           Spike's ISA string (default ``rv64gc``); ``sw=bare`` links the
-                           program without ``dv/sw``. Known failures
-                           (``dv/tests/known_fail.list``) carry a regular expression that must
-                           match the failure text (the runner's message and the log's
-                           diagnostic lines); a listed test failing otherwise, or passing, is
-                           counted as failed. The two core testbenches build first, in
+                           Spike's ISA string (default the core's,
+                           ``rv64gc_zicntr_zihpm_zifencei_zicsr``); ``sw=bare`` links the
+                           program without ``dv/sw``, ``ld=`` with a linker script of
+                           ``dv/tests/cases``. Where the co-simulation runs the runner passes
+                           ``+offline=0``: a counter value stored to memory, or an SC that
+                           Spike's own run fails at its interleaving boundary, is forced from
+                           the core in lock step, which the offline trace cannot do. Spike's
+                           reference run stops at 5,000,000 instructions
+                           (``SPIKE_MAX_INSNS``), which fails the test. Known failures
+                           (``dv/tests/known_fail.list``) carry a regular expression with one
+                           group that captures the failure's figure, and a band
+                           ``low..high``: the pattern is matched against the first failure
+                           reason only (the runner's message, or the log's first diagnostic
+                           line), and the figure must lie in the band; a figure outside it
+                           (either way), another reason, or a pass is counted as failed. The two core testbenches build first, in
                            parallel with each other and with the unit benches. ``make run``
                            (``--run``) takes any bare-metal ELF that runs on Spike and puts
                            Spike's reference, the skip file and the log in a new folder under

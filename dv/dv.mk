@@ -6,11 +6,14 @@
 #                             configurations (what CI runs)
 #   make nightly              the same plus the long tests of dv/tests/nightly.list
 #   make sw                   build every test program and its Spike reference trace
-#   make run PROG=x.elf|x.c|x.S [CFG=application|management] [ISA=rv64gc...] [PLUSARGS=...]
+#   make run PROG=x.elf|x.c|x.S [CFG=application|management] [ISA=...] [PLUSARGS=...]
 #                             one program (any bare-metal ELF that runs on Spike): cycles,
-#                             retired instructions, IPC, console, Spike verdict; the Spike
-#                             reference and the log go to a new folder under $(BUILD_DIR)/run;
-#                             PLUSARGS=+axi_random turns on random AXI timing
+#                             retired instructions, IPC, console, co-simulation verdict, and
+#                             on a failure one line with its first reason before FAIL; the
+#                             Spike reference and the log go to a new folder under
+#                             $(BUILD_DIR)/run; ISA defaults to the core's ISA
+#                             (rv64gc_zicntr_zihpm_zifencei_zicsr); PLUSARGS=+axi_random turns
+#                             on random AXI timing
 #   make coverage [COV_CFG=management]
 #                             line, branch and covergroup coverage of the top-level tests
 #                             (dv/scripts/coverage.py): per unit folder of rtl/ and in total,
@@ -28,7 +31,7 @@ DV_PYTHON ?= python3
 ELM_VENV ?= /opt/elm-venv
 SPIKE ?= $(ELM_VENV)/bin/spike
 CFG ?= application
-ISA ?= rv64gc
+ISA ?= rv64gc_zicntr_zihpm_zifencei_zicsr
 PLUSARGS ?=
 DV_RUNNER := BUILD_DIR=$(abspath $(BUILD_DIR)) SPIKE=$(SPIKE) $(DV_PYTHON) dv/scripts/run_tests.py
 SETUP_APT := gcc-riscv64-unknown-elf picolibc-riscv64-unknown-elf binutils-riscv64-unknown-elf \

@@ -8,11 +8,19 @@
 // each cycle with retirements the testbench passes the core's CSR state and
 // elm_cosim_check_state() compares it with Spike's. Values that legitimately differ are
 // forced from the core into Spike: counter and mip reads, implementation-defined ID CSRs,
-// device loads and host-word loads, the custom M-mode CSR window, SC failures. Interrupts are
-// raised in Spike's mip only for the step in which the core took them; elm_cosim_tick()
-// reports an interrupt that stays pending and enabled without being taken. Every function
-// that can find a divergence returns nonzero and leaves its description in
-// elm_cosim_message().
+// device loads and host-word loads, the custom M-mode CSR window, SC failures; misa stays the
+// core's (a write to it in Spike is undone). Interrupts: elm_cosim_tick() records the
+// interrupt lines of every cycle as the interrupt agent drives them. The core samples them
+// into its CSR file one edge later (irq_lines_q; doc/integration.rst: no synchronizer on the
+// ports) and takes an interrupt a fixed number of cycles after that sample (kIrqDelayMin to
+// kIrqDelayMax trace cycles after the lines were driven). When the trace shows an interrupt,
+// Spike's mip gets the lines of the cycle in that window in which the core's choice was
+// Spike's choice (or, where there is none, of the latest cycle of the window), Spike decides
+// whether and which interrupt to take, and the core must agree; the lines are out of Spike's
+// mip during every other step (the core's latency from line to trap is not Spike's).
+// elm_cosim_tick() also reports an interrupt that stays pending and enabled without being
+// taken. Every function that can find a divergence returns nonzero and leaves its description
+// in elm_cosim_message().
 // The wheel's libriscv.so is built with the pre-C++11 std::string ABI, and processor_t holds
 // strings before its state: this file must use the same layout (it shares no string with the
 // rest of the simulation, which keeps the default ABI).
@@ -56,6 +64,18 @@ constexpr uint32_t kOpAmo = 0x2f;
 constexpr uint32_t kFunct5Lr = 0x02;
 constexpr uint32_t kFunct5Sc = 0x03;
 constexpr uint64_t kSwIpMask = (1u << 1) | (1u << 5) | (1u << 9);  // SSIP, STIP, SEIP
+constexpr uint64_t kLineMask = 0xaaa;  // the six interrupt lines in mip positions
+// Trace cycles (1: the cycle before the trace slot's) from the cycle in which the interrupt
+// agent drives the lines (the value passed to elm_cosim_tick() in that cycle) to the trace
+// slot of the interrupt the core took on them: one edge into the CSR file's line flops, one
+// into the commit stage's interrupt register (its cause is recomputed every cycle), the head
+// event, and the trace one cycle after retirement: 3, with one cycle either way for the order
+// in which the agent's and the core's processes see one clock edge (the window was not
+// measured on this revision: elm_cosim_irq_report() prints, for each delay, how many of the
+// interrupts taken Spike's choice agrees with).
+constexpr uint64_t kIrqDelayMin = 2;
+constexpr uint64_t kIrqDelayMax = 5;
+constexpr size_t kIrqHistory = 16;  // cycles of line history kept (power of two)
 
 // RAM and device window as Spike's simif_t sees them. RAM is kept in 4 KiB pages allocated on
 // first use; the device window answers loads with zero (the core's value is forced afterwards)
@@ -153,6 +173,10 @@ struct cosim_t {
   uint64_t irq_open_cycles = 0;
   uint64_t irq_limit = 1000;
   std::vector<uint64_t> page_list;
+  // Interrupt lines of the last kIrqHistory ticks (index: tick number modulo kIrqHistory).
+  uint64_t line_hist[kIrqHistory] = {};
+  uint64_t ticks = 0;
+  uint64_t irq_delay_seen[kIrqHistory] = {};  // interrupts taken, per matching delay
 };
 
 cosim_t* g = nullptr;
@@ -272,6 +296,31 @@ void spike_trap(uint64_t& cause, uint64_t& tval, uint64_t& epc) {
   epc = spike_csr(s ? CSR_SEPC : CSR_MEPC);
 }
 
+// The interrupt Spike takes with the lines v in mip (and its software-written bits), in its
+// current privilege and enables: the privileged specification's order, M-level (not
+// delegated) before S-level, and within a level MEI, MSI, MTI, SEI, SSI, STI. -1: none.
+int spike_irq_choice(uint64_t v) {
+  uint64_t pend = ((v & kLineMask) | (spike_csr(CSR_MIP) & kSwIpMask)) & spike_csr(CSR_MIE);
+  uint64_t deleg = spike_csr(CSR_MIDELEG);
+  uint64_t mstatus = spike_csr(CSR_MSTATUS);
+  uint64_t prv = st()->prv;
+  bool m_en = prv < PRV_M || (mstatus & MSTATUS_MIE);
+  bool s_en = prv < PRV_S || (prv == PRV_S && (mstatus & MSTATUS_SIE));
+  uint64_t m = m_en ? (pend & ~deleg) : 0;
+  uint64_t s = s_en ? (pend & deleg) : 0;
+  uint64_t e = m != 0 ? m : s;
+  for (int c : {IRQ_M_EXT, IRQ_M_SOFT, IRQ_M_TIMER, IRQ_S_EXT, IRQ_S_SOFT, IRQ_S_TIMER}) {
+    if ((e >> c) & 1) return c;
+  }
+  return -1;
+}
+
+// The lines passed to the tick of delay cycles before the current trace cycle (1: the last
+// tick; 1 <= delay <= kIrqHistory), zero before the first tick.
+uint64_t line_at(uint64_t delay) {
+  return g->ticks + 1 >= delay ? g->line_hist[(g->ticks + 1 - delay) % kIrqHistory] : 0;
+}
+
 }  // namespace
 
 extern "C" {
@@ -340,6 +389,7 @@ const char* elm_cosim_message() { return g ? g->message.c_str() : "co-simulation
 // The HTIF host wrote memory on the program's behalf (syscall return values): Spike's memory
 // gets the same bytes.
 void elm_cosim_host_write(long long pa, long long data, int bytes) {
+  if (g == nullptr || g->proc == nullptr) return;
   g->bus.write_chunk(pa, bytes, &data);
 }
 
@@ -379,17 +429,42 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
       t_insn = 0;
     }
     uint64_t mip_before = spike_csr(CSR_MIP);
-    uint64_t bit = 1ull << cause;
+    uint64_t lines = 0;
     if (intr) {
       if (cause >= 16) {
         fail("interrupt %d on the trace: Spike has no model of it; core %s", cause,
              core.c_str());
         return 1;
       }
-      st()->mip->backdoor_write_with_mask(bit, bit);
+      // The lines of the cycle the core decided in: the cycle of the window whose lines make
+      // Spike choose the core's cause; none such: the latest cycle, and Spike's choice stands.
+      uint64_t delay = 0;
+      for (uint64_t d = kIrqDelayMin; d <= kIrqDelayMax && delay == 0; d++) {
+        if (spike_irq_choice(line_at(d)) == cause) delay = d;
+      }
+      for (uint64_t d = 1; d < kIrqHistory; d++) {
+        if (spike_irq_choice(line_at(d)) == cause) g->irq_delay_seen[d]++;
+      }
+      lines = line_at(delay != 0 ? delay : kIrqDelayMin);
+      if (delay == 0) {
+        char hist[160];
+        int n = 0;
+        for (uint64_t d = kIrqDelayMax + 2; d >= 1 && n < 140; d--) {
+          n += snprintf(hist + n, sizeof(hist) - n, " %03" PRIx64, line_at(d));
+        }
+        fail("interrupt: core took cause %d at pc %016" PRIx64 ", but the lines %" PRIu64
+             "-%" PRIu64 " cycles before (%03" PRIx64 ") make Spike choose %d (mie %03" PRIx64
+             ", mideleg %03" PRIx64 ", mstatus %016" PRIx64 ", priv %s; lines from %" PRIu64
+             " cycles back:%s)",
+             cause, pc, kIrqDelayMin, kIrqDelayMax, lines, spike_irq_choice(lines),
+             spike_csr(CSR_MIE), spike_csr(CSR_MIDELEG), spike_csr(CSR_MSTATUS),
+             priv_name(st()->prv), kIrqDelayMax + 2, hist);
+        return 1;
+      }
+      st()->mip->backdoor_write_with_mask(kLineMask, lines | (mip_before & kSwIpMask));
     }
     bool retired = spike_step();
-    if (intr) st()->mip->backdoor_write_with_mask(bit, mip_before);
+    if (intr) st()->mip->backdoor_write_with_mask(kLineMask, mip_before);
     if (retired) {
       fail("core took a trap, Spike retired the instruction: core %s; %s", core.c_str(),
            spike_str().c_str());
@@ -459,6 +534,7 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
   const bool core_sc_ok = is_sc && rd_valid && rd_wdata == 0;
   if (is_sc && !core_sc_ok) g->proc->get_mmu()->yield_load_reservation();
 
+  const uint64_t misa_before = spike_csr(CSR_MISA);
   bool retired = spike_step();
   if (!retired) {
     uint64_t s_cause, s_tval, s_epc;
@@ -575,12 +651,20 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
     fail("load made or not: core %s; %s", core.c_str(), spike_str().c_str());
     return 1;
   }
-  // misa is implementation-defined (Spike lets software clear C): the core's value stands.
-  for (auto& w : st()->log_reg_write) {
-    if ((w.first & 0xf) == kLogTypeCsr && (w.first >> 4) == CSR_MISA) {
-      auto it = g->core_csr.find(CSR_MISA);
-      if (it != g->core_csr.end()) g->proc->put_csr(CSR_MISA, it->second);
-    }
+  // misa is implementation-defined: the core's is read-only (C always on, so mepc and sepc
+  // keep bit 1 and no fetch is misaligned), Spike lets software clear C. A write to it is
+  // undone in Spike.
+  if (spike_csr(CSR_MISA) != misa_before) {
+    g->proc->put_csr(CSR_MISA, misa_before);
+    g->forced_csr++;
+  }
+  // medeleg: the core implements bits 0-15 (doc/registers.rst); Spike also lets software
+  // delegate causes 18 (software check) and 19 (hardware error), which the core always takes
+  // in M. A write to medeleg keeps Spike's bits 16 and up zero.
+  const uint64_t medeleg = spike_csr(CSR_MEDELEG);
+  if (medeleg >> 16) {
+    g->proc->put_csr(CSR_MEDELEG, medeleg & 0xffff);
+    g->forced_csr++;
   }
   return 0;
 }
@@ -636,6 +720,8 @@ int elm_cosim_check_state(long long cycle) {
 // than the limit of cycles, not taken by the core, is a divergence.
 int elm_cosim_tick(int lines, int hold, long long cycle) {
   if (g == nullptr || g->proc == nullptr || g->failed) return g == nullptr ? 1 : g->failed;
+  g->ticks++;
+  g->line_hist[g->ticks % kIrqHistory] = static_cast<uint64_t>(lines) & kLineMask;
   uint64_t pend = (static_cast<uint64_t>(lines) | (spike_csr(CSR_MIP) & kSwIpMask)) &
                   spike_csr(CSR_MIE);
   uint64_t deleg = spike_csr(CSR_MIDELEG);
@@ -671,6 +757,19 @@ int elm_cosim_num_pages() {
 
 long long elm_cosim_page_base(int i) { return static_cast<long long>(g->page_list.at(i)); }
 
+// The interrupts the core took, and for each delay 1 to kIrqHistory - 1 the number of them
+// whose cause is Spike's choice on the lines of that many cycles before their trace slot.
+const char* elm_cosim_irq_report() {
+  static std::string r;
+  if (g == nullptr) return "";
+  std::ostringstream o;
+  o << g->interrupts << " interrupts taken, lines " << kIrqDelayMin << "-" << kIrqDelayMax
+    << " cycles before the slot; Spike's choice per delay:";
+  for (size_t d = 1; d < kIrqHistory; d++) o << " " << d << ":" << g->irq_delay_seen[d];
+  r = o.str();
+  return r.c_str();
+}
+
 // Instructions compared, and the values forced from the core.
 long long elm_cosim_stat(int which) {
   if (g == nullptr) return 0;
@@ -684,7 +783,12 @@ long long elm_cosim_stat(int which) {
     case 6: return g->emulated;
     case 7: return g->csr_checks;
     case 8: return g->forced_cause;
-    default: return 0;
+    default:
+      // 16 + d: interrupts whose lines were those of d cycles before their trace slot.
+      if (which >= 16 && which < 16 + static_cast<int>(kIrqHistory)) {
+        return g->irq_delay_seen[which - 16];
+      }
+      return 0;
   }
 }
 

@@ -3,7 +3,9 @@
 // one trace slot and returns nonzero on a divergence, described by elm_cosim_message();
 // elm_cosim_core_csr() and elm_cosim_check_state() compare the CSR state after a cycle;
 // elm_cosim_tick() checks once per cycle that no interrupt stays pending and enabled without
-// being taken; elm_cosim_mem64() and the page list give Spike's memory for the final image.
+// being taken; elm_cosim_mem64() and the page list give Spike's memory for the final image;
+// elm_cosim_host_write() puts the HTIF host's writes into Spike's memory;
+// elm_cosim_irq_report() describes the interrupts taken and the line cycles they matched.
 package elm_cosim_pkg;
 
   import "DPI-C" function int elm_cosim_init(
@@ -59,6 +61,7 @@ package elm_cosim_pkg;
   import "DPI-C" function int elm_cosim_num_pages();
   import "DPI-C" function longint elm_cosim_page_base(input int i);
   import "DPI-C" function longint elm_cosim_stat(input int which);
+  import "DPI-C" function string elm_cosim_irq_report();
 
   // Coverage data file of the run (dv/cosim/elm_cov_file.cc).
   import "DPI-C" function void elm_cov_file(input string name);

@@ -10,11 +10,13 @@ then run longest first, by the durations of the previous run ($BUILD_DIR/duratio
 result line of a top-level test ends with the LSU's ordering violations of its run and their
 rate per thousand instructions (the testbench's "ordering violations:" line).
 
-Known failures: a line of dv/tests/known_fail.list is <test>[:<cfg>] /<regex>/ <reason>. A listed
-test whose failure text (the runner's message and the diagnostic lines of its log) matches the
-regex is a known failure, not counted as failed; a listed test that fails for another reason
-is a failure, and one that passes is an unexpected pass, also counted as failed. A line
-without a /regex/ fails the tests it names.
+Known failures: a line of dv/tests/known_fail.list is
+<test>[:<cfg>] /<regex>/ <low>..<high> <reason>; the regex has one group, which captures the
+failure's figure (a number). A listed test is a known failure, not counted as failed, when the
+regex matches its first failure reason (the runner's own message, or the first diagnostic line
+of its log: the first mismatch, assertion or watchdog) and the captured figure lies in
+[low, high]. A figure outside the band (better or worse), another reason or a pass (an
+unexpected pass) fails the test, and so does a malformed line.
 
   run_tests.py [-j N] [--unit-only | --top-only] [--filter TEXT] [--cfg CFG] [--list L]
   run_tests.py --sw-only                      build every test program (and its Spike trace)
@@ -25,9 +27,16 @@ dv/tests/nightly.list). --run takes any bare-metal ELF that runs on Spike (or a 
 compiled with dv/sw first); its Spike reference and log go to a directory of their own under
 $BUILD_DIR/run, so two runs of one ELF never share files; +axi_random turns on random AXI timing.
 top.list lines: <name> <source in dv/tests/cases | gen:SEEDNAME> [cfg=CFG] [tb=TOP]
-[compare=off] [isa=SPIKE_ISA (default rv64gc)] [sw=bare (no dv/sw start-up code or library)]
-[figure=KIND:MARKS[:COUNT] min=V | max=V]
-[+plusarg ...]
+[compare=off] [isa=SPIKE_ISA (default DEFAULT_ISA, the core's ISA)]
+[sw=bare (no dv/sw start-up code or library)] [ld=SCRIPT (linker script in dv/tests/cases,
+default dv/sw/link.ld)] [figure=KIND:MARKS[:COUNT] min=V | max=V] [+plusarg ...]
+Where the lock-step co-simulation runs (every test but compare=off, +compare=0 and +cosim=0)
+the offline comparison with Spike's --log-commits trace is off (+offline=0; +offline=1 turns it
+on): the co-simulation compares every slot, with the values Spike cannot know (counter reads,
+device loads, SC outcomes) forced from the core, which the offline trace cannot take. Spike's
+reference run (the program's exit status on Spike, the poll loops) is bounded: a program that
+has not ended after SPIKE_MAX_INSNS instructions (default 5,000,000, the testbench's default
+cycle limit; --run: at least its +max_cycles=N) fails with that reason.
 A figure is computed from the testbench's report of marks A-B (MARKS "A-B"; several windows
 "A-B,C-D" for redirect): ipc (instructions per cycle), cpe (cycles per element, COUNT
 elements), latency (spacing in cycles of the retirements of the loads between the marks: the
@@ -60,7 +69,9 @@ CFLAGS = ["-march=rv64gc", "-mabi=lp64d", "-mcmodel=medany", "-mno-relax", "-sta
           "-nostdlib", "-nostartfiles", "-ffreestanding", "-fno-tree-loop-distribute-patterns",
           "-O2", "-g", "-Wl,--no-warn-rwx-segments"]
 SPIKE_ARGS = ["--log-commits", "-l", "-m0x40000000:0x1000,0x80000000:0x80000000"]
-DEFAULT_ISA = "rv64gc"
+# The core's ISA: RV64GC with the counters (Zicntr, Zihpm); Zicsr and Zifencei are in G.
+DEFAULT_ISA = "rv64gc_zicntr_zihpm_zifencei_zicsr"
+SPIKE_MAX_INSNS = int(os.environ.get("SPIKE_MAX_INSNS", "5000000"))
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal", "-j", "2"]
 SIM_ARGS = ["+verilator+seed+1", "+verilator+rand+reset+2"]
 SW_TIMEOUT, SPIKE_TIMEOUT, BUILD_TIMEOUT, SIM_TIMEOUT = 600, 600, 3600, 1800
@@ -75,7 +86,11 @@ TRAP_CAUSES = {
 
 
 class Fail(Exception):
-    pass
+    """A failure; reason is its first cause in one line (the message itself by default)."""
+
+    def __init__(self, msg, reason=None):
+        super().__init__(msg)
+        self.reason = reason if reason is not None else msg
 
 
 def run(cmd, log, timeout, cwd=ROOT):
@@ -102,6 +117,7 @@ def last_line(path):
 # Spike log to reference trace
 # ------------------------------------------------------------------------------------------------
 COMMIT = re.compile(r"^(\d) 0x([0-9a-f]+) \(0x([0-9a-f]+)\)(.*)$")
+SPIKE_COMMIT = re.compile(rb"^core +\d+: \d 0x")
 EXC = re.compile(r"^exception (.+), epc 0x([0-9a-f]+)$")
 TVAL = re.compile(r"^\s+tval 0x([0-9a-f]+)$")
 
@@ -237,9 +253,10 @@ def elf_info(elf):
 # ------------------------------------------------------------------------------------------------
 # Programs
 # ------------------------------------------------------------------------------------------------
-def build_program(name, source, isa=DEFAULT_ISA, bare=False):
-    """Compile one test program (with dv/sw's start-up code and library unless bare) and run
-    it on Spike; returns (elf, reference, skip file)."""
+def build_program(name, source, isa=DEFAULT_ISA, bare=False, ld=None):
+    """Compile one test program (with dv/sw's start-up code and library unless bare; with the
+    linker script ld of dv/tests/cases, default dv/sw/link.ld) and run it on Spike; returns
+    (elf, reference, skip file)."""
     d = os.path.join(BUILD, "sw")
     os.makedirs(d, exist_ok=True)
     if source.startswith("gen:"):
@@ -255,16 +272,20 @@ def build_program(name, source, isa=DEFAULT_ISA, bare=False):
     if not os.path.exists(src):
         raise Fail(f"missing source {src}")
     elf = os.path.join(d, name + ".elf")
-    cmd = [CC] + CFLAGS + ["-Idv/sw", "-Idv/tests/cases", "-T", "dv/sw/link.ld", "-o", elf] + \
+    script = os.path.join("dv", "tests", "cases", ld) if ld else "dv/sw/link.ld"
+    if not os.path.exists(os.path.join(ROOT, script)):
+        raise Fail(f"missing linker script {script}")
+    cmd = [CC] + CFLAGS + ["-Idv/sw", "-Idv/tests/cases", "-T", script, "-o", elf] + \
         ([src] if bare else ["dv/sw/crt0.S", "dv/sw/elm_lib.c", src, "-lgcc"])
     if run(cmd, os.path.join(d, name + ".cc.log"), SW_TIMEOUT):
         raise Fail(f"compile failed (log {d}/{name}.cc.log)")
     return (elf,) + spike_reference(elf, os.path.join(d, name), isa)
 
 
-def spike_reference(elf, base, isa=DEFAULT_ISA):
-    """Run elf on Spike; writes base.ref (reference trace) and base.skip (poll loops on the
-    HTIF words, "lo hi" in hex per line) and returns both paths."""
+def spike_reference(elf, base, isa=DEFAULT_ISA, max_insns=None):
+    """Run elf on Spike, at most max_insns instructions (default SPIKE_MAX_INSNS); writes
+    base.ref (reference trace) and base.skip (poll loops on the HTIF words, "lo hi" in hex per
+    line) and returns both paths. A program that has not ended within the bound fails."""
     log, ref, skip = base + ".spike.log", base + ".ref", base + ".skip"
     if shutil.which("dtc") is None:
         raise Fail("tool not found: dtc (Spike needs it)")
@@ -273,10 +294,18 @@ def spike_reference(elf, base, isa=DEFAULT_ISA):
     entry, syms = elf_info(elf)
     if "tohost" not in syms:
         raise Fail(f"{elf} has no symbol tohost (HTIF): Spike and the testbench cannot end it")
-    rc = run([SPIKE] + SPIKE_ARGS + ["--isa=" + isa, "--log=" + log, elf], base + ".spike.out",
-             SPIKE_TIMEOUT)
+    bound = max_insns or SPIKE_MAX_INSNS
+    rc = run([SPIKE] + SPIKE_ARGS + ["--isa=" + isa, "--log=" + log, f"--instructions={bound}",
+              elf], base + ".spike.out", SPIKE_TIMEOUT)
     if rc:
         raise Fail(f"Spike exit status {rc} (log {base}.spike.out)")
+    # Spike stops silently, with status 0, at the bound: count the instructions it ran.
+    with open(log, "rb") as f:
+        ran = sum(1 for line in f if SPIKE_COMMIT.match(line))
+    if ran >= bound:
+        os.remove(log)
+        raise Fail(f"Spike: the program did not end within {bound} instructions "
+                   f"(--instructions bound; SPIKE_MAX_INSNS raises it)")
     htif = {syms[k] for k in ("tohost", "fromhost") if k in syms}
     _, polls = spike_to_ref(log, ref, entry, htif)
     with open(skip, "w") as f:
@@ -320,9 +349,9 @@ def cached_build(key, build):
     return entry[1]
 
 
-def program(name, source, isa=DEFAULT_ISA, bare=False):
+def program(name, source, isa=DEFAULT_ISA, bare=False, ld=None):
     """build_program once per name, shared by the configurations."""
-    return cached_build(("sw", name), lambda: build_program(name, source, isa, bare))
+    return cached_build(("sw", name), lambda: build_program(name, source, isa, bare, ld))
 
 
 def cosim_flags():
@@ -370,6 +399,12 @@ STATS = re.compile(r"^(tb: \w+ configuration, |AXI: \d+ reads|loads checked|Spik
                    r"ordering violations: \d+ in)")
 
 
+def failure_reason(log):
+    """The first line of a log that says why the test failed (the first mismatch, assertion,
+    watchdog or error), or "" when there is none."""
+    return diagnostics(log, 1)
+
+
 def diagnostics(log, limit=6):
     """The first diagnostic lines of a log, joined by " | "."""
     out = []
@@ -390,8 +425,9 @@ def simulate(binary, args, log, defaults=True, cwd=None):
              cwd=cwd or os.path.dirname(binary))
     if rc != 0 or last_line(log) != "PASS":
         diag = diagnostics(log)
-        raise Fail(f"exit status {rc}, last line {last_line(log)!r}"
-                   f"{': ' + diag if diag else ''} (log {log})")
+        msg = f"exit status {rc}, last line {last_line(log)!r}"
+        raise Fail(f"{msg}{': ' + diag if diag else ''} (log {log})",
+                   failure_reason(log) or msg)
 
 
 # ------------------------------------------------------------------------------------------------
@@ -529,13 +565,21 @@ def cosim_isa_arg(isa):
     return "+cosim_isa=" + "_".join(exts)
 
 
+def offline_arg(kv, plus):
+    """+offline=0 where the co-simulation runs and no +offline= is given (see the header)."""
+    cosim = kv.get("compare") != "off" and "+compare=0" not in plus and "+cosim=0" not in plus
+    return ["+offline=0"] if cosim and not any(p.startswith("+offline=") for p in plus) else []
+
+
 def top_test(name, source, cfg, tb, kv, plus):
     isa = kv.get("isa", DEFAULT_ISA)
-    elf, ref, skip = program(name, source, isa, kv.get("sw") == "bare")
+    elf, ref, skip = program(name, source, isa, kv.get("sw") == "bare", kv.get("ld"))
     binary = tb_binary(tb, cfg)
     seed = zlib.crc32(f"{name}:{cfg}".encode()) & 0xffff
     args = [f"+elf={elf}", f"+ref={ref}", f"+skip_file={skip}", f"+axi_seed={seed}",
             "+axi_random=1", cosim_isa_arg(isa)] + plus
+    if tb == "tb_elm_core":
+        args += offline_arg(kv, plus)
     if kv.get("compare") == "off":
         args.append("+compare=0")
     log = os.path.join(BUILD, "logs", f"{name}.{cfg}.log")
@@ -556,26 +600,40 @@ def violations(log):
     return ""
 
 
-KNOWN_LINE = re.compile(r"^(\S+)\s+/((?:[^/\\]|\\.)+)/\s*(.*)$")
+KNOWN_LINE = re.compile(r"^(\S+)\s+/((?:[^/\\]|\\.)+)/\s+([-+0-9.eE]+)\.\.([-+0-9.eE]+)"
+                        r"(?:\s+(.*))?$")
 
 
 def known_failures():
-    """known_fail.list: test (or test:cfg) to (compiled pattern or None, reason, line)."""
+    """known_fail.list: test (or test:cfg) to (compiled pattern or None, (low, high), reason,
+    line). A malformed line (no /pattern/, no band low..high, a pattern without exactly one
+    group, low > high) is kept with pattern None: it fails the test it names."""
     path = os.path.join(ROOT, "dv", "tests", "known_fail.list")
     known = {}
     if os.path.exists(path):
         for n, line in enumerate(open(path), 1):
-            line = line.split("#", 1)[0].strip() if line.lstrip().startswith("#") else line.strip()
-            if not line:
+            line = line.strip()
+            if not line or line.startswith("#"):
                 continue
             m = KNOWN_LINE.match(line)
+            bad = None
             if not m:
-                known[line.split()[0]] = (None, f"known_fail.list:{n} has no /reason pattern/", n)
-                continue
-            try:
-                known[m[1]] = (re.compile(m[2]), m[3], n)
-            except re.error as e:
-                known[m[1]] = (None, f"known_fail.list:{n}: bad pattern ({e})", n)
+                bad = "has no /pattern/ and figure band low..high"
+            else:
+                try:
+                    pat, low, high = re.compile(m[2]), float(m[3]), float(m[4])
+                    if pat.groups != 1:
+                        bad = "pattern must have exactly one group (the figure)"
+                    elif low > high:
+                        bad = f"band {m[3]}..{m[4]} is empty"
+                except re.error as e:
+                    bad = f"bad pattern ({e})"
+                except ValueError:
+                    bad = f"band {m[3]}..{m[4]} is not two numbers"
+            if bad:
+                known[line.split()[0]] = (None, None, f"known_fail.list:{n} {bad}", n)
+            else:
+                known[m[1]] = (pat, (low, high), m[5] or "", n)
     return known
 
 
@@ -585,20 +643,32 @@ def known_entry(test, known):
         known.get(test)
 
 
-def verdict(test, err, known):
-    """(state, counted as failed, detail) of one result under known_fail.list."""
+def verdict(test, err, known, first=None):
+    """(state, counted as failed, detail) of one result under known_fail.list; first is the
+    failure's first reason (the only text the pattern is matched against)."""
     k = known_entry(test, known)
     if k is None:
         return ("PASS", False, "") if err is None else ("FAIL", True, err)
-    pattern, reason, n = k
+    pattern, band, reason, n = k
     if pattern is None:
         return "FAIL", True, f"{reason}" + (f"; {err}" if err else "")
     if err is None:
         return "UNEXPECTED PASS", True, f"listed in known_fail.list:{n} ({reason})"
-    if pattern.search(err):
-        return "KNOWN FAIL", False, err
-    return "FAIL", True, (f"listed in known_fail.list:{n} for /{pattern.pattern}/ ({reason}), "
-                          f"but failed otherwise: {err}")
+    first = err if first is None else first
+    m = pattern.search(first)
+    if not m:
+        return "FAIL", True, (f"listed in known_fail.list:{n} for /{pattern.pattern}/ "
+                              f"({reason}), but its first failure reason is another: {first}; "
+                              f"{err}")
+    try:
+        value = float(m[1])
+    except (TypeError, ValueError):
+        return "FAIL", True, (f"known_fail.list:{n}: the pattern's group captured "
+                              f"{m[1]!r}, not a figure; {err}")
+    if not band[0] <= value <= band[1]:
+        return "FAIL", True, (f"listed in known_fail.list:{n} with its figure in "
+                              f"[{band[0]:g}, {band[1]:g}], but the figure is {value:g}: {err}")
+    return "KNOWN FAIL", False, f"figure {value:g} in [{band[0]:g}, {band[1]:g}]: {err}"
 
 
 def main():
@@ -629,7 +699,8 @@ def main():
         for f in [f for lst in lists for f in read_list(os.path.join(ROOT, lst))]:
             kv = dict(o.split("=", 1) for o in f[2:] if not o.startswith("+") and "=" in o)
             try:
-                build_program(f[0], f[1], kv.get("isa", DEFAULT_ISA), kv.get("sw") == "bare")
+                build_program(f[0], f[1], kv.get("isa", DEFAULT_ISA), kv.get("sw") == "bare",
+                              kv.get("ld"))
                 print(f"built {f[0]}")
             except Fail as e:
                 print(f"FAIL {f[0]}: {e}")
@@ -658,21 +729,21 @@ def main():
         start = time.time()
         try:
             info = t[1]()
-            return t[0], None, info, time.time() - start
+            return t[0], None, info, time.time() - start, None
         except Fail as e:
-            return t[0], str(e), None, time.time() - start
+            return t[0], str(e), None, time.time() - start, e.reason
         except Exception as e:  # a crash of the runner is a failure of that test
-            return t[0], f"runner error: {e!r}", None, time.time() - start
+            return t[0], f"runner error: {e!r}", None, time.time() - start, None
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, a.j)) as ex:
         futures = [ex.submit(one, t) for t in tests]
         for fut in concurrent.futures.as_completed(futures):
-            name, err, info, secs = fut.result()
+            name, err, info, secs, first = fut.result()
             if name.startswith("build:"):
                 print(f"{'FAIL' if err else 'built'} {name} ({secs:.0f} s){': ' + err if err else ''}",
                       flush=True)
                 continue
-            state, counted, detail = verdict(name, err, known)
+            state, counted, detail = verdict(name, err, known, first)
             results[name] = (state, counted)
             durations[name] = round(secs, 1)
             detail = detail or (info or "")
@@ -684,7 +755,7 @@ def main():
     kfail = sorted(n for n, (st, _) in results.items() if st == "KNOWN FAIL")
     failed = sum(1 for _, c in results.values() if c)
     for n in kfail:
-        print(f"known failure: {n} ({known_entry(n, known)[1]})")
+        print(f"known failure: {n} ({known_entry(n, known)[2]})")
     print(f"{passed} passed, {failed} failed" + (f", {len(kfail)} known failures" if kfail else ""))
     return 1 if failed else 0
 
@@ -708,20 +779,30 @@ def run_one(prog, cfg, isa, plus):
                 raise Fail(f"compile failed (log {rdir}/cc.log)")
         else:
             elf = prog
-        ref, skip = spike_reference(elf, os.path.join(rdir, base), isa)
+        # Spike's bound: SPIKE_MAX_INSNS, or more where +max_cycles= allows the core more.
+        cyc = [int(p.split("=", 1)[1]) for p in plus
+               if re.fullmatch(r"\+max_cycles=\d+", p)]
+        bound = max([SPIKE_MAX_INSNS] + [c * 4 for c in cyc])
+        ref, skip = spike_reference(elf, os.path.join(rdir, base), isa, bound)
         binary = tb_binary("tb_elm_core", cfg)
         # A bare +axi_random (or +axi_random=N) selects random AXI timing.
         args = [p if p != "+axi_random" else "+axi_random=1" for p in plus]
         args.append(cosim_isa_arg(isa))
+        args += offline_arg({}, plus)
         log = os.path.join(rdir, "sim.log")
         print(f"run directory: {rdir}")
         rc = run([binary] + SIM_ARGS + [f"+elf={elf}", f"+ref={ref}", f"+skip_file={skip}"] +
                  args, log, SIM_TIMEOUT, cwd=rdir)
         for line in open(log, errors="replace"):
-            if re.match(r"(cycles|retired|IPC|marks|mark|Spike check|console|tb|HTIF):", line):
+            if re.match(r"(cycles|retired|IPC|marks|mark|Spike check|Co-simulation|console|tb|"
+                        r"HTIF):", line):
                 print(line.rstrip())
-        print(last_line(log))
-        return 0 if rc == 0 and last_line(log) == "PASS" else 1
+        ok = rc == 0 and last_line(log) == "PASS"
+        if not ok:
+            print("reason: " + (failure_reason(log) or
+                                f"exit status {rc}, last line {last_line(log)!r}"))
+        print(last_line(log) or "FAIL")
+        return 0 if ok else 1
     except Fail as e:
         print(f"FAIL: {e}")
         return 1

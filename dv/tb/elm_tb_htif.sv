@@ -10,8 +10,10 @@
 //   Device 1, command 1 prints the payload's low byte. After every command the host clears
 //   tohost. Any other command or syscall fails the test. Stores to the report slots
 //   (elm_report, 16 bytes each: mcycle then minstret) are recorded with their retire cycle.
-// Host writes go to the bus memory, the architectural image (the memory scoreboard's shadow)
-//   and Spike's image. A word in cacheable memory may sit in the core's data cache: before
+// Host writes go to the bus memory, the architectural image (the memory scoreboard's shadow),
+//   the offline reference's image and the co-simulated Spike's memory (elm_cosim_host_write:
+//   the program reads the syscall's return value from RAM, and Spike must read what the core
+//   reads; a no-op without the co-simulation). A word in cacheable memory may sit in the core's data cache: before
 //   writing it the host asks the snoop model (snoop_q, moved there by the testbench) for a
 //   CleanInvalidate of its line and waits for the answer (snoop_answered), then writes and asks
 //   for an Invalidate, so that the core's next read of the line comes from the bus.
@@ -21,6 +23,7 @@ module elm_tb_htif (
     input logic clk_i  // core clock (for the report time stamps and the host writes)
 );
   import elm_tb_pkg::*;
+  import elm_cosim_pkg::*;
 
   localparam int unsigned SysWrite = 64;
   localparam int unsigned SysExit = 93;
@@ -81,6 +84,7 @@ module elm_tb_htif (
     if (in_ram(pa)) begin
       if (arch_mem != null) arch_mem.write64(pa, data, 8'hff);
       if (ref_mem != null) ref_mem.write64(pa, data, 8'hff);
+      elm_cosim_host_write(longint'(pa), longint'(data), 8);
       wrote_addr_q.push_back(pa);
       wrote_data_q.push_back(data);
     end else begin

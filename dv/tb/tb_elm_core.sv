@@ -757,9 +757,11 @@ module tb_elm_core #(
   // ---------------------------------------------------------------------------------------------
   // Final memory image (co-simulation)
   // ---------------------------------------------------------------------------------------------
-  // After the program's exit the store queue drains, then the D-cache's clean sweep (the one
-  // FENCE.I uses; the testbench requests it by forcing the request net while the core spins in
-  // the exit loop, which makes no memory access) writes every dirty line back, and once no AXI
+  // After the program's exit the testbench halts the core (it forces the safety unit's halt
+  // net: no fetch, no retirement, no trap, while the bus interface keeps granting), so that an
+  // exit loop that stores to tohost again and again adds no store; the committed stores drain,
+  // then the D-cache's clean sweep (the one FENCE.I uses; the testbench requests it by forcing
+  // the request net) writes every dirty line back, and once no AXI
   // transaction is open the AXI model's memory is compared with Spike's, doubleword by
   // doubleword over every page either of them holds (RAM only; the host words tohost and
   // fromhost excepted).
@@ -771,7 +773,8 @@ module tb_elm_core #(
 
   initial begin : final_clean
     wait (clean_start);
-    while (!u_dut.u_lsu.u_sq.empty_o && clean_cycles < CleanLimit) begin
+    force u_dut.core_halt = 1'b1;
+    while (!u_dut.u_lsu.u_sq.drained_o && clean_cycles < CleanLimit) begin
       @(posedge clk);
       clean_cycles++;
     end
@@ -1128,6 +1131,8 @@ module tb_elm_core #(
     u_snoop.report();
     $display("Spike check: %s", verdict);
     $display("Co-simulation: %s", cosim ? cosim_verdict() : "off");
+    if (cosim && elm_cosim_stat(2) != 0)
+      $display("Co-simulation interrupts: %s", elm_cosim_irq_report());
     if (fails == 0) begin
       $display("PASS");
       $finish;

@@ -117,7 +117,7 @@ module elm_csr
   } satp_mode_e;
 
   localparam xlen_t MisaValue = 64'h8000_0000_0014_112D;  // RV64 A C D F I M S U
-  localparam logic [15:0] MedelegMask = 16'hB3FF;  // causes 0-9, 12, 13, 15
+  localparam logic [15:0] MedelegMask = 16'hB3FE;  // causes 1-9, 12, 13, 15 (C on: 0 never)
   localparam logic [15:0] MidelegMask = 16'h0222;  // SSI, STI, SEI
   localparam logic [16:0] MieMask = 17'h1_0AAA;  // SSI MSI STI MTI SEI MEI, bus error (16)
   localparam logic [1:0] XlenCode64 = 2'd2;  // UXL/SXL value of a 64-bit mode

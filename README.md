@@ -95,17 +95,29 @@ Spike from PyPI's `spike` package (0.0.5.dev20) into a virtual environment outsi
 repository (`ELM_VENV`, default `/opt/elm-venv`); it needs root for `apt-get`.
 
 `make run` takes any bare-metal RV64 ELF that ends through HTIF's `tohost` (the project's
-start-up code and symbols are optional): console putchar and the syscall proxy (`SYS_write`,
-`SYS_exit`) are served as Spike's front end serves them. `PROG` may also be a `.c` or `.S`
-file, compiled with `dv/sw`; `CFG=management` selects the other configuration, `ISA=` Spike's
-ISA string (default `rv64gc`), `PLUSARGS=+axi_random` random AXI latency, reordering and
-back-pressure. Spike's reference trace and the simulation log go to a new folder under
-`build/run/` (printed first), so runs of one ELF never share files.
+start-up code and symbols are optional; `tohost` may sit in cacheable RAM or in a device page):
+console putchar and the syscall proxy (`SYS_write`, `SYS_exit`; the return value is written
+into the block for both the core's memory and the co-simulated Spike's) are served as Spike's
+front end serves them. `PROG` may also be a `.c` or `.S` file, compiled with `dv/sw`;
+`CFG=management` selects the other configuration, `ISA=` Spike's ISA string (default the
+core's, `rv64gc_zicntr_zihpm_zifencei_zicsr`), `PLUSARGS=+axi_random` random AXI latency,
+reordering and back-pressure. Every retired instruction and trap is compared with Spike in
+lock step (values Spike cannot know, such as counter reads, device loads and SC outcomes, are
+forced from the core; the offline `--log-commits` comparison is off, `PLUSARGS=+offline=1`
+adds it); after the exit the testbench halts the core, so that an exit loop storing to
+`tohost` again and again is fine, cleans the data cache and compares the whole memory image
+with Spike's. Spike's own run is bounded at 5,000,000 instructions (`SPIKE_MAX_INSNS=N`, or
+four times `+max_cycles=N`): a program that does not end on Spike fails with that reason. On a
+failure the last two lines are `reason: ...` (the first mismatch, assertion or watchdog) and
+`FAIL`. Spike's reference trace and the simulation log go to a new folder under `build/run/`
+(printed first), so runs of one ELF never share files.
 
 CI (`bash .ci/run`) runs `make setup`, `make lint`, `make elab` and `make test`, that is the
 unit tests and `dv/tests/top.list`; the long tests of `dv/tests/nightly.list` run only with
-`make nightly`. Known failures (`dv/tests/known_fail.list`) are matched by their reason: a
-listed test that fails for another reason, or passes, counts as failed.
+`make nightly`. A known failure (`dv/tests/known_fail.list`) is listed with its figure and a
+band: it counts as known only while its first failure reason matches the listed pattern and
+the figure stays inside the band; a figure outside the band (better or worse), another reason
+or a pass counts as failed.
 
 ## Measured results
 
