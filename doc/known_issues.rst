@@ -217,6 +217,33 @@ Verification
   fire on a planted fault either: the multiplier unit bench never mispredicts a branch older
   than a multiply in its third stage.
 
+Checks of make run and the co-simulation
+
+- The co-simulation does not force the core's initial integer and FP register values into
+  Spike: the core's register file has no reset value and Spike's starts at zero, so a program
+  that stores a register it never wrote (a callee-saved register in a prologue, with start-up
+  code that does not clear the registers) fails with "store address, size or data" (seen with
+  ``bare_printf`` before its start-up cleared the registers).
+- The memory scoreboard does not check the value of a load of tohost or fromhost in cacheable
+  RAM (it may return the value before or after a host write until the host's Invalidate is
+  answered); the co-simulation forces it. Under Sv39 the exclusion works on the virtual
+  address only (``htif_vm_ram`` keeps the check, as before).
+- A csrr of mip or sip is still forced from the core: its line bits are not checked against the
+  lines the co-simulation records.
+- The interrupt check's window of 2 to 5 trace cycles from the lines' drive to the trap's slot
+  comes from the RTL's stages (3), not from a measurement on this revision
+  (``Co-simulation interrupts:`` in the log prints the count per delay); the planted copy with
+  the machine timer interrupt above the machine external one was not run against it.
+- The offline comparison with Spike's ``--log-commits`` trace is off wherever the co-simulation
+  runs; the mutants of ``dv/mutants/mutants.tsv`` were not rerun since, so a mutant caught only
+  by the offline comparison would now survive unnoticed until ``make mutants`` runs.
+- Not run on this revision: ``bare_rvtest`` and ``bare_printf`` in the Application
+  configuration (its testbench build did not finish in the runner's hour on the loaded
+  machine), ``bare_printf`` in Management after the scoreboard change above (its earlier run
+  failed there, on a fromhost poll: "MEMORY SCOREBOARD: load at pc 80002060 from 80001040
+  returned 0, memory holds 1"), both known failures with their bands, and ``make run``
+  end-to-end.
+
 Tests that fail
 ---------------
 

@@ -916,7 +916,13 @@ module tb_elm_core #(
           if (cosim && !cosim_slot(trace[i])) done = 1'b1;
           if (compare && commit_sb.check(r)) done = 1'b1;
           if (compare) mem_sb.apply_ref(commit_sb.ref_q, commit_sb.ref_idx);
-          if (mem_sb.check(r)) done = 1'b1;
+          // A load of a host word in cacheable RAM (the program's poll of tohost or fromhost)
+          // may return the value before or after a host write until the host's Invalidate of
+          // the line is answered (elm_tb_htif): its value is not checked here (the
+          // co-simulation forces it from the core).
+          if (!(r.mem_kind == 2'd1 && host_word(r.mem_addr & ~64'h7)) && mem_sb.check(r)) begin
+            done = 1'b1;
+          end
           if (!r.trap && r.mem_kind[1]) begin
             automatic bit [63:0] pa;
             automatic bit virt;

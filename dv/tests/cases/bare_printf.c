@@ -138,11 +138,44 @@ int main(void) {
   return (bad_return || sum != 376) ? 1 : 0;
 }
 
-// Start-up: stack, bss cleared, trap vector, main, exit with main's value.
+// Start-up: every register cleared (as the environments do: the core's register file has no
+// reset value, Spike's starts at zero), stack, bss cleared, trap vector, main, exit with
+// main's value.
 __asm__(
     "  .section .text.init, \"ax\", @progbits\n"
     "  .globl _start\n"
     "_start:\n"
+    "  li x1, 0\n"
+    "  li x2, 0\n"
+    "  li x3, 0\n"
+    "  li x4, 0\n"
+    "  li x5, 0\n"
+    "  li x6, 0\n"
+    "  li x7, 0\n"
+    "  li x8, 0\n"
+    "  li x9, 0\n"
+    "  li x10, 0\n"
+    "  li x11, 0\n"
+    "  li x12, 0\n"
+    "  li x13, 0\n"
+    "  li x14, 0\n"
+    "  li x15, 0\n"
+    "  li x16, 0\n"
+    "  li x17, 0\n"
+    "  li x18, 0\n"
+    "  li x19, 0\n"
+    "  li x20, 0\n"
+    "  li x21, 0\n"
+    "  li x22, 0\n"
+    "  li x23, 0\n"
+    "  li x24, 0\n"
+    "  li x25, 0\n"
+    "  li x26, 0\n"
+    "  li x27, 0\n"
+    "  li x28, 0\n"
+    "  li x29, 0\n"
+    "  li x30, 0\n"
+    "  li x31, 0\n"
     "  la sp, _stack_top\n"
     "  la t0, trap_entry\n"
     "  csrw mtvec, t0\n"
