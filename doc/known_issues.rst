@@ -230,10 +230,10 @@ Checks of make run and the co-simulation
   address only (``htif_vm_ram`` keeps the check, as before).
 - A csrr of mip or sip is still forced from the core: its line bits are not checked against the
   lines the co-simulation records.
-- The interrupt check's window of 2 to 5 trace cycles from the lines' drive to the trap's slot
-  comes from the RTL's stages (3), not from a measurement on this revision
-  (``Co-simulation interrupts:`` in the log prints the count per delay); the planted copy with
-  the machine timer interrupt above the machine external one was not run against it.
+- The interrupt check's delay of 3 trace cycles from the lines' drive to the trap's slot was
+  measured in ``irq_random`` (Management) only; the planted copy with the machine timer
+  interrupt above the machine external one was not run against it, and the Application
+  configuration was not run.
 - The offline comparison with Spike's ``--log-commits`` trace is off wherever the co-simulation
   runs; the mutants of ``dv/mutants/mutants.tsv`` were not rerun since, so a mutant caught only
   by the offline comparison would now survive unnoticed until ``make mutants`` runs.

@@ -125,8 +125,8 @@ Co-simulation              ``dv/cosim/elm_cosim.cc`` (DPI-C, ``dv/cosim/elm_cosi
                            agent drives them, every cycle; the core samples them one edge later
                            (no synchronizer on the ports, ``doc/integration.rst``) and takes an
                            interrupt a fixed number of cycles after that (3 trace cycles from
-                           the agent's drive to the trap's slot by the RTL's stages; the check
-                           accepts 2 to 5, not yet measured). For an interrupt on the trace
+                           the agent's drive to the trap's slot, measured in irq_random: all
+                           1495 interrupts of Management). For an interrupt on the trace
                            Spike's mip gets the lines of the cycle in that window whose lines
                            make Spike choose the core's cause (software-written bits kept),
                            Spike decides whether and which interrupt to take (its priority,

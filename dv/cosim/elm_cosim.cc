@@ -13,9 +13,9 @@
 // interrupt lines of every cycle as the interrupt agent drives them. The core samples them
 // into its CSR file one edge later (irq_lines_q; doc/integration.rst: no synchronizer on the
 // ports) and takes an interrupt a fixed number of cycles after that sample (kIrqDelayMin to
-// kIrqDelayMax trace cycles after the lines were driven). When the trace shows an interrupt,
-// Spike's mip gets the lines of the cycle in that window in which the core's choice was
-// Spike's choice (or, where there is none, of the latest cycle of the window), Spike decides
+// kIrqDelayMax trace cycles after the lines were driven, 3). When the trace shows an
+// interrupt, Spike's mip gets the lines of the cycle in that window in which the core's choice
+// was Spike's choice (none: the test fails, naming the lines of the cycles around it), Spike decides
 // whether and which interrupt to take, and the core must agree; the lines are out of Spike's
 // mip during every other step (the core's latency from line to trap is not Spike's).
 // elm_cosim_tick() also reports an interrupt that stays pending and enabled without being
@@ -69,12 +69,12 @@ constexpr uint64_t kLineMask = 0xaaa;  // the six interrupt lines in mip positio
 // agent drives the lines (the value passed to elm_cosim_tick() in that cycle) to the trace
 // slot of the interrupt the core took on them: one edge into the CSR file's line flops, one
 // into the commit stage's interrupt register (its cause is recomputed every cycle), the head
-// event, and the trace one cycle after retirement: 3, with one cycle either way for the order
-// in which the agent's and the core's processes see one clock edge (the window was not
-// measured on this revision: elm_cosim_irq_report() prints, for each delay, how many of the
-// interrupts taken Spike's choice agrees with).
-constexpr uint64_t kIrqDelayMin = 2;
-constexpr uint64_t kIrqDelayMax = 5;
+// event, and the trace one cycle after retirement. Measured: in irq_random (Management, 1495
+// interrupts) Spike's choice on the lines of 3 cycles before agreed with the core's cause for
+// every interrupt, on those of 2 and 4 cycles before for 1487 and 1030
+// (elm_cosim_irq_report() prints these counts in every run with interrupts).
+constexpr uint64_t kIrqDelayMin = 3;
+constexpr uint64_t kIrqDelayMax = 3;
 constexpr size_t kIrqHistory = 16;  // cycles of line history kept (power of two)
 
 // RAM and device window as Spike's simif_t sees them. RAM is kept in 4 KiB pages allocated on
