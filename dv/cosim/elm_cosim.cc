@@ -15,7 +15,7 @@
 // ports) and takes an interrupt a fixed number of cycles after that sample (kIrqDelayMin to
 // kIrqDelayMax trace cycles after the lines were driven, 3). When the trace shows an
 // interrupt, Spike's mip gets the lines of the cycle in that window in which the core's choice
-// was Spike's choice (none: the test fails, naming the lines of the cycles around it), Spike decides
+// was Spike's choice (none: the test fails, naming the lines around it), Spike decides
 // whether and which interrupt to take, and the core must agree; the lines are out of Spike's
 // mip during every other step (the core's latency from line to trap is not Spike's).
 // elm_cosim_tick() also reports an interrupt that stays pending and enabled without being
