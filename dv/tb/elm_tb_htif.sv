@@ -13,8 +13,8 @@
 // Host writes go to the bus memory, the architectural image (the memory scoreboard's shadow),
 //   the offline reference's image and the co-simulated Spike's memory (elm_cosim_host_write:
 //   the program reads the syscall's return value from RAM, and Spike must read what the core
-//   reads; a no-op without the co-simulation). A word in cacheable memory may sit in the core's data cache: before
-//   writing it the host asks the snoop model (snoop_q, moved there by the testbench) for a
+//   reads; a no-op without the co-simulation). A word in cacheable memory may sit in the
+//   core's data cache: before writing it the host asks the snoop model (snoop_q, moved there by the testbench) for a
 //   CleanInvalidate of its line and waits for the answer (snoop_answered), then writes and asks
 //   for an Invalidate, so that the core's next read of the line comes from the bus.
 // Latency: a command acts in the retire cycle of the store; host writes to device memory
