@@ -763,9 +763,11 @@ module tb_elm_core #(
   // ---------------------------------------------------------------------------------------------
   // Final memory image (co-simulation)
   // ---------------------------------------------------------------------------------------------
-  // After the program's exit the store queue drains, then the D-cache's clean sweep (the one
-  // FENCE.I uses; the testbench requests it by forcing the request net while the core spins in
-  // the exit loop, which makes no memory access) writes every dirty line back, and once no AXI
+  // After the program's exit the testbench halts the core (it forces the safety unit's halt
+  // net: no fetch, no retirement, no trap, while the bus interface keeps granting), so that an
+  // exit loop that stores to tohost again and again adds no store; the committed stores drain,
+  // then the D-cache's clean sweep (the one FENCE.I uses; the testbench requests it by forcing
+  // the request net) writes every dirty line back, and once no AXI
   // transaction is open the AXI model's memory is compared with Spike's, doubleword by
   // doubleword over every page either of them holds (RAM only; the host words tohost and
   // fromhost excepted).
@@ -777,7 +779,8 @@ module tb_elm_core #(
 
   initial begin : final_clean
     wait (clean_start);
-    while (!u_dut.u_lsu.u_sq.empty_o && clean_cycles < CleanLimit) begin
+    force u_dut.core_halt = 1'b1;
+    while (!u_dut.u_lsu.u_sq.drained_o && clean_cycles < CleanLimit) begin
       @(posedge clk);
       clean_cycles++;
     end
@@ -977,7 +980,13 @@ module tb_elm_core #(
           if (cosim && !cosim_slot(trace[i])) done = 1'b1;
           if (compare && commit_sb.check(r)) done = 1'b1;
           if (compare) mem_sb.apply_ref(commit_sb.ref_q, commit_sb.ref_idx);
-          if (mem_sb.check(r)) done = 1'b1;
+          // A load of a host word in cacheable RAM (the program's poll of tohost or fromhost)
+          // may return the value before or after a host write until the host's Invalidate of
+          // the line is answered (elm_tb_htif): its value is not checked here (the
+          // co-simulation forces it from the core).
+          if (!(r.mem_kind == 2'd1 && host_word(r.mem_addr & ~64'h7)) && mem_sb.check(r)) begin
+            done = 1'b1;
+          end
           if (!r.trap && r.mem_kind[1]) begin
             automatic bit [63:0] pa;
             automatic bit virt;
@@ -1202,6 +1211,8 @@ module tb_elm_core #(
     u_snoop.report();
     $display("Spike check: %s", verdict);
     $display("Co-simulation: %s", cosim ? cosim_verdict() : "off");
+    if (cosim && elm_cosim_stat(2) != 0)
+      $display("Co-simulation interrupts: %s", elm_cosim_irq_report());
     if (fails == 0) begin
       $display("PASS");
       $finish;
