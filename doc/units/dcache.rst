@@ -659,3 +659,14 @@ device operations and bus errors, both configurations). The unit testbench insta
 ``elm_dcache`` without the walker port and without a head sequencer: it drives
 ``amo_window_i`` itself (no grant check) and leaves ``ptw_lock_valid_i`` low, so the walker
 lock, the grants and the walker hold run in the top-level tests only.
+
+Directed checks of single blocks with forced inputs (``dv/unit/dcache_rules``, Application
+configuration): ``dcr_dc2_rules`` (one write per DC2 cycle, no write into a way dropped for tag
+parity by the other pipe or the snoop in the same cycle, a drop in a write's DC3 cycle is
+uncorrected), ``dcr_wbb_rules`` (write-backs oldest capture first; a second write-back of a
+line waits for the first one's B while another line passes) and ``dcr_snoop_rules`` (a snoop
+of a clean line whose write-back waits for its B answers after that B, ``hit`` = ``dirty`` =
+1, with its error; one tag-parity event while SnpAct waits for an entry; the write-back
+priority after 4 cycles of asking). The walker port's restart of a compare-and-set from its
+read runs in the top-level tests only (``a_cas_write_after_read``); no test forces a write-step
+miss there, and no test measures the snoop's write-back entry bound.
