@@ -48,6 +48,21 @@ Memory pipeline and coherence
   covers a snoop against the A/D lock (the unit bench has no walker port). Their other checks
   are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
   ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
+- A write on a lower pipe replays whenever the last pipe has a write with a DC1 hit in the same
+  DC2 cycle (only the walker's A/D write can be there beside a drain), also when that write
+  then is not performed; the extra replays are not counted. The snoop's bound for a
+  write-back buffer entry (4 cycles, then the first B of the write-backs in the buffer,
+  ``doc/integration.rst``) is a design bound: no test measures it under steady dirty evictions,
+  and an entry still waiting for its victim readout waits for writes in DC1..DC3 without a
+  bound of its own.
+- The walker's compare-and-set restart from its read step (a write step that misses,
+  conflicts or finds the line poisoned) is checked by ``a_cas_write_after_read`` in the
+  top-level tests only; no test forces a write-step miss (an eviction of the PTE line between
+  the read and the write).
+- A snoop that waited for a write-back of its line answers ``dirty`` = 1 even when the line is
+  then clean in the tags (its dirty data reached memory before the response). A tag-parity
+  drop in DC2 counts a failed way dirty when its dirty bit was set at DC1 even if a snoop
+  cleaned it since (uncorrected, a conservative severity).
 - FENCE.TSO is performed as a full fence.
 
 Fault containment
