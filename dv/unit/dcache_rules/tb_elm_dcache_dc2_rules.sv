@@ -142,16 +142,16 @@ module tb_elm_dcache_dc2_rules;
   task automatic put(int unsigned p, dc_op_e op, int unsigned set, int unsigned way,
                      int unsigned bank, word_t wdata, logic hit, logic conflict,
                      logic [NumWays-1:0] perr);
-    d1_vld[p]            = 1'b1;
-    d1_req[p].valid      = 1'b1;
-    d1_req[p].op         = op;
-    d1_req[p].pa         = pa_of(set, bank);
-    d1_req[p].be         = '1;
-    d1_req[p].wdata      = wdata;
-    d1_hit[p]            = hit;
-    d1_way[p]            = WayW'(way);
-    d1_conflict[p]       = conflict;
-    d1_perr[p]           = perr;
+    d1_vld[p]       = 1'b1;
+    d1_req[p].valid = 1'b1;
+    d1_req[p].op    = op;
+    d1_req[p].pa    = pa_of(set, bank);
+    d1_req[p].be    = '1;
+    d1_req[p].wdata = wdata;
+    d1_hit[p]       = hit;
+    d1_way[p]       = WayW'(way);
+    d1_conflict[p]  = conflict;
+    d1_perr[p]      = perr;
   endtask
 
   task automatic expect_status(string what, int unsigned p, dc_status_e st);
@@ -167,9 +167,11 @@ module tb_elm_dcache_dc2_rules;
   task automatic expect_dc3(string what, logic vld, int unsigned set, int unsigned way,
                             int unsigned bank, word_t data);
     if (dc3_valid !== vld || (vld && (dc3_set != SetW'(set) || dc3_way != WayW'(way) ||
-        dc3_bank != BankW'(bank) || dc3_code != encode(data)))) begin
-      $display("FAIL: %s: DC3 valid %b set %0d way %0d bank %0d code %h", what, dc3_valid,
-               dc3_set, dc3_way, dc3_bank, dc3_code);
+        dc3_bank != BankW'(bank) || dc3_code != encode(
+            data
+        )))) begin
+      $display("FAIL: %s: DC3 valid %b set %0d way %0d bank %0d code %h", what, dc3_valid, dc3_set,
+               dc3_way, dc3_bank, dc3_code);
       errors++;
     end else begin
       $display("ok: %s: DC3 write %b", what, vld);
@@ -272,8 +274,7 @@ module tb_elm_dcache_dc2_rules;
     idle_inputs();
     expect_status("write into another way of the snooped set", 0, DcHit);
     step();
-    expect_dc3("write into another way of the snooped set", 1'b1, 8, 5, 1,
-               64'hA0A0_0000_0000_0009);
+    expect_dc3("write into another way of the snooped set", 1'b1, 8, 5, 1, 64'hA0A0_0000_0000_0009);
     snp_drop = '0;
 
     if (errors != 0) $fatal(1, "%0d checks failed", errors);

@@ -141,8 +141,7 @@ module tb_elm_dcache_snoop_rules;
     end
   endtask
 
-  task automatic take_rsp(string what, logic hit, logic dirty_exp,
-                          elm_bus_pkg::snoop_resp_e resp);
+  task automatic take_rsp(string what, logic hit, logic dirty_exp, elm_bus_pkg::snoop_resp_e resp);
     int unsigned c;
     wait_rsp(100, c);
     if (!snp_rsp.rsp_valid) begin
@@ -165,15 +164,15 @@ module tb_elm_dcache_snoop_rules;
   // A write-back of LineL in entry 1 waits for its B; the line is valid and clean in way 3.
   task automatic pending_wb_case(string what, logic b_err);
     int unsigned c;
-    valid           = '0;
-    dirty           = '0;
-    valid[3][3]     = 1'b1;
-    tag_rdata       = '0;
+    valid       = '0;
+    dirty       = '0;
+    valid[3][3] = 1'b1;
+    tag_rdata   = '0;
     for (int w = 0; w < NumWays; w++) tag_rdata[w] = tag_entry(TagWidth'(w + 100), 1'b0);
-    tag_rdata[3]    = tag_entry(LineL[LineW-1:SetW], 1'b0);
-    wbb_busy        = '0;
-    wbb_busy[1]     = 1'b1;
-    wbb_line[1]     = LineL;
+    tag_rdata[3] = tag_entry(LineL[LineW-1:SetW], 1'b0);
+    wbb_busy     = '0;
+    wbb_busy[1]  = 1'b1;
+    wbb_line[1]  = LineL;
     snoop(elm_bus_pkg::SnoopClean, LineL);
     wait_rsp(30, c);
     if (snp_rsp.rsp_valid) begin
@@ -189,8 +188,7 @@ module tb_elm_dcache_snoop_rules;
     wbb_done     = '0;
     wbb_done_err = 1'b0;
     wbb_busy[1]  = 1'b0;
-    take_rsp(what, 1'b1, 1'b1,
-             b_err ? elm_bus_pkg::SnoopRespError : elm_bus_pkg::SnoopRespOkay);
+    take_rsp(what, 1'b1, 1'b1, b_err ? elm_bus_pkg::SnoopRespError : elm_bus_pkg::SnoopRespOkay);
   endtask
 
   initial begin
@@ -213,11 +211,11 @@ module tb_elm_dcache_snoop_rules;
     pending_wb_case("the same with SLVERR on that B", 1'b1);
 
     // LineM dirty in way 2; way 5 of its set fails tag parity. The entry is refused for a while.
-    valid        = '0;
-    dirty        = '0;
-    valid[5][2]  = 1'b1;
-    dirty[5][2]  = 1'b1;
-    valid[5][5]  = 1'b1;
+    valid       = '0;
+    dirty       = '0;
+    valid[5][2] = 1'b1;
+    dirty[5][2] = 1'b1;
+    valid[5][5] = 1'b1;
     for (int w = 0; w < NumWays; w++) tag_rdata[w] = tag_entry(TagWidth'(w + 200), 1'b0);
     tag_rdata[2] = tag_entry(LineM[LineW-1:SetW], 1'b0);
     tag_rdata[5] = tag_entry(TagWidth'(205), 1'b1);

@@ -170,16 +170,14 @@ module tb_elm_dcache_wbb_rules;
     reserve(LineX, ex2);
     fill(ex2, LineX);
     repeat (20) @(negedge clk);
-    expect_aws("second write-back of a line waits for the first's B", 3,
-               '{LineX, LineB, LineA});
+    expect_aws("second write-back of a line waits for the first's B", 3, '{LineX, LineB, LineA});
     // A younger entry of another line passes it.
     b_resp(ea);
     reserve(LineY, ey);
     fill(ey, LineY);
     expect_aws("another line passes the waiting entry", 4, '{LineX, LineB, LineA, LineY});
     repeat (10) @(negedge clk);
-    expect_aws("still waiting for the first write-back's B", 4,
-               '{LineX, LineB, LineA, LineY});
+    expect_aws("still waiting for the first write-back's B", 4, '{LineX, LineB, LineA, LineY});
     // B of the first write-back of X: the second one goes.
     b_resp(ex);
     expect_aws("second write-back of the line after the first's B", 5,
