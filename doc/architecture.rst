@@ -261,6 +261,89 @@ Retirement
   (the stale register returns to the free list), ``commit_lsu`` to the LSU (loads retired,
   the store that retires), and one ``trace_t`` per slot to the trace port.
 
+Storage
+-------
+
+Every array sits behind the RAM wrappers (``elm_ram_1p``, ``elm_ram_2p``) or is a flop array in
+its unit. On ASAP7 a wrapper tiles the platform's RAM macros (the best-area tiling of the
+macro table, all one-port but ``fakeregfile_32x46``) for arrays over 4,096 bits and for any
+array its caller marks ``ForceMacro``; other arrays are flops. A flop bit costs about three
+cells here (the platform's flops have no enable: a write mux and a share of the read mux tree
+per bit), so a table read every cycle is marked as a RAM whatever its size.
+
+Front end and I-cache (from the RTL; shapes are words x bits, per instance):
+
+====================  ==================  ===================  =====  ============================
+Array                 Application         Management           Ports  Implementation and why
+====================  ==================  ===================  =====  ============================
+gshare bank (2)       128 x 32            256 x 16             1      RAM macro (ForceMacro): read
+                                                                      every fetch; training uses
+                                                                      the other bank
+BTB bank (8)          64 x 63             64 x 63              1      RAM macro (ForceMacro), 3 x
+                                                                      fakeram7_64x21; write buffer
+                                                                      drains into the idle bank
+BTB location table    128 x 24            128 x 24             1      RAM macro (ForceMacro), 2 x
+                                                                      fakeram7_64x25; training only
+BTB write buffer      2 x 73              2 x 73               --     flops: forwarded to lookups
+BTB training queue    2 x 70              2 x 70               --     flops (elm_fifo)
+gshare update queue   4 entries           4 entries            --     flops (elm_fifo)
+Return stack          16 x 64             16 x 64              --     flops: read and repaired in
+                                                                      one cycle
+Resume buffer         4 windows           4 windows            --     flops: compared on every
+                                                                      redirect
+Fetch queue           8 x 4 slots         8 x 2 slots          --     flops: ring read 4 slots a
+                                                                      cycle
+I-cache tag (per way) 128 x 46            64 x 46              1      RAM macro (ForceMacro);
+                                                                      Management 2 x fakeram_32x46
+I-cache data bank     256 x 168           128 x 168            1      RAM macro (over 4,096 bits)
+(2 per way)
+I-cache valid bits    128 x 4             64 x 2               --     flops: flash invalidate
+I-cache way predictor 128 x 2             64 x 1               --     flops: read before the tag
+                                                                      RAM address settles
+====================  ==================  ===================  =====  ============================
+
+Other units' wrapper arrays (not marked ``ForceMacro``; flops up to 4,096 bits, macros above,
+shapes per configuration not listed in this revision): the ROB's completion and trace banks
+(``elm_rob``, ``elm_rob_bank``, two-port), the L2 TLB ways (``elm_mmu_l2tlb``), the D-cache tag
+copies (``elm_dcache_tag``, one per address pipe and way) and data banks
+(``elm_dcache_data``). The physical register files, map tables, issue queues and load and store
+queues are flop arrays in their units.
+
+Cell budget
+~~~~~~~~~~~
+
+Targets from the requirements' layout rule as the team set them (past 40,000 cells the core is
+laid out per unit): every Management unit at most 50,000 cells, the Management core at most
+300,000, the Application core at most 1,200,000. Cells include macros; flops are the DFF cells
+of the synthesis report.
+
+==================  ==========  =========  ======================  ==============================
+Unit                Config      Target     Measured (cells/flops)  Command
+==================  ==========  =========  ======================  ==============================
+front end           Management  50,000     297,758 / 55,388        ``make synth SYN_CFG_ID=1``
+                                           (before the predictor   (whole core)
+                                           tables were macros)
+front end           Management  50,000     see below               out-of-context synth (below)
+I-cache             Management  50,000     43,908 / 7,764 (before  out-of-context synth (below)
+                                           the tags were macros)
+I-cache             Management  50,000     see below               out-of-context synth (below)
+issue               Management  50,000     about 174,000           ``make synth SYN_CFG_ID=1``
+other units         Management  50,000     not measured here       ``make synth SYN_CFG_ID=1``,
+                                                                   ``make sta SYN_CFG_ID=1``
+Management core     Management  300,000    about 1.1 million       ``make synth SYN_CFG_ID=1``
+Application core    App         1,200,000  about 2.5 million       ``make synth SYN_CFG_ID=0``
+==================  ==========  =========  ======================  ==============================
+
+Out-of-context synthesis of one unit, the stock flow's synth step with the layout settings
+(``<files.f>`` lists ``rtl/common/tech/asap7/tech.f`` and ``rtl/elm_core.f``)::
+
+  make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr.mk ELM_ROOT=$PWD ELM_CFG_ID=1 \
+    ELM_UNIT=elm_icache ELM_FILES_F=<files.f> WORK_HOME=<work> NUM_CORES=2 synth
+
+The report is ``<work>/reports/asap7/elm_icache_cfg1/base/synth_stat.txt``. The figures after
+the macros (front end, I-cache) are in ``doc/known_issues.rst`` while they are being measured.
+Every target above is missed except the I-cache's.
+
 Memory map
 ----------
 

@@ -133,16 +133,20 @@ Clock and reset crossings
 Technology wrappers
 -------------------
 
-``elm_ram_1p #(NumWords = 256, DataWidth = 64)``
+``elm_ram_1p #(NumWords = 256, DataWidth = 64, ForceMacro = 0)``
   Synchronous one-port RAM: ``req_i`` (chip enable), ``we_i``, ``addr_i``, ``wdata_i``,
   ``rdata_o``. Read latency 1: ``rdata_o`` is valid the cycle after a read and holds until the
   next read; a write does not change it. No byte enables (the macros have no write mask);
   callers read-modify-write. No reset; the content after reset is unknown.
 
-``elm_ram_2p #(NumWords = 64, DataWidth = 64)``
+``elm_ram_2p #(NumWords = 64, DataWidth = 64, ForceMacro = 0)``
   One read port (``rd_en_i``, ``rd_addr_i``, ``rd_data_o``) and one write port (``wr_en_i``,
   ``wr_addr_i``, ``wr_data_i``) on one clock, read latency 1, read data held until the next
   read. A read and a write of the same address in the same cycle return the OLD data.
+
+``ForceMacro`` (both RAMs) is the caller's implementation choice: 1 marks the array as a RAM,
+  built from the technology's macros whatever its size; 0 (the default) lets the technology
+  decide by size. The generic models accept it and ignore it.
 
 ``elm_clk_gate``
   ``clk_o`` is ``clk_i`` gated by ``en_i | test_en_i``, latched while ``clk_i`` is low.
@@ -153,8 +157,8 @@ injection both RAM models have a simulation-only task ``flip_bit(word, bitpos)``
 call hierarchically (for example ``u_ram.flip_bit(5, 17)``) to invert one stored bit. The
 clock gate model is the design's one latch.
 
-ASAP7 implementation (``tech/asap7``): arrays of at most 4,096 bits are flops. Larger arrays
-tile platform macros. Words beyond one macro's depth go to further rows, selected by the upper
+ASAP7 implementation (``tech/asap7``): arrays of at most 4,096 bits are flops unless marked
+``ForceMacro``. Larger arrays, and marked arrays of any size, tile platform macros. Words beyond one macro's depth go to further rows, selected by the upper
 address bits (only the addressed row is enabled, the row of a read is registered to select the
 read data); bits beyond its width go to further columns. The wrapper holds the last read data
 in a register, because the macro read data is not specified while its chip enable is low (the
@@ -199,6 +203,23 @@ elm_ram_2p   128 x 92        8 x fakeregfile_32x46              4 x 2
 elm_ram_2p   256 x 32        8 x fakeregfile_32x46              8 x 1
 elm_ram_2p   64 x 128        6 x fakeregfile_32x46              2 x 3
 elm_ram_2p   4096 x 2        unsupported: 128 macros, $fatal    none
+===========  ==============  =================================  ======================
+
+Marked arrays (``ForceMacro = 1``), the shapes of the front end and I-cache and a few others;
+these counts are checked by the ASAP7 wrapper unit test (``tb_elm_ram_asap7``), which counts
+the macro instances in each wrapper:
+
+===========  ==============  =================================  ======================
+Wrapper      Words x bits    Implementation                     Tiling (rows x cols)
+===========  ==============  =================================  ======================
+elm_ram_1p   64 x 63         3 x fakeram7_64x21                 1 x 3
+elm_ram_1p   128 x 24        2 x fakeram7_64x25                 2 x 1
+elm_ram_1p   128 x 32        1 x fakeram7_128x64                1 x 1
+elm_ram_1p   256 x 16        4 x fakeram_64x20                  4 x 1
+elm_ram_1p   64 x 46         2 x fakeram_32x46                  2 x 1
+elm_ram_1p   16 x 8          1 x fakeram_64x20                  1 x 1
+elm_ram_2p   16 x 20         1 x fakeregfile_32x46              1 x 1
+elm_ram_2p   64 x 30         2 x fakeregfile_32x46              2 x 1
 ===========  ==============  =================================  ======================
 
 Narrow, deep tables tile badly: a two-port 4096 x 2 table does not fit, while the same bits

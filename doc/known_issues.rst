@@ -261,6 +261,22 @@ Figures from ``make test`` in the Application configuration unless named.
   failed, 2 known failures); most of it is the two core testbench builds and the co-simulated
   top-level tests.
 
+- Predictor tables and I-cache tags as RAM macros (``ForceMacro``): the out-of-context
+  synthesis of ``elm_frontend`` and ``elm_icache`` (Management, the command in
+  ``doc/architecture.rst``, "Storage") after the change had not finished when this revision
+  was committed (the machine ran many builds at once); before it, ``elm_icache`` was 43,908
+  cells and 7,764 flops, and the front end 297,758 cells and 55,388 flops (``make synth``).
+  The front end stays far above the 50,000-cell unit budget: the storage left in flops
+  (fetch queue, resume buffer, block buffer, return stack) and the logic are not yet sized.
+- The top-level tests were not run on this revision's front end and I-cache: the core
+  testbench build timed out (3,600 s) on the loaded machine in both configurations. The
+  front-end unit bench (25 tests, both configurations) and the RAM wrapper tests passed.
+- The F1 path from the BTB and gshare macros has not been timed after synthesis; the budget
+  (macro data at 0.22 ns, wrapper hold and bank muxes) is from the Liberty and planning
+  figures only.
+- The other units' arrays are not marked ``ForceMacro``; their shapes per configuration are
+  not yet listed in ``doc/architecture.rst``, "Storage".
+
 Design choices that depart from a rule
 --------------------------------------
 

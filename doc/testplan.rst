@@ -823,6 +823,9 @@ Planted bug (old text -> new text)                              Caught by
 ``elm_dcache_wbb``: last write-back beat corrupted               ``rand_big_wbcheck``
 (``w.data = w_word`` -> ``(beat_q == LineBeats - 1) ?``         (``+wb_check=1``, snoop model:
 ``{w_word[127:1], ~w_word[0]} : w_word``)                       bytes the line never held)
+``elm_asap7_ram_pkg``: ForceMacro ignored by the flop rule       ``unit:elm_ram_asap7`` (ram_1p
+(``!force_macro && (words * bits <= MaxFlopBits)`` ->            64x63: 0 macros, expected 3)
+``(words * bits <= MaxFlopBits)``)
 Testbench: HTIF host given the trace's virtual address          ``htif_vm_ram`` (never exits:
 (``u_htif.store(pa, ...)`` -> ``u_htif.store(r.mem_addr,       the trace retires past the end
 ...)``)                                                         of the reference)

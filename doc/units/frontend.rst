@@ -36,17 +36,21 @@ Structures
 Structure               Organisation
 ======================  ==========================================================================
 gshare                  ``Cfg.gshare_entries`` (4096) two-bit counters in two one-port banks
-                        (elm_ram_1p) of rows of one window's counters (Application: 2 x 128
-                        rows x 32 bits; Management: 2 x 256 x 16). Index
+                        (elm_ram_1p, marked as RAM macros) of rows of one window's counters
+                        (Application: 2 x 128 rows x 32 bits; Management: 2 x 256 x 16). Index
                         ``{row, col} = pc[12:1] ^ ghist[11:0]``; ``row[0]`` is the bank.
 BTB                     ``Cfg.btb_entries`` (512) entries, 4 ways of 128 sets indexed by the
                         window address (``pc[11:5]`` Application, ``pc[10:4]`` Management);
-                        each way is two one-port banks (elm_ram_1p, 64 x 63) of the even and
-                        the odd sets. Entry: valid, tag (15 bits above the index),
-                        parcel offset in the window, kind (cf_kind_e), 16-bit flag, target
-                        (39 bits, sign-extended). Up to four branches of one window are kept.
-BTB location table      Flops beside the BTB RAMs, per set and way: written since reset and the
-                        parcel offset. Chooses the training way without reading the RAMs.
+                        each way is two one-port banks (elm_ram_1p, 64 x 63, marked as RAM
+                        macros) of the even and the odd sets. Entry: valid, tag (15 bits above
+                        the index), parcel offset in the window, kind (cf_kind_e), 16-bit flag,
+                        target (39 bits, sign-extended). Up to four branches of one window are
+                        kept.
+BTB location table      One-port RAM (elm_ram_1p, 128 x 24, marked as a RAM macro) beside the
+                        BTB banks: one row per set, per way written since reset, the parcel
+                        offset and whether it holds a conditional. Chooses the training way
+                        without reading the BTB banks; only training reads and writes it.
+BTB training queue      2 updates (flops, elm_fifo) waiting for the location table.
 BTB write buffer        2 entries (flops): training writes wait here and enter their bank in a
                         cycle in which the fetch lookup reads the other bank (or none); a
                         lookup sees a buffered entry in place of its way's RAM data
@@ -191,14 +195,49 @@ Prediction and repair
   marks an entry written that was not written before it.
 - Training from ``bp_update_i``: a conditional enters the gshare's 4-entry update queue (dropped
   when full), read-modify-write in the bank fetch does not read. A mispredicted taken branch
-  (any kind) enters the BTB write buffer (dropped when both entries are taken): way = the way
+  (any kind) reads its set's row of the BTB location table (TL, in the update's cycle when the
+  training queue is empty and the table free, else from the 2-entry training queue; dropped
+  when the queue is full), and in the next cycle (TW) chooses the way from that row: the way
   that holds the same parcel offset in that set, else a way not written, else a way holding a
   conditional (from the round-robin way on, so conditionals do not evict a jump, call or
-  return), else the round-robin way. The branch's size (for the link of a call predicted in
+  return), else the round-robin way. TW writes the row back and moves the entry into the BTB
+  write buffer; it lasts while the buffer's younger slot is taken, and no table read is made
+  during TW, so a later update of the same set always reads the row written for the earlier
+  one. The branch's size (for the link of a call predicted in
   F1) follows from the link the back end sends with the mispredict redirect of the same
   cycle.
-- After reset the BTB ways are swept invalid and the gshare banks to weakly not-taken; lookups
+- After reset the BTB ways and the location table are swept invalid and the gshare banks to weakly not-taken; lookups
   miss and training is dropped meanwhile.
+
+Storage ports: fetch reads first
+--------------------------------
+
+Every predictor table is a one-port RAM macro (ASAP7: the BTB banks tile three fakeram7_64x21
+each, the location table two fakeram7_64x25, a gshare bank one fakeram7_128x64 in Application
+and four fakeram_64x20 in Management; the choice is the RAM wrapper's best-area tiling). The
+rule that keeps training from costing prediction:
+
+- The fetch read of a table is never delayed, replaced or dropped for training. Each table
+  that fetch reads (gshare, BTB) is split in two banks by the lowest bit of its row or set; a
+  training access (gshare read and write, BTB write) enters a bank only in a cycle in which
+  the fetch read uses the other bank or there is none, and otherwise waits in its queue or
+  buffer. The assertions ``a_no_bank_clash`` (gshare) and ``a_drain_idle`` (BTB) check it.
+- A lookup never sees stale data for a write that has been accepted: a BTB lookup whose set
+  and way match a write-buffer entry takes that entry (registered at F0). A gshare counter
+  update that is still queued is not forwarded: the counter moves one step later, as a
+  slower training would (a two-bit counter is a hint).
+- The location table is read and written by training only, so it has no fetch port to share;
+  its read and its write-back are never in the same cycle (TL waits for the end of TW).
+- What training may lose: an update that arrives with its queue full (gshare 4 entries, BTB
+  2 plus the 2-entry write buffer) is dropped, as before the tables were RAMs. The measure
+  test's figures (below) are the check that this costs nothing measurable.
+- Timing: macro read data arrives about 0.22 ns after the clock (fakeram7_256x32 Liberty), the
+  figure the F1 budget above already uses; the wrapper adds a hold mux and, for the bank
+  select, one 2:1 mux. The F0 side drives the macros' address and chip enable from the
+  next-PC mux through the bank select (1.95 ns of the 2.5 ns cycle, above; the macros ask
+  0.05 ns of setup). The location
+  table's enable and address come from training registers only (TW does not wait for a drain
+  of the same cycle), so they do not depend on the fetch address.
 
 Resume buffer
 -------------

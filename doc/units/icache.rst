@@ -19,10 +19,18 @@ Structure                      Application (32 KiB, 4-way)  Management (8 KiB, 2
 Sets                           128                          64
 Data RAM, one per way          512 x 168 (elm_ram_1p)       256 x 168 (elm_ram_1p)
 Tag RAM, one per way           128 x 46 (elm_ram_1p)        64 x 46 (elm_ram_1p)
+ASAP7 macros per tag RAM       1 fakeram7_128x64            2 fakeram_32x46
+Data bank (two per way)        256 x 168: 3 fakeram_256x64  128 x 168: 3 fakeram7_128x64
 Valid bits                     128 x 4 flops                64 x 2 flops
 Way predictor                  128 x 2 flops                64 x 1 flops
 Miss entries (MSHR)            2 (``Cfg.icache_misses``)    2
 =============================  ===========================  ===========================
+
+The tag RAMs are marked as RAM macros (``ForceMacro``) in every configuration: read on every
+fetch and probe, a 64 x 46 array in flops costs a write mux and a read mux tree per bit (the
+Management tags were 5,888 flops). The data RAMs are above the wrapper's flop limit anyway.
+The valid bits stay flops (a flash invalidate clears them in one cycle) and so does the way
+predictor (read before the tag RAM address is known, 0.5 ns flop read in F0).
 
 Data banks: bank 0 holds the even blocks of every line (blocks 0 and 2), bank 1 the odd ones
 (after the even/odd banks of "Organization of the Motorola 88110 Superscalar RISC

@@ -3,16 +3,18 @@
 // Function: a set per aligned fetch window (index above the window offset); an entry holds
 //   valid, a partial tag, the parcel offset of the branch in its window, kind, a 16-bit flag and
 //   a 39-bit target (sign-extended on read). A window reads every way of its set in F0; F1 sees
-//   per way hit, offset, kind, size and target. Each way is two one-port banks (even and odd
-//   sets). Training (a mispredicted taken branch) enters a two-entry write buffer; the oldest
-//   buffered write enters its bank in a cycle in which the lookup reads the other bank (or
-//   none), so a training write never takes the port from a lookup. A lookup whose set and way
-//   match a buffered write sees that entry instead of the RAM's (chosen in F0, registered). The
-//   way is chosen from a flop table of the offsets written per set: the way holding the same
-//   offset, else a way not written, else a conditional's way from the round-robin way on, else
-//   the round-robin way; a write arriving with the buffer full is
-//   dropped. After reset every way is swept invalid; lookups miss and training is dropped.
-// Latency: the F1 outputs are valid in the cycle after rd_en_i.
+//   per way hit, offset, kind, size and target. Each way is two one-port RAM banks (even and
+//   odd sets). Training (a mispredicted taken branch) reads its set's row of the location table
+//   (one-port RAM: per way written-since-reset, offset, conditional) in TL, chooses the way in
+//   TW (same offset, else a way not written, else a conditional's way from the round-robin way
+//   on, else the round-robin way), writes the row back and enters a two-entry write buffer;
+//   TW waits while the buffer is full, updates meanwhile wait in a 2-entry queue (dropped when
+//   full). The oldest buffered write enters its bank in a cycle in which the lookup reads the
+//   other bank (or none), so training never takes the port from a lookup; a lookup whose set
+//   and way match a buffered write sees that entry (chosen in F0, registered). After reset the
+//   ways and the location table are swept invalid; lookups miss and training is dropped.
+// Latency: the F1 outputs are valid in the cycle after rd_en_i. Training: a buffered entry is
+//   seen by lookups from the cycle after TW; TL is the update's cycle when the queue is empty.
 module elm_fe_btb
   import elm_pkg::*;
   import elm_fe_pkg::*;
@@ -47,6 +49,7 @@ module elm_fe_btb
   localparam int unsigned TagLsb = IdxLsb + IdxWidth;
   localparam int unsigned WayWidth = $clog2(BtbWays);
   localparam int unsigned WbDepth = 2;  // write buffer entries
+  localparam int unsigned TrainQueueDepth = 2;  // training updates waiting for the table
   localparam int unsigned NumBanks = 2;  // banks per way, by the set's lowest bit
 
   typedef logic [IdxWidth-1:0] idx_t;
@@ -70,7 +73,23 @@ module elm_fe_btb
     entry_t entry;
   } wb_t;
 
+  // Training update: its set and the entry to write.
+  typedef struct packed {
+    idx_t   idx;
+    entry_t entry;
+  } train_t;
+
+  // Location table field of one way: what the training way choice needs.
+  typedef struct packed {
+    logic     valid;  // the way was written since reset
+    wparcel_t off;    // parcel offset of the branch it holds
+    logic     cond;   // it holds a conditional branch
+  } loc_t;
+
+  typedef loc_t [BtbWays-1:0] loc_row_t;
+
   localparam int unsigned EntryWidth = $bits(entry_t);
+  localparam int unsigned LocRowWidth = $bits(loc_row_t);
 
   // Field extraction from an address.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -103,31 +122,105 @@ module elm_fe_btb
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Training: way choice
-  // ---------------------------------------------------------------------------------------------
-  logic                                upd_wr;  // a resolved branch is to be written
-  idx_t                                upd_idx;
-  wparcel_t                            upd_off;
-  logic     [BtbWays-1:0]              same;  // way holds this offset in this set
-  logic     [BtbWays-1:0]              empty;  // way not written in this set
-  way_t                                upd_way;
-  way_t                                rr_q;  // round-robin way
-  way_t                                rr_d;
-  logic     [NumSets-1:0][BtbWays-1:0] loc_valid_q;  // entry written since reset
-  logic     [NumSets-1:0][BtbWays-1:0] loc_valid_d;
-  wparcel_t [NumSets-1:0][BtbWays-1:0] loc_off_q;  // its parcel offset
-  logic     [NumSets-1:0][BtbWays-1:0] loc_cond_q;  // it holds a conditional branch
-  logic                                wb_push;
+  // Write buffer (below): slot 0 is the oldest.
+  wb_t [WbDepth-1:0] wb_q;
+  wb_t [WbDepth-1:0] wb_d;
+  wb_t wb_new;
+  logic wb_drain;
 
-  assign upd_wr  = upd_i.valid && upd_i.mispredict && upd_i.taken &&
-                   (upd_i.cf_kind != CfNone) && !init_q;
-  assign upd_idx = pc_idx(upd_i.pc);
-  assign upd_off = pc_off(upd_i.pc);
+  // ---------------------------------------------------------------------------------------------
+  // Training: queue and location table read
+  // ---------------------------------------------------------------------------------------------
+  // A training write reads its set's row of the location table (one-port RAM) in one cycle
+  // (TL) and, in the next (TW), chooses the way from it, enters the write buffer and writes
+  // the row back. A table read is not issued in a TW cycle, so a later update of the same set
+  // reads the row after the earlier one's write: no forwarding is needed. An update arriving
+  // while the table is busy waits in a 2-entry queue (dropped when full).
+  logic upd_wr;  // a resolved branch is to be written
+  train_t upd_new;  // its set and entry
+  logic q_ready;
+  logic q_valid;
+  logic q_push;
+  logic q_pop;
+  train_t q_head;
+  logic lt_rd;  // TL: read the location row of lt_src
+  train_t lt_src;
+  logic tw_q;  // TW: the row of cur_q is on the table output
+  logic tw_d;
+  train_t cur_q;  // update whose row was read
+  logic wb_push;  // TW: the update enters the write buffer and its row is written back
+  logic [$clog2(TrainQueueDepth+1)-1:0] unused_q_count;
+
+  assign upd_wr = upd_i.valid && upd_i.mispredict && upd_i.taken &&
+                  (upd_i.cf_kind != CfNone) && !init_q;
+
+  always_comb begin : upd_entry
+    upd_new              = '0;
+    upd_new.idx          = pc_idx(upd_i.pc);
+    upd_new.entry.valid  = 1'b1;
+    upd_new.entry.tag    = pc_tag(upd_i.pc);
+    upd_new.entry.off    = pc_off(upd_i.pc);
+    upd_new.entry.kind   = upd_i.cf_kind;
+    upd_new.entry.rvc    = upd_rvc_i;
+    upd_new.entry.target = upd_i.target[BtbTargetWidth-1:0];
+  end
+
+  // The queue head goes first; an update arriving with the queue empty and the table free is
+  // read at once, as it arrives.
+  assign lt_rd  = !init_q && !tw_q && (q_valid || upd_wr);
+  assign lt_src = q_valid ? q_head : upd_new;
+  assign q_pop  = lt_rd && q_valid;
+  assign q_push = upd_wr && q_ready && !(lt_rd && !q_valid);
+
+  elm_fifo #(
+      .T    (train_t),
+      .Depth(TrainQueueDepth)
+  ) u_train_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(q_push),
+      .push_ready_o(q_ready),
+      .push_data_i (upd_new),
+      .pop_valid_o (q_valid),
+      .pop_ready_i (q_pop),
+      .pop_data_o  (q_head),
+      .count_o     (unused_q_count)
+  );
+
+  // TW lasts until the write buffer has room (its younger slot empty; not waiting for a drain
+  // of the same cycle keeps the fetch address out of the table's write enable).
+  assign wb_push = tw_q && !wb_q[WbDepth-1].valid;
+  assign tw_d    = lt_rd || (tw_q && !wb_push);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : train_ctrl_reg
+    if (!rst_ni) begin
+      tw_q <= 1'b0;
+    end else begin
+      tw_q <= tw_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : train_data_reg
+    if (lt_rd) begin
+      cur_q <= lt_src;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Training: way choice (TW, from the location row read in TL)
+  // ---------------------------------------------------------------------------------------------
+  loc_row_t               loc_rdata;  // row of cur_q's set (held by the RAM until its next read)
+  loc_row_t               loc_wdata;  // row written back with the chosen way
+  logic     [BtbWays-1:0] same;  // way holds this offset in this set
+  logic     [BtbWays-1:0] empty;  // way not written in this set
+  way_t                   upd_way;
+  way_t                   rr_q;  // round-robin way
+  way_t                   rr_d;
 
   for (genvar w = 0; w < BtbWays; w++) begin : gen_way_sel
-    assign same[w]  = loc_valid_q[upd_idx][w] && (loc_off_q[upd_idx][w] == upd_off);
-    assign empty[w] = !loc_valid_q[upd_idx][w];
+    assign same[w]  = loc_rdata[w].valid && (loc_rdata[w].off == cur_q.entry.off);
+    assign empty[w] = !loc_rdata[w].valid;
   end
 
   always_comb begin : way_choice
@@ -149,7 +242,7 @@ module elm_fe_btb
     // Replacement: a conditional branch first (from the round-robin way on), so conditionals
     // of a window do not evict its jump, call or return.
     for (int k = 0; k < BtbWays; k++) begin
-      if (!found && loc_cond_q[upd_idx][way_t'(rr_q+way_t'(k))]) begin
+      if (!found && loc_rdata[way_t'(rr_q+way_t'(k))].cond) begin
         found   = 1'b1;
         upd_way = way_t'(rr_q + way_t'(k));
       end
@@ -157,56 +250,61 @@ module elm_fe_btb
     rr_d = (wb_push && !(|same) && !(|empty)) ? rr_q + 1'b1 : rr_q;
   end
 
-  always_comb begin : loc_next
-    loc_valid_d = loc_valid_q;
-    if (wb_push) begin
-      loc_valid_d[upd_idx][upd_way] = 1'b1;
-    end
+  always_comb begin : loc_row_next
+    loc_wdata                = loc_rdata;
+    loc_wdata[upd_way].valid = 1'b1;
+    loc_wdata[upd_way].off   = cur_q.entry.off;
+    loc_wdata[upd_way].cond  = (cur_q.entry.kind == CfCond);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : loc_ctrl_reg
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rr_reg
     if (!rst_ni) begin
-      loc_valid_q <= '0;
-      rr_q        <= '0;
+      rr_q <= '0;
     end else begin
-      loc_valid_q <= loc_valid_d;
-      rr_q        <= rr_d;
+      rr_q <= rr_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin : loc_data_reg
-    if (wb_push) begin
-      loc_off_q[upd_idx][upd_way]  <= upd_off;
-      loc_cond_q[upd_idx][upd_way] <= (upd_i.cf_kind == CfCond);
-    end
-  end
+  // Location table: one row per set. Swept to all-invalid with the BTB after reset; a TL cycle
+  // reads, a TW cycle that pushes writes (never both: TL waits while TW lasts).
+  logic     loc_req;
+  logic     loc_we;
+  idx_t     loc_addr;
+  loc_row_t loc_ram_wdata;
+
+  assign loc_req       = init_q || lt_rd || wb_push;
+  assign loc_we        = init_q || wb_push;
+  assign loc_addr      = init_q ? init_idx_q : (wb_push ? cur_q.idx : lt_src.idx);
+  assign loc_ram_wdata = init_q ? '0 : loc_wdata;
+
+  elm_ram_1p #(
+      .NumWords  (NumSets),
+      .DataWidth (LocRowWidth),
+      .ForceMacro(1'b1)
+  ) u_loc_ram (
+      .clk_i  (clk_i),
+      .req_i  (loc_req),
+      .we_i   (loc_we),
+      .addr_i (loc_addr),
+      .wdata_i(loc_ram_wdata),
+      .rdata_o(loc_rdata)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Write buffer: slot 0 is the oldest. Drained into the RAM in a cycle without a lookup.
   // ---------------------------------------------------------------------------------------------
   idx_t rd_idx;  // set of the lookup
 
-  assign rd_idx = pc_idx(rd_pc_i);
+  assign rd_idx   = pc_idx(rd_pc_i);
 
-  wb_t  [WbDepth-1:0] wb_q;
-  wb_t  [WbDepth-1:0] wb_d;
-  wb_t                wb_new;
-  logic               wb_drain;
-
-  assign wb_push  = upd_wr && !(wb_q[WbDepth-1].valid && !wb_drain);
   assign wb_drain = wb_q[0].valid && !(rd_en_i && rd_idx[0] == wb_q[0].idx[0]) && !init_q;
 
   always_comb begin : wb_entry
-    wb_new              = '0;
-    wb_new.valid        = 1'b1;
-    wb_new.idx          = upd_idx;
-    wb_new.way          = upd_way;
-    wb_new.entry.valid  = 1'b1;
-    wb_new.entry.tag    = pc_tag(upd_i.pc);
-    wb_new.entry.off    = upd_off;
-    wb_new.entry.kind   = upd_i.cf_kind;
-    wb_new.entry.rvc    = upd_rvc_i;
-    wb_new.entry.target = upd_i.target[BtbTargetWidth-1:0];
+    wb_new       = '0;
+    wb_new.valid = 1'b1;
+    wb_new.idx   = cur_q.idx;
+    wb_new.way   = upd_way;
+    wb_new.entry = cur_q.entry;
   end
 
   always_comb begin : wb_next
@@ -278,8 +376,9 @@ module elm_fe_btb
       assign ram_wdata = init_q ? '0 : wb_q[0].entry;
 
       elm_ram_1p #(
-          .NumWords (NumSets / NumBanks),
-          .DataWidth(EntryWidth)
+          .NumWords  (NumSets / NumBanks),
+          .DataWidth (EntryWidth),
+          .ForceMacro(1'b1)
       ) u_ram (
           .clk_i  (clk_i),
           .req_i  (ram_req),
@@ -350,7 +449,7 @@ module elm_fe_btb
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(hit_o))
   else $error("elm_fe_btb: unknown hit");
   a_no_duplicate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_wr |-> $onehot0(same))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tw_q |-> $onehot0(same))
   else $error("elm_fe_btb: one parcel offset held in two ways of a set");
   a_drain_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

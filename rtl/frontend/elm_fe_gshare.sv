@@ -248,8 +248,9 @@ module elm_fe_gshare
     end
 
     elm_ram_1p #(
-        .NumWords (BankRows),
-        .DataWidth(RowBits)
+        .NumWords  (BankRows),
+        .DataWidth (RowBits),
+        .ForceMacro(1'b1)
     ) u_bank (
         .clk_i  (clk_i),
         .req_i  (req),

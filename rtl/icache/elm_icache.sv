@@ -386,9 +386,11 @@ module elm_icache
     assign tag_we  = rf_wr_last && (rf_wr_way == way_t'(w));
     assign tag_req = accept || probe_fire || tag_we;
 
+    // A RAM macro in every configuration: read on every fetch, probe and refill end.
     elm_ram_1p #(
-        .NumWords (NumSets),
-        .DataWidth(TagWordWidth)
+        .NumWords  (NumSets),
+        .DataWidth (TagWordWidth),
+        .ForceMacro(1'b1)
     ) u_tag_ram (
         .clk_i  (clk_i),
         .req_i  (tag_req),

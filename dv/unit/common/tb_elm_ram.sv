@@ -1,7 +1,8 @@
 // Unit test of elm_ram_1p and elm_ram_2p (generic technology): random reads and writes against
 // an array reference model (only written words are compared, content after start is unknown),
 // read data held until the next read, old data on a same-address read and write of the 2-port
-// RAM, and flip_bit fault injection.
+// RAM, and flip_bit fault injection. The 2-port RAM is marked ForceMacro (a technology choice
+// the generic model accepts and ignores), the 1-port RAM keeps the default.
 module tb_elm_ram;
 
   localparam int unsigned NumCycles = 20000;
@@ -117,8 +118,9 @@ module tb_elm_ram;
   int unsigned                 p2_collisions;
 
   elm_ram_2p #(
-      .NumWords (NumWords),
-      .DataWidth(DataWidth)
+      .NumWords  (NumWords),
+      .DataWidth (DataWidth),
+      .ForceMacro(1'b1)
   ) u_ram_2p (
       .clk_i    (clk),
       .rd_en_i  (p2_rd_en),

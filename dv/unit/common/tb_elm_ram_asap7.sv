@@ -2,16 +2,32 @@
 // shapes and for macro tilings in depth, width and both (including word counts that are not a
 // multiple of the macro depth), random reads and writes against an array reference model, read
 // data held until the next read, and old data on a same-address read and write of the 2-port
-// RAM. Only written words are compared (content after start is unknown).
+// RAM. Only written words are compared (content after start is unknown). Arrays marked
+// ForceMacro are tested the same way, including shapes of at most 4,096 bits and shapes
+// shallower than their macro. Every wrapper is checked to hold the number of macros that the
+// best-area tiling of the platform's macro table needs (0 for a flop array); the expected
+// counts are typed in from that table, and the macros are counted by a probe bound into each.
 module tb_elm_ram_asap7;
 
   localparam int unsigned NumCycles = 20000;
-  localparam int unsigned Num1p = 5;
-  localparam int unsigned Words1p[Num1p] = '{48, 512, 4096, 1000, 64};
-  localparam int unsigned Bits1p[Num1p] = '{72, 72, 2, 40, 100};
-  localparam int unsigned Num2p = 3;
-  localparam int unsigned Words2p[Num2p] = '{40, 128, 80};
-  localparam int unsigned Bits2p[Num2p] = '{64, 92, 60};
+  localparam int unsigned Num1p = 11;
+  localparam int unsigned Words1p[Num1p] = '{48, 512, 4096, 1000, 64, 64, 128, 128, 256, 64, 16};
+  localparam int unsigned Bits1p[Num1p] = '{72, 72, 2, 40, 100, 63, 24, 32, 16, 46, 8};
+  localparam bit Force1p[Num1p] = '{0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1};
+  // 48x72 flops; 9, 8 and 10 fakeram_512x8; 4 fakeram7_64x25; forced: 3 fakeram7_64x21,
+  // 2 fakeram7_64x25, 1 fakeram7_128x64, 4 fakeram_64x20, 2 fakeram_32x46, 1 fakeram_64x20.
+  localparam int unsigned Macros1p[Num1p] = '{0, 9, 8, 10, 4, 3, 2, 1, 4, 2, 1};
+  localparam int unsigned Num2p = 5;
+  localparam int unsigned Words2p[Num2p] = '{40, 128, 80, 16, 64};
+  localparam int unsigned Bits2p[Num2p] = '{64, 92, 60, 20, 30};
+  localparam bit Force2p[Num2p] = '{0, 0, 0, 1, 1};
+  // fakeregfile_32x46 tiles: 40x64 flops, then 8 and 6; forced: 1 and 2.
+  localparam int unsigned Macros2p[Num2p] = '{0, 8, 6, 1, 2};
+
+  // Every macro instance records its path (one-port macros through their index wrapper, the
+  // two-port macro directly).
+  bind elm_asap7_ram_macro tb_elm_ram_macro_probe u_probe ();
+  bind fakeregfile_32x46 tb_elm_ram_macro_probe u_probe ();
 
   logic        clk;
   int unsigned cycle;
@@ -50,10 +66,12 @@ module tb_elm_ram_asap7;
     logic        [DataWidth-1:0] expected;
     bit                          expect_known;
     int unsigned                 reads;
+    int unsigned                 macros;
 
     elm_ram_1p #(
-        .NumWords (NumWords),
-        .DataWidth(DataWidth)
+        .NumWords  (NumWords),
+        .DataWidth (DataWidth),
+        .ForceMacro(Force1p[gi])
     ) u_ram (
         .clk_i  (clk),
         .req_i  (req),
@@ -98,6 +116,16 @@ module tb_elm_ram_asap7;
       end
     end
 
+    // Macro count, after the probes have recorded their paths at time zero.
+    initial begin
+      #1;
+      macros = tb_elm_ram_macro_pkg::count_under({$sformatf("%m"), ".u_ram"});
+      if (macros != Macros1p[gi]) begin
+        $fatal(1, "ram_1p %0dx%0d: %0d macros, expected %0d", NumWords, DataWidth, macros,
+               Macros1p[gi]);
+      end
+    end
+
     final begin
       if (reads < NumCycles / 20) $fatal(1, "ram_1p %0dx%0d: too few reads", NumWords, DataWidth);
     end
@@ -119,10 +147,13 @@ module tb_elm_ram_asap7;
     logic        [DataWidth-1:0] expected;
     bit                          expect_known;
     int unsigned                 collisions;
+    logic        [AddrWidth-1:0] next_rd_addr;
+    int unsigned                 macros;
 
     elm_ram_2p #(
-        .NumWords (NumWords),
-        .DataWidth(DataWidth)
+        .NumWords  (NumWords),
+        .DataWidth (DataWidth),
+        .ForceMacro(Force2p[gi])
     ) u_ram (
         .clk_i    (clk),
         .rd_en_i  (rd_en),
@@ -156,11 +187,27 @@ module tb_elm_ram_asap7;
           model[wr_addr] = wr_data;
           known[wr_addr] = 1'b1;
         end
-        rd_en   <= ($urandom_range(99) < 60);
-        rd_addr <= AddrWidth'($urandom_range(NumWords - 1));
-        wr_en   <= ($urandom_range(99) < 50);
-        wr_addr <= ($urandom_range(99) < 20) ? rd_addr : AddrWidth'($urandom_range(NumWords - 1));
+        // One write in five goes to the address of the read of the same cycle.
+        next_rd_addr = AddrWidth'($urandom_range(NumWords - 1));
+        rd_en <= ($urandom_range(99) < 60);
+        rd_addr <= next_rd_addr;
+        wr_en <= ($urandom_range(99) < 50);
+        wr_addr <= ($urandom_range(
+            99
+        ) < 20) ? next_rd_addr : AddrWidth'($urandom_range(
+            NumWords - 1
+        ));
         wr_data <= DataWidth'({$urandom(), $urandom(), $urandom()});
+      end
+    end
+
+    // Macro count, after the probes have recorded their paths at time zero.
+    initial begin
+      #1;
+      macros = tb_elm_ram_macro_pkg::count_under({$sformatf("%m"), ".u_ram"});
+      if (macros != Macros2p[gi]) begin
+        $fatal(1, "ram_2p %0dx%0d: %0d macros, expected %0d", NumWords, DataWidth, macros,
+               Macros2p[gi]);
       end
     end
 

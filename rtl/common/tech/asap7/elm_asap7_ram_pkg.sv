@@ -1,6 +1,7 @@
 // ASAP7 RAM macro table and best-fit selection for the RAM wrappers.
 //
-// Function: lists the one-port fakeram macro shapes of the ASAP7 platform (words x bits) with
+// Function: decides flops or macros (flops for arrays of at most MaxFlopBits bits unless the
+// caller marks the array as a RAM with ForceMacro), lists the one-port fakeram macro shapes of the ASAP7 platform (words x bits) with
 // their placed area, and picks for a logical NumWords x DataWidth array the macro whose tiling
 // (ceil(words/depth) rows by ceil(bits/width) columns) takes the least area; ties go to fewer
 // macros, then to the lower table index. Area is the LEF footprint grown by the flow's 2 um
@@ -10,7 +11,8 @@
 // Latency: constants only (evaluated at elaboration).
 package elm_asap7_ram_pkg;
 
-  // Arrays up to this many bits stay in flops (the flow's inferred-memory limit).
+  // Arrays up to this many bits stay in flops unless the caller marks them as a RAM (the
+  // flow's inferred-memory limit).
   localparam int unsigned MaxFlopBits = 4096;
   // Largest number of macros one wrapper may tile; a larger tiling is an unsupported shape.
   localparam int unsigned MaxMacros = 64;
@@ -59,9 +61,9 @@ package elm_asap7_ram_pkg;
     return (size + tile - 1) / tile;
   endfunction
 
-  // Arrays small enough to stay in flops.
-  function automatic bit use_flops(int unsigned words, int unsigned bits);
-    return words * bits <= MaxFlopBits;
+  // Arrays that stay in flops: small enough and not marked as a RAM by the caller.
+  function automatic bit use_flops(int unsigned words, int unsigned bits, bit force_macro);
+    return !force_macro && (words * bits <= MaxFlopBits);
   endfunction
 
   // Number of fakeregfile_32x46 macros a two-port array tiles onto.

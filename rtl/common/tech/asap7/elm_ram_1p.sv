@@ -1,7 +1,8 @@
 // One-port synchronous RAM, ASAP7 implementation.
 //
 // Function: NumWords x DataWidth array, no reset, no byte enables (callers read-modify-write).
-// Arrays of at most 4,096 bits are flops. Larger arrays tile the best-fitting fakeram macro
+// Arrays of at most 4,096 bits are flops unless ForceMacro marks them as a RAM (a flop bit
+// costs a write mux and a read mux tree). Other arrays tile the best-fitting fakeram macro
 // (elm_asap7_ram_pkg::best_macro_1p): words beyond one macro's depth go to further rows
 // selected by the upper address bits (only the addressed row is enabled), bits beyond its
 // width to further columns written and read together. A shape that needs more than
@@ -13,8 +14,9 @@
 // The read-tracking flops have no reset (the wrapper has no reset port): rdata_o is undefined
 // until the first read, as it is for the array content.
 module elm_ram_1p #(
-    parameter int unsigned NumWords  = 256,  // number of words, at least 2
-    parameter int unsigned DataWidth = 64    // bits per word, at least 1
+    parameter int unsigned NumWords   = 256,  // number of words, at least 2
+    parameter int unsigned DataWidth  = 64,   // bits per word, at least 1
+    parameter bit          ForceMacro = 1'b0  // 1: macros whatever the size; 0: flops to 4 Kbit
 ) (
     // Clock
     input  logic                        clk_i,    // clock
@@ -27,7 +29,7 @@ module elm_ram_1p #(
 );
 
   localparam int unsigned AddrWidth = $clog2(NumWords);
-  localparam bit UseFlops = elm_asap7_ram_pkg::use_flops(NumWords, DataWidth);
+  localparam bit UseFlops = elm_asap7_ram_pkg::use_flops(NumWords, DataWidth, ForceMacro);
   localparam int unsigned MacroIdx = elm_asap7_ram_pkg::best_macro_1p(NumWords, DataWidth);
 
   if (UseFlops) begin : gen_flops

@@ -1,8 +1,8 @@
 // Two-port synchronous RAM (one read, one write port), ASAP7 implementation.
 //
 // Function: NumWords x DataWidth array, no reset, read and write on the same clock. Arrays of
-// at most 4,096 bits are flops; larger arrays tile fakeregfile_32x46, the platform's one
-// two-port macro (separate read and write ports, both clocked by clk_i, write mask all ones):
+// at most 4,096 bits are flops unless ForceMacro marks them as a RAM; other arrays tile
+// fakeregfile_32x46, the platform's one two-port macro (separate read and write ports, both clocked by clk_i, write mask all ones):
 // rows of 32 words selected by the upper address bits, columns of 46 bits. A shape that needs
 // more than elm_asap7_ram_pkg::MaxMacros macros stops elaboration.
 // A read and a write of the same address in one cycle return the OLD data: the flop array and
@@ -11,8 +11,9 @@
 // (a hold register keeps it; the macro read data is not specified while its read enable is
 // low). The read-tracking flops have no reset (the wrapper has no reset port).
 module elm_ram_2p #(
-    parameter int unsigned NumWords  = 64,  // number of words, at least 2
-    parameter int unsigned DataWidth = 64   // bits per word, at least 1
+    parameter int unsigned NumWords   = 64,   // number of words, at least 2
+    parameter int unsigned DataWidth  = 64,   // bits per word, at least 1
+    parameter bit          ForceMacro = 1'b0  // 1: macros whatever the size; 0: flops to 4 Kbit
 ) (
     // Clock
     input  logic                        clk_i,      // clock
@@ -27,7 +28,7 @@ module elm_ram_2p #(
 );
 
   localparam int unsigned AddrWidth = $clog2(NumWords);
-  localparam bit UseFlops = elm_asap7_ram_pkg::use_flops(NumWords, DataWidth);
+  localparam bit UseFlops = elm_asap7_ram_pkg::use_flops(NumWords, DataWidth, ForceMacro);
   localparam int unsigned NumMacros = elm_asap7_ram_pkg::num_macros_2p(NumWords, DataWidth);
 
   if (UseFlops) begin : gen_flops

@@ -5,11 +5,16 @@
 // Latency: read data is on rdata_o the cycle after the read request and holds until the next
 // read request; a write does not change rdata_o.
 // Content after reset is unknown (random in Verilator with +verilator+rand+reset+2).
+// ForceMacro is accepted for the technology wrappers' sake and changes nothing in this model.
 // Fault injection (simulation only): flip_bit(word, bitpos) inverts one stored bit; tests call
 // it hierarchically.
 module elm_ram_1p #(
-    parameter int unsigned NumWords  = 256,  // number of words, at least 2
-    parameter int unsigned DataWidth = 64    // bits per word, at least 1
+    parameter int unsigned NumWords   = 256,  // number of words, at least 2
+    parameter int unsigned DataWidth  = 64,   // bits per word, at least 1
+    // ForceMacro only selects a technology's implementation: unused by this model.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit          ForceMacro = 1'b0  // technology choice (RAM macro); no effect here
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     // Clock
     input  logic                        clk_i,    // clock

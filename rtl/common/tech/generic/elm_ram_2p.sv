@@ -5,11 +5,16 @@
 // write takes effect after the read).
 // Latency: read data is on rd_data_o the cycle after rd_en_i and holds until the next read.
 // Content after reset is unknown (random in Verilator with +verilator+rand+reset+2).
+// ForceMacro is accepted for the technology wrappers' sake and changes nothing in this model.
 // Fault injection (simulation only): flip_bit(word, bitpos) inverts one stored bit; tests call
 // it hierarchically.
 module elm_ram_2p #(
-    parameter int unsigned NumWords  = 64,  // number of words, at least 2
-    parameter int unsigned DataWidth = 64   // bits per word, at least 1
+    parameter int unsigned NumWords   = 64,   // number of words, at least 2
+    parameter int unsigned DataWidth  = 64,   // bits per word, at least 1
+    // ForceMacro only selects a technology's implementation: unused by this model.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit          ForceMacro = 1'b0  // technology choice (RAM macro); no effect here
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     // Clock
     input  logic                        clk_i,      // clock
