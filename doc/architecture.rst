@@ -323,10 +323,10 @@ Unit                Config      Target     Measured (cells/flops)  Command
 front end           Management  50,000     297,758 / 55,388        ``make synth SYN_CFG_ID=1``
                                            (before the predictor   (whole core)
                                            tables were macros)
-front end           Management  50,000     see below               out-of-context synth (below)
+front end           Management  50,000     not finished            out-of-context synth (below)
 I-cache             Management  50,000     43,908 / 7,764 (before  out-of-context synth (below)
                                            the tags were macros)
-I-cache             Management  50,000     see below               out-of-context synth (below)
+I-cache             Management  50,000     19,385 / 1,880          out-of-context synth (below)
 issue               Management  50,000     about 174,000           ``make synth SYN_CFG_ID=1``
 other units         Management  50,000     not measured here       ``make synth SYN_CFG_ID=1``,
                                                                    ``make sta SYN_CFG_ID=1``
@@ -340,9 +340,8 @@ Out-of-context synthesis of one unit, the stock flow's synth step with the layou
   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr.mk ELM_ROOT=$PWD ELM_CFG_ID=1 \
     ELM_UNIT=elm_icache ELM_FILES_F=<files.f> WORK_HOME=<work> NUM_CORES=2 synth
 
-The report is ``<work>/reports/asap7/elm_icache_cfg1/base/synth_stat.txt``. The figures after
-the macros (front end, I-cache) are in ``doc/known_issues.rst`` while they are being measured.
-Every target above is missed except the I-cache's.
+The report is ``<work>/reports/asap7/elm_icache_cfg1/base/synth_stat.txt``. Every target
+above is missed except the I-cache's.
 
 Memory map
 ----------

@@ -261,11 +261,15 @@ Figures from ``make test`` in the Application configuration unless named.
   failed, 2 known failures); most of it is the two core testbench builds and the co-simulated
   top-level tests.
 
-- Predictor tables and I-cache tags as RAM macros (``ForceMacro``): the out-of-context
-  synthesis of ``elm_frontend`` and ``elm_icache`` (Management, the command in
-  ``doc/architecture.rst``, "Storage") after the change had not finished when this revision
-  was committed (the machine ran many builds at once); before it, ``elm_icache`` was 43,908
-  cells and 7,764 flops, and the front end 297,758 cells and 55,388 flops (``make synth``).
+- Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
+  (Management, the command in ``doc/architecture.rst``, "Storage"): ``elm_icache`` 43,908
+  cells and 7,764 flops before, 19,385 cells and 1,880 flops after (16 macros). The same run
+  of ``elm_frontend`` had not finished when this revision was committed (the machine ran many
+  builds at once); before the change it was 297,758 cells and 55,388 flops (``make synth``).
+- A BTB training write reaches lookups one cycle later than with the flop location table
+  (location row read, then way choice): 68,432 mispredicts against 68,406 over the measure
+  test's 16 seeds (0.04% more; delivered rate and bubbles equal). Forwarding the entry in its
+  way-choice cycle to lookups removes the delay; written, not yet tested, not in this revision.
   The front end stays far above the 50,000-cell unit budget: the storage left in flops
   (fetch queue, resume buffer, block buffer, return stack) and the logic are not yet sized.
 - The top-level tests were not run on this revision's front end and I-cache: the core

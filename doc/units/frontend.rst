@@ -229,8 +229,12 @@ rule that keeps training from costing prediction:
 - The location table is read and written by training only, so it has no fetch port to share;
   its read and its write-back are never in the same cycle (TL waits for the end of TW).
 - What training may lose: an update that arrives with its queue full (gshare 4 entries, BTB
-  2 plus the 2-entry write buffer) is dropped, as before the tables were RAMs. The measure
-  test's figures (below) are the check that this costs nothing measurable.
+  2 plus the 2-entry write buffer) is dropped. A BTB training write reaches lookups one
+  cycle later than with the flop location table (TL, TW, then the write buffer). Measured by
+  the measure test, Application, seeds 1 to 16, against the flop location table: delivered
+  rates and bubbles per jump equal on every seed (3.02 to 3.56 and 3.23 to 3.80 instructions
+  per cycle), 68,432 mispredicts against 68,406 (0.04% more); Management seed 1 unchanged at
+  2.00 instructions per cycle.
 - Timing: macro read data arrives about 0.22 ns after the clock (fakeram7_256x32 Liberty), the
   figure the F1 budget above already uses; the wrapper adds a hold mux and, for the bank
   select, one 2:1 mux. The F0 side drives the macros' address and chip enable from the
