@@ -323,7 +323,7 @@ Unit                Config      Target     Measured (cells/flops)  Command
 front end           Management  50,000     297,758 / 55,388        ``make synth SYN_CFG_ID=1``
                                            (before the predictor   (whole core)
                                            tables were macros)
-front end           Management  50,000     not finished            out-of-context synth (below)
+front end           Management  50,000     68,454 / 10,643         out-of-context synth (below)
 I-cache             Management  50,000     43,908 / 7,764 (before  out-of-context synth (below)
                                            the tags were macros)
 I-cache             Management  50,000     19,385 / 1,880          out-of-context synth (below)

@@ -263,9 +263,10 @@ Figures from ``make test`` in the Application configuration unless named.
 
 - Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
   (Management, the command in ``doc/architecture.rst``, "Storage"): ``elm_icache`` 43,908
-  cells and 7,764 flops before, 19,385 cells and 1,880 flops after (16 macros). The same run
-  of ``elm_frontend`` had not finished when this revision was committed (the machine ran many
-  builds at once); before the change it was 297,758 cells and 55,388 flops (``make synth``).
+  cells and 7,764 flops before, 19,385 cells and 1,880 flops after (16 macros);
+  ``elm_frontend`` 68,454 cells and 10,643 flops after (34 macros), against 297,758 cells and
+  55,388 flops before (``make synth``; the out-of-context run before the change did not finish
+  on the loaded machine). Both measured on the RTL of the first macro revision.
 - A BTB training write reaches lookups one cycle later than with the flop location table
   (location row read, then way choice): 68,432 mispredicts against 68,406 over the measure
   test's 16 seeds (0.04% more; delivered rate and bubbles equal). Forwarding the entry in its
