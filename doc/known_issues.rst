@@ -271,7 +271,7 @@ Figures from ``make test`` in the Application configuration unless named.
   (location row read, then way choice): 68,432 mispredicts against 68,406 over the measure
   test's 16 seeds (0.04% more; delivered rate and bubbles equal). Forwarding the entry in its
   way-choice cycle to lookups removes the delay; written, not yet tested, not in this revision.
-  The front end stays far above the 50,000-cell unit budget: the storage left in flops
+  The front end stays above the 50,000-cell unit budget: the storage left in flops
   (fetch queue, resume buffer, block buffer, return stack) and the logic are not yet sized.
 - The top-level tests were not run on this revision's front end and I-cache: the core
   testbench build timed out (3,600 s) on the loaded machine in both configurations. The
