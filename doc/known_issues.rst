@@ -333,6 +333,27 @@ Figures from ``make test`` in the Application configuration unless named.
   failed, 2 known failures); most of it is the two core testbench builds and the co-simulated
   top-level tests.
 
+- Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
+  (Management, the command in ``doc/architecture.rst``, "Storage"): ``elm_icache`` 43,908
+  cells and 7,764 flops before, 19,385 cells and 1,880 flops after (16 macros);
+  ``elm_frontend`` 68,454 cells and 10,643 flops after (34 macros), against 297,758 cells and
+  55,388 flops before (``make synth``; the out-of-context run before the change did not finish
+  on the loaded machine). Both measured on the RTL of the first macro revision.
+- A BTB training write reaches lookups one cycle later than with the flop location table
+  (location row read, then way choice): 68,432 mispredicts against 68,406 over the measure
+  test's 16 seeds (0.04% more; delivered rate and bubbles equal). Forwarding the entry in its
+  way-choice cycle to lookups removes the delay; written, not yet tested, not in this revision.
+  The front end stays above the 50,000-cell unit budget: the storage left in flops
+  (fetch queue, resume buffer, block buffer, return stack) and the logic are not yet sized.
+- The top-level tests were not run on this revision's front end and I-cache: the core
+  testbench build timed out (3,600 s) on the loaded machine in both configurations. The
+  front-end unit bench (25 tests, both configurations) and the RAM wrapper tests passed.
+- The F1 path from the BTB and gshare macros has not been timed after synthesis; the budget
+  (macro data at 0.22 ns, wrapper hold and bank muxes) is from the Liberty and planning
+  figures only.
+- The other units' arrays are not marked ``ForceMacro``; their shapes per configuration are
+  not yet listed in ``doc/architecture.rst``, "Storage".
+
 Design choices that depart from a rule
 --------------------------------------
 
