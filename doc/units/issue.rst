@@ -214,7 +214,11 @@ Barriers. An entry is not ready while an older, unissued FENCE or ``at_head`` mi
 SC, AMO) is in the queue. A FENCE is ready only when it is the oldest entry, is the last
 micro-op selected in its cycle, and while it is in RF nothing is selected; from AG on the
 LSU holds ``agu_ready`` low until the fence is satisfied. So no younger memory micro-op is
-selected in the fence's own select cycle or after it before it completes.
+selected in the fence's own select cycle or after it before it completes. An ``at_head``
+micro-op is handled the same way after its select: nothing is selected while it is in RF, and
+from AG on the LSU holds ``agu_ready`` low until its head sequencer has performed it
+(``doc/units/lsu.rst``, "Acquire and release"). So no younger memory micro-op is performed
+before an LR, SC or AMO, whatever its aq and rl bits.
 
 Select rule, per cycle t (what ``elm_iq_mem`` does and the unit bench checks on every cycle
 without a load cancel in t - 1 .. t + 1 or a mispredict, flush or reset in t - 2 .. t + 1):
@@ -225,8 +229,8 @@ without a load cancel in t - 1 .. t + 1 or a mispredict, flush or reset in t - 2
 * an entry is *ready* when it is unissued, every source is available, an ``at_head``
   micro-op is the ROB head, no older present entry is an unissued FENCE or ``at_head``
   micro-op (an ``at_head`` micro-op selected in t still blocks the younger ones in t), a FENCE
-  has no older present entry (micro-ops still in RF count), and no FENCE was selected in
-  t - 1;
+  has no older present entry (micro-ops still in RF count), and no FENCE or ``at_head``
+  micro-op was selected in t - 1;
 * ``agu_ready`` of t decides the pipes: with pipe 0 ready, port 0 takes the oldest ready
   entry and port 1 (pipe 1 ready) the second oldest, none when the oldest is a FENCE; with pipe
   0 not ready, port 1 takes the oldest. The selects of t are exactly these: fewer is a lost
@@ -362,7 +366,8 @@ Tests that must pass
   Application; in every checked cycle the selects are exactly those of the select rule above
   (no lost selection, no other entry); ``agu_ready`` low stops the pipe; an at_head micro-op waits for the head; a
   FENCE issues only as the oldest entry and alone in its select cycle, nothing in the cycle
-  after it, and nothing younger passes an unissued FENCE or at_head micro-op;
+  after it or after an at_head micro-op's select, and nothing younger passes an unissued FENCE
+  or at_head micro-op;
 * load wakeup then cancel: the dependent (and its dependent) is killed in RF or IS, is not
   lost and executes once after the replayed wakeup, with the correct data;
 * each issue port carries exactly the fields of its queue's payload (the others zero);

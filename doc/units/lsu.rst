@@ -338,12 +338,47 @@ evicted again in between.
 Stream prefetch
 ---------------
 
-When cacheable loads step from one line to the next (line ``L + 1`` after ``L``), a stream is
-active: the lines up to ``Cfg.mshr_entries - 1`` ahead of the newest demand line are looked up
-by prefetch operations (one lookup per free last-pipe slot, before replays); a lookup that
-misses allocates an MSHR like a load, and nothing is completed. A load at most that distance
-behind the stream position is ignored (replays of older lines); a load to any other line ends
-the stream. Configurations with fewer than four MSHRs do not prefetch. The prefetcher exists
+When the first passes of cacheable loads step from one line to the next (line ``L + 1`` after
+``L`` in one page, or line 0 of a page after line 63 of the previous demand page), a stream is
+active: the lines up to ``Cfg.mshr_entries - 1`` ahead of the newest demand line, and only in
+that line's 4 KiB page, are looked up by prefetch operations (one lookup per free last-pipe
+slot, before replays); a lookup that misses allocates an MSHR like a load, and nothing is
+completed. A load at most that distance behind the newest demand line is ignored (older
+lines); a load to any other line ends the stream. Configurations with fewer than four MSHRs
+do not prefetch.
+
+Bounds: the stream keeps the physical and the virtual page of the load that trained it. A
+lookup carries the virtual address (that page, its line) to the last pipe's micro-TLB port
+like a load (``AccLoad``, 16 bytes at the line's start, ``nonspec`` = 0): DC1 takes the
+physical address, the PMP and permission check and the main-memory range check of the
+translation; a fault, a micro-TLB miss (the lookup is dropped with ``dtlb_kill_o``, no walk
+starts) or a device address kills the D-cache lookup in DC2 (``dc_kill_o``: no allocation, no
+bus read). So no prefetch reads a frame the program has not mapped (it never leaves a page a
+load was translated in), a PMP-denied region (also one that starts inside the page) or an
+address outside main memory. Test: ``pf_page_bound`` (streams up to the end of a page followed
+by a page the program never touches, up to the end of main memory, and up to a locked PMP
+region starting in the middle of a page) with ``+forbid_read`` (``elm_tb_perf`` fails on any
+AXI read in the named ranges) and ``+pf_min`` (at least that many prefetch lookups where the
+configuration has a prefetcher).
+
+Stage budget at 2.5 ns. The stream state is registered and the AG choice sees flops only:
+
+* Training cycle (DC2 of the loads, into the stream registers): per pipe one page equality
+  (44 bits, about 0.35 ns), 6-bit line-index compares and increments (about 0.3 ns), the pipes
+  in order (two in Application: about 1.3 ns in all); then the next lookup's valid from the
+  next line index and the newest demand index (7-bit subtract and compare, about 0.35 ns) into
+  ``pf_valid_q``. The take of this cycle's lookup (from the AG choice) enters only the 7-bit
+  increment of the next line index.
+* AG cycle: ``pf_valid_q`` and the registered line and virtual address enter the internal-slot
+  choice and the D-cache request and micro-TLB address muxes; the micro-TLB address mux is
+  selected by registered state (no issued micro-op, no translation pass), the lookup's valid by
+  the choice.
+
+The previous stream state (50-bit line numbers: a subtract and compare on the line address
+into the AG choice, and 50-bit add and compare chains per pipe) was the worst path of the
+Application configuration (``make synth``, ``make sta``, an earlier revision: LSU -1,047 ps,
+D-cache -790 ps, walker port -102 ps into the tag copies). The new structure has not been
+synthesized or timed (see ``doc/known_issues.rst``). The prefetcher exists
 for the streaming target (12 bytes per cycle against a 30-cycle memory): by Little's law about
 eight lines must be in flight, while the LQ alone holds only four lines of 8-byte loads.
 
@@ -406,11 +441,37 @@ Passes by operation:
   kept (``pa2``) for the data passes.
 * Device store: see below.
 
-The acquire and release bits need nothing more: the operation starts after every older store
-is written and no younger memory operation executes until it completes. Loads younger than the
-operation that completed before the sequencer stopped issue are found by the ordering search of
-each write pass (the SQ entries of sequencer stores do not forward) and marked for refetch; the
-mark takes the write's completion slot, and the completion follows in a ``PipeHdCpl`` pass.
+Acquire and release
+~~~~~~~~~~~~~~~~~~~
+
+Every LR, SC and AMO is ordered as if both its aq and rl bits were set (the memory model
+permits the stronger order; the decoded bits are not used):
+
+* Release: the operation is performed at the ROB head, so every older load has completed, and
+  the sequencer sends its first pass only when ``sq_drained`` (every older, committed store
+  written to the cache, ``drain_done`` in DC3) holds. Assertion ``a_release_drained`` of
+  ``elm_lsu_hu``.
+* Acquire: no younger memory micro-op is performed before the operation. The memory issue
+  queue selects nothing younger while the operation is unissued (it is a barrier) and while it
+  is in RF; from AG on, ``agu_ready_o`` is low on every pipe while an LR, SC or AMO from the
+  issue unit is in AG, DC1 or DC2 (``head_op_ag12``) and then, without a gap, while the head
+  sequencer is busy (its DC2 pass starts ``HuDrain`` the next cycle), until it returns to
+  ``HuIdle`` after the last pass. No younger load can be in the LQ either (none issued), so
+  no replay of one starts. Stream prefetches are not memory operations of the program (they
+  only fill lines) and may run. Assertion ``a_head_op_order`` of ``elm_lsu``: no load in DC2
+  while an LR, SC or AMO is in AG, DC1, DC2 or the sequencer. Cost: the three issue cycles
+  (RF to DC2) before the sequencer takes the operation, per LR, SC or AMO.
+
+The ordering search of each write pass (the SQ entries of sequencer stores do not forward)
+still marks an overlapping younger load for refetch (none completes ahead now); the mark takes
+the write's completion slot, and the completion follows in a ``PipeHdCpl`` pass.
+
+Test: ``amo_acquire_order`` (aq AMOs and aq LRs each followed by four independent cache-hit
+loads) with the testbench's ``+amo_order`` check (``elm_tb_perf``): it counts loads that return
+data in DC2 between an LR/AMO's arrival in AG and its performing read (the sequencer's read
+pass hitting in DC2), and requires none, at least one LR/AMO performed and at least one load
+within 16 cycles after one (the pattern happened). Before this rule about four cycles of
+younger loads (selected in the RF to DC2 cycles of the operation) were performed first.
 
 SC and AMO entries get no address or data in the SQ (``ex_nop``): they are marked performed at
 execution and leave the SQ when they retire. Device and crossing stores are marked performed

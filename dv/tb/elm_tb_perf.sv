@@ -410,6 +410,165 @@ module elm_tb_perf #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Acquire ordering of LR and AMOs (RVWMO: no younger memory operation is performed before an
+  // aq AMO or LR). An LR or AMO opens a window when it reaches AG (the LSU's issue input); it is
+  // performed when the head sequencer's read pass returns cache data in DC2. A load of the
+  // address pipes that returns data in DC2 while a window is open (the closing cycle included)
+  // is younger (the operation is at the ROB head) and counts as performed early; a load that
+  // returns data within AmoFollow cycles after the close counts as following it (the pattern
+  // happened). A flush drops the window. The LSU does not see the aq bit: every LR and AMO is
+  // counted (the test uses the .aq forms). +amo_order fails on an early load, on no LR/AMO
+  // performed and on no following load.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned AmoFollow = 16;
+  longint unsigned amo_performed = 0;  // LR/AMOs performed
+  longint unsigned amo_early = 0;  // younger loads performed before an older LR/AMO
+  longint unsigned amo_followed = 0;  // loads performed within AmoFollow cycles after one
+  bit amo_open = 1'b0;  // an LR/AMO is between AG and its performing read
+  int unsigned amo_since = AmoFollow + 1;  // cycles since the last LR/AMO was performed
+
+  always @(posedge clk_i) begin : amo_order
+    if (!rst_ni) begin
+      amo_open  = 1'b0;
+      amo_since = AmoFollow + 1;
+    end else begin
+      automatic bit performed = 1'b0;
+      automatic int unsigned loads = 0;
+      for (int unsigned p = 0; p < NumAgus; p++) begin
+        if (u_dut.u_lsu.mem_issue_i[p].valid && u_dut.u_lsu.mem_issue_i[p].uop.fu == FuAmo &&
+            u_dut.u_lsu.mem_issue_i[p].uop.amo_op != AmoSc) begin
+          amo_open = 1'b1;
+        end
+        if (s2_vld_i[p] && s2_i[p].op == PipeLoad &&
+            (u_dut.u_lsu.ld_res_o[p].valid ||
+             (lsu_rsp_i[p].valid && lsu_rsp_i[p].status == DcHit))) begin
+          loads++;
+        end
+        if (s2_vld_i[p] && s2_i[p].op == PipeHdRd && lsu_rsp_i[p].valid &&
+            lsu_rsp_i[p].status == DcHit &&
+            (u_dut.u_lsu.hu_kind == HkLr || u_dut.u_lsu.hu_kind == HkAmo)) begin
+          performed = 1'b1;
+        end
+      end
+      if (amo_since < AmoFollow) begin
+        amo_since++;
+        if (loads != 0) amo_followed++;
+      end
+      if (amo_open) begin
+        if (loads != 0 && amo_early < 10) begin
+          $display("amo order: cycle %0d: %0d load(s) performed before an older LR/AMO", cycle,
+                   loads);
+        end
+        amo_early += loads;
+        if (performed) begin
+          amo_performed++;
+          amo_open  = 1'b0;
+          amo_since = 0;
+        end
+      end
+      if (flush_cmt_i) amo_open = 1'b0;
+    end
+  end
+
+  // Print the acquire-ordering counters; with +amo_order returns the number of failed checks.
+  function automatic int unsigned amo_order_report();
+    int unsigned bad = 0;
+    $display("amo order: %0d LR/AMO performed, %0d younger loads performed before them, %0d %s",
+             amo_performed, amo_early, amo_followed,
+             $sformatf("loads within %0d cycles after them", AmoFollow));
+    if (!$test$plusargs("amo_order")) return 0;
+    if (amo_performed == 0) begin
+      $display("tb: amo order: no LR or AMO was performed");
+      bad++;
+    end
+    if (amo_followed == 0) begin
+      $display("tb: amo order: no load followed an LR or AMO (the pattern never occurred)");
+      bad++;
+    end
+    if (amo_early != 0) begin
+      $display("tb: amo order: %0d loads performed before an older LR or AMO", amo_early);
+      bad++;
+    end
+    return bad;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Reads the program must not cause: +forbid_read=LO:HI[,LO:HI...] (hex, inclusive) names
+  // physical ranges (an unmapped frame, a PMP-denied region, the space past main memory) that
+  // no AXI read may touch; every read address handshake of the core's AXI port in one of
+  // them is counted and fails the test. Stream-prefetch lookups (DC2 of the last pipe) are
+  // counted; +pf_min=N fails with fewer than N (the stream really ran) where the configuration
+  // has a prefetcher.
+  // ---------------------------------------------------------------------------------------------
+  longint unsigned forbid_lo[$];
+  longint unsigned forbid_hi[$];
+  longint unsigned forbid_reads = 0;  // AXI reads in a forbidden range
+  longint unsigned pf_lookups = 0;  // stream-prefetch lookups in DC2
+
+  initial begin : forbid_ranges
+    string v;
+    if ($value$plusargs("forbid_read=%s", v)) begin
+      while (v.len() != 0) begin
+        string r = next_name(v);
+        longint unsigned lo;
+        longint unsigned hi;
+        if ($sscanf(r, "%h:%h", lo, hi) == 2) begin
+          forbid_lo.push_back(lo);
+          forbid_hi.push_back(hi);
+        end else begin
+          // An unparsed range is a failure, never a silent skip.
+          forbid_lo.push_back(1);
+          forbid_hi.push_back(0);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin : forbid_check
+    if (rst_ni) begin
+      if (u_dut.axi_req_o.ar_valid && u_dut.axi_rsp_i.ar_ready) begin
+        foreach (forbid_lo[i]) begin
+          if (64'(u_dut.axi_req_o.ar.addr) >= forbid_lo[i] &&
+              64'(u_dut.axi_req_o.ar.addr) <= forbid_hi[i]) begin
+            forbid_reads++;
+            if (forbid_reads <= 10) begin
+              $display("forbidden read: cycle %0d: AXI read of %h (range %h:%h)", cycle,
+                       u_dut.axi_req_o.ar.addr, forbid_lo[i], forbid_hi[i]);
+            end
+          end
+        end
+      end
+      if (s2_vld_i[NumAgus-1] && s2_i[NumAgus-1].op == PipePrefetch) pf_lookups++;
+    end
+  end
+
+  // Print the forbidden-read and prefetch counters; returns the number of failed checks.
+  function automatic int unsigned forbid_report();
+    int unsigned bad = 0;
+    int unsigned pf_min = 0;
+    $display("forbidden reads: %0d in %0d ranges; %0d stream-prefetch lookups", forbid_reads,
+             forbid_lo.size(), pf_lookups);
+    foreach (forbid_lo[i]) begin
+      if (forbid_lo[i] > forbid_hi[i]) begin
+        $display("tb: +forbid_read: unparsed or empty range %0d", i);
+        bad++;
+      end
+    end
+    if (forbid_reads != 0) begin
+      $display("tb: %0d AXI reads in a forbidden range", forbid_reads);
+      bad++;
+    end
+    // The specification's rule: configurations with fewer than four MSHRs do not prefetch.
+    if ($size(u_dut.u_dcache.u_mshr.state_q) < 4) begin
+      $display("forbidden reads: fewer than four MSHRs, no stream prefetcher: +pf_min not used");
+    end else if ($value$plusargs("pf_min=%d", pf_min) && pf_lookups < longint'(pf_min)) begin
+      $display("tb: %0d stream-prefetch lookups, fewer than +pf_min=%0d", pf_lookups, pf_min);
+      bad++;
+    end
+    return bad;
+  endfunction
+
   // The first name of a comma-separated plusarg list (+race=, +snoop_case=), removed from the
   // list with its comma.
   function automatic string next_name(inout string list);
@@ -472,6 +631,8 @@ module elm_tb_perf #(
     $display("ordering violations: %0d in %0d instructions, %0.3f per 1000 instructions", viol_cnt,
              retired, retired == 0 ? 0.0 : 1000.0 * real'(viol_cnt) / real'(retired));
     bad = snoop_case_report();
+    bad += amo_order_report();
+    bad += forbid_report();
     if (!$value$plusargs("race=%s", want)) return bad;
     while (want.len() != 0) begin
       string name = next_name(want);

@@ -8,9 +8,10 @@
 //   may issue ahead of an older store whose address is unknown (the LSU's ordering check and,
 //   for loads it predicts dependent, its store-set wait repair or prevent a wrong guess).
 //   Barriers: a FENCE is ready only when it is the oldest entry and is the last micro-op
-//   selected in its cycle; nothing is selected while it is in RF (from AG on the LSU holds
-//   port_ready_i low until the fence is satisfied); no entry younger than an unissued FENCE or
-//   ROB-head operation (LR, SC, AMO) is ready. A micro-op cancelled in RF (a load it rests on
+//   selected in its cycle; nothing is selected while it or a ROB-head operation (LR, SC, AMO)
+//   is in RF (from AG on the LSU holds port_ready_i low until the fence is satisfied or the
+//   operation is performed); no entry younger than an unissued FENCE or ROB-head operation is
+//   ready. A micro-op cancelled in RF (a load it rests on
 //   was cancelled) returns to its entry; an entry is freed when its micro-op leaves RF valid.
 // Latency: allocated in cycle c, selectable in c + 1; select in c, RF in c + 1 (rf_*_o).
 // Handshakes: the caller allocates only when free_cnt_o (registered) allows.
@@ -100,6 +101,7 @@ module elm_iq_mem
   ld_dep_t [NumEntries-1:0] entry_dq0;
   ld_dep_t [NumEntries-1:0] entry_dq1;
   logic fence_in_rf;  // a FENCE is in RF: the LSU's port_ready_i reflects it only from AG on
+  logic head_op_in_rf;  // an LR, SC or AMO is in RF: likewise, nothing younger is selected
 
   // Source operands: tags, wakeup and cancel (the common cell of every queue).
   elm_iq_src #(
@@ -125,9 +127,11 @@ module elm_iq_mem
     for (int unsigned e = 0; e < NumEntries; e++) begin
       barrier[e] = valid_q[e] && !issued_q[e] && ((uop_q[e].fu == FuFence) || uop_q[e].at_head);
     end
-    fence_in_rf = 1'b0;
+    fence_in_rf   = 1'b0;
+    head_op_in_rf = 1'b0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
       fence_in_rf |= rf_valid_q[p] && (rf_uop_q[p].fu == FuFence);
+      head_op_in_rf |= rf_valid_q[p] && rf_uop_q[p].at_head;
     end
   end
 
@@ -150,7 +154,7 @@ module elm_iq_mem
       // A FENCE waits until it is the oldest entry; nothing passes an unissued barrier.
       order_ok = !older_barrier[e] && ((uop_q[e].fu != FuFence) || !older_valid[e]);
       entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_ready[e] && order_ok && !fence_in_rf &&
-          !flush_i && ((entry_dq1[e] & cancel_i) == '0) &&
+          !head_op_in_rf && !flush_i && ((entry_dq1[e] & cancel_i) == '0) &&
           !br_killed(mask_q[e], br_update_i) &&
           (!uop_q[e].at_head || (head_valid_i && head_idx_i == uop_q[e].rob_idx));
     end
@@ -366,6 +370,9 @@ module elm_iq_mem
   a_fence_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_in_rf |=> (rf_valid_q == '0))
   else $error("elm_iq_mem: a micro-op was selected while a FENCE was in RF");
+  a_head_op_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_op_in_rf |=> (rf_valid_q == '0))
+  else $error("elm_iq_mem: a micro-op was selected while an LR, SC or AMO was in RF");
   a_free_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(free_cnt_q) == NumEntries - $countones(

@@ -93,6 +93,7 @@ module elm_lsu
   // Stream prefetch distance in lines: keeps the MSHRs busy on a sequential load stream
   // (Little's law: 12 bytes/cycle x about 40 cycles of refill latency is about 8 lines).
   localparam int unsigned PfDist = (Cfg.mshr_entries >= 4) ? Cfg.mshr_entries - 1 : 0;
+  localparam int unsigned PfIdxW = PageOffsetWidth - SetIdxLsb;  // line index in a page
   // Store-set predictor: SSIT entries and store sets (LFST entries), by LQ size.
   localparam int unsigned SsitEntries = (NumLq >= 32) ? 256 : 64;
   localparam int unsigned NumSets = (NumLq >= 32) ? 32 : 8;
@@ -262,14 +263,22 @@ module elm_lsu
   logic  dev_err_q;
   logic rr_drain_q, rr_drain_d;
   logic [NumAgus-1:0] cpl_primary;
-  logic               pf_valid_q;
-  logic pf_active_q, pf_active_d;
-  logic [LineW-1:0] pf_line_q, pf_line_d;
-  logic [LineW-1:0] pf_last_q, pf_last_d;
+  // Stream prefetch: one stream, confined to the page of the load that trained it
+  logic pf_valid_q, pf_valid_d;  // a lookup waits (registered outcome)
+  logic pf_active_q, pf_active_d;  // the stream is active
+  logic [PAddrWidth-1:PageOffsetWidth] pf_ppage_q, pf_ppage_d;  // its physical page
+  logic [XLen-1:PageOffsetWidth] pf_vpage_q, pf_vpage_d;  // its virtual page
+  logic [PfIdxW-1:0] pf_last_q, pf_last_d;  // line in the page of the newest demand
+  logic [PfIdxW:0] pf_next_q, pf_next_d;  // next line to look up (MSB: past the page end)
+  logic [LineW-1:0] pf_line;  // physical line of the waiting lookup
+  xlen_t pf_va;  // its virtual address (the micro-TLB checks it like a load)
   logic pf_take;
+  logic pf_train;  // a load trains the stream this cycle (page registers' enable)
+  logic [NumAgus-1:0] dc1_dtlb_kill;  // DC1 drops the micro-TLB lookup of a killed operation
 
   // Head sequencer (elm_lsu_hu)
   logic hu_busy;  // an operation is in progress
+  logic head_op_ag12;  // an LR, SC or AMO from the issue unit is in AG, DC1 or DC2
   logic hu_quiet;  // issue has been stopped for three cycles
   logic hu_pipes_empty;
   logic hu_pass_req;  // a pass wants the last pipe
@@ -359,7 +368,8 @@ module elm_lsu
       .drain_data_i(drain_data),
       .drain_fail_i(drain_fail),
       .pf_valid_i(pf_valid_q),
-      .pf_line_i(pf_line_q),
+      .pf_line_i(pf_line),
+      .pf_va_i(pf_va),
       .rr_drain_i(rr_drain_q),
       .hu_pass_req_i(hu_pass_req),
       .hu_pass_cpl_i(hu_pass_cpl),
@@ -411,7 +421,7 @@ module elm_lsu
       .head_idx_i   (commit_i.head_idx),
       .hu_kind_i    (hu_kind),
       .dtlb_rsp_i   (dtlb_rsp_i),
-      .dtlb_kill_o  (dtlb_kill_o),
+      .dtlb_kill_o  (dc1_dtlb_kill),
       .s1_o         (s1x),
       .st_overlap_o (s1_overlap),
       .dc_ppn_o     (dc1_ppn),
@@ -619,12 +629,14 @@ module elm_lsu
   end
 
   // D-cache kills in DC2: squashed pipe drains (elm_lsu_dc2), a squashed free-port drain, and
-  // the lookup of a first-pass load that DC1 found faulting, missing the micro-TLB or in device
-  // space (its AG request did not wait for the translation): no allocation, no reservation.
+  // the lookup of a first-pass load or a prefetch that DC1 found faulting (PMP included),
+  // missing the micro-TLB or in device space (its AG request did not wait for the
+  // translation): no allocation, no reservation.
   always_comb begin : dc_kills
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      dc_kill_o[p] = pd_kill[p] || (s2_vld_q[p] && (s2_q[p].op == PipeLoad) &&
-                                    !s2_q[p].replay && (s2_q[p].exc_valid || s2_q[p].dev));
+      dc_kill_o[p] = pd_kill[p] || (s2_vld_q[p] && (((s2_q[p].op == PipeLoad) &&
+                                    !s2_q[p].replay) || (s2_q[p].op == PipePrefetch)) &&
+                                    (s2_q[p].exc_valid || s2_q[p].dev));
     end
     if (sd2_vld_q && sd2_squash_q) dc_kill_o[sd2_pipe_q] = 1'b1;
   end
@@ -665,37 +677,73 @@ module elm_lsu
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stream prefetch: when cacheable loads step from one line to the next, the stream is active
-  // and the lines up to PfDist ahead of the newest demand line are looked up (one per free
-  // slot of the last pipe, before replays; a lookup that misses allocates an MSHR). A load up
-  // to PfDist lines behind the stream position is ignored; any other line ends the stream.
+  // Stream prefetch: when the first passes of cacheable loads step from one line to the next
+  // (line L + 1 after L, in one page, or line 0 of a page after the last line of a page), the
+  // stream is active and the lines up to PfDist ahead of the newest demand line, in its page,
+  // are looked up (one per free slot of the last pipe, before replays). A lookup goes through
+  // the micro-TLB like a load (virtual page of the training load, PMP, main-memory range): a
+  // fault, a miss or a device address kills it in DC2, otherwise a miss allocates an MSHR. A
+  // load up to PfDist lines behind the newest demand line is ignored; any other load ends the
+  // stream. Timing: the training compares are 6-bit line indices and one page equality per
+  // pipe, and the lookup's valid is registered, so the AG choice sees flops only.
   // ---------------------------------------------------------------------------------------------
-  logic [LineW-1:0] pf_ahead;
-
-  assign pf_ahead   = pf_line_q - pf_last_q;
-  assign pf_valid_q = pf_active_q && (pf_ahead <= LineW'(PfDist));
+  assign pf_line = {pf_ppage_q, pf_next_q[PfIdxW-1:0]};
+  assign pf_va   = {pf_vpage_q, pf_next_q[PfIdxW-1:0], SetIdxLsb'(0)};
 
   always_comb begin : prefetch
     pf_active_d = pf_active_q;
-    pf_line_d   = pf_take ? pf_line_q + 1'b1 : pf_line_q;
+    pf_ppage_d  = pf_ppage_q;
+    pf_vpage_d  = pf_vpage_q;
     pf_last_d   = pf_last_q;
+    pf_next_d   = pf_take ? pf_next_q + 1'b1 : pf_next_q;
+    pf_train    = 1'b0;
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      logic [LineW-1:0] line;
-      line = s2_q[p].pa[PAddrWidth-1:SetIdxLsb];
-      // Passes (first or replayed) of lines just behind the stream position are ignored.
-      if ((PfDist != 0) && s2_vld_q[p] && (s2_q[p].op == PipeLoad) && !s2_q[p].dev &&
-          !s2_q[p].exc_valid && ((pf_last_d - line) > LineW'(PfDist))) begin
-        if (line == pf_last_d + 1'b1) begin
-          pf_active_d = 1'b1;
-          if ((pf_line_d - line) > LineW'(PfDist) || (pf_line_d - line) == '0) begin
-            pf_line_d = line + 1'b1;  // behind the demand, or a new stream
-          end
-        end else begin
-          pf_active_d = 1'b0;
+      logic [PfIdxW-1:0] idx;
+      logic              same;
+      logic              behind;
+      logic              step;
+      idx    = s2_q[p].pa[PageOffsetWidth-1:SetIdxLsb];
+      same   = (s2_q[p].pa[PAddrWidth-1:PageOffsetWidth] == pf_ppage_d);
+      behind = same && (idx <= pf_last_d) && ((pf_last_d - idx) <= PfIdxW'(PfDist));
+      step   = (same && (idx == pf_last_d + 1'b1)) ||
+               (!same && (idx == '0) && (pf_last_d == '1));
+      if ((PfDist != 0) && s2_vld_q[p] && (s2_q[p].op == PipeLoad) && !s2_q[p].replay &&
+          !s2_q[p].dev && !s2_q[p].exc_valid && !behind) begin
+        pf_train    = 1'b1;
+        pf_active_d = step;
+        // A new page, a new stream, or a stream position behind the demand or too far ahead
+        // restarts at the next line.
+        if (!step || !same || (pf_next_d <= {1'b0, idx}) ||
+            ((pf_next_d - {1'b0, idx}) > (PfIdxW + 1)'(PfDist))) begin
+          pf_next_d = {1'b0, idx} + 1'b1;
         end
-        pf_last_d = line;
+        pf_ppage_d = s2_q[p].pa[PAddrWidth-1:PageOffsetWidth];
+        pf_vpage_d = s2_q[p].va[XLen-1:PageOffsetWidth];
+        pf_last_d  = idx;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin : prefetch_page_regs
+    if (pf_train) begin
+      pf_ppage_q <= pf_ppage_d;
+      pf_vpage_q <= pf_vpage_d;
+    end
+  end
+
+  // A prefetch's micro-TLB miss starts no walk: the lookup is dropped in DC1.
+  always_comb begin : prefetch_dtlb_kill
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      dtlb_kill_o[p] = dc1_dtlb_kill[p] || (s1_vld_q[p] && (s1_q[p].op == PipePrefetch));
+    end
+  end
+
+  // The lookup's valid for the next cycle: inside the page and at most PfDist ahead.
+  always_comb begin : prefetch_valid
+    logic [PfIdxW:0] ahead;
+    ahead = pf_next_d - {1'b0, pf_last_d};
+    pf_valid_d = (PfDist != 0) && pf_active_d && !pf_next_d[PfIdxW] && (ahead != '0) &&
+                 (ahead <= (PfIdxW + 1)'(PfDist));
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -892,13 +940,25 @@ module elm_lsu
   assign fq_head_ok = fq_valid_q[fq_head_q] && fq_ok_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Issue back-pressure: a fence stops every pipe; internal work and deferred completions
-  // free the last pipe.
+  // Issue back-pressure: a fence stops every pipe; so does an LR, SC or AMO from AG until the
+  // head sequencer has performed it (the issue queue selects nothing younger while it is in
+  // RF, and the sequencer's busy_o follows its DC2 pass without a gap), so no younger memory
+  // micro-op is performed before it (acquire; every one is treated as aq and rl). Internal
+  // work and deferred completions free the last pipe.
   // ---------------------------------------------------------------------------------------------
+  always_comb begin : head_op_in_pipe
+    head_op_ag12 = 1'b0;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      head_op_ag12 |= mem_issue_i[p].valid && (mem_issue_i[p].uop.fu == FuAmo);
+      head_op_ag12 |= s1_vld_q[p] && (s1_q[p].op == PipeAmo);
+      head_op_ag12 |= s2_vld_q[p] && (s2_q[p].op == PipeAmo);
+    end
+  end
+
   always_comb begin : ready_out
     logic fence_block;
     logic int_want;
-    fence_block = (|fq_valid_q) || lsu_block;
+    fence_block = (|fq_valid_q) || lsu_block || head_op_ag12;
     for (int unsigned p = 0; p < NumAgus; p++) begin
       fence_block |= mem_issue_i[p].valid && (mem_issue_i[p].uop.fu == FuFence);
       fence_block |= s1_vld_q[p] && (s1_q[p].op == PipeFence);
@@ -1255,8 +1315,9 @@ module elm_lsu
       dev_ld_out_q  <= 1'b0;
       dev_ld_drop_q <= 1'b0;
       rr_drain_q    <= 1'b0;
+      pf_valid_q    <= 1'b0;
       pf_active_q   <= 1'b0;
-      pf_line_q     <= '0;
+      pf_next_q     <= '0;
       pf_last_q     <= '0;
       fq_valid_q    <= '0;
       fq_head_q     <= '0;
@@ -1273,8 +1334,9 @@ module elm_lsu
       dev_ld_out_q  <= dev_ld_out_d;
       dev_ld_drop_q <= dev_ld_drop_d;
       rr_drain_q    <= rr_drain_d;
+      pf_valid_q    <= pf_valid_d;
       pf_active_q   <= pf_active_d;
-      pf_line_q     <= pf_line_d;
+      pf_next_q     <= pf_next_d;
       pf_last_q     <= pf_last_d;
       fq_valid_q    <= fq_valid_d;
       fq_head_q     <= fq_head_d;
@@ -1349,6 +1411,16 @@ module elm_lsu
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((|fq_valid_q) || fence_in_s12()) |-> !mem_issue_i[gp].valid)
     else $error("elm_lsu: a memory micro-op reached AG behind an unsatisfied FENCE");
+  end
+  // Acquire: while an LR, SC or AMO travels from AG to the head sequencer and until the
+  // sequencer has performed it, no load is in DC2 (every load in flight is younger: the
+  // operation is at the ROB head).
+  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_head_op_order
+    a_head_op_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (head_op_ag12 || (hu_busy && (hu_kind inside {HkLr, HkSc, HkAmo}))) |->
+        !(s2_vld_q[gp] && (s2_q[gp].op == PipeLoad)))
+    else $error("elm_lsu: a load was performed ahead of an older LR, SC or AMO");
   end
   // The registered check of the head fence still holds in the cycle it is used.
   a_fence_ok_holds :

@@ -4,8 +4,9 @@
 //   slot a head-sequencer pass, a stream-prefetch lookup, a store drain or a load replay, in
 //   that order of priority on the last pipe and replays on the others), the virtual address
 //   (rs1 + immediate), the data micro-TLB lookup request of every load and store (misaligned
-//   ones included, PMP for the bytes of the first doubleword) and of the head sequencer's
-//   translation pass, the alignment checks of LR/SC/AMOs, and the AG-cycle outputs: D-cache
+//   ones included, PMP for the bytes of the first doubleword), of the head sequencer's
+//   translation pass and of a prefetch lookup, the alignment checks of LR/SC/AMOs, and the
+//   AG-cycle outputs: D-cache
 //   request (set and bank from the address's page offset), LQ virtual-address write and load
 //   wakeup. The translation outcome is taken in DC1 (elm_lsu_dc1). Protocols: doc/units/lsu.rst.
 // Latency: combinational (AG cycle; the micro-TLB answers in DC1).
@@ -56,6 +57,7 @@ module elm_lsu_ag
     input logic drain_fail_i,  // the oldest drain failed in DC2
     input logic pf_valid_i,  // a prefetch lookup waits
     input logic [LineW-1:0] pf_line_i,  // its line
+    input xlen_t pf_va_i,  // its virtual address (translated and checked like a load)
     input logic rr_drain_i,  // drain and replay alternate: drain next
     input logic hu_pass_req_i,  // head sequencer pass waits
     input logic hu_pass_cpl_i,  // completion-only pass
@@ -223,7 +225,7 @@ module elm_lsu_ag
         end else if ((p == Last) && pf_take_o) begin
           ag_o[p].op = PipePrefetch;
           ag_o[p].pa = {pf_line_i, 6'b000000};
-          ag_o[p].va = XLen'(ag_o[p].pa);
+          ag_o[p].va = pf_va_i;
         end else if ((p == Last) && drain_take_o) begin
           ag_o[p].op     = PipeDrain;
           ag_o[p].pa     = drain_pa_i;
@@ -279,6 +281,16 @@ module elm_lsu_ag
                               (is_amo && (mem_issue_i[p].uop.amo_op == AmoLr))) ? AccLoad : AccStore;
       dtlb_req_o[p].size = part1_pmp_size(va[2:0], size);
       dtlb_req_o[p].nonspec = (mem_issue_i[p].uop.rob_idx == head_idx_i);
+      // A prefetch lookup is translated like a load (PMP, main memory); the address mux is
+      // selected by registered state only (no issued micro-op, no translation pass), its
+      // valid by the AG choice.
+      if ((p == Last) && !mem_issue_i[p].valid) begin
+        dtlb_req_o[p].valid   = pf_take_o;
+        dtlb_req_o[p].vaddr   = pf_va_i;
+        dtlb_req_o[p].access  = AccLoad;
+        dtlb_req_o[p].size    = 3'd4;
+        dtlb_req_o[p].nonspec = 1'b0;
+      end
       if ((p == Last) && hu_pass_take_o && hu_pass_xl_i) begin
         dtlb_req_o[p].valid   = 1'b1;
         dtlb_req_o[p].vaddr   = hu_va2;

@@ -191,7 +191,8 @@ module elm_lsu_dc1
     a_xl_first_pass :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (s1_vld_i[gp] && s1_xl_i[gp]) |-> (!s1_i[gp].replay && ((s1_i[gp].op == PipeLoad) ||
-        (s1_i[gp].op == PipeStore) || (s1_i[gp].op == PipeAmo) || (s1_i[gp].op == PipeHdXl))))
+        (s1_i[gp].op == PipeStore) || (s1_i[gp].op == PipeAmo) || (s1_i[gp].op == PipeHdXl) ||
+        (s1_i[gp].op == PipePrefetch))))
     else $error("elm_lsu_dc1: micro-TLB answer taken by an operation that did not look up");
   end
   /* verilator lint_on SYNCASYNCNET */

@@ -517,6 +517,11 @@ module elm_lsu_hu
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_take_i && (kind_q inside {
       HkAmo, HkLr, HkSc}) |-> walker_hold_o)
   else $error("elm_lsu_hu: LR/SC/AMO pass without the walker hold");
+  // Release: an LR, SC or AMO pass is sent only once every older (committed) store is written.
+  a_release_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_take_i && (kind_q inside {
+      HkAmo, HkLr, HkSc}) |-> sq_drained_i)
+  else $error("elm_lsu_hu: LR/SC/AMO pass with an older store not yet written");
   a_ev_in_pipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ev_i != HeNone) |-> (state_q == HuInPipe))

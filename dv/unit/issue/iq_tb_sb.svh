@@ -239,7 +239,8 @@ class iq_tb_sb;
   // cycle its micro-op is on the issue output (freed when it leaves RF) or it is killed;
   // unissued until its select cycle. It is ready when its sources are available, an at_head
   // micro-op is the ROB head, no older unissued FENCE or at_head micro-op is present, a FENCE
-  // is the oldest present entry, and no FENCE was selected in t - 1 (it is in RF). Port 0,
+  // is the oldest present entry, and no FENCE or at_head micro-op (LR, SC, AMO) was selected
+  // in t - 1 (it is in RF). Port 0,
   // when its pipe is ready, takes the oldest ready entry and port 1 the next (none after a
   // FENCE); with pipe 0 not ready, port 1 takes the oldest. The selects of t must be exactly
   // these; checked in the cycle they reach the issue output (t + 2), on clean cycles only.
@@ -270,7 +271,7 @@ class iq_tb_sb;
     int ready[$];
     bit older_barrier = 0;
     bit older_present = 0;
-    bit fence_in_rf = 0;
+    bit barrier_in_rf = 0;
     int exp_sel[2];
     int cand1;
     // Memory micro-ops that can no longer be present in cycle t leave the window.
@@ -282,14 +283,14 @@ class iq_tb_sb;
     if (!clean(t) || !hist.exists(t)) return;
     for (int a = 0; a < cfg.num_agus; a++) begin
       int x = sel_mem(t - 1, a);
-      if (x >= 0 && rf.recs[x].uop.fu == FuFence) fence_in_rf = 1;
+      if (x >= 0 && mem_barrier(rf.recs[x])) barrier_in_rf = 1;
     end
     foreach (rf.mem_order[i]) begin
       iq_tb_rec x = rf.recs[rf.mem_order[i]];
       if (!mem_present(x, t)) continue;
       if (mem_unissued(
               x, t
-          ) && !older_barrier && !fence_in_rf && rf.ready_time(
+          ) && !older_barrier && !barrier_in_rf && rf.ready_time(
               x
           ) <= t && head_ok(
               x, t
