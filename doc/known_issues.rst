@@ -49,6 +49,21 @@ Memory pipeline and coherence
   are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
   ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
 - FENCE.TSO is performed as a full fence.
+- Every LR, SC and AMO is ordered as if aq and rl were set (the decoded bits are not used):
+  younger memory micro-ops wait from its select until the head sequencer has performed it, about
+  three issue cycles more per operation than an order that used the bits; not measured.
+- The ``+amo_order`` check of ``amo_acquire_order`` counts every LR and AMO (the LSU's
+  micro-op carries no aq bit); the test uses only the ``.aq`` forms.
+- A prefetch lookup is checked as a 16-byte load at the start of its line: a PMP region that
+  begins inside a 64-byte line is not seen by it, as for a demand refill, which reads the whole
+  line after checking only the accessed bytes.
+- ``pf_page_bound`` runs in M mode without translation: the page after the first stream stands
+  for an unmapped frame (the program never touches it); no test runs a stream under Sv39 into
+  an unmapped virtual page (a prefetch whose micro-TLB lookup misses is dropped and starts no
+  walk; not covered by a test). The Management configuration has no prefetcher: the test
+  passes there before and after the change.
+- The stream prefetcher stops at the end of each 4 KiB page and restarts on the first demand
+  load of the next page (it may not look up a page no load was translated in).
 
 Fault containment
 
