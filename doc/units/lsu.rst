@@ -470,8 +470,10 @@ Test: ``amo_acquire_order`` (aq AMOs and aq LRs each followed by four independen
 loads) with the testbench's ``+amo_order`` check (``elm_tb_perf``): it counts loads that return
 data in DC2 between an LR/AMO's arrival in AG and its performing read (the sequencer's read
 pass hitting in DC2), and requires none, at least one LR/AMO performed and at least one load
-within 16 cycles after one (the pattern happened). Before this rule about four cycles of
-younger loads (selected in the RF to DC2 cycles of the operation) were performed first.
+within 16 cycles after one (the pattern happened). Before this rule the younger loads
+selected in the RF to DC2 cycles of the operation were performed first: on the revision
+before it, in the Management configuration, all 240 loads of the test (six per iteration)
+counted as early.
 
 SC and AMO entries get no address or data in the SQ (``ex_nop``): they are marked performed at
 execution and leave the SQ when they retire. Device and crossing stores are marked performed
