@@ -64,6 +64,12 @@ Memory pipeline and coherence
   passes there before and after the change.
 - The stream prefetcher stops at the end of each 4 KiB page and restarts on the first demand
   load of the next page (it may not look up a page no load was translated in).
+- Not run on this revision: the core testbench build of both configurations timed out
+  (3,600 s, machine load above 80), so ``amo_acquire_order`` and ``pf_page_bound`` have not
+  passed yet, and ``rv64a``, ``snoop_lrsc*``, ``race_*``, ``rand_alu_mem_a``, the benchmarks
+  (``bench_stream``'s figure under the page-confined prefetcher included), the issue-queue unit
+  tests and the timing of the restructured prefetcher are unmeasured. On the revision before,
+  ``amo_acquire_order`` failed in Management (240 loads performed before an older LR/AMO).
 
 Fault containment
 
