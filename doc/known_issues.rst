@@ -64,6 +64,27 @@ Memory pipeline and coherence
   drop in DC2 counts a failed way dirty when its dirty bit was set at DC1 even if a snoop
   cleaned it since (uncorrected, a conservative severity).
 - FENCE.TSO is performed as a full fence.
+- Every LR, SC and AMO is ordered as if aq and rl were set (the decoded bits are not used):
+  younger memory micro-ops wait from its select until the head sequencer has performed it, about
+  three issue cycles more per operation than an order that used the bits; not measured.
+- The ``+amo_order`` check of ``amo_acquire_order`` counts every LR and AMO (the LSU's
+  micro-op carries no aq bit); the test uses only the ``.aq`` forms.
+- A prefetch lookup is checked as a 16-byte load at the start of its line: a PMP region that
+  begins inside a 64-byte line is not seen by it, as for a demand refill, which reads the whole
+  line after checking only the accessed bytes.
+- ``pf_page_bound`` runs in M mode without translation: the page after the first stream stands
+  for an unmapped frame (the program never touches it); no test runs a stream under Sv39 into
+  an unmapped virtual page (a prefetch whose micro-TLB lookup misses is dropped and starts no
+  walk; not covered by a test). The Management configuration has no prefetcher: the test
+  passes there before and after the change.
+- The stream prefetcher stops at the end of each 4 KiB page and restarts on the first demand
+  load of the next page (it may not look up a page no load was translated in).
+- Not run on this revision: the core testbench build of both configurations timed out
+  (3,600 s, machine load above 80), so ``amo_acquire_order`` and ``pf_page_bound`` have not
+  passed yet, and ``rv64a``, ``snoop_lrsc*``, ``race_*``, ``rand_alu_mem_a``, the benchmarks
+  (``bench_stream``'s figure under the page-confined prefetcher included), the issue-queue unit
+  tests and the timing of the restructured prefetcher are unmeasured. On the revision before,
+  ``amo_acquire_order`` failed in Management (240 loads performed before an older LR/AMO).
 
 Fault containment
 
