@@ -279,7 +279,8 @@ module tb_elm_core #(
         u_dut.u_lsu.dev_ld_valid,
         u_dut.u_lsu.sq_drained
       }),
-      .irq_taken_i(trace_irq)
+      .irq_taken_i(trace_irq),
+      .tlb_park_i(|(u_dut.u_lsu.lq_res_valid & u_dut.u_lsu.lq_res_tlb_wait))
   );
 
   elm_cov_trace u_cov ();
