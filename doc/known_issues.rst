@@ -35,7 +35,8 @@ Memory pipeline and coherence
   measured by the ``make test`` runner: ``bench_stream`` 6.177 bytes per cycle, below the
   6.678 without it, with the other benchmarks unchanged; it was not adopted. Its completions
   compete with the pipes' own for completion slots, so a delivery also needs a completion port
-  of its own into the ROB. A data micro-TLB miss still refetches from the ROB head.
+  of its own into the ROB. A data micro-TLB miss of a store, an LR, SC or AMO or a load crossing a
+  doubleword still refetches from the ROB head (loads park, ``doc/units/lsu.rst``).
 - Snoops are served one at a time (no second snoop is accepted before the first response).
 - An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most
   8 and 10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds"); the
@@ -216,6 +217,18 @@ Verification
   and Icarus Verilog does not read the packages. ``a_mispredict_kills`` of the multiplier did not
   fire on a planted fault either: the multiplier unit bench never mispredicts a branch older
   than a multiply in its third stage.
+- Loads parked on a micro-TLB miss and the MMU's context and reclaim rules (this revision):
+  checked by ``make lint-verilator`` (both configurations) and the MMU unit bench only. No
+  top-level test has run on this revision (the core testbench builds timed out), so
+  ``fault_lost_walk``, ``fault_lost_read``, ``rand_vm_*``, ``smode_demand``, ``race_sfence_ad``,
+  the ``sv39_*`` tests and the benchmark figures (``bench_sort_hash``, ``bench_stream``) are
+  not measured with it; ``make lint-slang``, ``make elab`` and synthesis were not run either.
+- A parked load pins its miss slot from the cycle after its DC2 outcome: in the cycle between
+  the response that named a fault record (``TlbNeedHead``) and the pin, a speculative miss of
+  another page may reclaim that record; the load then walks again from the ROB head (a re-walk,
+  not a wrong result). Not measured.
+- A change of ``satp`` (any ASID switch too) turns every walk in flight into ``RefillRetry``;
+  the requesters walk again. The cost on ASID switches is not measured.
 
 Tests that fail
 ---------------
@@ -230,8 +243,12 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
   ROB head gets ``TlbMissFull`` and, as every micro-TLB miss does, completes with refetch and
   comes back from the ROB head every 12 cycles. The time-out ends that walk with an error
   (T+260), the head load then needs two further passes of that 12-cycle loop and a walk of its
-  own, which reads the now poisoned line and fails, before it traps (T+302). A load parked in
-  the LQ until its miss slot frees (not built, Features not built yet) would trap near T+270.
+  own, which reads the now poisoned line and fails, before it traps (T+302). Loads now park in
+  the LQ on a micro-TLB miss and the head load reclaims the slot's record when the walk's
+  time-out ends it (``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss"), which should
+  trap near T+270; that revision has not been simulated at the top level yet (both core
+  testbench builds hit the runner's 3600 s build time-out on the loaded machine), so the line
+  stays in ``dv/tests/known_fail.list`` until the test passes in both configurations.
 
 Targets not met or not measured
 -------------------------------

@@ -387,6 +387,10 @@ candidate's registered index (about 0.5 ns) into the micro-TLB's CAM compare (ab
 address add. ``nonspec`` compares the candidate's ROB index with the ROB head into the
 micro-TLB's lookup register. Not synthesized or timed in this revision.
 
+Run on this revision: ``make lint-verilator`` (both configurations) only. The core testbench
+builds of the top-level tests (``fault_lost_walk`` and the others of ``doc/known_issues.rst``)
+hit the runner's build time-out on the loaded machine, so parking has not been simulated.
+
 Stream prefetch
 ---------------
 

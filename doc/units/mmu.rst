@@ -799,6 +799,16 @@ Error protection and injection (this revision), what was run:
   revision (it passed on the first revision with the check code; the last one renames
   signals), synthesis and timing of the check code (the timing figures above are estimates).
 
+Context rules and record reclaim (this revision), what was run: ``make lint-verilator`` (both
+configurations); the MMU unit bench with the new monitor rule and the directed reclaim sequence
+(``doc/testplan.rst``, "Micro-TLB miss parking and the MMU's context rules"). On the previous
+RTL the monitor fails ``unit:mmu_mgmt_1`` (a walk across a satp change refilled a Fault where
+Retry is due). On this RTL ``unit:mmu_app_1``, ``_2``, ``_4`` passed with an earlier form of the
+bench (satp-change retries I 16, D 19 and one translation-off retry in ``mmu_app_1``);
+``mmu_app_3`` failed its event count (no D bit set in the run); the Management tests failed the
+directed sequence through a bench timing error that is now fixed; the fixed bench has not been
+run. Not run: ``make lint-slang``, ``make elab``, the top-level tests.
+
 What the tests must show
 ------------------------
 

@@ -250,6 +250,9 @@ module tb_elm_mmu #(
   // ---------------------------------------------------------------------------------------------
   int unsigned n_keep;  // speculative miss got TlbMissFull while the records' loads waited
   int unsigned n_reclaim;  // speculative miss reclaimed a record of a squashed load
+  // ls_wait_i of the directed loads: applied at the next negedge (a change inside a response
+  // cycle would change that cycle's outcome after the bench sampled it).
+  logic [NumDPorts-1:0] dir_wait;
 
   // One cycle with only the walker port and the monitors running; lookup on data port 0.
   task automatic dir_cycle(input tlb_lookup_req_t req, output tlb_lookup_rsp_t rsp);
@@ -263,6 +266,7 @@ module tb_elm_mmu #(
     d_req     = '0;
     d_kill    = '0;
     d_req[0]  = req;
+    d_wait    = dir_wait;
     ptw_rsp   = ptw.drive(cycle);
     ptw_ready = ptw.ready;
     #1;
@@ -328,12 +332,12 @@ module tb_elm_mmu #(
     end
     if (n < int'(NumDSlots) + 1) tb_fail("directed: no unmapped pages found");
     // Each slot gets a walk that faults; its load keeps waiting (wait high).
-    d_wait = '0;
+    dir_wait = '0;
     for (int k = 0; k < int'(NumDSlots); k++) begin
       dir_lookup(va[k], st, slot);
       if (st != TlbMiss)
         tb_fail($sformatf("directed: lookup %0d of %h got %s", k, va[k], st.name()));
-      d_wait[slot] = 1'b1;
+      dir_wait[slot] = 1'b1;
     end
     // The last allocation takes effect at the edge after its response.
     dir_cycle('0, rsp);
@@ -346,15 +350,23 @@ module tb_elm_mmu #(
     end
     // The records' loads wait: a speculative miss may not reclaim them.
     dir_lookup(va[NumDSlots], st, slot);
+    $display("  directed: cyc %0d slots %b wait %b, speculative miss of a new page: %s", cycle,
+             u_mmu.u_dtlb.slot_state_q, d_wait, st.name());
     if (st != TlbMissFull) begin
       tb_fail($sformatf("directed: miss while every slot holds a waited record got %s", st.name()));
     end
     n_keep++;
     // The loads are squashed (a mispredict; no flush): a speculative miss reclaims a record.
-    d_wait = '0;
+    dir_wait = '0;
     dir_cycle('0, rsp);
     st_now = d_status;
-    if (!st_now.slot_free) tb_fail("directed: no slot free after the waiting loads were squashed");
+    if (!st_now.slot_free) begin
+      tb_fail($sformatf(
+              "directed: no slot free after the waiting loads were squashed (slots %b wait %b)",
+              u_mmu.u_dtlb.slot_state_q,
+              d_wait
+              ));
+    end
     dir_lookup(va[NumDSlots], st, slot);
     if (st != TlbMiss) begin
       tb_fail($sformatf(
