@@ -227,6 +227,10 @@ Verification
   the response that named a fault record (``TlbNeedHead``) and the pin, a speculative miss of
   another page may reclaim that record; the load then walks again from the ROB head (a re-walk,
   not a wrong result). Not measured.
+- ``unit:mmu_app_3`` (MMU unit bench, seed 9) fails its event count ("a page size never hit")
+  since the satp-change Retry and the record reclaim rules changed its stimulus; it passed
+  before. Not yet in ``dv/tests/known_fail.list`` (unit tests are not listed there); the bench's
+  checks found no mismatch in that run.
 - A change of ``satp`` (any ASID switch too) turns every walk in flight into ``RefillRetry``;
   the requesters walk again. The cost on ASID switches is not measured.
 

@@ -940,7 +940,9 @@ translation off (``.start_stale_i (acc_bare)`` ->               (elm_mmu_walker)
 The unplanted copy failed the directed sequence in that run ("no slot free after the waiting
 loads were squashed"): the bench lowered ``ls_wait_i`` inside the response cycle of its
 ``TlbMissFull`` lookup, so the design reclaimed the slot at that edge; the bench now changes
-``ls_wait_i`` only at a negedge. The fixed bench has not been run yet.
+``ls_wait_i`` only at a negedge. With the fixed bench the unplanted design passes
+``unit:mmu_mgmt_1`` to ``_4`` and ``unit:mmu_app_1``, ``_2``, ``_4``; the planted copies were not
+run again with it.
 
 =======
 Co-simulation results

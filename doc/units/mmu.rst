@@ -803,11 +803,11 @@ Context rules and record reclaim (this revision), what was run: ``make lint-veri
 configurations); the MMU unit bench with the new monitor rule and the directed reclaim sequence
 (``doc/testplan.rst``, "Micro-TLB miss parking and the MMU's context rules"). On the previous
 RTL the monitor fails ``unit:mmu_mgmt_1`` (a walk across a satp change refilled a Fault where
-Retry is due). On this RTL ``unit:mmu_app_1``, ``_2``, ``_4`` passed with an earlier form of the
-bench (satp-change retries I 16, D 19 and one translation-off retry in ``mmu_app_1``);
-``mmu_app_3`` failed its event count (no D bit set in the run); the Management tests failed the
-directed sequence through a bench timing error that is now fixed; the fixed bench has not been
-run. Not run: ``make lint-slang``, ``make elab``, the top-level tests.
+Retry is due). On this RTL, with the final bench (``run_tests.py --unit-only --filter mmu_``): ``mmu_app_1``,
+``_2``, ``_4`` and ``mmu_mgmt_1`` to ``_4`` pass; ``mmu_app_3`` fails its event count ("a page
+size never hit"; with the earlier bench "A or D never set"): the stimulus of seed 9 no longer
+reaches every event with the new Retry and reclaim rules (it passed before this revision; listed
+in ``doc/known_issues.rst``). The ``tlbs`` tests had not finished when this was written. Not run: ``make lint-slang``, ``make elab``, the top-level tests.
 
 What the tests must show
 ------------------------
