@@ -95,6 +95,28 @@ DC2         way select, alignment, store-to-load forwarding merge, load result
 Back-to-back dependent ALU instructions issue in consecutive cycles. Load-to-use is three
 cycles: a load in EX (AG) in cycle t lets a dependent execute in t + 3.
 
+Fan-out of the ROB head and of control registers. The ROB head pointer, the head permission
+and the other control registers that reach every entry of a queue, or another unit's pipe,
+are registered or replicated where they are on the path: commit sends them from flops (never
+combinationally from the head slot's view), and a consumer that compares the head against
+every entry holds a per-entry flag computed one cycle early from commit's next-cycle head, or
+compares against a registered copy next to it. Each such flag or copy is checked by an
+assertion to equal the signal or compare it replaces in every cycle, so no micro-op issues as
+the head when it is not the head. Budgets at the slow corner, per stage that uses the head:
+
+==========  ==============================  ===============================================
+Stage       Head information used           Budget
+==========  ==============================  ===============================================
+commit      head slot view to the next      retire selection and next head 1.8 ns, next
+            head and the clean request      head at the port by 1.9 ns; FENCE.I clean
+                                            request into its flop 1.2 ns
+IS          per-entry at-head flag (flop)   flag next state: next head, 7-bit compare over
+                                            the entries, allocation choice, 0.6 ns after
+                                            the port; in IS the flag is one request term
+EX (AG)     head index and permission,      clock to output of commit's flops; the LSU's
+            FENCE.I clean request           compares and the pipe hold have the whole cycle
+==========  ==============================  ===============================================
+
 Measured timing
 ~~~~~~~~~~~~~~~
 

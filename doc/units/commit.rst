@@ -115,7 +115,15 @@ every ``sys_op`` are handled only in slot 0 and end the group. When a slot retir
   ``minstret``.
 
 ``lsu_o.head_valid``/``head_idx`` come from registers: at-head operations (CSR, AMO/LR/SC,
-device loads) issue only when their index equals ``head_idx``.
+device loads) issue only when their index equals ``head_idx``. ``head_valid`` is the head
+permission (the ROB is not empty and ``head_hold`` is clear) in a register of its own, loaded
+with its next value; ``lsu_o.head_valid_next``/``head_idx_next`` are the values these two
+registers take at the end of the cycle (the ROB's next head and next emptiness, and the next
+``head_hold``), so a consumer can register its own at-head check one cycle early (the issue
+queues do, ``doc/units/issue.rst``). The next emptiness is computed without the branch kill:
+a mispredicted branch is in the ROB and does not retire in its resolution cycle, so the ROB
+stays non-empty after a kill whatever the dispatch; an assertion checks it against the next
+count.
 
 Head sequencing
 ---------------
@@ -143,8 +151,10 @@ Each cycle slot 0 is classified in this order:
                from SPIE, SPIE = 1, SPP = U, MPRV cleared; redirect to sepc
    WFI         illegal in U, or below M with TW; else wait until ``mip & mie`` is
                nonzero (global enables ignored), then retire like a NOP (step 0)
-   FENCE.I     wait for ``sq_drained_i``, retire, pulse ``ic_invalidate_o``, flush,
-               redirect to PC + 4 (PC + 2 compressed)
+   FENCE.I     raise the clean request ``dc_clean_o`` (a register: from the cycle
+               after the FENCE.I is ready at the head until the cycle after the head
+               changes), wait for it and ``sq_drained_i`` together, retire, pulse
+               ``ic_invalidate_o``, flush, redirect to PC + 4 (PC + 2 compressed)
    SFENCE.VMA  illegal in U, or in S with TVM; else wait for ``sq_drained_i``, retire,
                flush, redirect to the next PC; the MMU drops its translations
    ==========  =====================================================================
@@ -321,10 +331,41 @@ Timing inside 2.5 ns
   instruction retired (an assertion checks), so every read sees the exact count.
 * Outputs ``retire_o`` and ``lsu_o.ld_count/st_valid`` are combinational from the retire
   selection; ``flush_o``, ``redirect_o``, ``ic_invalidate_o``, ``rob_tail_o``, ``rob_free_o``,
-  ``lsu_o.head_*`` and the trace slot fields are registers. The trace data fields come from
+  ``lsu_o.head_valid``/``head_idx``, ``dc_clean_o`` and the trace slot fields are registers.
+  ``lsu_o.head_valid_next``/``head_idx_next`` are combinational from the retire count, the
+  dispatch valid bit, the flush and the next ``head_hold``. The trace data fields come from
   the trace RAMs through a port mux.
 
-These are design estimates; no synthesis or timing run of the unit has been made.
+Fan-out of the head and of head-derived control. The ROB head pointer, the head permission
+and every signal that commit derives from the head entry fan out into other units (the LSU's
+queues and pipes, the walker port, every issue-queue entry). The rule: none of them reaches a
+consumer combinationally from the head slot's view (the payload bank multiplexer selected by
+the head pointer, the status bits, the exception decode); commit sends registers, and a
+consumer that compares the head against many entries either registers the compare one cycle
+early from ``lsu_o.head_*_next`` (one flag per entry, loaded for the entries present and for
+the allocations) or compares against a registered copy next to it. Each such register or
+flag carries an assertion that it equals the signal or compare it replaces in every cycle, so
+function is exact: no micro-op issues as the head, and no clean request or permission stands,
+in a cycle in which the combinational form would not. Budgets at the slow corner:
+
+======================================  ====================================================
+Path                                    Budget
+======================================  ====================================================
+head slot view to ``dc_clean_o``        status flops and payload RAM data (0.22 ns), the
+                                        bank multiplexer (0.2 ns), exception decode and the
+                                        head-change term (0.6 ns), into the flop: 1.2 ns
+retire count to ``head_*_next``         the retire selection and the head add (1.8 ns,
+                                        the estimate above; the emptiness compare and
+                                        ``head_hold`` run in parallel), at the port by
+                                        1.9 ns, leaving 0.6 ns to the consumer's flags (a
+                                        7-bit compare, its fan-out and a 2:1 choice for
+                                        the allocations, 0.5 ns in the issue queues)
+``lsu_o.head_valid``/``head_idx``       clock to output of a flop: the whole cycle is the
+                                        consumer's
+======================================  ====================================================
+
+The registered clean request delays a FENCE.I by one cycle; the registered permission changes
+no cycle of the head sequencing (the flop is loaded with the AND that fed the port before).
 
 Tests that must pass
 --------------------

@@ -90,10 +90,25 @@ every entry, with the fan-out of 48 sources (0.45 ns) -> ``src_next`` and ready 
 (0.2 ns): about 1.7 ns. The payload mux runs in parallel into the RF-stage register.
 
 at_head micro-ops
-  An entry with ``uop.at_head`` requests only while its registered at-head bit is set; the bit is
-  loaded every cycle with ``commit_i.head_valid && commit_i.head_idx == uop.rob_idx``, so the
-  ROB head compare is outside the select loop (an at-head micro-op issues one cycle after it
-  reaches the head).
+  An entry with ``uop.at_head`` requests only while its registered at-head flag is set. The
+  flag is computed one cycle early from commit's next-cycle head: it is loaded every cycle with
+  ``commit_i.head_valid_next && commit_i.head_idx_next == rob_idx``, where ``rob_idx`` is the
+  entry's own for an entry that stays and the allocation slot's for an entry written in the
+  cycle. So in every cycle the flag equals ``commit_i.head_valid && commit_i.head_idx ==
+  uop.rob_idx`` (an assertion per entry checks it): an at-head micro-op issues in the first
+  cycle in which it is the head with the permission, as with the combinational compare, and
+  never in a cycle in which it is not. The select sees one flop per entry instead of the ROB
+  head pointer's fan-out tree and a 7-bit compare.
+
+Fan-out of the head and of control registers
+  The rule (``doc/units/commit.rst``, "Timing inside 2.5 ns"): the ROB head pointer and other
+  control registers that reach every queue entry are registered per entry (or replicated next
+  to the queue) where they are on the select path, and each such register has an assertion
+  that it equals the compare it replaces. Budgets at the slow corner: commit's next-cycle head
+  arrives at the port by about 1.9 ns; the flag's next state is the 7-bit compare of every
+  entry (0.25 ns with its fan-out over 24 entries) and a 2:1 choice for the allocated entries
+  (0.1 ns), into the flag's setup: about 2.3 ns. In the select cycle the flag is one AND term
+  of the request (0.15 ns from the flop, part of the request figure above).
 
 Squash
   An entry, a register-read stage slot or a dispatch slot with ``br_killed(br_mask,
@@ -380,10 +395,10 @@ Built, for both configurations: the queues with the ALU chosen at select
 write port with its wakeup two cycles ahead and the stall from the completion buffer, the two
 FP issue ports with the early FMA wakeup and the operand-bypass bits, the integer write ports
 without the FMA pipe's, the busy tables, the register files and the memory-queue interface.
-Not built yet (``doc/known_issues.rst``): the registered wakeup buses for dispatch and the
-registered at-head bit (dispatch still reads the busy tables' next state with the wakeups of
-the same cycle, and the head compare is still in the select cycle) and the write register of
-the register files (the array is still written from the write buses in their own cycle). The
+The registered at-head flags are built in the integer, memory and FP queues. Not built yet
+(``doc/known_issues.rst``): the registered wakeup buses for dispatch (dispatch still reads the
+busy tables' next state with the wakeups of the same cycle) and the write register of the
+register files (the array is still written from the write buses in their own cycle). The
 per-queue payloads are built; their remaining wide fields are listed in Per-queue payloads.
 
 Run: Verilator ``--lint-only -Wall`` and slang on both configurations, ``make elab``, and the

@@ -12,7 +12,8 @@
 //   one cycle after the head permission is withdrawn (lsu_o.head_valid). A head event decided
 //   in cycle t raises flush_o and redirect_o in t + 1 (one cycle); the CSR and privilege
 //   updates of the event are visible from t + 1. retire_o and lsu_o.ld_count/st_valid are
-//   combinational in the retire cycle; trace_o follows the retire cycle by one cycle.
+//   combinational in the retire cycle; lsu_o.head_valid/head_idx and dc_clean_o are registers
+//   (lsu_o.head_*_next their next values); trace_o follows the retire cycle by one cycle.
 // Handshakes: dispatch is accepted unconditionally (rename checks rob_free_o); csr_rsp_o answers
 //   csr_req_i in the same cycle; sq_drained_i is a level.
 module elm_commit
@@ -110,6 +111,8 @@ module elm_commit
   rob_exc_t                          rob_exc;
   logic                              head_valid;
   rob_idx_t                          head_idx;
+  logic                              head_valid_next;  // the ROB is not empty in the next cycle
+  rob_idx_t                          head_idx_next;  // the head entry in the next cycle
   rob_trace_data_t [RetireWidth-1:0] trace_data;
   logic            [RetireWidth-1:0] trace_mem;
   logic            [   CntWidth-1:0] retire_cnt;
@@ -119,26 +122,28 @@ module elm_commit
   elm_rob #(
       .Cfg(Cfg)
   ) u_rob (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .dis_valid_i   (dis_valid_i),
-      .dis_uops_i    (dis_uops_i),
-      .tail_o        (rob_tail_o),
-      .free_o        (rob_free_o),
-      .int_cpl_i     (int_cpl_i),
-      .mem_cpl_i     (mem_cpl_i),
-      .fpu_res_i     (fpu_res_i),
-      .br_update_i   (br_update_i),
-      .retire_cnt_i  (retire_cnt),
-      .flush_i       (flush_d),
-      .hold_i        (flush_q),
-      .head_valid_o  (head_valid),
-      .head_idx_o    (head_idx),
-      .slot_o        (slot),
-      .head_bp_meta_o(head_bp_meta),
-      .exc_o         (rob_exc),
-      .trace_data_o  (trace_data),
-      .trace_mem_o   (trace_mem)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .dis_valid_i      (dis_valid_i),
+      .dis_uops_i       (dis_uops_i),
+      .tail_o           (rob_tail_o),
+      .free_o           (rob_free_o),
+      .int_cpl_i        (int_cpl_i),
+      .mem_cpl_i        (mem_cpl_i),
+      .fpu_res_i        (fpu_res_i),
+      .br_update_i      (br_update_i),
+      .retire_cnt_i     (retire_cnt),
+      .flush_i          (flush_d),
+      .hold_i           (flush_q),
+      .head_valid_o     (head_valid),
+      .head_idx_o       (head_idx),
+      .head_valid_next_o(head_valid_next),
+      .head_idx_next_o  (head_idx_next),
+      .slot_o           (slot),
+      .head_bp_meta_o   (head_bp_meta),
+      .exc_o            (rob_exc),
+      .trace_data_o     (trace_data),
+      .trace_mem_o      (trace_mem)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -307,6 +312,8 @@ module elm_commit
   logic head_granted_d;
   logic head_fresh;  // the head has never had the permission and does not get it now
   logic head_change;  // the head entry changes at the end of this cycle
+  logic head_perm_q;  // head permission (lsu_o.head_valid), registered
+  logic head_perm_d;
   logic dev_busy_q;  // a device access for the current head was accepted
   logic dev_busy_d;
   logic ld_head_quiet;  // the waiting head load cannot have started a device access
@@ -334,6 +341,10 @@ module elm_commit
   assign head_hold_d = (irq_valid_q || hw_err_i) && !flush_q && !halt_i
                        && (ld_head_wait || head_fresh || !slot[0].valid || (retire_cnt != '0));
 
+  // The permission is registered: the LSU and the issue queues see it, and the head index, from
+  // flops (their at-head checks are the path), and get both next values for flags of their own.
+  assign head_perm_d = head_valid_next && !head_hold_d;
+
   always_comb begin : head_granted_next
     head_granted_d = head_granted_q || lsu_o.head_valid;
     if (head_change) begin
@@ -355,10 +366,12 @@ module elm_commit
   always_ff @(posedge clk_i or negedge rst_ni) begin : head_hold_regs
     if (!rst_ni) begin
       head_hold_q    <= 1'b0;
+      head_perm_q    <= 1'b0;
       head_granted_q <= 1'b0;
       dev_busy_q     <= 1'b0;
     end else begin
       head_hold_q    <= head_hold_d;
+      head_perm_q    <= head_perm_d;
       head_granted_q <= head_granted_d;
       dev_busy_q     <= dev_busy_d;
     end
@@ -445,7 +458,7 @@ module elm_commit
           unique case (slot[0].payload.sys_op)
             SysMret:   event_sel = EvMret;
             SysSret:   event_sel = EvSret;
-            SysFenceI: event_sel = sq_drained_i ? EvFenceI : EvWait;
+            SysFenceI: event_sel = (sq_drained_i && dc_clean_q) ? EvFenceI : EvWait;
             SysSfence: event_sel = sq_drained_i ? EvSfence : EvWait;
             default:   event_sel = slot[0].payload.is_csr ? EvCsr : EvRetire;
           endcase
@@ -455,9 +468,27 @@ module elm_commit
   end
 
   // A FENCE.I ready to retire asks the LSU to write back the dirty D-cache lines first; it
-  // retires when sq_drained_i reports them written.
-  assign dc_clean_o = !flush_q && slot[0].valid && slot[0].done && !head_exc && !slot[0].refetch
-                      && (slot[0].payload.sys_op == SysFenceI);
+  // retires when sq_drained_i reports them written. The request is registered (it holds the LSU
+  // pipes and the walker port, whose lookups are the path): it rises in the cycle after the
+  // FENCE.I is ready at the head and falls in the cycle after the head changes. The FENCE.I
+  // waits for the registered request, so sq_drained_i counts only once the LSU has seen it.
+  logic fencei_ready;  // a FENCE.I at the head is ready to retire
+  logic dc_clean_q;
+  logic dc_clean_d;
+
+  assign fencei_ready = !flush_q && slot[0].valid && slot[0].done && !head_exc
+                        && !slot[0].refetch && (slot[0].payload.sys_op == SysFenceI);
+  assign dc_clean_d = fencei_ready && !head_change;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : dc_clean_reg
+    if (!rst_ni) begin
+      dc_clean_q <= 1'b0;
+    end else begin
+      dc_clean_q <= dc_clean_d;
+    end
+  end
+
+  assign dc_clean_o = dc_clean_q;
 
   // ---------------------------------------------------------------------------------------------
   // Retire selection: leading plain entries, at most one store
@@ -512,9 +543,11 @@ module elm_commit
                           || (slot[k].fflags != '0);
       end
     end
-    lsu_o.ld_count   = ld_count;
-    lsu_o.head_valid = head_valid && !head_hold_q;
-    lsu_o.head_idx   = head_idx;
+    lsu_o.ld_count        = ld_count;
+    lsu_o.head_valid      = head_perm_q;
+    lsu_o.head_idx        = head_idx;
+    lsu_o.head_valid_next = head_perm_d;
+    lsu_o.head_idx_next   = head_idx_next;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -813,6 +846,31 @@ module elm_commit
   a_trap_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({trap.valid, mret, sret}))
   else $error("elm_commit: trap and xRET in one cycle");
+
+  // The registered head permission equals the compare it replaces, and the next-cycle head
+  // information given to the at-head flags of the consumers is the next cycle's.
+  a_head_perm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_o.head_valid == (head_valid && !head_hold_q))
+  else $error("elm_commit: registered head permission differs from the ROB and the hold");
+
+  a_head_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> ((lsu_o.head_valid == $past(
+      lsu_o.head_valid_next
+  )) && (lsu_o.head_idx == $past(
+      lsu_o.head_idx_next
+  ))))
+  else $error("elm_commit: next-cycle head information differs from the next cycle's head");
+
+  // The registered clean request stands only while its FENCE.I is ready at the head, and the
+  // FENCE.I retires only with it.
+  a_dc_clean_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_clean_q |-> fencei_ready)
+  else $error("elm_commit: clean request without a ready FENCE.I at the head");
+
+  a_fencei_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (event_sel == EvFenceI) |-> dc_clean_q)
+  else $error("elm_commit: FENCE.I retired without the clean request");
 `endif
 
 endmodule : elm_commit

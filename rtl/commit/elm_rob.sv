@@ -10,7 +10,8 @@
 //   retires, is killed by a mispredict, or on flush_i.
 // Latency: slot_o shows the head entries from registers and the payload banks (read one cycle
 //   ahead with the next head). trace_data_o carries the trace data of the slots of the previous
-//   cycle. tail_o, free_o, head_*_o are registers.
+//   cycle. tail_o, free_o, head_valid_o and head_idx_o are registers; head_*_next_o are their
+//   next values, combinational from retire_cnt_i, dispatch and flush_i.
 // Handshakes: none; dispatch is accepted unconditionally (rename checks free_o).
 module elm_rob
   import elm_pkg::*;
@@ -37,6 +38,8 @@ module elm_rob
     input logic hold_i,  // flush cycle: ignore inputs
     output logic head_valid_o,  // not empty
     output rob_idx_t head_idx_o,  // oldest entry
+    output logic head_valid_next_o,  // not empty in the next cycle
+    output rob_idx_t head_idx_next_o,  // oldest entry in the next cycle
     output rob_slot_t [Cfg.retire_width-1:0] slot_o,  // entries head .. head+W-1
     output bp_meta_t head_bp_meta_o,  // predictor state before the head (slot 0)
     output rob_exc_t exc_o,  // oldest execution exception
@@ -446,11 +449,18 @@ module elm_rob
     port_q   <= port_d;
   end
 
-  assign tail_o       = rob_idx_t'(tail_q);
-  assign free_o       = (RobIdxWidth + 1)'(free_q);
+  assign tail_o = rob_idx_t'(tail_q);
+  assign free_o = (RobIdxWidth + 1)'(free_q);
   assign head_valid_o = (count_q != '0);
-  assign head_idx_o   = rob_idx_t'(head_q);
-  assign exc_o        = exc_q;
+  assign head_idx_o = rob_idx_t'(head_q);
+  assign exc_o = exc_q;
+
+  // Next-cycle head for the consumers that register their at-head checks. Emptiness is derived
+  // without the branch kill: a mispredicted branch is in the buffer and does not retire in its
+  // resolution cycle, so the buffer stays non-empty after a kill whatever the dispatch.
+  assign head_valid_next_o = !flush_i && ((count_q != count_t'(retire_cnt_i)) ||
+                                          (!hold_i && dis_valid_i[0]));
+  assign head_idx_next_o = rob_idx_t'(head_d);
 
   // ---------------------------------------------------------------------------------------------
   // Payload banks: written at dispatch, read one cycle ahead with the next head
@@ -662,6 +672,11 @@ module elm_rob
   a_exc_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cand_win))
   else $error("elm_rob: exception select not one-hot");
+
+  // The next-cycle emptiness without the branch kill equals the count's.
+  a_head_valid_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_next_o == (count_d != '0))
+  else $error("elm_rob: next-cycle head valid differs from the next count");
 `endif
 
 endmodule : elm_rob

@@ -26,34 +26,36 @@ module elm_iq_age
     parameter type         payload_t  = int_payload_t
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
-    input  logic                                    clk_i,          // clock
-    input  logic                                    rst_ni,         // async reset, active low
+    input  logic                                    clk_i,              // clock
+    input  logic                                    rst_ni,             // async reset, active low
     // ---- Allocation (slots in program order, contiguous from slot 0) ----------------------
-    input  logic         [NumAlloc-1:0]             alloc_valid_i,  // slot allocates an entry
-    input  payload_t     [NumAlloc-1:0]             alloc_uop_i,    // payload (mask updated)
-    input  src_state_t   [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,    // source states, next cycle
-    input  logic         [NumAlloc-1:0][NumSrc-1:0] alloc_fp_i,     // source is an FP register
-    input  preg_t        [NumAlloc-1:0][NumSrc-1:0] alloc_tag_i,    // source register
-    input  logic         [NumAlloc-1:0][       1:0] alloc_cls_i,    // class
-    input  logic         [NumAlloc-1:0]             alloc_wake_i,   // woken at select
-    output logic         [         4:0]             free_cnt_o,     // free entries (registered)
+    input  logic         [NumAlloc-1:0]             alloc_valid_i,      // slot allocates an entry
+    input  payload_t     [NumAlloc-1:0]             alloc_uop_i,        // payload (mask updated)
+    input  src_state_t   [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,        // source states, next cycle
+    input  logic         [NumAlloc-1:0][NumSrc-1:0] alloc_fp_i,         // source is an FP register
+    input  preg_t        [NumAlloc-1:0][NumSrc-1:0] alloc_tag_i,        // source register
+    input  logic         [NumAlloc-1:0][       1:0] alloc_cls_i,        // class
+    input  logic         [NumAlloc-1:0]             alloc_wake_i,       // woken at select
+    output logic         [         4:0]             free_cnt_o,         // free entries (registered)
     // ---- Wakeup, cancel, squash -----------------------------------------------------------
-    input  spec_wakeup_t [ MaxWake-1:0]             wake_i,         // wakeup buses
-    input  ld_dep_t                                 cancel_i,       // load cancel per pipe
-    input  br_update_t                              br_update_i,    // branch resolution
-    input  logic                                    flush_i,        // empty the queue
-    input  logic                                    head_valid_i,   // ROB not empty
-    input  rob_idx_t                                head_idx_i,     // ROB head
+    input  spec_wakeup_t [ MaxWake-1:0]             wake_i,             // wakeup buses
+    input  ld_dep_t                                 cancel_i,           // load cancel per pipe
+    input  br_update_t                              br_update_i,        // branch resolution
+    input  logic                                    flush_i,            // empty the queue
+    input  logic                                    head_valid_i,       // head permission
+    input  rob_idx_t                                head_idx_i,         // ROB head
+    input  logic                                    head_valid_next_i,  // ... next cycle
+    input  rob_idx_t                                head_idx_next_i,    // ... next cycle
     // ---- Select ---------------------------------------------------------------------------
-    input  logic         [NumPorts-1:0][       3:0] cls_en_i,       // class enables per port
-    output logic         [NumPorts-1:0]             sel_valid_o,    // port selected an entry
-    output logic         [NumPorts-1:0][       1:0] sel_cls_o,      // class of the selection
-    output spec_wakeup_t [NumPorts-1:0]             sel_wake_o,     // select-time wakeup
+    input  logic         [NumPorts-1:0][       3:0] cls_en_i,           // class enables per port
+    output logic         [NumPorts-1:0]             sel_valid_o,        // port selected an entry
+    output logic         [NumPorts-1:0][       1:0] sel_cls_o,          // class of the selection
+    output spec_wakeup_t [NumPorts-1:0]             sel_wake_o,         // select-time wakeup
     // ---- RF stage -------------------------------------------------------------------------
-    output logic         [NumPorts-1:0]             rf_pending_o,   // RF register occupied
-    output logic         [NumPorts-1:0][       1:0] rf_cls_o,       // class in the RF register
-    output logic         [NumPorts-1:0]             rf_valid_o,     // leaves RF to the unit
-    output payload_t     [NumPorts-1:0]             rf_uop_o        // payload in RF
+    output logic         [NumPorts-1:0]             rf_pending_o,       // RF register occupied
+    output logic         [NumPorts-1:0][       1:0] rf_cls_o,           // class in the RF register
+    output logic         [NumPorts-1:0]             rf_valid_o,         // leaves RF to the unit
+    output payload_t     [NumPorts-1:0]             rf_uop_o            // payload in RF
 );
 
   localparam int unsigned IdxWidth = $clog2(NumEntries);
@@ -134,11 +136,32 @@ module elm_iq_age
       .dq1_o        (entry_dq1)
   );
 
+  // At-head flags: an entry's micro-op is the ROB head and has the head permission. The flag is
+  // computed one cycle early from commit's next-cycle head, for the entries in the queue and for
+  // the allocations, so the select sees a flop instead of the fanned-out head compare; it equals
+  // that compare in every cycle (a_head_flag).
+  logic [NumEntries-1:0] head_ok_q;
+  logic [NumEntries-1:0] head_ok_d;
+  logic [  NumAlloc-1:0] alloc_head_ok;  // allocation slot's micro-op is the next head
+
+  always_comb begin : head_flags_next
+    for (int unsigned a = 0; a < NumAlloc; a++) begin
+      alloc_head_ok[a] = head_valid_next_i && (head_idx_next_i == alloc_uop_i[a].rob_idx);
+    end
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      head_ok_d[e] = head_valid_next_i && (head_idx_next_i == uop_q[e].rob_idx);
+    end
+    for (int unsigned a = 0; a < NumAlloc; a++) begin
+      if (alloc_valid_i[a]) begin
+        head_ok_d[alloc_idx[a]] = alloc_head_ok[a];
+      end
+    end
+  end
+
   always_comb begin : entry_requests
     for (int unsigned e = 0; e < NumEntries; e++) begin
       entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_ready[e] &&
-          !br_killed(mask_q[e], br_update_i) &&
-          (!uop_q[e].at_head || (head_valid_i && head_idx_i == uop_q[e].rob_idx));
+          !br_killed(mask_q[e], br_update_i) && (!uop_q[e].at_head || head_ok_q[e]);
     end
   end
 
@@ -333,6 +356,14 @@ module elm_iq_age
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin : head_flag_regs
+    if (!rst_ni) begin
+      head_ok_q <= '0;
+    end else begin
+      head_ok_q <= head_ok_d;
+    end
+  end
+
   // Payload: loaded on allocation; the branch mask is control and updated every cycle.
   always_ff @(posedge clk_i) begin : payload_regs
     for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -407,6 +438,14 @@ module elm_iq_age
       ~valid_q
   )))
   else $error("elm_iq_age: free count does not match the entries");
+  // The registered at-head flag of a live entry equals the head compare it replaces, so a
+  // micro-op issues as the head exactly when it is the head with the permission.
+  for (genvar ge = 0; ge < NumEntries; ge++) begin : gen_chk_head
+    a_head_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[ge] |-> (head_ok_q[ge] == (head_valid_i && (head_idx_i == uop_q[ge].rob_idx))))
+    else $error("elm_iq_age: at-head flag of entry %0d differs from the head compare", ge);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

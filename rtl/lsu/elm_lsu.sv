@@ -1320,6 +1320,10 @@ module elm_lsu
     end
   end
 
+  // Commit's next-cycle head (for registered at-head flags) is not used here.
+  logic unused_head_next;
+  assign unused_head_next = ^{commit_i.head_valid_next, commit_i.head_idx_next};
+
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------

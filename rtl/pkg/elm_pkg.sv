@@ -563,10 +563,12 @@ package elm_pkg;
   // Commit to the load-store unit
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [2:0] ld_count;    // loads (incl. LR) retiring this cycle, oldest LQ entries first
-    logic       st_valid;    // the oldest uncommitted store (or SC/AMO) retires this cycle
-    logic       head_valid;  // the ROB is not empty
-    rob_idx_t   head_idx;    // ROB head: at-head operations may execute
+    logic [2:0] ld_count;         // loads (incl. LR) retiring this cycle, oldest LQ entries first
+    logic       st_valid;         // the oldest uncommitted store (or SC/AMO) retires this cycle
+    logic       head_valid;       // head permission (registered): at-head operations may execute
+    rob_idx_t   head_idx;         // ROB head (registered)
+    logic       head_valid_next;  // head_valid of the next cycle (registered at-head flags)
+    rob_idx_t   head_idx_next;    // head_idx of the next cycle
   } commit_lsu_t;
 
   // ---------------------------------------------------------------------------------------------

@@ -221,14 +221,15 @@ module tb_elm_issue #(
   // One cycle of traffic
   // ---------------------------------------------------------------------------------------------
   task automatic step(bit dispatch_on, bit flush_on);
-    issue_t     ai  [2];
-    issue_t     mi  [2];
-    issue_t     fi  [2];
-    int         free[3];
-    bit         gv  [4];
-    uop_t       gu  [4];
-    br_update_t bu;
-    bit         fl;
+    issue_t      ai  [2];
+    issue_t      mi  [2];
+    issue_t      fi  [2];
+    int          free[3];
+    bit          gv  [4];
+    uop_t        gu  [4];
+    br_update_t  bu;
+    bit          fl;
+    commit_lsu_t nxt;
     @(negedge clk);
     rf.cycle++;
     // Issue outputs of this cycle
@@ -267,7 +268,13 @@ module tb_elm_issue #(
     fpu.step(fi);
     if (fpu.error != "") fail(fpu.error);
     // Select-rule history of this cycle
-    commit = rf.head();
+    // The head of this cycle is the one announced as next in the last cycle (commit registers
+    // it); the model's head after this cycle's retirement is the next one.
+    nxt = rf.head();
+    commit.head_valid = commit.head_valid_next;
+    commit.head_idx = commit.head_idx_next;
+    commit.head_valid_next = nxt.head_valid;
+    commit.head_idx_next = nxt.head_idx;
     commit.ld_count = 3'(rng.next());
     commit.st_valid = rng.chance(20);
     rf.h_head_valid[rf.cycle] = commit.head_valid;
