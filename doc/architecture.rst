@@ -154,9 +154,12 @@ safety          +2282   +2282   a reference-clock synchronizer (crossing held to
 The registered replay candidates and head-fence check took the LSU's DC2 outcome out of the AG
 choice (the three misses before started there). The one miss left starts at the ROB head:
 commit's head information to the LSU (``commit_lsu``) is combinational from the head pointer,
-the AG stage's head check and the walker port's lock compare follow it in the same cycle;
-registering commit's outputs to the LSU removes it. The Application configuration has not been
-timed (``doc/known_issues.rst``).
+the AG stage's head check and the walker port's lock compare follow it in the same cycle.
+The revision after this measurement sends the head permission and the FENCE.I clean request
+(which holds the LSU pipes and the walker port) from commit's flops and gives the issue queues
+registered at-head flags (the fan-out rule under the stage table); it has not been re-timed
+yet, so the table above is still that of the revision before it. The Application
+configuration has not been timed (``doc/known_issues.rst``).
 
 Unit boundaries
 ---------------

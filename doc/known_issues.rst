@@ -211,6 +211,15 @@ Verification
   taken candidate kept, the candidate mask dropped), both caught by the ready check; the
   registered fence check's assertion (``a_fence_ok_holds`` in ``elm_lsu``) has not been shown to
   fail: no build of a planted copy of the core fitted in the time of the shared machine.
+- The registered head permission, the registered FENCE.I clean request and the issue queues'
+  registered at-head flags passed Verilator ``-Wall`` lint on both configurations only. On the
+  overloaded shared machine (load above 60, memory exhausted) neither core testbench nor the
+  issue unit bench finished building within the runner's hour, so no top-level test, no unit
+  test and no ``make elab`` ran on them, and their new assertions (``a_head_perm``,
+  ``a_head_next``, ``a_dc_clean_head``, ``a_fencei_clean`` in ``elm_commit``,
+  ``a_head_valid_next`` in ``elm_rob``, ``a_head_flag`` in both queue modules) have not been
+  shown to fail on planted faults. A FENCE.I now waits one cycle longer (the registered clean
+  request).
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 - With the registered free-register list in rename, the rename unit bench ran on both
@@ -257,8 +266,10 @@ Figures from ``make test`` in the Application configuration unless named.
   (``make synth SYN_CFG_ID=1``, about 80 minutes on the loaded machine; slow corner, ideal
   clocks, no wires, reset ports excluded): one unit misses 2.5 ns, the D-cache, -142 ps, on the
   path from the ROB head pointer through commit's head information to the LSU, the AG stage's
-  head check and the walker port's lock compare into the flop tag copies; registering commit's
-  outputs to the LSU is the next step. Every other unit has positive slack (issue +126, front
+  head check and the walker port's lock compare into the flop tag copies. Commit now sends the
+  head permission and the FENCE.I clean request from flops (and the issue queues hold
+  registered at-head flags); that revision has not been re-synthesized or re-timed, so whether
+  the D-cache path now meets 2.5 ns is not shown. Every other unit has positive slack (issue +126, front
   end +322, FPU +315, LSU +264, commit +363, rename +420, walker port +448, I-cache +494;
   ``doc/architecture.rst``, "Measured timing"). The revision before the registered replay
   candidates missed in three units (D-cache -571 ps, issue -185 ps, walker port -2 ps), all

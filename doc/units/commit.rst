@@ -367,6 +367,10 @@ retire count to ``head_*_next``         the retire selection and the head add (1
 The registered clean request delays a FENCE.I by one cycle; the registered permission changes
 no cycle of the head sequencing (the flop is loaded with the AND that fed the port before).
 
+These are design estimates. The registered permission, clean request and next-cycle head have
+passed Verilator ``-Wall`` lint on both configurations only; no simulation or timing run of
+them has finished (``doc/known_issues.rst``).
+
 Tests that must pass
 --------------------
 

@@ -401,6 +401,11 @@ busy tables' next state with the wakeups of the same cycle) and the write regist
 register files (the array is still written from the write buses in their own cycle). The
 per-queue payloads are built; their remaining wide fields are listed in Per-queue payloads.
 
+The registered at-head flags and the bench's drive of commit's next-cycle head (the head of a
+cycle is the one the bench announced as next in the cycle before) have passed Verilator
+``--lint-only -Wall`` on both configurations only; the bench, slang, ``make elab`` and the
+top-level runs below are of the version before them (``doc/known_issues.rst``).
+
 Run: Verilator ``--lint-only -Wall`` and slang on both configurations, ``make elab``, and the
 unit bench ``dv/unit/issue`` (random traffic with load cancels, mispredicts, flushes, resets,
 divider and completion-buffer stalls, every clean memory select cycle against the select rule,
