@@ -368,8 +368,13 @@ The registered clean request delays a FENCE.I by one cycle; the registered permi
 no cycle of the head sequencing (the flop is loaded with the AND that fed the port before).
 
 These are design estimates. The registered permission, clean request and next-cycle head have
-passed Verilator ``-Wall`` lint on both configurations only; no simulation or timing run of
-them has finished (``doc/known_issues.rst``).
+passed Verilator ``-Wall`` lint on both configurations; no simulation of them has finished
+(``doc/known_issues.rst``). Out-of-context synthesis of ``elm_commit`` (Management, the stock
+flow with ``syn/pnr.mk``, port delays of ``syn/elm_unit.sdc``) timed with OpenROAD at the slow
+corner (ideal clocks, no wires, reset excluded): worst register endpoint +992.4 ps (from the
+CSR request port to a counter event select), worst output +710.5 ps (``lsu_o.head_idx_next``,
+arriving 1,289.5 ps after the clock from a CSR request port with its 500 ps input delay); the
+worst path through ``dc_clean_o``'s flop ends at ``lsu_o.head_idx_next`` with +1,260.9 ps.
 
 Tests that must pass
 --------------------
