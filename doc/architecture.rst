@@ -95,6 +95,28 @@ DC2         way select, alignment, store-to-load forwarding merge, load result
 Back-to-back dependent ALU instructions issue in consecutive cycles. Load-to-use is three
 cycles: a load in EX (AG) in cycle t lets a dependent execute in t + 3.
 
+Fan-out of the ROB head and of control registers. The ROB head pointer, the head permission
+and the other control registers that reach every entry of a queue, or another unit's pipe,
+are registered or replicated where they are on the path: commit sends them from flops (never
+combinationally from the head slot's view), and a consumer that compares the head against
+every entry holds a per-entry flag computed one cycle early from commit's next-cycle head, or
+compares against a registered copy next to it. Each such flag or copy is checked by an
+assertion to equal the signal or compare it replaces in every cycle, so no micro-op issues as
+the head when it is not the head. Budgets at the slow corner, per stage that uses the head:
+
+==========  ==============================  ===============================================
+Stage       Head information used           Budget
+==========  ==============================  ===============================================
+commit      head slot view to the next      retire selection and next head 1.8 ns, next
+            head and the clean request      head at the port by 1.9 ns; FENCE.I clean
+                                            request into its flop 1.2 ns
+IS          per-entry at-head flag (flop)   flag next state: next head, 7-bit compare over
+                                            the entries, allocation choice, 0.6 ns after
+                                            the port; in IS the flag is one request term
+EX (AG)     head index and permission,      clock to output of commit's flops; the LSU's
+            FENCE.I clean request           compares and the pipe hold have the whole cycle
+==========  ==============================  ===============================================
+
 Measured timing
 ~~~~~~~~~~~~~~~
 
@@ -132,9 +154,12 @@ safety          +2282   +2282   a reference-clock synchronizer (crossing held to
 The registered replay candidates and head-fence check took the LSU's DC2 outcome out of the AG
 choice (the three misses before started there). The one miss left starts at the ROB head:
 commit's head information to the LSU (``commit_lsu``) is combinational from the head pointer,
-the AG stage's head check and the walker port's lock compare follow it in the same cycle;
-registering commit's outputs to the LSU removes it. The Application configuration has not been
-timed (``doc/known_issues.rst``).
+the AG stage's head check and the walker port's lock compare follow it in the same cycle.
+The revision after this measurement sends the head permission and the FENCE.I clean request
+(which holds the LSU pipes and the walker port) from commit's flops and gives the issue queues
+registered at-head flags (the fan-out rule under the stage table); it has not been re-timed
+yet, so the table above is still that of the revision before it. The Application
+configuration has not been timed (``doc/known_issues.rst``).
 
 Unit boundaries
 ---------------
