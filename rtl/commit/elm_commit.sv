@@ -313,6 +313,7 @@ module elm_commit
   logic head_fresh;  // the head has never had the permission and does not get it now
   logic head_change;  // the head entry changes at the end of this cycle
   logic head_perm_q;  // head permission (lsu_o.head_valid), registered
+  logic dc_clean_q;  // D-cache clean request of a FENCE.I at the head (dc_clean_o), registered
   logic head_perm_d;
   logic dev_busy_q;  // a device access for the current head was accepted
   logic dev_busy_d;
@@ -473,7 +474,6 @@ module elm_commit
   // FENCE.I is ready at the head and falls in the cycle after the head changes. The FENCE.I
   // waits for the registered request, so sq_drained_i counts only once the LSU has seen it.
   logic fencei_ready;  // a FENCE.I at the head is ready to retire
-  logic dc_clean_q;
   logic dc_clean_d;
 
   assign fencei_ready = !flush_q && slot[0].valid && slot[0].done && !head_exc
