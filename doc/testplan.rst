@@ -774,24 +774,38 @@ load of its pair fails the test (code 2: the older load was performed after the 
 so the younger one had to be refetched), and ``+snoop_case=load_order`` requires refetches of
 marked loads.
 
-Run here: none. The testbench builds of this revision did not finish on the shared machine in
-the time available (the Management build timed out after the runner's 3600 s); the litmus
-tests, ``race_snoop_refill_agent`` and the planted bugs below are therefore not run in either
-configuration, and no outcome count is recorded. Expected from the LSU's design (not
-measured): ``litmus_mp_amo`` and ``litmus_sb_amo`` may fail on this revision, whose AMOs do
-not use aq and rl (younger loads can execute before the AMO is performed).
+The memory scoreboard applies its window check to a load only when it knows the agent is on
+(``agent_on``). The testbench used to copy that flag from ``elm_tb_snoop`` in its initial block,
+which ran before ``elm_tb_snoop``'s own initial block read ``+agent``: the flag stayed 0, every
+load of an agent-written word was compared with the newest value, and all nine litmus tests
+failed on the first load that returned the previous version within its window ("returned ...31,
+memory holds ...32"; those runs printed no count of agent-word loads). The flag is now set each
+cycle by the agent hand-over (``agent_glue`` in ``dv/tb/tb_elm_core.sv``), before the trace is
+checked. ``litmus_sb.h`` had the agent read x a few cycles after its write of y, before the
+core's fenced write of x could land: both threads saw the other's write once in 200 iterations
+(``litmus_sb_fence``, Management, code 4). The agent now waits 0 to 80 cycles between the two.
 
-Planted bugs prepared (deliberate test bugs in a scratch copy of the tree, each enabled by a
-plusarg of the copy, Management configuration; not run):
+Run here (``BUILD_DIR=build/litmus python3 dv/scripts/run_tests.py -j 4 --top-only --filter
+litmus``, then ``--filter race_snoop_refill``): see the table of results in
+``doc/known_issues.rst`` (Verification), which gives each test's outcome counts.
 
-- ``rtl/lsu/elm_lsu_lq.sv``: the load-load search marks nothing (``&& younger_read;`` became
-  ``&& younger_read && !mut_ll;``), for ``race_snoop_refill_agent`` without
-  ``+snoop_case=load_order`` (the program's version check and the memory scoreboard).
-- ``rtl/lsu/elm_lsu.sv``: ``fence_ok`` returns 1 at once (``if (mut_fence) return 1'b1;``), for
-  ``litmus_sb_fence`` and ``litmus_mp_fence``.
-- ``dv/agents/elm_tb_l2_agent.svh``: the agent's writes take the line with a Clean instead of a
-  CleanInvalidate (``+mut_noinv``): the core keeps a stale copy, for ``litmus_mp_fence`` and
-  ``race_snoop_refill_agent`` (the memory scoreboard's window check).
+Planted bugs run (deliberate test bugs, each edited into a scratch copy of the tree, never into
+the product; Management configuration):
+
+- ``dv/agents/elm_tb_l2_agent.svh``: the agent's writes (``AgWrite``, ``AgWritePair``) take
+  the line with a Clean instead of a CleanInvalidate (``req_op = 2`` became ``req_op = 1``), so
+  the core keeps a stale copy. Caught by ``litmus_mp_fence`` (memory scoreboard: "load at pc
+  ...376 from ...bc0 returned ...01, a value the bytes did not hold in cycles 712-781 (now
+  ...05)"). ``race_snoop_refill_agent`` passed with it: its agent writes with ``AgWriteLine``
+  (an Invalidate or a CleanInvalidate), which the planted bug does not touch.
+- ``rtl/lsu/elm_lsu_lq.sv``: the load-load search marks nothing (``viol_d = viol_d |
+  snoop_mark;`` became ``viol_d = viol_d;``). Caught by ``race_snoop_refill_agent`` (program
+  exit code 2, the version check: a younger load returned an older version than the older load
+  of its pair; and "snoop case load_order never occurred"). It survived ``litmus_mp_fence``,
+  ``litmus_mp_amo`` and ``litmus_mp_lrsc``; the likely reason (not measured) is that their
+  ``fence r,r``, ``amoor.d.aq`` and ``lr.d.aq`` keep the data load from being performed before
+  the flag load, so the litmus tests do not depend on the LQ's load-load search.
+- Not run: the ``fence_ok`` planted bug of ``rtl/lsu/elm_lsu.sv`` (FENCE completes at once).
 
 D-cache unit tests of the line rules (``dv/unit/dcache``, ``tests.list``), written from the
 D-cache document's next revision ("Writes into a poisoned line", "Line holds"):

@@ -518,7 +518,6 @@ module tb_elm_core #(
     mem_sb = new(image);
     mem_sb.ram_base = 64'(Cfg.mem_base);
     mem_sb.ram_size = 64'(Cfg.mem_size);
-    mem_sb.agent_on = u_snoop.agent_on;
     connect_htif();
     if (compare) begin
       if (!$value$plusargs("ref=%s", ref_path)) begin
@@ -886,8 +885,12 @@ module tb_elm_core #(
   localparam int unsigned AgentWindowSlack = 2;
   longint unsigned rob_ring[$];  // trace cycles of the last Cfg.rob_entries instructions
 
+  // The memory scoreboard takes the agent's presence from elm_tb_snoop here, each cycle before
+  // the trace is checked: elm_tb_snoop reads +agent in its own initial block, which may run
+  // after the one that builds the scoreboard.
   function automatic void agent_glue();
     if (!u_snoop.agent_on || u_snoop.agent == null) return;
+    mem_sb.agent_on = 1'b1;
     if (u_dut.u_lsu.u_sq.empty_o) mem_sb.sq_empty_cycle = cycle;
     while (u_snoop.agent.wr_q.size() != 0) begin
       automatic elm_tb_l2_agent::wr_t w = u_snoop.agent.wr_q.pop_front();

@@ -5,7 +5,10 @@
 // y, ordered by the variant (FENCE rw,rw; amoswap.d.aqrl for the write; an LR/SC loop whose
 // sc.d is .aqrl), records the value in a[k], and waits until y >= k. The agent polls start
 // (Clean snoops) until it is >= k, waits a random while, writes y = k (CleanInvalidate, then the
-// memory write) and reads x (Clean, then the memory), which it logs. At the end the agent
+// memory write), waits a random 0 to 80 cycles and reads x (Clean, then the memory), which it
+// logs. Without that wait the agent's read followed its write by a few cycles, before the core's
+// fenced write of x could land, and both threads seeing the other's write (the racy
+// interleaving) came once in 200 iterations. At the end the agent
 // writes its log into agent_log. Both threads are ordered write-then-read, so RVWMO forbids both
 // reads missing the other's write of the iteration (a[k] < k and log[k] < k); both seeing it is
 // the racy interleaving (each write landed before the other thread's read), which the run must
@@ -31,13 +34,14 @@ const elm_agent_cmd_t elm_agent_script[] = {
     /* 1 */ {AG_POLL_GE, &start.v, 0},
     /* 2 */ {AG_DELAY, 0, AG_RANGE(0, 24)},
     /* 3 */ {AG_WRITE, &y.v, 0},
-    /* 4 */ {AG_READ, &x.v, 0},
-    /* 5 */ {AG_INC, 0, 0},
-    /* 6 */ {AG_LOOP, AG_AT(1), N + 1},
-    /* 7 */ {AG_DUMP, &agent_log.n, 0},
-    /* 8 */ {AG_SET, 0, 1},
-    /* 9 */ {AG_WRITE, &dumped.v, 0},
-    /* 10 */ {AG_END, 0, 0}};
+    /* 4 */ {AG_DELAY, 0, AG_RANGE(0, 80)},
+    /* 5 */ {AG_READ, &x.v, 0},
+    /* 6 */ {AG_INC, 0, 0},
+    /* 7 */ {AG_LOOP, AG_AT(1), N + 1},
+    /* 8 */ {AG_DUMP, &agent_log.n, 0},
+    /* 9 */ {AG_SET, 0, 1},
+    /* 10 */ {AG_WRITE, &dumped.v, 0},
+    /* 11 */ {AG_END, 0, 0}};
 
 // x = k, then the read of y.
 static inline uint64_t write_read(volatile uint64_t *px, const volatile uint64_t *py, uint64_t k)
