@@ -786,8 +786,12 @@ core's fenced write of x could land: both threads saw the other's write once in 
 (``litmus_sb_fence``, Management, code 4). The agent now waits 0 to 80 cycles between the two.
 
 Run here (``BUILD_DIR=build/litmus python3 dv/scripts/run_tests.py -j 4 --top-only --filter
-litmus``, then ``--filter race_snoop_refill``): see the table of results in
-``doc/known_issues.rst`` (Verification), which gives each test's outcome counts.
+litmus``, then ``--filter race_snoop_refill``): the nine litmus tests and
+``race_snoop_refill_agent`` pass in both configurations, one seed each; no forbidden outcome;
+the racy-window counts run from 10 to 26 (SB, LB) and from 53 to 137 per MP phase with a racy
+window. The outcome counts of each test are listed in ``doc/known_issues.rst``
+(Verification). The MP phase with data and flag in one line ran one iteration per test (the
+agent does not wait for the core before it; listed there).
 
 Planted bugs run (deliberate test bugs, each edited into a scratch copy of the tree, never into
 the product; Management configuration):
