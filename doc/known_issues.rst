@@ -296,21 +296,23 @@ Verification
   (decimal; MP: the agent writes two lines, one line, the core writes, as "same/racy"; SB and
   LB: racy window, core-new agent-old, core-old agent-new, forbidden):
 
-  - ``litmus_mp_fence`` 23/85, 1/0, 1932/116; ``litmus_mp_amo`` 71/66, 1/0, 1995/53;
-    ``litmus_mp_lrsc`` 17/74, 1/0, 1950/98; forbidden 0 in each.
+  - ``litmus_mp_fence`` 27/87, 71/55, 1597/143; ``litmus_mp_amo`` 66/69, 157/0, 1740/91;
+    ``litmus_mp_lrsc`` 19/70, 27/55, 1689/150; forbidden 0 in each.
+    ``litmus_mp_amo``'s one-line phase never fell in the racy window (0 of 157, both
+    configurations); the minimum is over the three phases together.
   - ``litmus_sb_fence`` 12, 173, 15, 0; ``litmus_sb_amo`` 12, 172, 16, 0; ``litmus_sb_lrsc``
     11, 180, 9, 0.
   - ``litmus_lb_fence`` 10, 173, 17, 0; ``litmus_lb_amo`` 24, 172, 4, 0; ``litmus_lb_lrsc``
     16, 174, 10, 0.
   - Loads of agent-written words the memory scoreboard checked against their window (of them
-    older than the newest): mp 4317 (1), 4377 (41), 4284 (47); sb 718 (7), 627 (9), 629 (3); lb
+    older than the newest): mp 3960 (30), 4248 (42), 4025 (93); sb 718 (7), 627 (9), 629 (3); lb
     1034 (22), 628 (0), 778 (5); ``race_snoop_refill_agent`` 596 (15), 0 pairs out of order.
 
-  Application: ``litmus_mp_fence`` 37/137, 1/0, 1939/109; ``litmus_mp_amo`` 78/69, 1/0,
-  1989/59; ``litmus_mp_lrsc`` 18/73, 1/0, 1928/120; ``litmus_sb_fence`` 14, 167, 19, 0;
+  Application: ``litmus_mp_fence`` 54/116, 95/73, 1527/134; ``litmus_mp_amo`` 76/66, 164/0,
+  1666/80; ``litmus_mp_lrsc`` 18/76, 41/54, 1686/150; ``litmus_sb_fence`` 14, 167, 19, 0;
   ``litmus_sb_amo`` 12, 166, 22, 0; ``litmus_sb_lrsc`` 15, 175, 10, 0; ``litmus_lb_fence`` 14,
   165, 21, 0; ``litmus_lb_amo`` 26, 164, 10, 0; ``litmus_lb_lrsc`` 22, 167, 11, 0 (forbidden 0
-  in each); agent-word loads checked: mp 4452 (42), 4397 (49), 4287 (49); sb 740 (22), 637
+  in each); agent-word loads checked: mp 3998 (83), 4109 (43), 4051 (101); sb 740 (22), 637
   (25), 653 (3); lb 1310 (56), 700 (0), 736 (8); ``race_snoop_refill_agent`` 596 (7).
   ``snoop_random``, ``snoop_load_order`` and ``race_snoop_refill`` pass in both configurations
   after the change. ``litmus_mp_amo`` and ``litmus_sb_amo`` did not fail, against the earlier
@@ -319,17 +321,15 @@ Verification
   The earlier failure of all nine ("returned ...31, memory holds ...32") was a testbench bug:
   the scoreboard's agent flag was copied before ``elm_tb_snoop`` read ``+agent``, so the window
   check was never applied (``doc/testplan.rst``, "Litmus tests"). ``litmus_sb_*`` needed the
-  agent to wait between its write and its read (the racy window came once in 200 before).
+  agent to wait between its write and its read (the racy window came once in 200 before), and
+  ``litmus_mp_*`` a poll of the core's ``ready2`` before the one-line phase (it ran one
+  iteration before: the agent had finished it while the core still read the first phase).
   Planted bugs run (Management, deliberate test bugs in a copy): the agent's writes with a Clean
   instead of a CleanInvalidate are caught by ``litmus_mp_fence`` (memory scoreboard window
   check) but not by ``race_snoop_refill_agent`` (its agent uses ``AgWriteLine``, untouched);
   the LQ's load-load search removed is caught by ``race_snoop_refill_agent`` but survives
   ``litmus_mp_fence``, ``litmus_mp_amo`` and ``litmus_mp_lrsc``: the litmus tests do not
   depend on that search. The FENCE planted bug was not run.
-- The MP litmus phase 2 (data and flag in one line, one snoop) is not exercised: the agent's
-  script runs it without waiting for the core, which is still reading phase 1, so the core
-  sees flag 150 at its first read (one iteration in each MP test). The script needs a poll of
-  a core word before phase 2.
 - The memory scoreboard's window for loads of words the second agent writes starts at the
   retirement of the instruction a ROB size older: sound but wide (up to 96 instructions in the
   Application configuration), so a stale value is caught only once the agent's write is older

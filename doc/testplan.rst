@@ -788,10 +788,11 @@ core's fenced write of x could land: both threads saw the other's write once in 
 Run here (``BUILD_DIR=build/litmus python3 dv/scripts/run_tests.py -j 4 --top-only --filter
 litmus``, then ``--filter race_snoop_refill``): the nine litmus tests and
 ``race_snoop_refill_agent`` pass in both configurations, one seed each; no forbidden outcome;
-the racy-window counts run from 10 to 26 (SB, LB) and from 53 to 137 per MP phase with a racy
-window. The outcome counts of each test are listed in ``doc/known_issues.rst``
-(Verification). The MP phase with data and flag in one line ran one iteration per test (the
-agent does not wait for the core before it; listed there).
+the racy-window counts run from 10 to 26 (SB, LB) and from 0 (``litmus_mp_amo``'s one-line
+phase) to 150 per MP phase. The outcome counts of each test are listed in
+``doc/known_issues.rst`` (Verification). The agent starts the MP one-line phase once the core
+sets ``ready2`` (before, it had finished that phase while the core still read the first one,
+which then ran one iteration).
 
 Planted bugs run (deliberate test bugs, each edited into a scratch copy of the tree, never into
 the product; Management configuration):

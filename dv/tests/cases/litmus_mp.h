@@ -3,8 +3,8 @@
 //
 // Phase 1, the agent writes and the core reads: once the core has set ready, for k = 1..N1 the
 // agent writes data = k, then flag = k (two snoops and two writes, lines of their own), at
-// random times; in phase 2 it writes both words of one line in one snoop (pair = k, pair_flag =
-// k). The core reads the flag, then the data, ordered by the variant (FENCE: ld; fence r,r; ld.
+// random times; in phase 2, once the core has set ready2, it writes both words of one line in
+// one snoop (pair = k, pair_flag = k). The core reads the flag, then the data, ordered by the variant (FENCE: ld; fence r,r; ld.
 // AMO: amoor.d.aq of the flag, which writes back what it read. LR/SC: lr.d.aq of the flag),
 // until it reads flag N1. RVWMO forbids data < flag (the agent's data write precedes its flag
 // write, and the core's reads are ordered); data > flag means the agent's next data write
@@ -40,6 +40,9 @@ elm_agent_line_t cdata;
 elm_agent_line_t cflag;
 elm_agent_line_t done;
 elm_agent_line_t ready;
+// Set once the core has read flag N1: phase 2 starts then (it would otherwise run while the core
+// is still reading phase 1, and the core would see pair.flag N1 at its first read).
+elm_agent_line_t ready2;
 
 const elm_agent_cmd_t elm_agent_script[] = {
     /* 0 */ {AG_SET, 0, 1},
@@ -51,18 +54,19 @@ const elm_agent_cmd_t elm_agent_script[] = {
     /* 6 */ {AG_INC, 0, 0},
     /* 7 */ {AG_LOOP, AG_AT(2), N1 + 1},
     /* 8 */ {AG_SET, 0, 1},
-    /* 9 */ {AG_DELAY, 0, AG_RANGE(5, 60)},
-    /* 10 */ {AG_WRITE_PAIR, &pair.data, (uint64_t)(uintptr_t)&pair.flag},
-    /* 11 */ {AG_INC, 0, 0},
-    /* 12 */ {AG_LOOP, AG_AT(9), N1 + 1},
-    /* 13 */ {AG_READ, &cflag.v, 0},
-    /* 14 */ {AG_READ, &cdata.v, 0},
-    /* 15 */ {AG_DELAY, 0, AG_RANGE(0, 8)},
-    /* 16 */ {AG_UNTIL, &done.v, 13},
-    /* 17 */ {AG_DUMP, &agent_log.n, 0},
-    /* 18 */ {AG_SET, 0, 1},
-    /* 19 */ {AG_WRITE, &dumped.v, 0},
-    /* 20 */ {AG_END, 0, 0}};
+    /* 9 */ {AG_POLL_GE, &ready2.v, 0},
+    /* 10 */ {AG_DELAY, 0, AG_RANGE(5, 60)},
+    /* 11 */ {AG_WRITE_PAIR, &pair.data, (uint64_t)(uintptr_t)&pair.flag},
+    /* 12 */ {AG_INC, 0, 0},
+    /* 13 */ {AG_LOOP, AG_AT(10), N1 + 1},
+    /* 14 */ {AG_READ, &cflag.v, 0},
+    /* 15 */ {AG_READ, &cdata.v, 0},
+    /* 16 */ {AG_DELAY, 0, AG_RANGE(0, 8)},
+    /* 17 */ {AG_UNTIL, &done.v, 14},
+    /* 18 */ {AG_DUMP, &agent_log.n, 0},
+    /* 19 */ {AG_SET, 0, 1},
+    /* 20 */ {AG_WRITE, &dumped.v, 0},
+    /* 21 */ {AG_END, 0, 0}};
 
 // The ordered pair of reads: the flag, then the data.
 static inline void read_pair(const volatile uint64_t *f, const volatile uint64_t *d, uint64_t *rf,
@@ -151,6 +155,7 @@ int main(void)
   ready.v = 1;
   reader(&flag.v, &data.v, "MP, agent writes data then flag (two lines), core reads", &forbidden,
          &window);
+  ready2.v = 1;
   reader(&pair.flag, &pair.data, "MP, agent writes data and flag (one line), core reads",
          &forbidden, &window);
   for (uint64_t k = 1; k <= N3; k++) {
