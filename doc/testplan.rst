@@ -799,15 +799,15 @@ the product; Management configuration):
 
 - ``dv/agents/elm_tb_l2_agent.svh``: the agent's writes (``AgWrite``, ``AgWritePair``) take
   the line with a Clean instead of a CleanInvalidate (``req_op = 2`` became ``req_op = 1``), so
-  the core keeps a stale copy. Caught by ``litmus_mp_fence`` (memory scoreboard: "load at pc
-  ...376 from ...bc0 returned ...01, a value the bytes did not hold in cycles 712-781 (now
-  ...05)"). ``race_snoop_refill_agent`` passed with it: its agent writes with ``AgWriteLine``
+  the core keeps a stale copy. Caught by ``litmus_mp_fence`` (memory scoreboard, final program:
+  "load at pc ...376 from ...bc0 returned ...00, a value the bytes did not hold in cycles
+  752-821 (now ...04)"; the program before the ``ready2`` poll failed the same way). ``race_snoop_refill_agent`` passed with it: its agent writes with ``AgWriteLine``
   (an Invalidate or a CleanInvalidate), which the planted bug does not touch.
 - ``rtl/lsu/elm_lsu_lq.sv``: the load-load search marks nothing (``viol_d = viol_d |
   snoop_mark;`` became ``viol_d = viol_d;``). Caught by ``race_snoop_refill_agent`` (program
   exit code 2, the version check: a younger load returned an older version than the older load
   of its pair; and "snoop case load_order never occurred"). It survived ``litmus_mp_fence``,
-  ``litmus_mp_amo`` and ``litmus_mp_lrsc``; the likely reason (not measured) is that their
+  ``litmus_mp_amo`` and ``litmus_mp_lrsc`` (both program versions); the likely reason (not measured) is that their
   ``fence r,r``, ``amoor.d.aq`` and ``lr.d.aq`` keep the data load from being performed before
   the flag load, so the litmus tests do not depend on the LQ's load-load search.
 - Not run: the ``fence_ok`` planted bug of ``rtl/lsu/elm_lsu.sv`` (FENCE completes at once).
