@@ -291,7 +291,8 @@ Verification
 
 - The litmus tests (``litmus_*``) and ``race_snoop_refill_agent`` run in both configurations
   (``BUILD_DIR=build/litmus python3 dv/scripts/run_tests.py -j 4 --top-only --filter litmus``:
-  18 passed, 0 failed; then ``--filter race_snoop_refill``, each configuration: passed): no
+  18 passed, 0 failed; ``--filter litmus_mp`` again with the final MP program: 6 passed; then
+  ``--filter race_snoop_refill``, each configuration: passed; one seed each): no
   forbidden outcome, each above its racy-window minimum of 5. Management outcome counts
   (decimal; MP: the agent writes two lines, one line, the core writes, as "same/racy"; SB and
   LB: racy window, core-new agent-old, core-old agent-new, forbidden):
