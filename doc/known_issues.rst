@@ -282,10 +282,10 @@ Verification
   the response that named a fault record (``TlbNeedHead``) and the pin, a speculative miss of
   another page may reclaim that record; the load then walks again from the ROB head (a re-walk,
   not a wrong result). Not measured.
-- ``unit:mmu_app_3`` (MMU unit bench, seed 9) fails its event count ("a page size never hit")
-  since the satp-change Retry and the record reclaim rules changed its stimulus; it passed
-  before. Not yet in ``dv/tests/known_fail.list`` (unit tests are not listed there); the bench's
-  checks found no mismatch in that run.
+- ``unit:mmu_app_3`` (MMU unit bench, seed 9) runs 80,000 cycles instead of 40,000: with the
+  directed record-reclaim sequence ahead of its random traffic, 40,000 cycles no longer reached
+  a 2 MiB hit and its event-count check ("a page size never hit") failed, with no mismatch; at
+  80,000 cycles it hits every page size and passes.
 - A change of ``satp`` (any ASID switch too) turns every walk in flight into ``RefillRetry``;
   the requesters walk again. The cost on ASID switches is not measured.
 
