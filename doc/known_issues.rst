@@ -51,15 +51,16 @@ Memory pipeline and coherence
   ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
 - A write on a lower pipe replays whenever the last pipe has a write with a DC1 hit in the same
   DC2 cycle (only the walker's A/D write can be there beside a drain), also when that write
-  then is not performed; the extra replays are not counted. The snoop's bound for a
+  then is not performed; the extra replays are not counted. The snoop's priority for a
   write-back buffer entry (4 cycles, then the first B of the write-backs in the buffer,
-  ``doc/integration.rst``) is a design bound: no test measures it under steady dirty evictions,
-  and an entry still waiting for its victim readout waits for writes in DC1..DC3 without a
+  ``doc/integration.rst``) is checked by ``dc_*_snoop_evict_bound`` under steady dirty
+  evictions from raw misses on one pipe (no victim takes an entry once the snoop has asked 4
+  cycles, latency within 191 cycles), with one write-back latency (B 30 cycles after the data)
+  only; an entry still waiting for its victim readout waits for writes in DC1..DC3 without a
   bound of its own.
-- The walker's compare-and-set restart from its read step (a write step that misses,
-  conflicts or finds the line poisoned) is checked by ``a_cas_write_after_read`` in the
-  top-level tests only; no test forces a write-step miss (an eviction of the PTE line between
-  the read and the write).
+- The walker's compare-and-set restart from its read step is forced by ``dc_*_ad_evict`` for a
+  write step that misses (the PTE line evicted between read and write); a write step that
+  conflicts or finds the line poisoned is checked by ``a_cas_write_after_read`` only.
 - A snoop that waited for a write-back of its line answers ``dirty`` = 1 even when the line is
   then clean in the tags (its dirty data reached memory before the response). A tag-parity
   drop in DC2 counts a failed way dirty when its dirty bit was set at DC1 even if a snoop

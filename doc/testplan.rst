@@ -849,17 +849,23 @@ reads which way holds a line from the stored tags (hierarchy, read only).
   and a raw drain into the line on pipe 1 in the same AG cycle (the drain answered ``DcHit``
   must be read back; otherwise it drains again through the LSU model), and six with the drain
   one cycle earlier (its DC3 write in the cycle of the drop: the event must be uncorrectable and
-  the line counts as lost). Case: the load answers ``DcConflict`` with one tag event.
+  the line counts as lost). Case: one tag event, and the load answers ``DcConflict`` (in the
+  DC3 trials also ``DcHit`` with ``ecc_err``, the dirty-in-flight answer of a load with no
+  other hit).
 - ``dc_app_clean_abort``, ``dc_mgmt_clean_abort`` (``+test=clean_abort +clean_part=1``): a clean
   sweep whose request falls (interrupt or flush) once a write-back of the sweep waits for its B
-  (B 600 cycles after the data); a Clean snoop of that line must answer after the B with
+  (B 600 cycles after the data) and the sweep has marked the line clean in the tags (the dirty
+  bit read through hierarchy; without this wait the Management run dropped the request before
+  the line was cleaned and never met the case); a Clean snoop of that line must answer after the B with
   ``hit`` = ``dirty`` = 1 (the snoop model fails a clean answer while the line's write-back is in
   flight and compares memory with the cache's data at the answer). Case: the snoop met the
   line's write-back at acceptance.
 - ``dc_app_wbb_order``, ``dc_mgmt_wbb_order`` (``+test=clean_abort +clean_part=2``): a sweep's
   write-back of line x held at AW (the AXI model's AW ready low) after an earlier entry of the
   sweep was sent and freed; the sweep ended; a store into x and an eviction of x put a second
-  write-back of x in the buffer, then AW is released. Checks: the write-backs of x carry the
+  write-back of x in the buffer, then AW is released and the test waits until both have
+  left (the held entries are inside the cache, where the idle check does not see them; the
+  earlier revision of the test stopped waiting at once and counted none). Checks: the write-backs of x carry the
   line's two versions in order (scoreboard), no AW of x while another write-back of x waits
   for B (AXI model, on in this test), memory ends with the newer version. Case: two
   write-backs of x seen.
@@ -867,26 +873,36 @@ reads which way holds a line from the stored tags (hierarchy, read only).
   write-back entry busy (four dirty lines evicted, B 800 cycles after the data), a tag bit of
   one clean way flipped in every copy, then a Clean snoop of a dirty line of the same set:
   exactly one tag event, correctable, with syndrome 0x01; answer hit and dirty. Case: the snoop
-  waited at least 50 cycles.
+  waited at least 50 cycles (the cycles it spent in its act step are printed).
 - ``dc_app_snoop_evict_bound``, ``dc_mgmt_snoop_evict_bound`` (``+test=snoop_evict_bound``):
-  every way of 16 sets dirty, then loads that evict them all (many misses at once, refill 10
-  cycles, B 30 cycles after the data, AW and W always ready); three Clean snoops of dirty lines
-  in a set the loads do not touch. Bound per snoop, acceptance to response, from the
-  integration document's rule: 9 (lookup traffic) + SnpWbbPrio (4) + 3 (readout) + (write-back
-  entries + 1) x (5 + 30), 191 cycles with 4 entries (each write-back ahead holds an entry for
-  at most its AW and four W beats and its B). Case: a snoop accepted with evictions going on
-  and at least 4 write-backs before its answer.
+  every way of 16 sets dirty (48 in Management, for enough dirty victims), then, with the LSU
+  model idle, raw load misses of other lines of those sets on pipe 0 in every cycle (one
+  refused with ``DcNoMshr`` or ``DcConflict`` is sent again at once), so that a miss with a
+  dirty victim is in DC2 when a B frees an entry; refill 10 cycles, B 30 cycles after the data,
+  AW and W always ready; three Clean snoops of dirty lines in sets the misses do not touch.
+  Checks: no dirty victim takes a write-back entry (the cache's allocation with eviction,
+  read through hierarchy) while the snoop has already asked for one ``SnpWbbPrio`` = 4 cycles
+  in vain, the rule of the integration document ("Snoop channel"); and the latency bound per
+  snoop, acceptance to response: 9 (lookup traffic) + 4 + 3 (readout) + (write-back entries +
+  1) x (5 + 30), 191 cycles with 4 entries. Case: a snoop refused an entry for at least 4
+  cycles while misses were accepted. The earlier revision (misses through the LSU model) left
+  gaps in which the snoop took a freed entry, so it passed on the RTL without the priority.
 - ``dc_app_ad_evict``, ``dc_mgmt_ad_evict`` (``+test=ad_evict``): every way but the PTE's of one
   set reserved by a miss whose refill takes 3000 cycles; a compare-and-set of the PTE; one
   cycle after its read is in AG a raw miss of the set evicts the PTE line; when the write step
   gets no ``DcHit`` the PTE is changed in memory and the reference images (another agent, the
   line out of the cache). The compare-and-set must compare again: ``cas_ok`` = 0 and ``rdata``
-  the new value (walker agent's check). Case: the write step did not hit.
+  the new value (walker agent's check). Case: the write step did not hit (the write steps'
+  answers are printed). The bench's walker observer read the DC2 answer of a walker write one
+  cycle late (the next request's, never valid); it now reads the write's own answer, which the
+  ``ad_drain`` case counter and this test's trigger both use.
 - ``dc_app_poison_flip``, ``dc_mgmt_poison_flip`` (``+test=poison_flip``): for each of the 72
   stored bit positions, a word of its own: dirty, two flips (a double-bit error), a partial
   store (poisoned), a load (ecc_err, its syndrome must be the poison code 8'h7F), one more flip
   at that position, two loads that must take ``ecc_err`` with uncorrectable events of syndrome
-  8'h7F XOR the flipped column, then a full store that makes the word good. The directed test's
+  8'h7F XOR the flipped column, then a full store that makes the word good. The flips go into
+  the word's way only (an earlier revision flipped the bit in every way of the set, which
+  corrupted other positions' words and gave a wrong write-back on any RTL). The directed test's
   load after a partial store now checks the uncorrectable event without its syndrome (the
   syndrome is this test's check).
 

@@ -314,9 +314,7 @@ module tb_elm_dcache_env #(
   // the LSU model's), and store writes on pipe 0, through DC2: cases of the walker tests.
   int unsigned w_ag = 0;  // 0 none, 1 read, 2 write (compare-and-set write step)
   int unsigned w_dc1 = 0;
-  int unsigned w_dc2 = 0;
   bit s0_dc1 = 1'b0;  // a store lookup on pipe 0 (not the last pipe)
-  bit s0_dc2 = 1'b0;
   int unsigned w_wr_dc2[dc_status_e];  // DC2 outcomes of walker writes
   int unsigned w_wr_with_drain = 0;  // walker write and a pipe-0 drain both DcHit in one DC2
   int unsigned w_wr_and_drain = 0;  // walker write hit and a pipe-0 drain in one DC2 cycle
@@ -327,11 +325,13 @@ module tb_elm_dcache_env #(
     localparam int unsigned L = NumPipes - 1;
     bit walker;
     walker = dc_req[L].valid && (!lsu_req[L].valid || dc_req[L] != lsu_req[L]);
-    if (w_dc2 == 2) begin
+    // the DC2 response of a request seen here at sample t comes at sample t + 2, while the
+    // request's kind is in w_dc1 (before the shift below)
+    if (w_dc1 == 2) begin
       if (!w_wr_dc2.exists(dc_rsp[L].status)) w_wr_dc2[dc_rsp[L].status] = 0;
       w_wr_dc2[dc_rsp[L].status]++;
       if (dc_rsp[L].status != DcHit) w_wr_nohit_cycle = t;
-      if (NumPipes > 1 && s0_dc2 && !dc_kill[0] && dc_rsp[L].status == DcHit) begin
+      if (NumPipes > 1 && s0_dc1 && !dc_kill[0] && dc_rsp[L].status == DcHit) begin
         w_wr_and_drain++;
         if (dc_rsp[0].status == DcHit) w_wr_with_drain++;
         $display(
@@ -339,11 +339,9 @@ module tb_elm_dcache_env #(
             t, L, dc_rsp[0].status.name());
       end
     end
-    w_dc2 = w_dc1;
     w_dc1 = w_ag;
     w_ag  = walker ? ((dc_req[L].op == DcOpStore) ? 2 : 1) : 0;
     if (w_ag == 1) w_rd_ag_cycle = t;
-    s0_dc2 = s0_dc1;
     s0_dc1 = (NumPipes > 1) && dc_req[0].valid && (dc_req[0].op == DcOpStore);
   endfunction
 
@@ -1529,9 +1527,9 @@ module tb_elm_dcache_env #(
 
   task automatic test_poison_flip();
     dc_tb_op op;
-    logic [NumWays-1:0] all_ways;
+    logic [NumWays-1:0] d_way;
+    int wd;
     int unsigned n_flipped, n_unc;
-    all_ways = '1;
     sb.err_random = 1'b0;
     lsu.kill_pml = 0;
     n_flipped = 0;
@@ -1545,11 +1543,16 @@ module tb_elm_dcache_env #(
       d = DirBase + 64'h7c000 + 64'(b3 % 4) * 4096 + 64'(set) * 64 + 64'(bank) * 8;
       run_op(TbLoad, d, 3, 0, op);
       run_op(TbStore, d, 2, 64'h0f1e_2d3c, op);
+      // the flips go into d's way only: the same bank of the set's other ways holds other
+      // positions' words, which must stay intact
+      way_of(d, wd);
+      if (wd < 0) sb.fail($sformatf("line of %h not found in the tags", d));
+      d_way = NumWays'(1) << wd;
       // two data or check bits other than b3
       r1 = (b3 + 1 + rng.below(CodeWidth - 1)) % CodeWidth;
       do r2 = rng.below(CodeWidth); while (r2 == r1 || r2 == b3);
-      flip(1'b0, set, bank, all_ways, r1);
-      flip(1'b0, set, bank, all_ways, r2);
+      flip(1'b0, set, bank, d_way, r1);
+      flip(1'b0, set, bank, d_way, r2);
       sb.ecc_double_on = 1'b1;
       sb.ecc_double_dw = d >> 3;
       eh0 = sb.ecc_err_hits;
@@ -1571,7 +1574,7 @@ module tb_elm_dcache_env #(
       end
       // one more flip into the poisoned word
       clear_events();
-      flip(1'b0, set, bank, all_ways, b3);
+      flip(1'b0, set, bank, d_way, b3);
       n_flipped++;
       $display("[%0d] poisoned word %h (flips %0d, %0d, partial store): one more flip at bit %0d",
                now, d, r1, r2, b3);
@@ -1654,7 +1657,7 @@ module tb_elm_dcache_env #(
     dc_tb_op op;
     u64 y, z, t0;
     int way_z, n_tag;
-    int unsigned tb, wait_c;
+    int unsigned tb, wait_c, act_c;
     sb.err_random = 1'b0;
     lsu.kill_pml = 0;
     y = DirBase + 64'h7a000 + 64'(50) * 64 + 8;  // the dirty line that is snooped
@@ -1673,13 +1676,17 @@ module tb_elm_dcache_env #(
     t0 = now;
     snp.directed = 1'b1;
     snp.start(elm_bus_pkg::SnoopClean, y >> 6);
+    act_c = 0;
     while (!snp.idle()) begin
+      if (u_dut.snp_ev_want || u_dut.snp_rsv_req) act_c++;
       step();
       if (now - t0 > 50000)
         sb.fail("snoop of a dirty line with a full write-back buffer not answered");
     end
     wait_c = int'(now - t0);
-    n_tag  = 0;
+    $display("[%0d] the snoop spent %0d cycles in its act step (event or entry asked for)", now,
+             act_c);
+    n_tag = 0;
     foreach (sb.err_log[i]) begin
       if (sb.err_log[i].src == elm_safety_pkg::SrcDcTag) n_tag++;
     end
@@ -1738,6 +1745,7 @@ module tb_elm_dcache_env #(
     dc_tb_op op;
     u64 t0;
     int unsigned n0;
+    int w0;
     // Part 1: B responses come late
     foreach (a[i]) run_op(TbStore, a[i], 3, 64'hab00_0000_0000_0000 | 64'(i), op);
     wait_idle("before the sweep");
@@ -1750,12 +1758,15 @@ module tb_elm_dcache_env #(
       step();
       if (now - t0 > 5000) sb.fail("the clean sweep wrote the dirty line back in 5000 cycles");
     end
+    // the sweep marks the line clean in the tags while its write-back waits for B
+    way_of(a[0], w0);
+    while (w0 >= 0 && u_dut.dirty[a[0][11:6]][w0] && now - t0 < 5000) step();
     step(2);
     clean_on = 1'b0;  // the sweep is ended by an interrupt
     step(2);
     $display(
-        "[%0d] clean sweep ended after %0d cycles, clean_done_o seen %0d cycles; write-back of %h waiting for B",
-        now, now - t0, clean_done_cycles, a[0]);
+        "[%0d] clean sweep ended after %0d cycles, clean_done_o seen %0d cycles; write-back of %h waiting for B (way %0d, dirty in the tags %b)",
+        now, now - t0, clean_done_cycles, a[0], w0, (w0 >= 0) && u_dut.dirty[a[0][11:6]][w0]);
     n0 = snp.n_wb;
     snp.directed = 1'b1;
     snp.start(elm_bus_pkg::SnoopClean, a[0] >> 6);
@@ -1818,6 +1829,9 @@ module tb_elm_dcache_env #(
     step(20);
     wb0 = sb.writebacks;
     wb_axi.aw_block = 1'b0;
+    // the held entries are in the cache, not on the bus: all_idle() does not see them
+    t0 = now;
+    while (sb.writebacks - wb0 < 2 && now - t0 < 2000) step();
     wait_idle("after the held write-backs");
     $display("[%0d] write-backs of line %h: %0d of 2 versions seen in order (%0d write-backs)",
              now, x, sb.wb_versions_seen[x>>6], sb.writebacks - wb0);
@@ -1957,10 +1971,14 @@ module tb_elm_dcache_env #(
         end
       end
       $display(
-          "[%0d] tag parity drop in pipe 0's copy of way %0d, set %0d, %s: load %s, drain %s (cycle %0d / %0d), %0d tag events (%0d uncorrectable)",
+          "[%0d] tag parity drop in pipe 0's copy of way %0d, set %0d, %s: load %s (ecc_err %b), drain %s (cycle %0d / %0d), %0d tag events (%0d uncorrectable)",
           now, way, set, dc3_case ? "drain one cycle earlier (in DC3)" : "drain in the same cycle",
-          ol.rsp.status.name(), os.rsp.status.name(), ol.cycle, os.cycle, n_tag, n_unc);
-      if (ol.rsp.status != DcConflict || n_tag != 1) begin
+          ol.rsp.status.name(), ol.rsp.ecc_err, os.rsp.status.name(), ol.cycle, os.cycle, n_tag,
+          n_unc);
+      // the load replays (DcConflict); in the DC3 case a dirty-in-flight drop may instead answer
+      // the load with ecc_err (doc/units/dcache.rst, "Dirty in flight": no other hit)
+      if (!(ol.rsp.status == DcConflict ||
+            (dc3_case && ol.rsp.status == DcHit && ol.rsp.ecc_err)) || n_tag != 1) begin
         sb.fail($sformatf(
                 "case not reached: the load through the failed copy answered %s with %0d tag events",
                 ol.rsp.status.name(),
@@ -2135,6 +2153,9 @@ module tb_elm_dcache_env #(
       if (now - t0 > 30000) sb.fail("compare-and-set not answered");
     end
     raw_stop();
+    foreach (w_wr_dc2[st]) begin
+      $display("[%0d] compare-and-set write steps answered %s: %0d", now, st.name(), w_wr_dc2[st]);
+    end
     pw.report("compare-and-set with the PTE line evicted");
     if (!rewritten) sb.fail("case not reached: the write step of the compare-and-set hit");
     refill_axi.lat_min   = 2;
@@ -2151,24 +2172,48 @@ module tb_elm_dcache_env #(
   // ---------------------------------------------------------------------------------------------
   // Snoop latency under steady dirty evictions (doc/integration.rst, "Snoop channel": a snoop
   // that needs a write-back waits for a write-back buffer entry at most SnpWbbPrio = 4 cycles
-  // while evictions take entries, then has the next one freed by a B). Dirty lines fill
-  // EvSets sets; loads of other lines then evict them, many misses at once, with the write-back
-  // port slower than the evictions (every entry in use). During the evictions, Clean snoops of
-  // dirty lines in a set the loads do not touch. The write port model answers every B
-  // WbLat cycles after the last W beat (AW and W always ready), so each write-back ahead holds
-  // an entry at most 5 + WbLat cycles (AW and four W beats, then B). Bound per snoop, from
-  // acceptance to response: 9 (any lookup traffic) + SnpWbbPrio + 3 (readout) + NumWbb write-backs
-  // ahead of it + its own: 9 + 4 + 3 + (NumWbb + 1) x (5 + WbLat). The case: each snoop is
-  // accepted with every write-back entry's write in flight or evictions still to come, and at
-  // least NumWbb write-backs happen while it waits or before.
+  // while evictions take entries, then has the next one freed by a B). Dirty lines fill every
+  // way of EvSets sets; then, with the LSU model idle, raw load misses of other lines of those
+  // sets are sent on pipe 0 in every cycle (a refused one, DcNoMshr or DcConflict, is sent
+  // again at once), so that a miss with a dirty victim is in DC2 in the cycle each entry is
+  // freed. The write port model answers every B WbLat cycles after the last W beat (AW and W
+  // always ready), so each write-back ahead holds an entry at most 5 + WbLat cycles. Clean
+  // snoops of dirty lines in sets the misses do not touch are sent meanwhile. Bound per snoop,
+  // from acceptance to response: 9 (lookup traffic) + SnpWbbPrio + 3 (readout) + NumWbb
+  // write-backs ahead of it + its own: 9 + 4 + 3 + (NumWbb + 1) x (5 + WbLat).
+  // The case: the snoop asks for an entry in vain for at least SnpWbbPrio cycles while the
+  // misses go on (a snoop that finds an entry free does not meet the rule).
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned SnpWbbPrio = 4;
   localparam int unsigned WbLat = 30;
 
+  u64 ev_addr[$];  // raw eviction misses still to be accepted
+  u64 ev_sent[int];  // raw request number -> address
+  int unsigned ev_done;  // misses accepted (DcMiss) or hit
+
+  // One cycle of eviction traffic: responses of earlier misses, then the next miss on pipe 0.
+  task automatic ev_step();
+    raw_out_t o;
+    while (raw_done.size() != 0) begin
+      o = raw_done.pop_front();
+      if (ev_sent.exists(o.id)) begin
+        if (o.rsp.status == DcMiss || o.rsp.status == DcHit) ev_done++;
+        else ev_addr.push_front(ev_sent[o.id]);
+        ev_sent.delete(o.id);
+      end
+    end
+    if (ev_addr.size() != 0 && !raw_req[0].valid) begin
+      int id;
+      id = raw_send(0, DcOpLoad, ev_addr.pop_front(), '1, 0);
+      ev_sent[id] = raw_req[0].pa;
+    end
+    step();
+  endtask
+
   task automatic test_snoop_evict_bound();
-    localparam int unsigned EvSets = 16;
+    // enough dirty victims for evictions during every snoop: 96 lines or more
+    localparam int unsigned EvSets = (NumWays > 2) ? 16 : 48;
     localparam int unsigned Snoops = 3;
-    dc_tb_op op;
     int unsigned bound, lat_max, n_case;
     sb.err_random = 1'b0;
     lsu.kill_pml = 0;
@@ -2189,33 +2234,51 @@ module tb_elm_dcache_env #(
     end
     wait_idle("dirty lines");
     wb_axi.set_fixed(2 * WbLat);
-    // the evictions: 3 x ways clean lines per set, in set order
-    for (int unsigned e = 0; e < EvSets; e++) begin
-      for (int unsigned k = 0; k < 3 * NumWays; k++) begin
-        gen.push(TbLoad, SweepBase + 64'(k) * 4096 + 64'(e) * 64, 3, 0);
+    wb_axi.ready_pct = 100;
+    // the evictions: 2 x ways other lines per set, one per set in turn
+    ev_addr.delete();
+    ev_sent.delete();
+    ev_done = 0;
+    for (int unsigned k = 0; k < 2 * NumWays; k++) begin
+      for (int unsigned e = 0; e < EvSets; e++) begin
+        ev_addr.push_back(SweepBase + 64'(k) * 4096 + 64'(e) * 64);
       end
     end
-    step(100);
+    raw_start();
+    repeat (100) ev_step();
     for (int unsigned n = 0; n < Snoops; n++) begin
       u64 t0, y;
-      int unsigned wb0, wait_c;
-      bit busy;
+      int unsigned wb0, wait_c, refused, ev0;
       y = DirBase + 64'hc0000 + 64'(60 + n) * 64;
       wb0 = sb.writebacks;
-      busy = !lsu.idle() && (wb_axi.aw_q.size() + wb_axi.b_q.size() != 0);
+      ev0 = ev_done;
+      refused = 0;
       snp.directed = 1'b1;
       snp.start(elm_bus_pkg::SnoopClean, y >> 6);
       t0 = now;
       while (!snp.idle()) begin
-        step();
+        if (u_dut.snp_rsv_req && !u_dut.snp_rsv_gnt) begin
+          // after SnpWbbPrio cycles of asking no dirty victim takes an entry before the snoop
+          // (the cache's allocation signals, read through hierarchy)
+          if (refused >= SnpWbbPrio && u_dut.alloc_valid && u_dut.alloc_evict) begin
+            sb.fail($sformatf(
+                    "a dirty eviction took a write-back entry after the snoop had asked for one %0d cycles (SnpWbbPrio %0d)",
+                    refused,
+                    SnpWbbPrio
+                    ));
+          end
+          refused++;
+        end
+        ev_step();
         if (now - t0 > 50000) sb.fail("snoop under dirty evictions not answered");
       end
       wait_c = int'(now - t0);
       if (wait_c > lat_max) lat_max = wait_c;
       $display(
-          "[%0d] snoop Clean of dirty line %h under dirty evictions: answered hit %b dirty %b in %0d cycles (bound %0d), %0d write-backs meanwhile, evictions going on at the request %b",
-          now, y, snp.last_rsp.hit, snp.last_rsp.dirty, wait_c, bound, sb.writebacks - wb0, busy);
-      if (busy && sb.writebacks - wb0 >= NumWbb) n_case++;
+          "[%0d] snoop Clean of dirty line %h under dirty evictions: answered hit %b dirty %b in %0d cycles (bound %0d), refused an entry %0d cycles, %0d write-backs and %0d misses meanwhile, %0d misses to come",
+          now, y, snp.last_rsp.hit, snp.last_rsp.dirty, wait_c, bound, refused,
+          sb.writebacks - wb0, ev_done - ev0, ev_addr.size());
+      if (refused >= SnpWbbPrio && ev_done != ev0) n_case++;
       if (!snp.last_rsp.hit || !snp.last_rsp.dirty)
         sb.fail("snoop of a dirty line not answered hit, dirty");
       if (wait_c > bound) begin
@@ -2228,13 +2291,16 @@ module tb_elm_dcache_env #(
                 WbLat
                 ));
       end
-      step(40);
+      repeat (40) ev_step();
     end
     $display(
         "[%0d] snoops under dirty evictions: %0d of %0d met the case, largest latency %0d (bound %0d)",
         now, n_case, Snoops, lat_max, bound);
     if (n_case == 0)
       sb.fail("case not reached: no snoop waited while evictions took the write-back entries");
+    while (ev_addr.size() != 0 || ev_sent.size() != 0) ev_step();
+    raw_stop();
+    wb_axi.ready_pct = ready;
     wait_idle("after the evictions");
     wb_axi.lat_min = 2;
     wb_axi.lat_max = 40;
