@@ -49,6 +49,12 @@ Memory pipeline and coherence
   covers a snoop against the A/D lock (the unit bench has no walker port). Their other checks
   are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
   ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
+- The D-cache unit tests of the write, write-back and walker rules (``dc_*_poison_flip``,
+  ``snoop_tag_wait``, ``clean_abort``, ``wbb_order``, ``tag_drop_drain``, ``ad_drain``,
+  ``ad_evict``, ``snoop_evict_bound``, ``doc/testplan.rst``) pass on this RTL in both
+  configurations and fail, each at its defect, on a copy with the previous ``rtl/dcache/``; no
+  further planted-bug runs were made for them. ``snoop_evict_bound`` and ``clean_abort`` read
+  the cache's allocation signals and dirty bits through hierarchy (a bench probe, not a port).
 - A write on a lower pipe replays whenever the last pipe has a write with a DC1 hit in the same
   DC2 cycle (only the walker's A/D write can be there beside a drain), also when that write
   then is not performed; the extra replays are not counted. The snoop's priority for a
@@ -334,22 +340,9 @@ Checks of make run and the co-simulation
 Tests that fail
 ---------------
 
-Each is in ``dv/tests/known_fail.list`` with the pattern of its failure.
-
-- D-cache unit tests of the next revision's write, write-back and walker rules
-  (``doc/testplan.rst``), failing on this revision's RTL: ``dc_*_poison_flip`` (a poisoned word
-  has a weight-2 syndrome, so one more flip reads as a correctable word and returns wrong data
-  without ``ecc_err``), ``dc_*_snoop_tag_wait`` (a snoop waiting for a write-back entry logs its
-  tag-parity event every cycle), ``dc_*_clean_abort`` (a snoop of a line whose write-back from an
-  ended clean sweep waits for B answers clean at once), ``dc_*_wbb_order`` (the write-back
-  buffer sends the lowest full index first, so a newer write-back of a line overtakes the
-  older), ``dc_app_tag_drop_drain`` (a drain answered ``DcHit`` into a way the other pipe drops
-  for tag parity in that cycle is lost), ``dc_app_ad_drain`` (a walker compare-and-set write and
-  a pipe-0 drain hit in one DC2 cycle; one DC3 register), ``dc_*_ad_evict`` (the write step after
-  an eviction of the PTE line writes without a new compare), ``dc_*_snoop_evict_bound`` (a
-  snoop's write-back entry has no priority over dirty evictions). Only ``dc_app_poison_flip``
-  was run on this RTL so far (the machine's load made each bench build take over an hour); the
-  patterns of the others are the checks that the defects trip, not yet seen.
+Each is in ``dv/tests/known_fail.list`` with the pattern of its failure. The D-cache unit tests
+of the write, write-back and walker rules are not among them: all 35 D-cache unit tests pass on
+this RTL (``run_tests.py -j 4 --unit-only --filter dc_``; "Verification" above).
 
 - ``fault_lost_walk`` (Management): the walk's lost read becomes the load access fault 302
   cycles after its handshake, 46 cycles after the programmed timeout of 256 (the testbench
