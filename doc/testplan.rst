@@ -855,19 +855,18 @@ reads which way holds a line from the stored tags (hierarchy, read only).
 - ``dc_app_clean_abort``, ``dc_mgmt_clean_abort`` (``+test=clean_abort +clean_part=1``): a clean
   sweep whose request falls (interrupt or flush) once a write-back of the sweep waits for its B
   (B 600 cycles after the data) and the sweep has marked the line clean in the tags (the dirty
-  bit read through hierarchy; without this wait the Management run dropped the request before
-  the line was cleaned and never met the case); a Clean snoop of that line must answer after the B with
-  ``hit`` = ``dirty`` = 1 (the snoop model fails a clean answer while the line's write-back is in
-  flight and compares memory with the cache's data at the answer). Case: the snoop met the
-  line's write-back at acceptance.
+  bit read through hierarchy, a guard: in the runs here the line was already clean then); a
+  Clean snoop of that line must answer after the B with ``hit`` = ``dirty`` = 1 (the snoop
+  model fails a clean answer while the line's write-back is in flight and compares memory with
+  the cache's data at the answer). Case: the snoop met the line's write-back at acceptance.
 - ``dc_app_wbb_order``, ``dc_mgmt_wbb_order`` (``+test=clean_abort +clean_part=2``): a sweep's
   write-back of line x held at AW (the AXI model's AW ready low) after an earlier entry of the
   sweep was sent and freed; the sweep ended; a store into x and an eviction of x put a second
-  write-back of x in the buffer, then AW is released and the test waits until both have
-  left (the held entries are inside the cache, where the idle check does not see them; the
-  earlier revision of the test stopped waiting at once and counted none). Checks: the write-backs of x carry the
-  line's two versions in order (scoreboard), no AW of x while another write-back of x waits
-  for B (AXI model, on in this test), memory ends with the newer version. Case: two
+  write-back of x in the buffer, then AW is released and the test waits until both have left
+  (the held entries are inside the cache, where the idle check does not see them; the earlier
+  revision of the test stopped waiting at once and counted none). Checks: the write-backs of x
+  carry the line's two versions in order (scoreboard), no AW of x while another write-back of
+  x waits for B (AXI model, on in this test), memory ends with the newer version. Case: two
   write-backs of x seen.
 - ``dc_app_snoop_tag_wait``, ``dc_mgmt_snoop_tag_wait`` (``+test=snoop_tag_wait``): every
   write-back entry busy (four dirty lines evicted, B 800 cycles after the data), a tag bit of
@@ -921,7 +920,11 @@ write-back entry after the snoop had asked for one 11 (17) cycles". There the la
 alone is met (63 cycles, Application): only the priority check fails. Earlier runs of the
 first bench revision gave "case not reached" for ``wbb_order`` (both) and
 ``dc_mgmt_snoop_evict_bound``, and a wrong write-back for ``poison_flip`` on both RTL
-revisions (the flips into every way); those are fixed as described in the rows.
+revisions (the flips into every way); those are fixed as described in the rows. An earlier
+run of a full tree of the previous revision passed ``dc_mgmt_clean_abort``,
+``dc_mgmt_snoop_tag_wait`` and ``dc_mgmt_ad_evict``; on the copy used here (this tree with only
+``rtl/dcache/`` replaced) they fail at their defects, also before the bench changes that could
+affect them; the difference between the two runs was not traced.
 
 Random streams under Sv39").
                            Every seed runs on both configurations.
@@ -1543,19 +1546,18 @@ reads which way holds a line from the stored tags (hierarchy, read only).
 - ``dc_app_clean_abort``, ``dc_mgmt_clean_abort`` (``+test=clean_abort +clean_part=1``): a clean
   sweep whose request falls (interrupt or flush) once a write-back of the sweep waits for its B
   (B 600 cycles after the data) and the sweep has marked the line clean in the tags (the dirty
-  bit read through hierarchy; without this wait the Management run dropped the request before
-  the line was cleaned and never met the case); a Clean snoop of that line must answer after the B with
-  ``hit`` = ``dirty`` = 1 (the snoop model fails a clean answer while the line's write-back is in
-  flight and compares memory with the cache's data at the answer). Case: the snoop met the
-  line's write-back at acceptance.
+  bit read through hierarchy, a guard: in the runs here the line was already clean then); a
+  Clean snoop of that line must answer after the B with ``hit`` = ``dirty`` = 1 (the snoop
+  model fails a clean answer while the line's write-back is in flight and compares memory with
+  the cache's data at the answer). Case: the snoop met the line's write-back at acceptance.
 - ``dc_app_wbb_order``, ``dc_mgmt_wbb_order`` (``+test=clean_abort +clean_part=2``): a sweep's
   write-back of line x held at AW (the AXI model's AW ready low) after an earlier entry of the
   sweep was sent and freed; the sweep ended; a store into x and an eviction of x put a second
-  write-back of x in the buffer, then AW is released and the test waits until both have
-  left (the held entries are inside the cache, where the idle check does not see them; the
-  earlier revision of the test stopped waiting at once and counted none). Checks: the write-backs of x carry the
-  line's two versions in order (scoreboard), no AW of x while another write-back of x waits
-  for B (AXI model, on in this test), memory ends with the newer version. Case: two
+  write-back of x in the buffer, then AW is released and the test waits until both have left
+  (the held entries are inside the cache, where the idle check does not see them; the earlier
+  revision of the test stopped waiting at once and counted none). Checks: the write-backs of x
+  carry the line's two versions in order (scoreboard), no AW of x while another write-back of
+  x waits for B (AXI model, on in this test), memory ends with the newer version. Case: two
   write-backs of x seen.
 - ``dc_app_snoop_tag_wait``, ``dc_mgmt_snoop_tag_wait`` (``+test=snoop_tag_wait``): every
   write-back entry busy (four dirty lines evicted, B 800 cycles after the data), a tag bit of
