@@ -923,8 +923,10 @@ first bench revision gave "case not reached" for ``wbb_order`` (both) and
 revisions (the flips into every way); those are fixed as described in the rows. An earlier
 run of a full tree of the previous revision passed ``dc_mgmt_clean_abort``,
 ``dc_mgmt_snoop_tag_wait`` and ``dc_mgmt_ad_evict``; on the copy used here (this tree with only
-``rtl/dcache/`` replaced) they fail at their defects, also before the bench changes that could
-affect them; the difference between the two runs was not traced.
+``rtl/dcache/`` replaced) they fail at their defects: ``snoop_tag_wait`` and ``ad_evict``
+already with only a printed line added, ``clean_abort`` with the guard, which left the
+sweep's timing unchanged (request dropped 15 cycles after it rose, as before); the difference
+between the two runs was not traced.
 
 Random streams under Sv39").
                            Every seed runs on both configurations.
