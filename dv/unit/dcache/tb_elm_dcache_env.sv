@@ -2205,7 +2205,7 @@ module tb_elm_dcache_env #(
     if (ev_addr.size() != 0 && !raw_req[0].valid) begin
       int id;
       id = raw_send(0, DcOpLoad, ev_addr.pop_front(), '1, 0);
-      ev_sent[id] = raw_req[0].pa;
+      ev_sent[id] = u64'(raw_req[0].pa);
     end
     step();
   endtask
