@@ -514,9 +514,12 @@ module elm_tb_perf #(
     string v;
     if ($value$plusargs("forbid_read=%s", v)) begin
       while (v.len() != 0) begin
-        string r = next_name(v);
+        // Declarations first, then the assignment: a declaration's initializer in this static
+        // block would run once only, and the list would never shrink.
+        string r;
         longint unsigned lo;
         longint unsigned hi;
+        r = next_name(v);
         if ($sscanf(r, "%h:%h", lo, hi) == 2) begin
           forbid_lo.push_back(lo);
           forbid_hi.push_back(hi);
