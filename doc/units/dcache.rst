@@ -103,23 +103,6 @@ DC2    SECDED correction of the selected code (about 0.7 ns) and classification 
 DC3    drain or scrub write of one (bank, way) macro; dirty bit set (not by a scrub).
 =====  ==============================================================================
 
-Tag-parity drops and writes in flight. Valid bits are shared by every pipe's tag copy, but
-each pipe checks the parity of its own copy, so a way may fail in one pipe's copy and hit
-through another's. A write must never be answered ``DcHit`` into a way that is dropped at the
-same time, and the severity of a drop must count a write that is about to set the way's
-dirty bit:
-
-* **Same-cycle drop.** A write (drain, AMO write, SC) in DC2 answers ``DcConflict`` (nothing
-  performed) when, in the same cycle, another pipe's lookup in DC2 with no port conflict found
-  a tag-parity error in the write's hit way of the same set, or the snoop is in SnpAct with a
-  parity-failed way equal to the write's hit way in the same set (the sweep runs only with the
-  pipes empty). The replay misses (the way is dropped) and refetches the line; a drop in an
-  earlier cycle is already covered by the valid-bit compare in DC2 (``stale_wr``).
-* **Dirty in flight.** A tag-parity drop in DC2 or by the snoop counts a failed way as dirty
-  (uncorrected event, ``trap``, ``ecc_err`` for a load with no other hit) when its dirty bit is
-  set or the DC3 write of that cycle (not a scrub) is into that set and way: that write was
-  answered ``DcHit`` one cycle earlier, and its data is lost with the line.
-
 Port priority on each data macro: drain write (DC3) > refill beat > victim readout > lookup
 read. ``DcConflict`` (replay at once) is reported for: a lookup whose hit way's data port was
 taken; a second pipe reading the same bank at a different set (the lower pipe owns the bank);
@@ -142,25 +125,8 @@ different banks.
 Writes on any port: a drain may come on the lookup port of any pipe (the LSU sends it on a
 port that its own operation leaves free, ``doc/units/lsu.rst`` "Store drain"); every rule above
 is per pipe. The LSU starts at most one drain per cycle and an AMO write or SC only with the
-pipes empty, but the walker port's A/D compare-and-set write takes the last pipe's AG slot
-on its own (``elm_dcache_ptw``), so a drain on a lower pipe and that write can reach DC2 in
-the same cycle. There is one DC3 write register, so one write per cycle is performed:
-
-* **One write per cycle.** A write (drain, AMO write, SC) on a pipe below the last one answers
-  ``DcConflict`` and replays, performing nothing (no merge, no DC3 write, no dirty, pseudo-LRU
-  or reservation update, no MSHR allocation, no event), whenever the last pipe has, in the same
-  DC2 cycle, a write lookup whose DC1 found a hit (through the tags or a refilled chunk) and no
-  port conflict. The last pipe's write then follows the rules above and below unchanged. The
-  condition uses only the DC1-to-DC2 registers, so the lower write may replay even when the
-  last pipe's write ends up not performed (a rare extra replay). The last pipe wins because
-  the A/D write comes only there and holds snoops while it waits (its replay would lengthen
-  the lock), while a drain's replay costs the LSU one pass.
-* Checked by ``a_hit_written`` (``elm_dcache_dc2``): every ``DcHit`` answer to a write that is
-  performed (not killed, not an SC failure, not a write into a poisoned line) has its set, way,
-  bank and merged data in the DC3 register of the next cycle, so no hit is answered to a write
-  whose data does not reach the array.
-
-In one cycle of three, chosen at random, the unit
+pipes empty, so at most one write per cycle reaches DC2 and the single DC3 register
+(``a_one_write`` in ``elm_dcache_dc2``). In one cycle of three, chosen at random, the unit
 testbench's LSU model sends its drain on the lower pipe's port when that pipe takes no new
 operation, and the random tests fail if no drain went there.
 
@@ -234,24 +200,11 @@ WBB state     Meaning / transition
 ============  =======================================================================
 ``WbbIdle``   free
 ``WbbWait``   reserved by an MSHR, victim not read yet
-``WbbFull``   data captured; one entry at a time, oldest capture first (below), sends AW
-              (ID = entry index, INCR, 4 x 16 bytes), then its four W beats, each decoded
-              by two SECDED decoders
+``WbbFull``   data captured; one entry at a time, lowest index first, sends AW (ID =
+              entry index, INCR, 4 x 16 bytes), then its four W beats, each decoded by
+              two SECDED decoders
 ``WbbResp``   waiting for B; SLVERR/DECERR pulses ``bus_err_irq_o``; then free
 ============  =======================================================================
-
-Send order. The buffer may hold two write-backs of one line: the clean sweep writes a line
-back and leaves it valid, a later store dirties it again, and an eviction or a Clean snoop
-writes it back again. The AXI IDs are the entry indices, so two write-backs of one line in
-flight at once could reach memory in either order. Rules (``elm_dcache_wbb``):
-
-* **Oldest first.** Entries are ordered by the cycle their data was captured (an age matrix
-  written at each capture); of the entries in ``WbbFull`` that may send, the oldest sends next.
-* **One line in flight.** An entry in ``WbbFull`` does not send its AW while another entry of
-  the same line is in ``WbbResp`` (its B not received); a younger entry of another line may
-  pass it. So the write-backs of one line reach memory one after the other, oldest first.
-  Checked by ``a_line_order``: no AW for a line while another entry of that line waits for its
-  B, and no AW while an older full entry of the same line waits to send.
 
 Protection and containment
 --------------------------
@@ -271,9 +224,9 @@ double-bit, clean line                 the way is dropped, ``DcConflict``; the r
                                        copy in memory)
 double-bit, dirty line, load           ``DcHit`` with ``ecc_err`` (precise exception on the
                                        load); uncorrected event; the word stays as stored
-double-bit, dirty line, partial write  merged and written with the poison code (below): the
-                                       word stays poisoned and reads as a double-bit error,
-                                       also after one more bit flip; a write of the whole
+double-bit, dirty line, partial write  merged and written with two check bits inverted
+                                       (weight-2 syndrome): the word stays poisoned and reads
+                                       as a double-bit error; a write of the whole
                                        doubleword writes good data; uncorrected event
 double-bit, chunk of a refilling line  ``DcConflict`` (no event yet): the replay after the
                                        refill finds it in a valid line
@@ -300,18 +253,6 @@ poisoned line (no event)               the refill had SLVERR, DECERR or the bus 
                                        A write is never merged into it (below): the line
                                        stays clean, so it is never written back
 =====================================  ======================================================
-
-Poison code of a word. A partial write into a word with a double-bit error in dirty data
-stores the merged data with its check bits XORed with ``elm_secded72_pkg::PoisonSyndrome`` =
-8'h7F (check bits 0 to 6, code bits 64 to 70, inverted). The word's syndrome is then 8'h7F,
-weight 7. Every column of the Hsiao matrix has weight 1, 3 or 5, so 8'h7F is no column (the
-decoder reports a double-bit error), and one more flip of any of the 72 bits gives the
-syndrome 8'h7F XOR that column, of even weight 2, 4, 6 or 8 and never zero: again a
-double-bit error, never a correctable word or a good one. (A weight-2 pattern, two check bits,
-is one flip from a check-bit column and would be "corrected" and scrubbed as good data.) Two
-more flips may reach a correctable word, which is beyond the SECDED guarantee. Checked by the
-unit test ``elm_secded72_poison`` (``dv/unit/common``): every data column pattern, random data,
-the poisoned word and each of its 72 single flips decode as double-bit errors.
 
 Writes into a poisoned line. The bytes of a poisoned line that a store does not write were
 never received from memory (the refill failed; after a time-out they are zeros, not memory's
@@ -361,12 +302,7 @@ the write-back buffer's event always taken, the sweep and a snoop never both in 
 line-state phase, no readout in a cycle that writes its way, no write-back through a tag that
 failed parity, the snoop response stable until taken and never dirty without hit, no write
 merged into a poisoned line and no way both poisoned and dirty, no snoop past SnpWait while
-a hold is active and no grant with a snoop open, no ``DcHit`` to a write whose word does not
-reach the DC3 register (``a_hit_written``), no write hit into a way dropped in the same cycle
-(``a_no_write_into_drop``), no snoop response before the write-backs of its line have their B
-(``a_snoop_after_wb``), one snoop tag event per SnpAct (``a_snoop_one_event``), the write-back
-order of one line (``a_line_order``), a walker write only after an equal read
-(``a_cas_write_after_read``), no walker lookup sent while the head
+a hold is active and no grant with a snoop open, no walker lookup sent while the head
 sequencer holds the pipes, and known values on every
 valid and request output.
 
@@ -420,8 +356,7 @@ State      Work
 =========  ===================================================================================
 SnpWait    waits while its line is held (an open AMO window or the walker port's A/D lock on
            the line: the snoop never splits their read-modify-write), while the clean sweep
-           runs, while any write-back buffer entry holds its line (``WbbWait``, ``WbbFull`` or
-           ``WbbResp``: below, "Ordering"), and while an MSHR refills the line (the refill completes and the line
+           runs, and while an MSHR refills the line (the refill completes and the line
            becomes valid; no new MSHR for the line can be allocated while the snoop is open
            and the line is not held)
 SnpTag     reads the set's tags from the last pipe's copy when that pipe has no lookup; after
@@ -436,11 +371,7 @@ SnpAct     the ordering point, one cycle: the hit way is checked still valid; wa
            invalidating snoop pulses ``snoop_inv_o`` with the line, whether it was present or
            not (a clean line may have left silently); the LR reservation of the line is
            cleared when its way turns invalid. A line not in the tags but in the write-back
-           buffer (evicted after SnpWait) is answered from that entry. The failed ways are
-           dropped in the cycle their event is granted, also when the step repeats for a
-           write-back buffer entry: the repeated step finds them invalid and has no event
-           (one event per error). After ``SnpWbbPrio`` (4) cycles of asking for an entry the
-           snoop has priority for the next free one (below).
+           buffer (evicted, written back or waiting for its B) is answered from that entry.
            Path: valid and dirty bit select (about 0.5 ns), write-back buffer line compare
            (about 0.5 ns), grants (about 0.3 ns)
 SnpRead    reads the dirty line out into its entry (after a victim readout and the sweep's,
@@ -454,33 +385,17 @@ SnpRsp     ``rsp_valid`` with ``hit`` (the line was in the tags or the write-bac
 Latency bound: a snoop with nothing to wait for in SnpWait and no dirty data is answered 5
 cycles after its request handshake (SnpWait, SnpTag, SnpCmp, SnpAct, then ``rsp_valid``), and at
 most ``SnpSlotWait`` + 2 = 4 cycles later under any lookup traffic, streaming loads included
-(one cycle for a refill's tag write, one for a waiting event). Dirty data adds the wait for a
-write-back buffer entry (bound below), the readout (at most 3 cycles behind writes in flight)
-and the write-back up to its B; a write-back of the line already in the buffer at acceptance
-adds the time to its B; a refill of the line, an
+(one cycle for a refill's tag write, one for a waiting event). Dirty data adds the readout (at
+most 3 cycles behind writes in flight) and the write-back up to its B; a refill of the line, an
 AMO window or A/D lock on the line (bounds in "Line holds") or the clean sweep adds its own
 duration. The directed unit test measured 6 cycles for a clean or absent line, counted from the
 cycle the request is first valid.
 
 Ordering with the other paths to the same line:
 
-* Write-back (an evicted dirty line, or a line the clean sweep wrote back, in the write-back
-  buffer): the snoop waits in SnpWait while any entry of the write-back buffer holds its line,
-  so it never answers before a write-back of its line has its B, even when the line is still
-  valid and clean in the tags (a sweep ended by an interrupt or a flush leaves its entries
-  waiting for their B). A snoop that waited so, or that finds its line in an entry at SnpAct
-  (evicted during SnpTag..SnpCmp), answers ``hit`` = ``dirty`` = 1, with ``resp`` ERROR when
-  the B of any of those write-backs (or of its own) was SLVERR/DECERR; the line still in the
-  tags is then acted on as usual (Invalidate drops it, Clean writes it back again if it is
-  dirty once more). A refill of the line waits for that B as well (MSHR rule).
-* Write-back buffer entry for the snoop (bound): SnpAct asks for an entry while MSHRs with
-  dirty victims may take them first. After ``SnpWbbPrio`` = 4 cycles of asking (counted from
-  the first SnpAct cycle that asks), no allocation with a dirty victim takes an entry (such a
-  miss answers ``DcNoMshr``) until the snoop has its entry; the sweep does not run while the
-  snoop is in SnpAct. So the snoop has its entry at most 4 cycles after it first asks, or, when
-  every entry is in use then, in the cycle after the first of those entries is freed by its B
-  (each write-back is bounded by the bus interface's write-response timer; an entry still in
-  ``WbbWait`` first needs its victim readout, which waits for writes in DC1..DC3).
+* Write-back (an evicted dirty line in the write-back buffer): the snoop answers after that
+  write-back's B, with ``hit`` = ``dirty`` = 1 and its error, so the L2 has the data before the
+  response. A refill of the line waits for that B as well (MSHR rule).
 * Refill: the snoop waits for the refill to complete; the line is then valid and the snoop acts
   on it. Loads served by the refill before the ordering point read the old data, which is
   allowed (they are ordered before the snoop); the LSU's search on ``snoop_inv_o`` orders
@@ -543,16 +458,7 @@ Rules (``elm_dcache_hold``, ``elm_dcache_snoop``, ``elm_dcache_ptw``, ``elm_lsu_
   the request until the AMO ends: the write pass's DC2 outcome, an exception outcome of the
   read pass, or a flush. The LSU exports it as ``amo_win_req_o`` / ``amo_win_gnt_i``.
 * **Walker port (``elm_dcache_ptw``).** A compare-and-set takes the lock only in a cycle with
-  ``lock_gnt_i``. The lock refuses only LSU lookups of the same PA[11:3] and the victim choice
-  does not avoid the locked line, so another miss may evict the PTE line between the read and
-  the write. Rule: the write step is performed only as a ``DcHit`` without ``poisoned``; any
-  other answer to the write step (``DcMiss``, ``DcNoMshr``, ``DcConflict``, or ``DcHit`` with
-  ``poisoned``) starts the compare-and-set again from its read step, under the same lock (a
-  ``DcMiss`` first waits for its MSHR to finish, ``DcNoMshr`` for ``mshr_avail``), so the
-  write always follows a read and an equal compare of the line as it is in the cache. Checked
-  by ``a_cas_write_after_read`` (``elm_dcache_ptw``): a write step is sent only after a read
-  step of the same slot answered ``DcHit`` with equal data and no error, with no write-step
-  answer in between. While the lock is held, its read and write lookups take the last pipe's AG
+  ``lock_gnt_i``. While the lock is held, its read and write lookups take the last pipe's AG
   slot before an LSU lookup, which answers ``DcConflict`` and replays, so that the lock's
   duration does not depend on LSU traffic.
 * **Bounds.** AMO window: granted in cycle g, the read pass is in AG at g+1 and DC2 at g+3,
@@ -566,8 +472,7 @@ Rules (``elm_dcache_hold``, ``elm_dcache_snoop``, ``elm_dcache_ptw``, ``elm_lsu_
   snoop leaves SnpWait at t+11 (a failed compare ends the lock at t+7). So a snoop waits at
   most 8 (window; 12 with a completion pass) or 10 (lock) cycles for a hold whose lookups
   hit; each ``DcConflict`` replay
-  of one of those lookups adds 3 cycles (a write step of the lock that does not hit adds its
-  read and write again: 6 cycles, plus a refill on a miss), a miss adds its refill (bounded by the bus
+  of one of those lookups adds 3 cycles, a miss adds its refill (bounded by the bus
   interface's response timer) and ``DcNoMshr`` the wait for a free MSHR and write-back entry.
   These are design bounds from the pipeline timing above; no test measures them yet
   (``doc/known_issues.rst``). A window and a lock may overlap (the head sequencer's hold, below, drops a lock not in the
@@ -627,18 +532,6 @@ What the unit tests must show
   the bounds above;
 * no walker lookup in DC1..DC3 between the first and the last pass of an AMO, LR or SC at the
   head;
-* one write per cycle: a drain on pipe 0 in the DC2 cycle of a write with a DC1 hit on the
-  last pipe answers ``DcConflict`` and its replay is performed (the memory image keeps both
-  stores); a write in the DC2 cycle of a tag-parity drop of its way by the other pipe answers
-  ``DcConflict`` and is performed by its replay after the refetch; a drop in the DC3 cycle of a
-  write into the failed way is an uncorrected event;
-* snoop ordering against write-backs: a snoop of a line whose write-back (sweep ended early, or
-  eviction) is still waiting for its B is answered only after that B, ``hit`` = ``dirty`` = 1;
-  two write-backs of one line reach the AXI model one after the other, in data order; one
-  tag-parity event per snoop while SnpAct waits for a write-back buffer entry; a snoop needing
-  an entry under steady dirty evictions has it within the bound of "Ordering";
-* the walker port: a compare-and-set whose write step misses or conflicts reads and compares
-  again before it writes;
 * writes into a poisoned line (refill SLVERR, DECERR, time-out): a drain or AMO write is not
   performed, the line is never written back, ``bus_err_irq_o`` pulses once per write that
   was not killed, an SC fails, and loads of the line take the precise access fault; the
@@ -659,14 +552,3 @@ device operations and bus errors, both configurations). The unit testbench insta
 ``elm_dcache`` without the walker port and without a head sequencer: it drives
 ``amo_window_i`` itself (no grant check) and leaves ``ptw_lock_valid_i`` low, so the walker
 lock, the grants and the walker hold run in the top-level tests only.
-
-Directed checks of single blocks with forced inputs (``dv/unit/dcache_rules``, Application
-configuration): ``dcr_dc2_rules`` (one write per DC2 cycle, no write into a way dropped for tag
-parity by the other pipe or the snoop in the same cycle, a drop in a write's DC3 cycle is
-uncorrected), ``dcr_wbb_rules`` (write-backs oldest capture first; a second write-back of a
-line waits for the first one's B while another line passes) and ``dcr_snoop_rules`` (a snoop
-of a clean line whose write-back waits for its B answers after that B, ``hit`` = ``dirty`` =
-1, with its error; one tag-parity event while SnpAct waits for an entry; the write-back
-priority after 4 cycles of asking). The walker port's restart of a compare-and-set from its
-read runs in the top-level tests only (``a_cas_write_after_read``); no test forces a write-step
-miss there, and no test measures the snoop's write-back entry bound.

@@ -152,16 +152,6 @@ owner's ``array_err_t``):
 
 ``uncontained`` and ``trap`` are only meaningful with ``uncorrectable``; an assertion checks it.
 
-Poisoned words (D-cache data). A partial store into a dirty word that has a double-bit error
-keeps the word marked bad: its check bits are stored XORed with the poison pattern
-``elm_secded72_pkg::PoisonSyndrome`` = 8'h7F, a weight-7 syndrome that is no column of the
-Hsiao (72,64) matrix (columns have weight 1, 3 or 5). The word reads as a double-bit error,
-and so does every word one further bit flip away (syndrome weight 2, 4, 6 or 8): a single
-upset of a poisoned word can never make it read as a corrected error and be scrubbed back as
-good data. Each read reports an uncorrected event (``doc/units/dcache.rst``, "Protection and
-containment"). Unit test ``elm_secded72_poison`` checks the pattern against the encoder and
-decoder.
-
 Records
 -------
 

@@ -65,11 +65,6 @@ package elm_secded72_pkg;
   // Parity-check matrix rows over the data bits.
   localparam logic [CheckWidth-1:0][DataWidth-1:0] RowMasks = row_masks(DataColumns);
 
-  // Poison pattern: XORed into the check bits of a word whose data is known bad. Weight 7 is no
-  // column (columns have weight 1, 3 or 5), so the word reads as an uncorrectable error, and
-  // any one further flip gives an even non-zero syndrome: still uncorrectable, never corrected.
-  localparam syndrome_t PoisonSyndrome = 8'h7F;
-
   // Check bits of a data word.
   function automatic syndrome_t check_bits(logic [DataWidth-1:0] data);
     syndrome_t check;

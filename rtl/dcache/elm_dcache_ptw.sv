@@ -1,22 +1,25 @@
 // elm_dcache_ptw: walker port of the D-cache: page-table reads and A/D compare-and-set of the
 // MMU's walkers as lookups in the free slots of the last address pipe.
 //
-// Function: between the LSU and elm_dcache; Cfg.num_walkers request slots, each walking its own
-//   sequence. A read is one doubleword load lookup in a cycle where the LSU leaves the last
-//   pipe idle (a miss allocates or merges an MSHR). A compare-and-set takes the lock (only with
-//   lock_gnt_i: no snoop open; snoops wait while lock_valid_o), which refuses every LSU lookup
-//   of the PTE's page offset (the LSU's page arrives only in DC1), waits three cycles for older
-//   writes to leave DC3, reads, compares all 64 bits and, if equal, writes swap_data; the lock
-//   ends when the write has left DC3. Its lookups take the last pipe's slot before an LSU
-//   lookup (which answers DcConflict): ten cycles when both hit. Another miss may evict the
-//   PTE line between read and write, so a write step that is not a DcHit without poison
-//   starts again from the read step under the same lock. No lookup is sent while hold_i (head
-//   sequencer, FENCE.I); a lock not in the pipe is then dropped and restarts afterwards. The
-//   clean request reaches the D-cache only when no walker lookup is in DC1..DC3.
+// Function: sits on the lookup ports between the LSU and elm_dcache. Cfg.num_walkers request
+//   slots; each walks its own sequence, so a second walk is served while the first waits for
+//   its D-cache miss. A read is one doubleword load lookup sent in a cycle where the LSU leaves
+//   the last pipe idle (dirty data is returned, a miss allocates or merges an MSHR). A
+//   compare-and-set locks the PTE doubleword (every LSU lookup of the same page offset answers
+//   DcConflict and its slot is free for the walker: the LSU's page arrives only in DC1, after
+//   the slot is decided), waits three cycles for older writes to leave DC3, reads,
+//   compares all 64 bits and, if equal, writes swap_data with a store lookup; the lock ends when
+//   the write has left DC3. The lock is taken only with lock_gnt_i (no snoop open), and the
+//   snoops wait while it is held (lock_valid_o); its two lookups take the last pipe's slot
+//   before an LSU lookup (which answers DcConflict), so it lasts ten cycles when both hit.
+//   No lookup is sent while hold_i (head sequencer, FENCE.I) is high; a lock not in the pipe
+//   is then dropped and the compare-and-set starts again afterwards.
+//   The clean request reaches the D-cache only when no walker lookup is in DC1..DC3.
 // Latency: a read hit answers three cycles after the request is taken when the port is idle;
 //   a compare-and-set hit about nine.
 // Handshakes: ptw_req_i valid/ready (ready while a slot is free); ptw_rsp_o one cycle, one per
-//   request, in any order between slots; lock_gnt_i same-cycle permission, lock_valid_o a level.
+//   request, in any order between slots; lock_gnt_i a same-cycle permission, lock_valid_o a
+//   level.
 module elm_dcache_ptw
   import elm_pkg::*;
   import elm_mem_pkg::*;
@@ -274,11 +277,6 @@ module elm_dcache_ptw
         end
         SlLookup: begin
           if (dc2_vld_q && (dc2_slot_q == slot_t'(s))) begin
-            // A write step that is not performed (the line left the cache since the read, a
-            // conflict, or the line was refetched poisoned) compares again: read step first.
-            if (step_q[s] == StepWrite) begin
-              if ((dc2_rsp.status != DcHit) || dc2_rsp.poisoned) step_d[s] = StepRead;
-            end
             unique case (dc2_rsp.status)
               DcHit: begin
                 if ((req_q[s].op == elm_mmu_pkg::PtwCas) && (step_q[s] == StepRead) &&
@@ -286,8 +284,6 @@ module elm_dcache_ptw
                   // Equal under the lock: send the write.
                   step_d[s] = StepWrite;
                   st_d[s]   = SlSend;
-                end else if ((step_q[s] == StepWrite) && dc2_rsp.poisoned) begin
-                  st_d[s] = SlSend;
                 end else begin
                   rsp_vld_d    = 1'b1;
                   rsp_d.valid  = 1'b1;
@@ -333,7 +329,7 @@ module elm_dcache_ptw
   paddr_t ad_write_pa;
   word_t  ad_write_data;
 
-  assign ad_write      = dc2_vld_q && dc2_wr_q && (dc2_rsp.status == DcHit) && !dc2_rsp.poisoned;
+  assign ad_write      = dc2_vld_q && dc2_wr_q && (dc2_rsp.status == DcHit);
   assign ad_write_pa   = req_q[dc2_slot_q].pa;
   assign ad_write_data = req_q[dc2_slot_q].swap_data;
 
@@ -493,23 +489,6 @@ module elm_dcache_ptw
         blk2_q[gp] |-> (!dc_rsp_i[gp].valid || ((gp == Last) && dc2_vld_q)))
     else $error("elm_dcache_ptw: a refused LSU lookup reached the D-cache");
   end
-  // A write step follows a read step of its slot that hit with equal data, and no write-step
-  // answer came in between: a write that missed or conflicted is preceded by a new compare.
-  logic [NumSlots-1:0] cmp_ok_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin : cmp_track
-    if (!rst_ni) begin
-      cmp_ok_q <= '0;
-    end else if (dc2_vld_q) begin
-      if (!dc2_wr_q) begin
-        cmp_ok_q[dc2_slot_q] <= (dc2_rsp.status == DcHit) && !dc2_err && cas_equal;
-      end else begin
-        cmp_ok_q[dc2_slot_q] <= 1'b0;
-      end
-    end
-  end
-  a_cas_write_after_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send_wr |-> cmp_ok_q[send_slot])
-  else $error("elm_dcache_ptw: compare-and-set write without a new equal read");
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({st_q, lock_q, rsp_vld_q}))
   else $error("elm_dcache_ptw: unknown state");

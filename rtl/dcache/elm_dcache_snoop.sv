@@ -1,17 +1,18 @@
 // elm_dcache_snoop: snoop channel of the L1 data cache (invalidate, clean, clean-and-invalidate
 // from the inclusive cluster L2), one snoop at a time, one response per request, in order.
 //
-// Function: an accepted snoop waits (SnpWait) while a hold is active (AMO window or A/D lock,
-//   elm_dcache_hold), the clean sweep runs, a write-back buffer entry holds its line (then it
-//   answers dirty), or an MSHR refills its line; from acceptance on, while no hold is active,
-//   lookups give no allocation and no write on its line (they replay). It reads its set's tags
-//   from the last pipe's copy (SnpTag: a free slot, or the lookup's after SnpSlotWait cycles),
-//   compares them (SnpCmp) and acts (SnpAct, the ordering point): tag-parity failed ways are
-//   dropped in the cycle of their one event; the line is invalidated or cleaned; a dirty line
-//   to clean gets a write-back buffer entry (priority over dirty victims after SnpWbbPrio
-//   cycles of asking) and is read into it (SnpRead); an invalidating snoop pulses
-//   snoop_inv_o. A line found in the buffer is answered from it. Dirty data is answered after
-//   its write-back's B (SnpWbb; SLVERR/DECERR gives SnoopRespError), held until rsp_ready.
+// Function: an accepted snoop first waits (SnpWait) while a hold is active (an AMO's read-write
+//   window or the walker port's A/D lock, elm_dcache_hold), the clean sweep runs, or an MSHR
+//   refills its line (the refill completes, then the snoop finds the line valid); from
+//   acceptance on, while no hold is active, the lookups give no allocation and no write on its
+//   line (they replay). It reads the tags of its set from the last pipe's copy (SnpTag: a
+//   free slot, or taken from the lookup after SnpSlotWait cycles), compares them (SnpCmp), and
+//   acts in one cycle (SnpAct, the ordering point): ways with a tag-parity error are
+//   invalidated (an event), the line is invalidated or cleaned, a dirty line to be cleaned gets
+//   a write-back buffer entry and is read out into it (SnpRead), and an invalidating snoop
+//   pulses snoop_inv_o. A line found in the write-back buffer is answered from it. Dirty data
+//   is answered after its write-back's B response (SnpWbb); SLVERR/DECERR there gives
+//   SnoopRespError. The response is held until the L2 takes it (SnpRsp).
 // Latency: with no wait, response valid 5 cycles after the request handshake for a line that
 //   needs no write-back (accept, wait, tag, compare, act), plus SnpSlotWait under a busy pipe.
 // Handshakes: snoop request and response valid/ready; req_ready low during and right after reset.
@@ -23,7 +24,6 @@ module elm_dcache_snoop
     parameter type snoop_req_t = elm_bus_pkg::elm_snoop_req_t,  // snoop request (from L2)
     parameter type snoop_rsp_t = elm_bus_pkg::elm_snoop_rsp_t,  // snoop response (to L2)
     parameter int unsigned SnpSlotWait = 2,  // cycles before a snoop takes a lookup's tag port
-    parameter int unsigned SnpWbbPrio = 4,  // cycles of asking before the snoop's WBB priority
     localparam int unsigned NumWays = Cfg.dcache_ways,
     localparam int unsigned NumSets = elm_cfg_pkg::dcache_sets(Cfg),
     localparam int unsigned NumMshrs = Cfg.mshr_entries,
@@ -56,11 +56,6 @@ module elm_dcache_snoop
     // ---- Line state -----------------------------------------------------------------------------
     input logic [NumSets-1:0][NumWays-1:0] valid_i,  // valid bits
     input logic [NumSets-1:0][NumWays-1:0] dirty_i,  // dirty bits
-    input logic dc3_valid_i,  // a DC3 write this cycle
-    input logic dc3_scrub_i,  // ... by a scrub
-    input logic [SetW-1:0] dc3_set_i,  // its set
-    input logic [WayW-1:0] dc3_way_i,  // its way
-    output logic [NumWays-1:0] drop_o,  // ways that may be dropped for parity now (set resv_set_o)
     output logic upd_valid_o,  // update a set
     output logic [SetW-1:0] upd_set_o,  // the set
     output logic [NumWays-1:0] upd_inv_o,  // ways invalidated
@@ -77,7 +72,6 @@ module elm_dcache_snoop
     input logic [NumWbb-1:0] wbb_done_i,  // B received now
     input logic wbb_done_err_i,  // ... SLVERR/DECERR
     input logic [WbbW-1:0] wbb_free_idx_i,  // entry reserved on grant
-    output logic wbb_prio_o,  // no dirty victim may take an entry before the snoop
     output logic rsv_req_o,  // reserve an entry
     input logic rsv_gnt_i,  // reserved this cycle
     output logic rd_req_o,  // read the line out
@@ -102,7 +96,6 @@ module elm_dcache_snoop
   } snp_state_e;
 
   localparam int unsigned WaitW = $clog2(SnpSlotWait + 1);
-  localparam int unsigned AskW = $clog2(SnpWbbPrio + 1);
 
   typedef logic [SetW-1:0] set_t;
   typedef logic [WayW-1:0] way_t;
@@ -120,9 +113,6 @@ module elm_dcache_snoop
   logic rsp_hit_q, rsp_hit_d;
   logic rsp_dirty_q, rsp_dirty_d;
   logic rsp_err_q, rsp_err_d;
-  logic wb_seen_q, wb_seen_d;  // waited for a write-back of the line (answered dirty)
-  logic wb_err_q, wb_err_d;  // ... whose B was SLVERR/DECERR
-  logic [AskW-1:0] ask_q, ask_d;  // cycles of asking for a write-back buffer entry
 
   set_t set;
   logic req_fire;
@@ -137,26 +127,17 @@ module elm_dcache_snoop
   // ---------------------------------------------------------------------------------------------
   // Start conditions and tag compare
   // ---------------------------------------------------------------------------------------------
-  logic                  refilling;
-  logic                  go;
-  way_vec_t              cmp_hit;
-  way_vec_t              cmp_perr;
-
-  logic     [NumWbb-1:0] wbb_match;  // entries that hold the snooped line
-  logic                  wb_pending;
+  logic     refilling;
+  logic     go;
+  way_vec_t cmp_hit;
+  way_vec_t cmp_perr;
 
   always_comb begin : start
     refilling = 1'b0;
     for (int unsigned m = 0; m < NumMshrs; m++) begin
       refilling |= mshr_busy_i[m] && (mshr_line_i[m] == line_q);
     end
-    for (int unsigned e = 0; e < NumWbb; e++) begin
-      wbb_match[e] = wbb_busy_i[e] && (wbb_line_i[e] == line_q);
-    end
-    // A write-back of the line in the buffer (an eviction, or a clean sweep ended early) must
-    // reach memory before the response, even when the line is still valid and clean here.
-    wb_pending = |wbb_match;
-    go = (state_q == SnpWait) && !held_i && !cln_active_i && !refilling && !wb_pending;
+    go = (state_q == SnpWait) && !held_i && !cln_active_i && !refilling;
   end
 
   always_comb begin : compare
@@ -180,19 +161,15 @@ module elm_dcache_snoop
   logic                wbb_hit;
   logic     [WbbW-1:0] wbb_idx;
   way_vec_t            perr_now;
-  way_vec_t            dirty_now;  // dirty, or written by the DC3 write of this cycle
-  logic                ev_fire;
 
   always_comb begin : act
-    hv        = hit_q && valid_i[set][way_q];
-    dirty     = dirty_i[set][way_q];
-    perr_now  = perr_q & valid_i[set];
-    dirty_now = dirty_i[set];
-    if (dc3_valid_i && !dc3_scrub_i && (dc3_set_i == set)) dirty_now[dc3_way_i] = 1'b1;
-    need_ev = |perr_now;
-    need_wb = hv && dirty && (op_q != elm_bus_pkg::SnoopInvalidate);
-    wbb_hit = 1'b0;
-    wbb_idx = '0;
+    hv       = hit_q && valid_i[set][way_q];
+    dirty    = dirty_i[set][way_q];
+    perr_now = perr_q & valid_i[set];
+    need_ev  = |perr_now;
+    need_wb  = hv && dirty && (op_q != elm_bus_pkg::SnoopInvalidate);
+    wbb_hit  = 1'b0;
+    wbb_idx  = '0;
     for (int e = NumWbb - 1; e >= 0; e--) begin
       if (wbb_busy_i[e] && (wbb_line_i[e] == line_q)) begin
         wbb_hit = 1'b1;
@@ -203,46 +180,29 @@ module elm_dcache_snoop
   end
 
   assign ev_want_o = (state_q == SnpAct) && need_ev;
-  assign ev_fire   = ev_want_o && ev_grant_i;
   assign rsv_req_o = (state_q == SnpAct) && need_wb && (!need_ev || ev_grant_i);
 
   always_comb begin : event_out
     ev_o                   = '0;
     ev_o.err.valid         = ev_want_o && ev_grant_i;
-    ev_o.err.uncorrectable = |(perr_now & dirty_now);
+    ev_o.err.uncorrectable = |(perr_now & dirty_i[set]);
     ev_o.err.addr          = {line_q, 6'b000000};
     ev_o.err.syndrome      = 8'h01;
     ev_o.src               = elm_safety_pkg::SrcDcTag;
-    ev_o.trap              = |(perr_now & dirty_now);
+    ev_o.trap              = |(perr_now & dirty_i[set]);
   end
 
-  // The failed ways are dropped in the cycle of their event, also when the step repeats for a
-  // write-back buffer entry, so that the repeated step has no second event for them.
   always_comb begin : line_update
-    upd_valid_o = commit || ev_fire;
+    upd_valid_o = commit;
     upd_set_o   = set;
-    upd_inv_o   = ev_fire ? perr_now : '0;
+    upd_inv_o   = perr_now;
     upd_clean_o = '0;
-    if (commit && hv && invalidating) upd_inv_o[way_q] = 1'b1;
-    if (commit && hv && !invalidating && dirty) upd_clean_o[way_q] = 1'b1;
+    if (hv && invalidating) upd_inv_o[way_q] = 1'b1;
+    if (hv && !invalidating && dirty) upd_clean_o[way_q] = 1'b1;
   end
-
-  // Ways a parity drop may clear in this cycle, from registers: a write hit into one replays.
-  assign drop_o = (state_q == SnpAct) ? perr_q : '0;
-
-  // Write-back buffer priority: after SnpWbbPrio cycles of asking in vain, dirty victims wait.
-  always_comb begin : ask_next
-    ask_d = '0;
-    if ((state_q == SnpAct) && !commit) begin
-      ask_d = ask_q;
-      if (rsv_req_o && !rsv_gnt_i && (ask_q != AskW'(SnpWbbPrio))) ask_d = ask_q + 1'b1;
-    end
-  end
-
-  assign wbb_prio_o = (state_q == SnpAct) && (ask_q == AskW'(SnpWbbPrio));
 
   assign snoop_inv_o.valid = commit && invalidating;
-  assign snoop_inv_o.line = {line_q, 6'b000000};
+  assign snoop_inv_o.line  = {line_q, 6'b000000};
 
   // ---------------------------------------------------------------------------------------------
   // Next state
@@ -257,18 +217,10 @@ module elm_dcache_snoop
     rsp_hit_d   = rsp_hit_q;
     rsp_dirty_d = rsp_dirty_q;
     rsp_err_d   = rsp_err_q;
-    wb_seen_d   = wb_seen_q;
-    wb_err_d    = wb_err_q;
     unique case (state_q)
-      SnpIdle: begin
-        wb_seen_d = 1'b0;
-        wb_err_d  = 1'b0;
-        if (req_fire) state_d = SnpWait;
-      end
+      SnpIdle: if (req_fire) state_d = SnpWait;
       SnpWait: begin
         wait_d = '0;
-        if (wb_pending) wb_seen_d = 1'b1;
-        if ((|(wbb_done_i & wbb_match)) && wbb_done_err_i) wb_err_d = 1'b1;
         if (go) state_d = SnpTag;
       end
       SnpTag: begin
@@ -286,8 +238,7 @@ module elm_dcache_snoop
       end
       SnpAct: begin
         if (commit) begin
-          // A write-back of the line waited for in SnpWait answers dirty, with its error.
-          rsp_err_d = wb_err_q;
+          rsp_err_d = 1'b0;
           if (need_wb) begin
             rsp_hit_d   = 1'b1;
             rsp_dirty_d = 1'b1;
@@ -295,18 +246,18 @@ module elm_dcache_snoop
             state_d     = SnpRead;
           end else if (hv) begin
             rsp_hit_d   = 1'b1;
-            rsp_dirty_d = dirty || wb_seen_q;
+            rsp_dirty_d = dirty;
             state_d     = SnpRsp;
           end else if (wbb_hit) begin
             // Answered from the write-back buffer: the response follows its B.
             rsp_hit_d   = 1'b1;
             rsp_dirty_d = 1'b1;
             wbb_d       = wbb_idx;
-            rsp_err_d   = wb_err_q || (wbb_done_i[wbb_idx] && wbb_done_err_i);
+            rsp_err_d   = wbb_done_i[wbb_idx] && wbb_done_err_i;
             state_d     = wbb_done_i[wbb_idx] ? SnpRsp : SnpWbb;
           end else begin
-            rsp_hit_d   = wb_seen_q;
-            rsp_dirty_d = wb_seen_q;
+            rsp_hit_d   = 1'b0;
+            rsp_dirty_d = 1'b0;
             state_d     = SnpRsp;
           end
         end
@@ -314,7 +265,7 @@ module elm_dcache_snoop
       SnpRead: if (rd_gnt_i) state_d = SnpWbb;
       SnpWbb: begin
         if (wbb_done_i[wbb_q]) begin
-          rsp_err_d = rsp_err_q || wbb_done_err_i;
+          rsp_err_d = wbb_done_err_i;
           state_d   = SnpRsp;
         end
       end
@@ -333,9 +284,6 @@ module elm_dcache_snoop
       rsp_hit_q   <= 1'b0;
       rsp_dirty_q <= 1'b0;
       rsp_err_q   <= 1'b0;
-      wb_seen_q   <= 1'b0;
-      wb_err_q    <= 1'b0;
-      ask_q       <= '0;
     end else begin
       state_q     <= state_d;
       ready_q     <= 1'b1;
@@ -345,9 +293,6 @@ module elm_dcache_snoop
       rsp_hit_q   <= rsp_hit_d;
       rsp_dirty_q <= rsp_dirty_d;
       rsp_err_q   <= rsp_err_d;
-      wb_seen_q   <= wb_seen_d;
-      wb_err_q    <= wb_err_d;
-      ask_q       <= ask_d;
     end
   end
 
@@ -392,9 +337,6 @@ module elm_dcache_snoop
   if (SnpSlotWait < 1) begin : gen_chk_wait
     $fatal(1, "elm_dcache_snoop: SnpSlotWait must be at least 1");
   end
-  if (SnpWbbPrio < 1) begin : gen_chk_prio
-    $fatal(1, "elm_dcache_snoop: SnpWbbPrio must be at least 1");
-  end
   if ($bits(snoop_req_i.addr) < PAddrWidth) begin : gen_chk_addr
     $fatal(1, "elm_dcache_snoop: snoop_req_t.addr must hold a physical address");
   end
@@ -417,14 +359,6 @@ module elm_dcache_snoop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snoop_rsp_o.rsp_valid |-> !(snoop_rsp_o.dirty && !snoop_rsp_o.hit))
   else $error("elm_dcache_snoop: dirty response without a hit");
-  // The response never comes before a write-back of the line has its B.
-  a_snoop_after_wb :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == SnpRsp) |-> !wb_pending)
-  else $error("elm_dcache_snoop: response while a write-back of the line is in the buffer");
-  // One tag-parity event per error: the failed ways are dropped with the event.
-  a_snoop_one_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_fire |=> !ev_want_o)
-  else $error("elm_dcache_snoop: tag-parity event logged twice");
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(snoop_req_i.req_valid))
   else $error("elm_dcache_snoop: unknown request valid");

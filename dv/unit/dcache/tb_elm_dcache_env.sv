@@ -24,7 +24,6 @@ module tb_elm_dcache_env #(
   localparam int unsigned NumWbb = Cfg.wbb_entries;
   localparam int unsigned TagBits = TagWidth + 1;
   localparam u64 WatchdogCycles = 20000;
-  localparam u64 MaxCycles = 4000000;  // a test that runs longer has hung
 
   // ---------------------------------------------------------------------------------------------
   // Clock, reset and the design
@@ -37,33 +36,18 @@ module tb_elm_dcache_env #(
   end
   always #5 clk = ~clk;
 
-  // Lookup ports on the LSU model's side of the walker port (lsu_*) and on the D-cache's side
-  // (dc_*): elm_dcache_ptw sits between them as in elm_core, transparent while no walker
-  // request is queued.
-  dc_req_t [NumPipes-1:0]               lsu_req;
+  dc_req_t [NumPipes-1:0]               dc_req;
   // The physical page of each request follows in DC1, as from the LSU's translation.
-  logic    [NumPipes-1:0][TagWidth-1:0] lsu_ppn;
+  logic    [NumPipes-1:0][TagWidth-1:0] dc_ppn;
   always_ff @(posedge clk) begin : dc1_page
-    for (int p = 0; p < NumPipes; p++) lsu_ppn[p] <= lsu_req[p].pa[PAddrWidth-1:TagLsb];
+    for (int p = 0; p < NumPipes; p++) dc_ppn[p] <= dc_req[p].pa[PAddrWidth-1:TagLsb];
   end
-  logic                  [NumPipes-1:0]               lsu_kill;
-  dc_rsp_t               [NumPipes-1:0]               lsu_rsp;
-  dc_req_t               [NumPipes-1:0]               dc_req;
-  logic                  [NumPipes-1:0][TagWidth-1:0] dc_ppn;
-  logic                  [NumPipes-1:0]               dc_kill;
-  dc_rsp_t               [NumPipes-1:0]               dc_rsp;
-  elm_mmu_pkg::ptw_req_t                              ptw_req;
-  logic                                               ptw_ready;
-  elm_mmu_pkg::ptw_rsp_t                              ptw_rsp;
-  logic                                               ptw_lock_gnt;
-  logic                                               ptw_lock_valid;
-  paddr_t                                             ptw_lock_line;
-  logic                                               amo_window_gnt;
-  logic                                               dc_clean_req;
-  dc_status_t                                         dc_status;
-  dc_dev_req_t                                        dev_req;
-  logic                                               dev_ready;
-  dc_dev_rsp_t                                        dev_rsp;
+  logic        [NumPipes-1:0] dc_kill;
+  dc_rsp_t     [NumPipes-1:0] dc_rsp;
+  dc_status_t                 dc_status;
+  dc_dev_req_t                dev_req;
+  logic                       dev_ready;
+  dc_dev_rsp_t                dev_rsp;
   elm_axi_req_t refill_req, wb_req, dev_axi_req;
   elm_axi_rsp_t refill_rsp, wb_rsp, dev_axi_rsp;
   elm_snoop_req_t             snoop_req;
@@ -77,31 +61,6 @@ module tb_elm_dcache_env #(
   logic clean_req;
   logic clean_done;
 
-  elm_dcache_ptw #(
-      .Cfg(Cfg)
-  ) u_ptw (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .ptw_req_i   (ptw_req),
-      .ptw_ready_o (ptw_ready),
-      .ptw_rsp_o   (ptw_rsp),
-      .hold_i      (1'b0),
-      .clean_req_i (clean_req),
-      .clean_req_o (dc_clean_req),
-      .lock_gnt_i  (ptw_lock_gnt),
-      .lock_valid_o(ptw_lock_valid),
-      .lock_line_o (ptw_lock_line),
-      .lsu_req_i   (lsu_req),
-      .lsu_ppn_i   (lsu_ppn),
-      .lsu_kill_i  (lsu_kill),
-      .lsu_rsp_o   (lsu_rsp),
-      .dc_req_o    (dc_req),
-      .dc_ppn_o    (dc_ppn),
-      .dc_kill_o   (dc_kill),
-      .dc_rsp_i    (dc_rsp),
-      .dc_status_i (dc_status)
-  );
-
   elm_dcache #(
       .Cfg(Cfg)
   ) u_dut (
@@ -112,7 +71,7 @@ module tb_elm_dcache_env #(
       .dc_kill_i       (dc_kill),
       .dc_rsp_o        (dc_rsp),
       .dc_status_o     (dc_status),
-      .clean_req_i     (dc_clean_req),
+      .clean_req_i     (clean_req),
       .clean_done_o    (clean_done),
       .dev_req_i       (dev_req),
       .dev_ready_o     (dev_ready),
@@ -124,9 +83,6 @@ module tb_elm_dcache_env #(
       .dev_axi_req_o   (dev_axi_req),
       .dev_axi_rsp_i   (dev_axi_rsp),
       .amo_window_i    (amo_window),
-      .amo_window_gnt_o(amo_window_gnt),
-      .ptw_lock_valid_i(ptw_lock_valid),
-      .ptw_lock_gnt_o  (ptw_lock_gnt),
       .snoop_inv_o     (snoop_inv),
       .snoop_req_i     (snoop_req),
       .snoop_rsp_o     (snoop_rsp),
@@ -143,13 +99,12 @@ module tb_elm_dcache_env #(
   // Fault injection through the RAM models' flip_bit (data: u_data.gen_bank[b].gen_way[w].u_data,
   // tags: u_tag.gen_tag_copy[p].gen_way[w].u_tag); one request flips a bit in every selected way
   // ---------------------------------------------------------------------------------------------
-  int unsigned                fl_cnt = 0;
-  bit                         fl_tag;
-  int unsigned                fl_bank;
-  int unsigned                fl_set;
-  int unsigned                fl_bit;
-  logic        [ NumWays-1:0] fl_ways;
-  logic        [NumPipes-1:0] fl_pipes = '1;  // tag flips: the pipes' copies to change
+  int unsigned               fl_cnt = 0;
+  bit                        fl_tag;
+  int unsigned               fl_bank;
+  int unsigned               fl_set;
+  int unsigned               fl_bit;
+  logic        [NumWays-1:0] fl_ways;
 
   for (genvar gb = 0; gb < LineWords; gb++) begin : gen_flip_bank
     for (genvar gw = 0; gw < NumWays; gw++) begin : gen_flip_way
@@ -163,7 +118,7 @@ module tb_elm_dcache_env #(
   for (genvar gp = 0; gp < NumPipes; gp++) begin : gen_flip_pipe
     for (genvar gw = 0; gw < NumWays; gw++) begin : gen_flip_way
       always @(fl_cnt) begin
-        if (fl_tag && fl_ways[gw] && fl_pipes[gp]) begin
+        if (fl_tag && fl_ways[gw]) begin
           u_dut.u_tag.gen_tag_copy[gp].gen_way[gw].u_tag.flip_bit(fl_set, fl_bit);
         end
       end
@@ -171,39 +126,14 @@ module tb_elm_dcache_env #(
   end
 
   task automatic flip(bit tag, int unsigned set, int unsigned bank, logic [NumWays-1:0] ways,
-                      int unsigned bitpos, logic [NumPipes-1:0] pipes = '1);
-    fl_pipes = pipes;
-    fl_tag   = tag;
-    fl_set   = set;
-    fl_bank  = bank;
-    fl_ways  = ways;
-    fl_bit   = bitpos;
+                      int unsigned bitpos);
+    fl_tag  = tag;
+    fl_set  = set;
+    fl_bank = bank;
+    fl_ways = ways;
+    fl_bit  = bitpos;
     fl_cnt++;
     #1;
-  endtask
-
-  // Way of a line, read from the stored tags of the last pipe's copy through hierarchy (the
-  // tests that must give a fault to one way of a set only; the tag entry holds PA[55:12] and
-  // its parity bit). Returns -1 when no valid-looking copy matches.
-  int unsigned pk_cnt = 0;
-  int unsigned pk_set;
-  logic [NumWays-1:0][TagBits-1:0] pk_tag;
-  for (genvar gw = 0; gw < NumWays; gw++) begin : gen_peek_way
-    always @(pk_cnt) begin
-      pk_tag[gw] = u_dut.u_tag.gen_tag_copy[NumPipes-1].gen_way[gw].u_tag.mem[pk_set];
-    end
-  end
-
-  task automatic way_of(u64 addr, output int way);
-    logic [TagWidth-1:0] t;
-    t = addr[PAddrWidth-1:TagLsb];
-    pk_set = int'(addr[11:6]);
-    pk_cnt++;
-    #1;
-    way = -1;
-    for (int w = 0; w < int'(NumWays); w++) begin
-      if (pk_tag[w][TagWidth-1:0] == t || pk_tag[w][TagBits-1:1] == t) way = w;
-    end
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -220,7 +150,6 @@ module tb_elm_dcache_env #(
   dc_tb_axi_slave refill_axi, wb_axi, dev_axi;
   dc_tb_lsu    lsu;
   dc_tb_snoop  snp;
-  dc_tb_ptw    pw;
   // the snoop model's own random stream: the other models' streams stay as they were
   dc_tb_rng    snp_rng;
   bit          inj_data_fired = 1'b0;  // injection fired: disarm at the next falling edge
@@ -249,7 +178,6 @@ module tb_elm_dcache_env #(
     if (!$value$plusargs("lat=%d", lat)) lat = 40;
     if (!$value$plusargs("ready=%d", ready)) ready = 70;
     if (!$value$plusargs("cleans=%d", cleans)) cleans = 0;
-    if (!$value$plusargs("clean_part=%d", clean_part)) clean_part = 0;
     if (!$value$plusargs("dbg_line=%h", dbg_line)) dbg_line = '1;
     // +poison_rule=0 turns the rule off in the model (for a planted-bug run only).
     if (!$value$plusargs("poison_rule=%d", poison_rule)) poison_rule = 1;
@@ -276,7 +204,6 @@ module tb_elm_dcache_env #(
     if (!$value$plusargs("drain_wait_fill=%d", drain_wait_fill)) drain_wait_fill = 0;
     lsu.drain_wait_fill = (drain_wait_fill != 0);
     snp = new(snp_rng, rf, sb, gen, axi_mem, refill_axi, wb_axi);
-    pw = new(rf, sb, Cfg.num_walkers);
     if (!$value$plusargs("snoops=%d", snoops)) snoops = 0;
     if (!$value$plusargs("lrsc=%d", lrsc)) lrsc = 0;
     for (int unsigned k = 0; k < 2 * gen.num_sets; k++) sb.ro_line[gen.ro_line(k)>>6] = 1'b1;
@@ -293,75 +220,15 @@ module tb_elm_dcache_env #(
   dc_rsp_t     t_rsp [MaxPipes];
   dc_dev_req_t t_dev;
 
-  // Raw lookups: with raw_on the test drives exact requests per pipe and cycle in place of the
-  // LSU model (which must be idle): raw_req[p] is sent in the next AG (one shot) with the number
-  // raw_tag[p], and its DC2 response is queued in raw_done.
-  typedef struct {
-    int      id;
-    int      pipe;
-    u64      cycle;
-    dc_rsp_t rsp;
-  } raw_out_t;
-  bit raw_on = 1'b0;
-  dc_req_t raw_req[MaxPipes];
-  int raw_tag[MaxPipes];
-  int raw_ag[MaxPipes];
-  int raw_dc1[MaxPipes];
-  int raw_dc2[MaxPipes];
-  raw_out_t raw_done[$];
-
-  // Walker lookups seen on the D-cache side of the walker port (a last-pipe request that is not
-  // the LSU model's), and store writes on pipe 0, through DC2: cases of the walker tests.
-  int unsigned w_ag = 0;  // 0 none, 1 read, 2 write (compare-and-set write step)
-  int unsigned w_dc1 = 0;
-  bit s0_dc1 = 1'b0;  // a store lookup on pipe 0 (not the last pipe)
-  int unsigned w_wr_dc2[dc_status_e];  // DC2 outcomes of walker writes
-  int unsigned w_wr_with_drain = 0;  // walker write and a pipe-0 drain both DcHit in one DC2
-  int unsigned w_wr_and_drain = 0;  // walker write hit and a pipe-0 drain in one DC2 cycle
-  u64 w_wr_nohit_cycle = 0;  // last cycle a walker write got no DcHit
-  u64 w_rd_ag_cycle = 0;  // last cycle a walker read was in AG
-
-  function automatic void observe_walker(u64 t);
-    localparam int unsigned L = NumPipes - 1;
-    bit walker;
-    walker = dc_req[L].valid && (!lsu_req[L].valid || dc_req[L] != lsu_req[L]);
-    // the DC2 response of a request seen here at sample t comes at sample t + 2, while the
-    // request's kind is in w_dc1 (before the shift below)
-    if (w_dc1 == 2) begin
-      if (!w_wr_dc2.exists(dc_rsp[L].status)) w_wr_dc2[dc_rsp[L].status] = 0;
-      w_wr_dc2[dc_rsp[L].status]++;
-      if (dc_rsp[L].status != DcHit) w_wr_nohit_cycle = t;
-      if (NumPipes > 1 && s0_dc1 && !dc_kill[0] && dc_rsp[L].status == DcHit) begin
-        w_wr_and_drain++;
-        if (dc_rsp[0].status == DcHit) w_wr_with_drain++;
-        $display(
-            "[%0d] walker compare-and-set write (pipe %0d, DcHit) and a store drain (pipe 0, %s) in the same DC2 cycle",
-            t, L, dc_rsp[0].status.name());
-      end
-    end
-    w_dc1 = w_ag;
-    w_ag  = walker ? ((dc_req[L].op == DcOpStore) ? 2 : 1) : 0;
-    if (w_ag == 1) w_rd_ag_cycle = t;
-    s0_dc1 = (NumPipes > 1) && dc_req[0].valid && (dc_req[0].op == DcOpStore);
-  endfunction
-
   initial begin
     clean_req = 1'b0;
-    lsu_req = '0;
-    lsu_kill = '0;
+    dc_req = '0;
+    dc_kill = '0;
     dev_req = '0;
     refill_rsp = '0;
     wb_rsp = '0;
     dev_axi_rsp = '0;
     snoop_req = '0;
-    ptw_req = '0;
-    for (int p = 0; p < MaxPipes; p++) begin
-      raw_req[p] = '0;
-      raw_tag[p] = -1;
-      raw_ag[p]  = -1;
-      raw_dc1[p] = -1;
-      raw_dc2[p] = -1;
-    end
     amo_window = 1'b0;
     inj_tag = '0;
     inj_data = '0;
@@ -370,33 +237,20 @@ module tb_elm_dcache_env #(
       @(negedge clk);
       if (in_reset) begin
         clean_req = 1'b0;
-        lsu_req = '0;
-        lsu_kill = '0;
-        ptw_req = '0;
+        dc_req = '0;
+        dc_kill = '0;
         dev_req = '0;
         refill_rsp = '0;
         wb_rsp = '0;
         dev_axi_rsp = '0;
         snoop_req = '0;
       end else begin
-        if (raw_on) begin
-          for (int p = 0; p < MaxPipes; p++) begin
-            t_req[p] = raw_req[p];
-            t_kill[p] = 1'b0;
-            raw_ag[p] = raw_req[p].valid ? raw_tag[p] : -1;
-            raw_req[p].valid = 1'b0;
-          end
-          t_dev = '0;
-        end else begin
-          lsu.drive(now, t_req, t_kill, t_dev);
-        end
+        lsu.drive(now, t_req, t_kill, t_dev);
         for (int p = 0; p < int'(NumPipes); p++) begin
-          lsu_req[p]  = t_req[p];
-          lsu_kill[p] = t_kill[p];
+          dc_req[p]  = t_req[p];
+          dc_kill[p] = t_kill[p];
         end
-        dev_req = t_dev;
-        pw.drive(now);
-        ptw_req   = pw.req;
+        dev_req   = t_dev;
         clean_req = clean_on;
         refill_axi.drive(now, refill_rsp);
         wb_axi.drive(now, wb_rsp);
@@ -415,24 +269,11 @@ module tb_elm_dcache_env #(
       rf.now = now;
       if (!in_reset) begin
         for (int p = 0; p < MaxPipes; p++) t_rsp[p] = '0;
-        for (int p = 0; p < int'(NumPipes); p++) t_rsp[p] = lsu_rsp[p];
+        for (int p = 0; p < int'(NumPipes); p++) t_rsp[p] = dc_rsp[p];
         refill_axi.sample(now, refill_req, refill_rsp);
         wb_axi.sample(now, wb_req, wb_rsp);
         dev_axi.sample(now, dev_axi_req, dev_axi_rsp);
-        if (raw_on) begin
-          for (int p = 0; p < int'(NumPipes); p++) begin
-            if (raw_dc2[p] >= 0) begin
-              raw_done.push_back('{id: raw_dc2[p], pipe: p, cycle: now, rsp: t_rsp[p]});
-            end
-            raw_dc2[p] = raw_dc1[p];
-            raw_dc1[p] = raw_ag[p];
-            raw_ag[p]  = -1;
-          end
-        end else begin
-          lsu.sample(now, t_rsp, dc_status, dev_ready, dev_rsp, dev_req);
-        end
-        pw.sample(now, ptw_ready, ptw_rsp);
-        observe_walker(now);
+        lsu.sample(now, t_rsp, dc_status, dev_ready, dev_rsp, dev_req);
         snp.sample(now, snoop_rsp, snoop_inv);
         if (inj_data_fire) begin
           if (!inj_data.arm) sb.fail("inj_data_fire_o without an armed request");
@@ -452,7 +293,6 @@ module tb_elm_dcache_env #(
           if (!clean_req && !clean_req_prev) sb.fail("clean_done_o without a clean request");
         end
         clean_req_prev = clean_req;
-        if (now > MaxCycles) sb.fail($sformatf("time-out: %0d cycles", MaxCycles));
         if (!lsu.idle() && now - lsu.last_progress > WatchdogCycles) begin
           $display("%s", lsu.dump());
           $display("MSHR busy %b, mshr_avail %b", dc_status.busy, dc_status.mshr_avail);
@@ -481,7 +321,6 @@ module tb_elm_dcache_env #(
     wb_axi.reset();
     dev_axi.reset();
     snp.reset();
-    pw.reset();
     step(n);
     rf.resync(axi_mem, dev_mem);
     rst_n = 1'b1;
@@ -490,16 +329,9 @@ module tb_elm_dcache_env #(
     lsu.last_progress = now;
   endtask
 
-  function automatic bit raw_busy();
-    for (int p = 0; p < MaxPipes; p++) begin
-      if (raw_req[p].valid || raw_ag[p] >= 0 || raw_dc1[p] >= 0 || raw_dc2[p] >= 0) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   function automatic bit all_idle();
     return lsu.idle() && refill_axi.idle() && wb_axi.idle() && dev_axi.idle() &&
-           dc_status.busy == '0 && snp.idle() && pw.idle() && !raw_busy();
+           dc_status.busy == '0 && snp.idle();
   endfunction
 
   task automatic wait_idle(string what);
@@ -887,9 +719,8 @@ module tb_elm_dcache_env #(
     clear_events();
     run_op(TbLoad, d, 3, 0, op);
     if (sb.ecc_err_hits != eh0 + 2) sb.fail("a partial store re-encoded a double-bit word as good");
-    // the syndrome of the poisoned word (the poison code) is checked by +test=poison_flip
-    check_events("load after the partial store (still poisoned)", 1, 1'b1, d >> 3, 1'b1, 8'h00,
-                 1'b0);
+    check_events("load after the partial store (still poisoned)", 1, 1'b1, d >> 3, 1'b1, 8'h03,
+                 1'b1);
     // a store of the whole doubleword writes good data
     clear_events();
     run_op(TbStore, d, 3, 64'h5555_6666_7777_8888, op);
@@ -1512,801 +1343,6 @@ module tb_elm_dcache_env #(
     do_clean("after the AMO windows");
   endtask
 
-  // ---------------------------------------------------------------------------------------------
-  // A poisoned word given one more bit flip (doc/units/dcache.rst, "Protection and containment":
-  // a partial write into a double-bit word keeps it poisoned, and it reads as a double-bit
-  // error). Per stored bit position b (every one of the 72, each in a word of its own): a dirty
-  // word with a double-bit error, a partial store that keeps it poisoned, a load that sees the
-  // uncorrectable error, then one more flip at b: the next two loads must still take ecc_err
-  // with an uncorrectable event (a weight-2 poison pattern would read as a single-bit error,
-  // return the wrong data as good and be scrubbed as good).
-  // ---------------------------------------------------------------------------------------------
-  // The poison code of doc/units/dcache.rst ("Poison code of a word"): check bits 0 to 6
-  // inverted, syndrome 8'h7F.
-  localparam logic [7:0] PoisonSyndrome = 8'h7F;
-
-  task automatic test_poison_flip();
-    dc_tb_op op;
-    logic [NumWays-1:0] d_way;
-    int wd;
-    int unsigned n_flipped, n_unc;
-    sb.err_random = 1'b0;
-    lsu.kill_pml = 0;
-    n_flipped = 0;
-    n_unc = 0;
-    for (int unsigned b3 = 0; b3 < CodeWidth; b3++) begin
-      u64 d;
-      int unsigned set, bank, r1, r2, eh0, unc0;
-      logic [7:0] syn_p;  // syndrome of the poisoned word before the third flip
-      set = 16 + b3 / LineWords;
-      bank = b3 % LineWords;
-      d = DirBase + 64'h7c000 + 64'(b3 % 4) * 4096 + 64'(set) * 64 + 64'(bank) * 8;
-      run_op(TbLoad, d, 3, 0, op);
-      run_op(TbStore, d, 2, 64'h0f1e_2d3c, op);
-      // the flips go into d's way only: the same bank of the set's other ways holds other
-      // positions' words, which must stay intact
-      way_of(d, wd);
-      if (wd < 0) sb.fail($sformatf("line of %h not found in the tags", d));
-      d_way = NumWays'(1) << wd;
-      // two data or check bits other than b3
-      r1 = (b3 + 1 + rng.below(CodeWidth - 1)) % CodeWidth;
-      do r2 = rng.below(CodeWidth); while (r2 == r1 || r2 == b3);
-      flip(1'b0, set, bank, d_way, r1);
-      flip(1'b0, set, bank, d_way, r2);
-      sb.ecc_double_on = 1'b1;
-      sb.ecc_double_dw = d >> 3;
-      eh0 = sb.ecc_err_hits;
-      run_op(TbLoad, d, 3, 0, op);
-      // the partial store keeps the word poisoned
-      run_op(TbStore, d + 4, 2, 64'h4b5a_6978, op);
-      clear_events();
-      run_op(TbLoad, d, 3, 0, op);
-      check_events("poisoned word", 1, 1'b1, d >> 3, 1'b1, 8'h00, 1'b0);
-      syn_p = sb.err_log[0].err.syndrome;
-      if (sb.ecc_err_hits != eh0 + 2) begin
-        sb.fail($sformatf(
-                "poisoned word %h (flips %0d, %0d): %0d ecc_err loads of 2 before the third flip",
-                d,
-                r1,
-                r2,
-                sb.ecc_err_hits - eh0
-                ));
-      end
-      // one more flip into the poisoned word
-      clear_events();
-      flip(1'b0, set, bank, d_way, b3);
-      n_flipped++;
-      $display("[%0d] poisoned word %h (flips %0d, %0d, partial store): one more flip at bit %0d",
-               now, d, r1, r2, b3);
-      run_op(TbLoad, d, 3, 0, op);
-      run_op(TbLoad, d, 3, 0, op);
-      unc0 = 0;
-      foreach (sb.err_log[i]) begin
-        if (sb.err_log[i].err.uncorrectable && (u64'(sb.err_log[i].err.addr) >> 3) == (d >> 3) &&
-            sb.err_log[i].err.syndrome == (PoisonSyndrome ^ hsiao_column(
-                b3
-            )))
-          unc0++;
-        else
-          sb.fail($sformatf(
-                  "poisoned word %h with one more flip at bit %0d: err_o event %p is not an uncorrectable event of the word",
-                  d,
-                  b3,
-                  sb.err_log[i]
-                  ));
-      end
-      if (sb.ecc_err_hits != eh0 + 4 || unc0 < 2) begin
-        sb.fail($sformatf(
-                "poisoned word %h with one more flip at bit %0d: %0d of 2 loads took ecc_err, %0d uncorrectable events",
-                d,
-                b3,
-                sb.ecc_err_hits - eh0 - 2,
-                unc0
-                ));
-      end
-      if (syn_p != PoisonSyndrome) begin
-        sb.fail($sformatf(
-                "poisoned word %h: syndrome %h, the poison code is %h", d, syn_p, PoisonSyndrome));
-      end
-      n_unc++;
-      // a store of the whole doubleword writes good data again
-      run_op(TbStore, d, 3, 64'h600d_0000_0000_0000 | 64'(b3), op);
-      sb.ecc_double_on = 1'b0;
-      clear_events();
-      run_op(TbLoad, d, 3, 0, op);
-      if (sb.err_log.size() != 0) sb.fail($sformatf("event after a full store rewrote %h", d));
-    end
-    $display("[%0d] poisoned words given one more flip: %0d, read as uncorrectable: %0d", now,
-             n_flipped, n_unc);
-    if (n_flipped != CodeWidth) sb.fail("not every bit position was given a third flip");
-    sweep(touched_sets());
-    sb.final_compare(axi_mem);
-  endtask
-
-  // ---------------------------------------------------------------------------------------------
-  // A snoop whose line needs a write-back while every write-back buffer entry waits for its B,
-  // in a set where another way's tag fails parity (doc/units/dcache.rst, "Snoops", SnpAct: the
-  // failed ways are dropped with an event; the step repeats until an entry is free). Error
-  // events follow the rule of one event per error: exactly one tag event, correctable (the
-  // failed way is clean), however long the snoop waits. The case: the snoop is accepted with
-  // the buffer full and waits at least SnoopWaitMin cycles.
-  // ---------------------------------------------------------------------------------------------
-  localparam int unsigned SnoopWaitMin = 50;
-
-  task automatic fill_wbb(u64 base, int unsigned first_set);
-    dc_tb_op op;
-    u64 t0;
-    // one dirty line in each of NumWbb sets, then misses that evict them all
-    for (int unsigned k = 0; k < NumWbb; k++) begin
-      run_op(TbStore, base + 64'(first_set + k) * 64, 3, 64'hf111_0000_0000_0000 | 64'(k), op);
-    end
-    for (int unsigned k = 0; k < NumWbb; k++) begin
-      for (int unsigned j = 0; j < 3 * NumWays; j++) begin
-        gen.push(TbLoad, SweepBase + 64'(j) * 4096 + 64'(first_set + k) * 64, 3, 0);
-      end
-    end
-    // every entry's write-back on the bus (the misses behind them wait for a free entry)
-    t0 = now;
-    while (wb_axi.aw_q.size() + wb_axi.b_q.size() < NumWbb) begin
-      step();
-      if (now - t0 > 20000) sb.fail("the evictions did not fill the write-back buffer");
-    end
-  endtask
-
-  task automatic test_snoop_tag_wait();
-    dc_tb_op op;
-    u64 y, z, t0;
-    int way_z, n_tag;
-    int unsigned tb, wait_c, act_c;
-    sb.err_random = 1'b0;
-    lsu.kill_pml = 0;
-    y = DirBase + 64'h7a000 + 64'(50) * 64 + 8;  // the dirty line that is snooped
-    z = DirBase + 64'h7b000 + 64'(50) * 64;  // a clean line of the same set
-    run_op(TbStore, y, 3, 64'h5a5a_0000_0000_0001, op);
-    run_op(TbLoad, z, 3, 0, op);
-    way_of(z, way_z);
-    if (way_z < 0) sb.fail("line z not found in the tags");
-    // every write-back buffer entry waits for a B that comes late
-    wb_axi.set_fixed(1600);
-    fill_wbb(DirBase + 64'h7d000, 30);
-    $display("[%0d] %0d write-backs waiting for B", now, wb_axi.aw_q.size() + wb_axi.b_q.size());
-    tb = rng.below(TagBits);
-    flip(1'b1, 50, 0, NumWays'(1) << way_z, tb);
-    clear_events();
-    t0 = now;
-    snp.directed = 1'b1;
-    snp.start(elm_bus_pkg::SnoopClean, y >> 6);
-    act_c = 0;
-    while (!snp.idle()) begin
-      if (u_dut.snp_ev_want || u_dut.snp_rsv_req) act_c++;
-      step();
-      if (now - t0 > 50000)
-        sb.fail("snoop of a dirty line with a full write-back buffer not answered");
-    end
-    wait_c = int'(now - t0);
-    $display("[%0d] the snoop spent %0d cycles in its act step (event or entry asked for)", now,
-             act_c);
-    n_tag = 0;
-    foreach (sb.err_log[i]) begin
-      if (sb.err_log[i].src == elm_safety_pkg::SrcDcTag) n_tag++;
-    end
-    $display(
-        "[%0d] snoop Clean of a dirty line with the write-back buffer full and a tag parity error in way %0d: answered after %0d cycles, %0d tag events",
-        now, way_z, wait_c, n_tag);
-    if (wait_c < SnoopWaitMin) begin
-      sb.fail($sformatf(
-              "case not reached: the snoop waited %0d cycles (at least %0d needed)",
-              wait_c,
-              SnoopWaitMin
-              ));
-    end
-    if (!snp.last_rsp.hit || !snp.last_rsp.dirty)
-      sb.fail("snoop of the dirty line not answered hit, dirty");
-    if (n_tag != 1) begin
-      sb.fail($sformatf(
-              "one tag parity error gave %0d err_o events while the snoop waited %0d cycles for a write-back entry",
-              n_tag,
-              wait_c
-              ));
-    end
-    check_events("tag parity error seen by a waiting snoop", 1, 1'b0, 0, 1'b0, 8'h01, 1'b1);
-    wait_idle("after the snoop");
-    wb_axi.lat_min = 2;
-    wb_axi.lat_max = 40;
-    do_clean("after the snoop with a full write-back buffer");
-  endtask
-
-  // ---------------------------------------------------------------------------------------------
-  // A clean sweep ended before clean_done_o (an interrupt or a flush takes the FENCE.I away: the
-  // LSU drops clean_req_i). Lines the sweep gave to the write-back buffer are clean in the tags
-  // but their data reaches memory only with the B response. Part 1: a Clean snoop of such a
-  // line (accepted while its write-back waits for B) must not answer before the B (the snoop
-  // model fails a clean answer for a line whose write-back is in flight, and compares memory
-  // with the cache's data at the answer). Part 2: two write-backs of one line in the buffer (the
-  // sweep's, whose AW is held back, and a newer one after a store and an eviction): they must
-  // reach memory in the order they were made (the scoreboard checks each write-back against
-  // the versions of the line in order, and memory ends with the newer one).
-  // ---------------------------------------------------------------------------------------------
-  int unsigned clean_part;  // +clean_part=1: the snoop part only, 2: the order part only
-
-  task automatic test_clean_abort();
-    u64 a[3];
-    sb.err_random = 1'b0;
-    lsu.kill_pml  = 0;
-    for (int i = 0; i < 3; i++) a[i] = DirBase + 64'h7e000 + 64'(2 + 3 * i) * 64 + 16;
-    if (clean_part != 2) clean_abort_snoop(a);
-    if (clean_part != 1) clean_abort_order(a);
-    wb_axi.lat_min = 2;
-    wb_axi.lat_max = 40;
-    do_clean("after the ended sweeps");
-  endtask
-
-  task automatic clean_abort_snoop(u64 a[3]);
-    dc_tb_op op;
-    u64 t0;
-    int unsigned n0;
-    int w0;
-    // Part 1: B responses come late
-    foreach (a[i]) run_op(TbStore, a[i], 3, 64'hab00_0000_0000_0000 | 64'(i), op);
-    wait_idle("before the sweep");
-    wb_axi.set_fixed(1200);
-    clean_on = 1'b1;
-    t0 = now;
-    while (!wb_axi.write_pending(
-        a[0]
-    )) begin
-      step();
-      if (now - t0 > 5000) sb.fail("the clean sweep wrote the dirty line back in 5000 cycles");
-    end
-    // the sweep marks the line clean in the tags while its write-back waits for B
-    way_of(a[0], w0);
-    while (w0 >= 0 && u_dut.dirty[a[0][11:6]][w0] && now - t0 < 5000) step();
-    step(2);
-    clean_on = 1'b0;  // the sweep is ended by an interrupt
-    step(2);
-    $display(
-        "[%0d] clean sweep ended after %0d cycles, clean_done_o seen %0d cycles; write-back of %h waiting for B (way %0d, dirty in the tags %b)",
-        now, now - t0, clean_done_cycles, a[0], w0, (w0 >= 0) && u_dut.dirty[a[0][11:6]][w0]);
-    n0 = snp.n_wb;
-    snp.directed = 1'b1;
-    snp.start(elm_bus_pkg::SnoopClean, a[0] >> 6);
-    t0 = now;
-    while (!snp.idle()) begin
-      step();
-      if (now - t0 > 50000) sb.fail("snoop of a line in the write-back buffer not answered");
-    end
-    $display(
-        "[%0d] snoop Clean of %h (written back by the ended sweep, B outstanding at acceptance): hit %b dirty %b after %0d cycles",
-        now, a[0], snp.last_rsp.hit, snp.last_rsp.dirty, now - t0);
-    if (snp.n_wb != n0 + 1)
-      sb.fail("case not reached: the snoop did not meet the line's write-back");
-    if (!snp.last_rsp.hit || !snp.last_rsp.dirty) begin
-      sb.fail($sformatf(
-              "snoop of a line whose write-back waited for B answered hit %b dirty %b",
-              snp.last_rsp.hit,
-              snp.last_rsp.dirty
-              ));
-    end
-    wait_idle("after part 1");
-  endtask
-
-  task automatic clean_abort_order(u64 a[3]);
-    dc_tb_op op;
-    u64 x, t0;
-    int unsigned wb0;
-    u64 v_old[8];
-    u64 v_new[8];
-    // Part 2: the sweep's write-back of x held at AW, a store into x and its eviction
-    wb_axi.set_fixed(20);
-    wb_axi.line_order_check = 1'b1;
-    x = DirBase + 64'h7f000 + 64'(7) * 64;
-    run_op(TbStore, x + 8, 3, 64'h0001_0000_0000_0001, op);
-    run_op(TbStore, a[1], 3, 64'h0001_0000_0000_0002, op);
-    wait_idle("before the second sweep");
-    for (int i = 0; i < 8; i++) v_old[i] = rf.drained.get(x + 64'(8 * i));
-    clean_on = 1'b1;
-    t0 = now;
-    // the sweep writes a[1] (set 5) back first; once its AW is taken, no further AW is, so the
-    // sweep's write-back of x (set 7) waits in the buffer while a[1]'s entry becomes free
-    while (!wb_axi.write_pending(
-        a[1]
-    )) begin
-      step();
-      if (now - t0 > 5000) sb.fail("the second clean sweep wrote nothing back in 5000 cycles");
-    end
-    wb_axi.aw_block = 1'b1;
-    step(40 * NumWays);
-    clean_on = 1'b0;
-    while (wb_axi.write_pending(a[1])) step();
-    step(2);
-    run_op(TbStore, x + 16, 3, 64'h0002_0000_0000_0003, op);
-    for (int i = 0; i < 8; i++) v_new[i] = rf.drained.get(x + 64'(8 * i));
-    sb.wb_versions[x>>6] = '{v_old, v_new};
-    for (int unsigned j = 0; j < 3 * NumWays; j++) begin
-      gen.push(TbLoad, SweepBase + 64'(j) * 4096 + (x & 64'hfc0), 3, 0);
-    end
-    while (!lsu.idle()) step();
-    step(20);
-    wb0 = sb.writebacks;
-    wb_axi.aw_block = 1'b0;
-    // the held entries are in the cache, not on the bus: all_idle() does not see them
-    t0 = now;
-    while (sb.writebacks - wb0 < 2 && now - t0 < 2000) step();
-    wait_idle("after the held write-backs");
-    $display("[%0d] write-backs of line %h: %0d of 2 versions seen in order (%0d write-backs)",
-             now, x, sb.wb_versions_seen[x>>6], sb.writebacks - wb0);
-    if (sb.wb_versions_seen[x>>6] != 2) begin
-      sb.fail($sformatf(
-              "case not reached: %0d write-backs of line %h after the ended sweep",
-              sb.wb_versions_seen[x>>6],
-              x
-              ));
-    end
-    for (int i = 0; i < 8; i++) begin
-      if (axi_mem.get(x + 64'(8 * i)) != v_new[i]) begin
-        sb.fail($sformatf(
-                "memory of line %h word %0d is %h, the newer write-back has %h",
-                x,
-                i,
-                axi_mem.get(
-                    x + 64'(8 * i)
-                ),
-                v_new[i]
-                ));
-      end
-    end
-    wb_axi.line_order_check = 1'b0;
-  endtask
-
-  // ---------------------------------------------------------------------------------------------
-  // Raw lookups (the LSU model idle): one request on a pipe in the next AG, its DC2 response
-  // ---------------------------------------------------------------------------------------------
-  int raw_next = 0;
-
-  function automatic int raw_send(int p, dc_op_e op, u64 addr, be_t be, u64 wdata);
-    raw_req[p] = '0;
-    raw_req[p].valid = 1'b1;
-    raw_req[p].op = op;
-    raw_req[p].pa = paddr_t'(addr);
-    raw_req[p].be = be;
-    raw_req[p].wdata = wdata;
-    raw_tag[p] = raw_next;
-    raw_next++;
-    return raw_tag[p];
-  endfunction
-
-  task automatic raw_wait(int id, output raw_out_t o);
-    u64 t0;
-    t0 = now;
-    forever begin
-      foreach (raw_done[i]) begin
-        if (raw_done[i].id == id) begin
-          o = raw_done[i];
-          raw_done.delete(i);
-          return;
-        end
-      end
-      step();
-      if (now - t0 > 20) sb.fail($sformatf("raw lookup %0d: no DC2 response", id));
-    end
-  endtask
-
-  task automatic raw_start();
-    while (!lsu.idle()) step();
-    step(4);
-    raw_done.delete();
-    raw_on = 1'b1;
-  endtask
-
-  task automatic raw_stop();
-    while (raw_busy()) step();
-    raw_on = 1'b0;
-    raw_done.delete();
-  endtask
-
-  // A raw store answered DcHit is performed (in DC3): the reference images follow it.
-  function automatic void raw_store_done(u64 addr, be_t be, u64 wdata);
-    rf.store(addr, be, wdata);
-    rf.drain(addr, be, wdata);
-  endfunction
-
-  // ---------------------------------------------------------------------------------------------
-  // A tag-parity drop of a way in one pipe's copy while the other pipe writes that way through
-  // its good copy (doc/units/dcache.rst, "Tag-parity drops and writes in flight"; Application:
-  // two pipes). Trial kinds, each on a clean line x of its own set, with the tag of x's way
-  // flipped in pipe 0's copy only (a fault the injection hook cannot make: it writes every
-  // copy; here a flip of the stored bit through hierarchy):
-  // * same cycle: a load of x's set on pipe 0 and a store drain into x on pipe 1 in one AG
-  //   cycle. The drain must answer DcConflict (not performed; the bench drains it again
-  //   through the LSU model, which misses and refetches), or, if it is answered DcHit, its
-  //   data must be in the cache (the load of x afterwards is checked against the drained
-  //   image);
-  // * DC3 cycle: the drain one cycle before the load: the drop finds the DC3 write into the
-  //   failed way, so the event is uncorrectable (the line's data, with the store, is lost).
-  // ---------------------------------------------------------------------------------------------
-  task automatic test_tag_drop_drain();
-    localparam int unsigned Trials = 6;
-    dc_tb_op op;
-    int unsigned n_same, n_dc3;
-    if (NumPipes < 2) $fatal(1, "+test=tag_drop_drain needs two pipes");
-    sb.err_random = 1'b0;
-    lsu.kill_pml = 0;
-    n_same = 0;
-    n_dc3 = 0;
-    for (int unsigned t = 0; t < 2 * Trials; t++) begin
-      u64 x, v;
-      int way, id_l, id_s, set;
-      int unsigned tb, n_tag, n_unc;
-      raw_out_t ol, os;
-      bit dc3_case;
-      dc3_case = (t >= Trials);
-      set = 40 + int'(t);
-      x = DirBase + 64'h90000 + 64'(t) * 4096 + 64'(set) * 64;
-      v = 64'hd7a0_0000_0000_0000 | 64'(t);
-      run_op(TbLoad, x, 3, 0, op);
-      way_of(x, way);
-      if (way < 0) sb.fail($sformatf("line %h not found in the tags", x));
-      tb = rng.below(TagBits);
-      flip(1'b1, set, 0, NumWays'(1) << way, tb, NumPipes'(1));
-      clear_events();
-      raw_start();
-      if (dc3_case) begin
-        id_s = raw_send(1, DcOpStore, x + 16, '1, v);
-        step();
-        id_l = raw_send(0, DcOpLoad, x + 8, '1, 0);
-      end else begin
-        id_l = raw_send(0, DcOpLoad, x + 8, '1, 0);
-        id_s = raw_send(1, DcOpStore, x + 16, '1, v);
-      end
-      raw_wait(id_s, os);
-      raw_wait(id_l, ol);
-      raw_stop();
-      step(4);
-      n_tag = 0;
-      n_unc = 0;
-      foreach (sb.err_log[i]) begin
-        if (sb.err_log[i].src == elm_safety_pkg::SrcDcTag) begin
-          n_tag++;
-          if (sb.err_log[i].err.uncorrectable) n_unc++;
-        end
-      end
-      $display(
-          "[%0d] tag parity drop in pipe 0's copy of way %0d, set %0d, %s: load %s (ecc_err %b), drain %s (cycle %0d / %0d), %0d tag events (%0d uncorrectable)",
-          now, way, set, dc3_case ? "drain one cycle earlier (in DC3)" : "drain in the same cycle",
-          ol.rsp.status.name(), ol.rsp.ecc_err, os.rsp.status.name(), ol.cycle, os.cycle, n_tag,
-          n_unc);
-      // the load replays (DcConflict); in the DC3 case a dirty-in-flight drop may instead answer
-      // the load with ecc_err (doc/units/dcache.rst, "Dirty in flight": no other hit)
-      if (!(ol.rsp.status == DcConflict ||
-            (dc3_case && ol.rsp.status == DcHit && ol.rsp.ecc_err)) || n_tag != 1) begin
-        sb.fail($sformatf(
-                "case not reached: the load through the failed copy answered %s with %0d tag events",
-                ol.rsp.status.name(),
-                n_tag
-                ));
-      end
-      if (dc3_case) begin
-        if (os.rsp.status == DcHit) begin
-          // the store was answered DcHit and written in the cycle of the drop: its line is lost
-          n_dc3++;
-          raw_store_done(x + 16, '1, v);
-          sb.lost[x>>6] = 1'b1;
-          if (n_unc != 1) begin
-            sb.fail($sformatf(
-                    "tag parity drop of way %0d in the DC3 cycle of a store into it (answered DcHit): the event is not uncorrectable (the store is lost with the line)",
-                    way
-                    ));
-          end
-        end else begin
-          run_op(TbStore, x + 16, 3, v, op);
-        end
-      end else begin
-        n_same++;
-        if (os.rsp.status == DcHit) begin
-          raw_store_done(x + 16, '1, v);
-        end else begin
-          // not performed: the store drains again (misses, refetches the line, writes)
-          run_op(TbStore, x + 16, 3, v, op);
-        end
-        // the store's value must be read back (the drained image)
-        run_op(TbLoad, x + 16, 3, 0, op);
-      end
-      wait_idle("after the tag parity trial");
-    end
-    $display(
-        "[%0d] tag parity drops beside a store drain: %0d in the same cycle, %0d in the DC3 cycle",
-        now, n_same, n_dc3);
-    if (n_same != Trials || n_dc3 == 0) sb.fail("case not reached: not every trial met its drain");
-    sweep(touched_sets());
-    sb.final_compare(axi_mem);
-  endtask
-
-  // ---------------------------------------------------------------------------------------------
-  // Walker A/D compare-and-set write beside a store drain on pipe 0 (doc/units/dcache.rst,
-  // "Writes on any port", one write per cycle; Application: two pipes). The walker agent does
-  // compare-and-set writes of one PTE doubleword (each compares the value it holds); in every
-  // cycle of the test a raw store drain goes on pipe 0 to another doubleword (all lines present,
-  // banks other than the PTE's). A drain answered DcHit is performed in the reference images;
-  // one answered otherwise is not performed. Every stored value is read back, and memory after
-  // a clean sweep equals the reference. The case: a walker write hit and a pipe-0 drain in DC2 in
-  // one cycle, at least once.
-  // ---------------------------------------------------------------------------------------------
-  task automatic test_ad_drain();
-    localparam int unsigned Iter = 24;
-    dc_tb_op op;
-    u64 pte;
-    u64 tgt[$];
-    int unsigned nd, n_hit, n_other;
-    if (NumPipes < 2) $fatal(1, "+test=ad_drain needs two pipes");
-    sb.err_random = 1'b0;
-    lsu.kill_pml = 0;
-    pte = DirBase + 64'ha0000 + 64'(20) * 64;
-    pw.read(pte);
-    for (int unsigned l = 0; l < 8; l++) begin
-      run_op(TbLoad, DirBase + 64'ha4000 + 64'(21 + l) * 64, 3, 0, op);
-      for (int unsigned w = 1; w < LineWords; w++) begin
-        tgt.push_back(DirBase + 64'ha4000 + 64'(21 + l) * 64 + 64'(8 * w));
-      end
-    end
-    wait_idle("before the compare-and-set traffic");
-    raw_start();
-    nd = 0;
-    n_hit = 0;
-    n_other = 0;
-    for (int unsigned i = 0; i < Iter; i++) begin
-      u64 cur;
-      cur = rf.drained.get(pte);
-      pw.cas(pte, cur, (cur ^ 64'(i + 1) << 10) | 64'hc0);  // new PPN bits, A and D set
-      while (!pw.idle() || raw_done.size() != 0 || raw_busy()) begin
-        if (!pw.idle()) begin
-          void'(raw_send(0, DcOpStore, tgt[nd%tgt.size()], '1, 64'hd4a1_0000_0000_0000 | 64'(nd)));
-          nd++;
-        end
-        step();
-        while (raw_done.size() != 0) begin
-          raw_out_t o;
-          o = raw_done.pop_front();
-          if (o.rsp.status == DcHit) begin
-            raw_store_done(tgt[o.id%tgt.size()], '1, 64'hd4a1_0000_0000_0000 | 64'(o.id));
-            n_hit++;
-          end else begin
-            n_other++;
-          end
-        end
-      end
-    end
-    raw_stop();
-    pw.report("compare-and-set beside drains");
-    $display(
-        "[%0d] drains on pipe 0: %0d sent, %0d performed, %0d not (replay); walker write and drain in one DC2 cycle: %0d",
-        now, nd, n_hit, n_other, w_wr_and_drain);
-    if (w_wr_and_drain == 0 || pw.n_cas_ok == 0) begin
-      sb.fail("case not reached: no walker write and pipe-0 drain in one DC2 cycle");
-    end
-    foreach (tgt[i]) gen.push(TbLoad, tgt[i], 3, 0);
-    wait_idle("read-back of the drained words");
-    pw.read(pte);
-    wait_idle("read-back of the PTE");
-    do_clean("after the compare-and-set traffic");
-  endtask
-
-  // ---------------------------------------------------------------------------------------------
-  // The PTE line evicted between the read and the write step of a compare-and-set
-  // (doc/units/dcache.rst, "Line holds", walker port: a write step that does not hit starts
-  // again from its read). Set s holds the PTE line; every other way of s is reserved by a miss
-  // whose refill is slow, so the next miss of s takes the PTE's way. The walker reads the PTE
-  // (line present); one cycle after the compare-and-set's read is in AG, a raw load miss of s
-  // on pipe 0 evicts the PTE line (clean: no write-back). When the write step gets no DcHit,
-  // another agent changes the PTE in memory (the line is not in the cache). The compare-and-set
-  // must then read and compare again: cas_ok = 0 and rdata = the new value (the walker model
-  // checks it against the reference); a write without a new compare overwrites the other
-  // agent's update.
-  // ---------------------------------------------------------------------------------------------
-  task automatic test_ad_evict();
-    dc_tb_op op;
-    u64 pte, cur, v2, t0;
-    int unsigned s;
-    int id;
-    raw_out_t o;
-    bit sent, rewritten;
-    sb.err_random = 1'b0;
-    lsu.kill_pml = 0;
-    s = 24;
-    pte = DirBase + 64'hb0000 + 64'(s) * 64 + 16;
-    pw.read(pte);
-    wait_idle("PTE line refilled");
-    refill_axi.set_fixed(3000);
-    raw_start();
-    // every other way of s reserved by a slow refill
-    for (int unsigned k = 1; k < NumWays; k++) begin
-      id = raw_send(0, DcOpLoad, DirBase + 64'hb0000 + 64'(k) * 4096 + 64'(s) * 64, '1, 0);
-      raw_wait(id, o);
-      if (o.rsp.status != DcMiss) begin
-        sb.fail($sformatf("reserving miss %0d of set %0d answered %s", k, s, o.rsp.status.name()));
-      end
-    end
-    step(4);
-    cur = rf.drained.get(pte);
-    pw.cas(pte, cur, cur | 64'hc0);
-    t0 = now;
-    sent = 1'b0;
-    rewritten = 1'b0;
-    while (!pw.idle()) begin
-      step();
-      if (!sent && w_rd_ag_cycle == now) begin
-        id = raw_send(0, DcOpLoad, DirBase + 64'hb0000 + 64'(NumWays) * 4096 + 64'(s) * 64, '1, 0);
-        sent = 1'b1;
-        $display("[%0d] compare-and-set read of %h in AG; a miss of set %0d follows on pipe 0",
-                 now, pte, s);
-      end
-      if (sent && !rewritten && w_wr_nohit_cycle == now) begin
-        // another agent's update of the PTE while its line is out of the cache
-        v2 = cur ^ 64'h0000_0000_0bad_0000;
-        axi_mem.put(pte, v2);
-        rf.arch.put(pte, v2);
-        rf.drained.put(pte, v2);
-        rewritten = 1'b1;
-        $display(
-            "[%0d] the compare-and-set write step did not hit (PTE line evicted); memory's PTE changed to %h",
-            now, v2);
-      end
-      if (now - t0 > 30000) sb.fail("compare-and-set not answered");
-    end
-    raw_stop();
-    foreach (w_wr_dc2[st]) begin
-      $display("[%0d] compare-and-set write steps answered %s: %0d", now, st.name(), w_wr_dc2[st]);
-    end
-    pw.report("compare-and-set with the PTE line evicted");
-    if (!rewritten) sb.fail("case not reached: the write step of the compare-and-set hit");
-    refill_axi.lat_min   = 2;
-    refill_axi.lat_max   = 20;
-    refill_axi.ready_pct = ready;
-    refill_axi.valid_pct = 75;
-    refill_axi.reorder   = 1'b1;
-    wait_idle("after the compare-and-set");
-    pw.read(pte);
-    wait_idle("read-back of the PTE");
-    do_clean("after the evicted compare-and-set");
-  endtask
-
-  // ---------------------------------------------------------------------------------------------
-  // Snoop latency under steady dirty evictions (doc/integration.rst, "Snoop channel": a snoop
-  // that needs a write-back waits for a write-back buffer entry at most SnpWbbPrio = 4 cycles
-  // while evictions take entries, then has the next one freed by a B). Dirty lines fill every
-  // way of EvSets sets; then, with the LSU model idle, raw load misses of other lines of those
-  // sets are sent on pipe 0 in every cycle (a refused one, DcNoMshr or DcConflict, is sent
-  // again at once), so that a miss with a dirty victim is in DC2 in the cycle each entry is
-  // freed. The write port model answers every B WbLat cycles after the last W beat (AW and W
-  // always ready), so each write-back ahead holds an entry at most 5 + WbLat cycles. Clean
-  // snoops of dirty lines in sets the misses do not touch are sent meanwhile. Bound per snoop,
-  // from acceptance to response: 9 (lookup traffic) + SnpWbbPrio + 3 (readout) + NumWbb
-  // write-backs ahead of it + its own: 9 + 4 + 3 + (NumWbb + 1) x (5 + WbLat).
-  // The case: the snoop asks for an entry in vain for at least SnpWbbPrio cycles while the
-  // misses go on (a snoop that finds an entry free does not meet the rule).
-  // ---------------------------------------------------------------------------------------------
-  localparam int unsigned SnpWbbPrio = 4;
-  localparam int unsigned WbLat = 30;
-
-  u64 ev_addr[$];  // raw eviction misses still to be accepted
-  u64 ev_sent[int];  // raw request number -> address
-  int unsigned ev_done;  // misses accepted (DcMiss) or hit
-
-  // One cycle of eviction traffic: responses of earlier misses, then the next miss on pipe 0.
-  task automatic ev_step();
-    raw_out_t o;
-    while (raw_done.size() != 0) begin
-      o = raw_done.pop_front();
-      if (ev_sent.exists(o.id)) begin
-        if (o.rsp.status == DcMiss || o.rsp.status == DcHit) ev_done++;
-        else ev_addr.push_front(ev_sent[o.id]);
-        ev_sent.delete(o.id);
-      end
-    end
-    if (ev_addr.size() != 0 && !raw_req[0].valid) begin
-      int id;
-      id = raw_send(0, DcOpLoad, ev_addr.pop_front(), '1, 0);
-      ev_sent[id] = u64'(raw_req[0].pa);
-    end
-    step();
-  endtask
-
-  task automatic test_snoop_evict_bound();
-    // enough dirty victims for evictions during every snoop: 96 lines or more
-    localparam int unsigned EvSets = (NumWays > 2) ? 16 : 48;
-    localparam int unsigned Snoops = 3;
-    int unsigned bound, lat_max, n_case;
-    sb.err_random = 1'b0;
-    lsu.kill_pml = 0;
-    bound = 9 + SnpWbbPrio + 3 + (NumWbb + 1) * (5 + WbLat);
-    lat_max = 0;
-    n_case = 0;
-    refill_axi.set_fixed(10);
-    // dirty lines: every way of EvSets sets, and the snooped lines in sets 60 to 62
-    for (int unsigned k = 0; k < NumWays; k++) begin
-      for (int unsigned e = 0; e < EvSets; e++) begin
-        gen.push(TbStore, DirBase + 64'hc0000 + 64'(k) * 4096 + 64'(e) * 64 + 8, 3,
-                 64'he7e7_0000_0000_0000 | 64'(k * 64 + e));
-      end
-    end
-    for (int unsigned n = 0; n < Snoops; n++) begin
-      gen.push(TbStore, DirBase + 64'hc0000 + 64'(60 + n) * 64, 3,
-               64'h5e5e_0000_0000_0000 | 64'(n));
-    end
-    wait_idle("dirty lines");
-    wb_axi.set_fixed(2 * WbLat);
-    wb_axi.ready_pct = 100;
-    // the evictions: 2 x ways other lines per set, one per set in turn
-    ev_addr.delete();
-    ev_sent.delete();
-    ev_done = 0;
-    for (int unsigned k = 0; k < 2 * NumWays; k++) begin
-      for (int unsigned e = 0; e < EvSets; e++) begin
-        ev_addr.push_back(SweepBase + 64'(k) * 4096 + 64'(e) * 64);
-      end
-    end
-    raw_start();
-    repeat (100) ev_step();
-    for (int unsigned n = 0; n < Snoops; n++) begin
-      u64 t0, y;
-      int unsigned wb0, wait_c, refused, ev0;
-      y = DirBase + 64'hc0000 + 64'(60 + n) * 64;
-      wb0 = sb.writebacks;
-      ev0 = ev_done;
-      refused = 0;
-      snp.directed = 1'b1;
-      snp.start(elm_bus_pkg::SnoopClean, y >> 6);
-      t0 = now;
-      while (!snp.idle()) begin
-        if (u_dut.snp_rsv_req && !u_dut.snp_rsv_gnt) begin
-          // after SnpWbbPrio cycles of asking no dirty victim takes an entry before the snoop
-          // (the cache's allocation signals, read through hierarchy)
-          if (refused >= SnpWbbPrio && u_dut.alloc_valid && u_dut.alloc_evict) begin
-            sb.fail($sformatf(
-                    "a dirty eviction took a write-back entry after the snoop had asked for one %0d cycles (SnpWbbPrio %0d)",
-                    refused,
-                    SnpWbbPrio
-                    ));
-          end
-          refused++;
-        end
-        ev_step();
-        if (now - t0 > 50000) sb.fail("snoop under dirty evictions not answered");
-      end
-      wait_c = int'(now - t0);
-      if (wait_c > lat_max) lat_max = wait_c;
-      $display(
-          "[%0d] snoop Clean of dirty line %h under dirty evictions: answered hit %b dirty %b in %0d cycles (bound %0d), refused an entry %0d cycles, %0d write-backs and %0d misses meanwhile, %0d misses to come",
-          now, y, snp.last_rsp.hit, snp.last_rsp.dirty, wait_c, bound, refused,
-          sb.writebacks - wb0, ev_done - ev0, ev_addr.size());
-      if (refused >= SnpWbbPrio && ev_done != ev0) n_case++;
-      if (!snp.last_rsp.hit || !snp.last_rsp.dirty)
-        sb.fail("snoop of a dirty line not answered hit, dirty");
-      if (wait_c > bound) begin
-        sb.fail($sformatf(
-                "snoop latency %0d cycles under steady dirty evictions, bound %0d (SnpWbbPrio %0d, %0d write-back entries, B after %0d cycles)",
-                wait_c,
-                bound,
-                SnpWbbPrio,
-                NumWbb,
-                WbLat
-                ));
-      end
-      repeat (40) ev_step();
-    end
-    $display(
-        "[%0d] snoops under dirty evictions: %0d of %0d met the case, largest latency %0d (bound %0d)",
-        now, n_case, Snoops, lat_max, bound);
-    if (n_case == 0)
-      sb.fail("case not reached: no snoop waited while evictions took the write-back entries");
-    while (ev_addr.size() != 0 || ev_sent.size() != 0) ev_step();
-    raw_stop();
-    wb_axi.ready_pct = ready;
-    wait_idle("after the evictions");
-    wb_axi.lat_min = 2;
-    wb_axi.lat_max = 40;
-    do_clean("after the snoops under dirty evictions");
-  endtask
-
   initial begin
     wait (running);
     step(2);
@@ -2317,13 +1353,6 @@ module tb_elm_dcache_env #(
       "stream": test_stream();
       "poison_write": test_poison_write();
       "amo_snoop": test_amo_snoop();
-      "poison_flip": test_poison_flip();
-      "snoop_tag_wait": test_snoop_tag_wait();
-      "clean_abort": test_clean_abort();
-      "tag_drop_drain": test_tag_drop_drain();
-      "ad_drain": test_ad_drain();
-      "ad_evict": test_ad_evict();
-      "snoop_evict_bound": test_snoop_evict_bound();
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase
     sb.report("end");
