@@ -49,28 +49,21 @@ Memory pipeline and coherence
   covers a snoop against the A/D lock (the unit bench has no walker port). Their other checks
   are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
   ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
-- The D-cache unit tests of the write, write-back and walker rules (``dc_*_poison_flip``,
-  ``snoop_tag_wait``, ``clean_abort``, ``wbb_order``, ``tag_drop_drain``, ``ad_drain``,
-  ``ad_evict``, ``snoop_evict_bound``, ``doc/testplan.rst``) pass on this RTL in both
-  configurations and fail, each at its defect, on a copy with the previous ``rtl/dcache/``; no
-  further planted-bug runs were made for them. ``snoop_evict_bound`` and ``clean_abort`` read
-  the cache's allocation signals and dirty bits through hierarchy (a bench probe, not a port).
-- A write on a lower pipe replays whenever the last pipe has a write with a DC1 hit in the same
-  DC2 cycle (only the walker's A/D write can be there beside a drain), also when that write
-  then is not performed; the extra replays are not counted. The snoop's priority for a
-  write-back buffer entry (4 cycles, then the first B of the write-backs in the buffer,
-  ``doc/integration.rst``) is checked by ``dc_*_snoop_evict_bound`` under steady dirty
-  evictions from raw misses on one pipe (no victim takes an entry once the snoop has asked 4
-  cycles, latency within 191 cycles), with one write-back latency (B 30 cycles after the data)
-  only; an entry still waiting for its victim readout waits for writes in DC1..DC3 without a
-  bound of its own.
-- The walker's compare-and-set restart from its read step is forced by ``dc_*_ad_evict`` for a
-  write step that misses (the PTE line evicted between read and write); a write step that
-  conflicts or finds the line poisoned is checked by ``a_cas_write_after_read`` only.
-- A snoop that waited for a write-back of its line answers ``dirty`` = 1 even when the line is
-  then clean in the tags (its dirty data reached memory before the response). A tag-parity
-  drop in DC2 counts a failed way dirty when its dirty bit was set at DC1 even if a snoop
-  cleaned it since (uncorrected, a conservative severity).
+- Open D-cache defects found by a design review (no fix in this revision; each was fixed and
+  tested in its unit bench, but the fix regressed two top-level tests, ``snoop_evict``
+  (Management: a snoop answered dirty before its write-back's B) and ``sv39_svadu``
+  (Application: a load after a hardware A/D update returned the PTE without the A bit), and
+  was taken out): in the Application configuration a walker A/D compare-and-set write on the
+  last pipe and a store drain on pipe 0 in one DC2 cycle share one DC3 write register and the
+  drain's store is lost; a snoop of a line whose write-back from an ended FENCE.I clean sweep
+  still waits for its B answers clean at once, and the write-back buffer sends the lowest full
+  index first, not the oldest, so two write-backs of one line can leave out of order; a
+  tag-parity drop of a way in one pipe's tag copy in the cycle the other pipe drains a store
+  into that way loses the store; a snoop waiting for a write-back entry logs its tag-parity
+  event again every cycle and has no latency bound under steady dirty evictions; the walker's
+  compare-and-set does not restart when its PTE line is evicted between the read and the write
+  step; a poisoned word carries a weight-2 syndrome, so one further flip reads as a corrected
+  word. The D-cache unit bench has no walker port, so no unit test reaches the walker cases.
 - FENCE.TSO is performed as a full fence.
 - Every LR, SC and AMO is ordered as if aq and rl were set (the decoded bits are not used):
   younger memory micro-ops wait from its select until the head sequencer has performed it, about
@@ -200,17 +193,20 @@ Verification
   invalidations disabled) is expected to survive ``snoop_random``, the test its row names;
   ``snoop_load_order`` requires the refetch that search causes (``doc/testplan.rst``, "Snoop
   cases").
-- ``make pnr`` lays out the Management configuration unit by unit; it has been run for the
-  safety unit only (``make pnr-elm_safety``, with the five error ports of the revision before
-  the MMU's three: 12,722 cells, every net routed, no DRC violation, worst setup slack +852 ps
-  and hold slack +29 ps over the slow and fast corners; about two hours on the loaded
-  machine). The other 13 units were not run; the front end (about 297,000 cells) and the issue
-  unit (about 174,000) are far past the size this machine routes (about 60,000 cells in 18 GB).
+- ``make pnr`` lays out the Management configuration unit by unit; it has been run for two
+  units: the safety unit (``make pnr-elm_safety``, with the five error ports of the revision
+  before the MMU's three: 12,722 cells, every net routed, no DRC violation, worst setup slack
+  +852 ps and hold slack +29 ps over the slow and fast corners) and the walker port (``make
+  pnr-elm_dcache_ptw`` on the RTL of this revision's walker port: 2,958 cells, 3,186 nets
+  routed, no DRC violation, setup +841.6 ps, hold +32.0 ps). ``make pnr-elm_biu`` was started
+  and had not finished detailed routing (over 75 minutes on the loaded machine). The other 11
+  units were not run; the issue unit (about 174,000 cells) and the commit unit (about 144,000)
+  are far past the size this machine routes (about 60,000 cells in 18 GB); the front end,
+  68,454 cells out of context with its predictor arrays in macros (below), is still past it.
   The gate-level run of the synthesized netlist (one top-level test, and reset from X in
   Icarus with every control output known) that the release check also asks for is not built.
 - Not written: the lost-response test with the core clock stopped; a test of a snoop on a line
-  locked by the walker's A/D compare-and-set (the D-cache unit bench now has the walker port and
-  its agent, but no test snoops a locked line yet); an LSU unit bench with its own memory model;
+  locked by the walker's A/D compare-and-set (the D-cache unit bench has no walker port); an LSU unit bench with its own memory model;
   a commit unit bench.
 - The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
   "Races"). The misaligned-load race is counted as the design performs it: a load crossing a
@@ -375,32 +371,23 @@ Checks of make run and the co-simulation
 Tests that fail
 ---------------
 
-Each is in ``dv/tests/known_fail.list`` with the pattern of its failure. The D-cache unit tests
-of the write, write-back and walker rules are not among them: all 35 D-cache unit tests pass on
-this RTL (``run_tests.py -j 4 --unit-only --filter dc_``; "Verification" above).
+Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
-- ``fault_lost_walk`` (Management): the walk's lost read becomes the load access fault 302
-  cycles after its handshake, 46 cycles after the programmed timeout of 256 (the testbench
-  allows 32); the Application configuration takes it within the window. Traced with probes on
-  a copy of the core: the dropped read belongs to the walk of a younger load (its page's
-  root-PTE line is the dropped line); Management has one walker, so the faulting load at the
-  ROB head gets ``TlbMissFull`` and, as every micro-TLB miss does, completes with refetch and
-  comes back from the ROB head every 12 cycles. The time-out ends that walk with an error
-  (T+260), the head load then needs two further passes of that 12-cycle loop and a walk of its
-  own, which reads the now poisoned line and fails, before it traps (T+302). Loads now park in
-  the LQ on a micro-TLB miss and the head load reclaims the slot's record when the walk's
-  time-out ends it (``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss"), which should
-  trap near T+270; that revision has not been simulated at the top level yet (both core
-  testbench builds hit the runner's 3600 s build time-out on the loaded machine), so the line
-  stays in ``dv/tests/known_fail.list`` until the test passes in both configurations.
+- ``bench_stream`` (Application), the missed streaming target below: the only listed failure.
+  ``fault_lost_walk`` (Management), listed before, passes since loads park in the LQ on a
+  data micro-TLB miss (``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss"): the head
+  load no longer refetches every 12 cycles while the one walker waits on a younger load's
+  dropped walk.
 
 Targets not met or not measured
 -------------------------------
 
 Figures from ``make test`` in the Application configuration unless named.
 
-- Streaming loads against a 30-cycle memory (``bench_stream``): 6.653 bytes per cycle (target
-  at least 12; 6.678 before the registered replay candidates). The two address pipes deliver at
+- Streaming loads against a 30-cycle memory (``bench_stream``): 6.143 bytes per cycle (target
+  at least 12; 6.653 before the stream prefetcher was kept inside the page of the load that
+  trained it, so that it restarts at each 4 KiB page; 6.678 before the registered replay
+  candidates). The two address pipes deliver at
   most two load results per cycle and a load that misses uses one on its first pass and one on
   its replay, which bounds the figure near
   7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery

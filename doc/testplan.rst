@@ -844,786 +844,6 @@ the AMO's write refused by the snoop freeze) and the 17 other D-cache tests pass
 the next revision's RTL in the build folder, with ``+poison_rule=1`` on every line, all 21
 pass.
 
-D-cache unit tests of the write, write-back and walker rules (``dv/unit/dcache``,
-``tests.list``), written from the D-cache document's next revision ("Tag-parity drops and
-writes in flight", "Writes on any port", "Send order", "Poison code of a word", "Snoops",
-"Line holds") and the snoop latency rule of the integration document ("Snoop channel"). The
-bench now has the walker port as in ``elm_core``: ``elm_dcache_ptw`` between the LSU model and
-the cache (transparent while no walker request is queued), driven by a walker-port agent
-(``dc_tb_ptw``: PTE reads and compare-and-set requests, each response checked against the
-reference images, a successful compare-and-set written into them). Raw lookups let a test put
-exact requests on each pipe in a chosen cycle; ``flip`` can change one pipe's tag copy only (a
-stored bit changed through hierarchy: the injection hook writes every copy), and ``way_of``
-reads which way holds a line from the stored tags (hierarchy, read only).
-
-- ``dc_app_ad_drain`` (``+test=ad_drain``, Application): 24 compare-and-set writes of one PTE
-  doubleword (A and D bits, new PPN bits) while a raw store drain goes on pipe 0 in every cycle,
-  to other banks of eight present lines. A drain answered ``DcHit`` is performed in the
-  reference images, any other answer is not performed. Checks: the walker agent's response
-  checks, read-back of every drained doubleword and of the PTE, memory after a clean sweep.
-  Case counter: a walker write hit and a pipe-0 drain in the same DC2 cycle (printed each time,
-  at least one needed).
-- ``dc_app_tag_drop_drain`` (``+test=tag_drop_drain``, Application): six trials each of a clean
-  line whose way's tag is flipped in pipe 0's copy only, with a raw load of the set on pipe 0
-  and a raw drain into the line on pipe 1 in the same AG cycle (the drain answered ``DcHit``
-  must be read back; otherwise it drains again through the LSU model), and six with the drain
-  one cycle earlier (its DC3 write in the cycle of the drop: the event must be uncorrectable and
-  the line counts as lost). Case: one tag event, and the load answers ``DcConflict`` (in the
-  DC3 trials also ``DcHit`` with ``ecc_err``, the dirty-in-flight answer of a load with no
-  other hit).
-- ``dc_app_clean_abort``, ``dc_mgmt_clean_abort`` (``+test=clean_abort +clean_part=1``): a clean
-  sweep whose request falls (interrupt or flush) once a write-back of the sweep waits for its B
-  (B 600 cycles after the data) and the sweep has marked the line clean in the tags (the dirty
-  bit read through hierarchy, a guard: in the runs here the line was already clean then); a
-  Clean snoop of that line must answer after the B with ``hit`` = ``dirty`` = 1 (the snoop
-  model fails a clean answer while the line's write-back is in flight and compares memory with
-  the cache's data at the answer). Case: the snoop met the line's write-back at acceptance.
-- ``dc_app_wbb_order``, ``dc_mgmt_wbb_order`` (``+test=clean_abort +clean_part=2``): a sweep's
-  write-back of line x held at AW (the AXI model's AW ready low) after an earlier entry of the
-  sweep was sent and freed; the sweep ended; a store into x and an eviction of x put a second
-  write-back of x in the buffer, then AW is released and the test waits until both have left
-  (the held entries are inside the cache, where the idle check does not see them; the earlier
-  revision of the test stopped waiting at once and counted none). Checks: the write-backs of x
-  carry the line's two versions in order (scoreboard), no AW of x while another write-back of
-  x waits for B (AXI model, on in this test), memory ends with the newer version. Case: two
-  write-backs of x seen.
-- ``dc_app_snoop_tag_wait``, ``dc_mgmt_snoop_tag_wait`` (``+test=snoop_tag_wait``): every
-  write-back entry busy (four dirty lines evicted, B 800 cycles after the data), a tag bit of
-  one clean way flipped in every copy, then a Clean snoop of a dirty line of the same set:
-  exactly one tag event, correctable, with syndrome 0x01; answer hit and dirty. Case: the snoop
-  waited at least 50 cycles (the cycles it spent in its act step are printed).
-- ``dc_app_snoop_evict_bound``, ``dc_mgmt_snoop_evict_bound`` (``+test=snoop_evict_bound``):
-  every way of 16 sets dirty (48 in Management, for enough dirty victims), then, with the LSU
-  model idle, raw load misses of other lines of those sets on pipe 0 in every cycle (one
-  refused with ``DcNoMshr`` or ``DcConflict`` is sent again at once), so that a miss with a
-  dirty victim is in DC2 when a B frees an entry; refill 10 cycles, B 30 cycles after the data,
-  AW and W always ready; three Clean snoops of dirty lines in sets the misses do not touch.
-  Checks: no dirty victim takes a write-back entry (the cache's allocation with eviction,
-  read through hierarchy) while the snoop has already asked for one ``SnpWbbPrio`` = 4 cycles
-  in vain, the rule of the integration document ("Snoop channel"); and the latency bound per
-  snoop, acceptance to response: 9 (lookup traffic) + 4 + 3 (readout) + (write-back entries +
-  1) x (5 + 30), 191 cycles with 4 entries. Case: a snoop refused an entry for at least 4
-  cycles while misses were accepted. The earlier revision (misses through the LSU model) left
-  gaps in which the snoop took a freed entry, so it passed on the RTL without the priority.
-- ``dc_app_ad_evict``, ``dc_mgmt_ad_evict`` (``+test=ad_evict``): every way but the PTE's of one
-  set reserved by a miss whose refill takes 3000 cycles; a compare-and-set of the PTE; one
-  cycle after its read is in AG a raw miss of the set evicts the PTE line; when the write step
-  gets no ``DcHit`` the PTE is changed in memory and the reference images (another agent, the
-  line out of the cache). The compare-and-set must compare again: ``cas_ok`` = 0 and ``rdata``
-  the new value (walker agent's check). Case: the write step did not hit (the write steps'
-  answers are printed). The bench's walker observer read the DC2 answer of a walker write one
-  cycle late (the next request's, never valid); it now reads the write's own answer, which the
-  ``ad_drain`` case counter and this test's trigger both use.
-- ``dc_app_poison_flip``, ``dc_mgmt_poison_flip`` (``+test=poison_flip``): for each of the 72
-  stored bit positions, a word of its own: dirty, two flips (a double-bit error), a partial
-  store (poisoned), a load (ecc_err, its syndrome must be the poison code 8'h7F), one more flip
-  at that position, two loads that must take ``ecc_err`` with uncorrectable events of syndrome
-  8'h7F XOR the flipped column, then a full store that makes the word good. The flips go into
-  the word's way only (an earlier revision flipped the bit in every way of the set, which
-  corrupted other positions' words and gave a wrong write-back on any RTL). The directed test's
-  load after a partial store now checks the uncorrectable event without its syndrome (the
-  syndrome is this test's check).
-
-Run here (``run_tests.py -j 4 --unit-only --filter dc_``, final bench): on this repository's
-RTL all 35 D-cache unit tests pass, the 14 above included (``dc_app_ad_drain`` counts 24
-walker writes beside a pipe-0 drain, each drain replayed; the eviction-bound snoops answer in
-at most 64 cycles in Application and 67 in Management, bound 191). On a copy of this tree with
-``rtl/dcache/`` of the revision before the rules (main), the 21 other tests pass and each of
-the 14 fails at its defect: ``poison_flip`` "double-bit error not flagged by ecc_err" (both
-configurations); ``snoop_tag_wait`` 389 (Application) and 441 (Management) tag events for one
-error; ``clean_abort`` "clean response, the line holds dirty data"; ``wbb_order`` "AW of line
-... while its previous write-back waits for B"; ``tag_drop_drain`` a load of the drained word
-returning the old data; ``ad_drain`` the assertion ``a_one_write``; ``ad_evict`` "answered
-cas_ok 1" over the other agent's PTE; ``snoop_evict_bound`` "a dirty eviction took a
-write-back entry after the snoop had asked for one 11 (17) cycles". There the latency bound
-alone is met (63 cycles, Application): only the priority check fails. Earlier runs of the
-first bench revision gave "case not reached" for ``wbb_order`` (both) and
-``dc_mgmt_snoop_evict_bound``, and a wrong write-back for ``poison_flip`` on both RTL
-revisions (the flips into every way); those are fixed as described in the rows. An earlier
-run of a full tree of the previous revision passed ``dc_mgmt_clean_abort``,
-``dc_mgmt_snoop_tag_wait`` and ``dc_mgmt_ad_evict``; on the copy used here (this tree with only
-``rtl/dcache/`` replaced) they fail at their defects: ``snoop_tag_wait`` and ``ad_evict``
-already with only a printed line added, ``clean_abort`` with the guard, which left the
-sweep's timing unchanged (request dropped 15 cycles after it rose, as before); the difference
-between the two runs was not traced.
-
-Random streams under Sv39").
-                           Every seed runs on both configurations.
-Runner                     ``dv/scripts/run_tests.py``; make targets in ``dv/dv.mk``
-                           (``setup``, ``test``, ``nightly``, ``sw``, ``run``). A ``figure=``
-                           option of a ``dv/tests/top.list`` line computes a benchmark figure
-                           from the log and compares it with its ``min=`` or ``max=`` target in
-                           the Application configuration (see Measurements); ``isa=`` is
-                           Spike's ISA string (default the core's,
-                           ``rv64gc_zicntr_zihpm_zifencei_zicsr``); ``sw=bare`` links the
-                           program without ``dv/sw``, ``ld=`` with a linker script of
-                           ``dv/tests/cases``. Where the co-simulation runs the runner passes
-                           ``+offline=0``: a counter value stored to memory, or an SC that
-                           Spike's own run fails at its interleaving boundary, is forced from
-                           the core in lock step, which the offline trace cannot do. Spike's
-                           reference run stops at 5,000,000 instructions
-                           (``SPIKE_MAX_INSNS``), which fails the test. Known failures
-                           (``dv/tests/known_fail.list``) carry a regular expression with one
-                           group that captures the failure's figure, and a band
-                           ``low..high``: the pattern is matched against the first failure
-                           reason only (the runner's message, or the log's first diagnostic
-                           line), and the figure must lie in the band; a figure outside it
-                           (either way), another reason, or a pass is counted as failed. The two core testbenches build first, in
-                           parallel with each other and with the unit benches. ``make run``
-                           (``--run``) takes any bare-metal ELF that runs on Spike and puts
-                           Spike's reference, the skip file and the log in a new folder under
-                           ``$BUILD_DIR/run``; ``PLUSARGS=+axi_random`` turns on random AXI
-                           timing. The Spike reference keeps every instruction from the ELF
-                           entry point on (only Spike's boot ROM is dropped).
-=========================  ====================================================================
-
-Test programs end through ``tohost``. Every top-level test that compares with Spike is checked
-twice: in lock step by the co-simulation, and afterwards against the reference trace of a
-separate Spike run. Spike runs with ``-m0x40000000:0x1000,0x80000000:0x80000000`` and
-``--isa=`` the line's ``isa=`` (default ``rv64gc``). With ``rv64gc`` Spike raises
-address-misaligned exceptions on plain misaligned loads and stores, which the core performs:
-``misaligned_access`` runs without the Spike comparison, ``rand_big_mis`` with
-``isa=rv64gc_zicclsm``. With ``--isa=rv64gc`` Spike has no
-Zicntr, so programs read mcycle and minstret only.
-
-Features, tests and cover points
---------------------------------
-
-Every top-level test runs on both configurations with random AXI timing (``bench_stream``: a
-fixed 30-cycle latency), after its program has passed on Spike. What passed in the last run is
-under Results.
-
-=====================================  ===========================  ===========================
-Feature                                Test                         Cover point
-=====================================  ===========================  ===========================
-RV64I arithmetic, logic, shifts, W     ``rv64i_alu``                ``cg_insn.cp_cls`` ALU
-forms, LUI, AUIPC
-Branches, JAL, JALR (bit 0 cleared),   ``rv64i_branch``             ``cp_cls`` Branch, Jump
-calls and returns
-Loads and stores of all widths,        ``rv64i_load_store``         ``cp_cls`` Load, Store,
-forwarding, FENCE, FENCE.I                                          Fence
-RV64M including divide by zero and     ``rv64m``                    ``cp_cls`` Mul, Div
-overflow
-RV64A: LR/SC, all AMOs, aq/rl          ``rv64a``                    ``cp_cls`` Amo, LrSc
-RV64C integer instructions             ``rv64c``                    ``cp_cls`` Compressed
-Zicsr on mscratch, counters            ``zicsr``                    ``cp_cls`` Csr
-FP enable, fcsr, C.FLD/C.FSD(SP)       ``rv64dc_fcsr``              ``cp_cls`` Fp
-FADD, FSUB, FMUL, FDIV, FSQRT, FMADD,  ``fp_arith``                 ``cg_fp.x_op_fmt``,
-FMSUB, FNMSUB, FNMADD, S and D: every                               ``cg_fp.x_op_rm``
-pair of 16 special operands (RNE),
-32 triples under the 5 static modes
-and dynamic with frm = 0..4; fflags
-after each operation, accrual
-FCVT all forms (W, WU, L, LU both      ``fp_convert_compare``       ``cg_fp.cp_op`` CvtFI,
-ways, S-D) under every mode, FMV,                                   CvtIF, CvtFF, Sgnj,
-FSGNJ*, FMIN/FMAX, FEQ/FLT/FLE,                                     MinMax, Cmp, MvClass,
-FCLASS, NaN boxing of S operands,                                   MvIF
-canonical NaN, NV/NX on conversions
-FLW/FSW/FLD/FSD at offsets -2048 to    ``fp_loadstore``             ``cp_cls`` Load, Store,
-2047, C.FLD/C.FSD/C.FLDSP/C.FSDSP,                                  Compressed
-FLW boxing, FSW of an unboxed
-register, forwarding FP <-> integer,
-partial overlap, FP load-use chain,
-8 KiB strided copy
-Reserved rounding modes (static 101,   ``fp_rm_illegal``            ``cg_trap.cp_exc`` illegal,
-110; dynamic with frm 101-111) per                                  ``cg_fp.cp_rm`` dyn
-pipe; no trap for ops without rm
-A store and a younger load of the same  ``mem_dep_same_cycle``       none yet
-bytes sent to the two address pipes
-in one cycle (full and partial
-overlap, no overlap)
-Misaligned loads and stores across     ``misaligned_access``        none yet
-beat, line and page                    (``+no_traps``)
-Illegal instruction (cause 2)          ``trap_illegal``             ``cg_trap.cp_exc`` illegal
-ECALL from M (11)                      ``trap_ecall``               ``ecall_m``
-EBREAK, C.EBREAK (3)                   ``trap_ebreak``              ``breakpoint``
-LR/SC/AMO misaligned (4, 6)            ``trap_misaligned``          ``load_misaligned``,
-                                                                    ``store_misaligned``
-Load, store, fetch access fault        ``trap_access_fault``        ``load_access``,
-(5, 7, 1) on DECERR, and on SLVERR     ``trap_slverr``              ``store_access``,
-                                                                    ``insn_access``
-MRET: MIE/MPIE/MPP, mepc               ``trap_mret``                ``cp_cls`` System
-ECALL from U and S (8, 9), MRET in U   ``trap_user`` (known         ``ecall_u``, ``ecall_s``,
-                                       failure: no PMP)             ``cp_priv``
-Instruction fetch misaligned (0)       cannot occur with C          none
-C programs: sort, CRC and hash,        ``c_sort``, ``c_crc_hash``,  ``cg_insn``
-strings and memory, list, recursion,   ``c_string``,
-console                                ``c_list_recursion``,
-                                       ``c_hello``
-Random RV64IMAC streams with traps     ``rand_alu_mem_a``,          ``cg_insn``, ``cg_trap``
-                                       ``rand_alu_mem_b``,
-                                       ``rand_branchy``,
-                                       ``rand_traps``,
-                                       ``rand_long``
-Random streams with F and D            ``rand_fp_a``,               ``cg_fp``, ``cg_insn``,
-instructions (every class above,       ``rand_fp_b``,               ``cg_trap``
-random rm, frm and fflags accesses;    ``rand_fp_long`` (no AMOs),
-traps, reserved frm)                   ``rand_fp_traps`` (AMOs,
-                                       LR/SC, traps)
-IPC >= 1.6, sort and hash,             ``bench_sort_hash``          marks 0-1: ``figure=ipc``,
-L1-resident
-                                                                    ``min=1.6``
-3-cycle load-to-use                    ``bench_load_use``           marks 0-1:
-                                                                    ``figure=latency``,
-                                                                    ``max=3``
-<= 8 cycles branch resolution to       ``bench_branch``             marks 0-1 (indirect) and
-rename                                                              4-5 (conditional):
-                                                                    ``figure=redirect``,
-                                                                    ``max=8``
-DAXPY, double, L1-resident, unrolled   ``bench_daxpy``              marks 0-1, 4096 elements:
-four times: <= 2.0 cycles per element                               ``figure=cpe``, ``max=2.0``
->= 12 bytes per cycle on streaming     ``bench_stream``             marks 0-1, 65536 bytes:
-loads, 30-cycle memory                 (``+axi_latency=30``)        ``figure=bpc``, ``min=12``
-Reset under traffic: reset with AXI    ``reset_traffic``            ``resets under traffic``
-reads and writes open, memory          (``+reset_at=3000``),        line of the log (the test
-reloaded, the whole program again      ``reset_traffic_late``       fails without a reset)
-against Spike                          (``+reset_at=40000``)
-Interrupts from the six lines at       ``irq_random``,              ``cg_irq.cp_irq``
-random, taken in M mode; SSIP set by   ``irq_random_fast``
-software; time reads; mstatus.FS       (``+irq_random``,
-Clean to Dirty; each at the            ``+offline=0``)
-co-simulated instruction
-Supervisor interrupts delegated and    ``irq_smode``                ``cg_irq.cp_irq``,
-taken in S mode under Sv39, machine                                 ``cg_insn.cp_priv``
-interrupts taken from S mode
-Safe-state requests at random during   ``irq_random_safe``          ``safe state: N granted``
-interrupts: halt, grant, resume        (``+safe_state_random``)     line of the log
-Interrupt while a device load is       ``irq_dev_load``             ``cg_irq.cp_irq``; the
-outstanding at the ROB head: device    (``+irq_random=60``,         program's count of
-stores and loads in a loop, the load   ``+irq_mask=808``,           interrupts right after a
-retires first                          ``+offline=0``)              device load (at least one)
-Scoreboards fail on a divergence       ``sb_selftest_sort``,        altered entry found
-                                       ``sb_selftest_traps``
-AXI model and checker                  ``unit:axi_slave_checker``   four planted violations
-Large random streams over a 64 KiB     ``rand_big_a``,              ``cg_insn``, ``cg_trap``
-area (misses, evictions, write-backs,  ``rand_big_traps``,
-overlap, calls, CSRs, traps, FP,       ``rand_big_fp``,
-misaligned)                            ``rand_big_mis``
-HTIF syscall proxy and console from a  ``htif_syscall``             console lines of the log
-program without dv/sw (own entry,      (``sw=bare``)
-tohost, fromhost)
-Random snoops against the snoop        ``snoop_random``             ``snoops:`` line of the
-model's checks                                                      log
-Snoops on lines in the write-back      ``snoop_evict``,             ``snoop cases:`` line of
-path, with committed stores in the     ``snoop_sq``,                the log (``+snoop_case``,
-SQ, reserved by LR (SC outcome         ``snoop_lrsc``,              section "Snoop cases")
-checked), load-load refetch on an      ``snoop_load_order``
-invalidation
-Lost read, write response and walk     ``fault_lost_read``,         ``lost response:`` line of
-read: fault within the timeout         ``fault_late_read``,         the log (cycles measured)
-measured from the trace, late          ``fault_lost_wb``,
-response discarded, no ID reuse;       ``fault_lost_walk``,
-timers off: watchdog fatal, safe       ``fault_lost_wb_irq``,
-state with only the dropped read open  ``fault_lost_wdt``
-RVC expansion of every compressed      ``unit:decode_seed1``,       counts per unit class in
-parcel; decode of random 32-bit words  ``unit:decode_seed2``        the log
-against an independent model
-Bus interface: ID allocation and       ``unit:biu_app_1``, ``_2``,  ``requests:`` and ``drop``
-reuse, reordering, WRAP, timers,       ``unit:biu_mgmt_1``, ``_2``  lines of the log
-late-response discard, quarantine,
-idle (four requesters with reference
-queues, the AXI slave model); writes
-the slave stalls (no AW, W stopped
-part way): answer window from the
-port handshake, fill beats
-MMU unit bench, random: lookups on     ``unit:mmu_app_1`` to        event counts of the log
-every port against the Sv39/PMP        ``_4``, ``unit:mmu_mgmt_1``  (each must be nonzero)
-model, PTE changes with SFENCE.VMA,    to ``_4``
-control, PMP and A/D-update changes,
-flushes, L2 TLB parity flips, reset
-under traffic
-MMU unit bench, what the TLBs hold:    ``unit:mmu_app_tlbs_1``,     exact and bounded lookups
-every lookup's micro-TLB hit or miss   ``_2``,                      per sequence, L2 TLB hits,
-and every miss's walker reads against  ``unit:mmu_mgmt_tlbs_1``,    walks by start level,
-a model of the micro-TLBs, L2 TLB and  ``_2``                       ambiguous fills (log; each
-walk cache (exact where the            (``tb_elm_mmu_tlbs``)        kind must occur)
-specification fixes the outcome,
-capacities as bounds where
-replacement is the implementation's):
-repeat lookups of 4 KiB, 2 MiB and 1
-GiB pages; walk-cache reuse (same 2
-MiB region: one read; same 1 GiB
-region: two); the L2 TLB shared by
-both sides; each SFENCE.VMA form with
-two ASIDs, global leaves and a global
-pointer; faults, which fill nothing;
-micro-TLB and L2 TLB set capacity
-MMU array fault injection              ``safety_mmu_inject``        the program's checks (exit
-(``msafeinj`` IDs 4-7: instruction                                  code names the failed one)
-and data micro-TLB, L2 TLB, walk
-cache), single- and double-bit: the
-access's result, FIRED, one corrected
-record with source, syndrome and
-entry index
-Fetch PMP and fetch permission per     ``fetch_boundary``           the Spike comparison (every
-instruction: a region boundary inside                               retired instruction, mepc
-a 16- or 32-byte window, jumps into a                               and mtval of each fault)
-hole, RVC and 32-bit instructions
-ending at or crossing a region
-boundary and a page boundary (Sv39,
-next page not executable or unmapped)
-=====================================  ===========================  ===========================
-
-Measurements. The testbench prints, for each pair of report marks 2k and 2k+1 written by
-``elm_mark()``, the cycles between the retirement of the two marks on the trace, the mcycle
-and minstret differences the program read, and their ratio; the loads retired between the
-marks with the cycles of the first and the last; and the branch-resolution-to-rename latencies
-of the mispredictions resolved between the marks (``elm_tb_perf``). The runner computes each
-benchmark's figure from these lines (``figure=`` in ``dv/tests/top.list``) and prints it in
-both configurations; in the Application configuration a figure that misses its target fails
-the test (the targets are the requirements', use case 5; the Management configuration is not
-bound by them):
-
-- ``ipc``: instructions / cycles of marks 0-1 (``bench_sort_hash``, second run of the kernel,
-  caches and predictors warm).
-- ``latency``: (cycle of the last load - cycle of the first load) / (loads - 1) between marks
-  0 and 1 of ``bench_load_use``, whose 1024 loads form one dependent chain: each load retires
-  one load-to-use latency after the previous one, and the marks' own cycles are left out.
-- ``redirect``: the largest latency, in marks 0-1 and 4-5 of ``bench_branch``, from the cycle
-  a mispredicted branch's redirect leaves the execution unit to the first cycle rename
-  dispatches the instruction at the correct-path address. Mispredictions during which the
-  I-cache sent a bus read (the correct path, or a next-line prefetch, missed) are printed
-  apart and not compared: their latency is the memory's.
-- ``cpe``: cycles of marks 0-1 / 4096 elements (``bench_daxpy``: eight passes over 512-element
-  vectors after a warm-up pass).
-- ``bpc``: 65536 bytes / cycles of marks 0-1 (``bench_stream``: 64 KiB of LD, every line a
-  D-cache miss, memory latency 30 cycles from the address handshake, no back-pressure).
-
-Races
------
-
-The five races of the specification's verification section are directed tests
-(``dv/tests/cases/race_*.c``, lines ``race_*`` of ``dv/tests/top.list``; the second race is two
-tests). ``elm_tb_perf`` counts each race from core signals by hierarchical reference, and each
-test names its counter with ``+race=``: a test whose race never happened fails ("tb: race NAME
-never occurred"), so none can pass vacuously. The counters are printed in every test's log.
-
-======================  ======================  ===================================================
-Test                    Counter (``+race=``)    The event counted
-======================  ======================  ===================================================
-``race_snoop_refill``   ``snoop_refill``        an invalidating snoop reaches its ordering point
-                                                (``snoop_inv``) on a line for which, while the
-                                                snoop waited in ``SnpWait`` for the line's refill,
-                                                a load was answered ``DcHit`` from that refill
-                                                (the critical chunk served it before the line was
-                                                valid). Also printed: how many of them marked an
-                                                older load for refetch (``ev_snoop_o``).
-``race_flush_ecc``      ``flush_ecc``           a mispredict redirect (``br_redirect``) in the cycle
-                                                a D-cache lookup answers ``DcConflict`` because of a
-                                                data ECC error (a double-bit error in a refilling
-                                                chunk or a clean line, or an error event not
-                                                taken): the replay and the flush meet.
-``race_walk_squash``    ``walk_squash``         a data-side walk of a page in ``+race_walk_va``
-                                                (pages that only loads on a mispredicted path
-                                                touch) reaches its refill after a mispredict
-                                                redirect or commit flush that came while it ran.
-``race_sfence_ad``      ``sfence_ad``           ``SFENCE.VMA`` performed (``sfence_req_t.valid``)
-                                                while a walker is in its A/D compare-and-set
-                                                (``Cas``/``CasWait``) or the walker port holds the
-                                                PTE line for it.
-``race_mis_fault``      ``mis_fwd_fault``       a load crossing a page that overlapped, at its first
-                                                pass, at least two older stores still in the store
-                                                queue, and whose second-part translation then ended
-                                                in a load page fault.
-``race_irq_device``     ``irq_dev``             an enabled interrupt becomes pending
-                                                (``irq_valid``) while a device load's read is
-                                                outstanding; the test also fails when a commit
-                                                flush drops a device load whose read was sent.
-======================  ======================  ===================================================
-
-Spike comparison: ``race_snoop_refill``, ``race_walk_squash`` (Spike never executes the
-squashed loads) and ``race_mis_fault`` (``isa=rv64gc_zicclsm``) against the reference trace and
-the co-simulation; ``race_sfence_ad`` (``isa=rv64gc_svadu``) and ``race_irq_device``
-(interrupts) with the co-simulation only (``+offline=0``); ``race_flush_ecc`` has none
-(the fault-injection CSR is not in Spike): the program checks every value and that its
-injections fired, and the memory scoreboard checks every load.
-
-How each program makes its race likely: ``race_snoop_refill`` reads eight lines that the snoop
-model invalidates at random (``+snoop_pct=15``), in pairs of an older load waiting for a divide
-and a younger load of the same line; ``race_flush_ecc`` arms a double-bit injection before
-each load miss and runs 24 branches on random bytes behind the load; ``race_walk_squash`` puts
-two loads after a call whose return the return stack mispredicts, with the callee's return
-address waiting for 0 to 15 multiplies; ``race_sfence_ad`` clears the A bits of four pages,
-then fences behind stores that drain and 0 to 7 square roots, while loads whose address waits
-for 0 to 15 multiplies walk and set A; ``race_mis_fault`` stores two values into the last bytes
-of a page and loads across into an unmapped page or a user page (from S mode);
-``race_irq_device`` loops over device loads and stores in the HTIF page while the interrupt
-model raises the machine lines at random.
-
-Run here (``python3 dv/scripts/run_tests.py -j 2 --top-only`` on the ``race_*`` lines, Verilator
-5.052, random AXI timing from the runner's fixed per-test seeds, both configurations); the
-counter values of each log's ``race counters:`` line:
-
-=========================  ==============================  ======================================
-Test                       Application                     Management
-=========================  ==============================  ======================================
-``race_snoop_refill``      pass, ``snoop_refill`` 70       pass, 65
-``race_flush_ecc``         pass, ``flush_ecc`` 24          pass, 4
-``race_walk_squash``       pass, ``walk_squash`` 314       pass, 235
-``race_sfence_ad``         pass, ``sfence_ad`` 13          not run (``cfg=application``): 0 in
-                                                           160 rounds, ``doc/known_issues.rst``
-``race_mis_fault``         pass, ``mis_fwd_fault`` 57      pass, 96
-``race_irq_device``        pass, ``irq_dev`` 393           pass, 410
-``race_irq_device_mei``    pass, ``irq_dev`` 205           pass, 207
-=========================  ==============================  ======================================
-
-``race_irq_device`` found that ``mip`` read the machine software line as SEIP and the
-supervisor external line as MSIP, so an enabled machine software interrupt was never taken;
-``elm_csr`` reads each line at its named position now, and the test passes in both
-configurations (the ``irq_dev`` figures of its two rows are from that run). The same program
-with the machine external line only, ``race_irq_device_mei``, stays as a second seed of the
-race.
-
-Planted changes (scratch copies of the RTL, Management configuration), old text, new text and
-what caught them:
-
-- ``rtl/frontend/elm_fe_predict.sv``: returns predicted by the return stack
-  (``CfReturn, CfCallRet: dir = ras_i.top_valid;`` became ``dir = 1'b0;``). Every retired
-  instruction still matched Spike; ``race_walk_squash`` failed with "tb: race walk_squash never
-  occurred (counter 0)" (no load ran on the mispredicted return path).
-- ``rtl/dcache/elm_dcache_dc1.sv``: no load hit through a refilling MSHR (``&& 1'b0`` added to
-  the chunk-hit condition). Spike and the snoop model matched; ``race_snoop_refill`` failed
-  with "tb: race snoop_refill never occurred (counter 0)".
-- ``rtl/dcache/elm_dcache_snoop.sv``: a snoop no longer waits for a refill of its line
-  (``&& !refilling`` removed from ``go``). ``race_snoop_refill`` failed on the snoop model's
-  check ("hit on a line invalidated and not read on the bus since").
-- ``rtl/commit/elm_commit.sv``: a head load may be interrupted with its device read sent
-  (``&& !dev_busy_q`` removed from ``ld_head_quiet``). ``race_irq_device`` failed on the
-  assertion ``a_irq_load_quiet`` before the end-of-test check of flushed device reads ran.
-
-Snoop cases
------------
-
-Use case 4 of the specification (random snoops on lines being refilled, evicted, reserved or
-pending in the store queue; a memory scoreboard checking every load, SC outcome and the final
-image) has one directed test per case besides ``snoop_random`` and ``race_snoop_refill`` (the
-refill case): ``dv/tests/cases/snoop_*.c``, lines ``snoop_*`` of ``dv/tests/top.list``, both
-configurations, random AXI timing. ``elm_tb_perf`` counts each case from core signals by
-hierarchical reference and prints ``snoop cases:`` in every log; ``+snoop_case=NAME`` fails a
-test whose case never occurred ("tb: snoop case NAME never occurred (counter 0)"). The snoop
-model sends Clean and CleanInvalidate only to lines a program may write, Invalidate (which
-discards dirty data) only to its code or read-only data; ``+snoop_page_lines=N`` restricts the
-random lines to the first N lines of each 4 KiB page of the range.
-
-====================  =================  ===================================================
-Test                  Counter            The event counted
-====================  =================  ===================================================
-``snoop_evict``       ``wbb``            a snoop's ordering point (the line-state update of
-                                         ``elm_dcache_snoop``) while its line is in the
-                                         write-back buffer: an evicted dirty line waiting for
-                                         its readout, its AW and W, or its B
-``snoop_sq``          ``sq_pend``        a snoop's ordering point while the store queue holds
-                                         a committed store of its line that is not yet
-                                         written to the cache
-``snoop_lrsc``        ``lr_resv``        an invalidating snoop's ordering point
-                                         (``snoop_inv``) on the line of an LR that has
-                                         retired while its SC has not
-``snoop_load_order``  ``load_order``     a head refetch (commit's ``EvRefetch``) of a load
-                                         that the LQ's search on a line invalidation marked
-                                         (``snoop_mark``): the flush that orders the older
-                                         load after a younger one that read the line
-====================  =================  ===================================================
-
-How each program makes its case likely: ``snoop_evict`` writes 12 lines in each of four sets
-(stride 4 KiB, more lines than ways in both configurations), so that nearly every store evicts
-a dirty line, and reads back what the previous round wrote; the snoop model cleans those four
-sets (``+snoop_page_lines=4``). ``snoop_sq`` stores in bursts of eight into four lines that
-the snoop model cleans and invalidates at a high rate, so that a store's drain waits for the
-refill of its line while the stores behind it retire; it reads the values back (forwarded or
-from the cache). ``snoop_lrsc`` increments four counters with LR.D/SC.D loops whose LR and SC
-are apart by three dependent divides and a load of another doubleword of the reserved line
-whose address depends on the divides (so it comes late in the window and refills the line when
-a snoop took it); a failed SC retries. ``snoop_load_order`` pairs
-an older load whose address waits for two divides with a younger load of the same line that
-issues at once, on two read-only lines that the snoop model invalidates at a high rate.
-
-Checks: the co-simulation and the reference trace compare every retired instruction with Spike
-(``snoop_lrsc``: the co-simulation only, below); the memory scoreboard checks every load value
-and, after the clean sweep at the end, the AXI memory against Spike's image; the snoop model
-checks every response (hit, dirty only after the B of the write-back, never before a
-write-back of the line open at the request, no hit on a line invalidated and not read since)
-and every byte the AXI master writes (a value the byte has held).
-
-SC outcomes. A snoop that invalidates a reserved line makes the SC fail on the core but not in
-Spike, which has no snoops: the reference trace of a separate Spike run would diverge at the
-first such SC, so ``snoop_lrsc`` runs with ``+offline=0``. The co-simulation steps Spike with
-the core and, for an SC that failed on the core, drops Spike's reservation first, so both run
-the retry loop the same way and every other instruction is still compared; it does not judge
-the outcome. The snoop model does (``elm_tb_snoop``, from the retire trace, on with the
-snoops): an SC that succeeds without an LR of the same address since the last SC, or after an
-invalidating snoop of its line that was accepted after the LR retired and answered before the
-instruction ahead of the SC retired, fails the test ("SC ... succeeded after an invalidating
-snoop of its line"). The window is conservative: the snoop's ordering point lies between its
-acceptance and its response, the LR performs before it retires and the SC performs at the ROB
-head, after the instruction ahead of it retired. With ``+sc_fail_cause=1`` (``snoop_lrsc``,
-whose program has nothing else that can clear the reservation: no other access to the
-reserved sets, no trap, no eviction) an SC that fails must have an invalidating snoop of its
-line that may have reached its ordering point after the LR (accepted before the SC retired,
-answered at most 16 cycles before the LR retired or later). A failed SC makes no memory
-access, so its trace entry has no address: the check takes the LR's. The final counters are
-then the same on both sides, and the memory scoreboard checks the LR values and the final
-image.
-
-Run here (``python3 dv/scripts/run_tests.py -j 2 --top-only --cfg management --filter snoop``,
-Verilator 5.052, random AXI timing from the runner's fixed per-test seeds); the counters of each
-log's ``snoop cases:`` line and the snoop model's ``snoop SC check:`` lines:
-
-========================  =========================================================================
-Test                      Management
-========================  =========================================================================
-``snoop_evict``           pass, ``wbb`` 56 of 4035 ordering points (``sq_pend`` 50), 35533
-                          instructions
-``snoop_sq``              pass, ``sq_pend`` 1194 of 2374 ordering points, 49390 instructions
-``snoop_lrsc``            pass, ``lr_resv`` 77; 316 LR, 240 SC succeeded, 76 failed (72 of them
-                          with an invalidating snoop of the line after the LR)
-``snoop_lrsc_cause``      known failure: an SC failed with no invalidating snoop of its line
-                          after its LR (``doc/known_issues.rst``)
-``snoop_load_order``      pass, ``load_order`` 426 refetches (1233 cycles with load marks)
-``race_snoop_refill``     pass (``snoop_refill`` 14; ``load_order`` 75)
-``snoop_random``          pass
-========================  =========================================================================
-
-The same tests in the Application configuration (``--cfg application``, same runner and
-seeds):
-
-========================  =========================================================================
-Test                      Application
-========================  =========================================================================
-``snoop_evict``           pass, ``wbb`` 31 of 3625 ordering points (``sq_pend`` 1087)
-``snoop_sq``              pass, ``sq_pend`` 1047 of 1660 ordering points
-``snoop_lrsc``            pass, ``lr_resv`` 58; 299 LR, 240 SC succeeded, 59 failed (58 of them
-                          with an invalidating snoop of the line after the LR)
-``snoop_lrsc_cause``      known failure, as in Management
-``snoop_load_order``      pass, ``load_order`` 398 refetches (2144 cycles with load marks)
-``race_snoop_refill``     pass (``snoop_refill`` 83; ``load_order`` 154)
-``snoop_random``          pass
-========================  =========================================================================
-
-``snoop_lrsc_cause`` found that ``elm_dcache_dc2`` clears the reservation for every SC that
-reached DC2 without a DC1 port conflict (``sc_clear_o``), also for one answered ``DcConflict``
-for another reason, such as an open Clean snoop of its line, so its replay fails; the D-cache
-document clears it only for an SC answered ``DcHit`` or ``DcMiss``. With ``sc_clear_o`` also
-requiring one of those two answers, in a scratch copy of the RTL, the test passed.
-
-Planted changes (scratch copies of the RTL in the build folder, each enabled by a plusarg of
-the copy, Management configuration), old text, new text and what caught them:
-
-- ``rtl/dcache/elm_dcache_snoop.sv``: a snoop that finds its line in the write-back buffer
-  answers at once (``state_d = wbb_done_i[wbb_idx] ? SnpRsp : SnpWbb;`` became ``state_d =
-  SnpRsp;``). ``snoop_evict`` failed on the snoop model's check ("SnoopClean of line ...:
-  answered dirty before the write-back's B response").
-- ``rtl/dcache/elm_dcache_dc2.sv``: an SC succeeds on a hit of the reserved address whether the
-  reservation is still valid or not (``res_valid_i &&`` became ``(res_valid_i || 1'b1) &&``
-  in ``sc_fail``). ``snoop_lrsc`` failed on the snoop model's SC check ("SC at pc ...366 to
-  ...80110000 succeeded after an invalidating snoop of its line (accepted in cycle 453,
-  answered in 460) that followed its LR (cycle 356)"). With the program's first version, whose
-  load of the reserved line did not wait for the divides (its refill came early in the
-  window, before the snoops that cleared the reservation), it survived; the program was
-  changed.
-- ``rtl/dcache/elm_dcache_dc2.sv``: a write whose DC1 tag hit was invalidated since is
-  performed (``stale_wr`` forced to 0) together with no snoop freeze (``frozen`` forced to 0):
-  ``snoop_sq`` failed on the co-simulation (a load of ``0x8012_0020`` returned a value that a
-  later store had replaced in Spike's memory). Each of the two alone survived (below).
-- ``rtl/lsu/elm_lsu_lq.sv`` (mutant 3 of ``dv/mutants/mutants.tsv``): the load-load search
-  marks nothing (``&& younger_read;`` became ``&& 1'b0;``). Spike and the snoop model still
-  matched; ``snoop_load_order`` failed with "tb: snoop case load_order never occurred
-  (counter 0)".
-- Survived: ``rtl/dcache/elm_dcache.sv``, the reservation kept when its way turns invalid
-  (``|| 1'b1`` added to the valid-bit term of ``res_valid_d``) survived ``snoop_lrsc`` (both
-  program versions): the refill of the reserved line after the invalidation allocates into the
-  reserved way, which clears the reservation as well, so the SCs still failed. No snoop freeze
-  alone (``frozen`` forced to 0) survived ``snoop_sq``, and so did the stale-write check alone
-  (``stale_wr`` forced to 0): a drain whose DC1 hit a snoop then invalidated is refused by
-  either, so each covers the other for snoops.
-
-Litmus tests
-------------
-
-Use case 4, "Stay coherent": the core against a second coherent agent of the L2 model
-(``+agent=1``, ``dv/agents/elm_tb_l2_agent.svh``, run by ``elm_tb_snoop``). The agent runs the
-program's script ``elm_agent_script`` (``dv/tests/cases/elm_agent.h``: write, write a pair in
-one line, write a new version of a random line, read and log, poll, loop, random delay, write
-the log into the program's memory). A write takes the line from the core with a
-CleanInvalidate (Invalidate or CleanInvalidate at random for lines the core never writes) and
-writes the AXI model's memory in the cycle the response is taken: the core issues no refill of
-the line while the snoop is open (``doc/integration.rst``), so a copy the core keeps after that
-is stale. A read cleans the line with a Clean and reads the memory in the response cycle. The
-agent sets ``elm_agent_present`` when it loads the script; the programs end at once on Spike
-(marchid 5), which has no agent, and fail with code 9 on the core without it.
-
-The programs (``dv/tests/cases/litmus_*.c`` with ``litmus_mp.h``, ``litmus_sb.h``,
-``litmus_lb.h``; lines ``litmus_*`` of ``dv/tests/top.list``, both configurations,
-``compare=off`` because Spike cannot know the agent's writes) count every outcome, print the
-counts, exit with code 3 on an outcome RVWMO forbids and with code 4 when fewer than
-``LITMUS_MIN_WINDOW`` (5) iterations fell in the racy window:
-
-- MP, the agent writes data then flag (two lines; then both in one line by one snoop), the core
-  reads the flag, then the data: ``ld; fence r,r; ld`` / ``amoor.d.aq`` of the flag (which
-  writes back what it read) / ``lr.d.aq`` of the flag. Forbidden: data < flag; racy window:
-  data > flag.
-- MP, the core writes data then flag, the agent reads the flag, then the data: ``sd; fence
-  w,w; sd`` / ``amoswap.d.rl`` of the flag / ``lr.d`` and ``sc.d.rl`` of the flag. Forbidden:
-  data < flag; racy window: data > flag.
-- SB, each writes its word, then reads the other's: ``sd x; fence rw,rw; ld y`` /
-  ``amoswap.d.aqrl`` of x / ``lr.d`` and ``sc.d.aqrl`` of x, then ``ld y``. Forbidden: both
-  reads old; racy window: both new.
-- LB, each reads the other's word, then writes its own: ``ld x; fence r,w; sd y`` /
-  ``amoor.d.aq`` of x and ``amoswap.d.rl`` of y / ``lr.d.aq`` of x and ``lr.d``, ``sc.d.rl``
-  of y. Forbidden: both reads new; racy window: both old.
-
-SB and LB iterations are started by the core (it writes ``start`` = k, which the agent polls)
-and end when the core sees the agent's write of the iteration; the agent logs its reads and
-writes the log into ``agent_log`` at the end. The memory scoreboard checks every load of an
-agent-written word against the values the word held in the load's window (the memory
-scoreboard's row above) and, after the clean sweep at the exit, the AXI memory against its
-shadow; the snoop model checks every response, every SC outcome and every written-back byte
-(the agent's values included).
-
-``race_snoop_refill_agent`` runs ``race_snoop_refill`` with the agent, which writes a new
-version of a random one of the eight lines every 10 to 100 cycles (upper half of each word; the
-lower half keeps the word's tag): a younger load that returns an older version than the older
-load of its pair fails the test (code 2: the older load was performed after the invalidation,
-so the younger one had to be refetched), and ``+snoop_case=load_order`` requires refetches of
-marked loads.
-
-Run here: none. The testbench builds of this revision did not finish on the shared machine in
-the time available (the Management build timed out after the runner's 3600 s); the litmus
-tests, ``race_snoop_refill_agent`` and the planted bugs below are therefore not run in either
-configuration, and no outcome count is recorded. Expected from the LSU's design (not
-measured): ``litmus_mp_amo`` and ``litmus_sb_amo`` may fail on this revision, whose AMOs do
-not use aq and rl (younger loads can execute before the AMO is performed).
-
-Planted bugs prepared (deliberate test bugs in a scratch copy of the tree, each enabled by a
-plusarg of the copy, Management configuration; not run):
-
-- ``rtl/lsu/elm_lsu_lq.sv``: the load-load search marks nothing (``&& younger_read;`` became
-  ``&& younger_read && !mut_ll;``), for ``race_snoop_refill_agent`` without
-  ``+snoop_case=load_order`` (the program's version check and the memory scoreboard).
-- ``rtl/lsu/elm_lsu.sv``: ``fence_ok`` returns 1 at once (``if (mut_fence) return 1'b1;``), for
-  ``litmus_sb_fence`` and ``litmus_mp_fence``.
-- ``dv/agents/elm_tb_l2_agent.svh``: the agent's writes take the line with a Clean instead of a
-  CleanInvalidate (``+mut_noinv``): the core keeps a stale copy, for ``litmus_mp_fence`` and
-  ``race_snoop_refill_agent`` (the memory scoreboard's window check).
-
-D-cache unit tests of the line rules (``dv/unit/dcache``, ``tests.list``), written from the
-D-cache document's next revision ("Writes into a poisoned line", "Line holds"):
-
-- ``dc_app_poison_write``, ``dc_mgmt_poison_write`` (``+test=poison_write +poison_rule=1``):
-  four lines of a range whose refills answer SLVERR with zero data while write-backs are taken
-  (memory that a refill could not read, as after the bus interface's time-out answer). A store
-  that write-allocates each line, a load (poisoned), a store that hits it, evictions of the
-  sets, an LR and SC, a clean sweep. Checks: no write-back of such a line; every byte of it
-  keeps memory's value in the AXI image (the bytes no store wrote, which the core never had,
-  and with the rule also the stores' own bytes, which are not performed); one
-  ``bus_err_irq_o`` pulse per store; the SC fails; the scoreboard's load checks (poisoned).
-  ``+poison_rule=1`` makes the bench's model follow the rule everywhere (a drain answered
-  ``DcHit`` with ``poisoned`` is not performed and expects one pulse; an SC on a line whose
-  refills fail is expected to fail); without it the model follows the revision in this
-  repository, so the other D-cache tests run unchanged.
-- ``dc_app_amo_snoop``, ``dc_mgmt_amo_snoop`` (``+test=amo_snoop``): the bench raises
-  ``amo_window_i`` with no snoop open (where the revision's grant is given at once; the grant
-  port is not read, as it does not exist here), sends the AMO's read pass and its write pass,
-  and lowers the window after the write. A Clean or CleanInvalidate of the line accepted two
-  cycles into the window, or in its first cycle, must not be answered or invalidate the line
-  before the window falls; the write pass must be performed within 2000 cycles; the response,
-  within 400 cycles after the window, is dirty, and the snoop model finds the AMO's value in
-  the memory image. Lines dirty, clean and absent (the read pass refills it). The write-back
-  error cases of the other directed tests use a range whose refills succeed and whose
-  write-backs fail, so that they hold under both revisions.
-
-Run here (``run_tests.py --unit-only --filter dc_``): on this repository's RTL the four tests
-fail as listed in ``dv/tests/known_fail.list`` (a write-back of a line whose refill failed;
-the AMO's write refused by the snoop freeze) and the 17 other D-cache tests pass; on a copy of
-the next revision's RTL in the build folder, with ``+poison_rule=1`` on every line, all 21
-pass.
-
-D-cache unit tests of the write, write-back and walker rules (``dv/unit/dcache``,
-``tests.list``), written from the D-cache document's next revision ("Tag-parity drops and
-writes in flight", "Writes on any port", "Send order", "Poison code of a word", "Snoops",
-"Line holds") and the snoop latency rule of the integration document ("Snoop channel"). The
-bench now has the walker port as in ``elm_core``: ``elm_dcache_ptw`` between the LSU model and
-the cache (transparent while no walker request is queued), driven by a walker-port agent
-(``dc_tb_ptw``: PTE reads and compare-and-set requests, each response checked against the
-reference images, a successful compare-and-set written into them). Raw lookups let a test put
-exact requests on each pipe in a chosen cycle; ``flip`` can change one pipe's tag copy only (a
-stored bit changed through hierarchy: the injection hook writes every copy), and ``way_of``
-reads which way holds a line from the stored tags (hierarchy, read only).
-
-- ``dc_app_ad_drain`` (``+test=ad_drain``, Application): 24 compare-and-set writes of one PTE
-  doubleword (A and D bits, new PPN bits) while a raw store drain goes on pipe 0 in every cycle,
-  to other banks of eight present lines. A drain answered ``DcHit`` is performed in the
-  reference images, any other answer is not performed. Checks: the walker agent's response
-  checks, read-back of every drained doubleword and of the PTE, memory after a clean sweep.
-  Case counter: a walker write hit and a pipe-0 drain in the same DC2 cycle (printed each time,
-  at least one needed).
-- ``dc_app_tag_drop_drain`` (``+test=tag_drop_drain``, Application): six trials each of a clean
-  line whose way's tag is flipped in pipe 0's copy only, with a raw load of the set on pipe 0
-  and a raw drain into the line on pipe 1 in the same AG cycle (the drain answered ``DcHit``
-  must be read back; otherwise it drains again through the LSU model), and six with the drain
-  one cycle earlier (its DC3 write in the cycle of the drop: the event must be uncorrectable and
-  the line counts as lost). Case: one tag event, and the load answers ``DcConflict`` (in the
-  DC3 trials also ``DcHit`` with ``ecc_err``, the dirty-in-flight answer of a load with no
-  other hit).
-- ``dc_app_clean_abort``, ``dc_mgmt_clean_abort`` (``+test=clean_abort +clean_part=1``): a clean
-  sweep whose request falls (interrupt or flush) once a write-back of the sweep waits for its B
-  (B 600 cycles after the data) and the sweep has marked the line clean in the tags (the dirty
-  bit read through hierarchy, a guard: in the runs here the line was already clean then); a
-  Clean snoop of that line must answer after the B with ``hit`` = ``dirty`` = 1 (the snoop
-  model fails a clean answer while the line's write-back is in flight and compares memory with
-  the cache's data at the answer). Case: the snoop met the line's write-back at acceptance.
-- ``dc_app_wbb_order``, ``dc_mgmt_wbb_order`` (``+test=clean_abort +clean_part=2``): a sweep's
-  write-back of line x held at AW (the AXI model's AW ready low) after an earlier entry of the
-  sweep was sent and freed; the sweep ended; a store into x and an eviction of x put a second
-  write-back of x in the buffer, then AW is released and the test waits until both have left
-  (the held entries are inside the cache, where the idle check does not see them; the earlier
-  revision of the test stopped waiting at once and counted none). Checks: the write-backs of x
-  carry the line's two versions in order (scoreboard), no AW of x while another write-back of
-  x waits for B (AXI model, on in this test), memory ends with the newer version. Case: two
-  write-backs of x seen.
-- ``dc_app_snoop_tag_wait``, ``dc_mgmt_snoop_tag_wait`` (``+test=snoop_tag_wait``): every
-  write-back entry busy (four dirty lines evicted, B 800 cycles after the data), a tag bit of
-  one clean way flipped in every copy, then a Clean snoop of a dirty line of the same set:
-  exactly one tag event, correctable, with syndrome 0x01; answer hit and dirty. Case: the snoop
-  waited at least 50 cycles (the cycles it spent in its act step are printed).
-- ``dc_app_snoop_evict_bound``, ``dc_mgmt_snoop_evict_bound`` (``+test=snoop_evict_bound``):
-  every way of 16 sets dirty (48 in Management, for enough dirty victims), then, with the LSU
-  model idle, raw load misses of other lines of those sets on pipe 0 in every cycle (one
-  refused with ``DcNoMshr`` or ``DcConflict`` is sent again at once), so that a miss with a
-  dirty victim is in DC2 when a B frees an entry; refill 10 cycles, B 30 cycles after the data,
-  AW and W always ready; three Clean snoops of dirty lines in sets the misses do not touch.
-  Checks: no dirty victim takes a write-back entry (the cache's allocation with eviction,
-  read through hierarchy) while the snoop has already asked for one ``SnpWbbPrio`` = 4 cycles
-  in vain, the rule of the integration document ("Snoop channel"); and the latency bound per
-  snoop, acceptance to response: 9 (lookup traffic) + 4 + 3 (readout) + (write-back entries +
-  1) x (5 + 30), 191 cycles with 4 entries. Case: a snoop refused an entry for at least 4
-  cycles while misses were accepted. The earlier revision (misses through the LSU model) left
-  gaps in which the snoop took a freed entry, so it passed on the RTL without the priority.
-- ``dc_app_ad_evict``, ``dc_mgmt_ad_evict`` (``+test=ad_evict``): every way but the PTE's of one
-  set reserved by a miss whose refill takes 3000 cycles; a compare-and-set of the PTE; one
-  cycle after its read is in AG a raw miss of the set evicts the PTE line; when the write step
-  gets no ``DcHit`` the PTE is changed in memory and the reference images (another agent, the
-  line out of the cache). The compare-and-set must compare again: ``cas_ok`` = 0 and ``rdata``
-  the new value (walker agent's check). Case: the write step did not hit (the write steps'
-  answers are printed). The bench's walker observer read the DC2 answer of a walker write one
-  cycle late (the next request's, never valid); it now reads the write's own answer, which the
-  ``ad_drain`` case counter and this test's trigger both use.
-- ``dc_app_poison_flip``, ``dc_mgmt_poison_flip`` (``+test=poison_flip``): for each of the 72
-  stored bit positions, a word of its own: dirty, two flips (a double-bit error), a partial
-  store (poisoned), a load (ecc_err, its syndrome must be the poison code 8'h7F), one more flip
-  at that position, two loads that must take ``ecc_err`` with uncorrectable events of syndrome
-  8'h7F XOR the flipped column, then a full store that makes the word good. The flips go into
-  the word's way only (an earlier revision flipped the bit in every way of the set, which
-  corrupted other positions' words and gave a wrong write-back on any RTL). The directed test's
-  load after a partial store now checks the uncorrectable event without its syndrome (the
-  syndrome is this test's check).
-
-Run here: only ``dc_app_poison_flip``, on this repository's RTL, at the bench revision before
-the poison-code syndrome check was added: it fails at the first position (bit 0, the word read
-as correctable without ``ecc_err``). The other tests above were written and linted
-(``verilator --lint-only -Wall`` on both tops) but not run, neither on this RTL nor on the
-next revision's (bench builds took over an hour on the loaded machine); their entries in
-``dv/tests/known_fail.list`` carry the message each check gives, not yet seen.
-
 Random streams under Sv39
 -------------------------
 

@@ -130,7 +130,7 @@ specification's targets (`doc/known_issues.rst` lists the misses):
 | branch resolution to correct-path rename (`bench_branch`) | 8 cycles | at most 8 |
 | IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 1.989 | at least 1.6 |
 | DAXPY, double, unrolled four times (`bench_daxpy`) | 1.792 cycles per element | at most 2.0 |
-| streaming loads, 30-cycle memory (`bench_stream`) | 6.653 bytes per cycle | at least 12 (missed) |
+| streaming loads, 30-cycle memory (`bench_stream`) | 6.143 bytes per cycle | at least 12 (missed) |
 | dependent ALU operations (`bench_alu_chain`) | 1.044 cycles | 1 cycle (limit 1.1) |
 | FMA to dependent FMA (`bench_fma_chain`) | 3.974 cycles | 4 cycles (limit 4.1) |
 
@@ -146,12 +146,17 @@ of RTL lines and 89.2 % of branches (target 90 % each); ten cover points have mi
 (`doc/known_issues.rst`). Mutants (`make mutants`): 17 of the 30 one-line RTL faults killed, 2
 waived, 11 not run yet. Neither target is part of CI.
 
-Timing: `make sta SYN_CFG_ID=1` on the Management netlist (slow corner, ideal clocks, no
-wires) misses 400 MHz in one unit, the D-cache, by 142 ps, on the path from the ROB head through
-commit's head information to the LSU and the walker port into the tag copies
-(`doc/known_issues.rst`); every other unit meets it. The Application configuration has not been
-synthesized. `make pnr` has laid out the safety unit (routed, no DRC violation, positive setup
-and hold slack at both corners); the other units have not been run.
+Timing: `make sta SYN_CFG_ID=1` on the Management netlist of the revision before this one
+(slow corner, ideal clocks, no wires) missed 400 MHz in one unit, the D-cache, by 142 ps, on the
+path from the ROB head through commit's head information to the LSU and the walker port into
+the tag copies; commit's head permission and FENCE.I clean request now come from flops, and
+the issue queues hold per-entry at-head flags, but the whole netlist has not been timed again
+(`doc/known_issues.rst`). The Application configuration has not been synthesized. `make pnr`
+has laid out the safety unit and the walker port (routed, no DRC violation, positive setup
+and hold slack at both corners); the other units have not been run. The front end's
+predictor arrays and the Management I-cache tags sit in RAM macros: out-of-context synthesis
+of the Management front end gives 68,454 cells (297,758 in the whole-core synthesis before),
+over its budget of 50,000 (`doc/architecture.rst`, "Storage").
 
 ## Documents
 
