@@ -35,8 +35,7 @@ Memory pipeline and coherence
   measured by the ``make test`` runner: ``bench_stream`` 6.177 bytes per cycle, below the
   6.678 without it, with the other benchmarks unchanged; it was not adopted. Its completions
   compete with the pipes' own for completion slots, so a delivery also needs a completion port
-  of its own into the ROB. A data micro-TLB miss of a store, an LR, SC or AMO or a load crossing a
-  doubleword still refetches from the ROB head (loads park, ``doc/units/lsu.rst``).
+  of its own into the ROB. A data micro-TLB miss still refetches from the ROB head.
 - Snoops are served one at a time (no second snoop is accepted before the first response).
 - An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most
   8 and 10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds"); the
@@ -275,22 +274,12 @@ Verification
   and Icarus Verilog does not read the packages. ``a_mispredict_kills`` of the multiplier did not
   fire on a planted fault either: the multiplier unit bench never mispredicts a branch older
   than a multiply in its third stage.
-- Loads parked on a micro-TLB miss and the MMU's context and reclaim rules (this revision):
-  checked by ``make lint-verilator`` (both configurations) and the MMU unit bench only. No
-  top-level test has run on this revision (the core testbench builds timed out), so
-  ``fault_lost_walk``, ``fault_lost_read``, ``rand_vm_*``, ``smode_demand``, ``race_sfence_ad``,
-  the ``sv39_*`` tests and the benchmark figures (``bench_sort_hash``, ``bench_stream``) are
-  not measured with it; ``make lint-slang``, ``make elab`` and synthesis were not run either.
-- A parked load pins its miss slot from the cycle after its DC2 outcome: in the cycle between
-  the response that named a fault record (``TlbNeedHead``) and the pin, a speculative miss of
-  another page may reclaim that record; the load then walks again from the ROB head (a re-walk,
-  not a wrong result). Not measured.
-- ``unit:mmu_app_3`` (MMU unit bench, seed 9) runs 80,000 cycles instead of 40,000: with the
-  directed record-reclaim sequence ahead of its random traffic, 40,000 cycles no longer reached
-  a 2 MiB hit and its event-count check ("a page size never hit") failed, with no mismatch; at
-  80,000 cycles it hits every page size and passes.
-- A change of ``satp`` (any ASID switch too) turns every walk in flight into ``RefillRetry``;
-  the requesters walk again. The cost on ASID switches is not measured.
+- Loads that miss the data micro-TLB are not parked in the LQ (they complete with refetch
+  from the ROB head), the walker does not check that translation is on when it accepts a miss
+  request, and a squashed load's fault record in a data miss slot is reclaimed only from the
+  ROB head: a version that built all three made ``fault_lost_walk`` pass, but lost a hardware
+  A/D update to a later load in ``sv39_svadu`` and ``race_sfence_ad`` (Application: the load
+  of the PTE returned it without the A bit) and was taken out.
 
 - The litmus tests (``litmus_*``) and ``race_snoop_refill_agent`` run in both configurations
   (``BUILD_DIR=build/litmus python3 dv/scripts/run_tests.py -j 4 --top-only --filter litmus``:
@@ -373,11 +362,18 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
-- ``bench_stream`` (Application), the missed streaming target below: the only listed failure.
-  ``fault_lost_walk`` (Management), listed before, passes since loads park in the LQ on a
-  data micro-TLB miss (``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss"): the head
-  load no longer refetches every 12 cycles while the one walker waits on a younger load's
-  dropped walk.
+- ``fault_lost_walk`` (Management): the walk's lost read becomes the load access fault 302
+  cycles after its handshake, 46 cycles after the programmed timeout of 256 (the testbench
+  allows 32); the Application configuration takes it within the window. Traced with probes on
+  a copy of the core: the dropped read belongs to the walk of a younger load (its page's
+  root-PTE line is the dropped line); Management has one walker, so the faulting load at the
+  ROB head gets ``TlbMissFull`` and, as every micro-TLB miss does, completes with refetch and
+  comes back from the ROB head every 12 cycles. The time-out ends that walk with an error
+  (T+260), the head load then needs two further passes of that 12-cycle loop and a walk of its
+  own, which reads the now poisoned line and fails, before it traps (T+302). A load parked in
+  the LQ until its miss slot frees would trap near T+270 (built once and taken out: "Features
+  not built yet").
+- ``bench_stream`` (Application): the missed streaming target below.
 
 Targets not met or not measured
 -------------------------------

@@ -1020,65 +1020,6 @@ cache entry (as for ``elm_utlb``)                               a walk reads one
                                                                 filled walks
 ==============================================================  ===============================
 
-Micro-TLB miss parking and the MMU's context rules
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Checks added with the loads parked on a micro-TLB miss (``doc/units/lsu.rst``, "Loads parked on
-a micro-TLB miss") and the MMU rules of ``doc/units/mmu.rst`` ("Micro-TLB", "L2 TLB, walk cache
-and walkers"):
-
-* ``fault_lost_walk`` (top level, both configurations): the head load whose micro-TLB miss found
-  the one data miss slot taken by a younger load's dropped walk must trap within the window
-  (T+252 to T+288). On the RTL before parking it failed in Management (trap at T+302: the head
-  load refetched every 12 cycles). Its report prints the race counter ``tlb_park`` (loads parked
-  on a data micro-TLB miss, ``elm_tb_perf``).
-* MMU unit bench, miss monitor (``mmu_tb_miss_mon``): ``RefillRetry`` exactly when an
-  SFENCE.VMA or a change of satp (mode, ASID, root) came after the acceptance, or translation
-  was off for the access at the acceptance; the report prints the retries for each reason and
-  fails when no walk crossed a satp change. On the RTL before this change
-  (``unit:mmu_mgmt_1`` with the bench in a copy holding the previous ``rtl/``): "refill I ...
-  acc cyc 5890 ... satp change cyc 5894: expected Retry, got RefillFault".
-* MMU unit bench, directed sequence at the end of every test (``tb_elm_mmu``,
-  ``directed_reclaim``): every data miss slot holds the fault record of a speculative load;
-  while those loads wait (``ls_wait_i`` high) a further speculative miss must get
-  ``TlbMissFull``; once they are squashed (``ls_wait_i`` low, no flush) it must get ``TlbMiss``
-  (a reclaimed slot). The report prints both counts and fails when they are zero.
-* Assertions: ``a_full_no_usable`` (``elm_utlb``: ``TlbMissFull`` only when no slot is Idle,
-  reclaimable by that lookup or taken by a lower port), ``a_bare_no_read`` and ``a_fill_ctx``
-  (``elm_mmu_walker``: a walk accepted with translation off reads no PTE and fills nothing; a
-  fill belongs to the current satp), ``a_park_ready`` and ``a_pin_slot`` (``elm_lsu_lq``: a
-  parked load is in ``LqReady`` and never a replay candidate), ``a_xl_replay_clean``
-  (``elm_lsu_dc1``).
-
-Planted bugs for these checks (deliberate test bugs, each in a copy of the tree in the build
-folder, never in the product; the MMU ones in one copy in which each line takes its planted
-form when a plusarg names it, the unplanted form passing). They are not rows of
-``dv/mutants/mutants.tsv``:
-
-==============================================================  ===============================
-Planted bug (old text -> new text)                              Caught by
-==============================================================  ===============================
-``elm_mmu_l2``: a satp change does not make walks stale         ``a_fill_ctx`` (elm_mmu_walker),
-(``sfence_i.valid || ctx_change`` -> ``sfence_i.valid``)        ``unit:mmu_mgmt_1`` copy, cycle
-                                                                96 of the run
-``elm_mmu_l2``: no Retry for a request accepted with            ``a_bare_no_read``
-translation off (``.start_stale_i (acc_bare)`` ->               (elm_mmu_walker), same copy
-``.start_stale_i (1'b0)``)
-``elm_utlb``: a speculative miss never reclaims a record        ``a_full_no_usable`` (elm_utlb),
-(``(s1_req[p].nonspec || reclaim_ok[s])`` ->                    same copy (directed sequence)
-``(IsInsn || s1_req[p].nonspec)``)
-``elm_lsu_lq``: a parked load may be a replay candidate         not run (the core testbench
-(``&& !park_q[e]`` removed from ``ready``); for                 build timed out): aimed at
-``a_park_ready``                                                ``a_park_ready``
-==============================================================  ===============================
-
-The unplanted copy failed the directed sequence in that run ("no slot free after the waiting
-loads were squashed"): the bench lowered ``ls_wait_i`` inside the response cycle of its
-``TlbMissFull`` lookup, so the design reclaimed the slot at that edge; the bench now changes
-``ls_wait_i`` only at a negedge. With the fixed bench the unplanted design passes
-``unit:mmu_mgmt_1`` to ``_4`` and ``unit:mmu_app_1``, ``_2``, ``_4``; the planted copies were not
-run again with it.
-
 =======
 Co-simulation results
 ---------------------

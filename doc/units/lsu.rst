@@ -324,8 +324,7 @@ LQ state            Leaves when
 ``LqWaitMshrFree``  no MSHR or write-back buffer entry: ready when the D-cache reports one
 ``LqReady``         port conflict, or woken: a replay candidate in the next cycle, replays
                     on a free slot from the cycle after (a load whose predicted store has
-                    no address becomes a candidate once it has one; a load parked on a
-                    micro-TLB miss once its miss slot allows, below)
+                    no address becomes a candidate once it has one)
 ``LqInPipe``        replay in flight
 ``LqWaitHead``      device load: waits for ROB head, empty committed SQ, idle device port
 ``LqDevWait``       device request sent: waits for the response
@@ -333,63 +332,8 @@ LQ state            Leaves when
 ==================  =================================================================
 
 A load is never retried without a reason to succeed: it waits for the event that makes it
-possible (MSHR progress, a free MSHR, a miss slot's outcome). A replay that follows a refill hits
-unless the line was evicted again in between.
-
-Loads parked on a micro-TLB miss
---------------------------------
-
-A load whose first pass (or translated replay) neither hits nor faults in the data micro-TLB
-(``TlbMiss``, ``TlbMissFull``, ``TlbNeedHead``) and does not cross a doubleword parks in the LQ
-instead of completing with ``refetch``: DC2 writes ``LqReady`` with a park flag, cancels the
-wakeup and sends no completion. The entry keeps the status and the slot of the lookup
-(``dtlb_rsp_i.slot``) and waits on levels of the micro-TLB's ``status_o`` (``dtlb_status_i``),
-so no event is lost:
-
-==================  =====================================================================
-Lookup status       The parked load becomes a replay candidate when
-==================  =====================================================================
-``TlbMiss``         ``slot_busy[slot]`` is low (the walk filled, faulted or retried)
-``TlbMissFull``     ``slot_free`` is high (a slot any load may take), or the load is at the
-                    ROB head and some slot is not busy (the head may reclaim any record)
-``TlbNeedHead``     the load is at the ROB head (a fault record of its page is kept for it)
-==================  =====================================================================
-
-"At the ROB head" is the LQ head entry with the ROB head index, registered (one cycle late; a
-stale answer only wakes a load that parks again). A woken load replays like any ready load
-(replay candidates), but with a translation: in AG the LSU drives the pipe's micro-TLB port with
-the load's virtual address (page number from ``elm_mmu_lq_va``, page offset from the LQ
-address) and ``nonspec`` = the load is at the ROB head. Replays use only slots without an issued
-operation, and the head sequencer's translation pass excludes a replay on the last pipe, so the
-port is free. The D-cache request of AG carries the page offset, as for a first pass; in DC1 the
-pass takes the translation like a first pass (physical page to the D-cache, LQ address write,
-forwarding search), and a fault, a further miss or a device address kills its D-cache lookup in
-DC2. The outcome is then that of a first pass: data, an MSHR wait, ``LqWaitHead`` for a device
-load, the exception, or parked again.
-
-Slot pins (``dtlb_wait_o``, to ``elm_mmu``'s ``ls_wait_i``): a parked load whose status was
-``TlbMiss`` or ``TlbNeedHead`` pins its slot from its DC2 cycle until its next pass ends in DC2;
-a squashed load (mispredict or flush) releases the pin with its entry. The micro-TLB keeps the
-fault record of a pinned slot for its load and lets any miss reclaim an unpinned load record
-(``doc/units/mmu.rst``, "Micro-TLB"). Stores, LR, SC, AMOs and loads crossing a doubleword keep
-the refetch: they come back from the ROB head, where their lookup reclaims or consumes a record.
-
-Progress: the head load never waits behind a younger load. It waits for its own slot
-(``TlbMiss``: the walk ends, at the latest by the bus time-out), for any slot that is not busy
-(``TlbMissFull``), or not at all (``TlbNeedHead`` at the head replays at once); at the head its
-lookup has ``nonspec`` = 1 and may reclaim every record. A younger parked load waits at most
-until it is the head.
-
-Timing: the wake conditions are levels of the micro-TLB's slot flops and of LQ flops (a mux by
-the stored slot), ANDed into the ready vector of the candidate select, about 0.3 ns before its
-priority encoders. The translated replay's lookup is a 32:1 mux of the page number by the
-candidate's registered index (about 0.5 ns) into the micro-TLB's CAM compare (about 0.5 ns); no
-address add. ``nonspec`` compares the candidate's ROB index with the ROB head into the
-micro-TLB's lookup register. Not synthesized or timed in this revision.
-
-Run on this revision: ``make lint-verilator`` (both configurations) only. The core testbench
-builds of the top-level tests (``fault_lost_walk`` and the others of ``doc/known_issues.rst``)
-hit the runner's build time-out on the loaded machine, so parking has not been simulated.
+possible (MSHR progress, a free MSHR). A replay that follows a refill hits unless the line was
+evicted again in between.
 
 Stream prefetch
 ---------------
@@ -737,12 +681,12 @@ FENCE.I write-back, ordered store drain with write-allocate.
 
 Built with the MMU: the data micro-TLB lookup (match in AG, translation and checks in DC1) for
 every load and store (misaligned ones included) and for aligned LR, SC and AMOs, and the head sequencer's translation of the second
-part of a crossing access (``doc/units/mmu.rst``); loads parked on a micro-TLB miss with
-their translated replay. Built: store-set prediction, load-load
+part of a crossing access (``doc/units/mmu.rst``). Built: store-set prediction, load-load
 ordering marks on line invalidations (the D-cache's ``snoop_inv`` output is not connected
 yet), FENCE satisfied by older loads and stores, the precise hardware-error exception on
 uncorrectable data. Not built: see ``doc/known_issues.rst`` (the
-store-address / store-data split, the refill delivery without replay). Built: store drains on a free D-cache lookup port (a store's slot or an empty
+store-address / store-data split, the refill delivery without replay, the micro-TLB miss
+replay state). Built: store drains on a free D-cache lookup port (a store's slot or an empty
 one), with an issue slot only after four cycles of waiting. The top-level tests of ``dv/tests/top.list``
 run the unit in the core (``make test``); the streaming target is measured there by
 ``bench_stream``.

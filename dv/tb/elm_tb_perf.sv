@@ -61,8 +61,7 @@ module elm_tb_perf #(
     input logic dev_ld_out_i,  // device load request sent
     input logic irq_valid_i,  // enabled interrupt pending
     input logic [15:0] irq_ctx_i,  // commit and LSU state, printed when nothing retires for 500 cycles
-    input logic irq_taken_i,  // an interrupt is taken (on the trace)
-    input logic tlb_park_i  // a load parks in the LQ on a data micro-TLB miss
+    input logic irq_taken_i  // an interrupt is taken (on the trace)
 );
   timeunit 1ps; timeprecision 1ps;
 
@@ -145,7 +144,7 @@ module elm_tb_perf #(
   import elm_mem_pkg::*;
   import elm_lsu_pkg::*;
 
-  localparam int unsigned NumRaces = 7;
+  localparam int unsigned NumRaces = 6;
   localparam int unsigned PageBytes = 4096;
   typedef enum int unsigned {
     RcSnoopRefill = 0,
@@ -153,8 +152,7 @@ module elm_tb_perf #(
     RcWalkSquash  = 2,
     RcSfenceAd    = 3,
     RcMisFwdFault = 4,
-    RcIrqDev      = 5,
-    RcTlbPark     = 6
+    RcIrqDev      = 5
   } race_e;
 
   longint unsigned race_cnt[NumRaces];
@@ -167,7 +165,6 @@ module elm_tb_perf #(
       RcWalkSquash: return "walk_squash";  // data walk completing after a squash
       RcSfenceAd: return "sfence_ad";  // SFENCE.VMA during an A/D compare-and-set
       RcMisFwdFault: return "mis_fwd_fault";  // crossing load over two stores, page fault
-      RcTlbPark: return "tlb_park";  // load parked in the LQ on a data micro-TLB miss
       default: return "irq_dev";  // interrupt pending while a device load is outstanding
     endcase
   endfunction
@@ -239,7 +236,6 @@ module elm_tb_perf #(
       cas = 1'b0;
       irq_dev = dev_ld_out_i && irq_valid_i;
       if (ev_viol_i) viol_cnt++;
-      if (tlb_park_i) race_cnt[RcTlbPark]++;
       // Snoop on a line under refill: a load served from that refill while the snoop waits,
       // then the snoop's invalidation (the ordering point) of the same line.
       if (snoop_inv_i.valid && snp_served && snoop_inv_i.line == snp_line_i) begin

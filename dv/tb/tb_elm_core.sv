@@ -279,8 +279,7 @@ module tb_elm_core #(
         u_dut.u_lsu.dev_ld_valid,
         u_dut.u_lsu.sq_drained
       }),
-      .irq_taken_i(trace_irq),
-      .tlb_park_i(|(u_dut.u_lsu.lq_res_valid & u_dut.u_lsu.lq_res_tlb_wait))
+      .irq_taken_i(trace_irq)
   );
 
   elm_cov_trace u_cov ();

@@ -9,8 +9,7 @@
 //   younger than a resolving store for ordering violations (oldest overlapping load that has
 //   produced data). On a line invalidation by another agent (snoop_*) every load that has not
 //   produced data and is older than a load that read the line is marked for refetch
-//   (load-load ordering). Reports the oldest load not yet in LqDone (FENCE). A load parked on a
-//   micro-TLB miss waits for the miss slot's levels and replays with a lookup.
+//   (load-load ordering). Reports the oldest load not yet in LqDone (FENCE).
 // Latency: writes visible the next cycle; a load that becomes ready is a replay candidate one
 //   cycle later (two cycles after its DC2 outcome); the other selections and searches are
 //   combinational.
@@ -19,7 +18,6 @@
 module elm_lsu_lq
   import elm_pkg::*;
   import elm_mem_pkg::*;
-  import elm_mmu_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
     localparam int unsigned NumAgus = Cfg.num_agus,
@@ -77,16 +75,9 @@ module elm_lsu_lq
     input lq_idx_t [NumAgus-1:0] res_idx_i,  // its entry
     input lq_state_e [NumAgus-1:0] res_state_i,  // next state
     input mshr_idx_t [NumAgus-1:0] res_mshr_i,  // MSHR to wait for
-    input logic [NumAgus-1:0] res_tlb_wait_i,  // parked on a micro-TLB miss
-    input tlb_status_e [NumAgus-1:0] res_tlb_st_i,  // ... its lookup status
-    input tlb_slot_t [NumAgus-1:0] res_tlb_slot_i,  // ... and the miss slot it names
     input logic [NumAgus-1:0] viol_set_i,  // mark an entry for refetch
     input lq_idx_t [NumAgus-1:0] viol_set_idx_i,  // the entry
     input dc_status_t dc_status_i,  // MSHR state
-    // ---- Data micro-TLB miss slots --------------------------------------------------------------
-    input tlb_status_t dtlb_status_i,  // slot levels
-    output logic [NumLq-1:0] ent_xl_o,  // entry replays with a micro-TLB lookup
-    output logic [NumAgus-1:0] tlb_wait_o,  // a live parked load waits for the slot's outcome
     // ---- Ordering-violation search (DC1 of a store) ---------------------------------------------
     input logic [NumAgus-1:0] st_valid_i,  // a store searches
     input paddr_t [NumAgus-1:0] st_pa_i,  // its address
@@ -146,16 +137,6 @@ module elm_lsu_lq
   qpos_t [NumLq-1:0] pred_pos_q;
   logic [NumLq-1:0][SsitW-1:0] pc_idx_q;
   logic [NumLq-1:0] pred_wait;
-  // Micro-TLB parking (control, reset): parked, the status and slot that parked it, the slot
-  // pin (TlbMiss or TlbNeedHead: the slot's outcome is this load's), next pass translated.
-  logic [NumLq-1:0] park_q, park_d;
-  tlb_status_e [NumLq-1:0] pst_q, pst_d;
-  tlb_slot_t [NumLq-1:0] pslot_q, pslot_d;
-  logic [NumLq-1:0] pin_q, pin_d;
-  logic [NumLq-1:0] xl_q, xl_d;
-  logic hd_at_rob_q;  // the LQ head entry was at the ROB head in the last cycle
-  logic [IdxW-1:0] hd_idx_q;  // ... that entry
-  logic slot_not_busy;  // some data miss slot is idle or holds a record
 
   logic [DecodeWidth-1:0] alloc;
   logic [NumLq-1:0] killed;
@@ -255,39 +236,11 @@ module elm_lsu_lq
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Micro-TLB parking: the ROB-head check is registered (one cycle late; a stale answer only
-  // wakes a load that parks again), and only the LQ head can be the ROB head.
-  // ---------------------------------------------------------------------------------------------
-  function automatic logic at_head(logic [IdxW-1:0] e);
-    return hd_at_rob_q && (hd_idx_q == e);
-  endfunction
-
-  assign slot_not_busy = !(&dtlb_status_i.slot_busy[NumAgus-1:0]);
-
-  // A slot is waited for while a live load is pinned to it; the micro-TLB keeps that slot's
-  // fault record for it (elm_utlb, wait_i).
-  always_comb begin : tlb_wait
-    tlb_wait_o = '0;
-    for (int unsigned e = 0; e < NumLq; e++) begin
-      for (int unsigned k = 0; k < NumAgus; k++) begin
-        if (valid_q[e] && pin_q[e] && (32'(pslot_q[e]) == k)) tlb_wait_o[k] = 1'b1;
-      end
-    end
-  end
-
-  assign ent_xl_o = xl_q;
-
-  // ---------------------------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------------------------
   always_comb begin : entry_next
     valid_d = valid_q;
     state_d = state_q;
-    park_d  = park_q;
-    pst_d   = pst_q;
-    pslot_d = pslot_q;
-    pin_d   = pin_q;
-    xl_d    = xl_q;
     viol_d  = viol_q;
     dev_d   = dev_q;
     split_d = split_q;
@@ -305,19 +258,6 @@ module elm_lsu_lq
         LqWaitAvail: if (dc_status_i.mshr_avail) state_d[e] = LqReady;
         default: ;
       endcase
-      // Parked loads wake on levels of the miss slots (no event is lost): TlbMiss when its
-      // slot is no longer busy (filled, faulted or retried); TlbMissFull when a slot is free
-      // for any load, or, at the ROB head, when a slot is not busy (the head may reclaim any
-      // record); TlbNeedHead (a fault record kept for the head) at the ROB head.
-      if (park_q[e]) begin
-        unique case (pst_q[e])
-          TlbMiss: if (!dtlb_status_i.slot_busy[pslot_q[e]]) park_d[e] = 1'b0;
-          TlbMissFull: begin
-            if (dtlb_status_i.slot_free || (at_head(IdxW'(e)) && slot_not_busy)) park_d[e] = 1'b0;
-          end
-          default: if (at_head(IdxW'(e))) park_d[e] = 1'b0;
-        endcase
-      end
     end
     for (int unsigned s = 0; s < DecodeWidth; s++) begin
       if (alloc[s]) begin
@@ -327,9 +267,6 @@ module elm_lsu_lq
         dev_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         split_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         pred_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = dis_pred_valid_i[s];
-        park_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
-        pin_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
-        xl_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         mask_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = br_mask_update(dis_uops_i[s].br_mask, br_update_i);
       end
     end
@@ -344,15 +281,7 @@ module elm_lsu_lq
       if (repl_take_i[k]) state_d[cand_idx_q[k]] = LqInPipe;
     end
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (res_valid_i[p]) begin
-        state_d[res_idx_i[p][IdxW-1:0]] = res_state_i[p];
-        // Every pass ends here: a parked pass records its wait, any other clears it.
-        park_d[res_idx_i[p][IdxW-1:0]] = res_tlb_wait_i[p];
-        xl_d[res_idx_i[p][IdxW-1:0]] = res_tlb_wait_i[p];
-        pin_d[res_idx_i[p][IdxW-1:0]] = res_tlb_wait_i[p] && (res_tlb_st_i[p] != TlbMissFull);
-        pst_d[res_idx_i[p][IdxW-1:0]] = res_tlb_st_i[p];
-        pslot_d[res_idx_i[p][IdxW-1:0]] = res_tlb_slot_i[p];
-      end
+      if (res_valid_i[p]) state_d[res_idx_i[p][IdxW-1:0]] = res_state_i[p];
       if (viol_set_i[p]) viol_d[viol_set_idx_i[p][IdxW-1:0]] = 1'b1;
     end
     viol_d = viol_d | snoop_mark;
@@ -379,7 +308,7 @@ module elm_lsu_lq
   // filled from 0 up (candidate 0 feeds the last pipe's internal slot).
   always_comb begin : repl_ready
     for (int unsigned e = 0; e < NumLq; e++) begin
-      ready[e] = valid_q[e] && (state_q[e] == LqReady) && !pred_wait[e] && !park_q[e];
+      ready[e] = valid_q[e] && (state_q[e] == LqReady) && !pred_wait[e];
     end
     cand_mask = '0;
     for (int unsigned k = 0; k < NumAgus; k++) begin
@@ -572,13 +501,6 @@ module elm_lsu_lq
       free_q <= (LqIdxWidth + 1)'(NumLq);
       cand_vld_q <= '0;
       cand_idx_q <= '0;
-      park_q <= '0;
-      pst_q <= {NumLq{TlbHit}};
-      pslot_q <= '0;
-      pin_q <= '0;
-      xl_q <= '0;
-      hd_at_rob_q <= 1'b0;
-      hd_idx_q <= '0;
     end else begin
       valid_q <= valid_d;
       state_q <= state_d;
@@ -592,13 +514,6 @@ module elm_lsu_lq
       free_q <= free_d;
       cand_vld_q <= cand_vld_d;
       cand_idx_q <= cand_idx_d;
-      park_q <= park_d;
-      pst_q <= pst_d;
-      pslot_q <= pslot_d;
-      pin_q <= pin_d;
-      xl_q <= xl_d;
-      hd_at_rob_q <= valid_q[ix(head_q)] && head_valid_i && (rob_q[ix(head_q)] == head_idx_i);
-      hd_idx_q <= ix(head_q);
     end
   end
 
@@ -702,17 +617,6 @@ module elm_lsu_lq
         cand_idx_q[gk]
     )))
     else $error("elm_lsu_lq: replay candidate X");
-  end
-  // A parked load is never a replay candidate and never in the pipe; a pinned slot exists.
-  for (genvar ge = 0; ge < NumLq; ge++) begin : gen_chk_park
-    a_park_ready :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (valid_q[ge] && park_q[ge]) |-> ((state_q[ge] == LqReady) && !cand_mask[ge]))
-    else $error("elm_lsu_lq: parked load is a replay candidate or not in LqReady");
-    a_pin_slot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (valid_q[ge] && pin_q[ge]) |-> (32'(pslot_q[ge]) < NumAgus))
-    else $error("elm_lsu_lq: load pinned to a miss slot that does not exist");
   end
   a_dev_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_ld_take_i |-> dev_ld_valid_o)

@@ -39,7 +39,6 @@ module elm_mmu
     input logic [NumDataPorts-1:0] ls_kill_i,  // cycle t + 1: drop the lookup
     output tlb_lookup_rsp_t [NumDataPorts-1:0] ls_rsp_o,  // cycle t + 1
     output tlb_status_t ls_status_o,  // miss slot levels
-    input logic [NumDataPorts-1:0] ls_wait_i,  // a live load waits for the miss slot's outcome
     // ---- Walker port (D-cache) -----------------------------------------------------------------
     output ptw_req_t ptw_req_o,  // PTE read or A/D compare-and-set
     input logic ptw_ready_i,  // request taken
@@ -86,7 +85,6 @@ module elm_mmu
       .lookup_kill_i(if_kill_i),
       .lookup_rsp_o (if_rsp_o),
       .status_o     (if_status_o),
-      .wait_i       (1'b0),
       .miss_req_o   (itlb_miss),
       .miss_ready_i (itlb_ready),
       .refill_i     (itlb_refill),
@@ -112,7 +110,6 @@ module elm_mmu
       .lookup_kill_i(ls_kill_i),
       .lookup_rsp_o (ls_rsp_o),
       .status_o     (ls_status_o),
-      .wait_i       (ls_wait_i),
       .miss_req_o   (dtlb_miss),
       .miss_ready_i (dtlb_ready),
       .refill_i     (dtlb_refill),

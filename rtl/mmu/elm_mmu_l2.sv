@@ -7,8 +7,7 @@
 //   cache insert (lowest walker first) and the refill of each side (lowest walker first).
 //   SFENCE.VMA: flash-clears the L2 TLB (all, or every non-global entry) or runs an
 //   invalidating probe of the address, clears the walk cache and marks every walk stale; no
-//   request is accepted until the invalidation is done. A change of satp (mode, ASID, root)
-//   marks every walk stale; a request accepted while translation is off answers Retry.
+//   request is accepted until the invalidation is done.
 // Latency: L2 hit: refill 6 cycles after acceptance; miss: plus the walk.
 // Handshakes: itlb_req_i/dtlb_req_i valid/ready; one refill per accepted request on the side's
 //   refill port (one cycle); ptw_req_o valid/ready with the payload held; ptw_rsp_i one cycle,
@@ -194,35 +193,6 @@ module elm_mmu_l2
     if (accept) wk_start[free_wk] = 1'b1;
   end
 
-  // Translation context: a request queued before satp.MODE was set to Bare (or before the
-  // privilege became M) is answered Retry without reading the page tables, and a walk in flight
-  // across a change of satp fills nothing: its PTEs belong to a context that no longer holds.
-  // The requester looks up again in the current context.
-  typedef struct packed {
-    logic  sv39;
-    asid_t asid;
-    ppn_t  root_ppn;
-  } satp_ctx_t;
-
-  satp_ctx_t ctx_q;
-  satp_ctx_t ctx_now;
-  logic      ctx_change;  // satp differs from the last cycle's
-  logic      acc_bare;  // translation is off for the side being accepted
-  logic      wk_stale;  // every walk in flight becomes stale
-
-  assign ctx_now    = '{sv39: ctrl_i.sv39, asid: ctrl_i.asid, root_ppn: ctrl_i.root_ppn};
-  assign ctx_change = (ctx_now != ctx_q);
-  assign acc_bare   = !ctrl_i.sv39 || (eff_priv(ctrl_i, !side_idx) == PrivM);
-  assign wk_stale   = sfence_i.valid || ctx_change;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : ctx_regs
-    if (!rst_ni) begin
-      ctx_q <= '0;
-    end else begin
-      ctx_q <= ctx_now;
-    end
-  end
-
   // Probe owner: the walker whose request started the running probe.
   logic    owner_walk_q;  // the running probe belongs to a walker (not SFENCE.VMA)
   wk_idx_t owner_q;
@@ -350,8 +320,7 @@ module elm_mmu_l2
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .ctrl_i           (ctrl_i),
-        .stale_i          (wk_stale),
-        .start_stale_i    (acc_bare),
+        .stale_i          (sfence_i.valid),
         .start_i          (wk_start[gw]),
         .req_i            (acc_req),
         .side_i           (side_idx),

@@ -7,8 +7,8 @@
 //   walk cache, leaf permission and alignment), A/D update by compare-and-set (A may be set
 //   speculatively, D only for nonspec stores; a failed compare re-reads the PTE; a PTE that
 //   PMP does not let S mode write gives an access fault), L2 TLB fill and micro-TLB refill.
-//   stale_i (SFENCE.VMA, satp change) or start_stale_i (translation off at acceptance) marks
-//   the walk: an access already sent completes, then it answers RefillRetry, writes nothing.
+//   stale_i (SFENCE.VMA) marks the walk: an access already sent completes, then the walk
+//   answers RefillRetry and writes nothing.
 // Latency: L2 hit: refill 6 cycles after acceptance; walk: 4 + per level (2 + D-cache latency).
 // Handshakes: start_i only while idle_o; ptw_req_o, fill_valid_o and refill_o valid/ready with
 //   the payload held; ptw_rsp_i filtered by id.
@@ -24,8 +24,7 @@ module elm_mmu_walker
     input logic rst_ni,  // reset, active low
     // ---- Control -------------------------------------------------------------------------------
     input mmu_ctrl_t ctrl_i,  // satp, SUM, PMP
-    input logic stale_i,  // SFENCE.VMA or a satp change: the walk in flight must not fill
-    input logic start_stale_i,  // translation is off at acceptance: answer Retry, read nothing
+    input logic stale_i,  // SFENCE.VMA
     // ---- Request -------------------------------------------------------------------------------
     input logic start_i,  // accept req_i
     input utlb_miss_req_t req_i,  // miss request
@@ -242,7 +241,7 @@ module elm_mmu_walker
       WkIdle: begin
         if (start_i) begin
           state_d = WkProbe;
-          stale_d = start_stale_i;
+          stale_d = 1'b0;
         end
       end
       WkProbe: begin
@@ -473,24 +472,6 @@ module elm_mmu_walker
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({state_q, stale_q}))
   else $error("elm_mmu_walker: unknown control state");
-  // Translation context: a walk accepted while translation was off for its side reads no PTE
-  // and fills nothing; a fill (L2 TLB or micro-TLB) belongs to the current satp. Checked from
-  // the control input here, apart from the stale marks.
-  logic sva_bare_q;  // translation was off for the request's side at its acceptance
-  always_ff @(posedge clk_i or negedge rst_ni) begin : sva_bare_reg
-    if (!rst_ni) sva_bare_q <= 1'b0;
-    else if (start_i) sva_bare_q <= !ctrl_i.sv39 || (eff_priv(ctrl_i, !side_i) == PrivM);
-  end
-  a_bare_no_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((state_q != WkIdle) && sva_bare_q) |-> !(ptw_req_o.valid || fill_valid_o ||
-      (refill_o.valid && (refill_o.result != RefillRetry))))
-  else $error("elm_mmu_walker: a walk accepted with translation off read or filled");
-  a_fill_ctx :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (fill_valid_o || (refill_o.valid && (refill_o.result == RefillFill))) |->
-      (ctrl_i.sv39 && (ctrl_i.asid == asid_q) && (ctrl_i.root_ppn == root_q)))
-  else $error("elm_mmu_walker: a fill after satp changed during the walk");
 `endif
 
 endmodule : elm_mmu_walker

@@ -8,11 +8,10 @@
 //   and PMP (elm_pmp per port) give the status. A miss takes a miss slot (merging misses to one
 //   page) which requests a walk from elm_mmu; the refill writes the entry, a fault or a retry.
 //   Fault results stay in their slot as records until a lookup of the page consumes them (on
-//   the data side only a lookup at the ROB head, nonspec; others answer TlbNeedHead). A new
-//   miss reclaims a record; on the data side only the access at the ROB head, or any access
-//   when the record is a load's and no live requester waits for the slot (wait_i).
-//   SFENCE.VMA clears entries in one cycle; flush drops fault records. Entries are checked every
-//   cycle (elm_utlb_entries): one in error never hits, is invalidated and reported on err_o.
+//   the data side only a lookup at the ROB head, nonspec; others answer TlbNeedHead).
+//   SFENCE.VMA clears entries in one cycle; flush drops fault records. The entries are checked
+//   in every cycle (elm_utlb_entries): an entry in error never hits, and is invalidated and
+//   reported on err_o; the injection hook corrupts the next refill.
 // Latency: response one cycle after the lookup (t + 1), combinational from registers; with
 //   CombLookup in the lookup cycle t (compare, select and checks in one path).
 // Handshakes: lookup_req_i.valid without back-pressure; lookup_kill_i[p] in the response cycle
@@ -42,7 +41,6 @@ module elm_utlb
     input  logic            [NumPorts-1:0] lookup_kill_i,  // cycle t + 1: drop the lookup
     output tlb_lookup_rsp_t [NumPorts-1:0] lookup_rsp_o,   // cycle t + 1
     output tlb_status_t                    status_o,       // miss slot levels
-    input  logic            [NumSlots-1:0] wait_i,         // a live requester waits for the slot
     // ---- Miss request and refill (elm_mmu) -----------------------------------------------------
     output utlb_miss_req_t                 miss_req_o,     // walk request
     input  logic                           miss_ready_i,   // walk request accepted
@@ -317,15 +315,6 @@ module elm_utlb
     end
   end
 
-  // A fault record that any lookup may reclaim (the instruction side has no ordering to keep).
-  slot_vec_t reclaim_ok;
-
-  always_comb begin : reclaim_rule
-    for (int unsigned s = 0; s < NumSlots; s++) begin
-      reclaim_ok[s] = IsInsn || (!wait_i[s] && (slot_access_q[s] != AccStore));
-    end
-  end
-
   // Miss slots: merge into a pending slot or the slot of an earlier port, else allocate an idle
   // slot, else reclaim a fault record.
   always_comb begin : allocate
@@ -359,12 +348,11 @@ module elm_utlb
             taken[s]      = 1'b1;
           end
         end
-        // A fault record is reclaimed on the data side by the access at the ROB head, or by
-        // any access when no live requester waits for it (wait_i low: its load was squashed or
-        // has left) and it is a load's: a store comes back from the ROB head for its record.
+        // A fault record is reclaimed on the data side only by the access at the ROB head: a
+        // younger access would otherwise take the record that the head is coming back for.
         for (int unsigned s = 0; s < NumSlots; s++) begin
           if ((slot_state_q[s] == SlotFault) && !taken[s] && !found &&
-              (s1_req[p].nonspec || reclaim_ok[s])) begin
+              (IsInsn || s1_req[p].nonspec)) begin
             found         = 1'b1;
             alloc_new[p]  = 1'b1;
             alloc_slot[p] = tlb_slot_t'(s);
@@ -381,9 +369,7 @@ module elm_utlb
       lookup_rsp_o[p].valid  = s1_valid[p];
       lookup_rsp_o[p].pa     = s1_pa[p];
       lookup_rsp_o[p].cause  = pre_cause[p];
-      // A miss names its slot; a fault record that answers TlbNeedHead names the record's slot
-      // (the requester waits there for the ROB head and keeps the record with wait_i).
-      lookup_rsp_o[p].slot   = want_miss[p] ? alloc_slot[p] : frec_idx[p];
+      lookup_rsp_o[p].slot   = alloc_slot[p];
       lookup_rsp_o[p].status = pre_status[p];
       if (want_miss[p]) begin
         lookup_rsp_o[p].status = alloc_ok[p] ? TlbMiss : TlbMissFull;
@@ -534,9 +520,7 @@ module elm_utlb
     status_o = '0;
     for (int unsigned s = 0; s < NumSlots; s++) begin
       status_o.slot_busy[s] = (slot_state_q[s] == SlotRequest) || (slot_state_q[s] == SlotWalk);
-      // Free for any requester: idle, or a record that any lookup may reclaim (the access at
-      // the ROB head may also reclaim every other record: a slot that is not busy).
-      if ((slot_state_q[s] == SlotIdle) || ((slot_state_q[s] == SlotFault) && reclaim_ok[s])) begin
+      if ((slot_state_q[s] == SlotIdle) || (slot_state_q[s] == SlotFault)) begin
         status_o.slot_free = 1'b1;
       end
     end
@@ -584,28 +568,6 @@ module elm_utlb
         (s1_valid[gp] && xlate && (lookup_rsp_o[gp].status == TlbHit)) |->
         (sva_chk == sva_recheck))
     else $error("elm_utlb: a lookup hit an entry that fails its check");
-  end
-
-  // TlbMissFull only when every slot is busy, held by a record that this lookup may not reclaim,
-  // or taken by a lower port in the same cycle.
-  for (genvar gp = 0; gp < NumPorts; gp++) begin : gen_full_sva
-    slot_vec_t sva_taken;
-    slot_vec_t sva_usable;
-    always_comb begin : sva_full_slots
-      sva_taken = '0;
-      for (int q = 0; q < int'(gp); q++) begin
-        if (alloc_new[q]) sva_taken[alloc_slot[q]] = 1'b1;
-      end
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        sva_usable[s] = !sva_taken[s] && ((slot_state_q[s] == SlotIdle) ||
-            ((slot_state_q[s] == SlotFault) && (s1_req[gp].nonspec || reclaim_ok[s])));
-      end
-    end
-    a_full_no_usable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (s1_valid[gp] && !lookup_kill_i[gp] && !flush_i && (lookup_rsp_o[gp].status == TlbMissFull))
-        |-> (sva_usable == '0))
-    else $error("elm_utlb: TlbMissFull while a slot could be allocated or reclaimed");
   end
 
   a_refill_slot_walk :

@@ -4,9 +4,7 @@
 // walk: Fill with the leaf's page size, page number, permissions and global bit, the A bit (and
 // D for a store at the ROB head) already in memory; Fault with the cause (or a Fill with D clear
 // for a store to a page with D clear while hardware update is off); Retry exactly when an
-// SFENCE.VMA or a change of satp (mode, ASID, root) came after the acceptance (up to the refill
-// cycle), or translation was off for the access at the acceptance (a request queued before
-// satp.MODE became Bare reads no page table and fills nothing). Also: valid/ready with the
+// SFENCE.VMA came after the acceptance (up to the refill cycle). Also: valid/ready with the
 // payload held, no acceptance in an SFENCE.VMA cycle, one outstanding request per slot.
 typedef class mmu_tb_ctrl;
 
@@ -24,8 +22,6 @@ class mmu_tb_miss_mon;
   int unsigned n_fill[3];
   int unsigned n_fault;
   int unsigned n_retry;
-  int unsigned n_retry_satp;  // Retry for a satp change during the walk
-  int unsigned n_retry_bare;  // Retry for translation off at the acceptance
   int unsigned n_skipped;
   int unsigned n_nonspec_st;
   longint last_quiet;
@@ -83,9 +79,7 @@ class mmu_tb_miss_mon;
     xlat_t      m;
     tlb_entry_t e = rf.entry;
     u64         va = canon(u64'(r.vpn) << 12);
-    bit         sf_stale = ctrl.last_sfence > r.cycle;
-    bit         satp_stale = ctrl.last_satp_change > r.cycle;
-    bit         stale = sf_stale || satp_stale || r.bare;
+    bit         stale = ctrl.last_sfence > r.cycle;
     vpn_t       vmask;
     u64         low;
     if (traced(va)) begin
@@ -95,31 +89,21 @@ class mmu_tb_miss_mon;
     if (stale) begin
       if (rf.result != RefillRetry) begin
         tb_fail($sformatf(
-                "cyc %0d refill %s (SFENCE.VMA cyc %0d, satp change cyc %0d, bare %0d): %s, got %s",
+                "cyc %0d refill %s after SFENCE.VMA at cyc %0d: expected Retry, got %s",
                 cycle,
                 req_str(
                     r
                 ),
                 ctrl.last_sfence,
-                ctrl.last_satp_change,
-                r.bare,
-                "expected Retry",
                 rf.result.name()
                 ));
       end
       n_retry++;
-      if (r.bare) n_retry_bare++;
-      else if (satp_stale && !sf_stale) n_retry_satp++;
       return;
     end
     if (rf.result == RefillRetry) begin
       tb_fail($sformatf(
-              "cyc %0d refill %s: Retry without an SFENCE.VMA or satp change during the walk",
-              cycle,
-              req_str(
-                  r
-              )
-              ));
+              "cyc %0d refill %s: Retry without an SFENCE.VMA during the walk", cycle, req_str(r)));
     end
     if (ctrl.touched(va, va + PageBytes - 1, r.cycle)) begin
       n_skipped++;
@@ -266,8 +250,7 @@ class mmu_tb_miss_mon;
         c.sum,
         c.mxr,
         c.adue,
-        n_ptw_reads,
-        !c.sv39 || mmu_tb_model::eff_priv(c, req.access) == PrivM
+        n_ptw_reads
     };
     n_acc++;
     if (req.access == AccStore && req.nonspec) n_nonspec_st++;

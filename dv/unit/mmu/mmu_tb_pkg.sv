@@ -77,7 +77,6 @@ package mmu_tb_pkg;
     logic                mxr;
     logic                adue;
     longint              reads;     // walker-port reads accepted before the acceptance
-    bit                  bare;      // translation off for the access at the acceptance
   } walk_req_t;
 
   // +trace_va=HEX: every lookup, walk request and refill of that 4 KiB page (+trace_level=L:
