@@ -79,12 +79,13 @@ Memory pipeline and coherence
   passes there before and after the change.
 - The stream prefetcher stops at the end of each 4 KiB page and restarts on the first demand
   load of the next page (it may not look up a page no load was translated in).
-- Not run on this revision: the core testbench build of both configurations timed out
-  (3,600 s, machine load above 80), so ``amo_acquire_order`` and ``pf_page_bound`` have not
-  passed yet, and ``rv64a``, ``snoop_lrsc*``, ``race_*``, ``rand_alu_mem_a``, the benchmarks
-  (``bench_stream``'s figure under the page-confined prefetcher included), the issue-queue unit
-  tests and the timing of the restructured prefetcher are unmeasured. On the revision before,
-  ``amo_acquire_order`` failed in Management (240 loads performed before an older LR/AMO).
+- ``amo_acquire_order`` fails on the revision before the ordering rule (Management: 240 loads
+  performed before an older LR or AMO) and passes on this one in both configurations, with
+  ``rv64a``, ``snoop_lrsc*`` and the benchmarks (``make test``). ``pf_page_bound`` fails in the
+  Application configuration (``dv/tests/known_fail.list``): the stream prefetcher still reads
+  two lines of the page after the page of the loads that trained it; the cause is not
+  analysed. The timing of the restructured prefetcher is not measured (no synthesis of this
+  revision).
 
 Fault containment
 
@@ -252,11 +253,9 @@ Verification
   registered fence check's assertion (``a_fence_ok_holds`` in ``elm_lsu``) has not been shown to
   fail: no build of a planted copy of the core fitted in the time of the shared machine.
 - The registered head permission, the registered FENCE.I clean request and the issue queues'
-  registered at-head flags passed Verilator ``-Wall`` lint on both configurations only. On the
-  overloaded shared machine (load above 60, memory exhausted) neither core testbench nor the
-  issue unit bench finished building within the runner's hour, so no top-level test, no unit
-  test and no ``make elab`` ran on them, and their new assertions (``a_head_perm``,
-  ``a_head_next``, ``a_dc_clean_head``, ``a_fencei_clean`` in ``elm_commit``,
+  registered at-head flags pass ``make lint``, ``make elab``, the issue unit bench and the
+  top-level tests of ``make test`` in both configurations; their new assertions
+  (``a_head_perm``, ``a_head_next``, ``a_dc_clean_head``, ``a_fencei_clean`` in ``elm_commit``,
   ``a_head_valid_next`` in ``elm_rob``, ``a_head_flag`` in both queue modules) have not been
   shown to fail on planted faults. A FENCE.I now waits one cycle longer (the registered clean
   request).
@@ -350,12 +349,8 @@ Checks of make run and the co-simulation
 - The offline comparison with Spike's ``--log-commits`` trace is off wherever the co-simulation
   runs; the mutants of ``dv/mutants/mutants.tsv`` were not rerun since, so a mutant caught only
   by the offline comparison would now survive unnoticed until ``make mutants`` runs.
-- Not run on this revision: ``bare_rvtest`` and ``bare_printf`` in the Application
-  configuration (its testbench build did not finish in the runner's hour on the loaded
-  machine), ``bare_printf`` in Management after the scoreboard change above (its earlier run
-  failed there, on a fromhost poll: "MEMORY SCOREBOARD: load at pc 80002060 from 80001040
-  returned 0, memory holds 1"), both known failures with their bands, and ``make run``
-  end-to-end.
+- ``bare_rvtest`` and ``bare_printf`` pass in both configurations (``make test``); ``make run``
+  end to end was not tried on a fresh clone with these changes.
 
 Tests that fail
 ---------------
@@ -419,9 +414,9 @@ Figures from ``make test`` in the Application configuration unless named.
   way-choice cycle to lookups removes the delay; written, not yet tested, not in this revision.
   The front end stays above the 50,000-cell unit budget: the storage left in flops
   (fetch queue, resume buffer, block buffer, return stack) and the logic are not yet sized.
-- The top-level tests were not run on this revision's front end and I-cache: the core
-  testbench build timed out (3,600 s) on the loaded machine in both configurations. The
-  front-end unit bench (25 tests, both configurations) and the RAM wrapper tests passed.
+- With the predictor arrays and the Management I-cache tags in macros, the top-level tests of
+  ``make test`` pass in both configurations; the front-end unit bench (25 tests) and the RAM
+  wrapper tests pass.
 - The F1 path from the BTB and gshare macros has not been timed after synthesis; the budget
   (macro data at 0.22 ns, wrapper hold and bank muxes) is from the Liberty and planning
   figures only.

@@ -367,9 +367,8 @@ retire count to ``head_*_next``         the retire selection and the head add (1
 The registered clean request delays a FENCE.I by one cycle; the registered permission changes
 no cycle of the head sequencing (the flop is loaded with the AND that fed the port before).
 
-These are design estimates. The registered permission, clean request and next-cycle head have
-passed Verilator ``-Wall`` lint on both configurations; no simulation of them has finished
-(``doc/known_issues.rst``). Out-of-context synthesis of ``elm_commit`` (Management, the stock
+These are design estimates. The registered permission, clean request and next-cycle head pass
+``make lint``, ``make elab`` and the top-level tests of ``make test``. Out-of-context synthesis of ``elm_commit`` (Management, the stock
 flow with ``syn/pnr.mk``, port delays of ``syn/elm_unit.sdc``) timed with OpenROAD at the slow
 corner (ideal clocks, no wires, reset excluded): worst register endpoint +992.4 ps (from the
 CSR request port to a counter event select), worst output +710.5 ps (``lsu_o.head_idx_next``,

@@ -407,9 +407,9 @@ register files (the array is still written from the write buses in their own cyc
 per-queue payloads are built; their remaining wide fields are listed in Per-queue payloads.
 
 The registered at-head flags and the bench's drive of commit's next-cycle head (the head of a
-cycle is the one the bench announced as next in the cycle before) have passed Verilator
-``--lint-only -Wall`` on both configurations only; the bench, slang, ``make elab`` and the
-top-level runs below are of the version before them (``doc/known_issues.rst``).
+cycle is the one the bench announced as next in the cycle before) pass ``make lint``, ``make
+elab``, the issue unit bench (``iq_*``, both configurations) and the top-level tests of ``make
+test``; the runs listed below are of the version before them.
 
 Run: Verilator ``--lint-only -Wall`` and slang on both configurations, ``make elab``, and the
 unit bench ``dv/unit/issue`` (random traffic with load cancels, mispredicts, flushes, resets,
