@@ -193,14 +193,14 @@ Verification
   invalidations disabled) is expected to survive ``snoop_random``, the test its row names;
   ``snoop_load_order`` requires the refetch that search causes (``doc/testplan.rst``, "Snoop
   cases").
-- ``make pnr`` lays out the Management configuration unit by unit; it has been run for two
+- ``make pnr`` lays out the Management configuration unit by unit; it has been run for three
   units: the safety unit (``make pnr-elm_safety``, with the five error ports of the revision
   before the MMU's three: 12,722 cells, every net routed, no DRC violation, worst setup slack
   +852 ps and hold slack +29 ps over the slow and fast corners) and the walker port (``make
   pnr-elm_dcache_ptw`` on the RTL of this revision's walker port: 2,958 cells, 3,186 nets
-  routed, no DRC violation, setup +841.6 ps, hold +32.0 ps). ``make pnr-elm_biu`` was started
-  and had not finished detailed routing (over 75 minutes on the loaded machine). The other 11
-  units were not run; the issue unit (about 174,000 cells) and the commit unit (about 144,000)
+  routed, no DRC violation, setup +841.6 ps, hold +32.0 ps) and the bus interface (``make
+  pnr-elm_biu``, whose RTL this revision did not change: 13,582 cells, 14,260 nets routed, no
+  DRC violation, setup +679.3 ps, hold +37.6 ps). The other 10 units were not run; the issue unit (about 174,000 cells) and the commit unit (about 144,000)
   are far past the size this machine routes (about 60,000 cells in 18 GB); the front end,
   68,454 cells out of context with its predictor arrays in macros (below), is still past it.
   The gate-level run of the synthesized netlist (one top-level test, and reset from X in

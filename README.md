@@ -152,7 +152,7 @@ path from the ROB head through commit's head information to the LSU and the walk
 the tag copies; commit's head permission and FENCE.I clean request now come from flops, and
 the issue queues hold per-entry at-head flags, but the whole netlist has not been timed again
 (`doc/known_issues.rst`). The Application configuration has not been synthesized. `make pnr`
-has laid out the safety unit and the walker port (routed, no DRC violation, positive setup
+has laid out the safety unit, the walker port and the bus interface (routed, no DRC violation, positive setup
 and hold slack at both corners); the other units have not been run. The front end's
 predictor arrays and the Management I-cache tags sit in RAM macros: out-of-context synthesis
 of the Management front end gives 68,454 cells (297,758 in the whole-core synthesis before),
