@@ -82,9 +82,10 @@ Memory pipeline and coherence
 - ``amo_acquire_order`` fails on the revision before the ordering rule (Management: 240 loads
   performed before an older LR or AMO) and passes on this one in both configurations, with
   ``rv64a``, ``snoop_lrsc*`` and the benchmarks (``make test``). ``pf_page_bound`` fails in the
-  Application configuration (``dv/tests/known_fail.list``): the stream prefetcher still reads
-  two lines of the page after the page of the loads that trained it; the cause is not
-  analysed. The timing of the restructured prefetcher is not measured (no synthesis of this
+  Application configuration (``dv/tests/known_fail.list``): two lines of the page after the
+  streamed page are read; the cause is not analysed, and the test cannot tell a prefetch from
+  a wrong-path demand load past the stream loop's exit branch (``ld`` at the loop top, taken
+  ``bnez`` predicted at the exit), which is a legal speculative access. The timing of the restructured prefetcher is not measured (no synthesis of this
   revision).
 
 Fault containment
