@@ -28,6 +28,8 @@ elm_iq_mem          memory queue: free-vector allocation, oldest-ready select wi
                     (FENCE, ROB-head operations), two per cycle; ``mem_payload_t``
 elm_iq_src          every queue: source tags, register files and operand state, their wakeup
                     and cancel (``src_next``), per entry all-ready and load dependence
+elm_iq_head_flag    every queue: registered at-head flag per entry, loaded from commit's
+                    next-cycle head (payload type as a parameter)
 elm_iq_age_order    every queue: allocation order in the common ``elm_age_matrix``
                     (``rtl/common``), oldest and second-oldest requester in parallel, the
                     registered matrix for order rules
@@ -90,8 +92,9 @@ every entry, with the fan-out of 48 sources (0.45 ns) -> ``src_next`` and ready 
 (0.2 ns): about 1.7 ns. The payload mux runs in parallel into the RF-stage register.
 
 at_head micro-ops
-  An entry with ``uop.at_head`` requests only while its registered at-head flag is set. The
-  flag is computed one cycle early from commit's next-cycle head: it is loaded every cycle with
+  An entry with ``uop.at_head`` requests only while its registered at-head flag
+  (``elm_iq_head_flag``, one cell that every queue instantiates) is set. The flag is computed
+  one cycle early from commit's next-cycle head: it is loaded every cycle with
   ``commit_i.head_valid_next && commit_i.head_idx_next == rob_idx``, where ``rob_idx`` is the
   entry's own for an entry that stays and the allocation slot's for an entry written in the
   cycle. So in every cycle the flag equals ``commit_i.head_valid && commit_i.head_idx ==

@@ -150,27 +150,28 @@ module elm_iq_mem
     end
   end
 
-  // At-head flags: an entry's micro-op is the ROB head and has the head permission. The flag is
-  // computed one cycle early from commit's next-cycle head, for the entries in the queue and for
-  // the allocations, so the select sees a flop instead of the fanned-out head compare; it equals
-  // that compare in every cycle (a_head_flag).
-  logic [NumEntries-1:0] head_ok_q;
-  logic [NumEntries-1:0] head_ok_d;
-  logic [  NumAlloc-1:0] alloc_head_ok;  // allocation slot's micro-op is the next head
+  // At-head flags (elm_iq_head_flag): registered, loaded one cycle early from commit's
+  // next-cycle head, so the select sees a flop instead of the fanned-out head compare.
+  logic [NumEntries-1:0] head_ok;  // entry is the ROB head with the permission
 
-  always_comb begin : head_flags_next
-    for (int unsigned a = 0; a < NumAlloc; a++) begin
-      alloc_head_ok[a] = head_valid_next_i && (head_idx_next_i == alloc_uop_i[a].rob_idx);
-    end
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      head_ok_d[e] = head_valid_next_i && (head_idx_next_i == uop_q[e].rob_idx);
-    end
-    for (int unsigned a = 0; a < NumAlloc; a++) begin
-      if (alloc_go[a]) begin
-        head_ok_d[alloc_idx[a]] = alloc_head_ok[a];
-      end
-    end
-  end
+  elm_iq_head_flag #(
+      .NumEntries(NumEntries),
+      .NumAlloc  (NumAlloc),
+      .entry_t   (mem_payload_t)
+  ) u_head_flag (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .head_valid_i     (head_valid_i),
+      .head_idx_i       (head_idx_i),
+      .head_valid_next_i(head_valid_next_i),
+      .head_idx_next_i  (head_idx_next_i),
+      .entry_valid_i    (valid_q),
+      .entry_uop_i      (uop_q),
+      .alloc_valid_i    (alloc_go),
+      .alloc_idx_i      (alloc_idx),
+      .alloc_uop_i      (alloc_uop_i),
+      .head_ok_o        (head_ok)
+  );
 
   always_comb begin : entry_requests
     for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -179,7 +180,7 @@ module elm_iq_mem
       order_ok = !older_barrier[e] && ((uop_q[e].fu != FuFence) || !older_valid[e]);
       entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_ready[e] && order_ok && !fence_in_rf &&
           !head_op_in_rf && !flush_i && ((entry_dq1[e] & cancel_i) == '0) &&
-          !br_killed(mask_q[e], br_update_i) && (!uop_q[e].at_head || head_ok_q[e]);
+          !br_killed(mask_q[e], br_update_i) && (!uop_q[e].at_head || head_ok[e]);
     end
   end
 
@@ -331,14 +332,6 @@ module elm_iq_mem
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : head_flag_regs
-    if (!rst_ni) begin
-      head_ok_q <= '0;
-    end else begin
-      head_ok_q <= head_ok_d;
-    end
-  end
-
   // Payload: loaded on allocation; the branch mask is control and updated every cycle.
   always_ff @(posedge clk_i) begin : payload_regs
     for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -410,14 +403,6 @@ module elm_iq_mem
       valid_q
   ))
   else $error("elm_iq_mem: free count does not match the entries");
-  // The registered at-head flag of a live entry equals the head compare it replaces, so a
-  // micro-op issues as the head exactly when it is the head with the permission.
-  for (genvar ge = 0; ge < NumEntries; ge++) begin : gen_chk_head
-    a_head_flag :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[ge] |-> (head_ok_q[ge] == (head_valid_i && (head_idx_i == uop_q[ge].rob_idx))))
-    else $error("elm_iq_mem: at-head flag of entry %0d differs from the head compare", ge);
-  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
