@@ -25,6 +25,7 @@ class cm_tb_csr;
   xlen_t mstatus_known;
   logic [16:0] mie, mideleg, mip_sw;  // mip_sw: software bits 1, 5, 9 and bus error bit 16
   logic [15:0] medeleg;
+  xlen_t menvcfg;  // FIOM (bit 0) and ADUE (bit 61), doc/units/mmu.rst
   xlen_t mtvec, stvec, mepc, sepc, mcause, scause, mtval, stval, mscratch, sscratch, satp;
   bit known[int];  // data-only registers (no reset value), by address: present once written
   logic [31:0] mcounteren, scounteren;
@@ -68,6 +69,7 @@ class cm_tb_csr;
     mtvec = '0;
     stvec = '0;
     satp = '0;
+    menvcfg = '0;
     known.delete();
     mcounteren = '0;
     scounteren = '0;
@@ -133,21 +135,21 @@ class cm_tb_csr;
     v = '0;
     kn = '1;
     if (a >= 12'hC03 && a <= 12'hC1F) begin
-      v = (a <= 12'hC0A) ? hpmc[a-12'hC03] : '0;
-      if (a <= 12'hC0A && !hpmc_known[a-12'hC03]) kn = '0;
+      v = (a <= 12'hC0A) ? hpmc[int'(a) - 'hC03] : '0;
+      if (a <= 12'hC0A && !hpmc_known[int'(a) - 'hC03]) kn = '0;
       return 1;
     end
     if (a >= 12'hB03 && a <= 12'hB1F) begin
-      v = (a <= 12'hB0A) ? hpmc[a-12'hB03] : '0;
-      if (a <= 12'hB0A && !hpmc_known[a-12'hB03]) kn = '0;
+      v = (a <= 12'hB0A) ? hpmc[int'(a) - 'hB03] : '0;
+      if (a <= 12'hB0A && !hpmc_known[int'(a) - 'hB03]) kn = '0;
       return 1;
     end
     if (a >= 12'h323 && a <= 12'h33F) begin
-      v = (a <= 12'h32A) ? xlen_t'(hpme[a-12'h323]) : '0;
+      v = (a <= 12'h32A) ? xlen_t'(hpme[int'(a) - 'h323]) : '0;
       return 1;
     end
     if (a >= 12'h3B0 && a <= 12'h3BF) begin
-      v = xlen_t'(pmpaddr[a-12'h3B0]);
+      v = xlen_t'(pmpaddr[int'(a) - 'h3B0]);
       return 1;
     end
     unique case (a)
@@ -164,7 +166,7 @@ class cm_tb_csr;
         v = mstatus_val() & SstatusMask;
         kn = mstatus_known | ~SstatusMask;
       end
-      12'h104: v = xlen_t'(mie & mideleg);
+      12'h104: v = xlen_t'({mie & mideleg});
       12'h105: v = stvec;
       12'h106: v = xlen_t'(scounteren);
       12'h140, 12'h141, 12'h142, 12'h143, 12'h340, 12'h341, 12'h342, 12'h343: begin
@@ -180,7 +182,7 @@ class cm_tb_csr;
         endcase
         if (!is_known(int'(a))) kn = '0;
       end
-      12'h144: v = xlen_t'(mip_val() & mideleg);
+      12'h144: v = xlen_t'({mip_val() & mideleg});
       12'h180: v = satp;
       12'h300: begin
         v = mstatus_val();
@@ -191,6 +193,7 @@ class cm_tb_csr;
       12'h303: v = xlen_t'(mideleg);
       12'h304: v = xlen_t'(mie);
       12'h305: v = mtvec;
+      12'h30A: v = menvcfg;
       12'h306: v = xlen_t'(mcounteren);
       12'h320: v = xlen_t'(mcountinhibit);
       12'h344: v = xlen_t'(mip_val());
@@ -239,7 +242,7 @@ class cm_tb_csr;
     xlen_t old, kn;
     void'(lookup(r.addr, old, kn));
     if (r.addr == 12'h344) old = xlen_t'(mip_sw);
-    if (r.addr == 12'h144) old = xlen_t'(mip_sw & mideleg);
+    if (r.addr == 12'h144) old = xlen_t'({mip_sw & mideleg});
     return old;
   endfunction
 
@@ -253,16 +256,16 @@ class cm_tb_csr;
     endcase
     n_writes++;
     if (a >= 12'hB03 && a <= 12'hB0A) begin
-      hpmc[a-12'hB03] = nv;
-      hpmc_known[a-12'hB03] = 1'b1;
+      hpmc[int'(a) - 'hB03] = nv;
+      hpmc_known[int'(a) - 'hB03] = 1'b1;
       return 0;
     end
     if (a >= 12'h323 && a <= 12'h32A) begin
-      hpme[a-12'h323] = (nv > 64'd11) ? 4'd0 : nv[3:0];
+      hpme[int'(a) - 'h323] = (nv > 64'd11) ? 4'd0 : nv[3:0];
       return 0;
     end
     if (a >= 12'h3B0 && a <= 12'h3BF) begin
-      int i = int'(a - 12'h3B0);
+      int i = int'(a) - int'(12'h3B0);
       bit locked = pmpcfg[i][7];
       if (i < 15 && pmpcfg[i+1][7] && pmpcfg[i+1][4:3] == 2'd1) locked = 1'b1;
       if (!locked) pmpaddr[i] = nv[53:0];
@@ -343,6 +346,7 @@ class cm_tb_csr;
       12'h303: mideleg = nv[16:0] & MidelegMask;
       12'h304: mie = nv[16:0] & MieMask;
       12'h305: mtvec = {nv[63:2], 1'b0, nv[0]};
+      12'h30A: menvcfg = nv & 64'h2000_0000_0000_0001;
       12'h306: mcounteren = nv[31:0];
       12'h320: mcountinhibit = nv[10:0] & InhibitMask;
       12'h340: begin
@@ -401,9 +405,9 @@ class cm_tb_csr;
       sepc = {epc[63:1], 1'b0};
       scause = {intr, 58'd0, 5'(cause)};
       stval = tval;
-      known[12'h141] = 1;
-      known[12'h142] = 1;
-      known[12'h143] = 1;
+      known[int'(12'h141)] = 1;
+      known[int'(12'h142)] = 1;
+      known[int'(12'h143)] = 1;
       spie = sie;
       sie = 1'b0;
       spp = priv[0];
@@ -413,9 +417,9 @@ class cm_tb_csr;
       mepc = {epc[63:1], 1'b0};
       mcause = {intr, 58'd0, 5'(cause)};
       mtval = tval;
-      known[12'h341] = 1;
-      known[12'h342] = 1;
-      known[12'h343] = 1;
+      known[int'(12'h341)] = 1;
+      known[int'(12'h342)] = 1;
+      known[int'(12'h343)] = 1;
       mpie = mie_b;
       mie_b = 1'b0;
       mpp = 2'(priv);

@@ -37,6 +37,8 @@ class cm_tb_gen;
   int unsigned irq_pm;      // a line rises in a cycle (per mille)
   int unsigned stall_pm;    // a completion stall starts (per mille)
   int unsigned junk_pct;    // dispatch slots driven in a cycle that ignores them
+  bit irq_race;             // 0: no illegal CSR write in a cycle after which an interrupt can be
+                            // taken (elm_commit's a_irq_fresh counts it as a CSR state change)
   // state
   logic [NumLines-1:0] lines;
   int unsigned stall_left;
@@ -65,9 +67,10 @@ class cm_tb_gen;
     refetch_pm = 15;
     csr_w = 12;
     sys_w = 2;
-    irq_pm = 4;
-    stall_pm = 4;
+    irq_pm = 10;
+    stall_pm = 1;
     junk_pct = 30;
+    irq_race = 1;
     time_v = 64'h1000 + 64'(rng.range(0, 1 << 20));
     zero(zero_in);
     n_dispatched = 0;
@@ -136,6 +139,11 @@ class cm_tb_gen;
     foreach (rd_list[k]) add_access(rd_list[k], CsrRs, '0, 0);
     add_access(12'h300, CsrRw, mstatus_value(), 1);
     foreach (wr_list[k]) add_access(wr_list[k], CsrRw, rnd64(), 1);
+    add_access(12'h304, CsrRw, 64'h1_0AAA, 1);
+    add_access(12'h302, CsrRw, rnd64() | (rng.chance(50) ? 64'hB3FE : 64'h0), 1);
+    add_access(12'h303, CsrRw, rnd64(), 1);
+    add_access(12'h306, CsrRw, rnd64(), 1);
+    add_access(12'h106, CsrRw, rnd64(), 1);
   endfunction
 
   function xlen_t mstatus_value();
@@ -144,6 +152,7 @@ class cm_tb_gen;
     v[12:11] = 2'(rng.range(0, 3));
     if (rng.chance(60)) v[14:13] = 2'(rng.range(1, 3));
     if (rng.chance(60)) {v[22], v[21], v[20]} = 3'b000;
+    if (rng.chance(70)) {v[3], v[1]} = 2'b11;
     return v;
   endfunction
 
@@ -155,8 +164,8 @@ class cm_tb_gen;
                                12'h302, 12'h305, 12'h105, 12'h341, 12'h341, 12'h141, 12'h141,
                                12'h340, 12'h140, 12'h342, 12'h142, 12'h343, 12'h143, 12'h180,
                                12'h306, 12'h306, 12'h106, 12'h106, 12'h320, 12'h001, 12'h002,
-                               12'h003, 12'hC00, 12'hC01, 12'hC02, 12'hC00, 12'hC01, 12'hC02,
-                               12'hB00, 12'hB02, 12'h3A0, 12'h3A2, 12'h301, 12'hF14, 12'hF11};
+                               12'h003, 12'h30A, 12'h30A, 12'hC00, 12'hC01, 12'hC02, 12'hC00,
+                               12'hC01, 12'hC02, 12'hB00, 12'hB02, 12'h3A0, 12'h3A2, 12'h301, 12'hF14, 12'hF11};
     logic [11:0] odd_list[] = '{12'h3A1, 12'h3A3, 12'h10A, 12'h747, 12'h7A0, 12'h5A8, 12'hFFF,
                                 12'h200, 12'h000, 12'h7B0, 12'hDFF, 12'h9C0};
     if (r < 70) return rw_list[rng.range(0, rw_list.size() - 1)];
@@ -178,6 +187,9 @@ class cm_tb_gen;
     else r.wdata = 64'(rng.range(0, 255));
     if (r.addr == 12'h300 && r.op == CsrRw) r.wdata = mstatus_value();
     if (r.addr >= 12'h323 && r.addr <= 12'h33F) r.wdata = 64'(rng.range(0, 15));
+    if ((r.addr == 12'h304 || r.addr == 12'h104) && rng.chance(50)) r.wdata = 64'h1_0AAA;
+    if (r.addr == 12'h302 && rng.chance(50)) r.wdata = 64'hB3FE;
+    if (r.addr == 12'h303 && rng.chance(50)) r.wdata = 64'h222;
     if (r.addr == 12'h3A0 || r.addr == 12'h3A2) begin
       // rarely lock a region
       for (int k = 0; k < 8; k++) if (!rng.chance(3)) r.wdata[8*k+7] = 1'b0;
@@ -198,6 +210,7 @@ class cm_tb_gen;
     uop_t u = '0;
     logic [31:0] r32 = 32'(rnd64());
     logic [127:0] r128 = {rnd64(), rnd64()};
+    int unsigned lat;
     bit rvc = rng.chance(20) && !(k inside {KCsr, KMret, KSret, KWfi, KFenceI, KSfence, KEcall});
     u.pc = next_pc;
     u.is_rvc = rvc;
@@ -215,7 +228,8 @@ class cm_tb_gen;
     u.sys_op = SysNone;
     u.mem_size = mem_size_e'(rng.range(0, 3));
     plan = rf.blank;
-    plan.cpl_at = cyc + 1 + longint'(rng.chance(80) ? rng.range(0, 4) : rng.range(5, 40));
+    lat = rng.chance(80) ? rng.range(0, 4) : rng.range(5, 40);
+    plan.cpl_at = cyc + 1 + longint'(lat);
     unique case (k)
       KAlu: begin
         u.iq = IqInt;
@@ -302,7 +316,8 @@ class cm_tb_gen;
           default: begin
             u.sys_op = SysSfence;
             u.at_head = rng.chance(50);
-            u.insn = 32'h1200_0073;
+            u.insn = {7'h09, 5'(rnd64()), 5'(rnd64()), 3'b000, 5'b00000, 7'h73};
+            if (rng.chance(50)) u.insn[24:15] = '0;
             u.rs1_type = RegInt;
             u.rs2_type = RegInt;
           end
@@ -345,7 +360,8 @@ class cm_tb_gen;
     w[KCsr] = csr_w;
     w[KEcall] = sys_w;
     w[KEbreak] = sys_w;
-    w[KMret] = 2 * sys_w;
+    // in M with interrupts off a handler returns soon
+    w[KMret] = (rf.csr.priv == PrivM && !rf.csr.mie_b) ? 5 * sys_w : 2 * sys_w;
     w[KSret] = sys_w;
     w[KWfi] = wfi_w;
     w[KFenceI] = sys_w;
@@ -384,7 +400,7 @@ class cm_tb_gen;
     // ---- interrupt lines ----
     update_lines();
     in.lines = lines;
-    in.bus_err = (mode == ModeRandom) && (rng.range(0, 999) < 2);
+    in.bus_err = (mode == ModeRandom) && (rng.range(0, 999) < 3);
 
     if (rf.flush_now) begin
       // the flush cycle: the units drop everything; dispatch slots are driven but ignored
@@ -394,7 +410,7 @@ class cm_tb_gen;
 
     // ---- completion stall phases ----
     if (stall_left != 0) stall_left--;
-    else if (mode == ModeRandom && rng.range(0, 999) < stall_pm) stall_left = rng.range(20, 160);
+    else if (mode == ModeRandom && rng.range(0, 999) < stall_pm) stall_left = rng.range(20, 120);
 
     // ---- branch resolution (ALU 0) ----
     br_idx = 0;
@@ -423,7 +439,9 @@ class cm_tb_gen;
     if (rf.count != 0 && !int0_used) begin
       int unsigned h = rf.head;
       if (rf.ent[h].kind == KCsr && !rf.ent[h].csr_issued && rf.ent[h].granted &&
-          !rf.choice_next.valid && rng.chance(70)) begin
+          !rf.choice_next.valid && rng.chance(70) &&
+          (irq_race || !rf.ent[h].csr.write || rf.csr.illegal_reason(rf.ent[h].csr) == "" ||
+           !cm_tb_csr::choose(rf.csr.snap()).valid)) begin
         in.csr = rf.ent[h].csr;
         n_csr_issued++;
         if (in.csr.addr == 12'h344 || in.csr.addr == 12'h144) in.bus_err = 0;
@@ -567,7 +585,6 @@ class cm_tb_gen;
   cyc_in_t zero_in;  // every input zero (set by zero())
   ent_t pending_plans[MaxWidth];
   int unsigned pending_n;
-  int unsigned pending_tail;
 
   // After the model's step: attach the completion plans to the entries that were dispatched,
   // follow redirects, and move the init sequence on.
@@ -621,6 +638,12 @@ class cm_tb_gen;
     end
     if (rf.count != 0 && rf.ent[rf.head].kind == KWfi) wfi_wait++;
     else wfi_wait = 0;
+    // an incomplete store at the head that had the permission: an interrupt must wait for it
+    if (rf.count != 0 && rf.ent[rf.head].kind == KStore && !rf.ent[rf.head].done &&
+        rf.ent[rf.head].granted && !rf.ent[rf.head].sent && rng.chance(25)) begin
+      rf.ent[rf.head].cpl_at = cyc + 8;
+      for (int k = 0; k < NumLines; k++) lines[k] = 1;
+    end
     if (wfi_wait > 24) begin
       logic [16:0] m = rf.csr.mie;
       if (m[11]) lines[LnMExt] = 1;

@@ -135,6 +135,7 @@ package cm_tb_pkg;
     trace_t      [MaxWidth-1:0] trace;
     logic                       hw_err_ack;
     csr_req_t                   safe_req;
+    logic                       wfi;
   } cyc_out_t;
 
   // State the registered interrupt choice is made from (one cycle of the CSR file).
@@ -153,8 +154,6 @@ package cm_tb_pkg;
     bit          to_s;
   } irq_choice_t;
 
-  // verilator lint_on UNUSEDSIGNAL
-
   // The shared generator widens its 32-bit bounds to its 64-bit state on purpose.
   // verilator lint_off WIDTHEXPAND
   `include "elm_tb_rng.svh"
@@ -162,5 +161,7 @@ package cm_tb_pkg;
   `include "cm_tb_csr.svh"
   `include "cm_tb_ref.svh"
   `include "cm_tb_gen.svh"
+
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage : cm_tb_pkg

@@ -41,8 +41,9 @@ class cm_tb_ref;
   bit exp_flush;
   xlen_t exp_target;
   bit exp_ic;
-  bit exp_sfence;  // an SFENCE.VMA retired in the last cycle without its sfence_o pulse
-  bit sfence_done;
+  bit exp_sfence;  // an SFENCE.VMA retired in the last cycle
+  bit sfence_rs1_nz;
+  bit sfence_rs2_nz;
   bit exp_dc_clean;
   bit dc_clean_check;
   trace_t exp_trace[MaxWidth];
@@ -141,7 +142,8 @@ class cm_tb_ref;
     exp_flush = 0;
     exp_ic = 0;
     exp_sfence = 0;
-    sfence_done = 0;
+    sfence_rs1_nz = 0;
+    sfence_rs2_nz = 0;
     exp_dc_clean = 0;
     dc_clean_check = 1;
     for (int k = 0; k < MaxWidth; k++) exp_trace[k] = '0;
@@ -312,7 +314,7 @@ class cm_tb_ref;
     if (o.fp_en !== csr.fp_on()) fail($sformatf("fp_enabled_o %b, expected %b", o.fp_en,
                                                  csr.fp_on()));
     if (o.mmu.priv !== csr.priv || o.mmu.mprv !== csr.mprv || o.mmu.mpp !== priv_e'(csr.mpp) ||
-        o.mmu.sum !== csr.sum || o.mmu.mxr !== csr.mxr)
+        o.mmu.sum !== csr.sum || o.mmu.mxr !== csr.mxr || o.mmu.adue !== csr.menvcfg[61])
       fail($sformatf("mmu_ctrl_o priv %0d mprv %b mpp %0d sum %b mxr %b, expected %0d %b %0d %b %b",
                      o.mmu.priv, o.mmu.mprv, o.mmu.mpp, o.mmu.sum, o.mmu.mxr, csr.priv,
                      csr.mprv, csr.mpp, csr.sum, csr.mxr));
@@ -361,12 +363,12 @@ class cm_tb_ref;
           csr.mcycle_known = 1;
         end
         if (in.csr.addr >= 12'hB03 && in.csr.addr <= 12'hB0A) begin
-          csr.hpmc[in.csr.addr-12'hB03] = o.csr_rsp.rdata;
-          csr.hpmc_known[in.csr.addr-12'hB03] = 1;
+          csr.hpmc[int'(in.csr.addr) - 'hB03] = o.csr_rsp.rdata;
+          csr.hpmc_known[int'(in.csr.addr) - 'hB03] = 1;
         end
         if (in.csr.addr >= 12'hC03 && in.csr.addr <= 12'hC0A) begin
-          csr.hpmc[in.csr.addr-12'hC03] = o.csr_rsp.rdata;
-          csr.hpmc_known[in.csr.addr-12'hC03] = 1;
+          csr.hpmc[int'(in.csr.addr) - 'hC03] = o.csr_rsp.rdata;
+          csr.hpmc_known[int'(in.csr.addr) - 'hC03] = 1;
         end
       end
       ent[head].csr_issued = 1;
@@ -441,6 +443,10 @@ class cm_tb_ref;
       n_ret = 1;
     end
 
+    // wfi_o: a completed WFI waits at the head (doc/units/safety.rst, the watchdog's pause)
+    if (o.wfi !== (ev == EvWait && ent[hidx].kind == KWfi))
+      fail($sformatf("wfi_o %b, expected %b", o.wfi, ev == EvWait && ent[hidx].kind == KWfi));
+
     // ---- retire outputs (combinational) -------------------------------------------------------
     for (int k = 0; k < rw; k++) begin
       if (k < n_ret) begin
@@ -459,17 +465,14 @@ class cm_tb_ref;
     if (o.lsu.ld_count !== 3'(n_ld) || o.lsu.st_valid !== st)
       fail($sformatf("lsu_o ld_count %0d st_valid %b, expected %0d %b", o.lsu.ld_count,
                      o.lsu.st_valid, n_ld, st));
-    // sfence_o: one pulse per retired SFENCE.VMA, in its retire cycle or the next (the
-    // specification does not say whether the port is registered), always a full flush
-    if (o.sfence.valid === 1'b1) begin
-      if (o.sfence.rs1_nz !== 1'b0 || o.sfence.rs2_nz !== 1'b0)
-        fail("sfence_o flushes less than every translation");
-      if (exp_sfence) exp_sfence = 0;
-      else if (ev != EvSfence) fail("sfence_o.valid without a retiring SFENCE.VMA");
-      else sfence_done = 1;
-    end else if (exp_sfence) fail("sfence_o.valid missing for the SFENCE.VMA of the last cycle");
-    if (ev == EvSfence && !sfence_done) exp_sfence = 1;
-    sfence_done = 0;
+    // sfence_o: from registers in the cycle after the SFENCE.VMA retires, with the flush;
+    // rs1_nz and rs2_nz from the register fields of the instruction (doc/units/mmu.rst,
+    // "Control and SFENCE.VMA")
+    if (o.sfence.valid !== exp_sfence)
+      fail($sformatf("sfence_o.valid %b, expected %b", o.sfence.valid, exp_sfence));
+    if (exp_sfence && (o.sfence.rs1_nz !== sfence_rs1_nz || o.sfence.rs2_nz !== sfence_rs2_nz))
+      fail($sformatf("sfence_o rs1_nz/rs2_nz %b/%b, expected %b/%b", o.sfence.rs1_nz,
+                     o.sfence.rs2_nz, sfence_rs1_nz, sfence_rs2_nz));
 
     // ---- end of the cycle: counters, CSR write, head event ------------------------------------
     n_counted = 0;
@@ -689,6 +692,11 @@ class cm_tb_ref;
     exp_flush = flush_next;
     exp_target = target_next;
     exp_ic = ic_next;
+    exp_sfence = (ev == EvSfence);
+    if (ev == EvSfence) begin
+      sfence_rs1_nz = ent[hidx].uop.insn[19:15] != 5'd0;
+      sfence_rs2_nz = ent[hidx].uop.insn[24:20] != 5'd0;
+    end
     exp_dc_clean = dc_next;
     for (int k = 0; k < MaxWidth; k++) exp_trace[k] = tr_next[k];
     flush_now = flush_next;

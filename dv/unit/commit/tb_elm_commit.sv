@@ -13,9 +13,12 @@
 // of traffic, the same again, and a final drain. The RTL's assertions run (--assert).
 //
 // Plusargs: +seed=N, +cycles=N (default 30000), +reset_at=N (0: none; default a random cycle),
-// +cpl_pct, +exc_pct, +mis_pct, +csr_w, +sys_w, +irq_pm, +stall_pm, +watchdog=N (cycles without
-// retirement or flush), +cover=0 (do not require every cover counter). Pass: the last line is
-// PASS; the first mismatch stops with $fatal.
+// +cpl_pct, +exc_pct, +mis_pct, +csr_w, +sys_w, +irq_pm, +stall_pm, +irq_race=0 (no illegal CSR
+// write in a cycle after which an interrupt can be taken; doc/known_issues.rst), +watchdog=N
+// (cycles without retirement or flush), +cover=N (0: no cover counter required, 1: the common
+// ones (default), 2: also each interrupt and exception cause and the interrupt held by a store),
+// +verbose=1 (a line per cycle). Pass: the last line is PASS; the first mismatch stops with
+// $fatal.
 module tb_elm_commit #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration under test
 );
@@ -147,6 +150,7 @@ module tb_elm_commit #(
   int unsigned tput_sum;
   int unsigned tput_phases;
   bit tput_done;
+  string cfg_name;
 
   function automatic void drive(cyc_in_t i);
     dis_valid = i.dis_valid[DecodeWidth-1:0];
@@ -184,12 +188,16 @@ module tb_elm_commit #(
     s.fp_en = fp_enabled;
     s.hw_err_ack = hw_err_ack;
     s.safe_req = safe_csr_req;
+    s.wfi = wfi;
   endfunction
 
-  // A counter that must be nonzero at the end of the run.
-  function automatic int unsigned cover_count(string name, int unsigned n);
-    $display("tb: cover %-28s %0d", name, n);
-    return (n == 0) ? 1 : 0;
+  // A counter that must be nonzero at the end of the run when require_cover reaches its level
+  // (1: every test, 2: the long tests: each cause and the rare interrupt cases).
+  function automatic int unsigned cover_count(string name, int unsigned n, int unsigned level);
+    if (n == 0 && require_cover < level)
+      $display("commit bench: cover %-28s %0d (not required)", name, n);
+    else $display("commit bench: cover %-28s %0d", name, n);
+    return (n == 0 && require_cover >= level) ? 1 : 0;
   endfunction
 
   task automatic do_reset(int unsigned hold);
@@ -228,8 +236,11 @@ module tb_elm_commit #(
     if ($value$plusargs("sys_w=%d", knob)) gen.sys_w = knob;
     if ($value$plusargs("irq_pm=%d", knob)) gen.irq_pm = knob;
     if ($value$plusargs("stall_pm=%d", knob)) gen.stall_pm = knob;
-    $display("tb: %s configuration, seed %0d, %0d cycles, reset at %0d",
-             (RetireWidth == 4) ? "Application" : "Management", seed, num_cycles, reset_at);
+    if ($value$plusargs("irq_race=%d", knob)) gen.irq_race = knob != 0;
+    if (RetireWidth == 4) cfg_name = "Application";
+    else cfg_name = "Management";
+    $display("commit bench: %s configuration, seed %0d, %0d cycles, reset at %0d", cfg_name,
+             seed, num_cycles, reset_at);
 
     drive(gen.zero_in);
     n_resets = 0;
@@ -265,7 +276,7 @@ module tb_elm_commit #(
         if (tput_cycle == TputSkip + TputWindow) begin
           tput_done = 1;
           tput_phases++;
-          $display("tb: retire throughput %0.3f per cycle over %0d cycles (target %0d)",
+          $display("commit bench: retire throughput %0.3f per cycle over %0d cycles (target %0d)",
                    real'(tput_sum) / real'(TputWindow), TputWindow, RetireWidth);
           if (tput_sum != RetireWidth * TputWindow)
             rf.fail($sformatf("retire throughput %0.3f per cycle, target %0d",
@@ -284,45 +295,45 @@ module tb_elm_commit #(
     end
     if (rf.count != 0) rf.fail("the final drain did not empty the ROB");
 
-    $display("tb: %0d cycles, %0d retired, %0d traps (%0d interrupts, %0d exceptions, %0d to S)",
+    $display("commit bench: %0d cycles, %0d retired, %0d traps (%0d interrupts, %0d exceptions, %0d to S)",
              cycle, rf.n_retired, rf.n_traps, rf.n_irqs, rf.n_excs, rf.n_to_s);
-    $display("tb: %0d CSR accesses (%0d illegal), %0d dispatched, %0d ignored dispatch cycles",
+    $display("commit bench: %0d CSR accesses (%0d illegal), %0d dispatched, %0d ignored dispatch cycles",
              gen.n_csr_issued, rf.n_csr_illegal, gen.n_dispatched, gen.n_junk);
     missing = 0;
-    missing += cover_count("throughput phases", tput_phases);
-    missing += cover_count("resets under traffic", n_resets);
-    missing += cover_count("ROB full cycles", rf.n_full_cycles);
-    missing += cover_count("head wraps", rf.n_wraps);
-    missing += cover_count("full-width retire groups", rf.n_width_groups);
-    missing += cover_count("groups cut at a second store", rf.n_store_stops);
-    missing += cover_count("mispredicts", rf.n_mispredicts);
-    missing += cover_count("killed exception completions", rf.n_pend_dropped);
-    missing += cover_count("older exception won", rf.n_exc_older_wins);
-    missing += cover_count("interrupts", rf.n_irqs);
-    missing += cover_count("exceptions", rf.n_excs);
-    missing += cover_count("traps to S", rf.n_to_s);
-    missing += cover_count("MRET", rf.n_mret);
-    missing += cover_count("SRET", rf.n_sret);
-    missing += cover_count("WFI", rf.n_wfi);
-    missing += cover_count("FENCE.I", rf.n_fencei);
-    missing += cover_count("SFENCE.VMA", rf.n_sfence);
-    missing += cover_count("refetch", rf.n_refetch);
-    missing += cover_count("flushing CSR writes", rf.n_csr_flush);
-    missing += cover_count("CSR retired without flush", rf.n_csr_noflush);
-    missing += cover_count("illegal CSR accesses", rf.n_csr_illegal);
-    missing += cover_count("interrupt held by a store", rf.n_irq_store_held);
-    missing += cover_count("cycles in U", rf.n_priv_cycles[PrivU]);
-    missing += cover_count("cycles in S", rf.n_priv_cycles[PrivS]);
-    missing += cover_count("cycles in M", rf.n_priv_cycles[PrivM]);
+    missing += cover_count("throughput phases", tput_phases, 1);
+    missing += cover_count("resets under traffic", n_resets, 1);
+    missing += cover_count("ROB full cycles", rf.n_full_cycles, 1);
+    missing += cover_count("head wraps", rf.n_wraps, 1);
+    missing += cover_count("full-width retire groups", rf.n_width_groups, 1);
+    missing += cover_count("groups cut at a second store", rf.n_store_stops, 1);
+    missing += cover_count("mispredicts", rf.n_mispredicts, 1);
+    missing += cover_count("killed exception completions", rf.n_pend_dropped, 1);
+    missing += cover_count("older exception won", rf.n_exc_older_wins, 1);
+    missing += cover_count("interrupts", rf.n_irqs, 1);
+    missing += cover_count("exceptions", rf.n_excs, 1);
+    missing += cover_count("traps to S", rf.n_to_s, 1);
+    missing += cover_count("MRET", rf.n_mret, 1);
+    missing += cover_count("SRET", rf.n_sret, 1);
+    missing += cover_count("WFI", rf.n_wfi, 1);
+    missing += cover_count("FENCE.I", rf.n_fencei, 1);
+    missing += cover_count("SFENCE.VMA", rf.n_sfence, 1);
+    missing += cover_count("refetch", rf.n_refetch, 1);
+    missing += cover_count("flushing CSR writes", rf.n_csr_flush, 1);
+    missing += cover_count("CSR retired without flush", rf.n_csr_noflush, 1);
+    missing += cover_count("illegal CSR accesses", rf.n_csr_illegal, 1);
+    missing += cover_count("interrupt held by a store", rf.n_irq_store_held, 2);
+    missing += cover_count("cycles in U", rf.n_priv_cycles[PrivU], 1);
+    missing += cover_count("cycles in S", rf.n_priv_cycles[PrivS], 1);
+    missing += cover_count("cycles in M", rf.n_priv_cycles[PrivM], 1);
     foreach (rf.n_irq_cause[c]) begin
       if (c inside {1, 3, 5, 7, 9, 11, 16})
-        missing += cover_count($sformatf("interrupt cause %0d", c), rf.n_irq_cause[c]);
+        missing += cover_count($sformatf("interrupt cause %0d", c), rf.n_irq_cause[c], 2);
     end
     foreach (rf.n_exc_cause[c]) begin
       if (c inside {1, 2, 3, 4, 5, 6, 7, 8, 9, 11, 12, 13, 15})
-        missing += cover_count($sformatf("exception cause %0d", c), rf.n_exc_cause[c]);
+        missing += cover_count($sformatf("exception cause %0d", c), rf.n_exc_cause[c], 2);
     end
-    if (require_cover != 0 && missing != 0) begin
+    if (missing != 0) begin
       $display("tb: FAIL: %0d cover counters are zero", missing);
       $fatal(1, "tb: commit unit test failed");
     end
