@@ -85,7 +85,7 @@ class cm_tb_csr;
     fflags = '0;
     frm = '0;
     for (int k = 0; k < 16; k++) begin
-      pmpcfg[k] = '0;
+      pmpcfg[k]  = '0;
       pmpaddr[k] = '0;
     end
     lines_q = '0;
@@ -116,11 +116,11 @@ class cm_tb_csr;
   // mip as a read returns it: lines registered once, OR the software bits.
   function logic [16:0] mip_val();
     logic [16:0] v = '0;
-    v[1] = mip_sw[1] | lines_q[LnSSoft];
-    v[3] = lines_q[LnMSoft];
-    v[5] = mip_sw[5] | lines_q[LnSTimer];
-    v[7] = lines_q[LnMTimer];
-    v[9] = mip_sw[9] | lines_q[LnSExt];
+    v[1]  = mip_sw[1] | lines_q[LnSSoft];
+    v[3]  = lines_q[LnMSoft];
+    v[5]  = mip_sw[5] | lines_q[LnSTimer];
+    v[7]  = lines_q[LnMTimer];
+    v[9]  = mip_sw[9] | lines_q[LnSExt];
     v[11] = lines_q[LnMExt];
     v[16] = mip_sw[16];
     return v;
@@ -130,26 +130,26 @@ class cm_tb_csr;
     return known.exists(addr);
   endfunction
 
-  // ---- lookup: exists, value, known bits ---------------------------------------------------------
+  // ---- lookup: exists, value, known bits --------------------------------------------------------
   function bit lookup(logic [11:0] a, output xlen_t v, output xlen_t kn);
-    v = '0;
+    v  = '0;
     kn = '1;
     if (a >= 12'hC03 && a <= 12'hC1F) begin
-      v = (a <= 12'hC0A) ? hpmc[int'(a) - 'hC03] : '0;
-      if (a <= 12'hC0A && !hpmc_known[int'(a) - 'hC03]) kn = '0;
+      v = (a <= 12'hC0A) ? hpmc[int'(a)-'hC03] : '0;
+      if (a <= 12'hC0A && !hpmc_known[int'(a)-'hC03]) kn = '0;
       return 1;
     end
     if (a >= 12'hB03 && a <= 12'hB1F) begin
-      v = (a <= 12'hB0A) ? hpmc[int'(a) - 'hB03] : '0;
-      if (a <= 12'hB0A && !hpmc_known[int'(a) - 'hB03]) kn = '0;
+      v = (a <= 12'hB0A) ? hpmc[int'(a)-'hB03] : '0;
+      if (a <= 12'hB0A && !hpmc_known[int'(a)-'hB03]) kn = '0;
       return 1;
     end
     if (a >= 12'h323 && a <= 12'h33F) begin
-      v = (a <= 12'h32A) ? xlen_t'(hpme[int'(a) - 'h323]) : '0;
+      v = (a <= 12'h32A) ? xlen_t'(hpme[int'(a)-'h323]) : '0;
       return 1;
     end
     if (a >= 12'h3B0 && a <= 12'h3BF) begin
-      v = xlen_t'(pmpaddr[int'(a) - 'h3B0]);
+      v = xlen_t'(pmpaddr[int'(a)-'h3B0]);
       return 1;
     end
     unique case (a)
@@ -163,7 +163,7 @@ class cm_tb_csr;
       12'hC01: v = time_v;
       12'hC02, 12'hB02: v = minstret;
       12'h100: begin
-        v = mstatus_val() & SstatusMask;
+        v  = mstatus_val() & SstatusMask;
         kn = mstatus_known | ~SstatusMask;
       end
       12'h104: v = xlen_t'({mie & mideleg});
@@ -185,7 +185,7 @@ class cm_tb_csr;
       12'h144: v = xlen_t'({mip_val() & mideleg});
       12'h180: v = satp;
       12'h300: begin
-        v = mstatus_val();
+        v  = mstatus_val();
         kn = mstatus_known;
       end
       12'h301: v = MisaValue;
@@ -206,7 +206,7 @@ class cm_tb_csr;
     return 1;
   endfunction
 
-  // ---- access check ------------------------------------------------------------------------------
+  // ---- access check -----------------------------------------------------------------------------
   // Why an access is illegal ("" when legal), doc/units/commit.rst "CSR execution".
   function string illegal_reason(csr_req_t r);
     xlen_t v, kn;
@@ -256,12 +256,12 @@ class cm_tb_csr;
     endcase
     n_writes++;
     if (a >= 12'hB03 && a <= 12'hB0A) begin
-      hpmc[int'(a) - 'hB03] = nv;
-      hpmc_known[int'(a) - 'hB03] = 1'b1;
+      hpmc[int'(a)-'hB03] = nv;
+      hpmc_known[int'(a)-'hB03] = 1'b1;
       return 0;
     end
     if (a >= 12'h323 && a <= 12'h32A) begin
-      hpme[int'(a) - 'h323] = (nv > 64'd11) ? 4'd0 : nv[3:0];
+      hpme[int'(a)-'h323] = (nv > 64'd11) ? 4'd0 : nv[3:0];
       return 0;
     end
     if (a >= 12'h3B0 && a <= 12'h3BF) begin
@@ -290,7 +290,7 @@ class cm_tb_csr;
       end
       12'h002: begin
         frm = nv[2:0];
-        fs = 2'b11;
+        fs  = 2'b11;
       end
       12'h003: begin
         frm = nv[7:5];
@@ -298,12 +298,12 @@ class cm_tb_csr;
         fs = 2'b11;
       end
       12'h100: begin
-        sie = nv[1];
+        sie  = nv[1];
         spie = nv[5];
-        spp = nv[8];
-        fs = nv[14:13];
-        sum = nv[18];
-        mxr = nv[19];
+        spp  = nv[8];
+        fs   = nv[14:13];
+        sum  = nv[18];
+        mxr  = nv[19];
       end
       12'h104: mie = (mie & ~mideleg) | (nv[16:0] & mideleg & MieMask);
       12'h105: stvec = {nv[63:2], 1'b0, nv[0]};
@@ -366,9 +366,9 @@ class cm_tb_csr;
         known[int'(a)] = 1;
       end
       12'h344: begin
-        mip_sw[1] = nv[1];
-        mip_sw[5] = nv[5];
-        mip_sw[9] = nv[9];
+        mip_sw[1]  = nv[1];
+        mip_sw[5]  = nv[5];
+        mip_sw[9]  = nv[9];
         mip_sw[16] = mip_sw[16] & nv[16];  // cleared by writing 0
       end
       12'hB00: begin
@@ -384,7 +384,7 @@ class cm_tb_csr;
     return 0;
   endfunction
 
-  // ---- counters, once per cycle before that cycle's CSR write ------------------------------------
+  // ---- counters, once per cycle before that cycle's CSR write -----------------------------------
   // n_ret: instructions counted by minstret this cycle; ev_q: the event vector of the previous
   // cycle (event k is bit k - 1), registered once before the select.
   function void tick(int unsigned n_ret, logic [NumHpmEvents-1:0] ev_q);
@@ -395,7 +395,7 @@ class cm_tb_csr;
     end
   endfunction
 
-  // ---- traps and xRET -----------------------------------------------------------------------------
+  // ---- traps and xRET ---------------------------------------------------------------------------
   // Trap entry; returns the target. to_s tells where it went.
   function xlen_t trap(bit intr, int unsigned cause, xlen_t epc, xlen_t tval, output bit to_s);
     xlen_t base;
@@ -430,9 +430,9 @@ class cm_tb_csr;
   endfunction
 
   function xlen_t mret();
-    priv = priv_e'(mpp);
+    priv  = priv_e'(mpp);
     mie_b = mpie;
-    mpie = 1'b1;
+    mpie  = 1'b1;
     if (mpp != 2'b11) mprv = 1'b0;
     mpp = 2'b00;
     return mepc;
@@ -440,9 +440,9 @@ class cm_tb_csr;
 
   function xlen_t sret();
     priv = spp ? PrivS : PrivU;
-    sie = spie;
+    sie  = spie;
     spie = 1'b1;
-    spp = 1'b0;
+    spp  = 1'b0;
     mprv = 1'b0;
     return sepc;
   endfunction

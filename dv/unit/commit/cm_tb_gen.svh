@@ -28,17 +28,17 @@ class cm_tb_gen;
   longint unsigned cyc;
   xlen_t next_pc;
   // knobs
-  int unsigned cpl_pct;     // an eligible entry completes in a cycle
-  int unsigned exc_pct;     // a load or store completes with an exception
-  int unsigned mis_pct;     // a branch mispredicts
+  int unsigned cpl_pct;  // an eligible entry completes in a cycle
+  int unsigned exc_pct;  // a load or store completes with an exception
+  int unsigned mis_pct;  // a branch mispredicts
   int unsigned refetch_pm;  // a load completes with refetch (per mille)
-  int unsigned csr_w;       // weight of CSR accesses
-  int unsigned sys_w;       // weight of each commit-performed operation
-  int unsigned irq_pm;      // a line rises in a cycle (per mille)
-  int unsigned stall_pm;    // a completion stall starts (per mille)
-  int unsigned junk_pct;    // dispatch slots driven in a cycle that ignores them
-  bit irq_race;             // 0: no illegal CSR write in a cycle after which an interrupt can be
-                            // taken (elm_commit's a_irq_fresh counts it as a CSR state change)
+  int unsigned csr_w;  // weight of CSR accesses
+  int unsigned sys_w;  // weight of each commit-performed operation
+  int unsigned irq_pm;  // a line rises in a cycle (per mille)
+  int unsigned stall_pm;  // a completion stall starts (per mille)
+  int unsigned junk_pct;  // dispatch slots driven in a cycle that ignores them
+  bit irq_race;  // 0: no illegal CSR write in a cycle after which an interrupt can be
+                 // taken (elm_commit's a_irq_fresh counts it as a CSR state change)
   // state
   logic [NumLines-1:0] lines;
   int unsigned stall_left;
@@ -128,13 +128,50 @@ class cm_tb_gen;
   endfunction
 
   function void build_init_list();
-    logic [11:0] rd_list[] = '{12'h300, 12'h301, 12'h302, 12'h303, 12'h304, 12'h305, 12'h306,
-                               12'h320, 12'h344, 12'h180, 12'h105, 12'h106, 12'h104, 12'h144,
-                               12'h100, 12'h001, 12'h323, 12'hB03, 12'hB02, 12'h3A0, 12'h3A2,
-                               12'h3B0, 12'hF11, 12'hF12, 12'hF13, 12'hF14, 12'hF15, 12'hB0B,
-                               12'h32B, 12'hC03};
-    logic [11:0] wr_list[] = '{12'h341, 12'h141, 12'h340, 12'h140, 12'h342, 12'h142, 12'h343,
-                               12'h143, 12'h305, 12'h105};
+    logic [11:0] rd_list[] = '{
+        12'h300,
+        12'h301,
+        12'h302,
+        12'h303,
+        12'h304,
+        12'h305,
+        12'h306,
+        12'h320,
+        12'h344,
+        12'h180,
+        12'h105,
+        12'h106,
+        12'h104,
+        12'h144,
+        12'h100,
+        12'h001,
+        12'h323,
+        12'hB03,
+        12'hB02,
+        12'h3A0,
+        12'h3A2,
+        12'h3B0,
+        12'hF11,
+        12'hF12,
+        12'hF13,
+        12'hF14,
+        12'hF15,
+        12'hB0B,
+        12'h32B,
+        12'hC03
+    };
+    logic [11:0] wr_list[] = '{
+        12'h341,
+        12'h141,
+        12'h340,
+        12'h140,
+        12'h342,
+        12'h142,
+        12'h343,
+        12'h143,
+        12'h305,
+        12'h105
+    };
     init_list.delete();
     foreach (rd_list[k]) add_access(rd_list[k], CsrRs, '0, 0);
     add_access(12'h300, CsrRw, mstatus_value(), 1);
@@ -159,21 +196,79 @@ class cm_tb_gen;
   // ---- CSR access of a random CSR instruction ---------------------------------------------------
   function logic [11:0] pick_addr();
     int unsigned r = rng.range(0, 99);
-    logic [11:0] rw_list[] = '{12'h300, 12'h300, 12'h300, 12'h100, 12'h100, 12'h304, 12'h304,
-                               12'h104, 12'h344, 12'h344, 12'h144, 12'h303, 12'h303, 12'h302,
-                               12'h302, 12'h305, 12'h105, 12'h341, 12'h341, 12'h141, 12'h141,
-                               12'h340, 12'h140, 12'h342, 12'h142, 12'h343, 12'h143, 12'h180,
-                               12'h306, 12'h306, 12'h106, 12'h106, 12'h320, 12'h001, 12'h002,
-                               12'h003, 12'h30A, 12'h30A, 12'hC00, 12'hC01, 12'hC02, 12'hC00,
-                               12'hC01, 12'hC02, 12'hB00, 12'hB02, 12'h3A0, 12'h3A2, 12'h301, 12'hF14, 12'hF11};
-    logic [11:0] odd_list[] = '{12'h3A1, 12'h3A3, 12'h10A, 12'h747, 12'h7A0, 12'h5A8, 12'hFFF,
-                                12'h200, 12'h000, 12'h7B0, 12'hDFF, 12'h9C0};
-    if (r < 70) return rw_list[rng.range(0, rw_list.size() - 1)];
+    logic [11:0] rw_list[] = '{
+        12'h300,
+        12'h300,
+        12'h300,
+        12'h100,
+        12'h100,
+        12'h304,
+        12'h304,
+        12'h104,
+        12'h344,
+        12'h344,
+        12'h144,
+        12'h303,
+        12'h303,
+        12'h302,
+        12'h302,
+        12'h305,
+        12'h105,
+        12'h341,
+        12'h341,
+        12'h141,
+        12'h141,
+        12'h340,
+        12'h140,
+        12'h342,
+        12'h142,
+        12'h343,
+        12'h143,
+        12'h180,
+        12'h306,
+        12'h306,
+        12'h106,
+        12'h106,
+        12'h320,
+        12'h001,
+        12'h002,
+        12'h003,
+        12'h30A,
+        12'h30A,
+        12'hC00,
+        12'hC01,
+        12'hC02,
+        12'hC00,
+        12'hC01,
+        12'hC02,
+        12'hB00,
+        12'hB02,
+        12'h3A0,
+        12'h3A2,
+        12'h301,
+        12'hF14,
+        12'hF11
+    };
+    logic [11:0] odd_list[] = '{
+        12'h3A1,
+        12'h3A3,
+        12'h10A,
+        12'h747,
+        12'h7A0,
+        12'h5A8,
+        12'hFFF,
+        12'h200,
+        12'h000,
+        12'h7B0,
+        12'hDFF,
+        12'h9C0
+    };
+    if (r < 70) return rw_list[rng.range(0, rw_list.size()-1)];
     if (r < 76) return 12'hC03 + 12'(rng.range(0, 28));
     if (r < 82) return 12'hB03 + 12'(rng.range(0, 28));
     if (r < 88) return 12'h323 + 12'(rng.range(0, 28));
     if (r < 94) return 12'h3B0 + 12'(rng.range(0, 15));
-    return odd_list[rng.range(0, odd_list.size() - 1)];
+    return odd_list[rng.range(0, odd_list.size()-1)];
   endfunction
 
   function csr_req_t random_access();
@@ -291,27 +386,27 @@ class cm_tb_gen;
         unique case (k)
           KEcall: begin
             u.sys_op = SysEcall;
-            u.insn = 32'h0000_0073;
+            u.insn   = 32'h0000_0073;
           end
           KEbreak: begin
             u.sys_op = SysEbreak;
-            u.insn = rvc ? 32'h0000_9002 : 32'h0010_0073;
+            u.insn   = rvc ? 32'h0000_9002 : 32'h0010_0073;
           end
           KMret: begin
             u.sys_op = SysMret;
-            u.insn = 32'h3020_0073;
+            u.insn   = 32'h3020_0073;
           end
           KSret: begin
             u.sys_op = SysSret;
-            u.insn = 32'h1020_0073;
+            u.insn   = 32'h1020_0073;
           end
           KWfi: begin
             u.sys_op = SysWfi;
-            u.insn = 32'h1050_0073;
+            u.insn   = 32'h1050_0073;
           end
           KFenceI: begin
             u.sys_op = SysFenceI;
-            u.insn = 32'h0000_100F;
+            u.insn   = 32'h0000_100F;
           end
           default: begin
             u.sys_op = SysSfence;
@@ -399,7 +494,7 @@ class cm_tb_gen;
 
     // ---- interrupt lines ----
     update_lines();
-    in.lines = lines;
+    in.lines   = lines;
     in.bus_err = (mode == ModeRandom) && (rng.range(0, 999) < 3);
 
     if (rf.flush_now) begin
@@ -420,7 +515,9 @@ class cm_tb_gen;
       for (int a = 0; a < rf.count; a++) begin
         int unsigned i = rf.add(rf.head, a);
         if (rf.ent[i].kind == KBranch && !rf.ent[i].done && !rf.ent[i].sent &&
-            rf.ent[i].cpl_at <= cyc && rng.chance(cpl_pct + 20)) begin
+            rf.ent[i].cpl_at <= cyc && rng.chance(
+                cpl_pct + 20
+            )) begin
           br_idx = i;
           br_mis = rf.ent[i].plan_mispredict;
           in.br.valid = 1;
@@ -439,9 +536,13 @@ class cm_tb_gen;
     if (rf.count != 0 && !int0_used) begin
       int unsigned h = rf.head;
       if (rf.ent[h].kind == KCsr && !rf.ent[h].csr_issued && rf.ent[h].granted &&
-          !rf.choice_next.valid && rng.chance(70) &&
-          (irq_race || !rf.ent[h].csr.write || rf.csr.illegal_reason(rf.ent[h].csr) == "" ||
-           !cm_tb_csr::choose(rf.csr.snap()).valid)) begin
+          !rf.choice_next.valid && rng.chance(
+              70
+          ) && (irq_race || !rf.ent[h].csr.write || rf.csr.illegal_reason(
+              rf.ent[h].csr
+          ) == "" || !cm_tb_csr::choose(
+              rf.csr.snap()
+          ).valid)) begin
         in.csr = rf.ent[h].csr;
         n_csr_issued++;
         if (in.csr.addr == 12'h344 || in.csr.addr == 12'h144) in.bus_err = 0;
@@ -458,8 +559,7 @@ class cm_tb_gen;
         int unsigned age_k = (mode == ModeTput) ? a : (start + a) % rf.count;
         int unsigned i = rf.add(rf.head, age_k);
         ent_t e = rf.ent[i];
-        bit go = !e.done && !e.sent && e.cpl_at <= cyc &&
-                 (mode == ModeTput || rng.chance(cpl_pct));
+        bit go = !e.done && !e.sent && e.cpl_at <= cyc && (mode == ModeTput || rng.chance(cpl_pct));
         if (br_mis && rf.age(i) > rf.age(br_idx)) go = 0;
         if (!go) continue;
         unique case (e.kind)
@@ -557,16 +657,16 @@ class cm_tb_gen;
     kind_e kinds[MaxWidth];
     unique case (mode)
       ModeDrain: n = 0;
-      ModeInit: n = (rf.count == 0 && !init_busy) ? 1 : 0;
-      ModeTput: n = (tput_left != 0) ? dw : 0;
-      default: n = rng.chance(50) ? dw : rng.range(0, dw);
+      ModeInit:  n = (rf.count == 0 && !init_busy) ? 1 : 0;
+      ModeTput:  n = (tput_left != 0) ? dw : 0;
+      default:   n = rng.chance(50) ? dw : rng.range(0, dw);
     endcase
     if (n > free) n = free;
     for (int k = 0; k < n; k++) begin
       unique case (mode)
         ModeInit: kinds[k] = KCsr;
         ModeTput: kinds[k] = (k < n_alus) ? KAlu : KLoad;
-        default: kinds[k] = random_kind();
+        default:  kinds[k] = random_kind();
       endcase
       in.dis_valid[k] = 1;
       in.dis[k] = build(kinds[k], rf.add(rf.tail, k), plan[k]);
@@ -640,7 +740,9 @@ class cm_tb_gen;
     else wfi_wait = 0;
     // an incomplete store at the head that had the permission: an interrupt must wait for it
     if (rf.count != 0 && rf.ent[rf.head].kind == KStore && !rf.ent[rf.head].done &&
-        rf.ent[rf.head].granted && !rf.ent[rf.head].sent && rng.chance(25)) begin
+        rf.ent[rf.head].granted && !rf.ent[rf.head].sent && rng.chance(
+            25
+        )) begin
       rf.ent[rf.head].cpl_at = cyc + 8;
       for (int k = 0; k < NumLines; k++) lines[k] = 1;
     end

@@ -21,12 +21,12 @@ package cm_tb_pkg;
 
   // What a micro-op is, as the generator builds it and the reference model follows it.
   typedef enum int {
-    KAlu,     // integer ALU operation (int_cpl)
-    KBranch,  // conditional branch or jump (ALU 0, with br_update)
-    KLoad,    // load (mem_cpl)
-    KStore,   // store (mem_cpl)
-    KFp,      // FP operation (fpu_res)
-    KCsr,     // CSR access (ALU 0 at the head, csr_req)
+    KAlu,      // integer ALU operation (int_cpl)
+    KBranch,   // conditional branch or jump (ALU 0, with br_update)
+    KLoad,     // load (mem_cpl)
+    KStore,    // store (mem_cpl)
+    KFp,       // FP operation (fpu_res)
+    KCsr,      // CSR access (ALU 0 at the head, csr_req)
     KEcall,
     KEbreak,
     KMret,
@@ -34,7 +34,7 @@ package cm_tb_pkg;
     KWfi,
     KFenceI,
     KSfence,
-    KDecExc,  // exception found before execution (illegal instruction, fetch fault)
+    KDecExc,   // exception found before execution (illegal instruction, fetch fault)
     KNumKinds
   } kind_e;
 
@@ -65,52 +65,52 @@ package cm_tb_pkg;
 
   // Reorder buffer entry as the reference model keeps it (index = ROB entry).
   typedef struct {
-    bit          valid;
-    int unsigned uid;         // serial number of the dispatch (tells a reused index apart)
-    kind_e       kind;
-    uop_t        uop;         // as dispatched
+    bit              valid;
+    int unsigned     uid;              // serial number of the dispatch (tells a reused index apart)
+    kind_e           kind;
+    uop_t            uop;              // as dispatched
     longint unsigned dis_cycle;
     // status
-    bit          done;        // completion visible to the head
-    bit          exc;         // exception from execution, visible
-    exc_cause_e  cause;
-    xlen_t       tval;
-    bit          refetch;
-    fflags_t     fflags;
-    xlen_t       wdata;
-    xlen_t       mem_addr;
-    xlen_t       mem_wdata;
-    bit          granted;     // had lsu_o.head_valid while it was the head
+    bit              done;             // completion visible to the head
+    bit              exc;              // exception from execution, visible
+    exc_cause_e      cause;
+    xlen_t           tval;
+    bit              refetch;
+    fflags_t         fflags;
+    xlen_t           wdata;
+    xlen_t           mem_addr;
+    xlen_t           mem_wdata;
+    bit              granted;          // had lsu_o.head_valid while it was the head
     // completion plan of the generator
-    bit          sent;        // completion sent
-    longint unsigned cpl_at;  // earliest completion cycle
-    bit          plan_exc;
-    exc_cause_e  plan_cause;
-    bit          plan_refetch;
-    bit          plan_mispredict;
-    xlen_t       plan_target;  // correct-path target of a mispredicted branch
+    bit              sent;             // completion sent
+    longint unsigned cpl_at;           // earliest completion cycle
+    bit              plan_exc;
+    exc_cause_e      plan_cause;
+    bit              plan_refetch;
+    bit              plan_mispredict;
+    xlen_t           plan_target;      // correct-path target of a mispredicted branch
     // CSR access
-    csr_req_t    csr;          // access the ALU makes
-    bit          csr_perm;     // the permission was seen for it (ALU 0 issue)
+    csr_req_t        csr;              // access the ALU makes
+    bit              csr_perm;         // the permission was seen for it (ALU 0 issue)
     longint unsigned csr_perm_at;
-    bit          csr_issued;   // csr_req sent
-    bit          csr_illegal;  // expected answer
-    xlen_t       csr_rdata;
-    bit          csr_wrote;    // a legal write was accepted
-    bit          csr_flush;    // ... of a CSR that flushes
-    bit          csr_no_count; // wrote minstret: its own retirement is not counted
+    bit              csr_issued;       // csr_req sent
+    bit              csr_illegal;      // expected answer
+    xlen_t           csr_rdata;
+    bit              csr_wrote;        // a legal write was accepted
+    bit              csr_flush;        // ... of a CSR that flushes
+    bit              csr_no_count;     // wrote minstret: its own retirement is not counted
   } ent_t;
 
   // Inputs of elm_commit in one cycle.
   typedef struct {
-    logic        [MaxWidth-1:0] dis_valid;
-    uop_t        [MaxWidth-1:0] dis;
-    complete_t   [MaxWidth-1:0] int_cpl;   // [0, num_alus) used
-    complete_t   [MaxWidth-1:0] mem_cpl;   // [0, num_agus) used
+    logic [MaxWidth-1:0]        dis_valid;
+    uop_t [MaxWidth-1:0]        dis;
+    complete_t [MaxWidth-1:0]   int_cpl;     // [0, num_alus) used
+    complete_t [MaxWidth-1:0]   mem_cpl;     // [0, num_agus) used
     fpu_result_t [1:0]          fpu;
     br_update_t                 br;
     csr_req_t                   csr;
-    logic        [NumLines-1:0] lines;
+    logic [NumLines-1:0]        lines;
     logic                       bus_err;
     xlen_t                      time_v;
     logic                       sq_drained;
@@ -132,7 +132,7 @@ package cm_tb_pkg;
     sfence_req_t                sfence;
     rm_e                        frm;
     logic                       fp_en;
-    trace_t      [MaxWidth-1:0] trace;
+    trace_t [MaxWidth-1:0]      trace;
     logic                       hw_err_ack;
     csr_req_t                   safe_req;
     logic                       wfi;
@@ -143,7 +143,7 @@ package cm_tb_pkg;
     priv_e       priv;
     logic        mstatus_mie;
     logic        mstatus_sie;
-    logic [16:0] mip;      // as a read of mip returns it in that cycle
+    logic [16:0] mip;          // as a read of mip returns it in that cycle
     logic [16:0] mie;
     logic [16:0] mideleg;
   } irq_snap_t;

@@ -12,16 +12,16 @@
 // cycle t is made from the CSR state of t - 1 and the lines of t - 2 (registered twice); a read
 // of mip sees the lines of the previous cycle.
 class cm_tb_ref;
-  int unsigned size;     // ROB entries
-  int unsigned rw;       // retire width
-  int unsigned n_alus;
-  int unsigned n_agus;
-  cm_tb_csr csr;
+  int unsigned     size;  // ROB entries
+  int unsigned     rw;  // retire width
+  int unsigned     n_alus;
+  int unsigned     n_agus;
+  cm_tb_csr        csr;
 
-  ent_t ent[MaxRobEntries];
-  ent_t blank;  // an entry with every field zero
-  int unsigned head, tail, count;
-  int unsigned uid_next;
+  ent_t            ent                                      [MaxRobEntries];
+  ent_t            blank;  // an entry with every field zero
+  int unsigned     head,                                                     tail, count;
+  int unsigned     uid_next;
   longint unsigned cyc;
 
   // Exception completions of the previous cycle, applied at the end of this one.
@@ -135,8 +135,8 @@ class cm_tb_ref;
 
   function void reset();
     for (int i = 0; i < MaxRobEntries; i++) ent[i] = blank;
-    head = 0;
-    tail = 0;
+    head  = 0;
+    tail  = 0;
     count = 0;
     pend.delete();
     exp_flush = 0;
@@ -203,7 +203,7 @@ class cm_tb_ref;
 
   function trace_t trace_of(int unsigned i);
     trace_t t = '0;
-    uop_t u = ent[i].uop;
+    uop_t   u = ent[i].uop;
     t.valid = 1;
     t.pc = u.pc;
     t.insn = u.insn;
@@ -229,10 +229,10 @@ class cm_tb_ref;
       else tval = u.pc + (u.exc_hi ? 64'd2 : 64'd0);
     end else if (ent[i].exc) begin
       cause = int'(ent[i].cause);
-      tval = (ent[i].cause == ExcIllegalInsn) ? xlen_t'(u.insn) : ent[i].tval;
+      tval  = (ent[i].cause == ExcIllegalInsn) ? xlen_t'(u.insn) : ent[i].tval;
     end else begin
       cause = 0;
-      tval = 0;
+      tval  = 0;
     end
   endfunction
 
@@ -269,7 +269,7 @@ class cm_tb_ref;
 
     cyc++;
     csr.time_v = in.time_v;
-    snap_now = csr.snap();
+    snap_now   = csr.snap();
     n_priv_cycles[csr.priv]++;
     for (int k = 0; k < MaxWidth; k++) tr_next[k] = '0;
     flush_next = 0;
@@ -284,8 +284,12 @@ class cm_tb_ref;
     if (o.flush !== exp_flush) fail($sformatf("flush_o %b, expected %b", o.flush, exp_flush));
     if (exp_flush) begin
       if (o.redirect.valid !== 1'b1 || o.redirect.target !== exp_target)
-        fail($sformatf("redirect valid %b target %h, expected target %h", o.redirect.valid,
-                       o.redirect.target, exp_target));
+        fail($sformatf(
+             "redirect valid %b target %h, expected target %h",
+             o.redirect.valid,
+             o.redirect.target,
+             exp_target
+             ));
       if (o.redirect.from_branch !== 1'b1 || o.redirect.cf_kind !== CfNone ||
           o.redirect.taken !== 1'b0)
         fail("redirect of a flush: from_branch = 1, cf_kind = CfNone, taken = 0 expected");
@@ -303,28 +307,48 @@ class cm_tb_ref;
       fail("lsu_o.head_valid low with a head and no interrupt pending");
     if (lsu_prev_valid && (o.lsu.head_valid !== lsu_prev.head_valid_next ||
         o.lsu.head_idx !== lsu_prev.head_idx_next))
-      fail($sformatf("lsu_o.head_valid/head_idx %b/%0d, previous head_*_next %b/%0d",
-                     o.lsu.head_valid, o.lsu.head_idx, lsu_prev.head_valid_next,
-                     lsu_prev.head_idx_next));
+      fail($sformatf(
+           "lsu_o.head_valid/head_idx %b/%0d, previous head_*_next %b/%0d",
+           o.lsu.head_valid,
+           o.lsu.head_idx,
+           lsu_prev.head_valid_next,
+           lsu_prev.head_idx_next
+           ));
     if (dc_clean_check && o.dc_clean !== exp_dc_clean)
       fail($sformatf("dc_clean_o %b, expected %b", o.dc_clean, exp_dc_clean));
     if (o.hw_err_ack !== 1'b0) fail("hw_err_ack_o without hw_err_i");
     if (o.safe_req.valid !== 1'b0) fail("safe_csr_req_o for an access outside 0x7C0-0x7FF");
     if (o.frm !== rm_e'(csr.frm)) fail($sformatf("frm_o %0d, expected %0d", o.frm, csr.frm));
-    if (o.fp_en !== csr.fp_on()) fail($sformatf("fp_enabled_o %b, expected %b", o.fp_en,
-                                                 csr.fp_on()));
+    if (o.fp_en !== csr.fp_on())
+      fail($sformatf("fp_enabled_o %b, expected %b", o.fp_en, csr.fp_on()));
     if (o.mmu.priv !== csr.priv || o.mmu.mprv !== csr.mprv || o.mmu.mpp !== priv_e'(csr.mpp) ||
         o.mmu.sum !== csr.sum || o.mmu.mxr !== csr.mxr || o.mmu.adue !== csr.menvcfg[61])
-      fail($sformatf("mmu_ctrl_o priv %0d mprv %b mpp %0d sum %b mxr %b, expected %0d %b %0d %b %b",
-                     o.mmu.priv, o.mmu.mprv, o.mmu.mpp, o.mmu.sum, o.mmu.mxr, csr.priv,
-                     csr.mprv, csr.mpp, csr.sum, csr.mxr));
+      fail($sformatf(
+           "mmu_ctrl_o priv %0d mprv %b mpp %0d sum %b mxr %b, expected %0d %b %0d %b %b",
+           o.mmu.priv,
+           o.mmu.mprv,
+           o.mmu.mpp,
+           o.mmu.sum,
+           o.mmu.mxr,
+           csr.priv,
+           csr.mprv,
+           csr.mpp,
+           csr.sum,
+           csr.mxr
+           ));
     if (o.mmu.sv39 !== (csr.satp[63:60] == 4'd8) || o.mmu.asid !== csr.satp[59:44] ||
         o.mmu.root_ppn !== csr.satp[43:0])
       fail($sformatf("mmu_ctrl_o satp fields, expected satp %h", csr.satp));
     for (int k = 0; k < 16; k++) begin
       if (o.mmu.pmp.cfg[k] !== csr.pmpcfg[k] || o.mmu.pmp.addr[k] !== csr.pmpaddr[k])
-        fail($sformatf("mmu_ctrl_o pmp region %0d cfg %h addr %h, expected %h %h", k,
-                       o.mmu.pmp.cfg[k], o.mmu.pmp.addr[k], csr.pmpcfg[k], csr.pmpaddr[k]));
+        fail($sformatf(
+             "mmu_ctrl_o pmp region %0d cfg %h addr %h, expected %h %h",
+             k,
+             o.mmu.pmp.cfg[k],
+             o.mmu.pmp.addr[k],
+             csr.pmpcfg[k],
+             csr.pmpaddr[k]
+             ));
     end
     for (int k = 0; k < MaxWidth; k++) begin
       if (k < rw) check_trace(k, o.trace[k], exp_trace[k]);
@@ -343,18 +367,39 @@ class cm_tb_ref;
         fail("bench error: csr_req without a CSR access at the head");
       csr_expect(in.csr, ill, rd, kn);
       if (verbose)
-        $display("tb: cycle %0d: csr addr %h op %0d write %b wdata %h: rsp %b %h, model %b %h",
-                 cyc + 0, in.csr.addr, in.csr.op, in.csr.write, in.csr.wdata, o.csr_rsp.illegal,
-                 o.csr_rsp.rdata, ill, rd);
+        $display(
+            "tb: cycle %0d: csr addr %h op %0d write %b wdata %h: rsp %b %h, model %b %h",
+            cyc + 0,
+            in.csr.addr,
+            in.csr.op,
+            in.csr.write,
+            in.csr.wdata,
+            o.csr_rsp.illegal,
+            o.csr_rsp.rdata,
+            ill,
+            rd
+        );
       why = csr.illegal_reason(in.csr);
       csr.n_reads++;
       if (o.csr_rsp.illegal !== ill)
-        fail($sformatf("csr_rsp illegal %b for addr %h op %0d write %b priv %0d, expected %b (%s)",
-                       o.csr_rsp.illegal, in.csr.addr, in.csr.op, in.csr.write, csr.priv, ill,
-                       ill ? why : "legal"));
+        fail($sformatf(
+             "csr_rsp illegal %b for addr %h op %0d write %b priv %0d, expected %b (%s)",
+             o.csr_rsp.illegal,
+             in.csr.addr,
+             in.csr.op,
+             in.csr.write,
+             csr.priv,
+             ill,
+             ill ? why : "legal"
+             ));
       if (!ill && in.csr.read && ((o.csr_rsp.rdata ^ rd) & kn) != 0)
-        fail($sformatf("csr_rsp rdata %h for addr %h, expected %h (known bits %h)",
-                       o.csr_rsp.rdata, in.csr.addr, rd, kn));
+        fail($sformatf(
+             "csr_rsp rdata %h for addr %h, expected %h (known bits %h)",
+             o.csr_rsp.rdata,
+             in.csr.addr,
+             rd,
+             kn
+             ));
       if (!ill && in.csr.read && kn != '1) begin
         csr.n_unknown_reads++;
         // learn the unknown counter value once; the following reads are exact
@@ -363,17 +408,17 @@ class cm_tb_ref;
           csr.mcycle_known = 1;
         end
         if (in.csr.addr >= 12'hB03 && in.csr.addr <= 12'hB0A) begin
-          csr.hpmc[int'(in.csr.addr) - 'hB03] = o.csr_rsp.rdata;
-          csr.hpmc_known[int'(in.csr.addr) - 'hB03] = 1;
+          csr.hpmc[int'(in.csr.addr)-'hB03] = o.csr_rsp.rdata;
+          csr.hpmc_known[int'(in.csr.addr)-'hB03] = 1;
         end
         if (in.csr.addr >= 12'hC03 && in.csr.addr <= 12'hC0A) begin
-          csr.hpmc[int'(in.csr.addr) - 'hC03] = o.csr_rsp.rdata;
-          csr.hpmc_known[int'(in.csr.addr) - 'hC03] = 1;
+          csr.hpmc[int'(in.csr.addr)-'hC03] = o.csr_rsp.rdata;
+          csr.hpmc_known[int'(in.csr.addr)-'hC03] = 1;
         end
       end
-      ent[head].csr_issued = 1;
+      ent[head].csr_issued  = 1;
       ent[head].csr_illegal = ill;
-      ent[head].csr_rdata = o.csr_rsp.rdata;
+      ent[head].csr_rdata   = o.csr_rsp.rdata;
       if (ill) begin
         csr.n_illegal++;
         n_csr_illegal++;
@@ -390,7 +435,7 @@ class cm_tb_ref;
       ev = EvNone;
     end else begin
       ent_t h = ent[hidx];
-      bit wfi_legal = !(csr.priv == PrivU || (csr.priv != PrivM && csr.tw));
+      bit   wfi_legal = !(csr.priv == PrivU || (csr.priv != PrivM && csr.tw));
       if (h.kind == KWfi && wfi_legal && ((csr.mip_val() & csr.mie) != 0)) ev = EvWfi;
       else if (choice.valid && interruptible(hidx, o.lsu.head_valid)) ev = EvIrq;
       else if (!h.done) ev = EvWait;
@@ -421,7 +466,7 @@ class cm_tb_ref;
 
     // retire group
     n_ld = 0;
-    st = 0;
+    st   = 0;
     if (ev == EvRetire) begin
       for (int k = 0; k < rw && k < count; k++) begin
         int unsigned i = add(hidx, k);
@@ -454,25 +499,51 @@ class cm_tb_ref;
         if (o.retire[k].valid !== 1'b1 || o.retire[k].rd_type !== u.rd_type ||
             o.retire[k].rd !== u.rd || o.retire[k].pdst !== u.pdst ||
             o.retire[k].stale_pdst !== u.stale_pdst)
-          fail($sformatf("retire_o[%0d] valid %b rd_type %0d rd %0d pdst %0d stale %0d, expected %s",
-                         k, o.retire[k].valid, o.retire[k].rd_type, o.retire[k].rd,
-                         o.retire[k].pdst, o.retire[k].stale_pdst, describe(add(hidx, k))));
+          fail($sformatf(
+               "retire_o[%0d] valid %b rd_type %0d rd %0d pdst %0d stale %0d, expected %s",
+               k,
+               o.retire[k].valid,
+               o.retire[k].rd_type,
+               o.retire[k].rd,
+               o.retire[k].pdst,
+               o.retire[k].stale_pdst,
+               describe(
+                   add(hidx, k)
+               )
+               ));
       end else if (o.retire[k].valid !== 1'b0) begin
-        fail($sformatf("retire_o[%0d] valid, expected %0d retirements (event %s, head %s)", k,
-                       n_ret, ev.name(), count != 0 ? describe(hidx) : "empty"));
+        fail($sformatf(
+             "retire_o[%0d] valid, expected %0d retirements (event %s, head %s)",
+             k,
+             n_ret,
+             ev.name(),
+             count != 0 ? describe(
+                 hidx
+             ) : "empty"
+             ));
       end
     end
     if (o.lsu.ld_count !== 3'(n_ld) || o.lsu.st_valid !== st)
-      fail($sformatf("lsu_o ld_count %0d st_valid %b, expected %0d %b", o.lsu.ld_count,
-                     o.lsu.st_valid, n_ld, st));
+      fail($sformatf(
+           "lsu_o ld_count %0d st_valid %b, expected %0d %b",
+           o.lsu.ld_count,
+           o.lsu.st_valid,
+           n_ld,
+           st
+           ));
     // sfence_o: from registers in the cycle after the SFENCE.VMA retires, with the flush;
     // rs1_nz and rs2_nz from the register fields of the instruction (doc/units/mmu.rst,
     // "Control and SFENCE.VMA")
     if (o.sfence.valid !== exp_sfence)
       fail($sformatf("sfence_o.valid %b, expected %b", o.sfence.valid, exp_sfence));
     if (exp_sfence && (o.sfence.rs1_nz !== sfence_rs1_nz || o.sfence.rs2_nz !== sfence_rs2_nz))
-      fail($sformatf("sfence_o rs1_nz/rs2_nz %b/%b, expected %b/%b", o.sfence.rs1_nz,
-                     o.sfence.rs2_nz, sfence_rs1_nz, sfence_rs2_nz));
+      fail($sformatf(
+           "sfence_o rs1_nz/rs2_nz %b/%b, expected %b/%b",
+           o.sfence.rs1_nz,
+           o.sfence.rs2_nz,
+           sfence_rs1_nz,
+           sfence_rs2_nz
+           ));
 
     // ---- end of the cycle: counters, CSR write, head event ------------------------------------
     n_counted = 0;
@@ -507,18 +578,18 @@ class cm_tb_ref;
         bit intr = (ev == EvIrq);
         if (intr) begin
           cause = choice.cause;
-          tval = 0;
+          tval  = 0;
           n_irqs++;
           n_irq_cause[cause]++;
         end else if (ent[hidx].kind == KEcall) begin
           cause = (csr.priv == PrivU) ? 8 : (csr.priv == PrivS) ? 9 : 11;
-          tval = 0;
+          tval  = 0;
         end else if (ent[hidx].kind == KEbreak) begin
           cause = 3;
-          tval = ent[hidx].uop.pc;
+          tval  = ent[hidx].uop.pc;
         end else if (ent[hidx].kind inside {KMret, KSret, KWfi, KSfence}) begin
           cause = 2;
-          tval = xlen_t'(ent[hidx].uop.insn);
+          tval  = xlen_t'(ent[hidx].uop.insn);
         end else begin
           head_exception(hidx, cause, tval);
         end
@@ -555,17 +626,17 @@ class cm_tb_ref;
       end
       EvRefetch: begin
         target_next = ent[hidx].uop.pc;
-        flush_next = 1;
+        flush_next  = 1;
         n_refetch++;
       end
       EvMret: begin
         target_next = csr.mret();
-        flush_next = 1;
+        flush_next  = 1;
         n_mret++;
       end
       EvSret: begin
         target_next = csr.sret();
-        flush_next = 1;
+        flush_next  = 1;
         n_sret++;
       end
       EvFenceI: begin
@@ -576,17 +647,17 @@ class cm_tb_ref;
       end
       EvSfence: begin
         target_next = next_pc(ent[hidx].uop);
-        flush_next = 1;
+        flush_next  = 1;
         n_sfence++;
       end
       EvCsr: begin
         if (ent[hidx].csr_flush) begin
           target_next = next_pc(ent[hidx].uop);
-          flush_next = 1;
+          flush_next  = 1;
           n_csr_flush++;
         end else n_csr_noflush++;
       end
-      EvWfi: n_wfi++;
+      EvWfi:   n_wfi++;
       default: ;
     endcase
     if (flush_next) n_flushes++;
@@ -594,14 +665,40 @@ class cm_tb_ref;
     // so the cycle after a ready FENCE.I leaves the head is not checked
     dc_clean_check = !(dc_next && (n_ret != 0 || flush_next));
     if (verbose)
-      $display("tb: cycle %0d: %s head %0d count %0d %s priv %0d irq %b/%0d ret %0d flush_o %b dc %b sq %b perm %b",
-               cyc, ev.name(), hidx, count, count != 0 ? ent[hidx].kind.name() : "-",
-               int'(csr.priv), choice.valid, choice.cause, n_ret, o.flush, o.dc_clean,
-               in.sq_drained, o.lsu.head_valid);
+      $display(
+          "%s",
+          $sformatf(
+              {
+                "tb: cycle %0d: %s head %0d count %0d %s priv %0d irq %b/%0d ret %0d flush_o %b ",
+                "dc %b sq %b perm %b"
+              },
+              cyc,
+              ev.name(),
+              hidx,
+              count,
+              count != 0 ? ent[hidx].kind.name() : "-",
+              int'(csr.priv),
+              choice.valid,
+              choice.cause,
+              n_ret,
+              o.flush,
+              o.dc_clean,
+              in.sq_drained,
+              o.lsu.head_valid
+          )
+      );
     if (verbose)
-      $display("tb: cycle %0d:   lines %b mip %h mie %h mideleg %h mstatus %h snap1 mip %h mie %h",
-               cyc, in.lines, snap_now.mip, snap_now.mie, snap_now.mideleg, csr.mstatus_val(),
-               snap1.mip, snap1.mie);
+      $display(
+          "tb: cycle %0d:   lines %b mip %h mie %h mideleg %h mstatus %h snap1 mip %h mie %h",
+          cyc,
+          in.lines,
+          snap_now.mip,
+          snap_now.mie,
+          snap_now.mideleg,
+          csr.mstatus_val(),
+          snap1.mip,
+          snap1.mie
+      );
     reset_rob = flush_next;
 
     // ---- ROB updates --------------------------------------------------------------------------
@@ -614,8 +711,8 @@ class cm_tb_ref;
     n_dis = 0;
     if (reset_rob || flush_now) begin
       for (int i = 0; i < MaxRobEntries; i++) ent[i].valid = 0;
-      head = 0;
-      tail = 0;
+      head  = 0;
+      tail  = 0;
       count = 0;
       if (pend.size() != 0) n_pend_dropped += pend.size();
       pend.delete();
@@ -660,7 +757,7 @@ class cm_tb_ref;
         n_mispredicts++;
         for (int k = age(b) + 1; k < count; k++) ent[add(head, k)].valid = 0;
         count = age(b) + 1;
-        tail = add(b, 1);
+        tail  = add(b, 1);
       end
       // dispatch (ignored in the cycle of a mispredict)
       if (!mispredict) begin
@@ -760,9 +857,18 @@ class cm_tb_ref;
   endfunction
 
   function string describe(int unsigned i);
-    return $sformatf("entry %0d %s pc %h done %b exc %b rd_type %0d rd %0d pdst %0d stale %0d", i,
-                     ent[i].kind.name(), ent[i].uop.pc, ent[i].done, ent[i].exc,
-                     ent[i].uop.rd_type, ent[i].uop.rd, ent[i].uop.pdst, ent[i].uop.stale_pdst);
+    return $sformatf(
+        "entry %0d %s pc %h done %b exc %b rd_type %0d rd %0d pdst %0d stale %0d",
+        i,
+        ent[i].kind.name(),
+        ent[i].uop.pc,
+        ent[i].done,
+        ent[i].exc,
+        ent[i].uop.rd_type,
+        ent[i].uop.rd,
+        ent[i].uop.pdst,
+        ent[i].uop.stale_pdst
+    );
   endfunction
 
   function void check_trace(int k, trace_t got, trace_t exp);
@@ -771,25 +877,54 @@ class cm_tb_ref;
     if (exp.valid) begin
       bad |= got.pc !== exp.pc || got.insn !== exp.insn || got.priv !== exp.priv ||
              got.trap !== exp.trap;
-      if (exp.trap) bad |= got.intr !== exp.intr || got.cause !== exp.cause ||
-                           got.tval !== exp.tval;
+      if (exp.trap)
+        bad |= got.intr !== exp.intr || got.cause !== exp.cause || got.tval !== exp.tval;
       else begin
         bad |= got.rd_valid !== exp.rd_valid || got.mem_valid !== exp.mem_valid;
-        if (exp.rd_valid) bad |= got.rd_fp !== exp.rd_fp || got.rd !== exp.rd ||
-                                 got.rd_wdata !== exp.rd_wdata;
-        if (exp.mem_valid) bad |= got.mem_we !== exp.mem_we || got.mem_addr !== exp.mem_addr ||
+        if (exp.rd_valid)
+          bad |= got.rd_fp !== exp.rd_fp || got.rd !== exp.rd || got.rd_wdata !== exp.rd_wdata;
+        if (exp.mem_valid)
+          bad |= got.mem_we !== exp.mem_we || got.mem_addr !== exp.mem_addr ||
                                   got.mem_size !== exp.mem_size;
         if (exp.mem_we) bad |= got.mem_wdata !== exp.mem_wdata;
       end
     end
     if (bad)
-      fail($sformatf({"trace_o[%0d] valid %b pc %h insn %h priv %0d trap %b intr %b cause %0d ",
-                      "tval %h rd %b/%0d %h mem %b/%b %h; expected valid %b pc %h insn %h priv ",
-                      "%0d trap %b intr %b cause %0d tval %h rd %b/%0d %h mem %b/%b %h"}, k,
-                     got.valid, got.pc, got.insn, int'(got.priv), got.trap, got.intr, got.cause,
-                     got.tval, got.rd_valid, got.rd, got.rd_wdata, got.mem_valid, got.mem_we,
-                     got.mem_addr, exp.valid, exp.pc, exp.insn, int'(exp.priv), exp.trap, exp.intr,
-                     exp.cause, exp.tval, exp.rd_valid, exp.rd, exp.rd_wdata, exp.mem_valid,
-                     exp.mem_we, exp.mem_addr));
+      fail($sformatf(
+           {
+             "trace_o[%0d] valid %b pc %h insn %h priv %0d trap %b intr %b cause %0d ",
+             "tval %h rd %b/%0d %h mem %b/%b %h; expected valid %b pc %h insn %h priv ",
+             "%0d trap %b intr %b cause %0d tval %h rd %b/%0d %h mem %b/%b %h"
+           },
+           k,
+           got.valid,
+           got.pc,
+           got.insn,
+           int'(got.priv),
+           got.trap,
+           got.intr,
+           got.cause,
+           got.tval,
+           got.rd_valid,
+           got.rd,
+           got.rd_wdata,
+           got.mem_valid,
+           got.mem_we,
+           got.mem_addr,
+           exp.valid,
+           exp.pc,
+           exp.insn,
+           int'(exp.priv),
+           exp.trap,
+           exp.intr,
+           exp.cause,
+           exp.tval,
+           exp.rd_valid,
+           exp.rd,
+           exp.rd_wdata,
+           exp.mem_valid,
+           exp.mem_we,
+           exp.mem_addr
+           ));
   endfunction
 endclass

@@ -7,12 +7,12 @@
 // interrupt lines, sq_drained_i, time and events; the outputs are sampled before the clock edge
 // and the model checks every one of them (retire_o, lsu_o, rob_tail_o, rob_free_o, csr_rsp_o,
 // flush_o, redirect_o, ic_invalidate_o, dc_clean_o, sfence_o, mmu_ctrl_o, frm_o, fp_enabled_o,
-// trace_o) and advances. A run: reset (random initial state), a throughput phase of independent
-// single-cycle operations (retire_width per cycle must be measured), the init sequence (reset
-// values, then every register without one is written), random traffic, a reset in the middle
-// of traffic, the same again, and a final drain. The RTL's assertions run (--assert).
+// wfi_o, trace_o) and advances. A run: reset (random initial state), a throughput phase of
+// independent single-cycle operations (retire_width per cycle must be measured), the init
+// sequence (reset values, then every register without one is written), random traffic, a reset
+// in the middle of traffic, the same again, and a final drain. The RTL's assertions run (--assert).
 //
-// Plusargs: +seed=N, +cycles=N (default 30000), +reset_at=N (0: none; default a random cycle),
+// Plusargs: +seed=N, +cycles=N (default 100000), +reset_at=N (0: none; default a random cycle),
 // +cpl_pct, +exc_pct, +mis_pct, +csr_w, +sys_w, +irq_pm, +stall_pm, +irq_race=0 (no illegal CSR
 // write in a cycle after which an interrupt can be taken; doc/known_issues.rst), +watchdog=N
 // (cycles without retirement or flush), +cover=N (0: no cover counter required, 1: the common
@@ -38,39 +38,39 @@ module tb_elm_commit #(
   // ---------------------------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------------------------
-  logic                                   clk;
-  logic                                   rst_n;
-  xlen_t                                  hart_id;
-  logic        [       DecodeWidth-1:0]   dis_valid;
-  uop_t        [       DecodeWidth-1:0]   dis_uops;
-  rob_idx_t                               rob_tail;
-  logic        [         RobIdxWidth:0]   rob_free;
-  complete_t   [           NumAlus-1:0]   int_cpl;
-  complete_t   [           NumAgus-1:0]   mem_cpl;
-  fpu_result_t [                   1:0]   fpu_res;
-  br_update_t                             br_update;
-  csr_req_t                               csr_req;
-  csr_rsp_t                               csr_rsp;
-  csr_req_t                               safe_csr_req;
-  logic                                   hw_err_ack;
-  logic                                   wfi;
-  retire_map_t [       RetireWidth-1:0]   retire;
-  commit_lsu_t                            lsu;
-  logic                                   sq_drained;
-  logic                                   dc_clean;
-  logic                                   flush;
-  redirect_t                              redirect;
-  logic                                   ic_invalidate;
-  mmu_ctrl_t                              mmu_ctrl;
-  logic                                   mmu_flush;
-  sfence_req_t                            sfence;
-  rm_e                                    frm;
-  logic                                   fp_enabled;
-  logic        [          NumLines-1:0]   lines;
-  logic                                   bus_err;
-  xlen_t                                  time_v;
-  logic        [   NumHpmExtEvents-1:0]   hpm_event;
-  trace_t      [       RetireWidth-1:0]   trace;
+  logic                              clk;
+  logic                              rst_n;
+  xlen_t                             hart_id;
+  logic        [    DecodeWidth-1:0] dis_valid;
+  uop_t        [    DecodeWidth-1:0] dis_uops;
+  rob_idx_t                          rob_tail;
+  logic        [      RobIdxWidth:0] rob_free;
+  complete_t   [        NumAlus-1:0] int_cpl;
+  complete_t   [        NumAgus-1:0] mem_cpl;
+  fpu_result_t [                1:0] fpu_res;
+  br_update_t                        br_update;
+  csr_req_t                          csr_req;
+  csr_rsp_t                          csr_rsp;
+  csr_req_t                          safe_csr_req;
+  logic                              hw_err_ack;
+  logic                              wfi;
+  retire_map_t [    RetireWidth-1:0] retire;
+  commit_lsu_t                       lsu;
+  logic                              sq_drained;
+  logic                              dc_clean;
+  logic                              flush;
+  redirect_t                         redirect;
+  logic                              ic_invalidate;
+  mmu_ctrl_t                         mmu_ctrl;
+  logic                              mmu_flush;
+  sfence_req_t                       sfence;
+  rm_e                               frm;
+  logic                              fp_enabled;
+  logic        [       NumLines-1:0] lines;
+  logic                              bus_err;
+  xlen_t                             time_v;
+  logic        [NumHpmExtEvents-1:0] hpm_event;
+  trace_t      [    RetireWidth-1:0] trace;
 
   initial begin
     clk = 1'b0;
@@ -167,12 +167,12 @@ module tb_elm_commit #(
     hpm_event = i.hpm;
   endfunction
 
-  function automatic void sample(ref cyc_out_t s);
+  function automatic void sample (ref cyc_out_t s);
     s.retire = '0;
-    s.trace = '0;
+    s.trace  = '0;
     for (int k = 0; k < RetireWidth; k++) begin
       s.retire[k] = retire[k];
-      s.trace[k] = trace[k];
+      s.trace[k]  = trace[k];
     end
     s.lsu = lsu;
     s.tail = rob_tail;
@@ -207,8 +207,8 @@ module tb_elm_commit #(
     rf.reset();
     gen.reset();
     tput_cycle = 0;
-    tput_sum = 0;
-    tput_done = 0;
+    tput_sum   = 0;
+    tput_done  = 0;
   endtask
 
   initial begin
@@ -216,7 +216,7 @@ module tb_elm_commit #(
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     rng = new(seed ^ 64'h5bd1_e995);
-    num_cycles = 30000;
+    num_cycles = 100000;
     void'($value$plusargs("cycles=%d", num_cycles));
     reset_at = num_cycles / 3 + rng.range(0, num_cycles / 3);
     void'($value$plusargs("reset_at=%d", reset_at));
@@ -239,8 +239,8 @@ module tb_elm_commit #(
     if ($value$plusargs("irq_race=%d", knob)) gen.irq_race = knob != 0;
     if (RetireWidth == 4) cfg_name = "Application";
     else cfg_name = "Management";
-    $display("commit bench: %s configuration, seed %0d, %0d cycles, reset at %0d", cfg_name,
-             seed, num_cycles, reset_at);
+    $display("commit bench: %s configuration, seed %0d, %0d cycles, reset at %0d", cfg_name, seed,
+             num_cycles, reset_at);
 
     drive(gen.zero_in);
     n_resets = 0;
@@ -264,7 +264,7 @@ module tb_elm_commit #(
       gen.make(in);
       drive(in);
       #2;
-      sample(o);
+      sample (o);
       tail_before = rf.tail;
       rf.step(in, o);
       gen.after_step(tail_before, rf.n_dis_last != 0);
@@ -279,26 +279,35 @@ module tb_elm_commit #(
           $display("commit bench: retire throughput %0.3f per cycle over %0d cycles (target %0d)",
                    real'(tput_sum) / real'(TputWindow), TputWindow, RetireWidth);
           if (tput_sum != RetireWidth * TputWindow)
-            rf.fail($sformatf("retire throughput %0.3f per cycle, target %0d",
-                              real'(tput_sum) / real'(TputWindow), RetireWidth));
+            rf.fail($sformatf(
+                    "retire throughput %0.3f per cycle, target %0d",
+                    real'(tput_sum) / real'(TputWindow),
+                    RetireWidth
+                    ));
         end
       end
 
       // ---- watchdog ----
       if (rf.n_ret != 0 || rf.exp_flush) last_progress = cycle;
       if (rf.count != 0 && cycle - last_progress > longint'(watchdog))
-        rf.fail($sformatf("watchdog: nothing retired or flushed for %0d cycles (head %s)",
-                          watchdog, rf.describe(rf.head)));
+        rf.fail($sformatf(
+                "watchdog: nothing retired or flushed for %0d cycles (head %s)",
+                watchdog,
+                rf.describe(
+                    rf.head
+                )
+                ));
       if (gen.mode == cm_tb_gen::ModeDrain &&
           (rf.count == 0 || cycle > longint'(num_cycles) + 3000))
         break;
     end
     if (rf.count != 0) rf.fail("the final drain did not empty the ROB");
 
-    $display("commit bench: %0d cycles, %0d retired, %0d traps (%0d interrupts, %0d exceptions, %0d to S)",
+    $display("commit bench: %0d cycles, %0d retired, %0d traps (%0d irq, %0d exc, %0d to S)",
              cycle, rf.n_retired, rf.n_traps, rf.n_irqs, rf.n_excs, rf.n_to_s);
-    $display("commit bench: %0d CSR accesses (%0d illegal), %0d dispatched, %0d ignored dispatch cycles",
-             gen.n_csr_issued, rf.n_csr_illegal, gen.n_dispatched, gen.n_junk);
+    $display(
+        "commit bench: %0d CSR accesses (%0d illegal), %0d dispatched, %0d ignored dispatch cycles",
+        gen.n_csr_issued, rf.n_csr_illegal, gen.n_dispatched, gen.n_junk);
     missing = 0;
     missing += cover_count("throughput phases", tput_phases, 1);
     missing += cover_count("resets under traffic", n_resets, 1);
