@@ -37,8 +37,11 @@ class cm_tb_gen;
   int unsigned irq_pm;  // a line rises in a cycle (per mille)
   int unsigned stall_pm;  // a completion stall starts (per mille)
   int unsigned junk_pct;  // dispatch slots driven in a cycle that ignores them
-  bit irq_race;  // 0: no illegal CSR write in a cycle after which an interrupt can be
-                 // taken (elm_commit's a_irq_fresh counts it as a CSR state change)
+  int unsigned race_wait;  // cycles an illegal CSR write waited (irq_race = 2)
+  // 0: no illegal CSR write in a cycle after which an interrupt can be taken (elm_commit's
+  // a_irq_fresh counts it as a CSR state change); 1: random; 2: directed, an illegal CSR write
+  // waits for that cycle, with every line raised
+  bit [1:0] irq_race;
   // state
   logic [NumLines-1:0] lines;
   int unsigned stall_left;
@@ -71,6 +74,7 @@ class cm_tb_gen;
     stall_pm = 1;
     junk_pct = 30;
     irq_race = 1;
+    race_wait = 0;
     time_v = 64'h1000 + 64'(rng.range(0, 1 << 20));
     zero(zero_in);
     n_dispatched = 0;
@@ -263,6 +267,8 @@ class cm_tb_gen;
         12'hDFF,
         12'h9C0
     };
+    // below M, often a counter: the enables of mcounteren and scounteren decide
+    if (rf.csr.priv != PrivM && rng.chance(35)) return 12'hC00 + 12'(rng.range(0, 4));
     if (r < 70) return rw_list[rng.range(0, rw_list.size()-1)];
     if (r < 76) return 12'hC03 + 12'(rng.range(0, 28));
     if (r < 82) return 12'hB03 + 12'(rng.range(0, 28));
@@ -284,6 +290,8 @@ class cm_tb_gen;
     if (r.addr >= 12'h323 && r.addr <= 12'h33F) r.wdata = 64'(rng.range(0, 15));
     if ((r.addr == 12'h304 || r.addr == 12'h104) && rng.chance(50)) r.wdata = 64'h1_0AAA;
     if (r.addr == 12'h302 && rng.chance(50)) r.wdata = 64'hB3FE;
+    if ((r.addr == 12'h306 || r.addr == 12'h106) && r.op != CsrRc && rng.chance(50))
+      r.wdata = rng.chance(50) ? 64'hFFFF_FFFF : {32'd0, 32'(rnd64())};
     if (r.addr == 12'h303 && rng.chance(50)) r.wdata = 64'h222;
     if (r.addr == 12'h3A0 || r.addr == 12'h3A2) begin
       // rarely lock a region
@@ -535,14 +543,26 @@ class cm_tb_gen;
     // ---- CSR access at the head (ALU 0, after the permission was seen) ----
     if (rf.count != 0 && !int0_used) begin
       int unsigned h = rf.head;
-      if (rf.ent[h].kind == KCsr && !rf.ent[h].csr_issued && rf.ent[h].granted &&
-          !rf.choice_next.valid && rng.chance(
-              70
-          ) && (irq_race || !rf.ent[h].csr.write || rf.csr.illegal_reason(
-              rf.ent[h].csr
-          ) == "" || !cm_tb_csr::choose(
-              rf.csr.snap()
-          ).valid)) begin
+      bit ill_wr;
+      bit irq_next;
+      bit go;
+      ill_wr = rf.ent[h].csr.write && rf.csr.illegal_reason(rf.ent[h].csr) != "";
+      irq_next = cm_tb_csr::choose(rf.csr.snap()).valid;  // an interrupt can be taken next cycle
+      go = rf.ent[h].kind == KCsr && !rf.ent[h].csr_issued && rf.ent[h].granted &&
+           !rf.choice_next.valid;
+      unique case (irq_race)
+        2'd0: go = go && rng.chance(70) && !(ill_wr && irq_next);
+        2'd2: begin
+          // directed: an illegal write waits for the cycle before an interrupt (at most 30)
+          if (go && ill_wr) begin
+            race_wait++;
+            go = irq_next || (race_wait > 30);
+          end else go = go && rng.chance(70);
+        end
+        default: go = go && rng.chance(70);
+      endcase
+      if (go) begin
+        race_wait = 0;
         in.csr = rf.ent[h].csr;
         n_csr_issued++;
         if (in.csr.addr == 12'h344 || in.csr.addr == 12'h144) in.bus_err = 0;
@@ -746,6 +766,12 @@ class cm_tb_gen;
       rf.ent[rf.head].cpl_at = cyc + 8;
       for (int k = 0; k < NumLines; k++) lines[k] = 1;
     end
+    if (irq_race == 2 && rf.count != 0 && rf.ent[rf.head].kind == KCsr &&
+        !rf.ent[rf.head].csr_issued && rf.ent[rf.head].csr.write &&
+        rf.csr.illegal_reason(
+            rf.ent[rf.head].csr
+        ) != "")
+      for (int k = 0; k < NumLines; k++) lines[k] = 1;
     if (wfi_wait > 24) begin
       logic [16:0] m = rf.csr.mie;
       if (m[11]) lines[LnMExt] = 1;

@@ -70,6 +70,7 @@ class cm_tb_ref;
   int unsigned n_full_cycles, n_wraps, n_width_groups, n_store_stops, n_pend_dropped;
   int unsigned n_csr_flush, n_csr_noflush, n_csr_illegal, n_mret, n_sret, n_wfi, n_fencei;
   int unsigned n_sfence, n_refetch, n_irq_store_held, n_exc_older_wins, n_reuse_after_kill;
+  int unsigned n_cnt_s_trap, n_cnt_u_trap, n_cnt_low_ok;  // counter reads below M
   int unsigned n_irq_cause[32];
   int unsigned n_exc_cause[32];
   int unsigned n_priv_cycles[4];
@@ -92,6 +93,7 @@ class cm_tb_ref;
     {n_full_cycles, n_wraps, n_width_groups, n_store_stops, n_pend_dropped} = '0;
     {n_csr_flush, n_csr_noflush, n_csr_illegal, n_mret, n_sret, n_wfi, n_fencei} = '0;
     {n_sfence, n_refetch, n_irq_store_held, n_exc_older_wins, n_reuse_after_kill} = '0;
+    {n_cnt_s_trap, n_cnt_u_trap, n_cnt_low_ok} = '0;
     foreach (n_irq_cause[c]) n_irq_cause[c] = 0;
     foreach (n_exc_cause[c]) n_exc_cause[c] = 0;
     foreach (n_priv_cycles[c]) n_priv_cycles[c] = 0;
@@ -381,6 +383,13 @@ class cm_tb_ref;
         );
       why = csr.illegal_reason(in.csr);
       csr.n_reads++;
+      if (in.csr.addr[11:5] == 7'b1100_000) begin
+        if (csr.priv == PrivS && !csr.mcounteren[in.csr.addr[4:0]]) n_cnt_s_trap++;
+        if (csr.priv == PrivU && csr.mcounteren[in.csr.addr[4:0]] &&
+            !csr.scounteren[in.csr.addr[4:0]])
+          n_cnt_u_trap++;
+        if (csr.priv != PrivM && !ill) n_cnt_low_ok++;
+      end
       if (o.csr_rsp.illegal !== ill)
         fail($sformatf(
              "csr_rsp illegal %b for addr %h op %0d write %b priv %0d, expected %b (%s)",

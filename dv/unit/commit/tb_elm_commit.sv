@@ -14,9 +14,11 @@
 //
 // Plusargs: +seed=N, +cycles=N (default 100000), +reset_at=N (0: none; default a random cycle),
 // +cpl_pct, +exc_pct, +mis_pct, +csr_w, +sys_w, +irq_pm, +stall_pm, +irq_race=0 (no illegal CSR
-// write in a cycle after which an interrupt can be taken; doc/known_issues.rst), +watchdog=N
+// write in a cycle after which an interrupt can be taken; doc/known_issues.rst; 2: such writes
+// made on purpose), +watchdog=N
 // (cycles without retirement or flush), +cover=N (0: no cover counter required, 1: the common
-// ones (default), 2: also each interrupt and exception cause and the interrupt held by a store),
+// ones (default), 2: also each interrupt and exception cause, the interrupt held by a store and
+// a counter read enabled in S but not in U),
 // +verbose=1 (a line per cycle). Pass: the last line is PASS; the first mismatch stops with
 // $fatal.
 module tb_elm_commit #(
@@ -236,7 +238,7 @@ module tb_elm_commit #(
     if ($value$plusargs("sys_w=%d", knob)) gen.sys_w = knob;
     if ($value$plusargs("irq_pm=%d", knob)) gen.irq_pm = knob;
     if ($value$plusargs("stall_pm=%d", knob)) gen.stall_pm = knob;
-    if ($value$plusargs("irq_race=%d", knob)) gen.irq_race = knob != 0;
+    if ($value$plusargs("irq_race=%d", knob)) gen.irq_race = 2'(knob);
     if (RetireWidth == 4) cfg_name = "Application";
     else cfg_name = "Management";
     $display("commit bench: %s configuration, seed %0d, %0d cycles, reset at %0d", cfg_name, seed,
@@ -272,7 +274,10 @@ module tb_elm_commit #(
       // ---- throughput phase: retire_width per cycle on independent completed operations ----
       if (gen.mode == cm_tb_gen::ModeTput && !tput_done) begin
         tput_cycle++;
-        if (tput_cycle > TputSkip && tput_cycle <= TputSkip + TputWindow) tput_sum += rf.n_ret;
+        // measured on the design's retire_o (the model has checked it against its own count)
+        if (tput_cycle > TputSkip && tput_cycle <= TputSkip + TputWindow) begin
+          for (int k = 0; k < RetireWidth; k++) tput_sum += int'(o.retire[k].valid);
+        end
         if (tput_cycle == TputSkip + TputWindow) begin
           tput_done = 1;
           tput_phases++;
@@ -331,6 +336,9 @@ module tb_elm_commit #(
     missing += cover_count("CSR retired without flush", rf.n_csr_noflush, 1);
     missing += cover_count("illegal CSR accesses", rf.n_csr_illegal, 1);
     missing += cover_count("interrupt held by a store", rf.n_irq_store_held, 2);
+    missing += cover_count("counter read gated in S", rf.n_cnt_s_trap, 1);
+    missing += cover_count("counter read gated in U only", rf.n_cnt_u_trap, 2);
+    missing += cover_count("counter read enabled below M", rf.n_cnt_low_ok, 1);
     missing += cover_count("cycles in U", rf.n_priv_cycles[PrivU], 1);
     missing += cover_count("cycles in S", rf.n_priv_cycles[PrivS], 1);
     missing += cover_count("cycles in M", rf.n_priv_cycles[PrivM], 1);
