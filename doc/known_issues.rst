@@ -207,8 +207,23 @@ Verification
   The gate-level run of the synthesized netlist (one top-level test, and reset from X in
   Icarus with every control output known) that the release check also asks for is not built.
 - Not written: the lost-response test with the core clock stopped; a test of a snoop on a line
-  locked by the walker's A/D compare-and-set (the D-cache unit bench has no walker port); an LSU unit bench with its own memory model;
-  a commit unit bench.
+  locked by the walker's A/D compare-and-set (the D-cache unit bench has no walker port); an LSU unit bench with its own memory model.
+- The commit unit bench (``dv/unit/commit``, ``doc/testplan.rst``, "Commit unit bench") does not
+  drive the safety unit's ports (``hw_err_i``, ``halt_i``, the CSR window 0x7C0-0x7FF), device
+  loads and ``dev_start_i``, AMO/LR/SC or ``sfence_ops_i`` values, and does not check
+  ``mmu_flush_o`` (specified nowhere) or ``redirect_o.bp_meta``. It leaves out the cases the
+  documents do not decide: a write of 1 to mip bit 16, mhpmevent values above 15, pmpcfg4-15 and
+  pmpaddr16-63, and a CSR access in the cycle in which an interrupt is taken; all but its two
+  ``_race`` tests also leave out an illegal CSR write in the cycle before an interrupt is taken
+  (``+irq_race=0``, the ``a_irq_fresh`` failure under "Tests that fail").
+- The documents disagree on SFENCE.VMA: ``doc/units/decode_rename.rst`` sends it to IqNone
+  without ``at_head``, ``doc/units/mmu.rst`` to ALU 0 as an at-head ``FuCsr`` operation with its
+  operands and an address or ASID fence from its register fields, ``doc/units/commit.rst`` says
+  its operands never reach commit and it always flushes every translation and counts it among
+  the at-head micro-ops for interrupts. ``menvcfg`` is specified in ``doc/units/mmu.rst`` but not
+  listed in ``doc/registers.rst``, which also says of fcsr only that a write sets FS = Dirty.
+  The commit bench follows ``doc/units/mmu.rst`` and the privileged specification (its test plan
+  section lists each choice).
 - The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
   "Races"). The misaligned-load race is counted as the design performs it: a load crossing a
   doubleword does not forward (the head sequencer performs it once the older stores are
@@ -370,6 +385,15 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   the LQ until its miss slot frees would trap near T+270 (built once and taken out: "Features
   not built yet").
 - ``bench_stream`` (Application): the missed streaming target below.
+- ``unit:cm_app_race`` and ``unit:cm_mgmt_race``: ``elm_commit``'s assertion ``a_irq_fresh``
+  ("interrupt taken from a choice made before a CSR state change") fails when an interrupt is
+  taken in the cycle after an illegal CSR write access (``csr_req`` with ``write`` answered
+  ``illegal``): the assertion counts every requested write as a state change of the CSR file,
+  which an illegal access does not change, and a CSR access that has not written is
+  interruptible (``doc/units/commit.rst``, "Interrupts"). The interrupt itself is taken in the
+  cycle and with the cause the bench's model expects; the failure is in the assertion's
+  condition (``csr_req_i.valid && csr_req_i.write`` without ``!csr_rsp_o.illegal``). The other
+  commit bench tests run with ``+irq_race=0``, which leaves the case out.
 
 Targets not met or not measured
 -------------------------------

@@ -436,6 +436,14 @@ both sides; each SFENCE.VMA form with
 two ASIDs, global leaves and a global
 pointer; faults, which fill nothing;
 micro-TLB and L2 TLB set capacity
+Commit unit bench (``dv/unit/commit``  ``unit:cm_app_1``,           ``commit bench: cover``
+and the section below): retirement,    ``_irq``, ``_csr``,          lines of the log (each
+ROB pointers, exception record, traps  ``_exc``, ``_long``,         must be nonzero; the
+and delegation, xRET, WFI, FENCE.I,    ``_race``;                   ``_long`` tests also every
+SFENCE.VMA, every CSR's access and     ``unit:cm_mgmt_1``,          interrupt and exception
+write rules, counters, interrupt       ``_irq``, ``_csr``,          cause)
+choice and timing, against a           ``_exc``, ``_long``,
+cycle-level model; retire throughput   ``_race``
 MMU array fault injection              ``safety_mmu_inject``        the program's checks (exit
 (``msafeinj`` IDs 4-7: instruction                                  code names the failed one)
 and data micro-TLB, L2 TLB, walk
@@ -1019,6 +1027,205 @@ cache entry (as for ``elm_utlb``)                               a walk reads one
 (``found_q && !p_inval_q`` -> ``1'b0``)                         a fetch of a page the data side
                                                                 filled walks
 ==============================================================  ===============================
+
+Commit unit bench
+-----------------
+
+``dv/unit/commit`` (tops ``tb_elm_commit``, Application, and ``tb_elm_commit_mgmt``, Management;
+``tests.list``) drives ``elm_commit`` alone, with the ROB, CSR file, trap selection, counters and
+PMP registers it instantiates, and checks it in every cycle against the reference model of
+``cm_tb_pkg``, written from ``doc/units/commit.rst``, ``doc/registers.rst``, ``doc/units/mmu.rst``
+("Control and SFENCE.VMA") and the RISC-V privileged specification (trap entry, delegation,
+MRET/SRET, mstatus/sstatus, counter enables), not from the RTL. ``cm_tb_csr`` holds every CSR of
+``doc/registers.rst`` and ``menvcfg``: access checks (no such CSR, privilege below ``addr[9:8]``,
+write to a read-only address, FP CSR with FS = Off, counter enables from S and U, satp with TVM),
+read values, the write rules of every field (MPP 2 to U, medeleg/mideleg/mie/mcountinhibit masks,
+xtvec bit 1, xepc bit 0, satp modes, mhpmevent above 11 to 0, PMP lock, TOR lock and W without R,
+the software bits of mip in a read-modify-write), FS Dirty on FP CSR writes and FP retirements,
+trap entry with delegation, MRET, SRET, the interrupt choice (M level before S level; MEI, MSI,
+MTI, SEI, SSI, STI, 16; delegation and mie/sie, MIE/SIE gating), and mcycle, minstret and the
+eight event counters. ``cm_tb_ref`` holds the ROB (head, tail, count modulo the size, entries,
+completion visibility) and the head sequencing of ``doc/units/commit.rst``. ``cm_tb_gen`` plays
+rename (dispatch against ``rob_free_o``, index = tail + slot), the execution units (completions on
+the ports of the configuration; branches and CSR accesses on ALU 0, a CSR access only in a cycle
+after the head permission was seen for it), the LSU's ``sq_drained_i``, the six interrupt lines,
+``bus_err_irq_i``, ``time_i`` and the event pulses.
+
+Checked in every cycle: ``retire_o`` (count, rd_type, rd, pdst, stale_pdst of each slot),
+``lsu_o.ld_count`` and ``st_valid``, ``lsu_o.head_idx`` and ``head_valid`` (equal to the previous
+cycle's ``head_*_next``; low with an empty ROB; high with a head and no interrupt pending in the two
+cycles before), ``rob_tail_o``, ``rob_free_o``, ``flush_o`` with ``redirect_o`` (target,
+``from_branch``, ``cf_kind``, ``taken``) and ``ic_invalidate_o``, ``dc_clean_o``, ``sfence_o``,
+``wfi_o``, ``mmu_ctrl_o`` (privilege, MPRV, MPP, SUM, MXR, ADUE, satp fields, the 16 PMP regions),
+``frm_o``, ``fp_enabled_o``, ``hw_err_ack_o`` and ``safe_csr_req_o`` (never), ``trace_o`` of every
+retirement and trap (pc, instruction, privilege, trap, interrupt, cause, tval, destination and
+value, memory fields), and ``csr_rsp_o`` (illegal, and every known bit of the old value) in every
+access cycle. Timing the model takes from the specification: a completion in cycle c is seen by the
+head in c + 1, an excepting one in c + 2; an entry dispatched done (IqNone, decode exception) in
+c + 1; ``retire_o`` is combinational; a head event of cycle t gives ``flush_o`` and ``redirect_o``
+in t + 1, which ignores dispatch, completions and branch updates; the trace follows by one cycle;
+the interrupt of cycle t is chosen from the CSR state of t - 1 and the lines of t - 2, and must be
+taken in t whenever the head is interruptible (an incomplete load only under the head hold, an
+incomplete store or an at-head SFENCE.VMA only if it never had the permission, a CSR access until
+it has written), and never otherwise; a read of mip sees the lines of t - 1; a counter write
+replaces that cycle's count; events count one cycle after their pulse; ``dc_clean_o`` rises in the
+cycle after a FENCE.I is ready at the head; ``sfence_o`` comes in the cycle after the SFENCE.VMA
+retires (``doc/units/mmu.rst``), with ``rs1_nz``/``rs2_nz`` from its register fields.
+
+A run: reset (random initial state, ``+verilator+rand+reset+2``), a throughput phase of
+independent single-cycle operations (as many ALU and load operations per group as the
+configuration has ALU and address-pipe completion ports; mie = 0 after reset, so no interrupt),
+in which 300 measured cycles must retire ``retire_width`` per cycle; an init sequence, one CSR
+access at a time (reads of the reset values, the illegal fflags read with FS = Off, then writes of
+every register without a reset value and of mstatus, mie, medeleg, mideleg and the counter
+enables); random traffic (every micro-op kind, completion latencies 1 to 40 cycles, exceptions,
+refetches, mispredicts with exception completions of the killed path in flight, slots driven in
+the mispredict and flush cycles that must be ignored, completion stalls that fill the ROB,
+``sq_drained_i`` low phases, line bursts, bus-error pulses, interrupt lines raised at an
+incomplete store that had the permission and at a waiting WFI); a reset asserted between two
+edges in the middle of traffic, the same again, and a final drain. Each test prints its cover
+counters (``commit bench: cover``); each must be nonzero, and in the ``_long`` tests also every
+interrupt cause (1, 3, 5, 7, 9, 11, 16), every exception cause the bench raises (1-9, 11, 12, 13,
+15), an interrupt held back by an incomplete store and a counter read enabled in S but not in U.
+
+Where the documents leave a choice open or disagree, the bench takes: SFENCE.VMA is interruptible
+unless its payload has ``at_head`` and it had the permission (``doc/units/decode_rename.rst`` sends
+it to IqNone without ``at_head``, ``doc/units/commit.rst`` counts it among the at-head micro-ops;
+the bench sends both); ``sfence_o`` as ``doc/units/mmu.rst`` gives it (``doc/units/commit.rst``
+says it never flushes less); ``menvcfg`` as ``doc/units/mmu.rst`` gives it (not in
+``doc/registers.rst``); ``dc_clean_o`` is not compared in the cycle after a ready FENCE.I leaves
+the head ("until the cycle after the head changes"); writes of fflags and frm set FS = Dirty (the
+privileged specification; ``doc/registers.rst`` says it of fcsr only). Not exercised, because the
+documents do not fix the outcome: a write of 1 to mip bit 16, mhpmevent values above 15, the
+addresses pmpcfg4-15 and pmpaddr16-63, and a CSR access in the cycle in which an interrupt is
+taken.
+
+Not driven or not checked: ``hw_err_i``, ``halt_i``, the custom CSR window 0x7C0-0x7FF and
+``safe_csr_rsp_i``, device loads (``dev_ld``) and ``dev_start_i``, AMO/LR/SC, ``sfence_ops_i``
+values (``sfence_o.vaddr``/``asid``), ``mmu_flush_o`` (no document specifies it),
+``redirect_o.bp_meta``, ``head_valid`` low under the head hold beyond the rules above.
+
+Run (``BUILD_DIR=build/commit-bench python3 dv/scripts/run_tests.py -j 2 --unit-only --filter
+cm_``, Verilator 5.052, as ``make test`` builds and runs unit benches): 10 passed, 0 failed, 2
+known failures. Retire throughput (the throughput phase, 300 measured cycles, counted on
+``retire_o``): 4.000 per cycle in every Application test, 2.000 in every Management test (targets
+4 and 2). Random traffic, 100,000 cycles (``_long``: 400,000) each: ``cm_app_1`` 14,698 retired,
+2,782 traps (228 interrupts, 2,185 to S), 1,618 CSR accesses (1,007 illegal); ``cm_app_csr``
+3,978 CSR accesses; ``cm_app_exc`` 406 interrupts, 2,065 exceptions; ``cm_app_long`` 46,815
+retired, 10,687 traps, every cover counter of level 2 nonzero; ``cm_mgmt_1`` 12,861 retired, 2,484
+traps (294 interrupts); ``cm_mgmt_long`` 43,920 retired, 10,752 traps, every level-2 counter
+nonzero; the other tests alike (each log's ``commit bench:`` lines). The traffic is trap-heavy:
+about one retirement in seven cycles, most cycles spent refilling after flushes and in completion
+stalls; full-width groups outside the throughput phase are counted, not measured. Known
+failures: ``cm_app_race`` and ``cm_mgmt_race`` (``+irq_race=2``: an illegal CSR write made in
+the cycle before an interrupt can be taken) stop on ``elm_commit``'s assertion ``a_irq_fresh``
+(``[17005] %Error: elm_commit.sv:813: Assertion failed in tb_elm_commit.u_commit.a_irq_fresh``;
+Management at 159015 ns), ``doc/known_issues.rst``; the design decides the interrupt in the cycle
+the model expects (the assertion's antecedent is that event). The other tests run with
+``+irq_race=0``, which leaves that case out.
+
+Planted bugs, each in a copy of ``rtl/`` under ``build/commit-bench/planted`` (never in the
+product), built without ``--assert`` so that the RTL's own assertions (which stop several of them
+first when on) do not hide the bench's checks, run on seed 1 (2 or 3 where named) with
+``+irq_race=0 +cover=0``; the check named is the bench's first failing one:
+
+- retire: two stores in a group, ``rtl/commit/elm_commit.sv``: ``|| (slot[k].payload.is_store &&
+  store_seen)) begin`` -> ``) begin`` (App): retire_o count (``retire_o[1] valid, expected 1
+  retirements``, head a store).
+- retire: a younger slot retires undone, ``rtl/commit/elm_commit.sv``: ``!slot[k].done`` ->
+  ``(!slot[k].done && (k == 0))`` (Mgmt): retire_o count.
+- FENCE.I retires without sq_drained_i, ``rtl/commit/elm_commit.sv``: ``(sq_drained_i && dc_clean_q)
+  ? EvFenceI`` -> ``dc_clean_q ? EvFenceI`` (Mgmt): retire_o (FENCE.I retired while waiting).
+- EBREAK tval 0, ``rtl/commit/elm_commit.sv``: ``ExcBreakpoint: exc_tval = slot[0].payload.pc`` ->
+  ``'0`` (Mgmt): trace_o tval of the trap.
+- trace privilege always M, ``rtl/commit/elm_commit.sv``: ``trace_d[k].priv = priv`` -> ``PrivM``
+  (Mgmt): trace_o priv.
+- incomplete memory head always interruptible, ``rtl/commit/elm_commit.sv``: ``&&
+  (!(slot[0].payload.is_mem && !slot[0].done) || ld_head_quiet)`` -> ``&& 1'b1`` (Mgmt): flush_o
+  (interrupt at a load that had the permission, no hold).
+- exceptions delegated from M, ``rtl/commit/elm_trap.sv``: ``(priv_i != PrivM) && !exc_cause_i[4]``
+  -> ``!exc_cause_i[4]`` (Mgmt): redirect_o target (stvec for mtvec).
+- MSI and MTI priority swapped, ``rtl/commit/elm_trap.sv``: ``IrqMTimer``/``IrqMSoft`` order swapped
+  in ``PrioOrder`` (Mgmt, +irq_pm=30): trace_o cause (7 for 3).
+- S interrupts ignore SIE in S, ``rtl/commit/elm_trap.sv``: ``((priv_i == PrivS) && mstatus_sie_i)``
+  -> ``(priv_i == PrivS)`` (Mgmt, +irq_pm=30): flush_o (interrupt the model does not take).
+- vectored offset 2 x cause, ``rtl/commit/elm_trap.sv``: ``{..., irq_cause_o, 2'b00}`` -> ``{...,
+  irq_cause_o, 1'b0}`` (Mgmt): redirect_o target.
+- MRET keeps MPIE, ``rtl/commit/elm_csr.sv``: ``mstatus_d.mpie = 1'b1;`` removed from the MRET
+  update (Mgmt): csr_rsp rdata of mstatus.
+- SRET keeps SPP, ``rtl/commit/elm_csr.sv``: ``mstatus_d.spp = 1'b0;`` removed from the SRET update
+  (Mgmt): csr_rsp rdata of mstatus.
+- MPP 2 becomes S, ``rtl/commit/elm_csr.sv``: ``(p == 2'b10) ? PrivU`` -> ``? PrivS`` (Mgmt, seed
+  2): mmu_ctrl_o mpp.
+- medeleg bit 11 writable, ``rtl/commit/elm_csr.sv``: ``16'hB3FE`` -> ``16'hBBFE`` (Mgmt): csr_rsp
+  rdata of medeleg.
+- write to a read-only CSR legal, ``rtl/commit/elm_csr.sv``: ``if (csr_req_i.write && (addr[11:10]
+  == 2'b11))`` -> ``if (1'b0 && ...)`` (Mgmt): csr_rsp illegal.
+- U counters ignore scounteren, ``rtl/commit/elm_csr.sv``: ``&& ((priv_q == PrivS) ||
+  scounteren_q[addr[4:0]])`` removed (Mgmt, seed 2): csr_rsp illegal (cycle read in U).
+- S reaches M CSRs, ``rtl/commit/elm_csr.sv``: ``priv_ok = (priv_q >= priv_e'(addr[9:8]))`` -> ``...
+  || (priv_q == PrivS)`` (Mgmt): csr_rsp illegal (mhartid from S).
+- MSIP line read unregistered, ``rtl/commit/elm_csr.sv``: ``mip_rd[3] = irq_lines_q[LineMSoft]`` ->
+  ``irq_m_soft_i`` (Mgmt, +irq_pm=30): trace_o (interrupt a cycle early).
+- STIP software bit not read, ``rtl/commit/elm_csr.sv``: ``stip_sw_q | irq_lines_q[LineSTimer]`` ->
+  ``irq_lines_q[LineSTimer]`` (Mgmt, +csr_w=40): csr_rsp rdata of mip.
+- FS not Dirty on FP retirement, ``rtl/commit/elm_csr.sv``: ``if (fs_dirty_i)`` -> ``if (1'b0)``
+  (Mgmt, +csr_w=40): csr_rsp rdata of sstatus (SD, FS).
+- satp takes any mode, ``rtl/commit/elm_csr.sv``: ``if (wval[63:60] == SatpBare || wval[63:60] ==
+  SatpSv39)`` -> ``if (1'b1)`` (Mgmt, +csr_w=40): mmu_ctrl_o satp fields.
+- fp_enabled_o only when Dirty, ``rtl/commit/elm_csr.sv``: ``(mstatus_q.fs != FsOff)`` ->
+  ``(mstatus_q.fs == FsDirty)`` (Mgmt): fp_enabled_o.
+- PMP W without R kept, ``rtl/commit/elm_csr_pmp.sv``: ``if (c.w && !c.r) c.w = 1'b0;`` -> ``if
+  (1'b0) ...`` (Mgmt, +csr_w=40): mmu_ctrl_o pmp region cfg.
+- minstret ignores IR, ``rtl/commit/elm_csr_counters.sv``: ``if (!inhibit_ir_q)`` -> ``if (1'b1)``
+  (Mgmt, +csr_w=60): csr_rsp rdata of minstret.
+- mcycle write plus one, ``rtl/commit/elm_csr_counters.sv``: ``mcycle_d = wdata_i`` -> ``wdata_i +
+  64'd1`` (Mgmt, +csr_w=60): csr_rsp rdata of mcycle.
+- event numbers off by one, ``rtl/commit/elm_csr_counters.sv``: ``{hpm_event_q, 1'b0}`` ->
+  ``{hpm_event_q, 2'b0}`` (Mgmt, +csr_w=60): csr_rsp rdata of mhpmcounter3.
+- time one behind, ``rtl/commit/elm_csr_counters.sv``: ``rdata_o = time_i`` -> ``time_i - 64'd1``
+  (Mgmt, +csr_w=40): csr_rsp rdata of time.
+- mscratch write flushes, ``rtl/commit/elm_commit_pkg.sv``: ``12'h344:`` -> ``12'h344, 12'h340:`` in
+  ``csr_write_flushes`` (Mgmt): flush_o (flush the model does not expect).
+- mie write does not flush, ``rtl/commit/elm_commit_pkg.sv``: ``12'h304,`` removed from
+  ``csr_write_flushes`` (Mgmt): flush_o (flush missing).
+- rob_free_o one short, ``rtl/commit/elm_rob.sv``: ``free_d = count_t'(NumEntries) - count_d`` ->
+  ``... - count_t'(count_d != '0)`` (Mgmt): rob_free_o.
+- mispredict tail plus two, ``rtl/commit/elm_rob.sv``: ``wrap_add(idx_t'(br_update_i.rob_idx),
+  count_t'(1))`` and its count -> ``count_t'(2)`` (Mgmt): rob_tail_o.
+- younger exception wins the record, ``rtl/commit/elm_rob.sv``: ``cand_age[o] <= cand_age[c]`` /
+  ``<`` -> ``>=`` / ``>`` (Mgmt, +exc_pct=15): trace_o cause and tval of the trap.
+- record kept after its entry is killed, ``rtl/commit/elm_rob.sv``: ``exc_q.valid &&
+  (count_t'(age_of(...)) < count_q)`` -> ``exc_q.valid`` and ``if (br_kill && ...)`` -> ``if (1'b0
+  && ...)`` (Mgmt, +exc_pct=15 +mis_pct=30): trace_o cause and tval of the trap.
+- dc_clean_o never, ``rtl/commit/elm_commit.sv``: ``assign dc_clean_d = fencei_ready &&
+  !head_change`` -> ``1'b0`` (Mgmt): dc_clean_o.
+- sfence_o rs1_nz lost, ``rtl/commit/elm_commit.sv``: ``sf_rs1_nz_q <= (slot[0].payload.insn[19:15]
+  != 5'd0)`` -> ``1'b0`` (Mgmt): sfence_o rs1_nz.
+- wfi_o also while WFI retires, ``rtl/commit/elm_commit.sv``: ``wfi_o = wfi_head && (event_sel ==
+  EvWait)`` -> ``wfi_head`` (Mgmt): wfi_o.
+- head_valid_next always high, ``rtl/commit/elm_commit.sv``: ``lsu_o.head_valid_next = head_perm_d``
+  -> ``1'b1`` (Mgmt): head_valid against the previous head_valid_next.
+- ld_count zero, ``rtl/commit/elm_commit.sv``: ``ld_count + 3'(slot[k].payload.is_load)`` ->
+  ``ld_count`` (Mgmt): lsu_o ld_count.
+- ic_invalidate_o on SFENCE.VMA, ``rtl/commit/elm_commit.sv``: ``(event_sel == EvFenceI)`` ->
+  ``(event_sel == EvSfence)`` (Mgmt): ic_invalidate_o.
+- redirect not from_branch, ``rtl/commit/elm_commit.sv``: ``redirect_o.from_branch = 1'b1`` ->
+  ``1'b0`` (Mgmt): redirect_o fields of a flush.
+- trace result zero, ``rtl/commit/elm_commit.sv``: ``trace_q[k].rd_valid ? trace_data[k].wdata :
+  '0`` -> ``'0`` (Mgmt): trace_o rd_wdata.
+- FP flags not accrued, ``rtl/commit/elm_commit.sv``: ``retire_fflags | slot[k].fflags`` ->
+  ``retire_fflags`` (Mgmt, +csr_w=40): csr_rsp rdata of fflags.
+- retire width minus one, ``rtl/commit/elm_commit.sv``: ``k < RetireWidth`` -> ``k < RetireWidth -
+  1`` in the retire selection (App, +cycles=3000 +reset_at=0): retire_o count first; with the copy's
+  other checks reporting without stopping, the throughput check: 2.940 per cycle, target 4.
+
+Not caught: ``elm_rob.sv``, the mispredict removal of exception-record candidates alone
+(``if (br_kill && (cand_age[c] > br_age))`` -> ``if (1'b0 && ...)``, seeds 1-3, ``+exc_pct=15
++mis_pct=30``): equivalent as far as the outputs go, by reasoning: a killed candidate can win the
+record only when no older candidate is valid, and the record's in-buffer check (its age against
+the count) drops it in the next cycle, before a dispatch can reuse the index; with both removed
+(above) the bench catches it.
 
 =======
 Co-simulation results

@@ -467,5 +467,6 @@ Checks run on the unit alone (both configurations), before these changes: Verila
 Yosys ``read_slang -DSYNTHESIS``, ``proc``, ``check -assert`` with no latch, and a simulation
 smoke test (dispatch, out-of-order completion, mispredict, traps, delegation, CSR access,
 interrupts, WFI, FENCE.I, random dispatch and completion with mispredicts). That smoke test is
-not part of the committed suite; no unit-level testbench is committed, and the top-level
-programs against Spike have not been run on the unit yet.
+not part of the committed suite; the committed unit bench is ``dv/unit/commit``
+(``doc/testplan.rst``, "Commit unit bench"), and the top-level programs against Spike have not
+been run on the unit yet.
