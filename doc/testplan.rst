@@ -1126,12 +1126,14 @@ the model expects (the assertion's antecedent is that event). The other tests ru
 
 Planted bugs, each in a copy of ``rtl/`` under ``build/commit-bench/planted`` (never in the
 product), built without ``--assert`` so that the RTL's own assertions (which stop several of them
-first when on) do not hide the bench's checks, run on seed 1 (2 or 3 where named) with
-``+irq_race=0 +cover=0``; the check named is the bench's first failing one:
+first when on) do not hide the bench's checks, run on seed 1 (2 where named) with ``+irq_race=0
++cover=0``; the check named is the bench's first failing one. They ran on the bench revisions of
+this branch as it grew (checks were added and the stimulus widened, none taken away); the first ten
+were run again on the final bench with the same first failing check, the others were not (the
+machine's load).
 
 - retire: two stores in a group, ``rtl/commit/elm_commit.sv``: ``|| (slot[k].payload.is_store &&
-  store_seen)) begin`` -> ``) begin`` (App): retire_o count (``retire_o[1] valid, expected 1
-  retirements``, head a store).
+  store_seen)) begin`` -> ``) begin`` (App): retire_o count (a second store retired in a group).
 - retire: a younger slot retires undone, ``rtl/commit/elm_commit.sv``: ``!slot[k].done`` ->
   ``(!slot[k].done && (k == 0))`` (Mgmt): retire_o count.
 - FENCE.I retires without sq_drained_i, ``rtl/commit/elm_commit.sv``: ``(sq_drained_i && dc_clean_q)
@@ -1219,13 +1221,29 @@ first when on) do not hide the bench's checks, run on seed 1 (2 or 3 where named
 - retire width minus one, ``rtl/commit/elm_commit.sv``: ``k < RetireWidth`` -> ``k < RetireWidth -
   1`` in the retire selection (App, +cycles=3000 +reset_at=0): retire_o count first; with the copy's
   other checks reporting without stopping, the throughput check: 2.940 per cycle, target 4.
+- st_valid never, ``rtl/commit/elm_commit.sv``: ``lsu_o.st_valid = lsu_o.st_valid ||
+  slot[k].payload.is_store`` -> ``1'b0`` (Mgmt): lsu_o st_valid.
+- head_idx one ahead, ``rtl/commit/elm_commit.sv``: ``lsu_o.head_idx = head_idx`` -> ``head_idx +
+  1'b1`` (Mgmt): lsu_o.head_idx.
+- head permission withdrawn after every retirement, ``rtl/commit/elm_commit.sv``: ``head_valid_next
+  && !head_hold_d`` -> ``... && (retire_cnt == '0)`` (Mgmt): head_valid low with a head and no
+  interrupt pending.
+- frm_o zero, ``rtl/commit/elm_csr.sv``: ``rm_e'(frm_q)`` -> ``rm_e'(3'd0)`` (Mgmt, +csr_w=40):
+  frm_o.
+- trace address zero, ``rtl/commit/elm_commit.sv``: ``trace_o[k].mem_addr = trace_data[k].mem_addr``
+  -> ``'0`` (Mgmt): trace_o mem_addr.
+- hw_err_ack_o on interrupts, ``rtl/commit/elm_commit.sv``: ``(event_sel == EvHwErr)`` ->
+  ``(event_sel == EvIrq)`` (Mgmt): hw_err_ack_o without hw_err_i.
 
 Not caught: ``elm_rob.sv``, the mispredict removal of exception-record candidates alone
 (``if (br_kill && (cand_age[c] > br_age))`` -> ``if (1'b0 && ...)``, seeds 1-3, ``+exc_pct=15
 +mis_pct=30``): equivalent as far as the outputs go, by reasoning: a killed candidate can win the
 record only when no older candidate is valid, and the record's in-buffer check (its age against
 the count) drops it in the next cycle, before a dispatch can reuse the index; with both removed
-(above) the bench catches it.
+(above) the bench catches it. Not shown to fail on a planted bug: ``safe_csr_req_o`` never valid,
+the watchdog, the final-drain check, the cover counters (several failed in the bench's
+development runs when their case was missing), and the trace and ``mmu_ctrl_o`` fields that no
+bug above changed (pc, insn, rd, memory size and store data; priv, MPRV, SUM, MXR, ADUE).
 
 =======
 Co-simulation results
