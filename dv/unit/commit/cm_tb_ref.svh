@@ -176,7 +176,7 @@ class cm_tb_ref;
     return count != 0 && age(i) < count && ent[i].valid;
   endfunction
 
-  // ---- small functions ----------------------------------------------------------------------------
+  // ---- small functions --------------------------------------------------------------------------
   function void fail(string msg);
     $display("tb: cycle %0d: MISMATCH %s", cyc, msg);
     $fatal(1, "tb: commit unit test failed");
