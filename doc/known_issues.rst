@@ -215,7 +215,7 @@ Verification
   documents do not decide: a write of 1 to mip bit 16, mhpmevent values above 15, pmpcfg4-15 and
   pmpaddr16-63, and a CSR access in the cycle in which an interrupt is taken; all but its two
   ``_race`` tests also leave out an illegal CSR write in the cycle before an interrupt is taken
-  (``+irq_race=0``, the ``a_irq_fresh`` failure under "Tests that fail").
+  (``+irq_race=0``).
 - The documents disagree on SFENCE.VMA: ``doc/units/decode_rename.rst`` sends it to IqNone
   without ``at_head``, ``doc/units/mmu.rst`` to ALU 0 as an at-head ``FuCsr`` operation with its
   operands and an address or ASID fence from its register fields, ``doc/units/commit.rst`` says
@@ -385,16 +385,6 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   the LQ until its miss slot frees would trap near T+270 (built once and taken out: "Features
   not built yet").
 - ``bench_stream`` (Application): the missed streaming target below.
-- ``unit:cm_app_race`` and ``unit:cm_mgmt_race``: ``elm_commit``'s assertion ``a_irq_fresh``
-  ("interrupt taken from a choice made before a CSR state change") fails when an interrupt is
-  taken in the cycle after an illegal CSR write access (``csr_req`` with ``write`` answered
-  ``illegal``): the assertion counts every requested write as a state change of the CSR file,
-  which an illegal access does not change, and a CSR access that has not written is
-  interruptible (``doc/units/commit.rst``, "Interrupts"). The interrupt itself is taken in the
-  cycle and with the cause the bench's model expects; the failure is in the assertion's
-  condition (``csr_req_i.valid && csr_req_i.write`` without ``!csr_rsp_o.illegal``). The other
-  commit bench tests run with ``+irq_race=0``, which leaves the case out.
-
 Targets not met or not measured
 -------------------------------
 

@@ -1116,12 +1116,13 @@ retired, 10,687 traps, every cover counter of level 2 nonzero; ``cm_mgmt_1`` 12,
 traps (294 interrupts); ``cm_mgmt_long`` 43,920 retired, 10,752 traps, every level-2 counter
 nonzero; the other tests alike (each log's ``commit bench:`` lines). The traffic is trap-heavy:
 about one retirement in seven cycles, most cycles spent refilling after flushes and in completion
-stalls; full-width groups outside the throughput phase are counted, not measured. Known
-failures: ``cm_app_race`` and ``cm_mgmt_race`` (``+irq_race=2``: an illegal CSR write made in
-the cycle before an interrupt can be taken) stop on ``elm_commit``'s assertion ``a_irq_fresh``
+stalls; full-width groups outside the throughput phase are counted, not measured.
+``cm_app_race`` and ``cm_mgmt_race`` (``+irq_race=2``: an illegal CSR write made in the cycle
+before an interrupt can be taken) first stopped on ``elm_commit``'s assertion ``a_irq_fresh``
 (``[17005] %Error: elm_commit.sv:813: Assertion failed in tb_elm_commit.u_commit.a_irq_fresh``;
-Management at 159015 ns), ``doc/known_issues.rst``; the design decides the interrupt in the cycle
-the model expects (the assertion's antecedent is that event). The other tests run with
+Management at 159015 ns): the assertion counted an illegal CSR write, which changes no state, as
+a CSR state change, while the design took the interrupt in the cycle the model expects. The
+assertion now leaves out writes answered illegal, and both tests pass. The other tests run with
 ``+irq_race=0``, which leaves that case out.
 
 Planted bugs, each in a copy of ``rtl/`` under ``build/commit-bench/planted`` (never in the

@@ -805,10 +805,10 @@ module elm_commit
   else $error("elm_commit: head event during the flush cycle");
 
   // The registered interrupt choice is taken only when the CSR state did not change in the
-  // cycle it was made.
+  // cycle it was made (an illegal CSR write changes nothing and leaves the head interruptible).
   a_irq_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (event_sel == EvIrq) |-> !$past(
-      trap.valid || mret || sret || (csr_req_i.valid && csr_req_i.write)
+      trap.valid || mret || sret || (csr_req_i.valid && csr_req_i.write && !csr_rsp_o.illegal)
   ))
   else $error("elm_commit: interrupt taken from a choice made before a CSR state change");
 
