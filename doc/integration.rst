@@ -114,7 +114,15 @@ Beat size                         at most 16 bytes (``AxSIZE`` <= 4); narrower f
 4 KiB boundary                    an INCR burst never crosses one
 ``AxCACHE``                       ``0b0000`` (device non-bufferable) for device space,
                                   ``0b1111`` (write-back, read and write allocate) for memory
-``AxPROT``                        bit 0 privileged, bit 1 non-secure, bit 2 instruction fetch
+``AxPROT``                        set in one place, the bus interface (``doc/units/biu.rst``,
+                                  "AxPROT"): bit 2 instruction = 1 for I-cache refills;
+                                  bit 1 non-secure = 1 always (the core has no secure
+                                  state); bit 0 privileged = the access's privilege for
+                                  device accesses (1 from S and M, 0 from U, ``MPRV``
+                                  applied), 1 for every cache-line transfer (refills,
+                                  write-backs). Values: ``3'b111`` I-cache refills,
+                                  ``3'b011`` D-cache refills and write-backs, ``3'b011``
+                                  or ``3'b010`` device accesses
 ``AxLOCK``                        always 0: no exclusive accesses
 ``AxQOS``                         0
 Responses                         OKAY, SLVERR, DECERR; EXOKAY is never expected
@@ -219,28 +227,45 @@ Port                         Dir  Width  Domain  Reset  Description
 ``fault_corrected_ack_i``    in   1      clk_i   --     acknowledges ``fault_corrected_o``
 ``fault_uncorrected_o``      out  1      clk_i   0      an uncorrected, contained error
 ``fault_uncorrected_ack_i``  in   1      clk_i   --     acknowledges ``fault_uncorrected_o``
-``fault_fatal_o``            out  1      see     0      a fatal error (watchdog, uncontained);
-                                             below         OR of a clk_i and a clk_ref_i flop
+``fault_fatal_o``            out  1      see     0      a fatal error (the watchdog); OR
+                                         below          of a clk_i and a clk_ref_i flop
 ``fault_fatal_ack_i``        in   1      clk_i   --     acknowledges ``fault_fatal_o``
-``safe_state_req_i``         in   1      clk_i   --     safety manager requests the safe state
-``safe_state_grant_o``       out  1      clk_i   0      core quiesced: no AXI transaction open
+``safe_state_req_i``         in   1      clk_i   --     safety manager requests the safe
+                                                        state
+``safe_state_grant_o``       out  1      clk_i   0      core halted and quiesced; open on
+                                                        the AXI master: only the IDs set
+                                                        in ``axi_open_ids_o`` (abandoned)
+``axi_open_ids_o``           out  16     clk_i   0      AXI IDs with a transaction open on
+                                                        the master (bit *k*: ID *k*); bits
+                                                        past the configuration's IDs are 0
 ===========================  ===  =====  ======  =====  =====================================
 
 ``fault_fatal_o`` is the OR of two flops: the core-domain fault flop and the watchdog's
-reference-clock flop, which sets when the core domain does not take a watchdog expiry within 32
-reference cycles (core clock stopped). It can therefore rise without any ``clk_i`` edge; the
-safety manager samples it through its own synchronizer. With the core clock running the
-reference-clock flop never sets. It clears on reset or when the core clock returns (the
-core-domain flop then holds the fault until its acknowledge).
+reference-clock flop, which sets when the core domain has not recorded a watchdog expiry
+113 reference cycles after it (1.13 us at 100 MHz; the core clock stopped). It can therefore
+rise without any ``clk_i`` edge; the safety manager samples it through its own synchronizer.
+With the core clock running (inside the ratios below) the reference-clock flop never sets.
+It clears only once the core-domain flop holds the watchdog's fault (the core clock has run
+again), or on reset, so the output never falls between the two: across a stop and restart of
+the core clock it stays high until its acknowledge.
 
 Protocol: each fault output is a flop that, once raised, stays high until the rising edge of
 its acknowledge; the acknowledge is a level or a pulse of at least one ``clk_i`` cycle, and
 each new fault needs a new rising edge. An error recorded in the cycle of the acknowledge
-keeps the output high. Severities: corrected (a single-bit error, or a parity error recovered
+keeps the output high. No output falls without an acknowledge edge. The acknowledges are
+sampled on ``clk_i``: an acknowledge of a fatal fault raised while the core clock was stopped
+takes effect only once the core clock has run again for 16 cycles (the watchdog's record then
+holds the fault in the core domain); an earlier edge leaves the output high, and the safety
+manager acknowledges again. After an effective edge ``fault_fatal_o`` falls within 3 reference
+cycles. Severities: corrected (a single-bit error, or a parity error recovered
 by refetch), uncorrected (an error contained in the core: a bus timeout, a write-back bus
-error, an uncorrectable array error that software sees as an exception or interrupt), fatal
-(the commit watchdog, or an uncorrectable error that has left the core's control). Software
-reads the details in the eight error records (``doc/registers.rst``).
+error, an uncorrectable array error that software sees as an exception or interrupt, among
+them a double-bit word in a dirty D-cache line found as the line is written back: the corrupt
+word reaches the L2, and software gets the precise hardware-error exception with its physical
+address), fatal (the commit watchdog). The uncorrected output follows a double-bit error in
+dirty data or a register parity error within 16 core cycles of its detection
+(``doc/units/safety.rst``, "The 16-cycle bound per path"). Software reads the details in the
+eight error records (``doc/registers.rst``).
 
 The safety manager raises ``safe_state_req_i`` and holds it. The core then halts (no new
 fetch, no retirement, no trap or interrupt) and its bus interface grants no new AR or AW;
@@ -258,6 +283,15 @@ that request holds until reset. With the bus timers off, a response that never c
 retirement; the commit watchdog (when programmed) raises the fatal fault, which requests the
 safe state, and the grant follows the drain bound.
 
+What is open at the grant: exactly the IDs set in ``axi_open_ids_o``. Each is a transaction
+that timed out or was abandoned and whose response has not come; nothing else is open. With
+``axi_open_ids_o`` = 0 at the grant no AXI transaction is open at all; that is the case
+whenever every response arrived within the drain bound. A listed ID's bit clears when its late
+response arrives (the core accepts and discards it); no bit rises while the grant is high. A
+safety manager that needs no transaction open waits for the grant and ``axi_open_ids_o`` = 0;
+one that cannot wait (a response is lost for good) proceeds on the grant with the listed IDs
+handled by the interconnect as below.
+
 Abandoned transactions (after a response timeout, or at the drain bound): the core keeps
 ``RREADY`` and ``BREADY`` high for them and discards a late response; the ID is not reused
 before its late response is complete, so a late response never reaches another transaction.
@@ -266,16 +300,18 @@ stays valid on the master, as AXI4 requires, and goes out when accepted. The W b
 abandoned write is always completed to ``AWLEN`` + 1 beats: the beats the requester had not
 yet handed over are replaced by fill beats with ``WSTRB = 0`` (zero data, no byte written),
 sent when the interconnect takes them and before the next write's data. The
-integrator's interconnect (or the L2 and die-to-die link behind it) must therefore:
+integrator's interconnect (or the L2 and die-to-die link behind it) must therefore, for the IDs
+set in ``axi_open_ids_o``:
 
 * complete every transaction it has accepted from the core, or end it with a response on the
   same ID, at any time later; the core accepts and drops it. It must never deliver a
   response of one transaction on a reused ID of another (the core never reuses an ID with a
   response outstanding, so this holds if the interconnect keeps AXI4 ID ordering);
-* when the safety manager resets the core after the safe state, isolate the core's master
-  port first (stop routing responses of the old transactions to it, and complete or drop the
-  transactions the core left open), because after reset the core's IDs are free again and a
-  late response would match a new transaction;
+* when the safety manager resets the core after the safe state with a bit of
+  ``axi_open_ids_o`` still set, isolate the core's master port first (stop routing responses of
+  the listed IDs to it, and complete or drop those transactions itself), because after reset
+  the core's IDs are free again and a late response would match a new transaction; with
+  ``axi_open_ids_o`` = 0 no isolation is needed;
 * not wait for the core to withdraw a request: a held AR, AW or W beat of an abandoned
   transaction stays valid until accepted.
 
@@ -344,6 +380,7 @@ Instantiation example
      .fault_fatal_ack_i       (sm_fault_fatal_ack),
      .safe_state_req_i        (sm_safe_req),
      .safe_state_grant_o      (cpu0_safe_grant),
+     .axi_open_ids_o          (cpu0_axi_open_ids),
      .trace_o                 ()
    );
 

@@ -118,6 +118,29 @@ Fault containment
   (``doc/units/dcache.rst``, "Writes into a poisoned line"); the line is never written back.
   The lock-step co-simulation cannot model that interrupt (cause 16), and no refetch is tried
   for a store after a transient time-out.
+- The precise hardware-error exception (as opposed to its record and the uncorrected output,
+  which meet the 16 cycles on every path, ``doc/units/safety.rst``, "The 16-cycle bound per
+  path") is taken only when the ROB head may trap: with the bus timers off and a head access
+  whose response is lost it is never taken (the commit watchdog reports the hang as fatal);
+  with a timeout programmed it waits up to that timeout. No figure is measured: no top-level
+  test injects a trapping error behind a stalled head access.
+- A double-bit word in a dirty D-cache line found only as the line is written back reaches the
+  L2 corrupt in the write-back burst (AXI4 carries no poison, and the write-back buffer decodes
+  each beat as it sends it). It is reported as an uncorrected error with the precise
+  hardware-error exception (``mtval`` the word's physical address), not as fatal; software must
+  treat that line as lost. Masking the word's strobes would need the D-cache to decode the line
+  before it sends the first beat. No top-level test covers this path (no top-level D-cache
+  injection); the figures of its row are from the design, not measured.
+- A store drain or AMO write that merges into a double-bit word of a dirty line raises the
+  uncorrected output but no exception of its own: the word stays poisoned, and the exception
+  comes with its next load or its write-back.
+- With a response lost for good, the safe-state grant comes with that transaction still open on
+  the AXI master; it is listed in ``axi_open_ids_o`` (``doc/integration.rst``), which no CSR
+  shows to software.
+- AxPROT[0] of cache-line transfers (refills, write-backs, walker reads that miss) is always
+  privileged; only device accesses carry the access's privilege (``doc/units/biu.rst``,
+  "AxPROT"). The I-cache and D-cache still drive AxPROT values of their own on their requester
+  ports, which the bus interface ignores.
 - At the ROB head an AMO, LR, SC or a store that crosses a doubleword that already had the head
   permission delays an interrupt until its own access completes (bounded by the bus response
   timeout; the next one is interrupted before it starts); only a waiting head load is squashed

@@ -230,7 +230,15 @@ the file's registers, or integer register 0, never fires). A register-file parit
 the micro-op that reads the register take the hardware-error exception (``mcause`` 19):
 integer-queue micro-ops trap themselves with ``mtval`` 0; memory and FPU micro-ops get the
 exception at the ROB head from the safety unit, with ``mtval`` the physical register
-(``doc/units/safety.rst``, "Register files"). Top-level tests (``dv/tests/top.list``):
+(``doc/units/safety.rst``, "Register files"). A double-bit word in a dirty D-cache line found
+when the line is written back gives an uncorrected record (source 3, the word's physical
+address) and the hardware-error exception at the ROB head with that address in ``mtval``; no
+array error is recorded as fatal in this core (severity 3 comes from the watchdog only).
+``msafestat[14]`` is the core-clock fatal flop; ``fault_fatal_o`` is also high while the
+watchdog's reference-clock flop holds an expiry that the core clock has not recorded yet (the
+core clock stopped), and ``msafestat[16]`` (grant) is read with the IDs still open on the bus
+in the ``elm_core`` port ``axi_open_ids_o`` (no CSR shows them). Top-level tests
+(``dv/tests/top.list``):
 ``safety_csr`` (every register and field 0x7C0-0x7C8, self-checking: Spike has no model of
 them), ``safety_ic_parity`` and ``safety_ic_inject`` (I-cache injection and its records),
 ``safety_rf_inject`` (both register-file injection registers, the trap, the record and the

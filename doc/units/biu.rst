@@ -30,7 +30,11 @@ File                     Contents
 Ports
 -----
 
-``elm_biu #(Cfg, NumPorts = 4, axi_req_t, axi_rsp_t)``
+``elm_biu #(Cfg, NumPorts = 4, InstrPorts, PrivPorts, axi_req_t, axi_rsp_t)``. ``InstrPorts``
+and ``PrivPorts`` are port masks (``NumPorts`` bits) for AxPROT (below): the ports that carry
+instruction fetches, and the ports whose transactions each carry one access and take its
+privilege from ``priv_i``. ``elm_core`` sets ``InstrPorts`` to the I-cache port and
+``PrivPorts`` to the device port.
 
 =================  ======  ==========================  =========================================
 Port               Dir     Type                        Function
@@ -44,12 +48,17 @@ Port               Dir     Type                        Function
 ``timeout_i``      in      ``logic [15:0]``            response timeout in cycles, 0 = timers off
 ``timeout_o``      out     ``biu_timeout_t``           one-cycle event: a transaction timed out
 ``quiesce_i``      in      logic                       safe state: grant no new AR or AW
+``priv_i``         in      logic                       privilege of the device access at the
+                                                       ROB head: 1 S or M, 0 U (AxPROT[0])
 ``b_err_o``        out     ``logic [NumPorts]``        a slave B with SLVERR/DECERR was delivered to
                                                        the port (registered, one cycle)
 ``b_err_addr_o``   out     ``axi_addr_t``              AWADDR of that write (valid with
                                                        ``b_err_o``)
 ``idle_o``         out     logic                       no transaction waited for: every external
                                                        ID free or abandoned (quarantined)
+``open_ids_o``     out     ``logic [16]``              external IDs with a transaction open on
+                                                       the master (entry not ``Free``); bits
+                                                       past ``Cfg.axi_ids`` are 0
 =================  ======  ==========================  =========================================
 
 Requester ports, in elm_core: 0 D-cache refill reads, 1 D-cache write-backs, 2 device loads and
@@ -65,6 +74,37 @@ so ``idle_o`` rises within a bound (an abandoned write's remaining W beats are s
 ``b_err_o`` carries, per port, the slave's SLVERR/DECERR write responses (not the answers the
 unit generates after a timeout), and ``b_err_addr_o`` the AWADDR of that write, held until the
 next delivered B; ``elm_core`` reports the write-back port's to the safety unit.
+
+AxPROT
+------
+
+The unit sets AxPROT of every AR and AW it grants, in the grant cycle, as it writes the request
+into the master's register slice; the requesters' own AxPROT fields are not used. One rule for
+every path:
+
+=========  ===================  ==========================================================
+Bit        Meaning (AXI4)       Value
+=========  ===================  ==========================================================
+[2]        instruction          1 for the ports in ``InstrPorts`` (I-cache refills), else 0
+[1]        non-secure           ``BiuProtNonSecure`` = 1 for every transaction: the core has
+                                no secure state, so every access is non-secure
+[0]        privileged           ports in ``PrivPorts`` (device loads and stores): ``priv_i``
+                                in the grant cycle; every other port: 1
+=========  ===================  ==========================================================
+
+Why. A device access is one access of one instruction, performed only at the ROB head, and
+takes that access's privilege: ``elm_core`` drives ``priv_i`` from the effective data privilege
+(``mstatus.MPRV`` and ``MPP`` applied; 1 for S and M, 0 for U), which cannot change while the
+instruction waits at the head, so the value in the grant cycle is the access's. The other ports
+move whole cache lines (I-cache and D-cache refills, write-backs, FENCE.I and snoop
+write-backs, page-table walker reads that miss in the D-cache): a cached line serves later
+accesses of every privilege, each of which is checked inside the core (PMP, page permissions)
+before it uses the line, so a line transfer carries no single access's privilege and is marked
+privileged. Resulting values: I-cache refills ``3'b111``, D-cache refills and write-backs
+``3'b011``, device accesses ``3'b011`` (S, M) or ``3'b010`` (U).
+
+Timing: ``priv_i`` comes from CSR flops through one multiplexer (``MPRV``) into a 2:1 choice
+per port in front of the AR and AW slice writes, beside the ID insertion.
 
 External ID allocation
 ----------------------
@@ -198,6 +238,17 @@ burst. ``idle_o`` does not fall when a late response arrives. The worst-case tim
 answers: about 1,024 + 2 x 16 + 16 x 4 cycles with all 16 IDs open (Application), plus the
 requesters' own W beats of a sunk write.
 
+Open IDs. ``open_ids_o[k]`` is high while external ID *k*'s entry is not ``Free``: a
+transaction on ID *k* has been granted and its response is not complete on the master (it is
+``Active``, ``Answer`` or ``Quarantine``). It is decoded from the table's state flops (one gate
+per bit). While ``idle_o`` is high it is exactly the set of quarantined IDs: the transactions
+the core no longer waits for but the slave has not finished (a timed-out or abandoned
+transaction whose late response has not come, including one whose AR, AW or W beats, or
+fill beats, are still held on the master). Under ``quiesce_i`` no bit rises, and a late
+response clears its bit. The safety unit's grant waits for ``idle_o``; ``elm_core`` drives
+``open_ids_o`` out as ``axi_open_ids_o``, so the integrator sees at the grant which
+transactions are still open (none when every bit is 0).
+
 Entry states: ``Free`` -> ``Active`` (allocation) -> ``Free`` (final response delivered), or
 ``Active`` -> ``Answer`` (expired; requester not yet answered) -> ``Quarantine`` (answered,
 late response pending) -> ``Free``; ``Answer`` -> ``Free`` directly when the late response was
@@ -235,7 +286,11 @@ Assertions
 On every channel of every port and of the master: valid held and payload stable until ready.
 On the ports: bursts INCR or WRAP, WRAP length 2, 4, 8 or 16 beats with an aligned address,
 INCR bursts within a 4 KiB page, beat size at most the bus width, no exclusive access,
-AxCACHE one of the two values the core uses, ``WLAST`` exactly on beat ``AWLEN``. Inside:
+AxCACHE one of the two values the core uses, ``WLAST`` exactly on beat ``AWLEN``. On the
+master: AxPROT of every AR and AW is the rule's value for the port of its entry (bits [2] and
+[1] always, bit [0] for the ports outside ``PrivPorts``); every ID open on the master (shadow
+tracker) is set in ``open_ids_o``, and while ``idle_o`` is high ``open_ids_o`` holds only
+quarantined IDs. Inside:
 one-hot AR and AW grants, at most one port valid per response channel, allocation only into a
 free entry and never onto a busy local ID, response events only for entries in the matching
 state, busy bit set for every entry that owes its requester a response, and a shadow tracker
@@ -271,6 +326,11 @@ What the tests must show
 * ``idle_o`` falls on the first accepted request and rises once no ID is ``Active`` or
   ``Answer`` (late responses of abandoned IDs are not waited for).
 * The Management configuration (4 IDs): write reservation and stall on ID exhaustion.
+* AxPROT: every AR and AW on the master has the value of "AxPROT" for the port it came from,
+  whatever the requester drives, with ``priv_i`` toggled randomly (sampled at the grant).
+* ``open_ids_o``: equal at every cycle to the set of IDs the slave model holds a transaction
+  for or has not yet received (AR or AW still in a slice); while ``idle_o`` is high, exactly
+  the quarantined IDs; a late response clears its bit.
 
 What is built
 -------------

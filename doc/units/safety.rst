@@ -78,8 +78,10 @@ Port                         Dir  Type                            Function
                                                                   flop and a reference-clock flop)
 ``fault_fatal_ack_i``        in   logic                           its acknowledge
 ``safe_state_req_i``         in   logic                           safety manager requests safe state
-``safe_state_grant_o``       out  logic                           core quiesced, no bus transaction
-                                                                  open
+``safe_state_grant_o``       out  logic                           core halted and quiesced, no
+                                                                  transaction waited for; open: only
+                                                                  the abandoned IDs (``elm_core``
+                                                                  ``axi_open_ids_o``)
 ``core_halt_o``              out  logic                           front end and commit stop
 ``bus_quiesce_o``            out  logic                           bus interface grants no new AR/AW
 ``bus_idle_i``               in   logic                           ``elm_biu`` ``idle_o``
@@ -404,18 +406,48 @@ Core domain: the pulse sets the ``watchdog expired`` status flag and enters the 
 source's pending register as a fatal event (source 18, address 0), which records it, raises
 ``fault_fatal_o`` and, with FATAL_SAFE, requests the safe state.
 
-Fatal output without the core clock: the core domain returns every expiry pulse it receives to
-the reference domain (a second ``elm_pulse_sync``, core to reference). In the reference domain a
-6-bit counter starts at each expiry; when ``CoreLossCycles`` = 32 reference cycles pass without
-the return (the core clock is stopped or far too slow), a reference-clock flop sets, and
-``fault_fatal_o`` is the OR of the core-domain fatal flop and this flop. So the fatal output
-rises 33 reference cycles (330 ns at 100 MHz) after the expiry even with no core-clock edge at
-all. With the core clock running (at least a fifth of the reference clock, the crossings'
-limit), the return arrives after 1 reference + 3 core + 1 core + 3 reference cycles, at most 24
-reference cycles, before the count ends, so the flop never sets
-and the output is the core-domain flop's alone, with the acknowledge protocol below. The flop
-clears when a late return arrives (the core domain then holds the fault in its own flop) or on
-reset. ``msafestat[14]`` shows the core-domain flop.
+Fatal output without the core clock. The reference domain has a fatal flop of its own for an
+expiry that the core domain has not recorded yet, and hands the fault over to the core-domain
+fatal flop only once that flop holds it:
+
+* Expiry count (reference domain): a 3-bit counter steps at every expiry pulse.
+* Record count (core domain): a 3-bit counter steps in every cycle in which a watchdog event
+  sets the core-domain fatal flop: the update of the watchdog source's pending register, or
+  an expiry joining a waiting watchdog event ("Records"). Each expiry therefore gives exactly
+  one step. The counter's next value feeds ``elm_gray_sync`` (core to reference), whose source
+  register thus steps at the same edge at which the fault flop sets.
+* An expiry is outstanding while the two counts differ (the synchronized record count against
+  the expiry count). A 7-bit loss counter counts reference cycles while an expiry is
+  outstanding and is cleared while none is. When it reaches ``CoreLossCycles`` = 112, the
+  reference-clock fatal flop sets; it clears when no expiry is outstanding any more, or on
+  reset, and at no other time.
+
+So ``fault_fatal_o`` (the OR of the two flops) rises ``CoreLossCycles`` + 1 = 113 reference
+cycles (1.13 us at 100 MHz) after an expiry that the core domain does not record, with no
+core-clock edge at all, wherever the core clock stopped: before the expiry reached the core
+domain, or after it, with the event waiting in its pending register. And whenever the
+reference-clock flop falls, the core-domain fatal flop has been set by the watchdog's own
+event at least two reference cycles earlier: the output has no gap, and stays high until the
+acknowledge of the core-domain flop ("Fault outputs and acknowledge"), on every clock ratio
+inside the crossing limits below and across a stop and restart of the core clock at any of
+them.
+
+Bound with the core clock running: from the expiry pulse, 1 reference cycle to the expiry
+crossing's toggle, 3 core cycles to the pulse in the core domain, at most ``NumSrc`` + 2 core
+cycles to the record ("Records", latency; ``NumSrc`` at most 14), and 3 reference cycles back:
+4 reference + 19 core cycles, 99 reference cycles with the slowest core clock of the limits (a
+fifth of the reference clock), about 9 at the shipped 400 and 100 MHz. That is below 112, so with a
+running core clock the flop never sets and the output is the core-domain flop's alone. When the
+core clock stops after an expiry and restarts (at any ratio inside the limits), the reference
+flop holds the output; the expiry reaches the core domain within 3 core cycles of the restart
+(or is already waiting), its event sets the core-domain flop within ``NumSrc`` + 2 further core
+cycles, and the flop falls 2 to 3 reference cycles after that. ``msafestat[14]`` shows the
+core-domain flop.
+
+The counts cannot wrap inside a crossing window: expiries are at least ``WdtMinTimeout`` (16)
+reference cycles apart and need a retirement in between, and each is recorded within the bound
+above, so at most two are outstanding at once (an expiry whose record waits behind other
+sources, and the next).
 
 Resets: every reference-domain flop of the watchdog, and the reference side of its crossing
 cells, is reset by ``rst_ref_ni`` or by the core reset, combined and released synchronously to
@@ -442,6 +474,24 @@ acknowledge may be a pulse of one or more cycles, or a level that falls again af
 has fallen. An event in the cycle of the acknowledge edge keeps the output high. A held-high
 acknowledge does not clear later events: each needs a new rising edge.
 
+Every output, once high, stays high until an acknowledge edge: no output falls without one.
+The acknowledges are sampled on ``clk_i``. For ``fault_fatal_o``:
+
+* with the reference-clock flop clear (the normal case), it falls at the acknowledge edge,
+  like the other outputs;
+* while the reference-clock flop is set (the core clock stopped after an expiry), an
+  acknowledge edge clears only what the core-domain flop holds at that edge. An edge sampled
+  before the watchdog's event has set the core-domain flop (with the core clock stopped, or
+  within ``NumSrc`` + 5 core cycles of its restart) does not clear the watchdog's fault: the
+  output stays high and needs a new acknowledge edge. An edge after that clears the
+  core-domain flop, and ``fault_fatal_o`` falls when the reference-clock flop has handed over,
+  at most 3 reference cycles after the core-domain flop set (so an acknowledge 16 core cycles
+  or more after the restart of the core clock lowers the output within 3 reference cycles).
+
+A safety manager therefore acknowledges a fatal fault raised while the core clock was stopped
+after the core clock has run again for 16 cycles, or acknowledges again while the output is
+still high.
+
 Precise hardware-error request
 ------------------------------
 
@@ -464,9 +514,74 @@ of its flush protocol); the unit drops ``valid`` at that edge.
 
 Latency: ``valid`` in *d* + 1; with the head interruptible, commit decides the trap in the same
 cycle (``hw_err_i`` comes from the unit's flop and enters commit's head-event choice directly)
-and flushes in *d* + 2, inside the 16 cycles of the requirement. A head that
-cannot be interrupted (an incomplete memory-queue micro-op, an at-head access under way) delays
-the trap until it completes, bounded by the bus response timeout when one is set.
+and flushes in *d* + 2. A head that cannot be interrupted (an incomplete memory-queue micro-op,
+an at-head access under way) delays the trap until it completes: bounded by the bus response
+timeout when one is set (the access is answered with SLVERR after ``msafebto`` cycles and
+completes), not bounded with the timers off (a lost response keeps the head access open; the
+commit watchdog then reports the hang as fatal). The 16 cycles of the requirement apply to the
+record and the uncorrected output (next section); the exception is precise and is taken by
+commit at the first cycle the head may trap, as every exception.
+
+The 16-cycle bound per path
+---------------------------
+
+Requirement (use case 2): a double-bit error in dirty data or a register raises a precise
+hardware-error exception, a record and the uncorrected output within 16 cycles of detection.
+Detection (cycle *d*) is the cycle in which the owner's check finds the error. The bound that
+this unit meets for every path is the record and the fault output of the event's severity;
+the hardware-error request (``hw_err_req_o``) of a ``trap`` event is raised within it too, and
+the exception is taken as the previous section says.
+
+From the event on ``arr_err_i`` (cycle *e*): record written at the end of *e* + 2 and the output
+high from *e* + 3 when no other source waits; at most *e* + 2 + ``NumSrc`` when every source
+waits ("Records"). In ``elm_core`` ``NumSrc`` = 11 (8 array ports, timeout, write-back error,
+watchdog), so the output is high by *e* + 13.
+
+======================================  =====  ==================  ==============================
+Path (``elm_core``)                     *e*    output high by      exception
+======================================  =====  ==================  ==============================
+D-cache load reads a double-bit word    d + 1  d + 4, at most      the load completes with
+of a dirty line (DC2)                          d + 14 (uncorr.)    ``ExcHardwareError``; taken
+                                                                   when it is the ROB head
+D-cache store drain or AMO write        d + 1  d + 4, at most      none at the merge: the word
+merged into a double-bit word of a             d + 14 (uncorr.)    stays poisoned, its next load
+dirty line (DC2)                                                   traps (row above) or its
+                                                                   write-back reports it (below)
+D-cache tag parity with a dirty way     d + 1  d + 4, at most      the load that missed, else the
+(DC2, FENCE.I sweep or snoop)                  d + 14 (uncorr.)    head request (``trap``), d + 2
+D-cache write-back of a dirty line      d + 2  d + 5, at most      head request (``trap``, set
+with a double-bit word (the beat is            d + 15 (uncorr.)    by ``elm_core``, below), valid
+decoded as it is sent)                                             in d + 3, ``tval`` the word's
+                                                                   physical address
+Register-file parity (register read)    d + 1  d + 4, at most      integer-queue reader: its own;
+                                               d + 14 (uncorr.)    memory or FPU reader: head
+                                                                   request, valid in d + 2
+Bus response timeout (expiry)           d + 1  d + 4, at most      the requester's SLVERR answer
+                                               d + 14 (uncorr.)    (access fault or bus-error
+                                                                   interrupt)
+Write-back bus error (B delivered)      d + 1  d + 4, at most      bus-error interrupt
+                                               d + 14 (uncorr.)
+Commit watchdog (expiry in the core     d      d + 3, at most      none (fatal; FATAL_SAFE
+domain)                                        d + 13 (fatal)      requests the safe state)
+I-cache parity, MMU check codes         d + 1  d + 4, at most      none (corrected: refetch or
+                                               d + 14 (corr.)      re-walk)
+======================================  =====  ==================  ==============================
+
+Every path meets the 16 cycles; the longest is the D-cache write-back path, *d* + 15 with all
+eleven sources waiting at once. The *e* column is the owner's: the D-cache registers its event
+once (twice for the write-back buffer's, whose decoders sit on the outgoing beat),
+``doc/units/dcache.rst``; the register files register theirs once ("Register files"); the
+bus interface registers its timeout event once (``doc/units/biu.rst``).
+
+Write-back of a double-bit word (dirty data that no instruction reads). The D-cache marks the
+event ``uncontained`` (the word has left in the write-back burst). ``elm_core`` gives it to
+this unit as an uncorrected event with ``trap`` set instead: the error is in dirty data, so the
+requirement's reaction applies (a precise exception, a record, the uncorrected output), and
+the exception with ``mtval`` = the physical address of the word tells software which line's
+data is lost. The corrupt word itself still reaches the L2 in the burst (AXI4 has no poison
+signal, and the write-back buffer decodes each beat as it sends it); ``doc/known_issues.rst``
+lists this. No other source of ``elm_core`` sets ``uncontained``; the watchdog is the only fatal
+source there.
 
 Safe-state sequencing
 ---------------------
@@ -503,14 +618,32 @@ for. With the timers off, a lost response first stops retirement; the watchdog t
 the fatal fault, the fatal request (FATAL_SAFE) starts the quiesce, and the grant follows
 after the drain bound.
 
+What is open at the grant. The grant means: the core is halted, the bus interface grants no
+new AR or AW, and no transaction remains that the core waits for. The transactions still open
+on the AXI4 master at that point are exactly the quarantined IDs of the bus interface: each
+timed out (its response timer ran out) or was abandoned at the drain bound, its requester
+inside the core has been answered with SLVERR and recorded (source 16), and its late response
+has not arrived. The bus interface lists them on ``open_ids_o``, which ``elm_core`` drives out
+as ``axi_open_ids_o`` (one bit per external AXI ID, ``doc/units/biu.rst``, "Open IDs"): while
+``safe_state_grant_o`` is high, a set bit is such a transaction, and no bit set means no AXI
+transaction is open at all. A listed ID may still have its AR, AW or W beats (or the fill
+beats of a sunk write) valid on the master, not yet accepted by the slave; a late response
+clears its bit (the core accepts and discards it) and never sets a bit again. No bit rises
+while the grant is high (nothing new is granted under the quiesce). With no response lost,
+every bit is clear at the grant: with the timers off the bus interface waits for every
+response up to the drain bound; a transaction that timed out earlier and whose late response
+arrives before the grant is freed too. What the interconnect must do with the listed IDs is
+in ``doc/integration.rst`` ("Fault reporting and safe state").
+
 The watchdog is paused while ``core_halt_o`` is high.
 
 Clock crossings
 ---------------
 
-Only the watchdog crosses: retire count (``elm_gray_sync``, core to reference), pause
-(``elm_sync``, core to reference), timeout value (``elm_handshake_sync``, core to reference),
-expiry (``elm_pulse_sync``, reference to core). Nothing else in the unit uses ``clk_ref_i``.
+Only the watchdog crosses: retire count and record count (``elm_gray_sync``, core to
+reference), pause (``elm_sync``, core to reference), timeout value (``elm_handshake_sync``, core
+to reference) and expiry (``elm_pulse_sync``, reference to core). Nothing else in the unit uses ``clk_ref_i``; the
+fatal output is the OR of a core-clock and a reference-clock flop ("Commit watchdog").
 
 Timing inside 2.5 ns (estimates, not measured)
 ----------------------------------------------
@@ -552,12 +685,35 @@ What the tests must show
   inside the limits): retirements keep it quiet; no retirement for the timeout fires one fatal
   record; WFI and halt pause it; timeout 0 disables it; a new timeout written while counting
   takes effect; with the core clock stopped after the timeout is programmed, ``fault_fatal_o``
-  rises within the timeout plus 35 reference cycles; a core reset held longer than the timeout
+  rises within the timeout plus 120 reference cycles; a core reset held longer than the timeout
   (reference clock running) gives no expiry.
 * A bus timeout record carries the transaction's address and ``{write, port, id}`` in its
   syndrome; a write-back error record the AWADDR.
 * Safe state: request, halt and quiesce, grant only after the bus is idle two cycles, release
   on request low; fatal with FATAL_SAFE enters safe state without the external request.
+* Fatal held until its acknowledge across a stopped core clock: with the timeout programmed,
+  the core clock stopped (before or after the expiry reaches the core domain) and restarted at
+  each ratio of the crossing limits (a fifth of the reference clock, i.e. 20 MHz against
+  100 MHz, the shipped 400 MHz, and about 85 times), ``fault_fatal_o`` rises within the timeout
+  plus 120 reference cycles, never falls (sampled on both clocks and at every change) before an
+  acknowledge edge sampled after the watchdog's event set the core-domain flop, and falls
+  within 3 reference cycles of that edge; an acknowledge given while the core clock is stopped
+  leaves it high; with the core clock running at those ratios the reference flop never sets.
+  A copy of the RTL whose reference flop clears when the expiry reaches the core domain, before
+  its record, shows the gap (about 70 ns at 20 MHz).
+* Grant and open IDs (top level, timers on and off, a dropped read and a dropped write-back):
+  at the grant ``axi_open_ids_o`` is exactly the set of IDs whose response has not come
+  (compared with the AXI model's open transactions); with every response delivered it is 0; a
+  late response after the grant clears its bit and the grant stays high.
+* AxPROT (top level and BIU bench): every AR and AW on the master has the value of
+  ``doc/units/biu.rst``, "AxPROT", for its port: I-cache refills ``3'b111``, D-cache refills and
+  write-backs ``3'b011``, device accesses ``3'b01p`` with *p* = 0 from U mode (and from M mode
+  with MPRV and MPP = U), 1 from S and M.
+* The 16-cycle bound per path: for each row of "The 16-cycle bound per path", the record and
+  the output of its severity by the figure given, with all sources waiting; at the top level a
+  double-bit injection into a dirty D-cache line that is then written back gives an
+  uncorrected record (source 3, the word's address), ``fault_uncorrected_o`` and the
+  hardware-error exception with that ``mtval``; no fatal record.
 * Reset from X: every output known after reset.
 
 Integration in elm_core
@@ -576,7 +732,10 @@ Unit port                             Connection
                                       set, else 1 (data); ``uncontained = trap = 0`` (a parity error
                                       is always recovered by refetch)
 ``arr_err_i[1]``                      D-cache ``err_o`` (the D-cache builds the event itself:
-                                      array, ``uncontained``, ``trap``)
+                                      array, ``uncontained``, ``trap``), except that an event
+                                      with ``uncontained`` (a double-bit word in a write-back)
+                                      is given with ``uncontained = 0`` and ``trap = 1``
+                                      ("The 16-cycle bound per path")
 ``arr_err_i[2]``                      ``elm_mmu`` ``err_o``: L2 TLB check code (source 6)
 ``arr_err_i[3]``, ``arr_err_i[4]``    ``elm_issue`` ``rf_err_o[0]``/``[1]``: sources 8 and 9,
                                       ``uncontained = 0``, ``trap`` = ``rf_err_trap_o`` (a
