@@ -72,6 +72,7 @@ module tb_elm_core #(
   logic                             trace_any;  // a trace slot is valid
   int unsigned                      axi_open;
   logic           [           63:0] boot_addr = BootAddr;  // the ELF's entry point once loaded
+  logic           [           15:0] axi_open_ids;  // IDs open on the master (safe-state grant)
 
   elm_core #(
       .Cfg        (Cfg),
@@ -105,6 +106,7 @@ module tb_elm_core #(
       .fault_fatal_ack_i      (fault_fatal_ack),
       .safe_state_req_i       (safe_state_req),
       .safe_state_grant_o     (safe_state_grant),
+      .axi_open_ids_o         (axi_open_ids),
       .trace_o                (trace)
   );
 

@@ -8,7 +8,10 @@
 //   (elm_biu_resp). Per-ID timers answer a requester with SLVERR when the slave does not respond
 //   within timeout_i cycles and quarantine the ID until its late response (elm_biu_table). While
 //   quiesced (safe state) the unit grants nothing new and, after BiuDrainCycles, abandons every
-//   transaction still waiting for the slave the same way; idle_o then ignores abandoned IDs.
+//   transaction still waiting for the slave the same way; idle_o then ignores abandoned IDs,
+//   and open_ids_o lists the IDs still open on the master. AxPROT of every AR and AW is set
+//   here, at the grant: instruction for InstrPorts, non-secure, privileged from priv_i for
+//   PrivPorts and privileged for every other (cache-line) port.
 // Latency: port request to master valid two cycles (grant, then register slice); master response
 //   to port valid two cycles (slice, then lookup). Full throughput on every channel.
 // Handshakes: AXI4 valid/ready on every port and on the master. Port ARREADY/AWREADY depend on
@@ -19,6 +22,8 @@
 module elm_biu #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
     parameter int unsigned NumPorts = 4,  // requester ports, 1..elm_biu_pkg::MaxBiuPorts
+    parameter logic [NumPorts-1:0] InstrPorts = '0,  // ports of instruction fetches (AxPROT[2])
+    parameter logic [NumPorts-1:0] PrivPorts = '0,  // ports whose AxPROT[0] is priv_i
     parameter type axi_req_t = elm_bus_pkg::elm_axi_req_t,  // AXI4 request channels
     parameter type axi_rsp_t = elm_bus_pkg::elm_axi_rsp_t  // AXI4 response channels
 ) (
@@ -36,10 +41,12 @@ module elm_biu #(
     output elm_biu_pkg::biu_timeout_t timeout_o,  // one-cycle event per timed-out transaction
     // ---- Safe state and error events ----------------------------------------------------------
     input logic quiesce_i,  // grant no new AR or AW (open transactions finish)
+    input logic priv_i,  // privilege of the access on PrivPorts: 1 S or M, 0 U (AxPROT[0])
     output logic [NumPorts-1:0] b_err_o,  // slave B with SLVERR/DECERR delivered to the port
     output elm_bus_pkg::axi_addr_t b_err_addr_o,  // AWADDR of that write (with b_err_o)
     // ---- Status -------------------------------------------------------------------------------
-    output logic idle_o  // no transaction waited for (every ID free or abandoned)
+    output logic idle_o,  // no transaction waited for (every ID free or abandoned)
+    output logic [elm_biu_pkg::BiuMaxIds-1:0] open_ids_o  // external IDs open on the master
 );
 
   import elm_bus_pkg::AxiIdWidth;
@@ -204,16 +211,26 @@ module elm_biu #(
       .valid_o  (aw_gnt_valid)
   );
 
+  // AxPROT for each port: instruction bit and privilege by port, one security value. The
+  // requesters' own AxPROT fields are not used.
+  logic [NumPorts-1:0][2:0] port_prot;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_prot
+    assign port_prot[p] = prot_value(InstrPorts[p], PrivPorts[p] ? priv_i : 1'b1);
+  end
+
   always_comb begin : ar_issue
-    ar_push         = ar_gnt_valid;
-    ar_push_data    = port_req_i[ar_gnt_idx].ar;
-    ar_push_data.id = axi_id_t'(free_lo);
+    ar_push           = ar_gnt_valid;
+    ar_push_data      = port_req_i[ar_gnt_idx].ar;
+    ar_push_data.id   = axi_id_t'(free_lo);
+    ar_push_data.prot = port_prot[ar_gnt_idx];
   end
 
   always_comb begin : aw_issue
-    aw_push         = aw_gnt_valid;
-    aw_push_data    = port_req_i[aw_gnt_idx].aw;
-    aw_push_data.id = axi_id_t'(free_hi);
+    aw_push           = aw_gnt_valid;
+    aw_push_data      = port_req_i[aw_gnt_idx].aw;
+    aw_push_data.id   = axi_id_t'(free_hi);
+    aw_push_data.prot = port_prot[aw_gnt_idx];
   end
 
   elm_fifo #(
@@ -563,6 +580,16 @@ module elm_biu #(
 
   assign idle_o = ~(|waited_vec);
 
+  // Open IDs: every entry that is not Free (one gate per bit from the state flops). Under idle_o
+  // these are the quarantined IDs only.
+  for (genvar e = 0; e < BiuMaxIds; e++) begin : gen_open
+    if (e < NumIds) begin : gen_used
+      assign open_ids_o[e] = (tbl_state[e] != EntryFree);
+    end else begin : gen_unused
+      assign open_ids_o[e] = 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
@@ -713,21 +740,25 @@ module elm_biu #(
 
   // External IDs on the master: never two transactions open on one ID, and no response for an
   // ID that has none open. Tracked independently of the table.
-  logic    [NumIds-1:0] mst_open_q;
-  logic    [NumIds-1:0] mst_open_d;
-  ext_id_t              mst_ar_ext;
-  ext_id_t              mst_aw_ext;
-  ext_id_t              mst_r_ext;
-  ext_id_t              mst_b_ext;
-  logic                 mst_ar_hs;
-  logic                 mst_aw_hs;
+  logic      [NumIds-1:0] mst_open_q;
+  logic      [NumIds-1:0] mst_open_d;
+  ext_id_t                mst_ar_ext;
+  ext_id_t                mst_aw_ext;
+  ext_id_t                mst_r_ext;
+  ext_id_t                mst_b_ext;
+  logic                   mst_ar_hs;
+  logic                   mst_aw_hs;
+  port_idx_t              mst_ar_port;  // requester port of the AR's entry
+  port_idx_t              mst_aw_port;
 
-  assign mst_ar_ext = axi_req_o.ar.id[ExtIdWidth-1:0];
-  assign mst_aw_ext = axi_req_o.aw.id[ExtIdWidth-1:0];
-  assign mst_r_ext  = axi_rsp_i.r.id[ExtIdWidth-1:0];
-  assign mst_b_ext  = axi_rsp_i.b.id[ExtIdWidth-1:0];
-  assign mst_ar_hs  = axi_req_o.ar_valid & axi_rsp_i.ar_ready;
-  assign mst_aw_hs  = axi_req_o.aw_valid & axi_rsp_i.aw_ready;
+  assign mst_ar_ext  = axi_req_o.ar.id[ExtIdWidth-1:0];
+  assign mst_aw_ext  = axi_req_o.aw.id[ExtIdWidth-1:0];
+  assign mst_r_ext   = axi_rsp_i.r.id[ExtIdWidth-1:0];
+  assign mst_b_ext   = axi_rsp_i.b.id[ExtIdWidth-1:0];
+  assign mst_ar_hs   = axi_req_o.ar_valid & axi_rsp_i.ar_ready;
+  assign mst_aw_hs   = axi_req_o.aw_valid & axi_rsp_i.aw_ready;
+  assign mst_ar_port = tbl_port[mst_ar_ext];
+  assign mst_aw_port = tbl_port[mst_aw_ext];
 
   always_comb begin : mst_open_next
     mst_open_d = mst_open_q;
@@ -786,6 +817,26 @@ module elm_biu #(
     |-> ((ar_count == '0) && (aw_count == '0) && (w_count == '0) && (wo_count == '0)
          && (fill_count == '0) && (r_count == '0) && (b_count == '0)))
   else $error("elm_biu: idle under quiesce with a request held and no ID abandoned");
+  // Every ID open on the master is listed; while idle, only quarantined IDs are.
+  a_open_listed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mst_open_q & ~open_ids_o[NumIds-1:0]) == '0)
+  else $error("elm_biu: an ID open on the master is missing from open_ids_o");
+  a_open_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> (open_ids_o[NumIds-1:0] == quarantined_vec))
+  else $error("elm_biu: idle with open_ids_o other than the quarantined IDs");
+  // AxPROT on the master: the rule's value for the port of the transaction's entry.
+  a_ar_prot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.ar_valid |-> ((axi_req_o.ar.prot[2:1] == port_prot[mst_ar_port][2:1])
+                            && (PrivPorts[mst_ar_port] || axi_req_o.ar.prot[0])))
+  else $error("elm_biu: ARPROT differs from the rule for its port");
+  a_aw_prot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.aw_valid |-> ((axi_req_o.aw.prot[2:1] == port_prot[mst_aw_port][2:1])
+                            && (PrivPorts[mst_aw_port] || axi_req_o.aw.prot[0])))
+  else $error("elm_biu: AWPROT differs from the rule for its port");
   a_drain_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_q <= BiuDrainWidth'(BiuDrainCycles))
   else $error("elm_biu: drain counter beyond its bound");

@@ -3,7 +3,8 @@
 // biu_timeout_t is the timeout event of elm_biu (for the safety unit): valid for one cycle per
 // transaction that the unit answers itself because the slave did not respond in time, or that it
 // abandons when the safe-state drain bound ends.
-// biu_entry_e is the state of one external-ID table entry (see doc/units/biu.rst).
+// biu_entry_e is the state of one external-ID table entry (see doc/units/biu.rst). prot_value
+// builds AxPROT by the unit's one rule.
 package elm_biu_pkg;
 
   // Most requester ports of the unit (fixes the port field of the timeout event).
@@ -15,7 +16,23 @@ package elm_biu_pkg;
   localparam int unsigned BiuDrainCycles = 1024;
   localparam int unsigned BiuDrainWidth = 11;  // counter of the drain bound (0..BiuDrainCycles)
 
+  // External IDs the master's ID field can name (open_ids_o has one bit each).
+  localparam int unsigned BiuMaxIds = 2 ** elm_bus_pkg::AxiIdWidth;
+
+  // AxPROT[1] of every transaction: the core has no secure state, so every access is
+  // non-secure (doc/units/biu.rst, "AxPROT").
+  localparam logic BiuProtNonSecure = 1'b1;
+
   typedef logic [BiuPortWidth-1:0] biu_port_t;
+
+  // AxPROT of a transaction: instruction bit, the one security value, privilege.
+  function automatic logic [2:0] prot_value(logic instr, logic privileged);
+    logic [2:0] prot;
+    prot[elm_bus_pkg::AxiProtInstrBit] = instr;
+    prot[elm_bus_pkg::AxiProtNsecBit]  = BiuProtNonSecure;
+    prot[elm_bus_pkg::AxiProtPrivBit]  = privileged;
+    return prot;
+  endfunction
 
   // Timeout event.
   typedef struct packed {

@@ -118,6 +118,7 @@ module elm_safety
   logic                          overflow;
   logic                          merged;
   logic         [           2:0] fault_set;  // {fatal, uncorrected, corrected}
+  logic         [    NumSrc-1:0] src_raise;  // the source's event is in this cycle's fault_set
   logic         [NumRecords-1:0] clr_rec;
   logic                          clr_overflow;
   logic                          clr_merged;
@@ -140,7 +141,8 @@ module elm_safety
       .rec_o         (rec),
       .overflow_o    (overflow),
       .merged_o      (merged),
-      .fault_set_o   (fault_set)
+      .fault_set_o   (fault_set),
+      .src_raise_o   (src_raise)
   );
 
   elm_safety_csr #(
@@ -181,6 +183,7 @@ module elm_safety
       .timeout_i   (wdt_timeout),
       .timeout_we_i(wdt_timeout_we),
       .expired_o   (wdt_expired),
+      .recorded_i  (src_raise[SrcWdt]),
       .clk_ref_i   (clk_ref_i),
       .rst_ref_ni  (rst_ref_ni),
       .fatal_ref_o (wdt_fatal_ref)
@@ -207,7 +210,9 @@ module elm_safety
   assign fault_corrected_o   = fault_q[0];
   assign fault_uncorrected_o = fault_q[1];
   // The fatal output also rises from the watchdog's reference-clock flop, without a core-clock
-  // edge, when the core domain does not take an expiry (core clock stopped). Both are flops.
+  // edge, when the core domain does not record an expiry (core clock stopped). Both are flops;
+  // the reference flop falls only after the watchdog's record has set fault_q[2], so the OR has
+  // no gap before the acknowledge.
   assign fault_fatal_o       = fault_q[2] | wdt_fatal_ref;
 
   // ---------------------------------------------------------------------------------------------
@@ -436,12 +441,65 @@ module elm_safety
   a_fatal_latched :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_req_q |=> fatal_req_q)
   else $error("elm_safety: fatal safe-state request released before reset");
+  // Every event raises the output of its severity within the recording bound ("The 16-cycle
+  // bound per path": e + 2 + NumSrc).
+  localparam int unsigned RecordBound = NumSrc + 2;
+  for (genvar s = 0; s < NumSrc; s++) begin : gen_chk_bound
+    a_corr_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ev_valid[s] && (ev[s].sev == SevCorrected)) |-> ##[1:RecordBound] fault_q[0])
+    else $error("elm_safety: corrected output not raised within the recording bound");
+    a_uncorr_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ev_valid[s] && (ev[s].sev == SevUncorrected)) |-> ##[1:RecordBound] fault_q[1])
+    else $error("elm_safety: uncorrected output not raised within the recording bound");
+    a_fatal_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ev_valid[s] && (ev[s].sev == SevFatal)) |-> ##[1:RecordBound] fault_q[2])
+    else $error("elm_safety: fatal output not raised within the recording bound");
+  end
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {fault_q, hw_err_vld_q, halt_q, grant_q, bus_timeout_o}
   ))
   else $error("elm_safety: control output unknown");
   /* verilator lint_on SYNCASYNCNET */
+
+  // fault_fatal_o is the OR of a core-clock and a reference-clock flop, so it is checked at its
+  // own edges: it falls only after an acknowledge edge that came after its last set (a set by
+  // an event in the core domain, or the reference flop rising). An event in the cycle of the
+  // acknowledge keeps it high, so that edge does not count.
+  // Simulation-only event counters: blocking updates at the clock edge, before the flops
+  // change, so the fall check below sees the acknowledge of the same edge.
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off PROCASSINIT */
+  int unsigned fatal_core_sets = 0;  // core-domain fatal sets (simulation only)
+  int unsigned fatal_ref_sets = 0;  // rises of the reference-clock flop
+  int unsigned acked_core_sets = 0;  // fatal_core_sets at the last acknowledge edge
+  int unsigned acked_ref_sets = 0;  // fatal_ref_sets at the last acknowledge edge
+
+  always @(posedge clk_i) begin : fatal_core_track
+    if (fault_set[2]) begin
+      fatal_core_sets = fatal_core_sets + 1;
+    end else if (ack_rise[2]) begin
+      acked_core_sets = fatal_core_sets;
+      acked_ref_sets  = fatal_ref_sets;
+    end
+  end
+
+  always @(posedge wdt_fatal_ref) begin : fatal_ref_track
+    fatal_ref_sets = fatal_ref_sets + 1;
+  end
+
+  always @(negedge fault_fatal_o) begin : fatal_fall_check
+    if (rst_ni && rst_ref_ni) begin
+      a_fatal_held_until_ack :
+      assert ((acked_core_sets == fatal_core_sets) && (acked_ref_sets == fatal_ref_sets))
+      else $error("elm_safety: fault_fatal_o fell without an acknowledge after its last set");
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+  /* verilator lint_on BLKSEQ */
 `endif
 
 endmodule : elm_safety

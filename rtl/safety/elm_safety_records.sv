@@ -8,7 +8,7 @@
 //   is compared with every valid record on (source, address): a match adds its count
 //   (saturating), raises the severity and takes the syndrome; otherwise the lowest free record
 //   is allocated with its count; with all records valid nothing is written and overflow_o is
-//   set.
+//   set. src_raise_o names the sources whose events are in this cycle's fault_set_o.
 // Latency: event in cycle d, pending in d + 1, update register in d + 2 (with no other source
 //   waiting), records and fault_set_o in d + 2 (fault_set_o is combinational from the update
 //   register). With every source waiting, at most NumSrc - 1 cycles more.
@@ -33,7 +33,8 @@ module elm_safety_records
     output err_record_t [NumRecords-1:0] rec_o,  // the records (fields valid with valid)
     output logic overflow_o,  // an event found no free record
     output logic merged_o,  // an event was merged into a waiting event of its source
-    output logic [2:0] fault_set_o  // {fatal, uncorrected, corrected} event recorded or merged
+    output logic [2:0] fault_set_o,  // {fatal, uncorrected, corrected} event recorded or merged
+    output logic [NumSrc-1:0] src_raise_o  // the source's event is in this cycle's fault_set_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -119,6 +120,7 @@ module elm_safety_records
   // Update register
   // ---------------------------------------------------------------------------------------------
   logic                         upd_vld_q;
+  logic        [    NumSrc-1:0] upd_gnt_q;  // source of the update (one-hot)
   safe_event_t                  upd_q;
   logic        [CountWidth-1:0] upd_cnt_q;  // occurrences the update carries (1 or more)
   err_sev_e                     upd_sev_q;  // their highest severity (upd_q.sev: the first's)
@@ -133,6 +135,7 @@ module elm_safety_records
 
   always_ff @(posedge clk_i) begin : upd_data_regs
     if (gnt_valid) begin
+      upd_gnt_q <= gnt;
       upd_q     <= sel_ev;
       upd_cnt_q <= sel_cnt;
       upd_sev_q <= sel_sev;
@@ -272,6 +275,10 @@ module elm_safety_records
     end
   end
 
+  // Per source: its first event reaches the update, or an event of it joins a waiting one, so
+  // this cycle's fault_set_o carries its severity (the watchdog's record count, elm_safety_wdt).
+  assign src_raise_o = (upd_vld_q ? upd_gnt_q : '0) | pend_merge;
+
   // The grant index is kept for the assertions only.
   logic unused_gnt_idx;
   assign unused_gnt_idx = ^gnt_idx;
@@ -318,6 +325,9 @@ module elm_safety_records
     assert property (@(posedge clk_i) disable iff (!rst_ni) pend_vld_q[s] |-> (pend_cnt_q[s] != '0))
     else $error("elm_safety_records: waiting event with a zero count");
   end
+  a_raise_sets :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|src_raise_o) |-> (|fault_set_o))
+  else $error("elm_safety_records: a source raised no fault output");
   a_rec_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(rec_vld_q))
   else $error("elm_safety_records: record valid bits unknown");

@@ -5,14 +5,14 @@
 //   elm_sync and the timeout value through elm_handshake_sync after every write. In the
 //   reference domain a counter of cycles without progress (the synchronized count unchanged) is
 //   cleared by progress, pause or a zero timeout; when it reaches the timeout the watchdog
-//   raises one pulse, which returns to the core domain through elm_pulse_sync, and holds until
-//   progress, pause or disable re-arms it. The core domain returns each expiry it received
-//   (elm_pulse_sync); an expiry not returned within CoreLossCycles reference cycles (core clock
-//   stopped) sets fatal_ref_o, a reference-clock flop, until the return arrives or reset.
+//   raises one pulse, which crosses to the core domain through elm_pulse_sync, and holds until
+//   progress, pause or disable re-arms it. The core domain counts the cycles in which a
+//   watchdog event set its fatal flop (recorded_i) and returns that count (elm_gray_sync); an
+//   expiry not recorded within CoreLossCycles reference cycles (core clock stopped) sets
+//   fatal_ref_o, a reference-clock flop, which clears only once every expiry is recorded.
 // Latency: retirement to reference domain 1 core + 2 reference cycles; expiry to expired_o
-//   1 reference + 3 core cycles; to fatal_ref_o CoreLossCycles + 1 reference cycles when the
-//   core clock is stopped; a timeout write reaches the reference domain after about 1 core +
-//   3 reference cycles.
+//   1 reference + 3 core cycles; to fatal_ref_o CoreLossCycles + 1 reference cycles when not
+//   recorded; record to fatal_ref_o low 2 to 3 reference cycles.
 // Handshakes: timeout_we_i is a one-cycle strobe in the cycle before timeout_i takes the new
 //   value; expired_o is a one-cycle event. The reference side is reset by rst_ref_ni and also by
 //   the core reset (synchronized to clk_ref_i), so a reset of the core alone never expires it.
@@ -27,21 +27,25 @@ module elm_safety_wdt
     input logic [WdtWidth-1:0] timeout_i,  // timeout in reference cycles, 0 = off (a flop)
     input logic timeout_we_i,  // timeout_i changes at the next edge
     output logic expired_o,  // one-cycle event: the watchdog expired
+    input logic recorded_i,  // a watchdog event sets the core-domain fatal flop at this edge
     // ---- Reference domain ---------------------------------------------------------------------
     input logic clk_ref_i,  // safety reference clock
     input logic rst_ref_ni,  // reference reset, active low, asynchronous
-    output logic fatal_ref_o  // expiry not taken by the core domain (clk_ref_i flop)
+    output logic fatal_ref_o  // expiry not recorded by the core domain (clk_ref_i flop)
 );
 
   // ---------------------------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned RetireCntWidth = 8;  // heartbeat counter (see the crossing limits)
-  // Reference cycles within which the core domain returns an expiry: 1 reference + 3 core cycles
-  // there, 1 core + 3 reference cycles back, 24 reference cycles with the slowest core clock the
-  // crossings are specified for (a fifth of the reference clock); 32 leaves a margin.
-  localparam int unsigned CoreLossCycles = 32;
-  localparam int unsigned LossCntWidth = 6;
+  // Reference cycles within which the core domain records an expiry: 1 reference + 3 core
+  // cycles there, at most MaxErrPorts + 5 core cycles to the record, 3 reference cycles back:
+  // 4 reference + 19 core cycles, 99 reference cycles with the slowest core clock the crossings
+  // are specified for (a fifth of the reference clock); 112 leaves a margin.
+  localparam int unsigned CoreLossCycles = 112;
+  localparam int unsigned LossCntWidth = 7;
+  // Expiries and records in flight: at most two (doc/units/safety.rst), so 3 bits never wrap.
+  localparam int unsigned RecCntWidth = 3;
 
   // ---------------------------------------------------------------------------------------------
   // Reference-side reset: the reference reset or the core reset, released on clk_ref_i
@@ -68,7 +72,11 @@ module elm_safety_wdt
   logic                      send_ready;
   logic                      send_valid;
 
+  logic [   RecCntWidth-1:0] rec_cnt_q;  // watchdog events that set the core fatal flop
+  logic [   RecCntWidth-1:0] rec_cnt_d;
+
   assign retire_cnt_d = retire_cnt_q + RetireCntWidth'(retire_i);
+  assign rec_cnt_d    = rec_cnt_q + RecCntWidth'(recorded_i);
 
   // The value is offered only while the crossing is ready, so it is taken in the cycle it is
   // offered and never changes while pending; a write during a transfer is sent again after it.
@@ -86,10 +94,12 @@ module elm_safety_wdt
   always_ff @(posedge clk_i or negedge rst_ni) begin : core_regs
     if (!rst_ni) begin
       retire_cnt_q <= '0;
+      rec_cnt_q    <= '0;
       pause_q      <= 1'b0;
       send_pend_q  <= 1'b0;
     end else begin
       retire_cnt_q <= retire_cnt_d;
+      rec_cnt_q    <= rec_cnt_d;
       pause_q      <= pause_i;
       send_pend_q  <= send_pend_d;
     end
@@ -103,7 +113,7 @@ module elm_safety_wdt
   logic                      limit_valid_ref;
   logic [      WdtWidth-1:0] limit_ref;
   logic                      fire_ref;
-  logic                      taken_ref;  // the core domain received an expiry
+  logic [   RecCntWidth-1:0] rec_cnt_ref;  // records of the core domain, synchronized
 
   elm_gray_sync #(
       .Width(RetireCntWidth)
@@ -150,14 +160,17 @@ module elm_safety_wdt
       .pulse_o   (expired_o)
   );
 
-  // The core domain returns every expiry it received.
-  elm_pulse_sync u_taken_sync (
+  // The record count's next value enters the Gray register, which therefore steps at the edge
+  // at which the core-domain fatal flop sets: a step seen here means that flop holds the fault.
+  elm_gray_sync #(
+      .Width(RecCntWidth)
+  ) u_record_sync (
       .clk_src_i (clk_i),
       .rst_src_ni(rst_ni),
-      .pulse_i   (expired_o),
+      .bin_i     (rec_cnt_d),
       .clk_dst_i (clk_ref_i),
       .rst_dst_ni(rst_wdt_ref_n),
-      .pulse_o   (taken_ref)
+      .bin_o     (rec_cnt_ref)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -209,47 +222,46 @@ module elm_safety_wdt
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Reference domain: expiry not taken by the core domain (stopped core clock)
+  // Reference domain: expiry not recorded by the core domain (stopped core clock)
   // ---------------------------------------------------------------------------------------------
-  // After each expiry the counter runs until the core domain returns it; at CoreLossCycles the
-  // fatal flop sets. The fault output therefore rises without any core-clock edge, and with a
-  // running core clock the return always comes first, so the output is then the core-domain
-  // record's alone.
-  logic                    wait_taken_q;
-  logic                    wait_taken_d;
+  // An expiry is outstanding until the core domain's record count has caught up with the expiry
+  // count. While one is outstanding the loss counter runs; at CoreLossCycles the fatal flop
+  // sets, so the fault output rises without any core-clock edge. The flop clears only when no
+  // expiry is outstanding, i.e. after the core-domain fatal flop has taken the watchdog's
+  // fault: the output has no gap. With a running core clock the record always comes first.
+  logic [ RecCntWidth-1:0] fire_cnt_q;  // expiries since reset
+  logic [ RecCntWidth-1:0] fire_cnt_d;
+  logic                    outstanding;
   logic [LossCntWidth-1:0] loss_cnt_q;
   logic [LossCntWidth-1:0] loss_cnt_d;
   logic                    fatal_ref_q;
   logic                    fatal_ref_d;
 
+  assign fire_cnt_d  = fire_cnt_q + RecCntWidth'(fire_ref);
+  assign outstanding = (fire_cnt_q != rec_cnt_ref);
+
   always_comb begin : loss_next
-    wait_taken_d = wait_taken_q;
-    loss_cnt_d   = loss_cnt_q;
-    fatal_ref_d  = fatal_ref_q;
-    if (taken_ref) begin
-      wait_taken_d = 1'b0;
-      fatal_ref_d  = 1'b0;
-    end else if (fire_ref) begin
-      wait_taken_d = 1'b1;
-      loss_cnt_d   = '0;
-    end else if (wait_taken_q) begin
-      if (loss_cnt_q == LossCntWidth'(CoreLossCycles)) begin
-        fatal_ref_d = 1'b1;
-      end else begin
-        loss_cnt_d = loss_cnt_q + 1'b1;
-      end
+    loss_cnt_d  = loss_cnt_q;
+    fatal_ref_d = fatal_ref_q;
+    if (!outstanding) begin
+      loss_cnt_d  = '0;
+      fatal_ref_d = 1'b0;
+    end else if (loss_cnt_q == LossCntWidth'(CoreLossCycles)) begin
+      fatal_ref_d = 1'b1;
+    end else begin
+      loss_cnt_d = loss_cnt_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_ref_i or negedge rst_wdt_ref_n) begin : loss_regs
     if (!rst_wdt_ref_n) begin
-      wait_taken_q <= 1'b0;
-      loss_cnt_q   <= '0;
-      fatal_ref_q  <= 1'b0;
+      fire_cnt_q  <= '0;
+      loss_cnt_q  <= '0;
+      fatal_ref_q <= 1'b0;
     end else begin
-      wait_taken_q <= wait_taken_d;
-      loss_cnt_q   <= loss_cnt_d;
-      fatal_ref_q  <= fatal_ref_d;
+      fire_cnt_q  <= fire_cnt_d;
+      loss_cnt_q  <= loss_cnt_d;
+      fatal_ref_q <= fatal_ref_d;
     end
   end
 
@@ -280,6 +292,17 @@ module elm_safety_wdt
   assert property (@(posedge clk_ref_i) disable iff (!rst_wdt_ref_n)
     loss_cnt_q <= LossCntWidth'(CoreLossCycles))
   else $error("elm_safety_wdt: loss counter beyond its bound");
+  // Every expiry gives one record: the core domain never records more than it was sent, and at
+  // most two expiries are outstanding (the count width).
+  a_outstanding_bound :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_wdt_ref_n)
+    RecCntWidth'(fire_cnt_q - rec_cnt_ref) <= RecCntWidth'(2))
+  else $error("elm_safety_wdt: more records than expiries, or more than two outstanding");
+  // The reference flop is released only by a record, never while an expiry is outstanding.
+  a_ref_release :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_wdt_ref_n)
+    (fatal_ref_q && !fatal_ref_d) |-> !outstanding)
+  else $error("elm_safety_wdt: reference fatal flop released before the record");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -7,7 +7,8 @@
 // their clock inside (elm_rst_sync).
 // Handshakes: AXI4 (valid/ready per channel); snoop request and response valid/ready, one response
 // per request in order; fault outputs are levels held until their acknowledge; safe state is
-// requested by the safety manager and granted by the core once no AXI transaction is open.
+// requested by the safety manager and granted by the core once it waits for no AXI transaction;
+// axi_open_ids_o lists the transactions still open then (abandoned ones).
 module elm_core
   import elm_pkg::*;
 #(
@@ -44,10 +45,11 @@ module elm_core
     input logic fault_corrected_ack_i,  // safety manager acknowledges fault_corrected_o
     output logic fault_uncorrected_o,  // an uncorrected, contained error was recorded
     input logic fault_uncorrected_ack_i,  // acknowledges fault_uncorrected_o
-    output logic fault_fatal_o,  // a fatal error (watchdog, uncontained) was recorded
+    output logic fault_fatal_o,  // a fatal error (the watchdog) was recorded
     input logic fault_fatal_ack_i,  // acknowledges fault_fatal_o
     input logic safe_state_req_i,  // safety manager requests the safe state
-    output logic safe_state_grant_o,  // core is quiesced: no AXI transaction open
+    output logic safe_state_grant_o,  // core halted, quiesced; open: only axi_open_ids_o
+    output logic [elm_biu_pkg::BiuMaxIds-1:0] axi_open_ids_o,  // AXI IDs open on the master
     // ---- Retire trace ----
     output trace_t [Cfg.retire_width-1:0] trace_o  // one entry per retire slot; may be left open
 );
@@ -677,9 +679,20 @@ module elm_core
   // ---------------------------------------------------------------------------------------------
   // Bus interface: one AXI4 master shared by the caches and the device path
   // ---------------------------------------------------------------------------------------------
+  // AxPROT (doc/units/biu.rst): instruction bit for I-cache refills; device accesses take the
+  // privilege of the instruction at the ROB head (MPRV applied), cache-line transfers are
+  // privileged.
+  localparam logic [NumBiuPorts-1:0] BiuInstrPorts = NumBiuPorts'(1) << BiuPortIcache;
+  localparam logic [NumBiuPorts-1:0] BiuPrivPorts = NumBiuPorts'(1) << BiuPortDevice;
+  logic biu_dev_priv;
+
+  assign biu_dev_priv = (elm_mmu_pkg::eff_priv(mmu_ctrl, 1'b0) != elm_pkg::PrivU);
+
   elm_biu #(
       .Cfg(Cfg),
       .NumPorts(NumBiuPorts),
+      .InstrPorts(BiuInstrPorts),
+      .PrivPorts(BiuPrivPorts),
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_biu (
@@ -692,9 +705,11 @@ module elm_core
       .timeout_i(bus_timeout),
       .timeout_o(biu_timeout),
       .quiesce_i(bus_quiesce),
+      .priv_i(biu_dev_priv),
       .b_err_o(biu_b_err),
       .b_err_addr_o(biu_b_err_addr),
-      .idle_o(biu_idle)
+      .idle_o(biu_idle),
+      .open_ids_o(axi_open_ids_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -763,7 +778,12 @@ module elm_core
     arr_err[ErrPortIcache].src = ic_err_src;
     arr_err[ErrPortIcache].uncontained = 1'b0;
     arr_err[ErrPortIcache].trap = 1'b0;
+    // A double-bit word found as a dirty line is written back (the D-cache's uncontained
+    // event) is an error in dirty data: uncorrected, with the precise exception at the ROB head
+    // (doc/units/safety.rst, "The 16-cycle bound per path").
     arr_err[ErrPortDcache] = dc_err;
+    arr_err[ErrPortDcache].uncontained = 1'b0;
+    arr_err[ErrPortDcache].trap = dc_err.trap || dc_err.uncontained;
     arr_err[ErrPortL2tlb].err = mmu_err;
     arr_err[ErrPortL2tlb].src = elm_safety_pkg::SrcL2tlb;
     arr_err[ErrPortL2tlb].uncontained = 1'b0;
@@ -922,5 +942,15 @@ module elm_core
   if (CfgError != 0) begin : gen_cfg_check
     $fatal(1, "elm_core: configuration rule %0d of elm_cfg_pkg::cfg_error is broken", CfgError);
   end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
+  a_dc_wb_err_trapped :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    (dc_err.err.valid && dc_err.uncontained)
+    |-> (arr_err[ErrPortDcache].trap && !arr_err[ErrPortDcache].uncontained))
+  else $error("elm_core: a write-back double-bit error is not given as a trapping event");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule : elm_core

@@ -42,7 +42,8 @@ module elm_core_top
     output logic fault_fatal_o,  // fatal error recorded
     input logic fault_fatal_ack_i,  // acknowledge of fault_fatal_o
     input logic safe_state_req_i,  // safety manager requests the safe state
-    output logic safe_state_grant_o,  // core quiesced, no AXI transaction open
+    output logic safe_state_grant_o,  // core halted, quiesced; open: only axi_open_ids_o
+    output logic [elm_biu_pkg::BiuMaxIds-1:0] axi_open_ids_o,  // AXI IDs open on the master
     // ---- Retire trace ----
     output trace_t [Cfg.retire_width-1:0] trace_o  // one entry per retire slot
 );
@@ -79,6 +80,7 @@ module elm_core_top
       .fault_fatal_ack_i      (fault_fatal_ack_i),
       .safe_state_req_i       (safe_state_req_i),
       .safe_state_grant_o     (safe_state_grant_o),
+      .axi_open_ids_o         (axi_open_ids_o),
       .trace_o                (trace_o)
   );
 

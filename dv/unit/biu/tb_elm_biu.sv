@@ -83,8 +83,10 @@ module tb_elm_biu #(
       .timeout_i (timeout_val),
       .timeout_o (timeout_ev),
       .quiesce_i (1'b0),
+      .priv_i    (1'b1),
       .b_err_o   (b_err),
-      .idle_o    (idle)
+      .idle_o    (idle),
+      .open_ids_o()
   );
 
   elm_tb_axi_slave #(
