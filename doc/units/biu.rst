@@ -344,6 +344,14 @@ WREADY low until the answer), a write whose W beats the slave stops taking after
 and a read dropped for good; the answer window is measured from the port handshake, where the
 timer starts, and widened by the cycles the BIU back-pressured the response channel.
 
+AxPROT and ``open_ids_o`` (this revision): built as above, with the assertions ``a_ar_prot``,
+``a_aw_prot``, ``a_open_listed`` and ``a_open_idle``. The unit bench ties ``priv_i`` high and
+does not check AxPROT or ``open_ids_o`` itself yet ("What the tests must show"); it runs the
+assertions. Planted in copies of the RTL and run against ``biu_app_1``: AxPROT passed through
+from the requester instead of set by the rule fails ``a_ar_prot`` (13,750 ps, the first AR);
+``open_ids_o`` without the quarantined IDs fails ``a_open_listed`` (1,893,750 ps, at the first
+timed-out transaction).
+
 Run with ``python3 dv/scripts/run_tests.py --unit-only --filter biu``: ``biu_app_1``,
 ``biu_app_2``, ``biu_mgmt_1``, ``biu_mgmt_2`` pass (answers 203 to 234 cycles after the
 handshake with a 200-cycle timeout, up to 9 paused cycles; the stalled writes end with 2 of 8

@@ -805,6 +805,31 @@ Built and integrated in ``elm_core``: everything above, with these exceptions (n
   instead of 32, ``safety_app_rand_3`` (core clock 100 MHz, reference clock 369 MHz) failed:
   the reference-clock fatal flop set while the core clock ran. Not run: a top-level test that
   stops the core clock or resets the core alone (the top-level testbench has neither).
+* Fatal hand-over, open IDs at the grant, AxPROT and the per-path bound (this revision).
+  Built: the record count and its Gray crossing, the 7-bit loss counter with
+  ``CoreLossCycles`` = 112, the assertions ``a_fatal_held_until_ack`` (``fault_fatal_o`` falls
+  only after an acknowledge edge later than its last set, checked at each fall of the output),
+  ``a_ref_release``, ``a_outstanding_bound`` (``elm_safety_wdt``) and ``a_corr_bound``,
+  ``a_uncorr_bound``, ``a_fatal_bound`` (every event's output within *e* + 2 + ``NumSrc``), and
+  in ``elm_core`` the write-back event's mapping with ``a_dc_wb_err_trapped``. Run: the unit
+  bench, 26 of 26 pass (``run_tests.py --unit-only --filter safety``; its model was not
+  changed: with a running core clock the core-domain timing is as before). The unit bench has
+  no test that stops the core clock yet ("What the tests must show" lists it); a bench of the
+  unit that stops the core clock for 4 us around an expiry (timeout 200 reference cycles,
+  100 MHz reference clock, 400 MHz before the stop) and restarts it with a half period of
+  25,000, 1,250 and 59 ps (20 MHz, 400 MHz, about 85 times the reference clock), once with the
+  stop before the expiry and once in the expiry's core cycle, saw ``fault_fatal_o`` high with
+  the clock stopped (reference flop set 1.13 us after the expiry), high until the acknowledge
+  in all six runs, and low after it. On a copy of the RTL whose record count steps when the
+  expiry reaches the core domain (before its record, as the previous revision's return did),
+  the same bench at 20 MHz fails ``a_fatal_held_until_ack``: the reference flop falls 71 ns
+  before the core-domain flop sets, in both stop positions; at 400 MHz the fall comes after
+  the set and nothing fails, which is why the check needs the slow restart. A copy whose
+  record arbiter never advances (fixed priority) fails ``safety_app_latency`` (the model:
+  ``fault output 0: expected 0, got 1``, cycle 398) and, on a bench of the unit with ten
+  sources sending uncorrected events every cycle and one corrected event on the eleventh,
+  ``a_corr_bound`` (the correct RTL raises the corrected output in time there). The BIU copies
+  are in ``doc/units/biu.rst``, "What is built"; the top-level runs in "Checked" below.
 
 Checked:
 
