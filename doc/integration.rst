@@ -388,6 +388,11 @@ What was run for this guide
 ---------------------------
 
 The port tables were read from ``rtl/top/elm_core.sv`` and ``rtl/pkg/elm_bus_pkg.sv``. The
+AxPROT rule and ``axi_open_ids_o`` are checked by the bus interface's assertions (every AR and
+AW against the rule for its port; every ID open on the master listed, only quarantined IDs
+listed while idle) in its unit bench and in every top-level test; the fatal output's hand-over
+across a stopped core clock was run on a bench of the safety unit only (``doc/units/safety.rst``,
+"What is built"), not at the top level. The
 safe-state drain, the abandoned-transaction rules and the watchdog's reference-clock fatal
 path are taken from the RTL (``rtl/biu/elm_biu.sv``, ``rtl/safety/elm_safety_wdt.sv``); they pass
 lint and elaboration; the top-level tests with a dropped response (``fault_*``) run the timers,

@@ -642,8 +642,9 @@ Clock crossings
 
 Only the watchdog crosses: retire count and record count (``elm_gray_sync``, core to
 reference), pause (``elm_sync``, core to reference), timeout value (``elm_handshake_sync``, core
-to reference) and expiry (``elm_pulse_sync``, reference to core). Nothing else in the unit uses ``clk_ref_i``; the
-fatal output is the OR of a core-clock and a reference-clock flop ("Commit watchdog").
+to reference) and expiry (``elm_pulse_sync``, reference to core). Nothing else in the unit uses
+``clk_ref_i``; the fatal output is the OR of a core-clock and a reference-clock flop ("Commit
+watchdog").
 
 Timing inside 2.5 ns (estimates, not measured)
 ----------------------------------------------

@@ -8,10 +8,9 @@
 //   (elm_biu_resp). Per-ID timers answer a requester with SLVERR when the slave does not respond
 //   within timeout_i cycles and quarantine the ID until its late response (elm_biu_table). While
 //   quiesced (safe state) the unit grants nothing new and, after BiuDrainCycles, abandons every
-//   transaction still waiting for the slave the same way; idle_o then ignores abandoned IDs,
-//   and open_ids_o lists the IDs still open on the master. AxPROT of every AR and AW is set
-//   here, at the grant: instruction for InstrPorts, non-secure, privileged from priv_i for
-//   PrivPorts and privileged for every other (cache-line) port.
+//   transaction still waiting for the slave the same way; idle_o then ignores abandoned IDs and
+//   open_ids_o lists the IDs open on the master. AxPROT is set at the grant by one rule
+//   (doc/units/biu.rst): instruction by port, non-secure, privilege priv_i or 1 by port.
 // Latency: port request to master valid two cycles (grant, then register slice); master response
 //   to port valid two cycles (slice, then lookup). Full throughput on every channel.
 // Handshakes: AXI4 valid/ready on every port and on the master. Port ARREADY/AWREADY depend on
