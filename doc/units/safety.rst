@@ -830,7 +830,15 @@ Built and integrated in ``elm_core``: everything above, with these exceptions (n
   ``fault output 0: expected 0, got 1``, cycle 398) and, on a bench of the unit with ten
   sources sending uncorrected events every cycle and one corrected event on the eleventh,
   ``a_corr_bound`` (the correct RTL raises the corrected output in time there). The BIU copies
-  are in ``doc/units/biu.rst``, "What is built"; the top-level runs in "Checked" below.
+  are in ``doc/units/biu.rst``, "What is built". Top level, Application configuration
+  (``run_tests.py --top-only --cfg application``): ``--filter fault_`` 6 passed, 0 failed
+  (``fault_lost_wdt``: safe state granted 1,033 cycles after the fatal fault, as before, with
+  the dropped read left open); ``--filter safe`` 6 passed, 0 failed (``safety_csr``,
+  ``safety_ic_parity``, ``safety_ic_inject``, ``safety_rf_inject``, ``safety_mmu_inject``,
+  ``irq_random_safe``); ``rv64i_alu`` passed. Every AR and AW of these runs went through
+  ``a_ar_prot`` and ``a_aw_prot`` and every cycle through ``a_open_listed`` and
+  ``a_open_idle``. No top-level test checks ``axi_open_ids_o`` at the grant, stops the core
+  clock, or injects a double-bit error into a dirty D-cache line that is then written back.
 
 Checked:
 
