@@ -835,7 +835,9 @@ Built and integrated in ``elm_core``: everything above, with these exceptions (n
   (``fault_lost_wdt``: safe state granted 1,033 cycles after the fatal fault, as before, with
   the dropped read left open); ``--filter safe`` 6 passed, 0 failed (``safety_csr``,
   ``safety_ic_parity``, ``safety_ic_inject``, ``safety_rf_inject``, ``safety_mmu_inject``,
-  ``irq_random_safe``); ``rv64i_alu`` passed. Every AR and AW of these runs went through
+  ``irq_random_safe``); ``rv64i_alu`` passed. Management configuration: ``--filter fault_``
+  5 passed and the listed known failure ``fault_lost_walk`` (302 cycles, as before);
+  ``--filter safe`` 6 passed; ``rv64i_alu`` passed. Every AR and AW of these runs went through
   ``a_ar_prot`` and ``a_aw_prot`` and every cycle through ``a_open_listed`` and
   ``a_open_idle``. No top-level test checks ``axi_open_ids_o`` at the grant, stops the core
   clock, or injects a double-bit error into a dirty D-cache line that is then written back.
