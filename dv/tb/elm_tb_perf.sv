@@ -61,7 +61,9 @@ module elm_tb_perf #(
     input logic dev_ld_out_i,  // device load request sent
     input logic irq_valid_i,  // enabled interrupt pending
     input logic [15:0] irq_ctx_i,  // commit and LSU state, printed when nothing retires for 500 cycles
-    input logic irq_taken_i  // an interrupt is taken (on the trace)
+    input logic irq_taken_i,  // an interrupt is taken (on the trace)
+    input logic tlb_park_i,  // a load parks in the LQ on a data micro-TLB miss
+    input logic ad_mark_i  // loads marked for refetch under the walker's A/D lock
 );
   timeunit 1ps; timeprecision 1ps;
 
@@ -144,7 +146,7 @@ module elm_tb_perf #(
   import elm_mem_pkg::*;
   import elm_lsu_pkg::*;
 
-  localparam int unsigned NumRaces = 6;
+  localparam int unsigned NumRaces = 8;
   localparam int unsigned PageBytes = 4096;
   typedef enum int unsigned {
     RcSnoopRefill = 0,
@@ -152,7 +154,9 @@ module elm_tb_perf #(
     RcWalkSquash  = 2,
     RcSfenceAd    = 3,
     RcMisFwdFault = 4,
-    RcIrqDev      = 5
+    RcIrqDev      = 5,
+    RcTlbPark     = 6,
+    RcAdMark      = 7
   } race_e;
 
   longint unsigned race_cnt[NumRaces];
@@ -165,6 +169,8 @@ module elm_tb_perf #(
       RcWalkSquash: return "walk_squash";  // data walk completing after a squash
       RcSfenceAd: return "sfence_ad";  // SFENCE.VMA during an A/D compare-and-set
       RcMisFwdFault: return "mis_fwd_fault";  // crossing load over two stores, page fault
+      RcTlbPark: return "tlb_park";  // load parked in the LQ on a data micro-TLB miss
+      RcAdMark: return "ad_mark";  // A/D lock of a line a younger load read: older load marked
       default: return "irq_dev";  // interrupt pending while a device load is outstanding
     endcase
   endfunction
@@ -236,6 +242,8 @@ module elm_tb_perf #(
       cas = 1'b0;
       irq_dev = dev_ld_out_i && irq_valid_i;
       if (ev_viol_i) viol_cnt++;
+      if (tlb_park_i) race_cnt[RcTlbPark]++;
+      if (ad_mark_i) race_cnt[RcAdMark]++;
       // Snoop on a line under refill: a load served from that refill while the snoop waits,
       // then the snoop's invalidation (the ordering point) of the same line.
       if (snoop_inv_i.valid && snp_served && snoop_inv_i.line == snp_line_i) begin
@@ -405,7 +413,10 @@ module elm_tb_perf #(
       if (flush_cmt_i) snoop_marked_rob.delete();
       if (ev_snoop_i) snoop_marks++;
       for (int unsigned e = 0; e < $size(u_dut.u_lsu.u_lq.snoop_mark); e++) begin
-        if (u_dut.u_lsu.u_lq.snoop_mark[e]) snoop_marked_rob[int'(u_dut.u_lsu.u_lq.rob_q[e])] = 1;
+        // Marks under the walker's A/D lock are counted as ad_mark, not as snoop cases.
+        if (u_dut.u_lsu.u_lq.snoop_mark[e] && u_dut.u_lsu.u_lq.snoop_valid_i) begin
+          snoop_marked_rob[int'(u_dut.u_lsu.u_lq.rob_q[e])] = 1;
+        end
       end
     end
   end

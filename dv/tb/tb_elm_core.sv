@@ -279,7 +279,9 @@ module tb_elm_core #(
         u_dut.u_lsu.dev_ld_valid,
         u_dut.u_lsu.sq_drained
       }),
-      .irq_taken_i(trace_irq)
+      .irq_taken_i(trace_irq),
+      .tlb_park_i(|(u_dut.u_lsu.lq_res_valid & u_dut.u_lsu.lq_res_tlb_wait)),
+      .ad_mark_i(u_dut.u_lsu.u_lq.ad_lock_valid_i && (|u_dut.u_lsu.u_lq.snoop_mark))
   );
 
   elm_cov_trace u_cov ();

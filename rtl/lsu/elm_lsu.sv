@@ -54,6 +54,8 @@ module elm_lsu
     output tlb_lookup_req_t [Cfg.num_agus-1:0] dtlb_req_o,     // AG: translation per pipe
     output logic            [Cfg.num_agus-1:0] dtlb_kill_o,    // DC1: drop the lookup
     input  tlb_lookup_rsp_t [Cfg.num_agus-1:0] dtlb_rsp_i,     // DC1: PA, miss or fault
+    input  tlb_status_t                        dtlb_status_i,  // miss slot levels
+    output logic            [Cfg.num_agus-1:0] dtlb_wait_o,    // a parked load waits for slot
     // verilog_format: on
     // ---- D-cache lookup ports -------------------------------------------------------------------
     output dc_req_t      [    Cfg.num_agus-1:0] dc_req_o,         // AG: lookup per pipe
@@ -74,6 +76,9 @@ module elm_lsu
     input  dc_dev_rsp_t                         dev_rsp_i,        // device response
     // ---- Line invalidations by another agent (elm_dcache) --------------------------------------
     input  dc_snoop_inv_t                       snoop_inv_i,      // line invalidated this cycle
+    // ---- Walker A/D compare-and-set (elm_dcache_ptw) -------------------------------------------
+    input  logic                                ad_lock_valid_i,  // A/D lock held (to DC3 write)
+    input  paddr_t                              ad_lock_line_i,   // the locked line
     // ---- Event pulses (test report counters) ---------------------------------------------------
     output logic                                ev_viol_o,        // store-load ordering violation
     output logic                                ev_snoop_o  // load-load refetch on snoop
@@ -131,6 +136,18 @@ module elm_lsu
   logic [NumAgus-1:0] viol_vld_d, viol_vld_q;
   lq_idx_t [NumAgus-1:0] viol_idx_d, viol_idx_q;
   rob_idx_t [NumAgus-1:0] viol_rob_d, viol_rob_q;
+
+  // Loads parked on a micro-TLB miss and their translated replays
+  logic            [NumAgus-1:0]                      s2_xl_q;  // the DC2 pass looked up
+  tlb_status_e     [NumAgus-1:0]                      s2_tlb_st_q;  // ... with this status
+  tlb_slot_t       [NumAgus-1:0]                      s2_tlb_slot_q;  // ... naming this slot
+  tlb_lookup_req_t [NumAgus-1:0]                      ag_dtlb_req;  // AG's issued lookups
+  stage_t          [NumAgus-1:0]                      agx;  // AG with a replay's VA
+  logic            [  NumLq-1:0]                      lq_ent_xl;  // entry replays translated
+  xlen_t           [NumAgus-1:0]                      xl_va;  // VA of the replay in AG
+  lq_idx_t         [NumAgus-1:0]                      xl_va_idx;  // its LQ entry
+  logic            [NumAgus-1:0][PageOffsetWidth-1:0] xl_va_off;  // its page offset
+  logic            [NumAgus-1:0]                      lq_res_tlb_wait;  // DC2: the load parks
 
   // LQ
   qpos_t                                 lq_tail_pos;
@@ -391,7 +408,7 @@ module elm_lsu
       .hu_mem_wdata_i(hu_mem_wdata),
       .ag_o(ag),
       .ag_valid_o(ag_valid),
-      .dtlb_req_o(dtlb_req_o),
+      .dtlb_req_o(ag_dtlb_req),
       .dc_req_o(ag_dc_req),
       .ld_wakeup_o(ld_wakeup_o),
       .hu_pass_take_o(hu_pass_take),
@@ -403,6 +420,39 @@ module elm_lsu
       .lq_ag_idx_o(lq_ag_idx),
       .lq_ag_va_o(lq_ag_va)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Translated replay: a load parked on a micro-TLB miss replays from the LQ with a lookup of
+  // its virtual address (page number from elm_mmu_lq_va, offset from the LQ address) on the
+  // micro-TLB port of its pipe. Replays take only slots without an issued operation, and the
+  // head sequencer's translation pass excludes a replay on the last pipe, so the port is free.
+  // DC1 then treats the pass as a first pass (translation, LQ address write); the D-cache
+  // request of AG uses the page offset, as for a first pass.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : xl_replay_va
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      xl_va_idx[p] = ag[p].lq_idx;
+      xl_va_off[p] = ag[p].pa[PageOffsetWidth-1:0];
+    end
+  end
+
+  always_comb begin : xl_replay
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      logic xl;
+      xl = ag_valid[p] && (ag[p].op == PipeLoad) && ag[p].replay &&
+          lq_ent_xl[ag[p].lq_idx[elm_cfg_pkg::idx_width(NumLq)-1:0]];
+      dtlb_req_o[p] = ag_dtlb_req[p];
+      agx[p] = ag[p];
+      if (xl) begin
+        dtlb_req_o[p].valid   = 1'b1;
+        dtlb_req_o[p].vaddr   = xl_va[p];
+        dtlb_req_o[p].access  = AccLoad;
+        dtlb_req_o[p].size    = part1_pmp_size(ag[p].pa[2:0], ag[p].size);
+        dtlb_req_o[p].nonspec = (ag[p].rob == commit_i.head_idx);
+        agx[p].va             = xl_va[p];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // DC1: translation outcome (elm_lsu_dc1), physical page to the D-cache, LQ and SQ address
@@ -508,6 +558,7 @@ module elm_lsu
       .lq_res_idx_o      (lq_res_idx),
       .lq_res_state_o    (lq_res_state),
       .lq_res_mshr_o     (lq_res_mshr),
+      .lq_res_tlb_wait_o (lq_res_tlb_wait),
       .viol_set_o        (viol_set),
       .viol_set_idx_o    (viol_set_idx),
       .fq_push_o         (fq_push),
@@ -635,7 +686,8 @@ module elm_lsu
   always_comb begin : dc_kills
     for (int unsigned p = 0; p < NumAgus; p++) begin
       dc_kill_o[p] = pd_kill[p] || (s2_vld_q[p] && (((s2_q[p].op == PipeLoad) &&
-                                    !s2_q[p].replay) || (s2_q[p].op == PipePrefetch)) &&
+                                    (!s2_q[p].replay || s2_xl_q[p])) ||
+                                    (s2_q[p].op == PipePrefetch)) &&
                                     (s2_q[p].exc_valid || s2_q[p].dev));
     end
     if (sd2_vld_q && sd2_squash_q) dc_kill_o[sd2_pipe_q] = 1'b1;
@@ -1048,7 +1100,10 @@ module elm_lsu
       .va_i  (lq_ag_va),
       .ridx_i(lq_va_ridx),
       .off_i (lq_va_off),
-      .va_o  (lq_va)
+      .va_o  (lq_va),
+      .aidx_i(xl_va_idx),
+      .aoff_i(xl_va_off),
+      .ava_o (xl_va)
   );
 
   elm_lsu_lq #(
@@ -1098,9 +1153,15 @@ module elm_lsu
       .res_idx_i       (lq_res_idx),
       .res_state_i     (lq_res_state),
       .res_mshr_i      (lq_res_mshr),
+      .res_tlb_wait_i  (lq_res_tlb_wait),
+      .res_tlb_st_i    (s2_tlb_st_q),
+      .res_tlb_slot_i  (s2_tlb_slot_q),
       .viol_set_i      (viol_set),
       .viol_set_idx_i  (viol_set_idx),
       .dc_status_i     (dc_status_i),
+      .dtlb_status_i   (dtlb_status_i),
+      .ent_xl_o        (lq_ent_xl),
+      .tlb_wait_o      (dtlb_wait_o),
       .st_valid_i      (st_search),
       .st_pa_i         (pa_of(s1x)),
       .st_be_i         (be_of(s1_q)),
@@ -1125,6 +1186,8 @@ module elm_lsu
       .snoop_valid_i   (snoop_inv_i.valid),
       .snoop_line_i    (snoop_inv_i.line),
       .snoop_mark_o    (lq_snoop_mark),
+      .ad_lock_valid_i (ad_lock_valid_i),
+      .ad_lock_line_i  (ad_lock_line_i),
       .pend_valid_o    (lq_pend_valid),
       .pend_rob_o      (lq_pend_rob)
   );
@@ -1309,6 +1372,7 @@ module elm_lsu
     if (!rst_ni) begin
       s1_vld_q      <= '0;
       s1_xl_q       <= '0;
+      s2_xl_q       <= '0;
       s2_overlap_q  <= '0;
       s2_vld_q      <= '0;
       drain_dc3_q   <= 1'b0;
@@ -1329,6 +1393,7 @@ module elm_lsu
       s1_vld_q <= s1_vld_d;
       s2_vld_q <= s2_vld_d;
       for (int unsigned p = 0; p < NumAgus; p++) s1_xl_q[p] <= dtlb_req_o[p].valid;
+      s2_xl_q       <= s1_xl_q & s2_vld_d;
       s2_overlap_q  <= s1_overlap & s2_vld_d;
       drain_dc3_q   <= drain_dc3_d;
       dev_ld_out_q  <= dev_ld_out_d;
@@ -1350,8 +1415,13 @@ module elm_lsu
   // Pipe payloads and the device data register: datapath, loaded under enables.
   always_ff @(posedge clk_i) begin : pipe_regs
     for (int unsigned p = 0; p < NumAgus; p++) begin
+      // Micro-TLB answer of the pass entering DC2 (a load parks on it in elm_lsu_dc2).
+      if (s2_vld_d[p]) begin
+        s2_tlb_st_q[p]   <= dtlb_rsp_i[p].status;
+        s2_tlb_slot_q[p] <= dtlb_rsp_i[p].slot;
+      end
       if (s1_vld_d[p]) begin
-        s1_q[p]        <= ag[p];
+        s1_q[p]        <= agx[p];
         s1_q[p].squash <= s1_squash_d[p];
       end
       if (s2_vld_d[p]) begin

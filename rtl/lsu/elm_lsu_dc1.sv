@@ -77,8 +77,9 @@ module elm_lsu_dc1
         s1_o[p].dev       = !elm_cfg_pkg::in_mem(Cfg, 64'(dtlb_rsp_i[p].pa));
         s1_o[p].exc_valid = !hit;
         s1_o[p].exc_cause = dtlb_rsp_i[p].cause;
-        // A micro-TLB miss completes with refetch: the walk runs meanwhile and the access
-        // comes back from the ROB head.
+        // A micro-TLB miss: a load not crossing a doubleword parks in the LQ until the miss
+        // slot's outcome (elm_lsu_dc2) and replays translated; other accesses complete with
+        // refetch, the walk runs meanwhile and the access comes back from the ROB head.
         s1_o[p].xl_retry  = !hit && (dtlb_rsp_i[p].status != TlbFault);
         unique case (s1_i[p].op)
           // A misaligned device access raises the misaligned exception; in memory it is
@@ -131,7 +132,9 @@ module elm_lsu_dc1
     for (int unsigned p = 0; p < NumAgus; p++) begin
       killed[p] = flush_i || br_killed(s1_i[p].mask, br_update_i);
       dtlb_kill_o[p] = s1_vld_i[p] && s1_xl_i[p] && killed[p];
-      lq_wr_valid_o[p] = s1_vld_i[p] && (s1_i[p].op == PipeLoad) && !s1_i[p].replay && !killed[p];
+      // A translated replay (a load that was parked on a micro-TLB miss) writes its address too.
+      lq_wr_valid_o[p] = s1_vld_i[p] && (s1_i[p].op == PipeLoad) &&
+                         (!s1_i[p].replay || s1_xl_i[p]) && !killed[p];
       lq_wr_ok_o[p] = !s1_o[p].exc_valid;
       // SC and AMO entries get no data: they are released when they retire.
       sq_wr_valid_o[p] = s1_vld_i[p] && !killed[p] && !s1_o[p].exc_valid &&
@@ -190,10 +193,16 @@ module elm_lsu_dc1
     else $error("elm_lsu_dc1: no micro-TLB answer for a DC1 lookup");
     a_xl_first_pass :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (s1_vld_i[gp] && s1_xl_i[gp]) |-> (!s1_i[gp].replay && ((s1_i[gp].op == PipeLoad) ||
-        (s1_i[gp].op == PipeStore) || (s1_i[gp].op == PipeAmo) || (s1_i[gp].op == PipeHdXl) ||
-        (s1_i[gp].op == PipePrefetch))))
+      (s1_vld_i[gp] && s1_xl_i[gp]) |-> ((s1_i[gp].op == PipeLoad) || (!s1_i[gp].replay &&
+        ((s1_i[gp].op == PipeStore) || (s1_i[gp].op == PipeAmo) || (s1_i[gp].op == PipeHdXl) ||
+        (s1_i[gp].op == PipePrefetch)))))
     else $error("elm_lsu_dc1: micro-TLB answer taken by an operation that did not look up");
+    // A translated replay carries no device data and no exception of its own (AG found none).
+    a_xl_replay_clean :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (s1_vld_i[gp] && s1_xl_i[gp] && s1_i[gp].replay) |-> (!s1_i[gp].dev_data &&
+        !s1_i[gp].exc_valid))
+    else $error("elm_lsu_dc1: translated replay of a device load or with an exception");
   end
   /* verilator lint_on SYNCASYNCNET */
 `else

@@ -4,8 +4,9 @@
 //   forwarded bytes: the load result (merge of forwarded bytes over cache data, alignment,
 //   extension), the cancel of the AG-cycle wakeup, the completion (load, store, fence,
 //   exception, ordering mark), the next LQ state of the load (done, MSHR waits, replay, head,
-//   predicted-store wait), the store drain outcome, the head sequencer's pass outcome, and
-//   the ordering marks sent by stores. Protocols: doc/units/lsu.rst.
+//   predicted-store wait, parked on a micro-TLB miss), the store drain outcome, the head
+//   sequencer's pass outcome, and the ordering marks sent by stores. Protocols:
+//   doc/units/lsu.rst.
 // Latency: combinational (DC2 cycle).
 // Handshakes: none; the completions are valid for one cycle.
 module elm_lsu_dc2
@@ -67,6 +68,7 @@ module elm_lsu_dc2
     output lq_idx_t      [NumAgus-1:0] lq_res_idx_o,        // its entry
     output lq_state_e    [NumAgus-1:0] lq_res_state_o,      // next state
     output mshr_idx_t    [NumAgus-1:0] lq_res_mshr_o,       // MSHR to wait for
+    output logic         [NumAgus-1:0] lq_res_tlb_wait_o,   // parked on a micro-TLB miss
     output logic         [NumAgus-1:0] viol_set_o,          // ordering mark sent
     output lq_idx_t      [NumAgus-1:0] viol_set_idx_o,      // marked entry
     output logic         [NumAgus-1:0] fq_push_o,           // fence enters the fence queue
@@ -137,24 +139,25 @@ module elm_lsu_dc2
         marked |= viol_set_o[q] && (viol_set_idx_o[q] == s.lq_idx);
       end
 
-      cpl_o[p]            = '0;
-      cpl_o[p].rob_idx    = s.rob;
-      cpl_o[p].tval       = s.va;
-      cpl_o[p].mem_addr   = s.va;
-      cpl_o[p].exc_cause  = s.exc_cause;
-      ld_res_o[p]         = '0;
-      ld_res_o[p].fp      = s.fp;
-      ld_res_o[p].pdst    = s.pdst;
-      ld_cancel_o[p]      = '0;
-      ld_cancel_o[p].fp   = s.fp;
-      ld_cancel_o[p].pdst = s.pdst;
-      lq_res_valid_o[p]   = live && (s.op == PipeLoad);
-      lq_res_idx_o[p]     = s.lq_idx;
-      lq_res_state_o[p]   = LqDone;
-      lq_res_mshr_o[p]    = dc_rsp_i[p].mshr_idx;
-      cpl_defer_o[p]      = 1'b0;
-      fq_push_o[p]        = 1'b0;
-      done                = 1'b0;
+      cpl_o[p]             = '0;
+      cpl_o[p].rob_idx     = s.rob;
+      cpl_o[p].tval        = s.va;
+      cpl_o[p].mem_addr    = s.va;
+      cpl_o[p].exc_cause   = s.exc_cause;
+      ld_res_o[p]          = '0;
+      ld_res_o[p].fp       = s.fp;
+      ld_res_o[p].pdst     = s.pdst;
+      ld_cancel_o[p]       = '0;
+      ld_cancel_o[p].fp    = s.fp;
+      ld_cancel_o[p].pdst  = s.pdst;
+      lq_res_valid_o[p]    = live && (s.op == PipeLoad);
+      lq_res_idx_o[p]      = s.lq_idx;
+      lq_res_state_o[p]    = LqDone;
+      lq_res_mshr_o[p]     = dc_rsp_i[p].mshr_idx;
+      lq_res_tlb_wait_o[p] = 1'b0;
+      cpl_defer_o[p]       = 1'b0;
+      fq_push_o[p]         = 1'b0;
+      done                 = 1'b0;
       // A replay carries the PA only: its VA comes from the first pass (elm_mmu_lq_va).
       if (s.replay) begin
         cpl_o[p].tval     = lq_va_i[p];
@@ -163,7 +166,14 @@ module elm_lsu_dc2
 
       unique case (s.op)
         PipeLoad: begin
-          if (s.exc_valid) begin
+          if (s.exc_valid && s.xl_retry && !crosses(s.pa[2:0], s.size)) begin
+            // Micro-TLB miss (or a fault record kept for the ROB head): the load parks in the
+            // LQ, nothing completes; the LQ wakes it on the miss slot's levels (elm_lsu_lq)
+            // and it replays with a lookup. A load crossing a doubleword completes with
+            // refetch below (its second part is translated by the head sequencer).
+            lq_res_state_o[p]    = LqReady;
+            lq_res_tlb_wait_o[p] = 1'b1;
+          end else if (s.exc_valid) begin
             cpl_o[p].valid     = live;
             cpl_o[p].exc_valid = !s.xl_retry;
             cpl_o[p].refetch   = s.xl_retry;

@@ -9,7 +9,9 @@
 //   younger than a resolving store for ordering violations (oldest overlapping load that has
 //   produced data). On a line invalidation by another agent (snoop_*) every load that has not
 //   produced data and is older than a load that read the line is marked for refetch
-//   (load-load ordering). Reports the oldest load not yet in LqDone (FENCE).
+//   (load-load ordering); the line of a walker A/D compare-and-set is searched in the same way
+//   while its lock is held. Reports the oldest load not yet in LqDone (FENCE). A load parked on
+//   a micro-TLB miss waits for the miss slot's levels and replays with a lookup.
 // Latency: writes visible the next cycle; a load that becomes ready is a replay candidate one
 //   cycle later (two cycles after its DC2 outcome); the other selections and searches are
 //   combinational.
@@ -18,6 +20,7 @@
 module elm_lsu_lq
   import elm_pkg::*;
   import elm_mem_pkg::*;
+  import elm_mmu_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
     localparam int unsigned NumAgus = Cfg.num_agus,
@@ -75,9 +78,16 @@ module elm_lsu_lq
     input lq_idx_t [NumAgus-1:0] res_idx_i,  // its entry
     input lq_state_e [NumAgus-1:0] res_state_i,  // next state
     input mshr_idx_t [NumAgus-1:0] res_mshr_i,  // MSHR to wait for
+    input logic [NumAgus-1:0] res_tlb_wait_i,  // parked on a micro-TLB miss
+    input tlb_status_e [NumAgus-1:0] res_tlb_st_i,  // ... its lookup status
+    input tlb_slot_t [NumAgus-1:0] res_tlb_slot_i,  // ... and the miss slot it names
     input logic [NumAgus-1:0] viol_set_i,  // mark an entry for refetch
     input lq_idx_t [NumAgus-1:0] viol_set_idx_i,  // the entry
     input dc_status_t dc_status_i,  // MSHR state
+    // ---- Data micro-TLB miss slots --------------------------------------------------------------
+    input tlb_status_t dtlb_status_i,  // slot levels
+    output logic [NumLq-1:0] ent_xl_o,  // entry replays with a micro-TLB lookup
+    output logic [NumAgus-1:0] tlb_wait_o,  // a live parked load waits for the slot's outcome
     // ---- Ordering-violation search (DC1 of a store) ---------------------------------------------
     input logic [NumAgus-1:0] st_valid_i,  // a store searches
     input paddr_t [NumAgus-1:0] st_pa_i,  // its address
@@ -105,6 +115,9 @@ module elm_lsu_lq
     input logic snoop_valid_i,  // a line was invalidated this cycle
     input paddr_t snoop_line_i,  // its address
     output logic snoop_mark_o,  // loads were marked for refetch
+    // ---- Line under a walker A/D compare-and-set (never in a snoop invalidation cycle) ----------
+    input logic ad_lock_valid_i,  // the walker port holds its A/D lock (until the write left DC3)
+    input paddr_t ad_lock_line_i,  // the locked line
     // ---- Oldest load without data (FENCE) -------------------------------------------------------
     output logic pend_valid_o,  // some load has not produced data
     output rob_idx_t pend_rob_o  // ROB entry of the oldest one
@@ -137,6 +150,16 @@ module elm_lsu_lq
   qpos_t [NumLq-1:0] pred_pos_q;
   logic [NumLq-1:0][SsitW-1:0] pc_idx_q;
   logic [NumLq-1:0] pred_wait;
+  // Micro-TLB parking (control, reset): parked, the status and slot that parked it, the slot
+  // pin (TlbMiss or TlbNeedHead: the slot's outcome is this load's), next pass translated.
+  logic [NumLq-1:0] park_q, park_d;
+  tlb_status_e [NumLq-1:0] pst_q, pst_d;
+  tlb_slot_t [NumLq-1:0] pslot_q, pslot_d;
+  logic [NumLq-1:0] pin_q, pin_d;
+  logic [NumLq-1:0] xl_q, xl_d;
+  logic hd_at_rob_q;  // the LQ head entry was at the ROB head in the last cycle
+  logic [IdxW-1:0] hd_idx_q;  // ... that entry
+  logic slot_not_busy;  // some data miss slot is idle or holds a record
 
   logic [DecodeWidth-1:0] alloc;
   logic [NumLq-1:0] killed;
@@ -152,6 +175,8 @@ module elm_lsu_lq
   logic [NumLq-1:0] snoop_read;  // read the invalidated line
   logic [NumLq-1:0] snoop_wait;  // may read the line later
   logic [NumLq-1:0] snoop_mark;  // marked for refetch
+  logic inv_valid;  // a line is invalidated or under an A/D compare-and-set
+  paddr_t inv_line;  // that line
 
   assign mispredict = br_update_i.valid && br_update_i.mispredict;
 
@@ -236,11 +261,39 @@ module elm_lsu_lq
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Micro-TLB parking: the ROB-head check is registered (one cycle late; a stale answer only
+  // wakes a load that parks again), and only the LQ head can be the ROB head.
+  // ---------------------------------------------------------------------------------------------
+  function automatic logic at_head(logic [IdxW-1:0] e);
+    return hd_at_rob_q && (hd_idx_q == e);
+  endfunction
+
+  assign slot_not_busy = !(&dtlb_status_i.slot_busy[NumAgus-1:0]);
+
+  // A slot is waited for while a live load is pinned to it; the micro-TLB keeps that slot's
+  // fault record for it (elm_utlb, wait_i).
+  always_comb begin : tlb_wait
+    tlb_wait_o = '0;
+    for (int unsigned e = 0; e < NumLq; e++) begin
+      for (int unsigned k = 0; k < NumAgus; k++) begin
+        if (valid_q[e] && pin_q[e] && (32'(pslot_q[e]) == k)) tlb_wait_o[k] = 1'b1;
+      end
+    end
+  end
+
+  assign ent_xl_o = xl_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------------------------
   always_comb begin : entry_next
     valid_d = valid_q;
     state_d = state_q;
+    park_d  = park_q;
+    pst_d   = pst_q;
+    pslot_d = pslot_q;
+    pin_d   = pin_q;
+    xl_d    = xl_q;
     viol_d  = viol_q;
     dev_d   = dev_q;
     split_d = split_q;
@@ -258,6 +311,19 @@ module elm_lsu_lq
         LqWaitAvail: if (dc_status_i.mshr_avail) state_d[e] = LqReady;
         default: ;
       endcase
+      // Parked loads wake on levels of the miss slots (no event is lost): TlbMiss when its
+      // slot is no longer busy (filled, faulted or retried); TlbMissFull when a slot is free
+      // for any load, or, at the ROB head, when a slot is not busy (the head may reclaim any
+      // record); TlbNeedHead (a fault record kept for the head) at the ROB head.
+      if (park_q[e]) begin
+        unique case (pst_q[e])
+          TlbMiss: if (!dtlb_status_i.slot_busy[pslot_q[e]]) park_d[e] = 1'b0;
+          TlbMissFull: begin
+            if (dtlb_status_i.slot_free || (at_head(IdxW'(e)) && slot_not_busy)) park_d[e] = 1'b0;
+          end
+          default: if (at_head(IdxW'(e))) park_d[e] = 1'b0;
+        endcase
+      end
     end
     for (int unsigned s = 0; s < DecodeWidth; s++) begin
       if (alloc[s]) begin
@@ -267,6 +333,9 @@ module elm_lsu_lq
         dev_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         split_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         pred_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = dis_pred_valid_i[s];
+        park_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
+        pin_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
+        xl_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         mask_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = br_mask_update(dis_uops_i[s].br_mask, br_update_i);
       end
     end
@@ -281,7 +350,15 @@ module elm_lsu_lq
       if (repl_take_i[k]) state_d[cand_idx_q[k]] = LqInPipe;
     end
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (res_valid_i[p]) state_d[res_idx_i[p][IdxW-1:0]] = res_state_i[p];
+      if (res_valid_i[p]) begin
+        state_d[res_idx_i[p][IdxW-1:0]] = res_state_i[p];
+        // Every pass ends here: a parked pass records its wait, any other clears it.
+        park_d[res_idx_i[p][IdxW-1:0]] = res_tlb_wait_i[p];
+        xl_d[res_idx_i[p][IdxW-1:0]] = res_tlb_wait_i[p];
+        pin_d[res_idx_i[p][IdxW-1:0]] = res_tlb_wait_i[p] && (res_tlb_st_i[p] != TlbMissFull);
+        pst_d[res_idx_i[p][IdxW-1:0]] = res_tlb_st_i[p];
+        pslot_d[res_idx_i[p][IdxW-1:0]] = res_tlb_slot_i[p];
+      end
       if (viol_set_i[p]) viol_d[viol_set_idx_i[p][IdxW-1:0]] = 1'b1;
     end
     viol_d = viol_d | snoop_mark;
@@ -308,7 +385,7 @@ module elm_lsu_lq
   // filled from 0 up (candidate 0 feeds the last pipe's internal slot).
   always_comb begin : repl_ready
     for (int unsigned e = 0; e < NumLq; e++) begin
-      ready[e] = valid_q[e] && (state_q[e] == LqReady) && !pred_wait[e];
+      ready[e] = valid_q[e] && (state_q[e] == LqReady) && !pred_wait[e] && !park_q[e];
     end
     cand_mask = '0;
     for (int unsigned k = 0; k < NumAgus; k++) begin
@@ -431,14 +508,25 @@ module elm_lsu_lq
     return sum[IdxW-1:0];
   endfunction
 
+  // The walker's A/D compare-and-set is a write by this hart that younger loads must see: a load
+  // that read the PTE's line before the lock keeps the old value, and the access whose walk
+  // sets the bit may be an older load still parked on its micro-TLB miss. The locked line is
+  // searched like an invalidated line in every cycle of the lock (a superset: a compare that
+  // fails writes nothing), so that older load is marked and its completion refetches the
+  // younger one. Snoops wait while the lock is held, so the two never share a cycle.
+  assign inv_valid = snoop_valid_i || ad_lock_valid_i;
+  assign inv_line  = ad_lock_valid_i ? ad_lock_line_i : snoop_line_i;
+
+  // A load parked on a micro-TLB miss has no physical address yet: it may read any line, as a
+  // load before its first pass.
   always_comb begin : snoop_classify
     for (int unsigned e = 0; e < NumLq; e++) begin
       logic line_eq;
-      line_eq = (pa_q[e][PAddrWidth-1:SetIdxLsb] == snoop_line_i[PAddrWidth-1:SetIdxLsb]);
+      line_eq = (pa_q[e][PAddrWidth-1:SetIdxLsb] == inv_line[PAddrWidth-1:SetIdxLsb]);
       ent_done[e] = valid_q[e] && ((state_q[e] == LqDone) || in_dc2_i[e]);
-      snoop_read[e] = snoop_valid_i && ent_done[e] && !dev_q[e] && (line_eq || split_q[e]);
-      snoop_wait[e] = snoop_valid_i && valid_q[e] && !ent_done[e] && !dev_q[e] &&
-          ((state_q[e] == LqIssue) || line_eq || split_q[e]);
+      snoop_read[e] = inv_valid && ent_done[e] && !dev_q[e] && (line_eq || split_q[e]);
+      snoop_wait[e] = inv_valid && valid_q[e] && !ent_done[e] && !dev_q[e] &&
+          ((state_q[e] == LqIssue) || park_q[e] || line_eq || split_q[e]);
     end
   end
 
@@ -460,11 +548,11 @@ module elm_lsu_lq
     end
   end
 
-  assign snoop_mark_o = |snoop_mark;
+  assign snoop_mark_o = snoop_valid_i && (|snoop_mark);
 
-  // The invalidation names a line: its offset bits are zero.
+  // The invalidation and the lock name a line: their offset bits are zero.
   logic unused_line_off;
-  assign unused_line_off = ^snoop_line_i[SetIdxLsb-1:0];
+  assign unused_line_off = ^inv_line[SetIdxLsb-1:0];
 
   // Oldest load without data: the lowest set bit of the age-ranked vector, AND-OR select. Only
   // LqDone counts as data produced (not a load in DC2, which may still miss): the answer then
@@ -501,6 +589,13 @@ module elm_lsu_lq
       free_q <= (LqIdxWidth + 1)'(NumLq);
       cand_vld_q <= '0;
       cand_idx_q <= '0;
+      park_q <= '0;
+      pst_q <= {NumLq{TlbHit}};
+      pslot_q <= '0;
+      pin_q <= '0;
+      xl_q <= '0;
+      hd_at_rob_q <= 1'b0;
+      hd_idx_q <= '0;
     end else begin
       valid_q <= valid_d;
       state_q <= state_d;
@@ -514,6 +609,13 @@ module elm_lsu_lq
       free_q <= free_d;
       cand_vld_q <= cand_vld_d;
       cand_idx_q <= cand_idx_d;
+      park_q <= park_d;
+      pst_q <= pst_d;
+      pslot_q <= pslot_d;
+      pin_q <= pin_d;
+      xl_q <= xl_d;
+      hd_at_rob_q <= valid_q[ix(head_q)] && head_valid_i && (rob_q[ix(head_q)] == head_idx_i);
+      hd_idx_q <= ix(head_q);
     end
   end
 
@@ -618,6 +720,21 @@ module elm_lsu_lq
     )))
     else $error("elm_lsu_lq: replay candidate X");
   end
+  // A parked load is never a replay candidate and never in the pipe; a pinned slot exists.
+  for (genvar ge = 0; ge < NumLq; ge++) begin : gen_chk_park
+    a_park_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (valid_q[ge] && park_q[ge]) |-> ((state_q[ge] == LqReady) && !cand_mask[ge]))
+    else $error("elm_lsu_lq: parked load is a replay candidate or not in LqReady");
+    a_pin_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (valid_q[ge] && pin_q[ge]) |-> (32'(pslot_q[ge]) < NumAgus))
+    else $error("elm_lsu_lq: load pinned to a miss slot that does not exist");
+  end
+  // The locked line replaces the invalidated line in the search: never both in one cycle.
+  a_lock_no_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(snoop_valid_i && ad_lock_valid_i))
+  else $error("elm_lsu_lq: line invalidation while the walker holds its A/D lock");
   a_dev_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_ld_take_i |-> dev_ld_valid_o)
   else $error("elm_lsu_lq: device load sent without a candidate");

@@ -128,6 +128,7 @@ module elm_core
   elm_mmu_pkg::tlb_lookup_rsp_t [NumAgus-1:0] dtlb_rsp;
   logic [NumAgus-1:0] dtlb_kill;
   elm_mmu_pkg::tlb_status_t dtlb_status;
+  logic [NumAgus-1:0] dtlb_wait;  // a parked load waits for the data miss slot
   elm_mmu_pkg::ptw_req_t ptw_req;
   logic ptw_ready;
   elm_mmu_pkg::ptw_rsp_t ptw_rsp;
@@ -490,6 +491,8 @@ module elm_core
       .dtlb_req_o     (dtlb_req),
       .dtlb_kill_o    (dtlb_kill),
       .dtlb_rsp_i     (dtlb_rsp),
+      .dtlb_status_i  (dtlb_status),
+      .dtlb_wait_o    (dtlb_wait),
       .dc_req_o       (dc_req),
       .dc_ppn_o       (dc_ppn),
       .dc_kill_o      (dc_kill),
@@ -504,6 +507,8 @@ module elm_core
       .dev_ready_i    (dev_ready),
       .dev_rsp_i      (dev_rsp),
       .snoop_inv_i    (dc_snoop_inv),
+      .ad_lock_valid_i(ptw_lock_valid),
+      .ad_lock_line_i (ptw_lock_line),
       .ev_viol_o      (lsu_ev_viol),
       .ev_snoop_o     (lsu_ev_snoop)
   );
@@ -662,6 +667,7 @@ module elm_core
       .ls_kill_i(dtlb_kill),
       .ls_rsp_o(dtlb_rsp),
       .ls_status_o(dtlb_status),
+      .ls_wait_i(dtlb_wait),
       .ptw_req_o(ptw_req),
       .ptw_ready_i(ptw_ready),
       .ptw_rsp_i(ptw_rsp),
@@ -754,7 +760,7 @@ module elm_core
   // D-cache's snoop logic, which is not built yet (doc/units/mmu.rst).
   /* verilator lint_off UNUSEDSIGNAL */  // doc/known_issues.rst
   logic unused_mmu_status;
-  assign unused_mmu_status = ^{itlb_status, dtlb_status, mmu_busy, ptw_lock_line};
+  assign unused_mmu_status = ^{itlb_status, mmu_busy};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin : error_ports
