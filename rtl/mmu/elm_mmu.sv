@@ -39,6 +39,7 @@ module elm_mmu
     input logic [NumDataPorts-1:0] ls_kill_i,  // cycle t + 1: drop the lookup
     output tlb_lookup_rsp_t [NumDataPorts-1:0] ls_rsp_o,  // cycle t + 1
     output tlb_status_t ls_status_o,  // miss slot levels
+    input logic [NumDataPorts-1:0] ls_wait_i,  // a live load waits for the miss slot's outcome
     // ---- Walker port (D-cache) -----------------------------------------------------------------
     output ptw_req_t ptw_req_o,  // PTE read or A/D compare-and-set
     input logic ptw_ready_i,  // request taken
@@ -62,6 +63,30 @@ module elm_mmu
   // ---------------------------------------------------------------------------------------------
   // Micro-TLBs
   // ---------------------------------------------------------------------------------------------
+  // A change of satp (mode, ASID or root PPN) against a registered copy: queued walk requests
+  // of the old context are answered Retry (elm_utlb marks its slots, elm_mmu_l2 the request
+  // offered in the cycle of the change).
+  typedef struct packed {
+    logic  sv39;
+    asid_t asid;
+    ppn_t  root_ppn;
+  } satp_ctx_t;
+
+  satp_ctx_t satp_ctx_q;
+  satp_ctx_t satp_ctx;
+  logic      satp_change;
+
+  assign satp_ctx    = '{sv39: ctrl_i.sv39, asid: ctrl_i.asid, root_ppn: ctrl_i.root_ppn};
+  assign satp_change = (satp_ctx_q != satp_ctx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : satp_ctx_reg
+    if (!rst_ni) begin
+      satp_ctx_q <= '0;
+    end else begin
+      satp_ctx_q <= satp_ctx;
+    end
+  end
+
   utlb_miss_req_t itlb_miss;
   logic           itlb_ready;
   utlb_refill_t   itlb_refill;
@@ -79,12 +104,14 @@ module elm_mmu
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .ctrl_i       (ctrl_i),
+      .satp_change_i(satp_change),
       .flush_i      (flush_i),
       .sfence_i     (sfence_i),
       .lookup_req_i (if_req_i),
       .lookup_kill_i(if_kill_i),
       .lookup_rsp_o (if_rsp_o),
       .status_o     (if_status_o),
+      .wait_i       (1'b0),
       .miss_req_o   (itlb_miss),
       .miss_ready_i (itlb_ready),
       .refill_i     (itlb_refill),
@@ -104,12 +131,14 @@ module elm_mmu
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .ctrl_i       (ctrl_i),
+      .satp_change_i(satp_change),
       .flush_i      (flush_i),
       .sfence_i     (sfence_i),
       .lookup_req_i (ls_req_i),
       .lookup_kill_i(ls_kill_i),
       .lookup_rsp_o (ls_rsp_o),
       .status_o     (ls_status_o),
+      .wait_i       (ls_wait_i),
       .miss_req_o   (dtlb_miss),
       .miss_ready_i (dtlb_ready),
       .refill_i     (dtlb_refill),
@@ -127,6 +156,7 @@ module elm_mmu
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .ctrl_i       (ctrl_i),
+      .satp_change_i(satp_change),
       .sfence_i     (sfence_i),
       .itlb_req_i   (itlb_miss),
       .itlb_ready_o (itlb_ready),

@@ -7,7 +7,8 @@
 //   cache insert (lowest walker first) and the refill of each side (lowest walker first).
 //   SFENCE.VMA: flash-clears the L2 TLB (all, or every non-global entry) or runs an
 //   invalidating probe of the address, clears the walk cache and marks every walk stale; no
-//   request is accepted until the invalidation is done.
+//   request is accepted until the invalidation is done. A request accepted while translation
+//   is off, or queued across a change of satp, answers Retry without a PTE read.
 // Latency: L2 hit: refill 6 cycles after acceptance; miss: plus the walk.
 // Handshakes: itlb_req_i/dtlb_req_i valid/ready; one refill per accepted request on the side's
 //   refill port (one cycle); ptw_req_o valid/ready with the payload held; ptw_rsp_i one cycle,
@@ -24,6 +25,7 @@ module elm_mmu_l2
     input  logic           rst_ni,         // asynchronous reset, active low
     // ---- Control -------------------------------------------------------------------------------
     input  mmu_ctrl_t      ctrl_i,         // privilege, satp, mstatus, PMP
+    input  logic           satp_change_i,  // satp differs from the last cycle's (elm_mmu)
     input  sfence_req_t    sfence_i,       // SFENCE.VMA retires
     // ---- Instruction micro-TLB -----------------------------------------------------------------
     input  utlb_miss_req_t itlb_req_i,     // walk request
@@ -193,6 +195,38 @@ module elm_mmu_l2
     if (accept) wk_start[free_wk] = 1'b1;
   end
 
+  // Translation context: a request accepted while translation is off for its side (satp.MODE
+  // Bare, or the effective privilege M), or queued across a change of satp (mode, ASID, root),
+  // is answered Retry without reading a page table and fills nothing; the requester looks up
+  // again in the current context. A walk already accepted keeps the context it captured (its
+  // entries carry that ASID) and is made stale only by SFENCE.VMA.
+  logic                acc_bare;  // translation is off for the side being accepted
+  logic                acc_stale;  // the accepted request is answered Retry, reads nothing
+  logic [NumSides-1:0] pend_stale_q;  // the side's offered request was there at a change
+  logic [NumSides-1:0] pend_stale_d;
+  logic                wk_stale;  // every walk in flight becomes stale (SFENCE.VMA)
+
+  assign acc_bare  = !ctrl_i.sv39 || (eff_priv(ctrl_i, !side_idx) == PrivM);
+  // Queued across a change: marked in its miss slot (elm_utlb), offered in the cycle of the
+  // change (held until ready, so it is the same request later), or accepted in that cycle.
+  assign acc_stale = acc_bare || acc_req.stale || pend_stale_q[side_idx] || satp_change_i;
+  assign wk_stale  = sfence_i.valid;
+
+  always_comb begin : pend_stale_next
+    for (int unsigned s = 0; s < NumSides; s++) begin
+      pend_stale_d[s] = side_req[s] && !(accept && (side_idx == 1'(s))) &&
+                        (pend_stale_q[s] || satp_change_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : pend_stale_regs
+    if (!rst_ni) begin
+      pend_stale_q <= '0;
+    end else begin
+      pend_stale_q <= pend_stale_d;
+    end
+  end
+
   // Probe owner: the walker whose request started the running probe.
   logic    owner_walk_q;  // the running probe belongs to a walker (not SFENCE.VMA)
   wk_idx_t owner_q;
@@ -320,7 +354,8 @@ module elm_mmu_l2
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .ctrl_i           (ctrl_i),
-        .stale_i          (sfence_i.valid),
+        .stale_i          (wk_stale),
+        .start_stale_i    (acc_stale),
         .start_i          (wk_start[gw]),
         .req_i            (acc_req),
         .side_i           (side_idx),

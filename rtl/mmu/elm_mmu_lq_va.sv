@@ -5,7 +5,8 @@
 //   retire trace). The first pass of a load writes VA[63:12] of its entry here (one write port
 //   per address pipe); the DC2 stage of each pipe reads the entry of its load and rebuilds the
 //   virtual address from this page number and the page offset of the physical address (the
-//   offset is not translated).
+//   offset is not translated). A load parked on a micro-TLB miss replays with a translation:
+//   the AG stage reads its page number here (one read port per address pipe) for the lookup.
 // Latency: write at the end of the AG cycle; read combinational.
 // Handshakes: none. Two pipes never write one entry in the same cycle (each load has one
 //   entry and one first pass).
@@ -25,7 +26,11 @@ module elm_mmu_lq_va
     // ---- Completion (DC2) ----------------------------------------------------------------------
     input  lq_idx_t [NumAgus-1:0]                      ridx_i,  // entry of the load in DC2
     input  logic    [NumAgus-1:0][PageOffsetWidth-1:0] off_i,   // page offset of its PA
-    output xlen_t   [NumAgus-1:0]                      va_o     // its virtual address
+    output xlen_t   [NumAgus-1:0]                      va_o,    // its virtual address
+    // ---- Translated replay (AG) ----------------------------------------------------------------
+    input  lq_idx_t [NumAgus-1:0]                      aidx_i,  // entry of the replay in AG
+    input  logic    [NumAgus-1:0][PageOffsetWidth-1:0] aoff_i,  // page offset of its PA
+    output xlen_t   [NumAgus-1:0]                      ava_o    // its virtual address
 );
 
   localparam int unsigned NumLq = Cfg.lq_entries;
@@ -44,7 +49,8 @@ module elm_mmu_lq_va
 
   always_comb begin : page_read
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      va_o[p] = {page_q[ridx_i[p][IdxWidth-1:0]], off_i[p]};
+      va_o[p]  = {page_q[ridx_i[p][IdxWidth-1:0]], off_i[p]};
+      ava_o[p] = {page_q[aidx_i[p][IdxWidth-1:0]], aoff_i[p]};
     end
   end
 
@@ -53,7 +59,7 @@ module elm_mmu_lq_va
   always_comb begin : unused_fold
     unused_bits = 1'b0;
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      unused_bits ^= ^{widx_i[p], ridx_i[p], va_i[p][PageOffsetWidth-1:0]};
+      unused_bits ^= ^{widx_i[p], ridx_i[p], aidx_i[p], va_i[p][PageOffsetWidth-1:0]};
     end
     unused_bits ^= rst_ni;  // used by the assertions of two or more pipes
   end

@@ -7,8 +7,8 @@
 //   walk cache, leaf permission and alignment), A/D update by compare-and-set (A may be set
 //   speculatively, D only for nonspec stores; a failed compare re-reads the PTE; a PTE that
 //   PMP does not let S mode write gives an access fault), L2 TLB fill and micro-TLB refill.
-//   stale_i (SFENCE.VMA) marks the walk: an access already sent completes, then the walk
-//   answers RefillRetry and writes nothing.
+//   stale_i (SFENCE.VMA) or start_stale_i (translation off, or the request queued across a
+//   satp change) marks the walk: an access already sent completes, then RefillRetry, no write.
 // Latency: L2 hit: refill 6 cycles after acceptance; walk: 4 + per level (2 + D-cache latency).
 // Handshakes: start_i only while idle_o; ptw_req_o, fill_valid_o and refill_o valid/ready with
 //   the payload held; ptw_rsp_i filtered by id.
@@ -24,7 +24,8 @@ module elm_mmu_walker
     input logic rst_ni,  // reset, active low
     // ---- Control -------------------------------------------------------------------------------
     input mmu_ctrl_t ctrl_i,  // satp, SUM, PMP
-    input logic stale_i,  // SFENCE.VMA
+    input logic stale_i,  // SFENCE.VMA: the walk in flight must not fill
+    input logic start_stale_i,  // translation off or request queued across a satp change
     // ---- Request -------------------------------------------------------------------------------
     input logic start_i,  // accept req_i
     input utlb_miss_req_t req_i,  // miss request
@@ -241,7 +242,7 @@ module elm_mmu_walker
       WkIdle: begin
         if (start_i) begin
           state_d = WkProbe;
-          stale_d = 1'b0;
+          stale_d = start_stale_i;
         end
       end
       WkProbe: begin
@@ -441,9 +442,11 @@ module elm_mmu_walker
 
   assign refill_side_o = side_q;
 
-  // The walker uses satp, SUM, MXR, ADUE and PMP; the privilege of the request comes with it.
+  // The walker uses satp, SUM, MXR, ADUE and PMP; the privilege of the request comes with it,
+  // its stale mark as start_stale_i (elm_mmu_l2).
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.priv, ctrl_i.mpp, ctrl_i.mprv, ctrl_i.sv39, req_q.valid};
+  assign unused_inputs = ^{ctrl_i.priv, ctrl_i.mpp, ctrl_i.mprv, ctrl_i.sv39, req_q.valid,
+                           req_q.stale};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -472,6 +475,25 @@ module elm_mmu_walker
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({state_q, stale_q}))
   else $error("elm_mmu_walker: unknown control state");
+  // Translation context: a walk accepted while translation was off for its side, or marked
+  // stale at its acceptance (queued across a satp change), reads no PTE and fills nothing.
+  // Translation off is checked from the control input here, apart from the stale mark.
+  logic sva_bare_q;  // translation was off for the request's side at its acceptance
+  logic sva_stale_q;  // the request was accepted stale
+  always_ff @(posedge clk_i or negedge rst_ni) begin : sva_bare_reg
+    if (!rst_ni) begin
+      sva_bare_q  <= 1'b0;
+      sva_stale_q <= 1'b0;
+    end else if (start_i) begin
+      sva_bare_q  <= !ctrl_i.sv39 || (eff_priv(ctrl_i, !side_i) == PrivM);
+      sva_stale_q <= start_stale_i;
+    end
+  end
+  a_bare_no_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((state_q != WkIdle) && (sva_bare_q || sva_stale_q)) |-> !(ptw_req_o.valid ||
+      fill_valid_o || (refill_o.valid && (refill_o.result != RefillRetry))))
+  else $error("elm_mmu_walker: a walk accepted with translation off or stale read or filled");
 `endif
 
 endmodule : elm_mmu_walker

@@ -2,16 +2,17 @@
 //
 // Function: Entries translations (4 KiB, 2 MiB, 1 GiB) in flops, tagged with ASID and global
 //   bit. A lookup compares the VPN with every entry in cycle t and registers the one-hot match
-//   vector and the hit;
-//   in t + 1 the matching entry is selected (AND-OR), the translation mode (Bare or Sv39,
+//   vector and the hit; in t + 1 the matching entry is selected (AND-OR), the mode (Bare or Sv39,
 //   privilege, MPRV/MPP on the data side), canonical form, permissions (SUM, MXR), the D bit
 //   and PMP (elm_pmp per port) give the status. A miss takes a miss slot (merging misses to one
-//   page) which requests a walk from elm_mmu; the refill writes the entry, a fault or a retry.
+//   page) which requests a walk from elm_mmu (marked stale if satp changed while queued); the
+//   refill writes the entry, a fault or a retry.
 //   Fault results stay in their slot as records until a lookup of the page consumes them (on
-//   the data side only a lookup at the ROB head, nonspec; others answer TlbNeedHead).
-//   SFENCE.VMA clears entries in one cycle; flush drops fault records. The entries are checked
-//   in every cycle (elm_utlb_entries): an entry in error never hits, and is invalidated and
-//   reported on err_o; the injection hook corrupts the next refill.
+//   the data side only a lookup at the ROB head, nonspec; others answer TlbNeedHead). A new
+//   miss reclaims a record; on the data side only the access at the ROB head, or any access
+//   when the record is a load's and no live requester waits for the slot (wait_i).
+//   SFENCE.VMA clears entries in one cycle; flush drops fault records. Entries are checked every
+//   cycle (elm_utlb_entries): one in error never hits, is invalidated and reported on err_o.
 // Latency: response one cycle after the lookup (t + 1), combinational from registers; with
 //   CombLookup in the lookup cycle t (compare, select and checks in one path).
 // Handshakes: lookup_req_i.valid without back-pressure; lookup_kill_i[p] in the response cycle
@@ -34,6 +35,7 @@ module elm_utlb
     input  logic                           rst_ni,         // asynchronous reset, active low
     // ---- Control -------------------------------------------------------------------------------
     input  mmu_ctrl_t                      ctrl_i,         // privilege, satp, mstatus, PMP
+    input  logic                           satp_change_i,  // satp differs from last cycle's
     input  logic                           flush_i,        // commit flush: drop fault records
     input  sfence_req_t                    sfence_i,       // SFENCE.VMA retires
     // ---- Lookup ports --------------------------------------------------------------------------
@@ -41,6 +43,7 @@ module elm_utlb
     input  logic            [NumPorts-1:0] lookup_kill_i,  // cycle t + 1: drop the lookup
     output tlb_lookup_rsp_t [NumPorts-1:0] lookup_rsp_o,   // cycle t + 1
     output tlb_status_t                    status_o,       // miss slot levels
+    input  logic            [NumSlots-1:0] wait_i,         // a live requester waits for the slot
     // ---- Miss request and refill (elm_mmu) -----------------------------------------------------
     output utlb_miss_req_t                 miss_req_o,     // walk request
     input  logic                           miss_ready_i,   // walk request accepted
@@ -82,6 +85,8 @@ module elm_utlb
   slot_state_e     [NumSlots-1:0] slot_state_d;
   slot_vec_t                      slot_orphan_q;  // requester flushed
   slot_vec_t                      slot_orphan_d;
+  slot_vec_t                      slot_stale_q;  // queued across a satp change
+  slot_vec_t                      slot_stale_d;
   vpn_t            [NumSlots-1:0] slot_vpn_q;
   tlb_access_e     [NumSlots-1:0] slot_access_q;
   priv_e           [NumSlots-1:0] slot_priv_q;
@@ -315,6 +320,15 @@ module elm_utlb
     end
   end
 
+  // A fault record that any lookup may reclaim (the instruction side has no ordering to keep).
+  slot_vec_t reclaim_ok;
+
+  always_comb begin : reclaim_rule
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      reclaim_ok[s] = IsInsn || (!wait_i[s] && (slot_access_q[s] != AccStore));
+    end
+  end
+
   // Miss slots: merge into a pending slot or the slot of an earlier port, else allocate an idle
   // slot, else reclaim a fault record.
   always_comb begin : allocate
@@ -348,11 +362,12 @@ module elm_utlb
             taken[s]      = 1'b1;
           end
         end
-        // A fault record is reclaimed on the data side only by the access at the ROB head: a
-        // younger access would otherwise take the record that the head is coming back for.
+        // A fault record is reclaimed on the data side by the access at the ROB head, or by
+        // any access when no live requester waits for it (wait_i low: its load was squashed or
+        // has left) and it is a load's: a store comes back from the ROB head for its record.
         for (int unsigned s = 0; s < NumSlots; s++) begin
           if ((slot_state_q[s] == SlotFault) && !taken[s] && !found &&
-              (IsInsn || s1_req[p].nonspec)) begin
+              (s1_req[p].nonspec || reclaim_ok[s])) begin
             found         = 1'b1;
             alloc_new[p]  = 1'b1;
             alloc_slot[p] = tlb_slot_t'(s);
@@ -369,7 +384,9 @@ module elm_utlb
       lookup_rsp_o[p].valid  = s1_valid[p];
       lookup_rsp_o[p].pa     = s1_pa[p];
       lookup_rsp_o[p].cause  = pre_cause[p];
-      lookup_rsp_o[p].slot   = alloc_slot[p];
+      // A miss names its slot; a fault record that answers TlbNeedHead names the record's slot
+      // (the requester waits there for the ROB head and keeps the record with wait_i).
+      lookup_rsp_o[p].slot   = want_miss[p] ? alloc_slot[p] : frec_idx[p];
       lookup_rsp_o[p].status = pre_status[p];
       if (want_miss[p]) begin
         lookup_rsp_o[p].status = alloc_ok[p] ? TlbMiss : TlbMissFull;
@@ -406,7 +423,24 @@ module elm_utlb
     miss_req_o.access  = slot_access_q[req_slot];
     miss_req_o.priv    = slot_priv_q[req_slot];
     miss_req_o.nonspec = slot_nonspec_q[req_slot];
+    miss_req_o.stale   = slot_stale_q[req_slot];
     miss_req_o.slot    = req_slot;
+  end
+
+  // Translation context of the queued requests: a request still in SlotRequest when satp (mode,
+  // ASID or root) changes (satp_change_i, from elm_mmu) belongs to the old context and is sent
+  // marked stale; the walker answers it Retry without reading a page table. The request offered
+  // in the cycle of the change keeps its payload (held until ready): elm_mmu_l2 marks it from
+  // the change itself.
+  always_comb begin : stale_next
+    slot_stale_d = slot_stale_q;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (satp_change_i && (slot_state_q[s] == SlotRequest) &&
+          !(req_valid && (req_slot == tlb_slot_t'(s)))) begin
+        slot_stale_d[s] = 1'b1;
+      end
+      if (slot_load[s]) slot_stale_d[s] = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : req_hold_regs
@@ -471,9 +505,11 @@ module elm_utlb
     if (!rst_ni) begin
       slot_state_q  <= {NumSlots{SlotIdle}};
       slot_orphan_q <= '0;
+      slot_stale_q  <= '0;
     end else begin
       slot_state_q  <= slot_state_d;
       slot_orphan_q <= slot_orphan_d;
+      slot_stale_q  <= slot_stale_d;
     end
   end
 
@@ -520,7 +556,9 @@ module elm_utlb
     status_o = '0;
     for (int unsigned s = 0; s < NumSlots; s++) begin
       status_o.slot_busy[s] = (slot_state_q[s] == SlotRequest) || (slot_state_q[s] == SlotWalk);
-      if ((slot_state_q[s] == SlotIdle) || (slot_state_q[s] == SlotFault)) begin
+      // Free for any requester: idle, or a record that any lookup may reclaim (the access at
+      // the ROB head may also reclaim every other record: a slot that is not busy).
+      if ((slot_state_q[s] == SlotIdle) || ((slot_state_q[s] == SlotFault) && reclaim_ok[s])) begin
         status_o.slot_free = 1'b1;
       end
     end
@@ -568,6 +606,28 @@ module elm_utlb
         (s1_valid[gp] && xlate && (lookup_rsp_o[gp].status == TlbHit)) |->
         (sva_chk == sva_recheck))
     else $error("elm_utlb: a lookup hit an entry that fails its check");
+  end
+
+  // TlbMissFull only when every slot is busy, held by a record that this lookup may not reclaim,
+  // or taken by a lower port in the same cycle.
+  for (genvar gp = 0; gp < NumPorts; gp++) begin : gen_full_sva
+    slot_vec_t sva_taken;
+    slot_vec_t sva_usable;
+    always_comb begin : sva_full_slots
+      sva_taken = '0;
+      for (int q = 0; q < int'(gp); q++) begin
+        if (alloc_new[q]) sva_taken[alloc_slot[q]] = 1'b1;
+      end
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        sva_usable[s] = !sva_taken[s] && ((slot_state_q[s] == SlotIdle) ||
+            ((slot_state_q[s] == SlotFault) && (s1_req[gp].nonspec || reclaim_ok[s])));
+      end
+    end
+    a_full_no_usable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (s1_valid[gp] && !lookup_kill_i[gp] && !flush_i && (lookup_rsp_o[gp].status == TlbMissFull))
+        |-> (sva_usable == '0))
+    else $error("elm_utlb: TlbMissFull while a slot could be allocated or reclaimed");
   end
 
   a_refill_slot_walk :

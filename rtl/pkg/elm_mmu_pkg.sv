@@ -169,6 +169,7 @@ package elm_mmu_pkg;
     tlb_access_e access;           // access type that missed (permission check, A/D rule)
     priv_e               priv;     // effective privilege of the access
     logic                nonspec;  // a D update may be made
+    logic                stale;    // queued across a satp change: answer Retry, read nothing
     tlb_slot_t           slot;     // miss slot to answer
   } utlb_miss_req_t;
 

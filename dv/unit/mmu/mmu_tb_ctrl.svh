@@ -27,6 +27,8 @@ class mmu_tb_ctrl;
   u64 bounds[$];
   longint last_sfence;
   longint last_ctrl_change;
+  longint last_satp_change;  // last cycle satp (mode, ASID or root) changed
+  int unsigned n_satp;  // satp changes
   bit ctrl_pending;
   mmu_ctrl_t next_c;
   int next_asid_idx;
@@ -401,6 +403,10 @@ class mmu_tb_ctrl;
       end
     end
     if (ctrl_pending) begin
+      if (next_c.sv39 != c.sv39 || next_c.asid != c.asid || next_c.root_ppn != c.root_ppn) begin
+        last_satp_change = cycle;
+        n_satp++;
+      end
       c                = next_c;
       asid_idx         = next_asid_idx;
       flush            = 1'b1;

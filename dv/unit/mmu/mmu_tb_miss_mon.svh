@@ -4,8 +4,15 @@
 // walk: Fill with the leaf's page size, page number, permissions and global bit, the A bit (and
 // D for a store at the ROB head) already in memory; Fault with the cause (or a Fill with D clear
 // for a store to a page with D clear while hardware update is off); Retry exactly when an
-// SFENCE.VMA came after the acceptance (up to the refill cycle). Also: valid/ready with the
-// payload held, no acceptance in an SFENCE.VMA cycle, one outstanding request per slot.
+// SFENCE.VMA came after the acceptance (up to the refill cycle), or translation was off for
+// the access at the acceptance (a request queued before satp.MODE became Bare reads no page
+// table and fills nothing), or satp (mode, ASID, root) changed while the request was queued
+// (after the lookup response that allocated its slot, up to the acceptance; allocations are
+// told by the bench from the port responses, note_alloc). A walk accepted before a satp change
+// keeps the context of its acceptance. A request whose allocation was not seen (after a reset
+// or in the directed sequence) takes either answer (counted).
+// Also: valid/ready with the payload held, no acceptance in an SFENCE.VMA cycle, one
+// outstanding request per slot.
 typedef class mmu_tb_ctrl;
 
 class mmu_tb_miss_mon;
@@ -22,6 +29,11 @@ class mmu_tb_miss_mon;
   int unsigned n_fill[3];
   int unsigned n_fault;
   int unsigned n_retry;
+  int unsigned n_retry_bare;  // Retry for translation off at the acceptance
+  int unsigned n_retry_queued;  // Retry for a satp change while the request was offered
+  int unsigned n_unsure;  // allocation not seen and satp changed: either answer
+  longint alloc_cyc[MaxTlbSlots];  // response cycle of the allocation of the slot's request
+  bit pending[MaxTlbSlots];  // allocated, not yet refilled
   int unsigned n_skipped;
   int unsigned n_nonspec_st;
   longint last_quiet;
@@ -39,6 +51,8 @@ class mmu_tb_miss_mon;
 
   function void reset();
     foreach (out[k]) out[k].valid = 1'b0;
+    foreach (alloc_cyc[k]) alloc_cyc[k] = -1;
+    foreach (pending[k]) pending[k] = 1'b0;
     held_valid = 1'b0;
   endfunction
 
@@ -79,31 +93,46 @@ class mmu_tb_miss_mon;
     xlat_t      m;
     tlb_entry_t e = rf.entry;
     u64         va = canon(u64'(r.vpn) << 12);
-    bit         stale = ctrl.last_sfence > r.cycle;
+    bit         sf_stale = ctrl.last_sfence > r.cycle;
+    bit         stale = sf_stale || r.bare || r.queued;
     vpn_t       vmask;
     u64         low;
     if (traced(va)) begin
       $display("trace cyc %0d refill slot %0d %s cause %s ppn %h level %0d: %s", cycle, rf.slot,
                rf.result.name(), rf.cause.name(), e.ppn, e.level, req_str(r));
     end
+    if (r.unsure && !stale) begin
+      n_unsure++;
+      if (rf.result == RefillRetry) return;
+    end
     if (stale) begin
       if (rf.result != RefillRetry) begin
         tb_fail($sformatf(
-                "cyc %0d refill %s after SFENCE.VMA at cyc %0d: expected Retry, got %s",
+                "cyc %0d refill %s (SFENCE.VMA cyc %0d, satp change cyc %0d, bare %0d): %s, got %s",
                 cycle,
                 req_str(
                     r
                 ),
                 ctrl.last_sfence,
+                ctrl.last_satp_change,
+                r.bare,
+                "expected Retry",
                 rf.result.name()
                 ));
       end
       n_retry++;
+      if (r.bare) n_retry_bare++;
+      else if (r.queued && !sf_stale) n_retry_queued++;
       return;
     end
     if (rf.result == RefillRetry) begin
       tb_fail($sformatf(
-              "cyc %0d refill %s: Retry without an SFENCE.VMA during the walk", cycle, req_str(r)));
+              "cyc %0d refill %s: Retry without an SFENCE.VMA, translation off or satp change",
+              cycle,
+              req_str(
+                  r
+              )
+              ));
     end
     if (ctrl.touched(va, va + PageBytes - 1, r.cycle)) begin
       n_skipped++;
@@ -189,6 +218,15 @@ class mmu_tb_miss_mon;
     end
   endfunction
 
+  // A lookup response of this cycle that allocates a miss slot (TlbMiss, not killed, no flush),
+  // told before the refills of the cycle: a TlbMiss naming a slot with a request not yet
+  // refilled merges into it (a slot refilled in this cycle is not free before the next).
+  function void note_alloc(longint cycle, int slot);
+    if (slot < 0 || slot >= int'(num_slots) || pending[slot]) return;
+    pending[slot]   = 1'b1;
+    alloc_cyc[slot] = cycle;
+  endfunction
+
   // Negedge + 1: refill of this cycle, then the request handshake at the coming clock edge.
   function void sample (longint cycle, utlb_miss_req_t req, logic ready, utlb_refill_t rf,
                         mmu_ctrl_t c, bit sfence_now, bit slots_quiet);
@@ -200,6 +238,7 @@ class mmu_tb_miss_mon;
       end
       check_refill(cycle, rf, out[rf.slot], c);
       out[rf.slot].valid = 1'b0;
+      pending[rf.slot]   = 1'b0;
     end
     if (held_valid && (!req.valid || req != held)) begin
       tb_fail($sformatf("cyc %0d %s miss request dropped or changed before ready", cycle, side));
@@ -250,8 +289,12 @@ class mmu_tb_miss_mon;
         c.sum,
         c.mxr,
         c.adue,
-        n_ptw_reads
+        n_ptw_reads,
+        !c.sv39 || mmu_tb_model::eff_priv(c, req.access) == PrivM,
+        alloc_cyc[req.slot] >= 0 && ctrl.last_satp_change > alloc_cyc[req.slot],
+        alloc_cyc[req.slot] < 0 && ctrl.last_satp_change > last_quiet
     };
+    alloc_cyc[req.slot] = -1;
     n_acc++;
     if (req.access == AccStore && req.nonspec) n_nonspec_st++;
     if (traced(canon(u64'(req.vpn) << 12))) begin

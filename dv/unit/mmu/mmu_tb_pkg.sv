@@ -77,6 +77,9 @@ package mmu_tb_pkg;
     logic                mxr;
     logic                adue;
     longint              reads;     // walker-port reads accepted before the acceptance
+    bit                  bare;      // translation off for the access at the acceptance
+    bit                  queued;    // satp changed after the slot's allocation (Retry)
+    bit                  unsure;    // allocation not seen, satp changed: either answer
   } walk_req_t;
 
   // +trace_va=HEX: every lookup, walk request and refill of that 4 KiB page (+trace_level=L:

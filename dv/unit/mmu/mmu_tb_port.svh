@@ -28,6 +28,8 @@ class mmu_tb_port;
     longint      born;
     int          n_look;
     bit          squashed;
+    bit          pin;       // last response named a slot whose outcome is this access's
+    int          pin_slot;
   } acc_t;
 
   string name;
@@ -111,6 +113,18 @@ class mmu_tb_port;
     pool[k].born     = cycle;
     pool[k].n_look   = 0;
     pool[k].squashed = 1'b0;
+    pool[k].pin      = 1'b0;
+  endfunction
+
+  // A live access of this port waits for the outcome of slot s (the LSU's parked load): its
+  // last response was TlbMiss for s, or TlbNeedHead for the fault record in s.
+  function bit waits(int s);
+    foreach (pool[k]) begin
+      if (pool[k].st != SFree && !pool[k].squashed && pool[k].pin && pool[k].pin_slot == s) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Negedge: kill of last cycle's lookup, and this cycle's lookup.
@@ -201,6 +215,7 @@ class mmu_tb_port;
                rsp.cause.name(), rsp.pa, rsp.slot, exp);
     end
     if (!rsp.valid) tb_fail($sformatf("%s: no response", what));
+    pool[prev].pin = 1'b0;
     if (int'(rsp.status) < 5) n_status[rsp.status]++;
     unique case (rsp.status)
       TlbHit: begin
@@ -231,9 +246,11 @@ class mmu_tb_port;
         if (rsp.status == TlbMiss && int'(rsp.slot) >= int'(num_slots)) begin
           tb_fail($sformatf("%s: TlbMiss slot %0d", what, rsp.slot));
         end
-        pool[prev].st   = rsp.status == TlbMiss ? SWaitSlot : SWaitFree;
+        pool[prev].st = rsp.status == TlbMiss ? SWaitSlot : SWaitFree;
         pool[prev].wake = cycle;
         pool[prev].slot = int'(rsp.slot);
+        pool[prev].pin = rsp.status == TlbMiss;
+        pool[prev].pin_slot = int'(rsp.slot);
       end
       TlbNeedHead: begin
         // A speculative store to a page with D clear that it may write, or a speculative data
@@ -243,9 +260,11 @@ class mmu_tb_port;
         if (a.nonspec || final_only || !(d_case || rec_case)) begin
           tb_fail($sformatf("%s: %s, got TlbNeedHead", what, exp));
         end
-        pool[prev].nonspec = 1'b1;
-        pool[prev].st      = SDelay;
-        pool[prev].wake    = cycle + longint'(rng.below(6));
+        pool[prev].nonspec  = 1'b1;
+        pool[prev].st       = SDelay;
+        pool[prev].pin      = rec_case;
+        pool[prev].pin_slot = int'(rsp.slot);
+        pool[prev].wake     = cycle + longint'(rng.below(6));
       end
       default: tb_fail($sformatf("%s: status %0d", what, rsp.status));
     endcase

@@ -113,7 +113,10 @@ class mmu_tb_ptw;
         last_rdata[p.id] = rsp.rdata;
       end else begin
         bit ok;
-        if (rng.chance(race_pct, 100)) begin
+        // A PTE change between the read and the compare-and-set: by chance, and on the eighth
+        // compare-and-set of a run that has had none yet, so that every run that reaches eight
+        // compares a failed one (the random draw comes first: the stream of draws is the same).
+        if (rng.chance(race_pct, 100) || (n_race == 0 && n_cas >= 8)) begin
           pte_t v = mem.read(p.pa);
           v[9:8] = v[9:8] + 2'd1;
           mem.write(p.pa, v);

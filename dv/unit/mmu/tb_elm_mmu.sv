@@ -9,6 +9,10 @@
 // traffic. Every lookup response, every refill and every walker request is checked; a watchdog
 // stops a hang.
 //
+// Directed last (every test, after the drain): every data miss slot is given the fault record
+// of a speculative load; while the loads wait, a further speculative miss gets TlbMissFull;
+// once they are squashed (ls_wait_i low), it reclaims a slot (TlbMiss).
+//
 // Plusargs: +seed=N, +cycles=N (traffic, then drain), +lat=N (largest walker-port latency),
 // +ready=PCT (walker-port ready), +race=PCT (PTE changed between read and compare-and-set),
 // +kill=PCT (lookups killed), +mods=N, +sfences=N, +flushes=N (PTE changes, extra SFENCE.VMA,
@@ -48,6 +52,7 @@ module tb_elm_mmu #(
   logic            [NumDPorts-1:0] d_kill;
   tlb_lookup_rsp_t [NumDPorts-1:0] d_rsp;
   tlb_status_t                     d_status;
+  logic            [NumDPorts-1:0] d_wait;
   utlb_miss_req_t                  d_miss;
   logic                            d_ready;
   utlb_refill_t                    d_refill;
@@ -78,6 +83,7 @@ module tb_elm_mmu #(
       .ls_kill_i  (d_kill),
       .ls_rsp_o   (d_rsp),
       .ls_status_o(d_status),
+      .ls_wait_i  (d_wait),
       .ptw_req_o  (ptw_req),
       .ptw_ready_i(ptw_ready),
       .ptw_rsp_i  (ptw_rsp),
@@ -146,6 +152,7 @@ module tb_elm_mmu #(
     i_kill    = '0;
     d_req     = '0;
     d_kill    = '0;
+    d_wait    = '0;
     ptw_ready = 1'b0;
     ptw_rsp   = '0;
     inj_valid = 1'b0;
@@ -187,6 +194,12 @@ module tb_elm_mmu #(
       d_req[k] = d_port[k].drive(cycle, !seq.hold, k_d);
       d_kill[k] = k_d;
     end
+    // The slots that a live data access waits for (the LSU's parked loads), from the responses
+    // of earlier cycles only.
+    for (int s = 0; s < int'(NumDPorts); s++) begin
+      d_wait[s] = 1'b0;
+      foreach (d_port[k]) if (d_port[k].waits(s)) d_wait[s] = 1'b1;
+    end
     ptw_rsp   = ptw.drive(cycle);
     ptw_ready = ptw.ready;
     inj_valid = !ending && rng.chance(flip_rate, 10000);
@@ -204,7 +217,22 @@ module tb_elm_mmu #(
     end
   endfunction
 
+  // Allocations of miss slots by this cycle's responses (TlbMiss, not killed, no flush), for the
+  // monitors' satp rule; told before the monitors see this cycle's refills.
+  function automatic void note_allocs();
+    if (flush) return;
+    if (i_rsp[0].valid && i_rsp[0].status == TlbMiss && !i_kill[0]) begin
+      i_mon.note_alloc(cycle, int'(i_rsp[0].slot));
+    end
+    for (int k = 0; k < int'(NumDPorts); k++) begin
+      if (d_rsp[k].valid && d_rsp[k].status == TlbMiss && !d_kill[k]) begin
+        d_mon.note_alloc(cycle, int'(d_rsp[k].slot));
+      end
+    end
+  endfunction
+
   function automatic void sample ();
+    note_allocs();
     i_port.sample(cycle, i_rsp[0], i_status, seq.c);
     foreach (d_port[k]) d_port[k].sample(cycle, d_rsp[k], d_status, seq.c);
     i_mon.sample(cycle, i_miss, i_ready, i_refill, seq.c, sfence.valid, i_status.slot_busy == '0);
@@ -231,6 +259,247 @@ module tb_elm_mmu #(
       tb_fail($sformatf("cyc %0d watchdog: no access completed for 10000 cycles", cycle));
     end
   endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Directed: fault records of squashed loads are reclaimed by speculative misses
+  // ---------------------------------------------------------------------------------------------
+  int unsigned n_keep;  // speculative miss got TlbMissFull while the records' loads waited
+  int unsigned n_reclaim;  // speculative miss reclaimed a record of a squashed load
+  // ls_wait_i of the directed loads: applied at the next negedge (a change inside a response
+  // cycle would change that cycle's outcome after the bench sampled it).
+  logic [NumDPorts-1:0] dir_wait;
+
+  // One cycle with only the walker port and the monitors running; lookup on data port 0.
+  task automatic dir_cycle(input tlb_lookup_req_t req, output tlb_lookup_rsp_t rsp);
+    @(negedge clk);
+    cycle++;
+    ctrl      = seq.c;
+    sfence    = '0;
+    flush     = 1'b0;
+    i_req     = '0;
+    i_kill    = '0;
+    d_req     = '0;
+    d_kill    = '0;
+    d_req[0]  = req;
+    d_wait    = dir_wait;
+    ptw_rsp   = ptw.drive(cycle);
+    ptw_ready = ptw.ready;
+    #1;
+    rsp = d_rsp[0];
+    note_allocs();
+    i_mon.sample(cycle, i_miss, i_ready, i_refill, seq.c, 1'b0, i_status.slot_busy == '0);
+    d_mon.sample(cycle, d_miss, d_ready, d_refill, seq.c, 1'b0, d_status.slot_busy == '0);
+    ptw.sample(cycle, ptw_req, seq.c, seq.flux_recent(cycle));
+  endtask
+
+  // A load lookup of va (speculative); returns the status of its response.
+  task automatic dir_lookup(input u64 va, output tlb_status_e st, output int slot);
+    tlb_lookup_req_t req = '0;
+    tlb_lookup_rsp_t rsp;
+    req.valid  = 1'b1;
+    req.vaddr  = va;
+    req.access = AccLoad;
+    req.size   = 3'd3;
+    dir_cycle(req, rsp);
+    dir_cycle('0, rsp);
+    if (!rsp.valid) tb_fail($sformatf("directed: no response to the lookup of %h", va));
+    st   = rsp.status;
+    slot = int'(rsp.slot);
+  endtask
+
+  task automatic directed_reclaim();
+    u64 va[NumDSlots+1];
+    int n = 0;
+    int guard = 0;
+    tlb_status_t st_now;
+    tlb_status_e st;
+    int slot;
+    tlb_lookup_rsp_t rsp;
+    // S mode under Sv39 in the first address space (set with a flush, as every control change).
+    seq.c        = seq.with_asid(seq.c, 0);
+    seq.c.priv   = PrivS;
+    seq.c.mprv   = 1'b0;
+    seq.c.sv39   = 1'b1;
+    seq.asid_idx = 0;
+    @(negedge clk);
+    cycle++;
+    ctrl = seq.c;
+    flush = 1'b1;
+    d_req = '0;
+    i_req = '0;
+    seq.last_ctrl_change = cycle;
+    seq.last_satp_change = cycle;
+    ptw_rsp = ptw.drive(cycle);
+    ptw_ready = ptw.ready;
+    #1;
+    ptw.sample(cycle, ptw_req, seq.c, seq.flux_recent(cycle));
+    flush = 1'b0;
+    // Pages whose walk faults (unmapped), with distinct page numbers.
+    while (n < int'(NumDSlots) + 1 && guard < 100000) begin
+      u64 cand = canon(rng.next()) & ~u64'(7);
+      xlat_t m = model.lookup(cand, AccLoad, 3, seq.c, 1'b0);
+      bit dup = 1'b0;
+      guard++;
+      for (int k = 0; k < n; k++) if ((va[k] >> 12) == (cand >> 12)) dup = 1'b1;
+      if (m.translated && m.fault && m.walk_fault && !dup) begin
+        va[n] = cand;
+        n++;
+      end
+    end
+    if (n < int'(NumDSlots) + 1) tb_fail("directed: no unmapped pages found");
+    // Each slot gets a walk that faults; its load keeps waiting (wait high).
+    dir_wait = '0;
+    for (int k = 0; k < int'(NumDSlots); k++) begin
+      dir_lookup(va[k], st, slot);
+      if (st != TlbMiss)
+        tb_fail($sformatf("directed: lookup %0d of %h got %s", k, va[k], st.name()));
+      dir_wait[slot] = 1'b1;
+    end
+    // The last allocation takes effect at the edge after its response.
+    dir_cycle('0, rsp);
+    for (int t = 0; t < 20000 && (d_status.slot_busy != '0 || d_mon.busy()); t++) begin
+      dir_cycle('0, rsp);
+    end
+    if (d_status.slot_busy != '0) tb_fail("directed: walks not answered");
+    if (u_mmu.u_dtlb.slot_state_q != {NumDSlots{2'd3}}) begin
+      tb_fail("directed: a walk of an unmapped page did not leave a fault record");
+    end
+    // The records' loads wait: a speculative miss may not reclaim them.
+    dir_lookup(va[NumDSlots], st, slot);
+    $display("  directed: cyc %0d slots %b wait %b, speculative miss of a new page: %s", cycle,
+             u_mmu.u_dtlb.slot_state_q, d_wait, st.name());
+    if (st != TlbMissFull) begin
+      tb_fail($sformatf("directed: miss while every slot holds a waited record got %s", st.name()));
+    end
+    n_keep++;
+    // The loads are squashed (a mispredict; no flush): a speculative miss reclaims a record.
+    dir_wait = '0;
+    dir_cycle('0, rsp);
+    st_now = d_status;
+    if (!st_now.slot_free) begin
+      tb_fail($sformatf(
+              "directed: no slot free after the waiting loads were squashed (slots %b wait %b)",
+              u_mmu.u_dtlb.slot_state_q,
+              d_wait
+              ));
+    end
+    dir_lookup(va[NumDSlots], st, slot);
+    if (st != TlbMiss) begin
+      tb_fail($sformatf(
+              "directed: miss after the records' loads were squashed got %s (slot not reclaimed)",
+              st.name()
+              ));
+    end
+    n_reclaim++;
+    dir_cycle('0, rsp);
+    for (int t = 0; t < 20000 && (d_status.slot_busy != '0 || d_mon.busy()); t++) begin
+      dir_cycle('0, rsp);
+    end
+    // A flush drops the remaining records before the random traffic starts.
+    @(negedge clk);
+    cycle++;
+    flush = 1'b1;
+    d_req = '0;
+    ptw_rsp = ptw.drive(cycle);
+    ptw_ready = ptw.ready;
+    #1;
+    d_mon.sample(cycle, d_miss, d_ready, d_refill, seq.c, 1'b0, d_status.slot_busy == '0);
+    ptw.sample(cycle, ptw_req, seq.c, seq.flux_recent(cycle));
+    flush = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Directed: requests queued across a satp change are answered Retry
+  // ---------------------------------------------------------------------------------------------
+  // Every data port misses a distinct unmapped page in one cycle; in the cycle after the
+  // responses (the slots are then in Request, the lowest one offered, any other waiting in its
+  // slot) satp changes to another ASID, with the flush of a control change. Every one of those
+  // requests must be answered Retry (the monitor expects it from the allocations it was told).
+  int unsigned n_dir_queued;  // requests of the directed sequence retried for the change
+
+  // One directed cycle with the given data lookups and control.
+  task automatic dir_step(input tlb_lookup_req_t [NumDPorts-1:0] req, input bit fl);
+    @(negedge clk);
+    cycle++;
+    ctrl      = seq.c;
+    sfence    = '0;
+    flush     = fl;
+    i_req     = '0;
+    i_kill    = '0;
+    d_req     = req;
+    d_kill    = '0;
+    d_wait    = '0;
+    ptw_rsp   = ptw.drive(cycle);
+    ptw_ready = ptw.ready;
+    #1;
+    note_allocs();
+    i_mon.sample(cycle, i_miss, i_ready, i_refill, seq.c, 1'b0, i_status.slot_busy == '0);
+    d_mon.sample(cycle, d_miss, d_ready, d_refill, seq.c, 1'b0, d_status.slot_busy == '0);
+    ptw.sample(cycle, ptw_req, seq.c, seq.flux_recent(cycle));
+    flush = 1'b0;
+  endtask
+
+  task automatic directed_queued_satp();
+    u64 va[NumDPorts];
+    int n = 0;
+    int guard = 0;
+    int unsigned n_before = d_mon.n_retry_queued;
+    tlb_lookup_req_t [NumDPorts-1:0] req;
+    tlb_lookup_rsp_t rsp;
+    // S mode under Sv39 in the first address space; pages whose walk faults there.
+    seq.c = seq.with_asid(seq.c, 0);
+    seq.c.priv = PrivS;
+    seq.c.mprv = 1'b0;
+    seq.c.sv39 = 1'b1;
+    seq.asid_idx = 0;
+    seq.last_ctrl_change = cycle + 1;
+    seq.last_satp_change = cycle + 1;
+    dir_step('0, 1'b1);
+    while (n < int'(NumDPorts) && guard < 100000) begin
+      u64 cand = canon(rng.next()) & ~u64'(7);
+      xlat_t m = model.lookup(cand, AccLoad, 3, seq.c, 1'b0);
+      bit dup = 1'b0;
+      guard++;
+      for (int k = 0; k < n; k++) if ((va[k] >> 12) == (cand >> 12)) dup = 1'b1;
+      if (m.translated && m.fault && m.walk_fault && !dup) begin
+        va[n] = cand;
+        n++;
+      end
+    end
+    if (n < int'(NumDPorts)) tb_fail("directed: no unmapped pages found");
+    for (int t = 0; t < 4; t++) dir_step('0, 1'b0);
+    // Lookups in cycle t, responses (allocation) in t + 1, the change in t + 2.
+    req = '0;
+    for (int k = 0; k < int'(NumDPorts); k++) begin
+      req[k].valid  = 1'b1;
+      req[k].vaddr  = va[k];
+      req[k].access = AccLoad;
+      req[k].size   = 3'd3;
+    end
+    dir_step(req, 1'b0);
+    dir_step('0, 1'b0);
+    for (int k = 0; k < int'(NumDPorts); k++) begin
+      if (d_rsp[k].status != TlbMiss) begin
+        tb_fail($sformatf(
+                "directed: lookup of %h on port %0d got %s", va[k], k, d_rsp[k].status.name()));
+      end
+    end
+    seq.c = seq.with_asid(seq.c, 1);
+    seq.asid_idx = 1;
+    seq.last_ctrl_change = cycle + 1;
+    seq.last_satp_change = cycle + 1;
+    dir_step('0, 1'b1);
+    for (int t = 0; t < 20000 && (d_status.slot_busy != '0 || d_mon.busy()); t++) begin
+      dir_cycle('0, rsp);
+    end
+    if (d_status.slot_busy != '0) tb_fail("directed: queued requests not answered");
+    n_dir_queued = d_mon.n_retry_queued - n_before;
+    $display("  directed: %0d of %0d requests queued across a satp change answered Retry",
+             n_dir_queued, NumDPorts);
+    if (n_dir_queued != NumDPorts) begin
+      tb_fail("directed: a request queued across a satp change was not retried");
+    end
+  endtask
 
   function automatic void report();
     int unsigned hit[4];
@@ -280,6 +549,18 @@ module tb_elm_mmu #(
     $display("  flushes %0d, resets under traffic %0d, page tables %0d, sites %0d", seq.n_flush,
              n_resets, pt.n_tables, pt.sites.size());
     $display("  L2 TLB parity flips %0d, err_o events %0d", n_flips, n_err);
+    $display("  satp changes %0d", seq.n_satp);
+    $display("    Retry for translation off at the acceptance: I %0d, D %0d", i_mon.n_retry_bare,
+             d_mon.n_retry_bare);
+    $display("    Retry for a request offered across a satp change: I %0d, D %0d",
+             i_mon.n_retry_queued, d_mon.n_retry_queued);
+    $display("    allocation not seen, satp changed (either answer): I %0d, D %0d", i_mon.n_unsure,
+             d_mon.n_unsure);
+    $display("  directed: records kept for waiting loads %0d, reclaimed after a squash %0d",
+             n_keep, n_reclaim);
+    if (n_keep == 0 || n_reclaim == 0) tb_fail("directed record reclaim not run");
+    if (i_mon.n_retry_queued + d_mon.n_retry_queued == 0)
+      tb_fail("no request offered across a satp change");
     // A test that exercised too little fails: every listed event must have happened.
     if (hit[0] == 0 || hit[1] == 0 || hit[2] == 0 || hit[3] == 0) tb_fail("a page size never hit");
     if (st[1] == 0 || st[3] == 0 || st[4] == 0) tb_fail("TlbMiss, TlbNeedHead or TlbFault missing");
@@ -377,6 +658,8 @@ module tb_elm_mmu #(
       if (ending && ports_idle() && idle && !seq.sf_plan && seq.q_state == 0) break;
       if (cycle > num_cycles + 20000) tb_fail("drain: accesses or walks still open");
     end
+    directed_reclaim();
+    directed_queued_satp();
     report();
     $display("PASS");
     $finish;

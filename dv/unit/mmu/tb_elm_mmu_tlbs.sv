@@ -80,6 +80,7 @@ module tb_elm_mmu_tlbs #(
       .ls_kill_i  ('0),
       .ls_rsp_o   (d_rsp),
       .ls_status_o(d_status),
+      .ls_wait_i  ('1),
       .ptw_req_o  (ptw_req),
       .ptw_ready_i(ptw_ready),
       .ptw_rsp_i  (ptw_rsp),
