@@ -35,7 +35,8 @@ Memory pipeline and coherence
   measured by the ``make test`` runner: ``bench_stream`` 6.177 bytes per cycle, below the
   6.678 without it, with the other benchmarks unchanged; it was not adopted. Its completions
   compete with the pipes' own for completion slots, so a delivery also needs a completion port
-  of its own into the ROB. A data micro-TLB miss still refetches from the ROB head.
+  of its own into the ROB. A data micro-TLB miss of a store, an LR, SC or AMO or a load crossing a
+  doubleword still refetches from the ROB head (loads park, ``doc/units/lsu.rst``).
 - Snoops are served one at a time (no second snoop is accepted before the first response).
 - An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most
   8 and 10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds"); the
@@ -274,12 +275,25 @@ Verification
   and Icarus Verilog does not read the packages. ``a_mispredict_kills`` of the multiplier did not
   fire on a planted fault either: the multiplier unit bench never mispredicts a branch older
   than a multiply in its third stage.
-- Loads that miss the data micro-TLB are not parked in the LQ (they complete with refetch
-  from the ROB head), the walker does not check that translation is on when it accepts a miss
-  request, and a squashed load's fault record in a data miss slot is reclaimed only from the
-  ROB head: a version that built all three made ``fault_lost_walk`` pass, but lost a hardware
-  A/D update to a later load in ``sv39_svadu`` and ``race_sfence_ad`` (Application: the load
-  of the PTE returned it without the A bit) and was taken out.
+- Loads parked on a micro-TLB miss, the LQ search of the walker's A/D lock and the MMU's
+  context and reclaim rules (this revision): what was run is in ``doc/units/lsu.rst`` ("Loads
+  parked on a micro-TLB miss") and ``doc/testplan.rst`` ("Micro-TLB miss parking and the MMU's
+  context rules"). Not synthesized or timed (the wake condition and the line mux are estimates).
+- A parked load pins its miss slot from the cycle after its DC2 outcome: in the cycle between
+  the response that named a fault record (``TlbNeedHead``) and the pin, a speculative miss of
+  another page may reclaim that record; the load then walks again from the ROB head (a re-walk,
+  not a wrong result). Not measured.
+- A hardware A/D update for a store (a store's walk that sets A, or D at the ROB head) has no
+  older load for the LQ search to mark: a younger load that read the PTE's line after the
+  store's last refetch and before the compare-and-set keeps the old PTE if the store's next
+  pass hits. The store's refetch flushes the younger loads on every pass that misses, so the
+  window is the walk's end; no test has shown it (as before this revision).
+- The search of the A/D lock's line is a superset (every cycle of the lock, the whole line,
+  also a compare that fails): the refetches it causes are counted by the testbench's
+  ``ad_mark`` race counter, their cost on the benchmarks is the figures of
+  ``doc/units/lsu.rst``; not measured apart.
+- A request queued across a change of ``satp`` (any ASID switch too) is answered Retry and
+  walks again once looked up; the cost on ASID switches is not measured.
 
 - The litmus tests (``litmus_*``) and ``race_snoop_refill_agent`` run in both configurations
   (``BUILD_DIR=build/litmus python3 dv/scripts/run_tests.py -j 4 --top-only --filter litmus``:
@@ -358,18 +372,15 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
-- ``fault_lost_walk`` (Management): the walk's lost read becomes the load access fault 302
-  cycles after its handshake, 46 cycles after the programmed timeout of 256 (the testbench
-  allows 32); the Application configuration takes it within the window. Traced with probes on
-  a copy of the core: the dropped read belongs to the walk of a younger load (its page's
-  root-PTE line is the dropped line); Management has one walker, so the faulting load at the
-  ROB head gets ``TlbMissFull`` and, as every micro-TLB miss does, completes with refetch and
-  comes back from the ROB head every 12 cycles. The time-out ends that walk with an error
-  (T+260), the head load then needs two further passes of that 12-cycle loop and a walk of its
-  own, which reads the now poisoned line and fails, before it traps (T+302). A load parked in
-  the LQ until its miss slot frees would trap near T+270 (built once and taken out: "Features
-  not built yet").
-- ``bench_stream`` (Application): the missed streaming target below.
+- ``bench_stream`` (Application): the missed streaming target below. ``fault_lost_walk``
+  (Management), listed before, passes since loads park in the LQ on a data micro-TLB miss
+  (``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss"): the head load no longer
+  refetches every 12 cycles while the one walker waits on a younger load's dropped walk
+  (trap 288 cycles after the dropped read in Management, the last cycle of the window of 252 to
+  288; 268 in Application). By the design (not traced), the 32 cycles after the time-out are
+  the parked head load's replay that reclaims the younger load's fault record, its own walk,
+  which reads the poisoned root-PTE line and faults, and its second replay, which takes the
+  fault: no margin is left in Management.
 
 Targets not met or not measured
 -------------------------------

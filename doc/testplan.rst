@@ -1020,7 +1020,106 @@ cache entry (as for ``elm_utlb``)                               a walk reads one
                                                                 filled walks
 ==============================================================  ===============================
 
-=======
+Micro-TLB miss parking and the MMU's context rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Checks of the loads parked on a micro-TLB miss (``doc/units/lsu.rst``, "Loads parked on a
+micro-TLB miss" and "Load-load ordering on line invalidations") and of the MMU rules of
+``doc/units/mmu.rst`` ("Micro-TLB", "L2 TLB, walk cache and walkers"):
+
+* ``fault_lost_walk`` (top level, both configurations): the head load whose micro-TLB miss found
+  the one data miss slot taken by a younger load's dropped walk must trap within the window
+  (T+252 to T+288). On the RTL before parking it failed in Management (trap at T+302: the head
+  load refetched every 12 cycles). Its report prints the race counter ``tlb_park`` (loads parked
+  on a data micro-TLB miss, ``elm_tb_perf``).
+* ``sv39_svadu`` and ``race_sfence_ad`` (top level, co-simulated with Spike): a kernel load of a
+  PTE after the access whose walk sets its A bit must return the updated PTE. The race counter
+  ``ad_mark`` (cycles of a walker A/D lock in which the LQ marked an older load because a
+  younger one had read the locked line) shows that the case happened.
+* MMU unit bench, miss monitor (``mmu_tb_miss_mon``): ``RefillRetry`` exactly when an
+  SFENCE.VMA came after the acceptance, translation was off for the access at the acceptance,
+  or satp (mode, ASID, root) changed after the lookup response that allocated the request's
+  slot and up to its acceptance (the bench tells the monitor each allocation from the port
+  responses: ``TlbMiss``, not killed, no flush, a slot without an open request). A walk accepted
+  before a satp change must fill as usual, with the context of its acceptance. The report
+  prints the retries for each reason and fails when no request was retried for a satp change.
+* MMU unit bench, directed sequence at the end of every test (``tb_elm_mmu``,
+  ``directed_reclaim``): every data miss slot holds the fault record of a speculative load;
+  while those loads wait (``ls_wait_i`` high) a further speculative miss must get
+  ``TlbMissFull``; once they are squashed (``ls_wait_i`` low, no flush) it must get ``TlbMiss``
+  (a reclaimed slot). The report prints both counts and fails when they are zero.
+* MMU unit bench stimulus: a PTE change between a compare-and-set's read and its write comes by
+  chance (``+race``, 15 % by default) and, in a run that has had none, on its eighth
+  compare-and-set, so that the event check "no failed compare-and-set" does not depend on the
+  draw (``unit:mmu_mgmt_1`` had 17 compare-and-sets and no race with this revision's RTL). The
+  random draw is taken first, so runs that had a race keep their stimulus.
+* Assertions: ``a_full_no_usable`` (``elm_utlb``: ``TlbMissFull`` only when no slot is Idle,
+  reclaimable by that lookup or taken by a lower port), ``a_bare_no_read`` (``elm_mmu_walker``:
+  a walk accepted with translation off or marked stale reads no PTE and fills nothing),
+  ``a_park_ready`` and ``a_pin_slot`` (``elm_lsu_lq``: a parked load is in ``LqReady`` and never
+  a replay candidate), ``a_lock_no_snoop`` (``elm_lsu_lq``: no snoop invalidation in a cycle of
+  the walker's A/D lock), ``a_xl_replay_clean`` (``elm_lsu_dc1``).
+
+Planted bugs for these checks (each in a scratch copy of the tree, never in the product;
+not rows of ``dv/mutants/mutants.tsv``):
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_mmu_l2``: no Retry for a request queued across a satp     ``unit:mmu_app_1``, miss monitor:
+change (``acc_stale``: ``acc_bare || acc_req.stale``            "cyc 951 refill I vpn 0e08fff
+``|| pend_stale_q[side_idx] || satp_change_i`` ->               ... satp change cyc 918 ...
+``acc_bare``)                                                   expected Retry"
+``elm_utlb``: slots in Request are never marked stale at a      ``unit:mmu_app_4``, miss monitor:
+change (``slot_stale_d[s] = 1'b1`` -> ``1'b0``)                 "cyc 15228 refill D vpn 69efc00
+                                                                ... satp change cyc 15212 ...
+                                                                expected Retry"; it survived
+                                                                ``unit:mmu_app_1`` and ``_2``
+                                                                with an earlier bench that took
+                                                                the first offer, not the
+                                                                allocation, as the queue start
+``elm_utlb``: a record of a load that a live load waits for is  ``unit:mmu_app_1``, directed
+reclaimable (``!wait_i[s] &&`` removed from ``reclaim_ok``)     sequence: "miss while every slot
+                                                                holds a waited record got
+                                                                TlbMiss"
+``elm_lsu_lq``: the A/D lock's line is not searched             not run (a core testbench build
+(``snoop_valid_i || ad_lock_valid_i`` -> ``snoop_valid_i``)     took 47 minutes on the loaded
+                                                                machine); the previous revision
+                                                                of parking, which had no such
+                                                                search, failed ``sv39_svadu``
+                                                                (Application) at the PTE load
+==============================================================  ===============================
+
+The assertion ``a_lock_no_snoop`` was not shown to fire (no planted copy).
+
+Results on this revision (``dv/scripts/run_tests.py`` with ``--top-only --cfg <configuration>``
+on the lines of ``dv/tests/top.list`` whose names contain ``sv39``, ``race_``, ``rand_vm``,
+``mmu``, ``bench_``, ``smode`` or ``fault_``; ``--unit-only --filter mmu``):
+
+* Application: 39 tests; 13 passed, 1 known failure (``bench_stream``, 6.143 bytes per cycle), 0
+  failed; not run before this was written: ``smode_kernel``, ``smode_delegation``,
+  ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``, ``sv39_sfence``, ``sv39_sfence_asid``,
+  ``smode_demand``, ``sv39_misaligned``, ``fault_lost_read``, ``fault_late_read``,
+  ``fault_lost_wb``, ``fault_lost_wb_irq``, ``fault_lost_wdt``, ``irq_smode``,
+  ``race_snoop_refill``, ``race_snoop_refill_agent``, ``race_flush_ecc``, ``race_walk_squash``,
+  ``race_mis_fault``, ``race_irq_device``, ``race_irq_device_mei``, ``rand_vm_a``, ``rand_vm_b``,
+  ``rand_vm_fp_traps``.
+* Management: 35 tests; 8 passed, 0 known failure, 0 failed; not run before this was written:
+  ``safety_mmu_inject``, ``mmu_sv39_smoke``, ``mmu_sv39_user``, ``bench_load_use``,
+  ``bench_branch``, ``smode_kernel``, ``smode_delegation``, ``sv39_svadu_self``,
+  ``sv39_misaligned``, ``fault_lost_read``, ``fault_late_read``, ``fault_lost_wb``,
+  ``fault_lost_wb_irq``, ``fault_lost_wdt``, ``irq_smode``, ``bench_alu_chain``,
+  ``bench_fma_chain``, ``race_snoop_refill``, ``race_snoop_refill_agent``, ``race_flush_ecc``,
+  ``race_walk_squash``, ``race_mis_fault``, ``race_irq_device``, ``race_irq_device_mei``,
+  ``rand_vm_a``, ``rand_vm_b``, ``rand_vm_fp_traps``.
+* Unit: ``--unit-only --filter mmu``: 12 passed, 0 failed (the MMU unit bench on this RTL).
+
+The Application core testbench of these runs was built before the satp-change compare moved
+from ``elm_utlb`` and ``elm_mmu_l2`` into ``elm_mmu`` (one registered compare for both instead
+of one in each, the same function; lint, slang and the MMU unit bench ran after the move); the
+Management one after it.
+
+
 Co-simulation results
 ---------------------
 

@@ -324,7 +324,8 @@ LQ state            Leaves when
 ``LqWaitMshrFree``  no MSHR or write-back buffer entry: ready when the D-cache reports one
 ``LqReady``         port conflict, or woken: a replay candidate in the next cycle, replays
                     on a free slot from the cycle after (a load whose predicted store has
-                    no address becomes a candidate once it has one)
+                    no address becomes a candidate once it has one; a load parked on a
+                    micro-TLB miss once its miss slot allows, below)
 ``LqInPipe``        replay in flight
 ``LqWaitHead``      device load: waits for ROB head, empty committed SQ, idle device port
 ``LqDevWait``       device request sent: waits for the response
@@ -332,8 +333,98 @@ LQ state            Leaves when
 ==================  =================================================================
 
 A load is never retried without a reason to succeed: it waits for the event that makes it
-possible (MSHR progress, a free MSHR). A replay that follows a refill hits unless the line was
-evicted again in between.
+possible (MSHR progress, a free MSHR, a miss slot's outcome). A replay that follows a refill hits
+unless the line was evicted again in between.
+
+Loads parked on a micro-TLB miss
+--------------------------------
+
+A load whose first pass (or translated replay) neither hits nor faults in the data micro-TLB
+(``TlbMiss``, ``TlbMissFull``, ``TlbNeedHead``) and does not cross a doubleword parks in the LQ
+instead of completing with ``refetch``: DC2 writes ``LqReady`` with a park flag, cancels the
+wakeup and sends no completion. The entry keeps the status and the slot of the lookup
+(``dtlb_rsp_i.slot``) and waits on levels of the micro-TLB's ``status_o`` (``dtlb_status_i``),
+so no event is lost:
+
+==================  =====================================================================
+Lookup status       The parked load becomes a replay candidate when
+==================  =====================================================================
+``TlbMiss``         ``slot_busy[slot]`` is low (the walk filled, faulted or retried)
+``TlbMissFull``     ``slot_free`` is high (a slot any load may take), or the load is at the
+                    ROB head and some slot is not busy (the head may reclaim any record)
+``TlbNeedHead``     the load is at the ROB head (a fault record of its page is kept for it)
+==================  =====================================================================
+
+"At the ROB head" is the LQ head entry with the ROB head index, registered (one cycle late; a
+stale answer only wakes a load that parks again). A woken load replays like any ready load
+(replay candidates), but with a translation: in AG the LSU drives the pipe's micro-TLB port with
+the load's virtual address (page number from ``elm_mmu_lq_va``, page offset from the LQ
+address) and ``nonspec`` = the load is at the ROB head. Replays use only slots without an issued
+operation, and the head sequencer's translation pass excludes a replay on the last pipe, so the
+port is free. The D-cache request of AG carries the page offset, as for a first pass; in DC1 the
+pass takes the translation like a first pass (physical page to the D-cache, LQ address write,
+forwarding search), and a fault, a further miss or a device address kills its D-cache lookup in
+DC2. The outcome is then that of a first pass: data, an MSHR wait, ``LqWaitHead`` for a device
+load, the exception, or parked again.
+
+Slot pins (``dtlb_wait_o``, to ``elm_mmu``'s ``ls_wait_i``): a parked load whose status was
+``TlbMiss`` or ``TlbNeedHead`` pins its slot from its DC2 cycle until its next pass ends in DC2;
+a squashed load (mispredict or flush) releases the pin with its entry. The micro-TLB keeps the
+fault record of a pinned slot for its load and lets any miss reclaim an unpinned load record
+(``doc/units/mmu.rst``, "Micro-TLB"). Stores, LR, SC, AMOs and loads crossing a doubleword keep
+the refetch: they come back from the ROB head, where their lookup reclaims or consumes a record.
+
+Stores do not park. A store whose lookup misses writes nothing into the SQ (the DC1 write of
+address, byte enables and data needs the translation), and a store passes once through an
+address pipe, from the memory issue queue; the SQ only drains committed stores. A parked store
+would need its data and virtual address written into the SQ without a physical address, a
+second source of store passes in AG (the last pipe's internal slot already carries the head
+sequencer, prefetches, drains and load replays), and its ordering-violation search of the LQ
+run again on the translated pass, with the loads that forwarded from or passed it. The common
+store miss is also the D-bit case (a store to a page whose entry has D clear), whose walk may set
+D only for the access at the ROB head (``nonspec``), so such a store returns from the head in
+any case. LR, SC and AMOs are performed by the head sequencer at the ROB head.
+
+Progress: the head load never waits behind a younger load. It waits for its own slot
+(``TlbMiss``: the walk ends, at the latest by the bus time-out), for any slot that is not busy
+(``TlbMissFull``), or not at all (``TlbNeedHead`` at the head replays at once); at the head its
+lookup has ``nonspec`` = 1 and may reclaim every record. A younger parked load waits at most
+until it is the head.
+
+Timing: the wake conditions are levels of the micro-TLB's slot flops and of LQ flops (a mux by
+the stored slot) into the park flag register; the candidate select reads the registered flag
+(``ready`` = valid, ``LqReady``, no predicted-store wait, not parked: flops only) before its
+priority encoders, as for the other replay candidates, so the re-issue choice adds one AND
+term to the candidate path of "Replay candidates" (about 1.6 ns of 2.5 ns). The translated
+replay's lookup is a 32:1 mux of the page number by the candidate's registered index (about
+0.5 ns) into the micro-TLB's CAM compare (about 0.5 ns); no address add. ``nonspec`` compares
+the candidate's ROB index with the ROB head into the micro-TLB's lookup register. These are
+planning figures: this revision was not synthesized or timed.
+
+Root cause of the lost A/D update of the first parking revision: with a micro-TLB miss
+completing with refetch, every instruction younger than the missing load was flushed and
+executed again after the walk; a parked load flushes nothing, so a younger load of the PTE (the
+kernel's check of the A bit right after the load that needs it, ``sv39_svadu``) read the PTE's
+line before the walker's compare-and-set and kept the old value. The fix is the A/D lock
+search of "Load-load ordering on line invalidations" below: with it the older parked load is
+marked, its completion refetches, the kernel's load reads the PTE again after the write and
+returns it with A set, so the compare-and-set itself reached the D-cache; no D-cache defect was
+found in this case (the D-cache's open defects are in ``doc/known_issues.rst``).
+
+Run on this revision (the runner of ``make test``, ``dv/scripts/run_tests.py -j 2 --top-only``
+per configuration on the lines of ``dv/tests/top.list`` whose names contain ``sv39``,
+``race_``, ``rand_vm``, ``mmu``, ``bench_``, ``smode`` or ``fault_``, on the core testbench of
+this RTL): ``sv39_svadu`` passes in both configurations against Spike (Application: the
+testbench's ``ad_mark`` counter saw 10 lock cycles that marked a load, ``tlb_park`` 88 parked
+loads), ``race_sfence_ad`` passes (Application; ``ad_mark`` 1906, ``sfence_ad`` 12),
+``fault_lost_walk`` passes in both configurations (trap 268 cycles after the dropped read in
+Application, 288 in Management, window 252 to 288). The benchmark figures are unchanged
+(Application, before and after: ``bench_sort_hash`` 1.989 IPC, ``bench_daxpy`` 1.792 cycles
+per element, ``bench_stream`` 6.143 bytes per cycle (known failure, target 12),
+``bench_load_use`` 2.992 cycles, ``bench_branch`` 8.000 cycles, ``bench_alu_chain`` 1.044 and
+``bench_fma_chain`` 3.974 cycles per element; ``bench_sort_hash`` parks no load, ``tlb_park``
+0). The full results per test are in
+``doc/testplan.rst`` ("Micro-TLB miss parking and the MMU's context rules").
 
 Stream prefetch
 ---------------
@@ -573,7 +664,28 @@ completion flush and refetch from that load, so the younger load, which may hold
 data, executes again after the older one. Marking the older load instead of the younger one
 needs no completion slot and cannot race the younger load's retirement, which cannot happen
 before the older load completes. ``ev_snoop_o`` pulses in each cycle that marked a load (for
-the test report). Device loads are not searched.
+the test report). Device loads are not searched. A load parked on a micro-TLB miss counts as
+one with an unknown address (it may read any line once translated).
+
+The line of a walker A/D compare-and-set is searched in the same way. A hardware A/D update is
+a write by this hart, and a load later in program order than the access whose walk makes it
+must return the updated PTE. With loads parked on a micro-TLB miss, the access whose walk sets
+A is an older load that has not produced data, and younger loads (a kernel reading the PTE it
+has just caused to be updated, for example) may already have read the PTE's line. The walker
+port's lock (``ad_lock_valid_i``, ``ad_lock_line_i`` from ``elm_dcache_ptw``'s
+``lock_valid_o`` and ``lock_line_o``: high from the lock until the write has left DC3, the
+line of the locked doubleword) replaces the invalidated line in the classification in every
+cycle of the lock. Every waiting load older than a load that read the line is marked, so the
+parked load's completion refetches and the younger load reads the PTE again after the write.
+While the lock is held, LSU lookups of the locked doubleword are refused (``doc/units/dcache.rst``,
+"Line holds"), so a load that reads it after the lock sees the new value, and a load that read
+it before the lock is done (or in DC2) in some cycle of the lock. The search is a superset: a
+compare that fails writes nothing, and a read of another doubleword of the line marks too (a
+refetch, never a wrong value). Snoops wait while the lock is held, so a lock cycle never has a
+snoop invalidation (``a_lock_no_snoop``). An A/D update for a store at the ROB head (D, or A
+for a store) has no older load to mark: see ``doc/known_issues.rst``. The lock and the
+invalidation share one comparator per entry (a 2:1 mux of the line before it, selected by the
+lock flag, a flop output).
 
 Uncorrectable data errors
 -------------------------
@@ -681,13 +793,13 @@ FENCE.I write-back, ordered store drain with write-allocate.
 
 Built with the MMU: the data micro-TLB lookup (match in AG, translation and checks in DC1) for
 every load and store (misaligned ones included) and for aligned LR, SC and AMOs, and the head sequencer's translation of the second
-part of a crossing access (``doc/units/mmu.rst``). Built: store-set prediction, load-load
+part of a crossing access (``doc/units/mmu.rst``); loads parked on a micro-TLB miss with
+their translated replay. Built: store-set prediction, load-load
 ordering marks on line invalidations (the D-cache's ``snoop_inv`` output is not connected
 yet), FENCE satisfied by older loads and stores, the precise hardware-error exception on
 uncorrectable data. Not built: see ``doc/known_issues.rst`` (the
-store-address / store-data split, the refill delivery without replay, the micro-TLB miss
-replay state). Built: store drains on a free D-cache lookup port (a store's slot or an empty
-one), with an issue slot only after four cycles of waiting. The top-level tests of ``dv/tests/top.list``
+store-address / store-data split, the refill delivery without replay). Built: store drains
+on a free D-cache lookup port (a store's slot or an empty one), with an issue slot only after four cycles of waiting. The top-level tests of ``dv/tests/top.list``
 run the unit in the core (``make test``); the streaming target is measured there by
 ``bench_stream``.
 

@@ -190,10 +190,16 @@ Lookup (requester -> micro-TLB), one port per requester
   DC1, which moves the D-cache tag compare from the AG-supplied ``dc_req_t.pa`` to a DC1 page
   number (see "Changes in the other units").
 
+Slot levels and pins (data side)
+  ``ls_status_o`` (``tlb_status_t``, every cycle, from the slot flops): ``slot_busy[s]`` (Request
+  or Walk) and ``slot_free`` (see "Micro-TLB"). ``ls_wait_i[s]`` (from LSU flops): a live load
+  waits for the outcome of slot *s* (it was answered ``TlbMiss`` or ``TlbNeedHead`` for that
+  slot and has not looked up since); the slot's load record is then kept for it.
+
 Miss request and refill (micro-TLB <-> elm_mmu), one pair per side
   ``utlb_miss_req_t`` valid/ready: ``vpn``, ``access``, effective ``priv``, ``nonspec``,
-  ``slot``. Payload held until ready. ``utlb_refill_t`` (one cycle, from elm_mmu registers):
-  ``slot``, ``result`` (``RefillFill`` with ``entry``, ``RefillFault`` with ``cause``,
+  ``stale`` (queued across a change of ``satp``: answered Retry), ``slot``. Payload held until
+  ready. ``utlb_refill_t`` (one cycle, from elm_mmu registers): ``slot``, ``result`` (``RefillFill`` with ``entry``, ``RefillFault`` with ``cause``,
   ``RefillRetry``: nothing learnt, look up again). Every accepted request gets exactly one
   refill for its slot.
 
@@ -241,13 +247,26 @@ Lookup outcome in t + 1, in this order:
    younger access to the same page, which may be squashed, cannot consume the fault that the
    head needs;
 5. a pending miss slot has the VPN: ``TlbMiss`` with that slot (misses merge);
-6. a miss slot is free (Idle first, else a fault record is reclaimed; on the data side only by
-   a lookup with ``nonspec = 1``): ``TlbMiss`` with the new slot; else ``TlbMissFull``. Two ports missing on one VPN in the same cycle share one slot.
+6. a miss slot is free (Idle first, else a fault record is reclaimed; on the data side by a
+   lookup with ``nonspec = 1``, or by any lookup when the record is a load's and no live load
+   waits for the slot, ``ls_wait_i[slot]`` low): ``TlbMiss`` with the new slot; else
+   ``TlbMissFull``. Two ports missing on one VPN in the same cycle share one slot. A store's
+   record is reclaimed only from the ROB head: the store completes with refetch and comes back
+   from there for it.
+
+The response's ``slot`` names the allocated or merged slot of a miss, and the record's slot of
+a ``TlbNeedHead`` answered from a fault record (the LSU's load waits there for the ROB head and
+pins the slot with ``ls_wait_i``).
 
 Miss slot states: Idle, Request (waits for ``miss_ready_i``), Walk (accepted), Fault (holds
 a fault record). The lowest slot in Request is offered to elm_mmu. On a refill for slot *s*:
 Fill writes the entry and frees the slot; Fault stores the record; Retry frees the slot.
-``status_o.slot_busy`` is high in Request and Walk.
+``status_o.slot_busy`` is high in Request and Walk. ``status_o.slot_free`` is high when a slot
+is Idle or holds a record that any lookup may reclaim (the instruction side: every record; the
+data side: a load's record whose slot no live load waits for); a lookup at the ROB head may in
+addition reclaim every record, that is take any slot that is not busy. An assertion
+(``a_full_no_usable``) checks that ``TlbMissFull`` is answered only when no slot is Idle,
+reclaimable by that lookup, or taken by a lower port in the same cycle.
 
 Refill write: every valid entry whose range overlaps the new entry (same ASID or either
 global, VPN equal under the larger page mask) is invalidated and the new entry takes the first
@@ -291,6 +310,30 @@ Request acceptance (elm_mmu): the instruction and data requests are arbitrated r
 one is accepted in a cycle when a walker is idle, the L2 probe sequence is free, no L2 fill is
 waiting and no SFENCE.VMA is pending or arriving. The walker captures the request and the
 translation context (root PPN, ASID, SUM, MXR, ``adue``) of that cycle.
+
+Translation context: a request can wait in its slot across a CSR write (a slot in Request is
+orphaned by the flush, not dropped). The walker checks the context when it accepts a request
+and answers ``RefillRetry`` after the probe, without reading a page table and without filling
+anything, when
+
+* translation is off for the request's side (``satp.MODE`` = Bare, or the effective privilege
+  of that side is M), or
+* ``satp`` (mode, ASID or root PPN) changed while the request was queued: the micro-TLB marks
+  every slot in Request at the change (``ctrl_i`` compared with a registered copy) and sends
+  its request with ``stale`` set; the request offered in the cycle of the change keeps its
+  payload (held until ready), and elm_mmu_l2 marks it itself (a per-side flag set by the change
+  while that side's request waits, and the change cycle itself).
+
+The requester looks up again in the current context (a parked load wakes on its slot no longer
+busy; a fetch looks up again). A walk already accepted keeps the context it captured at the
+acceptance (root PPN, ASID, SUM, MXR, ``adue``): its entries carry that ASID, so a fill after a
+change of ASID never hits in the new context, and only SFENCE.VMA makes it stale. The monitor of
+the unit testbench expects ``RefillRetry`` exactly in these cases and after an SFENCE.VMA
+(``doc/testplan.rst``, "Micro-TLB miss parking and the MMU's context rules").
+
+Timing: the change detect is an equality compare of 61 bits (mode, ASID, root) against flops
+into the slot flags (micro-TLB) and the per-side flag (elm_mmu_l2); the acceptance reads the
+flags (flops) and the compare into the walker's stale register.
 
 Probe sequence (elm_mmu_l2tlb): reads of the level-0, level-1 and level-2 sets in three
 consecutive cycles (c, c + 1, c + 2), each compared in the next cycle (4 ways, VPN under the
@@ -389,8 +432,9 @@ Walks for squashed accesses
   micro-TLB (the translation belongs to the ASID captured at its start and is valid whoever
   asked). A fault for a squashed requester stays in its slot as a fault record until a lookup
   of the same page and access type consumes it, a flush or SFENCE.VMA drops it, or a new miss
-  reclaims the slot (only when no slot is idle). Walks may be speculative; they read only main
-  memory, and their faults become exceptions only through the requester at commit. A D update
+  reclaims the slot (only when no slot is idle; a non-head data miss only when no live load
+  waits for the slot, which is the case once the requester is squashed). Walks may be
+  speculative; they read only main memory, and their faults become exceptions only through the requester at commit. A D update
   is only made for ``nonspec`` requests, which are never squashed by a branch (the store is at
   the ROB head and the head is not interruptible while it is an incomplete memory operation).
 
@@ -634,12 +678,15 @@ Data side as built
   up in AG (VPN compare after the address add, match vector and hit registered) and takes the
   response in DC1 (``elm_lsu_dc1``), where the physical page goes to the D-cache's tag compare
   and to the LQ/SQ address writes. ``ls_kill_i[p]`` in DC1 drops the lookup of an operation
-  killed by a flush or a mispredict. A lookup that does not hit or fault
-  (``TlbMiss``, ``TlbMissFull``, ``TlbNeedHead``) completes the load or store with
-  ``refetch``: the walk runs while the access travels to the ROB head, and the refetched
-  access looks up again (a refetch does not drop the fault records, so the refetched access
-  finds the fault its first pass caused). ``nonspec`` is set when the access is at the ROB
-  head.
+  killed by a flush or a mispredict. A load (not crossing a doubleword) whose lookup does not
+  hit or fault (``TlbMiss``, ``TlbMissFull``, ``TlbNeedHead``) parks in the LQ, waits on
+  ``ls_status_o`` (its slot no longer busy, a free slot, or the ROB head) and replays with a
+  lookup of its virtual address (``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss");
+  while parked on ``TlbMiss`` or ``TlbNeedHead`` it holds ``ls_wait_i`` of its slot. Stores,
+  LR, SC, AMOs and crossing loads complete with ``refetch``: the walk runs while the access
+  travels to the ROB head, and the refetched access looks up again (a refetch does not drop the
+  fault records, so the refetched access finds the fault its first pass caused). ``nonspec`` is
+  set when the access is at the ROB head.
 
 Not built or not integrated:
 
@@ -763,6 +810,17 @@ Error protection and injection (this revision), what was run:
 * Not run: the Application configuration at the top level, ``make elab`` on the last
   revision (it passed on the first revision with the check code; the last one renames
   signals), synthesis and timing of the check code (the timing figures above are estimates).
+
+Context rules and record reclaim (this revision), what was run: ``make lint`` (Verilator
+``-Wall`` on both configurations, slang, Verible format) and ``make elab``; the MMU unit bench
+(``python3 dv/scripts/run_tests.py --unit-only --filter mmu``: 12 passed, 0 failed)
+with the monitor's Retry rule, the directed reclaim and queued-across-satp sequences and the
+planted bugs of ``doc/testplan.rst`` ("Micro-TLB miss parking and the MMU's context rules").
+``unit:mmu_app_3`` runs its 40,000 cycles as before: a version that also made every walk in
+flight stale at a satp change retried the walks that would have filled 2 MiB pages in that
+seed (no 2 MiB hit in 40,000 cycles; 31 with walks in flight kept), which is why a walk already
+accepted keeps its context here. The top-level tests run on this revision are listed in
+``doc/units/lsu.rst`` ("Loads parked on a micro-TLB miss"). Not synthesized or timed.
 
 What the tests must show
 ------------------------
