@@ -35,8 +35,8 @@ Memory pipeline and coherence
   measured by the ``make test`` runner: ``bench_stream`` 6.177 bytes per cycle, below the
   6.678 without it, with the other benchmarks unchanged; it was not adopted. Its completions
   compete with the pipes' own for completion slots, so a delivery also needs a completion port
-  of its own into the ROB. A data micro-TLB miss of a store, an LR, SC or AMO or a load crossing a
-  doubleword still refetches from the ROB head (loads park, ``doc/units/lsu.rst``).
+  of its own into the ROB. A data micro-TLB miss of a store, an LR, SC or AMO or a load
+  crossing a doubleword still refetches from the ROB head (loads park, ``doc/units/lsu.rst``).
 - Snoops are served one at a time (no second snoop is accepted before the first response).
 - An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most
   8 and 10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds"); the
@@ -286,8 +286,9 @@ Verification
 - A hardware A/D update for a store (a store's walk that sets A, or D at the ROB head) has no
   older load for the LQ search to mark: a younger load that read the PTE's line after the
   store's last refetch and before the compare-and-set keeps the old PTE if the store's next
-  pass hits. The store's refetch flushes the younger loads on every pass that misses, so the
-  window is the walk's end; no test has shown it (as before this revision).
+  pass hits. The store's refetch flushes the younger loads on every pass that misses, so only a
+  walk that ends between two passes of the store leaves that window; no test has shown it (the
+  same as before this revision).
 - The search of the A/D lock's line is a superset (every cycle of the lock, the whole line,
   also a compare that fails): the refetches it causes are counted by the testbench's
   ``ad_mark`` race counter, their cost on the benchmarks is the figures of

@@ -269,28 +269,64 @@ module tb_elm_mmu #(
   // cycle would change that cycle's outcome after the bench sampled it).
   logic [NumDPorts-1:0] dir_wait;
 
-  // One cycle with only the walker port and the monitors running; lookup on data port 0.
-  task automatic dir_cycle(input tlb_lookup_req_t req, output tlb_lookup_rsp_t rsp);
+  // One directed cycle with only the walker port and the monitors running: the given data
+  // lookups, flush and ls_wait_i.
+  task automatic dir_step(input tlb_lookup_req_t [NumDPorts-1:0] req, input bit fl,
+                          input logic [NumDPorts-1:0] wt);
     @(negedge clk);
     cycle++;
     ctrl      = seq.c;
     sfence    = '0;
-    flush     = 1'b0;
+    flush     = fl;
     i_req     = '0;
     i_kill    = '0;
-    d_req     = '0;
+    d_req     = req;
     d_kill    = '0;
-    d_req[0]  = req;
-    d_wait    = dir_wait;
+    d_wait    = wt;
     ptw_rsp   = ptw.drive(cycle);
     ptw_ready = ptw.ready;
     #1;
-    rsp = d_rsp[0];
     note_allocs();
     i_mon.sample(cycle, i_miss, i_ready, i_refill, seq.c, 1'b0, i_status.slot_busy == '0);
     d_mon.sample(cycle, d_miss, d_ready, d_refill, seq.c, 1'b0, d_status.slot_busy == '0);
     ptw.sample(cycle, ptw_req, seq.c, seq.flux_recent(cycle));
+    flush = 1'b0;
   endtask
+
+  // One directed cycle with a lookup on data port 0 (ls_wait_i from dir_wait).
+  task automatic dir_cycle(input tlb_lookup_req_t req, output tlb_lookup_rsp_t rsp);
+    tlb_lookup_req_t [NumDPorts-1:0] v = '0;
+    v[0] = req;
+    dir_step(v, 1'b0, dir_wait);
+    rsp = d_rsp[0];
+  endtask
+
+  // S mode under Sv39 in address space k, set with a flush (as every control change).
+  task automatic dir_enter_s(input int k);
+    seq.c                = seq.with_asid(seq.c, k);
+    seq.c.priv           = PrivS;
+    seq.c.mprv           = 1'b0;
+    seq.c.sv39           = 1'b1;
+    seq.asid_idx         = k;
+    seq.last_ctrl_change = cycle + 1;
+    seq.last_satp_change = cycle + 1;
+    dir_step('0, 1'b1, '0);
+  endtask
+
+  // n addresses of distinct pages whose walk faults (unmapped) in the current control state.
+  function automatic void unmapped_pages(input int n, ref u64 va[$]);
+    int guard = 0;
+    va.delete();
+    while (va.size() < n && guard < 100000) begin
+      u64 cand = canon(rng.next()) & ~u64'(7);
+      xlat_t m = model.lookup(cand, AccLoad, 3, seq.c, 1'b0);
+      bit dup = 1'b0;
+      guard++;
+      foreach (va[k]) if ((va[k] >> 12) == (cand >> 12)) dup = 1'b1;
+      if (m.translated && m.fault && m.walk_fault && !dup) va.push_back(cand);
+    end
+    if (va.size() < n) tb_fail("directed: no unmapped pages found");
+  endfunction
 
   // A load lookup of va (speculative); returns the status of its response.
   task automatic dir_lookup(input u64 va, output tlb_status_e st, output int slot);
@@ -308,45 +344,13 @@ module tb_elm_mmu #(
   endtask
 
   task automatic directed_reclaim();
-    u64 va[NumDSlots+1];
-    int n = 0;
-    int guard = 0;
+    u64 va[$];
     tlb_status_t st_now;
     tlb_status_e st;
     int slot;
     tlb_lookup_rsp_t rsp;
-    // S mode under Sv39 in the first address space (set with a flush, as every control change).
-    seq.c        = seq.with_asid(seq.c, 0);
-    seq.c.priv   = PrivS;
-    seq.c.mprv   = 1'b0;
-    seq.c.sv39   = 1'b1;
-    seq.asid_idx = 0;
-    @(negedge clk);
-    cycle++;
-    ctrl = seq.c;
-    flush = 1'b1;
-    d_req = '0;
-    i_req = '0;
-    seq.last_ctrl_change = cycle;
-    seq.last_satp_change = cycle;
-    ptw_rsp = ptw.drive(cycle);
-    ptw_ready = ptw.ready;
-    #1;
-    ptw.sample(cycle, ptw_req, seq.c, seq.flux_recent(cycle));
-    flush = 1'b0;
-    // Pages whose walk faults (unmapped), with distinct page numbers.
-    while (n < int'(NumDSlots) + 1 && guard < 100000) begin
-      u64 cand = canon(rng.next()) & ~u64'(7);
-      xlat_t m = model.lookup(cand, AccLoad, 3, seq.c, 1'b0);
-      bit dup = 1'b0;
-      guard++;
-      for (int k = 0; k < n; k++) if ((va[k] >> 12) == (cand >> 12)) dup = 1'b1;
-      if (m.translated && m.fault && m.walk_fault && !dup) begin
-        va[n] = cand;
-        n++;
-      end
-    end
-    if (n < int'(NumDSlots) + 1) tb_fail("directed: no unmapped pages found");
+    dir_enter_s(0);
+    unmapped_pages(int'(NumDSlots) + 1, va);
     // Each slot gets a walk that faults; its load keeps waiting (wait high).
     dir_wait = '0;
     for (int k = 0; k < int'(NumDSlots); k++) begin
@@ -395,17 +399,8 @@ module tb_elm_mmu #(
     for (int t = 0; t < 20000 && (d_status.slot_busy != '0 || d_mon.busy()); t++) begin
       dir_cycle('0, rsp);
     end
-    // A flush drops the remaining records before the random traffic starts.
-    @(negedge clk);
-    cycle++;
-    flush = 1'b1;
-    d_req = '0;
-    ptw_rsp = ptw.drive(cycle);
-    ptw_ready = ptw.ready;
-    #1;
-    d_mon.sample(cycle, d_miss, d_ready, d_refill, seq.c, 1'b0, d_status.slot_busy == '0);
-    ptw.sample(cycle, ptw_req, seq.c, seq.flux_recent(cycle));
-    flush = 1'b0;
+    // A flush drops the remaining records.
+    dir_step('0, 1'b1, '0);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -417,57 +412,14 @@ module tb_elm_mmu #(
   // requests must be answered Retry (the monitor expects it from the allocations it was told).
   int unsigned n_dir_queued;  // requests of the directed sequence retried for the change
 
-  // One directed cycle with the given data lookups and control.
-  task automatic dir_step(input tlb_lookup_req_t [NumDPorts-1:0] req, input bit fl);
-    @(negedge clk);
-    cycle++;
-    ctrl      = seq.c;
-    sfence    = '0;
-    flush     = fl;
-    i_req     = '0;
-    i_kill    = '0;
-    d_req     = req;
-    d_kill    = '0;
-    d_wait    = '0;
-    ptw_rsp   = ptw.drive(cycle);
-    ptw_ready = ptw.ready;
-    #1;
-    note_allocs();
-    i_mon.sample(cycle, i_miss, i_ready, i_refill, seq.c, 1'b0, i_status.slot_busy == '0);
-    d_mon.sample(cycle, d_miss, d_ready, d_refill, seq.c, 1'b0, d_status.slot_busy == '0);
-    ptw.sample(cycle, ptw_req, seq.c, seq.flux_recent(cycle));
-    flush = 1'b0;
-  endtask
-
   task automatic directed_queued_satp();
-    u64 va[NumDPorts];
-    int n = 0;
-    int guard = 0;
+    u64 va[$];
     int unsigned n_before = d_mon.n_retry_queued;
     tlb_lookup_req_t [NumDPorts-1:0] req;
     tlb_lookup_rsp_t rsp;
-    // S mode under Sv39 in the first address space; pages whose walk faults there.
-    seq.c = seq.with_asid(seq.c, 0);
-    seq.c.priv = PrivS;
-    seq.c.mprv = 1'b0;
-    seq.c.sv39 = 1'b1;
-    seq.asid_idx = 0;
-    seq.last_ctrl_change = cycle + 1;
-    seq.last_satp_change = cycle + 1;
-    dir_step('0, 1'b1);
-    while (n < int'(NumDPorts) && guard < 100000) begin
-      u64 cand = canon(rng.next()) & ~u64'(7);
-      xlat_t m = model.lookup(cand, AccLoad, 3, seq.c, 1'b0);
-      bit dup = 1'b0;
-      guard++;
-      for (int k = 0; k < n; k++) if ((va[k] >> 12) == (cand >> 12)) dup = 1'b1;
-      if (m.translated && m.fault && m.walk_fault && !dup) begin
-        va[n] = cand;
-        n++;
-      end
-    end
-    if (n < int'(NumDPorts)) tb_fail("directed: no unmapped pages found");
-    for (int t = 0; t < 4; t++) dir_step('0, 1'b0);
+    dir_enter_s(0);
+    unmapped_pages(int'(NumDPorts), va);
+    for (int t = 0; t < 4; t++) dir_step('0, 1'b0, '0);
     // Lookups in cycle t, responses (allocation) in t + 1, the change in t + 2.
     req = '0;
     for (int k = 0; k < int'(NumDPorts); k++) begin
@@ -476,19 +428,15 @@ module tb_elm_mmu #(
       req[k].access = AccLoad;
       req[k].size   = 3'd3;
     end
-    dir_step(req, 1'b0);
-    dir_step('0, 1'b0);
+    dir_step(req, 1'b0, '0);
+    dir_step('0, 1'b0, '0);
     for (int k = 0; k < int'(NumDPorts); k++) begin
       if (d_rsp[k].status != TlbMiss) begin
         tb_fail($sformatf(
                 "directed: lookup of %h on port %0d got %s", va[k], k, d_rsp[k].status.name()));
       end
     end
-    seq.c = seq.with_asid(seq.c, 1);
-    seq.asid_idx = 1;
-    seq.last_ctrl_change = cycle + 1;
-    seq.last_satp_change = cycle + 1;
-    dir_step('0, 1'b1);
+    dir_enter_s(1);
     for (int t = 0; t < 20000 && (d_status.slot_busy != '0 || d_mon.busy()); t++) begin
       dir_cycle('0, rsp);
     end
