@@ -1096,22 +1096,9 @@ Results on this revision (``dv/scripts/run_tests.py`` with ``--top-only --cfg <c
 on the lines of ``dv/tests/top.list`` whose names contain ``sv39``, ``race_``, ``rand_vm``,
 ``mmu``, ``bench_``, ``smode`` or ``fault_``; ``--unit-only --filter mmu``):
 
-* Application: 39 tests; 13 passed, 1 known failure (``bench_stream``, 6.143 bytes per cycle), 0
-  failed; not run before this was written: ``smode_kernel``, ``smode_delegation``,
-  ``sv39_superpage``, ``sv39_ad``, ``sv39_sum_mxr``, ``sv39_sfence``, ``sv39_sfence_asid``,
-  ``smode_demand``, ``sv39_misaligned``, ``fault_lost_read``, ``fault_late_read``,
-  ``fault_lost_wb``, ``fault_lost_wb_irq``, ``fault_lost_wdt``, ``irq_smode``,
-  ``race_snoop_refill``, ``race_snoop_refill_agent``, ``race_flush_ecc``, ``race_walk_squash``,
-  ``race_mis_fault``, ``race_irq_device``, ``race_irq_device_mei``, ``rand_vm_a``, ``rand_vm_b``,
-  ``rand_vm_fp_traps``.
-* Management: 35 tests; 8 passed, 0 known failure, 0 failed; not run before this was written:
-  ``safety_mmu_inject``, ``mmu_sv39_smoke``, ``mmu_sv39_user``, ``bench_load_use``,
-  ``bench_branch``, ``smode_kernel``, ``smode_delegation``, ``sv39_svadu_self``,
-  ``sv39_misaligned``, ``fault_lost_read``, ``fault_late_read``, ``fault_lost_wb``,
-  ``fault_lost_wb_irq``, ``fault_lost_wdt``, ``irq_smode``, ``bench_alu_chain``,
-  ``bench_fma_chain``, ``race_snoop_refill``, ``race_snoop_refill_agent``, ``race_flush_ecc``,
-  ``race_walk_squash``, ``race_mis_fault``, ``race_irq_device``, ``race_irq_device_mei``,
-  ``rand_vm_a``, ``rand_vm_b``, ``rand_vm_fp_traps``.
+* Application: 39 tests; 38 passed, 1 known failure (``bench_stream``, 6.143 bytes per cycle), 0
+  failed; every test ran.
+* Management: 35 tests; 35 passed, 0 known failure, 0 failed; every test ran.
 * Unit: ``--unit-only --filter mmu``: 12 passed, 0 failed (the MMU unit bench on this RTL).
 
 The Application core testbench of these runs was built before the satp-change compare moved

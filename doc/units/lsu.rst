@@ -423,8 +423,9 @@ Application, 288 in Management, window 252 to 288). The benchmark figures are un
 per element, ``bench_stream`` 6.143 bytes per cycle (known failure, target 12),
 ``bench_load_use`` 2.992 cycles, ``bench_branch`` 8.000 cycles, ``bench_alu_chain`` 1.044 and
 ``bench_fma_chain`` 3.974 cycles per element; ``bench_sort_hash`` parks no load, ``tlb_park``
-0). The full results per test are in
-``doc/testplan.rst`` ("Micro-TLB miss parking and the MMU's context rules").
+0). In all, 38 of these tests pass and one is the known failure ``bench_stream`` in the
+Application configuration, and all 35 pass in the Management configuration (``doc/testplan.rst``,
+"Micro-TLB miss parking and the MMU's context rules").
 
 Stream prefetch
 ---------------
@@ -799,8 +800,8 @@ ordering marks on line invalidations (the D-cache's ``snoop_inv`` output is not 
 yet), FENCE satisfied by older loads and stores, the precise hardware-error exception on
 uncorrectable data. Not built: see ``doc/known_issues.rst`` (the
 store-address / store-data split, the refill delivery without replay). Built: store drains
-on a free D-cache lookup port (a store's slot or an empty one), with an issue slot only after four cycles of waiting. The top-level tests of ``dv/tests/top.list``
-run the unit in the core (``make test``); the streaming target is measured there by
+on a free D-cache lookup port (a store's slot or an empty one), with an issue slot only after
+four cycles of waiting. The top-level tests of ``dv/tests/top.list`` run the unit in the core (``make test``); the streaming target is measured there by
 ``bench_stream``.
 
 Event outputs

@@ -318,9 +318,9 @@ anything, when
 
 * translation is off for the request's side (``satp.MODE`` = Bare, or the effective privilege
   of that side is M), or
-* ``satp`` (mode, ASID or root PPN) changed while the request was queued: the micro-TLB marks
-  every slot in Request at the change (``ctrl_i`` compared with a registered copy) and sends
-  its request with ``stale`` set; the request offered in the cycle of the change keeps its
+* ``satp`` (mode, ASID or root PPN) changed while the request was queued: elm_mmu compares
+  ``ctrl_i`` with a registered copy (one compare for both sides), the micro-TLB marks every
+  slot in Request at the change and sends its request with ``stale`` set; the request offered in the cycle of the change keeps its
   payload (held until ready), and elm_mmu_l2 marks it itself (a per-side flag set by the change
   while that side's request waits, and the change cycle itself).
 
@@ -331,9 +331,9 @@ change of ASID never hits in the new context, and only SFENCE.VMA makes it stale
 the unit testbench expects ``RefillRetry`` exactly in these cases and after an SFENCE.VMA
 (``doc/testplan.rst``, "Micro-TLB miss parking and the MMU's context rules").
 
-Timing: the change detect is an equality compare of 61 bits (mode, ASID, root) against flops
-into the slot flags (micro-TLB) and the per-side flag (elm_mmu_l2); the acceptance reads the
-flags (flops) and the compare into the walker's stale register.
+Timing: the change detect is an equality compare of 61 bits (mode, ASID, root; CSR flops
+against a copy) into the slot flags (micro-TLB) and the per-side flag (elm_mmu_l2); the
+acceptance reads the flags (flops) and the compare into the walker's stale register.
 
 Probe sequence (elm_mmu_l2tlb): reads of the level-0, level-1 and level-2 sets in three
 consecutive cycles (c, c + 1, c + 2), each compared in the next cycle (4 ways, VPN under the
