@@ -1082,12 +1082,14 @@ change (``slot_stale_d[s] = 1'b1`` -> ``1'b0``)                 "cyc 15228 refil
 reclaimable (``!wait_i[s] &&`` removed from ``reclaim_ok``)     sequence: "miss while every slot
                                                                 holds a waited record got
                                                                 TlbMiss"
-``elm_lsu_lq``: the A/D lock's line is not searched             not run (a core testbench build
-(``snoop_valid_i || ad_lock_valid_i`` -> ``snoop_valid_i``)     took 47 minutes on the loaded
-                                                                machine); the previous revision
-                                                                of parking, which had no such
-                                                                search, failed ``sv39_svadu``
-                                                                (Application) at the PTE load
+``elm_lsu_lq``: the A/D lock's line is not searched             ``sv39_svadu`` (Application),
+(``snoop_valid_i || ad_lock_valid_i`` -> ``snoop_valid_i``)     co-simulation at cycle 110142:
+                                                                ``x15=...2407``, Spike
+                                                                ``...2447``; the memory
+                                                                scoreboard: "returned
+                                                                ...2407, memory holds ...2447".
+                                                                ``sv39_svadu_self`` (its own
+                                                                checks, other timing) passes
 ==============================================================  ===============================
 
 The assertion ``a_lock_no_snoop`` was not shown to fire (no planted copy).

@@ -408,8 +408,12 @@ kernel's check of the A bit right after the load that needs it, ``sv39_svadu``) 
 line before the walker's compare-and-set and kept the old value. The fix is the A/D lock
 search of "Load-load ordering on line invalidations" below: with it the older parked load is
 marked, its completion refetches, the kernel's load reads the PTE again after the write and
-returns it with A set, so the compare-and-set itself reached the D-cache; no D-cache defect was
-found in this case (the D-cache's open defects are in ``doc/known_issues.rst``).
+returns it with A set. Without the search (a copy of this RTL with it taken out),
+``sv39_svadu`` fails as the first revision did, at cycle 110142 (``x15`` 0x20002407, Spike
+0x20002447), and the memory scoreboard reports that memory already held 0x20002447 when the
+load returned 0x20002407: the compare-and-set had reached the D-cache, and the load had read
+the line before it. No D-cache defect is involved in this case (the D-cache's open defects are in
+``doc/known_issues.rst``).
 
 Run on this revision (the runner of ``make test``, ``dv/scripts/run_tests.py -j 2 --top-only``
 per configuration on the lines of ``dv/tests/top.list`` whose names contain ``sv39``,
