@@ -2,24 +2,24 @@
 // restarted, written from doc/units/safety.rst ("Commit watchdog", "Fault outputs and
 // acknowledge") and doc/integration.rst ("Fault reporting and safe state").
 //
-// Sequence: both resets, heartbeat retirements, msafectl and msafewdt programmed, the value
-// given time to cross; then retirement stops and, 0 to 3 core cycles later, the core clock
-// stops (held low). fault_fatal_o must rise without any core-clock edge, within the timeout
-// plus WdtStopSlack reference cycles of the last core edge (never before timeout - 1 reference
-// cycles of quiet). The clock stays stopped for +hold=N reference cycles, restarts with period
-// +restart_ps (the slowest and fastest ratios to the reference clock the specification allows:
-// a fifth of it and about 85 times it), runs for +post=N reference cycles, then the
-// safety-manager model raises the fatal acknowledge. From its rise to the acknowledge,
-// fault_fatal_o is checked at every reference-clock edge and at every change (an
-// event-driven monitor of the net, so a gap of any length between two clock edges is seen);
-// after the restart the core domain must show the expiry (msafestat bits 10 and 14) and one
-// fatal watchdog record. After the acknowledge the output falls within AckFallRef reference
-// plus AckFallCore core cycles and stays low for 200 reference cycles (no second expiry: the
-// core stays stalled).
+// Sequence: both resets, heartbeat retirements, msafectl and msafewdt programmed and given time
+// to cross; then retirement stops and the core clock stops (held low) 0 to 3 core cycles later,
+// or +stop_ref=K reference cycles later (near the timeout: after the expiry may have reached
+// the core domain). fault_fatal_o must rise within the timeout plus WdtStopSlack reference
+// cycles of the last retirement, never before timeout - 1. The clock stays stopped for +hold=N
+// reference cycles and restarts with period +restart_ps (a fifth of the reference clock, the
+// shipped 400 MHz, or about 85 times the reference clock: the crossing limits); +ack_stopped
+// raises the acknowledge while the clock is stopped (it must not clear the output). After
+// +post=N reference cycles the core domain must show the expiry (msafestat bits 10 and 14) and
+// one fatal watchdog record, and the acknowledge rises. From its rise to that acknowledge,
+// fault_fatal_o is checked at every change (an event-driven monitor, so a gap of any length is
+// seen) and at every reference-clock edge; it must then fall within 3 reference cycles and stay
+// low for 200 reference cycles (the core stays stalled: no second expiry).
 // Plusargs: +seed=N, +core_ps (before the stop, default 2500), +restart_ps (default core_ps),
-//   +ref_ps (default 10037), +jit_ps (default 100), +wdt=N (timeout, default 64), +ctl=N
-//   (msafectl, default 1: FATAL_SAFE), +hold=N (default 300), +post=N (default 200).
-// Pass: the last line is PASS; the first violation stops the test with $fatal.
+//   +ref_ps (default 10037), +jit_ps (default 100), +wdt=N (default 64), +ctl=N (msafectl,
+//   default 1), +hold=N (default 300), +post=N (default 200), +stop_ref=N, +ack_stopped.
+// Pass: the last line is PASS; every violation prints a FAIL: line, the test goes on and
+// fails at its end ($fatal).
 module tb_elm_safety_clkstop #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration under test
     parameter int unsigned NumErrPorts = 8  // array error ports (as elm_core)
@@ -28,14 +28,15 @@ module tb_elm_safety_clkstop #(
   import elm_pkg::*;
   import elm_safety_pkg::*;
 
-  // Reference cycles from the core-clock stop to fault_fatal_o, beyond the timeout
-  // (doc/units/safety.rst, "What the tests must show": the timeout plus 35 reference cycles).
-  localparam longint WdtStopSlack = 35;
-  // Fall of the output after the acknowledge's rising edge: the acknowledge is registered once
-  // (two core edges); a reference-domain flop cleared through a crossing needs its 1 core +
-  // 3 reference cycles.
-  localparam longint AckFallCore = 3;
-  localparam longint AckFallRef = 4;
+  // Reference cycles from the last retirement to fault_fatal_o with the core clock stopped,
+  // beyond the timeout (doc/units/safety.rst, "What the tests must show": the timeout plus 120
+  // reference cycles).
+  localparam longint WdtStopSlack = 120;
+  // Fall of the output after an acknowledge edge sampled after the watchdog's record: within 3
+  // reference cycles of that edge ("Fault outputs and acknowledge"); the edge is the first
+  // rising core edge with the acknowledge high, one core cycle is kept for the output flop.
+  localparam longint AckFallCore = 1;
+  localparam longint AckFallRef = 3;
 
   // ---------------------------------------------------------------------------------------------
   // Clocks: a core clock that can stop (held low) and restart with another period, and an
@@ -193,7 +194,7 @@ module tb_elm_safety_clkstop #(
     if (rst_n === 1'b1 && rst_ref_n === 1'b1) begin
       if ($isunknown(fault[2])) error("x", "fault_fatal_o unknown after reset");
       if (fault[2] === 1'b1) begin
-        if (!armed) error("early", "fault_fatal_o rose before the core clock stopped");
+        if (!armed) error("early", "fault_fatal_o rose before the stall");
         if (rise_time < 0) rise_time = $time;
         if (ack_given) error("again", "fault_fatal_o rose again after its acknowledge");
         if (owed && !ack_given) begin
@@ -271,7 +272,10 @@ module tb_elm_safety_clkstop #(
     int unsigned        ctl;
     int unsigned        hold;
     int unsigned        post;
-    int unsigned        gap;
+    int unsigned        stop_ref;
+    bit                 ack_stopped;
+    bit                 stop_high;
+    real                rise_ref;
     longint             tref_min;
     longint             tref_max;
     longint             t_stop;
@@ -286,6 +290,8 @@ module tb_elm_safety_clkstop #(
     if (!$value$plusargs("ctl=%d", ctl)) ctl = 1;
     if (!$value$plusargs("hold=%d", hold)) hold = 300;
     if (!$value$plusargs("post=%d", post)) post = 200;
+    if (!$value$plusargs("stop_ref=%d", stop_ref)) stop_ref = 0;
+    ack_stopped = $test$plusargs("ack_stopped");
     #1;
     tref_min = longint'(ref_ps) - longint'(jit_ps) - 1;
     tref_max = longint'(ref_ps) + longint'(jit_ps) + 1;
@@ -334,56 +340,78 @@ module tb_elm_safety_clkstop #(
         disable heartbeat;
       end
     join
-    // Last retirement, then 0 to 3 cycles without one, then the clock stops.
+    // Last retirement, then the stall: the clock stops 0 to 3 core cycles later, or with
+    // +stop_ref=K after K reference cycles plus a random fraction of one (K near the timeout:
+    // the expiry may have reached the core domain, with its event not yet recorded).
     @(negedge clk);
     retire = 1'b1;
     @(negedge clk);
     retire  = 1'b0;
     t_quiet = $time;
-    gap     = $urandom_range(3, 0);
-    core_cycles(gap);
-    if (fault[2] !== 1'b0) fail("fault_fatal_o high before the stall");
-    armed    = 1'b1;
+    armed   = 1'b1;
+    if (stop_ref == 0) begin
+      core_cycles($urandom_range(3, 0));
+    end else begin
+      ref_cycles(longint'(stop_ref));
+      #($urandom_range(ref_ps, 0));
+    end
     core_run = 1'b0;
     @(negedge clk);
     t_stop = last_core_edge;
-    $display("tb_elm_safety_clkstop: core clock stopped at %0d ps (last edge)", t_stop);
-    // fault_fatal_o without the core clock.
-    hi = t_stop + (longint'(wdt) + WdtStopSlack) * tref_max;
+    stop_high = (fault[2] === 1'b1);
+    $display("tb_elm_safety_clkstop: core clock stopped %0d ps after the last retirement, %s",
+             t_stop - t_quiet, stop_high ? "fault_fatal_o already high" : "fault_fatal_o low");
+    // fault_fatal_o without the core clock, measured from the last retirement.
+    hi = t_quiet + (longint'(wdt) + WdtStopSlack) * tref_max;
     lo = t_quiet + (longint'(wdt) - 1) * tref_min;
     fork
       begin : wait_rise
         wait (owed);
       end
       begin : rise_limit
-        #(4 * (hi - $time));
-        fail($sformatf(
-             "fault_fatal_o not high four times the bound after the core clock %s", "stopped"));
+        #(hi - $time);
+        error("bound", $sformatf(
+              "fault_fatal_o not high %0d reference cycles (msafewdt + %0d) %s",
+              longint'(wdt) + WdtStopSlack,
+              WdtStopSlack,
+              "after the last retirement"
+              ));
+        #(3 * (hi - t_quiet));
+        fail("fault_fatal_o not high four times its bound after the last retirement");
       end
     join_any
     disable fork;
+    rise_ref = real'(rise_time - t_quiet) / real'(ref_ps);
     $display("tb_elm_safety_clkstop: fault_fatal_o rose %0d ps (%0.1f reference cycles, %s",
-             rise_time - t_stop, real'(rise_time - t_stop) / real'(ref_ps),
-             $sformatf("msafewdt %0d + %0.1f) after the core clock stopped", wdt,
-                       real'(rise_time - t_stop) / real'(ref_ps) - real'(wdt)));
+             rise_time - t_quiet, rise_ref, $sformatf(
+                                                "msafewdt %0d + %0.1f) after the last retirement",
+                                                wdt, rise_ref - real'(wdt)));
     if (rise_time > hi) begin
       error("bound", $sformatf(
-            "fault_fatal_o rose %0.1f reference cycles after the core clock %s",
-            real'(rise_time - t_stop) / real'(ref_ps),
+            "fault_fatal_o rose %0.1f reference cycles after the last %s",
+            rise_ref,
             $sformatf(
-                "stopped, bound msafewdt + %0d = %0d", WdtStopSlack, longint'(wdt) + WdtStopSlack
+                "retirement, bound msafewdt + %0d = %0d", WdtStopSlack, longint'(wdt) + WdtStopSlack
             )
             ));
     end
     if (rise_time < lo) begin
       error("lo", $sformatf("fault_fatal_o rose at %0d ps, before %0d ps", rise_time, lo));
     end
-    // Hold the clock stopped, then restart it with its new period.
-    ref_cycles(longint'(hold));
+    // Hold the clock stopped (with +ack_stopped, the acknowledge rises while it is stopped and
+    // stays high for the first 4 core cycles after the restart: sampled before the watchdog's
+    // record, it must leave the output high), then restart it with its new period.
+    ref_cycles(longint'(hold) / 2);
+    if (ack_stopped) fault_ack[2] = 1'b1;
+    ref_cycles(longint'(hold) - longint'(hold) / 2);
     cur_core_ps = restart_ps;
     core_run    = 1'b1;
     $display("tb_elm_safety_clkstop: core clock restarted at %0d ps, period %0d ps", $time,
              restart_ps);
+    if (ack_stopped) begin
+      core_cycles(4);
+      fault_ack[2] = 1'b0;
+    end
     ref_cycles(longint'(post));
     // The core domain has taken the expiry: status and one fatal watchdog record.
     csr_read(CsrSafeStat, v);
@@ -405,17 +433,19 @@ module tb_elm_safety_clkstop #(
     end
     if (n_wdt_rec != 1) error("nrec", $sformatf("%0d watchdog records, 1 expected", n_wdt_rec));
     if (fault[2] !== 1'b1) error("low", "fault_fatal_o low before its acknowledge");
-    // Acknowledge (a level, as the integration document allows) and the fall.
+    // Acknowledge (a level, as the integration document allows) and the fall: within 3
+    // reference cycles of the edge sampled on clk_i (the next rising core edge).
     @(negedge clk);
     fault_ack[2] = 1'b1;
     ack_given = 1'b1;
+    @(posedge clk);
     t_ack = $time;
     fork
       begin : wait_fall
         wait (fault[2] === 1'b0);
       end
       begin : fall_limit
-        #(AckFallRef * tref_max + AckFallCore * longint'(restart_ps));
+        #(AckFallRef * tref_max + AckFallCore * longint'(restart_ps) + 1);
         error("stuck", "fault_fatal_o still high after its acknowledge");
         wait (fault[2] === 1'b0);
       end
