@@ -107,7 +107,11 @@ module elm_tb_safety #(
       if (fault_fatal_i && cnt_f == 0) num_fatal++;
       fault_corrected_ack_o <= fault_corrected_i && cnt_c >= ack_delay;
       fault_uncorrected_ack_o <= fault_uncorrected_i && cnt_u >= ack_delay;
-      fault_fatal_ack_o <= fault_fatal_i && cnt_f >= ack_delay;
+      // The fatal acknowledge falls for one cycle every 64 cycles while the output stays high:
+      // an acknowledge edge sampled before the watchdog's record (a fault raised with the core
+      // clock stopped) does not clear it (doc/integration.rst), so the manager acknowledges
+      // again.
+      fault_fatal_ack_o <= fault_fatal_i && cnt_f >= ack_delay && ((cnt_f - ack_delay) % 64) != 63;
       if (cycle >= safe_at) safe_state_req_o <= 1'b1;
       else if (random_max != 0) random_request();
       if (safe_state_grant_i && open_i != 0) begin

@@ -7,23 +7,109 @@
 //   IDs only for outstanding transactions. Bound to the core's master port in the testbench.
 //   With Fatal = 0 a violation is counted in num_errors instead of stopping the simulation
 //   (used by the checker's own negative test).
+//   AxPROT (ProtCheck = 1 and the plusarg +prot_check or +prot_paths): every AR and AW is checked against the one rule of the bus interface
+//   specification (doc/units/biu.rst, "AxPROT") for the path the testbench names for it in the
+//   handshake cycle (ar_path_i, aw_path_i: fetch refill, data refill, walker read, write-back,
+//   device access; priv_i the privilege of a device access, 1 for S and M, 0 for U): 3'b111 for
+//   fetch refills, 3'b011 for data refills, walker reads and write-backs, {2'b01, priv} for
+//   device accesses. Each path's transactions are counted (prot_count), so a test can show that
+//   the check saw every path; a transaction the testbench could not name is counted apart
+//   (PathNone) and is a violation.
 // Latency and handshakes: passive; open_o counts the transactions not yet answered
 //   (read bursts without their last beat, writes without their B), plus valid requests not yet
-//   accepted.
+//   accepted; open_ids_o has a bit per ID with such a transaction (or a valid AR or AW).
 module elm_axi_checker #(
     parameter type req_t = elm_bus_pkg::elm_axi_req_t,  // master-to-slave channels
     parameter type rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // slave-to-master channels
     parameter int unsigned NumIds = 16,  // IDs the master may use (ID < NumIds)
     parameter int unsigned BusBytes = 16,  // data bus width in bytes
-    parameter bit Fatal = 1'b1  // stop at the first violation
+    parameter bit Fatal = 1'b1,  // stop at the first violation
+    parameter bit ProtCheck = 1'b0  // check AxPROT by path (ar_path_i, aw_path_i, priv_i)
 ) (
-    input  logic        clk_i,   // bus clock
-    input  logic        rst_ni,  // asynchronous reset, active low
-    input  req_t        req_i,   // master-to-slave channels
-    input  rsp_t        rsp_i,   // slave-to-master channels
-    output int unsigned open_o   // open transactions
+    input  logic               clk_i,      // bus clock
+    input  logic               rst_ni,     // asynchronous reset, active low
+    input  req_t               req_i,      // master-to-slave channels
+    input  rsp_t               rsp_i,      // slave-to-master channels
+    input  logic        [ 2:0] ar_path_i,  // path of the AR in its handshake cycle (Path*)
+    input  logic        [ 2:0] aw_path_i,  // path of the AW in its handshake cycle (Path*)
+    input  logic               priv_i,     // privilege of a device access in that cycle (1: S, M)
+    output int unsigned        open_o,     // open transactions
+    output logic        [15:0] open_ids_o  // IDs with an open transaction
 );
   import elm_bus_pkg::*;
+
+  // Paths of the AxPROT rule.
+  localparam logic [2:0] PathNone = 3'd0;  // not named by the testbench
+  localparam logic [2:0] PathFetch = 3'd1;  // I-cache line refill
+  localparam logic [2:0] PathRefill = 3'd2;  // D-cache line refill
+  localparam logic [2:0] PathWalk = 3'd3;  // page-table walker read (a D-cache refill)
+  localparam logic [2:0] PathWb = 3'd4;  // D-cache write-back
+  localparam logic [2:0] PathDev = 3'd5;  // device access (privilege priv_i)
+  localparam int unsigned NumPaths = 6;
+
+  int unsigned prot_count[NumPaths];  // AR and AW checked per path
+  int unsigned prot_dev_user = 0;  // device accesses with priv_i = 0
+  int unsigned prot_errors = 0;
+
+  // The specification's value for a path.
+  function automatic logic [2:0] prot_rule(logic [2:0] path, logic priv);
+    unique case (path)
+      PathFetch: return 3'b111;
+      PathRefill, PathWalk, PathWb: return 3'b011;
+      PathDev: return {2'b01, priv};
+      default: return 3'bxxx;
+    endcase
+  endfunction
+
+  function automatic string path_name(logic [2:0] path);
+    unique case (path)
+      PathFetch: return "fetch refill";
+      PathRefill: return "data refill";
+      PathWalk: return "walker read";
+      PathWb: return "write-back";
+      PathDev: return "device access";
+      default: return "unnamed";
+    endcase
+  endfunction
+
+  function automatic void check_prot(string ch, axi_ax_t ax, logic [2:0] path, logic priv);
+    logic [2:0] want = prot_rule(path, priv);
+    prot_count[(int'(path)<NumPaths)?int'(path) : 0]++;
+    if (path == PathDev && !priv) prot_dev_user++;
+    if (path == PathNone || int'(path) >= NumPaths) begin
+      prot_errors++;
+      fail($sformatf("%s to %h (ID %0d) on no path the testbench knows", ch, ax.addr, ax.id));
+    end else if (ax.prot !== want) begin
+      prot_errors++;
+      fail($sformatf(
+           "%sPROT %b on a %s (addr %h, ID %0d), the rule gives %b",
+           ch,
+           ax.prot,
+           path_name(
+               path
+           ),
+           ax.addr,
+           ax.id,
+           want
+           ));
+    end
+  endfunction
+
+  // One line with the count per path.
+  function automatic void prot_report();
+    $display("AxPROT checked: %0d fetch refill, %0d data refill, %0d walker read, %s",
+             prot_count[PathFetch], prot_count[PathRefill], prot_count[PathWalk],
+             $sformatf("%0d write-back, %0d device (%0d from U), %0d unnamed, %0d wrong",
+                       prot_count[PathWb], prot_count[PathDev], prot_dev_user,
+                       prot_count[PathNone], prot_errors));
+  endfunction
+
+  // The AxPROT check runs when the testbench asks for it (+prot_check or +prot_paths).
+  bit prot_on = 1'b0;
+  initial begin
+    foreach (prot_count[i]) prot_count[i] = 0;
+    prot_on = ProtCheck && ($test$plusargs("prot_check") || $test$plusargs("prot_paths"));
+  end
 
   int unsigned num_errors = 0;
 
@@ -167,11 +253,13 @@ module elm_axi_checker #(
       if (req_i.aw_valid && rsp_i.aw_ready) begin
         e = ax_error(req_i.aw);
         if (e != "") fail({"AW: ", e});
+        if (prot_on) check_prot("AW", req_i.aw, aw_path_i, priv_i);
         aw_wait_q.push_back(req_i.aw);
       end
       if (req_i.ar_valid && rsp_i.ar_ready) begin
         e = ax_error(req_i.ar);
         if (e != "") fail({"AR: ", e});
+        if (prot_on) check_prot("AR", req_i.ar, ar_path_i, priv_i);
         if (int'(req_i.ar.id) < NumIds) rd_q[req_i.ar.id].push_back(req_i.ar);
       end
       if (req_i.w_valid && rsp_i.w_ready) begin
@@ -238,6 +326,17 @@ module elm_axi_checker #(
     open_o = rd_open + aw_wait_q.size() + w_len_q.size() + (w_cur_strb.size() != 0);
     foreach (wr_done[i]) open_o += wr_done[i];
     open_o += {31'b0, req_i.aw_valid} + {31'b0, req_i.ar_valid} + {31'b0, req_i.w_valid};
+  end
+
+  // Open IDs: reads without their last beat, writes without their B (address accepted, data
+  // complete or not), and a valid AR or AW not yet accepted.
+  always_comb begin
+    open_ids_o = '0;
+    foreach (rd_q[i]) if (rd_q[i].size() != 0) open_ids_o[i%16] = 1'b1;
+    foreach (wr_done[i]) if (wr_done[i] != 0) open_ids_o[i%16] = 1'b1;
+    foreach (aw_wait_q[i]) open_ids_o[aw_wait_q[i].id] = 1'b1;
+    if (req_i.ar_valid) open_ids_o[req_i.ar.id] = 1'b1;
+    if (req_i.aw_valid) open_ids_o[req_i.aw.id] = 1'b1;
   end
 
 endmodule : elm_axi_checker

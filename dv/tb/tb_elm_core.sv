@@ -130,15 +130,50 @@ module tb_elm_core #(
       .rsp_o (axi_rsp)
   );
 
+  // Path of every AR and AW for the AxPROT rule (the bus interface's requester ports and the
+  // walker's D-cache port of the core, and its privilege state, by hierarchical reference).
+  logic [2:0] prot_ar_path;
+  logic [2:0] prot_aw_path;
+  logic prot_priv;
+  logic [15:0] axi_open_ids;  // IDs open at the master port (protocol checker)
+  elm_axi_req_t prot_port_req[4];
+  elm_axi_rsp_t prot_port_rsp[4];
+  for (genvar p = 0; p < 4; p++) begin : gen_prot_port
+    assign prot_port_req[p] = u_dut.biu_req[p];
+    assign prot_port_rsp[p] = u_dut.biu_rsp[p];
+  end
+
+  elm_tb_prot_paths u_prot_paths (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .port_req_i  (prot_port_req),
+      .port_rsp_i  (prot_port_rsp),
+      .axi_req_i   (axi_req),
+      .axi_rsp_i   (axi_rsp),
+      .walk_valid_i(u_dut.ptw_req.valid && u_dut.ptw_ready),
+      .walk_pa_i   (56'(u_dut.ptw_req.pa)),
+      .priv_i      (2'(u_dut.u_commit.u_csr.priv_q)),
+      .mprv_i      (u_dut.u_commit.u_csr.mstatus_q.mprv),
+      .mpp_i       (2'(u_dut.u_commit.u_csr.mstatus_q.mpp)),
+      .ar_path_o   (prot_ar_path),
+      .aw_path_o   (prot_aw_path),
+      .priv_o      (prot_priv)
+  );
+
   // Observes the core's AXI master port (the wires between core and model).
   elm_axi_checker #(
-      .NumIds(Cfg.axi_ids)
+      .NumIds   (Cfg.axi_ids),
+      .ProtCheck(1'b1)
   ) u_axi_chk (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .req_i (axi_req),
-      .rsp_i (axi_rsp),
-      .open_o(axi_open)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .req_i     (axi_req),
+      .rsp_i     (axi_rsp),
+      .ar_path_i (prot_ar_path),
+      .aw_path_i (prot_aw_path),
+      .priv_i    (prot_priv),
+      .open_o    (axi_open),
+      .open_ids_o(axi_open_ids)
   );
 
   elm_tb_snoop u_snoop (
@@ -181,6 +216,55 @@ module tb_elm_core #(
       .open_i                 (safety_open),
       .retire_i               (trace_any)
   );
+
+  // IDs of the transactions whose response the AXI model dropped and has not given yet: the
+  // only ones the specification lets stay open at the safe-state grant.
+  logic [15:0] dropped_open_ids;
+  always_comb begin
+    dropped_open_ids = '0;
+    foreach (u_axi.rd_q[i]) if (u_axi.rd_q[i].dropped) dropped_open_ids[u_axi.rd_q[i].ax.id] = 1'b1;
+    foreach (u_axi.b_q[i]) if (u_axi.b_q[i].dropped) dropped_open_ids[u_axi.b_q[i].ax.id] = 1'b1;
+  end
+
+  elm_tb_safe_check u_safe_chk (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .fault_fatal_i    (fault_fatal),
+      .fault_fatal_ack_i(fault_fatal_ack),
+      .clk_stopped_i    (u_clk_rst.core_stopped),
+      .grant_i          (safe_state_grant),
+      .port_open_ids_i  (axi_open_ids),
+      .expect_open_ids_i(dropped_open_ids)
+  );
+
+  // Detection to fault output per path (the safety unit's inputs by hierarchical reference).
+  elm_tb_fault_latency #(
+      .NumPorts($bits(u_dut.u_safety.arr_err_i) / $bits(elm_safety_pkg::err_event_t))
+  ) u_fault_lat (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .arr_err_i     (u_dut.u_safety.arr_err_i),
+      .bus_timeout_i (u_dut.u_safety.bus_timeout_i.valid),
+      .wb_err_i      (u_dut.u_safety.wb_err_i),
+      .wdt_expired_i (u_dut.u_safety.u_wdt.expired_o),
+      .fault_i       ({fault_fatal, fault_uncorrected, fault_corrected}),
+      .head_blocked_i(u_dut.u_lsu.dev_ld_out_q)
+  );
+
+  // +clk_stop: the core clock stops after the AXI model's dropped response (elm_tb_clk_rst).
+  always @(posedge clk) if (u_axi.drop_taken) u_clk_rst.arm_stop();
+
+  // +safe_state_at_mark=K: the safety manager requests the safe state in the cycle after the
+  // program's report mark K (elm_mark), held to the end.
+  int safe_mark = -1;
+  longint unsigned safe_req_cycle = 0;
+  initial void'($value$plusargs("safe_state_at_mark=%d", safe_mark));
+  always @(posedge clk) begin
+    if (safe_mark >= 0 && safe_mark < 16 && safe_req_cycle == 0 && u_htif.mark_seen[safe_mark]) begin
+      safe_req_cycle   = cycle;
+      u_safety.safe_at = u_safety.cycle + 1;
+    end
+  end
 
   elm_tb_htif u_htif (.clk_i(clk));
 
@@ -332,6 +416,15 @@ module tb_elm_core #(
   //   +reset_at=N (reset under traffic: from cycle N, the first cycle with an AXI read and an AXI
   //   write open, within 20000 cycles, asserts reset; the memory and the scoreboards restart and
   //   the program runs again from the start; the test fails if no such cycle comes),
+  //   +clk_stop=D:H and +clk_restart_ps=P (the core clock stops D core cycles after the AXI
+  //   model's dropped response for H reference cycles and restarts with period P,
+  //   elm_tb_clk_rst), +fatal_in_stop (fault_fatal_o must rise while the core clock is stopped),
+  //   +safe_open=none (no AXI ID may be open at the ports while the safe state is granted; by
+  //   default exactly the IDs of the dropped, unanswered transactions, elm_tb_safe_check),
+  //   +prot_check (AxPROT of every AR and AW against the bus interface's rule, by path),
+  //   +prot_paths (the same, and the check must have seen every path and device accesses from U
+  //   and from S or M), +safe_state_at_mark=K (the safety manager requests the safe state after the
+  //   program's report mark K; with +safe_state_end no fatal fault is then required),
   //   +cosim=0 (no lock-step co-simulation with Spike; it is on unless this or +compare=0 is
   //   given), +offline=0 (no comparison with the reference trace: the co-simulation only),
   //   +cosim_isa=ISA (Spike's ISA string, default CosimIsa), +cosim_irq_limit=N
@@ -1034,6 +1127,7 @@ module tb_elm_core #(
         done = 1'b1;
       end
       if (u_axi_chk.num_errors != 0 || u_safety.num_errors != 0 || u_snoop.num_errors != 0 ||
+          u_safe_chk.num_errors != 0 || u_fault_lat.num_errors != 0 ||
           u_axi.num_check_errors != 0 ||
           (u_snoop.agent_on && u_snoop.agent != null && u_snoop.agent.num_errors != 0)) begin
         fails++;
@@ -1120,16 +1214,22 @@ module tb_elm_core #(
       if (!safe_reached) begin
         $display("tb: +safe_state_end given, but no safe state was granted");
         fails++;
-      end else if (fatal_cycle == 0 || u_safety.num_uncorrected == 0) begin
-        $display("tb: safe state granted without a fatal and an uncorrected fault");
+      end else if ((safe_mark < 0 && fatal_cycle == 0) ||
+                   (u_axi.num_lost_open != 0 && u_safety.num_uncorrected == 0)) begin
+        // A fatal fault requests the safe state unless the safety manager did (at a mark); a
+        // transaction dropped for good is abandoned or timed out: a bus-timeout record.
+        $display("tb: safe state granted without a %s",
+                 (safe_mark < 0 && fatal_cycle == 0) ? "fatal fault" : "uncorrected fault");
         fails++;
       end else begin
-        $display("tb: safe state granted %0d cycles after the fatal fault, %0d %s",
-                 safe_cycle - fatal_cycle, u_axi.num_lost_open,
+        automatic longint unsigned from = (safe_mark >= 0) ? safe_req_cycle : fatal_cycle;
+        $display("tb: safe state granted %0d cycles after the %s, %0d %s", safe_cycle - from,
+                 (safe_mark >= 0) ? "request" : "fatal fault", u_axi.num_lost_open,
                  "transactions dropped for good left open");
-        if (safe_cycle - fatal_cycle > 64'(elm_biu_pkg::BiuDrainCycles) + SafeGrantSlack) begin
-          $display("tb: safe state granted later than %0d cycles after the fatal fault",
-                   64'(elm_biu_pkg::BiuDrainCycles) + SafeGrantSlack);
+        if (safe_cycle - from > 64'(elm_biu_pkg::BiuDrainCycles) + SafeGrantSlack) begin
+          $display("tb: safe state granted later than %0d cycles after the %s",
+                   64'(elm_biu_pkg::BiuDrainCycles) + SafeGrantSlack,
+                   (safe_mark >= 0) ? "request" : "fatal fault");
           fails++;
         end
       end
@@ -1140,6 +1240,25 @@ module tb_elm_core #(
     end
     if (u_htif.bad_command) fails++;
     if (u_axi.final_check() != 0) fails++;
+    if (u_safe_chk.final_check() != 0) fails++;
+    if (u_fault_lat.final_check() != 0) fails++;
+    if (u_clk_rst.stop_given && !u_clk_rst.stop_done) begin
+      $display("tb: +clk_stop given, but the core clock was not stopped and restarted");
+      fails++;
+    end
+    if (u_axi_chk.prot_on) u_axi_chk.prot_report();
+    if ($test$plusargs("prot_paths")) begin
+      for (int unsigned k = 1; k < 6; k++) begin
+        if (u_axi_chk.prot_count[k] == 0) begin
+          $display("tb: +prot_paths given, but no %s was checked", u_axi_chk.path_name(3'(k)));
+          fails++;
+        end
+      end
+      if (u_axi_chk.prot_dev_user == 0 || u_axi_chk.prot_dev_user == u_axi_chk.prot_count[5]) begin
+        $display("tb: +prot_paths given, but device accesses from U and from S or M not both seen");
+        fails++;
+      end
+    end
     if (compare) begin
       if (commit_sb.errors != 0) begin
         verdict = {"MISMATCH: ", commit_sb.first_error};

@@ -99,11 +99,15 @@ module tb_elm_biu #(
   elm_axi_checker #(
       .NumIds(Cfg.axi_ids)
   ) u_chk (
-      .clk_i (clk),
+      .clk_i(clk),
       .rst_ni(rst_n),
-      .req_i (axi_req),
-      .rsp_i (axi_rsp),
-      .open_o(axi_open)
+      .req_i(axi_req),
+      .rsp_i(axi_rsp),
+      .ar_path_i(3'd0),
+      .aw_path_i(3'd0),
+      .priv_i(1'b1),
+      .open_o(axi_open),
+      .open_ids_o()
   );
 
   elm_tb_mem ref_mem;

@@ -50,11 +50,15 @@ module elm_tb_axi_selftest;
     elm_axi_checker #(
         .Fatal(s == 0)
     ) u_checker (
-        .clk_i (clk),
+        .clk_i(clk),
         .rst_ni(rst_n),
-        .req_i (req[s]),
-        .rsp_i (rsp[s]),
-        .open_o(open[s])
+        .req_i(req[s]),
+        .rsp_i(rsp[s]),
+        .ar_path_i(3'd0),
+        .aw_path_i(3'd0),
+        .priv_i(1'b1),
+        .open_o(open[s]),
+        .open_ids_o()
     );
 
     initial begin
