@@ -135,7 +135,7 @@ module tb_elm_core #(
   logic [2:0] prot_ar_path;
   logic [2:0] prot_aw_path;
   logic prot_priv;
-  logic [15:0] axi_open_ids;  // IDs open at the master port (protocol checker)
+  logic [15:0] port_open_ids;  // IDs open at the master port (protocol checker)
   elm_axi_req_t prot_port_req[4];
   elm_axi_rsp_t prot_port_rsp[4];
   for (genvar p = 0; p < 4; p++) begin : gen_prot_port
@@ -173,7 +173,7 @@ module tb_elm_core #(
       .aw_path_i (prot_aw_path),
       .priv_i    (prot_priv),
       .open_o    (axi_open),
-      .open_ids_o(axi_open_ids)
+      .open_ids_o(port_open_ids)
   );
 
   elm_tb_snoop u_snoop (
@@ -233,7 +233,7 @@ module tb_elm_core #(
       .fault_fatal_ack_i(fault_fatal_ack),
       .clk_stopped_i    (u_clk_rst.core_stopped),
       .grant_i          (safe_state_grant),
-      .port_open_ids_i  (axi_open_ids),
+      .port_open_ids_i  (port_open_ids),
       .expect_open_ids_i(dropped_open_ids)
   );
 
