@@ -353,6 +353,19 @@ Checks of make run and the co-simulation
 - ``bare_rvtest`` and ``bare_printf`` pass in both configurations (``make test``); ``make run``
   end to end was not tried on a fresh clone with these changes.
 
+- The AxPROT check of the top-level testbench runs only with ``+prot_check`` or
+  ``+prot_paths`` (``axi_prot_paths``), not in every test; the walker-read path is named by
+  the line a walker asked for within 4,096 cycles, so a data refill of a page-table line in
+  that window counts as a walker read. The bus interface's unit bench does not check AxPROT or
+  ``open_ids_o``.
+- The safe-state grant check compares the IDs open at the ports with the AXI model's dropped,
+  unanswered transactions, not with ``axi_open_ids_o`` (the core's list); the comparison with
+  ``axi_open_ids_o`` was run on a scratch merge only.
+- The detection cycle of the 16-cycle measurement (``elm_tb_fault_latency``) is the event's
+  cycle at the safety unit's input minus the owner's register stage the specification gives;
+  the D-cache write-back path registers twice, so its figure is one cycle short; an event that
+  finds its output already high is not measured.
+
 Tests that fail
 ---------------
 
@@ -370,6 +383,16 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   the LQ until its miss slot frees would trap near T+270 (built once and taken out: "Features
   not built yet").
 - ``bench_stream`` (Application): the missed streaming target below.
+- ``unit:safety_clkstop_slow``, ``_mgmt``, ``_slow_run``, ``_ack_slow``: with the core clock
+  stopped after the watchdog's expiry and restarted at a fifth of the reference clock,
+  ``fault_fatal_o`` is low for about 70 ns before its acknowledge: the reference-clock fatal
+  flop clears when the expiry's return reaches the reference domain, before the core-domain
+  record has set its flop (``doc/units/safety.rst``, "Commit watchdog": the output must have
+  no gap).
+- ``unit:safety_clkstop_pending``: with the core clock stopped after the expiry reached the
+  core domain but before its record, ``fault_fatal_o`` never rises while the clock is stopped
+  (the return of the expiry ends the reference domain's wait although nothing holds the
+  fault).
 
 Targets not met or not measured
 -------------------------------

@@ -477,6 +477,95 @@ bound by them):
 - ``bpc``: 65536 bytes / cycles of marks 0-1 (``bench_stream``: 64 KiB of LD, every line a
   D-cache miss, memory latency 30 cycles from the address handshake, no back-pressure).
 
+Safety and bus-interface rules
+------------------------------
+
+Tests of the watchdog's fatal output across a stopped core clock, of what is open on the AXI
+master at the safe-state grant, of AxPROT on every path and of the 16-cycle bound from
+detection to the fault output (``doc/units/safety.rst``, ``doc/units/biu.rst``,
+``doc/integration.rst``). They are written from those documents; expected values come from
+the AXI model and the rules, not from the design.
+
+=====================================  ==============================================================
+Test                                   What it checks
+=====================================  ==============================================================
+``unit:safety_clkstop_*``              ``tb_elm_safety_clkstop``: watchdog armed, retirement stops,
+(``dv/unit/safety``, nine lines)       the core clock stops (held low) and restarts after a hold.
+                                       ``fault_fatal_o`` must rise within the timeout plus 120
+                                       reference cycles of the last retirement with no core-clock
+                                       edge, never before timeout - 1; from its rise to an
+                                       acknowledge after the restart it is checked at every change
+                                       (event-driven, so a gap between clock edges is seen) and at
+                                       every reference-clock edge; the core domain then shows the
+                                       expiry (``msafestat`` bits 10 and 14) and one fatal watchdog
+                                       record; the output falls within 3 reference cycles of the
+                                       acknowledge edge and stays low. Restart at 400 MHz
+                                       (``_nominal``), at a fifth of the reference clock
+                                       (49,000 ps: ``_slow``, ``_mgmt``, ``_ack_slow``) and at 80
+                                       times it (125 ps: ``_fast``, ``_ack_fast``); the whole test
+                                       at those ratios (``_slow_run``, ``_fast_run``); the clock
+                                       stopped after the expiry reached the core domain with its
+                                       event not yet recorded (``_pending``); an acknowledge raised
+                                       while the clock is stopped must leave the output high
+                                       (``_ack_*``)
+``safety_wdt_clkstop``,                the requirements' use case 3 with timers off: a read dropped
+``safety_wdt_clkstop_slow``,           (answered 600 cycles late, inside the drain bound, or lost
+``safety_wdt_clkstop_lost``            for good in ``_lost``); the core clock stops 100 cycles after
+                                       the drop for 700 reference cycles (``+clk_stop``,
+                                       ``elm_tb_clk_rst``) and restarts at 400 MHz or a fifth of
+                                       the reference clock (``+clk_restart_ps=49000``).
+                                       ``fault_fatal_o`` must rise while the clock is stopped
+                                       (``+fatal_in_stop``) and stay high until its acknowledge;
+                                       the safe state is requested (FATAL_SAFE) and granted; at the
+                                       grant no AXI ID may be open at the ports
+                                       (``+safe_open=none``) or, with the read lost for good,
+                                       exactly its ID
+``safety_grant_open``                  timers on, a read and a write-back response lost for good
+                                       (load access fault, bus-error interrupt, two bus-timeout
+                                       records), then the safety manager requests the safe state
+                                       at the program's mark (``+safe_state_at_mark=0``): at the
+                                       grant the IDs open at the ports are exactly the two dropped
+                                       transactions' IDs
+``axi_prot_paths``                     AxPROT of every AR and AW (``+prot_paths``): I-cache
+                                       refills, D-cache refills, a walker read that misses the
+                                       D-cache, a write-back, device loads from U (MPRV, MPP = U)
+                                       and from M, each path counted and required
+``safety_dc_bound``                    a double-bit injection into a dirty D-cache word, timers
+                                       off, a device load at the ROB head answered 200 cycles late:
+                                       the load of the corrupted word behind it detects the error
+                                       while the head waits; the cycles from detection to
+                                       ``fault_uncorrected_o`` are measured and checked against 16
+                                       (``+fault_latency_blocked``); the exception, FIRED and the
+                                       record (source 3, the word's address) are checked by the
+                                       program
+=====================================  ==============================================================
+
+Checks that run in every top-level test (``dv/tb``):
+
+* ``elm_tb_safe_check``: ``fault_fatal_o`` never falls before an acknowledge has risen; while
+  ``safe_state_grant_o`` is high, the AXI IDs open at the master port (counted by
+  ``elm_axi_checker`` from AR/R and AW/B, plus a valid AR or AW not yet accepted) equal the IDs
+  of the transactions the AXI model dropped and has not answered (none with
+  ``+safe_open=none``).
+* ``elm_tb_fault_latency``: for every error event at the safety unit's inputs (array ports, bus
+  timeout, write-back bus error, watchdog expiry) whose output was low, the cycles from
+  detection (the event's cycle minus the owner's register stage the specification gives: 1,
+  0 for the watchdog) to the rise of the output of its severity; a figure above 16 fails the
+  test. Each figure is printed (``fault latency:`` lines) with whether the ROB head was a
+  waiting device load. The D-cache write-back path registers its event twice; the unit's input
+  does not show it, so that path's figure is one cycle short.
+* AxPROT (``+prot_check`` or ``+prot_paths`` only): ``elm_tb_prot_paths`` names the path of
+  every master AR and AW by the bus interface's requester port that handed over the same
+  address (a D-cache refill of a line a walker asked for within 4,096 cycles is a walker read)
+  and the effective data privilege of a device access from the CSR state; ``elm_axi_checker``
+  compares AxPROT with the rule of ``doc/units/biu.rst`` and counts per path (``AxPROT
+  checked:`` line). It is off by default because the rule is new: on the RTL before the rule
+  every AR fails it.
+
+The safety manager model (``elm_tb_safety``) gives the fatal acknowledge a new edge every 64
+cycles while the output stays high, as ``doc/integration.rst`` asks of a manager whose first
+edge came before the watchdog's record.
+
 Races
 -----
 
@@ -1309,7 +1398,6 @@ Not built yet
 - Interrupt tests run only with the co-simulation (the reference trace of Spike alone has no
   interrupts). The bus-error interrupt (cause 16, a custom local interrupt) has no Spike model:
   one on the trace fails the co-simulation.
-- A timeout test with the core clock stopped does not exist.
 - Snoops on a line locked by the walker's A/D compare-and-set, and the end-of-test write-back
   through Clean snoops, have no test; no top-level test holds a snoop with an AMO window.
 - A program whose tohost or fromhost lies in cacheable memory (the public riscv-tests
