@@ -17,7 +17,8 @@
 //   (PathNone) and is a violation.
 // Latency and handshakes: passive; open_o counts the transactions not yet answered
 //   (read bursts without their last beat, writes without their B), plus valid requests not yet
-//   accepted; open_ids_o has a bit per ID with such a transaction (or a valid AR or AW).
+//   accepted; open_ids_o has a bit per ID with such a transaction (or a valid AR or AW), updated
+//   at the falling clock edge.
 module elm_axi_checker #(
     parameter type req_t = elm_bus_pkg::elm_axi_req_t,  // master-to-slave channels
     parameter type rsp_t = elm_bus_pkg::elm_axi_rsp_t,  // slave-to-master channels
@@ -329,8 +330,9 @@ module elm_axi_checker #(
   end
 
   // Open IDs: reads without their last beat, writes without their B (address accepted, data
-  // complete or not), and a valid AR or AW not yet accepted.
-  always_comb begin
+  // complete or not), and a valid AR or AW not yet accepted; computed between the clock edges
+  // from the state after the last one.
+  always @(negedge clk_i) begin
     open_ids_o = '0;
     foreach (rd_q[i]) if (rd_q[i].size() != 0) open_ids_o[i%16] = 1'b1;
     foreach (wr_done[i]) if (wr_done[i] != 0) open_ids_o[i%16] = 1'b1;

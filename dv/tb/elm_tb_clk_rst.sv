@@ -32,6 +32,7 @@ module elm_tb_clk_rst #(
   bit core_run = 1'b1;  // the core clock runs
   bit core_stopped = 1'b0;  // the core clock is stopped (+clk_stop)
   bit stop_given = 1'b0;  // +clk_stop was given
+  bit stop_armed = 1'b0;  // arm_stop() was called
   bit stop_done = 1'b0;  // the clock has stopped and restarted
   int unsigned stop_delay = 0;  // core cycles from arm_stop() to the stop
   int unsigned stop_hold = 0;  // reference cycles the clock stays stopped
@@ -87,7 +88,8 @@ module elm_tb_clk_rst #(
   // +clk_stop: stop the core clock stop_delay core cycles from now, restart it after stop_hold
   // reference cycles. Only the first call acts.
   task automatic arm_stop();
-    if (!stop_given || stop_done || core_stopped) return;
+    if (!stop_given || stop_armed) return;
+    stop_armed = 1'b1;
     fork
       begin
         repeat (stop_delay) @(posedge clk_o);

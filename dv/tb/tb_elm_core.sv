@@ -220,7 +220,7 @@ module tb_elm_core #(
   // IDs of the transactions whose response the AXI model dropped and has not given yet: the
   // only ones the specification lets stay open at the safe-state grant.
   logic [15:0] dropped_open_ids;
-  always_comb begin
+  always @(negedge clk) begin
     dropped_open_ids = '0;
     foreach (u_axi.rd_q[i]) if (u_axi.rd_q[i].dropped) dropped_open_ids[u_axi.rd_q[i].ax.id] = 1'b1;
     foreach (u_axi.b_q[i]) if (u_axi.b_q[i].dropped) dropped_open_ids[u_axi.b_q[i].ax.id] = 1'b1;
