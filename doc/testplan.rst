@@ -566,6 +566,41 @@ The safety manager model (``elm_tb_safety``) gives the fatal acknowledge a new e
 cycles while the output stays high, as ``doc/integration.rst`` asks of a manager whose first
 edge came before the watchdog's record.
 
+Results of the clock-stop bench (``BUILD_DIR=... python3 dv/scripts/run_tests.py -j 2
+--unit-only --filter clkstop``): on the RTL before the fatal hand-over rule, ``_nominal``,
+``_fast``, ``_fast_run`` and ``_ack_fast`` pass and five lines fail, listed in
+``dv/tests/known_fail.list``: ``_slow``, ``_mgmt``, ``_slow_run`` and ``_ack_slow`` with
+``fault_fatal_o fell 3161518 ps after it rose, before its acknowledge`` (a gap of about 70 ns
+after the restart at a fifth of the reference clock), ``_pending`` with ``fault_fatal_o not high
+184 reference cycles (msafewdt + 120) after the last retirement`` (the output never rose while
+the clock was stopped). With the hand-over rule (the record count crossing back) all nine
+pass, and so do the 26 other safety unit tests.
+
+Planted copies of that RTL, each against the nine lines:
+
+==========================================================  ====================================
+Planted bug (old text -> new text)                          Caught by
+==========================================================  ====================================
+``elm_safety_wdt``: ``rec_cnt_q + RecCntWidth'(recorded_i)``  ``_slow``, ``_mgmt``, ``_slow_run``,
+-> ``rec_cnt_q + RecCntWidth'(expired_o)`` (hand-over at     ``_ack_slow`` (gap before the
+the expiry's arrival, before the record)                     acknowledge), ``_pending`` (no rise
+                                                             while stopped); with the RTL's own
+                                                             fall assertion removed, the bench's
+                                                             monitor reports each first
+``elm_safety``: ``fault_q[2] | wdt_fatal_ref`` ->            ``_nominal``, ``_fast``,
+``fault_q[2]`` (no reference-clock flop)                     ``_fast_run``, ``_ack_fast``,
+                                                             ``_pending`` (no rise within the
+                                                             bound)
+``elm_safety_wdt``: ``CoreLossCycles = 112`` -> ``126``      ``_nominal``, ``_fast``,
+                                                             ``_fast_run``, ``_ack_fast`` (no
+                                                             rise within timeout + 120)
+``elm_safety``: ``fault_q[2] | wdt_fatal_ref`` ->            ``_ack_slow``, ``_ack_fast`` (the
+``fault_q[2] | (wdt_fatal_ref & ~ack[2])`` (an acknowledge   output fell at the acknowledge
+while the clock is stopped lowers the output)                raised while stopped); first by the
+                                                             RTL's own fall assertion, by the
+                                                             bench's monitor with it removed
+==========================================================  ====================================
+
 Races
 -----
 
