@@ -75,9 +75,8 @@ module elm_tb_fault_latency #(
                      n, p.blocked ? " (ROB head: a waiting device load)" : "");
             if (n > MaxCycles) begin
               num_errors++;
-              $display(
-                  "SAFETY: fault output %0d rose %0d cycles after the detection of source %0d %s",
-                  l, n, p.src, $sformatf("(bound %0d)", MaxCycles));
+              $display("tb: fault output %0d rose %0d cycles after the detection of source %0d %s",
+                       l, n, p.src, $sformatf("(bound %0d)", MaxCycles));
             end
           end
         end
@@ -95,8 +94,8 @@ module elm_tb_fault_latency #(
       for (int l = 0; l < 3; l++) begin
         if (pend[l].size() != 0 && cycle - pend[l][0].det > 64'(MaxCycles) + 1) begin
           num_errors++;
-          $display("SAFETY: fault output %0d not raised %0d cycles after the detection of %s %0d",
-                   l, MaxCycles, "source", pend[l][0].src);
+          $display("tb: fault output %0d not raised %0d cycles after the detection of %s %0d", l,
+                   MaxCycles, "source", pend[l][0].src);
           void'(pend[l].pop_front());
         end
       end
@@ -109,7 +108,7 @@ module elm_tb_fault_latency #(
              num_measured, worst, num_blocked, num_masked, "events with the output already high");
     if ($test$plusargs("fault_latency_blocked") && num_blocked == 0) begin
       num_errors++;
-      $display("SAFETY: +fault_latency_blocked given, but no event came with the head blocked");
+      $display("tb: +fault_latency_blocked given, but no event came with the head blocked");
     end
     return num_errors;
   endfunction

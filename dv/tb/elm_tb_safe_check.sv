@@ -40,7 +40,7 @@ module elm_tb_safe_check (
 
   function automatic void error(string msg);
     num_errors++;
-    if (num_errors <= 4) $display("SAFETY: %s", msg);
+    if (num_errors <= 4) $display("tb: %s", msg);
   endfunction
 
   always @(posedge fault_fatal_ack_i) acked = 1'b1;
