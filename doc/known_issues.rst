@@ -389,6 +389,20 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   flop clears when the expiry's return reaches the reference domain, before the core-domain
   record has set its flop (``doc/units/safety.rst``, "Commit watchdog": the output must have
   no gap).
+- ``axi_prot_paths``: every AR and AW carries its requester's own AxPROT (I-cache
+  ``3'b101``, D-cache and device ``3'b010``), not the bus interface's one rule
+  (``doc/units/biu.rst``, "AxPROT"); the first I-cache refill fails the check.
+- ``safety_wdt_clkstop_slow`` (Management run): after the core clock stopped with the watchdog
+  armed and restarted at a fifth of the reference clock, ``fault_fatal_o`` falls before its
+  acknowledge (the gap of the unit bench's ``_slow`` lines), and the test ends without the
+  grant.
+- ``safety_dc_bound`` (Management run): the safety unit's assertion ``a_flags_uncorrectable``
+  fails on array port 4 (the FP register file) at cycle 16131, in a program that uses no FP
+  register and arms no register-file injection, with every AXI access answered 200 cycles late;
+  not analysed. The same run's ``safety_rf_inject`` (exit code 30: no record of the register;
+  no event reached the safety unit) and ``safety_mmu_inject`` (exit code 259) also failed with
+  this testbench on today's RTL; whether they fail with the testbench before these changes was
+  not checked (the core testbench build was shared), so they are not listed as known failures.
 - ``unit:safety_clkstop_pending``: with the core clock stopped after the expiry reached the
   core domain but before its record, ``fault_fatal_o`` never rises while the clock is stopped
   (the return of the expiry ends the reference domain's wait although nothing holds the
