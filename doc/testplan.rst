@@ -576,6 +576,40 @@ after the restart at a fifth of the reference clock), ``_pending`` with ``fault_
 the clock was stopped). With the hand-over rule (the record count crossing back) all nine
 pass, and so do the 26 other safety unit tests.
 
+Top-level results, Management configuration only (``BUILD_DIR=... python3
+dv/scripts/run_tests.py -j 2 --top-only --cfg management --filter safety_``, then ``--filter
+fault_lost`` and ``--filter axi_prot``; the Application configuration was not run):
+
+=============================  =========================================  ================================
+Test                           RTL before the rules                       RTL with the rules (scratch merge)
+=============================  =========================================  ================================
+``safety_wdt_clkstop``         pass                                       pass (grant 206 cycles after the
+                                                                          fatal fault, no ID open)
+``safety_wdt_clkstop_slow``    fails: ``fault_fatal_o fell 8684776 ps     pass (grant 211 cycles after,
+                               after it rose, before its acknowledge``    no ID open)
+``safety_wdt_clkstop_lost``    pass (exactly the dropped read's ID open)  pass (ID 2 open, the dropped
+                                                                          read's)
+``safety_grant_open``          pass                                       pass (IDs 1 and 3 open, the two
+                                                                          dropped transactions'; grant 6
+                                                                          cycles after the request)
+``axi_prot_paths``             fails: ``ARPROT 101 on a fetch refill``,   pass: ``AxPROT checked: 17 fetch
+                               the rule gives 111                         refill, 257 data refill, 1 walker
+                                                                          read, 193 write-back, 4 device (1
+                                                                          from U), 0 unnamed, 0 wrong``
+``safety_dc_bound``            fails: the safety unit's                   the same failure
+                               ``a_flags_uncorrectable`` on port 4 (FP
+                               register file), not analysed
+``fault_lost_*``, ``safety_``  as before, except ``safety_rf_inject``     the same
+``csr``, ``_ic_parity``,       (exit code 30) and ``safety_mmu_inject``
+``_ic_inject``                 (exit code 259), which fail in both runs
+=============================  =========================================  ================================
+
+On the scratch merge the testbench also compared the core's ``axi_open_ids_o`` with the IDs
+open at the ports in every grant cycle (a check the branch without that port cannot compile):
+no difference. The measured detection-to-output figures of these runs (``fault latency:``
+lines): bus timeouts (source 16) 4 cycles, the watchdog (source 18) 3 cycles; no figure was
+measured with the ROB head blocked (``safety_dc_bound`` stops before its load).
+
 Planted copies of that RTL, each against the nine lines:
 
 ==========================================================  ====================================
