@@ -610,6 +610,15 @@ no difference. The measured detection-to-output figures of these runs (``fault l
 lines): bus timeouts (source 16) 4 cycles, the watchdog (source 18) 3 cycles; no figure was
 measured with the ROB head blocked (``safety_dc_bound`` stops before its load).
 
+A planted copy of the scratch merge with two bugs in ``elm_core`` (the safety unit's
+``.bus_idle_i(biu_idle)`` -> ``.bus_idle_i(1'b1)``: the grant ignores the bus; and
+``fault_uncorrected_o`` driven through a 16-cycle delay between the unit and the port), run with
+the same command: ``safety_wdt_clkstop`` and ``_slow`` fail with ``tb: safe state granted with
+AXI IDs 2 open at the ports, expected none`` (``elm_tb_safe_check``), ``_lost`` with ``tb: safe
+state granted without a uncorrected fault`` (granted before the drain bound abandoned the read),
+``safety_grant_open`` with ``tb: fault output 1 not raised 16 cycles after the detection of
+source 16`` (``elm_tb_fault_latency``); ``safety_dc_bound`` stops at the assertion above first.
+
 Planted copies of that RTL, each against the nine lines:
 
 ==========================================================  ====================================
