@@ -406,6 +406,19 @@ Checks of make run and the co-simulation
 - ``bare_rvtest`` and ``bare_printf`` pass in both configurations (``make test``); ``make run``
   end to end was not tried on a fresh clone with these changes.
 
+- The AxPROT check of the top-level testbench runs only with ``+prot_check`` or
+  ``+prot_paths`` (``axi_prot_paths``), not in every test; the walker-read path is named by
+  the line a walker asked for within 4,096 cycles, so a data refill of a page-table line in
+  that window counts as a walker read. The bus interface's unit bench does not check AxPROT or
+  ``open_ids_o``.
+- The safe-state grant check compares the IDs open at the ports with the AXI model's dropped,
+  unanswered transactions, not with ``axi_open_ids_o`` (the core's list); the comparison with
+  ``axi_open_ids_o`` was run on a scratch merge only.
+- The detection cycle of the 16-cycle measurement (``elm_tb_fault_latency``) is the event's
+  cycle at the safety unit's input minus the owner's register stage the specification gives;
+  the D-cache write-back path registers twice, so its figure is one cycle short; an event that
+  finds its output already high is not measured.
+
 Tests that fail
 ---------------
 
@@ -420,6 +433,13 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   the parked head load's replay that reclaims the younger load's fault record, its own walk,
   which reads the poisoned root-PTE line and faults, and its second replay, which takes the
   fault: no margin is left in Management.
+- ``safety_dc_bound`` (Management run): the safety unit's assertion ``a_flags_uncorrectable``
+  fails on array port 4 (the FP register file) at cycle 16131, in a program that uses no FP
+  register and arms no register-file injection, with every AXI access answered 200 cycles late;
+  not analysed. The same run's ``safety_rf_inject`` (exit code 30: no record of the register;
+  no event reached the safety unit) and ``safety_mmu_inject`` (exit code 259) also failed with
+  this testbench on today's RTL; whether they fail with the testbench before these changes was
+  not checked (the core testbench build was shared), so they are not listed as known failures.
 
 Targets not met or not measured
 -------------------------------

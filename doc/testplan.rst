@@ -485,6 +485,173 @@ bound by them):
 - ``bpc``: 65536 bytes / cycles of marks 0-1 (``bench_stream``: 64 KiB of LD, every line a
   D-cache miss, memory latency 30 cycles from the address handshake, no back-pressure).
 
+Safety and bus-interface rules
+------------------------------
+
+Tests of the watchdog's fatal output across a stopped core clock, of what is open on the AXI
+master at the safe-state grant, of AxPROT on every path and of the 16-cycle bound from
+detection to the fault output (``doc/units/safety.rst``, ``doc/units/biu.rst``,
+``doc/integration.rst``). They are written from those documents; expected values come from
+the AXI model and the rules, not from the design.
+
+=====================================  ==============================================================
+Test                                   What it checks
+=====================================  ==============================================================
+``unit:safety_clkstop_*``              ``tb_elm_safety_clkstop``: watchdog armed, retirement stops,
+(``dv/unit/safety``, nine lines)       the core clock stops (held low) and restarts after a hold.
+                                       ``fault_fatal_o`` must rise within the timeout plus 120
+                                       reference cycles of the last retirement with no core-clock
+                                       edge, never before timeout - 1; from its rise to an
+                                       acknowledge after the restart it is checked at every change
+                                       (event-driven, so a gap between clock edges is seen) and at
+                                       every reference-clock edge; the core domain then shows the
+                                       expiry (``msafestat`` bits 10 and 14) and one fatal watchdog
+                                       record; the output falls within 3 reference cycles of the
+                                       acknowledge edge and stays low. Restart at 400 MHz
+                                       (``_nominal``), at a fifth of the reference clock
+                                       (49,000 ps: ``_slow``, ``_mgmt``, ``_ack_slow``) and at 80
+                                       times it (125 ps: ``_fast``, ``_ack_fast``); the whole test
+                                       at those ratios (``_slow_run``, ``_fast_run``); the clock
+                                       stopped after the expiry reached the core domain with its
+                                       event not yet recorded (``_pending``); an acknowledge raised
+                                       while the clock is stopped must leave the output high
+                                       (``_ack_*``)
+``safety_wdt_clkstop``,                the requirements' use case 3 with timers off: a read dropped
+``safety_wdt_clkstop_slow``,           (answered 600 cycles late, inside the drain bound, or lost
+``safety_wdt_clkstop_lost``            for good in ``_lost``); the core clock stops 100 cycles after
+                                       the drop for 700 reference cycles (``+clk_stop``,
+                                       ``elm_tb_clk_rst``) and restarts at 400 MHz or a fifth of
+                                       the reference clock (``+clk_restart_ps=49000``).
+                                       ``fault_fatal_o`` must rise while the clock is stopped
+                                       (``+fatal_in_stop``) and stay high until its acknowledge;
+                                       the safe state is requested (FATAL_SAFE) and granted; at the
+                                       grant no AXI ID may be open at the ports
+                                       (``+safe_open=none``) or, with the read lost for good,
+                                       exactly its ID
+``safety_grant_open``                  timers on, a read and a write-back response lost for good
+                                       (load access fault, bus-error interrupt, two bus-timeout
+                                       records), then the safety manager requests the safe state
+                                       at the program's mark (``+safe_state_at_mark=0``): at the
+                                       grant the IDs open at the ports are exactly the two dropped
+                                       transactions' IDs
+``axi_prot_paths``                     AxPROT of every AR and AW (``+prot_paths``): I-cache
+                                       refills, D-cache refills, a walker read that misses the
+                                       D-cache, a write-back, device loads from U (MPRV, MPP = U)
+                                       and from M, each path counted and required
+``safety_dc_bound``                    a double-bit injection into a dirty D-cache word, timers
+                                       off, a device load at the ROB head answered 200 cycles late:
+                                       the load of the corrupted word behind it detects the error
+                                       while the head waits; the cycles from detection to
+                                       ``fault_uncorrected_o`` are measured and checked against 16
+                                       (``+fault_latency_blocked``); the exception, FIRED and the
+                                       record (source 3, the word's address) are checked by the
+                                       program
+=====================================  ==============================================================
+
+Checks that run in every top-level test (``dv/tb``):
+
+* ``elm_tb_safe_check``: ``fault_fatal_o`` never falls before an acknowledge has risen; while
+  ``safe_state_grant_o`` is high, the AXI IDs open at the master port (counted by
+  ``elm_axi_checker`` from AR/R and AW/B, plus a valid AR or AW not yet accepted) equal the IDs
+  of the transactions the AXI model dropped and has not answered (none with
+  ``+safe_open=none``).
+* ``elm_tb_fault_latency``: for every error event at the safety unit's inputs (array ports, bus
+  timeout, write-back bus error, watchdog expiry) whose output was low, the cycles from
+  detection (the event's cycle minus the owner's register stage the specification gives: 1,
+  0 for the watchdog) to the rise of the output of its severity; a figure above 16 fails the
+  test. Each figure is printed (``fault latency:`` lines) with whether the ROB head was a
+  waiting device load. The D-cache write-back path registers its event twice; the unit's input
+  does not show it, so that path's figure is one cycle short.
+* AxPROT (``+prot_check`` or ``+prot_paths`` only): ``elm_tb_prot_paths`` names the path of
+  every master AR and AW by the bus interface's requester port that handed over the same
+  address (a D-cache refill of a line a walker asked for within 4,096 cycles is a walker read)
+  and the effective data privilege of a device access from the CSR state; ``elm_axi_checker``
+  compares AxPROT with the rule of ``doc/units/biu.rst`` and counts per path (``AxPROT
+  checked:`` line). It is off by default because the rule is new: on the RTL before the rule
+  every AR fails it.
+
+The safety manager model (``elm_tb_safety``) gives the fatal acknowledge a new edge every 64
+cycles while the output stays high, as ``doc/integration.rst`` asks of a manager whose first
+edge came before the watchdog's record.
+
+Results of the clock-stop bench (``BUILD_DIR=... python3 dv/scripts/run_tests.py -j 2
+--unit-only --filter clkstop``): on the RTL before the fatal hand-over rule, ``_nominal``,
+``_fast``, ``_fast_run`` and ``_ack_fast`` pass and five lines fail, listed in
+``dv/tests/known_fail.list``: ``_slow``, ``_mgmt``, ``_slow_run`` and ``_ack_slow`` with
+``fault_fatal_o fell 3161518 ps after it rose, before its acknowledge`` (a gap of about 70 ns
+after the restart at a fifth of the reference clock), ``_pending`` with ``fault_fatal_o not high
+184 reference cycles (msafewdt + 120) after the last retirement`` (the output never rose while
+the clock was stopped). With the hand-over rule (the record count crossing back) all nine
+pass, and so do the 26 other safety unit tests.
+
+Top-level results, Management configuration only (``BUILD_DIR=... python3
+dv/scripts/run_tests.py -j 2 --top-only --cfg management --filter safety_``, then ``--filter
+fault_lost`` and ``--filter axi_prot``; the Application configuration was not run):
+
+=============================  =========================================  ================================
+Test                           RTL before the rules                       RTL with the rules (scratch merge)
+=============================  =========================================  ================================
+``safety_wdt_clkstop``         pass                                       pass (grant 206 cycles after the
+                                                                          fatal fault, no ID open)
+``safety_wdt_clkstop_slow``    fails: ``fault_fatal_o fell 8684776 ps     pass (grant 211 cycles after,
+                               after it rose, before its acknowledge``    no ID open)
+``safety_wdt_clkstop_lost``    pass (exactly the dropped read's ID open)  pass (ID 2 open, the dropped
+                                                                          read's)
+``safety_grant_open``          pass                                       pass (IDs 1 and 3 open, the two
+                                                                          dropped transactions'; grant 6
+                                                                          cycles after the request)
+``axi_prot_paths``             fails: ``ARPROT 101 on a fetch refill``,   pass: ``AxPROT checked: 17 fetch
+                               the rule gives 111                         refill, 257 data refill, 1 walker
+                                                                          read, 193 write-back, 4 device (1
+                                                                          from U), 0 unnamed, 0 wrong``
+``safety_dc_bound``            fails: the safety unit's                   the same failure
+                               ``a_flags_uncorrectable`` on port 4 (FP
+                               register file), not analysed
+``fault_lost_*``, ``safety_``  as before, except ``safety_rf_inject``     the same
+``csr``, ``_ic_parity``,       (exit code 30) and ``safety_mmu_inject``
+``_ic_inject``                 (exit code 259), which fail in both runs
+=============================  =========================================  ================================
+
+On the scratch merge the testbench also compared the core's ``axi_open_ids_o`` with the IDs
+open at the ports in every grant cycle (a check the branch without that port cannot compile):
+no difference. The measured detection-to-output figures of these runs (``fault latency:``
+lines): bus timeouts (source 16) 4 cycles, the watchdog (source 18) 3 cycles; no figure was
+measured with the ROB head blocked (``safety_dc_bound`` stops before its load).
+
+A planted copy of the scratch merge with two bugs in ``elm_core`` (the safety unit's
+``.bus_idle_i(biu_idle)`` -> ``.bus_idle_i(1'b1)``: the grant ignores the bus; and
+``fault_uncorrected_o`` driven through a 16-cycle delay between the unit and the port), run with
+the same command: ``safety_wdt_clkstop`` and ``_slow`` fail with ``tb: safe state granted with
+AXI IDs 2 open at the ports, expected none`` (``elm_tb_safe_check``), ``_lost`` with ``tb: safe
+state granted without a uncorrected fault`` (granted before the drain bound abandoned the read),
+``safety_grant_open`` with ``tb: fault output 1 not raised 16 cycles after the detection of
+source 16`` (``elm_tb_fault_latency``); ``safety_dc_bound`` stops at the assertion above first.
+
+Planted copies of that RTL, each against the nine lines:
+
+==========================================================  ====================================
+Planted bug (old text -> new text)                          Caught by
+==========================================================  ====================================
+``elm_safety_wdt``: ``rec_cnt_q + RecCntWidth'(recorded_i)``  ``_slow``, ``_mgmt``, ``_slow_run``,
+-> ``rec_cnt_q + RecCntWidth'(expired_o)`` (hand-over at     ``_ack_slow`` (gap before the
+the expiry's arrival, before the record)                     acknowledge), ``_pending`` (no rise
+                                                             while stopped); with the RTL's own
+                                                             fall assertion removed, the bench's
+                                                             monitor reports each first
+``elm_safety``: ``fault_q[2] | wdt_fatal_ref`` ->            ``_nominal``, ``_fast``,
+``fault_q[2]`` (no reference-clock flop)                     ``_fast_run``, ``_ack_fast``,
+                                                             ``_pending`` (no rise within the
+                                                             bound)
+``elm_safety_wdt``: ``CoreLossCycles = 112`` -> ``126``      ``_nominal``, ``_fast``,
+                                                             ``_fast_run``, ``_ack_fast`` (no
+                                                             rise within timeout + 120)
+``elm_safety``: ``fault_q[2] | wdt_fatal_ref`` ->            ``_ack_slow``, ``_ack_fast`` (the
+``fault_q[2] | (wdt_fatal_ref & ~ack[2])`` (an acknowledge   output fell at the acknowledge
+while the clock is stopped lowers the output)                raised while stopped); first by the
+                                                             RTL's own fall assertion, by the
+                                                             bench's monitor with it removed
+==========================================================  ====================================
+
 Races
 -----
 
@@ -1622,7 +1789,6 @@ Not built yet
 - Interrupt tests run only with the co-simulation (the reference trace of Spike alone has no
   interrupts). The bus-error interrupt (cause 16, a custom local interrupt) has no Spike model:
   one on the trace fails the co-simulation.
-- A timeout test with the core clock stopped does not exist.
 - Snoops on a line locked by the walker's A/D compare-and-set, and the end-of-test write-back
   through Clean snoops, have no test; no top-level test holds a snoop with an AMO window.
 - A program whose tohost or fromhost lies in cacheable memory (the public riscv-tests
