@@ -172,13 +172,22 @@ Protocol rules the L2 can rely on (the design is in ``doc/units/dcache.rst``, "S
   A/D update (on any line), or a FENCE.I clean sweep delays the snoop until it ends (a window or an A/D update
   whose accesses hit ends within 8 and 10 cycles by design, not yet measured; a refill they need
   adds its duration).
-* Ordering with the core's own transactions on the same line: a write-back of the line already
-  in flight (an eviction) is completed first and answers the snoop (``hit`` = ``dirty`` = 1, its
-  error in ``resp``); a refill of the line in flight is completed first, then the snoop acts on
-  the refilled line; no new refill of the line is issued while the snoop is open. The L2 must
-  therefore serve the core's refills and write-backs while a snoop to the same line is open
-  (it must not wait for the snoop response to answer them). Device accesses are never cached
-  and never involve a snoop.
+* A snoop that needs a write-back of dirty data waits for a write-back buffer entry for at
+  most 4 cycles (``SnpWbbPrio``) while the core's evictions take entries; after that no new
+  eviction takes an entry before the snoop, so when all entries are in use the snoop has one in
+  the cycle after the first B response of the write-backs then in the buffer (each bounded by
+  the bus interface's write-response timer). Design bound from the RTL's priority rule, not yet
+  measured by a test.
+* Ordering with the core's own transactions on the same line: every write-back of the line in the
+  write-back buffer (an eviction, or the write-back of a FENCE.I clean sweep, also one ended early
+  by an interrupt or a flush) has its B before the snoop's response; the snoop answers ``hit`` = 1
+  for a line in the buffer, ``dirty`` = 1 when that write-back had not been sent at the snoop's
+  ordering point (so its B follows the request), and ERROR in ``resp`` when such a write-back of the line got SLVERR/DECERR while the snoop was open; two
+  write-backs of one line are never in flight on AXI together and leave in the order their data was
+  read; a refill of the line in flight is completed first, then the snoop acts on the refilled line;
+  no new refill of the line is issued while the snoop is open. The L2 must therefore serve the
+  core's refills and write-backs while a snoop to the same line is open (it must not wait for the
+  snoop response to answer them). Device accesses are never cached and never involve a snoop.
 * A write-back that arrives for a line the L2 is invalidating is the line's newest data and
   arrives before the response.
 * ``hit`` = 0 means no copy and no write-back in flight for the line; clean lines leave the

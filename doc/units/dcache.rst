@@ -103,6 +103,26 @@ DC2    SECDED correction of the selected code (about 0.7 ns) and classification 
 DC3    drain or scrub write of one (bank, way) macro; dirty bit set (not by a scrub).
 =====  ==============================================================================
 
+Tag-parity drops and writes in flight. The valid bits are shared by every pipe's tag copy, but
+each pipe checks the parity of its own copy, so a way may fail in one pipe's copy and hit
+through another's. A write must never be answered ``DcHit`` into a way that is dropped in the
+same cycle, and the severity of a drop must count a write that is about to set the way's dirty
+bit:
+
+* **Same-cycle drop (DC2).** A write (drain, AMO write, SC) in DC2 answers ``DcConflict``
+  (nothing performed) when, in the same cycle, another pipe's lookup in DC2 without a port
+  conflict found a tag-parity error in the write's hit way of the same set, or the snoop is in
+  SnpAct with a parity-failed way equal to the write's hit way in the same set (the sweep runs
+  only with the pipes empty). The replay misses (the way is dropped) and refetches the line;
+  a drop in an earlier cycle is already covered by the valid-bit compare in DC2. The compare
+  uses only the DC1-to-DC2 registers and the snoop's registered failed ways (a 6-bit set
+  compare and a way select, about 0.4 ns into the DC2 decision); it adds no path into the tag
+  copies.
+* **Dirty in flight (DC2, SnpAct).** A tag-parity drop in DC2 or by the snoop counts a failed
+  way as dirty (uncorrected event, ``trap``, ``ecc_err`` for a load with no other hit) when its
+  dirty bit is set or the DC3 write of that cycle (not a scrub) is into that set and way: that
+  write was answered ``DcHit`` one cycle earlier, and its data is lost with the line.
+
 Port priority on each data macro: drain write (DC3) > refill beat > victim readout > lookup
 read. ``DcConflict`` (replay at once) is reported for: a lookup whose hit way's data port was
 taken; a second pipe reading the same bank at a different set (the lower pipe owns the bank);
@@ -125,10 +145,29 @@ different banks.
 Writes on any port: a drain may come on the lookup port of any pipe (the LSU sends it on a
 port that its own operation leaves free, ``doc/units/lsu.rst`` "Store drain"); every rule above
 is per pipe. The LSU starts at most one drain per cycle and an AMO write or SC only with the
-pipes empty, so at most one write per cycle reaches DC2 and the single DC3 register
-(``a_one_write`` in ``elm_dcache_dc2``). In one cycle of three, chosen at random, the unit
-testbench's LSU model sends its drain on the lower pipe's port when that pipe takes no new
-operation, and the random tests fail if no drain went there.
+pipes empty, but the walker port's A/D compare-and-set write takes the last pipe's AG slot on
+its own (``elm_dcache_ptw``), so a drain on a lower pipe and that write can reach DC2 in the
+same cycle. There is one DC3 write register, so one write per DC2 cycle is performed:
+
+* **One write per cycle (DC2).** A write (drain, AMO write, SC) on a pipe below the last one
+  answers ``DcConflict`` and replays, performing nothing (no merge, no DC3 write, no dirty,
+  pseudo-LRU or reservation update, no MSHR allocation, no event), whenever the last pipe has,
+  in the same DC2 cycle, a write lookup whose DC1 found a hit (through the tags or a refilled
+  chunk) and no port conflict. The last pipe's write then follows the rules above and below
+  unchanged. The condition uses only the DC1-to-DC2 registers (three gates into the DC2
+  decision), so the lower write may replay even when the last pipe's write ends up not
+  performed (a rare extra replay). The last pipe wins because the A/D write comes only there
+  and holds snoops while it waits (its replay would lengthen the lock), while a drain's replay
+  costs the LSU one pass.
+* Checked by ``a_one_write`` (at most one write hit per DC2 cycle) and ``a_hit_written``
+  (``elm_dcache_dc2``): every ``DcHit`` answer to a write that is performed (not killed, not
+  an SC failure, not a write into a poisoned line) has its set, way, bank and merged bytes in
+  the DC3 register of the next cycle, so no hit is answered to a write whose data does not
+  reach the array; ``a_no_write_into_drop``: no write hit into a way dropped in the same cycle.
+
+In one cycle of three, chosen at random, the unit testbench's LSU model sends its drain on the
+lower pipe's port when that pipe takes no new operation, and the random tests fail if no drain
+went there.
 
 Drain pipelining: a drain's word may be written by the drain one or two passes ahead of it
 after it was read; the DC2 merge takes the word from the DC3 register or from the register of
@@ -200,11 +239,28 @@ WBB state     Meaning / transition
 ============  =======================================================================
 ``WbbIdle``   free
 ``WbbWait``   reserved by an MSHR, victim not read yet
-``WbbFull``   data captured; one entry at a time, lowest index first, sends AW (ID =
-              entry index, INCR, 4 x 16 bytes), then its four W beats, each decoded by
-              two SECDED decoders
+``WbbFull``   data captured; one entry at a time, oldest capture first (below), sends AW
+              (ID = entry index, INCR, 4 x 16 bytes), then its four W beats, each decoded
+              by two SECDED decoders
 ``WbbResp``   waiting for B; SLVERR/DECERR pulses ``bus_err_irq_o``; then free
 ============  =======================================================================
+
+Send order. The buffer may hold two write-backs of one line: the clean sweep writes a line
+back and leaves it valid, a later store dirties it again, and an eviction or a Clean snoop
+writes it back again (a sweep ended by an interrupt or a flush leaves its entries waiting for
+their B). The AXI IDs are the entry indices, so two write-backs of one line in flight at once
+could reach memory in either order. Rules (``elm_dcache_wbb``):
+
+* **Oldest first.** Entries are ordered by the cycle their data was captured (an age matrix,
+  ``elm_age_matrix``, written at each capture); of the entries in ``WbbFull`` that may send,
+  the oldest sends next.
+* **One line in flight.** An entry in ``WbbFull`` does not send its AW while another entry of
+  the same line is in ``WbbResp`` (its B not received); a younger entry of another line may
+  pass it. So the write-backs of one line reach memory one after the other, oldest first.
+* Timing: the same-line compares (50-bit line addresses between registers, about 0.5 ns) and
+  the age select (about 0.3 ns) feed the send-state registers; nothing else waits for them.
+* Checked by ``a_line_order``: no AW selected for a line while another entry of that line waits
+  for its B, and none while an older full entry of the same line waits to send.
 
 Protection and containment
 --------------------------
@@ -224,9 +280,9 @@ double-bit, clean line                 the way is dropped, ``DcConflict``; the r
                                        copy in memory)
 double-bit, dirty line, load           ``DcHit`` with ``ecc_err`` (precise exception on the
                                        load); uncorrected event; the word stays as stored
-double-bit, dirty line, partial write  merged and written with two check bits inverted
-                                       (weight-2 syndrome): the word stays poisoned and reads
-                                       as a double-bit error; a write of the whole
+double-bit, dirty line, partial write  merged and written with the poison code (below): the
+                                       word stays poisoned and reads as a double-bit error,
+                                       also after one more bit flip; a write of the whole
                                        doubleword writes good data; uncorrected event
 double-bit, chunk of a refilling line  ``DcConflict`` (no event yet): the replay after the
                                        refill finds it in a valid line
@@ -253,6 +309,22 @@ poisoned line (no event)               the refill had SLVERR, DECERR or the bus 
                                        A write is never merged into it (below): the line
                                        stays clean, so it is never written back
 =====================================  ======================================================
+
+Poison code of a word. A partial write into a word with a double-bit error in dirty data
+stores the merged data with its check bits XORed with the poison syndrome 8'h7F
+(``PoisonSyndrome`` in ``elm_dcache_dc2``: check bits 0 to 6, code bits 64 to 70, inverted),
+so the stored word's syndrome is 8'h7F, of weight 7, whatever its data. Every column of the
+Hsiao matrix of ``elm_secded72_pkg`` has weight 1, 3 or 5, so 8'h7F is no column and the
+decoder reports a double-bit error; one more flip of any of the 72 bits gives 8'h7F XOR that
+column, of even weight 2, 4 or 6 and never zero: again a double-bit error, never a
+correctable or a good word, so a single upset can never make the scrub write a poisoned word
+back as good data. (A weight-2 pattern of two check bits is one check-bit flip from a
+weight-1 column and would read as a corrected word.) Two more flips may reach a correctable
+word, which is beyond the SECDED guarantee. The XOR is on the DC3 encoder's output, as
+before (no new path). Checked at elaboration in ``elm_dcache_dc2`` against
+``elm_secded72_pkg::DataColumns`` and the check-bit columns (the syndrome is no column, and
+no single flip of the 72 code bits gives zero or a column), and at run time by
+``a_poison_syndrome`` (every poisoned DC3 word has that syndrome).
 
 Writes into a poisoned line. The bytes of a poisoned line that a store does not write were
 never received from memory (the refill failed; after a time-out they are zeros, not memory's
@@ -302,9 +374,15 @@ the write-back buffer's event always taken, the sweep and a snoop never both in 
 line-state phase, no readout in a cycle that writes its way, no write-back through a tag that
 failed parity, the snoop response stable until taken and never dirty without hit, no write
 merged into a poisoned line and no way both poisoned and dirty, no snoop past SnpWait while
-a hold is active and no grant with a snoop open, no walker lookup sent while the head
-sequencer holds the pipes, and known values on every
-valid and request output.
+a hold is active and no grant with a snoop open, no ``DcHit`` to a write whose word does not
+reach the DC3 register (``a_hit_written``), no write hit into a way dropped in the same cycle
+(``a_no_write_into_drop``), the poison syndrome on every poisoned DC3 word
+(``a_poison_syndrome``), no snoop response while a write-back of its line is in the buffer
+(``a_snoop_after_wb``), one snoop tag event per error (``a_snoop_one_event``), the snoop's
+write-back buffer priority held until it has its entry (``a_prio_held``), the write-back order
+of one line (``a_line_order``), a walker write only after an equal read
+(``a_cas_write_after_read``), no walker lookup sent while the head sequencer holds the pipes,
+and known values on every valid and request output.
 
 Device port
 -----------
@@ -363,39 +441,70 @@ SnpTag     reads the set's tags from the last pipe's copy when that pipe has no 
            ``SnpSlotWait`` (2) cycles it takes the port from the lookup, which replays; a
            refill's tag write goes first
 SnpCmp     tag compare and parity (0.22 ns + 0.5 ns, registered)
-SnpAct     the ordering point, one cycle: the hit way is checked still valid; ways whose tag
-           failed parity are dropped (an event, which may have to wait a cycle); Invalidate
-           drops the line (dirty data is discarded), Clean marks a dirty line clean, and
-           CleanInvalidate drops it; a dirty line to be cleaned gets a write-back buffer
-           entry (after an MSHR's victim and the sweep, else the step repeats); an
+SnpAct     the ordering point: the hit way is checked still valid; ways whose tag failed
+           parity are dropped in the cycle their event is granted (the event may have to wait
+           a cycle), also when the step then repeats for a write-back buffer entry: the
+           repeated step finds them invalid and has no event (one event per error);
+           Invalidate drops the line (dirty data is discarded), Clean marks a dirty line
+           clean, and CleanInvalidate drops it; a dirty line to be cleaned gets a write-back
+           buffer entry (after an MSHR's dirty victim, else the step repeats; after
+           ``SnpWbbPrio`` = 4 cycles of asking the snoop has priority, below); an
            invalidating snoop pulses ``snoop_inv_o`` with the line, whether it was present or
            not (a clean line may have left silently); the LR reservation of the line is
-           cleared when its way turns invalid. A line not in the tags but in the write-back
-           buffer (evicted, written back or waiting for its B) is answered from that entry.
-           Path: valid and dirty bit select (about 0.5 ns), write-back buffer line compare
-           (about 0.5 ns), grants (about 0.3 ns)
+           cleared when its way turns invalid. Path: valid and dirty bit select (about 0.5 ns),
+           write-back buffer line compare (about 0.5 ns), grants (about 0.3 ns); the priority
+           flag and the failed ways come from registers
 SnpRead    reads the dirty line out into its entry (after a victim readout and the sweep's,
            with no write in DC1..DC3 and no refill beat in its way); the way stays held
-SnpWbb     waits for the write-back's B response: SLVERR/DECERR gives ``SnoopRespError``
-SnpRsp     ``rsp_valid`` with ``hit`` (the line was in the tags or the write-back buffer),
-           ``dirty`` (it held dirty data: written back for Clean and CleanInvalidate,
-           discarded for Invalidate)
+SnpWbb     waits until no write-back buffer entry holds the line: its own write-back, an
+           eviction of the line found there, a clean sweep's write-back of a line still
+           valid (below, "Ordering"); the line compare is between registers, into the state
+           register
+SnpRsp     ``rsp_valid`` with ``hit`` (the line was in the tags or the write-back buffer at
+           the ordering point), ``dirty`` (dirty data of the line: written back by the snoop
+           for Clean and CleanInvalidate, discarded for Invalidate, or held by a write-back
+           buffer entry that had not sent its AW at the ordering point) and ``resp`` ERROR
+           when a write-back of the line got SLVERR/DECERR while the snoop was open
 =========  ===================================================================================
 
-Latency bound: a snoop with nothing to wait for in SnpWait and no dirty data is answered 5
-cycles after its request handshake (SnpWait, SnpTag, SnpCmp, SnpAct, then ``rsp_valid``), and at
-most ``SnpSlotWait`` + 2 = 4 cycles later under any lookup traffic, streaming loads included
-(one cycle for a refill's tag write, one for a waiting event). Dirty data adds the readout (at
-most 3 cycles behind writes in flight) and the write-back up to its B; a refill of the line, an
-AMO window or A/D lock on the line (bounds in "Line holds") or the clean sweep adds its own
+Latency bound: a snoop with nothing to wait for in SnpWait and no dirty data is answered 5 cycles
+after its request handshake (SnpWait, SnpTag, SnpCmp, SnpAct, then ``rsp_valid``), and at most
+``SnpSlotWait`` + 2 = 4 cycles later under any lookup traffic, streaming loads included (one cycle
+for a refill's tag write, one for a waiting event). Dirty data adds the wait for a write-back buffer
+entry (bound below), the readout (at most 3 cycles behind writes in flight) and the write-back up to
+its B; a write-back of the line already in the buffer adds the time to its B; a refill of the line,
+an AMO window or A/D lock on the line (bounds in "Line holds") or the clean sweep adds its own
 duration. The directed unit test measured 6 cycles for a clean or absent line, counted from the
 cycle the request is first valid.
 
 Ordering with the other paths to the same line:
 
-* Write-back (an evicted dirty line in the write-back buffer): the snoop answers after that
-  write-back's B, with ``hit`` = ``dirty`` = 1 and its error, so the L2 has the data before the
-  response. A refill of the line waits for that B as well (MSHR rule).
+* Write-back (an evicted dirty line, or a line the clean sweep wrote back, in the write-back
+  buffer): the response waits in SnpWbb while any entry of the write-back buffer holds the
+  line (``WbbWait``, ``WbbFull`` or ``WbbResp``), so it never comes before a write-back of its
+  line has its B, also when the line is still valid and clean in the tags (a sweep ended by
+  an interrupt or a flush leaves its entries waiting for their B). The ordering point may come
+  before that B: the entry's data is older than the line in the tags, the send order of one
+  line ("Write-back buffer") puts it before the snoop's own write-back, and no new entry of the
+  line can enter while the snoop is open (its line takes no write and no allocation, and it is
+  clean or invalid after the ordering point). ``hit`` = 1 for a line in the buffer at the
+  ordering point; ``dirty`` = 1 only when one of its entries had not sent its AW then, so its
+  B follows the request: an entry already sent may have been answered on AXI before the
+  request (the bus interface registers the B), and the L2 then had the data before it asked.
+  ``resp`` is ERROR when the B of any write-back of the line while the snoop is open (its own
+  or one it waited for) was SLVERR/DECERR. A refill of the line waits for those B responses as
+  well (MSHR rule). Checked by ``a_snoop_after_wb`` (no response while an entry holds the
+  line).
+* Write-back buffer entry for the snoop (bound): SnpAct asks for an entry while MSHRs with
+  dirty victims may take them first. After ``SnpWbbPrio`` = 4 cycles of asking (counted from
+  the first SnpAct cycle that asks, in ``elm_dcache_snoop``; the flag is a register, ANDed into
+  the free-entry signal of DC2 and ``mshr_avail``), no allocation with a dirty victim takes an
+  entry (such a miss answers ``DcNoMshr``) until the snoop has its entry; the sweep does not
+  run while the snoop is in SnpAct. So the snoop has its entry at most 4 cycles after it first
+  asks, or, when every entry is in use then, in the cycle after the first of those entries is
+  freed by its B (each write-back is bounded by the bus interface's write-response timer; an
+  entry still in ``WbbWait`` first needs its victim readout, which waits for writes in
+  DC1..DC3). Checked by ``a_prio_held`` (the priority stays until the snoop leaves SnpAct).
 * Refill: the snoop waits for the refill to complete; the line is then valid and the snoop acts
   on it. Loads served by the refill before the ordering point read the old data, which is
   allowed (they are ordered before the snoop); the LSU's search on ``snoop_inv_o`` orders
@@ -458,28 +567,36 @@ Rules (``elm_dcache_hold``, ``elm_dcache_snoop``, ``elm_dcache_ptw``, ``elm_lsu_
   the request until the AMO ends: the write pass's DC2 outcome, an exception outcome of the
   read pass, or a flush. The LSU exports it as ``amo_win_req_o`` / ``amo_win_gnt_i``.
 * **Walker port (``elm_dcache_ptw``).** A compare-and-set takes the lock only in a cycle with
-  ``lock_gnt_i``. While the lock is held, its read and write lookups take the last pipe's AG
-  slot before an LSU lookup, which answers ``DcConflict`` and replays, so that the lock's
-  duration does not depend on LSU traffic.
-* **Bounds.** AMO window: granted in cycle g, the read pass is in AG at g+1 and DC2 at g+3,
-  the compute cycle at g+4, the write pass in AG at g+5 and DC2 at g+7; the request falls at
-  g+8, the cycle of the write's DC3 array write. A waiting snoop leaves SnpWait in g+8 and
-  reaches its ordering point at g+11 at the earliest, after the write. A write pass that
-  carries an ordering mark (``HuCpl``, ``doc/units/lsu.rst``) keeps the request through its
-  completion pass: 4 cycles more. A/D lock: taken in cycle
-  t, the read is in AG at t+4 (three cycles for older writes to leave DC3), DC2 at t+6; the
-  write in AG at t+7, DC2 at t+9, DC3 at t+10; the lock is valid in t+1..t+10 and a waiting
-  snoop leaves SnpWait at t+11 (a failed compare ends the lock at t+7). So a snoop waits at
-  most 8 (window; 12 with a completion pass) or 10 (lock) cycles for a hold whose lookups
-  hit; each ``DcConflict`` replay
-  of one of those lookups adds 3 cycles, a miss adds its refill (bounded by the bus
-  interface's response timer) and ``DcNoMshr`` the wait for a free MSHR and write-back entry.
-  These are design bounds from the pipeline timing above; no test measures them yet
-  (``doc/known_issues.rst``). A window and a lock may overlap (the head sequencer's hold, below, drops a lock not in the
-  pipe, which ends it). A hold waits for at most one snoop: the snoop open at the request is
-  answered (its waits are for refills, write-backs, the sweep and the L2's ``rsp_ready``, none
-  of which depends on the hold's requester), no second snoop is accepted before that
-  response, and the hold wins the cycle in which the next one is accepted.
+  ``lock_gnt_i``. The lock refuses only LSU lookups of the same PA[11:3] and the victim choice does
+  not avoid the locked line, so another miss may evict the PTE line between the read and the write.
+  Rule: the write step is performed only as a ``DcHit`` without ``poisoned``; any other answer to
+  the write step (``DcMiss``, ``DcNoMshr``, ``DcConflict``, or ``DcHit`` with ``poisoned``) starts
+  the compare-and-set again from its read step, under the same lock (a ``DcMiss`` first waits for
+  its MSHR, ``DcNoMshr`` for ``mshr_avail``), so the write always follows a read and an equal
+  compare of the line as it is in the cache. The decision is in the walker port's slot state (DC2
+  outcome into its registers), no new path into the cache. Checked by ``a_cas_write_after_read``
+  (``elm_dcache_ptw``): a write step is sent only after a read step of the same slot answered
+  ``DcHit`` with equal data and no error, with no write-step answer in between. While the lock is
+  held, its read and write lookups take the last pipe's AG slot before an LSU lookup, which answers
+  ``DcConflict`` and replays, so that the lock's duration does not depend on LSU traffic.
+* **Bounds.** AMO window: granted in cycle g, the read pass is in AG at g+1 and DC2 at g+3, the
+  compute cycle at g+4, the write pass in AG at g+5 and DC2 at g+7; the request falls at g+8, the
+  cycle of the write's DC3 array write. A waiting snoop leaves SnpWait in g+8 and reaches its
+  ordering point at g+11 at the earliest, after the write. A write pass that carries an ordering
+  mark (``HuCpl``, ``doc/units/lsu.rst``) keeps the request through its completion pass: 4 cycles
+  more. A/D lock: taken in cycle t, the read is in AG at t+4 (three cycles for older writes to leave
+  DC3), DC2 at t+6; the write in AG at t+7, DC2 at t+9, DC3 at t+10; the lock is valid in t+1..t+10
+  and a waiting snoop leaves SnpWait at t+11 (a failed compare ends the lock at t+7). So a snoop
+  waits at most 8 (window; 12 with a completion pass) or 10 (lock) cycles for a hold whose lookups
+  hit; each ``DcConflict`` replay of one of those lookups adds 3 cycles (a write step of the lock
+  that does not hit adds its read and write again: 6 cycles, plus a refill on a miss), a miss adds
+  its refill (bounded by the bus interface's response timer) and ``DcNoMshr`` the wait for a free
+  MSHR and write-back entry. These are design bounds from the pipeline timing above; no test
+  measures them yet (``doc/known_issues.rst``). A window and a lock may overlap (the head
+  sequencer's hold, below, drops a lock not in the pipe, which ends it). A hold waits for at most
+  one snoop: the snoop open at the request is answered (its waits are for refills, write-backs, the
+  sweep and the L2's ``rsp_ready``, none of which depends on the hold's requester), no second snoop
+  is accepted before that response, and the hold wins the cycle in which the next one is accepted.
 * **No deadlock.** A snoop waits for a hold only once the hold is granted, and a granted
   hold's lookups are never refused for that snoop (freeze lifted); a hold waits only for a
   snoop that was open before it and waits for nothing the hold's requester owns.
@@ -532,6 +649,21 @@ What the unit tests must show
   the bounds above;
 * no walker lookup in DC1..DC3 between the first and the last pass of an AMO, LR or SC at the
   head;
+* one write per cycle: a drain on pipe 0 in the DC2 cycle of a write with a DC1 hit on the
+  last pipe answers ``DcConflict`` and its replay is performed (the memory image keeps both
+  stores); a write in the DC2 cycle of a tag-parity drop of its way by the other pipe or the
+  snoop answers ``DcConflict`` and is performed by its replay after the refetch; a drop in the
+  DC3 cycle of a write into the failed way is an uncorrected event;
+* snoop ordering against write-backs: a snoop of a line whose write-back (sweep ended early, or
+  eviction) is still waiting for its B is answered only after that B, and ``dirty`` only when
+  the write-back's B follows the request; two write-backs of one line reach the AXI model one
+  after the other, in data order; one tag-parity event per snoop while SnpAct waits for a
+  write-back buffer entry; a snoop needing an entry under steady dirty evictions has it within
+  the bound of "Ordering";
+* the walker port: a compare-and-set whose write step misses or conflicts reads and compares
+  again before it writes;
+* the poison code: a poisoned word and each of its 72 single flips decode as double-bit
+  errors;
 * writes into a poisoned line (refill SLVERR, DECERR, time-out): a drain or AMO write is not
   performed, the line is never written back, ``bus_err_irq_o`` pulses once per write that
   was not killed, an SC fails, and loads of the line take the precise access fault; the
