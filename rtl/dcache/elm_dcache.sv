@@ -142,6 +142,7 @@ module elm_dcache
   logic wbb_free;
   logic [WbbW-1:0] wbb_free_idx;
   logic [NumWbb-1:0] wbb_busy;
+  logic [NumWbb-1:0] wbb_sent;
   logic [NumWbb-1:0][LineW-1:0] wbb_line;
   logic [NumWbb-1:0] wbb_done;
   logic wbb_done_err;
@@ -245,6 +246,9 @@ module elm_dcache
   logic snp_ev_want;
   elm_safety_pkg::err_event_t snp_ev;
   logic snp_ev_grant;
+  way_vec_t snp_drop;
+  logic snp_wbb_prio;
+  logic wbb_free_victim;
 
   // ---------------------------------------------------------------------------------------------
   // Arrays
@@ -384,7 +388,7 @@ module elm_dcache
       .mshr_way_i      (mshr_way),
       .mshr_free_i     (mshr_free),
       .mshr_alloc_idx_i(mshr_alloc_idx),
-      .wbb_free_i      (wbb_free),
+      .wbb_free_i      (wbb_free_victim),
       .res_valid_i     (res_valid),
       .res_addr_i      (res_addr),
       .snp_open_i      (snp_frz_open),
@@ -392,6 +396,7 @@ module elm_dcache
       .snp_resv_i      (snp_resv),
       .snp_set_i       (snp_resv_set),
       .snp_way_i       (snp_resv_way),
+      .snp_drop_i      (snp_drop),
       .ev_busy_i       (wbb_err.valid),
       .alloc_valid_o   (alloc_valid),
       .alloc_pa_o      (alloc_pa),
@@ -545,6 +550,11 @@ module elm_dcache
       .tag_rdata_i   (tm_rdata[Last]),
       .valid_i       (valid),
       .dirty_i       (dirty),
+      .dc3_valid_i   (dc3_valid),
+      .dc3_scrub_i   (dc3_scrub),
+      .dc3_set_i     (dc3_set),
+      .dc3_way_i     (dc3_way),
+      .drop_o        (snp_drop),
       .upd_valid_o   (snp_upd_valid),
       .upd_set_o     (snp_upd_set),
       .upd_inv_o     (snp_upd_inv),
@@ -557,9 +567,11 @@ module elm_dcache
       .snoop_inv_o   (snoop_inv_o),
       .wbb_busy_i    (wbb_busy),
       .wbb_line_i    (wbb_line),
+      .wbb_sent_i    (wbb_sent),
       .wbb_done_i    (wbb_done),
       .wbb_done_err_i(wbb_done_err),
       .wbb_free_idx_i(wbb_free_idx),
+      .wbb_prio_o    (snp_wbb_prio),
       .rsv_req_o     (snp_rsv_req),
       .rsv_gnt_i     (snp_rsv_gnt),
       .rd_req_o      (snp_rd_req),
@@ -695,6 +707,7 @@ module elm_dcache
       .fill_idx_i     (rd_fill_wbb),
       .fill_code_i    (rd_code),
       .busy_o         (wbb_busy),
+      .sent_o         (wbb_sent),
       .line_o         (wbb_line),
       .done_o         (wbb_done),
       .done_err_o     (wbb_done_err),
@@ -717,8 +730,12 @@ module elm_dcache
       .axi_rsp_i(dev_axi_rsp_i)
   );
 
+  // A snoop that has asked for a write-back buffer entry for SnpWbbPrio cycles gets the next
+  // free one: misses with a dirty victim see no free entry meanwhile (DcNoMshr). From registers.
+  assign wbb_free_victim        = wbb_free && !snp_wbb_prio;
+
   assign dc_status_o.busy       = MaxMshrs'(mshr_busy);
-  assign dc_status_o.mshr_avail = mshr_free && wbb_free;
+  assign dc_status_o.mshr_avail = mshr_free && wbb_free_victim;
 
   always_comb begin : status_chunks
     dc_status_o.chunk_done = '0;

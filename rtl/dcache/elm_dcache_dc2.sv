@@ -13,7 +13,9 @@
 //   allocation on the line of an open snoop replays. Merges the drain's bytes with the word
 //   (or the newer copy written one or two cycles before) into the DC3 write register. A write
 //   into a poisoned line (its refill failed) is never merged: a drain or AMO write completes
-//   unperformed (poison_drop_o, the bus-error interrupt), an SC fails.
+//   unperformed (poison_drop_o, the bus-error interrupt), an SC fails. One write per DC2 cycle
+//   (one DC3 register): a lower pipe's write replays beside a last-pipe write that hit in DC1,
+//   and a write replays into a way that another pipe or the snoop drops for tag parity now.
 // Latency: DC1 results registered at the end of DC1, responses combinational in DC2, the drain
 //   or scrub write in DC3 (the cycle after).
 // Handshakes: dc_kill_i in DC2 cancels the allocation and the drain write of its pipe.
@@ -69,6 +71,7 @@ module elm_dcache_dc2
     input logic snp_resv_i,  // the snoop holds a way
     input logic [SetW-1:0] snp_set_i,  // its set
     input logic [WayW-1:0] snp_way_i,  // its way
+    input logic [NumWays-1:0] snp_drop_i,  // ways the snoop may drop for tag parity (snp_set_i)
     input logic ev_busy_i,  // the event port is taken
     // ---- Allocation (to the MSHRs and the WBB) --------------------------------------------------
     output logic alloc_valid_o,  // allocate an MSHR
@@ -108,9 +111,31 @@ module elm_dcache_dc2
   typedef logic [WayW-1:0] way_t;
   typedef logic [CodeWidth-1:0] code_t;
 
-  // Two check bits inverted: the syndrome has weight two, so the word reads as a double-bit
-  // error however its data bits are merged later (poison kept through partial writes).
-  localparam code_t PoisonMask = code_t'(3) << 64;
+  // Poison code: the check bits XORed with a weight-7 syndrome. Hsiao columns have weight 1, 3
+  // or 5, so the word reads as a double-bit error however its data bits are merged later, and
+  // one further flip of any bit gives an even, non-zero syndrome: still a double-bit error,
+  // never a corrected word (checked at elaboration against elm_secded72_pkg below).
+  localparam logic [7:0] PoisonSyndrome = 8'h7f;
+  localparam code_t PoisonMask = {PoisonSyndrome, 64'b0};
+  localparam int unsigned Last = NumAgus - 1;  // the pipe of the walker port's A/D write
+
+  // The poison syndrome is no column of the matrix, and no single flip turns it into zero or a
+  // column (a correctable word).
+  function automatic logic poison_code_ok();
+    logic [CodeWidth-1:0][7:0] cols;
+    logic ok;
+    for (int unsigned i = 0; i < 64; i++) cols[i] = elm_secded72_pkg::DataColumns[i];
+    for (int unsigned i = 0; i < 8; i++) cols[64+i] = 8'(1) << i;
+    ok = (PoisonSyndrome != '0);
+    for (int unsigned i = 0; i < CodeWidth; i++) begin
+      if (PoisonSyndrome == cols[i]) ok = 1'b0;
+      if ((PoisonSyndrome ^ cols[i]) == '0) ok = 1'b0;
+      for (int unsigned j = 0; j < CodeWidth; j++) begin
+        if ((PoisonSyndrome ^ cols[i]) == cols[j]) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
 
   function automatic logic is_wr(dc_op_e op);
     return (op == DcOpStore) || (op == DcOpSc);
@@ -203,6 +228,10 @@ module elm_dcache_dc2
   logic [NumAgus-1:0] frozen;  // the line of an open snoop
   logic [NumAgus-1:0] snp_vic;  // the victim is the way an open snoop holds
   logic [NumAgus-1:0] stale_wr;  // a write whose tag hit was invalidated since DC1
+  logic [NumAgus-1:0] wr_lose;  // a write beside a last-pipe write hit: it replays
+  logic [NumAgus-1:0] pre_ok;  // no port conflict, no stale or losing write
+  logic [NumAgus-1:0] drop_wr_way;  // a write whose hit way may be dropped in this cycle
+  logic [NumAgus-1:0] perr_dirty;  // a parity-failed way is dirty or being written in DC3
 
   always_comb begin : facts
     for (int unsigned p = 0; p < NumAgus; p++) begin
@@ -228,11 +257,43 @@ module elm_dcache_dc2
           if ((q != p) && (s2_q[q].way == s2_q[p].way)) line_dirty[p] = 1'b1;
         end
       end
-      frozen[p]   = snp_open_i && (snp_line_i == s2_q[p].req.pa[PAddrWidth-1:SetIdxLsb]);
-      snp_vic[p]  = snp_resv_i && (snp_set_i == set) && (snp_way_i == s2_q[p].vic_way);
+      frozen[p] = snp_open_i && (snp_line_i == s2_q[p].req.pa[PAddrWidth-1:SetIdxLsb]);
+      snp_vic[p] = snp_resv_i && (snp_set_i == set) && (snp_way_i == s2_q[p].vic_way);
       // A write whose DC1 tag hit has been invalidated since (an allocation, an error or a
       // snoop of the previous cycle) would land in a line that has left the cache.
       stale_wr[p] = is_wr(s2_q[p].req.op) && s2_q[p].tag_hit && !valid_i[set][s2_q[p].way];
+      // One DC3 register: a lower pipe's write replays beside a last-pipe write that hit in DC1
+      // (the walker port's A/D write comes on the last pipe on its own). From the DC1-to-DC2
+      // registers only, so the decision does not wait for the last pipe's classification.
+      wr_lose[p] = (p != Last) && is_wr(s2_q[p].req.op) && vld_q[Last] &&
+          is_wr(s2_q[Last].req.op) && s2_q[Last].hit && !s2_q[Last].conflict;
+      pre_ok[p] = vld_q[p] && !s2_q[p].conflict && !stale_wr[p] && !wr_lose[p];
+      // The failed ways lose their data: a DC3 write of this cycle (answered DcHit one cycle
+      // ago), whose dirty bit is set only at the end of this cycle, counts as dirty data.
+      perr_dirty[p] = s2_q[p].perr_dirty || (|(s2_q[p].perr & dirty_i[set])) ||
+                      (dc3_vld_q && !dc3_q.scrub && (dc3_q.set == set) &&
+                       s2_q[p].perr[dc3_q.way]);
+    end
+  end
+
+  // Each pipe checks the parity of its own tag copy, while the valid bits are shared: a write
+  // hit through one copy into a way that another pipe (through its copy) or the snoop drops for
+  // a tag-parity error in this cycle would be answered DcHit and lost with the way. It replays
+  // instead, and the replay misses and refetches the line. From registers (the DC1-to-DC2
+  // registers and the snoop's SnpAct registers): a set compare and a way select.
+  always_comb begin : drop_guard
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      set_t set;
+      logic wr_hit;
+      set = s2_q[p].req.pa[SetIdxLsb+:SetW];
+      wr_hit = is_wr(s2_q[p].req.op) && s2_q[p].hit;
+      drop_wr_way[p] = wr_hit && (snp_set_i == set) && snp_drop_i[s2_q[p].way];
+      for (int unsigned q = 0; q < NumAgus; q++) begin
+        if ((q != p) && pre_ok[q] && (s2_q[q].req.pa[SetIdxLsb+:SetW] == set) &&
+            s2_q[q].perr[s2_q[p].way] && wr_hit) begin
+          drop_wr_way[p] = 1'b1;
+        end
+      end
     end
   end
 
@@ -254,7 +315,7 @@ module elm_dcache_dc2
       logic is_load;
       is_load = !is_wr(s2_q[p].req.op);
       err = s2_q[p].hit && (dec_single[p] || dec_double[p]);
-      base_ok[p] = vld_q[p] && !s2_q[p].conflict && !stale_wr[p];
+      base_ok[p] = pre_ok[p] && !drop_wr_way[p];
       pe[p] = base_ok[p] && (|s2_q[p].perr);
       wr_wait[p] = base_ok[p] && !pe[p] && !is_load && s2_q[p].hit && s2_q[p].mshr_only;
       frz_wr[p] = base_ok[p] && !pe[p] && !wr_wait[p] && !is_load && s2_q[p].hit && frozen[p];
@@ -284,11 +345,11 @@ module elm_dcache_dc2
         // A dirty way lost through its tag is uncorrected; a load that finds no other hit
         // takes the precise exception itself, otherwise the safety unit requests it.
         ev_o[p].err.valid         = ev_grant[p];
-        ev_o[p].err.uncorrectable = s2_q[p].perr_dirty;
+        ev_o[p].err.uncorrectable = perr_dirty[p];
         ev_o[p].err.addr          = {s2_q[p].req.pa[PAddrWidth-1:SetIdxLsb], 6'b000000};
         ev_o[p].err.syndrome      = 8'h01;
         ev_o[p].src               = SrcDcTag;
-        ev_o[p].trap              = s2_q[p].perr_dirty && !(!is_wr(s2_q[p].req.op) && !s2_q[p].hit);
+        ev_o[p].trap              = perr_dirty[p] && !(!is_wr(s2_q[p].req.op) && !s2_q[p].hit);
       end else begin
         // A double-bit error in a clean line is recovered by refetch (corrected severity);
         // in dirty data it is uncorrected, and the load that reads it traps on it.
@@ -360,7 +421,7 @@ module elm_dcache_dc2
           inv_set_o[p]   = set;
           inv_ways_o[p]  = s2_q[p].perr;
         end
-        if (ev_grant[p] && is_load && s2_q[p].perr_dirty && !s2_q[p].hit) begin
+        if (ev_grant[p] && is_load && perr_dirty[p] && !s2_q[p].hit) begin
           dc_rsp_o[p].status  = DcHit;
           dc_rsp_o[p].ecc_err = 1'b1;
         end else begin
@@ -558,6 +619,9 @@ module elm_dcache_dc2
   if (NumAgus < 1 || NumAgus > elm_cfg_pkg::MaxAgus) begin : gen_chk_agus
     $fatal(1, "elm_dcache_dc2: Cfg.num_agus must be in 1..MaxAgus");
   end
+  if (!poison_code_ok()) begin : gen_chk_poison
+    $fatal(1, "elm_dcache_dc2: PoisonSyndrome is one flip from a correctable word");
+  end
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
@@ -581,7 +645,32 @@ module elm_dcache_dc2
       wr_hit_vec()
   ) && ((wr_hit_vec() & poisoned_vec()) == '0))
   else $error("elm_dcache_dc2: a write merged into a poisoned line");
+  // A poisoned word stays a double-bit error: the code written has the poison syndrome.
+  a_poison_syndrome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dc3_vld_q && dc3_q.poison |-> (syndrome_of(
+      dc3_code_q
+  ) == PoisonSyndrome))
+  else $error("elm_dcache_dc2: a poisoned word written without the poison syndrome");
   for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_pipe
+    // A DcHit to a write that is performed has its word in the DC3 register of the next cycle:
+    // no write is answered hit without reaching the array.
+    a_hit_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_performed(
+        gp
+    ) |-> dc3_vld_d && !dc3_d.scrub && wr_in_dc3(
+        gp
+    ))
+    else $error("elm_dcache_dc2: a write answered DcHit without its DC3 write");
+    // No write is performed into a way dropped in the same cycle (another pipe's tag-parity
+    // drop or the snoop's).
+    a_no_write_into_drop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hit_ok_o[gp] && is_wr(
+        s2_q[gp].req.op
+    ) |-> !drop_now(
+        gp
+    ))
+    else $error("elm_dcache_dc2: a write hit into a way dropped in the same cycle");
     a_inv_only_granted :
     assert property (@(posedge clk_i) disable iff (!rst_ni) inv_valid_o[gp] |-> ev_grant[gp])
     else $error("elm_dcache_dc2: a way invalidated without its error event");
@@ -596,6 +685,37 @@ module elm_dcache_dc2
     else $error("elm_dcache_dc2: unknown response status");
   end
   /* verilator lint_on SYNCASYNCNET */
+
+  function automatic logic [7:0] syndrome_of(code_t code);
+    return code[CodeWidth-1:64] ^ elm_secded72_pkg::check_bits(code[63:0]);
+  endfunction
+
+  function automatic logic wr_performed(int unsigned p);
+    return vld_q[p] && is_wr(s2_q[p].req.op) && (dc_rsp_o[p].status == DcHit) && !dc_kill_i[p] &&
+        !dc_rsp_o[p].sc_fail && !dc_rsp_o[p].poisoned;
+  endfunction
+
+  function automatic logic wr_in_dc3(int unsigned p);
+    logic ok;
+    ok = (dc3_d.set == s2_q[p].req.pa[SetIdxLsb+:SetW]) && (dc3_d.way == s2_q[p].way) &&
+         (dc3_d.bank == s2_q[p].req.pa[BankLsb+:BankW]);
+    for (int unsigned k = 0; k < WordBytes; k++) begin
+      if (s2_q[p].req.be[k] && (dc3_d.data[8*k+:8] != s2_q[p].req.wdata[8*k+:8])) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  function automatic logic drop_now(int unsigned p);
+    logic d;
+    d = snp_drop_i[s2_q[p].way] && (snp_set_i == s2_q[p].req.pa[SetIdxLsb+:SetW]);
+    for (int unsigned q = 0; q < NumAgus; q++) begin
+      if (inv_valid_o[q] && (inv_set_o[q] == s2_q[p].req.pa[SetIdxLsb+:SetW]) &&
+          inv_ways_o[q][s2_q[p].way]) begin
+        d = 1'b1;
+      end
+    end
+    return d;
+  endfunction
 
   function automatic logic [NumAgus-1:0] poisoned_vec();
     for (int unsigned p = 0; p < NumAgus; p++) begin

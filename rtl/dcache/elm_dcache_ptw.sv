@@ -12,6 +12,8 @@
 //   the write has left DC3. The lock is taken only with lock_gnt_i (no snoop open), and the
 //   snoops wait while it is held (lock_valid_o); its two lookups take the last pipe's slot
 //   before an LSU lookup (which answers DcConflict), so it lasts ten cycles when both hit.
+//   Another miss may evict the PTE line between the read and the write, so a write step that
+//   is not a DcHit without poison starts again from the read step under the same lock.
 //   No lookup is sent while hold_i (head sequencer, FENCE.I) is high; a lock not in the pipe
 //   is then dropped and the compare-and-set starts again afterwards.
 //   The clean request reaches the D-cache only when no walker lookup is in DC1..DC3.
@@ -277,6 +279,11 @@ module elm_dcache_ptw
         end
         SlLookup: begin
           if (dc2_vld_q && (dc2_slot_q == slot_t'(s))) begin
+            // A write step that is not performed (the line left the cache since the read, a
+            // conflict, or the line was refetched poisoned) compares again: read step first.
+            if ((step_q[s] == StepWrite) && ((dc2_rsp.status != DcHit) || dc2_rsp.poisoned)) begin
+              step_d[s] = StepRead;
+            end
             unique case (dc2_rsp.status)
               DcHit: begin
                 if ((req_q[s].op == elm_mmu_pkg::PtwCas) && (step_q[s] == StepRead) &&
@@ -284,6 +291,8 @@ module elm_dcache_ptw
                   // Equal under the lock: send the write.
                   step_d[s] = StepWrite;
                   st_d[s]   = SlSend;
+                end else if ((step_q[s] == StepWrite) && dc2_rsp.poisoned) begin
+                  st_d[s] = SlSend;
                 end else begin
                   rsp_vld_d    = 1'b1;
                   rsp_d.valid  = 1'b1;
@@ -329,7 +338,7 @@ module elm_dcache_ptw
   paddr_t ad_write_pa;
   word_t  ad_write_data;
 
-  assign ad_write      = dc2_vld_q && dc2_wr_q && (dc2_rsp.status == DcHit);
+  assign ad_write      = dc2_vld_q && dc2_wr_q && (dc2_rsp.status == DcHit) && !dc2_rsp.poisoned;
   assign ad_write_pa   = req_q[dc2_slot_q].pa;
   assign ad_write_data = req_q[dc2_slot_q].swap_data;
 
@@ -489,6 +498,23 @@ module elm_dcache_ptw
         blk2_q[gp] |-> (!dc_rsp_i[gp].valid || ((gp == Last) && dc2_vld_q)))
     else $error("elm_dcache_ptw: a refused LSU lookup reached the D-cache");
   end
+  // A write step follows a read step of its slot that hit with equal data, and no write-step
+  // answer came in between: a write that missed or conflicted is preceded by a new compare.
+  logic [NumSlots-1:0] cmp_ok_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cmp_track
+    if (!rst_ni) begin
+      cmp_ok_q <= '0;
+    end else if (dc2_vld_q) begin
+      if (!dc2_wr_q) begin
+        cmp_ok_q[dc2_slot_q] <= (dc2_rsp.status == DcHit) && !dc2_err && cas_equal;
+      end else begin
+        cmp_ok_q[dc2_slot_q] <= 1'b0;
+      end
+    end
+  end
+  a_cas_write_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_wr |-> cmp_ok_q[send_slot])
+  else $error("elm_dcache_ptw: compare-and-set write without a new equal read");
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({st_q, lock_q, rsp_vld_q}))
   else $error("elm_dcache_ptw: unknown state");

@@ -7,12 +7,14 @@
 //   acceptance on, while no hold is active, the lookups give no allocation and no write on its
 //   line (they replay). It reads the tags of its set from the last pipe's copy (SnpTag: a
 //   free slot, or taken from the lookup after SnpSlotWait cycles), compares them (SnpCmp), and
-//   acts in one cycle (SnpAct, the ordering point): ways with a tag-parity error are
-//   invalidated (an event), the line is invalidated or cleaned, a dirty line to be cleaned gets
-//   a write-back buffer entry and is read out into it (SnpRead), and an invalidating snoop
-//   pulses snoop_inv_o. A line found in the write-back buffer is answered from it. Dirty data
-//   is answered after its write-back's B response (SnpWbb); SLVERR/DECERR there gives
-//   SnoopRespError. The response is held until the L2 takes it (SnpRsp).
+//   acts (SnpAct, the ordering point): ways with a tag-parity error are invalidated in the cycle
+//   of their one event, the line is invalidated or cleaned, a dirty line to be cleaned gets a
+//   write-back buffer entry (after SnpWbbPrio cycles of asking, before dirty victims) and is
+//   read out into it (SnpRead), and an invalidating snoop pulses snoop_inv_o. The response
+//   waits until no write-back buffer entry holds the line (SnpWbb: its own write-back, one found
+//   there, a sweep's write-back of a line still valid), so it follows every such B; a B with
+//   SLVERR/DECERR of the line while the snoop is open gives SnoopRespError. The response is
+//   held until the L2 takes it (SnpRsp).
 // Latency: with no wait, response valid 5 cycles after the request handshake for a line that
 //   needs no write-back (accept, wait, tag, compare, act), plus SnpSlotWait under a busy pipe.
 // Handshakes: snoop request and response valid/ready; req_ready low during and right after reset.
@@ -24,6 +26,7 @@ module elm_dcache_snoop
     parameter type snoop_req_t = elm_bus_pkg::elm_snoop_req_t,  // snoop request (from L2)
     parameter type snoop_rsp_t = elm_bus_pkg::elm_snoop_rsp_t,  // snoop response (to L2)
     parameter int unsigned SnpSlotWait = 2,  // cycles before a snoop takes a lookup's tag port
+    parameter int unsigned SnpWbbPrio = 4,  // cycles of asking before the snoop's WBB priority
     localparam int unsigned NumWays = Cfg.dcache_ways,
     localparam int unsigned NumSets = elm_cfg_pkg::dcache_sets(Cfg),
     localparam int unsigned NumMshrs = Cfg.mshr_entries,
@@ -56,6 +59,11 @@ module elm_dcache_snoop
     // ---- Line state -----------------------------------------------------------------------------
     input logic [NumSets-1:0][NumWays-1:0] valid_i,  // valid bits
     input logic [NumSets-1:0][NumWays-1:0] dirty_i,  // dirty bits
+    input logic dc3_valid_i,  // a DC3 write this cycle
+    input logic dc3_scrub_i,  // ... by a scrub
+    input logic [SetW-1:0] dc3_set_i,  // its set
+    input logic [WayW-1:0] dc3_way_i,  // its way
+    output logic [NumWays-1:0] drop_o,  // ways a parity drop may clear now (set resv_set_o)
     output logic upd_valid_o,  // update a set
     output logic [SetW-1:0] upd_set_o,  // the set
     output logic [NumWays-1:0] upd_inv_o,  // ways invalidated
@@ -69,9 +77,11 @@ module elm_dcache_snoop
     // ---- Write-back buffer ----------------------------------------------------------------------
     input logic [NumWbb-1:0] wbb_busy_i,  // entry holds a line
     input logic [NumWbb-1:0][LineW-1:0] wbb_line_i,  // its line
+    input logic [NumWbb-1:0] wbb_sent_i,  // entry has sent its AW (waits for B)
     input logic [NumWbb-1:0] wbb_done_i,  // B received now
     input logic wbb_done_err_i,  // ... SLVERR/DECERR
     input logic [WbbW-1:0] wbb_free_idx_i,  // entry reserved on grant
+    output logic wbb_prio_o,  // no dirty victim may take an entry before the snoop
     output logic rsv_req_o,  // reserve an entry
     input logic rsv_gnt_i,  // reserved this cycle
     output logic rd_req_o,  // read the line out
@@ -91,11 +101,12 @@ module elm_dcache_snoop
     SnpCmp  = 3'd3,  // tag compare
     SnpAct  = 3'd4,  // ordering point: invalidate, clean, reserve a WBB entry
     SnpRead = 3'd5,  // read the dirty line out into its WBB entry
-    SnpWbb  = 3'd6,  // wait for the write-back's B response
+    SnpWbb  = 3'd6,  // wait until no write-back of the line is in the buffer
     SnpRsp  = 3'd7   // response valid
   } snp_state_e;
 
   localparam int unsigned WaitW = $clog2(SnpSlotWait + 1);
+  localparam int unsigned AskW = $clog2(SnpWbbPrio + 1);
 
   typedef logic [SetW-1:0] set_t;
   typedef logic [WayW-1:0] way_t;
@@ -112,7 +123,8 @@ module elm_dcache_snoop
   logic [WbbW-1:0] wbb_q, wbb_d;
   logic rsp_hit_q, rsp_hit_d;
   logic rsp_dirty_q, rsp_dirty_d;
-  logic rsp_err_q, rsp_err_d;
+  logic rsp_err_q, rsp_err_d;  // a write-back of the line got SLVERR/DECERR while open
+  logic [AskW-1:0] ask_q, ask_d;  // SnpAct cycles spent asking for a write-back buffer entry
 
   set_t set;
   logic req_fire;
@@ -127,10 +139,12 @@ module elm_dcache_snoop
   // ---------------------------------------------------------------------------------------------
   // Start conditions and tag compare
   // ---------------------------------------------------------------------------------------------
-  logic     refilling;
-  logic     go;
-  way_vec_t cmp_hit;
-  way_vec_t cmp_perr;
+  logic                  refilling;
+  logic                  go;
+  way_vec_t              cmp_hit;
+  way_vec_t              cmp_perr;
+  logic     [NumWbb-1:0] wbb_match;  // entries that hold the snooped line
+  logic     [NumWbb-1:0] wbb_left;  // ... and stay after this cycle's B
 
   always_comb begin : start
     refilling = 1'b0;
@@ -138,6 +152,10 @@ module elm_dcache_snoop
       refilling |= mshr_busy_i[m] && (mshr_line_i[m] == line_q);
     end
     go = (state_q == SnpWait) && !held_i && !cln_active_i && !refilling;
+    for (int unsigned e = 0; e < NumWbb; e++) begin
+      wbb_match[e] = wbb_busy_i[e] && (wbb_line_i[e] == line_q);
+    end
+    wbb_left = wbb_match & ~wbb_done_i;
   end
 
   always_comb begin : compare
@@ -153,53 +171,71 @@ module elm_dcache_snoop
   // ---------------------------------------------------------------------------------------------
   // Ordering point (SnpAct)
   // ---------------------------------------------------------------------------------------------
-  logic                hv;  // the hit way still holds the line
-  logic                dirty;
-  logic                need_wb;
-  logic                need_ev;
-  logic                commit;
-  logic                wbb_hit;
-  logic     [WbbW-1:0] wbb_idx;
-  way_vec_t            perr_now;
+  logic     hv;  // the hit way still holds the line
+  logic     dirty;
+  logic     need_wb;
+  logic     need_ev;
+  logic     ev_fire;
+  logic     commit;
+  logic     wbb_hit;  // an entry of the write-back buffer holds the line
+  logic     wbb_unsent;  // ... and has not sent its AW yet (its B follows the acceptance)
+  way_vec_t perr_now;
+  way_vec_t dirty_now;  // dirty, or written by the DC3 write of this cycle
 
   always_comb begin : act
-    hv       = hit_q && valid_i[set][way_q];
-    dirty    = dirty_i[set][way_q];
-    perr_now = perr_q & valid_i[set];
-    need_ev  = |perr_now;
-    need_wb  = hv && dirty && (op_q != elm_bus_pkg::SnoopInvalidate);
-    wbb_hit  = 1'b0;
-    wbb_idx  = '0;
-    for (int e = NumWbb - 1; e >= 0; e--) begin
-      if (wbb_busy_i[e] && (wbb_line_i[e] == line_q)) begin
-        wbb_hit = 1'b1;
-        wbb_idx = WbbW'(e);
-      end
-    end
-    commit = (state_q == SnpAct) && (!need_ev || ev_grant_i) && (!need_wb || rsv_gnt_i);
+    hv        = hit_q && valid_i[set][way_q];
+    dirty     = dirty_i[set][way_q];
+    perr_now  = perr_q & valid_i[set];
+    dirty_now = dirty_i[set];
+    if (dc3_valid_i && !dc3_scrub_i && (dc3_set_i == set)) dirty_now[dc3_way_i] = 1'b1;
+    need_ev    = |perr_now;
+    need_wb    = hv && dirty && (op_q != elm_bus_pkg::SnoopInvalidate);
+    wbb_hit    = |wbb_match;
+    wbb_unsent = |(wbb_match & ~wbb_sent_i);
+    commit     = (state_q == SnpAct) && (!need_ev || ev_grant_i) && (!need_wb || rsv_gnt_i);
   end
 
   assign ev_want_o = (state_q == SnpAct) && need_ev;
+  assign ev_fire   = ev_want_o && ev_grant_i;
   assign rsv_req_o = (state_q == SnpAct) && need_wb && (!need_ev || ev_grant_i);
 
+  // A failed way whose DC3 write of this cycle was answered DcHit one cycle ago loses that
+  // write's data: it counts as dirty.
   always_comb begin : event_out
     ev_o                   = '0;
-    ev_o.err.valid         = ev_want_o && ev_grant_i;
-    ev_o.err.uncorrectable = |(perr_now & dirty_i[set]);
+    ev_o.err.valid         = ev_fire;
+    ev_o.err.uncorrectable = |(perr_now & dirty_now);
     ev_o.err.addr          = {line_q, 6'b000000};
     ev_o.err.syndrome      = 8'h01;
     ev_o.src               = elm_safety_pkg::SrcDcTag;
-    ev_o.trap              = |(perr_now & dirty_i[set]);
+    ev_o.trap              = |(perr_now & dirty_now);
   end
 
+  // The failed ways are dropped in the cycle of their event, also when the step repeats for a
+  // write-back buffer entry: the repeated step finds them invalid and has no second event.
   always_comb begin : line_update
-    upd_valid_o = commit;
+    upd_valid_o = commit || ev_fire;
     upd_set_o   = set;
-    upd_inv_o   = perr_now;
+    upd_inv_o   = ev_fire ? perr_now : '0;
     upd_clean_o = '0;
-    if (hv && invalidating) upd_inv_o[way_q] = 1'b1;
-    if (hv && !invalidating && dirty) upd_clean_o[way_q] = 1'b1;
+    if (commit && hv && invalidating) upd_inv_o[way_q] = 1'b1;
+    if (commit && hv && !invalidating && dirty) upd_clean_o[way_q] = 1'b1;
   end
+
+  // Ways a parity drop may clear in this cycle (from registers): a write hit into one of them
+  // in DC2 replays (elm_dcache_dc2).
+  assign drop_o = (state_q == SnpAct) ? perr_q : '0;
+
+  // Write-back buffer priority: after SnpWbbPrio cycles of asking, dirty victims wait.
+  always_comb begin : ask_next
+    ask_d = '0;
+    if ((state_q == SnpAct) && !commit) begin
+      ask_d = ask_q;
+      if (need_wb && (ask_q != AskW'(SnpWbbPrio))) ask_d = ask_q + 1'b1;
+    end
+  end
+
+  assign wbb_prio_o        = (state_q == SnpAct) && (ask_q == AskW'(SnpWbbPrio));
 
   assign snoop_inv_o.valid = commit && invalidating;
   assign snoop_inv_o.line  = {line_q, 6'b000000};
@@ -217,8 +253,13 @@ module elm_dcache_snoop
     rsp_hit_d   = rsp_hit_q;
     rsp_dirty_d = rsp_dirty_q;
     rsp_err_d   = rsp_err_q;
+    // A write-back of the line that fails while the snoop is open: its data is not in memory.
+    if ((state_q != SnpIdle) && (|(wbb_match & wbb_done_i)) && wbb_done_err_i) rsp_err_d = 1'b1;
     unique case (state_q)
-      SnpIdle: if (req_fire) state_d = SnpWait;
+      SnpIdle: begin
+        rsp_err_d = 1'b0;
+        if (req_fire) state_d = SnpWait;
+      end
       SnpWait: begin
         wait_d = '0;
         if (go) state_d = SnpTag;
@@ -238,37 +279,25 @@ module elm_dcache_snoop
       end
       SnpAct: begin
         if (commit) begin
-          rsp_err_d = 1'b0;
+          // hit: the line is in the tags or the write-back buffer. dirty: its dirty data is
+          // written back now, or an entry of the buffer that has not sent its AW holds it (an
+          // entry already sent may have had its B before the request: not counted).
+          rsp_hit_d   = hv || wbb_hit;
+          rsp_dirty_d = (hv && dirty) || wbb_unsent;
+          wbb_d       = wbb_free_idx_i;
           if (need_wb) begin
-            rsp_hit_d   = 1'b1;
-            rsp_dirty_d = 1'b1;
-            wbb_d       = wbb_free_idx_i;
-            state_d     = SnpRead;
-          end else if (hv) begin
-            rsp_hit_d   = 1'b1;
-            rsp_dirty_d = dirty;
-            state_d     = SnpRsp;
-          end else if (wbb_hit) begin
-            // Answered from the write-back buffer: the response follows its B.
-            rsp_hit_d   = 1'b1;
-            rsp_dirty_d = 1'b1;
-            wbb_d       = wbb_idx;
-            rsp_err_d   = wbb_done_i[wbb_idx] && wbb_done_err_i;
-            state_d     = wbb_done_i[wbb_idx] ? SnpRsp : SnpWbb;
+            state_d = SnpRead;
+          end else if (|wbb_left) begin
+            state_d = SnpWbb;
           end else begin
-            rsp_hit_d   = 1'b0;
-            rsp_dirty_d = 1'b0;
-            state_d     = SnpRsp;
+            state_d = SnpRsp;
           end
         end
       end
       SnpRead: if (rd_gnt_i) state_d = SnpWbb;
-      SnpWbb: begin
-        if (wbb_done_i[wbb_q]) begin
-          rsp_err_d = wbb_done_err_i;
-          state_d   = SnpRsp;
-        end
-      end
+      // Every write-back of the line in the buffer (its own, one found there, an older one of a
+      // sweep) reaches its B before the response; no new one can enter while the snoop is open.
+      SnpWbb:  if (wbb_left == '0) state_d = SnpRsp;
       SnpRsp:  if (rsp_fire) state_d = SnpIdle;
       default: state_d = SnpIdle;
     endcase
@@ -284,6 +313,7 @@ module elm_dcache_snoop
       rsp_hit_q   <= 1'b0;
       rsp_dirty_q <= 1'b0;
       rsp_err_q   <= 1'b0;
+      ask_q       <= '0;
     end else begin
       state_q     <= state_d;
       ready_q     <= 1'b1;
@@ -293,6 +323,7 @@ module elm_dcache_snoop
       rsp_hit_q   <= rsp_hit_d;
       rsp_dirty_q <= rsp_dirty_d;
       rsp_err_q   <= rsp_err_d;
+      ask_q       <= ask_d;
     end
   end
 
@@ -337,6 +368,9 @@ module elm_dcache_snoop
   if (SnpSlotWait < 1) begin : gen_chk_wait
     $fatal(1, "elm_dcache_snoop: SnpSlotWait must be at least 1");
   end
+  if (SnpWbbPrio < 1) begin : gen_chk_prio
+    $fatal(1, "elm_dcache_snoop: SnpWbbPrio must be at least 1");
+  end
   if ($bits(snoop_req_i.addr) < PAddrWidth) begin : gen_chk_addr
     $fatal(1, "elm_dcache_snoop: snoop_req_t.addr must hold a physical address");
   end
@@ -359,6 +393,19 @@ module elm_dcache_snoop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snoop_rsp_o.rsp_valid |-> !(snoop_rsp_o.dirty && !snoop_rsp_o.hit))
   else $error("elm_dcache_snoop: dirty response without a hit");
+  // The response follows the B of every write-back of its line in the buffer.
+  a_snoop_after_wb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == SnpRsp) |-> (wbb_match == '0))
+  else $error("elm_dcache_snoop: response while a write-back of the line is in the buffer");
+  // One tag-parity event per error: the failed ways are dropped with the event.
+  a_snoop_one_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_fire |=> !ev_want_o)
+  else $error("elm_dcache_snoop: tag-parity event logged twice");
+  // Bound on the write-back buffer wait: after SnpWbbPrio cycles of asking the snoop has
+  // priority over dirty victims until it leaves SnpAct.
+  a_prio_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wbb_prio_o && !commit |=> wbb_prio_o)
+  else $error("elm_dcache_snoop: write-back buffer priority dropped before the entry");
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(snoop_req_i.req_valid))
   else $error("elm_dcache_snoop: unknown request valid");

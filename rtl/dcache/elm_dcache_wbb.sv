@@ -5,7 +5,10 @@
 //   the data macros (fill_*), then sends one AW (ID = entry index, INCR, 4 x 16 bytes) and its
 //   four W beats, each beat decoded by two SECDED decoders (a single-bit error is corrected,
 //   every error is reported on err_o). The entry is freed by its B response; SLVERR or DECERR
-//   pulses bus_err_o. Entries send one at a time, lowest index first, so W follows AW order.
+//   pulses bus_err_o. Entries send one at a time, so W follows AW order: the oldest capture
+//   first (an age matrix written at each fill), and never while another entry of the same line
+//   waits for its B (the AXI IDs differ, so two write-backs of one line in flight at once could
+//   reach memory in either order). Write-backs of one line leave oldest first, one at a time.
 // Latency: AW at the earliest one cycle after the fill; one W beat per cycle after AW.
 // Handshakes: AXI4 AW/W/B valid/ready; payloads come from registers and are stable until ready.
 module elm_dcache_wbb
@@ -33,6 +36,7 @@ module elm_dcache_wbb
     input logic [LineWords-1:0][CodeWidth-1:0] fill_code_i,  // code words, bank order
     // ---- Lines held (refills of the same line wait) ---------------------------------------------
     output logic [NumWbb-1:0] busy_o,  // entry holds a line
+    output logic [NumWbb-1:0] sent_o,  // entry has sent its AW and waits for B
     output logic [NumWbb-1:0][LineW-1:0] line_o,  // its line address
     output logic [NumWbb-1:0] done_o,  // entry's B response received this cycle
     output logic done_err_o,  // that B is SLVERR/DECERR
@@ -66,25 +70,30 @@ module elm_dcache_wbb
   logic [WbbW-1:0] cur_q, cur_d;
   chunk_t beat_q, beat_d;
 
-  logic [      NumWbb-1:0]       free_vec;
-  logic [      NumWbb-1:0]       full_vec;
-  logic [        WbbW-1:0]       full_idx;
-  logic                          full_any;
-  logic                          aw_fire;
-  logic                          w_fire;
-  logic                          b_fire;
-  logic [        WbbW-1:0]       b_idx;
+  logic [      NumWbb-1:0]             free_vec;
+  logic [      NumWbb-1:0]             full_vec;
+  logic [      NumWbb-1:0]             line_busy;  // another entry of its line waits for its B
+  logic [      NumWbb-1:0]             send_req;  // full entries that may send
+  logic [      NumWbb-1:0]             send_oldest;  // the oldest of them (one-hot)
+  logic [      NumWbb-1:0][NumWbb-1:0] older;  // [i][j]: entry i captured before entry j
+  logic [        WbbW-1:0]             full_idx;
+  logic                                full_any;
+  logic                                aw_fire;
+  logic                                w_fire;
+  logic                                b_fire;
+  logic [        WbbW-1:0]             b_idx;
 
-  logic [WordsPerBeat-1:0][63:0] w_word;
-  logic [WordsPerBeat-1:0][ 7:0] w_syn;
-  logic [WordsPerBeat-1:0]       w_single;
-  logic [WordsPerBeat-1:0]       w_double;
+  logic [WordsPerBeat-1:0][      63:0] w_word;
+  logic [WordsPerBeat-1:0][       7:0] w_syn;
+  logic [WordsPerBeat-1:0]             w_single;
+  logic [WordsPerBeat-1:0]             w_double;
 
   always_comb begin : vectors
     for (int unsigned e = 0; e < NumWbb; e++) begin
       free_vec[e] = (state_q[e] == WbbIdle);
       full_vec[e] = (state_q[e] == WbbFull);
       busy_o[e]   = (state_q[e] != WbbIdle);
+      sent_o[e]   = (state_q[e] == WbbResp);
     end
   end
 
@@ -96,15 +105,43 @@ module elm_dcache_wbb
       .valid_o(free_o)
   );
 
-  elm_prio_enc #(
-      .N(NumWbb)
-  ) u_full_enc (
-      .in_i   (full_vec),
-      .idx_o  (full_idx),
-      .valid_o(full_any)
+  // Same-line order: an entry waits while another entry of its line is in WbbResp. The compares
+  // are between registers (about 0.5 ns), then the age select (about 0.3 ns), into the send
+  // registers.
+  always_comb begin : same_line
+    for (int unsigned e = 0; e < NumWbb; e++) begin
+      line_busy[e] = 1'b0;
+      for (int unsigned f = 0; f < NumWbb; f++) begin
+        if ((f != e) && (state_q[f] == WbbResp) && (line_q[f] == line_q[e])) line_busy[e] = 1'b1;
+      end
+    end
+    send_req = full_vec & ~line_busy;
+  end
+
+  elm_age_matrix #(
+      .NumEntries(NumWbb),
+      .NumAlloc  (1),
+      .NumReq    (1)
+  ) u_age (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(fill_valid_i),
+      .alloc_idx_i  ($clog2(NumWbb)'(fill_idx_i)),
+      .req_i        (send_req),
+      .oldest_o     (send_oldest),
+      .older_o      (older)
   );
 
-  assign line_o = line_q;
+  elm_onehot_to_bin #(
+      .N(NumWbb)
+  ) u_send_idx (
+      .onehot_i(send_oldest),
+      .bin_o   (full_idx)
+  );
+
+  assign full_any = |send_req;
+
+  assign line_o   = line_q;
 
   // B of this cycle, for a snoop answered from the entry.
   always_comb begin : done_out
@@ -239,8 +276,8 @@ module elm_dcache_wbb
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
-  if (NumWbb < 1 || NumWbb > MaxWbbEntries) begin : gen_chk_wbb
-    $fatal(1, "elm_dcache_wbb: Cfg.wbb_entries must be in 1..MaxWbbEntries");
+  if (NumWbb < 2 || NumWbb > MaxWbbEntries) begin : gen_chk_wbb
+    $fatal(1, "elm_dcache_wbb: Cfg.wbb_entries must be in 2..MaxWbbEntries (age order)");
   end
 
 `ifndef SYNTHESIS
@@ -248,6 +285,14 @@ module elm_dcache_wbb
   a_reserve_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_valid_i |-> free_o)
   else $error("elm_dcache_wbb: reservation without a free entry");
+  // Write-backs of one line leave one at a time, oldest first: no entry is selected while
+  // another entry of its line waits for its B or an older entry of its line waits to send.
+  a_line_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (send_q == SendIdle) && full_any |-> line_order_ok(
+      full_idx
+  ))
+  else $error("elm_dcache_wbb: a write-back of a line overtakes or overlaps another of it");
   a_fill_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_valid_i |-> (state_q[fill_idx_i] == WbbWait))
@@ -270,6 +315,18 @@ module elm_dcache_wbb
   ))
   else $error("elm_dcache_wbb: W payload changed before ready");
   /* verilator lint_on SYNCASYNCNET */
+
+  function automatic logic line_order_ok(logic [WbbW-1:0] idx);
+    logic ok;
+    ok = full_vec[idx];
+    for (int unsigned f = 0; f < NumWbb; f++) begin
+      if ((WbbW'(f) != idx) && (line_q[f] == line_q[idx])) begin
+        if (state_q[f] == WbbResp) ok = 1'b0;
+        if ((state_q[f] == WbbFull) && older[f][idx]) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
 `endif
 
 endmodule : elm_dcache_wbb
