@@ -461,10 +461,9 @@ SnpWbb     waits until no write-back buffer entry holds the line: its own write-
            valid (below, "Ordering"); the line compare is between registers, into the state
            register
 SnpRsp     ``rsp_valid`` with ``hit`` (the line was in the tags or the write-back buffer at
-           the ordering point), ``dirty`` (dirty data of the line: written back by the snoop
-           for Clean and CleanInvalidate, discarded for Invalidate, or held by a write-back
-           buffer entry that had not sent its AW at the ordering point) and ``resp`` ERROR
-           when a write-back of the line got SLVERR/DECERR while the snoop was open
+           the ordering point), ``dirty`` (the tags held the line dirty at the ordering point:
+           written back by the snoop for Clean and CleanInvalidate, discarded for Invalidate)
+           and ``resp`` ERROR when the snoop's own write-back got SLVERR/DECERR
 =========  ===================================================================================
 
 Latency bound: a snoop with nothing to wait for in SnpWait and no dirty data is answered 5 cycles
@@ -488,13 +487,14 @@ Ordering with the other paths to the same line:
   line ("Write-back buffer") puts it before the snoop's own write-back, and no new entry of the
   line can enter while the snoop is open (its line takes no write and no allocation, and it is
   clean or invalid after the ordering point). ``hit`` = 1 for a line in the buffer at the
-  ordering point; ``dirty`` = 1 only when one of its entries had not sent its AW then, so its
-  B follows the request: an entry already sent may have been answered on AXI before the
-  request (the bus interface registers the B), and the L2 then had the data before it asked.
-  ``resp`` is ERROR when the B of any write-back of the line while the snoop is open (its own
-  or one it waited for) was SLVERR/DECERR. A refill of the line waits for those B responses as
-  well (MSHR rule). Checked by ``a_snoop_after_wb`` (no response while an entry holds the
-  line).
+  ordering point. ``dirty`` and ERROR describe only the snoop's own write-back (the line dirty
+  in the tags): an entry found in the buffer may hold a clean victim (the victim is written
+  back when a write in DC2 hits its way, and that write may replay instead), and its B may
+  have been seen on AXI before the request (the bus interface registers B), so it is not
+  answered as dirty data; its data reaches memory before the response all the same, and a
+  SLVERR/DECERR on it pulses ``bus_err_irq_o`` like any write-back error. A refill of the line
+  waits for those B responses as well (MSHR rule). Checked by ``a_snoop_after_wb`` (no
+  response while an entry holds the line).
 * Write-back buffer entry for the snoop (bound): SnpAct asks for an entry while MSHRs with
   dirty victims may take them first. After ``SnpWbbPrio`` = 4 cycles of asking (counted from
   the first SnpAct cycle that asks, in ``elm_dcache_snoop``; the flag is a register, ANDed into
@@ -655,8 +655,8 @@ What the unit tests must show
   snoop answers ``DcConflict`` and is performed by its replay after the refetch; a drop in the
   DC3 cycle of a write into the failed way is an uncorrected event;
 * snoop ordering against write-backs: a snoop of a line whose write-back (sweep ended early, or
-  eviction) is still waiting for its B is answered only after that B, and ``dirty`` only when
-  the write-back's B follows the request; two write-backs of one line reach the AXI model one
+  eviction) is still waiting for its B is answered only after that B, with
+  ``dirty`` only for dirty data in the tags; two write-backs of one line reach the AXI model one
   after the other, in data order; one tag-parity event per snoop while SnpAct waits for a
   write-back buffer entry; a snoop needing an entry under steady dirty evictions has it within
   the bound of "Ordering";

@@ -142,7 +142,6 @@ module elm_dcache
   logic wbb_free;
   logic [WbbW-1:0] wbb_free_idx;
   logic [NumWbb-1:0] wbb_busy;
-  logic [NumWbb-1:0] wbb_sent;
   logic [NumWbb-1:0][LineW-1:0] wbb_line;
   logic [NumWbb-1:0] wbb_done;
   logic wbb_done_err;
@@ -567,7 +566,6 @@ module elm_dcache
       .snoop_inv_o   (snoop_inv_o),
       .wbb_busy_i    (wbb_busy),
       .wbb_line_i    (wbb_line),
-      .wbb_sent_i    (wbb_sent),
       .wbb_done_i    (wbb_done),
       .wbb_done_err_i(wbb_done_err),
       .wbb_free_idx_i(wbb_free_idx),
@@ -707,7 +705,6 @@ module elm_dcache
       .fill_idx_i     (rd_fill_wbb),
       .fill_code_i    (rd_code),
       .busy_o         (wbb_busy),
-      .sent_o         (wbb_sent),
       .line_o         (wbb_line),
       .done_o         (wbb_done),
       .done_err_o     (wbb_done_err),

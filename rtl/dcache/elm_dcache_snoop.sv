@@ -12,9 +12,9 @@
 //   write-back buffer entry (after SnpWbbPrio cycles of asking, before dirty victims) and is
 //   read out into it (SnpRead), and an invalidating snoop pulses snoop_inv_o. The response
 //   waits until no write-back buffer entry holds the line (SnpWbb: its own write-back, one found
-//   there, a sweep's write-back of a line still valid), so it follows every such B; a B with
-//   SLVERR/DECERR of the line while the snoop is open gives SnoopRespError. The response is
-//   held until the L2 takes it (SnpRsp).
+//   there, a sweep's write-back of a line still valid), so it follows every such B; SLVERR or
+//   DECERR on its own write-back gives SnoopRespError. The response is held until the L2
+//   takes it (SnpRsp).
 // Latency: with no wait, response valid 5 cycles after the request handshake for a line that
 //   needs no write-back (accept, wait, tag, compare, act), plus SnpSlotWait under a busy pipe.
 // Handshakes: snoop request and response valid/ready; req_ready low during and right after reset.
@@ -77,7 +77,6 @@ module elm_dcache_snoop
     // ---- Write-back buffer ----------------------------------------------------------------------
     input logic [NumWbb-1:0] wbb_busy_i,  // entry holds a line
     input logic [NumWbb-1:0][LineW-1:0] wbb_line_i,  // its line
-    input logic [NumWbb-1:0] wbb_sent_i,  // entry has sent its AW (waits for B)
     input logic [NumWbb-1:0] wbb_done_i,  // B received now
     input logic wbb_done_err_i,  // ... SLVERR/DECERR
     input logic [WbbW-1:0] wbb_free_idx_i,  // entry reserved on grant
@@ -123,7 +122,7 @@ module elm_dcache_snoop
   logic [WbbW-1:0] wbb_q, wbb_d;
   logic rsp_hit_q, rsp_hit_d;
   logic rsp_dirty_q, rsp_dirty_d;
-  logic rsp_err_q, rsp_err_d;  // a write-back of the line got SLVERR/DECERR while open
+  logic rsp_err_q, rsp_err_d;
   logic [AskW-1:0] ask_q, ask_d;  // SnpAct cycles spent asking for a write-back buffer entry
 
   set_t set;
@@ -178,7 +177,6 @@ module elm_dcache_snoop
   logic     ev_fire;
   logic     commit;
   logic     wbb_hit;  // an entry of the write-back buffer holds the line
-  logic     wbb_unsent;  // ... and has not sent its AW yet (its B follows the acceptance)
   way_vec_t perr_now;
   way_vec_t dirty_now;  // dirty, or written by the DC3 write of this cycle
 
@@ -188,11 +186,10 @@ module elm_dcache_snoop
     perr_now  = perr_q & valid_i[set];
     dirty_now = dirty_i[set];
     if (dc3_valid_i && !dc3_scrub_i && (dc3_set_i == set)) dirty_now[dc3_way_i] = 1'b1;
-    need_ev    = |perr_now;
-    need_wb    = hv && dirty && (op_q != elm_bus_pkg::SnoopInvalidate);
-    wbb_hit    = |wbb_match;
-    wbb_unsent = |(wbb_match & ~wbb_sent_i);
-    commit     = (state_q == SnpAct) && (!need_ev || ev_grant_i) && (!need_wb || rsv_gnt_i);
+    need_ev = |perr_now;
+    need_wb = hv && dirty && (op_q != elm_bus_pkg::SnoopInvalidate);
+    wbb_hit = |wbb_match;
+    commit  = (state_q == SnpAct) && (!need_ev || ev_grant_i) && (!need_wb || rsv_gnt_i);
   end
 
   assign ev_want_o = (state_q == SnpAct) && need_ev;
@@ -253,13 +250,8 @@ module elm_dcache_snoop
     rsp_hit_d   = rsp_hit_q;
     rsp_dirty_d = rsp_dirty_q;
     rsp_err_d   = rsp_err_q;
-    // A write-back of the line that fails while the snoop is open: its data is not in memory.
-    if ((state_q != SnpIdle) && (|(wbb_match & wbb_done_i)) && wbb_done_err_i) rsp_err_d = 1'b1;
     unique case (state_q)
-      SnpIdle: begin
-        rsp_err_d = 1'b0;
-        if (req_fire) state_d = SnpWait;
-      end
+      SnpIdle: if (req_fire) state_d = SnpWait;
       SnpWait: begin
         wait_d = '0;
         if (go) state_d = SnpTag;
@@ -279,13 +271,15 @@ module elm_dcache_snoop
       end
       SnpAct: begin
         if (commit) begin
-          // hit: the line is in the tags or the write-back buffer. dirty: its dirty data is
-          // written back now, or an entry of the buffer that has not sent its AW holds it (an
-          // entry already sent may have had its B before the request: not counted).
+          // hit: the line is in the tags or the write-back buffer. dirty: the tags hold it
+          // dirty (written back now by a Clean or CleanInvalidate). An entry found in the buffer
+          // is waited for but not answered as dirty: it may hold a clean victim written back
+          // for a write in DC2 that did not happen, or have had its B before the request.
           rsp_hit_d   = hv || wbb_hit;
-          rsp_dirty_d = (hv && dirty) || wbb_unsent;
-          wbb_d       = wbb_free_idx_i;
+          rsp_dirty_d = hv && dirty;
+          rsp_err_d   = 1'b0;
           if (need_wb) begin
+            wbb_d   = wbb_free_idx_i;
             state_d = SnpRead;
           end else if (|wbb_left) begin
             state_d = SnpWbb;
@@ -297,7 +291,12 @@ module elm_dcache_snoop
       SnpRead: if (rd_gnt_i) state_d = SnpWbb;
       // Every write-back of the line in the buffer (its own, one found there, an older one of a
       // sweep) reaches its B before the response; no new one can enter while the snoop is open.
-      SnpWbb:  if (wbb_left == '0) state_d = SnpRsp;
+      SnpWbb: begin
+        if (rsp_dirty_q && (op_q != elm_bus_pkg::SnoopInvalidate) && wbb_done_i[wbb_q]) begin
+          rsp_err_d = wbb_done_err_i;
+        end
+        if (wbb_left == '0) state_d = SnpRsp;
+      end
       SnpRsp:  if (rsp_fire) state_d = SnpIdle;
       default: state_d = SnpIdle;
     endcase

@@ -36,7 +36,6 @@ module elm_dcache_wbb
     input logic [LineWords-1:0][CodeWidth-1:0] fill_code_i,  // code words, bank order
     // ---- Lines held (refills of the same line wait) ---------------------------------------------
     output logic [NumWbb-1:0] busy_o,  // entry holds a line
-    output logic [NumWbb-1:0] sent_o,  // entry has sent its AW and waits for B
     output logic [NumWbb-1:0][LineW-1:0] line_o,  // its line address
     output logic [NumWbb-1:0] done_o,  // entry's B response received this cycle
     output logic done_err_o,  // that B is SLVERR/DECERR
@@ -93,7 +92,6 @@ module elm_dcache_wbb
       free_vec[e] = (state_q[e] == WbbIdle);
       full_vec[e] = (state_q[e] == WbbFull);
       busy_o[e]   = (state_q[e] != WbbIdle);
-      sent_o[e]   = (state_q[e] == WbbResp);
     end
   end
 
