@@ -180,15 +180,13 @@ Protocol rules the L2 can rely on (the design is in ``doc/units/dcache.rst``, "S
   measured by a test.
 * Ordering with the core's own transactions on the same line: every write-back of the line in the
   write-back buffer (an eviction, or the write-back of a FENCE.I clean sweep, also one ended early
-  by an interrupt or a flush) has its B before the snoop's response, and the snoop answers ``hit``
-  = 1 for a line in the buffer; ``dirty`` = 1 and ERROR in ``resp`` describe only the dirty data
-  the snoop itself wrote back (an entry already in the buffer may hold a clean line or have been
-  answered before the request; an error on it raises the core's bus-error interrupt). Two
-  write-backs of one line are never in flight on AXI together and leave in the order their data
-  was read; a refill of the line in flight is completed first, then the snoop acts on the refilled
-  line; no new refill of the line is issued while the snoop is open. The L2 must therefore serve
-  the core's refills and write-backs while a snoop to the same line is open (it must not wait for
-  the snoop response to answer them). Device accesses are never cached and never involve a snoop.
+  by an interrupt or a flush) has its B before the snoop's response, and a snoop that finds its
+  line there answers ``hit`` = ``dirty`` = 1, its error in ``resp``; two write-backs of one line
+  are never in flight on AXI together and leave in the order their data was read; a refill of the
+  line in flight is completed first, then the snoop acts on the refilled line; no new refill of
+  the line is issued while the snoop is open. The L2 must therefore serve the core's refills and
+  write-backs while a snoop to the same line is open (it must not wait for the snoop response to
+  answer them). Device accesses are never cached and never involve a snoop.
 * A write-back that arrives for a line the L2 is invalidating is the line's newest data and
   arrives before the response.
 * ``hit`` = 0 means no copy and no write-back in flight for the line; clean lines leave the

@@ -48,21 +48,24 @@ Memory pipeline and coherence
   covers a snoop against the A/D lock (the unit bench has no walker port). Their other checks
   are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
   ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
-- Open D-cache defects found by a design review (no fix in this revision; each was fixed and
-  tested in its unit bench, but the fix regressed two top-level tests, ``snoop_evict``
-  (Management: a snoop answered dirty before its write-back's B) and ``sv39_svadu``
-  (Application: a load after a hardware A/D update returned the PTE without the A bit), and
-  was taken out): in the Application configuration a walker A/D compare-and-set write on the
-  last pipe and a store drain on pipe 0 in one DC2 cycle share one DC3 write register and the
-  drain's store is lost; a snoop of a line whose write-back from an ended FENCE.I clean sweep
-  still waits for its B answers clean at once, and the write-back buffer sends the lowest full
-  index first, not the oldest, so two write-backs of one line can leave out of order; a
-  tag-parity drop of a way in one pipe's tag copy in the cycle the other pipe drains a store
-  into that way loses the store; a snoop waiting for a write-back entry logs its tag-parity
-  event again every cycle and has no latency bound under steady dirty evictions; the walker's
-  compare-and-set does not restart when its PTE line is evicted between the read and the write
-  step; a poisoned word carries a weight-2 syndrome, so one further flip reads as a corrected
-  word. The D-cache unit bench has no walker port, so no unit test reaches the walker cases.
+- D-cache rules that follow from the design review (``doc/units/dcache.rst``: one write per DC2
+  cycle, no write into a way dropped for tag parity in the same cycle, write-back order of one
+  line, snoop response after every write-back of its line, one snoop tag event per error, the
+  snoop's write-back buffer priority, the walker's compare-and-set restart, the weight-7 poison
+  syndrome): their timing is planned per stage, not measured (no synthesis of this revision);
+  the snoop's write-back buffer bound is a design bound from the priority rule, not measured by
+  a top-level test; no top-level test forces a write step of the walker's compare-and-set to
+  miss (``a_cas_write_after_read`` is the check there).
+- A snoop answers ``dirty`` = 1 for a line it finds in the write-back buffer on the grounds
+  that the entry's AXI B cannot have come before the request (the bus interface passes a B on
+  one cycle after AXI, the ordering point is at least 4 cycles after the request); a B that
+  the bus interface generates for a timed-out write can delay a real B behind it, and no test
+  runs snoops with write time-outs. A clean victim is still written back when a write in DC2
+  hits its way and then replays for a tag-parity error or a busy event port (the victim's
+  dirty flag is decided before that write's outcome); a snoop of that line then answers dirty.
+- A walker A/D write into a line that was refetched poisoned between the compare-and-set's read
+  and its write is not performed and pulses ``bus_err_irq_o`` once (the walker port does not
+  kill its own write lookup); the read step that follows reports the poisoned PTE.
 - FENCE.TSO is performed as a full fence.
 - Every LR, SC and AMO is ordered as if aq and rl were set (the decoded bits are not used):
   younger memory micro-ops wait from its select until the head sequencer has performed it, about

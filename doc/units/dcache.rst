@@ -461,9 +461,10 @@ SnpWbb     waits until no write-back buffer entry holds the line: its own write-
            valid (below, "Ordering"); the line compare is between registers, into the state
            register
 SnpRsp     ``rsp_valid`` with ``hit`` (the line was in the tags or the write-back buffer at
-           the ordering point), ``dirty`` (the tags held the line dirty at the ordering point:
-           written back by the snoop for Clean and CleanInvalidate, discarded for Invalidate)
-           and ``resp`` ERROR when the snoop's own write-back got SLVERR/DECERR
+           the ordering point), ``dirty`` (dirty data of the line: in the tags, written back by
+           the snoop for Clean and CleanInvalidate and discarded for Invalidate, or in a
+           write-back buffer entry that the response waited for) and ``resp`` ERROR when one of
+           those write-backs got SLVERR/DECERR
 =========  ===================================================================================
 
 Latency bound: a snoop with nothing to wait for in SnpWait and no dirty data is answered 5 cycles
@@ -486,15 +487,23 @@ Ordering with the other paths to the same line:
   before that B: the entry's data is older than the line in the tags, the send order of one
   line ("Write-back buffer") puts it before the snoop's own write-back, and no new entry of the
   line can enter while the snoop is open (its line takes no write and no allocation, and it is
-  clean or invalid after the ordering point). ``hit`` = 1 for a line in the buffer at the
-  ordering point. ``dirty`` and ERROR describe only the snoop's own write-back (the line dirty
-  in the tags): an entry found in the buffer may hold a clean victim (the victim is written
-  back when a write in DC2 hits its way, and that write may replay instead), and its B may
-  have been seen on AXI before the request (the bus interface registers B), so it is not
-  answered as dirty data; its data reaches memory before the response all the same, and a
-  SLVERR/DECERR on it pulses ``bus_err_irq_o`` like any write-back error. A refill of the line
-  waits for those B responses as well (MSHR rule). Checked by ``a_snoop_after_wb`` (no
-  response while an entry holds the line).
+  clean or invalid after the ordering point). A line with an entry in the buffer at the
+  ordering point answers ``hit`` = ``dirty`` = 1, with ERROR when the B of one of its entries
+  from the ordering point on (or of the snoop's own write-back) was SLVERR/DECERR, so the L2
+  has the data before the response. That entry's AXI B came after the request: the ordering
+  point is at least 4 cycles after the request handshake (SnpWait, SnpTag, SnpCmp) and the
+  bus interface passes a B to the write-back buffer one cycle after AXI (its B register; a
+  B it generates for a timed-out write goes first and can delay it), so an entry still in the
+  buffer then had no AXI B before the request. Whether the line is also in the tags does not
+  matter for the wait; its own dirty data is acted on as usual. A refill of the line waits
+  for those B responses as well (MSHR rule). Checked by ``a_snoop_after_wb`` (no response
+  while an entry holds the line).
+* Clean victims are not written back for a write that replays: a victim is written back when
+  it is dirty, when its DC3 write is under way, or when a write in DC2 hits its way that is
+  not replayed for a port conflict, a stale or losing hit, a same-cycle drop or the snoop
+  freeze (register conditions of DC2). So a snoop that finds its line in the buffer finds
+  dirty data (a write that replays for a tag-parity error or a busy event port may still
+  write back a clean victim).
 * Write-back buffer entry for the snoop (bound): SnpAct asks for an entry while MSHRs with
   dirty victims may take them first. After ``SnpWbbPrio`` = 4 cycles of asking (counted from
   the first SnpAct cycle that asks, in ``elm_dcache_snoop``; the flag is a register, ANDed into

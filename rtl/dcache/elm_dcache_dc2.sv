@@ -224,7 +224,7 @@ module elm_dcache_dc2
   logic [NumAgus-1:0] byp3;  // the word was written by the DC3 write of this cycle
   logic [NumAgus-1:0] byp4;  // ... or by the one of the previous cycle (after this read)
   logic [NumAgus-1:0] line_dirty;  // hit line dirty, or a write into it is under way
-  logic [NumAgus-1:0] vic_dirty;  // victim dirty, or a write into it is under way
+  logic [NumAgus-1:0] vic_dirty;  // victim dirty, or its DC3 write is under way
   logic [NumAgus-1:0] frozen;  // the line of an open snoop
   logic [NumAgus-1:0] snp_vic;  // the victim is the way an open snoop holds
   logic [NumAgus-1:0] stale_wr;  // a write whose tag hit was invalidated since DC1
@@ -232,6 +232,7 @@ module elm_dcache_dc2
   logic [NumAgus-1:0] pre_ok;  // no port conflict, no stale or losing write
   logic [NumAgus-1:0] drop_wr_way;  // a write whose hit way may be dropped in this cycle
   logic [NumAgus-1:0] perr_dirty;  // a parity-failed way is dirty or being written in DC3
+  logic [NumAgus-1:0] vic_wr;  // a write in DC2 that may be performed hits the victim way
 
   always_comb begin : facts
     for (int unsigned p = 0; p < NumAgus; p++) begin
@@ -253,7 +254,6 @@ module elm_dcache_dc2
         if (vld_q[q] && is_wr(
                 s2_q[q].req.op
             ) && s2_q[q].hit && (s2_q[q].req.pa[SetIdxLsb+:SetW] == set)) begin
-          if (s2_q[q].way == s2_q[p].vic_way) vic_dirty[p] = 1'b1;
           if ((q != p) && (s2_q[q].way == s2_q[p].way)) line_dirty[p] = 1'b1;
         end
       end
@@ -292,6 +292,27 @@ module elm_dcache_dc2
         if ((q != p) && pre_ok[q] && (s2_q[q].req.pa[SetIdxLsb+:SetW] == set) &&
             s2_q[q].perr[s2_q[p].way] && wr_hit) begin
           drop_wr_way[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A write in DC2 into the victim way makes the victim dirty (its DC3 write lands before the
+  // readout). A write that replays for a port conflict, a stale or losing hit, a same-cycle
+  // drop or the snoop freeze does not count, so that no clean line is written back for it (a
+  // snoop of that line would find the write-back and answer dirty). From registers: the
+  // other pipe's replay conditions above, a set compare and a way compare.
+  always_comb begin : victim_written
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      set_t set;
+      set = s2_q[p].req.pa[SetIdxLsb+:SetW];
+      vic_wr[p] = 1'b0;
+      for (int unsigned q = 0; q < NumAgus; q++) begin
+        if (pre_ok[q] && !drop_wr_way[q] && !frozen[q] && is_wr(
+                s2_q[q].req.op
+            ) && s2_q[q].hit && (s2_q[q].req.pa[SetIdxLsb+:SetW] == set) &&
+                (s2_q[q].way == s2_q[p].vic_way)) begin
+          vic_wr[p] = 1'b1;
         end
       end
     end
@@ -482,7 +503,8 @@ module elm_dcache_dc2
       end else if (alloc_valid_o || frozen[p] || snp_vic[p]) begin
         // One allocation per cycle; none for the line of an open snoop or into its way.
         dc_rsp_o[p].status = DcConflict;
-      end else if (!s2_q[p].vic_valid || !mshr_free_i || (vic_dirty[p] && !wbb_free_i)) begin
+      end else if (!s2_q[p].vic_valid || !mshr_free_i ||
+                   ((vic_dirty[p] || vic_wr[p]) && !wbb_free_i)) begin
         dc_rsp_o[p].status = DcNoMshr;
       end else begin
         dc_rsp_o[p].status   = DcMiss;
@@ -491,7 +513,7 @@ module elm_dcache_dc2
           alloc_valid_o   = 1'b1;
           alloc_pa_o      = s2_q[p].req.pa;
           alloc_way_o     = s2_q[p].vic_way;
-          alloc_evict_o   = vic_dirty[p];
+          alloc_evict_o   = vic_dirty[p] || vic_wr[p];
           alloc_vic_tag_o = s2_q[p].vic_tag;
           alloc_set_o     = set;
         end

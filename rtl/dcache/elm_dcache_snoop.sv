@@ -12,9 +12,9 @@
 //   write-back buffer entry (after SnpWbbPrio cycles of asking, before dirty victims) and is
 //   read out into it (SnpRead), and an invalidating snoop pulses snoop_inv_o. The response
 //   waits until no write-back buffer entry holds the line (SnpWbb: its own write-back, one found
-//   there, a sweep's write-back of a line still valid), so it follows every such B; SLVERR or
-//   DECERR on its own write-back gives SnoopRespError. The response is held until the L2
-//   takes it (SnpRsp).
+//   there, a sweep's write-back of a line still valid), so it follows every such B, and such a
+//   line answers dirty; SLVERR or DECERR on one of them gives SnoopRespError. The response is
+//   held until the L2 takes it (SnpRsp).
 // Latency: with no wait, response valid 5 cycles after the request handshake for a line that
 //   needs no write-back (accept, wait, tag, compare, act), plus SnpSlotWait under a busy pipe.
 // Handshakes: snoop request and response valid/ready; req_ready low during and right after reset.
@@ -272,12 +272,13 @@ module elm_dcache_snoop
       SnpAct: begin
         if (commit) begin
           // hit: the line is in the tags or the write-back buffer. dirty: the tags hold it
-          // dirty (written back now by a Clean or CleanInvalidate). An entry found in the buffer
-          // is waited for but not answered as dirty: it may hold a clean victim written back
-          // for a write in DC2 that did not happen, or have had its B before the request.
+          // dirty (written back now by a Clean or CleanInvalidate, discarded by an Invalidate),
+          // or a write-back of it is in the buffer, waited for up to its B. The ordering point
+          // is at least 4 cycles after the acceptance and the bus interface passes a B on one
+          // cycle after AXI, so an entry still here had its AXI B after the request.
           rsp_hit_d   = hv || wbb_hit;
-          rsp_dirty_d = hv && dirty;
-          rsp_err_d   = 1'b0;
+          rsp_dirty_d = (hv && dirty) || wbb_hit;
+          rsp_err_d   = (|(wbb_match & wbb_done_i)) && wbb_done_err_i;
           if (need_wb) begin
             wbb_d   = wbb_free_idx_i;
             state_d = SnpRead;
@@ -288,13 +289,14 @@ module elm_dcache_snoop
           end
         end
       end
-      SnpRead: if (rd_gnt_i) state_d = SnpWbb;
+      SnpRead: begin
+        if ((|(wbb_match & wbb_done_i)) && wbb_done_err_i) rsp_err_d = 1'b1;
+        if (rd_gnt_i) state_d = SnpWbb;
+      end
       // Every write-back of the line in the buffer (its own, one found there, an older one of a
       // sweep) reaches its B before the response; no new one can enter while the snoop is open.
       SnpWbb: begin
-        if (rsp_dirty_q && (op_q != elm_bus_pkg::SnoopInvalidate) && wbb_done_i[wbb_q]) begin
-          rsp_err_d = wbb_done_err_i;
-        end
+        if ((|(wbb_match & wbb_done_i)) && wbb_done_err_i) rsp_err_d = 1'b1;
         if (wbb_left == '0) state_d = SnpRsp;
       end
       SnpRsp:  if (rsp_fire) state_d = SnpIdle;
