@@ -438,7 +438,7 @@ Design choices that depart from a rule
 - ``rtl/lsu/elm_lsu.sv`` (about 1,170 lines, most of them declarations, port maps and
   assertions) is past 600 lines; the LSU's fence and device control are not yet split out.
   ``rtl/dcache/elm_dcache.sv`` (782 lines) is past 600 lines too, but holds only ports,
-  declarations, the port maps of its thirteen submodules, three assignments and its assertions;
+  declarations, the port maps of its thirteen submodules, four assignments and its assertions;
   the largest logic module, ``elm_dcache_dc2.sv``, has 432 lines of statements between its
   ports and its assertions (755 in all).
 - The lookup ports of the D-cache and the unit-to-unit interfaces inside the core use fixed
