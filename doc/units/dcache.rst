@@ -501,7 +501,9 @@ Ordering with the other paths to the same line:
 * Clean victims are not written back for a write that replays: a victim is written back when
   it is dirty, when its DC3 write is under way, or when a write in DC2 hits its way that is
   not replayed for a port conflict, a stale or losing hit, a same-cycle drop or the snoop
-  freeze (register conditions of DC2). So a snoop that finds its line in the buffer finds
+  freeze (DC2: the other pipe's conditions above, from registers and the valid bits, then a
+  set and a way compare, about 1.2 ns, ahead of the allocation decision, which already waits
+  for the lower pipe's classification after the SECDED decoder). So a snoop that finds its line in the buffer finds
   dirty data (a write that replays for a tag-parity error or a busy event port may still
   write back a clean victim).
 * Write-back buffer entry for the snoop (bound): SnpAct asks for an entry while MSHRs with
