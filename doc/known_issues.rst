@@ -48,7 +48,7 @@ Memory pipeline and coherence
   covers a snoop against the A/D lock (the unit bench has no walker port). Their other checks
   are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
   ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
-- D-cache rules that follow from the design review (``doc/units/dcache.rst``: one write per DC2
+- D-cache write, write-back and snoop rules (``doc/units/dcache.rst``: one write per DC2
   cycle, no write into a way dropped for tag parity in the same cycle, write-back order of one
   line, snoop response after every write-back of its line, one snoop tag event per error, the
   snoop's write-back buffer priority, the walker's compare-and-set restart, the weight-7 poison
