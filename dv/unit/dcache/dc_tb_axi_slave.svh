@@ -52,6 +52,10 @@ class dc_tb_axi_slave;
   int unsigned ready_pct;  // AR/AW/W ready probability
   int unsigned valid_pct;  // R/B valid probability per cycle when a response is due
   bit reorder;
+  bit aw_block;  // AWREADY held low (a directed test holds write-backs in the buffer)
+  // Write-backs of one line never in flight together (doc/integration.rst, "Snoop channel"):
+  // checked where a directed test makes two write-backs of one line.
+  bit line_order_check;
   int unsigned max_out;
 
   rd_t rd_q[$];
@@ -144,7 +148,8 @@ class dc_tb_axi_slave;
     int cand[$];
     rsp = '0;
     ar_rdy = (kind != PortWb) && rd_q.size() < max_out && rng.chance(ready_pct);
-    aw_rdy = (kind != PortRefill) && aw_q.size() + b_q.size() < max_out && rng.chance(ready_pct);
+    aw_rdy = (kind != PortRefill) && aw_q.size() + b_q.size() < max_out && !aw_block &&
+        rng.chance(ready_pct);
     w_rdy = (aw_q.size() != 0) && rng.chance(ready_pct);
     // R: a beat is held until accepted; otherwise pick a due transaction, the oldest of its ID
     if (!r_hold) begin
@@ -339,6 +344,9 @@ class dc_tb_axi_slave;
       end
       if (w.addr >= MemBase && w.addr < MemEnd)
         fail($sformatf("device write of memory %h", w.addr));
+    end
+    if (kind == PortWb && line_order_check && write_pending(w.addr)) begin
+      fail($sformatf("AW of line %h while its previous write-back waits for B", w.addr));
     end
     if (!wr_pending.exists(w.addr >> 6)) wr_pending[w.addr>>6] = 0;
     wr_pending[w.addr>>6]++;

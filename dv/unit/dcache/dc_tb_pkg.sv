@@ -171,6 +171,7 @@ package dc_tb_pkg;
   `include "dc_tb_axi_slave.svh"
   `include "dc_tb_lsu.svh"
   `include "dc_tb_snoop.svh"
+  `include "dc_tb_ptw.svh"
   // verilator lint_on VARHIDDEN
   // verilator lint_on UNDRIVEN
   // verilator lint_on UNUSEDSIGNAL

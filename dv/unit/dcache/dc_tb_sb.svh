@@ -18,6 +18,11 @@ class dc_tb_sb;
   u64 ecc_double_dw;  // doubleword expected to have a double-bit error
   bit ecc_double_on;
   bit lost[u64];  // lines whose data the test destroys on purpose
+  // Lines with several write-backs in flight (a directed test): their versions, oldest first,
+  // which the write-backs must carry in order, and the count seen.
+  typedef u64 line_words_t[8];
+  line_words_t wb_versions[u64][$];
+  int unsigned wb_versions_seen[u64];
   // Snoops: the cycle of the last invalidation notice of a line, the refill AR accepted last
   // for a line, and the previous version of lines that the L2 model rewrites (read-only lines
   // invalidated by Invalidate snoops: the program never stores to them)
@@ -196,6 +201,30 @@ class dc_tb_sb;
     end
     if (is_rd_err_line(line_addr)) rd_err_wbs++;
     if (is_poison_line(line_addr) || lost.exists(line_addr >> 6)) return;
+    if (wb_versions.exists(line_addr >> 6) && wb_versions[line_addr>>6].size() != 0) begin
+      // the test made several write-backs of the line: they carry its versions in order
+      u64 v[8];
+      int unsigned n;
+      v = wb_versions[line_addr>>6][0];
+      wb_versions[line_addr>>6].delete(0);
+      if (!wb_versions_seen.exists(line_addr >> 6)) wb_versions_seen[line_addr>>6] = 0;
+      wb_versions_seen[line_addr>>6]++;
+      n = wb_versions_seen[line_addr>>6];
+      for (int i = 0; i < 8; i++) begin
+        if (data[i] != v[i]) begin
+          fail($sformatf(
+               "write-back %0d of line %h word %0d: %h, version %0d of the line is %h (write-backs of one line out of order)",
+               n,
+               line_addr,
+               i,
+               data[i],
+               n,
+               v[i]
+               ));
+        end
+      end
+      return;
+    end
     for (int i = 0; i < 8; i++) begin
       if (data[i] != rf.drained.get(line_addr + 64'(8 * i))) begin
         fail($sformatf(

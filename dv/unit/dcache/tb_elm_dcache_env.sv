@@ -1,12 +1,17 @@
 // tb_elm_dcache_env: unit test bench of elm_dcache for one configuration (parameter Cfg); the
 // tops tb_elm_dcache (Application) and tb_elm_dcache_mgmt (Management) instantiate it.
 //
-// Plusargs: +test=random|directed|stream, +seed=N (stimulus, latencies, faults),
+// Plusargs: +test=random|directed|stream|poison_write|amo_snoop, or a test of an open defect case
+//   (one per file, dc_test_<test>.svh, included at the end: ad_drain, clean_abort_snoop,
+//   wbb_order, tag_drop_drain, snoop_tag_wait, snoop_evict_bound, ad_evict, poison_flip),
+//   +seed=N (stimulus, latencies, faults),
 //   +cycles=N (random traffic length), +resets=N (resets in the middle of traffic),
 //   +flips=N (single-bit data faults injected during random traffic), +lat=N (largest AXI
 //   latency), +ready=P (AXI ready percentage), +drain_wait_fill=1 (a store drain does not
 //   start while a refill of its line is on the bus), +cleans=N (clean sweeps at random points
-//   of the random traffic, each on a quiet cache).
+//   of the random traffic, each on a quiet cache), +snp_wbb_wait=N (snoop_evict_bound).
+// The walker port (elm_dcache_ptw) sits between the LSU model and the cache as in elm_core; the
+//   walker-port agent dc_tb_ptw drives it and checks every answer against the reference model.
 // Timing: inputs are driven at the falling clock edge, outputs and handshakes are sampled one
 //   time unit before the rising edge; the test flow acts one unit after the rising edge.
 // Ends with PASS as the last line, or $fatal with the first mismatch.
@@ -24,6 +29,7 @@ module tb_elm_dcache_env #(
   localparam int unsigned NumWbb = Cfg.wbb_entries;
   localparam int unsigned TagBits = TagWidth + 1;
   localparam u64 WatchdogCycles = 20000;
+  localparam u64 MaxCycles = 4000000;  // a test that runs longer has hung
 
   // ---------------------------------------------------------------------------------------------
   // Clock, reset and the design
@@ -36,18 +42,33 @@ module tb_elm_dcache_env #(
   end
   always #5 clk = ~clk;
 
-  dc_req_t [NumPipes-1:0]               dc_req;
+  // Lookup ports on the LSU model's side of the walker port (lsu_*) and on the D-cache's side
+  // (dc_*): elm_dcache_ptw sits between them as in elm_core, transparent while no walker
+  // request is queued.
+  dc_req_t [NumPipes-1:0]               lsu_req;
   // The physical page of each request follows in DC1, as from the LSU's translation.
-  logic    [NumPipes-1:0][TagWidth-1:0] dc_ppn;
+  logic    [NumPipes-1:0][TagWidth-1:0] lsu_ppn;
   always_ff @(posedge clk) begin : dc1_page
-    for (int p = 0; p < NumPipes; p++) dc_ppn[p] <= dc_req[p].pa[PAddrWidth-1:TagLsb];
+    for (int p = 0; p < NumPipes; p++) lsu_ppn[p] <= lsu_req[p].pa[PAddrWidth-1:TagLsb];
   end
-  logic        [NumPipes-1:0] dc_kill;
-  dc_rsp_t     [NumPipes-1:0] dc_rsp;
-  dc_status_t                 dc_status;
-  dc_dev_req_t                dev_req;
-  logic                       dev_ready;
-  dc_dev_rsp_t                dev_rsp;
+  logic                  [NumPipes-1:0]               lsu_kill;
+  dc_rsp_t               [NumPipes-1:0]               lsu_rsp;
+  dc_req_t               [NumPipes-1:0]               dc_req;
+  logic                  [NumPipes-1:0][TagWidth-1:0] dc_ppn;
+  logic                  [NumPipes-1:0]               dc_kill;
+  dc_rsp_t               [NumPipes-1:0]               dc_rsp;
+  elm_mmu_pkg::ptw_req_t                              ptw_req;
+  logic                                               ptw_ready;
+  elm_mmu_pkg::ptw_rsp_t                              ptw_rsp;
+  logic                                               ptw_lock_gnt;
+  logic                                               ptw_lock_valid;
+  paddr_t                                             ptw_lock_line;
+  logic                                               amo_window_gnt;
+  logic                                               dc_clean_req;
+  dc_status_t                                         dc_status;
+  dc_dev_req_t                                        dev_req;
+  logic                                               dev_ready;
+  dc_dev_rsp_t                                        dev_rsp;
   elm_axi_req_t refill_req, wb_req, dev_axi_req;
   elm_axi_rsp_t refill_rsp, wb_rsp, dev_axi_rsp;
   elm_snoop_req_t             snoop_req;
@@ -61,6 +82,31 @@ module tb_elm_dcache_env #(
   logic clean_req;
   logic clean_done;
 
+  elm_dcache_ptw #(
+      .Cfg(Cfg)
+  ) u_ptw (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .ptw_req_i   (ptw_req),
+      .ptw_ready_o (ptw_ready),
+      .ptw_rsp_o   (ptw_rsp),
+      .hold_i      (1'b0),
+      .clean_req_i (clean_req),
+      .clean_req_o (dc_clean_req),
+      .lock_gnt_i  (ptw_lock_gnt),
+      .lock_valid_o(ptw_lock_valid),
+      .lock_line_o (ptw_lock_line),
+      .lsu_req_i   (lsu_req),
+      .lsu_ppn_i   (lsu_ppn),
+      .lsu_kill_i  (lsu_kill),
+      .lsu_rsp_o   (lsu_rsp),
+      .dc_req_o    (dc_req),
+      .dc_ppn_o    (dc_ppn),
+      .dc_kill_o   (dc_kill),
+      .dc_rsp_i    (dc_rsp),
+      .dc_status_i (dc_status)
+  );
+
   elm_dcache #(
       .Cfg(Cfg)
   ) u_dut (
@@ -71,7 +117,7 @@ module tb_elm_dcache_env #(
       .dc_kill_i       (dc_kill),
       .dc_rsp_o        (dc_rsp),
       .dc_status_o     (dc_status),
-      .clean_req_i     (clean_req),
+      .clean_req_i     (dc_clean_req),
       .clean_done_o    (clean_done),
       .dev_req_i       (dev_req),
       .dev_ready_o     (dev_ready),
@@ -83,6 +129,9 @@ module tb_elm_dcache_env #(
       .dev_axi_req_o   (dev_axi_req),
       .dev_axi_rsp_i   (dev_axi_rsp),
       .amo_window_i    (amo_window),
+      .amo_window_gnt_o(amo_window_gnt),
+      .ptw_lock_valid_i(ptw_lock_valid),
+      .ptw_lock_gnt_o  (ptw_lock_gnt),
       .snoop_inv_o     (snoop_inv),
       .snoop_req_i     (snoop_req),
       .snoop_rsp_o     (snoop_rsp),
@@ -99,12 +148,13 @@ module tb_elm_dcache_env #(
   // Fault injection through the RAM models' flip_bit (data: u_data.gen_bank[b].gen_way[w].u_data,
   // tags: u_tag.gen_tag_copy[p].gen_way[w].u_tag); one request flips a bit in every selected way
   // ---------------------------------------------------------------------------------------------
-  int unsigned               fl_cnt = 0;
-  bit                        fl_tag;
-  int unsigned               fl_bank;
-  int unsigned               fl_set;
-  int unsigned               fl_bit;
-  logic        [NumWays-1:0] fl_ways;
+  int unsigned                fl_cnt = 0;
+  bit                         fl_tag;
+  int unsigned                fl_bank;
+  int unsigned                fl_set;
+  int unsigned                fl_bit;
+  logic        [ NumWays-1:0] fl_ways;
+  logic        [NumPipes-1:0] fl_pipes = '1;  // tag flips: the pipes' copies to change
 
   for (genvar gb = 0; gb < LineWords; gb++) begin : gen_flip_bank
     for (genvar gw = 0; gw < NumWays; gw++) begin : gen_flip_way
@@ -118,7 +168,7 @@ module tb_elm_dcache_env #(
   for (genvar gp = 0; gp < NumPipes; gp++) begin : gen_flip_pipe
     for (genvar gw = 0; gw < NumWays; gw++) begin : gen_flip_way
       always @(fl_cnt) begin
-        if (fl_tag && fl_ways[gw]) begin
+        if (fl_tag && fl_ways[gw] && fl_pipes[gp]) begin
           u_dut.u_tag.gen_tag_copy[gp].gen_way[gw].u_tag.flip_bit(fl_set, fl_bit);
         end
       end
@@ -126,14 +176,39 @@ module tb_elm_dcache_env #(
   end
 
   task automatic flip(bit tag, int unsigned set, int unsigned bank, logic [NumWays-1:0] ways,
-                      int unsigned bitpos);
-    fl_tag  = tag;
-    fl_set  = set;
-    fl_bank = bank;
-    fl_ways = ways;
-    fl_bit  = bitpos;
+                      int unsigned bitpos, logic [NumPipes-1:0] pipes = '1);
+    fl_pipes = pipes;
+    fl_tag   = tag;
+    fl_set   = set;
+    fl_bank  = bank;
+    fl_ways  = ways;
+    fl_bit   = bitpos;
     fl_cnt++;
     #1;
+  endtask
+
+  // Way of a line, read from the stored tags of the last pipe's copy through hierarchy (the
+  // tests that must give a fault to one way of a set only; the tag entry holds PA[55:12] and
+  // its parity bit). Returns -1 when no valid-looking copy matches.
+  int unsigned pk_cnt = 0;
+  int unsigned pk_set;
+  logic [NumWays-1:0][TagBits-1:0] pk_tag;
+  for (genvar gw = 0; gw < NumWays; gw++) begin : gen_peek_way
+    always @(pk_cnt) begin
+      pk_tag[gw] = u_dut.u_tag.gen_tag_copy[NumPipes-1].gen_way[gw].u_tag.mem[pk_set];
+    end
+  end
+
+  task automatic way_of(u64 addr, output int way);
+    logic [TagWidth-1:0] t;
+    t = addr[PAddrWidth-1:TagLsb];
+    pk_set = int'(addr[11:6]);
+    pk_cnt++;
+    #1;
+    way = -1;
+    for (int w = 0; w < int'(NumWays); w++) begin
+      if (pk_tag[w][TagWidth-1:0] == t || pk_tag[w][TagBits-1:1] == t) way = w;
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -150,6 +225,7 @@ module tb_elm_dcache_env #(
   dc_tb_axi_slave refill_axi, wb_axi, dev_axi;
   dc_tb_lsu    lsu;
   dc_tb_snoop  snp;
+  dc_tb_ptw    pw;
   // the snoop model's own random stream: the other models' streams stay as they were
   dc_tb_rng    snp_rng;
   bit          inj_data_fired = 1'b0;  // injection fired: disarm at the next falling edge
@@ -204,6 +280,7 @@ module tb_elm_dcache_env #(
     if (!$value$plusargs("drain_wait_fill=%d", drain_wait_fill)) drain_wait_fill = 0;
     lsu.drain_wait_fill = (drain_wait_fill != 0);
     snp = new(snp_rng, rf, sb, gen, axi_mem, refill_axi, wb_axi);
+    pw = new(rf, sb, Cfg.num_walkers);
     if (!$value$plusargs("snoops=%d", snoops)) snoops = 0;
     if (!$value$plusargs("lrsc=%d", lrsc)) lrsc = 0;
     for (int unsigned k = 0; k < 2 * gen.num_sets; k++) sb.ro_line[gen.ro_line(k)>>6] = 1'b1;
@@ -220,15 +297,75 @@ module tb_elm_dcache_env #(
   dc_rsp_t     t_rsp [MaxPipes];
   dc_dev_req_t t_dev;
 
+  // Raw lookups: with raw_on the test drives exact requests per pipe and cycle in place of the
+  // LSU model (which must be idle): raw_req[p] is sent in the next AG (one shot) with the number
+  // raw_tag[p], and its DC2 response is queued in raw_done.
+  typedef struct {
+    int      id;
+    int      pipe;
+    u64      cycle;
+    dc_rsp_t rsp;
+  } raw_out_t;
+  bit raw_on = 1'b0;
+  dc_req_t raw_req[MaxPipes];
+  int raw_tag[MaxPipes];
+  int raw_ag[MaxPipes];
+  int raw_dc1[MaxPipes];
+  int raw_dc2[MaxPipes];
+  raw_out_t raw_done[$];
+
+  // Walker lookups seen on the D-cache side of the walker port (a last-pipe request that is not
+  // the LSU model's), and store writes on pipe 0, through DC2: cases of the walker tests.
+  int unsigned w_ag = 0;  // 0 none, 1 read, 2 write (compare-and-set write step)
+  int unsigned w_dc1 = 0;
+  bit s0_dc1 = 1'b0;  // a store lookup on pipe 0 (not the last pipe)
+  int unsigned w_wr_dc2[dc_status_e];  // DC2 outcomes of walker writes
+  int unsigned w_wr_with_drain = 0;  // walker write and a pipe-0 drain both DcHit in one DC2
+  int unsigned w_wr_and_drain = 0;  // walker write hit and a pipe-0 drain in one DC2 cycle
+  u64 w_wr_nohit_cycle = 0;  // last cycle a walker write got no DcHit
+  u64 w_rd_ag_cycle = 0;  // last cycle a walker read was in AG
+
+  function automatic void observe_walker(u64 t);
+    localparam int unsigned L = NumPipes - 1;
+    bit walker;
+    walker = dc_req[L].valid && (!lsu_req[L].valid || dc_req[L] != lsu_req[L]);
+    // the DC2 response of a request seen here at sample t comes at sample t + 2, while the
+    // request's kind is in w_dc1 (before the shift below)
+    if (w_dc1 == 2) begin
+      if (!w_wr_dc2.exists(dc_rsp[L].status)) w_wr_dc2[dc_rsp[L].status] = 0;
+      w_wr_dc2[dc_rsp[L].status]++;
+      if (dc_rsp[L].status != DcHit) w_wr_nohit_cycle = t;
+      if (NumPipes > 1 && s0_dc1 && !dc_kill[0] && dc_rsp[L].status == DcHit) begin
+        w_wr_and_drain++;
+        if (dc_rsp[0].status == DcHit) w_wr_with_drain++;
+        $display(
+            "[%0d] walker compare-and-set write (pipe %0d, DcHit) and a store drain (pipe 0, %s) in the same DC2 cycle",
+            t, L, dc_rsp[0].status.name());
+      end
+    end
+    w_dc1 = w_ag;
+    w_ag  = walker ? ((dc_req[L].op == DcOpStore) ? 2 : 1) : 0;
+    if (w_ag == 1) w_rd_ag_cycle = t;
+    s0_dc1 = (NumPipes > 1) && dc_req[0].valid && (dc_req[0].op == DcOpStore);
+  endfunction
+
   initial begin
     clean_req = 1'b0;
-    dc_req = '0;
-    dc_kill = '0;
+    lsu_req = '0;
+    lsu_kill = '0;
     dev_req = '0;
     refill_rsp = '0;
     wb_rsp = '0;
     dev_axi_rsp = '0;
     snoop_req = '0;
+    ptw_req = '0;
+    for (int p = 0; p < MaxPipes; p++) begin
+      raw_req[p] = '0;
+      raw_tag[p] = -1;
+      raw_ag[p]  = -1;
+      raw_dc1[p] = -1;
+      raw_dc2[p] = -1;
+    end
     amo_window = 1'b0;
     inj_tag = '0;
     inj_data = '0;
@@ -237,20 +374,33 @@ module tb_elm_dcache_env #(
       @(negedge clk);
       if (in_reset) begin
         clean_req = 1'b0;
-        dc_req = '0;
-        dc_kill = '0;
+        lsu_req = '0;
+        lsu_kill = '0;
+        ptw_req = '0;
         dev_req = '0;
         refill_rsp = '0;
         wb_rsp = '0;
         dev_axi_rsp = '0;
         snoop_req = '0;
       end else begin
-        lsu.drive(now, t_req, t_kill, t_dev);
-        for (int p = 0; p < int'(NumPipes); p++) begin
-          dc_req[p]  = t_req[p];
-          dc_kill[p] = t_kill[p];
+        if (raw_on) begin
+          for (int p = 0; p < MaxPipes; p++) begin
+            t_req[p] = raw_req[p];
+            t_kill[p] = 1'b0;
+            raw_ag[p] = raw_req[p].valid ? raw_tag[p] : -1;
+            raw_req[p].valid = 1'b0;
+          end
+          t_dev = '0;
+        end else begin
+          lsu.drive(now, t_req, t_kill, t_dev);
         end
-        dev_req   = t_dev;
+        for (int p = 0; p < int'(NumPipes); p++) begin
+          lsu_req[p]  = t_req[p];
+          lsu_kill[p] = t_kill[p];
+        end
+        dev_req = t_dev;
+        pw.drive(now);
+        ptw_req   = pw.req;
         clean_req = clean_on;
         refill_axi.drive(now, refill_rsp);
         wb_axi.drive(now, wb_rsp);
@@ -269,11 +419,24 @@ module tb_elm_dcache_env #(
       rf.now = now;
       if (!in_reset) begin
         for (int p = 0; p < MaxPipes; p++) t_rsp[p] = '0;
-        for (int p = 0; p < int'(NumPipes); p++) t_rsp[p] = dc_rsp[p];
+        for (int p = 0; p < int'(NumPipes); p++) t_rsp[p] = lsu_rsp[p];
         refill_axi.sample(now, refill_req, refill_rsp);
         wb_axi.sample(now, wb_req, wb_rsp);
         dev_axi.sample(now, dev_axi_req, dev_axi_rsp);
-        lsu.sample(now, t_rsp, dc_status, dev_ready, dev_rsp, dev_req);
+        if (raw_on) begin
+          for (int p = 0; p < int'(NumPipes); p++) begin
+            if (raw_dc2[p] >= 0) begin
+              raw_done.push_back('{id: raw_dc2[p], pipe: p, cycle: now, rsp: t_rsp[p]});
+            end
+            raw_dc2[p] = raw_dc1[p];
+            raw_dc1[p] = raw_ag[p];
+            raw_ag[p]  = -1;
+          end
+        end else begin
+          lsu.sample(now, t_rsp, dc_status, dev_ready, dev_rsp, dev_req);
+        end
+        pw.sample(now, ptw_ready, ptw_rsp);
+        observe_walker(now);
         snp.sample(now, snoop_rsp, snoop_inv);
         if (inj_data_fire) begin
           if (!inj_data.arm) sb.fail("inj_data_fire_o without an armed request");
@@ -293,6 +456,7 @@ module tb_elm_dcache_env #(
           if (!clean_req && !clean_req_prev) sb.fail("clean_done_o without a clean request");
         end
         clean_req_prev = clean_req;
+        if (now > MaxCycles) sb.fail($sformatf("time-out: %0d cycles", MaxCycles));
         if (!lsu.idle() && now - lsu.last_progress > WatchdogCycles) begin
           $display("%s", lsu.dump());
           $display("MSHR busy %b, mshr_avail %b", dc_status.busy, dc_status.mshr_avail);
@@ -321,6 +485,7 @@ module tb_elm_dcache_env #(
     wb_axi.reset();
     dev_axi.reset();
     snp.reset();
+    pw.reset();
     step(n);
     rf.resync(axi_mem, dev_mem);
     rst_n = 1'b1;
@@ -329,9 +494,16 @@ module tb_elm_dcache_env #(
     lsu.last_progress = now;
   endtask
 
+  function automatic bit raw_busy();
+    for (int p = 0; p < MaxPipes; p++) begin
+      if (raw_req[p].valid || raw_ag[p] >= 0 || raw_dc1[p] >= 0 || raw_dc2[p] >= 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit all_idle();
     return lsu.idle() && refill_axi.idle() && wb_axi.idle() && dev_axi.idle() &&
-           dc_status.busy == '0 && snp.idle();
+           dc_status.busy == '0 && snp.idle() && pw.idle() && !raw_busy();
   endfunction
 
   task automatic wait_idle(string what);
@@ -719,8 +891,9 @@ module tb_elm_dcache_env #(
     clear_events();
     run_op(TbLoad, d, 3, 0, op);
     if (sb.ecc_err_hits != eh0 + 2) sb.fail("a partial store re-encoded a double-bit word as good");
-    check_events("load after the partial store (still poisoned)", 1, 1'b1, d >> 3, 1'b1, 8'h03,
-                 1'b1);
+    // the syndrome of the poisoned word (the poison code) is checked by +test=poison_flip
+    check_events("load after the partial store (still poisoned)", 1, 1'b1, d >> 3, 1'b1, 8'h00,
+                 1'b0);
     // a store of the whole doubleword writes good data
     clear_events();
     run_op(TbStore, d, 3, 64'h5555_6666_7777_8888, op);
@@ -1343,6 +1516,71 @@ module tb_elm_dcache_env #(
     do_clean("after the AMO windows");
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Raw lookups (the LSU model idle): one request on a pipe in the next AG, its DC2 response
+  // ---------------------------------------------------------------------------------------------
+  int raw_next = 0;
+
+  function automatic int raw_send(int p, dc_op_e op, u64 addr, be_t be, u64 wdata);
+    raw_req[p] = '0;
+    raw_req[p].valid = 1'b1;
+    raw_req[p].op = op;
+    raw_req[p].pa = paddr_t'(addr);
+    raw_req[p].be = be;
+    raw_req[p].wdata = wdata;
+    raw_tag[p] = raw_next;
+    raw_next++;
+    return raw_tag[p];
+  endfunction
+
+  task automatic raw_wait(int id, output raw_out_t o);
+    u64 t0;
+    t0 = now;
+    forever begin
+      foreach (raw_done[i]) begin
+        if (raw_done[i].id == id) begin
+          o = raw_done[i];
+          raw_done.delete(i);
+          return;
+        end
+      end
+      step();
+      if (now - t0 > 20) sb.fail($sformatf("raw lookup %0d: no DC2 response", id));
+    end
+  endtask
+
+  task automatic raw_start();
+    while (!lsu.idle()) step();
+    step(4);
+    raw_done.delete();
+    raw_on = 1'b1;
+  endtask
+
+  task automatic raw_stop();
+    while (raw_busy()) step();
+    raw_on = 1'b0;
+    raw_done.delete();
+  endtask
+
+  // A raw store answered DcHit is performed (in DC3): the reference images follow it.
+  function automatic void raw_store_done(u64 addr, be_t be, u64 wdata);
+    rf.store(addr, be, wdata);
+    rf.drain(addr, be, wdata);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests of the open defect cases, one per file
+  // ---------------------------------------------------------------------------------------------
+  `include "dc_test_poison_flip.svh"
+  `include "dc_test_snoop_tag_wait.svh"
+  `include "dc_test_clean_abort_snoop.svh"
+  `include "dc_test_wbb_order.svh"
+  `include "dc_test_tag_drop_drain.svh"
+  `include "dc_test_ad_drain.svh"
+  `include "dc_test_ad_evict.svh"
+  `include "dc_test_snoop_evict_bound.svh"
+
+
   initial begin
     wait (running);
     step(2);
@@ -1353,6 +1591,14 @@ module tb_elm_dcache_env #(
       "stream": test_stream();
       "poison_write": test_poison_write();
       "amo_snoop": test_amo_snoop();
+      "poison_flip": test_poison_flip();
+      "snoop_tag_wait": test_snoop_tag_wait();
+      "clean_abort_snoop": test_clean_abort_snoop();
+      "wbb_order": test_wbb_order();
+      "tag_drop_drain": test_tag_drop_drain();
+      "ad_drain": test_ad_drain();
+      "ad_evict": test_ad_evict();
+      "snoop_evict_bound": test_snoop_evict_bound();
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase
     sb.report("end");
