@@ -838,11 +838,95 @@ D-cache document's next revision ("Writes into a poisoned line", "Line holds"):
   error cases of the other directed tests use a range whose refills succeed and whose
   write-backs fail, so that they hold under both revisions.
 
-Run here (``run_tests.py --unit-only --filter dc_``): on this repository's RTL the four tests
-fail as listed in ``dv/tests/known_fail.list`` (a write-back of a line whose refill failed;
-the AMO's write refused by the snoop freeze) and the 17 other D-cache tests pass; on a copy of
-the next revision's RTL in the build folder, with ``+poison_rule=1`` on every line, all 21
-pass.
+Run here (``run_tests.py --unit-only --filter dc_``): on this repository's RTL these four tests
+and the 17 other D-cache tests above pass (21 of 21; the defect tests below are the 14
+failures of that run).
+
+D-cache unit tests of the open defects (``dv/unit/dcache``, ``tests.list``, one test per file
+``dc_test_<test>.svh``, whose header gives the case and the checks), written from the D-cache
+and integration documents and the defect descriptions in ``doc/known_issues.rst``. The bench
+places the walker port (``elm_dcache_ptw``) between the LSU model and the cache as ``elm_core``
+does; its walker-port agent (``dc_tb_ptw``, a class of its own) queues PTE reads and A/D
+compare-and-set requests and checks every answer against the reference model: one answer per
+request within 20,000 cycles, a read returns the drained image, ``cas_ok`` exactly when the
+doubleword equals the compare value at the answer (then the write is performed in the
+reference images), otherwise ``rdata`` is the doubleword's value. Tests drive exact lookups per
+pipe and cycle ("raw" lookups, the LSU model idle) where a case needs one cycle, and flip
+stored bits through hierarchy where no stimulus makes the fault (a tag bit in one pipe's copy:
+the injection hook writes every copy). A hierarchical read of the design only times the
+stimulus or counts the case (named in each header); the expected values come from the
+reference model.
+
+- ``dc_app_ad_drain`` (Application): 24 walker compare-and-set writes of one PTE (last pipe)
+  beside raw store drains on pipe 0 in every cycle; a drain answered ``DcHit`` is performed in
+  the model, every drained word and the PTE are read back, memory after a clean sweep equals
+  the model. Case: a walker write hit and a pipe-0 drain in one DC2 cycle.
+- ``dc_app_clean_abort_snoop``, ``dc_mgmt_clean_abort_snoop``: a clean sweep ended before
+  ``clean_done_o`` (B responses 1,200 cycles late); a Clean snoop of a line whose write-back
+  from the sweep waits for its B must answer after that B with ``hit`` = 1, and the snoop model
+  finds no clean answer for a line it holds dirty until the B (either ``dirty`` value after
+  the B).
+- ``dc_app_wbb_order``, ``dc_mgmt_wbb_order``: two write-backs of one line in the buffer (the
+  ended sweep's, held at AW, and an eviction's after a new store): each write-back is checked
+  against the line's versions oldest first, no AW of the line while its previous write-back
+  waits for B (AXI4 orders nothing between IDs), memory ends with the newer version.
+- ``dc_app_tag_drop_drain`` (Application): the tag of a clean line's way flipped in pipe 0's
+  copy only; a load of the set on pipe 0 and a store drain into the line on pipe 1 in one AG
+  cycle (6 trials), and the drain one cycle earlier so that its DC3 write falls in the cycle
+  of the drop (6 trials): the store reads back, unless its loss is reported as an
+  uncorrectable event (DC3 case only).
+- ``dc_app_snoop_tag_wait``, ``dc_mgmt_snoop_tag_wait``: a Clean snoop of a dirty line with
+  every write-back entry waiting for a late B, another (clean) way of the set with a tag
+  parity error: exactly one tag event, correctable, and the answer hit and dirty.
+- ``dc_app_snoop_evict_bound``, ``dc_mgmt_snoop_evict_bound``: three Clean snoops of dirty
+  lines under raw misses with dirty victims on pipe 0 in every cycle: each answered within the
+  bound of the test's header (``snoop_bound()``: 9 + the entry wait + 35 + 3 + 3 x 5 + 35 =
+  101 cycles with the entry wait ``SnpWbbPrio`` = 4 of ``doc/integration.rst``, "Snoop
+  channel"; ``+snp_wbb_wait=N`` sets another).
+- ``dc_app_ad_evict``, ``dc_mgmt_ad_evict``: the PTE line evicted by a miss of its set between
+  the compare-and-set's read and write, and the PTE changed in memory by another agent while
+  the line is out of the cache: the walker-port agent fails a ``cas_ok`` = 1 answer, and the PTE
+  read back and the final memory must hold the other agent's value.
+- ``dc_app_poison_flip``, ``dc_mgmt_poison_flip``: for each of the 72 stored bit positions, a
+  dirty word given a double-bit error and kept poisoned by a partial store, then one more flip
+  at that position: two loads must still take ``ecc_err`` with uncorrectable events only (no
+  corrected event, no scrub of the word as good data). The test does not check which code
+  marks a poisoned word.
+
+Run here (``BUILD_DIR=build/dc-tests python3 dv/scripts/run_tests.py -j 2 --unit-only
+--filter dc_``, 35 tests): on this repository's RTL the 21 tests above pass and the 14 defect
+tests fail, each for its defect (first failure line; none is in ``dv/tests/known_fail.list``):
+
+=============================  ==============================================================
+Test                           First failure on this repository's RTL
+=============================  ==============================================================
+``dc_app_ad_drain``            ``elm_dcache_dc2`` assertion ``a_one_write``: "two writes hit
+                               in DC2 in one cycle"
+``dc_*_clean_abort_snoop``     "snoop SnoopClean of line ...8307e080: clean response, the
+                               line holds dirty data"
+``dc_*_wbb_order``             "write-back port: AW of line ...8307f1c0 while its previous
+                               write-back waits for B"
+``dc_app_tag_drop_drain``      "load data 640bae461ab998cf, drained image d7a0000000000000"
+                               (the store into the dropped way lost)
+``dc_app_snoop_tag_wait``      "one tag parity error gave 389 err_o events while the snoop
+                               waited 1205 cycles for a write-back entry" (Management: 441,
+                               1255)
+``dc_*_snoop_evict_bound``     "snoop latency 122 cycles under steady dirty evictions, bound
+                               101" (Management: 497)
+``dc_*_ad_evict``              "walker port: compare-and-set of ...830b0610 answered cas_ok 1:
+                               the doubleword holds 3d87ffa83cf2cd1e, compare value
+                               3d87ffa8375fcd1e (a write over a PTE that changed after the
+                               read)"
+``dc_*_poison_flip``           "double-bit error not flagged by ecc_err" on the load after one
+                               more flip at bit 0 of the poisoned word
+=============================  ==============================================================
+
+On a copy of the worktree (under ``/tmp``, not in the repository) whose D-cache RTL has the
+write, write-back and snoop rules of the D-cache revision that fixed these defects (and was
+taken out for two top-level regressions, ``doc/known_issues.rst``), all 35 pass. The directed
+test's check of a poisoned word's syndrome (``dc_*_directed``) now checks only that the word
+reads as uncorrectable, which the specification requires; which code marks a poisoned word is
+the design's choice.
 
 Random streams under Sv39
 -------------------------

@@ -13,13 +13,14 @@
 // always ready), so each write-back holds its entry a bounded time. Clean snoops of dirty lines
 // in sets the misses do not touch are sent meanwhile.
 // Bound per snoop, from acceptance to response (snoop_bound()): SnpLatLoaded (any lookup
-// traffic) + snoop_wbb_wait (the longest the snoop may ask for an entry while evictions still take
-// them) + WbHold (then every entry is in use; the first of them is freed by its B) + SnpReadout
+// traffic) + snoop_wbb_wait (the longest the snoop may ask for an entry while evictions still
+// take them) + WbHold (then every entry is in use; the first of them is freed by its B) + SnpReadout
 // (its line read into the entry) + (NumWbb - 1) x WbSend (its AW behind the other entries' AW
-// and W beats, one entry at a time) + WbHold (its own write-back up to the B). snoop_wbb_wait is
-// the figure the specification has to give (+snp_wbb_wait=N sets it); doc/integration.rst does
-// not state it yet, and the default, 4 cycles, is a design target it has yet to confirm. With 4
-// the bound is 101 cycles in both configurations (4 write-back entries).
+// and W beats, one entry at a time) + WbHold (its own write-back up to the B). snoop_wbb_wait
+// is the snoop's write-back priority delay, SnpWbbPrio = 4 cycles in doc/integration.rst
+// ("Snoop channel": after 4 cycles of asking no new eviction takes an entry before the snoop);
+// +snp_wbb_wait=N sets another value. With 4 the bound is 101 cycles in both configurations
+// (4 write-back entries).
 // The case: the snoop asks for an entry in vain for more than snoop_wbb_wait cycles while the
 // misses go on (read through hierarchy: u_dut.snp_rsv_req and snp_rsv_gnt), for at least one
 // snoop.
