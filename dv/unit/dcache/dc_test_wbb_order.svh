@@ -4,17 +4,19 @@
 // +test=wbb_order: two write-backs of one line in the write-back buffer leave in the order
 // their data was taken (doc/units/dcache.rst, "Write-back buffer": the buffer sends the oldest
 // first; AXI4 orders nothing between IDs, so the second may not be on the bus before the
-// first has its B). A clean sweep writes back line a (set 5), then line x (set 7); once a's AW
-// is taken the AW port holds AWREADY low, so x's write-back waits in the buffer while a's
-// entry becomes free; the sweep is then ended (clean_req_i dropped), a store dirties x again
-// and misses of x's set evict it into a second entry. AWREADY is released. Checks: the
-// scoreboard takes the write-backs of x against the line's two versions, oldest first; the
-// write port model fails an AW of x while the previous write-back of x waits for its B; memory
-// ends with the newer version. The case: both write-backs of x reach the bus.
+// first has its B). A clean sweep writes back line a (set 5), line b (set 6) and line x (set
+// 7), in set order; once a's AW is taken the AW port holds AWREADY low, so b's write-back waits
+// at AW and x's behind it, while a's entry becomes free with its B. The sweep is then ended
+// (clean_req_i dropped), a store dirties x again and misses of x's set evict it into a fourth
+// write-back (the newest, in the entry a left). AWREADY is released. Checks: the scoreboard
+// takes the write-backs of x against the line's two versions, oldest first (a buffer that
+// sends the newer one first fails there); the write port model fails an AW of x while the
+// previous write-back of x waits for its B; memory ends with the newer version. The case:
+// both write-backs of x reach the bus.
 // ---------------------------------------------------------------------------------------------
 task automatic test_wbb_order();
   dc_tb_op op;
-  u64 a, x, t0;
+  u64 a, b, x, t0;
   int unsigned wb0;
   u64 v_old[8];
   u64 v_new[8];
@@ -23,15 +25,18 @@ task automatic test_wbb_order();
   wb_axi.set_fixed(20);
   wb_axi.line_order_check = 1'b1;
   a = DirBase + 64'h7e000 + 64'(5) * 64 + 16;
+  b = DirBase + 64'h7e000 + 64'(6) * 64 + 24;
   x = DirBase + 64'h7f000 + 64'(7) * 64;
   run_op(TbStore, x + 8, 3, 64'h0001_0000_0000_0001, op);
   run_op(TbStore, a, 3, 64'h0001_0000_0000_0002, op);
+  run_op(TbStore, b, 3, 64'h0001_0000_0000_0004, op);
   wait_idle("before the sweep");
   for (int i = 0; i < 8; i++) v_old[i] = rf.drained.get(x + 64'(8 * i));
   clean_on = 1'b1;
   t0 = now;
   // the sweep writes a (set 5) back first; once its AW is taken, no further AW is, so the
-  // sweep's write-back of x (set 7) waits in the buffer while a's entry becomes free
+  // sweep's write-backs of b (set 6) and x (set 7) wait in the buffer while a's entry becomes
+  // free
   while (!wb_axi.write_pending(
       a
   )) begin
@@ -55,15 +60,16 @@ task automatic test_wbb_order();
   wb_axi.aw_block = 1'b0;
   // the held entries are in the cache, not on the bus: all_idle() does not see them
   t0 = now;
-  while (sb.writebacks - wb0 < 2 && now - t0 < 2000) step();
+  while (sb.writebacks - wb0 < 3 && now - t0 < 2000) step();
   wait_idle("after the held write-backs");
   $display("[%0d] write-backs of line %h: %0d of 2 versions seen in order (%0d write-backs)", now,
            x, sb.wb_versions_seen[x>>6], sb.writebacks - wb0);
-  if (sb.wb_versions_seen[x>>6] != 2) begin
+  if (sb.wb_versions_seen[x>>6] != 2 || sb.writebacks - wb0 != 3) begin
     sb.fail($sformatf(
-            "case not reached: %0d write-backs of line %h after the ended sweep",
+            "case not reached: %0d write-backs of line %h, %0d in all, after the ended sweep",
             sb.wb_versions_seen[x>>6],
-            x
+            x,
+            sb.writebacks - wb0
             ));
   end
   for (int i = 0; i < 8; i++) begin
