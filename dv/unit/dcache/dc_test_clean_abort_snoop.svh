@@ -3,17 +3,15 @@
 //
 // +test=clean_abort_snoop: a Clean snoop of a line whose write-back from a FENCE.I clean sweep
 // ended early still waits for its B (doc/integration.rst, "Snoop channel": the response for a
-// line is sent only after the write-back's B, so the L2 owns the data first; hit = 1 while a
-// write-back of the line is in flight). The sweep (an interrupt or a flush takes the FENCE.I
+// line is sent only after the write-back's B, so the L2 owns the data first; a snoop that
+// finds its line in the write-back buffer answers hit = dirty = 1). The sweep (an interrupt or a flush takes the FENCE.I
 // away: the LSU drops clean_req_i before clean_done_o) has marked the line clean in the tags
 // and given its data to the write-back buffer; B responses come 1200 cycles after the last W.
 // Checks: the response follows the B of that write-back (the reference model's B count of the
-// line), it is a hit, and the snoop model's checks: no clean answer while the reference model
-// holds the line dirty (until the B of its write-back), no dirty answer for a line that was
-// clean at acceptance, memory equal to the cache's data at the response. Either dirty value
-// is accepted after the B (the data is in memory then; dirty = 1 reports the write-back, dirty
-// = 0 a line clean in the tags). The case: the snoop is accepted while the write-back waits
-// for its B and the sweep has not finished.
+// line), it is hit and dirty (not "clean, hit" for data whose write-back is open), and the
+// snoop model's checks: no clean answer while the reference model holds the line dirty (until
+// the B of its write-back), memory equal to the cache's data at the response. The case: the
+// snoop is accepted while the write-back waits for its B and the sweep has not finished.
 // ---------------------------------------------------------------------------------------------
 task automatic test_clean_abort_snoop();
   dc_tb_op op;
@@ -65,7 +63,7 @@ task automatic test_clean_abort_snoop();
             now - t0
             ));
   end
-  if (!snp.last_rsp.hit) begin
+  if (!snp.last_rsp.hit || !snp.last_rsp.dirty) begin
     sb.fail($sformatf(
             "snoop of a line whose write-back waited for B answered hit %b dirty %b",
             snp.last_rsp.hit,

@@ -981,9 +981,9 @@ module tb_elm_dcache_env #(
   endtask
 
   // One directed snoop on a quiet cache: the model checks the response; the test checks the
-  // expected hit and dirty flags (dirty not with any_dirty: the model's checks alone).
+  // expected hit and dirty flags.
   task automatic snoop_run(elm_bus_pkg::snoop_op_e op, u64 addr, bit exp_hit, bit exp_dirty,
-                           bit exp_err, string what, bit any_dirty = 1'b0);
+                           bit exp_err, string what);
     u64 t0;
     snp.directed = 1'b1;
     snp.start(op, addr >> 6);
@@ -992,7 +992,7 @@ module tb_elm_dcache_env #(
       step();
       if (now - t0 > 50000) sb.fail({what, ": snoop not answered"});
     end
-    if (snp.last_rsp.hit != exp_hit || (!any_dirty && snp.last_rsp.dirty != exp_dirty) ||
+    if (snp.last_rsp.hit != exp_hit || snp.last_rsp.dirty != exp_dirty ||
         (snp.last_rsp.resp == elm_bus_pkg::SnoopRespError) != exp_err) begin
       sb.fail($sformatf(
               "%s: snoop %s of %h answered hit %b dirty %b resp %s",
@@ -1056,9 +1056,7 @@ module tb_elm_dcache_env #(
     refill_axi.ready_pct = ready;
     refill_axi.valid_pct = 75;
     refill_axi.reorder   = 1'b1;
-    // A line in the write-back buffer (evicted, B not yet received): answered after its B with
-    // hit; dirty may report the write-back or only the snoop's own (the snoop model checks it
-    // against the reference)
+    // A line in the write-back buffer (evicted, B not yet received): answered from it
     run_op(TbStore, y + 64'h3000, 3, 64'h0c1e_a000_0000_0004, op);
     wb_axi.set_fixed(400);
     for (int unsigned k = 0; k < 3 * NumWays; k++) begin
@@ -1066,7 +1064,7 @@ module tb_elm_dcache_env #(
     end
     while (!wb_axi.write_pending(y + 64'h3000)) step();
     n0 = snp.n_wb;
-    snoop_run(elm_bus_pkg::SnoopClean, y + 64'h3000, 1'b1, 1'b1, 1'b0, "line in the WBB", 1'b1);
+    snoop_run(elm_bus_pkg::SnoopClean, y + 64'h3000, 1'b1, 1'b1, 1'b0, "line in the WBB");
     if (snp.n_wb != n0 + 1) sb.fail("the snoop did not meet the line in the write-back path");
     wait_idle("eviction under a snoop");
     wb_axi.lat_max   = 40;
