@@ -863,13 +863,13 @@ reference model.
   the model. Case: a walker write hit and a pipe-0 drain in one DC2 cycle.
 - ``dc_app_clean_abort_snoop``, ``dc_mgmt_clean_abort_snoop``: a clean sweep ended before
   ``clean_done_o`` (B responses 1,200 cycles late); a Clean snoop of a line whose write-back
-  from the sweep waits for its B must answer after that B with ``hit`` = 1, and the snoop model
-  finds no clean answer for a line it holds dirty until the B (either ``dirty`` value after
-  the B).
-- ``dc_app_wbb_order``, ``dc_mgmt_wbb_order``: two write-backs of one line in the buffer (the
-  ended sweep's, held at AW, and an eviction's after a new store): each write-back is checked
-  against the line's versions oldest first, no AW of the line while its previous write-back
-  waits for B (AXI4 orders nothing between IDs), memory ends with the newer version.
+  from the sweep waits for its B must answer after that B with ``hit`` = ``dirty`` = 1, and the
+  snoop model finds no clean answer for a line it holds dirty until the B.
+- ``dc_app_wbb_order``, ``dc_mgmt_wbb_order``: two write-backs of one line in the buffer (an
+  ended sweep's, held behind another line's write-back at a blocked AW, and an eviction's after
+  a new store, in the lower entry): each write-back is checked against the line's versions
+  oldest first, no AW of the line while its previous write-back waits for B (AXI4 orders
+  nothing between IDs), memory ends with the newer version.
 - ``dc_app_tag_drop_drain`` (Application): the tag of a clean line's way flipped in pipe 0's
   copy only; a load of the set on pipe 0 and a store drain into the line on pipe 1 in one AG
   cycle (6 trials), and the drain one cycle earlier so that its DC3 write falls in the cycle
@@ -894,21 +894,23 @@ reference model.
   marks a poisoned word.
 
 Run here (``BUILD_DIR=build/dc-tests python3 dv/scripts/run_tests.py -j 2 --unit-only
---filter dc_``, 35 tests): on this repository's RTL the 21 tests above pass and the 14 defect
-tests fail, each for its defect (first failure line; none is in ``dv/tests/known_fail.list``):
+--filter dc_``, 35 tests): on the D-cache RTL that has these defects (the revision whose
+``doc/known_issues.rst`` lists them as open) the 21 tests above pass and the 14 defect tests
+fail, each for its defect (first failure line; none is in ``dv/tests/known_fail.list``):
 
 =============================  ==============================================================
-Test                           First failure on this repository's RTL
+Test                           First failure on the RTL with the defects
 =============================  ==============================================================
 ``dc_app_ad_drain``            ``elm_dcache_dc2`` assertion ``a_one_write``: "two writes hit
                                in DC2 in one cycle"
 ``dc_*_clean_abort_snoop``     "snoop SnoopClean of line ...8307e080: clean response, the
                                line holds dirty data"
-``dc_*_wbb_order``             "write-back port: AW of line ...8307f1c0 while its previous
-                               write-back waits for B"
+``dc_*_wbb_order``             "write-back 1 of line ...8307f1c0 word 2: 0002000000000003,
+                               version 1 of the line is 5d854fc0d66028ff (write-backs of one
+                               line out of order)"
 ``dc_app_tag_drop_drain``      "load data 640bae461ab998cf, drained image d7a0000000000000"
                                (the store into the dropped way lost)
-``dc_app_snoop_tag_wait``      "one tag parity error gave 389 err_o events while the snoop
+``dc_*_snoop_tag_wait``        "one tag parity error gave 389 err_o events while the snoop
                                waited 1205 cycles for a write-back entry" (Management: 441,
                                1255)
 ``dc_*_snoop_evict_bound``     "snoop latency 122 cycles under steady dirty evictions, bound
@@ -921,12 +923,33 @@ Test                           First failure on this repository's RTL
                                more flip at bit 0 of the poisoned word
 =============================  ==============================================================
 
-On a copy of the worktree (under ``/tmp``, not in the repository) whose D-cache RTL has the
-write, write-back and snoop rules of the D-cache revision that fixed these defects (and was
-taken out for two top-level regressions, ``doc/known_issues.rst``), all 35 pass. The directed
-test's check of a poisoned word's syndrome (``dc_*_directed``) now checks only that the word
-reads as uncorrectable, which the specification requires; which code marks a poisoned word is
-the design's choice.
+Run on copies outside the repository, with the same bench (the runner command above, the
+copy's own build folder):
+
+- D-cache RTL with the rules that fix the defects (the one-write, tag-drop, write-back order,
+  snoop ordering, snoop tag event, snoop write-back priority, compare-and-set restart and
+  poison-code rules that ``doc/units/dcache.rst`` states for them), in two versions of those
+  fixes: 35 of 35 pass on each; the largest snoop latency under dirty evictions is 64 cycles
+  (Application) and 67 (Management), bound 101;
+- the same, with a planted bug in the walker port's read answer (``rdata`` bit 0 inverted):
+  ``dc_app_ad_drain`` and ``dc_app_ad_evict`` fail in the walker-port agent ("walker port: read
+  of ... returned ...81, the cache holds ...80");
+- the same, with the walker port's compare forced equal: ``dc_app_ad_evict`` fails (first on
+  the port's own ``a_cas_write_after_read``, "compare-and-set write without a new equal read");
+  ``dc_app_ad_drain`` passes (its compare values always equal the PTE);
+- the RTL with the defects, with the snoop model's clean-answer check turned off:
+  ``dc_app_clean_abort_snoop`` fails on its own check ("answered 6 cycles after acceptance,
+  before the B of the line's write-back from the ended sweep"); the write port model's check of
+  one line's write-backs in flight failed on that RTL in a variant of ``wbb_order`` without the
+  second line held at AW ("AW of line ...8307f1c0 while its previous write-back waits for
+  B");
+- the RTL with the defects built without assertions (``--no-assert`` in the runner's Verilator
+  line): ``dc_app_ad_drain`` fails in the bench instead of on ``a_one_write``, at the read-back
+  of a lost drain ("load data d4a10000000000e4, drained image d4a100000000011c").
+
+The directed test's check of a poisoned word's syndrome (``dc_*_directed``) now checks only
+that the word reads as uncorrectable, which the specification requires; which code marks a
+poisoned word is the design's choice.
 
 Random streams under Sv39
 -------------------------
