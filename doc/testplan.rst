@@ -322,6 +322,15 @@ in one cycle (full and partial
 overlap, no overlap)
 Misaligned loads and stores across     ``misaligned_access``        none yet
 beat, line and page                    (``+no_traps``)
+Stream prefetch bounds: three streams  ``pf_page_bound``             ``read sources:`` and
+up to the end of a page followed by a  (``+forbid_read``,            ``forbidden reads`` lines
+page the program never uses, the end   ``+forbid_pf_read``,          of ``elm_tb_perf``: reads
+of main memory and a locked PMP        ``+pf_min``)                  per source (stream
+region inside a page; no stream-                                     prefetch, demand load,
+prefetch read outside the page of a                                  store drain or head
+load not younger than an unresolved                                  sequencer, walker, fetch,
+branch, no read of any source in the                                 device, unattributed)
+PMP region or past main memory
 Illegal instruction (cause 2)          ``trap_illegal``             ``cg_trap.cp_exc`` illegal
 ECALL from M (11)                      ``trap_ecall``               ``ecall_m``
 EBREAK, C.EBREAK (3)                   ``trap_ebreak``              ``breakpoint``

@@ -1,21 +1,20 @@
 // elm_tb_perf: latency monitor and event counters of the testbench.
 //
-// Function: (1) branch resolution to correct-path rename: a mispredicted branch resolves in the
-//   cycle the execution unit's redirect is valid (resolve_i, correct-path address target_i);
-//   the latency is the number of cycles until the first dispatch slot carries a micro-op at
-//   that address. A newer redirect replaces the pending one; a commit flush drops it; an event
-//   during which the I-cache sent a bus read (icache_read_i) is counted apart. report() prints
-//   count, minimum, maximum and mean for a cycle range. (2) Counters of the races of the
-//   specification's verification section, from core signals given by hierarchical reference
-//   (definitions in doc/testplan.rst, "Races"), and of the LSU's ordering violations
-//   (ev_viol_i). race_report() prints them, with violations per thousand instructions, and
-//   fails every race named by +race=NAME[,NAME...] whose counter is zero. (3) Counters of the
-//   snoop cases of the specification's use case 4 (doc/testplan.rst, "Snoop cases"), read from
-//   the core by hierarchical reference (u_dut, resolved in the testbench top): a snoop whose
-//   ordering point finds its line in the write-back buffer, an invalidation of the line of an
-//   LR retired with no SC retired since, a snoop whose ordering point finds a committed, not yet written store
-//   of its line in the SQ, and a refetch of a load that the LQ's search on a line invalidation
-//   marked. +snoop_case=NAME[,NAME...] fails each named case whose counter is zero.
+// Function: (1) branch resolution to correct-path rename: cycles from a mispredicted branch's
+//   redirect (resolve_i, correct-path address target_i) to the first dispatch slot at that
+//   address; a newer redirect replaces the pending one, a commit flush drops it, an event with
+//   an I-cache bus read (icache_read_i) is counted apart; report() prints count, minimum,
+//   maximum and mean for a cycle range. (2) Counters of the specification's races
+//   (doc/testplan.rst, "Races") and the LSU's ordering violations (ev_viol_i); race_report()
+//   prints them, fails each race named by +race=NAME[,NAME...] whose counter is zero. (3) Counters
+//   of the snoop cases of use case 4 (doc/testplan.rst, "Snoop cases"): ordering point with the
+//   line in the write-back buffer, invalidation of an open LR's line, ordering point with a
+//   committed unwritten store of the line in the SQ, refetch of a load marked on a line
+//   invalidation; +snoop_case=NAME[,NAME...] fails each named case whose counter is zero.
+//   (4) The source of every AXI read (stream prefetch, demand load, store drain or head
+//   sequencer, walker, fetch, device) from the bus interface's ID table and each MSHR's
+//   allocating pipe; +forbid_read / +forbid_pf_read name ranges that no read / no prefetch read
+//   may touch. Core signals by hierarchical reference (u_dut, resolved in the testbench top).
 // Latency and handshakes: passive; cycles are counted as the testbench counts them (rising
 //   edges with reset released).
 module elm_tb_perf #(
@@ -494,51 +493,150 @@ module elm_tb_perf #(
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Reads the program must not cause: +forbid_read=LO:HI[,LO:HI...] (hex, inclusive) names
-  // physical ranges (an unmapped frame, a PMP-denied region, the space past main memory) that
-  // no AXI read may touch; every read address handshake of the core's AXI port in one of
-  // them is counted and fails the test. Stream-prefetch lookups (DC2 of the last pipe) are
-  // counted; +pf_min=N fails with fewer than N (the stream really ran) where the configuration
-  // has a prefetcher.
+  // Sources of the AXI reads. Every read address handshake of the core's AXI port is attributed
+  // to the requester that caused it: the bus interface's ID table (u_biu.u_table, written at
+  // the AR grant, two cycles before the master handshake) gives the requester port and local
+  // ID of the external ID. An I-cache port read is a fetch, a device port read a device load;
+  // a D-cache refill read carries its MSHR as local ID, and the MSHR's source was recorded at
+  // its allocation (DC2 of the D-cache): the lowest address pipe whose lookup was answered
+  // DcMiss with the allocated MSHR and not killed allocated it (a higher pipe with the same
+  // line in that cycle merges), and that pipe's DC2 content names the source: a walker lookup
+  // (u_dcache_ptw's DC2 valid, last pipe), else the LSU's DC2 stage: a stream prefetch
+  // (PipePrefetch) or a demand load (PipeLoad, the first pass or a replay), else a store drain
+  // or a head-sequencer pass. A read merged later into an MSHR keeps the source that
+  // allocated it. A pipe whose LSU DC2 line differs from the allocated line, a port or MSHR
+  // without a recorded source, or an allocation no pipe explains is unattributed.
+  // ---------------------------------------------------------------------------------------------
+  typedef enum int unsigned {
+    SrcPrefetch = 0,
+    SrcDemand   = 1,
+    SrcOther    = 2,
+    SrcWalker   = 3,
+    SrcFetch    = 4,
+    SrcDevice   = 5,
+    SrcUnknown  = 6
+  } rd_src_e;
+  localparam int unsigned NumSrcs = 7;
+
+  function automatic string src_name(int unsigned s);
+    unique case (s)
+      SrcPrefetch: return "stream prefetch";
+      SrcDemand: return "demand load";
+      SrcOther: return "store drain or head sequencer";
+      SrcWalker: return "walker";
+      SrcFetch: return "fetch";
+      SrcDevice: return "device";
+      default: return "unattributed";
+    endcase
+  endfunction
+
+  rd_src_e mshr_src[MaxMshrs];  // source that allocated each MSHR
+  longint unsigned rd_by_src[NumSrcs];  // AXI reads per source
+
+  initial begin
+    foreach (mshr_src[m]) mshr_src[m] = SrcUnknown;
+    foreach (rd_by_src[s]) rd_by_src[s] = 0;
+  end
+
+  // The source of the allocating pipe p of the line (line address, PA[55:6]).
+  function automatic rd_src_e alloc_source(int p, logic [PAddrWidth-LineLsb-1:0] line);
+    if (p < 0) return SrcUnknown;
+    if (p == int'(NumAgus - 1) && u_dut.u_dcache_ptw.dc2_vld_q) return SrcWalker;
+    if (!s2_vld_i[p] || !(s2_i[p].op inside {PipePrefetch, PipeLoad})) return SrcOther;
+    if (s2_i[p].pa[PAddrWidth-1:LineLsb] != line) return SrcUnknown;
+    return (s2_i[p].op == PipePrefetch) ? SrcPrefetch : SrcDemand;
+  endfunction
+
+  always @(posedge clk_i) begin : read_source_alloc
+    if (rst_ni && u_dut.u_dcache.u_mshr.alloc_valid_i) begin
+      automatic int unsigned m = int'(u_dut.u_dcache.u_mshr.alloc_idx_o);
+      automatic
+      logic [PAddrWidth-LineLsb-1:0]
+      line = u_dut.u_dcache.u_mshr.alloc_pa_i[PAddrWidth-1:LineLsb];
+      automatic int pipe = -1;
+      for (int p = int'(NumAgus) - 1; p >= 0; p--) begin
+        if (u_dut.dcp_rsp[p].valid && u_dut.dcp_rsp[p].status == DcMiss &&
+            int'(u_dut.dcp_rsp[p].mshr_idx) == int'(m) && !u_dut.dcp_kill[p] &&
+            u_dut.u_dcache.u_dc2.s2_q[p].req.pa[PAddrWidth-1:LineLsb] == line) begin
+          pipe = p;
+        end
+      end
+      if (m < MaxMshrs) mshr_src[m] = alloc_source(pipe, line);
+    end
+  end
+
+  // The source of the read with external ID id (at its master AR handshake).
+  function automatic rd_src_e read_source(int unsigned id);
+    int unsigned port;
+    int unsigned lid;
+    if (id >= $size(u_dut.u_biu.u_table.port_q)) return SrcUnknown;
+    port = int'(u_dut.u_biu.u_table.port_q[id]);
+    lid  = int'(u_dut.u_biu.u_table.lid_q[id]);
+    if (port == u_dut.BiuPortIcache) return SrcFetch;
+    if (port == u_dut.BiuPortDevice) return SrcDevice;
+    if (port == u_dut.BiuPortDcRefill && lid < MaxMshrs) return mshr_src[lid];
+    return SrcUnknown;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Reads the program must not cause. +forbid_read=LO:HI[,LO:HI...] (hex, inclusive) names
+  // physical ranges (a PMP-denied region, the space past main memory) that no AXI read of any
+  // source may touch. +forbid_pf_read=LO:HI[,...] names ranges that no stream-prefetch read may
+  // touch but a demand load may (a page the program never uses architecturally, which a load
+  // on a mispredicted path may still read in M mode: a legal speculative access); the reads
+  // of the other sources there are counted and printed. Each read in a range is counted per
+  // source. Fails: a stream-prefetch read in any range, a read of another source in a
+  // +forbid_read range, an unattributed read while a range is named, an unparsed range.
+  // Stream-prefetch lookups (DC2 of the last pipe) are counted; +pf_min=N fails with fewer
+  // than N (the stream really ran) where the configuration has a prefetcher.
   // ---------------------------------------------------------------------------------------------
   longint unsigned forbid_lo[$];
   longint unsigned forbid_hi[$];
-  longint unsigned forbid_reads = 0;  // AXI reads in a forbidden range
+  bit forbid_pf_only[$];  // the range forbids stream-prefetch reads only
+  longint unsigned forbid_by_src[NumSrcs];  // reads in a +forbid_read range, per source
+  longint unsigned pf_only_by_src[NumSrcs];  // reads in a +forbid_pf_read range, per source
   longint unsigned pf_lookups = 0;  // stream-prefetch lookups in DC2
 
-  initial begin : forbid_ranges
+  // Append the ranges of plusarg name (an unparsed range is a failure, never a silent skip).
+  function automatic void add_ranges(string name, bit pf_only);
     string v;
-    if ($value$plusargs("forbid_read=%s", v)) begin
-      while (v.len() != 0) begin
-        // Declarations first, then the assignment: a declaration's initializer in this static
-        // block would run once only, and the list would never shrink.
-        string r;
-        longint unsigned lo;
-        longint unsigned hi;
-        r = next_name(v);
-        if ($sscanf(r, "%h:%h", lo, hi) == 2) begin
-          forbid_lo.push_back(lo);
-          forbid_hi.push_back(hi);
-        end else begin
-          // An unparsed range is a failure, never a silent skip.
-          forbid_lo.push_back(1);
-          forbid_hi.push_back(0);
-        end
+    if (!$value$plusargs({name, "=%s"}, v)) return;
+    while (v.len() != 0) begin
+      string r;
+      longint unsigned lo;
+      longint unsigned hi;
+      r = next_name(v);
+      if ($sscanf(r, "%h:%h", lo, hi) == 2) begin
+        forbid_lo.push_back(lo);
+        forbid_hi.push_back(hi);
+      end else begin
+        forbid_lo.push_back(1);
+        forbid_hi.push_back(0);
       end
+      forbid_pf_only.push_back(pf_only);
     end
+  endfunction
+
+  initial begin : forbid_ranges
+    foreach (forbid_by_src[s]) forbid_by_src[s] = 0;
+    foreach (pf_only_by_src[s]) pf_only_by_src[s] = 0;
+    add_ranges("forbid_read", 1'b0);
+    add_ranges("forbid_pf_read", 1'b1);
   end
 
   always @(posedge clk_i) begin : forbid_check
     if (rst_ni) begin
       if (u_dut.axi_req_o.ar_valid && u_dut.axi_rsp_i.ar_ready) begin
+        automatic longint unsigned addr = 64'(u_dut.axi_req_o.ar.addr);
+        automatic rd_src_e src = read_source(int'(u_dut.axi_req_o.ar.id));
+        rd_by_src[src]++;
         foreach (forbid_lo[i]) begin
-          if (64'(u_dut.axi_req_o.ar.addr) >= forbid_lo[i] &&
-              64'(u_dut.axi_req_o.ar.addr) <= forbid_hi[i]) begin
-            forbid_reads++;
-            if (forbid_reads <= 10) begin
-              $display("forbidden read: cycle %0d: AXI read of %h (range %h:%h)", cycle,
-                       u_dut.axi_req_o.ar.addr, forbid_lo[i], forbid_hi[i]);
-            end
+          if (addr >= forbid_lo[i] && addr <= forbid_hi[i]) begin
+            if (forbid_pf_only[i]) pf_only_by_src[src]++;
+            else forbid_by_src[src]++;
+            $display("forbidden read: cycle %0d: AXI read of %h by %s (range %h:%h%s)", cycle,
+                     addr, src_name(src), forbid_lo[i], forbid_hi[i],
+                     forbid_pf_only[i] ? ", prefetch reads forbidden" : "");
           end
         end
       end
@@ -546,20 +644,46 @@ module elm_tb_perf #(
     end
   end
 
-  // Print the forbidden-read and prefetch counters; returns the number of failed checks.
+  // "name count, ..." of the counters c.
+  function automatic string src_counts(longint unsigned c[NumSrcs]);
+    string s = "";
+    string sep = "";
+    foreach (c[i]) begin
+      s   = {s, sep, $sformatf("%s %0d", src_name(i), c[i])};
+      sep = ", ";
+    end
+    return s;
+  endfunction
+
+  // Print the read sources and the forbidden-read and prefetch counters; returns the number of
+  // failed checks.
   function automatic int unsigned forbid_report();
     int unsigned bad = 0;
     int unsigned pf_min = 0;
-    $display("forbidden reads: %0d in %0d ranges; %0d stream-prefetch lookups", forbid_reads,
-             forbid_lo.size(), pf_lookups);
+    longint unsigned others = 0;
+    longint unsigned pf_reads = forbid_by_src[SrcPrefetch] + pf_only_by_src[SrcPrefetch];
+    $display("read sources: %s", src_counts(rd_by_src));
+    $display("forbidden reads (any source forbidden): %s", src_counts(forbid_by_src));
+    $display("forbidden reads (prefetch forbidden): %s", src_counts(pf_only_by_src));
+    $display("forbidden reads: %0d ranges; %0d stream-prefetch lookups", forbid_lo.size(),
+             pf_lookups);
     foreach (forbid_lo[i]) begin
       if (forbid_lo[i] > forbid_hi[i]) begin
-        $display("tb: +forbid_read: unparsed or empty range %0d", i);
+        $display("tb: +forbid_read/+forbid_pf_read: unparsed or empty range %0d", i);
         bad++;
       end
     end
-    if (forbid_reads != 0) begin
-      $display("tb: %0d AXI reads in a forbidden range", forbid_reads);
+    foreach (forbid_by_src[s]) if (s != SrcPrefetch) others += forbid_by_src[s];
+    if (pf_reads != 0) begin
+      $display("tb: %0d stream-prefetch AXI reads in a forbidden range", pf_reads);
+      bad++;
+    end
+    if (others != 0) begin
+      $display("tb: %0d AXI reads in a forbidden range", others);
+      bad++;
+    end
+    if (forbid_lo.size() != 0 && rd_by_src[SrcUnknown] != 0) begin
+      $display("tb: %0d AXI reads not attributed to a source", rd_by_src[SrcUnknown]);
       bad++;
     end
     // The specification's rule: configurations with fewer than four MSHRs do not prefetch.
