@@ -344,8 +344,14 @@ active: the lines up to ``Cfg.mshr_entries - 1`` ahead of the newest demand line
 that line's 4 KiB page, are looked up by prefetch operations (one lookup per free last-pipe
 slot, before replays); a lookup that misses allocates an MSHR like a load, and nothing is
 completed. A load at most that distance behind the newest demand line is ignored (older
-lines); a load to any other line ends the stream. Configurations with fewer than four MSHRs
-do not prefetch.
+lines); a load to any other line ends the stream. A load of another page than the stream's
+trains the stream (moves it to its page, or starts a new one there) only when no older branch
+is unresolved: its DC2 branch mask (``br_mask`` as registered into DC2, so a branch resolved in
+that cycle still counts) is zero; a load of another page under an unresolved branch is ignored.
+So a load on a mispredicted path, which can run past the exit branch of a stream loop into the
+next page, never moves the stream there, and the stream's page is always one that a load not
+younger than a pending branch was translated in. Loads of the stream's own page train it
+whatever their mask. Configurations with fewer than four MSHRs do not prefetch.
 
 Bounds: the stream keeps the physical and the virtual page of the load that trained it. A
 lookup carries the virtual address (that page, its line) to the last pipe's micro-TLB port
@@ -358,13 +364,19 @@ load was translated in), a PMP-denied region (also one that starts inside the pa
 address outside main memory. Test: ``pf_page_bound`` (streams up to the end of a page followed
 by a page the program never touches, up to the end of main memory, and up to a locked PMP
 region starting in the middle of a page) with ``+forbid_read`` (``elm_tb_perf`` fails on any
-AXI read in the named ranges) and ``+pf_min`` (at least that many prefetch lookups where the
-configuration has a prefetcher).
+AXI read in the PMP region and past main memory), ``+forbid_pf_read`` (it fails on a
+stream-prefetch read of the page after the first stream; a demand load on a mispredicted path
+may read that page in M mode, and is counted and printed) and ``+pf_min`` (at least that many
+prefetch lookups where the configuration has a prefetcher). ``elm_tb_perf`` attributes every
+AXI read to its source (stream prefetch, demand load, store drain or head sequencer, walker,
+fetch, device) through the bus interface's ID table and the allocating pipe of each MSHR
+(``doc/testplan.rst``).
 
 Stage budget at 2.5 ns. The stream state is registered and the AG choice sees flops only:
 
 * Training cycle (DC2 of the loads, into the stream registers): per pipe one page equality
-  (44 bits, about 0.35 ns), 6-bit line-index compares and increments (about 0.3 ns), the pipes
+  (44 bits, about 0.35 ns) in parallel with the OR of the registered branch mask (8 bits), 6-bit
+  line-index compares and increments (about 0.3 ns), the pipes
   in order (two in Application: about 1.3 ns in all); then the next lookup's valid from the
   next line index and the newest demand index (7-bit subtract and compare, about 0.35 ns) into
   ``pf_valid_q``. The take of this cycle's lookup (from the AG choice) enters only the 7-bit

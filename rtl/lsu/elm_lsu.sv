@@ -684,8 +684,11 @@ module elm_lsu
   // the micro-TLB like a load (virtual page of the training load, PMP, main-memory range): a
   // fault, a miss or a device address kills it in DC2, otherwise a miss allocates an MSHR. A
   // load up to PfDist lines behind the newest demand line is ignored; any other load ends the
-  // stream. Timing: the training compares are 6-bit line indices and one page equality per
-  // pipe, and the lookup's valid is registered, so the AG choice sees flops only.
+  // stream. A load of another page trains only with no older branch unresolved (registered DC2
+  // branch mask zero): a load on a mispredicted path past a loop's exit branch never moves the
+  // stream into the next page. Timing: the training compares are 6-bit line indices, one page
+  // equality and one 8-bit mask OR per pipe, and the lookup's valid is registered, so the AG
+  // choice sees flops only.
   // ---------------------------------------------------------------------------------------------
   assign pf_line = {pf_ppage_q, pf_next_q[PfIdxW-1:0]};
   assign pf_va   = {pf_vpage_q, pf_next_q[PfIdxW-1:0], SetIdxLsb'(0)};
@@ -702,13 +705,14 @@ module elm_lsu
       logic              same;
       logic              behind;
       logic              step;
-      idx    = s2_q[p].pa[PageOffsetWidth-1:SetIdxLsb];
-      same   = (s2_q[p].pa[PAddrWidth-1:PageOffsetWidth] == pf_ppage_d);
-      behind = same && (idx <= pf_last_d) && ((pf_last_d - idx) <= PfIdxW'(PfDist));
-      step   = (same && (idx == pf_last_d + 1'b1)) ||
-               (!same && (idx == '0) && (pf_last_d == '1));
+      logic              nonspec;
+      idx     = s2_q[p].pa[PageOffsetWidth-1:SetIdxLsb];
+      same    = (s2_q[p].pa[PAddrWidth-1:PageOffsetWidth] == pf_ppage_d);
+      nonspec = (s2_q[p].mask == '0);
+      behind  = same && (idx <= pf_last_d) && ((pf_last_d - idx) <= PfIdxW'(PfDist));
+      step    = (same && (idx == pf_last_d + 1'b1)) || (!same && (idx == '0) && (pf_last_d == '1));
       if ((PfDist != 0) && s2_vld_q[p] && (s2_q[p].op == PipeLoad) && !s2_q[p].replay &&
-          !s2_q[p].dev && !s2_q[p].exc_valid && !behind) begin
+          !s2_q[p].dev && !s2_q[p].exc_valid && !behind && (same || nonspec)) begin
         pf_train    = 1'b1;
         pf_active_d = step;
         // A new page, a new stream, or a stream position behind the demand or too far ahead

@@ -4,10 +4,13 @@
 // page of main memory (0xffff_f000, main memory ends at 0x1_0000_0000), (3) the first half of
 // a page whose second half and next page a locked PMP region denies (M mode included). The
 // prefetcher must stay inside the page of the load that trained it and check PMP and the
-// main-memory range like a load. The testbench fails on any AXI read in the ranges that
-// +forbid_read names (elm_tb_perf) and, in a configuration with a prefetcher, on fewer
-// stream-prefetch lookups than +pf_min. The sum of the loads (memory never written: 0) is
-// checked here and against Spike.
+// main-memory range like a load. The testbench (elm_tb_perf) attributes every AXI read to
+// its source and fails on any read in the ranges that +forbid_read names (the PMP region, past
+// main memory), on a stream-prefetch read in the ranges of +forbid_pf_read (the page after
+// stream 1: a load on the mispredicted path past the loop's exit branch may read it in M mode,
+// a legal speculative access, counted and printed) and, in a configuration with a prefetcher,
+// on fewer stream-prefetch lookups than +pf_min. The sum of the loads (memory never written:
+// 0) is checked here and against Spike.
 #include "elm_test.h"
 
   .macro STREAM base, first, lines
