@@ -78,15 +78,18 @@ Memory pipeline and coherence
   walk; not covered by a test). The Management configuration has no prefetcher: the test
   passes there before and after the change.
 - The stream prefetcher stops at the end of each 4 KiB page and restarts on the first demand
-  load of the next page (it may not look up a page no load was translated in).
+  load of the next page with no older branch unresolved (it may not look up a page no load was
+  translated in).
 - ``amo_acquire_order`` fails on the revision before the ordering rule (Management: 240 loads
   performed before an older LR or AMO) and passes on this one in both configurations, with
-  ``rv64a``, ``snoop_lrsc*`` and the benchmarks (``make test``). ``pf_page_bound`` fails in the
-  Application configuration (``dv/tests/known_fail.list``): two lines of the page after the
-  streamed page are read; the cause is not analysed, and the test cannot tell a prefetch from
-  a wrong-path demand load past the stream loop's exit branch (``ld`` at the loop top, taken
-  ``bnez`` predicted at the exit), which is a legal speculative access. The timing of the restructured prefetcher is not measured (no synthesis of this
-  revision).
+  ``rv64a``, ``snoop_lrsc*`` and the benchmarks (``make test``). The timing of the
+  restructured prefetcher is not measured (no synthesis of this revision).
+- A load of another page than the stream's moves the stream prefetcher there only with no
+  older branch unresolved (``doc/units/lsu.rst``, "Stream prefetch"). Other misspeculation is
+  not covered: a load younger than an instruction that later traps, or than a load refetched
+  for an ordering violation, can still move the stream into its page. That page was still
+  translated for the load (a fault or a micro-TLB miss never trains), so no prefetch leaves a
+  page a load was translated in; no test reaches this case.
 
 Fault containment
 
