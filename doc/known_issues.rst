@@ -24,7 +24,12 @@ Memory pipeline and coherence
   in the Application configuration (``make test`` runner, both on this machine; target 1.6
   met), to 2.043 with the store drain through free lookup ports (``make test``), and to 1.989
   with the registered replay candidates (one cycle more from a DC2 outcome to the replay,
-  ``make test``); which of these costs more is not yet measured.
+  ``make test``); which of these costs more is not yet measured. It went from 1.989 to 1.908
+  IPC (131,405 to 136,989 cycles) with the stream prefetcher's rule that a load of another
+  page trains it only with no older branch unresolved (``run_tests.py --top-only --cfg
+  application --filter bench_sort_hash``, the same testbench on both revisions): loads of new
+  pages under a pending branch no longer start streams there. ``bench_stream`` is unchanged
+  (6.143 bytes per cycle); a narrower rule that keeps the sort-and-hash figure is not built.
 - Refill data for merged loads still replays them through the pipe: a delivery from the
   refill beat would still need a load-result slot of an address pipe (the issue unit's load
   wakeup and cancel are per pipe), so it cannot raise the streaming figure; it needs a
@@ -84,6 +89,14 @@ Memory pipeline and coherence
   performed before an older LR or AMO) and passes on this one in both configurations, with
   ``rv64a``, ``snoop_lrsc*`` and the benchmarks (``make test``). The timing of the
   restructured prefetcher is not measured (no synthesis of this revision).
+- ``pf_page_bound`` does not catch a stream prefetcher without its page bound: a copy of the
+  RTL whose lookups continue past line 63 into the next page (line address carried into the
+  page number, the past-the-end stop removed) passes it (Application, 111 prefetch lookups,
+  50 prefetch reads, none in the page after the first stream); the lookups past the page end
+  come while the stream's own misses hold the MSHRs and are dropped. Its forbidden-range
+  check did fail on the revision before the branch-mask rule (two prefetch reads of that
+  page). A stream end that leaves MSHRs free (e.g. a pause before the last lines) would let
+  the test catch the missing bound; not built.
 - A load of another page than the stream's moves the stream prefetcher there only with no
   older branch unresolved (``doc/units/lsu.rst``, "Stream prefetch"). Other misspeculation is
   not covered: a load younger than an instruction that later traps, or than a load refetched

@@ -370,7 +370,16 @@ may read that page in M mode, and is counted and printed) and ``+pf_min`` (at le
 prefetch lookups where the configuration has a prefetcher). ``elm_tb_perf`` attributes every
 AXI read to its source (stream prefetch, demand load, store drain or head sequencer, walker,
 fetch, device) through the bus interface's ID table and the allocating pipe of each MSHR
-(``doc/testplan.rst``).
+(``doc/testplan.rst``). Measured in the Application configuration (``run_tests.py --top-only
+--cfg application --filter pf_page_bound``): before the rule for loads of another page, the
+test's two reads of the page after the first stream (lines 3 and 6) were stream prefetches
+(read sources: 48 stream prefetch, 50 demand load, 15 fetch, 1 device); the rule is the only
+change and removes both (41, 55, 16, 1, none in a forbidden range), so the stream had been
+moved there by loads under the unresolved exit branch. ``bench_stream`` is unchanged by the
+rule (6.143 bytes per cycle, 10,668 cycles); ``bench_sort_hash`` drops from 1.989 to 1.908 IPC
+(target 1.6 met; ``doc/known_issues.rst``); the other benchmarks are unchanged
+(``--filter bench_``). The Management configuration (no prefetcher) was
+not run on this revision.
 
 Stage budget at 2.5 ns. The stream state is registered and the AG choice sees flops only:
 

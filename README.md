@@ -128,7 +128,7 @@ specification's targets (`doc/known_issues.rst` lists the misses):
 |---|---|---|
 | load-to-use (`bench_load_use`) | 2.992 cycles | 3 cycles |
 | branch resolution to correct-path rename (`bench_branch`) | 8 cycles | at most 8 |
-| IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 1.989 | at least 1.6 |
+| IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 1.908 | at least 1.6 |
 | DAXPY, double, unrolled four times (`bench_daxpy`) | 1.792 cycles per element | at most 2.0 |
 | streaming loads, 30-cycle memory (`bench_stream`) | 6.143 bytes per cycle | at least 12 (missed) |
 | dependent ALU operations (`bench_alu_chain`) | 1.044 cycles | 1 cycle (limit 1.1) |
