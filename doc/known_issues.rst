@@ -24,7 +24,12 @@ Memory pipeline and coherence
   in the Application configuration (``make test`` runner, both on this machine; target 1.6
   met), to 2.043 with the store drain through free lookup ports (``make test``), and to 1.989
   with the registered replay candidates (one cycle more from a DC2 outcome to the replay,
-  ``make test``); which of these costs more is not yet measured.
+  ``make test``); which of these costs more is not yet measured. It went from 1.989 to 1.908
+  IPC (131,405 to 136,989 cycles) with the stream prefetcher's rule that a load of another
+  page trains it only with no older branch unresolved (``run_tests.py --top-only --cfg
+  application --filter bench_sort_hash``, the same testbench on both revisions): loads of new
+  pages under a pending branch no longer start streams there. ``bench_stream`` is unchanged
+  (6.143 bytes per cycle); a narrower rule that keeps the sort-and-hash figure is not built.
 - Refill data for merged loads still replays them through the pipe: a delivery from the
   refill beat would still need a load-result slot of an address pipe (the issue unit's load
   wakeup and cancel are per pipe), so it cannot raise the streaming figure; it needs a
@@ -82,15 +87,26 @@ Memory pipeline and coherence
   walk; not covered by a test). The Management configuration has no prefetcher: the test
   passes there before and after the change.
 - The stream prefetcher stops at the end of each 4 KiB page and restarts on the first demand
-  load of the next page (it may not look up a page no load was translated in).
+  load of the next page with no older branch unresolved (it may not look up a page no load was
+  translated in).
 - ``amo_acquire_order`` fails on the revision before the ordering rule (Management: 240 loads
   performed before an older LR or AMO) and passes on this one in both configurations, with
-  ``rv64a``, ``snoop_lrsc*`` and the benchmarks (``make test``). ``pf_page_bound`` fails in the
-  Application configuration (``dv/tests/known_fail.list``): two lines of the page after the
-  streamed page are read; the cause is not analysed, and the test cannot tell a prefetch from
-  a wrong-path demand load past the stream loop's exit branch (``ld`` at the loop top, taken
-  ``bnez`` predicted at the exit), which is a legal speculative access. The timing of the restructured prefetcher is not measured (no synthesis of this
-  revision).
+  ``rv64a``, ``snoop_lrsc*`` and the benchmarks (``make test``). The timing of the
+  restructured prefetcher is not measured (no synthesis of this revision).
+- ``pf_page_bound`` does not catch a stream prefetcher without its page bound: a copy of the
+  RTL whose lookups continue past line 63 into the next page (line address carried into the
+  page number, the past-the-end stop removed) passes it (Application, 111 prefetch lookups,
+  50 prefetch reads, none in the page after the first stream); the lookups past the page end
+  come while the stream's own misses hold the MSHRs and are dropped. Its forbidden-range
+  check did fail on the revision before the branch-mask rule (two prefetch reads of that
+  page). A stream end that leaves MSHRs free (e.g. a pause before the last lines) would let
+  the test catch the missing bound; not built.
+- A load of another page than the stream's moves the stream prefetcher there only with no
+  older branch unresolved (``doc/units/lsu.rst``, "Stream prefetch"). Other misspeculation is
+  not covered: a load younger than an instruction that later traps, or than a load refetched
+  for an ordering violation, can still move the stream into its page. That page was still
+  translated for the load (a fault or a micro-TLB miss never trains), so no prefetch leaves a
+  page a load was translated in; no test reaches this case.
 
 Fault containment
 
