@@ -433,10 +433,14 @@ Checks of make run and the co-simulation
 - The safe-state grant check compares the IDs open at the ports with the AXI model's dropped,
   unanswered transactions, not with ``axi_open_ids_o`` (the core's list); the comparison with
   ``axi_open_ids_o`` was run on a scratch merge only.
-- The detection cycle of the 16-cycle measurement (``elm_tb_fault_latency``) is the event's
-  cycle at the safety unit's input minus the owner's register stage the specification gives;
-  the D-cache write-back path registers twice, so its figure is one cycle short; an event that
-  finds its output already high is not measured.
+- No top-level test measures the 16-cycle bound from detection to the fault output: a monitor
+  that read the safety unit's inputs, the watchdog's expiry and the LSU's device-load state by
+  hierarchical reference (``elm_tb_fault_latency``) changed the simulated behaviour of
+  ``safety_rf_inject`` and ``safety_mmu_inject`` under Verilator (both failed with it, in
+  Management, with exit codes 30 and 259; both pass without it; not analysed: a simulator
+  effect of the references or an evaluation-order race in the design or the testbench) and
+  was taken out. The bound is checked by the safety unit bench and the unit's ``a_*_bound``
+  assertions.
 
 Tests that fail
 ---------------

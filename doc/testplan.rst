@@ -551,8 +551,8 @@ Test                                   What it checks
                                        off, a device load at the ROB head answered 200 cycles late:
                                        the load of the corrupted word behind it detects the error
                                        while the head waits; the cycles from detection to
-                                       ``fault_uncorrected_o`` are measured and checked against 16
-                                       (``+fault_latency_blocked``); the exception, FIRED and the
+                                       ``fault_uncorrected_o`` were to be measured (the monitor is
+                                       taken out, ``doc/known_issues.rst``); the exception, FIRED and the
                                        record (source 3, the word's address) are checked by the
                                        program
 =====================================  ==============================================================
@@ -564,13 +564,6 @@ Checks that run in every top-level test (``dv/tb``):
   ``elm_axi_checker`` from AR/R and AW/B, plus a valid AR or AW not yet accepted) equal the IDs
   of the transactions the AXI model dropped and has not answered (none with
   ``+safe_open=none``).
-* ``elm_tb_fault_latency``: for every error event at the safety unit's inputs (array ports, bus
-  timeout, write-back bus error, watchdog expiry) whose output was low, the cycles from
-  detection (the event's cycle minus the owner's register stage the specification gives: 1,
-  0 for the watchdog) to the rise of the output of its severity; a figure above 16 fails the
-  test. Each figure is printed (``fault latency:`` lines) with whether the ROB head was a
-  waiting device load. The D-cache write-back path registers its event twice; the unit's input
-  does not show it, so that path's figure is one cycle short.
 * AxPROT (``+prot_check`` or ``+prot_paths`` only): ``elm_tb_prot_paths`` names the path of
   every master AR and AW by the bus interface's requester port that handed over the same
   address (a D-cache refill of a line a walker asked for within 4,096 cycles is a walker read)
@@ -634,7 +627,8 @@ the same command: ``safety_wdt_clkstop`` and ``_slow`` fail with ``tb: safe stat
 AXI IDs 2 open at the ports, expected none`` (``elm_tb_safe_check``), ``_lost`` with ``tb: safe
 state granted without a uncorrected fault`` (granted before the drain bound abandoned the read),
 ``safety_grant_open`` with ``tb: fault output 1 not raised 16 cycles after the detection of
-source 16`` (``elm_tb_fault_latency``); ``safety_dc_bound`` stops at the assertion above first.
+source 16`` (``elm_tb_fault_latency``, since taken out: ``doc/known_issues.rst``);
+``safety_dc_bound`` stops at the assertion above first.
 
 Planted copies of that RTL, each against the nine lines:
 

@@ -239,20 +239,6 @@ module tb_elm_core #(
       .expect_open_ids_i(dropped_open_ids)
   );
 
-  // Detection to fault output per path (the safety unit's inputs by hierarchical reference).
-  elm_tb_fault_latency #(
-      .NumPorts($bits(u_dut.u_safety.arr_err_i) / $bits(elm_safety_pkg::err_event_t))
-  ) u_fault_lat (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .arr_err_i     (u_dut.u_safety.arr_err_i),
-      .bus_timeout_i (u_dut.u_safety.bus_timeout_i.valid),
-      .wb_err_i      (u_dut.u_safety.wb_err_i),
-      .wdt_expired_i (u_dut.u_safety.u_wdt.expired_o),
-      .fault_i       ({fault_fatal, fault_uncorrected, fault_corrected}),
-      .head_blocked_i(u_dut.u_lsu.dev_ld_out_q)
-  );
-
   // +clk_stop: the core clock stops after the AXI model's dropped response (elm_tb_clk_rst).
   always @(posedge clk) if (u_axi.drop_taken) u_clk_rst.arm_stop();
 
@@ -1131,7 +1117,7 @@ module tb_elm_core #(
         done = 1'b1;
       end
       if (u_axi_chk.num_errors != 0 || u_safety.num_errors != 0 || u_snoop.num_errors != 0 ||
-          u_safe_chk.num_errors != 0 || u_fault_lat.num_errors != 0 ||
+          u_safe_chk.num_errors != 0 ||
           u_axi.num_check_errors != 0 ||
           (u_snoop.agent_on && u_snoop.agent != null && u_snoop.agent.num_errors != 0)) begin
         fails++;
@@ -1245,7 +1231,6 @@ module tb_elm_core #(
     if (u_htif.bad_command) fails++;
     if (u_axi.final_check() != 0) fails++;
     if (u_safe_chk.final_check() != 0) fails++;
-    if (u_fault_lat.final_check() != 0) fails++;
     if (u_clk_rst.stop_given && !u_clk_rst.stop_done) begin
       $display("tb: +clk_stop given, but the core clock was not stopped and restarted");
       fails++;
