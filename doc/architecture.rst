@@ -249,6 +249,12 @@ Branch resolution and mispredict recovery
   branch's ``lq_idx``/``sq_idx``; the front end takes ``br_redirect`` with the correct target
   and the branch's ``bp_meta`` to repair history and return stack. The resume buffer
   provides the fall-through packets of a predicted-taken branch that resolves not-taken.
+  The branch unit also sends ``bp_update`` for every branch with its ``br_mask``; the front
+  end takes the broadcast too and trains gshare and the BTB only once the mask is clear (no
+  update of a killed branch, none in the cycle of a commit flush). Commit gives the front end
+  the ROB head's ``bp_meta`` (``head_valid_o``, ``head_bp_meta_o``): the return stack keeps its
+  pushes within 16 of the head's, which makes every repair exact
+  (``doc/units/frontend.rst``, "Return stack").
 
 Exceptions, interrupts and flushes
   Commit takes exceptions and interrupts only at the ROB head, between instructions. It then
@@ -312,8 +318,11 @@ BTB location table    128 x 24            128 x 24             1      RAM macro 
 BTB write buffer      2 x 73              2 x 73               --     flops: forwarded to lookups
 BTB training queue    2 x 70              2 x 70               --     flops (elm_fifo)
 gshare update queue   4 entries           4 entries            --     flops (elm_fifo)
-Return stack          16 x 64             16 x 64              --     flops: read and repaired in
-                                                                      one cycle
+Return stack          32 x 44             32 x 44              --     flops: linked stack, read
+                                                                      and repaired in one cycle
+Update buffer         8 updates           4 updates            --     flops (bp_update_t and a
+                                                                      mask each): training waits
+                                                                      for older branches
 Resume buffer         4 windows           4 windows            --     flops: compared on every
                                                                       redirect
 Fetch queue           8 x 4 slots         8 x 2 slots          --     flops: ring read 4 slots a

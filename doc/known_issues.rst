@@ -141,6 +141,19 @@ MMU and front end
   or return; a BTB entry that F2 rejects is not invalidated.
 - The I-TLB request is not registered and the way prediction is read after the next-PC select;
   the F1-to-F0 loop is planned at about 1.95 ns but not timed after synthesis.
+- Predictor training waits until every older branch has resolved (``elm_fe_upd_buf``), not
+  until retirement: a branch younger than an instruction that later traps, is replayed or is
+  refetched at commit, whose older branches all resolved, trains before the commit flush. An
+  update that finds the 8-entry (Management 4) update buffer full is dropped.
+- The return stack counts its 16 entries in pushes, not in call depth (a linked stack, exact
+  on every repair): a frame whose return address was pushed more than 16 pushes before its
+  return (a caller of a loop that makes more than 16 calls in between) mispredicts that return,
+  where a stack indexed by depth would keep it. A predicted call waits in F1 while 16 pushes are
+  in flight past the ROB head, and the push of a mispredicted call's repair is dropped then
+  (its return mispredicts); no test makes 16 calls in flight. Return addresses at or above
+  2\ :sup:`38` are kept sign-extended from bit 38, as BTB targets are.
+- The return stack's F1 wait and the update buffer have not been timed after synthesis (planned
+  in ``doc/units/frontend.rst``).
 
 Back end
 

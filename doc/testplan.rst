@@ -414,6 +414,18 @@ queues, the AXI slave model); writes
 the slave stalls (no AW, W stopped
 part way): answer window from the
 port handshake, fill beats
+Front end, exact return-stack repair:  ``unit:fe_app_ras_1``,       ``return stack:`` line of
+wrong paths that return, return and    ``_2``,                      the log (pop-pop-push
+call before their branch resolves (12  ``unit:fe_mgmt_ras_1``       wrong paths at least 20)
+cycles after decode); every correct-
+path return after the warm-up is
+predicted
+Front end, training on the correct     ``unit:fe_app_rand_1`` to    ``predictor updates sent:``
+path: updates of wrong-path branches   ``_5``,                      and ``training applied:``
+(masked by the older mispredicted      ``unit:fe_mgmt_rand_1`` to   lines (each kind sent)
+one) and in the cycle of a commit      ``_3``
+flush never reach gshare or the BTB;
+every training input was sent
 MMU unit bench, random: lookups on     ``unit:mmu_app_1`` to        event counts of the log
 every port against the Sv39/PMP        ``_4``, ``unit:mmu_mgmt_1``  (each must be nonzero)
 model, PTE changes with SFENCE.VMA,    to ``_4``

@@ -55,7 +55,14 @@ BTB write buffer        2 entries (flops): training writes wait here and enter t
                         cycle in which the fetch lookup reads the other bank (or none); a
                         lookup sees a buffered entry in place of its way's RAM data
                         (forwarded at F0).
-Return stack            16 x 64 flops, top pointer, a written bit per entry.
+Return stack            Linked stack (``elm_fe_ras``, below): 2 x ``Cfg.ras_entries`` (32)
+                        entries of flops, each a return address (bits 38:1), the number of
+                        the entry below it and a flag that there was one; a written bit per
+                        entry; registers ``tos``, ``tos_valid``, ``alloc`` and ``safe``.
+Update buffer           ``Cfg.checkpoints`` (8 Application, 4 Management) resolved branches
+                        (flops, ``elm_fe_upd_buf``) with their masks of older unresolved
+                        branches, and one output register, between the branch unit's
+                        ``bp_update`` register and the gshare and BTB training inputs.
 Global history          12 bits, speculative, updated in F2 from the instructions it writes.
 Block buffer            3 windows (cache response and the F1 prediction), flops, between the
                         cache response and F2; bypassed when empty.
@@ -176,24 +183,27 @@ Prediction and repair
 
 - Conditional: taken when the BTB has the branch at its parcel and the counter's upper bit is
   set. JAL, JALR, returns: taken when the BTB has them (BTB kind return: target from the
-  return-stack top, when that entry has been written). A BTB entry counts only if F2 finds an
+  return-stack top, when the top is usable). A BTB entry counts only if F2 finds an
   instruction start of the same kind at its parcel; otherwise the F3 correction.
 - Calls push the address after the call, returns pop, in F1 when they are predicted taken.
   The pop-then-push form (JALR with rd and rs1 both link registers, different) has its own
-  predecode kind ``CfCallRet``: it pops (target = top) and pushes its link in one step.
+  predecode kind ``CfCallRet``: it pops (target = top) and pushes its link in one step. The
+  stack and its repair are described under "Return stack" below.
 - History: ``ghist`` shifts in one bit per conditional branch that F2 writes (1 for the
   predicted-taken one). ``bp_meta.ghist`` of a slot is the history its window's gshare row was
   read with (the training index uses it, so training hits the counter used);
   ``bp_meta.spec_ghist`` is the history just before the slot: the register at F2 shifted by the
   conditional branches written before the slot in the same cycle.
 - Repair (``from_branch`` on ``br_redirect`` or ``commit_redirect``): history =
-  ``{spec_ghist, taken}`` for a conditional, ``spec_ghist`` otherwise; return stack pointer,
-  top entry and the top's written bit restored from ``bp_meta``, then a call pushes ``link``,
+  ``{spec_ghist, taken}`` for a conditional, ``spec_ghist`` otherwise; the return stack's
+  ``tos``, ``tos_valid`` and ``alloc`` restored from ``bp_meta``, then a call pushes ``link``,
   a return pops, a pop-then-push pops and pushes. A commit flush of a non-branch (replay,
-  refetch, ordering violation, exception) repairs the same way when commit sends the flushed
-  instruction's ``bp_meta`` with ``from_branch`` set and ``cf_kind = CfNone``. A repair never
-  marks an entry written that was not written before it.
-- Training from ``bp_update_i``: a conditional enters the gshare's 4-entry update queue (dropped
+  refetch, ordering violation, exception) repairs the same way: commit sends the flushed
+  instruction's ``bp_meta`` with ``from_branch`` set and ``cf_kind = CfNone`` on every flush.
+  A repair writes no return-stack entry and sets no written bit.
+- Training: only from the update buffer's output (``upd_train``), that is from branches whose
+  older branches have all resolved (under "Training on the correct path" below). A
+  conditional enters the gshare's 4-entry update queue (dropped
   when full), read-modify-write in the bank fetch does not read. A mispredicted taken branch
   (any kind) reads its set's row of the BTB location table (TL, in the update's cycle when the
   training queue is empty and the table free, else from the 2-entry training queue; dropped
@@ -203,11 +213,85 @@ Prediction and repair
   return), else the round-robin way. TW writes the row back and moves the entry into the BTB
   write buffer; it lasts while the buffer's younger slot is taken, and no table read is made
   during TW, so a later update of the same set always reads the row written for the earlier
-  one. The branch's size (for the link of a call predicted in
-  F1) follows from the link the back end sends with the mispredict redirect of the same
-  cycle.
+  one. The branch's size (for the link of a call predicted in F1) is the update's ``rvc``
+  bit.
 - After reset the BTB ways and the location table are swept invalid and the gshare banks to weakly not-taken; lookups
   miss and training is dropped meanwhile.
+
+Return stack
+------------
+
+A linked stack after "The effects of mispredicted-path execution on branch prediction
+structures" (Jourdan, Hsing, Stark and Patt), whose entries are not rewritten by a pop: every
+push takes a new entry, so a wrong path cannot damage the stack of the state it started from.
+``elm_fe_ras`` holds ``NumEntries`` = 2 x ``Cfg.ras_entries`` entries (32 in both
+configurations), each ``{link, prev, prev_valid}``, a written bit per entry, and the registers
+``tos`` (top entry), ``tos_valid`` (the stack is not empty), ``alloc`` (the entry the next push
+writes) and ``safe``.
+
+- Push (F1 call, or the push of a repair): entry ``alloc`` gets the link, ``prev = tos`` and
+  ``prev_valid`` = the top was usable; ``tos = alloc``, ``alloc`` + 1 (modulo ``NumEntries``).
+  Pop: ``tos = prev[tos]``. Pop-then-push: the new entry's predecessor is the popped top's.
+- The state recorded with every window, instruction (``bp_meta.ras_tos``, ``ras_tos_valid``,
+  ``ras_alloc``: 11 bits instead of the 69 of a pointer and a copied top entry) and F3 record
+  is ``{tos, tos_valid, alloc}``. A restore loads it, then applies the operation of the
+  repaired branch.
+- A state with allocation pointer *a* reaches only entries of its own last ``Cfg.ras_entries``
+  pushes: entry *e* is usable when it is written and its age ``a - 1 - e`` (modulo
+  ``NumEntries``) is below ``Cfg.ras_entries``; a popped predecessor is usable only when it is
+  older than the entry it was popped from (an entry written again since is younger). This is
+  the return stack of ``Cfg.ras_entries`` (16) entries of the specification, counted in pushes:
+  a frame whose entry was pushed more than 16 pushes before its return mispredicts (a depth-
+  indexed stack keeps it until 16 frames lie above it).
+- Bound: ``safe`` is the ``ras_alloc`` recorded by the ROB head (``rob_head_valid_i``,
+  ``rob_head_bp_meta_i``, from commit, registered; held while the ROB is empty). Every state
+  that can still be restored belongs to the head or a younger instruction, so its ``alloc`` is
+  at or after ``safe``. A push is made only while ``alloc - safe`` is below ``Cfg.ras_entries``
+  (``push_ok``): all pushes made after a live state S was recorded, on any path, write entries
+  ``alloc_S`` to ``alloc_S + 15``, which are outside the 16 entries S reaches. Every restore is
+  therefore exact, for any wrong path: a return that the correct path would predict from the
+  stack is predicted after any repair.
+- A predicted call in F1 that finds ``push_ok`` low waits: the F1 window is dropped
+  (``ic_kill_o``) and fetched again from its own address in the next cycle, until the ROB head
+  moves on (16 calls in flight past the head). The push of a repair that finds no room is
+  dropped (the later return mispredicts; it needs 16 pushes in flight and a mispredicted call).
+- Timing (2.5 ns): ``top`` is a 32:1 mux of 38-bit flops from the registered ``tos`` (0.5 ns)
+  and its usable flag a 5-bit subtract and compare beside it, ready before the BTB RAM data
+  (0.22 + 0.25 ns) meets them in F1's target select. ``push_ok`` is a compare of two registers.
+  The next state (restore select, ``prev[tos]`` read, age compare, push/pop select) ends about
+  0.4 ns after F1's push/pop decision (1.15 ns), at about 1.6 ns. The F1 wait adds one term to
+  the next-PC mux (the F1 window's own address, a register) and to ``ic_kill_o``. Not timed
+  after synthesis.
+- Return addresses above the 39-bit virtual range (bare-mode PCs at or above 2\ :sup:`38`) are
+  kept sign-extended from bit 38, as BTB targets are: such a return mispredicts.
+
+Training on the correct path
+----------------------------
+
+The branch unit sends ``bp_update`` for every branch it resolves, with ``br_mask`` (the older
+branches still unresolved after this cycle's broadcast) and ``rvc``. ``elm_fe_upd_buf`` holds
+every update that can change a table (a conditional, or a mispredicted taken branch) until its
+mask is clear:
+
+- it takes the update in its cycle, with the mask updated by that cycle's broadcast
+  (``br_update_i``): a correct resolution clears its bit in every entry, a mispredict drops
+  every entry (and the entering update) whose mask has its bit; a commit flush
+  (``commit_redirect_i.valid``) drops every entry and the entering update;
+- each cycle the lowest entry whose registered mask is clear moves into the output register;
+  the output is gated by the commit flush of its cycle, so that a branch squashed by the flush
+  in the cycle its update is offered does not train;
+- an update that finds the buffer full is dropped (a lost hint, as with the gshare and BTB
+  queues).
+
+A branch is trained only after every older branch has resolved correctly: a branch on the path
+of an unresolved mispredicted one never trains. What remains: a branch younger than an
+instruction that later traps or is replayed at commit, whose older branches all resolved, trains
+before the flush (``doc/known_issues.rst``). Timing: the buffer's release select is a priority
+encoder over 8 registered mask-clear flags (0.3 ns) into the output register; the output
+reaches the gshare queue and the BTB's training queue through one AND with the commit flush
+(a register), so the training inputs leave registers as before. Latency: an update whose older
+branches are resolved trains two cycles after the branch unit's register (entry, output
+register), one more than before.
 
 Storage ports: fetch reads first
 --------------------------------
@@ -281,7 +365,13 @@ Program order over straight-line 32-bit, RVC and mixed code, crossings of window
 pages; taken branches predicted from the BTB; return through the return stack; both redirect
 kinds in one cycle; repair of history and return stack; resume-buffer replay; fetch faults
 with ``fault_hi``; FENCE.I with modified code; back-pressure without loss; both
-configurations. Figures, with thresholds that fail (Application; the measure test, every seed
+configurations. Exact return-stack repair (test ``ras``): wrong paths that pop, pop and push
+before their branch resolves, then every correct-path return after the warm-up predicted.
+Training on the correct path (every ``random`` test): the bench sends, as the branch unit
+does, updates of wrong-path branches (masked by the older mispredicted branch, sent before it
+resolves) and updates in the cycle of a commit flush that squashes them; the count of
+training inputs matched to those updates must be zero, and every training input must match
+an update that was sent. Figures, with thresholds that fail (Application; the measure test, every seed
 1 to 16):
 
 - delivered instructions per cycle with a taken jump every six instructions, 32-bit code and

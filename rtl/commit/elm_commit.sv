@@ -59,6 +59,8 @@ module elm_commit
     output logic                               flush_o,          // drop every in-flight micro-op
     output redirect_t                          redirect_o,       // fetch target, with flush_o
     output logic                               ic_invalidate_o,  // FENCE.I: invalidate I-cache
+    output logic                               head_valid_o,     // ROB not empty (registered)
+    output bp_meta_t                           head_bp_meta_o,   // predictor state of its head
     // ---- Address translation (MMU) --------------------------------------------------------------
     output mmu_ctrl_t                          mmu_ctrl_o,       // privilege, satp, mstatus, PMP
     output logic                               mmu_flush_o,      // flush that may change context
@@ -654,6 +656,9 @@ module elm_commit
 
   assign flush_o         = flush_q;
   assign ic_invalidate_o = ic_invalidate_q;
+  // The front end keeps its return stack's pushes within reach of the oldest instruction.
+  assign head_valid_o    = head_valid;
+  assign head_bp_meta_o  = head_bp_meta;
 
   // The MMU drops its fault records on a flush that may change the translation context (trap,
   // xRET, CSR write, fences); a refetch of the head keeps them, so that the refetched access

@@ -179,6 +179,8 @@ module elm_exec
     bp_update_d.target        = br_target;
     bp_update_d.ghist         = ex0_uop.bp_meta.ghist;
     bp_update_d.mispredict    = br_mispredict;
+    bp_update_d.rvc           = ex0_uop.is_rvc;
+    bp_update_d.br_mask       = br_mask_update(ex0_uop.br_mask, br_update_q);
   end
 
   // ---------------------------------------------------------------------------------------

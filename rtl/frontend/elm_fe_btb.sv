@@ -431,7 +431,8 @@ module elm_fe_btb
 
   // Address bits outside index and tag, and training fields the BTB does not use.
   logic unused_bits;
-  assign unused_bits = ^{upd_i.pc, upd_i.target[XLen-1:BtbTargetWidth], upd_i.ghist};
+  assign unused_bits = ^{upd_i.pc, upd_i.target[XLen-1:BtbTargetWidth], upd_i.ghist, upd_i.rvc,
+                        upd_i.br_mask};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -209,9 +209,9 @@ module elm_fe_extract
       slot_base[k]                       = '0;
       slot_base[k].fault_cause           = ExcInsnAccessFault;
       slot_base[k].bp_meta.ghist         = blk_i.ghist;
-      slot_base[k].bp_meta.ras_ptr       = blk_i.ras.ptr;
-      slot_base[k].bp_meta.ras_top       = blk_i.ras.top;
-      slot_base[k].bp_meta.ras_top_valid = blk_i.ras.top_valid;
+      slot_base[k].bp_meta.ras_tos       = blk_i.ras.tos;
+      slot_base[k].bp_meta.ras_tos_valid = blk_i.ras.tos_valid;
+      slot_base[k].bp_meta.ras_alloc     = blk_i.ras.alloc;
       if (k == 0 && pend_i.valid) begin
         slot_base[k].valid         = 1'b1;
         slot_base[k].pc            = pend_i.pc;

@@ -19,9 +19,9 @@ package elm_fe_pkg;
 
   // Return-stack state recorded with a window (before its F1 operation).
   typedef struct packed {
-    logic [MaxRasPtrWidth-1:0] ptr;        // top pointer
-    xlen_t                     top;        // top entry
-    logic                      top_valid;  // top entry written
+    logic [MaxRasIdxWidth-1:0] tos;        // entry at the top
+    logic                      tos_valid;  // the stack is not empty
+    logic [MaxRasIdxWidth-1:0] alloc;      // entry the next push writes
   } ras_state_t;
 
   // F1 prediction of a window.

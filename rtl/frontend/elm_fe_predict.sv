@@ -2,7 +2,7 @@
 //
 // Function: a way is a candidate when it hits, its branch lies at or after the window's first
 //   parcel, and it is predicted taken: a conditional when its counter's upper bit is set, a
-//   return (or pop-then-push) when the return-stack top has been written, any other kind
+//   return (or pop-then-push) when the return stack offers a usable top, any other kind
 //   always. The candidate with the lowest parcel wins and gives the target (the BTB's, or the
 //   return-stack top for a return). A 32-bit branch in the window's last parcel is not taken
 //   here (its upper half is in the next window): it is reported as span for F2. The winner's
@@ -16,23 +16,24 @@ module elm_fe_predict
     parameter int unsigned GhistBits  = 12   // history bits used by the gshare index
 ) (
     // ---- Window ---------------------------------------------------------------------------------
-    input  xlen_t                      base_i,       // window address (aligned)
-    input  xlen_t                      base_next_i,  // address of the next window
-    input  wparcel_t                   start_i,      // first parcel fetched
-    input  ghist_t                     ghist_i,      // history the gshare row was read with
+    input  xlen_t                    base_i,           // window address (aligned)
+    input  xlen_t                    base_next_i,      // address of the next window
+    input  wparcel_t                 start_i,          // first parcel fetched
+    input  ghist_t                   ghist_i,          // history the gshare row was read with
     // ---- Predictor reads ------------------------------------------------------------------------
-    input  logic       [  BtbWays-1:0] hit_i,        // BTB way hit
-    input  wparcel_t   [  BtbWays-1:0] off_i,        // its branch parcel
-    input  cf_kind_e   [  BtbWays-1:0] kind_i,       // its kind
-    input  logic       [  BtbWays-1:0] rvc_i,        // 16-bit branch
-    input  xlen_t      [  BtbWays-1:0] target_i,     // its target
-    input  logic       [GsRowBits-1:0] row_i,        // gshare counters of the window
-    input  ras_state_t                 ras_i,        // return-stack state
+    input  logic     [  BtbWays-1:0] hit_i,            // BTB way hit
+    input  wparcel_t [  BtbWays-1:0] off_i,            // its branch parcel
+    input  cf_kind_e [  BtbWays-1:0] kind_i,           // its kind
+    input  logic     [  BtbWays-1:0] rvc_i,            // 16-bit branch
+    input  xlen_t    [  BtbWays-1:0] target_i,         // its target
+    input  logic     [GsRowBits-1:0] row_i,            // gshare counters of the window
+    input  xlen_t                    ras_top_i,        // return-stack top entry
+    input  logic                     ras_top_valid_i,  // ... usable (stack not empty)
     // ---- Prediction -----------------------------------------------------------------------------
-    output fe_pred_t                   pred_o,       // taken, parcel, kind, target, span
-    output logic                       ras_push_o,   // the predicted branch pushes ras_link_o
-    output logic                       ras_pop_o,    // the predicted branch pops
-    output xlen_t                      ras_link_o    // address after the predicted call
+    output fe_pred_t                 pred_o,           // taken, parcel, kind, target, span
+    output logic                     ras_push_o,       // the predicted branch pushes ras_link_o
+    output logic                     ras_pop_o,        // the predicted branch pops
+    output xlen_t                    ras_link_o        // address after the predicted call
 );
 
   localparam int unsigned ColWidth = $clog2(WinParcels);
@@ -58,7 +59,7 @@ module elm_fe_predict
     always_comb begin : direction
       unique case (kind_i[w])
         CfCond:              dir = row_i[2*col+1];
-        CfReturn, CfCallRet: dir = ras_i.top_valid;
+        CfReturn, CfCallRet: dir = ras_top_valid_i;
         CfNone:              dir = 1'b0;
         default:             dir = 1'b1;
       endcase
@@ -120,11 +121,11 @@ module elm_fe_predict
         pred_o.off    = off_i[w];
         pred_o.kind   = kind_i[w];
         pred_o.rvc    = rvc_i[w];
-        pred_o.target = is_ret(kind_i[w]) ? ras_i.top : target_i[w];
+        pred_o.target = is_ret(kind_i[w]) ? ras_top_i : target_i[w];
       end
       if (span_win[w]) begin
         pred_o.span        = 1'b1;
-        pred_o.span_target = is_ret(kind_i[w]) ? ras_i.top : target_i[w];
+        pred_o.span_target = is_ret(kind_i[w]) ? ras_top_i : target_i[w];
         pred_o.span_kind   = kind_i[w];
       end
       if (win2[w]) begin
@@ -147,7 +148,7 @@ module elm_fe_predict
       base_next_i + xlen_t'(6'(link_off - 6'(2 * WinParcels))) : base_i + xlen_t'(link_off);
 
   logic unused_ghist;
-  assign unused_ghist = ^{ghist_i, ras_i.ptr};
+  assign unused_ghist = ^ghist_i;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

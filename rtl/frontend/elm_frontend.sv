@@ -12,8 +12,8 @@
 //   offered to decode: 3 cycles on an I-cache hit, 2 with a resume-buffer hit.
 // Handshakes: ic_req_o.valid/ic_ready_i; ic_kill_o drops the cache's F1 request; the cache
 //   answers two cycles after acceptance. fetch_slots_o[0].valid (= fetch_valid_o) and
-//   fetch_ready_i: every offered slot is taken. br_redirect_i/commit_redirect_i/bp_update_i
-//   are one-cycle events from registers.
+//   fetch_ready_i: every offered slot is taken. br_redirect_i/commit_redirect_i/bp_update_i/
+//   br_update_i are one-cycle events from registers; rob_head_* is the ROB head, registered.
 module elm_frontend
   import elm_pkg::*;
   import elm_fe_pkg::*;
@@ -38,7 +38,11 @@ module elm_frontend
     // ---- Redirects and training ----------------------------------------------------------------
     input  redirect_t                         br_redirect_i,      // branch mispredict
     input  redirect_t                         commit_redirect_i,  // trap, flush (wins)
-    input  bp_update_t                        bp_update_i         // predictor training
+    input  bp_update_t                        bp_update_i,        // resolution, for training
+    input  br_update_t                        br_update_i,        // resolution broadcast
+    // ---- Oldest instruction in flight ----------------------------------------------------------
+    input  logic                              rob_head_valid_i,   // the ROB is not empty
+    input  bp_meta_t                          rob_head_bp_meta_i  // predictor state of its head
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -140,22 +144,29 @@ module elm_frontend
   // ---------------------------------------------------------------------------------------------
   // Predictor components
   // ---------------------------------------------------------------------------------------------
-  logic                     req_accept;  // F0 request accepted by the cache
-  xlen_t                    pc_sel;  // F0 fetch address
-  ghist_t                   rd_ghist;  // history of the F0 gshare read
-  logic     [  BtbWays-1:0] btb_hit;
-  wparcel_t [  BtbWays-1:0] btb_off;
-  cf_kind_e [  BtbWays-1:0] btb_kind;
-  logic     [  BtbWays-1:0] btb_rvc;
-  xlen_t    [  BtbWays-1:0] btb_target;
-  logic     [GsRowBits-1:0] gs_row;
-  xlen_t                    link_of_upd;  // link of the redirect that comes with bp_update
-  logic                     upd_rvc;
+  logic                       req_accept;  // F0 request accepted by the cache
+  xlen_t                      pc_sel;  // F0 fetch address
+  ghist_t                     rd_ghist;  // history of the F0 gshare read
+  logic       [  BtbWays-1:0] btb_hit;
+  wparcel_t   [  BtbWays-1:0] btb_off;
+  cf_kind_e   [  BtbWays-1:0] btb_kind;
+  logic       [  BtbWays-1:0] btb_rvc;
+  xlen_t      [  BtbWays-1:0] btb_target;
+  logic       [GsRowBits-1:0] gs_row;
+  bp_update_t                 upd_train;  // update of a branch on the correct path
 
-  // The back end sends each mispredicted branch's link (its address plus its size) with the
-  // redirect of the same cycle; the size for the BTB follows from the low address bits.
-  assign link_of_upd = br_redirect_i.valid ? br_redirect_i.link : commit_redirect_i.link;
-  assign upd_rvc     = (link_of_upd[2:1] == bp_update_i.pc[2:1] + 2'd1);
+  // Training waits until every older branch has resolved; a branch killed by an older
+  // mispredict or squashed by a commit flush never trains.
+  elm_fe_upd_buf #(
+      .NumEntries(Cfg.checkpoints)
+  ) u_upd_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .upd_i      (bp_update_i),
+      .br_update_i(br_update_i),
+      .flush_i    (commit_redirect_i.valid),
+      .upd_o      (upd_train)
+  );
 
   elm_fe_btb #(
       .Cfg(Cfg)
@@ -169,8 +180,8 @@ module elm_frontend
       .kind_o   (btb_kind),
       .rvc_o    (btb_rvc),
       .target_o (btb_target),
-      .upd_i    (bp_update_i),
-      .upd_rvc_i(upd_rvc)
+      .upd_i    (upd_train),
+      .upd_rvc_i(upd_train.rvc)
   );
 
   elm_fe_gshare #(
@@ -182,7 +193,7 @@ module elm_frontend
       .rd_pc_i   (pc_sel),
       .rd_ghist_i(rd_ghist),
       .row_o     (gs_row),
-      .upd_i     (bp_update_i)
+      .upd_i     (upd_train)
   );
 
   logic       ras_push;
@@ -194,6 +205,9 @@ module elm_frontend
   logic       ras_restore_pop;
   xlen_t      ras_restore_link;
   ras_state_t ras_state;
+  xlen_t      ras_top;
+  logic       ras_top_valid;
+  logic       ras_push_ok;
 
   elm_fe_ras #(
       .Cfg(Cfg)
@@ -208,7 +222,12 @@ module elm_frontend
       .restore_push_i (ras_restore_push),
       .restore_pop_i  (ras_restore_pop),
       .restore_link_i (ras_restore_link),
-      .state_o        (ras_state)
+      .safe_valid_i   (rob_head_valid_i),
+      .safe_alloc_i   (rob_head_bp_meta_i.ras_alloc),
+      .push_ok_o      (ras_push_ok),
+      .state_o        (ras_state),
+      .top_o          (ras_top),
+      .top_valid_o    (ras_top_valid)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -221,6 +240,7 @@ module elm_frontend
   xlen_t    f1_base_next;
   logic     f1_live;  // the F1 window is not dropped this cycle
   logic     f1_taken;  // it redirects F0
+  logic     f1_ras_wait;  // its call finds the return stack full: fetch it again
 
   assign f1_base_next = win_next(f1_vaddr_q);
 
@@ -228,21 +248,22 @@ module elm_frontend
       .WinParcels(WinParcels),
       .GhistBits (GhistWidth)
   ) u_predict (
-      .base_i     (win_base(f1_vaddr_q)),
-      .base_next_i(f1_base_next),
-      .start_i    (win_parcel(f1_vaddr_q)),
-      .ghist_i    (f1_ghist_q),
-      .hit_i      (btb_hit),
-      .off_i      (btb_off),
-      .kind_i     (btb_kind),
-      .rvc_i      (btb_rvc),
-      .target_i   (btb_target),
-      .row_i      (gs_row),
-      .ras_i      (ras_state),
-      .pred_o     (f1_pred),
-      .ras_push_o (f1_ras_push),
-      .ras_pop_o  (f1_ras_pop),
-      .ras_link_o (f1_link)
+      .base_i         (win_base(f1_vaddr_q)),
+      .base_next_i    (f1_base_next),
+      .start_i        (win_parcel(f1_vaddr_q)),
+      .ghist_i        (f1_ghist_q),
+      .hit_i          (btb_hit),
+      .off_i          (btb_off),
+      .kind_i         (btb_kind),
+      .rvc_i          (btb_rvc),
+      .target_i       (btb_target),
+      .row_i          (gs_row),
+      .ras_top_i      (ras_top),
+      .ras_top_valid_i(ras_top_valid),
+      .pred_o         (f1_pred),
+      .ras_push_o     (f1_ras_push),
+      .ras_pop_o      (f1_ras_pop),
+      .ras_link_o     (f1_link)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -330,15 +351,18 @@ module elm_frontend
 
   // F2 outcome. Nothing happens in F2 in a cycle with a back-end or F3 redirect.
 
-  assign flush_all  = ext_any || f3_q.valid;
-  assign f2_go      = cur_valid && !flush_all && !stop_q;
-  assign f2_retry   = f2_go && !cur.hit;
-  assign f2_fault   = f2_go && cur.hit && cur.fault && fq_push_ready;
-  assign f2_norm    = f2_go && cur.hit && !cur.fault && fq_push_ready;
-  assign f2_consume = f2_norm && ex_done;
-  assign flush      = flush_all || f2_retry || f2_fault;
-  assign f1_live    = f1_valid_q && !flush && !stop_q;
-  assign f1_taken   = f1_live && f1_pred.taken;
+  assign flush_all   = ext_any || f3_q.valid;
+  assign f2_go       = cur_valid && !flush_all && !stop_q;
+  assign f2_retry    = f2_go && !cur.hit;
+  assign f2_fault    = f2_go && cur.hit && cur.fault && fq_push_ready;
+  assign f2_norm     = f2_go && cur.hit && !cur.fault && fq_push_ready;
+  assign f2_consume  = f2_norm && ex_done;
+  assign flush       = flush_all || f2_retry || f2_fault;
+  assign f1_live     = f1_valid_q && !flush && !stop_q;
+  assign f1_taken    = f1_live && f1_pred.taken;
+  // A predicted call with Cfg.ras_entries pushes in flight past the ROB head waits: the window
+  // is dropped and fetched again (the return stack is not touched) until the head moves on.
+  assign f1_ras_wait = f1_taken && f1_ras_push && !ras_push_ok;
 
   always_comb begin : f3_next
     f3_d = '0;
@@ -395,9 +419,9 @@ module elm_frontend
   // The resumed window follows the repaired branch: its return-stack state is the branch's.
   always_comb begin : resume_load_block
     rs_load_blk               = rs_blk;
-    rs_load_blk.ras.ptr       = ext.bp_meta.ras_ptr;
-    rs_load_blk.ras.top       = ext.bp_meta.ras_top;
-    rs_load_blk.ras.top_valid = ext.bp_meta.ras_top_valid;
+    rs_load_blk.ras.tos       = ext.bp_meta.ras_tos;
+    rs_load_blk.ras.tos_valid = ext.bp_meta.ras_tos_valid;
+    rs_load_blk.ras.alloc     = ext.bp_meta.ras_alloc;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -418,6 +442,8 @@ module elm_frontend
       pc_sel = f3_q.target;
     end else if (f2_retry) begin
       pc_sel = cur.vaddr;
+    end else if (f1_ras_wait) begin
+      pc_sel = f1_vaddr_q;
     end else if (f1_taken) begin
       pc_sel = f1_pred.target;
     end else begin
@@ -437,7 +463,7 @@ module elm_frontend
     ic_req_o.vaddr = {pc_sel[XLen-1:1], 1'b0};  // the cache aligns the window
   end
 
-  assign ic_kill_o = flush;
+  assign ic_kill_o = flush || f1_ras_wait;
   assign pc_d      = req_accept ? win_next(pc_sel) : pc_sel;
   // A fault slot stops fetch: from the cache's fault (f2_fault, also the F0 request of this
   // cycle) or from an instruction of a hit window that fails PMP (ex_fault, registered only:
@@ -475,9 +501,9 @@ module elm_frontend
     ras_restore_link  = ext.link;
     if (ext_repair) begin
       ras_restore                 = 1'b1;
-      ras_restore_state.ptr       = ext.bp_meta.ras_ptr;
-      ras_restore_state.top       = ext.bp_meta.ras_top;
-      ras_restore_state.top_valid = ext.bp_meta.ras_top_valid;
+      ras_restore_state.tos       = ext.bp_meta.ras_tos;
+      ras_restore_state.tos_valid = ext.bp_meta.ras_tos_valid;
+      ras_restore_state.alloc     = ext.bp_meta.ras_alloc;
       ras_restore_push            = (ext.cf_kind == CfCall) || (ext.cf_kind == CfCallRet);
       ras_restore_pop             = (ext.cf_kind == CfReturn) || (ext.cf_kind == CfCallRet);
     end else if (!ext_any && f3_q.valid) begin
@@ -492,8 +518,8 @@ module elm_frontend
     end
   end
 
-  assign ras_push = f1_taken && f1_ras_push;
-  assign ras_pop  = f1_taken && f1_ras_pop;
+  assign ras_push = f1_taken && f1_ras_push && !f1_ras_wait;
+  assign ras_pop  = f1_taken && f1_ras_pop && !f1_ras_wait;
   assign ras_link = f1_link;
 
   // ---------------------------------------------------------------------------------------------
@@ -579,7 +605,7 @@ module elm_frontend
       off_q       <= off_d;
       f3_q        <= flush_all ? '0 : f3_d;
       f1_valid_q  <= req_accept;
-      f2_valid_q  <= f1_valid_q && !flush;
+      f2_valid_q  <= f1_valid_q && !flush && !f1_ras_wait;
       bb_cnt_q    <= bb_cnt_d;
       bb_rd_q     <= bb_rd_d;
       bb_wr_q     <= bb_wr_d;
@@ -626,9 +652,9 @@ module elm_frontend
       fq_slots[0].fault_hi = pend_q.valid;
       fq_slots[0].bp_meta.ghist = cur.ghist;
       fq_slots[0].bp_meta.spec_ghist = ghist_q;
-      fq_slots[0].bp_meta.ras_ptr = cur.ras.ptr;
-      fq_slots[0].bp_meta.ras_top = cur.ras.top;
-      fq_slots[0].bp_meta.ras_top_valid = cur.ras.top_valid;
+      fq_slots[0].bp_meta.ras_tos = cur.ras.tos;
+      fq_slots[0].bp_meta.ras_tos_valid = cur.ras.tos_valid;
+      fq_slots[0].bp_meta.ras_alloc = cur.ras.alloc;
     end
   end
 
@@ -653,8 +679,9 @@ module elm_frontend
   // Target and valid of the winning redirect are used through the inputs directly.
   logic unused_ext;
   assign unused_ext = ^{ext.valid, ext.target, ic_rsp_i.vaddr, ic_rsp_i.pd_is32,
-                        bp_update_i.pc[XLen-1:3], bp_update_i.pc[0], link_of_upd[XLen-1:3],
-                        link_of_upd[0], ic_rsp_i.data};
+                        ic_rsp_i.data, rob_head_bp_meta_i.ghist, rob_head_bp_meta_i.spec_ghist,
+                        rob_head_bp_meta_i.ras_tos, rob_head_bp_meta_i.ras_tos_valid,
+                        upd_train.br_mask};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -696,7 +723,7 @@ module elm_frontend
   else $error("elm_frontend: pending parcel with a window not starting at its first parcel");
   a_f1_one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ras_restore |-> !$isunknown(
-      ras_restore_state.ptr
+      ras_restore_state.alloc
   ))
   else $error("elm_frontend: unknown return-stack restore");
 `endif

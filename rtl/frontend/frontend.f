@@ -4,6 +4,7 @@ rtl/frontend/elm_fe_pkg.sv
 rtl/frontend/elm_fe_gshare.sv
 rtl/frontend/elm_fe_btb.sv
 rtl/frontend/elm_fe_ras.sv
+rtl/frontend/elm_fe_upd_buf.sv
 rtl/frontend/elm_fe_resume.sv
 rtl/frontend/elm_fe_predict.sv
 rtl/frontend/elm_fe_extract.sv

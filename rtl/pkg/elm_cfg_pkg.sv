@@ -45,7 +45,7 @@ package elm_cfg_pkg;
     // Front end
     int unsigned gshare_entries;       // two-bit counters of the gshare predictor
     int unsigned btb_entries;          // branch target buffer
-    int unsigned ras_entries;          // return address stack
+    int unsigned ras_entries;          // return stack: latest pushes a state reaches (2 to 16)
     int unsigned fetch_queue_entries;  // fetch queue, in units of fetch_width instructions
     int unsigned resume_packets;       // fall-through packets kept by the resume buffer
     // L1 instruction cache
@@ -214,7 +214,7 @@ package elm_cfg_pkg;
     if (cfg.lq_entries < 2 || cfg.lq_entries > MaxLqEntries) return 11;
     if (cfg.sq_entries < 2 || cfg.sq_entries > MaxSqEntries) return 12;
     if (!is_pow2(cfg.gshare_entries) || !is_pow2(cfg.btb_entries)) return 13;
-    if (!is_pow2(cfg.ras_entries)) return 14;
+    if (!is_pow2(cfg.ras_entries) || cfg.ras_entries < 2 || cfg.ras_entries > 16) return 14;
     if (cfg.line_bytes != 64) return 15;
     if (!is_pow2(cfg.icache_bytes) || !is_pow2(cfg.icache_ways)) return 16;
     if (!is_pow2(cfg.dcache_bytes) || !is_pow2(cfg.dcache_ways)) return 17;

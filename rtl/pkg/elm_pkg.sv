@@ -298,14 +298,16 @@ package elm_pkg;
   // Branch prediction state carried with a fetched instruction, to repair the predictor
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned MaxGhistWidth = 12;  // log2 of the largest gshare
-  localparam int unsigned MaxRasPtrWidth = 4;  // log2 of the largest return stack
+  localparam int unsigned MaxRasIdxWidth = 5;  // log2 of the largest return stack's entry array
 
+  // The return stack is a linked stack (doc/units/frontend.rst, "Return stack"): its state is
+  // two entry numbers and a flag, and a restore of them is exact.
   typedef struct packed {
     logic [MaxGhistWidth-1:0]  ghist;          // history the gshare row was read with (training)
     logic [MaxGhistWidth-1:0]  spec_ghist;     // speculative history just before this instruction
-    logic [MaxRasPtrWidth-1:0] ras_ptr;        // return stack top pointer before this instruction
-    xlen_t                     ras_top;        // return stack top entry before this instruction
-    logic                      ras_top_valid;  // that entry had been written
+    logic [MaxRasIdxWidth-1:0] ras_tos;        // return stack top entry before this instruction
+    logic                      ras_tos_valid;  // the stack was not empty
+    logic [MaxRasIdxWidth-1:0] ras_alloc;      // entry the next push writes
   } bp_meta_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -446,7 +448,7 @@ package elm_pkg;
     xlen_t    link;         // return address the branch pushes (calls)
   } redirect_t;
 
-  // Predictor training from branch resolution.
+  // Predictor training from branch resolution (held by the front end until br_mask is clear).
   typedef struct packed {
     logic                     valid;
     xlen_t                    pc;          // branch address
@@ -455,6 +457,8 @@ package elm_pkg;
     xlen_t                    target;      // resolved target
     logic [MaxGhistWidth-1:0] ghist;       // history used for the prediction
     logic                     mispredict;
+    logic                     rvc;         // 16-bit instruction (BTB entry size)
+    br_mask_t                 br_mask;     // older branches unresolved at the end of the cycle
   } bp_update_t;
 
   // Commit to rename: a retiring micro-op's mapping becomes architectural.

@@ -205,6 +205,8 @@ module elm_core
   redirect_t br_redirect;
   bp_update_t bp_update;
   redirect_t commit_redirect;
+  logic rob_head_valid;  // ROB not empty
+  bp_meta_t rob_head_bp_meta;  // predictor state recorded with the ROB head
   logic flush;
 
   // Load-store unit <-> walker port <-> D-cache
@@ -294,7 +296,10 @@ module elm_core
       .fetch_slots_o(fetch_slots),
       .br_redirect_i(br_redirect),
       .commit_redirect_i(commit_redirect),
-      .bp_update_i(bp_update)
+      .bp_update_i(bp_update),
+      .br_update_i(br_update),
+      .rob_head_valid_i(rob_head_valid),
+      .rob_head_bp_meta_i(rob_head_bp_meta)
   );
 
   // Safe state: no new fetch while the core is halted (request and ready both held low, so the
@@ -626,6 +631,8 @@ module elm_core
       .flush_o(flush),
       .redirect_o(commit_redirect),
       .ic_invalidate_o(ic_invalidate),
+      .head_valid_o(rob_head_valid),
+      .head_bp_meta_o(rob_head_bp_meta),
       .mmu_ctrl_o(mmu_ctrl),
       .mmu_flush_o(mmu_flush),
       .sfence_o(sfence),

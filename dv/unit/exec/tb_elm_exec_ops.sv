@@ -183,8 +183,8 @@ module tb_elm_exec_ops #(
     end
     e.is.uop.rd = (e.is.uop.rd_type == RegInt) ? e.is.uop.rd : 5'd0;
     e.is.uop.bp_meta.ghist = 12'(rng.next());
-    e.is.uop.bp_meta.ras_ptr = 4'(rng.next());
-    e.is.uop.bp_meta.ras_top = rng.next();
+    e.is.uop.bp_meta.ras_tos = 5'(rng.next());
+    e.is.uop.bp_meta.ras_alloc = 5'(rng.next());
     if (op == BrJalr && rng.chance(50)) e.is.rs1_data[0] = 1'b1;  // bit 0 is cleared
     e.taken = ex_tb_isa::taken(op, e.is.rs1_data, e.is.rs2_data);
     e.target = ex_tb_isa::target(op, e.is.uop.pc, e.is.rs1_data, e.is.uop.imm);

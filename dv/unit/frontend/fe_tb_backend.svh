@@ -15,6 +15,7 @@ class fe_tb_backend;
     bit         mp;
     redirect_t  rd;
     bit         resume_exp;  // predicted-taken conditional, falls through into its own block
+    int         tag;         // checkpoint number of the resolution broadcast
   } res_t;
 
   typedef struct {
@@ -32,6 +33,11 @@ class fe_tb_backend;
   int unsigned     ready_pct;     // fetch_ready probability outside stall bursts
   int unsigned     commit_per_10k;
   int unsigned     max_res_delay;
+  int unsigned     fixed_res_delay;  // resolution delay of every transfer (0: random / measure)
+  int unsigned     num_tags;         // checkpoint numbers (Cfg.checkpoints)
+  bit              ras_check;        // return-stack repair test: count returns and wrong paths
+  addr_t           ras_br_pc;        // ... its branch
+  longint          ras_warm;         // ... cycles after reset before returns must be predicted
   // Components
   fe_tb_image      img;
   fe_tb_ref        ref_m;
@@ -46,6 +52,9 @@ class fe_tb_backend;
   redirect_t       br;
   redirect_t       cr;
   bp_update_t      upd;
+  br_update_t      bru;           // resolution broadcast
+  bit              head_valid;    // oldest instruction in flight (the ROB head)
+  bp_meta_t        head_meta;
   bit              inv;
   // State
   longint          cycle;
@@ -91,6 +100,24 @@ class fe_tb_backend;
   addr_t           seg_last_win;
   bit              seg_prev_taken;
   bit              seg_strict;    // unconditional transfers must be predicted once trained
+  // Wrong-path and squashed predictor updates (doc/units/frontend.rst, "Training")
+  int unsigned     next_tag;
+  bit              wp_gen;        // wrong-path transfers after a mispredict get updates
+  int              wp_tag;        // ... with the mispredicted branch's checkpoint in their mask
+  bp_update_t      wpq[$];        // wrong-path updates not sent yet
+  int unsigned     upd_ok[string];  // correct-path updates sent, by content
+  int unsigned     upd_sq[string];  // updates of squashed branches sent, by content
+  longint          n_upd_ok;
+  longint          n_upd_wp;      // wrong-path updates sent
+  longint          n_upd_cf;      // updates sent in the cycle of a commit flush that squashes them
+  longint          n_train_ok;    // training the front end applied, matched to a correct update
+  longint          n_train_sq;    // ... matched to a squashed one (must stay 0)
+  longint          n_train_unknown;
+  // Return-stack repair test
+  longint          n_ret_cp;      // correct-path returns resolved
+  longint          n_ret_mp_late; // ... mispredicted after the warm-up (must stay 0)
+  longint          n_ppp;         // wrong paths that fetched return, return, call, predicted
+  int unsigned     ppp_state;
   // Statistics
   longint          n_correct;
   longint          n_wrong;
@@ -130,6 +157,10 @@ class fe_tb_backend;
     ready_pct      = 75;
     commit_per_10k = 25;
     max_res_delay  = 14;
+    fixed_res_delay = 0;
+    num_tags       = 8;
+    ras_check      = 1'b0;
+    ras_warm       = 1500;
     foreach (lat[k]) lat[k] = '{0, 0, 1 << 30, 0, 0};
     lat_limit = '{3, 2, 0};
   endfunction
@@ -148,8 +179,51 @@ class fe_tb_backend;
     pend_commit     = 1'b0;
     commit_since_mp = 1'b0;
     seg_c0_valid    = 1'b0;
+    wp_gen          = 1'b0;
+    wpq.delete();
+    ppp_state       = 0;
     ref_m.reset(boot, boot);
     last_progress   = c;
+  endfunction
+
+  // Identity of an update for matching what the front end trains with what was sent.
+  function string upd_key(bp_update_t u);
+    return $sformatf("%h %h %h %0d %0d %0d %0d", u.pc, u.target, u.ghist, u.taken, u.cf_kind,
+                     u.mispredict, u.rvc);
+  endfunction
+
+  function bit upd_useful(bp_update_t u);
+    return u.valid && (u.cf_kind == CfCond || (u.mispredict && u.taken && u.cf_kind != CfNone));
+  endfunction
+
+  function void sent(bp_update_t u, bit squashed);
+    string k = upd_key(u);
+    if (!upd_useful(u)) return;
+    if (squashed) begin
+      if (!upd_sq.exists(k)) upd_sq[k] = 0;
+      upd_sq[k]++;
+    end else begin
+      if (!upd_ok.exists(k)) upd_ok[k] = 0;
+      upd_ok[k]++;
+      n_upd_ok++;
+    end
+  endfunction
+
+  // An update reached gshare and the BTB (the front end's training input).
+  function void trained(bp_update_t u);
+    string k = upd_key(u);
+    if (!upd_useful(u)) return;
+    if (upd_ok.exists(k) && upd_ok[k] > 0) begin
+      upd_ok[k]--;
+      n_train_ok++;
+    end else if (upd_sq.exists(k) && upd_sq[k] > 0) begin
+      upd_sq[k]--;
+      n_train_sq++;
+      sb.note($sformatf("cyc %0d trained from a squashed branch: %p", cycle, u));
+    end else begin
+      n_train_unknown++;
+      sb.note($sformatf("cyc %0d trained from an update never sent: %p", cycle, u));
+    end
   endfunction
 
   function void lat_add(int k, int v);
@@ -203,6 +277,7 @@ class fe_tb_backend;
     br           = '0;
     cr           = '0;
     upd          = '0;
+    bru          = '0;
     inv          = 1'b0;
     redirect_now = 1'b0;
     // Back-pressure
@@ -218,6 +293,9 @@ class fe_tb_backend;
     if (resq.size() > 0 && resq[0].due <= c) begin
       r   = resq.pop_front();
       upd = r.upd;
+      bru.valid      = 1'b1;
+      bru.mispredict = r.mp;
+      bru.br_tag     = br_tag_t'(r.tag);
       if (r.mp) begin
         if (!measure && rng.chance(1, 10)) begin
           cr      = r.rd;
@@ -260,6 +338,24 @@ class fe_tb_backend;
         cr_fire = 1'b1;
       end
     end
+    // A branch still to resolve executes in the cycle of the commit flush that squashes it.
+    if (cr_fire && !measure && upd.valid == 1'b0 && resq.size() > 0 && rng.chance(1, 2)) begin
+      upd = resq[0].upd;
+      n_upd_cf++;
+      sent(upd, 1'b1);
+    end else if (upd.valid) begin
+      sent(upd, cr_fire);
+      if (cr_fire) n_upd_cf++;
+    end else if (!measure && wpq.size() > 0) begin
+      // A wrong-path branch resolves before the older mispredicted one (its mask has it).
+      upd = wpq.pop_front();
+      n_upd_wp++;
+      sent(upd, 1'b1);
+    end
+    if (cr_fire || br_fire) begin
+      wp_gen = 1'b0;
+      wpq.delete();
+    end
     if (cr_fire) begin
       n_commit++;
       ref_m.pc        = cr.target;
@@ -286,6 +382,10 @@ class fe_tb_backend;
       sb.note($sformatf("cyc %0d br_redirect to %h taken=%0d cf=%s link=%h", c, br.target,
                         br.taken, br.cf_kind.name(), br.link));
     end
+    // The oldest unresolved transfer stands for the ROB head: every state the model can still
+    // restore is its own or younger (trap redirects restore nothing).
+    head_valid = resq.size() > 0;
+    if (head_valid) head_meta = resq[0].rd.bp_meta;
   endfunction
 
   function void sample(bit valid, fetch_slot_t pkt[$], icache_req_t icr);
@@ -361,6 +461,7 @@ class fe_tb_backend;
         r.upd.target       = st.taken ? st.next_pc : st.tgt;
         r.upd.ghist        = s.bp_meta.ghist;
         r.upd.mispredict   = r.mp;
+        r.upd.rvc          = s.is_rvc;
         r.rd               = '0;
         r.rd.valid         = 1'b1;
         r.rd.target        = st.next_pc;
@@ -370,6 +471,10 @@ class fe_tb_backend;
         r.rd.cf_kind       = s.cf_kind;
         r.rd.link          = s.pc + size;
         r.resume_exp       = s.pred_taken && s.cf_kind == CfCond && !st.taken && ft_in_blk;
+        r.tag              = int'(next_tag);
+        next_tag           = (next_tag + 1) % num_tags;
+        r.upd.br_mask      = '0;
+        if (fixed_res_delay != 0) d = int'(fixed_res_delay);
         r.due              = cycle + d;
         if (r.due <= last_res_due) r.due = last_res_due + 1;
         last_res_due       = r.due;
@@ -377,7 +482,22 @@ class fe_tb_backend;
         n_branch[s.cf_kind]++;
         if (!n_seen.exists(s.pc)) n_seen[s.pc] = 0;
         n_seen[s.pc]++;
+        if (ras_check && s.cf_kind == CfReturn) begin
+          n_ret_cp++;
+          if (r.mp && cycle - reset_cycle > ras_warm) begin
+            n_ret_mp_late++;
+            sb.fail($sformatf("correct-path return mispredicted after the warm-up: %s (to %h)",
+                              slot_str(s), st.next_pc));
+          end
+        end
+        ppp_state = 0;
         if (r.mp) begin
+          bit unique_tag = 1'b1;
+          foreach (resq[q]) if (q < resq.size() - 1 && resq[q].tag == r.tag) unique_tag = 1'b0;
+          // Wrong-path updates only while no older unresolved transfer shares the checkpoint
+          // number (the model hands numbers out round robin).
+          wp_gen          = unique_tag;
+          wp_tag          = r.tag;
           n_mp[s.cf_kind]++;
           wrong_path      = 1'b1;
           wp_alloc        = 0;
@@ -396,6 +516,27 @@ class fe_tb_backend;
     end else begin
       n_wrong++;
       if (s.cf_kind == CfCond && s.pred_taken && ft_in_blk) wp_alloc++;
+      if (wp_gen && s.cf_kind != CfNone && !measure) begin
+        bp_update_t u = '0;
+        u.valid      = 1'b1;
+        u.pc         = s.pc;
+        u.cf_kind    = s.cf_kind;
+        u.taken      = rng.chance(1, 2);
+        u.target     = addr_t'(rng.next() >> 26) & ~addr_t'(1);
+        u.ghist      = s.bp_meta.ghist;
+        u.mispredict = rng.chance(1, 2);
+        u.rvc        = s.is_rvc;
+        u.br_mask    = br_mask_t'(1) << wp_tag;
+        wpq.push_back(u);
+      end
+      // Return-stack repair test: the wrong path's first three transfers, all predicted taken.
+      if (ras_check && s.cf_kind != CfNone) begin
+        if (s.pred_taken && ((ppp_state < 2 && s.cf_kind == CfReturn) ||
+                             (ppp_state == 2 && s.cf_kind == CfCall))) begin
+          ppp_state++;
+          if (ppp_state == 3) n_ppp++;
+        end else ppp_state = 4;
+      end
     end
     efp = pred_next;
   endfunction

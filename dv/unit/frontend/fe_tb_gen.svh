@@ -252,6 +252,71 @@ class fe_tb_gen;
     img.put(n, rng);
   endfunction
 
+  // Return-stack repair loop at base (all 32-bit, one transfer per 16-byte block):
+  //   L:  plain x3; JAL x1,A; L1: JAL x1,D; plain x3; JAL x0,L
+  //   A:  plain x3; JAL x5,B; A1: plain x3; JALR x0,0(x1)
+  //   B:  plain x7; BNE (random direction) to X; JALR x0,0(x5); X: plain x3; JALR x0,0(x5)
+  //   D:  plain x3; RET
+  // Both directions of the branch in B return to A1, A1 returns to L1 and L1 calls D. A
+  // mispredict of the branch therefore fetches, on the wrong path, a return, a return and a
+  // call (pop, pop, push) before the branch resolves; after the repair the correct path returns
+  // twice through entries the wrong path's push would overwrite in a stack indexed by depth.
+  // The branch ends its 32-byte window, so that its fall-through is never a resumed window
+  // (which carries no return prediction, doc/known_issues.rst).
+  // Gives the PC of the branch in br_pc.
+  function void gen_ras_repair(addr_t base, output addr_t br_pc);
+    addr_t      l = base;
+    addr_t      a = base + 'h100;
+    addr_t      b = base + 'h200;
+    addr_t      d = base + 'h300;
+    addr_t      x;
+    insn_info_t n;
+    for (int k = 0; k < 3; k++) img.put(blank(l + 4 * k, 4, KPlain), rng);
+    n        = blank(l + 12, 4, KCall);
+    n.rd     = 1;
+    n.target = a;
+    img.put(n, rng);
+    n        = blank(l + 16, 4, KCall);
+    n.rd     = 1;
+    n.target = d;
+    img.put(n, rng);
+    for (int k = 0; k < 3; k++) img.put(blank(l + 20 + 4 * k, 4, KPlain), rng);
+    n        = blank(l + 32, 4, KJump);
+    n.target = l;
+    img.put(n, rng);
+    for (int k = 0; k < 3; k++) img.put(blank(a + 4 * k, 4, KPlain), rng);
+    n        = blank(a + 12, 4, KCall);
+    n.rd     = 5;
+    n.target = b;
+    img.put(n, rng);
+    for (int k = 0; k < 3; k++) img.put(blank(a + 16 + 4 * k, 4, KPlain), rng);
+    n     = blank(a + 28, 4, KRet);
+    n.rs1 = 1;
+    img.put(n, rng);
+    x = b + 64;
+    for (int k = 0; k < 7; k++) img.put(blank(b + 4 * k, 4, KPlain), rng);
+    n        = blank(b + 28, 4, KCond);
+    n.f3     = 1;
+    n.rs1    = 10;
+    n.rs2    = 11;
+    n.target = x;
+    n.bias   = BiasProb;
+    n.prob   = 4;
+    img.put(n, rng);
+    br_pc = b + 28;
+    n     = blank(b + 32, 4, KRet);
+    n.rs1 = 5;
+    img.put(n, rng);
+    for (int k = 0; k < 3; k++) img.put(blank(x + 4 * k, 4, KPlain), rng);
+    n     = blank(x + 12, 4, KRet);
+    n.rs1 = 5;
+    img.put(n, rng);
+    for (int k = 0; k < 3; k++) img.put(blank(d + 4 * k, 4, KPlain), rng);
+    n     = blank(d + 12, 4, KRet);
+    n.rs1 = 1;
+    img.put(n, rng);
+  endfunction
+
   // Plain instructions ending with a 32-bit instruction in the last two bytes of the memory
   // region (its second parcel is outside: fault_hi). Returns the first PC.
   function addr_t gen_region_tail();

@@ -114,7 +114,7 @@ package fe_tb_pkg;
 
   function automatic string slot_str(fetch_slot_t s);
     return $sformatf(
-        "pc=%h insn=%h rvc=%0d cf=%s pt=%0d ptgt=%h fault=%0d hi=%0d gh=%h rp=%0d",
+        "pc=%h insn=%h rvc=%0d cf=%s pt=%0d ptgt=%h fault=%0d hi=%0d gh=%h ras=%0d/%0d/%0d",
         s.pc,
         s.insn,
         s.is_rvc,
@@ -124,7 +124,9 @@ package fe_tb_pkg;
         s.fault,
         s.fault_hi,
         s.bp_meta.ghist,
-        s.bp_meta.ras_ptr
+        s.bp_meta.ras_tos,
+        s.bp_meta.ras_tos_valid,
+        s.bp_meta.ras_alloc
     );
   endfunction
 

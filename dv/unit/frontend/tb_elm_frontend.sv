@@ -3,7 +3,7 @@
 // doc/units/icache.rst. The configuration is the parameter Cfg (Application by default; the
 // top tb_elm_frontend_mgmt sets Management).
 //
-// Plusargs: +test=random|measure, +seed=N, +cycles=N, +ready=PCT (fetch_ready), +prog_kb=N,
+// Plusargs: +test=random|measure|ras, +seed=N, +cycles=N, +ready=PCT (fetch_ready), +prog_kb=N,
 // +rvc=PCT, +err_lines=N (lines answering SLVERR/DECERR), +flips=N (parity bits flipped in the
 // tag and data RAMs), +reset_at=N (reset in the middle of traffic, 0: none), +lat=N (largest
 // AXI latency), +arready=PCT.
@@ -13,7 +13,12 @@
 // the cycle of a branch redirect), fetch faults, parity errors and a reset under traffic; every
 // consumed slot is checked. measure: the back end is always ready; straight-line loops give
 // the fetch rate, a loop of data-dependent branches the redirect-to-slot latency (also from
-// the resume buffer), and a call/return loop the return-stack prediction.
+// the resume buffer), and a call/return loop the return-stack prediction. ras: a loop whose
+// random branch sends fetch, on every mispredict, down a wrong path that returns twice and
+// calls (pop, pop, push) before the branch resolves 12 cycles after decode; every correct-path
+// return after the warm-up must be predicted. random also sends, as the core's branch unit
+// does, updates of wrong-path branches (masked by the older mispredicted one) and updates in
+// the cycle of a commit flush: none of them may reach gshare or the BTB.
 // Pass: the last line is PASS; the first mismatch stops the test with $fatal.
 module tb_elm_frontend #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration under test
@@ -51,6 +56,9 @@ module tb_elm_frontend #(
   redirect_t br_redirect;
   redirect_t commit_redirect;
   bp_update_t bp_update;
+  br_update_t br_update;
+  logic rob_head_valid;
+  bp_meta_t rob_head_bp_meta;
 
   initial begin
     clk = 1'b0;
@@ -60,20 +68,23 @@ module tb_elm_frontend #(
   elm_frontend #(
       .Cfg(Cfg)
   ) u_frontend (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .boot_addr_i      (boot_addr),
-      .ic_req_o         (ic_req),
-      .ic_ready_i       (ic_ready),
-      .ic_kill_o        (ic_kill),
-      .ic_rsp_i         (ic_rsp),
-      .ic_pmp_fault_i   (ic_pmp_fault),
-      .fetch_valid_o    (fetch_valid),
-      .fetch_ready_i    (fetch_ready),
-      .fetch_slots_o    (fetch_slots),
-      .br_redirect_i    (br_redirect),
-      .commit_redirect_i(commit_redirect),
-      .bp_update_i      (bp_update)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .boot_addr_i       (boot_addr),
+      .ic_req_o          (ic_req),
+      .ic_ready_i        (ic_ready),
+      .ic_kill_o         (ic_kill),
+      .ic_rsp_i          (ic_rsp),
+      .ic_pmp_fault_i    (ic_pmp_fault),
+      .fetch_valid_o     (fetch_valid),
+      .fetch_ready_i     (fetch_ready),
+      .fetch_slots_o     (fetch_slots),
+      .br_redirect_i     (br_redirect),
+      .commit_redirect_i (commit_redirect),
+      .bp_update_i       (bp_update),
+      .br_update_i       (br_update),
+      .rob_head_valid_i  (rob_head_valid),
+      .rob_head_bp_meta_i(rob_head_bp_meta)
   );
 
   // Machine mode, translation off, no PMP region: every fetch passes PMP.
@@ -169,6 +180,7 @@ module tb_elm_frontend #(
   int unsigned            max_lat;
   int unsigned            arready_pct;
   longint                 cycle;
+  addr_t                  ras_br_pc;
   int unsigned            n_flips;
   int unsigned            n_err;
   int unsigned            n_resets;
@@ -187,14 +199,17 @@ module tb_elm_frontend #(
   longint      seg_end;
 
   function automatic void drive_idle();
-    fetch_ready     = 1'b0;
-    br_redirect     = '0;
-    commit_redirect = '0;
-    bp_update       = '0;
-    ic_invalidate   = 1'b0;
-    axi_rsp         = '0;
-    inj_valid       = 1'b0;
-    inj_all         = 1'b0;
+    fetch_ready      = 1'b0;
+    br_redirect      = '0;
+    commit_redirect  = '0;
+    bp_update        = '0;
+    br_update        = '0;
+    rob_head_valid   = 1'b0;
+    rob_head_bp_meta = '0;
+    ic_invalidate    = 1'b0;
+    axi_rsp          = '0;
+    inj_valid        = 1'b0;
+    inj_all          = 1'b0;
   endfunction
 
   task automatic build_image();
@@ -203,7 +218,11 @@ module tb_elm_frontend #(
     img   = new(addr_t'(Cfg.mem_base), addr_t'(Cfg.mem_size), 64'(seed) * 64'h1_0001);
     gen   = new(img, rng);
     ref_m = new(img);
-    if (test == "measure") begin
+    if (test == "ras") begin
+      base = addr_t'(Cfg.mem_base) + 'h2_0000;
+      gen.gen_ras_repair(base, ras_br_pc);
+      gen.starts.push_back(base);
+    end else if (test == "measure") begin
       for (int k = 0; k < NumSeg; k++) begin
         seg_start[k] = addr_t'(Cfg.mem_base) + 'h10_0000 + k * 'h1000 + 6;
       end
@@ -235,9 +254,15 @@ module tb_elm_frontend #(
       gen.gen_random(base, prog_kb * 1024, rvc_pct, 1'b0, gen.starts);
       gen.gen_bad_lines(base, base + prog_kb * 1024, err_lines);
     end
-    axi             = new(img, 64'(seed), Cfg.icache_misses, arready_pct, max_lat);
-    sb              = new(FetchWidth);
-    be              = new(FetchWidth, test == "measure", img, ref_m, sb, axi, 64'(seed));
+    axi         = new(img, 64'(seed), Cfg.icache_misses, arready_pct, max_lat);
+    sb          = new(FetchWidth);
+    be          = new(FetchWidth, test != "random", img, ref_m, sb, axi, 64'(seed));
+    be.num_tags = Cfg.checkpoints;
+    if (test == "ras") begin
+      be.fixed_res_delay = 12;
+      be.ras_check       = 1'b1;
+      be.ras_br_pc       = ras_br_pc;
+    end
     be.ready_pct    = ready_pct;
     be.win_bytes    = Cfg.fetch_bytes;
     be.trap_targets = gen.starts;
@@ -350,6 +375,16 @@ module tb_elm_frontend #(
     $display("    resume buffer:                 %s", be.lat_str(1));
     $display("  resume buffer: %0d of %0d redirects the model expects resumed hit",
              be.n_rs_exp_hit, be.n_rs_exp);
+    $display("  predictor updates sent: %0d correct path, %0d wrong path, %0d in a commit flush",
+             be.n_upd_ok, be.n_upd_wp, be.n_upd_cf);
+    $display("  training applied: %0d from correct-path updates, %0d from squashed branches,",
+             be.n_train_ok, be.n_train_sq);
+    $display("    %0d from updates never sent", be.n_train_unknown);
+    if (test == "ras") begin
+      $display("  return stack: %0d correct-path returns, %0d mispredicted after warm-up;",
+               be.n_ret_cp, be.n_ret_mp_late);
+      $display("    %0d wrong paths fetched return, return, call", be.n_ppp);
+    end
   endfunction
 
   // Figures of doc/units/frontend.rst ("What the unit tests must show"), Application only.
@@ -384,11 +419,31 @@ module tb_elm_frontend #(
 
   function automatic void final_checks();
     if (be.n_correct < num_cycles / 20) sb.fail($sformatf("only %0d correct slots", be.n_correct));
+    if (be.n_train_sq != 0)
+      sb.fail($sformatf("%0d predictor updates trained from squashed branches", be.n_train_sq));
+    if (be.n_train_unknown != 0)
+      sb.fail($sformatf("%0d predictor updates trained that were never sent", be.n_train_unknown));
+    if (be.n_upd_ok != 0 && be.n_train_ok == 0) sb.fail("no correct-path update trained");
+    if (test == "ras") begin
+      if (be.n_ret_mp_late != 0)
+        sb.fail(
+            $sformatf(
+            "%0d correct-path returns mispredicted after the return stack repair", be.n_ret_mp_late
+            ));
+      if (be.n_ppp < 20 || be.n_ret_cp < 200)
+        sb.fail($sformatf(
+                "%0d pop-pop-push wrong paths, %0d returns: scenario not exercised",
+                be.n_ppp,
+                be.n_ret_cp
+                ));
+      return;
+    end
     if (test == "measure") begin
       if (be.lat[0].n == 0 || be.lat[1].n == 0) sb.fail("latency not measured in both cases");
       return;
     end
     if (be.n_mp[CfCond] == 0 || be.n_br_redirect == 0) sb.fail("no mispredict resolved");
+    if (be.n_upd_wp == 0 || be.n_upd_cf == 0) sb.fail("no wrong-path or commit-flush update sent");
     if (be.n_commit == 0 || be.n_fence == 0) sb.fail("no commit redirect or FENCE.I");
     if (be.n_cross_blk == 0 || be.n_cross_line == 0) sb.fail("no block or line crossing");
     if (axi.ar_count == 0) sb.fail("no refill");
@@ -406,7 +461,13 @@ module tb_elm_frontend #(
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = num_cycles * 2 / 5;
     if (!$value$plusargs("lat=%d", max_lat)) max_lat = 24;
     if (!$value$plusargs("arready=%d", arready_pct)) arready_pct = 70;
-    if (test != "random" && test != "measure") $fatal(1, "unknown +test=%s", test);
+    if (test != "random" && test != "measure" && test != "ras") $fatal(1, "unknown +test=%s", test);
+    if (test == "ras") begin
+      if (!$value$plusargs("cycles=%d", num_cycles)) num_cycles = 20000;
+      flips    = 0;
+      reset_at = 0;
+      max_lat  = 8;
+    end
     if (test == "measure") begin
       flips    = 0;
       reset_at = 0;
@@ -452,13 +513,16 @@ module tb_elm_frontend #(
       if (ic_req.valid && ic_ready) be.req_count++;
       be.drive(cycle);
       axi.drive(cycle, axi_rsp);
-      fetch_ready     = be.fetch_ready;
-      br_redirect     = be.br;
-      commit_redirect = be.cr;
-      bp_update       = be.upd;
-      ic_invalidate   = be.inv;
-      inj_valid       = 1'b0;
-      inj_all         = 1'b0;
+      fetch_ready      = be.fetch_ready;
+      br_redirect      = be.br;
+      commit_redirect  = be.cr;
+      bp_update        = be.upd;
+      br_update        = be.bru;
+      rob_head_valid   = be.head_valid;
+      rob_head_bp_meta = be.head_meta;
+      ic_invalidate    = be.inv;
+      inj_valid        = 1'b0;
+      inj_all          = 1'b0;
       if (flips != 0 && rng.chance(flips, int'(num_cycles))) plan_flip();
       if (test == "measure" && seg_idx == 1) directed_flip();
       #1;
@@ -472,7 +536,8 @@ module tb_elm_frontend #(
       check_err();
       if (cycle - be.last_progress > 20000)
         sb.fail("watchdog: no correct-path slot for 20000 cycles");
-      if (test == "random" && cycle >= num_cycles) break;
+      if (u_frontend.upd_train.valid) be.trained(u_frontend.upd_train);
+      if (test != "measure" && cycle >= num_cycles) break;
     end
     report();
     if (test == "measure") begin

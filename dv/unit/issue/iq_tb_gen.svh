@@ -128,7 +128,7 @@ class iq_tb_gen;
     u.pred_taken = rng.chance(50);
     u.pred_target = rng.next();
     u.bp_meta.ghist = 12'(rng.next());
-    u.bp_meta.ras_top = rng.next();
+    u.bp_meta.ras_alloc = 5'(rng.next());
     u.lq_idx = lq_idx_t'(rng.next());
     u.sq_idx = sq_idx_t'(rng.next());
     u.stale_pdst = preg_t'(rng.next());
