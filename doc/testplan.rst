@@ -1291,7 +1291,7 @@ order, and the first failure message of the killing test):
   ``wrap_add(tail_q, count_t'(0))``. ``rv64i_alu:management``: killed (Assertion failed in
   tb_elm_core.u_dut.u_commit.u_rob.gen_chk_dis[1].a_dis_idx: elm_rob: dispatch slot 1 rob_idx
   differs from tail + slot).
-- 22 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:134``: ``= rvc_i[w];`` -> ``=
+- 22 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:135``: ``= rvc_i[w];`` -> ``=
   !rvc_i[w];``. ``unit:fe_mgmt_rand_1``: survived; ``unit:fe_mgmt_measure``: survived.
 - 23 (commit, datapath) ``rtl/commit/elm_rob.sv:78``: ``count_t'(idx) + n;`` -> ``count_t'(idx) |
   n;``. ``rv64i_alu:management``: killed (MISMATCH at cycle 40, trace slot 3: PC: core pc
@@ -1309,7 +1309,7 @@ order, and the first failure message of the killing test):
 - 28 (exec, datapath) ``rtl/exec/elm_branch_unit.sv:38``: ``($signed(rs1_i) < $signed(rs2_i))`` ->
   ``(rs1_i < rs2_i)``. ``unit:exec_ops_mgmt_1``: killed (Assertion failed in
   tb_elm_exec_ops_mgmt.u_tb.fail: tb_elm_exec_ops: mismatch).
-- 29 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:105``: ``win2[w] = cand2[w];`` ->
+- 29 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:106``: ``win2[w] = cand2[w];`` ->
   ``win2[w] = !cand2[w];``. ``unit:fe_mgmt_rand_1``: survived; ``unit:fe_mgmt_measure``: survived.
 - 30 (dcache, datapath) ``rtl/dcache/elm_dcache_dc2.sv:208``: ``[SetIdxLsb+:SetW];`` ->
   ``[SetIdxLsb+1+:SetW];``. ``unit:dc_mgmt_rand_1``: killed (MISMATCH: watchdog: no operation

@@ -394,7 +394,8 @@ Built and not built
 -------------------
 
 Built: all of the above, with commit-flush repair (commit sends the head's ``bp_meta`` on every
-flush) and fetch faults per instruction. Not built (each listed in ``doc/known_issues.rst``):
+flush), the linked return stack with its bound from the ROB head's state, training through the
+update buffer, and fetch faults per instruction. Not built (each listed in ``doc/known_issues.rst``):
 windows starting at an odd 16-byte block, a registered I-TLB request, invalidation of a BTB
 entry that F2 rejects. The unit bench runs in machine mode without PMP regions, so it does
 not exercise per-granule PMP faults; no test in the suite does yet (``doc/known_issues.rst``).

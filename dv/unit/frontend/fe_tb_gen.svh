@@ -257,14 +257,16 @@ class fe_tb_gen;
   //   A:  plain x3; JAL x5,B; A1: plain x3; JALR x0,0(x1)
   //   B:  plain x7; BNE (random direction) to X; JALR x0,0(x5); X: plain x3; JALR x0,0(x5)
   //   D:  plain x3; RET
+  //   E:  JAL x1,L (the entry: one frame below the loop, never returned to)
   // Both directions of the branch in B return to A1, A1 returns to L1 and L1 calls D. A
   // mispredict of the branch therefore fetches, on the wrong path, a return, a return and a
   // call (pop, pop, push) before the branch resolves; after the repair the correct path returns
   // twice through entries the wrong path's push would overwrite in a stack indexed by depth.
   // The branch ends its 32-byte window, so that its fall-through is never a resumed window
   // (which carries no return prediction, doc/known_issues.rst).
-  // Gives the PC of the branch in br_pc.
-  function void gen_ras_repair(addr_t base, output addr_t br_pc);
+  // With E's frame below them the two pops do not empty the stack, so the push lands on the
+  // entry of L1 in a stack indexed by depth. Gives the PCs of the branch and of E.
+  function void gen_ras_repair(addr_t base, output addr_t br_pc, output addr_t entry_pc);
     addr_t      l = base;
     addr_t      a = base + 'h100;
     addr_t      b = base + 'h200;
@@ -314,6 +316,11 @@ class fe_tb_gen;
     for (int k = 0; k < 3; k++) img.put(blank(d + 4 * k, 4, KPlain), rng);
     n     = blank(d + 12, 4, KRet);
     n.rs1 = 1;
+    img.put(n, rng);
+    entry_pc = base + 'h380;
+    n        = blank(entry_pc, 4, KCall);
+    n.rd     = 1;
+    n.target = l;
     img.put(n, rng);
   endfunction
 

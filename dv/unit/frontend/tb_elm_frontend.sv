@@ -160,32 +160,33 @@ module tb_elm_frontend #(
   // ---------------------------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------------------------
-  fe_tb_rng               rng;
-  fe_tb_image             img;
-  fe_tb_gen               gen;
-  fe_tb_ref               ref_m;
-  fe_tb_axi_mem           axi;
-  fe_tb_scoreboard        sb;
-  fe_tb_backend           be;
+  fe_tb_rng rng;
+  fe_tb_image img;
+  fe_tb_gen gen;
+  fe_tb_ref ref_m;
+  fe_tb_axi_mem axi;
+  fe_tb_scoreboard sb;
+  fe_tb_backend be;
 
-  string                  test;
-  int unsigned            seed;
-  longint                 num_cycles;
-  int unsigned            ready_pct;
-  int unsigned            prog_kb;
-  int unsigned            rvc_pct;
-  int unsigned            err_lines;
-  int unsigned            flips;
-  longint                 reset_at;
-  int unsigned            max_lat;
-  int unsigned            arready_pct;
-  longint                 cycle;
-  addr_t                  ras_br_pc;
-  int unsigned            n_flips;
-  int unsigned            n_err;
-  int unsigned            n_resets;
-  bit                     flipped     [string];
-  logic            [64:0] exp_err     [$];  // directed flips: {tag, line address}
+  string test;
+  int unsigned seed;
+  longint num_cycles;
+  int unsigned ready_pct;
+  int unsigned prog_kb;
+  int unsigned rvc_pct;
+  int unsigned err_lines;
+  int unsigned flips;
+  longint reset_at;
+  int unsigned max_lat;
+  int unsigned arready_pct;
+  longint cycle;
+  addr_t ras_br_pc;
+  longint n_ras_wait;  // cycles an F1 call waited for return-stack room
+  int unsigned n_flips;
+  int unsigned n_err;
+  int unsigned n_resets;
+  bit flipped[string];
+  logic [64:0] exp_err[$];  // directed flips: {tag, line address}
 
   // Measurement segments
   localparam int unsigned NumSeg = 7;
@@ -219,8 +220,7 @@ module tb_elm_frontend #(
     gen   = new(img, rng);
     ref_m = new(img);
     if (test == "ras") begin
-      base = addr_t'(Cfg.mem_base) + 'h2_0000;
-      gen.gen_ras_repair(base, ras_br_pc);
+      gen.gen_ras_repair(addr_t'(Cfg.mem_base) + 'h2_0000, ras_br_pc, base);
       gen.starts.push_back(base);
     end else if (test == "measure") begin
       for (int k = 0; k < NumSeg; k++) begin
@@ -380,6 +380,7 @@ module tb_elm_frontend #(
     $display("  training applied: %0d from correct-path updates, %0d from squashed branches,",
              be.n_train_ok, be.n_train_sq);
     $display("    %0d from updates never sent", be.n_train_unknown);
+    $display("  return stack: %0d cycles a predicted call waited in F1 for room", n_ras_wait);
     if (test == "ras") begin
       $display("  return stack: %0d correct-path returns, %0d mispredicted after warm-up;",
                be.n_ret_cp, be.n_ret_mp_late);
@@ -537,6 +538,7 @@ module tb_elm_frontend #(
       if (cycle - be.last_progress > 20000)
         sb.fail("watchdog: no correct-path slot for 20000 cycles");
       if (u_frontend.upd_train.valid) be.trained(u_frontend.upd_train);
+      if (u_frontend.f1_ras_wait) n_ras_wait++;
       if (test != "measure" && cycle >= num_cycles) break;
     end
     report();
