@@ -263,7 +263,8 @@ module elm_fe_gshare
 
   // Fields of the update not used for training the counters.
   logic unused_upd;
-  assign unused_upd = ^{upd_i.target, upd_i.mispredict, upd_i.rvc, upd_i.br_mask, rd_idx[ColWidth-1:0]};
+  assign unused_upd = ^{upd_i.target, upd_i.mispredict, upd_i.rvc, upd_i.br_mask,
+                        rd_idx[ColWidth-1:0]};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

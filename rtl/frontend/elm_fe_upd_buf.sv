@@ -35,7 +35,8 @@ module elm_fe_upd_buf
   logic       [NumEntries-1:0] valid_d;
   br_mask_t   [NumEntries-1:0] mask_q;
   br_mask_t   [NumEntries-1:0] mask_d;
-  /* verilator lint_off UNUSEDSIGNAL */  // valid and br_mask of the payload: kept in valid_q, mask_q
+  // The payload's valid and br_mask fields are not read: valid_q and mask_q hold them.
+  /* verilator lint_off UNUSEDSIGNAL */
   bp_update_t [NumEntries-1:0] entry_q;
   bp_update_t                  out_data_q;
   bp_update_t                  out_data_d;

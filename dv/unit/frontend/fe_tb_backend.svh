@@ -55,6 +55,8 @@ class fe_tb_backend;
   br_update_t      bru;           // resolution broadcast
   bit              head_valid;    // oldest instruction in flight (the ROB head)
   bp_meta_t        head_meta;
+  bit              last_cp_valid;  // a correct-path slot was consumed since reset
+  bp_meta_t        last_cp_meta;   // ... the latest one's predictor state
   bit              inv;
   // State
   longint          cycle;
@@ -182,6 +184,7 @@ class fe_tb_backend;
     wp_gen          = 1'b0;
     wpq.delete();
     ppp_state       = 0;
+    last_cp_valid   = 1'b0;
     ref_m.reset(boot, boot);
     last_progress   = c;
   endfunction
@@ -382,10 +385,12 @@ class fe_tb_backend;
       sb.note($sformatf("cyc %0d br_redirect to %h taken=%0d cf=%s link=%h", c, br.target,
                         br.taken, br.cf_kind.name(), br.link));
     end
-    // The oldest unresolved transfer stands for the ROB head: every state the model can still
-    // restore is its own or younger (trap redirects restore nothing).
-    head_valid = resq.size() > 0;
-    if (head_valid) head_meta = resq[0].rd.bp_meta;
+    // The ROB head: the oldest unresolved transfer, else the latest correct-path slot (every
+    // older slot has retired). Every state the model can still restore is the head's or
+    // younger (trap redirects restore nothing).
+    head_valid = resq.size() > 0 || last_cp_valid;
+    if (resq.size() > 0) head_meta = resq[0].rd.bp_meta;
+    else if (last_cp_valid) head_meta = last_cp_meta;
   endfunction
 
   function void sample(bit valid, fetch_slot_t pkt[$], icache_req_t icr);
@@ -429,6 +434,8 @@ class fe_tb_backend;
     if (s.fault) stopped = 1'b1;
     if (!wrong_path && !trap_pending) begin
       step_t st = ref_m.step();
+      last_cp_valid = 1'b1;
+      last_cp_meta  = s.bp_meta;
       if (st.s.pc != s.pc) sb.fail($sformatf("reference at %h, slot at %h", st.s.pc, s.pc));
       n_correct++;
       last_progress = cycle;

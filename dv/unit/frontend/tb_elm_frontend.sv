@@ -399,6 +399,10 @@ module tb_elm_frontend #(
         sb.fail($sformatf(
                 "%s: %.2f instructions per cycle, target at least 3.0", seg_name[k], seg_ipc[k]));
     end
+    // The call/return loop makes about 900 calls in its 3000 cycles: a front end that waits
+    // for return-stack room it never gets makes a handful.
+    if (be.n_branch[CfCall] < 500)
+      sb.fail($sformatf("call/return loop: only %0d calls resolved", be.n_branch[CfCall]));
     if (be.n_rs_exp == 0 || be.n_rs_exp_hit * 100 < be.n_rs_exp * 80)
       sb.fail($sformatf(
               "resume buffer: %0d of %0d expected fall-through redirects hit",
