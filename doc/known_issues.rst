@@ -154,6 +154,19 @@ MMU and front end
   2\ :sup:`38` are kept sign-extended from bit 38, as BTB targets are.
 - The return stack's F1 wait and the update buffer have not been timed after synthesis (planned
   in ``doc/units/frontend.rst``).
+- Training two cycles later than before (update buffer entry, then its output register, even
+  for an update whose mask is already clear) costs mispredicts while a loop trains:
+  ``bench_branch`` (Application, ``run_tests.py --top-only --cfg application --filter
+  bench_``, mispredict redirects of the testbench's "redirect to rename" lines per thousand
+  retired instructions) went from 6.7 to 12.4 in marks 2-3 (constant indirect target), 2.1 to
+  4.6 in marks 6-7 (predictable conditional) and 66.1 to 74.5 in marks 4-5 (random
+  conditional), and from 212 to 85 in marks 0-1 (alternating target, which a late update
+  happens to follow); ``bench_sort_hash`` from 0.432 to 0.446 over the run (IPC 1.989 to 1.988).
+  A bypass of the buffer for an update whose mask is clear on entry would save one cycle; not
+  built.
+- No test shows that a repair must restore the return stack's ``alloc``: a planted copy that
+  keeps the current ``alloc`` on a restore passed the ``ras`` and ``random`` tests (the stack
+  stays exact; entries only leave the 16-push reach sooner).
 
 Back end
 

@@ -383,6 +383,16 @@ an update that was sent. Figures, with thresholds that fail (Application; the me
   first instruction is 32-bit in a window's last parcel, which needs two windows, and
   redirects with a refill in flight).
 
+Return stack and training, measured by the runner (``run_tests.py --unit-only --filter fe_``):
+``fe_app_ras_1``, ``_2`` and ``fe_mgmt_ras_1`` made 615, 601 and 441 wrong paths that fetched
+return, return, call (all predicted) before their branch resolved; of 3,498, 3,564 and 2,532
+correct-path returns none mispredicted after the warm-up (the same test fails on the stack
+indexed by depth that this one replaces: the return after the repair goes to the link of the
+wrong path's call). The eight ``random`` tests sent 1,359 to 7,094 wrong-path updates and 223 to
+459 updates in the cycle of a commit flush each; none trained (the front end without the
+update buffer trained 3,155 of them in ``fe_app_rand_1``). The call/return loop of the
+measure test makes 899 to 909 calls with no F1 wait; ``fe_app_rand_5`` waits 162 cycles.
+
 Measured by the measure test, Application, seeds 1 to 16: taken jump every six instructions
 3.02 to 3.56 instructions per cycle (32-bit code) and 3.23 to 3.80 (mixed code), 0.03 to 0.47
 extra I-cache requests per taken jump (32-bit branches across a window end and F3
