@@ -164,6 +164,11 @@ MMU and front end
   happens to follow); ``bench_sort_hash`` from 0.432 to 0.446 over the run (IPC 1.989 to 1.988).
   A bypass of the buffer for an update whose mask is clear on entry would save one cycle; not
   built.
+- Not synthesized after this change: the linked return stack (32 x 44 flops and 32 written bits
+  instead of 16 x 64 and 16) and the update buffer (8 entries of about 165 bits and an output
+  register in Application, 4 in Management) add about 1,900 flops (Application) and 1,200
+  (Management) to the front end, which is already over its cell budget; ``bp_meta`` is 58 bits
+  narrower (11 return-stack bits instead of 69) in every ROB entry and issue-queue payload.
 - No test shows that a repair must restore the return stack's ``alloc``: a planted copy that
   keeps the current ``alloc`` on a restore passed the ``ras`` and ``random`` tests (the stack
   stays exact; entries only leave the 16-push reach sooner).
