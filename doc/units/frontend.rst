@@ -371,11 +371,12 @@ Training on the correct path (every ``random`` test): the bench sends, as the br
 does, updates of wrong-path branches (masked by the older mispredicted branch, sent before it
 resolves) and updates in the cycle of a commit flush that squashes them; the count of
 training inputs matched to those updates must be zero, and every training input must match
-an update that was sent. Figures, with thresholds that fail (Application; the measure test, every seed
-1 to 16):
+an update that was sent. Figures, with thresholds that fail (Application; the measure test,
+every seed 1 to 16):
 
 - delivered instructions per cycle with a taken jump every six instructions, 32-bit code and
   mixed code: at least 3.0;
+- calls resolved in the call/return loop (about 900 in its 3,000 cycles): at least 500;
 - taken-branch bubble (I-cache requests beyond the windows the correct path occupies, per
   taken jump of the loop): at most 1;
 - redirect to first instruction leaving the queue: at most 3 cycles (I-cache hit) and at
@@ -405,7 +406,8 @@ Built and not built
 
 Built: all of the above, with commit-flush repair (commit sends the head's ``bp_meta`` on every
 flush), the linked return stack with its bound from the ROB head's state, training through the
-update buffer, and fetch faults per instruction. Not built (each listed in ``doc/known_issues.rst``):
+update buffer, and fetch faults per instruction. Not built (each listed in
+``doc/known_issues.rst``):
 windows starting at an odd 16-byte block, a registered I-TLB request, invalidation of a BTB
 entry that F2 rejects. The unit bench runs in machine mode without PMP regions, so it does
 not exercise per-granule PMP faults; no test in the suite does yet (``doc/known_issues.rst``).
