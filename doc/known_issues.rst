@@ -184,6 +184,37 @@ MMU and front end
   or return; a BTB entry that F2 rejects is not invalidated.
 - The I-TLB request is not registered and the way prediction is read after the next-PC select;
   the F1-to-F0 loop is planned at about 1.95 ns but not timed after synthesis.
+- Predictor training waits until every older branch has resolved (``elm_fe_upd_buf``), not
+  until retirement: a branch younger than an instruction that later traps, is replayed or is
+  refetched at commit, whose older branches all resolved, trains before the commit flush. An
+  update that finds the 8-entry (Management 4) update buffer full is dropped.
+- The return stack counts its 16 entries in pushes, not in call depth (a linked stack, exact
+  on every repair): a frame whose return address was pushed more than 16 pushes before its
+  return (a caller of a loop that makes more than 16 calls in between) mispredicts that return,
+  where a stack indexed by depth would keep it. A predicted call waits in F1 while 16 pushes are
+  in flight past the ROB head, and the push of a mispredicted call's repair is dropped then
+  (its return mispredicts); no test makes 16 calls in flight. Return addresses at or above
+  2\ :sup:`38` are kept sign-extended from bit 38, as BTB targets are.
+- The return stack's F1 wait and the update buffer have not been timed after synthesis (planned
+  in ``doc/units/frontend.rst``).
+- Training two cycles later than before (update buffer entry, then its output register, even
+  for an update whose mask is already clear) costs mispredicts while a loop trains:
+  ``bench_branch`` (Application, ``run_tests.py --top-only --cfg application --filter
+  bench_``, mispredict redirects of the testbench's "redirect to rename" lines per thousand
+  retired instructions) went from 6.7 to 12.4 in marks 2-3 (constant indirect target), 2.1 to
+  4.6 in marks 6-7 (predictable conditional) and 66.1 to 74.5 in marks 4-5 (random
+  conditional), and from 212 to 85 in marks 0-1 (alternating target, which a late update
+  happens to follow); ``bench_sort_hash`` from 0.432 to 0.446 over the run (IPC 1.989 to 1.988).
+  A bypass of the buffer for an update whose mask is clear on entry would save one cycle; not
+  built.
+- Not synthesized after this change: the linked return stack (32 x 44 flops and 32 written bits
+  instead of 16 x 64 and 16) and the update buffer (8 entries of about 165 bits and an output
+  register in Application, 4 in Management) add about 1,900 flops (Application) and 1,200
+  (Management) to the front end, which is already over its cell budget; ``bp_meta`` is 58 bits
+  narrower (11 return-stack bits instead of 69) in every ROB entry and issue-queue payload.
+- No test shows that a repair must restore the return stack's ``alloc``: a planted copy that
+  keeps the current ``alloc`` on a restore passed the ``ras`` and ``random`` tests (the stack
+  stays exact; entries only leave the 16-push reach sooner).
 
 Back end
 

@@ -423,6 +423,18 @@ queues, the AXI slave model); writes
 the slave stalls (no AW, W stopped
 part way): answer window from the
 port handshake, fill beats
+Front end, exact return-stack repair:  ``unit:fe_app_ras_1``,       ``return stack:`` line of
+wrong paths that return, return and    ``_2``,                      the log (pop-pop-push
+call before their branch resolves (12  ``unit:fe_mgmt_ras_1``       wrong paths at least 20)
+cycles after decode); every correct-
+path return after the warm-up is
+predicted
+Front end, training on the correct     ``unit:fe_app_rand_1`` to    ``predictor updates sent:``
+path: updates of wrong-path branches   ``_5``,                      and ``training applied:``
+(masked by the older mispredicted      ``unit:fe_mgmt_rand_1`` to   lines (each kind sent)
+one) and in the cycle of a commit      ``_3``
+flush never reach gshare or the BTB;
+every training input was sent
 MMU unit bench, random: lookups on     ``unit:mmu_app_1`` to        event counts of the log
 every port against the Sv39/PMP        ``_4``, ``unit:mmu_mgmt_1``  (each must be nonzero)
 model, PTE changes with SFENCE.VMA,    to ``_4``
@@ -1869,7 +1881,7 @@ order, and the first failure message of the killing test):
   ``wrap_add(tail_q, count_t'(0))``. ``rv64i_alu:management``: killed (Assertion failed in
   tb_elm_core.u_dut.u_commit.u_rob.gen_chk_dis[1].a_dis_idx: elm_rob: dispatch slot 1 rob_idx
   differs from tail + slot).
-- 22 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:134``: ``= rvc_i[w];`` -> ``=
+- 22 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:135``: ``= rvc_i[w];`` -> ``=
   !rvc_i[w];``. ``unit:fe_mgmt_rand_1``: survived; ``unit:fe_mgmt_measure``: survived.
 - 23 (commit, datapath) ``rtl/commit/elm_rob.sv:78``: ``count_t'(idx) + n;`` -> ``count_t'(idx) |
   n;``. ``rv64i_alu:management``: killed (MISMATCH at cycle 40, trace slot 3: PC: core pc
@@ -1887,7 +1899,7 @@ order, and the first failure message of the killing test):
 - 28 (exec, datapath) ``rtl/exec/elm_branch_unit.sv:38``: ``($signed(rs1_i) < $signed(rs2_i))`` ->
   ``(rs1_i < rs2_i)``. ``unit:exec_ops_mgmt_1``: killed (Assertion failed in
   tb_elm_exec_ops_mgmt.u_tb.fail: tb_elm_exec_ops: mismatch).
-- 29 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:105``: ``win2[w] = cand2[w];`` ->
+- 29 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:106``: ``win2[w] = cand2[w];`` ->
   ``win2[w] = !cand2[w];``. ``unit:fe_mgmt_rand_1``: survived; ``unit:fe_mgmt_measure``: survived.
 - 30 (dcache, datapath) ``rtl/dcache/elm_dcache_dc2.sv:208``: ``[SetIdxLsb+:SetW];`` ->
   ``[SetIdxLsb+1+:SetW];``. ``unit:dc_mgmt_rand_1``: killed (MISMATCH: watchdog: no operation
