@@ -189,7 +189,7 @@ MMU and front end
   refetched at commit, whose older branches all resolved, trains before the commit flush. An
   update that finds the 8-entry (Management 4) update buffer full is dropped.
 - The return stack counts its 16 entries in pushes, not in call depth (a linked stack, exact
-  on every repair): a frame whose return address was pushed more than 16 pushes before its
+  on every repair, that stores 32 entries for the specification's 16-entry return stack): a frame whose return address was pushed more than 16 pushes before its
   return (a caller of a loop that makes more than 16 calls in between) mispredicts that return,
   where a stack indexed by depth would keep it. A predicted call waits in F1 while 16 pushes are
   in flight past the ROB head, and the push of a mispredicted call's repair is dropped then
