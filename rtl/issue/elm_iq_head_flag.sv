@@ -12,8 +12,8 @@ module elm_iq_head_flag
   import elm_pkg::*;
 #(
     parameter int unsigned NumEntries = 24,  // queue entries, at least 2
-    parameter int unsigned NumAlloc   = 4,   // allocation slots per cycle, at least 1
-    parameter type         entry_t    = elm_issue_pkg::int_payload_t  // payload with a rob_idx field
+    parameter int unsigned NumAlloc = 4,  // allocation slots per cycle, at least 1
+    parameter type entry_t = elm_issue_pkg::int_payload_t  // payload with a rob_idx field
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
     input logic clk_i,  // clock
