@@ -487,13 +487,12 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   the parked head load's replay that reclaims the younger load's fault record, its own walk,
   which reads the poisoned root-PTE line and faults, and its second replay, which takes the
   fault: no margin is left in Management.
-- ``safety_dc_bound`` (Management run): the safety unit's assertion ``a_flags_uncorrectable``
-  fails on array port 4 (the FP register file) at cycle 16131, in a program that uses no FP
-  register and arms no register-file injection, with every AXI access answered 200 cycles late;
-  not analysed. The same run's ``safety_rf_inject`` (exit code 30: no record of the register;
-  no event reached the safety unit) and ``safety_mmu_inject`` (exit code 259) also failed with
-  this testbench on today's RTL; whether they fail with the testbench before these changes was
-  not checked (the core testbench build was shared), so they are not listed as known failures.
+- ``safety_dc_bound`` (Management): the program's check that the double-bit injection into
+  the D-cache data array fired on its store into the dirty line (``msafeinj`` FIRED set, ARM
+  clear) fails (exit code 3); not analysed. With the detection-to-output monitor that was
+  taken out of the testbench (above), the same run stopped earlier, on the safety unit's
+  assertion ``a_flags_uncorrectable`` for the FP register-file port, in a program that uses no
+  FP register; both are listed as one failure, the second not reproduced without the monitor.
 
 Targets not met or not measured
 -------------------------------
