@@ -122,44 +122,39 @@ Measured timing
 
 ``make synth SYN_CFG_ID=1`` followed by ``make sta SYN_CFG_ID=1`` (slow corner, RVT cells and
 the platform's macros, ideal clocks, no wires, reset ports and asynchronous set/reset pins
-excluded, setup only) on the Management netlist of this revision: worst slack at 400 MHz per
-unit, in picoseconds; "before" is the revision with the AG/DC1 split but without the registered
-replay candidates and head-fence check (and without this revision's D-cache, MMU, front-end and
-rename changes).
+excluded, setup only) on the Management netlist (838,855 cells) of the revision with the
+registered head permission, FENCE.I clean request and at-head flags, before the D-cache rules,
+load parking, prefetch training rule, linked return stack and safety changes that followed it:
+worst slack at 400 MHz per unit, in picoseconds; "before" is the revision before the registered
+head information (with the registered replay candidates).
 
 ==============  ======  ======  ====================================================
 Unit            Slack   Before  Worst path now (end point)
 ==============  ======  ======  ====================================================
-front end       +322    +369    BTB F1 bank register to the gshare bank's read
-                                register
-I-cache         +494    +573    BTB F1 bank register to the data macro's enable
-decode          +1239   +1254   fetch-queue read pointer to the decoded micro-op
-rename          +420    +550    ROB head to the FP free list
-issue           +126    -185    ROB head to the FP queue's sources
-execution       +922    +924    ALU issue register to the multiplier's partial
+front end       +415    +322    block-buffer count to the fetch queue's entries
+I-cache         +475    +494    BTB F1 bank register to the data macro's enable
+decode          +1249   +1239   fetch-queue read pointer to the decoded micro-op
+rename          +544    +420    ROB head to the FP free list
+issue           +142    +126    branch update to the FP queue's sources
+execution       +922    +922    ALU issue register to the multiplier's partial
                                 products
-FPU             +315    +431    FMA normalization to the result register
-LSU             +264    +272    privilege register to the LQ's prediction state
-walker port     +448    -2      ROB head to the walker port's state
-D-cache         -142    -571    ROB head, commit's head information to the LSU,
-                                the AG stage's head check, the walker port's
-                                lock compare, to the flop tag copies
-commit          +363    +232    D-cache DC2 register to the ROB's FP flags
-MMU             +673    +666    BTB F1 bank register to the I-TLB hit register
-bus interface   +1094   +1083   R slice pointer to the ID table
+FPU             +343    +315    FMA normalization to the result register
+LSU             +279    +264    privilege register to the LQ's prediction state
+walker port     +837    +448    commit's flush register to the walker port's state
+D-cache         +231    -142    commit's flush register to the flop tag copies
+commit          +364    +363    LQ head to the ROB's FP flags
+MMU             +676    +673    BTB F1 bank register to the I-TLB hit register
+bus interface   +1065   +1094   R slice pointer to the ID table
 safety          +2282   +2282   a reference-clock synchronizer (crossing held to one
                                 core period)
 ==============  ======  ======  ====================================================
 
-The registered replay candidates and head-fence check took the LSU's DC2 outcome out of the AG
-choice (the three misses before started there). The one miss left starts at the ROB head:
-commit's head information to the LSU (``commit_lsu``) is combinational from the head pointer,
-the AG stage's head check and the walker port's lock compare follow it in the same cycle.
-The revision after this measurement sends the head permission and the FENCE.I clean request
-(which holds the LSU pipes and the walker port) from commit's flops and gives the issue queues
-registered at-head flags (the fan-out rule under the stage table); it has not been re-timed
-yet, so the table above is still that of the revision before it. The Application
-configuration has not been timed (``doc/known_issues.rst``).
+Every unit meets 2.5 ns in this measurement; the D-cache's miss before started at the ROB head
+(commit's head information to the LSU, the AG stage's head check and the walker port's lock
+compare in one cycle), which the registered head permission and FENCE.I clean request took out.
+The revision that followed (the D-cache rules, load parking, the prefetch training rule, the
+linked return stack and the safety changes) has not been timed, and the figures are without
+wires. The Application configuration has not been timed (``doc/known_issues.rst``).
 
 Unit boundaries
 ---------------

@@ -268,20 +268,25 @@ Verification
   invalidations disabled) is expected to survive ``snoop_random``, the test its row names;
   ``snoop_load_order`` requires the refetch that search causes (``doc/testplan.rst``, "Snoop
   cases").
-- ``make pnr`` lays out the Management configuration unit by unit; it has been run for three
-  units: the safety unit (``make pnr-elm_safety``, with the five error ports of the revision
-  before the MMU's three: 12,722 cells, every net routed, no DRC violation, worst setup slack
-  +852 ps and hold slack +29 ps over the slow and fast corners) and the walker port (``make
-  pnr-elm_dcache_ptw`` on the RTL of this revision's walker port: 2,958 cells, 3,186 nets
-  routed, no DRC violation, setup +841.6 ps, hold +32.0 ps) and the bus interface (``make
-  pnr-elm_biu``, whose RTL this revision did not change: 13,582 cells, 14,260 nets routed, no
-  DRC violation, setup +679.3 ps, hold +37.6 ps). The other 10 units were not run; the issue unit (about 174,000 cells) and the commit unit (about 144,000)
+- ``make pnr`` lays out the Management configuration unit by unit; it has been run for four
+  units: the safety unit (``make pnr-elm_safety``, with the five error ports of an earlier
+  revision: 12,722 cells, every net routed, no DRC violation, worst setup slack +852 ps and
+  hold slack +29 ps over the slow and fast corners), the walker port (``make
+  pnr-elm_dcache_ptw``: 2,958 cells, 3,186 nets routed, no DRC violation, setup +841.6 ps, hold
+  +32.0 ps), the bus interface (``make pnr-elm_biu``: 13,582 cells, 14,260 nets routed, no DRC
+  violation, setup +679.3 ps, hold +37.6 ps) and decode (``make pnr-elm_decode``, on the RTL
+  before the narrower prediction metadata of this revision: 5,495 cells, 5,641 nets routed, no
+  DRC violation, setup +1,087.6 ps, hold +49.8 ps). The safety unit, the walker port and the bus
+  interface changed after their layouts (the fatal hand-over, the compare-and-set restart, the
+  AxPROT rule and the open-ID list) and were not laid out again. The other 10 units were not
+  run; the issue unit (about 174,000 cells) and the commit unit (about 144,000)
   are far past the size this machine routes (about 60,000 cells in 18 GB); the front end,
   68,454 cells out of context with its predictor arrays in macros (below), is still past it.
   The gate-level run of the synthesized netlist (one top-level test, and reset from X in
   Icarus with every control output known) that the release check also asks for is not built.
-- Not written: the lost-response test with the core clock stopped; a test of a snoop on a line
-  locked by the walker's A/D compare-and-set (the D-cache unit bench has no walker port); an LSU unit bench with its own memory model.
+- Not written: a test of a snoop on a line locked by the walker's A/D compare-and-set (the
+  D-cache unit bench has a walker port now; no test drives a snoop during the lock); an LSU
+  unit bench with its own memory model.
 - The commit unit bench (``dv/unit/commit``, ``doc/testplan.rst``, "Commit unit bench") does not
   drive the safety unit's ports (``hw_err_i``, ``halt_i``, the CSR window 0x7C0-0x7FF), device
   loads and ``dev_start_i``, AMO/LR/SC or ``sfence_ops_i`` values, and does not check
@@ -507,20 +512,14 @@ Figures from ``make test`` in the Application configuration unless named.
   its replay, which bounds the figure near
   7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
   that would lift it needs a load-result port of its own (Features not built yet).
-- Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist of this revision
-  (``make synth SYN_CFG_ID=1``, about 80 minutes on the loaded machine; slow corner, ideal
-  clocks, no wires, reset ports excluded): one unit misses 2.5 ns, the D-cache, -142 ps, on the
-  path from the ROB head pointer through commit's head information to the LSU, the AG stage's
-  head check and the walker port's lock compare into the flop tag copies. Commit now sends the
-  head permission and the FENCE.I clean request from flops (and the issue queues hold
-  registered at-head flags); that revision has not been re-synthesized or re-timed, so whether
-  the D-cache path now meets 2.5 ns is not shown. Every other unit has positive slack (issue +126, front
-  end +322, FPU +315, LSU +264, commit +363, rename +420, walker port +448, I-cache +494;
-  ``doc/architecture.rst``, "Measured timing"). The revision before the registered replay
-  candidates missed in three units (D-cache -571 ps, issue -185 ps, walker port -2 ps), all
-  from the LSU's DC2 valid through the LQ and the AG choice; the one before the AG/DC1 split in
-  five (D-cache -1,264 ps). The Application configuration was not synthesized (about two hours
-  on this machine).
+- Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
+  SYN_CFG_ID=1``, 838,855 cells; slow corner, ideal clocks, no wires, reset ports excluded) of
+  the revision with the registered head information, before the D-cache rules, load parking,
+  prefetch training rule, linked return stack and safety changes: every unit meets 2.5 ns (worst
+  issue +142 ps, D-cache +231 ps; ``doc/architecture.rst``, "Measured timing"). The revision
+  with those changes has not been synthesized or timed, nor has any revision with wires. The
+  Application configuration has not been synthesized to the end (a run of its synthesis on
+  the loaded machine had not finished after four hours).
 - CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, four of them taken
   by a synthesis run) it took 36 minutes on a fresh clone with an empty HOME (325 passed, 0
   failed, 2 known failures); most of it is the two core testbench builds and the co-simulated
