@@ -153,6 +153,10 @@ owner's ``array_err_t``):
   from the LSU; its event has ``trap = 0``, so the error is not trapped twice.
 
 ``uncontained`` and ``trap`` are only meaningful with ``uncorrectable``; an assertion checks it.
+In simulation, ``a_err_port_width`` stops the run at time 0 when ``arr_err_i`` does not hold
+``NumErrPorts`` events (``$bits(arr_err_i)`` against ``NumErrPorts * $bits(err_event_t)``): a
+simulator that declared the port from another parameterization of the unit would drop the
+events of the upper ports without any other sign.
 
 Records
 -------

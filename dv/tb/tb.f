@@ -17,6 +17,7 @@ dv/assertions/elm_axi_checker.sv
 dv/tb/elm_tb_htif.sv
 dv/tb/elm_tb_prot_paths.sv
 dv/tb/elm_tb_safe_check.sv
+dv/tb/elm_tb_fault_latency.sv
 dv/tb/elm_tb_perf.sv
 dv/coverage/elm_cov_trace.sv
 dv/coverage/elm_cov_core.sv

@@ -239,6 +239,35 @@ module tb_elm_core #(
       .expect_open_ids_i(dropped_open_ids)
   );
 
+  // Detection to fault output per path (the safety unit's inputs by hierarchical reference).
+  // The number of array error ports is a constant here, checked against the unit's port at
+  // time 0: a parameter computed as $bits of a hierarchical reference (not a constant
+  // expression in SystemVerilog) made Verilator size elm_safety's arr_err_i from its default
+  // NumErrPorts (2 ports), so the events of ports 2-7 never reached the unit.
+  localparam int unsigned FaultLatPorts = 8;  // elm_core's NumErrPorts
+
+  localparam int unsigned FaultLatBits = FaultLatPorts * $bits(elm_safety_pkg::err_event_t);
+
+  initial begin : fault_lat_ports_check
+    automatic int unsigned port_bits = $bits(u_dut.u_safety.arr_err_i);
+    if (port_bits != FaultLatBits) begin
+      $fatal(1, "tb: elm_safety's arr_err_i holds %0d bits, not %0d", port_bits, FaultLatBits);
+    end
+  end
+
+  elm_tb_fault_latency #(
+      .NumPorts(FaultLatPorts)
+  ) u_fault_lat (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .arr_err_i     (u_dut.u_safety.arr_err_i),
+      .bus_timeout_i (u_dut.u_safety.bus_timeout_i.valid),
+      .wb_err_i      (u_dut.u_safety.wb_err_i),
+      .wdt_expired_i (u_dut.u_safety.u_wdt.expired_o),
+      .fault_i       ({fault_fatal, fault_uncorrected, fault_corrected}),
+      .head_blocked_i(u_dut.u_lsu.dev_ld_out_q)
+  );
+
   // +clk_stop: the core clock stops after the AXI model's dropped response (elm_tb_clk_rst).
   always @(posedge clk) if (u_axi.drop_taken) u_clk_rst.arm_stop();
 
@@ -1117,7 +1146,7 @@ module tb_elm_core #(
         done = 1'b1;
       end
       if (u_axi_chk.num_errors != 0 || u_safety.num_errors != 0 || u_snoop.num_errors != 0 ||
-          u_safe_chk.num_errors != 0 ||
+          u_safe_chk.num_errors != 0 || u_fault_lat.num_errors != 0 ||
           u_axi.num_check_errors != 0 ||
           (u_snoop.agent_on && u_snoop.agent != null && u_snoop.agent.num_errors != 0)) begin
         fails++;
@@ -1231,6 +1260,7 @@ module tb_elm_core #(
     if (u_htif.bad_command) fails++;
     if (u_axi.final_check() != 0) fails++;
     if (u_safe_chk.final_check() != 0) fails++;
+    if (u_fault_lat.final_check() != 0) fails++;
     if (u_clk_rst.stop_given && !u_clk_rst.stop_done) begin
       $display("tb: +clk_stop given, but the core clock was not stopped and restarted");
       fails++;

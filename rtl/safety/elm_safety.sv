@@ -379,6 +379,18 @@ module elm_safety
   end
 
 `ifndef SYNTHESIS
+  // The event port carries NumErrPorts events. A simulator that sized the port from another
+  // parameterization of this module (Verilator did, when a testbench parameter took $bits of
+  // this port by hierarchical reference) would drop the upper ports' events without a sign.
+  localparam int unsigned ErrPortBits = NumErrPorts * $bits(err_event_t);
+  int unsigned err_port_bits;  // the event port's width as simulated
+  initial begin : chk_err_port_width
+    err_port_bits = $bits(arr_err_i);
+    a_err_port_width :
+    assert (err_port_bits == ErrPortBits)
+    else $fatal(1, "elm_safety: arr_err_i holds %0d bits, not %0d", err_port_bits, ErrPortBits);
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously, as the flops
   for (genvar p = 0; p < NumErrPorts; p++) begin : gen_chk_events
     a_flags_uncorrectable :
