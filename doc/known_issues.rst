@@ -464,14 +464,24 @@ Checks of make run and the co-simulation
 - The safe-state grant check compares the IDs open at the ports with the AXI model's dropped,
   unanswered transactions, not with ``axi_open_ids_o`` (the core's list); the comparison with
   ``axi_open_ids_o`` was run on a scratch merge only.
-- No top-level test measures the 16-cycle bound from detection to the fault output: a monitor
-  that read the safety unit's inputs, the watchdog's expiry and the LSU's device-load state by
-  hierarchical reference (``elm_tb_fault_latency``) changed the simulated behaviour of
-  ``safety_rf_inject`` and ``safety_mmu_inject`` under Verilator (both failed with it, in
-  Management, with exit codes 30 and 259; both pass without it; not analysed: a simulator
-  effect of the references or an evaluation-order race in the design or the testbench) and
-  was taken out. The bound is checked by the safety unit bench and the unit's ``a_*_bound``
-  assertions.
+- The detection cycle of the 16-cycle measurement (``elm_tb_fault_latency``) is the event's
+  cycle at the safety unit's input minus the owner's register stage the specification gives;
+  the D-cache write-back path registers twice, so its figure is one cycle short; an event that
+  finds its output already high is not measured. The monitor's number of array error ports is
+  a constant in ``tb_elm_core`` (checked against the unit's port at time 0): computed as
+  ``$bits`` of a hierarchical reference to ``u_dut.u_safety.arr_err_i`` in its parameter (not
+  a constant expression in SystemVerilog), it made Verilator 5.052 declare that port from
+  ``elm_safety``'s default ``NumErrPorts`` (2 ports, 146 bits, while ``elm_core`` drives 8
+  ports, 584 bits; a ``SELRANGE`` warning on ``u_safety`` in the build log), so the events of
+  ports 2-7 (L2 TLB, both register files, micro-TLBs, walk cache) never reached the unit:
+  ``safety_rf_inject`` (exit code 30) and ``safety_mmu_inject`` (exit code 259) failed and
+  ``a_flags_uncorrectable`` read past the port for port 4. The design has no race there;
+  ``elm_safety``'s ``a_err_port_width`` now stops a simulation whose port width differs.
+- ``safety_dc_bound``'s exit code 3 was the program's: it required ``msafeinj`` bits 2:0 to
+  read 4 after the fire of a double-bit injection, but DOUBLE (bit 1) is a read/write field the
+  fire leaves set (``doc/registers.rst``), so they read 6; and its corrupted load executed
+  before the device load was sent, so the head was not yet blocked at the detection. The
+  program now expects 6 and delays the load's address by three dependent divisions; it passes.
 
 Tests that fail
 ---------------
@@ -487,12 +497,6 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   the parked head load's replay that reclaims the younger load's fault record, its own walk,
   which reads the poisoned root-PTE line and faults, and its second replay, which takes the
   fault: no margin is left in Management.
-- ``safety_dc_bound`` (Management): the program's check that the double-bit injection into
-  the D-cache data array fired on its store into the dirty line (``msafeinj`` FIRED set, ARM
-  clear) fails (exit code 3); not analysed. With the detection-to-output monitor that was
-  taken out of the testbench (above), the same run stopped earlier, on the safety unit's
-  assertion ``a_flags_uncorrectable`` for the FP register-file port, in a program that uses no
-  FP register; both are listed as one failure, the second not reproduced without the monitor.
 
 Targets not met or not measured
 -------------------------------

@@ -561,10 +561,12 @@ Test                                   What it checks
                                        and from M, each path counted and required
 ``safety_dc_bound``                    a double-bit injection into a dirty D-cache word, timers
                                        off, a device load at the ROB head answered 200 cycles late:
-                                       the load of the corrupted word behind it detects the error
+                                       the load of the corrupted word behind it (its address
+                                       through three dependent divisions, so that it executes
+                                       after the device load has left) detects the error
                                        while the head waits; the cycles from detection to
-                                       ``fault_uncorrected_o`` were to be measured (the monitor is
-                                       taken out, ``doc/known_issues.rst``); the exception, FIRED and the
+                                       ``fault_uncorrected_o`` are measured and checked against 16
+                                       (``+fault_latency_blocked``); the exception, FIRED and the
                                        record (source 3, the word's address) are checked by the
                                        program
 =====================================  ==============================================================
@@ -576,6 +578,15 @@ Checks that run in every top-level test (``dv/tb``):
   ``elm_axi_checker`` from AR/R and AW/B, plus a valid AR or AW not yet accepted) equal the IDs
   of the transactions the AXI model dropped and has not answered (none with
   ``+safe_open=none``).
+* ``elm_tb_fault_latency``: for every error event at the safety unit's inputs (array ports, bus
+  timeout, write-back bus error, watchdog expiry) whose output was low, the cycles from
+  detection (the event's cycle minus the owner's register stage the specification gives: 1,
+  0 for the watchdog) to the rise of the output of its severity; a figure above 16 fails the
+  test. Each figure is printed (``fault latency:`` lines) with whether the ROB head was a
+  waiting device load. The D-cache write-back path registers its event twice; the unit's input
+  does not show it, so that path's figure is one cycle short.
+  Its number of array ports is a testbench constant, checked against the width of the unit's
+  port at time 0 (``doc/known_issues.rst``).
 * AxPROT (``+prot_check`` or ``+prot_paths`` only): ``elm_tb_prot_paths`` names the path of
   every master AR and AW by the bus interface's requester port that handed over the same
   address (a D-cache refill of a line a walker asked for within 4,096 cycles is a walker read)
@@ -631,6 +642,11 @@ open at the ports in every grant cycle (a check the branch without that port can
 no difference. The measured detection-to-output figures of these runs (``fault latency:``
 lines): bus timeouts (source 16) 4 cycles, the watchdog (source 18) 3 cycles; no figure was
 measured with the ROB head blocked (``safety_dc_bound`` stops before its load).
+With the monitor's port count a constant (``doc/known_issues.rst``) and the program's FIRED
+check reading ``msafeinj`` as the register description gives it (DOUBLE stays set after the
+fire, so bits 2:0 read 6), ``safety_dc_bound`` passes in Management (``BUILD_DIR=build/<name>
+python3 dv/scripts/run_tests.py -j 2 --top-only --cfg management --filter safety_dc_bound``):
+4 cycles from detection to ``fault_uncorrected_o`` with the ROB head a waiting device load.
 
 A planted copy of the scratch merge with two bugs in ``elm_core`` (the safety unit's
 ``.bus_idle_i(biu_idle)`` -> ``.bus_idle_i(1'b1)``: the grant ignores the bus; and
@@ -639,8 +655,7 @@ the same command: ``safety_wdt_clkstop`` and ``_slow`` fail with ``tb: safe stat
 AXI IDs 2 open at the ports, expected none`` (``elm_tb_safe_check``), ``_lost`` with ``tb: safe
 state granted without a uncorrected fault`` (granted before the drain bound abandoned the read),
 ``safety_grant_open`` with ``tb: fault output 1 not raised 16 cycles after the detection of
-source 16`` (``elm_tb_fault_latency``, since taken out: ``doc/known_issues.rst``);
-``safety_dc_bound`` stops at the assertion above first.
+source 16`` (``elm_tb_fault_latency``); ``safety_dc_bound`` stops at the assertion above first.
 
 Planted copies of that RTL, each against the nine lines:
 

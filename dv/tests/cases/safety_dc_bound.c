@@ -60,19 +60,28 @@ int main(void)
         [line] "r"(LINE)
       : "memory");
   if (!spike) {
-    elm_check((CSRR_X(CSR_MSAFEINJ) & 7) == 4, 3);  // FIRED, ARM cleared
+    // FIRED set, ARM cleared, DOUBLE as written (a read/write field the fire leaves alone).
+    elm_check((CSRR_X(CSR_MSAFEINJ) & 7) == 6, 3);
   }
-  // The slow device load at the head, the corrupted load right behind it (x6 and x7: no
-  // compressed form, so the handler's 4-byte skip is right).
+  // The slow device load at the head, the corrupted load right behind it (x6 and x28: no
+  // compressed form, so the handler's 4-byte skip is right). The corrupted load's address
+  // comes through three dependent divisions by 1 (35 cycles each), so that the load executes
+  // after the device load has left for the bus (only at the ROB head) and before its answer
+  // (200 cycles): without them it executes before the device load is sent, with the head not
+  // yet blocked.
   __asm__ volatile(
       "  mv t2, %[line]\n"
+      "  li t4, 1\n"
       "  li t1, 0\n"
       "  ld %[dev], 0(%[devp])\n"
-      "  ld t1, 0(t2)\n"
+      "  divu t3, t2, t4\n"
+      "  divu t3, t3, t4\n"
+      "  divu t3, t3, t4\n"
+      "  ld t1, 0(t3)\n"
       "  mv %[val], t1\n"
       : [dev] "=&r"(dev), [val] "=&r"(val)
       : [devp] "r"(DEV_WORD), [line] "r"(LINE)
-      : "t1", "t2", "memory");
+      : "t1", "t2", "t3", "t4", "memory");
   elm_check(dev == 0, 4);
   if (spike) {
     elm_check(val == 2, 5);
