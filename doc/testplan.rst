@@ -647,6 +647,13 @@ check reading ``msafeinj`` as the register description gives it (DOUBLE stays se
 fire, so bits 2:0 read 6), ``safety_dc_bound`` passes in Management (``BUILD_DIR=build/<name>
 python3 dv/scripts/run_tests.py -j 2 --top-only --cfg management --filter safety_dc_bound``):
 4 cycles from detection to ``fault_uncorrected_o`` with the ROB head a waiting device load.
+Planted copies, Management, the same runner: the monitor's earlier parameter
+(``$bits(u_dut.u_safety.arr_err_i)``) in place of the constant stops ``safety_rf_inject`` at
+time 0 on ``a_err_port_width`` (``arr_err_i holds 146 bits, not 584``); the D-cache data
+array's ``inj_fire_o`` tied low fails ``safety_dc_bound`` with exit code 3 (the FIRED check)
+and ``+fault_latency_blocked`` (no event with the head blocked). Before the program delayed
+its corrupted load, the unplanted run failed ``+fault_latency_blocked`` the same way (the one
+event, 4 cycles, came before the device load was sent).
 
 A planted copy of the scratch merge with two bugs in ``elm_core`` (the safety unit's
 ``.bus_idle_i(biu_idle)`` -> ``.bus_idle_i(1'b1)``: the grant ignores the bus; and
