@@ -524,10 +524,11 @@ Figures from ``make test`` in the Application configuration unless named.
   with those changes has not been synthesized or timed, nor has any revision with wires. The
   Application configuration has not been synthesized to the end (a run of its synthesis on
   the loaded machine had not finished after four hours).
-- CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, four of them taken
-  by a synthesis run) it took 36 minutes on a fresh clone with an empty HOME (325 passed, 0
-  failed, 2 known failures); most of it is the two core testbench builds and the co-simulated
-  top-level tests.
+- CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, with other builds and
+  a synthesis run beside it for most of the time) a run on a fresh clone with an empty HOME
+  took 58 minutes for its 405 tests; most of it is the two core testbench builds, the unit
+  bench builds (a Verilator build with two compile jobs each) and the co-simulated top-level
+  tests. No run on an otherwise idle machine was timed.
 
 - Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
   (Management, the command in ``doc/architecture.rst``, "Storage"): ``elm_icache`` 43,908
