@@ -493,6 +493,12 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
+- ``safety_dc_bound`` (Application): no detection-to-output figure with the ROB head blocked
+  is measured (``+fault_latency_blocked``: 0 of the measured events came with the head a
+  waiting device load): the three divisions that delay the corrupted load's address are enough
+  in Management, not in the four-wide Application configuration, where the error is detected
+  before or after the device load waits at the head; not analysed further.
+
 - ``bench_stream`` (Application): the missed streaming target below. ``fault_lost_walk``
   (Management), listed before, passes since loads park in the LQ on a data micro-TLB miss
   (``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss"): the head load no longer

@@ -108,7 +108,8 @@ module elm_tb_fault_latency #(
              num_measured, worst, num_blocked, num_masked, "events with the output already high");
     if ($test$plusargs("fault_latency_blocked") && num_blocked == 0) begin
       num_errors++;
-      $display("tb: +fault_latency_blocked given, but no event came with the head blocked");
+      $display("tb: +fault_latency_blocked given, but %0d of the %0d measured events came %s",
+               num_blocked, num_measured, "with the head blocked");
     end
     return num_errors;
   endfunction
