@@ -48,4 +48,47 @@ VM_FN void evict_line(uint64_t addr)
   __asm__ volatile("" ::"r"(sum));
 }
 
+// M-mode trap set-up of a fault program: trap stack, vector and the program's hook.
+VM_FN void fault_trap_setup(int (*hook)(uint64_t *regs, uint64_t cause, uint64_t epc,
+                                        uint64_t tval))
+{
+  CSRW(mscratch, (uint64_t)(uintptr_t)&vm_m_stack[512]);
+  CSRW(mtvec, (uint64_t)(uintptr_t)vm_m_entry);
+  vm_m_hook = hook;
+}
+
+// On the core (not on Spike), program the bus response timeout and read it back; a mismatch
+// ends the test with exit code `code`.
+VM_FN void fault_set_timeout(int spike, int code)
+{
+  if (!spike) {
+    CSRW_X(CSR_MSAFEBTO, BUS_TIMEOUT);
+    elm_check(CSRR_X(CSR_MSAFEBTO) == BUS_TIMEOUT, code);
+  }
+}
+
+// A load access fault returns past the faulting load (the access's data reads zero).
+VM_FN int fault_load_fixup(uint64_t *regs, uint64_t cause, uint64_t epc, uint64_t tval)
+{
+  if (cause != CAUSE_LOAD_ACCESS) {
+    return 0;
+  }
+  CSRW(mepc, vm_fixup(regs, cause, epc, tval));
+  return 1;
+}
+
+// The imprecise bus-error interrupt (mip bit 16) is counted and cleared.
+#define IRQ_BUS_ERROR 16
+static volatile uint64_t fault_bus_irqs;
+
+VM_FN int fault_bus_irq(uint64_t cause)
+{
+  if (cause != (CAUSE_INTERRUPT | IRQ_BUS_ERROR)) {
+    return 0;
+  }
+  fault_bus_irqs++;
+  CSRC(mip, 1ull << IRQ_BUS_ERROR);
+  return 1;
+}
+
 #endif

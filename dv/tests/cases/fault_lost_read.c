@@ -15,26 +15,12 @@ static const uint64_t check_lines[NCHECK][8] __attribute__((aligned(64))) = {
     {0x1000}, {0x1001}, {0x1002}, {0x1003}, {0x1004}, {0x1005}, {0x1006}, {0x1007},
     {0x1008}, {0x1009}, {0x100a}, {0x100b}, {0x100c}, {0x100d}, {0x100e}, {0x100f}};
 
-static int m_hook(uint64_t *regs, uint64_t cause, uint64_t epc, uint64_t tval)
-{
-  if (cause != CAUSE_LOAD_ACCESS) {
-    return 0;
-  }
-  CSRW(mepc, vm_fixup(regs, cause, epc, tval));
-  return 1;
-}
-
 int main(void)
 {
   int spike = on_spike();
-  CSRW(mscratch, (uint64_t)(uintptr_t)&vm_m_stack[512]);
-  CSRW(mtvec, (uint64_t)(uintptr_t)vm_m_entry);
-  vm_m_hook = m_hook;
+  fault_trap_setup(fault_load_fixup);
   elm_check((uint64_t)(uintptr_t)_stack_top <= FAULT_AREA, 1);
-  if (!spike) {
-    CSRW_X(CSR_MSAFEBTO, BUS_TIMEOUT);
-    elm_check(CSRR_X(CSR_MSAFEBTO) == BUS_TIMEOUT, 2);
-  }
+  fault_set_timeout(spike, 2);
   vm_clear_trap();
   uint64_t v = vm_ld(LOST);
   if (spike) {

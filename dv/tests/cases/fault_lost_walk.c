@@ -33,15 +33,6 @@ __asm__(
     ".popsection\n");
 extern uint8_t fault_tables[];
 
-static int m_hook(uint64_t *regs, uint64_t cause, uint64_t epc, uint64_t tval)
-{
-  if (cause != CAUSE_LOAD_ACCESS) {
-    return 0;
-  }
-  CSRW(mepc, vm_fixup(regs, cause, epc, tval));
-  return 1;
-}
-
 // Load through MPRV with MPP = S; the faulting instruction is 4 bytes.
 static uint64_t mprv_ld(uint64_t addr)
 {
@@ -65,13 +56,8 @@ int main(void)
   int spike = on_spike();
   elm_check((uint64_t)(uintptr_t)fault_tables == FAULT_AREA, 1);
   vm_pmp_all();
-  CSRW(mscratch, (uint64_t)(uintptr_t)&vm_m_stack[512]);
-  CSRW(mtvec, (uint64_t)(uintptr_t)vm_m_entry);
-  vm_m_hook = m_hook;
-  if (!spike) {
-    CSRW_X(CSR_MSAFEBTO, BUS_TIMEOUT);
-    elm_check(CSRR_X(CSR_MSAFEBTO) == BUS_TIMEOUT, 2);
-  }
+  fault_trap_setup(fault_load_fixup);
+  fault_set_timeout(spike, 2);
   CSRW(satp, VM_SATP(ASID, FAULT_AREA));
   __asm__ volatile("sfence.vma" ::: "memory");
   vm_clear_trap();

@@ -7,31 +7,21 @@
 #include "elm_fault.h"
 
 #define LINE FAULT_AREA
-#define IRQ_BUS_ERROR 16
 #define WAIT_LOOPS 100000
-
-static volatile uint64_t irqs;
 
 static int m_hook(uint64_t *regs, uint64_t cause, uint64_t epc, uint64_t tval)
 {
   (void)regs;
   (void)epc;
   (void)tval;
-  if (cause != (CAUSE_INTERRUPT | IRQ_BUS_ERROR)) {
-    return 0;
-  }
-  irqs++;
-  CSRC(mip, 1ull << IRQ_BUS_ERROR);
-  return 1;
+  return fault_bus_irq(cause);
 }
 
 int main(void)
 {
   int spike = on_spike();
   elm_check((uint64_t)(uintptr_t)_stack_top <= FAULT_AREA, 1);
-  CSRW(mscratch, (uint64_t)(uintptr_t)&vm_m_stack[512]);
-  CSRW(mtvec, (uint64_t)(uintptr_t)vm_m_entry);
-  vm_m_hook = m_hook;
+  fault_trap_setup(m_hook);
   if (!spike) {
     CSRW_X(CSR_MSAFEBTO, BUS_TIMEOUT);
     elm_check(CSRR_X(CSR_MSAFEBTO) == BUS_TIMEOUT, 2);
@@ -46,11 +36,11 @@ int main(void)
     elm_check(*(volatile uint64_t *)(uintptr_t)(LINE + 56) == 0x123456, 4);
     return 0;
   }
-  for (int i = 0; i < WAIT_LOOPS && irqs == 0; i++) {
+  for (int i = 0; i < WAIT_LOOPS && fault_bus_irqs == 0; i++) {
     __asm__ volatile("nop");
   }
   CSRC(mstatus, MSTATUS_MIE);
-  elm_check(irqs == 1, 5);
+  elm_check(fault_bus_irqs == 1, 5);
   elm_check(!(CSRR(mip) & (1ull << IRQ_BUS_ERROR)), 6);
   // Some record names the bus timeout.
   int found = 0;

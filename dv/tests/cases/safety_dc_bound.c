@@ -41,11 +41,9 @@ int main(void)
   int spike = on_spike();
   uint64_t dev;
   uint64_t val;
-  CSRW(mscratch, (uint64_t)(uintptr_t)&vm_m_stack[512]);
-  CSRW(mtvec, (uint64_t)(uintptr_t)vm_m_entry);
-  vm_m_hook = m_hook;
+  fault_trap_setup(m_hook);
   elm_check((uint64_t)(uintptr_t)_stack_top <= FAULT_AREA, 1);
-  elm_check(!spike && CSRR_X(CSR_MSAFEBTO) == 0 || spike, 2);
+  elm_check(spike || CSRR_X(CSR_MSAFEBTO) == 0, 2);
   *(volatile uint64_t *)(uintptr_t)LINE = 1;
   __asm__ volatile("fence rw, rw" ::: "memory");
   // Arm, store, drain: the store's write into the data array takes the injection.

@@ -12,31 +12,17 @@
 
 #define LOST_RD FAULT_AREA
 #define LOST_WB (FAULT_AREA + 0x1000ull)
-#define IRQ_BUS_ERROR 16
 #define WAIT_LOOPS 100000
-
-static volatile uint64_t irqs;
 
 static int m_hook(uint64_t *regs, uint64_t cause, uint64_t epc, uint64_t tval)
 {
-  if (cause == (CAUSE_INTERRUPT | IRQ_BUS_ERROR)) {
-    irqs++;
-    CSRC(mip, 1ull << IRQ_BUS_ERROR);
-    return 1;
-  }
-  if (cause != CAUSE_LOAD_ACCESS) {
-    return 0;
-  }
-  CSRW(mepc, vm_fixup(regs, cause, epc, tval));
-  return 1;
+  return fault_bus_irq(cause) || fault_load_fixup(regs, cause, epc, tval);
 }
 
 int main(void)
 {
   int spike = on_spike();
-  CSRW(mscratch, (uint64_t)(uintptr_t)&vm_m_stack[512]);
-  CSRW(mtvec, (uint64_t)(uintptr_t)vm_m_entry);
-  vm_m_hook = m_hook;
+  fault_trap_setup(m_hook);
   elm_check((uint64_t)(uintptr_t)_stack_top <= FAULT_AREA, 1);
   if (!spike) {
     CSRW_X(CSR_MSAFEBTO, BUS_TIMEOUT);
@@ -53,10 +39,10 @@ int main(void)
     elm_check(*(volatile uint64_t *)(uintptr_t)LOST_WB == 0x5afe, 4);
     return 0;
   }
-  for (int i = 0; i < WAIT_LOOPS && irqs == 0; i++) {
+  for (int i = 0; i < WAIT_LOOPS && fault_bus_irqs == 0; i++) {
     __asm__ volatile("nop");
   }
-  elm_check(irqs == 1, 5);
+  elm_check(fault_bus_irqs == 1, 5);
   // Both timeouts are recorded (source 16, one record per address).
   int found = 0;
   for (uint64_t k = 0; k < 8; k++) {
