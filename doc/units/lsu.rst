@@ -128,7 +128,9 @@ DC1    Translation outcome (``elm_lsu_dc1``): physical page by an AND-OR select 
        To the D-cache: ``dc_ppn_o`` (PA[55:12], about 0.5 ns; tag compare, MSHR compare,
        fill-hit compare in elm_dcache about 1.3 ns more); the lookup of a first-pass load
        that faulted, missed the micro-TLB or is a device access is killed in DC2
-       (``dc_kill_o``, from the registered outcome: no allocation). SQ address write of stores (address, byte
+       (``dc_kill_o``, from the registered outcome: no allocation), also when DC1 drops the
+       operation for a flush or a mispredict (the D-cache has no flush input; the kill is
+       registered from the DC1 valid before that drop). SQ address write of stores (address, byte
        enables, data aligned to the doubleword, virtual page) and LQ address write of
        loads, with the physical address. Forwarding search of loads (SQ compare of
        PA[55:3] and per-byte youngest-older select, about 0.5 + 1.1 ns after the page) and
@@ -859,7 +861,8 @@ the set and bank bits are page-offset bits and need no translation):
 * DC2: unchanged in function. The wakeup cancel comes from the registered DC1 outcome and the
   D-cache response. A first-pass load that DC1 found faulting, missing the micro-TLB or in
   device space had its D-cache lookup started in AG: ``dc_kill_o`` in DC2 (registered inputs)
-  stops its allocation and reservation.
+  stops its allocation and reservation, also when a flush or a mispredict drops the operation
+  in DC1.
 
 Consequences for the queues: a store's SQ entry (and the LFST clear of its store set) is
 written at the end of DC1 instead of AG, and a load's LQ address likewise; a load and an older

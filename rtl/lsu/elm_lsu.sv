@@ -128,6 +128,7 @@ module elm_lsu
   stage_t [NumAgus-1:0] s2_q;
   logic [NumAgus-1:0] s1_vld_q, s1_vld_d;
   logic [NumAgus-1:0] s2_vld_q, s2_vld_d;
+  logic [NumAgus-1:0] dc_kill1_q, dc_kill1_d;  // DC1 found the lookup faulting, missing or device
   br_mask_t [NumAgus-1:0] s1_mask_d;
   br_mask_t [NumAgus-1:0] s2_mask_d;
   logic [NumAgus-1:0] s1_squash_d;
@@ -138,7 +139,6 @@ module elm_lsu
   rob_idx_t [NumAgus-1:0] viol_rob_d, viol_rob_q;
 
   // Loads parked on a micro-TLB miss and their translated replays
-  logic            [NumAgus-1:0]                      s2_xl_q;  // the DC2 pass looked up
   tlb_status_e     [NumAgus-1:0]                      s2_tlb_st_q;  // ... with this status
   tlb_slot_t       [NumAgus-1:0]                      s2_tlb_slot_q;  // ... naming this slot
   tlb_lookup_req_t [NumAgus-1:0]                      ag_dtlb_req;  // AG's issued lookups
@@ -682,13 +682,22 @@ module elm_lsu
   // D-cache kills in DC2: squashed pipe drains (elm_lsu_dc2), a squashed free-port drain, and
   // the lookup of a first-pass load or a prefetch that DC1 found faulting (PMP included),
   // missing the micro-TLB or in device space (its AG request did not wait for the
-  // translation): no allocation, no reservation.
+  // translation): no allocation, no reservation. That kill is registered from the DC1 valid,
+  // before DC1's own kill (flush, mispredict): the D-cache has no flush input, so a lookup
+  // whose operation DC1 drops still reaches its DC2 and would allocate without it. Timing:
+  // the same DC1 translation outcome into a flop as the DC2 payload; DC2 reads the flop.
+  always_comb begin : dc1_kill_next
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      dc_kill1_d[p] = s1_vld_q[p] && (((s1_q[p].op == PipeLoad) &&
+                                       (!s1_q[p].replay || s1_xl_q[p])) ||
+                                      (s1_q[p].op == PipePrefetch)) &&
+                      (s1x[p].exc_valid || s1x[p].dev);
+    end
+  end
+
   always_comb begin : dc_kills
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      dc_kill_o[p] = pd_kill[p] || (s2_vld_q[p] && (((s2_q[p].op == PipeLoad) &&
-                                    (!s2_q[p].replay || s2_xl_q[p])) ||
-                                    (s2_q[p].op == PipePrefetch)) &&
-                                    (s2_q[p].exc_valid || s2_q[p].dev));
+      dc_kill_o[p] = pd_kill[p] || dc_kill1_q[p];
     end
     if (sd2_vld_q && sd2_squash_q) dc_kill_o[sd2_pipe_q] = 1'b1;
   end
@@ -1376,9 +1385,9 @@ module elm_lsu
     if (!rst_ni) begin
       s1_vld_q      <= '0;
       s1_xl_q       <= '0;
-      s2_xl_q       <= '0;
       s2_overlap_q  <= '0;
       s2_vld_q      <= '0;
+      dc_kill1_q    <= '0;
       drain_dc3_q   <= 1'b0;
       dev_ld_out_q  <= 1'b0;
       dev_ld_drop_q <= 1'b0;
@@ -1394,10 +1403,10 @@ module elm_lsu
       fq_ok_q       <= 1'b0;
       clean_q       <= 1'b0;
     end else begin
-      s1_vld_q <= s1_vld_d;
-      s2_vld_q <= s2_vld_d;
+      s1_vld_q   <= s1_vld_d;
+      s2_vld_q   <= s2_vld_d;
+      dc_kill1_q <= dc_kill1_d;
       for (int unsigned p = 0; p < NumAgus; p++) s1_xl_q[p] <= dtlb_req_o[p].valid;
-      s2_xl_q       <= s1_xl_q & s2_vld_d;
       s2_overlap_q  <= s1_overlap & s2_vld_d;
       drain_dc3_q   <= drain_dc3_d;
       dev_ld_out_q  <= dev_ld_out_d;
@@ -1524,6 +1533,30 @@ module elm_lsu
   a_dev_req_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_req_o.valid |-> dev_ready_i)
   else $error("elm_lsu: device request while the port is busy");
+  // A lookup of the pipe's own operation whose DC1 translation failed (fault, PMP, micro-TLB
+  // miss) or lies outside main memory is killed in DC2, also when DC1 dropped the operation
+  // (flush, mispredict): the D-cache allocates nothing for it and reads no device space.
+  logic [NumAgus-1:0] chk_look_q;  // the AG stage's own lookup of the pipe is in DC1
+  logic [NumAgus-1:0] chk_bad_pa;  // its DC1 translation failed or is outside main memory
+  always_ff @(posedge clk_i or negedge rst_ni) begin : chk_look_regs
+    if (!rst_ni) begin
+      chk_look_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumAgus; p++) chk_look_q[p] <= ag_dc_req[p].valid;
+    end
+  end
+  always_comb begin : chk_pa
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      chk_bad_pa[p] = (dtlb_rsp_i[p].status != TlbHit) ||
+          !elm_cfg_pkg::in_mem(Cfg, 64'(dtlb_rsp_i[p].pa));
+    end
+  end
+  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_dc1_kill
+    a_dc1_kill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (chk_look_q[gp] && s1_xl_q[gp] && chk_bad_pa[gp]) |=> dc_kill_o[gp])
+    else $error("elm_lsu: D-cache lookup of a faulting, unmapped or device address not killed");
+  end
   /* verilator lint_on SYNCASYNCNET */
 
   function automatic logic fence_in_s12();
