@@ -684,16 +684,25 @@ Load-load ordering on line invalidations
 
 ``snoop_inv_i`` (``dc_snoop_inv_t``) names a line that another agent invalidated this cycle
 (elm_dcache drives it from its snoop path). The LQ classifies its entries by the line: those
-that read it (done, or in DC2 this cycle; a crossing load counts as reading any line) and
-those that may read it later (not done, with an unknown address or the same line). Every
-waiting load that is older than a load that read the line is marked for refetch: a suffix OR
-over the entries in age order (vectors rotated by the head). The mark makes the older load's
+that read it (done; in DC1 this cycle with a lookup of the line, whose tag compare sees the line
+still valid and whose DC2 returns the old data; in DC2 this cycle with ``DcHit``; a crossing
+load counts as reading any line) and those that may read it later (not done, with an unknown
+address or the same line). A load in DC1 is in both classes; a load in DC2 without ``DcHit``
+got no data from the line and may read it later. Every waiting load that is older than a load
+that read the line is marked for refetch: a suffix OR over the entries in age order (vectors
+rotated by the head). The D-cache's answer to a DC2 load comes late in its cycle (after the
+SECDED decoder and the event grants), so the search leaves the DC2 loads out and applies their
+two cases after it, from flop masks of the entries older than each DC2 load: the ``DcHit``
+bits pass one AND-OR level into the mark registers. The DC1 loads' line compare takes the DC1
+physical address (about 0.5 ns after the edge), earlier than the invalidation valid from the
+snoop's ordering point that the search already waits for. The mark makes the older load's
 completion flush and refetch from that load, so the younger load, which may hold the old
 data, executes again after the older one. Marking the older load instead of the younger one
 needs no completion slot and cannot race the younger load's retirement, which cannot happen
 before the older load completes. ``ev_snoop_o`` pulses in each cycle that marked a load (for
-the test report). Device loads are not searched. A load parked on a micro-TLB miss counts as
-one with an unknown address (it may read any line once translated).
+the test report). Device loads are not searched. A load parked on a micro-TLB miss, or woken from it
+and not yet translated again, counts as one with an unknown address (it may read any line once
+translated).
 
 The line of a walker A/D compare-and-set is searched in the same way. A hardware A/D update is
 a write by this hart, and a load later in program order than the access whose walk makes it

@@ -193,6 +193,10 @@ module elm_lsu
   logic                                  lq_pend_valid;
   rob_idx_t                              lq_pend_rob;
   logic                                  lq_snoop_mark;
+  logic       [  NumAgus-1:0]            snp1_valid;  // DC1 load lookup (load-load search)
+  logic       [  NumAgus-1:0]            snp2_valid;  // DC2 load pass
+  logic       [  NumAgus-1:0]            snp2_nopa;  // ... missed the micro-TLB
+  logic       [  NumAgus-1:0]            snp2_hit;  // ... read the cache (DcHit)
   logic       [    NumLq-1:0]            lq_ent_live;
   // Store-set predictor
   // verilog_format: off
@@ -1199,11 +1203,32 @@ module elm_lsu
       .snoop_valid_i   (snoop_inv_i.valid),
       .snoop_line_i    (snoop_inv_i.line),
       .snoop_mark_o    (lq_snoop_mark),
+      .dc1_ld_valid_i  (snp1_valid),
+      .dc1_ld_idx_i    (lq_idx_of(s1_q)),
+      .dc1_ld_pa_i     (pa_of(s1x)),
+      .dc2_ld_valid_i  (snp2_valid),
+      .dc2_ld_idx_i    (lq_idx_of(s2_q)),
+      .dc2_ld_nopa_i   (snp2_nopa),
+      .dc2_ld_hit_i    (snp2_hit),
       .ad_lock_valid_i (ad_lock_valid_i),
       .ad_lock_line_i  (ad_lock_line_i),
       .pend_valid_o    (lq_pend_valid),
       .pend_rob_o      (lq_pend_rob)
   );
+
+  // Loads in the pipe for the LQ's load-load search on line invalidations: a DC1 load whose
+  // lookup was sent (its tag compare is in this cycle, its DC2 returns what it saw) and every DC2
+  // load pass, with whether it read the cache (DcHit: the D-cache's answer, late in the cycle)
+  // and whether its translation missed (it parks, its address is not known).
+  always_comb begin : snoop_pipes
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      snp1_valid[p] = s1_vld_q[p] && (s1_q[p].op == PipeLoad) && !s1_q[p].exc_valid &&
+          !s1_q[p].dev && !s1_q[p].split;
+      snp2_valid[p] = s2_vld_q[p] && (s2_q[p].op == PipeLoad);
+      snp2_nopa[p] = s2_q[p].exc_valid && s2_q[p].xl_retry;
+      snp2_hit[p] = dc2_rsp[p].valid && (dc2_rsp[p].status == DcHit) && !s2_q[p].exc_valid;
+    end
+  end
 
   // One pulse per cycle with an ordering mark, and per invalidation that marked loads.
   always_comb begin : event_pulses

@@ -115,6 +115,13 @@ module elm_lsu_lq
     input logic snoop_valid_i,  // a line was invalidated this cycle
     input paddr_t snoop_line_i,  // its address
     output logic snoop_mark_o,  // loads were marked for refetch
+    input logic [NumAgus-1:0] dc1_ld_valid_i,  // a load's D-cache lookup is in DC1 (tag compare)
+    input lq_idx_t [NumAgus-1:0] dc1_ld_idx_i,  // ... its entry
+    input paddr_t [NumAgus-1:0] dc1_ld_pa_i,  // ... its physical address (DC1 translation)
+    input logic [NumAgus-1:0] dc2_ld_valid_i,  // a load pass is in DC2
+    input lq_idx_t [NumAgus-1:0] dc2_ld_idx_i,  // ... its entry
+    input logic [NumAgus-1:0] dc2_ld_nopa_i,  // ... missed the micro-TLB (address unknown)
+    input logic [NumAgus-1:0] dc2_ld_hit_i,  // ... read the cache: DcHit (late in the cycle)
     // ---- Line under a walker A/D compare-and-set (never in a snoop invalidation cycle) ----------
     input logic ad_lock_valid_i,  // the walker port holds its A/D lock (until the write left DC3)
     input paddr_t ad_lock_line_i,  // the locked line
@@ -171,10 +178,12 @@ module elm_lsu_lq
   logic [NumAgus-1:0] pick_vld;  // new choice from the ready entries that are not candidates
   logic [NumAgus-1:0][IdxW-1:0] pick_idx;
   logic mispredict;
-  logic [NumLq-1:0] ent_done;  // produced data (LqDone, or data read in DC2 this cycle)
-  logic [NumLq-1:0] snoop_read;  // read the invalidated line
-  logic [NumLq-1:0] snoop_wait;  // may read the line later
+  logic [NumLq-1:0] ent_done;  // produced data (LqDone)
+  logic [NumLq-1:0] snoop_read;  // read the invalidated line (not in DC2)
+  logic [NumLq-1:0] snoop_wait;  // may read the line later (not in DC2)
+  logic [NumLq-1:0] snoop_mark_rank;  // marked by the age search of those entries
   logic [NumLq-1:0] snoop_mark;  // marked for refetch
+  logic [NumLq-1:0] line_eq;  // the entry's address is in the line
   logic inv_valid;  // a line is invalidated or under an A/D compare-and-set
   paddr_t inv_line;  // that line
 
@@ -492,13 +501,14 @@ module elm_lsu_lq
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Load-load ordering on a line invalidation. A load that read the line (done, or in DC2) while
-  // an older load has not read yet (its address unknown, or the same line) would return older
-  // data than that older load will see: every such older load is marked, so its completion
-  // refetches and the younger load executes again. Marking the older load, not the completed
-  // younger one, needs no completion slot and cannot race the younger load's retirement (it
-  // cannot retire before the older one). Loads crossing a doubleword count as reading any line.
-  // The search runs in age order from the head (rotated vectors, one suffix OR).
+  // Load-load ordering on a line invalidation. A load that read the line (done, in DC1 with a
+  // lookup of the line, or in DC2 with DcHit) while an older load has not read yet (its address
+  // unknown, or the same line) would return older data than that older load will see: every such
+  // older load is marked, so its completion refetches and the younger load executes again.
+  // Marking the older load, not the completed younger one, needs no completion slot and cannot
+  // race the younger load's retirement (it cannot retire before the older one). Loads crossing
+  // a doubleword count as reading any line. The search runs in age order from the head (rotated
+  // vectors, one suffix OR); the loads in DC2 are applied after it (snoop_dc2).
   // ---------------------------------------------------------------------------------------------
   // Entry at age rank r (0: the head).
   function automatic logic [IdxW-1:0] at_rank(logic [IdxW:0] r);
@@ -517,16 +527,31 @@ module elm_lsu_lq
   assign inv_valid = snoop_valid_i || ad_lock_valid_i;
   assign inv_line  = ad_lock_valid_i ? ad_lock_line_i : snoop_line_i;
 
-  // A load parked on a micro-TLB miss has no physical address yet: it may read any line, as a
-  // load before its first pass.
+  // Classes of the entries that are not in DC2. Read the line: done with an address in the line,
+  // or in DC1 with a lookup of the line (its tag compare sees the line still valid in this cycle
+  // and its DC2 returns the old data). May read it later: not done, with the same line or an
+  // address the LQ does not know (before the first pass, parked on a micro-TLB miss, or woken
+  // and not yet translated again); a load in DC1 is not done, so it counts in both classes.
+  // Crossing loads count as reading any line.
   always_comb begin : snoop_classify
     for (int unsigned e = 0; e < NumLq; e++) begin
-      logic line_eq;
-      line_eq = (pa_q[e][PAddrWidth-1:SetIdxLsb] == inv_line[PAddrWidth-1:SetIdxLsb]);
-      ent_done[e] = valid_q[e] && ((state_q[e] == LqDone) || in_dc2_i[e]);
-      snoop_read[e] = inv_valid && ent_done[e] && !dev_q[e] && (line_eq || split_q[e]);
-      snoop_wait[e] = inv_valid && valid_q[e] && !ent_done[e] && !dev_q[e] &&
-          ((state_q[e] == LqIssue) || park_q[e] || line_eq || split_q[e]);
+      logic rd1;
+      logic in2;
+      logic nopa;
+      line_eq[e] = (pa_q[e][PAddrWidth-1:SetIdxLsb] == inv_line[PAddrWidth-1:SetIdxLsb]);
+      rd1 = 1'b0;
+      in2 = 1'b0;
+      for (int unsigned p = 0; p < NumAgus; p++) begin
+        rd1 |= dc1_ld_valid_i[p] && (dc1_ld_idx_i[p][IdxW-1:0] == IdxW'(e)) &&
+            (dc1_ld_pa_i[p][PAddrWidth-1:SetIdxLsb] == inv_line[PAddrWidth-1:SetIdxLsb]);
+        in2 |= dc2_ld_valid_i[p] && (dc2_ld_idx_i[p][IdxW-1:0] == IdxW'(e));
+      end
+      nopa = (state_q[e] == LqIssue) || park_q[e] || xl_q[e];
+      ent_done[e] = valid_q[e] && (state_q[e] == LqDone);
+      snoop_read[e] = inv_valid && valid_q[e] && !dev_q[e] && !in2 &&
+          ((ent_done[e] && (line_eq[e] || split_q[e])) || rd1);
+      snoop_wait[e] = inv_valid && valid_q[e] && !ent_done[e] && !dev_q[e] && !in2 &&
+          (nopa || line_eq[e] || split_q[e]);
     end
   end
 
@@ -542,9 +567,49 @@ module elm_lsu_lq
       rank_mark[r] = snoop_wait[at_rank((IdxW+1)'(r))] && younger_read;
       younger_read |= rank_read[r];
     end
-    snoop_mark = '0;
+    snoop_mark_rank = '0;
     for (int unsigned r = 0; r < NumLq; r++) begin
-      if (rank_mark[r]) snoop_mark[at_rank((IdxW+1)'(r))] = 1'b1;
+      if (rank_mark[r]) snoop_mark_rank[at_rank((IdxW+1)'(r))] = 1'b1;
+    end
+  end
+
+  // Loads in DC2: one read the line if the D-cache answered DcHit, else it reads later. That
+  // answer comes late in the cycle (after the SECDED decoder and the event grants), so the age
+  // search above leaves these entries out, and their two cases are applied after it from masks
+  // of flops (the entries older than each DC2 load, whether a younger entry read the line): the
+  // hit bits pass one AND-OR level into the mark registers.
+  always_comb begin : snoop_dc2
+    logic [NumAgus-1:0]            rd_ok;  // the DC2 load reads the line if it hits
+    logic [NumAgus-1:0]            wt_ok;  // ... may read it later if it does not
+    logic [NumAgus-1:0]            yr;  // an entry younger than it (not in DC2) read the line
+    logic [NumAgus-1:0][NumLq-1:0] older;  // entries older than it
+    logic [NumAgus-1:0][ IdxW-1:0] e2;
+    logic [NumAgus-1:0]            rd;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      lq_vec_t younger;
+      e2[p] = dc2_ld_idx_i[p][IdxW-1:0];
+      rd_ok[p] = inv_valid && dc2_ld_valid_i[p] && valid_q[e2[p]] && !dev_q[e2[p]] &&
+          (line_eq[e2[p]] || split_q[e2[p]]);
+      wt_ok[p] = inv_valid && dc2_ld_valid_i[p] && valid_q[e2[p]] && !dev_q[e2[p]] &&
+          (line_eq[e2[p]] || split_q[e2[p]] || dc2_ld_nopa_i[p]);
+      if (e2[p] >= ix(head_q)) older[p] = from_mask(ix(head_q)) & ~from_mask(e2[p]);
+      else older[p] = from_mask(ix(head_q)) | ~from_mask(e2[p]);
+      younger = ~older[p];
+      younger[e2[p]] = 1'b0;
+      yr[p] = |(snoop_read & younger);
+      rd[p] = dc2_ld_hit_i[p] && rd_ok[p];
+    end
+    snoop_mark = snoop_mark_rank;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      logic wt_mark;
+      // Older waiting entries than a DC2 load that read the line.
+      snoop_mark |= {NumLq{rd[p]}} & older[p] & snoop_wait;
+      // The DC2 load itself, when it did not read and a younger entry did.
+      wt_mark = yr[p];
+      for (int unsigned q = 0; q < NumAgus; q++) begin
+        if (q != p) wt_mark |= rd[q] && older[q][e2[p]];
+      end
+      if (!dc2_ld_hit_i[p] && wt_ok[p] && wt_mark) snoop_mark[e2[p]] = 1'b1;
     end
   end
 
@@ -738,6 +803,59 @@ module elm_lsu_lq
   a_dev_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_ld_take_i |-> dev_ld_valid_o)
   else $error("elm_lsu_lq: device load sent without a candidate");
+  // The load-load search against a plain restatement of its rule (pairwise age compares of the
+  // queue positions, no rotation, no late split): in a cycle with an invalidated or locked
+  // line, every entry that has not read the line and may read it later, older than an entry that
+  // read it, is marked at the edge (unless it is killed or flushed now).
+  logic [NumLq-1:0] chk_read;  // read the line: done, DC1 lookup of the line, DC2 with DcHit
+  logic [NumLq-1:0] chk_wait;  // may read it later
+  logic [NumLq-1:0] chk_mark;
+  always_comb begin : chk_snoop
+    for (int unsigned e = 0; e < NumLq; e++) begin
+      logic d1;
+      logic d2;
+      logic hit2;
+      logic nopa2;
+      logic eq;
+      d1 = 1'b0;
+      d2 = 1'b0;
+      hit2 = 1'b0;
+      nopa2 = 1'b0;
+      for (int unsigned p = 0; p < NumAgus; p++) begin
+        if (dc1_ld_valid_i[p] && (32'(dc1_ld_idx_i[p]) == e) &&
+            (dc1_ld_pa_i[p][PAddrWidth-1:SetIdxLsb] == inv_line[PAddrWidth-1:SetIdxLsb])) begin
+          d1 = 1'b1;
+        end
+        if (dc2_ld_valid_i[p] && (32'(dc2_ld_idx_i[p]) == e)) begin
+          d2    = 1'b1;
+          hit2  = dc2_ld_hit_i[p];
+          nopa2 = dc2_ld_nopa_i[p];
+        end
+      end
+      eq = (pa_q[e][PAddrWidth-1:SetIdxLsb] == inv_line[PAddrWidth-1:SetIdxLsb]) || split_q[e];
+      chk_read[e] = inv_valid && valid_q[e] && !dev_q[e] &&
+          (((state_q[e] == LqDone) && eq) || d1 || (d2 && hit2 && eq));
+      chk_wait[e] = inv_valid && valid_q[e] && !dev_q[e] && (state_q[e] != LqDone) &&
+          (d2 ? (!hit2 && (eq || nopa2)) :
+                (eq || (state_q[e] == LqIssue) || park_q[e] || xl_q[e]));
+    end
+    for (int unsigned e = 0; e < NumLq; e++) begin
+      chk_mark[e] = 1'b0;
+      for (int unsigned f = 0; f < NumLq; f++) begin
+        if ((f != e) && chk_wait[e] && chk_read[f] && pos_older(
+                {phase_q[e], QIdxWidth'(e)}, {phase_q[f], QIdxWidth'(f)}
+            )) begin
+          chk_mark[e] = 1'b1;
+        end
+      end
+    end
+  end
+  for (genvar ge = 0; ge < NumLq; ge++) begin : gen_chk_snoop
+    a_snoop_mark :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (chk_mark[ge] && !killed[ge] && !flush_i) |=> viol_q[ge])
+    else $error("elm_lsu_lq: a load older than one that read an invalidated line is not marked");
+  end
   a_free_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_q <= (LqIdxWidth + 1)'(NumLq))
   else $error("elm_lsu_lq: free count above the queue size");
