@@ -700,7 +700,10 @@ completion flush and refetch from that load, so the younger load, which may hold
 data, executes again after the older one. Marking the older load instead of the younger one
 needs no completion slot and cannot race the younger load's retirement, which cannot happen
 before the older load completes. ``ev_snoop_o`` pulses in each cycle that marked a load (for
-the test report). Device loads are not searched. A load parked on a micro-TLB miss, or woken from it
+the test report). Device loads are not searched and never marked: a mark that a load took
+before its first pass found it to be a device access (its address unknown, it counted as one
+that may read any line) is cleared then, since a device load is performed once, at the ROB
+head, when every older load has its data. A load parked on a micro-TLB miss, or woken from it
 and not yet translated again, counts as one with an unknown address (it may read any line once
 translated).
 

@@ -371,6 +371,11 @@ module elm_lsu_lq
       if (viol_set_i[p]) viol_d[viol_set_idx_i[p][IdxW-1:0]] = 1'b1;
     end
     viol_d = viol_d | snoop_mark;
+    // A device load is never marked: it is performed once, at the ROB head, when every older
+    // load has its data, and a refetch after its device read would read the device again. A
+    // mark it took before its first pass found it to be a device access (its address unknown,
+    // it counted as a load that may read any line) is cleared then.
+    viol_d = viol_d & ~dev_d;
     if (dev_ld_take_i) state_d[ix(head_q)] = LqDevWait;
     if (dev_ld_rsp_i && !split_q[ix(head_q)]) state_d[ix(head_q)] = LqReady;
     for (int unsigned k = 0; k < 4; k++) begin
@@ -803,10 +808,17 @@ module elm_lsu_lq
   a_dev_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_ld_take_i |-> dev_ld_valid_o)
   else $error("elm_lsu_lq: device load sent without a candidate");
+  for (genvar ge = 0; ge < NumLq; ge++) begin : gen_chk_dev_mark
+    a_dev_unmarked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (valid_q[ge] && dev_q[ge]) |-> !viol_q[ge])
+    else $error("elm_lsu_lq: a device load is marked for refetch");
+  end
   // The load-load search against a plain restatement of its rule (pairwise age compares of the
   // queue positions, no rotation, no late split): in a cycle with an invalidated or locked
   // line, every entry that has not read the line and may read it later, older than an entry that
-  // read it, is marked at the edge (unless it is killed or flushed now).
+  // read it, is marked at the edge (unless it is killed or flushed now, or found to be a device
+  // load).
   logic [NumLq-1:0] chk_read;  // read the line: done, DC1 lookup of the line, DC2 with DcHit
   logic [NumLq-1:0] chk_wait;  // may read it later
   logic [NumLq-1:0] chk_mark;
@@ -853,7 +865,7 @@ module elm_lsu_lq
   for (genvar ge = 0; ge < NumLq; ge++) begin : gen_chk_snoop
     a_snoop_mark :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (chk_mark[ge] && !killed[ge] && !flush_i) |=> viol_q[ge])
+      (chk_mark[ge] && !killed[ge] && !flush_i && !dev_d[ge]) |=> viol_q[ge])
     else $error("elm_lsu_lq: a load older than one that read an invalidated line is not marked");
   end
   a_free_range :
