@@ -125,6 +125,8 @@ module elm_lsu_dc2
       logic   need_cache;
       logic   done;
       logic   marked;
+      hd_ev_e ev;
+      xlen_t  ev_val;
       s = s2_i[p];
       live = s2_vld_i[p] && ((s.op == PipeDrain) || (!flush_i && !br_killed(s.mask, br_update_i)));
 
@@ -158,6 +160,8 @@ module elm_lsu_dc2
       cpl_defer_o[p]       = 1'b0;
       fq_push_o[p]         = 1'b0;
       done                 = 1'b0;
+      ev                   = HeNone;
+      ev_val               = '0;
       // A replay carries the PA only: its VA comes from the first pass (elm_mmu_lq_va).
       if (s.replay) begin
         cpl_o[p].tval     = lq_va_i[p];
@@ -251,8 +255,8 @@ module elm_lsu_dc2
             cpl_o[p].valid     = live;
             cpl_o[p].exc_valid = !s.xl_retry;
             cpl_o[p].refetch   = s.xl_retry;
-          end else begin
-            hu_cap_amo_o = live;
+          end else if (live) begin
+            hu_cap_amo_o = 1'b1;
             hu_cap_st_o  = s;
           end
         end
@@ -275,26 +279,26 @@ module elm_lsu_dc2
                 else if (hu_kind_i == HkAmo) cpl_o[p].exc_cause = ExcStoreAccessFault;
                 else cpl_o[p].exc_cause = ExcLoadAccessFault;
                 lq_res_valid_o[p] = live && (hu_kind_i != HkAmo);
-                hu_ev_o           = HeDone;
+                ev                = HeDone;
               end else if ((hu_kind_i == HkLdSplit) && !hu_step_i) begin
-                hu_ev_o = HeNext;
+                ev = HeNext;
               end else begin
                 ld_res_o[p].data = hu_val;
                 done             = 1'b1;
-                hu_ev_val_o      = hu_val;
+                ev_val           = hu_val;
                 if (hu_kind_i == HkAmo) begin
-                  hu_ev_o = HeCalc;
+                  ev = HeCalc;
                 end else begin
                   cpl_o[p].valid    = live;
                   cpl_o[p].wdata    = hu_val;
                   lq_res_valid_o[p] = live;
-                  hu_ev_o           = HeDone;
+                  ev                = HeDone;
                 end
               end
             end
-            DcMiss:   hu_ev_o = HeMshr;
-            DcNoMshr: hu_ev_o = HeAvail;
-            default:  hu_ev_o = HeRetry;
+            DcMiss:   ev = HeMshr;
+            DcNoMshr: ev = HeAvail;
+            default:  ev = HeRetry;
           endcase
           ld_res_o[p].valid    = live && s.has_rd && done;
           ld_cancel_o[p].valid = live && s.has_rd && !done;
@@ -307,7 +311,7 @@ module elm_lsu_dc2
           hu_val             = (hu_kind_i == HkSc) ? {63'b0, dc_rsp_i[p].sc_fail} : hu_rd_val_i;
           cpl_o[p].mem_wdata = hu_mem_wdata_i;
           cpl_o[p].wdata     = hu_val;
-          hu_ev_val_o        = hu_val;
+          ev_val             = hu_val;
           if (dc_rsp_i[p].status == DcHit) begin
             done = (hu_kind_i == HkSc);
             ld_res_o[p].data = hu_val;
@@ -316,21 +320,21 @@ module elm_lsu_dc2
               cpl_o[p].valid   = live;
               cpl_o[p].rob_idx = viol_rob_i[p];
               cpl_o[p].refetch = 1'b1;
-              hu_ev_o          = last_part ? HeCpl : HeNext;
+              ev               = last_part ? HeCpl : HeNext;
             end else if (last_part) begin
               // Memory is written: commit takes no interrupt before the instruction retires.
               cpl_o[p].valid  = live;
               cpl_o[p].dev_ld = 1'b1;
-              hu_ev_o         = HeDone;
+              ev              = HeDone;
             end else begin
-              hu_ev_o = HeNext;
+              ev = HeNext;
             end
           end else if (dc_rsp_i[p].status == DcMiss) begin
-            hu_ev_o = HeMshr;
+            ev = HeMshr;
           end else if (dc_rsp_i[p].status == DcNoMshr) begin
-            hu_ev_o = HeAvail;
+            ev = HeAvail;
           end else begin
-            hu_ev_o = HeRetry;
+            ev = HeRetry;
           end
           ld_res_o[p].valid    = live && s.has_rd && done;
           ld_cancel_o[p].valid = live && s.has_rd && !done;
@@ -350,9 +354,9 @@ module elm_lsu_dc2
               cpl_o[p].tval = {s.va[XLen-1:BankLsb] + 1'b1, 3'b000};
             end
             lq_res_valid_o[p] = live && (hu_kind_i == HkLdSplit);
-            hu_ev_o           = HeDone;
+            ev                = HeDone;
           end else begin
-            hu_ev_o = HeNext;
+            ev = HeNext;
           end
         end
         PipeHdCpl: begin
@@ -363,7 +367,7 @@ module elm_lsu_dc2
           cpl_o[p].exc_cause = ExcStoreAccessFault;
           // The store has had its side effect: commit takes no interrupt before it.
           cpl_o[p].dev_ld    = 1'b1;
-          hu_ev_o            = HeDone;
+          ev                 = HeDone;
         end
         PipeFence: begin
           if (!fq_valid_i && fence_ok_i[p]) begin
@@ -387,9 +391,13 @@ module elm_lsu_dc2
         default: ;
       endcase
       cpl_primary_o[p] = cpl_o[p].valid;
+      // The stage registers are not reset and keep their payload when a stage empties: an
+      // output the pipes share is driven by a valid stage only, never by a stale payload.
+      if (s2_vld_i[p] && (ev != HeNone)) begin
+        hu_ev_o     = ev;
+        hu_ev_val_o = ev_val;
+      end
     end
-    // The stage register keeps its payload when the stage empties: only a valid pass reports.
-    if (!s2_vld_i[Last]) hu_ev_o = HeNone;
   end
 
 
@@ -410,7 +418,40 @@ module elm_lsu_dc2
     a_mark_store :
     assert property (@(posedge clk_i) disable iff (!rst_ni) viol_set_o[gp] |-> s2_vld_i[gp])
     else $error("elm_lsu_dc2: ordering mark without a pass in DC2");
+    // Every live LR, SC or AMO pass without exception is handed to the head sequencer with its
+    // own operands, whatever the other pipes' stage registers hold.
+    a_cap_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (s2_vld_i[gp] && (s2_i[gp].op == PipeAmo) && !s2_i[gp].exc_valid && !flush_i &&
+       !br_killed(
+        s2_i[gp].mask, br_update_i
+    )) |-> (hu_cap_amo_o && (hu_cap_st_o == s2_i[gp])))
+    else $error("elm_lsu_dc2: a live LR, SC or AMO pass was not handed to the head sequencer");
+    // Head-sequencer passes run on the last pipe only.
+    if (gp != Last) begin : gen_chk_hd_last
+      a_hd_last :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(s2_vld_i[gp] && (s2_i[gp].op inside {PipeHdRd, PipeHdWr, PipeHdXl, PipeHdCpl})))
+      else $error("elm_lsu_dc2: head-sequencer pass on a pipe other than the last");
+    end
   end
+  // A capture and a pass outcome come from a valid stage of that kind only.
+  a_cap_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hu_cap_amo_o |-> cap_src())
+  else $error("elm_lsu_dc2: head sequencer capture without a live LR, SC or AMO pass");
+  a_ev_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (hu_ev_o != HeNone) |-> (s2_vld_i[Last] &&
+      (s2_i[Last].op inside {PipeHdRd, PipeHdWr, PipeHdXl, PipeHdCpl})))
+  else $error("elm_lsu_dc2: head-sequencer outcome without a valid pass on the last pipe");
+
+  function automatic logic cap_src();
+    cap_src = 1'b0;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      cap_src |= s2_vld_i[p] && (s2_i[p].op == PipeAmo) && !s2_i[p].exc_valid && !flush_i &&
+          !br_killed(s2_i[p].mask, br_update_i);
+    end
+  endfunction
   /* verilator lint_on SYNCASYNCNET */
 `else
   logic unused_clk;
