@@ -664,7 +664,8 @@ completes when it is satisfied: every older load has produced data (the LQ's old
 in ``LqDone``, an age-ordered priority encoder over LQ flops, is younger than the fence by ROB
 age; a load in DC2 does not count as done, since it may still miss) and no store older than
 it is left in the SQ (the SQ head position equals the fence's recorded SQ position; when the
-SQ is full and the indices are equal, the head entry's ROB age decides). Otherwise it waits in
+SQ is full and the indices are equal, a committed head entry is older, since it has retired and
+its ROB index is stale, and otherwise the head entry's ROB age decides). Otherwise it waits in
 the fence queue and completes on the first free completion slot once the condition holds. The
 check of the fence queue's head is registered: it is computed in cycle t from queue flops and
 used in t + 1 (to complete the fence and to pause replays for its completion slot), which is

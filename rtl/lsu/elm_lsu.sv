@@ -964,8 +964,13 @@ module elm_lsu
       return 1'b0;
     if (sq_empty) return 1'b1;
     if (QIdxWidth'(idx) != sq_head_idx) return 1'b0;
-    // Full SQ with equal indices: either all entries are older or all younger.
-    if (sq_full) return rob_age(rob, commit_i.head_idx) < rob_age(sq_head_rob, commit_i.head_idx);
+    // Full SQ with equal indices: either all entries are older or all younger. A committed head
+    // has retired, so it is older (its ROB index is stale and its age says nothing); an
+    // uncommitted head's ROB age decides.
+    if (sq_full) begin
+      return sq_drained &&
+          (rob_age(rob, commit_i.head_idx) < rob_age(sq_head_rob, commit_i.head_idx));
+    end
     return 1'b1;
   endfunction
 
@@ -1540,6 +1545,11 @@ module elm_lsu
       fq_sq_q[fq_head_q], fq_rob_q[fq_head_q]
   ))
   else $error("elm_lsu: the head fence completes while an older load or store is pending");
+  // A committed store is older than any fence that has not retired: no fence completes, from
+  // DC2 or from the fence queue, while one is left in the SQ.
+  a_fence_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_cpl() |-> sq_drained)
+  else $error("elm_lsu: a fence completes while a committed store is still in the SQ");
   a_fence_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|fq_push) |-> !fq_valid_q[fq_tail_q])
   else $error("elm_lsu: fence queue overflow");
@@ -1589,6 +1599,13 @@ module elm_lsu
     for (int unsigned p = 0; p < NumAgus; p++) begin
       fence_in_s12 |= (s1_vld_q[p] && (s1_q[p].op == PipeFence)) ||
           (s2_vld_q[p] && (s2_q[p].op == PipeFence));
+    end
+  endfunction
+
+  function automatic logic fence_cpl();
+    fence_cpl = fq_pop;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      fence_cpl |= s2_vld_q[p] && (s2_q[p].op == PipeFence) && cpl[p].valid;
     end
   endfunction
 
