@@ -1539,9 +1539,11 @@ module elm_lsu
         !(s2_vld_q[gp] && (s2_q[gp].op == PipeLoad)))
     else $error("elm_lsu: a load was performed ahead of an older LR, SC or AMO");
   end
-  // The registered check of the head fence still holds in the cycle it is used.
+  // The registered check of the head fence still holds in the cycle it is used. A flush cycle
+  // is left out: commit's head index has already moved then, so the check recomputed against it
+  // says nothing, and the fence's pop is gated by the flush (nothing completes).
   a_fence_ok_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fq_head_ok |-> fence_ok(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fq_head_ok && !flush_i) |-> fence_ok(
       fq_sq_q[fq_head_q], fq_rob_q[fq_head_q]
   ))
   else $error("elm_lsu: the head fence completes while an older load or store is pending");
