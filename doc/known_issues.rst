@@ -347,6 +347,17 @@ Verification
   taken candidate kept, the candidate mask dropped), both caught by the ready check; the
   registered fence check's assertion (``a_fence_ok_holds`` in ``elm_lsu``) has not been shown to
   fail: no build of a planted copy of the core fitted in the time of the shared machine.
+- The LSU's kill of faulting, unmapped and device lookups also when DC1 drops the operation,
+  the load-load classification of DC1 and DC2 loads on invalidations, the clear of a device
+  load's mark, the DC2 capture of LR, SC and AMO passes from valid stages only and the FENCE
+  check of a full SQ with a committed head pass ``make lint`` and ``make elab``; no top-level
+  test has run on them (the core testbench builds did not finish within the runner's build
+  limit on the loaded machine), so ``bench_sort_hash`` and ``bench_load_use`` are not measured
+  on them either. Their assertions (``a_dc1_kill``, ``a_fence_drained``, ``a_snoop_mark``,
+  ``a_dev_unmarked``, ``a_cap_live``, ``a_cap_valid``, ``a_ev_valid``, ``a_hd_last``) have not
+  been shown to fail on their planted copies (``doc/testplan.rst``, "LSU kills, load-load
+  classification, device marks, DC2 capture and FENCE checks"), and the flush-cycle form of
+  ``a_fence_ok_holds`` has not run.
 - The registered head permission, the registered FENCE.I clean request and the issue queues'
   registered at-head flags pass ``make lint``, ``make elab``, the issue unit bench and the
   top-level tests of ``make test`` in both configurations; their new assertions

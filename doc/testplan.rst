@@ -1427,6 +1427,53 @@ from ``elm_utlb`` and ``elm_mmu_l2`` into ``elm_mmu`` (one registered compare fo
 of one in each, the same function; lint, slang and the MMU unit bench ran after the move); the
 Management one after it.
 
+LSU kills, load-load classification, device marks, DC2 capture and FENCE checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Assertions of the rules in ``doc/units/lsu.rst`` ("Address pipes", "Load-load ordering on line
+invalidations", "FENCE"): ``a_dc1_kill`` (``elm_lsu``: a lookup whose DC1 translation failed or
+lies outside main memory has ``dc_kill_o`` in DC2, also when DC1 dropped its operation),
+``a_fence_drained`` (``elm_lsu``: no fence completes while a committed store is in the SQ),
+``a_snoop_mark`` (``elm_lsu_lq``: the load-load marks against a restatement of the rule with
+pairwise position compares), ``a_dev_unmarked`` (``elm_lsu_lq``: no device entry is marked),
+``a_cap_live``, ``a_cap_valid``, ``a_ev_valid`` and ``a_hd_last`` (``elm_lsu_dc2``: the
+head-sequencer capture and pass outcome come from valid stages only). ``a_fence_ok_holds``
+(``elm_lsu``) leaves out flush cycles.
+
+Planted bugs for these checks (deliberate test bugs, each in a scratch copy of the tree under
+the build folder and enabled by a plusarg of the copy, never in the product):
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_lsu``: the kill decoded from the DC2 payload under        not run (no core testbench
+``s2_vld_q`` (``dc_kill1_q[p]`` -> the DC2 expression before    build finished)
+the DC1 kill was registered)
+``elm_lsu``: ``fence_ok``'s full-SQ term without the            not run
+committed-head rule (``sq_drained &&`` -> ``(sq_drained ||
+1'b1) &&``)
+``elm_lsu_lq``: the classification before DC1 and DC2 loads     not run
+were told apart (``in_dc2_i`` counted as read, the DC2 late
+terms off)
+``elm_lsu_lq``: no clear of a device entry's mark               not run
+(``viol_d = viol_d & ~dev_d;`` removed)
+``elm_lsu_dc2``: the capture assigned for every PipeAmo         not run
+payload (``else if (live)`` -> ``else``, ``hu_cap_amo_o =
+live``)
+``elm_lsu_dc2``: the outcome from invalid stages                not run
+(``s2_vld_i[p] &&`` removed, the last-pipe guard restored)
+==============================================================  ===============================
+
+Run on this revision: ``make lint`` (Verilator -Wall, slang, Verible) and ``make elab`` passed in
+both configurations. The core testbench builds of both configurations, for the product and for
+the planted copy, were stopped by the runner's build limit of 3,600 seconds with 8 of 99
+(Management) and 8 of 126 (Application) object files compiled, on a machine with no free
+memory and its processes paused; no top-level test ran on this revision and no planted bug was
+run. The tests to run: ``snoop_load_order``, ``race_snoop_refill_agent``, ``rv64a``,
+``amo_acquire_order``, ``litmus_mp_*``, ``misaligned_access``, ``race_*``, ``rand_alu_mem_*``,
+``rand_traps``, ``rand_big_a``, ``trap_access_fault``, ``irq_dev_load``, ``bench_sort_hash`` and
+``bench_load_use``, in both configurations.
+
 Commit unit bench
 -----------------
 
