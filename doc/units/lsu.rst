@@ -128,7 +128,9 @@ DC1    Translation outcome (``elm_lsu_dc1``): physical page by an AND-OR select 
        To the D-cache: ``dc_ppn_o`` (PA[55:12], about 0.5 ns; tag compare, MSHR compare,
        fill-hit compare in elm_dcache about 1.3 ns more); the lookup of a first-pass load
        that faulted, missed the micro-TLB or is a device access is killed in DC2
-       (``dc_kill_o``, from the registered outcome: no allocation). SQ address write of stores (address, byte
+       (``dc_kill_o``, from the registered outcome: no allocation), also when DC1 drops the
+       operation for a flush or a mispredict (the D-cache has no flush input; the kill is
+       registered from the DC1 valid before that drop). SQ address write of stores (address, byte
        enables, data aligned to the doubleword, virtual page) and LQ address write of
        loads, with the physical address. Forwarding search of loads (SQ compare of
        PA[55:3] and per-byte youngest-older select, about 0.5 + 1.1 ns after the page) and
@@ -662,7 +664,8 @@ completes when it is satisfied: every older load has produced data (the LQ's old
 in ``LqDone``, an age-ordered priority encoder over LQ flops, is younger than the fence by ROB
 age; a load in DC2 does not count as done, since it may still miss) and no store older than
 it is left in the SQ (the SQ head position equals the fence's recorded SQ position; when the
-SQ is full and the indices are equal, the head entry's ROB age decides). Otherwise it waits in
+SQ is full and the indices are equal, a committed head entry is older, since it has retired and
+its ROB index is stale, and otherwise the head entry's ROB age decides). Otherwise it waits in
 the fence queue and completes on the first free completion slot once the condition holds. The
 check of the fence queue's head is registered: it is computed in cycle t from queue flops and
 used in t + 1 (to complete the fence and to pause replays for its completion slot), which is
@@ -682,16 +685,28 @@ Load-load ordering on line invalidations
 
 ``snoop_inv_i`` (``dc_snoop_inv_t``) names a line that another agent invalidated this cycle
 (elm_dcache drives it from its snoop path). The LQ classifies its entries by the line: those
-that read it (done, or in DC2 this cycle; a crossing load counts as reading any line) and
-those that may read it later (not done, with an unknown address or the same line). Every
-waiting load that is older than a load that read the line is marked for refetch: a suffix OR
-over the entries in age order (vectors rotated by the head). The mark makes the older load's
+that read it (done; in DC1 this cycle with a lookup of the line, whose tag compare sees the line
+still valid and whose DC2 returns the old data; in DC2 this cycle with ``DcHit``; a crossing
+load counts as reading any line) and those that may read it later (not done, with an unknown
+address or the same line). A load in DC1 is in both classes; a load in DC2 without ``DcHit``
+got no data from the line and may read it later. Every waiting load that is older than a load
+that read the line is marked for refetch: a suffix OR over the entries in age order (vectors
+rotated by the head). The D-cache's answer to a DC2 load comes late in its cycle (after the
+SECDED decoder and the event grants), so the search leaves the DC2 loads out and applies their
+two cases after it, from flop masks of the entries older than each DC2 load: the ``DcHit``
+bits pass one AND-OR level into the mark registers. The DC1 loads' line compare takes the DC1
+physical address (about 0.5 ns after the edge), earlier than the invalidation valid from the
+snoop's ordering point that the search already waits for. The mark makes the older load's
 completion flush and refetch from that load, so the younger load, which may hold the old
 data, executes again after the older one. Marking the older load instead of the younger one
 needs no completion slot and cannot race the younger load's retirement, which cannot happen
 before the older load completes. ``ev_snoop_o`` pulses in each cycle that marked a load (for
-the test report). Device loads are not searched. A load parked on a micro-TLB miss counts as
-one with an unknown address (it may read any line once translated).
+the test report). Device loads are not searched and never marked: a mark that a load took
+before its first pass found it to be a device access (its address unknown, it counted as one
+that may read any line) is cleared then, since a device load is performed once, at the ROB
+head, when every older load has its data. A load parked on a micro-TLB miss, or woken from it
+and not yet translated again, counts as one with an unknown address (it may read any line once
+translated).
 
 The line of a walker A/D compare-and-set is searched in the same way. A hardware A/D update is
 a write by this hart, and a load later in program order than the access whose walk makes it
@@ -859,7 +874,8 @@ the set and bank bits are page-offset bits and need no translation):
 * DC2: unchanged in function. The wakeup cancel comes from the registered DC1 outcome and the
   D-cache response. A first-pass load that DC1 found faulting, missing the micro-TLB or in
   device space had its D-cache lookup started in AG: ``dc_kill_o`` in DC2 (registered inputs)
-  stops its allocation and reservation.
+  stops its allocation and reservation, also when a flush or a mispredict drops the operation
+  in DC1.
 
 Consequences for the queues: a store's SQ entry (and the LFST clear of its store set) is
 written at the end of DC1 instead of AG, and a load's LQ address likewise; a load and an older

@@ -128,6 +128,7 @@ module elm_lsu
   stage_t [NumAgus-1:0] s2_q;
   logic [NumAgus-1:0] s1_vld_q, s1_vld_d;
   logic [NumAgus-1:0] s2_vld_q, s2_vld_d;
+  logic [NumAgus-1:0] dc_kill1_q, dc_kill1_d;  // DC1 found the lookup faulting, missing or device
   br_mask_t [NumAgus-1:0] s1_mask_d;
   br_mask_t [NumAgus-1:0] s2_mask_d;
   logic [NumAgus-1:0] s1_squash_d;
@@ -138,7 +139,6 @@ module elm_lsu
   rob_idx_t [NumAgus-1:0] viol_rob_d, viol_rob_q;
 
   // Loads parked on a micro-TLB miss and their translated replays
-  logic            [NumAgus-1:0]                      s2_xl_q;  // the DC2 pass looked up
   tlb_status_e     [NumAgus-1:0]                      s2_tlb_st_q;  // ... with this status
   tlb_slot_t       [NumAgus-1:0]                      s2_tlb_slot_q;  // ... naming this slot
   tlb_lookup_req_t [NumAgus-1:0]                      ag_dtlb_req;  // AG's issued lookups
@@ -193,6 +193,10 @@ module elm_lsu
   logic                                  lq_pend_valid;
   rob_idx_t                              lq_pend_rob;
   logic                                  lq_snoop_mark;
+  logic       [  NumAgus-1:0]            snp1_valid;  // DC1 load lookup (load-load search)
+  logic       [  NumAgus-1:0]            snp2_valid;  // DC2 load pass
+  logic       [  NumAgus-1:0]            snp2_nopa;  // ... missed the micro-TLB
+  logic       [  NumAgus-1:0]            snp2_hit;  // ... read the cache (DcHit)
   logic       [    NumLq-1:0]            lq_ent_live;
   // Store-set predictor
   // verilog_format: off
@@ -682,13 +686,22 @@ module elm_lsu
   // D-cache kills in DC2: squashed pipe drains (elm_lsu_dc2), a squashed free-port drain, and
   // the lookup of a first-pass load or a prefetch that DC1 found faulting (PMP included),
   // missing the micro-TLB or in device space (its AG request did not wait for the
-  // translation): no allocation, no reservation.
+  // translation): no allocation, no reservation. That kill is registered from the DC1 valid,
+  // before DC1's own kill (flush, mispredict): the D-cache has no flush input, so a lookup
+  // whose operation DC1 drops still reaches its DC2 and would allocate without it. Timing:
+  // the same DC1 translation outcome into a flop as the DC2 payload; DC2 reads the flop.
+  always_comb begin : dc1_kill_next
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      dc_kill1_d[p] = s1_vld_q[p] && (((s1_q[p].op == PipeLoad) &&
+                                       (!s1_q[p].replay || s1_xl_q[p])) ||
+                                      (s1_q[p].op == PipePrefetch)) &&
+                      (s1x[p].exc_valid || s1x[p].dev);
+    end
+  end
+
   always_comb begin : dc_kills
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      dc_kill_o[p] = pd_kill[p] || (s2_vld_q[p] && (((s2_q[p].op == PipeLoad) &&
-                                    (!s2_q[p].replay || s2_xl_q[p])) ||
-                                    (s2_q[p].op == PipePrefetch)) &&
-                                    (s2_q[p].exc_valid || s2_q[p].dev));
+      dc_kill_o[p] = pd_kill[p] || dc_kill1_q[p];
     end
     if (sd2_vld_q && sd2_squash_q) dc_kill_o[sd2_pipe_q] = 1'b1;
   end
@@ -951,8 +964,13 @@ module elm_lsu
       return 1'b0;
     if (sq_empty) return 1'b1;
     if (QIdxWidth'(idx) != sq_head_idx) return 1'b0;
-    // Full SQ with equal indices: either all entries are older or all younger.
-    if (sq_full) return rob_age(rob, commit_i.head_idx) < rob_age(sq_head_rob, commit_i.head_idx);
+    // Full SQ with equal indices: either all entries are older or all younger. A committed head
+    // has retired, so it is older (its ROB index is stale and its age says nothing); an
+    // uncommitted head's ROB age decides.
+    if (sq_full) begin
+      return sq_drained &&
+          (rob_age(rob, commit_i.head_idx) < rob_age(sq_head_rob, commit_i.head_idx));
+    end
     return 1'b1;
   endfunction
 
@@ -1190,11 +1208,32 @@ module elm_lsu
       .snoop_valid_i   (snoop_inv_i.valid),
       .snoop_line_i    (snoop_inv_i.line),
       .snoop_mark_o    (lq_snoop_mark),
+      .dc1_ld_valid_i  (snp1_valid),
+      .dc1_ld_idx_i    (lq_idx_of(s1_q)),
+      .dc1_ld_pa_i     (pa_of(s1x)),
+      .dc2_ld_valid_i  (snp2_valid),
+      .dc2_ld_idx_i    (lq_idx_of(s2_q)),
+      .dc2_ld_nopa_i   (snp2_nopa),
+      .dc2_ld_hit_i    (snp2_hit),
       .ad_lock_valid_i (ad_lock_valid_i),
       .ad_lock_line_i  (ad_lock_line_i),
       .pend_valid_o    (lq_pend_valid),
       .pend_rob_o      (lq_pend_rob)
   );
+
+  // Loads in the pipe for the LQ's load-load search on line invalidations: a DC1 load whose
+  // lookup was sent (its tag compare is in this cycle, its DC2 returns what it saw) and every DC2
+  // load pass, with whether it read the cache (DcHit: the D-cache's answer, late in the cycle)
+  // and whether its translation missed (it parks, its address is not known).
+  always_comb begin : snoop_pipes
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      snp1_valid[p] = s1_vld_q[p] && (s1_q[p].op == PipeLoad) && !s1_q[p].exc_valid &&
+          !s1_q[p].dev && !s1_q[p].split;
+      snp2_valid[p] = s2_vld_q[p] && (s2_q[p].op == PipeLoad);
+      snp2_nopa[p] = s2_q[p].exc_valid && s2_q[p].xl_retry;
+      snp2_hit[p] = dc2_rsp[p].valid && (dc2_rsp[p].status == DcHit) && !s2_q[p].exc_valid;
+    end
+  end
 
   // One pulse per cycle with an ordering mark, and per invalidation that marked loads.
   always_comb begin : event_pulses
@@ -1376,9 +1415,9 @@ module elm_lsu
     if (!rst_ni) begin
       s1_vld_q      <= '0;
       s1_xl_q       <= '0;
-      s2_xl_q       <= '0;
       s2_overlap_q  <= '0;
       s2_vld_q      <= '0;
+      dc_kill1_q    <= '0;
       drain_dc3_q   <= 1'b0;
       dev_ld_out_q  <= 1'b0;
       dev_ld_drop_q <= 1'b0;
@@ -1394,10 +1433,10 @@ module elm_lsu
       fq_ok_q       <= 1'b0;
       clean_q       <= 1'b0;
     end else begin
-      s1_vld_q <= s1_vld_d;
-      s2_vld_q <= s2_vld_d;
+      s1_vld_q   <= s1_vld_d;
+      s2_vld_q   <= s2_vld_d;
+      dc_kill1_q <= dc_kill1_d;
       for (int unsigned p = 0; p < NumAgus; p++) s1_xl_q[p] <= dtlb_req_o[p].valid;
-      s2_xl_q       <= s1_xl_q & s2_vld_d;
       s2_overlap_q  <= s1_overlap & s2_vld_d;
       drain_dc3_q   <= drain_dc3_d;
       dev_ld_out_q  <= dev_ld_out_d;
@@ -1500,12 +1539,19 @@ module elm_lsu
         !(s2_vld_q[gp] && (s2_q[gp].op == PipeLoad)))
     else $error("elm_lsu: a load was performed ahead of an older LR, SC or AMO");
   end
-  // The registered check of the head fence still holds in the cycle it is used.
+  // The registered check of the head fence still holds in the cycle it is used. A flush cycle
+  // is left out: commit's head index has already moved then, so the check recomputed against it
+  // says nothing, and the fence's pop is gated by the flush (nothing completes).
   a_fence_ok_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fq_head_ok |-> fence_ok(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fq_head_ok && !flush_i) |-> fence_ok(
       fq_sq_q[fq_head_q], fq_rob_q[fq_head_q]
   ))
   else $error("elm_lsu: the head fence completes while an older load or store is pending");
+  // A committed store is older than any fence that has not retired: no fence completes, from
+  // DC2 or from the fence queue, while one is left in the SQ.
+  a_fence_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_cpl() |-> sq_drained)
+  else $error("elm_lsu: a fence completes while a committed store is still in the SQ");
   a_fence_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|fq_push) |-> !fq_valid_q[fq_tail_q])
   else $error("elm_lsu: fence queue overflow");
@@ -1524,6 +1570,30 @@ module elm_lsu
   a_dev_req_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_req_o.valid |-> dev_ready_i)
   else $error("elm_lsu: device request while the port is busy");
+  // A lookup of the pipe's own operation whose DC1 translation failed (fault, PMP, micro-TLB
+  // miss) or lies outside main memory is killed in DC2, also when DC1 dropped the operation
+  // (flush, mispredict): the D-cache allocates nothing for it and reads no device space.
+  logic [NumAgus-1:0] chk_look_q;  // the AG stage's own lookup of the pipe is in DC1
+  logic [NumAgus-1:0] chk_bad_pa;  // its DC1 translation failed or is outside main memory
+  always_ff @(posedge clk_i or negedge rst_ni) begin : chk_look_regs
+    if (!rst_ni) begin
+      chk_look_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumAgus; p++) chk_look_q[p] <= ag_dc_req[p].valid;
+    end
+  end
+  always_comb begin : chk_pa
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      chk_bad_pa[p] = (dtlb_rsp_i[p].status != TlbHit) ||
+          !elm_cfg_pkg::in_mem(Cfg, 64'(dtlb_rsp_i[p].pa));
+    end
+  end
+  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_dc1_kill
+    a_dc1_kill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (chk_look_q[gp] && s1_xl_q[gp] && chk_bad_pa[gp]) |=> dc_kill_o[gp])
+    else $error("elm_lsu: D-cache lookup of a faulting, unmapped or device address not killed");
+  end
   /* verilator lint_on SYNCASYNCNET */
 
   function automatic logic fence_in_s12();
@@ -1531,6 +1601,13 @@ module elm_lsu
     for (int unsigned p = 0; p < NumAgus; p++) begin
       fence_in_s12 |= (s1_vld_q[p] && (s1_q[p].op == PipeFence)) ||
           (s2_vld_q[p] && (s2_q[p].op == PipeFence));
+    end
+  endfunction
+
+  function automatic logic fence_cpl();
+    fence_cpl = fq_pop;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      fence_cpl |= s2_vld_q[p] && (s2_q[p].op == PipeFence) && cpl[p].valid;
     end
   endfunction
 
