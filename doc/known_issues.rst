@@ -244,9 +244,6 @@ Verification
 - The lock-step co-simulation with Spike is on by default; the tests it has been run on are
   listed in ``doc/testplan.rst``. It cannot model the bus-error interrupt (cause 16, which
   Spike lacks), so a write-back bus error on the trace fails it.
-- ``mepc`` and ``sepc`` are not reset and read back with a random bit 0 until their first
-  write (the privileged specification fixes bit 0 at zero); the co-simulation compares them
-  with bit 0 cleared.
 - Coverage (``make coverage COV_CFG=management``, 44 of the 74 Management top-level tests merged;
   the list is in ``doc/testplan.rst``): 92.2 % of lines, 89.2 % of branches (target 90 %,
   missed); under 90 % of lines: FPU 74.8 %, decode 84.7 %, MMU 89.7 %; under 90 % of branches:

@@ -41,7 +41,7 @@ Addr     Name          Access  Reset  Fields and notes
                                       zero
 0x106    scounteren    RW      0      [31:0] counter enables for U mode
 0x140    sscratch      RW      --     64 bits
-0x141    sepc          RW      --     bit 0 reads zero
+0x141    sepc          RW      0      bit 0 reads zero
 0x142    scause        RW      --     64 bits, [63] interrupt
 0x143    stval         RW      --     64 bits
 0x144    sip           RW      --     ``mip`` bits delegated in ``mideleg``; SSIP writable
@@ -78,7 +78,7 @@ Addr     Name            Access  Reset         Fields and notes
 0x32B-   mhpmevent11     RW      0             read zero, writes ignored
 0x33F    ..31
 0x340    mscratch        RW      --            64 bits
-0x341    mepc            RW      --            bit 0 reads zero
+0x341    mepc            RW      0             bit 0 reads zero
 0x342    mcause          RW      --            64 bits, [63] interrupt
 0x343    mtval           RW      --            64 bits
 0x344    mip             RW      0             [1] SSIP, [5] STIP, [9] SEIP: OR of the line and a

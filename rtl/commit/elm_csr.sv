@@ -178,15 +178,17 @@ module elm_csr
   fflags_t           fflags_d;
   logic       [ 2:0] frm_q;
   logic       [ 2:0] frm_d;
+  // Exception PCs: reset, so that bit 0 reads zero before the first write as after it (every
+  // write clears it).
+  xlen_t             mepc_q;
+  xlen_t             mepc_d;
+  xlen_t             sepc_q;
+  xlen_t             sepc_d;
   // Data registers (no reset)
   xlen_t             mscratch_q;
   xlen_t             mscratch_d;
   xlen_t             sscratch_q;
   xlen_t             sscratch_d;
-  xlen_t             mepc_q;
-  xlen_t             mepc_d;
-  xlen_t             sepc_q;
-  xlen_t             sepc_d;
   xlen_t             mcause_q;
   xlen_t             mcause_d;
   xlen_t             scause_q;
@@ -595,6 +597,8 @@ module elm_csr
       satp_ppn_q   <= '0;
       fflags_q     <= '0;
       frm_q        <= '0;
+      mepc_q       <= '0;
+      sepc_q       <= '0;
     end else begin
       priv_q <= priv_d;
       mstatus_q <= mstatus_d;
@@ -617,14 +621,14 @@ module elm_csr
       satp_ppn_q <= satp_ppn_d;
       fflags_q <= fflags_d;
       frm_q <= frm_d;
+      mepc_q <= mepc_d;
+      sepc_q <= sepc_d;
     end
   end
 
   always_ff @(posedge clk_i) begin : data_regs
     mscratch_q <= mscratch_d;
     sscratch_q <= sscratch_d;
-    mepc_q     <= mepc_d;
-    sepc_q     <= sepc_d;
     mcause_q   <= mcause_d;
     scause_q   <= scause_d;
     mtval_q    <= mtval_d;
