@@ -106,8 +106,8 @@
 #define ELM_SAFETY_SRC_WATCHDOG    18
 
 /* Stored word widths of the arrays with an injection hook (bit positions count check bits). */
-#define ELM_SAFETY_IC_DATA_BITS 164
-#define ELM_SAFETY_IC_TAG_BITS  45
+#define ELM_SAFETY_IC_DATA_BITS 168
+#define ELM_SAFETY_IC_TAG_BITS  46
 /* MMU arrays: the next entry written takes the flip. Micro-TLB and L2 TLB word: D 0, U 1, X 2,
  * W 3, R 4, PPN 5-48, level 49-50, G 51, ASID 52-67, VPN 68-94, check bits 95-101. Walk cache
  * word: PPN 0-43, G 44, ASID 45-60, VPN[26:9] 61-78, kind 79, check bits 80-86. Records: address

@@ -92,7 +92,7 @@ F1      RAM data about 0.22 ns after the edge; tag compare of every way (44 bits
 F2      ``rsp_o`` from registers (no logic between the flops and the port).
 ======  ===================================================================================
 
-Way prediction: the tag RAMs are small and all are read on every access; only one 164-bit
+Way prediction: the tag RAMs are small and all are read on every access; only one 168-bit
 data RAM is read per access (a quarter of the data-array read energy in the Application
 configuration, half in Management). When the hit way is not the predicted way the response
 is ``hit = 0`` (no miss, no bus access) and the predictor entry of the set is rewritten;
