@@ -63,7 +63,9 @@ cross between the two clocks belong to the watchdog and go through the common sy
 cells inside the core; the integrator adds no crossing logic. ``rst_ni`` may be asserted alone:
 it also resets the watchdog's reference-clock side (through a reset synchronizer on
 ``clk_ref_i``), so a core held in reset never makes the watchdog expire, and the watchdog is off
-after the reset until software programs it again. Assert ``rst_ref_ni`` only together with
+after the reset until software programs it again. Assert ``rst_ni`` alone only while no AXI
+transaction is open (``axi_open_ids_o`` = 0 after the safe state), or reset or isolate the
+interconnect's side of the master port with it. Assert ``rst_ref_ni`` only together with
 ``rst_ni`` (release may differ): the watchdog's crossing cells need both of their sides reset
 together. The reference clock must run while the core is out of reset; the crossings
 are specified for a core clock between a fifth and about 85 times the reference clock
@@ -191,10 +193,12 @@ Protocol rules the L2 can rely on (the design is in ``doc/units/dcache.rst``, "S
   by an interrupt or a flush) has its B before the snoop's response, and a snoop that finds its
   line there answers ``hit`` = ``dirty`` = 1, its error in ``resp``; two write-backs of one line
   are never in flight on AXI together and leave in the order their data was read; a refill of the
-  line in flight is completed first, then the snoop acts on the refilled line; no new refill of
-  the line is issued while the snoop is open. The L2 must therefore serve the core's refills and
-  write-backs while a snoop to the same line is open (it must not wait for the snoop response to
-  answer them). Device accesses are never cached and never involve a snoop.
+  line in flight is completed first, then the snoop acts on the refilled line. A refill of a line
+  is issued only while no snoop of it is open, so while the L2 snoops a line again each time it
+  takes a response the core's access to that line may never complete: forward progress needs
+  gaps between the snoops of a line. The L2 must serve the core's refills and write-backs while
+  a snoop to the same line is open (it must not wait for the snoop response to answer them).
+  Device accesses are never cached and never involve a snoop.
 * A write-back that arrives for a line the L2 is invalidating is the line's newest data and
   arrives before the response.
 * ``hit`` = 0 means no copy and no write-back in flight for the line; clean lines leave the
@@ -328,7 +332,9 @@ Retire trace
 
 ``trace_o`` (``trace_t [Cfg.retire_width]``, output, ``clk_i``) gives one entry per retire slot
 per cycle: PC, instruction, privilege, register write, memory access and trap information
-(fields in ``rtl/pkg/elm_pkg.sv``). It is meant for verification and may be left unconnected.
+(fields in ``rtl/pkg/elm_pkg.sv``). ``mem_addr`` is the virtual address, ``insn`` the raw bits
+(a compressed instruction in [15:0]); a trap takes slot 0 with ``valid`` and ``trap`` set. It is
+meant for verification and may be left unconnected.
 
 File lists
 ----------

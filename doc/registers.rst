@@ -71,10 +71,13 @@ Addr     Name            Access  Reset         Fields and notes
 0x305    mtvec           RW      0             [63:2] base, [0] mode (0 direct, 1 vectored); bit 1
                                                reads zero
 0x306    mcounteren      RW      0             [31:0] counter enables for S mode
+0x30A    menvcfg         RW      0             [0] FIOM, [61] ADUE (hardware A/D update); other
+                                               bits read zero
 0x320    mcountinhibit   RW      0             [0] CY, [2] IR, [10:3] HPM3..HPM10 writable;
                                                others zero
 0x323-   mhpmevent3      RW      0             [3:0] event number (table below), 0 = none; WARL:
-0x32A    ..10                                  a value above 11 is stored as 0
+0x32A    ..10                                  a written value above 11 (the whole 64-bit value)
+                                               is stored as 0
 0x32B-   mhpmevent11     RW      0             read zero, writes ignored
 0x33F    ..31
 0x340    mscratch        RW      --            64 bits
@@ -84,7 +87,8 @@ Addr     Name            Access  Reset         Fields and notes
 0x344    mip             RW      0             [1] SSIP, [5] STIP, [9] SEIP: OR of the line and a
                                                software bit (writable); [3] MSIP, [7] MTIP,
                                                [11] MEIP: lines (RO); [16] bus error: set by the
-                                               imprecise write-back error, cleared by writing 0
+                                               imprecise write-back error or by a CSR write of 1,
+                                               cleared by writing 0
 0x3A0,   pmpcfg0, 2      RW      0             eight 8-bit entries each (regions 0-7, 8-15):
 0x3A2                                          [0] R, [1] W, [2] X, [4:3] A (0 OFF, 1 TOR,
                                                2 NA4, 3 NAPOT), [7] L; [6:5] read zero; W = 1
@@ -162,9 +166,9 @@ Event   Counts the cycles in which
 ======  =====================================================================================
 
 Rename stalls are counted as one event; the causes are not told apart, because the rename
-unit reports only its ready signal to the top level. Hardware update of the A and D bits is off (no
-``menvcfg.ADUE``): a leaf with A = 0, or D = 0 for a store, gives a page fault, as in Spike's
-default model.
+unit reports only its ready signal to the top level. With ``menvcfg.ADUE`` = 0 a leaf with A =
+0, or D = 0 for a store, gives a page fault; with ADUE = 1 the walker sets them (MMU document,
+"A/D update").
 
 Custom machine-mode safety registers
 ------------------------------------

@@ -359,6 +359,9 @@ output high from *d* + 4; with every source of ``elm_core``'s unit (``NumSrc`` =
 at most *d* + 11, inside the 16 cycles of the requirement. The exception is precise and is
 taken when the reader (integer queue) or the ROB head (others) may trap, like every
 exception.
+A corrupt register traps at every read until it is written, in the trap handler too, so a
+handler that saves the interrupted registers can trap again; the interrupted program is not
+resumed after a register-file error.
 
 Injection. While ``rf_inj_o[f].arm`` is high, the next write of physical register
 ``preg`` (any write port) stores its word with bit ``bit0`` (and ``bit1`` with ``double_flip``)
@@ -485,12 +488,13 @@ The acknowledges are sampled on ``clk_i``. For ``fault_fatal_o``:
   like the other outputs;
 * while the reference-clock flop is set (the core clock stopped after an expiry), an
   acknowledge edge clears only what the core-domain flop holds at that edge. An edge sampled
-  before the watchdog's event has set the core-domain flop (with the core clock stopped, or
-  within ``NumSrc`` + 5 core cycles of its restart) does not clear the watchdog's fault: the
-  output stays high and needs a new acknowledge edge. An edge after that clears the
-  core-domain flop, and ``fault_fatal_o`` falls when the reference-clock flop has handed over,
-  at most 3 reference cycles after the core-domain flop set (so an acknowledge 16 core cycles
-  or more after the restart of the core clock lowers the output within 3 reference cycles).
+  before the watchdog's event has set the core-domain flop (the core-domain flop is set
+  ``NumSrc`` + 5 core cycles after the core clock restarts at the latest) does not clear the
+  watchdog's fault: the output stays high and needs a new acknowledge edge. An edge after that
+  clears the core-domain flop, and ``fault_fatal_o`` falls when the reference-clock flop has
+  handed over, at most 3 reference cycles after the core-domain flop set (so an acknowledge 16
+  core cycles or more after the restart of the core clock lowers the output within 3 reference
+  cycles).
 
 A safety manager therefore acknowledges a fatal fault raised while the core clock was stopped
 after the core clock has run again for 16 cycles, or acknowledges again while the output is
