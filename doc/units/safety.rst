@@ -69,6 +69,9 @@ Port                         Dir  Type                            Function
 ``hw_err_req_o``             out  ``hw_err_req_t``                precise hardware-error request
 ``hw_err_ack_i``             in   logic                           commit took the request (one
                                                                   cycle)
+``flush_i``                  in   logic                           commit flush (``elm_commit``
+                                                                  ``flush_o``): every micro-op in
+                                                                  flight is squashed
 ``fault_corrected_o``        out  logic                           corrected fault (level)
 ``fault_corrected_ack_i``    in   logic                           its acknowledge
 ``fault_uncorrected_o``      out  logic                           uncorrected, contained fault
@@ -352,7 +355,8 @@ error):
   register. The reader cannot retire first: the request is valid in *d* + 2, and the reader,
   at the earliest, completes in *d* + 3. A device load at the ROB head whose address register
   failed may still make its device read before the trap (an at-head access is not
-  interruptible).
+  interruptible). A commit flush that squashes the reader (the trap of an integer-queue reader
+  of the same register, for example) drops the request.
 
 The record and ``fault_uncorrected_o`` follow the event: written at the end of *d* + 3, the
 output high from *d* + 4; with every source of ``elm_core``'s unit (``NumSrc`` = 8) waiting,
@@ -505,9 +509,20 @@ Precise hardware-error request
 
 ``hw_err_req_t``: ``valid`` and ``tval`` (64 bits: the event's address, zero-extended).
 Any array event with ``uncorrectable && trap`` in cycle *d* sets ``valid`` at the end of *d*
-(lowest port first, independent of the record queue), with its address. While ``valid`` is
-high a second such event does not replace the first (it is recorded); an event in the cycle of
-``hw_err_ack_i`` sets a new request.
+(lowest port first, independent of the record queue), with its address. An event of a register
+file (source 8 or 9) belongs to the micro-op that read the register; the others (dirty data
+lost: a tag-parity error in a dirty line, a double-bit word written back) belong to no
+instruction. While ``valid`` is high a second such event does not replace the first (it is
+recorded). The request ends at the edge of ``hw_err_ack_i``; a register read's request also
+ends at the edge of ``flush_i``, which squashes its reader (it reads the register again if it
+executes again). A register-file event in the cycle of ``flush_i`` sets no request (its reader
+read in the cycle before and is squashed); any other event in the cycle of ``hw_err_ack_i`` or
+of that ``flush_i`` sets a new request. So a register-file event in the cycle of
+``hw_err_ack_i`` is dropped by the trap's flush in the next cycle, and only an event of no
+instruction is taken again at the handler. An event of no instruction while a register read's
+request waits makes that request one that ``flush_i`` does not end (its ``tval`` stays the
+register). A request whose reader is squashed by a branch misprediction stays (the unit sees
+only commit's flush) and is taken at the ROB head.
 
 Commit behaviour (``elm_commit``, inputs ``hw_err_i`` and ``hw_err_tval_i``, output
 ``hw_err_ack_o``): while ``hw_err_req_o.valid`` is high, commit
@@ -689,7 +704,8 @@ What the tests must show
   gives one corrected record with the source, the entry index (L2 TLB: set and way) and the
   code syndrome; ``fault_corrected_o`` rises.
 * Hardware-error request: a ``trap`` event raises ``hw_err_req_o`` in the next cycle with its
-  address, held until ``hw_err_ack_i``.
+  address, held until ``hw_err_ack_i``; a register-file event's request also ends at
+  ``flush_i``, and one in the cycle of ``flush_i`` raises none.
 * Watchdog with the two clocks at unrelated frequencies (400 and 100 MHz, and other ratios
   inside the limits): retirements keep it quiet; no retirement for the timeout fires one fatal
   record; WFI and halt pause it; timeout 0 disables it; a new timeout written while counting
@@ -776,6 +792,7 @@ Unit port                             Connection
 ``wfi_i``                             ``elm_commit`` ``wfi_o`` (a completed WFI waits at the head)
 ``hw_err_req_o``, ``hw_err_ack_i``    ``elm_commit`` ``hw_err_i``, ``hw_err_tval_i``,
                                       ``hw_err_ack_o``
+``flush_i``                           ``elm_commit`` ``flush_o``
 ``core_halt_o``                       ``elm_commit`` ``halt_i`` (no head event: nothing retires, no
                                       trap or interrupt) and the fetch port: the I-cache request
                                       and ready are both held low, so the front end issues no new

@@ -11,7 +11,8 @@
 //   d + 3 (up to d + 2 + NumSrc with every source waiting). Safe state: halt and quiesce one
 //   cycle after the request, grant two cycles after bus_idle_i rises in the quiesce state.
 // Handshakes: fault outputs are levels cleared by the rising edge of their acknowledge;
-//   hw_err_req_o is held until hw_err_ack_i; safe_state_grant_o is held while requested.
+//   hw_err_req_o is held until hw_err_ack_i (a register read's, until flush_i at the latest);
+//   safe_state_grant_o is held while requested.
 //   csr_rsp_o answers csr_req_i in the same cycle. Specified in doc/units/safety.rst.
 module elm_safety
   import elm_safety_pkg::*;
@@ -48,6 +49,7 @@ module elm_safety
     input logic wfi_i,  // commit waits in WFI
     output hw_err_req_t hw_err_req_o,  // take ExcHardwareError before the head instruction
     input logic hw_err_ack_i,  // commit decided that trap (one cycle)
+    input logic flush_i,  // commit flush: every micro-op in flight is squashed
     output logic core_halt_o,  // stop fetch, retirement and traps
     // ---- Fault reporting and safe state -------------------------------------------------------
     output logic fault_corrected_o,  // a corrected error was recorded (level until ack)
@@ -219,17 +221,31 @@ module elm_safety
   // Precise hardware-error request
   // ---------------------------------------------------------------------------------------------
   logic           [ NumErrPorts-1:0] trap_ev;
+  logic           [ NumErrPorts-1:0] trap_uop;  // the event is a micro-op's register read
+  logic                              trap_kept_any;  // an event that belongs to no micro-op
   logic           [PortIdxWidth-1:0] trap_idx;
   logic                              trap_any;
   logic                              hw_err_vld_q;
   logic                              hw_err_vld_d;
+  logic                              hw_err_uop_q;  // the request is a micro-op's register read
+  logic                              hw_err_uop_d;
+  logic                              hw_err_drop;  // the request's micro-op is flushed
   logic                              hw_err_load;
   elm_pkg::xlen_t                    hw_err_tval_q;
 
+  // A register-file event belongs to the micro-op that read the register. Every commit flush
+  // squashes every micro-op in flight, so the flush of a trap taken for another instruction
+  // squashes that reader too, and an event in the flush cycle comes from a read in the cycle
+  // before it (reads in the flush cycle are dropped): such a request is dropped, and the
+  // reader, executed again, reads the register again. Other trapping events (dirty data lost)
+  // belong to no instruction and are kept until their own trap.
   always_comb begin : trap_events
     for (int p = 0; p < NumErrPorts; p++) begin
-      trap_ev[p] = arr_err_i[p].err.valid && arr_err_i[p].err.uncorrectable && arr_err_i[p].trap;
+      trap_uop[p] = (arr_err_i[p].src == SrcIntPrf) || (arr_err_i[p].src == SrcFpPrf);
+      trap_ev[p] = arr_err_i[p].err.valid && arr_err_i[p].err.uncorrectable && arr_err_i[p].trap
+                   && !(trap_uop[p] && flush_i);
     end
+    trap_kept_any = |(trap_ev & ~trap_uop);
   end
 
   elm_prio_enc #(
@@ -241,9 +257,19 @@ module elm_safety
   );
 
   // A request waiting for commit is not replaced (the later error is recorded); an event in
-  // the acknowledge cycle is a new request.
-  assign hw_err_load  = trap_any && (!hw_err_vld_q || hw_err_ack_i);
-  assign hw_err_vld_d = hw_err_load || (hw_err_vld_q && !hw_err_ack_i);
+  // the acknowledge cycle, or in the flush cycle that drops a register read's request, is a
+  // new request. An event of no instruction makes a waiting register read's request one that
+  // a flush keeps, so that its trap is still taken.
+  assign hw_err_drop  = hw_err_vld_q && hw_err_uop_q && flush_i;
+  assign hw_err_load  = trap_any && (!hw_err_vld_q || hw_err_ack_i || hw_err_drop);
+  assign hw_err_vld_d = hw_err_load || (hw_err_vld_q && !hw_err_ack_i && !hw_err_drop);
+
+  always_comb begin : hw_err_uop_next
+    hw_err_uop_d = hw_err_uop_q && !trap_kept_any;
+    if (hw_err_load) begin
+      hw_err_uop_d = !trap_kept_any;
+    end
+  end
 
   always_ff @(posedge clk_i) begin : hw_err_data_regs
     if (hw_err_load) begin
@@ -341,6 +367,7 @@ module elm_safety
       fault_q      <= '0;
       ack_q        <= '0;
       hw_err_vld_q <= 1'b0;
+      hw_err_uop_q <= 1'b0;
       wdt_flag_q   <= 1'b0;
       state_q      <= SafeRun;
       fatal_req_q  <= 1'b0;
@@ -352,6 +379,7 @@ module elm_safety
       fault_q      <= fault_d;
       ack_q        <= ack;
       hw_err_vld_q <= hw_err_vld_d;
+      hw_err_uop_q <= hw_err_uop_d;
       wdt_flag_q   <= wdt_flag_d;
       state_q      <= state_d;
       fatal_req_q  <= fatal_req_d;
@@ -415,10 +443,16 @@ module elm_safety
 
   a_hw_err_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (hw_err_vld_q && !hw_err_ack_i) |=> (hw_err_vld_q && $stable(
+    (hw_err_vld_q && !hw_err_ack_i && !hw_err_drop) |=> (hw_err_vld_q && $stable(
       hw_err_tval_q
   )))
   else $error("elm_safety: hardware-error request changed before its acknowledge");
+  // No request of a register read outlives the flush that squashes the reader, nor comes from
+  // an event in the flush cycle.
+  a_hw_err_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_i |=> !(hw_err_vld_q && hw_err_uop_q))
+  else $error("elm_safety: hardware-error request of a flushed register read left");
   a_hw_err_ack :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hw_err_ack_i |-> hw_err_vld_q)
   else $error("elm_safety: hardware-error acknowledge without a request");
@@ -472,7 +506,7 @@ module elm_safety
   end
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {fault_q, hw_err_vld_q, halt_q, grant_q, bus_timeout_o}
+      {fault_q, hw_err_vld_q, hw_err_uop_q, halt_q, grant_q, bus_timeout_o}
   ))
   else $error("elm_safety: control output unknown");
   /* verilator lint_on SYNCASYNCNET */

@@ -925,6 +925,7 @@ module elm_core
       .wfi_i(wfi_wait),
       .hw_err_req_o(hw_err_req),
       .hw_err_ack_i(hw_err_ack),
+      .flush_i(flush),
       .core_halt_o(core_halt),
       .fault_corrected_o(fault_corrected_o),
       .fault_corrected_ack_i(fault_corrected_ack_i),
