@@ -81,16 +81,27 @@ synth:
 	  NUM_CORES=$(JOBS) synth
 
 # Static timing of the netlist that make synth produced for SYN_CFG_ID (OpenROAD, slow corner,
-# ideal clocks, no wires, reset ports excluded): per unit, the worst setup path and its slack.
-# Exits 1 when a file or a report section is missing, 2 when a unit misses the 2.5 ns clock.
+# ideal clocks, no wires, reset ports excluded): per unit and for the outputs, the worst setup path
+# over every path group and its slack. Exits 1 when a file is missing, a unit's line or the
+# verdict line is missing from the report or a slack is not a number, 2 when a unit or an output
+# misses the 2.5 ns clock. STA_RESULTS may name another build's results folder.
 STA_UNITS  := frontend icache decode rename issue exec fpu lsu dcache_ptw dcache commit mmu biu safety
 STA_RESULTS = $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)/results/asap7/elm_core_cfg$(SYN_CFG_ID)/base
+STA_RPT     = $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)/sta.rpt
 sta:
-	@mkdir -p $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)
+	@mkdir -p $(dir $(STA_RPT))
 	ELM_NETLIST=$(STA_RESULTS)/1_synth.odb ELM_SDC=$(CURDIR)/syn/elm_core.sdc \
 	  ELM_UNITS="$(STA_UNITS)" FLOW_HOME=$(FLOW_HOME) \
-	  openroad -no_init -exit syn/sta.tcl 2>&1 | tee $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)/sta.rpt; \
-	  exit $${PIPESTATUS[0]}
+	  openroad -no_init -exit syn/sta.tcl 2>&1 | tee $(STA_RPT); \
+	  rc=$${PIPESTATUS[0]}; \
+	  for u in $(STA_UNITS); do \
+	    grep -q "^sta: unit $$u " $(STA_RPT) || { echo "sta: FAIL: no line for unit $$u"; rc=1; }; \
+	  done; \
+	  grep -q '^sta: outputs ' $(STA_RPT) || { echo "sta: FAIL: no line for the outputs"; rc=1; }; \
+	  if [ $$rc -eq 0 ] && [ "$$(tail -n 1 $(STA_RPT))" != "sta: PASS" ]; then \
+	    echo "sta: FAIL: no verdict line in $(STA_RPT)"; rc=1; \
+	  fi; \
+	  exit $$rc
 
 # Layout of the smallest shipped configuration (Management), unit by unit (past 40,000 cells the
 # core is laid out per unit): for each unit of PNR_UNITS the stock flow from synthesis to the

@@ -1,11 +1,14 @@
 # Static timing of the synthesized netlist of elm_core_top (make sta), ASAP7 slow corner.
 # Reads the netlist database that make synth left in the flow's results folder, the slow-corner RVT
-# standard-cell and macro Liberty files and the project's SDC, then prints, per unit, the worst
-# setup path into that unit's register and macro data pins: slack, start point, end point, and
-# the full path. What this excludes, printed at the top of the report: the reset ports (resets
-# are unbuffered before placement), clock latency and skew (ideal clocks) and wires (no
-# placement, no parasitics); hold is not checked. A unit without endpoints, a missing file or
-# an unconstrained endpoint set stops the script with status 1; negative slack gives status 2.
+# standard-cell and macro Liberty files and the project's SDC, then judges, per unit, the worst
+# setup path into that unit's register and macro data pins over every path group (core clock,
+# reference clock, the clock-crossing bound), and the worst path to the output ports, and prints
+# each with its slack, start point, end point and full path. What this excludes, printed at the
+# top of the report: the reset ports (resets are unbuffered before placement), clock latency and
+# skew (ideal clocks) and wires (no placement, no parasitics); hold is not checked. A unit without
+# endpoints, a missing file, an unconstrained endpoint set or a slack that is not a number stops
+# the script with status 1; negative slack in a unit or at the outputs gives status 2. The last
+# line is "sta: PASS" only when every unit and the outputs were timed and none is negative.
 # Environment: ELM_NETLIST (the flow's 1_synth.odb), ELM_SDC, ELM_UNITS (instance names under
 # u_core).
 
@@ -50,26 +53,50 @@ foreach pin [all_registers -data_pins] {
     if {[info exists unit_eps($unit)]} { lappend unit_eps($unit) $pin }
   }
 }
+# The worst path of an endpoint set: one path per path group (core clock, reference clock, the
+# clock-crossing bound), and of those the one with the smallest slack. Fails unless every slack
+# is a number.
+proc worst_path {what eps} {
+  set paths [find_timing_paths -path_delay max -to $eps -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} { fail "$what: no constrained path" }
+  set worst ""
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if {![string is double -strict $slack] || $slack eq "INF" || abs($slack) > 1e20} {
+      fail "$what: slack '$slack' is not a number (unconstrained)"
+    }
+    if {$worst eq "" || $slack < [get_property $worst slack]} { set worst $path }
+  }
+  return [list $worst [llength $paths]]
+}
+
+proc judge {what eps} {
+  lassign [worst_path $what $eps] path groups
+  set slack [get_property $path slack]
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  puts [format "sta: %-17s endpoints %6d  groups %d  worst slack %8.1f ps  from %s  to %s" \
+    $what [llength $eps] $groups $slack $start $end]
+  return $slack
+}
+
 set total 0
-set failing 0
+set failing {}
 foreach unit $units {
   set eps $unit_eps($unit)
   if {[llength $eps] == 0} { fail "unit $unit: no register endpoints found" }
-  set paths [find_timing_paths -path_delay max -to $eps -group_path_count 1]
-  if {[llength $paths] == 0} { fail "unit $unit: no constrained path" }
-  set path [lindex $paths 0]
-  set slack [get_property $path slack]
-  if {$slack eq "" || $slack eq "INF"} { fail "unit $unit: unconstrained" }
-  set start [get_full_name [get_property $path startpoint]]
-  set end [get_full_name [get_property $path endpoint]]
-  puts [format "sta: unit %-12s endpoints %6d  worst slack %8.1f ps  from %s  to %s" \
-    $unit [llength $eps] $slack $start $end]
+  set slack [judge "unit $unit" $eps]
   incr total
-  if {$slack < 0} { incr failing }
+  if {$slack < 0} { lappend failing $unit }
 }
+set outs [all_outputs]
+if {[llength $outs] == 0} { fail "no output ports" }
+set out_slack [judge "outputs" $outs]
+if {$out_slack < 0} { lappend failing outputs }
 foreach unit $units {
-  puts "sta: worst path of unit $unit"
-  report_checks -path_delay max -to $unit_eps($unit) -format full -digits 1 -group_path_count 1
+  puts "sta: worst path of unit $unit, per path group"
+  report_checks -path_delay max -to $unit_eps($unit) -format full -digits 1 -group_path_count 1 \
+    -sort_by_slack
 }
 # Area per unit: cells, flops and cell area (square micrometres) of every instance under
 # u_core/u_<unit>; instances of no unit (glue flattened into elm_core) are counted as "other".
@@ -100,11 +127,12 @@ foreach unit [concat $units other] {
   puts [format "sta: area %-12s cells %8d  flops %7d  area %10.1f um2" \
     $unit $cells($unit) $flops($unit) $area($unit)]
 }
-puts "sta: outputs"
-report_checks -path_delay max -to [all_outputs] -format full -digits 1 -group_path_count 1
-puts "sta: $total units timed, $failing with negative slack"
-if {$failing > 0} {
-  puts "sta: FAIL: the 2500 ps core-clock target is missed in $failing units"
+puts "sta: worst path to the outputs, per path group"
+report_checks -path_delay max -to $outs -format full -digits 1 -group_path_count 1 -sort_by_slack
+puts "sta: $total units and the outputs timed, [llength $failing] with negative slack"
+if {[llength $failing] > 0} {
+  puts "sta: FAIL: the 2500 ps core-clock target is missed in: [join $failing {, }]"
   exit 2
 }
+puts "sta: PASS"
 exit 0
