@@ -111,7 +111,9 @@ sta:
 PNR_CFG_ID ?= 1
 PNR_UNITS  ?= elm_safety elm_biu elm_decode elm_exec elm_mmu elm_rename elm_fpu elm_dcache_ptw \
               elm_icache elm_dcache elm_lsu elm_commit elm_issue elm_frontend
-PNR_PARAMS_elm_biu    := NumPorts 4
+# elm_biu: four requester ports; InstrPorts bit 3 (the I-cache port, AxPROT[2]) and PrivPorts
+# bit 2 (the device port, AxPROT[0] from the access's privilege), as masks in decimal.
+PNR_PARAMS_elm_biu    := NumPorts 4 InstrPorts 8 PrivPorts 4
 PNR_PARAMS_elm_safety := NumErrPorts 8
 PNR_WORK = $(CURDIR)/$(BUILD_DIR)/pnr/$*
 .PHONY: pnr
