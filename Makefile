@@ -105,9 +105,12 @@ sta:
 
 # Layout of the smallest shipped configuration (Management), unit by unit (past 40,000 cells the
 # core is laid out per unit): for each unit of PNR_UNITS the stock flow from synthesis to the
-# final report with syn/pnr.mk and syn/elm_unit.sdc, then syn/pnr_check.py (every net routed, no
-# DRC violation, no negative setup or hold slack at the slow and fast corners). Runs outside CI.
-# PNR_PARAMS_<unit> are the unit's integer parameters as rtl/top/elm_core.sv sets them.
+# final report with syn/pnr.mk and syn/elm_unit.sdc, the worst slack per corner of the routed
+# layout (syn/pnr_corners.tcl), then syn/pnr_check.py (every net routed, no DRC violation, no
+# negative setup or hold slack at the slow and fast corners). Runs outside CI.
+# PNR_PARAMS_<unit> are the parameters other than Cfg and the type parameters (whose defaults are
+# the types elm_core passes) that rtl/top/elm_core.sv sets on the unit's instance, with the
+# values it sets for the Management configuration; the other units take only Cfg there.
 PNR_CFG_ID ?= 1
 PNR_UNITS  ?= elm_safety elm_biu elm_decode elm_exec elm_mmu elm_rename elm_fpu elm_dcache_ptw \
               elm_icache elm_dcache elm_lsu elm_commit elm_issue elm_frontend
@@ -124,6 +127,10 @@ pnr-%:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk ELM_ROOT=$(CURDIR) \
 	  ELM_CFG_ID=$(PNR_CFG_ID) ELM_UNIT=$* ELM_UNIT_PARAMS="$(PNR_PARAMS_$*)" \
 	  ELM_FILES_F=$(CURDIR)/$(BUILD_DIR)/syn/files.f WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS) finish
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk ELM_ROOT=$(CURDIR) \
+	  ELM_CFG_ID=$(PNR_CFG_ID) ELM_UNIT=$* ELM_UNIT_PARAMS="$(PNR_PARAMS_$*)" \
+	  ELM_FILES_F=$(CURDIR)/$(BUILD_DIR)/syn/files.f WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS) \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners run
 	python3 syn/pnr_check.py $(PNR_WORK)/logs/asap7/$*_cfg$(PNR_CFG_ID)/base $*
 
 include dv/dv.mk

@@ -1,12 +1,41 @@
-# Timing constraints of one unit of elm_core for make pnr (units: ps). The clocks and the clock
-# crossing rule of syn/elm_core.sdc; a unit has clk_i and, for the safety unit only, clk_ref_i.
-# Every other port is given 20 % of the core period as external delay against the core clock:
-# a unit's neighbours inside elm_core take part of the cycle on each side, and this budget is the
-# one the top level gives its own ports.
+# Timing constraints of one unit of elm_core for make pnr (units: ps, fF). The clocks and the
+# clock crossing rule of syn/elm_core.sdc; a unit has clk_i and, for the safety unit only,
+# clk_ref_i.
+#
+# Port budget: a path between two units starts at a register of the driving unit and ends at a
+# register of the receiving unit, and each unit is laid out alone with this file. Each side gets
+# half of its clock's period: an output's external delay is the receiving unit's half, an
+# input's external delay the driving unit's half, so the two sides of one inter-unit path sum to
+# the period. Both sides also carry the clock uncertainty below.
+# A pass-through path (input to output with no register, e.g. a ready signal or the walker
+# port's lookup and response muxes) lies between two neighbours that already have a half each:
+# the split leaves it nothing. It is held to ft_budget of its own (a set_max_delay, in which
+# OpenSTA counts both port delays); its three parts together are timed only by make sta on the
+# whole core.
+# Hold: a neighbour's output changes no earlier than min_delay after the clock edge; each unit
+# assumes that of its inputs and guarantees it at its outputs.
 
 set core_period 2500
 set ref_period  10000
-set io_pct      0.2
+set io_share    0.5
+
+# Pass-through budget: 10 % of the core period, a few gates and the port buffers.
+set ft_budget   250
+# Earliest change of a neighbour's output: below the fast-corner clock-to-output of the
+# platform's smallest flop (DFFHQNx1, 29 ps unloaded), i.e. a flop that drives the port directly.
+set min_delay   20
+# Setup uncertainty: the unit's clock tree is built alone, so the skew between its tree and its
+# neighbours' in the core and the clock source's jitter are not in the run: 2 % of the period.
+set setup_unc   50
+# Hold uncertainty: the same inter-unit skew; jitter does not act between a launch and a capture
+# on one edge.
+set hold_unc    20
+# Output load: four x1 gate inputs of the receiving unit (about 0.6 fF each) and 45 um of
+# wire between the units at the platform's signal-wire figure (0.173 fF/um, setRC.tcl).
+set port_load   10
+# Driving cell: the flow buffers every unit output with the platform's minimum buffer
+# (MIN_BUF_CELL_AND_PORTS, BUFx2), so that cell drives each input.
+set drive_cell  BUFx2_ASAP7_75t_R
 
 create_clock -name clk_core -period $core_period [get_ports clk_i]
 set has_ref [llength [get_ports -quiet clk_ref_i]]
@@ -19,9 +48,21 @@ if {$has_ref} {
   set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_ref]
   set_false_path -hold -from [get_clocks clk_ref] -to [get_clocks clk_core]
 }
+set_clock_uncertainty -setup $setup_unc [all_clocks]
+set_clock_uncertainty -hold $hold_unc [all_clocks]
 
-set_input_delay  [expr {$core_period * $io_pct}] -clock clk_core [all_inputs -no_clocks]
-set_output_delay [expr {$core_period * $io_pct}] -clock clk_core [all_outputs]
+set core_io [expr {$core_period * $io_share}]
+set_input_delay  -max $core_io -clock clk_core [all_inputs -no_clocks]
+set_input_delay  -min $min_delay -clock clk_core [all_inputs -no_clocks]
+set_output_delay -max $core_io -clock clk_core [all_outputs]
+set_output_delay -min [expr {-$min_delay}] -clock clk_core [all_outputs]
+# rst_ref_ni comes from a reference-clock register in elm_core: the same rule on that clock (the
+# later set_input_delay on that port replaces the core-clock one).
 if {$has_ref && [llength [get_ports -quiet rst_ref_ni]]} {
-  set_input_delay [expr {$ref_period * $io_pct}] -clock clk_ref [get_ports rst_ref_ni]
+  set_input_delay -max [expr {$ref_period * $io_share}] -clock clk_ref [get_ports rst_ref_ni]
+  set_input_delay -min $min_delay -clock clk_ref [get_ports rst_ref_ni]
 }
+set_max_delay [expr {$core_period + $ft_budget}] -from [all_inputs -no_clocks] -to [all_outputs]
+
+set_driving_cell -lib_cell $drive_cell -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
