@@ -7,13 +7,19 @@
 # half of its clock's period: an output's external delay is the receiving unit's half, an
 # input's external delay the driving unit's half, so the two sides of one inter-unit path sum to
 # the period. Both sides also carry the clock uncertainty below.
+# Port delays count from the clock at one of the unit's own registers (-reference_pin, a
+# register clocked straight from the clock port): the neighbour's registers are taken to see the
+# clock when this unit's do (the core's clock tree balances the units' sinks), so after clock
+# tree synthesis a port path is neither credited nor charged with this unit's insertion delay,
+# at each corner. Before it the clock is ideal and the reference latency is 0.
 # A pass-through path (input to output with no register, e.g. a ready signal or the walker
 # port's lookup and response muxes) lies between two neighbours that already have a half each:
-# the split leaves it nothing. It is held to ft_budget of its own (a set_max_delay, in which
-# OpenSTA counts both port delays); its three parts together are timed only by make sta on the
-# whole core.
-# Hold: a neighbour's output changes no earlier than min_delay after the clock edge; each unit
-# assumes that of its inputs and guarantees it at its outputs.
+# the split leaves it nothing. It is held to ft_budget of its own by a set_max_delay, in which
+# OpenSTA counts both port delays and, on the input side, the reference register's clock latency
+# (so after clock tree synthesis it gets ft_budget less that latency); its three parts together
+# are timed only by make sta on the whole core.
+# Hold: a neighbour's output changes no earlier than min_delay after the clock edge at its
+# registers; each unit assumes that of its inputs and guarantees it at its outputs.
 
 set core_period 2500
 set ref_period  10000
@@ -51,16 +57,34 @@ if {$has_ref} {
 set_clock_uncertainty -setup $setup_unc [all_clocks]
 set_clock_uncertainty -hold $hold_unc [all_clocks]
 
+# A register clock pin on the clock port's own net (not one behind a clock gate).
+proc elm_reference_pin {clock_port} {
+  foreach pin [all_registers -clock_pins] {
+    set net [get_nets -quiet -of_objects $pin]
+    if {$net eq ""} { continue }
+    if {[get_full_name $net] eq $clock_port} { return $pin }
+  }
+  error "elm_unit.sdc: no register clocked straight from $clock_port"
+}
+set core_ref [elm_reference_pin clk_i]
+
+# rst_ref_ni comes from a reference-clock register in elm_core: the same rule on that clock.
+set ref_in {}
+if {$has_ref} { set ref_in [get_ports -quiet rst_ref_ni] }
+set core_in {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_full_name $port] ne "rst_ref_ni"} { lappend core_in $port }
+}
 set core_io [expr {$core_period * $io_share}]
-set_input_delay  -max $core_io -clock clk_core [all_inputs -no_clocks]
-set_input_delay  -min $min_delay -clock clk_core [all_inputs -no_clocks]
-set_output_delay -max $core_io -clock clk_core [all_outputs]
-set_output_delay -min [expr {-$min_delay}] -clock clk_core [all_outputs]
-# rst_ref_ni comes from a reference-clock register in elm_core: the same rule on that clock (the
-# later set_input_delay on that port replaces the core-clock one).
-if {$has_ref && [llength [get_ports -quiet rst_ref_ni]]} {
-  set_input_delay -max [expr {$ref_period * $io_share}] -clock clk_ref [get_ports rst_ref_ni]
-  set_input_delay -min $min_delay -clock clk_ref [get_ports rst_ref_ni]
+set_input_delay -max $core_io -clock clk_core -reference_pin $core_ref $core_in
+set_input_delay -min $min_delay -clock clk_core -reference_pin $core_ref $core_in
+set_output_delay -max $core_io -clock clk_core -reference_pin $core_ref [all_outputs]
+set_output_delay -min [expr {-$min_delay}] -clock clk_core -reference_pin $core_ref [all_outputs]
+if {[llength $ref_in]} {
+  set ref_ref [elm_reference_pin clk_ref_i]
+  set ref_io [expr {$ref_period * $io_share}]
+  set_input_delay -max $ref_io -clock clk_ref -reference_pin $ref_ref $ref_in
+  set_input_delay -min $min_delay -clock clk_ref -reference_pin $ref_ref $ref_in
 }
 set_max_delay [expr {$core_period + $ft_budget}] -from [all_inputs -no_clocks] -to [all_outputs]
 
