@@ -120,16 +120,27 @@ EX (AG)     head index and permission,      clock to output of commit's flops; t
 Measured timing
 ~~~~~~~~~~~~~~~
 
-``make synth SYN_CFG_ID=1`` followed by ``make sta SYN_CFG_ID=1`` (slow corner, RVT cells and
-the platform's macros, ideal clocks, no wires, reset ports and asynchronous set/reset pins
-excluded, setup only) on the Management netlist (838,855 cells) of the revision with the
-registered head permission, FENCE.I clean request and at-head flags, before the D-cache rules,
-load parking, prefetch training rule, linked return stack and safety changes that followed it:
-worst slack at 400 MHz per unit, in picoseconds; "before" is the revision before the registered
-head information (with the registered replay candidates).
+``make sta SYN_CFG_ID=1`` times the netlist of ``make synth SYN_CFG_ID=1`` (slow corner, RVT cells
+and the platform's macros, ideal clocks, no wires, reset ports and asynchronous set/reset pins
+excluded, setup only): per unit, the worst path into the unit's register and macro data pins
+over every path group (core clock, reference clock, the clock-crossing bound), and the worst path
+to the core's outputs.
+
+This revision has not been timed: its Management synthesis had not finished when these figures
+were written. The table is from ``make sta SYN_CFG_ID=1`` on the Management netlist (838,855
+cells) of the revision with the registered head permission, FENCE.I clean request and at-head
+flags, before the D-cache rules, load parking, prefetch training rule, linked return stack and
+safety changes that followed it, with the script before it judged every path group: it took
+each unit's first path group and did not count the outputs. Only the safety unit has endpoints
+in more than one group (its reference-clock registers and the crossing bound; from the design,
+not re-measured), so the other figures are their units' worst paths; the safety unit's figure
+of that run (+2282 ps, a reference-clock synchronizer) is its crossing bound, and neither its
+core-clock paths nor the outputs were judged. Worst slack at 400 MHz per unit, in picoseconds;
+"before" is the revision before the registered head information (with the registered replay
+candidates).
 
 ==============  ======  ======  ====================================================
-Unit            Slack   Before  Worst path now (end point)
+Unit            Slack   Before  Worst path then (end point)
 ==============  ======  ======  ====================================================
 front end       +415    +322    block-buffer count to the fetch queue's entries
 I-cache         +475    +494    BTB F1 bank register to the data macro's enable
@@ -145,16 +156,16 @@ D-cache         +231    -142    commit's flush register to the flop tag copies
 commit          +364    +363    LQ head to the ROB's FP flags
 MMU             +676    +673    BTB F1 bank register to the I-TLB hit register
 bus interface   +1065   +1094   R slice pointer to the ID table
-safety          +2282   +2282   a reference-clock synchronizer (crossing held to one
-                                core period)
+safety          --      --      not judged (the crossing bound's +2282 only)
+outputs         --      --      not judged
 ==============  ======  ======  ====================================================
 
-Every unit meets 2.5 ns in this measurement; the D-cache's miss before started at the ROB head
+No unit judged in that run missed 2.5 ns; the D-cache's miss before started at the ROB head
 (commit's head information to the LSU, the AG stage's head check and the walker port's lock
 compare in one cycle), which the registered head permission and FENCE.I clean request took out.
-The revision that followed (the D-cache rules, load parking, the prefetch training rule, the
-linked return stack and the safety changes) has not been timed, and the figures are without
-wires. The Application configuration has not been timed (``doc/known_issues.rst``).
+The figures are without wires. The Application configuration has not been timed
+(``doc/known_issues.rst``). The layouts of ``make pnr`` time each unit alone with
+``syn/elm_unit.sdc`` (``doc/known_issues.rst``).
 
 Unit boundaries
 ---------------
@@ -322,13 +333,13 @@ Resume buffer         4 windows           4 windows            --     flops: com
                                                                       redirect
 Fetch queue           8 x 4 slots         8 x 2 slots          --     flops: ring read 4 slots a
                                                                       cycle
-I-cache tag (per way) 128 x 46            64 x 46              1      RAM macro (ForceMacro);
-                                                                      Management 2 x fakeram_32x46
+I-cache tag           128 x 46            64 x 46              1      RAM macro (ForceMacro);
+(per way)                                                             Management 2 x fakeram_32x46
 I-cache data bank     256 x 168           128 x 168            1      RAM macro (over 4,096 bits)
 (2 per way)
 I-cache valid bits    128 x 4             64 x 2               --     flops: flash invalidate
-I-cache way predictor 128 x 2             64 x 1               --     flops: read before the tag
-                                                                      RAM address settles
+I-cache way           128 x 2             64 x 1               --     flops: read before the tag
+predictor                                                             RAM address settles
 ====================  ==================  ===================  =====  ============================
 
 Other units' wrapper arrays (not marked ``ForceMacro``; flops up to 4,096 bits, macros above,

@@ -1927,6 +1927,42 @@ order, and the first failure message of the killing test):
   ``[SetIdxLsb+1+:SetW];``. ``unit:dc_mgmt_rand_1``: killed (MISMATCH: watchdog: no operation
   retired or drained for 20000 cycles).
 
+Sign-off runs
+-------------
+
+Runs of ``make sta`` and ``make pnr`` (OpenROAD-flow-scripts with ASAP7, OpenROAD 26Q2), each
+with the revision it measured.
+
+``make sta`` on a small netlist (the script of ``syn/sta.tcl`` before and after it judged the
+worst path over every path group; the netlist was built in a scratch folder, not in the
+repository): ``elm_core_top`` holding ``u_core/u_safety`` with five ``DFFHQNx1`` flops under
+``syn/elm_core.sdc``: a reference-clock flop into a core-clock flop through 20 ``BUFx2`` (the
+crossing, held to 2,500 ps by ``set_max_delay``), a core-clock flop into another through 96
+``BUFx2``, and a core-clock flop to the output port through 75 ``BUFx2``. Run as ``make sta
+STA_UNITS=safety STA_RESULTS=<folder of its database> STA_RPT=<report>`` and, for the old
+script, the same ``openroad`` command with the old ``syn/sta.tcl``:
+
+==============================  =================================  ===========================
+Figure                          Old script                         New script
+==============================  =================================  ===========================
+unit ``safety``                 +1,890.3 ps (the crossing, group   -124.6 ps (core clock,
+                                "path delay", returned first)      worst of 2 groups)
+core-clock path (second group)  -124.6 ps, printed, not judged     judged
+output port                     -57.7 ps, printed, not counted     -57.7 ps, counted
+verdict                         exit 0, "0 with negative slack"    exit 2, FAIL: safety,
+                                                                   outputs
+==============================  =================================  ===========================
+
+The same netlist with 60 and 40 buffers in the two core-clock chains passes with the new
+script (+829.8 ps and +843.7 ps, last line ``sta: PASS``, exit 0); a unit with no endpoints
+(``STA_UNITS="safety biu"``) and a missing database each fail ``make sta`` with their reason.
+
+``make pnr-elm_decode`` with the first form of the unit constraints (port delays counted from the
+ideal clock edge, minimum input delay 20 ps): stopped in clock tree synthesis (the resizer's
+buffer limit, ``RSZ-0060``, after 985 hold buffers): every input-to-register path then had to
+cover the unit's whole clock insertion delay (worst hold -157.9 ps, a reset pin). The port
+delays now count from the clock at one of the unit's registers (``syn/elm_unit.sdc``).
+
 Not built yet
 -------------
 
