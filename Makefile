@@ -81,26 +81,42 @@ synth:
 	  NUM_CORES=$(JOBS) synth
 
 # Static timing of the netlist that make synth produced for SYN_CFG_ID (OpenROAD, slow corner,
-# ideal clocks, no wires, reset ports excluded): per unit, the worst setup path and its slack.
-# Exits 1 when a file or a report section is missing, 2 when a unit misses the 2.5 ns clock.
+# ideal clocks, no wires, reset ports excluded): per unit and for the outputs, the worst setup path
+# over every path group and its slack. Exits 1 when a file is missing, a unit's line or the
+# verdict line is missing from the report or a slack is not a number, 2 when a unit or an output
+# misses the 2.5 ns clock. STA_RESULTS may name another build's results folder.
 STA_UNITS  := frontend icache decode rename issue exec fpu lsu dcache_ptw dcache commit mmu biu safety
 STA_RESULTS = $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)/results/asap7/elm_core_cfg$(SYN_CFG_ID)/base
+STA_RPT     = $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)/sta.rpt
 sta:
-	@mkdir -p $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)
+	@mkdir -p $(dir $(STA_RPT))
 	ELM_NETLIST=$(STA_RESULTS)/1_synth.odb ELM_SDC=$(CURDIR)/syn/elm_core.sdc \
 	  ELM_UNITS="$(STA_UNITS)" FLOW_HOME=$(FLOW_HOME) \
-	  openroad -no_init -exit syn/sta.tcl 2>&1 | tee $(BUILD_DIR)/syn/cfg$(SYN_CFG_ID)/sta.rpt; \
-	  exit $${PIPESTATUS[0]}
+	  openroad -no_init -exit syn/sta.tcl 2>&1 | tee $(STA_RPT); \
+	  rc=$${PIPESTATUS[0]}; \
+	  for u in $(STA_UNITS); do \
+	    grep -q "^sta: unit $$u " $(STA_RPT) || { echo "sta: FAIL: no line for unit $$u"; rc=1; }; \
+	  done; \
+	  grep -q '^sta: outputs ' $(STA_RPT) || { echo "sta: FAIL: no line for the outputs"; rc=1; }; \
+	  if [ $$rc -eq 0 ] && [ "$$(tail -n 1 $(STA_RPT))" != "sta: PASS" ]; then \
+	    echo "sta: FAIL: no verdict line in $(STA_RPT)"; rc=1; \
+	  fi; \
+	  exit $$rc
 
 # Layout of the smallest shipped configuration (Management), unit by unit (past 40,000 cells the
 # core is laid out per unit): for each unit of PNR_UNITS the stock flow from synthesis to the
-# final report with syn/pnr.mk and syn/elm_unit.sdc, then syn/pnr_check.py (every net routed, no
-# DRC violation, no negative setup or hold slack at the slow and fast corners). Runs outside CI.
-# PNR_PARAMS_<unit> are the unit's integer parameters as rtl/top/elm_core.sv sets them.
+# final report with syn/pnr.mk and syn/elm_unit.sdc, the worst slack per corner of the routed
+# layout (syn/pnr_corners.tcl), then syn/pnr_check.py (every net routed, no DRC violation, no
+# negative setup or hold slack at the slow and fast corners). Runs outside CI.
+# PNR_PARAMS_<unit> are the parameters other than Cfg and the type parameters (whose defaults are
+# the types elm_core passes) that rtl/top/elm_core.sv sets on the unit's instance, with the
+# values it sets for the Management configuration; the other units take only Cfg there.
 PNR_CFG_ID ?= 1
 PNR_UNITS  ?= elm_safety elm_biu elm_decode elm_exec elm_mmu elm_rename elm_fpu elm_dcache_ptw \
               elm_icache elm_dcache elm_lsu elm_commit elm_issue elm_frontend
-PNR_PARAMS_elm_biu    := NumPorts 4
+# elm_biu: four requester ports; InstrPorts bit 3 (the I-cache port, AxPROT[2]) and PrivPorts
+# bit 2 (the device port, AxPROT[0] from the access's privilege), as masks in decimal.
+PNR_PARAMS_elm_biu    := NumPorts 4 InstrPorts 8 PrivPorts 4
 PNR_PARAMS_elm_safety := NumErrPorts 8
 PNR_WORK = $(CURDIR)/$(BUILD_DIR)/pnr/$*
 .PHONY: pnr
@@ -111,6 +127,10 @@ pnr-%:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk ELM_ROOT=$(CURDIR) \
 	  ELM_CFG_ID=$(PNR_CFG_ID) ELM_UNIT=$* ELM_UNIT_PARAMS="$(PNR_PARAMS_$*)" \
 	  ELM_FILES_F=$(CURDIR)/$(BUILD_DIR)/syn/files.f WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS) finish
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk ELM_ROOT=$(CURDIR) \
+	  ELM_CFG_ID=$(PNR_CFG_ID) ELM_UNIT=$* ELM_UNIT_PARAMS="$(PNR_PARAMS_$*)" \
+	  ELM_FILES_F=$(CURDIR)/$(BUILD_DIR)/syn/files.f WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS) \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners run
 	python3 syn/pnr_check.py $(PNR_WORK)/logs/asap7/$*_cfg$(PNR_CFG_ID)/base $*
 
 include dv/dv.mk
