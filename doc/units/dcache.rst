@@ -418,6 +418,18 @@ the set is looked at again until no dirty way is left. After the last set the sw
 the WBB to empty (every B response received) and raises ``clean_done_o``. The lines stay valid.
 Refills of earlier misses may complete during the sweep (their lines are clean).
 
+Early end. The sweep ends when ``clean_req_i`` falls before ``clean_done_o`` (the FENCE.I left
+the head: an interrupt, a bus-error interrupt, a hardware-error exception or a flush), except
+from a reservation to its readout: the cycle that reserves an entry (and marks the way clean)
+goes on to the readout, also when the request falls in that cycle, and the readout is done
+before the sweep goes idle. So every reserved entry receives its line and is written back; the
+entries left then wait for their B as usual, and a FENCE.I executed again finds the buffer
+emptying. Checked by ``a_reserve_readout`` and ``a_evict_held`` (``elm_dcache_clean``: a
+reservation is followed by the readout state, which is held until the readout). Timing: the
+request term of the next-state logic takes the reservation condition (free entry, no
+allocation with a dirty victim) as one more input, one gate on that path into the state
+register.
+
 Snoops
 ------
 

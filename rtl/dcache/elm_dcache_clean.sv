@@ -8,7 +8,8 @@
 //   dirty valid way gets a write-back buffer entry (its line address from the tag), is marked
 //   clean and is read out into the entry like a victim, and the set is looked at again until no
 //   dirty way is left. After the last set the sweep waits for the write-back buffer to empty
-//   (every B response received) and raises clean_done_o until the request drops.
+//   (every B response received) and raises clean_done_o until the request drops. A request that
+//   drops earlier ends the sweep, after the readout of a line whose entry is reserved.
 // Latency: at least two cycles per set; one readout per dirty line.
 // Handshakes: clean_req_i/clean_done_o level handshake; a tag read is taken when no lookup on
 //   pipe 0 and no refill tag write use the port; the readout waits for rd_gnt_i.
@@ -152,8 +153,10 @@ module elm_dcache_clean
       ClnDone:  ;
       default:  state_d = ClnIdle;
     endcase
-    // A dropped request ends the sweep, except between a reservation and its readout.
-    if (!clean_req_i && (state_q != ClnEvict)) state_d = ClnIdle;
+    // A dropped request ends the sweep, except from a reservation to its readout: the entry is
+    // reserved and the way marked clean in the ClnCheck cycle that reserves, so that cycle goes
+    // on to ClnEvict and the line is read out into the entry, whatever the request does.
+    if (!clean_req_i && (state_q != ClnEvict) && !reserve_o) state_d = ClnIdle;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
@@ -190,6 +193,15 @@ module elm_dcache_clean
   a_no_bad_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_o |-> !perr_vec[way_d])
   else $error("elm_dcache_clean: write-back through a tag with a parity error");
+  // A reserved entry always gets its line: the reservation goes to ClnEvict, which holds until
+  // the readout (a dropped request does not end the sweep there).
+  a_reserve_readout :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_o |=> (state_q == ClnEvict))
+  else $error("elm_dcache_clean: write-back buffer entry reserved without its readout");
+  a_evict_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == ClnEvict) && !rd_gnt_i |=> (state_q == ClnEvict))
+  else $error("elm_dcache_clean: sweep left ClnEvict before its readout");
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q))
   else $error("elm_dcache_clean: unknown state");
