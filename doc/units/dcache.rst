@@ -184,7 +184,9 @@ Responses
 in dirty data, or that found no hit in a set where a dirty way was lost through a tag-parity
 error: the LSU makes it a precise hardware-error exception on that load. A hit through an
 MSHR (the chunk already refilled, the line not yet valid) is a hit for a load; a write (drain, AMO, SC) gets ``DcMiss`` on that MSHR and waits until it
-is free, because the last refill beat marks the line clean. ``dc_kill_i[p]`` in DC2 suppresses
+is free, because the last refill beat marks the line clean. A refill discarded after an exception
+(below, Protection) shows no chunk: a load of its line also gets ``DcMiss`` and waits until it is
+free. ``dc_kill_i[p]`` in DC2 suppresses
 allocation, the LR reservation and the drain write: the LSU kills the squashed drains and the
 lookup of a first-pass load that its DC1 found faulting, missing the micro-TLB or in device
 space (the lookup started in AG before the translation).
@@ -210,7 +212,7 @@ MSHR state        Meaning / transition
 (last beat)       tag written to every tag copy, valid set, dirty cleared, poison set if
                   any beat had SLVERR/DECERR (a clean poisoned line is dropped when the core
                   takes an exception, see Protection), pseudo-LRU points away from the way;
-                  free
+                  free. A refill discarded after an exception leaves the way invalid
 ================  ================================================================
 
 A dirty victim sets the MSHR's evict flag: the victim line is read (8 banks of its way, one
@@ -306,6 +308,15 @@ poisoned line (no event)               the refill had SLVERR, DECERR or the bus 
                                        retire trace in ``elm_core``); then every clean
                                        poisoned way is dropped, so the access retried after
                                        the trap refetches (one exception per failed refill).
+                                       A refill still in flight whose error came before the
+                                       trap's cycle is discarded (the MSHR's discard flag):
+                                       from the next cycle its chunks show as not written
+                                       (lookups and waiting loads wait for the MSHR, no
+                                       poisoned hit), and its last beat, also in the trap's
+                                       cycle, leaves the way invalid (no hit, also not for a
+                                       lookup in AG then). An error in the beat of the trap's
+                                       cycle or later is a new failure: poisoned until the
+                                       next exception.
                                        A write is never merged into it (below): the line
                                        stays clean, so it is never written back
 =====================================  ======================================================

@@ -65,7 +65,7 @@ module elm_dcache
     output snoop_rsp_t snoop_rsp_o,  // request ready and response
     // ---- Events and fault injection -------------------------------------------------------------
     output logic bus_err_irq_o,  // write-back error, store into a failed line (imprecise)
-    input logic trap_i,  // commit took an exception: drop the clean poisoned lines
+    input logic trap_i,  // commit took an exception: drop the refills that failed before it
     output elm_safety_pkg::err_event_t err_o,  // SECDED or tag parity event
     input elm_safety_pkg::inj_req_t inj_tag_i,  // corrupt the next tag written
     input elm_safety_pkg::inj_req_t inj_data_i,  // ... the next data word
@@ -136,6 +136,7 @@ module elm_dcache
   logic [8*BeatBytes-1:0] fill_data;
   logic fill_last;
   logic fill_err;
+  logic fill_drop;
   tag_t fill_tag;
 
   // Write-back buffer
@@ -305,10 +306,11 @@ module elm_dcache
   // Lookup pipes: DC1 per pipe, DC2 and DC3 for all
   // ---------------------------------------------------------------------------------------------
   // A refill completing in AG on the request's set: its tag port was written, so DC1 compares
-  // the refill's tag with the page instead (only the page offset is known in AG).
+  // the refill's tag with the page instead (only the page offset is known in AG). A discarded
+  // refill leaves its way invalid: no hit.
   always_comb begin : ag_fill_hit_logic
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      ag_fill_hit[p] = fill_last && (fill_set == dc_req_i[p].pa[SetIdxLsb+:SetW]);
+      ag_fill_hit[p] = fill_last && !fill_drop && (fill_set == dc_req_i[p].pa[SetIdxLsb+:SetW]);
     end
   end
 
@@ -614,6 +616,7 @@ module elm_dcache
       .fill_set_i       (fill_set),
       .fill_way_i       (fill_way),
       .fill_err_i       (fill_err),
+      .fill_drop_i      (fill_drop),
       .mshr_busy_i      (mshr_busy),
       .mshr_line_i      (mshr_line),
       .hit_ok_i         (hit_ok),
@@ -656,6 +659,7 @@ module elm_dcache
   ) u_mshr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .trap_i       (trap_i),
       .alloc_valid_i(alloc_valid),
       .alloc_pa_i   (alloc_pa),
       .alloc_way_i  (alloc_way),
@@ -685,6 +689,7 @@ module elm_dcache
       .fill_data_o  (fill_data),
       .fill_last_o  (fill_last),
       .fill_err_o   (fill_err),
+      .fill_drop_o  (fill_drop),
       .fill_tag_o   (fill_tag),
       .axi_req_o    (refill_axi_req_o),
       .axi_rsp_i    (refill_axi_rsp_i)
@@ -773,6 +778,50 @@ module elm_dcache
   a_no_lookup_in_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cln_active && clean_req_i |-> !(|d1_vld))
   else $error("elm_dcache: lookup during the clean sweep");
+  // One exception per failed refill: from the cycle after an exception, no lookup is answered
+  // poisoned for a refill whose bus error came before it, neither through the chunks of the
+  // refilling MSHR nor through the line it completes. Model of the rule: chk_failed_q marks the
+  // MSHRs whose error was registered in the trap's cycle, chk_line_q the ways poisoned then and
+  // the ways those MSHRs complete; a new allocation of a way clears its mark.
+  logic [NumMshrs-1:0] chk_failed_q, chk_failed_d;
+  logic [NumSets-1:0][NumWays-1:0] chk_line_q, chk_line_d;
+
+  always_comb begin : chk_failed_next
+    chk_line_d = chk_line_q;
+    if (trap_i) chk_line_d = chk_line_d | (valid & poison);
+    for (int unsigned m = 0; m < NumMshrs; m++) begin
+      logic failed;
+      failed = chk_failed_q[m] || (trap_i && mshr_err[m]);
+      chk_failed_d[m] = mshr_busy[m] && failed;
+      // The MSHR of this cycle's last beat: the one refilling that set and way.
+      if (fill_last && mshr_busy[m] && (mshr_line[m][SetW-1:0] == fill_set) &&
+          (mshr_way[m] == fill_way) && failed) begin
+        chk_line_d[fill_set][fill_way] = 1'b1;
+      end
+    end
+    if (alloc_valid) chk_line_d[alloc_set][alloc_way] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : chk_failed_regs
+    if (!rst_ni) begin
+      chk_failed_q <= '0;
+      chk_line_q   <= '0;
+    end else begin
+      chk_failed_q <= chk_failed_d;
+      chk_line_q   <= chk_line_d;
+    end
+  end
+
+  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_poison_trap
+    a_no_poison_after_trap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d1_vld[gp] && d1_poisoned[gp] |->
+        !chk_line_q[d1_req[gp].pa[SetIdxLsb+:SetW]][d1_way[gp]] &&
+        ((d1_mshr_match[gp] & chk_failed_q) == '0))
+    else
+      $error("elm_dcache: poisoned answer after the exception for a refill that failed before it");
+  end
+
   a_snoop_inv_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(snoop_inv_o.valid))
   else $error("elm_dcache: unknown snoop invalidation valid");

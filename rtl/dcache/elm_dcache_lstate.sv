@@ -36,6 +36,7 @@ module elm_dcache_lstate
     input logic [SetW-1:0] fill_set_i,  // its set
     input logic [WayW-1:0] fill_way_i,  // its way
     input logic fill_err_i,  // a beat had SLVERR/DECERR: the line is poisoned
+    input logic fill_drop_i,  // the refill failed before an exception: the line stays invalid
     input logic [NumMshrs-1:0] mshr_busy_i,  // MSHR holds a line
     input logic [NumMshrs-1:0][LineW-1:0] mshr_line_i,  // its line
     // ---- Lookup pipes (DC2, DC3) ----------------------------------------------------------------
@@ -130,7 +131,8 @@ module elm_dcache_lstate
     // that needs it faults, also a re-walk after a dropped fault record) until the core takes
     // an exception; then it is dropped, so the access retried after the trap refetches: one
     // exception per failed refill. No write is merged into it (elm_dcache_dc2), so it is always
-    // clean. Applied before this cycle's fill, which keeps a line completed in the trap's cycle.
+    // clean. A refill still in flight whose error came before the exception is discarded by its
+    // MSHR: its last beat (fill_drop_i, also in the trap's cycle) leaves the way invalid.
     if (trap_i) begin
       valid_d = valid_q & ~(poison_q & ~dirty_q);
     end
@@ -139,7 +141,7 @@ module elm_dcache_lstate
       valid_d[alloc_set_i][alloc_way_i] = 1'b0;
     end
     if (fill_last_i) begin
-      valid_d[fill_set_i][fill_way_i]  = 1'b1;
+      valid_d[fill_set_i][fill_way_i]  = !fill_drop_i;
       dirty_d[fill_set_i][fill_way_i]  = 1'b0;
       poison_d[fill_set_i][fill_way_i] = fill_err_i;
     end

@@ -6,7 +6,10 @@
 //   (evict_req_o/evict_gnt_i); the AR (ID = MSHR index, WRAP, 4 x 16 bytes, critical chunk
 //   first) waits while the write-back buffer still holds the same line. Each R beat is sent to
 //   the arrays (fill_*_o) in the cycle it is accepted and sets its chunk bit; the last beat also
-//   writes the tag and frees the MSHR.
+//   writes the tag and frees the MSHR. A refill that had a bus error before the core took an
+//   exception (trap_i) is discarded: from the cycle after the trap its chunks read as not
+//   written (lookups wait for the MSHR to finish) and its last beat leaves the line invalid, so
+//   the access retried after the trap refetches (one exception per failed refill).
 // Latency: allocation visible in busy_o the cycle after alloc_valid_i; AR valid at the earliest
 //   two cycles after allocation; a beat is written in its handshake cycle.
 // Handshakes: AXI4 AR/R valid/ready on axi_*; R ready is low while the beat's victim is not read
@@ -27,6 +30,8 @@ module elm_dcache_mshr
     // ---- Clock and reset ------------------------------------------------------------------------
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    // ---- Exception ------------------------------------------------------------------------------
+    input logic trap_i,  // commit took an exception: discard the refills that failed before it
     // ---- Allocation (DC2) -----------------------------------------------------------------------
     input logic alloc_valid_i,  // allocate alloc_idx_o
     /* verilator lint_off UNUSEDSIGNAL */  // bits below the critical chunk are not needed
@@ -64,6 +69,7 @@ module elm_dcache_mshr
     output logic [8*BeatBytes-1:0] fill_data_o,  // beat data
     output logic fill_last_o,  // last beat: tag, valid
     output logic fill_err_o,  // line had a bus error
+    output logic fill_drop_o,  // last beat of a discarded refill: the line stays invalid
     output logic [TagWidth-1:0] fill_tag_o,  // tag of the line
     // ---- Refill AXI4 port -----------------------------------------------------------------------
     output axi_req_t axi_req_o,  // AR and R ready
@@ -89,6 +95,7 @@ module elm_dcache_mshr
   logic [NumMshrs-1:0] evict_q, evict_d;
   logic [NumMshrs-1:0][WbbW-1:0] wbb_q, wbb_d;
   logic [NumMshrs-1:0] err_q, err_d;
+  logic [NumMshrs-1:0] drop_q, drop_d;  // bus error before an exception: discard the refill
   logic ar_sel_valid_q, ar_sel_valid_d;
   logic [IdxW-1:0] ar_sel_q, ar_sel_d;
 
@@ -177,6 +184,9 @@ module elm_dcache_mshr
   assign fill_data_o = axi_rsp_i.r.data;
   assign fill_last_o = r_fire && (cnt_q[r_idx] == chunk_t'(LineBeats - 1));
   assign fill_err_o = err_q[r_idx] || axi_rsp_i.r.resp[1];
+  // An error registered before the trap's cycle; an error in the beat of that cycle is not yet
+  // known to any lookup, so that refill is not covered by the exception and stays poisoned.
+  assign fill_drop_o = fill_last_o && (drop_q[r_idx] || (trap_i && err_q[r_idx]));
   assign fill_tag_o = line_q[r_idx][LineW-1:TagLsb-SetIdxLsb];
 
   // ---------------------------------------------------------------------------------------------
@@ -220,6 +230,11 @@ module elm_dcache_mshr
     evict_d = evict_q;
     wbb_d   = wbb_q;
     err_d   = err_q;
+    drop_d  = drop_q;
+    // The exception covers every refill whose error a lookup may have seen before it.
+    if (trap_i) begin
+      drop_d = drop_q | err_q;
+    end
     if (alloc_valid_i) begin
       state_d[free_idx] = MshrAr;
       line_d[free_idx]  = alloc_pa_i[PAddrWidth-1:SetIdxLsb];
@@ -230,6 +245,7 @@ module elm_dcache_mshr
       evict_d[free_idx] = alloc_evict_i;
       wbb_d[free_idx]   = alloc_wbb_i;
       err_d[free_idx]   = 1'b0;
+      drop_d[free_idx]  = 1'b0;
     end
     if (evict_gnt_i) begin
       evict_d[evict_idx] = 1'b0;
@@ -254,6 +270,7 @@ module elm_dcache_mshr
       done_q         <= '0;
       evict_q        <= '0;
       err_q          <= '0;
+      drop_q         <= '0;
       ar_sel_valid_q <= 1'b0;
       ar_sel_q       <= '0;
     end else begin
@@ -262,6 +279,7 @@ module elm_dcache_mshr
       done_q         <= done_d;
       evict_q        <= evict_d;
       err_q          <= err_d;
+      drop_q         <= drop_d;
       ar_sel_valid_q <= ar_sel_valid_d;
       ar_sel_q       <= ar_sel_d;
     end
@@ -286,10 +304,15 @@ module elm_dcache_mshr
     end
   end
 
-  assign line_o       = line_q;
-  assign way_o        = way_q;
-  assign chunk_done_o = done_q;
-  assign err_o        = err_q;
+  assign line_o = line_q;
+  assign way_o  = way_q;
+  // A discarded refill shows no chunk: its lookups and waiting loads wait for it to finish.
+  always_comb begin : chunk_out
+    for (int unsigned m = 0; m < NumMshrs; m++) begin
+      chunk_done_o[m] = drop_q[m] ? '0 : done_q[m];
+    end
+  end
+  assign err_o = err_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
