@@ -62,11 +62,12 @@ Memory pipeline and coherence
   the snoop's write-back buffer bound is a design bound from the priority rule, not measured by
   a top-level test; no top-level test forces a write step of the walker's compare-and-set to
   miss (``a_cas_write_after_read`` is the check there).
-- A snoop answers ``dirty`` = 1 for a line it finds in the write-back buffer on the grounds
-  that the entry's AXI B cannot have come before the request (the bus interface passes a B on
-  one cycle after AXI, the ordering point is at least 4 cycles after the request); a B that
-  the bus interface generates for a timed-out write can delay a real B behind it, and no test
-  runs snoops with write time-outs. A clean victim is still written back when a write in DC2
+- A snoop answers ``dirty`` = 1 for a line it finds in the write-back buffer from the cycle
+  after its acceptance on the grounds that the entry's AXI B cannot have come before the
+  request (the bus interface passes a B on one cycle after AXI); a B that the bus interface
+  generates for a timed-out write can delay a real B behind it, so such a line may answer
+  dirty for a write-back whose AXI B came just before the request, and no test runs snoops
+  with write time-outs. A clean victim is still written back when a write in DC2
   hits its way and then replays for a tag-parity error or a busy event port (the victim's
   dirty flag is decided before that write's outcome); a snoop of that line then answers dirty.
 - A walker A/D write into a line that was refetched poisoned between the compare-and-set's read

@@ -389,7 +389,11 @@ a hold is active and no grant with a snoop open, no ``DcHit`` to a write whose w
 reach the DC3 register (``a_hit_written``), no write hit into a way dropped in the same cycle
 (``a_no_write_into_drop``), the poison syndrome on every poisoned DC3 word
 (``a_poison_syndrome``), no snoop response while a write-back of its line is in the buffer
-(``a_snoop_after_wb``), one snoop tag event per error (``a_snoop_one_event``), the snoop's
+(``a_snoop_after_wb``), a snoop whose line was in the buffer at its request answered hit and
+dirty, with that write-back's error (``a_wb_at_req_dirty``, ``a_wb_at_req_err``), every entry
+the sweep reserves read out (``a_reserve_readout``, ``a_evict_held``), no poisoned answer after
+an exception for a refill that failed before it (``a_no_poison_after_trap``, ``elm_dcache``),
+one snoop tag event per error (``a_snoop_one_event``), the snoop's
 write-back buffer priority held until it has its entry (``a_prio_held``), the write-back order
 of one line (``a_line_order``), a walker write only after an equal read
 (``a_cas_write_after_read``), no walker lookup sent while the head sequencer holds the pipes,
@@ -483,11 +487,13 @@ SnpWbb     waits until no write-back buffer entry holds the line: its own write-
            eviction of the line found there, a clean sweep's write-back of a line still
            valid (below, "Ordering"); the line compare is between registers, into the state
            register
-SnpRsp     ``rsp_valid`` with ``hit`` (the line was in the tags or the write-back buffer at
-           the ordering point), ``dirty`` (dirty data of the line: in the tags, written back by
-           the snoop for Clean and CleanInvalidate and discarded for Invalidate, or in a
-           write-back buffer entry that the response waited for) and ``resp`` ERROR when one of
-           those write-backs got SLVERR/DECERR
+SnpRsp     ``rsp_valid`` with ``hit`` (the line was in the tags at the ordering point, or in
+           the write-back buffer in some cycle from the one after the acceptance up to the
+           ordering point), ``dirty`` (dirty data of the line: in the tags, written back by
+           the snoop for Clean and CleanInvalidate and discarded for Invalidate, or in such a
+           write-back buffer entry, whose B the response follows, also when that B came while
+           the snoop waited) and ``resp`` ERROR when one of those write-backs got
+           SLVERR/DECERR
 =========  ===================================================================================
 
 Latency bound: a snoop with nothing to wait for in SnpWait and no dirty data is answered 5 cycles
@@ -510,14 +516,22 @@ Ordering with the other paths to the same line:
   before that B: the entry's data is older than the line in the tags, the send order of one
   line ("Write-back buffer") puts it before the snoop's own write-back, and no new entry of the
   line can enter while the snoop is open (its line takes no write and no allocation, and it is
-  clean or invalid after the ordering point). A line with an entry in the buffer at the
-  ordering point answers ``hit`` = ``dirty`` = 1, with ERROR when the B of one of its entries
-  from the ordering point on (or of the snoop's own write-back) was SLVERR/DECERR, so the L2
-  has the data before the response. That entry's AXI B came after the request: the ordering
-  point is at least 4 cycles after the request handshake (SnpWait, SnpTag, SnpCmp) and the
-  bus interface passes a B to the write-back buffer one cycle after AXI (its B register; a
-  B it generates for a timed-out write goes first and can delay it), so an entry still in the
-  buffer then had no AXI B before the request. Whether the line is also in the tags does not
+  clean or invalid after the ordering point). A line with an entry in the buffer in any cycle
+  from the one after the acceptance up to the ordering point answers ``hit`` = ``dirty`` = 1,
+  with ERROR when the B of one of those entries (or of the snoop's own write-back) was
+  SLVERR/DECERR, so the L2 has the data before the response. From the cycle after the
+  acceptance, SnpWait, SnpTag, SnpCmp and SnpAct note every entry that holds the line and
+  every SLVERR/DECERR B of one (two flag registers), so an entry whose B comes while the snoop
+  waits (in SnpWait for a refill of the line that waits for that B, or in SnpAct for an entry)
+  still counts. Such an entry had no AXI B before the request: the bus interface passes a B
+  to the write-back buffer one cycle after AXI (its B register; a B it generates for a
+  timed-out write goes first and can delay it), so an entry still in the buffer in the cycle
+  after the acceptance had its AXI B in the request's cycle or later. Checked by
+  ``a_wb_at_req_dirty`` and ``a_wb_at_req_err`` (``elm_dcache_snoop``: an entry of the line
+  in the buffer at the acceptance, not answered in that cycle, makes the response hit and
+  dirty, and its error makes it ERROR). Timing: the line compare with the buffer entries
+  (about 0.5 ns, between registers) feeds the two flag registers with one OR each; the response
+  registers take the flags as one more OR input. Whether the line is also in the tags does not
   matter for the wait; its own dirty data is acted on as usual. A refill of the line waits
   for those B responses as well (MSHR rule). Checked by ``a_snoop_after_wb`` (no response
   while an entry holds the line).

@@ -12,9 +12,10 @@
 //   write-back buffer entry (after SnpWbbPrio cycles of asking, before dirty victims) and is
 //   read out into it (SnpRead), and an invalidating snoop pulses snoop_inv_o. The response
 //   waits until no write-back buffer entry holds the line (SnpWbb: its own write-back, one found
-//   there, a sweep's write-back of a line still valid), so it follows every such B, and such a
-//   line answers dirty; SLVERR or DECERR on one of them gives SnoopRespError. The response is
-//   held until the L2 takes it (SnpRsp).
+//   there, a sweep's write-back of a line still valid), so it follows every such B. A line that
+//   an entry held at any time from the cycle after the acceptance answers dirty, also when that
+//   entry got its B while the snoop waited; SLVERR or DECERR on one of them gives
+//   SnoopRespError. The response is held until the L2 takes it (SnpRsp).
 // Latency: with no wait, response valid 5 cycles after the request handshake for a line that
 //   needs no write-back (accept, wait, tag, compare, act), plus SnpSlotWait under a busy pipe.
 // Handshakes: snoop request and response valid/ready; req_ready low during and right after reset.
@@ -123,6 +124,8 @@ module elm_dcache_snoop
   logic rsp_hit_q, rsp_hit_d;
   logic rsp_dirty_q, rsp_dirty_d;
   logic rsp_err_q, rsp_err_d;
+  logic wb_seen_q, wb_seen_d;  // an entry held the line since the acceptance (before SnpAct)
+  logic wb_err_q, wb_err_d;  // ... and got SLVERR/DECERR
   logic [AskW-1:0] ask_q, ask_d;  // SnpAct cycles spent asking for a write-back buffer entry
 
   set_t set;
@@ -250,8 +253,21 @@ module elm_dcache_snoop
     rsp_hit_d   = rsp_hit_q;
     rsp_dirty_d = rsp_dirty_q;
     rsp_err_d   = rsp_err_q;
+    wb_seen_d   = wb_seen_q;
+    wb_err_d    = wb_err_q;
+    // From the cycle after the acceptance up to the ordering point, the write-backs of the line
+    // in the buffer are noted with their B errors: such an entry may get its B and leave while
+    // the snoop waits (SnpWait for a refill that waits for that B, SnpTag, SnpAct for an entry).
+    if (state_q inside {SnpWait, SnpTag, SnpCmp, SnpAct}) begin
+      wb_seen_d = wb_seen_q || (|wbb_match);
+      wb_err_d  = wb_err_q || ((|(wbb_match & wbb_done_i)) && wbb_done_err_i);
+    end
     unique case (state_q)
-      SnpIdle: if (req_fire) state_d = SnpWait;
+      SnpIdle: begin
+        wb_seen_d = 1'b0;
+        wb_err_d  = 1'b0;
+        if (req_fire) state_d = SnpWait;
+      end
       SnpWait: begin
         wait_d = '0;
         if (go) state_d = SnpTag;
@@ -271,14 +287,14 @@ module elm_dcache_snoop
       end
       SnpAct: begin
         if (commit) begin
-          // hit: the line is in the tags or the write-back buffer. dirty: the tags hold it
-          // dirty (written back now by a Clean or CleanInvalidate, discarded by an Invalidate),
-          // or a write-back of it is in the buffer, waited for up to its B. The ordering point
-          // is at least 4 cycles after the acceptance and the bus interface passes a B on one
-          // cycle after AXI, so an entry still here had its AXI B after the request.
-          rsp_hit_d   = hv || wbb_hit;
-          rsp_dirty_d = (hv && dirty) || wbb_hit;
-          rsp_err_d   = (|(wbb_match & wbb_done_i)) && wbb_done_err_i;
+          // hit: the line is in the tags, or a write-back of it was in the buffer since the
+          // cycle after the acceptance. dirty: the tags hold it dirty (written back now by a
+          // Clean or CleanInvalidate, discarded by an Invalidate), or such a write-back, waited
+          // for up to its B. The bus interface passes a B on one cycle after AXI, so an entry
+          // still here in the cycle after the acceptance had no AXI B before the request.
+          rsp_hit_d   = hv || wbb_hit || wb_seen_q;
+          rsp_dirty_d = (hv && dirty) || wbb_hit || wb_seen_q;
+          rsp_err_d   = ((|(wbb_match & wbb_done_i)) && wbb_done_err_i) || wb_err_q;
           if (need_wb) begin
             wbb_d   = wbb_free_idx_i;
             state_d = SnpRead;
@@ -314,6 +330,8 @@ module elm_dcache_snoop
       rsp_hit_q   <= 1'b0;
       rsp_dirty_q <= 1'b0;
       rsp_err_q   <= 1'b0;
+      wb_seen_q   <= 1'b0;
+      wb_err_q    <= 1'b0;
       ask_q       <= '0;
     end else begin
       state_q     <= state_d;
@@ -324,6 +342,8 @@ module elm_dcache_snoop
       rsp_hit_q   <= rsp_hit_d;
       rsp_dirty_q <= rsp_dirty_d;
       rsp_err_q   <= rsp_err_d;
+      wb_seen_q   <= wb_seen_d;
+      wb_err_q    <= wb_err_d;
       ask_q       <= ask_d;
     end
   end
@@ -407,6 +427,48 @@ module elm_dcache_snoop
   a_prio_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wbb_prio_o && !commit |=> wbb_prio_o)
   else $error("elm_dcache_snoop: write-back buffer priority dropped before the entry");
+  // A write-back of the line in the buffer at the request (no B in the acceptance cycle) makes
+  // the response hit and dirty, and its SLVERR/DECERR makes it an error, whenever its B comes.
+  // Model of the rule: chk_ent_q holds those entries until their B, chk_seen_q and chk_err_q
+  // what the response must then say.
+  logic [NumWbb-1:0] chk_ent_q, chk_ent_d;
+  logic chk_seen_q, chk_seen_d;
+  logic chk_err_q, chk_err_d;
+
+  always_comb begin : chk_wb_next
+    chk_ent_d  = chk_ent_q & ~wbb_done_i;
+    chk_seen_d = chk_seen_q;
+    chk_err_d  = chk_err_q || ((|(chk_ent_q & wbb_done_i)) && wbb_done_err_i);
+    if (req_fire) begin
+      for (int unsigned e = 0; e < NumWbb; e++) begin
+        chk_ent_d[e] = wbb_busy_i[e] && !wbb_done_i[e] &&
+                       (wbb_line_i[e] == snoop_req_i.addr[PAddrWidth-1:SetIdxLsb]);
+      end
+      chk_seen_d = |chk_ent_d;
+      chk_err_d  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : chk_wb_regs
+    if (!rst_ni) begin
+      chk_ent_q  <= '0;
+      chk_seen_q <= 1'b0;
+      chk_err_q  <= 1'b0;
+    end else begin
+      chk_ent_q  <= chk_ent_d;
+      chk_seen_q <= chk_seen_d;
+      chk_err_q  <= chk_err_d;
+    end
+  end
+
+  a_wb_at_req_dirty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_rsp_o.rsp_valid && chk_seen_q |-> snoop_rsp_o.hit && snoop_rsp_o.dirty)
+  else $error("elm_dcache_snoop: a line in the write-back buffer at the request answered clean");
+  a_wb_at_req_err :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_rsp_o.rsp_valid && chk_err_q |-> (snoop_rsp_o.resp == elm_bus_pkg::SnoopRespError))
+  else $error("elm_dcache_snoop: a write-back error of the line at the request answered OKAY");
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(snoop_req_i.req_valid))
   else $error("elm_dcache_snoop: unknown request valid");
