@@ -1163,6 +1163,46 @@ The directed test's check of a poisoned word's syndrome (``dc_*_directed``) now 
 that the word reads as uncorrectable, which the specification requires; which code marks a
 poisoned word is the design's choice.
 
+D-cache sweep end, failed refills after a trap, snoop write-back wait
+----------------------------------------------------------------------
+
+Assertions of these rules (``doc/units/dcache.rst``: "Clean sweep (FENCE.I)", the poisoned-line
+row of "Protection and containment", "Ordering"): ``a_reserve_readout`` and ``a_evict_held``
+(``elm_dcache_clean``: every write-back buffer entry the sweep reserves gets its readout, also
+when ``clean_req_i`` falls in the reserving cycle), ``a_no_poison_after_trap`` (``elm_dcache``:
+no poisoned answer after an exception for a refill whose error came before it, through the
+refilling MSHR's chunks or the line it completes), ``a_wb_at_req_dirty`` and
+``a_wb_at_req_err`` (``elm_dcache_snoop``: a line in the write-back buffer at the snoop's
+acceptance is answered hit and dirty, ERROR for a SLVERR/DECERR B of it, also when that B came
+while the snoop waited).
+
+Planted bugs (deliberate test bugs, each applied to a scratch copy of the tree, never to the
+product; Management configuration):
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_dcache_snoop``, SnpAct commit: the flags noted since the  ``unit:dc_mgmt_snoop_wb_hold``:
+acceptance left out (``rsp_hit_d = hv || wbb_hit ||             ``a_wb_at_req_dirty`` at cycle
+wb_seen_q;`` -> ``rsp_hit_d = hv || wbb_hit;``, the same for    1615 ("a line in the write-back
+``rsp_dirty_d``; ``|| wb_err_q`` removed from ``rsp_err_d``)    buffer at the request answered
+                                                                clean"); the same test passes
+                                                                on the unplanted tree
+==============================================================  ===============================
+
+Not run: planted copies for ``a_reserve_readout``, ``a_evict_held`` and
+``a_no_poison_after_trap`` (no unit test reaches a sweep ended in its reserving cycle or a
+refill failed before a trap, and the top-level builds did not finish on the loaded machine), and
+``a_wb_at_req_err`` (no planted copy).
+
+Run on this revision: the D-cache unit bench, 35 of 35 pass (``dv/scripts/run_tests.py
+--unit-only --filter dc_ -j 3``: the 14 Management tests; the Application bench's build timed
+out on the loaded machine and its 21 tests passed in a second run, ``--filter dc_app``);
+``make lint-verilator lint-slang``, Verible's format check of the changed files and ``make
+elab`` pass. Not run: the top-level tests of these paths (``snoop``,
+``fault_``, ``safety_dc``, ``csr_flush``, ``litmus``, ``race_snoop``), in either configuration:
+the core testbench builds did not finish on the loaded machine.
+
 Random streams under Sv39
 -------------------------
 
