@@ -19,6 +19,7 @@ dv/tb/elm_tb_prot_paths.sv
 dv/tb/elm_tb_safe_check.sv
 dv/tb/elm_tb_fault_latency.sv
 dv/tb/elm_tb_perf.sv
+dv/tb/elm_tb_lsu_check.sv
 dv/coverage/elm_cov_trace.sv
 dv/coverage/elm_cov_core.sv
 dv/tb/tb_elm_core.sv

@@ -385,6 +385,21 @@ module tb_elm_core #(
       .ad_mark_i(u_dut.u_lsu.u_lq.ad_lock_valid_i && (|u_dut.u_lsu.u_lq.snoop_mark))
   );
 
+  // Device-space reads, fence order and LSU case counters (elm_tb_lsu_check).
+  elm_tb_lsu_check #(
+      .RetireWidth(RetireWidth),
+      .NumAgus    (NumAgus),
+      .NumLq      (Cfg.lq_entries),
+      .MemBase    (64'(Cfg.mem_base)),
+      .MemSize    (64'(Cfg.mem_size))
+  ) u_lsu_chk (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .trace_i  (trace)
+  );
+
   elm_cov_trace u_cov ();
 
   // Queue occupancy and MSHR states (signals of the core by hierarchical reference).
@@ -698,6 +713,59 @@ module tb_elm_core #(
         restart_program();
         resets++;
         last_retire = cycle;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Repeated power-up (+powerup_runs=N)
+  // ---------------------------------------------------------------------------------------------
+  // After each of the program's first N exits the core is reset and the program runs again
+  // from the start (memory and scoreboards restart as for +reset_at), so N + 1 starts are
+  // checked in one test. Before each reset is released the payload registers of the LSU's
+  // pipe stages (AG to DC1 and DC1 to DC2, datapath loaded only under a valid, not reset) take
+  // random values from +powerup_seed (default the AXI seed): each start begins from another
+  // state of those registers, as a power-up would leave them.
+  int unsigned powerup_runs = 0;
+  int unsigned powerups = 0;
+  bit powerup_req = 1'b0;
+  elm_tb_rng powerup_rng;
+
+  // Random bits for every pipe-stage payload of the LSU.
+  function automatic void powerup_deposit();
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      logic [$bits(elm_lsu_pkg::stage_t)-1:0] v1;
+      logic [$bits(elm_lsu_pkg::stage_t)-1:0] v2;
+      for (int unsigned b = 0; b < $bits(v1); b += 32) begin
+        v1 = (v1 << 32) | $bits(v1)'(powerup_rng.next() >> 32);
+        v2 = (v2 << 32) | $bits(v2)'(powerup_rng.next() >> 32);
+      end
+      u_dut.u_lsu.s1_q[p] = elm_lsu_pkg::stage_t'(v1);
+      u_dut.u_lsu.s2_q[p] = elm_lsu_pkg::stage_t'(v2);
+    end
+  endfunction
+
+  initial begin : powerup_repeat
+    automatic int unsigned seed = 1;
+    void'($value$plusargs("powerup_runs=%d", powerup_runs));
+    if (!$value$plusargs("powerup_seed=%d", seed)) void'($value$plusargs("axi_seed=%d", seed));
+    powerup_rng = new(64'(seed));
+    forever begin
+      @(posedge clk);
+      if (powerup_req) begin
+        // Reset between clock edges; the payloads are written while it is asserted.
+        #(617);
+        fork
+          u_clk_rst.assert_reset();
+        join_none
+        #(1);
+        powerup_deposit();
+        wait (u_clk_rst.rst_no && u_clk_rst.rst_ref_no);
+        restart_program();
+        u_htif.exited = 1'b0;
+        powerups++;
+        last_retire = cycle;
+        powerup_req = 1'b0;
       end
     end
   end
@@ -1118,7 +1186,11 @@ module tb_elm_core #(
       end
       if (cosim && !done) cosim_cycle();
       if (u_htif.bad_command) done = 1'b1;
-      if (u_htif.exited) begin
+      if (u_htif.exited && (powerup_req || powerups < powerup_runs)) begin
+        // Another start (+powerup_runs): the program runs again after a reset.
+        powerup_req = 1'b1;
+        last_retire = cycle;
+      end else if (u_htif.exited) begin
         // With the co-simulation the caches are cleaned first and the AXI memory compared.
         // So are they with the second agent, whose writes the shadow image holds.
         if (u_snoop.agent_on && u_snoop.agent != null) u_snoop.agent.freeze();
@@ -1313,6 +1385,18 @@ module tb_elm_core #(
       fails++;
     end
     u_htif.print_marks();
+    if (u_lsu_chk.report() != 0) fails++;
+    if (u_axi.dev_count_addr != '1) begin
+      $display("read-sensitive device register %h: %0d reads", u_axi.dev_count_addr,
+               u_axi.dev_count_reads);
+    end
+    if (powerup_runs != 0) begin
+      $display("power-up starts: %0d of %0d", powerups + 1, powerup_runs + 1);
+      if (powerups < powerup_runs) begin
+        $display("tb: %0d of %0d power-up starts completed", powerups + 1, powerup_runs + 1);
+        fails++;
+      end
+    end
     if (u_perf.race_report(retired) != 0) fails++;
     void'(u_perf.report("(whole run)", 0, cycle));
     for (int i = 0; i < 16; i += 2) begin
