@@ -410,6 +410,28 @@ module elm_tb_axi_slave #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Read-sensitive device register (+dev_count_reg=ADDR, hex): a read of its doubleword returns
+  // the number of reads of it so far, this one included (1 for the first). The count is written
+  // into the image at the read's address handshake, before its beat can go (latency at least
+  // one cycle). dev_count_reads is the register's read count.
+  // ---------------------------------------------------------------------------------------------
+  longint unsigned dev_count_addr = '1;  // doubleword address of the register, or all ones
+  longint unsigned dev_count_reads = 0;  // reads of the register
+
+  initial begin : dev_count_setup
+    longint unsigned a;
+    if ($value$plusargs("dev_count_reg=%h", a)) dev_count_addr = a & ~64'h7;
+  end
+
+  always @(posedge clk_i) begin : dev_count_read
+    if (rst_ni && req_i.ar_valid && rsp_o.ar_ready && dev_count_addr != '1 &&
+        (64'(req_i.ar.addr) & ~64'h7) == dev_count_addr) begin
+      dev_count_reads++;
+      mem.write64(dev_count_addr, dev_count_reads, 8'hff);
+    end
+  end
+
   // Transactions that have not completed (for end-of-test and safe-state checks).
   function automatic int unsigned open_transactions();
     return rd_q.size() + aw_q.size() + b_q.size();
