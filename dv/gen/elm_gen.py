@@ -38,6 +38,11 @@ mapped, read-only, supervisor page, A clear, D clear) are taken and delegated to
 handler skips the instruction; ECALL from U switches the ASID (satp write and SFENCE.VMA of
 the new ASID); traps (EBREAK, illegal) are delegated as well.
 
+The feature "fence" puts a FENCE (RW,RW, R,RW, W,W or the plain form) after every 10 to 20
+drawn instructions, with ECALL traps (4 % of the draws) and CSR accesses (6 %: writes of
+mscratch, sscratch and mepc, which flush the pipeline at commit, and reads) in between, so
+that fences wait in the LSU while commit flushes for traps and CSR writes.
+
 usage: elm_gen.py --seeds dv/gen/seeds.list --name NAME --out FILE.S
 """
 import argparse
@@ -79,8 +84,12 @@ BIG_CSRS = ["mscratch", "sscratch", "mepc"]
 
 
 class Gen:
-    def __init__(self, seed, with_traps, with_fp=False, no_amo=False, big=False, mis=False):
+    def __init__(self, seed, with_traps, with_fp=False, no_amo=False, big=False, mis=False,
+                 fence=False):
         self.r = random.Random(seed)
+        self.fence = fence
+        self.fence_count = 0
+        self.fence_gap = 15
         self.lines = []
         self.label = 0
         self.with_traps = with_traps
@@ -117,6 +126,8 @@ class Gen:
 
     def one(self):
         r = self.r
+        if self.fence and self.fence_one():
+            return
         if self.big and r.random() < 0.4:
             self.big_one()
             return
@@ -189,6 +200,25 @@ class Gen:
                 self.emit(t)
         else:
             self.emit("fence")
+
+    def fence_one(self):
+        """Feature "fence": a FENCE every 10 to 20 draws, ECALL and CSR accesses; True when
+        this draw was one of them."""
+        r = self.r
+        self.fence_count += 1
+        if self.fence_count >= self.fence_gap:
+            self.fence_count = 0
+            self.fence_gap = r.randrange(10, 21)
+            self.emit(r.choice(["fence", "fence rw, rw", "fence r, rw", "fence w, w"]))
+            return True
+        k = r.random()
+        if k < 0.04:
+            self.emit("ecall")
+            return True
+        if k < 0.10:
+            self.csr()
+            return True
+        return False
 
     def f(self):
         return f"f{self.r.randrange(32)}"
@@ -397,10 +427,11 @@ class Gen:
         for p in POOL:
             if not (self.big and p in BIG_BASES):
                 out.append(f"  li x{p}, {self.imm64()}")
-        if self.big:
+        if self.big or self.fence:
             # Scratch and exception-PC registers are unspecified after reset: write them first.
             for c in BIG_CSRS:
                 out += [f"  li t0, {self.imm64()}", f"  csrw {c}, t0"]
+        if self.big:
             for b in BIG_BASES:
                 off = self.r.randrange(2048, BIG_BYTES - 2048, 8)
                 self.base_off[b] = off
@@ -603,7 +634,7 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--seeds", required=True,
                     help="seed list: <name> <seed> <blocks> [features, comma-separated: fp, "
-                         "noamo, big, mis, vm]")
+                         "noamo, big, mis, vm, fence]")
     ap.add_argument("--name", required=True, help="entry of the seed list")
     ap.add_argument("--out", required=True, help="assembly file to write")
     a = ap.parse_args()
@@ -614,15 +645,17 @@ def main():
         if f[0] == a.name:
             features = f[3].split(",") if len(f) > 3 else []
             for x in features:
-                if x not in ("fp", "noamo", "big", "mis", "vm"):
+                if x not in ("fp", "noamo", "big", "mis", "vm", "fence"):
                     sys.exit(f"elm_gen.py: unknown feature {x} of seed {f[0]}")
             if "mis" in features and "big" not in features:
                 sys.exit(f"elm_gen.py: seed {f[0]}: feature mis needs big")
             if "vm" in features and ("big" in features or "mis" in features):
                 sys.exit(f"elm_gen.py: seed {f[0]}: feature vm excludes big and mis")
+            if "vm" in features and "fence" in features:
+                sys.exit(f"elm_gen.py: seed {f[0]}: feature vm excludes fence")
             g = Gen(int(f[1]), with_traps="traps" in f[0] or int(f[1]) % 2 == 0,
                     with_fp="fp" in features, no_amo="noamo" in features,
-                    big="big" in features, mis="mis" in features)
+                    big="big" in features, mis="mis" in features, fence="fence" in features)
             with open(a.out, "w") as fo:
                 fo.write(g.program_vm(int(f[2])) if "vm" in features else g.program(int(f[2])))
             return 0
