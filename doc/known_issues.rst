@@ -509,6 +509,24 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   which reads the poisoned root-PTE line and faults, and its second replay, which takes the
   fault: no margin is left in Management.
 
+- ``dev_squash`` (both configurations): AXI line refills of device space (AxCACHE 0xF, WRAP,
+  four beats) for device loads squashed in DC1 by a branch or a flush, and a read of a locked
+  PMP region for a squashed faulting load: the kill of a first-pass lookup that DC1 found in
+  device space or faulting comes only with a valid DC2 stage.
+- ``snoop_load_same`` (both configurations): a younger load of a word returns an older value
+  than the older load of the same word across a snoop invalidation (the load queue's search
+  counts a DC2 pass without data as having read the line, a DC1 load only as waiting).
+- ``dev_read_once`` (both configurations): a device load marked on an invalidation before its
+  first pass reads the device twice (the mark stays on a device load).
+- ``first_lr``, ``first_amoor``, ``first_amoadd`` (Application): the first LR or AMO after
+  power-up hangs when another pipe's invalid DC2 stage holds a ``PipeAmo`` payload.
+- ``fence_sq_full`` (both configurations): a FENCE at the position of a full store queue's
+  head completes while older committed stores are queued.
+- ``rand_fence_a`` (Management): ``a_fence_ok_holds`` fires in a commit-flush cycle.
+- The Application lines of these tests in ``dv/tests/known_fail.list`` give the pattern seen in
+  Management; no Application run of them finished here (testplan, "LSU ordering and device
+  cases").
+
 Targets not met or not measured
 -------------------------------
 

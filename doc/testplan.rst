@@ -479,6 +479,25 @@ hole, RVC and 32-bit instructions
 ending at or crossing a region
 boundary and a page boundary (Sv39,
 next page not executable or unmapped)
+Squashed device loads and faulting     ``dev_squash``               ``lsu cases:`` and
+loads make no bus access; every read                                ``device-space reads:``
+of device space a single beat with                                  lines (section "LSU
+AxCACHE 0, one per device load                                      ordering and device cases")
+Load-load coherence of one address     ``snoop_load_same``          ``lsu cases:`` line
+under invalidations and a second
+agent's writes
+One device read per device load: a     ``dev_read_once``            ``lsu cases:`` and
+read-sensitive register, unrelated                                  ``read-sensitive register:``
+invalidations                                                       lines
+The first LR or AMO after power-up,    ``first_lr``,                ``lsu cases:`` and
+100 starts with random LSU stage       ``first_amoor``,             ``power-up starts:`` lines
+payloads (Application)                 ``first_amoadd``
+FENCE behind a full store queue: no    ``fence_sq_full``            ``fence order:`` line
+read behind it before the older
+stores are written
+Random streams with a FENCE every 10   ``rand_fence_a``,            ``cg_insn.cp_cls`` Fence,
+to 20 instructions, ECALL and CSR      ``rand_fence_b``             ``cg_trap``
+writes (the LSU's assertions)
 =====================================  ===========================  ===========================
 
 Measurements. The testbench prints, for each pair of report marks 2k and 2k+1 written by
@@ -935,6 +954,100 @@ the copy, Management configuration), old text, new text and what caught them:
   alone (``frozen`` forced to 0) survived ``snoop_sq``, and so did the stale-write check alone
   (``stale_wr`` forced to 0): a drain whose DC1 hit a snoop then invalidated is refused by
   either, so each covers the other for snoops.
+
+LSU ordering and device cases
+-----------------------------
+
+Directed tests of the LSU's ordering and device-access rules (lines ``dev_squash`` to
+``rand_fence_b`` of ``dv/tests/top.list``; ``dv/tests/cases``). ``elm_tb_lsu_check``
+(``dv/tb/elm_tb_lsu_check.sv``) counts each case from core signals by hierarchical reference
+and prints ``lsu cases:`` in every log; ``+lsu_case=NAME`` fails a test whose case never
+occurred ("tb: lsu case NAME never occurred (counter 0)"). It also counts every AXI read of
+device space (an address outside main memory) and prints ``device-space reads:``; with
+``+dev_space_check`` a read that is not a single beat with AxCACHE 0 from the device port
+fails the test, with ``+dev_read_count`` so does a count of such reads other than the number
+of retired device loads (machine mode without translation), and with ``+dev_count_reg`` a
+retired load of the AXI model's read-sensitive register that does not return its own read
+count. ``+fence_probe=LO:HI`` fails a demand read of a line in the range (lines only loads
+behind a FENCE read) while the store queue holds a committed store.
+
+========================  ====================  ================================================
+Test                      Counter               The event counted
+========================  ====================  ================================================
+``dev_squash``            ``dev_dc1_branch``,   a first-pass device load in DC1 killed by a
+                          ``dev_dc1_flush``,    branch (a flush); a first-pass load that DC1
+                          ``fault_dc1_kill``    found faulting or missing the micro-TLB, killed
+``snoop_load_same``       ``inv_load_dc1``      a line invalidation (``snoop_inv``) with a load
+                                                of that line in DC1
+``dev_read_once``         ``dev_issue_marked``  a load marked on an invalidation while it waited
+                                                for its first pass (``LqIssue``), which that
+                                                pass then found to be a device access
+``first_lr``,             ``stale_amo``         an LR or AMO in DC2 of one pipe while another
+``first_amoor``,                                pipe's invalid DC2 stage holds a ``PipeAmo``
+``first_amoadd``                                payload
+``fence_sq_full``         ``fence_full_sq``     the head fence checked with the SQ full and the
+                                                fence's SQ index equal to the SQ head
+========================  ====================  ================================================
+
+How each program makes its case likely: ``dev_squash`` runs unrolled blocks (each branch new to
+the predictor, so predicted not taken) of a load of a new line, an always-taken branch on its
+value and a device load on the fall-through path whose address comes through 0 to 3 adds
+(also only on that path, and a load of a locked PMP region in its place), then an ECALL or a
+faulting load at the head with a device load behind it whose address waits 0 to 7 adds
+(``+forbid_read`` on the PMP region). ``snoop_load_same`` pairs an older load of the shared
+word whose address waits for a miss with a younger load of the same word that hits, while the
+second agent (``+agent=1``) writes the word with a value counting up (an Invalidate each time)
+and the snoop model cleans and invalidates the line (``+snoop_clean``); the program fails
+when the younger load returns an older value. ``dev_read_once`` loads a pointer to the
+read-sensitive register from lines the snoop model invalidates, then the device load, then a
+younger load crossing a doubleword, with Invalidate and CleanInvalidate of unrelated lines.
+``first_*`` (``sw=bare``, Application only: the Management configuration has one address
+pipe) make an LR.D, AMOOR.W.AQ or AMOADD.D the program's first memory access, to a line not
+held, with ``+powerup_runs=99``: the testbench resets the core after each exit and runs the
+program again, 100 starts in all, the LSU's pipe-stage payload registers (not reset) written
+with random values while reset is asserted (``tb_elm_core``, "Repeated power-up"); a start
+that hangs ends on the retire watchdog. ``fence_sq_full`` runs rounds of 20 to 28 SD to new
+lines, FENCE and a load of a probe line (one per page) with every read and write answered 100
+cycles after its address (``+axi_latency=100``), so the drains miss and the SQ stays full.
+``rand_fence_a`` and ``rand_fence_b`` are random streams of ``dv/gen/elm_gen.py`` with the
+feature ``fence`` (a FENCE every 10 to 20 draws, ECALL and CSR writes between); their check is
+the Spike comparison and the design's assertions, ``a_fence_ok_holds`` among them.
+
+Run here on the revision before the LSU's mends (Verilator 5.052, runner's fixed per-test
+seeds and arguments; Management configuration; the testbench binary built from this
+revision's testbench before two of its changes, the read-sensitive register's value check and
+``+dev_space_check``, under which the device-space check failed every test): the first
+failure reason (the runner's ``reason:`` line) and the counters of the ``lsu cases:`` line.
+
+========================  ===========================================================================
+Test                      Management
+========================  ===========================================================================
+``dev_squash``            fail, "tb: 4 AXI reads of device space not a single non-cacheable device
+                          beat" (each an AR of 0x4000_0f40, len 3, WRAP, AxCACHE 0xF, not from the
+                          device port); also 517 device reads for 513 retired device loads and one
+                          read of the PMP region; ``dev_dc1_branch`` 2, ``dev_dc1_flush`` 6,
+                          ``fault_dc1_kill`` 7
+``snoop_load_same``       fail, "tb: program exit code 2" (a younger load returned an older value);
+                          ``inv_load_dc1`` 8
+``dev_read_once``         fail, "tb: program exit code 2" (a device load returned two reads above
+                          the one before); 20 device reads for 19 retired device loads;
+                          ``dev_issue_marked`` 1
+``fence_sq_full``         fail, "tb: 48 reads behind a fence with committed stores still queued"
+                          (every probe read, 8 committed stores queued at each);
+                          ``fence_full_sq`` 35
+``rand_fence_a``          fail, "%Error: elm_lsu.sv:1508: Assertion failed in
+                          tb_elm_core.u_dut.u_lsu.a_fence_ok_holds" (seed 12023; 25 seeds of the
+                          feature were run, the others ran to their end without it)
+========================  ===========================================================================
+
+Not run: every test above in the Application configuration, and ``first_lr``,
+``first_amoor`` and ``first_amoadd`` (Application only): the Application testbench build did
+not finish here (the runner's one-hour build limit on a loaded machine). Their lines in
+``dv/tests/known_fail.list`` carry the Management patterns (the first_* ones the retire
+watchdog's) and are unverified. The random streams of the feature ``fence`` with the
+generator's ``fault`` traps (loads of 0x3000_0000 and 0x1_0000_0000 on mispredicted paths)
+made cacheable reads of device space in 8 of 25 runs; the device-space check is therefore off
+by default (``+dev_space_check``) until the squashed-load kill is mended.
 
 Litmus tests
 ------------

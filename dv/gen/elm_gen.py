@@ -39,9 +39,10 @@ handler skips the instruction; ECALL from U switches the ASID (satp write and SF
 the new ASID); traps (EBREAK, illegal) are delegated as well.
 
 The feature "fence" puts a FENCE (RW,RW, R,RW, W,W or the plain form) after every 10 to 20
-drawn instructions, with ECALL traps (4 % of the draws) and CSR accesses (6 %: writes of
-mscratch, sscratch and mepc, which flush the pipeline at commit, and reads) in between, so
-that fences wait in the LSU while commit flushes for traps and CSR writes.
+drawn instructions, half of them right behind an ECALL or a CSR write, with ECALL traps (4 % of
+the draws) and CSR accesses (6 %: writes of mscratch, sscratch and mepc, which flush the
+pipeline at commit, and reads) in between, so that fences wait in the LSU while commit
+flushes for traps and CSR writes.
 
 usage: elm_gen.py --seeds dv/gen/seeds.list --name NAME --out FILE.S
 """
@@ -209,6 +210,13 @@ class Gen:
         if self.fence_count >= self.fence_gap:
             self.fence_count = 0
             self.fence_gap = r.randrange(10, 21)
+            # Half of the fences right behind an ECALL or a CSR write, whose commit flush may
+            # come in the cycle the fence's check turns true.
+            k = r.random()
+            if k < 0.25:
+                self.emit("ecall")
+            elif k < 0.5:
+                self.emit(f"csrrw {self.dst()}, {r.choice(BIG_CSRS)}, {self.src()}")
             self.emit(r.choice(["fence", "fence rw, rw", "fence r, rw", "fence w, w"]))
             return True
         k = r.random()
