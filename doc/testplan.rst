@@ -1013,11 +1013,9 @@ cycles after its address (``+axi_latency=100``), so the drains miss and the SQ s
 feature ``fence`` (a FENCE every 10 to 20 draws, ECALL and CSR writes between); their check is
 the Spike comparison and the design's assertions, ``a_fence_ok_holds`` among them.
 
-Run here on the revision before the LSU's mends (Verilator 5.052, runner's fixed per-test
-seeds and arguments; Management configuration; the testbench binary built from this
-revision's testbench before two of its changes, the read-sensitive register's value check and
-``+dev_space_check``, under which the device-space check failed every test): the first
-failure reason (the runner's ``reason:`` line) and the counters of the ``lsu cases:`` line.
+Run here on the revision before the LSU's mends (Verilator 5.052, this testbench, the
+runner's fixed per-test seeds and arguments, Management configuration): the first failure
+reason (the runner's ``reason:`` line) and the counters of the ``lsu cases:`` line.
 
 ========================  ===========================================================================
 Test                      Management
@@ -1030,14 +1028,16 @@ Test                      Management
 ``snoop_load_same``       fail, "tb: program exit code 2" (a younger load returned an older value);
                           ``inv_load_dc1`` 8
 ``dev_read_once``         fail, "tb: program exit code 2" (a device load returned two reads above
-                          the one before); 20 device reads for 19 retired device loads;
+                          the one before); 20 device reads for 19 retired device loads, one
+                          load of the register not returning its read count;
                           ``dev_issue_marked`` 1
 ``fence_sq_full``         fail, "tb: 48 reads behind a fence with committed stores still queued"
                           (every probe read, 8 committed stores queued at each);
                           ``fence_full_sq`` 35
 ``rand_fence_a``          fail, "%Error: elm_lsu.sv:1508: Assertion failed in
-                          tb_elm_core.u_dut.u_lsu.a_fence_ok_holds" (seed 12023; 25 seeds of the
-                          feature were run, the others ran to their end without it)
+                          tb_elm_core.u_dut.u_lsu.a_fence_ok_holds" (seed 12023; of 25 seeds of
+                          the feature, with an earlier build of this testbench, this one fired
+                          it, the others ran to their end without it)
 ========================  ===========================================================================
 
 Not run: every test above in the Application configuration, and ``first_lr``,
