@@ -1017,9 +1017,9 @@ Run here on the revision before the LSU's mends (Verilator 5.052, this testbench
 runner's fixed per-test seeds and arguments, Management configuration): the first failure
 reason (the runner's ``reason:`` line) and the counters of the ``lsu cases:`` line.
 
-========================  ===========================================================================
+========================  ==========================================================================
 Test                      Management
-========================  ===========================================================================
+========================  ==========================================================================
 ``dev_squash``            fail, "tb: 4 AXI reads of device space not a single non-cacheable device
                           beat" (each an AR of 0x4000_0f40, len 3, WRAP, AxCACHE 0xF, not from the
                           device port); also 517 device reads for 513 retired device loads and one
@@ -1038,7 +1038,7 @@ Test                      Management
                           tb_elm_core.u_dut.u_lsu.a_fence_ok_holds" (seed 12023; of 25 seeds of
                           the feature, with an earlier build of this testbench, this one fired
                           it, the others ran to their end without it)
-========================  ===========================================================================
+========================  ==========================================================================
 
 Not run: every test above in the Application configuration, and ``first_lr``,
 ``first_amoor`` and ``first_amoadd`` (Application only): the Application testbench build did

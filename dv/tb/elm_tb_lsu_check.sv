@@ -6,10 +6,10 @@
 //   +dev_read_count the number of such reads must equal the number of retired loads of device
 //   addresses on the trace (machine mode without translation: the trace address is physical),
 //   and each retired load of the AXI model's read-sensitive register (+dev_count_reg) must
-//   return its own read count: 1 for the first, one more for each load after it. (2) +fence_probe=LO:HI names lines that only
-//   loads behind a FENCE read: at the AR handshake of a demand read of such a line the store
-//   queue must hold no committed store (every store older than the fence has been written).
-//   (3) Counters of LSU cases, printed in every log; +lsu_case=NAME[,NAME...] fails each named
+//   return its own read count: 1 for the first, one more for each load after it.
+//   (2) +fence_probe=LO:HI names lines that only loads behind a FENCE read: at the AR handshake
+//   of a demand read of such a line the store queue must hold no committed store (every store
+//   older than the fence has been written). (3) Counters of LSU cases, printed in every log; +lsu_case=NAME[,NAME...] fails each named
 //   counter that stayed zero. Core signals by hierarchical reference (u_dut, u_perf).
 // Latency and handshakes: passive; report() prints and returns the number of failed checks.
 module elm_tb_lsu_check #(
