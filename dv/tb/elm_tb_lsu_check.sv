@@ -9,8 +9,9 @@
 //   return its own read count: 1 for the first, one more for each load after it.
 //   (2) +fence_probe=LO:HI names lines that only loads behind a FENCE read: at the AR handshake
 //   of a demand read of such a line the store queue must hold no committed store (every store
-//   older than the fence has been written). (3) Counters of LSU cases, printed in every log; +lsu_case=NAME[,NAME...] fails each named
-//   counter that stayed zero. Core signals by hierarchical reference (u_dut, u_perf).
+//   older than the fence has been written). (3) Counters of LSU cases, printed in every log;
+//   +lsu_case=NAME[,NAME...] fails each named counter that stayed zero. Core signals by
+//   hierarchical reference (u_dut, u_perf).
 // Latency and handshakes: passive; report() prints and returns the number of failed checks.
 module elm_tb_lsu_check #(
     parameter int unsigned RetireWidth = 4,  // trace slots
