@@ -493,6 +493,13 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
+- ``dc_app_snoop_wb_hold``, ``dc_mgmt_snoop_wb_hold`` (D-cache unit bench): a Clean or
+  CleanInvalidate of a line whose eviction's write-back waits at AW, while a refill of the line
+  waits for that write-back's B, is answered hit 1, dirty 0, OKAY: the snoop waits in SnpWait
+  for the refill, the write-back gets its B and leaves the buffer, and SnpAct finds the line
+  clean in the tags and in no entry (``doc/integration.rst``, "Snoop channel", requires hit 1,
+  dirty 1 and the write-back's error).
+
 - ``safety_dc_bound`` (Application): no detection-to-output figure with the ROB head blocked
   is measured (``+fault_latency_blocked``: 0 of the measured events came with the head a
   waiting device load): the three divisions that delay the corrupted load's address are enough
