@@ -493,6 +493,18 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
+- ``fencei_irq_sweep``, ``fencei_irq_sweep_snoop`` (Management): an interrupt taken in the
+  cycle the FENCE.I clean sweep reserves a write-back buffer entry ends the sweep at once: the
+  entry stays in WbbWait (its readout never happens), the line was marked clean, and the FENCE.I
+  run again waits in ClnWait for the buffer to empty, so nothing retires (with snoops, the
+  snoop open meanwhile waits for the sweep and the next request is not accepted).
+- ``refill_err_slverr``, ``refill_err_decerr`` (Management): a refill whose first beat has the
+  bus error and whose last beat comes after the trap faults the retried load a second time
+  (two access faults per failed refill in every round): the exception drops only the poisoned
+  ways already valid, and the last beat sets the poison bit after the drop.
+- The Application runs of ``fencei_irq_sweep``, ``fencei_irq_sweep_snoop``,
+  ``refill_err_slverr`` and ``refill_err_decerr`` have not been made (they are not in
+  ``dv/tests/known_fail.list`` for that configuration).
 - ``dc_app_snoop_wb_hold``, ``dc_mgmt_snoop_wb_hold`` (D-cache unit bench): a Clean or
   CleanInvalidate of a line whose eviction's write-back waits at AW, while a refill of the line
   waits for that write-back's B, is answered hit 1, dirty 0, OKAY: the snoop waits in SnpWait

@@ -1163,6 +1163,78 @@ The directed test's check of a poisoned word's syndrome (``dc_*_directed``) now 
 that the word reads as uncorrectable, which the specification requires; which code marks a
 poisoned word is the design's choice.
 
+D-cache sweep, refill-error and write-back-snoop cases
+-----------------------------------------------------
+
+Three rules of the D-cache and integration documents, one test each (written from
+``doc/units/dcache.rst``, "Clean sweep" and "Protection and containment", and
+``doc/integration.rst``, "Snoop channel"); each counts its case and fails when the case never
+came.
+
+- ``fencei_irq_sweep`` (top level, both configurations) and ``fencei_irq_sweep_snoop``
+  (both configurations, with random Clean and CleanInvalidate on the data and Invalidate on the
+  first code lines, ``+snoop_pct=3``): a FENCE.I clean sweep ended by an interrupt. Rounds of 32
+  stores to distinct lines and FENCE.I; the interrupt model raises the machine external line
+  4 to 70 cycles after the sweep's first write-back AW (``+irq_clean_aw=4:70``, one fixed-seed
+  draw per sweep, armed again only after a sweep that ended with ``dc_clean_done``); the
+  handler waits for the line to fall and returns to the FENCE.I. Checks: every FENCE.I retires
+  (the testbench's 20,000-cycle watchdog), the co-simulation checks every interrupt where the
+  core took it, the final memory image after the testbench's clean sweep equals Spike's (every
+  dirty line written back), and the program requires one interrupt per round and at least 10
+  of the 40 taken at the FENCE.I (exit codes 3 and 4).
+- ``refill_err_slverr``, ``refill_err_decerr`` (top level, both configurations, compare=off:
+  Spike's memory answers the loads): a failed refill that completes after the trap. The AXI
+  model answers the first refill of each line of the area with SLVERR (DECERR) on every beat,
+  the critical chunk one cycle after the AR and the other beats 2 to 8 cycles apart
+  (``+axi_refill_err``); later reads of the line answer OKAY. 48 rounds, each a load of a new
+  line whose address waits for the refill counter read before it; the handler counts the trap,
+  checks mcause 5, mepc and mtval and returns to the load. The program requires per round one
+  access fault and two refill requests (``mhpmcounter3`` on event 2: the failed refill and the
+  refetch); exit code 100 + the rounds with another trap count. The AXI model counts the load
+  access faults taken while a failed refill still had beats to send and fails a run with none.
+- ``dc_app_snoop_wb_hold``, ``dc_mgmt_snoop_wb_hold`` (D-cache unit bench,
+  ``dc_test_snoop_wb_hold.svh``): a snoop of a line whose eviction's write-back waits at AW.
+  24 rounds, each in a set of its own: a store dirties line x, stores 4 KiB apart fill the set
+  and, with the write port holding AWREADY low, evict dirty lines until x's write-back AW waits
+  (other lines' AWs are let through); a load of x allocates its refill, which waits for the
+  write-back's B; then Clean or CleanInvalidate of x is accepted, and AWREADY stays low 20 to 60
+  cycles from x's AW (fixed seed). Half of the rounds use a line whose write-backs are answered
+  SLVERR. Checks: every response hit 1, dirty 1, and ERROR exactly for SLVERR; the snoop model's
+  checks; ``bus_err_irq_o`` once per failed write-back. The case (snoop accepted with x's AW
+  held and the load waiting in ``DcMiss``) must come in every round.
+
+Run records (first failure, the runner's reason, on this repository's RTL):
+
+==================================  ==============================================================
+Test                                First failure (Management configuration)
+==================================  ==============================================================
+``fencei_irq_sweep``                "tb: no instruction retired for 20000 cycles (cycle 34105)":
+                                    the FENCE.I of sweep 8, run again after the interrupt, never
+                                    retires; the co-simulation matched up to there (8 interrupts)
+``fencei_irq_sweep_snoop``          "SNOOP: SnoopClean of line 000000008002cc80 not accepted
+                                    within 2000 cycles (cycle 10684)": the FENCE.I of sweep 4
+                                    hangs, the snoop open meanwhile waits for the sweep's end
+``refill_err_slverr``               "tb: program exit code 148": every one of the 48 rounds took
+                                    two access faults; the AXI model counted 48 failed refills,
+                                    96 load access faults, 48 taken before the failed refill's
+                                    last beat
+``refill_err_decerr``               the same (exit code 148, 96 faults for 48 failed refills)
+``dc_app_snoop_wb_hold``            round 0: "snoop SnoopClean of line 0000000080460040, accepted
+                                    in cycle 244 while its write-back waited at AW (B SLVERR):
+                                    answered hit 1 dirty 0 resp SnoopRespOkay, expected hit 1
+                                    dirty 1 resp ERROR" (Application)
+``dc_mgmt_snoop_wb_hold``           round 0: the same for line 0000000083100040, B OKAY: "hit 1
+                                    dirty 0 resp SnoopRespOkay, expected hit 1 dirty 1 resp OKAY"
+==================================  ==============================================================
+
+The top-level runs used the Management testbench built from this revision's testbench sources
+before their formatting (the same code; the interrupt model's fall count with ``+irq_random``
+and ``+irq_clean_aw`` together, which no test uses, was corrected after the build), run with the
+runner's arguments and seeds. The Application testbench build did not finish on the loaded
+machine (over an hour), so the Application runs of the four top-level tests have not been
+made. The unit runs are ``run_tests.py --unit-only --filter snoop_wb_hold``; the failure
+message was reworded afterwards without a change of its text.
+
 Random streams under Sv39
 -------------------------
 

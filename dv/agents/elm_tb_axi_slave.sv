@@ -13,6 +13,13 @@
 //   some beats of the next write to a line; hold_write keeps AWREADY and WREADY low (a slave
 //   that takes no write). Writes to the HTIF word tohost are not stored (the HTIF handler
 //   consumes them).
+// Failed refills (+axi_refill_err=LO:HI, +axi_refill_err_resp=slverr|decerr, default slverr):
+//   the first burst read of each 64-byte line in [LO, HI] answers every beat with the error,
+//   its first beat one cycle after the address handshake whatever the back-pressure, each
+//   further beat 2 to 8 cycles after the previous one (fixed seed); later reads of the line
+//   answer OKAY. A load access-fault trap on the trace (note_trap) while such a read still
+//   has beats to send is counted; final_check() fails a run in which no such read was made or
+//   fewer than +axi_refill_err_races=N (default 1) traps came before the last beat.
 // Lost-response checks: the ID of a dropped transaction must not be used again on the bus
 //   while its response is owed (the late response would reach the new transaction); with
 //   +fault_timeout=T the testbench's trap notices (note_trap) measure the cycles from the
@@ -115,6 +122,7 @@ module elm_tb_axi_slave #(
     longint unsigned lo;
     longint unsigned hi;
     longint unsigned dt;
+    refill_err_note_trap(intr, cause);
     if (!drop_taken || fault_seen || fault_timeout == 0) return;
     if (intr ? (fault_irq < 0 || cause != fault_irq) : (fault_cause < 0 || cause != fault_cause))
       return;
@@ -133,6 +141,7 @@ module elm_tb_axi_slave #(
 
   // End of test: a drop that was asked for happened, and the expected trap came.
   function automatic int unsigned final_check();
+    refill_err_final();
     if (drop_armed && !drop_taken) check_error("no transaction matched the dropped line");
     if (drop_taken && fault_timeout != 0 && (fault_cause >= 0 || fault_irq >= 0) && !fault_seen)
       check_error("no trap of the expected cause after the dropped response");
@@ -202,6 +211,101 @@ module elm_tb_axi_slave #(
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // Failed refills: error on every beat, first beat at once, then 2 to 8 cycles apart
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned RefillErrGapMin = 2;  // cycles from one beat to the next
+  localparam int unsigned RefillErrGapMax = 8;
+  bit refill_err_on = 1'b0;
+  longint unsigned refill_err_lo = 0;
+  longint unsigned refill_err_hi = 0;
+  axi_resp_e refill_err_resp = AxiRespSlverr;
+  int unsigned refill_err_races_min = 1;
+  bit refill_err_seen[longint unsigned];  // lines whose first refill failed
+  int unsigned refill_err_open = 0;  // failed refills with beats still to send
+  int unsigned num_refill_err = 0;  // failed refills made
+  int unsigned num_refill_err_races = 0;  // load access faults before the last beat
+  int unsigned num_refill_err_traps = 0;  // load access faults in all
+  elm_tb_rng refill_err_rng;
+
+  initial begin
+    string v;
+    longint unsigned lo;
+    longint unsigned hi;
+    if ($value$plusargs("axi_refill_err=%s", v)) begin
+      if ($sscanf(v, "%h:%h", lo, hi) == 2) begin
+        refill_err_on = 1'b1;
+        refill_err_lo = lo;
+        refill_err_hi = hi;
+      end else begin
+        check_error($sformatf("+axi_refill_err=%s is not LO:HI", v));
+      end
+    end
+    if ($value$plusargs("axi_refill_err_resp=%s", v)) begin
+      if (v == "decerr") refill_err_resp = AxiRespDecerr;
+      else if (v != "slverr") check_error($sformatf("+axi_refill_err_resp=%s unknown", v));
+    end
+    void'($value$plusargs("axi_refill_err_races=%d", refill_err_races_min));
+    refill_err_rng = new(64'h2ef1_11e5);
+  end
+
+  // A read to fail: a burst (a line refill) whose line is in the range and was never read.
+  function automatic bit refill_err_take(axi_ax_t ar);
+    longint unsigned l = 64'(ar.addr) & ~64'h3f;
+    if (!refill_err_on || ar.len == 0 || l < (refill_err_lo & ~64'h3f) || l > refill_err_hi) begin
+      return 1'b0;
+    end
+    if (refill_err_seen.exists(l)) return 1'b0;
+    refill_err_seen[l] = 1'b1;
+    num_refill_err++;
+    refill_err_open++;
+    return 1'b1;
+  endfunction
+
+  // Index of a failed refill whose next beat is due now (it goes before every other beat), or
+  // -1; with interleaving off only the read on the bus may continue.
+  function automatic int refill_err_pick();
+    bit seen[NumIds];
+    if (refill_err_open == 0) return -1;
+    if (!rd_interleave && r_cur >= 0) return rd_q[r_cur].spaced ? r_cur : -1;
+    foreach (seen[i]) seen[i] = 1'b0;
+    foreach (rd_q[i]) begin
+      if (!seen[rd_q[i].ax.id]) begin
+        seen[rd_q[i].ax.id] = 1'b1;
+        if (rd_q[i].spaced && !rd_q[i].lost && rd_q[i].due <= cycle) return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A beat of a failed refill was taken: the next one follows 2 to 8 cycles later.
+  function automatic void refill_err_beat_taken(int i, bit last);
+    if (last) refill_err_open--;
+    else rd_q[i].due = cycle + 64'(refill_err_rng.range(RefillErrGapMin, RefillErrGapMax));
+  endfunction
+
+  function automatic void refill_err_note_trap(bit intr, int unsigned cause);
+    localparam int unsigned CauseLoadAccess = 5;
+    if (!refill_err_on || intr || cause != CauseLoadAccess) return;
+    num_refill_err_traps++;
+    if (refill_err_open != 0) num_refill_err_races++;
+  endfunction
+
+  function automatic void refill_err_final();
+    if (!refill_err_on) return;
+    $display("failed refills: %0d reads answered %s, %0d load access faults, %0d %s",
+             num_refill_err, refill_err_resp.name(), num_refill_err_traps, num_refill_err_races,
+             "of them taken before the failed read's last beat");
+    if (num_refill_err == 0) check_error("+axi_refill_err given, but no refill of the range");
+    else if (num_refill_err_races < refill_err_races_min) begin
+      check_error($sformatf(
+                  "%0d load access faults taken before a failed refill's last beat, fewer than %0d",
+                  num_refill_err_races,
+                  refill_err_races_min
+                  ));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // Transactions in flight
   // ---------------------------------------------------------------------------------------------
   typedef struct {
@@ -211,6 +315,7 @@ module elm_tb_axi_slave #(
     axi_resp_e       resp;
     bit              lost;     // dropped: never answered
     bit              dropped;  // the dropped transaction (answered late, or never)
+    bit              spaced;   // a failed refill: beats at the failed-refill spacing
   } txn_t;
 
   txn_t rd_q[$];  // accepted reads, oldest first
@@ -327,11 +432,17 @@ module elm_tb_axi_slave #(
         end
         t.lost = take_drop(drop_rd_addr, 64'(req_i.ar.addr), 1'b0, int'(req_i.ar.id));
         t.dropped = t.lost;
+        t.spaced = 1'b0;
         if (t.lost && late_cycles != 0) begin
           t.lost = 1'b0;
           t.due  = cycle + late_cycles;
         end else begin
           t.due = due_after(cycle, rd_lat_min, rd_lat_max, last_due_rd[req_i.ar.id]);
+        end
+        if (!t.lost && refill_err_take(req_i.ar)) begin
+          t.spaced = 1'b1;
+          t.resp   = refill_err_resp;
+          t.due    = cycle;
         end
         if (t.lost) num_lost_open++;
         last_due_rd[req_i.ar.id] = t.due;
@@ -366,6 +477,7 @@ module elm_tb_axi_slave #(
       // Read data channel.
       if (rsp_o.r_valid && req_i.r_ready) begin
         rd_q[r_cur].beat++;
+        if (rd_q[r_cur].spaced) refill_err_beat_taken(r_cur, rsp_o.r.last);
         if (rsp_o.r.last) begin
           if (rd_q[r_cur].dropped) drop_owed = 1'b0;
           rd_q.delete(r_cur);
@@ -373,8 +485,8 @@ module elm_tb_axi_slave #(
         end
         nxt.r_valid = 1'b0;
       end
-      if (!nxt.r_valid && rng.chance(valid_pct)) begin
-        automatic int i = pick_read();
+      if (!nxt.r_valid && (refill_err_pick() >= 0 || rng.chance(valid_pct))) begin
+        automatic int i = (refill_err_pick() >= 0) ? refill_err_pick() : pick_read();
         if (i >= 0 && rd_q[i].due <= cycle) begin
           automatic longint unsigned a = beat_addr(rd_q[i].ax, rd_q[i].beat);
           r_cur = i;
