@@ -1232,8 +1232,13 @@ before their formatting (the same code; the interrupt model's fall count with ``
 and ``+irq_clean_aw`` together, which no test uses, was corrected after the build), run with the
 runner's arguments and seeds. The Application testbench build did not finish on the loaded
 machine (over an hour), so the Application runs of the four top-level tests have not been
-made. The unit runs are ``run_tests.py --unit-only --filter snoop_wb_hold``; the failure
-message was reworded afterwards without a change of its text.
+made. The unit runs are ``run_tests.py --unit-only --filter snoop_wb_hold``, and
+``dc_app_snoop_wb_hold`` once more on this revision's bench (built with ``-O0``, run with the
+runner's plusargs): the same first failure. On a copy outside the repository with the snoop
+rule mended in the RTL (the response takes every write-back of the line in the buffer after the
+request, also when its B came while the snoop waited), ``dc_mgmt_snoop_wb_hold`` passes: 24 of
+24 rounds reached the case (11 with SLVERR), every response hit 1, dirty 1, ERROR exactly for
+SLVERR.
 
 Random streams under Sv39
 -------------------------
