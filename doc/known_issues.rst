@@ -493,6 +493,14 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
+- ``safety_rf_store_dist``: one corrupt integer register read by an integer-queue ADD and, D
+  instructions later, by a store gives two hardware-error exceptions: the ADD's own, then a
+  second one at the handler's first instruction (``mepc`` the handler, the interrupted
+  program's ``mepc`` lost); the program exits with code 100 + D (``doc/testplan.rst``,
+  "Register errors, trap registers and A/D updates under snoops"). The store's request at the
+  ROB head, set by its register read around the ADD's trap, is not removed by that trap's
+  flush (``rtl/safety/elm_safety.sv``, ``hw_err_vld_q``).
+
 - ``safety_dc_bound`` (Application): no detection-to-output figure with the ROB head blocked
   is measured (``+fault_latency_blocked``: 0 of the measured events came with the head a
   waiting device load): the three divisions that delay the corrupted load's address are enough
