@@ -326,10 +326,12 @@ Verification
   line is refilled into another way before the SC (a planted removal of that rule survived),
   and neither does ``snoop_lrsc``: its refill after the invalidation takes the reserved way
   again, whose allocation clears the reservation too (a planted removal survived it).
-- The core testbench's snoop agent learns only committed stores, not hardware A/D updates, so
-  with snoops and Svadu together it reports the write-back of an updated PTE as "a value the
-  byte never held" (seen running ``race_sfence_ad.c`` with ``+snoop_pct=30`` in the
-  Management configuration, not a listed test); no listed test combines the two.
+- The core testbench's snoop agent takes a hardware A/D update as any value the PTE's low byte
+  has held that is a valid leaf, with A or with A and D set, from each compare-and-set request
+  of the walkers (their address only): a superset of what each update may write (a failed
+  compare is counted too, and a value the byte held earlier stays allowed). Its SC check works
+  on the retire trace's virtual addresses under Sv39, so it never matches a snooped physical
+  line there (``rand_vm_svadu_*_snoop``).
 - The AMO window, A/D lock, walker hold and poisoned-store rule ran at the top level in the
   Management configuration only (the ``run_tests.py`` tests ``rv64a``, ``snoop_random``,
   ``race_*``, ``fault_*``, ``rand_vm_*`` and others passed); the Application testbench build

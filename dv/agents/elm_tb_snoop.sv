@@ -29,6 +29,10 @@
 //   elm_agent_script, writing and reading lines of the AXI model's memory as another core
 //   would, through this channel (after the host's requests, before the random ones); the write
 //   and SC checks above are on with it, and its writes are values the bytes have held.
+//   Hardware A/D updates (Svadu): for each compare-and-set the MMU's walkers send to the D-cache
+//   (u_dut.ptw_req by hierarchical reference: its physical address only), the PTE's low byte
+//   may next hold any value it has held that is a valid leaf (V and R or X set) with A, or A
+//   and D, set; those values join the write check's history (the PTE's other bytes keep theirs).
 // Handshakes: req_valid/req_ready, rsp_valid/rsp_ready; rsp_ready at random (80%).
 module elm_tb_snoop #(
     parameter type req_t = elm_bus_pkg::elm_snoop_req_t,  // L2 to core
@@ -225,6 +229,42 @@ module elm_tb_snoop #(
                                       input longint unsigned k);
     return m.exists(k) ? m[k] : 0;
   endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Hardware A/D updates of the walkers (write check)
+  // ---------------------------------------------------------------------------------------------
+  localparam bit [7:0] PteByteV = 8'h01;
+  localparam bit [7:0] PteByteRx = 8'h0a;  // R and X
+  localparam bit [7:0] PteByteA = 8'h40;
+  localparam bit [7:0] PteByteD = 8'h80;
+  int unsigned num_ad_cas = 0;  // compare-and-set requests seen
+
+  // The values the PTE's low byte at pa may take by an A/D update: each value it has held
+  // (initial image, stores, earlier updates) that is a valid leaf, with A or with A and D set.
+  function automatic void ad_update_seen(longint unsigned pa);
+    bit [7:0] held[$];
+    if (!wb_check || !in_ram(pa)) return;
+    num_ad_cas++;
+    if (init_img != null) held.push_back(init_img.read8(pa));
+    if (byte_hist.exists(pa)) foreach (byte_hist[pa][i]) held.push_back(byte_hist[pa][i]);
+    foreach (held[i]) begin
+      if ((held[i] & PteByteV) != 0 && (held[i] & PteByteRx) != 0) begin
+        add_byte_value(pa, held[i] | PteByteA);
+        add_byte_value(pa, held[i] | PteByteA | PteByteD);
+      end
+    end
+  endfunction
+
+  function automatic void add_byte_value(longint unsigned a, bit [7:0] b);
+    if (byte_hist.exists(a)) foreach (byte_hist[a][i]) if (byte_hist[a][i] == b) return;
+    byte_hist[a].push_back(b);
+  endfunction
+
+  task automatic monitor_ad_updates();
+    if (u_dut.ptw_req.valid && u_dut.ptw_ready && u_dut.ptw_req.op == elm_mmu_pkg::PtwCas) begin
+      ad_update_seen(64'(u_dut.ptw_req.pa) & ~64'h7);
+    end
+  endtask
 
   // ---------------------------------------------------------------------------------------------
   // AXI monitor
@@ -472,6 +512,7 @@ module elm_tb_snoop #(
       cycle++;
       monitor_axi();
       monitor_trace();
+      monitor_ad_updates();
       if (req_o.req_valid && rsp_i.req_ready) begin
         automatic open_t o;
         o.s = cur;
@@ -574,6 +615,7 @@ module elm_tb_snoop #(
   function automatic void report();
     $display("snoops: %0d requests, %0d responses (%0d hit, %0d dirty), %0d bytes of writes %s",
              num_req, num_rsp, num_hit, num_dirty, num_bytes_checked, "checked");
+    if (wb_check) $display("snoop write check: %0d A/D compare-and-set requests seen", num_ad_cas);
     if (sc_check) begin
       $display("snoop SC check: %0d LR, %0d SC succeeded, %0d failed", num_lr, num_sc_ok,
                num_sc_fail);

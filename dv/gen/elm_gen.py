@@ -38,6 +38,12 @@ mapped, read-only, supervisor page, A clear, D clear) are taken and delegated to
 handler skips the instruction; ECALL from U switches the ASID (satp write and SFENCE.VMA of
 the new ASID); traps (EBREAK, illegal) are delegated as well.
 
+The feature "svadu" (with "vm") turns on hardware A/D update (menvcfg.ADUE = 1; Spike must run
+with _svadu in its ISA string): the pages with A or D clear are updated instead of faulting,
+and at every ASID switch the kernel writes each mapped data leaf of both ASIDs again with A and
+D clear (the PTE value from its frame and flags, never read back) and fences every address
+space, so the walkers' compare-and-set updates recur through the run.
+
 usage: elm_gen.py --seeds dv/gen/seeds.list --name NAME --out FILE.S
 """
 import argparse
@@ -79,8 +85,10 @@ BIG_CSRS = ["mscratch", "sscratch", "mepc"]
 
 
 class Gen:
-    def __init__(self, seed, with_traps, with_fp=False, no_amo=False, big=False, mis=False):
+    def __init__(self, seed, with_traps, with_fp=False, no_amo=False, big=False, mis=False,
+                 svadu=False):
         self.r = random.Random(seed)
+        self.svadu = svadu
         self.lines = []
         self.label = 0
         self.with_traps = with_traps
@@ -510,6 +518,8 @@ class Gen:
                "  csrw stvec, t0",
                f"  li t0, 0x{(1 << 2) | (1 << 3) | (1 << 8) | (1 << 12) | (1 << 13) | (1 << 15):x}",
                "  csrw medeleg, t0", "  csrw mideleg, zero"]
+        if self.svadu:
+            out += ["  li t0, 1", "  slli t0, t0, 61", "  csrs 0x30a, t0"]  # menvcfg.ADUE
         if self.with_fp:
             out += ["  li t0, 0x2000", "  csrs mstatus, t0"]
         # Page tables: root -> level-1 table -> level-0 table per ASID; both roots map the
@@ -567,8 +577,10 @@ class Gen:
             "// every other exception is skipped (2 or 4 bytes, read through SUM).",
             "  .align 2", "gen_s_trap:", "  li tp, 1", "  beq gp, tp, 4f", "  csrr gp, scause",
             "  li tp, 8", "  bne gp, tp, 3f", "  csrr tp, sepc", "  addi tp, tp, 4",
-            "  csrw sepc, tp", "  csrr gp, satp", "  csrr tp, sscratch", "  xor gp, gp, tp",
-            "  csrw satp, gp", "  slli tp, gp, 4", "  srli tp, tp, 48", "  sfence.vma zero, tp",
+            "  csrw sepc, tp"] + self.vm_ad_clear() + [
+            "  csrr gp, satp", "  csrr tp, sscratch", "  xor gp, gp, tp",
+            "  csrw satp, gp", "  slli tp, gp, 4", "  srli tp, tp, 48",
+            "  sfence.vma zero, zero" if self.svadu else "  sfence.vma zero, tp",
             "  li gp, 0", "  sret",
             "3:", "  csrr tp, sepc", "  lhu gp, 0(tp)", "  andi gp, gp, 3", "  addi gp, gp, -3",
             "  addi tp, tp, 2", "  bnez gp, 5f", "  addi tp, tp, 2", "5:", "  csrw sepc, tp",
@@ -585,6 +597,24 @@ class Gen:
         for _ in range(self.VM_FRAMES * 512):
             out.append(f"  .dword 0x{self.r.getrandbits(64):016x}")
         return "\n".join(out) + "\n"
+
+    def vm_ad_clear(self):
+        """Feature svadu: the S-mode handler's rewrite of every mapped data leaf of both ASIDs
+        with A and D clear (gp and tp only; the value is built from the frame, not read)."""
+        out = []
+        if not self.svadu:
+            return out
+        ad = self.PTE["A"] | self.PTE["D"]
+        for a in (1, 2):
+            for k, (f1, fr1, f2, fr2) in enumerate(self.VM_PAGES):
+                f, fr = (f1, fr1) if a == 1 else (f2, fr2)
+                if not f:
+                    continue
+                out += [f"  la gp, gen_uframe + {fr * 4096}", "  srli gp, gp, 2",
+                        f"  ori gp, gp, {self.pte_flags(f) & ~ad}",
+                        f"  la tp, gen_l0_{a} + {(self.VM_CODE_PAGES + k) * 8}",
+                        "  sd gp, 0(tp)"]
+        return out
 
     def loop_vm(self, body):
         cnt = self.r.choice([p for p in self.pool if p not in self.busy])
@@ -603,7 +633,7 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--seeds", required=True,
                     help="seed list: <name> <seed> <blocks> [features, comma-separated: fp, "
-                         "noamo, big, mis, vm]")
+                         "noamo, big, mis, vm, svadu]")
     ap.add_argument("--name", required=True, help="entry of the seed list")
     ap.add_argument("--out", required=True, help="assembly file to write")
     a = ap.parse_args()
@@ -614,15 +644,17 @@ def main():
         if f[0] == a.name:
             features = f[3].split(",") if len(f) > 3 else []
             for x in features:
-                if x not in ("fp", "noamo", "big", "mis", "vm"):
+                if x not in ("fp", "noamo", "big", "mis", "vm", "svadu"):
                     sys.exit(f"elm_gen.py: unknown feature {x} of seed {f[0]}")
             if "mis" in features and "big" not in features:
                 sys.exit(f"elm_gen.py: seed {f[0]}: feature mis needs big")
             if "vm" in features and ("big" in features or "mis" in features):
                 sys.exit(f"elm_gen.py: seed {f[0]}: feature vm excludes big and mis")
+            if "svadu" in features and "vm" not in features:
+                sys.exit(f"elm_gen.py: seed {f[0]}: feature svadu needs vm")
             g = Gen(int(f[1]), with_traps="traps" in f[0] or int(f[1]) % 2 == 0,
                     with_fp="fp" in features, no_amo="noamo" in features,
-                    big="big" in features, mis="mis" in features)
+                    big="big" in features, mis="mis" in features, svadu="svadu" in features)
             with open(a.out, "w") as fo:
                 fo.write(g.program_vm(int(f[2])) if "vm" in features else g.program(int(f[2])))
             return 0
