@@ -245,8 +245,11 @@ Verification
   listed in ``doc/testplan.rst``. It cannot model the bus-error interrupt (cause 16, which
   Spike lacks), so a write-back bus error on the trace fails it.
 - ``mepc`` and ``sepc`` are not reset and read back with a random bit 0 until their first
-  write (the privileged specification fixes bit 0 at zero); the co-simulation compares them
-  with bit 0 cleared.
+  write (the privileged specification fixes bit 0 at zero). The co-simulation compares every
+  bit of both with Spike's from the first retirement on, so every co-simulated test whose
+  power-up state has bit 0 of either register set fails there with "CSR 141" or "CSR 341"
+  (Management with the runner's default ``+verilator+seed+1``: ``sepc``, so every co-simulated
+  Management test; the Application configuration was not run).
 - Coverage (``make coverage COV_CFG=management``, 44 of the 74 Management top-level tests merged;
   the list is in ``doc/testplan.rst``): 92.2 % of lines, 89.2 % of branches (target 90 %,
   missed); under 90 % of lines: FPU 74.8 %, decode 84.7 %, MMU 89.7 %; under 90 % of branches:
@@ -494,6 +497,10 @@ Tests that fail
 ---------------
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
+
+- ``csr_epc_reset_s1``, ``_s2``, ``_s4``, ``_s7`` (Management): ``sepc`` (s1, s4) or ``mepc``
+  (s2, s7) reads bit 0 as 1 before its first write (the registers are not reset); the
+  co-simulation's first mismatch, "CSR 141" or "CSR 341", core value odd, Spike's even.
 
 - ``safety_rf_store_dist``: one corrupt integer register read by an integer-queue ADD and, D
   instructions later, by a store gives two hardware-error exceptions: the ADD's own, then a

@@ -674,7 +674,9 @@ void elm_cosim_core_csr(int addr, long long value) { g->core_csr[addr] = value; 
 
 // Reset state: the privileged specification fixes only the privilege, mstatus.MIE and MPRV,
 // misa and the PMP A and L fields at reset; every other CSR of the list starts with the core's
-// value (written into Spike before the first step). mstatus is compared from the start.
+// value (written into Spike before the first step). mstatus is compared from the start. Spike's
+// write keeps only the bits the specification lets the register hold (mepc and sepc bit 0 is
+// zero with C), so a core value outside them fails the first elm_cosim_check_state.
 void elm_cosim_sync_core_csrs() {
   for (auto& c : g->core_csr) {
     // fflags and frm are compared only: a write would make mstatus.FS Dirty.
@@ -694,9 +696,6 @@ int elm_cosim_check_state(long long cycle) {
     uint64_t v = c.second;
     if (c.first == CSR_MIP) s &= kSwIpMask;
     if (c.first == CSR_MIE) s &= 0xfff;  // standard interrupts only
-    // The core's mepc and sepc flops are not reset and keep a random bit 0 until the first
-    // write (a known issue); software-visible bit 0 is zero.
-    if (c.first == CSR_MEPC || c.first == CSR_SEPC) v &= ~1ull;
     if (c.first == 0xfff) {
       s = st()->prv;  // privilege level, not a CSR
     }
