@@ -3,7 +3,8 @@
 //
 // Plusargs: +test=random|directed|stream|poison_write|amo_snoop, or a test of an open defect case
 //   (one per file, dc_test_<test>.svh, included at the end: ad_drain, clean_abort_snoop,
-//   wbb_order, tag_drop_drain, snoop_tag_wait, snoop_evict_bound, ad_evict, poison_flip),
+//   wbb_order, tag_drop_drain, snoop_tag_wait, snoop_evict_bound, ad_evict, poison_flip,
+//   ad_snoop),
 //   +seed=N (stimulus, latencies, faults),
 //   +cycles=N (random traffic length), +resets=N (resets in the middle of traffic),
 //   +flips=N (single-bit data faults injected during random traffic), +lat=N (largest AXI
@@ -1579,6 +1580,7 @@ module tb_elm_dcache_env #(
   `include "dc_test_ad_drain.svh"
   `include "dc_test_ad_evict.svh"
   `include "dc_test_snoop_evict_bound.svh"
+  `include "dc_test_ad_snoop.svh"
 
 
   initial begin
@@ -1598,6 +1600,7 @@ module tb_elm_dcache_env #(
       "tag_drop_drain": test_tag_drop_drain();
       "ad_drain": test_ad_drain();
       "ad_evict": test_ad_evict();
+      "ad_snoop": test_ad_snoop();
       "snoop_evict_bound": test_snoop_evict_bound();
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase
