@@ -50,8 +50,8 @@ Memory pipeline and coherence
 - No top-level test covers the line holds (a snoop under an AMO window or an A/D lock, a hold
   waiting for an open snoop), the walker hold during an LR, SC or AMO at the head, or a store
   into a poisoned line; the D-cache unit bench covers a snoop during an AMO window
-  (``dc_*_amo_snoop``) and stores into poisoned lines (``dc_*_poison_write``), and no test
-  covers a snoop against the A/D lock (the unit bench has no walker port). Their other checks
+  (``dc_*_amo_snoop``) and stores into poisoned lines (``dc_*_poison_write``); its test of a
+  snoop against the A/D lock (``dc_*_ad_snoop``) has not run. Their other checks
   are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
   ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
 - D-cache write, write-back and snoop rules (``doc/units/dcache.rst``: one write per DC2
@@ -287,8 +287,9 @@ Verification
   68,454 cells out of context with its predictor arrays in macros (below), is still past it.
   The gate-level run of the synthesized netlist (one top-level test, and reset from X in
   Icarus with every control output known) that the release check also asks for is not built.
-- Not written: a test of a snoop on a line locked by the walker's A/D compare-and-set (the
-  D-cache unit bench has a walker port now; no test drives a snoop during the lock); an LSU
+- Not run: ``unit:dc_app_ad_snoop`` and ``unit:dc_mgmt_ad_snoop``, the D-cache bench's test of
+  a snoop against the walker's A/D lock (``doc/testplan.rst``, "Register errors, trap registers
+  and A/D updates under snoops"): written, its bench build did not finish. Not written: an LSU
   unit bench with its own memory model.
 - The commit unit bench (``dv/unit/commit``, ``doc/testplan.rst``, "Commit unit bench") does not
   drive the safety unit's ports (``hw_err_i``, ``halt_i``, the CSR window 0x7C0-0x7FF), device
@@ -334,12 +335,18 @@ Verification
   of the walkers (their address only): a superset of what each update may write (a failed
   compare is counted too, and a value the byte held earlier stays allowed). Its SC check works
   on the retire trace's virtual addresses under Sv39, so it never matches a snooped physical
-  line there (``rand_vm_svadu_*_snoop``).
+  line there (``rand_vm_svadu_*_snoop``). The ``rand_vm_svadu`` streams passed in the
+  Management configuration only; the Application configuration was not run (its testbench
+  build did not finish on the loaded machine), and no counter shows that a snoop waited under
+  an A/D lock in them.
 - The AMO window, A/D lock, walker hold and poisoned-store rule ran at the top level in the
   Management configuration only (the ``run_tests.py`` tests ``rv64a``, ``snoop_random``,
   ``race_*``, ``fault_*``, ``rand_vm_*`` and others passed); the Application testbench build
   timed out after 3600 s on the loaded machine, so no Application top-level test ran on them.
-- Not shown to fire on a planted bug: ``a_hold_amo`` (``elm_lsu_hu``) and ``a_lock_granted``
+- Not shown to fire on a planted bug: ``a_prio_held`` and ``a_snoop_after_wb``
+  (``elm_dcache_snoop``) and ``a_lock_no_snoop`` (``elm_lsu_lq``), whose planted copies
+  (``doc/testplan.rst``, "Register errors, trap registers and A/D updates under snoops") were
+  not run to their end; ``a_hold_amo`` (``elm_lsu_hu``) and ``a_lock_granted``
   (``elm_dcache_hold``), for which no planted-bug run was made; ``a_hit_onehot``
   (``elm_dcache_dc1``): the two planted compare faults tried gave a wrong single hit, which the
   unit scoreboard caught first.

@@ -1191,6 +1191,106 @@ Ordering violations (``ev_viol_o``, the runner's result line) in those runs: at 
 thousand instructions (``rand_big_mis``: 16 in Application, 0.399 per 1000; 6 in Management,
 0.150); 0 to 0.33 in the other random streams, 0 to 0.03 in the Sv39 programs.
 
+Register errors, trap registers and A/D updates under snoops
+------------------------------------------------------------
+
+Tests written from ``doc/units/safety.rst`` ("Register files", "Precise hardware-error
+request"), ``doc/registers.rst``, the privileged specification and ``doc/units/dcache.rst``
+("Line holds"); expected values come from those rules and from Spike.
+
+=====================================  ==============================================================
+Test                                   What it checks
+=====================================  ==============================================================
+``safety_rf_store_dist``               An attempt arms one physical register (``msafeinjx``, the
+(``compare=off``, self-checking)       candidates in turn), writes twelve registers x, and runs for
+                                       each x ``add t2, x, t1``, D NOPs, ``sd x, 0(a0)``, D = 0 to
+                                       23 in turn; the ADDs read the array (16 NOPs after the
+                                       writes). For each D the first hardware-error trap must be
+                                       the only one: the handler fails with exit code 100 + D when
+                                       it is entered with ``mepc`` = its own address (a second
+                                       exception before its first instruction retired), 150 + D
+                                       for ``mepc`` outside that distance's attempt code, 170 + D
+                                       for ``mtval`` neither 0 (the ADD's own exception, ``mepc``
+                                       an ``add t2, x, t1``) nor the armed register (the store's
+                                       request taken first), 130 + D for a request still pending
+                                       (``msafestat[11]``), 200 + D when no trap came within 1,000
+                                       attempts; code 42 when no distance trapped at its ADD.
+``csr_epc_reset_s<N>``                 From the power-up state of ``+verilator+seed+N``, the first
+(co-simulated)                         CSR reads of the program are ``sepc`` and ``mepc``: bit 0 of
+                                       each must read 0 (exit codes 1, 2). The co-simulation
+                                       compares every bit of ``mepc`` and ``sepc`` with Spike's from
+                                       the first retirement on (``dv/cosim/elm_cosim.cc``; Spike's
+                                       own write of the core's reset value keeps bit 0 zero).
+``rand_vm_svadu_a``,                   Feature ``svadu`` of ``dv/gen/elm_gen.py``: the ``vm``
+``rand_vm_svadu_a_snoop_pt``,          stream with ``menvcfg.ADUE`` = 1 (Spike with ``_svadu``),
+``rand_vm_svadu_b_snoop``              and at every ASID switch the kernel writes each mapped data
+                                       leaf of both ASIDs again with A and D clear and fences every
+                                       address space, so the walkers' compare-and-set updates recur.
+                                       ``_snoop_pt``: random Clean and CleanInvalidate on the first
+                                       four lines of each page-table page (the leaf PTE lines),
+                                       ``_snoop``: on the frames and tables; Invalidate on user code
+                                       lines. The snoop model's write check now takes, for each
+                                       compare-and-set request of the walkers (its physical address
+                                       only), the values the PTE's low byte may take: each value it
+                                       has held that is a valid leaf, with A or with A and D set.
+``unit:dc_app_ad_snoop``,              Clean and CleanInvalidate of a PTE line against the walker
+``unit:dc_mgmt_ad_snoop``              port's compare-and-set (A and D set, compare value the PTE),
+(``dv/unit/dcache/dc_test_ad_snoop``)  the line dirty, clean or absent before, the snoop started 3
+                                       cycles before to 12 cycles after the compare-and-set (96
+                                       cases): the lock is never taken while a snoop is open; a
+                                       snoop open under the lock gives no response and no
+                                       invalidation notice until the lock has ended, is answered
+                                       within 400 cycles of its end, hit and dirty, and memory holds
+                                       the written PTE after its response; a snoop answered before
+                                       the lock answers for the line as it was and memory holds the
+                                       old PTE. Both orders must occur.
+=====================================  ==============================================================
+
+Runs (``dv/scripts/run_tests.py --top-only --cfg management --filter NAME``; the Application
+configuration and the unit benches were not run: their Verilator builds passed the 3,600 s
+limit of the runner on the loaded machine):
+
+* ``safety_rf_store_dist`` (Management, the RTL before the safety unit's mend): fails, exit code
+  107: distances 0 to 6 each took one exception; at distance 7 the handler was entered a second
+  time with ``mepc`` = its own address (17,223 cycles, 9 traps). Listed in
+  ``dv/tests/known_fail.list`` (exit code 100 to 123).
+* ``csr_epc_reset`` with ``+verilator+seed+1`` to ``+12`` (Management, same RTL, the
+  co-simulation comparing every bit): seeds 1, 4, 5, 9, 12 fail with "CSR 141" (``sepc``
+  7060b98ea3c6db6f against Spike's ...6e for seed 1), seeds 2, 3, 7, 11 with "CSR 341"
+  (``mepc``), seeds 6, 8 and 10 pass (bit 0 of both zero). The list keeps seeds 1, 2, 4 and 7
+  (Management), each a known failure. With the same co-simulation ``rv64i_alu`` and the three
+  ``rand_vm_svadu`` lines failed the same way at their first retirement (the default seed 1
+  leaves ``sepc`` bit 0 set).
+* ``rand_vm_svadu_a``, ``rand_vm_svadu_a_snoop_pt``, ``rand_vm_svadu_b_snoop`` (Management, the
+  co-simulation then still clearing bit 0 of ``mepc`` and ``sepc``): pass. ``_a``: 23,356
+  retired instructions, 324 traps, 33 SFENCE.VMA, 1,050 cycles of A/D compare-and-set;
+  ``_a_snoop_pt``: 8,246 snoops (409 hit, 123 dirty), 40,640 written bytes checked, 89
+  compare-and-set requests seen by the snoop model, 1,464 cycles of compare-and-set; ``_b_snoop``:
+  28,280 retired, 7,124 snoops (457 hit, 275 dirty), 45,120 bytes checked, 222 compare-and-set
+  requests; final image equal to Spike's in each.
+* Not run: ``unit:dc_*_ad_snoop`` (written; its bench build did not finish), the
+  Application configuration of every test above, and a run of the snoop streams with the
+  A/D-update learning removed (which would show the old "a value the byte never held" report).
+
+Planted copies for three assertions, each one line in a scratch copy of the tree (deliberate
+test bugs, never in the product); none was run to its end: the Verilator builds of the copies
+passed the runner's 3,600 s limit (the D-cache bench) or failed on the loaded machine (the core
+testbench), so none of the three is shown to fire:
+
+==================================================================  ==========================
+Planted bug (old text -> new text)                                  Test to run
+==================================================================  ==========================
+``elm_dcache_snoop``, ``a_prio_held``: ``if (need_wb && (ask_q !=   ``unit:dc_mgmt_snoop_evict_
+AskW'(SnpWbbPrio))) ask_d = ask_q + 1'b1;`` -> ``if (need_wb)       bound``
+ask_d = ask_q + 1'b1;`` (the priority drops one cycle after it
+is reached)
+``elm_dcache_snoop``, ``a_snoop_after_wb``: SnpWbb ``if (wbb_left   ``unit:dc_mgmt_directed``
+== '0) state_d = SnpRsp;`` -> ``state_d = SnpRsp;``
+``elm_lsu_lq``, ``a_lock_no_snoop``: ``elm_dcache_hold`` ``assign   ``rand_vm_svadu_a_snoop_pt``
+held_o = amo_window_gnt_o || ptw_lock_valid_i;`` -> ``assign        (Management)
+held_o = amo_window_gnt_o;`` (a snoop acts under the A/D lock)
+==================================================================  ==========================
+
 Results
 -------
 
@@ -1411,7 +1511,8 @@ reclaimable (``!wait_i[s] &&`` removed from ``reclaim_ok``)     sequence: "miss 
                                                                 checks, other timing) passes
 ==============================================================  ===============================
 
-The assertion ``a_lock_no_snoop`` was not shown to fire (no planted copy).
+The assertion ``a_lock_no_snoop`` was not shown to fire (its planted copy, "Register errors,
+trap registers and A/D updates under snoops", was not run to its end).
 
 Results on this revision (``dv/scripts/run_tests.py`` with ``--top-only --cfg <configuration>``
 on the lines of ``dv/tests/top.list`` whose names contain ``sv39``, ``race_``, ``rand_vm``,
