@@ -18,9 +18,9 @@
 // then clears the records and goes on with the next distance. An attempt that ends without a
 // trap disarms the injection and tries the next candidate; a distance that gets no trap within
 // MAX_ATTEMPTS attempts fails with code 200 + D. While the injection is armed only the attempt
-// code runs; the handler writes every register before it reads it. Spike has no model of the custom CSRs: the
-// program is self-checking, runs with the Spike comparison off, and ends at once on Spike
-// (marchid nonzero; this core reads 0).
+// code runs; the handler writes every register before it reads it. Spike has no model of the
+// custom CSRs: the program is self-checking, runs with the Spike comparison off, and ends at
+// once on Spike (marchid nonzero; this core reads 0).
 #include "elm_test.h"
 
   .equ MSAFESTAT, 0x7c0

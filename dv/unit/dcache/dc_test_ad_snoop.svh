@@ -216,10 +216,9 @@ task automatic test_ad_snoop();
       end
     end
   end
-  $display(
-      "[%0d] ad_snoop: snoops held by the lock %0d (accepted in the take cycle %0d), %s %0d, %s %0d",
-      now, ad_snp_held, ad_snp_same, "answered before the lock", ad_snp_first, "accepted after it",
-      ad_snp_after);
+  $display("[%0d] ad_snoop: held by the lock %0d (accepted in its take cycle %0d), %s %0d, %s %0d",
+           now, ad_snp_held, ad_snp_same, "answered before the lock", ad_snp_first,
+           "accepted after it", ad_snp_after);
   pw.report("compare-and-set against snoops");
   snp.report("ad_snoop");
   if (ad_snp_held == 0) sb.fail("case not reached: no snoop held by an A/D lock");
