@@ -689,6 +689,32 @@ while the clock is stopped lowers the output)                raised while stoppe
                                                              bench's monitor with it removed
 ==========================================================  ====================================
 
+Hardware-error request of a register read and the commit flush (``doc/units/safety.rst``,
+"Precise hardware-error request"): the rule is checked in every test by the unit's assertion
+``a_hw_err_flushed`` (no request of a register read in the cycle after ``flush_i``). Runs on
+the RTL with the rule
+(``python3 dv/scripts/run_tests.py --top-only --cfg CFG --filter NAME``, the loaded machine):
+Management ``safety_`` (10 tests), ``trap_`` (8), ``zicsr``, ``smode`` (3) and ``irq_smode``
+pass; Application ``safety_rf_inject`` passes.
+
+Planted bug (deliberate test bug, in a scratch copy of the tree, never in the product):
+
+==========================================================  ====================================
+Planted bug (old text -> new text)                          Caught by
+==========================================================  ====================================
+``elm_safety``: ``hw_err_drop``                             ``a_hw_err_flushed`` (hardware-error
+``= hw_err_vld_q && hw_err_uop_q && flush_i`` ->            request of a flushed register read
+``hw_err_drop = 1'b0`` (a register read's request           left), in a scratch bench of the
+outlives the flush)                                         unit alone: a register-file event,
+                                                            then ``flush_i`` in the next cycle;
+                                                            the same bench on the product RTL
+                                                            ends with no request after the
+                                                            flush, none from an event in the
+                                                            flush cycle, and a D-cache request
+                                                            kept across a flush until its
+                                                            acknowledge
+==========================================================  ====================================
+
 Races
 -----
 
