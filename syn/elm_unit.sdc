@@ -7,19 +7,21 @@
 # half of its clock's period: an output's external delay is the receiving unit's half, an
 # input's external delay the driving unit's half, so the two sides of one inter-unit path sum to
 # the period. Both sides also carry the clock uncertainty below.
-# Port delays count from the clock at one of the unit's own registers (-reference_pin, a
-# register clocked straight from the clock port): the neighbour's registers are taken to see the
-# clock when this unit's do (the core's clock tree balances the units' sinks), so after clock
-# tree synthesis a port path is neither credited nor charged with this unit's insertion delay,
-# at each corner. Before it the clock is ideal and the reference latency is 0.
+# Setup: the port delays count from the ideal edge of a virtual copy of the port's clock, so
+# after clock tree synthesis an input path is credited with this unit's insertion delay and an
+# output path charged with it; the neighbours' registers are taken to see the clock when this
+# unit's do (the core's clock tree balances the units' sinks), so the two sides still sum to
+# the period.
 # A pass-through path (input to output with no register, e.g. a ready signal or the walker
 # port's lookup and response muxes) lies between two neighbours that already have a half each:
-# the split leaves it nothing. It is held to ft_budget of its own by a set_max_delay, in which
-# OpenSTA counts both port delays and, on the input side, the reference register's clock latency
-# (so after clock tree synthesis it gets ft_budget less that latency); its three parts together
-# are timed only by make sta on the whole core.
+# the split leaves it nothing. It is held to ft_budget of its own by a set_max_delay (in which
+# OpenSTA counts both port delays); its three parts together are timed only by make sta on the
+# whole core.
 # Hold: a neighbour's output changes no earlier than min_delay after the clock edge at its
-# registers; each unit assumes that of its inputs and guarantees it at its outputs.
+# registers; each unit assumes that of its inputs and guarantees it at its outputs. The minimum
+# delays count from the clock at one of the unit's own registers (-reference_pin, a register
+# clocked straight from the clock port), so after clock tree synthesis the neighbour's launch
+# and this unit's capture see the same insertion delay at each corner.
 
 set core_period 2500
 set ref_period  10000
@@ -44,15 +46,19 @@ set port_load   10
 set drive_cell  BUFx2_ASAP7_75t_R
 
 create_clock -name clk_core -period $core_period [get_ports clk_i]
+create_clock -name clk_core_io -period $core_period
 set has_ref [llength [get_ports -quiet clk_ref_i]]
 if {$has_ref} {
   create_clock -name clk_ref -period $ref_period [get_ports clk_ref_i]
-  set_max_delay $core_period -ignore_clock_latency \
-    -from [get_clocks clk_core] -to [get_clocks clk_ref]
-  set_max_delay $core_period -ignore_clock_latency \
-    -from [get_clocks clk_ref] -to [get_clocks clk_core]
-  set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_ref]
-  set_false_path -hold -from [get_clocks clk_ref] -to [get_clocks clk_core]
+  create_clock -name clk_ref_io -period $ref_period
+  foreach core {clk_core clk_core_io} {
+    foreach ref {clk_ref clk_ref_io} {
+      foreach {a b} [list $core $ref $ref $core] {
+        set_max_delay $core_period -ignore_clock_latency -from [get_clocks $a] -to [get_clocks $b]
+        set_false_path -hold -from [get_clocks $a] -to [get_clocks $b]
+      }
+    }
+  }
 }
 set_clock_uncertainty -setup $setup_unc [all_clocks]
 set_clock_uncertainty -hold $hold_unc [all_clocks]
@@ -76,15 +82,16 @@ foreach port [all_inputs -no_clocks] {
   if {[get_full_name $port] ne "rst_ref_ni"} { lappend core_in $port }
 }
 set core_io [expr {$core_period * $io_share}]
-set_input_delay -max $core_io -clock clk_core -reference_pin $core_ref $core_in
-set_input_delay -min $min_delay -clock clk_core -reference_pin $core_ref $core_in
-set_output_delay -max $core_io -clock clk_core -reference_pin $core_ref [all_outputs]
-set_output_delay -min [expr {-$min_delay}] -clock clk_core -reference_pin $core_ref [all_outputs]
+set_input_delay -max $core_io -clock clk_core_io $core_in
+set_input_delay -min $min_delay -clock clk_core -reference_pin $core_ref -add_delay $core_in
+set_output_delay -max $core_io -clock clk_core_io [all_outputs]
+set_output_delay -min [expr {-$min_delay}] -clock clk_core -reference_pin $core_ref -add_delay \
+  [all_outputs]
 if {[llength $ref_in]} {
   set ref_ref [elm_reference_pin clk_ref_i]
   set ref_io [expr {$ref_period * $io_share}]
-  set_input_delay -max $ref_io -clock clk_ref -reference_pin $ref_ref $ref_in
-  set_input_delay -min $min_delay -clock clk_ref -reference_pin $ref_ref $ref_in
+  set_input_delay -max $ref_io -clock clk_ref_io $ref_in
+  set_input_delay -min $min_delay -clock clk_ref -reference_pin $ref_ref -add_delay $ref_in
 }
 set_max_delay [expr {$core_period + $ft_budget}] -from [all_inputs -no_clocks] -to [all_outputs]
 
