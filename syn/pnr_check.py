@@ -57,7 +57,9 @@ def main():
     cells = metric(log_dir, "6_report.json", "finish__design__instance__count__stdcell")
     per_corner = corner_slacks(log_dir)
     fails = []
-    if dr_nets != gr_nets:
+    # The resizer may add nets after the global-routing count (hold buffers); the detailed router
+    # routes those too, so only fewer detail-routed nets than globally routed ones is a failure.
+    if dr_nets < gr_nets:
         fails.append(f"{dr_nets} of {gr_nets} nets detail-routed")
     if drc != 0:
         fails.append(f"{drc} DRC violations")
