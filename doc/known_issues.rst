@@ -268,20 +268,29 @@ Verification
   invalidations disabled) is expected to survive ``snoop_random``, the test its row names;
   ``snoop_load_order`` requires the refetch that search causes (``doc/testplan.rst``, "Snoop
   cases").
-- ``make pnr`` lays out the Management configuration unit by unit; it has been run for four
-  units: the safety unit (``make pnr-elm_safety``, with the five error ports of an earlier
-  revision: 12,722 cells, every net routed, no DRC violation, worst setup slack +852 ps and
-  hold slack +29 ps over the slow and fast corners), the walker port (``make
-  pnr-elm_dcache_ptw``: 2,958 cells, 3,186 nets routed, no DRC violation, setup +841.6 ps, hold
-  +32.0 ps), the bus interface (``make pnr-elm_biu``: 13,582 cells, 14,260 nets routed, no DRC
-  violation, setup +679.3 ps, hold +37.6 ps) and decode (``make pnr-elm_decode``, on the RTL
-  before the narrower prediction metadata of this revision: 5,495 cells, 5,641 nets routed, no
-  DRC violation, setup +1,087.6 ps, hold +49.8 ps). The safety unit, the walker port and the bus
-  interface changed after their layouts (the fatal hand-over, the compare-and-set restart, the
-  AxPROT rule and the open-ID list) and were not laid out again. The other 10 units were not
-  run; the issue unit (about 174,000 cells) and the commit unit (about 144,000)
-  are far past the size this machine routes (about 60,000 cells in 18 GB); the front end,
-  68,454 cells out of context with its predictor arrays in macros (below), is still past it.
+- ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc``
+  (each side of an inter-unit path half the period, pass-through paths 250 ps, minimum port
+  delays, clock uncertainty, driving cell and load) and the bus interface with the port masks
+  ``elm_core`` sets. No unit has been laid out to the end with the present constraints. Decode
+  (``make pnr-elm_decode`` on revision 4171adf, whose constraints counted the unit's clock
+  insertion delay against its pass-through paths): 4,909 cells, 4,966 nets routed, no DRC
+  violation, slow corner setup -56.2 ps and hold +28.5 ps, fast corner setup +74.3 ps and hold
+  +11.1 ps: it fails setup, on ``dec_ready_i`` to ``fetch_ready_o``. The same layout timed with
+  the present constraints (not laid out again): slow corner setup +86.2 ps, hold +28.5 ps; fast
+  corner setup +147.2 ps, hold +11.1 ps. The walker port, the bus interface and the safety
+  unit (laid out before with other constraints and, for the bus interface, without its port
+  masks) have not been laid out with these constraints; the other 10 units were never run; the
+  issue unit (about 174,000 cells) and the commit unit (about 144,000) are far past the size
+  this machine routes (about 60,000 cells in 18 GB); the front end, 68,454 cells out of context
+  with its predictor arrays in macros (below), is still past it.
+- The unit constraints split each inter-unit path half and half, not by per-port figures from
+  the whole core's timing: a port whose driving or receiving side needs more than 1,250 ps
+  fails in its unit although the whole path may fit. A path through three units (a
+  pass-through) gets 250 ps in the middle unit on top of its neighbours' halves; only ``make
+  sta`` on the whole core (without wires) checks that the three parts fit. The setup figures
+  take the neighbours' registers to see the clock when the unit's own do, and the 50 ps and
+  20 ps clock uncertainties for the skew between separately built trees are assumed, not
+  measured.
   The gate-level run of the synthesized netlist (one top-level test, and reset from X in
   Icarus with every control output known) that the release check also asks for is not built.
 - Not written: a test of a snoop on a line locked by the walker's A/D compare-and-set (the
@@ -522,12 +531,15 @@ Figures from ``make test`` in the Application configuration unless named.
   its replay, which bounds the figure near
   7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
   that would lift it needs a load-result port of its own (Features not built yet).
-- Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
-  SYN_CFG_ID=1``, 838,855 cells; slow corner, ideal clocks, no wires, reset ports excluded) of
-  the revision with the registered head information, before the D-cache rules, load parking,
-  prefetch training rule, linked return stack and safety changes: every unit meets 2.5 ns (worst
-  issue +142 ps, D-cache +231 ps; ``doc/architecture.rst``, "Measured timing"). The revision
-  with those changes has not been synthesized or timed, nor has any revision with wires. The
+- Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` has not timed this revision (its Management
+  synthesis had not finished). On the Management netlist (``make synth SYN_CFG_ID=1``, 838,855
+  cells; slow corner, ideal clocks, no wires, reset ports excluded) of the revision with the
+  registered head information, before the D-cache rules, load parking, prefetch training rule,
+  linked return stack and safety changes, the script before it judged every path group found no
+  negative slack in the 13 units whose endpoints have one group (worst issue +142 ps, D-cache
+  +231 ps); the safety unit's figure of that run was its clock-crossing bound, and neither its
+  core-clock paths nor the core's outputs were judged (``doc/architecture.rst``, "Measured
+  timing"). No revision has been timed with wires but the laid-out units above. The
   Application configuration has not been synthesized to the end (a run of its synthesis on
   the loaded machine had not finished after four hours).
 - CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, with other builds and

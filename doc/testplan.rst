@@ -1963,6 +1963,19 @@ buffer limit, ``RSZ-0060``, after 985 hold buffers): every input-to-register pat
 cover the unit's whole clock insertion delay (worst hold -157.9 ps, a reset pin). The port
 delays now count from the clock at one of the unit's registers (``syn/elm_unit.sdc``).
 
+``make pnr-elm_decode JOBS=4`` on revision 4171adf (RTL of this revision; port delays and the
+pass-through bound counted from one of the unit's registers): 4,909 cells, 4,966 nets routed
+(4,965 counted by global routing before a hold buffer was added), no DRC violation; slow corner
+(WC) setup -56.2 ps, hold +28.5 ps; fast corner (BC) setup +74.3 ps, hold +11.1 ps: FAIL. The
+worst path is the pass-through ``dec_ready_i`` to ``fetch_ready_o``: its bound of 250 ps had
+lost the reference register's clock latency (157 ps at the slow corner after clock tree
+synthesis), which OpenSTA adds on the input side of a ``set_max_delay`` but not on the output
+side. The maximum port delays now count from a virtual clock (revision a5108ce). The routed
+layout timed again with those constraints (OpenROAD on ``6_final.odb`` and its extracted
+``6_final.spef``, propagated clocks, the reference pin the layout's constraints had chosen; a
+one-off script, not laid out again): WC setup +86.2 ps (the same pass-through), hold +28.5 ps;
+BC setup +147.2 ps, hold +11.1 ps.
+
 Not built yet
 -------------
 

@@ -146,15 +146,20 @@ of RTL lines and 89.2 % of branches (target 90 % each); ten cover points have mi
 (`doc/known_issues.rst`). Mutants (`make mutants`): 17 of the 30 one-line RTL faults killed, 2
 waived, 11 not run yet. Neither target is part of CI.
 
-Timing: `make sta SYN_CFG_ID=1` on the Management netlist (838,855 cells) of the revision
-before this one's D-cache, load-parking, prefetch, return-stack and safety changes (slow
-corner, ideal clocks, no wires) meets 400 MHz in every unit (worst slack +142 ps, the issue
-unit; `doc/architecture.rst`, "Measured timing"); this revision has not been timed again.
-The Application configuration has not been synthesized. `make pnr`
-has laid out the safety unit, the walker port, the bus interface and decode, each on an
-earlier revision of its RTL (routed, no DRC violation, positive setup and hold slack at both
-corners); the other units have not been run. The front end's
-predictor arrays and the Management I-cache tags sit in RAM macros: out-of-context synthesis
+Timing: `make sta SYN_CFG_ID=1` (per unit the worst path over every path group, and the
+outputs; slow corner, ideal clocks, no wires) has not timed this revision: its Management
+synthesis had not finished. On the Management netlist (838,855 cells) of an earlier revision
+the script before that judged only each unit's first path group: no negative slack in the 13
+units whose endpoints have one group (worst +142 ps, the issue unit); the safety unit's
+core-clock paths and the outputs were not judged (`doc/architecture.rst`, "Measured timing").
+The Application configuration has not been synthesized. `make pnr` lays each unit out with
+`syn/elm_unit.sdc` (half the period on each side of an inter-unit path); with its present
+form no unit has been laid out to the end: decode's layout (`make pnr-elm_decode`, revision
+4171adf, constraints whose pass-through bound lost the unit's clock insertion delay) routed
+with no DRC violation but failed setup at the slow corner (-56.2 ps); re-timed with the present
+constraints it has no negative slack (`doc/known_issues.rst`). The walker port, the bus
+interface and the safety unit have not been laid out with these constraints, nor have the
+other units. The front end's predictor arrays and the Management I-cache tags sit in RAM macros: out-of-context synthesis
 of the Management front end gives 68,454 cells (297,758 in the whole-core synthesis before),
 over its budget of 50,000 (`doc/architecture.rst`, "Storage").
 
