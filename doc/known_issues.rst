@@ -353,11 +353,11 @@ Verification
   check of a full SQ with a committed head pass ``make lint`` and ``make elab``; no top-level
   test has run on them (the core testbench builds did not finish within the runner's build
   limit on the loaded machine), so ``bench_sort_hash`` and ``bench_load_use`` are not measured
-  on them either. Their assertions (``a_dc1_kill``, ``a_fence_drained``, ``a_snoop_mark``,
-  ``a_dev_unmarked``, ``a_cap_live``, ``a_cap_valid``, ``a_ev_valid``, ``a_hd_last``) have not
-  been shown to fail on their planted copies (``doc/testplan.rst``, "LSU kills, load-load
-  classification, device marks, DC2 capture and FENCE checks"), and the flush-cycle form of
-  ``a_fence_ok_holds`` has not run.
+  on them either. Their assertions ``a_dc1_kill``, ``a_fence_drained``, ``a_snoop_mark``,
+  ``a_dev_unmarked``, ``a_cap_valid`` and ``a_hd_last`` have not been shown to fail on planted
+  copies, ``a_cap_live`` and ``a_ev_valid`` only in a scratch bench of ``elm_lsu_dc2`` alone
+  (``doc/testplan.rst``, "LSU kills, load-load classification, device marks, DC2 capture and
+  FENCE checks"), and the flush-cycle form of ``a_fence_ok_holds`` has not run.
 - The registered head permission, the registered FENCE.I clean request and the issue queues'
   registered at-head flags pass ``make lint``, ``make elab``, the issue unit bench and the
   top-level tests of ``make test`` in both configurations; their new assertions

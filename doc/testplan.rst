@@ -1457,19 +1457,25 @@ were told apart (``in_dc2_i`` counted as read, the DC2 late
 terms off)
 ``elm_lsu_lq``: no clear of a device entry's mark               not run
 (``viol_d = viol_d & ~dev_d;`` removed)
-``elm_lsu_dc2``: the capture assigned for every PipeAmo         not run
-payload (``else if (live)`` -> ``else``, ``hu_cap_amo_o =
-live``)
-``elm_lsu_dc2``: the outcome from invalid stages                not run
-(``s2_vld_i[p] &&`` removed, the last-pipe guard restored)
+``elm_lsu_dc2``: the capture assigned for every PipeAmo         ``a_cap_live`` in cycle 1359 of a
+payload (``else if (live)`` -> ``else``, ``hu_cap_amo_o =       scratch bench of the module
+live``)                                                         (below)
+``elm_lsu_dc2``: the outcome from invalid stages                ``a_ev_valid`` in cycle 20 of
+(``s2_vld_i[p] &&`` removed, the last-pipe guard restored)      that bench
 ==============================================================  ===============================
 
 Run on this revision: ``make lint`` (Verilator -Wall, slang, Verible) and ``make elab`` passed in
 both configurations. The core testbench builds of both configurations, for the product and for
 the planted copy, were stopped by the runner's build limit of 3,600 seconds with 8 of 99
 (Management) and 8 of 126 (Application) object files compiled, on a machine with no free
-memory and its processes paused; no top-level test ran on this revision and no planted bug was
-run. The tests to run: ``snoop_load_order``, ``race_snoop_refill_agent``, ``rv64a``,
+memory and its processes paused; no top-level test ran on this revision and no planted bug of
+``elm_lsu`` or ``elm_lsu_lq`` was run. The two ``elm_lsu_dc2`` rows ran in a scratch bench of
+that module alone (Application configuration, not part of the project): random DC2 payloads,
+valids, D-cache answers and head-sequencer inputs for 20,000 cycles, with at most one valid
+LR/SC/AMO pass and valid head-sequencer passes only on the last pipe (an invalid stage holds
+any payload, as after power-up). The product's module passed it; each planted copy failed it
+at the assertion named. ``a_cap_valid`` and ``a_hd_last`` were not shown to fire. The tests to
+run: ``snoop_load_order``, ``race_snoop_refill_agent``, ``rv64a``,
 ``amo_acquire_order``, ``litmus_mp_*``, ``misaligned_access``, ``race_*``, ``rand_alu_mem_*``,
 ``rand_traps``, ``rand_big_a``, ``trap_access_fault``, ``irq_dev_load``, ``bench_sort_hash`` and
 ``bench_load_use``, in both configurations.
