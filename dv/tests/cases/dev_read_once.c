@@ -4,7 +4,8 @@
 // a pointer to it from a line the snoop model keeps invalidating (so the device load's address
 // is often late and the load waits for its first pass), then the device load, then a younger
 // load at an address 5 mod 8 (it crosses a doubleword, so the load queue counts it as having
-// read any line), while the snoop model sends Invalidate and CleanInvalidate for unrelated
+// read any line) and a younger load of another pointer (a line the snoop model invalidates),
+// while the snoop model sends Invalidate and CleanInvalidate for unrelated
 // lines (+snoop_inval, +snoop_clean). Every device load must return the count one above the
 // previous one (exit code 2) and the last must equal the number of device loads (exit code
 // 3; on Spike, which has no such register, every read returns 0); the testbench (elm_tb_lsu_check, +dev_read_count) requires as many AXI reads of device
@@ -44,13 +45,17 @@ int main(void)
     uint64_t p;
     const uint64_t *pp = &ptr_line[(r * 9) & 63];
     const unsigned char *cp = (const unsigned char *)&cross_data[(r * 13) & 255] + 5;
+    const uint64_t *yp = &ptr_line[(r * 9 + 17) & 63];
+    uint64_t y;
     __asm__ volatile(
-        "  ld %2, 0(%3)\n"
-        "  ld %0, 0(%2)\n"
-        "  ld %1, 0(%4)\n"
-        : "=&r"(v), "=&r"(c), "=&r"(p)
-        : "r"(pp), "r"(cp)
+        "  ld %[p], 0(%[pp])\n"
+        "  ld %[v], 0(%[p])\n"
+        "  ld %[c], 0(%[cp])\n"
+        "  ld %[y], 0(%[yp])\n"
+        : [v] "=&r"(v), [c] "=&r"(c), [p] "=&r"(p), [y] "=&r"(y)
+        : [pp] "r"(pp), [cp] "r"(cp), [yp] "r"(yp)
         : "memory");
+    elm_check(y == DEV_COUNT, 5);
     // On Spike (no such register) the word reads 0 every time.
     if (r == 0) counting = (v != 0);
     elm_check(counting ? v == prev + 1 : v == 0, 2);
