@@ -140,6 +140,9 @@ module tb_elm_safety_clkstop #(
       .wfi_i                  (1'b0),
       .hw_err_req_o           (hw_err_req),
       .hw_err_ack_i           (1'b0),
+      // The bench drives no commit flush: the flush rule of the hardware-error request is
+      // checked by a_hw_err_flushed and the top-level test safety_rf_store_dist.
+      .flush_i                (1'b0),
       .core_halt_o            (core_halt),
       .fault_corrected_o      (fault[0]),
       .fault_corrected_ack_i  (fault_ack[0]),
