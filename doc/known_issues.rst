@@ -62,7 +62,7 @@ Memory pipeline and coherence
   the snoop's write-back buffer bound is a design bound from the priority rule, not measured by
   a top-level test; no top-level test forces a write step of the walker's compare-and-set to
   miss (``a_cas_write_after_read`` is the check there).
-- A snoop answers ``dirty`` = 1 for a line it finds in the write-back buffer from the cycle
+- A snoop answers ``dirty`` = 1 for a line it finds in the write-back buffer after the cycle
   after its acceptance on the grounds that the entry's AXI B cannot have come before the
   request (the bus interface passes a B on one cycle after AXI); a B that the bus interface
   generates for a timed-out write can delay a real B behind it, so such a line may answer

@@ -1188,20 +1188,38 @@ wb_seen_q;`` -> ``rsp_hit_d = hv || wbb_hit;``, the same for    1615 ("a line in
 ``rsp_dirty_d``; ``|| wb_err_q`` removed from ``rsp_err_d``)    buffer at the request answered
                                                                 clean"); the same test passes
                                                                 on the unplanted tree
+``elm_dcache_clean``, request term: the reserving cycle not     ``fencei_irq_sweep`` and
+excepted (``&& !reserve_o`` removed)                            ``fencei_irq_sweep_snoop``:
+                                                                ``a_reserve_readout`` ("entry
+                                                                reserved without its readout")
+``elm_dcache_mshr``: the discard flag never set at a trap       ``refill_err_slverr``:
+(``drop_d = drop_q | err_q;`` -> ``drop_d = drop_q;``)          ``a_no_poison_after_trap``
+                                                                (pipe 0, "poisoned answer after
+                                                                the exception for a refill that
+                                                                failed before it")
 ==============================================================  ===============================
 
-Not run: planted copies for ``a_reserve_readout``, ``a_evict_held`` and
-``a_no_poison_after_trap`` (no unit test reaches a sweep ended in its reserving cycle or a
-refill failed before a trap, and the top-level builds did not finish on the loaded machine), and
-``a_wb_at_req_err`` (no planted copy).
+The snoop row ran with the first form of the snoop mend and of its assertion, which also
+counted an entry whose B reached the buffer in the cycle after the acceptance (an AXI B in the
+request's cycle): ``snoop_evict`` (Management) then failed ("SnoopCleanInvalidate of line
+...80109080 accepted in cycle 11037: answered dirty before the write-back's B response"). The
+mend and the assertion now leave that entry out; ``snoop_evict`` passes. The planted snoop copy
+was not run again with the second form.
+
+Not run: planted copies for ``a_evict_held`` and ``a_wb_at_req_err``.
 
 Run on this revision: the D-cache unit bench, 35 of 35 pass (``dv/scripts/run_tests.py
 --unit-only --filter dc_ -j 3``: the 14 Management tests; the Application bench's build timed
 out on the loaded machine and its 21 tests passed in a second run, ``--filter dc_app``);
 ``make lint-verilator lint-slang``, Verible's format check of the changed files and ``make
-elab`` pass. Not run: the top-level tests of these paths (``snoop``,
-``fault_``, ``safety_dc``, ``csr_flush``, ``litmus``, ``race_snoop``), in either configuration:
-the core testbench builds did not finish on the loaded machine.
+elab`` pass (``make elab`` on the first form of the snoop mend). Top-level tests, Management
+only, on a scratch merge with the tests written for these rules from the specification:
+``fencei_irq_sweep``, ``fencei_irq_sweep_snoop``, ``refill_err_slverr``,
+``refill_err_decerr``, the six ``fault_`` tests and the lines whose names contain ``snoop``
+(``snoop_random``, ``snoop_evict``, ``snoop_sq``, ``snoop_lrsc``, ``snoop_lrsc_cause``,
+``snoop_load_order``, ``race_snoop_refill``, ``race_snoop_refill_agent``) pass, and so do
+``dc_mgmt_snoop_wb_hold`` and the other Management snoop unit tests. Not run to a result: the
+Application configuration at the top level, and ``safety_dc``, ``csr_flush`` and ``litmus``.
 
 Random streams under Sv39
 -------------------------

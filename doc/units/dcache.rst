@@ -488,8 +488,8 @@ SnpWbb     waits until no write-back buffer entry holds the line: its own write-
            valid (below, "Ordering"); the line compare is between registers, into the state
            register
 SnpRsp     ``rsp_valid`` with ``hit`` (the line was in the tags at the ordering point, or in
-           the write-back buffer in some cycle from the one after the acceptance up to the
-           ordering point), ``dirty`` (dirty data of the line: in the tags, written back by
+           a write-back buffer entry that did not get its B in the cycle after the
+           acceptance, up to the ordering point), ``dirty`` (dirty data of the line: in the tags, written back by
            the snoop for Clean and CleanInvalidate and discarded for Invalidate, or in such a
            write-back buffer entry, whose B the response follows, also when that B came while
            the snoop waited) and ``resp`` ERROR when one of those write-backs got
@@ -516,20 +516,21 @@ Ordering with the other paths to the same line:
   before that B: the entry's data is older than the line in the tags, the send order of one
   line ("Write-back buffer") puts it before the snoop's own write-back, and no new entry of the
   line can enter while the snoop is open (its line takes no write and no allocation, and it is
-  clean or invalid after the ordering point). A line with an entry in the buffer in any cycle
-  from the one after the acceptance up to the ordering point answers ``hit`` = ``dirty`` = 1,
+  clean or invalid after the ordering point). A line with an entry in the buffer from the cycle
+  after the acceptance up to the ordering point answers ``hit`` = ``dirty`` = 1 (an entry whose
+  B reaches the buffer in that first cycle had its AXI B in the request's cycle: not counted),
   with ERROR when the B of one of those entries (or of the snoop's own write-back) was
   SLVERR/DECERR, so the L2 has the data before the response. From the cycle after the
   acceptance, SnpWait, SnpTag, SnpCmp and SnpAct note every entry that holds the line and
   every SLVERR/DECERR B of one (two flag registers), so an entry whose B comes while the snoop
   waits (in SnpWait for a refill of the line that waits for that B, or in SnpAct for an entry)
-  still counts. Such an entry had no AXI B before the request: the bus interface passes a B
+  still counts. Such an entry had its AXI B after the request: the bus interface passes a B
   to the write-back buffer one cycle after AXI (its B register; a B it generates for a
-  timed-out write goes first and can delay it), so an entry still in the buffer in the cycle
-  after the acceptance had its AXI B in the request's cycle or later. Checked by
+  timed-out write goes first and can delay it), so an entry that stays past the cycle after
+  the acceptance had no AXI B in or before the request's cycle. Checked by
   ``a_wb_at_req_dirty`` and ``a_wb_at_req_err`` (``elm_dcache_snoop``: an entry of the line
-  in the buffer at the acceptance, not answered in that cycle, makes the response hit and
-  dirty, and its error makes it ERROR). Timing: the line compare with the buffer entries
+  in the buffer at the acceptance, with no B in that cycle or the next, makes the response hit
+  and dirty, and its error makes it ERROR). Timing: the line compare with the buffer entries
   (about 0.5 ns, between registers) feeds the two flag registers with one OR each; the response
   registers take the flags as one more OR input. Whether the line is also in the tags does not
   matter for the wait; its own dirty data is acted on as usual. A refill of the line waits

@@ -126,6 +126,7 @@ module elm_dcache_snoop
   logic rsp_err_q, rsp_err_d;
   logic wb_seen_q, wb_seen_d;  // an entry held the line since the acceptance (before SnpAct)
   logic wb_err_q, wb_err_d;  // ... and got SLVERR/DECERR
+  logic acc_q;  // the cycle after the acceptance
   logic [AskW-1:0] ask_q, ask_d;  // SnpAct cycles spent asking for a write-back buffer entry
 
   set_t set;
@@ -258,9 +259,10 @@ module elm_dcache_snoop
     // From the cycle after the acceptance up to the ordering point, the write-backs of the line
     // in the buffer are noted with their B errors: such an entry may get its B and leave while
     // the snoop waits (SnpWait for a refill that waits for that B, SnpTag, SnpAct for an entry).
+    // A B in the cycle after the acceptance was on AXI in the request's cycle: not counted.
     if (state_q inside {SnpWait, SnpTag, SnpCmp, SnpAct}) begin
-      wb_seen_d = wb_seen_q || (|wbb_match);
-      wb_err_d  = wb_err_q || ((|(wbb_match & wbb_done_i)) && wbb_done_err_i);
+      wb_seen_d = wb_seen_q || (|(wbb_match & ~(wbb_done_i &{NumWbb{acc_q}})));
+      wb_err_d  = wb_err_q || (!acc_q && (|(wbb_match & wbb_done_i)) && wbb_done_err_i);
     end
     unique case (state_q)
       SnpIdle: begin
@@ -291,7 +293,7 @@ module elm_dcache_snoop
           // cycle after the acceptance. dirty: the tags hold it dirty (written back now by a
           // Clean or CleanInvalidate, discarded by an Invalidate), or such a write-back, waited
           // for up to its B. The bus interface passes a B on one cycle after AXI, so an entry
-          // still here in the cycle after the acceptance had no AXI B before the request.
+          // that stays past the cycle after the acceptance had its AXI B after the request.
           rsp_hit_d   = hv || wbb_hit || wb_seen_q;
           rsp_dirty_d = (hv && dirty) || wbb_hit || wb_seen_q;
           rsp_err_d   = ((|(wbb_match & wbb_done_i)) && wbb_done_err_i) || wb_err_q;
@@ -324,6 +326,7 @@ module elm_dcache_snoop
     if (!rst_ni) begin
       state_q     <= SnpIdle;
       ready_q     <= 1'b0;
+      acc_q       <= 1'b0;
       wait_q      <= '0;
       hit_q       <= 1'b0;
       perr_q      <= '0;
@@ -336,6 +339,7 @@ module elm_dcache_snoop
     end else begin
       state_q     <= state_d;
       ready_q     <= 1'b1;
+      acc_q       <= req_fire;
       wait_q      <= wait_d;
       hit_q       <= hit_d;
       perr_q      <= perr_d;
@@ -427,24 +431,26 @@ module elm_dcache_snoop
   a_prio_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wbb_prio_o && !commit |=> wbb_prio_o)
   else $error("elm_dcache_snoop: write-back buffer priority dropped before the entry");
-  // A write-back of the line in the buffer at the request (no B in the acceptance cycle) makes
-  // the response hit and dirty, and its SLVERR/DECERR makes it an error, whenever its B comes.
+  // A write-back of the line in the buffer at the request (no B in the acceptance cycle or the
+  // next, whose B was on AXI by the request's cycle) makes the response hit and dirty, and its
+  // SLVERR/DECERR makes it an error, whenever its B comes.
   // Model of the rule: chk_ent_q holds those entries until their B, chk_seen_q and chk_err_q
   // what the response must then say.
   logic [NumWbb-1:0] chk_ent_q, chk_ent_d;
   logic chk_seen_q, chk_seen_d;
   logic chk_err_q, chk_err_d;
+  logic chk_acc_q;
 
   always_comb begin : chk_wb_next
     chk_ent_d  = chk_ent_q & ~wbb_done_i;
-    chk_seen_d = chk_seen_q;
-    chk_err_d  = chk_err_q || ((|(chk_ent_q & wbb_done_i)) && wbb_done_err_i);
+    chk_seen_d = chk_acc_q ? (|chk_ent_d) : chk_seen_q;
+    chk_err_d  = chk_err_q || (!chk_acc_q && (|(chk_ent_q & wbb_done_i)) && wbb_done_err_i);
     if (req_fire) begin
       for (int unsigned e = 0; e < NumWbb; e++) begin
         chk_ent_d[e] = wbb_busy_i[e] && !wbb_done_i[e] &&
                        (wbb_line_i[e] == snoop_req_i.addr[PAddrWidth-1:SetIdxLsb]);
       end
-      chk_seen_d = |chk_ent_d;
+      chk_seen_d = 1'b0;
       chk_err_d  = 1'b0;
     end
   end
@@ -454,10 +460,12 @@ module elm_dcache_snoop
       chk_ent_q  <= '0;
       chk_seen_q <= 1'b0;
       chk_err_q  <= 1'b0;
+      chk_acc_q  <= 1'b0;
     end else begin
       chk_ent_q  <= chk_ent_d;
       chk_seen_q <= chk_seen_d;
       chk_err_q  <= chk_err_d;
+      chk_acc_q  <= req_fire;
     end
   end
 
