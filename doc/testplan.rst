@@ -1218,8 +1218,9 @@ only, on a scratch merge with the tests written for these rules from the specifi
 ``refill_err_decerr``, the six ``fault_`` tests and the lines whose names contain ``snoop``
 (``snoop_random``, ``snoop_evict``, ``snoop_sq``, ``snoop_lrsc``, ``snoop_lrsc_cause``,
 ``snoop_load_order``, ``race_snoop_refill``, ``race_snoop_refill_agent``) pass, and so do
-``dc_mgmt_snoop_wb_hold`` and the other Management snoop unit tests. Not run to a result: the
-Application configuration at the top level, and ``safety_dc``, ``csr_flush`` and ``litmus``.
+``dc_mgmt_snoop_wb_hold`` and the other Management snoop unit tests, ``csr_flush``,
+``safety_dc_bound`` and the nine ``litmus_`` tests. Not run: the Application configuration at
+the top level, and the Application unit bench on the second form of the snoop mend.
 
 Random streams under Sv39
 -------------------------
