@@ -694,8 +694,15 @@ Hardware-error request of a register read and the commit flush (``doc/units/safe
 ``a_hw_err_flushed`` (no request of a register read in the cycle after ``flush_i``). Runs on
 the RTL with the rule
 (``python3 dv/scripts/run_tests.py --top-only --cfg CFG --filter NAME``, the loaded machine):
-Management ``safety_`` (10 tests), ``trap_`` (8), ``zicsr``, ``smode`` (3) and ``irq_smode``
-pass; Application ``safety_rf_inject`` passes.
+``safety_`` (10 tests), ``trap_`` (8), ``zicsr``, ``smode`` (3) and ``irq_smode`` pass in
+both configurations, except ``safety_dc_bound`` (Application), a listed known failure as
+before. Unit benches: ``cm_`` 12 of 12 pass; ``safety`` 34 of 35 pass, ``safety_one_rand_1``
+fails because the bench leaves ``flush_i`` unconnected (``doc/known_issues.rst``). On a scratch
+merge with the branch that holds the tests written from the specification (Management):
+``csr_epc_reset_s1/s2/s4/s7`` pass (listed there as known failures of the RTL before the
+reset); ``safety_rf_store_dist`` takes one exception at each of distances 0 to 18, then at
+distance 19 an exception whose ``mepc`` is outside the attempt code (exit code 169), not
+analysed.
 
 Planted bug (deliberate test bug, in a scratch copy of the tree, never in the product):
 
