@@ -522,10 +522,10 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   power-up hangs when another pipe's invalid DC2 stage holds a ``PipeAmo`` payload.
 - ``fence_sq_full`` (both configurations): a FENCE at the position of a full store queue's
   head completes while older committed stores are queued.
-- ``rand_fence_a`` (Management): ``a_fence_ok_holds`` fires in a commit-flush cycle.
-- The Application lines of these tests in ``dv/tests/known_fail.list`` give the pattern seen in
-  Management; no Application run of them finished here (testplan, "LSU ordering and device
-  cases").
+- ``rand_fence_a`` (Management): ``a_fence_ok_holds`` fires in a commit-flush cycle (it
+  passes in the Application configuration, where the assertion did not fire).
+- ``fence_sq_full`` (Application) fails for the reason above with its case counter
+  ``fence_full_sq`` at 0, so it would fail on that counter once the FENCE is mended.
 
 Targets not met or not measured
 -------------------------------

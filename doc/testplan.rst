@@ -1028,9 +1028,8 @@ Test                      Management
 ``snoop_load_same``       fail, "tb: program exit code 2" (a younger load returned an older value);
                           ``inv_load_dc1`` 8
 ``dev_read_once``         fail, "tb: program exit code 2" (a device load returned two reads above
-                          the one before); 20 device reads for 19 retired device loads, one
-                          load of the register not returning its read count;
-                          ``dev_issue_marked`` 1
+                          the one before; one of 21 retired loads of the register did not
+                          return its read count)
 ``fence_sq_full``         fail, "tb: 48 reads behind a fence with committed stores still queued"
                           (every probe read, 8 committed stores queued at each);
                           ``fence_full_sq`` 35
@@ -1040,14 +1039,31 @@ Test                      Management
                           it, the others ran to their end without it)
 ========================  ==========================================================================
 
-Not run: every test above in the Application configuration, and ``first_lr``,
-``first_amoor`` and ``first_amoadd`` (Application only): the Application testbench build did
-not finish here (the runner's one-hour build limit on a loaded machine). Their lines in
-``dv/tests/known_fail.list`` carry the Management patterns (the first_* ones the retire
-watchdog's) and are unverified. The random streams of the feature ``fence`` with the
-generator's ``fault`` traps (loads of 0x3000_0000 and 0x1_0000_0000 on mispredicted paths)
-made cacheable reads of device space in 8 of 25 runs; the device-space check is therefore off
-by default (``+dev_space_check``) until the squashed-load kill is mended.
+The same five tests with the LSU's mends merged (Management): all pass; ``dev_squash``
+(``dev_dc1_branch`` 5, ``dev_dc1_flush`` 1, ``fault_dc1_kill`` 10; every device read a single
+non-cacheable beat, as many as retired device loads), ``snoop_load_same`` (``inv_load_dc1``
+167), ``dev_read_once`` (``dev_issue_marked`` 29; 400 loads of the register, each its read
+count), ``fence_sq_full`` (``fence_full_sq`` 4582; 48 probe reads, none with a committed store
+queued), ``rand_fence_a``. ``dev_read_once``'s first version, with the crossing load as the
+only younger load, failed there on its counter (0): with the mend a load in DC2 counts as
+having read the line only with a hit, so its device loads were never marked; the younger load
+of another invalidated pointer line was added.
+
+Application configuration, on the revision before the mends (same testbench and runner
+arguments): ``first_lr``, ``first_amoor`` and ``first_amoadd`` fail, "tb: no instruction retired
+for 20000 cycles", at start 23, 19 and 13 of 100, each at the first start with ``stale_amo``
+counted (1). ``dev_squash`` fails, "tb: 1 AXI reads of device space not a single non-cacheable
+device beat" (``dev_dc1_branch`` 12, ``dev_dc1_flush`` 24, ``fault_dc1_kill`` 11);
+``snoop_load_same`` and ``dev_read_once`` fail, "tb: program exit code 2" (``inv_load_dc1`` 13;
+``dev_issue_marked`` 1); ``fence_sq_full`` fails, "tb: 14 reads behind a fence with committed
+stores still queued", with ``fence_full_sq`` 0: in this configuration the early reads come
+without the counted state, so after the mend the test would fail on its counter (not analysed);
+``rand_fence_a`` passes (the assertion did not fire in this configuration). Not run: the
+Application tests with the mends merged (that build did not finish here). The random streams of
+the feature ``fence`` with the generator's ``fault`` traps (loads of 0x3000_0000 and
+0x1_0000_0000 on mispredicted paths) made cacheable reads of device space in 8 of 25 runs; the
+device-space check is therefore off by default (``+dev_space_check``) until the squashed-load
+kill is mended.
 
 Litmus tests
 ------------
