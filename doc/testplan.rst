@@ -1236,9 +1236,9 @@ made. The unit runs are ``run_tests.py --unit-only --filter snoop_wb_hold``, and
 ``dc_app_snoop_wb_hold`` once more on this revision's bench (built with ``-O0``, run with the
 runner's plusargs): the same first failure. On a copy outside the repository with the snoop
 rule mended in the RTL (the response takes every write-back of the line in the buffer after the
-request, also when its B came while the snoop waited), ``dc_mgmt_snoop_wb_hold`` passes: 24 of
-24 rounds reached the case (11 with SLVERR), every response hit 1, dirty 1, ERROR exactly for
-SLVERR.
+request, also when its B came while the snoop waited), ``dc_mgmt_snoop_wb_hold`` and
+``dc_app_snoop_wb_hold`` pass: 24 of 24 rounds reached the case (11 and 12 with SLVERR), every
+response hit 1, dirty 1, ERROR exactly for SLVERR.
 
 Random streams under Sv39
 -------------------------
