@@ -1238,7 +1238,12 @@ runner's plusargs): the same first failure. On a copy outside the repository wit
 rule mended in the RTL (the response takes every write-back of the line in the buffer after the
 request, also when its B came while the snoop waited), ``dc_mgmt_snoop_wb_hold`` and
 ``dc_app_snoop_wb_hold`` pass: 24 of 24 rounds reached the case (11 and 12 with SLVERR), every
-response hit 1, dirty 1, ERROR exactly for SLVERR.
+response hit 1, dirty 1, ERROR exactly for SLVERR. On the same copy with the sweep and refill
+rules mended as well (Management testbench built with ``-O0``, the runner's arguments and
+seeds), the four top-level tests pass: ``fencei_irq_sweep`` and ``_snoop`` with all 40
+interrupts taken at the FENCE.I, the co-simulation and the final image matching (1,686 snoops
+in ``_snoop``); ``refill_err_slverr`` and ``_decerr`` with 48 access faults for 48 failed
+refills, each taken before the failed refill's last beat.
 
 Random streams under Sv39
 -------------------------
