@@ -1252,8 +1252,15 @@ limit of the runner on the loaded machine):
 
 * ``safety_rf_store_dist`` (Management, the RTL before the safety unit's mend): fails, exit code
   107: distances 0 to 6 each took one exception; at distance 7 the handler was entered a second
-  time with ``mepc`` = its own address (17,223 cycles, 9 traps). Listed in
-  ``dv/tests/known_fail.list`` (exit code 100 to 123).
+  time with ``mepc`` = its own address (17,223 cycles, 9 traps; with the stray-trap rule below,
+  21,523 retired instructions, the same exit code). Listed in ``dv/tests/known_fail.list`` (exit
+  code 100 to 123). On a scratch merge with the safety unit's mend (Management): the first
+  version of the program exited with 169 (distances 0 to 18 passed; at 19 a trap with ``mtval``
+  0 at ``mepc`` 0x8000035c, a branch of the attempt dispatcher reading a register written after
+  the disarm while the injection was still armed), so such traps now count as strays and the
+  attempt repeats; the program with that rule then stopped on the testbench's fault-latency
+  monitor, "fault output 1 not raised 16 cycles after the detection of source 8" (not analysed).
+* ``csr_epc_reset_s1``, ``_s2``, ``_s4``, ``_s7`` on that merge (Management): pass.
 * ``csr_epc_reset`` with ``+verilator+seed+1`` to ``+12`` (Management, same RTL, the
   co-simulation comparing every bit): seeds 1, 4, 5, 9, 12 fail with "CSR 141" (``sepc``
   7060b98ea3c6db6f against Spike's ...6e for seed 1), seeds 2, 3, 7, 11 with "CSR 341"

@@ -12,9 +12,11 @@
 // its ADD traps. The handler checks:
 // - mepc is not the handler itself (a second exception before the handler's first instruction
 //   retires): exit code 100 + D;
-// - mcause 19 (code 41), mepc inside the attempt code of distance D (code 150 + D), mtval 0
-//   (the ADD's own exception) or the armed register (the store's request taken first; code
-//   170 + D), and no hardware-error request left pending (msafestat[11], code 130 + D);
+// - mcause 19 (code 41), mepc inside the attempt code of distance D (code 150 + D; a trap
+//   with mtval 0 outside it is an integer-queue reader of a register that an instruction after
+//   the disarm wrote while the injection was still armed: counted, and the attempt repeats),
+//   mtval 0 (the ADD's own exception) or the armed register (the store's request taken first;
+//   code 170 + D), and no hardware-error request left pending (msafestat[11], code 130 + D);
 // then clears the records and goes on with the next distance. An attempt that ends without a
 // trap disarms the injection and tries the next candidate; a distance that gets no trap within
 // MAX_ATTEMPTS attempts fails with code 200 + D. While the injection is armed only the attempt
@@ -43,6 +45,7 @@
   .equ ST_HI, 32                   // and its disarm (the attempt's last instruction)
   .equ ST_ADDS, 40                 // traps taken at an ADD (mtval 0), all distances
   .equ ST_REQS, 48                 // traps of the store's request (mtval REG)
+  .equ ST_STRAY, 56                // integer-queue traps outside the attempt code
 
   // One attempt of distance d: entered with the injection armed, t1 = 1, a0 = &scratch.
   .macro ATTEMPT d
@@ -77,6 +80,7 @@ att_hi_\d:
   sd zero, ST_DIST(t3)
   sd zero, ST_ADDS(t3)
   sd zero, ST_REQS(t3)
+  sd zero, ST_STRAY(t3)
   li t4, MAX_ATTEMPTS
   sd t4, ST_LEFT(t3)
 
@@ -137,8 +141,8 @@ hw_handler:
   bne t1, t2, bad_cause
   ld t4, ST_LO(t3)
   ld t5, ST_HI(t3)
-  bltu t0, t4, outside
-  bltu t5, t0, outside             // the disarm at the end may be the head
+  bltu t0, t4, stray
+  bltu t5, t0, stray               // the disarm at the end may be the head
   csrr t1, mtval
   beqz t1, at_add
   csrr t2, MSAFEINJX
@@ -182,6 +186,22 @@ all_done:
   li t0, 1
   csrw MSAFECTL, t0
   TEST_PASS
+
+  // Outside the attempt code: an integer-queue reader (mtval 0) of a register written after
+  // the disarm by an instruction that executed before it (the injection was still armed) is a
+  // trap of its own; the next attempt rewrites that register. Anything else fails.
+stray:
+  csrr t1, mtval
+  bnez t1, outside
+  ld t4, ST_STRAY(t3)
+  addi t4, t4, 1
+  sd t4, ST_STRAY(t3)
+  li t0, 0x7ff
+  csrw MSAFECLR, t0
+  csrw MSAFEINJX, zero
+  la t0, next_attempt
+  csrw mepc, t0
+  mret
 
 second_trap:
   addi a0, s0, 100
