@@ -1275,7 +1275,11 @@ limit of the runner on the loaded machine):
   compare-and-set requests seen by the snoop model, 1,464 cycles of compare-and-set; ``_b_snoop``:
   28,280 retired, 7,124 snoops (457 hit, 275 dirty), 45,120 bytes checked, 222 compare-and-set
   requests; final image equal to Spike's in each.
-* Not run: ``unit:dc_*_ad_snoop`` (written; its bench build did not finish), the
+* ``unit:dc_mgmt_ad_snoop``: its first run failed at cycle 12 on a test bug, "refill of
+  00000040830c0020 outside memory" (the case's line number, an unsigned expression with the
+  negative offset, widened to 64 bits before the sum wrapped); mended (a signed line number, the
+  cases now at ``DirBase`` + 0xd0000), not run again.
+* Not run: ``unit:dc_app_ad_snoop``, ``unit:dc_mgmt_ad_snoop`` after that mend, the
   Application configuration of every test above, and a run of the snoop streams with the
   A/D-update learning removed (which would show the old "a value the byte never held" report).
 

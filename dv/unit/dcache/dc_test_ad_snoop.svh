@@ -206,9 +206,11 @@ task automatic test_ad_snoop();
     for (int unsigned c = 0; c < 2; c++) begin
       for (int k = -3; k <= 12; k++) begin
         u64 pte;
+        int line;  // line of the case in its page (signed: k starts at -3)
         elm_bus_pkg::snoop_op_e sop;
-        sop = (c == 0) ? elm_bus_pkg::SnoopClean : elm_bus_pkg::SnoopCleanInvalidate;
-        pte = DirBase + 64'hc0000 + 64'(st) * 4096 + 64'(16 * c + k + 3) * 64 + 64'(8 * (k & 7));
+        sop  = (c == 0) ? elm_bus_pkg::SnoopClean : elm_bus_pkg::SnoopCleanInvalidate;
+        line = 16 * int'(c) + k + 3;
+        pte  = DirBase + 64'hd0000 + 64'(st) * 4096 + 64'(line) * 64 + 64'(8 * (k & 7));
         ad_snoop_case(
             pte, st, sop, k, $sformatf(
             "PTE %h (%s), %s %0d cycles after the compare-and-set", pte, states[st], sop.name(), k
