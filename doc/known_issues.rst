@@ -51,7 +51,7 @@ Memory pipeline and coherence
   waiting for an open snoop), the walker hold during an LR, SC or AMO at the head, or a store
   into a poisoned line; the D-cache unit bench covers a snoop during an AMO window
   (``dc_*_amo_snoop``) and stores into poisoned lines (``dc_*_poison_write``); its test of a
-  snoop against the A/D lock (``dc_*_ad_snoop``) has not run. Their other checks
+  snoop against the A/D lock (``dc_*_ad_snoop``) has not yet run to its end. Their other checks
   are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
   ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
 - D-cache write, write-back and snoop rules (``doc/units/dcache.rst``: one write per DC2
@@ -289,7 +289,8 @@ Verification
   Icarus with every control output known) that the release check also asks for is not built.
 - Not run: ``unit:dc_app_ad_snoop`` and ``unit:dc_mgmt_ad_snoop``, the D-cache bench's test of
   a snoop against the walker's A/D lock (``doc/testplan.rst``, "Register errors, trap registers
-  and A/D updates under snoops"): written, its bench build did not finish. Not written: an LSU
+  and A/D updates under snoops"): its one run stopped on a test bug in its addresses (mended,
+  not run again). Not written: an LSU
   unit bench with its own memory model.
 - The commit unit bench (``dv/unit/commit``, ``doc/testplan.rst``, "Commit unit bench") does not
   drive the safety unit's ports (``hw_err_i``, ``halt_i``, the CSR window 0x7C0-0x7FF), device
