@@ -277,9 +277,15 @@ Verification
   violation, slow corner setup -56.2 ps and hold +28.5 ps, fast corner setup +74.3 ps and hold
   +11.1 ps: it fails setup, on ``dec_ready_i`` to ``fetch_ready_o``. The same layout timed with
   the present constraints (not laid out again): slow corner setup +86.2 ps, hold +28.5 ps; fast
-  corner setup +147.2 ps, hold +11.1 ps. The walker port, the bus interface and the safety
-  unit (laid out before with other constraints and, for the bus interface, without its port
-  masks) have not been laid out with these constraints; the other 10 units were never run; the
+  corner setup +147.2 ps, hold +11.1 ps. The walker port (``make pnr-elm_dcache_ptw`` on
+  revision a5108ce, the present constraints): 2,954 cells, 3,182 nets routed, no DRC violation,
+  slow corner setup -268.8 ps and hold +11.4 ps, fast corner setup -32.4 ps and hold +3.9 ps:
+  it fails setup on its pass-through from the LSU's lookup (``lsu_req_i``) to the D-cache's
+  (``dc_req_o``): the lock's compare of the lookup's page offset with the locked PTE and the
+  request select take about 470 ps of the 250 ps a pass-through gets (the LSU's and the
+  D-cache's halves of that path are not reduced for it). The bus interface and the safety unit
+  (laid out before with other constraints and, for the bus interface, without its port masks)
+  have not been laid out with these constraints; the other 10 units were never run; the
   issue unit (about 174,000 cells) and the commit unit (about 144,000) are far past the size
   this machine routes (about 60,000 cells in 18 GB); the front end, 68,454 cells out of context
   with its predictor arrays in macros (below), is still past it.

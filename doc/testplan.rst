@@ -1976,6 +1976,12 @@ layout timed again with those constraints (OpenROAD on ``6_final.odb`` and its e
 one-off script, not laid out again): WC setup +86.2 ps (the same pass-through), hold +28.5 ps;
 BC setup +147.2 ps, hold +11.1 ps.
 
+``make pnr-elm_dcache_ptw JOBS=4`` on revision a5108ce (the present constraints): 2,954 cells,
+3,182 nets routed (3,176 counted by global routing), no DRC violation; WC setup -268.8 ps, hold
++11.4 ps; BC setup -32.4 ps, hold +3.9 ps: FAIL. Worst path: ``lsu_req_i[77]`` to
+``dc_req_o[119]``, a pass-through (input buffer, XOR and two OR4 of the lock's page-offset
+compare, the request select, output buffer), bound 2,750 ps with both port delays of 1,250 ps.
+
 Not built yet
 -------------
 

@@ -157,9 +157,11 @@ The Application configuration has not been synthesized. `make pnr` lays each uni
 form no unit has been laid out to the end: decode's layout (`make pnr-elm_decode`, revision
 4171adf, constraints whose pass-through bound lost the unit's clock insertion delay) routed
 with no DRC violation but failed setup at the slow corner (-56.2 ps); re-timed with the present
-constraints it has no negative slack (`doc/known_issues.rst`). The walker port, the bus
-interface and the safety unit have not been laid out with these constraints, nor have the
-other units. The front end's predictor arrays and the Management I-cache tags sit in RAM macros: out-of-context synthesis
+constraints it has no negative slack. The walker port (`make pnr-elm_dcache_ptw`, revision
+a5108ce, the present constraints) routed with no DRC violation and fails setup at both corners
+(-268.8 ps slow, -32.4 ps fast) on its pass-through from the LSU's lookup to the D-cache's
+(`doc/known_issues.rst`). The bus interface and the safety unit have not been laid out with
+these constraints, nor have the other units. The front end's predictor arrays and the Management I-cache tags sit in RAM macros: out-of-context synthesis
 of the Management front end gives 68,454 cells (297,758 in the whole-core synthesis before),
 over its budget of 50,000 (`doc/architecture.rst`, "Storage").
 
