@@ -271,7 +271,7 @@ Verification
 - ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc``
   (each side of an inter-unit path half the period, pass-through paths 250 ps, minimum port
   delays, clock uncertainty, driving cell and load) and the bus interface with the port masks
-  ``elm_core`` sets. No unit has been laid out to the end with the present constraints. Decode
+  ``elm_core`` sets. No unit passes with the present constraints yet. Decode
   (``make pnr-elm_decode`` on revision 4171adf, whose constraints counted the unit's clock
   insertion delay against its pass-through paths): 4,909 cells, 4,966 nets routed, no DRC
   violation, slow corner setup -56.2 ps and hold +28.5 ps, fast corner setup +74.3 ps and hold

@@ -153,15 +153,15 @@ the script before that judged only each unit's first path group: no negative sla
 units whose endpoints have one group (worst +142 ps, the issue unit); the safety unit's
 core-clock paths and the outputs were not judged (`doc/architecture.rst`, "Measured timing").
 The Application configuration has not been synthesized. `make pnr` lays each unit out with
-`syn/elm_unit.sdc` (half the period on each side of an inter-unit path); with its present
-form no unit has been laid out to the end: decode's layout (`make pnr-elm_decode`, revision
-4171adf, constraints whose pass-through bound lost the unit's clock insertion delay) routed
-with no DRC violation but failed setup at the slow corner (-56.2 ps); re-timed with the present
-constraints it has no negative slack. The walker port (`make pnr-elm_dcache_ptw`, revision
-a5108ce, the present constraints) routed with no DRC violation and fails setup at both corners
-(-268.8 ps slow, -32.4 ps fast) on its pass-through from the LSU's lookup to the D-cache's
-(`doc/known_issues.rst`). The bus interface and the safety unit have not been laid out with
-these constraints, nor have the other units. The front end's predictor arrays and the Management I-cache tags sit in RAM macros: out-of-context synthesis
+`syn/elm_unit.sdc` (half the period on each side of an inter-unit path). The walker port
+(`make pnr-elm_dcache_ptw`, revision a5108ce, the present constraints) routed with no DRC
+violation and fails setup at both corners (-268.8 ps slow, -32.4 ps fast) on its pass-through
+from the LSU's lookup to the D-cache's. Decode (`make pnr-elm_decode`, revision 4171adf, whose
+constraints cut the pass-through bound by the unit's clock insertion delay) routed with no DRC
+violation and failed setup at the slow corner (-56.2 ps); that layout timed with the present
+constraints has no negative slack (`doc/known_issues.rst`). The bus interface and the safety
+unit have not been laid out with these constraints, nor have the other units. The front end's
+predictor arrays and the Management I-cache tags sit in RAM macros: out-of-context synthesis
 of the Management front end gives 68,454 cells (297,758 in the whole-core synthesis before),
 over its budget of 50,000 (`doc/architecture.rst`, "Storage").
 
