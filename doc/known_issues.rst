@@ -538,37 +538,6 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
-- ``fencei_irq_sweep``, ``fencei_irq_sweep_snoop`` (Management): an interrupt taken in the
-  cycle the FENCE.I clean sweep reserves a write-back buffer entry ends the sweep at once: the
-  entry stays in WbbWait (its readout never happens), the line was marked clean, and the FENCE.I
-  run again waits in ClnWait for the buffer to empty, so nothing retires (with snoops, the
-  snoop open meanwhile waits for the sweep and the next request is not accepted).
-- ``refill_err_slverr``, ``refill_err_decerr`` (Management): a refill whose first beat has the
-  bus error and whose last beat comes after the trap faults the retried load a second time
-  (two access faults per failed refill in every round): the exception drops only the poisoned
-  ways already valid, and the last beat sets the poison bit after the drop.
-- The Application runs of ``fencei_irq_sweep``, ``fencei_irq_sweep_snoop``,
-  ``refill_err_slverr`` and ``refill_err_decerr`` have not been made (they are not in
-  ``dv/tests/known_fail.list`` for that configuration).
-- ``dc_app_snoop_wb_hold``, ``dc_mgmt_snoop_wb_hold`` (D-cache unit bench): a Clean or
-  CleanInvalidate of a line whose eviction's write-back waits at AW, while a refill of the line
-  waits for that write-back's B, is answered hit 1, dirty 0, OKAY: the snoop waits in SnpWait
-  for the refill, the write-back gets its B and leaves the buffer, and SnpAct finds the line
-  clean in the tags and in no entry (``doc/integration.rst``, "Snoop channel", requires hit 1,
-  dirty 1 and the write-back's error).
-
-- ``csr_epc_reset_s1``, ``_s2``, ``_s4``, ``_s7`` (Management): ``sepc`` (s1, s4) or ``mepc``
-  (s2, s7) reads bit 0 as 1 before its first write (the registers are not reset); the
-  co-simulation's first mismatch, "CSR 141" or "CSR 341", core value odd, Spike's even.
-
-- ``safety_rf_store_dist``: one corrupt integer register read by an integer-queue ADD and, D
-  instructions later, by a store gives two hardware-error exceptions: the ADD's own, then a
-  second one at the handler's first instruction (``mepc`` the handler, the interrupted
-  program's ``mepc`` lost); the program exits with code 100 + D (``doc/testplan.rst``,
-  "Register errors, trap registers and A/D updates under snoops"). The store's request at the
-  ROB head, set by its register read around the ADD's trap, is not removed by that trap's
-  flush (``rtl/safety/elm_safety.sv``, ``hw_err_vld_q``).
-
 - ``safety_dc_bound`` (Application): no detection-to-output figure with the ROB head blocked
   is measured (``+fault_latency_blocked``: 0 of the measured events came with the head a
   waiting device load): the three divisions that delay the corrupted load's address are enough
@@ -584,24 +553,6 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   the parked head load's replay that reclaims the younger load's fault record, its own walk,
   which reads the poisoned root-PTE line and faults, and its second replay, which takes the
   fault: no margin is left in Management.
-
-- ``dev_squash`` (both configurations): AXI line refills of device space (AxCACHE 0xF, WRAP,
-  four beats) for device loads squashed in DC1 by a branch or a flush, and a read of a locked
-  PMP region for a squashed faulting load: the kill of a first-pass lookup that DC1 found in
-  device space or faulting comes only with a valid DC2 stage.
-- ``snoop_load_same`` (both configurations): a younger load of a word returns an older value
-  than the older load of the same word across a snoop invalidation (the load queue's search
-  counts a DC2 pass without data as having read the line, a DC1 load only as waiting).
-- ``dev_read_once`` (both configurations): a device load marked on an invalidation before its
-  first pass reads the device twice (the mark stays on a device load).
-- ``first_lr``, ``first_amoor``, ``first_amoadd`` (Application): the first LR or AMO after
-  power-up hangs when another pipe's invalid DC2 stage holds a ``PipeAmo`` payload.
-- ``fence_sq_full`` (both configurations): a FENCE at the position of a full store queue's
-  head completes while older committed stores are queued.
-- ``rand_fence_a`` (Management): ``a_fence_ok_holds`` fires in a commit-flush cycle (it
-  passes in the Application configuration, where the assertion did not fire).
-- ``fence_sq_full`` (Application) fails for the reason above with its case counter
-  ``fence_full_sq`` at 0, so it would fail on that counter once the FENCE is mended.
 
 Targets not met or not measured
 -------------------------------
