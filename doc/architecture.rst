@@ -126,43 +126,43 @@ excluded, setup only): per unit, the worst path into the unit's register and mac
 over every path group (core clock, reference clock, the clock-crossing bound), and the worst path
 to the core's outputs.
 
-This revision has not been timed: its Management synthesis had not finished when these figures
-were written. The table is from ``make sta SYN_CFG_ID=1`` on the Management netlist (838,855
-cells) of the revision with the registered head permission, FENCE.I clean request and at-head
-flags, before the D-cache rules, load parking, prefetch training rule, linked return stack and
-safety changes that followed it, with the script before it judged every path group: it took
-each unit's first path group and did not count the outputs. Only the safety unit has endpoints
-in more than one group (its reference-clock registers and the crossing bound; from the design,
-not re-measured), so the other figures are their units' worst paths; the safety unit's figure
-of that run (+2282 ps, a reference-clock synchronizer) is its crossing bound, and neither its
-core-clock paths nor the outputs were judged. Worst slack at 400 MHz per unit, in picoseconds;
-"before" is the revision before the registered head information (with the registered replay
-candidates).
+The table is from ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
+SYN_CFG_ID=1``) of the revision before this one's LSU, D-cache, safety-unit and CSR mends
+(the revision with the D-cache write and snoop rules, load parking, the prefetch training rule
+and the linked return stack). Those mends have not been synthesized. Worst slack at 400 MHz per
+unit, in picoseconds; "before" is the run of the earlier revision with the registered head
+information, whose script judged only each unit's first path group (the safety unit's figure
+then was its clock-crossing bound, and the outputs were not judged).
 
 ==============  ======  ======  ====================================================
-Unit            Slack   Before  Worst path then (end point)
+Unit            Slack   Before  Worst path (start point to end point)
 ==============  ======  ======  ====================================================
-front end       +415    +322    block-buffer count to the fetch queue's entries
-I-cache         +475    +494    BTB F1 bank register to the data macro's enable
-decode          +1249   +1239   fetch-queue read pointer to the decoded micro-op
-rename          +544    +420    ROB head to the FP free list
-issue           +142    +126    branch update to the FP queue's sources
-execution       +922    +922    ALU issue register to the multiplier's partial
+front end       +500    +415    block-buffer count to the fetch queue's entries
+I-cache         +481    +475    privilege register to the next-line probe address
+decode          +1227   +1249   fetch-queue read pointer to the decoded micro-op
+rename          +490    +544    ROB head to the FP free list
+issue           -26     +142    D-cache DC2 register to the FP queue's sources
+                                (load wakeup cancel)
+execution       +926    +922    ALU issue register to the multiplier's partial
                                 products
-FPU             +343    +315    FMA normalization to the result register
-LSU             +279    +264    privilege register to the LQ's prediction state
-walker port     +837    +448    commit's flush register to the walker port's state
-D-cache         +231    -142    commit's flush register to the flop tag copies
-commit          +364    +363    LQ head to the ROB's FP flags
-MMU             +676    +673    BTB F1 bank register to the I-TLB hit register
-bus interface   +1065   +1094   R slice pointer to the ID table
-safety          --      --      not judged (the crossing bound's +2282 only)
-outputs         --      --      not judged
+FPU             +430    +343    FMA limit register to the result register
+LSU             +6      +279    D-cache DC2 register to the LQ's ordering marks
+walker port     +943    +837    commit's flush register to the walker port's state
+D-cache         +87     +231    D-cache DC2 register to the dirty bits
+commit          +201    +364    D-cache DC2 register to the ROB's FP flags
+MMU             +613    +676    BTB F1 bank register to the I-TLB hit register
+bus interface   +1078   +1065   R slice pointer to the ID table
+safety          +454    --      D-cache DC2 register to the register-file injection
+                                request (three path groups)
+outputs         +1175   --      ROB trace bank register to ``trace_o``
 ==============  ======  ======  ====================================================
 
-No unit judged in that run missed 2.5 ns; the D-cache's miss before started at the ROB head
-(commit's head information to the LSU, the AG stage's head check and the walker port's lock
-compare in one cycle), which the registered head permission and FENCE.I clean request took out.
+The issue unit misses 2.5 ns by 26 ps, and ``make sta`` fails: the D-cache's DC2 outcome of a
+load (hit or not) reaches the FP queue's source-ready state in the same cycle (the speculative
+wakeup's cancel). The LSU, D-cache and commit paths that end closest to the clock start at the
+same DC2 register. The LSU's load-load search of this revision adds the DC2 hit to the LQ's
+ordering-mark register (``doc/units/lsu.rst``), on the path that has +6 ps here; it has not been
+timed.
 The figures are without wires. The Application configuration has not been timed
 (``doc/known_issues.rst``). The layouts of ``make pnr`` time each unit alone with
 ``syn/elm_unit.sdc`` (``doc/known_issues.rst``).

@@ -538,6 +538,22 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
+- ``safety_rf_store_dist``: the test of one register-file error read by an integer-queue ADD
+  and, D instructions later, by a store. On the RTL before the flush rule of the hardware-error
+  request it failed with a second exception at the trap handler (exit code 107, Management).
+  With the rule it still fails: in Management the detection-to-output monitor finds a
+  register-file event late in the run whose uncorrected output did not rise within 16 cycles;
+  in Application a hardware-error exception with a nonzero ``mtval`` is taken inside the
+  handler or names another register (exit code 150 + D). Neither is analysed, so the rule that
+  one register error gives one exception is not shown to hold.
+- ``rand_vm_svadu_a_snoop_pt`` (Application): random Sv39 streams with hardware A/D update and
+  snoops of the page-table lines stop the D-cache: a snoop of a page-table line stays open
+  (the next is not accepted for 2,000 cycles) and the final clean sweep does not finish. Not
+  analysed; a snoop waiting for the walker's A/D lock while the lock's compare-and-set waits for
+  a refill of the snooped line (no refill of a line is issued while a snoop of it is open)
+  would give this. The same streams without snoops, and with snoops of the data pages and
+  tables at a lower rate (``rand_vm_svadu_b_snoop``), pass.
+
 - ``safety_dc_bound`` (Application): no detection-to-output figure with the ROB head blocked
   is measured (``+fault_latency_blocked``: 0 of the measured events came with the head a
   waiting device load): the three divisions that delay the corrupted load's address are enough
@@ -559,7 +575,7 @@ Targets not met or not measured
 
 Figures from ``make test`` in the Application configuration unless named.
 
-- Streaming loads against a 30-cycle memory (``bench_stream``): 6.143 bytes per cycle (target
+- Streaming loads against a 30-cycle memory (``bench_stream``): 6.163 bytes per cycle (target
   at least 12; 6.653 before the stream prefetcher was kept inside the page of the load that
   trained it, so that it restarts at each 4 KiB page; 6.678 before the registered replay
   candidates). The two address pipes deliver at
@@ -567,17 +583,18 @@ Figures from ``make test`` in the Application configuration unless named.
   its replay, which bounds the figure near
   7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
   that would lift it needs a load-result port of its own (Features not built yet).
-- Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` has not timed this revision (its Management
-  synthesis had not finished). On the Management netlist (``make synth SYN_CFG_ID=1``, 838,855
-  cells; slow corner, ideal clocks, no wires, reset ports excluded) of the revision with the
-  registered head information, before the D-cache rules, load parking, prefetch training rule,
-  linked return stack and safety changes, the script before it judged every path group found no
-  negative slack in the 13 units whose endpoints have one group (worst issue +142 ps, D-cache
-  +231 ps); the safety unit's figure of that run was its clock-crossing bound, and neither its
-  core-clock paths nor the core's outputs were judged (``doc/architecture.rst``, "Measured
-  timing"). No revision has been timed with wires but the laid-out units above. The
-  Application configuration has not been synthesized to the end (a run of its synthesis on
-  the loaded machine had not finished after four hours).
+- Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
+  SYN_CFG_ID=1``, 819,776 cells; slow corner, ideal clocks, no wires, reset ports excluded) of
+  the revision before this one's LSU, D-cache, safety-unit and CSR mends fails: the issue unit
+  misses 2.5 ns by 26 ps, from the D-cache's DC2 register through a load's hit or miss outcome
+  to the FP queue's source-ready state (the speculative wakeup's cancel, in the same cycle);
+  the LSU meets it by 6 ps on a path from the same register to the LQ's ordering marks, which
+  this revision's load-load search extends by the DC2 hit (not timed); the other units meet it
+  (``doc/architecture.rst``, "Measured timing"). The mends of this revision have not been
+  synthesized. No revision has been timed with wires but the laid-out units above. The
+  Application configuration has not been synthesized to the end (this revision's run was
+  stopped after 30 minutes to free the machine's memory for the Management synthesis; an
+  earlier run on the loaded machine had not finished after four hours).
 - CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, with other builds and
   a synthesis run beside it for most of the time) a run on a fresh clone with an empty HOME
   took 58 minutes for its 405 tests; most of it is the two core testbench builds, the unit

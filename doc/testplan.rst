@@ -1563,6 +1563,16 @@ limit of the runner on the loaded machine):
   the disarm while the injection was still armed), so such traps now count as strays and the
   attempt repeats; the program with that rule then stopped on the testbench's fault-latency
   monitor, "fault output 1 not raised 16 cycles after the detection of source 8" (not analysed).
+* ``safety_rf_store_dist`` on the merged revision with the flush rule extended to the cycle
+  after the flush (``run_tests.py --top-only --filter safety_rf_store_dist``): the trace of the
+  Management run showed the first failure of the stray-trap version (exit code 157) to be a
+  store's request taken at the attempt's last instruction after the store had retired (its ADD
+  had issued right behind its ``li`` and read a bypass, so it had no exception of its own;
+  ``mepc`` 0x80000fac, one past the disarm). The program now takes such a request (``mtval``
+  the armed register, ``mepc`` outside the handler) as the attempt's one exception. With that,
+  Management fails on the fault-latency monitor ("fault output 1 not raised 16 cycles after
+  the detection of source 8") and Application with exit code 152; both are listed known
+  failures, neither is analysed.
 * ``csr_epc_reset_s1``, ``_s2``, ``_s4``, ``_s7`` on that merge (Management): pass.
 * ``csr_epc_reset`` with ``+verilator+seed+1`` to ``+12`` (Management, same RTL, the
   co-simulation comparing every bit): seeds 1, 4, 5, 9, 12 fail with "CSR 141" (``sepc``

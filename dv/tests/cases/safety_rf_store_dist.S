@@ -12,11 +12,14 @@
 // its ADD traps. The handler checks:
 // - mepc is not the handler itself (a second exception before the handler's first instruction
 //   retires): exit code 100 + D;
-// - mcause 19 (code 41), mepc inside the attempt code of distance D (code 150 + D; a trap
-//   with mtval 0 outside it is an integer-queue reader of a register that an instruction after
-//   the disarm wrote while the injection was still armed: counted, and the attempt repeats),
-//   mtval 0 (the ADD's own exception) or the armed register (the store's request taken first;
-//   code 170 + D), and no hardware-error request left pending (msafestat[11], code 130 + D);
+// - mcause 19 (code 41); mtval 0 (the ADD's own exception) with mepc inside the attempt code
+//   of distance D, or the armed register (the store's request, taken before the oldest
+//   instruction not yet retired: inside the attempt code, or after it once the store has
+//   retired) (code 170 + D for another mtval, 150 + D for a nonzero mtval outside; a trap
+//   with mtval 0 outside the attempt code is an integer-queue reader of a register that an
+//   instruction after the disarm wrote while the injection was still armed: counted, and the
+//   attempt repeats), and no hardware-error request left pending (msafestat[11], code
+//   130 + D);
 // then clears the records and goes on with the next distance. An attempt that ends without a
 // trap disarms the injection and tries the next candidate; a distance that gets no trap within
 // MAX_ATTEMPTS attempts fails with code 200 + D. While the injection is armed only the attempt
@@ -187,12 +190,29 @@ all_done:
   csrw MSAFECTL, t0
   TEST_PASS
 
-  // Outside the attempt code: an integer-queue reader (mtval 0) of a register written after
-  // the disarm by an instruction that executed before it (the injection was still armed) is a
-  // trap of its own; the next attempt rewrites that register. Anything else fails.
+  // Outside the attempt code: the store's request (mtval the armed register) is taken before
+  // the oldest instruction not yet retired, which is past the attempt's last instruction when
+  // the store retired first (an ADD that issued right behind its li read a bypass, not the
+  // array, and has no exception of its own): it is this attempt's one exception. An
+  // integer-queue reader (mtval 0) of a register written after the disarm by an instruction
+  // that executed before it (the injection was still armed) is a trap of its own; the next
+  // attempt rewrites that register. Anything else fails.
 stray:
   csrr t1, mtval
-  bnez t1, outside
+  beqz t1, stray_add
+  csrr t2, MSAFEINJX
+  srli t2, t2, 8
+  andi t2, t2, 0xff                // the armed physical register
+  bne t1, t2, outside
+  la t2, hw_handler                // ... never inside the handler (a second exception)
+  bgeu t0, t2, outside
+  la t2, next_attempt
+  bltu t0, t2, outside
+  ld t4, ST_REQS(t3)
+  addi t4, t4, 1
+  sd t4, ST_REQS(t3)
+  j trap_ok
+stray_add:
   ld t4, ST_STRAY(t3)
   addi t4, t4, 1
   sd t4, ST_STRAY(t3)

@@ -130,7 +130,7 @@ specification's targets (`doc/known_issues.rst` lists the misses):
 | branch resolution to correct-path rename (`bench_branch`) | 8 cycles | at most 8 |
 | IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 1.908 | at least 1.6 |
 | DAXPY, double, unrolled four times (`bench_daxpy`) | 1.792 cycles per element | at most 2.0 |
-| streaming loads, 30-cycle memory (`bench_stream`) | 6.143 bytes per cycle | at least 12 (missed) |
+| streaming loads, 30-cycle memory (`bench_stream`) | 6.163 bytes per cycle | at least 12 (missed) |
 | dependent ALU operations (`bench_alu_chain`) | 1.044 cycles | 1 cycle (limit 1.1) |
 | FMA to dependent FMA (`bench_fma_chain`) | 3.974 cycles | 4 cycles (limit 4.1) |
 
@@ -147,12 +147,13 @@ of RTL lines and 89.2 % of branches (target 90 % each); ten cover points have mi
 waived, 11 not run yet. Neither target is part of CI.
 
 Timing: `make sta SYN_CFG_ID=1` (per unit the worst path over every path group, and the
-outputs; slow corner, ideal clocks, no wires) has not timed this revision: its Management
-synthesis had not finished. On the Management netlist (838,855 cells) of an earlier revision
-the script before that judged only each unit's first path group: no negative slack in the 13
-units whose endpoints have one group (worst +142 ps, the issue unit); the safety unit's
-core-clock paths and the outputs were not judged (`doc/architecture.rst`, "Measured timing").
-The Application configuration has not been synthesized. `make pnr` lays each unit out with
+outputs; slow corner, ideal clocks, no wires) on the Management netlist (819,776 cells) of the
+revision before this one's LSU, D-cache, safety-unit and CSR mends: every unit meets 2.5 ns but
+the issue unit, -26 ps from the D-cache's DC2 outcome to the FP queue's sources; the LSU has
++6 ps, the safety unit +454 ps, the outputs +1,175 ps (`doc/architecture.rst`, "Measured
+timing"). The mends of this revision have not been synthesized, nor has the Application
+configuration (its synthesis was stopped to give the machine's memory to the Management one).
+`make pnr` lays each unit out with
 `syn/elm_unit.sdc` (half the period on each side of an inter-unit path). The walker port
 (`make pnr-elm_dcache_ptw`, revision a5108ce, the present constraints) routed with no DRC
 violation and fails setup at both corners (-268.8 ps slow, -32.4 ps fast) on its pass-through
