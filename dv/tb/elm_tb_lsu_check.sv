@@ -224,16 +224,6 @@ module elm_tb_lsu_check #(
     end
   end
 
-  // The first name of a comma-separated list, removed from the list with its comma.
-  function automatic string next_name(inout string list);
-    int    k = 0;
-    string name;
-    while (k < list.len() && list[k] != ",") k++;
-    name = list.substr(0, k - 1);
-    list = (k + 1 < list.len()) ? list.substr(k + 1, list.len() - 1) : "";
-    return name;
-  endfunction
-
   // Print the checks and counters; returns the number of failed checks.
   function automatic int unsigned report();
     int unsigned bad = 0;
@@ -280,7 +270,7 @@ module elm_tb_lsu_check #(
     end
     if (!$value$plusargs("lsu_case=%s", want)) return bad;
     while (want.len() != 0) begin
-      string name = next_name(want);
+      string name = elm_tb_pkg::next_name(want);
       bit found = 1'b0;
       foreach (case_cnt[i]) begin
         if (case_name(i) == name) begin

@@ -616,7 +616,7 @@ module elm_tb_perf #(
       string r;
       longint unsigned lo;
       longint unsigned hi;
-      r = next_name(v);
+      r = elm_tb_pkg::next_name(v);
       if ($sscanf(r, "%h:%h", lo, hi) == 2) begin
         forbid_lo.push_back(lo);
         forbid_hi.push_back(hi);
@@ -707,17 +707,6 @@ module elm_tb_perf #(
     return bad;
   endfunction
 
-  // The first name of a comma-separated plusarg list (+race=, +snoop_case=), removed from the
-  // list with its comma.
-  function automatic string next_name(inout string list);
-    int    k = 0;
-    string name;
-    while (k < list.len() && list[k] != ",") k++;
-    name = list.substr(0, k - 1);
-    list = (k + 1 < list.len()) ? list.substr(k + 1, list.len() - 1) : "";
-    return name;
-  endfunction
-
   // Print the snoop-case counters; returns the number of cases named by +snoop_case= whose
   // counter stayed zero (and 1 for an unknown name).
   function automatic int unsigned snoop_case_report();
@@ -731,7 +720,7 @@ module elm_tb_perf #(
              snoop_marks);
     if (!$value$plusargs("snoop_case=%s", want)) return 0;
     while (want.len() != 0) begin
-      string name = next_name(want);
+      string name = elm_tb_pkg::next_name(want);
       bit found = 1'b0;
       foreach (snoop_case_cnt[i]) begin
         if (snoop_case_name(i) == name) begin
@@ -773,7 +762,7 @@ module elm_tb_perf #(
     bad += forbid_report();
     if (!$value$plusargs("race=%s", want)) return bad;
     while (want.len() != 0) begin
-      string name = next_name(want);
+      string name = elm_tb_pkg::next_name(want);
       bit found = 1'b0;
       foreach (race_cnt[i]) begin
         if (race_name(i) == name) begin

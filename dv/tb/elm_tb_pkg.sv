@@ -1,7 +1,7 @@
 // elm_tb_pkg: classes and DPI imports of the top-level testbench (one class per included file):
 // random numbers, memory image, reference-trace reader, the commit and memory scoreboards and
-// the second coherent agent of the L2 model;
-// and the AXI4 burst address rule that the AXI slave and snoop models share.
+// the second coherent agent of the L2 model; the AXI4 burst address rule that the AXI slave and
+// snoop models share, and the name-list parser of the checkers' plusargs.
 package elm_tb_pkg;
 
   // ELF loader (dv/agents/elm_tb_elf.c).
@@ -33,6 +33,17 @@ package elm_tb_pkg;
       default: a = (n == 0) ? start : aligned + bytes * n;
     endcase
     return a;
+  endfunction
+
+  // The first name of a comma-separated plusarg list (+race=, +snoop_case=, +lsu_case=),
+  // removed from the list with its comma.
+  function automatic string next_name(inout string list);
+    int    k = 0;
+    string name;
+    while (k < list.len() && list[k] != ",") k++;
+    name = list.substr(0, k - 1);
+    list = (k + 1 < list.len()) ? list.substr(k + 1, list.len() - 1) : "";
+    return name;
   endfunction
 
   `include "elm_tb_rng.svh"
