@@ -541,11 +541,13 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
 - ``safety_rf_store_dist``: the test of one register-file error read by an integer-queue ADD
   and, D instructions later, by a store. On the RTL before the flush rule of the hardware-error
   request it failed with a second exception at the trap handler (exit code 107, Management).
-  With the rule it still fails: in Management the detection-to-output monitor finds a
-  register-file event late in the run whose uncorrected output did not rise within 16 cycles;
-  in Application a hardware-error exception with a nonzero ``mtval`` is taken inside the
-  handler or names another register (exit code 150 + D). Neither is analysed, so the rule that
-  one register error gives one exception is not shown to hold.
+  With the rule it passes in Management and fails in Application: a hardware-error exception
+  with a nonzero ``mtval`` is taken inside the handler or names another register (exit code
+  150 + D, 152 in this run). Not analysed, so the rule that one register error gives one
+  exception is not shown to hold in Application. A Management build of the testbench with two
+  debug print statements added (a scratch copy, so other power-up values) failed instead on
+  the detection-to-output monitor ("fault output 1 not raised 16 cycles after the detection of
+  source 8"), also not analysed.
 - ``rand_vm_svadu_a_snoop_pt`` (Application): random Sv39 streams with hardware A/D update and
   snoops of the page-table lines stop the D-cache: a snoop of a page-table line stays open
   (the next is not accepted for 2,000 cycles) and the final clean sweep does not finish. Not

@@ -1570,9 +1570,10 @@ limit of the runner on the loaded machine):
   had issued right behind its ``li`` and read a bypass, so it had no exception of its own;
   ``mepc`` 0x80000fac, one past the disarm). The program now takes such a request (``mtval``
   the armed register, ``mepc`` outside the handler) as the attempt's one exception. With that,
-  Management fails on the fault-latency monitor ("fault output 1 not raised 16 cycles after
-  the detection of source 8") and Application with exit code 152; both are listed known
-  failures, neither is analysed.
+  Management passes (24 distances, 272 us) and Application fails with exit code 152 (listed
+  known failure, not analysed); a scratch build of the Management testbench with debug print
+  statements (other power-up values) failed on the fault-latency monitor ("fault output 1 not
+  raised 16 cycles after the detection of source 8"), and a second such build passed.
 * ``csr_epc_reset_s1``, ``_s2``, ``_s4``, ``_s7`` on that merge (Management): pass.
 * ``csr_epc_reset`` with ``+verilator+seed+1`` to ``+12`` (Management, same RTL, the
   co-simulation comparing every bit): seeds 1, 4, 5, 9, 12 fail with "CSR 141" (``sepc``
