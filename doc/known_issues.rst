@@ -308,11 +308,7 @@ Verification
   measured.
   The gate-level run of the synthesized netlist (one top-level test, and reset from X in
   Icarus with every control output known) that the release check also asks for is not built.
-- Not run: ``unit:dc_app_ad_snoop`` and ``unit:dc_mgmt_ad_snoop``, the D-cache bench's test of
-  a snoop against the walker's A/D lock (``doc/testplan.rst``, "Register errors, trap registers
-  and A/D updates under snoops"): its one run stopped on a test bug in its addresses (mended,
-  not run again). Not written: an LSU
-  unit bench with its own memory model.
+- Not written: an LSU unit bench with its own memory model.
 - The commit unit bench (``dv/unit/commit``, ``doc/testplan.rst``, "Commit unit bench") does not
   drive the safety unit's ports (``hw_err_i``, ``halt_i``, the CSR window 0x7C0-0x7FF), device
   loads and ``dev_start_i``, AMO/LR/SC or ``sfence_ops_i`` values, and does not check

@@ -1593,9 +1593,12 @@ limit of the runner on the loaded machine):
   00000040830c0020 outside memory" (the case's line number, an unsigned expression with the
   negative offset, widened to 64 bits before the sum wrapped); mended (a signed line number, the
   cases now at ``DirBase`` + 0xd0000), not run again.
-* Not run: ``unit:dc_app_ad_snoop``, ``unit:dc_mgmt_ad_snoop`` after that mend, the
-  Application configuration of every test above, and a run of the snoop streams with the
-  A/D-update learning removed (which would show the old "a value the byte never held" report).
+* ``unit:dc_app_ad_snoop``, ``unit:dc_mgmt_ad_snoop`` after that mend, on the merged revision
+  (``run_tests.py --unit-only --filter dc_``, all 39 D-cache unit tests): pass. In the
+  Application configuration ``rand_vm_svadu_a`` and ``rand_vm_svadu_b_snoop`` pass and
+  ``rand_vm_svadu_a_snoop_pt`` fails (a snoop of a page-table line is not accepted within 2,000
+  cycles; listed known failure). Not run: the snoop streams with the A/D-update learning
+  removed (which would show the old "a value the byte never held" report).
 
 Planted copies for three assertions, each one line in a scratch copy of the tree (deliberate
 test bugs, never in the product); none was run to its end: the Verilator builds of the copies
