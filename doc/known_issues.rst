@@ -537,10 +537,15 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
 - ``safety_rf_store_dist``: the test of one register-file error read by an integer-queue ADD
   and, D instructions later, by a store. On the RTL before the flush rule of the hardware-error
   request it failed with a second exception at the trap handler (exit code 107, Management).
-  With the rule it passes in Management and fails in Application: a hardware-error exception
-  with a nonzero ``mtval`` is taken inside the handler or names another register (exit code
-  150 + D, 152 in this run). Not analysed, so the rule that one register error gives one
-  exception is not shown to hold in Application. A Management build of the testbench with two
+  With the rule it passes in Management and fails in Application (exit code 152): a trace of
+  the run (a scratch testbench copy with print statements) shows one exception with ``mtval``
+  0x22 taken in the attempt dispatcher (``mepc`` 0x80000378) after the attempt's disarm: an
+  instruction after the disarm wrote that register while the injection was still armed, and a
+  store of the dispatcher read it. That is one exception for one error, in the interrupted
+  program, but the program cannot tell it from a wrong one, because the disarm has cleared
+  ``msafeinjx``'s register field, so it fails; the program needs another way to name the
+  corrupted register (a test defect, not mended yet). The rule that one register error gives
+  one exception is therefore not shown in Application by this test. A Management build of the testbench with two
   debug print statements added (a scratch copy, so other power-up values) failed instead on
   the detection-to-output monitor ("fault output 1 not raised 16 cycles after the detection of
   source 8"), also not analysed.

@@ -1571,7 +1571,9 @@ limit of the runner on the loaded machine):
   ``mepc`` 0x80000fac, one past the disarm). The program now takes such a request (``mtval``
   the armed register, ``mepc`` outside the handler) as the attempt's one exception. With that,
   Management passes (24 distances, 272 us) and Application fails with exit code 152 (listed
-  known failure, not analysed); a scratch build of the Management testbench with debug print
+  known failure: the trace shows one exception, ``mtval`` 0x22, taken in the attempt
+  dispatcher for a register written after the disarm while the injection was armed, which the
+  program cannot match because the disarm cleared ``msafeinjx``'s register field); a scratch build of the Management testbench with debug print
   statements (other power-up values) failed on the fault-latency monitor ("fault output 1 not
   raised 16 cycles after the detection of source 8"), and a second such build passed.
 * ``csr_epc_reset_s1``, ``_s2``, ``_s4``, ``_s7`` on that merge (Management): pass.
