@@ -599,11 +599,13 @@ Figures from ``make test`` in the Application configuration unless named.
   Application configuration has not been synthesized to the end (this revision's run was
   stopped after 30 minutes to free the machine's memory for the Management synthesis; an
   earlier run on the loaded machine had not finished after four hours).
-- CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, with other builds and
-  a synthesis run beside it for most of the time) a run on a fresh clone with an empty HOME
-  took 58 minutes for its 405 tests; most of it is the two core testbench builds, the unit
-  bench builds (a Verilator build with two compile jobs each) and the co-simulated top-level
-  tests. No run on an otherwise idle machine was timed.
+- CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, with one other
+  Verilator build beside it for part of the time) a run on a fresh clone with an empty HOME
+  took 36 minutes for its 442 tests; most of it is the two core testbench builds (five to nine
+  minutes each), the unit bench builds (a Verilator build with two compile jobs each) and the
+  co-simulated top-level tests, which a fresh clone runs in list order (the runner orders them
+  longest first only from the durations of an earlier run in the same build folder). No run on
+  an otherwise idle machine was timed.
 
 - Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
   (Management, the command in ``doc/architecture.rst``, "Storage"): ``elm_icache`` 43,908
