@@ -297,9 +297,13 @@ Verification
   it fails setup on its pass-through from the LSU's lookup (``lsu_req_i``) to the D-cache's
   (``dc_req_o``): the lock's compare of the lookup's page offset with the locked PTE and the
   request select take about 470 ps of the 250 ps a pass-through gets (the LSU's and the
-  D-cache's halves of that path are not reduced for it). The bus interface and the safety unit
-  (laid out before with other constraints and, for the bus interface, without its port masks)
-  have not been laid out with these constraints; the other 10 units were never run; the
+  D-cache's halves of that path are not reduced for it). The bus interface (``make
+  pnr-elm_biu`` with its port masks, revision d10ab43, the present constraints) has been laid
+  out up to global routing only: 10,907 cells from synthesis, worst setup -402.7 ps at global
+  routing, on a pass-through from a requester's request (``port_req_i``) to its response
+  (``port_rsp_o``), about 600 ps of logic against 250 ps; its detailed routing and final figures
+  are not recorded. The safety unit has not been laid out with these constraints (nor with the
+  safety-unit changes of this revision); the other 10 units were never run; the
   issue unit (about 174,000 cells) and the commit unit (about 144,000) are far past the size
   this machine routes (about 60,000 cells in 18 GB); the front end, 68,454 cells out of context
   with its predictor arrays in macros (below), is still past it.

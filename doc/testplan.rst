@@ -2466,6 +2466,12 @@ BC setup +147.2 ps, hold +11.1 ps.
 ``dc_req_o[119]``, a pass-through (input buffer, XOR and two OR4 of the lock's page-offset
 compare, the request select, output buffer), bound 2,750 ps with both port delays of 1,250 ps.
 
+``make pnr-elm_biu JOBS=4`` (``NumPorts 4 InstrPorts 8 PrivPorts 4``) on revision d10ab43 (the
+constraints of a5108ce), recorded after global routing, its detailed routing not finished:
+10,907 cells from synthesis; worst setup -386.6 ps after clock tree synthesis and -402.7 ps
+after global routing, hold +5.2 ps; worst path ``port_req_i[956]`` to ``port_rsp_o[136]``, a
+pass-through of 13 gates. Log of that run: ``build/logs/pnr-elm_biu.log``.
+
 Not built yet
 -------------
 
