@@ -2470,7 +2470,7 @@ compare, the request select, output buffer), bound 2,750 ps with both port delay
 constraints of a5108ce), recorded after global routing, its detailed routing not finished:
 10,907 cells from synthesis; worst setup -386.6 ps after clock tree synthesis and -402.7 ps
 after global routing, hold +5.2 ps; worst path ``port_req_i[956]`` to ``port_rsp_o[136]``, a
-pass-through of 13 gates. Log of that run: ``build/logs/pnr-elm_biu.log``.
+pass-through of 13 gates.
 
 Not built yet
 -------------
