@@ -146,27 +146,26 @@ of RTL lines and 89.2 % of branches (target 90 % each); ten cover points have mi
 (`doc/known_issues.rst`). Mutants (`make mutants`): 17 of the 30 one-line RTL faults killed, 2
 waived, 11 not run yet. Neither target is part of CI.
 
-Timing: `make sta SYN_CFG_ID=1` (per unit the worst path over every path group, and the
-outputs; slow corner, ideal clocks, no wires) on the Management netlist (819,776 cells) of the
-revision before this one's LSU, D-cache, safety-unit and CSR mends: every unit meets 2.5 ns but
-the issue unit, -26 ps from the D-cache's DC2 outcome to the FP queue's sources; the LSU has
-+6 ps, the safety unit +454 ps, the outputs +1,175 ps (`doc/architecture.rst`, "Measured
-timing"). The mends of this revision have not been synthesized, nor has the Application
-configuration (its synthesis was stopped to give the machine's memory to the Management one).
-`make pnr` lays each unit out with
-`syn/elm_unit.sdc` (half the period on each side of an inter-unit path). The walker port
-(`make pnr-elm_dcache_ptw`, revision a5108ce, the present constraints) routed with no DRC
-violation and fails setup at both corners (-268.8 ps slow, -32.4 ps fast) on its pass-through
-from the LSU's lookup to the D-cache's. Decode (`make pnr-elm_decode`, revision 4171adf, whose
-constraints cut the pass-through bound by the unit's clock insertion delay) routed with no DRC
-violation and failed setup at the slow corner (-56.2 ps); that layout timed with the present
-constraints has no negative slack. The bus interface's layout with its port masks had reached
-global routing only, failing setup (-402.7 ps) on a pass-through from a requester's request to
-its response (`doc/known_issues.rst`). The safety unit has not been laid out with these
-constraints, nor have the other units. The front end's
-predictor arrays and the Management I-cache tags sit in RAM macros: out-of-context synthesis
-of the Management front end gives 68,454 cells (297,758 in the whole-core synthesis before),
-over its budget of 50,000 (`doc/architecture.rst`, "Storage").
+Timing: `make sta SYN_CFG_ID=1` (per unit the worst path over every path group, and the outputs;
+slow corner, ideal clocks, no wires) on the Management netlist (819,776 cells) of the revision
+before this one's LSU, D-cache, safety-unit and CSR mends: every unit meets 2.5 ns but the issue
+unit, -26 ps from the D-cache's DC2 outcome to the FP queue's sources; the LSU has +6 ps, the
+safety unit +454 ps, the outputs +1,175 ps (`doc/architecture.rst`, "Measured timing"). The
+mends of this revision have not been synthesized, nor has the Application configuration (its
+synthesis was stopped to give the machine's memory to the Management one). `make pnr` lays each
+unit out with `syn/elm_unit.sdc` (half the period on each side of an inter-unit path). The
+walker port (`make pnr-elm_dcache_ptw`, revision a5108ce, the present constraints) routed with
+no DRC violation and fails setup at both corners (-268.8 ps slow, -32.4 ps fast) on its
+pass-through from the LSU's lookup to the D-cache's. Decode (`make pnr-elm_decode`, revision
+4171adf, whose constraints cut the pass-through bound by the unit's clock insertion delay)
+routed with no DRC violation and failed setup at the slow corner (-56.2 ps); that layout timed
+with the present constraints has no negative slack. The bus interface's layout with its port
+masks had reached global routing only, failing setup (-402.7 ps) on a pass-through from a
+requester's request to its response (`doc/known_issues.rst`). The safety unit has not been laid
+out with these constraints, nor have the other units. The front end's predictor arrays and the
+Management I-cache tags sit in RAM macros: out-of-context synthesis of the Management front end
+gives 68,454 cells (297,758 in the whole-core synthesis before), over its budget of 50,000
+(`doc/architecture.rst`, "Storage").
 
 ## Documents
 
