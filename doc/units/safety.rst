@@ -515,11 +515,11 @@ lost: a tag-parity error in a dirty line, a double-bit word written back) belong
 instruction. While ``valid`` is high a second such event does not replace the first (it is
 recorded). The request ends at the edge of ``hw_err_ack_i``; a register read's request also
 ends at the edge of ``flush_i``, which squashes its reader (it reads the register again if it
-executes again). A register-file event in the cycle of ``flush_i`` or in the cycle after it
-sets no request: the issue unit registers its event (read in RF, event one cycle later), so its
-reader read no later than the flush cycle and is squashed, and no micro-op renamed after the
-flush reads the register file that soon. Any other event in the cycle of ``hw_err_ack_i`` or of
-that ``flush_i`` sets a new request. So a register-file event in the cycle of
+executes again). A register-file event in the cycle of ``flush_i`` sets no request: the issue
+unit registers its event (read in RF, event one cycle later), so its reader read in the cycle
+before and is squashed; the issue unit reads no register in a flush cycle, so no register-file
+event comes in the cycle after it. Any other event in the cycle of ``hw_err_ack_i`` or of that
+``flush_i`` sets a new request. So a register-file event in the cycle of
 ``hw_err_ack_i`` is dropped by the trap's flush in the next cycle, and only an event of no
 instruction is taken again at the handler. An event of no instruction while a register read's
 request waits makes that request one that ``flush_i`` does not end (its ``tval`` stays the

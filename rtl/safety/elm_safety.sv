@@ -230,23 +230,21 @@ module elm_safety
   logic                              hw_err_uop_q;  // the request is a micro-op's register read
   logic                              hw_err_uop_d;
   logic                              hw_err_drop;  // the request's micro-op is flushed
-  logic                              flush_q;  // commit flushed in the previous cycle
   logic                              hw_err_load;
   elm_pkg::xlen_t                    hw_err_tval_q;
 
   // A register-file event belongs to the micro-op that read the register. Every commit flush
   // squashes every micro-op in flight, so the flush of a trap taken for another instruction
   // squashes that reader too: its request is dropped, and the reader, executed again, reads the
-  // register again. The issue unit registers its event (read in RF, event one cycle later), so
-  // an event in the flush cycle or in the cycle after it comes from a squashed read: no
-  // micro-op renamed after the flush reaches RF that soon. Such an event sets no request. Other
-  // trapping events (dirty data lost) belong to no instruction and are kept until their own
-  // trap.
+  // register again. The issue unit registers its event (read in RF, event one cycle later) and
+  // performs no register read in a flush cycle, so an event in the flush cycle comes from a
+  // squashed read and sets no request, and none comes in the cycle after it. Other trapping
+  // events (dirty data lost) belong to no instruction and are kept until their own trap.
   always_comb begin : trap_events
     for (int p = 0; p < NumErrPorts; p++) begin
       trap_uop[p] = (arr_err_i[p].src == SrcIntPrf) || (arr_err_i[p].src == SrcFpPrf);
       trap_ev[p] = arr_err_i[p].err.valid && arr_err_i[p].err.uncorrectable && arr_err_i[p].trap
-                   && !(trap_uop[p] && (flush_i || flush_q));
+                   && !(trap_uop[p] && flush_i);
     end
     trap_kept_any = |(trap_ev & ~trap_uop);
   end
@@ -371,7 +369,6 @@ module elm_safety
       ack_q        <= '0;
       hw_err_vld_q <= 1'b0;
       hw_err_uop_q <= 1'b0;
-      flush_q      <= 1'b0;
       wdt_flag_q   <= 1'b0;
       state_q      <= SafeRun;
       fatal_req_q  <= 1'b0;
@@ -384,7 +381,6 @@ module elm_safety
       ack_q        <= ack;
       hw_err_vld_q <= hw_err_vld_d;
       hw_err_uop_q <= hw_err_uop_d;
-      flush_q      <= flush_i;
       wdt_flag_q   <= wdt_flag_d;
       state_q      <= state_d;
       fatal_req_q  <= fatal_req_d;
@@ -453,7 +449,8 @@ module elm_safety
   )))
   else $error("elm_safety: hardware-error request changed before its acknowledge");
   // No request of a register read outlives the flush that squashes the reader, nor comes from
-  // an event in the flush cycle or the cycle after it.
+  // an event in the flush cycle or the cycle after it (the issue unit reads no register in a
+  // flush cycle).
   a_hw_err_flushed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_i |=> !(hw_err_vld_q && hw_err_uop_q) ##1 !(hw_err_vld_q && hw_err_uop_q))
