@@ -228,6 +228,9 @@ module elm_tb_lsu_check #(
   function automatic int unsigned report();
     int unsigned bad = 0;
     string want;
+    string names[$];
+    longint unsigned counts[$];
+    bit named[$];
     string line = "lsu cases:";
     foreach (case_cnt[i]) line = {line, $sformatf(" %s %0d", case_name(i), case_cnt[i])};
     $display("%s", line);
@@ -269,23 +272,12 @@ module elm_tb_lsu_check #(
       end
     end
     if (!$value$plusargs("lsu_case=%s", want)) return bad;
-    while (want.len() != 0) begin
-      string name = elm_tb_pkg::next_name(want);
-      bit found = 1'b0;
-      foreach (case_cnt[i]) begin
-        if (case_name(i) == name) begin
-          found = 1'b1;
-          if (case_cnt[i] == 0) begin
-            $display("tb: lsu case %s never occurred (counter 0)", name);
-            bad++;
-          end
-        end
-      end
-      if (!found) begin
-        $display("tb: +lsu_case=%s: unknown case", name);
-        bad++;
-      end
+    foreach (case_cnt[i]) begin
+      names.push_back(case_name(i));
+      counts.push_back(case_cnt[i]);
     end
-    return bad;
+    return bad + elm_tb_pkg::check_named_counters(
+        want, "lsu_case", "lsu case", names, counts, named
+    );
   endfunction
 endmodule : elm_tb_lsu_check

@@ -712,31 +712,20 @@ module elm_tb_perf #(
   function automatic int unsigned snoop_case_report();
     string want;
     string line = "snoop cases:";
-    int unsigned bad = 0;
+    string names[$];
+    longint unsigned counts[$];
+    bit named[$];
     foreach (snoop_case_cnt[i]) begin
       line = {line, $sformatf(" %s %0d", snoop_case_name(i), snoop_case_cnt[i])};
     end
     $display("%s (of %0d ordering points; %0d cycles with load marks)", line, snoop_acts,
              snoop_marks);
     if (!$value$plusargs("snoop_case=%s", want)) return 0;
-    while (want.len() != 0) begin
-      string name = elm_tb_pkg::next_name(want);
-      bit found = 1'b0;
-      foreach (snoop_case_cnt[i]) begin
-        if (snoop_case_name(i) == name) begin
-          found = 1'b1;
-          if (snoop_case_cnt[i] == 0) begin
-            $display("tb: snoop case %s never occurred (counter 0)", name);
-            bad++;
-          end
-        end
-      end
-      if (!found) begin
-        $display("tb: +snoop_case=%s: unknown snoop case", name);
-        bad++;
-      end
+    foreach (snoop_case_cnt[i]) begin
+      names.push_back(snoop_case_name(i));
+      counts.push_back(snoop_case_cnt[i]);
     end
-    return bad;
+    return elm_tb_pkg::check_named_counters(want, "snoop_case", "snoop case", names, counts, named);
   endfunction
 
   // Print the counters and the violation rate; returns the number of races named by +race=
@@ -744,6 +733,9 @@ module elm_tb_perf #(
   function automatic int unsigned race_report(longint unsigned retired);
     string want;
     string line = "race counters:";
+    string names[$];
+    longint unsigned counts[$];
+    bit named[$];
     int unsigned bad = 0;
     foreach (race_cnt[i]) line = {line, $sformatf(" %s %0d", race_name(i), race_cnt[i])};
     $display("%s", line);
@@ -761,27 +753,14 @@ module elm_tb_perf #(
     bad += amo_order_report();
     bad += forbid_report();
     if (!$value$plusargs("race=%s", want)) return bad;
-    while (want.len() != 0) begin
-      string name = elm_tb_pkg::next_name(want);
-      bit found = 1'b0;
-      foreach (race_cnt[i]) begin
-        if (race_name(i) == name) begin
-          found = 1'b1;
-          if (race_cnt[i] == 0) begin
-            $display("tb: race %s never occurred (counter 0)", name);
-            bad++;
-          end
-          if (i == RcIrqDev && dev_flush != 0) begin
-            $display("tb: %0d commit flushes dropped a device load whose read had been sent",
-                     dev_flush);
-            bad++;
-          end
-        end
-      end
-      if (!found) begin
-        $display("tb: +race=%s: unknown race counter", name);
-        bad++;
-      end
+    foreach (race_cnt[i]) begin
+      names.push_back(race_name(i));
+      counts.push_back(race_cnt[i]);
+    end
+    bad += elm_tb_pkg::check_named_counters(want, "race", "race", names, counts, named);
+    if (named[RcIrqDev] && (dev_flush != 0)) begin
+      $display("tb: %0d commit flushes dropped a device load whose read had been sent", dev_flush);
+      bad++;
     end
     return bad;
   endfunction

@@ -46,6 +46,37 @@ package elm_tb_pkg;
     return name;
   endfunction
 
+  // Checks a +<plusarg>=NAME[,NAME...] list (want, the plusarg's value) against named counters:
+  // a name whose counter stayed zero, or that names no counter, is a failure, reported as
+  // "tb: <kind> NAME never occurred (counter 0)" or "tb: +<plusarg>=NAME: unknown <kind>".
+  // named[i] is set for every counter the list names. Returns the number of failures.
+  function automatic int unsigned check_named_counters(string want, string plusarg, string kind,
+                                                       string names[$], longint unsigned counts[$],
+                                                       output bit named[$]);
+    int unsigned bad = 0;
+    named = {};
+    foreach (names[i]) named.push_back(1'b0);
+    while (want.len() != 0) begin
+      string name = next_name(want);
+      bit found = 1'b0;
+      foreach (names[i]) begin
+        if (names[i] == name) begin
+          found    = 1'b1;
+          named[i] = 1'b1;
+          if (counts[i] == 0) begin
+            $display("tb: %s %s never occurred (counter 0)", kind, name);
+            bad++;
+          end
+        end
+      end
+      if (!found) begin
+        $display("tb: +%s=%s: unknown %s", plusarg, name, kind);
+        bad++;
+      end
+    end
+    return bad;
+  endfunction
+
   `include "elm_tb_rng.svh"
   `include "elm_tb_mem.svh"
   `include "elm_tb_retire.svh"
