@@ -324,7 +324,8 @@ Timing inside 2.5 ns
   into its own register one cycle ahead; the exception vector is the base alone. The redirect
   register takes a multiplexer of registered values and the head PC + 2/4.
 * ``csr_rsp`` is an address decode and an AND-OR read mux of registers, combinational into
-  ALU 0's EX stage.
+  ALU 0's EX stage. The safety unit's CSRs (0x7C0-0x7CA) are on that multiplexer as registered
+  words of the unit's ``safe_csr_view_i``; no read waits on logic inside the safety unit.
 * ``mcycle`` and ``minstret`` are 64-bit incrementers (constant or 0..4 addend). The retire
   count is registered before the ``minstret`` add, so a retirement reaches ``minstret`` one
   cycle later; a CSR instruction executes at the earliest two cycles after the last older

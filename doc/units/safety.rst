@@ -37,7 +37,7 @@ File                                    Content
 Ports
 -----
 
-``elm_safety #(Cfg, NumErrPorts = 2, csr_req_t, csr_rsp_t)``. ``NumErrPorts`` is the number of
+``elm_safety #(Cfg, NumErrPorts = 2, csr_req_t)``. ``NumErrPorts`` is the number of
 array error ports (1..11); every signal is in the ``clk_i`` domain except ``clk_ref_i`` and
 ``rst_ref_ni``.
 
@@ -50,7 +50,7 @@ Port                         Dir  Type                            Function
                                                                   synchronously to ``clk_ref_i``)
 ``csr_req_i``                in   ``csr_req_t``                   access in 0x7C0-0x7FF from the CSR
                                                                   file
-``csr_rsp_o``                out  ``csr_rsp_t``                   old value, illegal (combinational)
+``csr_view_o``               out  ``safe_csr_view_t``             value of each CSR (from registers)
 ``arr_err_i``                in   ``err_event_t [NumErrPorts]``   array error events
 ``bus_timeout_i``            in   ``biu_timeout_t``               bus interface timeout event
 ``wb_err_i``                 in   logic                           write-back bus error (one-cycle
@@ -270,17 +270,23 @@ flush the pipeline).
 CSR-file interface
 ~~~~~~~~~~~~~~~~~~
 
-The CSR file (``elm_csr``) forwards every access with ``addr[11:6] == 6'b011111``
-(0x7C0-0x7FF) on ``csr_req_i`` and uses ``csr_rsp_o`` in the same cycle:
+No CSR read passes through the unit: ``csr_view_o`` (``elm_safety_pkg::safe_csr_view_t``, one
+64-bit word per implemented CSR, index ``addr[3:0]``, 0x7C0-0x7CA) is driven from registers
+only, and the CSR file (``elm_csr``) selects the addressed word on its own read multiplexer.
+A read in the window therefore has no combinational path from ``csr_req_i`` to an output of
+the unit, and the unit's layout has no pass-through on its CSR ports.
 
-* ``csr_req_i.addr``, ``op``, ``wdata``, ``read``, ``write``: the access, unchanged.
-* ``csr_req_i.valid``: the access may take effect: the CSR file's ``csr_req_i.valid``,
-  ``csr_en_i``, the address in range and the privilege check passed (M mode).
-* ``csr_rsp_o.rdata`` and ``csr_rsp_o.illegal`` depend only on ``addr`` and ``write`` (not on
-  ``valid``) and on registers: the CSR file puts ``rdata`` on its read multiplexer for the
-  range and ORs ``illegal`` into its own illegal result.
+* ``elm_safety_pkg::safe_csr_illegal(addr, write)`` is the window's address map, used by the
+  CSR file and the unit: an access at an unimplemented address (0x7CB-0x7FF) or a write of a
+  read-only CSR (``msafestat``, ``msafeinfo``, ``msafeaddr``) is illegal; the CSR file ORs it
+  into its own illegal result.
+* The CSR file forwards every access with ``addr[11:6] == 6'b011111`` on ``csr_req_i``:
+  ``addr``, ``op``, ``wdata``, ``read``, ``write`` unchanged; ``valid``: the access may take
+  effect (the CSR file's ``csr_req_i.valid``, ``csr_en_i``, the address in range, the privilege
+  check passed (M mode) and not illegal). ``a_valid_legal`` checks that no illegal access
+  arrives as valid.
 * The safety unit computes the read-modify-write itself (CSRRW: ``wdata``; CSRRS: old | wdata;
-  CSRRC: old & ~wdata) and writes when ``valid && write && !illegal``.
+  CSRRC: old & ~wdata, the old value from its own view) and writes when ``valid && write``.
 
 Fault injection
 ---------------
@@ -751,10 +757,11 @@ Integration in elm_core
 ====================================  ==============================================================
 Unit port                             Connection
 ====================================  ==============================================================
-``csr_req_i``, ``csr_rsp_o``          ``elm_csr`` ``safe_req_o``/``safe_rsp_i`` (through
-                                      ``elm_commit`` ``safe_csr_req_o``/``safe_csr_rsp_i``): the
-                                      CSR file forwards 0x7C0-0x7FF, puts ``rdata`` on its read
-                                      multiplexer and ORs ``illegal`` into its own result
+``csr_req_i``, ``csr_view_o``         ``elm_csr`` ``safe_req_o``/``safe_view_i`` (through
+                                      ``elm_commit`` ``safe_csr_req_o``/``safe_csr_view_i``): the
+                                      CSR file forwards 0x7C0-0x7FF, selects the addressed word of
+                                      the view on its read multiplexer and ORs the window's
+                                      ``safe_csr_illegal`` into its own result
 ``arr_err_i[0]``                      I-cache ``err_o``; source 0 (tag) when ``syndrome[4]`` is
                                       set, else 1 (data); ``uncontained = trap = 0`` (a parity error
                                       is always recovered by refetch)

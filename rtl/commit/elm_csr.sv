@@ -35,7 +35,7 @@ module elm_csr
     output csr_rsp_t csr_rsp_o,  // old value and illegal
     // ---- Custom CSR window 0x7C0-0x7FF (safety unit) --------------------------------------------
     output csr_req_t safe_req_o,  // the access, valid once allowed to take effect
-    input csr_rsp_t safe_rsp_i,  // its old value and illegal (same cycle)
+    input elm_safety_pkg::safe_csr_view_t safe_view_i,  // value of each CSR (registers)
     // ---- Retirement -----------------------------------------------------------------------------
     input logic [$clog2(Cfg.retire_width+1)-1:0] retire_cnt_i,  // instructions retired
     input fflags_t fflags_i,  // flags of retiring FP ops
@@ -280,6 +280,8 @@ module elm_csr
   xlen_t           pmp_rdata;  // its value
   pmp_csr_t        pmp;  // PMP registers
   logic            is_safety;  // custom machine read/write window 0x7C0-0x7FF (safety unit)
+  logic            safe_illegal;  // not implemented there, or a write of a read-only one
+  xlen_t           safe_rdata;  // value of the addressed CSR of the window
   logic            envcfg_hit;  // menvcfg (below, with the MMU controls)
   xlen_t           envcfg_rdata;  // its value
 
@@ -324,7 +326,7 @@ module elm_csr
       default: begin
         // Counters (elm_csr_counters), PMP registers (elm_csr_pmp), the safety unit's window.
         exists = cnt_hit || pmp_hit || is_safety || envcfg_hit;
-        rdata  = is_safety ? safe_rsp_i.rdata : (pmp_hit ? pmp_rdata : cnt_rdata);
+        rdata  = is_safety ? safe_rdata : (pmp_hit ? pmp_rdata : cnt_rdata);
         if (envcfg_hit) rdata = envcfg_rdata;
       end
     endcase
@@ -355,13 +357,17 @@ module elm_csr
   assign unused_read = csr_req_i.read;
 
   assign csr_rsp_o.rdata = rdata;
-  assign csr_rsp_o.illegal = !exists || !priv_ok || (is_safety && safe_rsp_i.illegal);
+  assign csr_rsp_o.illegal = !exists || !priv_ok || (is_safety && safe_illegal);
 
-  // The safety unit answers from addr and write alone and applies its own read-modify-write;
-  // valid tells it that the access passed the privilege check and may take effect.
+  // The safety unit's CSRs are read here from its registered values (no CSR read passes through
+  // the unit); it applies its own read-modify-write, and valid tells it that the access passed
+  // the privilege and address checks and may take effect.
+  assign safe_illegal = elm_safety_pkg::safe_csr_illegal(addr, csr_req_i.write);
+  assign safe_rdata = safe_illegal ? '0 : safe_view_i[addr[3:0]];
+
   always_comb begin : safe_csr_fwd
     safe_req_o       = csr_req_i;
-    safe_req_o.valid = csr_req_i.valid && csr_en_i && is_safety && priv_ok;
+    safe_req_o.valid = csr_req_i.valid && csr_en_i && is_safety && priv_ok && !safe_illegal;
   end
 
   // ---------------------------------------------------------------------------------------------

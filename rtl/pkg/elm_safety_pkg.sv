@@ -111,6 +111,20 @@ package elm_safety_pkg;
     CsrSafeInjF = 12'h7CA   // FP register-file injection
   } safe_csr_e;
 
+  // The unit's registered CSR values, one word per implemented address (index addr[3:0]); the
+  // CSR file selects the addressed word itself, so no CSR read passes through the safety unit.
+  localparam int unsigned NumSafeCsrs = 11;  // 0x7C0-0x7CA
+  localparam logic [15:0] SafeCsrReadOnly = 16'h0019;  // bit k: 0x7C0 + k is read-only
+  typedef elm_pkg::xlen_t [NumSafeCsrs-1:0] safe_csr_view_t;
+
+  // An access in the range is illegal at an unimplemented address and as a write of a read-only
+  // CSR (msafestat, msafeinfo, msafeaddr).
+  function automatic logic safe_csr_illegal(logic [11:0] addr, logic write);
+    logic exists;
+    exists = (addr[11:6] == CsrSafeRange) && (addr[5:4] == 2'b00) && (addr[3:0] < 4'(NumSafeCsrs));
+    return !exists || (write && SafeCsrReadOnly[addr[3:0]]);
+  endfunction
+
   // Clear command bits (msafeclr)
   localparam int unsigned ClrOverflowBit = 8;
   localparam int unsigned ClrMergedBit = 9;

@@ -13,14 +13,13 @@
 // Handshakes: fault outputs are levels cleared by the rising edge of their acknowledge;
 //   hw_err_req_o is held until hw_err_ack_i (a register read's, until flush_i at the latest);
 //   safe_state_grant_o is held while requested.
-//   csr_rsp_o answers csr_req_i in the same cycle. Specified in doc/units/safety.rst.
+//   csr_view_o shows every CSR's value from registers. Specified in doc/units/safety.rst.
 module elm_safety
   import elm_safety_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
     parameter int unsigned NumErrPorts = 2,  // array error event ports, 1..MaxErrPorts
-    parameter type csr_req_t = elm_pkg::csr_req_t,  // CSR access from the CSR file
-    parameter type csr_rsp_t = elm_pkg::csr_rsp_t  // CSR answer to the CSR file
+    parameter type csr_req_t = elm_pkg::csr_req_t  // CSR access from the CSR file
 ) (
     // ---- Clocks and resets --------------------------------------------------------------------
     input logic clk_i,  // core clock
@@ -29,7 +28,7 @@ module elm_safety
     input logic rst_ref_ni,  // reference reset, active low, asynchronous
     // ---- CSR access (forwarded by the CSR file) -----------------------------------------------
     input csr_req_t csr_req_i,  // access in 0x7C0-0x7FF
-    output csr_rsp_t csr_rsp_o,  // old value and illegal, same cycle
+    output safe_csr_view_t csr_view_o,  // value of each CSR, selected by the CSR file
     // ---- Error events -------------------------------------------------------------------------
     input err_event_t [NumErrPorts-1:0] arr_err_i,  // protected-array check results
     input elm_biu_pkg::biu_timeout_t bus_timeout_i,  // bus response timeout event
@@ -148,13 +147,12 @@ module elm_safety
   );
 
   elm_safety_csr #(
-      .csr_req_t(csr_req_t),
-      .csr_rsp_t(csr_rsp_t)
+      .csr_req_t(csr_req_t)
   ) u_csr (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .csr_req_i       (csr_req_i),
-      .csr_rsp_o       (csr_rsp_o),
+      .csr_view_o      (csr_view_o),
       .rec_i           (rec),
       .status_i        (status),
       .clr_rec_o       (clr_rec),

@@ -1,27 +1,27 @@
 // elm_safety_csr: the custom machine-mode CSRs of the safety unit (0x7C0-0x7CA).
 //
-// Function: decodes the forwarded CSR access, returns the old value and illegal, and applies
-//   the read-modify-write of CSRRW/CSRRS/CSRRC itself. Holds the record select, the injection
+// Function: shows the value of every CSR of the unit on csr_view_o (the CSR file selects the
+//   addressed one), decodes the forwarded CSR access and applies the read-modify-write of
+//   CSRRW/CSRRS/CSRRC itself. Holds the record select, the injection
 //   control (ARM clears itself when the selected array fires), the two register-file
 //   injection registers (the same, per file, with a register field), the bus response timeout, the
 //   watchdog timeout (WARL: 1..15 stored as 16) and the control register. msafeclr writes are
 //   registered into one-cycle clear commands.
-// Latency: csr_rsp_o is combinational from addr, write and registers; writes take effect at the
-//   next edge, clear commands one cycle later.
+// Latency: csr_view_o is combinational from registers only; writes take effect at the next edge,
+//   clear commands one cycle later.
 // Handshakes: csr_req_i.valid means the access may take effect (the CSR file has checked the
-//   privilege and that no flush is in progress); csr_rsp_o does not depend on it.
+//   privilege, elm_safety_pkg::safe_csr_illegal and that no flush is in progress).
 module elm_safety_csr
   import elm_safety_pkg::*;
 #(
-    parameter type csr_req_t = elm_pkg::csr_req_t,  // CSR access from the CSR file
-    parameter type csr_rsp_t = elm_pkg::csr_rsp_t   // CSR answer to the CSR file
+    parameter type csr_req_t = elm_pkg::csr_req_t  // CSR access from the CSR file
 ) (
     // ---- Clock and reset ----------------------------------------------------------------------
     input logic clk_i,  // core clock
     input logic rst_ni,  // asynchronous reset, active low
     // ---- CSR access ---------------------------------------------------------------------------
     input csr_req_t csr_req_i,  // forwarded access in 0x7C0-0x7FF
-    output csr_rsp_t csr_rsp_o,  // old value and illegal, same cycle
+    output safe_csr_view_t csr_view_o,  // value of each CSR (registers only)
     // ---- State shown in the CSRs --------------------------------------------------------------
     input err_record_t [NumRecords-1:0] rec_i,  // the records
     input safe_status_t status_i,  // status flags (msafestat[17:8])
@@ -76,13 +76,12 @@ module elm_safety_csr
   logic           [       NumRfInj-1:0] rf_inj_we;  // msafeinjx / msafeinjf written
 
   // ---------------------------------------------------------------------------------------------
-  // Decode and read multiplexer
+  // Decode and CSR values
   // ---------------------------------------------------------------------------------------------
   logic           [               11:0] addr;
-  logic                                 exists;  // implemented address
-  logic                                 read_only;  // writes are illegal
   logic                                 illegal;
-  elm_pkg::xlen_t                       rdata;
+  elm_pkg::xlen_t                       rdata;  // old value of the addressed CSR
+  safe_csr_view_t                       view;  // value of each CSR
   err_record_t                          sel_rec;  // selected record, zero when invalid
   elm_pkg::xlen_t                       info;
   elm_pkg::xlen_t                       inj_rd;
@@ -135,40 +134,26 @@ module elm_safety_csr
     end
   end
 
-  always_comb begin : read_mux
-    exists    = 1'b1;
-    read_only = 1'b0;
-    rdata     = '0;
-    unique case (addr)
-      CsrSafeStat: begin
-        read_only   = 1'b1;
-        rdata[7:0]  = rec_valid;
-        rdata[17:8] = status_i;
-      end
-      CsrSafeClr:  rdata = '0;
-      CsrSafeSel:  rdata[RecIdxWidth-1:0] = sel_q;
-      CsrSafeInfo: begin
-        read_only = 1'b1;
-        rdata     = info;
-      end
-      CsrSafeAddr: begin
-        read_only = 1'b1;
-        rdata     = elm_pkg::xlen_t'(sel_rec.addr);
-      end
-      CsrSafeInj:  rdata = inj_rd;
-      CsrSafeBto:  rdata[BusTimeoutWidth-1:0] = bto_q;
-      CsrSafeWdt:  rdata[WdtWidth-1:0] = wdt_q;
-      CsrSafeCtl:  rdata[0] = fatal_safe_q;
-      CsrSafeInjX: rdata = rf_inj_rd[0];
-      CsrSafeInjF: rdata = rf_inj_rd[1];
-      default:     exists = 1'b0;
-    endcase
+  always_comb begin : csr_values
+    view                                              = '0;
+    view[CsrSafeStat-CsrSafeStat][7:0]                = rec_valid;
+    view[CsrSafeStat-CsrSafeStat][17:8]               = status_i;
+    view[CsrSafeSel-CsrSafeStat][RecIdxWidth-1:0]     = sel_q;
+    view[CsrSafeInfo-CsrSafeStat]                     = info;
+    view[CsrSafeAddr-CsrSafeStat]                     = elm_pkg::xlen_t'(sel_rec.addr);
+    view[CsrSafeInj-CsrSafeStat]                      = inj_rd;
+    view[CsrSafeBto-CsrSafeStat][BusTimeoutWidth-1:0] = bto_q;
+    view[CsrSafeWdt-CsrSafeStat][WdtWidth-1:0]        = wdt_q;
+    view[CsrSafeCtl-CsrSafeStat][0]                   = fatal_safe_q;
+    view[CsrSafeInjX-CsrSafeStat]                     = rf_inj_rd[0];
+    view[CsrSafeInjF-CsrSafeStat]                     = rf_inj_rd[1];
   end
 
-  assign illegal = !exists || (csr_req_i.write && read_only);
-
-  assign csr_rsp_o.rdata = rdata;
-  assign csr_rsp_o.illegal = illegal;
+  // The old value feeds only the read-modify-write into the unit's registers; an access that
+  // elm_safety_pkg::safe_csr_illegal refuses writes nothing.
+  assign illegal = safe_csr_illegal(addr, csr_req_i.write);
+  assign rdata = illegal ? '0 : view[addr[3:0]];
+  assign csr_view_o = view;
 
   // No CSR of the unit has a read side effect; the valid bit of sel_rec is read as rec_valid.
   logic unused_read;
@@ -362,11 +347,12 @@ module elm_safety_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (wdt_q == '0) || (wdt_q >= WdtWidth'(WdtMinTimeout)))
   else $error("elm_safety_csr: watchdog timeout below the minimum");
-  a_rsp_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_req_i.valid |-> !$isunknown(
-      {csr_rsp_o.illegal, csr_rsp_o.rdata}
-  ))
-  else $error("elm_safety_csr: unknown CSR answer");
+  a_view_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(csr_view_o))
+  else $error("elm_safety_csr: unknown CSR value");
+  a_valid_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_req_i.valid |-> !illegal)
+  else $error("elm_safety_csr: the CSR file forwarded an illegal access as valid");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

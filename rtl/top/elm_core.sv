@@ -265,7 +265,7 @@ module elm_core
   logic bus_quiesce;
   logic [15:0] bus_timeout;
   csr_req_t safe_csr_req;
-  csr_rsp_t safe_csr_rsp;
+  elm_safety_pkg::safe_csr_view_t safe_csr_view;
   logic hw_err_valid;
   xlen_t hw_err_tval;
   logic hw_err_ack;
@@ -624,7 +624,7 @@ module elm_core
       .sfence_ops_i(sfence_ops),
       .csr_rsp_o(csr_rsp),
       .safe_csr_req_o(safe_csr_req),
-      .safe_csr_rsp_i(safe_csr_rsp),
+      .safe_csr_view_i(safe_csr_view),
       .hw_err_i(hw_err_valid),
       .hw_err_tval_i(hw_err_tval),
       .hw_err_ack_o(hw_err_ack),
@@ -901,15 +901,14 @@ module elm_core
   elm_safety #(
       .Cfg(Cfg),
       .NumErrPorts(NumErrPorts),
-      .csr_req_t(csr_req_t),
-      .csr_rsp_t(csr_rsp_t)
+      .csr_req_t(csr_req_t)
   ) u_safety (
       .clk_i(clk_i),
       .rst_ni(rst_core_n),
       .clk_ref_i(clk_ref_i),
       .rst_ref_ni(rst_ref_n),
       .csr_req_i(safe_csr_req),
-      .csr_rsp_o(safe_csr_rsp),
+      .csr_view_o(safe_csr_view),
       .arr_err_i(arr_err),
       .bus_timeout_i(biu_timeout),
       .wb_err_i(biu_b_err[BiuPortDcWb]),

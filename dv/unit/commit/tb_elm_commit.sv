@@ -97,7 +97,7 @@ module tb_elm_commit #(
       .csr_rsp_o      (csr_rsp),
       .sfence_ops_i   ('0),
       .safe_csr_req_o (safe_csr_req),
-      .safe_csr_rsp_i ('0),
+      .safe_csr_view_i('0),
       .hw_err_i       (1'b0),
       .hw_err_tval_i  ('0),
       .hw_err_ack_o   (hw_err_ack),

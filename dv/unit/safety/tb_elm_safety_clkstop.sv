@@ -113,18 +113,29 @@ module tb_elm_safety_clkstop #(
   assign arr_err        = '0;
   assign bus_timeout_ev = '0;
 
+  // The CSR file's side of the window, as elm_csr does it.
+  safe_csr_view_t csr_view;
+  csr_req_t       dut_csr_req;
+  logic           csr_illegal;
+  assign csr_illegal = safe_csr_illegal(csr_req.addr, csr_req.write);
+  assign csr_rsp.illegal = csr_illegal;
+  assign csr_rsp.rdata = csr_illegal ? '0 : csr_view[csr_req.addr[3:0]];
+  always_comb begin : csr_file_fwd
+    dut_csr_req       = csr_req;
+    dut_csr_req.valid = csr_req.valid && !csr_illegal;
+  end
+
   elm_safety #(
       .Cfg        (Cfg),
       .NumErrPorts(NumErrPorts),
-      .csr_req_t  (csr_req_t),
-      .csr_rsp_t  (csr_rsp_t)
+      .csr_req_t  (csr_req_t)
   ) u_dut (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
       .clk_ref_i              (clk_ref),
       .rst_ref_ni             (rst_ref_n),
-      .csr_req_i              (csr_req),
-      .csr_rsp_o              (csr_rsp),
+      .csr_req_i              (dut_csr_req),
+      .csr_view_o             (csr_view),
       .arr_err_i              (arr_err),
       .bus_timeout_i          (bus_timeout_ev),
       .wb_err_i               (1'b0),
