@@ -8,6 +8,7 @@ rtl/pkg/elm_pkg.sv
 rtl/pkg/elm_bus_pkg.sv
 rtl/pkg/elm_mem_pkg.sv
 rtl/pkg/elm_mmu_pkg.sv
+rtl/pkg/elm_safety_pkg.sv
 // Level 1: common cells
 -f rtl/common/common.f
 // Level 2: units

@@ -1,5 +1,5 @@
-// Commit unit: reorder buffer, retirement, traps and CSRs. Needs rtl/pkg, rtl/common and a
-// technology list (elm_ram_2p) first.
+// Commit unit: reorder buffer, retirement, traps and CSRs. Needs rtl/pkg (elm_safety_pkg
+// too, for the safety unit's CSR view), rtl/common and a technology list (elm_ram_2p) first.
 // Level 0: package
 rtl/commit/elm_commit_pkg.sv
 // Level 1: leaf modules

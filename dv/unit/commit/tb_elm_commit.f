@@ -9,6 +9,7 @@ rtl/pkg/elm_pkg.sv
 rtl/pkg/elm_bus_pkg.sv
 rtl/pkg/elm_mem_pkg.sv
 rtl/pkg/elm_mmu_pkg.sv
+rtl/pkg/elm_safety_pkg.sv
 -f rtl/common/common.f
 -f rtl/commit/commit.f
 dv/unit/commit/cm_tb_pkg.sv

@@ -12,6 +12,7 @@ rtl/pkg/elm_cfg_pkg.sv
 rtl/pkg/elm_pkg.sv
 rtl/pkg/elm_bus_pkg.sv
 rtl/biu/elm_biu_pkg.sv
+rtl/pkg/elm_safety_pkg.sv
 -f rtl/safety/safety.f
 // Testbench
 dv/unit/safety/safety_tb_if.sv
