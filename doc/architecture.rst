@@ -127,42 +127,38 @@ over every path group (core clock, reference clock, the clock-crossing bound), a
 to the core's outputs.
 
 The table is from ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
-SYN_CFG_ID=1``) of the revision before this one's LSU, D-cache, safety-unit and CSR mends
-(the revision with the D-cache write and snoop rules, load parking, the prefetch training rule
-and the linked return stack). Those mends have not been synthesized. Worst slack at 400 MHz per
-unit, in picoseconds; "before" is the run of the earlier revision with the registered head
-information, whose script judged only each unit's first path group (the safety unit's figure
-then was its clock-crossing bound, and the outputs were not judged).
+SYN_CFG_ID=1``, 821,811 cells) of the revision with the LSU, D-cache, safety-unit and CSR
+mends of the squashed-load, sweep, refill-error, load-load, device-load, head-sequencer, FENCE
+and hardware-error-request rules, before the safety unit's CSR view and the changes after it.
+Worst slack at 400 MHz per unit, in picoseconds; "before" is the run of the revision before
+those mends.
 
 ==============  ======  ======  ====================================================
 Unit            Slack   Before  Worst path (start point to end point)
 ==============  ======  ======  ====================================================
-front end       +500    +415    block-buffer count to the fetch queue's entries
-I-cache         +481    +475    privilege register to the next-line probe address
-decode          +1227   +1249   fetch-queue read pointer to the decoded micro-op
-rename          +490    +544    ROB head to the FP free list
-issue           -26     +142    D-cache DC2 register to the FP queue's sources
-                                (load wakeup cancel)
-execution       +926    +922    ALU issue register to the multiplier's partial
+front end       +500    +500    block-buffer count to the fetch queue's entries
+I-cache         +484    +481    privilege register to the next-line probe address
+decode          +1227   +1227   fetch-queue read pointer to the decoded micro-op
+rename          +560    +490    ROB head to the FP free list
+issue           -41     -26     SQ head pointer to the FP queue's sources (below)
+execution       +926    +926    ALU issue register to the multiplier's partial
                                 products
-FPU             +430    +343    FMA limit register to the result register
-LSU             +6      +279    D-cache DC2 register to the LQ's ordering marks
-walker port     +943    +837    commit's flush register to the walker port's state
-D-cache         +87     +231    D-cache DC2 register to the dirty bits
-commit          +201    +364    D-cache DC2 register to the ROB's FP flags
-MMU             +613    +676    BTB F1 bank register to the I-TLB hit register
-bus interface   +1078   +1065   R slice pointer to the ID table
-safety          +454    --      D-cache DC2 register to the register-file injection
-                                request (three path groups)
-outputs         +1175   --      ROB trace bank register to ``trace_o``
+FPU             +430    +430    FMA limit register to the result register
+LSU             +174    +6      SQ head pointer to the LQ's ordering marks
+walker port     +907    +943    commit's flush register to the walker port's state
+D-cache         +80     +87     commit's flush register to a tag copy's read register
+commit          +243    +201    SQ head pointer to the ROB's FP flags
+MMU             +607    +613    BTB F1 bank register to the I-TLB hit register
+bus interface   +1070   +1078   R slice pointer to the ID table
+safety          +509    +454    SQ head pointer to the register-file injection state
+outputs         +1169   +1175   ROB trace bank register to ``trace_o``
 ==============  ======  ======  ====================================================
 
-The issue unit misses 2.5 ns by 26 ps, and ``make sta`` fails: the D-cache's DC2 outcome of a
-load (hit or not) reaches the FP queue's source-ready state in the same cycle (the speculative
-wakeup's cancel). The LSU, D-cache and commit paths that end closest to the clock start at the
-same DC2 register. The LSU's load-load search of this revision adds the DC2 hit to the LQ's
-ordering-mark register (``doc/units/lsu.rst``), on the path that has +6 ps here; it has not been
-timed.
+The issue unit misses 2.5 ns by 41 ps, and ``make sta`` fails. The path runs through five
+units in one cycle: the SQ head pointer's compare in the head sequencer, the D-cache's port
+select and DC2 outcome, the walker port's response select, the LSU's DC2 load outcome (the
+speculative wakeup's cancel), the integer busy table's next state and dispatch's read of it,
+into the FP queue's source-ready state.
 The figures are without wires. The Application configuration has not been timed
 (``doc/known_issues.rst``). The layouts of ``make pnr`` time each unit alone with
 ``syn/elm_unit.sdc`` (``doc/known_issues.rst``).
