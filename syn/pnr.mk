@@ -11,3 +11,7 @@ export DESIGN_NICKNAME     = $(ELM_UNIT)_cfg$(ELM_CFG_ID)
 export VERILOG_TOP_PARAMS  = Cfg elm_cfg_pkg::$(ELM_CFG_NAME) $(ELM_UNIT_PARAMS)
 export SDC_FILE            = $(ELM_ROOT)/syn/elm_unit.sdc
 export SYNTH_HIERARCHICAL  = 0
+# Hold is repaired with 25 ps of margin: the estimate before detailed routing was up to 20 ps
+# more optimistic than the routed figure (a reset removal check of the safety unit went from
+# no violation at CTS to -4.9 ps after routing).
+export HOLD_SLACK_MARGIN   = 25
