@@ -159,8 +159,42 @@ units in one cycle: the SQ head pointer's compare in the head sequencer, the D-c
 select and DC2 outcome, the walker port's response select, the LSU's DC2 load outcome (the
 speculative wakeup's cancel), the integer busy table's next state and dispatch's read of it,
 into the FP queue's source-ready state.
-The figures are without wires. The Application configuration has not been timed
-(``doc/known_issues.rst``). The layouts of ``make pnr`` time each unit alone with
+``make sta SYN_CFG_ID=0`` on the Application netlist of the same revision (``make synth
+SYN_CFG_ID=0``, 2,181,069 cells, 1 h 50 min of synthesis) fails in four units; worst slack at
+400 MHz in picoseconds:
+
+==============  ======  ====================================================
+Unit            Slack   Worst path (start point to end point)
+==============  ======  ====================================================
+front end       +15     block-buffer count through the instruction extract to
+                        the fetch queue's entries
+I-cache         +211    BTB F1 bank register to a data macro's address
+decode          +1101   fetch-queue read pointer to the decoded micro-op
+rename          +164    ROB head index to the integer free list
+issue           -881    branch update register (execution unit) through the
+                        integer queue and dispatch to the memory queue's sources
+execution       +1097   multiplier high-part register to the completion buffer
+FPU             +306    FMA leading-zero count register to the result register
+LSU             -425    SQ head pointer through the head sequencer, D-cache DC2
+                        and the LSU's DC2 to the store-set table
+walker port     +762    SQ head pointer to the walker port's lock
+D-cache         -15     SQ head pointer through the head sequencer and DC2 to
+                        the line-state valid bits
+commit          -1215   LQ head pointer through the LQ and the LSU's DC2 to the
+                        ROB's FP flags
+MMU             +433    LSU fetch-queue head to the D-TLB hit register
+bus interface   +503    R slice pointer to the ID table's busy bits
+safety          +312    SQ head pointer to the register-file injection state
+outputs         +1022   ROB trace macro data to ``trace_o``
+==============  ======  ====================================================
+
+The Application configuration is therefore not pipelined for 400 MHz yet: the integer queue's
+response to a branch update (about 1.8 ns inside the queue), the LQ head's checks (about
+1.4 ns inside the LQ before the LSU's DC2 outcome) and the head sequencer's SQ-head compare
+in front of the D-cache's DC2 outcome (about 0.7 ns, on the LSU, D-cache and Management issue
+paths) need restructuring (``doc/known_issues.rst``).
+
+The figures are without wires. The layouts of ``make pnr`` time each unit alone with
 ``syn/elm_unit.sdc`` (``doc/known_issues.rst``).
 
 Unit boundaries

@@ -596,18 +596,21 @@ Figures from ``make test`` in the Application configuration unless named.
   its replay, which bounds the figure near
   7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
   that would lift it needs a load-result port of its own (Features not built yet).
-- Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
-  SYN_CFG_ID=1``, 819,776 cells; slow corner, ideal clocks, no wires, reset ports excluded) of
-  the revision before this one's LSU, D-cache, safety-unit and CSR mends fails: the issue unit
-  misses 2.5 ns by 26 ps, from the D-cache's DC2 register through a load's hit or miss outcome
-  to the FP queue's source-ready state (the speculative wakeup's cancel, in the same cycle);
-  the LSU meets it by 6 ps on a path from the same register to the LQ's ordering marks, which
-  this revision's load-load search extends by the DC2 hit (not timed); the other units meet it
-  (``doc/architecture.rst``, "Measured timing"). The mends of this revision have not been
-  synthesized. No revision has been timed with wires but the laid-out units above. The
-  Application configuration has not been synthesized to the end (this revision's run was
-  stopped after 30 minutes to free the machine's memory for the Management synthesis; an
-  earlier run on the loaded machine had not finished after four hours).
+- Timing at 400 MHz (slow corner, ideal clocks, no wires, reset ports excluded;
+  ``doc/architecture.rst``, "Measured timing"), measured on the revision with the LSU,
+  D-cache, safety-unit and CSR mends and not on the later changes: ``make sta SYN_CFG_ID=1``
+  (Management, 821,811 cells) fails in the issue unit by 41 ps, on a path through five units
+  from the SQ head pointer (the head sequencer's compare, the D-cache's DC2 outcome, the walker
+  port, the LSU's load outcome, the integer busy table and dispatch) to the FP queue's sources;
+  every other unit meets 2.5 ns. ``make sta SYN_CFG_ID=0`` (Application, 2,181,069 cells, the
+  first Application synthesis that finished) fails in four units: commit -1,215 ps (LQ head
+  pointer through the LQ's checks and the LSU's DC2 into the ROB's FP flags), issue -881 ps
+  (a branch update through the integer queue and dispatch to the memory queue's sources), LSU
+  -425 ps (SQ head pointer through the head sequencer, the D-cache's DC2 and the LSU's DC2 to
+  the store-set table) and D-cache -15 ps (the same start, to the line-state valid bits). These
+  paths need restructuring (registered head checks, a branch kill that does not ripple through
+  dispatch's readiness), not tuning; not built. No revision has been timed with wires but the
+  laid-out units above.
 - CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, with one other
   Verilator build beside it for part of the time) a run on a fresh clone with an empty HOME
   took 36 minutes for its 442 tests; most of it is the two core testbench builds (five to nine
