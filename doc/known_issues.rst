@@ -602,8 +602,7 @@ Figures from ``make test`` in the Application configuration unless named.
   (Management, 821,811 cells) fails in the issue unit by 41 ps, on a path through five units
   from the SQ head pointer (the head sequencer's compare, the D-cache's DC2 outcome, the walker
   port, the LSU's load outcome, the integer busy table and dispatch) to the FP queue's sources;
-  every other unit meets 2.5 ns. ``make sta SYN_CFG_ID=0`` (Application, 2,181,069 cells, the
-  first Application synthesis that finished) fails in four units: commit -1,215 ps (LQ head
+  every other unit meets 2.5 ns. ``make sta SYN_CFG_ID=0`` (Application, 2,181,069 cells) fails in four units: commit -1,215 ps (LQ head
   pointer through the LQ's checks and the LSU's DC2 into the ROB's FP flags), issue -881 ps
   (a branch update through the integer queue and dispatch to the memory queue's sources), LSU
   -425 ps (SQ head pointer through the head sequencer, the D-cache's DC2 and the LSU's DC2 to
