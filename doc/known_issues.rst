@@ -370,13 +370,13 @@ Verification
   Management configuration only (the ``run_tests.py`` tests ``rv64a``, ``snoop_random``,
   ``race_*``, ``fault_*``, ``rand_vm_*`` and others passed); the Application testbench build
   timed out after 3600 s on the loaded machine, so no Application top-level test ran on them.
-- Not shown to fire on a planted bug: ``a_prio_held`` and ``a_snoop_after_wb``
-  (``elm_dcache_snoop``) and ``a_lock_no_snoop`` (``elm_lsu_lq``), whose planted copies
-  (``doc/testplan.rst``, "Register errors, trap registers and A/D updates under snoops") were
-  not run to their end; ``a_hold_amo`` (``elm_lsu_hu``) and ``a_lock_granted``
-  (``elm_dcache_hold``), for which no planted-bug run was made; ``a_hit_onehot``
-  (``elm_dcache_dc1``): the two planted compare faults tried gave a wrong single hit, which the
-  unit scoreboard caught first.
+- Not shown as the first failure on a planted bug: ``a_lock_granted`` (``elm_dcache_hold``)
+  fires only in the same cycle as ``a_held_snoop_waits``, which the simulator reports first
+  (``doc/testplan.rst``, "Assertions shown to fire on planted bugs"). It states
+  ``elm_dcache_ptw``'s ``a_lock_take_gnt`` again at the other end of the grant's connection, so
+  only a fault of that connection reaches it. ``a_hit_onehot`` (``elm_dcache_dc1``) fires first
+  only for a planted bug shaped to select two ways; the compare faults that give a wrong single
+  hit or a second copy of a line are caught first by the D-cache bench's scoreboard.
 - The snoop-case counters (``elm_tb_perf``) and the snoop model's SC check (``elm_tb_snoop``)
   read the core (``u_dut``: the snoop channel's ports, the SQ and LQ state, commit's head event,
   the retire trace) by hierarchical reference from inside those modules, not through ports of
@@ -389,12 +389,11 @@ Verification
 - The LSU's kill of faulting, unmapped and device lookups also when DC1 drops the operation,
   the load-load classification of DC1 and DC2 loads on invalidations, the clear of a device
   load's mark, the DC2 capture of LR, SC and AMO passes from valid stages only and the FENCE
-  check of a full SQ with a committed head pass ``make lint`` and ``make elab``; no top-level
-  test has run on them (the core testbench builds did not finish within the runner's build
-  limit on the loaded machine), so ``bench_sort_hash`` and ``bench_load_use`` are not measured
-  on them either. Their assertions ``a_dc1_kill``, ``a_fence_drained``, ``a_snoop_mark``,
-  ``a_dev_unmarked``, ``a_cap_valid`` and ``a_hd_last`` have not been shown to fail on planted
-  copies, ``a_cap_live`` and ``a_ev_valid`` only in a scratch bench of ``elm_lsu_dc2`` alone
+  check of a full SQ with a committed head pass ``make lint``, ``make elab`` and the
+  top-level tests of the planted-bug runs (``doc/testplan.rst``, "Assertions shown to fire on
+  planted bugs": eleven Management tests and ``rv64a`` in the Application configuration);
+  ``bench_sort_hash`` and ``bench_load_use`` have not been measured on them. ``a_cap_live`` and
+  ``a_ev_valid`` were shown to fail only in a scratch bench of ``elm_lsu_dc2`` alone
   (``doc/testplan.rst``, "LSU kills, load-load classification, device marks, DC2 capture and
   FENCE checks"), and the flush-cycle form of ``a_fence_ok_holds`` has not run.
 - The registered head permission, the registered FENCE.I clean request and the issue queues'

@@ -1911,6 +1911,143 @@ run: ``snoop_load_order``, ``race_snoop_refill_agent``, ``rv64a``,
 ``rand_traps``, ``rand_big_a``, ``trap_access_fault``, ``irq_dev_load``, ``bench_sort_hash`` and
 ``bench_load_use``, in both configurations.
 
+Assertions shown to fire on planted bugs
+----------------------------------------
+
+Fourteen assertions had not been shown to fire: ``a_prio_held``, ``a_snoop_after_wb``,
+``a_wb_at_req_err``, ``a_lock_granted``, ``a_hit_onehot`` and ``a_evict_held`` of the D-cache,
+and ``a_lock_no_snoop``, ``a_hold_amo``, ``a_dc1_kill``, ``a_snoop_mark``, ``a_dev_unmarked``,
+``a_fence_drained``, ``a_cap_valid`` and ``a_hd_last`` of the LSU. Each was run against planted
+bugs: deliberate test bugs, each one line changed in a scratch copy of the tree under the build
+folder (never in the product), which break the rule that the assertion states, not the
+assertion. One copy per bug, each with its own build folder (``BUILD_DIR=<copy>/build python3
+dv/scripts/run_tests.py --unit-only --filter NAME`` for the D-cache bench, ``--top-only --cfg
+CFG --filter NAME`` for the core testbench), Verilator 5.052, the runner's fixed seeds unless a
+seed is named. The first failure line of each log is named by its time stamp as printed (the
+D-cache bench counts 10 time units per cycle, the core testbench 2,500 ps per cycle) and the
+check that printed it.
+
+====================  ========================================  ====================================
+Assertion             Planted bug (old text -> new text)        Test: first failure
+====================  ========================================  ====================================
+``a_prio_held``       ``elm_dcache_snoop``: ``if (need_wb &&    ``unit:dc_mgmt_snoop_evict_bound``:
+                      (ask_q != AskW'(SnpWbbPrio))) ask_d =     [22095] ``a_prio_held``
+                      ask_q + 1'b1;`` -> ``if (need_wb) ask_d
+                      = ask_q + 1'b1;`` (the priority ends
+                      after one cycle)
+``a_snoop_after_wb``  ``elm_dcache_snoop``, SnpWbb: ``if        ``snoop_evict`` and ``snoop_random``
+                      (wbb_left == '0) state_d = SnpRsp;`` ->   (Management): [1756251] and
+                      ``state_d = SnpRsp;`` (note 1)            [9188751] ``a_snoop_after_wb``
+``a_wb_at_req_err``   ``elm_dcache_snoop``, SnpAct:             ``dc_mgmt_snoop_wb_hold``'s bench
+                      ``rsp_err_d = ((|(wbb_match &             with ``+seed=4``: [4465]
+                      wbb_done_i)) && wbb_done_err_i) ||        ``a_wb_at_req_err``
+                      wb_err_q;`` -> the same without ``||
+                      wb_err_q`` (note 2)
+``a_lock_granted``    ``elm_core``, walker port:                ``rand_vm_svadu_a_snoop_pt``
+                      ``.lock_gnt_i(ptw_lock_gnt),`` ->         (Management): [50736251]
+                      ``.lock_gnt_i(1'b1),`` (note 3)           ``a_held_snoop_waits``, and
+                                                                ``a_lock_granted`` in the same cycle
+``a_hit_onehot``      ``elm_dcache_dc1``: ``assign fill_hit =   ``unit:dc_mgmt_rand_1``,
+                      s1_q.fill_hit && (s1_q.fill_tag ==        ``_rand_2``, ``_snoop_1``: [22045],
+                      ppn_i);`` -> ``... && ((s1_q.fill_tag ==  [224885], [8675] ``a_hit_onehot``
+                      ppn_i) || (|tag_hit));`` (a refill
+                      completing in the set also selected for
+                      a lookup that hits another way; note 4)
+``a_evict_held``      ``elm_dcache_clean``: ``ClnEvict: if      ``unit:dc_mgmt_clean_refill`` (new):
+                      (rd_gnt_i) state_d = ClnRead;`` ->        [792335] ``a_evict_held``
+                      ``ClnEvict: state_d = ClnRead;`` (note
+                      5)
+``a_lock_no_snoop``   ``elm_dcache_hold``: ``assign held_o =    ``rand_vm_svadu_a_snoop_pt``
+                      amo_window_gnt_o || ptw_lock_valid_i;``   (Management): [50756251]
+                      -> ``assign held_o = amo_window_gnt_o;``  ``a_lock_no_snoop``
+                      (snoops act under the A/D lock)
+``a_hold_amo``        ``elm_lsu_hu``, ``walker_hold_o``:        ``rv64a`` (Management): [1863751]
+                      ``(kind_q == HkSc));`` -> ``1'b0);`` (no  ``a_hold_amo``
+                      walker hold for an SC)
+``a_dc1_kill``        ``elm_lsu``: ``dc_kill1_d[p] =            ``dev_squash`` (Management):
+                      s1_vld_q[p] && (((`` -> ``dc_kill1_d[p]   [4196251] ``a_dc1_kill``
+                      = s1_vld_q[p] && !flush_i && (((`` (no
+                      kill for a lookup whose operation DC1
+                      drops for a flush)
+``a_snoop_mark``      ``elm_lsu_lq``: ``viol_d = viol_d |       ``race_snoop_refill``,
+                      snoop_mark;`` -> ``viol_d = viol_d;``     ``race_snoop_refill_agent`` and
+                      (no load-load marks)                      ``snoop_load_order`` (Management):
+                                                                [793751], [943751] and [838751]
+                                                                ``a_snoop_mark``
+``a_dev_unmarked``    ``elm_lsu_lq``: ``viol_d = viol_d &       ``dev_read_once`` (Management):
+                      ~dev_d;`` -> ``viol_d = viol_d;`` (a      [36776251] ``a_dev_unmarked``
+                      mark taken before the first pass is
+                      kept)
+``a_fence_drained``   ``elm_lsu``, ``fence_ok`` with a full     ``fence_sq_full`` (Management):
+                      SQ: ``return sq_drained &&`` -> ``return  [7091251] ``a_fence_drained``
+                      (sq_drained || 1'b1) &&`` (note 6)
+``a_cap_valid``       ``elm_lsu_dc2``, PipeAmo: ``if            ``trap_misaligned`` (Management):
+                      (s.exc_valid) begin`` -> ``if             [508751] ``a_cap_valid``
+                      (s.exc_valid && 1'b0) begin`` (an LR, SC
+                      or AMO with an exception handed to the
+                      head sequencer; note 7)
+``a_hd_last``         ``elm_lsu_ag``: ``localparam int          ``rv64a`` (Application): [428751]
+                      unsigned Last = NumAgus - 1;`` -> ``...   ``a_hd_last``
+                      Last = 0;`` (head-sequencer passes,
+                      drains and prefetches on pipe 0)
+====================  ========================================  ====================================
+
+Notes to the table:
+
+1. In the D-cache bench the same copy fails first on the bench's snoop model, which checks each
+   response at its handshake, sampled just before the clock edge at which the assertion
+   samples: ``unit:dc_mgmt_directed`` ("dirty response before the write-back's B", cycle 1953,
+   and the same with ``+seed=2`` to ``+seed=11``); with ``+seed=12`` ``a_snoop_after_wb`` fired
+   first ([19685]), as it does when the response is not taken in its first cycle.
+   ``unit:dc_mgmt_snoop_wb_hold`` passes with this copy: its snoops wait in SnpWait for a
+   refill that follows the entry's B, so none reaches SnpWbb with its line in the buffer.
+2. With the listed seed (46) the bench's snoop model fails first at the handshake of the same
+   response (round 1, cycle 324, "write-back error not given in the response"), and so it does
+   with ``+seed=`` 1 to 3, 5 to 7, 9, 10 and 12; with ``+seed=4``, 8 and 11
+   ``a_wb_at_req_err`` fired first ([4465], [1595], [5755]). The seeds ran the copy's bench binary directly, with the runner's
+   ``+verilator+seed+1 +verilator+rand+reset+2``.
+3. The test line of the copy had ``+verilator+error+limit+4`` added (a run-time option: the
+   simulation goes on after the first ``$error``). ``a_held_snoop_waits``, declared before
+   ``a_lock_granted`` in ``elm_dcache_hold``, is printed first, in the same cycle; without the
+   option the run stops there. No run shows ``a_lock_granted`` as the first failure:
+   ``elm_dcache_ptw``'s lock rises only with ``lock_gnt_i`` (``a_lock_take_gnt``), so only a
+   fault of the grant's connection reaches ``a_lock_granted``, and a lock taken while a snoop is
+   open finds that snoop past its wait in the next cycle unless it waits for a refill of its
+   line or ends in that cycle. The same connection tied high in a copy of the D-cache bench
+   (``tb_elm_dcache_env``) fails first on the bench's own check, ``unit:dc_mgmt_ad_snoop`` at
+   cycle 51 ("A/D lock taken in cycle 51 while the snoop accepted in cycle 47 is open"), one
+   cycle before the assertion's ``$past`` term sees it.
+4. Two faults of the compare gave a wrong single hit or a second copy of a line, and the
+   bench's scoreboard failed first: the fill compare dropped (``assign fill_hit =
+   s1_q.fill_hit;``; ``unit:dc_mgmt_rand_1`` and ``_rand_2``: "load data ..., drained image
+   ...", ``_snoop_1``: "L2-rewritten line: load ...") and a lookup whose tag port a snoop took not reported as a conflict
+   (``s1_q.stolen ||`` removed from ``conflict_o``; ``unit:dc_mgmt_snoop_1``: "store drain
+   DcHit while the refill of line ... is on the bus", ``unit:dc_mgmt_rand_1`` passes). The
+   planted bug of the table is shaped to give only selects of two ways.
+5. The clean sweeps of the other D-cache tests start on a quiet cache, so no readout waits for
+   the data port: ``unit:dc_mgmt_rand_cln``, ``dc_mgmt_directed`` and
+   ``dc_mgmt_clean_abort_snoop`` pass with this copy. ``clean_refill``
+   (``dv/unit/dcache/dc_test_clean_refill.svh``, written from ``doc/units/dcache.rst``, "Clean
+   sweep (FENCE.I)": refills of earlier misses may complete during the sweep) starts 16 sweeps
+   with the refills of one miss per MSHR outstanding; on the product 6 of the 16 sweeps had a
+   readout waiting for the data port, 38 cycles in all (Management; Application: 3 sweeps, 48
+   cycles). The copy (Management) failed in the first of them, round 5.
+6. ``rand_fence_a`` passes with this copy (its ``fence_full_sq`` case count is 0).
+7. A first form, the capture from any PipeAmo payload (``end else if (live) begin`` -> ``end
+   else begin``), hands the head sequencer the stale payload of the stage that its own LR, SC
+   or AMO left, while it is busy: ``rv64a`` (Management), ``first_lr`` and ``first_amoor``
+   (Application) fail first on ``elm_lsu_hu``'s ``a_take_idle`` ([501251], [108751],
+   [173751]); with ``+verilator+error+limit+4`` on ``rv64a`` (Management) ``a_cap_valid``
+   fails in the same cycle ([501251]).
+
+The same tests on the product (a copy of this revision, the unplanted tree): ``rv64a``,
+``dev_read_once``, ``dev_squash``, ``race_snoop_refill``, ``race_snoop_refill_agent``,
+``snoop_load_order``, ``fence_sq_full``, ``rand_vm_svadu_a_snoop_pt``, ``snoop_evict``,
+``snoop_random`` and ``trap_misaligned`` pass in the Management configuration, ``rv64a`` in
+the Application configuration; the 17 Management D-cache unit tests (``--unit-only --filter
+dc_mgmt_``, ``dc_mgmt_clean_refill`` included) and ``unit:dc_app_clean_refill`` pass. Not run
+on this revision: the other Application D-cache unit tests and the other top-level tests.
+
 Commit unit bench
 -----------------
 
