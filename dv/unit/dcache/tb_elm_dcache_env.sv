@@ -4,7 +4,7 @@
 // Plusargs: +test=random|directed|stream|poison_write|amo_snoop, or a directed case
 //   (one per file, dc_test_<test>.svh, included at the end: ad_drain, clean_abort_snoop,
 //   wbb_order, tag_drop_drain, snoop_tag_wait, snoop_evict_bound, ad_evict, poison_flip,
-//   snoop_wb_hold, ad_snoop, clean_refill),
+//   snoop_wb_hold, ad_snoop, clean_refill, lock_refill_snoop),
 //   +seed=N (stimulus, latencies, faults),
 //   +cycles=N (random traffic length), +resets=N (resets in the middle of traffic),
 //   +flips=N (single-bit data faults injected during random traffic), +lat=N (largest AXI
@@ -1583,6 +1583,7 @@ module tb_elm_dcache_env #(
   `include "dc_test_snoop_wb_hold.svh"
   `include "dc_test_ad_snoop.svh"
   `include "dc_test_clean_refill.svh"
+  `include "dc_test_lock_refill_snoop.svh"
 
 
   initial begin
@@ -1606,6 +1607,7 @@ module tb_elm_dcache_env #(
       "snoop_evict_bound": test_snoop_evict_bound();
       "snoop_wb_hold": test_snoop_wb_hold();
       "clean_refill": test_clean_refill();
+      "lock_refill_snoop": test_lock_refill_snoop();
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase
     sb.report("end");
