@@ -370,13 +370,10 @@ Verification
   Management configuration only (the ``run_tests.py`` tests ``rv64a``, ``snoop_random``,
   ``race_*``, ``fault_*``, ``rand_vm_*`` and others passed); the Application testbench build
   timed out after 3600 s on the loaded machine, so no Application top-level test ran on them.
-- Not shown as the first failure on a planted bug: ``a_lock_granted`` (``elm_dcache_hold``)
-  fires only in the same cycle as ``a_held_snoop_waits``, which the simulator reports first
-  (``doc/testplan.rst``, "Assertions shown to fire on planted bugs"). It states
-  ``elm_dcache_ptw``'s ``a_lock_take_gnt`` again at the other end of the grant's connection, so
-  only a fault of that connection reaches it. ``a_hit_onehot`` (``elm_dcache_dc1``) fires first
-  only for a planted bug shaped to select two ways; the compare faults that give a wrong single
-  hit or a second copy of a line are caught first by the D-cache bench's scoreboard.
+- ``a_hit_onehot`` (``elm_dcache_dc1``) is shown to fire first only on a planted bug shaped to
+  select two ways (``doc/testplan.rst``, "Assertions shown to fire on planted bugs"); the
+  compare faults tried that give a wrong single hit or a second copy of a line are caught first
+  by the D-cache bench's scoreboard.
 - The snoop-case counters (``elm_tb_perf``) and the snoop model's SC check (``elm_tb_snoop``)
   read the core (``u_dut``: the snoop channel's ports, the SQ and LQ state, commit's head event,
   the retire trace) by hierarchical reference from inside those modules, not through ports of

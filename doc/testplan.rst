@@ -1943,10 +1943,11 @@ Assertion             Planted bug (old text -> new text)        Test: first fail
                       wbb_done_i)) && wbb_done_err_i) ||        ``a_wb_at_req_err``
                       wb_err_q;`` -> the same without ``||
                       wb_err_q`` (note 2)
-``a_lock_granted``    ``elm_core``, walker port:                ``rand_vm_svadu_a_snoop_pt``
-                      ``.lock_gnt_i(ptw_lock_gnt),`` ->         (Management): [50736251]
-                      ``.lock_gnt_i(1'b1),`` (note 3)           ``a_held_snoop_waits``, and
-                                                                ``a_lock_granted`` in the same cycle
+``a_lock_granted``    ``tb_elm_dcache_env``, the D-cache        ``unit:dc_mgmt_lock_refill_snoop``
+                      bench's copy of ``elm_core``'s            (new): [715] ``a_lock_granted``
+                      walker-port connection: ``.lock_gnt_i
+                      (ptw_lock_gnt),`` -> ``.lock_gnt_i
+                      (1'b1),`` (note 3)
 ``a_hit_onehot``      ``elm_dcache_dc1``: ``assign fill_hit =   ``unit:dc_mgmt_rand_1``,
                       s1_q.fill_hit && (s1_q.fill_tag ==        ``_rand_2``, ``_snoop_1``: [22045],
                       ppn_i);`` -> ``... && ((s1_q.fill_tag ==  [224885], [8675] ``a_hit_onehot``
@@ -2004,26 +2005,32 @@ Notes to the table:
 2. With the listed seed (46) the bench's snoop model fails first at the handshake of the same
    response (round 1, cycle 324, "write-back error not given in the response"), and so it does
    with ``+seed=`` 1 to 3, 5 to 7, 9, 10 and 12; with ``+seed=4``, 8 and 11
-   ``a_wb_at_req_err`` fired first ([4465], [1595], [5755]). The seeds ran the copy's bench binary directly, with the runner's
-   ``+verilator+seed+1 +verilator+rand+reset+2``.
-3. The test line of the copy had ``+verilator+error+limit+4`` added (a run-time option: the
-   simulation goes on after the first ``$error``). ``a_held_snoop_waits``, declared before
-   ``a_lock_granted`` in ``elm_dcache_hold``, is printed first, in the same cycle; without the
-   option the run stops there. No run shows ``a_lock_granted`` as the first failure:
-   ``elm_dcache_ptw``'s lock rises only with ``lock_gnt_i`` (``a_lock_take_gnt``), so only a
-   fault of the grant's connection reaches ``a_lock_granted``, and a lock taken while a snoop is
-   open finds that snoop past its wait in the next cycle unless it waits for a refill of its
-   line or ends in that cycle. The same connection tied high in a copy of the D-cache bench
-   (``tb_elm_dcache_env``) fails first on the bench's own check, ``unit:dc_mgmt_ad_snoop`` at
-   cycle 51 ("A/D lock taken in cycle 51 while the snoop accepted in cycle 47 is open"), one
-   cycle before the assertion's ``$past`` term sees it.
-4. Two faults of the compare gave a wrong single hit or a second copy of a line, and the
-   bench's scoreboard failed first: the fill compare dropped (``assign fill_hit =
-   s1_q.fill_hit;``; ``unit:dc_mgmt_rand_1`` and ``_rand_2``: "load data ..., drained image
-   ...", ``_snoop_1``: "L2-rewritten line: load ...") and a lookup whose tag port a snoop took not reported as a conflict
-   (``s1_q.stolen ||`` removed from ``conflict_o``; ``unit:dc_mgmt_snoop_1``: "store drain
-   DcHit while the refill of line ... is on the bus", ``unit:dc_mgmt_rand_1`` passes). The
-   planted bug of the table is shaped to give only selects of two ways.
+   ``a_wb_at_req_err`` fired first ([4465], [1595], [5755]). The seeds ran the copy's bench
+   binary directly, with the runner's ``+verilator+seed+1 +verilator+rand+reset+2``.
+3. ``elm_dcache_ptw``'s lock rises only with ``lock_gnt_i`` (``a_lock_take_gnt``), so only a
+   fault of the grant's connection reaches ``a_lock_granted``; the D-cache bench connects the
+   walker port as ``elm_core`` does. The same fault in ``elm_core`` (``.lock_gnt_i(ptw_lock_gnt),``
+   -> ``.lock_gnt_i(1'b1),``) fails ``rand_vm_svadu_a_snoop_pt`` (Management) first on
+   ``a_held_snoop_waits`` ([50736251]: the lock was taken while the snoop was past its wait);
+   with ``+verilator+error+limit+4`` added to the copy's test line (a run-time option: the
+   simulation goes on after the first ``$error``) ``a_lock_granted`` fails in the same cycle.
+   In the bench copy, ``unit:dc_mgmt_ad_snoop`` fails first on that test's own grant check at
+   the lock's take cycle (cycle 51, "A/D lock taken in cycle 51 while the snoop accepted in
+   cycle 47 is open"), one cycle before the assertion's ``$past`` term sees it. The new test
+   ``lock_refill_snoop`` (``dv/unit/dcache/dc_test_lock_refill_snoop.svh``, written from
+   ``doc/units/dcache.rst``, "Line holds": a hold waits for the snoop open at its request, whose
+   waits are for refills among others) queues a compare-and-set while a snoop waits in SnpWait
+   for the refill of its line and checks the lock's take cycle against the snoop's response
+   after both are done; there the snoop still waits in the cycle after the lock is taken, and
+   ``a_lock_granted`` is the first failure. On the product every lock of its 12 rounds is taken
+   in the cycle after the snoop's response handshake, the earliest the grant allows.
+4. Two faults of the compare gave a wrong single hit or a second copy of a line, and the bench's
+   scoreboard failed first: the fill compare dropped (``assign fill_hit = s1_q.fill_hit;``;
+   ``unit:dc_mgmt_rand_1`` and ``_rand_2``: "load data ..., drained image ...", ``_snoop_1``:
+   "L2-rewritten line: load ...") and a lookup whose tag port a snoop took not reported as a
+   conflict (``s1_q.stolen ||`` removed from ``conflict_o``; ``unit:dc_mgmt_snoop_1``: "store drain
+   DcHit while the refill of line ... is on the bus", ``unit:dc_mgmt_rand_1`` passes). The planted
+   bug of the table is shaped to give only selects of two ways.
 5. The clean sweeps of the other D-cache tests start on a quiet cache, so no readout waits for
    the data port: ``unit:dc_mgmt_rand_cln``, ``dc_mgmt_directed`` and
    ``dc_mgmt_clean_abort_snoop`` pass with this copy. ``clean_refill``
@@ -2045,8 +2052,9 @@ The same tests on the product (a copy of this revision, the unplanted tree): ``r
 ``snoop_load_order``, ``fence_sq_full``, ``rand_vm_svadu_a_snoop_pt``, ``snoop_evict``,
 ``snoop_random`` and ``trap_misaligned`` pass in the Management configuration, ``rv64a`` in
 the Application configuration; the 17 Management D-cache unit tests (``--unit-only --filter
-dc_mgmt_``, ``dc_mgmt_clean_refill`` included) and ``unit:dc_app_clean_refill`` pass. Not run
-on this revision: the other Application D-cache unit tests and the other top-level tests.
+dc_mgmt_``, ``dc_mgmt_clean_refill`` included), ``unit:dc_mgmt_lock_refill_snoop``,
+``unit:dc_app_clean_refill`` and ``unit:dc_app_lock_refill_snoop`` pass. Not run on this
+revision: the other Application D-cache unit tests and the other top-level tests.
 
 Commit unit bench
 -----------------
