@@ -373,7 +373,7 @@ Verification
 - ``a_hit_onehot`` (``elm_dcache_dc1``) is shown to fire first only on a planted bug shaped to
   select two ways (``doc/testplan.rst``, "Assertions shown to fire on planted bugs"); the
   compare faults tried that give a wrong single hit or a second copy of a line are caught first
-  by the D-cache bench's scoreboard.
+  by the D-cache bench's scoreboard, ``a_tag_hit_onehot`` or ``a_cmp_onehot``.
 - The snoop-case counters (``elm_tb_perf``) and the snoop model's SC check (``elm_tb_snoop``)
   read the core (``u_dut``: the snoop channel's ports, the SQ and LQ state, commit's head event,
   the retire trace) by hierarchical reference from inside those modules, not through ports of

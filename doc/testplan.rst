@@ -2024,13 +2024,17 @@ Notes to the table:
    after both are done; there the snoop still waits in the cycle after the lock is taken, and
    ``a_lock_granted`` is the first failure. On the product every lock of its 12 rounds is taken
    in the cycle after the snoop's response handshake, the earliest the grant allows.
-4. Two faults of the compare gave a wrong single hit or a second copy of a line, and the bench's
-   scoreboard failed first: the fill compare dropped (``assign fill_hit = s1_q.fill_hit;``;
-   ``unit:dc_mgmt_rand_1`` and ``_rand_2``: "load data ..., drained image ...", ``_snoop_1``:
-   "L2-rewritten line: load ...") and a lookup whose tag port a snoop took not reported as a
-   conflict (``s1_q.stolen ||`` removed from ``conflict_o``; ``unit:dc_mgmt_snoop_1``: "store drain
-   DcHit while the refill of line ... is on the bus", ``unit:dc_mgmt_rand_1`` passes). The planted
-   bug of the table is shaped to give only selects of two ways.
+4. Two faults of the compare gave a wrong single hit or a second copy of a line, and other checks
+   failed first: the fill compare dropped (``assign fill_hit = s1_q.fill_hit;``;
+   ``unit:dc_mgmt_rand_1`` and ``_rand_2``: the bench's scoreboard, "load data ..., drained image
+   ...", ``_snoop_1``: "L2-rewritten line: load ...") and a lookup whose tag port a snoop took not
+   reported as a conflict (``s1_q.stolen ||`` removed from ``conflict_o``; ``unit:dc_mgmt_snoop_1``:
+   "store drain DcHit while the refill of line ... is on the bus", ``unit:dc_mgmt_rand_1`` passes;
+   the bench binary with ``+test=random +drain_wait_fill=1``, ``+snoops=`` 40 to 80 and ``+seed=``
+   13 to 18: that store-drain check twice, a write-back against the drained image twice,
+   ``a_tag_hit_onehot`` once ("a lookup hits two ways") and ``elm_dcache_snoop``'s ``a_cmp_onehot``
+   once; the unplanted bench passes with ``+seed=13``). The planted bug of the table is shaped to
+   give only selects of two ways.
 5. The clean sweeps of the other D-cache tests start on a quiet cache, so no readout waits for
    the data port: ``unit:dc_mgmt_rand_cln``, ``dc_mgmt_directed`` and
    ``dc_mgmt_clean_abort_snoop`` pass with this copy. ``clean_refill``
