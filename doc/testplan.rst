@@ -2055,10 +2055,9 @@ The same tests on the product (a copy of this revision, the unplanted tree): ``r
 ``dev_read_once``, ``dev_squash``, ``race_snoop_refill``, ``race_snoop_refill_agent``,
 ``snoop_load_order``, ``fence_sq_full``, ``rand_vm_svadu_a_snoop_pt``, ``snoop_evict``,
 ``snoop_random`` and ``trap_misaligned`` pass in the Management configuration, ``rv64a`` in
-the Application configuration; the 17 Management D-cache unit tests (``--unit-only --filter
-dc_mgmt_``, ``dc_mgmt_clean_refill`` included), ``unit:dc_mgmt_lock_refill_snoop``,
-``unit:dc_app_clean_refill`` and ``unit:dc_app_lock_refill_snoop`` pass. Not run on this
-revision: the other Application D-cache unit tests and the other top-level tests.
+the Application configuration; the 43 D-cache unit tests (``--unit-only --filter dc_``, both
+configurations, the two new tests included) pass. Not run on this revision: the other unit
+benches and the other top-level tests.
 
 Commit unit bench
 -----------------
