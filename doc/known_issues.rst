@@ -50,8 +50,8 @@ Memory pipeline and coherence
 - No top-level test covers the line holds (a snoop under an AMO window or an A/D lock, a hold
   waiting for an open snoop), the walker hold during an LR, SC or AMO at the head, or a store
   into a poisoned line; the D-cache unit bench covers a snoop during an AMO window
-  (``dc_*_amo_snoop``) and stores into poisoned lines (``dc_*_poison_write``); its test of a
-  snoop against the A/D lock (``dc_*_ad_snoop``) has not yet run to its end. Their other checks
+  (``dc_*_amo_snoop``), stores into poisoned lines (``dc_*_poison_write``) and a snoop
+  against the A/D lock (``dc_*_ad_snoop``, ``dc_*_lock_refill_snoop``). Their other checks
   are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
   ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
 - D-cache write, write-back and snoop rules (``doc/units/dcache.rst``: one write per DC2

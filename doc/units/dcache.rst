@@ -730,6 +730,8 @@ holds (AMO window and A/D lock) with the walker hold by the head sequencer. The 
 the top-level tests of ``dv/tests/top.list`` and in its unit testbench ``dv/unit/dcache``
 (reference model of the memory image, random loads, drains, LR/SC, snoops, clean sweeps,
 device operations and bus errors, both configurations). The unit testbench instantiates
-``elm_dcache`` without the walker port and without a head sequencer: it drives
-``amo_window_i`` itself (no grant check) and leaves ``ptw_lock_valid_i`` low, so the walker
-lock, the grants and the walker hold run in the top-level tests only.
+``elm_dcache`` with the walker port between its LSU model and the cache, as ``elm_core`` does
+(walker reads and compare-and-sets, the A/D lock and its grant: ``dc_*_ad_snoop``,
+``dc_*_ad_lsu``, ``dc_*_lock_refill_snoop``), but without a head sequencer: it drives
+``amo_window_i`` itself, so the walker hold by the head sequencer runs in the top-level tests
+only.
