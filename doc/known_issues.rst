@@ -132,7 +132,8 @@ Fault containment
   each 32-bit data word with its predecode, and of the tag): two flipped bits of one protected
   word at an even distance (for example bits 0 and 2) are not detected. Two adjacent flips
   are, but no test injects a double flip into the I-cache (the injection hook can).
-- No top-level test injects into the D-cache; use case 2 for the D-cache runs in its unit bench
+- One top-level test injects into the D-cache (``safety_dc_bound``: a double-bit error in a
+  dirty line, read by a load); the other D-cache paths of use case 2 run in its unit bench
   only. Two single-bit errors in one write-back beat report one event.
 - A store into a line whose refill failed (SLVERR, DECERR or a bus time-out) is not performed:
   it completes, its bytes are lost, and the imprecise bus-error interrupt reports it
@@ -532,11 +533,6 @@ Checks of make run and the co-simulation
   ``safety_rf_inject`` (exit code 30) and ``safety_mmu_inject`` (exit code 259) failed and
   ``a_flags_uncorrectable`` read past the port for port 4. The design has no race there;
   ``elm_safety``'s ``a_err_port_width`` now stops a simulation whose port width differs.
-- ``safety_dc_bound``'s exit code 3 was the program's: it required ``msafeinj`` bits 2:0 to
-  read 4 after the fire of a double-bit injection, but DOUBLE (bit 1) is a read/write field the
-  fire leaves set (``doc/registers.rst``), so they read 6; and its corrupted load executed
-  before the device load was sent, so the head was not yet blocked at the detection. The
-  program now expects 6 and delays the load's address by three dependent divisions; it passes.
 
 Tests that fail
 ---------------
@@ -566,12 +562,6 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   by the snoop, so this alone does not explain it). The same streams without snoops, and with
   snoops of the data pages and tables at a lower rate (``rand_vm_svadu_b_snoop``), pass, and so
   does ``_a_snoop_pt`` in the Management configuration.
-
-- ``safety_dc_bound`` (Application): no detection-to-output figure with the ROB head blocked
-  is measured (``+fault_latency_blocked``: 0 of the measured events came with the head a
-  waiting device load): the three divisions that delay the corrupted load's address are enough
-  in Management, not in the four-wide Application configuration, where the error is detected
-  before or after the device load waits at the head; not analysed further.
 
 - ``bench_stream`` (Application): the missed streaming target below. ``fault_lost_walk``
   (Management), listed before, passes since loads park in the LQ on a data micro-TLB miss

@@ -580,14 +580,17 @@ Test                                   What it checks
                                        and from M, each path counted and required
 ``safety_dc_bound``                    a double-bit injection into a dirty D-cache word, timers
                                        off, a device load at the ROB head answered 200 cycles late:
-                                       the load of the corrupted word behind it (its address
-                                       through three dependent divisions, so that it executes
-                                       after the device load has left) detects the error
-                                       while the head waits; the cycles from detection to
-                                       ``fault_uncorrected_o`` are measured and checked against 16
-                                       (``+fault_latency_blocked``); the exception, FIRED and the
-                                       record (source 3, the word's address) are checked by the
-                                       program
+                                       the load of the corrupted word behind it detects the error
+                                       while the head waits (its address starts from a CSR read
+                                       just before the device load, which issues only at the ROB
+                                       head, and goes through three dependent divisions, so that
+                                       the load executes after the device load has left and before
+                                       its answer in both configurations); the cycles from
+                                       detection to ``fault_uncorrected_o`` are measured and
+                                       checked against 16, at least one of them with the head
+                                       blocked (``+fault_latency_blocked``); the exception, FIRED
+                                       and the record (source 3, the word's address) are checked by
+                                       the program
 =====================================  ==============================================================
 
 Checks that run in every top-level test (``dv/tb``):
@@ -673,6 +676,16 @@ array's ``inj_fire_o`` tied low fails ``safety_dc_bound`` with exit code 3 (the 
 and ``+fault_latency_blocked`` (no event with the head blocked). Before the program delayed
 its corrupted load, the unplanted run failed ``+fault_latency_blocked`` the same way (the one
 event, 4 cycles, came before the device load was sent).
+In the Application configuration the three divisions alone were not enough: the program of
+that revision, run on this revision's Application testbench with the arguments of its list
+line, fails ``+fault_latency_blocked`` (0 of the 1 measured events with the head blocked; the
+one figure 4 cycles; not traced: the divisions start as soon as they are renamed, however long
+older instructions hold the ROB head). The chain now starts from a CSR read (``mhartid``, its
+value masked to 0) placed just before the device load: a CSR instruction issues only at the
+ROB head, so the divisions start when the device load is about to become the head. With that,
+``run_tests.py --top-only --cfg CFG --filter safety_`` passes ``safety_dc_bound`` in both
+configurations: 1 event measured, 4 cycles from detection to ``fault_uncorrected_o``, with the
+ROB head a waiting device load (Application and Management).
 
 A planted copy of the scratch merge with two bugs in ``elm_core`` (the safety unit's
 ``.bus_idle_i(biu_idle)`` -> ``.bus_idle_i(1'b1)``: the grant ignores the bus; and

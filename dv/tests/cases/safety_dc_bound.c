@@ -63,14 +63,17 @@ int main(void)
   }
   // The slow device load at the head, the corrupted load right behind it (x6 and x28: no
   // compressed form, so the handler's 4-byte skip is right). The corrupted load's address
-  // comes through three dependent divisions by 1 (35 cycles each), so that the load executes
-  // after the device load has left for the bus (only at the ROB head) and before its answer
-  // (200 cycles): without them it executes before the device load is sent, with the head not
-  // yet blocked.
+  // starts from a CSR read just before the device load (a CSR instruction issues only at the
+  // ROB head, so the chain starts when the device load is about to become the head, in either
+  // configuration, however far ahead the front end runs) and goes through three dependent
+  // divisions by 1 (about 35 cycles each), so that the load executes after the device load has
+  // left for the bus (only at the ROB head) and before its answer (200 cycles).
   __asm__ volatile(
-      "  mv t2, %[line]\n"
       "  li t4, 1\n"
       "  li t1, 0\n"
+      "  csrr t2, mhartid\n"
+      "  andi t2, t2, 0\n"
+      "  add t2, t2, %[line]\n"
       "  ld %[dev], 0(%[devp])\n"
       "  divu t3, t2, t4\n"
       "  divu t3, t3, t4\n"
