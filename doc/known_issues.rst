@@ -253,12 +253,10 @@ Verification
   wherever the head then is. ``safety_rf_store_dist`` (run on a scratch merge, Management)
   takes one exception at each of its distances 0 to 18 and at distance 19 one with ``mepc``
   outside the attempt code (exit code 169); whether this is that case is not analysed.
-- The safety unit bench (``dv/unit/safety``: ``tb_elm_safety``, ``tb_elm_safety_clkstop``) does
-  not connect the unit's ``flush_i`` and its model has no flush: Verilator leaves the input at
-  a random constant, and with 1 the unit drops register-file requests the model keeps
-  (``safety_one_rand_1``: ``msafestat`` bit 11 expected 1, got 0; it passes with the input at
-  0). The bench needs ``flush_i`` driven and the rule of ``doc/units/safety.rst``, "Precise
-  hardware-error request", in its model.
+- The safety unit bench drives no register-file event in the cycle after a commit flush (the
+  issue unit reads no register in a flush cycle, ``doc/units/safety.rst``, "Precise
+  hardware-error request"): what the unit does with one there is not checked by its model;
+  the unit's ``a_hw_err_flushed`` reports a request there as an error.
 - The lock-step co-simulation with Spike is on by default; the tests it has been run on are
   listed in ``doc/testplan.rst``. It cannot model the bus-error interrupt (cause 16, which
   Spike lacks), so a write-back bus error on the trace fails it.

@@ -754,6 +754,62 @@ outlives the flush)                                         unit alone: a regist
                                                             acknowledge
 ==========================================================  ====================================
 
+The unit bench drives ``flush_i`` and its model holds the rule (``dv/unit/safety``, written from
+"Precise hardware-error request"): a register read's request (an event of source 8 or 9, on
+any port) ends at the flush; a register-file event in the flush cycle sets none; a request of
+no instruction, or a register read's request that such an event found waiting or came with in
+the same cycle, stays across a flush until its acknowledge (its ``tval`` unchanged); an event
+of no instruction in the cycle of the flush that ends a register read's request sets a new one.
+``tb_elm_safety``'s commit model flushes in 4 % of the cycles at random and in 70 % of the cycles
+after a hardware-error acknowledge (the trap's flush); trapping register-file events come in
+3 % of the cycles and five times as often in flush cycles; none comes
+in the cycle after a flush (the issue unit reads no register in a flush cycle, so the unit's
+``a_hw_err_flushed`` treats a request there as a design error). ``+test=hwerr`` checks the
+directed cases (the request ended by the flush; none from an event in the flush cycle; a
+D-cache request kept across a flush; a register read's request kept once a D-cache event joined
+it, and once one came with it on a higher port; a D-cache event in the flush cycle that ends a
+register read's request; a register-file event in the acknowledge cycle ended by the trap's
+flush; a flush with no request), then 5,000 random cycles. ``tb_elm_safety_clkstop`` flushes in
+one core cycle in eight (a generator of its own, so the clocks' random sequences stay those of
+each seed) and requires ``hw_err_req_o`` low throughout (no event is driven). Run: ``python3
+dv/scripts/run_tests.py --unit-only --filter safety``: 35 of 35 pass (``safety_one_rand_1`` among
+them); the six random lines count 2,590 to 3,096 register-read requests each, 286 to 387 of
+them ended by a flush, 1,006 to 2,172 requests of no instruction kept across a flush and 1,119
+to 1,304 register-file trap events in a flush cycle.
+
+Planted bugs (deliberate test bugs, each in a scratch copy of the tree, never in the product),
+run with ``--unit-only`` on ``safety_app_hwerr``, ``safety_app_rand_1``,
+``safety_mgmt_rand_1`` and ``safety_one_rand_1``; in the first two the unit's own
+``a_hw_err_flushed`` was removed as well, so that the bench's model is what reports:
+
+==========================================================  ====================================
+Planted bug (old text -> new text)                          Caught by
+==========================================================  ====================================
+``elm_safety``: ``hw_err_drop = hw_err_vld_q &&              all four: ``safety_app_hwerr`` at
+hw_err_uop_q && flush_i`` -> ``hw_err_drop = 1'b0`` (a       its first flush case ("register
+register read's request outlives the flush)                  read: ended by the flush:
+                                                             hw_err_req_o valid 1"), the random
+                                                             lines on ``hw_err_req_o.valid``
+                                                             (expected 0, got 1) within 116
+                                                             cycles
+``elm_safety``: ``trap_ev[p] = ... && arr_err_i[p].trap      all four: ``safety_app_hwerr``
+&& !(trap_uop[p] && flush_i)`` -> without the flush term     ("register-file event in the flush
+(a register-file event in the flush cycle sets a request)    cycle"), the random lines on
+                                                             ``hw_err_req_o.valid`` within 191
+                                                             cycles
+``elm_safety``: ``hw_err_uop_d = hw_err_uop_q &&             all four: ``safety_app_hwerr``
+!trap_kept_any`` -> ``hw_err_uop_d = hw_err_uop_q`` (an      ("register read, then an event of
+event of no instruction does not keep a waiting register     no instruction: kept at the
+read's request)                                              flush"), the random lines on
+                                                             ``hw_err_req_o.valid`` (expected
+                                                             1, got 0) by cycle 9,610
+``elm_safety``: ``hw_err_drop = hw_err_vld_q &&              all four: ``safety_app_hwerr``
+hw_err_uop_q && flush_i`` -> ``hw_err_vld_q && flush_i``     ("event of no instruction: kept at
+(the flush ends every request)                               the flush"), the random lines on
+                                                             ``hw_err_req_o.valid`` (expected
+                                                             1, got 0) by cycle 1,949
+==========================================================  ====================================
+
 Races
 -----
 

@@ -9,8 +9,9 @@
 // Background generators (each enabled by a knob): random events on every error port, the bus
 // timeout and the write-back error (with bursts that fill the pending registers); random CSR
 // traffic over the implemented and unimplemented addresses; random acknowledges (pulses,
-// levels, held levels); the commit model (retirements, WFI, hardware-error acknowledges); the
-// array owners of injection; the safety manager's safe-state request; the bus-interface model.
+// levels, held levels); the commit model (retirements, WFI, hardware-error acknowledges); commit
+// flushes with register-file events in the flush cycles; the array owners of injection; the
+// safety manager's safe-state request; the bus-interface model.
 // When no CSR access is generated the CSR port reads a rotating address with valid low, which
 // the specification makes side-effect free and combinational, so every register is compared
 // every few cycles.
@@ -67,6 +68,10 @@ class safety_tb_env;
   int unsigned csr_pct;
   bit gen_acks;
   bit gen_hw_ack;
+  bit gen_flush;
+  int unsigned flush_pct;  // chance of a commit flush per cycle (percent)
+  int unsigned flush_ack_pct;  // chance of the trap's flush in the cycle after an acknowledge
+  int unsigned rf_ev_pct;  // chance per cycle of a trapping register-file event (percent)
   bit gen_owner;
   bit gen_safe;
   bit gen_commit;
@@ -127,6 +132,10 @@ class safety_tb_env;
     csr_pct         = 20;
     gen_acks        = 0;
     gen_hw_ack      = 0;
+    gen_flush       = 0;
+    flush_pct       = 4;
+    flush_ack_pct   = 70;
+    rf_ev_pct       = 3;
     gen_owner       = 0;
     gen_safe        = 0;
     gen_commit      = 0;
@@ -190,6 +199,7 @@ class safety_tb_env;
     vif.retire         = in.retire;
     vif.wfi            = in.wfi;
     vif.hw_err_ack     = in.hw_ack;
+    vif.flush          = in.flush;
     vif.fault_ack      = in.ack;
     vif.safe_req       = in.safe_req;
     vif.bus_idle       = in.bus_idle;
@@ -340,6 +350,8 @@ class safety_tb_env;
     if (prev.bto_ev.valid)
       t = {t, $sformatf(" bto(%h)", {prev.bto_ev.write, prev.bto_ev.port, prev.bto_ev.id})};
     if (prev.wb_err) t = {t, $sformatf(" wb(%h)", prev.wb_addr)};
+    if (prev.hw_ack) t = {t, " hw_ack"};
+    if (prev.flush) t = {t, " flush"};
     if (prev.csr_valid) begin
       t = {
         t,
@@ -580,6 +592,7 @@ class safety_tb_env;
     if (gen_hw_ack) in.hw_ack = vif.hw_err_req.valid && !halt_now && rng.chance(30, 100);
     if (gen_owner) gen_owner_inputs();
     if (gen_safe) gen_safe_inputs();
+    if (gen_flush) gen_flush_inputs();
   endfunction
 
   // Would an event on source s in this cycle be dropped (pending full and not selected)?
@@ -621,6 +634,30 @@ class safety_tb_env;
       in.bto_ev.write = rng.chance(1, 2);
       in.bto_ev.port  = 2'(rng.below(4));
       in.bto_ev.id    = 4'(rng.below(4));
+    end
+  endfunction
+
+  // Commit flushes ("Precise hardware-error request"): at random, and as the trap's flush in
+  // the cycle after a hardware-error acknowledge (commit decides the trap in cycle t and
+  // flushes after it). Trapping register-file events (sources 8 and 9, on any port) come at
+  // random, often in a flush cycle (their reader is squashed: no request) or just before one
+  // (the flush ends their request). The issue unit reads no register in a flush cycle, so no
+  // register-file event is driven in the cycle after a flush.
+  function void gen_flush_inputs();
+    int unsigned       p;
+    bit                rf_now;
+    logic        [4:0] src;
+    in.flush = rng.chance(flush_pct, 100) || (prev.hw_ack && rng.chance(flush_ack_pct, 100));
+    rf_now   = rng.chance(in.flush ? 5 * rf_ev_pct : rf_ev_pct, 100);
+    if (rf_now && !prev.flush) begin
+      p = rng.below(num_ports);
+      src = rng.chance(1, 2) ? 5'(SrcIntPrf) : 5'(SrcFpPrf);
+      in.arr[p] = mk_arr(src, PAddrWidth'(rng.below(128)), 8'(rng.below(8)), 1'b1, 1'b0, 1'b1);
+    end
+    if (prev.flush) begin
+      for (int q = 0; q < int'(num_ports); q++) begin
+        if (in.arr[q].src == SrcIntPrf || in.arr[q].src == SrcFpPrf) in.arr[q] = '0;
+      end
     end
   endfunction
 
@@ -803,6 +840,9 @@ class safety_tb_env;
              m.n_csr_wr, n_ack_edges, m.n_inj_fire);
     $display("  %0d hardware-error requests, %0d fatal safe-state latches, %0d grants", m.n_hw_req,
              m.n_fatal_latch, m.n_grant);
+    $display("  %0d register-read requests: %0d ended by a flush; %0d %s, %0d %s", m.n_hw_req_rf,
+             m.n_hw_flush_drop, m.n_hw_flush_kept, "requests of no instruction kept at a flush",
+             m.n_hw_flush_ignored, "register-file trap events in a flush cycle");
     $display("tb_elm_safety: watchdog: %0d expiries, %0d stalls with it off, %0d quiet WFI;",
              n_wdt_fire, n_wdt_stall_off, n_wfi_quiet);
     $display("  bus: %0d transactions, %0d timeouts, %0d opened in the first quiesce cycle;",

@@ -32,6 +32,7 @@ interface safety_tb_if;
   logic wfi;
   hw_err_req_t hw_err_req;
   logic hw_err_ack;
+  logic flush;  // commit flush
   logic core_halt;
   // Fault reporting and safe state
   logic [2:0] fault;  // corrected, uncorrected, fatal

@@ -46,8 +46,9 @@ class safety_tb_model;
   bit fwin_ack[3];
   bit ack_q[3];
 
-  // Hardware-error request
+  // Hardware-error request; hw_uop: it is a register read's (a commit flush ends it)
   bit hw_v;
+  bit hw_uop;
   logic [63:0] hw_tval;
 
   // CSR registers
@@ -92,6 +93,10 @@ class safety_tb_model;
   int unsigned n_csr_wr;
   int unsigned n_inj_fire;
   int unsigned n_hw_req;
+  int unsigned n_hw_req_rf;  // requests of a register read
+  int unsigned n_hw_flush_drop;  // a register read's request ended by a flush
+  int unsigned n_hw_flush_kept;  // a request of no instruction that a flush left waiting
+  int unsigned n_hw_flush_ignored;  // register-file trap events in a flush cycle (no request)
   int unsigned n_fatal_latch;
   int unsigned n_grant;
 
@@ -126,6 +131,7 @@ class safety_tb_model;
       ack_q[l]    = 0;
     end
     hw_v      = 0;
+    hw_uop    = 0;
     hw_tval   = '0;
     sel       = '0;
     inj_arm   = 0;
@@ -488,24 +494,51 @@ class safety_tb_model;
       ack_q[l] = in.ack[l];
     end
 
-    // Hardware-error request: the lowest port with an uncorrectable trapping event.
+    // Hardware-error request: the lowest port with an uncorrectable trapping event sets it when
+    // none waits, or in the cycle that ends the waiting one. It ends at the acknowledge; a
+    // register read's request (an event of source 8 or 9: it belongs to the micro-op that read
+    // the register) also ends at the commit flush, which squashes that reader. A register-file
+    // event in the flush cycle sets no request (its reader read in the cycle before and is
+    // squashed). Any other trapping event belongs to no instruction and is kept until its own
+    // trap: a request it sets, or one it finds waiting (its tval stays), is not ended by a
+    // flush.
     begin
       bit          trap_v;
+      bit          kept_ev;
+      bit          rf_ev;
+      bit          ends;
       logic [63:0] trap_a;
-      trap_v = 0;
-      trap_a = '0;
+      trap_v  = 0;
+      kept_ev = 0;
+      trap_a  = '0;
       for (int p = int'(num_ports) - 1; p >= 0; p--) begin
         if (in.arr[p].err.valid && in.arr[p].err.uncorrectable && in.arr[p].trap) begin
-          trap_v = 1;
-          trap_a = 64'(in.arr[p].err.addr);
+          rf_ev = (in.arr[p].src == SrcIntPrf) || (in.arr[p].src == SrcFpPrf);
+          if (rf_ev && in.flush) begin
+            n_hw_flush_ignored++;
+          end else begin
+            trap_v = 1;
+            trap_a = 64'(in.arr[p].err.addr);
+            if (!rf_ev) kept_ev = 1;
+          end
         end
       end
-      if (trap_v && (!hw_v || in.hw_ack)) begin
+      ends = hw_v && (in.hw_ack || (in.flush && hw_uop));
+      if (hw_v && in.flush && !in.hw_ack) begin
+        if (hw_uop) n_hw_flush_drop++;
+        else n_hw_flush_kept++;
+      end
+      if (trap_v && (!hw_v || ends)) begin
         hw_v    = 1;
+        hw_uop  = !kept_ev;
         hw_tval = trap_a;
         n_hw_req++;
-      end else if (in.hw_ack) begin
-        hw_v = 0;
+        if (!kept_ev) n_hw_req_rf++;
+      end else if (ends) begin
+        hw_v   = 0;
+        hw_uop = 0;
+      end else if (kept_ev) begin
+        hw_uop = 0;
       end
     end
 

@@ -45,6 +45,7 @@ package safety_tb_pkg;
     logic                      retire;
     logic                      wfi;
     logic                      hw_ack;
+    logic                      flush;            // commit flush
     logic [2:0]                ack;              // indexed by LvlCorr, LvlUncorr, LvlFatal
     logic                      safe_req;
     logic                      bus_idle;
@@ -113,6 +114,7 @@ package safety_tb_pkg;
     s.retire      = 1'b0;
     s.wfi         = 1'b0;
     s.hw_ack      = 1'b0;
+    s.flush       = 1'b0;
     s.ack         = '0;
     s.safe_req    = 1'b0;
     s.bus_idle    = 1'b1;

@@ -112,9 +112,7 @@ module tb_elm_safety #(
       .wfi_i                  (tb_if.wfi),
       .hw_err_req_o           (tb_if.hw_err_req),
       .hw_err_ack_i           (tb_if.hw_err_ack),
-      // The bench drives no commit flush: the flush rule of the hardware-error request is
-      // checked by a_hw_err_flushed and the top-level test safety_rf_store_dist.
-      .flush_i                (1'b0),
+      .flush_i                (tb_if.flush),
       .core_halt_o            (tb_if.core_halt),
       .fault_corrected_o      (tb_if.fault[LvlCorr]),
       .fault_corrected_ack_i  (tb_if.fault_ack[LvlCorr]),

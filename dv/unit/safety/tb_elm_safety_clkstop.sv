@@ -15,6 +15,8 @@
 // fault_fatal_o is checked at every change (an event-driven monitor, so a gap of any length is
 // seen) and at every reference-clock edge; it must then fall within 3 reference cycles and stay
 // low for 200 reference cycles (the core stays stalled: no second expiry).
+// Commit flushes come at random in every core cycle; no error event is driven, so
+// hw_err_req_o must stay low.
 // Plusargs: +seed=N, +core_ps (before the stop, default 2500), +restart_ps (default core_ps),
 //   +ref_ps (default 10037), +jit_ps (default 100), +wdt=N (default 64), +ctl=N (msafectl,
 //   default 1), +hold=N (default 300), +post=N (default 200), +stop_ref=N, +ack_stopped.
@@ -109,6 +111,8 @@ module tb_elm_safety_clkstop #(
   logic                      [                2:0] fault;  // corrected, uncorrected, fatal
   logic                      [                2:0] fault_ack;
   logic                                            safe_grant;
+  logic                                            flush;  // commit flush
+  logic                      [               15:0] flush_lfsr;
 
   assign arr_err        = '0;
   assign bus_timeout_ev = '0;
@@ -140,9 +144,7 @@ module tb_elm_safety_clkstop #(
       .wfi_i                  (1'b0),
       .hw_err_req_o           (hw_err_req),
       .hw_err_ack_i           (1'b0),
-      // The bench drives no commit flush: the flush rule of the hardware-error request is
-      // checked by a_hw_err_flushed and the top-level test safety_rf_store_dist.
-      .flush_i                (1'b0),
+      .flush_i                (flush),
       .core_halt_o            (core_halt),
       .fault_corrected_o      (fault[0]),
       .fault_corrected_ack_i  (fault_ack[0]),
@@ -226,6 +228,29 @@ module tb_elm_safety_clkstop #(
             fault[2],
             "before its acknowledge"
             ));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Commit flushes at random (one core cycle in eight on average) from a generator of their own,
+  // so that the clocks' random sequences stay those of the seed. No error event comes, so no
+  // hardware-error request may rise, flush or not.
+  // ---------------------------------------------------------------------------------------------
+  initial begin
+    flush      = 1'b0;
+    flush_lfsr = 16'(seed * 40503 + 1) | 16'h1;
+    forever begin
+      @(negedge clk);
+      flush_lfsr = {
+        flush_lfsr[14:0], flush_lfsr[15] ^ flush_lfsr[13] ^ flush_lfsr[12] ^ flush_lfsr[10]
+      };
+      flush = (flush_lfsr[2:0] == 3'b000);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && hw_err_req.valid !== 1'b0) begin
+      error("hwerr", $sformatf("hw_err_req_o.valid %b without an error event", hw_err_req.valid));
     end
   end
 
