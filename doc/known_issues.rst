@@ -250,9 +250,17 @@ Verification
   the check is not yet on by default.
 - A register read's hardware-error request whose reader is squashed by a branch misprediction
   stays (the safety unit sees only commit's flush) and is taken at the ROB head, with ``mepc``
-  wherever the head then is. ``safety_rf_store_dist`` (run on a scratch merge, Management)
-  takes one exception at each of its distances 0 to 18 and at distance 19 one with ``mepc``
-  outside the attempt code (exit code 169); whether this is that case is not analysed.
+  wherever the head then is: one register error can so give a second exception, for example
+  in a trap handler whose mispredicted path reads the corrupt register, which still traps at
+  every read until it is written. A version of ``safety_rf_store_dist`` whose handler could
+  mispredict into a function that saves the corrupt ``s2`` took such a second exception
+  (``doc/testplan.rst``); its handler now writes the attempt's registers before its first
+  branch. No test checks this behaviour itself.
+- A scratch Management build of the top-level testbench with debug print statements (other
+  power-up values) once failed ``safety_rf_store_dist`` on the detection-to-output monitor
+  ("fault output 1 not raised 16 cycles after the detection of source 8"); not analysed. The
+  runs of ``safety_rf_store_dist`` recorded in ``doc/testplan.rst`` since, product and scratch
+  builds, did not show it.
 - The safety unit bench drives no register-file event in the cycle after a commit flush (the
   issue unit reads no register in a flush cycle, ``doc/units/safety.rst``, "Precise
   hardware-error request"): what the unit does with one there is not checked by its model;
@@ -537,21 +545,6 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
-- ``safety_rf_store_dist``: the test of one register-file error read by an integer-queue ADD
-  and, D instructions later, by a store. On the RTL before the flush rule of the hardware-error
-  request it failed with a second exception at the trap handler (exit code 107, Management).
-  With the rule it passes in Management and fails in Application (exit code 152): a trace of
-  the run (a scratch testbench copy with print statements) shows one exception with ``mtval``
-  0x22 taken in the attempt dispatcher (``mepc`` 0x80000378) after the attempt's disarm: an
-  instruction after the disarm wrote that register while the injection was still armed, and a
-  store of the dispatcher read it. That is one exception for one error, in the interrupted
-  program, but the program cannot tell it from a wrong one, because the disarm has cleared
-  ``msafeinjx``'s register field, so it fails; the program needs another way to name the
-  corrupted register (a test defect, not mended yet). The rule that one register error gives
-  one exception is therefore not shown in Application by this test. A Management build of the testbench with two
-  debug print statements added (a scratch copy, so other power-up values) failed instead on
-  the detection-to-output monitor ("fault output 1 not raised 16 cycles after the detection of
-  source 8"), also not analysed.
 - ``rand_vm_svadu_a_snoop_pt`` (Application): random Sv39 streams with hardware A/D update and
   snoops of the page-table lines stop the D-cache: a snoop of a page-table line stays open
   (the next is not accepted for 2,000 cycles) and the final clean sweep does not finish. Not

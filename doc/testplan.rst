@@ -1574,19 +1574,27 @@ request"), ``doc/registers.rst``, the privileged specification and ``doc/units/d
 Test                                   What it checks
 =====================================  ==============================================================
 ``safety_rf_store_dist``               An attempt arms one physical register (``msafeinjx``, the
-(``compare=off``, self-checking)       candidates in turn), writes twelve registers x, and runs for
-                                       each x ``add t2, x, t1``, D NOPs, ``sd x, 0(a0)``, D = 0 to
-                                       23 in turn; the ADDs read the array (16 NOPs after the
-                                       writes). For each D the first hardware-error trap must be
+(``compare=off``, self-checking)       candidates in turn, each kept in memory before its arm),
+                                       writes twelve registers x, and runs for each x ``add t2, x,
+                                       t1``, D NOPs, ``sd x, 0(a0)``, D = 0 to 23 in turn; the ADDs
+                                       read the array (16 NOPs after the writes). The attempt ends
+                                       with the disarm and a FENCE.I, whose flush squashes what ran
+                                       ahead of the disarm, so only the attempt's candidate can be
+                                       corrupt. For each D the first hardware-error trap must be
                                        the only one: the handler fails with exit code 100 + D when
                                        it is entered with ``mepc`` = its own address (a second
                                        exception before its first instruction retired), 150 + D
-                                       for ``mepc`` outside that distance's attempt code, 170 + D
-                                       for ``mtval`` neither 0 (the ADD's own exception, ``mepc``
-                                       an ``add t2, x, t1``) nor the armed register (the store's
-                                       request taken first), 130 + D for a request still pending
+                                       for ``mepc`` outside that distance's attempt code (its
+                                       disarm and FENCE.I included), 170 + D for ``mtval`` neither
+                                       0 (the ADD's own exception, ``mepc`` an ``add t2, x, t1``)
+                                       nor the attempt's candidate (the store's request taken
+                                       first), 130 + D for a request still pending
                                        (``msafestat[11]``), 200 + D when no trap came within 1,000
-                                       attempts; code 42 when no distance trapped at its ADD.
+                                       attempts; code 42 when no distance trapped at its ADD. The
+                                       handler writes the attempt's registers before its first
+                                       branch (a mispredicted path must not read the corrupt one);
+                                       a failure prints the trap registers and the candidate, a
+                                       pass the number of traps at the ADD and by the request.
 ``csr_epc_reset_s<N>``                 From the power-up state of ``+verilator+seed+N``, the first
 (co-simulated)                         CSR reads of the program are ``sepc`` and ``mepc``: bit 0 of
                                        each must read 0 (exit codes 1, 2). The co-simulation
@@ -1645,6 +1653,34 @@ limit of the runner on the loaded machine):
   program cannot match because the disarm cleared ``msafeinjx``'s register field); a scratch build of the Management testbench with debug print
   statements (other power-up values) failed on the fault-latency monitor ("fault output 1 not
   raised 16 cycles after the detection of source 8"), and a second such build passed.
+* ``safety_rf_store_dist``, the program mended (this revision): the previous program, run on
+  this revision's Application testbench with the arguments of its list line, fails with exit
+  code 152 as listed. The armed register is now the candidate the program keeps in memory (the
+  disarm clears ``msafeinjx``'s register field), and each attempt ends with a FENCE.I after
+  the disarm, so that nothing that executed ahead of the disarm with the injection still armed
+  retires; the traps of the dispatcher the previous program counted as strays no longer occur
+  and would fail it (code 150 + D). A first version of this program, whose handler printed its
+  counts through ``elm_puts`` at the end, failed in Management with exit code 168: a trace of
+  a scratch testbench copy with print statements showed, after an ADD's exception for the
+  corrupt ``s2`` (physical register 29, still mapped to ``s2``: the free list never gave it
+  out again), the handler's ``beq s0, t4, all_done`` mispredicted into ``elm_puts``, whose
+  prologue ``sd s2, 16(sp)`` read the corrupt register on the wrong path; its request stayed
+  after the branch's squash and was taken in the handler (``mtval`` 0x1d), the behaviour
+  ``doc/known_issues.rst`` lists for a reader squashed by a branch misprediction. The handler
+  now writes the attempt's registers before its first branch. With that,
+  ``run_tests.py --top-only --cfg CFG --filter safety_`` passes all eleven tests in the
+  Application configuration, ``safety_rf_store_dist`` with 24 traps (13 at the ADD, 11 by the
+  store's request; 156,161 cycles), and ``safety_rf_store_dist`` passes in Management (24 traps,
+  19 at the ADD, 5 by the store's request; 182,152 cycles), as do the other ten ``safety_``
+  tests (the same command, run before the handler's last change, which they do not use).
+  Planted bug (deliberate test bug, a scratch copy of the tree, never in the product):
+  ``elm_safety``'s ``hw_err_drop = hw_err_vld_q && hw_err_uop_q && flush_i`` ->
+  ``hw_err_drop = 1'b0`` (a register read's request outlives the flush that squashes its
+  reader), with the unit's ``a_hw_err_flushed`` removed so that the program is what reports:
+  on that tree's Management testbench with the list line's arguments the program fails with
+  exit code 106 (distance 6: the handler entered a second time with
+  ``mepc`` its own address, ``mtval`` 0x1e, the attempt's candidate: the store's request that
+  the ADD's trap should have dropped).
 * ``csr_epc_reset_s1``, ``_s2``, ``_s4``, ``_s7`` on that merge (Management): pass.
 * ``csr_epc_reset`` with ``+verilator+seed+1`` to ``+12`` (Management, same RTL, the
   co-simulation comparing every bit): seeds 1, 4, 5, 9, 12 fail with "CSR 141" (``sepc``
