@@ -1670,9 +1670,9 @@ limit of the runner on the loaded machine):
   now writes the attempt's registers before its first branch. With that,
   ``run_tests.py --top-only --cfg CFG --filter safety_`` passes all eleven tests in the
   Application configuration, ``safety_rf_store_dist`` with 24 traps (13 at the ADD, 11 by the
-  store's request; 156,161 cycles), and ``safety_rf_store_dist`` passes in Management (24 traps,
-  19 at the ADD, 5 by the store's request; 182,152 cycles), as do the other ten ``safety_``
-  tests (the same command, run before the handler's last change, which they do not use).
+  store's request; 156,161 cycles), and all eleven in Management, ``safety_rf_store_dist``
+  with 24 traps (19 at the ADD, 5 by the store's request; 182,152 cycles). ``make lint``
+  passes.
   Planted bug (deliberate test bug, a scratch copy of the tree, never in the product):
   ``elm_safety``'s ``hw_err_drop = hw_err_vld_q && hw_err_uop_q && flush_i`` ->
   ``hw_err_drop = 1'b0`` (a register read's request outlives the flush that squashes its
