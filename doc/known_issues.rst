@@ -132,7 +132,8 @@ Fault containment
   each 32-bit data word with its predecode, and of the tag): two flipped bits of one protected
   word at an even distance (for example bits 0 and 2) are not detected. Two adjacent flips
   are, but no test injects a double flip into the I-cache (the injection hook can).
-- No top-level test injects into the D-cache; use case 2 for the D-cache runs in its unit bench
+- One top-level test injects into the D-cache (``safety_dc_bound``: a double-bit error in a
+  dirty line, read by a load); the other D-cache paths of use case 2 run in its unit bench
   only. Two single-bit errors in one write-back beat report one event.
 - A store into a line whose refill failed (SLVERR, DECERR or a bus time-out) is not performed:
   it completes, its bytes are lost, and the imprecise bus-error interrupt reports it
@@ -249,15 +250,21 @@ Verification
   the check is not yet on by default.
 - A register read's hardware-error request whose reader is squashed by a branch misprediction
   stays (the safety unit sees only commit's flush) and is taken at the ROB head, with ``mepc``
-  wherever the head then is. ``safety_rf_store_dist`` (run on a scratch merge, Management)
-  takes one exception at each of its distances 0 to 18 and at distance 19 one with ``mepc``
-  outside the attempt code (exit code 169); whether this is that case is not analysed.
-- The safety unit bench (``dv/unit/safety``: ``tb_elm_safety``, ``tb_elm_safety_clkstop``) does
-  not connect the unit's ``flush_i`` and its model has no flush: Verilator leaves the input at
-  a random constant, and with 1 the unit drops register-file requests the model keeps
-  (``safety_one_rand_1``: ``msafestat`` bit 11 expected 1, got 0; it passes with the input at
-  0). The bench needs ``flush_i`` driven and the rule of ``doc/units/safety.rst``, "Precise
-  hardware-error request", in its model.
+  wherever the head then is: one register error can so give a second exception, for example
+  in a trap handler whose mispredicted path reads the corrupt register, which still traps at
+  every read until it is written. A version of ``safety_rf_store_dist`` whose handler could
+  mispredict into a function that saves the corrupt ``s2`` took such a second exception
+  (``doc/testplan.rst``); its handler now writes the attempt's registers before its first
+  branch. No test checks this behaviour itself.
+- A scratch Management build of the top-level testbench with debug print statements (other
+  power-up values) once failed ``safety_rf_store_dist`` on the detection-to-output monitor
+  ("fault output 1 not raised 16 cycles after the detection of source 8"); not analysed. The
+  runs of ``safety_rf_store_dist`` recorded in ``doc/testplan.rst`` since, product and scratch
+  builds, did not show it.
+- The safety unit bench drives no register-file event in the cycle after a commit flush (the
+  issue unit reads no register in a flush cycle, ``doc/units/safety.rst``, "Precise
+  hardware-error request"): what the unit does with one there is not checked by its model;
+  the unit's ``a_hw_err_flushed`` reports a request there as an error.
 - The lock-step co-simulation with Spike is on by default; the tests it has been run on are
   listed in ``doc/testplan.rst``. It cannot model the bus-error interrupt (cause 16, which
   Spike lacks), so a write-back bus error on the trace fails it.
@@ -528,32 +535,12 @@ Checks of make run and the co-simulation
   ``safety_rf_inject`` (exit code 30) and ``safety_mmu_inject`` (exit code 259) failed and
   ``a_flags_uncorrectable`` read past the port for port 4. The design has no race there;
   ``elm_safety``'s ``a_err_port_width`` now stops a simulation whose port width differs.
-- ``safety_dc_bound``'s exit code 3 was the program's: it required ``msafeinj`` bits 2:0 to
-  read 4 after the fire of a double-bit injection, but DOUBLE (bit 1) is a read/write field the
-  fire leaves set (``doc/registers.rst``), so they read 6; and its corrupted load executed
-  before the device load was sent, so the head was not yet blocked at the detection. The
-  program now expects 6 and delays the load's address by three dependent divisions; it passes.
 
 Tests that fail
 ---------------
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
-- ``safety_rf_store_dist``: the test of one register-file error read by an integer-queue ADD
-  and, D instructions later, by a store. On the RTL before the flush rule of the hardware-error
-  request it failed with a second exception at the trap handler (exit code 107, Management).
-  With the rule it passes in Management and fails in Application (exit code 152): a trace of
-  the run (a scratch testbench copy with print statements) shows one exception with ``mtval``
-  0x22 taken in the attempt dispatcher (``mepc`` 0x80000378) after the attempt's disarm: an
-  instruction after the disarm wrote that register while the injection was still armed, and a
-  store of the dispatcher read it. That is one exception for one error, in the interrupted
-  program, but the program cannot tell it from a wrong one, because the disarm has cleared
-  ``msafeinjx``'s register field, so it fails; the program needs another way to name the
-  corrupted register (a test defect, not mended yet). The rule that one register error gives
-  one exception is therefore not shown in Application by this test. A Management build of the testbench with two
-  debug print statements added (a scratch copy, so other power-up values) failed instead on
-  the detection-to-output monitor ("fault output 1 not raised 16 cycles after the detection of
-  source 8"), also not analysed.
 - ``rand_vm_svadu_a_snoop_pt`` (Application): random Sv39 streams with hardware A/D update and
   snoops of the page-table lines stop the D-cache: a snoop of a page-table line stays open
   (the next is not accepted for 2,000 cycles) and the final clean sweep does not finish. Not
@@ -562,12 +549,6 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   by the snoop, so this alone does not explain it). The same streams without snoops, and with
   snoops of the data pages and tables at a lower rate (``rand_vm_svadu_b_snoop``), pass, and so
   does ``_a_snoop_pt`` in the Management configuration.
-
-- ``safety_dc_bound`` (Application): no detection-to-output figure with the ROB head blocked
-  is measured (``+fault_latency_blocked``: 0 of the measured events came with the head a
-  waiting device load): the three divisions that delay the corrupted load's address are enough
-  in Management, not in the four-wide Application configuration, where the error is detected
-  before or after the device load waits at the head; not analysed further.
 
 - ``bench_stream`` (Application): the missed streaming target below. ``fault_lost_walk``
   (Management), listed before, passes since loads park in the LQ on a data micro-TLB miss

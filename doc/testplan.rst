@@ -580,14 +580,17 @@ Test                                   What it checks
                                        and from M, each path counted and required
 ``safety_dc_bound``                    a double-bit injection into a dirty D-cache word, timers
                                        off, a device load at the ROB head answered 200 cycles late:
-                                       the load of the corrupted word behind it (its address
-                                       through three dependent divisions, so that it executes
-                                       after the device load has left) detects the error
-                                       while the head waits; the cycles from detection to
-                                       ``fault_uncorrected_o`` are measured and checked against 16
-                                       (``+fault_latency_blocked``); the exception, FIRED and the
-                                       record (source 3, the word's address) are checked by the
-                                       program
+                                       the load of the corrupted word behind it detects the error
+                                       while the head waits (its address starts from a CSR read
+                                       just before the device load, which issues only at the ROB
+                                       head, and goes through three dependent divisions, so that
+                                       the load executes after the device load has left and before
+                                       its answer in both configurations); the cycles from
+                                       detection to ``fault_uncorrected_o`` are measured and
+                                       checked against 16, at least one of them with the head
+                                       blocked (``+fault_latency_blocked``); the exception, FIRED
+                                       and the record (source 3, the word's address) are checked by
+                                       the program
 =====================================  ==============================================================
 
 Checks that run in every top-level test (``dv/tb``):
@@ -673,6 +676,16 @@ array's ``inj_fire_o`` tied low fails ``safety_dc_bound`` with exit code 3 (the 
 and ``+fault_latency_blocked`` (no event with the head blocked). Before the program delayed
 its corrupted load, the unplanted run failed ``+fault_latency_blocked`` the same way (the one
 event, 4 cycles, came before the device load was sent).
+In the Application configuration the three divisions alone were not enough: the program of
+that revision, run on this revision's Application testbench with the arguments of its list
+line, fails ``+fault_latency_blocked`` (0 of the 1 measured events with the head blocked; the
+one figure 4 cycles; not traced: the divisions start as soon as they are renamed, however long
+older instructions hold the ROB head). The chain now starts from a CSR read (``mhartid``, its
+value masked to 0) placed just before the device load: a CSR instruction issues only at the
+ROB head, so the divisions start when the device load is about to become the head. With that,
+``run_tests.py --top-only --cfg CFG --filter safety_`` passes ``safety_dc_bound`` in both
+configurations: 1 event measured, 4 cycles from detection to ``fault_uncorrected_o``, with the
+ROB head a waiting device load (Application and Management).
 
 A planted copy of the scratch merge with two bugs in ``elm_core`` (the safety unit's
 ``.bus_idle_i(biu_idle)`` -> ``.bus_idle_i(1'b1)``: the grant ignores the bus; and
@@ -739,6 +752,62 @@ outlives the flush)                                         unit alone: a regist
                                                             flush cycle, and a D-cache request
                                                             kept across a flush until its
                                                             acknowledge
+==========================================================  ====================================
+
+The unit bench drives ``flush_i`` and its model holds the rule (``dv/unit/safety``, written from
+"Precise hardware-error request"): a register read's request (an event of source 8 or 9, on
+any port) ends at the flush; a register-file event in the flush cycle sets none; a request of
+no instruction, or a register read's request that such an event found waiting or came with in
+the same cycle, stays across a flush until its acknowledge (its ``tval`` unchanged); an event
+of no instruction in the cycle of the flush that ends a register read's request sets a new one.
+``tb_elm_safety``'s commit model flushes in 4 % of the cycles at random and in 70 % of the cycles
+after a hardware-error acknowledge (the trap's flush); trapping register-file events come in
+3 % of the cycles and five times as often in flush cycles; none comes
+in the cycle after a flush (the issue unit reads no register in a flush cycle, so the unit's
+``a_hw_err_flushed`` treats a request there as a design error). ``+test=hwerr`` checks the
+directed cases (the request ended by the flush; none from an event in the flush cycle; a
+D-cache request kept across a flush; a register read's request kept once a D-cache event joined
+it, and once one came with it on a higher port; a D-cache event in the flush cycle that ends a
+register read's request; a register-file event in the acknowledge cycle ended by the trap's
+flush; a flush with no request), then 5,000 random cycles. ``tb_elm_safety_clkstop`` flushes in
+one core cycle in eight (a generator of its own, so the clocks' random sequences stay those of
+each seed) and requires ``hw_err_req_o`` low throughout (no event is driven). Run: ``python3
+dv/scripts/run_tests.py --unit-only --filter safety``: 35 of 35 pass (``safety_one_rand_1`` among
+them); the six random lines count 2,590 to 3,096 register-read requests each, 286 to 387 of
+them ended by a flush, 1,006 to 2,172 requests of no instruction kept across a flush and 1,119
+to 1,304 register-file trap events in a flush cycle.
+
+Planted bugs (deliberate test bugs, each in a scratch copy of the tree, never in the product),
+run with ``--unit-only`` on ``safety_app_hwerr``, ``safety_app_rand_1``,
+``safety_mgmt_rand_1`` and ``safety_one_rand_1``; in the first two the unit's own
+``a_hw_err_flushed`` was removed as well, so that the bench's model is what reports:
+
+==========================================================  ====================================
+Planted bug (old text -> new text)                          Caught by
+==========================================================  ====================================
+``elm_safety``: ``hw_err_drop = hw_err_vld_q &&              all four: ``safety_app_hwerr`` at
+hw_err_uop_q && flush_i`` -> ``hw_err_drop = 1'b0`` (a       its first flush case ("register
+register read's request outlives the flush)                  read: ended by the flush:
+                                                             hw_err_req_o valid 1"), the random
+                                                             lines on ``hw_err_req_o.valid``
+                                                             (expected 0, got 1) within 116
+                                                             cycles
+``elm_safety``: ``trap_ev[p] = ... && arr_err_i[p].trap      all four: ``safety_app_hwerr``
+&& !(trap_uop[p] && flush_i)`` -> without the flush term     ("register-file event in the flush
+(a register-file event in the flush cycle sets a request)    cycle"), the random lines on
+                                                             ``hw_err_req_o.valid`` within 191
+                                                             cycles
+``elm_safety``: ``hw_err_uop_d = hw_err_uop_q &&             all four: ``safety_app_hwerr``
+!trap_kept_any`` -> ``hw_err_uop_d = hw_err_uop_q`` (an      ("register read, then an event of
+event of no instruction does not keep a waiting register     no instruction: kept at the
+read's request)                                              flush"), the random lines on
+                                                             ``hw_err_req_o.valid`` (expected
+                                                             1, got 0) by cycle 9,610
+``elm_safety``: ``hw_err_drop = hw_err_vld_q &&              all four: ``safety_app_hwerr``
+hw_err_uop_q && flush_i`` -> ``hw_err_vld_q && flush_i``     ("event of no instruction: kept at
+(the flush ends every request)                               the flush"), the random lines on
+                                                             ``hw_err_req_o.valid`` (expected
+                                                             1, got 0) by cycle 1,949
 ==========================================================  ====================================
 
 Races
@@ -1505,19 +1574,27 @@ request"), ``doc/registers.rst``, the privileged specification and ``doc/units/d
 Test                                   What it checks
 =====================================  ==============================================================
 ``safety_rf_store_dist``               An attempt arms one physical register (``msafeinjx``, the
-(``compare=off``, self-checking)       candidates in turn), writes twelve registers x, and runs for
-                                       each x ``add t2, x, t1``, D NOPs, ``sd x, 0(a0)``, D = 0 to
-                                       23 in turn; the ADDs read the array (16 NOPs after the
-                                       writes). For each D the first hardware-error trap must be
+(``compare=off``, self-checking)       candidates in turn, each kept in memory before its arm),
+                                       writes twelve registers x, and runs for each x ``add t2, x,
+                                       t1``, D NOPs, ``sd x, 0(a0)``, D = 0 to 23 in turn; the ADDs
+                                       read the array (16 NOPs after the writes). The attempt ends
+                                       with the disarm and a FENCE.I, whose flush squashes what ran
+                                       ahead of the disarm, so only the attempt's candidate can be
+                                       corrupt. For each D the first hardware-error trap must be
                                        the only one: the handler fails with exit code 100 + D when
                                        it is entered with ``mepc`` = its own address (a second
                                        exception before its first instruction retired), 150 + D
-                                       for ``mepc`` outside that distance's attempt code, 170 + D
-                                       for ``mtval`` neither 0 (the ADD's own exception, ``mepc``
-                                       an ``add t2, x, t1``) nor the armed register (the store's
-                                       request taken first), 130 + D for a request still pending
+                                       for ``mepc`` outside that distance's attempt code (its
+                                       disarm and FENCE.I included), 170 + D for ``mtval`` neither
+                                       0 (the ADD's own exception, ``mepc`` an ``add t2, x, t1``)
+                                       nor the attempt's candidate (the store's request taken
+                                       first), 130 + D for a request still pending
                                        (``msafestat[11]``), 200 + D when no trap came within 1,000
-                                       attempts; code 42 when no distance trapped at its ADD.
+                                       attempts; code 42 when no distance trapped at its ADD. The
+                                       handler writes the attempt's registers before its first
+                                       branch (a mispredicted path must not read the corrupt one);
+                                       a failure prints the trap registers and the candidate, a
+                                       pass the number of traps at the ADD and by the request.
 ``csr_epc_reset_s<N>``                 From the power-up state of ``+verilator+seed+N``, the first
 (co-simulated)                         CSR reads of the program are ``sepc`` and ``mepc``: bit 0 of
                                        each must read 0 (exit codes 1, 2). The co-simulation
@@ -1576,6 +1653,34 @@ limit of the runner on the loaded machine):
   program cannot match because the disarm cleared ``msafeinjx``'s register field); a scratch build of the Management testbench with debug print
   statements (other power-up values) failed on the fault-latency monitor ("fault output 1 not
   raised 16 cycles after the detection of source 8"), and a second such build passed.
+* ``safety_rf_store_dist``, the program mended (this revision): the previous program, run on
+  this revision's Application testbench with the arguments of its list line, fails with exit
+  code 152 as listed. The armed register is now the candidate the program keeps in memory (the
+  disarm clears ``msafeinjx``'s register field), and each attempt ends with a FENCE.I after
+  the disarm, so that nothing that executed ahead of the disarm with the injection still armed
+  retires; the traps of the dispatcher the previous program counted as strays no longer occur
+  and would fail it (code 150 + D). A first version of this program, whose handler printed its
+  counts through ``elm_puts`` at the end, failed in Management with exit code 168: a trace of
+  a scratch testbench copy with print statements showed, after an ADD's exception for the
+  corrupt ``s2`` (physical register 29, still mapped to ``s2``: the free list never gave it
+  out again), the handler's ``beq s0, t4, all_done`` mispredicted into ``elm_puts``, whose
+  prologue ``sd s2, 16(sp)`` read the corrupt register on the wrong path; its request stayed
+  after the branch's squash and was taken in the handler (``mtval`` 0x1d), the behaviour
+  ``doc/known_issues.rst`` lists for a reader squashed by a branch misprediction. The handler
+  now writes the attempt's registers before its first branch. With that,
+  ``run_tests.py --top-only --cfg CFG --filter safety_`` passes all eleven tests in the
+  Application configuration, ``safety_rf_store_dist`` with 24 traps (13 at the ADD, 11 by the
+  store's request; 156,161 cycles), and all eleven in Management, ``safety_rf_store_dist``
+  with 24 traps (19 at the ADD, 5 by the store's request; 182,152 cycles). ``make lint``
+  passes.
+  Planted bug (deliberate test bug, a scratch copy of the tree, never in the product):
+  ``elm_safety``'s ``hw_err_drop = hw_err_vld_q && hw_err_uop_q && flush_i`` ->
+  ``hw_err_drop = 1'b0`` (a register read's request outlives the flush that squashes its
+  reader), with the unit's ``a_hw_err_flushed`` removed so that the program is what reports:
+  on that tree's Management testbench with the list line's arguments the program fails with
+  exit code 106 (distance 6: the handler entered a second time with
+  ``mepc`` its own address, ``mtval`` 0x1e, the attempt's candidate: the store's request that
+  the ADD's trap should have dropped).
 * ``csr_epc_reset_s1``, ``_s2``, ``_s4``, ``_s7`` on that merge (Management): pass.
 * ``csr_epc_reset`` with ``+verilator+seed+1`` to ``+12`` (Management, same RTL, the
   co-simulation comparing every bit): seeds 1, 4, 5, 9, 12 fail with "CSR 141" (``sepc``
