@@ -875,6 +875,11 @@ Built and integrated in ``elm_core``: everything above, with these exceptions (n
   ``a_ar_prot`` and ``a_aw_prot`` and every cycle through ``a_open_listed`` and
   ``a_open_idle``. No top-level test checks ``axi_open_ids_o`` at the grant, stops the core
   clock, or injects a double-bit error into a dirty D-cache line that is then written back.
+* The commit flush in the unit bench and the registered CSR view. The bench drives ``flush_i``
+  (random flushes, the trap's flush after an acknowledge, register-file events in flush cycles)
+  and its model follows "Precise hardware-error request"; it selects the addressed CSR from
+  ``csr_view_o`` as the CSR file does. Run: ``run_tests.py --unit-only --filter safety``, 35 of
+  35 pass; the top-level ``safety_`` tests pass in both configurations.
 
 Checked:
 
