@@ -179,9 +179,11 @@ Protocol rules the L2 can rely on (the design is in ``doc/units/dcache.rst``, "S
 * Latency: 5 cycles from the request handshake to ``rsp_valid`` for a line that needs no
   write-back, at most 9 under any load traffic; a dirty line adds its write-back up to the B
   response; a refill of the same line in flight, an AMO's read-write window or a page-table
-  A/D update (on any line), or a FENCE.I clean sweep delays the snoop until it ends (a window or an A/D update
+  A/D update (on any line) delays the snoop until it ends (a window or an A/D update
   whose accesses hit ends within 8 and 10 cycles by design, not yet measured; a refill they need
-  adds its duration).
+  adds its duration); a FENCE.I clean sweep delays it by at most one step of the sweep (42
+  cycles in the Application configuration, 12 in Management: a design bound checked by an
+  assertion), not until the sweep ends.
 * A snoop that needs a write-back of dirty data waits for a write-back buffer entry for at
   most 4 cycles (``SnpWbbPrio``) while the core's evictions take entries; after that no new
   eviction takes an entry before the snoop, so when all entries are in use the snoop has one in

@@ -558,15 +558,6 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   debug print statements added (a scratch copy, so other power-up values) failed instead on
   the detection-to-output monitor ("fault output 1 not raised 16 cycles after the detection of
   source 8"), also not analysed.
-- ``rand_vm_svadu_a_snoop_pt`` (Application): random Sv39 streams with hardware A/D update and
-  snoops of the page-table lines stop the D-cache: a snoop of a page-table line stays open
-  (the next is not accepted for 2,000 cycles) and the final clean sweep does not finish. Not
-  analysed (a compare-and-set whose read misses keeps the A/D lock while it waits for its
-  refill, and a snoop accepted meanwhile waits for the lock; the refill itself is not held back
-  by the snoop, so this alone does not explain it). The same streams without snoops, and with
-  snoops of the data pages and tables at a lower rate (``rand_vm_svadu_b_snoop``), pass, and so
-  does ``_a_snoop_pt`` in the Management configuration.
-
 - ``safety_dc_bound`` (Application): no detection-to-output figure with the ROB head blocked
   is measured (``+fault_latency_blocked``: 0 of the measured events came with the head a
   waiting device load): the three divisions that delay the corrupted load's address are enough

@@ -1466,6 +1466,42 @@ interrupts taken at the FENCE.I, the co-simulation and the final image matching 
 in ``_snoop``); ``refill_err_slverr`` and ``_decerr`` with 48 access faults for 48 failed
 refills, each taken before the failed refill's last beat.
 
+Snoops during the clean sweep
+-----------------------------
+
+Rule of ``doc/units/dcache.rst``, "Clean sweep (FENCE.I)", "Snoops during the sweep": a snoop
+waits for at most one step of the sweep (``StepBound`` = 2 + MSHRs x (beats per line + 1)
+cycles: 42 in Application, 12 in Management), never for the sweep's end.
+
+- ``rand_vm_svadu_a_snoop_pt`` (top level, Application): the Sv39 stream with hardware A/D
+  update and Clean and CleanInvalidate snoops of the page-table lines. Trace of the failing run
+  (a scratch copy of the tree with print statements in ``elm_core``; same failure, same cycle):
+  the program ends and the testbench's final clean sweep starts in cycle 62,101; a Clean of the
+  page-table line 0x80010040 is accepted in that cycle and waits in SnpWait, because a snoop
+  waited for the whole sweep. The A/D lock is free and no MSHR is busy then; the sweep is not
+  stopped but slow: the 32 KiB cache's dirty lines go through the four write-back entries, each
+  up to its B under the random AXI timing, about 50 cycles per set (sets 29 to 39 between
+  cycles 63,500 and 64,000). The L2 model's next request is refused for 2,000 cycles and the
+  run aborts, which is why the sweep "does not finish". Management has fewer dirty lines per
+  set (2 ways) and its sweep ends within the 2,000 cycles.
+- ``dc_app_snoop_sweep_bound``, ``dc_mgmt_snoop_sweep_bound`` (D-cache unit bench,
+  ``dc_test_snoop_sweep_bound.svh``): every way of 32 sets (Application; 48 sets in Management)
+  dirty, B responses 60 cycles after the last W beat; during the sweep Clean snoops of an
+  absent line, a clean line and a dirty line of the last swept set, one after the other. Each
+  must be answered while the sweep runs, within 9 (``doc/integration.rst``, "Snoop channel")
+  + ``StepBound`` cycles, the dirty one also within its write-back entry, readout, AW and B
+  (+ 65 + 3 + 3 x 5 + 65); the sweep must then finish with memory equal to the reference.
+
+Run records:
+
+* ``rand_vm_svadu_a_snoop_pt`` (Application, ``run_tests.py --top-only --cfg application
+  --filter rand_vm_svadu_a_snoop_pt``): on the RTL before the rule it fails, "SNOOP:
+  SnoopClean of line 0000000080010040 not accepted within 2000 cycles (cycle 64097)" (7,294
+  snoops, 7,293 responses); with the rule it passes in 65,736 cycles: 7,763 snoops (408 hit,
+  117 dirty; the failing run had taken 7,294 when it stopped in the final sweep), the final
+  sweep finished, final image equal to Spike's, the co-simulation matching.
+* ``make lint`` and ``make elab`` pass with the rule.
+
 Random streams under Sv39
 -------------------------
 

@@ -381,8 +381,9 @@ refill is its first beat). Tag: the tag written by a refill's last beat, in ever
 Assertions (at the end of each module): one tag hit and one hit way per lookup (where the hit
 vector is formed, ``elm_dcache_dc1``) and per snoop compare, one MSHR per line, one event grant per cycle, no invalidation without its event, ``ecc_err`` only on a
 ``DcHit``, no poisoned scrub, one write-back buffer reservation and one line readout per cycle,
-the write-back buffer's event always taken, the sweep and a snoop never both in their
-line-state phase, no readout in a cycle that writes its way, no write-back through a tag that
+the write-back buffer's event always taken, the sweep (a step or its tag read) and a snoop
+never both in their line-state phase, a sweep step within ``StepBound`` cycles
+(``a_step_bound``), no readout in a cycle that writes its way, no write-back through a tag that
 failed parity, the snoop response stable until taken and never dirty without hit, no write
 merged into a poisoned line and no way both poisoned and dirty, no snoop past SnpWait while
 a hold is active and no grant with a snoop open, no ``DcHit`` to a write whose word does not
@@ -433,6 +434,36 @@ the set is looked at again until no dirty way is left. After the last set the sw
 the WBB to empty (every B response received) and raises ``clean_done_o``. The lines stay valid.
 Refills of earlier misses may complete during the sweep (their lines are clean).
 
+Snoops during the sweep. The sweep of a full cache writes back up to every line (512 in the
+Application configuration), each through one of the four WBB entries up to its B, so it lasts
+as long as the write-backs' B responses take, thousands of cycles under a slow memory; a snoop
+must not wait for all of it. Rule (``elm_dcache_clean``, ``elm_dcache_snoop``): the sweep and a
+snoop take turns at the sweep's step boundaries.
+
+* A *step* of the sweep is its tag read of a set (ClnRead, in the cycle the read is taken),
+  ClnCheck (one cycle) and, when it reserves an entry, ClnEvict up to the readout (``step_o`` is
+  ClnCheck or ClnEvict). The sweep takes the tag read of its next step only in a cycle in which no
+  snoop is in its line-state phase (``snp_busy``: leaving SnpWait, SnpTag, SnpCmp, SnpAct,
+  SnpRead); a snoop that may leave SnpWait in that cycle goes first.
+* A snoop in SnpWait waits for the sweep only while a step runs (``cln_step_i``), never for the
+  sweep's write-backs or its end. A line the sweep has already written back is clean in the tags
+  and in the WBB until its B: the snoop answers after that B, hit and dirty ("Ordering" below).
+* Bound: a step lasts at most ``StepBound`` = 2 + MSHRs x (beats per line + 1) cycles while the
+  request is held (42 in Application, 12 in Management): ClnCheck is one cycle, and the readout
+  in ClnEvict waits only for the victim readouts of MSHRs and for refill beats into their ways or
+  its own (with the request held the pipes are idle and no MSHR is allocated, so each waiting
+  cycle is one of those readouts or one beat of a refill already in flight). So a snoop waits at
+  most ``StepBound`` cycles for the sweep, on top of its other waits. Checked by ``a_step_bound``
+  (``elm_dcache_clean``) and ``a_snoop_clean_excl`` (``elm_dcache``: no snoop in its line-state
+  phase during a step or its tag read).
+* The sweep is not starved either: one snoop is open at a time, and between its SnpRead (or
+  SnpAct) and the next snoop's acceptance at least its SnpWbb/SnpRsp and the idle cycle pass,
+  in which the sweep takes its next tag read; from then the next snoop waits for that step.
+* Timing: the snoop's start condition takes ``step_o`` from the sweep's state register (one
+  gate); the sweep's tag-read condition takes the snoop's busy signal (its start condition, the
+  MSHR line compare, about 0.6 ns) as one more input ahead of the tag-port request, about 1.2 ns
+  in all.
+
 Early end. The sweep ends when ``clean_req_i`` falls before ``clean_done_o`` (the FENCE.I left
 the head: an interrupt, a bus-error interrupt, a hardware-error exception or a flush), except
 from a reservation to its readout: the cycle that reserves an entry (and marks the way clean)
@@ -460,8 +491,9 @@ way the snoop holds, and no write (drain, AMO write, SC) into that line: they an
 State      Work
 =========  ===================================================================================
 SnpWait    waits while its line is held (an open AMO window or the walker port's A/D lock on
-           the line: the snoop never splits their read-modify-write), while the clean sweep
-           runs, and while an MSHR refills the line (the refill completes and the line
+           the line: the snoop never splits their read-modify-write), while a step of the
+           clean sweep runs (one set's check and readout, "Clean sweep"), and while an MSHR
+           refills the line (the refill completes and the line
            becomes valid; no new MSHR for the line can be allocated while the snoop is open
            and the line is not held)
 SnpTag     reads the set's tags from the last pipe's copy when that pipe has no lookup; after
@@ -502,8 +534,8 @@ after its request handshake (SnpWait, SnpTag, SnpCmp, SnpAct, then ``rsp_valid``
 for a refill's tag write, one for a waiting event). Dirty data adds the wait for a write-back buffer
 entry (bound below), the readout (at most 3 cycles behind writes in flight) and the write-back up to
 its B; a write-back of the line already in the buffer adds the time to its B; a refill of the line,
-an AMO window or A/D lock on the line (bounds in "Line holds") or the clean sweep adds its own
-duration. The directed unit test measured 6 cycles for a clean or absent line, counted from the
+an AMO window or A/D lock on the line (bounds in "Line holds") adds its own duration, and a clean
+sweep at most one of its steps (``StepBound``, "Clean sweep"). The directed unit test measured 6 cycles for a clean or absent line, counted from the
 cycle the request is first valid.
 
 Ordering with the other paths to the same line:
@@ -566,8 +598,9 @@ Ordering with the other paths to the same line:
 * AMO and A/D compare-and-set: their read and write are never split by a snoop of the line
   ("Line holds").
 
-Clean sweep: a snoop accepted during the sweep waits in SnpWait until the sweep has finished
-(``clean_done_o``); the sweep does not start while a snoop is between SnpTag and SnpRead.
+Clean sweep: a snoop accepted during the sweep waits in SnpWait only while a step of the sweep
+runs, at most ``StepBound`` cycles; the sweep starts, and takes the tag read of each step, only
+while no snoop is in its line-state phase ("Clean sweep (FENCE.I)", "Snoops during the sweep").
 Safe-state entry: snoops are served as usual; a snoop that needs a write-back waits while the
 bus interface grants no new AW (quiesce), so its response may follow the release of the safe
 state; one that needs no write-back is answered. Reset: an open snoop is dropped without a
@@ -703,6 +736,9 @@ What the unit tests must show
   stores); a write in the DC2 cycle of a tag-parity drop of its way by the other pipe or the
   snoop answers ``DcConflict`` and is performed by its replay after the refetch; a drop in the
   DC3 cycle of a write into the failed way is an uncorrected event;
+* snoops during a long clean sweep (hundreds of dirty lines, late B responses): a snoop of an
+  absent, a clean and a dirty line each answered while the sweep runs, within its latency bound
+  plus one sweep step, and the sweep still finishes with memory equal to the reference;
 * snoop ordering against write-backs: a snoop of a line whose write-back (sweep ended early, or
   eviction) is still waiting for its B is answered only after that B, with
   ``dirty`` only for dirty data in the tags; two write-backs of one line reach the AXI model one

@@ -203,6 +203,7 @@ module elm_dcache
 
   // Clean sweep
   logic cln_active;
+  logic cln_step;
   logic cln_tag_rd;
   set_t cln_set;
   logic cln_reserve;
@@ -504,6 +505,7 @@ module elm_dcache
       .pipes_idle_i  (pipes_idle),
       .snp_busy_i    (snp_busy),
       .active_o      (cln_active),
+      .step_o        (cln_step),
       .look0_i       (dc_req_i[0].valid),
       .fill_last_i   (fill_last),
       .tag_rd_o      (cln_tag_rd),
@@ -539,7 +541,7 @@ module elm_dcache
       .snoop_req_i   (snoop_req_i),
       .snoop_rsp_o   (snoop_rsp_o),
       .held_i        (snp_held),
-      .cln_active_i  (cln_active),
+      .cln_step_i    (cln_step),
       .mshr_busy_i   (mshr_busy),
       .mshr_line_i   (mshr_line),
       .busy_o        (snp_busy),
@@ -773,7 +775,7 @@ module elm_dcache
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid |-> !valid[fill_set][fill_way])
   else $error("elm_dcache: refill into a valid way");
   a_snoop_clean_excl :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cln_active && snp_busy))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !((cln_step || cln_tag_rd) && snp_busy))
   else $error("elm_dcache: clean sweep and snoop act on lines at once");
   a_no_lookup_in_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cln_active && clean_req_i |-> !(|d1_vld))

@@ -7,12 +7,16 @@
 //   is lost, never written back through the bad tag) and the set is read again; then the lowest
 //   dirty valid way gets a write-back buffer entry (its line address from the tag), is marked
 //   clean and is read out into the entry like a victim, and the set is looked at again until no
-//   dirty way is left. After the last set the sweep waits for the write-back buffer to empty
-//   (every B response received) and raises clean_done_o until the request drops. A request that
-//   drops earlier ends the sweep, after the readout of a line whose entry is reserved.
-// Latency: at least two cycles per set; one readout per dirty line.
+//   dirty way is left. Snoops interleave at step boundaries: a step (tag read, ClnCheck, and
+//   ClnEvict up to the readout) starts only while no snoop is in its line-state phase, and a
+//   snoop waits only while a step runs (step_o), never for a B response. After the last set the
+//   sweep waits for the write-back buffer to empty (every B response received) and raises
+//   clean_done_o until the request drops. A request that drops earlier ends the sweep, after
+//   the readout of a line whose entry is reserved.
+// Latency: at least two cycles per set; one readout per dirty line. A step lasts at most
+//   StepBound cycles while the request is held (assertion a_step_bound).
 // Handshakes: clean_req_i/clean_done_o level handshake; a tag read is taken when no lookup on
-//   pipe 0 and no refill tag write use the port; the readout waits for rd_gnt_i.
+//   pipe 0, no refill tag write and no snoop use the port; the readout waits for rd_gnt_i.
 module elm_dcache_clean
   import elm_pkg::*;
   import elm_mem_pkg::*;
@@ -36,6 +40,7 @@ module elm_dcache_clean
     input logic pipes_idle_i,  // no lookup in AG..DC3
     input logic snp_busy_i,  // a snoop acts on lines
     output logic active_o,  // sweep under way
+    output logic step_o,  // a step on a set's lines runs (ClnCheck, ClnEvict): snoops wait
     // ---- Tag read (pipe 0's copy) ---------------------------------------------------------------
     input logic look0_i,  // pipe 0 reads its tags
     input logic fill_last_i,  // a refill writes a tag
@@ -121,8 +126,9 @@ module elm_dcache_clean
         end
       end
       ClnRead: begin
-        // A refill's tag write takes the port of its way in every copy.
-        if (!look0_i && !fill_last_i) begin
+        // A refill's tag write takes the port of its way in every copy. A snoop that starts or
+        // acts on lines goes first: the next step waits for the end of its line-state phase.
+        if (!look0_i && !fill_last_i && !snp_busy_i) begin
           tag_rd_o = 1'b1;
           state_d  = ClnCheck;
         end
@@ -175,6 +181,7 @@ module elm_dcache_clean
 
   assign clean_done_o   = (state_q == ClnDone);
   assign active_o       = (state_q != ClnIdle) && (state_q != ClnDone);
+  assign step_o         = (state_q == ClnCheck) || (state_q == ClnEvict);
   assign set_o          = set_q;
   assign reserve_way_o  = way_d;
   assign reserve_line_o = {tag_rdata_i[way_d][TagWidth-1:0], set_q};
@@ -205,6 +212,26 @@ module elm_dcache_clean
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q))
   else $error("elm_dcache_clean: unknown state");
+  // A snoop waits for the sweep only while a step runs, so a step is bounded: ClnCheck is one
+  // cycle, and the readout in ClnEvict waits only for victim readouts of MSHRs and refill beats
+  // into their ways or its own (with the request held the pipes are idle and no MSHR is
+  // allocated): each waiting cycle is a readout or a refill beat of a refill already in flight,
+  // at most NumMshrs x (LineBeats + 1), then the readout itself. Never a B response.
+  localparam int unsigned StepBound = 2 + Cfg.mshr_entries * (LineBeats + 1);
+  localparam int unsigned StepCntW = $clog2(StepBound + 2);
+  logic [StepCntW-1:0] step_cnt_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : step_count
+    if (!rst_ni) begin
+      step_cnt_q <= '0;
+    end else if (step_o && clean_req_i) begin
+      if (step_cnt_q != StepCntW'(StepBound + 1)) step_cnt_q <= step_cnt_q + 1'b1;
+    end else begin
+      step_cnt_q <= '0;
+    end
+  end
+  a_step_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_cnt_q <= StepCntW'(StepBound))
+  else $error("elm_dcache_clean: a sweep step lasted more than %0d cycles", StepBound);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,21 +1,20 @@
 // elm_dcache_snoop: snoop channel of the L1 data cache (invalidate, clean, clean-and-invalidate
 // from the inclusive cluster L2), one snoop at a time, one response per request, in order.
-//
-// Function: an accepted snoop first waits (SnpWait) while a hold is active (an AMO's read-write
-//   window or the walker port's A/D lock, elm_dcache_hold), the clean sweep runs, or an MSHR
-//   refills its line (the refill completes, then the snoop finds the line valid); from
-//   acceptance on, while no hold is active, the lookups give no allocation and no write on its
-//   line (they replay). It reads the tags of its set from the last pipe's copy (SnpTag: a
-//   free slot, or taken from the lookup after SnpSlotWait cycles), compares them (SnpCmp), and
-//   acts (SnpAct, the ordering point): ways with a tag-parity error are invalidated in the cycle
-//   of their one event, the line is invalidated or cleaned, a dirty line to be cleaned gets a
-//   write-back buffer entry (after SnpWbbPrio cycles of asking, before dirty victims) and is
-//   read out into it (SnpRead), and an invalidating snoop pulses snoop_inv_o. The response
-//   waits until no write-back buffer entry holds the line (SnpWbb: its own write-back, one found
-//   there, a sweep's write-back of a line still valid), so it follows every such B. A line that
-//   an entry held at any time from the cycle after the acceptance answers dirty, also when that
-//   entry got its B while the snoop waited; SLVERR or DECERR on one of them gives
-//   SnoopRespError. The response is held until the L2 takes it (SnpRsp).
+// Function: an accepted snoop first waits (SnpWait) while a hold is active (AMO window or A/D
+//   lock, elm_dcache_hold), a step of the clean sweep runs (one set's check and readout; the
+//   sweep lets a waiting snoop go first at its next step), or an MSHR refills its line (then the
+//   snoop finds the line valid); from acceptance on, while no hold is active, the lookups give
+//   no allocation and no write on its line (they replay). It reads the tags of its set from the
+//   last pipe's copy (SnpTag: a free slot, or taken from the lookup after SnpSlotWait cycles),
+//   compares them (SnpCmp), and acts (SnpAct, the ordering point): ways with a tag-parity error
+//   are invalidated in the cycle of their one event, the line is invalidated or cleaned, a dirty
+//   line to be cleaned gets a write-back buffer entry (after SnpWbbPrio cycles of asking, before
+//   dirty victims) and is read out into it (SnpRead), and an invalidating snoop pulses
+//   snoop_inv_o. The response waits until no write-back buffer entry holds the line (SnpWbb: its
+//   own write-back, one found there, a sweep's write-back of a line still valid), so it follows
+//   every such B. A line that an entry held at any time from the cycle after the acceptance
+//   answers dirty, also when that entry got its B while the snoop waited; SLVERR or DECERR on
+//   one of them gives SnoopRespError. The response is held until the L2 takes it (SnpRsp).
 // Latency: with no wait, response valid 5 cycles after the request handshake for a line that
 //   needs no write-back (accept, wait, tag, compare, act), plus SnpSlotWait under a busy pipe.
 // Handshakes: snoop request and response valid/ready; req_ready low during and right after reset.
@@ -46,7 +45,7 @@ module elm_dcache_snoop
     output snoop_rsp_t snoop_rsp_o,  // request ready, response
     // ---- Conditions to start --------------------------------------------------------------------
     input logic held_i,  // a hold is active: wait
-    input logic cln_active_i,  // the clean sweep runs
+    input logic cln_step_i,  // a step of the clean sweep runs (not its whole duration)
     input logic [NumMshrs-1:0] mshr_busy_i,  // MSHR holds a line
     input logic [NumMshrs-1:0][LineW-1:0] mshr_line_i,  // its line
     output logic busy_o,  // line-state phase
@@ -154,7 +153,7 @@ module elm_dcache_snoop
     for (int unsigned m = 0; m < NumMshrs; m++) begin
       refilling |= mshr_busy_i[m] && (mshr_line_i[m] == line_q);
     end
-    go = (state_q == SnpWait) && !held_i && !cln_active_i && !refilling;
+    go = (state_q == SnpWait) && !held_i && !cln_step_i && !refilling;
     for (int unsigned e = 0; e < NumWbb; e++) begin
       wbb_match[e] = wbb_busy_i[e] && (wbb_line_i[e] == line_q);
     end

@@ -4,7 +4,7 @@
 // Plusargs: +test=random|directed|stream|poison_write|amo_snoop, or a test of an open defect case
 //   (one per file, dc_test_<test>.svh, included at the end: ad_drain, clean_abort_snoop,
 //   wbb_order, tag_drop_drain, snoop_tag_wait, snoop_evict_bound, ad_evict, poison_flip,
-//   snoop_wb_hold, ad_snoop),
+//   snoop_wb_hold, ad_snoop, snoop_sweep_bound),
 //   +seed=N (stimulus, latencies, faults),
 //   +cycles=N (random traffic length), +resets=N (resets in the middle of traffic),
 //   +flips=N (single-bit data faults injected during random traffic), +lat=N (largest AXI
@@ -543,7 +543,8 @@ module tb_elm_dcache_env #(
     t0 = now;
     clean_on = 1'b1;
     if (snoop_in_clean) begin
-      // a snoop during the sweep waits for its end (doc/units/dcache.rst, Snoops)
+      // a snoop during the sweep waits for at most one step of it (doc/units/dcache.rst,
+      // Clean sweep)
       snp.directed = 1'b1;
       snp.start(elm_bus_pkg::SnoopCleanInvalidate, gen.pool_line(
                 rng.below(gen.num_tags), gen.sets[rng.below(gen.num_sets)]) >> 6);
@@ -1582,6 +1583,7 @@ module tb_elm_dcache_env #(
   `include "dc_test_snoop_evict_bound.svh"
   `include "dc_test_snoop_wb_hold.svh"
   `include "dc_test_ad_snoop.svh"
+  `include "dc_test_snoop_sweep_bound.svh"
 
 
   initial begin
@@ -1604,6 +1606,7 @@ module tb_elm_dcache_env #(
       "ad_snoop": test_ad_snoop();
       "snoop_evict_bound": test_snoop_evict_bound();
       "snoop_wb_hold": test_snoop_wb_hold();
+      "snoop_sweep_bound": test_snoop_sweep_bound();
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase
     sb.report("end");
