@@ -1500,6 +1500,20 @@ Run records:
   snoops, 7,293 responses); with the rule it passes in 65,736 cycles: 7,763 snoops (408 hit,
   117 dirty; the failing run had taken 7,294 when it stopped in the final sweep), the final
   sweep finished, final image equal to Spike's, the co-simulation matching.
+* ``dc_app_snoop_sweep_bound``, ``dc_mgmt_snoop_sweep_bound`` (``run_tests.py --unit-only
+  --filter snoop_sweep_bound``): on the RTL before the rule (a copy of the tree with this
+  bench) both fail on their first snoop, "snoop Clean of the absent line
+  00000000830c0a00 answered 4488 cycles after its request during the clean sweep, bound 51
+  (one sweep step 42)" (Management: 1688 cycles, bound 21); with the rule both pass: the
+  absent, clean and dirty lines answered in 7, 6 and 76 cycles (bounds 51, 51, 199;
+  Management 21, 21, 169) while the sweep ran, the sweep done after 4,505 cycles and 256
+  write-backs (Management 1,705 and 96), memory equal to the reference.
+* With the rule, the D-cache unit bench (``--unit-only --filter dc_``, 41 tests) passes; at the
+  top level ``snoop_random``, ``snoop_lrsc``, ``snoop_lrsc_cause``, ``rand_vm_svadu_a``,
+  ``rand_vm_svadu_b_snoop``, ``race_sfence_ad``, ``fencei_irq_sweep`` and
+  ``fencei_irq_sweep_snoop`` pass in Application (``_snoop``: 1,539 snoops, 40 interrupts at
+  the FENCE.I, co-simulation and final image matching), and ``snoop_random``, ``snoop_lrsc``,
+  the three ``rand_vm_svadu`` lines and ``fencei_irq_sweep_snoop`` in Management.
 * ``make lint`` and ``make elab`` pass with the rule.
 
 Random streams under Sv39
