@@ -1516,6 +1516,20 @@ Run records:
   the three ``rand_vm_svadu`` lines and ``fencei_irq_sweep_snoop`` in Management.
 * ``make lint`` and ``make elab`` pass with the rule.
 
+Planted bug for ``a_step_bound`` (a deliberate test bug, applied to a scratch copy of the tree
+with the rule, never to the product; Application):
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_dcache``, readout request of the sweep: ``.cln_rd_req_i   ``unit:dc_app_snoop_sweep_bound``:
+(cln_rd_req),`` -> ``.cln_rd_req_i (cln_rd_req && ((wbb_busy &  ``a_step_bound`` ("a sweep step
+~(NumWbb'(1) << cln_rd_wbb)) == '0)),`` (the readout waits for  lasted more than 42 cycles")
+the B of every other write-back in the buffer)                  before any snoop check
+==============================================================  ===============================
+
+Not run: a planted copy for the extended ``a_snoop_clean_excl``.
+
 Random streams under Sv39
 -------------------------
 
