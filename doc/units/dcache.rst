@@ -493,9 +493,8 @@ State      Work
 SnpWait    waits while its line is held (an open AMO window or the walker port's A/D lock on
            the line: the snoop never splits their read-modify-write), while a step of the
            clean sweep runs (one set's check and readout, "Clean sweep"), and while an MSHR
-           refills the line (the refill completes and the line
-           becomes valid; no new MSHR for the line can be allocated while the snoop is open
-           and the line is not held)
+           refills the line (the refill completes and the line becomes valid; no new MSHR for
+           the line can be allocated while the snoop is open and the line is not held)
 SnpTag     reads the set's tags from the last pipe's copy when that pipe has no lookup; after
            ``SnpSlotWait`` (2) cycles it takes the port from the lookup, which replays; a
            refill's tag write goes first
@@ -535,8 +534,8 @@ for a refill's tag write, one for a waiting event). Dirty data adds the wait for
 entry (bound below), the readout (at most 3 cycles behind writes in flight) and the write-back up to
 its B; a write-back of the line already in the buffer adds the time to its B; a refill of the line,
 an AMO window or A/D lock on the line (bounds in "Line holds") adds its own duration, and a clean
-sweep at most one of its steps (``StepBound``, "Clean sweep"). The directed unit test measured 6 cycles for a clean or absent line, counted from the
-cycle the request is first valid.
+sweep at most one of its steps (``StepBound``, "Clean sweep"). The directed unit test measured 6
+cycles for a clean or absent line, counted from the cycle the request is first valid.
 
 Ordering with the other paths to the same line:
 
