@@ -1513,7 +1513,9 @@ Run records:
   ``rand_vm_svadu_b_snoop``, ``race_sfence_ad``, ``fencei_irq_sweep`` and
   ``fencei_irq_sweep_snoop`` pass in Application (``_snoop``: 1,539 snoops, 40 interrupts at
   the FENCE.I, co-simulation and final image matching), and ``snoop_random``, ``snoop_lrsc``,
-  the three ``rand_vm_svadu`` lines and ``fencei_irq_sweep_snoop`` in Management.
+  the three ``rand_vm_svadu`` lines, ``fencei_irq_sweep``, ``fencei_irq_sweep_snoop``,
+  ``snoop_evict``, ``snoop_sq``, ``snoop_load_order``, ``race_snoop_refill`` and
+  ``race_snoop_refill_agent`` in Management.
 * ``make lint`` and ``make elab`` pass with the rule.
 
 Planted bug for ``a_step_bound`` (a deliberate test bug, applied to a scratch copy of the tree

@@ -59,7 +59,7 @@ task automatic test_snoop_sweep_bound();
   n_case = 0;
   for (int i = 0; i < 3; i++) begin
     u64 t0;
-    int unsigned lat;
+    int unsigned lat_c;
     bit during;
     bound = SnpLatLoaded + SweepStep;
     if (dirty_line[i]) bound += SwWbHold + SnpReadout + (NumWbb - 1) * SwWbSend + SwWbHold;
@@ -71,19 +71,19 @@ task automatic test_snoop_sweep_bound();
       step();
       if (now - t0 > 50000) sb.fail("snoop during the clean sweep not answered");
     end
-    lat = int'(now - t0);
+    lat_c  = int'(now - t0);
     during = u_dut.cln_active && (clean_done_cycles == 0);
     $display(
         "[%0d] snoop Clean of the %s %h during the clean sweep: hit %b dirty %b after %0d cycles (bound %0d), sweep still running %b, %0d write-backs of the sweep so far",
-        now, what[i], lines[i] << 6, snp.last_rsp.hit, snp.last_rsp.dirty, lat, bound, during,
+        now, what[i], lines[i] << 6, snp.last_rsp.hit, snp.last_rsp.dirty, lat_c, bound, during,
         sb.writebacks - wb0);
     if (during) n_case++;
-    if (lat > int'(bound)) begin
+    if (lat_c > int'(bound)) begin
       sb.fail($sformatf(
               "snoop Clean of the %s %h answered %0d cycles after its request during the clean sweep, bound %0d (one sweep step %0d)",
               what[i],
               lines[i] << 6,
-              lat,
+              lat_c,
               bound,
               SweepStep
               ));
