@@ -541,15 +541,6 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
-- ``rand_vm_svadu_a_snoop_pt`` (Application): random Sv39 streams with hardware A/D update and
-  snoops of the page-table lines stop the D-cache: a snoop of a page-table line stays open
-  (the next is not accepted for 2,000 cycles) and the final clean sweep does not finish. Not
-  analysed (a compare-and-set whose read misses keeps the A/D lock while it waits for its
-  refill, and a snoop accepted meanwhile waits for the lock; the refill itself is not held back
-  by the snoop, so this alone does not explain it). The same streams without snoops, and with
-  snoops of the data pages and tables at a lower rate (``rand_vm_svadu_b_snoop``), pass, and so
-  does ``_a_snoop_pt`` in the Management configuration.
-
 - ``bench_stream`` (Application): the missed streaming target below. ``fault_lost_walk``
   (Management), listed before, passes since loads park in the LQ on a data micro-TLB miss
   (``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss"): the head load no longer

@@ -1535,6 +1535,72 @@ interrupts taken at the FENCE.I, the co-simulation and the final image matching 
 in ``_snoop``); ``refill_err_slverr`` and ``_decerr`` with 48 access faults for 48 failed
 refills, each taken before the failed refill's last beat.
 
+Snoops during the clean sweep
+-----------------------------
+
+Rule of ``doc/units/dcache.rst``, "Clean sweep (FENCE.I)", "Snoops during the sweep": a snoop
+waits for at most one step of the sweep (``StepBound`` = 2 + MSHRs x (beats per line + 1)
+cycles: 42 in Application, 12 in Management), never for the sweep's end.
+
+- ``rand_vm_svadu_a_snoop_pt`` (top level, Application): the Sv39 stream with hardware A/D
+  update and Clean and CleanInvalidate snoops of the page-table lines. Trace of the failing run
+  (a scratch copy of the tree with print statements in ``elm_core``; same failure, same cycle):
+  the program ends and the testbench's final clean sweep starts in cycle 62,101; a Clean of the
+  page-table line 0x80010040 is accepted in that cycle and waits in SnpWait, because a snoop
+  waited for the whole sweep. The A/D lock is free and no MSHR is busy then; the sweep is not
+  stopped but slow: the 32 KiB cache's dirty lines go through the four write-back entries, each
+  up to its B under the random AXI timing, about 50 cycles per set (sets 29 to 39 between
+  cycles 63,500 and 64,000). The L2 model's next request is refused for 2,000 cycles and the
+  run aborts, which is why the sweep "does not finish". Management has fewer dirty lines per
+  set (2 ways) and its sweep ends within the 2,000 cycles.
+- ``dc_app_snoop_sweep_bound``, ``dc_mgmt_snoop_sweep_bound`` (D-cache unit bench,
+  ``dc_test_snoop_sweep_bound.svh``): every way of 32 sets (Application; 48 sets in Management)
+  dirty, B responses 60 cycles after the last W beat; during the sweep Clean snoops of an
+  absent line, a clean line and a dirty line of the last swept set, one after the other. Each
+  must be answered while the sweep runs, within 9 (``doc/integration.rst``, "Snoop channel")
+  + ``StepBound`` cycles, the dirty one also within its write-back entry, readout, AW and B
+  (+ 65 + 3 + 3 x 5 + 65); the sweep must then finish with memory equal to the reference.
+
+Run records:
+
+* ``rand_vm_svadu_a_snoop_pt`` (Application, ``run_tests.py --top-only --cfg application
+  --filter rand_vm_svadu_a_snoop_pt``): on the RTL before the rule it fails, "SNOOP:
+  SnoopClean of line 0000000080010040 not accepted within 2000 cycles (cycle 64097)" (7,294
+  snoops, 7,293 responses); with the rule it passes in 65,736 cycles: 7,763 snoops (408 hit,
+  117 dirty; the failing run had taken 7,294 when it stopped in the final sweep), the final
+  sweep finished, final image equal to Spike's, the co-simulation matching.
+* ``dc_app_snoop_sweep_bound``, ``dc_mgmt_snoop_sweep_bound`` (``run_tests.py --unit-only
+  --filter snoop_sweep_bound``): on the RTL before the rule (a copy of the tree with this
+  bench) both fail on their first snoop, "snoop Clean of the absent line
+  00000000830c0a00 answered 4488 cycles after its request during the clean sweep, bound 51
+  (one sweep step 42)" (Management: 1688 cycles, bound 21); with the rule both pass: the
+  absent, clean and dirty lines answered in 7, 6 and 76 cycles (bounds 51, 51, 199;
+  Management 21, 21, 169) while the sweep ran, the sweep done after 4,505 cycles and 256
+  write-backs (Management 1,705 and 96), memory equal to the reference.
+* With the rule, the D-cache unit bench (``--unit-only --filter dc_``, 41 tests) passes; at the
+  top level ``snoop_random``, ``snoop_lrsc``, ``snoop_lrsc_cause``, ``rand_vm_svadu_a``,
+  ``rand_vm_svadu_b_snoop``, ``race_sfence_ad``, ``fencei_irq_sweep`` and
+  ``fencei_irq_sweep_snoop`` pass in Application (``_snoop``: 1,539 snoops, 40 interrupts at
+  the FENCE.I, co-simulation and final image matching), and ``snoop_random``, ``snoop_lrsc``,
+  the three ``rand_vm_svadu`` lines, ``fencei_irq_sweep``, ``fencei_irq_sweep_snoop``,
+  ``snoop_evict``, ``snoop_sq``, ``snoop_load_order``, ``race_snoop_refill`` and
+  ``race_snoop_refill_agent`` in Management.
+* ``make lint`` and ``make elab`` pass with the rule.
+
+Planted bug for ``a_step_bound`` (a deliberate test bug, applied to a scratch copy of the tree
+with the rule, never to the product; Application):
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_dcache``, readout request of the sweep: ``.cln_rd_req_i   ``unit:dc_app_snoop_sweep_bound``:
+(cln_rd_req),`` -> ``.cln_rd_req_i (cln_rd_req && ((wbb_busy &  ``a_step_bound`` ("a sweep step
+~(NumWbb'(1) << cln_rd_wbb)) == '0)),`` (the readout waits for  lasted more than 42 cycles")
+the B of every other write-back in the buffer)                  before any snoop check
+==============================================================  ===============================
+
+Not run: a planted copy for the extended ``a_snoop_clean_excl``.
+
 Random streams under Sv39
 -------------------------
 

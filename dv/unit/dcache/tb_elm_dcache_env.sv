@@ -4,7 +4,7 @@
 // Plusargs: +test=random|directed|stream|poison_write|amo_snoop, or a directed case
 //   (one per file, dc_test_<test>.svh, included at the end: ad_drain, clean_abort_snoop,
 //   wbb_order, tag_drop_drain, snoop_tag_wait, snoop_evict_bound, ad_evict, poison_flip,
-//   snoop_wb_hold, ad_snoop, clean_refill, lock_refill_snoop),
+//   snoop_wb_hold, ad_snoop, clean_refill, lock_refill_snoop, snoop_sweep_bound),
 //   +seed=N (stimulus, latencies, faults),
 //   +cycles=N (random traffic length), +resets=N (resets in the middle of traffic),
 //   +flips=N (single-bit data faults injected during random traffic), +lat=N (largest AXI
@@ -543,7 +543,8 @@ module tb_elm_dcache_env #(
     t0 = now;
     clean_on = 1'b1;
     if (snoop_in_clean) begin
-      // a snoop during the sweep waits for its end (doc/units/dcache.rst, Snoops)
+      // a snoop during the sweep waits for at most one step of it (doc/units/dcache.rst,
+      // Clean sweep)
       snp.directed = 1'b1;
       snp.start(elm_bus_pkg::SnoopCleanInvalidate, gen.pool_line(
                 rng.below(gen.num_tags), gen.sets[rng.below(gen.num_sets)]) >> 6);
@@ -1584,6 +1585,7 @@ module tb_elm_dcache_env #(
   `include "dc_test_ad_snoop.svh"
   `include "dc_test_clean_refill.svh"
   `include "dc_test_lock_refill_snoop.svh"
+  `include "dc_test_snoop_sweep_bound.svh"
 
 
   initial begin
@@ -1608,6 +1610,7 @@ module tb_elm_dcache_env #(
       "snoop_wb_hold": test_snoop_wb_hold();
       "clean_refill": test_clean_refill();
       "lock_refill_snoop": test_lock_refill_snoop();
+      "snoop_sweep_bound": test_snoop_sweep_bound();
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase
     sb.report("end");
