@@ -16,8 +16,8 @@ Files
 File                     Contents
 =======================  ==================================================================
 ``elm_biu_pkg.sv``       timeout event type, ID-table entry states
-``elm_biu.sv``           top: register slices, ID selection, AR/AW arbitration, drain bound,
-                         idle, port and master assertions
+``elm_biu.sv``           top: register slices, ID selection, AR/AW arbitration with
+                         registered grants, drain bound, idle, port and master assertions
 ``elm_biu_table.sv``     ID table (one entry per external ID), local-ID busy bits, response
                          timers, expiry selection, timeout event
 ``elm_biu_resp.sv``      R and B routing, error-response generation, discard of late
@@ -78,7 +78,7 @@ next delivered B; ``elm_core`` reports the write-back port's to the safety unit.
 AxPROT
 ------
 
-The unit sets AxPROT of every AR and AW it grants, in the grant cycle, as it writes the request
+The unit sets AxPROT of every AR and AW it grants, in the accept cycle, as it writes the request
 into the master's register slice; the requesters' own AxPROT fields are not used. One rule for
 every path:
 
@@ -89,13 +89,13 @@ Bit        Meaning (AXI4)       Value
 [1]        non-secure           ``BiuProtNonSecure`` = 1 for every transaction: the core has
                                 no secure state, so every access is non-secure
 [0]        privileged           ports in ``PrivPorts`` (device loads and stores): ``priv_i``
-                                in the grant cycle; every other port: 1
+                                in the accept cycle; every other port: 1
 =========  ===================  ==========================================================
 
 Why. A device access is one access of one instruction, performed only at the ROB head, and
 takes that access's privilege: ``elm_core`` drives ``priv_i`` from the effective data privilege
 (``mstatus.MPRV`` and ``MPP`` applied; 1 for S and M, 0 for U), which cannot change while the
-instruction waits at the head, so the value in the grant cycle is the access's. The other ports
+instruction waits at the head, so the value in the accept cycle is the access's. The other ports
 move whole cache lines (I-cache and D-cache refills, write-backs, FENCE.I and snoop
 write-backs, page-table walker reads that miss in the D-cache): a cached line serves later
 accesses of every privilege, each of which is checked inside the core (PMP, page permissions)
@@ -114,9 +114,10 @@ bits on the master are zero. Reads and writes share the one pool: an external ID
 most one transaction, read or write, so every outstanding transaction has its own ID and the
 slave may return responses in any order.
 
-* A free-ID bit vector (an entry of the ID table in state ``Free``) feeds two priority encoders:
-  the lowest free ID goes to the AR grant, the highest free ID to the AW grant, so a read and a
-  write can be allocated in the same cycle. There is no search over the table.
+* A free-ID bit vector (an entry of the ID table in state ``Free`` and not being allocated in
+  this cycle's accept, below) feeds two priority encoders: the lowest free ID goes to the AR
+  grant, the highest free ID to the AW grant, so a read and a write can be allocated in the same
+  cycle. There is no search over the table.
 * The table holds, per external ID: state, read/write, port, local ID, AxADDR (56 bits, for the
   timeout event and the write-error address), beats still owed to the requester, burst
   started, write data complete, final response arrived, late response seen, and the 16-bit
@@ -134,11 +135,49 @@ Arbitration and routing
 -----------------------
 
 * AR and AW each have a round-robin arbiter (``elm_rr_arb``) over the ports whose request is
-  eligible (valid, local ID not busy, an ID available, the output slice and for AW the
-  W-order FIFO ready). A grant is always accepted, so the grant is the port's ready. Ready
-  depends on valid (allowed by AXI4); valid never depends on ready.
+  eligible (valid, not being accepted in this cycle, local ID not busy, an ID available, room
+  in the output slice and for AW in the W-order FIFO). The grant is registered (below): the
+  port's ``ARREADY``/``AWREADY`` is the grant flop, so no port ready depends on the same
+  cycle's request, and valid never depends on ready.
 * The granted request goes out with the external ID in place of the local ID; all other
   fields pass unchanged.
+
+Registered grants
+-----------------
+
+An AR or AW is handled in two cycles. In the *grant cycle* the unit checks the port's request
+(valid, local ID against the busy bits), chooses the external ID and arbitrates; the result is
+stored in flops: per channel the one-hot accepted port, its index and the chosen external ID.
+In the *accept cycle*, the next one, ``ARREADY``/``AWREADY`` of that port is high (the AXI4
+handshake), and the request, taken from the port in that cycle, is written into the master's
+register slice with its external ID and AxPROT and allocated in the ID table (timer started,
+busy bit set, for a write the W-order FIFO pushed). The decision of the grant cycle still holds
+in the accept cycle:
+
+* The request is the same: AXI4 keeps a valid request and its payload until ready, and ready
+  was low in the grant cycle, because a port being accepted is not eligible in that cycle (its
+  next request is not on the port yet).
+* The external ID is still free: an entry leaves ``Free`` only by allocation, and the IDs of
+  the accept in progress are masked out of the next grant cycle's free vector; the write
+  reservation counts a write being accepted as holding its ID.
+* The local ID is still not busy: busy bits of a (port, direction) change by allocation only
+  through that port's own accept, during which the port is not granted; bits that clear in the
+  grant cycle are seen one cycle later (a request waits one cycle more).
+* There is room: the AR and AW slices have three entries, and a grant needs the slice's count
+  plus the accept in progress to be below three, whatever the master takes in between, so the
+  master channel still takes one request per cycle. The W-order FIFO is checked the same way.
+
+Added latency: one cycle on AR and AW. A port's ``ARREADY``/``AWREADY`` comes at the earliest
+one cycle after its valid (before: in the same cycle), and the request reaches the master's
+valid two cycles after the port's valid (before: one). Each port can hand over one AR and one
+AW every other cycle (a port is not granted in its accept cycle); the master AR and AW
+channels still carry one request per cycle from different ports. The requesters' requests
+carry a 64-byte line (four beats) each, or one device access performed at the ROB head, so a
+port's data channel, not its request rate, bounds its throughput. W, R and B have no added
+latency; W beats are accepted from the cycle after the AW's accept, as before from the cycle
+after the AW handshake. ``quiesce_i`` stops grants; a request granted in the cycle before
+``quiesce_i`` rises is still accepted and drains like any other open transaction, and
+``idle_o`` is low during an accept.
 * R and B: the head of the input slice is looked up by its ID. A beat for an ``Active`` entry of
   the right direction is presented to that entry's port with the local ID restored; the
   slave's ``RRESP``/``BRESP`` (OKAY, SLVERR, DECERR) pass unchanged. The entry is freed when
@@ -226,7 +265,8 @@ as if its timer had run out, one per cycle, lowest ID first, also with the timer
 reports a timeout event, is answered with SLVERR and is quarantined. These are the abandoned
 transactions. With a timer set below the bound, the entries time out earlier on their own.
 
-``idle_o`` is high when no entry is ``Active`` or ``Answer``: every ID is free or abandoned.
+``idle_o`` is high when no entry is ``Active`` or ``Answer`` and no AR or AW is in its accept
+cycle: every ID is free or abandoned.
 So the safe-state grant needs no late response: a response for an abandoned ID that arrives
 later, also during the safe state, is accepted and discarded and frees the ID; it never
 reaches a requester and never matches a reused ID, because a quarantined ID is not allocated
@@ -257,17 +297,23 @@ complete before the answer.
 Back-pressure and register slices
 ---------------------------------
 
-All five master channels pass through two-entry register slices (``elm_fifo`` of depth 2: full
-throughput, valid and ready both from flops). Every master output is a flop, and every master
-input ends in a slice or a timer reset. Port ready signals (``ARREADY``, ``AWREADY``,
-``WREADY``) depend on the port's own valid and on flops; port ``RVALID``/``BVALID`` depend only
-on flops. No path goes from a ready back to a valid, so there is no combinational loop.
+All five master channels pass through register slices (``elm_fifo``, valid and ready both
+from flops): two entries on W, R and B (full throughput), three on AR and AW (full throughput
+with the room check one cycle before the accept, "Registered grants"). Every master output is
+a flop, and every master input ends in a slice or a timer reset. Every port output comes from
+flops only: ``ARREADY``/``AWREADY`` are the registered grants, ``WREADY`` comes from the W-order
+head, the entry state and the slice and fill-FIFO counts, ``RVALID``/``BVALID`` and their
+payloads from the response slices and the table. No input reaches an output without a flop
+(no pass-through path), and no path goes from a ready back to a valid, so there is no
+combinational loop.
 
 Timing inside 2.5 ns (estimates from the planning figures, not measured)
 ------------------------------------------------------------------------
 
-* AR/AW grant: local-ID busy lookup (16:1 mux) -> eligibility -> round-robin (two 4-bit scans)
-  -> ready and slice write: about 10 gate levels.
+* AR/AW grant: port valid and local ID -> busy lookup (16:1 mux) -> eligibility (for AR also
+  through the AW eligibility of the write reservation) -> round-robin (two 4-bit scans) ->
+  grant flops: about 12 gate levels from an input, inside the input's half of the period.
+  Accept: grant index flops -> 4:1 request mux -> slice write, table allocation.
 * Response routing: slice head ID -> table lookup (16:1 mux of state, port, local ID) ->
   port valid; requester ready -> slice pop and entry update: about 12 gate levels.
 * Expiry: 16-bit compare (under the 1.1 ns of a 32-bit add), ORed with the registered drain
@@ -291,7 +337,10 @@ master: AxPROT of every AR and AW is the rule's value for the port of its entry 
 [1] always, bit [0] for the ports outside ``PrivPorts``); every ID open on the master (shadow
 tracker) is set in ``open_ids_o``, and while ``idle_o`` is high ``open_ids_o`` holds only
 quarantined IDs. Inside:
-one-hot AR and AW grants, at most one port valid per response channel, allocation only into a
+one-hot AR and AW grants; registered grants: the accepted request still valid on its port, one
+port per accept, no grant to a port in its accept cycle, room in the slice and the W-order
+FIFO at the accept, distinct IDs for a read and a write granted together; at most one port
+valid per response channel, allocation only into a
 free entry and never onto a busy local ID, response events only for entries in the matching
 state, busy bit set for every entry that owes its requester a response, and a shadow tracker
 on the master showing that no external ID ever has two transactions open. W sequencing: the

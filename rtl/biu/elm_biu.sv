@@ -1,21 +1,20 @@
 // elm_biu: bus interface unit, the core's one AXI4 master shared by NumPorts requesters.
 //
 // Function: each port is an AXI4 slave port with its own local IDs. Every request gets a free
-//   external ID (lowest free to AR, highest free to AW, so both can be allocated in a cycle);
-//   AR and AW are arbitrated round-robin among the eligible ports; W bursts follow AW order
-//   (elm_biu_wseq, which also completes a timed-out write's burst with fill beats on the
-//   master); R and B are routed back by ID with the local ID restored
-//   (elm_biu_resp). Per-ID timers answer a requester with SLVERR when the slave does not respond
-//   within timeout_i cycles and quarantine the ID until its late response (elm_biu_table). While
-//   quiesced (safe state) the unit grants nothing new and, after BiuDrainCycles, abandons every
-//   transaction still waiting for the slave the same way; idle_o then ignores abandoned IDs and
-//   open_ids_o lists the IDs open on the master. AxPROT is set at the grant by one rule
-//   (doc/units/biu.rst): instruction by port, non-secure, privilege priv_i or 1 by port.
-// Latency: port request to master valid two cycles (grant, then register slice); master response
-//   to port valid two cycles (slice, then lookup). Full throughput on every channel.
-// Handshakes: AXI4 valid/ready on every port and on the master. Port ARREADY/AWREADY depend on
-//   the port's valid and on flops, WREADY and every port RVALID/BVALID on flops only; every
-//   master output is a flop (two-entry register slices). No ready-to-valid path.
+//   external ID (lowest free to AR, highest free to AW); AR and AW are arbitrated round-robin
+//   among the eligible ports and the grant is registered; W bursts follow AW order
+//   (elm_biu_wseq, with fill beats for a timed-out write); R and B are routed back by ID with
+//   the local ID restored (elm_biu_resp). Per-ID timers answer a requester with SLVERR when the
+//   slave does not respond within timeout_i cycles and quarantine the ID until its late response
+//   (elm_biu_table). While quiesced the unit grants nothing new and, after BiuDrainCycles,
+//   abandons every transaction still waiting for the slave; idle_o then ignores abandoned IDs.
+//   AxPROT is set at the accept by one rule (doc/units/biu.rst).
+// Latency: port AR/AW valid to its ready one cycle (registered grant), to master valid two
+//   (accept into the slice); master response to port valid two cycles (slice, then lookup).
+//   Master channels one transfer per cycle; each port one AR and one AW every other cycle.
+// Handshakes: AXI4 valid/ready on every port and on the master. Every port output comes from
+//   flops (ARREADY/AWREADY are the registered grants), every master output is a flop (register
+//   slices): no path from an input to an output, no ready-to-valid path.
 // Ordering: transactions with one local ID are serialized (busy bits), so a requester sees its
 //   per-ID order; responses of different IDs return in any order.
 module elm_biu #(
@@ -71,7 +70,13 @@ module elm_biu #(
   localparam int unsigned NumLids = 2 ** AxiIdWidth;  // local IDs per direction and port
   localparam int unsigned SliceDepth = 2;  // register slice: full throughput, no through path
   localparam int unsigned SliceCountWidth = $clog2(SliceDepth + 1);
+  // AR and AW slices: three entries, so that the room check of a grant, one cycle before its
+  // accept, still admits one request per cycle (see "Registered grants").
+  localparam int unsigned AddrSliceDepth = 3;
+  localparam int unsigned AddrCountWidth = $clog2(AddrSliceDepth + 1);
+  localparam int unsigned AddrRoomWidth = AddrCountWidth + 1;
   localparam int unsigned WOrderCountWidth = $clog2(NumIds + 1);
+  localparam int unsigned WOrderRoomWidth = WOrderCountWidth + 1;
 
   typedef logic [ExtIdWidth-1:0] ext_id_t;
   typedef logic [PortIdxWidth-1:0] port_idx_t;
@@ -97,11 +102,11 @@ module elm_biu #(
   logic ar_push;
   logic ar_push_ready;
   axi_ax_t ar_push_data;
-  logic [SliceCountWidth-1:0] ar_count;
+  logic [AddrCountWidth-1:0] ar_count;
   logic aw_push;
   logic aw_push_ready;
   axi_ax_t aw_push_data;
-  logic [SliceCountWidth-1:0] aw_count;
+  logic [AddrCountWidth-1:0] aw_count;
   logic [SliceCountWidth-1:0] w_count;
   logic r_head_valid;
   logic r_head_ready;
@@ -115,8 +120,32 @@ module elm_biu #(
   logic [SliceCountWidth-1:0] b_count;
 
   // ---------------------------------------------------------------------------------------------
+  // Registered grants
+  // ---------------------------------------------------------------------------------------------
+  // The AR and AW grants are decided in one cycle (the grant cycle) and take effect in the next
+  // (the accept cycle): the port's ARREADY/AWREADY is the registered grant, and in the accept
+  // cycle the request is written into the master's slice with the external ID chosen in the
+  // grant cycle, and allocated in the table. So no port ready depends on the same cycle's
+  // port_req_i (the request's valid, local ID, the busy check and the arbitration stay inside
+  // the unit, ending in these flops). The decision stays valid one cycle later: AXI4 keeps a
+  // valid request and its payload until ready; the ID chosen is Free in the grant cycle and is
+  // kept out of the next grant cycle's choice (an entry leaves Free only by allocation); the
+  // local ID is checked against busy bits that the accept cycle of the same port cannot change,
+  // because a port being accepted is not granted again in that cycle; room in the slice and
+  // in the W-order FIFO counts the pending write.
+  logic ar_acc_q;  // a read is accepted this cycle (its grant was registered)
+  logic aw_acc_q;  // a write is accepted this cycle
+  logic [NumPorts-1:0] ar_acc_port_q;  // one-hot: the port whose AR is accepted
+  logic [NumPorts-1:0] aw_acc_port_q;  // one-hot: the port whose AW is accepted
+  port_idx_t ar_acc_idx_q;  // index of that port
+  port_idx_t aw_acc_idx_q;
+  ext_id_t ar_acc_ext_q;  // external ID chosen for it
+  ext_id_t aw_acc_ext_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Free-ID selection: lowest free ID for reads, highest for writes
   // ---------------------------------------------------------------------------------------------
+  // An ID allocated in this cycle's accept is still Free in the table but no longer available.
   logic [NumIds-1:0] free_vec;
   logic [NumIds-1:0] free_vec_rev;
   logic [NumIds-1:0] wr_held_vec;
@@ -129,9 +158,13 @@ module elm_biu #(
   logic wr_held;  // some ID is held by a write
 
   for (genvar e = 0; e < NumIds; e++) begin : gen_free
-    assign free_vec[e]              = (tbl_state[e] == EntryFree);
-    assign free_vec_rev[NumIds-1-e] = (tbl_state[e] == EntryFree);
-    assign wr_held_vec[e]           = (tbl_state[e] != EntryFree) & tbl_write[e];
+    logic acc_taken;  // allocated in this cycle's accept
+    assign acc_taken = (ar_acc_q & (ar_acc_ext_q == ext_id_t'(e)))
+                     | (aw_acc_q & (aw_acc_ext_q == ext_id_t'(e)));
+    assign free_vec[e] = (tbl_state[e] == EntryFree) & ~acc_taken;
+    assign free_vec_rev[NumIds-1-e] = free_vec[e];
+    assign wr_held_vec[e] = ((tbl_state[e] != EntryFree) & tbl_write[e])
+                          | (aw_acc_q & (aw_acc_ext_q == ext_id_t'(e)));
   end
 
   elm_prio_enc #(
@@ -156,7 +189,7 @@ module elm_biu #(
   assign wr_held  = |wr_held_vec;
 
   // ---------------------------------------------------------------------------------------------
-  // AR and AW arbitration
+  // AR and AW arbitration (grant cycle)
   // ---------------------------------------------------------------------------------------------
   logic      [        NumPorts-1:0] ar_elig;
   logic      [        NumPorts-1:0] aw_elig;
@@ -168,7 +201,9 @@ module elm_biu #(
   logic                             aw_gnt_valid;
   logic                             ar_id_ok;
   logic                             aw_id_ok;
-  logic                             wo_push_ready;
+  logic                             ar_room;  // the AR slice has room in the accept cycle
+  logic                             aw_room;  // the AW slice and the W-order FIFO have room
+  logic                             wo_push_ready;  // W-order FIFO not full (assertion)
   logic      [WOrderCountWidth-1:0] wo_count;
 
   // Write reservation: a read takes the last free ID only while a write holds an ID and no
@@ -176,16 +211,26 @@ module elm_biu #(
   assign aw_id_ok = free_any;
   assign ar_id_ok = free_two | (free_any & wr_held & ~(|aw_elig));
 
+  // Room: the slice count, plus the request of this cycle's accept, stays below the depth
+  // whatever the master takes (so a slice of three entries keeps one request per cycle).
+  assign ar_room = (AddrRoomWidth'(ar_count) + AddrRoomWidth'(ar_acc_q))
+                 < AddrRoomWidth'(AddrSliceDepth);
+  assign aw_room = ((AddrRoomWidth'(aw_count) + AddrRoomWidth'(aw_acc_q))
+                    < AddrRoomWidth'(AddrSliceDepth))
+                 & ((WOrderRoomWidth'(wo_count) + WOrderRoomWidth'(aw_acc_q))
+                    < WOrderRoomWidth'(NumIds));
+
   // quiesce_i (safe state) stops new grants only: accepted writes still get their W beats and
-  // every open transaction its response, so the unit drains to idle.
+  // every open transaction its response, so the unit drains to idle. A port whose request is
+  // accepted this cycle is not granted: its next request is not on the port yet.
   for (genvar p = 0; p < NumPorts; p++) begin : gen_elig
-    assign aw_elig[p] = port_req_i[p].aw_valid & ~busy_wr[p][port_req_i[p].aw.id]
-                      & aw_push_ready & wo_push_ready & aw_id_ok & ~quiesce_i;
-    assign ar_elig[p] = port_req_i[p].ar_valid & ~busy_rd[p][port_req_i[p].ar.id]
-                      & ar_push_ready & ar_id_ok & ~quiesce_i;
+    assign aw_elig[p] = port_req_i[p].aw_valid & ~aw_acc_port_q[p]
+                      & ~busy_wr[p][port_req_i[p].aw.id] & aw_room & aw_id_ok & ~quiesce_i;
+    assign ar_elig[p] = port_req_i[p].ar_valid & ~ar_acc_port_q[p]
+                      & ~busy_rd[p][port_req_i[p].ar.id] & ar_room & ar_id_ok & ~quiesce_i;
   end
 
-  // Every grant is accepted (eligibility includes room downstream), so advance with valid.
+  // Every grant is accepted in the next cycle, so advance with valid.
   elm_rr_arb #(
       .N(NumPorts)
   ) u_ar_arb (
@@ -210,6 +255,38 @@ module elm_biu #(
       .valid_o  (aw_gnt_valid)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin : acc_regs
+    if (!rst_ni) begin
+      ar_acc_q      <= 1'b0;
+      aw_acc_q      <= 1'b0;
+      ar_acc_port_q <= '0;
+      aw_acc_port_q <= '0;
+    end else begin
+      ar_acc_q      <= ar_gnt_valid;
+      aw_acc_q      <= aw_gnt_valid;
+      ar_acc_port_q <= ar_gnt;
+      aw_acc_port_q <= aw_gnt;
+    end
+  end
+
+  // Port index and external ID of the accept: meaningful only with ar_acc_q / aw_acc_q.
+  always_ff @(posedge clk_i) begin : ar_acc_data_regs
+    if (ar_gnt_valid) begin
+      ar_acc_idx_q <= ar_gnt_idx;
+      ar_acc_ext_q <= free_lo;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : aw_acc_data_regs
+    if (aw_gnt_valid) begin
+      aw_acc_idx_q <= aw_gnt_idx;
+      aw_acc_ext_q <= free_hi;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // AR and AW issue (accept cycle): request into the master's slice with its external ID
+  // ---------------------------------------------------------------------------------------------
   // AxPROT for each port: instruction bit and privilege by port, one security value. The
   // requesters' own AxPROT fields are not used.
   logic [NumPorts-1:0][2:0] port_prot;
@@ -219,22 +296,22 @@ module elm_biu #(
   end
 
   always_comb begin : ar_issue
-    ar_push           = ar_gnt_valid;
-    ar_push_data      = port_req_i[ar_gnt_idx].ar;
-    ar_push_data.id   = axi_id_t'(free_lo);
-    ar_push_data.prot = port_prot[ar_gnt_idx];
+    ar_push           = ar_acc_q;
+    ar_push_data      = port_req_i[ar_acc_idx_q].ar;
+    ar_push_data.id   = axi_id_t'(ar_acc_ext_q);
+    ar_push_data.prot = port_prot[ar_acc_idx_q];
   end
 
   always_comb begin : aw_issue
-    aw_push           = aw_gnt_valid;
-    aw_push_data      = port_req_i[aw_gnt_idx].aw;
-    aw_push_data.id   = axi_id_t'(free_hi);
-    aw_push_data.prot = port_prot[aw_gnt_idx];
+    aw_push           = aw_acc_q;
+    aw_push_data      = port_req_i[aw_acc_idx_q].aw;
+    aw_push_data.id   = axi_id_t'(aw_acc_ext_q);
+    aw_push_data.prot = port_prot[aw_acc_idx_q];
   end
 
   elm_fifo #(
       .T    (axi_ax_t),
-      .Depth(SliceDepth)
+      .Depth(AddrSliceDepth)
   ) u_ar_slice (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -250,7 +327,7 @@ module elm_biu #(
 
   elm_fifo #(
       .T    (axi_ax_t),
-      .Depth(SliceDepth)
+      .Depth(AddrSliceDepth)
   ) u_aw_slice (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -287,9 +364,9 @@ module elm_biu #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .aw_push_i     (aw_push),
-      .aw_port_i     (aw_gnt_idx),
-      .aw_ext_i      (free_hi),
-      .aw_len_i      (port_req_i[aw_gnt_idx].aw.len),
+      .aw_port_i     (aw_acc_idx_q),
+      .aw_ext_i      (aw_acc_ext_q),
+      .aw_len_i      (port_req_i[aw_acc_idx_q].aw.len),
       .order_ready_o (wo_push_ready),
       .port_w_valid_i(port_w_valid),
       .port_w_i      (port_w),
@@ -397,16 +474,16 @@ module elm_biu #(
       .rst_ni         (rst_ni),
       .timeout_i      (timeout_i),
       .alloc_rd_i     (ar_push),
-      .alloc_rd_ext_i (free_lo),
-      .alloc_rd_port_i(ar_gnt_idx),
-      .alloc_rd_lid_i (port_req_i[ar_gnt_idx].ar.id),
-      .alloc_rd_len_i (port_req_i[ar_gnt_idx].ar.len),
-      .alloc_rd_addr_i(port_req_i[ar_gnt_idx].ar.addr),
+      .alloc_rd_ext_i (ar_acc_ext_q),
+      .alloc_rd_port_i(ar_acc_idx_q),
+      .alloc_rd_lid_i (port_req_i[ar_acc_idx_q].ar.id),
+      .alloc_rd_len_i (port_req_i[ar_acc_idx_q].ar.len),
+      .alloc_rd_addr_i(port_req_i[ar_acc_idx_q].ar.addr),
       .alloc_wr_i     (aw_push),
-      .alloc_wr_ext_i (free_hi),
-      .alloc_wr_port_i(aw_gnt_idx),
-      .alloc_wr_lid_i (port_req_i[aw_gnt_idx].aw.id),
-      .alloc_wr_addr_i(port_req_i[aw_gnt_idx].aw.addr),
+      .alloc_wr_ext_i (aw_acc_ext_q),
+      .alloc_wr_port_i(aw_acc_idx_q),
+      .alloc_wr_lid_i (port_req_i[aw_acc_idx_q].aw.id),
+      .alloc_wr_addr_i(port_req_i[aw_acc_idx_q].aw.addr),
       .abandon_i      (drain_abandon),
       .w_done_i       (w_done),
       .w_done_ext_i   (w_done_ext),
@@ -502,11 +579,11 @@ module elm_biu #(
 
     always_comb begin : port_rsp_drive
       port_rsp_o[p]          = '0;
-      port_rsp_o[p].aw_ready = aw_gnt[p];
+      port_rsp_o[p].aw_ready = aw_acc_port_q[p];
       port_rsp_o[p].w_ready  = port_w_ready[p];
       port_rsp_o[p].b        = port_b;
       port_rsp_o[p].b_valid  = port_b_valid[p];
-      port_rsp_o[p].ar_ready = ar_gnt[p];
+      port_rsp_o[p].ar_ready = ar_acc_port_q[p];
       port_rsp_o[p].r        = port_r;
       port_rsp_o[p].r_valid  = port_r_valid[p];
     end
@@ -577,7 +654,8 @@ module elm_biu #(
     assign waited_vec[e] = (tbl_state[e] == EntryActive) | (tbl_state[e] == EntryAnswer);
   end
 
-  assign idle_o = ~(|waited_vec);
+  // A request in its accept cycle is not in the table yet; it keeps idle_o low as well.
+  assign idle_o = ~(|waited_vec) & ~ar_acc_q & ~aw_acc_q;
 
   // Open IDs: every entry that is not Free (one gate per bit from the state flops). Under idle_o
   // these are the quarantined IDs only.
@@ -729,6 +807,43 @@ module elm_biu #(
   a_aw_gnt_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(aw_gnt))
   else $error("elm_biu: AW grant is not one-hot");
+  // Registered grants: the accepted request is still on its port (AXI4 keeps a valid request
+  // until ready), one port per channel, never granted again in its accept cycle, and the room
+  // counted at the grant is there at the accept.
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_acc_chk
+    a_ar_acc_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_acc_port_q[p] |-> port_req_i[p].ar_valid)
+    else $error("elm_biu: port %0d withdrew its AR before the accept", p);
+    a_aw_acc_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_acc_port_q[p] |-> port_req_i[p].aw_valid)
+    else $error("elm_biu: port %0d withdrew its AW before the accept", p);
+  end
+  a_ar_acc_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      ar_acc_port_q
+  ) && (ar_acc_q == (|ar_acc_port_q)) && (!ar_acc_q || ar_acc_port_q[ar_acc_idx_q]))
+  else $error("elm_biu: AR accept is not one port");
+  a_aw_acc_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      aw_acc_port_q
+  ) && (aw_acc_q == (|aw_acc_port_q)) && (!aw_acc_q || aw_acc_port_q[aw_acc_idx_q]))
+  else $error("elm_biu: AW accept is not one port");
+  a_ar_no_regrant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ar_gnt & ar_acc_port_q) == '0)
+  else $error("elm_biu: AR granted to the port accepted in this cycle");
+  a_aw_no_regrant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (aw_gnt & aw_acc_port_q) == '0)
+  else $error("elm_biu: AW granted to the port accepted in this cycle");
+  a_acc_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!ar_push || ar_push_ready) && (!aw_push || (aw_push_ready && wo_push_ready)))
+  else $error("elm_biu: request accepted without room in its slice or the W-order FIFO");
+  a_acc_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ar_gnt_valid && aw_gnt_valid) |-> (free_lo != free_hi))
+  else $error("elm_biu: one external ID granted to a read and a write");
   a_rd_reserve :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&(~free_vec & ~wr_held_vec)))
   else $error("elm_biu: reads hold every external ID");

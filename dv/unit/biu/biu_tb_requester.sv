@@ -13,7 +13,8 @@
 //   of its first answer beat (answer_cycle) are recorded. A write pushed with record = 0 is not
 //   entered in ref_mem (the bench checks what of it reached memory); its data stays in
 //   last_data. A response without an open transaction, or with the wrong ID, last flag,
-//   response or data, is an error.
+//   response or data, is an error, and so is ARREADY/AWREADY in the first cycle of its valid
+//   (the BIU's address ready is its registered grant: one cycle after the valid at the earliest).
 // Handshakes: AXI4 valid/ready; payload held while valid and not ready; W after its AW.
 module biu_tb_requester #(
     parameter int unsigned Port = 0,  // port number (for messages and the write region)
@@ -56,6 +57,8 @@ module biu_tb_requester #(
   int unsigned num_rd = 0;
   int unsigned num_wr = 0;
   int unsigned num_beats = 0;
+  int unsigned ar_wait = 0;  // cycles the current AR has been valid without ARREADY
+  int unsigned aw_wait = 0;
 
   txn_t ar_q[$];
   txn_t aw_q[$];
@@ -217,8 +220,12 @@ module biu_tb_requester #(
       automatic elm_axi_req_t nxt = req_o;
       cycle++;
       // Handshakes of the previous cycle's outputs.
+      if (req_o.ar_valid && !rsp_i.ar_ready) ar_wait++;
+      if (req_o.aw_valid && !rsp_i.aw_ready) aw_wait++;
       if (req_o.ar_valid && rsp_i.ar_ready) begin
         automatic txn_t t = ar_q.pop_front();
+        if (ar_wait == 0) error("ARREADY in the first cycle of ARVALID");
+        ar_wait = 0;
         rd_open[int'(t.ax.id)].push_back(t);
         if (t.drop) issue_cycle = cycle;
         nxt.ar_valid = 1'b0;
@@ -226,6 +233,8 @@ module biu_tb_requester #(
       end
       if (req_o.aw_valid && rsp_i.aw_ready) begin
         automatic txn_t t = aw_q.pop_front();
+        if (aw_wait == 0) error("AWREADY in the first cycle of AWVALID");
+        aw_wait = 0;
         wr_open[int'(t.ax.id)].push_back(t);
         w_q.push_back(t);
         if (t.record) foreach (t.data[n]) ref_mem.write128(beat_addr(t.ax, n), t.data[n], '1);
