@@ -807,19 +807,9 @@ module elm_biu #(
   a_aw_gnt_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(aw_gnt))
   else $error("elm_biu: AW grant is not one-hot");
-  // Registered grants: the accepted request is still on its port (AXI4 keeps a valid request
-  // until ready), one port per channel, never granted again in its accept cycle, and the room
-  // counted at the grant is there at the accept.
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_acc_chk
-    a_ar_acc_valid :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_acc_port_q[p] |-> port_req_i[p].ar_valid)
-    else $error("elm_biu: port %0d withdrew its AR before the accept", p);
-    a_aw_acc_valid :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aw_acc_port_q[p] |-> port_req_i[p].aw_valid)
-    else $error("elm_biu: port %0d withdrew its AW before the accept", p);
-  end
+  // Registered grants: one port per accept, never granted again in its accept cycle, and the
+  // room counted at the grant is there at the accept. (That the accepted request is still on
+  // its port follows from a_ar_stable / a_aw_stable: its ready was low in the grant cycle.)
   a_ar_acc_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       ar_acc_port_q
