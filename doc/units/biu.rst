@@ -64,7 +64,9 @@ Port               Dir     Type                        Function
 Requester ports, in elm_core: 0 D-cache refill reads, 1 D-cache write-backs, 2 device loads and
 stores, 3 I-cache refill reads. Each port is an AXI4 slave port with its own local ID space
 starting at 0 (up to 16 local IDs per direction; a requester may use fewer). ``timeout_i`` is
-registered inside before use. ``timeout_o`` (``elm_biu_pkg::biu_timeout_t``) carries ``valid``,
+used as it comes, without a copy in a flop: it must come from a register (in ``elm_core`` the
+safety unit's ``msafebto`` flop); a copy would be a flop fed straight from the port, the one
+hold-critical input path of the layout. ``timeout_o`` (``elm_biu_pkg::biu_timeout_t``) carries ``valid``,
 ``write``, ``port``, the requester's local ``id`` and ``addr``, the transaction's AxADDR (its
 physical address); it is registered and valid for one cycle per timed-out or abandoned
 transaction, for the safety unit. ``quiesce_i`` (from the safety unit's safe-state sequencing)
@@ -316,9 +318,10 @@ Timing inside 2.5 ns (estimates from the planning figures, not measured)
   Accept: grant index flops -> 4:1 request mux -> slice write, table allocation.
 * Response routing: slice head ID -> table lookup (16:1 mux of state, port, local ID) ->
   port valid; requester ready -> slice pop and entry update: about 12 gate levels.
-* Expiry: 16-bit compare (under the 1.1 ns of a 32-bit add), ORed with the registered drain
-  bound (an 11-bit equality compare of a flop) -> 16-bit priority encoder -> entry update and
-  a 16:1 multiplexer of the 56-bit address into the registered timeout event.
+* Expiry: ``timeout_i`` (an input, in the input's half of the period) and the timer flops ->
+  16-bit compare (under the 1.1 ns of a 32-bit add), ORed with the registered drain bound (an
+  11-bit equality compare of a flop) -> 16-bit priority encoder -> entry update and a 16:1
+  multiplexer of the 56-bit address into the registered timeout event.
 * Timers: 16-bit increment, below the 32-bit add figure.
 * W sequencing: W-order head's external ID -> 16:1 mux of the 2-bit entry state (flops) and
   the fill FIFO's valid -> port ``WREADY``, W slice write and the 8-bit beat counters: about 8

@@ -123,7 +123,6 @@ module elm_biu_table #(
   logic [NumPorts-1:0][NumLids-1:0] busy_rd_d;
   logic [NumPorts-1:0][NumLids-1:0] busy_wr_q;
   logic [NumPorts-1:0][NumLids-1:0] busy_wr_d;
-  logic [TimerWidth-1:0] timeout_q;  // registered copy of timeout_i
   biu_timeout_t timeout_event_q;
   biu_timeout_t timeout_event_d;
 
@@ -139,7 +138,11 @@ module elm_biu_table #(
   ext_id_t expire_idx;
   logic expire_valid;
 
-  assign timer_on = (timeout_q != '0);
+  // timeout_i is used as it comes: it is a register outside (in elm_core the safety unit's
+  // msafebto flop). A copy here would be a flop fed straight from the port, with no logic to
+  // cover the clock skew for hold at the fast corner, and no gain for setup: the compare and the
+  // expiry choice fit in the input's half of the period.
+  assign timer_on = (timeout_i != '0);
 
   for (genvar e = 0; e < NumIds; e++) begin : gen_timer_ctrl
     // A write waits from its AW grant: an AW or W that the slave never accepts also times out.
@@ -148,7 +151,7 @@ module elm_biu_table #(
     assign head_block[e] = (r_head_valid_i & (r_head_ext_i == ext_id_t'(e)))
                          | (b_head_valid_i & (b_head_ext_i == ext_id_t'(e)));
     assign expire_cand[e] = waiting[e] & ~head_block[e]
-                          & ((timer_on & (timer_q[e] >= timeout_q)) | abandon_i);
+                          & ((timer_on & (timer_q[e] >= timeout_i)) | abandon_i);
     assign expire_hit[e] = expire_valid & (expire_idx == ext_id_t'(e));
   end
 
@@ -361,12 +364,10 @@ module elm_biu_table #(
     if (!rst_ni) begin
       busy_rd_q       <= '0;
       busy_wr_q       <= '0;
-      timeout_q       <= '0;
       timeout_event_q <= '0;
     end else begin
       busy_rd_q       <= busy_rd_d;
       busy_wr_q       <= busy_wr_d;
-      timeout_q       <= timeout_i;
       timeout_event_q <= timeout_event_d;
     end
   end
