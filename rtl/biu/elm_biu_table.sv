@@ -5,7 +5,7 @@
 //   16-bit timer). Entries change only on the one-cycle events from elm_biu (allocation, last W
 //   accepted, master handshakes) and from elm_biu_resp (delivery, discard, generated answer).
 //   Busy bits mark every (port, direction, local ID) with a transaction open toward the requester.
-//   Timers: started at allocation (the AR or AW grant), restarted by each R beat on the master,
+//   Timers: started at allocation (the AR or AW accept), restarted by each R beat on the master,
 //   stopped by the final response, paused while the BIU back-pressures the response channel. An
 //   Active entry whose timer reached timeout, or any Active entry still waiting while abandon_i
 //   is high, expires (lowest ID first, one per cycle) and moves to Answer; timeout_o reports it,
@@ -145,7 +145,7 @@ module elm_biu_table #(
   assign timer_on = (timeout_i != '0);
 
   for (genvar e = 0; e < NumIds; e++) begin : gen_timer_ctrl
-    // A write waits from its AW grant: an AW or W that the slave never accepts also times out.
+    // A write waits from its AW accept: an AW or W that the slave never accepts also times out.
     assign waiting[e] = (state_q[e] == EntryActive) & ~arrived_q[e];
     assign counting[e] = waiting[e] & timer_on & (write_q[e] ? mst_b_ready_i : mst_r_ready_i);
     assign head_block[e] = (r_head_valid_i & (r_head_ext_i == ext_id_t'(e)))

@@ -1,6 +1,6 @@
 // elm_biu_wseq: write-data sequencing of the bus interface: W bursts in AW order on the master.
 //
-// Function: each AW grant pushes (port, external ID, AWLEN) into the W-order FIFO; W beats are
+// Function: each AW accept pushes (port, external ID, AWLEN) into the W-order FIFO; W beats are
 //   taken only from the port at its head, a whole burst at a time, into the master's two-entry
 //   W slice, and the head is popped with the requester's WLAST. A head write whose table entry
 //   is in Answer (timed out or abandoned) is sunk: its requester's remaining beats are accepted
@@ -24,8 +24,8 @@ module elm_biu_wseq #(
     // ---- Clock and reset ----------------------------------------------------------------------
     input logic clk_i,  // core clock
     input logic rst_ni,  // asynchronous reset, active low
-    // ---- AW grant -----------------------------------------------------------------------------
-    input logic aw_push_i,  // an AW is granted this cycle
+    // ---- AW accept ----------------------------------------------------------------------------
+    input logic aw_push_i,  // an AW is accepted this cycle
     input logic [PortIdxWidth-1:0] aw_port_i,  // its requester port
     input logic [ExtIdWidth-1:0] aw_ext_i,  // its external ID
     input logic [7:0] aw_len_i,  // its AWLEN
@@ -236,7 +236,7 @@ module elm_biu_wseq #(
   else $error("elm_biu_wseq: W-order head is not an open write");
   a_order_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_push_i |-> order_ready_o)
-  else $error("elm_biu_wseq: AW granted with the W-order FIFO full");
+  else $error("elm_biu_wseq: AW accepted with the W-order FIFO full");
   a_fill_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_push |-> fill_push_ready)
   else $error("elm_biu_wseq: fill FIFO full when a W burst is sunk");

@@ -1,26 +1,19 @@
 // tb_elm_biu: unit bench of the bus interface unit (elm_biu) against the reference models of
 // its four requesters (biu_tb_requester) and the testbench's AXI slave model.
 //
-// Function: four requesters issue random reads (INCR and WRAP) and writes on four local IDs
-//   each through the BIU to elm_tb_axi_slave (latency 1-60 cycles, reordering across IDs,
-//   read-beat interleaving, back-pressure on every channel); the AXI checker watches the
-//   master. Checked: every response reaches its requester with its local ID, data and response
-//   (the requesters' reference queues), write data lands in memory at its own address (final
-//   image against the requesters' record, so W bursts follow AW order), no external ID carries
-//   two open transactions (the slave model's ID-reuse check during a drop, and a tracker here),
-//   and idle_o is high exactly when nothing is open. Timers on (timeout_i = Timeout): one
-//   transaction at a time has its response dropped (a read or a write, on a fresh line) and
-//   answered late (+late=N cycles, default 400): the requester must get SLVERR within
-//   [Timeout, Timeout + AnswerSlack] cycles of its AR or AW handshake on the port (where the
-//   timer starts, doc/units/biu.rst), timeout_o must name its port, direction and local ID once,
-//   and the late response must reach nobody. One requester stalls its R and B for 3 * Timeout
-//   cycles: no timeout may follow. Then, without other traffic, a write to a slave that takes
-//   no write (AWREADY and WREADY low) and a write whose W beats the slave stops taking after
-//   one beat: each is answered with SLVERR in the same window and reported once; its beats
-//   that reached memory are a prefix of the burst with its own data, the rest are the fill
-//   beats (WSTRB = 0) seen on the master, and writes issued after it land whole at their own
-//   addresses. At the end one read is dropped for good: its requester is answered, and idle_o
-//   is high again (the quarantined ID is abandoned).
+// Function: four requesters issue random reads (INCR, WRAP) and writes on four local IDs each
+//   through the BIU to elm_tb_axi_slave (latency 1-60, reordering, read interleaving,
+//   back-pressure everywhere; the AXI checker on the master). Checked: each response reaches its
+//   requester with its local ID, data and response; memory ends as the requesters wrote it (W
+//   bursts in AW order); no external ID carries two open transactions; idle_o is high exactly
+//   when nothing is open. Timers on (Timeout): one response at a time is dropped and answered
+//   late (+late=N, default 400): SLVERR within [Timeout, Timeout + AnswerSlack] cycles of the
+//   port handshake, one timeout_o event naming it, the late response reaching nobody. R and B
+//   stalled by a requester for 3 * Timeout: no timeout. Timers off, AR, AW and W taken in 10 %
+//   of the cycles (slices full, grants beside accepts). A write to a slave that takes no write,
+//   and one whose W stops after a beat: answered in the same window, reported once, a prefix
+//   of the burst in memory and fill beats (WSTRB = 0) for the rest, later writes whole. Last, a
+//   read dropped for good: answered, and idle_o high again (the quarantined ID is abandoned).
 // Plusargs: +seed=N, +txns=N (about the random transactions per requester, default 3000),
 //   +drops=N (default 24), +late=N. Pass: the last line is PASS.
 module tb_elm_biu #(
@@ -38,6 +31,7 @@ module tb_elm_biu #(
   localparam longint unsigned DropBase = 64'h3000_0000;
   localparam longint unsigned StallBase = 64'h3800_0000;  // writes the slave stalls
   localparam int unsigned StallLen = 7;  // their AWLEN: more beats than the W slice holds
+  localparam int unsigned BackPressureCycles = 4000;  // phase of slow address and W channels
 
   logic                                     clk = 1'b0;
   logic                                     rst_n = 1'b0;
@@ -209,6 +203,13 @@ module tb_elm_biu #(
     gen_ports[1].u_req.random_on = on;
     gen_ports[2].u_req.random_on = on;
     gen_ports[3].u_req.random_on = on;
+  endfunction
+
+  function automatic void set_valid_pct(int unsigned pct);
+    gen_ports[0].u_req.valid_pct = pct;
+    gen_ports[1].u_req.valid_pct = pct;
+    gen_ports[2].u_req.valid_pct = pct;
+    gen_ports[3].u_req.valid_pct = pct;
   endfunction
 
   function automatic void push_write_p(int unsigned p, longint unsigned addr, int unsigned len,
@@ -408,8 +409,19 @@ module tb_elm_biu #(
     gen_ports[1].u_req.stall_rsp = 1'b1;
     repeat (3 * Timeout) @(posedge clk);
     gen_ports[1].u_req.stall_rsp = 1'b0;
+    // Address back-pressure, timers off: the slave takes an AR, AW or W beat in 10 % of the
+    // cycles while every requester presents each request at once, so the AR and AW slices stay
+    // full and grants meet an accept in progress (doc/units/biu.rst, "Registered grants"); the
+    // same checks apply, and no timer may expire.
+    timeout_val = '0;
+    u_slave.ready_pct = 10;
+    set_valid_pct(100);
+    repeat (BackPressureCycles) @(posedge clk);
+    u_slave.ready_pct = 70;
+    set_valid_pct(60);
     set_random(1'b0);
     wait_quiet(20000);
+    timeout_val = 16'(Timeout);
     // Late responses done and every ID free: idle.
     t0 = cycle;
     while (!idle && cycle - t0 < 2000) @(posedge clk);
