@@ -285,7 +285,7 @@ Verification
 - ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc``
   (each side of an inter-unit path half the period, pass-through paths 250 ps, minimum port
   delays, clock uncertainty, driving cell and load) and the bus interface with the port masks
-  ``elm_core`` sets. No unit passes with the present constraints yet. Decode
+  ``elm_core`` sets. Only the bus interface passes with the present constraints (below). Decode
   (``make pnr-elm_decode`` on revision 4171adf, whose constraints counted the unit's clock
   insertion delay against its pass-through paths): 4,909 cells, 4,966 nets routed, no DRC
   violation, slow corner setup -56.2 ps and hold +28.5 ps, fast corner setup +74.3 ps and hold
@@ -298,15 +298,16 @@ Verification
   (``dc_req_o``): the lock's compare of the lookup's page offset with the locked PTE and the
   request select take about 470 ps of the 250 ps a pass-through gets (the LSU's and the
   D-cache's halves of that path are not reduced for it). The bus interface (``make
-  pnr-elm_biu`` with its port masks, revision d10ab43, the present constraints) has been laid
-  out up to global routing only: 10,907 cells from synthesis, worst setup -402.7 ps at global
-  routing, on a pass-through from a requester's request (``port_req_i``) to its response
-  (``port_rsp_o``), about 600 ps of logic against 250 ps; its detailed routing and final figures
-  are not recorded. The safety unit has not been laid out with these constraints (nor with the
-  safety-unit changes of this revision); the other 10 units were never run; the
-  issue unit (about 174,000 cells) and the commit unit (about 144,000) are far past the size
-  this machine routes (about 60,000 cells in 18 GB); the front end, 68,454 cells out of context
-  with its predictor arrays in macros (below), is still past it.
+  pnr-elm_biu`` with its port masks, revision 9fa8f76, the present constraints) passes: 14,649
+  cells, 15,289 nets routed, no DRC violation, slow corner setup +225.4 ps and hold +4.3 ps,
+  fast corner setup +740.0 ps and hold +1.9 ps (the hold figures are the reset's removal checks;
+  the worst data-pin hold is +19.2 ps at the fast corner). Its port responses come from flops
+  (registered AR and AW grants), so it has no pass-through path. The safety unit has not been
+  laid out with these constraints (nor with the safety-unit changes of this revision); the
+  other 10 units were never run; the issue unit (about 174,000 cells) and the commit unit
+  (about 144,000) are far past the size this machine routes (about 60,000 cells in 18 GB); the
+  front end, 68,454 cells out of context with its predictor arrays in macros (below), is still
+  past it.
 - The unit constraints split each inter-unit path half and half, not by per-port figures from
   the whole core's timing: a port whose driving or receiving side needs more than 1,250 ps
   fails in its unit although the whole path may fit. A path through three units (a

@@ -1911,6 +1911,61 @@ run: ``snoop_load_order``, ``race_snoop_refill_agent``, ``rv64a``,
 ``rand_traps``, ``rand_big_a``, ``trap_access_fault``, ``irq_dev_load``, ``bench_sort_hash`` and
 ``bench_load_use``, in both configurations.
 
+Bus interface: registered grants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rule (``doc/units/biu.rst``, "Registered grants"): a port's ``ARREADY``/``AWREADY`` is a
+flop, high at the earliest one cycle after its valid; the ID, the busy check and the room
+decided in the grant cycle hold at the accept. Checks: the unit bench's requesters fail an
+address ready in the first cycle of its valid; a bench phase with the timers off in which the
+slave takes AR, AW and W in 10 % of the cycles while every requester presents each request at
+once; the assertions ``a_ar_acc_onehot``, ``a_aw_acc_onehot``, ``a_ar_no_regrant``,
+``a_aw_no_regrant``, ``a_acc_room`` and ``a_acc_distinct`` of ``elm_biu``.
+
+Run on the RTL before the change (revision 08f5c53 with the new requester check, a scratch
+copy): ``unit:biu_app_1`` fails, first "BIU TB port 3: ARREADY in the first cycle of ARVALID
+(cycle 2)", 3,746 such errors in the run.
+
+Planted bugs (deliberate test bugs, each applied to a scratch copy of the tree, never to the
+product); the runs name the bench (the back-pressure phase only where stated):
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_biu``: a port granted again in its accept cycle           ``a_ar_no_regrant``,
+(``port_req_i[p].ar_valid & ~ar_acc_port_q[p]`` ->              ``unit:biu_mgmt_1``, 13,750 ps
+``port_req_i[p].ar_valid``)
+``elm_biu``: AR room without the accept in progress             ``a_acc_room``, ``unit:biu_app_1``
+(``AddrRoomWidth'(ar_acc_q)`` -> ``AddrRoomWidth'(1'b0)``)      with the phase, 57,896,250 ps;
+                                                                ``unit:biu_mgmt_1`` without it:
+                                                                passed (not caught)
+``elm_biu``: AW room without the accept in progress             ``a_acc_room``, ``unit:biu_app_1``,
+(``AddrRoomWidth'(aw_acc_q)`` -> ``AddrRoomWidth'(1'b0)``)      10,551,250 ps
+``elm_biu``: free vector without the IDs being accepted         ``a_alloc_rd_free``
+(``& ~acc_taken`` removed)                                      (``elm_biu_table``),
+                                                                ``unit:biu_mgmt_1``, 23,750 ps
+``elm_biu``: accept index off by one                            ``a_ar_acc_onehot``,
+(``ar_acc_idx_q <= ar_gnt_idx;`` ->                             ``unit:biu_mgmt_1``, 13,750 ps
+``ar_acc_idx_q <= ar_gnt_idx + 1'b1;``)
+``elm_biu``: no write reservation                               ``a_acc_distinct``,
+(``ar_id_ok = free_two | ...`` -> ``ar_id_ok = free_any``)      ``unit:biu_mgmt_1``, 88,750 ps
+``elm_biu_table``: timers off, revision 9fa8f76                 ``unit:biu_app_1`` (SLVERR 405
+(``timer_on = (timeout_i != '0)`` -> ``1'b0``)                  cycles after the handshake, no
+                                                                timeout event)
+``elm_biu_table``: expiry 40 cycles late, revision 9fa8f76      ``unit:biu_app_1`` (answer 267
+(``>= timeout_i`` -> ``>= timeout_i + 40``)                     cycles after the handshake,
+                                                                outside [200, 264])
+==============================================================  ===============================
+
+Product runs: see ``doc/units/biu.rst`` ("What is built") for the unit bench and the
+Management top-level tests. Application benchmarks, ``--top-only --cfg application --filter
+bench_``, on revision 08f5c53 (before) and 9fa8f76 (after; the bench files do not enter the
+core testbench): ``bench_sort_hash`` 1.908 and 1.989 IPC (137,006 and 131,367 cycles),
+``bench_daxpy`` 1.792 and 1.792 cycles per element (7,339 and 7,342 cycles), ``bench_stream``
+6.163 and 6.208 bytes per cycle (the listed known failure, band 5.95 to 6.35),
+``bench_load_use`` 2.992 and 2.995 cycles, ``bench_branch`` 8 and 8 cycles,
+``bench_alu_chain`` 1.044 and 1.036, ``bench_fma_chain`` 3.974 and 3.958 cycles per element.
+
 Commit unit bench
 -----------------
 
@@ -2471,6 +2526,26 @@ constraints of a5108ce), recorded after global routing, its detailed routing not
 10,907 cells from synthesis; worst setup -386.6 ps after clock tree synthesis and -402.7 ps
 after global routing, hold +5.2 ps; worst path ``port_req_i[956]`` to ``port_rsp_o[136]``, a
 pass-through of 13 gates.
+
+``make pnr-elm_biu JOBS=2`` (the same parameters and constraints) with the registered AR and AW
+grants (``doc/units/biu.rst``, "Registered grants"), two runs of about 44 minutes each:
+
+* RTL of revision 2e6d8ff: 12,205 cells from synthesis, 14,757 after layout, 15,395 nets
+  routed, no DRC violation; WC setup +197.7 ps, hold +4.6 ps; BC setup +719.8 ps, hold
+  -0.7 ps: FAIL, on ``timeout_i[8]`` to ``u_table.timeout_q[8]`` (an input buffer and the
+  flop that copied the timeout register; its 16 bits had -0.7 to +7.6 ps at the fast corner,
+  every other data pin +17.8 ps or more). Global routing had setup +135.5 ps, hold +1.3 ps.
+* Revision 9fa8f76 (the timers read ``timeout_i`` itself): 12,151 cells from synthesis,
+  14,649 after layout, 15,289 nets routed, no DRC violation; WC setup +225.4 ps (a W-order
+  pointer flop to ``port_rsp_o``, the output's half of the period), hold +4.3 ps; BC setup
+  +740.0 ps, hold +1.9 ps (both hold figures are reset removal checks; data pins +53.7 ps WC,
+  +19.2 ps BC): PASS (``syn/pnr_check.py``).
+
+Pass-through paths, counted by OpenSTA (``find_timing_paths -from`` every input but the clock
+``-to`` every output, unconstrained paths included, slow-corner Liberty, a one-off script) on
+the synthesized netlist of each revision: none on 2e6d8ff; paths to 8 output bits on the revision before it
+(``make`` of the flow's synthesis step for the unit in a scratch copy), the worst ending at
+``port_rsp_o[136]`` with -486.5 ps against the 250 ps bound before placement.
 
 Not built yet
 -------------

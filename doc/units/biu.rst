@@ -66,9 +66,9 @@ stores, 3 I-cache refill reads. Each port is an AXI4 slave port with its own loc
 starting at 0 (up to 16 local IDs per direction; a requester may use fewer). ``timeout_i`` is
 used as it comes, without a copy in a flop: it must come from a register (in ``elm_core`` the
 safety unit's ``msafebto`` flop); a copy would be a flop fed straight from the port, the one
-hold-critical input path of the layout. ``timeout_o`` (``elm_biu_pkg::biu_timeout_t``) carries ``valid``,
-``write``, ``port``, the requester's local ``id`` and ``addr``, the transaction's AxADDR (its
-physical address); it is registered and valid for one cycle per timed-out or abandoned
+hold-critical input path of the layout. ``timeout_o`` (``elm_biu_pkg::biu_timeout_t``) carries
+``valid``, ``write``, ``port``, the requester's local ``id`` and ``addr``, the transaction's
+AxADDR (its physical address); it is registered and valid for one cycle per timed-out or abandoned
 transaction, for the safety unit. ``quiesce_i`` (from the safety unit's safe-state sequencing)
 removes every port from the AR and AW arbitration; accepted writes still take their W beats and
 every open transaction gets its response, times out, or is abandoned at the drain bound (below),
@@ -143,6 +143,15 @@ Arbitration and routing
   cycle's request, and valid never depends on ready.
 * The granted request goes out with the external ID in place of the local ID; all other
   fields pass unchanged.
+* R and B: the head of the input slice is looked up by its ID. A beat for an ``Active`` entry of
+  the right direction is presented to that entry's port with the local ID restored; the
+  slave's ``RRESP``/``BRESP`` (OKAY, SLVERR, DECERR) pass unchanged. The entry is freed when
+  the final beat (``RLAST``) or the B is accepted by the requester.
+* Response order: responses of different IDs are accepted in any order. Beats of one ID keep
+  the slave's order (AXI4 guarantees per-ID order; the BIU has one FIFO path). The BIU adds no
+  interleaving of its own: a generated error burst starts only while no other burst is open to
+  that port and goes out whole. If the slave interleaves R bursts of different IDs, the
+  requester sees that interleaving, as AXI4 allows.
 
 Registered grants
 -----------------
@@ -180,20 +189,11 @@ latency; W beats are accepted from the cycle after the AW's accept, as before fr
 after the AW handshake. ``quiesce_i`` stops grants; a request granted in the cycle before
 ``quiesce_i`` rises is still accepted and drains like any other open transaction, and
 ``idle_o`` is low during an accept.
-* R and B: the head of the input slice is looked up by its ID. A beat for an ``Active`` entry of
-  the right direction is presented to that entry's port with the local ID restored; the
-  slave's ``RRESP``/``BRESP`` (OKAY, SLVERR, DECERR) pass unchanged. The entry is freed when
-  the final beat (``RLAST``) or the B is accepted by the requester.
-* Response order: responses of different IDs are accepted in any order. Beats of one ID keep
-  the slave's order (AXI4 guarantees per-ID order; the BIU has one FIFO path). The BIU adds no
-  interleaving of its own: a generated error burst starts only while no other burst is open to
-  that port and goes out whole. If the slave interleaves R bursts of different IDs, the
-  requester sees that interleaving, as AXI4 allows.
 
 Write-channel sequencing
 ------------------------
 
-Each AW grant pushes (port, external ID, length) into the W-order FIFO (``Cfg.axi_ids``
+Each AW accept pushes (port, external ID, length) into the W-order FIFO (``Cfg.axi_ids``
 entries, one per possible open write). W beats are taken only from the port at the FIFO head,
 a whole burst at a time; the head is popped with the beat that has ``WLAST``. So W bursts on
 the master follow AW order, as AXI4 requires. A requester must not wait for ``WREADY`` before
@@ -222,7 +222,7 @@ One 16-bit counter per external ID, in flops.
 
 * Start: a read's timer starts when the BIU accepts the AR from the requester, and restarts at
   every R beat accepted on the master. A write's timer starts when the BIU accepts the AW from
-  the requester (the AW grant), so a write whose AW, or whose W data, the slave never accepts
+  the requester (the AW accept), so a write whose AW, or whose W data, the slave never accepts
   times out like one whose B never comes. The requesters present their W beats right after
   the AW (the D-cache write-back buffer and the device path do), so the timer does not wait
   for the requester.
@@ -241,7 +241,7 @@ One 16-bit counter per external ID, in flops.
   sequencing above), so its last beat is taken without the slave and the answer is bounded by
   the requester's own W beats. Then the requester's local ID is released. The timeout event
   reports the transaction at expiry, whether or not the answer can go out yet.
-* Why the write timer starts at the AW grant, not at the master's AW handshake: a slave that
+* Why the write timer starts at the AW accept, not at the master's AW handshake: a slave that
   never accepts the AW (or the W beats) must time out as well, and from the requester's side
   the transaction is open from its AW handshake on. The measured timeout therefore includes the
   time in the AW slice.
@@ -364,7 +364,7 @@ What the tests must show
   paused cycles plus a few more later, ``timeout_o`` names it with its address, the late
   response (if sent) is discarded, and a transaction that reused other IDs is not disturbed.
 * A write to a slave that takes neither its AW nor its W beats, and one whose W beats the
-  slave stops taking part way: each is answered in the same window from its AW grant and
+  slave stops taking part way: each is answered in the same window from its AW accept and
   reported once on ``timeout_o``; the beats that reach memory are a prefix of the burst with
   its data, the others are fill beats (``WSTRB = 0``), and writes issued after it land whole.
 * Quiesce with a lost response, timers on and off: ``idle_o`` rises at the latest
@@ -379,7 +379,7 @@ What the tests must show
   ``Answer`` (late responses of abandoned IDs are not waited for).
 * The Management configuration (4 IDs): write reservation and stall on ID exhaustion.
 * AxPROT: every AR and AW on the master has the value of "AxPROT" for the port it came from,
-  whatever the requester drives, with ``priv_i`` toggled randomly (sampled at the grant).
+  whatever the requester drives, with ``priv_i`` toggled randomly (sampled at the accept).
 * ``open_ids_o``: equal at every cycle to the set of IDs the slave model holds a transaction
   for or has not yet received (AR or AW still in a slice); while ``idle_o`` is high, exactly
   the quarantined IDs; a late response clears its bit.
@@ -396,7 +396,7 @@ WREADY low until the answer), a write whose W beats the slave stops taking after
 and a read dropped for good; the answer window is measured from the port handshake, where the
 timer starts, and widened by the cycles the BIU back-pressured the response channel.
 
-AxPROT and ``open_ids_o`` (this revision): built as above, with the assertions ``a_ar_prot``,
+AxPROT and ``open_ids_o``: built as above, with the assertions ``a_ar_prot``,
 ``a_aw_prot``, ``a_open_listed`` and ``a_open_idle``. The unit bench ties ``priv_i`` high and
 does not check AxPROT or ``open_ids_o`` itself yet ("What the tests must show"); it runs the
 assertions. Planted in copies of the RTL and run against ``biu_app_1``: AxPROT passed through
@@ -404,22 +404,31 @@ from the requester instead of set by the rule fails ``a_ar_prot`` (13,750 ps, th
 ``open_ids_o`` without the quarantined IDs fails ``a_open_listed`` (1,893,750 ps, at the first
 timed-out transaction).
 
-Run with ``python3 dv/scripts/run_tests.py --unit-only --filter biu``: ``biu_app_1``,
-``biu_app_2``, ``biu_mgmt_1``, ``biu_mgmt_2`` pass (answers 203 to 234 cycles after the
-handshake with a 200-cycle timeout, up to 9 paused cycles; the stalled writes end with 2 of 8
-and 3 of 8 beats written and 6 and 5 fill beats). Planted in a copy of the RTL, each caught by
-``biu_app_1``: fill beats with strobes set (the stalled write's beats 2 to 7 hold zeros), no
-fill-FIFO entry for a sunk burst (the AXI checker: ``WLAST`` on beat 6 of a burst of 8),
-expiry eight cycles early (answers 195 and 196 cycles after the handshake, outside
-[200, 232]), ``idle_o`` ignoring entries in ``Answer`` (idle while a requester waits for an
-accepted transaction).
+Registered grants: built as above, with the assertions ``a_ar_acc_onehot``,
+``a_aw_acc_onehot``, ``a_ar_no_regrant``, ``a_aw_no_regrant``, ``a_acc_room`` and
+``a_acc_distinct``. The unit bench's requesters fail an ``ARREADY`` or ``AWREADY`` in the first
+cycle of its valid, and the bench has a phase with the timers off in which the slave takes AR,
+AW and W in 10 % of the cycles while every requester presents each request at once (slices
+full, grants beside accepts). The runs and the planted bugs are in ``doc/testplan.rst`` ("Bus
+interface: registered grants").
 
-At the top level the unit runs in every test of ``dv/tests/top.list``; ``fault_lost_read``,
-``fault_late_read``, ``fault_lost_wb``, ``fault_lost_wb_irq``, ``fault_lost_walk`` and
-``fault_lost_wdt`` (timers off: watchdog fatal, safe state granted 1,033 cycles after it in
-the Application configuration, with only the dropped read open) passed in both configurations
-(``python3 dv/scripts/run_tests.py --top-only``) before the AG/DC1 split of the LSU was joined;
-with it, ``fault_lost_walk`` in Management traps 14 cycles past its window
-(``doc/known_issues.rst``). ``make lint`` and ``make elab`` pass. Not
-run: the quiesce and timers-off cases in the unit bench (they run at the top level only),
-synthesis and timing.
+Run with ``python3 dv/scripts/run_tests.py --unit-only --filter biu`` on revision 9fa8f76 with
+the back-pressure phase: ``biu_app_1``, ``biu_app_2``, ``biu_mgmt_1``, ``biu_mgmt_2`` pass
+(answers 203 to 225 cycles after the handshake with a 200-cycle timeout, up to 28 paused
+cycles; the stalled writes end with 2 of 8 and 3 of 8 beats written and 6 and 5 fill beats).
+Planted in a copy of the RTL before the registered grants, each caught by ``biu_app_1``: fill
+beats with strobes set (the stalled write's beats 2 to 7 hold zeros), no fill-FIFO entry for a
+sunk burst (the AXI checker: ``WLAST`` on beat 6 of a burst of 8), expiry eight cycles early
+(answers 195 and 196 cycles after the handshake, outside [200, 232]), ``idle_o`` ignoring
+entries in ``Answer`` (idle while a requester waits for an accepted transaction).
+
+At the top level the unit runs in every test of ``dv/tests/top.list``, each with random AXI
+latency, reordering and back-pressure (``+axi_random``). On revision 9fa8f76 in the Management
+configuration (``--top-only --cfg management``) ``fault_lost_read``, ``fault_late_read``,
+``fault_lost_wb``, ``fault_lost_wb_irq``, ``fault_lost_walk`` (trap 288 cycles after the
+dropped read, the last cycle of its window, as before), ``fault_lost_wdt``,
+``safety_wdt_clkstop``, ``safety_wdt_clkstop_slow``, ``safety_wdt_clkstop_lost``,
+``axi_prot_paths``, ``reset_traffic`` and the Management benchmarks pass. ``make lint`` and
+``make elab`` pass. ``make pnr-elm_biu`` passes (``doc/testplan.rst``, "Sign-off runs"). Not
+run: the quiesce and timers-off cases in the unit bench (they run at the top level only), and
+a measurement of the master AR and AW rate of one request per cycle.

@@ -159,13 +159,13 @@ no DRC violation and fails setup at both corners (-268.8 ps slow, -32.4 ps fast)
 pass-through from the LSU's lookup to the D-cache's. Decode (`make pnr-elm_decode`, revision
 4171adf, whose constraints cut the pass-through bound by the unit's clock insertion delay)
 routed with no DRC violation and failed setup at the slow corner (-56.2 ps); that layout timed
-with the present constraints has no negative slack. The bus interface's layout with its port
-masks had reached global routing only, failing setup (-402.7 ps) on a pass-through from a
-requester's request to its response (`doc/known_issues.rst`). The safety unit has not been laid
-out with these constraints, nor have the other units. The front end's predictor arrays and the
-Management I-cache tags sit in RAM macros: out-of-context synthesis of the Management front end
-gives 68,454 cells (297,758 in the whole-core synthesis before), over its budget of 50,000
-(`doc/architecture.rst`, "Storage").
+with the present constraints has no negative slack. The bus interface (`make pnr-elm_biu`,
+revision 9fa8f76, its port masks) passes: 14,649 cells, every net routed, no DRC violation,
+setup +225.4 ps slow and +740.0 ps fast, hold +4.3 ps slow and +1.9 ps fast. The safety unit
+has not been laid out with these constraints, nor have the other units. The front end's
+predictor arrays and the Management I-cache tags sit in RAM macros: out-of-context synthesis of
+the Management front end gives 68,454 cells (297,758 in the whole-core synthesis before), over
+its budget of 50,000 (`doc/architecture.rst`, "Storage").
 
 ## Documents
 
