@@ -1919,8 +1919,11 @@ flop, high at the earliest one cycle after its valid; the ID, the busy check and
 decided in the grant cycle hold at the accept. Checks: the unit bench's requesters fail an
 address ready in the first cycle of its valid; a bench phase with the timers off in which the
 slave takes AR, AW and W in 10 % of the cycles while every requester presents each request at
-once; the assertions ``a_ar_acc_onehot``, ``a_aw_acc_onehot``, ``a_ar_no_regrant``,
-``a_aw_no_regrant``, ``a_acc_room`` and ``a_acc_distinct`` of ``elm_biu``.
+once, which must accept an AR and an AW on a port while the master holds one (it counts them:
+71 to 77 ARs and 75 to 76 AWs in the Application runs, 26 to 35 and 18 to 19 in Management); the
+assertions ``a_ar_acc_onehot``, ``a_aw_acc_onehot``, ``a_ar_no_regrant``, ``a_aw_no_regrant``,
+``a_acc_room`` and ``a_acc_distinct`` of ``elm_biu``. No planted bug was caught by the phase
+alone (the room bugs below are caught in the random traffic).
 
 Run on the RTL before the change (revision 08f5c53 with the new requester check, a scratch
 copy): ``unit:biu_app_1`` fails, first "BIU TB port 3: ARREADY in the first cycle of ARVALID
@@ -1935,10 +1938,15 @@ Planted bug (old text -> new text)                              Caught by
 ``elm_biu``: a port granted again in its accept cycle           ``a_ar_no_regrant``,
 (``port_req_i[p].ar_valid & ~ar_acc_port_q[p]`` ->              ``unit:biu_mgmt_1``, 13,750 ps
 ``port_req_i[p].ar_valid``)
-``elm_biu``: AR room without the accept in progress             ``a_acc_room``, ``unit:biu_app_1``
-(``AddrRoomWidth'(ar_acc_q)`` -> ``AddrRoomWidth'(1'b0)``)      with the phase, 57,896,250 ps;
-                                                                ``unit:biu_mgmt_1`` without it:
-                                                                passed (not caught)
+``elm_biu``: AR room without the accept in progress             ``a_acc_room``, ``unit:biu_app_1``,
+(``AddrRoomWidth'(ar_acc_q)`` -> ``AddrRoomWidth'(1'b0)``)      57,896,250 ps, in the random
+                                                                traffic (also with the bench
+                                                                before the back-pressure phase);
+                                                                ``unit:biu_mgmt_1`` passes with
+                                                                and without the phase: with 4
+                                                                IDs and the write reservation at
+                                                                most 3 reads hold IDs, so the
+                                                                slice of 3 cannot overflow
 ``elm_biu``: AW room without the accept in progress             ``a_acc_room``, ``unit:biu_app_1``,
 (``AddrRoomWidth'(aw_acc_q)`` -> ``AddrRoomWidth'(1'b0)``)      10,551,250 ps
 ``elm_biu``: free vector without the IDs being accepted         ``a_alloc_rd_free``
@@ -1955,6 +1963,10 @@ Planted bug (old text -> new text)                              Caught by
 ``elm_biu_table``: expiry 40 cycles late, revision 9fa8f76      ``unit:biu_app_1`` (answer 267
 (``>= timeout_i`` -> ``>= timeout_i + 40``)                     cycles after the handshake,
                                                                 outside [200, 264])
+Test input: the back-pressure phase without back-pressure       ``unit:biu_mgmt_1`` ("back-pressure
+(``u_slave.ready_pct = 10;`` -> ``= 100;``)                     phase: no AR accepted while the
+                                                                master held one", the same for
+                                                                AW)
 ==============================================================  ===============================
 
 Product runs: see ``doc/units/biu.rst`` ("What is built") for the unit bench and the

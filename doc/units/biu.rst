@@ -408,12 +408,13 @@ Registered grants: built as above, with the assertions ``a_ar_acc_onehot``,
 ``a_aw_acc_onehot``, ``a_ar_no_regrant``, ``a_aw_no_regrant``, ``a_acc_room`` and
 ``a_acc_distinct``. The unit bench's requesters fail an ``ARREADY`` or ``AWREADY`` in the first
 cycle of its valid, and the bench has a phase with the timers off in which the slave takes AR,
-AW and W in 10 % of the cycles while every requester presents each request at once (slices
-full, grants beside accepts). The runs and the planted bugs are in ``doc/testplan.rst`` ("Bus
+AW and W in 10 % of the cycles while every requester presents each request at once; the phase
+must accept ARs and AWs on the ports while the master holds one (71 to 77 ARs and 75 to 76 AWs
+in the Application runs, 18 to 35 of each in Management). The runs and the planted bugs are in ``doc/testplan.rst`` ("Bus
 interface: registered grants").
 
 Run with ``python3 dv/scripts/run_tests.py --unit-only --filter biu`` on revision 9fa8f76 with
-the back-pressure phase: ``biu_app_1``, ``biu_app_2``, ``biu_mgmt_1``, ``biu_mgmt_2`` pass
+the back-pressure phase and its count: ``biu_app_1``, ``biu_app_2``, ``biu_mgmt_1``, ``biu_mgmt_2`` pass
 (answers 203 to 225 cycles after the handshake with a 200-cycle timeout, up to 28 paused
 cycles; the stalled writes end with 2 of 8 and 3 of 8 beats written and 6 and 5 fill beats).
 Planted in a copy of the RTL before the registered grants, each caught by ``biu_app_1``: fill

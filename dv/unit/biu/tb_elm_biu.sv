@@ -10,10 +10,10 @@
 //   late (+late=N, default 400): SLVERR within [Timeout, Timeout + AnswerSlack] cycles of the
 //   port handshake, one timeout_o event naming it, the late response reaching nobody. R and B
 //   stalled by a requester for 3 * Timeout: no timeout. Timers off, AR, AW and W taken in 10 %
-//   of the cycles (slices full, grants beside accepts). A write to a slave that takes no write,
-//   and one whose W stops after a beat: answered in the same window, reported once, a prefix
-//   of the burst in memory and fill beats (WSTRB = 0) for the rest, later writes whole. Last, a
-//   read dropped for good: answered, and idle_o high again (the quarantined ID is abandoned).
+//   of the cycles (ARs, AWs accepted while the master holds one). A write to a slave that takes
+//   no write, and one whose W stops after a beat: answered in the same window, reported once, a
+//   prefix of the burst in memory and fill beats (WSTRB = 0) for the rest, later writes whole.
+//   Last, a read dropped for good: answered, idle_o high again (the quarantined ID abandoned).
 // Plusargs: +seed=N, +txns=N (about the random transactions per requester, default 3000),
 //   +drops=N (default 24), +late=N. Pass: the last line is PASS.
 module tb_elm_biu #(
@@ -46,6 +46,11 @@ module tb_elm_biu #(
   logic                                     idle;
   logic                      [        15:0] timeout_val = 16'(Timeout);
   int unsigned                              axi_open;
+
+  // Back-pressure phase: running, and its ARs and AWs accepted while the master held one.
+  bit                                       bp_phase = 1'b0;
+  int unsigned                              bp_ar_accepts = 0;
+  int unsigned                              bp_aw_accepts = 0;
 
   always #1250 clk = ~clk;
 
@@ -416,9 +421,15 @@ module tb_elm_biu #(
     timeout_val = '0;
     u_slave.ready_pct = 10;
     set_valid_pct(100);
+    bp_phase = 1'b1;
     repeat (BackPressureCycles) @(posedge clk);
+    bp_phase = 1'b0;
     u_slave.ready_pct = 70;
     set_valid_pct(60);
+    $display("back-pressure phase: %0d AR and %0d AW accepted while the master held one",
+             bp_ar_accepts, bp_aw_accepts);
+    if (bp_ar_accepts == 0) error("back-pressure phase: no AR accepted while the master held one");
+    if (bp_aw_accepts == 0) error("back-pressure phase: no AW accepted while the master held one");
     set_random(1'b0);
     wait_quiet(20000);
     timeout_val = 16'(Timeout);
@@ -457,6 +468,19 @@ module tb_elm_biu #(
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
+  end
+
+  // Reach of the back-pressure phase: a port's AR (AW) accepted while the master holds one that
+  // the slave does not take, so the slice holds a request while a grant and an accept go on.
+  always @(posedge clk) begin
+    if (rst_n && bp_phase) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (axi_req.ar_valid && !axi_rsp.ar_ready && port_req[p].ar_valid && port_rsp[p].ar_ready)
+          bp_ar_accepts++;
+        if (axi_req.aw_valid && !axi_rsp.aw_ready && port_req[p].aw_valid && port_rsp[p].aw_ready)
+          bp_aw_accepts++;
+      end
+    end
   end
 
   // idle_o never high while a requester waits for the answer of a transaction the BIU has
