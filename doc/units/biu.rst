@@ -309,8 +309,10 @@ payloads from the response slices and the table. No input reaches an output with
 (no pass-through path), and no path goes from a ready back to a valid, so there is no
 combinational loop.
 
-Timing inside 2.5 ns (estimates from the planning figures, not measured)
-------------------------------------------------------------------------
+Timing inside 2.5 ns
+--------------------
+
+Estimates from the planning figures:
 
 * AR/AW grant: port valid and local ID -> busy lookup (16:1 mux) -> eligibility (for AR also
   through the AW eligibility of the write reservation) -> round-robin (two 4-bit scans) ->
@@ -327,7 +329,10 @@ Timing inside 2.5 ns (estimates from the planning figures, not measured)
   the fill FIFO's valid -> port ``WREADY``, W slice write and the 8-bit beat counters: about 8
   gate levels.
 
-No path crosses more than one table lookup. The BIU has not been synthesized yet.
+No path crosses more than one table lookup. Measured in the Management layout (``make
+pnr-elm_biu``, revision 9fa8f76, ``doc/testplan.rst``, "Sign-off runs"): the worst setup path
+at the slow corner is a W-order pointer flop to ``port_rsp_o`` (975 ps of the output's 1,200 ps,
++225.4 ps); the Application configuration (16 IDs) has not been timed.
 
 Assertions
 ----------
