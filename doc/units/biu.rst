@@ -16,8 +16,8 @@ Files
 File                     Contents
 =======================  ==================================================================
 ``elm_biu_pkg.sv``       timeout event type, ID-table entry states
-``elm_biu.sv``           top: register slices, ID selection, AR/AW arbitration, drain bound,
-                         idle, port and master assertions
+``elm_biu.sv``           top: register slices, ID selection, AR/AW arbitration with
+                         registered grants, drain bound, idle, port and master assertions
 ``elm_biu_table.sv``     ID table (one entry per external ID), local-ID busy bits, response
                          timers, expiry selection, timeout event
 ``elm_biu_resp.sv``      R and B routing, error-response generation, discard of late
@@ -64,9 +64,11 @@ Port               Dir     Type                        Function
 Requester ports, in elm_core: 0 D-cache refill reads, 1 D-cache write-backs, 2 device loads and
 stores, 3 I-cache refill reads. Each port is an AXI4 slave port with its own local ID space
 starting at 0 (up to 16 local IDs per direction; a requester may use fewer). ``timeout_i`` is
-registered inside before use. ``timeout_o`` (``elm_biu_pkg::biu_timeout_t``) carries ``valid``,
-``write``, ``port``, the requester's local ``id`` and ``addr``, the transaction's AxADDR (its
-physical address); it is registered and valid for one cycle per timed-out or abandoned
+used as it comes, without a copy in a flop: it must come from a register (in ``elm_core`` the
+safety unit's ``msafebto`` flop); a copy would be a flop fed straight from the port, the one
+hold-critical input path of the layout. ``timeout_o`` (``elm_biu_pkg::biu_timeout_t``) carries
+``valid``, ``write``, ``port``, the requester's local ``id`` and ``addr``, the transaction's
+AxADDR (its physical address); it is registered and valid for one cycle per timed-out or abandoned
 transaction, for the safety unit. ``quiesce_i`` (from the safety unit's safe-state sequencing)
 removes every port from the AR and AW arbitration; accepted writes still take their W beats and
 every open transaction gets its response, times out, or is abandoned at the drain bound (below),
@@ -78,7 +80,7 @@ next delivered B; ``elm_core`` reports the write-back port's to the safety unit.
 AxPROT
 ------
 
-The unit sets AxPROT of every AR and AW it grants, in the grant cycle, as it writes the request
+The unit sets AxPROT of every AR and AW it grants, in the accept cycle, as it writes the request
 into the master's register slice; the requesters' own AxPROT fields are not used. One rule for
 every path:
 
@@ -89,13 +91,13 @@ Bit        Meaning (AXI4)       Value
 [1]        non-secure           ``BiuProtNonSecure`` = 1 for every transaction: the core has
                                 no secure state, so every access is non-secure
 [0]        privileged           ports in ``PrivPorts`` (device loads and stores): ``priv_i``
-                                in the grant cycle; every other port: 1
+                                in the accept cycle; every other port: 1
 =========  ===================  ==========================================================
 
 Why. A device access is one access of one instruction, performed only at the ROB head, and
 takes that access's privilege: ``elm_core`` drives ``priv_i`` from the effective data privilege
 (``mstatus.MPRV`` and ``MPP`` applied; 1 for S and M, 0 for U), which cannot change while the
-instruction waits at the head, so the value in the grant cycle is the access's. The other ports
+instruction waits at the head, so the value in the accept cycle is the access's. The other ports
 move whole cache lines (I-cache and D-cache refills, write-backs, FENCE.I and snoop
 write-backs, page-table walker reads that miss in the D-cache): a cached line serves later
 accesses of every privilege, each of which is checked inside the core (PMP, page permissions)
@@ -114,9 +116,10 @@ bits on the master are zero. Reads and writes share the one pool: an external ID
 most one transaction, read or write, so every outstanding transaction has its own ID and the
 slave may return responses in any order.
 
-* A free-ID bit vector (an entry of the ID table in state ``Free``) feeds two priority encoders:
-  the lowest free ID goes to the AR grant, the highest free ID to the AW grant, so a read and a
-  write can be allocated in the same cycle. There is no search over the table.
+* A free-ID bit vector (an entry of the ID table in state ``Free`` and not being allocated in
+  this cycle's accept, below) feeds two priority encoders: the lowest free ID goes to the AR
+  grant, the highest free ID to the AW grant, so a read and a write can be allocated in the same
+  cycle. There is no search over the table.
 * The table holds, per external ID: state, read/write, port, local ID, AxADDR (56 bits, for the
   timeout event and the write-error address), beats still owed to the requester, burst
   started, write data complete, final response arrived, late response seen, and the 16-bit
@@ -134,9 +137,10 @@ Arbitration and routing
 -----------------------
 
 * AR and AW each have a round-robin arbiter (``elm_rr_arb``) over the ports whose request is
-  eligible (valid, local ID not busy, an ID available, the output slice and for AW the
-  W-order FIFO ready). A grant is always accepted, so the grant is the port's ready. Ready
-  depends on valid (allowed by AXI4); valid never depends on ready.
+  eligible (valid, not being accepted in this cycle, local ID not busy, an ID available, room
+  in the output slice and for AW in the W-order FIFO). The grant is registered (below): the
+  port's ``ARREADY``/``AWREADY`` is the grant flop, so no port ready depends on the same
+  cycle's request, and valid never depends on ready.
 * The granted request goes out with the external ID in place of the local ID; all other
   fields pass unchanged.
 * R and B: the head of the input slice is looked up by its ID. A beat for an ``Active`` entry of
@@ -149,10 +153,47 @@ Arbitration and routing
   that port and goes out whole. If the slave interleaves R bursts of different IDs, the
   requester sees that interleaving, as AXI4 allows.
 
+Registered grants
+-----------------
+
+An AR or AW is handled in two cycles. In the *grant cycle* the unit checks the port's request
+(valid, local ID against the busy bits), chooses the external ID and arbitrates; the result is
+stored in flops: per channel the one-hot accepted port, its index and the chosen external ID.
+In the *accept cycle*, the next one, ``ARREADY``/``AWREADY`` of that port is high (the AXI4
+handshake), and the request, taken from the port in that cycle, is written into the master's
+register slice with its external ID and AxPROT and allocated in the ID table (timer started,
+busy bit set, for a write the W-order FIFO pushed). The decision of the grant cycle still holds
+in the accept cycle:
+
+* The request is the same: AXI4 keeps a valid request and its payload until ready, and ready
+  was low in the grant cycle, because a port being accepted is not eligible in that cycle (its
+  next request is not on the port yet).
+* The external ID is still free: an entry leaves ``Free`` only by allocation, and the IDs of
+  the accept in progress are masked out of the next grant cycle's free vector; the write
+  reservation counts a write being accepted as holding its ID.
+* The local ID is still not busy: busy bits of a (port, direction) change by allocation only
+  through that port's own accept, during which the port is not granted; bits that clear in the
+  grant cycle are seen one cycle later (a request waits one cycle more).
+* There is room: the AR and AW slices have three entries, and a grant needs the slice's count
+  plus the accept in progress to be below three, whatever the master takes in between, so the
+  master channel still takes one request per cycle. The W-order FIFO is checked the same way.
+
+Added latency: one cycle on AR and AW. A port's ``ARREADY``/``AWREADY`` comes at the earliest
+one cycle after its valid (before: in the same cycle), and the request reaches the master's
+valid two cycles after the port's valid (before: one). Each port can hand over one AR and one
+AW every other cycle (a port is not granted in its accept cycle); the master AR and AW
+channels still carry one request per cycle from different ports. The requesters' requests
+carry a 64-byte line (four beats) each, or one device access performed at the ROB head, so a
+port's data channel, not its request rate, bounds its throughput. W, R and B have no added
+latency; W beats are accepted from the cycle after the AW's accept, as before from the cycle
+after the AW handshake. ``quiesce_i`` stops grants; a request granted in the cycle before
+``quiesce_i`` rises is still accepted and drains like any other open transaction, and
+``idle_o`` is low during an accept.
+
 Write-channel sequencing
 ------------------------
 
-Each AW grant pushes (port, external ID, length) into the W-order FIFO (``Cfg.axi_ids``
+Each AW accept pushes (port, external ID, length) into the W-order FIFO (``Cfg.axi_ids``
 entries, one per possible open write). W beats are taken only from the port at the FIFO head,
 a whole burst at a time; the head is popped with the beat that has ``WLAST``. So W bursts on
 the master follow AW order, as AXI4 requires. A requester must not wait for ``WREADY`` before
@@ -181,7 +222,7 @@ One 16-bit counter per external ID, in flops.
 
 * Start: a read's timer starts when the BIU accepts the AR from the requester, and restarts at
   every R beat accepted on the master. A write's timer starts when the BIU accepts the AW from
-  the requester (the AW grant), so a write whose AW, or whose W data, the slave never accepts
+  the requester (the AW accept), so a write whose AW, or whose W data, the slave never accepts
   times out like one whose B never comes. The requesters present their W beats right after
   the AW (the D-cache write-back buffer and the device path do), so the timer does not wait
   for the requester.
@@ -200,7 +241,7 @@ One 16-bit counter per external ID, in flops.
   sequencing above), so its last beat is taken without the slave and the answer is bounded by
   the requester's own W beats. Then the requester's local ID is released. The timeout event
   reports the transaction at expiry, whether or not the answer can go out yet.
-* Why the write timer starts at the AW grant, not at the master's AW handshake: a slave that
+* Why the write timer starts at the AW accept, not at the master's AW handshake: a slave that
   never accepts the AW (or the W beats) must time out as well, and from the requester's side
   the transaction is open from its AW handshake on. The measured timeout therefore includes the
   time in the AW slice.
@@ -226,7 +267,8 @@ as if its timer had run out, one per cycle, lowest ID first, also with the timer
 reports a timeout event, is answered with SLVERR and is quarantined. These are the abandoned
 transactions. With a timer set below the bound, the entries time out earlier on their own.
 
-``idle_o`` is high when no entry is ``Active`` or ``Answer``: every ID is free or abandoned.
+``idle_o`` is high when no entry is ``Active`` or ``Answer`` and no AR or AW is in its accept
+cycle: every ID is free or abandoned.
 So the safe-state grant needs no late response: a response for an abandoned ID that arrives
 later, also during the safe state, is accepted and discarded and frees the ID; it never
 reaches a requester and never matches a reused ID, because a quarantined ID is not allocated
@@ -257,28 +299,40 @@ complete before the answer.
 Back-pressure and register slices
 ---------------------------------
 
-All five master channels pass through two-entry register slices (``elm_fifo`` of depth 2: full
-throughput, valid and ready both from flops). Every master output is a flop, and every master
-input ends in a slice or a timer reset. Port ready signals (``ARREADY``, ``AWREADY``,
-``WREADY``) depend on the port's own valid and on flops; port ``RVALID``/``BVALID`` depend only
-on flops. No path goes from a ready back to a valid, so there is no combinational loop.
+All five master channels pass through register slices (``elm_fifo``, valid and ready both
+from flops): two entries on W, R and B (full throughput), three on AR and AW (full throughput
+with the room check one cycle before the accept, "Registered grants"). Every master output is
+a flop, and every master input ends in a slice or a timer reset. Every port output comes from
+flops only: ``ARREADY``/``AWREADY`` are the registered grants, ``WREADY`` comes from the W-order
+head, the entry state and the slice and fill-FIFO counts, ``RVALID``/``BVALID`` and their
+payloads from the response slices and the table. No input reaches an output without a flop
+(no pass-through path), and no path goes from a ready back to a valid, so there is no
+combinational loop.
 
-Timing inside 2.5 ns (estimates from the planning figures, not measured)
-------------------------------------------------------------------------
+Timing inside 2.5 ns
+--------------------
 
-* AR/AW grant: local-ID busy lookup (16:1 mux) -> eligibility -> round-robin (two 4-bit scans)
-  -> ready and slice write: about 10 gate levels.
+Estimates from the planning figures:
+
+* AR/AW grant: port valid and local ID -> busy lookup (16:1 mux) -> eligibility (for AR also
+  through the AW eligibility of the write reservation) -> round-robin (two 4-bit scans) ->
+  grant flops: about 12 gate levels from an input, inside the input's half of the period.
+  Accept: grant index flops -> 4:1 request mux -> slice write, table allocation.
 * Response routing: slice head ID -> table lookup (16:1 mux of state, port, local ID) ->
   port valid; requester ready -> slice pop and entry update: about 12 gate levels.
-* Expiry: 16-bit compare (under the 1.1 ns of a 32-bit add), ORed with the registered drain
-  bound (an 11-bit equality compare of a flop) -> 16-bit priority encoder -> entry update and
-  a 16:1 multiplexer of the 56-bit address into the registered timeout event.
+* Expiry: ``timeout_i`` (an input, in the input's half of the period) and the timer flops ->
+  16-bit compare (under the 1.1 ns of a 32-bit add), ORed with the registered drain bound (an
+  11-bit equality compare of a flop) -> 16-bit priority encoder -> entry update and a 16:1
+  multiplexer of the 56-bit address into the registered timeout event.
 * Timers: 16-bit increment, below the 32-bit add figure.
 * W sequencing: W-order head's external ID -> 16:1 mux of the 2-bit entry state (flops) and
   the fill FIFO's valid -> port ``WREADY``, W slice write and the 8-bit beat counters: about 8
   gate levels.
 
-No path crosses more than one table lookup. The BIU has not been synthesized yet.
+No path crosses more than one table lookup. Measured in the Management layout (``make
+pnr-elm_biu``, revision 9fa8f76, ``doc/testplan.rst``, "Sign-off runs"): the worst setup path
+at the slow corner is a W-order pointer flop to ``port_rsp_o`` (975 ps of the output's 1,200 ps,
++225.4 ps); the Application configuration (16 IDs) has not been timed.
 
 Assertions
 ----------
@@ -291,7 +345,10 @@ master: AxPROT of every AR and AW is the rule's value for the port of its entry 
 [1] always, bit [0] for the ports outside ``PrivPorts``); every ID open on the master (shadow
 tracker) is set in ``open_ids_o``, and while ``idle_o`` is high ``open_ids_o`` holds only
 quarantined IDs. Inside:
-one-hot AR and AW grants, at most one port valid per response channel, allocation only into a
+one-hot AR and AW grants; registered grants: the accepted request still valid on its port, one
+port per accept, no grant to a port in its accept cycle, room in the slice and the W-order
+FIFO at the accept, distinct IDs for a read and a write granted together; at most one port
+valid per response channel, allocation only into a
 free entry and never onto a busy local ID, response events only for entries in the matching
 state, busy bit set for every entry that owes its requester a response, and a shadow tracker
 on the master showing that no external ID ever has two transactions open. W sequencing: the
@@ -312,7 +369,7 @@ What the tests must show
   paused cycles plus a few more later, ``timeout_o`` names it with its address, the late
   response (if sent) is discarded, and a transaction that reused other IDs is not disturbed.
 * A write to a slave that takes neither its AW nor its W beats, and one whose W beats the
-  slave stops taking part way: each is answered in the same window from its AW grant and
+  slave stops taking part way: each is answered in the same window from its AW accept and
   reported once on ``timeout_o``; the beats that reach memory are a prefix of the burst with
   its data, the others are fill beats (``WSTRB = 0``), and writes issued after it land whole.
 * Quiesce with a lost response, timers on and off: ``idle_o`` rises at the latest
@@ -327,7 +384,7 @@ What the tests must show
   ``Answer`` (late responses of abandoned IDs are not waited for).
 * The Management configuration (4 IDs): write reservation and stall on ID exhaustion.
 * AxPROT: every AR and AW on the master has the value of "AxPROT" for the port it came from,
-  whatever the requester drives, with ``priv_i`` toggled randomly (sampled at the grant).
+  whatever the requester drives, with ``priv_i`` toggled randomly (sampled at the accept).
 * ``open_ids_o``: equal at every cycle to the set of IDs the slave model holds a transaction
   for or has not yet received (AR or AW still in a slice); while ``idle_o`` is high, exactly
   the quarantined IDs; a late response clears its bit.
@@ -344,7 +401,7 @@ WREADY low until the answer), a write whose W beats the slave stops taking after
 and a read dropped for good; the answer window is measured from the port handshake, where the
 timer starts, and widened by the cycles the BIU back-pressured the response channel.
 
-AxPROT and ``open_ids_o`` (this revision): built as above, with the assertions ``a_ar_prot``,
+AxPROT and ``open_ids_o``: built as above, with the assertions ``a_ar_prot``,
 ``a_aw_prot``, ``a_open_listed`` and ``a_open_idle``. The unit bench ties ``priv_i`` high and
 does not check AxPROT or ``open_ids_o`` itself yet ("What the tests must show"); it runs the
 assertions. Planted in copies of the RTL and run against ``biu_app_1``: AxPROT passed through
@@ -352,22 +409,32 @@ from the requester instead of set by the rule fails ``a_ar_prot`` (13,750 ps, th
 ``open_ids_o`` without the quarantined IDs fails ``a_open_listed`` (1,893,750 ps, at the first
 timed-out transaction).
 
-Run with ``python3 dv/scripts/run_tests.py --unit-only --filter biu``: ``biu_app_1``,
-``biu_app_2``, ``biu_mgmt_1``, ``biu_mgmt_2`` pass (answers 203 to 234 cycles after the
-handshake with a 200-cycle timeout, up to 9 paused cycles; the stalled writes end with 2 of 8
-and 3 of 8 beats written and 6 and 5 fill beats). Planted in a copy of the RTL, each caught by
-``biu_app_1``: fill beats with strobes set (the stalled write's beats 2 to 7 hold zeros), no
-fill-FIFO entry for a sunk burst (the AXI checker: ``WLAST`` on beat 6 of a burst of 8),
-expiry eight cycles early (answers 195 and 196 cycles after the handshake, outside
-[200, 232]), ``idle_o`` ignoring entries in ``Answer`` (idle while a requester waits for an
-accepted transaction).
+Registered grants: built as above, with the assertions ``a_ar_acc_onehot``,
+``a_aw_acc_onehot``, ``a_ar_no_regrant``, ``a_aw_no_regrant``, ``a_acc_room`` and
+``a_acc_distinct``. The unit bench's requesters fail an ``ARREADY`` or ``AWREADY`` in the first
+cycle of its valid, and the bench has a phase with the timers off in which the slave takes AR,
+AW and W in 10 % of the cycles while every requester presents each request at once; the phase
+must accept ARs and AWs on the ports while the master holds one (71 to 77 ARs and 75 to 76 AWs
+in the Application runs, 18 to 35 of each in Management). The runs and the planted bugs are in ``doc/testplan.rst`` ("Bus
+interface: registered grants").
 
-At the top level the unit runs in every test of ``dv/tests/top.list``; ``fault_lost_read``,
-``fault_late_read``, ``fault_lost_wb``, ``fault_lost_wb_irq``, ``fault_lost_walk`` and
-``fault_lost_wdt`` (timers off: watchdog fatal, safe state granted 1,033 cycles after it in
-the Application configuration, with only the dropped read open) passed in both configurations
-(``python3 dv/scripts/run_tests.py --top-only``) before the AG/DC1 split of the LSU was joined;
-with it, ``fault_lost_walk`` in Management traps 14 cycles past its window
-(``doc/known_issues.rst``). ``make lint`` and ``make elab`` pass. Not
-run: the quiesce and timers-off cases in the unit bench (they run at the top level only),
-synthesis and timing.
+Run with ``python3 dv/scripts/run_tests.py --unit-only --filter biu`` on revision 9fa8f76 with
+the back-pressure phase and its count: ``biu_app_1``, ``biu_app_2``, ``biu_mgmt_1``, ``biu_mgmt_2`` pass
+(answers 203 to 225 cycles after the handshake with a 200-cycle timeout, up to 28 paused
+cycles; the stalled writes end with 2 of 8 and 3 of 8 beats written and 6 and 5 fill beats).
+Planted in a copy of the RTL before the registered grants, each caught by ``biu_app_1``: fill
+beats with strobes set (the stalled write's beats 2 to 7 hold zeros), no fill-FIFO entry for a
+sunk burst (the AXI checker: ``WLAST`` on beat 6 of a burst of 8), expiry eight cycles early
+(answers 195 and 196 cycles after the handshake, outside [200, 232]), ``idle_o`` ignoring
+entries in ``Answer`` (idle while a requester waits for an accepted transaction).
+
+At the top level the unit runs in every test of ``dv/tests/top.list``, each with random AXI
+latency, reordering and back-pressure (``+axi_random``). On revision 9fa8f76 in the Management
+configuration (``--top-only --cfg management``) ``fault_lost_read``, ``fault_late_read``,
+``fault_lost_wb``, ``fault_lost_wb_irq``, ``fault_lost_walk`` (trap 288 cycles after the
+dropped read, the last cycle of its window, as before), ``fault_lost_wdt``,
+``safety_wdt_clkstop``, ``safety_wdt_clkstop_slow``, ``safety_wdt_clkstop_lost``,
+``axi_prot_paths``, ``reset_traffic`` and the Management benchmarks pass. ``make lint`` and
+``make elab`` pass. ``make pnr-elm_biu`` passes (``doc/testplan.rst``, "Sign-off runs"). Not
+run: the quiesce and timers-off cases in the unit bench (they run at the top level only), and
+a measurement of the master AR and AW rate of one request per cycle.

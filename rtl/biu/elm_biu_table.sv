@@ -5,7 +5,7 @@
 //   16-bit timer). Entries change only on the one-cycle events from elm_biu (allocation, last W
 //   accepted, master handshakes) and from elm_biu_resp (delivery, discard, generated answer).
 //   Busy bits mark every (port, direction, local ID) with a transaction open toward the requester.
-//   Timers: started at allocation (the AR or AW grant), restarted by each R beat on the master,
+//   Timers: started at allocation (the AR or AW accept), restarted by each R beat on the master,
 //   stopped by the final response, paused while the BIU back-pressures the response channel. An
 //   Active entry whose timer reached timeout, or any Active entry still waiting while abandon_i
 //   is high, expires (lowest ID first, one per cycle) and moves to Answer; timeout_o reports it,
@@ -123,7 +123,6 @@ module elm_biu_table #(
   logic [NumPorts-1:0][NumLids-1:0] busy_rd_d;
   logic [NumPorts-1:0][NumLids-1:0] busy_wr_q;
   logic [NumPorts-1:0][NumLids-1:0] busy_wr_d;
-  logic [TimerWidth-1:0] timeout_q;  // registered copy of timeout_i
   biu_timeout_t timeout_event_q;
   biu_timeout_t timeout_event_d;
 
@@ -139,16 +138,20 @@ module elm_biu_table #(
   ext_id_t expire_idx;
   logic expire_valid;
 
-  assign timer_on = (timeout_q != '0);
+  // timeout_i is used as it comes: it is a register outside (in elm_core the safety unit's
+  // msafebto flop). A copy here would be a flop fed straight from the port, with no logic to
+  // cover the clock skew for hold at the fast corner, and no gain for setup: the compare and the
+  // expiry choice fit in the input's half of the period.
+  assign timer_on = (timeout_i != '0);
 
   for (genvar e = 0; e < NumIds; e++) begin : gen_timer_ctrl
-    // A write waits from its AW grant: an AW or W that the slave never accepts also times out.
+    // A write waits from its AW accept: an AW or W that the slave never accepts also times out.
     assign waiting[e] = (state_q[e] == EntryActive) & ~arrived_q[e];
     assign counting[e] = waiting[e] & timer_on & (write_q[e] ? mst_b_ready_i : mst_r_ready_i);
     assign head_block[e] = (r_head_valid_i & (r_head_ext_i == ext_id_t'(e)))
                          | (b_head_valid_i & (b_head_ext_i == ext_id_t'(e)));
     assign expire_cand[e] = waiting[e] & ~head_block[e]
-                          & ((timer_on & (timer_q[e] >= timeout_q)) | abandon_i);
+                          & ((timer_on & (timer_q[e] >= timeout_i)) | abandon_i);
     assign expire_hit[e] = expire_valid & (expire_idx == ext_id_t'(e));
   end
 
@@ -361,12 +364,10 @@ module elm_biu_table #(
     if (!rst_ni) begin
       busy_rd_q       <= '0;
       busy_wr_q       <= '0;
-      timeout_q       <= '0;
       timeout_event_q <= '0;
     end else begin
       busy_rd_q       <= busy_rd_d;
       busy_wr_q       <= busy_wr_d;
-      timeout_q       <= timeout_i;
       timeout_event_q <= timeout_event_d;
     end
   end
