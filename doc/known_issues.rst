@@ -96,12 +96,13 @@ Memory pipeline and coherence
   restructured prefetcher is not measured (no synthesis of this revision).
 - ``pf_page_bound`` does not catch a stream prefetcher without its page bound: a copy of the
   RTL whose lookups continue past line 63 into the next page (line address carried into the
-  page number, the past-the-end stop removed) passes it (Application, 111 prefetch lookups,
-  50 prefetch reads, none in the page after the first stream); the lookups past the page end
-  come while the stream's own misses hold the MSHRs and are dropped. Its forbidden-range
-  check did fail on the revision before the branch-mask rule (two prefetch reads of that
-  page). A stream end that leaves MSHRs free (e.g. a pause before the last lines) would let
-  the test catch the missing bound; not built.
+  page number, the past-the-end stop removed) passes it (Application, 111 prefetch lookups);
+  the lookups past the page end come while the stream's own misses hold the MSHRs and are
+  dropped. ``pf_page_pause`` (the same streams, each followed by a pause with no memory
+  access) catches that copy with a prefetch read of the page after the first stream
+  (``doc/testplan.rst``, "Planted copies of mended defects"). The main-memory check of a
+  prefetch is not shown apart from the page bound: the last stream ends at the last line of
+  main memory, which is also a page end.
 - A load of another page than the stream's moves the stream prefetcher there only with no
   older branch unresolved (``doc/units/lsu.rst``, "Stream prefetch"). Other misspeculation is
   not covered: a load younger than an instruction that later traps, or than a load refetched
@@ -404,6 +405,10 @@ Verification
   ``a_head_valid_next`` in ``elm_rob``, ``a_head_flag`` in both queue modules) have not been
   shown to fail on planted faults. A FENCE.I now waits one cycle longer (the registered clean
   request).
+- No test makes the front end's update buffer offer an update in the cycle of a commit flush
+  that squashes it: a planted copy without that gate (``elm_fe_upd_buf``, ``upd_o.valid``)
+  passed ``fe_app_rand_1``, ``_2`` and ``fe_mgmt_rand_1``, whose flush-cycle updates all meet
+  the buffer's input (``doc/testplan.rst``, "Planted copies of mended defects").
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 - With the registered free-register list in rename, the rename unit bench ran on both
@@ -430,8 +435,13 @@ Verification
   older load for the LQ search to mark: a younger load that read the PTE's line after the
   store's last refetch and before the compare-and-set keeps the old PTE if the store's next
   pass hits. The store's refetch flushes the younger loads on every pass that misses, so only a
-  walk that ends between two passes of the store leaves that window; no test has shown it (the
-  same as before this revision).
+  walk that ends between two passes of the store leaves that window. ``sv39_store_ad_window``
+  (a store that needs D, then a load of its PTE, 256 rounds of varied timing, the PTE line
+  evicted in half of them) passes in both configurations with Spike in lock step, and
+  ``_snoop`` in Management; no counter shows whether a PTE load ever fell in that window. By
+  the design (not traced), after each refetch the store is the oldest memory operation with
+  its registers ready, so its pass comes no later than the PTE load's read, and the window
+  needs a replay of the store's pass that the load does not share.
 - The search of the A/D lock's line is a superset (every cycle of the lock, the whole line,
   also a compare that fails): the refetches it causes are counted by the testbench's
   ``ad_mark`` race counter, their cost on the benchmarks is the figures of
@@ -566,6 +576,13 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   by the snoop, so this alone does not explain it). The same streams without snoops, and with
   snoops of the data pages and tables at a lower rate (``rand_vm_svadu_b_snoop``), pass, and so
   does ``_a_snoop_pt`` in the Management configuration.
+
+- ``sv39_store_ad_window_snoop`` (Application): the same stop of the D-cache as
+  ``rand_vm_svadu_a_snoop_pt``, in a directed program (stores that need the walker's D update,
+  loads of their PTEs, Clean and CleanInvalidate of the page-table lines): of 10,808 snoops
+  one stays unanswered, the next is not accepted within 2,000 cycles and the final clean sweep
+  does not finish; every retired instruction matched Spike up to then (60,388, the whole
+  program). It passes without the snoops and in the Management configuration. Not analysed.
 
 - ``safety_dc_bound`` (Application): no detection-to-output figure with the ROB head blocked
   is measured (``+fault_latency_blocked``: 0 of the measured events came with the head a

@@ -331,6 +331,14 @@ prefetch read outside the page of a                                  store drain
 load not younger than an unresolved                                  sequencer, walker, fetch,
 branch, no read of any source in the                                 device, unattributed)
 PMP region or past main memory
+The same three streams, each followed  ``pf_page_pause``            as for ``pf_page_bound``
+by a pause with no memory access, so   (the same plusargs)
+that a lookup past a bound finds a
+free MSHR
+Hardware D update for a store (Sv39,   ``sv39_store_ad_window``,    the Spike comparison (the
+Svadu), then a load of its PTE 0 to    ``_snoop`` (Clean and        PTE load's value)
+15 multiplies behind it, the PTE line  CleanInvalidate of the
+evicted in odd rounds                  page-table lines)
 Illegal instruction (cause 2)          ``trap_illegal``             ``cg_trap.cp_exc`` illegal
 ECALL from M (11)                      ``trap_ecall``               ``ecall_m``
 EBREAK, C.EBREAK (3)                   ``trap_ebreak``              ``breakpoint``
@@ -1620,6 +1628,211 @@ is reached)
 held_o = amo_window_gnt_o || ptw_lock_valid_i;`` -> ``assign        (Management)
 held_o = amo_window_gnt_o;`` (a snoop acts under the A/D lock)
 ==================================================================  ==========================
+
+Planted copies of mended defects
+--------------------------------
+
+Each defect below has a mend in the RTL and a test written for it that failed on the revision
+with the defect (the records above). To show that the test still catches the defect on the
+present RTL, the defect itself was put back into a scratch copy of the tree in the build folder
+(deliberate test bugs, never in the product), each form switched on by a plusarg of the copy
+(``+plant_<name>``; a flag read with ``$test$plusargs`` in the module). ``+plant_na`` also turns
+off the assertion that restates the mended rule, so that the test's own check is shown to catch
+the defect as well. The copy without plusargs passed every test of the tables (the copy's
+``none`` runs); the product's runs of these tests are the records above. Runner:
+``dv/scripts/run_tests.py --unit-only`` (unit benches) or ``--top-only --cfg <configuration>``
+in the copy, with the tests' own lines and seeds and the plusargs added; Verilator 5.052.
+
+D-cache unit bench (``dv/unit/dcache``):
+
+=================================================  ==========================================
+Planted defect (old text -> new text)              First failure (with the assertion; with
+                                                   ``+plant_na``)
+=================================================  ==========================================
+``elm_dcache_dc2``, one write per DC2 cycle: a     ``unit:dc_app_ad_drain``: ``a_one_write``
+lower pipe's write no longer replays beside a      ("two writes hit in DC2 in one cycle");
+last-pipe write hit (``wr_lose[p]`` forced 0)      with ``+plant_na`` ``a_no_poison_merge``,
+                                                   whose first term is the same one-write
+                                                   rule
+``elm_dcache_dc2``, no write into a way another    ``unit:dc_app_tag_drop_drain``:
+pipe drops for tag parity: the other pipe's term   ``a_no_write_into_drop`` (pipe 1); the
+of ``drop_wr_way`` removed                         scoreboard, "load data
+                                                   640bae461ab998cf, drained image
+                                                   d7a0000000000000" (the store lost)
+``elm_dcache_dc2``, poison code: a poisoned word   ``unit:dc_app_poison_flip``,
+written with check bits XORed with 8'h03 (weight   ``dc_mgmt_poison_flip``:
+2) instead of ``PoisonSyndrome`` (8'h7F)           ``a_poison_syndrome``; the scoreboard,
+                                                   "double-bit error not flagged by ecc_err"
+                                                   (load op 5, after one more flip)
+``elm_dcache_wbb``, one write-back of a line in    ``unit:dc_app_wbb_order``,
+flight: ``send_req = full_vec & ~line_busy;`` ->   ``dc_mgmt_wbb_order``: ``a_line_order``;
+``send_req = full_vec;``                           the write port model, "AW of line
+                                                   ...8307f1c0 while its previous write-back
+                                                   waits for B"
+``elm_dcache_snoop``, a line found only in the     ``unit:dc_app_clean_abort_snoop``: the
+write-back buffer (a sweep ended early) no longer  scoreboard, "SnoopClean of line
+waits for its B: SnpAct's branch to SnpWbb for     ...8307e080: dirty response before the
+an entry of the line never taken                   write-back's B", before the assertion;
+                                                   ``dc_mgmt_clean_abort_snoop``:
+                                                   ``a_snoop_after_wb``, with ``+plant_na``
+                                                   the same scoreboard message
+``elm_dcache_snoop``, one tag event per error:     ``unit:dc_app_snoop_tag_wait``,
+the failed ways dropped only in the SnpAct cycle   ``dc_mgmt_snoop_tag_wait``:
+that commits (``upd_inv_o = ev_fire ? ...`` ->     ``a_snoop_one_event``; the scoreboard,
+``(ev_fire && commit) ? ...``)                     "one tag parity error gave 389 err_o
+                                                   events while the snoop waited 1205 cycles"
+                                                   (Management 441, 1255)
+``elm_dcache_snoop``, write-back buffer priority   ``unit:dc_app_snoop_evict_bound``: "snoop
+never given (``wbb_prio_o`` forced 0)              latency 122 cycles under steady dirty
+                                                   evictions, bound 101"; ``dc_mgmt_``: 497
+                                                   (no assertion: ``a_prio_held`` checks the
+                                                   priority only once it is given)
+``elm_dcache_ptw``, compare-and-set restart: a     ``unit:dc_app_ad_evict``,
+write step that does not hit is sent again         ``dc_mgmt_ad_evict``:
+without a new read (the ``step_d[s] = StepRead``   ``a_cas_write_after_read``; the walker-port
+condition forced false)                            agent, "compare-and-set of ...830b0610
+                                                   answered cas_ok 1: the doubleword holds
+                                                   3d87ffa83cf2cd1e, compare value
+                                                   3d87ffa8375fcd1e"
+=================================================  ==========================================
+
+The figures of the planted runs (389 and 441 events, 122 and 497 cycles, the lost store's
+value) are those of the revision with the defects, with the same seeds.
+
+MMU and front-end unit benches (``dv/unit/mmu``, ``dv/unit/frontend``):
+
+=================================================  ==========================================
+Planted defect (old text -> new text)              First failure
+=================================================  ==========================================
+``elm_mmu_l2``, the walker answers Retry for a     ``unit:mmu_app_1`` to ``_4``,
+request accepted with translation off:             ``mmu_mgmt_1``, ``_3``, ``_4``:
+``acc_bare ||`` removed from ``acc_stale``         ``a_bare_no_read`` (``elm_mmu_walker``);
+                                                   with ``+plant_na`` the miss monitor, e.g.
+                                                   ``mmu_app_1``: "refill D vpn 62e3280 ...
+                                                   bare 1: expected Retry, got RefillFault".
+                                                   ``mmu_mgmt_2`` passes with it (no request
+                                                   of that run was accepted with translation
+                                                   off)
+``elm_utlb``, a squashed load's fault record is    all eight ``unit:mmu_*`` random tests: the
+reclaimed: the data term of ``reclaim_ok``         directed sequence, "no slot free after the
+forced 0                                           waiting loads were squashed (slots 1111
+                                                   wait 00)" (Management: slots 11 wait 0)
+``elm_fe_upd_buf``, training on the correct path:  ``unit:fe_app_rand_1``, ``_2``,
+entries of a mispredicted branch's path kept       ``fe_mgmt_rand_1``: "123 (55, 141)
+(``!br_killed(mask_q[e], br_update_i)`` removed    predictor updates trained from squashed
+from ``valid_d``)                                  branches"
+``elm_fe_upd_buf``, the output gated by the        survived ``unit:fe_app_rand_1``, ``_2``
+commit flush of its cycle: ``&& !flush_i``         and ``fe_mgmt_rand_1``: the bench sends
+removed from ``upd_o.valid``                       its flush-cycle updates into the buffer's
+                                                   input, and no flush came in the cycle an
+                                                   update left the output register
+                                                   (``doc/known_issues.rst``)
+``elm_fe_ras``, exact repair: a restore keeps the  ``unit:fe_app_ras_1``, ``_2``,
+current top (``b_tos`` = ``tos_q`` also on a       ``fe_mgmt_ras_1``: "correct-path return
+restore)                                           mispredicted after the warm-up" (cycles
+                                                   1515, 1563, 1534)
+=================================================  ==========================================
+
+Core testbench (``pl_`` lines of the copy's ``dv/tests/top.list``: the tests' own lines with the
+plusargs added; Management unless named):
+
+=================================================  ==========================================
+Planted defect (old text -> new text)              First failure (with the assertion; with
+                                                   ``+plant_na``)
+=================================================  ==========================================
+``elm_lsu``, acquire of every LR, SC and AMO:      ``amo_acquire_order``: ``a_head_op_order``
+``head_op_ag12`` removed from the issue            ; with ``+plant_na`` "tb: amo
+back-pressure (``fence_block``), so younger        order: 200 loads performed before an older
+memory micro-ops enter AG while the operation is   LR or AMO" (80 performed, 0 on the
+in AG, DC1 or DC2                                  unchanged copy). ``litmus_mp_amo`` (second
+                                                   agent): ``a_head_op_order``; with
+                                                   ``+plant_na`` program exit code 3, a
+                                                   forbidden outcome: 6 iterations of the
+                                                   one-line phase read the data older than
+                                                   the flag that ``amoor.d.aq`` returned.
+                                                   ``litmus_sb_amo``, ``litmus_lb_amo`` and
+                                                   ``rv64a``: ``a_head_op_order``; they pass
+                                                   with ``+plant_na``
+``elm_biu``, one AxPROT rule: the device port      ``axi_prot_paths``: the AXI checker,
+marked privileged like a line transfer             "ARPROT 011 on a device access (addr
+(``PrivPorts[p] ? priv_i : 1'b1`` -> ``1'b1``)     0000000040000100, ID 2), the rule gives
+                                                   010" (the unit's own ``a_ar_prot``
+                                                   compares with the planted value)
+``elm_utlb``, reclaim of a squashed load's fault   ``fault_lost_walk`` passes (also with
+record (as above)                                  ``+plant_na``): its head load looks up
+                                                   with ``nonspec`` = 1, which takes a fault
+                                                   record whatever ``reclaim_ok`` says; the
+                                                   MMU bench's directed sequence catches the
+                                                   defect (table above)
+``elm_lsu``, stream prefetch bounded to its page   Application: ``pf_page_bound`` passes (111
+(Application only): the line carried into the      prefetch lookups; the lookups past the
+page number (``pf_line`` the page's first line     page end find the MSHRs held and are
+plus ``pf_next_q``, the same for ``pf_va``)        dropped, ``doc/known_issues.rst``);
+and ``!pf_next_d[PfIdxW]`` removed from the        ``pf_page_pause``: "tb: 1 stream-prefetch
+lookup's valid                                     AXI reads in a forbidden range" (line
+                                                   ``a000_1080``, the page after stream 1, in
+                                                   cycle 381)
+``elm_lsu``, prefetch lookups checked like loads:  Application: ``pf_page_bound`` and
+``PipePrefetch`` left out of the DC1 kill          ``pf_page_pause``: ``a_dc1_kill``; with
+(``dc_kill1_d``: no kill of a prefetch that DC1    ``+plant_na`` "1 stream-prefetch AXI reads
+found faulting or in device space)                 in a forbidden range" (line ``9000_0980``
+                                                   of the locked PMP region). Past main
+                                                   memory nothing is read: the page bound
+                                                   stops stream 2 at the last line of main
+                                                   memory, so this case does not show the
+                                                   main-memory check on its own
+=================================================  ==========================================
+
+The store's A/D-update window and prefetch bounds with free MSHRs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sv39_store_ad_window`` and ``_snoop`` (``dv/tests/cases/sv39_store_ad_window.c``, both
+configurations, Spike with ``_svadu`` in lock step): 256 rounds, each a store to a page whose
+leaf has A = 1 and D = 0 (the walker's compare-and-set sets D with the store at the ROB head)
+and, in program order right behind it, a load of that leaf PTE, which must return D set; the
+program's header gives the timings it varies (which of the two addresses waits for 0 to 15
+multiplies, the page-table line evicted from the D-cache in half of the rounds). ``_snoop``
+adds Clean and CleanInvalidate of the first line of every page of the program's page pool
+(``+snoop_page_lines=1``): the page-table lines of the data pages and the data words.
+``doc/known_issues.rst`` names the hole this probes: the LQ's search of the A/D lock's line
+marks only loads older than a load that read the line, and a store's update has none.
+
+Runs (``run_tests.py --top-only --cfg <configuration> --filter sv39_store_ad_window``):
+
+==============================  ==================================================================
+Version of the program          Result
+==============================  ==================================================================
+leaves mapped with A = 0, the   Application, both lines: co-simulation mismatch at the kernel's
+kernel's read-modify-write      read of a leaf in its first round (core ``...3047``, A set; Spike
+setting A                       ``...3007``): the walk of a younger load of that page set A before
+                                the older read, a speculative A update that the privileged
+                                specification allows and Spike does not model; a defect of the
+                                program, so the leaves are now mapped with A set
+A set, no eviction, the PTE     Management: both pass (256 compare-and-sets; ``_snoop`` 11,410
+load delayed only               snoops, 873 hit, 234 dirty). Application: pass; ``_snoop`` fails,
+                                "SnoopInvalidate of line ...80000000 not accepted within 2000
+                                cycles" and the final clean sweep does not finish
+with the eviction and the       Management: both pass (``_snoop`` 17,336 snoops, 839 hit, 226
+late-store rounds (the present  dirty, 256 compare-and-set requests seen by the snoop model;
+program)                        60,388 instructions in lock step, final image equal to Spike's).
+                                Application: pass (60,388 in lock step); ``_snoop`` fails the same
+                                way ("SnoopClean of line ...80004000 not accepted within 2000
+                                cycles", 10,808 snoops of which one is never answered), a listed
+                                known failure
+==============================  ==================================================================
+
+No counter shows that a PTE load fell between the store's last refetch and the compare-and-set
+(``doc/known_issues.rst``). In the late-store rounds the multiplies that delay the store's
+address are older than the store and retire before it reaches the ROB head, so they delay its
+first pass only; after each refetch the store's pass comes first again.
+
+``pf_page_pause`` (``dv/tests/cases/pf_page_pause.S``, both configurations): the three streams of
+``pf_page_bound``, each followed by about 40 dependent divisions with no memory access, with the
+same ``+forbid_read``, ``+forbid_pf_read`` and ``+pf_min``. Application (product RTL): pass, 97
+prefetch lookups, reads by source 75 stream prefetch, 22 demand load, 18 fetch, 1 device, no read
+in a forbidden range (one demand read of the page after stream 1, a wrong-path load, allowed);
+``pf_page_bound`` on the same build: 97 lookups, 41 prefetch reads. Management (no prefetcher):
+pass. The planted copies it catches are in the core table above.
 
 Results
 -------
