@@ -61,7 +61,10 @@ Memory pipeline and coherence
   syndrome): their timing is planned per stage, not measured (no synthesis of this revision);
   the snoop's write-back buffer bound is a design bound from the priority rule, not measured by
   a top-level test; no top-level test forces a write step of the walker's compare-and-set to
-  miss (``a_cas_write_after_read`` is the check there).
+  miss (``a_cas_write_after_read`` is the check there): a planted copy without the restart
+  passes ``sv39_svadu``, ``rand_vm_svadu_a``, ``rand_vm_svadu_a_snoop_pt`` and
+  ``sv39_store_ad_window_snoop`` (Management) and fails the unit bench's ``dc_*_ad_evict``
+  (``doc/testplan.rst``, "Planted copies of mended defects").
 - A snoop answers ``dirty`` = 1 for a line it finds in the write-back buffer after the cycle
   after its acceptance on the grounds that the entry's AXI B cannot have come before the
   request (the bus interface passes a B on one cycle after AXI); a B that the bus interface

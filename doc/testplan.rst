@@ -1632,14 +1632,18 @@ held_o = amo_window_gnt_o;`` (a snoop acts under the A/D lock)
 Planted copies of mended defects
 --------------------------------
 
-Each defect below has a mend in the RTL and a test written for it that failed on the revision
-with the defect (the records above). To show that the test still catches the defect on the
+Each defect below has a mend in the RTL and a test written for it, most of which failed on the
+revision with the defect (the records above). To show that the test still catches the defect on the
 present RTL, the defect itself was put back into a scratch copy of the tree in the build folder
 (deliberate test bugs, never in the product), each form switched on by a plusarg of the copy
 (``+plant_<name>``; a flag read with ``$test$plusargs`` in the module). ``+plant_na`` also turns
 off the assertion that restates the mended rule, so that the test's own check is shown to catch
-the defect as well. The copy without plusargs passed every test of the tables (the copy's
-``none`` runs); the product's runs of these tests are the records above. Runner:
+the defect as well. The copy without plusargs passed the tests it was run with (``none``
+runs: each D-cache test of the first table, ``mmu_app_1``, ``mmu_mgmt_1``, ``fe_app_rand_1``,
+``fe_mgmt_ras_1``, ``amo_acquire_order``, ``litmus_mp_amo``, ``axi_prot_paths``,
+``fencei_irq_sweep``, ``fencei_irq_sweep_snoop``, ``pf_page_bound`` and ``pf_page_pause``); the
+product's runs of these tests are the records
+above. Runner:
 ``dv/scripts/run_tests.py --unit-only`` (unit benches) or ``--top-only --cfg <configuration>``
 in the copy, with the tests' own lines and seeds and the plusargs added; Verilator 5.052.
 
@@ -1653,7 +1657,11 @@ Planted defect (old text -> new text)              First failure (with the asser
 lower pipe's write no longer replays beside a      ("two writes hit in DC2 in one cycle");
 last-pipe write hit (``wr_lose[p]`` forced 0)      with ``+plant_na`` ``a_no_poison_merge``,
                                                    whose first term is the same one-write
-                                                   rule
+                                                   rule, and with that one off too
+                                                   ``a_hit_written``; built with
+                                                   ``--no-assert``, the scoreboard, "load
+                                                   data d4a10000000000e4, drained image
+                                                   d4a100000000011c" (the lost drain)
 ``elm_dcache_dc2``, no write into a way another    ``unit:dc_app_tag_drop_drain``:
 pipe drops for tag parity: the other pipe's term   ``a_no_write_into_drop`` (pipe 1); the
 of ``drop_wr_way`` removed                         scoreboard, "load data
@@ -1764,6 +1772,26 @@ record (as above)                                  ``+plant_na``): its head load
                                                    record whatever ``reclaim_ok`` says; the
                                                    MMU bench's directed sequence catches the
                                                    defect (table above)
+``elm_dcache_clean``, the sweep's end: the sweep   ``fencei_irq_sweep``:
+goes idle when ``clean_req_i`` falls also in its   ``a_reserve_readout``; with ``+plant_na``
+reserving and readout cycles (``plant_sweep_end``  (``a_evict_held`` off too) "tb: no
+ORed into the early-end condition)                 instruction retired for 20000 cycles
+                                                   (cycle 34169)", as on the revision before
+                                                   the mend; ``fencei_irq_sweep_snoop``:
+                                                   "SnoopClean of line ...80030700 not
+                                                   accepted within 2000 cycles"
+``elm_dcache_snoop``, SnpAct's branch to SnpWbb    ``snoop_evict`` (with ``+plant_na``):
+never taken (as in the D-cache table)              "SnoopCleanInvalidate of line
+                                                   ...80103040 ... answered dirty before the
+                                                   write-back's B response";
+                                                   ``fencei_irq_sweep_snoop`` passes with it,
+                                                   with and without ``+plant_na``
+``elm_dcache_ptw``, compare-and-set restart (as    passes ``sv39_svadu``, ``rand_vm_svadu_a``,
+in the D-cache table), with ``+plant_na``          ``rand_vm_svadu_a_snoop_pt`` and
+                                                   ``sv39_store_ad_window_snoop``: no top-level
+                                                   test makes a write step miss
+                                                   (``doc/known_issues.rst``); the unit
+                                                   bench's ``ad_evict`` catches it
 ``elm_lsu``, stream prefetch bounded to its page   Application: ``pf_page_bound`` passes (111
 (Application only): the line carried into the      prefetch lookups; the lookups past the
 page number (``pf_line`` the page's first line     page end find the MSHRs held and are
