@@ -1633,17 +1633,16 @@ Planted copies of mended defects
 --------------------------------
 
 Each defect below has a mend in the RTL and a test written for it, most of which failed on the
-revision with the defect (the records above). To show that the test still catches the defect on the
-present RTL, the defect itself was put back into a scratch copy of the tree in the build folder
-(deliberate test bugs, never in the product), each form switched on by a plusarg of the copy
-(``+plant_<name>``; a flag read with ``$test$plusargs`` in the module). ``+plant_na`` also turns
-off the assertion that restates the mended rule, so that the test's own check is shown to catch
-the defect as well. The copy without plusargs passed the tests it was run with (``none``
-runs: each D-cache test of the first table, ``mmu_app_1``, ``mmu_mgmt_1``, ``fe_app_rand_1``,
-``fe_mgmt_ras_1``, ``amo_acquire_order``, ``litmus_mp_amo``, ``axi_prot_paths``,
-``fencei_irq_sweep``, ``fencei_irq_sweep_snoop``, ``pf_page_bound`` and ``pf_page_pause``); the
-product's runs of these tests are the records
-above. Runner:
+revision with the defect (the records above). To show that the test still catches the defect on
+the present RTL, the defect itself was put back into scratch copies of the tree in the build
+folder (deliberate test bugs, never in the product), each form switched on by a plusarg of the
+copy (``+plant_<name>``, a flag read with ``$test$plusargs`` in the module). ``+plant_na`` also
+turns off the assertion that restates the mended rule, so that the test's own check is shown to
+catch the defect as well. The copies without plusargs passed the tests they were run with
+(``none`` runs: each D-cache test of the first table, ``mmu_app_1``, ``mmu_mgmt_1``,
+``fe_app_rand_1``, ``fe_mgmt_ras_1``, ``amo_acquire_order``, ``litmus_mp_amo``,
+``axi_prot_paths``, ``fencei_irq_sweep``, ``fencei_irq_sweep_snoop``, ``pf_page_bound`` and
+``pf_page_pause``); the product's runs of these tests are the records above. Runner:
 ``dv/scripts/run_tests.py --unit-only`` (unit benches) or ``--top-only --cfg <configuration>``
 in the copy, with the tests' own lines and seeds and the plusargs added; Verilator 5.052.
 
