@@ -580,12 +580,17 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   snoops of the data pages and tables at a lower rate (``rand_vm_svadu_b_snoop``), pass, and so
   does ``_a_snoop_pt`` in the Management configuration.
 
-- ``sv39_store_ad_window_snoop`` (Application): the same stop of the D-cache as
-  ``rand_vm_svadu_a_snoop_pt``, in a directed program (stores that need the walker's D update,
-  loads of their PTEs, Clean and CleanInvalidate of the page-table lines): of 10,808 snoops
-  one stays unanswered, the next is not accepted within 2,000 cycles and the final clean sweep
-  does not finish; every retired instruction matched Spike up to then (60,388, the whole
-  program). It passes without the snoops and in the Management configuration. Not analysed.
+- ``sv39_store_ad_window_snoop`` (Application): the same stop as ``rand_vm_svadu_a_snoop_pt``,
+  in a directed program (stores that need the walker's D update, loads of their PTEs, Clean and
+  CleanInvalidate of the page-table lines): every retired instruction matched Spike (60,388, the
+  whole program); then, in the testbench's final clean sweep, one of 10,808 snoops stays
+  unanswered, the next is not accepted within 2,000 cycles and the sweep does not finish. A
+  snoop accepted while the sweep runs waits in SnpWait for the sweep's end (``go`` requires no
+  active sweep), which in the 32 KiB cache, through four write-back entries under random AXI
+  timing, takes longer than the snoop model's 2,000 cycles (traced in the other test, not in
+  this one). It passes without the snoops, in the
+  Management configuration, and in a scratch copy of a revision in which a snoop waits for at
+  most one sweep step (not this one).
 
 - ``safety_dc_bound`` (Application): no detection-to-output figure with the ROB head blocked
   is measured (``+fault_latency_blocked``: 0 of the measured events came with the head a

@@ -1844,8 +1844,10 @@ late-store rounds (the present  dirty, 256 compare-and-set requests seen by the 
 program)                        60,388 instructions in lock step, final image equal to Spike's).
                                 Application: pass (60,388 in lock step); ``_snoop`` fails the same
                                 way ("SnoopClean of line ...80004000 not accepted within 2000
-                                cycles", 10,808 snoops of which one is never answered), a listed
-                                known failure
+                                cycles", 10,808 snoops of which one is never answered, in the
+                                testbench's final clean sweep), a listed known failure; on a
+                                scratch copy of a revision whose snoops wait for at most one
+                                sweep step, both lines pass in Application
 ==============================  ==================================================================
 
 No counter shows that a PTE load fell between the store's last refetch and the compare-and-set
