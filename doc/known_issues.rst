@@ -588,9 +588,8 @@ Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a ba
   snoop accepted while the sweep runs waits in SnpWait for the sweep's end (``go`` requires no
   active sweep), which in the 32 KiB cache, through four write-back entries under random AXI
   timing, takes longer than the snoop model's 2,000 cycles (traced in the other test, not in
-  this one). It passes without the snoops, in the
-  Management configuration, and in a scratch copy of a revision in which a snoop waits for at
-  most one sweep step (not this one).
+  this one). It passes without the snoops, in the Management configuration, and in a scratch
+  copy of a revision in which a snoop waits for at most one sweep step (not this one).
 
 - ``safety_dc_bound`` (Application): no detection-to-output figure with the ROB head blocked
   is measured (``+fault_latency_blocked``: 0 of the measured events came with the head a
