@@ -136,8 +136,10 @@ Fault containment
   each 32-bit data word with its predecode, and of the tag): two flipped bits of one protected
   word at an even distance (for example bits 0 and 2) are not detected. Two adjacent flips
   are, but no test injects a double flip into the I-cache (the injection hook can).
-- No top-level test injects into the D-cache; use case 2 for the D-cache runs in its unit bench
-  only. Two single-bit errors in one write-back beat report one event.
+- Two top-level tests inject into the D-cache, each one double-bit error into a dirty word:
+  ``safety_dc_bound`` (a load of the word) and ``safety_dc_wb_inject`` (its write-back); the
+  other cases of use case 2 for the D-cache (single-bit errors, clean lines, tags) run in its
+  unit bench only. Two single-bit errors in one write-back beat report one event.
 - A store into a line whose refill failed (SLVERR, DECERR or a bus time-out) is not performed:
   it completes, its bytes are lost, and the imprecise bus-error interrupt reports it
   (``doc/units/dcache.rst``, "Writes into a poisoned line"); the line is never written back.
@@ -154,8 +156,10 @@ Fault containment
   each beat as it sends it). It is reported as an uncorrected error with the precise
   hardware-error exception (``mtval`` the word's physical address), not as fatal; software must
   treat that line as lost. Masking the word's strobes would need the D-cache to decode the line
-  before it sends the first beat. No top-level test covers this path (no top-level D-cache
-  injection); the figures of its row are from the design, not measured.
+  before it sends the first beat. ``safety_dc_wb_inject`` covers this path (both
+  configurations: the exception with that ``mtval``, the record, 4 cycles from detection to the
+  output as the monitor counts it, one cycle short for this path); the bound of its row with
+  every source waiting is from the design, not measured.
 - A store drain or AMO write that merges into a double-bit word of a dirty line raises the
   uncorrected output but no exception of its own: the word stays poisoned, and the exception
   comes with its next load or its write-back.

@@ -596,6 +596,14 @@ Test                                   What it checks
                                        (``+fault_latency_blocked``); the exception, FIRED and the
                                        record (source 3, the word's address) are checked by the
                                        program
+``safety_dc_wb_inject``                a double-bit injection into a dirty D-cache word that no
+                                       instruction reads; the line is evicted and the error found
+                                       as it is written back: the precise hardware-error exception
+                                       at the ROB head (``mtval`` the word's address), FIRED and an
+                                       uncorrected record of source 3 checked by the program, the
+                                       output within 16 cycles by ``elm_tb_fault_latency``; the
+                                       program then writes the doubleword again (memory received
+                                       the corrupt word)
 =====================================  ==============================================================
 
 Checks that run in every top-level test (``dv/tb``):
@@ -1809,6 +1817,20 @@ found faulting or in device space)                 in a forbidden range" (line `
                                                    memory, so this case does not show the
                                                    main-memory check on its own
 =================================================  ==========================================
+
+The write-back path of the 16-cycle bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``safety_dc_wb_inject`` (row above in "Safety and bus-interface rules"): on this revision it
+passes in both configurations (``run_tests.py --top-only --cfg <configuration> --filter
+safety_dc_wb_inject``): one hardware-error exception with ``mtval`` the word's address, the
+record, ``fault latency: source 3, level 1, 4 cycles from detection`` (the monitor counts this
+path one cycle short, ``doc/known_issues.rst``). Planted copy (``elm_core``: the D-cache's
+write-back event passed on as ``uncontained`` without ``trap``, as before the path's rule):
+caught by ``elm_core``'s ``a_dc_wb_err_trapped``; with that assertion off as well
+(``+plant_na``): the event is fatal (``fault latency: source 3, level 2``), the fatal request
+takes the safe state (granted with no AXI ID open), no exception comes and the test fails on "tb:
+no instruction retired for 20000 cycles (cycle 23367)".
 
 The store's A/D-update window and prefetch bounds with free MSHRs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
