@@ -1872,8 +1872,14 @@ program)                        60,388 instructions in lock step, final image eq
                                 sweep step, both lines pass in Application
 ==============================  ==================================================================
 
-No counter shows that a PTE load fell between the store's last refetch and the compare-and-set
-(``doc/known_issues.rst``). In the late-store rounds the multiplies that delay the store's
+Planted copies (scratch copy, Management, the test's own line with the plusarg): the micro-TLB
+lets a store whose entry has D = 0 hit without the update (``elm_utlb``: ``&& !sel.d`` term
+defeated): ``sv39_store_ad_window`` fails on the co-simulation at the first PTE load, "x14 =
+...1c47, Spike ...1cc7" (D clear on the core). The LQ's search of the A/D lock's line removed
+(``inv_valid = snoop_valid_i || ad_lock_valid_i`` -> ``snoop_valid_i``, the row of "Micro-TLB
+miss parking" that ``sv39_svadu`` catches): both lines pass, as the search has no load to mark
+for a store's update. No counter shows that a PTE load fell between the store's last refetch
+and the compare-and-set (``doc/known_issues.rst``). In the late-store rounds the multiplies that delay the store's
 address are older than the store and retire before it reaches the ROB head, so they delay its
 first pass only; after each refetch the store's pass comes first again.
 
