@@ -1755,9 +1755,9 @@ plusargs added; Management unless named):
 Planted defect (old text -> new text)              First failure (with the assertion; with
                                                    ``+plant_na``)
 =================================================  ==========================================
-``elm_lsu``, acquire of every LR, SC and AMO:      ``amo_acquire_order``: ``a_head_op_order``
-``head_op_ag12`` removed from the issue            ; with ``+plant_na`` "tb: amo
-back-pressure (``fence_block``), so younger        order: 200 loads performed before an older
+``elm_lsu``, acquire of every LR, SC and AMO:      ``amo_acquire_order``: ``a_head_op_order``;
+``head_op_ag12`` removed from the issue            with ``+plant_na`` "tb: amo order: 200
+back-pressure (``fence_block``), so younger        loads performed before an older
 memory micro-ops enter AG while the operation is   LR or AMO" (80 performed, 0 on the
 in AG, DC1 or DC2                                  unchanged copy). ``litmus_mp_amo`` (second
                                                    agent): ``a_head_op_order``; with
@@ -1784,7 +1784,8 @@ goes idle when ``clean_req_i`` falls also in its   ``a_reserve_readout``; with `
 reserving and readout cycles (``plant_sweep_end``  (``a_evict_held`` off too) "tb: no
 ORed into the early-end condition)                 instruction retired for 20000 cycles
                                                    (cycle 34169)", as on the revision before
-                                                   the mend; ``fencei_irq_sweep_snoop``:
+                                                   the mend (cycle 34105 there);
+                                                   ``fencei_irq_sweep_snoop``:
                                                    "SnoopClean of line ...80030700 not
                                                    accepted within 2000 cycles"
 ``elm_dcache_snoop``, SnpAct's branch to SnpWbb    ``snoop_evict`` (with ``+plant_na``):
