@@ -61,7 +61,10 @@ Memory pipeline and coherence
   syndrome): their timing is planned per stage, not measured (no synthesis of this revision);
   the snoop's write-back buffer bound is a design bound from the priority rule, not measured by
   a top-level test; no top-level test forces a write step of the walker's compare-and-set to
-  miss (``a_cas_write_after_read`` is the check there).
+  miss (``a_cas_write_after_read`` is the check there): a planted copy without the restart
+  passes ``sv39_svadu``, ``rand_vm_svadu_a``, ``rand_vm_svadu_a_snoop_pt`` and
+  ``sv39_store_ad_window_snoop`` (Management) and fails the unit bench's ``dc_*_ad_evict``
+  (``doc/testplan.rst``, "Planted copies of mended defects").
 - A snoop answers ``dirty`` = 1 for a line it finds in the write-back buffer after the cycle
   after its acceptance on the grounds that the entry's AXI B cannot have come before the
   request (the bus interface passes a B on one cycle after AXI); a B that the bus interface
@@ -96,12 +99,13 @@ Memory pipeline and coherence
   restructured prefetcher is not measured (no synthesis of this revision).
 - ``pf_page_bound`` does not catch a stream prefetcher without its page bound: a copy of the
   RTL whose lookups continue past line 63 into the next page (line address carried into the
-  page number, the past-the-end stop removed) passes it (Application, 111 prefetch lookups,
-  50 prefetch reads, none in the page after the first stream); the lookups past the page end
-  come while the stream's own misses hold the MSHRs and are dropped. Its forbidden-range
-  check did fail on the revision before the branch-mask rule (two prefetch reads of that
-  page). A stream end that leaves MSHRs free (e.g. a pause before the last lines) would let
-  the test catch the missing bound; not built.
+  page number, the past-the-end stop removed) passes it (Application, 111 prefetch lookups);
+  the lookups past the page end come while the stream's own misses hold the MSHRs and are
+  dropped. ``pf_page_pause`` (the same streams, each followed by a pause with no memory
+  access) catches that copy with a prefetch read of the page after the first stream
+  (``doc/testplan.rst``, "Planted copies of mended defects"). The main-memory check of a
+  prefetch is not shown apart from the page bound: the last stream ends at the last line of
+  main memory, which is also a page end.
 - A load of another page than the stream's moves the stream prefetcher there only with no
   older branch unresolved (``doc/units/lsu.rst``, "Stream prefetch"). Other misspeculation is
   not covered: a load younger than an instruction that later traps, or than a load refetched
@@ -132,9 +136,10 @@ Fault containment
   each 32-bit data word with its predecode, and of the tag): two flipped bits of one protected
   word at an even distance (for example bits 0 and 2) are not detected. Two adjacent flips
   are, but no test injects a double flip into the I-cache (the injection hook can).
-- One top-level test injects into the D-cache (``safety_dc_bound``: a double-bit error in a
-  dirty line, read by a load); the other D-cache paths of use case 2 run in its unit bench
-  only. Two single-bit errors in one write-back beat report one event.
+- Two top-level tests inject into the D-cache, each one double-bit error into a dirty word:
+  ``safety_dc_bound`` (a load of the word) and ``safety_dc_wb_inject`` (its write-back); the
+  other cases of use case 2 for the D-cache (single-bit errors, clean lines, tags) run in its
+  unit bench only. Two single-bit errors in one write-back beat report one event.
 - A store into a line whose refill failed (SLVERR, DECERR or a bus time-out) is not performed:
   it completes, its bytes are lost, and the imprecise bus-error interrupt reports it
   (``doc/units/dcache.rst``, "Writes into a poisoned line"); the line is never written back.
@@ -151,8 +156,10 @@ Fault containment
   each beat as it sends it). It is reported as an uncorrected error with the precise
   hardware-error exception (``mtval`` the word's physical address), not as fatal; software must
   treat that line as lost. Masking the word's strobes would need the D-cache to decode the line
-  before it sends the first beat. No top-level test covers this path (no top-level D-cache
-  injection); the figures of its row are from the design, not measured.
+  before it sends the first beat. ``safety_dc_wb_inject`` covers this path (both
+  configurations: the exception with that ``mtval``, the record, 4 cycles from detection to the
+  output as the monitor counts it, one cycle short for this path); the bound of its row with
+  every source waiting is from the design, not measured.
 - A store drain or AMO write that merges into a double-bit word of a dirty line raises the
   uncorrected output but no exception of its own: the word stays poisoned, and the exception
   comes with its next load or its write-back.
@@ -408,6 +415,10 @@ Verification
   ``a_head_valid_next`` in ``elm_rob``, ``a_head_flag`` in both queue modules) have not been
   shown to fail on planted faults. A FENCE.I now waits one cycle longer (the registered clean
   request).
+- No test makes the front end's update buffer offer an update in the cycle of a commit flush
+  that squashes it: a planted copy without that gate (``elm_fe_upd_buf``, ``upd_o.valid``)
+  passed ``fe_app_rand_1``, ``_2`` and ``fe_mgmt_rand_1``, whose flush-cycle updates all meet
+  the buffer's input (``doc/testplan.rst``, "Planted copies of mended defects").
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 - With the registered free-register list in rename, the rename unit bench ran on both
@@ -434,8 +445,13 @@ Verification
   older load for the LQ search to mark: a younger load that read the PTE's line after the
   store's last refetch and before the compare-and-set keeps the old PTE if the store's next
   pass hits. The store's refetch flushes the younger loads on every pass that misses, so only a
-  walk that ends between two passes of the store leaves that window; no test has shown it (the
-  same as before this revision).
+  walk that ends between two passes of the store leaves that window. ``sv39_store_ad_window``
+  (a store that needs D, then a load of its PTE, 256 rounds of varied timing, the PTE line
+  evicted in half of them) passes in both configurations with Spike in lock step, and
+  ``_snoop`` in Management; no counter shows whether a PTE load ever fell in that window. By
+  the design (not traced), after each refetch the store is the oldest memory operation with
+  its registers ready, so its pass comes no later than the PTE load's read, and the window
+  needs a replay of the store's pass that the load does not share.
 - The search of the A/D lock's line is a superset (every cycle of the lock, the whole line,
   also a compare that fails): the refetches it causes are counted by the testbench's
   ``ad_mark`` race counter, their cost on the benchmarks is the figures of

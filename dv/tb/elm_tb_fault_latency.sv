@@ -44,9 +44,11 @@ module elm_tb_fault_latency #(
   int unsigned worst = 0;
   logic [2:0] fault_q = '0;
 
+  // An event that finds its output already high (also in the cycle it rises for an earlier
+  // event) is not measured: the output it would raise is already up.
   function automatic void add(int unsigned lvl, int unsigned src, int unsigned owner_delay);
     pend_t p;
-    if (fault_q[lvl]) begin
+    if (fault_q[lvl] || fault_i[lvl]) begin
       num_masked++;
       return;
     end
