@@ -1,27 +1,23 @@
 // elm_dcache_ptw: walker port of the D-cache: page-table reads and A/D compare-and-set of the
-// MMU's walkers as lookups in the free slots of the last address pipe.
+// MMU's walkers as lookups in the AG slots of the last address pipe.
 //
 // Function: sits on the lookup ports between the LSU and elm_dcache. Cfg.num_walkers request
 //   slots; each walks its own sequence, so a second walk is served while the first waits for
-//   its D-cache miss. A read is one doubleword load lookup sent in a cycle where the LSU leaves
-//   the last pipe idle (dirty data is returned, a miss allocates or merges an MSHR). A
-//   compare-and-set locks the PTE doubleword (every LSU lookup of the same page offset answers
-//   DcConflict and its slot is free for the walker: the LSU's page arrives only in DC1, after
-//   the slot is decided), waits three cycles for older writes to leave DC3, reads,
+//   its D-cache miss. A read is one doubleword load lookup; a select register decided in the
+//   cycle before gives it the last pipe's AG slot (that slot's LSU lookup is not sent and
+//   answers DcConflict in DC2). A compare-and-set locks the PTE doubleword: an LSU lookup of its
+//   page offset (the LSU's page arrives in DC1) is found in DC1 from registered values, killed
+//   in DC2 and answered DcConflict. It waits three cycles for older writes to leave DC3, reads,
 //   compares all 64 bits and, if equal, writes swap_data with a store lookup; the lock ends when
 //   the write has left DC3. The lock is taken only with lock_gnt_i (no snoop open), and the
-//   snoops wait while it is held (lock_valid_o); its two lookups take the last pipe's slot
-//   before an LSU lookup (which answers DcConflict), so it lasts ten cycles when both hit.
-//   Another miss may evict the PTE line between the read and the write, so a write step that
-//   is not a DcHit without poison starts again from the read step under the same lock.
-//   No lookup is sent while hold_i (head sequencer, FENCE.I) is high; a lock not in the pipe
-//   is then dropped and the compare-and-set starts again afterwards.
-//   The clean request reaches the D-cache only when no walker lookup is in DC1..DC3.
-// Latency: a read hit answers three cycles after the request is taken when the port is idle;
-//   a compare-and-set hit about nine.
+//   snoops wait while it is held (lock_valid_o); it lasts ten cycles when both lookups hit.
+//   A write step that is not a DcHit without poison starts again from the read under the lock.
+//   No lookup is sent while hold_i (head sequencer, FENCE.I) or clean_req_i is high; a lock not
+//   in the pipe is dropped by hold_i. The clean request passes with no walker lookup in DC1..DC3.
+// Latency: a read hit answers three cycles after the request is taken; a compare-and-set about
+//   nine. Input-to-output paths: the port muxes only, selected by registers.
 // Handshakes: ptw_req_i valid/ready (ready while a slot is free); ptw_rsp_o one cycle, one per
-//   request, in any order between slots; lock_gnt_i a same-cycle permission, lock_valid_o a
-//   level.
+//   request, in any order between slots; lock_gnt_i a same-cycle permission, lock_valid_o a level.
 module elm_dcache_ptw
   import elm_pkg::*;
   import elm_mem_pkg::*;
@@ -75,6 +71,7 @@ module elm_dcache_ptw
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [PAddrWidth-1:DwLsb] dw_addr_t;  // doubleword address
   typedef logic [1:0] wait_cnt_t;
+  typedef logic [TagLsb-1:DwLsb] off_t;  // doubleword page offset
 
   typedef enum logic [2:0] {
     SlIdle      = 3'd0,  // free
@@ -127,12 +124,24 @@ module elm_dcache_ptw
   ptw_rsp_t                   rsp_q;
   ptw_rsp_t                   rsp_d;
 
-  // LSU lookups refused by the lock (its doubleword's offset, or the slot the lock's own
-  // lookup takes): answered DcConflict in DC2.
-  logic        [ NumAgus-1:0] blk_ag;
-  logic        [ NumAgus-1:0] ref_ag;
-  logic        [ NumAgus-1:0] blk1_q;
-  logic        [ NumAgus-1:0] blk2_q;
+  // Walker lookup select of the last pipe's AG slot, decided in the cycle before.
+  logic                       sel_q;  // the AG slot carries the walker lookup of sel_slot_q
+  logic                       sel_d;
+  slot_t                      sel_slot_q;
+  slot_t                      sel_slot_d;
+
+  // LSU lookups answered DcConflict in DC2: displaced from the last pipe's AG slot by the walker
+  // (not sent), or of the locked doubleword's page offset (sent, found in DC1, killed in DC2).
+  logic        [ NumAgus-1:0] lsu_sent;  // AG: the LSU lookup goes to the D-cache
+  logic        [ NumAgus-1:0] disp_ag;  // AG: the LSU lookup is displaced by the walker's
+  logic        [ NumAgus-1:0] disp1_q;
+  logic        [ NumAgus-1:0] disp2_q;
+  logic        [ NumAgus-1:0] dc1_lsu_q;  // DC1: an LSU lookup in the D-cache
+  off_t        [ NumAgus-1:0] dc1_off_q;  // DC1: its PA[11:3]
+  logic                       dc1_lock_q;  // DC1: the lock was effective in the lookups' AG
+  off_t                       dc1_lock_off_q;  // DC1: the locked doubleword's PA[11:3] then
+  logic        [ NumAgus-1:0] conf_dc1;  // DC1: an LSU lookup of the locked page offset
+  logic        [ NumAgus-1:0] conf2_q;
 
   // ---------------------------------------------------------------------------------------------
   // Request acceptance: lowest free slot
@@ -159,28 +168,17 @@ module elm_dcache_ptw
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Lock: refused LSU lookups and the slot that may send
+  // Lock and walker select of the last pipe's AG slot
   // ---------------------------------------------------------------------------------------------
   // The lock also covers the walker's own write until it has left DC3, so that no LSU lookup
   // reads the doubleword before the new value is in the array.
   assign lock_eff = lock_q || dc1_wr_q || dc2_wr_q || dc3_wr_q;
 
-  // An LSU request carries only its page offset in AG: every lookup of the locked doubleword's
-  // offset is refused (a superset of the doubleword, for the few cycles of a lock), so that the
-  // slot decision does not wait for the LSU's translation.
-  always_comb begin : lock_refuse
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      blk_ag[p] = lock_eff && lsu_req_i[p].valid &&
-                  (lsu_req_i[p].pa[TagLsb-1:DwLsb] == lock_dw_q[TagLsb-1:DwLsb]);
-    end
-  end
-
   // A slot is ready to send: reads at once; a compare-and-set step only while it holds the lock
-  // and the lock wait has run out.
-  logic  [NumSlots-1:0] slot_rdy;
-  logic                 port_free;  // the last pipe's slot is free this cycle
-  logic                 send;
-  slot_t                send_slot;
+  // and the lock wait has run out. slot_rdy is this cycle's (assertions), slot_rdy_nx the next
+  // cycle's from the next state (a request taken now is in req_q then).
+  logic [NumSlots-1:0] slot_rdy;
+  logic [NumSlots-1:0] slot_rdy_nx;
 
   always_comb begin : send_ready
     for (int unsigned s = 0; s < NumSlots; s++) begin
@@ -189,64 +187,96 @@ module elm_dcache_ptw
     end
   end
 
-  assign port_free = (!lsu_req_i[Last].valid || blk_ag[Last]) && !hold_i && !clean_req_i;
-
-  // The lock's lookups go first, also before an LSU lookup: a snoop waits while the lock is
-  // held, so its duration must not depend on the LSU's traffic.
-  logic lock_go;
-  assign lock_go = lock_q && slot_rdy[lock_slot_q] && !hold_i && !clean_req_i;
-
-  always_comb begin : send_select
-    send      = lock_go;
-    send_slot = lock_slot_q;
+  always_comb begin : send_ready_next
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      if (slot_rdy[s] && port_free && !send) begin
-        send      = 1'b1;
-        send_slot = slot_t'(s);
-      end
+      elm_mmu_pkg::ptw_op_e op_nx;
+      op_nx = req_we[s] ? ptw_req_i.op : req_q[s].op;
+      slot_rdy_nx[s] = (st_d[s] == SlSend) && ((op_nx == elm_mmu_pkg::PtwRead) ||
+                       (lock_d && (lock_slot_d == slot_t'(s)) && (lock_wait_d == '0)));
     end
   end
 
-  always_comb begin : refuse
-    ref_ag       = blk_ag;
-    ref_ag[Last] = blk_ag[Last] || (lock_go && lsu_req_i[Last].valid);
+  // The select for the next cycle: the lock's slot first (a snoop waits while the lock is held,
+  // so its duration must not depend on the LSU's traffic), then the lowest ready slot. The
+  // walker takes the slot without looking at the LSU's lookup of that cycle, so that the AG
+  // multiplexer into dc_req_o has a registered select; none while the pipes are held or the
+  // clean sweep is requested (a hold of one cycle costs one cycle more).
+  always_comb begin : send_select
+    sel_d      = lock_d && slot_rdy_nx[lock_slot_d];
+    sel_slot_d = lock_slot_d;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (slot_rdy_nx[s] && !sel_d) begin
+        sel_d      = 1'b1;
+        sel_slot_d = slot_t'(s);
+      end
+    end
+    if (hold_i || clean_req_i) sel_d = 1'b0;
   end
 
-  logic send_wr;  // the lookup sent is the write of a compare-and-set
-  assign send_wr = send && (req_q[send_slot].op == elm_mmu_pkg::PtwCas) &&
-                   (step_q[send_slot] == StepWrite);
+  // A hold or clean request that rises in the select's cycle cancels the lookup: the slot stays
+  // in Send (these two gates sit only on the last pipe's valid bit).
+  logic  send;
+  slot_t send_slot;
+  logic  sel_wr;  // the selected lookup is the write of a compare-and-set
+  logic  send_wr;
+
+  assign send = sel_q && !hold_i && !clean_req_i;
+  assign send_slot = sel_slot_q;
+  assign sel_wr    = (req_q[sel_slot_q].op == elm_mmu_pkg::PtwCas) &&
+                     (step_q[sel_slot_q] == StepWrite);
+  assign send_wr = send && sel_wr;
 
   // ---------------------------------------------------------------------------------------------
-  // Port multiplexing
+  // LSU lookups refused: displaced (AG) and locked page offset (DC1)
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : lsu_ag
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      disp_ag[p]  = (p == Last) && sel_q && lsu_req_i[p].valid;
+      lsu_sent[p] = lsu_req_i[p].valid && !((p == Last) && sel_q);
+    end
+  end
+
+  // The LSU's page arrives only in DC1: every lookup of the locked doubleword's page offset is
+  // refused (a superset of the doubleword, for the few cycles of a lock). The compare uses the
+  // AG-to-DC1 registers only; the lock state is the one of the lookup's AG cycle.
+  always_comb begin : lock_conflict
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      conf_dc1[p] = dc1_lsu_q[p] && dc1_lock_q && (dc1_off_q[p] == dc1_lock_off_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Port multiplexing (every select a register; hold_i and clean_req_i gate one valid bit)
   // ---------------------------------------------------------------------------------------------
   always_comb begin : port_mux
     dc_req_o  = lsu_req_i;
     dc_ppn_o  = lsu_ppn_i;
     dc_kill_o = lsu_kill_i;
     lsu_rsp_o = dc_rsp_i;
-    if (send) begin
+    if (sel_q) begin
       dc_req_o[Last]       = '0;
-      dc_req_o[Last].valid = 1'b1;
-      dc_req_o[Last].op    = send_wr ? DcOpStore : DcOpLoad;
-      dc_req_o[Last].pa    = req_q[send_slot].pa;
+      dc_req_o[Last].valid = !hold_i && !clean_req_i;
+      dc_req_o[Last].op    = sel_wr ? DcOpStore : DcOpLoad;
+      dc_req_o[Last].pa    = req_q[sel_slot_q].pa;
       dc_req_o[Last].be    = '1;
-      dc_req_o[Last].wdata = req_q[send_slot].swap_data;
+      dc_req_o[Last].wdata = req_q[sel_slot_q].swap_data;
     end
     // The walker's lookup in DC1 carries the page of its held request.
     if (dc1_vld_q) dc_ppn_o[Last] = req_q[dc1_slot_q].pa[PAddrWidth-1:TagLsb];
-    if (dc2_vld_q) begin
-      dc_kill_o[Last]       = 1'b0;
-      lsu_rsp_o[Last].valid = 1'b0;
-    end
-    // A refused LSU lookup (its slot possibly taken by the walker) gets DcConflict in DC2.
+    // DC2: a lookup of the locked page offset is killed (no allocation, no write); a refused
+    // lookup gets DcConflict.
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (ref_ag[p] && !(send && (p == Last))) dc_req_o[p].valid = 1'b0;
-      if (blk2_q[p]) begin
+      if (conf2_q[p]) dc_kill_o[p] = 1'b1;
+      if (conf2_q[p] || disp2_q[p]) begin
         lsu_rsp_o[p]        = '0;
         lsu_rsp_o[p].valid  = 1'b1;
         lsu_rsp_o[p].status = DcConflict;
-        if (!(dc2_vld_q && (p == Last))) dc_kill_o[p] = 1'b0;
       end
+    end
+    // The walker's own lookup in DC2: not killed, its response not the LSU's.
+    if (dc2_vld_q) begin
+      dc_kill_o[Last] = 1'b0;
+      if (!disp2_q[Last]) lsu_rsp_o[Last].valid = 1'b0;
     end
   end
 
@@ -400,8 +430,13 @@ module elm_dcache_ptw
       lock_slot_q <= '0;
       lock_wait_q <= '0;
       rsp_vld_q   <= 1'b0;
-      blk1_q      <= '0;
-      blk2_q      <= '0;
+      sel_q       <= 1'b0;
+      sel_slot_q  <= '0;
+      disp1_q     <= '0;
+      disp2_q     <= '0;
+      dc1_lsu_q   <= '0;
+      dc1_lock_q  <= 1'b0;
+      conf2_q     <= '0;
     end else begin
       st_q        <= st_d;
       step_q      <= step_d;
@@ -416,8 +451,13 @@ module elm_dcache_ptw
       lock_slot_q <= lock_slot_d;
       lock_wait_q <= lock_wait_d;
       rsp_vld_q   <= rsp_vld_d;
-      blk1_q      <= ref_ag;
-      blk2_q      <= blk1_q;
+      sel_q       <= sel_d;
+      sel_slot_q  <= sel_slot_d;
+      disp1_q     <= disp_ag;
+      disp2_q     <= disp1_q;
+      dc1_lsu_q   <= lsu_sent;
+      dc1_lock_q  <= lock_eff;
+      conf2_q     <= conf_dc1;
     end
   end
 
@@ -428,6 +468,10 @@ module elm_dcache_ptw
     end
     if (rsp_vld_d) rsp_q <= rsp_d;
     if (lock_take) lock_dw_q <= req_q[cas_slot].pa[PAddrWidth-1:DwLsb];
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      if (lsu_sent[p]) dc1_off_q[p] <= lsu_req_i[p].pa[TagLsb-1:DwLsb];
+    end
+    if (lock_eff) dc1_lock_off_q <= lock_dw_q[TagLsb-1:DwLsb];
   end
 
   always_comb begin : rsp_out
@@ -459,10 +503,10 @@ module elm_dcache_ptw
   end
 
 `ifndef SYNTHESIS
-  a_send_free_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send |-> ((!lsu_req_i[Last].valid || ref_ag[Last]) && !hold_i && !clean_req_i))
-  else $error("elm_dcache_ptw: walker lookup sent on a busy or held port");
+  // The select register was decided from the next state: its slot is ready now.
+  a_sel_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sel_q |-> slot_rdy[sel_slot_q])
+  else $error("elm_dcache_ptw: walker select of a slot that is not ready to send");
   a_no_send_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !send && !lock_take)
   else $error("elm_dcache_ptw: walker lookup or lock while the pipes are held");
@@ -492,11 +536,48 @@ module elm_dcache_ptw
   a_lookup_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dc2_vld_q |-> (st_q[dc2_slot_q] == SlLookup))
   else $error("elm_dcache_ptw: DC2 outcome for a slot without a lookup");
+  // Lock rule, checked on the full doubleword: an LSU lookup that reached the D-cache while the
+  // lock was effective in its AG cycle, with the locked doubleword as its address (page from
+  // DC1), is killed in DC2 and answered DcConflict. Own registers, from the ports.
+  logic     [NumAgus-1:0]             chk_sent1_q;  // DC1: an LSU lookup reached the D-cache
+  logic     [NumAgus-1:0][TagLsb-1:0] chk_off1_q;
+  logic                               chk_lock1_q;
+  dw_addr_t                           chk_dw1_q;
+  logic     [NumAgus-1:0]             chk_hit2_q;  // DC2: it is of the locked doubleword
+  always_ff @(posedge clk_i or negedge rst_ni) begin : chk_lock_ctrl
+    if (!rst_ni) begin
+      chk_sent1_q <= '0;
+      chk_lock1_q <= 1'b0;
+      chk_hit2_q  <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumAgus; p++) begin
+        chk_sent1_q[p] <= dc_req_o[p].valid && !((p == Last) && send);
+        chk_hit2_q[p]  <= chk_sent1_q[p] && chk_lock1_q &&
+                          ({lsu_ppn_i[p], chk_off1_q[p][TagLsb-1:DwLsb]} == chk_dw1_q);
+      end
+      chk_lock1_q <= lock_valid_o;
+    end
+  end
+  always_ff @(posedge clk_i) begin : chk_lock_data
+    for (int unsigned p = 0; p < NumAgus; p++) chk_off1_q[p] <= lsu_req_i[p].pa[TagLsb-1:0];
+    chk_dw1_q <= lock_dw_q;
+  end
   for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_refused
-    a_refused_not_sent :
+    a_locked_dw_refused :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        blk2_q[gp] |-> (!dc_rsp_i[gp].valid || ((gp == Last) && dc2_vld_q)))
-    else $error("elm_dcache_ptw: a refused LSU lookup reached the D-cache");
+        chk_hit2_q[gp] |-> (dc_kill_o[gp] && lsu_rsp_o[gp].valid &&
+                            (lsu_rsp_o[gp].status == DcConflict)))
+    else $error("elm_dcache_ptw: an LSU lookup of the locked doubleword was not refused");
+    // Every LSU lookup is answered in its DC2 cycle: by the D-cache or with DcConflict.
+    a_lsu_answered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsu_req_i[gp].valid |-> ##2 lsu_rsp_o[gp].valid)
+    else $error("elm_dcache_ptw: an LSU lookup got no response in DC2");
+    // A displaced lookup never reaches the D-cache.
+    a_displaced_not_sent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (disp2_q[gp] && !dc2_vld_q) |-> !dc_rsp_i[gp].valid)
+    else $error("elm_dcache_ptw: a displaced LSU lookup reached the D-cache");
   end
   // A write step follows a read step of its slot that hit with equal data, and no write-step
   // answer came in between: a write that missed or conflicted is preceded by a new compare.
