@@ -4,7 +4,7 @@
 // Plusargs: +test=random|directed|stream|poison_write|amo_snoop, or a test of an open defect case
 //   (one per file, dc_test_<test>.svh, included at the end: ad_drain, clean_abort_snoop,
 //   wbb_order, tag_drop_drain, snoop_tag_wait, snoop_evict_bound, ad_evict, poison_flip,
-//   snoop_wb_hold, ad_snoop),
+//   snoop_wb_hold, ad_snoop, ad_lsu),
 //   +seed=N (stimulus, latencies, faults),
 //   +cycles=N (random traffic length), +resets=N (resets in the middle of traffic),
 //   +flips=N (single-bit data faults injected during random traffic), +lat=N (largest AXI
@@ -1582,6 +1582,7 @@ module tb_elm_dcache_env #(
   `include "dc_test_snoop_evict_bound.svh"
   `include "dc_test_snoop_wb_hold.svh"
   `include "dc_test_ad_snoop.svh"
+  `include "dc_test_ad_lsu.svh"
 
 
   initial begin
@@ -1602,6 +1603,7 @@ module tb_elm_dcache_env #(
       "ad_drain": test_ad_drain();
       "ad_evict": test_ad_evict();
       "ad_snoop": test_ad_snoop();
+      "ad_lsu": test_ad_lsu();
       "snoop_evict_bound": test_snoop_evict_bound();
       "snoop_wb_hold": test_snoop_wb_hold();
       default: $fatal(1, "unknown +test=%s", test_name);
