@@ -17,15 +17,16 @@
 // and of the other page's doubleword answered DcConflict, raw stores of the PTE doubleword
 // performed, compare-and-sets that succeed and that fail.
 // ---------------------------------------------------------------------------------------------
+typedef struct {
+  bit          is_store;
+  bit          check;     // a load whose value is compared with the drained image
+  u64          addr;
+  u64          data;
+  int unsigned kind;
+} ad_lsu_op_t;
+
 task automatic test_ad_lsu();
   localparam int unsigned Iter = 16;
-  typedef struct {
-    bit is_store;
-    bit check;
-    u64 addr;
-    u64 data;
-    int unsigned kind;
-  } ad_lsu_op_t;
   dc_tb_op op;
   u64 pte, pte_rd, pte_quiet, far;
   ad_lsu_op_t sent[int];
