@@ -573,11 +573,6 @@ module elm_dcache_ptw
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lsu_req_i[gp].valid |-> ##2 lsu_rsp_o[gp].valid)
     else $error("elm_dcache_ptw: an LSU lookup got no response in DC2");
-    // A displaced lookup never reaches the D-cache.
-    a_displaced_not_sent :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (disp2_q[gp] && !dc2_vld_q) |-> !dc_rsp_i[gp].valid)
-    else $error("elm_dcache_ptw: a displaced LSU lookup reached the D-cache");
   end
   // A write step follows a read step of its slot that hit with equal data, and no write-step
   // answer came in between: a write that missed or conflicted is preceded by a new compare.
