@@ -45,8 +45,9 @@ Memory pipeline and coherence
 - Snoops are served one at a time (no second snoop is accepted before the first response).
 - An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most
   8 and 10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds"); the
-  snoop latency this adds is not measured. While an A/D lock is held its lookups displace an
-  LSU lookup of the last pipe (which replays); the rate is not counted.
+  snoop latency this adds is not measured. Every walker lookup (PTE read, A/D read and write)
+  displaces the LSU lookup of the last pipe's AG slot it takes (which replays); the rate is
+  not counted.
 - No top-level test covers the line holds (a snoop under an AMO window or an A/D lock, a hold
   waiting for an open snoop), the walker hold during an LR, SC or AMO at the head, or a store
   into a poisoned line; the D-cache unit bench covers a snoop during an AMO window
@@ -285,19 +286,21 @@ Verification
 - ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc``
   (each side of an inter-unit path half the period, pass-through paths 250 ps, minimum port
   delays, clock uncertainty, driving cell and load) and the bus interface with the port masks
-  ``elm_core`` sets. No unit passes with the present constraints yet. Decode
+  ``elm_core`` sets. Of the units laid out, only the walker port passes with the present
+  constraints. Decode
   (``make pnr-elm_decode`` on revision 4171adf, whose constraints counted the unit's clock
   insertion delay against its pass-through paths): 4,909 cells, 4,966 nets routed, no DRC
   violation, slow corner setup -56.2 ps and hold +28.5 ps, fast corner setup +74.3 ps and hold
   +11.1 ps: it fails setup, on ``dec_ready_i`` to ``fetch_ready_o``. The same layout timed with
   the present constraints (not laid out again): slow corner setup +86.2 ps, hold +28.5 ps; fast
   corner setup +147.2 ps, hold +11.1 ps. The walker port (``make pnr-elm_dcache_ptw`` on
-  revision a5108ce, the present constraints): 2,954 cells, 3,182 nets routed, no DRC violation,
-  slow corner setup -268.8 ps and hold +11.4 ps, fast corner setup -32.4 ps and hold +3.9 ps:
-  it fails setup on its pass-through from the LSU's lookup (``lsu_req_i``) to the D-cache's
-  (``dc_req_o``): the lock's compare of the lookup's page offset with the locked PTE and the
-  request select take about 470 ps of the 250 ps a pass-through gets (the LSU's and the
-  D-cache's halves of that path are not reduced for it). The bus interface (``make
+  revision 27ab45c, the present constraints; its request select is a register and the lock's
+  compare runs in DC1): 3,016 cells, 3,238 nets routed, no DRC violation, slow corner setup
+  +16.4 ps and hold +25.2 ps, fast corner setup +116.8 ps and hold +7.5 ps: it passes; its
+  worst path is the pass-through ``clean_req_i`` to the last pipe's request valid bit
+  (``dc_req_o``), 183.6 ps of the 200 ps a pass-through has after the clock uncertainty. Only
+  ``make sta`` on the whole core would check the LSU's and the D-cache's halves of that path
+  with it. The bus interface (``make
   pnr-elm_biu`` with its port masks, revision d10ab43, the present constraints) has been laid
   out up to global routing only: 10,907 cells from synthesis, worst setup -402.7 ps at global
   routing, on a pass-through from a requester's request (``port_req_i``) to its response

@@ -1325,6 +1325,55 @@ The directed test's check of a poisoned word's syndrome (``dc_*_directed``) now 
 that the word reads as uncorrectable, which the specification requires; which code marks a
 poisoned word is the design's choice.
 
+Walker port: registered lookup select and the lock's refusals
+-------------------------------------------------------------
+
+``elm_dcache_ptw`` gives the last pipe's AG slot to a walker lookup by a select register and
+finds LSU lookups of the locked PTE doubleword's page offset in DC1, killing them in DC2
+(``doc/units/dcache.rst``, "Walker port"). New checks: the port's assertions
+``a_locked_dw_refused``, ``a_lsu_answered`` and ``a_sel_ready``, and the unit tests
+``dc_app_ad_lsu`` and ``dc_mgmt_ad_lsu`` (``dv/unit/dcache/dc_test_ad_lsu.svh``): 16 walker
+compare-and-sets of one PTE doubleword, each beside a walker read of its line, while raw lookups
+on every pipe in every cycle store to and load the PTE doubleword, store to the same page offset
+in another page and load an unwritten doubleword of the PTE line; the expected values come from
+the reference model and the walker-port agent, and the refusals, a performed PTE store and both
+compare outcomes must occur.
+
+Run (``run_tests.py --unit-only --filter dc_mgmt_ad_lsu``, a scratch copy of revision c8a9ff4):
+``dc_mgmt_ad_lsu`` passes: 248 cycles of raw lookups, 16 reads, 16
+compare-and-sets (8 written, 8 not equal), lookups of the PTE doubleword 50 answered ``DcHit``
+(14 stores performed) and 74 ``DcConflict``, of the other page's doubleword 26 and 36.
+
+Top level on revision e707bb6, Management (``run_tests.py --top-only --cfg management``):
+``--filter sv39`` 10 of 10 pass, ``--filter rand_vm`` 6 of 6 pass (among them
+``rand_vm_svadu_a``, ``rand_vm_svadu_a_snoop_pt`` and ``rand_vm_svadu_b_snoop``).
+
+Planted bugs (deliberate test bugs, each in that scratch copy of the tree, never in the product;
+each line of ``rtl/dcache/elm_dcache_ptw.sv`` took its planted form when a plusarg named it, one
+build of the Management bench), each run with ``dc_mgmt_ad_lsu``:
+
+==============================================================  ================================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ================================
+DC2 kill of a lookup of the locked page offset removed:         ``a_locked_dw_refused``: "an LSU
+``if (conf2_q[p]) dc_kill_o[p] = 1'b1;`` -> (nothing)           lookup of the locked doubleword
+                                                                was not refused"
+its ``DcConflict`` answer removed (the kill kept):              ``a_locked_dw_refused`` (the same
+``if (conf2_q[p] || disp2_q[p])`` -> ``if (disp2_q[p])``        message)
+a displaced lookup not answered ``DcConflict``:                 the bench: "raw load of
+``if (conf2_q[p] || disp2_q[p])`` -> ``if (conf2_q[p])``        ...830e0308 (pipe 0) returned
+                                                                40def7262a8c88d3, the cache
+                                                                holds 3b63f54ea0b598be" (the
+                                                                walker's answer taken as the
+                                                                LSU's)
+a displaced lookup left without an answer:                      ``a_lsu_answered``: "an LSU
+``if (!disp2_q[Last]) lsu_rsp_o[Last].valid = 1'b0;`` ->        lookup got no response in DC2"
+``lsu_rsp_o[Last].valid = 1'b0;``
+the next select from the present lock wait:                     ``a_sel_ready``: "walker select
+``(lock_wait_d == '0)`` -> ``(lock_wait_q == '0)`` in           of a slot that is not ready to
+``send_ready_next``                                             send"
+==============================================================  ================================
+
 D-cache sweep end, failed refills after a trap, snoop write-back wait
 ----------------------------------------------------------------------
 
@@ -2465,6 +2514,15 @@ BC setup +147.2 ps, hold +11.1 ps.
 +11.4 ps; BC setup -32.4 ps, hold +3.9 ps: FAIL. Worst path: ``lsu_req_i[77]`` to
 ``dc_req_o[119]``, a pass-through (input buffer, XOR and two OR4 of the lock's page-offset
 compare, the request select, output buffer), bound 2,750 ps with both port delays of 1,250 ps.
+
+``make pnr-elm_dcache_ptw JOBS=2`` on revision 27ab45c (the last pipe's request select a
+register decided in the cycle before, the lock's page-offset compare in DC1 on registers; the
+present constraints), run at low priority beside other layouts and builds: 3,016 cells, 3,238
+nets routed, no DRC violation; WC setup +16.4 ps, hold +25.2 ps; BC setup +116.8 ps, hold
++7.5 ps: PASS (``syn/pnr_check.py``). Worst setup path: ``clean_req_i`` to ``dc_req_o[130]``
+(the last pipe's request valid bit), a pass-through of input buffer, OR3, NAND2 and output
+buffer: 183.6 ps against 200 ps (the 250 ps bound less 50 ps setup uncertainty). Worst hold
+at both corners: ``rst_ni`` to ``lock_q`` (removal check).
 
 ``make pnr-elm_biu JOBS=4`` (``NumPorts 4 InstrPorts 8 PrivPorts 4``) on revision d10ab43 (the
 constraints of a5108ce), recorded after global routing, its detailed routing not finished:

@@ -616,8 +616,9 @@ Rules (``elm_dcache_hold``, ``elm_dcache_snoop``, ``elm_dcache_ptw``, ``elm_lsu_
   the request until the AMO ends: the write pass's DC2 outcome, an exception outcome of the
   read pass, or a flush. The LSU exports it as ``amo_win_req_o`` / ``amo_win_gnt_i``.
 * **Walker port (``elm_dcache_ptw``).** A compare-and-set takes the lock only in a cycle with
-  ``lock_gnt_i``. The lock refuses only LSU lookups of the same PA[11:3] and the victim choice does
-  not avoid the locked line, so another miss may evict the PTE line between the read and the write.
+  ``lock_gnt_i``. The lock refuses only LSU lookups of the same PA[11:3] (below, "Walker port")
+  and the victim choice does not avoid the locked line, so another miss may evict the PTE line
+  between the read and the write.
   Rule: the write step is performed only as a ``DcHit`` without ``poisoned``; any other answer to
   the write step (``DcMiss``, ``DcNoMshr``, ``DcConflict``, or ``DcHit`` with ``poisoned``) starts
   the compare-and-set again from its read step, under the same lock (a ``DcMiss`` first waits for
@@ -625,9 +626,10 @@ Rules (``elm_dcache_hold``, ``elm_dcache_snoop``, ``elm_dcache_ptw``, ``elm_lsu_
   compare of the line as it is in the cache. The decision is in the walker port's slot state (DC2
   outcome into its registers), no new path into the cache. Checked by ``a_cas_write_after_read``
   (``elm_dcache_ptw``): a write step is sent only after a read step of the same slot answered
-  ``DcHit`` with equal data and no error, with no write-step answer in between. While the lock is
-  held, its read and write lookups take the last pipe's AG slot before an LSU lookup, which answers
-  ``DcConflict`` and replays, so that the lock's duration does not depend on LSU traffic.
+  ``DcHit`` with equal data and no error, with no write-step answer in between. The lock's read
+  and write lookups, like every walker lookup, take the last pipe's AG slot before an LSU lookup,
+  which answers ``DcConflict`` and replays, so that the lock's duration does not depend on LSU
+  traffic.
 * **Bounds.** AMO window: granted in cycle g, the read pass is in AG at g+1 and DC2 at g+3, the
   compute cycle at g+4, the write pass in AG at g+5 and DC2 at g+7; the request falls at g+8, the
   cycle of the write's DC3 array write. A waiting snoop leaves SnpWait in g+8 and reaches its
@@ -664,6 +666,45 @@ Timing: the grants are formed from registers (the snoop state, the head sequence
 window register) with two gates, into the head sequencer's next state and the walker port's
 lock register; the held flag comes from registers and is ANDed into the DC2 freeze compare,
 one gate on that path.
+
+Walker port
+-----------
+
+``elm_dcache_ptw`` (``doc/units/mmu.rst``, "Walker port of the D-cache") sits in ``elm_core`` on
+every lookup port between the LSU and the cache. A path from an LSU port to a cache port passes
+it within one cycle (``syn/elm_unit.sdc`` gives such a pass-through 250 ps of logic), so each
+multiplexer on those paths has a registered select and the lock's compare is off them:
+
+=====  ======================================================================================
+Stage  Work
+=====  ======================================================================================
+AG     ``dc_req_o[Last]`` is the walker's lookup when the select register ``sel_q`` is set
+       (decided in the cycle before from the request slots' next state: the lock's slot
+       first, then the lowest ready slot; none while ``hold_i`` or the clean request is
+       high), else ``lsu_req_i[Last]``. ``hold_i`` and the clean request gate only its valid
+       bit: one that rises in the select's cycle cancels the walker lookup. The LSU lookup of
+       a selected slot is not sent (displaced). Every pipe's LSU lookup that is sent has its
+       PA[11:3] registered, and the lock state (held, or the walker's write in DC1..DC3) with
+       the locked doubleword's PA[11:3].
+DC1    ``dc_ppn_o[Last]`` is the walker's page when its lookup is in DC1. Conflict: an LSU
+       lookup whose registered PA[11:3] equals the registered locked one while the lock was
+       effective in its AG cycle (nine-bit compare of registers, into a register).
+DC2    A conflicting LSU lookup is killed (``dc_kill_o``: no allocation, no drain, AMO or SC
+       write, no reservation) and answered ``DcConflict``; a displaced one is answered
+       ``DcConflict`` (the cache has no lookup for it). The walker's own DC2 response goes to
+       its slot, not to the LSU.
+=====  ======================================================================================
+
+The rule stays that of "Line holds": no LSU lookup of the locked doubleword is performed while
+the lock is held or its write is in DC1..DC3. A killed lookup still reads the arrays: its
+single-bit correction may scrub the word with the corrected value it read (no scrub is done for a
+word rewritten since it was read, and a write has the DC3 port first), a tag-parity or double-bit
+error it finds is reported and handled as for any lookup, and it takes its data bank like any
+lookup. Cost: every walker lookup displaces the LSU lookup of its AG slot (at most one replay per
+walker lookup sent); a walker lookup does not wait for an idle slot.
+Checked by ``a_locked_dw_refused`` (an LSU lookup of the locked doubleword, compared on its
+full physical address with the page from DC1, is killed and answered ``DcConflict``),
+``a_lsu_answered`` (every LSU lookup is answered in DC2), ``a_sel_ready`` (the select names a slot ready to send) and the unit bench's ``dc_*_ad_lsu``.
 
 What the unit tests must show
 -----------------------------
@@ -710,7 +751,10 @@ What the unit tests must show
   write-back buffer entry; a snoop needing an entry under steady dirty evictions has it within
   the bound of "Ordering";
 * the walker port: a compare-and-set whose write step misses or conflicts reads and compares
-  again before it writes;
+  again before it writes; LSU stores and loads of the locked doubleword on every pipe in every
+  cycle of compare-and-set traffic are never performed under the lock (every store answered
+  ``DcHit`` kept, every load's value, every walker answer), and lookups of its page offset in
+  another page are refused too;
 * the poison code: a poisoned word and each of its 72 single flips decode as double-bit
   errors;
 * writes into a poisoned line (refill SLVERR, DECERR, time-out): a drain or AMO write is not
@@ -730,6 +774,6 @@ holds (AMO window and A/D lock) with the walker hold by the head sequencer. The 
 the top-level tests of ``dv/tests/top.list`` and in its unit testbench ``dv/unit/dcache``
 (reference model of the memory image, random loads, drains, LR/SC, snoops, clean sweeps,
 device operations and bus errors, both configurations). The unit testbench instantiates
-``elm_dcache`` without the walker port and without a head sequencer: it drives
-``amo_window_i`` itself (no grant check) and leaves ``ptw_lock_valid_i`` low, so the walker
-lock, the grants and the walker hold run in the top-level tests only.
+``elm_dcache`` with the walker port between its LSU model and the cache (``hold_i`` low) and
+without a head sequencer: it drives ``amo_window_i`` itself (no grant check), so the walker
+hold runs in the top-level tests only.

@@ -42,7 +42,7 @@ of non-leaf entries and the walkers.
    |                      +------------------+-------------------+     |
    +-----------------------------------------|-------------------------+
                                              | walker port (PTE read)
-                              elm_dcache_ptw (idle slots of the last pipe's lookup port)
+                              elm_dcache_ptw (AG slots of the last pipe's lookup port)
                                              |
                                         elm_dcache
 
@@ -72,7 +72,7 @@ File                                Content
                                     replayed load, for its trap value and the retire trace)
 ``rtl/mmu/mmu.f``                   file list
 ``rtl/dcache/elm_dcache_ptw.sv``    walker port of the D-cache (page-table reads as load
-                                    lookups in idle slots of the last address pipe)
+                                    lookups in AG slots of the last address pipe)
 ``rtl/commit/elm_csr_pmp.sv``       ``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0..15`` with their write
                                     rules
 ==================================  ==========================================================
@@ -567,8 +567,10 @@ Walker port of the D-cache (elm_dcache_ptw)
 -------------------------------------------
 
 ``elm_dcache_ptw`` sits on every lookup port between the LSU and ``elm_dcache`` and uses the
-D-cache's ordinary lookup operations (``DcOpLoad``, ``DcOpStore``) in the slots of the last
-address pipe that the LSU leaves free.
+D-cache's ordinary lookup operations (``DcOpLoad``, ``DcOpStore``) in AG slots of the last
+address pipe. A select register, set in the cycle before from the slots' next state, gives the
+last pipe's AG slot to a walker lookup; the LSU lookup of that slot is not sent and the port
+answers it ``DcConflict`` in its DC2 cycle (the LSU replays it, as for any port conflict).
 
 Request slots: one per walker. A slot takes a request when it is free (``ptw_ready`` = a
 slot is free) and runs its own sequence:
@@ -577,10 +579,10 @@ slot is free) and runs its own sequence:
 Slot state    Work
 ============  ===============================================================================
 Idle          free
-Send          waits for a free slot of the last pipe: the LSU sends nothing there (or its
-              lookup was refused by the lock, below), ``hold_i`` is low and the LSU's clean
-              request is low; lowest slot first. A compare-and-set step also waits for the
-              lock and its three-cycle wait
+Send          selected for the next cycle's AG slot of the last pipe while ``hold_i`` and
+              the LSU's clean request are low (a hold or clean request that rises in that
+              cycle cancels the lookup, which stays in Send); the lock's slot first, then the
+              lowest. A compare-and-set step also waits for the lock and its three-cycle wait
 Lookup        the lookup is in DC1 or DC2; the DC2 outcome is read from the last pipe's
               response, which the LSU sees as not valid: ``DcHit`` answers (or, for the read
               step of a compare-and-set, compares), ``DcMiss`` waits for the MSHR,
@@ -602,10 +604,10 @@ which waits for the queue to drain).
 
 1. Lock: the slot takes the lock (one at a time) when it is in Send and the pipes are not
    held. From the next cycle every LSU lookup of the locked doubleword, on any pipe, is
-   refused: it is not passed to the D-cache, and the port answers it with ``DcConflict`` in
-   its DC2 cycle (the LSU replays it, as for any port conflict). A refused lookup of the last
-   pipe leaves that slot to the walker, so a store drain that retries every cycle cannot keep
-   the walker out.
+   refused: the port compares its page offset, registered in AG, with the locked doubleword's
+   in DC1, kills the lookup in DC2 (``dc_kill_o``: no allocation, no write, no reservation)
+   and answers it with ``DcConflict`` (the LSU replays it). A walker lookup never waits for
+   the LSU, so a store drain that retries every cycle cannot keep the walker out.
 2. Wait three cycles, so that an LSU write of the doubleword sent before the lock has left DC3
    and is in the array.
 3. Read step: a load lookup. Hit: the 64 bits are compared with ``cmp_data``; unequal (or an
@@ -633,10 +635,14 @@ other agent's write comes between the compare and the write; an eviction needs n
 handled above). Until then the update is atomic against this hart's stores, AMOs and SCs,
 not against other agents.
 
-Timing at 2.5 ns: the refusal compares each pipe's AG address (53 bits) with the locked
-doubleword, about 0.4 ns after the LSU's address; the request multiplexer adds a 2-to-1 select
-on the last pipe's request (0.1 ns). The DC2 compare of 64 bits and the slot decision follow
-the D-cache's DC2 correction (about 0.7 ns) with about 0.5 ns and end in registers.
+Timing at 2.5 ns: a path from an LSU port to a D-cache port passes the walker port within one
+cycle (``syn/elm_unit.sdc`` gives it 250 ps), so every select on those paths is a register:
+the AG request multiplexer of the last pipe (``sel_q``; ``hold_i`` and the clean request gate
+only its valid bit), the DC1 page multiplexer, and the DC2 kill and response multiplexers
+(``conf2_q``, ``disp2_q``, the walker's DC2 flag). The lock's compare of nine page-offset bits
+runs in DC1 on registers and ends in a register. The next select follows the slots' next state
+(the DC2 outcome, about 0.7 ns of correction and 0.5 ns of decision) with a priority pick of
+two slots. The DC2 compare of 64 bits and the slot decision end in registers.
 
 What is built and what is not
 -----------------------------
@@ -669,9 +675,9 @@ Integrated at the top level:
   (below); replays, store drains and prefetches use the physical address kept in the queues.
   Page faults and access faults complete with ``tval`` = the virtual address; a load replayed
   from the load queue gets its virtual address back from ``elm_mmu_lq_va``.
-* Walker port: ``elm_dcache_ptw`` sends each PTE read as a doubleword load lookup in a cycle in
-  which the LSU leaves the last pipe's lookup port idle, so page-table reads see dirty lines
-  and misses allocate or merge MSHRs like loads.
+* Walker port: ``elm_dcache_ptw`` sends each PTE read as a doubleword load lookup in an AG
+  slot of the last pipe that it takes from the LSU (whose lookup there replays), so page-table
+  reads see dirty lines and misses allocate or merge MSHRs like loads.
 
 Data side as built
   The data micro-TLB is instantiated with ``CombLookup = 0`` like the fetch side: the LSU looks
@@ -691,8 +697,7 @@ Data side as built
 Not built or not integrated:
 
 * The A/D update's lock is taken only with the D-cache's grant (no snoop open) and holds
-  snoops back until its write is done; while it is held its lookups take the last pipe's slot
-  ahead of LSU lookups, which replay. ``hold_i`` is the FENCE.I level of commit or the LSU
+  snoops back until its write is done. ``hold_i`` is the FENCE.I level of commit or the LSU
   head sequencer's hold during an LR, SC or AMO (``doc/units/dcache.rst``, "Line holds").
 * The check code has distance 3: an error of three or more bits in one entry can escape
   detection and give a wrong translation.
@@ -707,8 +712,8 @@ Not built or not integrated:
 * A store whose completion is deferred by an ordering-violation mark reports its physical
   address on the retire trace (the store queue keeps the PA only); a wrong trace address, not
   a wrong access.
-* Apart from a held A/D lock, the walker port uses only the cycles in which the LSU leaves the
-  last pipe's lookup port idle; it has no priority over LSU traffic.
+* Every walker lookup takes the last pipe's AG slot ahead of an LSU lookup, which replays
+  (at most one LSU replay per walker lookup sent); the rate is not counted.
 * The LSU's stream prefetch steps physical lines and may cross into the next physical page
   (cacheable main memory only; the prefetch has no architectural effect).
 

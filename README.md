@@ -154,9 +154,9 @@ safety unit +454 ps, the outputs +1,175 ps (`doc/architecture.rst`, "Measured ti
 mends of this revision have not been synthesized, nor has the Application configuration (its
 synthesis was stopped to give the machine's memory to the Management one). `make pnr` lays each
 unit out with `syn/elm_unit.sdc` (half the period on each side of an inter-unit path). The
-walker port (`make pnr-elm_dcache_ptw`, revision a5108ce, the present constraints) routed with
-no DRC violation and fails setup at both corners (-268.8 ps slow, -32.4 ps fast) on its
-pass-through from the LSU's lookup to the D-cache's. Decode (`make pnr-elm_decode`, revision
+walker port (`make pnr-elm_dcache_ptw`, revision 27ab45c, the present constraints) routed with
+no DRC violation and passes at both corners (setup +16.4 ps slow, +116.8 ps fast; hold +25.2 ps
+and +7.5 ps). Decode (`make pnr-elm_decode`, revision
 4171adf, whose constraints cut the pass-through bound by the unit's clock insertion delay)
 routed with no DRC violation and failed setup at the slow corner (-56.2 ps); that layout timed
 with the present constraints has no negative slack. The bus interface's layout with its port
