@@ -1344,6 +1344,11 @@ Run (``run_tests.py --unit-only --filter dc_mgmt_ad_lsu``, a scratch copy of rev
 compare-and-sets (8 written, 8 not equal), lookups of the PTE doubleword 50 answered ``DcHit``
 (14 stores performed) and 74 ``DcConflict``, of the other page's doubleword 26 and 36.
 
+Run on revision d319370 (``run_tests.py --unit-only --filter dc_``): 41 of 41 pass, the 39
+earlier D-cache unit tests and both ``ad_lsu`` tests; ``dc_app_ad_lsu``: 190 cycles, 16 reads,
+16 compare-and-sets (10 written, 6 not equal), lookups of the PTE doubleword 38 ``DcHit`` (6
+stores performed) and 152 ``DcConflict``, of the other page's doubleword 21 and 74.
+
 Top level on revision e707bb6, Management (``run_tests.py --top-only --cfg management``):
 ``--filter sv39`` 10 of 10 pass, ``--filter rand_vm`` 6 of 6 pass (among them
 ``rand_vm_svadu_a``, ``rand_vm_svadu_a_snoop_pt`` and ``rand_vm_svadu_b_snoop``).
