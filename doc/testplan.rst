@@ -1352,6 +1352,7 @@ stores performed) and 152 ``DcConflict``, of the other page's doubleword 21 and 
 Top level on revision e707bb6, Management (``run_tests.py --top-only --cfg management``):
 ``--filter sv39`` 10 of 10 pass, ``--filter rand_vm`` 6 of 6 pass (among them
 ``rand_vm_svadu_a``, ``rand_vm_svadu_a_snoop_pt`` and ``rand_vm_svadu_b_snoop``).
+Application, revision d319370: ``race_sfence_ad`` passes (``--filter race_sfence_ad``).
 
 Planted bugs (deliberate test bugs, each in that scratch copy of the tree, never in the product;
 each line of ``rtl/dcache/elm_dcache_ptw.sv`` took its planted form when a plusarg named it, one
@@ -2522,7 +2523,8 @@ compare, the request select, output buffer), bound 2,750 ps with both port delay
 
 ``make pnr-elm_dcache_ptw JOBS=2`` on revision 27ab45c (the last pipe's request select a
 register decided in the cycle before, the lock's page-offset compare in DC1 on registers; the
-present constraints), run at low priority beside other layouts and builds: 3,016 cells, 3,238
+present constraints; the later RTL changes of this revision are in assertions only, outside
+synthesis), run at low priority beside other layouts and builds: 3,016 cells, 3,238
 nets routed, no DRC violation; WC setup +16.4 ps, hold +25.2 ps; BC setup +116.8 ps, hold
 +7.5 ps: PASS (``syn/pnr_check.py``). Worst setup path: ``clean_req_i`` to ``dc_req_o[130]``
 (the last pipe's request valid bit), a pass-through of input buffer, OR3, NAND2 and output
