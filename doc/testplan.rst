@@ -1352,7 +1352,9 @@ stores performed) and 152 ``DcConflict``, of the other page's doubleword 21 and 
 Top level on revision e707bb6, Management (``run_tests.py --top-only --cfg management``):
 ``--filter sv39`` 10 of 10 pass, ``--filter rand_vm`` 6 of 6 pass (among them
 ``rand_vm_svadu_a``, ``rand_vm_svadu_a_snoop_pt`` and ``rand_vm_svadu_b_snoop``).
-Application, revision d319370: ``race_sfence_ad`` passes (``--filter race_sfence_ad``).
+Application, revision d319370: ``race_sfence_ad`` passes (``--filter race_sfence_ad``);
+revision df08ec4, ``--filter rand_vm``: 5 pass, ``rand_vm_svadu_a_snoop_pt`` fails as its listed
+known failure (a snoop of a page-table line not accepted within 2,000 cycles).
 
 Planted bugs (deliberate test bugs, each in that scratch copy of the tree, never in the product;
 each line of ``rtl/dcache/elm_dcache_ptw.sv`` took its planted form when a plusarg named it, one
