@@ -1355,6 +1355,7 @@ Top level on revision e707bb6, Management (``run_tests.py --top-only --cfg manag
 Application, revision d319370: ``race_sfence_ad`` passes (``--filter race_sfence_ad``);
 revision df08ec4, ``--filter rand_vm``: 5 pass, ``rand_vm_svadu_a_snoop_pt`` fails as its listed
 known failure (a snoop of a page-table line not accepted within 2,000 cycles).
+Application, revision d60a93f, ``--filter sv39``: 10 of 10 pass.
 
 Planted bugs (deliberate test bugs, each in that scratch copy of the tree, never in the product;
 each line of ``rtl/dcache/elm_dcache_ptw.sv`` took its planted form when a plusarg named it, one
