@@ -45,8 +45,9 @@ Memory pipeline and coherence
 - Snoops are served one at a time (no second snoop is accepted before the first response).
 - An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most
   8 and 10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds"); the
-  snoop latency this adds is not measured. While an A/D lock is held its lookups displace an
-  LSU lookup of the last pipe (which replays); the rate is not counted.
+  snoop latency this adds is not measured. Every walker lookup (PTE read, A/D read and write)
+  displaces the LSU lookup of the last pipe's AG slot it takes (which replays); the rate is
+  not counted.
 - No top-level test covers the line holds (a snoop under an AMO window or an A/D lock, a hold
   waiting for an open snoop), the walker hold during an LR, SC or AMO at the head, or a store
   into a poisoned line; the D-cache unit bench covers a snoop during an AMO window
@@ -299,29 +300,21 @@ Verification
 - ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc``
   (each side of an inter-unit path half the period, pass-through paths 250 ps, minimum port
   delays, clock uncertainty, driving cell and load) and the bus interface with the port masks
-  ``elm_core`` sets. Only the bus interface passes with the present constraints (below). Decode
-  (``make pnr-elm_decode`` on revision 4171adf, whose constraints counted the unit's clock
-  insertion delay against its pass-through paths): 4,909 cells, 4,966 nets routed, no DRC
-  violation, slow corner setup -56.2 ps and hold +28.5 ps, fast corner setup +74.3 ps and hold
-  +11.1 ps: it fails setup, on ``dec_ready_i`` to ``fetch_ready_o``. The same layout timed with
-  the present constraints (not laid out again): slow corner setup +86.2 ps, hold +28.5 ps; fast
-  corner setup +147.2 ps, hold +11.1 ps. The walker port (``make pnr-elm_dcache_ptw`` on
-  revision a5108ce, the present constraints): 2,954 cells, 3,182 nets routed, no DRC violation,
-  slow corner setup -268.8 ps and hold +11.4 ps, fast corner setup -32.4 ps and hold +3.9 ps:
-  it fails setup on its pass-through from the LSU's lookup (``lsu_req_i``) to the D-cache's
-  (``dc_req_o``): the lock's compare of the lookup's page offset with the locked PTE and the
-  request select take about 470 ps of the 250 ps a pass-through gets (the LSU's and the
-  D-cache's halves of that path are not reduced for it). The bus interface (``make
-  pnr-elm_biu`` with its port masks, revision 9fa8f76, the present constraints) passes: 14,649
-  cells, 15,289 nets routed, no DRC violation, slow corner setup +225.4 ps and hold +4.3 ps,
-  fast corner setup +740.0 ps and hold +1.9 ps (the hold figures are the reset's removal checks;
-  the worst data-pin hold is +19.2 ps at the fast corner). Its port responses come from flops
-  (registered AR and AW grants), so it has no pass-through path. The safety unit has not been
-  laid out with these constraints (nor with the safety-unit changes of this revision); the
-  other 10 units were never run; the issue unit (about 174,000 cells) and the commit unit
-  (about 144,000) are far past the size this machine routes (about 60,000 cells in 18 GB); the
-  front end, 68,454 cells out of context with its predictor arrays in macros (below), is still
-  past it.
+  ``elm_core`` sets. Four units pass (every net routed, no DRC violation, no negative setup or
+  hold slack at the slow and fast corners; setup and hold in ps, slow corner / fast corner):
+  the safety unit (``make pnr-elm_safety``, revision b5089f8: 15,995 cells, setup +16.8 /
+  +114.3, hold +45.8 / +19.2; its CSR reads no longer pass through it, and hold is repaired
+  with 25 ps of margin), decode (``make pnr-elm_decode``, revision 007443b: 5,158 cells, setup
+  +31.1 / +122.1, hold +43.6 / +21.5), the walker port (``make pnr-elm_dcache_ptw``, revision
+  27ab45c: 3,016 cells, setup +16.4 / +116.8, hold +25.2 / +7.5; its worst path is the
+  pass-through ``clean_req_i`` to the last pipe's request valid bit, 183.6 ps of the 200 ps a
+  pass-through has after the clock uncertainty) and the bus interface (``make pnr-elm_biu``,
+  revision 9fa8f76, before the 25 ps hold margin: 14,649 cells, setup +225.4 / +740.0, hold
+  +4.3 / +1.9, the hold figures the reset's removal checks). The revisions are the ones the
+  units' RTL last changed in; the layouts were not run again on the final revision. The other
+  10 units were never laid out: the issue unit (about 171,000 cells) and the commit unit
+  (about 133,000) are far past the size this machine routes (about 60,000 cells in 18 GB), and
+  the front end (81,000 in the whole-core synthesis) is past it too.
 - The unit constraints split each inter-unit path half and half, not by per-port figures from
   the whole core's timing: a port whose driving or receiving side needs more than 1,250 ps
   fails in its unit although the whole path may fit. A path through three units (a
