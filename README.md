@@ -146,26 +146,21 @@ of RTL lines and 89.2 % of branches (target 90 % each); ten cover points have mi
 (`doc/known_issues.rst`). Mutants (`make mutants`): 17 of the 30 one-line RTL faults killed, 2
 waived, 11 not run yet. Neither target is part of CI.
 
-Timing: `make sta SYN_CFG_ID=1` (per unit the worst path over every path group, and the outputs;
-slow corner, ideal clocks, no wires) on the Management netlist (819,776 cells) of the revision
-before this one's LSU, D-cache, safety-unit and CSR mends: every unit meets 2.5 ns but the issue
-unit, -26 ps from the D-cache's DC2 outcome to the FP queue's sources; the LSU has +6 ps, the
-safety unit +454 ps, the outputs +1,175 ps (`doc/architecture.rst`, "Measured timing"). The
-mends of this revision have not been synthesized, nor has the Application configuration (its
-synthesis was stopped to give the machine's memory to the Management one). `make pnr` lays each
-unit out with `syn/elm_unit.sdc` (half the period on each side of an inter-unit path). The
-walker port (`make pnr-elm_dcache_ptw`, revision 27ab45c, the present constraints) routed with
-no DRC violation and passes at both corners (setup +16.4 ps slow, +116.8 ps fast; hold +25.2 ps
-and +7.5 ps). Decode (`make pnr-elm_decode`, revision
-4171adf, whose constraints cut the pass-through bound by the unit's clock insertion delay)
-routed with no DRC violation and failed setup at the slow corner (-56.2 ps); that layout timed
-with the present constraints has no negative slack. The bus interface (`make pnr-elm_biu`,
-revision 9fa8f76, its port masks) passes: 14,649 cells, every net routed, no DRC violation,
-setup +225.4 ps slow and +740.0 ps fast, hold +4.3 ps slow and +1.9 ps fast. The safety unit
-has not been laid out with these constraints, nor have the other units. The front end's
-predictor arrays and the Management I-cache tags sit in RAM macros: out-of-context synthesis of
-the Management front end gives 68,454 cells (297,758 in the whole-core synthesis before), over
-its budget of 50,000 (`doc/architecture.rst`, "Storage").
+Timing (`doc/architecture.rst`, "Measured timing"; slow corner, ideal clocks, no wires; per
+unit the worst path over every path group, and the outputs), measured on the revision with the
+LSU, D-cache, safety-unit and CSR mends, before the later changes: `make sta SYN_CFG_ID=1` on
+the Management netlist (821,811 cells) fails in the issue unit by 41 ps, on a path through five
+units from the SQ head pointer to the FP queue's sources; every other unit meets 2.5 ns. `make
+sta SYN_CFG_ID=0` on the Application netlist (2,181,069 cells) fails in four units: commit
+-1,215 ps, issue -881 ps, LSU -425 ps, D-cache -15 ps; the Application configuration is not yet
+pipelined for 400 MHz. `make pnr` lays each unit out with `syn/elm_unit.sdc` (half the period
+on each side of an inter-unit path, 250 ps for a pass-through): the safety unit, decode, the
+walker port and the bus interface pass (every net routed, no DRC violation, no negative setup
+or hold slack at the slow and fast corners; figures in `doc/known_issues.rst`); the other ten
+units have not been laid out. The front end's predictor arrays and the Management I-cache tags
+sit in RAM macros: out-of-context synthesis of the Management front end gives 68,454 cells
+(297,758 in the whole-core synthesis before), over its budget of 50,000
+(`doc/architecture.rst`, "Storage").
 
 ## Documents
 
