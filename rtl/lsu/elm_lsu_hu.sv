@@ -8,17 +8,16 @@
 //   each pass's DC2 outcome (ev_i: done, next part, AMO value, retry, MSHR waits), computes
 //   the AMO value and performs device stores on the device port. An access crossing a
 //   doubleword first sends a translation pass for its second part (micro-TLB, permissions,
-//   PMP; ev_pa_i), so neither part is performed before both are checked. An AMO asks the
-//   D-cache for its read-write window once drained (win_req_o) and sends its read only with the
-//   grant; snoops wait until the window closes with the AMO. While it performs an LR, SC or
-//   AMO, walker_hold_o keeps the walker port's lookups and A/D updates out of the pipes.
-//   Protocols: doc/units/lsu.rst, doc/units/dcache.rst ("Line holds").
-// Latency: a pass takes three cycles (AG to DC2); an AMO is a read, a compute cycle and a
-//   write; a device store waits for its B response.
-// Handshakes: pass_req_o/pass_take_i (taken in the same cycle); sq_take_o and ld_take_o in the
-//   cycle of the offer; dev_take_o only while dev_ready_i and no device load is out; block_i
-//   stops issue, so three cycles later (quiet) nothing more arrives from the issue unit;
-//   win_req_o/win_gnt_i request/grant levels, the request held until the AMO ends.
+//   PMP; ev_pa_i), so neither part is performed before both are checked. Once drained, an AMO
+//   asks the D-cache for its read-write window from a flop (win_req_o) and sends its read only
+//   with the grant; snoops wait until the window closes with the AMO. While it performs an LR,
+//   SC or AMO, walker_hold_o keeps the walker port's lookups out. Protocols: doc/units/lsu.rst.
+// Latency: a pass takes three cycles (AG to DC2); an AMO is a cycle for its window request, a
+//   read, a compute cycle and a write; a device store waits for its B response.
+// Handshakes: pass_req_o/pass_take_i (same cycle); sq_take_o, ld_take_o in the cycle of the
+//   offer; dev_take_o only while dev_ready_i and no device load is out; block_i stops issue,
+//   so three cycles later (quiet) nothing more arrives; win_req_o/win_gnt_i request/grant
+//   levels, the request held until the AMO ends (doc/units/dcache.rst, "Line holds").
 module elm_lsu_hu
   import elm_pkg::*;
   import elm_mem_pkg::*;
@@ -130,7 +129,8 @@ module elm_lsu_hu
     HuCalc      = 4'd6,  // AMO: compute the new value
     HuDevReq    = 4'd7,  // device store: request
     HuDevWait   = 4'd8,  // device store: wait for B
-    HuCpl       = 4'd9   // send the completion pass
+    HuCpl       = 4'd9,  // send the completion pass
+    HuWindow    = 4'd10  // AMO, drained: the window request is up, wait for its grant
   } hu_state_e;
 
   // New value of an AMO from the old memory value and rs2 (words on the low 32 bits).
@@ -173,6 +173,7 @@ module elm_lsu_hu
   mshr_idx_t mshr_q, mshr_d;
   logic drop_q, drop_d;  // a flush came while a device store was on the bus
   logic xl_q, xl_d;  // crossing access: the second part is translated (pa2_q)
+  logic win_req_q, win_req_d;  // the AMO's window request (a flop: no logic to the D-cache)
   // Operands (enable-loaded)
   paddr_t pa_q, pa_d;
   paddr_t pa2_q;  // crossing access: physical address of the second doubleword
@@ -325,11 +326,19 @@ module elm_lsu_hu
         if (take) state_d = HuDrain;
       end
       HuDrain: begin
-        // An AMO sends its read only inside its window: no snoop acts between read and write.
-        if (drained && ((kind_q != HkAmo) || win_gnt_i)) begin
-          state_d = (kind_q == HkDevSt) ? HuDevReq : HuGo;
+        // An AMO first raises its window request (registered), then waits for the grant.
+        if (drained) begin
+          unique case (kind_q)
+            HkAmo:   state_d = HuWindow;
+            HkDevSt: state_d = HuDevReq;
+            default: state_d = HuGo;
+          endcase
         end
       end
+      // An AMO sends its read only inside its window: no snoop acts between read and write.
+      // The drain stays complete: the operation is at the ROB head, so no older store commits,
+      // block_i keeps new work out and walker_hold_o keeps the walker's lookups out.
+      HuWindow: if (win_gnt_i) state_d = HuGo;
       HuGo: if (pass_take_i) state_d = HuInPipe;
       HuInPipe: begin
         unique case (ev_i)
@@ -389,23 +398,25 @@ module elm_lsu_hu
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
-      state_q <= HuIdle;
-      kind_q  <= HkAmo;
-      step_q  <= 1'b0;
-      xl_q    <= 1'b0;
-      wait_q  <= 2'd0;
-      exc_q   <= 1'b0;
-      mshr_q  <= '0;
-      drop_q  <= 1'b0;
+      state_q   <= HuIdle;
+      kind_q    <= HkAmo;
+      step_q    <= 1'b0;
+      xl_q      <= 1'b0;
+      wait_q    <= 2'd0;
+      exc_q     <= 1'b0;
+      mshr_q    <= '0;
+      drop_q    <= 1'b0;
+      win_req_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-      kind_q  <= kind_d;
-      step_q  <= step_d;
-      xl_q    <= xl_d;
-      wait_q  <= wait_d;
-      exc_q   <= exc_d;
-      mshr_q  <= mshr_d;
-      drop_q  <= drop_d;
+      state_q   <= state_d;
+      kind_q    <= kind_d;
+      step_q    <= step_d;
+      xl_q      <= xl_d;
+      wait_q    <= wait_d;
+      exc_q     <= exc_d;
+      mshr_q    <= mshr_d;
+      drop_q    <= drop_d;
+      win_req_q <= win_req_d;
     end
   end
 
@@ -446,10 +457,12 @@ module elm_lsu_hu
   // operation that must be atomic; a crossing access's translation pass may need a walk.
   assign walker_hold_o = (state_q != HuIdle) && ((kind_q == HkAmo) || (kind_q == HkLr) ||
                                                  (kind_q == HkSc));
-  // From the drain's end to the AMO's end (write outcome, read exception or flush).
-  assign win_req_o = (kind_q == HkAmo) && (((state_q == HuDrain) && drained) ||
-                                           (state_q inside {HuGo, HuInPipe, HuWaitMshr, HuWaitAvail,
-                                                            HuCalc, HuCpl}));
+  // From the cycle after the drain's end to the AMO's end (write outcome, read exception or
+  // flush). The request leaves a flop: the D-cache's grant, its snoop hold and so the DC2
+  // freeze compare of every lookup start at registers, not at the SQ's drained compare.
+  assign win_req_d = (kind_d == HkAmo) && (state_d inside {HuWindow, HuGo, HuInPipe, HuWaitMshr,
+                                                           HuWaitAvail, HuCalc, HuCpl});
+  assign win_req_o = win_req_q;
   assign quiet_o = (wait_q == 2'd3);
   assign sq_take_o = sq_take;
   assign ld_take_o = ld_take;
@@ -522,6 +535,14 @@ module elm_lsu_hu
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_take_i && (kind_q inside {
       HkAmo, HkLr, HkSc}) |-> sq_drained_i)
   else $error("elm_lsu_hu: LR/SC/AMO pass with an older store not yet written");
+  // The registered request equals the decode of the state it stands for, in every cycle.
+  a_win_req_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_req_q == ((kind_q == HkAmo) && (
+      state_q inside {HuWindow, HuGo, HuInPipe, HuWaitMshr, HuWaitAvail, HuCalc, HuCpl})))
+  else $error("elm_lsu_hu: window request differs from the state of the AMO");
+  a_window_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == HuWindow) |-> sq_drained_i)
+  else $error("elm_lsu_hu: AMO window requested with an older store not yet written");
   a_ev_in_pipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ev_i != HeNone) |-> (state_q == HuInPipe))
