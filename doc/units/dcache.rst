@@ -611,10 +611,11 @@ Rules (``elm_dcache_hold``, ``elm_dcache_snoop``, ``elm_dcache_ptw``, ``elm_lsu_
   snoop, whose ordering point comes after the hold ends. Invariant (``a_held_snoop_waits``):
   while a hold is active the snoop is idle or in SnpWait.
 * **Head sequencer (``elm_lsu_hu``).** For an AMO (not LR, SC, crossing or device accesses)
-  it raises ``amo_window`` once its drain is complete (three quiet cycles, empty pipes,
-  committed stores written) and sends the read pass only in a cycle with the grant. It keeps
-  the request until the AMO ends: the write pass's DC2 outcome, an exception outcome of the
-  read pass, or a flush. The LSU exports it as ``amo_win_req_o`` / ``amo_win_gnt_i``.
+  it raises ``amo_window`` from a flop in the cycle after its drain is complete (three quiet
+  cycles, empty pipes, committed stores written) and sends the read pass in the cycle after
+  the grant. It keeps the request until the AMO ends: the write pass's DC2 outcome, an
+  exception outcome of the read pass, or a flush. The LSU exports it as ``amo_win_req_o`` /
+  ``amo_win_gnt_i``.
 * **Walker port (``elm_dcache_ptw``).** A compare-and-set takes the lock only in a cycle with
   ``lock_gnt_i``. The lock refuses only LSU lookups of the same PA[11:3] and the victim choice does
   not avoid the locked line, so another miss may evict the PTE line between the read and the write.
@@ -660,10 +661,15 @@ three quiet cycles and for empty pipes first), so no walker lookup or A/D update
 the passes of an AMO or next to an LR or SC at the head. Crossing loads and stores and device
 stores do not hold the walker: a crossing access's translation pass may need a walk.
 
-Timing: the grants are formed from registers (the snoop state, the head sequencer's state, the
-window register) with two gates, into the head sequencer's next state and the walker port's
-lock register; the held flag comes from registers and is ANDed into the DC2 freeze compare,
-one gate on that path.
+Timing: the grants are formed from registers (the snoop state, the head sequencer's request
+flop, the window register) with two gates, into the head sequencer's next state and the walker
+port's lock register; the held flag comes from these and the walker port's lock registers with
+one gate more and enables the DC2 freeze compare, one gate on that path: the freeze's enable
+is planned at about 0.2 ns after the clock (flop 70 to 100 ps and three gates, the figures of
+the whole-core netlists), beside the line compare of the snoop's line register with the
+lookup's DC2 address register. The head sequencer's drain check (the SQ's drained compare) is
+therefore kept off the request (``doc/units/lsu.rst``, "The AMO window request"). Not yet timed
+after synthesis.
 
 What the unit tests must show
 -----------------------------

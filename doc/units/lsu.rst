@@ -519,7 +519,10 @@ State              Work
                    ``LqWaitHead`` at the ROB head
 ``HuDrain``        ``agu_ready_o`` is low on every pipe and no replay or prefetch starts; waits
                    three cycles (micro-ops selected before arrive), for empty pipes and for
-                   every committed store to be written (``sq_drained``)
+                   every committed store to be written (``sq_drained``); then an AMO goes to
+                   ``HuWindow``, a device store to ``HuDevReq``, the others to ``HuGo``
+``HuWindow``       AMO only: its read-write window request (``amo_win_req_o``, a flop) is up;
+                   waits for the D-cache's grant (``doc/units/dcache.rst``, "Line holds")
 ``HuGo``           sends the next pass down the last pipe (``PipeHdRd``, ``PipeHdWr``) in its
                    first empty issue slot
 ``HuInPipe``       waits for the pass's DC2 outcome: done, next part, AMO value read, port
@@ -541,10 +544,10 @@ Passes by operation:
 * SC: one write (``DcOpSc``); elm_dcache writes only if the reservation holds the same address
   and the line hits, and reports ``sc_fail`` otherwise (nothing written, no allocation). The
   result is 0 on success and 1 on failure. Any SC clears the reservation.
-* AMO: a read (the old value goes to rd at once), ``HuCalc``, then a write (``DcOpStore``) of
-  the new value. A miss on either pass allocates an MSHR and the pass is sent again. Nothing
-  else uses the cache in between, so the read-modify-write is atomic for this hart; snoops
-  (not built) will have to wait for the sequencer.
+* AMO: the window (``HuWindow``), a read (the old value goes to rd at once), ``HuCalc``, then
+  a write (``DcOpStore``) of the new value. A miss on either pass allocates an MSHR and the
+  pass is sent again. Nothing else uses the cache in between, so the read-modify-write is
+  atomic for this hart, and snoops wait while the window is open.
 * Crossing load: a translation pass (``PipeHdXl``) of the next doubleword's virtual address
   through the last pipe's micro-TLB port (permissions and PMP for the bytes of the second
   part, ``nonspec`` = 1), then reads of the doubleword at the address and of the next one at
@@ -559,6 +562,35 @@ Passes by operation:
   refetch: the walk runs meanwhile); otherwise the physical address of the second part is
   kept (``pa2``) for the data passes.
 * Device store: see below.
+
+The AMO window request
+~~~~~~~~~~~~~~~~~~~~~~
+
+The request leaves a flop (``win_req_q``, whose next state is decoded from the sequencer's next
+state and kind): it rises in ``HuWindow``, the cycle after the drain is complete, and falls in
+the cycle after the AMO's last outcome (the write pass's, a read exception's completion pass's)
+or a flush. The read pass is sent in the cycle after the grant (``HuGo``), so the window's
+bounds from its grant are unchanged (``doc/units/dcache.rst``, "Line holds"). Assertions
+``a_win_req_state`` (the flop equals the decode of the state in every cycle) and
+``a_window_drained`` (the window is requested only with every older store written), both of
+``elm_lsu_hu``.
+
+Timing: the D-cache's window grant, its snoop hold and the snoop freeze in the DC2 check of every
+lookup depend on the request in the same cycle, so the request must not carry the drain check: the
+SQ's drained compare (SQ head against the committed stores), the three-cycle quiet count and the
+empty pipes. In the whole-core netlists (``make sta``, slow corner, both configurations) a request
+decoded from that check arrived 540 to 560 ps after the clock and the freeze enable 660 to 680 ps,
+in front of the DC2 outcome on the worst paths of the Management issue unit and of the Application
+LSU and D-cache. Planned depth: the flop's clock to output (70 to 100 ps in those netlists), then
+three gates in the D-cache (grant, hold, freeze enable) to the freeze's AND with the compare of the
+snoop's line with the lookup's address, about 0.2 ns after the clock; the line compare starts at
+registers too. The request's own next state is the sequencer's next state (from the DC2 pass
+outcome ``ev_i`` and the flush) and its decode. Measured out of context only (``elm_lsu_hu`` alone,
+Management configuration, Yosys ``abc -D 2500`` with the slow-corner libraries, OpenROAD, inputs at
+the clock edge, ideal clock, no buffering or wires): ``win_req_o`` 89 ps after the clock, the
+request flop's input 297 ps after ``ev_i`` (seven gates). The whole core has not been timed with it
+(no ``make sta`` on this revision). Cost: one cycle more per AMO, from the drain's end to its read
+pass; LR, SC, crossing and device accesses take no window and are unchanged.
 
 Acquire and release
 ~~~~~~~~~~~~~~~~~~~
@@ -579,7 +611,8 @@ permits the stronger order; the decoded bits are not used):
   no replay of one starts. Stream prefetches are not memory operations of the program (they
   only fill lines) and may run. Assertion ``a_head_op_order`` of ``elm_lsu``: no load in DC2
   while an LR, SC or AMO is in AG, DC1, DC2 or the sequencer. Cost: the three issue cycles
-  (RF to DC2) before the sequencer takes the operation, per LR, SC or AMO.
+  (RF to DC2) before the sequencer takes the operation, per LR, SC or AMO (the AMO's window
+  cycle, above, is apart from these).
 
 The ordering search of each write pass (the SQ entries of sequencer stores do not forward)
 still marks an overlapping younger load for refetch (none completes ahead now); the mark takes

@@ -139,7 +139,7 @@ module elm_tb_lsu_check #(
   // ---------------------------------------------------------------------------------------------
   // LSU case counters
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned NumCases = 7;
+  localparam int unsigned NumCases = 8;
   typedef enum int unsigned {
     LcDevBranch = 0,
     LcDevFlush  = 1,
@@ -147,7 +147,8 @@ module elm_tb_lsu_check #(
     LcInvDc1    = 3,
     LcDevMarked = 4,
     LcFenceFull = 5,
-    LcStaleAmo  = 6
+    LcStaleAmo  = 6,
+    LcAmoStWait = 7
   } lsu_case_e;
 
   longint unsigned case_cnt[NumCases];
@@ -162,7 +163,8 @@ module elm_tb_lsu_check #(
       LcInvDc1: return "inv_load_dc1";  // line invalidated with a load of it in DC1
       LcDevMarked: return "dev_issue_marked";  // marked before its first pass, then a device load
       LcFenceFull: return "fence_full_sq";  // head fence checked with a full SQ at its position
-      default: return "stale_amo";  // LR/AMO in DC2 with a stale PipeAmo in an invalid stage
+      LcStaleAmo: return "stale_amo";  // LR/AMO in DC2 with a stale PipeAmo in an invalid stage
+      default: return "amo_store_wait";  // AMO drained but for a committed store not yet written
     endcase
   endfunction
 
@@ -220,6 +222,11 @@ module elm_tb_lsu_check #(
               u_dut.u_lsu.sq_head_idx
           )'(u_dut.u_lsu.fq_sq_q[u_dut.u_lsu.fq_head_q]) == u_dut.u_lsu.sq_head_idx) begin
         case_cnt[LcFenceFull]++;
+      end
+      // Cycles in which the head sequencer's AMO waits only for older committed stores.
+      if (u_dut.u_lsu.hu_busy && u_dut.u_lsu.hu_kind == elm_mem_pkg::HkAmo &&
+          u_dut.u_lsu.hu_quiet && u_dut.u_lsu.hu_pipes_empty && !u_dut.u_lsu.sq_drained) begin
+        case_cnt[LcAmoStWait]++;
       end
     end
   end
