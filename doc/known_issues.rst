@@ -404,6 +404,12 @@ Verification
   ``a_head_valid_next`` in ``elm_rob``, ``a_head_flag`` in both queue modules) have not been
   shown to fail on planted faults. A FENCE.I now waits one cycle longer (the registered clean
   request).
+- The AMO window request from a flop (``elm_lsu_hu``, ``HuWindow``; one cycle more per AMO) has
+  not been synthesized or timed in the whole core: the depth it removes from the DC2 outcome is
+  planned, and measured out of context only (``doc/units/lsu.rst``, "The AMO window request").
+  The top-level tests run with it are those of ``doc/testplan.rst``, "AMO window request from a
+  flop" (the benchmarks in the Application configuration only); the others were not run with
+  it.
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 - With the registered free-register list in rename, the rename unit bench ran on both

@@ -1020,6 +1020,9 @@ Test                      Counter               The event counted
 ``first_amoadd``                                payload
 ``fence_sq_full``         ``fence_full_sq``     the head fence checked with the SQ full and the
                                                 fence's SQ index equal to the SQ head
+``amo_store_drain``       ``amo_store_wait``    cycles in which the head sequencer's AMO is
+                                                drained (quiet, empty pipes) but for an older
+                                                committed store not yet written
 ========================  ====================  ================================================
 
 How each program makes its case likely: ``dev_squash`` runs unrolled blocks (each branch new to
@@ -1044,7 +1047,10 @@ lines, FENCE and a load of a probe line (one per page) with every read and write
 cycles after its address (``+axi_latency=100``), so the drains miss and the SQ stays full.
 ``rand_fence_a`` and ``rand_fence_b`` are random streams of ``dv/gen/elm_gen.py`` with the
 feature ``fence`` (a FENCE every 10 to 20 draws, ECALL and CSR writes between); their check is
-the Spike comparison and the design's assertions, ``a_fence_ok_holds`` among them.
+the Spike comparison and the design's assertions, ``a_fence_ok_holds`` among them. ``amo_store_drain``
+(``dv/tests/top.list`` after ``amo_acquire_order``) stores to a line not yet held and then
+performs an AMO on another line and one on the stored line, 48 times; the stores' refills keep
+the SQ from draining while the AMOs wait at the head.
 
 Run here on the revision before the LSU's mends (Verilator 5.052, this testbench, the
 runner's fixed per-test seeds and arguments, Management configuration): the first failure
@@ -1910,6 +1916,53 @@ run: ``snoop_load_order``, ``race_snoop_refill_agent``, ``rv64a``,
 ``amo_acquire_order``, ``litmus_mp_*``, ``misaligned_access``, ``race_*``, ``rand_alu_mem_*``,
 ``rand_traps``, ``rand_big_a``, ``trap_access_fault``, ``irq_dev_load``, ``bench_sort_hash`` and
 ``bench_load_use``, in both configurations.
+
+AMO window request from a flop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The head sequencer raises the AMO's read-write window request from a flop in ``HuWindow``
+(``doc/units/lsu.rst``, "The AMO window request"). Assertions of ``elm_lsu_hu``:
+``a_win_req_state`` (the request flop equals the decode of the state it replaces in every
+cycle) and ``a_window_drained`` (no window request before every older committed store is
+written). Test of the case: ``amo_store_drain`` with ``+lsu_case=amo_store_wait`` ("LSU
+ordering and device cases").
+
+Planted bugs for these checks (deliberate test bugs, each in a scratch copy of the tree under
+the build folder, never in the product):
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_lsu_hu``, ``win_req_d``: ``HuWaitAvail, HuCalc, HuCpl``   ``a_win_req_state`` in ``rv64a``
+-> ``HuWaitAvail, HuCpl`` (the request falls in the compute     and ``amo_acquire_order``
+cycle)                                                          (Management)
+``elm_lsu_hu``, HuDrain: ``if (drained) begin`` -> ``if         ``a_window_drained`` in
+(drained || (kind_q == HkAmo)) begin`` (an AMO requests its     ``amo_store_drain``,
+window before the drain ends)                                   ``litmus_mp_amo``,
+                                                                ``litmus_sb_amo`` and
+                                                                ``litmus_lb_amo`` (Management);
+                                                                it survives ``rv64a``,
+                                                                ``amo_acquire_order``,
+                                                                ``snoop_lrsc``,
+                                                                ``snoop_random`` and
+                                                                ``race_snoop_refill_agent``
+==============================================================  ===============================
+
+Run on this revision (Verilator 5.052, this testbench, the runner's seeds): ``make lint`` and
+``make elab`` pass in both configurations. Management, all passing: ``rv64a``,
+``amo_acquire_order``, ``amo_store_drain`` (2,689 ``amo_store_wait`` cycles), ``snoop_random``,
+``snoop_lrsc``, ``snoop_lrsc_cause``, the nine ``litmus_*``, ``race_snoop_refill``,
+``race_snoop_refill_agent``, ``race_walk_squash``, ``race_flush_ecc``, ``race_mis_fault``,
+``race_irq_device`` and ``race_irq_device_mei``; the D-cache unit bench's 39 ``dc_*`` tests
+(``--unit-only --filter dc_``, both configurations; the bench drives ``amo_window_i`` itself and
+has no head sequencer). Application, all passing: ``rv64a``, ``amo_acquire_order``,
+``amo_store_drain`` (2,751 cycles), ``snoop_lrsc``, ``snoop_lrsc_cause``, ``first_lr``,
+``first_amoor`` and ``first_amoadd``; the benchmarks (``--filter bench_``): ``bench_load_use``
+2.992 cycles, ``bench_branch`` 8, ``bench_daxpy`` 1.792 cycles per element, ``bench_alu_chain``
+1.044, ``bench_fma_chain`` 3.974, ``bench_sort_hash`` 1.908 IPC (137,006 cycles), all passing, and
+``bench_stream`` 6.163 bytes per cycle, its listed known failure. Not run with this revision: the
+other top-level tests of both configurations (``race_sfence_ad`` among them); the whole core was
+not synthesized or timed.
 
 Commit unit bench
 -----------------
