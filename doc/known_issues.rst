@@ -412,6 +412,12 @@ Verification
   that squashes it: a planted copy without that gate (``elm_fe_upd_buf``, ``upd_o.valid``)
   passed ``fe_app_rand_1``, ``_2`` and ``fe_mgmt_rand_1``, whose flush-cycle updates all meet
   the buffer's input (``doc/testplan.rst``, "Planted copies of mended defects").
+- The AMO window request from a flop (``elm_lsu_hu``, ``HuWindow``; one cycle more per AMO) has
+  not been synthesized or timed in the whole core: the depth it removes from the DC2 outcome is
+  planned, and measured out of context only (``doc/units/lsu.rst``, "The AMO window request").
+  The top-level tests run with it are those of ``doc/testplan.rst``, "AMO window request from a
+  flop" (the benchmarks in the Application configuration only); the others were not run with
+  it.
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 - With the registered free-register list in rename, the rename unit bench ran on both
