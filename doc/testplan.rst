@@ -1615,7 +1615,21 @@ Planted bug (old text -> new text)                              Caught by
 the B of every other write-back in the buffer)                  before any snoop check
 ==============================================================  ===============================
 
-Not run: a planted copy for the extended ``a_snoop_clean_excl``.
+Planted bug for the extended ``a_snoop_clean_excl`` (a deliberate test bug, applied to a
+scratch copy of the tree, never to the product; the copy's tests are the product's
+``snoop_sweep_bound`` lines with their seeds, run with ``run_tests.py --unit-only`` in the copy):
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_dcache_clean``, ClnRead, the tag-read condition:          ``unit:dc_app_snoop_sweep_bound``
+``!look0_i && !fill_last_i && !snp_busy_i`` ->                  and ``dc_mgmt_``:
+``!look0_i && !fill_last_i`` (the sweep's tag read no longer    ``a_snoop_clean_excl`` ("clean
+waits for a snoop's line-state phase)                           sweep and snoop act on lines at
+                                                                once"), at time 85,915 (cycle
+                                                                8,591; Management 32,385, cycle
+                                                                3,238), the first failure of each run
+==============================================================  ===============================
 
 Random streams under Sv39
 -------------------------
