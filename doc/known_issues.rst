@@ -415,10 +415,6 @@ Verification
   ``a_head_valid_next`` in ``elm_rob``, ``a_head_flag`` in both queue modules) have not been
   shown to fail on planted faults. A FENCE.I now waits one cycle longer (the registered clean
   request).
-- No test makes the front end's update buffer offer an update in the cycle of a commit flush
-  that squashes it: a planted copy without that gate (``elm_fe_upd_buf``, ``upd_o.valid``)
-  passed ``fe_app_rand_1``, ``_2`` and ``fe_mgmt_rand_1``, whose flush-cycle updates all meet
-  the buffer's input (``doc/testplan.rst``, "Planted copies of mended defects").
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 - With the registered free-register list in rename, the rename unit bench ran on both

@@ -1921,17 +1921,38 @@ forced 0                                           waiting loads were squashed (
 entries of a mispredicted branch's path kept       ``fe_mgmt_rand_1``: "123 (55, 141)
 (``!br_killed(mask_q[e], br_update_i)`` removed    predictor updates trained from squashed
 from ``valid_d``)                                  branches"
-``elm_fe_upd_buf``, the output gated by the        survived ``unit:fe_app_rand_1``, ``_2``
-commit flush of its cycle: ``&& !flush_i``         and ``fe_mgmt_rand_1``: the bench sends
-removed from ``upd_o.valid``                       its flush-cycle updates into the buffer's
-                                                   input, and no flush came in the cycle an
-                                                   update left the output register
-                                                   (``doc/known_issues.rst``)
+``elm_fe_upd_buf``, the output gated by the        ``unit:fe_app_upd_flush_1``: "604
+commit flush of its cycle: ``&& !flush_i``         predictor updates trained from squashed
+removed from ``upd_o.valid``                       branches" (604 commit flushes found an
+                                                   update in the output register);
+                                                   ``fe_mgmt_upd_flush_1``: 536 (536).
+                                                   The random tests: below the table
 ``elm_fe_ras``, exact repair: a restore keeps the  ``unit:fe_app_ras_1``, ``_2``,
 current top (``b_tos`` = ``tos_q`` also on a       ``fe_mgmt_ras_1``: "correct-path return
 restore)                                           mispredicted after the warm-up" (cycles
                                                    1515, 1563, 1534)
 =================================================  ==========================================
+
+Commit flush in the cycle the update buffer offers an update (``fe_app_upd_flush_1``,
+``fe_mgmt_upd_flush_1``: the ``random`` test with ``+flush_out=40``, after 40% of the correct-path
+updates a refetch commit flush two cycles later, when the update has passed the buffer's entry
+and waits in its output register). The bench's model counts every update sent before a commit
+flush or a reset and not trained by the cycle before it as squashed (``doc/units/frontend.rst``,
+"Training on the correct path": the flush drops every entry and gates the output), so no such
+update may reach gshare or the BTB; the test fails unless at least 100 of its flushes find an
+update in the output register (a count read from ``elm_fe_upd_buf``'s output valid flop, a
+coverage figure only). Runs (``run_tests.py --unit-only``, Verilator 5.052):
+
+* product, ``--filter fe_`` (all 30 front-end tests): pass; ``fe_app_upd_flush_1`` made 617
+  output-cycle flushes, 606 of them with an update in the output register, and 703 sent updates
+  were squashed before training, none trained (``fe_mgmt_upd_flush_1``: 639, 585, 772, none).
+  The ``random`` tests with this model have 3 to 31 commit flushes each with an update in the
+  output register (``fe_app_rand_1`` 10, ``fe_app_rand_3`` 31, ``fe_mgmt_rand_1`` 12); under the
+  earlier model, which matched such an update to the correct-path update sent before the flush,
+  the planted copy survived them;
+* planted copy (the row above, the tests' own lines): ``fe_app_upd_flush_1`` fails, "604
+  predictor updates trained from squashed branches", and ``fe_mgmt_upd_flush_1``, 536: each
+  squashed update that trained is one offered in a flush cycle (604 and 536 such cycles).
 
 Core testbench (``pl_`` lines of the copy's ``dv/tests/top.list``: the tests' own lines with the
 plusargs added; Management unless named):

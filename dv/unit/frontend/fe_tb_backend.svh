@@ -6,8 +6,9 @@
 // with from_branch) with the slot's bp_meta, direction, kind and link. Takes a trap (commit
 // redirect) on a correct-path fetch fault and issues commit redirects at random points:
 // refetch, traps to random targets, FENCE.I with self-modified code, during outstanding misses
-// and in the cycle of a branch redirect. Measures the redirect-to-slot latency and the
-// straight-line fetch rate. Cycle protocol: drive() before the DUT settles, sample() after.
+// and in the cycle of a branch redirect; with flush_out_pct, also in the cycle the update buffer
+// offers a correct-path update sent two cycles before. Measures the redirect-to-slot latency and
+// the straight-line fetch rate. Cycle protocol: drive() before the DUT settles, sample() after.
 class fe_tb_backend;
   typedef struct {
     longint     due;
@@ -35,6 +36,8 @@ class fe_tb_backend;
   int unsigned     max_res_delay;
   int unsigned     fixed_res_delay;  // resolution delay of every transfer (0: random / measure)
   int unsigned     num_tags;         // checkpoint numbers (Cfg.checkpoints)
+  int unsigned     flush_out_pct;    // correct-path updates followed by a commit flush 2 cycles
+                                     // later, when the update buffer offers them (0: none)
   bit              ras_check;        // return-stack repair test: count returns and wrong paths
   addr_t           ras_br_pc;        // ... its branch
   longint          ras_warm;         // ... cycles after reset before returns must be predicted
@@ -115,6 +118,9 @@ class fe_tb_backend;
   longint          n_train_ok;    // training the front end applied, matched to a correct update
   longint          n_train_sq;    // ... matched to a squashed one (must stay 0)
   longint          n_train_unknown;
+  longint          n_sq_pending;  // sent updates not trained yet when a flush or reset came
+  longint          fo_due;        // cycle of the scheduled output-cycle commit flush (0: none)
+  longint          n_fo;          // output-cycle commit flushes made
   // Return-stack repair test
   longint          n_ret_cp;      // correct-path returns resolved
   longint          n_ret_mp_late; // ... mispredicted after the warm-up (must stay 0)
@@ -161,6 +167,7 @@ class fe_tb_backend;
     max_res_delay  = 14;
     fixed_res_delay = 0;
     num_tags       = 8;
+    flush_out_pct  = 0;
     ras_check      = 1'b0;
     ras_warm       = 1500;
     foreach (lat[k]) lat[k] = '{0, 0, 1 << 30, 0, 0};
@@ -183,6 +190,8 @@ class fe_tb_backend;
     seg_c0_valid    = 1'b0;
     wp_gen          = 1'b0;
     wpq.delete();
+    squash_pending();
+    fo_due          = 0;
     ppp_state       = 0;
     last_cp_valid   = 1'b0;
     ref_m.reset(boot, boot);
@@ -212,12 +221,25 @@ class fe_tb_backend;
     end
   endfunction
 
+  // A commit flush (or a reset) squashes every branch in flight: an update sent before it and
+  // not trained by the cycle before it never trains, also one that the update buffer offers in
+  // the flush cycle (doc/units/frontend.rst, "Training on the correct path").
+  function void squash_pending();
+    foreach (upd_ok[k]) begin
+      if (!upd_sq.exists(k)) upd_sq[k] = 0;
+      upd_sq[k] += upd_ok[k];
+      n_sq_pending += longint'(upd_ok[k]);
+    end
+    upd_ok.delete();
+  endfunction
+
   // An update reached gshare and the BTB (the front end's training input).
   function void trained(bp_update_t u);
     string k = upd_key(u);
     if (!upd_useful(u)) return;
     if (upd_ok.exists(k) && upd_ok[k] > 0) begin
       upd_ok[k]--;
+      if (upd_ok[k] == 0) upd_ok.delete(k);
       n_train_ok++;
     end else if (upd_sq.exists(k) && upd_sq[k] > 0) begin
       upd_sq[k]--;
@@ -315,7 +337,16 @@ class fe_tb_backend;
         end
       end
     end
-    // Commit redirects
+    // Commit redirects. The output-cycle flush: a refetch of the next correct-path instruction
+    // in the cycle the update buffer offers the update sent two cycles before.
+    if (fo_due != 0 && fo_due == c) begin
+      if (!cr_fire) begin
+        make_commit(ref_m.pc);
+        cr_fire = 1'b1;
+      end
+      n_fo++;
+      fo_due = 0;
+    end
     if (!cr_fire) begin
       if (pend_commit) begin
         make_commit(pend_target);
@@ -349,6 +380,10 @@ class fe_tb_backend;
     end else if (upd.valid) begin
       sent(upd, cr_fire);
       if (cr_fire) n_upd_cf++;
+      else if (flush_out_pct != 0 && upd_useful(upd) && fo_due == 0 &&
+               rng.chance(flush_out_pct, 100)) begin
+        fo_due = c + 2;
+      end
     end else if (!measure && wpq.size() > 0) begin
       // A wrong-path branch resolves before the older mispredicted one (its mask has it).
       upd = wpq.pop_front();
@@ -361,6 +396,7 @@ class fe_tb_backend;
     end
     if (cr_fire) begin
       n_commit++;
+      squash_pending();
       ref_m.pc        = cr.target;
       resq.delete();
       trap_pending    = 1'b0;

@@ -6,7 +6,8 @@
 // Plusargs: +test=random|measure|ras, +seed=N, +cycles=N, +ready=PCT (fetch_ready), +prog_kb=N,
 // +rvc=PCT, +err_lines=N (lines answering SLVERR/DECERR), +flips=N (parity bits flipped in the
 // tag and data RAMs), +reset_at=N (reset in the middle of traffic, 0: none), +lat=N (largest
-// AXI latency), +arready=PCT.
+// AXI latency), +arready=PCT, +flush_out=PCT (correct-path updates followed by a commit flush in
+// the cycle the update buffer offers them to gshare and the BTB).
 //
 // random: a random program larger than the cache, random back-pressure, branch resolution,
 // mispredicts, commit redirects (traps, refetch, FENCE.I with modified code, during misses, in
@@ -18,7 +19,9 @@
 // calls (pop, pop, push) before the branch resolves 12 cycles after decode; every correct-path
 // return after the warm-up must be predicted. random also sends, as the core's branch unit
 // does, updates of wrong-path branches (masked by the older mispredicted one) and updates in
-// the cycle of a commit flush: none of them may reach gshare or the BTB.
+// the cycle of a commit flush: none of them may reach gshare or the BTB; nor may an update sent
+// before a commit flush that has not reached them by the cycle before it (with +flush_out, the
+// flush comes in the cycle the buffer's output register offers the update).
 // Pass: the last line is PASS; the first mismatch stops the test with $fatal.
 module tb_elm_frontend #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration under test
@@ -182,6 +185,8 @@ module tb_elm_frontend #(
   longint cycle;
   addr_t ras_br_pc;
   longint n_ras_wait;  // cycles an F1 call waited for return-stack room
+  int unsigned flush_out;
+  longint n_out_flush;  // commit-flush cycles with an update in the update buffer's output
   int unsigned n_flips;
   int unsigned n_err;
   int unsigned n_resets;
@@ -254,10 +259,11 @@ module tb_elm_frontend #(
       gen.gen_random(base, prog_kb * 1024, rvc_pct, 1'b0, gen.starts);
       gen.gen_bad_lines(base, base + prog_kb * 1024, err_lines);
     end
-    axi         = new(img, 64'(seed), Cfg.icache_misses, arready_pct, max_lat);
-    sb          = new(FetchWidth);
-    be          = new(FetchWidth, test != "random", img, ref_m, sb, axi, 64'(seed));
-    be.num_tags = Cfg.checkpoints;
+    axi              = new(img, 64'(seed), Cfg.icache_misses, arready_pct, max_lat);
+    sb               = new(FetchWidth);
+    be               = new(FetchWidth, test != "random", img, ref_m, sb, axi, 64'(seed));
+    be.num_tags      = Cfg.checkpoints;
+    be.flush_out_pct = flush_out;
     if (test == "ras") begin
       be.fixed_res_delay = 12;
       be.ras_check       = 1'b1;
@@ -379,7 +385,12 @@ module tb_elm_frontend #(
              be.n_upd_ok, be.n_upd_wp, be.n_upd_cf);
     $display("  training applied: %0d from correct-path updates, %0d from squashed branches,",
              be.n_train_ok, be.n_train_sq);
-    $display("    %0d from updates never sent", be.n_train_unknown);
+    $display("    %0d from updates never sent; %0d sent updates squashed before training",
+             be.n_train_unknown, be.n_sq_pending);
+    $display("  commit flushes with an update in the update buffer's output register: %0d",
+             n_out_flush);
+    $display("    (%0d flushes made in the cycle the buffer offers an update sent 2 cycles before)",
+             be.n_fo);
     $display("  return stack: %0d cycles a predicted call waited in F1 for room", n_ras_wait);
     if (test == "ras") begin
       $display("  return stack: %0d correct-path returns, %0d mispredicted after warm-up;",
@@ -429,6 +440,12 @@ module tb_elm_frontend #(
     if (be.n_train_unknown != 0)
       sb.fail($sformatf("%0d predictor updates trained that were never sent", be.n_train_unknown));
     if (be.n_upd_ok != 0 && be.n_train_ok == 0) sb.fail("no correct-path update trained");
+    if (flush_out != 0 && (be.n_fo < 100 || n_out_flush < 100))
+      sb.fail($sformatf(
+              "%0d output-cycle flushes made, %0d found an update in the output: not exercised",
+              be.n_fo,
+              n_out_flush
+              ));
     if (test == "ras") begin
       if (be.n_ret_mp_late != 0)
         sb.fail(
@@ -466,6 +483,7 @@ module tb_elm_frontend #(
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = num_cycles * 2 / 5;
     if (!$value$plusargs("lat=%d", max_lat)) max_lat = 24;
     if (!$value$plusargs("arready=%d", arready_pct)) arready_pct = 70;
+    if (!$value$plusargs("flush_out=%d", flush_out)) flush_out = 0;
     if (test != "random" && test != "measure" && test != "ras") $fatal(1, "unknown +test=%s", test);
     if (test == "ras") begin
       if (!$value$plusargs("cycles=%d", num_cycles)) num_cycles = 20000;
@@ -542,6 +560,7 @@ module tb_elm_frontend #(
       if (cycle - be.last_progress > 20000)
         sb.fail("watchdog: no correct-path slot for 20000 cycles");
       if (u_frontend.upd_train.valid) be.trained(u_frontend.upd_train);
+      if (u_frontend.u_upd_buf.out_valid_q && commit_redirect.valid) n_out_flush++;
       if (u_frontend.f1_ras_wait) n_ras_wait++;
       if (test != "measure" && cycle >= num_cycles) break;
     end
