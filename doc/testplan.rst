@@ -1952,7 +1952,10 @@ coverage figure only). Runs (``run_tests.py --unit-only``, Verilator 5.052):
   the planted copy survived them;
 * planted copy (the row above, the tests' own lines): ``fe_app_upd_flush_1`` fails, "604
   predictor updates trained from squashed branches", and ``fe_mgmt_upd_flush_1``, 536: each
-  squashed update that trained is one offered in a flush cycle (604 and 536 such cycles).
+  squashed update that trained is one offered in a flush cycle (604 and 536 such cycles). With
+  this model ``fe_app_rand_1`` and ``fe_mgmt_rand_1`` (their own lines) fail on the copy too,
+  "10 predictor updates trained from squashed branches" (Management 15), as many as their flush
+  cycles with an update in the output register.
 
 Core testbench (``pl_`` lines of the copy's ``dv/tests/top.list``: the tests' own lines with the
 plusargs added; Management unless named):
