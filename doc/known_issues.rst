@@ -415,6 +415,9 @@ Verification
   ``a_head_valid_next`` in ``elm_rob``, ``a_head_flag`` in both queue modules) have not been
   shown to fail on planted faults. A FENCE.I now waits one cycle longer (the registered clean
   request).
+- The core testbench's final clean sweep holds the walker port before its request, as a
+  FENCE.I does; no test counts an A/D lock held when that sweep starts, so no run shows that the
+  hold was needed (``doc/testplan.rst``, "Snoops during the clean sweep").
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 - With the registered free-register list in rename, the rename unit bench ran on both

@@ -1602,6 +1602,26 @@ Run records:
   ``snoop_evict``, ``snoop_sq``, ``snoop_load_order``, ``race_snoop_refill`` and
   ``race_snoop_refill_agent`` in Management.
 * ``make lint`` and ``make elab`` pass with the rule.
+* The core testbench's final clean sweep (after the program's exit) forces the walker port's
+  hold (``u_dut.u_dcache_ptw.hold_i``) one cycle before the clean request, as a FENCE.I at the
+  head raises ``dc_clean`` (the hold) before the LSU's request: a compare-and-set that holds the
+  A/D lock outside the pipe drops it, so snoops do not wait on the lock for the whole sweep
+  (with the request alone the lock stayed, its lookups never sent). Runs with that testbench
+  (``run_tests.py --top-only --cfg <configuration> --list`` of a list holding the
+  ``dv/tests/top.list`` lines of these four tests):
+
+  - Application, all pass: ``rand_vm_svadu_a_snoop_pt`` (67,316 cycles; 7,888 snoops, 395 hit,
+    127 dirty; 91 compare-and-set requests seen; final image 18,432 doublewords equal to
+    Spike's), ``sv39_store_ad_window_snoop`` (149,380 cycles; 11,669 snoops, 1,081 hit, 313
+    dirty; 256 compare-and-set requests; 29,184 doublewords equal), ``fencei_irq_sweep`` and
+    ``fencei_irq_sweep_snoop`` (1,574 snoops; 40 interrupts at the FENCE.I; images equal);
+  - Management, all pass: ``rand_vm_svadu_a_snoop_pt`` (70,828 cycles; 8,309 snoops, 412 hit,
+    123 dirty; 87 compare-and-set requests; 18,432 doublewords equal),
+    ``sv39_store_ad_window_snoop`` (217,924 cycles; 17,822 snoops, 823 hit, 229 dirty; 256
+    compare-and-set requests; 29,184 doublewords equal), ``fencei_irq_sweep`` and
+    ``fencei_irq_sweep_snoop`` (2,084 snoops; images equal);
+  - the co-simulation matched in all eight runs. No run shows an A/D lock held when the final
+    sweep started (the testbench does not count it), so none shows the hold was needed.
 
 Planted bug for ``a_step_bound`` (a deliberate test bug, applied to a scratch copy of the tree
 with the rule, never to the product; Application):

@@ -945,9 +945,9 @@ module tb_elm_core #(
   // After the program's exit the testbench halts the core (it forces the safety unit's halt
   // net: no fetch, no retirement, no trap, while the bus interface keeps granting), so that an
   // exit loop that stores to tohost again and again adds no store; the committed stores drain,
-  // then the D-cache's clean sweep (the one FENCE.I uses; the testbench requests it by forcing
-  // the request net) writes every dirty line back, and once no AXI
-  // transaction is open the AXI model's memory is compared with Spike's, doubleword by
+  // then the D-cache's clean sweep (the one FENCE.I uses; the testbench forces the walker
+  // port's hold and then the request net, in the order a FENCE.I raises them) writes every
+  // dirty line back, and once no AXI transaction is open the AXI model's memory is compared with Spike's, doubleword by
   // doubleword over every page either of them holds (RAM only; the host words tohost and
   // fromhost excepted).
   localparam int unsigned CleanLimit = 50000;  // cycles for the drain and the sweep
@@ -963,6 +963,12 @@ module tb_elm_core #(
       @(posedge clk);
       clean_cycles++;
     end
+    // As a FENCE.I at the head does, the walker port is held before the sweep is requested: a
+    // compare-and-set that holds the A/D lock outside the pipe drops it (the walk retries it
+    // after the hold), so snoops do not wait on the lock for the whole sweep.
+    force u_dut.u_dcache_ptw.hold_i = 1'b1;
+    @(posedge clk);
+    clean_cycles++;
     force u_dut.dc_clean_req = 1'b1;
     while (!(u_dut.dc_clean_done && axi_open == 0) && clean_cycles < CleanLimit) begin
       @(posedge clk);
@@ -970,6 +976,7 @@ module tb_elm_core #(
     end
     clean_ok = u_dut.dc_clean_done && axi_open == 0;
     release u_dut.dc_clean_req;
+    release u_dut.u_dcache_ptw.hold_i;
     repeat (2) @(posedge clk);
     clean_done = 1'b1;
   end
