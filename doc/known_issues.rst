@@ -408,16 +408,15 @@ Verification
   ``a_head_valid_next`` in ``elm_rob``, ``a_head_flag`` in both queue modules) have not been
   shown to fail on planted faults. A FENCE.I now waits one cycle longer (the registered clean
   request).
-- No test makes the front end's update buffer offer an update in the cycle of a commit flush
-  that squashes it: a planted copy without that gate (``elm_fe_upd_buf``, ``upd_o.valid``)
-  passed ``fe_app_rand_1``, ``_2`` and ``fe_mgmt_rand_1``, whose flush-cycle updates all meet
-  the buffer's input (``doc/testplan.rst``, "Planted copies of mended defects").
 - The AMO window request from a flop (``elm_lsu_hu``, ``HuWindow``; one cycle more per AMO) has
   not been synthesized or timed in the whole core: the depth it removes from the DC2 outcome is
   planned, and measured out of context only (``doc/units/lsu.rst``, "The AMO window request").
   The top-level tests run with it are those of ``doc/testplan.rst``, "AMO window request from a
   flop" (the benchmarks in the Application configuration only); the others were not run with
   it.
+- The core testbench's final clean sweep holds the walker port before its request, as a
+  FENCE.I does; no test counts an A/D lock held when that sweep starts, so no run shows that the
+  hold was needed (``doc/testplan.rst``, "Snoops during the clean sweep").
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
 - With the registered free-register list in rename, the rename unit bench ran on both

@@ -1666,6 +1666,26 @@ Run records:
   ``snoop_evict``, ``snoop_sq``, ``snoop_load_order``, ``race_snoop_refill`` and
   ``race_snoop_refill_agent`` in Management.
 * ``make lint`` and ``make elab`` pass with the rule.
+* The core testbench's final clean sweep (after the program's exit) forces the walker port's
+  hold (``u_dut.u_dcache_ptw.hold_i``) one cycle before the clean request, as a FENCE.I at the
+  head raises ``dc_clean`` (the hold) before the LSU's request: a compare-and-set that holds the
+  A/D lock outside the pipe drops it, so snoops do not wait on the lock for the whole sweep
+  (with the request alone the lock stayed, its lookups never sent). Runs with that testbench
+  (``run_tests.py --top-only --cfg <configuration> --list`` of a list holding the
+  ``dv/tests/top.list`` lines of these four tests):
+
+  - Application, all pass: ``rand_vm_svadu_a_snoop_pt`` (67,316 cycles; 7,888 snoops, 395 hit,
+    127 dirty; 91 compare-and-set requests seen; final image 18,432 doublewords equal to
+    Spike's), ``sv39_store_ad_window_snoop`` (149,380 cycles; 11,669 snoops, 1,081 hit, 313
+    dirty; 256 compare-and-set requests; 29,184 doublewords equal), ``fencei_irq_sweep`` and
+    ``fencei_irq_sweep_snoop`` (1,574 snoops; 40 interrupts at the FENCE.I; images equal);
+  - Management, all pass: ``rand_vm_svadu_a_snoop_pt`` (70,828 cycles; 8,309 snoops, 412 hit,
+    123 dirty; 87 compare-and-set requests; 18,432 doublewords equal),
+    ``sv39_store_ad_window_snoop`` (217,924 cycles; 17,822 snoops, 823 hit, 229 dirty; 256
+    compare-and-set requests; 29,184 doublewords equal), ``fencei_irq_sweep`` and
+    ``fencei_irq_sweep_snoop`` (2,084 snoops; images equal);
+  - the co-simulation matched in all eight runs. No run shows an A/D lock held when the final
+    sweep started (the testbench does not count it), so none shows the hold was needed.
 
 Planted bug for ``a_step_bound`` (a deliberate test bug, applied to a scratch copy of the tree
 with the rule, never to the product; Application):
@@ -1679,7 +1699,21 @@ Planted bug (old text -> new text)                              Caught by
 the B of every other write-back in the buffer)                  before any snoop check
 ==============================================================  ===============================
 
-Not run: a planted copy for the extended ``a_snoop_clean_excl``.
+Planted bug for the extended ``a_snoop_clean_excl`` (a deliberate test bug, applied to a
+scratch copy of the tree, never to the product; the copy's tests are the product's
+``snoop_sweep_bound`` lines with their seeds, run with ``run_tests.py --unit-only`` in the copy):
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_dcache_clean``, ClnRead, the tag-read condition:          ``unit:dc_app_snoop_sweep_bound``
+``!look0_i && !fill_last_i && !snp_busy_i`` ->                  and ``dc_mgmt_``:
+``!look0_i && !fill_last_i`` (the sweep's tag read no longer    ``a_snoop_clean_excl`` ("clean
+waits for a snoop's line-state phase)                           sweep and snoop act on lines at
+                                                                once"), at time 85,915 (cycle
+                                                                8,591; Management 32,385, cycle
+                                                                3,238), the first failure of each run
+==============================================================  ===============================
 
 Random streams under Sv39
 -------------------------
@@ -1971,17 +2005,41 @@ forced 0                                           waiting loads were squashed (
 entries of a mispredicted branch's path kept       ``fe_mgmt_rand_1``: "123 (55, 141)
 (``!br_killed(mask_q[e], br_update_i)`` removed    predictor updates trained from squashed
 from ``valid_d``)                                  branches"
-``elm_fe_upd_buf``, the output gated by the        survived ``unit:fe_app_rand_1``, ``_2``
-commit flush of its cycle: ``&& !flush_i``         and ``fe_mgmt_rand_1``: the bench sends
-removed from ``upd_o.valid``                       its flush-cycle updates into the buffer's
-                                                   input, and no flush came in the cycle an
-                                                   update left the output register
-                                                   (``doc/known_issues.rst``)
+``elm_fe_upd_buf``, the output gated by the        ``unit:fe_app_upd_flush_1``: "604
+commit flush of its cycle: ``&& !flush_i``         predictor updates trained from squashed
+removed from ``upd_o.valid``                       branches" (604 commit flushes found an
+                                                   update in the output register);
+                                                   ``fe_mgmt_upd_flush_1``: 536 (536).
+                                                   The random tests: below the table
 ``elm_fe_ras``, exact repair: a restore keeps the  ``unit:fe_app_ras_1``, ``_2``,
 current top (``b_tos`` = ``tos_q`` also on a       ``fe_mgmt_ras_1``: "correct-path return
 restore)                                           mispredicted after the warm-up" (cycles
                                                    1515, 1563, 1534)
 =================================================  ==========================================
+
+Commit flush in the cycle the update buffer offers an update (``fe_app_upd_flush_1``,
+``fe_mgmt_upd_flush_1``: the ``random`` test with ``+flush_out=40``, after 40% of the correct-path
+updates a refetch commit flush two cycles later, when the update has passed the buffer's entry
+and waits in its output register). The bench's model counts every update sent before a commit
+flush or a reset and not trained by the cycle before it as squashed (``doc/units/frontend.rst``,
+"Training on the correct path": the flush drops every entry and gates the output), so no such
+update may reach gshare or the BTB; the test fails unless at least 100 of its flushes find an
+update in the output register (a count read from ``elm_fe_upd_buf``'s output valid flop, a
+coverage figure only). Runs (``run_tests.py --unit-only``, Verilator 5.052):
+
+* product, ``--filter fe_`` (all 30 front-end tests): pass; ``fe_app_upd_flush_1`` made 617
+  output-cycle flushes, 606 of them with an update in the output register, and 703 sent updates
+  were squashed before training, none trained (``fe_mgmt_upd_flush_1``: 639, 585, 772, none).
+  The ``random`` tests with this model have 3 to 31 commit flushes each with an update in the
+  output register (``fe_app_rand_1`` 10, ``fe_app_rand_3`` 31, ``fe_mgmt_rand_1`` 12); under the
+  earlier model, which matched such an update to the correct-path update sent before the flush,
+  the planted copy survived them;
+* planted copy (the row above, the tests' own lines): ``fe_app_upd_flush_1`` fails, "604
+  predictor updates trained from squashed branches", and ``fe_mgmt_upd_flush_1``, 536: each
+  squashed update that trained is one offered in a flush cycle (604 and 536 such cycles). With
+  this model ``fe_app_rand_1`` and ``fe_mgmt_rand_1`` (their own lines) fail on the copy too,
+  "10 predictor updates trained from squashed branches" (Management 15), as many as their flush
+  cycles with an update in the output register.
 
 Core testbench (``pl_`` lines of the copy's ``dv/tests/top.list``: the tests' own lines with the
 plusargs added; Management unless named):
