@@ -242,11 +242,6 @@ Back end
 
 Verification
 
-- The device-space read check of the top-level testbench (``elm_tb_lsu_check``: every AXI read
-  outside main memory a single non-cacheable beat from the device port) fails a test only with
-  ``+dev_space_check`` (``dev_squash``, ``dev_read_once``); every other test prints its count
-  only. With the squashed-load kill mended, the logs of the merged runs counted no such read;
-  the check is not yet on by default.
 - A register read's hardware-error request whose reader is squashed by a branch misprediction
   stays (the safety unit sees only commit's flush) and is taken at the ROB head, with ``mepc``
   wherever the head then is. ``safety_rf_store_dist`` (run on a scratch merge, Management)

@@ -996,10 +996,10 @@ Directed tests of the LSU's ordering and device-access rules (lines ``dev_squash
 (``dv/tb/elm_tb_lsu_check.sv``) counts each case from core signals by hierarchical reference
 and prints ``lsu cases:`` in every log; ``+lsu_case=NAME`` fails a test whose case never
 occurred ("tb: lsu case NAME never occurred (counter 0)"). It also counts every AXI read of
-device space (an address outside main memory) and prints ``device-space reads:``; with
-``+dev_space_check`` a read that is not a single beat with AxCACHE 0 from the device port
-fails the test, with ``+dev_read_count`` so does a count of such reads other than the number
-of retired device loads (machine mode without translation), and with ``+dev_count_reg`` a
+device space (an address outside main memory) and prints ``device-space reads:``; a read that
+is not a single beat with AxCACHE 0 from the device port fails the test (every top-level test
+of the core testbench), with ``+dev_read_count`` so does a count of such reads other than the
+number of retired device loads (machine mode without translation), and with ``+dev_count_reg`` a
 retired load of the AXI model's read-sensitive register that does not return its own read
 count. ``+fence_probe=LO:HI`` fails a demand read of a line in the range (lines only loads
 behind a FENCE read) while the store queue holds a committed store.
@@ -1094,9 +1094,11 @@ without the counted state, so after the mend the test would fail on its counter 
 ``rand_fence_a`` passes (the assertion did not fire in this configuration). Not run: the
 Application tests with the mends merged (that build did not finish here). The random streams of
 the feature ``fence`` with the generator's ``fault`` traps (loads of 0x3000_0000 and
-0x1_0000_0000 on mispredicted paths) made cacheable reads of device space in 8 of 25 runs; the
-device-space check is therefore off by default (``+dev_space_check``); with the kill mended,
-every top-level log of the merged runs counted no such read (not yet turned on by default).
+0x1_0000_0000 on mispredicted paths) made cacheable reads of device space in 8 of 25 runs. With
+the kill mended, none of the 267 core-testbench logs of a ``make test`` run on a fresh clone
+(revision eb2801d, both configurations) counted such a read, and the check fails every
+top-level test in which one occurs (it was a plusarg of ``dev_squash`` and ``dev_read_once``
+only before).
 
 Litmus tests
 ------------

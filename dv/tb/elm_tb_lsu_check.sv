@@ -2,7 +2,7 @@
 //
 // Function: (1) Every AXI read of device space (an address outside main memory) is counted and
 //   must be a single beat with AxCACHE 0 from the bus interface's device port, the device load
-//   performed at the ROB head (printed in every log; a failure with +dev_space_check). With
+//   performed at the ROB head (printed in every log; any other read fails the test). With
 //   +dev_read_count the number of such reads must equal the number of retired loads of device
 //   addresses on the trace (machine mode without translation: the trace address is physical),
 //   and each retired load of the AXI model's read-sensitive register (+dev_count_reg) must
@@ -236,7 +236,7 @@ module elm_tb_lsu_check #(
     $display("%s", line);
     $display("device-space reads: %0d, %0d of them not a single non-cacheable %s; %0d %s",
              dev_reads, dev_bad, "device-port beat", dev_loads, "retired device loads");
-    if (dev_bad != 0 && $test$plusargs("dev_space_check")) begin
+    if (dev_bad != 0) begin
       $display("tb: %0d AXI reads of device space not a single non-cacheable device beat", dev_bad);
       bad++;
     end
