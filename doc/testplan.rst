@@ -256,8 +256,9 @@ Runner                     ``dv/scripts/run_tests.py``; make targets in ``dv/dv.
                            ``low..high``: the pattern is matched against the first failure
                            reason only (the runner's message, or the log's first diagnostic
                            line), and the figure must lie in the band; a figure outside it
-                           (either way), another reason, or a pass is counted as failed. The two core testbenches build first, in
-                           parallel with each other and with the unit benches. ``make run``
+                           (either way), another reason, or a pass is counted as failed. The
+                           two core testbenches build first, then the unit benches, each build
+                           a task of its own (section "CI run time"). ``make run``
                            (``--run``) takes any bare-metal ELF that runs on Spike and puts
                            Spike's reference, the skip file and the log in a new folder under
                            ``$BUILD_DIR/run``; ``PLUSARGS=+axi_random`` turns on random AXI

@@ -23,7 +23,8 @@
 #   make mutants              the 30 one-line RTL faults of dv/mutants/mutants.tsv, each on a
 #                             copy of the tree against its test (dv/scripts/mutants.py), two at
 #                             a time; fails on a survivor that is not explained. Run by hand.
-# Variables: BUILD_DIR (default build/dv), DV_JOBS (parallel tests, default nproc), SPIKE (default
+# Variables: BUILD_DIR (default build/dv), DV_JOBS (parallel builds and tests, default nproc),
+# DV_CORE_BUILD_JOBS (compile jobs of each core testbench build, default 8), SPIKE (default
 # $(ELM_VENV)/bin/spike), RISCV_CC (default riscv64-unknown-elf-gcc), DV_PYTHON (python3).
 BUILD_DIR ?= build/dv
 DV_JOBS ?= $(shell nproc)

@@ -4,11 +4,14 @@
 Runs (a) the unit tests listed in dv/unit/*/tests.list (<name> <top> <filelist.f> [+args]),
 (b) the top-level tests of dv/tests/top.list on both configurations with randomized AXI timing,
 each program first run on Spike, and prints one final line "N passed, N failed". A missing tool
-or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default build/dv). The two
-core testbenches build first, in parallel with each other and with the unit benches; the tests
-then run longest first, by the durations of the previous run ($BUILD_DIR/durations.json). The
-result line of a top-level test ends with the LSU's ordering violations of its run and their
-rate per thousand instructions (the testbench's "ordering violations:" line).
+or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default build/dv), their
+C++ at -O1. The two core testbenches build first (Verilator -j $DV_CORE_BUILD_JOBS, default 8),
+then the unit benches (-j 2 each), each build a task of its own, in parallel; then the unit
+tests and the top-level tests run; builds and tests each longest first, by the durations of the
+previous run ($BUILD_DIR/durations.json), else by the committed dv/tests/durations.json. A
+test's duration leaves out its wait for a simulator build. The result line of a top-level test
+ends with the LSU's ordering violations of its run and their rate per thousand instructions
+(the testbench's "ordering violations:" line).
 
 Known failures: a line of dv/tests/known_fail.list is
 <test>[:<cfg>] /<regex>/ <low>..<high> <reason>; the regex has one group, which captures the
@@ -72,7 +75,16 @@ SPIKE_ARGS = ["--log-commits", "-l", "-m0x40000000:0x1000,0x80000000:0x80000000"
 # The core's ISA: RV64GC with the counters (Zicntr, Zihpm); Zicsr and Zifencei are in G.
 DEFAULT_ISA = "rv64gc_zicntr_zihpm_zifencei_zicsr"
 SPIKE_MAX_INSNS = int(os.environ.get("SPIKE_MAX_INSNS", "5000000"))
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal", "-j", "2"]
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal"]
+# The model's C++ compiles at -O1 (Verilator's default for it is -Os): measured on the Management
+# core testbench, -O1 compiled with a fifth less CPU time and its tests simulated faster
+# (doc/testplan.rst, "CI run time"). An OPT_FAST in the caller's MAKEFLAGS stands instead.
+OPT_FAST = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+# Verilator's -j N sets the verilation threads, the parallel C++ compile jobs and the number of
+# files the model's classes are concatenated into (--output-groups): a unit bench builds with 2,
+# each core testbench, on which every top-level test waits, with CORE_BUILD_JOBS.
+UNIT_BUILD_JOBS = 2
+CORE_BUILD_JOBS = int(os.environ.get("DV_CORE_BUILD_JOBS", "8"))
 SIM_ARGS = ["+verilator+seed+1", "+verilator+rand+reset+2"]
 SW_TIMEOUT, SPIKE_TIMEOUT, BUILD_TIMEOUT, SIM_TIMEOUT = 600, 600, 3600, 1800
 
@@ -317,9 +329,11 @@ def spike_reference(elf, base, isa=DEFAULT_ISA, max_insns=None):
 # ------------------------------------------------------------------------------------------------
 # Simulators
 # ------------------------------------------------------------------------------------------------
-def build_verilator(top, flists, mdir, extra=()):
+def build_verilator(top, flists, mdir, extra=(), jobs=UNIT_BUILD_JOBS):
     os.makedirs(mdir, exist_ok=True)
-    cmd = VERILATOR + ["--top-module", top, "-Irtl/common", "-Mdir", mdir] + list(extra)
+    opt = [] if "OPT_FAST=" in os.environ.get("MAKEFLAGS", "") else OPT_FAST
+    cmd = VERILATOR + opt + ["-j", str(jobs), "--top-module", top, "-Irtl/common", "-Mdir",
+                             mdir] + list(extra)
     for f in flists:
         if not os.path.exists(os.path.join(ROOT, f)):
             raise Fail(f"missing file list {f}")
@@ -331,19 +345,26 @@ def build_verilator(top, flists, mdir, extra=()):
 
 BUILD_CACHE = {}
 BUILD_LOCK = threading.Lock()
+BUILD_WAIT = threading.local()  # .secs: this thread's time in simulator builds (its own or shared)
 
 
 def cached_build(key, build):
     """Run build() once per key; tests with the same key share its result (or its failure).
-    Different keys build in parallel."""
+    Different keys build in parallel. The time spent here for a simulator (not a program) is
+    added to BUILD_WAIT.secs, which the runner leaves out of a test's duration."""
+    start = time.time()
     with BUILD_LOCK:
         entry = BUILD_CACHE.setdefault(key, [threading.Lock(), None])
-    with entry[0]:
-        if entry[1] is None:
-            try:
-                entry[1] = build()
-            except Fail as e:
-                entry[1] = e
+    try:
+        with entry[0]:
+            if entry[1] is None:
+                try:
+                    entry[1] = build()
+                except Fail as e:
+                    entry[1] = e
+    finally:
+        if key[0] != "sw":
+            BUILD_WAIT.secs = getattr(BUILD_WAIT, "secs", 0.0) + time.time() - start
     if isinstance(entry[1], Fail):
         raise entry[1]
     return entry[1]
@@ -381,7 +402,7 @@ def tb_binary(top, cfg):
             top, ["rtl/common/tech/generic/tech.f", "rtl/elm_core.f", "dv/tb/tb.f"],
             os.path.join(BUILD, "tb_" + cfg + ("_cov" if cov else "")),
             ["--x-assign", "unique", "--x-initial", "unique", f"-GCfgName=\"{cfg}\""]
-            + (["--coverage-user"] if cov else []) + cosim_flags()))
+            + (["--coverage-user"] if cov else []) + cosim_flags(), CORE_BUILD_JOBS))
     return cached_build(("top", top, cfg), lambda: build_verilator(
         top, [f"dv/unit/dv_agents/{top_flist(top)}"], os.path.join(BUILD, "unit", top)))
 
@@ -433,6 +454,21 @@ def simulate(binary, args, log, defaults=True, cwd=None):
 # ------------------------------------------------------------------------------------------------
 # Lists
 # ------------------------------------------------------------------------------------------------
+# Durations in seconds of the builds and tests of a make test run on a fresh clone (the
+# runner's $BUILD_DIR/durations.json of that run): the order of a build folder without one.
+DURATION_HINTS = os.path.join(ROOT, "dv", "tests", "durations.json")
+
+
+def read_durations(path):
+    """{build or test name: seconds} of a durations file; {} when it is missing or unreadable."""
+    try:
+        with open(path) as f:
+            d = json.load(f)
+        return {k: float(v) for k, v in d.items()} if isinstance(d, dict) else {}
+    except (OSError, ValueError, TypeError):
+        return {}
+
+
 def read_list(path):
     out = []
     for line in open(path):
@@ -443,25 +479,36 @@ def read_list(path):
 
 
 def unit_tests():
+    """(name, test, bench) per line of dv/unit/*/tests.list; bench is the line's (top, file
+    list), None for a malformed line."""
     tests = []
     for lst in sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "tests.list"))):
         for f in read_list(lst):
             if len(f) < 3:
                 tests.append(("unit:" + f[0], lambda l=lst: (_ for _ in ()).throw(
-                    Fail(f"malformed line in {l}"))))
+                    Fail(f"malformed line in {l}")), None))
                 continue
             name, top, flist, extra = f[0], f[1], f[2], f[3:]
             tests.append(("unit:" + name, lambda n=name, t=top, fl=flist, x=extra:
-                          unit_test(n, t, fl, x)))
+                          unit_test(n, t, fl, x), (top, flist)))
     return tests
+
+
+def unit_bench(top, flist):
+    """The build folder name of a unit bench: one simulator per (top, file list)."""
+    return top + "." + flist.replace("/", "_")
+
+
+def unit_binary(top, flist):
+    """The unit bench's simulator, shared by every tests.list line that names it."""
+    bdir = os.path.join(BUILD, "unit", "build", unit_bench(top, flist))
+    return cached_build(("unit", top, flist), lambda: build_verilator(top, [flist], bdir))
 
 
 def unit_test(name, top, flist, extra):
     """Extra fields of a tests.list line are plusargs; the default seed and random-reset
     plusargs are replaced when the line gives its own."""
-    # One simulator per (top, file list), shared by every line that names them.
-    bdir = os.path.join(BUILD, "unit", "build", top + "." + flist.replace("/", "_"))
-    binary = cached_build(("unit", top, flist), lambda: build_verilator(top, [flist], bdir))
+    binary = unit_binary(top, flist)
     mdir = os.path.join(BUILD, "unit", name)
     os.makedirs(mdir, exist_ok=True)
     simulate(binary, extra, os.path.join(mdir, "run.log"),
@@ -706,40 +753,58 @@ def main():
                 print(f"FAIL {f[0]}: {e}")
                 failed += 1
         return 1 if failed else 0
-    # The core testbenches of the configurations with selected tests build first, in parallel
-    # with each other and with the unit benches; the top-level tests queue behind the unit tests.
+    # Order: the core testbenches of the configurations with selected tests, then the unit
+    # benches of the selected unit tests, each build a task of its own (no test waits idle for a
+    # build it could have started); then the unit tests, then the top-level tests, which wait
+    # for the core testbenches. Builds and tests each longest first, by the durations of the
+    # previous run ($BUILD_DIR/durations.json) or, for one not in it, by the committed
+    # DURATION_HINTS of a run on a fresh clone; one in neither goes first. A test's duration
+    # leaves out its wait for a simulator build.
     units = [] if a.top_only else [t for t in unit_tests() if a.filter in t[0]]
     tops = [] if a.unit_only else [t for t in top_tests(cfgs, lists) if a.filter in t[0]]
     builds = [(f"build:tb_elm_core:{c}", lambda c=c: tb_binary("tb_elm_core", c) and None)
               for c in cfgs if any(t[0].endswith(":" + c) for t in tops)]
-    # Longest first (durations of the previous run in $BUILD_DIR/durations.json; a test not
-    # seen before goes first), so that a long test does not start last and hold the run.
+    benches = sorted({t[2] for t in units if t[2]})
+    benches = [(f"build:unit:{unit_bench(top, fl)}", lambda top=top, fl=fl:
+                unit_binary(top, fl) and None) for top, fl in benches]
+    units = [t[:2] for t in units]
     dur_path = os.path.join(BUILD, "durations.json")
-    try:
-        durations = json.load(open(dur_path))
-    except (OSError, ValueError):
-        durations = {}
-    units.sort(key=lambda t: -durations.get(t[0], 1e9))
-    tops.sort(key=lambda t: -durations.get(t[0], 1e9))
-    tests = builds + units + tops
+    durations = read_durations(dur_path)
+    cost = read_durations(DURATION_HINTS)
+    cost.update(durations)
+
+    def longest_first(ts):
+        return sorted(ts, key=lambda t: -cost.get(t[0], 1e9))
+
+    tests = longest_first(builds) + longest_first(benches) + longest_first(units) + \
+        longest_first(tops)
     known = known_failures()
     results = {}
 
     def one(t):
         start = time.time()
+        BUILD_WAIT.secs = 0.0
+
+        def secs():
+            wait = 0.0 if t[0].startswith("build:") else BUILD_WAIT.secs
+            return time.time() - start - wait
+
         try:
             info = t[1]()
-            return t[0], None, info, time.time() - start, None
+            return t[0], None, info, secs(), None
         except Fail as e:
-            return t[0], str(e), None, time.time() - start, e.reason
+            return t[0], str(e), None, secs(), e.reason
         except Exception as e:  # a crash of the runner is a failure of that test
-            return t[0], f"runner error: {e!r}", None, time.time() - start, None
+            return t[0], f"runner error: {e!r}", None, secs(), None
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, a.j)) as ex:
         futures = [ex.submit(one, t) for t in tests]
         for fut in concurrent.futures.as_completed(futures):
             name, err, info, secs, first = fut.result()
             if name.startswith("build:"):
+                # A build keeps its longest duration: an up-to-date one takes a second.
+                if not err:
+                    durations[name] = max(round(secs, 1), durations.get(name, 0.0))
                 print(f"{'FAIL' if err else 'built'} {name} ({secs:.0f} s){': ' + err if err else ''}",
                       flush=True)
                 continue
