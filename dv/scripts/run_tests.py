@@ -403,7 +403,8 @@ def tb_binary(top, cfg):
             os.path.join(BUILD, "tb_" + cfg + ("_cov" if cov else "")),
             ["--x-assign", "unique", "--x-initial", "unique", f"-GCfgName=\"{cfg}\""]
             + (["--coverage-user"] if cov else []) + cosim_flags(), CORE_BUILD_JOBS))
-    return cached_build(("top", top, cfg), lambda: build_verilator(
+    # Another testbench (tb= of a top.list line) has no configuration: one build for both.
+    return cached_build(("top", top), lambda: build_verilator(
         top, [f"dv/unit/dv_agents/{top_flist(top)}"], os.path.join(BUILD, "unit", top)))
 
 
@@ -526,7 +527,7 @@ def top_tests(cfgs, lists):
             if cfg not in cfgs:
                 continue
             tests.append((f"{name}:{cfg}", lambda n=name, s=source, c=cfg, t=tb, k=kv, p=plus:
-                          top_test(n, s, c, t, k, p)))
+                          top_test(n, s, c, t, k, p), tb))
     return tests
 
 
@@ -763,11 +764,14 @@ def main():
     units = [] if a.top_only else [t for t in unit_tests() if a.filter in t[0]]
     tops = [] if a.unit_only else [t for t in top_tests(cfgs, lists) if a.filter in t[0]]
     builds = [(f"build:tb_elm_core:{c}", lambda c=c: tb_binary("tb_elm_core", c) and None)
-              for c in cfgs if any(t[0].endswith(":" + c) for t in tops)]
-    benches = sorted({t[2] for t in units if t[2]})
-    benches = [(f"build:unit:{unit_bench(top, fl)}", lambda top=top, fl=fl:
-                unit_binary(top, fl) and None) for top, fl in benches]
-    units = [t[:2] for t in units]
+              for c in cfgs if any(t[0].endswith(":" + c) and t[2] == "tb_elm_core" for t in tops)]
+    other = sorted({(t[2], t[0].rsplit(":", 1)[1]) for t in tops if t[2] != "tb_elm_core"})
+    benches = [(f"build:{tb}", lambda tb=tb, c=c: tb_binary(tb, c) and None)
+               for tb, c in dict(other).items()]
+    for top, fl in sorted({t[2] for t in units if t[2]}):
+        benches.append((f"build:unit:{unit_bench(top, fl)}", lambda top=top, fl=fl:
+                        unit_binary(top, fl) and None))
+    units, tops = [t[:2] for t in units], [t[:2] for t in tops]
     dur_path = os.path.join(BUILD, "durations.json")
     durations = read_durations(dur_path)
     cost = read_durations(DURATION_HINTS)
