@@ -806,9 +806,9 @@ def main():
         for fut in concurrent.futures.as_completed(futures):
             name, err, info, secs, first = fut.result()
             if name.startswith("build:"):
-                # A build keeps its longest duration: an up-to-date one takes a second.
-                if not err:
-                    durations[name] = max(round(secs, 1), durations.get(name, 0.0))
+                # A build of 5 s or less was up to date: the last real build's duration stands.
+                if not err and (secs > 5 or name not in durations):
+                    durations[name] = round(secs, 1)
                 print(f"{'FAIL' if err else 'built'} {name} ({secs:.0f} s){': ' + err if err else ''}",
                       flush=True)
                 continue
