@@ -603,13 +603,16 @@ Figures from ``make test`` in the Application configuration unless named.
   Application configuration has not been synthesized to the end (this revision's run was
   stopped after 30 minutes to free the machine's memory for the Management synthesis; an
   earlier run on the loaded machine had not finished after four hours).
-- CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, with one other
-  Verilator build beside it for part of the time) a run on a fresh clone with an empty HOME
-  took 36 minutes for its 442 tests; most of it is the two core testbench builds (five to nine
-  minutes each), the unit bench builds (a Verilator build with two compile jobs each) and the
-  co-simulated top-level tests, which a fresh clone runs in list order (the runner orders them
-  longest first only from the durations of an earlier run in the same build folder). No run on
-  an otherwise idle machine was timed.
+- CI run time: ``.ci/run`` aims at ten minutes and is not yet timed with the present runner.
+  A run on a fresh clone on this machine (8 cores, with one other Verilator build beside it for
+  part of the time) took 36 minutes for its 442 tests with the runner before its build
+  schedule; about 6,900 worker-seconds of it were tests waiting for unit bench builds that ran
+  inside other tests, and the Application issue bench alone compiled for 1,480 s. The runner now builds every simulator as a task of its own
+  ahead of the tests, compiles the C++ at ``-O1`` (that bench: 121 s) and orders a fresh clone
+  longest first by the committed ``dv/tests/durations.json`` (``doc/testplan.rst``, "CI run
+  time"). The top-level tests need about 7,400 CPU seconds of simulation (15 minutes of eight
+  cores at ``-Os``), so ten minutes is out of reach on eight cores with the present list; no run
+  on an otherwise idle machine was timed.
 
 - Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
   (Management, the command in ``doc/architecture.rst``, "Storage"): ``elm_icache`` 43,908

@@ -2414,6 +2414,104 @@ order, and the first failure message of the killing test):
   ``[SetIdxLsb+1+:SetW];``. ``unit:dc_mgmt_rand_1``: killed (MISMATCH: watchdog: no operation
   retired or drained for 20000 cycles).
 
+CI run time
+-----------
+
+``.ci/run`` runs ``make setup``, then ``make -O -j4 lint elab test``; ``make test`` is
+``run_tests.py -j $(nproc)``, one pool of workers for builds and tests. The runner makes every
+simulator build a task of its own and queues, in this order: the two core testbenches
+(Verilator ``-j 8``: eight compile jobs and the model's classes in eight files), the unit
+benches and the other testbenches of ``tb=`` lines (``-j 2`` each), the unit tests, the
+top-level tests; within each group longest first, by ``$BUILD_DIR/durations.json`` of the
+previous run or, for a name not in it, by the committed ``dv/tests/durations.json`` (from the
+fresh-clone run below: each test's simulation time, each bench's compile time). The model's
+C++ compiles at ``-O1`` (Verilator's default is ``-Os``). A unit test waits for its bench only
+when that build is still running, and a top-level test for its core testbench; a test's
+recorded duration leaves the wait out. The checks and the test list are the same as before.
+
+Where the time went, from the build folder of a run of ``.ci/run`` on a fresh clone on this machine
+(revision eb2801d, the runner before this schedule, -j 2 builds at ``-Os``; 36 minutes for 442
+tests):
+
+=====================================  =========================================================
+Part                                   Figure
+=====================================  =========================================================
+top-level tests (269)                  8,595 s of simulation (7,370 s CPU), Application 5,934 s,
+                                       Management 2,720 s; longest ``irq_random_fast``
+                                       (Application) 524 s; Spike, compiles and the runner's
+                                       own work 242 s in all
+unit tests (173)                       325 s of simulation
+core testbench builds                  C++ compile after verilation 431 s (Application) and
+                                       255 s (Management)
+unit bench builds (44)                 3,896 s together; ``tb_elm_issue`` (Application issue
+                                       bench, 35 MB of C++ in two files) 1,480 s, then
+                                       ``tb_elm_dcache`` 211 s and ``tb_elm_mmu_tlbs`` 173 s
+waiting                                the runner built each unit bench inside the first test
+                                       that needed it, and every other test of that bench
+                                       waited in its worker: the unit tests' recorded
+                                       durations add up to 7,204 s for 325 s of simulation,
+                                       about 6,900 worker-seconds idle (the three Application
+                                       issue-queue tests 830 s each)
+=====================================  =========================================================
+
+Builds measured one at a time in a machine slot (8 cores, load average 9 to 13 from other
+work throughout, so the figures vary by some tens of percent): wall time, CPU time of the
+build's processes, and the largest process.
+
+========================================  ==========  ==========  ===============
+Build                                     Wall        CPU         Largest process
+========================================  ==========  ==========  ===============
+Management core testbench, -j 2, -Os      193 s       306 s       894 MB
+Management core testbench, -j 8, -Os      194 s       316 s       459 MB
+Management core testbench, -j 8, -O1      176 s       253 s       467 MB
+Management core testbench, -j 8, -O2      230 s       448 s       527 MB
+``tb_elm_issue_mgmt``, -j 2, -Os          58 s        106 s       458 MB
+``tb_elm_issue_mgmt``, -j 8, -Os          39 s        120 s       339 MB
+``tb_elm_issue``, -j 8, -Os               578 s       875 s       1,649 MB
+``tb_elm_issue``, -j 2, -O1               121 s       206 s       748 MB
+========================================  ==========  ==========  ===============
+
+Simulation CPU time of three Management tests on those core builds (the runner's seeds and
+arguments; two runs where given, the second with the four builds taking turns test by test):
+
+============================  ================  ===========  ==============  ===========
+Build                         ``smode_demand``  ``c_sort``   ``rand_big_a``  Sum
+============================  ================  ===========  ==============  ===========
+-j 2, -Os                     95.3 s            43.3 s       42.8 s          181.4 s
+-j 8, -Os (two runs)          86.8, 82.7 s      41.6, 40.1   47.6, 49.7      176.0, 172.5
+-j 8, -O1 (two runs)          74.3, 78.8 s      34.5, 33.5   40.8, 48.3      149.6, 160.6
+-j 8, -O2 (two runs)          76.3, 80.1 s      43.4, 35.1   42.1, 46.8      161.8, 162.0
+============================  ================  ===========  ==============  ===========
+
+Two builds at the same ``-Os`` differ by up to 16 % on one test, so a single figure is inside the
+noise of the loaded machine; summed over the three tests ``-O1`` was the fastest in both runs (7 %
+and 15 % under ``-Os``). It also compiled the Management testbench with a fifth less CPU time, and
+the Application issue bench with a quarter of it (``-j 2 -O1`` against ``-j 8 -Os``). ``-O2``
+compiled with 42 % more CPU time than ``-Os`` for no gain over ``-O1``. ``-j 8`` did not shorten
+the Management build on the loaded machine (the build got about 1.6 cores' worth of CPU time either
+way) but halved its largest process; the core testbenches keep it, as the builds every top-level
+test waits for, which take the cores that free up. With the runner's options (``-j 8``, ``-O1``)
+the Management testbench built in 121 s in the runner's run below; the Application testbench was
+not measured with them.
+
+Runs of the present runner (Management, ``-j 2``, in a machine slot): ``run_tests.py --top-only
+--cfg management --filter bench_``: the core testbench built in 121 s, then "4 passed, 0 failed"
+with the cycle counts of the fresh-clone run, test for test (load-to-use 2.999 cycles per load, 5
+cycles from branch resolution to rename, FMA chain 4.070, ALU chain 1.328), exit status 0;
+``--unit-only --filter sync``: four bench builds of 11 to 14 s each (25 to 30 s at ``-Os`` in the
+fresh-clone run), "4 passed, 0 failed", exit status 0. A dry run of the runner with its builds and
+simulations replaced by stubs showed the order of the build tasks (longest first by the committed
+durations) and the line of a known failure that passes (``UNEXPECTED PASS``, counted as failed,
+exit status 1).
+
+Not measured: a whole ``make test`` or ``.ci/run`` with this schedule (the machine is shared);
+the test phase's ``-j`` (the runner's runs here were limited to ``-j 2``; each test is one
+single-threaded simulation, so ``nproc`` workers keep every core busy once the builds are done).
+Without the idle waits and with the longest tests first, the run is bounded by the top-level
+simulations: 7,370 CPU seconds at ``-Os`` are 15 minutes of eight cores even if every build
+took no time, so ten minutes is out of reach on this machine with this list
+(``doc/known_issues.rst``).
+
 Sign-off runs
 -------------
 
