@@ -754,17 +754,18 @@ def main():
                 print(f"FAIL {f[0]}: {e}")
                 failed += 1
         return 1 if failed else 0
-    # Order: the core testbenches of the configurations with selected tests, then the unit
-    # benches of the selected unit tests, each build a task of its own (no test waits idle for a
-    # build it could have started); then the unit tests, then the top-level tests, which wait
-    # for the core testbenches. Builds and tests each longest first, by the durations of the
-    # previous run ($BUILD_DIR/durations.json) or, for one not in it, by the committed
-    # DURATION_HINTS of a run on a fresh clone; one in neither goes first. A test's duration
-    # leaves out its wait for a simulator build.
+    # Order: the core testbenches of the configurations with selected tests, then the other
+    # testbenches (tb=) and the unit benches of the selected tests, each build a task of its own
+    # (no test waits idle for a build it could have started); then the unit tests, then the
+    # top-level tests, which wait for the core testbenches. Builds and tests each longest first, by
+    # the durations of the previous run ($BUILD_DIR/durations.json) or, for one not in it, by the
+    # committed DURATION_HINTS of a run on a fresh clone; one in neither goes first. A test's
+    # duration leaves out its wait for a simulator build.
     units = [] if a.top_only else [t for t in unit_tests() if a.filter in t[0]]
     tops = [] if a.unit_only else [t for t in top_tests(cfgs, lists) if a.filter in t[0]]
+    core = {t[0].rsplit(":", 1)[1] for t in tops if t[2] == "tb_elm_core"}
     builds = [(f"build:tb_elm_core:{c}", lambda c=c: tb_binary("tb_elm_core", c) and None)
-              for c in cfgs if any(t[0].endswith(":" + c) and t[2] == "tb_elm_core" for t in tops)]
+              for c in cfgs if c in core]
     other = sorted({(t[2], t[0].rsplit(":", 1)[1]) for t in tops if t[2] != "tb_elm_core"})
     benches = [(f"build:{tb}", lambda tb=tb, c=c: tb_binary(tb, c) and None)
                for tb, c in dict(other).items()]
