@@ -1101,6 +1101,30 @@ the kill mended, none of the 267 core-testbench logs of a ``make test`` run on a
 top-level test in which one occurs (it was a plusarg of ``dev_squash`` and ``dev_read_once``
 only before).
 
+The check was shown to fail on a deliberate test bug, planted in a scratch copy of the tree
+(never in the product): ``rtl/lsu/elm_lsu.sv`` with DC1's kill of a device lookup gated by the
+operation's own DC1 kill, so that a first-pass device load squashed in DC1 by a flush or a
+branch reaches DC2 unkilled and its miss allocates a refill, and with the assertion
+``a_dc1_kill``, which checks the same kill from the design's side, taken out so that the
+testbench check is seen on its own (the copy was not run with the assertion in). Management
+configuration, the runner's seeds; the unchanged tree passes each test (``dev_read_once``,
+``dev_squash``, ``irq_dev_load``, ``litmus_mp_fence``, ``litmus_mp_amo``, ``smode_delegation``,
+all with 0 such reads). The planted change, in ``dc1_kill_next``: ``(s1x[p].exc_valid ||
+s1x[p].dev)`` became ``(s1x[p].exc_valid || (s1x[p].dev && !(flush_i ||
+br_killed(s1_q[p].mask, br_update_i))))``.
+
+========================  ===================================================================
+Test                      First failure reason on the planted copy
+========================  ===================================================================
+``irq_dev_load``          "tb: 1 AXI reads of device space not a single non-cacheable device
+                          beat" (an AR of 0x4000_0800, len 3, WRAP, AxCACHE 0xF, not from the
+                          device port; ``dev_dc1_flush`` 66)
+``litmus_mp_fence``       the same, 3 reads (``dev_dc1_branch`` 15)
+``litmus_mp_amo``         the same, 4 reads (``dev_dc1_branch`` 5)
+``smode_delegation``      the same, 3 reads
+``dev_squash``            the same, 5 reads; also 518 device reads for 513 retired device loads
+========================  ===================================================================
+
 Litmus tests
 ------------
 
