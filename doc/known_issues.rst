@@ -251,11 +251,6 @@ Back end
 
 Verification
 
-- The device-space read check of the top-level testbench (``elm_tb_lsu_check``: every AXI read
-  outside main memory a single non-cacheable beat from the device port) fails a test only with
-  ``+dev_space_check`` (``dev_squash``, ``dev_read_once``); every other test prints its count
-  only. With the squashed-load kill mended, the logs of the merged runs counted no such read;
-  the check is not yet on by default.
 - A register read's hardware-error request whose reader is squashed by a branch misprediction
   stays (the safety unit sees only commit's flush) and is taken at the ROB head, with ``mepc``
   wherever the head then is: one register error can so give a second exception, for example
@@ -580,25 +575,28 @@ Figures from ``make test`` in the Application configuration unless named.
   7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
   that would lift it needs a load-result port of its own (Features not built yet).
 - Timing at 400 MHz (slow corner, ideal clocks, no wires, reset ports excluded;
-  ``doc/architecture.rst``, "Measured timing"), measured on the revision with the LSU,
-  D-cache, safety-unit and CSR mends and not on the later changes: ``make sta SYN_CFG_ID=1``
-  (Management, 821,811 cells) fails in the issue unit by 41 ps, on a path through five units
-  from the SQ head pointer (the head sequencer's compare, the D-cache's DC2 outcome, the walker
-  port, the LSU's load outcome, the integer busy table and dispatch) to the FP queue's sources;
-  every other unit meets 2.5 ns. ``make sta SYN_CFG_ID=0`` (Application, 2,181,069 cells) fails in four units: commit -1,215 ps (LQ head
-  pointer through the LQ's checks and the LSU's DC2 into the ROB's FP flags), issue -881 ps
-  (a branch update through the integer queue and dispatch to the memory queue's sources), LSU
-  -425 ps (SQ head pointer through the head sequencer, the D-cache's DC2 and the LSU's DC2 to
-  the store-set table) and D-cache -15 ps (the same start, to the line-state valid bits). These
-  paths need restructuring (registered head checks, a branch kill that does not ripple through
+  ``doc/architecture.rst``, "Measured timing"), measured on the revision with the LSU, D-cache,
+  safety-unit and CSR mends and not on the later changes: ``make sta SYN_CFG_ID=1`` (Management,
+  821,811 cells) fails in the issue unit by 41 ps, on a path through five units from the SQ head
+  pointer (the head sequencer's compare, the D-cache's DC2 outcome, the walker port, the LSU's load
+  outcome, the integer busy table and dispatch) to the FP queue's sources; every other unit meets
+  2.5 ns. ``make sta SYN_CFG_ID=0`` (Application, 2,181,069 cells) fails in four units: commit
+  -1,215 ps (LQ head pointer through the LQ's checks and the LSU's DC2 into the ROB's FP flags),
+  issue -881 ps (a branch update through the integer queue and dispatch to the memory queue's
+  sources), LSU -425 ps (SQ head pointer through the head sequencer, the D-cache's DC2 and the LSU's
+  DC2 to the store-set table) and D-cache -15 ps (the same start, to the line-state valid bits).
+  These paths need restructuring (registered head checks, a branch kill that does not ripple through
   dispatch's readiness), not tuning; not built. No revision has been timed with wires but the
   laid-out units above.
-- CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, with one other
-  Verilator build beside it for part of the time) a run on a fresh clone with an empty HOME
-  took 36 minutes for its 442 tests; most of it is the two core testbench builds (five to nine
-  minutes each), the unit bench builds (a Verilator build with two compile jobs each) and the
-  co-simulated top-level tests, which a fresh clone runs in list order (the runner orders them
-  longest first only from the durations of an earlier run in the same build folder). No run on
+- CI run time: ``.ci/run`` aims at ten minutes and is not yet timed with the present runner. A run
+  on a fresh clone on this machine (8 cores, with one other Verilator build beside it for part of
+  the time) took 36 minutes for its 442 tests with the runner before its build schedule; about 6,900
+  worker-seconds of it were tests waiting for unit bench builds that ran inside other tests, and the
+  Application issue bench alone compiled for 1,480 s. The runner now builds every simulator as a
+  task of its own ahead of the tests, compiles the C++ at ``-O1`` (that bench: 121 s) and orders a
+  fresh clone longest first by the committed ``dv/tests/durations.json`` (``doc/testplan.rst``, "CI
+  run time"). The top-level tests need about 7,400 CPU seconds of simulation (15 minutes of eight
+  cores at ``-Os``), so ten minutes is out of reach on eight cores with the present list; no run on
   an otherwise idle machine was timed.
 
 - Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
