@@ -465,7 +465,10 @@ def read_durations(path):
     try:
         with open(path) as f:
             d = json.load(f)
-        return {k: float(v) for k, v in d.items()} if isinstance(d, dict) else {}
+        if not isinstance(d, dict):
+            return {}
+        # Keys starting with "_" are notes (the committed file says where it came from).
+        return {k: float(v) for k, v in d.items() if not k.startswith("_")}
     except (OSError, ValueError, TypeError):
         return {}
 
