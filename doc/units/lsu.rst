@@ -136,13 +136,14 @@ DC1    Translation outcome (``elm_lsu_dc1``): physical page by an AND-OR select 
        PA[55:3] and per-byte youngest-older select, about 0.5 + 1.1 ns after the page) and
        ordering-violation search of stores (LQ compare); a load and an older overlapping
        store in DC1 of two pipes in the same cycle do not see each other in the queues:
-       the load replays (below). Registered: translated payload, forwarding select,
-       violation, same-cycle overlap.
+       the load replays (below). The fence check (FENCE: the LQ's oldest-pending
+       encoder, ROB-age compare, SQ head terms; about 2.0 ns). Registered: translated
+       payload, forwarding select, violation, same-cycle overlap, fence check.
 DC2    D-cache way select, SECDED correction (in elm_dcache, ``dc_rsp_i``). In the LSU:
        per-byte merge of forwarded bytes over cache data, alignment (shift by PA[2:0]),
        sign or zero extension, NaN-boxing of FLW, ``ld_res_o``, ``ld_cancel_o`` (from the
-       registered DC1 outcome and the D-cache response only), ``mem_cpl_o``, LQ/SQ state
-       update.
+       registered DC1 outcome and the D-cache response only), ``mem_cpl_o`` (a fence's
+       from the registered DC1 check), LQ/SQ state update.
 =====  ===============================================================================
 
 Load-to-use is three cycles: AG in t, data on ``ld_res_o`` in t + 2, dependent in EX in t + 3.
@@ -659,22 +660,62 @@ FENCE
 ``FuFence`` comes through a pipe. The memory issue queue selects it only as its oldest entry,
 selects nothing younger in the fence's own select cycle or in the next (the fence in RF), and
 lets nothing younger pass it while it waits (``doc/units/issue.rst``). From AG on, while the
-fence travels through AG/DC1/DC2 or waits, ``agu_ready_o`` is low on every pipe. In DC2 it
-completes when it is satisfied: every older load has produced data (the LQ's oldest load not
-in ``LqDone``, an age-ordered priority encoder over LQ flops, is younger than the fence by ROB
-age; a load in DC2 does not count as done, since it may still miss) and no store older than
-it is left in the SQ (the SQ head position equals the fence's recorded SQ position; when the
-SQ is full and the indices are equal, a committed head entry is older, since it has retired and
-its ROB index is stale, and otherwise the head entry's ROB age decides). Otherwise it waits in
-the fence queue and completes on the first free completion slot once the condition holds. The
-check of the fence queue's head is registered: it is computed in cycle t from queue flops and
-used in t + 1 (to complete the fence and to pause replays for its completion slot), which is
-exact because, for one fence, the condition only turns from false to true (older loads only
-reach ``LqDone``, older stores only leave); the register is cleared when the head moves, is
-killed or is flushed. A waiting fence thus completes one cycle later than a combinational
-check would allow, and the check is not on the path into the AG choice. So no younger memory operation is selected in the fence's select cycle or
-after it before the older loads have their data and the older stores are written. The fence
-queue holds ``4 * num_agus`` entries.
+fence travels through AG/DC1/DC2 or waits, ``agu_ready_o`` is low on every pipe. A fence is
+satisfied when every older load has produced data (the LQ's oldest load not in ``LqDone``, an
+age-ordered priority encoder over LQ flops, is younger than the fence by ROB age; a load in
+DC2 does not count as done, since it may still miss) and no store older than it is left in the
+SQ (the SQ head position equals the fence's recorded SQ position; when the SQ is full and the
+indices are equal, a committed head entry is older, since it has retired and its ROB index is
+stale, and otherwise the head entry's ROB age decides).
+
+The check is never made in the cycle that uses it. The fence in DC1 is checked in DC1 and the
+answer registered (``fence_ok_s2_q``); in DC2 the fence completes on its pipe's completion port
+when that register is set and the fence queue is empty. Otherwise it enters the fence queue and
+completes on the first free completion slot once the condition holds. The check of the fence
+queue's head is registered too: computed in cycle t from queue flops and used in t + 1 (to
+complete the fence and to pause replays for its completion slot); it is dropped when the head
+moves, is killed or is flushed. A fence that enters the empty queue from DC2 is checked in
+that DC2 cycle into the same register, so it can complete in the next cycle. A fence therefore
+completes at most one cycle later than a check in its DC2 cycle would allow: when its DC1
+check failed and the condition held in DC2 (for example a load hit in DC2 one cycle ahead of
+the fence). Neither the LQ's encoder nor the SQ compares are on the path of a completion or
+of the AG choice.
+
+Why an answer one cycle old is safe (it may delay a fence, never complete it early): for one
+fence the condition only turns from false to true.
+
+* Every load older than the fence already has its LQ entry when the fence is checked. Dispatch
+  is in program order and the LQ entry is valid in the cycle after dispatch, while a fence
+  reaches DC1 at least four cycles after its own dispatch (issue queue write, select, RF, AG).
+  ``a_fence_loads_allocated`` checks that no load older than a fence in DC1 is dispatched in
+  the cycle of its check.
+* A load leaves ``LqDone`` only with its entry (retired, killed, flushed); no state change
+  takes it back to a wait or replay state (``a_done_kept`` in ``elm_lsu_lq``). So an older load
+  found done stays done or has retired, and a load allocated later is younger than the fence.
+* An older store only leaves the SQ, and a store allocated later is younger (the SQ position
+  compare still holds against the same head).
+* ROB ages are taken against commit's head of the checking cycle; the order of two entries in
+  the ROB does not change as the head moves, and the older load named by the encoder cannot
+  retire before it is done.
+
+A killed or flushed fence is dropped in DC2 (its completion needs the stage live) or from the
+queue. ``a_fence_dc1_holds`` checks that the registered DC1 answer still holds when a fence
+completes in DC2 (a recomputation with the state of that cycle) and ``a_fence_ok_holds`` the
+same for the queue's head. So no younger memory operation is selected in the fence's select
+cycle or after it before the older loads have their data and the older stores are written. The
+fence queue holds ``4 * num_agus`` entries.
+
+Planned depth (slow corner, 2.5 ns): the DC1 check reads only flops (LQ head, valid, state and
+ROB index registers; the SQ head, full and drained state; the fence's stage register; commit's
+head index) through the oldest-pending encoder (rotation from the LQ head, lowest set bit,
+32:1 AND-OR select of a 7-bit ROB index: 1.37 ns in the Application netlist of the revision
+before this one, from the LQ head register to ``lq_pend_rob``), two 7-bit ROB-age subtractions
+and a compare (each well below the 1.1 ns of a 32-bit add; 0.58 ns measured with the SQ terms,
+``lq_pend_rob`` to the fence check) into ``fence_ok_s2_q``: about 2.0 ns, the depth of the
+fence queue's head check, which computes the same function. The queue's entry check adds the
+DC2 push condition (live stage, queue empty: about 0.1 ns) to that. The DC2 completion of a
+fence starts at ``fence_ok_s2_q``: its completion select (about 0.2 ns) and the completion
+ports into the ROB (about 1.5 ns of the measured path) make about 1.8 ns.
 
 The predecessor and successor sets are not decoded: every FENCE orders all four pairs, which
 is a superset of each set the ISA defines, and FENCE.TSO (``fm`` = 1000, RW,RW), whose
@@ -903,3 +944,14 @@ into a register, slack +0.83 ns, no failing endpoint. The D-cache side of DC1 (t
 the tag compare and code select, about 0.5 + 1.0 ns after the edge by logic level) and the
 Application configuration were not synthesized. The revision measured precedes the micro-TLB's
 refill match (one 27-bit compare in AG beside the CAM).
+
+The fence check of a DC2 completion. The Application netlist of ``make synth SYN_CFG_ID=0``
+(``make sta``, slow corner, ideal clocks, no wires) of the revision before the registered DC1
+fence check missed 2.5 ns by 1,215 ps in the commit unit on one cycle from the LQ head register
+through the oldest-pending encoder (about 1.4 ns), the DC2 fence check, the DC2 completion and
+the completion ports into the ROB's completion write. The check is now made in DC1 and
+registered (FENCE), so that path starts at ``fence_ok_s2_q``; planned at about 1.8 ns (FENCE,
+"Planned depth"). The encoder has no other user in the completion cycle: device loads, LR, SC
+and AMOs are performed at the ROB head, where no older load is left, and read no LQ age search
+(their head checks compare the ROB head index, ``doc/known_issues.rst``). This revision has
+not been synthesized.

@@ -507,8 +507,22 @@ module elm_lsu
   // DC2: results, outcomes, completions (elm_lsu_dc2)
   // ---------------------------------------------------------------------------------------------
   complete_t [NumAgus-1:0] cpl;
-  logic      [NumAgus-1:0] fence_ok_s2;  // the fence in DC2 of each pipe is satisfied
+  logic      [NumAgus-1:0] fence_ok_s1;  // the fence in DC1 of each pipe is satisfied now
+  logic      [NumAgus-1:0] fence_ok_s2_q;  // ... registered: DC2's fence was satisfied in DC1
+  logic      [NumAgus-1:0] fence_ok_s2;  // the fence in DC2 is satisfied now (fence queue entry)
 
+  // The fence check of the DC2 completion is made in DC1 and registered (FENCE): the completion
+  // starts from a flop, not from the LQ's oldest-pending-load encoder. For one fence the check
+  // only turns from false to true, so a check one cycle old still holds in DC2.
+  always_comb begin : fence_ok_dc1
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      fence_ok_s1[p] = s1_vld_q[p] && (s1_q[p].op == PipeFence) &&
+          fence_ok(s1_q[p].sq_idx, s1_q[p].rob);
+    end
+  end
+
+  // The check of the fence in DC2 with this cycle's state: only registered into the fence queue's
+  // check (fq_ok_next), never into a completion of this cycle.
   always_comb begin : fence_ok_dc2
     for (int unsigned p = 0; p < NumAgus; p++) begin
       fence_ok_s2[p] = fence_ok(s2_q[p].sq_idx, s2_q[p].rob);
@@ -538,7 +552,7 @@ module elm_lsu
       .dev_data_i        (dev_data_q),
       .dev_err_i         (dev_err_q),
       .fq_valid_i        (|fq_valid_q),
-      .fence_ok_i        (fence_ok_s2),
+      .fence_ok_i        (fence_ok_s2_q),
       .hu_kind_i         (hu_kind),
       .hu_step_i         (hu_step),
       .hu_lo_i           (hu_lo),
@@ -1005,10 +1019,23 @@ module elm_lsu
   // head) would otherwise run through the replay choice into the AG request. For one fence the
   // check can only turn from false to true (older loads only reach LqDone, older stores only
   // leave the SQ), so last cycle's answer still holds; it is dropped when the head moves, is
-  // killed or flushed, and the next head is checked a cycle later.
+  // killed or flushed, and the next head is checked a cycle later. A fence that enters the empty
+  // queue from DC2 (its DC1 check failed) is the head in the next cycle and is checked in its DC2
+  // cycle, so the registered DC1 check delays a fence's completion by one cycle at most. A push
+  // is live (not flushed, not killed): its check is all that is needed.
   always_comb begin : fq_ok_next
+    logic entered;
     fq_ok_d = fq_valid_q[fq_head_q] && !br_killed(fq_mask_q[fq_head_q], br_update_i) && !fq_pop &&
         !flush_i && fence_ok(fq_sq_q[fq_head_q], fq_rob_q[fq_head_q]);
+    entered = 1'b0;
+    if (!(|fq_valid_q) && (fq_head_q == fq_tail_q)) begin
+      for (int unsigned p = 0; p < NumAgus; p++) begin
+        if (fq_push[p] && !entered) begin
+          fq_ok_d = fence_ok_s2[p];
+          entered = 1'b1;
+        end
+      end
+    end
   end
 
   assign fq_head_ok = fq_valid_q[fq_head_q] && fq_ok_q;
@@ -1431,6 +1458,7 @@ module elm_lsu
       fq_tail_q     <= '0;
       fq_mask_q     <= '0;
       fq_ok_q       <= 1'b0;
+      fence_ok_s2_q <= '0;
       clean_q       <= 1'b0;
     end else begin
       s1_vld_q   <= s1_vld_d;
@@ -1451,6 +1479,7 @@ module elm_lsu
       fq_tail_q     <= fq_tail_d;
       fq_mask_q     <= fq_mask_d;
       fq_ok_q       <= fq_ok_d;
+      fence_ok_s2_q <= fence_ok_s1;
       clean_q       <= clean_d;
     end
   end
@@ -1547,6 +1576,37 @@ module elm_lsu
       fq_sq_q[fq_head_q], fq_rob_q[fq_head_q]
   ))
   else $error("elm_lsu: the head fence completes while an older load or store is pending");
+  logic [NumAgus-1:0] chk_fence_s1;  // a live fence in DC1
+  logic [NumAgus-1:0] chk_older_ld;  // ... and a load older than it is dispatched now
+  always_comb begin : chk_fence_alloc
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      logic [RobIdxWidth:0] fence_age;
+      fence_age = rob_age(s1_q[p].rob, commit_i.head_idx);
+      chk_fence_s1[p] = s1_vld_q[p] && (s1_q[p].op == PipeFence) && !flush_i &&
+          !br_killed(s1_q[p].mask, br_update_i);
+      chk_older_ld[p] = 1'b0;
+      for (int unsigned s = 0; s < Cfg.decode_width; s++) begin
+        logic is_ld;
+        is_ld = dis_valid_i[s] && uses_lq(dis_uops_i[s].fu, dis_uops_i[s].amo_op);
+        if (is_ld && (rob_age(dis_uops_i[s].rob_idx, commit_i.head_idx) <= fence_age)) begin
+          chk_older_ld[p] = 1'b1;
+        end
+      end
+    end
+  end
+  // The DC1 check still holds in DC2, where it completes the fence: a check one cycle old only
+  // delays a fence, never completes it early. Its premise: every load older than a fence in DC1
+  // already has its LQ entry (none is dispatched in the cycle of the check), and a load leaves
+  // LqDone only with its entry (elm_lsu_lq, a_done_kept).
+  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_fence_dc1
+    a_fence_dc1_holds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (s2_vld_q[gp] && (s2_q[gp].op == PipeFence) && cpl[gp].valid) |-> fence_ok_s2[gp])
+    else $error("elm_lsu: a fence completes in DC2 while an older load or store is pending");
+    a_fence_loads_allocated :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) chk_fence_s1[gp] |-> !chk_older_ld[gp])
+    else $error("elm_lsu: a load older than a fence in DC1 is dispatched after its check");
+  end
   // A committed store is older than any fence that has not retired: no fence completes, from
   // DC2 or from the fence queue, while one is left in the SQ.
   a_fence_drained :

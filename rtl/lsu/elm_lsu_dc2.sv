@@ -42,7 +42,7 @@ module elm_lsu_dc2
     input  word_t                      dev_data_i,          // device load data
     input  logic                       dev_err_i,           // device load error
     input  logic                       fq_valid_i,          // a fence waits in the fence queue
-    input  logic         [NumAgus-1:0] fence_ok_i,          // the fence in DC2 is satisfied
+    input  logic         [NumAgus-1:0] fence_ok_i,          // DC2's fence was satisfied in DC1
     // ---- Head sequencer -------------------------------------------------------------------------
     input  hd_kind_e                   hu_kind_i,           // operation in progress
     input  logic                       hu_step_i,           // second part or AMO write

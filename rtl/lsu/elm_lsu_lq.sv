@@ -626,8 +626,9 @@ module elm_lsu_lq
 
   // Oldest load without data: the lowest set bit of the age-ranked vector, AND-OR select. Only
   // LqDone counts as data produced (not a load in DC2, which may still miss): the answer then
-  // reads LQ flops only and, for a given fence, can only change from pending to done, so elm_lsu
-  // may register the fence check built on it.
+  // reads LQ flops only and, for a given fence, can only change from pending to done (a load
+  // leaves LqDone only with its entry), so elm_lsu registers the fence checks built on it (the
+  // DC1 check of a fence's DC2 completion, the fence queue's head).
   always_comb begin : pend_oldest
     logic [NumLq-1:0] rank_pend;
     logic [NumLq-1:0] first;
@@ -765,6 +766,14 @@ module elm_lsu_lq
       head_q, tail_q, QSize
   )))
   else $error("elm_lsu_lq: more loads retire than the queue holds");
+  // The fence checks of elm_lsu are registered on this: a load leaves LqDone only with its entry
+  // (retired, killed or flushed).
+  for (genvar ge = 0; ge < NumLq; ge++) begin : gen_chk_done
+    a_done_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (valid_q[ge] && (state_q[ge] == LqDone) && valid_d[ge]) |=> (state_q[ge] == LqDone))
+    else $error("elm_lsu_lq: a load left LqDone while its entry stays");
+  end
   a_repl_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (repl_take_i & ~repl_valid_o) == '0)
   else $error("elm_lsu_lq: replay taken without a candidate");
