@@ -1911,6 +1911,85 @@ run: ``snoop_load_order``, ``race_snoop_refill_agent``, ``rv64a``,
 ``rand_traps``, ``rand_big_a``, ``trap_access_fault``, ``irq_dev_load``, ``bench_sort_hash`` and
 ``bench_load_use``, in both configurations.
 
+Registered fence check of the DC2 completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FENCE check of a DC2 completion is made in DC1 and registered (``doc/units/lsu.rst``,
+"FENCE"). Assertions of its argument: ``a_fence_dc1_holds`` (``elm_lsu``: a fence that
+completes in DC2 on the registered DC1 answer is satisfied by a recomputation with the state of
+its DC2 cycle), ``a_fence_loads_allocated`` (``elm_lsu``: every LQ entry from the LQ head to a
+DC1 fence's first younger load is live) and ``a_done_kept`` (``elm_lsu_lq``: a load leaves
+``LqDone`` only with its entry).
+
+Planted bugs (deliberate test bugs, each in a scratch copy of the tree and enabled by a plusarg
+of that copy, never in the product), Management configuration, ``run_tests.py --top-only --cfg
+management`` with the copies' list:
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_lsu``, ``fence_ok_dc1``: ``fence_ok(s1_q[p].sq_idx,       ``a_fence_dc1_holds`` in
+s1_q[p].rob)`` -> ``(sq_empty || fence_ok(...))`` (the DC1      ``litmus_mp_fence`` and
+check ignores the LQ while the SQ is empty)                     ``rand_fence_a``;
+                                                                ``fence_sq_full`` passes
+``elm_lsu_lq``, ``entry_next``: a new case item ``LqDone: if    ``a_done_kept`` in
+(dc_status_i.mshr_avail) state_d[e] = LqReady;`` (a done load   ``rand_fence_a``;
+goes back to ``LqReady``)                                       ``a_fence_dc1_holds`` in
+                                                                ``litmus_mp_fence``;
+                                                                ``fence_sq_full`` passes
+``elm_lsu_lq``, ``entry_next``: ``valid_d[...] = 1'b1;`` ->     not caught by
+``valid_d[...] = (s != 1);`` (a load in dispatch slot 1 gets    ``a_fence_loads_allocated``:
+no live entry)                                                  ``rand_fence_a`` stops at
+                                                                ``a_retire_done``,
+                                                                ``litmus_mp_fence`` at the
+                                                                retirement time-out
+``elm_lsu_lq``, ``alloc_slots``: ``killed[e]`` also on a       not caught by
+correct resolution of a branch in the entry's mask              ``a_fence_loads_allocated``:
+                                                                ``rand_fence_a`` stops at
+                                                                ``a_retire_done``,
+                                                                ``litmus_*_fence`` at the
+                                                                retirement time-out
+``elm_lsu_ag``: a fence's ROB index recorded 8, then 12         not caught by
+entries younger than its own (``ag_o[p].rob =                   ``a_fence_loads_allocated`` (its
+iss.uop.rob_idx`` -> ``rob_idx + 8``, then ``(rob_idx + 12) %   earlier, dispatch-order form):
+rob_entries`` for fences)                                       ``rand_fence_a`` stops at the
+                                                                ROB's ``a_cpl_valid_entry``,
+                                                                ``litmus_mp_fence`` and
+                                                                ``fence_sq_full`` at the
+                                                                retirement time-out
+==============================================================  ===============================
+
+The last row was a plant for an earlier form of ``a_fence_loads_allocated`` (no load older than
+a DC1 fence is dispatched in the cycle of its check); no load was dispatched within 12 ROB
+entries of a fence in its DC1 cycle, so it never fired, and it was replaced by the LQ form
+above, which reads the state the DC1 check reads. The LQ form was not shown to fire either: in
+the two plants that lose LQ entries the lost loads retired (``a_retire_done``) or the program
+hung before a fence reached DC1 with one of them in its range. A print in a further copy (the
+kill plant, ``rand_fence_a``) showed the check evaluated in 21 fence DC1 cycles before that
+failure, each with zero or one older entry in its range, all live; ``a_fence_loads_allocated``
+stays a check that no run has seen fail.
+
+Runs of the product (this revision), the runner of ``make test`` with a list of the lines of
+``dv/tests/top.list`` named below: Management ``rv64a``, ``amo_acquire_order``,
+``rand_alu_mem_a``, ``sv39_sfence``, ``sv39_sfence_asid``, ``litmus_mp_*``, ``litmus_sb_*``,
+``litmus_lb_*``, ``fence_sq_full``, ``rand_fence_a``, ``fencei_irq_sweep``,
+``fencei_irq_sweep_snoop``: 18 passed, 0 failed (also with the earlier form of
+``a_fence_loads_allocated``). Application, the same and ``race_sfence_ad``: 19 passed, 0 failed
+(20 with ``bench_sort_hash`` in the run with the earlier form). ``bench_sort_hash``
+(Application): 1.908 IPC, 261,349 instructions in 137,006 cycles, before the change (a scratch
+copy of the revision before it) and after it (the run with the earlier form of
+``a_fence_loads_allocated``; the logic is the same); target at least 1.6. Out-of-context timing
+of ``elm_lsu`` in the Application configuration (the reference flow's synthesis with
+``syn/pnr.mk``, 203,193 cells, flat; OpenROAD, slow corner, ideal clock, no wires,
+``syn/elm_unit.sdc``): register to ``fence_ok_s2_q`` 1.49 ns (+923 ps; from the LQ head register
+through the oldest-pending encoder), register to ``fq_ok_q`` 1.50 ns (+916 ps),
+``fence_ok_s2_q`` to ``mem_cpl_o`` 0.59 ns. The worst path from the LQ head register to
+``mem_cpl_o``: 1.66 ns on the revision before (the same flow, 202,136 cells; not traced cell by
+cell to the fence check), 1.39 ns after, where it selects the head entry's virtual address for a
+completion's address fields through a 16-buffer fan-out tree of the head register, and no fence
+check. The whole core has not been synthesized with this change, so the commit unit's
+Application path is not re-timed.
+
 Commit unit bench
 -----------------
 

@@ -687,8 +687,8 @@ fence the condition only turns from false to true.
 * Every load older than the fence already has its LQ entry when the fence is checked. Dispatch
   is in program order and the LQ entry is valid in the cycle after dispatch, while a fence
   reaches DC1 at least four cycles after its own dispatch (issue queue write, select, RF, AG).
-  ``a_fence_loads_allocated`` checks that no load older than a fence in DC1 is dispatched in
-  the cycle of its check.
+  ``a_fence_loads_allocated`` checks that every LQ entry from the LQ head up to a DC1 fence's
+  LQ index (the entry of its first younger load) is live.
 * A load leaves ``LqDone`` only with its entry (retired, killed, flushed); no state change
   takes it back to a wait or replay state (``a_done_kept`` in ``elm_lsu_lq``). So an older load
   found done stays done or has retired, and a load allocated later is younger than the fence.
@@ -953,5 +953,6 @@ the completion ports into the ROB's completion write. The check is now made in D
 registered (FENCE), so that path starts at ``fence_ok_s2_q``; planned at about 1.8 ns (FENCE,
 "Planned depth"). The encoder has no other user in the completion cycle: device loads, LR, SC
 and AMOs are performed at the ROB head, where no older load is left, and read no LQ age search
-(their head checks compare the ROB head index, ``doc/known_issues.rst``). This revision has
-not been synthesized.
+(their head checks compare the ROB head index, ``doc/known_issues.rst``). The whole core has
+not been synthesized with the registered check; out-of-context figures of ``elm_lsu`` are in
+``doc/testplan.rst`` ("Registered fence check of the DC2 completion").

@@ -1576,36 +1576,40 @@ module elm_lsu
       fq_sq_q[fq_head_q], fq_rob_q[fq_head_q]
   ))
   else $error("elm_lsu: the head fence completes while an older load or store is pending");
+  // Every load older than a fence in DC1 has a live LQ entry: the entries from the LQ head up to
+  // the fence's LQ index (the first younger load's entry) are live. Equal indices stand for
+  // an empty range (no older load left), or for a full queue of older loads, which are live.
   logic [NumAgus-1:0] chk_fence_s1;  // a live fence in DC1
-  logic [NumAgus-1:0] chk_older_ld;  // ... and a load older than it is dispatched now
+  logic [NumAgus-1:0] chk_ld_missing;  // ... and an entry of an older load is not live
   always_comb begin : chk_fence_alloc
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      logic [RobIdxWidth:0] fence_age;
-      fence_age = rob_age(s1_q[p].rob, commit_i.head_idx);
+      int unsigned h;
+      int unsigned f;
+      h = 32'(lq_head_idx);
+      f = 32'(s1_q[p].lq_idx);
       chk_fence_s1[p] = s1_vld_q[p] && (s1_q[p].op == PipeFence) && !flush_i &&
           !br_killed(s1_q[p].mask, br_update_i);
-      chk_older_ld[p] = 1'b0;
-      for (int unsigned s = 0; s < Cfg.decode_width; s++) begin
-        logic is_ld;
-        is_ld = dis_valid_i[s] && uses_lq(dis_uops_i[s].fu, dis_uops_i[s].amo_op);
-        if (is_ld && (rob_age(dis_uops_i[s].rob_idx, commit_i.head_idx) <= fence_age)) begin
-          chk_older_ld[p] = 1'b1;
-        end
+      chk_ld_missing[p] = 1'b0;
+      for (int unsigned e = 0; e < NumLq; e++) begin
+        logic older;
+        older = (h <= f) ? ((e >= h) && (e < f)) : ((e >= h) || (e < f));
+        if (older && !lq_ent_live[e]) chk_ld_missing[p] = 1'b1;
       end
     end
   end
   // The DC1 check still holds in DC2, where it completes the fence: a check one cycle old only
   // delays a fence, never completes it early. Its premise: every load older than a fence in DC1
-  // already has its LQ entry (none is dispatched in the cycle of the check), and a load leaves
-  // LqDone only with its entry (elm_lsu_lq, a_done_kept).
+  // already has its LQ entry, and a load leaves LqDone only with its entry (elm_lsu_lq,
+  // a_done_kept).
   for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_fence_dc1
     a_fence_dc1_holds :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (s2_vld_q[gp] && (s2_q[gp].op == PipeFence) && cpl[gp].valid) |-> fence_ok_s2[gp])
     else $error("elm_lsu: a fence completes in DC2 while an older load or store is pending");
     a_fence_loads_allocated :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) chk_fence_s1[gp] |-> !chk_older_ld[gp])
-    else $error("elm_lsu: a load older than a fence in DC1 is dispatched after its check");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_fence_s1[gp] |-> !chk_ld_missing[gp])
+    else $error("elm_lsu: a load older than a fence in DC1 has no live LQ entry");
   end
   // A committed store is older than any fence that has not retired: no fence completes, from
   // DC2 or from the fence queue, while one is left in the SQ.
