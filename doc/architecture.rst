@@ -127,42 +127,52 @@ over every path group (core clock, reference clock, the clock-crossing bound), a
 to the core's outputs.
 
 The table is from ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
-SYN_CFG_ID=1``) of the revision before this one's LSU, D-cache, safety-unit and CSR mends
-(the revision with the D-cache write and snoop rules, load parking, the prefetch training rule
-and the linked return stack). Those mends have not been synthesized. Worst slack at 400 MHz per
-unit, in picoseconds; "before" is the run of the earlier revision with the registered head
-information, whose script judged only each unit's first path group (the safety unit's figure
-then was its clock-crossing bound, and the outputs were not judged).
+SYN_CFG_ID=1``, 821,811 cells) of revision 08f5c53, the revision before this one's
+restructure of the load cancel in the issue unit and of the LQ's ordering marks, which has not
+been synthesized with the whole core. Worst slack at 400 MHz per unit, in picoseconds;
+"before" is the run of the revision before the LSU, D-cache, safety-unit and CSR mends of
+08f5c53 (the revision with the D-cache write and snoop rules, load parking, the prefetch
+training rule and the linked return stack).
 
 ==============  ======  ======  ====================================================
 Unit            Slack   Before  Worst path (start point to end point)
 ==============  ======  ======  ====================================================
-front end       +500    +415    block-buffer count to the fetch queue's entries
-I-cache         +481    +475    privilege register to the next-line probe address
-decode          +1227   +1249   fetch-queue read pointer to the decoded micro-op
-rename          +490    +544    ROB head to the FP free list
-issue           -26     +142    D-cache DC2 register to the FP queue's sources
-                                (load wakeup cancel)
-execution       +926    +922    ALU issue register to the multiplier's partial
+front end       +500    +500    block-buffer count to the fetch queue's entries
+I-cache         +484    +481    privilege register to the next-line probe address
+decode          +1227   +1227   fetch-queue read pointer to the decoded micro-op
+rename          +560    +490    ROB head to the FP free list
+issue           -41     -26     SQ head register, through the head sequencer's
+                                request, the D-cache's DC2 outcome and the load
+                                cancel, to the FP queue's sources
+execution       +926    +926    ALU issue register to the multiplier's partial
                                 products
-FPU             +430    +343    FMA limit register to the result register
-LSU             +6      +279    D-cache DC2 register to the LQ's ordering marks
-walker port     +943    +837    commit's flush register to the walker port's state
-D-cache         +87     +231    D-cache DC2 register to the dirty bits
-commit          +201    +364    D-cache DC2 register to the ROB's FP flags
-MMU             +613    +676    BTB F1 bank register to the I-TLB hit register
-bus interface   +1078   +1065   R slice pointer to the ID table
-safety          +454    --      D-cache DC2 register to the register-file injection
-                                request (three path groups)
-outputs         +1175   --      ROB trace bank register to ``trace_o``
+FPU             +430    +430    FMA limit register to the result register
+LSU             +174    +6      SQ head register, through the D-cache's DC2
+                                outcome and its snoop's invalidation valid, to the
+                                LQ's ordering marks
+walker port     +907    +943    commit's flush register to the walker port's DC1
+                                valid
+D-cache         +80     +87     commit's flush register to the tag copies' read
+                                data
+commit          +243    +201    SQ head register to the ROB's FP flags
+MMU             +607    +613    BTB F1 bank register to the I-TLB hit register
+bus interface   +1070   +1078   R slice pointer to the ID table
+safety          +509    +454    SQ head register to the register-file injection
+                                state (three path groups)
+outputs         +1169   +1175   ROB trace bank register to ``trace_o``
 ==============  ======  ======  ====================================================
 
-The issue unit misses 2.5 ns by 26 ps, and ``make sta`` fails: the D-cache's DC2 outcome of a
-load (hit or not) reaches the FP queue's source-ready state in the same cycle (the speculative
-wakeup's cancel). The LSU, D-cache and commit paths that end closest to the clock start at the
-same DC2 register. The LSU's load-load search of this revision adds the DC2 hit to the LQ's
-ordering-mark register (``doc/units/lsu.rst``), on the path that has +6 ps here; it has not been
-timed.
+The issue unit misses 2.5 ns by 41 ps, and ``make sta`` fails: the D-cache's DC2 outcome of a
+load (hit or not), which reaches the issue unit as the load cancel 1,603 ps after the clock
+edge, went on through the busy-table read, the dispatch routing and the allocation
+multiplexers (22 cells, 927 ps) into the FP queue's source-ready state; the next endpoints are
+the other queues' sources (-7 ps, -6 ps) and the memory queue's select into its RF stage
+(+19 ps). The LSU's worst path ends in the LQ's ordering marks: the invalidation valid of the
+D-cache's snoop, which depends on the DC2 stage, reaches the LQ at 1,596 ps and passed the
+classification, the age search and the mark merge (16 cells, 694 ps). This revision feeds both
+late signals into the last cells in front of the state flops (``doc/units/issue.rst``, "Timing
+of the cancel"; ``doc/units/lsu.rst``, "Load-load ordering on line invalidations"); what was
+measured for it is in ``doc/testplan.rst``, "Sign-off runs".
 The figures are without wires. The Application configuration has not been timed
 (``doc/known_issues.rst``). The layouts of ``make pnr`` time each unit alone with
 ``syn/elm_unit.sdc`` (``doc/known_issues.rst``).

@@ -597,17 +597,20 @@ Figures from ``make test`` in the Application configuration unless named.
   7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
   that would lift it needs a load-result port of its own (Features not built yet).
 - Timing at 400 MHz: ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
-  SYN_CFG_ID=1``, 819,776 cells; slow corner, ideal clocks, no wires, reset ports excluded) of
-  the revision before this one's LSU, D-cache, safety-unit and CSR mends fails: the issue unit
-  misses 2.5 ns by 26 ps, from the D-cache's DC2 register through a load's hit or miss outcome
-  to the FP queue's source-ready state (the speculative wakeup's cancel, in the same cycle);
-  the LSU meets it by 6 ps on a path from the same register to the LQ's ordering marks, which
-  this revision's load-load search extends by the DC2 hit (not timed); the other units meet it
-  (``doc/architecture.rst``, "Measured timing"). The mends of this revision have not been
-  synthesized. No revision has been timed with wires but the laid-out units above. The
-  Application configuration has not been synthesized to the end (this revision's run was
-  stopped after 30 minutes to free the machine's memory for the Management synthesis; an
-  earlier run on the loaded machine had not finished after four hours).
+  SYN_CFG_ID=1``, 821,811 cells; slow corner, ideal clocks, no wires, reset ports excluded) of
+  revision 08f5c53 fails: the issue unit misses 2.5 ns by 41 ps, from the SQ head register
+  through the D-cache's DC2 outcome of a load and the load cancel to the FP queue's
+  source-ready state; the other units meet it (``doc/architecture.rst``, "Measured timing").
+  This revision feeds the cancel and the LQ's late signals into the last cells in front of
+  their flops; it has not been synthesized with the whole core. Out of context, with the
+  whole-core arrivals of 08f5c53, the cancel paths have +274 ps or more, but the select-time
+  wakeup path through the busy-table read and dispatch is about 200 ps longer, which leaves
+  the branch update's path into the FP queue's sources about +36 ps and the divider and
+  completion stalls' paths not known (``doc/testplan.rst``, "Sign-off runs"). No revision
+  has been timed with wires but the laid-out units above. The Application configuration has
+  not been synthesized to the end (this revision's run was stopped after 30 minutes to free
+  the machine's memory for the Management synthesis; an earlier run on the loaded machine had
+  not finished after four hours).
 - CI run time: ``.ci/run`` aims at ten minutes; on this machine (8 cores, with one other
   Verilator build beside it for part of the time) a run on a fresh clone with an empty HOME
   took 36 minutes for its 442 tests; most of it is the two core testbench builds (five to nine

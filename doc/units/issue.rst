@@ -240,8 +240,16 @@ Timing of the cancel
   2 cells), the fan-out of the one-hot select over the payload (3 buffer levels) and the
   AND-OR payload multiplexer (3 cells): about 8 cells, 350 ps. The selected micro-op's kill in
   IS (``sel_kill``) and in RF (``rf_cancel``) stay an AND of the registered dependence with the
-  cancel. The whole core has not been synthesized with this structure; the figures measured
-  for it are in ``doc/testplan.rst``, "Sign-off runs".
+  cancel. The whole core has not been synthesized with this structure. Measured out of context
+  (``doc/testplan.rst``, "Sign-off runs", with the cancel arriving as in the whole core of
+  08f5c53): the sources 10 cells (471 ps) deep from the cancel, +415 ps, the memory queue's RF
+  stage 13 cells (566 ps), +274 ps: the synthesis, which does not know the arrival times, does
+  not keep the case multiplexer last. The price is on the select-time wakeup path (select,
+  wakeup, busy-table read, dispatch routing, allocation: now with the cases), about 200 ps
+  longer than before; with the whole core's arrivals of 08f5c53 its tightest input, the branch
+  update, keeps about +36 ps, the load, FPU and multiplier/divider wakeups about +380 to
+  +430 ps. The registered wakeup buses for dispatch (see Dispatch and the busy tables, not
+  built) would remove that path.
 
 Memory queue (elm_iq_mem)
 -------------------------

@@ -705,16 +705,19 @@ takes the DC1 physical address (about 0.5 ns after the edge). Planned depth at t
 invalidation valid, its fan-out to the entries (one buffer level with 8 entries, two with 32)
 and the AND-OR: 2 to 3 cells, about 130 ps, against 16 cells (694 ps) through the
 classification, the age search and the mark merge before; from a ``DcHit`` bit, the combination
-multiplexer (one level per address pipe) and the AND-OR: 2 to 3 cells. The mark makes the older
-load's completion flush and refetch from that load, so the younger load, which may hold the old
-data, executes again after the older one. Marking the older load instead of the younger one
-needs no completion slot and cannot race the younger load's retirement, which cannot happen
-before the older load completes. ``ev_snoop_o`` pulses in each cycle that marked a load (for the
-test report). Device loads are not searched and never marked: a mark that a load took before its
-first pass found it to be a device access (its address unknown, it counted as one that may read
-any line) is cleared then, since a device load is performed once, at the ROB head, when every
-older load has its data. A load parked on a micro-TLB miss, or woken from it and not yet
-translated again, counts as one with an unknown address (it may read any line once translated).
+multiplexer (one level per address pipe) and the AND-OR: 2 to 3 cells. Measured out of context
+with the arrivals of the whole core of 08f5c53 (``doc/testplan.rst``, "Sign-off runs"): +752.9
+ps from the invalidation valid (+173.4 ps before), +764.4 ps from a ``DcHit`` bit; the whole
+core has not been synthesized with this structure. The mark makes the older load's completion
+flush and refetch from that load, so the younger load, which may hold the old data, executes
+again after the older one. Marking the older load instead of the younger one needs no completion
+slot and cannot race the younger load's retirement, which cannot happen before the older load
+completes. ``ev_snoop_o`` pulses in each cycle that marked a load (for the test report). Device
+loads are not searched and never marked: a mark that a load took before its first pass found it
+to be a device access (its address unknown, it counted as one that may read any line) is cleared
+then, since a device load is performed once, at the ROB head, when every older load has its
+data. A load parked on a micro-TLB miss, or woken from it and not yet translated again, counts
+as one with an unknown address (it may read any line once translated).
 
 The line of a walker A/D compare-and-set is searched in the same way. A hardware A/D update is
 a write by this hart, and a load later in program order than the access whose walk makes it
