@@ -2532,15 +2532,20 @@ Equivalence with 08f5c53 (Yosys ``equiv_make``, ``equiv_simple``, ``equiv_induct
 both trees with scratch wrappers that pick the cancel case of the new queue's allocation inputs
 and of the new dispatch outputs, the cancel of a pipe the configuration does not have held at
 zero; not part of ``make formal``): Management: the integer queue (6,685 ``$equiv`` cells), the
-FP queue (2,613) and the dispatch with both busy tables (2,936) proven; the memory queue: every
-output and register proven, one signal unproven, the temporary of the age matrix's oldest
-select, whose value is per request vector. The busy table and the source cell before and after
-their generate loops (the form that fits the elaborators' unroll limit): proven (Application
-integer table 6,590 cells, Management FP table 1,680, Application integer sources 2,352,
-Management FP sources 1,152). The Application queues did not finish within 30 minutes each and
-were stopped; the whole ``elm_issue`` in one proof did not finish (stopped after an hour at 4.6
-GB). The LQ (``elm_lsu_lq``, both configurations, whole module: its ports are unchanged): not
-run to the end yet.
+FP queue (2,613) and the dispatch with both busy tables (2,936) proven; the memory queue (3,755)
+proven with the temporary of the age matrix's oldest select left unmatched (its value is that of
+the last request vector, and the new queue has one vector per cancel case). The busy table and
+the source cell before and after their generate loops (the form that fits the elaborators'
+unroll limit): proven (Application integer table 6,590 cells, Management FP table 1,680,
+Application integer sources 2,352, Management FP sources 1,152). In the Application
+configuration the memory and integer queues did not finish within 30 minutes each and were
+stopped, and the FP queue and the dispatch were not run; the whole ``elm_issue`` in one proof
+did not finish (stopped after an hour at 4.6 GB). The LQ (``elm_lsu_lq``, whole module, its
+ports unchanged) is not proven: with its internal signals matched by name, only those whose
+definition changed (the classes and the DC2 load terms, which no longer carry the invalidation
+valid) stayed unproven, which makes that run unsound, and with only ports and registers matched
+the Management proof did not finish within 15 minutes; its marks rest on the top-level tests
+above.
 
 Tests on this revision: the commands of ``make lint`` (Verilator -Wall and slang on both
 configurations, Verible's format check on the changed files) and ``make elab`` (both
