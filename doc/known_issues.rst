@@ -274,14 +274,14 @@ Verification
   loaded machine long tests took 5 to 30 minutes each.
 - The D-cache drops its clean poisoned lines when commit takes an exception, which it learns
   from the retire trace port (``trace_o``) in ``elm_core``, not from a signal of its own.
-- Mutants (``make mutants``, ``doc/testplan.rst``): 17 of 30 killed, 2 waived (mutants 22 and 29,
-  front-end predictions that no test bounds), 11 not run (mutants 1, 3, 5, 7, 11, 13, 15, 17, 24,
-  25 and 27, all on the core testbench: each needs a ten-minute rebuild of the instrumented core
-  model, one at a time); the target fails until they run. The line of mutant 5 (the memory queue's own age matrix) no
-  longer exists: the queue moved to the common age matrix, so that mutant cannot run as drawn. Mutant 3 (load-load ordering on snoop
-  invalidations disabled) is expected to survive ``snoop_random``, the test its row names;
-  ``snoop_load_order`` requires the refetch that search causes (``doc/testplan.rst``, "Snoop
-  cases").
+- Mutants (``make mutants``, ``doc/testplan.rst``): 28 of 30 killed, 2 waived (mutants 22 and
+  29, front-end predictions that no test bounds), but ``make mutants`` itself still fails:
+  mutant 11's test fails at its first trap and then loops until the testbench's 5,000,000-cycle
+  bound, which the instrumented model reaches only after hours, so the script stops it at its
+  wall-clock limit and reports it as not run; its kill comes from a run of the mutant's model
+  by hand with ``+max_cycles=50000`` added. ``fence_branch_reuse``, written for mutant 13,
+  kills it only with some timings (a variant with 1024 rounds let it survive); the row names
+  ``litmus_mp_fence``, which kills it too.
 - ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc``
   (each side of an inter-unit path half the period, pass-through paths 250 ps, minimum port
   delays, clock uncertainty, driving cell and load) and the bus interface with the port masks
@@ -506,8 +506,8 @@ Checks of make run and the co-simulation
   interrupt above the machine external one was not run against it, and the Application
   configuration was not run.
 - The offline comparison with Spike's ``--log-commits`` trace is off wherever the co-simulation
-  runs; the mutants of ``dv/mutants/mutants.tsv`` were not rerun since, so a mutant caught only
-  by the offline comparison would now survive unnoticed until ``make mutants`` runs.
+  runs; the two mutants of ``dv/mutants/mutants.tsv`` that it had killed (23 and 26) were run
+  again and the co-simulation kills them.
 - ``bare_rvtest`` and ``bare_printf`` pass in both configurations (``make test``); ``make run``
   end to end was not tried on a fresh clone with these changes.
 

@@ -2307,109 +2307,172 @@ fault changes. Every test first passes on the unchanged tree (the top-level ones
 ``make coverage`` run of the same build). A build error, a runner error or a wall-clock
 time-out is not a kill; a testbench's cycle watchdog is.
 
-Run on 2026-12-19 (``mutants.py run``, several calls with ``--id``; Verilator 5.052, unit
-benches and the Management core testbench of ``make coverage``): 17 killed, 2 survived and
-waived, 11 not run, so ``make mutants`` fails. Control lines (1-15): 8 killed, 7 not run.
-Datapath lines (16-30): 9 killed, 2 waived, 4 not run. Five first named tests let their mutant
-survive, and a stronger existing test was found for three: mutants 10 and 18 (the LR/SC
-reservation) survive the random snoop bench and are killed by the directed D-cache test, whose
-reservation model checks every SC; mutant 14 (tag-parity errors ignored) survives the random
-bench, whose injected faults are data faults only, and is killed by the directed test's tag
-parity cases. Mutants 22 and 29 change only a front-end prediction (the predicted branch's RVC
-flag, the first taken branch of the second BTB window): the front-end bench's model checks every
-instruction, which a wrong prediction does not change, its measurement test does not bound those
-predictions, and no equivalence proof was made; both are waived with their reasons in the table.
-Mutants 21 and 23 were killed by an RTL assertion (``a_dis_idx`` of ``elm_rob``) and by the
-co-simulation; mutant 16 by the testbench's retire watchdog (20000 cycles), a cycle limit, not a
-wall-clock one. The 11 not run are core-testbench mutants: each needs a rebuild of the
-instrumented core model (about ten minutes on the loaded machine, one at a time), and their
-run was stopped at the end of the time. Per mutant (old text -> new text; the tests run, in
-order, and the first failure message of the killing test):
+The table's line numbers follow the drawn statements in the present RTL: a statement that moved
+with its text unchanged keeps its old and new text and its verdict and was not run again (each
+of the 30 lines was checked to hold its old text once). Mutants 18 and 26 pointed at an
+earlier line with the same old text (``alloc_pa_o = s2_q[p].req.pa;``, the ``load_value`` of a
+load served without the cache); they now point at the statements that were run (``s2_pa_o[p] =
+s2_q[p].req.pa;``, the ``load_value`` of a D-cache hit). Mutant 10's statement moved to
+``elm_dcache_lstate`` with its input renamed (``sc_clear`` to ``sc_clear_i``) and was run
+again. Mutant 5's drawn line, the memory queue's own age-matrix row
+(``older_d[alloc_idx[a]] = valid_q | earlier;``, fault ``earlier``: an allocated entry is not
+younger than the entries already in the queue), no longer exists: the memory queue takes its
+order from the common age matrix (``elm_iq_age_order`` on ``elm_age_matrix``), where the same
+rule is the column of an allocated entry, ``older_d[i][j] = 1'b1;`` for every entry ``i`` not
+allocated in that cycle. The row now holds that statement with the same fault (``1'b0``: the
+entry is ordered only against the slots of its own cycle). The cell also orders the integer and
+FP queues and the D-cache's write-back buffer, so the fault now reaches them as well; the first
+check that failed was the integer queue's.
 
-- 1 (commit, control) ``rtl/commit/elm_csr.sv:677``: ``(satp_mode_q == SatpSv39)`` -> ``(satp_mode_q
-  != SatpSv39)``. not run.
+Runs on 2026-12-19 and 2026-12-21 (``mutants.py run`` with ``--id``; Verilator 5.052; the unit
+benches and the Management core testbench of ``make coverage``, whose unchanged runs of the
+named top-level tests, one ``coverage.py --tests`` call on the same build, all passed): 28
+killed and 2 waived (at most two). 27 of the kills come from ``mutants.py run`` and its
+equivalent by hand for the extra tests of mutant 13 (the mutant applied to a copy of the tree,
+``coverage.py --tests`` on that copy's build); mutant 11's comes from a run with a cycle bound
+by hand, so ``make mutants`` itself still fails (below). Control lines (1-15): 15 killed.
+Datapath lines (16-30): 13 killed, 2 waived. Three runs need a note:
+
+- Mutant 11 (a misaligned part taken as split when its address is fine): ``misaligned_access``
+  fails at its first trap (each trap under ``+no_traps`` counts as a failure; the unchanged
+  program ends after 900 cycles without one), but the program then loops on the same trap, and
+  the testbench stops only at its 5,000,000-cycle bound, which the instrumented model reaches
+  after hours: ``make mutants`` stops it at its wall-clock limit (40 minutes), which is not a
+  kill. The mutant's model was run by hand with the test's arguments and ``+max_cycles=50000``
+  added: 927 traps at pc ``0x800001a8`` (cause 4), then "tb: 50000 cycles without the
+  program's exit", FAIL. ``make mutants`` still reports this mutant as not run.
+- Mutant 13 (the DC1 stage's branch mask not updated by a resolving branch) survived
+  ``rand_branchy``, ``rand_fence_a``, ``fence_sq_full`` and ``litmus_sb_fence``, and is killed
+  by ``litmus_mp_fence`` ("tb: no instruction retired for 20000 cycles"), which the row now
+  names. By the design (not traced in these runs), the stale bit matters only where the DC2
+  mask is kept: the fence queue takes it, and a misprediction of a younger branch that took the
+  freed bit again kills the waiting FENCE, which then never completes; a load or store in DC2
+  cannot meet that misprediction, since a branch renamed after the resolution cannot resolve
+  one cycle later. The new test ``fence_branch_reuse`` (below) is aimed at that case.
+- Mutants 23 and 26 were killed on 2026-12-19 by the offline comparison with Spike's trace,
+  which the co-simulation has since replaced (``+offline=0``); both were run again and the
+  co-simulation kills them at the same instruction.
+
+Mutant 3 (the LQ's load-load search marks nothing) was expected to survive the test its row
+first named (``snoop_random``); against ``snoop_load_order`` it is killed by the LQ's assertion
+``a_snoop_mark``, before the test's own check that the refetch happened. Mutants 10 and 18 (the
+LR/SC reservation) survive the random snoop bench and are killed by the directed D-cache test,
+whose reservation model checks every SC; mutant 14 (tag-parity errors ignored) survives the
+random bench, whose injected faults are data faults only, and is killed by the directed test's
+tag parity cases. Mutants 22 and 29 change only a front-end prediction (the predicted branch's
+RVC flag, the first taken branch of the second BTB window): the front-end bench's model checks
+every instruction, which a wrong prediction does not change, its measurement test does not
+bound those predictions, and no equivalence proof was made; both are waived with their reasons
+in the table.
+
+``fence_branch_reuse`` (``dv/tests/cases/fence_branch_reuse.c``, top level, co-simulated;
+written from the rule that a micro-op is killed only by the misprediction of an older branch):
+384 rounds of a store to a line not yet in the D-cache, an older branch (never taken) behind a
+chain of 0 to 15 dependent adds, a ``fence rw, rw`` that waits for the store to drain, and four
+younger branches on random bits that take the freed branch mask bit again and mispredict about
+half the time. A FENCE killed by a younger branch never completes, and the retire watchdog fails
+the test. With mutant 13 it failed ("tb: no instruction retired for 20000 cycles (cycle 37796)",
+after 12,385 retired instructions, Management); the unchanged RTL passes it (73,710 cycles,
+every one of its 49,893 retired instructions matching Spike, 158 s in the instrumented model).
+The kill depends on timing: a variant with 1024 rounds (a larger buffer, so other addresses)
+passed with the mutant (358 s) as well as without it (192,094 cycles), so the test shows the
+case on this RTL and seed, not for every timing; no counter shows how often the case occurs.
+
+Per mutant (old text -> new text; the verdict, its date, the tests run and the first failure
+line of the test that killed it):
+
+- 1 (commit, control) ``rtl/commit/elm_csr.sv:689``: ``(satp_mode_q == SatpSv39)`` -> ``(satp_mode_q
+  != SatpSv39)``. killed 2026-12-21 (mmu_sv39_smoke): COSIM MISMATCH at cycle 507: core took a trap,
+  Spike retired the instruction: core pc 0000000080000404 TRAP exception cause 7 tval
+  0000000040001000.
 - 2 (fpu, control) ``rtl/fpu/elm_fpu_unpack.sv:38``: ``(data_i[51:0] == '0)`` -> ``(data_i[50:0] ==
-  '0)``. ``unit:fpu_seed1``: killed (MISMATCH in cycle 229: wrong result on port 1).
-- 3 (lsu, control) ``rtl/lsu/elm_lsu_lq.sv:404``: ``&& younger_read;`` -> ``&& 1'b0;``. not run.
-- 4 (dcache, control) ``rtl/dcache/elm_dcache_wbb.sv:131``: ``(send_q == SendW) &&
-  axi_rsp_i.w_ready`` -> ``(send_q == SendW)``. ``unit:dc_mgmt_rand_2``: killed (MISMATCH:
-  write-back port: W changed or dropped before WREADY).
-- 5 (issue, control) ``rtl/issue/elm_iq_mem.sv:110``: ``valid_q | earlier`` -> ``earlier``. not run.
+  '0)``. killed 2026-12-19 (unit:fpu_seed1): MISMATCH in cycle 229: wrong result on port 1.
+- 3 (lsu, control) ``rtl/lsu/elm_lsu_lq.sv:572``: ``&& younger_read;`` -> ``&& 1'b0;``. killed
+  2026-12-21 (snoop_load_order): a_snoop_mark of elm_lsu_lq: a load older than one that read an
+  invalidated line is not marked.
+- 4 (dcache, control) ``rtl/dcache/elm_dcache_wbb.sv:166``: ``(send_q == SendW) &&
+  axi_rsp_i.w_ready`` -> ``(send_q == SendW)``. killed 2026-12-19 (unit:dc_mgmt_rand_2): MISMATCH:
+  write-back port: W changed or dropped before WREADY.
+- 5 (common, control) ``rtl/common/elm_age_matrix.sv:68``: ``older_d[i][j] = 1'b1;`` ->
+  ``older_d[i][j] = 1'b0;``. killed 2026-12-21 (rand_alu_mem_a): a_grant_onehot of elm_iq_age (the
+  integer queue, which shares the cell): grant not one-hot.
 - 6 (fpu, control) ``rtl/fpu/elm_fpu_fma.sv:309``: ``f2_valid_q && !flush_i &&`` -> ``f2_valid_q
-  &&``. ``unit:fpu_seed1``: killed (MISMATCH in cycle 52147: wakeup on port 0 for pdst 35 (fp=1), no
-  micro-op in flight writes it).
-- 7 (issue, control) ``rtl/issue/elm_iq_mem.sv:260``: ``if (rf_valid_o[p])`` -> ``if
-  (sel_valid[p])``. not run.
+  &&``. killed 2026-12-19 (unit:fpu_seed1): MISMATCH in cycle 52147: wakeup on port 0 for pdst 35
+  (fp=1), no micro-op in flight writes it.
+- 7 (issue, control) ``rtl/issue/elm_iq_mem.sv:294``: ``if (rf_valid_o[p])`` -> ``if
+  (sel_valid[p])``. killed 2026-12-21 (rand_alu_mem_a): a_rf_issued of elm_iq_mem: RF micro-op
+  without its issued entry.
 - 8 (rename, control) ``rtl/rename/elm_rename.sv:113``: ``(br_update_i.valid &&
-  br_update_i.mispredict)`` -> ``br_update_i.valid``. ``unit:rn_mgmt_mis``: killed (Assertion failed
-  in tb_elm_rename_mgmt.u_tb.fail: rename tb FAIL seed=2 cycle=50 cfg=2-wide: dis_valid_o[0] exp 1
-  got 0).
-- 9 (icache, control) ``rtl/icache/elm_icache.sv:656``: ``&& in_region1)`` -> ``&& !in_region1)``.
-  ``unit:fe_mgmt_rand_3``: killed (Assertion failed in fe_tb_pkg.fe_tb_scoreboard.fail: cycle 9362:
-  err_o: 9 events for 8 flips).
-- 10 (dcache, control) ``rtl/dcache/elm_dcache.sv:616``: ``if (sc_clear[p])`` -> ``if (1'b0)``.
-  ``unit:dc_mgmt_snoop_1``: survived; ``unit:dc_mgmt_directed``: killed (MISMATCH: SC sc_fail 0,
-  reservation model expects failure: op #42 TbSc addr 0000000083040510 size 8 be 11111111 wdata
-  5c5c000033334444 passes 1 [Hi]).
-- 11 (lsu, control) ``rtl/lsu/elm_lsu_lq.sv:268``: ``ag_split_i[p] && ag_addr_ok_i[p]`` ->
-  ``ag_split_i[p] || ag_addr_ok_i[p]``. not run to the end: ``misaligned_access`` was stopped
-  after 20 minutes with its log showing repeated address-misaligned traps under ``+no_traps``
-  (a stop is not a kill).
-- 12 (icache, control) ``rtl/icache/elm_icache.sv:632``: ``if (f1_valid_q)`` -> ``if
-  (!f1_valid_q)``. ``unit:fe_mgmt_rand_1``: killed (Assertion failed in
-  fe_tb_pkg.fe_tb_scoreboard.fail: cycle 39: instruction mismatch: wrong-path slot
-  pc=000000008001003e insn=80824617 rvc=0 cf=CfNone pt=0 ptgt).
-- 13 (lsu, control) ``rtl/lsu/elm_lsu.sv:386``: ``br_mask_update(s1_q[p].mask, br_update_i)`` ->
-  ``s1_q[p].mask``. not run.
-- 14 (dcache, control) ``rtl/dcache/elm_dcache_dc2.sv:352``: ``else if (pe[p])`` -> ``else if
-  (1'b0)``. ``unit:dc_mgmt_rand_1``: survived; ``unit:dc_mgmt_directed``: killed (MISMATCH:
-  write-back port: write-back of 0040000083030300 outside memory).
-- 15 (issue, control) ``rtl/issue/elm_iq_mem.sv:267``: ``= alloc_uop_i[a].br_mask;`` -> ``= '0;``.
-  not run.
+  br_update_i.mispredict)`` -> ``br_update_i.valid``. killed 2026-12-19 (unit:rn_mgmt_mis): rename
+  tb FAIL seed=2 cycle=50 cfg=2-wide: dis_valid_o[0] exp 1 got 0.
+- 9 (icache, control) ``rtl/icache/elm_icache.sv:749``: ``&& in_region1)`` -> ``&& !in_region1)``.
+  killed 2026-12-19 (unit:fe_mgmt_rand_3): cycle 9362: err_o: 9 events for 8 flips.
+- 10 (dcache, control) ``rtl/dcache/elm_dcache_lstate.sv:182``: ``if (sc_clear_i[p])`` -> ``if
+  (1'b0)``. killed 2026-12-21 (unit:dc_mgmt_directed, run again for the moved statement): MISMATCH:
+  SC sc_fail 0, reservation model expects failure: op #42 TbSc addr 0000000083040510.
+- 11 (lsu, control) ``rtl/lsu/elm_lsu_lq.sv:355``: ``ag_split_i[p] && ag_addr_ok_i[p]`` ->
+  ``ag_split_i[p] || ag_addr_ok_i[p]``. killed 2026-12-21 (misaligned_access on the mutant's model
+  with +max_cycles=50000 added, outside make mutants, whose run reaches its wall-clock limit first):
+  tb: trap at pc 00000000800001a8 (cause 4) with +no_traps.
+- 12 (icache, control) ``rtl/icache/elm_icache.sv:723``: ``if (f1_valid_q)`` -> ``if
+  (!f1_valid_q)``. killed 2026-12-19 (unit:fe_mgmt_rand_1): cycle 39: instruction mismatch:
+  wrong-path slot pc=000000008001003e.
+- 13 (lsu, control) ``rtl/lsu/elm_lsu.sv:495``: ``br_mask_update(s1_q[p].mask, br_update_i)`` ->
+  ``s1_q[p].mask``. killed 2026-12-21 (litmus_mp_fence, also fence_branch_reuse; survived
+  rand_branchy, rand_fence_a, fence_sq_full, litmus_sb_fence): tb: no instruction retired for 20000
+  cycles (cycle 29862).
+- 14 (dcache, control) ``rtl/dcache/elm_dcache_dc2.sv:439``: ``else if (pe[p])`` -> ``else if
+  (1'b0)``. killed 2026-12-19 (unit:dc_mgmt_directed; survived unit:dc_mgmt_rand_1): MISMATCH:
+  write-back port: write-back of 0040000083030300 outside memory.
+- 15 (issue, control) ``rtl/issue/elm_iq_mem.sv:301``: ``= alloc_uop_i[a].br_mask;`` -> ``= '0;``.
+  killed 2026-12-21 (rand_branchy): a_cpl_valid_entry of elm_rob: completion port 1 targets an entry
+  outside the ROB.
 - 16 (lsu, datapath) ``rtl/lsu/elm_lsu_sq.sv:356``: ``rob_q[ix(cmt_q)]`` -> ``rob_q[ix(tail_q)]``.
-  ``rv64i_load_store:management``: killed (Assertion failed in tb_elm_core.finish_test: test
-  failed).
-- 17 (commit, datapath) ``rtl/commit/elm_csr.sv:247``: ``seip_sw_q | irq_lines_q[2]`` ->
-  ``seip_sw_q``. not run.
-- 18 (dcache, datapath) ``rtl/dcache/elm_dcache_dc2.sv:440``: ``= s2_q[p].req.pa;`` -> ``=
-  s2_q[p].req.pa ^ paddr_t'(64);``. ``unit:dc_mgmt_snoop_1``: survived; ``unit:dc_mgmt_directed``:
-  killed (MISMATCH: SC sc_fail 1, reservation model expects success: op #40 TbSc addr
-  0000000083040510 size 8 be 11111111 wdata 5c5c000011112222 passes 1 [Hi]).
+  killed 2026-12-19 (rv64i_load_store): the testbench's retire watchdog (20000 cycles), test failed.
+- 17 (commit, datapath) ``rtl/commit/elm_csr.sv:257``: ``seip_sw_q | irq_lines_q[LineSExt]`` ->
+  ``seip_sw_q``. killed 2026-12-21 (irq_smode): COSIM MISMATCH at cycle 89849: interrupt: core took
+  cause 1 at pc 000000008000079a, but the lines 3-3 cycles before (222) make Spike choose 9.
+- 18 (dcache, datapath) ``rtl/dcache/elm_dcache_dc2.sv:538``: ``= s2_q[p].req.pa;`` -> ``=
+  s2_q[p].req.pa ^ paddr_t'(64);``. killed 2026-12-19 (unit:dc_mgmt_directed; survived
+  unit:dc_mgmt_snoop_1): MISMATCH: SC sc_fail 1, reservation model expects success: op #40 TbSc addr
+  0000000083040510.
 - 19 (rename, datapath) ``rtl/rename/elm_rename_ckpt.sv:55``: ``(br_mask_t'(1) << upd_idx)`` ->
-  ``(br_mask_t'(2) << upd_idx)``. ``unit:rn_mgmt_ckpt``: killed (Assertion failed in
-  tb_elm_rename_mgmt.u_tb.fail: rename tb FAIL seed=3 cycle=5 cfg=2-wide: dis_uops_o[0]: br_mask exp
-  00000110 got 00000101;).
-- 20 (icache, datapath) ``rtl/icache/elm_icache.sv:619``: ``= dword_hi[BlockBits-1:0];`` -> ``=
-  dword[BlockBits-1:0];``. ``unit:fe_app_rand_1``: killed (Assertion failed in
-  fe_tb_pkg.fe_tb_scoreboard.fail: cycle 18: instruction mismatch: correct-path slot
-  pc=0000000080010030 insn=00006255 rvc=1 cf=CfCond pt=0 pt).
-- 21 (commit, datapath) ``rtl/commit/elm_rob.sv:185``: ``wrap_add(tail_q, count_t'(k))`` ->
-  ``wrap_add(tail_q, count_t'(0))``. ``rv64i_alu:management``: killed (Assertion failed in
-  tb_elm_core.u_dut.u_commit.u_rob.gen_chk_dis[1].a_dis_idx: elm_rob: dispatch slot 1 rob_idx
-  differs from tail + slot).
+  ``(br_mask_t'(2) << upd_idx)``. killed 2026-12-19 (unit:rn_mgmt_ckpt): rename tb FAIL seed=3
+  cycle=5 cfg=2-wide: dis_uops_o[0]: br_mask exp 00000110 got 00000101.
+- 20 (icache, datapath) ``rtl/icache/elm_icache.sv:708``: ``= dword_hi[BlockBits-1:0];`` -> ``=
+  dword[BlockBits-1:0];``. killed 2026-12-19 (unit:fe_app_rand_1): cycle 18: instruction mismatch:
+  correct-path slot pc=0000000080010030.
+- 21 (commit, datapath) ``rtl/commit/elm_rob.sv:190``: ``wrap_add(tail_q, count_t'(k))`` ->
+  ``wrap_add(tail_q, count_t'(0))``. killed 2026-12-19 (rv64i_alu): a_dis_idx of elm_rob: dispatch
+  slot 1 rob_idx differs from tail + slot.
 - 22 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:135``: ``= rvc_i[w];`` -> ``=
-  !rvc_i[w];``. ``unit:fe_mgmt_rand_1``: survived; ``unit:fe_mgmt_measure``: survived.
-- 23 (commit, datapath) ``rtl/commit/elm_rob.sv:78``: ``count_t'(idx) + n;`` -> ``count_t'(idx) |
-  n;``. ``rv64i_alu:management``: killed (MISMATCH at cycle 40, trace slot 3: PC: core pc
-  0000000080000020 insn 00000493 x9=4c7e03d119629a7e; Spike is at pc 0000000080000008).
-- 24 (commit, datapath) ``rtl/commit/elm_csr.sv:668``: ``<= wval[EnvcfgFiom];`` -> ``<=
-  wval[EnvcfgAdue];``. not run.
-- 25 (commit, datapath) ``rtl/commit/elm_csr.sv:527``: ``= wval[59:44];`` -> ``= wval[58:43];``. not
-  run.
-- 26 (lsu, datapath) ``rtl/lsu/elm_lsu_dc2.sv:200``: ``s.size, s.sgn, s.fp)`` -> ``s.size, 1'b1,
-  s.fp)``. ``rv64i_load_store:management``: killed (MISMATCH at cycle 206, trace slot 53:
-  destination value: core pc 0000000080000312 insn 00044a03 x20=ffffffffffffff88
-  load[0000000080000640]; Spike: pc 000000008).
-- 27 (commit, datapath) ``rtl/commit/elm_rob.sv:505``: ``= fflags_q[slot_idx[k]];`` -> ``=
-  fflags_q[slot_idx[0]];``. not run.
+  !rvc_i[w];``. survived 2026-12-19 (unit:fe_mgmt_rand_1, unit:fe_mgmt_measure); waived (the table
+  gives the reason).
+- 23 (commit, datapath) ``rtl/commit/elm_rob.sv:83``: ``count_t'(idx) + n;`` -> ``count_t'(idx) |
+  n;``. killed 2026-12-21 (rv64i_alu, run again with the co-simulation that replaced the offline
+  comparison): COSIM MISMATCH at cycle 40, trace slot 3: PC: core pc 0000000080000020 insn 00000493;
+  Spike is at pc 0000000080000008.
+- 24 (commit, datapath) ``rtl/commit/elm_csr.sv:680``: ``<= wval[EnvcfgFiom];`` -> ``<=
+  wval[EnvcfgAdue];``. killed 2026-12-21 (sv39_svadu): COSIM MISMATCH at cycle 108761: destination
+  value: core pc 0000000080001294 insn 30a027f3 x15=2000000000000001; Spike x15=2000000000000000.
+- 25 (commit, datapath) ``rtl/commit/elm_csr.sv:537``: ``= wval[59:44];`` -> ``= wval[58:43];``.
+  killed 2026-12-21 (sv39_sfence_asid): COSIM MISMATCH at cycle 135297: CSR 180 after cycle 135297:
+  core 8000200000080004, Spike 8000100000080004.
+- 26 (lsu, datapath) ``rtl/lsu/elm_lsu_dc2.sv:214``: ``s.size, s.sgn, s.fp)`` -> ``s.size, 1'b1,
+  s.fp)``. killed 2026-12-21 (rv64i_load_store, run again with the co-simulation that replaced the
+  offline comparison): COSIM MISMATCH at cycle 209, trace slot 53: destination value: core pc
+  0000000080000312 insn 00044a03 x20=ffffffffffffff88; Spike x20=0000000000000088.
+- 27 (commit, datapath) ``rtl/commit/elm_rob.sv:536``: ``= fflags_q[slot_idx[k]];`` -> ``=
+  fflags_q[slot_idx[0]];``. killed 2026-12-21 (rand_fp_a): COSIM MISMATCH at cycle 693: CSR 001
+  after cycle 693: core 0000000000000000, Spike 0000000000000010.
 - 28 (exec, datapath) ``rtl/exec/elm_branch_unit.sv:38``: ``($signed(rs1_i) < $signed(rs2_i))`` ->
-  ``(rs1_i < rs2_i)``. ``unit:exec_ops_mgmt_1``: killed (Assertion failed in
-  tb_elm_exec_ops_mgmt.u_tb.fail: tb_elm_exec_ops: mismatch).
+  ``(rs1_i < rs2_i)``. killed 2026-12-19 (unit:exec_ops_mgmt_1): tb_elm_exec_ops: mismatch.
 - 29 (frontend, datapath) ``rtl/frontend/elm_fe_predict.sv:106``: ``win2[w] = cand2[w];`` ->
-  ``win2[w] = !cand2[w];``. ``unit:fe_mgmt_rand_1``: survived; ``unit:fe_mgmt_measure``: survived.
-- 30 (dcache, datapath) ``rtl/dcache/elm_dcache_dc2.sv:208``: ``[SetIdxLsb+:SetW];`` ->
-  ``[SetIdxLsb+1+:SetW];``. ``unit:dc_mgmt_rand_1``: killed (MISMATCH: watchdog: no operation
-  retired or drained for 20000 cycles).
+  ``win2[w] = !cand2[w];``. survived 2026-12-19 (unit:fe_mgmt_rand_1, unit:fe_mgmt_measure); waived
+  (the table gives the reason).
+- 30 (dcache, datapath) ``rtl/dcache/elm_dcache_dc2.sv:241``: ``[SetIdxLsb+:SetW];`` ->
+  ``[SetIdxLsb+1+:SetW];``. killed 2026-12-19 (unit:dc_mgmt_rand_1): MISMATCH: watchdog: no
+  operation retired or drained for 20000 cycles.
 
 Sign-off runs
 -------------

@@ -143,8 +143,9 @@ bugs fails its proof.
 
 Coverage (`make coverage COV_CFG=management`, 44 of the 74 Management top-level tests): 92.2 %
 of RTL lines and 89.2 % of branches (target 90 % each); ten cover points have missed bins
-(`doc/known_issues.rst`). Mutants (`make mutants`): 17 of the 30 one-line RTL faults killed, 2
-waived, 11 not run yet. Neither target is part of CI.
+(`doc/known_issues.rst`). Mutants (`make mutants`): 28 of the 30 one-line RTL faults killed and 2
+waived; mutant 11's kill comes from a run by hand with a cycle bound, so `make mutants` itself
+still fails (`doc/known_issues.rst`). Neither target is part of CI.
 
 Timing: `make sta SYN_CFG_ID=1` (per unit the worst path over every path group, and the outputs;
 slow corner, ideal clocks, no wires) on the Management netlist (819,776 cells) of the revision
