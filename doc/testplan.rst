@@ -2372,11 +2372,14 @@ chain of 0 to 15 dependent adds, a ``fence rw, rw`` that waits for the store to 
 younger branches on random bits that take the freed branch mask bit again and mispredict about
 half the time. A FENCE killed by a younger branch never completes, and the retire watchdog fails
 the test. With mutant 13 it failed ("tb: no instruction retired for 20000 cycles (cycle 37796)",
-after 12,385 retired instructions, Management); the unchanged RTL passes it (73,710 cycles,
-every one of its 49,893 retired instructions matching Spike, 158 s in the instrumented model).
-The kill depends on timing: a variant with 1024 rounds (a larger buffer, so other addresses)
-passed with the mutant (358 s) as well as without it (192,094 cycles), so the test shows the
-case on this RTL and seed, not for every timing; no counter shows how often the case occurs.
+after 12,385 retired instructions, Management); the unchanged RTL passes it in the instrumented
+Management model (73,710 cycles, every one of its 49,893 retired instructions matching Spike,
+158 s) and with the runner's own builds (``run_tests.py --top-only --cfg CFG --filter
+fence_branch_reuse``): Management 73,710 cycles, Application 54,102 cycles, co-simulation match
+in both. The kill depends on timing: a variant with 1024 rounds (a larger buffer, so other
+addresses) passed with the mutant (358 s) as well as without it (192,094 cycles), so the test
+shows the case on this RTL and seed, not for every timing; no counter shows how often the case
+occurs.
 
 Per mutant (old text -> new text; the verdict, its date, the tests run and the first failure
 line of the test that killed it):
