@@ -292,24 +292,26 @@ Verification
   by hand with ``+max_cycles=50000`` added. ``fence_branch_reuse``, written for mutant 13,
   kills it only with some timings (a variant with 1024 rounds let it survive); the row names
   ``litmus_mp_fence``, which kills it too.
-- ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc``
-  (each side of an inter-unit path half the period, pass-through paths 250 ps, minimum port
-  delays, clock uncertainty, driving cell and load) and the bus interface with the port masks
-  ``elm_core`` sets. Four units pass (every net routed, no DRC violation, no negative setup or
-  hold slack at the slow and fast corners; setup and hold in ps, slow corner / fast corner):
-  the safety unit (``make pnr-elm_safety``, revision b5089f8: 15,995 cells, setup +16.8 /
-  +114.3, hold +45.8 / +19.2; its CSR reads no longer pass through it, and hold is repaired
-  with 25 ps of margin), decode (``make pnr-elm_decode``, revision 007443b: 5,158 cells, setup
-  +31.1 / +122.1, hold +43.6 / +21.5), the walker port (``make pnr-elm_dcache_ptw``, revision
-  27ab45c: 3,016 cells, setup +16.4 / +116.8, hold +25.2 / +7.5; its worst path is the
-  pass-through ``clean_req_i`` to the last pipe's request valid bit, 183.6 ps of the 200 ps a
-  pass-through has after the clock uncertainty) and the bus interface (``make pnr-elm_biu``,
-  revision 9fa8f76, before the 25 ps hold margin: 14,649 cells, setup +225.4 / +740.0, hold
-  +4.3 / +1.9, the hold figures the reset's removal checks). The revisions are the ones the
-  units' RTL last changed in; the layouts were not run again on the final revision. The other
-  10 units were never laid out: the issue unit (about 171,000 cells) and the commit unit
-  (about 133,000) are far past the size this machine routes (about 60,000 cells in 18 GB), and
-  the front end (81,000 in the whole-core synthesis) is past it too.
+- ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc`` (each
+  side of an inter-unit path half the period, pass-through paths 250 ps, minimum port delays, clock
+  uncertainty, driving cell and load) and the bus interface with the port masks ``elm_core`` sets.
+  Four units pass (every net routed, no DRC violation, no negative setup or hold slack at the slow
+  and fast corners; setup and hold in ps, slow corner / fast corner): the safety unit (``make
+  pnr-elm_safety``, revision b5089f8: 15,995 cells, setup +16.8 / +114.3, hold +45.8 / +19.2; its
+  CSR reads no longer pass through it, and hold is repaired with 25 ps of margin), decode (``make
+  pnr-elm_decode``, revision 007443b: 5,158 cells, setup +31.1 / +122.1, hold +43.6 / +21.5), the
+  walker port (``make pnr-elm_dcache_ptw``, revision 27ab45c: 3,016 cells, setup +16.4 / +116.8,
+  hold +25.2 / +7.5; its worst path is the pass-through ``clean_req_i`` to the last pipe's request
+  valid bit, 183.6 ps of the 200 ps a pass-through has after the clock uncertainty) and the bus
+  interface (``make pnr-elm_biu``, revision 9fa8f76, before the 25 ps hold margin: 14,649 cells,
+  setup +225.4 / +740.0, hold +4.3 / +1.9, the hold figures the reset's removal checks). The
+  revisions are the ones the units' RTL last changed in; the layouts were not run again on the final
+  revision. Rename (``make pnr-elm_rename``, the rename RTL of 08f5c53, 36,030 cells from synthesis)
+  failed setup after clock-tree synthesis by -203.1 ps on its pass-through from the branch update
+  (``br_update_i``) to its ready to decode (``dec_ready_o``); the run was stopped in detailed
+  routing. The other nine units were never laid out: the issue unit (about 171,000 cells) and the
+  commit unit (about 133,000) are far past the size this machine routes (about 60,000 cells in 18
+  GB), and the front end (81,000 in the whole-core synthesis) is past it too.
 - The unit constraints split each inter-unit path half and half, not by per-port figures from
   the whole core's timing: a port whose driving or receiving side needs more than 1,250 ps
   fails in its unit although the whole path may fit. A path through three units (a
