@@ -50,7 +50,7 @@ Port                         Dir  Type                            Function
                                                                   synchronously to ``clk_ref_i``)
 ``csr_req_i``                in   ``csr_req_t``                   access in 0x7C0-0x7FF from the CSR
                                                                   file
-``csr_view_o``               out  ``safe_csr_view_t``             value of each CSR (from registers)
+``csr_view_o``               out  ``safety_csr_t``             value of each CSR (from registers)
 ``arr_err_i``                in   ``err_event_t [NumErrPorts]``   array error events
 ``bus_timeout_i``            in   ``biu_timeout_t``               bus interface timeout event
 ``wb_err_i``                 in   logic                           write-back bus error (one-cycle
@@ -270,7 +270,7 @@ flush the pipeline).
 CSR-file interface
 ~~~~~~~~~~~~~~~~~~
 
-No CSR read passes through the unit: ``csr_view_o`` (``elm_safety_pkg::safe_csr_view_t``, one
+No CSR read passes through the unit: ``csr_view_o`` (``elm_safety_pkg::safety_csr_t``, one
 64-bit word per implemented CSR, index ``addr[3:0]``, 0x7C0-0x7CA) is driven from registers
 only, and the CSR file (``elm_csr``) selects the addressed word on its own read multiplexer.
 A read in the window therefore has no combinational path from ``csr_req_i`` to an output of

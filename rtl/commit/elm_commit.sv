@@ -20,67 +20,68 @@ module elm_commit
   import elm_pkg::*;
   import elm_commit_pkg::*;
   import elm_mmu_pkg::*;
+  import elm_safety_pkg::safety_csr_t;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration
 ) (
     // ---- Clock, reset and static configuration --------------------------------------------------
-    input logic clk_i,  // core clock
-    input logic rst_ni,  // reset, active low, async
-    input xlen_t hart_id_i,  // mhartid
+    input  logic                               clk_i,            // core clock
+    input  logic                               rst_ni,           // reset, active low, async
+    input  xlen_t                              hart_id_i,        // mhartid
     // ---- Dispatch from rename -------------------------------------------------------------------
-    input logic [Cfg.decode_width-1:0] dis_valid_i,  // slot valid (contiguous)
-    input uop_t [Cfg.decode_width-1:0] dis_uops_i,  // renamed micro-ops
-    output rob_idx_t rob_tail_o,  // entry of dispatch slot 0
-    output logic [RobIdxWidth:0] rob_free_o,  // free entries (registered)
+    input  logic        [Cfg.decode_width-1:0] dis_valid_i,      // slot valid (contiguous)
+    input  uop_t        [Cfg.decode_width-1:0] dis_uops_i,       // renamed micro-ops
+    output rob_idx_t                           rob_tail_o,       // entry of dispatch slot 0
+    output logic        [       RobIdxWidth:0] rob_free_o,       // free entries (registered)
     // ---- Completion and branch resolution -------------------------------------------------------
-    input complete_t [Cfg.num_alus-1:0] int_cpl_i,  // ALU, branch, mul, div, CSR
-    input complete_t [Cfg.num_agus-1:0] mem_cpl_i,  // address pipes
-    input fpu_result_t [1:0] fpu_res_i,  // FPU result ports
-    input br_update_t br_update_i,  // branch resolution
+    input  complete_t   [    Cfg.num_alus-1:0] int_cpl_i,        // ALU, branch, mul, div, CSR
+    input  complete_t   [    Cfg.num_agus-1:0] mem_cpl_i,        // address pipes
+    input  fpu_result_t [                 1:0] fpu_res_i,        // FPU result ports
+    input  br_update_t                         br_update_i,      // branch resolution
     // ---- CSR access (ALU 0, instruction at the ROB head) ----------------------------------------
-    input csr_req_t csr_req_i,  // access
-    output csr_rsp_t csr_rsp_o,  // old value, illegal (same cycle)
-    input sfence_ops_t sfence_ops_i,  // SFENCE.VMA rs1, rs2 values
+    input  csr_req_t                           csr_req_i,        // access
+    output csr_rsp_t                           csr_rsp_o,        // old value, illegal (same cycle)
+    input  sfence_ops_t                        sfence_ops_i,     // SFENCE.VMA rs1, rs2 values
     // ---- Safety unit ----------------------------------------------------------------------------
-    output csr_req_t safe_csr_req_o,  // access in 0x7C0-0x7FF
-    input elm_safety_pkg::safe_csr_view_t safe_csr_view_i,  // value of each CSR there
-    input logic hw_err_i,  // take ExcHardwareError at head
-    input xlen_t hw_err_tval_i,  // its mtval
-    output logic hw_err_ack_o,  // that trap decided (one cycle)
-    input logic halt_i,  // safe state: no head event
-    output logic wfi_o,  // a WFI waits at the head
+    output csr_req_t                           safe_csr_req_o,   // access in 0x7C0-0x7FF
+    input  safety_csr_t                        safe_csr_view_i,  // value of each CSR there
+    input  logic                               hw_err_i,         // take ExcHardwareError at head
+    input  xlen_t                              hw_err_tval_i,    // its mtval
+    output logic                               hw_err_ack_o,     // that trap decided (one cycle)
+    input  logic                               halt_i,           // safe state: no head event
+    output logic                               wfi_o,            // a WFI waits at the head
     // ---- Retirement -----------------------------------------------------------------------------
-    output retire_map_t [Cfg.retire_width-1:0] retire_o,  // mappings to rename
-    output commit_lsu_t lsu_o,  // loads/store retired, head
-    input logic sq_drained_i,  // committed stores all written
-    output logic dc_clean_o,  // FENCE.I waits: clean D-cache
-    input logic dev_start_i,  // device access accepted
+    output retire_map_t [Cfg.retire_width-1:0] retire_o,         // mappings to rename
+    output commit_lsu_t                        lsu_o,            // loads/store retired, head
+    input  logic                               sq_drained_i,     // committed stores all written
+    output logic                               dc_clean_o,       // FENCE.I waits: clean D-cache
+    input  logic                               dev_start_i,      // device access accepted
     // ---- Flush and redirect ---------------------------------------------------------------------
-    output logic flush_o,  // drop every in-flight micro-op
-    output redirect_t redirect_o,  // fetch target, with flush_o
-    output logic ic_invalidate_o,  // FENCE.I: invalidate I-cache
-    output logic head_valid_o,  // ROB not empty (registered)
-    output bp_meta_t head_bp_meta_o,  // predictor state of its head
+    output logic                               flush_o,          // drop every in-flight micro-op
+    output redirect_t                          redirect_o,       // fetch target, with flush_o
+    output logic                               ic_invalidate_o,  // FENCE.I: invalidate I-cache
+    output logic                               head_valid_o,     // ROB not empty (registered)
+    output bp_meta_t                           head_bp_meta_o,   // predictor state of its head
     // ---- Address translation (MMU) --------------------------------------------------------------
-    output mmu_ctrl_t mmu_ctrl_o,  // privilege, satp, mstatus, PMP
-    output logic mmu_flush_o,  // flush that may change context
-    output sfence_req_t sfence_o,  // SFENCE.VMA retired
+    output mmu_ctrl_t                          mmu_ctrl_o,       // privilege, satp, mstatus, PMP
+    output logic                               mmu_flush_o,      // flush that may change context
+    output sfence_req_t                        sfence_o,         // SFENCE.VMA retired
     // ---- FP state -------------------------------------------------------------------------------
-    output rm_e frm_o,  // dynamic rounding mode
-    output logic fp_enabled_o,  // mstatus.FS != Off
+    output rm_e                                frm_o,            // dynamic rounding mode
+    output logic                               fp_enabled_o,     // mstatus.FS != Off
     // ---- Interrupts and time --------------------------------------------------------------------
-    input logic irq_m_ext_i,  // machine external (level)
-    input logic irq_m_timer_i,  // machine timer (level)
-    input logic irq_m_soft_i,  // machine software (level)
-    input logic irq_s_ext_i,  // supervisor external (level)
-    input logic irq_s_timer_i,  // supervisor timer (level)
-    input logic irq_s_soft_i,  // supervisor software (level)
-    input logic bus_err_irq_i,  // write-back bus error (pulse)
-    input xlen_t time_i,  // platform time
+    input  logic                               irq_m_ext_i,      // machine external (level)
+    input  logic                               irq_m_timer_i,    // machine timer (level)
+    input  logic                               irq_m_soft_i,     // machine software (level)
+    input  logic                               irq_s_ext_i,      // supervisor external (level)
+    input  logic                               irq_s_timer_i,    // supervisor timer (level)
+    input  logic                               irq_s_soft_i,     // supervisor software (level)
+    input  logic                               bus_err_irq_i,    // write-back bus error (pulse)
+    input  xlen_t                              time_i,           // platform time
     // ---- Performance monitoring -----------------------------------------------------------------
-    input logic [NumHpmExtEvents-1:0] hpm_event_i,  // event pulses (hpm_event_e)
+    input  logic        [ NumHpmExtEvents-1:0] hpm_event_i,      // event pulses (hpm_event_e)
     // ---- Retire trace ---------------------------------------------------------------------------
-    output trace_t [Cfg.retire_width-1:0] trace_o  // one per retire slot
+    output trace_t      [Cfg.retire_width-1:0] trace_o           // one per retire slot
 );
 
   // ---------------------------------------------------------------------------------------------

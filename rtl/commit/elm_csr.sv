@@ -35,7 +35,7 @@ module elm_csr
     output csr_rsp_t csr_rsp_o,  // old value and illegal
     // ---- Custom CSR window 0x7C0-0x7FF (safety unit) --------------------------------------------
     output csr_req_t safe_req_o,  // the access, valid once allowed to take effect
-    input elm_safety_pkg::safe_csr_view_t safe_view_i,  // value of each CSR (registers)
+    input elm_safety_pkg::safety_csr_t safe_view_i,  // value of each CSR (registers)
     // ---- Retirement -----------------------------------------------------------------------------
     input logic [$clog2(Cfg.retire_width+1)-1:0] retire_cnt_i,  // instructions retired
     input fflags_t fflags_i,  // flags of retiring FP ops

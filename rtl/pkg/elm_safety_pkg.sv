@@ -115,7 +115,7 @@ package elm_safety_pkg;
   // CSR file selects the addressed word itself, so no CSR read passes through the safety unit.
   localparam int unsigned NumSafeCsrs = 11;  // 0x7C0-0x7CA
   localparam logic [15:0] SafeCsrReadOnly = 16'h0019;  // bit k: 0x7C0 + k is read-only
-  typedef elm_pkg::xlen_t [NumSafeCsrs-1:0] safe_csr_view_t;
+  typedef elm_pkg::xlen_t [NumSafeCsrs-1:0] safety_csr_t;
 
   // An access in the range is illegal at an unimplemented address and as a write of a read-only
   // CSR (msafestat, msafeinfo, msafeaddr).

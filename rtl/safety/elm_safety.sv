@@ -28,7 +28,7 @@ module elm_safety
     input logic rst_ref_ni,  // reference reset, active low, asynchronous
     // ---- CSR access (forwarded by the CSR file) -----------------------------------------------
     input csr_req_t csr_req_i,  // access in 0x7C0-0x7FF
-    output safe_csr_view_t csr_view_o,  // value of each CSR, selected by the CSR file
+    output safety_csr_t csr_view_o,  // value of each CSR, selected by the CSR file
     // ---- Error events -------------------------------------------------------------------------
     input err_event_t [NumErrPorts-1:0] arr_err_i,  // protected-array check results
     input elm_biu_pkg::biu_timeout_t bus_timeout_i,  // bus response timeout event

@@ -21,7 +21,7 @@ module elm_safety_csr
     input logic rst_ni,  // asynchronous reset, active low
     // ---- CSR access ---------------------------------------------------------------------------
     input csr_req_t csr_req_i,  // forwarded access in 0x7C0-0x7FF
-    output safe_csr_view_t csr_view_o,  // value of each CSR (registers only)
+    output safety_csr_t csr_view_o,  // value of each CSR (registers only)
     // ---- State shown in the CSRs --------------------------------------------------------------
     input err_record_t [NumRecords-1:0] rec_i,  // the records
     input safe_status_t status_i,  // status flags (msafestat[17:8])
@@ -81,7 +81,7 @@ module elm_safety_csr
   logic           [               11:0] addr;
   logic                                 illegal;
   elm_pkg::xlen_t                       rdata;  // old value of the addressed CSR
-  safe_csr_view_t                       view;  // value of each CSR
+  safety_csr_t                          view;  // value of each CSR
   err_record_t                          sel_rec;  // selected record, zero when invalid
   elm_pkg::xlen_t                       info;
   elm_pkg::xlen_t                       inj_rd;

@@ -265,7 +265,7 @@ module elm_core
   logic bus_quiesce;
   logic [15:0] bus_timeout;
   csr_req_t safe_csr_req;
-  elm_safety_pkg::safe_csr_view_t safe_csr_view;
+  elm_safety_pkg::safety_csr_t safe_csr_view;
   logic hw_err_valid;
   xlen_t hw_err_tval;
   logic hw_err_ack;

@@ -87,9 +87,9 @@ module tb_elm_safety #(
 
   // The CSR file's side of the window, as elm_csr does it: the addressed value from the unit's
   // view, illegal from the window's address map, valid only for a legal access.
-  safe_csr_view_t csr_view;
-  csr_req_t       dut_csr_req;
-  logic           csr_illegal;
+  safety_csr_t csr_view;
+  csr_req_t    dut_csr_req;
+  logic        csr_illegal;
   assign csr_illegal = safe_csr_illegal(tb_if.csr_req.addr, tb_if.csr_req.write);
   assign tb_if.csr_rsp.illegal = csr_illegal;
   assign tb_if.csr_rsp.rdata = csr_illegal ? '0 : csr_view[tb_if.csr_req.addr[3:0]];

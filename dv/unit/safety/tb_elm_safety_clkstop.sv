@@ -118,9 +118,9 @@ module tb_elm_safety_clkstop #(
   assign bus_timeout_ev = '0;
 
   // The CSR file's side of the window, as elm_csr does it.
-  safe_csr_view_t csr_view;
-  csr_req_t       dut_csr_req;
-  logic           csr_illegal;
+  safety_csr_t csr_view;
+  csr_req_t    dut_csr_req;
+  logic        csr_illegal;
   assign csr_illegal = safe_csr_illegal(csr_req.addr, csr_req.write);
   assign csr_rsp.illegal = csr_illegal;
   assign csr_rsp.rdata = csr_illegal ? '0 : csr_view[csr_req.addr[3:0]];
