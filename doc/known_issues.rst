@@ -568,14 +568,14 @@ Targets not met or not measured
 
 Figures from ``make test`` in the Application configuration unless named.
 
-- Streaming loads against a 30-cycle memory (``bench_stream``): 6.163 bytes per cycle (target
-  at least 12; 6.653 before the stream prefetcher was kept inside the page of the load that
-  trained it, so that it restarts at each 4 KiB page; 6.678 before the registered replay
-  candidates). The two address pipes deliver at
-  most two load results per cycle and a load that misses uses one on its first pass and one on
-  its replay, which bounds the figure near
-  7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks"); the refill delivery
-  that would lift it needs a load-result port of its own (Features not built yet).
+- Streaming loads against a 30-cycle memory (``bench_stream``): 6.208 bytes per cycle (target at
+  least 12; 6.163 before the bus interface's registered grants, 6.653 before the stream prefetcher
+  was kept inside the page of the load that trained it, so that it restarts at each 4 KiB page;
+  6.678 before the registered replay candidates). The two address pipes deliver at most two load
+  results per cycle and a load that misses uses one on its first pass and one on its replay, which
+  bounds the figure near 7.5 (``doc/units/lsu.rst``, "Issue slots of the two memory benchmarks");
+  the refill delivery that would lift it needs a load-result port of its own (Features not built
+  yet).
 - Timing at 400 MHz (slow corner, ideal clocks, no wires, reset ports excluded;
   ``doc/architecture.rst``, "Measured timing"), measured on the revision with the LSU, D-cache,
   safety-unit and CSR mends and not on the later changes: ``make sta SYN_CFG_ID=1`` (Management,
@@ -590,16 +590,17 @@ Figures from ``make test`` in the Application configuration unless named.
   These paths need restructuring (registered head checks, a branch kill that does not ripple through
   dispatch's readiness), not tuning; not built. No revision has been timed with wires but the
   laid-out units above.
-- CI run time: ``.ci/run`` aims at ten minutes and is not yet timed with the present runner. A run
-  on a fresh clone on this machine (8 cores, with one other Verilator build beside it for part of
-  the time) took 36 minutes for its 442 tests with the runner before its build schedule; about 6,900
-  worker-seconds of it were tests waiting for unit bench builds that ran inside other tests, and the
-  Application issue bench alone compiled for 1,480 s. The runner now builds every simulator as a
-  task of its own ahead of the tests, compiles the C++ at ``-O1`` (that bench: 121 s) and orders a
-  fresh clone longest first by the committed ``dv/tests/durations.json`` (``doc/testplan.rst``, "CI
-  run time"). The top-level tests need about 7,400 CPU seconds of simulation (15 minutes of eight
-  cores at ``-Os``), so ten minutes is out of reach on eight cores with the present list; no run on
-  an otherwise idle machine was timed.
+- CI run time: ``.ci/run`` aims at ten minutes. With the present runner a run on a fresh clone
+  with an empty HOME on this machine (8 cores, with a whole-core synthesis beside it) took 35
+  minutes 48 seconds for its 464 tests (463 passed, 1 known failure); the run before the
+  runner's build schedule took 36 minutes for 442 tests, about 6,900 worker-seconds of it tests
+  waiting for unit bench builds that ran inside other tests, and the Application issue bench
+  alone compiled for 1,480 s. The runner now builds every simulator as a task of its own ahead
+  of the tests, compiles the C++ at ``-O1`` (that bench: 121 s) and orders a fresh clone longest
+  first by the committed ``dv/tests/durations.json`` (``doc/testplan.rst``, "CI run time"). The
+  top-level tests need about 7,400 CPU seconds of simulation (15 minutes of eight cores at
+  ``-Os``), so ten minutes is out of reach on eight cores with the present list; no run on an
+  otherwise idle machine was timed.
 
 - Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
   (Management, the command in ``doc/architecture.rst``, "Storage"): ``elm_icache`` 43,908

@@ -115,9 +115,9 @@ failure the last two lines are `reason: ...` (the first mismatch, assertion or w
 CI (`bash .ci/run`) runs `make setup`, `make lint`, `make elab` and `make test`, that is the
 unit tests and `dv/tests/top.list`; the long tests of `dv/tests/nightly.list` run only with
 `make nightly`. CI aims at ten minutes and does not meet it here: on this 8-core machine a run
-on a fresh clone took 36 minutes with the runner before its present build schedule (not yet
-timed with it), and the top-level tests alone need about 7,400 CPU seconds of simulation
-(`doc/testplan.rst`, "CI run time"). A known failure (`dv/tests/known_fail.list`) is listed with
+on a fresh clone with an empty HOME took 35 minutes 48 seconds for its 464 tests (with a
+synthesis run beside it), and the top-level tests alone need about 7,400 CPU seconds of
+simulation (`doc/testplan.rst`, "CI run time"). A known failure (`dv/tests/known_fail.list`) is listed with
 its figure and a band: it counts as known only while its first failure reason matches the listed
 pattern and the figure stays inside the band; a figure outside the band (better or worse),
 another reason or a pass counts as failed.
@@ -129,13 +129,13 @@ specification's targets (`doc/known_issues.rst` lists the misses):
 
 | Figure | Measured | Target |
 |---|---|---|
-| load-to-use (`bench_load_use`) | 2.992 cycles | 3 cycles |
+| load-to-use (`bench_load_use`) | 2.995 cycles | 3 cycles |
 | branch resolution to correct-path rename (`bench_branch`) | 8 cycles | at most 8 |
-| IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 1.908 | at least 1.6 |
+| IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 1.989 | at least 1.6 |
 | DAXPY, double, unrolled four times (`bench_daxpy`) | 1.792 cycles per element | at most 2.0 |
-| streaming loads, 30-cycle memory (`bench_stream`) | 6.163 bytes per cycle | at least 12 (missed) |
-| dependent ALU operations (`bench_alu_chain`) | 1.044 cycles | 1 cycle (limit 1.1) |
-| FMA to dependent FMA (`bench_fma_chain`) | 3.974 cycles | 4 cycles (limit 4.1) |
+| streaming loads, 30-cycle memory (`bench_stream`) | 6.208 bytes per cycle | at least 12 (missed) |
+| dependent ALU operations (`bench_alu_chain`) | 1.036 cycles | 1 cycle (limit 1.1) |
+| FMA to dependent FMA (`bench_fma_chain`) | 3.958 cycles | 4 cycles (limit 4.1) |
 
 `make test` runs every program and random stream on both configurations in lock step with
 Spike (co-simulation over DPI-C) and against Spike's commit log, with memory scoreboards and
