@@ -154,19 +154,11 @@ safety          +509    +454    SQ head pointer to the register-file injection s
 outputs         +1169   +1175   ROB trace bank register to ``trace_o``
 ==============  ======  ======  ====================================================
 
-The issue unit misses 2.5 ns by 41 ps, and ``make sta`` fails: the path starts at the SQ head
-pointer's compare in the head sequencer (the AMO window request); the D-cache's DC2 outcome
-of a load (hit or not), which reaches the issue unit as the load cancel 1,603 ps after the clock
-edge, went on through the busy-table read, the dispatch routing and the allocation
-multiplexers (22 cells, 927 ps) into the FP queue's source-ready state; the next endpoints are
-the other queues' sources (-7 ps, -6 ps) and the memory queue's select into its RF stage
-(+19 ps). The LSU's worst path ends in the LQ's ordering marks: the invalidation valid of the
-D-cache's snoop, which depends on the DC2 stage, reaches the LQ at 1,596 ps and passed the
-classification, the age search and the mark merge (16 cells, 694 ps). This revision feeds both
-late signals into the last cells in front of the state flops (``doc/units/issue.rst``, "Timing
-of the cancel"; ``doc/units/lsu.rst``, "Load-load ordering on line invalidations"); what was
-measured for it is in ``doc/testplan.rst``, "Sign-off runs".
-
+The issue unit misses 2.5 ns by 41 ps, and ``make sta`` fails. The path runs through five
+units in one cycle: the SQ head pointer's compare in the head sequencer, the D-cache's port
+select and DC2 outcome, the walker port's response select, the LSU's DC2 load outcome (the
+speculative wakeup's cancel), the integer busy table's next state and dispatch's read of it,
+into the FP queue's source-ready state.
 ``make sta SYN_CFG_ID=0`` on the Application netlist of the same revision (``make synth
 SYN_CFG_ID=0``, 2,181,069 cells, 1 h 50 min of synthesis) fails in four units; worst slack at
 400 MHz in picoseconds:

@@ -3592,94 +3592,6 @@ the synthesized netlist of each revision: none on 2e6d8ff; paths to 8 output bit
 (``make`` of the flow's synthesis step for the unit in a scratch copy), the worst ending at
 ``port_rsp_o[136]`` with -486.5 ps against the 250 ps bound before placement.
 
-``make sta SYN_CFG_ID=1`` on the Management netlist of revision 08f5c53 (a ``make synth
-SYN_CFG_ID=1`` run outside this repository's build folder, 821,811 cells, timed through
-``STA_RESULTS`` with the ``syn/sta.tcl`` and ``syn/elm_core.sdc`` of this revision): exit 2, the
-issue unit -40.5 ps, every other unit and the outputs positive (``doc/architecture.rst``,
-"Measured timing"). One-off OpenROAD queries on the same netlist (scripts outside the
-repository): the issue unit's endpoints in slack order are the FP, memory and integer queues'
-source states (-40.5, -6.8, -5.9 ps), the memory queue's RF-stage payload, dependence, issued
-bits, index and valid (+19.3 to +82.8 ps), then the register files' flops (+146.4 ps), the
-register-file error record (+196.1 ps) and the free counts (+271.7 ps and more). Latest
-arrivals at the issue unit's inputs: the load cancel 1,602.7 ps, the load wakeup 1,051.4 ps,
-the FPU wakeups 1,014.4 ps, the multiplier/divider wakeup 966.9 ps, the early FMA wakeup
-826.5 ps, dispatch valid 815.4 ps, flush 455.2 ps, branch update 357.7 ps. The LQ's ordering
-marks: worst +173.9 ps, through the invalidation valid of the D-cache's snoop (1,596.2 ps at
-the LQ; the line's bits 120 to 147 ps); through the LSU's DC2 hit bit (1,329.9 ps at the LQ)
-+845.7 ps.
-
-The issue unit's load cancel and the LQ's marks as restructured in this revision
-(``doc/units/issue.rst``, "Timing of the cancel"; ``doc/units/lsu.rst``, "Load-load ordering on
-line invalidations") have not been synthesized with the whole core. Measured instead:
-out-of-context synthesis of ``elm_issue`` and ``elm_lsu_lq`` (Management, the flow of ``make
-pnr``'s ``syn/pnr.mk`` up to synthesis, with ``SYNTH_HIERARCHICAL=1`` as ``make synth``), of
-this revision and of 08f5c53, timed by a one-off OpenROAD script (slow corner, ideal clocks,
-no wires) with every input at the clock edge except the late ones, which arrive as in the
-08f5c53 whole-core netlist above. That is not the whole core's constraint: other inputs arrive
-later in the core. The same script on the 08f5c53 units reproduces the whole-core figures
-(cancel to the FP queue's sources -40.1 ps against -40.5 ps, invalidation valid to the marks
-+173.4 ps against +173.9 ps), so the composed figures below stand for the core to within a
-few picoseconds where the path is the same:
-
-==========================================  ============  ============
-Path (Management, out of context)           08f5c53       this revision
-==========================================  ============  ============
-cancel to the FP queue's sources            -40.1 ps      +415.2 ps
-cancel to the integer / memory queues'      -39.6 /       +460.7 /
-sources                                     -39.7 ps      +473.1 ps
-cancel to the memory queue's RF stage       +21.3 ps      +273.5 ps
-cancel to the free counts                   +216.4 ps     +299.3 ps
-snoop invalidation valid to the LQ marks    +173.4 ps     +752.9 ps
-DC2 hit bit to the LQ marks                 +769.0 ps     +764.4 ps
-integer select, wakeup, busy-table read,    +605.3 ps     +374.7 ps
-dispatch to the FP queue's sources
-(register to register)
-==========================================  ============  ============
-
-From the cancel port the FP queue's sources are 10 cells (471 ps) deep and the memory queue's
-RF-stage payload 13 cells (566 ps); the synthesis does not keep the case multiplexer last (it
-is not told the arrival times). The cost is on the select-time wakeup path: the busy-table
-read, the dispatch routing and the allocation now carry the cancel cases, and every input that
-reaches the sources through a wakeup or the select is 183 to 204 ps slower to the FP queue's
-sources (load, FPU and multiplier/divider wakeups, branch update, divider and completion-buffer
-stalls). With the arrivals above the load wakeup then has about +379 ps, the FPU wakeups
-+405 ps, the multiplier/divider wakeup +434 ps and the branch update about +36 ps (out of
-context 393.6 ps after the edge minus 357.7 ps); the arrivals of the divider and completion
-stalls were not measured (out of context they have 532.0 and 525.6 ps). Cells: ``elm_issue``
-184,053 against 170,873; ``elm_lsu_lq`` 10,376 against 10,530.
-
-Equivalence with 08f5c53 (Yosys ``equiv_make``, ``equiv_simple``, ``equiv_induct``, on copies of
-both trees with scratch wrappers that pick the cancel case of the new queue's allocation inputs
-and of the new dispatch outputs, the cancel of a pipe the configuration does not have held at
-zero; not part of ``make formal``): Management: the integer queue (6,685 ``$equiv`` cells), the
-FP queue (2,613) and the dispatch with both busy tables (2,936) proven; the memory queue (3,755)
-proven with the temporary of the age matrix's oldest select left unmatched (its value is that of
-the last request vector, and the new queue has one vector per cancel case). The busy table and
-the source cell before and after their generate loops (the form that fits the elaborators'
-unroll limit): proven (Application integer table 6,590 cells, Management FP table 1,680,
-Application integer sources 2,352, Management FP sources 1,152). In the Application
-configuration the memory and integer queues did not finish within 30 minutes each and were
-stopped, and the FP queue and the dispatch were not run; the whole ``elm_issue`` in one proof
-did not finish (stopped after an hour at 4.6 GB). The LQ (``elm_lsu_lq``, whole module, its
-ports unchanged) is not proven: with its internal signals matched by name, only those whose
-definition changed (the classes and the DC2 load terms, which no longer carry the invalidation
-valid) stayed unproven, which makes that run unsound, and with only ports and registers matched
-the Management proof did not finish within 15 minutes; its marks rest on the top-level tests
-above.
-
-Tests on this revision: the commands of ``make lint`` (Verilator -Wall and slang on both
-configurations, Verible's format check on the changed files) and ``make elab`` (both
-configurations, run before an unused-signal sink was added to ``elm_busy_table``) pass; the
-issue unit bench (6 tests, both configurations) passes; top-level,
-Management: ``rand_alu_mem_a``, ``rand_alu_mem_b``, ``rand_fp_a``, ``rand_fp_b``,
-``rand_big_a``, ``rand_branchy``, ``rand_fence_a``, ``fp_loadstore``, ``snoop_random``,
-``snoop_load_order``, ``snoop_load_same``, ``race_snoop_refill``, ``race_snoop_refill_agent``,
-``litmus_mp_fence``, ``sv39_svadu``, ``dev_read_once``, ``bench_load_use`` pass (17);
-Application: ``bench_load_use`` (2.992 cycles), ``bench_daxpy`` (1.792 cycles per element),
-``race_snoop_refill``, ``race_snoop_refill_agent``, ``snoop_load_order``, ``snoop_load_same``,
-``rand_fp_a``, ``rand_alu_mem_a``, ``litmus_mp_fence``, ``fp_arith`` pass (10). The rest of
-``make test`` was not run.
-
 Not built yet
 -------------
 

@@ -20,15 +20,14 @@ elm_issue           top: wakeup buses, queues, register read and issue registers
 elm_issue_dispatch  squash of dispatch slots, busy-table reads, same-group dependences,
                     routing into allocation slots, integer port assignment
 elm_issue_pkg       internal types: speculative wakeup bus, operand state and its next-state
-                    function per cancel case (shared by the busy tables and every queue
-                    operand)
+                    function (shared by the busy tables and every queue operand)
 elm_busy_table      one per register file: ready bit and load-dependence bits per register
 elm_iq_age          integer and FP queues: free-vector allocation, select per class; payload
                     type as a parameter (``int_payload_t``, ``fp_payload_t``)
 elm_iq_mem          memory queue: free-vector allocation, oldest-ready select with barriers
                     (FENCE, ROB-head operations), two per cycle; ``mem_payload_t``
 elm_iq_src          every queue: source tags, register files and operand state, their wakeup
-                    and cancel (``src_next_hit``), per entry all-ready and load dependence
+                    and cancel (``src_next``), per entry all-ready and load dependence
 elm_iq_head_flag    every queue: registered at-head flag per entry, loaded from commit's
                     next-cycle head (payload type as a parameter)
 elm_iq_age_order    every queue: allocation order in the common ``elm_age_matrix``
@@ -89,7 +88,7 @@ Select timing (IS, 2.5 ns; planning figures, not measured): source ready flops a
 enables -> requests (0.15 ns) -> first age-matrix pass (one AND-OR over 24 bits, 0.25 ns) and,
 in parallel, the ALU 0 priority pass -> mask of ``g0s`` and second pass for ALU 1 (0.3 ns) ->
 one-hot mux of ``pdst`` and dependence bits (0.3 ns) -> 7-bit tag compare in every source of
-every entry, with the fan-out of 48 sources (0.45 ns) -> ``src_next_hit`` and ready flop setup
+every entry, with the fan-out of 48 sources (0.45 ns) -> ``src_next`` and ready flop setup
 (0.2 ns): about 1.7 ns. The payload mux runs in parallel into the RF-stage register.
 
 at_head micro-ops
@@ -212,45 +211,6 @@ No livelock: a cancelled micro-op does not retry by itself; it waits for a new b
 its tag, i.e. for the LSU to replay the load when the data can arrive, which the LSU
 guarantees (a replay after a refill hits).
 
-Timing of the cancel
-  ``ld_cancel_i`` is the D-cache's DC2 outcome of the load (hit or not), decided late in the
-  cycle: in the Management netlist of revision 08f5c53 (``make sta SYN_CFG_ID=1``) it reaches
-  the issue unit 1,603 ps after the clock edge, after the SECDED decoder, the D-cache's
-  response and the LSU's DC2 stage. So the cancel enters every endpoint last. Each operand
-  state (``src_state_t``) is computed for every value the cancel vector can take, a *cancel
-  case* (case m: the pipes of the set bits of m cancel; 2 cases with one address pipe, 4 with
-  two), from the registered state, the tags and the wakeup buses only (``src_next_cases``: the
-  tag compares once, the cancel rule of ``src_next_hit`` per case). The cases travel as
-  ``src_cases_t`` through the busy-table read multiplexers, the dispatch routing and the
-  queues' allocation multiplexers, and the cancel picks one case in front of each state flop
-  (``src_pick``): one 2:1 multiplexer level per address pipe. The memory queue, whose
-  requests leave out an entry resting on a load cancelled now, makes its oldest and
-  second-oldest select for every cancel case (``elm_iq_age_order`` with one request vector per
-  case) and the cancel picks the case's one-hot select, before the payload multiplexer into the
-  RF-stage register. The cycle of wakeup, cancel and replay is unchanged: the picked case is
-  the state the single computation gave before.
-
-  Planned depth from the cancel port (slow corner, about 43 ps per cell: the mean over the 57
-  cells of the measured worst issue-unit path of 08f5c53, ideal wires): operand states: the
-  fan-out tree of one cancel bit to every operand flop (Management: 144 operand states, about
-  three buffer levels; Application: 400, about four) and one multiplexer level per pipe: 4
-  cells, about 170 ps (Management), 6 cells, about 260 ps (Application), against 22 cells
-  (927 ps) from the cancel to the FP queue's sources through the busy-table read, the
-  dispatch routing and the allocation multiplexers before. Memory queue: case multiplexer (1 to
-  2 cells), the fan-out of the one-hot select over the payload (3 buffer levels) and the
-  AND-OR payload multiplexer (3 cells): about 8 cells, 350 ps. The selected micro-op's kill in
-  IS (``sel_kill``) and in RF (``rf_cancel``) stay an AND of the registered dependence with the
-  cancel. The whole core has not been synthesized with this structure. Measured out of context
-  (``doc/testplan.rst``, "Sign-off runs", with the cancel arriving as in the whole core of
-  08f5c53): the sources 10 cells (471 ps) deep from the cancel, +415 ps, the memory queue's RF
-  stage 13 cells (566 ps), +274 ps: the synthesis, which does not know the arrival times, does
-  not keep the case multiplexer last. The price is on the select-time wakeup path (select,
-  wakeup, busy-table read, dispatch routing, allocation: now with the cases), about 200 ps
-  longer than before; with the whole core's arrivals of 08f5c53 its tightest input, the branch
-  update, keeps about +36 ps, the load, FPU and multiplier/divider wakeups about +380 to
-  +430 ps. The registered wakeup buses for dispatch (see Dispatch and the busy tables, not
-  built) would remove that path.
-
 Memory queue (elm_iq_mem)
 -------------------------
 
@@ -300,9 +260,7 @@ example) reaches the queue only as ``agu_ready`` low in the select cycle.
 
 Stage budget at 2.5 ns (select cycle): ready (source bits, barrier AND-OR over the age row,
 about 0.4 ns), first select (AND-OR over 24 bits, about 0.4 ns), second select (0.4 ns),
-one-hot to payload mux (about 0.5 ns) into the RF-stage register: about 1.7 ns. The selects
-are made for every cancel case from registered state (see Timing of the cancel); the load
-cancel picks the case after them.
+one-hot to payload mux (about 0.5 ns) into the RF-stage register: about 1.7 ns.
 
 Register files
 --------------

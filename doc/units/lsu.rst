@@ -762,36 +762,25 @@ Load-load ordering on line invalidations
 that read it (done; in DC1 this cycle with a lookup of the line, whose tag compare sees the line
 still valid and whose DC2 returns the old data; in DC2 this cycle with ``DcHit``; a crossing
 load counts as reading any line) and those that may read it later (not done, with an unknown
-address or the same line). A load in DC1 is in both classes; a load in DC2 without ``DcHit`` got
-no data from the line and may read it later. Every waiting load that is older than a load that
-read the line is marked for refetch: a suffix OR over the entries in age order (vectors rotated
-by the head). The D-cache's answer to a DC2 load comes late in its cycle (after the SECDED
-decoder and the event grants), so the search leaves the DC2 loads out and applies their two
-cases after it, from flop masks of the entries older than each DC2 load, once for every
-combination of the DC2 hit bits (2 with one address pipe, 4 with two); the ``DcHit`` bits pick
-the combination in front of the mark registers. The invalidation valid from the D-cache's snoop
-comes late too (it depends on the D-cache's DC2 stage: 1,596 ps after the clock edge in the
-Management netlist of revision 08f5c53, the ``DcHit`` bit 1,330 ps), so the classification and
-the search take the line (from registers, 0.12 to 0.15 ns) and not the valid, and the valid
-gates their outcome in the AND-OR in front of the mark registers. The DC1 loads' line compare
-takes the DC1 physical address (about 0.5 ns after the edge). Planned depth at the slow corner
-(about 43 ps per cell, the mean of a measured path of 08f5c53, ideal wires): from the
-invalidation valid, its fan-out to the entries (one buffer level with 8 entries, two with 32)
-and the AND-OR: 2 to 3 cells, about 130 ps, against 16 cells (694 ps) through the
-classification, the age search and the mark merge before; from a ``DcHit`` bit, the combination
-multiplexer (one level per address pipe) and the AND-OR: 2 to 3 cells. Measured out of context
-with the arrivals of the whole core of 08f5c53 (``doc/testplan.rst``, "Sign-off runs"): +752.9
-ps from the invalidation valid (+173.4 ps before), +764.4 ps from a ``DcHit`` bit; the whole
-core has not been synthesized with this structure. The mark makes the older load's completion
-flush and refetch from that load, so the younger load, which may hold the old data, executes
-again after the older one. Marking the older load instead of the younger one needs no completion
-slot and cannot race the younger load's retirement, which cannot happen before the older load
-completes. ``ev_snoop_o`` pulses in each cycle that marked a load (for the test report). Device
-loads are not searched and never marked: a mark that a load took before its first pass found it
-to be a device access (its address unknown, it counted as one that may read any line) is cleared
-then, since a device load is performed once, at the ROB head, when every older load has its
-data. A load parked on a micro-TLB miss, or woken from it and not yet translated again, counts
-as one with an unknown address (it may read any line once translated).
+address or the same line). A load in DC1 is in both classes; a load in DC2 without ``DcHit``
+got no data from the line and may read it later. Every waiting load that is older than a load
+that read the line is marked for refetch: a suffix OR over the entries in age order (vectors
+rotated by the head). The D-cache's answer to a DC2 load comes late in its cycle (after the
+SECDED decoder and the event grants), so the search leaves the DC2 loads out and applies their
+two cases after it, from flop masks of the entries older than each DC2 load: the ``DcHit``
+bits pass one AND-OR level into the mark registers. The DC1 loads' line compare takes the DC1
+physical address (about 0.5 ns after the edge), earlier than the invalidation valid from the
+snoop's ordering point that the search already waits for. The mark makes the older load's
+completion flush and refetch from that load, so the younger load, which may hold the old
+data, executes again after the older one. Marking the older load instead of the younger one
+needs no completion slot and cannot race the younger load's retirement, which cannot happen
+before the older load completes. ``ev_snoop_o`` pulses in each cycle that marked a load (for
+the test report). Device loads are not searched and never marked: a mark that a load took
+before its first pass found it to be a device access (its address unknown, it counted as one
+that may read any line) is cleared then, since a device load is performed once, at the ROB
+head, when every older load has its data. A load parked on a micro-TLB miss, or woken from it
+and not yet translated again, counts as one with an unknown address (it may read any line once
+translated).
 
 The line of a walker A/D compare-and-set is searched in the same way. A hardware A/D update is
 a write by this hart, and a load later in program order than the access whose walk makes it

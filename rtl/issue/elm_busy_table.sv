@@ -2,12 +2,9 @@
 //
 // Function: a register allocated by dispatch (alloc_*) becomes busy; a wakeup on any bus makes
 //   it ready with the producer's load dependence; a cancel of that dependence makes it busy
-//   again (elm_issue_pkg::src_next_cases). rd_state_o returns the next state of the read
-//   register, i.e. the registered state combined with this cycle's wakeups, but not with this
-//   cycle's allocations (dispatch checks dependences inside its own group), for every cancel
-//   case (elm_issue_pkg::src_cases_t): the late load cancel picks the case only in front of the
-//   state flops, here and in the queue that takes the read. So no path runs from the cancel
-//   through the read multiplexers and the dispatch routing.
+//   again (elm_issue_pkg::src_next). rd_state_o returns the next state of the read register,
+//   i.e. the registered state combined with this cycle's wakeups and cancels but not with this
+//   cycle's allocations (dispatch checks dependences inside its own group).
 //   With ZeroReg, register 0 is the constant zero: always ready, never allocated.
 //   flush_i makes every register ready: afterwards only architectural mappings are live.
 // Latency: allocations and wakeups update the state at the next clock edge; reads are
@@ -20,8 +17,7 @@ module elm_busy_table
     parameter int unsigned NumAlloc = 4,     // allocation ports (dispatch slots)
     parameter int unsigned NumRd    = 12,    // read ports
     parameter bit          FpFile   = 1'b0,  // wakeups with this fp bit belong to this file
-    parameter bit          ZeroReg  = 1'b1,  // register 0 is constant zero
-    parameter int unsigned NumPipes = 2      // address pipes (load cancels), 1 to MaxAgus
+    parameter bit          ZeroReg  = 1'b1   // register 0 is constant zero
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
     input  logic                        clk_i,          // clock
@@ -35,7 +31,7 @@ module elm_busy_table
     input  logic                        flush_i,        // every register ready
     // ---- Dispatch reads -------------------------------------------------------------------
     input  preg_t        [   NumRd-1:0] rd_preg_i,      // register to read
-    output src_cases_t   [   NumRd-1:0] rd_state_o      // its next state, per cancel case
+    output src_state_t   [   NumRd-1:0] rd_state_o      // its state in the next cycle
 );
 
   localparam int unsigned RegIdxWidth = elm_cfg_pkg::idx_width(NumRegs);
@@ -47,42 +43,32 @@ module elm_busy_table
 
   src_state_t [NumRegs-1:0] state_q;
   src_state_t [NumRegs-1:0] state_d;
-  src_cases_t [NumRegs-1:0] state_wake;  // next state before allocations, per cancel case
-  src_cases_t [NumRegs-1:0] state_cases;  // next state per cancel case
+  src_state_t [NumRegs-1:0] state_wake;  // next state before allocations
 
-  // Wakeups of this cycle, per cancel case (one generate branch per register keeps each
-  // procedural loop short for the elaborators' unroll limits).
-  for (genvar gp = 0; gp < NumRegs; gp++) begin : gen_wake
-    if (ZeroReg && gp == 0) begin : gen_zero
-      // Register 0 is constant: its state flops are not read.
-      logic unused_zero;
-      assign unused_zero = ^state_q[gp];
-      assign state_wake[gp] = SrcReadyCases;
-    end else begin : gen_reg
-      assign state_wake[gp] = src_next_cases(state_q[gp], FpFile, preg_t'(gp), wake_i, NumPipes);
+  // Wakeups and cancels of this cycle.
+  always_comb begin : wake_next
+    for (int unsigned p = 0; p < NumRegs; p++) begin
+      if (ZeroReg && p == 0) begin
+        state_wake[p] = SrcReady;
+      end else begin
+        state_wake[p] = src_next(state_q[p], FpFile, preg_t'(p), wake_i, cancel_i);
+      end
     end
   end
 
   // Allocations take priority: the register was free, nothing can legally wake it.
   always_comb begin : alloc_next
-    state_cases = state_wake;
+    state_d = state_wake;
     for (int unsigned s = 0; s < NumAlloc; s++) begin
       for (int unsigned p = 0; p < NumRegs; p++) begin
         if (alloc_valid_i[s] && (alloc_preg_i[s][RegIdxWidth-1:0] == RegIdxWidth'(p)) &&
             !(ZeroReg && p == 0)) begin
-          state_cases[p] = SrcBusyCases;
+          state_d[p] = SrcBusy;
         end
       end
     end
     if (flush_i) begin
-      state_cases = {NumRegs{SrcReadyCases}};
-    end
-  end
-
-  // The cancel of this cycle picks the case: the last logic level in front of the flop.
-  always_comb begin : cancel_pick
-    for (int unsigned p = 0; p < NumRegs; p++) begin
-      state_d[p] = src_pick(state_cases[p], cancel_i, NumPipes);
+      state_d = {NumRegs{SrcReady}};
     end
   end
 
@@ -97,7 +83,7 @@ module elm_busy_table
   // Dispatch reads: next state without this cycle's allocations.
   always_comb begin : read_ports
     for (int unsigned r = 0; r < NumRd; r++) begin
-      rd_state_o[r] = SrcReadyCases;
+      rd_state_o[r] = SrcReady;
       if (in_range(rd_preg_i[r])) begin
         rd_state_o[r] = state_wake[rd_preg_i[r][RegIdxWidth-1:0]];
       end
@@ -109,9 +95,6 @@ module elm_busy_table
   // ---------------------------------------------------------------------------------------
   if (NumRegs < 2 || NumRegs > 2 ** PregWidth) begin : gen_chk_regs
     $fatal(1, "elm_busy_table: NumRegs must be in 2..2**PregWidth");
-  end
-  if (NumPipes < 1 || NumPipes > elm_cfg_pkg::MaxAgus) begin : gen_chk_pipes
-    $fatal(1, "elm_busy_table: NumPipes must be in 1..MaxAgus");
   end
 
 `ifndef SYNTHESIS

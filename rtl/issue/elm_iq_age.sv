@@ -21,7 +21,6 @@ module elm_iq_age
     parameter int unsigned NumAlloc   = 4,             // allocation slots per cycle
     parameter int unsigned NumSrc     = 2,             // sources per micro-op (2 or 3)
     parameter bit          Alu0Prio   = 1'b0,          // port 0 selects ClsAlu0 entries first
-    parameter int unsigned NumPipes   = 2,             // address pipes (load cancels)
     // Payload of an entry (elm_issue_pkg: int_payload_t, fp_payload_t); it has the fields
     // at_head, rob_idx, pdst and br_mask
     parameter type         payload_t  = int_payload_t
@@ -32,7 +31,7 @@ module elm_iq_age
     // ---- Allocation (slots in program order, contiguous from slot 0) ----------------------
     input  logic         [NumAlloc-1:0]             alloc_valid_i,      // slot allocates an entry
     input  payload_t     [NumAlloc-1:0]             alloc_uop_i,        // payload (mask updated)
-    input  src_cases_t   [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,        // source states, per case
+    input  src_state_t   [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,        // source states, next cycle
     input  logic         [NumAlloc-1:0][NumSrc-1:0] alloc_fp_i,         // source is an FP register
     input  preg_t        [NumAlloc-1:0][NumSrc-1:0] alloc_tag_i,        // source register
     input  logic         [NumAlloc-1:0][       1:0] alloc_cls_i,        // class
@@ -121,8 +120,7 @@ module elm_iq_age
   elm_iq_src #(
       .NumEntries(NumEntries),
       .NumAlloc  (NumAlloc),
-      .NumSrc    (NumSrc),
-      .NumPipes  (NumPipes)
+      .NumSrc    (NumSrc)
   ) u_src (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

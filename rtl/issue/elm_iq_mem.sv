@@ -30,7 +30,7 @@ module elm_iq_mem
     // ---- Allocation (slots in program order, contiguous from slot 0) ----------------------
     input  logic         [NumAlloc-1:0]             alloc_valid_i,      // slot allocates an entry
     input  mem_payload_t [NumAlloc-1:0]             alloc_uop_i,        // payload (mask updated)
-    input  src_cases_t   [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,        // source states, per case
+    input  src_state_t   [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,        // source states, next cycle
     input  logic         [NumAlloc-1:0][NumSrc-1:0] alloc_fp_i,         // source is an FP register
     input  preg_t        [NumAlloc-1:0][NumSrc-1:0] alloc_tag_i,        // source register
     output logic         [         4:0]             free_cnt_o,         // free entries (registered)
@@ -52,7 +52,6 @@ module elm_iq_mem
 
   localparam int unsigned IdxWidth = $clog2(NumEntries);
   localparam int unsigned CntWidth = $clog2(NumEntries + 1);
-  localparam int unsigned NumCases = 2 ** NumPorts;  // cancel cases of the address pipes
 
   typedef logic [IdxWidth-1:0] idx_t;
   typedef logic [CntWidth-1:0] cnt_t;
@@ -96,7 +95,7 @@ module elm_iq_mem
   end
 
   // ---- Ready entries --------------------------------------------------------------------
-  vec_t entry_ready;  // ready with this cycle's load cancel (the select's outcome, assertions)
+  vec_t entry_ready;
   vec_t srcs_ready;  // every source of the entry ready
   vec_t barrier;  // unissued FENCE or ROB-head operation
   vec_t older_barrier;  // an older entry is an unissued barrier
@@ -110,8 +109,7 @@ module elm_iq_mem
   elm_iq_src #(
       .NumEntries(NumEntries),
       .NumAlloc  (NumAlloc),
-      .NumSrc    (NumSrc),
-      .NumPipes  (NumPorts)
+      .NumSrc    (NumSrc)
   ) u_src (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -175,62 +173,47 @@ module elm_iq_mem
       .head_ok_o        (head_ok)
   );
 
-  // Requests. The load cancel of this cycle arrives late (the D-cache's DC2 outcome): the select
-  // is made for every cancel case (m: the pipes of the set bits of m cancel, an entry resting
-  // on one of them does not request), and the cancel picks one case after the age matrix.
-  vec_t entry_base;  // ready but for this cycle's load cancel
-  vec_t [NumCases-1:0] case_req;  // ready in cancel case m
-  vec_t is_fence;
-
   always_comb begin : entry_requests
     for (int unsigned e = 0; e < NumEntries; e++) begin
       logic order_ok;
       // A FENCE waits until it is the oldest entry; nothing passes an unissued barrier.
-      is_fence[e] = (uop_q[e].fu == FuFence);
-      order_ok = !older_barrier[e] && (!is_fence[e] || !older_valid[e]);
-      entry_base[e] = valid_q[e] && !issued_q[e] && srcs_ready[e] && order_ok && !fence_in_rf &&
-          !head_op_in_rf && !flush_i && !br_killed(mask_q[e], br_update_i) &&
-          (!uop_q[e].at_head || head_ok[e]);
-      entry_ready[e] = entry_base[e] && ((entry_dq1[e] & cancel_i) == '0);
-      for (int unsigned m = 0; m < NumCases; m++) begin
-        case_req[m][e] = entry_base[e] && ((entry_dq1[e] & ld_dep_t'(m)) == '0);
-      end
+      order_ok = !older_barrier[e] && ((uop_q[e].fu != FuFence) || !older_valid[e]);
+      entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_ready[e] && order_ok && !fence_in_rf &&
+          !head_op_in_rf && !flush_i && ((entry_dq1[e] & cancel_i) == '0) &&
+          !br_killed(mask_q[e], br_update_i) && (!uop_q[e].at_head || head_ok[e]);
     end
   end
 
   // ---- Select: the oldest ready entry and the oldest of the rest, in parallel ------------
-  vec_t [NumCases-1:0] case_first;  // oldest ready entry, per cancel case
-  vec_t [NumCases-1:0] case_second;  // ready entry with exactly one older ready entry
-  vec_t [NumCases-1:0] case_second_sel;  // the oldest of the rest (none after a FENCE)
   vec_t first_sel;  // oldest ready entry
-  vec_t second_sel;  // the oldest of the rest
+  vec_t second_ready;  // ready entry with exactly one older ready entry
+  vec_t second_sel;  // the oldest of the rest (none after a FENCE)
   vec_t [NumPorts-1:0] grant;
 
   // Allocation order (the common age matrix) with the oldest and second-oldest select.
   elm_iq_age_order #(
       .NumEntries(NumEntries),
       .NumAlloc  (NumAlloc),
-      .NumReq    (NumCases)
+      .NumReq    (1)
   ) u_age (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .alloc_valid_i(alloc_go),
       .alloc_idx_i  (alloc_idx),
-      .req_i        (case_req),
-      .oldest_o     (case_first),
-      .second_o     (case_second),
+      .req_i        (entry_ready),
+      .oldest_o     (first_sel),
+      .second_o     (second_ready),
       .older_o      (older)
   );
 
   always_comb begin : select_second
-    for (int unsigned m = 0; m < NumCases; m++) begin
-      case_second_sel[m] = ((case_first[m] & is_fence) != '0) ? '0 : case_second[m];
+    logic first_fence;
+    first_fence = 1'b0;
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      first_fence |= first_sel[i] && (uop_q[i].fu == FuFence);
     end
+    second_sel = first_fence ? '0 : second_ready;
   end
-
-  // The cancel of this cycle picks the case.
-  assign first_sel  = case_first[cancel_i[NumPorts-1:0]];
-  assign second_sel = case_second_sel[cancel_i[NumPorts-1:0]];
 
   // Port 0 takes the oldest when it is ready, port 1 the next; with port 0 not ready, port 1
   // takes the oldest.

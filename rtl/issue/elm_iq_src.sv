@@ -2,13 +2,11 @@
 //
 // Function: per entry and source, the physical tag, the register file and the operand state
 //   (ready bit and load dependence, elm_issue_pkg::src_state_t). Every cycle each state takes
-//   its next value from the wakeup buses and the load cancels (elm_issue_pkg::src_next_hit, the
-//   only place where those rules are written); an allocation slot overwrites the entry it names
-//   with the state dispatch computed for the next cycle. Both are formed per cancel case
-//   (elm_issue_pkg::src_cases_t) and the cancel picks the case in front of the state flop: the
-//   late DC2 cancel passes one multiplexer level per address pipe. Per entry, ready_o is the
-//   AND of the ready bits of its sources, dq0_o and dq1_o the OR of their load-dependence bits
-//   (the dependence a select-time wakeup carries and the one a cancel resolves now).
+//   its next value from the wakeup buses and the load cancels (elm_issue_pkg::src_next, the only
+//   place where those rules are written); an allocation slot overwrites the entry it names
+//   with the state dispatch computed for the next cycle. Per entry, ready_o is the AND of the
+//   ready bits of its sources, dq0_o and dq1_o the OR of their load-dependence bits (the
+//   dependence a select-time wakeup carries and the one a cancel resolves now).
 // Latency: allocation and wakeup in cycle c update the state at the next clock edge; ready_o,
 //   dq0_o and dq1_o come from flops.
 // Handshakes: none; the queue allocates only free entries, one slot per entry.
@@ -18,8 +16,7 @@ module elm_iq_src
 #(
     parameter int unsigned NumEntries = 24,  // queue entries, at least 2
     parameter int unsigned NumAlloc   = 4,   // allocation slots per cycle, at least 1
-    parameter int unsigned NumSrc     = 2,   // sources per entry, 1 to 3
-    parameter int unsigned NumPipes   = 2    // address pipes (load cancels), 1 to MaxAgus
+    parameter int unsigned NumSrc     = 2    // sources per entry, 1 to 3
 ) (
     // ---- Clock and reset ------------------------------------------------------------------
     input logic clk_i,  // clock
@@ -27,7 +24,7 @@ module elm_iq_src
     // ---- Allocation (one entry per slot) --------------------------------------------------
     input logic [NumAlloc-1:0] alloc_valid_i,  // slot writes its entry
     input logic [NumAlloc-1:0][$clog2(NumEntries)-1:0] alloc_idx_i,  // entry
-    input src_cases_t [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,  // state, next cycle, per case
+    input src_state_t [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,  // state, next cycle
     input logic [NumAlloc-1:0][NumSrc-1:0] alloc_fp_i,  // FP register file
     input preg_t [NumAlloc-1:0][NumSrc-1:0] alloc_tag_i,  // source register
     // ---- Wakeup and cancel ----------------------------------------------------------------
@@ -44,36 +41,19 @@ module elm_iq_src
   src_state_t [NumEntries-1:0][NumSrc-1:0] src_q, src_d;  // operand state (control)
   logic [NumEntries-1:0][NumSrc-1:0] fp_q, fp_d;  // register file (payload)
   preg_t [NumEntries-1:0][NumSrc-1:0] tag_q, tag_d;  // physical tag (payload)
-  src_cases_t [NumEntries-1:0][NumSrc-1:0] src_cases;  // next state per cancel case
   logic [NumEntries-1:0] wr_en;  // entry written by an allocation
 
-  src_cases_t [NumEntries-1:0][NumSrc-1:0] wake_cases;  // ... from the wakeups alone
-
-  // Wakeups of this cycle, per cancel case (one generate branch per operand keeps each
-  // procedural loop short for the elaborators' unroll limits).
-  for (genvar ge = 0; ge < NumEntries; ge++) begin : gen_entry
-    for (genvar gs = 0; gs < NumSrc; gs++) begin : gen_src
-      assign wake_cases[ge][gs] = src_next_cases(
-          src_q[ge][gs], fp_q[ge][gs], tag_q[ge][gs], wake_i, NumPipes
-      );
-    end
-  end
-
-  // Allocation overwrites the state of its entry (the entry was free).
-  always_comb begin : alloc_next
-    src_cases = wake_cases;
-    for (int unsigned a = 0; a < NumAlloc; a++) begin
-      if (alloc_valid_i[a]) begin
-        src_cases[alloc_idx_i[a]] = alloc_src_i[a];
-      end
-    end
-  end
-
-  // The cancel of this cycle picks the case: the last logic level in front of the flop.
-  always_comb begin : cancel_pick
+  // Wakeups and cancels of this cycle.
+  always_comb begin : wake_next
     for (int unsigned e = 0; e < NumEntries; e++) begin
       for (int unsigned s = 0; s < NumSrc; s++) begin
-        src_d[e][s] = src_pick(src_cases[e][s], cancel_i, NumPipes);
+        src_d[e][s] = src_next(src_q[e][s], fp_q[e][s], tag_q[e][s], wake_i, cancel_i);
+      end
+    end
+    // Allocation overwrites the state of its entry (the entry was free).
+    for (int unsigned a = 0; a < NumAlloc; a++) begin
+      if (alloc_valid_i[a]) begin
+        src_d[alloc_idx_i[a]] = alloc_src_i[a];
       end
     end
   end
@@ -135,9 +115,6 @@ module elm_iq_src
   end
   if (NumSrc < 1 || NumSrc > 3) begin : gen_chk_src
     $fatal(1, "elm_iq_src: NumSrc must be in 1..3");
-  end
-  if (NumPipes < 1 || NumPipes > elm_cfg_pkg::MaxAgus) begin : gen_chk_pipes
-    $fatal(1, "elm_iq_src: NumPipes must be in 1..MaxAgus");
   end
 
 `ifndef SYNTHESIS

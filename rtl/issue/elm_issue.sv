@@ -140,19 +140,19 @@ module elm_issue
   // ---------------------------------------------------------------------------------------
   logic       [DecodeWidth-1:0]      int_alloc_valid;
   uop_t       [DecodeWidth-1:0]      int_alloc_uop;
-  src_cases_t [DecodeWidth-1:0][1:0] int_alloc_src;
+  src_state_t [DecodeWidth-1:0][1:0] int_alloc_src;
   logic       [DecodeWidth-1:0][1:0] int_alloc_fp;
   preg_t      [DecodeWidth-1:0][1:0] int_alloc_tag;
   logic       [DecodeWidth-1:0][1:0] int_alloc_cls;
   logic       [DecodeWidth-1:0]      int_alloc_wake;
   logic       [DecodeWidth-1:0]      mem_alloc_valid;
   uop_t       [DecodeWidth-1:0]      mem_alloc_uop;
-  src_cases_t [DecodeWidth-1:0][1:0] mem_alloc_src;
+  src_state_t [DecodeWidth-1:0][1:0] mem_alloc_src;
   logic       [DecodeWidth-1:0][1:0] mem_alloc_fp;
   preg_t      [DecodeWidth-1:0][1:0] mem_alloc_tag;
   logic       [DecodeWidth-1:0]      fp_alloc_valid;
   uop_t       [DecodeWidth-1:0]      fp_alloc_uop;
-  src_cases_t [DecodeWidth-1:0][2:0] fp_alloc_src;
+  src_state_t [DecodeWidth-1:0][2:0] fp_alloc_src;
   logic       [DecodeWidth-1:0][2:0] fp_alloc_fp;
   preg_t      [DecodeWidth-1:0][2:0] fp_alloc_tag;
   logic       [DecodeWidth-1:0][1:0] fp_alloc_cls;
@@ -237,7 +237,6 @@ module elm_issue
       .NumAlloc  (DecodeWidth),
       .NumSrc    (2),
       .Alu0Prio  (1'b1),
-      .NumPipes  (NumAgus),
       .payload_t (int_payload_t)
   ) u_int_iq (
       .clk_i            (clk_i),
@@ -328,7 +327,6 @@ module elm_issue
       .NumAlloc  (DecodeWidth),
       .NumSrc    (3),
       .Alu0Prio  (1'b0),
-      .NumPipes  (NumAgus),
       .payload_t (fp_payload_t)
   ) u_fp_iq (
       .clk_i            (clk_i),

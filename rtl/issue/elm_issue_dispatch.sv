@@ -1,12 +1,11 @@
 // elm_issue_dispatch: dispatch side of the issue unit: busy tables, source states, routing.
 //
 // Function: squashes dispatch slots killed by br_update_i or flush_i and updates their masks;
-//   reads the integer and FP busy tables (next state with this cycle's wakeups, one state per
-//   cancel case, elm_issue_pkg::src_cases_t: the queues pick the case), marks sources written
-//   by an older slot of the same group not ready, marks the destinations busy, and packs the
-//   slots of each queue into allocation slots in program order, with the integer class
-//   (elm_issue_pkg::int_class) and the FP pipe of each micro-op. No ALU is chosen here: the
-//   integer queue chooses at select.
+//   reads the integer and FP busy tables (next state: this cycle's wakeups and cancels
+//   included), marks sources written by an older slot of the same group not ready, marks the
+//   destinations busy, and packs the slots of each queue into allocation slots in program
+//   order, with the integer class (elm_issue_pkg::int_class) and the FP pipe of each micro-op.
+//   No ALU is chosen here: the integer queue chooses at select.
 // Latency: combinational to the queues' allocation inputs; busy tables update at the clock.
 module elm_issue_dispatch
   import elm_pkg::*;
@@ -28,7 +27,7 @@ module elm_issue_dispatch
     // ---- Integer queue allocation ---------------------------------------------------------
     output logic         [Cfg.decode_width-1:0]      int_alloc_valid_o,  // slot
     output uop_t         [Cfg.decode_width-1:0]      int_alloc_uop_o,    // uop
-    output src_cases_t   [Cfg.decode_width-1:0][1:0] int_alloc_src_o,    // state
+    output src_state_t   [Cfg.decode_width-1:0][1:0] int_alloc_src_o,    // state
     output logic         [Cfg.decode_width-1:0][1:0] int_alloc_fp_o,     // FP src
     output preg_t        [Cfg.decode_width-1:0][1:0] int_alloc_tag_o,    // tags
     output logic         [Cfg.decode_width-1:0][1:0] int_alloc_cls_o,    // class
@@ -36,13 +35,13 @@ module elm_issue_dispatch
     // ---- Memory queue allocation ----------------------------------------------------------
     output logic         [Cfg.decode_width-1:0]      mem_alloc_valid_o,  // slot
     output uop_t         [Cfg.decode_width-1:0]      mem_alloc_uop_o,    // uop
-    output src_cases_t   [Cfg.decode_width-1:0][1:0] mem_alloc_src_o,    // state
+    output src_state_t   [Cfg.decode_width-1:0][1:0] mem_alloc_src_o,    // state
     output logic         [Cfg.decode_width-1:0][1:0] mem_alloc_fp_o,     // FP src
     output preg_t        [Cfg.decode_width-1:0][1:0] mem_alloc_tag_o,    // tags
     // ---- FP queue allocation --------------------------------------------------------------
     output logic         [Cfg.decode_width-1:0]      fp_alloc_valid_o,   // slot
     output uop_t         [Cfg.decode_width-1:0]      fp_alloc_uop_o,     // uop
-    output src_cases_t   [Cfg.decode_width-1:0][2:0] fp_alloc_src_o,     // state
+    output src_state_t   [Cfg.decode_width-1:0][2:0] fp_alloc_src_o,     // state
     output logic         [Cfg.decode_width-1:0][2:0] fp_alloc_fp_o,      // FP src
     output preg_t        [Cfg.decode_width-1:0][2:0] fp_alloc_tag_o,     // tags
     output logic         [Cfg.decode_width-1:0][1:0] fp_alloc_cls_o      // pipe
@@ -60,10 +59,10 @@ module elm_issue_dispatch
   uop_t       [          DecodeWidth-1:0]                dis_uop;  // mask updated
   reg_type_e  [          DecodeWidth-1:0][NumSrcMax-1:0] src_type;
   preg_t      [          DecodeWidth-1:0][NumSrcMax-1:0] src_tag;
-  src_cases_t [          DecodeWidth-1:0][NumSrcMax-1:0] src_state;
+  src_state_t [          DecodeWidth-1:0][NumSrcMax-1:0] src_state;
   preg_t      [DecodeWidth*NumSrcMax-1:0]                bt_rd_preg;
-  src_cases_t [DecodeWidth*NumSrcMax-1:0]                int_bt_state;
-  src_cases_t [DecodeWidth*NumSrcMax-1:0]                fp_bt_state;
+  src_state_t [DecodeWidth*NumSrcMax-1:0]                int_bt_state;
+  src_state_t [DecodeWidth*NumSrcMax-1:0]                fp_bt_state;
   logic       [          DecodeWidth-1:0]                int_bt_alloc;
   logic       [          DecodeWidth-1:0]                fp_bt_alloc;
   preg_t      [          DecodeWidth-1:0]                bt_alloc_preg;
@@ -95,8 +94,7 @@ module elm_issue_dispatch
       .NumAlloc(DecodeWidth),
       .NumRd   (DecodeWidth * NumSrcMax),
       .FpFile  (1'b0),
-      .ZeroReg (1'b1),
-      .NumPipes(Cfg.num_agus)
+      .ZeroReg (1'b1)
   ) u_int_busy (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -114,8 +112,7 @@ module elm_issue_dispatch
       .NumAlloc(DecodeWidth),
       .NumRd   (DecodeWidth * NumSrcMax),
       .FpFile  (1'b1),
-      .ZeroReg (1'b0),
-      .NumPipes(Cfg.num_agus)
+      .ZeroReg (1'b0)
   ) u_fp_busy (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -145,10 +142,10 @@ module elm_issue_dispatch
         unique case (src_type[i][s])
           RegInt:  src_state[i][s] = int_bt_state[i*NumSrcMax+s];
           RegFp:   src_state[i][s] = fp_bt_state[i*NumSrcMax+s];
-          default: src_state[i][s] = SrcReadyCases;
+          default: src_state[i][s] = SrcReady;
         endcase
         if (group_dep) begin
-          src_state[i][s] = SrcBusyCases;
+          src_state[i][s] = SrcBusy;
         end
       end
     end

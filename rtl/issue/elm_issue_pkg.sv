@@ -3,8 +3,8 @@
 // The speculative wakeup bus and the operand state shared by the busy tables and every issue
 // queue source. An operand state is a ready bit plus, per address pipe, the dependence on the
 // load wakeup of that pipe one cycle ago (dq0) and two cycles ago (dq1, resolved by
-// ld_cancel in this cycle). src_next_hit() gives the state of the next cycle; it is the only
-// place where wakeup and cancel rules are written (src_next_cases calls it per cancel case).
+// ld_cancel in this cycle). src_next() gives the state of the next cycle; it is the only place
+// where wakeup and cancel rules are written.
 package elm_issue_pkg;
 
   import elm_pkg::*;
@@ -40,21 +40,11 @@ package elm_issue_pkg;
   localparam src_state_t SrcReady = '{rdy: 1'b1, dq0: '0, dq1: '0};
   localparam src_state_t SrcBusy = '{rdy: 1'b0, dq0: '0, dq1: '0};
 
-  // Which wakeup buses name an operand with register file fp and tag tag.
-  function automatic logic [MaxWake-1:0] wake_hits(logic fp, preg_t tag,
-                                                   spec_wakeup_t [MaxWake-1:0] wake);
-    logic [MaxWake-1:0] hit;
-    for (int unsigned w = 0; w < MaxWake; w++) begin
-      hit[w] = wake[w].valid && (wake[w].fp == fp) && (wake[w].pdst == tag);
-    end
-    return hit;
-  endfunction
-
-  // Next state of an operand, given which wakeup buses name it (hit), the buses and the cancel
-  // bits of this cycle. A fresh matching wakeup whose dependence is not cancelled makes the
-  // operand ready; a ready operand whose resolving dependence is cancelled is not.
-  function automatic src_state_t src_next_hit(src_state_t cur, logic [MaxWake-1:0] hit,
-                                              spec_wakeup_t [MaxWake-1:0] wake, ld_dep_t cancel);
+  // Next state of an operand with register file fp and tag tag, given the wakeup buses and
+  // the cancel bits of this cycle. A fresh matching wakeup whose dependence is not cancelled
+  // makes the operand ready; a ready operand whose resolving dependence is cancelled is not.
+  function automatic src_state_t src_next(src_state_t cur, logic fp, preg_t tag,
+                                          spec_wakeup_t [MaxWake-1:0] wake, ld_dep_t cancel);
     src_state_t nxt;
     logic       keep;
     logic       take;
@@ -65,7 +55,8 @@ package elm_issue_pkg;
     take_dq0 = '0;
     take_dq1 = '0;
     for (int unsigned w = 0; w < MaxWake; w++) begin
-      if (hit[w] && ((wake[w].dep2 & cancel) == '0)) begin
+      if (wake[w].valid && (wake[w].fp == fp) && (wake[w].pdst == tag) &&
+          ((wake[w].dep2 & cancel) == '0)) begin
         take     = 1'b1;
         take_dq0 = take_dq0 | wake[w].ld_new;
         take_dq1 = take_dq1 | wake[w].dep1;
@@ -75,47 +66,6 @@ package elm_issue_pkg;
     nxt.dq0 = take_dq0;
     nxt.dq1 = (keep ? cur.dq0 : '0) | take_dq1;
     return nxt;
-  endfunction
-
-  // The load cancel of a cycle comes from the D-cache's DC2 outcome, late in the cycle. Every
-  // operand state is therefore computed for each value the cancel vector can take ("cancel
-  // cases", case m: the pipes of the set bits of m cancel), from the registered state and the
-  // wakeup buses only, and carried in that form through the busy-table reads, the dispatch
-  // routing and the allocation multiplexers; the cancel picks one case just before the state
-  // flop (src_pick: one 2:1 multiplexer level per address pipe).
-  localparam int unsigned NumCancelCases = 2 ** MaxAgus;
-
-  typedef src_state_t [NumCancelCases-1:0] src_cases_t;  // next state per cancel case
-
-  localparam src_cases_t SrcReadyCases = {NumCancelCases{SrcReady}};
-  localparam src_cases_t SrcBusyCases = {NumCancelCases{SrcBusy}};
-
-  // src_next_hit for every cancel case of num_pipes address pipes (the other cases are not used and
-  // stay zero).
-  function automatic src_cases_t src_next_cases(src_state_t cur, logic fp, preg_t tag,
-                                                spec_wakeup_t [MaxWake-1:0] wake,
-                                                int unsigned num_pipes);
-    src_cases_t               nxt;
-    logic       [MaxWake-1:0] hit;
-    hit = wake_hits(fp, tag, wake);
-    nxt = '0;
-    for (int unsigned m = 0; m < NumCancelCases; m++) begin
-      if (m < 2 ** num_pipes) begin
-        nxt[m] = src_next_hit(cur, hit, wake, ld_dep_t'(m));
-      end
-    end
-    return nxt;
-  endfunction
-
-  // The case of this cycle's cancel vector; only the bits of the num_pipes address pipes select.
-  function automatic src_state_t src_pick(src_cases_t cases, ld_dep_t cancel,
-                                          int unsigned num_pipes);
-    ld_dep_t m;
-    m = '0;
-    for (int unsigned a = 0; a < MaxAgus; a++) begin
-      if (a < num_pipes) m[a] = cancel[a];
-    end
-    return cases[m];
   endfunction
 
   // Integer queue class of a micro-op: which ALU may take it, chosen at select.

@@ -131,8 +131,6 @@ module elm_lsu_lq
 );
 
   localparam int unsigned IdxW = elm_cfg_pkg::idx_width(NumLq);
-  // Combinations of the DC2 loads' hit bits (case h: the pipes of the set bits of h hit).
-  localparam int unsigned NumHitCases = 2 ** NumAgus;
 
   // Control (flops, reset)
   logic [NumLq-1:0] valid_q, valid_d;
@@ -181,14 +179,10 @@ module elm_lsu_lq
   logic [NumAgus-1:0][IdxW-1:0] pick_idx;
   logic mispredict;
   logic [NumLq-1:0] ent_done;  // produced data (LqDone)
-  logic [NumLq-1:0] snoop_read;  // read the line (not in DC2), if it is invalidated
-  logic [NumLq-1:0] snoop_wait;  // may read the line later (not in DC2), if it is invalidated
+  logic [NumLq-1:0] snoop_read;  // read the invalidated line (not in DC2)
+  logic [NumLq-1:0] snoop_wait;  // may read the line later (not in DC2)
   logic [NumLq-1:0] snoop_mark_rank;  // marked by the age search of those entries
-  // Marked for refetch if a line is invalidated, per DC2 hit case.
-  logic [NumHitCases-1:0][NumLq-1:0] snoop_mark_case;
-  logic [NumLq-1:0] snoop_mark;  // marked for refetch in this cycle (the picked case, gated)
-  logic [NumLq-1:0] viol_keep;  // marks kept (entries not allocated this cycle)
-  logic [NumLq-1:0] viol_set_vec;  // marks sent by stores and head writes in DC2
+  logic [NumLq-1:0] snoop_mark;  // marked for refetch
   logic [NumLq-1:0] line_eq;  // the entry's address is in the line
   logic inv_valid;  // a line is invalidated or under an A/D compare-and-set
   paddr_t inv_line;  // that line
@@ -309,7 +303,7 @@ module elm_lsu_lq
     pslot_d = pslot_q;
     pin_d   = pin_q;
     xl_d    = xl_q;
-    viol_keep = viol_q;
+    viol_d  = viol_q;
     dev_d   = dev_q;
     split_d = split_q;
     pred_d  = pred_q;
@@ -344,7 +338,7 @@ module elm_lsu_lq
       if (alloc[s]) begin
         valid_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b1;
         state_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = LqIssue;
-        viol_keep[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
+        viol_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         dev_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         split_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = 1'b0;
         pred_d[dis_uops_i[s].lq_idx[IdxW-1:0]] = dis_pred_valid_i[s];
@@ -374,7 +368,14 @@ module elm_lsu_lq
         pst_d[res_idx_i[p][IdxW-1:0]] = res_tlb_st_i[p];
         pslot_d[res_idx_i[p][IdxW-1:0]] = res_tlb_slot_i[p];
       end
+      if (viol_set_i[p]) viol_d[viol_set_idx_i[p][IdxW-1:0]] = 1'b1;
     end
+    viol_d = viol_d | snoop_mark;
+    // A device load is never marked: it is performed once, at the ROB head, when every older
+    // load has its data, and a refetch after its device read would read the device again. A
+    // mark it took before its first pass found it to be a device access (its address unknown,
+    // it counted as a load that may read any line) is cleared then.
+    viol_d = viol_d & ~dev_d;
     if (dev_ld_take_i) state_d[ix(head_q)] = LqDevWait;
     if (dev_ld_rsp_i && !split_q[ix(head_q)]) state_d[ix(head_q)] = LqReady;
     for (int unsigned k = 0; k < 4; k++) begin
@@ -384,29 +385,6 @@ module elm_lsu_lq
       if (killed[e] || flush_i) valid_d[e] = 1'b0;
     end
   end
-
-  // Ordering marks. A device load is never marked: it is performed once, at the ROB head, when
-  // every older load has its data, and a refetch after its device read would read the device
-  // again. A mark it took before its first pass found it to be a device access (its address
-  // unknown, it counted as a load that may read any line) is cleared then. The snoop marks are
-  // formed from flops and early signals for every DC2 hit case and as if a line were
-  // invalidated; two late signals enter last: the DC2 loads' hit bits (the D-cache's answer)
-  // pick the case, and the invalidation valid (from the D-cache's snoop, which depends on the
-  // DC2 stage) gates the marks in the AND-OR in front of the mark flops.
-  always_comb begin : viol_next
-    logic [NumLq-1:0] base;  // kept and store marks
-    logic [NumLq-1:0] mark;  // snoop marks of the hit case, if a line is invalidated
-    viol_set_vec = '0;
-    for (int unsigned p = 0; p < NumAgus; p++) begin
-      if (viol_set_i[p]) viol_set_vec[viol_set_idx_i[p][IdxW-1:0]] = 1'b1;
-    end
-    base   = (viol_keep | viol_set_vec) & ~dev_d;
-    mark   = snoop_mark_case[dc2_ld_hit_i] & ~dev_d;
-    viol_d = base | ({NumLq{inv_valid}} & mark);
-  end
-
-  // The snoop marks of this cycle (before the device rule), for the event output.
-  assign snoop_mark = {NumLq{inv_valid}} & snoop_mark_case[dc2_ld_hit_i];
 
   // ---------------------------------------------------------------------------------------------
   // Replay candidates: registered, chosen from LQ flops only
@@ -559,9 +537,7 @@ module elm_lsu_lq
   // and its DC2 returns the old data). May read it later: not done, with the same line or an
   // address the LQ does not know (before the first pass, parked on a micro-TLB miss, or woken
   // and not yet translated again); a load in DC1 is not done, so it counts in both classes.
-  // Crossing loads count as reading any line. The classes and the search below take the line
-  // (registered in the snoop, or the lock's line) but not the invalidation valid, which comes
-  // late in the cycle: viol_next applies it to their outcome.
+  // Crossing loads count as reading any line.
   always_comb begin : snoop_classify
     for (int unsigned e = 0; e < NumLq; e++) begin
       logic rd1;
@@ -577,9 +553,9 @@ module elm_lsu_lq
       end
       nopa = (state_q[e] == LqIssue) || park_q[e] || xl_q[e];
       ent_done[e] = valid_q[e] && (state_q[e] == LqDone);
-      snoop_read[e] = valid_q[e] && !dev_q[e] && !in2 &&
+      snoop_read[e] = inv_valid && valid_q[e] && !dev_q[e] && !in2 &&
           ((ent_done[e] && (line_eq[e] || split_q[e])) || rd1);
-      snoop_wait[e] = valid_q[e] && !ent_done[e] && !dev_q[e] && !in2 &&
+      snoop_wait[e] = inv_valid && valid_q[e] && !ent_done[e] && !dev_q[e] && !in2 &&
           (nopa || line_eq[e] || split_q[e]);
     end
   end
@@ -605,49 +581,40 @@ module elm_lsu_lq
   // Loads in DC2: one read the line if the D-cache answered DcHit, else it reads later. That
   // answer comes late in the cycle (after the SECDED decoder and the event grants), so the age
   // search above leaves these entries out, and their two cases are applied after it from masks
-  // of flops (the entries older than each DC2 load, whether a younger entry read the line), for
-  // every combination of the hit bits (hit case h); the hit bits pick the case in front of the
-  // mark registers (viol_next).
+  // of flops (the entries older than each DC2 load, whether a younger entry read the line): the
+  // hit bits pass one AND-OR level into the mark registers.
   always_comb begin : snoop_dc2
     logic [NumAgus-1:0]            rd_ok;  // the DC2 load reads the line if it hits
     logic [NumAgus-1:0]            wt_ok;  // ... may read it later if it does not
     logic [NumAgus-1:0]            yr;  // an entry younger than it (not in DC2) read the line
     logic [NumAgus-1:0][NumLq-1:0] older;  // entries older than it
     logic [NumAgus-1:0][ IdxW-1:0] e2;
+    logic [NumAgus-1:0]            rd;
     for (int unsigned p = 0; p < NumAgus; p++) begin
       lq_vec_t younger;
       e2[p] = dc2_ld_idx_i[p][IdxW-1:0];
-      rd_ok[p] = dc2_ld_valid_i[p] && valid_q[e2[p]] && !dev_q[e2[p]] &&
+      rd_ok[p] = inv_valid && dc2_ld_valid_i[p] && valid_q[e2[p]] && !dev_q[e2[p]] &&
           (line_eq[e2[p]] || split_q[e2[p]]);
-      wt_ok[p] = dc2_ld_valid_i[p] && valid_q[e2[p]] && !dev_q[e2[p]] &&
+      wt_ok[p] = inv_valid && dc2_ld_valid_i[p] && valid_q[e2[p]] && !dev_q[e2[p]] &&
           (line_eq[e2[p]] || split_q[e2[p]] || dc2_ld_nopa_i[p]);
       if (e2[p] >= ix(head_q)) older[p] = from_mask(ix(head_q)) & ~from_mask(e2[p]);
       else older[p] = from_mask(ix(head_q)) | ~from_mask(e2[p]);
       younger = ~older[p];
       younger[e2[p]] = 1'b0;
       yr[p] = |(snoop_read & younger);
+      rd[p] = dc2_ld_hit_i[p] && rd_ok[p];
     end
-    for (int unsigned h = 0; h < NumHitCases; h++) begin
-      logic    [NumAgus-1:0] hit;  // the hit bits of this case
-      logic    [NumAgus-1:0] rd;
-      lq_vec_t               mark;
-      hit = NumAgus'(h);
-      for (int unsigned p = 0; p < NumAgus; p++) begin
-        rd[p] = hit[p] && rd_ok[p];
+    snoop_mark = snoop_mark_rank;
+    for (int unsigned p = 0; p < NumAgus; p++) begin
+      logic wt_mark;
+      // Older waiting entries than a DC2 load that read the line.
+      snoop_mark |= {NumLq{rd[p]}} & older[p] & snoop_wait;
+      // The DC2 load itself, when it did not read and a younger entry did.
+      wt_mark = yr[p];
+      for (int unsigned q = 0; q < NumAgus; q++) begin
+        if (q != p) wt_mark |= rd[q] && older[q][e2[p]];
       end
-      mark = snoop_mark_rank;
-      for (int unsigned p = 0; p < NumAgus; p++) begin
-        logic wt_mark;
-        // Older waiting entries than a DC2 load that read the line.
-        mark |= {NumLq{rd[p]}} & older[p] & snoop_wait;
-        // The DC2 load itself, when it did not read and a younger entry did.
-        wt_mark = yr[p];
-        for (int unsigned q = 0; q < NumAgus; q++) begin
-          if (q != p) wt_mark |= rd[q] && older[q][e2[p]];
-        end
-        if (!hit[p] && wt_ok[p] && wt_mark) mark[e2[p]] = 1'b1;
-      end
-      snoop_mark_case[h] = mark;
+      if (!dc2_ld_hit_i[p] && wt_ok[p] && wt_mark) snoop_mark[e2[p]] = 1'b1;
     end
   end
 
