@@ -127,39 +127,49 @@ over every path group (core clock, reference clock, the clock-crossing bound), a
 to the core's outputs.
 
 The table is from ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
-SYN_CFG_ID=1``, 821,811 cells) of the revision with the LSU, D-cache, safety-unit and CSR
-mends of the squashed-load, sweep, refill-error, load-load, device-load, head-sequencer, FENCE
-and hardware-error-request rules, before the safety unit's CSR view and the changes after it.
-Worst slack at 400 MHz per unit, in picoseconds; "before" is the run of the revision before
-those mends.
+SYN_CFG_ID=1``, 824,215 cells) of revision 3e3f5e9: the safety unit's CSR view, the bus
+interface's registered grants, the walker port's registered select, the snoops between clean
+sweep steps and the AMO window request from a flop, before the FENCE check in DC1 (not
+synthesized). Worst slack at 400 MHz per unit, in picoseconds; "before" is revision 08f5c53
+(821,811 cells), the LSU, D-cache, safety-unit and CSR mends without those changes.
 
 ==============  ======  ======  ====================================================
 Unit            Slack   Before  Worst path (start point to end point)
 ==============  ======  ======  ====================================================
 front end       +500    +500    block-buffer count to the fetch queue's entries
-I-cache         +484    +481    privilege register to the next-line probe address
+I-cache         +477    +484    privilege register to the next-line probe address
 decode          +1227   +1227   fetch-queue read pointer to the decoded micro-op
-rename          +560    +490    ROB head to the FP free list
-issue           -41     -26     SQ head pointer to the FP queue's sources (below)
+rename          +552    +560    ROB head to the FP free list
+issue           -20     -41     D-cache DC2 register to the FP queue's sources
+                                (below)
 execution       +926    +926    ALU issue register to the multiplier's partial
                                 products
 FPU             +430    +430    FMA limit register to the result register
-LSU             +174    +6      SQ head pointer to the LQ's ordering marks
-walker port     +907    +943    commit's flush register to the walker port's state
-D-cache         +80     +87     commit's flush register to a tag copy's read register
-commit          +243    +201    SQ head pointer to the ROB's FP flags
-MMU             +607    +613    BTB F1 bank register to the I-TLB hit register
-bus interface   +1070   +1078   R slice pointer to the ID table
-safety          +509    +454    SQ head pointer to the register-file injection state
-outputs         +1169   +1175   ROB trace bank register to ``trace_o``
+LSU             +227    +174    D-cache DC2 register to the store-set table
+walker port     +1020   +907    D-cache DC2 register to the walker response
+D-cache         +367    +80     commit's flush register to a tag copy's read register
+commit          +320    +243    D-cache DC2 register to the ROB's device-load state
+MMU             +607    +607    BTB F1 bank register to the I-TLB hit register
+bus interface   +1102   +1070   R slice pointer to the ID table
+safety          +548    +509    D-cache DC2 register to the register-file injection
+                                state
+outputs         +1169   +1169   ROB trace port register to ``trace_o``
 ==============  ======  ======  ====================================================
 
-The issue unit misses 2.5 ns by 41 ps, and ``make sta`` fails. The path runs through five
-units in one cycle: the SQ head pointer's compare in the head sequencer, the D-cache's port
-select and DC2 outcome, the walker port's response select, the LSU's DC2 load outcome (the
-speculative wakeup's cancel), the integer busy table's next state and dispatch's read of it,
-into the FP queue's source-ready state.
-``make sta SYN_CFG_ID=0`` on the Application netlist of the same revision (``make synth
+The issue unit misses 2.5 ns by 20 ps, and ``make sta`` fails: the D-cache's DC2 outcome of a
+load (hit or not) reaches the issue unit as the speculative wakeup's cancel and goes on through
+the integer busy table's next state, dispatch's read of it and the allocation multiplexers into
+the FP queue's source-ready state. On 08f5c53 the same path started earlier, at the SQ head
+pointer's compare in the head sequencer (the AMO window request, now a flop), and missed by
+41 ps. A restructure that computed each operand state once per value of the cancel (two cases
+in Management) and picked one in front of the state flops was built and synthesized with the
+whole core (836,254 cells): the cancel paths then met 2.5 ns, but the branch update's path
+through the select-time wakeup, the busy-table read and dispatch into the integer queue's
+sources missed by 50.5 ps, and the issue unit grew by 14,700 cells; it was taken out again.
+Reading the busy tables' registered state with the wakeups compared after the read (not built)
+removes the cancel and the wakeups from dispatch's path together.
+
+``make sta SYN_CFG_ID=0`` on the Application netlist of revision 08f5c53 (``make synth
 SYN_CFG_ID=0``, 2,181,069 cells, 1 h 50 min of synthesis) fails in four units; worst slack at
 400 MHz in picoseconds:
 
@@ -192,7 +202,9 @@ The Application configuration is therefore not pipelined for 400 MHz yet: the in
 response to a branch update (about 1.8 ns inside the queue), the LQ head's checks (about
 1.4 ns inside the LQ before the LSU's DC2 outcome) and the head sequencer's SQ-head compare
 in front of the D-cache's DC2 outcome (about 0.7 ns, on the LSU, D-cache and Management issue
-paths) need restructuring (``doc/known_issues.rst``).
+paths) need restructuring (``doc/known_issues.rst``). The AMO window request from a flop and
+the FENCE check in DC1 (``doc/units/lsu.rst``) take the last two out of those paths; the
+Application configuration has not been synthesized with them.
 
 The figures are without wires. The layouts of ``make pnr`` time each unit alone with
 ``syn/elm_unit.sdc`` (``doc/known_issues.rst``).

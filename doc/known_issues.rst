@@ -577,19 +577,22 @@ Figures from ``make test`` in the Application configuration unless named.
   the refill delivery that would lift it needs a load-result port of its own (Features not built
   yet).
 - Timing at 400 MHz (slow corner, ideal clocks, no wires, reset ports excluded;
-  ``doc/architecture.rst``, "Measured timing"), measured on the revision with the LSU, D-cache,
-  safety-unit and CSR mends and not on the later changes: ``make sta SYN_CFG_ID=1`` (Management,
-  821,811 cells) fails in the issue unit by 41 ps, on a path through five units from the SQ head
-  pointer (the head sequencer's compare, the D-cache's DC2 outcome, the walker port, the LSU's load
-  outcome, the integer busy table and dispatch) to the FP queue's sources; every other unit meets
-  2.5 ns. ``make sta SYN_CFG_ID=0`` (Application, 2,181,069 cells) fails in four units: commit
-  -1,215 ps (LQ head pointer through the LQ's checks and the LSU's DC2 into the ROB's FP flags),
-  issue -881 ps (a branch update through the integer queue and dispatch to the memory queue's
-  sources), LSU -425 ps (SQ head pointer through the head sequencer, the D-cache's DC2 and the LSU's
-  DC2 to the store-set table) and D-cache -15 ps (the same start, to the line-state valid bits).
-  These paths need restructuring (registered head checks, a branch kill that does not ripple through
-  dispatch's readiness), not tuning; not built. No revision has been timed with wires but the
-  laid-out units above.
+  ``doc/architecture.rst``, "Measured timing"). ``make sta SYN_CFG_ID=1`` (Management) fails in
+  the issue unit: by 20 ps on revision 3e3f5e9 (824,215 cells, the best figure; the D-cache's
+  DC2 outcome as the load cancel through the busy table and dispatch into the FP queue's
+  sources), by 41 ps on 08f5c53, by 26 ps on the revision before; a restructure of the cancel
+  that was synthesized (-50.5 ps on the branch update's path) was taken out. Every other unit
+  meets 2.5 ns. The FENCE check in DC1 of this revision (LSU) has not been synthesized with the
+  whole core. ``make sta SYN_CFG_ID=0`` (Application, revision 08f5c53, 2,181,069 cells) fails
+  in four units: commit -1,215 ps (LQ head pointer through the LQ's checks and the LSU's DC2
+  into the ROB's FP flags), issue -881 ps (a branch update through the integer queue and
+  dispatch to the memory queue's sources), LSU -425 ps and D-cache -15 ps (SQ head pointer
+  through the head sequencer and the D-cache's DC2). The AMO window request from a flop and the
+  FENCE check in DC1 take the head sequencer's compare and the LQ's search out of those paths;
+  the Application configuration has not been synthesized with them. The issue unit's paths need
+  restructuring (dispatch reading the busy tables' registered state, a branch kill that does not
+  ripple through dispatch's readiness), not tuning; not built. No revision has been timed with
+  wires but the laid-out units above.
 - CI run time: ``.ci/run`` aims at ten minutes. With the present runner a run on a fresh clone
   with an empty HOME on this machine (8 cores, with a whole-core synthesis beside it) took 35
   minutes 48 seconds for its 464 tests (463 passed, 1 known failure); the run before the
