@@ -594,16 +594,16 @@ Figures from ``make test`` in the Application configuration unless named.
   ripple through dispatch's readiness), not tuning; not built. No revision has been timed with
   wires but the laid-out units above.
 - CI run time: ``.ci/run`` aims at ten minutes. With the present runner a run on a fresh clone
-  with an empty HOME on this machine (8 cores, with a whole-core synthesis beside it) took 35
-  minutes 48 seconds for its 464 tests (463 passed, 1 known failure); the run before the
-  runner's build schedule took 36 minutes for 442 tests, about 6,900 worker-seconds of it tests
-  waiting for unit bench builds that ran inside other tests, and the Application issue bench
-  alone compiled for 1,480 s. The runner now builds every simulator as a task of its own ahead
-  of the tests, compiles the C++ at ``-O1`` (that bench: 121 s) and orders a fresh clone longest
-  first by the committed ``dv/tests/durations.json`` (``doc/testplan.rst``, "CI run time"). The
-  top-level tests need about 7,400 CPU seconds of simulation (15 minutes of eight cores at
-  ``-Os``), so ten minutes is out of reach on eight cores with the present list; no run on an
-  otherwise idle machine was timed.
+  with an empty HOME on this machine (8 cores) took 20 minutes 46 seconds for its 464 tests (463
+  passed, 1 known failure) with no other job on the machine, 156 CPU minutes in all, and 35
+  minutes 48 seconds with a whole-core synthesis beside it; the run before the runner's build
+  schedule took 36 minutes for 442 tests, about 6,900 worker-seconds of it tests waiting for
+  unit bench builds that ran inside other tests, and the Application issue bench alone compiled
+  for 1,480 s. The runner now builds every simulator as a task of its own ahead of the tests,
+  compiles the C++ at ``-O1`` (that bench: 121 s) and orders a fresh clone longest first by the
+  committed ``dv/tests/durations.json`` (``doc/testplan.rst``, "CI run time"). The top-level
+  tests need about 7,400 CPU seconds of simulation, so ten minutes is out of reach on eight
+  cores with the present list.
 
 - Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
   (Management, the command in ``doc/architecture.rst``, "Storage"): ``elm_icache`` 43,908

@@ -115,9 +115,9 @@ failure the last two lines are `reason: ...` (the first mismatch, assertion or w
 CI (`bash .ci/run`) runs `make setup`, `make lint`, `make elab` and `make test`, that is the
 unit tests and `dv/tests/top.list`; the long tests of `dv/tests/nightly.list` run only with
 `make nightly`. CI aims at ten minutes and does not meet it here: on this 8-core machine a run
-on a fresh clone with an empty HOME took 35 minutes 48 seconds for its 464 tests (with a
-synthesis run beside it), and the top-level tests alone need about 7,400 CPU seconds of
-simulation (`doc/testplan.rst`, "CI run time"). A known failure (`dv/tests/known_fail.list`) is listed with
+on a fresh clone with an empty HOME took 20 minutes 46 seconds for its 464 tests with no other
+job on the machine (35 minutes 48 seconds with a synthesis run beside it), and the top-level
+tests alone need about 7,400 CPU seconds of simulation (`doc/testplan.rst`, "CI run time"). A known failure (`dv/tests/known_fail.list`) is listed with
 its figure and a band: it counts as known only while its first failure reason matches the listed
 pattern and the figure stays inside the band; a figure outside the band (better or worse),
 another reason or a pass counts as failed.
