@@ -133,6 +133,13 @@ module elm_lsu_hu
     HuWindow    = 4'd10  // AMO, drained: the window request is up, wait for its grant
   } hu_state_e;
 
+  // An AMO's window request is up from the cycle after its drain's end to the AMO's end (write
+  // outcome, read exception or flush): the states of that stretch.
+  function automatic logic win_state(hd_kind_e kind, hu_state_e state);
+    return (kind == HkAmo) &&
+        (state inside {HuWindow, HuGo, HuInPipe, HuWaitMshr, HuWaitAvail, HuCalc, HuCpl});
+  endfunction
+
   // New value of an AMO from the old memory value and rs2 (words on the low 32 bits).
   function automatic xlen_t amo_result(amo_op_e op, mem_size_e size, xlen_t old, xlen_t src);
     xlen_t a;
@@ -457,11 +464,9 @@ module elm_lsu_hu
   // operation that must be atomic; a crossing access's translation pass may need a walk.
   assign walker_hold_o = (state_q != HuIdle) && ((kind_q == HkAmo) || (kind_q == HkLr) ||
                                                  (kind_q == HkSc));
-  // From the cycle after the drain's end to the AMO's end (write outcome, read exception or
-  // flush). The request leaves a flop: the D-cache's grant, its snoop hold and so the DC2
-  // freeze compare of every lookup start at registers, not at the SQ's drained compare.
-  assign win_req_d = (kind_d == HkAmo) && (state_d inside {HuWindow, HuGo, HuInPipe, HuWaitMshr,
-                                                           HuWaitAvail, HuCalc, HuCpl});
+  // The request leaves a flop: the D-cache's grant, its snoop hold and so the DC2 freeze
+  // compare of every lookup start at registers, not at the SQ's drained compare.
+  assign win_req_d = win_state(kind_d, state_d);
   assign win_req_o = win_req_q;
   assign quiet_o = (wait_q == 2'd3);
   assign sq_take_o = sq_take;
@@ -537,8 +542,7 @@ module elm_lsu_hu
   else $error("elm_lsu_hu: LR/SC/AMO pass with an older store not yet written");
   // The registered request equals the decode of the state it stands for, in every cycle.
   a_win_req_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) win_req_q == ((kind_q == HkAmo) && (
-      state_q inside {HuWindow, HuGo, HuInPipe, HuWaitMshr, HuWaitAvail, HuCalc, HuCpl})))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_req_q == win_state(kind_q, state_q))
   else $error("elm_lsu_hu: window request differs from the state of the AMO");
   a_window_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == HuWindow) |-> sq_drained_i)
