@@ -255,7 +255,7 @@ module elm_dcache_ptw
     lsu_rsp_o = dc_rsp_i;
     if (sel_q) begin
       dc_req_o[Last]       = '0;
-      dc_req_o[Last].valid = !hold_i && !clean_req_i;
+      dc_req_o[Last].valid = send;
       dc_req_o[Last].op    = sel_wr ? DcOpStore : DcOpLoad;
       dc_req_o[Last].pa    = req_q[sel_slot_q].pa;
       dc_req_o[Last].be    = '1;
