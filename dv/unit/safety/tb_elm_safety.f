@@ -17,6 +17,7 @@ rtl/pkg/elm_safety_pkg.sv
 // Testbench
 dv/unit/safety/safety_tb_if.sv
 dv/unit/safety/safety_tb_pkg.sv
+dv/unit/safety/safety_tb_csr_file.sv
 dv/unit/safety/tb_elm_safety.sv
 dv/unit/safety/tb_elm_safety_mgmt.sv
 dv/unit/safety/tb_elm_safety_one_port.sv

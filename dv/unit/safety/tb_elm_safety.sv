@@ -85,18 +85,15 @@ module tb_elm_safety #(
     assign tb_if.rf_inj[f] = rf_inj[f];
   end
 
-  // The CSR file's side of the window, as elm_csr does it: the addressed value from the unit's
-  // view, illegal from the window's address map, valid only for a legal access.
+  // The CSR file's side of the window, as elm_csr does it.
   safety_csr_t csr_view;
   csr_req_t    dut_csr_req;
-  logic        csr_illegal;
-  assign csr_illegal = safe_csr_illegal(tb_if.csr_req.addr, tb_if.csr_req.write);
-  assign tb_if.csr_rsp.illegal = csr_illegal;
-  assign tb_if.csr_rsp.rdata = csr_illegal ? '0 : csr_view[tb_if.csr_req.addr[3:0]];
-  always_comb begin : csr_file_fwd
-    dut_csr_req       = tb_if.csr_req;
-    dut_csr_req.valid = tb_if.csr_req.valid && !csr_illegal;
-  end
+  safety_tb_csr_file u_csr_file (
+      .csr_req_i (tb_if.csr_req),
+      .csr_rsp_o (tb_if.csr_rsp),
+      .csr_view_i(csr_view),
+      .dut_req_o (dut_csr_req)
+  );
 
   elm_safety #(
       .Cfg        (Cfg),

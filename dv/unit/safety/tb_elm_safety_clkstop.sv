@@ -120,14 +120,12 @@ module tb_elm_safety_clkstop #(
   // The CSR file's side of the window, as elm_csr does it.
   safety_csr_t csr_view;
   csr_req_t    dut_csr_req;
-  logic        csr_illegal;
-  assign csr_illegal = safe_csr_illegal(csr_req.addr, csr_req.write);
-  assign csr_rsp.illegal = csr_illegal;
-  assign csr_rsp.rdata = csr_illegal ? '0 : csr_view[csr_req.addr[3:0]];
-  always_comb begin : csr_file_fwd
-    dut_csr_req       = csr_req;
-    dut_csr_req.valid = csr_req.valid && !csr_illegal;
-  end
+  safety_tb_csr_file u_csr_file (
+      .csr_req_i (csr_req),
+      .csr_rsp_o (csr_rsp),
+      .csr_view_i(csr_view),
+      .dut_req_o (dut_csr_req)
+  );
 
   elm_safety #(
       .Cfg        (Cfg),
