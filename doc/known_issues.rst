@@ -3,8 +3,9 @@ Known issues
 
 One line and a reason each: features not built yet, tests that fail, targets not met, checks
 not run. Tests listed in ``dv/tests/known_fail.list`` are reported by ``make test`` as known
-failures when they fail for the reason their pattern gives; a listed test that fails for
-another reason, or passes, is counted as failed.
+failures when they fail for the reason their pattern gives with a figure inside the listed
+band; a listed test that fails for another reason or with a figure outside the band, or
+passes, is counted as failed.
 
 Features not built yet
 ----------------------
@@ -24,46 +25,51 @@ Memory pipeline and coherence
   in the Application configuration (``make test`` runner, both on this machine; target 1.6
   met), to 2.043 with the store drain through free lookup ports (``make test``), and to 1.989
   with the registered replay candidates (one cycle more from a DC2 outcome to the replay,
-  ``make test``); which of these costs more is not yet measured. It went from 1.989 to 1.908
-  IPC (131,405 to 136,989 cycles) with the stream prefetcher's rule that a load of another
-  page trains it only with no older branch unresolved (``run_tests.py --top-only --cfg
-  application --filter bench_sort_hash``, the same testbench on both revisions): loads of new
-  pages under a pending branch no longer start streams there. ``bench_stream`` is unchanged
-  (6.143 bytes per cycle); a narrower rule that keeps the sort-and-hash figure is not built.
+  ``make test``); which of these costs more is not yet measured. The last full ``make test``
+  (the CI run time item of "Targets not met or not measured") gave 1.989 IPC.
 - Refill data for merged loads still replays them through the pipe: a delivery from the
   refill beat would still need a load-result slot of an address pipe (the issue unit's load
   wakeup and cancel are per pipe), so it cannot raise the streaming figure; it needs a
   load-result port and non-speculative wakeup bus of its own in ``elm_issue`` and
   ``elm_core`` (design and reasons in ``doc/units/lsu.rst``, "Refill delivery to merged
-  loads"). A delivery with one lane per address pipe (a wakeup bus and a register-file write
-  port per lane, completions through the address pipes' free completion slots) was built and
-  measured by the ``make test`` runner: ``bench_stream`` 6.177 bytes per cycle, below the
-  6.678 without it, with the other benchmarks unchanged; it was not adopted. Its completions
-  compete with the pipes' own for completion slots, so a delivery also needs a completion port
-  of its own into the ROB. A data micro-TLB miss of a store, an LR, SC or AMO or a load
-  crossing a doubleword still refetches from the ROB head (loads park, ``doc/units/lsu.rst``).
+  loads: the design and why it is not built"). A delivery with one lane per address pipe (a
+  wakeup bus and a register-file write port per lane, completions through the address pipes'
+  free completion slots) was built and measured by the ``make test`` runner: ``bench_stream``
+  6.177 bytes per cycle, below the 6.678 without it, with the other benchmarks unchanged; it
+  was not adopted. Its completions compete with the pipes' own for completion slots, so a
+  delivery also needs a completion port of its own into the ROB.
+- A data micro-TLB miss of a store, an LR, SC or AMO or a load crossing a doubleword still
+  refetches from the ROB head; only other loads park in the LQ (``doc/units/lsu.rst``, "Loads
+  parked on a micro-TLB miss").
 - Snoops are served one at a time (no second snoop is accepted before the first response).
-- An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most
-  8 and 10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds"); the
-  snoop latency this adds is not measured. Every walker lookup (PTE read, A/D read and write)
-  displaces the LSU lookup of the last pipe's AG slot it takes (which replays); the rate is
+- An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most 8 and
+  10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds: AMO window and A/D
+  lock"); the snoop latency this adds is not measured. Every walker lookup (PTE read, A/D read and
+  write) displaces the LSU lookup of the last pipe's AG slot it takes (which replays); the rate is
   not counted.
-- No top-level test covers the line holds (a snoop under an AMO window or an A/D lock, a hold
-  waiting for an open snoop), the walker hold during an LR, SC or AMO at the head, or a store
-  into a poisoned line; the D-cache unit bench covers a snoop during an AMO window
-  (``dc_*_amo_snoop``), stores into poisoned lines (``dc_*_poison_write``) and a snoop
-  against the A/D lock (``dc_*_ad_snoop``, ``dc_*_lock_refill_snoop``). Their other checks
-  are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
-  ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
-- D-cache write, write-back and snoop rules (``doc/units/dcache.rst``: one write per DC2
-  cycle, no write into a way dropped for tag parity in the same cycle, write-back order of one
-  line, snoop response after every write-back of its line, one snoop tag event per error, the
-  snoop's write-back buffer priority, the walker's compare-and-set restart, the weight-7 poison
-  syndrome): their timing is planned per stage, not measured (no synthesis of this revision);
-  the snoop's write-back buffer bound is a design bound from the priority rule, not measured by
-  a top-level test; no top-level test forces a write step of the walker's compare-and-set to
-  miss (``a_cas_write_after_read`` is the check there): a planted copy without the restart
-  passes ``sv39_svadu``, ``rand_vm_svadu_a``, ``rand_vm_svadu_a_snoop_pt`` and
+- No top-level test counts the line holds: no counter shows a snoop under an AMO window, a
+  hold waiting for an open snoop, a walker lookup held back during an LR, SC or AMO at the head,
+  or a store into a poisoned line. Two planted copies show that some of these cases occur: one
+  without the A/D lock's hold fails ``rand_vm_svadu_a_snoop_pt`` (Management) on
+  ``a_lock_no_snoop``, one without the walker hold for an SC fails ``rv64a`` (Management) on
+  ``a_hold_amo`` (``doc/testplan.rst``, "Assertions shown to fire on planted bugs"). The
+  D-cache unit bench covers a snoop during an AMO window (``dc_*_amo_snoop``), stores into
+  poisoned lines (``dc_*_poison_write``) and a snoop against the A/D lock (``dc_*_ad_snoop``,
+  ``dc_*_lock_refill_snoop``). Their other checks are the assertions (``a_held_snoop_waits``,
+  ``a_lock_take_gnt``, ``a_no_send_held``, ``a_amo_in_window``, ``a_no_poison_merge``,
+  ``a_no_poison_dirty``).
+- D-cache write, write-back and snoop rules (``doc/units/dcache.rst``: one write per DC2 cycle, no
+  write into a way dropped for tag parity in the same cycle, write-back order of one line, snoop
+  response after every write-back of its line, one snoop tag event per error, the snoop's write-back
+  buffer priority, the walker's compare-and-set restart, the weight-7 poison syndrome): their timing
+  is measured only without wires, in the whole-core netlists of ``make sta``
+  (``doc/architecture.rst``, "Measured timing"): the D-cache meets 2.5 ns in Management (revision
+  3e3f5e9, +367 ps) and misses it by 15 ps in Application (revision 08f5c53, on the SQ head
+  pointer's path through the head sequencer and DC2); no layout of the D-cache was made. The snoop's
+  write-back buffer bound is a design bound from the priority rule, not measured by a top-level
+  test; no top-level test forces a write step of the walker's compare-and-set to miss
+  (``a_cas_write_after_read`` is the check there): a planted copy without the restart passes
+  ``sv39_svadu``, ``rand_vm_svadu_a``, ``rand_vm_svadu_a_snoop_pt`` and
   ``sv39_store_ad_window_snoop`` (Management) and fails the unit bench's ``dc_*_ad_evict``
   (``doc/testplan.rst``, "Planted copies of mended defects").
 - A snoop answers ``dirty`` = 1 for a line it finds in the write-back buffer after the cycle
@@ -89,15 +95,20 @@ Memory pipeline and coherence
 - ``pf_page_bound`` runs in M mode without translation: the page after the first stream stands
   for an unmapped frame (the program never touches it); no test runs a stream under Sv39 into
   an unmapped virtual page (a prefetch whose micro-TLB lookup misses is dropped and starts no
-  walk; not covered by a test). The Management configuration has no prefetcher: the test
-  passes there before and after the change.
+  walk; not covered by a test). The Management configuration has no prefetcher (fewer than
+  four MSHRs): there the test checks only the bounds of the other read sources.
 - The stream prefetcher stops at the end of each 4 KiB page and restarts on the first demand
   load of the next page with no older branch unresolved (it may not look up a page no load was
-  translated in).
-- ``amo_acquire_order`` fails on the revision before the ordering rule (Management: 240 loads
-  performed before an older LR or AMO) and passes on this one in both configurations, with
-  ``rv64a``, ``snoop_lrsc*`` and the benchmarks (``make test``). The timing of the
-  restructured prefetcher is not measured (no synthesis of this revision).
+  translated in). The branch rule took ``bench_sort_hash`` from 1.989 to 1.908 IPC (131,405 to
+  136,989 cycles; ``run_tests.py --top-only --cfg application --filter bench_sort_hash``, the
+  same testbench on both revisions; ``bench_stream`` then 6.143 bytes per cycle both times):
+  loads of new pages under a pending branch no longer start streams there. With the bus
+  interface's registered grants ``bench_sort_hash`` is 1.989 IPC again with the rule (revision
+  9fa8f76, ``doc/testplan.rst``, "Bus interface: registered grants", and the last full ``make
+  test``). The prefetcher's logic is timed only without wires, inside the LSU's figures of
+  ``make sta`` (Management, revision 3e3f5e9: the LSU meets 2.5 ns, +227 ps; Application,
+  revision 08f5c53: the LSU's worst path, -425 ps, starts at the SQ head pointer, not in the
+  prefetcher).
 - ``pf_page_bound`` does not catch a stream prefetcher without its page bound: a copy of the
   RTL whose lookups continue past line 63 into the next page (line address carried into the
   page number, the past-the-end stop removed) passes it (Application, 111 prefetch lookups);
