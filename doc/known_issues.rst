@@ -47,14 +47,15 @@ Memory pipeline and coherence
   lock"); the snoop latency this adds is not measured. Every walker lookup (PTE read, A/D read and
   write) displaces the LSU lookup of the last pipe's AG slot it takes (which replays); the rate is
   not counted.
-- No top-level test counts the line holds: no counter shows a snoop under an AMO window, a
-  hold waiting for an open snoop, a walker lookup held back during an LR, SC or AMO at the head,
-  or a store into a poisoned line. Two planted copies show that some of these cases occur: one
-  without the A/D lock's hold fails ``rand_vm_svadu_a_snoop_pt`` (Management) on
-  ``a_lock_no_snoop``, one without the walker hold for an SC fails ``rv64a`` (Management) on
-  ``a_hold_amo`` (``doc/testplan.rst``, "Assertions shown to fire on planted bugs"). The
-  D-cache unit bench covers a snoop during an AMO window (``dc_*_amo_snoop``), stores into
-  poisoned lines (``dc_*_poison_write``) and a snoop against the A/D lock (``dc_*_ad_snoop``,
+- No top-level test counts the line holds: no counter shows a snoop under an AMO window or an
+  A/D lock, a hold waiting for an open snoop, a walker lookup held back during an LR, SC or AMO
+  at the head, or a store into a poisoned line. A planted copy without the A/D lock's hold
+  fails ``rand_vm_svadu_a_snoop_pt`` (Management) on ``a_lock_no_snoop``, so that stream has
+  snoops meet the lock; a planted copy without the walker hold for an SC fails ``rv64a``
+  (Management) on ``a_hold_amo``, the assertion that the hold is up, which shows no held-back
+  lookup (``doc/testplan.rst``, "Assertions shown to fire on planted bugs"). The D-cache unit
+  bench covers a snoop during an AMO window (``dc_*_amo_snoop``), stores into poisoned lines
+  (``dc_*_poison_write``) and a snoop against the A/D lock (``dc_*_ad_snoop``,
   ``dc_*_lock_refill_snoop``). Their other checks are the assertions (``a_held_snoop_waits``,
   ``a_lock_take_gnt``, ``a_no_send_held``, ``a_amo_in_window``, ``a_no_poison_merge``,
   ``a_no_poison_dirty``).
