@@ -136,8 +136,7 @@ Fault containment
   array fail in one cycle, one that SFENCE.VMA clears or a refill overwrites before its report
   is not reported (it is never used).
 - No test reaches the one cycle in which a corrupt micro-TLB refill is stored but not yet
-  invalidated, so the masking of entries in error in that cycle is not covered. The MMU check
-  code has run at the top level in the Management configuration only.
+  invalidated, so the masking of entries in error in that cycle is not covered.
 - The register files have one parity bit per register: a double-bit error in one register is
   not detected. A parity error read by a memory-queue or FPU micro-op is trapped at the ROB
   head by the safety unit's request (``mepc`` the oldest unretired instruction, ``mtval`` the
@@ -149,21 +148,24 @@ Fault containment
   each 32-bit data word with its predecode, and of the tag): two flipped bits of one protected
   word at an even distance (for example bits 0 and 2) are not detected. Two adjacent flips
   are, but no test injects a double flip into the I-cache (the injection hook can).
-- Two top-level tests inject into the D-cache, each one double-bit error into a dirty word:
-  ``safety_dc_bound`` (a load of the word) and ``safety_dc_wb_inject`` (its write-back); the
-  other cases of use case 2 for the D-cache (single-bit errors, clean lines, tags) run in its
-  unit bench only. Two single-bit errors in one write-back beat report one event.
-- A store into a line whose refill failed (SLVERR, DECERR or a bus time-out) is not performed:
-  it completes, its bytes are lost, and the imprecise bus-error interrupt reports it
-  (``doc/units/dcache.rst``, "Writes into a poisoned line"); the line is never written back.
-  The lock-step co-simulation cannot model that interrupt (cause 16), and no refetch is tried
-  for a store after a transient time-out.
+- Three top-level tests inject into the D-cache, each double-bit errors into the data array:
+  ``safety_dc_bound`` (a load of a dirty word), ``safety_dc_wb_inject`` (a dirty word's
+  write-back) and ``race_flush_ecc`` (the refilling chunk of a clean line, which is dropped
+  and refetched); the other cases of use case 2 for the D-cache (single-bit errors, tags) run
+  in its unit bench only. Two single-bit errors in one write-back beat report one event.
+- A store into a line whose refill failed (SLVERR, DECERR or a bus time-out) is not performed: it
+  completes, its bytes are lost, and the imprecise bus-error interrupt reports it
+  (``doc/units/dcache.rst``, "Protection and containment", "Writes into a poisoned line"); the line
+  is never written back. The lock-step co-simulation cannot model that interrupt (cause 16), and no
+  refetch is tried for a store after a transient time-out.
 - The precise hardware-error exception (as opposed to its record and the uncorrected output,
   which meet the 16 cycles on every path, ``doc/units/safety.rst``, "The 16-cycle bound per
   path") is taken only when the ROB head may trap: with the bus timers off and a head access
   whose response is lost it is never taken (the commit watchdog reports the hang as fatal);
-  with a timeout programmed it waits up to that timeout. No figure is measured: no top-level
-  test injects a trapping error behind a stalled head access.
+  with a timeout programmed it waits up to that timeout. No figure is measured:
+  ``safety_dc_bound`` takes such an exception behind a device load that waits at the ROB head
+  (``+axi_latency=200``), but the testbench measures the uncorrected output, not the delay to the
+  exception, and no test loses the head's response while an error waits.
 - A double-bit word in a dirty D-cache line found only as the line is written back reaches the
   L2 corrupt in the write-back burst (AXI4 carries no poison, and the write-back buffer decodes
   each beat as it sends it). It is reported as an uncorrected error with the precise
