@@ -207,20 +207,27 @@ MMU and front end
 - The resumed window carries only the second taken branch F1 found in it if that is not a call
   or return; a BTB entry that F2 rejects is not invalidated.
 - The I-TLB request is not registered and the way prediction is read after the next-PC select;
-  the F1-to-F0 loop is planned at about 1.95 ns but not timed after synthesis.
+  the F1-to-F0 loop, planned at about 1.95 ns, is timed only without wires (``make sta``,
+  ``doc/architecture.rst``, "Measured timing"): from the BTB's F1 bank register it meets 2.5 ns
+  into the I-TLB hit register (the MMU's worst path, +607 ps, Management, revision 3e3f5e9)
+  and into an I-cache data macro's address (the I-cache's worst path, +211 ps, Application,
+  revision 08f5c53).
 - Predictor training waits until every older branch has resolved (``elm_fe_upd_buf``), not
   until retirement: a branch younger than an instruction that later traps, is replayed or is
   refetched at commit, whose older branches all resolved, trains before the commit flush. An
   update that finds the 8-entry (Management 4) update buffer full is dropped.
-- The return stack counts its 16 entries in pushes, not in call depth (a linked stack, exact
-  on every repair, that stores 32 entries for the specification's 16-entry return stack): a frame whose return address was pushed more than 16 pushes before its
-  return (a caller of a loop that makes more than 16 calls in between) mispredicts that return,
-  where a stack indexed by depth would keep it. A predicted call waits in F1 while 16 pushes are
-  in flight past the ROB head, and the push of a mispredicted call's repair is dropped then
-  (its return mispredicts); no test makes 16 calls in flight. Return addresses at or above
-  2\ :sup:`38` are kept sign-extended from bit 38, as BTB targets are.
-- The return stack's F1 wait and the update buffer have not been timed after synthesis (planned
-  in ``doc/units/frontend.rst``).
+- The return stack counts its 16 entries in pushes, not in call depth (a linked stack, exact on
+  every repair, that stores 32 entries for the specification's 16-entry return stack): a frame whose
+  return address was pushed more than 16 pushes before its return (a caller of a loop that makes
+  more than 16 calls in between) mispredicts that return, where a stack indexed by depth would keep
+  it. A predicted call waits in F1 while 16 pushes are in flight past the ROB head, and the push of
+  a mispredicted call's repair is dropped then (its return mispredicts); no test makes 16 calls in
+  flight. Return addresses at or above 2\ :sup:`38` are kept sign-extended from bit 38, as BTB
+  targets are.
+- The return stack's F1 wait and the update buffer (planned in ``doc/units/frontend.rst``) are
+  timed only without wires, inside the front end's figures of ``make sta``: the front end meets
+  2.5 ns with its worst path elsewhere (the block-buffer count to the fetch queue, +500 ps in
+  Management on revision 3e3f5e9, +15 ps in Application on revision 08f5c53).
 - Training two cycles later than before (update buffer entry, then its output register, even
   for an update whose mask is already clear) costs mispredicts while a loop trains:
   ``bench_branch`` (Application, ``run_tests.py --top-only --cfg application --filter
@@ -231,11 +238,6 @@ MMU and front end
   happens to follow); ``bench_sort_hash`` from 0.432 to 0.446 over the run (IPC 1.989 to 1.988).
   A bypass of the buffer for an update whose mask is clear on entry would save one cycle; not
   built.
-- Not synthesized after this change: the linked return stack (32 x 44 flops and 32 written bits
-  instead of 16 x 64 and 16) and the update buffer (8 entries of about 165 bits and an output
-  register in Application, 4 in Management) add about 1,900 flops (Application) and 1,200
-  (Management) to the front end, which is already over its cell budget; ``bp_meta`` is 58 bits
-  narrower (11 return-stack bits instead of 69) in every ROB entry and issue-queue payload.
 - No test shows that a repair must restore the return stack's ``alloc``: a planted copy that
   keeps the current ``alloc`` on a restore passed the ``ras`` and ``random`` tests (the stack
   stays exact; entries only leave the 16-push reach sooner).
