@@ -244,17 +244,22 @@ MMU and front end
 
 Back end
 
-- Dispatch still reads the busy tables' next state with the wakeups of the same cycle. (The
-  queues' at-head check is a registered per-entry flag, computed one cycle early from commit's
-  next-cycle head.)
+- Dispatch still reads the busy tables' next state with the wakeups of the same cycle: the
+  Management issue unit's worst path runs through it (``make sta SYN_CFG_ID=1``, revision
+  3e3f5e9, -20 ps; ``doc/architecture.rst``, "Measured timing"). (The queues' at-head check is a
+  registered per-entry flag, computed one cycle early from commit's next-cycle head.)
 - The LSU still compares the ROB head index in the cycle it uses it: the LQ's device-load check
   (the LQ head entry's ROB index against ``head_idx``), the head sequencer's store take and the
   AG stage's ``nonspec``. Their operand now comes from commit's flops; registered flags from
   ``head_*_next`` (as in the issue queues) are not built there. The Application paths measured
   on an earlier revision from the LQ head through the LSU into the ROB's device-load state
   (-1,274.5 ps) and from the head index through the head sequencer back into the ROB's
-  exception record (3.44 ns) run mostly inside the LSU and the ROB's completion decode and are
-  not fixed by this change; they have not been re-timed.
+  exception record (3.44 ns) run mostly inside the LSU and the ROB's completion decode. Timed
+  again on revision 08f5c53 (``make sta SYN_CFG_ID=0``), the LQ head's path still fails: commit
+  -1,215 ps, from the LQ head pointer through the LQ's checks and the LSU's DC2 into the ROB's
+  FP flags; the FENCE check in DC1 and the AMO window request from a flop, which take the LQ's
+  search and the head sequencer's compare out of such paths, have not been synthesized in the
+  Application configuration.
 - The register-file write register that takes the array write out of the single-cycle ALU loop
   is not built.
 - Per-queue payloads: the integer payload (377 bits) still carries the prediction state and
