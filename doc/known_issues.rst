@@ -289,20 +289,22 @@ Verification
   issue unit reads no register in a flush cycle, ``doc/units/safety.rst``, "Precise
   hardware-error request"): what the unit does with one there is not checked by its model;
   the unit's ``a_hw_err_flushed`` reports a request there as an error.
-- The lock-step co-simulation with Spike is on by default; the tests it has been run on are
-  listed in ``doc/testplan.rst``. It cannot model the bus-error interrupt (cause 16, which
-  Spike lacks), so a write-back bus error on the trace fails it.
-- Coverage (``make coverage COV_CFG=management``, 44 of the 74 Management top-level tests merged;
-  the list is in ``doc/testplan.rst``): 92.2 % of lines, 89.2 % of branches (target 90 %,
-  missed); under 90 % of lines: FPU 74.8 %, decode 84.7 %, MMU 89.7 %; under 90 % of branches:
+- The lock-step co-simulation with Spike is on by default: it runs in every top-level test of ``make
+  test`` but the ``compare=off`` lines, and they passed in its last full run. It cannot model the
+  bus-error interrupt (cause 16, which Spike lacks), so a write-back bus error on the trace fails
+  it.
+- Coverage (``make coverage COV_CFG=management`` on 2026-12-19, 44 of the 74 Management top-level
+  tests of that day merged; the list is in ``doc/testplan.rst``, "Coverage results"; not measured
+  since, while the list grew to 137 Management tests): 92.2 % of lines, 89.2 % of branches (target
+  90 %, missed); under 90 % of lines: FPU 74.8 %, decode 84.7 %, MMU 89.7 %; under 90 % of branches:
   FPU 73.0 %, safety 75.7 %, BIU 78.6 %, D-cache 80.1 %, LSU 89.0 %. Ten cover points have missed
-  bins: ``cg_trap.cp_exc`` (hw_error: no top-level test injects the double-bit errors that raise
-  it), ``cg_irq.cp_irq`` (bus_error, s_ext), ``cg_fp.cp_op``, ``cg_fp.cp_rm``, ``cg_fp.x_op_fmt``
-  and ``cg_fp.x_op_rm`` (the FP tests that cover them run in the Application configuration or
-  did not run), ``cg_reg_hazard.x_prod_dist`` (fp_x_d2), ``cg_queues.cp_fp_iq`` (full),
-  ``cg_queues.x_rob_lq`` and ``x_rob_sq`` (full_x_full). The Application configuration and the
-  remaining 30 Management tests were not measured: with the instrumented model at ``-O0`` on the
-  loaded machine long tests took 5 to 30 minutes each.
+  bins: ``cg_trap.cp_exc`` (hw_error: none of the merged tests raised it; ``safety_dc_bound`` and
+  ``safety_dc_wb_inject`` came later), ``cg_irq.cp_irq`` (bus_error, s_ext), ``cg_fp.cp_op``,
+  ``cg_fp.cp_rm``, ``cg_fp.x_op_fmt`` and ``cg_fp.x_op_rm`` (the FP tests that cover them run in the
+  Application configuration or were not merged), ``cg_reg_hazard.x_prod_dist`` (fp_x_d2),
+  ``cg_queues.cp_fp_iq`` (full), ``cg_queues.x_rob_lq`` and ``x_rob_sq`` (full_x_full). The
+  Application configuration and the remaining 30 Management tests were not measured: with the
+  instrumented model at ``-O0`` on the loaded machine long tests took 5 to 30 minutes each.
 - The D-cache drops its clean poisoned lines when commit takes an exception, which it learns
   from the retire trace port (``trace_o``) in ``elm_core``, not from a signal of its own.
 - Mutants (``make mutants``, ``doc/testplan.rst``): 28 of 30 killed, 2 waived (mutants 22 and
@@ -313,6 +315,12 @@ Verification
   by hand with ``+max_cycles=50000`` added. ``fence_branch_reuse``, written for mutant 13,
   kills it only with some timings (a variant with 1024 rounds let it survive); the row names
   ``litmus_mp_fence``, which kills it too.
+- ``dv/mutants/mutants.tsv`` gives mutants 1, 24 and 25 at lines 689, 680 and 537 of
+  ``rtl/commit/elm_csr.sv``, whose old text now stands six lines lower (695, 686 and 543: the
+  safety unit's registered CSR view, merged after the table's lines were checked, added lines
+  above them); ``make mutants`` stops on a row whose line does not hold its old text, so it
+  cannot run those three until the table follows the file. Their recorded kills were made on
+  the lines as they were.
 - ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc`` (each
   side of an inter-unit path half the period, pass-through paths 250 ps, minimum port delays, clock
   uncertainty, driving cell and load) and the bus interface with the port masks ``elm_core`` sets.
@@ -325,14 +333,17 @@ Verification
   hold +25.2 / +7.5; its worst path is the pass-through ``clean_req_i`` to the last pipe's request
   valid bit, 183.6 ps of the 200 ps a pass-through has after the clock uncertainty) and the bus
   interface (``make pnr-elm_biu``, revision 9fa8f76, before the 25 ps hold margin: 14,649 cells,
-  setup +225.4 / +740.0, hold +4.3 / +1.9, the hold figures the reset's removal checks). The
-  revisions are the ones the units' RTL last changed in; the layouts were not run again on the final
-  revision. Rename (``make pnr-elm_rename``, the rename RTL of 08f5c53, 36,030 cells from synthesis)
-  failed setup after clock-tree synthesis by -203.1 ps on its pass-through from the branch update
-  (``br_update_i``) to its ready to decode (``dec_ready_o``); the run was stopped in detailed
-  routing. The other nine units were never laid out: the issue unit (about 171,000 cells) and the
-  commit unit (about 133,000) are far past the size this machine routes (about 60,000 cells in 18
-  GB), and the front end (81,000 in the whole-core synthesis) is past it too.
+  setup +225.4 / +740.0, hold +4.3 / +1.9, the hold figures the reset's removal checks). Since those
+  revisions the safety unit's RTL changed only in a type name (702aae1), the bus interface's only in
+  comments (a8bc157) and the walker port's in an assertion (e707bb6) and in its request valid,
+  restated as the send condition (763060a); no layout was run again. Rename (``make
+  pnr-elm_rename``, the rename RTL of 08f5c53, 36,030 cells from synthesis) failed setup after
+  clock-tree synthesis by -203.1 ps on its pass-through from the branch update (``br_update_i``) to
+  its ready to decode (``dec_ready_o``); the run was stopped in detailed routing. The other nine
+  units were never laid out: the issue unit (170,885 cells in ``make synth SYN_CFG_ID=1`` of
+  revision 3e3f5e9) and the commit unit (about 133,000) are far past the size this machine routes
+  (about 60,000 cells in 18 GB), and the front end (about 81,000 in the whole-core synthesis) is
+  past it too; the revision of the last two figures is not recorded.
 - The unit constraints split each inter-unit path half and half, not by per-port figures from
   the whole core's timing: a port whose driving or receiving side needs more than 1,250 ps
   fails in its unit although the whole path may fit. A path through three units (a
@@ -341,7 +352,7 @@ Verification
   take the neighbours' registers to see the clock when the unit's own do, and the 50 ps and
   20 ps clock uncertainties for the skew between separately built trees are assumed, not
   measured.
-  The gate-level run of the synthesized netlist (one top-level test, and reset from X in
+- The gate-level run of the synthesized netlist (one top-level test, and reset from X in
   Icarus with every control output known) that the release check also asks for is not built.
 - Not written: an LSU unit bench with its own memory model.
 - The commit unit bench (``dv/unit/commit``, ``doc/testplan.rst``, "Commit unit bench") does not
@@ -356,10 +367,12 @@ Verification
   without ``at_head``, ``doc/units/mmu.rst`` to ALU 0 as an at-head ``FuCsr`` operation with its
   operands and an address or ASID fence from its register fields, ``doc/units/commit.rst`` says
   its operands never reach commit and it always flushes every translation and counts it among
-  the at-head micro-ops for interrupts. ``menvcfg`` is specified in ``doc/units/mmu.rst`` but not
-  listed in ``doc/registers.rst``, which also says of fcsr only that a write sets FS = Dirty.
-  The commit bench follows ``doc/units/mmu.rst`` and the privileged specification (its test plan
-  section lists each choice).
+  the at-head micro-ops for interrupts. The RTL does what ``doc/units/mmu.rst`` says
+  (``elm_decoder``: ``IqInt``, ``FuCsr``, ``at_head``; ``elm_commit`` keeps the
+  ``sfence_ops_i`` values), and so does the specification, which asks for SFENCE.VMA by
+  address and ASID; the other two documents are wrong there. ``doc/registers.rst`` says of fcsr
+  only that a write sets FS = Dirty. The commit bench follows ``doc/units/mmu.rst`` and the
+  privileged specification (its test plan section lists each choice).
 - The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
   "Races"). The misaligned-load race is counted as the design performs it: a load crossing a
   doubleword does not forward (the head sequencer performs it once the older stores are
@@ -375,8 +388,10 @@ Verification
   queues, 32-entry ROB, one walker) the loads behind a waiting SFENCE.VMA did not start their
   walks before it retired in any round, so the race was never produced there (the counter
   stayed zero in 160 rounds).
-- The random streams under Sv39 (feature ``vm``) have no instruction page faults, no
-  superpages and no misaligned accesses, and do not change page tables while they run.
+- The random streams under Sv39 (feature ``vm``) have no instruction page faults and no
+  misaligned accesses, their user pages are 4 KiB pages (only the kernel's identity map uses
+  1 GiB pages), and the only page-table writes while they run are those of the ``svadu``
+  streams, whose kernel rewrites every data leaf with A and D clear at each ASID switch.
 - The memory scoreboard skips accesses that cross a page; ``sv39_misaligned`` rewrites those
   bytes with aligned stores before it reads them back.
 - No D-cache unit test isolates the clearing of the LR reservation by an invalidation when the
@@ -388,14 +403,11 @@ Verification
   of the walkers (their address only): a superset of what each update may write (a failed
   compare is counted too, and a value the byte held earlier stays allowed). Its SC check works
   on the retire trace's virtual addresses under Sv39, so it never matches a snooped physical
-  line there (``rand_vm_svadu_*_snoop``). The ``rand_vm_svadu`` streams passed in the
-  Management configuration only; the Application configuration was not run (its testbench
-  build did not finish on the loaded machine), and no counter shows that a snoop waited under
-  an A/D lock in them.
-- The AMO window, A/D lock, walker hold and poisoned-store rule ran at the top level in the
-  Management configuration only (the ``run_tests.py`` tests ``rv64a``, ``snoop_random``,
-  ``race_*``, ``fault_*``, ``rand_vm_*`` and others passed); the Application testbench build
-  timed out after 3600 s on the loaded machine, so no Application top-level test ran on them.
+  line there (``rand_vm_svadu_*_snoop``), and the same holds wherever it runs under
+  translation (it assumes untranslated addresses, as in M mode). The ``rand_vm_svadu`` streams
+  run in both configurations in ``make test`` and passed in its last full run; no counter shows
+  that a snoop waited under an A/D lock in them (a planted copy without the lock's hold is
+  caught in ``rand_vm_svadu_a_snoop_pt``, Management, by an assertion: Features not built yet).
 - ``a_hit_onehot`` (``elm_dcache_dc1``) is shown to fire first only on a planted bug shaped to
   select two ways (``doc/testplan.rst``, "Assertions shown to fire on planted bugs"); the
   compare faults tried that give a wrong single hit or a second copy of a line are caught first
@@ -403,71 +415,66 @@ Verification
 - The snoop-case counters (``elm_tb_perf``) and the snoop model's SC check (``elm_tb_snoop``)
   read the core (``u_dut``: the snoop channel's ports, the SQ and LQ state, commit's head event,
   the retire trace) by hierarchical reference from inside those modules, not through ports of
-  ``tb_elm_core``; the SC check assumes untranslated addresses (M mode).
+  ``tb_elm_core``.
 - The LQ's replay-candidate assertions were shown to fail only by a bounded model check of
   ``elm_lsu_lq`` alone (SymbiYosys, depth 9, not part of ``make formal``) with planted faults (a
-  taken candidate kept, the candidate mask dropped), both caught by the ready check; the
-  registered fence check's assertion (``a_fence_ok_holds`` in ``elm_lsu``) has not been shown to
-  fail: no build of a planted copy of the core fitted in the time of the shared machine.
-- The LSU's kill of faulting, unmapped and device lookups also when DC1 drops the operation,
-  the load-load classification of DC1 and DC2 loads on invalidations, the clear of a device
-  load's mark, the DC2 capture of LR, SC and AMO passes from valid stages only and the FENCE
-  check of a full SQ with a committed head pass ``make lint``, ``make elab`` and the
-  top-level tests of the planted-bug runs (``doc/testplan.rst``, "Assertions shown to fire on
-  planted bugs": eleven Management tests and ``rv64a`` in the Application configuration);
-  ``bench_sort_hash`` and ``bench_load_use`` have not been measured on them. ``a_cap_live`` and
-  ``a_ev_valid`` were shown to fail only in a scratch bench of ``elm_lsu_dc2`` alone
-  (``doc/testplan.rst``, "LSU kills, load-load classification, device marks, DC2 capture and
-  FENCE checks"), and the flush-cycle form of ``a_fence_ok_holds`` has not run.
+  taken candidate kept, the candidate mask dropped), both caught by the ready check. The
+  registered fence check's assertion (``a_fence_ok_holds`` in ``elm_lsu``) fired only in its
+  earlier form, before it left out flush cycles, in ``rand_fence_a`` on the revision before the
+  LSU's mends (``doc/testplan.rst``, "LSU ordering and device cases"); its present form has
+  not been shown to fail.
+- ``a_cap_live`` and ``a_ev_valid`` (``elm_lsu_dc2``: the head-sequencer capture and pass outcome
+  from valid stages only) were shown to fail only in a scratch bench of ``elm_lsu_dc2`` alone, not
+  part of the project (``doc/testplan.rst``, "LSU kills, load-load classification, device marks, DC2
+  capture and FENCE checks"); the LSU's other assertions of those rules but ``a_fence_ok_holds``
+  (above) fire at the top level on planted bugs (``doc/testplan.rst``, "Assertions shown to fire on
+  planted bugs").
 - The registered head permission, the registered FENCE.I clean request and the issue queues'
-  registered at-head flags pass ``make lint``, ``make elab``, the issue unit bench and the
-  top-level tests of ``make test`` in both configurations; their new assertions
-  (``a_head_perm``, ``a_head_next``, ``a_dc_clean_head``, ``a_fencei_clean`` in ``elm_commit``,
-  ``a_head_valid_next`` in ``elm_rob``, ``a_head_flag`` in both queue modules) have not been
-  shown to fail on planted faults. A FENCE.I now waits one cycle longer (the registered clean
-  request).
-- The AMO window request from a flop (``elm_lsu_hu``, ``HuWindow``; one cycle more per AMO) has
-  not been synthesized or timed in the whole core: the depth it removes from the DC2 outcome is
-  planned, and measured out of context only (``doc/units/lsu.rst``, "The AMO window request").
-  The top-level tests run with it are those of ``doc/testplan.rst``, "AMO window request from a
-  flop" (the benchmarks in the Application configuration only); the others were not run with
-  it.
+  registered at-head flags pass ``make lint``, ``make elab``, the issue unit bench and the top-level
+  tests of ``make test`` in both configurations; their new assertions (``a_head_perm``,
+  ``a_head_next``, ``a_dc_clean_head``, ``a_fencei_clean`` in ``elm_commit``, ``a_head_valid_next``
+  in ``elm_rob``, ``a_head_flag`` in ``elm_iq_head_flag``, which every issue queue instantiates)
+  have not been shown to fail on planted faults. A FENCE.I now waits one cycle longer (the
+  registered clean request).
+- The AMO window request from a flop (``elm_lsu_hu``, ``HuWindow``; one cycle more per AMO) is
+  timed with the whole core in the Management configuration only (``make sta SYN_CFG_ID=1``,
+  revision 3e3f5e9: the issue unit's worst path no longer starts at the SQ head pointer's
+  compare, -20 ps against -41 ps on 08f5c53; ``doc/architecture.rst``, "Measured timing"); the
+  Application configuration has not been synthesized with it, so the depth it removes from the
+  Application LSU and D-cache paths is planned and measured out of context only
+  (``doc/units/lsu.rst``, "The AMO window request").
 - The core testbench's final clean sweep holds the walker port before its request, as a
   FENCE.I does; no test counts an A/D lock held when that sweep starts, so no run shows that the
   hold was needed (``doc/testplan.rst``, "Snoops during the clean sweep").
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
-- With the registered free-register list in rename, the rename unit bench ran on both
-  configurations; of the top-level tests only these ran, in the Application configuration,
-  all passing: ``bench_sort_hash`` (2.043 IPC, target met), ``bench_branch`` (8 cycles, target
-  met), ``bench_load_use``, ``rand_alu_mem_a``, ``rand_alu_mem_b``, ``rand_branchy``,
-  ``rand_traps``, ``rand_fp_a``, ``irq_load_miss``, ``irq_smode`` and the eight ``trap_*``
-  tests. The other ``rand_*``, ``irq_*`` and ``bench_*`` tests and every Management top-level
-  test were not run with it.
 - The X checks among the assertions of the execution, decode, FPU, rename, trap and PMP-CSR
   modules (``a_known``, ``a_*_known``) were never seen to fire: Verilator simulates two states,
   and Icarus Verilog does not read the packages. ``a_mispredict_kills`` of the multiplier did not
   fire on a planted fault either: the multiplier unit bench never mispredicts a branch older
   than a multiply in its third stage.
 - Loads parked on a micro-TLB miss, the LQ search of the walker's A/D lock and the MMU's
-  context and reclaim rules (this revision): what was run is in ``doc/units/lsu.rst`` ("Loads
-  parked on a micro-TLB miss") and ``doc/testplan.rst`` ("Micro-TLB miss parking and the MMU's
-  context rules"). Not synthesized or timed (the wake condition and the line mux are estimates).
+  context and reclaim rules: what was run on them is in ``doc/units/lsu.rst`` ("Loads parked on
+  a micro-TLB miss") and ``doc/testplan.rst`` ("Micro-TLB miss parking and the MMU's context
+  rules"), and they pass the last full ``make test``. Timed only without wires, inside the LSU's
+  and the MMU's figures of ``make sta`` (Management, revision 3e3f5e9: LSU +227 ps, MMU +607 ps;
+  Application, revision 08f5c53: MMU +433 ps, LSU -425 ps on a path from the SQ head pointer):
+  their paths are not the worst of those units, and in Application whether they meet 2.5 ns is
+  not shown.
 - A parked load pins its miss slot from the cycle after its DC2 outcome: in the cycle between
   the response that named a fault record (``TlbNeedHead``) and the pin, a speculative miss of
   another page may reclaim that record; the load then walks again from the ROB head (a re-walk,
   not a wrong result). Not measured.
-- A hardware A/D update for a store (a store's walk that sets A, or D at the ROB head) has no
-  older load for the LQ search to mark: a younger load that read the PTE's line after the
-  store's last refetch and before the compare-and-set keeps the old PTE if the store's next
-  pass hits. The store's refetch flushes the younger loads on every pass that misses, so only a
-  walk that ends between two passes of the store leaves that window. ``sv39_store_ad_window``
-  (a store that needs D, then a load of its PTE, 256 rounds of varied timing, the PTE line
-  evicted in half of them) passes in both configurations with Spike in lock step, and
-  ``_snoop`` in Management; no counter shows whether a PTE load ever fell in that window. By
-  the design (not traced), after each refetch the store is the oldest memory operation with
-  its registers ready, so its pass comes no later than the PTE load's read, and the window
-  needs a replay of the store's pass that the load does not share.
+- A hardware A/D update for a store (a store's walk that sets A, or D at the ROB head) has no older
+  load for the LQ search to mark: a younger load that read the PTE's line after the store's last
+  refetch and before the compare-and-set keeps the old PTE if the store's next pass hits. The
+  store's refetch flushes the younger loads on every pass that misses, so only a walk that ends
+  between two passes of the store leaves that window. ``sv39_store_ad_window`` (a store that needs
+  D, then a load of its PTE, 256 rounds of varied timing, the PTE line evicted in half of them)
+  passes in both configurations with Spike in lock step, and so does ``_snoop``; no counter shows
+  whether a PTE load ever fell in that window. By the design (not traced), after each refetch the
+  store is the oldest memory operation with its registers ready, so its pass comes no later than the
+  PTE load's read, and the window needs a replay of the store's pass that the load does not share.
 - The search of the A/D lock's line is a superset (every cycle of the lock, the whole line,
   also a compare that fails): the refetches it causes are counted by the testbench's
   ``ad_mark`` race counter, their cost on the benchmarks is the figures of
@@ -516,7 +523,10 @@ Verification
   check) but not by ``race_snoop_refill_agent`` (its agent uses ``AgWriteLine``, untouched);
   the LQ's load-load search removed is caught by ``race_snoop_refill_agent`` but survives
   ``litmus_mp_fence``, ``litmus_mp_amo`` and ``litmus_mp_lrsc``: the litmus tests do not
-  depend on that search. The FENCE planted bug was not run.
+  depend on that search. The litmus section's FENCE planted bug (``fence_ok``: a FENCE
+  completes at once) was not run; a later plant of the DC1 fence check (the LQ ignored while
+  the SQ is empty) fails ``litmus_mp_fence`` on ``a_fence_dc1_holds`` (``doc/testplan.rst``,
+  "Registered fence check of the DC2 completion").
 - The memory scoreboard's window for loads of words the second agent writes starts at the
   retirement of the instruction a ROB size older: sound but wide (up to 96 instructions in the
   Application configuration), so a stale value is caught only once the agent's write is older
