@@ -548,9 +548,10 @@ Checks of make run and the co-simulation
 - A csrr of mip or sip is still forced from the core: its line bits are not checked against the
   lines the co-simulation records.
 - The interrupt check's delay of 3 trace cycles from the lines' drive to the trap's slot was
-  measured in ``irq_random`` (Management) only; the interrupt tests (``irq_*``, ``race_irq_*``)
-  pass with it in both configurations in ``make test``. The planted copy with the machine timer
-  interrupt above the machine external one was not run against it.
+  measured in ``irq_random`` (Management) only; the co-simulated interrupt tests (``irq_random*``,
+  ``irq_smode``, ``irq_dev_load``, ``race_irq_*``) pass with it in both configurations in ``make
+  test``. The planted copy with the machine timer interrupt above the machine external one was not
+  run against it.
 - The offline comparison with Spike's ``--log-commits`` trace is off wherever the co-simulation
   runs; the two mutants of ``dv/mutants/mutants.tsv`` that it had killed (23 and 26) were run
   again and the co-simulation kills them.
