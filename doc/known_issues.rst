@@ -384,6 +384,12 @@ Verification
   checked as a bound (a run of hits cannot cover more pages than the set has ways), not
   exactly. Its sequences run one access at a time: merged misses, two walks in flight and an
   SFENCE.VMA during a walk are left to the random tests.
+- ``fault_lost_walk`` passes in Management with no margin: its trap comes 288 cycles after the
+  dropped read, the last cycle of its window of 252 to 288 (268 in Application; loads park in
+  the LQ on a data micro-TLB miss, ``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss").
+  By the design (not traced), the 32 cycles after the time-out are the parked head load's replay
+  that reclaims the younger load's fault record, its own walk, which reads the poisoned root-PTE
+  line and faults, and its second replay, which takes the fault.
 - ``race_sfence_ad`` runs in the Application configuration only: in the Management one (8-entry
   queues, 32-entry ROB, one walker) the loads behind a waiting SFENCE.VMA did not start their
   walks before it retired in any round, so the race was never produced there (the counter
@@ -585,15 +591,8 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
-- ``bench_stream`` (Application): the missed streaming target below. ``fault_lost_walk``
-  (Management), listed before, passes since loads park in the LQ on a data micro-TLB miss
-  (``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss"): the head load no longer
-  refetches every 12 cycles while the one walker waits on a younger load's dropped walk
-  (trap 288 cycles after the dropped read in Management, the last cycle of the window of 252 to
-  288; 268 in Application). By the design (not traced), the 32 cycles after the time-out are
-  the parked head load's replay that reclaims the younger load's fault record, its own walk,
-  which reads the poisoned root-PTE line and faults, and its second replay, which takes the
-  fault: no margin is left in Management.
+- ``bench_stream`` (Application): the missed streaming target below (band 5.95 to 6.35 bytes
+  per cycle).
 
 Targets not met or not measured
 -------------------------------
@@ -609,52 +608,60 @@ Figures from ``make test`` in the Application configuration unless named.
   the refill delivery that would lift it needs a load-result port of its own (Features not built
   yet).
 - Timing at 400 MHz (slow corner, ideal clocks, no wires, reset ports excluded;
-  ``doc/architecture.rst``, "Measured timing"). ``make sta SYN_CFG_ID=1`` (Management) fails in
-  the issue unit: by 20 ps on revision 3e3f5e9 (824,215 cells, the best figure; the D-cache's
-  DC2 outcome as the load cancel through the busy table and dispatch into the FP queue's
-  sources), by 41 ps on 08f5c53, by 26 ps on the revision before; a restructure of the cancel
-  that was synthesized (-50.5 ps on the branch update's path) was taken out. Every other unit
-  meets 2.5 ns. The FENCE check in DC1 of this revision (LSU) has not been synthesized with the
-  whole core. ``make sta SYN_CFG_ID=0`` (Application, revision 08f5c53, 2,181,069 cells) fails
-  in four units: commit -1,215 ps (LQ head pointer through the LQ's checks and the LSU's DC2
-  into the ROB's FP flags), issue -881 ps (a branch update through the integer queue and
-  dispatch to the memory queue's sources), LSU -425 ps and D-cache -15 ps (SQ head pointer
+  ``doc/architecture.rst``, "Measured timing"). ``make sta SYN_CFG_ID=1`` (Management) fails in the
+  issue unit: by 20 ps on revision 3e3f5e9 (824,215 cells, the best figure; the D-cache's DC2
+  outcome as the load cancel through the busy table and dispatch into the FP queue's sources), by 41
+  ps on 08f5c53, by 26 ps on an earlier revision (before the LSU, D-cache, safety-unit and CSR
+  mends; its hash is not recorded); a restructure of the cancel that was synthesized (d971d0a and
+  29e63c6: -50.5 ps on the branch update's path) was taken out again (b923020). Every other unit
+  meets 2.5 ns. The present revision differs from 3e3f5e9 in the LSU's FENCE check in DC1 (84ff26f)
+  and in changes that restate logic (the safety CSR view's type, 702aae1; the head sequencer's
+  window-request decode, 9b3ad64; the walker port's request valid, 763060a); none of them has been
+  synthesized with the whole core. ``make sta SYN_CFG_ID=0`` (Application, revision 08f5c53,
+  2,181,069 cells) fails in four units: commit -1,215 ps (LQ head pointer through the LQ's checks
+  and the LSU's DC2 into the ROB's FP flags), issue -881 ps (a branch update through the integer
+  queue and dispatch to the memory queue's sources), LSU -425 ps and D-cache -15 ps (SQ head pointer
   through the head sequencer and the D-cache's DC2). The AMO window request from a flop and the
-  FENCE check in DC1 take the head sequencer's compare and the LQ's search out of those paths;
-  the Application configuration has not been synthesized with them. The issue unit's paths need
+  FENCE check in DC1 take the head sequencer's compare and the LQ's search out of those paths; the
+  Application configuration has not been synthesized with them. The issue unit's paths need
   restructuring (dispatch reading the busy tables' registered state, a branch kill that does not
-  ripple through dispatch's readiness), not tuning; not built. No revision has been timed with
-  wires but the laid-out units above.
-- CI run time: ``.ci/run`` aims at ten minutes. With the present runner a run on a fresh clone
-  with an empty HOME on this machine (8 cores) took 20 minutes 46 seconds for its 464 tests (463
-  passed, 1 known failure) with no other job on the machine, 156 CPU minutes in all, and 35
-  minutes 48 seconds with a whole-core synthesis beside it; the run before the runner's build
-  schedule took 36 minutes for 442 tests, about 6,900 worker-seconds of it tests waiting for
-  unit bench builds that ran inside other tests, and the Application issue bench alone compiled
-  for 1,480 s. The runner now builds every simulator as a task of its own ahead of the tests,
-  compiles the C++ at ``-O1`` (that bench: 121 s) and orders a fresh clone longest first by the
-  committed ``dv/tests/durations.json`` (``doc/testplan.rst``, "CI run time"). The top-level
-  tests need about 7,400 CPU seconds of simulation, so ten minutes is out of reach on eight
-  cores with the present list.
+  ripple through dispatch's readiness), not tuning; not built. No revision has been timed with wires
+  but the units that ``make pnr`` laid out (Verification).
+- CI run time: ``.ci/run`` aims at ten minutes. With the present runner a run on a fresh clone with
+  an empty HOME on this machine (8 cores) took 20 minutes 46 seconds for its 464 tests (463 passed,
+  1 known failure) with no other job on the machine, 156 CPU minutes in all, and 35 minutes 48
+  seconds with a whole-core synthesis beside it; the run before the runner's build schedule took 36
+  minutes for 442 tests, about 6,900 worker-seconds of it tests waiting for unit bench builds that
+  ran inside other tests, and the Application issue bench alone compiled for 1,480 s. The runner now
+  builds every simulator as a task of its own ahead of the tests, compiles the C++ at ``-O1`` (that
+  bench: 121 s) and orders a fresh clone longest first by the committed ``dv/tests/durations.json``
+  (``doc/testplan.rst``, "CI run time"). The top-level tests need about 7,400 CPU seconds of
+  simulation, so ten minutes is out of reach on eight cores with the present list. That run was the
+  last full ``make test``; it came before 9b3ad64 and 763060a (RTL: the head sequencer's
+  window-request decode as one function, the walker port's request valid as its send condition) and
+  fea3651 (the safety unit benches' CSR-file module), and no run of ``make test`` or of their tests
+  is recorded on them.
 
 - Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
-  (Management, the command in ``doc/architecture.rst``, "Storage"): ``elm_icache`` 43,908
-  cells and 7,764 flops before, 19,385 cells and 1,880 flops after (16 macros);
-  ``elm_frontend`` 68,454 cells and 10,643 flops after (34 macros), against 297,758 cells and
-  55,388 flops before (``make synth``; the out-of-context run before the change did not finish
-  on the loaded machine). Both measured on the RTL of the first macro revision.
+  (Management, the command in ``doc/architecture.rst``, "Cell budget"): ``elm_icache`` 43,908 cells
+  and 7,764 flops before, 19,385 cells and 1,880 flops after (16 macros); ``elm_frontend`` 68,454
+  cells and 10,643 flops after (34 macros), against 297,758 cells and 55,388 flops before (``make
+  synth``; the out-of-context run before the change did not finish on the loaded machine). Both
+  measured on the RTL of revision 3e4055a, the first with the macros.
 - A BTB training write reaches lookups one cycle later than with the flop location table
   (location row read, then way choice): 68,432 mispredicts against 68,406 over the measure
   test's 16 seeds (0.04% more; delivered rate and bubbles equal). Forwarding the entry in its
   way-choice cycle to lookups removes the delay; written, not yet tested, not in this revision.
-  The front end stays above the 50,000-cell unit budget: the storage left in flops
-  (fetch queue, resume buffer, block buffer, return stack) and the logic are not yet sized.
-- With the predictor arrays and the Management I-cache tags in macros, the top-level tests of
-  ``make test`` pass in both configurations; the front-end unit bench (25 tests) and the RAM
-  wrapper tests pass.
-- The F1 path from the BTB and gshare macros has not been timed after synthesis; the budget
-  (macro data at 0.22 ns, wrapper hold and bank muxes) is from the Liberty and planning
-  figures only.
+- The Management front end stays above its 50,000-cell unit budget (``doc/architecture.rst``,
+  "Cell budget": 68,454 cells out of context on revision 3e4055a, about 81,000 in a later
+  whole-core synthesis whose revision is not recorded): the storage left in flops (fetch queue,
+  resume buffer, block buffer, the linked return stack of 32 x 44 flops, the update buffer of 4
+  entries of about 165 bits) and the logic are not yet sized.
+- The F1 path from the BTB and gshare macros is timed only without wires (``make sta``): the
+  BTB's F1 bank register meets 2.5 ns into the I-TLB hit register (+607 ps, Management,
+  revision 3e3f5e9) and into an I-cache data macro's address (+211 ps, Application, revision
+  08f5c53); the budget (macro data at 0.22 ns, wrapper hold and bank muxes) is otherwise from
+  the Liberty and planning figures.
 - The other units' arrays are not marked ``ForceMacro``; their shapes per configuration are
   not yet listed in ``doc/architecture.rst``, "Storage".
 
