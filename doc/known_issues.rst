@@ -673,11 +673,13 @@ Design choices that depart from a rule
   assertions; one common protected-entry cell would serve all three.
 - The issue-queue payloads and the multi-ported physical register files are flop arrays over
   4,096 bits: they need more ports than the one- and two-port RAM macros have.
-- ``rtl/lsu/elm_lsu.sv`` (about 1,170 lines, most of them declarations, port maps and
-  assertions) is past 600 lines; the LSU's fence and device control are not yet split out.
-  ``rtl/dcache/elm_dcache.sv`` (782 lines) is past 600 lines too, but holds only ports,
-  declarations, the port maps of its thirteen submodules, four assignments and its assertions;
-  the largest logic module, ``elm_dcache_dc2.sv``, has 432 lines of statements between its
-  ports and its assertions (755 in all).
+- ``rtl/lsu/elm_lsu.sv`` (1,692 lines; 1,225 lines that are neither blank nor comments between
+  its port list and its assertions) is past 600 lines: besides the declarations and the port maps
+  of its submodules it holds the stream prefetcher, the store drain on free lookup ports, the
+  FENCE and device-access control and the completion ports, none of them split out yet.
+  ``rtl/dcache/elm_dcache.sv`` (833 lines) is past 600 lines too, but holds only ports,
+  declarations, the port maps of its twelve submodules (``elm_dcache_dc1`` once per address
+  pipe), four assignments and its assertions; the largest logic module, ``elm_dcache_dc2.sv``, has
+  432 lines of statements between its ports and its assertions (755 in all).
 - The lookup ports of the D-cache and the unit-to-unit interfaces inside the core use fixed
   package types; only the AXI and snoop ports take their structs as type parameters.
