@@ -54,7 +54,8 @@ what the tests below show.
   fetch, refill, write-back and device paths, per-transaction response timers (writes from
   AW), quarantine of timed-out IDs and a bounded safe-state drain.
 - Safety unit: eight sticky error records in custom M-mode CSRs, one-shot fault injection
-  (I-cache and D-cache arrays), commit watchdog on the safety reference clock whose fatal
+  (I-cache and D-cache tag and data arrays, micro-TLBs, L2 TLB, walk cache, both register
+  files; the ROB has none), commit watchdog on the safety reference clock whose fatal
   output works without the core clock, fault outputs with acknowledge, safe-state sequencing;
   `sw/` has the register header and a small driver.
 
@@ -90,7 +91,8 @@ make pnr     # layout of the Management configuration unit by unit (stock flow, 
 ```
 
 `make setup` installs, as `.ci/run` does, the Debian packages `gcc-riscv64-unknown-elf`,
-`picolibc-riscv64-unknown-elf`, `binutils-riscv64-unknown-elf` and `device-tree-compiler`, and
+`picolibc-riscv64-unknown-elf`, `binutils-riscv64-unknown-elf`, `device-tree-compiler` and
+`python3-venv`, and
 Spike from PyPI's `spike` package (0.0.5.dev20) into a virtual environment outside the
 repository (`ELM_VENV`, default `/opt/elm-venv`); it needs root for `apt-get`.
 
@@ -115,17 +117,20 @@ failure the last two lines are `reason: ...` (the first mismatch, assertion or w
 CI (`bash .ci/run`) runs `make setup`, `make lint`, `make elab` and `make test`, that is the
 unit tests and `dv/tests/top.list`; the long tests of `dv/tests/nightly.list` run only with
 `make nightly`. CI aims at ten minutes and does not meet it here: on this 8-core machine a run
-on a fresh clone with an empty HOME took 20 minutes 46 seconds for its 464 tests with no other
-job on the machine (35 minutes 48 seconds with a synthesis run beside it), and the top-level
-tests alone need about 7,400 CPU seconds of simulation (`doc/testplan.rst`, "CI run time"). A known failure (`dv/tests/known_fail.list`) is listed with
-its figure and a band: it counts as known only while its first failure reason matches the listed
-pattern and the figure stays inside the band; a figure outside the band (better or worse),
-another reason or a pass counts as failed.
+on a fresh clone with an empty HOME took 20 minutes 46 seconds for its 464 tests (463 passed,
+1 known failure) with no other job on the machine (35 minutes 48 seconds with a synthesis run
+beside it), and the top-level tests alone need about 7,400 CPU seconds of simulation
+(`doc/testplan.rst`, "CI run time"). That run is the last full `make test`; the last two RTL
+commits (a restated window-request decode in the head sequencer and request valid in the walker
+port) came after it and have no recorded test run (`doc/known_issues.rst`). A known failure
+(`dv/tests/known_fail.list`) is listed with its figure and a band: it counts as known only while
+its first failure reason matches the listed pattern and the figure stays inside the band; a
+figure outside the band (better or worse), another reason or a pass counts as failed.
 
 ## Measured results
 
-Cycle figures from the benchmarks of `make test`, Application configuration, against the
-specification's targets (`doc/known_issues.rst` lists the misses):
+Cycle figures from the benchmarks of `make test` (its last full run, above), Application
+configuration, against the specification's targets (`doc/known_issues.rst` lists the misses):
 
 | Figure | Measured | Target |
 |---|---|---|
@@ -137,36 +142,42 @@ specification's targets (`doc/known_issues.rst` lists the misses):
 | dependent ALU operations (`bench_alu_chain`) | 1.036 cycles | 1 cycle (limit 1.1) |
 | FMA to dependent FMA (`bench_fma_chain`) | 3.958 cycles | 4 cycles (limit 4.1) |
 
-`make test` runs every program and random stream on both configurations in lock step with
-Spike (co-simulation over DPI-C) and against Spike's commit log, with memory scoreboards and
-randomized AXI latency, reordering and back-pressure, from random initial state; the unit
-benches check their units against reference models. `make formal` proves the properties of
+`make test` runs the programs and random streams of `dv/tests/top.list`, each on both
+configurations unless its line names one, with memory scoreboards and randomized AXI latency,
+reordering and back-pressure (`bench_stream`: a fixed 30-cycle memory), from random initial
+state; every retired instruction is compared with Spike in lock step (co-simulation over DPI-C)
+except in the `compare=off` tests, whose programs check themselves (custom CSRs, injected
+faults, lost responses, a second coherent agent). The unit benches check their units against
+reference models. `make formal` proves the properties of
 the common arbiter, FIFO, credit counter and age matrix and shows that each of its planted
 bugs fails its proof.
 
-Coverage (`make coverage COV_CFG=management`, 44 of the 74 Management top-level tests): 92.2 %
-of RTL lines and 89.2 % of branches (target 90 % each); ten cover points have missed bins
-(`doc/known_issues.rst`). Mutants (`make mutants`): 28 of the 30 one-line RTL faults killed and 2
-waived; mutant 11's kill comes from a run by hand with a cycle bound, so `make mutants` itself
-still fails (`doc/known_issues.rst`). Neither target is part of CI.
+Coverage (`make coverage COV_CFG=management` on 2026-12-19, 44 of the 74 Management top-level
+tests of that day; not measured since): 92.2 % of RTL lines and 89.2 % of branches (target 90 %
+each); ten cover points have missed bins (`doc/known_issues.rst`). Mutants (`make mutants`): 28
+of the 30 one-line RTL faults killed and 2 waived; mutant 11's kill comes from a run by hand with
+a cycle bound, and the table's lines for mutants 1, 24 and 25 no longer hold their old text, so
+`make mutants` itself fails (`doc/known_issues.rst`). Neither target is part of CI.
 
 Timing (`doc/architecture.rst`, "Measured timing"; slow corner, ideal clocks, no wires; per
 unit the worst path over every path group, and the outputs): `make sta SYN_CFG_ID=1` on the
-Management netlist (824,215 cells, revision 3e3f5e9, before this revision's FENCE check in
-DC1) fails in the issue unit by 20 ps, from the D-cache's DC2 outcome (the load cancel) to the
+Management netlist (824,215 cells, revision 3e3f5e9, before the present revision's FENCE check
+in DC1) fails in the issue unit by 20 ps, from the D-cache's DC2 outcome (the load cancel) to the
 FP queue's sources; every other unit meets 2.5 ns. `make sta SYN_CFG_ID=0` on the Application
 netlist of an earlier revision (08f5c53, 2,181,069 cells) fails in four units: commit
 -1,215 ps, issue -881 ps, LSU -425 ps, D-cache -15 ps; the Application configuration is not yet
 pipelined for 400 MHz. `make pnr` lays each unit out with `syn/elm_unit.sdc` (half the period
 on each side of an inter-unit path, 250 ps for a pass-through): the safety unit, decode, the
 walker port and the bus interface pass (every net routed, no DRC violation, no negative setup
-or hold slack at the slow and fast corners; figures in `doc/known_issues.rst`), rename fails
-setup (-203.1 ps on a pass-through), and the other nine units have not been laid out. The front end's predictor arrays and the Management I-cache tags
-sit in RAM macros: out-of-context synthesis of the Management front end gives 68,454 cells
-(297,758 in the whole-core synthesis before), over its budget of 50,000
-(`doc/architecture.rst`, "Storage").
+or hold slack at the slow and fast corners; figures and revisions in `doc/known_issues.rst`),
+rename fails setup (-203.1 ps on a pass-through), and the other nine units have not been laid
+out. The front end's predictor arrays and the Management I-cache tags sit in RAM macros:
+out-of-context synthesis of the Management front end (the flow's synthesis step, revision
+3e4055a) gives 68,454 cells (297,758 in the whole-core synthesis before), over its budget of
+50,000 (`doc/architecture.rst`, "Cell budget").
 
 ## Documents
 
-`doc/architecture.rst` (pipeline, unit boundaries, protocols), `doc/integration.rst`,
-`doc/registers.rst`, `doc/testplan.rst`, `doc/units/*.rst`, `doc/known_issues.rst`.
+`doc/architecture.rst` (pipeline, unit boundaries, protocols), `doc/common.rst` (common cells
+and technology wrappers), `doc/integration.rst`, `doc/registers.rst`, `doc/testplan.rst`,
+`doc/units/*.rst`, `doc/known_issues.rst`.
