@@ -129,9 +129,12 @@ to the core's outputs.
 The table is from ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
 SYN_CFG_ID=1``, 824,215 cells) of revision 3e3f5e9: the safety unit's CSR view, the bus
 interface's registered grants, the walker port's registered select, the snoops between clean
-sweep steps and the AMO window request from a flop, before the FENCE check in DC1 (not
-synthesized). Worst slack at 400 MHz per unit, in picoseconds; "before" is revision 08f5c53
-(821,811 cells), the LSU, D-cache, safety-unit and CSR mends without those changes.
+sweep steps and the AMO window request from a flop, before the FENCE check in DC1 (84ff26f,
+not synthesized). The present revision differs from 3e3f5e9 in that check and in changes that
+restate logic (the safety CSR view's type, 702aae1; the head sequencer's window-request decode,
+9b3ad64; the walker port's request valid, 763060a), none of them synthesized. Worst slack at
+400 MHz per unit, in picoseconds; "before" is revision 08f5c53 (821,811 cells), the LSU,
+D-cache, safety-unit and CSR mends without those changes.
 
 ==============  ======  ======  ====================================================
 Unit            Slack   Before  Worst path (start point to end point)
@@ -162,11 +165,12 @@ the integer busy table's next state, dispatch's read of it and the allocation mu
 the FP queue's source-ready state. On 08f5c53 the same path started earlier, at the SQ head
 pointer's compare in the head sequencer (the AMO window request, now a flop), and missed by
 41 ps. A restructure that computed each operand state once per value of the cancel (two cases
-in Management) and picked one in front of the state flops was built and synthesized with the
-whole core (836,254 cells): the cancel paths then met 2.5 ns, but the branch update's path
-through the select-time wakeup, the busy-table read and dispatch into the integer queue's
-sources missed by 50.5 ps, and the issue unit grew by 14,700 cells; it was taken out again.
-Reading the busy tables' registered state with the wakeups compared after the read (not built)
+in Management) and picked one in front of the state flops (d971d0a, with the LQ's late-signal
+marks of 29e63c6) was built and synthesized with the whole core (``make synth SYN_CFG_ID=1`` and
+``make sta SYN_CFG_ID=1``, 836,254 cells; the synthesized revision is not recorded): the cancel paths then met 2.5 ns, but the branch update's path through the select-time
+wakeup, the busy-table read and dispatch into the integer queue's sources missed by 50.5 ps, and
+the issue unit grew by 14,700 cells (185,603 against 170,885 on 3e3f5e9); it was taken out again
+(b923020). Reading the busy tables' registered state with the wakeups compared after the read (not built)
 removes the cancel and the wakeups from dispatch's path together.
 
 ``make sta SYN_CFG_ID=0`` on the Application netlist of revision 08f5c53 (``make synth
@@ -394,27 +398,45 @@ queues are flop arrays in their units.
 Cell budget
 ~~~~~~~~~~~
 
-Targets from the requirements' layout rule as the team set them (past 40,000 cells the core is
-laid out per unit): every Management unit at most 50,000 cells, the Management core at most
-300,000, the Application core at most 1,200,000. Cells include macros; flops are the DFF cells
-of the synthesis report.
+Targets chosen for the requirements' layout rule (past 40,000 cells the core is laid out per
+unit): every Management unit at most 50,000 cells, the Management core at most 300,000, the
+Application core at most 1,200,000. Cells include macros; flops are the DFF cells of the
+synthesis report. Each figure names the command that measured it and the revision of the RTL
+it measured, where that revision is recorded.
 
-==================  ==========  =========  ======================  ==============================
-Unit                Config      Target     Measured (cells/flops)  Command
-==================  ==========  =========  ======================  ==============================
-front end           Management  50,000     297,758 / 55,388        ``make synth SYN_CFG_ID=1``
-                                           (before the predictor   (whole core)
-                                           tables were macros)
-front end           Management  50,000     68,454 / 10,643         out-of-context synth (below)
-I-cache             Management  50,000     43,908 / 7,764 (before  out-of-context synth (below)
-                                           the tags were macros)
-I-cache             Management  50,000     19,385 / 1,880          out-of-context synth (below)
-issue               Management  50,000     about 174,000           ``make synth SYN_CFG_ID=1``
-other units         Management  50,000     not measured here       ``make synth SYN_CFG_ID=1``,
-                                                                   ``make sta SYN_CFG_ID=1``
-Management core     Management  300,000    about 1.1 million       ``make synth SYN_CFG_ID=1``
-Application core    App         1,200,000  about 2.5 million       ``make synth SYN_CFG_ID=0``
-==================  ==========  =========  ======================  ==============================
+================  ==========  =========  ======================  ==================================
+Unit              Config      Target     Measured (cells/flops)  Command, revision
+================  ==========  =========  ======================  ==================================
+front end         Management  50,000     297,758 / 55,388        ``make synth SYN_CFG_ID=1`` (whole
+                                         (before the predictor   core), a revision before 3e4055a,
+                                         tables were macros)     not recorded
+front end         Management  50,000     68,454 / 10,643         out-of-context synth (below),
+                                                                 revision 3e4055a
+front end         Management  50,000     about 81,000            ``make synth SYN_CFG_ID=1`` (whole
+                                                                 core), after 3e4055a, revision
+                                                                 not recorded
+I-cache           Management  50,000     43,908 / 7,764 (before  out-of-context synth (below), the
+                                         the tags were macros)   RTL before 3e4055a
+I-cache           Management  50,000     19,385 / 1,880          out-of-context synth (below),
+                                                                 revision 3e4055a
+rename            Management  50,000     36,030                  the synthesis of ``make
+                                                                 pnr-elm_rename``, RTL of 08f5c53
+issue             Management  50,000     170,885                 ``make synth SYN_CFG_ID=1``,
+                                                                 ``make sta SYN_CFG_ID=1``,
+                                                                 revision 3e3f5e9
+commit            Management  50,000     about 133,000           ``make synth SYN_CFG_ID=1`` (whole
+                                                                 core), revision not recorded
+safety, decode,   Management  50,000     15,995, 5,158, 3,016,   ``make pnr-<unit>`` (after
+walker port, bus                         14,649                  layout), revisions b5089f8,
+interface                                                        007443b, 27ab45c, 9fa8f76
+other units       Management  50,000     not recorded            ``make sta SYN_CFG_ID=1`` reports
+                                                                 them per unit
+Management core   Management  300,000    824,215                 ``make synth SYN_CFG_ID=1``,
+                                                                 revision 3e3f5e9 (821,811 on
+                                                                 08f5c53)
+Application core  App         1,200,000  2,181,069               ``make synth SYN_CFG_ID=0``,
+                                                                 revision 08f5c53
+================  ==========  =========  ======================  ==================================
 
 Out-of-context synthesis of one unit, the stock flow's synth step with the layout settings
 (``<files.f>`` lists ``rtl/common/tech/asap7/tech.f`` and ``rtl/elm_core.f``)::
@@ -422,8 +444,9 @@ Out-of-context synthesis of one unit, the stock flow's synth step with the layou
   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr.mk ELM_ROOT=$PWD ELM_CFG_ID=1 \
     ELM_UNIT=elm_icache ELM_FILES_F=<files.f> WORK_HOME=<work> NUM_CORES=2 synth
 
-The report is ``<work>/reports/asap7/elm_icache_cfg1/base/synth_stat.txt``. Every target
-above is missed except the I-cache's.
+The report is ``<work>/reports/asap7/elm_icache_cfg1/base/synth_stat.txt``. The front end, the
+issue and commit units and both cores miss their targets; the I-cache with its tags in macros,
+rename and the four laid-out units are inside theirs.
 
 Memory map
 ----------
