@@ -173,7 +173,7 @@ or hold slack at the slow and fast corners; figures and revisions in `doc/known_
 rename fails setup (-203.1 ps on a pass-through), and the other nine units have not been laid
 out. The front end's predictor arrays and the Management I-cache tags sit in RAM macros:
 out-of-context synthesis of the Management front end (the flow's synthesis step, revision
-3e4055a) gives 68,454 cells (297,758 in the whole-core synthesis before), over its budget of
+3e4055a) gives 68,454 cells (297,758 in the whole-core `make synth SYN_CFG_ID=1` before), over its budget of
 50,000 (`doc/architecture.rst`, "Cell budget").
 
 ## Documents
