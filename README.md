@@ -159,22 +159,21 @@ of the 30 one-line RTL faults killed and 2 waived; mutant 11's kill comes from a
 a cycle bound, and the table's lines for mutants 1, 24 and 25 no longer hold their old text, so
 `make mutants` itself fails (`doc/known_issues.rst`). Neither target is part of CI.
 
-Timing (`doc/architecture.rst`, "Measured timing"; slow corner, ideal clocks, no wires; per
-unit the worst path over every path group, and the outputs): `make sta SYN_CFG_ID=1` on the
-Management netlist (824,215 cells, revision 3e3f5e9, before the present revision's FENCE check
-in DC1) fails in the issue unit by 20 ps, from the D-cache's DC2 outcome (the load cancel) to the
-FP queue's sources; every other unit meets 2.5 ns. `make sta SYN_CFG_ID=0` on the Application
-netlist of an earlier revision (08f5c53, 2,181,069 cells) fails in four units: commit
--1,215 ps, issue -881 ps, LSU -425 ps, D-cache -15 ps; the Application configuration is not yet
-pipelined for 400 MHz. `make pnr` lays each unit out with `syn/elm_unit.sdc` (half the period
-on each side of an inter-unit path, 250 ps for a pass-through): the safety unit, decode, the
-walker port and the bus interface pass (every net routed, no DRC violation, no negative setup
-or hold slack at the slow and fast corners; figures and revisions in `doc/known_issues.rst`),
-rename fails setup (-203.1 ps on a pass-through), and the other nine units have not been laid
-out. The front end's predictor arrays and the Management I-cache tags sit in RAM macros:
-out-of-context synthesis of the Management front end (the flow's synthesis step, revision
-3e4055a) gives 68,454 cells (297,758 in the whole-core `make synth SYN_CFG_ID=1` before), over its budget of
-50,000 (`doc/architecture.rst`, "Cell budget").
+Timing (`doc/architecture.rst`, "Measured timing"; slow corner, ideal clocks, no wires; per unit the
+worst path over every path group, and the outputs): `make sta SYN_CFG_ID=1` on the Management
+netlist (824,215 cells, revision 3e3f5e9, before the present revision's FENCE check in DC1) fails in
+the issue unit by 20 ps, from the D-cache's DC2 outcome (the load cancel) to the FP queue's sources;
+every other unit meets 2.5 ns. `make sta SYN_CFG_ID=0` on the Application netlist of an earlier
+revision (08f5c53, 2,181,069 cells) fails in four units: commit -1,215 ps, issue -881 ps, LSU -425
+ps, D-cache -15 ps; the Application configuration is not yet pipelined for 400 MHz. `make pnr` lays
+each unit out with `syn/elm_unit.sdc` (half the period on each side of an inter-unit path, 250 ps
+for a pass-through): the safety unit, decode, the walker port and the bus interface pass (every net
+routed, no DRC violation, no negative setup or hold slack at the slow and fast corners; figures and
+revisions in `doc/known_issues.rst`), rename fails setup (-203.1 ps on a pass-through), and the
+other nine units have not been laid out. The front end's predictor arrays and the Management I-cache
+tags sit in RAM macros: out-of-context synthesis of the Management front end (the flow's synthesis
+step, revision 3e4055a) gives 68,454 cells (297,758 in the whole-core `make synth SYN_CFG_ID=1`
+before), over its budget of 50,000 (`doc/architecture.rst`, "Cell budget").
 
 ## Documents
 
