@@ -316,11 +316,11 @@ Verification
   kills it only with some timings (a variant with 1024 rounds let it survive); the row names
   ``litmus_mp_fence``, which kills it too.
 - ``dv/mutants/mutants.tsv`` gives mutants 1, 24 and 25 at lines 689, 680 and 537 of
-  ``rtl/commit/elm_csr.sv``, whose old text now stands six lines lower (695, 686 and 543: the
-  safety unit's registered CSR view, merged after the table's lines were checked, added lines
-  above them); ``make mutants`` stops on a row whose line does not hold its old text, so it
-  cannot run those three until the table follows the file. Their recorded kills were made on
-  the lines as they were.
+  ``rtl/commit/elm_csr.sv``, whose old text now stands six lines lower (695, 686 and 543): the
+  table's lines were checked on a revision without the safety unit's registered CSR view, which
+  added six lines above them. ``make mutants`` reports a row whose line does not hold its old
+  text as not run, so those three are not run, and the target fails, until the table follows
+  the file; their recorded kills were made on the lines as they were.
 - ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc`` (each
   side of an inter-unit path half the period, pass-through paths 250 ps, minimum port delays, clock
   uncertainty, driving cell and load) and the bus interface with the port masks ``elm_core`` sets.
