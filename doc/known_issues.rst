@@ -642,21 +642,21 @@ Figures from ``make test`` in the Application configuration unless named.
   fea3651 (the safety unit benches' CSR-file module), and no run of ``make test`` or of their tests
   is recorded on them.
 
-- Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
-  (Management, the command in ``doc/architecture.rst``, "Cell budget"): ``elm_icache`` 43,908 cells
-  and 7,764 flops before, 19,385 cells and 1,880 flops after (16 macros); ``elm_frontend`` 68,454
-  cells and 10,643 flops after (34 macros), against 297,758 cells and 55,388 flops before (``make
-  synth``; the out-of-context run before the change did not finish on the loaded machine). Both
-  measured on the RTL of revision 3e4055a, the first with the macros.
 - A BTB training write reaches lookups one cycle later than with the flop location table
   (location row read, then way choice): 68,432 mispredicts against 68,406 over the measure
   test's 16 seeds (0.04% more; delivered rate and bubbles equal). Forwarding the entry in its
   way-choice cycle to lookups removes the delay; written, not yet tested, not in this revision.
 - The Management front end stays above its 50,000-cell unit budget (``doc/architecture.rst``,
-  "Cell budget": 68,454 cells out of context on revision 3e4055a, about 81,000 in a later
-  whole-core synthesis whose revision is not recorded): the storage left in flops (fetch queue,
-  resume buffer, block buffer, the linked return stack of 32 x 44 flops, the update buffer of 4
-  entries of about 165 bits) and the logic are not yet sized.
+  "Cell budget"). With the predictor tables and the I-cache tags as RAM macros (``ForceMacro``),
+  out-of-context synthesis (Management, the command in ``doc/architecture.rst``, "Cell budget",
+  on the RTL of revision 3e4055a, the first with the macros) gives ``elm_frontend`` 68,454 cells
+  and 10,643 flops (34 macros), against 297,758 cells and 55,388 flops before (``make synth``;
+  the out-of-context run before the change did not finish on the loaded machine), and
+  ``elm_icache`` 19,385 cells and 1,880 flops (16 macros), against 43,908 and 7,764 before; a
+  later whole-core synthesis, whose revision is not recorded, gives the front end about 81,000
+  cells. The storage left in flops (fetch queue, resume buffer, block buffer, the linked return
+  stack of 32 x 44 flops, the update buffer of 4 entries of about 165 bits) and the logic are not
+  yet sized.
 - The F1 path from the BTB and gshare macros is timed only without wires (``make sta``): the
   BTB's F1 bank register meets 2.5 ns into the I-TLB hit register (+607 ps, Management,
   revision 3e3f5e9) and into an I-cache data macro's address (+211 ps, Application, revision
