@@ -203,7 +203,8 @@ MMU and front end
   ``mmu_app_3`` (``make test``'s runner, ``run_tests.py --unit-only --filter mmu_app_3``:
   23,138 lookups instead of 39,500, and no 2 MiB page hit any more, which the test requires),
   so it was not kept.
-- Fetch windows are aligned to 32 bytes; a window does not start at an odd 16-byte block.
+- Fetch windows are aligned to 32 bytes (Application; the Management configuration fetches
+  16-byte windows); a window does not start at an odd 16-byte block.
 - The resumed window carries only the second taken branch F1 found in it if that is not a call
   or return; a BTB entry that F2 rejects is not invalidated.
 - The I-TLB request is not registered and the way prediction is read after the next-PC select;
@@ -261,7 +262,9 @@ Back end
   search and the head sequencer's compare out of such paths, have not been synthesized in the
   Application configuration.
 - The register-file write register that takes the array write out of the single-cycle ALU loop
-  is not built.
+  is not built: ``elm_prf`` writes the array from the write buses in their own cycle, as
+  ``doc/units/issue.rst``, "What is built", says, while the same document's "Wakeup, select and
+  register read" describes the register as built; the RTL and "What is built" are right.
 - Per-queue payloads: the integer payload (377 bits) still carries the prediction state and
   the raw instruction, which a branch-information table beside the ROB would hold once per
   branch; the memory payload carries the whole PC, of which the store-set hash reads the low
