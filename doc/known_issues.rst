@@ -293,9 +293,9 @@ Verification
   hardware-error request"): what the unit does with one there is not checked by its model;
   the unit's ``a_hw_err_flushed`` reports a request there as an error.
 - The lock-step co-simulation with Spike is on by default: it runs in every top-level test of ``make
-  test`` but the ``compare=off`` lines, and they passed in its last full run. It cannot model the
-  bus-error interrupt (cause 16, which Spike lacks), so a write-back bus error on the trace fails
-  it.
+  test`` but the ``compare=off`` lines and the scoreboard self-tests, and they passed in its last
+  full run. It cannot model the bus-error interrupt (cause 16, which Spike lacks), so a write-back
+  bus error on the trace fails it.
 - Coverage (``make coverage COV_CFG=management`` on 2026-12-19, 44 of the 74 Management top-level
   tests of that day merged; the list is in ``doc/testplan.rst``, "Coverage results"; not measured
   since, while the list grew to 137 Management tests): 92.2 % of lines, 89.2 % of branches (target

@@ -142,15 +142,14 @@ configuration, against the specification's targets (`doc/known_issues.rst` lists
 | dependent ALU operations (`bench_alu_chain`) | 1.036 cycles | 1 cycle (limit 1.1) |
 | FMA to dependent FMA (`bench_fma_chain`) | 3.958 cycles | 4 cycles (limit 4.1) |
 
-`make test` runs the programs and random streams of `dv/tests/top.list`, each on both
-configurations unless its line names one, with memory scoreboards and randomized AXI latency,
-reordering and back-pressure (`bench_stream`: a fixed 30-cycle memory), from random initial
-state; every retired instruction is compared with Spike in lock step (co-simulation over DPI-C)
-except in the `compare=off` tests, whose programs check themselves (custom CSRs, injected
-faults, lost responses, a second coherent agent). The unit benches check their units against
-reference models. `make formal` proves the properties of
-the common arbiter, FIFO, credit counter and age matrix and shows that each of its planted
-bugs fails its proof.
+`make test` runs the programs and random streams of `dv/tests/top.list`, each on both configurations
+unless its line names one, with memory scoreboards and randomized AXI latency, reordering and
+back-pressure (`bench_stream`: a fixed 30-cycle memory), from random initial state; every retired
+instruction is compared with Spike in lock step (co-simulation over DPI-C) except in the
+`compare=off` tests, whose programs check themselves (custom CSRs, injected faults, lost responses,
+a second coherent agent) and the two scoreboard self-tests. The unit benches check their units
+against reference models. `make formal` proves the properties of the common arbiter, FIFO, credit
+counter and age matrix and shows that each of its planted bugs fails its proof.
 
 Coverage (`make coverage COV_CFG=management` on 2026-12-19, 44 of the 74 Management top-level
 tests of that day; not measured since): 92.2 % of RTL lines and 89.2 % of branches (target 90 %
