@@ -3,8 +3,9 @@ Known issues
 
 One line and a reason each: features not built yet, tests that fail, targets not met, checks
 not run. Tests listed in ``dv/tests/known_fail.list`` are reported by ``make test`` as known
-failures when they fail for the reason their pattern gives; a listed test that fails for
-another reason, or passes, is counted as failed.
+failures when they fail for the reason their pattern gives with a figure inside the listed
+band; a listed test that fails for another reason or with a figure outside the band, or
+passes, is counted as failed.
 
 Features not built yet
 ----------------------
@@ -24,46 +25,52 @@ Memory pipeline and coherence
   in the Application configuration (``make test`` runner, both on this machine; target 1.6
   met), to 2.043 with the store drain through free lookup ports (``make test``), and to 1.989
   with the registered replay candidates (one cycle more from a DC2 outcome to the replay,
-  ``make test``); which of these costs more is not yet measured. It went from 1.989 to 1.908
-  IPC (131,405 to 136,989 cycles) with the stream prefetcher's rule that a load of another
-  page trains it only with no older branch unresolved (``run_tests.py --top-only --cfg
-  application --filter bench_sort_hash``, the same testbench on both revisions): loads of new
-  pages under a pending branch no longer start streams there. ``bench_stream`` is unchanged
-  (6.143 bytes per cycle); a narrower rule that keeps the sort-and-hash figure is not built.
+  ``make test``); which of these costs more is not yet measured. The last full ``make test``
+  (the CI run time item of "Targets not met or not measured") gave 1.989 IPC.
 - Refill data for merged loads still replays them through the pipe: a delivery from the
   refill beat would still need a load-result slot of an address pipe (the issue unit's load
   wakeup and cancel are per pipe), so it cannot raise the streaming figure; it needs a
   load-result port and non-speculative wakeup bus of its own in ``elm_issue`` and
   ``elm_core`` (design and reasons in ``doc/units/lsu.rst``, "Refill delivery to merged
-  loads"). A delivery with one lane per address pipe (a wakeup bus and a register-file write
-  port per lane, completions through the address pipes' free completion slots) was built and
-  measured by the ``make test`` runner: ``bench_stream`` 6.177 bytes per cycle, below the
-  6.678 without it, with the other benchmarks unchanged; it was not adopted. Its completions
-  compete with the pipes' own for completion slots, so a delivery also needs a completion port
-  of its own into the ROB. A data micro-TLB miss of a store, an LR, SC or AMO or a load
-  crossing a doubleword still refetches from the ROB head (loads park, ``doc/units/lsu.rst``).
+  loads: the design and why it is not built"). A delivery with one lane per address pipe (a
+  wakeup bus and a register-file write port per lane, completions through the address pipes'
+  free completion slots) was built and measured by the ``make test`` runner: ``bench_stream``
+  6.177 bytes per cycle, below the 6.678 without it, with the other benchmarks unchanged; it
+  was not adopted. Its completions compete with the pipes' own for completion slots, so a
+  delivery also needs a completion port of its own into the ROB.
+- A data micro-TLB miss of a store, an LR, SC or AMO or a load crossing a doubleword still
+  refetches from the ROB head; only other loads park in the LQ (``doc/units/lsu.rst``, "Loads
+  parked on a micro-TLB miss").
 - Snoops are served one at a time (no second snoop is accepted before the first response).
-- An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most
-  8 and 10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds"); the
-  snoop latency this adds is not measured. Every walker lookup (PTE read, A/D read and write)
-  displaces the LSU lookup of the last pipe's AG slot it takes (which replays); the rate is
+- An AMO window or an A/D lock holds back every open snoop, not only one of its line (at most 8 and
+  10 cycles when their accesses hit, ``doc/units/dcache.rst``, "Line holds: AMO window and A/D
+  lock"); the snoop latency this adds is not measured. Every walker lookup (PTE read, A/D read and
+  write) displaces the LSU lookup of the last pipe's AG slot it takes (which replays); the rate is
   not counted.
-- No top-level test covers the line holds (a snoop under an AMO window or an A/D lock, a hold
-  waiting for an open snoop), the walker hold during an LR, SC or AMO at the head, or a store
-  into a poisoned line; the D-cache unit bench covers a snoop during an AMO window
-  (``dc_*_amo_snoop``), stores into poisoned lines (``dc_*_poison_write``) and a snoop
-  against the A/D lock (``dc_*_ad_snoop``, ``dc_*_lock_refill_snoop``). Their other checks
-  are the assertions (``a_held_snoop_waits``, ``a_lock_take_gnt``, ``a_no_send_held``,
-  ``a_amo_in_window``, ``a_no_poison_merge``, ``a_no_poison_dirty``).
-- D-cache write, write-back and snoop rules (``doc/units/dcache.rst``: one write per DC2
-  cycle, no write into a way dropped for tag parity in the same cycle, write-back order of one
-  line, snoop response after every write-back of its line, one snoop tag event per error, the
-  snoop's write-back buffer priority, the walker's compare-and-set restart, the weight-7 poison
-  syndrome): their timing is planned per stage, not measured (no synthesis of this revision);
-  the snoop's write-back buffer bound is a design bound from the priority rule, not measured by
-  a top-level test; no top-level test forces a write step of the walker's compare-and-set to
-  miss (``a_cas_write_after_read`` is the check there): a planted copy without the restart
-  passes ``sv39_svadu``, ``rand_vm_svadu_a``, ``rand_vm_svadu_a_snoop_pt`` and
+- No top-level test counts the line holds: no counter shows a snoop under an AMO window or an
+  A/D lock, a hold waiting for an open snoop, a walker lookup held back during an LR, SC or AMO
+  at the head, or a store into a poisoned line. A planted copy without the A/D lock's hold
+  fails ``rand_vm_svadu_a_snoop_pt`` (Management) on ``a_lock_no_snoop``, so that stream has
+  snoops meet the lock; a planted copy without the walker hold for an SC fails ``rv64a``
+  (Management) on ``a_hold_amo``, the assertion that the hold is up, which shows no held-back
+  lookup (``doc/testplan.rst``, "Assertions shown to fire on planted bugs"). The D-cache unit
+  bench covers a snoop during an AMO window (``dc_*_amo_snoop``), stores into poisoned lines
+  (``dc_*_poison_write``) and a snoop against the A/D lock (``dc_*_ad_snoop``,
+  ``dc_*_lock_refill_snoop``). Their other checks are the assertions (``a_held_snoop_waits``,
+  ``a_lock_take_gnt``, ``a_no_send_held``, ``a_amo_in_window``, ``a_no_poison_merge``,
+  ``a_no_poison_dirty``).
+- D-cache write, write-back and snoop rules (``doc/units/dcache.rst``: one write per DC2 cycle, no
+  write into a way dropped for tag parity in the same cycle, write-back order of one line, snoop
+  response after every write-back of its line, one snoop tag event per error, the snoop's write-back
+  buffer priority, the walker's compare-and-set restart, the weight-7 poison syndrome): their timing
+  is measured only without wires, in the whole-core netlists of ``make sta``
+  (``doc/architecture.rst``, "Measured timing"): the D-cache meets 2.5 ns in Management (revision
+  3e3f5e9, +367 ps) and misses it by 15 ps in Application (revision 08f5c53, on the SQ head
+  pointer's path through the head sequencer and DC2); no layout of the D-cache was made. The snoop's
+  write-back buffer bound is a design bound from the priority rule, not measured by a top-level
+  test; no top-level test forces a write step of the walker's compare-and-set to miss
+  (``a_cas_write_after_read`` is the check there): a planted copy without the restart passes
+  ``sv39_svadu``, ``rand_vm_svadu_a``, ``rand_vm_svadu_a_snoop_pt`` and
   ``sv39_store_ad_window_snoop`` (Management) and fails the unit bench's ``dc_*_ad_evict``
   (``doc/testplan.rst``, "Planted copies of mended defects").
 - A snoop answers ``dirty`` = 1 for a line it finds in the write-back buffer after the cycle
@@ -89,15 +96,20 @@ Memory pipeline and coherence
 - ``pf_page_bound`` runs in M mode without translation: the page after the first stream stands
   for an unmapped frame (the program never touches it); no test runs a stream under Sv39 into
   an unmapped virtual page (a prefetch whose micro-TLB lookup misses is dropped and starts no
-  walk; not covered by a test). The Management configuration has no prefetcher: the test
-  passes there before and after the change.
+  walk; not covered by a test). The Management configuration has no prefetcher (fewer than
+  four MSHRs): there the test checks only the bounds of the other read sources.
 - The stream prefetcher stops at the end of each 4 KiB page and restarts on the first demand
   load of the next page with no older branch unresolved (it may not look up a page no load was
-  translated in).
-- ``amo_acquire_order`` fails on the revision before the ordering rule (Management: 240 loads
-  performed before an older LR or AMO) and passes on this one in both configurations, with
-  ``rv64a``, ``snoop_lrsc*`` and the benchmarks (``make test``). The timing of the
-  restructured prefetcher is not measured (no synthesis of this revision).
+  translated in). The branch rule took ``bench_sort_hash`` from 1.989 to 1.908 IPC (131,405 to
+  136,989 cycles; ``run_tests.py --top-only --cfg application --filter bench_sort_hash``, the
+  same testbench on both revisions; ``bench_stream`` then 6.143 bytes per cycle both times):
+  loads of new pages under a pending branch no longer start streams there. With the bus
+  interface's registered grants ``bench_sort_hash`` is 1.989 IPC again with the rule (revision
+  9fa8f76, ``doc/testplan.rst``, "Bus interface: registered grants", and the last full ``make
+  test``). The prefetcher's logic is timed only without wires, inside the LSU's figures of
+  ``make sta`` (Management, revision 3e3f5e9: the LSU meets 2.5 ns, +227 ps; Application,
+  revision 08f5c53: the LSU's worst path, -425 ps, starts at the SQ head pointer, not in the
+  prefetcher).
 - ``pf_page_bound`` does not catch a stream prefetcher without its page bound: a copy of the
   RTL whose lookups continue past line 63 into the next page (line address carried into the
   page number, the past-the-end stop removed) passes it (Application, 111 prefetch lookups);
@@ -124,8 +136,7 @@ Fault containment
   array fail in one cycle, one that SFENCE.VMA clears or a refill overwrites before its report
   is not reported (it is never used).
 - No test reaches the one cycle in which a corrupt micro-TLB refill is stored but not yet
-  invalidated, so the masking of entries in error in that cycle is not covered. The MMU check
-  code has run at the top level in the Management configuration only.
+  invalidated, so the masking of entries in error in that cycle is not covered.
 - The register files have one parity bit per register: a double-bit error in one register is
   not detected. A parity error read by a memory-queue or FPU micro-op is trapped at the ROB
   head by the safety unit's request (``mepc`` the oldest unretired instruction, ``mtval`` the
@@ -137,21 +148,24 @@ Fault containment
   each 32-bit data word with its predecode, and of the tag): two flipped bits of one protected
   word at an even distance (for example bits 0 and 2) are not detected. Two adjacent flips
   are, but no test injects a double flip into the I-cache (the injection hook can).
-- Two top-level tests inject into the D-cache, each one double-bit error into a dirty word:
-  ``safety_dc_bound`` (a load of the word) and ``safety_dc_wb_inject`` (its write-back); the
-  other cases of use case 2 for the D-cache (single-bit errors, clean lines, tags) run in its
-  unit bench only. Two single-bit errors in one write-back beat report one event.
-- A store into a line whose refill failed (SLVERR, DECERR or a bus time-out) is not performed:
-  it completes, its bytes are lost, and the imprecise bus-error interrupt reports it
-  (``doc/units/dcache.rst``, "Writes into a poisoned line"); the line is never written back.
-  The lock-step co-simulation cannot model that interrupt (cause 16), and no refetch is tried
-  for a store after a transient time-out.
+- Three top-level tests inject into the D-cache, each double-bit errors into the data array:
+  ``safety_dc_bound`` (a load of a dirty word), ``safety_dc_wb_inject`` (a dirty word's
+  write-back) and ``race_flush_ecc`` (the refilling chunk of a clean line, which is dropped
+  and refetched); the other cases of use case 2 for the D-cache (single-bit errors, tags) run
+  in its unit bench only. Two single-bit errors in one write-back beat report one event.
+- A store into a line whose refill failed (SLVERR, DECERR or a bus time-out) is not performed: it
+  completes, its bytes are lost, and the imprecise bus-error interrupt reports it
+  (``doc/units/dcache.rst``, "Protection and containment", "Writes into a poisoned line"); the line
+  is never written back. The lock-step co-simulation cannot model that interrupt (cause 16), and no
+  refetch is tried for a store after a transient time-out.
 - The precise hardware-error exception (as opposed to its record and the uncorrected output,
   which meet the 16 cycles on every path, ``doc/units/safety.rst``, "The 16-cycle bound per
   path") is taken only when the ROB head may trap: with the bus timers off and a head access
   whose response is lost it is never taken (the commit watchdog reports the hang as fatal);
-  with a timeout programmed it waits up to that timeout. No figure is measured: no top-level
-  test injects a trapping error behind a stalled head access.
+  with a timeout programmed it waits up to that timeout. No figure is measured:
+  ``safety_dc_bound`` takes such an exception behind a device load that waits at the ROB head
+  (``+axi_latency=200``), but the testbench measures the uncorrected output, not the delay to the
+  exception, and no test loses the head's response while an error waits.
 - A double-bit word in a dirty D-cache line found only as the line is written back reaches the
   L2 corrupt in the write-back burst (AXI4 carries no poison, and the write-back buffer decodes
   each beat as it sends it). It is reported as an uncorrected error with the precise
@@ -189,24 +203,32 @@ MMU and front end
   ``mmu_app_3`` (``make test``'s runner, ``run_tests.py --unit-only --filter mmu_app_3``:
   23,138 lookups instead of 39,500, and no 2 MiB page hit any more, which the test requires),
   so it was not kept.
-- Fetch windows are aligned to 32 bytes; a window does not start at an odd 16-byte block.
+- Fetch windows are aligned to 32 bytes (Application; the Management configuration fetches
+  16-byte windows); a window does not start at an odd 16-byte block.
 - The resumed window carries only the second taken branch F1 found in it if that is not a call
   or return; a BTB entry that F2 rejects is not invalidated.
 - The I-TLB request is not registered and the way prediction is read after the next-PC select;
-  the F1-to-F0 loop is planned at about 1.95 ns but not timed after synthesis.
+  the F1-to-F0 loop, planned at about 1.95 ns, is timed only without wires (``make sta``,
+  ``doc/architecture.rst``, "Measured timing"): from the BTB's F1 bank register it meets 2.5 ns
+  into the I-TLB hit register (the MMU's worst path, +607 ps, Management, revision 3e3f5e9)
+  and into an I-cache data macro's address (the I-cache's worst path, +211 ps, Application,
+  revision 08f5c53).
 - Predictor training waits until every older branch has resolved (``elm_fe_upd_buf``), not
   until retirement: a branch younger than an instruction that later traps, is replayed or is
   refetched at commit, whose older branches all resolved, trains before the commit flush. An
   update that finds the 8-entry (Management 4) update buffer full is dropped.
-- The return stack counts its 16 entries in pushes, not in call depth (a linked stack, exact
-  on every repair, that stores 32 entries for the specification's 16-entry return stack): a frame whose return address was pushed more than 16 pushes before its
-  return (a caller of a loop that makes more than 16 calls in between) mispredicts that return,
-  where a stack indexed by depth would keep it. A predicted call waits in F1 while 16 pushes are
-  in flight past the ROB head, and the push of a mispredicted call's repair is dropped then
-  (its return mispredicts); no test makes 16 calls in flight. Return addresses at or above
-  2\ :sup:`38` are kept sign-extended from bit 38, as BTB targets are.
-- The return stack's F1 wait and the update buffer have not been timed after synthesis (planned
-  in ``doc/units/frontend.rst``).
+- The return stack counts its 16 entries in pushes, not in call depth (a linked stack, exact on
+  every repair, that stores 32 entries for the specification's 16-entry return stack): a frame whose
+  return address was pushed more than 16 pushes before its return (a caller of a loop that makes
+  more than 16 calls in between) mispredicts that return, where a stack indexed by depth would keep
+  it. A predicted call waits in F1 while 16 pushes are in flight past the ROB head, and the push of
+  a mispredicted call's repair is dropped then (its return mispredicts); no test makes 16 calls in
+  flight. Return addresses at or above 2\ :sup:`38` are kept sign-extended from bit 38, as BTB
+  targets are.
+- The return stack's F1 wait and the update buffer (planned in ``doc/units/frontend.rst``) are
+  timed only without wires, inside the front end's figures of ``make sta``: the front end meets
+  2.5 ns with its worst path elsewhere (the block-buffer count to the fetch queue, +500 ps in
+  Management on revision 3e3f5e9, +15 ps in Application on revision 08f5c53).
 - Training two cycles later than before (update buffer entry, then its output register, even
   for an update whose mask is already clear) costs mispredicts while a loop trains:
   ``bench_branch`` (Application, ``run_tests.py --top-only --cfg application --filter
@@ -217,30 +239,32 @@ MMU and front end
   happens to follow); ``bench_sort_hash`` from 0.432 to 0.446 over the run (IPC 1.989 to 1.988).
   A bypass of the buffer for an update whose mask is clear on entry would save one cycle; not
   built.
-- Not synthesized after this change: the linked return stack (32 x 44 flops and 32 written bits
-  instead of 16 x 64 and 16) and the update buffer (8 entries of about 165 bits and an output
-  register in Application, 4 in Management) add about 1,900 flops (Application) and 1,200
-  (Management) to the front end, which is already over its cell budget; ``bp_meta`` is 58 bits
-  narrower (11 return-stack bits instead of 69) in every ROB entry and issue-queue payload.
 - No test shows that a repair must restore the return stack's ``alloc``: a planted copy that
   keeps the current ``alloc`` on a restore passed the ``ras`` and ``random`` tests (the stack
   stays exact; entries only leave the 16-push reach sooner).
 
 Back end
 
-- Dispatch still reads the busy tables' next state with the wakeups of the same cycle. (The
-  queues' at-head check is a registered per-entry flag, computed one cycle early from commit's
-  next-cycle head.)
+- Dispatch still reads the busy tables' next state with the wakeups of the same cycle: the
+  Management issue unit's worst path runs through it (``make sta SYN_CFG_ID=1``, revision
+  3e3f5e9, -20 ps; ``doc/architecture.rst``, "Measured timing"). (The queues' at-head check is a
+  registered per-entry flag, computed one cycle early from commit's next-cycle head.)
 - The LSU still compares the ROB head index in the cycle it uses it: the LQ's device-load check
   (the LQ head entry's ROB index against ``head_idx``), the head sequencer's store take and the
   AG stage's ``nonspec``. Their operand now comes from commit's flops; registered flags from
   ``head_*_next`` (as in the issue queues) are not built there. The Application paths measured
   on an earlier revision from the LQ head through the LSU into the ROB's device-load state
   (-1,274.5 ps) and from the head index through the head sequencer back into the ROB's
-  exception record (3.44 ns) run mostly inside the LSU and the ROB's completion decode and are
-  not fixed by this change; they have not been re-timed.
+  exception record (3.44 ns) run mostly inside the LSU and the ROB's completion decode. Timed
+  again on revision 08f5c53 (``make sta SYN_CFG_ID=0``), the LQ head's path still fails: commit
+  -1,215 ps, from the LQ head pointer through the LQ's checks and the LSU's DC2 into the ROB's
+  FP flags; the FENCE check in DC1 and the AMO window request from a flop, which take the LQ's
+  search and the head sequencer's compare out of such paths, have not been synthesized in the
+  Application configuration.
 - The register-file write register that takes the array write out of the single-cycle ALU loop
-  is not built.
+  is not built: ``elm_prf`` writes the array from the write buses in their own cycle, as
+  ``doc/units/issue.rst``, "What is built", says, while the same document's "Wakeup, select and
+  register read" describes the register as built; the RTL and "What is built" are right.
 - Per-queue payloads: the integer payload (377 bits) still carries the prediction state and
   the raw instruction, which a branch-information table beside the ROB would hold once per
   branch; the memory payload carries the whole PC, of which the store-set hash reads the low
@@ -268,20 +292,22 @@ Verification
   issue unit reads no register in a flush cycle, ``doc/units/safety.rst``, "Precise
   hardware-error request"): what the unit does with one there is not checked by its model;
   the unit's ``a_hw_err_flushed`` reports a request there as an error.
-- The lock-step co-simulation with Spike is on by default; the tests it has been run on are
-  listed in ``doc/testplan.rst``. It cannot model the bus-error interrupt (cause 16, which
-  Spike lacks), so a write-back bus error on the trace fails it.
-- Coverage (``make coverage COV_CFG=management``, 44 of the 74 Management top-level tests merged;
-  the list is in ``doc/testplan.rst``): 92.2 % of lines, 89.2 % of branches (target 90 %,
-  missed); under 90 % of lines: FPU 74.8 %, decode 84.7 %, MMU 89.7 %; under 90 % of branches:
+- The lock-step co-simulation with Spike is on by default: it runs in every top-level test of ``make
+  test`` but the ``compare=off`` lines and the scoreboard self-tests, and they passed in its last
+  full run. It cannot model the bus-error interrupt (cause 16, which Spike lacks), so a write-back
+  bus error on the trace fails it.
+- Coverage (``make coverage COV_CFG=management`` on 2026-12-19, 44 of the 74 Management top-level
+  tests of that day merged; the list is in ``doc/testplan.rst``, "Coverage results"; not measured
+  since, while the list grew to 137 Management tests): 92.2 % of lines, 89.2 % of branches (target
+  90 %, missed); under 90 % of lines: FPU 74.8 %, decode 84.7 %, MMU 89.7 %; under 90 % of branches:
   FPU 73.0 %, safety 75.7 %, BIU 78.6 %, D-cache 80.1 %, LSU 89.0 %. Ten cover points have missed
-  bins: ``cg_trap.cp_exc`` (hw_error: no top-level test injects the double-bit errors that raise
-  it), ``cg_irq.cp_irq`` (bus_error, s_ext), ``cg_fp.cp_op``, ``cg_fp.cp_rm``, ``cg_fp.x_op_fmt``
-  and ``cg_fp.x_op_rm`` (the FP tests that cover them run in the Application configuration or
-  did not run), ``cg_reg_hazard.x_prod_dist`` (fp_x_d2), ``cg_queues.cp_fp_iq`` (full),
-  ``cg_queues.x_rob_lq`` and ``x_rob_sq`` (full_x_full). The Application configuration and the
-  remaining 30 Management tests were not measured: with the instrumented model at ``-O0`` on the
-  loaded machine long tests took 5 to 30 minutes each.
+  bins: ``cg_trap.cp_exc`` (hw_error: none of the merged tests raised it; ``safety_dc_bound`` and
+  ``safety_dc_wb_inject`` came later), ``cg_irq.cp_irq`` (bus_error, s_ext), ``cg_fp.cp_op``,
+  ``cg_fp.cp_rm``, ``cg_fp.x_op_fmt`` and ``cg_fp.x_op_rm`` (the FP tests that cover them run in the
+  Application configuration or were not merged), ``cg_reg_hazard.x_prod_dist`` (fp_x_d2),
+  ``cg_queues.cp_fp_iq`` (full), ``cg_queues.x_rob_lq`` and ``x_rob_sq`` (full_x_full). The
+  Application configuration and the remaining 30 Management tests were not measured: with the
+  instrumented model at ``-O0`` on the loaded machine long tests took 5 to 30 minutes each.
 - The D-cache drops its clean poisoned lines when commit takes an exception, which it learns
   from the retire trace port (``trace_o``) in ``elm_core``, not from a signal of its own.
 - Mutants (``make mutants``, ``doc/testplan.rst``): 28 of 30 killed, 2 waived (mutants 22 and
@@ -292,6 +318,12 @@ Verification
   by hand with ``+max_cycles=50000`` added. ``fence_branch_reuse``, written for mutant 13,
   kills it only with some timings (a variant with 1024 rounds let it survive); the row names
   ``litmus_mp_fence``, which kills it too.
+- ``dv/mutants/mutants.tsv`` gives mutants 1, 24 and 25 at lines 689, 680 and 537 of
+  ``rtl/commit/elm_csr.sv``, whose old text now stands six lines lower (695, 686 and 543): the
+  table's lines were checked on a revision without the safety unit's registered CSR view, which
+  added six lines above them. ``make mutants`` reports a row whose line does not hold its old
+  text as not run, so those three are not run, and the target fails, until the table follows
+  the file; their recorded kills were made on the lines as they were.
 - ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc`` (each
   side of an inter-unit path half the period, pass-through paths 250 ps, minimum port delays, clock
   uncertainty, driving cell and load) and the bus interface with the port masks ``elm_core`` sets.
@@ -304,14 +336,17 @@ Verification
   hold +25.2 / +7.5; its worst path is the pass-through ``clean_req_i`` to the last pipe's request
   valid bit, 183.6 ps of the 200 ps a pass-through has after the clock uncertainty) and the bus
   interface (``make pnr-elm_biu``, revision 9fa8f76, before the 25 ps hold margin: 14,649 cells,
-  setup +225.4 / +740.0, hold +4.3 / +1.9, the hold figures the reset's removal checks). The
-  revisions are the ones the units' RTL last changed in; the layouts were not run again on the final
-  revision. Rename (``make pnr-elm_rename``, the rename RTL of 08f5c53, 36,030 cells from synthesis)
-  failed setup after clock-tree synthesis by -203.1 ps on its pass-through from the branch update
-  (``br_update_i``) to its ready to decode (``dec_ready_o``); the run was stopped in detailed
-  routing. The other nine units were never laid out: the issue unit (about 171,000 cells) and the
-  commit unit (about 133,000) are far past the size this machine routes (about 60,000 cells in 18
-  GB), and the front end (81,000 in the whole-core synthesis) is past it too.
+  setup +225.4 / +740.0, hold +4.3 / +1.9, the hold figures the reset's removal checks). Since those
+  revisions the safety unit's RTL changed only in a type name (702aae1), the bus interface's only in
+  comments (a8bc157) and the walker port's in an assertion (e707bb6) and in its request valid,
+  restated as the send condition (763060a); no layout was run again. Rename (``make
+  pnr-elm_rename``, the rename RTL of 08f5c53, 36,030 cells from synthesis) failed setup after
+  clock-tree synthesis by -203.1 ps on its pass-through from the branch update (``br_update_i``) to
+  its ready to decode (``dec_ready_o``); the run was stopped in detailed routing. The other nine
+  units were never laid out: the issue unit (170,885 cells in ``make synth SYN_CFG_ID=1`` of
+  revision 3e3f5e9) and the commit unit (about 133,000) are far past the size this machine routes
+  (about 60,000 cells in 18 GB), and the front end (about 81,000 in the whole-core synthesis) is
+  past it too; the revision of the last two figures is not recorded.
 - The unit constraints split each inter-unit path half and half, not by per-port figures from
   the whole core's timing: a port whose driving or receiving side needs more than 1,250 ps
   fails in its unit although the whole path may fit. A path through three units (a
@@ -320,7 +355,7 @@ Verification
   take the neighbours' registers to see the clock when the unit's own do, and the 50 ps and
   20 ps clock uncertainties for the skew between separately built trees are assumed, not
   measured.
-  The gate-level run of the synthesized netlist (one top-level test, and reset from X in
+- The gate-level run of the synthesized netlist (one top-level test, and reset from X in
   Icarus with every control output known) that the release check also asks for is not built.
 - Not written: an LSU unit bench with its own memory model.
 - The commit unit bench (``dv/unit/commit``, ``doc/testplan.rst``, "Commit unit bench") does not
@@ -335,10 +370,12 @@ Verification
   without ``at_head``, ``doc/units/mmu.rst`` to ALU 0 as an at-head ``FuCsr`` operation with its
   operands and an address or ASID fence from its register fields, ``doc/units/commit.rst`` says
   its operands never reach commit and it always flushes every translation and counts it among
-  the at-head micro-ops for interrupts. ``menvcfg`` is specified in ``doc/units/mmu.rst`` but not
-  listed in ``doc/registers.rst``, which also says of fcsr only that a write sets FS = Dirty.
-  The commit bench follows ``doc/units/mmu.rst`` and the privileged specification (its test plan
-  section lists each choice).
+  the at-head micro-ops for interrupts. The RTL does what ``doc/units/mmu.rst`` says
+  (``elm_decoder``: ``IqInt``, ``FuCsr``, ``at_head``; ``elm_commit`` keeps the
+  ``sfence_ops_i`` values), and so does the specification, which asks for SFENCE.VMA by
+  address and ASID; the other two documents are wrong there. ``doc/registers.rst`` says of fcsr
+  only that a write sets FS = Dirty. The commit bench follows ``doc/units/mmu.rst`` and the
+  privileged specification (its test plan section lists each choice).
 - The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
   "Races"). The misaligned-load race is counted as the design performs it: a load crossing a
   doubleword does not forward (the head sequencer performs it once the older stores are
@@ -350,12 +387,20 @@ Verification
   checked as a bound (a run of hits cannot cover more pages than the set has ways), not
   exactly. Its sequences run one access at a time: merged misses, two walks in flight and an
   SFENCE.VMA during a walk are left to the random tests.
+- ``fault_lost_walk`` passes in Management with no margin: its trap comes 288 cycles after the
+  dropped read, the last cycle of its window of 252 to 288 (268 in Application; loads park in
+  the LQ on a data micro-TLB miss, ``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss").
+  By the design (not traced), the 32 cycles after the time-out are the parked head load's replay
+  that reclaims the younger load's fault record, its own walk, which reads the poisoned root-PTE
+  line and faults, and its second replay, which takes the fault.
 - ``race_sfence_ad`` runs in the Application configuration only: in the Management one (8-entry
   queues, 32-entry ROB, one walker) the loads behind a waiting SFENCE.VMA did not start their
   walks before it retired in any round, so the race was never produced there (the counter
   stayed zero in 160 rounds).
-- The random streams under Sv39 (feature ``vm``) have no instruction page faults, no
-  superpages and no misaligned accesses, and do not change page tables while they run.
+- The random streams under Sv39 (feature ``vm``) have no instruction page faults and no
+  misaligned accesses, their user pages are 4 KiB pages (only the kernel's identity map uses
+  1 GiB pages), and the only page-table writes while they run are those of the ``svadu``
+  streams, whose kernel rewrites every data leaf with A and D clear at each ASID switch.
 - The memory scoreboard skips accesses that cross a page; ``sv39_misaligned`` rewrites those
   bytes with aligned stores before it reads them back.
 - No D-cache unit test isolates the clearing of the LR reservation by an invalidation when the
@@ -367,14 +412,11 @@ Verification
   of the walkers (their address only): a superset of what each update may write (a failed
   compare is counted too, and a value the byte held earlier stays allowed). Its SC check works
   on the retire trace's virtual addresses under Sv39, so it never matches a snooped physical
-  line there (``rand_vm_svadu_*_snoop``). The ``rand_vm_svadu`` streams passed in the
-  Management configuration only; the Application configuration was not run (its testbench
-  build did not finish on the loaded machine), and no counter shows that a snoop waited under
-  an A/D lock in them.
-- The AMO window, A/D lock, walker hold and poisoned-store rule ran at the top level in the
-  Management configuration only (the ``run_tests.py`` tests ``rv64a``, ``snoop_random``,
-  ``race_*``, ``fault_*``, ``rand_vm_*`` and others passed); the Application testbench build
-  timed out after 3600 s on the loaded machine, so no Application top-level test ran on them.
+  line there (``rand_vm_svadu_*_snoop``), and the same holds wherever it runs under
+  translation (it assumes untranslated addresses, as in M mode). The ``rand_vm_svadu`` streams
+  run in both configurations in ``make test`` and passed in its last full run; no counter shows
+  that a snoop waited under an A/D lock in them (a planted copy without the lock's hold is
+  caught in ``rand_vm_svadu_a_snoop_pt``, Management, by an assertion: Features not built yet).
 - ``a_hit_onehot`` (``elm_dcache_dc1``) is shown to fire first only on a planted bug shaped to
   select two ways (``doc/testplan.rst``, "Assertions shown to fire on planted bugs"); the
   compare faults tried that give a wrong single hit or a second copy of a line are caught first
@@ -382,71 +424,66 @@ Verification
 - The snoop-case counters (``elm_tb_perf``) and the snoop model's SC check (``elm_tb_snoop``)
   read the core (``u_dut``: the snoop channel's ports, the SQ and LQ state, commit's head event,
   the retire trace) by hierarchical reference from inside those modules, not through ports of
-  ``tb_elm_core``; the SC check assumes untranslated addresses (M mode).
+  ``tb_elm_core``.
 - The LQ's replay-candidate assertions were shown to fail only by a bounded model check of
   ``elm_lsu_lq`` alone (SymbiYosys, depth 9, not part of ``make formal``) with planted faults (a
-  taken candidate kept, the candidate mask dropped), both caught by the ready check; the
-  registered fence check's assertion (``a_fence_ok_holds`` in ``elm_lsu``) has not been shown to
-  fail: no build of a planted copy of the core fitted in the time of the shared machine.
-- The LSU's kill of faulting, unmapped and device lookups also when DC1 drops the operation,
-  the load-load classification of DC1 and DC2 loads on invalidations, the clear of a device
-  load's mark, the DC2 capture of LR, SC and AMO passes from valid stages only and the FENCE
-  check of a full SQ with a committed head pass ``make lint``, ``make elab`` and the
-  top-level tests of the planted-bug runs (``doc/testplan.rst``, "Assertions shown to fire on
-  planted bugs": eleven Management tests and ``rv64a`` in the Application configuration);
-  ``bench_sort_hash`` and ``bench_load_use`` have not been measured on them. ``a_cap_live`` and
-  ``a_ev_valid`` were shown to fail only in a scratch bench of ``elm_lsu_dc2`` alone
-  (``doc/testplan.rst``, "LSU kills, load-load classification, device marks, DC2 capture and
-  FENCE checks"), and the flush-cycle form of ``a_fence_ok_holds`` has not run.
+  taken candidate kept, the candidate mask dropped), both caught by the ready check. The
+  registered fence check's assertion (``a_fence_ok_holds`` in ``elm_lsu``) fired only in its
+  earlier form, before it left out flush cycles, in ``rand_fence_a`` on the revision before the
+  LSU's mends (``doc/testplan.rst``, "LSU ordering and device cases"); its present form has
+  not been shown to fail.
+- ``a_cap_live`` and ``a_ev_valid`` (``elm_lsu_dc2``: the head-sequencer capture and pass outcome
+  from valid stages only) were shown to fail only in a scratch bench of ``elm_lsu_dc2`` alone, not
+  part of the project (``doc/testplan.rst``, "LSU kills, load-load classification, device marks, DC2
+  capture and FENCE checks"); the LSU's other assertions of those rules but ``a_fence_ok_holds``
+  (above) fire at the top level on planted bugs (``doc/testplan.rst``, "Assertions shown to fire on
+  planted bugs").
 - The registered head permission, the registered FENCE.I clean request and the issue queues'
-  registered at-head flags pass ``make lint``, ``make elab``, the issue unit bench and the
-  top-level tests of ``make test`` in both configurations; their new assertions
-  (``a_head_perm``, ``a_head_next``, ``a_dc_clean_head``, ``a_fencei_clean`` in ``elm_commit``,
-  ``a_head_valid_next`` in ``elm_rob``, ``a_head_flag`` in both queue modules) have not been
-  shown to fail on planted faults. A FENCE.I now waits one cycle longer (the registered clean
-  request).
-- The AMO window request from a flop (``elm_lsu_hu``, ``HuWindow``; one cycle more per AMO) has
-  not been synthesized or timed in the whole core: the depth it removes from the DC2 outcome is
-  planned, and measured out of context only (``doc/units/lsu.rst``, "The AMO window request").
-  The top-level tests run with it are those of ``doc/testplan.rst``, "AMO window request from a
-  flop" (the benchmarks in the Application configuration only); the others were not run with
-  it.
+  registered at-head flags pass ``make lint``, ``make elab``, the issue unit bench and the top-level
+  tests of ``make test`` in both configurations; their new assertions (``a_head_perm``,
+  ``a_head_next``, ``a_dc_clean_head``, ``a_fencei_clean`` in ``elm_commit``, ``a_head_valid_next``
+  in ``elm_rob``, ``a_head_flag`` in ``elm_iq_head_flag``, which every issue queue instantiates)
+  have not been shown to fail on planted faults. A FENCE.I now waits one cycle longer (the
+  registered clean request).
+- The AMO window request from a flop (``elm_lsu_hu``, ``HuWindow``; one cycle more per AMO) is
+  timed with the whole core in the Management configuration only (``make sta SYN_CFG_ID=1``,
+  revision 3e3f5e9: the issue unit's worst path no longer starts at the SQ head pointer's
+  compare, -20 ps against -41 ps on 08f5c53; ``doc/architecture.rst``, "Measured timing"); the
+  Application configuration has not been synthesized with it, so the depth it removes from the
+  Application LSU and D-cache paths is planned and measured out of context only
+  (``doc/units/lsu.rst``, "The AMO window request").
 - The core testbench's final clean sweep holds the walker port before its request, as a
   FENCE.I does; no test counts an A/D lock held when that sweep starts, so no run shows that the
   hold was needed (``doc/testplan.rst``, "Snoops during the clean sweep").
 - No test catches a walker lookup during the FENCE.I clean sweep (a planted removal of the
   walker port's hold survived ``smode_demand``; assertions are the only check).
-- With the registered free-register list in rename, the rename unit bench ran on both
-  configurations; of the top-level tests only these ran, in the Application configuration,
-  all passing: ``bench_sort_hash`` (2.043 IPC, target met), ``bench_branch`` (8 cycles, target
-  met), ``bench_load_use``, ``rand_alu_mem_a``, ``rand_alu_mem_b``, ``rand_branchy``,
-  ``rand_traps``, ``rand_fp_a``, ``irq_load_miss``, ``irq_smode`` and the eight ``trap_*``
-  tests. The other ``rand_*``, ``irq_*`` and ``bench_*`` tests and every Management top-level
-  test were not run with it.
 - The X checks among the assertions of the execution, decode, FPU, rename, trap and PMP-CSR
   modules (``a_known``, ``a_*_known``) were never seen to fire: Verilator simulates two states,
   and Icarus Verilog does not read the packages. ``a_mispredict_kills`` of the multiplier did not
   fire on a planted fault either: the multiplier unit bench never mispredicts a branch older
   than a multiply in its third stage.
 - Loads parked on a micro-TLB miss, the LQ search of the walker's A/D lock and the MMU's
-  context and reclaim rules (this revision): what was run is in ``doc/units/lsu.rst`` ("Loads
-  parked on a micro-TLB miss") and ``doc/testplan.rst`` ("Micro-TLB miss parking and the MMU's
-  context rules"). Not synthesized or timed (the wake condition and the line mux are estimates).
+  context and reclaim rules: what was run on them is in ``doc/units/lsu.rst`` ("Loads parked on
+  a micro-TLB miss") and ``doc/testplan.rst`` ("Micro-TLB miss parking and the MMU's context
+  rules"), and they pass the last full ``make test``. Timed only without wires, inside the LSU's
+  and the MMU's figures of ``make sta`` (Management, revision 3e3f5e9: LSU +227 ps, MMU +607 ps;
+  Application, revision 08f5c53: MMU +433 ps, LSU -425 ps on a path from the SQ head pointer):
+  their paths are not the worst of those units, and in Application whether they meet 2.5 ns is
+  not shown.
 - A parked load pins its miss slot from the cycle after its DC2 outcome: in the cycle between
   the response that named a fault record (``TlbNeedHead``) and the pin, a speculative miss of
   another page may reclaim that record; the load then walks again from the ROB head (a re-walk,
   not a wrong result). Not measured.
-- A hardware A/D update for a store (a store's walk that sets A, or D at the ROB head) has no
-  older load for the LQ search to mark: a younger load that read the PTE's line after the
-  store's last refetch and before the compare-and-set keeps the old PTE if the store's next
-  pass hits. The store's refetch flushes the younger loads on every pass that misses, so only a
-  walk that ends between two passes of the store leaves that window. ``sv39_store_ad_window``
-  (a store that needs D, then a load of its PTE, 256 rounds of varied timing, the PTE line
-  evicted in half of them) passes in both configurations with Spike in lock step, and
-  ``_snoop`` in Management; no counter shows whether a PTE load ever fell in that window. By
-  the design (not traced), after each refetch the store is the oldest memory operation with
-  its registers ready, so its pass comes no later than the PTE load's read, and the window
-  needs a replay of the store's pass that the load does not share.
+- A hardware A/D update for a store (a store's walk that sets A, or D at the ROB head) has no older
+  load for the LQ search to mark: a younger load that read the PTE's line after the store's last
+  refetch and before the compare-and-set keeps the old PTE if the store's next pass hits. The
+  store's refetch flushes the younger loads on every pass that misses, so only a walk that ends
+  between two passes of the store leaves that window. ``sv39_store_ad_window`` (a store that needs
+  D, then a load of its PTE, 256 rounds of varied timing, the PTE line evicted in half of them)
+  passes in both configurations with Spike in lock step, and so does ``_snoop``; no counter shows
+  whether a PTE load ever fell in that window. By the design (not traced), after each refetch the
+  store is the oldest memory operation with its registers ready, so its pass comes no later than the
+  PTE load's read, and the window needs a replay of the store's pass that the load does not share.
 - The search of the A/D lock's line is a superset (every cycle of the lock, the whole line,
   also a compare that fails): the refetches it causes are counted by the testbench's
   ``ad_mark`` race counter, their cost on the benchmarks is the figures of
@@ -495,7 +532,10 @@ Verification
   check) but not by ``race_snoop_refill_agent`` (its agent uses ``AgWriteLine``, untouched);
   the LQ's load-load search removed is caught by ``race_snoop_refill_agent`` but survives
   ``litmus_mp_fence``, ``litmus_mp_amo`` and ``litmus_mp_lrsc``: the litmus tests do not
-  depend on that search. The FENCE planted bug was not run.
+  depend on that search. The litmus section's FENCE planted bug (``fence_ok``: a FENCE
+  completes at once) was not run; a later plant of the DC1 fence check (the LQ ignored while
+  the SQ is empty) fails ``litmus_mp_fence`` on ``a_fence_dc1_holds`` (``doc/testplan.rst``,
+  "Registered fence check of the DC2 completion").
 - The memory scoreboard's window for loads of words the second agent writes starts at the
   retirement of the instruction a ROB size older: sound but wide (up to 96 instructions in the
   Application configuration), so a stale value is caught only once the agent's write is older
@@ -517,9 +557,10 @@ Checks of make run and the co-simulation
 - A csrr of mip or sip is still forced from the core: its line bits are not checked against the
   lines the co-simulation records.
 - The interrupt check's delay of 3 trace cycles from the lines' drive to the trap's slot was
-  measured in ``irq_random`` (Management) only; the planted copy with the machine timer
-  interrupt above the machine external one was not run against it, and the Application
-  configuration was not run.
+  measured in ``irq_random`` (Management) only; the co-simulated interrupt tests (``irq_random*``,
+  ``irq_smode``, ``irq_dev_load``, ``race_irq_*``) pass with it in both configurations in ``make
+  test``. The planted copy with the machine timer interrupt above the machine external one was not
+  run against it.
 - The offline comparison with Spike's ``--log-commits`` trace is off wherever the co-simulation
   runs; the two mutants of ``dv/mutants/mutants.tsv`` that it had killed (23 and 26) were run
   again and the co-simulation kills them.
@@ -553,15 +594,8 @@ Tests that fail
 
 Each is in ``dv/tests/known_fail.list`` with the pattern of its failure and a band of its figure.
 
-- ``bench_stream`` (Application): the missed streaming target below. ``fault_lost_walk``
-  (Management), listed before, passes since loads park in the LQ on a data micro-TLB miss
-  (``doc/units/lsu.rst``, "Loads parked on a micro-TLB miss"): the head load no longer
-  refetches every 12 cycles while the one walker waits on a younger load's dropped walk
-  (trap 288 cycles after the dropped read in Management, the last cycle of the window of 252 to
-  288; 268 in Application). By the design (not traced), the 32 cycles after the time-out are
-  the parked head load's replay that reclaims the younger load's fault record, its own walk,
-  which reads the poisoned root-PTE line and faults, and its second replay, which takes the
-  fault: no margin is left in Management.
+- ``bench_stream`` (Application): the missed streaming target below (band 5.95 to 6.35 bytes
+  per cycle).
 
 Targets not met or not measured
 -------------------------------
@@ -577,52 +611,60 @@ Figures from ``make test`` in the Application configuration unless named.
   the refill delivery that would lift it needs a load-result port of its own (Features not built
   yet).
 - Timing at 400 MHz (slow corner, ideal clocks, no wires, reset ports excluded;
-  ``doc/architecture.rst``, "Measured timing"). ``make sta SYN_CFG_ID=1`` (Management) fails in
-  the issue unit: by 20 ps on revision 3e3f5e9 (824,215 cells, the best figure; the D-cache's
-  DC2 outcome as the load cancel through the busy table and dispatch into the FP queue's
-  sources), by 41 ps on 08f5c53, by 26 ps on the revision before; a restructure of the cancel
-  that was synthesized (-50.5 ps on the branch update's path) was taken out. Every other unit
-  meets 2.5 ns. The FENCE check in DC1 of this revision (LSU) has not been synthesized with the
-  whole core. ``make sta SYN_CFG_ID=0`` (Application, revision 08f5c53, 2,181,069 cells) fails
-  in four units: commit -1,215 ps (LQ head pointer through the LQ's checks and the LSU's DC2
-  into the ROB's FP flags), issue -881 ps (a branch update through the integer queue and
-  dispatch to the memory queue's sources), LSU -425 ps and D-cache -15 ps (SQ head pointer
+  ``doc/architecture.rst``, "Measured timing"). ``make sta SYN_CFG_ID=1`` (Management) fails in the
+  issue unit: by 20 ps on revision 3e3f5e9 (824,215 cells, the best figure; the D-cache's DC2
+  outcome as the load cancel through the busy table and dispatch into the FP queue's sources), by 41
+  ps on 08f5c53, by 26 ps on an earlier revision (before the LSU, D-cache, safety-unit and CSR
+  mends; its hash is not recorded); a restructure of the cancel that was synthesized (d971d0a and
+  29e63c6: -50.5 ps on the branch update's path) was taken out again (b923020). Every other unit
+  meets 2.5 ns. The present revision differs from 3e3f5e9 in the LSU's FENCE check in DC1 (84ff26f)
+  and in changes that restate logic (the safety CSR view's type, 702aae1; the head sequencer's
+  window-request decode, 9b3ad64; the walker port's request valid, 763060a); none of them has been
+  synthesized with the whole core. ``make sta SYN_CFG_ID=0`` (Application, revision 08f5c53,
+  2,181,069 cells) fails in four units: commit -1,215 ps (LQ head pointer through the LQ's checks
+  and the LSU's DC2 into the ROB's FP flags), issue -881 ps (a branch update through the integer
+  queue and dispatch to the memory queue's sources), LSU -425 ps and D-cache -15 ps (SQ head pointer
   through the head sequencer and the D-cache's DC2). The AMO window request from a flop and the
-  FENCE check in DC1 take the head sequencer's compare and the LQ's search out of those paths;
-  the Application configuration has not been synthesized with them. The issue unit's paths need
+  FENCE check in DC1 take the head sequencer's compare and the LQ's search out of those paths; the
+  Application configuration has not been synthesized with them. The issue unit's paths need
   restructuring (dispatch reading the busy tables' registered state, a branch kill that does not
-  ripple through dispatch's readiness), not tuning; not built. No revision has been timed with
-  wires but the laid-out units above.
-- CI run time: ``.ci/run`` aims at ten minutes. With the present runner a run on a fresh clone
-  with an empty HOME on this machine (8 cores) took 20 minutes 46 seconds for its 464 tests (463
-  passed, 1 known failure) with no other job on the machine, 156 CPU minutes in all, and 35
-  minutes 48 seconds with a whole-core synthesis beside it; the run before the runner's build
-  schedule took 36 minutes for 442 tests, about 6,900 worker-seconds of it tests waiting for
-  unit bench builds that ran inside other tests, and the Application issue bench alone compiled
-  for 1,480 s. The runner now builds every simulator as a task of its own ahead of the tests,
-  compiles the C++ at ``-O1`` (that bench: 121 s) and orders a fresh clone longest first by the
-  committed ``dv/tests/durations.json`` (``doc/testplan.rst``, "CI run time"). The top-level
-  tests need about 7,400 CPU seconds of simulation, so ten minutes is out of reach on eight
-  cores with the present list.
+  ripple through dispatch's readiness), not tuning; not built. No revision has been timed with wires
+  but the units that ``make pnr`` laid out (Verification).
+- CI run time: ``.ci/run`` aims at ten minutes. With the present runner a run on a fresh clone with
+  an empty HOME on this machine (8 cores) took 20 minutes 46 seconds for its 464 tests (463 passed,
+  1 known failure) with no other job on the machine, 156 CPU minutes in all, and 35 minutes 48
+  seconds with a whole-core synthesis beside it; the run before the runner's build schedule took 36
+  minutes for 442 tests, about 6,900 worker-seconds of it tests waiting for unit bench builds that
+  ran inside other tests, and the Application issue bench alone compiled for 1,480 s. The runner now
+  builds every simulator as a task of its own ahead of the tests, compiles the C++ at ``-O1`` (that
+  bench: 121 s) and orders a fresh clone longest first by the committed ``dv/tests/durations.json``
+  (``doc/testplan.rst``, "CI run time"). The top-level tests need about 7,400 CPU seconds of
+  simulation, so ten minutes is out of reach on eight cores with the present list. That run was the
+  last full ``make test``; it came before 9b3ad64 and 763060a (RTL: the head sequencer's
+  window-request decode as one function, the walker port's request valid as its send condition) and
+  fea3651 (the safety unit benches' CSR-file module), and no run of ``make test`` or of their tests
+  is recorded on them.
 
-- Predictor tables and I-cache tags as RAM macros (``ForceMacro``): out-of-context synthesis
-  (Management, the command in ``doc/architecture.rst``, "Storage"): ``elm_icache`` 43,908
-  cells and 7,764 flops before, 19,385 cells and 1,880 flops after (16 macros);
-  ``elm_frontend`` 68,454 cells and 10,643 flops after (34 macros), against 297,758 cells and
-  55,388 flops before (``make synth``; the out-of-context run before the change did not finish
-  on the loaded machine). Both measured on the RTL of the first macro revision.
 - A BTB training write reaches lookups one cycle later than with the flop location table
   (location row read, then way choice): 68,432 mispredicts against 68,406 over the measure
   test's 16 seeds (0.04% more; delivered rate and bubbles equal). Forwarding the entry in its
   way-choice cycle to lookups removes the delay; written, not yet tested, not in this revision.
-  The front end stays above the 50,000-cell unit budget: the storage left in flops
-  (fetch queue, resume buffer, block buffer, return stack) and the logic are not yet sized.
-- With the predictor arrays and the Management I-cache tags in macros, the top-level tests of
-  ``make test`` pass in both configurations; the front-end unit bench (25 tests) and the RAM
-  wrapper tests pass.
-- The F1 path from the BTB and gshare macros has not been timed after synthesis; the budget
-  (macro data at 0.22 ns, wrapper hold and bank muxes) is from the Liberty and planning
-  figures only.
+- The Management front end stays above its 50,000-cell unit budget (``doc/architecture.rst``,
+  "Cell budget"). With the predictor tables and the I-cache tags as RAM macros (``ForceMacro``),
+  out-of-context synthesis (Management, the command in ``doc/architecture.rst``, "Cell budget",
+  on the RTL of revision 3e4055a, the first with the macros) gives ``elm_frontend`` 68,454 cells
+  and 10,643 flops (34 macros), against 297,758 cells and 55,388 flops before (``make synth``;
+  the out-of-context run before the change did not finish on the loaded machine), and
+  ``elm_icache`` 19,385 cells and 1,880 flops (16 macros), against 43,908 and 7,764 before; a
+  later whole-core synthesis, whose revision is not recorded, gives the front end about 81,000
+  cells. The storage left in flops (fetch queue, resume buffer, block buffer, the linked return
+  stack of 32 x 44 flops, the update buffer of 4 entries of about 165 bits) and the logic are not
+  yet sized.
+- The F1 path from the BTB and gshare macros is timed only without wires (``make sta``): the
+  BTB's F1 bank register meets 2.5 ns into the I-TLB hit register (+607 ps, Management,
+  revision 3e3f5e9) and into an I-cache data macro's address (+211 ps, Application, revision
+  08f5c53); the budget (macro data at 0.22 ns, wrapper hold and bank muxes) is otherwise from
+  the Liberty and planning figures.
 - The other units' arrays are not marked ``ForceMacro``; their shapes per configuration are
   not yet listed in ``doc/architecture.rst``, "Storage".
 
@@ -634,11 +676,13 @@ Design choices that depart from a rule
   assertions; one common protected-entry cell would serve all three.
 - The issue-queue payloads and the multi-ported physical register files are flop arrays over
   4,096 bits: they need more ports than the one- and two-port RAM macros have.
-- ``rtl/lsu/elm_lsu.sv`` (about 1,170 lines, most of them declarations, port maps and
-  assertions) is past 600 lines; the LSU's fence and device control are not yet split out.
-  ``rtl/dcache/elm_dcache.sv`` (782 lines) is past 600 lines too, but holds only ports,
-  declarations, the port maps of its thirteen submodules, four assignments and its assertions;
-  the largest logic module, ``elm_dcache_dc2.sv``, has 432 lines of statements between its
-  ports and its assertions (755 in all).
+- ``rtl/lsu/elm_lsu.sv`` (1,692 lines; 1,225 lines that are neither blank nor comments between
+  its port list and its assertions) is past 600 lines: besides the declarations and the port maps
+  of its submodules it holds the stream prefetcher, the store drain on free lookup ports, the
+  FENCE and device-access control and the completion ports, none of them split out yet.
+  ``rtl/dcache/elm_dcache.sv`` (833 lines) is past 600 lines too, but holds only ports,
+  declarations, the port maps of its twelve submodules (``elm_dcache_dc1`` once per address
+  pipe), four assignments and its assertions; the largest logic module, ``elm_dcache_dc2.sv``, has
+  432 lines of statements between its ports and its assertions (755 in all).
 - The lookup ports of the D-cache and the unit-to-unit interfaces inside the core use fixed
   package types; only the AXI and snoop ports take their structs as type parameters.
