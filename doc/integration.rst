@@ -1,8 +1,8 @@
 Integration guide
 =================
 
-This guide is for the engineer who places ``elm_core`` in an SoC. It lists every port of the
-core by interface, the AXI4 profile the core uses, the clocks and resets, the configuration
+This guide covers placing ``elm_core`` in an SoC. It lists every port of the core by
+interface, the AXI4 profile the core uses, the clocks and resets, the configuration
 constants, the file lists and an example instantiation. The protocols between the core's own
 units are in ``doc/architecture.rst``; the bus interface is detailed in ``doc/units/biu.rst``.
 
@@ -12,10 +12,9 @@ units are in ``doc/architecture.rst``; the bus interface is detailed in ``doc/un
 What is built
 -------------
 
-The top level ``elm_core`` has its final ports. The bus interface unit (``rtl/biu``) is built
-and checked on its own: Verilator ``-Wall`` lint, slang and Yosys elaboration in both
-configurations, and a random smoke test that is not part of the repository. The other units
-are built and wired into ``elm_core``, the snoop channel included. The safety unit
+The top level ``elm_core`` has its final ports. Every unit is built and wired into
+``elm_core``, the snoop channel included; the bus interface unit (``rtl/biu``) also has a unit
+bench of its own (``dv/unit/biu``, both configurations). The safety unit
 (``rtl/safety``, ``doc/units/safety.rst``) drives the fault outputs and the safe-state grant,
 programs the bus interface's response timers (off after reset) and runs the commit watchdog on
 ``clk_ref_i``. ``doc/known_issues.rst`` carries the current list of what is missing.
@@ -26,12 +25,12 @@ Configurations
 ``elm_core`` takes one parameter struct, ``Cfg`` of type ``elm_cfg_pkg::elm_cfg_t``. Two
 constants ship:
 
-==========================  ==============  ==============
-Constant                    Width           AXI IDs used
-==========================  ==============  ==============
-``elm_cfg_pkg::ElmCfgApp``  four-wide       16
-``elm_cfg_pkg::ElmCfgMgmt`` two-wide        4
-==========================  ==============  ==============
+===========================  ==============  ==============
+Constant                     Width           AXI IDs used
+===========================  ==============  ==============
+``elm_cfg_pkg::ElmCfgApp``   four-wide       16
+``elm_cfg_pkg::ElmCfgMgmt``  two-wide        4
+===========================  ==============  ==============
 
 ``elm_core_top`` wraps ``elm_core`` with the default bus structs and selects a constant by an
 integer parameter (``CfgId`` 0 = Application, 1 = Management), for tools that can only set
@@ -406,18 +405,29 @@ What was run for this guide
 The port tables were read from ``rtl/top/elm_core.sv`` and ``rtl/pkg/elm_bus_pkg.sv``. The
 AxPROT rule and ``axi_open_ids_o`` are checked by the bus interface's assertions (every AR and
 AW against the rule for its port; every ID open on the master listed, only quarantined IDs
-listed while idle) in its unit bench and in every top-level test; the fatal output's hand-over
-across a stopped core clock was run on a bench of the safety unit only (``doc/units/safety.rst``,
-"What is built"), not at the top level. The
-safe-state drain, the abandoned-transaction rules and the watchdog's reference-clock fatal
-path are taken from the RTL (``rtl/biu/elm_biu.sv``, ``rtl/safety/elm_safety_wdt.sv``); they pass
-lint and elaboration; the top-level tests with a dropped response (``fault_*``) run the timers,
-but no test yet stops the core clock, holds the safe-state request through the drain bound, or
-resets the core alone. The AXI4
-profile of the bus interface was checked by its assertions in a smoke test against a reordering
-slave model (both configurations). The corrected-fault output with its acknowledge (by the
-testbench's safety-manager model), the programming of the response timeout and the safety
-registers are exercised at the top level by ``safety_csr`` and ``safety_ic_parity``
-(``dv/tests/top.list``, Management configuration). The safe-state handshake and the watchdog
-are checked only by the safety unit's own testbench, not at the top level. No synthesis or timing
-run stands behind this guide yet.
+listed while idle) in its unit bench and in every top-level test; ``axi_prot_paths`` requires
+the AxPROT check to have seen every path. The AXI4 profile is checked by the testbench's AXI
+protocol checker on the master port in every top-level test (``doc/testplan.rst``,
+"Structure") and by the bus interface's unit bench against a reordering slave model
+(``unit:biu_app_1``, ``_2``, ``unit:biu_mgmt_1``, ``_2``).
+
+Top-level tests of this guide's rules (``dv/tests/top.list``, both configurations): the
+response timers with a dropped read, write response and walker read, and a late response
+discarded (``fault_lost_read``, ``fault_late_read``, ``fault_lost_wb``, ``fault_lost_walk``);
+with the timers off, the watchdog's fatal fault, the safe state it requests and the grant after
+the drain bound with only the dropped read open (``fault_lost_wdt``); ``fault_fatal_o`` rising
+while the core clock is stopped and staying high until its acknowledge, with the core clock
+restarted at 400 MHz or at a fifth of the reference clock (``safety_wdt_clkstop``,
+``safety_wdt_clkstop_slow``, ``safety_wdt_clkstop_lost``); the IDs open at a grant that the
+safety manager requested (``safety_grant_open``); random safe-state requests during
+interrupts (``irq_random_safe``); the corrected-fault output with its acknowledge, the
+response timeout and the safety registers (``safety_csr``, ``safety_ic_parity``). All of them
+passed in the last whole ``make test`` (``bash .ci/run`` on a fresh clone,
+``doc/testplan.rst``, "Results"). Not tested at the top level: ``rst_ni`` asserted alone (the
+testbench's reset under traffic asserts both resets), clock ratios other than those two restart
+periods, and an interconnect that isolates the master port after a reset.
+
+Timing: the whole-core ``make sta`` runs of ``doc/architecture.rst`` ("Measured timing": slow
+corner, ideal clocks, no wires). The whole core has not been laid out, so the tolerance of
+large port delays stated under "AXI4 master" rests on the structure (flops at the outputs,
+register slices or a short decode at the inputs), not on a measurement.
