@@ -326,9 +326,9 @@ Coherence (snoop channel)
   head sequencer asks for an AMO read-write window (``amo_window``, granted by the D-cache only
   with no snoop open) before the AMO's read, and the walker port takes its A/D-update lock only
   with the same grant; a snoop accepted afterwards waits until the hold ends (by design at most
-  8 and 10 cycles when the hold's lookups hit; not measured), and the hold's own writes are not refused. While the head
-  sequencer performs an LR, SC or AMO the walker port sends no lookup (``doc/units/dcache.rst``,
-  "Line holds").
+  8 and 10 cycles when the hold's lookups hit; not measured), and the hold's own writes are not
+  refused. While the head sequencer performs an LR, SC or AMO the walker port sends no lookup
+  (the D-cache document "L1 data cache", ``doc/units/dcache.rst``, section "Line holds").
   At the ordering point of an invalidating snoop the D-cache drives ``snoop_inv_o``
   (``elm_mem_pkg::dc_snoop_inv_t``) for one cycle: it clears the LR reservation of that line,
   and the LSU searches its load queue for loads of the line that returned data while an older
