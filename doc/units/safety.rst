@@ -50,7 +50,7 @@ Port                         Dir  Type                            Function
                                                                   synchronously to ``clk_ref_i``)
 ``csr_req_i``                in   ``csr_req_t``                   access in 0x7C0-0x7FF from the CSR
                                                                   file
-``csr_view_o``               out  ``safety_csr_t``             value of each CSR (from registers)
+``csr_view_o``               out  ``safety_csr_t``                value of each CSR (from registers)
 ``arr_err_i``                in   ``err_event_t [NumErrPorts]``   array error events
 ``bus_timeout_i``            in   ``biu_timeout_t``               bus interface timeout event
 ``wb_err_i``                 in   logic                           write-back bus error (one-cycle
