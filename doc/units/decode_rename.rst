@@ -108,9 +108,11 @@ LR, SC, AMO*               IqMem, at_head    FuAmo     ``aq``/``rl``; LR has no 
 FENCE                      IqMem             FuFence   ``is_fence``
 F/D arithmetic             IqFp              FuFpu     ``fp_op``, ``fp_fmt``, ``fp_int_fmt``, rm;
                                                        register types per instruction
-ECALL, EBREAK, MRET,       IqNone            FuNone    ``sys_op``; SFENCE.VMA keeps rs1/rs2 as
-SRET, WFI, FENCE.I,                                    integer sources (renamed)
-SFENCE.VMA
+ECALL, EBREAK, MRET,       IqNone            FuNone    ``sys_op``
+SRET, WFI, FENCE.I
+SFENCE.VMA                 IqInt, at_head    FuCsr     ``sys_op`` = ``SysSfence``; rs1 and rs2
+                                                       integer sources (renamed), whose values
+                                                       ALU 0 hands to commit (no CSR access)
 Illegal, fetch fault       IqNone            FuNone    ``exc_valid``, no register operands
 =========================  ================  ========  =========================================
 
