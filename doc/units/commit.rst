@@ -156,7 +156,8 @@ Each cycle slot 0 is classified in this order:
                changes), wait for it and ``sq_drained_i`` together, retire, pulse
                ``ic_invalidate_o``, flush, redirect to PC + 4 (PC + 2 compressed)
    SFENCE.VMA  illegal in U, or in S with TVM; else wait for ``sq_drained_i``, retire,
-               flush, redirect to the next PC; the MMU drops its translations
+               flush, redirect to the next PC; ``sfence_o`` (below) tells the MMU
+               which translations to drop
    ==========  =====================================================================
 
 6. CSR access: retires alone; if it wrote a CSR (recorded when ``csr_req`` was accepted),
@@ -254,17 +255,17 @@ Flush rule: a retiring CSR write flushes the pipeline and refetches the next ins
 when younger instructions, already fetched, decoded or issued, may have used the old value
 (``elm_commit_pkg::csr_write_flushes``):
 
-==============================================  ===============================================
-CSR                                             Why younger instructions depend on it
-==============================================  ===============================================
-``mstatus``, ``sstatus``                        MPRV, MPP, SUM, MXR (translation of younger
-                                                accesses), FS (decode of FP instructions), MIE
-                                                and SIE (interrupt enables), TVM, TW, TSR
-``satp``, ``menvcfg``                           translation of younger fetches and accesses
-``pmpcfg0..3``, ``pmpaddr0..63`` (0x3A0-0x3EF)  protection of younger fetches and accesses
-``frm``, ``fcsr``                               FP instructions read ``frm`` at issue
+===============================================  ===============================================
+CSR                                              Why younger instructions depend on it
+===============================================  ===============================================
+``mstatus``, ``sstatus``                         MPRV, MPP, SUM, MXR (translation of younger
+                                                 accesses), FS (decode of FP instructions), MIE
+                                                 and SIE (interrupt enables), TVM, TW, TSR
+``satp``, ``menvcfg``                            translation of younger fetches and accesses
+``pmpcfg0..3``, ``pmpaddr0..63`` (0x3A0-0x3EF)   protection of younger fetches and accesses
+``frm``, ``fcsr``                                FP instructions read ``frm`` at issue
 ``mie``, ``mip``, ``mideleg``, ``sie``, ``sip``  interrupt enables, pending bits and delegation
-==============================================  ===============================================
+===============================================  ===============================================
 
 Every other CSR write retires without a flush: ``mscratch``, ``sscratch``, ``mepc``, ``sepc``,
 ``mcause``, ``scause``, ``mtval``, ``stval``, ``mtvec``, ``stvec``, ``medeleg``, ``mcounteren``,
@@ -369,22 +370,24 @@ The registered clean request delays a FENCE.I by one cycle; the registered permi
 no cycle of the head sequencing (the flop is loaded with the AND that fed the port before).
 
 These are design estimates. The registered permission, clean request and next-cycle head pass
-``make lint``, ``make elab`` and the top-level tests of ``make test``. Out-of-context synthesis of ``elm_commit`` (Management, the stock
-flow with ``syn/pnr.mk``, port delays of ``syn/elm_unit.sdc``) timed with OpenROAD at the slow
-corner (ideal clocks, no wires, reset excluded): worst register endpoint +992.4 ps (from the
-CSR request port to a counter event select), worst output +710.5 ps (``lsu_o.head_idx_next``,
-arriving 1,289.5 ps after the clock from a CSR request port with its 500 ps input delay); the
-worst path through ``dc_clean_o``'s flop ends at ``lsu_o.head_idx_next`` with +1,260.9 ps.
+``make lint``, ``make elab`` and the top-level tests of ``make test``. Out-of-context synthesis of
+``elm_commit`` (Management, the stock flow with ``syn/pnr.mk``, port delays of ``syn/elm_unit.sdc``)
+timed with OpenROAD at the slow corner (ideal clocks, no wires, reset excluded): worst register
+endpoint +992.4 ps (from the CSR request port to a counter event select), worst output +710.5 ps
+(``lsu_o.head_idx_next``, arriving 1,289.5 ps after the clock from a CSR request port with its 500
+ps input delay); the worst path through ``dc_clean_o``'s flop ends at ``lsu_o.head_idx_next`` with
++1,260.9 ps.
 
 Tests that must pass
 --------------------
 
 * ``make lint`` (Verilator ``-Wall``, slang) and ``make elab`` (Yosys ``read_slang``, ``proc``,
   ``check -assert``) on both configurations.
-* The top-level programs compared with Spike ``--log-commits``: every retired instruction in
-  order, traps and interrupts with cause and tval, ECALL/EBREAK/MRET/SRET, delegation to S,
-  CSR read/write, FP flags and ``FS``, FENCE.I after self-modifying code, retire width and the
-  one-store limit under random completion order.
+* The top-level programs compared with Spike in lock step (the co-simulation of
+  ``doc/testplan.rst``, "Structure"): every retired instruction in order, traps and interrupts with
+  cause and tval, ECALL/EBREAK/MRET/SRET, delegation to S, CSR read/write, FP flags and ``FS``,
+  FENCE.I after self-modifying code, retire width and the one-store limit under random completion
+  order.
 * Mispredict recovery with exceptions recorded on the wrong path, WFI wake-up.
 * ``irq_dev_load`` (co-simulation with Spike): an interrupt while a device load is outstanding
   at the head; device stores and loads in a loop under random software and external lines, each
@@ -414,33 +417,39 @@ events, the flush protocol with the CSR flush rule above, interrupts that do not
 head load's miss, excepting completions registered before the exception record, FENCE.I, the
 trace.
 
-Built with the MMU: ``satp``, the privilege level, ``MPRV``/``MPP``/``SUM``/``MXR`` and the
-PMP CSRs (``elm_csr_pmp``) go to the MMU; SFENCE.VMA sends a flush of every translation (its
-address and ASID operands do not reach commit, so it never flushes less). With the safety
-unit: the custom CSR window 0x7C0-0x7FF and the hardware-error exception. Not built:
-``mhpmcounter11..31`` and ``mhpmevent11..31`` (read zero); ``senvcfg``; debug mode.
+Built with the MMU: ``satp``, the privilege level, ``MPRV``/``MPP``/``SUM``/``MXR`` and the PMP CSRs
+(``elm_csr_pmp``) go to the MMU. SFENCE.VMA is an at-head micro-op of the integer queue (``FuCsr``,
+``doc/units/decode_rename.rst``): ALU 0 executes it once it has the head permission and hands its
+rs1 value (virtual address) and rs2[15:0] (ASID) to commit on ``sfence_ops_i``, next to the CSR
+path; commit keeps them and, in the cycle after the SFENCE.VMA retires, drives ``sfence_o`` from
+registers with the flush: ``valid``, ``rs1_nz`` and ``rs2_nz`` from the instruction's register
+fields (x0 or not), ``vaddr`` and ``asid`` (``doc/units/mmu.rst``, "Control and SFENCE.VMA"). Once
+it has had the head permission it is not interrupted (Interrupts, above), so the values kept are
+those of the instruction that retires. With the safety unit: the custom CSR window 0x7C0-0x7FF and
+the hardware-error exception. Not built: ``mhpmcounter11..31`` and ``mhpmevent11..31`` (read zero);
+``senvcfg``; debug mode.
 
 Performance events: ``hpm_event_i`` (``NumHpmExtEvents`` pulses from ``elm_core``, one per
 event and cycle, at most one count each) and commit's own flush event form the event vector of
 ``elm_csr_counters``; the events are listed in ``doc/registers.rst``. The pulses are registered
 once before the event select (a 16:1 multiplexer by ``mhpmevent``) and the 64-bit increment.
 
-Run for the interrupt, CSR-flush, counter and exception-record changes, in both
-configurations (testbench built with the runner's Verilator options and C++ at ``-O0``, run with
-the runner's arguments): ``csr_flush``, ``hpm_counters``, ``irq_load_miss`` (1,832 interrupts in
-30,107 retired instructions in Management, 1,857 in 30,307 in Application, the sum exact),
-``zicsr``, every ``trap_*``, ``safety_*``, ``fault_lost_wb``, ``smode_kernel``,
-``smode_delegation``, ``c_sort``, ``rand_traps``, ``rand_alu_mem_a``, ``rv64i_alu`` (Management),
-``fp_arith`` and ``sv39_sfence`` pass; ``fault_lost_read``,
-``fault_late_read`` and ``fault_lost_walk`` fail for their listed reasons (exit codes 7, 7 and
-4 in Management, 7 in Application).
-``counter_enable`` passes on Spike with ``--isa=rv64gc_zicntr_zihpm`` and fails on the runner's
-``--isa=rv64gc`` (code 2). Planted faults, each on a copy of the RTL: ``frm`` and ``fcsr`` taken
-out of the flush rule make ``csr_flush`` diverge from Spike at the FDIV.D behind FSRM
-(``0x3FD5555555555555`` for ``0x3FD5555555555556``); ``mscratch`` added to it makes
-``hpm_counters`` fail its check 2; a waiting head load made interruptible without the head
-hold (``ld_head_quiet = ld_head_wait``) makes ``irq_load_miss`` stop on the assertion
-``a_irq_load_quiet``.
+Run for the interrupt, CSR-flush, counter and exception-record changes, in both configurations
+(testbench built with the runner's Verilator options and C++ at ``-O0``, run with the runner's
+arguments): ``csr_flush``, ``hpm_counters``, ``irq_load_miss`` (1,832 interrupts in 30,107 retired
+instructions in Management, 1,857 in 30,307 in Application, the sum exact), ``zicsr``, every
+``trap_*``, ``safety_*``, ``fault_lost_wb``, ``smode_kernel``, ``smode_delegation``, ``c_sort``,
+``rand_traps``, ``rand_alu_mem_a``, ``rv64i_alu`` (Management), ``fp_arith`` and ``sv39_sfence``
+pass; ``fault_lost_read``, ``fault_late_read`` and ``fault_lost_walk`` failed for the reasons then
+listed as known failures (exit codes 7, 7 and 4 in Management, 7 in Application); all three pass in
+the last whole ``make test`` (``doc/testplan.rst``, "Results"). ``counter_enable`` passes on Spike
+with ``--isa=rv64gc_zicntr_zihpm`` and failed on the runner's default of that time, ``--isa=rv64gc``
+(code 2); its ``dv/tests/top.list`` line now gives ``isa=rv64gc_zicntr_zihpm``. Planted faults, each
+on a copy of the RTL: ``frm`` and ``fcsr`` taken out of the flush rule make ``csr_flush`` diverge
+from Spike at the FDIV.D behind FSRM (``0x3FD5555555555555`` for ``0x3FD5555555555556``);
+``mscratch`` added to it makes ``hpm_counters`` fail its check 2; a waiting head load made
+interruptible without the head hold (``ld_head_quiet = ld_head_wait``) makes ``irq_load_miss`` stop
+on the assertion ``a_irq_load_quiet``.
 
 Run for the head permission, the flush's predictor repair and ``irq_dev_load``, in both
 configurations (the runner, ``dv/scripts/run_tests.py --top-only``, as ``make test`` calls it),
@@ -464,10 +473,10 @@ oldest allowed 51229071479); the LQ's device-load offer without ``head_valid_i``
 with the hold also kept for every at-head head, makes ``irq_random`` and ``irq_smode`` stop on
 ``a_irq_started_head``. ``make lint`` and ``make elab`` pass on both configurations.
 
-Checks run on the unit alone (both configurations), before these changes: Verilator ``--lint-only -Wall``, slang,
-Yosys ``read_slang -DSYNTHESIS``, ``proc``, ``check -assert`` with no latch, and a simulation
-smoke test (dispatch, out-of-order completion, mispredict, traps, delegation, CSR access,
-interrupts, WFI, FENCE.I, random dispatch and completion with mispredicts). That smoke test is
-not part of the committed suite; the committed unit bench is ``dv/unit/commit``
-(``doc/testplan.rst``, "Commit unit bench"), and the top-level programs against Spike have not
-been run on the unit yet.
+Checks run on the unit alone (both configurations), before these changes: Verilator
+``--lint-only -Wall``, slang, Yosys ``read_slang -DSYNTHESIS``, ``proc``, ``check -assert`` with
+no latch, and a simulation smoke test (dispatch, out-of-order completion, mispredict, traps,
+delegation, CSR access, interrupts, WFI, FENCE.I, random dispatch and completion with
+mispredicts). That smoke test is not part of the committed suite; the committed unit bench is
+``dv/unit/commit`` (``doc/testplan.rst``, "Commit unit bench"), and the unit runs in every
+top-level test of ``make test``, co-simulated with Spike.
