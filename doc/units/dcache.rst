@@ -178,18 +178,18 @@ Responses
 ---------
 
 ``dc_rsp_o[p].status`` in DC2: ``DcHit`` (data valid, corrected), ``DcMiss`` (wait for MSHR
-``mshr_idx``: allocated now, merged, or the MSHR that reserved the chosen victim),
-``DcNoMshr`` (no MSHR or WBB entry: wait for ``dc_status_o.mshr_avail``) or ``DcConflict``
-(replay at once). ``ecc_err`` is set on a ``DcHit`` of a load that read a double-bit error
-in dirty data, or that found no hit in a set where a dirty way was lost through a tag-parity
-error: the LSU makes it a precise hardware-error exception on that load. A hit through an
-MSHR (the chunk already refilled, the line not yet valid) is a hit for a load; a write (drain, AMO, SC) gets ``DcMiss`` on that MSHR and waits until it
-is free, because the last refill beat marks the line clean. A refill discarded after an exception
-(below, Protection) shows no chunk: a load of its line also gets ``DcMiss`` and waits until it is
-free. ``dc_kill_i[p]`` in DC2 suppresses
-allocation, the LR reservation and the drain write: the LSU kills the squashed drains and the
-lookup of a first-pass load that its DC1 found faulting, missing the micro-TLB or in device
-space (the lookup started in AG before the translation).
+``mshr_idx``: allocated now, merged, or the MSHR that reserved the chosen victim), ``DcNoMshr`` (no
+MSHR or WBB entry: wait for ``dc_status_o.mshr_avail``) or ``DcConflict`` (replay at once).
+``ecc_err`` is set on a ``DcHit`` of a load that read a double-bit error in dirty data, or that
+found no hit in a set where a dirty way was lost through a tag-parity error: the LSU makes it a
+precise hardware-error exception on that load. A hit through an MSHR (the chunk already refilled,
+the line not yet valid) is a hit for a load; a write (drain, AMO, SC) gets ``DcMiss`` on that MSHR
+and waits until it is free, because the last refill beat marks the line clean. A refill discarded
+after an exception (below, Protection) shows no chunk: a load of its line also gets ``DcMiss`` and
+waits until it is free. ``dc_kill_i[p]`` in DC2 suppresses allocation, the LR reservation and the
+drain write: the LSU kills the squashed drains and the lookup of a first-pass load that its DC1
+found faulting, missing the micro-TLB or in device space (the lookup started in AG before the
+translation).
 
 MSHRs
 -----
@@ -378,27 +378,26 @@ Fault injection (``inj_tag_i``, ``inj_data_i``: ``elm_safety_pkg::inj_req_t``, s
 that cycle. Data: the DC3 word, else the lower word of a refill beat (the critical chunk of a
 refill is its first beat). Tag: the tag written by a refill's last beat, in every copy.
 
-Assertions (at the end of each module): one tag hit and one hit way per lookup (where the hit
-vector is formed, ``elm_dcache_dc1``) and per snoop compare, one MSHR per line, one event grant per cycle, no invalidation without its event, ``ecc_err`` only on a
-``DcHit``, no poisoned scrub, one write-back buffer reservation and one line readout per cycle,
-the write-back buffer's event always taken, the sweep (a step or its tag read) and a snoop
-never both in their line-state phase, a sweep step within ``StepBound`` cycles
-(``a_step_bound``), no readout in a cycle that writes its way, no write-back through a tag that
-failed parity, the snoop response stable until taken and never dirty without hit, no write
-merged into a poisoned line and no way both poisoned and dirty, no snoop past SnpWait while
-a hold is active and no grant with a snoop open, no ``DcHit`` to a write whose word does not
-reach the DC3 register (``a_hit_written``), no write hit into a way dropped in the same cycle
-(``a_no_write_into_drop``), the poison syndrome on every poisoned DC3 word
+Assertions (at the end of each module): one tag hit and one hit way per lookup (where the hit vector
+is formed, ``elm_dcache_dc1``) and per snoop compare, one MSHR per line, one event grant per cycle,
+no invalidation without its event, ``ecc_err`` only on a ``DcHit``, no poisoned scrub, one
+write-back buffer reservation and one line readout per cycle, the write-back buffer's event always
+taken, the sweep (a step or its tag read) and a snoop never both in their line-state phase, a sweep
+step within ``StepBound`` cycles (``a_step_bound``), no readout in a cycle that writes its way, no
+write-back through a tag that failed parity, the snoop response stable until taken and never dirty
+without hit, no write merged into a poisoned line and no way both poisoned and dirty, no snoop past
+SnpWait while a hold is active and no grant with a snoop open, no ``DcHit`` to a write whose word
+does not reach the DC3 register (``a_hit_written``), no write hit into a way dropped in the same
+cycle (``a_no_write_into_drop``), the poison syndrome on every poisoned DC3 word
 (``a_poison_syndrome``), no snoop response while a write-back of its line is in the buffer
-(``a_snoop_after_wb``), a snoop whose line was in the buffer at its request answered hit and
-dirty, with that write-back's error (``a_wb_at_req_dirty``, ``a_wb_at_req_err``), every entry
-the sweep reserves read out (``a_reserve_readout``, ``a_evict_held``), no poisoned answer after
-an exception for a refill that failed before it (``a_no_poison_after_trap``, ``elm_dcache``),
-one snoop tag event per error (``a_snoop_one_event``), the snoop's
-write-back buffer priority held until it has its entry (``a_prio_held``), the write-back order
-of one line (``a_line_order``), a walker write only after an equal read
-(``a_cas_write_after_read``), no walker lookup sent while the head sequencer holds the pipes,
-and known values on every valid and request output.
+(``a_snoop_after_wb``), a snoop whose line was in the buffer at its request answered hit and dirty,
+with that write-back's error (``a_wb_at_req_dirty``, ``a_wb_at_req_err``), every entry the sweep
+reserves read out (``a_reserve_readout``, ``a_evict_held``), no poisoned answer after an exception
+for a refill that failed before it (``a_no_poison_after_trap``, ``elm_dcache``), one snoop tag event
+per error (``a_snoop_one_event``), the snoop's write-back buffer priority held until it has its
+entry (``a_prio_held``), the write-back order of one line (``a_line_order``), a walker write only
+after an equal read (``a_cas_write_after_read``), no walker lookup sent while the head sequencer
+holds the pipes, and known values on every valid and request output.
 
 Device port
 -----------
@@ -520,11 +519,11 @@ SnpWbb     waits until no write-back buffer entry holds the line: its own write-
            register
 SnpRsp     ``rsp_valid`` with ``hit`` (the line was in the tags at the ordering point, or in
            a write-back buffer entry that did not get its B in the cycle after the
-           acceptance, up to the ordering point), ``dirty`` (dirty data of the line: in the tags, written back by
-           the snoop for Clean and CleanInvalidate and discarded for Invalidate, or in such a
-           write-back buffer entry, whose B the response follows, also when that B came while
-           the snoop waited) and ``resp`` ERROR when one of those write-backs got
-           SLVERR/DECERR
+           acceptance, up to the ordering point), ``dirty`` (dirty data of the line: in the
+           tags, written back by the snoop for Clean and CleanInvalidate and discarded for
+           Invalidate, or in such a write-back buffer entry, whose B the response follows,
+           also when that B came while the snoop waited) and ``resp`` ERROR when one of
+           those write-backs got SLVERR/DECERR
 =========  ===================================================================================
 
 Latency bound: a snoop with nothing to wait for in SnpWait and no dirty data is answered 5 cycles
@@ -567,14 +566,13 @@ Ordering with the other paths to the same line:
   matter for the wait; its own dirty data is acted on as usual. A refill of the line waits
   for those B responses as well (MSHR rule). Checked by ``a_snoop_after_wb`` (no response
   while an entry holds the line).
-* Clean victims are not written back for a write that replays: a victim is written back when
-  it is dirty, when its DC3 write is under way, or when a write in DC2 hits its way that is
-  not replayed for a port conflict, a stale or losing hit, a same-cycle drop or the snoop
-  freeze (DC2: the other pipe's conditions above, from registers and the valid bits, then a
-  set and a way compare, about 1.2 ns, ahead of the allocation decision, which already waits
-  for the lower pipe's classification after the SECDED decoder). So a snoop that finds its line in the buffer finds
-  dirty data (a write that replays for a tag-parity error or a busy event port may still
-  write back a clean victim).
+* Clean victims are not written back for a write that replays: a victim is written back when it is
+  dirty, when its DC3 write is under way, or when a write in DC2 hits its way that is not replayed
+  for a port conflict, a stale or losing hit, a same-cycle drop or the snoop freeze (DC2: the other
+  pipe's conditions above, from registers and the valid bits, then a set and a way compare, about
+  1.2 ns, ahead of the allocation decision, which already waits for the lower pipe's classification
+  after the SECDED decoder). So a snoop that finds its line in the buffer finds dirty data (a write
+  that replays for a tag-parity error or a busy event port may still write back a clean victim).
 * Write-back buffer entry for the snoop (bound): SnpAct asks for an entry while MSHRs with
   dirty victims may take them first. After ``SnpWbbPrio`` = 4 cycles of asking (counted from
   the first SnpAct cycle that asks, in ``elm_dcache_snoop``; the flag is a register, ANDed into
@@ -702,8 +700,14 @@ one gate more and enables the DC2 freeze compare, one gate on that path: the fre
 is planned at about 0.2 ns after the clock (flop 70 to 100 ps and three gates, the figures of
 the whole-core netlists), beside the line compare of the snoop's line register with the
 lookup's DC2 address register. The head sequencer's drain check (the SQ's drained compare) is
-therefore kept off the request (``doc/units/lsu.rst``, "The AMO window request"). Not yet timed
-after synthesis.
+therefore kept off the request (``doc/units/lsu.rst``, "The AMO window request"). Timed in the
+whole core only: ``make sta SYN_CFG_ID=1`` on the Management netlist of revision 3e3f5e9 (the
+holds and the request flop as here; ``doc/architecture.rst``, "Measured timing": slow corner,
+ideal clocks, no wires) reports each unit's worst path only: the grants' paths end in the
+D-cache (the DC2 freeze; the unit's worst path, +367 ps, is commit's flush register to a tag
+copy's read register), in the LSU's head sequencer (unit worst +227 ps) and in the walker
+port's lock (+1,020 ps), so each has at least that slack. The Application netlist timed
+(revision 08f5c53) predates the request flop; no layout holds the D-cache.
 
 Walker port
 -----------
@@ -733,16 +737,16 @@ DC2    A conflicting LSU lookup is killed (``dc_kill_o``: no allocation, no drai
        its slot, not to the LSU.
 =====  ======================================================================================
 
-The rule stays that of "Line holds": no LSU lookup of the locked doubleword is performed while
-the lock is held or its write is in DC1..DC3. A killed lookup still reads the arrays: its
-single-bit correction may scrub the word with the corrected value it read (no scrub is done for a
-word rewritten since it was read, and a write has the DC3 port first), a tag-parity or double-bit
-error it finds is reported and handled as for any lookup, and it takes its data bank like any
-lookup. Cost: every walker lookup displaces the LSU lookup of its AG slot (at most one replay per
-walker lookup sent); a walker lookup does not wait for an idle slot.
-Checked by ``a_locked_dw_refused`` (an LSU lookup of the locked doubleword, compared on its
-full physical address with the page from DC1, is killed and answered ``DcConflict``),
-``a_lsu_answered`` (every LSU lookup is answered in DC2), ``a_sel_ready`` (the select names a slot ready to send) and the unit bench's ``dc_*_ad_lsu``.
+The rule stays that of "Line holds": no LSU lookup of the locked doubleword is performed while the
+lock is held or its write is in DC1..DC3. A killed lookup still reads the arrays: its single-bit
+correction may scrub the word with the corrected value it read (no scrub is done for a word
+rewritten since it was read, and a write has the DC3 port first), a tag-parity or double-bit error
+it finds is reported and handled as for any lookup, and it takes its data bank like any lookup.
+Cost: every walker lookup displaces the LSU lookup of its AG slot (at most one replay per walker
+lookup sent); a walker lookup does not wait for an idle slot. Checked by ``a_locked_dw_refused`` (an
+LSU lookup of the locked doubleword, compared on its full physical address with the page from DC1,
+is killed and answered ``DcConflict``), ``a_lsu_answered`` (every LSU lookup is answered in DC2),
+``a_sel_ready`` (the select names a slot ready to send) and the unit bench's ``dc_*_ad_lsu``.
 
 What the unit tests must show
 -----------------------------
