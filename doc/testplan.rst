@@ -150,14 +150,17 @@ Co-simulation              ``dv/cosim/elm_cosim.cc`` (DPI-C, ``dv/cosim/elm_cosi
                            default; ``+cosim=0`` (or ``+compare=0``) turns it off, ``+offline=0``
                            keeps it and turns off the reference-trace comparison below.
 Commit scoreboard          ``dv/scoreboards/elm_commit_sb.svh``: every trace slot in order
-                           against the reference converted from ``spike --log-commits -l
-                           --isa=rv64gc``: PC, instruction bits, privilege, destination
-                           register and value, store address, size and data, load address,
-                           trap, interrupt flag, cause and tval. Not compared: the value read
-                           by a CSR instruction from cycle, time, instret, hpmcounter3-31,
-                           mcycle, minstret, mhpmcounter3-31, mip and sip (timing-dependent),
-                           and the instructions in the HTIF poll loop and the report-mark code
-                           (``htif_wait_begin``/``end``, ``mark_begin``/``end``).
+                           against the reference converted from Spike's own run (``spike
+                           --log-commits -l``, the line's ``isa=``; used by the scoreboard
+                           self-tests and with ``+offline=1`` or ``+cosim=0``: the runner turns
+                           it off where the co-simulation runs): PC, instruction bits,
+                           privilege, destination register and value, store address, size and
+                           data, load address, trap, interrupt flag, cause and tval. Not
+                           compared: the value read by a CSR instruction from cycle, time,
+                           instret, hpmcounter3-31, mcycle, minstret, mhpmcounter3-31, mip and
+                           sip (timing-dependent), and the instructions in the HTIF poll loop
+                           and the report-mark code (``htif_wait_begin``/``end``,
+                           ``mark_begin``/``end``).
 Memory scoreboard          ``dv/scoreboards/elm_mem_sb.svh``: shadow image from the ELF and the
                            committed stores, kept by physical address (each access translated
                            by an Sv39 walk over the image with the retiring instruction's satp
@@ -266,21 +269,32 @@ Runner                     ``dv/scripts/run_tests.py``; make targets in ``dv/dv.
                            entry point on (only Spike's boot ROM is dropped).
 =========================  ====================================================================
 
-Test programs end through ``tohost``. Every top-level test that compares with Spike is checked
-twice: in lock step by the co-simulation, and afterwards against the reference trace of a
-separate Spike run. Spike runs with ``-m0x40000000:0x1000,0x80000000:0x80000000`` and
-``--isa=`` the line's ``isa=`` (default ``rv64gc``). With ``rv64gc`` Spike raises
-address-misaligned exceptions on plain misaligned loads and stores, which the core performs:
-``misaligned_access`` runs without the Spike comparison, ``rand_big_mis`` with
-``isa=rv64gc_zicclsm``. With ``--isa=rv64gc`` Spike has no
-Zicntr, so programs read mcycle and minstret only.
+Test programs end through ``tohost``. Each program first runs on Spike alone
+(``--log-commits -l -m0x40000000:0x1000,0x80000000:0x80000000``, ``--isa=`` the line's ``isa=``,
+by default ``DEFAULT_ISA`` of ``dv/scripts/run_tests.py``, the core's
+``rv64gc_zicntr_zihpm_zifencei_zicsr``): that run gives the exit status, the poll loops the
+comparison skips and the reference trace. A test of the core testbench without ``compare=off``
+is then compared with Spike in lock step by the co-simulation (Spike's ISA
+``rv64gc_zicntr_zihpm_zicclsm`` and the further extensions of the line's ``isa=``, e.g.
+``_svadu``); there the runner passes ``+offline=0``, so the reference trace is not compared as
+well (``+offline=1`` adds that comparison). A ``compare=off`` test has no Spike comparison and
+checks itself (program, testbench and scoreboard checks); the scoreboard self-tests
+(``tb=elm_tb_sb_selftest``) play the reference trace back against the commit scoreboard. Spike
+without ``_zicclsm`` raises address-misaligned exceptions on plain misaligned loads and stores,
+which the core performs: the co-simulation has it, the Spike-alone runs of ``rand_big_mis``,
+``sv39_misaligned``, ``race_mis_fault`` and ``dev_read_once`` have it through
+``isa=rv64gc_zicclsm``, and ``misaligned_access`` is ``compare=off``.
 
 Features, tests and cover points
 --------------------------------
 
-Every top-level test runs on both configurations with random AXI timing (``bench_stream``: a
-fixed 30-cycle latency), after its program has passed on Spike. What passed in the last run is
-under Results.
+Every line of ``dv/tests/top.list`` runs on both configurations unless it names one (``cfg=``,
+17 lines: the scoreboard self-tests, the Application benchmarks with targets, the FP sweeps,
+``race_sfence_ad`` and the ``first_*`` power-up tests in Application, ``csr_epc_reset_*`` in
+Management; ``dv/tests/nightly.list`` adds the Management runs of the benchmarks and FP sweeps),
+after its program has ended on Spike, and with random AXI timing unless ``+axi_latency=N`` fixes
+the latency (``bench_stream`` 30 cycles, ``fence_sq_full`` 100, ``safety_dc_bound`` 200). The
+state of the last runs is under Results.
 
 =====================================  ===========================  ===========================
 Feature                                Test                         Cover point
@@ -317,9 +331,9 @@ partial overlap, FP load-use chain,
 Reserved rounding modes (static 101,   ``fp_rm_illegal``            ``cg_trap.cp_exc`` illegal,
 110; dynamic with frm 101-111) per                                  ``cg_fp.cp_rm`` dyn
 pipe; no trap for ops without rm
-A store and a younger load of the same  ``mem_dep_same_cycle``       none yet
-bytes sent to the two address pipes
-in one cycle (full and partial
+A store and a younger load of the      ``mem_dep_same_cycle``       none yet
+same bytes sent to the two address
+pipes in one cycle (full and partial
 overlap, no overlap)
 Misaligned loads and stores across     ``misaligned_access``        none yet
 beat, line and page                    (``+no_traps``)
@@ -349,8 +363,8 @@ Load, store, fetch access fault        ``trap_access_fault``        ``load_acces
 (5, 7, 1) on DECERR, and on SLVERR     ``trap_slverr``              ``store_access``,
                                                                     ``insn_access``
 MRET: MIE/MPIE/MPP, mepc               ``trap_mret``                ``cp_cls`` System
-ECALL from U and S (8, 9), MRET in U   ``trap_user`` (known         ``ecall_u``, ``ecall_s``,
-                                       failure: no PMP)             ``cp_priv``
+ECALL from U and S (8, 9), MRET in U   ``trap_user``                ``ecall_u``, ``ecall_s``,
+                                                                    ``cp_priv``
 Instruction fetch misaligned (0)       cannot occur with C          none
 C programs: sort, CRC and hash,        ``c_sort``, ``c_crc_hash``,  ``cg_insn``
 strings and memory, list, recursion,   ``c_string``,
@@ -367,8 +381,7 @@ random rm, frm and fflags accesses;    ``rand_fp_long`` (no AMOs),
 traps, reserved frm)                   ``rand_fp_traps`` (AMOs,
                                        LR/SC, traps)
 IPC >= 1.6, sort and hash,             ``bench_sort_hash``          marks 0-1: ``figure=ipc``,
-L1-resident
-                                                                    ``min=1.6``
+L1-resident                                                         ``min=1.6``
 3-cycle load-to-use                    ``bench_load_use``           marks 0-1:
                                                                     ``figure=latency``,
                                                                     ``max=3``
@@ -1305,7 +1318,7 @@ the product; Management configuration):
 - Not run: the ``fence_ok`` planted bug of ``rtl/lsu/elm_lsu.sv`` (FENCE completes at once).
 
 D-cache unit tests of the line rules (``dv/unit/dcache``, ``tests.list``), written from the
-D-cache document's next revision ("Writes into a poisoned line", "Line holds"):
+D-cache document's sections "Writes into a poisoned line" and "Line holds":
 
 - ``dc_app_poison_write``, ``dc_mgmt_poison_write`` (``+test=poison_write +poison_rule=1``):
   four lines of a range whose refills answer SLVERR with zero data while write-backs are taken
@@ -1315,39 +1328,37 @@ D-cache document's next revision ("Writes into a poisoned line", "Line holds"):
   keeps memory's value in the AXI image (the bytes no store wrote, which the core never had,
   and with the rule also the stores' own bytes, which are not performed); one
   ``bus_err_irq_o`` pulse per store; the SC fails; the scoreboard's load checks (poisoned).
-  ``+poison_rule=1`` makes the bench's model follow the rule everywhere (a drain answered
-  ``DcHit`` with ``poisoned`` is not performed and expects one pulse; an SC on a line whose
-  refills fail is expected to fail); without it the model follows the revision in this
-  repository, so the other D-cache tests run unchanged.
+  The bench's model follows the rule in every D-cache test (a drain answered ``DcHit`` with
+  ``poisoned`` is not performed and expects one pulse; an SC on a line whose refills fail is
+  expected to fail): ``+poison_rule`` defaults to 1, and ``+poison_rule=0`` turns the rule off
+  in the model for a planted-bug run only.
 - ``dc_app_amo_snoop``, ``dc_mgmt_amo_snoop`` (``+test=amo_snoop``): the bench raises
-  ``amo_window_i`` with no snoop open (where the revision's grant is given at once; the grant
-  port is not read, as it does not exist here), sends the AMO's read pass and its write pass,
-  and lowers the window after the write. A Clean or CleanInvalidate of the line accepted two
-  cycles into the window, or in its first cycle, must not be answered or invalidate the line
-  before the window falls; the write pass must be performed within 2000 cycles; the response,
-  within 400 cycles after the window, is dirty, and the snoop model finds the AMO's value in
-  the memory image. Lines dirty, clean and absent (the read pass refills it). The write-back
-  error cases of the other directed tests use a range whose refills succeed and whose
-  write-backs fail, so that they hold under both revisions.
+  ``amo_window_i`` with no snoop open (so the grant, ``amo_window_gnt_o``, is given at once; the
+  bench does not read it), sends the AMO's read pass and its write pass, and lowers the window after
+  the write. A Clean or CleanInvalidate of the line accepted two cycles into the window, or in its
+  first cycle, must not be answered or invalidate the line before the window falls; the write pass
+  must be performed within 2000 cycles; the response, within 400 cycles after the window, is dirty,
+  and the snoop model finds the AMO's value in the memory image. Lines dirty, clean and absent (the
+  read pass refills it). The write-back error cases of the other directed tests use a range whose
+  refills succeed and whose write-backs fail, so that they hold with and without the rule.
 
-Run here (``run_tests.py --unit-only --filter dc_``): on this repository's RTL these four tests
-and the 17 other D-cache tests above pass (21 of 21; the defect tests below are the 14
-failures of that run).
+Run when these tests were added (``run_tests.py --unit-only --filter dc_``): on the RTL of that
+time these four tests and the 17 other D-cache tests above passed (21 of 21; the 14 failures of
+that run were the defect tests below, whose defects have since been mended).
 
-D-cache unit tests of the open defects (``dv/unit/dcache``, ``tests.list``, one test per file
-``dc_test_<test>.svh``, whose header gives the case and the checks), written from the D-cache
-and integration documents and the defect descriptions in ``doc/known_issues.rst``. The bench
-places the walker port (``elm_dcache_ptw``) between the LSU model and the cache as ``elm_core``
-does; its walker-port agent (``dc_tb_ptw``, a class of its own) queues PTE reads and A/D
-compare-and-set requests and checks every answer against the reference model: one answer per
-request within 20,000 cycles, a read returns the drained image, ``cas_ok`` exactly when the
-doubleword equals the compare value at the answer (then the write is performed in the
-reference images), otherwise ``rdata`` is the doubleword's value. Tests drive exact lookups per
-pipe and cycle ("raw" lookups, the LSU model idle) where a case needs one cycle, and flip
-stored bits through hierarchy where no stimulus makes the fault (a tag bit in one pipe's copy:
-the injection hook writes every copy). A hierarchical read of the design only times the
-stimulus or counts the case (named in each header); the expected values come from the
-reference model.
+D-cache unit tests of the defects, since mended (``dv/unit/dcache``, ``tests.list``, one test per
+file ``dc_test_<test>.svh``, whose header gives the case and the checks), written from the D-cache
+and integration documents and the defect descriptions in ``doc/known_issues.rst``. The bench places
+the walker port (``elm_dcache_ptw``) between the LSU model and the cache as ``elm_core`` does; its
+walker-port agent (``dc_tb_ptw``, a class of its own) queues PTE reads and A/D compare-and-set
+requests and checks every answer against the reference model: one answer per request within 20,000
+cycles, a read returns the drained image, ``cas_ok`` exactly when the doubleword equals the compare
+value at the answer (then the write is performed in the reference images), otherwise ``rdata`` is
+the doubleword's value. Tests drive exact lookups per pipe and cycle ("raw" lookups, the LSU model
+idle) where a case needs one cycle, and flip stored bits through hierarchy where no stimulus makes
+the fault (a tag bit in one pipe's copy: the injection hook writes every copy). A hierarchical read
+of the design only times the stimulus or counts the case (named in each header); the expected values
+come from the reference model.
 
 - ``dc_app_ad_drain`` (Application): 24 walker compare-and-set writes of one PTE (last pipe)
   beside raw store drains on pipe 0 in every cycle; a drain answered ``DcHit`` is performed in
@@ -1919,19 +1930,22 @@ test bugs, never in the product); none was run to its end: the Verilator builds 
 passed the runner's 3,600 s limit (the D-cache bench) or failed on the loaded machine (the core
 testbench), so none of the three is shown to fire:
 
-==================================================================  ==========================
-Planted bug (old text -> new text)                                  Test to run
-==================================================================  ==========================
-``elm_dcache_snoop``, ``a_prio_held``: ``if (need_wb && (ask_q !=   ``unit:dc_mgmt_snoop_evict_
-AskW'(SnpWbbPrio))) ask_d = ask_q + 1'b1;`` -> ``if (need_wb)       bound``
-ask_d = ask_q + 1'b1;`` (the priority drops one cycle after it
-is reached)
-``elm_dcache_snoop``, ``a_snoop_after_wb``: SnpWbb ``if (wbb_left   ``unit:dc_mgmt_directed``
-== '0) state_d = SnpRsp;`` -> ``state_d = SnpRsp;``
-``elm_lsu_lq``, ``a_lock_no_snoop``: ``elm_dcache_hold`` ``assign   ``rand_vm_svadu_a_snoop_pt``
-held_o = amo_window_gnt_o || ptw_lock_valid_i;`` -> ``assign        (Management)
-held_o = amo_window_gnt_o;`` (a snoop acts under the A/D lock)
-==================================================================  ==========================
+==============================================================  ====================================
+Planted bug (old text -> new text)                              Test to run
+==============================================================  ====================================
+``elm_dcache_snoop``, ``a_prio_held``:                          ``unit:dc_mgmt_snoop_evict_bound``
+``if (need_wb && (ask_q != AskW'(SnpWbbPrio)))``
+``ask_d = ask_q + 1'b1;`` -> ``if (need_wb)``
+``ask_d = ask_q + 1'b1;`` (the priority drops one cycle after
+it is reached)
+``elm_dcache_snoop``, ``a_snoop_after_wb``: SnpWbb              ``unit:dc_mgmt_directed``
+``if (wbb_left == '0) state_d = SnpRsp;`` ->
+``state_d = SnpRsp;``
+``elm_lsu_lq``, ``a_lock_no_snoop``: ``elm_dcache_hold``        ``rand_vm_svadu_a_snoop_pt``
+``assign held_o = amo_window_gnt_o || ptw_lock_valid_i;`` ->    (Management)
+``assign held_o = amo_window_gnt_o;`` (a snoop acts under the
+A/D lock)
+==============================================================  ====================================
 
 Planted copies of mended defects
 --------------------------------
@@ -2671,33 +2685,6 @@ copy): ``unit:biu_app_1`` fails, first "BIU TB port 3: ARREADY in the first cycl
 Planted bugs (deliberate test bugs, each applied to a scratch copy of the tree, never to the
 product); the runs name the bench (the back-pressure phase only where stated):
 
-AMO window request from a flop
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The head sequencer raises the AMO's read-write window request from a flop in ``HuWindow``
-(``doc/units/lsu.rst``, "The AMO window request"). Assertions of ``elm_lsu_hu``:
-``a_win_req_state`` (the request flop equals the decode of the state it replaces in every
-cycle) and ``a_window_drained`` (no window request before every older committed store is
-written). Test of the case: ``amo_store_drain`` with ``+lsu_case=amo_store_wait`` ("LSU
-ordering and device cases").
-
-Planted bugs for these checks (deliberate test bugs, each in a scratch copy of the tree under
-the build folder, never in the product):
-
-Registered fence check of the DC2 completion
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The FENCE check of a DC2 completion is made in DC1 and registered (``doc/units/lsu.rst``,
-"FENCE"). Assertions of its argument: ``a_fence_dc1_holds`` (``elm_lsu``: a fence that
-completes in DC2 on the registered DC1 answer is satisfied by a recomputation with the state of
-its DC2 cycle), ``a_fence_loads_allocated`` (``elm_lsu``: every LQ entry from the LQ head to a
-DC1 fence's first younger load is live) and ``a_done_kept`` (``elm_lsu_lq``: a load leaves
-``LqDone`` only with its entry).
-
-Planted bugs (deliberate test bugs, each in a scratch copy of the tree and enabled by a plusarg
-of that copy, never in the product), Management configuration, ``run_tests.py --top-only --cfg
-management`` with the copies' list:
-
 ==============================================================  ===============================
 Planted bug (old text -> new text)                              Caught by
 ==============================================================  ===============================
@@ -2744,18 +2731,32 @@ core testbench): ``bench_sort_hash`` 1.908 and 1.989 IPC (137,006 and 131,367 cy
 ``bench_load_use`` 2.992 and 2.995 cycles, ``bench_branch`` 8 and 8 cycles,
 ``bench_alu_chain`` 1.044 and 1.036, ``bench_fma_chain`` 3.974 and 3.958 cycles per element.
 
+AMO window request from a flop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The head sequencer raises the AMO's read-write window request from a flop in ``HuWindow``
+(``doc/units/lsu.rst``, "The AMO window request"). Assertions of ``elm_lsu_hu``:
+``a_win_req_state`` (the request flop equals the decode of the state it replaces in every
+cycle) and ``a_window_drained`` (no window request before every older committed store is
+written). Test of the case: ``amo_store_drain`` with ``+lsu_case=amo_store_wait`` ("LSU
+ordering and device cases").
+
+Planted bugs for these checks (deliberate test bugs, each in a scratch copy of the tree under
+the build folder, never in the product):
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
 ``elm_lsu_hu``, ``win_req_d``: ``HuWaitAvail, HuCalc, HuCpl``   ``a_win_req_state`` in ``rv64a``
 -> ``HuWaitAvail, HuCpl`` (the request falls in the compute     and ``amo_acquire_order``
 cycle)                                                          (Management)
-``elm_lsu_hu``, HuDrain: ``if (drained) begin`` -> ``if         ``a_window_drained`` in
-(drained || (kind_q == HkAmo)) begin`` (an AMO requests its     ``amo_store_drain``,
-window before the drain ends)                                   ``litmus_mp_amo``,
-                                                                ``litmus_sb_amo`` and
-                                                                ``litmus_lb_amo`` (Management);
+``elm_lsu_hu``, HuDrain: ``if (drained) begin`` ->              ``a_window_drained`` in
+``if (drained || (kind_q == HkAmo)) begin`` (an AMO requests    ``amo_store_drain``,
+its window before the drain ends)                               ``litmus_mp_amo``, ``litmus_sb_amo``
+                                                                and ``litmus_lb_amo`` (Management);
                                                                 it survives ``rv64a``,
                                                                 ``amo_acquire_order``,
-                                                                ``snoop_lrsc``,
-                                                                ``snoop_random`` and
+                                                                ``snoop_lrsc``, ``snoop_random`` and
                                                                 ``race_snoop_refill_agent``
 ==============================================================  ===============================
 
@@ -2775,14 +2776,30 @@ has no head sequencer). Application, all passing: ``rv64a``, ``amo_acquire_order
 other top-level tests of both configurations (``race_sfence_ad`` among them); the whole core was
 not synthesized or timed.
 
-``elm_lsu``, ``fence_ok_dc1``: ``fence_ok(s1_q[p].sq_idx,       ``a_fence_dc1_holds`` in
-s1_q[p].rob)`` -> ``(sq_empty || fence_ok(...))`` (the DC1      ``litmus_mp_fence`` and
-check ignores the LQ while the SQ is empty)                     ``rand_fence_a``;
-                                                                ``fence_sq_full`` passes
-``elm_lsu_lq``, ``entry_next``: a new case item ``LqDone: if    ``a_done_kept`` in
-(dc_status_i.mshr_avail) state_d[e] = LqReady;`` (a done load   ``rand_fence_a``;
-goes back to ``LqReady``)                                       ``a_fence_dc1_holds`` in
-                                                                ``litmus_mp_fence``;
+Registered fence check of the DC2 completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FENCE check of a DC2 completion is made in DC1 and registered (``doc/units/lsu.rst``,
+"FENCE"). Assertions of its argument: ``a_fence_dc1_holds`` (``elm_lsu``: a fence that
+completes in DC2 on the registered DC1 answer is satisfied by a recomputation with the state of
+its DC2 cycle), ``a_fence_loads_allocated`` (``elm_lsu``: every LQ entry from the LQ head to a
+DC1 fence's first younger load is live) and ``a_done_kept`` (``elm_lsu_lq``: a load leaves
+``LqDone`` only with its entry).
+
+Planted bugs (deliberate test bugs, each in a scratch copy of the tree and enabled by a plusarg
+of that copy, never in the product), Management configuration, ``run_tests.py --top-only --cfg
+management`` with the copies' list:
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_lsu``, ``fence_ok_dc1``:                                  ``a_fence_dc1_holds`` in
+``fence_ok(s1_q[p].sq_idx, s1_q[p].rob)`` ->                    ``litmus_mp_fence`` and
+``(sq_empty || fence_ok(...))`` (the DC1 check ignores the LQ   ``rand_fence_a``; ``fence_sq_full``
+while the SQ is empty)                                          passes
+``elm_lsu_lq``, ``entry_next``: a new case item                 ``a_done_kept`` in ``rand_fence_a``;
+``LqDone: if (dc_status_i.mshr_avail) state_d[e] = LqReady;``   ``a_fence_dc1_holds`` in
+(a done load goes back to ``LqReady``)                          ``litmus_mp_fence``;
                                                                 ``fence_sq_full`` passes
 ``elm_lsu_lq``, ``entry_next``: ``valid_d[...] = 1'b1;`` ->     not caught by
 ``valid_d[...] = (s != 1);`` (a load in dispatch slot 1 gets    ``a_fence_loads_allocated``:
@@ -2790,20 +2807,20 @@ no live entry)                                                  ``rand_fence_a``
                                                                 ``a_retire_done``,
                                                                 ``litmus_mp_fence`` at the
                                                                 retirement time-out
-``elm_lsu_lq``, ``alloc_slots``: ``killed[e]`` also on a       not caught by
+``elm_lsu_lq``, ``alloc_slots``: ``killed[e]`` also on a        not caught by
 correct resolution of a branch in the entry's mask              ``a_fence_loads_allocated``:
                                                                 ``rand_fence_a`` stops at
                                                                 ``a_retire_done``,
-                                                                ``litmus_*_fence`` at the
-                                                                retirement time-out
+                                                                ``litmus_*_fence`` at the retirement
+                                                                time-out
 ``elm_lsu_ag``: a fence's ROB index recorded 8, then 12         not caught by
-entries younger than its own (``ag_o[p].rob =                   ``a_fence_loads_allocated`` (its
-iss.uop.rob_idx`` -> ``rob_idx + 8``, then ``(rob_idx + 12) %   earlier, dispatch-order form):
-rob_entries`` for fences)                                       ``rand_fence_a`` stops at the
-                                                                ROB's ``a_cpl_valid_entry``,
+entries younger than its own                                    ``a_fence_loads_allocated`` (its
+(``ag_o[p].rob = iss.uop.rob_idx`` -> ``rob_idx + 8``, then     earlier, dispatch-order form):
+``(rob_idx + 12) % rob_entries`` for fences)                    ``rand_fence_a`` stops at the ROB's
+                                                                ``a_cpl_valid_entry``,
                                                                 ``litmus_mp_fence`` and
-                                                                ``fence_sq_full`` at the
-                                                                retirement time-out
+                                                                ``fence_sq_full`` at the retirement
+                                                                time-out
 ==============================================================  ===============================
 
 The last row was a plant for an earlier form of ``a_fence_loads_allocated`` (no load older than
@@ -2846,19 +2863,19 @@ PMP registers it instantiates, and checks it in every cycle against the referenc
 ``cm_tb_pkg``, written from ``doc/units/commit.rst``, ``doc/registers.rst``, ``doc/units/mmu.rst``
 ("Control and SFENCE.VMA") and the RISC-V privileged specification (trap entry, delegation,
 MRET/SRET, mstatus/sstatus, counter enables), not from the RTL. ``cm_tb_csr`` holds every CSR of
-``doc/registers.rst`` and ``menvcfg``: access checks (no such CSR, privilege below ``addr[9:8]``,
-write to a read-only address, FP CSR with FS = Off, counter enables from S and U, satp with TVM),
-read values, the write rules of every field (MPP 2 to U, medeleg/mideleg/mie/mcountinhibit masks,
-xtvec bit 1, xepc bit 0, satp modes, mhpmevent above 11 to 0, PMP lock, TOR lock and W without R,
-the software bits of mip in a read-modify-write), FS Dirty on FP CSR writes and FP retirements,
-trap entry with delegation, MRET, SRET, the interrupt choice (M level before S level; MEI, MSI,
-MTI, SEI, SSI, STI, 16; delegation and mie/sie, MIE/SIE gating), and mcycle, minstret and the
-eight event counters. ``cm_tb_ref`` holds the ROB (head, tail, count modulo the size, entries,
-completion visibility) and the head sequencing of ``doc/units/commit.rst``. ``cm_tb_gen`` plays
-rename (dispatch against ``rob_free_o``, index = tail + slot), the execution units (completions on
-the ports of the configuration; branches and CSR accesses on ALU 0, a CSR access only in a cycle
-after the head permission was seen for it), the LSU's ``sq_drained_i``, the six interrupt lines,
-``bus_err_irq_i``, ``time_i`` and the event pulses.
+``doc/registers.rst``, ``menvcfg`` among them: access checks (no such CSR, privilege below
+``addr[9:8]``, write to a read-only address, FP CSR with FS = Off, counter enables from S and U,
+satp with TVM), read values, the write rules of every field (MPP 2 to U,
+medeleg/mideleg/mie/mcountinhibit masks, xtvec bit 1, xepc bit 0, satp modes, mhpmevent above 11 to
+0, PMP lock, TOR lock and W without R, the software bits of mip in a read-modify-write), FS Dirty on
+FP CSR writes and FP retirements, trap entry with delegation, MRET, SRET, the interrupt choice (M
+level before S level; MEI, MSI, MTI, SEI, SSI, STI, 16; delegation and mie/sie, MIE/SIE gating), and
+mcycle, minstret and the eight event counters. ``cm_tb_ref`` holds the ROB (head, tail, count modulo
+the size, entries, completion visibility) and the head sequencing of ``doc/units/commit.rst``.
+``cm_tb_gen`` plays rename (dispatch against ``rob_free_o``, index = tail + slot), the execution
+units (completions on the ports of the configuration; branches and CSR accesses on ALU 0, a CSR
+access only in a cycle after the head permission was seen for it), the LSU's ``sq_drained_i``, the
+six interrupt lines, ``bus_err_irq_i``, ``time_i`` and the event pulses.
 
 Checked in every cycle: ``retire_o`` (count, rd_type, rd, pdst, stale_pdst of each slot),
 ``lsu_o.ld_count`` and ``st_valid``, ``lsu_o.head_idx`` and ``head_valid`` (equal to the previous
@@ -2897,17 +2914,17 @@ counters (``commit bench: cover``); each must be nonzero, and in the ``_long`` t
 interrupt cause (1, 3, 5, 7, 9, 11, 16), every exception cause the bench raises (1-9, 11, 12, 13,
 15), an interrupt held back by an incomplete store and a counter read enabled in S but not in U.
 
-Where the documents leave a choice open or disagree, the bench takes: SFENCE.VMA is interruptible
-unless its payload has ``at_head`` and it had the permission (``doc/units/decode_rename.rst`` sends
-it to IqNone without ``at_head``, ``doc/units/commit.rst`` counts it among the at-head micro-ops;
-the bench sends both); ``sfence_o`` as ``doc/units/mmu.rst`` gives it (``doc/units/commit.rst``
-says it never flushes less); ``menvcfg`` as ``doc/units/mmu.rst`` gives it (not in
-``doc/registers.rst``); ``dc_clean_o`` is not compared in the cycle after a ready FENCE.I leaves
-the head ("until the cycle after the head changes"); writes of fflags and frm set FS = Dirty (the
-privileged specification; ``doc/registers.rst`` says it of fcsr only). Not exercised, because the
-documents do not fix the outcome: a write of 1 to mip bit 16, mhpmevent values above 15, the
-addresses pmpcfg4-15 and pmpaddr16-63, and a CSR access in the cycle in which an interrupt is
-taken.
+Where the documents leave a choice open, the bench takes: SFENCE.VMA is interruptible unless its
+payload has ``at_head`` and it had the permission (decode sends it to the integer queue with
+``at_head``, ``doc/units/decode_rename.rst``, and ``doc/units/commit.rst`` counts it among the
+at-head micro-ops; the bench also sends it without ``at_head``, which decode never does);
+``sfence_o`` as ``doc/units/mmu.rst`` and ``doc/units/commit.rst`` give it; ``menvcfg`` as
+``doc/units/mmu.rst`` and ``doc/registers.rst`` give it; ``dc_clean_o`` is not compared in the cycle
+after a ready FENCE.I leaves the head ("until the cycle after the head changes"); writes of fflags
+and frm set FS = Dirty (the privileged specification; ``doc/registers.rst`` says it of fcsr only).
+Not exercised, because the documents do not fix the outcome: a write of 1 to mip bit 16, mhpmevent
+values above 15, the addresses pmpcfg4-15 and pmpaddr16-63, and a CSR access in the cycle in which
+an interrupt is taken.
 
 Not driven or not checked: ``hw_err_i``, ``halt_i``, the custom CSR window 0x7C0-0x7FF and
 ``safe_csr_rsp_i``, device loads (``dev_ld``) and ``dev_start_i``, AMO/LR/SC, ``sfence_ops_i``
@@ -3598,18 +3615,17 @@ Not built yet
 - Interrupt tests run only with the co-simulation (the reference trace of Spike alone has no
   interrupts). The bus-error interrupt (cause 16, a custom local interrupt) has no Spike model:
   one on the trace fails the co-simulation.
-- Snoops on a line locked by the walker's A/D compare-and-set, and the end-of-test write-back
-  through Clean snoops, have no test; no top-level test holds a snoop with an AMO window.
-- A program whose tohost or fromhost lies in cacheable memory (the public riscv-tests
-  environment) needs the snoop channel: the host's writes wait for a CleanInvalidate that is
-  never accepted, and the test fails.
-- Fault injection, error records, safe-state sequencing: the safety-manager model exists; no
-  tests.
+- No top-level test covers the line holds (a snoop under an AMO window or the walker's A/D
+  lock); the D-cache unit bench does (``dc_*_amo_snoop``, ``dc_*_ad_snoop``,
+  ``dc_*_lock_refill_snoop``; ``doc/known_issues.rst``). The end-of-test write-back uses the
+  D-cache's clean sweep, not Clean snoops.
 - Sv39 (use case 1): the random streams under Sv39 (``rand_vm_*``) run FP and AMOs in U mode
-  only; none runs in S mode under translation or changes a page table while it runs.
-- FP not covered: mstatus.FS becoming Dirty and the SD bit after FP writes (no test reads
-  mstatus after FP instructions), FP loads and stores that fault or are misaligned, FP
-  instructions with mstatus.FS = Off other than the one in ``trap_illegal``.
+  only, under an S-mode kernel that takes the delegated faults and switches ASIDs (the
+  ``svadu`` streams rewrite the data leaves at each switch); none runs in S mode under
+  translation.
+- FP not covered: FP loads and stores that fault or are misaligned, FP instructions with
+  mstatus.FS = Off other than the one in ``trap_illegal``. (mstatus.FS and SD after FP writes
+  are compared with Spike after every retirement cycle by the co-simulation.)
 - Reset under traffic: one reset per test, with the memory reloaded from the ELF before the
   program runs again; a reset that keeps the memory, a second reset, and reset while the
   safe-state handshake is in progress are not tested. The random initial state is drawn once,
