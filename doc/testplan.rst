@@ -2229,65 +2229,44 @@ pass. The planted copies it catches are in the core table above.
 Results
 -------
 
-Figures and verdicts from the top-level part of ``make test``
-(``python3 dv/scripts/run_tests.py --top-only -j 3``, both configurations, Verilator 5.052,
-random AXI timing from the fixed per-test seeds). The table lists the tests of this plan's
-FP, benchmark, random-FP and reset rows; the state of every other test is in
-``dv/tests/known_fail.list`` and ``doc/known_issues.rst``. In ``bench_branch`` one
-misprediction in marks 0-1 had its correct path miss the I-cache (40 cycles in the
-Application configuration, 20 in the Management one); it is printed apart and not compared.
+The last whole ``make test`` recorded, ``bash .ci/run`` on a fresh clone of an earlier revision
+(``doc/known_issues.rst``, "Targets not met or not measured", CI run time): 464 tests (the unit
+tests and the runs of the ``dv/tests/top.list`` lines), 463 passed, 0 failed and 1 known failure,
+``bench_stream`` (Application, 6.208 bytes per cycle against the target of at least 12, inside its
+band). ``dv/tests/known_fail.list`` is the list of the known failures and ``doc/known_issues.rst``
+gives their reasons; a test not in that list passed. ``make nightly`` (``dv/tests/nightly.list``:
+the Management runs of the benchmarks and FP sweeps, ``reset_traffic_late``, two large random
+streams and ``rand_big_wbcheck``) was not part of that run.
 
-=======================  ==================================  ================================
-Test                     Application                         Management
-=======================  ==================================  ================================
-``rv64dc_fcsr``          pass                                pass
-``fp_arith``             pass                                pass
-``fp_convert_compare``   pass                                pass
-``fp_loadstore``         pass                                pass
-``fp_rm_illegal``        pass                                pass
-``rand_fp_a``, ``_b``,   pass                                pass
-``rand_fp_long``
-``rand_fp_traps``        fails: LR.D raises an illegal-      fails: the same
-                         instruction exception (LR, SC and
-                         AMOs not built in the LSU)
-``bench_sort_hash``      fails: 1.007 IPC (target >= 1.6)    fails: store-queue assertion
-                                                             ``a_cmt_order``
-``bench_load_use``       pass: 3.000 cycles per load         3.000 cycles per load
-                         (target <= 3)
-``bench_branch``         pass: at most 5 cycles from         at most 5 cycles
-                         resolution to rename (target <= 8)
-``bench_daxpy``          fails: 3.259 cycles per element     6.137 cycles per element
-                         (target <= 2.0)
-``bench_stream``         fails: 6.914 bytes per cycle        1.280 bytes per cycle
-                         (target >= 12)
-``reset_traffic``,       pass (reset with one read and one   fails after the reset:
-``reset_traffic_late``   or two writes open)                 store-queue assertion
-                                                             ``a_cmt_order``
-=======================  ==================================  ================================
+So every test of this plan's FP, benchmark, random-FP and reset rows that ``make test`` runs passed
+there, ``bench_stream`` excepted. Benchmark figures, Application
+(``run_tests.py --top-only --cfg application --filter bench_`` on revision 9fa8f76, section "Bus
+interface: registered grants"; the README's figures): ``bench_load_use`` 2.995 cycles per load
+(target at most 3), ``bench_branch`` 8 cycles from branch resolution to rename (at most 8),
+``bench_sort_hash`` 1.989 IPC (at least 1.6), ``bench_daxpy`` 1.792 cycles per element (at most
+2.0), ``bench_stream`` 6.208 bytes per cycle (at least 12: missed), ``bench_alu_chain`` 1.036
+cycles, ``bench_fma_chain`` 3.958 cycles. Management (printed, not checked; the runner's run of
+section "CI run time", ``--cfg management --filter bench_``): ``bench_load_use`` 2.999,
+``bench_branch`` 5, ``bench_fma_chain`` 4.070, ``bench_alu_chain`` 1.328. In ``bench_branch`` a
+misprediction whose correct path missed the I-cache is printed apart and not compared (section
+"Features, tests and cover points", Measurements).
 
-The Management figures are printed only. The store-queue assertion (``elm_lsu_sq``: commit
-pointer beyond the tail) also ends ``c_list_recursion`` in both configurations.
-
-Runs of the runner, stimulus and bench changes (Verilator 5.052, random AXI timing, both
-configurations unless named; load average 40 to 60 from other builds): every top-level test
-of the previous list passed as before, apart from the known failures below and from compile
-and Spike time-outs of the loaded machine (the time-outs are now 600 s). ``rand_big_a``,
-``rand_big_traps``, ``rand_big_fp``, ``rand_big_mis``: pass (about 40,000 to 50,000 retired
-instructions each). ``htif_syscall``: pass (console lines ``syscall proxy: SYS_write`` and
-``*``; 41 instructions compared). ``htif_vm_ram``: pass. ``rand_big_wbcheck`` (Management):
-pass. ``fault_lost_wb_irq``: pass. ``htif_vm``: fails (device store reported with its physical
-address, see ``doc/known_issues.rst``). ``fault_lost_read``, ``fault_late_read``: the fault
-comes 263 cycles after the dropped read's handshake (timeout 256), then the program fails
-with exit code 8; ``fault_lost_walk``: 277 to 278 cycles, exit code 8; ``fault_lost_wb``: the
-interrupt comes 312 to 335 cycles after the dropped write, outside the window.
-``snoop_random``: fails on its first request (channel not built). ``unit:decode_seed1``,
-``_seed2``: pass (46,743 legal and 2,409 reserved compressed parcels; 300,000 and 600,000
-random words). ``unit:biu_*``: pass; the first SLVERR beat of a dropped read comes up to 26
-cycles after the 200-cycle timeout (the bench allows 32).
+Earlier runs kept for their figures (Verilator 5.052, random AXI timing): ``rand_big_a``,
+``rand_big_traps``, ``rand_big_fp``, ``rand_big_mis`` retire about 40,000 to 50,000
+instructions each; ``htif_syscall`` prints the console lines ``syscall proxy: SYS_write`` and
+``*`` (41 instructions compared); ``unit:decode_seed1``, ``_seed2`` check 46,743 legal and 2,409
+reserved compressed parcels and 300,000 and 600,000 random words; in ``unit:biu_*`` the first
+SLVERR beat of a dropped read came up to 26 cycles after the 200-cycle timeout (the bench allows
+32). The failures those runs recorded are mended: ``rand_fp_traps``, ``bench_sort_hash``
+(Application; 1.007 IPC then), ``htif_vm``, ``snoop_random``, ``fault_lost_read``,
+``fault_late_read``, ``fault_lost_walk``, ``fault_lost_wb``, ``reset_traffic`` and
+``c_list_recursion`` (the store-queue assertion ``a_cmt_order``) pass in the fresh-clone run
+above; ``bench_sort_hash`` in Management is a ``make nightly`` line, not run there.
 
 Planted bugs (each applied to a scratch copy, never to the product) and the check that caught
 them:
 
+==============================================================  ===============================
 Planted bug (old text -> new text)                              Caught by
 ==============================================================  ===============================
 ``elm_decoder``: LR with rs2 != 0 accepted                      ``unit:decode`` (32-bit words)
@@ -2302,8 +2281,8 @@ Planted bug (old text -> new text)                              Caught by
 (``... ? EntryFree : EntryQuarantine`` -> ``EntryFree``)        ID-reuse check, read data)
 ``elm_biu_resp``: B local ID not restored                       ``unit:biu`` (requester queues)
 (``port_b_o.id = lid_i[b_ext]`` -> ``'0``)
-``elm_biu_table``: timers off (``timer_on = (timeout_q != '0)``  ``unit:biu`` (no SLVERR, late
--> ``1'b0``)                                                    response delivered)
+``elm_biu_table``: timers off                                   ``unit:biu`` (no SLVERR, late
+(``timer_on = (timeout_q != '0)`` -> ``1'b0``)                  response delivered)
 ``elm_biu_table``: expiry 40 cycles late                        ``unit:biu`` (answer window)
 (``>= timeout_q`` -> ``>= timeout_q + 40``)
 ``elm_dcache_wbb``: last write-back beat corrupted               ``rand_big_wbcheck``
@@ -2312,9 +2291,9 @@ Planted bug (old text -> new text)                              Caught by
 ``elm_asap7_ram_pkg``: ForceMacro ignored by the flop rule       ``unit:elm_ram_asap7`` (ram_1p
 (``!force_macro && (words * bits <= MaxFlopBits)`` ->            64x63: 0 macros, expected 3)
 ``(words * bits <= MaxFlopBits)``)
-Testbench: HTIF host given the trace's virtual address          ``htif_vm_ram`` (never exits:
-(``u_htif.store(pa, ...)`` -> ``u_htif.store(r.mem_addr,       the trace retires past the end
-...)``)                                                         of the reference)
+Testbench: HTIF host given the trace's virtual address          ``htif_vm_ram`` (never exits: the
+(``u_htif.store(pa, ...)`` ->                                   trace retires past the end of the
+``u_htif.store(r.mem_addr, ...)``)                              reference)
 Test input: ``+fault_timeout=200`` for a program that           ``fault_lost_read`` window
 programs 256                                                    (263 cycles outside [196, 232])
 Runner: reference without the instructions below 0x8000_0000    ``htif_vm`` (trace retires past
