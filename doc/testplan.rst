@@ -289,9 +289,10 @@ Features, tests and cover points
 --------------------------------
 
 Every line of ``dv/tests/top.list`` runs on both configurations unless it names one (``cfg=``,
-17 lines: the scoreboard self-tests, the Application benchmarks with targets, the FP sweeps,
-``race_sfence_ad`` and the ``first_*`` power-up tests in Application, ``csr_epc_reset_*`` in
-Management; ``dv/tests/nightly.list`` adds the Management runs of the benchmarks and FP sweeps),
+17 lines: the scoreboard self-tests, ``bench_sort_hash``, ``bench_daxpy``, ``bench_stream``,
+``fp_arith``, ``fp_convert_compare``, ``race_sfence_ad`` and the ``first_*`` power-up tests in
+Application, ``csr_epc_reset_*`` in Management; ``dv/tests/nightly.list`` adds the Management
+runs of those benchmarks and FP sweeps),
 after its program has ended on Spike, and with random AXI timing unless ``+axi_latency=N`` fixes
 the latency (``bench_stream`` 30 cycles, ``fence_sq_full`` 100, ``safety_dc_bound`` 200). The
 state of the last runs is under Results.
