@@ -2911,24 +2911,25 @@ Not driven or not checked: ``hw_err_i``, ``halt_i``, the custom CSR window 0x7C0
 values (``sfence_o.vaddr``/``asid``), ``mmu_flush_o`` (no document specifies it),
 ``redirect_o.bp_meta``, ``head_valid`` low under the head hold beyond the rules above.
 
-Run (``BUILD_DIR=build/commit-bench python3 dv/scripts/run_tests.py -j 2 --unit-only --filter
-cm_``, Verilator 5.052, as ``make test`` builds and runs unit benches): 10 passed, 0 failed, 2
-known failures. Retire throughput (the throughput phase, 300 measured cycles, counted on
-``retire_o``): 4.000 per cycle in every Application test, 2.000 in every Management test (targets
-4 and 2). Random traffic, 100,000 cycles (``_long``: 400,000) each: ``cm_app_1`` 14,698 retired,
-2,782 traps (228 interrupts, 2,185 to S), 1,618 CSR accesses (1,007 illegal); ``cm_app_csr``
-3,978 CSR accesses; ``cm_app_exc`` 406 interrupts, 2,065 exceptions; ``cm_app_long`` 46,815
-retired, 10,687 traps, every cover counter of level 2 nonzero; ``cm_mgmt_1`` 12,861 retired, 2,484
-traps (294 interrupts); ``cm_mgmt_long`` 43,920 retired, 10,752 traps, every level-2 counter
+Run (``BUILD_DIR=build/commit-bench python3 dv/scripts/run_tests.py -j 2 --unit-only --filter cm_``,
+Verilator 5.052, as ``make test`` builds and runs unit benches): 10 passed, 0 failed, 2 known
+failures (``cm_app_race`` and ``cm_mgmt_race``, listed then; both pass since, below, and neither is
+in ``dv/tests/known_fail.list``). Retire throughput (the throughput phase, 300 measured cycles,
+counted on ``retire_o``): 4.000 per cycle in every Application test, 2.000 in every Management test
+(targets 4 and 2). Random traffic, 100,000 cycles (``_long``: 400,000) each: ``cm_app_1`` 14,698
+retired, 2,782 traps (228 interrupts, 2,185 to S), 1,618 CSR accesses (1,007 illegal);
+``cm_app_csr`` 3,978 CSR accesses; ``cm_app_exc`` 406 interrupts, 2,065 exceptions; ``cm_app_long``
+46,815 retired, 10,687 traps, every cover counter of level 2 nonzero; ``cm_mgmt_1`` 12,861 retired,
+2,484 traps (294 interrupts); ``cm_mgmt_long`` 43,920 retired, 10,752 traps, every level-2 counter
 nonzero; the other tests alike (each log's ``commit bench:`` lines). The traffic is trap-heavy:
 about one retirement in seven cycles, most cycles spent refilling after flushes and in completion
-stalls; full-width groups outside the throughput phase are counted, not measured.
-``cm_app_race`` and ``cm_mgmt_race`` (``+irq_race=2``: an illegal CSR write made in the cycle
-before an interrupt can be taken) first stopped on ``elm_commit``'s assertion ``a_irq_fresh``
+stalls; full-width groups outside the throughput phase are counted, not measured. ``cm_app_race``
+and ``cm_mgmt_race`` (``+irq_race=2``: an illegal CSR write made in the cycle before an interrupt
+can be taken) first stopped on ``elm_commit``'s assertion ``a_irq_fresh``
 (``[17005] %Error: elm_commit.sv:813: Assertion failed in tb_elm_commit.u_commit.a_irq_fresh``;
-Management at 159015 ns): the assertion counted an illegal CSR write, which changes no state, as
-a CSR state change, while the design took the interrupt in the cycle the model expects. The
-assertion now leaves out writes answered illegal, and both tests pass. The other tests run with
+Management at 159015 ns): the assertion counted an illegal CSR write, which changes no state, as a
+CSR state change, while the design took the interrupt in the cycle the model expects. The assertion
+now leaves out writes answered illegal, and both tests pass. The other tests run with
 ``+irq_race=0``, which leaves that case out.
 
 Planted bugs, each in a copy of ``rtl/`` under ``build/commit-bench/planted`` (never in the
