@@ -2,26 +2,22 @@
 // physically tagged with each way equal to the 4 KiB page (no synonyms: the index lies in the
 // page offset).
 //
-// Function: one lookup port per address pipe (dc_req_i in AG with the page offset, which
-//   drives the arrays; the physical page dc_ppn_i in DC1 for the tag compare; dc_rsp_o in DC2;
-//   elm_dcache_dc1, elm_dcache_dc2), store drains as read-modify-write lookups that write in DC3, MSHRs with
-//   same-line merging and early restart (elm_dcache_mshr), a write-back buffer (elm_dcache_wbb),
-//   the device port (elm_dcache_dev), data and tag arrays (elm_dcache_data, elm_dcache_tag),
-//   the FENCE.I clean sweep (elm_dcache_clean), the snoop channel (elm_dcache_snoop) with its
-//   holds for AMO windows and A/D locks (elm_dcache_hold), the line state and LR/SC reservation
-//   (elm_dcache_lstate), and the readout, reservation and error-event arbiters
-//   (elm_dcache_arb). Here: connections only, and the snoop freeze lifted under a hold. SECDED
-//   errors are corrected and scrubbed, double-bit errors in clean lines refetched and in dirty
-//   data reported on the load; tag-parity errors invalidate; no write merges into a poisoned
-//   line.
-// Latency: request in AG (cycle t), page in DC1 (t + 1), response in DC2 (t + 2), drain write in
-//   DC3 (t + 3); error
+// Function: one lookup port per address pipe, store drains as read-modify-write lookups that
+//   write in DC3, MSHRs with same-line merging and early restart, a write-back buffer, the device
+//   port, data and tag arrays, the FENCE.I clean sweep, the snoop channel with its holds for AMO
+//   windows and A/D locks, the line state and LR/SC reservation, and the readout, reservation and
+//   error-event arbiters, one submodule each (doc/units/dcache.rst, "Files"). Here: connections
+//   only, and the snoop freeze lifted under a hold. SECDED errors are corrected and scrubbed,
+//   double-bit errors in clean lines refetched and in dirty data reported on the load; tag-parity
+//   errors invalidate; no write merges into a poisoned line.
+// Latency: dc_req_i in AG (cycle t, its page offset drives the arrays), the physical page dc_ppn_i
+//   in DC1 (t + 1, tag compare), dc_rsp_o in DC2 (t + 2), drain write in DC3 (t + 3); error
 //   events on err_o one cycle after detection.
 // Handshakes: the lookup ports have no back-pressure (a lost port is DcConflict); dc_kill_i in
 //   DC2 cancels allocation and drain write; device port valid/ready; clean_req_i is a level held
-//   until clean_done_o (no lookup meanwhile); snoop request and response valid/ready; AMO
-//   window request/grant levels, A/D lock grant in the cycle of the take; AXI4 on the three AXI
-//   ports; snoop_inv_o, bus_err_irq_o and the injection fire outputs are one-cycle pulses.
+//   until clean_done_o (no lookup meanwhile); snoop request and response valid/ready; AMO window
+//   request/grant levels, A/D lock grant in the cycle of the take; AXI4 on the three AXI ports;
+//   snoop_inv_o, bus_err_irq_o and the injection fire outputs are one-cycle pulses.
 module elm_dcache
   import elm_pkg::*;
   import elm_mem_pkg::*;

@@ -16,8 +16,7 @@
 //   unperformed (poison_drop_o, the bus-error interrupt), an SC fails. One write per DC2 cycle
 //   (one DC3 register): a lower pipe's write replays beside a last-pipe write that hit in DC1,
 //   and a write replays into a way that another pipe or the snoop drops for tag parity now.
-// Latency: DC1 results registered at the end of DC1, responses combinational in DC2, the drain
-//   or scrub write in DC3 (the cycle after).
+// Latency: DC1 results registered, responses combinational in DC2, drain or scrub write in DC3.
 // Handshakes: dc_kill_i in DC2 cancels the allocation and the drain write of its pipe.
 module elm_dcache_dc2
   import elm_pkg::*;
