@@ -89,7 +89,8 @@ module elm_dcache_arb
   // ---------------------------------------------------------------------------------------------
   // Line readout
   // ---------------------------------------------------------------------------------------------
-  assign evict_gnt_o = evict_req_i && !drain_busy_i && !(fill_valid_i && (fill_way_i == evict_way_i));
+  assign evict_gnt_o = evict_req_i && !drain_busy_i &&
+                       !(fill_valid_i && (fill_way_i == evict_way_i));
   assign cln_gnt_o = cln_rd_req_i && !evict_req_i && !drain_busy_i &&
                      !(fill_valid_i && (fill_way_i == cln_rd_way_i));
   // Every write into the snooped line was done before the snoop's ordering point and later ones
@@ -204,7 +205,8 @@ module elm_dcache_arb
   ))
   else $error("elm_dcache_arb: two line readouts in a cycle");
   a_wbb_event_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wbb_err_i.valid |-> (err_d.err == wbb_err_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wbb_err_i.valid |-> (err_d.err == wbb_err_i))
   else $error("elm_dcache_arb: the write-back buffer's error event was dropped");
   a_one_pipe_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -26,7 +26,7 @@ module elm_dcache_lstate
     // ---- Clock and reset ------------------------------------------------------------------------
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
-    // ---- Exception --------------------------------------------------------------------------------
+    // ---- Exception ------------------------------------------------------------------------------
     input logic trap_i,  // commit took an exception: drop the clean poisoned ways
     // ---- Allocation and refill (MSHRs) ----------------------------------------------------------
     input logic alloc_valid_i,  // a victim leaves the cache

@@ -402,7 +402,8 @@ module elm_dcache_ptw
       end else if (hold_i && (st_q[lock_slot_q] != SlLookup)) begin
         lock_d = 1'b0;
       end
-    end else if (cas_want && (st_q[cas_slot] == SlSend) && !hold_i && !clean_req_i && lock_gnt_i) begin
+    end else if (cas_want && (st_q[cas_slot] == SlSend) && !hold_i && !clean_req_i &&
+                 lock_gnt_i) begin
       lock_d      = 1'b1;
       lock_slot_d = cas_slot;
       lock_wait_d = wait_cnt_t'(LockWait);
@@ -534,7 +535,8 @@ module elm_dcache_ptw
   )))
   else $error("elm_dcache_ptw: A/D write outside the locked doubleword");
   a_lookup_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dc2_vld_q |-> (st_q[dc2_slot_q] == SlLookup))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dc2_vld_q |-> (st_q[dc2_slot_q] == SlLookup))
   else $error("elm_dcache_ptw: DC2 outcome for a slot without a lookup");
   // Lock rule, checked on the full doubleword: an LSU lookup that reached the D-cache while the
   // lock was effective in its AG cycle, with the locked doubleword as its address (page from
