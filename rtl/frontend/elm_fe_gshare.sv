@@ -1,11 +1,12 @@
 // elm_fe_gshare: gshare direction predictor, Cfg.gshare_entries two-bit counters.
 //
-// Function: the counter index is pc[G:1] ^ ghist (G = log2 of the entries); its upper bits pick
-//   a row of the counters of one fetch window (Cfg.fetch_bytes / 2), the lowest row bit picks one
-//   of two one-port banks. Fetch reads one row per cycle. Training (bp_update_i, conditional branches) enters a
-//   4-entry queue (an update arriving with the queue full is dropped) and is a read-modify-write
-//   done in the bank fetch does not use in that cycle, one update at a time: fetch never waits.
-//   After reset both banks are swept to weakly not-taken; reads return that value meanwhile.
+// Function: the counter index is pc[G:1] ^ ghist (G = log2 of the entries); its upper bits pick a
+//   row of the counters of one fetch window (Cfg.fetch_bytes / 2), the lowest row bit picks one of
+//   two one-port banks. Fetch reads one row per cycle. Training (bp_update_i, conditional branches)
+//   enters a 4-entry queue (an update arriving with the queue full is dropped) and is a
+//   read-modify-write done in the bank fetch does not use in that cycle, one update at a time:
+//   fetch never waits. After reset both banks are swept to weakly not-taken; reads return that
+//   value meanwhile.
 // Latency: row_o is valid in the cycle after rd_en_i (F1) and holds until the next read.
 module elm_fe_gshare
   import elm_pkg::*;

@@ -1,12 +1,12 @@
 // elm_fe_resume: resume buffer, Cfg.resume_packets entries of one fetch window each.
 //
-// Function: F2 writes the window of a conditional branch it predicts taken, with the
-//   fall-through address as the window's address and the address of the window after it (both
-//   computed at allocation), into the next entry (round robin). A redirect target equal to an
-//   entry's address hits: the window and its next address are returned in the same cycle (no
-//   adder after the compare) and the entry is freed. commit_redirect (trap, FENCE.I, SFENCE.VMA, CSR write) clears every entry;
-//   an entry is otherwise kept until used or overwritten. Instruction bytes change for fetch
-//   only at FENCE.I, which comes with a commit_redirect, so an entry that matches holds the
+// Function: F2 writes the window of a conditional branch it predicts taken, with the fall-through
+//   address as the window's address and the address of the window after it (both computed at
+//   allocation), into the next entry (round robin). A redirect target equal to an entry's address
+//   hits: the window and its next address are returned in the same cycle (no adder after the
+//   compare) and the entry is freed. commit_redirect (trap, FENCE.I, SFENCE.VMA, CSR write) clears
+//   every entry; an entry is otherwise kept until used or overwritten. Instruction bytes change for
+//   fetch only at FENCE.I, which comes with a commit_redirect, so an entry that matches holds the
 //   current bytes.
 // Latency: lookup combinational (64-bit compares); allocation visible in the next cycle.
 module elm_fe_resume

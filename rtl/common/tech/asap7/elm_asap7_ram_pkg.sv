@@ -1,11 +1,11 @@
 // ASAP7 RAM macro table and best-fit selection for the RAM wrappers.
 //
-// Function: decides flops or macros (flops for arrays of at most MaxFlopBits bits unless the
-// caller marks the array as a RAM with ForceMacro), lists the one-port fakeram macro shapes of the ASAP7 platform (words x bits) with
-// their placed area, and picks for a logical NumWords x DataWidth array the macro whose tiling
-// (ceil(words/depth) rows by ceil(bits/width) columns) takes the least area; ties go to fewer
-// macros, then to the lower table index. Area is the LEF footprint grown by the flow's 2 um
-// macro placement halo on every side, in units of 0.01 um^2. fakeregfile_64x64 and
+// Function: decides flops or macros (flops for arrays of at most MaxFlopBits bits unless the caller
+// marks the array as a RAM with ForceMacro), lists the one-port fakeram macro shapes of the ASAP7
+// platform (words x bits) with their placed area, and picks for a logical NumWords x DataWidth
+// array the macro whose tiling (ceil(words/depth) rows by ceil(bits/width) columns) takes the least
+// area; ties go to fewer macros, then to the lower table index. Area is the LEF footprint grown by
+// the flow's 2 um macro placement halo on every side, in units of 0.01 um^2. fakeregfile_64x64 and
 // fakeregfile_128x64 are left out: their LEF and Liberty views have two-port pins while their
 // black-box Verilog has one-port pins, so no instance could match both.
 // Latency: constants only (evaluated at elaboration).

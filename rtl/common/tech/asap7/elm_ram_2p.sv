@@ -1,10 +1,10 @@
 // Two-port synchronous RAM (one read, one write port), ASAP7 implementation.
 //
-// Function: NumWords x DataWidth array, no reset, read and write on the same clock. Arrays of
-// at most 4,096 bits are flops unless ForceMacro marks them as a RAM; other arrays tile
-// fakeregfile_32x46, the platform's one two-port macro (separate read and write ports, both clocked by clk_i, write mask all ones):
-// rows of 32 words selected by the upper address bits, columns of 46 bits. A shape that needs
-// more than elm_asap7_ram_pkg::MaxMacros macros stops elaboration.
+// Function: NumWords x DataWidth array, no reset, read and write on the same clock. Arrays of at
+// most 4,096 bits are flops unless ForceMacro marks them as a RAM; other arrays tile
+// fakeregfile_32x46, the platform's one two-port macro (separate read and write ports, both clocked
+// by clk_i, write mask all ones): rows of 32 words selected by the upper address bits, columns of
+// 46 bits. A shape that needs more than elm_asap7_ram_pkg::MaxMacros macros stops elaboration.
 // A read and a write of the same address in one cycle return the OLD data: the flop array and
 // the macro simulation model both read before the write of the same edge lands.
 // Latency: read data is on rd_data_o the cycle after rd_en_i and holds until the next read
