@@ -144,8 +144,9 @@ Control and SFENCE.VMA (from commit and the CSR file)
   and drives ``sfence_ops_t`` (``valid``, ``vaddr`` = rs1 value, ``asid`` = rs2[15:0]) to
   commit in the same cycle; commit keeps the values, and when the instruction retires (after
   the store queue drained) it takes ``rs1_nz`` and ``rs2_nz`` from the register fields of the
-  instruction and drives ``sfence_req_t`` from registers in the next cycle, with the flush. An
-  interrupt taken between execution and retirement re-executes it after the handler.
+  instruction and drives ``sfence_req_t`` from registers in the next cycle, with the flush.
+  Once it has had the head permission it is not interrupted (``doc/units/commit.rst``,
+  "Interrupts"), so the values commit keeps are those of the instruction that retires.
 
   ``menvcfg`` (0x30A, M mode, in ``elm_csr``): FIOM (bit 0) and ADUE (bit 61) are writable and
   reset to 0; the fields of extensions that are not implemented (Zicbom, Zicboz, Svpbmt, Sstc,
