@@ -127,51 +127,49 @@ over every path group (core clock, reference clock, the clock-crossing bound), a
 to the core's outputs.
 
 The table is from ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
-SYN_CFG_ID=1``, 824,215 cells) of revision 3e3f5e9: the safety unit's CSR view, the bus
+SYN_CFG_ID=1``, 822,435 cells) of revision fea3651: the FENCE check in DC1 and the restated logic
+of 702aae1, 9b3ad64 and 763060a on top of 3e3f5e9. Worst slack at 400 MHz per unit, in
+picoseconds; "before" is revision 3e3f5e9 (824,215 cells): the safety unit's CSR view, the bus
 interface's registered grants, the walker port's registered select, the snoops between clean
-sweep steps and the AMO window request from a flop, before the FENCE check in DC1 (84ff26f,
-not synthesized). The present revision differs from 3e3f5e9 in that check and in changes that
-restate logic (the safety CSR view's type, 702aae1; the head sequencer's window-request decode,
-9b3ad64; the walker port's request valid, 763060a), none of them synthesized. Worst slack at
-400 MHz per unit, in picoseconds; "before" is revision 08f5c53 (821,811 cells), the LSU,
-D-cache, safety-unit and CSR mends without those changes.
+sweep steps and the AMO window request from a flop.
 
 ==============  ======  ======  ====================================================
 Unit            Slack   Before  Worst path (start point to end point)
 ==============  ======  ======  ====================================================
 front end       +500    +500    block-buffer count to the fetch queue's entries
-I-cache         +477    +484    privilege register to the next-line probe address
+I-cache         +477    +477    privilege register to the next-line probe address
 decode          +1227   +1227   fetch-queue read pointer to the decoded micro-op
-rename          +552    +560    ROB head to the FP free list
-issue           -20     -41     D-cache DC2 register to the FP queue's sources
+rename          +457    +552    ROB head to the FP free list
+issue           -28     -20     D-cache DC2 register to the FP queue's sources
                                 (below)
 execution       +926    +926    ALU issue register to the multiplier's partial
                                 products
-FPU             +430    +430    FMA limit register to the result register
-LSU             +227    +174    D-cache DC2 register to the store-set table
-walker port     +1020   +907    D-cache DC2 register to the walker response
-D-cache         +367    +80     commit's flush register to a tag copy's read register
-commit          +320    +243    D-cache DC2 register to the ROB's device-load state
-MMU             +607    +607    BTB F1 bank register to the I-TLB hit register
-bus interface   +1102   +1070   R slice pointer to the ID table
-safety          +548    +509    D-cache DC2 register to the register-file injection
+FPU             +389    +430    FMA leading-zero count register to the result register
+LSU             +226    +227    D-cache DC2 register to the store-set table
+walker port     +971    +1020   D-cache DC2 register to the walker response
+D-cache         +472    +367    commit's flush register to a tag copy's read register
+commit          +282    +320    D-cache DC2 register to the ROB's FP flags
+MMU             +613    +607    BTB F1 bank register to the I-TLB hit register
+bus interface   +1083   +1102   R slice pointer to the ID table
+safety          +550    +548    D-cache DC2 register to the register-file injection
                                 state
-outputs         +1169   +1169   ROB trace port register to ``trace_o``
+outputs         +1159   +1169   ROB trace port register to ``trace_o``
 ==============  ======  ======  ====================================================
 
-The issue unit misses 2.5 ns by 20 ps, and ``make sta`` fails: the D-cache's DC2 outcome of a
-load (hit or not) reaches the issue unit as the speculative wakeup's cancel and goes on through
-the integer busy table's next state, dispatch's read of it and the allocation multiplexers into
-the FP queue's source-ready state. On 08f5c53 the same path started earlier, at the SQ head
-pointer's compare in the head sequencer (the AMO window request, now a flop), and missed by
-41 ps. A restructure that computed each operand state once per value of the cancel (two cases
-in Management) and picked one in front of the state flops (d971d0a, with the LQ's late-signal
-marks of 29e63c6) was built and synthesized with the whole core (``make synth SYN_CFG_ID=1`` and
-``make sta SYN_CFG_ID=1``, 836,254 cells; the synthesized revision is not recorded): the cancel paths then met 2.5 ns, but the branch update's path through the select-time
-wakeup, the busy-table read and dispatch into the integer queue's sources missed by 50.5 ps, and
-the issue unit grew by 14,700 cells (185,603 against 170,885 on 3e3f5e9); it was taken out again
-(b923020). Reading the busy tables' registered state with the wakeups compared after the read (not built)
-removes the cancel and the wakeups from dispatch's path together.
+The issue unit misses 2.5 ns by 28 ps (20 ps on 3e3f5e9, 41 ps on 08f5c53), and ``make sta``
+fails: the D-cache's DC2 outcome of a load (hit or not) reaches the issue unit as the
+speculative wakeup's cancel and goes on through the integer busy table's next state, dispatch's
+read of it and the allocation multiplexers into the FP queue's source-ready state. On 08f5c53
+the same path started earlier, at the SQ head pointer's compare in the head sequencer (the AMO
+window request, now a flop). A restructure that computed each operand state once per value of
+the cancel (two cases in Management) and picked one in front of the state flops (d971d0a, with
+the LQ's late-signal marks of 29e63c6) was built and synthesized with the whole core (``make
+synth SYN_CFG_ID=1`` and ``make sta SYN_CFG_ID=1``, 836,254 cells; the synthesized revision is
+not recorded): the cancel paths then met 2.5 ns, but the branch update's path through the
+select-time wakeup, the busy-table read and dispatch into the integer queue's sources missed by
+50.5 ps, and the issue unit grew by 14,700 cells (185,603 against 170,885 on 3e3f5e9); it was
+taken out again (b923020). Reading the busy tables' registered state with the wakeups compared
+after the read removes the cancel and the wakeups from dispatch's path together.
 
 ``make sta SYN_CFG_ID=0`` on the Application netlist of revision 08f5c53 (``make synth
 SYN_CFG_ID=0``, 2,181,069 cells, 1 h 50 min of synthesis) fails in four units; worst slack at
