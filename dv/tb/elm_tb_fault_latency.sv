@@ -13,19 +13,25 @@
 //   printed with the source and whether the ROB head was a device load waiting for its
 //   response (not interruptible); +fault_latency_blocked makes at least one measurement with
 //   the head so blocked required.
+//   Hardware-error exception: from the first detection of an event with uncorrectable and trap
+//   set (the safety unit's head request) that no hardware-error trap has answered yet, to the
+//   cycle commit decides that trap (hw_err_ack_i); each figure is printed. +hw_exc_bound makes
+//   at least one such figure required and each above MaxCycles (the requirement's bound for the
+//   exception too) a failure, reported at the end of the test.
 // Latency: passive.
 module elm_tb_fault_latency #(
     parameter int unsigned NumPorts  = 8,  // array error ports of the unit
     parameter int unsigned MaxCycles = 16  // the requirement's bound
 ) (
-    input logic                                      clk_i,          // core clock
-    input logic                                      rst_ni,         // core reset, active low
-    input elm_safety_pkg::err_event_t [NumPorts-1:0] arr_err_i,      // array error events
-    input logic                                      bus_timeout_i,  // bus timeout event
-    input logic                                      wb_err_i,       // write-back bus error
-    input logic                                      wdt_expired_i,  // watchdog expiry (core)
-    input logic                       [         2:0] fault_i,        // corrected, uncorr., fatal
-    input logic                                      head_blocked_i  // device load at the head
+    input logic                                      clk_i,           // core clock
+    input logic                                      rst_ni,          // core reset, active low
+    input elm_safety_pkg::err_event_t [NumPorts-1:0] arr_err_i,       // array error events
+    input logic                                      bus_timeout_i,   // bus timeout event
+    input logic                                      wb_err_i,        // write-back bus error
+    input logic                                      wdt_expired_i,   // watchdog expiry (core)
+    input logic                       [         2:0] fault_i,         // corrected, uncorr., fatal
+    input logic                                      head_blocked_i,  // device load at the head
+    input logic                                      hw_err_ack_i     // hardware-error trap decided
 );
   import elm_safety_pkg::*;
 
@@ -43,6 +49,17 @@ module elm_tb_fault_latency #(
   int unsigned num_errors = 0;
   int unsigned worst = 0;
   logic [2:0] fault_q = '0;
+
+  // Hardware-error exception: the first and the last detection of a trap event since the last
+  // hardware-error trap (a request dropped by a flush is not answered: its reader reads the
+  // register again), and the figures measured.
+  bit hw_pend = 1'b0;
+  longint unsigned hw_first = 0;
+  longint unsigned hw_last = 0;
+  int unsigned hw_src = 0;
+  bit hw_blocked = 1'b0;
+  int unsigned hw_fig[$];
+  int unsigned hw_fig_src[$];
 
   // An event that finds its output already high (also in the cycle it rises for an earlier
   // event) is not measured: the output it would raise is already up.
@@ -62,6 +79,7 @@ module elm_tb_fault_latency #(
     if (!rst_ni) begin
       foreach (pend[l]) pend[l].delete();
       fault_q <= '0;
+      hw_pend = 1'b0;
     end else begin
       cycle++;
       // Rises first: an output that rises in this cycle answers the events already pending.
@@ -89,6 +107,26 @@ module elm_tb_fault_latency #(
               int'(arr_err_i[p].src), 1);
         end
       end
+      if (hw_err_ack_i && hw_pend) begin
+        hw_fig.push_back(int'(cycle - hw_first));
+        hw_fig_src.push_back(hw_src);
+        $display("hw-exception latency: source %0d, %0d cycles from the first detection to the %s",
+                 hw_src, cycle - hw_first,
+                 $sformatf("trap (%0d from the last)%s", cycle - hw_last,
+                           hw_blocked ? ", ROB head at the detection: a waiting device load" : ""));
+        hw_pend = 1'b0;
+      end
+      for (int p = 0; p < int'(NumPorts); p++) begin
+        if (arr_err_i[p].err.valid && arr_err_i[p].err.uncorrectable && arr_err_i[p].trap) begin
+          if (!hw_pend) begin
+            hw_pend    = 1'b1;
+            hw_first   = cycle - 1;
+            hw_src     = int'(arr_err_i[p].src);
+            hw_blocked = head_blocked_i;
+          end
+          hw_last = cycle - 1;
+        end
+      end
       if (bus_timeout_i) add(1, int'(SrcBusTimeout), 1);
       if (wb_err_i) add(1, int'(SrcBusWrErr), 1);
       if (wdt_expired_i) add(2, int'(SrcWatchdog), 0);
@@ -112,6 +150,19 @@ module elm_tb_fault_latency #(
       num_errors++;
       $display("tb: +fault_latency_blocked given, but %0d of the %0d measured events came %s",
                num_blocked, num_measured, "with the head blocked");
+    end
+    if ($test$plusargs("hw_exc_bound")) begin
+      if (hw_fig.size() == 0) begin
+        num_errors++;
+        $display("tb: +hw_exc_bound given, but no hardware-error trap followed a detection");
+      end
+      foreach (hw_fig[i]) begin
+        if (hw_fig[i] > MaxCycles) begin
+          num_errors++;
+          $display("tb: hardware-error exception taken %0d cycles after the detection of %s",
+                   hw_fig[i], $sformatf("source %0d (bound %0d)", hw_fig_src[i], MaxCycles));
+        end
+      end
     end
     return num_errors;
   endfunction

@@ -265,7 +265,8 @@ module tb_elm_core #(
       .wb_err_i      (u_dut.u_safety.wb_err_i),
       .wdt_expired_i (u_dut.u_safety.u_wdt.expired_o),
       .fault_i       ({fault_fatal, fault_uncorrected, fault_corrected}),
-      .head_blocked_i(u_dut.u_lsu.dev_ld_out_q)
+      .head_blocked_i(u_dut.u_lsu.dev_ld_out_q),
+      .hw_err_ack_i  (u_dut.u_safety.hw_err_ack_i)
   );
 
   // +clk_stop: the core clock stops after the AXI model's dropped response (elm_tb_clk_rst).
