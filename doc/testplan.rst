@@ -1933,6 +1933,93 @@ held_o = amo_window_gnt_o || ptw_lock_valid_i;`` -> ``assign        (Management)
 held_o = amo_window_gnt_o;`` (a snoop acts under the A/D lock)
 ==================================================================  ==========================
 
+Hardware-error exception behind a stalled head access
+-----------------------------------------------------
+
+Tests written from ``doc/units/safety.rst`` ("Register files", "Precise hardware-error
+request", "The 16-cycle bound per path"), ``doc/units/commit.rst`` ("Interrupts": when the ROB
+head may trap) and the requirements' use case 2 (the exception, the record and the output
+within 16 cycles of detection). One program body (``dv/tests/cases/safety_hwerr_head.h``),
+three modes; self-checking (``compare=off``: Spike has no model of the safety CSRs).
+
+=====================================  ==============================================================
+Test                                   What it checks
+=====================================  ==============================================================
+``safety_hwerr_head_dev_lost``         FP physical register P armed (``msafeinjf``, BIT0 = 5); fa0
+(``+axi_drop_read=40000800``,          written until FIRED reads 1 (each write depends on the CSR
+``+fault_timeout=256``,                read before it, so the last write took the flip); then a
+``+fault_cause=5``)                    CSR read at the ROB head starts two divisions (a5, a6), the
+                                       device load ``ld s3`` at the head is dropped, and ``fsd fa0,
+                                       0(a6)`` reads fa0 while the load waits. ``msafebto`` = 256:
+                                       the load's access fault (mcause 5, ``mepc`` the load,
+                                       ``mtval`` the address, s3, a5 and a6 unwritten, no request
+                                       pending: the trap's flush ends the reader's request) within
+                                       the AXI model's window, then exactly one hardware-error
+                                       exception (mcause 19) with ``mepc`` the first division, the
+                                       second or the reader and the state precise there (the
+                                       destinations of the instructions older than ``mepc`` written,
+                                       of none younger), ``mtval`` P, no request left, an
+                                       uncorrected record {source 9, address P}; the handler writes
+                                       fa0 and returns, the store then writes the handler's value; a
+                                       bus timeout record with the device address
+``safety_hwerr_head_dev_late``         the same with the device read answered 600 cycles late,
+(``+axi_late=600``)                    ``msafebto`` = 1024: no access fault; s3 holds the device
+                                       word at the exception
+``safety_hwerr_head_miss_late``        the same with a cacheable head load whose refill is answered
+(``+axi_drop_read=80100000``,          600 cycles late: the waiting load is interruptible, so the
+``+axi_late=600``)                     exception comes before it (``mepc`` the load, s3, a5, a6
+                                       unwritten); it executes again after the handler and returns
+                                       the line's zero
+=====================================  ==============================================================
+
+In all three ``elm_tb_fault_latency`` checks the rise of the output of each event's severity
+against 16 cycles (``+fault_latency_blocked`` in the device cases: one measurement with a
+device load waiting at the head) and, with ``+hw_exc_bound``, the cycles from the first detection of the trapping
+event to the cycle commit decides the hardware-error trap against the requirement's 16 cycles
+(``hw-exception latency:`` lines; a figure above 16 is reported at the end of the test, after
+the program's exit code, so that a failed program check is the first failure reason).
+
+Run (``BUILD_DIR=build/<name> python3 dv/scripts/run_tests.py -j 2 --top-only --filter
+safety_hwerr_head``, both configurations):
+
+=====================================  ===========================  ===========================
+Test                                   Management                   Application
+=====================================  ===========================  ===========================
+``safety_hwerr_head_miss_late``        pass: 3 cycles               pass: 3 cycles
+``safety_hwerr_head_dev_late``         known failure: 537 cycles    known failure: exit code
+                                       (mepc the second division)   0x110, ``mepc`` the
+                                                                    instruction after the
+                                                                    reader (550 cycles)
+``safety_hwerr_head_dev_lost``         known failure: 429 cycles    known failure: 433 cycles
+                                       (access fault 266 cycles     (access fault 266 cycles
+                                       after the read's address)    after the read's address)
+=====================================  ===========================  ===========================
+
+The record and ``fault_uncorrected_o`` came 4 cycles after each detection in every run. In
+the Application run of ``_dev_late`` the reader's store was performed with the corrupt word
+(a scratch copy of the program that printed the scratch word at the failure read
+``0x4008000000000020``, 3.0 with bit 5 flipped): the device load at the head retired in one
+group with the two divisions and the store while the request was pending (``mepc`` and the
+stored word show it; the retire trace was not read).
+
+Planted bugs (deliberate test bugs, each one line in a scratch copy of the tree; the copy's
+runner, ``--top-only --cfg management --filter safety_hwerr_head``):
+
+* the hardware-error request dropped (``elm_core``: ``arr_err[ErrPortFpPrf].trap =
+  rf_err_trap[1];`` -> ``= 1'b0;``): all three fail with exit code 12 (no hardware-error
+  exception), then ``tb: +hw_exc_bound given, but no hardware-error trap followed a
+  detection``;
+* the exception's ``mepc`` one instruction late (``elm_commit``, ``trap_event``: ``trap.epc =
+  slot[0].payload.pc + 64'd4;`` added for ``EvHwErr``): ``_miss_late`` fails with exit code
+  260 (0x104: ``mepc`` the first division instead of the load), ``_dev_late`` and
+  ``_dev_lost`` with exit code 49 (``mepc`` the reader, whose source a6 the second division has
+  not written).
+
+Not run: the Application configuration of the planted copies; the timers off (the exception is
+then never taken, by design); an integer register read by a memory micro-op, or an FP register
+read by an FPU operation, behind a stalled head; a stalled head that is an AMO, LR, SC or a
+store that had the head permission.
+
 Planted copies of mended defects
 --------------------------------
 

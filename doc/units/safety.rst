@@ -596,13 +596,54 @@ Commit watchdog (expiry in the core     d      d + 3, at most      none (fatal; 
 domain)                                        d + 13 (fatal)      requests the safe state)
 I-cache parity, MMU check codes         d + 1  d + 4, at most      none (corrected: refetch or
                                                d + 14 (corr.)      re-walk)
+Register-file parity read by a memory   d + 1  d + 4, at most      head request, valid in d + 2;
+or FPU micro-op while the ROB head is          d + 14 (uncorr.)    head load waiting for its
+a load whose AXI read is outstanding                               refill: trap decided in d + 3;
+(``safety_hwerr_head_*``)                                          device load already sent: when
+                                                                   it completes (below; not
+                                                                   within 16 cycles)
 ======================================  =====  ==================  ==============================
 
-Every path meets the 16 cycles; the longest is the D-cache write-back path, *d* + 15 with all
-eleven sources waiting at once. The *e* column is the owner's: the D-cache registers its event
-once (twice for the write-back buffer's, whose decoders sit on the outgoing beat),
-``doc/units/dcache.rst``; the register files register theirs once ("Register files"); the
-bus interface registers its timeout event once (``doc/units/biu.rst``).
+Every path meets the 16 cycles for the record and the output; the longest is the D-cache
+write-back path, *d* + 15 with all eleven sources waiting at once. The exception does not meet
+them behind a device load at the ROB head (below). The *e* column is the owner's: the D-cache
+registers its event once (twice for the write-back buffer's, whose decoders sit on the
+outgoing beat), ``doc/units/dcache.rst``; the register files register theirs once ("Register
+files"); the bus interface registers its timeout event once (``doc/units/biu.rst``).
+
+Hardware-error exception behind a stalled head access. The requirement's 16 cycles name the
+exception too; the exception is precise, so it waits until the ROB head may trap ("Precise
+hardware-error request"), and the bound the design gives for a register-file error read by a
+memory or FPU micro-op while the head is a load whose read is outstanding is:
+
+* a cacheable load waiting for its refill: the head is interruptible; the request (valid in
+  *d* + 2) withdraws the head permission and commit decides the trap in *d* + 3, before the
+  load (``mepc`` the load), which executes again after the handler. Within 16 cycles;
+* a device load already sent: not interruptible. The trap waits for the load to complete. With
+  its data, the load retires and the trap follows at the next head: the response's latency
+  after the detection plus a few cycles. With the read lost and ``msafebto`` = *T*, the load
+  completes with its access fault about *T* cycles after its address (the AXI model's window,
+  *T* - 4 to *T* + 32); that trap's flush squashes the reader and so ends its request, and
+  the hardware-error exception comes only when the reader reads the register again after the
+  access fault's handler has returned (a handler that does not return there gets no
+  hardware-error exception for that detection; the record and the output have been raised).
+  With the timers off, not bounded (the commit watchdog reports the hang as fatal). Not within
+  16 cycles.
+
+Measured (``run_tests.py --top-only --filter safety_hwerr_head``, both configurations; the
+figure is ``elm_tb_fault_latency``'s, from the first detection to the cycle commit decides the
+hardware-error trap): a cacheable head load whose refill is answered 600 cycles late
+(``safety_hwerr_head_miss_late``) 3 cycles in both configurations; a device load answered 600
+cycles late (``safety_hwerr_head_dev_late``) 537 cycles (Management) and 550 (Application); a
+device load whose read is lost with ``msafebto`` = 256 (``safety_hwerr_head_dev_lost``, the
+access fault 266 cycles after the read's address) 429 (Management) and 433 (Application),
+2 cycles after the reader's second read. The record and ``fault_uncorrected_o`` came 4 cycles
+after each detection. In the Application configuration a completed device load at the head
+retires in one group with the younger completed instructions behind it while the request is
+pending, so the reader can retire before the exception: with the device load answered late,
+``mepc`` was the instruction after the reader and the reader's store of the corrupt word was
+performed, against the rule of "Register files" that the reader never retires first. These
+three figures and that defect are known failures (``dv/tests/known_fail.list``).
 
 Write-back of a double-bit word (dirty data that no instruction reads). The D-cache marks the
 event ``uncontained`` (the word has left in the write-back burst). ``elm_core`` gives it to

@@ -26,10 +26,10 @@
 // 70 cycles); `ld s3, 0(a4)` is the head load; `fsd fa0, 0(a6)` (a memory-queue micro-op, whose
 // completion carries no hardware-error cause) waits for the chain's a6 and reads fa0 from the
 // array while the load is the head and its response is outstanding: the parity error's event
-// has trap set and the safety unit requests the exception at the ROB head (mtval = P). Spec:
-// mepc is the oldest instruction not yet retired, never younger than the reader, so the
-// store of the corrupt word is never performed; the record (source 9, address P, severity
-// uncorrected) and fault_uncorrected_o follow within 16 cycles of the detection
+// has trap set and the safety unit requests the exception at the ROB head (mtval = P). By
+// "Register files", mepc is the oldest instruction not yet retired, never younger than the
+// reader, so the store of the corrupt word is never performed; the record (source 9, address
+// P, severity uncorrected) and fault_uncorrected_o follow within 16 cycles of the detection
 // (elm_tb_fault_latency checks every event; +fault_latency_blocked requires one with the
 // device load waiting at the head). The testbench measures the cycles from the detection to
 // the trap decision (+hw_exc_bound: against the requirement's 16 cycles).
