@@ -2003,7 +2003,8 @@ group with the two divisions and the store while the request was pending (``mepc
 stored word show it; the retire trace was not read).
 
 Planted bugs (deliberate test bugs, each one line in a scratch copy of the tree; the copy's
-runner, ``--top-only --cfg management --filter safety_hwerr_head``):
+runner, ``--top-only --cfg <configuration> --filter safety_hwerr_head``, both
+configurations):
 
 * the hardware-error request dropped (``elm_core``: ``arr_err[ErrPortFpPrf].trap =
   rf_err_trap[1];`` -> ``= 1'b0;``): all three fail with exit code 12 (no hardware-error
@@ -2011,11 +2012,12 @@ runner, ``--top-only --cfg management --filter safety_hwerr_head``):
   detection``;
 * the exception's ``mepc`` one instruction late (``elm_commit``, ``trap_event``: ``trap.epc =
   slot[0].payload.pc + 64'd4;`` added for ``EvHwErr``): ``_miss_late`` fails with exit code
-  260 (0x104: ``mepc`` the first division instead of the load), ``_dev_late`` and
-  ``_dev_lost`` with exit code 49 (``mepc`` the reader, whose source a6 the second division has
-  not written).
+  260 (0x104: ``mepc`` the first division instead of the load) and ``_dev_lost`` with exit
+  code 49 (``mepc`` the reader, whose source a6 the second division has not written), in both
+  configurations; ``_dev_late`` with exit code 49 in Management and 276 in Application (0x114,
+  outside its known failure's band of 272).
 
-Not run: the Application configuration of the planted copies; the timers off (the exception is
+Not run: the timers off (the exception is
 then never taken, by design); an integer register read by a memory micro-op, or an FP register
 read by an FPU operation, behind a stalled head; a stalled head that is an AMO, LR, SC or a
 store that had the head permission.
