@@ -16,8 +16,10 @@
 //   Hardware-error exception: from the first detection of an event with uncorrectable and trap
 //   set (the safety unit's head request) that no hardware-error trap has answered yet, to the
 //   cycle commit decides that trap (hw_err_ack_i); each figure is printed. +hw_exc_bound makes
-//   at least one such figure required and each above MaxCycles (the requirement's bound for the
-//   exception too) a failure, reported at the end of the test.
+//   at least one detection required, and each figure above MaxCycles (the requirement's bound
+//   for the exception too) and a detection still unanswered at the end of the test failures,
+//   reported at the end of the test (an unanswered detection at the safety unit's core halt
+//   when the halt comes).
 // Latency: passive.
 module elm_tb_fault_latency #(
     parameter int unsigned NumPorts  = 8,  // array error ports of the unit
@@ -31,7 +33,8 @@ module elm_tb_fault_latency #(
     input logic                                      wdt_expired_i,   // watchdog expiry (core)
     input logic                       [         2:0] fault_i,         // corrected, uncorr., fatal
     input logic                                      head_blocked_i,  // device load at the head
-    input logic                                      hw_err_ack_i     // hardware-error trap decided
+    input logic                                      hw_err_ack_i,    // hardware-error trap decided
+    input logic                                      core_halt_i      // safe state: core halted
 );
   import elm_safety_pkg::*;
 
@@ -60,6 +63,7 @@ module elm_tb_fault_latency #(
   bit hw_blocked = 1'b0;
   int unsigned hw_fig[$];
   int unsigned hw_fig_src[$];
+  bit hw_halt_seen = 1'b0;  // a halt came with a detection unanswered
 
   // An event that finds its output already high (also in the cycle it rises for an earlier
   // event) is not measured: the output it would raise is already up.
@@ -127,6 +131,15 @@ module elm_tb_fault_latency #(
           hw_last = cycle - 1;
         end
       end
+      // A halted core takes no trap: a detection still unanswered at the halt is reported then
+      // (the test may end at the safe-state grant, whose report comes first otherwise).
+      if (core_halt_i && hw_pend && !hw_halt_seen && $test$plusargs("hw_exc_bound")) begin
+        hw_halt_seen = 1'b1;
+        $display("tb: hardware-error exception not taken in the %0d cycles from the %s",
+                 cycle - hw_first,
+                 $sformatf("detection of source %0d to the safe-state halt (bound %0d)", hw_src,
+                           MaxCycles));
+      end
       if (bus_timeout_i) add(1, int'(SrcBusTimeout), 1);
       if (wb_err_i) add(1, int'(SrcBusWrErr), 1);
       if (wdt_expired_i) add(2, int'(SrcWatchdog), 0);
@@ -152,7 +165,7 @@ module elm_tb_fault_latency #(
                num_blocked, num_measured, "with the head blocked");
     end
     if ($test$plusargs("hw_exc_bound")) begin
-      if (hw_fig.size() == 0) begin
+      if (hw_fig.size() == 0 && !hw_pend) begin
         num_errors++;
         $display("tb: +hw_exc_bound given, but no hardware-error trap followed a detection");
       end
@@ -162,6 +175,15 @@ module elm_tb_fault_latency #(
           $display("tb: hardware-error exception taken %0d cycles after the detection of %s",
                    hw_fig[i], $sformatf("source %0d (bound %0d)", hw_fig_src[i], MaxCycles));
         end
+      end
+      // A detection that no hardware-error trap answered by the end of the test.
+      if (hw_pend) begin
+        num_errors++;
+      end
+      if (hw_pend && !hw_halt_seen) begin
+        $display("tb: hardware-error exception not taken in the %0d cycles after the %s",
+                 cycle - hw_first, $sformatf("detection of source %0d (bound %0d)", hw_src,
+                                             MaxCycles));
       end
     end
     return num_errors;

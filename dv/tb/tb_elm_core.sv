@@ -266,7 +266,8 @@ module tb_elm_core #(
       .wdt_expired_i (u_dut.u_safety.u_wdt.expired_o),
       .fault_i       ({fault_fatal, fault_uncorrected, fault_corrected}),
       .head_blocked_i(u_dut.u_lsu.dev_ld_out_q),
-      .hw_err_ack_i  (u_dut.u_safety.hw_err_ack_i)
+      .hw_err_ack_i  (u_dut.u_safety.hw_err_ack_i),
+      .core_halt_i   (u_dut.u_safety.core_halt_o)
   );
 
   // +clk_stop: the core clock stops after the AXI model's dropped response (elm_tb_clk_rst).
