@@ -12,7 +12,11 @@
 //                 exception;
 //   HWERR_MODE 2  the head is a cacheable load waiting for its refill (answered late): the
 //                 head is interruptible, so the hardware-error exception comes before the load
-//                 (mepc the load), which executes again after the handler.
+//                 (mepc the load), which executes again after the handler;
+//   HWERR_MODE 3  mode 0 with the timers off (HWERR_TIMEOUT 0) and the commit watchdog
+//                 programmed (WDT_TIMEOUT): the load never completes, the watchdog's fatal
+//                 fault requests the safe state, and the test ends at the grant
+//                 (+safe_state_end); the program must not get past the load.
 //
 // Injection: software cannot see which physical register fa0 uses, so the program arms one
 // FP physical register P (msafeinjf, BIT0 = 5) and writes fa0 again and again (each write takes
@@ -61,6 +65,8 @@
   .equ MSAFEADDR, 0x7c4
   .equ MSAFEBTO,  0x7c6
   .equ MSAFEINJF, 0x7ca
+  .equ MSAFEWDT,  0x7c7
+  .equ WDT_TIMEOUT, 256            // reference cycles without a retirement (mode 3)
 
   .equ INJ_ARM_BIT5, 0x00050001    // BIT0 = 5 (a data bit), ARM
   .equ NUM_CAND, 128               // FP physical registers tried (the larger file)
@@ -94,6 +100,12 @@
   csrw MSAFEBTO, t0
   csrr t1, MSAFEBTO
   bne t0, t1, fail_bto
+#if HWERR_MODE == 3
+  li t0, WDT_TIMEOUT
+  csrw MSAFEWDT, t0
+  csrr t1, MSAFEWDT
+  bne t0, t1, fail_bto
+#endif
   la t0, hw_handler
   csrw mtvec, t0
   li t0, 0x2000                    // mstatus.FS = Initial
@@ -161,6 +173,9 @@ seq_end:
   .option pop
 
   // ---- Outcome -------------------------------------------------------------------------------
+#if HWERR_MODE == 3
+  j fail_completed                 // the head load completed without its response
+#endif
   la s7, state
   ld t0, ST_HW(s7)
   li t1, 1
@@ -244,7 +259,7 @@ hw_trap:
   bnez a5, trap_fail
   bnez a6, trap_fail
 #else
-#if HWERR_MODE == 0
+#if HWERR_MODE == 0 || HWERR_MODE == 3
   li t5, MARK_VALUE                // the device load (retired or skipped) older than mepc
 #else
   li t5, DEV_VALUE
@@ -384,6 +399,8 @@ fail_scratch:
   TEST_FAIL 15                     // the reader stored the corrupt word, or did not run again
 fail_bus_record:
   TEST_FAIL 16
+fail_completed:
+  TEST_FAIL 17
 
   // A failed check in the handler: exit code, mcause, mepc - seq_load, mtval and P on the
   // console, then the exit.
