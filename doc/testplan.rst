@@ -1940,7 +1940,7 @@ Tests written from ``doc/units/safety.rst`` ("Register files", "Precise hardware
 request", "The 16-cycle bound per path"), ``doc/units/commit.rst`` ("Interrupts": when the ROB
 head may trap) and the requirements' use case 2 (the exception, the record and the output
 within 16 cycles of detection). One program body (``dv/tests/cases/safety_hwerr_head.h``),
-three modes; self-checking (``compare=off``: Spike has no model of the safety CSRs).
+four modes; self-checking (``compare=off``: Spike has no model of the safety CSRs).
 
 =====================================  ==============================================================
 Test                                   What it checks
@@ -1970,6 +1970,11 @@ Test                                   What it checks
 ``+axi_late=600``)                     exception comes before it (``mepc`` the load, s3, a5, a6
                                        unwritten); it executes again after the handler and returns
                                        the line's zero
+``safety_hwerr_head_dev_wdt``          ``_dev_lost``'s dropped device read with the timers off and
+(``+axi_drop_read=40000800``,          ``msafewdt`` = 256: the load never completes; the watchdog's
+``+safe_state_end``)                   fatal fault takes the safe state (the test ends at the
+                                       grant, ``fault_lost_wdt``'s checks); the program must not
+                                       get past the load (exit code 17)
 =====================================  ==============================================================
 
 In all three ``elm_tb_fault_latency`` checks the rise of the output of each event's severity
@@ -1977,7 +1982,9 @@ against 16 cycles (``+fault_latency_blocked`` in the device cases: one measureme
 device load waiting at the head) and, with ``+hw_exc_bound``, the cycles from the first detection of the trapping
 event to the cycle commit decides the hardware-error trap against the requirement's 16 cycles
 (``hw-exception latency:`` lines; a figure above 16 is reported at the end of the test, after
-the program's exit code, so that a failed program check is the first failure reason).
+the program's exit code, so that a failed program check is the first failure reason; a
+detection still unanswered fails the test too, reported when the safety unit halts the core,
+before the safe-state grant's report, or at the end).
 
 Run (``BUILD_DIR=build/<name> python3 dv/scripts/run_tests.py -j 2 --top-only --filter
 safety_hwerr_head``, both configurations):
@@ -1993,6 +2000,10 @@ Test                                   Management                   Application
 ``safety_hwerr_head_dev_lost``         known failure: 429 cycles    known failure: 433 cycles
                                        (access fault 266 cycles     (access fault 266 cycles
                                        after the read's address)    after the read's address)
+``safety_hwerr_head_dev_wdt``          known failure: not taken in  known failure: not taken in
+                                       the 968 cycles to the halt   the 969 cycles to the halt
+                                       (grant 1,030 cycles after    (grant 1,030 cycles after
+                                       the fatal fault)             the fatal fault)
 =====================================  ===========================  ===========================
 
 The record and ``fault_uncorrected_o`` came 4 cycles after each detection in every run. In
@@ -2007,20 +2018,23 @@ runner, ``--top-only --cfg <configuration> --filter safety_hwerr_head``, both
 configurations):
 
 * the hardware-error request dropped (``elm_core``: ``arr_err[ErrPortFpPrf].trap =
-  rf_err_trap[1];`` -> ``= 1'b0;``): all three fail with exit code 12 (no hardware-error
-  exception), then ``tb: +hw_exc_bound given, but no hardware-error trap followed a
-  detection``;
+  rf_err_trap[1];`` -> ``= 1'b0;``): ``_miss_late``, ``_dev_late`` and ``_dev_lost`` fail with
+  exit code 12 (no hardware-error exception), then ``tb: +hw_exc_bound given, but no
+  hardware-error trap followed a detection``, in both configurations; ``_dev_wdt``
+  (Management, with the runner's known-failure list) fails with that line after the grant's
+  report, its first reason no longer its listed one;
 * the exception's ``mepc`` one instruction late (``elm_commit``, ``trap_event``: ``trap.epc =
   slot[0].payload.pc + 64'd4;`` added for ``EvHwErr``): ``_miss_late`` fails with exit code
   260 (0x104: ``mepc`` the first division instead of the load) and ``_dev_lost`` with exit
   code 49 (``mepc`` the reader, whose source a6 the second division has not written), in both
   configurations; ``_dev_late`` with exit code 49 in Management and 276 in Application (0x114,
-  outside its known failure's band of 272).
+  outside its known failure's band of 272). ``_dev_wdt`` takes no hardware-error trap, so this
+  copy was not run against it.
 
-Not run: the timers off (the exception is
-then never taken, by design); an integer register read by a memory micro-op, or an FP register
-read by an FPU operation, behind a stalled head; a stalled head that is an AMO, LR, SC or a
-store that had the head permission.
+Not run: an integer register read by a memory micro-op, or an FP register read by an FPU
+operation, behind a stalled head; a stalled head that is an AMO, LR, SC or a store that had the
+head permission; a reader placed in the device load's retire group in the Management
+configuration.
 
 Planted copies of mended defects
 --------------------------------

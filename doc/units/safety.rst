@@ -637,13 +637,16 @@ hardware-error trap): a cacheable head load whose refill is answered 600 cycles 
 cycles late (``safety_hwerr_head_dev_late``) 537 cycles (Management) and 550 (Application); a
 device load whose read is lost with ``msafebto`` = 256 (``safety_hwerr_head_dev_lost``, the
 access fault 266 cycles after the read's address) 429 (Management) and 433 (Application),
-2 cycles after the reader's second read. The record and ``fault_uncorrected_o`` came 4 cycles
+2 cycles after the reader's second read; the same read lost with the timers off and
+``msafewdt`` = 256 (``safety_hwerr_head_dev_wdt``) not taken in the 968 (Management) and 969
+(Application) cycles from the detection to the safe-state halt that the watchdog's fatal fault
+requests. The record and ``fault_uncorrected_o`` came 4 cycles
 after each detection. In the Application configuration a completed device load at the head
 retires in one group with the younger completed instructions behind it while the request is
 pending, so the reader can retire before the exception: with the device load answered late,
 ``mepc`` was the instruction after the reader and the reader's store of the corrupt word was
 performed, against the rule of "Register files" that the reader never retires first. These
-three figures and that defect are known failures (``dv/tests/known_fail.list``).
+figures and that defect are known failures (``dv/tests/known_fail.list``).
 
 Write-back of a double-bit word (dirty data that no instruction reads). The D-cache marks the
 event ``uncontained`` (the word has left in the write-back burst). ``elm_core`` gives it to
