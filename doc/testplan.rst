@@ -1948,6 +1948,109 @@ it is reached)
 A/D lock)
 ==============================================================  ====================================
 
+Hardware-error exception behind a stalled head access
+-----------------------------------------------------
+
+Tests written from ``doc/units/safety.rst`` ("Register files", "Precise hardware-error
+request", "The 16-cycle bound per path"), ``doc/units/commit.rst`` ("Interrupts": when the ROB
+head may trap) and the requirements' use case 2 (the exception, the record and the output
+within 16 cycles of detection). One program body (``dv/tests/cases/safety_hwerr_head.h``),
+four modes; self-checking (``compare=off``: Spike has no model of the safety CSRs).
+
+=====================================  ==============================================================
+Test                                   What it checks
+=====================================  ==============================================================
+``safety_hwerr_head_dev_lost``         FP physical register P armed (``msafeinjf``, BIT0 = 5); fa0
+(``+axi_drop_read=40000800``,          written until FIRED reads 1 (each write depends on the CSR
+``+fault_timeout=256``,                read before it, so the last write took the flip); then a
+``+fault_cause=5``)                    CSR read at the ROB head starts two divisions (a5, a6), the
+                                       device load ``ld s3`` at the head is dropped, and ``fsd fa0,
+                                       0(a6)`` reads fa0 while the load waits. ``msafebto`` = 256:
+                                       the load's access fault (mcause 5, ``mepc`` the load,
+                                       ``mtval`` the address, s3, a5 and a6 unwritten, no request
+                                       pending: the trap's flush ends the reader's request) within
+                                       the AXI model's window, then exactly one hardware-error
+                                       exception (mcause 19) with ``mepc`` the first division, the
+                                       second or the reader and the state precise there (the
+                                       destinations of the instructions older than ``mepc`` written,
+                                       of none younger), ``mtval`` P, no request left, an
+                                       uncorrected record {source 9, address P}; the handler writes
+                                       fa0 and returns, the store then writes the handler's value; a
+                                       bus timeout record with the device address
+``safety_hwerr_head_dev_late``         the same with the device read answered 600 cycles late,
+(``+axi_late=600``)                    ``msafebto`` = 1024: no access fault; s3 holds the device
+                                       word at the exception
+``safety_hwerr_head_miss_late``        the same with a cacheable head load whose refill is answered
+(``+axi_drop_read=80100000``,          600 cycles late: the waiting load is interruptible, so the
+``+axi_late=600``)                     exception comes before it (``mepc`` the load, s3, a5, a6
+                                       unwritten); it executes again after the handler and returns
+                                       the line's zero
+``safety_hwerr_head_dev_wdt``          ``_dev_lost``'s dropped device read with the timers off and
+(``+axi_drop_read=40000800``,          ``msafewdt`` = 256: the load never completes; the watchdog's
+``+safe_state_end``)                   fatal fault takes the safe state (the test ends at the
+                                       grant, ``fault_lost_wdt``'s checks); the program must not
+                                       get past the load (exit code 17)
+=====================================  ==============================================================
+
+In all three ``elm_tb_fault_latency`` checks the rise of the output of each event's severity
+against 16 cycles (``+fault_latency_blocked`` in the device cases: one measurement with a
+device load waiting at the head) and, with ``+hw_exc_bound``, the cycles from the first detection of the trapping
+event to the cycle commit decides the hardware-error trap against the requirement's 16 cycles
+(``hw-exception latency:`` lines; a figure above 16 is reported at the end of the test, after
+the program's exit code, so that a failed program check is the first failure reason; a
+detection still unanswered fails the test too, reported when the safety unit halts the core,
+before the safe-state grant's report, or at the end).
+
+Run (``BUILD_DIR=build/<name> python3 dv/scripts/run_tests.py -j 2 --top-only --filter
+safety_hwerr_head``, both configurations):
+
+=====================================  ===========================  ===========================
+Test                                   Management                   Application
+=====================================  ===========================  ===========================
+``safety_hwerr_head_miss_late``        pass: 3 cycles               pass: 3 cycles
+``safety_hwerr_head_dev_late``         known failure: 537 cycles    known failure: exit code
+                                       (mepc the second division)   0x110, ``mepc`` the
+                                                                    instruction after the
+                                                                    reader (550 cycles)
+``safety_hwerr_head_dev_lost``         known failure: 429 cycles    known failure: 433 cycles
+                                       (access fault 266 cycles     (access fault 266 cycles
+                                       after the read's address)    after the read's address)
+``safety_hwerr_head_dev_wdt``          known failure: not taken in  known failure: not taken in
+                                       the 968 cycles to the halt   the 969 cycles to the halt
+                                       (grant 1,030 cycles after    (grant 1,030 cycles after
+                                       the fatal fault)             the fatal fault)
+=====================================  ===========================  ===========================
+
+The record and ``fault_uncorrected_o`` came 4 cycles after each detection in every run. In
+the Application run of ``_dev_late`` the reader's store was performed with the corrupt word
+(a scratch copy of the program that printed the scratch word at the failure read
+``0x4008000000000020``, 3.0 with bit 5 flipped): the device load at the head retired in one
+group with the two divisions and the store while the request was pending (``mepc`` and the
+stored word show it; the retire trace was not read).
+
+Planted bugs (deliberate test bugs, each one line in a scratch copy of the tree; the copy's
+runner, ``--top-only --cfg <configuration> --filter safety_hwerr_head``, both
+configurations):
+
+* the hardware-error request dropped (``elm_core``: ``arr_err[ErrPortFpPrf].trap =
+  rf_err_trap[1];`` -> ``= 1'b0;``): ``_miss_late``, ``_dev_late`` and ``_dev_lost`` fail with
+  exit code 12 (no hardware-error exception), then ``tb: +hw_exc_bound given, but no
+  hardware-error trap followed a detection``, in both configurations; ``_dev_wdt``
+  (Management, with the runner's known-failure list) fails with that line after the grant's
+  report, its first reason no longer its listed one;
+* the exception's ``mepc`` one instruction late (``elm_commit``, ``trap_event``: ``trap.epc =
+  slot[0].payload.pc + 64'd4;`` added for ``EvHwErr``): ``_miss_late`` fails with exit code
+  260 (0x104: ``mepc`` the first division instead of the load) and ``_dev_lost`` with exit
+  code 49 (``mepc`` the reader, whose source a6 the second division has not written), in both
+  configurations; ``_dev_late`` with exit code 49 in Management and 276 in Application (0x114,
+  outside its known failure's band of 272). ``_dev_wdt`` takes no hardware-error trap, so this
+  copy was not run against it.
+
+Not run: an integer register read by a memory micro-op, or an FP register read by an FPU
+operation, behind a stalled head; a stalled head that is an AMO, LR, SC or a store that had the
+head permission; a reader placed in the device load's retire group in the Management
+configuration.
+
 Planted copies of mended defects
 --------------------------------
 
