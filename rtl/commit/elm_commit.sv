@@ -510,6 +510,12 @@ module elm_commit
           || (slot[k].payload.is_store && store_seen)) begin
         run = 1'b0;
       end
+      // While a hardware error is requested only the head retires (a head that cannot be
+      // interrupted, such as a finished device load): a younger instruction may be the reader
+      // of the failing register and must take the exception, not retire with the head.
+      if ((k != 0) && hw_err_i) begin
+        run = 1'b0;
+      end
       retire_mask[k] = run;
       store_seen     = store_seen || slot[k].payload.is_store;
     end
@@ -817,6 +823,10 @@ module elm_commit
       trap.valid || mret || sret || (csr_req_i.valid && csr_req_i.write && !csr_rsp_o.illegal)
   ))
   else $error("elm_commit: interrupt taken from a choice made before a CSR state change");
+
+  a_hw_err_head_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hw_err_i |-> (retire_cnt <= CntWidth'(1)))
+  else $error("elm_commit: a younger instruction retired while a hardware error is requested");
 
   a_hw_err_ack :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hw_err_ack_o |-> (hw_err_i && !halt_i))
