@@ -2008,10 +2008,11 @@ safety_hwerr_head``, both configurations):
 Test                                   Management                   Application
 =====================================  ===========================  ===========================
 ``safety_hwerr_head_miss_late``        pass: 3 cycles               pass: 3 cycles
-``safety_hwerr_head_dev_late``         known failure: 537 cycles    known failure: exit code
-                                       (mepc the second division)   0x110, ``mepc`` the
-                                                                    instruction after the
-                                                                    reader (550 cycles)
+``safety_hwerr_head_dev_late``         known failure: 537 cycles    known failure: 550 cycles
+                                       (mepc the second division)   (before the retire rule:
+                                                                    exit code 0x110, ``mepc``
+                                                                    the instruction after the
+                                                                    reader)
 ``safety_hwerr_head_dev_lost``         known failure: 429 cycles    known failure: 433 cycles
                                        (access fault 266 cycles     (access fault 266 cycles
                                        after the read's address)    after the read's address)
@@ -2026,7 +2027,13 @@ the Application run of ``_dev_late`` the reader's store was performed with the c
 (a scratch copy of the program that printed the scratch word at the failure read
 ``0x4008000000000020``, 3.0 with bit 5 flipped): the device load at the head retired in one
 group with the two divisions and the store while the request was pending (``mepc`` and the
-stored word show it; the retire trace was not read).
+stored word show it; the retire trace was not read). Mended in ``elm_commit``: while the
+request is pending only the head retires. After the mend ``_dev_late`` takes the exception 550
+cycles after the detection with the program's checks passing (Application; the Management
+figure is unchanged) and the other three tests give the figures above (``--top-only --filter
+safety_``, both configurations: 26 passed, 5 known failures); the copy without the mend (a
+deliberate test bug in a scratch copy) fails ``_dev_late`` (Application) first on the new
+assertion ``a_hw_err_head_only``.
 
 Planted bugs (deliberate test bugs, each one line in a scratch copy of the tree; the copy's
 runner, ``--top-only --cfg <configuration> --filter safety_hwerr_head``, both

@@ -641,12 +641,11 @@ access fault 266 cycles after the read's address) 429 (Management) and 433 (Appl
 ``msafewdt`` = 256 (``safety_hwerr_head_dev_wdt``) not taken in the 968 (Management) and 969
 (Application) cycles from the detection to the safe-state halt that the watchdog's fatal fault
 requests. The record and ``fault_uncorrected_o`` came 4 cycles
-after each detection. In the Application configuration a completed device load at the head
-retires in one group with the younger completed instructions behind it while the request is
-pending, so the reader can retire before the exception: with the device load answered late,
-``mepc`` was the instruction after the reader and the reader's store of the corrupt word was
-performed, against the rule of "Register files" that the reader never retires first. These
-figures and that defect are known failures (``dv/tests/known_fail.list``).
+after each detection. While the request is pending commit retires only the ROB head (a
+completed device load there, which cannot be interrupted, retires alone), so the instruction
+behind it, the reader or an older one, takes the exception and the reader never retires first
+("Register files"; ``a_hw_err_head_only`` in ``elm_commit``). These figures are known failures
+(``dv/tests/known_fail.list``).
 
 Write-back of a double-bit word (dirty data that no instruction reads). The D-cache marks the
 event ``uncontained`` (the word has left in the write-back burst). ``elm_core`` gives it to
