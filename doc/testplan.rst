@@ -2031,7 +2031,8 @@ stored word show it; the retire trace was not read). Mended in ``elm_commit``: w
 request is pending only the head retires. After the mend ``_dev_late`` takes the exception 550
 cycles after the detection with the program's checks passing (Application; the Management
 figure is unchanged) and the other three tests give the figures above (``--top-only --filter
-safety_``, both configurations: 26 passed, 5 known failures); the copy without the mend (a
+safety_``, both configurations: 26 passed, 5 known failures and ``_dev_late``
+(Application) failing with the 550-cycle figure, which its known-failure line now names); the copy without the mend (a
 deliberate test bug in a scratch copy) fails ``_dev_late`` (Application) first on the new
 assertion ``a_hw_err_head_only``.
 
