@@ -2,13 +2,15 @@
 //
 // Function: a register allocated by dispatch (alloc_*) becomes busy; a wakeup on any bus makes
 //   it ready with the producer's load dependence; a cancel of that dependence makes it busy
-//   again (elm_issue_pkg::src_next). rd_state_o returns the next state of the read register,
-//   i.e. the registered state combined with this cycle's wakeups and cancels but not with this
-//   cycle's allocations (dispatch checks dependences inside its own group).
+//   again (elm_issue_pkg::src_next). rd_state_o returns the registered state of the read
+//   register, without this cycle's wakeups, cancels and allocations: the queue that takes the
+//   source applies this cycle's cancels and wakeups (elm_iq_src), and dispatch checks
+//   dependences inside its own group. rd_match_o tells whether the register takes wakeups
+//   (in range and not the constant zero).
 //   With ZeroReg, register 0 is the constant zero: always ready, never allocated.
 //   flush_i makes every register ready: afterwards only architectural mappings are live.
-// Latency: allocations and wakeups update the state at the next clock edge; reads are
-//   combinational.
+// Latency: allocations and wakeups update the state at the next clock edge; reads are a
+//   multiplexer of the state flops.
 module elm_busy_table
   import elm_pkg::*;
   import elm_issue_pkg::*;
@@ -31,7 +33,8 @@ module elm_busy_table
     input  logic                        flush_i,        // every register ready
     // ---- Dispatch reads -------------------------------------------------------------------
     input  preg_t        [   NumRd-1:0] rd_preg_i,      // register to read
-    output src_state_t   [   NumRd-1:0] rd_state_o      // its state in the next cycle
+    output src_state_t   [   NumRd-1:0] rd_state_o,     // its registered state
+    output logic         [   NumRd-1:0] rd_match_o      // it takes wakeups
 );
 
   localparam int unsigned RegIdxWidth = elm_cfg_pkg::idx_width(NumRegs);
@@ -80,12 +83,16 @@ module elm_busy_table
     end
   end
 
-  // Dispatch reads: next state without this cycle's allocations.
+  // Dispatch reads: the state flops only. The wakeups and cancels of this cycle reach the
+  // source in the queue, so the select-time wakeup and the D-cache's cancel do not pass this
+  // multiplexer.
   always_comb begin : read_ports
     for (int unsigned r = 0; r < NumRd; r++) begin
       rd_state_o[r] = SrcReady;
-      if (in_range(rd_preg_i[r])) begin
-        rd_state_o[r] = state_wake[rd_preg_i[r][RegIdxWidth-1:0]];
+      rd_match_o[r] = 1'b0;
+      if (in_range(rd_preg_i[r]) && !(ZeroReg && rd_preg_i[r] == '0)) begin
+        rd_state_o[r] = state_q[rd_preg_i[r][RegIdxWidth-1:0]];
+        rd_match_o[r] = 1'b1;
       end
     end
   end

@@ -31,7 +31,7 @@ module elm_iq_age
     // ---- Allocation (slots in program order, contiguous from slot 0) ----------------------
     input  logic         [NumAlloc-1:0]             alloc_valid_i,      // slot allocates an entry
     input  payload_t     [NumAlloc-1:0]             alloc_uop_i,        // payload (mask updated)
-    input  src_state_t   [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,        // source states, next cycle
+    input  alloc_src_t   [NumAlloc-1:0][NumSrc-1:0] alloc_src_i,        // source states, this cycle
     input  logic         [NumAlloc-1:0][NumSrc-1:0] alloc_fp_i,         // source is an FP register
     input  preg_t        [NumAlloc-1:0][NumSrc-1:0] alloc_tag_i,        // source register
     input  logic         [NumAlloc-1:0][       1:0] alloc_cls_i,        // class

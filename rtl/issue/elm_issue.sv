@@ -140,19 +140,19 @@ module elm_issue
   // ---------------------------------------------------------------------------------------
   logic       [DecodeWidth-1:0]      int_alloc_valid;
   uop_t       [DecodeWidth-1:0]      int_alloc_uop;
-  src_state_t [DecodeWidth-1:0][1:0] int_alloc_src;
+  alloc_src_t [DecodeWidth-1:0][1:0] int_alloc_src;
   logic       [DecodeWidth-1:0][1:0] int_alloc_fp;
   preg_t      [DecodeWidth-1:0][1:0] int_alloc_tag;
   logic       [DecodeWidth-1:0][1:0] int_alloc_cls;
   logic       [DecodeWidth-1:0]      int_alloc_wake;
   logic       [DecodeWidth-1:0]      mem_alloc_valid;
   uop_t       [DecodeWidth-1:0]      mem_alloc_uop;
-  src_state_t [DecodeWidth-1:0][1:0] mem_alloc_src;
+  alloc_src_t [DecodeWidth-1:0][1:0] mem_alloc_src;
   logic       [DecodeWidth-1:0][1:0] mem_alloc_fp;
   preg_t      [DecodeWidth-1:0][1:0] mem_alloc_tag;
   logic       [DecodeWidth-1:0]      fp_alloc_valid;
   uop_t       [DecodeWidth-1:0]      fp_alloc_uop;
-  src_state_t [DecodeWidth-1:0][2:0] fp_alloc_src;
+  alloc_src_t [DecodeWidth-1:0][2:0] fp_alloc_src;
   logic       [DecodeWidth-1:0][2:0] fp_alloc_fp;
   preg_t      [DecodeWidth-1:0][2:0] fp_alloc_tag;
   logic       [DecodeWidth-1:0][1:0] fp_alloc_cls;

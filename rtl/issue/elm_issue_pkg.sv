@@ -40,9 +40,24 @@ package elm_issue_pkg;
   localparam src_state_t SrcReady = '{rdy: 1'b1, dq0: '0, dq1: '0};
   localparam src_state_t SrcBusy = '{rdy: 1'b0, dq0: '0, dq1: '0};
 
+  // A source as dispatch hands it to a queue: its state in the dispatch cycle (the busy table's
+  // registered state, before this cycle's wakeups and cancels, or a constant) and whether it is
+  // compared with this cycle's wakeup buses (a register the busy tables track, not written by an
+  // older slot of the same group). The queue (elm_iq_src) gives it this cycle's cancels and
+  // wakeups.
+  typedef struct packed {
+    src_state_t state;
+    logic       match;  // takes the wakeups of the dispatch cycle
+  } alloc_src_t;
+
+  localparam spec_wakeup_t [MaxWake-1:0] NoWake = '0;  // no wakeup bus valid
+
   // Next state of an operand with register file fp and tag tag, given the wakeup buses and
   // the cancel bits of this cycle. A fresh matching wakeup whose dependence is not cancelled
   // makes the operand ready; a ready operand whose resolving dependence is cancelled is not.
+  // The result is the field-wise OR of a kept part, src_next(cur, .., NoWake, ..), and a taken
+  // part, src_next(SrcBusy, .., wake, ..): elm_iq_src computes the two apart for a source in
+  // its dispatch cycle.
   function automatic src_state_t src_next(src_state_t cur, logic fp, preg_t tag,
                                           spec_wakeup_t [MaxWake-1:0] wake, ld_dep_t cancel);
     src_state_t nxt;
