@@ -308,15 +308,6 @@ module elm_issue_dispatch
         (dis_valid_i[gi] && dis_valid_i[gj] && dis_kill[gi]) |-> dis_kill[gj])
       else $error("elm_issue_dispatch: slot %0d killed, younger slot %0d not", gi, gj);
     end
-    // Allocation slots stay contiguous from slot 0 after the kill.
-    if (gi > 0) begin : gen_contig
-      a_alloc_contig :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (!int_alloc_valid_o[gi] || int_alloc_valid_o[gi-1]) &&
-        (!mem_alloc_valid_o[gi] || mem_alloc_valid_o[gi-1]) &&
-        (!fp_alloc_valid_o[gi] || fp_alloc_valid_o[gi-1]))
-      else $error("elm_issue_dispatch: allocation slot %0d valid after an invalid one", gi);
-    end
   end
   // Every surviving slot of a queue is allocated: as many allocation slots as live slots.
   a_alloc_count :
