@@ -2837,6 +2837,53 @@ completion's address fields through a 16-buffer fan-out tree of the head registe
 check. The whole core has not been synthesized with this change, so the commit unit's
 Application path is not re-timed.
 
+Issue unit: dispatch from the busy tables' registered state
+-----------------------------------------------------------
+
+Rules (``doc/units/issue.rst``, "Dispatch and the busy tables"): dispatch reads the busy
+tables' flops; a source's kept part (with the dispatch cycle's cancels) is written into the
+entry and its taken part (the dispatch cycle's wakeups) is registered per allocation slot and
+ORed in the next cycle; the branch kill acts after routing. The selection must not change
+cycle for cycle: the issue unit bench (``dv/unit/issue``) and the top-level benchmarks' cycle
+counts are compared before and after. Assertions: ``a_dis_wake_ready`` (a source woken in its dispatch cycle is ready in the entry's
+first cycle; the hit is written out apart from ``src_next``) and ``a_first_state`` (the
+entry's state in its first cycle equals ``src_next`` of the table's state with the dispatch
+cycle's wakeups and cancels) per allocation slot and source, and ``a_wr_slot_onehot`` per entry
+(``elm_iq_src``); ``a_kill_suffix`` per pair of valid dispatch slots and ``a_alloc_count`` (as
+many allocation slots per queue as surviving slots) in ``elm_issue_dispatch``. The queues'
+``a_alloc_contig`` (``elm_iq_age``, ``elm_iq_mem``) keep the allocation slots contiguous.
+
+Planted bugs (deliberate test bugs, each one change in a scratch copy of the tree under the
+build folder, never in the product), Management issue bench (``BUILD_DIR=build/issue-dispatch
+python3 dv/scripts/run_tests.py --unit-only --filter NAME`` in the copy); the first failure of
+each run, with the bench's time stamp (10 units per cycle):
+
+- ``elm_iq_src``, the slot's registered wakeups not ORed in: ``src_cur[e][s] =
+  src_state_t'(src_cur[e][s] | take_q[a][s]);`` -> ``src_cur[e][s] = src_cur[e][s];``.
+  Caught by ``a_dis_wake_ready``, ``unit:iq_mgmt_rand_1`` at [325].
+- ``elm_iq_src``, the kept part without the cancels: ``NoWake, cancel_i);`` -> ``NoWake,
+  '0);`` in ``alloc_keep``. Caught by ``a_first_state``, ``unit:iq_mgmt_rand_2`` at [2955].
+- ``elm_iq_src``, every slot marked as the writer of an entry: ``wr_slot_d[alloc_idx_i[a]][a]
+  = 1'b1;`` -> ``wr_slot_d[alloc_idx_i[a]] = '1;``. Caught by ``a_wr_slot_onehot``,
+  ``unit:iq_mgmt_rand_1`` at [315].
+- Test input (``iq_tb_gen``), a younger slot without the older slots' branches: ``if
+  (r.is_branch) mask[r.uop.br_tag] = 1'b1;`` -> ``mask = r.is_branch ? (br_mask_t'(1) <<
+  r.uop.br_tag) : '0;``. Caught by ``a_kill_suffix``, ``unit:iq_mgmt_rand_2`` at [1205].
+- ``elm_issue_dispatch``, integer allocation valid without the branch kill: ``&&
+  !br_killed(int_route_uop[k].br_mask, br_update_i)`` removed. Caught by ``a_alloc_count``,
+  ``unit:iq_mgmt_rand_2`` at [1175].
+- ``elm_issue_dispatch``, memory routing by dispatch slot: ``mem_route_valid[n_mem] = 1'b1;``
+  -> ``mem_route_valid[i] = 1'b1;``. Caught by ``a_alloc_contig`` of ``elm_iq_mem``,
+  ``unit:iq_mgmt_rand_1`` at [315].
+
+The bench stops at the first assertion, so each item names the first check that failed; the
+runs do not show whether the bench's own checks would have caught the same bug.
+
+Product runs with the change (the figures before are of the revision it starts from):
+``make lint`` and ``make elab`` pass; the issue unit bench, six tests, passes in both
+configurations; the 13 top-level tests named in ``doc/units/issue.rst`` ("What is built") pass
+in both configurations (24 runs) with the same cycle counts before and after.
+
 Commit unit bench
 -----------------
 

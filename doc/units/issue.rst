@@ -17,8 +17,9 @@ Module              Function
 ==================  ==========================================================================
 elm_issue           top: wakeup buses, queues, register read and issue registers,
                     write-port reservations for the multiplier and divider
-elm_issue_dispatch  squash of dispatch slots, busy-table reads, same-group dependences,
-                    routing into allocation slots, integer port assignment
+elm_issue_dispatch  busy-table reads (registered state), same-group dependences, routing
+                    into allocation slots by the slot valid bits, then the squash of killed
+                    slots; integer class and FP pipe
 elm_issue_pkg       internal types: speculative wakeup bus, operand state and its next-state
                     function (shared by the busy tables and every queue operand)
 elm_busy_table      one per register file: ready bit and load-dependence bits per register
@@ -27,7 +28,9 @@ elm_iq_age          integer and FP queues: free-vector allocation, select per cl
 elm_iq_mem          memory queue: free-vector allocation, oldest-ready select with barriers
                     (FENCE, ROB-head operations), two per cycle; ``mem_payload_t``
 elm_iq_src          every queue: source tags, register files and operand state, their wakeup
-                    and cancel (``src_next``), per entry all-ready and load dependence
+                    and cancel (``src_next``), the dispatch cycle's cancels and wakeups of
+                    allocated sources (the wakeups registered per allocation slot), per entry
+                    all-ready and load dependence
 elm_iq_head_flag    every queue: registered at-head flag per entry, loaded from commit's
                     next-cycle head (payload type as a parameter)
 elm_iq_age_order    every queue: allocation order in the common ``elm_age_matrix``
@@ -67,8 +70,10 @@ Dispatch
   the same. All three keep the order in one common cell (``elm_iq_age_order`` on
   ``elm_age_matrix``) and their sources in another (``elm_iq_src``). Rename only
   dispatches when ``*_iq_free_o`` covers the group; the counts are registered and include the
-  allocations and frees of the previous cycle. Slots killed by a same-cycle mispredict or by
-  ``flush_i`` are not written; surviving slots have ``br_mask`` updated.
+  allocations and frees of the previous cycle. The prefix counts are of the slot valid bits
+  (``dis_valid_i`` and ``uop.iq``, from rename's register); a slot killed by a same-cycle
+  mispredict or by ``flush_i`` loses its allocation valid after the routing and is not written;
+  surviving slots have ``br_mask`` updated (see Dispatch and the busy tables).
 
 Integer classes and ALU choice (at select)
   ``ClsSingle`` (FuAlu): either ALU. ``ClsAlu0`` (FuBranch, FuCsr): ALU 0 only, which resolves
@@ -84,12 +89,13 @@ Integer classes and ALU choice (at select)
     vector with ``g0s`` masked out. The two oldest ready single-cycle micro-ops therefore issue
     in the same cycle whenever no branch is ready.
 
-Select timing (IS, 2.5 ns; planning figures, not measured): source ready flops and class
-enables -> requests (0.15 ns) -> first age-matrix pass (one AND-OR over 24 bits, 0.25 ns) and,
+Select timing (IS, 2.5 ns; planning figures): source ready flops, the registered
+dispatch-cycle wakeups of the allocation slots (Dispatch and the busy tables) and class
+enables -> requests (0.35 ns) -> first age-matrix pass (one AND-OR over 24 bits, 0.25 ns) and,
 in parallel, the ALU 0 priority pass -> mask of ``g0s`` and second pass for ALU 1 (0.3 ns) ->
 one-hot mux of ``pdst`` and dependence bits (0.3 ns) -> 7-bit tag compare in every source of
 every entry, with the fan-out of 48 sources (0.45 ns) -> ``src_next`` and ready flop setup
-(0.2 ns): about 1.7 ns. The payload mux runs in parallel into the RF-stage register.
+(0.2 ns): about 1.9 ns. The payload mux runs in parallel into the RF-stage register.
 
 at_head micro-ops
   An entry with ``uop.at_head`` requests only while its registered at-head flag
@@ -162,19 +168,65 @@ write-data mux of the ports) runs from the write register in the next cycle.
 Dispatch and the busy tables
   One ``elm_busy_table`` per register file (``int_pregs`` and ``fp_pregs`` entries). A
   dispatched ``pdst`` becomes busy; a wakeup makes it ready; a cancel makes it busy again (see
-  below). Dispatch reads the table's registered state with the cancels of the same cycle (a
-  ready bit resting on a cancelled load is busy), not the wakeups of the same cycle: the wakeup
-  buses of the cycle are registered (``wake_q``, with their load dependence shifted by one
-  cycle and a wakeup already cancelled dropped), and every entry written in cycle c matches its
-  sources against ``wake_q`` in c + 1 as well as against the buses of c + 1. So no wakeup is
-  lost between rename and the entry write, and the path select -> wakeup -> busy table ->
-  queue source state of the same cycle does not exist. Dispatch timing (DS, 2.5 ns): busy-table
-  read (128:1 mux of 5 bits, 0.5 ns), cancel AND (0.1 ns), same-group compare (from the
-  dispatch register, in parallel), routing to allocation slots (0.4 ns) and the entry write
-  mux (0.3 ns): about 1.4 ns. A source that names the ``pdst`` of an older slot of the same
-  group is not ready. Integer physical register 0 is the constant zero: always ready, reads
-  zero, writes to it are dropped; rename maps x0 to it and never allocates it. FP register 0 is
-  an ordinary register.
+  below). Dispatch reads the table's registered state only: neither the wakeups nor the cancels
+  of the dispatch cycle pass the table's read multiplexer, the routing or the queue's entry
+  write multiplexer. The next state of an operand is the field-wise OR of a kept part (its
+  state with the cycle's cancels, no wakeup) and a taken part (the cycle's wakeups that match
+  its tag, from a busy state); ``src_next`` computes both, and the queue's source cell
+  (``elm_iq_src``) gives each allocated source the two parts apart:
+
+  * the kept part, ``src_next`` of the table's state with no wakeup and the cancels of the
+    dispatch cycle c (a ready bit resting on a cancelled load is busy), is written into the
+    entry at the end of c;
+  * the taken part, ``src_next`` of a busy state with the wakeup buses of c (each allocation
+    slot's routed source tag and register file compared with every bus the busy tables hear;
+    a wakeup already cancelled is dropped and the load dependence is in the frame of c + 1),
+    is registered per allocation slot; a one-hot register per entry names the slot that wrote
+    it in c, and in c + 1 the entry ORs that slot's registered part into its sources' state
+    before its ready bit, its dependence bits and its next state are taken.
+
+  So in c + 1 an entry holds exactly the state the table's next state of c gave it before
+  (assertions per slot and source: ``a_first_state``, the state in the entry's first cycle
+  equals ``src_next`` of the table's state with the wakeups and cancels of c; and
+  ``a_dis_wake_ready``, a source whose producer woke in c is ready in c + 1). A micro-op
+  dispatched in the cycle of its producer's wakeup is selectable in c + 1, no wakeup is lost
+  between rename and the entry write, and the paths select -> wakeup -> busy table -> queue
+  source and load cancel -> busy table -> queue source of one cycle do not exist. The compare
+  is per allocation slot, not per queue entry: Application 8 integer-queue, 8 memory-queue
+  and 12 FP-queue sources against the buses (Management 4, 4 and 6), where a compare of every
+  entry's sources against a registered copy of the buses would take 144 (Management 56). The
+  early FMA wakeup is not compared at dispatch (the busy tables do not hear it): a micro-op
+  dispatched in its cycle waits for the FPU's normal wakeup. A source that names the ``pdst``
+  of an older slot of the same group is not ready and takes no wakeup of the dispatch cycle;
+  neither does a source without a register, integer register 0 or a tag outside the file (the
+  table's ``rd_match_o``). Integer physical register 0 is the constant zero: always ready,
+  reads zero, writes to it are dropped; rename maps x0 to it and never allocates it. FP
+  register 0 is an ordinary register.
+
+  Squash at dispatch: the allocation slots are chosen by prefix counts of the slot valid bits
+  and ``uop.iq`` alone; the branch update and ``flush_i`` then clear the allocation valid of a
+  killed slot, and the branch mask is updated after the routing. The killed slots of a group
+  are a suffix of it: the mispredicted branch has executed, so it is older than every slot of
+  the group, and rename gives each slot the mask of the slot before it plus that slot's branch
+  (``elm_rename_ckpt``), so every slot younger than a killed one carries the same branch. The
+  killed allocation slots of a queue are therefore its last ones, and clearing them packs as
+  routing by the surviving slots would (assertions: ``a_kill_suffix`` per pair of valid slots
+  and ``a_alloc_count``, as many allocation slots per queue as surviving slots, in
+  ``elm_issue_dispatch``; the queues' ``a_alloc_contig``). Same-group dependences compare with the
+  older slots' destinations without their kill, for the same reason.
+
+  Dispatch timing (DS, 2.5 ns; planning figures): busy-table read (dispatch register -> 128:1
+  multiplexer of the 5-bit state flops, 0.5 ns) and, in parallel, the same-group compare
+  (0.3 ns); routing to allocation slots (0.4 ns); the cancel AND of the kept part (0.1 ns) and
+  the entry write multiplexer (0.3 ns) into the source state flops: about 1.3 ns from the
+  dispatch register, and 0.4 ns from the load cancel. Taken part: the routed tags are ready at
+  about 1.0 ns; from the select-time wakeup (about 1.2 ns into IS, Select timing) the 8-bit
+  compare and the OR over the buses with the cancel of their dependence (0.45 ns) end in the
+  slot register. Allocation valid: the branch update's mask-bit select and AND after routing
+  (0.3 ns) into the entry valid, write enables and free count. In c + 1 the OR of the slot's
+  registered part (an AND-OR over the allocation slots from flops, 0.2 ns) comes before the
+  entry's ready bit: the select's source-ready term takes about 0.35 ns instead of 0.15 ns.
+  Out-of-context synthesis and timing of this structure: What is built.
 
 Speculative wakeup behind loads and cancel
 ------------------------------------------
@@ -403,11 +455,66 @@ Built, for both configurations: the queues with the ALU chosen at select
 write port with its wakeup two cycles ahead and the stall from the completion buffer, the two
 FP issue ports with the early FMA wakeup and the operand-bypass bits, the integer write ports
 without the FMA pipe's, the busy tables, the register files and the memory-queue interface.
-The registered at-head flags are built in the integer, memory and FP queues. Not built yet
-(``doc/known_issues.rst``): the registered wakeup buses for dispatch (dispatch still reads the
-busy tables' next state with the wakeups of the same cycle) and the write register of the
-register files (the array is still written from the write buses in their own cycle). The
-per-queue payloads are built; their remaining wide fields are listed in Per-queue payloads.
+The registered at-head flags are built in the integer, memory and FP queues. Dispatch reads
+the busy tables' registered state, with the dispatch cycle's wakeups compared per allocation
+slot and registered, and the branch kill after routing (Dispatch and the busy tables). Not
+built yet (``doc/known_issues.rst``): the write register of the register files (the array is
+still written from the write buses in their own cycle). The per-queue payloads are built;
+their remaining wide fields are listed in Per-queue payloads.
+
+Dispatch from the registered busy-table state: ``make lint`` and ``make elab`` pass; the issue
+unit bench (``run_tests.py --unit-only --filter iq_``, six tests, both configurations) passes;
+the top-level tests ``bench_sort_hash``, ``bench_daxpy``, ``bench_load_use``,
+``bench_fma_chain``, ``bench_alu_chain``, ``rand_alu_mem_a``, ``rand_alu_mem_b``,
+``rand_branchy``, ``rand_fp_a``, ``rand_traps``, ``rv64i_alu``, ``rv64m`` and ``rv64a``
+(``run_tests.py -j 2 --top-only`` with a list of these lines of ``dv/tests/top.list``) pass in
+both configurations, 24 of 24 (``bench_sort_hash`` and ``bench_daxpy`` are Application only),
+with the same cycle counts as the revision before: ``bench_sort_hash`` 1.989 IPC (131,367
+cycles), ``bench_daxpy`` 1.792 cycles per element (7,342 cycles), ``bench_load_use`` 2.995
+cycles per load (Management 2.999), ``bench_fma_chain`` 3.958 cycles (Management 4.087),
+``bench_alu_chain`` 1.036 cycles (Management 1.324). The rest of ``make test`` was not run.
+
+Out-of-context timing of ``elm_issue`` (the stock flow's synth step with ``syn/pnr.mk``, the
+command of ``doc/architecture.rst``, "Cell budgets"; OpenROAD at the slow corner, ideal clock,
+no wires, ``syn/elm_unit.sdc``: inputs arrive at half the period, reset excluded), before and
+after this change:
+
+================================  ======================  ======================
+Figure                            Management before       Management after
+================================  ======================  ======================
+cells / flops (``synth_stat``)    148,196 / 13,111        150,473 / 13,201
+worst register path, slack        -13.0 ps: branch        +158.9 ps: branch
+                                  update to the memory    update to the integer
+                                  queue's sources         queue's sources (the
+                                                          select loop)
+load cancel to a queue source     +404.8 ps               +660.3 ps
+to the busy tables' state         +243.4 ps               +182.4 ps
+dispatch input to a register      +322.3 ps: memory       +217.3 ps: integer
+                                  queue's free count      queue's free count
+worst output                      -218.9 ps:              -219.3 ps: the same
+                                  ``rf_inj_fire_o``
+================================  ======================  ======================
+
+Application: the same out-of-context synthesis of both revisions was started and had not
+finished when these figures were written; the Application issue unit is not timed here.
+
+The worst register path after the change is the select loop (branch update into the integer
+queue's requests, select, the select-time wakeup, the source compare and ``src_next``), which
+no dispatch path joins any more; the load cancel's path to a queue source is 0.25 ns shorter.
+The dispatch inputs' worst path is 105 ps longer: the kill now follows the routing, so the
+routed branch mask, the branch update's mask-bit select and the allocation valid lie in
+series before the free count (with the inputs at half the period out of context; in the core
+the mask comes from rename's dispatch register through rename's own update by the branch
+resolution, not timed here). The worst output, the register file's injection
+report ``rf_inj_fire_o``, misses its half-period budget before and after; this change does not
+touch it.
+The whole core has not been synthesized with this change: ``make sta SYN_CFG_ID=1`` of the
+revision before (whole-core Management netlist) misses in the issue unit by 28.2 ps, from the
+D-cache's DC2 register through the LSU's cancel (at the issue unit's port at 1.59 ns) and the
+busy table's next state, dispatch and the FP queue's entry write into its sources (0.93 ns in
+the issue unit); the cancel's path in the issue unit now ends in the entry write multiplexer,
+about 0.5 ns out of context, which would leave that path about +0.4 ns: an estimate, not a
+measurement.
 
 The registered at-head flags and the bench's drive of commit's next-cycle head (the head of a
 cycle is the one the bench announced as next in the cycle before) pass ``make lint``, ``make

@@ -3,8 +3,8 @@
 // Function: dispatch (elm_issue_dispatch: busy tables, routing) writes micro-ops into the
 //   integer (elm_iq_age, one port per ALU, the ALU chosen at select), memory (elm_iq_mem,
 //   oldest ready first, one port per address pipe) and FP (elm_iq_age, two ports) queues, each
-//   with a payload of its own (elm_issue_pkg);
-//   sources start from the busy tables' next state. Wakeups: integer single-cycle micro-ops at
+//   with a payload of its own (elm_issue_pkg); sources start from the busy tables' flops, and
+//   the queues add the dispatch cycle's cancels and wakeups. Wakeups: integer single-cycle at
 //   select, multiplier/divider (muldiv_wakeup_i), loads in AG (ld_wakeup_i, cancelled by
 //   ld_cancel_i in DC2), FPU (fpu_wakeup_i). The RF stage reads both register files with
 //   same-cycle bypass of every write port and registers issue_t with final operands. Both
