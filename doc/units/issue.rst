@@ -476,8 +476,11 @@ cycles per load (Management 2.999), ``bench_fma_chain`` 3.958 cycles (Management
 
 Out-of-context timing of ``elm_issue`` (the stock flow's synth step with ``syn/pnr.mk``, the
 command of ``doc/architecture.rst``, "Cell budgets"; OpenROAD at the slow corner, ideal clock,
-no wires, ``syn/elm_unit.sdc``: inputs arrive at half the period, reset excluded), before and
-after this change:
+no wires, ``syn/elm_unit.sdc``: inputs arrive at half the period, reset excluded; ``openroad
+-no_init -exit`` on a script that reads the slow-corner Liberty files as ``syn/sta.tcl`` does,
+``read_db`` of the flow's ``1_synth.odb``, ``read_sdc syn/elm_unit.sdc``, a false path from
+``rst_ni``, then ``report_checks`` and ``find_timing_paths`` to the register data pins and the
+outputs, per set of start and end points), before and after this change:
 
 ================================  ======================  ======================
 Figure                            Management before       Management after
@@ -495,19 +498,43 @@ worst output                      -218.9 ps:              -219.3 ps: the same
                                   ``rf_inj_fire_o``
 ================================  ======================  ======================
 
-Application: the same out-of-context synthesis of both revisions was started and had not
-finished when these figures were written; the Application issue unit is not timed here.
+================================  ======================  ======================
+Figure                            Application before      Application after
+================================  ======================  ======================
+cells / flops (``synth_stat``)    606,356 / 37,245        620,885 / 37,641
+worst register path, slack        -687.3 ps: branch       -604.7 ps: branch
+                                  update to the integer   update to the memory
+                                  queue's sources         queue's sources
+load cancel to a queue source     -45.6 ps                +430.1 ps
+to the busy tables' state         -201.9 ps               -574.2 ps
+branch update to the integer      -113.8 ps               -352.4 ps
+queue's issued bits (select)
+dispatch input to a register      -147.7 ps: memory       -271.6 ps: integer
+                                  queue's free count      queue's free count
+worst output                      -272.5 ps:              -287.9 ps: the same
+                                  ``rf_inj_fire_o``
+================================  ======================  ======================
 
-The worst register path after the change is the select loop (branch update into the integer
-queue's requests, select, the select-time wakeup, the source compare and ``src_next``), which
-no dispatch path joins any more; the load cancel's path to a queue source is 0.25 ns shorter.
-The dispatch inputs' worst path is 105 ps longer: the kill now follows the routing, so the
-routed branch mask, the branch update's mask-bit select and the allocation valid lie in
-series before the free count (with the inputs at half the period out of context; in the core
-the mask comes from rename's dispatch register through rename's own update by the branch
-resolution, not timed here). The worst output, the register file's injection
-report ``rf_inj_fire_o``, misses its half-period budget before and after; this change does not
-touch it.
+In the Application configuration the change does not close the issue unit: the load cancel's
+paths now meet the clock out of context (by 430 ps), but every failing path left starts at the
+branch update and runs through the integer queue's select into the busy tables' state, the
+queue sources and the allocation slots' registers (-565.8 ps). The select's own paths are
+slower in the netlist after the change than before (to the issued bits by 239 ps, to the busy
+tables' state by 372 ps, to the queue sources better by 83 ps); the cause was not traced (one
+synthesis run per revision, flattened cells without names). The whole Application core was
+not synthesized with the change.
+
+Management: the worst register path after the change is the select loop (branch update into
+the integer queue's requests, select, the select-time wakeup, the source compare and
+``src_next``), which no dispatch path joins any more; the load cancel's path to a queue source
+is 0.25 ns shorter. The dispatch inputs' worst path is 105 ps longer (124 ps in Application):
+the kill now follows the routing, so the routed branch mask, the branch update's mask-bit
+select and the allocation valid lie in series before the free count (with the inputs at half
+the period out of context; in the core the mask comes from rename's dispatch register through
+rename's own update by the branch resolution, not timed here). The worst output, the register
+file's injection report ``rf_inj_fire_o``, misses its half-period budget before and after;
+this change does not touch it.
+
 The whole core has not been synthesized with this change: ``make sta SYN_CFG_ID=1`` of the
 revision before (whole-core Management netlist) misses in the issue unit by 28.2 ps, from the
 D-cache's DC2 register through the LSU's cancel (at the issue unit's port at 1.59 ns) and the
@@ -533,8 +560,9 @@ names contain rv64, sort, bench or rand (31 lines, run by ``dv/scripts/run_tests
 Management 27 passed. The rest of ``make test`` was not run for this version. Top-level
 figures (``bench_alu_chain``, ``bench_fma_chain``): 1.044 cycles per dependent ADD (target at
 most 1.1) and 3.974 cycles per dependent FMADD.D (target at most 4.1) in Application; 1.310
-and 4.062 in Management (not checked there). The timing figures above are planning estimates; no synthesis of this
-version was run.
+and 4.062 in Management (not checked there). No synthesis of that version was run; the stage
+budgets of this document are planning estimates, the out-of-context figures above are
+measured.
 
 Assumptions on neighbouring units (checked by assertions where possible): ``ld_cancel`` comes
 exactly two cycles after ``ld_wakeup`` on the same pipe with the same ``pdst``; a load, FPU
