@@ -3,8 +3,8 @@
 // Function: dispatch (elm_issue_dispatch: busy tables, routing) writes micro-ops into the
 //   integer (elm_iq_age, one port per ALU, the ALU chosen at select), memory (elm_iq_mem,
 //   oldest ready first, one port per address pipe) and FP (elm_iq_age, two ports) queues, each
-//   with a payload of its own (elm_issue_pkg);
-//   sources start from the busy tables' next state. Wakeups: integer single-cycle micro-ops at
+//   with a payload of its own (elm_issue_pkg); sources start from the busy tables' flops, and
+//   the queues add the dispatch cycle's cancels and wakeups. Wakeups: integer single-cycle at
 //   select, multiplier/divider (muldiv_wakeup_i), loads in AG (ld_wakeup_i, cancelled by
 //   ld_cancel_i in DC2), FPU (fpu_wakeup_i). The RF stage reads both register files with
 //   same-cycle bypass of every write port and registers issue_t with final operands. Both
@@ -140,19 +140,19 @@ module elm_issue
   // ---------------------------------------------------------------------------------------
   logic       [DecodeWidth-1:0]      int_alloc_valid;
   uop_t       [DecodeWidth-1:0]      int_alloc_uop;
-  src_state_t [DecodeWidth-1:0][1:0] int_alloc_src;
+  alloc_src_t [DecodeWidth-1:0][1:0] int_alloc_src;
   logic       [DecodeWidth-1:0][1:0] int_alloc_fp;
   preg_t      [DecodeWidth-1:0][1:0] int_alloc_tag;
   logic       [DecodeWidth-1:0][1:0] int_alloc_cls;
   logic       [DecodeWidth-1:0]      int_alloc_wake;
   logic       [DecodeWidth-1:0]      mem_alloc_valid;
   uop_t       [DecodeWidth-1:0]      mem_alloc_uop;
-  src_state_t [DecodeWidth-1:0][1:0] mem_alloc_src;
+  alloc_src_t [DecodeWidth-1:0][1:0] mem_alloc_src;
   logic       [DecodeWidth-1:0][1:0] mem_alloc_fp;
   preg_t      [DecodeWidth-1:0][1:0] mem_alloc_tag;
   logic       [DecodeWidth-1:0]      fp_alloc_valid;
   uop_t       [DecodeWidth-1:0]      fp_alloc_uop;
-  src_state_t [DecodeWidth-1:0][2:0] fp_alloc_src;
+  alloc_src_t [DecodeWidth-1:0][2:0] fp_alloc_src;
   logic       [DecodeWidth-1:0][2:0] fp_alloc_fp;
   preg_t      [DecodeWidth-1:0][2:0] fp_alloc_tag;
   logic       [DecodeWidth-1:0][1:0] fp_alloc_cls;
