@@ -158,14 +158,26 @@ Fault containment
   (``doc/units/dcache.rst``, "Protection and containment", "Writes into a poisoned line"); the line
   is never written back. The lock-step co-simulation cannot model that interrupt (cause 16), and no
   refetch is tried for a store after a transient time-out.
-- The precise hardware-error exception (as opposed to its record and the uncorrected output,
-  which meet the 16 cycles on every path, ``doc/units/safety.rst``, "The 16-cycle bound per
-  path") is taken only when the ROB head may trap: with the bus timers off and a head access
-  whose response is lost it is never taken (the commit watchdog reports the hang as fatal);
-  with a timeout programmed it waits up to that timeout. No figure is measured:
-  ``safety_dc_bound`` takes such an exception behind a device load that waits at the ROB head
-  (``+axi_latency=200``), but the testbench measures the uncorrected output, not the delay to the
-  exception, and no test loses the head's response while an error waits.
+- The precise hardware-error exception of a register-file error read by a memory or FPU
+  micro-op behind a stalled ROB head misses the requirement's 16 cycles when the head is a device
+  load already sent (the record and the uncorrected output come 4 cycles after the detection in
+  every case; ``doc/units/safety.rst``, "The 16-cycle bound per path"). Measured
+  (``run_tests.py --top-only --filter safety_hwerr_head``, cycles from the detection to the
+  trap, Management / Application): a cacheable head load whose refill comes 600 cycles late, 3 /
+  3 (``safety_hwerr_head_miss_late``, within the bound); a device load answered 600 cycles late,
+  537 / 550 (``_dev_late``: the device load cannot be interrupted, the exception follows its
+  completion); a device read lost with ``msafebto`` = 256, 429 / 433 (``_dev_lost``); the same
+  with the timers off, not taken in the 968 / 969 cycles to the safe-state halt that the
+  commit watchdog's fatal fault requests (``_dev_wdt``). All six are known failures
+  (``dv/tests/known_fail.list``).
+- With a device read lost and the timers on, the head load's access-fault trap flushes the
+  reader and so ends its hardware-error request: the exception comes only if the handler returns
+  to the reader and it reads the register again (``_dev_lost``); a handler that does not return
+  there gets no hardware-error exception for that error, though the record and the output were
+  raised.
+- Not run for the stalled-head case: an integer register read by a memory micro-op, an FP
+  register read by an FPU operation, and a stalled head that is an AMO, LR, SC or a store that
+  had the head permission.
 - A double-bit word in a dirty D-cache line found only as the line is written back reaches the
   L2 corrupt in the write-back burst (AXI4 carries no poison, and the write-back buffer decodes
   each beat as it sends it). It is reported as an uncorrected error with the precise
@@ -245,10 +257,19 @@ MMU and front end
 
 Back end
 
-- Dispatch still reads the busy tables' next state with the wakeups of the same cycle: the
-  Management issue unit's worst path runs through it (``make sta SYN_CFG_ID=1``, revision
-  3e3f5e9, -20 ps; ``doc/architecture.rst``, "Measured timing"). (The queues' at-head check is a
-  registered per-entry flag, computed one cycle early from commit's next-cycle head.)
+- Dispatch reads the busy tables' registered state; the wakeups of the dispatch cycle are
+  compared per allocation slot and ORed into the entry in its first cycle
+  (``doc/units/issue.rst``, "Dispatch and the busy tables"). A micro-op dispatched in the cycle
+  of an early FMA wakeup does not take it and waits for the FPU's normal wakeup, as before the
+  change; the cycles this loses are not measured. The routing packs slots by their valid bits
+  and clears the killed ones after it, which relies on a mispredict killing a suffix of the
+  dispatch group (rename builds each slot's branch mask from the one before); only the
+  assertion ``a_kill_suffix`` checks that, nothing proves it. Out of context the change makes
+  the path from the dispatch inputs into the queues' free counts 105 ps longer (124 ps in
+  Application).
+- The issue unit's output ``rf_inj_fire_o`` misses its half-period output budget out of context
+  (-219 ps Management, -288 ps Application, before and after the dispatch change): ``make
+  pnr-elm_issue`` would fail setup on it (the unit is also past the size this machine lays out).
 - The LSU still compares the ROB head index in the cycle it uses it: the LQ's device-load check
   (the LQ head entry's ROB index against ``head_idx``), the head sequencer's store take and the
   AG stage's ``nonspec``. Their operand now comes from commit's flops; registered flags from
