@@ -177,7 +177,8 @@ def restore(tree, row):
 
 
 RAN = set()  # logs written by this process
-RESULT = re.compile(r"^(PASS|FAIL|KNOWN FAIL|UNEXPECTED PASS) (\S+) \(\d+ s\)(?:: (.*))?$")
+RESULT = re.compile(r"^(PASS|FAIL|KNOWN FAIL|UNEXPECTED PASS) (\S+) \(\d+ s(?:, [0-9.]+ s CPU)?\)"
+                    r"(?:: (.*))?$")
 NOT_A_KILL = re.compile(r"Verilator build of|compile failed|time-out after|runner error|"
                         r"tool not found|missing (file|source)|generator failed")
 

@@ -21,7 +21,7 @@ of its log: the first mismatch, assertion or watchdog) and the captured figure l
 [low, high]. A figure outside the band (better or worse), another reason or a pass (an
 unexpected pass) fails the test, and so does a malformed line.
 
-  run_tests.py [-j N] [--unit-only | --top-only] [--filter TEXT] [--cfg CFG] [--list L]
+  run_tests.py [-j N] [--unit-only | --top-only] [--filter TEXT ...] [--cfg CFG] [--list L]
   run_tests.py --sw-only                      build every test program (and its Spike trace)
   run_tests.py --run PROG.elf --cfg CFG [--isa ISA] [+plusarg ...]
                                               one program: cycles, instructions, IPC, Spike check
@@ -105,15 +105,32 @@ class Fail(Exception):
         self.reason = reason if reason is not None else msg
 
 
+RUN_CPU = threading.local()  # .secs: CPU seconds of this thread's last command (run)
+
+
 def run(cmd, log, timeout, cwd=ROOT):
-    """Run a command with its output in log; a missing tool, nonzero status or time-out fails."""
+    """Run a command with its output in log; a missing tool, nonzero status or time-out fails.
+    Returns the exit status; the command's CPU time (user and system, its waited-for children
+    included) goes to RUN_CPU.secs."""
+    RUN_CPU.secs = 0.0
     with open(log, "w") as f:
         try:
-            p = subprocess.run(cmd, cwd=cwd, stdout=f, stderr=subprocess.STDOUT, timeout=timeout)
+            p = subprocess.Popen(cmd, cwd=cwd, stdout=f, stderr=subprocess.STDOUT)
         except FileNotFoundError:
             raise Fail(f"tool not found: {cmd[0]}")
-        except subprocess.TimeoutExpired:
-            raise Fail(f"time-out after {timeout} s: {os.path.basename(cmd[0])} (log {log})")
+        deadline = time.time() + timeout
+        while True:
+            pid, status, usage = os.wait4(p.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() > deadline:
+                p.kill()
+                os.wait4(p.pid, 0)
+                p.returncode = -9
+                raise Fail(f"time-out after {timeout} s: {os.path.basename(cmd[0])} (log {log})")
+            time.sleep(0.05)
+    p.returncode = os.waitstatus_to_exitcode(status)
+    RUN_CPU.secs = usage.ru_utime + usage.ru_stime
     return p.returncode
 
 
@@ -442,9 +459,15 @@ def diagnostics(log, limit=6):
     return " | ".join(out)
 
 
+SIM_CPU = threading.local()  # .secs: CPU seconds of this thread's simulations of one test
+
+
 def simulate(binary, args, log, defaults=True, cwd=None):
-    rc = run([binary] + (SIM_ARGS if defaults else []) + args, log, SIM_TIMEOUT,
-             cwd=cwd or os.path.dirname(binary))
+    try:
+        rc = run([binary] + (SIM_ARGS if defaults else []) + args, log, SIM_TIMEOUT,
+                 cwd=cwd or os.path.dirname(binary))
+    finally:
+        SIM_CPU.secs = getattr(SIM_CPU, "secs", 0.0) + RUN_CPU.secs
     if rc != 0 or last_line(log) != "PASS":
         diag = diagnostics(log)
         msg = f"exit status {rc}, last line {last_line(log)!r}"
@@ -727,7 +750,8 @@ def main():
     ap.add_argument("-j", type=int, default=2, help="parallel tests")
     ap.add_argument("--unit-only", action="store_true")
     ap.add_argument("--top-only", action="store_true")
-    ap.add_argument("--filter", default="", help="run only tests whose name contains this")
+    ap.add_argument("--filter", action="append", default=[],
+                    help="run only tests whose name contains this (repeatable: any of them)")
     ap.add_argument("--cfg", default="", help="application or management (default both)")
     ap.add_argument("--list", action="append", default=[],
                     help="top-level list (repeatable; default dv/tests/top.list)")
@@ -764,8 +788,11 @@ def main():
     # the durations of the previous run ($BUILD_DIR/durations.json) or, for one not in it, by the
     # committed DURATION_HINTS of a run on a fresh clone; one in neither goes first. A test's
     # duration leaves out its wait for a simulator build.
-    units = [] if a.top_only else [t for t in unit_tests() if a.filter in t[0]]
-    tops = [] if a.unit_only else [t for t in top_tests(cfgs, lists) if a.filter in t[0]]
+    def selected(name):
+        return not a.filter or any(f in name for f in a.filter)
+
+    units = [] if a.top_only else [t for t in unit_tests() if selected(t[0])]
+    tops = [] if a.unit_only else [t for t in top_tests(cfgs, lists) if selected(t[0])]
     core = {t[0].rsplit(":", 1)[1] for t in tops if t[2] == "tb_elm_core"}
     builds = [(f"build:tb_elm_core:{c}", lambda c=c: tb_binary("tb_elm_core", c) and None)
               for c in cfgs if c in core]
@@ -788,10 +815,12 @@ def main():
         longest_first(tops)
     known = known_failures()
     results = {}
+    sim_cpu = {"unit": 0.0, "top": 0.0}  # CPU seconds of the simulations, per kind of test
 
     def one(t):
         start = time.time()
         BUILD_WAIT.secs = 0.0
+        SIM_CPU.secs = 0.0
 
         def secs():
             wait = 0.0 if t[0].startswith("build:") else BUILD_WAIT.secs
@@ -799,16 +828,16 @@ def main():
 
         try:
             info = t[1]()
-            return t[0], None, info, secs(), None
+            return t[0], None, info, secs(), None, SIM_CPU.secs
         except Fail as e:
-            return t[0], str(e), None, secs(), e.reason
+            return t[0], str(e), None, secs(), e.reason, SIM_CPU.secs
         except Exception as e:  # a crash of the runner is a failure of that test
-            return t[0], f"runner error: {e!r}", None, secs(), None
+            return t[0], f"runner error: {e!r}", None, secs(), None, SIM_CPU.secs
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, a.j)) as ex:
         futures = [ex.submit(one, t) for t in tests]
         for fut in concurrent.futures.as_completed(futures):
-            name, err, info, secs, first = fut.result()
+            name, err, info, secs, first, cpu = fut.result()
             if name.startswith("build:"):
                 # A build of 5 s or less was up to date: the last real build's duration stands.
                 if not err and (secs > 5 or name not in durations):
@@ -819,8 +848,10 @@ def main():
             state, counted, detail = verdict(name, err, known, first)
             results[name] = (state, counted)
             durations[name] = round(secs, 1)
+            sim_cpu["unit" if name.startswith("unit:") else "top"] += cpu
             detail = detail or (info or "")
-            print(f"{state} {name} ({secs:.0f} s){': ' + detail if detail else ''}", flush=True)
+            print(f"{state} {name} ({secs:.0f} s, {cpu:.1f} s CPU)"
+                  f"{': ' + detail if detail else ''}", flush=True)
     os.makedirs(BUILD, exist_ok=True)
     with open(dur_path, "w") as f:
         json.dump(durations, f, indent=0, sort_keys=True)
@@ -829,6 +860,8 @@ def main():
     failed = sum(1 for _, c in results.values() if c)
     for n in kfail:
         print(f"known failure: {n} ({known_entry(n, known)[2]})")
+    print(f"simulation CPU time: top-level tests {sim_cpu['top']:.0f} s, unit tests "
+          f"{sim_cpu['unit']:.0f} s")
     print(f"{passed} passed, {failed} failed" + (f", {len(kfail)} known failures" if kfail else ""))
     return 1 if failed else 0
 
