@@ -693,29 +693,21 @@ module tb_elm_core #(
     return u_axi.rd_q.size() != 0 && (u_axi.aw_q.size() + u_axi.b_q.size()) != 0;
   endfunction
 
-  initial begin : reset_under_traffic
-    @(posedge clk);
-    if (reset_armed) begin
-      wait (cycle >= reset_at);
-      while (!traffic_open() && cycle < reset_at + 20000) @(posedge clk);
-      if (!traffic_open()) begin
-        $display("tb: no cycle with an AXI read and write open in cycles %0d-%0d", reset_at, cycle);
-        fails++;
-        done = 1'b1;
-        finish_test();
-      end else begin
-        // Assert reset between clock edges (asynchronously), with the transactions open.
-        #(617);
-        $display("tb: reset under traffic at cycle %0d: %0d reads, %0d writes open (%0d %s)",
-                 cycle, u_axi.rd_q.size(), u_axi.aw_q.size() + u_axi.b_q.size(),
-                 commit_sb.compared, "instructions compared before it");
-        u_clk_rst.assert_reset();
-        restart_program();
-        resets++;
-        last_retire = cycle;
-      end
+  // From cycle reset_at on (reset_fire, set by the main block at each edge after its checks), the
+  // reset is asserted 617 ps after the first rising edge that leaves an AXI read and an AXI
+  // write open (reset_assert below); none within 20000 cycles fails the test.
+  bit reset_fire = 1'b0;  // the reset under traffic is due
+  bit restart_pending = 1'b0;  // a reset of the testbench is asserted, the restart is owed
+
+  function automatic void reset_decide();
+    if (!reset_armed || resets != 0 || restart_pending || cycle < reset_at) return;
+    reset_fire = 1'b1;
+    if (cycle >= reset_at + 20000) begin
+      $display("tb: no cycle with an AXI read and write open in cycles %0d-%0d", reset_at, cycle);
+      fails++;
+      done = 1'b1;
     end
-  end
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Repeated power-up (+powerup_runs=N)
@@ -745,27 +737,63 @@ module tb_elm_core #(
     end
   endfunction
 
-  initial begin : powerup_repeat
+  initial begin : powerup_setup
     automatic int unsigned seed = 1;
     void'($value$plusargs("powerup_runs=%d", powerup_runs));
     if (!$value$plusargs("powerup_seed=%d", seed)) void'($value$plusargs("axi_seed=%d", seed));
     powerup_rng = new(64'(seed));
-    forever begin
-      @(posedge clk);
-      if (powerup_req) begin
-        // Reset between clock edges; the payloads are written while it is asserted.
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Resets of +reset_at and +powerup_runs
+  // ---------------------------------------------------------------------------------------------
+  // The main block asks for a reset at a rising edge (reset_fire, powerup_req); this process
+  // asserts both resets 617 ps later, between clock edges (asynchronously), and elm_tb_clk_rst
+  // releases them after its reset cycles. The process writes no variable but the resets, and
+  // waits on no variable the main block writes: Verilator evaluates a variable that a suspended
+  // process writes or waits on, with all the logic that reads it, in its region for clock
+  // changes, which runs at every clock edge and delay; a write of the LSU's stage registers
+  // from here made it evaluate most of the core's combinational logic there as well. The
+  // payloads are written when the reset falls (reset_entry) and the program restarts when both
+  // resets have risen again (reset_exit), in blocks of their own.
+  initial begin : reset_assert
+    @(posedge clk);
+    if (reset_armed || powerup_runs != 0) begin
+      forever begin
+        @(posedge clk);
         #(617);
-        fork
+        if (powerup_req) begin
           u_clk_rst.assert_reset();
-        join_none
-        #(1);
-        powerup_deposit();
-        wait (u_clk_rst.rst_no && u_clk_rst.rst_ref_no);
-        restart_program();
+        end else if (reset_fire && resets == 0 && traffic_open()) begin
+          $display("tb: reset under traffic at cycle %0d: %0d reads, %0d writes open (%0d %s)",
+                   cycle, u_axi.rd_q.size(), u_axi.aw_q.size() + u_axi.b_q.size(),
+                   commit_sb.compared, "instructions compared before it");
+          u_clk_rst.assert_reset();
+        end
+      end
+    end
+  end
+
+  always @(negedge rst_n) begin : reset_entry
+    if (powerup_req) begin
+      powerup_deposit();
+      restart_pending = 1'b1;
+    end else if (reset_fire && resets == 0) begin
+      restart_pending = 1'b1;
+    end
+  end
+
+  always @(posedge rst_n or posedge rst_ref_n) begin : reset_exit
+    if (rst_n && rst_ref_n && restart_pending) begin
+      restart_pending = 1'b0;
+      restart_program();
+      last_retire = cycle;
+      if (powerup_req) begin
         u_htif.exited = 1'b0;
         powerups++;
-        last_retire = cycle;
         powerup_req = 1'b0;
+      end else begin
+        resets++;
       end
     end
   end
@@ -950,36 +978,74 @@ module tb_elm_core #(
   // dirty line back, and once no AXI transaction is open the AXI model's memory is compared with Spike's, doubleword by
   // doubleword over every page either of them holds (RAM only; the host words tohost and
   // fromhost excepted).
+  // The sequence takes one step per rising edge (clean_step, called by the main block after its
+  // exit handling) and forces the nets from there, not from a suspended process (see
+  // reset_assert).
   localparam int unsigned CleanLimit = 50000;  // cycles for the drain and the sweep
+  typedef enum int unsigned {
+    CleanIdle,   // before the exit
+    CleanDrain,  // core halted, committed stores draining
+    CleanHold,   // walker port held, the sweep requested at the next edge
+    CleanSweep,  // sweep requested, waiting for it and for the open transactions
+    CleanTail,   // released, two edges to wait
+    CleanLast,   // one edge to wait
+    CleanEnd     // clean_done set
+  } clean_state_e;
+  clean_state_e clean_state = CleanIdle;
   bit clean_start = 1'b0;
   bit clean_done = 1'b0;
   bit clean_ok = 1'b0;
   int unsigned clean_cycles = 0;
 
-  initial begin : final_clean
-    wait (clean_start);
-    force u_dut.core_halt = 1'b1;
-    while (!u_dut.u_lsu.u_sq.drained_o && clean_cycles < CleanLimit) begin
-      @(posedge clk);
-      clean_cycles++;
-    end
-    // As a FENCE.I at the head does, the walker port is held before the sweep is requested: a
-    // compare-and-set that holds the A/D lock outside the pipe drops it (the walk retries it
-    // after the hold), so snoops do not wait on the lock for the whole sweep.
+  // The drain's end (or its limit): as a FENCE.I at the head does, the walker port is held before
+  // the sweep is requested: a compare-and-set that holds the A/D lock outside the pipe drops it
+  // (the walk retries it after the hold), so snoops do not wait on the lock for the whole sweep.
+  function automatic void clean_drain();
+    if (!u_dut.u_lsu.u_sq.drained_o && clean_cycles < CleanLimit) return;
     force u_dut.u_dcache_ptw.hold_i = 1'b1;
-    @(posedge clk);
-    clean_cycles++;
-    force u_dut.dc_clean_req = 1'b1;
-    while (!(u_dut.dc_clean_done && axi_open == 0) && clean_cycles < CleanLimit) begin
-      @(posedge clk);
-      clean_cycles++;
-    end
+    clean_state = CleanHold;
+  endfunction
+
+  // The sweep's end with no AXI transaction open (or the limit).
+  function automatic void clean_sweep();
+    if (!(u_dut.dc_clean_done && axi_open == 0) && clean_cycles < CleanLimit) return;
     clean_ok = u_dut.dc_clean_done && axi_open == 0;
     release u_dut.dc_clean_req;
     release u_dut.u_dcache_ptw.hold_i;
-    repeat (2) @(posedge clk);
-    clean_done = 1'b1;
-  end
+    clean_state = CleanTail;
+  endfunction
+
+  function automatic void clean_step();
+    unique case (clean_state)
+      CleanIdle: begin
+        if (clean_start) begin
+          force u_dut.core_halt = 1'b1;
+          clean_state = CleanDrain;
+          clean_drain();
+        end
+      end
+      CleanDrain: begin
+        clean_cycles++;
+        clean_drain();
+      end
+      CleanHold: begin
+        clean_cycles++;
+        force u_dut.dc_clean_req = 1'b1;
+        clean_state = CleanSweep;
+        clean_sweep();
+      end
+      CleanSweep: begin
+        clean_cycles++;
+        clean_sweep();
+      end
+      CleanTail: clean_state = CleanLast;
+      CleanLast: begin
+        clean_done  = 1'b1;
+        clean_state = CleanEnd;
+      end
+      default:   clean_state = CleanEnd;
+    endcase
+  endfunction
 
   function automatic bit host_word(longint unsigned a);
     return a == (u_htif.tohost_addr & ~64'h7) ||
@@ -1205,6 +1271,7 @@ module tb_elm_core #(
         else done = 1'b1;
         last_retire = cycle;
       end
+      clean_step();
       if (fault_fatal && fatal_cycle == 0) fatal_cycle = cycle;
       if (safe_end && safe_state_grant) begin
         if (!safe_reached) begin
@@ -1231,6 +1298,7 @@ module tb_elm_core #(
         fails++;
         done = 1'b1;
       end
+      if (!done) reset_decide();
       if (done) finish_test();
     end
   end
