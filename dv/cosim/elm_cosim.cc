@@ -30,6 +30,7 @@
 #include <riscv/simif.h>
 #include <riscv/encoding.h>
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdarg>
 #include <cstdio>
@@ -76,6 +77,8 @@ constexpr uint64_t kLineMask = 0xaaa;  // the six interrupt lines in mip positio
 constexpr uint64_t kIrqDelayMin = 3;
 constexpr uint64_t kIrqDelayMax = 3;
 constexpr size_t kIrqHistory = 16;  // cycles of line history kept (power of two)
+constexpr int kCsrSpace = 4096;      // CSR addresses (12 bits)
+constexpr int kPrivCsr = 0xfff;      // elm_cosim_core_csr's address of the privilege level
 
 // RAM and device window as Spike's simif_t sees them. RAM is kept in 4 KiB pages allocated on
 // first use; the device window answers loads with zero (the core's value is forced afterwards)
@@ -154,7 +157,11 @@ struct cosim_t {
   std::ostringstream sout;
   std::string message;
   std::vector<uint64_t> host_words;  // tohost and fromhost: loads forced from the core
-  std::map<int, uint64_t> core_csr;  // CSR values of the core (elm_cosim_core_csr)
+  // CSR values of the core (elm_cosim_core_csr) by address, and the addresses given so far in
+  // ascending order (the order in which they are synchronized and compared).
+  std::vector<uint64_t> core_csr = std::vector<uint64_t>(kCsrSpace);
+  std::vector<bool> core_csr_given = std::vector<bool>(kCsrSpace);
+  std::vector<int> core_csr_addrs;
   bool failed = false;
   // Statistics and forced values.
   uint64_t steps = 0;
@@ -406,15 +413,18 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
   const uint64_t rd_wdata = rd_wdata_i;
   const uint64_t mem_addr = mem_addr_i;
   const uint64_t mem_wdata = mem_wdata_i;
-  const std::string core = slot_str(pc, insn, trap, intr, cause, tval, rd_valid, rd_fp, rd,
-                                    rd_wdata, mem_valid, mem_we, mem_addr, mem_wdata, mem_size);
+  // The slot as text, formatted only for a failure message (most slots need none).
+  const auto core = [&]() {
+    return slot_str(pc, insn, trap, intr, cause, tval, rd_valid, rd_fp, rd, rd_wdata, mem_valid,
+                    mem_we, mem_addr, mem_wdata, mem_size);
+  };
   g->steps++;
   if (st()->pc != pc) {
-    fail("PC: core %s; Spike is at pc %016" PRIx64, core.c_str(), st()->pc);
+    fail("PC: core %s; Spike is at pc %016" PRIx64, core().c_str(), st()->pc);
     return 1;
   }
   if (!trap && st()->prv != static_cast<reg_t>(priv)) {
-    fail("privilege: core %s in %s mode; Spike in %s mode", core.c_str(), priv_name(priv),
+    fail("privilege: core %s in %s mode; Spike in %s mode", core().c_str(), priv_name(priv),
          priv_name(st()->prv));
     return 1;
   }
@@ -433,7 +443,7 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
     if (intr) {
       if (cause >= 16) {
         fail("interrupt %d on the trace: Spike has no model of it; core %s", cause,
-             core.c_str());
+             core().c_str());
         return 1;
       }
       // The lines of the cycle the core decided in: the cycle of the window whose lines make
@@ -466,7 +476,7 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
     bool retired = spike_step();
     if (intr) st()->mip->backdoor_write_with_mask(kLineMask, mip_before);
     if (retired) {
-      fail("core took a trap, Spike retired the instruction: core %s; %s", core.c_str(),
+      fail("core took a trap, Spike retired the instruction: core %s; %s", core().c_str(),
            spike_str().c_str());
       return 1;
     }
@@ -487,11 +497,11 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
     }
     if (s_cause != c_cause || s_epc != pc) {
       fail("trap cause: core %s; Spike took cause %s%" PRIu64 " at epc %016" PRIx64,
-           core.c_str(), (s_cause >> 63) ? "interrupt " : "exception ", s_cause & 0xff, s_epc);
+           core().c_str(), (s_cause >> 63) ? "interrupt " : "exception ", s_cause & 0xff, s_epc);
       return 1;
     }
     if (s_tval != tval) {
-      fail("trap value: core %s; Spike tval %016" PRIx64, core.c_str(), s_tval);
+      fail("trap value: core %s; Spike tval %016" PRIx64, core().c_str(), s_tval);
       return 1;
     }
     g->traps++;
@@ -513,7 +523,7 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
   bool compressed = (insn & 3) != 3;
   if ((compressed ? (s_insn & 0xffff) : (s_insn & 0xffffffff)) !=
       (compressed ? (insn & 0xffff) : insn)) {
-    fail("instruction bits: core %s; Spike fetches %08" PRIx64, core.c_str(), s_insn);
+    fail("instruction bits: core %s; Spike fetches %08" PRIx64, core().c_str(), s_insn);
     return 1;
   }
   const bool csr_op = !compressed && is_csr_op(insn);
@@ -541,7 +551,7 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
     spike_trap(s_cause, s_tval, s_epc);
     fail("core retired the instruction, Spike trapped (cause %s%" PRIu64 ", tval %016" PRIx64
          "): core %s",
-         (s_cause >> 63) ? "interrupt " : "exception ", s_cause & 0xff, s_tval, core.c_str());
+         (s_cause >> 63) ? "interrupt " : "exception ", s_cause & 0xff, s_tval, core().c_str());
     return 1;
   }
 
@@ -566,7 +576,7 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
   if (core_sc_ok && s_rd_valid && s_val != 0) {
     uint64_t a = mem_addr;
     if (!(g->lr_valid && (g->lr_addr >> 6) == (a >> 6))) {
-      fail("SC: core succeeded without a reservation Spike knows: core %s; %s", core.c_str(),
+      fail("SC: core succeeded without a reservation Spike knows: core %s; %s", core().c_str(),
            spike_str().c_str());
       return 1;
     }
@@ -578,7 +588,7 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
         g->proc->get_mmu()->store<uint32_t>(a, static_cast<uint32_t>(mem_wdata));
       }
     } catch (...) {
-      fail("SC: Spike cannot perform the store the core made: core %s", core.c_str());
+      fail("SC: Spike cannot perform the store the core made: core %s", core().c_str());
       return 1;
     }
     st()->XPR.write(rd, 0);
@@ -594,7 +604,7 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
 
   if (s_rd_valid != c_rd_valid || (c_rd_valid && (s_rd_fp != (rd_fp != 0) ||
                                                   s_rd != static_cast<uint64_t>(rd)))) {
-    fail("destination register: core %s; %s", core.c_str(), spike_str().c_str());
+    fail("destination register: core %s; %s", core().c_str(), spike_str().c_str());
     return 1;
   }
   // Loads whose value Spike cannot know: device space, the host words, forced CSR reads.
@@ -621,7 +631,7 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
       g->forced_load++;
     }
   } else if (c_rd_valid && s_val != rd_wdata) {
-    fail("destination value: core %s; %s", core.c_str(), spike_str().c_str());
+    fail("destination value: core %s; %s", core().c_str(), spike_str().c_str());
     return 1;
   }
 
@@ -629,7 +639,7 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
   const auto& wr = st()->log_mem_write;
   bool c_store = mem_valid && mem_we;
   if (wr.size() > 1 || (wr.size() == 1) != c_store) {
-    fail("store made or not: core %s; %s", core.c_str(), spike_str().c_str());
+    fail("store made or not: core %s; %s", core().c_str(), spike_str().c_str());
     return 1;
   }
   if (c_store) {
@@ -637,18 +647,18 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
     uint64_t mask = bytes >= 8 ? ~0ull : ((1ull << (8 * bytes)) - 1);
     if (std::get<0>(wr[0]) != mem_addr || std::get<2>(wr[0]) != bytes ||
         (std::get<1>(wr[0]) & mask) != (mem_wdata & mask)) {
-      fail("store address, size or data: core %s; %s", core.c_str(), spike_str().c_str());
+      fail("store address, size or data: core %s; %s", core().c_str(), spike_str().c_str());
       return 1;
     }
   }
   // Load address.
   if (mem_valid && !mem_we && !st()->log_mem_read.empty() &&
       std::get<0>(st()->log_mem_read[0]) != mem_addr) {
-    fail("load address: core %s; %s", core.c_str(), spike_str().c_str());
+    fail("load address: core %s; %s", core().c_str(), spike_str().c_str());
     return 1;
   }
   if (mem_valid && !mem_we && st()->log_mem_read.empty() && !csr_op && !is_sc) {
-    fail("load made or not: core %s; %s", core.c_str(), spike_str().c_str());
+    fail("load made or not: core %s; %s", core().c_str(), spike_str().c_str());
     return 1;
   }
   // misa is implementation-defined: the core's is read-only (C always on, so mepc and sepc
@@ -670,7 +680,18 @@ int elm_cosim_step(long long pc_i, int insn_i, int priv, int trap, int intr, int
 }
 
 // The core's value of one CSR (called for every CSR of the list before elm_cosim_check_state).
-void elm_cosim_core_csr(int addr, long long value) { g->core_csr[addr] = value; }
+void elm_cosim_core_csr(int addr, long long value) {
+  if (addr < 0 || addr >= kCsrSpace) {
+    fail("CSR address %d given for the state comparison is not a CSR address", addr);
+    return;
+  }
+  if (!g->core_csr_given[addr]) {
+    g->core_csr_given[addr] = true;
+    auto& a = g->core_csr_addrs;
+    a.insert(std::upper_bound(a.begin(), a.end(), addr), addr);
+  }
+  g->core_csr[addr] = value;
+}
 
 // Reset state: the privileged specification fixes only the privilege, mstatus.MIE and MPRV,
 // misa and the PMP A and L fields at reset; every other CSR of the list starts with the core's
@@ -678,11 +699,11 @@ void elm_cosim_core_csr(int addr, long long value) { g->core_csr[addr] = value; 
 // write keeps only the bits the specification lets the register hold (mepc and sepc bit 0 is
 // zero with C), so a core value outside them fails the first elm_cosim_check_state.
 void elm_cosim_sync_core_csrs() {
-  for (auto& c : g->core_csr) {
+  for (int a : g->core_csr_addrs) {
     // fflags and frm are compared only: a write would make mstatus.FS Dirty.
-    if (c.first == CSR_MSTATUS || c.first == CSR_MIP || c.first == 0xfff) continue;
-    if (c.first == CSR_FFLAGS || c.first == CSR_FRM) continue;
-    g->proc->put_csr(c.first, c.second);
+    if (a == CSR_MSTATUS || a == CSR_MIP || a == kPrivCsr) continue;
+    if (a == CSR_FFLAGS || a == CSR_FRM) continue;
+    g->proc->put_csr(a, g->core_csr[a]);
   }
 }
 
@@ -691,22 +712,20 @@ void elm_cosim_sync_core_csrs() {
 int elm_cosim_check_state(long long cycle) {
   if (g == nullptr || g->proc == nullptr || g->failed) return 1;
   g->csr_checks++;
-  for (auto& c : g->core_csr) {
-    uint64_t s = spike_csr(c.first);
-    uint64_t v = c.second;
-    if (c.first == CSR_MIP) s &= kSwIpMask;
-    if (c.first == CSR_MIE) s &= 0xfff;  // standard interrupts only
-    if (c.first == 0xfff) {
-      s = st()->prv;  // privilege level, not a CSR
-    }
+  for (int a : g->core_csr_addrs) {
+    // The privilege level is not a CSR (Spike's CSR file would throw for it).
+    uint64_t s = a == kPrivCsr ? st()->prv : spike_csr(a);
+    uint64_t v = g->core_csr[a];
+    if (a == CSR_MIP) s &= kSwIpMask;
+    if (a == CSR_MIE) s &= 0xfff;  // standard interrupts only
     if (s != v) {
-      if (c.first == 0xfff) {
+      if (a == kPrivCsr) {
         fail("privilege after cycle %lld: core %s, Spike %s (Spike pc %016" PRIx64 ")", cycle,
              priv_name(v), priv_name(s), st()->pc);
       } else {
         fail("CSR %03x after cycle %lld: core %016" PRIx64 ", Spike %016" PRIx64
              " (Spike pc %016" PRIx64 ")",
-             c.first, cycle, v, s, st()->pc);
+             a, cycle, v, s, st()->pc);
       }
       return 1;
     }
