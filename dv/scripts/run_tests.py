@@ -1,17 +1,20 @@
 #!/usr/bin/env python3
 """Test runner of Elmwood-CPU (Python standard library only).
 
-Runs (a) the unit tests listed in dv/unit/*/tests.list (<name> <top> <filelist.f> [+args]),
-(b) the top-level tests of dv/tests/top.list on both configurations with randomized AXI timing,
+Runs (a) the unit tests listed in dv/unit/*/tests.list (<name> <top> <filelist.f> [+args]), (b)
+the top-level tests of dv/tests/top.list on both configurations with randomized AXI timing,
 each program first run on Spike, and prints one final line "N passed, N failed". A missing tool
 or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default build/dv), their
-C++ at -O1. The two core testbenches build first (Verilator -j $DV_CORE_BUILD_JOBS, default 8),
-then the unit benches (-j 2 each), each build a task of its own, in parallel; then the unit
-tests and the top-level tests run; builds and tests each longest first, by the durations of the
-previous run ($BUILD_DIR/durations.json), else by the committed dv/tests/durations.json. A
-test's duration leaves out its wait for a simulator build. The result line of a top-level test
-ends with the LSU's ordering violations of its run and their rate per thousand instructions
-(the testbench's "ordering violations:" line).
+C++ at -O1 (the Verilator runtime at -O2). The two core testbenches build first (Verilator -j
+$DV_CORE_BUILD_JOBS, default 8), then the unit benches (-j 2 each), each build a task of its
+own, in parallel; then the unit tests and the top-level tests run; builds and tests each
+longest first, by the durations of the previous run ($BUILD_DIR/durations.json), else by the
+committed dv/tests/durations.json. A test's duration leaves out its wait for a simulator build;
+its result line gives the duration and the CPU seconds of its simulation, and the last lines
+their sum over the top-level and the unit tests. ELM_MAX_CYCLES=N bounds every core test at N
+cycles (+max_cycles; make mutants uses it). The result line of a top-level test ends with the
+LSU's ordering violations of its run and their rate per thousand instructions (the testbench's
+"ordering violations:" line).
 
 Known failures: a line of dv/tests/known_fail.list is
 <test>[:<cfg>] /<regex>/ <low>..<high> <reason>; the regex has one group, which captures the
@@ -75,11 +78,20 @@ SPIKE_ARGS = ["--log-commits", "-l", "-m0x40000000:0x1000,0x80000000:0x80000000"
 # The core's ISA: RV64GC with the counters (Zicntr, Zihpm); Zicsr and Zifencei are in G.
 DEFAULT_ISA = "rv64gc_zicntr_zihpm_zifencei_zicsr"
 SPIKE_MAX_INSNS = int(os.environ.get("SPIKE_MAX_INSNS", "5000000"))
+# ELM_MAX_CYCLES=N: a lower cycle bound for every top-level test of tb_elm_core, passed as
+# +max_cycles (the lowest of N, the line's own +max_cycles and the testbench's default
+# TB_MAX_CYCLES stands); make mutants sets it per mutant, so that a fault that keeps the
+# program from ending stops at the testbench's cycle bound. Empty or 0: no bound of its own.
+TB_MAX_CYCLES = 5000000
+MAX_CYCLES = int(os.environ.get("ELM_MAX_CYCLES") or "0")
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal"]
 # The model's C++ compiles at -O1 (Verilator's default for it is -Os): measured on the Management
-# core testbench, -O1 compiled with a fifth less CPU time and its tests simulated faster
-# (doc/testplan.rst, "CI run time"). An OPT_FAST in the caller's MAKEFLAGS stands instead.
-OPT_FAST = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+# core testbench, -O1 compiled with a fifth less CPU time and its tests simulated faster. The
+# Verilator runtime (verilated.cpp and its companions, a few files) compiles at -O2: every
+# concurrent assertion asks it each cycle whether assertions are on, which at -Os took a tenth to
+# a fifth of a core test's CPU time (doc/testplan.rst, "CI run time"). An OPT_FAST in the
+# caller's MAKEFLAGS stands instead of both.
+OPT_FAST = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 # Verilator's -j N sets the verilation threads, the parallel C++ compile jobs and the number of
 # files the model's classes are concatenated into (--output-groups): a unit bench builds with 2,
 # each core testbench, on which every top-level test waits, with CORE_BUILD_JOBS.
@@ -656,6 +668,10 @@ def top_test(name, source, cfg, tb, kv, plus):
         args += offline_arg(kv, plus)
     if kv.get("compare") == "off":
         args.append("+compare=0")
+    if MAX_CYCLES and tb == "tb_elm_core":
+        own = [int(p.split("=", 1)[1]) for p in plus if re.fullmatch(r"\+max_cycles=\d+", p)]
+        args = [a for a in args if not a.startswith("+max_cycles=")]
+        args.append(f"+max_cycles={min([MAX_CYCLES, TB_MAX_CYCLES] + own)}")
     log = os.path.join(BUILD, "logs", f"{name}.{cfg}.log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
     simulate(binary, args, log)
