@@ -27,12 +27,17 @@ line must hold the old text once), and runs the test in the copy: a unit bench w
 dv/scripts/run_tests.py, a top-level test with dv/scripts/coverage.py on the core testbench
 build of make coverage ($BUILD_DIR/tb_<cfg>_cov, copied into the copy once, so that Verilator
 rebuilds only the files the fault changes and one core build serves both targets). Before the
-mutants, every named test runs once on an unchanged copy and must pass. A mutant is killed when
-its test fails; a build error, a runner error or a wall-clock time-out is not a kill (the
-testbenches' cycle watchdogs are). Core-testbench mutants run one at a time in one copy, next
-to one unit-bench mutant at a time in copies of their own. Results of earlier calls (other --id
-sets) are kept in $BUILD_DIR/mutants/results.tsv. Exit status 1 when a mutant expected to be
-killed survives or was not run, or when more than two are waived.
+mutants, every named test runs once on an unchanged copy and must pass; its cycle count there
+(the testbench's "cycles:" line, kept in $BUILD_DIR/mutants/cycles.tsv) bounds the top-level
+test under a mutant: +max_cycles of CYCLE_MARGIN times it plus CYCLE_SLACK (the runner's
+ELM_MAX_CYCLES), so that a fault that keeps the program from ending stops at the testbench's
+cycle bound. A mutant is killed when its test fails; a build error, a runner error or a
+wall-clock time-out is not a kill (the testbenches' cycle watchdogs and cycle bound are), and
+a top-level mutant without the cycle count of its unchanged run is not run. Core-testbench
+mutants run one at a time in one copy, next to one unit-bench mutant at a time in copies of
+their own. Results of earlier calls (other --id sets) are kept in
+$BUILD_DIR/mutants/results.tsv. Exit status 1 when a mutant expected to be killed survives or
+was not run, or when more than two are waived.
 """
 import argparse
 import concurrent.futures
@@ -53,6 +58,14 @@ COLUMNS = ["id", "unit", "class", "file", "line", "cfg", "test", "old", "new", "
 SHUF_SOURCE = "elmwood-mutants"
 PER_POOL = 15
 TEST_TIMEOUT = 2400  # wall-clock seconds per run of the runner (a build included)
+# Cycle bound of a top-level test under a mutant: CYCLE_MARGIN times the cycles of the test's
+# unchanged run (the baseline) plus CYCLE_SLACK, the testbench's retire watchdog. A fault that
+# keeps the program from ending while it still retires (a trap loop) then stops at the
+# testbench's cycle bound, which is a kill, long before the wall-clock limit; a fault that only
+# slows the program down by less than that runs to the program's end.
+CYCLE_MARGIN = 4
+CYCLE_SLACK = 20000
+CYCLES_LINE = re.compile(r"^cycles: (\d+)$")
 
 # ------------------------------------------------------------------------------------------------
 # Drawing the lines
@@ -176,6 +189,48 @@ def restore(tree, row):
     shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(tree, row["file"]))
 
 
+CYCLES_LOCK = threading.Lock()
+
+
+def log_cycles(path):
+    """The cycle count of a top-level test's log (the testbench's "cycles: N"), or None."""
+    try:
+        for line in open(path, errors="replace"):
+            m = CYCLES_LINE.match(line.strip())
+            if m:
+                return int(m[1])
+    except OSError:
+        pass
+    return None
+
+
+def read_cycles():
+    """{test:cfg: cycles of its unchanged run} of $BUILD_DIR/mutants/cycles.tsv."""
+    out = {}
+    try:
+        for line in open(os.path.join(MDIR, "cycles.tsv")):
+            f = line.split()
+            if len(f) == 2 and f[1].isdigit():
+                out[f[0]] = int(f[1])
+    except OSError:
+        pass
+    return out
+
+
+def note_cycles(name, log):
+    """Keep the cycle count of the unchanged run of name (test:cfg) from its log; returns it,
+    or None when the log has none."""
+    n = log_cycles(log)
+    if n is None:
+        return None
+    with CYCLES_LOCK:
+        c = read_cycles()
+        c[name] = n
+        with open(os.path.join(MDIR, "cycles.tsv"), "w") as f:
+            f.write("".join(f"{k}\t{v}\n" for k, v in sorted(c.items())))
+    return n
+
+
 RAN = set()  # logs written by this process
 RESULT = re.compile(r"^(PASS|FAIL|KNOWN FAIL|UNEXPECTED PASS) (\S+) \(\d+ s(?:, [0-9.]+ s CPU)?\)"
                     r"(?:: (.*))?$")
@@ -183,11 +238,12 @@ NOT_A_KILL = re.compile(r"Verilator build of|compile failed|time-out after|runne
                         r"tool not found|missing (file|source)|generator failed")
 
 
-def run_test(tree, row, log, core_tests=()):
+def run_test(tree, row, log, core_tests=(), max_cycles=0):
     """(state, detail) of the row's test in the copy: pass, fail (a kill), or error. Unit
     benches run with the test runner; top-level tests with dv/scripts/coverage.py, whose core
     testbench build (seeded from $BUILD_DIR/tb_<cfg>_cov of make coverage) the copy reuses.
-    core_tests: run these top-level tests in one call (the baseline) and read the row's."""
+    core_tests: run these top-level tests in one call (the baseline) and read the row's.
+    max_cycles: the cycle bound of a top-level test (the runner's ELM_MAX_CYCLES)."""
     test = row["test"]
     name = test if test.startswith("unit:") else f"{test}:{row['cfg']}"
     if test.startswith("unit:"):
@@ -211,7 +267,8 @@ def run_test(tree, row, log, core_tests=()):
     # C++ at -O0 (make's command-line variables through MAKEFLAGS): a unit bench compiles in
     # seconds, and a core rebuild after a fault recompiles only the files the fault changes.
     env = dict(os.environ, BUILD_DIR=os.path.join(tree, "build"),
-               MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+               MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+               ELM_MAX_CYCLES=str(max_cycles) if max_cycles else "")
     if not (core_tests and log in RAN):
         RAN.add(log)
         try:
@@ -252,6 +309,9 @@ def baseline(rows, log):
             for t in names:
                 state, detail = run_test(tree, {"test": t, "cfg": cfg}, log(f"base_core_{cfg}"),
                                          names)
+                if state == "pass" and note_cycles(f"{t}:{cfg}", os.path.join(
+                        tree, "build", "logs", f"{t}.{cfg}.log")) is None:
+                    state, detail = "error", "no cycle count in its log"
                 print(f"baseline {t}:{cfg}: {state}{': ' + detail[:300] if detail else ''}",
                       flush=True)
                 n += state != "pass"
@@ -280,14 +340,22 @@ def mutant(row, log):
     unit = row["test"].startswith("unit:")
     tree = os.path.join(MDIR, f"m{int(row['id']):02d}" if unit else "core")
     copy_tree(tree)
+    bound = 0
+    if not unit:
+        base = read_cycles().get(f"{row['test']}:{row['cfg']}")
+        if base is None:
+            return "not run", "no cycle count of the test's unchanged run", time.time() - start
+        bound = CYCLE_MARGIN * base + CYCLE_SLACK
     try:
         apply(tree, row)
     except RuntimeError as e:
         return "not run", str(e), time.time() - start
     try:
-        state, detail = run_test(tree, row, log(f"m{int(row['id']):02d}"))
+        state, detail = run_test(tree, row, log(f"m{int(row['id']):02d}"), max_cycles=bound)
     finally:
         restore(tree, row)
+    if bound:
+        detail = f"+max_cycles={bound}" + (f": {detail}" if detail else "")
     verdict = {"fail": "killed", "pass": "survived", "error": "not run"}[state]
     return verdict, detail, time.time() - start
 
@@ -333,6 +401,9 @@ def run(a):
                 while base_state(r) is None and time.time() < deadline:
                     time.sleep(30)
                 state = base_state(r)
+                if state == "PASS" and note_cycles(f"{r['test']}:{r['cfg']}", os.path.join(
+                        BUILD, "logs", f"{r['test']}.{r['cfg']}.log")) is None:
+                    state = "PASS without a cycle count in its log"
                 if state != "PASS":
                     with lock:
                         results[int(r["id"])] = (r, "not run", f"baseline {state}")
