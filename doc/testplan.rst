@@ -3231,7 +3231,12 @@ against its test: a unit bench through the runner, a top-level test through
 ``coverage.py`` on a copy of the coverage build, so that Verilator recompiles only what the
 fault changes. Every test first passes on the unchanged tree (the top-level ones in the
 ``make coverage`` run of the same build). A build error, a runner error or a wall-clock
-time-out is not a kill; a testbench's cycle watchdog is.
+time-out is not a kill; a testbench's cycle watchdog is. A top-level test under a mutant runs
+with ``+max_cycles`` of four times its cycle count in the unchanged run plus 20,000 (the retire
+watchdog's bound), which the unchanged run records in ``$BUILD_DIR/mutants/cycles.tsv``; a
+fault that keeps the program from ending while it still retires stops there, a kill, long
+before the wall-clock limit (40 minutes, still there for a model that hangs in a build or a
+simulation without cycles). A core mutant whose test has no such count is not run.
 
 The table's line numbers follow the drawn statements in the present RTL: a statement that moved
 with its text unchanged keeps its old and new text and its verdict and was not run again (each
@@ -3253,20 +3258,23 @@ check that failed was the integer queue's.
 Runs on 2026-12-19 and 2026-12-21 (``mutants.py run`` with ``--id``; Verilator 5.052; the unit
 benches and the Management core testbench of ``make coverage``, whose unchanged runs of the
 named top-level tests, one ``coverage.py --tests`` call on the same build, all passed): 28
-killed and 2 waived (at most two). 27 of the kills come from ``mutants.py run`` and its
-equivalent by hand for the extra tests of mutant 13 (the mutant applied to a copy of the tree,
-``coverage.py --tests`` on that copy's build); mutant 11's comes from a run with a cycle bound
-by hand, so ``make mutants`` itself still fails (below). Control lines (1-15): 15 killed.
+killed and 2 waived (at most two). The kills come from ``mutants.py run`` and its equivalent
+by hand for the extra tests of mutant 13 (the mutant applied to a copy of the tree,
+``coverage.py --tests`` on that copy's build); mutant 11's from ``mutants.py run --id 11`` with
+the cycle bound (below). Control lines (1-15): 15 killed.
 Datapath lines (16-30): 13 killed, 2 waived. Three runs need a note:
 
 - Mutant 11 (a misaligned part taken as split when its address is fine): ``misaligned_access``
-  fails at its first trap (each trap under ``+no_traps`` counts as a failure; the unchanged
-  program ends after 900 cycles without one), but the program then loops on the same trap, and
-  the testbench stops only at its 5,000,000-cycle bound, which the instrumented model reaches
-  after hours: ``make mutants`` stops it at its wall-clock limit (40 minutes), which is not a
-  kill. The mutant's model was run by hand with the test's arguments and ``+max_cycles=50000``
-  added: 927 traps at pc ``0x800001a8`` (cause 4), then "tb: 50000 cycles without the
-  program's exit", FAIL. ``make mutants`` still reports this mutant as not run.
+  fails at its first trap (each trap under ``+no_traps`` counts as a failure), but the program
+  then loops on the same trap, and without a bound of its own the testbench stopped only at its
+  default 5,000,000 cycles, which the instrumented model reaches after hours: ``make mutants``
+  stopped it at its wall-clock limit and reported it as not run. With the cycle bound,
+  ``BUILD_DIR=<folder of a make coverage build> mutants.py run --id 11`` (2026-12-21, the
+  Management coverage build of this revision, a copy of the tree): the unchanged run passed in
+  940 cycles, so the mutant ran with ``+max_cycles=23760``: 431 traps at pc ``0x800001a8``
+  (cause 4), then "tb: 23760 cycles without the program's exit", FAIL, verdict killed, 360 s
+  for the rebuild of the copy and the run (65 s). The other 29 mutants were not run again with
+  this change.
 - Mutant 13 (the DC1 stage's branch mask not updated by a resolving branch) survived
   ``rand_branchy``, ``rand_fence_a``, ``fence_sq_full`` and ``litmus_sb_fence``, and is killed
   by ``litmus_mp_fence`` ("tb: no instruction retired for 20000 cycles"), which the row now
