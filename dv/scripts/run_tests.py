@@ -5,7 +5,7 @@ Runs (a) the unit tests listed in dv/unit/*/tests.list (<name> <top> <filelist.f
 the top-level tests of dv/tests/top.list on both configurations with randomized AXI timing,
 each program first run on Spike, and prints one final line "N passed, N failed". A missing tool
 or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default build/dv), their
-C++ at -O1 (the Verilator runtime at -O2). The two core testbenches build first (Verilator -j
+C++ at -O1 (the Verilator runtime at -O3). The two core testbenches build first (Verilator -j
 $DV_CORE_BUILD_JOBS, default 8), then the unit benches (-j 2 each), each build a task of its
 own, in parallel; then the unit tests and the top-level tests run; builds and tests each
 longest first, by the durations of the previous run ($BUILD_DIR/durations.json), else by the
@@ -87,11 +87,11 @@ MAX_CYCLES = int(os.environ.get("ELM_MAX_CYCLES") or "0")
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal"]
 # The model's C++ compiles at -O1 (Verilator's default for it is -Os): measured on the Management
 # core testbench, -O1 compiled with a fifth less CPU time and its tests simulated faster. The
-# Verilator runtime (verilated.cpp and its companions, a few files) compiles at -O2: every
+# Verilator runtime (verilated.cpp and its companions, a few files) compiles at -O3: every
 # concurrent assertion asks it each cycle whether assertions are on, which at -Os took a tenth to
-# a fifth of a core test's CPU time (doc/testplan.rst, "CI run time"). An OPT_FAST in the
-# caller's MAKEFLAGS stands instead of both.
-OPT_FAST = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+# a fifth of a core test's CPU time, at -O2 still 15 %, at -O3 9 % (doc/testplan.rst, "CI run
+# time"). An OPT_FAST in the caller's MAKEFLAGS stands instead of both.
+OPT_FAST = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O3"]
 # Verilator's -j N sets the verilation threads, the parallel C++ compile jobs and the number of
 # files the model's classes are concatenated into (--output-groups): a unit bench builds with 2,
 # each core testbench, on which every top-level test waits, with CORE_BUILD_JOBS.
