@@ -3422,7 +3422,8 @@ benches and the other testbenches of ``tb=`` lines (``-j 2`` each), the unit tes
 top-level tests; within each group longest first, by ``$BUILD_DIR/durations.json`` of the
 previous run or, for a name not in it, by the committed ``dv/tests/durations.json`` (from the
 fresh-clone run below: each test's simulation time, each bench's compile time). The model's
-C++ compiles at ``-O1`` (Verilator's default is ``-Os``). A unit test waits for its bench only
+C++ compiles at ``-O1`` (Verilator's default is ``-Os``), the Verilator runtime at ``-O3`` (below,
+"Where a top-level test's CPU time goes"). A unit test waits for its bench only
 when that build is still running, and a top-level test for its core testbench; a test's
 recorded duration leaves the wait out. The checks and the test list are the same as before.
 
@@ -3508,6 +3509,150 @@ Without the idle waits and with the longest tests first, the run is bounded by t
 simulations: 7,370 CPU seconds at ``-Os`` are 15 minutes of eight cores even if every build
 took no time, so ten minutes is out of reach on this machine with this list
 (``doc/known_issues.rst``).
+
+Where a top-level test's CPU time goes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Profiled with ``perf record -F 250`` (the software clock event: this machine's virtual CPUs
+have no hardware counters) on the runner's builds and command lines, whole runs, shares of the
+samples by function. Revision fea3651 (before the changes below) and after them with the
+Verilator runtime at ``-O2`` (its ``-O3`` figures follow the next table). The two columns of a
+test ran at different times (load average near 30 for fea3651, near 15 after), so their CPU
+seconds do not compare; the side-by-side figures are in the next table.
+
+==========================================  ===========  ===========  ===========  ===========
+Part of the samples                         ``smode_demand``,         ``smode_kernel``,
+                                            Management                Application
+------------------------------------------  ------------------------  ------------------------
+\                                           fea3651      after        fea3651      after
+==========================================  ===========  ===========  ===========  ===========
+CPU seconds of the run (user)               82.2         77.0         175.6        81.2
+Logic in Verilator's "act" region           34.3 %       20.9 %       45.4 %       18.6 %
+of which combinational                      20.6 %       1.6 %        37.9 %       3.6 %
+Logic in the "nba" region                   34.7 %       42.8 %       39.6 %       55.7 %
+Runtime: assertion-control queries          10.1 %       15.7 %       5.2 %        12.0 %
+Runtime: scheduler, other; TB classes       10.2 %       11.6 %       5.8 %        7.5 %
+libc, libstdc++, kernel                     6.2 %        5.2 %        2.4 %        3.3 %
+Spike (``libriscv.so``)                     2.6 %        3.9 %        0.8 %        1.8 %
+Co-simulation glue (``dv/cosim``)           0.7 %        0.4 %        0.2 %        0.2 %
+==========================================  ===========  ===========  ===========  ===========
+
+The testbench's classes (scoreboards, the AXI and snoop models' queues, the covergroups) are
+under 1 % each; the testbench's per-cycle module code is compiled into the same region
+functions as the core's, and this profile does not separate the two (a ``--prof-cfuncs`` build,
+which would, was not made: it waited 40 minutes for a machine slot and was given up). Process
+start and the Spike reference run are outside these figures (the runner's few seconds per test).
+
+The "act" share was the waste. Verilator evaluates in its "act" region all logic that may change
+a clock or an awaited event, and copies into it every piece of combinational logic that reads a
+variable written there; the copies run at every event of the variables' writers, here both
+clock edges, the reference clock's edges and every delay, besides the "nba" evaluation after the
+rising edge. The testbench's suspended processes wrote
+core state and the main block's variables: the power-up process the LSU's stage registers, the
+final clean sequence the halt, hold and clean-request nets (``force``), the reset-under-traffic
+process waited on the main block's cycle count. In the generated Application model 108,000
+lines of combinational "act" code (the issue queues, dispatch, the ROB, the LSU and the D-cache
+pipes) were evaluated at every event; after the change 20,000 lines, at the rising edge only
+(counted in the generated C++). The rest of the time is the core's own evaluation ("nba", and
+the flops Verilator now evaluates in "act", once per edge) and Verilator's runtime.
+
+Changes, none of which changes a check (``dv/tb/tb_elm_core.sv``, ``dv/cosim/elm_cosim.cc``,
+``dv/scripts/run_tests.py``):
+
+- The resets of ``+reset_at`` and ``+powerup_runs`` are asserted by a process that writes nothing
+  but the resets and waits on no variable of the main block; the payloads are written in a block
+  on the reset's fall, the program restarts in a block on the release of both resets, and the
+  final clean sequence is a state machine the main block steps at each rising edge, forcing the
+  nets from there. Order in time: a power-up request is taken 617 ps after the edge at which the
+  main block makes it (before, at that edge or the next); the reset under traffic waits for an
+  edge that leaves a read and a write open as seen 617 ps after it, when the AXI model has taken
+  that edge (before, as seen at the edge: ``reset_traffic`` Management was reset at cycle 5,942
+  with one read and one write open before, at 5,941 with one and one now).
+- The Verilator runtime (``verilated.cpp`` and its companions) compiles at ``-O3`` instead of
+  ``-Os`` (``-O2`` in the measurements below, ``-O3`` after them): each concurrent assertion of
+  the core asks it every cycle whether assertions are on.
+- The co-simulation formats a slot's text only for a failure message, keeps the core's CSR
+  state in an array by address (still compared in ascending address order), and no longer looks
+  the privilege level up in Spike's CSR file, which threw an exception (caught) at every state
+  check.
+
+Checks shown to fire after the changes, each a planted bug in a copy of the tree (a plusarg in
+the copy turns it on; Application testbench; ``run_tests.py --top-only --cfg application
+--filter _plant`` on the copy, "0 passed, 5 failed"):
+
+- the D-cache's clean sweep writes back the dirty lines of way 0 only
+  (``rtl/dcache/elm_dcache_clean.sv``, ``dirty_vec``): ``c_sort`` fails with "MEMORY SCOREBOARD:
+  final image differs at 0000000080011700: AXI memory 0000000000000000, Spike
+  0000000000000063" (the final image after the clean sequence);
+- no restart of the program after the reset under traffic: ``reset_traffic`` fails with "COSIM
+  MISMATCH at cycle 22304 ... PC: core pc 0000000080000000 ...; Spike is at pc
+  00000000800000a8" (the reset's restart path);
+- no payload deposit at the power-up reset: ``first_lr`` (``+powerup_runs=99``) fails with "lsu
+  case stale_amo never occurred (counter 0)";
+- the core's mscratch given to the co-simulation with bit 0 flipped from cycle 2000: ``c_sort``
+  fails with "CSR 340 after cycle 2003: core 32be2b7089643b8a, Spike 32be2b7089643b8b";
+- a trace slot's destination value with bit 4 flipped from cycle 3000: ``c_sort`` fails with
+  "destination value: core pc 00000000800000b0 insn 000002a1 x5=0000000080001668; Spike: pc
+  00000000800000b2 priv M x5=0000000080001678" (the slot's text, now formatted only on a
+  failure).
+
+CPU seconds of the simulations of the twenty longest top-level tests (by the committed
+durations), before (fea3651) and after the changes (runtime at ``-O2``), measured side by side:
+``run_tests.py -j 1 --top-only --filter NAME ...`` with the twenty names, one runner per tree (the
+before list split over two runners of ``-j 1`` so that it finished in the hour), 2026-12-21
+15:05 to 16:30 UTC on the shared machine (load average 10 to 20 from other tasks' synthesis,
+layout and test runs beside it; the CPU time of a simulation grows with the load, so the
+figures hold for that load only). All twenty passed in both, with the same figures where the
+runner prints them (``bench_sort_hash`` 1.989 IPC, 261,349 instructions in 131,367 cycles; the
+ordering-violation counts equal test for test).
+
+======================================  ==========  ==========  ======
+Test (CPU seconds)                      fea3651     after       ratio
+======================================  ==========  ==========  ======
+``irq_random_fast`` (Application)            877.5       371.4    2.36
+``bench_sort_hash`` (Application)            209.9       126.9    1.65
+``irq_random_fast`` (Management)             274.4       255.1    1.08
+``sv39_misaligned`` (Management)             192.1       174.5    1.10
+``smode_kernel`` (Application)               147.3        84.7    1.74
+``smode_demand`` (Application)               208.8        91.9    2.27
+``irq_dev_load`` (Application)               216.9        87.1    2.49
+``irq_load_miss`` (Application)               99.0        37.8    2.62
+``reset_traffic`` (Application)              160.6        57.0    2.82
+``race_flush_ecc`` (Application)             181.8        74.0    2.46
+``c_crc_hash`` (Application)                 107.2        35.9    2.99
+``race_irq_device`` (Application)            142.7        53.1    2.69
+``race_sfence_ad`` (Application)             127.1        55.5    2.29
+``sv39_sfence_asid`` (Application)           109.2        41.3    2.64
+``safety_mmu_inject`` (Application)           72.3        30.9    2.34
+``smode_demand`` (Management)                 71.6        48.8    1.47
+``c_sort`` (Application)                      71.3        31.8    2.24
+``sv39_svadu`` (Application)                  80.0        34.4    2.33
+``race_walk_squash`` (Application)           104.7        47.5    2.20
+``race_irq_device_mei`` (Application)         99.1        43.0    2.30
+Sum                                         3553.5      1782.6    1.99
+======================================  ==========  ==========  ======
+
+The twenty together took half the CPU time; the Application tests 1.65 to 3.0 times less, the
+Management ones 1.1 to 1.5 times less: their "act" logic was a smaller part, and the
+assertion-control queries a larger one. The
+runtime at ``-O3`` (compiled in a copy of each build, run side by side with the ``-O2`` one,
+same command lines): ``smode_demand`` (Management) 45.3 against 49.2 CPU seconds, the queries'
+share 8.8 % against 15.0 %; ``smode_kernel`` (Application) 59.0 against 67.7 seconds, 5.5 %
+against 11.5 %, the same cycle counts; the runner now builds with it.
+
+Regression on the changed testbench: the twenty tests above; every Management test of
+``dv/tests/top.list`` (the runner's ``--top-only --cfg management -j 2`` on the build of the
+changed testbench with the runtime at ``-O2``, its build step skipped: "137 passed, 0
+failed"); ``reset_traffic``, ``first_lr``, ``first_amoor`` and ``bench_load_use``
+(Application), passed, ``bench_load_use`` with the same figure (2.995 cycles per load, loads
+retired in cycles 914-3978). The other Application tests were not run on it.
+
+Not measured: the whole ``make test`` and ``.ci/run`` (the machine was shared with seven other
+tasks throughout, so a run of ``-j 8`` would have measured them too), hence no new committed
+``dv/tests/durations.json``; the build times (the builds waited for and ran in machine slots
+under changing load: Management 162 s before, 223 s and 353 s after, Application 388 s before
+and 400 s after, the runner's build lines, not comparable); the runtime's ``-O3`` compile time
+on its own.
 
 Sign-off runs
 -------------
