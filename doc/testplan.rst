@@ -3422,8 +3422,8 @@ benches and the other testbenches of ``tb=`` lines (``-j 2`` each), the unit tes
 top-level tests; within each group longest first, by ``$BUILD_DIR/durations.json`` of the
 previous run or, for a name not in it, by the committed ``dv/tests/durations.json`` (from the
 fresh-clone run below: each test's simulation time, each bench's compile time). The model's
-C++ compiles at ``-O1`` (Verilator's default is ``-Os``), the Verilator runtime at ``-O3`` (below,
-"Where a top-level test's CPU time goes"). A unit test waits for its bench only
+C++ compiles at ``-O1`` (Verilator's default is ``-Os``), the core testbenches' Verilator runtime at
+``-O3`` (below, "Where a top-level test's CPU time goes"). A unit test waits for its bench only
 when that build is still running, and a top-level test for its core testbench; a test's
 recorded duration leaves the wait out. The checks and the test list are the same as before.
 
@@ -3568,9 +3568,11 @@ Changes, none of which changes a check (``dv/tb/tb_elm_core.sv``, ``dv/cosim/elm
   edge that leaves a read and a write open as seen 617 ps after it, when the AXI model has taken
   that edge (before, as seen at the edge: ``reset_traffic`` Management was reset at cycle 5,942
   with one read and one write open before, at 5,941 with one and one now).
-- The Verilator runtime (``verilated.cpp`` and its companions) compiles at ``-O3`` instead of
-  ``-Os`` (``-O2`` in the measurements below, ``-O3`` after them): each concurrent assertion of
-  the core asks it every cycle whether assertions are on.
+- The Verilator runtime (``verilated.cpp`` and its companions) of the two core testbenches
+  compiles at ``-O3`` instead of ``-Os`` (``-O2`` in the measurements below, ``-O3`` after
+  them): each concurrent assertion of the core asks it every cycle whether assertions are on.
+  The unit benches keep ``-Os`` (their tests simulate for seconds; the compile of the runtime
+  at ``-O3`` was not timed).
 - The co-simulation formats a slot's text only for a failure message, keeps the core's CSR
   state in an array by address (still compared in ascending address order), and no longer looks
   the privilege level up in Spike's CSR file, which threw an exception (caught) at every state

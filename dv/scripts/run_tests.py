@@ -5,16 +5,16 @@ Runs (a) the unit tests listed in dv/unit/*/tests.list (<name> <top> <filelist.f
 the top-level tests of dv/tests/top.list on both configurations with randomized AXI timing,
 each program first run on Spike, and prints one final line "N passed, N failed". A missing tool
 or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default build/dv), their
-C++ at -O1 (the Verilator runtime at -O3). The two core testbenches build first (Verilator -j
-$DV_CORE_BUILD_JOBS, default 8), then the unit benches (-j 2 each), each build a task of its
-own, in parallel; then the unit tests and the top-level tests run; builds and tests each
-longest first, by the durations of the previous run ($BUILD_DIR/durations.json), else by the
-committed dv/tests/durations.json. A test's duration leaves out its wait for a simulator build;
-its result line gives the duration and the CPU seconds of its simulation, and the last lines
-their sum over the top-level and the unit tests. ELM_MAX_CYCLES=N bounds every core test at N
-cycles (+max_cycles; make mutants uses it). The result line of a top-level test ends with the
-LSU's ordering violations of its run and their rate per thousand instructions (the testbench's
-"ordering violations:" line).
+C++ at -O1 (the core testbenches' Verilator runtime at -O3). The two core testbenches build
+first (Verilator -j $DV_CORE_BUILD_JOBS, default 8), then the unit benches (-j 2 each), each
+build a task of its own, in parallel; then the unit tests and the top-level tests run; builds
+and tests each longest first, by the durations of the previous run ($BUILD_DIR/durations.json),
+else by the committed dv/tests/durations.json. A test's duration leaves out its wait for a
+simulator build; its result line gives the duration and the CPU seconds of its simulation, and
+the last lines their sum over the top-level and the unit tests. ELM_MAX_CYCLES=N bounds every
+core test at N cycles (+max_cycles; make mutants uses it). The result line of a top-level test
+ends with the LSU's ordering violations of its run and their rate per thousand instructions
+(the testbench's "ordering violations:" line).
 
 Known failures: a line of dv/tests/known_fail.list is
 <test>[:<cfg>] /<regex>/ <low>..<high> <reason>; the regex has one group, which captures the
@@ -86,12 +86,16 @@ TB_MAX_CYCLES = 5000000
 MAX_CYCLES = int(os.environ.get("ELM_MAX_CYCLES") or "0")
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal"]
 # The model's C++ compiles at -O1 (Verilator's default for it is -Os): measured on the Management
-# core testbench, -O1 compiled with a fifth less CPU time and its tests simulated faster. The
-# Verilator runtime (verilated.cpp and its companions, a few files) compiles at -O3: every
-# concurrent assertion asks it each cycle whether assertions are on, which at -Os took a tenth to
-# a fifth of a core test's CPU time, at -O2 still 15 %, at -O3 9 % (doc/testplan.rst, "CI run
-# time"). An OPT_FAST in the caller's MAKEFLAGS stands instead of both.
-OPT_FAST = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O3"]
+# core testbench, -O1 compiled with a fifth less CPU time and its tests simulated faster
+# (doc/testplan.rst, "CI run time"). An OPT_FAST in the caller's MAKEFLAGS stands instead.
+OPT_FAST = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+# The two core testbenches compile the Verilator runtime (verilated.cpp and its companions, a few
+# files) at -O3: every concurrent assertion of the core asks it each cycle whether assertions are
+# on, which at -Os took a tenth to a fifth of a core test's CPU time, at -O2 still 15 %, at -O3
+# 9 % (Management smode_demand; doc/testplan.rst, "CI run time"). The unit benches, whose tests
+# simulate for seconds, keep the default and its shorter compile. An OPT_FAST in the caller's
+# MAKEFLAGS stands instead.
+CORE_OPT_GLOBAL = ["-MAKEFLAGS", "OPT_GLOBAL=-O3"]
 # Verilator's -j N sets the verilation threads, the parallel C++ compile jobs and the number of
 # files the model's classes are concatenated into (--output-groups): a unit bench builds with 2,
 # each core testbench, on which every top-level test waits, with CORE_BUILD_JOBS.
@@ -358,9 +362,10 @@ def spike_reference(elf, base, isa=DEFAULT_ISA, max_insns=None):
 # ------------------------------------------------------------------------------------------------
 # Simulators
 # ------------------------------------------------------------------------------------------------
-def build_verilator(top, flists, mdir, extra=(), jobs=UNIT_BUILD_JOBS):
+def build_verilator(top, flists, mdir, extra=(), jobs=UNIT_BUILD_JOBS, core=False):
     os.makedirs(mdir, exist_ok=True)
-    opt = [] if "OPT_FAST=" in os.environ.get("MAKEFLAGS", "") else OPT_FAST
+    opt = [] if "OPT_FAST=" in os.environ.get("MAKEFLAGS", "") else \
+        OPT_FAST + (CORE_OPT_GLOBAL if core else [])
     cmd = VERILATOR + opt + ["-j", str(jobs), "--top-module", top, "-Irtl/common", "-Mdir",
                              mdir] + list(extra)
     for f in flists:
@@ -431,7 +436,7 @@ def tb_binary(top, cfg):
             top, ["rtl/common/tech/generic/tech.f", "rtl/elm_core.f", "dv/tb/tb.f"],
             os.path.join(BUILD, "tb_" + cfg + ("_cov" if cov else "")),
             ["--x-assign", "unique", "--x-initial", "unique", f"-GCfgName=\"{cfg}\""]
-            + (["--coverage-user"] if cov else []) + cosim_flags(), CORE_BUILD_JOBS))
+            + (["--coverage-user"] if cov else []) + cosim_flags(), CORE_BUILD_JOBS, core=True))
     # Another testbench (tb= of a top.list line) has no configuration: one build for both.
     return cached_build(("top", top), lambda: build_verilator(
         top, [f"dv/unit/dv_agents/{top_flist(top)}"], os.path.join(BUILD, "unit", top)))
