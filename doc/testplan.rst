@@ -3647,7 +3647,12 @@ Regression on the changed testbench: the twenty tests above; every Management te
 changed testbench with the runtime at ``-O2``, its build step skipped: "137 passed, 0
 failed"); ``reset_traffic``, ``first_lr``, ``first_amoor`` and ``bench_load_use``
 (Application), passed, ``bench_load_use`` with the same figure (2.995 cycles per load, loads
-retired in cycles 914-3978). The other Application tests were not run on it.
+retired in cycles 914-3978). The other Application tests were not run on it. The present
+runner (runtime ``-O3``) built the Management testbench from scratch in a machine slot (802 s
+at a load average near 37) and ``run_tests.py --top-only --cfg management --filter
+bench_load_use --filter reset_traffic --filter misaligned_access`` passed, "3 passed, 0 failed"
+(load-to-use 2.999 cycles per load, loads retired in cycles 1337-4405, as at fea3651); its
+Application testbench was not built from scratch.
 
 Not measured: the whole ``make test`` and ``.ci/run`` (the machine was shared with seven other
 tasks throughout, so a run of ``-j 8`` would have measured them too), hence no new committed
