@@ -1,15 +1,18 @@
 #!/usr/bin/env python3
 """Test runner of Elmwood-CPU (Python standard library only).
 
-Runs (a) the unit tests listed in dv/unit/*/tests.list (<name> <top> <filelist.f> [+args]),
-(b) the top-level tests of dv/tests/top.list on both configurations with randomized AXI timing,
+Runs (a) the unit tests listed in dv/unit/*/tests.list (<name> <top> <filelist.f> [+args]), (b)
+the top-level tests of dv/tests/top.list on both configurations with randomized AXI timing,
 each program first run on Spike, and prints one final line "N passed, N failed". A missing tool
 or file, a crash or a time-out is a failure. Builds go to $BUILD_DIR (default build/dv), their
-C++ at -O1. The two core testbenches build first (Verilator -j $DV_CORE_BUILD_JOBS, default 8),
-then the unit benches (-j 2 each), each build a task of its own, in parallel; then the unit
-tests and the top-level tests run; builds and tests each longest first, by the durations of the
-previous run ($BUILD_DIR/durations.json), else by the committed dv/tests/durations.json. A
-test's duration leaves out its wait for a simulator build. The result line of a top-level test
+C++ at -O1 (the core testbenches' Verilator runtime at -O3). The two core testbenches build
+first (Verilator -j $DV_CORE_BUILD_JOBS, default 8), then the unit benches (-j 2 each), each
+build a task of its own, in parallel; then the unit tests and the top-level tests run; builds
+and tests each longest first, by the durations of the previous run ($BUILD_DIR/durations.json),
+else by the committed dv/tests/durations.json. A test's duration leaves out its wait for a
+simulator build; its result line gives the duration and the CPU seconds of its simulation, and
+the last lines their sum over the top-level and the unit tests. ELM_MAX_CYCLES=N bounds every
+core test at N cycles (+max_cycles; make mutants uses it). The result line of a top-level test
 ends with the LSU's ordering violations of its run and their rate per thousand instructions
 (the testbench's "ordering violations:" line).
 
@@ -21,7 +24,7 @@ of its log: the first mismatch, assertion or watchdog) and the captured figure l
 [low, high]. A figure outside the band (better or worse), another reason or a pass (an
 unexpected pass) fails the test, and so does a malformed line.
 
-  run_tests.py [-j N] [--unit-only | --top-only] [--filter TEXT] [--cfg CFG] [--list L]
+  run_tests.py [-j N] [--unit-only | --top-only] [--filter TEXT ...] [--cfg CFG] [--list L]
   run_tests.py --sw-only                      build every test program (and its Spike trace)
   run_tests.py --run PROG.elf --cfg CFG [--isa ISA] [+plusarg ...]
                                               one program: cycles, instructions, IPC, Spike check
@@ -75,11 +78,24 @@ SPIKE_ARGS = ["--log-commits", "-l", "-m0x40000000:0x1000,0x80000000:0x80000000"
 # The core's ISA: RV64GC with the counters (Zicntr, Zihpm); Zicsr and Zifencei are in G.
 DEFAULT_ISA = "rv64gc_zicntr_zihpm_zifencei_zicsr"
 SPIKE_MAX_INSNS = int(os.environ.get("SPIKE_MAX_INSNS", "5000000"))
+# ELM_MAX_CYCLES=N: a lower cycle bound for every top-level test of tb_elm_core, passed as
+# +max_cycles (the lowest of N, the line's own +max_cycles and the testbench's default
+# TB_MAX_CYCLES stands); make mutants sets it per mutant, so that a fault that keeps the
+# program from ending stops at the testbench's cycle bound. Empty or 0: no bound of its own.
+TB_MAX_CYCLES = 5000000
+MAX_CYCLES = int(os.environ.get("ELM_MAX_CYCLES") or "0")
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal"]
 # The model's C++ compiles at -O1 (Verilator's default for it is -Os): measured on the Management
 # core testbench, -O1 compiled with a fifth less CPU time and its tests simulated faster
 # (doc/testplan.rst, "CI run time"). An OPT_FAST in the caller's MAKEFLAGS stands instead.
 OPT_FAST = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+# The two core testbenches compile the Verilator runtime (verilated.cpp and its companions, a few
+# files) at -O3: every concurrent assertion of the core asks it each cycle whether assertions are
+# on, which at -Os took a tenth to a fifth of a core test's CPU time, at -O2 still 15 %, at -O3
+# 9 % (Management smode_demand; doc/testplan.rst, "CI run time"). The unit benches, whose tests
+# simulate for seconds, keep the default and its shorter compile. An OPT_FAST in the caller's
+# MAKEFLAGS stands instead.
+CORE_OPT_GLOBAL = ["-MAKEFLAGS", "OPT_GLOBAL=-O3"]
 # Verilator's -j N sets the verilation threads, the parallel C++ compile jobs and the number of
 # files the model's classes are concatenated into (--output-groups): a unit bench builds with 2,
 # each core testbench, on which every top-level test waits, with CORE_BUILD_JOBS.
@@ -105,15 +121,32 @@ class Fail(Exception):
         self.reason = reason if reason is not None else msg
 
 
+RUN_CPU = threading.local()  # .secs: CPU seconds of this thread's last command (run)
+
+
 def run(cmd, log, timeout, cwd=ROOT):
-    """Run a command with its output in log; a missing tool, nonzero status or time-out fails."""
+    """Run a command with its output in log; a missing tool, nonzero status or time-out fails.
+    Returns the exit status; the command's CPU time (user and system, its waited-for children
+    included) goes to RUN_CPU.secs."""
+    RUN_CPU.secs = 0.0
     with open(log, "w") as f:
         try:
-            p = subprocess.run(cmd, cwd=cwd, stdout=f, stderr=subprocess.STDOUT, timeout=timeout)
+            p = subprocess.Popen(cmd, cwd=cwd, stdout=f, stderr=subprocess.STDOUT)
         except FileNotFoundError:
             raise Fail(f"tool not found: {cmd[0]}")
-        except subprocess.TimeoutExpired:
-            raise Fail(f"time-out after {timeout} s: {os.path.basename(cmd[0])} (log {log})")
+        deadline = time.time() + timeout
+        while True:
+            pid, status, usage = os.wait4(p.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() > deadline:
+                p.kill()
+                os.wait4(p.pid, 0)
+                p.returncode = -9
+                raise Fail(f"time-out after {timeout} s: {os.path.basename(cmd[0])} (log {log})")
+            time.sleep(0.05)
+    p.returncode = os.waitstatus_to_exitcode(status)
+    RUN_CPU.secs = usage.ru_utime + usage.ru_stime
     return p.returncode
 
 
@@ -329,9 +362,10 @@ def spike_reference(elf, base, isa=DEFAULT_ISA, max_insns=None):
 # ------------------------------------------------------------------------------------------------
 # Simulators
 # ------------------------------------------------------------------------------------------------
-def build_verilator(top, flists, mdir, extra=(), jobs=UNIT_BUILD_JOBS):
+def build_verilator(top, flists, mdir, extra=(), jobs=UNIT_BUILD_JOBS, core=False):
     os.makedirs(mdir, exist_ok=True)
-    opt = [] if "OPT_FAST=" in os.environ.get("MAKEFLAGS", "") else OPT_FAST
+    opt = [] if "OPT_FAST=" in os.environ.get("MAKEFLAGS", "") else \
+        OPT_FAST + (CORE_OPT_GLOBAL if core else [])
     cmd = VERILATOR + opt + ["-j", str(jobs), "--top-module", top, "-Irtl/common", "-Mdir",
                              mdir] + list(extra)
     for f in flists:
@@ -402,7 +436,7 @@ def tb_binary(top, cfg):
             top, ["rtl/common/tech/generic/tech.f", "rtl/elm_core.f", "dv/tb/tb.f"],
             os.path.join(BUILD, "tb_" + cfg + ("_cov" if cov else "")),
             ["--x-assign", "unique", "--x-initial", "unique", f"-GCfgName=\"{cfg}\""]
-            + (["--coverage-user"] if cov else []) + cosim_flags(), CORE_BUILD_JOBS))
+            + (["--coverage-user"] if cov else []) + cosim_flags(), CORE_BUILD_JOBS, core=True))
     # Another testbench (tb= of a top.list line) has no configuration: one build for both.
     return cached_build(("top", top), lambda: build_verilator(
         top, [f"dv/unit/dv_agents/{top_flist(top)}"], os.path.join(BUILD, "unit", top)))
@@ -442,9 +476,15 @@ def diagnostics(log, limit=6):
     return " | ".join(out)
 
 
+SIM_CPU = threading.local()  # .secs: CPU seconds of this thread's simulations of one test
+
+
 def simulate(binary, args, log, defaults=True, cwd=None):
-    rc = run([binary] + (SIM_ARGS if defaults else []) + args, log, SIM_TIMEOUT,
-             cwd=cwd or os.path.dirname(binary))
+    try:
+        rc = run([binary] + (SIM_ARGS if defaults else []) + args, log, SIM_TIMEOUT,
+                 cwd=cwd or os.path.dirname(binary))
+    finally:
+        SIM_CPU.secs = getattr(SIM_CPU, "secs", 0.0) + RUN_CPU.secs
     if rc != 0 or last_line(log) != "PASS":
         diag = diagnostics(log)
         msg = f"exit status {rc}, last line {last_line(log)!r}"
@@ -633,6 +673,10 @@ def top_test(name, source, cfg, tb, kv, plus):
         args += offline_arg(kv, plus)
     if kv.get("compare") == "off":
         args.append("+compare=0")
+    if MAX_CYCLES and tb == "tb_elm_core":
+        own = [int(p.split("=", 1)[1]) for p in plus if re.fullmatch(r"\+max_cycles=\d+", p)]
+        args = [a for a in args if not a.startswith("+max_cycles=")]
+        args.append(f"+max_cycles={min([MAX_CYCLES, TB_MAX_CYCLES] + own)}")
     log = os.path.join(BUILD, "logs", f"{name}.{cfg}.log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
     simulate(binary, args, log)
@@ -727,7 +771,8 @@ def main():
     ap.add_argument("-j", type=int, default=2, help="parallel tests")
     ap.add_argument("--unit-only", action="store_true")
     ap.add_argument("--top-only", action="store_true")
-    ap.add_argument("--filter", default="", help="run only tests whose name contains this")
+    ap.add_argument("--filter", action="append", default=[],
+                    help="run only tests whose name contains this (repeatable: any of them)")
     ap.add_argument("--cfg", default="", help="application or management (default both)")
     ap.add_argument("--list", action="append", default=[],
                     help="top-level list (repeatable; default dv/tests/top.list)")
@@ -764,8 +809,11 @@ def main():
     # the durations of the previous run ($BUILD_DIR/durations.json) or, for one not in it, by the
     # committed DURATION_HINTS of a run on a fresh clone; one in neither goes first. A test's
     # duration leaves out its wait for a simulator build.
-    units = [] if a.top_only else [t for t in unit_tests() if a.filter in t[0]]
-    tops = [] if a.unit_only else [t for t in top_tests(cfgs, lists) if a.filter in t[0]]
+    def selected(name):
+        return not a.filter or any(f in name for f in a.filter)
+
+    units = [] if a.top_only else [t for t in unit_tests() if selected(t[0])]
+    tops = [] if a.unit_only else [t for t in top_tests(cfgs, lists) if selected(t[0])]
     core = {t[0].rsplit(":", 1)[1] for t in tops if t[2] == "tb_elm_core"}
     builds = [(f"build:tb_elm_core:{c}", lambda c=c: tb_binary("tb_elm_core", c) and None)
               for c in cfgs if c in core]
@@ -788,10 +836,12 @@ def main():
         longest_first(tops)
     known = known_failures()
     results = {}
+    sim_cpu = {"unit": 0.0, "top": 0.0}  # CPU seconds of the simulations, per kind of test
 
     def one(t):
         start = time.time()
         BUILD_WAIT.secs = 0.0
+        SIM_CPU.secs = 0.0
 
         def secs():
             wait = 0.0 if t[0].startswith("build:") else BUILD_WAIT.secs
@@ -799,16 +849,16 @@ def main():
 
         try:
             info = t[1]()
-            return t[0], None, info, secs(), None
+            return t[0], None, info, secs(), None, SIM_CPU.secs
         except Fail as e:
-            return t[0], str(e), None, secs(), e.reason
+            return t[0], str(e), None, secs(), e.reason, SIM_CPU.secs
         except Exception as e:  # a crash of the runner is a failure of that test
-            return t[0], f"runner error: {e!r}", None, secs(), None
+            return t[0], f"runner error: {e!r}", None, secs(), None, SIM_CPU.secs
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, a.j)) as ex:
         futures = [ex.submit(one, t) for t in tests]
         for fut in concurrent.futures.as_completed(futures):
-            name, err, info, secs, first = fut.result()
+            name, err, info, secs, first, cpu = fut.result()
             if name.startswith("build:"):
                 # A build of 5 s or less was up to date: the last real build's duration stands.
                 if not err and (secs > 5 or name not in durations):
@@ -819,8 +869,10 @@ def main():
             state, counted, detail = verdict(name, err, known, first)
             results[name] = (state, counted)
             durations[name] = round(secs, 1)
+            sim_cpu["unit" if name.startswith("unit:") else "top"] += cpu
             detail = detail or (info or "")
-            print(f"{state} {name} ({secs:.0f} s){': ' + detail if detail else ''}", flush=True)
+            print(f"{state} {name} ({secs:.0f} s, {cpu:.1f} s CPU)"
+                  f"{': ' + detail if detail else ''}", flush=True)
     os.makedirs(BUILD, exist_ok=True)
     with open(dur_path, "w") as f:
         json.dump(durations, f, indent=0, sort_keys=True)
@@ -829,6 +881,8 @@ def main():
     failed = sum(1 for _, c in results.values() if c)
     for n in kfail:
         print(f"known failure: {n} ({known_entry(n, known)[2]})")
+    print(f"simulation CPU time: top-level tests {sim_cpu['top']:.0f} s, unit tests "
+          f"{sim_cpu['unit']:.0f} s")
     print(f"{passed} passed, {failed} failed" + (f", {len(kfail)} known failures" if kfail else ""))
     return 1 if failed else 0
 
