@@ -331,20 +331,16 @@ Verification
   instrumented model at ``-O0`` on the loaded machine long tests took 5 to 30 minutes each.
 - The D-cache drops its clean poisoned lines when commit takes an exception, which it learns
   from the retire trace port (``trace_o``) in ``elm_core``, not from a signal of its own.
-- Mutants (``make mutants``, ``doc/testplan.rst``): 28 of 30 killed, 2 waived (mutants 22 and
-  29, front-end predictions that no test bounds), but ``make mutants`` itself still fails:
-  mutant 11's test fails at its first trap and then loops until the testbench's 5,000,000-cycle
-  bound, which the instrumented model reaches only after hours, so the script stops it at its
-  wall-clock limit and reports it as not run; its kill comes from a run of the mutant's model
-  by hand with ``+max_cycles=50000`` added. ``fence_branch_reuse``, written for mutant 13,
-  kills it only with some timings (a variant with 1024 rounds let it survive); the row names
-  ``litmus_mp_fence``, which kills it too.
-- ``dv/mutants/mutants.tsv`` gives mutants 1, 24 and 25 at lines 689, 680 and 537 of
-  ``rtl/commit/elm_csr.sv``, whose old text now stands six lines lower (695, 686 and 543): the
-  table's lines were checked on a revision without the safety unit's registered CSR view, which
-  added six lines above them. ``make mutants`` reports a row whose line does not hold its old
-  text as not run, so those three are not run, and the target fails, until the table follows
-  the file; their recorded kills were made on the lines as they were.
+- Mutants (``make mutants``, ``doc/testplan.rst``, "Mutants"): 28 of 30 killed, 2 waived
+  (mutants 22 and 29, front-end predictions that no test bounds). A top-level mutant's test now
+  runs with a cycle bound of four times its unchanged run's cycles plus 20,000, so a mutant that
+  hangs is stopped by the testbench's cycle watchdog; mutant 11 (which loops after its first
+  trap) was killed that way by ``mutants.py run --id 11``. The other 29 have not been run again
+  with the bound, and no whole ``make mutants`` has run since. ``fence_branch_reuse``, written
+  for mutant 13, kills it only with some timings (a variant with 1024 rounds let it survive);
+  the row names ``litmus_mp_fence``, which kills it too. The table names each mutant's line by
+  number: an RTL change above a mutant's line makes the script report it as not run until the
+  table follows.
 - ``make pnr`` lays out the Management configuration unit by unit with ``syn/elm_unit.sdc`` (each
   side of an inter-unit path half the period, pass-through paths 250 ps, minimum port delays, clock
   uncertainty, driving cell and load) and the bus interface with the port masks ``elm_core`` sets.

@@ -154,9 +154,9 @@ counter and age matrix and shows that each of its planted bugs fails its proof.
 Coverage (`make coverage COV_CFG=management` on 2026-12-19, 44 of the 74 Management top-level
 tests of that day; not measured since): 92.2 % of RTL lines and 89.2 % of branches (target 90 %
 each); ten cover points have missed bins (`doc/known_issues.rst`). Mutants (`make mutants`): 28
-of the 30 one-line RTL faults killed and 2 waived; mutant 11's kill comes from a run by hand with
-a cycle bound, and the table's lines for mutants 1, 24 and 25 no longer hold their old text, so
-`make mutants` itself fails (`doc/known_issues.rst`). Neither target is part of CI.
+of the 30 one-line RTL faults killed and 2 waived; a top-level mutant's test runs under a cycle
+bound from its unchanged run, which killed mutant 11 in the script's own run; the other 29 were
+not run again with the bound (`doc/known_issues.rst`). Neither target is part of CI.
 
 Timing (`doc/architecture.rst`, "Measured timing"; slow corner, ideal clocks, no wires; per unit the
 worst path over every path group, and the outputs): `make sta SYN_CFG_ID=1` on the Management
