@@ -60,6 +60,11 @@ class lsu_tb_core;
   int exp_lq_free, exp_sq_free, exp_lq_tail, exp_sq_tail;
   int cst_at_start;  // committed stores not written, at the start of the cycle
   bit trace;
+  // Values of the snoop line's doublewords in the order another agent wrote them (the first
+  // is the value before the first write), and the newest one a retired load returned.
+  u64 ext_hist[int][$];
+  int ext_last[int];
+  int n_snp_checked;
   // Device access in flight
   lsu_tb_rec dev_rec;
   // Counters
@@ -319,6 +324,31 @@ class lsu_tb_core;
       end
       exp = extend(r.dev_rdata >> (8 * o.va[2:0]), o.size, o.sgn, o.fp);
       n_dev_ld++;
+    end else if ((lsu_tb_tlb::pa_of(
+            o.va
+        ) & ~u64'(63)) == SnpLine && ext_hist.exists(
+            int'(o.va[5:3])
+        )) begin
+      // Written by another agent: any value it wrote, and never one older than the value an
+      // older load of the doubleword returned (load-load order of one location).
+      int d, idx;
+      d   = int'(o.va[5:3]);
+      idx = -1;
+      foreach (ext_hist[d][i]) if (ext_hist[d][i] == r.value) idx = i;
+      if (!r.got_value) fail($sformatf("load retires without a result: %s", r.describe()));
+      else if (idx < 0)
+        fail($sformatf("load value %h was never in the doubleword: %s", r.value, r.describe()));
+      else if (ext_last.exists(d) && idx < ext_last[d])
+        fail($sformatf(
+             "load value %h (write %0d) is older than write %0d an older load returned: %s",
+             r.value,
+             idx,
+             ext_last[d],
+             r.describe()
+             ));
+      else ext_last[d] = idx;
+      n_snp_checked++;
+      return;
     end else begin
       exp = extend(ref_raw(o), o.size, o.sgn, o.fp);
       if (crosses(o)) n_cross++;
@@ -723,6 +753,15 @@ class lsu_tb_core;
 
   function void completion(complete_t cp, int pipe);
     lsu_tb_rec r;
+    if (trace)
+      $display(
+          "%0d: completion pipe %0d rob %0d refetch %0d exc %0d",
+          cycle,
+          pipe,
+          cp.rob_idx,
+          cp.refetch,
+          cp.exc_valid
+      );
     r = live(int'(cp.rob_idx), $sformatf("completion on pipe %0d", pipe));
     if (r == null) return;
     if (!r.is_mem() && !r.at_head()) begin
@@ -778,8 +817,17 @@ class lsu_tb_core;
       if (rob[i].seq >= r.seq) break;
       if (rob[i].kind_is(KFence) && !rob[i].done)
         fail($sformatf("load returns data before the older FENCE completed: %s", r.describe()));
+      // Acquire: nothing younger is performed before an LR, SC or AMO (doc/units/lsu.rst,
+      // "Acquire and release").
+      if (rob[i].at_head() && !rob[i].done)
+        fail($sformatf(
+             "load returns data before the older %s completed: %s",
+             rob[i].op.describe(),
+             r.describe()
+             ));
     end
     if (r.kind_is(KLoad) && !lsu_tb_tlb::is_dev(r.op.va) && older_store_pending(r)) n_fwd++;
+    if (trace) $display("%0d: result pipe %0d %h %s", cycle, pipe, lr.data, r.describe());
     r.got_value = 1;
     r.value = lr.data;
     r.value_cycle = cycle;
@@ -800,6 +848,15 @@ class lsu_tb_core;
       end
     end
     return 0;
+  endfunction
+
+  // A write of another agent to doubleword d of the snoop line: old is its value before.
+  function void ext_record(int d, u64 old, u64 v);
+    u64 q[$];
+    if (ext_hist.exists(d)) q = ext_hist[d];
+    else q.push_back(old);
+    q.push_back(v);
+    ext_hist[d] = q;
   endfunction
 
   // A D-cache write performed (DcHit, not killed): the oldest committed store not yet written,

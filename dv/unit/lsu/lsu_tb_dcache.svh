@@ -24,12 +24,18 @@ class lsu_tb_dcache;
   int cap;  // lines held before an eviction
   int noavail_pm;  // cycles per thousand that start a period without a free MSHR
   int snoop_pm;  // snoop invalidations per thousand cycles
+  int ext_pm;  // writes of another agent to the snoop line per thousand cycles
+  bit ext_pend;  // a write of this cycle (applied at its end)
+  int ext_d;
+  u64 ext_v;
+  int n_ext;
   // Pipe stages: AG request sampled last cycle, DC1 with page and data (answered in DC2)
   dc_req_t ag_q[MaxPipes];
   dc_req_t s1_q[MaxPipes];
   u64 s1_pa[MaxPipes];
   u64 s1_data[MaxPipes];
   bit s1_conf[MaxPipes];
+  bit s1_pres[MaxPipes];  // the line was valid in the DC1 tag compare
   // Answers of this cycle and their effects (performed unless killed)
   dc_rsp_t rsp[MaxPipes];
   int eff[MaxPipes];  // 0 none, 1 allocate MSHR, 2 write, 3 reserve, 4 SC answer
@@ -74,6 +80,7 @@ class lsu_tb_dcache;
     cap = 8;
     noavail_pm = 5;
     snoop_pm = 0;
+    ext_pm = 0;
     clear();
   endfunction
 
@@ -96,6 +103,8 @@ class lsu_tb_dcache;
     noavail_end = 0;
     snoop_busy_end = 0;
     win_open = 0;
+    ext_pend = 0;
+    for (int p = 0; p < MaxPipes; p++) s1_pres[p] = 0;
   endfunction
 
   function u64 line_of(u64 pa);
@@ -156,7 +165,7 @@ class lsu_tb_dcache;
           eff_sc[p] = present.exists(line_of(pa)) && res_valid && res_pa == pa;
           r.sc_fail = !eff_sc[p];
         end else if (q.op == DcOpLoad || q.op == DcOpLr) begin
-          if (present.exists(line_of(pa)) || (m >= 0 && m_done[m][pa[5:4]])) begin
+          if (s1_pres[p] || present.exists(line_of(pa)) || (m >= 0 && m_done[m][pa[5:4]])) begin
             r.status = DcHit;
             r.data   = s1_data[p];
             if (q.op == DcOpLr) eff[p] = 3;
@@ -276,6 +285,7 @@ class lsu_tb_dcache;
       s1_pa[p] = (u64'(ppn[p]) << 12) | u64'(ag_q[p].pa[11:0]);
       s1_conf[p] = 0;
       s1_data[p] = img.rd_dword(s1_pa[p]);
+      s1_pres[p] = ag_q[p].valid && present.exists(line_of(s1_pa[p]));
       // A DC3 write in the AG cycle took the data port.
       foreach (pend[i])
       if (pend[i].dc3 == cycle - 1 && (pend[i].pa >> 3) == (s1_pa[p] >> 3)) s1_conf[p] = 1;
@@ -301,6 +311,18 @@ class lsu_tb_dcache;
   function dc_snoop_inv_t snoop(bit win_req);
     dc_snoop_inv_t s;
     s = '0;
+    if (!win_req && ext_pm != 0 && mshr_of(SnpLine) < 0 && rng.range(0, 999) < ext_pm) begin
+      ext_pend = 1;
+      ext_d = int'(rng.range(0, 3));
+      ext_v = {32'h5eed_0000 | 32'(ext_d), 32'(n_ext)};
+      n_ext++;
+      // The invalidating snoop pulses snoop_inv whether the line is present or not (a clean
+      // line may have left silently, doc/units/dcache.rst "Snoops").
+      s.valid = 1'b1;
+      s.line  = paddr_t'(SnpLine);
+      n_snoop++;
+      return s;
+    end
     if (win_req || snoop_pm == 0 || present.size() == 0) return s;
     if (rng.range(0, 999) >= snoop_pm) return s;
     begin
@@ -325,6 +347,26 @@ class lsu_tb_dcache;
 
   function void tick(bit win_req, bit win_gnt);
     win_open = win_req && win_gnt;
+    if (ext_pend) begin
+      u64 a;
+      a = SnpLine + 8 * u64'(ext_d);
+      core.ext_record(ext_d, img.rd_dword(a), ext_v);
+      if (core.trace)
+        $display(
+            "%0d: other agent writes %h = %h, invalidation %0d",
+            cycle,
+            a,
+            ext_v,
+            present.exists(
+                SnpLine
+            )
+        );
+      img.wr_dword(a, 8'hff, ext_v);
+      core.refm.wr_dword(a, 8'hff, ext_v);
+      if (present.exists(SnpLine)) present.delete(SnpLine);
+      if (res_valid && line_of(res_pa) == SnpLine) res_valid = 0;
+      ext_pend = 0;
+    end
     for (int m = 0; m < n_mshr; m++) begin
       if (!m_busy[m]) continue;
       if (m_done[m] == 4'hf) begin

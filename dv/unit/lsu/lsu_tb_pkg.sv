@@ -30,6 +30,8 @@ package lsu_tb_pkg;
   localparam u64 FaultVa = 64'h0000_0000_8020_0000;  // VA page with a page fault
   localparam u64 DcleanVa = 64'h0000_0000_8030_0000;  // VA page whose D bit is clear
   localparam u64 DcleanPa = 64'h0000_0000_8000_2000;  // ... mapped to PA page PoolBase + 2
+  // Line that another agent writes (snoop test): the program only loads it, by doublewords.
+  localparam u64 SnpLine = 64'h0000_0000_8000_3000;
   localparam u64 DevBase = 64'h0000_0000_1000_0000;  // device registers (OKAY)
   localparam u64 DevErrBase = 64'h0000_0000_1000_1000;  // device page answering SLVERR
   localparam u64 PageBytes = 64'h1000;

@@ -9,7 +9,9 @@
 // younger than the load), viol (a store whose operands come late and an overlapping younger
 // load that issues first, in a loop, so the store-set predictor trains), dev (device loads and
 // stores, with errors, between cacheable traffic), fence (stores, FENCE, loads), amo (every
-// AMO in both widths, LR/SC pairs that succeed and fail, misaligned AMOs).
+// AMO in both widths, LR/SC pairs that succeed and fail, misaligned AMOs), snoop (doubleword
+// loads of the line another agent writes, an older one whose address comes late before younger
+// ones that hit, between other traffic).
 class lsu_tb_prog;
   elm_tb_rng rng;
   string     test;
@@ -195,6 +197,7 @@ class lsu_tb_prog;
       "dev":   gen_dev();
       "fence": gen_fence();
       "amo":   gen_amo();
+      "snoop": gen_snoop();
       default: gen_random();
     endcase
   endfunction
@@ -314,6 +317,22 @@ class lsu_tb_prog;
       push(l);
     end
     if (rng.chance(20)) push_branch(40);
+  endfunction
+
+  function void gen_snoop();
+    lsu_tb_op l;
+    int d;
+    d = int'(rng.range(0, 3));
+    l = ld(SnpLine + 8 * u64'(d), SizeDouble);
+    l.delay = int'(rng.range(4, 20));  // the older load's address comes late
+    push(l);
+    for (int i = 0; i < int'(rng.range(1, 3)); i++) begin
+      l = ld(SnpLine + 8 * u64'(rng.chance(70) ? d : rng.range(0, 3)), SizeDouble);
+      l.delay = 0;
+      push(l);
+    end
+    if (rng.chance(40)) push(rand_mem_op(0));
+    if (rng.chance(15)) push_branch(40);
   endfunction
 
   function void gen_amo();

@@ -12,9 +12,10 @@
 // completions, device requests, tails and free counts). Reset comes at time 0 from a random
 // initial state (+verilator+rand+reset+2) and again under traffic (+resets=N).
 //
-// Plusargs: +test=random|fwd|viol|dev|fence|amo, +seed=N, +cycles=N, +resets=N,
-// +mispredict=PCT, +irq=PERMILLE, +snoops=PERMILLE, +conflict=PCT, +lat=N (longest refill),
-// +tlb_evict=PERMILLE, +fencei=PERMILLE, +misal=PCT, +dev=PCT, +amo=PCT.
+// Plusargs: +test=random|fwd|viol|dev|fence|amo|snoop, +seed=N, +cycles=N, +resets=N,
+// +mispredict=PCT, +irq=PERMILLE, +snoops=PERMILLE, +extwr=PERMILLE (writes of another agent),
+// +conflict=PCT, +lat=N (longest refill), +tlb_evict=PERMILLE, +fencei=PERMILLE, +misal=PCT,
+// +dev=PCT, +amo=PCT, +trace (a line per dispatch, retirement, flush, drain and cycle).
 // Pass: the last line is PASS; the first failed check stops the test with $fatal.
 module tb_elm_lsu #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration under test
@@ -296,7 +297,7 @@ module tb_elm_lsu #(
       fail("sq_drained_o high under FENCE.I before the D-cache's clean sweep is done");
     if (sq_drained && !clean_req && core.cst_at_start != 0)
       fail($sformatf("sq_drained_o high with %0d committed stores not written", core.cst_at_start));
-    core.sq_drained_seen = sq_drained;
+    core.sq_drained_seen = sq_drained && clean_req;  // under the clean request only
     for (int p = 0; p < NumAgus; p++) begin
       wakeup_t w2;
       w2 = wake_hist[(cyc+1)%3][p];  // the wakeup of two cycles ago
@@ -383,6 +384,8 @@ module tb_elm_lsu #(
              core.n_wrong, n_resets);
     $display("refetch marks %0d; ev_viol_o %0d; ev_snoop_o %0d; forwarded loads %0d", core.n_marks,
              n_ev_viol, n_ev_snoop, core.n_fwd);
+    $display("writes of another agent %0d; loads of its line checked %0d", dc.n_ext,
+             core.n_snp_checked);
     $write("D-cache: hits %0d, misses %0d, merges %0d, no MSHR %0d, conflicts %0d, ", dc.n_hit,
            dc.n_miss, dc.n_merge, dc.n_nomshr, dc.n_conflict);
     $display("chunk hits %0d, writes %0d, kills %0d, snoops %0d, clean sweeps %0d", dc.n_chunk_hit,
@@ -399,6 +402,9 @@ module tb_elm_lsu #(
       if (core.n_dev_ld == 0 || core.n_dev_st == 0 || dev.n_err == 0)
         fail("the device test made no device load, store or error");
       "fence": if (core.n_fence == 0) fail("no FENCE retired");
+      "snoop":
+      if (dc.n_ext == 0 || core.n_snp_checked == 0 || n_ev_snoop == 0)
+        fail("the snoop test had no write of another agent, no checked load or no mark");
       "amo":
       if (core.n_amo == 0 || core.n_lr == 0 || core.n_sc_ok == 0 || core.n_sc_fail == 0)
         fail("the AMO test did not reach every AMO, LR and SC outcome");
@@ -447,6 +453,7 @@ module tb_elm_lsu #(
     if ($value$plusargs("irq=%d", v)) core.irq_pm = v;
     core.trace = $test$plusargs("trace");
     if ($value$plusargs("snoops=%d", v)) dc.snoop_pm = v;
+    if ($value$plusargs("extwr=%d", v)) dc.ext_pm = v;
     if ($value$plusargs("conflict=%d", v)) dc.conflict_pct = v;
     if ($value$plusargs("lat=%d", v)) dc.lat_max = v;
     if ($value$plusargs("tlb_evict=%d", v)) tlb.evict_pm = v;
