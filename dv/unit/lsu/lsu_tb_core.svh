@@ -65,6 +65,9 @@ class lsu_tb_core;
   u64 ext_hist[int][$];
   int ext_last[int];
   int n_snp_checked;
+  bit ecc_on;  // the ecc test: loads of its words raise exceptions
+  int n_hwerr;
+  int n_poison;
   // Device access in flight
   lsu_tb_rec dev_rec;
   // Counters
@@ -170,6 +173,20 @@ class lsu_tb_core;
     if (f0) begin
       cause = st ? ExcStorePageFault : ExcLoadPageFault;
       return 1;
+    end
+    // The ecc test's words: nothing stores there, so a load reads the word (doc/units/lsu.rst,
+    // "Uncorrectable data errors"; doc/units/dcache.rst, "poisoned line": a precise access fault).
+    if (ecc_on && r.kind_is(KLoad)) begin
+      u64 pa;
+      pa = lsu_tb_tlb::pa_of(o.va) & ~u64'(7);
+      if (pa == EccWord0 || pa == EccWord1) begin
+        cause = ExcHardwareError;
+        return 1;
+      end
+      if ((pa & ~u64'(63)) == PoisonLine) begin
+        cause = ExcLoadAccessFault;
+        return 1;
+      end
     end
     if (misaligned(o) && (dev0 || (crosses(o) && dev1))) begin
       cause = st ? ExcStoreMisaligned : ExcLoadMisaligned;
@@ -502,7 +519,11 @@ class lsu_tb_core;
              tval,
              rob[0].describe()
              ));
+      if (rob[0].cause == ExcHardwareError && rob[0].got_value)
+        fail($sformatf("load with an uncorrectable error returned data: %s", rob[0].describe()));
       n_exc++;
+      if (rob[0].cause == ExcHardwareError) n_hwerr++;
+      if (rob[0].cause == ExcLoadAccessFault && !lsu_tb_tlb::is_dev(rob[0].op.va)) n_poison++;
       flush = 1;
       do_flush(rob[0].pcidx + 1);
       return;

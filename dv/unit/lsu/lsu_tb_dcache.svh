@@ -25,6 +25,8 @@ class lsu_tb_dcache;
   int noavail_pm;  // cycles per thousand that start a period without a free MSHR
   int snoop_pm;  // snoop invalidations per thousand cycles
   int ext_pm;  // writes of another agent to the snoop line per thousand cycles
+  bit ecc_on;  // answer ecc_err and poisoned for the words of the ecc test
+  int n_ecc;
   bit ext_pend;  // a write of this cycle (applied at its end)
   int ext_d;
   u64 ext_v;
@@ -167,7 +169,10 @@ class lsu_tb_dcache;
         end else if (q.op == DcOpLoad || q.op == DcOpLr) begin
           if (s1_pres[p] || present.exists(line_of(pa)) || (m >= 0 && m_done[m][pa[5:4]])) begin
             r.status = DcHit;
-            r.data   = s1_data[p];
+            r.data = s1_data[p];
+            r.ecc_err = ecc_on && ((pa & ~u64'(7)) == EccWord0 || (pa & ~u64'(7)) == EccWord1);
+            r.poisoned = ecc_on && (line_of(pa) == PoisonLine);
+            if (r.ecc_err || r.poisoned) n_ecc++;
             if (q.op == DcOpLr) eff[p] = 3;
             if (!present.exists(line_of(pa))) n_chunk_hit++;
           end else if (m >= 0) begin

@@ -32,6 +32,11 @@ package lsu_tb_pkg;
   localparam u64 DcleanPa = 64'h0000_0000_8000_2000;  // ... mapped to PA page PoolBase + 2
   // Line that another agent writes (snoop test): the program only loads it, by doublewords.
   localparam u64 SnpLine = 64'h0000_0000_8000_3000;
+  // Doublewords with an uncorrectable error in dirty data (ecc_err), and a line whose refill
+  // failed (poisoned): the program only loads them (ecc test).
+  localparam u64 EccWord0 = 64'h0000_0000_8000_3020;
+  localparam u64 EccWord1 = 64'h0000_0000_8000_3028;
+  localparam u64 PoisonLine = 64'h0000_0000_8000_3100;
   localparam u64 DevBase = 64'h0000_0000_1000_0000;  // device registers (OKAY)
   localparam u64 DevErrBase = 64'h0000_0000_1000_1000;  // device page answering SLVERR
   localparam u64 PageBytes = 64'h1000;

@@ -11,7 +11,8 @@
 // stores, with errors, between cacheable traffic), fence (stores, FENCE, loads), amo (every
 // AMO in both widths, LR/SC pairs that succeed and fail, misaligned AMOs), snoop (doubleword
 // loads of the line another agent writes, an older one whose address comes late before younger
-// ones that hit, between other traffic).
+// ones that hit, between other traffic), ecc (loads of doublewords with an uncorrectable error
+// and of a poisoned line between other traffic).
 class lsu_tb_prog;
   elm_tb_rng rng;
   string     test;
@@ -198,6 +199,7 @@ class lsu_tb_prog;
       "fence": gen_fence();
       "amo":   gen_amo();
       "snoop": gen_snoop();
+      "ecc":   gen_ecc();
       default: gen_random();
     endcase
   endfunction
@@ -317,6 +319,25 @@ class lsu_tb_prog;
       push(l);
     end
     if (rng.chance(20)) push_branch(40);
+  endfunction
+
+  // Loads of the doublewords with an uncorrectable error and of the poisoned line, aligned,
+  // between other traffic (nothing stores there, so nothing forwards).
+  function void gen_ecc();
+    mem_size_e sz;
+    u64 a;
+    sz = rsize();
+    case (rng.range(
+        0, 2
+    ))
+      0: a = EccWord0;
+      1: a = EccWord1;
+      default: a = PoisonLine + 8 * u64'(rng.range(0, 7));
+    endcase
+    a = a + (u64'(rng.range(0, 7)) & ~(u64'(size_bytes(sz)) - 1));
+    push(ld(a, sz, rng.chance(50)));
+    for (int i = 0; i < int'(rng.range(1, 4)); i++) push(rand_mem_op(1));
+    if (rng.chance(15)) push_branch(40);
   endfunction
 
   function void gen_snoop();

@@ -12,7 +12,7 @@
 // completions, device requests, tails and free counts). Reset comes at time 0 from a random
 // initial state (+verilator+rand+reset+2) and again under traffic (+resets=N).
 //
-// Plusargs: +test=random|fwd|viol|dev|fence|amo|snoop, +seed=N, +cycles=N, +resets=N,
+// Plusargs: +test=random|fwd|viol|dev|fence|amo|snoop|ecc, +seed=N, +cycles=N, +resets=N,
 // +mispredict=PCT, +irq=PERMILLE, +snoops=PERMILLE, +extwr=PERMILLE (writes of another agent),
 // +conflict=PCT, +lat=N (longest refill), +tlb_evict=PERMILLE, +fencei=PERMILLE, +misal=PCT,
 // +dev=PCT, +amo=PCT, +trace (a line per dispatch, retirement, flush, drain and cycle).
@@ -386,6 +386,8 @@ module tb_elm_lsu #(
              n_ev_viol, n_ev_snoop, core.n_fwd);
     $display("writes of another agent %0d; loads of its line checked %0d", dc.n_ext,
              core.n_snp_checked);
+    $display("ecc_err or poisoned answers %0d; hardware-error exceptions %0d, poisoned %0d",
+             dc.n_ecc, core.n_hwerr, core.n_poison);
     $write("D-cache: hits %0d, misses %0d, merges %0d, no MSHR %0d, conflicts %0d, ", dc.n_hit,
            dc.n_miss, dc.n_merge, dc.n_nomshr, dc.n_conflict);
     $display("chunk hits %0d, writes %0d, kills %0d, snoops %0d, clean sweeps %0d", dc.n_chunk_hit,
@@ -402,6 +404,9 @@ module tb_elm_lsu #(
       if (core.n_dev_ld == 0 || core.n_dev_st == 0 || dev.n_err == 0)
         fail("the device test made no device load, store or error");
       "fence": if (core.n_fence == 0) fail("no FENCE retired");
+      "ecc":
+      if (core.n_hwerr == 0 || core.n_poison == 0)
+        fail("the ecc test took no hardware-error or no poisoned-line exception");
       "snoop":
       if (dc.n_ext == 0 || core.n_snp_checked == 0 || n_ev_snoop == 0)
         fail("the snoop test had no write of another agent, no checked load or no mark");
@@ -454,6 +459,8 @@ module tb_elm_lsu #(
     core.trace = $test$plusargs("trace");
     if ($value$plusargs("snoops=%d", v)) dc.snoop_pm = v;
     if ($value$plusargs("extwr=%d", v)) dc.ext_pm = v;
+    dc.ecc_on   = (test == "ecc");
+    core.ecc_on = dc.ecc_on;
     if ($value$plusargs("conflict=%d", v)) dc.conflict_pct = v;
     if ($value$plusargs("lat=%d", v)) dc.lat_max = v;
     if ($value$plusargs("tlb_evict=%d", v)) tlb.evict_pm = v;
