@@ -321,6 +321,13 @@ module tb_elm_lsu #(
       if (mem_cpl[p].valid) core.completion(mem_cpl[p], p);
     end
     if (dev_req.valid && !dev_ready) fail("dev_req_o raised while dev_ready_i is low");
+    // While the head sequencer performs an LR, SC or AMO the walker port sends no lookup
+    // (doc/units/dcache.rst, "Line holds"): the LR and SC passes and the AMO window request
+    // come with walker_hold_o.
+    for (int p = 0; p < NumAgus; p++)
+      if (dc_req[p].valid && (dc_req[p].op == DcOpLr || dc_req[p].op == DcOpSc) && !walker_hold)
+        fail($sformatf("pipe %0d: %s lookup without walker_hold_o", p, dc_req[p].op.name()));
+    if (amo_win_req && !walker_hold) fail("AMO window request without walker_hold_o");
     if (dev_req.valid && dev_ready) begin
       core.dev_access(dev_req);
       dev.accept(dev_req, cyc);
