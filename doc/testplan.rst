@@ -3055,6 +3055,173 @@ the watchdog, the final-drain check, the cover counters (several failed in the b
 development runs when their case was missing), and the trace and ``mmu_ctrl_o`` fields that no
 bug above changed (pc, insn, rd, memory size and store data; priv, MPRV, SUM, MXR, ADUE).
 
+LSU unit bench
+--------------
+
+``dv/unit/lsu`` (tops ``tb_elm_lsu``, Application, two address pipes, and ``tb_elm_lsu_mgmt``,
+Management, one; ``tests.list``) drives ``elm_lsu`` alone and checks it against a reference
+memory and the models of ``lsu_tb_pkg``, written from ``doc/units/lsu.rst``,
+``doc/units/dcache.rst`` (lookup ports, responses, MSHRs, LR/SC reservation, clean sweep, line
+holds, snoops, device port), ``doc/units/mmu.rst`` (data micro-TLB lookup port and miss slots),
+``doc/units/commit.rst`` (retirement, head permission, interrupts, FENCE.I) and
+``doc/units/issue.rst`` (memory queue select rules). The RTL was read for port names and types
+only. One class per file:
+
+======================  ==========================================================================
+Class                   Stands for
+======================  ==========================================================================
+``lsu_tb_prog``         the program: blocks generated on demand and kept, so that a refetch or an
+                        exception restarts it at any index with the same operations; wrong-path
+                        operations after a branch that resolves as mispredicted
+``lsu_tb_core``         rename (ROB index, LQ/SQ positions with phase, branch masks, checkpoints),
+                        branch resolution (one per cycle; a mispredict kills the younger
+                        instances and restores the tails), commit (up to ``retire_width`` per
+                        cycle, one store at most, ``ld_count``/``st_valid``, registered head
+                        permission and its next-cycle values, flush on an exception or refetch at
+                        the head, interrupts at interruptible heads with the head hold, FENCE.I's
+                        clean request) and the reference memory, written in program order at
+                        retirement
+``lsu_tb_issue``        the memory issue queue: random operand delays, oldest-ready select per
+                        port with ``agu_ready`` of the select cycle, FENCE and at-head barriers,
+                        the RF stage, kills in the queue, in select and in RF
+``lsu_tb_tlb``          the data micro-TLB: answer one cycle after the lookup, ``TlbMiss`` with
+                        one miss slot per port (merged by page) that walks for a random time,
+                        ``TlbMissFull``, an alias page, a page that faults (``TlbNeedHead`` off
+                        the ROB head, ``TlbFault`` at it), a page with D clear, random drops of
+                        held pages
+``lsu_tb_dcache``       the lookup ports: data as of the writes performed before the AG cycle,
+                        ``DcConflict`` for a DC3 write in the AG cycle and at random, misses with
+                        MSHRs (one allocation per cycle, merges, critical chunk first, a written
+                        chunk is a hit for a load, writes wait for the MSHR), ``DcNoMshr``
+                        periods, evictions, snoop invalidations, one write per DC2 cycle (the
+                        last pipe wins), the LR reservation and SC, the AMO window grant, the
+                        clean sweep; another agent's writes to one line with their invalidation;
+                        ``ecc_err`` and ``poisoned`` answers for the words of the ecc test
+``lsu_tb_dev``          the device port: one access at a time, random ready and latency, a read
+                        value that changes with every access, a page that answers SLVERR
+``lsu_tb_mem``          a sparse byte image (the D-cache model's and the reference memory); with
+                        ``lsu_tb_op`` (one instruction of the program) and ``lsu_tb_rec`` (one
+                        dispatched instance and what the LSU reported for it)
+======================  ==========================================================================
+
+Checked in every cycle (the first failure stops the test with ``$fatal``):
+
+* every retiring load's value (``ld_res_o``, and the completion's ``wdata``) against the
+  reference memory with every older store applied (cacheable loads, also crossing a doubleword,
+  a line or a page, forwarded or not), or against the one device access made for it;
+* every exception and no missing one: page faults, device errors (access fault), misaligned
+  device, LR, SC and AMO accesses, a crossing access faulting in its second page (``tval`` the
+  first byte of that page), ``ExcHardwareError`` for a load of a word answered ``ecc_err`` (with
+  no result) and ``ExcLoadAccessFault`` for a load of a poisoned line (ecc test); no instance
+  marked for refetch retires;
+* every performed D-cache write (``DcHit``, not killed) is the oldest committed store not yet
+  written, with its address, byte enables and bytes, once and in order, or a write of the ROB
+  head's AMO (value from the reference memory and rs2), SC or crossing store;
+* device accesses only for the ROB head with the permission and no committed store unwritten,
+  once, with the access's address, size, strobes and data (so none for a squashed instance);
+* no load returns data while an older FENCE, LR, SC or AMO has not completed; no FENCE completes
+  with an older store in the ROB, a committed store unwritten or an older load incomplete;
+* LR, SC (against the model's reservation: 0 when the D-cache wrote it, 1 otherwise) and AMO
+  results;
+* ``lq_free_o``, ``sq_free_o``, ``lq_tail_o`` and ``sq_tail_o`` against the queue occupancy of
+  the model after the last edge;
+* a load result or cancel only two cycles after the wakeup of its pipe for the same register,
+  never both; wakeups, results and completions only for live instances (or ones squashed in that
+  cycle); a plain completion at most once per instance;
+* ``walker_hold_o`` with every LR and SC lookup and with the AMO window request;
+* ``sq_drained_o`` never with a committed store unwritten, and under FENCE.I not before the clean
+  sweep is done; no lookup while the clean sweep is requested; a clean request only with every
+  committed store written;
+* snoop test: for each doubleword of the line another agent writes, a retiring load returns one
+  of the values written there and never an older one than an older load returned (load-load
+  order of one location);
+* at the end the run drains (no dispatch) and the D-cache image must equal the reference memory
+  byte for byte. The LSU's own assertions are on (the runner builds with ``--assert``).
+
+Where the documents leave the cycle open the bench takes: an SQ entry performed at the ROB head (SC,
+AMO, device and crossing stores) leaves in the cycle after its store retires (``sq_free_o`` one
+cycle later); a drained store's entry leaves at the end of DC3 (``sq_free_o`` two cycles after its
+``DcHit``); a checkpoint freed by a resolution or a kill is given to a new branch from the next
+cycle; LR, SC and AMO micro-ops carry ``mem_signed`` = 1, as decode sets it; the commit model
+retires FENCE.I one cycle after it saw ``sq_drained_o`` under the clean request.
+
+Tests (``tests.list``, each in both configurations): ``fwd`` (full overlap of every size, two stores
+and cache bytes under one doubleword load, misaligned loads inside the doubleword, overlapping
+stores where the youngest wins per byte, a younger store that must not forward), ``viol`` (a store
+whose operands come 10 to 25 cycles late and an overlapping younger load that issues first, in a
+loop with fixed instruction addresses so store sets train; a non-overlapping load beside it),
+``dev`` (device loads and stores, 30 % to the SLVERR page, 8 % misaligned, between wrong-path
+traffic), ``fence``, ``amo`` (every AMO of both widths, LR/SC pairs, SC to another address and
+without a reservation, misaligned LR/SC/AMO), ``snoop`` (another agent writes one doubleword of its
+line every 25 cycles on average, ``+extwr=40``, while an older load of the line whose address comes
+late is followed by younger ones that hit), ``ecc`` (aligned loads of two doublewords answered
+``ecc_err`` and of a line answered ``poisoned``, which nothing stores to, between wrong-path
+traffic), ``rand_1`` (every kind of operation), ``rand_2`` (with interrupts, random snoop
+invalidations, FENCE.I and two resets under traffic), ``rand_3`` (20 % conflicts, refills up to 120
+cycles, micro-TLB drops, 50 % mispredicts, more misaligned, device and AMO operations). Every test
+starts from random initial state (``+verilator+rand+reset+2``) and requires its case to have
+happened (forwarded loads, ordering marks and ``ev_viol_o``, device loads, stores and errors,
+retired fences, every AMO/LR/SC outcome, writes of the other agent and ``ev_snoop_o``,
+hardware-error and poisoned-line exceptions; the random tests stores, drains, mispredicts and
+misses).
+
+Run on revision ed63b62 (``BUILD_DIR=build/lsu-bench python3 dv/scripts/run_tests.py -j 2
+--unit-only --filter lsu_``): 20 passed, 0 failed; each test takes 1 to 5 seconds. Also run by hand
+on the same binaries, all passing: ``random`` seeds 1 to 6 (40,000 cycles, ``+irq=4 +snoops=20
++resets=2 +fencei=5``) and 21 to 23 (the ``rand_3`` settings), ``snoop`` seeds 6 to 12 (one with
+``+extwr=100 +irq=3 +snoops=10``), ``ecc`` seeds 7 to 10, the directed tests seeds 2 and 3 (30,000
+cycles, ``+irq=3 +snoops=10``), in both configurations. No test found an RTL defect, so nothing was
+added to ``dv/tests/known_fail.list``.
+
+Planted bugs (deliberate test bugs), each applied to a copy of ``rtl/lsu/`` and run against the
+test named (Application unless stated; first failure reason), with the bench of revision 4065a41
+(the ``walker_hold_o`` one with that of ed63b62); the copies were built with the runner's Verilator
+flags by a one-off script outside the repository:
+
+* ``elm_lsu_sq``: forwarding select ``last_before(cand, lo)`` -> ``first_from(cand, lo)`` (the
+  oldest older store per byte); caught by ``fwd``, load value against the reference memory (cycle
+  125).
+* ``elm_lsu_lq``: ``viol_valid_o[p] = |match`` -> ``viol_valid_o[p] = 1'b0`` (no ordering
+  violation); caught by ``viol``, load value against the reference memory: a stale value retired
+  (cycle 94).
+* ``elm_lsu_sq``: ``drain_data_o = data_q[ix(ptr_q)]`` -> ``data_q[ix(ptr_q)] ^ 64'h100``; caught by
+  ``fwd``, store drain data against the oldest committed store (cycle 96).
+* ``elm_lsu_sq``: ``drain_be_o = be_q[ix(ptr_q)]`` -> ``be_q[ix(ptr_q)] | 8'h01``; caught by
+  ``fwd``, store drain byte enables (cycle 110).
+* ``elm_lsu``: ``fence_ok``'s compare of the SQ head with the fence's SQ position taken out; caught
+  by ``fence``, FENCE completes with 3 committed stores not written (cycle 46).
+* ``elm_lsu_hu``: ``AmoMin: return lt_s ? a : b`` -> ``lt_s ? b : a``; caught by ``amo``, AMO write
+  byte against the value from the reference memory (cycle 1,271).
+* ``elm_lsu_lq``: ``free_d`` one less; caught by ``fwd``, ``lq_free_o`` against the LQ occupancy
+  (cycle 5).
+* ``elm_lsu_lq``: the device-load offer without its ROB head index compare; caught by ``dev``,
+  device access for a head that is no device access (cycle 52).
+* ``elm_lsu``: the LQ's ``snoop_valid_i`` tied to 0 (invalidations ignored); caught by ``snoop`` in
+  both configurations, a load returns an older value than an older load returned (cycles 116 and
+  104).
+* ``elm_lsu_dc2``: the SC result ``{63'b0, sc_fail}`` -> ``{63'b0, 1'b0}``; caught by ``amo``, SC
+  result against the D-cache model's answer (cycle 123).
+* ``elm_lsu_ag``: the misaligned LR/SC/AMO exception ``misaligned(va[2:0], iss.uop.mem_size)`` ->
+  ``1'b0``; caught by ``amo``, the misaligned AMO's write against its expected value (cycle 396).
+* ``elm_lsu_dc2``: the ``ecc_err`` case of a load hit -> ``if (1'b0)``; caught by ``ecc``, load
+  completes without ``ExcHardwareError`` (cycle 84).
+* ``elm_lsu_hu``: ``walker_hold_o`` tied to 0; caught by ``amo``, AMO window request without
+  ``walker_hold_o`` (cycle 84).
+
+The LQ's own mark taken out instead (``viol_d | snoop_mark`` -> ``viol_d``) is caught first by the
+LSU's assertion ``a_snoop_mark``, not by the bench.
+
+Not covered by the bench: the walker A/D lock (``ad_lock_valid_i`` tied to 0), ``dtlb_wait_o`` (not
+checked), ``walker_hold_o`` outside LR/SC lookups and the AMO window, uncorrectable data and
+poisoned lines beyond plain loads (the model never answers ``ecc_err`` or ``poisoned`` outside the
+ecc test's words, and no head-sequencer read meets one), snoops of a line being refilled (the other
+agent writes only while no MSHR holds its line), stream prefetch bounds (prefetch lookups are
+answered like loads; no check that they stay in the page), the store-set predictor's effect (a
+trained load waiting for its store is not measured), over-marking (a non-overlapping load marked for
+refetch is not a failure), the load-to-use and throughput figures, the D-cache's bank and way
+conflict rules (conflicts are random), device-address LR, SC and AMOs (not generated), and the
+interrupt model's bound (commit's hold rules only).
+
 Co-simulation results
 ---------------------
 
