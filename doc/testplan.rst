@@ -3165,7 +3165,7 @@ retired fences, every AMO/LR/SC outcome, writes of the other agent and ``ev_snoo
 hardware-error and poisoned-line exceptions; the random tests stores, drains, mispredicts and
 misses).
 
-Run on revision ed63b62 (``BUILD_DIR=build/lsu-bench python3 dv/scripts/run_tests.py -j 2
+Run on revision ed63b62 (``python3 dv/scripts/run_tests.py -j 2
 --unit-only --filter lsu_``): 20 passed, 0 failed; each test takes 1 to 5 seconds. Also run by hand
 on the same binaries, all passing: ``random`` seeds 1 to 6 (40,000 cycles, ``+irq=4 +snoops=20
 +resets=2 +fencei=5``) and 21 to 23 (the ``rand_3`` settings), ``snoop`` seeds 6 to 12 (one with
