@@ -374,7 +374,17 @@ Verification
   measured.
 - The gate-level run of the synthesized netlist (one top-level test, and reset from X in
   Icarus with every control output known) that the release check also asks for is not built.
-- Not written: an LSU unit bench with its own memory model.
+- The LSU unit bench (``dv/unit/lsu``, ``doc/testplan.rst``, "LSU unit bench") does not cover
+  the walker's A/D lock (its port is tied off), ``dtlb_wait_o``, ``walker_hold_o`` outside LR, SC
+  and the AMO window, ECC or poison reaching the head sequencer's reads, snoops of a line being
+  refilled, the stream prefetcher's page bound, store-set training, marks of loads that do not
+  overlap, load-to-use and throughput figures, the D-cache's real bank and way conflict rules
+  (its D-cache model's conflicts are random) and LR, SC or AMO to device addresses; its
+  interrupts follow commit's hold rules only.
+- SC, AMO, device and doubleword-crossing stores leave the store queue one cycle after they
+  retire (``sq_free_o`` shows it two cycles after ``st_valid``); ``doc/units/lsu.rst`` says they
+  leave when they retire. LR.W and AMO.W results are sign-extended because decode sets
+  ``mem_signed``; the LSU document does not state that dependence.
 - The commit unit bench (``dv/unit/commit``, ``doc/testplan.rst``, "Commit unit bench") does not
   drive the safety unit's ports (``hw_err_i``, ``halt_i``, the CSR window 0x7C0-0x7FF), device
   loads and ``dev_start_i``, AMO/LR/SC or ``sfence_ops_i`` values, and does not check
