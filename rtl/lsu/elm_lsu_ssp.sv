@@ -10,7 +10,8 @@
 //   ordering violation (train_*) puts the load and the store into one set: a new set named
 //   by the store's PC hash when neither has one, else the set of the one that has one (the
 //   smaller when both do). Every ClearPeriod cycles the SSIT is cleared.
-// Latency: SSIT and LFST read combinationally at dispatch; writes visible the next cycle.
+// Latency: SSIT and LFST read combinationally at dispatch; writes visible the next cycle. A
+//   training request is registered first, so it reaches the SSIT one cycle later.
 // Handshakes: none.
 module elm_lsu_ssp
   import elm_pkg::*;
@@ -107,6 +108,28 @@ module elm_lsu_ssp
   // ---------------------------------------------------------------------------------------------
   // Training on a violation, periodic clear
   // ---------------------------------------------------------------------------------------------
+  // The training request is registered: the violation is found late in DC2, and the SSIT's
+  // read and write of the two indices take a cycle of their own. Training a cycle later only
+  // delays the prediction.
+  logic  train_valid_q;
+  sidx_t train_ld_idx_q;
+  sidx_t train_st_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : train_ctrl_reg
+    if (!rst_ni) begin
+      train_valid_q <= 1'b0;
+    end else begin
+      train_valid_q <= train_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : train_payload_reg
+    if (train_valid_i) begin
+      train_ld_idx_q <= train_ld_idx_i;
+      train_st_idx_q <= train_st_idx_i;
+    end
+  end
+
   always_comb begin : training
     logic ld_has;
     logic st_has;
@@ -115,19 +138,19 @@ module elm_lsu_ssp
     set_t new_set;
     ssit_valid_d = ssit_valid_q;
     ssit_set_d   = ssit_set_q;
-    ld_has       = ssit_valid_q[train_ld_idx_i];
-    st_has       = ssit_valid_q[train_st_idx_i];
-    ld_set       = ssit_set_q[train_ld_idx_i];
-    st_set       = ssit_set_q[train_st_idx_i];
+    ld_has       = ssit_valid_q[train_ld_idx_q];
+    st_has       = ssit_valid_q[train_st_idx_q];
+    ld_set       = ssit_set_q[train_ld_idx_q];
+    st_set       = ssit_set_q[train_st_idx_q];
     if (ld_has && st_has) new_set = (ld_set < st_set) ? ld_set : st_set;
     else if (ld_has) new_set = ld_set;
     else if (st_has) new_set = st_set;
-    else new_set = train_st_idx_i[SetW-1:0];
-    if (train_valid_i) begin
-      ssit_valid_d[train_ld_idx_i] = 1'b1;
-      ssit_set_d[train_ld_idx_i]   = new_set;
-      ssit_valid_d[train_st_idx_i] = 1'b1;
-      ssit_set_d[train_st_idx_i]   = new_set;
+    else new_set = train_st_idx_q[SetW-1:0];
+    if (train_valid_q) begin
+      ssit_valid_d[train_ld_idx_q] = 1'b1;
+      ssit_set_d[train_ld_idx_q]   = new_set;
+      ssit_valid_d[train_st_idx_q] = 1'b1;
+      ssit_set_d[train_st_idx_q]   = new_set;
     end
     if (clear_cnt_q == '1) ssit_valid_d = '0;
   end
@@ -184,6 +207,16 @@ module elm_lsu_ssp
     )))
     else $error("elm_lsu_ssp: prediction for a slot that is not a dispatched load");
   end
+  // A registered training request is written in its cycle unless the periodic clear takes it.
+  a_train_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (train_valid_q && (clear_cnt_q != '1)) |=>
+      (ssit_valid_q[$past(
+      train_ld_idx_q
+  )] && ssit_valid_q[$past(
+      train_st_idx_q
+  )]))
+  else $error("elm_lsu_ssp: a training request was not written into the SSIT");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
