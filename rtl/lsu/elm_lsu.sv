@@ -148,6 +148,7 @@ module elm_lsu
   lq_idx_t         [NumAgus-1:0]                      xl_va_idx;  // its LQ entry
   logic            [NumAgus-1:0][PageOffsetWidth-1:0] xl_va_off;  // its page offset
   logic            [NumAgus-1:0]                      lq_res_tlb_wait;  // DC2: the load parks
+  logic            [NumAgus-1:0]                      xl_repl;  // AG: a translated replay
 
   // LQ
   qpos_t                                 lq_tail_pos;
@@ -198,6 +199,7 @@ module elm_lsu
   logic       [  NumAgus-1:0]            snp2_nopa;  // ... missed the micro-TLB
   logic       [  NumAgus-1:0]            snp2_hit;  // ... read the cache (DcHit)
   logic       [    NumLq-1:0]            lq_ent_live;
+  logic       [    NumLq-1:0]            lq_ent_rob_head;  // entry's ROB index is the head (flop)
   // Store-set predictor
   // verilog_format: off
   logic    [Cfg.decode_width-1:0]            ssp_dis_valid;   // slot dispatches
@@ -257,6 +259,8 @@ module elm_lsu
   logic                                  sq_hd_valid;
   logic                                  sq_hd_dev;
   rob_idx_t                              sq_hd_rob;
+  logic                                  sq_hd_rob_head;  // ... is the ROB head (registered)
+  logic       [    NumSq-1:0]            sq_ent_rob_head;  // entry's ROB index is the head (flop)
   paddr_t                                sq_hd_pa;
   be_t                                   sq_hd_be;
   be_t                                   sq_hd_be_hi;
@@ -364,6 +368,8 @@ module elm_lsu
       .flush_i(flush_i),
       .br_update_i(br_update_i),
       .head_idx_i(commit_i.head_idx),
+      .lq_rob_head_i(lq_ent_rob_head),
+      .sq_rob_head_i(sq_ent_rob_head),
       .ag_pc_idx_i(ag_pc_idx),
       .lq_ent_sq_pos_i(lq_ent_sq_pos),
       .sq_ent_lq_pos_i(sq_ent_lq_pos),
@@ -440,19 +446,21 @@ module elm_lsu
     end
   end
 
+  // The replay's nonspec (the load is the ROB head) is the LQ's registered ROB-head flag of
+  // its entry, not a compare with the head in AG.
   always_comb begin : xl_replay
     for (int unsigned p = 0; p < NumAgus; p++) begin
-      logic xl;
-      xl = ag_valid[p] && (ag[p].op == PipeLoad) && ag[p].replay &&
-          lq_ent_xl[ag[p].lq_idx[elm_cfg_pkg::idx_width(NumLq)-1:0]];
+      logic [elm_cfg_pkg::idx_width(NumLq)-1:0] e;
+      e = ag[p].lq_idx[elm_cfg_pkg::idx_width(NumLq)-1:0];
+      xl_repl[p] = ag_valid[p] && (ag[p].op == PipeLoad) && ag[p].replay && lq_ent_xl[e];
       dtlb_req_o[p] = ag_dtlb_req[p];
       agx[p] = ag[p];
-      if (xl) begin
+      if (xl_repl[p]) begin
         dtlb_req_o[p].valid   = 1'b1;
         dtlb_req_o[p].vaddr   = xl_va[p];
         dtlb_req_o[p].access  = AccLoad;
         dtlb_req_o[p].size    = part1_pmp_size(ag[p].pa[2:0], ag[p].size);
-        dtlb_req_o[p].nonspec = (ag[p].rob == commit_i.head_idx);
+        dtlb_req_o[p].nonspec = lq_ent_rob_head[e];
         agx[p].va             = xl_va[p];
       end
     end
@@ -878,6 +886,7 @@ module elm_lsu
       .sq_valid_i   (sq_hd_valid),
       .sq_dev_i     (sq_hd_dev),
       .sq_rob_i     (sq_hd_rob),
+      .sq_rob_head_i(sq_hd_rob_head),
       .sq_pa_i      (sq_hd_pa),
       .sq_va_i      (sq_hd_va),
       .sq_be_i      (sq_hd_be),
@@ -1123,18 +1132,35 @@ module elm_lsu
   // ---------------------------------------------------------------------------------------------
   // Queues
   // ---------------------------------------------------------------------------------------------
-  // Virtual page numbers of the LQ entries, for the completions of replays.
+  // Virtual page numbers of the LQ entries, for the completions of replays. With the last
+  // pipe's DC2 empty, its port reads the crossing load at the LQ head for the head sequencer.
+  // That port's entry and page offset come from registers loaded a cycle ahead, with the DC2
+  // payload's (as s2_q) or, while the head sequencer takes or holds an operation, the LQ
+  // head's: the DC2 completion's address fields start at flops, not at the LQ head pointer,
+  // its fan-out and the head entry's address select. The head sequencer reads only while the
+  // pipes are empty in its drain, with its load at the LQ head, which stays there until that
+  // load retires (it is the ROB head and not done): the registered head is the head then.
+  lq_idx_t                       va_last_idx_q;  // entry the last port reads
+  logic    [PageOffsetWidth-1:0] va_last_off_q;  // page offset it appends
+  logic                          va_last_en;
+
+  assign va_last_en = s2_vld_d[Last] || hu_busy || hu_ld_take;
+
+  always_ff @(posedge clk_i) begin : va_last_regs
+    if (va_last_en) begin
+      va_last_idx_q <= s2_vld_d[Last] ? s1x[Last].lq_idx : lq_head_idx;
+      va_last_off_q <= s2_vld_d[Last] ? s1x[Last].pa[PageOffsetWidth-1:0] :
+          dev_ld_pa[PageOffsetWidth-1:0];
+    end
+  end
+
   always_comb begin : lq_va_read
     for (int unsigned p = 0; p < NumAgus; p++) begin
       lq_va_ridx[p] = s2_q[p].lq_idx;
       lq_va_off[p]  = s2_q[p].pa[PageOffsetWidth-1:0];
     end
-    // With the last pipe's DC2 empty its port reads the crossing load at the LQ head for the
-    // head sequencer.
-    if (!s2_vld_q[Last]) begin
-      lq_va_ridx[Last] = lq_head_idx;
-      lq_va_off[Last]  = dev_ld_pa[PageOffsetWidth-1:0];
-    end
+    lq_va_ridx[Last] = va_last_idx_q;
+    lq_va_off[Last]  = va_last_off_q;
   end
 
   assign hu_ld_va = lq_va[Last];
@@ -1221,6 +1247,8 @@ module elm_lsu
       .viol_rob_o      (lq_viol_rob),
       .head_valid_i    (commit_i.head_valid),
       .head_idx_i      (commit_i.head_idx),
+      .head_idx_next_i (commit_i.head_idx_next),
+      .ent_rob_head_o  (lq_ent_rob_head),
       .dev_ld_valid_o  (dev_ld_valid),
       .dev_ld_split_o  (dev_ld_split),
       .dev_ld_pa_o     (dev_ld_pa),
@@ -1332,6 +1360,9 @@ module elm_lsu
       .br_update_i      (br_update_i),
       .flush_i          (flush_i),
       .st_commit_i      (commit_i.st_valid),
+      .head_idx_i       (commit_i.head_idx),
+      .head_idx_next_i  (commit_i.head_idx_next),
+      .ent_rob_head_o   (sq_ent_rob_head),
       .ex_valid_i       (sq_ex_valid),
       .ex_idx_i         (sq_idx_of(s1_q)),
       .ex_pa_i          (pa_of(s1x)),
@@ -1369,6 +1400,7 @@ module elm_lsu
       .hd_valid_o       (sq_hd_valid),
       .hd_dev_o         (sq_hd_dev),
       .hd_rob_o         (sq_hd_rob),
+      .hd_rob_head_o    (sq_hd_rob_head),
       .hd_pa_o          (sq_hd_pa),
       .hd_va_o          (sq_hd_va),
       .hd_be_o          (sq_hd_be),
@@ -1524,9 +1556,11 @@ module elm_lsu
     end
   end
 
-  // Commit's next-cycle head (for registered at-head flags) is not used here.
-  logic unused_head_next;
-  assign unused_head_next = ^{commit_i.head_valid_next, commit_i.head_idx_next};
+  // Commit's next-cycle permission is not used: the LQ's and SQ's ROB-head flags compare the
+  // index only (nonspec needs no permission), and each decision at the head ANDs the registered
+  // permission after the flag's select.
+  logic unused_head_valid_next;
+  assign unused_head_valid_next = commit_i.head_valid_next;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -1651,6 +1685,26 @@ module elm_lsu
       chk_bad_pa[p] = (dtlb_rsp_i[p].status != TlbHit) ||
           !elm_cfg_pkg::in_mem(Cfg, 64'(dtlb_rsp_i[p].pa));
     end
+  end
+  // The last port's registered entry and offset are the ones the combinational select gave:
+  // the DC2 load's in DC2, and the LQ head's while the head sequencer may read its load's VA.
+  a_va_last_dc2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_vld_q[Last] |->
+    ((va_last_idx_q == s2_q[Last].lq_idx) &&
+     (va_last_off_q == s2_q[Last].pa[PageOffsetWidth-1:0])))
+  else $error("elm_lsu: last VA port does not read the load in DC2");
+  a_va_last_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (hu_busy && (hu_kind == HkLdSplit) && hu_pipes_empty) |->
+      ((va_last_idx_q == lq_head_idx) && (va_last_off_q == dev_ld_pa[PageOffsetWidth-1:0])))
+  else $error("elm_lsu: last VA port does not read the crossing load at the LQ head");
+  // A translated replay's lookup is nonspec exactly when its load is the ROB head: the LQ's
+  // registered flag of the entry equals the compare it replaces.
+  for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_xl_nonspec
+    a_xl_nonspec_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xl_repl[gp] |-> (dtlb_req_o[gp].nonspec == (ag[gp].rob == commit_i.head_idx)))
+    else $error("elm_lsu: nonspec of a translated replay differs from the head compare");
   end
   for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_chk_dc1_kill
     a_dc1_kill :

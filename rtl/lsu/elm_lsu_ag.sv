@@ -5,10 +5,11 @@
 //   that order of priority on the last pipe and replays on the others), the virtual address
 //   (rs1 + immediate), the data micro-TLB lookup request of every load and store (misaligned
 //   ones included, PMP for the bytes of the first doubleword), of the head sequencer's
-//   translation pass and of a prefetch lookup, the alignment checks of LR/SC/AMOs, and the
-//   AG-cycle outputs: D-cache
-//   request (set and bank from the address's page offset), LQ virtual-address write and load
-//   wakeup. The translation outcome is taken in DC1 (elm_lsu_dc1). Protocols: doc/units/lsu.rst.
+//   translation pass and of a prefetch lookup (nonspec from the LQ's and SQ's registered
+//   ROB-head flags of the micro-op's entry), the alignment checks of LR/SC/AMOs, and the
+//   AG-cycle outputs: D-cache request (set and bank from the address's page offset), LQ
+//   virtual-address write and load wakeup. The translation outcome is taken in DC1
+//   (elm_lsu_dc1). Protocols: doc/units/lsu.rst.
 // Latency: combinational (AG cycle; the micro-TLB answers in DC1).
 // Handshakes: the *_take outputs accept the internal operations offered in this cycle.
 module elm_lsu_ag
@@ -30,7 +31,9 @@ module elm_lsu_ag
     input issue_t [NumAgus-1:0] mem_issue_i,  // micro-ops from the issue unit
     input logic flush_i,  // commit flush
     input br_update_t br_update_i,  // branch resolution
-    input rob_idx_t head_idx_i,  // ROB head
+    input rob_idx_t head_idx_i,  // ROB head (registered; checked against)
+    input logic [NumLq-1:0] lq_rob_head_i,  // LQ entry's ROB index is the head (registered)
+    input logic [NumSq-1:0] sq_rob_head_i,  // SQ entry's ROB index is the head (registered)
     input logic [NumAgus-1:0][SsitW-1:0] ag_pc_idx_i,  // SSIT index of the micro-op PC
     input qpos_t [NumLq-1:0] lq_ent_sq_pos_i,  // first younger store per LQ entry
     input qpos_t [NumSq-1:0] sq_ent_lq_pos_i,  // first younger load per SQ entry
@@ -94,6 +97,8 @@ module elm_lsu_ag
 
   localparam int unsigned Last = NumAgus - 1;  // the pipe that carries internal operations
   localparam int unsigned CandW = elm_cfg_pkg::idx_width(NumAgus);
+  localparam int unsigned LqIdxW = elm_cfg_pkg::idx_width(NumLq);
+  localparam int unsigned SqIdxW = elm_cfg_pkg::idx_width(NumSq);
 
   logic use_int;  // the last pipe's empty slot carries an internal operation
   logic int_is_drain;  // ... and it is a store drain
@@ -280,7 +285,13 @@ module elm_lsu_ag
       dtlb_req_o[p].access = ((mem_issue_i[p].uop.fu == FuLoad) ||
                               (is_amo && (mem_issue_i[p].uop.amo_op == AmoLr))) ? AccLoad : AccStore;
       dtlb_req_o[p].size = part1_pmp_size(va[2:0], size);
-      dtlb_req_o[p].nonspec = (mem_issue_i[p].uop.rob_idx == head_idx_i);
+      // At the ROB head: the registered flag of the micro-op's own LQ entry (load, LR) or SQ
+      // entry (store, SC, AMO), which holds its ROB index, not a compare with the head here.
+      if (uses_lq(mem_issue_i[p].uop.fu, mem_issue_i[p].uop.amo_op)) begin
+        dtlb_req_o[p].nonspec = lq_rob_head_i[mem_issue_i[p].uop.lq_idx[LqIdxW-1:0]];
+      end else begin
+        dtlb_req_o[p].nonspec = sq_rob_head_i[mem_issue_i[p].uop.sq_idx[SqIdxW-1:0]];
+      end
       // A prefetch lookup is translated like a load (PMP, main memory); the address mux is
       // selected by registered state only (no issued micro-op, no translation pass), its
       // valid by the AG choice.
@@ -358,6 +369,13 @@ module elm_lsu_ag
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       pipe_repl[gp] |-> !mem_issue_i[gp].valid)
     else $error("elm_lsu_ag: replay in a slot with an issued micro-op");
+    // The lookup of an issued micro-op is nonspec exactly when the micro-op is the ROB head: the
+    // registered flag of its queue entry equals the compare it replaces.
+    a_nonspec_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mem_issue_i[gp].valid && dtlb_req_o[gp].valid) |->
+        (dtlb_req_o[gp].nonspec == (mem_issue_i[gp].uop.rob_idx == head_idx_i)))
+    else $error("elm_lsu_ag: nonspec of an issued micro-op differs from the head compare");
   end
   /* verilator lint_on SYNCASYNCNET */
 `else

@@ -32,8 +32,8 @@ module elm_lsu_hu
     input logic block_i,  // elm_lsu takes no new work (this unit or FENCE.I)
     input logic pipes_empty_i,  // no operation in DC1 or DC2
     input logic sq_drained_i,  // every committed store is written
-    input logic head_valid_i,  // the ROB is not empty
-    input rob_idx_t head_idx_i,  // ROB head
+    input logic head_valid_i,  // head permission (registered)
+    input rob_idx_t head_idx_i,  // ROB head (registered): the crossing load's ROB entry
     output logic busy_o,  // an operation is in progress
     output logic quiet_o,  // block_i has been high for three cycles
     output logic walker_hold_o,  // an LR, SC or AMO owns the pipes: no walker lookup
@@ -59,6 +59,7 @@ module elm_lsu_hu
     input logic sq_valid_i,  // a device or crossing store, every older store written
     input logic sq_dev_i,  // device store (else crossing)
     input rob_idx_t sq_rob_i,  // its ROB entry
+    input logic sq_rob_head_i,  // ... is the ROB head index (registered flag of the SQ)
     input paddr_t sq_pa_i,  // address
     input xlen_t sq_va_i,  // virtual address
     input be_t sq_be_i,  // byte enables of the first doubleword
@@ -212,8 +213,10 @@ module elm_lsu_hu
   // ---------------------------------------------------------------------------------------------
   // Sources, in the idle state, in this order: the LR/SC/AMO pass, the SQ, the LQ head
   // ---------------------------------------------------------------------------------------------
+  // The store is at the ROB head: the SQ's registered flag of the entry and the registered
+  // permission, no compare against the head in this cycle.
   assign sq_take = (state_q == HuIdle) && !amo_valid_i && sq_valid_i && head_valid_i &&
-                   (head_idx_i == sq_rob_i) && !flush_i;
+                   sq_rob_head_i && !flush_i;
   assign ld_take = (state_q == HuIdle) && !amo_valid_i && !sq_take && ld_valid_i && !flush_i;
   assign take = amo_valid_i || sq_take || ld_take;
   assign amo_new = amo_result(amo_op_q, size_q, rd_val_q, src_q);

@@ -5,13 +5,14 @@
 //   and moved between the replay states by the DC2 outcome of each pass (res_*). Keeps up to
 //   Cfg.num_agus registered replay candidates, oldest ready loads first, chosen from the state
 //   registers only; offers the LQ head when it is a device load or a load crossing a
-//   doubleword at the ROB head (device port or head sequencer), and searches the loads
-//   younger than a resolving store for ordering violations (oldest overlapping load that has
-//   produced data). On a line invalidation by another agent (snoop_*) every load that has not
-//   produced data and is older than a load that read the line is marked for refetch
-//   (load-load ordering); the line of a walker A/D compare-and-set is searched in the same way
-//   while its lock is held. Reports the oldest load not yet in LqDone (FENCE). A load parked on
-//   a micro-TLB miss waits for the miss slot's levels and replays with a lookup.
+//   doubleword at the ROB head (device port or head sequencer; registered per-entry ROB-head
+//   flags, elm_iq_head_flag), and searches the loads younger than a resolving store for
+//   ordering violations (oldest overlapping load that has produced data). On a line
+//   invalidation by another agent (snoop_*) every load that has not produced data and is older
+//   than a load that read the line is marked for refetch (load-load ordering); the line of a
+//   walker A/D compare-and-set is searched in the same way while its lock is held. Reports the
+//   oldest load not yet in LqDone (FENCE). A load parked on a micro-TLB miss waits for the miss
+//   slot's levels and replays with a lookup.
 // Latency: writes visible the next cycle; a load that becomes ready is a replay candidate one
 //   cycle later (two cycles after its DC2 outcome); the other selections and searches are
 //   combinational.
@@ -21,6 +22,7 @@ module elm_lsu_lq
   import elm_pkg::*;
   import elm_mem_pkg::*;
   import elm_mmu_pkg::*;
+  import elm_lsu_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
     localparam int unsigned NumAgus = Cfg.num_agus,
@@ -98,8 +100,10 @@ module elm_lsu_lq
     output lq_idx_t [NumAgus-1:0] viol_idx_o,  // the oldest one
     output rob_idx_t [NumAgus-1:0] viol_rob_o,  // its ROB entry
     // ---- Device loads ---------------------------------------------------------------------------
-    input logic head_valid_i,  // the ROB is not empty
-    input rob_idx_t head_idx_i,  // ROB head
+    input logic head_valid_i,  // head permission (registered)
+    input rob_idx_t head_idx_i,  // ROB head (registered; checked against)
+    input rob_idx_t head_idx_next_i,  // ROB head in the next cycle (registered flags)
+    output logic [NumLq-1:0] ent_rob_head_o,  // entry's ROB index is the head (registered)
     output logic dev_ld_valid_o,  // LQ head waits at the ROB head
     output logic dev_ld_split_o,  // ... a crossing load (else device)
     output paddr_t dev_ld_pa_o,  // its address
@@ -268,6 +272,47 @@ module elm_lsu_lq
     end
     free_d = (LqIdxWidth + 1)'(NumLq) - (LqIdxWidth + 1)'(pos_count(head_d, tail_d, QSize));
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // ROB-head flags: per entry, whether its ROB index is the ROB head index, registered from
+  // commit's next-cycle head and the index each entry holds in the next cycle (the one an
+  // allocation writes), so no decision compares the head in the cycle it is used. The flag is
+  // the index compare alone (the micro-TLB's nonspec needs no permission); a decision at the
+  // head ANDs commit's registered permission (head_valid_i) after the select.
+  // ---------------------------------------------------------------------------------------------
+  rob_ref_t [      NumLq-1:0]           rob_ref;  // the ROB index of each entry
+  rob_ref_t [DecodeWidth-1:0]           alloc_ref;  // the ROB index each allocation writes
+  logic     [DecodeWidth-1:0][IdxW-1:0] alloc_idx;  // the entry it writes
+  logic     [      NumLq-1:0]           rob_head;  // entry's ROB index is the head (flop)
+
+  always_comb begin : rob_head_ports
+    for (int unsigned e = 0; e < NumLq; e++) rob_ref[e].rob_idx = rob_q[e];
+    for (int unsigned s = 0; s < DecodeWidth; s++) begin
+      alloc_ref[s].rob_idx = dis_uops_i[s].rob_idx;
+      alloc_idx[s] = dis_uops_i[s].lq_idx[IdxW-1:0];
+    end
+  end
+
+  elm_iq_head_flag #(
+      .NumEntries(NumLq),
+      .NumAlloc  (DecodeWidth),
+      .entry_t   (rob_ref_t)
+  ) u_rob_head (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .head_valid_i     (1'b1),
+      .head_idx_i       (head_idx_i),
+      .head_valid_next_i(1'b1),
+      .head_idx_next_i  (head_idx_next_i),
+      .entry_valid_i    (valid_q),
+      .entry_uop_i      (rob_ref),
+      .alloc_valid_i    (alloc),
+      .alloc_idx_i      (alloc_idx),
+      .alloc_uop_i      (alloc_ref),
+      .head_ok_o        (rob_head)
+  );
+
+  assign ent_rob_head_o = rob_head;
 
   // ---------------------------------------------------------------------------------------------
   // Micro-TLB parking: the ROB-head check is registered (one cycle late; a stale answer only
@@ -468,9 +513,9 @@ module elm_lsu_lq
       head_q
   )] && (state_q[ix(
       head_q
-  )] == LqWaitHead) && head_valid_i && (rob_q[ix(
+  )] == LqWaitHead) && head_valid_i && rob_head[ix(
       head_q
-  )] == head_idx_i);
+  )];
   assign dev_ld_split_o = split_q[ix(head_q)];
   assign dev_ld_pa_o = pa_q[ix(head_q)];
   assign dev_ld_size_o = size_q[ix(head_q)];
@@ -685,7 +730,7 @@ module elm_lsu_lq
       pslot_q <= pslot_d;
       pin_q <= pin_d;
       xl_q <= xl_d;
-      hd_at_rob_q <= valid_q[ix(head_q)] && head_valid_i && (rob_q[ix(head_q)] == head_idx_i);
+      hd_at_rob_q <= valid_q[ix(head_q)] && head_valid_i && rob_head[ix(head_q)];
       hd_idx_q <= ix(head_q);
     end
   end
@@ -880,6 +925,18 @@ module elm_lsu_lq
   a_free_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_q <= (LqIdxWidth + 1)'(NumLq))
   else $error("elm_lsu_lq: free count above the queue size");
+  // The registered ROB-head flag of the LQ head entry equals the compare it replaces in every
+  // cycle (allocation into an empty queue and flushes included), so the device-load check and
+  // the parking check at the head decide as the same-cycle compare would.
+  a_head_rob_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[ix(
+      head_q
+  )] |-> (rob_head[ix(
+      head_q
+  )] == (rob_q[ix(
+      head_q
+  )] == head_idx_i)))
+  else $error("elm_lsu_lq: ROB-head flag of the LQ head differs from the head compare");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

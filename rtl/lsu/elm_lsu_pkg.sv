@@ -55,6 +55,10 @@ package elm_lsu_pkg;
     logic [MaxSsitW-1:0] pc_idx;     // store: SSIT index of its PC (predictor training)
   } stage_t;
 
+  // The ROB index of an LQ or SQ entry, as the payload of its registered ROB-head flag
+  // (elm_iq_head_flag).
+  typedef struct packed {rob_idx_t rob_idx;} rob_ref_t;
+
   // ---------------------------------------------------------------------------------------------
   // Byte enables, alignment, load values
   // ---------------------------------------------------------------------------------------------

@@ -8,14 +8,15 @@
 //   head sequencer; SC and AMOs, whose entry holds no data), as soon as they are committed.
 //   Provides the per-byte forwarding search (youngest older store per byte, DC1) and the
 //   forwarded data (DC2), the in-order drain pointer with its wait state, the offer of the
-//   oldest uncommitted entry when it must be performed at the ROB head, and deferred store
-//   completions.
+//   oldest uncommitted entry when it must be performed at the ROB head (with its registered
+//   ROB-head flag, elm_iq_head_flag), and deferred store completions.
 // Latency: allocation and execute writes visible the next cycle; searches combinational.
 // Handshakes: drain_valid_o/drain_take_i and hd_valid_o/hd_take_i (take in the same cycle);
 //   cpl_valid_o/cpl_take_i.
 module elm_lsu_sq
   import elm_pkg::*;
   import elm_mem_pkg::*;
+  import elm_lsu_pkg::*;
 #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp,  // configuration
     localparam int unsigned NumAgus = Cfg.num_agus,
@@ -35,6 +36,9 @@ module elm_lsu_sq
     input br_update_t br_update_i,  // branch resolution
     input logic flush_i,  // drop uncommitted stores
     input logic st_commit_i,  // oldest uncommitted retires
+    input rob_idx_t head_idx_i,  // ROB head (registered; checked against)
+    input rob_idx_t head_idx_next_i,  // ROB head in the next cycle (registered flags)
+    output logic [NumSq-1:0] ent_rob_head_o,  // entry's ROB index is the head (registered)
     // ---- Execute (AG) ---------------------------------------------------------------------------
     input logic [NumAgus-1:0] ex_valid_i,  // store resolved its address
     input sq_idx_t [NumAgus-1:0] ex_idx_i,  // its entry
@@ -76,6 +80,7 @@ module elm_lsu_sq
     output logic hd_valid_o,  // oldest uncommitted entry is one, and the SQ is drained
     output logic hd_dev_o,  // device store (else line-crossing)
     output rob_idx_t hd_rob_o,  // its ROB entry
+    output logic hd_rob_head_o,  // ... is the ROB head index (registered flag)
     output paddr_t hd_pa_o,  // address
     output xlen_t hd_va_o,  // virtual address
     output be_t hd_be_o,  // byte enables (first doubleword)
@@ -288,6 +293,46 @@ module elm_lsu_sq
   end
 
   // ---------------------------------------------------------------------------------------------
+  // ROB-head flags: per entry, whether its ROB index is the ROB head index, registered from
+  // commit's next-cycle head and the index each entry holds in the next cycle (the one an
+  // allocation writes). The head sequencer's take of the offered entry and the micro-TLB's
+  // nonspec of an issued store read them instead of a compare against this cycle's head.
+  // ---------------------------------------------------------------------------------------------
+  rob_ref_t [      NumSq-1:0]           rob_ref;  // the ROB index of each entry
+  rob_ref_t [DecodeWidth-1:0]           alloc_ref;  // the ROB index each allocation writes
+  logic     [DecodeWidth-1:0][IdxW-1:0] alloc_idx;  // the entry it writes
+  logic     [      NumSq-1:0]           rob_head;  // entry's ROB index is the head (flop)
+
+  always_comb begin : rob_head_ports
+    for (int unsigned e = 0; e < NumSq; e++) rob_ref[e].rob_idx = rob_q[e];
+    for (int unsigned s = 0; s < DecodeWidth; s++) begin
+      alloc_ref[s].rob_idx = dis_uops_i[s].rob_idx;
+      alloc_idx[s] = dis_uops_i[s].sq_idx[IdxW-1:0];
+    end
+  end
+
+  elm_iq_head_flag #(
+      .NumEntries(NumSq),
+      .NumAlloc  (DecodeWidth),
+      .entry_t   (rob_ref_t)
+  ) u_rob_head (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .head_valid_i     (1'b1),
+      .head_idx_i       (head_idx_i),
+      .head_valid_next_i(1'b1),
+      .head_idx_next_i  (head_idx_next_i),
+      .entry_valid_i    (valid_q),
+      .entry_uop_i      (rob_ref),
+      .alloc_valid_i    (alloc),
+      .alloc_idx_i      (alloc_idx),
+      .alloc_uop_i      (alloc_ref),
+      .head_ok_o        (rob_head)
+  );
+
+  assign ent_rob_head_o = rob_head;
+
+  // ---------------------------------------------------------------------------------------------
   // Drain wait state and device stores
   // ---------------------------------------------------------------------------------------------
   always_comb begin : drain_block
@@ -354,6 +399,7 @@ module elm_lsu_sq
   )] && (head_q == cmt_q);
   assign hd_dev_o = dev_q[ix(cmt_q)];
   assign hd_rob_o = rob_q[ix(cmt_q)];
+  assign hd_rob_head_o = rob_head[ix(cmt_q)];
   assign hd_pa_o = pa_q[ix(cmt_q)];
   assign hd_va_o = {vpage_q[ix(cmt_q)], pa_q[ix(cmt_q)][PageOffsetWidth-1:0]};
   assign hd_be_o = be_q[ix(cmt_q)];
@@ -552,6 +598,15 @@ module elm_lsu_sq
   a_free_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_q <= (SqIdxWidth + 1)'(NumSq))
   else $error("elm_lsu_sq: free count above the queue size");
+  // The registered ROB-head flag of the offered entry equals the compare it replaces in every
+  // cycle (allocation and flushes included): the head sequencer takes it as the compare would.
+  a_hd_rob_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[ix(
+      cmt_q
+  )] |-> (hd_rob_head_o == (rob_q[ix(
+      cmt_q
+  )] == head_idx_i)))
+  else $error("elm_lsu_sq: ROB-head flag of the offered entry differs from the head compare");
   a_cmt_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cmt_q == tail_q) || pos_older(
       cmt_q, tail_q
