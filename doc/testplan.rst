@@ -2837,6 +2837,146 @@ completion's address fields through a 16-buffer fan-out tree of the head registe
 check. The whole core has not been synthesized with this change, so the commit unit's
 Application path is not re-timed.
 
+Registered ROB-head flags of the LSU
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The LSU's decisions at the ROB head read registered per-entry flags of the LQ and SQ
+(``doc/units/lsu.rst``, "ROB-head flags"), and the last pipe's VA read port a registered entry
+and offset. Assertions: ``a_head_rob_flag`` (``elm_lsu_lq``), ``a_hd_rob_flag``
+(``elm_lsu_sq``), ``a_nonspec_flag`` (``elm_lsu_ag``), ``a_xl_nonspec_flag``,
+``a_va_last_dc2`` and ``a_va_last_head`` (``elm_lsu``).
+
+Planted bugs (deliberate test bugs, in one scratch copy of the tree, each enabled by a plusarg
+of that copy, never in the product; ``elm_iq_head_flag``'s own ``a_head_flag`` was removed from
+the copy, so that only the new assertions check the flags), Management configuration,
+``run_tests.py --top-only --cfg management`` with a list of the lines of ``rand_traps``,
+``rv64a``, ``dev_read_once``, ``mmu_sv39_user``, ``sv39_ad`` and ``sv39_misaligned`` plus the
+plusarg (the last two bugs: ``rand_alu_mem_a``, ``rv64a``, ``sv39_misaligned``,
+``dev_read_once``). First failure, at the time stamp printed (2,500 ps per cycle):
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_lsu_lq``, ``u_rob_head``: ``.alloc_valid_i (alloc)`` ->   ``a_head_rob_flag`` in
+``.alloc_valid_i ('0)`` (an entry allocated in the cycle keeps  ``rand_traps`` [1253751],
+the flag of its old ROB index)                                  ``rv64a`` [1076251],
+                                                                ``dev_read_once`` [152941251],
+                                                                ``mmu_sv39_user`` [2108751],
+                                                                ``sv39_ad`` [221828751],
+                                                                ``sv39_misaligned``
+                                                                [2470298751]
+``elm_lsu_lq``, ``u_rob_head``:                                 ``a_head_rob_flag`` in
+``.head_idx_next_i (head_idx_next_i)`` ->                       ``rand_traps`` [1043751],
+``.head_idx_next_i (head_idx_i)`` (the flag one cycle late)     ``dev_read_once`` [15808751],
+                                                                ``mmu_sv39_user`` [1581251],
+                                                                ``sv39_ad`` [218388751],
+                                                                ``sv39_misaligned``
+                                                                [216991251]; ``a_nonspec_flag``
+                                                                first in ``rv64a`` [2001251]
+``elm_lsu_sq``, ``u_rob_head``:                                 ``a_hd_rob_flag`` in all six:
+``.head_idx_next_i (head_idx_next_i)`` ->                       ``rand_traps`` [901251],
+``.head_idx_next_i (head_idx_i)``
+                                                                ``rv64a`` [458751],
+                                                                ``dev_read_once`` [311251],
+                                                                ``mmu_sv39_user`` [616251],
+                                                                ``sv39_ad`` [331251],
+                                                                ``sv39_misaligned`` [296251]
+``elm_lsu_sq``, ``u_rob_head``: ``.alloc_valid_i (alloc)`` ->   ``a_hd_rob_flag`` in
+``.alloc_valid_i ('0)``                                         ``dev_read_once`` [8338751],
+                                                                ``mmu_sv39_user`` [771251],
+                                                                ``sv39_ad`` [219108751],
+                                                                ``sv39_misaligned``
+                                                                [217726251]; ``rand_traps`` and
+                                                                ``rv64a`` pass
+``elm_lsu_ag``, ``ag_dtlb``: ``if (uses_lq(...))`` ->           ``a_nonspec_flag`` in all six:
+``if (1'b1 || uses_lq(...))`` (the LQ flag for stores, SC       ``rand_traps`` [851251],
+and AMOs too)                                                   ``rv64a`` [516251],
+                                                                ``dev_read_once`` [8316251],
+                                                                ``mmu_sv39_user`` [743751],
+                                                                ``sv39_ad`` [219871251],
+                                                                ``sv39_misaligned``
+                                                                [215383751]
+``elm_lsu``, ``xl_replay``: ``nonspec = lq_ent_rob_head[e]``    ``a_xl_nonspec_flag`` in
+-> ``nonspec = 1'b0`` (a translated replay never at the head)   ``mmu_sv39_user`` [1723751],
+                                                                ``sv39_ad`` [222908751],
+                                                                ``sv39_misaligned``
+                                                                [2473088751]; ``rand_traps``,
+                                                                ``rv64a`` and ``dev_read_once``
+                                                                (no translated replay) pass
+``elm_lsu``: ``s2_vld_d[Last] || hu_busy || hu_ld_take`` ->     ``a_va_last_dc2`` in
+``hu_busy || hu_ld_take`` (``va_last_en``: the port not         ``rand_alu_mem_a`` [283751],
+loaded with the DC2 payload's entry)                            ``rv64a`` [296251],
+                                                                ``sv39_misaligned`` [313751],
+                                                                ``dev_read_once`` [228751]
+``elm_lsu``: ``s2_vld_d[Last] || hu_busy || hu_ld_take`` ->     ``a_va_last_head`` in
+``s2_vld_d[Last]`` (``va_last_en``: the port not loaded         ``dev_read_once`` [15568751],
+with the LQ head's entry)                                       ``sv39_misaligned``
+                                                                [2483226251];
+                                                                ``rand_alu_mem_a`` (no crossing
+                                                                load) passes
+==============================================================  ===============================
+
+Runs of the product (this revision and the revision before it, fea3651, in a scratch copy),
+the runner of ``make test`` with a list of the lines of ``dv/tests/top.list`` named here, both
+configurations: ``rv64a``, ``amo_acquire_order``, ``amo_store_drain``, ``fence_branch_reuse``,
+``litmus_mp_fence``, ``litmus_sb_amo``, ``irq_dev_load``, ``dev_squash``, ``dev_read_once``,
+``race_irq_device``, ``race_irq_device_mei``, ``rand_alu_mem_a``, ``rand_traps``,
+``bench_sort_hash`` and ``bench_stream`` (Application only), ``bench_load_use``,
+``snoop_random``, ``fault_lost_walk``: 33 passed, 0 failed, 1 known failure (``bench_stream``)
+on both revisions. The 34 logs of the two revisions are the same line for line apart from the
+simulator's CPU-time line (cycles, retired instructions, traps, ordering violations, snoop and
+race counters, figures). Figures, before and after: ``bench_sort_hash`` 1.989 IPC (261,349
+instructions in 131,367 cycles), ``bench_load_use`` 2.995 cycles per load (Management 2.999),
+``bench_stream`` 6.208 bytes per cycle (65,536 bytes in 10,557 cycles; the listed known
+failure).
+
+Out-of-context timing, Application configuration, revision fea3651 (before, a scratch copy)
+and this revision (after). Synthesis: the command of ``doc/architecture.rst`` ("Cell budget")
+with ``ELM_CFG_ID=0 ELM_UNIT=elm_lsu NUM_CORES=2`` (``synth_stat.txt``: 205,654 and 204,370
+cells, 15,397 and 15,470 flops; 53 and 30 minutes). Timing:
+``openroad -no_init -exit`` of a script that reads the slow-corner Liberty files and LEF as
+``syn/sta.tcl`` does (``read_liberty``; ``read_lef`` of the technology, the R cell LEF and the
+macros' LEF), ``read_verilog`` of the
+flow's ``1_2_yosys.v``, ``link_design elm_lsu``, ``read_sdc syn/elm_unit.sdc``,
+``set_false_path -from [get_ports rst_ni]``, then ``report_checks -path_delay max -from FROM
+-to TO`` per row (FROM: ``[all_registers -clock_pins]``, the cells of a register, or ports;
+TO: ``[all_registers -data_pins]`` or ports). Ideal clock, no wires. Slack in picoseconds
+(output budget 1,200 ps after a register, pass-through budget 250 ps):
+
+============================================  ==========  ==========  =========================
+From -> to                                    Before      After       Worst path (after)
+============================================  ==========  ==========  =========================
+any register -> any register                  +906.9      +926.7      ``s1_xl_q`` to the
+                                                                      forwarding select
+any register -> any output                    -337.9      -312.4      ``s1_xl_q`` to
+                                                                      ``ev_snoop_o``
+any register -> ``mem_cpl_o``                 -256.4      -238.2      SQ head to the deferred
+                                                                      store value
+LQ ``head_q`` -> ``mem_cpl_o``                -256.4      no path     (before: 17 buffers, the
+                                                                      head entry's VA select,
+                                                                      ``tval``/``mem_addr``)
+``va_last_idx_q`` -> ``mem_cpl_o``            (none)      +548.4      VA select to ``tval``
+``commit_i.head_idx`` -> any output           -358.5      no path     (before: the device-load
+                                                                      compare to
+                                                                      ``dev_req_o``)
+``commit_i.head_idx`` -> any register         +418.1      +358.1      FENCE age check to
+                                                                      ``fq_ok_q``
+``commit_i.head_idx_next`` -> any register    (none)      +709.1      LQ flag flop
+``commit_i.head_valid`` -> any output         -155.1      -149.5      to ``dev_req_o``
+LQ ``head_q`` -> ``dev_req_o``                -201.1      -223.0      head entry's address and
+                                                                      size select
+SQ ``head_q`` -> ``mem_cpl_o``                -182.7      -238.2      deferred store value
+any register -> ``dtlb_req_o``                -145.4      -263.3      AG internal-slot choice
+                                                                      to the lookup's access
+                                                                      field
+worst of every path group                     -1247.7     -1248.5     ``ad_lock_valid_i`` to
+                                                                      ``ev_snoop_o``
+============================================  ==========  ==========  =========================
+
+The last four rows are logic this change does not alter; their differences are between the two
+mappings (ABC's choices on a flat netlist of 200,000 cells), not the design. The whole core was
+not synthesized with this change; ``make sta SYN_CFG_ID=0`` of it was not run.
+
 Commit unit bench
 -----------------
 

@@ -358,17 +358,18 @@ Lookup status       The parked load becomes a replay candidate when
 ``TlbNeedHead``     the load is at the ROB head (a fault record of its page is kept for it)
 ==================  =====================================================================
 
-"At the ROB head" is the LQ head entry with the ROB head index, registered (one cycle late; a
-stale answer only wakes a load that parks again). A woken load replays like any ready load
-(replay candidates), but with a translation: in AG the LSU drives the pipe's micro-TLB port with
-the load's virtual address (page number from ``elm_mmu_lq_va``, page offset from the LQ
-address) and ``nonspec`` = the load is at the ROB head. Replays use only slots without an issued
-operation, and the head sequencer's translation pass excludes a replay on the last pipe, so the
-port is free. The D-cache request of AG carries the page offset, as for a first pass; in DC1 the
-pass takes the translation like a first pass (physical page to the D-cache, LQ address write,
-forwarding search), and a fault, a further miss or a device address kills its D-cache lookup in
-DC2. The outcome is then that of a first pass: data, an MSHR wait, ``LqWaitHead`` for a device
-load, the exception, or parked again.
+"At the ROB head" is the LQ head entry with the ROB head index and the head permission,
+registered (one cycle late; a stale answer only wakes a load that parks again); the index
+compare is the LQ head entry's ROB-head flag ("ROB-head flags"). A woken load replays like any
+ready load (replay candidates), but with a translation: in AG the LSU drives the pipe's
+micro-TLB port with the load's virtual address (page number from ``elm_mmu_lq_va``, page offset
+from the LQ address) and ``nonspec`` = the load is at the ROB head. Replays use only slots
+without an issued operation, and the head sequencer's translation pass excludes a replay on the
+last pipe, so the port is free. The D-cache request of AG carries the page offset, as for a
+first pass; in DC1 the pass takes the translation like a first pass (physical page to the
+D-cache, LQ address write, forwarding search), and a fault, a further miss or a device address
+kills its D-cache lookup in DC2. The outcome is then that of a first pass: data, an MSHR wait,
+``LqWaitHead`` for a device load, the exception, or parked again.
 
 Slot pins (``dtlb_wait_o``, to ``elm_mmu``'s ``ls_wait_i``): a parked load whose status was
 ``TlbMiss`` or ``TlbNeedHead`` pins its slot from its DC2 cycle until its next pass ends in DC2;
@@ -400,9 +401,10 @@ the stored slot) into the park flag register; the candidate select reads the reg
 priority encoders, as for the other replay candidates, so the re-issue choice adds one AND
 term to the candidate path of "Replay candidates" (about 1.6 ns of 2.5 ns). The translated
 replay's lookup is a 32:1 mux of the page number by the candidate's registered index (about
-0.5 ns) into the micro-TLB's CAM compare (about 0.5 ns); no address add. ``nonspec`` compares
-the candidate's ROB index with the ROB head into the micro-TLB's lookup register. These are
-planning figures: this revision was not synthesized or timed.
+0.5 ns) into the micro-TLB's CAM compare (about 0.5 ns); no address add. ``nonspec`` is the
+LQ's registered ROB-head flag of the replay's entry, a 32:1 mux of flag flops by the same
+index, into the micro-TLB's lookup register ("ROB-head flags"). These are planning figures:
+this revision was not synthesized or timed.
 
 Root cause of the lost A/D update of the first parking revision: with a micro-TLB miss
 completing with refetch, every instruction younger than the missing load was flushed and
@@ -639,12 +641,13 @@ Device accesses
 
 An access outside ``[Cfg.mem_base, Cfg.mem_base + Cfg.mem_size)`` is a device access (strongly
 ordered, non-cacheable). A device load's first pass cancels its wakeup and parks the entry in
-``LqWaitHead``. When ``commit_i.head_valid``, ``head_idx`` equals its ROB index, no committed
-store is left in the SQ, the head sequencer is idle and the device port is idle, the LSU sends
-one single-beat read (``dev_req_o``) and waits. The response data (or error) is kept in one
-register; the load then replays through the last pipe, which returns the register's data
-aligned and extended instead of cache data and completes with ``dev_ld = 1``. SLVERR or DECERR
-completes it with ``ExcLoadAccessFault`` and ``tval`` = the address.
+``LqWaitHead``. When ``commit_i.head_valid`` and its ROB index is the head index (the LQ head
+entry's registered ROB-head flag, "ROB-head flags"), no committed store is left in the SQ, the
+head sequencer is idle and the device port is idle, the LSU sends one single-beat read
+(``dev_req_o``) and waits. The response data (or error) is kept in one register; the load then
+replays through the last pipe, which returns the register's data aligned and extended instead of
+cache data and completes with ``dev_ld = 1``. SLVERR or DECERR completes it with
+``ExcLoadAccessFault`` and ``tval`` = the address.
 
 A device store is performed non-posted before it retires: its first pass writes the SQ entry
 (address, byte enables, data) and completes nothing; the head sequencer takes it when it is the
@@ -657,6 +660,86 @@ access is outstanding at any time.
 A flush while a device load is outstanding drops the load; the response is discarded. The
 device was read: commit must not take an interrupt on a device load whose request has been
 sent (a request for the commit unit).
+
+ROB-head flags
+--------------
+
+No decision of the LSU compares a ROB index with ``commit_i.head_idx`` in the cycle it is used.
+Each LQ and SQ entry has a registered flag: its ROB index equals the ROB head index. The flags
+are ``elm_iq_head_flag`` instances (one per queue, the issue queues' at-head flags) with the
+permission input tied high, so a flag is the index compare alone; a decision that needs the
+head permission ANDs ``commit_i.head_valid`` (a flop of commit) after the flag's select. Next
+state, per entry: commit's next-cycle head index ``commit_i.head_idx_next`` against the index
+the entry holds in the next cycle (the dispatched micro-op's ``rob_idx`` for an entry a slot
+allocates, else the stored one). A flush needs no term: the head index of the next cycle is
+what commit drives (``elm_commit``'s ``a_head_next``), and a flushed entry is no longer valid.
+Commit's next-cycle permission ``head_valid_next`` is not used.
+
+=================================  ============================================================
+Decision                           Registered form
+=================================  ============================================================
+Device load or crossing load at    ``head_valid`` and the LQ head entry's flag (32:1 mux by the
+the ROB head (``dev_ld_valid_o``   head pointer in Application), with the entry's valid and
+of ``elm_lsu_lq``), and the        ``LqWaitHead`` state
+parked load's "at the ROB head"
+Head sequencer's take of a         ``head_valid`` and the flag of the SQ entry at the commit
+device or crossing store           pointer (``hd_rob_head_o``, 24:1 mux)
+(``sq_take``)
+``nonspec`` of an issued           the flag of the micro-op's own entry: LQ (``uop.lq_idx``)
+micro-op's micro-TLB lookup (AG)   for loads and LR, SQ (``uop.sq_idx``) for stores, SC and
+                                   AMOs
+``nonspec`` of a translated        the LQ flag of the replay's entry
+replay (AG)
+=================================  ============================================================
+
+Assertions (each flag against the compare it replaces, in every cycle the decision reads it):
+``a_head_rob_flag`` (``elm_lsu_lq``, the valid LQ head entry), ``a_hd_rob_flag``
+(``elm_lsu_sq``, the valid entry at the commit pointer), ``a_nonspec_flag`` (``elm_lsu_ag``,
+every lookup of an issued micro-op) and ``a_xl_nonspec_flag`` (``elm_lsu``, every translated
+replay); ``elm_iq_head_flag``'s own ``a_head_flag`` checks every valid entry of both queues.
+
+The address fields of the last pipe's DC2 completion (``tval``, ``mem_addr`` of a replay) read
+the LQ's virtual page (``elm_mmu_lq_va``) on a port that, with that pipe's DC2 empty, also
+serves the head sequencer's read of the crossing load at the LQ head. That port's entry and
+page offset are registers (``va_last_idx_q``, ``va_last_off_q``), loaded with the DC1 payload's
+entry and offset when it enters DC2 and otherwise with the LQ head's while the head sequencer
+takes or holds an operation; the completion's address fields then start at a flop, not at the
+LQ head pointer and the head entry's address select. The head sequencer reads the VA only in
+its drain with empty pipes, when its load has been at the LQ head since the take (it is the ROB
+head and not done, so nothing retires). Assertions ``a_va_last_dc2`` and ``a_va_last_head``
+(``elm_lsu``).
+
+Still compared with this cycle's head index: the ages of two ROB indices relative to the head
+(the DC1 check of a load and an older store in DC1 of two pipes, ``rob_age`` in ``elm_lsu_dc1``,
+into ``s2_overlap_q``; the FENCE check, into ``fence_ok_s2_q`` and ``fq_ok_q``), which are not
+at-head decisions and end in flops; and the head sequencer's capture of the head index as the
+ROB entry of the crossing load it takes (a copy, no compare).
+
+Stage budgets at 2.5 ns, slow corner (planning figures; measured ones below): the flag's next
+state is the port's next head index (at the port by 1.9 ns, "Fan-out of the ROB head" in
+``doc/architecture.rst``), a 7-bit equality and the allocation select (about 0.3 ns), into 32
+(LQ) and 24 (SQ) flops. In the cycle of use: the device-load check is the head pointer's 32:1
+mux of flag flops (about 0.4 ns) and three AND terms into the device request, the LQ state and
+the head sequencer's take (flops); the store take a 24:1 mux of flags into the sequencer's
+state and operand registers; ``nonspec`` a 32:1 or 24:1 mux by the issue unit's registered
+index into the micro-TLB's lookup register.
+
+Measured out of context, Application configuration (the synthesis command of
+``doc/architecture.rst``, "Cell budget", with ``ELM_CFG_ID=0 ELM_UNIT=elm_lsu``; OpenROAD at the
+slow corner with ``syn/elm_unit.sdc``, ideal clock, no wires, reset excluded; commands and the
+whole table in ``doc/testplan.rst``, "Registered ROB-head flags of the LSU"), revision fea3651
+before and this revision after: 205,654 and 204,370 cells, 15,397 and 15,470 flops (the 56
+flags and the 17 bits of the VA port registers). The LQ head register reached the completion
+(``mem_cpl_o``, the last pipe's ``tval`` and ``mem_addr``) in 1,456 ps through 17 buffers of
+its fan-out and the head entry's VA select, 256 ps over the unit's 1,200 ps output budget;
+after, no path runs from it to ``mem_cpl_o``, and the VA port registers reach it in 652 ps.
+``commit_i.head_idx`` reached ``dev_req_o`` through the device-load compare, 358 ps over the
+250 ps pass-through budget; after, it reaches no output, and its only register endpoints are
+the FENCE age checks (``fq_ok_q``, +358 ps). The flags' next state from
+``commit_i.head_idx_next`` has +709 ps. Still over budget after, in logic this change does not
+touch: the head permission to ``dev_req_o`` (-150 ps; -155 ps before), the LQ head register to
+``dev_req_o``'s address and size (the head entry's select, -223 ps; -201 ps before), the SQ head
+register to the deferred store completion's value (-238 ps; -183 ps before).
 
 Misaligned accesses
 -------------------
@@ -986,6 +1069,6 @@ the completion ports into the ROB's completion write. The check is now made in D
 registered (FENCE), so that path starts at ``fence_ok_s2_q``; planned at about 1.8 ns (FENCE,
 "Planned depth"). The encoder has no other user in the completion cycle: device loads, LR, SC
 and AMOs are performed at the ROB head, where no older load is left, and read no LQ age search
-(their head checks compare the ROB head index, ``doc/known_issues.rst``). The whole core has
+(their head checks read registered ROB-head flags, "ROB-head flags"). The whole core has
 not been synthesized with the registered check; out-of-context figures of ``elm_lsu`` are in
 ``doc/testplan.rst`` ("Registered fence check of the DC2 completion").
