@@ -673,7 +673,9 @@ state, per entry: commit's next-cycle head index ``commit_i.head_idx_next`` agai
 the entry holds in the next cycle (the dispatched micro-op's ``rob_idx`` for an entry a slot
 allocates, else the stored one). A flush needs no term: the head index of the next cycle is
 what commit drives (``elm_commit``'s ``a_head_next``), and a flushed entry is no longer valid.
-Commit's next-cycle permission ``head_valid_next`` is not used.
+Commit's next-cycle permission ``head_valid_next`` is not used. A unit bench of ``elm_lsu``
+must drive ``commit_i.head_idx_next`` as the next cycle's ``head_idx``, as commit does; the
+flags' assertions fire otherwise.
 
 =================================  ============================================================
 Decision                           Registered form
