@@ -2851,8 +2851,8 @@ of that copy, never in the product; ``elm_iq_head_flag``'s own ``a_head_flag`` w
 the copy, so that only the new assertions check the flags), Management configuration,
 ``run_tests.py --top-only --cfg management`` with a list of the lines of ``rand_traps``,
 ``rv64a``, ``dev_read_once``, ``mmu_sv39_user``, ``sv39_ad`` and ``sv39_misaligned`` plus the
-plusarg (the last two bugs: ``rand_alu_mem_a``, ``rv64a``, ``sv39_misaligned``,
-``dev_read_once``). First failure, at the time stamp printed (2,500 ps per cycle):
+plusarg (the last two bugs: ``rand_alu_mem_a``, ``sv39_misaligned``, ``dev_read_once``, and
+``rv64a`` for the first of the two). First failure, at the time stamp printed (2,500 ps per cycle):
 
 ==============================================================  ===============================
 Planted bug (old text -> new text)                              Caught by
