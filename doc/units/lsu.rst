@@ -1071,6 +1071,13 @@ the completion ports into the ROB's completion write. The check is now made in D
 registered (FENCE), so that path starts at ``fence_ok_s2_q``; planned at about 1.8 ns (FENCE,
 "Planned depth"). The encoder has no other user in the completion cycle: device loads, LR, SC
 and AMOs are performed at the ROB head, where no older load is left, and read no LQ age search
-(their head checks read registered ROB-head flags, "ROB-head flags"). The whole core has
-not been synthesized with the registered check; out-of-context figures of ``elm_lsu`` are in
-``doc/testplan.rst`` ("Registered fence check of the DC2 completion").
+(their head checks read registered ROB-head flags, "ROB-head flags"). Out-of-context figures
+of ``elm_lsu`` are in ``doc/testplan.rst`` ("Registered fence check of the DC2 completion").
+``make sta SYN_CFG_ID=0`` on the Application netlist of revision fea3651 (``make synth
+SYN_CFG_ID=0``; the registered fence check, before the ROB-head flags): commit -673.5 ps, from
+the D-cache's DC2 register through its SECDED decode and the LSU's DC2 completion valid (one
+AO22 cell of 694 ps driving the ROB's completion write, unbuffered before placement) into the
+ROB's FP flags, with no LQ head on the path; LSU -212.4 ps, from the same D-cache register
+through a head-sequencer write's ordering mark (its ``DcHit`` and ``sc_fail``) into the
+store-set table's training; D-cache +238.5 ps. The ROB-head flags have not been synthesized
+with the whole core.
