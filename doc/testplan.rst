@@ -2993,7 +2993,7 @@ configurations; the 13 top-level tests named in ``doc/units/issue.rst`` ("What i
 in both configurations (24 runs) with the same cycle counts before and after.
 
 Registered ROB-head flags of the LSU
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+------------------------------------
 
 The LSU's decisions at the ROB head read registered per-entry flags of the LQ and SQ
 (``doc/units/lsu.rst``, "ROB-head flags"), and the last pipe's VA read port a registered entry
