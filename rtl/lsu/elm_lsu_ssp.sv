@@ -208,14 +208,18 @@ module elm_lsu_ssp
     else $error("elm_lsu_ssp: prediction for a slot that is not a dispatched load");
   end
   // A registered training request is written in its cycle unless the periodic clear takes it.
+  sidx_t chk_ld_idx_q;
+  sidx_t chk_st_idx_q;
+
+  always_ff @(posedge clk_i) begin : chk_train_regs
+    chk_ld_idx_q <= train_ld_idx_q;
+    chk_st_idx_q <= train_st_idx_q;
+  end
+
   a_train_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (train_valid_q && (clear_cnt_q != '1)) |=>
-      (ssit_valid_q[$past(
-      train_ld_idx_q
-  )] && ssit_valid_q[$past(
-      train_st_idx_q
-  )]))
+      (ssit_valid_q[chk_ld_idx_q] && ssit_valid_q[chk_st_idx_q]))
   else $error("elm_lsu_ssp: a training request was not written into the SSIT");
   /* verilator lint_on SYNCASYNCNET */
 `endif
