@@ -10,6 +10,8 @@ rtl/pkg/elm_bus_pkg.sv
 rtl/pkg/elm_mmu_pkg.sv
 rtl/pkg/elm_mem_pkg.sv
 rtl/mmu/elm_mmu_lq_va.sv
+rtl/issue/elm_issue_pkg.sv
+rtl/issue/elm_iq_head_flag.sv
 -f rtl/lsu/lsu.f
 dv/unit/lsu/lsu_tb_pkg.sv
 dv/unit/lsu/tb_elm_lsu.sv
