@@ -10,19 +10,36 @@
 module tb_elm_ram_asap7;
 
   localparam int unsigned NumCycles = 20000;
-  localparam int unsigned Num1p = 11;
-  localparam int unsigned Words1p[Num1p] = '{48, 512, 4096, 1000, 64, 64, 128, 128, 256, 64, 16};
-  localparam int unsigned Bits1p[Num1p] = '{72, 72, 2, 40, 100, 63, 24, 32, 16, 46, 8};
-  localparam bit Force1p[Num1p] = '{0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1};
+  localparam int unsigned Num1p = 13;
+  localparam int unsigned Words1p[Num1p] = '{
+      48,
+      512,
+      4096,
+      1000,
+      64,
+      64,
+      128,
+      128,
+      256,
+      64,
+      16,
+      64,
+      16
+  };
+  localparam int unsigned Bits1p[Num1p] = '{72, 72, 2, 40, 100, 63, 24, 32, 16, 46, 8, 45, 102};
+  localparam bit Force1p[Num1p] = '{0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1};
   // 48x72 flops; 9, 8 and 10 fakeram_512x8; 4 fakeram7_64x25; forced: 3 fakeram7_64x21,
-  // 2 fakeram7_64x25, 1 fakeram7_128x64, 4 fakeram_64x20, 2 fakeram_32x46, 1 fakeram_64x20.
-  localparam int unsigned Macros1p[Num1p] = '{0, 9, 8, 10, 4, 3, 2, 1, 4, 2, 1};
-  localparam int unsigned Num2p = 5;
-  localparam int unsigned Words2p[Num2p] = '{40, 128, 80, 16, 64};
-  localparam int unsigned Bits2p[Num2p] = '{64, 92, 60, 20, 30};
-  localparam bit Force2p[Num2p] = '{0, 0, 0, 1, 1};
-  // fakeregfile_32x46 tiles: 40x64 flops, then 8 and 6; forced: 1 and 2.
-  localparam int unsigned Macros2p[Num2p] = '{0, 8, 6, 1, 2};
+  // 2 fakeram7_64x25, 1 fakeram7_128x64, 4 fakeram_64x20, 2 fakeram_32x46, 1 fakeram_64x20,
+  // 2 fakeram_32x46 (the D-cache tag way), 3 fakeram_32x46 (the Management L2 TLB way).
+  localparam int unsigned Macros1p[Num1p] = '{0, 9, 8, 10, 4, 3, 2, 1, 4, 2, 1, 2, 3};
+  localparam int unsigned Num2p = 12;
+  localparam int unsigned Words2p[Num2p] = '{40, 128, 80, 16, 64, 16, 16, 16, 16, 24, 24, 24};
+  localparam int unsigned Bits2p[Num2p] = '{64, 92, 60, 20, 30, 135, 93, 64, 192, 135, 93, 64};
+  localparam bit Force2p[Num2p] = '{0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+  // fakeregfile_32x46 tiles: 40x64 flops, then 8 and 6; forced: 1 and 2, then the ROB's banks
+  // (payload, predictor state, result trace, address-pipe trace) in Management (16 rows: 3, 3,
+  // 2, 5) and Application (24 rows: 3, 3, 2).
+  localparam int unsigned Macros2p[Num2p] = '{0, 8, 6, 1, 2, 3, 3, 2, 5, 3, 3, 2};
 
   // Every macro instance records its path (one-port macros through their index wrapper, the
   // two-port macro directly).
@@ -197,7 +214,9 @@ module tb_elm_ram_asap7;
         ) < 20) ? next_rd_addr : AddrWidth'($urandom_range(
             NumWords - 1
         ));
-        wr_data <= DataWidth'({$urandom(), $urandom(), $urandom()});
+        wr_data <= DataWidth'({
+          $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+        });
       end
     end
 
