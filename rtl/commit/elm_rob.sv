@@ -567,9 +567,12 @@ module elm_rob
       end
       assign trc_wdata[gp][gb] = rd_data[XLen-1:0];
 
+      // A RAM macro whatever the size: written by one port, read at the head rows every cycle,
+      // and its data only feeds the trace port multiplexer.
       elm_ram_2p #(
-          .NumWords (NumRows),
-          .DataWidth(Width)
+          .NumWords  (NumRows),
+          .DataWidth (Width),
+          .ForceMacro(1'b1)
       ) u_ram (
           .clk_i    (clk_i),
           .rd_en_i  (1'b1),

@@ -1,8 +1,8 @@
 // elm_rob_bank: one payload bank of the reorder buffer.
 //
-// Function: an elm_ram_2p of NumWords x DataWidth that is read every cycle, with write-to-read
-//   forwarding: when the row being read is written in the same cycle, the written data is
-//   returned instead of the old content.
+// Function: an elm_ram_2p of NumWords x DataWidth (RAM macros on ASAP7, whatever the size) that
+//   is read every cycle, with write-to-read forwarding: when the row being read is written in
+//   the same cycle, the written data is returned instead of the old content.
 // Latency: rd_data_o is the content of rd_addr_i of the previous cycle, including a write made
 //   in that cycle.
 // Handshakes: none; one read and one write per cycle.
@@ -27,9 +27,12 @@ module elm_rob_bank #(
   logic                 fwd_q;
   logic [DataWidth-1:0] fwd_data_q;
 
+  // A RAM macro whatever the size: the bank is read every cycle, and the retire selection's
+  // budget counts its read data 0.22 ns after the clock.
   elm_ram_2p #(
-      .NumWords (NumWords),
-      .DataWidth(DataWidth)
+      .NumWords  (NumWords),
+      .DataWidth (DataWidth),
+      .ForceMacro(1'b1)
   ) u_ram (
       .clk_i    (clk_i),
       .rd_en_i  (1'b1),

@@ -95,9 +95,12 @@ module elm_dcache_tag
 
   for (genvar gp = 0; gp < NumAgus; gp++) begin : gen_tag_copy
     for (genvar gw = 0; gw < NumWays; gw++) begin : gen_way
+      // A RAM macro whatever the size: each copy is read every cycle and the DC1 compare's
+      // budget counts the array data 0.22 ns after the clock.
       elm_ram_1p #(
-          .NumWords (NumSets),
-          .DataWidth(TagEntryW)
+          .NumWords  (NumSets),
+          .DataWidth (TagEntryW),
+          .ForceMacro(1'b1)
       ) u_tag (
           .clk_i  (clk_i),
           .req_i  (tm_req[gp][gw]),

@@ -142,9 +142,12 @@ module elm_mmu_l2tlb
   end
 
   for (genvar gw = 0; gw < NumWays; gw++) begin : gen_way
+    // A RAM macro whatever the size: one read or one write per cycle, and the compare of the
+    // set read takes the next cycle.
     elm_ram_1p #(
-        .NumWords (NumSets),
-        .DataWidth(WordWidth)
+        .NumWords  (NumSets),
+        .DataWidth (WordWidth),
+        .ForceMacro(1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .req_i  (rd_now || (fill_now && (fill_way == way_t'(gw)))),
