@@ -34,12 +34,12 @@ module tb_elm_ram_asap7;
   localparam int unsigned Macros1p[Num1p] = '{0, 9, 8, 10, 4, 3, 2, 1, 4, 2, 1, 2, 3};
   localparam int unsigned Num2p = 12;
   localparam int unsigned Words2p[Num2p] = '{40, 128, 80, 16, 64, 16, 16, 16, 16, 24, 24, 24};
-  localparam int unsigned Bits2p[Num2p] = '{64, 92, 60, 20, 30, 135, 93, 64, 192, 135, 93, 64};
+  localparam int unsigned Bits2p[Num2p] = '{64, 92, 60, 20, 30, 135, 35, 64, 192, 135, 35, 64};
   localparam bit Force2p[Num2p] = '{0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1};
   // fakeregfile_32x46 tiles: 40x64 flops, then 8 and 6; forced: 1 and 2, then the ROB's banks
-  // (payload, predictor state, result trace, address-pipe trace) in Management (16 rows: 3, 3,
-  // 2, 5) and Application (24 rows: 3, 3, 2).
-  localparam int unsigned Macros2p[Num2p] = '{0, 8, 6, 1, 2, 3, 3, 2, 5, 3, 3, 2};
+  // (payload, predictor state, result trace, address-pipe trace) in Management (16 rows: 3, 1,
+  // 2, 5) and Application (24 rows: 3, 1, 2).
+  localparam int unsigned Macros2p[Num2p] = '{0, 8, 6, 1, 2, 3, 1, 2, 5, 3, 1, 2};
 
   // Every macro instance records its path (one-port macros through their index wrapper, the
   // two-port macro directly).
