@@ -352,7 +352,9 @@ its unit. On ASAP7 a wrapper tiles the platform's RAM macros (the best-area tili
 macro table, all one-port but ``fakeregfile_32x46``) for arrays over 4,096 bits and for any
 array its caller marks ``ForceMacro``; other arrays are flops. A flop bit costs about three
 cells here (the platform's flops have no enable: a write mux and a share of the read mux tree
-per bit), so a table read every cycle is marked as a RAM whatever its size.
+per bit), so an array is a RAM macro (marked ``ForceMacro`` where it has 4,096 bits or fewer)
+unless its ports or its timing need flops. Every ``elm_ram_1p`` and ``elm_ram_2p`` instance of
+both configurations is a macro tiling.
 
 Front end and I-cache (from the RTL; shapes are words x bits, per instance):
 
@@ -388,12 +390,124 @@ I-cache way           128 x 2             64 x 1               --     flops: rea
 predictor                                                             RAM address settles
 ====================  ==================  ===================  =====  ============================
 
-Other units' wrapper arrays (not marked ``ForceMacro``; flops up to 4,096 bits, macros above,
-shapes per configuration not listed in this revision): the ROB's completion and trace banks
-(``elm_rob``, ``elm_rob_bank``, two-port), the L2 TLB ways (``elm_mmu_l2tlb``), the D-cache tag
-copies (``elm_dcache_tag``, one per address pipe and way) and data banks
-(``elm_dcache_data``). The physical register files, map tables, issue queues and load and store
-queues are flop arrays in their units.
+The other units' wrapper arrays (shapes are instances x words x bits). Flops would be needed
+for a read in the same cycle as its address, more ports than the macro has, or a read path
+whose budget cannot take the macro's 0.218 ns clock to data, the wrapper's row and hold
+multiplexers and the 0.05 ns address setup; none of these arrays has one.
+
+=========  ===================  ==============  ==============  =================================
+Unit       Array                Application     Management      Implementation and reason
+=========  ===================  ==============  ==============  =================================
+commit     ROB payload bank     4 x 24 x 135    2 x 16 x 135    RAM macro (ForceMacro), 3 x
+                                                                fakeregfile_32x46 each: read
+                                                                every cycle with the next head,
+                                                                one write; the retire
+                                                                selection's budget counts 0.22 ns
+                                                                read data
+commit     ROB predictor state  4 x 24 x 35     2 x 16 x 35     RAM macro (ForceMacro), 1 x
+                                                                fakeregfile_32x46 each: as the
+                                                                payload bank; only slot 0 reads
+                                                                it, into the redirect register
+commit     ROB result trace     16 x 24 x 64    6 x 16 x 64     RAM macro (ForceMacro), 2 x
+           (ALU, FPU ports)                                     fakeregfile_32x46 each: one
+                                                                writer, read at the head rows;
+                                                                the data goes only to the trace
+                                                                port multiplexer
+commit     ROB address-pipe     8 x 24 x 192    2 x 16 x 192    RAM macro (ForceMacro; over
+           trace                                                4,096 bits in Application), 5 x
+                                                                fakeregfile_32x46 each
+D-cache    tag copy             16 x 64 x 45    2 x 64 x 45     RAM macro (ForceMacro), 2 x
+           (pipe x way)                                         fakeram_32x46 each: one port,
+                                                                arbitrated in AG; the DC1
+                                                                compare's budget counts 0.22 ns
+                                                                read data
+D-cache    data bank            64 x 64 x 72    16 x 64 x 72    RAM macro (over 4,096 bits), 3 x
+           (bank x way)                                         fakeram7_64x25 each
+MMU        L2 TLB way           4 x 256 x 102   4 x 16 x 102    RAM macro (ForceMacro in
+                                                                Management; over 4,096 bits in
+                                                                Application): 3 x fakeram7_256x34
+                                                                / 3 x fakeram_32x46 each; one
+                                                                read or one write a cycle, the
+                                                                compare in the next cycle
+=========  ===================  ==============  ==============  =================================
+
+Macro read paths, out-of-context (each unit's netlist from the flow's synthesis step, below,
+timed by OpenROAD at the slow corner with ``syn/elm_unit.sdc``: the libraries of
+``syn/sta.tcl``, reset ports excluded, ideal clocks, no wires, setup only; an input arrives
+1,250 ps after the edge and an output has 1,250 ps left, a pass-through 250 ps). Slack in
+picoseconds, Management, revision 96ef0b8:
+
+=========  ======  =========================  ==========================  ===================
+Unit       Macros  Macro data to a register   Macro data to an output     Into a macro input
+=========  ======  =========================  ==========================  ===================
+commit     30      +1,013 (payload bank       +113 (payload bank through  +388 (``csr_req_i``
+                   through the next head to   the retire selection to     through the next
+                   a forwarding register)     ``lsu_o``); trace banks to  head to the payload
+                                              ``trace_o`` +303            bank's address)
+D-cache    52      +1,172 (tag copy to the    +207 (tag copy to           +168 (refill beat to
+                   valid bits)                ``snoop_inv_o``)            a data bank's
+                                                                          address); tags +354
+MMU        12      +1,252 (L2 TLB way to its  none                        +224 (``sfence_i`` to
+                   valid bits)                                            an L2 TLB address)
+=========  ======  =========================  ==========================  ===================
+
+Every macro read path meets 2.5 ns, so no array went back to flops. The worst path of each of
+the three units, before and after, is a pass-through that fails its 250 ps: commit
+``csr_req_i`` to ``csr_rsp_o`` (-618 ps before, -573 ps after), D-cache ``refill_axi_rsp_i``
+to ``inj_tag_fire_o`` (-479 ps before) and ``ptw_lock_valid_i`` to ``snoop_inv_o`` (-404 ps
+after), MMU ``ctrl_i`` to ``if_rsp_o`` (-1,059 ps before, -997 ps after). The worst paths into
+registers and macro inputs start at input ports: commit +64 ps before, +82 ps after; D-cache
++244 / +168; MMU +51 / +94. The Application configuration takes the same ``ForceMacro``
+settings (its ROB payload bank, 24 x 135 bits, and its D-cache tag copies were flops before);
+it was not synthesized or timed with them.
+
+The largest flop structures that are not behind a wrapper, Management (cells of the instance in
+``make synth SYN_CFG_ID=1``, revision fea3651, the RTL of this revision before the macros
+above), and why each stays in flops. None was moved behind a wrapper in this revision.
+
+==============  ===========================  =======  ======================================
+Unit            Structure                    Cells    Why flops, or what a RAM would need
+==============  ===========================  =======  ======================================
+front end       fetch queue (16 instr.)      25,952   up to PushWidth writes at any tail and
+                                                      PopWidth reads at any head, offered the
+                                                      cycle after the write: more ports than
+                                                      a macro, read with its address
+front end       resume buffer (4 windows)    14,698   every entry compared with the redirect
+                                                      target, the window returned in the same
+                                                      cycle
+front end       return stack (32 x 44)       8,548    read and repaired in one cycle
+D-cache         write-back buffer codes      14,272   a candidate: one write (a whole line,
+                (4 lines x 8 x 72)                    8 code words, at the fill) and one read
+                                                      (two words per W beat); a RAM needs four
+                                                      beat banks written together and each
+                                                      beat read one cycle before its W
+                                                      handshake, with W's data held while
+                                                      ``w_ready`` is low. Not built
+MMU             walk cache (16 x 80)         12,829   fully associative: every entry compared
+                                                      and checked in every cycle
+MMU             data micro-TLB (8 entries)   6,381    fully associative lookup in the cycle of
+                                                      the address
+MMU, I-cache    PMP checkers (8 copies, 4    51,132   logic, not storage: 16 pmpaddr compares
+                in the MMU)                           (52 bits) per access port, about 6,400
+                                                      cells a copy; the copies read the one
+                                                      register set of the CSR file
+safety          error records (8)            9,517    every record compared with the event on
+                                                      (source, address) in the update cycle
+commit          ROB status per entry (in     19,757   written by every completion port and by
+                ``elm_rob``'s own cells,              dispatch in one cycle: more write ports
+                with its pointers and the             than a macro
+                predictor-state banks of
+                fea3651)
+issue           integer / FP register file   55,697   several read and write ports with
+                (48 / 40 x 65)               50,824   write-through reads (not changed here)
+issue           integer issue queue          17,615   wakeup compares on every entry (not
+                                                      changed here)
+rename          integer / FP map table       14,180   read by every rename slot and restored
+                                             14,128   from a checkpoint in one cycle (not
+                                                      changed here)
+LSU             store queue / load queue     13,672   searched by every load and store (not
+                                             10,395   changed here)
+==============  ===========================  =======  ======================================
 
 Cell budget
 ~~~~~~~~~~~
@@ -424,16 +538,40 @@ rename            Management  50,000     36,030                  the synthesis o
 issue             Management  50,000     170,885                 ``make synth SYN_CFG_ID=1``,
                                                                  ``make sta SYN_CFG_ID=1``,
                                                                  revision 3e3f5e9
-commit            Management  50,000     about 133,000           ``make synth SYN_CFG_ID=1`` (whole
-                                                                 core), revision not recorded
+commit            Management  50,000     133,716 / 22,850        ``make sta SYN_CFG_ID=1`` (whole
+                                                                 core), revision fea3651
+commit            Management  50,000     127,214 / 22,849, no    out-of-context synth (below),
+                                         macros                  revision 4fc7271
+commit            Management  50,000     34,011 / 4,013, 30      out-of-context synth (below),
+                                         macros (ROB banks)      revision 96ef0b8
+D-cache           Management  50,000     73,184 / 11,177         ``make sta SYN_CFG_ID=1`` (whole
+                                                                 core), revision fea3651
+D-cache           Management  50,000     70,629 / 11,174, 48     out-of-context synth (below),
+                                         macros                  revision 4fc7271
+D-cache           Management  50,000     44,476 / 5,418, 52      out-of-context synth (below),
+                                         macros (tags too)       revision 96ef0b8
+MMU               Management  50,000     90,849 / 10,595         ``make sta SYN_CFG_ID=1`` (whole
+                                                                 core), revision fea3651
+MMU               Management  50,000     77,472 / 10,593, no     out-of-context synth (below),
+                                         macros                  revision 4fc7271
+MMU               Management  50,000     51,472 / 4,069, 12      out-of-context synth (below),
+                                         macros (L2 TLB)         revision 96ef0b8
 safety, decode,   Management  50,000     15,995, 5,158, 3,016,   ``make pnr-<unit>`` (after
 walker port, bus                         14,649                  layout), revisions b5089f8,
 interface                                                        007443b, 27ab45c, 9fa8f76
-other units       Management  50,000     not recorded            ``make sta SYN_CFG_ID=1`` reports
-                                                                 them per unit
-Management core   Management  300,000    824,215                 ``make synth SYN_CFG_ID=1``,
-                                                                 revision 3e3f5e9 (821,811 on
-                                                                 08f5c53)
+front end, I-     Management  50,000     81,567, 39,178, 3,208,  ``make sta SYN_CFG_ID=1`` (whole
+cache, decode,                           37,406, 171,417,        core), revision fea3651
+rename, issue,                           46,458, 65,464,
+execution, FPU,                          48,158, 2,043, 13,168,
+LSU, walker                              14,383
+port, bus
+interface,
+safety
+Management core   Management  300,000    822,435                 ``make synth SYN_CFG_ID=1``,
+                                                                 revision fea3651 (824,215 on
+                                                                 3e3f5e9, 821,811 on 08f5c53);
+                                                                 not synthesized whole with the
+                                                                 macros of 96ef0b8
 Application core  App         1,200,000  2,181,069               ``make synth SYN_CFG_ID=0``,
                                                                  revision 08f5c53
 ================  ==========  =========  ======================  ==================================
@@ -444,9 +582,14 @@ Out-of-context synthesis of one unit, the stock flow's synth step with the layou
   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr.mk ELM_ROOT=$PWD ELM_CFG_ID=1 \
     ELM_UNIT=elm_icache ELM_FILES_F=<files.f> WORK_HOME=<work> NUM_CORES=2 synth
 
-The report is ``<work>/reports/asap7/elm_icache_cfg1/base/synth_stat.txt``. The front end, the
-issue and commit units and both cores miss their targets; the I-cache with its tags in macros,
-rename and the four laid-out units are inside theirs.
+The report is ``<work>/reports/asap7/elm_icache_cfg1/base/synth_stat.txt`` (cells, the DFF
+cells and the macros of its one section). Revision 4fc7271 has the RTL of fea3651; 96ef0b8 is
+4fc7271 with the ROB banks, the D-cache tag copies and the L2 TLB ways in macros. The front end,
+the issue unit, the FPU, the MMU (by 1,472 cells with its L2 TLB in macros: its four PMP
+checkers, 6,410 cells each in the whole core, and its walk cache are the largest parts left) and
+both cores miss their targets; commit and the D-cache with their arrays in macros, the I-cache
+with its tags in macros, rename, the execution unit, the LSU and the four laid-out units are
+inside theirs.
 
 Memory map
 ----------

@@ -3592,6 +3592,40 @@ the synthesized netlist of each revision: none on 2e6d8ff; paths to 8 output bit
 (``make`` of the flow's synthesis step for the unit in a scratch copy), the worst ending at
 ``port_rsp_o[136]`` with -486.5 ps against the 250 ps bound before placement.
 
+RAM macros of the commit, D-cache and MMU arrays
+------------------------------------------------
+
+The ROB's payload, predictor-state and trace banks, the D-cache tag copies and the L2 TLB ways
+are RAM macros on ASAP7 (``ForceMacro``; ``doc/architecture.rst``, "Storage"). Simulation uses
+the generic wrappers, on which ``ForceMacro`` has no effect, so no top-level or unit bench of
+those units changes; ``unit:elm_ram_asap7`` (the ASAP7 wrappers with the macro models) holds
+each of their shapes as a forced macro with the macro count of its best-area tiling, typed in
+from the platform's macro table: one-port 64 x 45 (2 x ``fakeram_32x46``) and 16 x 102 (3);
+two-port 16 and 24 rows of 135, 35 and 64 bits (3, 1 and 2 ``fakeregfile_32x46``) and 16 x 192
+(5). The two-port bench writes 224 random bits per word (96 before), so every column of a
+five-column tiling takes random data. That no product instance falls back to flops is not
+checked by a test: the out-of-context synthesis reports of ``doc/architecture.rst`` ("Cell
+budget") show the macros.
+
+``run_tests.py --unit-only --filter ram`` on revision 860b7b8: ``unit:elm_ram`` and
+``unit:elm_ram_asap7`` pass.
+
+Planted bugs (deliberate test bugs, each applied to a scratch copy of the tree, never to the
+product), each run with this revision's bench and with the bench before it:
+
+==============================================================  ===============================
+Planted bug (old text -> new text)                              Caught by
+==============================================================  ===============================
+``elm_ram_2p``: macro columns past the third write the third    ``unit:elm_ram_asap7`` (ram_2p
+column's data, in the write data of ``gen_col``:                16x192: read data differs in
+``gc*MacroWidth`` -> ``((gc < 3) ? gc : 2)*MacroWidth``         its upper columns); the bench
+                                                                before passes (no two-port shape
+                                                                of more than two columns)
+``elm_asap7_ram_pkg``: ``fakeram_32x46`` left out of the best   ``unit:elm_ram_asap7`` (ram_1p
+fit, in ``best_macro_1p``: ``count <= MaxMacros &&`` ->         16x102: 5 macros, expected 3);
+``count <= MaxMacros && idx != 9 &&``                           the bench before passes
+==============================================================  ===============================
+
 Not built yet
 -------------
 
