@@ -443,7 +443,10 @@ Unit       Macros  Macro data to a register   Macro data to an output     Into a
 commit     30      +1,013 (payload bank       +113 (payload bank through  +388 (``csr_req_i``
                    through the next head to   the retire selection to     through the next
                    a forwarding register)     ``lsu_o``); trace banks to  head to the payload
-                                              ``trace_o`` +303            bank's address)
+                                              ``trace_o`` +303            bank's address);
+                                                                          from its own data
+                                                                          through the retire
+                                                                          selection +1,319
 D-cache    52      +1,172 (tag copy to the    +207 (tag copy to           +168 (refill beat to
                    valid bits)                ``snoop_inv_o``)            a data bank's
                                                                           address); tags +354
