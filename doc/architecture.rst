@@ -461,8 +461,19 @@ to ``inj_tag_fire_o`` (-479 ps before) and ``ptw_lock_valid_i`` to ``snoop_inv_o
 after), MMU ``ctrl_i`` to ``if_rsp_o`` (-1,059 ps before, -997 ps after). The worst paths into
 registers and macro inputs start at input ports: commit +64 ps before, +82 ps after; D-cache
 +244 / +168; MMU +51 / +94. The Application configuration takes the same ``ForceMacro``
-settings (its ROB payload bank, 24 x 135 bits, and its D-cache tag copies were flops before);
-it was not synthesized or timed with them.
+settings (its ROB payload and predictor-state banks, its result trace banks and its D-cache tag
+copies were flops before). Out of context, revision 96ef0b8, the same timing: commit 78,143
+cells, 5,567 flops, 88 macros; its payload bank's data to a register +982 ps, to ``lsu_o``
++64 ps, to its own read address +1,047 ps; trace banks to ``trace_o`` +165 ps; worst path the
+same ``csr_req_i`` pass-through (-603 ps). D-cache 138,096 cells, 12,005 flops, 224 macros; the
+tag copies' data to a register +958 ps, to ``snoop_inv_o`` +161 ps; into a tag copy -24 ps: the
+refill's tag write data from the R channel input (1,250 ps in), whose parity bit drives the
+write data of all 32 tag macros from one gate (555 ps, unbuffered before placement); into a
+data bank's address -79 ps from the same input; worst path the ``refill_axi_rsp_i`` to
+``inj_tag_fire_o`` pass-through (-690 ps). The Application D-cache of revision 4fc7271 (tags in
+flops), the same way: 302,290 cells, 58,053 flops, 192 macros; -175 ps from the same input into
+a tag copy's read register, -49 ps into a data bank's address, the pass-through -727 ps. The
+Application commit unit was not synthesized out of context before its macros.
 
 The largest flop structures that are not behind a wrapper, Management (cells of the instance in
 ``make synth SYN_CFG_ID=1``, revision fea3651, the RTL of this revision before the macros
