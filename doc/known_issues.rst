@@ -692,8 +692,24 @@ Figures from ``make test`` in the Application configuration unless named.
   revision 3e3f5e9) and into an I-cache data macro's address (+211 ps, Application, revision
   08f5c53); the budget (macro data at 0.22 ns, wrapper hold and bank muxes) is otherwise from
   the Liberty and planning figures.
-- The other units' arrays are not marked ``ForceMacro``; their shapes per configuration are
-  not yet listed in ``doc/architecture.rst``, "Storage".
+- Every RAM-wrapper array of both configurations is a macro (``doc/architecture.rst``,
+  "Storage", with the out-of-context figures: Management commit 34,011 cells, D-cache 44,476,
+  MMU 51,472); the whole core has not been synthesized with them, so the Management core's
+  total against its 300,000-cell target is not measured. The MMU misses its 50,000-cell budget
+  by 1,472 cells (its four PMP checkers, about 6,400 cells each, and its walk cache are the
+  largest parts left). The D-cache write-back buffer's data is a RAM candidate not yet behind a
+  wrapper; the fetch queue, resume buffer, walk cache, micro-TLBs and safety records need more
+  ports or same-cycle compares. No test checks that a product instance is a macro (only the
+  synthesis reports show it), and the out-of-context timing of the macro read paths (all meet
+  2.5 ns at the slow corner) was run with scripts that are not in the repository.
+- Out of context under ``syn/elm_unit.sdc`` one pass-through fails in each of these units, with
+  the arrays in flops or in macros: commit ``csr_req_i`` to ``csr_rsp_o`` (-573 ps Management,
+  -603 ps Application), D-cache ``ptw_lock_valid_i`` to ``snoop_inv_o`` (-404 ps; before the
+  macros ``refill_axi_rsp_i`` to ``inj_tag_fire_o``, -479 ps), MMU ``ctrl_i`` to ``if_rsp_o``
+  (-997 ps); their layouts would fail setup on these paths. In Application two D-cache input
+  paths from the R channel miss out of context: into the tag copies' write data by 24 ps (one
+  unbuffered gate drives the parity bit to all 32 tag macros) and into the data banks'
+  addresses by 79 ps.
 
 Design choices that depart from a rule
 --------------------------------------

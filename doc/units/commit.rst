@@ -295,7 +295,7 @@ the front end discards the history and return-stack updates of the squashed youn
 (``doc/units/frontend.rst``, "Prediction and repair"). ``cf_kind = CfNone`` restores that
 state without a push, pop or history bit: right for a trap or refetch before the head, and for
 a flush after a retiring xRET, fence or CSR write, none of which is a branch. ``bp_meta`` is
-kept in a bank of its own per ROB bank (93 bits per entry, written at dispatch with the
+kept in a bank of its own per ROB bank (35 bits per entry, ``bp_meta_t``, written at dispatch with the
 payload, read one cycle ahead like it); only slot 0's is used, registered with the redirect
 target.
 

@@ -169,8 +169,9 @@ each unit out with `syn/elm_unit.sdc` (half the period on each side of an inter-
 for a pass-through): the safety unit, decode, the walker port and the bus interface pass (every net
 routed, no DRC violation, no negative setup or hold slack at the slow and fast corners; figures and
 revisions in `doc/known_issues.rst`), rename fails setup (-203.1 ps on a pass-through), and the
-other nine units have not been laid out. The front end's predictor arrays and the Management I-cache
-tags sit in RAM macros: out-of-context synthesis of the Management front end (the flow's synthesis
+other nine units have not been laid out. Every RAM-wrapper array sits in RAM macros (`doc/architecture.rst`, "Storage": the
+predictor arrays, the I-cache tags and data, the ROB banks, the D-cache tags and data and the L2
+TLB, with out-of-context figures per unit); out-of-context synthesis of the Management front end (the flow's synthesis
 step, revision 3e4055a) gives 68,454 cells (297,758 in the whole-core `make synth SYN_CFG_ID=1`
 before), over its budget of 50,000 (`doc/architecture.rst`, "Cell budget").
 
