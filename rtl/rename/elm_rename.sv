@@ -4,11 +4,11 @@
 //   group (elm_rename_map), free lists (elm_rename_free_list), checkpoint allocation and branch
 //   masks (elm_rename_ckpt). DS holds the renamed group in the dispatch register and dispatches it
 //   when the ROB, issue queues, LQ and SQ have room for the whole group, adding rob_idx, lq_idx and
-//   sq_idx from the tails of that cycle. A mispredict restores maps and free lists from its
-//   checkpoint and a flush from the architectural maps, both in one cycle, and both clear the
-//   dispatch register. The issue unit keeps the busy bits.
+//   sq_idx from the tails of that cycle. A mispredict (from its checkpoint) or a flush (from the
+//   architectural maps) restores maps and free lists in one cycle and clears the dispatch register.
 // Latency: two cycles from dec_uops_i to dis_uops_o (R, then DS).
-// Handshakes: dec_valid_i/dec_ready_o: the whole group is taken or none of it. dis_valid_o: the
+// Handshakes: dec_valid_i/dec_ready_o: the whole group is taken or none of it; dec_ready_o leaves
+//   out the flush and the mispredict, in whose cycle decode drops its group. dis_valid_o: the
 //   receivers accept every valid slot; it is raised only when all resources fit.
 module elm_rename
   import elm_pkg::*;
@@ -101,7 +101,7 @@ module elm_rename
   logic                   kill;  // flush or mispredict: nothing renamed or dispatched this cycle
   logic                   r_fire;  // the decode group is renamed into the dispatch register
   logic                   ds_fire;  // the dispatch register is dispatched
-  logic                   ds_ready;  // the dispatch register can take a group
+  logic                   ds_free;  // the dispatch register is empty or its group fits (no kill)
   logic                   int_avail_ok;  // integer destinations fit
   logic                   fp_avail_ok;  // FP destinations fit
   logic                   ckpt_avail_ok;  // branches fit in the free checkpoints
@@ -112,8 +112,12 @@ module elm_rename
 
   assign kill = flush_i || (br_update_i.valid && br_update_i.mispredict);
   assign ds_fire = (|ds_valid_q) && ds_res_ok && !kill;
-  assign ds_ready = !(|ds_valid_q) || ds_fire;
-  assign dec_ready_o = ds_ready && int_avail_ok && fp_avail_ok && ckpt_avail_ok;
+  // The ready leaves the kill out: the branch update and the flush arrive late, and in a kill
+  // cycle decode drops its group whatever the ready says (its flush input is the commit flush or
+  // the branch redirect, which comes with every mispredicting update); r_fire and the dispatch
+  // register take the kill themselves. a_kill_drops_group checks decode's side.
+  assign ds_free = !(|ds_valid_q) || ds_res_ok;
+  assign dec_ready_o = ds_free && int_avail_ok && fp_avail_ok && ckpt_avail_ok;
   assign r_fire = (|dec_valid_i) && dec_ready_o && !kill;
 
   // ---------------------------------------------------------------------------------------------
@@ -343,7 +347,7 @@ module elm_rename
     ds_valid_d = ds_valid_q;
     if (kill) begin
       ds_valid_d = '0;
-    end else if (ds_ready) begin
+    end else if (ds_free) begin
       ds_valid_d = r_fire ? dec_valid_i : '0;
     end
   end
@@ -465,6 +469,11 @@ module elm_rename
       (ds_valid_q[gs] && br_update_i.valid && br_update_i.mispredict && !flush_i) |->
         ds_mask_q[gs][br_update_i.br_tag]);
   end
+
+  // A kill drops the decode group whatever dec_ready_o says: decode offers nothing in the next
+  // cycle (its register is cleared and takes no packet in the kill cycle).
+  a_kill_drops_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill |=> (dec_valid_i == '0));
 
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

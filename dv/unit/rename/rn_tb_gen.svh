@@ -1,7 +1,8 @@
 // rn_tb_gen: stimulus generator of decoded micro-op groups, acting as decode's output register.
 //
 // A group (1 to DecodeWidth micro-ops, valid slots contiguous from slot 0) is held stable until
-// rename takes it or a flush or mispredict drops it (decode's own flush). Micro-ops mix integer,
+// rename takes it or a flush or mispredict drops it (decode's own flush, which also keeps the
+// packet of that cycle out, so no group is offered in the cycle after it). Micro-ops mix integer,
 // FP and no destinations, x0 sources and destinations, branches (checkpoints), loads, stores and
 // AMOs (LQ/SQ users), FENCE, system and excepting micro-ops, and intra-group dependencies. Every
 // field rename does not fill is random and must pass through; pc carries a sequence number.
@@ -28,6 +29,9 @@ class rn_tb_gen;
   int unsigned     x0_pct;  // an integer register is x0
   int unsigned     weight                                                        [KNumKinds];
 
+  // A flush or mispredict in the last cycle: decode's register is empty now.
+  bit              dropped;
+
   function new(logic [63:0] seed, int unsigned decode_width);
     rng = new(seed ^ 64'h6765_6e00);
     dw = decode_width;
@@ -35,6 +39,7 @@ class rn_tb_gen;
     seq = 1;
     grp = 1;
     cur = '0;
+    dropped = 1'b0;
     valid_pct = 85;
     full_pct = 60;
     dep_pct = 35;
@@ -286,7 +291,7 @@ class rn_tb_gen;
   // The group offered this cycle; garbage with valid = 0 when none is held.
   function group_t offer();
     if (cur.valid == 0) begin
-      if (mode != GenStop && rng.pct(valid_pct)) cur = make_group();
+      if (mode != GenStop && !dropped && rng.pct(valid_pct)) cur = make_group();
       else begin
         cur = '0;
         for (int unsigned s = 0; s < MaxWidth; s++) cur.uops[s] = rand_bits();
@@ -298,12 +303,14 @@ class rn_tb_gen;
   endfunction
 
   // End of cycle: the group was taken by rename or dropped by a flush or mispredict.
-  function void update(bit taken, bit dropped);
-    if (taken || dropped) cur.valid = '0;
+  function void update(bit taken, bit drop);
+    if (taken || drop) cur.valid = '0;
+    dropped = drop;
   endfunction
 
   // Reset: decode's register is cleared.
   function void reset();
     cur.valid = '0;
+    dropped   = 1'b0;
   endfunction
 endclass
