@@ -3592,6 +3592,33 @@ the synthesized netlist of each revision: none on 2e6d8ff; paths to 8 output bit
 (``make`` of the flow's synthesis step for the unit in a scratch copy), the worst ending at
 ``port_rsp_o[136]`` with -486.5 ps against the 250 ps bound before placement.
 
+Rename ready without the kill
+-----------------------------
+
+``dec_ready_o`` of ``elm_rename`` leaves out the flush and the mispredict
+(``doc/units/decode_rename.rst``, "Stalls"). Rename relies on decode dropping its group in every
+kill cycle whatever the ready says; ``a_kill_drops_group`` (``elm_rename``) checks that from
+rename's side: in the cycle after a flush or a mispredicting ``br_update_i``, ``dec_valid_i`` is
+all zero. The rename unit bench's decode model (``rn_tb_gen``) now offers no group in the cycle
+after a kill, as decode does.
+
+Run on the RTL of this change (``BUILD_DIR=... python3 dv/scripts/run_tests.py -j 2 --unit-only
+--filter rn_``, and ``--top-only --list`` of a list with the lines of ``dv/tests/top.list`` for
+``bench_branch``, ``rand_branchy``, ``rand_traps``, ``rand_alu_mem_a`` and ``irq_load_miss`` and
+both ``bench_sort_hash`` lines, Application from ``dv/tests/top.list`` and Management from
+``dv/tests/nightly.list``; Verilator 5.052): the nine rename unit tests pass, and the twelve
+top-level runs pass with the same figures as on the revision before (the same runner and list on a
+copy of it): ``bench_sort_hash`` 1.989 IPC (131,367 cycles, Application) and 1.181 IPC (221,239
+cycles, Management), ``bench_branch`` 8 and 6 cycles from resolution to rename, and
+``rand_branchy``, ``rand_traps``, ``rand_alu_mem_a`` and ``irq_load_miss`` passing with the same
+ordering-violation counts (23 and 4 in ``bench_sort_hash``, 0 in the others).
+
+Planted bug (deliberate test bug, in a scratch copy of the tree, never in the product): in
+``elm_core`` decode's flush without the branch redirect, ``.flush_i(flush | br_redirect.valid)``
+-> ``.flush_i(flush)``. ``bench_branch`` and ``rand_branchy`` (Management, ``--top-only --cfg
+management``) each fail at their first mispredict on ``a_kill_drops_group`` ("Assertion failed in
+tb_elm_core.u_dut.u_rename.a_kill_drops_group").
+
 Not built yet
 -------------
 

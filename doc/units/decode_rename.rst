@@ -268,9 +268,23 @@ Stalls
 
 * R fires when the decode register holds a group, the group's destinations fit in the free
   registers of each file, its branches fit in the free checkpoints, and the dispatch register is
-  empty or dispatches in the same cycle. ``dec_ready_o`` is that condition without the valid
-  term. Nothing is popped or allocated unless R fires, so a stalled group is neither lost nor
+  empty or dispatches in the same cycle, with no flush or mispredict in that cycle. ``dec_ready_o``
+  is that condition without the valid term and without the flush and mispredict: the dispatch
+  register counts as free when it is empty or its group fits in the ROB, queues, LQ and SQ.
+  Nothing is popped or allocated unless R fires, so a stalled group is neither lost nor
   duplicated.
+* ``dec_ready_o`` does not depend on ``br_update_i`` or ``flush_i``: both fan out to most of rename,
+  and a path from them to the ready is a pass-through (see "Pass-through paths and the unit layout"
+  below). Its value in a flush or mispredict cycle does not matter: the core drives decode's flush
+  with the commit flush or the branch redirect, and the execution unit raises the redirect in the
+  cycle of every mispredicting ``br_update``, so decode clears its register and takes no packet in
+  every cycle in which rename kills, whatever the ready says; the front end's fetch queue is flushed
+  by the same two redirects, so its pop (decode's ``fetch_ready_o``) does not matter there either.
+  The assertion ``a_kill_drops_group`` checks decode's side from rename: in the cycle after a flush
+  or mispredict decode offers no group. The only other reader is performance event 8 (rename stall,
+  ``elm_core``): in a kill cycle it now counts a stall only when the dispatch register's or the
+  decode group's resources do not fit, where before it also counted a kill cycle with a group
+  waiting in the dispatch register; the event's definition does not say what a dropped group is.
 * DS dispatches when ``rob_free_i`` >= micro-ops in the group, each ``*_iq_free_i`` >= the
   micro-ops for that queue, ``lq_free_i`` >= LQ users and ``sq_free_i`` >= SQ users (the counts
   are computed in R and registered with the group), and there is no flush or mispredict.
@@ -301,11 +315,11 @@ gate level about 0.1 ns); measured figures are in ``doc/known_issues.rst`` (``ma
   list entry mux (4:1 by a 2-bit prefix count of the decode bits, 0.3 ns) and the buffer tree of
   the allocated register (0.3 ns) arrive before the dependency compares are done. Then the final
   dependency mux, the map and checkpoint write muxes and the dispatch register: about 1.6 ns.
-* R, fit check: the registered valid flags, a 5:1 mux by the destination count (0.2 ns), AND
-  with the checkpoint and dispatch-register terms into ``dec_ready_o`` and ``r_fire`` (about
-  0.6 ns with the dispatch check from registered counts). ``r_fire`` enables the map, the
-  checkpoint and allocated-since registers (several thousand flops): its fan-out tree is about
-  0.4 ns, 1.0 ns in all.
+* R, fit check: the registered valid flags, a 5:1 mux by the destination count (0.2 ns), AND with
+  the checkpoint and dispatch-register terms into ``dec_ready_o`` and, with the flush and
+  mispredict, ``r_fire`` (about 0.6 ns with the dispatch check from registered counts). ``r_fire``
+  enables the map, the checkpoint and allocated-since registers (several thousand flops): its
+  fan-out tree is about 0.4 ns, 1.0 ns in all.
 * R, refill (a path of its own into the list and pool flops): rank prefix over the registered
   pool (7 levels of 3-bit saturating adds, about 1.3 ns), candidate AND-OR (0.4 ns), then the
   list merge mux (0.3 ns): about 2.0 ns. The late ``r_fire`` and branch resolution only select
@@ -315,6 +329,50 @@ gate level about 0.1 ns); measured figures are in ``doc/known_issues.rst`` (``ma
 * Restore into the pool: 8:1 mux of the allocated-since vectors by the resolution tag, AND NOT the
   list mask, OR into the pool: about 0.8 ns after the resolution arrives.
 * DS: one 7-bit add with wrap per index and the dispatch valid gate.
+
+Pass-through paths and the unit layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit constraints of ``make pnr`` (``syn/elm_unit.sdc``) give every input 1,250 ps of the
+period outside the unit and every output 1,250 ps, so a path from an input to an output of rename
+has 250 ps less the 50 ps setup uncertainty; the input and output buffers that the flow adds take
+about 90 ps of that, which leaves two or three gates. Rename's specified interface has these
+paths: ``dec_ready_o`` (the fit of the decode group's destinations and branches, and of the
+dispatch register's group in the free counts), ``dis_valid_o`` (the free counts and the kill), the
+``br_mask`` bit cleared by a correct resolution in the dispatch cycle, and ``rob_idx``,
+``lq_idx`` and ``sq_idx`` (the tails plus the slot's position, with wrap).
+
+``make pnr-elm_rename BUILD_DIR=<dir> JOBS=4`` (Management) on revision 560dc90 (``dec_ready_o``
+independent of ``br_update_i`` and ``flush_i``): 36,211 cells from synthesis, 38,393 after clock
+tree synthesis; the flow's repair after clock tree synthesis left setup at -183.5 ps at the slow
+corner on ``dec_ready_o`` (27 failing endpoints, all of them outputs, total -1,893 ps), hold
++25.1 ps. The run was stopped in global routing: no routed layout, no DRC count, no fast-corner
+figure. The worst path per input group, timed on the flow's database after clock tree synthesis
+(``4_1_cts.odb``, placement parasitics, slow corner, OpenSTA ``find_timing_paths -from`` the
+group ``-to`` the output; a one-off script):
+
+=====================================  ===============  ===============  ======================
+Inputs                                 ``dec_ready_o``  ``dis_valid_o``  ``dis_uops_o``
+=====================================  ===============  ===============  ======================
+``dec_valid_i``, ``dec_uops_i``        -183.5 ps        none             none
+``*_free_i`` (ROB, three IQs, LQ, SQ)  -154 to -176 ps  -119 to -145 ps  none
+``br_update_i``                        none             -75.0 ps         -96.7 ps (``br_mask``)
+``flush_i``                            none             +14.4 ps         none
+``rob_tail_i``                         none             none             -67.8 ps (``rob_idx``)
+``sq_tail_i``                          none             none             -11.5 ps (``sq_idx``)
+``lq_tail_i``                          none             none             +1.2 ps (``lq_idx``)
+=====================================  ===============  ===============  ======================
+
+Every register endpoint met the period (worst +381 ps at the slow corner in the same timing run).
+The rename layout before this change (``dec_ready_o`` through the kill) failed by -203.1 ps on
+``br_update_i`` to ``dec_ready_o``; without that path the same output fails on the decode group's
+fit check and the free counts. None of the remaining paths can leave rename without changing its
+interface: a registered ready needs a skid register for one decode group, a registered dispatch
+decision needs the free counts of the cycle before (stalling for the entries freed in the last
+cycle), and the ``br_mask`` clear would move to every receiver. The indices could be computed in R
+from the tails and the dispatch of that cycle, if the tails move only by dispatch, mispredict and
+flush (the last two empty the dispatch register; the ROB, LQ and SQ were not read for this); that
+is not built.
 
 What the unit tests must show
 -----------------------------
