@@ -3617,7 +3617,10 @@ Planted bug (deliberate test bug, in a scratch copy of the tree, never in the pr
 ``elm_core`` decode's flush without the branch redirect, ``.flush_i(flush | br_redirect.valid)``
 -> ``.flush_i(flush)``. ``bench_branch`` and ``rand_branchy`` (Management, ``--top-only --cfg
 management``) each fail at their first mispredict on ``a_kill_drops_group`` ("Assertion failed in
-tb_elm_core.u_dut.u_rename.a_kill_drops_group").
+tb_elm_core.u_dut.u_rename.a_kill_drops_group"). The bench's decode model of the revision
+before (a new group may come in the cycle after a kill), in a scratch copy with this RTL: the four
+Management rename unit tests (``--unit-only --filter rn_mgmt``) fail on ``a_kill_drops_group``
+at simulation times 85 to 245.
 
 Not built yet
 -------------
