@@ -3622,6 +3622,10 @@ before (a new group may come in the cycle after a kill), in a scratch copy with 
 Management rename unit tests (``--unit-only --filter rn_mgmt``) fail on ``a_kill_drops_group``
 at simulation times 85 to 245.
 
+Mutant 8 of ``dv/mutants/mutants.tsv`` (the kill without its mispredict term, on line 113 of
+``elm_rename.sv``, which the change keeps there), applied by hand to a scratch copy of this RTL:
+``unit:rn_mgmt_mis`` kills it ("dis_valid_o[0] exp 1 got 0", cycle 20).
+
 Not built yet
 -------------
 
