@@ -112,10 +112,11 @@ module elm_rename
 
   assign kill = flush_i || (br_update_i.valid && br_update_i.mispredict);
   assign ds_fire = (|ds_valid_q) && ds_res_ok && !kill;
-  // The ready leaves the kill out: the branch update and the flush arrive late, and in a kill
-  // cycle decode drops its group whatever the ready says (its flush input is the commit flush or
-  // the branch redirect, which comes with every mispredicting update); r_fire and the dispatch
-  // register take the kill themselves. a_kill_drops_group checks decode's side.
+  // The ready leaves the kill out: the branch update and the flush fan out to most of the unit,
+  // and a path from them to the ready passes through rename between two other units' halves of
+  // the cycle. In a kill cycle decode drops its group whatever the ready says (its flush input is
+  // the commit flush or the branch redirect, which comes with every mispredicting update); r_fire
+  // and the dispatch register take the kill themselves. a_kill_drops_group checks decode's side.
   assign ds_free = !(|ds_valid_q) || ds_res_ok;
   assign dec_ready_o = ds_free && int_avail_ok && fp_avail_ok && ckpt_avail_ok;
   assign r_fire = (|dec_valid_i) && dec_ready_o && !kill;
