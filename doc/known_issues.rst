@@ -349,21 +349,35 @@ Verification
   pnr-elm_safety``, revision b5089f8: 15,995 cells, setup +16.8 / +114.3, hold +45.8 / +19.2; its
   CSR reads no longer pass through it, and hold is repaired with 25 ps of margin), decode (``make
   pnr-elm_decode``, revision 007443b: 5,158 cells, setup +31.1 / +122.1, hold +43.6 / +21.5), the
-  walker port (``make pnr-elm_dcache_ptw``, revision 27ab45c: 3,016 cells, setup +16.4 / +116.8,
-  hold +25.2 / +7.5; its worst path is the pass-through ``clean_req_i`` to the last pipe's request
-  valid bit, 183.6 ps of the 200 ps a pass-through has after the clock uncertainty) and the bus
-  interface (``make pnr-elm_biu``, revision 9fa8f76, before the 25 ps hold margin: 14,649 cells,
-  setup +225.4 / +740.0, hold +4.3 / +1.9, the hold figures the reset's removal checks). Since those
-  revisions the safety unit's RTL changed only in a type name (702aae1), the bus interface's only in
-  comments (a8bc157) and the walker port's in an assertion (e707bb6) and in its request valid,
-  restated as the send condition (763060a); no layout was run again. Rename (``make
-  pnr-elm_rename``, the rename RTL of 08f5c53, 36,030 cells from synthesis) failed setup after
-  clock-tree synthesis by -203.1 ps on its pass-through from the branch update (``br_update_i``) to
-  its ready to decode (``dec_ready_o``); the run was stopped in detailed routing. The other nine
-  units were never laid out: the issue unit (170,885 cells in ``make synth SYN_CFG_ID=1`` of
-  revision 3e3f5e9) and the commit unit (about 133,000) are far past the size this machine routes
-  (about 60,000 cells in 18 GB), and the front end (about 81,000 in the whole-core synthesis) is
-  past it too; the revision of the last two figures is not recorded.
+  walker port (``make pnr-elm_dcache_ptw``, revision fea3651: 3,167 cells after layout, setup
+  +22.5 / +118.6, hold +46.6 / +22.7, 24 minutes, 2.1 GB) and the bus interface (``make
+  pnr-elm_biu``, revision 9fa8f76, before the 25 ps hold margin: 14,649 cells, setup +225.4 /
+  +740.0, hold +4.3 / +1.9, the hold figures the reset's removal checks). Since those revisions
+  the safety unit's RTL changed only in a type name (702aae1) and the bus interface's only in
+  comments (a8bc157); no layout was run again. Failing (each stopped by hand or by the machine):
+  rename (``make pnr-elm_rename``, revision 560dc90, the ready to decode no longer depending on the
+  branch update or the flush: 38,393 cells, setup -183.5 ps after clock-tree synthesis, 27 failing
+  endpoints, all outputs: ``dec_ready_o`` from the decode group's fit check and the free counts,
+  ``dis_valid_o``, ``br_mask``, ``rob_idx`` and ``sq_idx``; every register endpoint meets, +381
+  ps; the flow's port buffers take about 90 ps of the 250 ps pass-through budget), the I-cache
+  (revision fea3651: 23,702 cells, setup -103.7 ps after clock-tree synthesis and -93.9 ps after
+  global routing on ``invalidate_i`` to ``tlb_req_o.valid``; detailed routing ran out of memory
+  at 60 %, the router at 8.8 GB), the LSU (revision fea3651: 46,323 cells, setup -949.8 ps after
+  placement, ``mem_issue_i`` to ``dc_req_o``; stopped in clock-tree repair) and the execution
+  unit (revision fea3651: 43,668 cells, -1,160.8 ps in the synthesized netlist, ``alu_issue_i``
+  through the ALU to ``int_wr_o`` in one cycle as the unit is specified, and -347 ps on the
+  divider's first-cycle register path under the half-period input budget; not placed). The
+  pass-through budget of 250 ps cannot be met by the interfaces that are combinational by
+  specification (the execution unit's EX stage, the LSU's path to the D-cache request, rename's
+  ready and dispatch); rename's remaining paths need interface changes (a skid register for the
+  ready, dispatch decided on the previous cycle's free counts, the branch-mask clear moved to the
+  receivers), not built. Not laid out: the issue unit (171,417 cells in ``make synth
+  SYN_CFG_ID=1`` of revision fea3651), commit (133,716 there; 34,011 out of context with its
+  arrays in macros), the MMU (90,737; 51,472), the front end (81,567), the D-cache (73,184;
+  44,476) and the FPU (65,464): past the size this machine routes (about 60,000 cells in 18 GB)
+  or not reached.
+- Performance event 8 (rename stall) reads rename's ready, which in a kill cycle no longer
+  includes the kill; no test checks the event's count.
 - The unit constraints split each inter-unit path half and half, not by per-port figures from
   the whole core's timing: a port whose driving or receiving side needs more than 1,250 ps
   fails in its unit although the whole path may fit. A path through three units (a
