@@ -171,42 +171,50 @@ select-time wakeup, the busy-table read and dispatch into the integer queue's so
 taken out again (b923020). Reading the busy tables' registered state with the wakeups compared
 after the read removes the cancel and the wakeups from dispatch's path together.
 
-``make sta SYN_CFG_ID=0`` on the Application netlist of revision 08f5c53 (``make synth
-SYN_CFG_ID=0``, 2,181,069 cells, 1 h 50 min of synthesis) fails in four units; worst slack at
-400 MHz in picoseconds:
+``make sta SYN_CFG_ID=0`` on the Application netlist of revision fea3651 (``make synth
+SYN_CFG_ID=0``, 2,187,951 cells, 3 h 40 min of synthesis on the shared machine) fails in three
+units; worst slack at 400 MHz in picoseconds, "before" is revision 08f5c53 (2,181,069 cells):
 
-==============  ======  ====================================================
-Unit            Slack   Worst path (start point to end point)
-==============  ======  ====================================================
-front end       +15     block-buffer count through the instruction extract to
-                        the fetch queue's entries
-I-cache         +211    BTB F1 bank register to a data macro's address
-decode          +1101   fetch-queue read pointer to the decoded micro-op
-rename          +164    ROB head index to the integer free list
-issue           -881    branch update register (execution unit) through the
-                        integer queue and dispatch to the memory queue's sources
-execution       +1097   multiplier high-part register to the completion buffer
-FPU             +306    FMA leading-zero count register to the result register
-LSU             -425    SQ head pointer through the head sequencer, D-cache DC2
-                        and the LSU's DC2 to the store-set table
-walker port     +762    SQ head pointer to the walker port's lock
-D-cache         -15     SQ head pointer through the head sequencer and DC2 to
-                        the line-state valid bits
-commit          -1215   LQ head pointer through the LQ and the LSU's DC2 to the
-                        ROB's FP flags
-MMU             +433    LSU fetch-queue head to the D-TLB hit register
-bus interface   +503    R slice pointer to the ID table's busy bits
-safety          +312    SQ head pointer to the register-file injection state
-outputs         +1022   ROB trace macro data to ``trace_o``
-==============  ======  ====================================================
+==============  ======  ======  ====================================================
+Unit            Slack   Before  Worst path (start point to end point)
+==============  ======  ======  ====================================================
+front end       +56     +15     block-buffer count through the instruction extract to
+                                the fetch queue's entries
+I-cache         +211    +211    BTB F1 bank register to a data macro's address
+decode          +1101   +1101   fetch-queue read pointer to the decoded micro-op
+rename          +209    +164    ROB head index to the integer free list
+issue           -916    -881    branch update register (execution unit) through the
+                                integer queue and dispatch to the memory queue's sources
+execution       +1097   +1097   multiplier high-part register to the completion buffer
+FPU             +306    +306    FMA leading-zero count register to the result register
+LSU             -212    -425    D-cache DC2 register through a head-sequencer write's
+                                ordering mark to the store-set table (before: from the
+                                SQ head pointer through the head sequencer)
+walker port     +880    +762    D-cache DC2 register to the walker response
+D-cache         +239    -15     DC2 physical address register to the line-state valid
+                                bits
+commit          -674    -1215   D-cache DC2 register through the SECDED check, the
+                                LSU's DC2 and its completion valid into the ROB's FP
+                                flags (before: from the LQ head pointer); one
+                                unbuffered cell driving the ROB's completion write
+                                takes 694 ps of it
+MMU             +433    +433    LSU fetch-queue head to the D-TLB hit register
+bus interface   +551    +503    R slice pointer to the ID table's busy bits
+safety          +432    +312    D-cache DC2 register to the register-file injection
+                                state
+outputs         +996    +1022   ROB trace bank register to ``trace_o``
+==============  ======  ======  ====================================================
 
-The Application configuration is therefore not pipelined for 400 MHz yet: the integer queue's
-response to a branch update (about 1.8 ns inside the queue), the LQ head's checks (about
-1.4 ns inside the LQ before the LSU's DC2 outcome) and the head sequencer's SQ-head compare
-in front of the D-cache's DC2 outcome (about 0.7 ns, on the LSU, D-cache and Management issue
-paths) need restructuring (``doc/known_issues.rst``). The AMO window request from a flop and
-the FENCE check in DC1 (``doc/units/lsu.rst``) take the last two out of those paths; the
-Application configuration has not been synthesized with them.
+The Application configuration is therefore not pipelined for 400 MHz yet. The AMO window
+request from a flop and the FENCE check in DC1 took the SQ head and LQ head out of the LSU,
+D-cache and commit paths (D-cache now meets 2.5 ns). Left: the integer queue's response to a
+branch update (about 1.8 ns inside the queue), the D-cache's DC2 outcome with its SECDED check
+(about 1.0 ns) through the LSU's DC2 into the ROB's completion write and into the store-set
+training. Changes after fea3651 that were not synthesized with the whole core: dispatch from
+the busy tables' registered state, the LSU's registered ROB-head flags, the store-set
+training from a registered request (``doc/units/issue.rst``, ``doc/units/lsu.rst``; their
+out-of-context figures are in ``doc/testplan.rst``), and every RAM-wrapper array as a macro
+("Storage").
 
 The figures are without wires. The layouts of ``make pnr`` time each unit alone with
 ``syn/elm_unit.sdc`` (``doc/known_issues.rst``).
