@@ -652,25 +652,21 @@ Figures from ``make test`` in the Application configuration unless named.
   the refill delivery that would lift it needs a load-result port of its own (Features not built
   yet).
 - Timing at 400 MHz (slow corner, ideal clocks, no wires, reset ports excluded;
-  ``doc/architecture.rst``, "Measured timing"). ``make sta SYN_CFG_ID=1`` (Management) fails in the
-  issue unit: by 20 ps on revision 3e3f5e9 (824,215 cells, the best figure; the D-cache's DC2
-  outcome as the load cancel through the busy table and dispatch into the FP queue's sources), by 41
-  ps on 08f5c53, by 26 ps on an earlier revision (before the LSU, D-cache, safety-unit and CSR
-  mends; its hash is not recorded); a restructure of the cancel that was synthesized (d971d0a and
-  29e63c6: -50.5 ps on the branch update's path) was taken out again (b923020). Every other unit
-  meets 2.5 ns. The present revision differs from 3e3f5e9 in the LSU's FENCE check in DC1 (84ff26f)
-  and in changes that restate logic (the safety CSR view's type, 702aae1; the head sequencer's
-  window-request decode, 9b3ad64; the walker port's request valid, 763060a); none of them has been
-  synthesized with the whole core. ``make sta SYN_CFG_ID=0`` (Application, revision 08f5c53,
-  2,181,069 cells) fails in four units: commit -1,215 ps (LQ head pointer through the LQ's checks
-  and the LSU's DC2 into the ROB's FP flags), issue -881 ps (a branch update through the integer
-  queue and dispatch to the memory queue's sources), LSU -425 ps and D-cache -15 ps (SQ head pointer
-  through the head sequencer and the D-cache's DC2). The AMO window request from a flop and the
-  FENCE check in DC1 take the head sequencer's compare and the LQ's search out of those paths; the
-  Application configuration has not been synthesized with them. The issue unit's paths need
-  restructuring (dispatch reading the busy tables' registered state, a branch kill that does not
-  ripple through dispatch's readiness), not tuning; not built. No revision has been timed with wires
-  but the units that ``make pnr`` laid out (Verification).
+  ``doc/architecture.rst``, "Measured timing"). ``make sta SYN_CFG_ID=1`` (Management, revision
+  fea3651, 822,435 cells) fails in the issue unit by 28 ps (20 ps on 3e3f5e9, the best whole-core
+  figure): the D-cache's DC2 outcome as the load cancel through the busy table and dispatch into
+  the FP queue's sources; every other unit meets 2.5 ns. Dispatch now reads the busy tables'
+  registered state (after fea3651): out of context the Management issue unit meets 2.5 ns
+  inside the unit (worst register path +158.9 ps, -13.0 ps before), not yet shown by a
+  whole-core synthesis. ``make sta SYN_CFG_ID=0`` (Application, revision fea3651, 2,187,951
+  cells) fails in three units: issue -916 ps (a branch update through the integer queue's
+  select and dispatch to the memory queue's sources; out of context after the dispatch change
+  -604.7 ps, every failing path from the branch update through the select), commit -674 ps (the
+  D-cache's DC2 outcome with its SECDED check through the LSU's completion valid into the
+  ROB's FP flags, 694 ps of it one unbuffered cell) and LSU -212 ps (the DC2 outcome into the
+  store-set training, now from a registered request, not synthesized). The integer queue's
+  select needs restructuring, not tuning. No revision has been timed with wires but the units
+  that ``make pnr`` laid out (Verification).
 - CI run time: ``.ci/run`` aims at ten minutes. With the present runner a run on a fresh clone with
   an empty HOME on this machine (8 cores) took 20 minutes 46 seconds for its 464 tests (463 passed,
   1 known failure) with no other job on the machine, 156 CPU minutes in all, and 35 minutes 48
