@@ -4306,3 +4306,13 @@ Not built yet
   at time 0.
 - Coverage: toggle coverage is not collected; ``make coverage`` was run in the Management
   configuration only (see Coverage results).
+
+Store-set training from a registered request
+--------------------------------------------
+
+``elm_lsu_ssp`` registers the training request of an ordering violation before its SSIT read
+and write (one cycle later than before); ``a_train_written`` checks that a registered request
+is written unless the periodic clear takes it. A copy of the tree with the load's SSIT valid
+bit left unwritten (a deliberate test bug in a scratch copy) fails ``litmus_lb_fence``
+(Management) on ``a_train_written`` at cycle 3,843,751 ps of simulated time. The product's
+runs with the change are those of the merged revision's ``make test``.
