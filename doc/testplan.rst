@@ -4314,5 +4314,5 @@ Store-set training from a registered request
 and write (one cycle later than before); ``a_train_written`` checks that a registered request
 is written unless the periodic clear takes it. A copy of the tree with the load's SSIT valid
 bit left unwritten (a deliberate test bug in a scratch copy) fails ``litmus_lb_fence``
-(Management) on ``a_train_written`` at cycle 3,843,751 ps of simulated time. The product's
+(Management) on ``a_train_written`` (simulation time 3843751). The product's
 runs with the change are those of the merged revision's ``make test``.
