@@ -667,20 +667,18 @@ Figures from ``make test`` in the Application configuration unless named.
   store-set training, now from a registered request, not synthesized). The integer queue's
   select needs restructuring, not tuning. No revision has been timed with wires but the units
   that ``make pnr`` laid out (Verification).
-- CI run time: ``.ci/run`` aims at ten minutes. With the present runner a run on a fresh clone with
-  an empty HOME on this machine (8 cores) took 20 minutes 46 seconds for its 464 tests (463 passed,
-  1 known failure) with no other job on the machine, 156 CPU minutes in all, and 35 minutes 48
-  seconds with a whole-core synthesis beside it; the run before the runner's build schedule took 36
-  minutes for 442 tests, about 6,900 worker-seconds of it tests waiting for unit bench builds that
-  ran inside other tests, and the Application issue bench alone compiled for 1,480 s. The runner now
-  builds every simulator as a task of its own ahead of the tests, compiles the C++ at ``-O1`` (that
-  bench: 121 s) and orders a fresh clone longest first by the committed ``dv/tests/durations.json``
-  (``doc/testplan.rst``, "CI run time"). The top-level tests need about 7,400 CPU seconds of
-  simulation, so ten minutes is out of reach on eight cores with the present list. That run was the
-  last full ``make test``; it came before 9b3ad64 and 763060a (RTL: the head sequencer's
-  window-request decode as one function, the walker port's request valid as its send condition) and
-  fea3651 (the safety unit benches' CSR-file module), and no run of ``make test`` or of their tests
-  is recorded on them.
+- CI run time: ``.ci/run`` aims at ten minutes and does not meet it here. On a fresh clone with an
+  empty HOME on this machine (8 cores), revision 45a76f1 took 21 minutes 34 seconds for its 492
+  tests (485 passed, 7 known failures) with one other job's synthesis and simulations beside it
+  (load average about 10), 144 CPU minutes in all, of which 4,415 CPU seconds of top-level
+  simulation (about 7,400 on the revision before the testbench change, which halved the CPU time
+  of the twenty longest top-level tests, 3,554 to 1,783 CPU s side by side; ``doc/testplan.rst``,
+  "CI run time"). With the simulators' builds first and 4,415 CPU seconds of simulation on eight
+  cores, ten minutes is still out of reach; the run was not repeated on an idle machine. Of a
+  core test's CPU time Verilator's assertion-control queries (one per concurrent assertion per
+  cycle, outside the project's code) still take 6 to 9 %. A build folder that already exists
+  keeps the runtime optimisation it was built with when the runner's flags change (make does not
+  track them); a fresh clone builds with ``-O3``.
 
 - A BTB training write reaches lookups one cycle later than with the flop location table
   (location row read, then way choice): 68,432 mispredicts against 68,406 over the measure

@@ -117,15 +117,13 @@ failure the last two lines are `reason: ...` (the first mismatch, assertion or w
 CI (`bash .ci/run`) runs `make setup`, `make lint`, `make elab` and `make test`, that is the
 unit tests and `dv/tests/top.list`; the long tests of `dv/tests/nightly.list` run only with
 `make nightly`. CI aims at ten minutes and does not meet it here: on this 8-core machine a run
-on a fresh clone with an empty HOME took 20 minutes 46 seconds for its 464 tests (463 passed,
-1 known failure) with no other job on the machine (35 minutes 48 seconds with a synthesis run
-beside it), and the top-level tests alone need about 7,400 CPU seconds of simulation
-(`doc/testplan.rst`, "CI run time"). That run is the last full `make test`; the last two RTL
-commits (a restated window-request decode in the head sequencer and request valid in the walker
-port) came after it and have no recorded test run (`doc/known_issues.rst`). A known failure
-(`dv/tests/known_fail.list`) is listed with its figure and a band: it counts as known only while
-its first failure reason matches the listed pattern and the figure stays inside the band; a
-figure outside the band (better or worse), another reason or a pass counts as failed.
+on a fresh clone with an empty HOME took 21 minutes 34 seconds for its 492 tests (485 passed,
+7 known failures) on revision 45a76f1, with another job's synthesis and simulations beside it;
+the top-level tests took 4,415 CPU seconds of simulation (`doc/testplan.rst`, "CI run time"). A
+known failure (`dv/tests/known_fail.list`) is listed with its figure and a band: it counts as
+known only while its first failure reason matches the listed pattern and the figure stays
+inside the band; a figure outside the band (better or worse), another reason or a pass counts as
+failed.
 
 ## Measured results
 
