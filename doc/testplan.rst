@@ -3894,7 +3894,7 @@ The last run of ``.ci/run`` (fresh clone, empty HOME, revision 45a76f1, with the
 change and the ``-O3`` runtime below; another job's synthesis and simulations on the machine,
 load average about 10): 21 minutes 34 seconds wall, 144 CPU minutes, 492 tests (485 passed, 7
 known failures), 4,415 CPU seconds of top-level simulation and 261 of unit tests (the runner's
-closing "simulation CPU time" line). ``dv/tests/durations.json`` was not regenerated from it.
+closing "simulation CPU time" line). ``dv/tests/durations.json`` is the durations file of that run.
 
 Where the time went, from the build folder of a run of ``.ci/run`` on a fresh clone on this machine
 (revision eb2801d, the runner before this schedule, -j 2 builds at ``-Os``; 36 minutes for 442
