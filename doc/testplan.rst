@@ -3884,7 +3884,7 @@ simulator build a task of its own and queues, in this order: the two core testbe
 benches and the other testbenches of ``tb=`` lines (``-j 2`` each), the unit tests, the
 top-level tests; within each group longest first, by ``$BUILD_DIR/durations.json`` of the
 previous run or, for a name not in it, by the committed ``dv/tests/durations.json`` (from the
-fresh-clone run below: each test's simulation time, each bench's compile time). The model's
+fresh-clone run of revision 45a76f1 below: each test's simulation time, each bench's compile time). The model's
 C++ compiles at ``-O1`` (Verilator's default is ``-Os``), the core testbenches' Verilator runtime at
 ``-O3`` (below, "Where a top-level test's CPU time goes"). A unit test waits for its bench only
 when that build is still running, and a top-level test for its core testbench; a test's
