@@ -3879,16 +3879,16 @@ CI run time
 
 ``.ci/run`` runs ``make setup``, then ``make -O -j4 lint elab test``; ``make test`` is
 ``run_tests.py -j $(nproc)``, one pool of workers for builds and tests. The runner makes every
-simulator build a task of its own and queues, in this order: the two core testbenches
-(Verilator ``-j 8``: eight compile jobs and the model's classes in eight files), the unit
-benches and the other testbenches of ``tb=`` lines (``-j 2`` each), the unit tests, the
-top-level tests; within each group longest first, by ``$BUILD_DIR/durations.json`` of the
-previous run or, for a name not in it, by the committed ``dv/tests/durations.json`` (from the
-fresh-clone run of revision 45a76f1 below: each test's simulation time, each bench's compile time). The model's
-C++ compiles at ``-O1`` (Verilator's default is ``-Os``), the core testbenches' Verilator runtime at
-``-O3`` (below, "Where a top-level test's CPU time goes"). A unit test waits for its bench only
-when that build is still running, and a top-level test for its core testbench; a test's
-recorded duration leaves the wait out. The checks and the test list are the same as before.
+simulator build a task of its own and queues, in this order: the two core testbenches (Verilator
+``-j 8``: eight compile jobs and the model's classes in eight files), the unit benches and the other
+testbenches of ``tb=`` lines (``-j 2`` each), the unit tests, the top-level tests; within each group
+longest first, by ``$BUILD_DIR/durations.json`` of the previous run or, for a name not in it, by the
+committed ``dv/tests/durations.json`` (from the fresh-clone run of revision 45a76f1 below: each
+test's simulation time, each bench's compile time). The model's C++ compiles at ``-O1`` (Verilator's
+default is ``-Os``), the core testbenches' Verilator runtime at ``-O3`` (below, "Where a top-level
+test's CPU time goes"). A unit test waits for its bench only when that build is still running, and a
+top-level test for its core testbench; a test's recorded duration leaves the wait out. The checks
+and the test list are the same as before.
 
 The last run of ``.ci/run`` (fresh clone, empty HOME, revision 45a76f1, with the testbench
 change and the ``-O3`` runtime below; another job's synthesis and simulations on the machine,
