@@ -9,7 +9,8 @@
 //   the one port 0 took (elm_iq_age_order gives both in parallel). The selected micro-op enters
 //   the RF stage register; it is cancelled there (or already in IS) if a load it rests on is
 //   cancelled, and its entry returns to not issued. An entry is freed when its micro-op leaves
-//   RF valid.
+//   RF valid. The select does not see this cycle's branch update: a grant of an entry that it
+//   kills is cleared at the RF register's input (the port's slot is lost for the cycle).
 // Latency: allocated in cycle c, selectable in c + 1; select in c, RF in c + 1 (rf_*_o).
 // Handshakes: none; the caller allocates only when free_cnt_o (registered) allows.
 module elm_iq_age
@@ -106,6 +107,7 @@ module elm_iq_age
 
   // ---- Requests -------------------------------------------------------------------------
   logic    [NumEntries-1:0]                 entry_ready;
+  logic    [NumEntries-1:0]                 entry_kill;  // killed by this cycle's branch update
   logic    [    NumReq-1:0][NumEntries-1:0] req;
   logic    [    NumReq-1:0][NumEntries-1:0] oldest;
   logic    [    NumReq-1:0][NumEntries-1:0] second;
@@ -159,10 +161,15 @@ module elm_iq_age
       .head_ok_o        (head_ok)
   );
 
+  // The request has no term of this cycle's branch update: it arrives late from the execution
+  // unit's register, and its kill of each entry's mask would lie in series before the select,
+  // the select-time wakeup and every source compare. A killed entry may be granted; its grant
+  // is cleared after the select (sel_brk), at the RF register's input, and the entry is dropped.
   always_comb begin : entry_requests
     for (int unsigned e = 0; e < NumEntries; e++) begin
       entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_ready[e] &&
-          !br_killed(mask_q[e], br_update_i) && (!uop_q[e].at_head || head_ok[e]);
+          (!uop_q[e].at_head || head_ok[e]);
+      entry_kill[e] = br_killed(mask_q[e], br_update_i);
     end
   end
 
@@ -217,6 +224,7 @@ module elm_iq_age
   // ---- Selected entry per port: index, payload, dependence ------------------------------
   idx_t    [NumPorts-1:0] sel_idx;
   logic    [NumPorts-1:0] sel_kill;  // selected, but rests on a load cancelled now
+  logic    [NumPorts-1:0] sel_brk;  // selected, but killed by this cycle's branch update
   payload_t [NumPorts-1:0] sel_uop;
   ld_dep_t [NumPorts-1:0] sel_dq0;
   ld_dep_t [NumPorts-1:0] sel_dq1;
@@ -249,8 +257,14 @@ module elm_iq_age
 
     assign sel_valid_o[gp] = |grant[gp];
     assign sel_kill[gp]    = (sel_dq1[gp] & cancel_i) != '0;
+    // An AND-OR of the grant, beside the payload multiplexer: only the RF register's valid and
+    // the payload's mask wait for the branch update.
+    assign sel_brk[gp]     = (grant[gp] & entry_kill) != '0;
 
-    // The wakeup carries the dependence; consumers drop it themselves on a cancel.
+    // The wakeup carries the dependence; consumers drop it themselves on a cancel. A grant
+    // killed by the branch update still wakes its destination: every reader of it is younger,
+    // so killed in the same cycle, and the register itself returns to rename's free list (the
+    // busy table marks it busy again when rename allocates it).
     always_comb begin : sel_wakeup
       sel_wake_o[gp]        = '0;
       sel_wake_o[gp].valid  = sel_valid_o[gp] && sel_wsel[gp];
@@ -265,7 +279,7 @@ module elm_iq_age
   // ---- RF stage -------------------------------------------------------------------------
   always_comb begin : rf_next
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      rf_valid_d[p]       = sel_valid_o[p] && !sel_kill[p] && !flush_i;
+      rf_valid_d[p]       = sel_valid_o[p] && !sel_kill[p] && !sel_brk[p] && !flush_i;
       rf_idx_d[p]         = sel_idx[p];
       rf_uop_d[p]         = sel_uop[p];
       rf_uop_d[p].br_mask = br_mask_update(sel_uop[p].br_mask, br_update_i);
@@ -297,11 +311,12 @@ module elm_iq_age
     wsel_d   = wsel_q;
     for (int unsigned e = 0; e < NumEntries; e++) begin
       mask_d[e] = br_mask_update(mask_q[e], br_update_i);
-      if (br_killed(mask_q[e], br_update_i)) begin
+      if (entry_kill[e]) begin
         valid_d[e] = 1'b0;
       end
     end
-    // Select, cancel in RF, leave RF.
+    // Select, cancel in RF, leave RF. A grant killed by the branch update may set its entry's
+    // issued bit: the entry is dropped in the same cycle, and allocation clears the bit.
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (sel_valid_o[p] && !sel_kill[p]) begin
         issued_d[sel_idx[p]] = 1'b1;

@@ -11,8 +11,9 @@
 //   selected in its cycle; nothing is selected while it or a ROB-head operation (LR, SC, AMO)
 //   is in RF (from AG on the LSU holds port_ready_i low until the fence is satisfied or the
 //   operation is performed); no entry younger than an unissued FENCE or ROB-head operation is
-//   ready. A micro-op cancelled in RF (a load it rests on
-//   was cancelled) returns to its entry; an entry is freed when its micro-op leaves RF valid.
+//   ready. The select sees no branch update, load cancel or flush of its cycle: a grant they
+//   kill or cancel is cleared at the RF register's input. A micro-op cancelled then or in RF
+//   (a load it rests on was cancelled) stays in its entry; it is freed when it leaves RF valid.
 // Latency: allocated in cycle c, selectable in c + 1; select in c, RF in c + 1 (rf_*_o).
 // Handshakes: the caller allocates only when free_cnt_o (registered) allows.
 module elm_iq_mem
@@ -96,6 +97,8 @@ module elm_iq_mem
 
   // ---- Ready entries --------------------------------------------------------------------
   vec_t entry_ready;
+  vec_t entry_kill;  // killed by this cycle's branch update
+  vec_t entry_cancel;  // rests on a load cancelled in this cycle
   vec_t srcs_ready;  // every source of the entry ready
   vec_t barrier;  // unissued FENCE or ROB-head operation
   vec_t older_barrier;  // an older entry is an unissued barrier
@@ -173,14 +176,20 @@ module elm_iq_mem
       .head_ok_o        (head_ok)
   );
 
+  // The request has no term of this cycle's branch update, load cancels or flush: they arrive
+  // late (from the execution unit's and the D-cache's registers and from commit), and would lie
+  // in series before both selects and the payload multiplexer. A grant whose entry one of them
+  // kills or cancels is cleared after the select, at the RF register's input; the port's slot is
+  // lost for the cycle.
   always_comb begin : entry_requests
     for (int unsigned e = 0; e < NumEntries; e++) begin
       logic order_ok;
       // A FENCE waits until it is the oldest entry; nothing passes an unissued barrier.
       order_ok = !older_barrier[e] && ((uop_q[e].fu != FuFence) || !older_valid[e]);
       entry_ready[e] = valid_q[e] && !issued_q[e] && srcs_ready[e] && order_ok && !fence_in_rf &&
-          !head_op_in_rf && !flush_i && ((entry_dq1[e] & cancel_i) == '0) &&
-          !br_killed(mask_q[e], br_update_i) && (!uop_q[e].at_head || head_ok[e]);
+          !head_op_in_rf && (!uop_q[e].at_head || head_ok[e]);
+      entry_kill[e] = br_killed(mask_q[e], br_update_i);
+      entry_cancel[e] = (entry_dq1[e] & cancel_i) != '0;
     end
   end
 
@@ -230,10 +239,11 @@ module elm_iq_mem
   end
 
   // ---- Selected entry per port: index, payload, dependence ------------------------------
-  idx_t    [NumPorts-1:0] sel_idx;
-  logic    [NumPorts-1:0] sel_valid;
+  idx_t [NumPorts-1:0] sel_idx;
+  logic [NumPorts-1:0] sel_valid;
   mem_payload_t [NumPorts-1:0] sel_uop;
   ld_dep_t [NumPorts-1:0] sel_dq0;
+  logic [NumPorts-1:0] sel_drop;  // granted, but killed by the branch update or cancelled now
 
   for (genvar gp = 0; gp < NumPorts; gp++) begin : gen_sel
     elm_onehot_to_bin #(
@@ -255,12 +265,14 @@ module elm_iq_mem
     end
 
     assign sel_valid[gp] = |grant[gp];
+    // AND-ORs of the grant, beside the payload multiplexer.
+    assign sel_drop[gp]  = ((grant[gp] & entry_kill) != '0) || ((grant[gp] & entry_cancel) != '0);
   end
 
   // ---- RF stage -------------------------------------------------------------------------
   always_comb begin : rf_next
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      rf_valid_d[p]       = sel_valid[p];
+      rf_valid_d[p]       = sel_valid[p] && !sel_drop[p] && !flush_i;
       rf_idx_d[p]         = sel_idx[p];
       rf_uop_d[p]         = sel_uop[p];
       rf_uop_d[p].br_mask = br_mask_update(mask_q[sel_idx[p]], br_update_i);
@@ -286,10 +298,11 @@ module elm_iq_mem
     wr_en    = '0;
     for (int unsigned e = 0; e < NumEntries; e++) begin
       mask_d[e] = br_mask_update(mask_q[e], br_update_i);
-      if (br_killed(mask_q[e], br_update_i)) valid_d[e] = 1'b0;
+      if (entry_kill[e]) valid_d[e] = 1'b0;
     end
+    // A grant dropped after the select leaves its entry unissued (a killed entry is dropped).
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (sel_valid[p]) issued_d[sel_idx[p]] = 1'b1;
+      if (rf_valid_d[p]) issued_d[sel_idx[p]] = 1'b1;
       if (rf_cancel[p]) issued_d[rf_idx_q[p]] = 1'b0;
       if (rf_valid_o[p]) valid_d[rf_idx_q[p]] = 1'b0;
     end
@@ -340,7 +353,7 @@ module elm_iq_mem
       end
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (rf_valid_d[p]) begin
+      if (sel_valid[p]) begin
         rf_idx_q[p] <= rf_idx_d[p];
         rf_uop_q[p] <= rf_uop_d[p];
         rf_dep_q[p] <= rf_dep_d[p];

@@ -2,8 +2,9 @@
 //
 // Function: reads the integer and FP busy tables' registered state for every source (the
 //   queues apply this cycle's cancels and wakeups, elm_iq_src), marks sources written by an
-//   older slot of the same group not ready, marks the destinations busy, and packs the slots of
-//   each queue into allocation slots in program order, with the integer class
+//   older slot of the same group not ready, marks the destinations busy (a killed slot's too:
+//   rename frees it), and packs the slots of each queue into allocation slots in program
+//   order, with the integer class
 //   (elm_issue_pkg::int_class) and the FP pipe of each micro-op. Routing uses the slot valid
 //   bits only; a slot killed by br_update_i or flush_i then loses its allocation valid, and the
 //   masks of the others are updated. The killed slots of a group are a suffix of it (every
@@ -92,8 +93,12 @@ module elm_issue_dispatch
                    (dis_uops_i[i].rd_type == RegInt) && (dis_uops_i[i].pdst != '0);
       fp_dst[i] = dis_valid_i[i] && (dis_uops_i[i].iq != IqNone) &&
                   (dis_uops_i[i].rd_type == RegFp);
-      int_bt_alloc[i] = int_dst[i] && !dis_kill[i];
-      fp_bt_alloc[i] = fp_dst[i] && !dis_kill[i];
+      // The busy tables' allocation has no term of the branch update: a killed slot's
+      // destination is marked busy, returns to rename's free list and is marked busy again
+      // when rename allocates it; no live micro-op reads a register on the free list. A flush
+      // makes every register ready in the table, whatever is allocated in its cycle.
+      int_bt_alloc[i] = int_dst[i];
+      fp_bt_alloc[i] = fp_dst[i];
     end
   end
 
