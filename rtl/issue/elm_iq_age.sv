@@ -415,6 +415,16 @@ module elm_iq_age
   end
 
 `ifndef SYNTHESIS
+  // Per port: the granted entry's mask names the branch this cycle's update kills (written
+  // apart from entry_kill and sel_brk).
+  logic [NumPorts-1:0] sel_brk_chk;
+
+  always_comb begin : chk_sel_killed
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      sel_brk_chk[p] = br_killed(mask_q[sel_idx[p]], br_update_i);
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously
   for (genvar ga = 0; ga < NumAlloc; ga++) begin : gen_chk_alloc
     a_alloc_room :
@@ -436,6 +446,11 @@ module elm_iq_age
       assert property (@(posedge clk_i) disable iff (!rst_ni) (grant[gp] & grant[gq]) == '0)
       else $error("elm_iq_age: one entry granted to two ports");
     end
+    // A grant that this cycle's branch update kills never enters RF.
+    a_killed_grant_dropped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (sel_valid_o[gp] && sel_brk_chk[gp]) |=> !rf_valid_q[gp])
+    else $error("elm_iq_age: port %0d took a killed grant into RF", gp);
     a_rf_entry_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (rf_valid_q[gp] && !flush_i) |-> (valid_q[rf_idx_q[gp]] && issued_q[rf_idx_q[gp]]))

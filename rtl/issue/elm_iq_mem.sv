@@ -375,6 +375,16 @@ module elm_iq_mem
   end
 
 `ifndef SYNTHESIS
+  // Per port: the granted entry's mask names the branch this cycle's update kills (written
+  // apart from entry_kill and sel_drop).
+  logic [NumPorts-1:0] sel_brk_chk;
+
+  always_comb begin : chk_sel_killed
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      sel_brk_chk[p] = br_killed(mask_q[sel_idx[p]], br_update_i);
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously
   for (genvar gs = 0; gs < NumAlloc; gs++) begin : gen_chk_alloc_free
     a_alloc_free :
@@ -394,6 +404,11 @@ module elm_iq_mem
     a_grant_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (grant[gp] & ~entry_ready) == '0)
     else $error("elm_iq_mem: grant of an entry that is not ready");
+    // A grant that this cycle's branch update kills never enters RF.
+    a_killed_grant_dropped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (sel_valid[gp] && sel_brk_chk[gp]) |=> !rf_valid_q[gp])
+    else $error("elm_iq_mem: port %0d took a killed grant into RF", gp);
     a_rf_issued :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       rf_valid_q[gp] |-> (valid_q[rf_idx_q[gp]] && issued_q[rf_idx_q[gp]]))

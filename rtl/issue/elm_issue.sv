@@ -750,7 +750,72 @@ module elm_issue
   end
 
 `ifndef SYNTHESIS
+  // The integer queue's select does not see the branch update, so a grant that the update
+  // kills still drives its select-time wakeup (the grant is cleared only at the RF register's
+  // input). That wakeup must reach no live consumer: a source naming its destination sits in
+  // an entry or allocation slot that the same update kills (a consumer is younger than its
+  // producer, so it carries the mispredicted branch too), and the register itself returns to
+  // rename's free list. The queues' state is read through the instance hierarchy. Integer
+  // register 0 is the constant, never a destination anything waits for.
+  logic [NumAlus-1:0] chk_kwake_live;  // a killed grant's wakeup names a live source
+
+  // Source (register file fp, tag) of a live entry or slot names integer register pdst.
+  function automatic logic chk_names(logic live, logic fp, preg_t tag, preg_t pdst);
+    return live && !fp && (tag == pdst);
+  endfunction
+
+  always_comb begin : chk_killed_wakeup
+    for (int unsigned p = 0; p < NumAlus; p++) begin
+      preg_t d;
+      logic  live;
+      d = int_sel_wake[p].pdst;
+      live = 1'b0;
+      chk_kwake_live[p] = 1'b0;
+      if (int_sel_wake[p].valid && u_int_iq.sel_brk[p] && (d != '0)) begin
+        for (int unsigned e = 0; e < IntIqEntries; e++) begin
+          live = u_int_iq.valid_q[e] && !br_killed(u_int_iq.mask_q[e], br_update_i);
+          for (int unsigned s = 0; s < 2; s++) begin
+            chk_kwake_live[p] |=
+                chk_names(live, u_int_iq.u_src.fp_q[e][s], u_int_iq.u_src.tag_q[e][s], d);
+          end
+        end
+        for (int unsigned e = 0; e < MemIqEntries; e++) begin
+          live = u_mem_iq.valid_q[e] && !br_killed(u_mem_iq.mask_q[e], br_update_i);
+          for (int unsigned s = 0; s < 2; s++) begin
+            chk_kwake_live[p] |=
+                chk_names(live, u_mem_iq.u_src.fp_q[e][s], u_mem_iq.u_src.tag_q[e][s], d);
+          end
+        end
+        for (int unsigned e = 0; e < FpIqEntries; e++) begin
+          live = u_fp_iq.valid_q[e] && !br_killed(u_fp_iq.mask_q[e], br_update_i);
+          for (int unsigned s = 0; s < 3; s++) begin
+            chk_kwake_live[p] |=
+                chk_names(live, u_fp_iq.u_src.fp_q[e][s], u_fp_iq.u_src.tag_q[e][s], d);
+          end
+        end
+        // Surviving allocation slots that take the dispatch cycle's wakeups.
+        for (int unsigned k = 0; k < DecodeWidth; k++) begin
+          for (int unsigned s = 0; s < 2; s++) begin
+            live = int_alloc_valid[k] && int_alloc_src[k][s].match;
+            chk_kwake_live[p] |= chk_names(live, int_alloc_fp[k][s], int_alloc_tag[k][s], d);
+            live = mem_alloc_valid[k] && mem_alloc_src[k][s].match;
+            chk_kwake_live[p] |= chk_names(live, mem_alloc_fp[k][s], mem_alloc_tag[k][s], d);
+          end
+          for (int unsigned s = 0; s < 3; s++) begin
+            live = fp_alloc_valid[k] && fp_alloc_src[k][s].match;
+            chk_kwake_live[p] |= chk_names(live, fp_alloc_fp[k][s], fp_alloc_tag[k][s], d);
+          end
+        end
+      end
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // disable iff uses the reset asynchronously
+  for (genvar gp = 0; gp < NumAlus; gp++) begin : gen_chk_kwake
+    a_killed_wake_dead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !chk_kwake_live[gp])
+    else $error("elm_issue: ALU %0d: a killed grant wakes a register a live source names", gp);
+  end
   for (genvar gi = 0; gi < DecodeWidth; gi++) begin : gen_chk_dis
     a_none_no_dst :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
