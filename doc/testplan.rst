@@ -2992,6 +2992,59 @@ Product runs with the change (the figures before are of the revision it starts f
 configurations; the 13 top-level tests named in ``doc/units/issue.rst`` ("What is built") pass
 in both configurations (24 runs) with the same cycle counts before and after.
 
+Issue unit: the branch kill after the select
+--------------------------------------------
+
+Rules (``doc/units/issue.rst``, "Branch kill after the select"): no queue's request has a term
+of the branch update (nor, in the memory queue, of the load cancel or the flush); a grant whose
+entry the update kills is cleared at the RF-stage register's input and never reaches a unit; a
+killed grant's select-time wakeup reaches no live consumer; the busy tables mark a killed
+dispatch slot's destination busy. Assertions: ``a_killed_grant_dropped`` per port in
+``elm_iq_age`` and ``elm_iq_mem`` (the granted entry's mask, read apart from the kill bits the
+select uses, names the killed branch: the RF register stays empty in the next cycle) and
+``a_killed_wake_dead`` per ALU in ``elm_issue`` (the integer queue's select-time wakeup of a
+killed grant names no source of a valid, unkilled entry of the three queues and no source of a
+surviving allocation slot that takes the dispatch cycle's wakeups; integer register 0
+excepted). The bench's own checks stay as they were: no killed micro-op issued, every clean
+select cycle against the select rules (cycles near a mispredict, a flush or a load cancel are
+not checked there), every operand against the reference model.
+
+Planted bugs (deliberate test bugs, each one change, or two where a second takes an older check
+out of the way, in a scratch copy of the tree under the build folder, never in the product),
+Management issue bench (``BUILD_DIR=build/issue-select python3 dv/scripts/run_tests.py
+--unit-only --filter iq_mgmt_rand`` in the copy; the last one with ``--filter iq_``, both
+configurations); the first failure of each run, with the bench's time stamp (10 units per
+cycle):
+
+- ``elm_iq_age``, the killed grant not cleared: ``&& !sel_brk[p]`` removed from
+  ``rf_valid_d``. Caught by ``a_rf_entry_live`` (RF micro-op without its entry),
+  ``iq_mgmt_rand_2`` at [1215] and ``iq_mgmt_rand_1`` at [2555]. With ``a_rf_entry_live``'s
+  antecedent also set to 0 in the copy: caught by ``a_killed_grant_dropped`` at the same
+  times.
+- ``elm_iq_mem``, neither the kill nor the cancel after the select: ``!sel_drop[p] &&`` removed
+  from ``rf_valid_d``. Caught by the bench (a store selected before its sources were
+  available, ``iq_mgmt_rand_1`` cycle 220) and by ``a_rf_issued`` (``iq_mgmt_rand_2`` at
+  [3365]). With the cancel kept (only the kill removed) and ``a_rf_issued``'s antecedent set
+  to 0: caught by ``a_killed_grant_dropped`` of ``elm_iq_mem``, ``iq_mgmt_rand_2`` at [3365]
+  and ``iq_mgmt_rand_1`` at [2555].
+- ``elm_iq_mem``, entries allocated with an empty branch mask: ``mask_d[alloc_idx[a]] =
+  alloc_uop_i[a].br_mask;`` -> ``= '0;``. Caught by the bench (payload fields differ from the
+  dispatched micro-op, ``iq_mgmt_rand_1`` cycle 49; memory-queue free count 1 instead of 3,
+  ``iq_mgmt_rand_2`` cycle 118); ``a_killed_wake_dead`` did not fire first.
+- Test input (``iq_tb_gen``), a group's micro-ops without the masks of branches dispatched in
+  earlier groups: ``br_mask_t mask = rf.tags_used;`` -> ``br_mask_t mask = '0;`` (a consumer
+  outlives its killed producer). Caught by ``a_killed_wake_dead``, ``iq_mgmt_rand_2`` at
+  [18845]; in the other three random tests the bench's checks came first (an operand differing
+  from the reference model in both Application tests, no issue for 400 cycles in
+  ``iq_mgmt_rand_1``).
+
+Product runs (revision before: the merge the branch starts from): ``make lint`` and ``make
+elab`` pass; the issue unit bench, six tests, passes in both configurations; the 14 top-level
+tests of ``doc/units/issue.rst`` ("What is built", Branch kill after the select) pass in both
+configurations (26 runs) before and after, with the figures and cycle counts given there; the
+slot counts there come from a scratch copy with counters, not from the product. The rest of
+``make test`` was not run.
+
 Commit unit bench
 -----------------
 

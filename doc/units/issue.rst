@@ -91,7 +91,7 @@ Integer classes and ALU choice (at select)
 
 Select timing (IS, 2.5 ns; planning figures): source ready flops, the registered
 dispatch-cycle wakeups of the allocation slots (Dispatch and the busy tables) and class
-enables -> requests (0.35 ns) -> first age-matrix pass (one AND-OR over 24 bits, 0.25 ns) and,
+enables (no term of the branch update: Branch kill after the select) -> requests (0.35 ns) -> first age-matrix pass (one AND-OR over 24 bits, 0.25 ns) and,
 in parallel, the ALU 0 priority pass -> mask of ``g0s`` and second pass for ALU 1 (0.3 ns) ->
 one-hot mux of ``pdst`` and dependence bits (0.3 ns) -> 7-bit tag compare in every source of
 every entry, with the fan-out of 48 sources (0.45 ns) -> ``src_next`` and ready flop setup
@@ -126,6 +126,38 @@ Squash
   branch's EX). ``flush_i`` empties every queue and the register-read stage and marks every
   register ready (after a flush only architectural mappings are live, and every one of them
   has been written).
+
+Branch kill after the select
+  The select does not see the branch update of its cycle: the requests come from the entries'
+  flops (valid, issued, source ready bits, the at-head flag), and the kill of each entry's mask
+  (``entry_kill``, in parallel with the select) is ANDed only after it. A grant whose entry the
+  update kills (``sel_brk`` in ``elm_iq_age``, ``sel_drop`` in ``elm_iq_mem``: an AND-OR of the
+  one-hot grant with the kill bits, beside the payload multiplexer) is cleared at the RF-stage
+  register's input, so no killed micro-op enters RF or reaches a unit, and the entry is dropped
+  in the same cycle (its issued bit, set or not, is cleared by the next allocation). No live
+  entry is marked issued in its place: the ports that took killed entries simply select nothing
+  that cycle, and the entries they passed over request again in the next cycle. The memory
+  queue treats the load cancel and ``flush_i`` the same way (they are not in its request
+  either; a grant cancelled there stays unissued in its entry, like one cancelled in RF).
+
+  The integer queue's select-time wakeup of a killed grant is still driven. It reaches only
+  killed entries and allocation slots, or no one: a micro-op that names the killed micro-op's
+  destination is younger than it, and rename gives every younger micro-op the mispredicted
+  branch's mask bit, so the same update kills it in the same cycle (entries in every queue,
+  and dispatch slots, whose allocation valid takes the kill). No live micro-op reads that
+  register: an older micro-op's sources were mapped before the killed micro-op allocated it,
+  and a register is only reallocated after the last reader of its old value has left the
+  queues. The busy tables may mark it ready; it returns to rename's free list and dispatch
+  marks it busy again when rename allocates it. Assertion ``a_killed_wake_dead``
+  (``elm_issue``, per ALU): such a wakeup names no source of a valid, unkilled entry of any
+  queue and no source of a surviving allocation slot that takes the dispatch cycle's wakeups
+  (integer register 0, the constant, excepted). ``a_killed_grant_dropped`` (``elm_iq_age``,
+  ``elm_iq_mem``, per port): a grant of an entry whose mask the update kills never enters RF.
+
+  Cost: an issue port whose grant is killed issues nothing in the update's cycle, even when a
+  live micro-op was ready for it. This happens only in the cycle of a mispredict's update, when
+  a ready micro-op younger than the branch is the oldest requester of a port; measured in
+  What is built.
 
 Wakeup, select and register read
 --------------------------------
@@ -205,7 +237,10 @@ Dispatch and the busy tables
 
   Squash at dispatch: the allocation slots are chosen by prefix counts of the slot valid bits
   and ``uop.iq`` alone; the branch update and ``flush_i`` then clear the allocation valid of a
-  killed slot, and the branch mask is updated after the routing. The killed slots of a group
+  killed slot, and the branch mask is updated after the routing. The busy tables' allocation
+  takes the slot valid bits without the kill: a killed slot's destination is marked busy,
+  returns to rename's free list and is marked busy again when rename allocates it; a flush
+  still makes every register ready, whatever is allocated in its cycle. The killed slots of a group
   are a suffix of it: the mispredicted branch has executed, so it is older than every slot of
   the group, and rename gives each slot the mask of the slot before it plus that slot's branch
   (``elm_rename_ckpt``), so every slot younger than a killed one carries the same branch. The
@@ -310,9 +345,15 @@ Store-set waits are not a queue rule: a load predicted dependent waits in the lo
 (``doc/units/lsu.rst``), and a pipe slot the LSU keeps for itself (a load replay, for
 example) reaches the queue only as ``agu_ready`` low in the select cycle.
 
+The select rule holds in the cycles the bench checks; in a cycle with a load cancel, a
+mispredict's update or a flush the select does not see them (Branch kill after the select): a
+grant they cancel or kill is dropped at the RF-stage register's input and its port selects
+nothing in that cycle.
+
 Stage budget at 2.5 ns (select cycle): ready (source bits, barrier AND-OR over the age row,
-about 0.4 ns), first select (AND-OR over 24 bits, about 0.4 ns), second select (0.4 ns),
-one-hot to payload mux (about 0.5 ns) into the RF-stage register: about 1.7 ns.
+about 0.4 ns; no term of the branch update, the load cancel or the flush), first select
+(AND-OR over 24 bits, about 0.4 ns), second select (0.4 ns), one-hot to payload mux (about
+0.5 ns) into the RF-stage register: about 1.7 ns.
 
 Register files
 --------------
@@ -457,10 +498,38 @@ FP issue ports with the early FMA wakeup and the operand-bypass bits, the intege
 without the FMA pipe's, the busy tables, the register files and the memory-queue interface.
 The registered at-head flags are built in the integer, memory and FP queues. Dispatch reads
 the busy tables' registered state, with the dispatch cycle's wakeups compared per allocation
-slot and registered, and the branch kill after routing (Dispatch and the busy tables). Not
+slot and registered, and the branch kill after routing (Dispatch and the busy tables). The
+select does not see the branch update, nor, in the memory queue, the load cancel and the
+flush: their kill is ANDed after it (Branch kill after the select). Not
 built yet (``doc/known_issues.rst``): the write register of the register files (the array is
 still written from the write buses in their own cycle). The per-queue payloads are built;
 their remaining wide fields are listed in Per-queue payloads.
+
+Branch kill after the select: ``make lint`` and ``make elab`` pass; the issue unit bench
+(``run_tests.py --unit-only --filter iq_``, six tests, both configurations) passes; the
+top-level tests ``bench_sort_hash``, ``bench_daxpy``, ``bench_load_use``, ``bench_branch``,
+``bench_fma_chain``, ``bench_alu_chain``, ``rand_alu_mem_a``, ``rand_alu_mem_b``,
+``rand_branchy``, ``rand_fp_a``, ``rand_traps``, ``rv64i_branch``, ``rv64m`` and
+``irq_load_miss`` (``run_tests.py -j 2 --top-only`` with a list of these lines of
+``dv/tests/top.list``) pass in both configurations, 26 of 26, before and after the change. The
+figures and the runs' total cycle counts are the same before and after except two:
+``bench_sort_hash`` 1.990 IPC (131,320 cycles between its marks, 131,367 before; 271,999
+cycles in all, 272,105 before; 25 ordering violations instead of 23) and ``bench_branch``
+(Application) 9,013 cycles in all instead of 9,001, with the same 8.000 cycles from branch
+resolution to rename. In the cycles of a mispredict's update the ports select in another way
+(a killed grant takes a port; a memory-queue grant cancelled by a load stays in its entry), and
+what follows is scheduled differently: 12 cycles more in ``bench_branch``, 47 fewer in
+``bench_sort_hash``. The lost issue slots, counted in a scratch copy of the tree whose queues
+count, per port, the grants cleared after the select and those among them with a live
+requester for the same port (not part of the project): ``bench_branch`` (Application, 451
+mispredict updates) 370 killed grants on ALU 0 and 214 on ALU 1, of which 83 (all on ALU 0)
+took the slot from a live ready micro-op; Management 388 on its one ALU, none from a live one;
+``rand_branchy`` (Application, 103 updates) 61 and 48, ``rand_alu_mem_a`` (98) 70 and 60,
+``rv64i_branch`` (49) 40 and 41, with none lost to a live micro-op; memory-queue grants
+cleared after the select (killed or cancelled) 0 to 9 per test, none lost to a live one; the FP
+queue none.
+
+Out-of-context timing of the change: not measured yet.
 
 Dispatch from the registered busy-table state: ``make lint`` and ``make elab`` pass; the issue
 unit bench (``run_tests.py --unit-only --filter iq_``, six tests, both configurations) passes;
@@ -569,7 +638,9 @@ exactly two cycles after ``ld_wakeup`` on the same pipe with the same ``pdst``; 
 or divider micro-op killed by a mispredict or flush wakes nothing afterwards; ``agu_ready`` and
 ``fpu_ready`` are sampled in the select cycle, two cycles before the micro-op reaches the unit.
 Destinations of squashed micro-ops stay busy until rename allocates them again (dispatch then
-marks them busy anyway).
+marks them busy anyway), and so do the destinations of dispatch slots killed in their dispatch
+cycle; a killed grant's select-time wakeup may mark its destination ready instead. Either way
+no live micro-op reads such a register before rename allocates it again.
 
 Not built: payload RAMs. The queue payload is held in flops; in Application the integer and
 memory queues' payloads (24 x 377 and 24 x 160 bits) are larger than 4,096 bits. A banked payload RAM needs one write port per
