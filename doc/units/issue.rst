@@ -520,14 +520,18 @@ resolution to rename. In the cycles of a mispredict's update the ports select in
 (a killed grant takes a port; a memory-queue grant cancelled by a load stays in its entry), and
 what follows is scheduled differently: 12 cycles more in ``bench_branch``, 47 fewer in
 ``bench_sort_hash``. The lost issue slots, counted in a scratch copy of the tree whose queues
-count, per port, the grants cleared after the select and those among them with a live
-requester for the same port (not part of the project): ``bench_branch`` (Application, 451
-mispredict updates) 370 killed grants on ALU 0 and 214 on ALU 1, of which 83 (all on ALU 0)
-took the slot from a live ready micro-op; Management 388 on its one ALU, none from a live one;
+count, per port, the grants cleared after the select and those among them in a cycle with a
+live requester for the same port (an upper bound of the slots lost: that requester may be the
+one the other port took; the counters are not part of the project): ``bench_branch``
+(Application, 451 mispredict updates) 370 killed grants on ALU 0 and 214 on ALU 1, at most 83
+(all on ALU 0) with a live requester; Management 388 on its one ALU, none with a live one;
 ``rand_branchy`` (Application, 103 updates) 61 and 48, ``rand_alu_mem_a`` (98) 70 and 60,
-``rv64i_branch`` (49) 40 and 41, with none lost to a live micro-op; memory-queue grants
-cleared after the select (killed or cancelled) 0 to 9 per test, none lost to a live one; the FP
-queue none.
+``rv64i_branch`` (49) 40 and 41, none with a live one; ``bench_sort_hash`` (236 updates) 145
+and 156, at most 18 with a live one. Memory queue (grants cleared after the select, killed or
+cancelled): ``bench_sort_hash`` 18,018 on port 0 and 91 on port 1, at most 4,826 on port 0
+with a live requester (in 271,999 cycles; nearly all are grants of micro-ops whose load is
+cancelled in the select cycle); 0 to 9 in each of the other tests, none with a live one. The
+FP queue: none.
 
 Out-of-context timing of the change: not measured yet.
 
