@@ -3042,8 +3042,10 @@ Product runs (revision before: the merge the branch starts from): ``make lint`` 
 elab`` pass; the issue unit bench, six tests, passes in both configurations; the 14 top-level
 tests of ``doc/units/issue.rst`` ("What is built", Branch kill after the select) pass in both
 configurations (26 runs) before and after, with the figures and cycle counts given there; the
-slot counts there come from a scratch copy with counters, not from the product. The rest of
-``make test`` was not run.
+slot counts there come from a scratch copy with counters, not from the product. Out-of-context
+synthesis and timing of ``elm_issue`` ran for the Application configuration only (figures in
+the same section); the Management configuration and the whole core were not synthesized with
+the change. The rest of ``make test`` was not run.
 
 Commit unit bench
 -----------------

@@ -533,7 +533,56 @@ with a live requester (in 271,999 cycles; nearly all are grants of micro-ops who
 cancelled in the select cycle); 0 to 9 in each of the other tests, none with a live one. The
 FP queue: none.
 
-Out-of-context timing of the change: not measured yet.
+Out-of-context timing of the change, Application (the same flow and script as the figures
+below: the stock flow's synth step with ``syn/pnr.mk``, OpenROAD at the slow corner, ideal
+clock, no wires, ``syn/elm_unit.sdc``; before is the netlist of the revision this change starts
+from, whose issue unit differs from it in comments and assertions only):
+
+================================  ======================  ======================
+Figure                            Application before      Application after
+================================  ======================  ======================
+cells / flops (``synth_stat``)    620,885 / 37,641        624,081 / 37,641
+worst register path, slack        -604.7 ps: branch       -506.9 ps:
+                                  update to the memory    ``muldiv_stall_i`` to
+                                  queue's sources         the memory queue's
+                                                          sources
+branch update to a queue source   -604.7 ps               +229.1 ps
+branch update to the busy         -574.2 ps               no path
+tables' state
+branch update to the integer      -352.4 ps               +401.6 ps
+queue's issued bits
+branch update, worst              -604.7 ps               -107.4 ps: memory
+                                                          queue's free count
+load cancel, worst                -250.9 ps: memory       +129.6 ps: integer
+                                  queue's RF payload      queue's free count
+``flush_i``, worst                -182.8 ps: memory       +111.0 ps: integer
+                                  queue's RF payload      queue's free count
+``muldiv_stall_i``, worst         -360.3 ps: memory       -506.9 ps: the same
+                                  queue's sources
+``div_busy_i``, worst             -360.9 ps: the same     -505.1 ps: the same
+dispatch input to a register      -271.6 ps: integer      -287.1 ps: memory
+                                  queue's free count      queue's free count
+register to register              +580.9 ps               +534.6 ps
+worst output                      -287.9 ps:              -249.9 ps: the same
+                                  ``rf_inj_fire_o``
+================================  ======================  ======================
+
+The branch update no longer reaches the select: its paths into the queue sources, the busy
+tables and the issued bits meet, and its worst path left (the kill into the entry valid bits
+and the free count) misses by 107 ps with the input at half the period. The unit still misses
+out of context by 506.9 ps: every failing register path now starts at ``muldiv_stall_i``, the
+completion-buffer stall from ``elm_exec``, which is a class enable of the integer queue's
+requests (the multiply and divide classes of the last ALU) and runs through the same chain:
+request, select, select-time wakeup, the source compare and ``src_next`` (ending in every
+queue's sources, the busy tables at -465.9 ps and the slot registers at -491.8 ps). The
+divider's ``div_busy_i`` and ``div_wb_req_i`` (-463.1 ps) take the same path. These paths
+failed before as well, behind the branch update's (-360.3 ps), and are 146.6 ps slower in this
+netlist; the cause was not traced (one synthesis per revision, flattened cells without names).
+They arrive at half the period out of context; in the core their arrival depends on
+``elm_exec`` (not timed here). The same kind of change for them (the class enables applied
+after the select, or registered one cycle earlier) was not made. The dispatch inputs' worst path (-287.1 ps) and ``rf_inj_fire_o`` (-249.9 ps) are as
+before. Management was not synthesized with the change; the whole core was not synthesized
+with it.
 
 Dispatch from the registered busy-table state: ``make lint`` and ``make elab`` pass; the issue
 unit bench (``run_tests.py --unit-only --filter iq_``, six tests, both configurations) passes;
