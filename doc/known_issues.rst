@@ -267,6 +267,16 @@ Back end
   assertion ``a_kill_suffix`` checks that, nothing proves it. Out of context the change makes
   the path from the dispatch inputs into the queues' free counts 105 ps longer (124 ps in
   Application).
+- The branch kill, and in the memory queue the load cancel and the flush, act after the select:
+  a port whose grant is killed or cancelled in the select cycle issues nothing in that cycle. In
+  ``bench_sort_hash`` (Application) at most 4,826 memory-queue port-0 slots of 271,999 cycles were
+  lost that way (18,018 grants cleared, nearly all load cancels; an upper bound, counted in a
+  scratch copy with counters), in ``bench_branch`` at most 83 ALU-0 slots; the benchmarks' cycle
+  counts moved by 47 (fewer) and 12 (more). A killed grant's select-time wakeup may mark its
+  destination ready; ``a_killed_wake_dead`` checks that it names no source of a live entry or a
+  surviving dispatch slot, reading the queues through the instance hierarchy, not ports. The
+  issue unit bench's select checks skip cycles near a mispredict, flush or load cancel, so the
+  lost-slot behaviour there is checked only by the assertions.
 - The issue unit's output ``rf_inj_fire_o`` misses its half-period output budget out of context
   (-219 ps Management, -288 ps Application, before and after the dispatch change): ``make
   pnr-elm_issue`` would fail setup on it (the unit is also past the size this machine lays out).
@@ -660,12 +670,17 @@ Figures from ``make test`` in the Application configuration unless named.
   inside the unit (worst register path +158.9 ps, -13.0 ps before), not yet shown by a
   whole-core synthesis. ``make sta SYN_CFG_ID=0`` (Application, revision fea3651, 2,187,951
   cells) fails in three units: issue -916 ps (a branch update through the integer queue's
-  select and dispatch to the memory queue's sources; out of context after the dispatch change
-  -604.7 ps, every failing path from the branch update through the select), commit -674 ps (the
+  select and dispatch to the memory queue's sources; out of context -604.7 ps after the dispatch
+  change and -506.9 ps after the branch kill moved behind the select, whose worst paths now start
+  at the integer queue's multiply and divide class enables, ``muldiv_stall_i``, ``div_busy_i``
+  and ``div_wb_req_i``, through the select, the wakeup and the source compare; the branch
+  update's worst is -107.4 ps, into the memory queue's free count; not traced why those enables
+  came out 147 ps slower in this netlist; Management not re-timed), commit -674 ps (the
   D-cache's DC2 outcome with its SECDED check through the LSU's completion valid into the
   ROB's FP flags, 694 ps of it one unbuffered cell) and LSU -212 ps (the DC2 outcome into the
   store-set training, now from a registered request, not synthesized). The integer queue's
-  select needs restructuring, not tuning. No revision has been timed with wires but the units
+  select needs the same treatment for its class enables (applied after the select), not
+  tuning. No revision has been timed with wires but the units
   that ``make pnr`` laid out (Verification).
 - CI run time: ``.ci/run`` aims at ten minutes and does not meet it here. On a fresh clone with an
   empty HOME on this machine (8 cores), revision 45a76f1 took 21 minutes 34 seconds for its 492
