@@ -211,7 +211,8 @@ D-cache and commit paths (D-cache now meets 2.5 ns). Left: the integer queue's r
 branch update (about 1.8 ns inside the queue), the D-cache's DC2 outcome with its SECDED check
 (about 1.0 ns) through the LSU's DC2 into the ROB's completion write and into the store-set
 training. Changes after fea3651 that were not synthesized with the whole core: dispatch from
-the busy tables' registered state, the LSU's registered ROB-head flags, the store-set
+the busy tables' registered state, the branch kill after the queues' select, the LSU's
+registered ROB-head flags, the store-set
 training from a registered request (``doc/units/issue.rst``, ``doc/units/lsu.rst``; their
 out-of-context figures are in ``doc/testplan.rst``), and every RAM-wrapper array as a macro
 ("Storage").

@@ -163,7 +163,8 @@ DC2 outcome (the load cancel) to the FP queue's sources; every other unit meets 
 SYN_CFG_ID=0` on the Application netlist of the same revision (2,187,951 cells) fails in three
 units: issue -916 ps, commit -674 ps, LSU -212 ps; the Application configuration is not yet
 pipelined for 400 MHz. The present revision's dispatch from the busy tables' registered state,
-the LSU's registered ROB-head flags and the arrays in macros were timed out of context only
+the branch kill after the issue queues' select, the LSU's registered ROB-head flags and the
+arrays in macros were timed out of context only
 (`doc/known_issues.rst`). `make pnr` lays each unit out with `syn/elm_unit.sdc` (half the period
 on each side of an inter-unit path, 250 ps for a pass-through): the safety unit, decode, the
 walker port and the bus interface pass (every net routed, no DRC violation, no negative setup or
