@@ -26,7 +26,8 @@ Memory pipeline and coherence
   met), to 2.043 with the store drain through free lookup ports (``make test``), and to 1.989
   with the registered replay candidates (one cycle more from a DC2 outcome to the replay,
   ``make test``); which of these costs more is not yet measured. The last full ``make test``
-  (the CI run time item of "Targets not met or not measured") gave 1.989 IPC.
+  (the CI run time item of "Targets not met or not measured") gave 1.990 IPC (1.989 before the
+  branch kill moved behind the issue queues' select).
 - Refill data for merged loads still replays them through the pipe: a delivery from the
   refill beat would still need a load-result slot of an address pipe (the issue unit's load
   wakeup and cancel are per pipe), so it cannot raise the streaming figure; it needs a
@@ -683,12 +684,12 @@ Figures from ``make test`` in the Application configuration unless named.
   tuning. No revision has been timed with wires but the units
   that ``make pnr`` laid out (Verification).
 - CI run time: ``.ci/run`` aims at ten minutes and does not meet it here. On a fresh clone with an
-  empty HOME on this machine (8 cores), revision 45a76f1 took 21 minutes 34 seconds for its 492
-  tests (485 passed, 7 known failures) with one other job's synthesis and simulations beside it
-  (load average about 10), 144 CPU minutes in all, of which 4,415 CPU seconds of top-level
-  simulation (about 7,400 on the revision before the testbench change, which halved the CPU time
+  empty HOME on this machine (8 cores), revision 250b834 took 21 minutes 17 seconds for its 492
+  tests (485 passed, 7 known failures) with a whole-core synthesis beside it (load average about
+  10), 148 CPU minutes in all, of which 4,486 CPU seconds of top-level simulation (45a76f1: 21
+  minutes 34 seconds, 4,415 CPU seconds) (about 7,400 on the revision before the testbench change, which halved the CPU time
   of the twenty longest top-level tests, 3,554 to 1,783 CPU s side by side; ``doc/testplan.rst``,
-  "CI run time"). With the simulators' builds first and 4,415 CPU seconds of simulation on eight
+  "CI run time"). With the simulators' builds first and about 4,500 CPU seconds of simulation on eight
   cores, ten minutes is still out of reach; the run was not repeated on an idle machine. Of a
   core test's CPU time Verilator's assertion-control queries (one per concurrent assertion per
   cycle, outside the project's code) still take 6 to 9 %. A build folder that already exists

@@ -3945,11 +3945,12 @@ test's CPU time goes"). A unit test waits for its bench only when that build is 
 top-level test for its core testbench; a test's recorded duration leaves the wait out. The checks
 and the test list are the same as before.
 
-The last run of ``.ci/run`` (fresh clone, empty HOME, revision 45a76f1, with the testbench
-change and the ``-O3`` runtime below; another job's synthesis and simulations on the machine,
-load average about 10): 21 minutes 34 seconds wall, 144 CPU minutes, 492 tests (485 passed, 7
-known failures), 4,415 CPU seconds of top-level simulation and 261 of unit tests (the runner's
-closing "simulation CPU time" line). ``dv/tests/durations.json`` is the durations file of that run.
+The last runs of ``.ci/run`` (fresh clone, empty HOME, with the testbench change and the
+``-O3`` runtime below; load average about 10 from other jobs): revision 45a76f1, 21 minutes 34
+seconds wall, 144 CPU minutes, 492 tests (485 passed, 7 known failures), 4,415 CPU seconds of
+top-level simulation and 261 of unit tests (the runner's closing "simulation CPU time" line);
+revision 250b834, 21 minutes 17 seconds, 148 CPU minutes, the same counts, 4,486 and 271 CPU
+seconds. ``dv/tests/durations.json`` is the durations file of the run of 45a76f1.
 
 Where the time went, from the build folder of a run of ``.ci/run`` on a fresh clone on this machine
 (revision eb2801d, the runner before this schedule, -j 2 builds at ``-Os``; 36 minutes for 442

@@ -117,9 +117,9 @@ failure the last two lines are `reason: ...` (the first mismatch, assertion or w
 CI (`bash .ci/run`) runs `make setup`, `make lint`, `make elab` and `make test`, that is the
 unit tests and `dv/tests/top.list`; the long tests of `dv/tests/nightly.list` run only with
 `make nightly`. CI aims at ten minutes and does not meet it here: on this 8-core machine a run
-on a fresh clone with an empty HOME took 21 minutes 34 seconds for its 492 tests (485 passed,
-7 known failures) on revision 45a76f1, with another job's synthesis and simulations beside it;
-the top-level tests took 4,415 CPU seconds of simulation (`doc/testplan.rst`, "CI run time"). A
+on a fresh clone with an empty HOME took 21 minutes 17 seconds for its 492 tests (485 passed,
+7 known failures) on revision 250b834, with a whole-core synthesis beside it; the top-level
+tests took 4,486 CPU seconds of simulation (`doc/testplan.rst`, "CI run time"). A
 known failure (`dv/tests/known_fail.list`) is listed with its figure and a band: it counts as
 known only while its first failure reason matches the listed pattern and the figure stays
 inside the band; a figure outside the band (better or worse), another reason or a pass counts as
@@ -134,7 +134,7 @@ configuration, against the specification's targets (`doc/known_issues.rst` lists
 |---|---|---|
 | load-to-use (`bench_load_use`) | 2.995 cycles | 3 cycles |
 | branch resolution to correct-path rename (`bench_branch`) | 8 cycles | at most 8 |
-| IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 1.989 | at least 1.6 |
+| IPC, L1-resident sort-and-hash (`bench_sort_hash`) | 1.990 | at least 1.6 |
 | DAXPY, double, unrolled four times (`bench_daxpy`) | 1.792 cycles per element | at most 2.0 |
 | streaming loads, 30-cycle memory (`bench_stream`) | 6.208 bytes per cycle | at least 12 (missed) |
 | dependent ALU operations (`bench_alu_chain`) | 1.036 cycles | 1 cycle (limit 1.1) |
