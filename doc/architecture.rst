@@ -127,49 +127,50 @@ over every path group (core clock, reference clock, the clock-crossing bound), a
 to the core's outputs.
 
 The table is from ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
-SYN_CFG_ID=1``, 822,435 cells) of revision fea3651: the FENCE check in DC1 and the restated logic
-of 702aae1, 9b3ad64 and 763060a on top of 3e3f5e9. Worst slack at 400 MHz per unit, in
-picoseconds; "before" is revision 3e3f5e9 (824,215 cells): the safety unit's CSR view, the bus
-interface's registered grants, the walker port's registered select, the snoops between clean
-sweep steps and the AMO window request from a flop.
+SYN_CFG_ID=1``, 673,666 cells) of revision d1b3712: dispatch from the busy tables' registered
+state, every RAM-wrapper array as a macro, the LSU's registered ROB-head flags and store-set
+training request, on top of fea3651. ``make sta`` passes: every unit meets 2.5 ns. Worst slack
+at 400 MHz per unit, in picoseconds; "before" is revision fea3651 (822,435 cells), whose issue
+unit missed by 28 ps (20 ps on 3e3f5e9, 41 ps on 08f5c53). The branch kill after the issue
+queues' select (after d1b3712) has not been synthesized with the whole core.
 
 ==============  ======  ======  ====================================================
 Unit            Slack   Before  Worst path (start point to end point)
 ==============  ======  ======  ====================================================
-front end       +500    +500    block-buffer count to the fetch queue's entries
+front end       +429    +500    block-buffer count to the fetch queue's entries
 I-cache         +477    +477    privilege register to the next-line probe address
 decode          +1227   +1227   fetch-queue read pointer to the decoded micro-op
-rename          +457    +552    ROB head to the FP free list
-issue           -28     -20     D-cache DC2 register to the FP queue's sources
-                                (below)
+rename          +507    +457    ROB head to the FP free list
+issue           +54     -28     D-cache DC2 register to the memory queue's RF payload
+                                (before: to the FP queue's sources, below)
 execution       +926    +926    ALU issue register to the multiplier's partial
                                 products
-FPU             +389    +430    FMA leading-zero count register to the result register
-LSU             +226    +227    D-cache DC2 register to the store-set table
-walker port     +971    +1020   D-cache DC2 register to the walker response
-D-cache         +472    +367    commit's flush register to a tag copy's read register
-commit          +282    +320    D-cache DC2 register to the ROB's FP flags
-MMU             +613    +607    BTB F1 bank register to the I-TLB hit register
-bus interface   +1083   +1102   R slice pointer to the ID table
-safety          +550    +548    D-cache DC2 register to the register-file injection
+FPU             +389    +389    FMA leading-zero count register to the result register
+LSU             +222    +226    privilege register to the LQ's store prediction
+                                (before: D-cache DC2 register to the store-set table)
+walker port     +971    +971    D-cache DC2 register to the walker response
+D-cache         +721    +472    DC2 physical address register to the line-state dirty
+                                bits (before: commit's flush register to a tag copy)
+commit          +28     +282    D-cache DC2 register to the ROB's FP flags
+MMU             +613    +613    BTB F1 bank register to the I-TLB hit register
+bus interface   +1132   +1083   R slice pointer to the ID table
+safety          +550    +550    D-cache DC2 register to the register-file injection
                                 state
-outputs         +1159   +1169   ROB trace port register to ``trace_o``
+outputs         +1124   +1159   ROB trace bank macro data to ``trace_o``
 ==============  ======  ======  ====================================================
 
-The issue unit misses 2.5 ns by 28 ps (20 ps on 3e3f5e9, 41 ps on 08f5c53), and ``make sta``
-fails: the D-cache's DC2 outcome of a load (hit or not) reaches the issue unit as the
-speculative wakeup's cancel and goes on through the integer busy table's next state, dispatch's
-read of it and the allocation multiplexers into the FP queue's source-ready state. On 08f5c53
-the same path started earlier, at the SQ head pointer's compare in the head sequencer (the AMO
-window request, now a flop). A restructure that computed each operand state once per value of
-the cancel (two cases in Management) and picked one in front of the state flops (d971d0a, with
-the LQ's late-signal marks of 29e63c6) was built and synthesized with the whole core (``make
-synth SYN_CFG_ID=1`` and ``make sta SYN_CFG_ID=1``, 836,254 cells; the synthesized revision is
-not recorded): the cancel paths then met 2.5 ns, but the branch update's path through the
-select-time wakeup, the busy-table read and dispatch into the integer queue's sources missed by
-50.5 ps, and the issue unit grew by 14,700 cells (185,603 against 170,885 on 3e3f5e9); it was
-taken out again (b923020). Reading the busy tables' registered state with the wakeups compared
-after the read removes the cancel and the wakeups from dispatch's path together.
+On fea3651 the issue unit missed 2.5 ns by 28 ps: the D-cache's DC2 outcome of a load (hit or
+not) reached the issue unit as the speculative wakeup's cancel and went on through the integer
+busy table's next state, dispatch's read of it and the allocation multiplexers into the FP
+queue's source-ready state. Dispatch now reads the busy tables' flops and the queues apply the
+cycle's cancels and wakeups (``doc/units/issue.rst``, "Dispatch and the busy tables"), which
+took the cancel out of the busy-table read. An earlier restructure that computed each operand
+state once per value of the cancel (d971d0a, with the LQ's late-signal marks of 29e63c6;
+``make synth SYN_CFG_ID=1`` and ``make sta SYN_CFG_ID=1``, 836,254 cells, the synthesized
+revision not recorded) met 2.5 ns on the cancel paths but missed by 50.5 ps on the branch
+update's path and grew the issue unit by 14,700 cells; it was taken out again (b923020). The
+commit unit's margin (+28 ps) is on the D-cache's DC2 outcome through the LSU's completion
+into the ROB, the path that fails in the Application configuration (below).
 
 ``make sta SYN_CFG_ID=0`` on the Application netlist of revision fea3651 (``make synth
 SYN_CFG_ID=0``, 2,187,951 cells, 3 h 40 min of synthesis on the shared machine) fails in three

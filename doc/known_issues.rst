@@ -663,26 +663,24 @@ Figures from ``make test`` in the Application configuration unless named.
   the refill delivery that would lift it needs a load-result port of its own (Features not built
   yet).
 - Timing at 400 MHz (slow corner, ideal clocks, no wires, reset ports excluded;
-  ``doc/architecture.rst``, "Measured timing"). ``make sta SYN_CFG_ID=1`` (Management, revision
-  fea3651, 822,435 cells) fails in the issue unit by 28 ps (20 ps on 3e3f5e9, the best whole-core
-  figure): the D-cache's DC2 outcome as the load cancel through the busy table and dispatch into
-  the FP queue's sources; every other unit meets 2.5 ns. Dispatch now reads the busy tables'
-  registered state (after fea3651): out of context the Management issue unit meets 2.5 ns
-  inside the unit (worst register path +158.9 ps, -13.0 ps before), not yet shown by a
-  whole-core synthesis. ``make sta SYN_CFG_ID=0`` (Application, revision fea3651, 2,187,951
-  cells) fails in three units: issue -916 ps (a branch update through the integer queue's
-  select and dispatch to the memory queue's sources; out of context -604.7 ps after the dispatch
-  change and -506.9 ps after the branch kill moved behind the select, whose worst paths now start
-  at the integer queue's multiply and divide class enables, ``muldiv_stall_i``, ``div_busy_i``
-  and ``div_wb_req_i``, through the select, the wakeup and the source compare; the branch
-  update's worst is -107.4 ps, into the memory queue's free count; not traced why those enables
-  came out 147 ps slower in this netlist; Management not re-timed), commit -674 ps (the
-  D-cache's DC2 outcome with its SECDED check through the LSU's completion valid into the
-  ROB's FP flags, 694 ps of it one unbuffered cell) and LSU -212 ps (the DC2 outcome into the
-  store-set training, now from a registered request, not synthesized). The integer queue's
-  select needs the same treatment for its class enables (applied after the select), not
-  tuning. No revision has been timed with wires but the units
-  that ``make pnr`` laid out (Verification).
+  ``doc/architecture.rst``, "Measured timing"). ``make sta SYN_CFG_ID=1`` (Management) passes on
+  revision d1b3712 (673,666 cells; every unit meets 2.5 ns, issue +54 ps and commit +28 ps the
+  smallest margins); fea3651 had failed in the issue unit by 28 ps. The present revision adds the
+  branch kill after the issue queues' select, which has not been synthesized with the whole core
+  (out of context it takes the branch update, the load cancel and the flush off the select). ``make
+  sta SYN_CFG_ID=0`` (Application, revision fea3651, 2,187,951 cells) fails in three units: issue
+  -916 ps (a branch update through the integer queue's select and dispatch to the memory queue's
+  sources; out of context -604.7 ps after the dispatch change and -506.9 ps after the branch kill
+  moved behind the select, whose worst paths now start at the integer queue's multiply and divide
+  class enables, ``muldiv_stall_i``, ``div_busy_i`` and ``div_wb_req_i``, through the select, the
+  wakeup and the source compare; the branch update's worst is -107.4 ps, into the memory queue's
+  free count; not traced why those enables came out 147 ps slower in this netlist; Management not
+  re-timed), commit -674 ps (the D-cache's DC2 outcome with its SECDED check through the LSU's
+  completion valid into the ROB's FP flags, 694 ps of it one unbuffered cell) and LSU -212 ps (the
+  DC2 outcome into the store-set training, now from a registered request, not synthesized). The
+  integer queue's select needs the same treatment for its class enables (applied after the select),
+  not tuning. No revision has been timed with wires but the units that ``make pnr`` laid out
+  (Verification).
 - CI run time: ``.ci/run`` aims at ten minutes and does not meet it here. On a fresh clone with an
   empty HOME on this machine (8 cores), revision 250b834 took 21 minutes 17 seconds for its 492
   tests (485 passed, 7 known failures) with a whole-core synthesis beside it (load average about

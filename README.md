@@ -158,23 +158,21 @@ not run again with the bound (`doc/known_issues.rst`). Neither target is part of
 
 Timing (`doc/architecture.rst`, "Measured timing"; slow corner, ideal clocks, no wires; per unit the
 worst path over every path group, and the outputs): `make sta SYN_CFG_ID=1` on the Management
-netlist of revision fea3651 (822,435 cells) fails in the issue unit by 28 ps, from the D-cache's
-DC2 outcome (the load cancel) to the FP queue's sources; every other unit meets 2.5 ns. `make sta
-SYN_CFG_ID=0` on the Application netlist of the same revision (2,187,951 cells) fails in three
-units: issue -916 ps, commit -674 ps, LSU -212 ps; the Application configuration is not yet
-pipelined for 400 MHz. The present revision's dispatch from the busy tables' registered state,
-the branch kill after the issue queues' select, the LSU's registered ROB-head flags and the
-arrays in macros were timed out of context only
-(`doc/known_issues.rst`). `make pnr` lays each unit out with `syn/elm_unit.sdc` (half the period
-on each side of an inter-unit path, 250 ps for a pass-through): the safety unit, decode, the
-walker port and the bus interface pass (every net routed, no DRC violation, no negative setup or
-hold slack at the slow and fast corners; figures and revisions in `doc/known_issues.rst`);
-rename (-183.5 ps), the I-cache (-103.7 ps), the LSU and the execution unit fail setup on paths
-through their ports, and the issue unit, commit, the MMU, the front end, the D-cache and the FPU
-have not been laid out. Every RAM-wrapper array sits in RAM macros (`doc/architecture.rst`,
-"Storage": the predictor arrays, the I-cache tags and data, the ROB banks, the D-cache tags and
-data and the L2 TLB, with out-of-context cell figures per unit against the budgets of "Cell
-budget").
+netlist of revision d1b3712 (673,666 cells) passes: every unit meets 2.5 ns (the issue unit by 54
+ps, commit by 28 ps). `make sta SYN_CFG_ID=0` on the Application netlist of revision fea3651
+(2,187,951 cells) fails in three units: issue -916 ps, commit -674 ps, LSU -212 ps; the Application
+configuration is not yet pipelined for 400 MHz. The later dispatch from the busy tables' registered
+state, branch kill after the issue queues' select, LSU's registered ROB-head flags and arrays in
+macros were timed in the Application configuration out of context only (`doc/known_issues.rst`).
+`make pnr` lays each unit out with `syn/elm_unit.sdc` (half the period on each side of an inter-unit
+path, 250 ps for a pass-through): the safety unit, decode, the walker port and the bus interface
+pass (every net routed, no DRC violation, no negative setup or hold slack at the slow and fast
+corners; figures and revisions in `doc/known_issues.rst`); rename (-183.5 ps), the I-cache (-103.7
+ps), the LSU and the execution unit fail setup on paths through their ports, and the issue unit,
+commit, the MMU, the front end, the D-cache and the FPU have not been laid out. Every RAM-wrapper
+array sits in RAM macros (`doc/architecture.rst`, "Storage": the predictor arrays, the I-cache tags
+and data, the ROB banks, the D-cache tags and data and the L2 TLB, with out-of-context cell figures
+per unit against the budgets of "Cell budget").
 
 ## Documents
 
