@@ -589,13 +589,23 @@ LSU, walker                              14,383
 port, bus
 interface,
 safety
-Management core   Management  300,000    822,435                 ``make synth SYN_CFG_ID=1``,
-                                                                 revision fea3651 (824,215 on
-                                                                 3e3f5e9, 821,811 on 08f5c53);
-                                                                 not synthesized whole with the
-                                                                 macros of 96ef0b8
-Application core  App         1,200,000  2,181,069               ``make synth SYN_CFG_ID=0``,
-                                                                 revision 08f5c53
+every unit        Management  50,000     issue 174,250, front    ``make synth SYN_CFG_ID=1``,
+                                         end 81,501, FPU         revision d1b3712 (whole core, with
+                                         65,464, MMU 58,891,     every array in macros)
+                                         LSU 50,013, execution
+                                         46,458, D-cache
+                                         44,642, commit 40,594,
+                                         I-cache 39,178, rename
+                                         37,423, safety 14,345,
+                                         bus interface 13,308,
+                                         decode 2,446, walker
+                                         port 2,043
+Management core   Management  300,000    673,666                 ``make synth SYN_CFG_ID=1``,
+                                                                 revision d1b3712 (822,435 on
+                                                                 fea3651, 824,215 on 3e3f5e9)
+Application core  App         1,200,000  2,187,951               ``make synth SYN_CFG_ID=0``,
+                                                                 revision fea3651 (2,181,069 on
+                                                                 08f5c53)
 ================  ==========  =========  ======================  ==================================
 
 Out-of-context synthesis of one unit, the stock flow's synth step with the layout settings
