@@ -716,10 +716,11 @@ Figures from ``make test`` in the Application configuration unless named.
   the Liberty and planning figures.
 - Every RAM-wrapper array of both configurations is a macro (``doc/architecture.rst``,
   "Storage", with the out-of-context figures: Management commit 34,011 cells, D-cache 44,476,
-  MMU 51,472); the whole core has not been synthesized with them, so the Management core's
-  total against its 300,000-cell target is not measured. The MMU misses its 50,000-cell budget
-  by 1,472 cells (its four PMP checkers, about 6,400 cells each, and its walk cache are the
-  largest parts left). The D-cache write-back buffer's data is a RAM candidate not yet behind a
+  MMU 51,472). The Management core with them (``make synth SYN_CFG_ID=1``, revision d1b3712) is
+  673,666 cells against its 300,000-cell target; over the 50,000-cell unit budget: issue
+  174,250 (the physical register files are most of it), front end 81,501, FPU 65,464, MMU
+  58,891 (its four PMP checkers, about 6,400 cells each, and its walk cache are the largest
+  parts left) and LSU 50,013. The D-cache write-back buffer's data is a RAM candidate not yet behind a
   wrapper; the fetch queue, resume buffer, walk cache, micro-TLBs and safety records need more
   ports or same-cycle compares. No test checks that a product instance is a macro (only the
   synthesis reports show it), and the out-of-context timing of the macro read paths (all meet
