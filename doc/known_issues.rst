@@ -281,18 +281,18 @@ Back end
 - The issue unit's output ``rf_inj_fire_o`` misses its half-period output budget out of context
   (-219 ps Management, -288 ps Application, before and after the dispatch change): ``make
   pnr-elm_issue`` would fail setup on it (the unit is also past the size this machine lays out).
-- The LSU still compares the ROB head index in the cycle it uses it: the LQ's device-load check
-  (the LQ head entry's ROB index against ``head_idx``), the head sequencer's store take and the
-  AG stage's ``nonspec``. Their operand now comes from commit's flops; registered flags from
-  ``head_*_next`` (as in the issue queues) are not built there. The Application paths measured
-  on an earlier revision from the LQ head through the LSU into the ROB's device-load state
-  (-1,274.5 ps) and from the head index through the head sequencer back into the ROB's
-  exception record (3.44 ns) run mostly inside the LSU and the ROB's completion decode. Timed
-  again on revision 08f5c53 (``make sta SYN_CFG_ID=0``), the LQ head's path still fails: commit
-  -1,215 ps, from the LQ head pointer through the LQ's checks and the LSU's DC2 into the ROB's
-  FP flags; the FENCE check in DC1 and the AMO window request from a flop, which take the LQ's
-  search and the head sequencer's compare out of such paths, have not been synthesized in the
-  Application configuration.
+- The LSU's at-head decisions read registered per-entry flags of the LQ and SQ
+  (``doc/units/lsu.rst``, "ROB-head flags"); the head index is still used in its cycle for ROB
+  age compares (DC1's same-cycle load and store pair, the FENCE checks, both ending in flops)
+  and captured as a crossing load's ROB entry. Out of context (``elm_lsu``, Application) these
+  ports still miss their budgets: the head permission to ``dev_req_o`` as a pass-through
+  (-150 ps; a local registered copy of the permission was built and not kept, for want of a
+  test run), AG's ``nonspec`` (a 32:1 or 24:1 multiplexer of the flags by the issue unit's
+  registered index) on the ``mem_issue_i`` to ``dtlb_req_o`` pass-through (-852 ps), the LQ head
+  to ``dev_req_o``'s address and size (-223 ps), the SQ head to a deferred store completion's
+  value (-238 ps) and a register to ``dtlb_req_o`` (-263 ps). The flags have not been
+  synthesized with the whole core in the Application configuration (Management: revision
+  d1b3712, the LSU meets 2.5 ns).
 - The register-file write register that takes the array write out of the single-cycle ALU loop
   is not built: ``elm_prf`` writes the array from the write buses in their own cycle, as
   ``doc/units/issue.rst``, "What is built", says, while the same document's "Wakeup, select and
