@@ -418,16 +418,12 @@ Verification
   pmpaddr16-63, and a CSR access in the cycle in which an interrupt is taken; all but its two
   ``_race`` tests also leave out an illegal CSR write in the cycle before an interrupt is taken
   (``+irq_race=0``).
-- The documents disagree on SFENCE.VMA: ``doc/units/decode_rename.rst`` sends it to IqNone
-  without ``at_head``, ``doc/units/mmu.rst`` to ALU 0 as an at-head ``FuCsr`` operation with its
-  operands and an address or ASID fence from its register fields, ``doc/units/commit.rst`` says
-  its operands never reach commit and it always flushes every translation and counts it among
-  the at-head micro-ops for interrupts. The RTL does what ``doc/units/mmu.rst`` says
-  (``elm_decoder``: ``IqInt``, ``FuCsr``, ``at_head``; ``elm_commit`` keeps the
-  ``sfence_ops_i`` values), and so does the specification, which asks for SFENCE.VMA by
-  address and ASID; the other two documents are wrong there. ``doc/registers.rst`` says of fcsr
-  only that a write sets FS = Dirty. The commit bench follows ``doc/units/mmu.rst`` and the
-  privileged specification (its test plan section lists each choice).
+- SFENCE.VMA is an at-head ``FuCsr`` micro-op of the integer queue whose operands reach commit
+  (``elm_decoder``, ``elm_commit``; ``doc/units/mmu.rst``, ``doc/units/commit.rst`` and
+  ``doc/units/decode_rename.rst`` say so). The commit unit bench still sends it without
+  ``at_head`` in half of its cases, which decode never does, and a comment of its reference
+  model (``cm_tb_ref.svh``) cites the older decode text. ``doc/registers.rst`` says of fcsr only
+  that a write sets FS = Dirty.
 - The five named races are directed tests with counters (``race_*``, ``doc/testplan.rst``,
   "Races"). The misaligned-load race is counted as the design performs it: a load crossing a
   doubleword does not forward (the head sequencer performs it once the older stores are
