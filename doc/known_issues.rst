@@ -678,17 +678,17 @@ Figures from ``make test`` in the Application configuration unless named.
   not tuning. No revision has been timed with wires but the units that ``make pnr`` laid out
   (Verification).
 - CI run time: ``.ci/run`` aims at ten minutes and does not meet it here. On a fresh clone with an
-  empty HOME on this machine (8 cores), revision 250b834 took 21 minutes 17 seconds for its 492
-  tests (485 passed, 7 known failures) with a whole-core synthesis beside it (load average about
-  10), 148 CPU minutes in all, of which 4,486 CPU seconds of top-level simulation (45a76f1: 21
-  minutes 34 seconds, 4,415 CPU seconds; about 7,400 on the revision before the testbench change,
-  which halved the CPU time of the twenty longest top-level tests, 3,554 to 1,783 CPU s side by
-  side; ``doc/testplan.rst``, "CI run time"). With the simulators' builds first and about 4,500 CPU
-  seconds of simulation on eight cores, ten minutes is still out of reach; the run was not repeated
-  on an idle machine. Of a core test's CPU time Verilator's assertion-control queries (one per
-  concurrent assertion per cycle, outside the project's code) still take 6 to 9 %. A build folder
-  that already exists keeps the runtime optimisation it was built with when the runner's flags
-  change (make does not track them); a fresh clone builds with ``-O3``.
+  empty HOME on this machine (8 cores), revision b147063 took 17 minutes 42 seconds for its 492
+  tests (485 passed, 7 known failures) with no other job on the machine, 140 CPU minutes in all, of
+  which 3,909 CPU seconds of top-level simulation; with a whole-core synthesis beside it revision
+  250b834 took 21 minutes 17 seconds (4,486 CPU seconds), and the revision before the testbench
+  change about 7,400 CPU seconds of top-level simulation (that change halved the CPU time of the
+  twenty longest top-level tests, 3,554 to 1,783 CPU s side by side; ``doc/testplan.rst``, "CI run
+  time"). With the simulators' builds first and about 3,900 CPU seconds of simulation on eight
+  cores, ten minutes is still out of reach. Of a core test's CPU time Verilator's assertion-control
+  queries (one per concurrent assertion per cycle, outside the project's code) still take 6 to 9 %.
+  A build folder that already exists keeps the runtime optimisation it was built with when the
+  runner's flags change (make does not track them); a fresh clone builds with ``-O3``.
 
 - A BTB training write reaches lookups one cycle later than with the flop location table
   (location row read, then way choice): 68,432 mispredicts against 68,406 over the measure

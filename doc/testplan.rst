@@ -3950,7 +3950,9 @@ The last runs of ``.ci/run`` (fresh clone, empty HOME, with the testbench change
 seconds wall, 144 CPU minutes, 492 tests (485 passed, 7 known failures), 4,415 CPU seconds of
 top-level simulation and 261 of unit tests (the runner's closing "simulation CPU time" line);
 revision 250b834, 21 minutes 17 seconds, 148 CPU minutes, the same counts, 4,486 and 271 CPU
-seconds. ``dv/tests/durations.json`` is the durations file of the run of 45a76f1.
+seconds; revision b147063 with no other job on the machine, 17 minutes 42 seconds, 140 CPU
+minutes, the same counts, 3,909 and 299 CPU seconds. ``dv/tests/durations.json`` is the
+durations file of the run of 45a76f1.
 
 Where the time went, from the build folder of a run of ``.ci/run`` on a fresh clone on this machine
 (revision eb2801d, the runner before this schedule, -j 2 builds at ``-Os``; 36 minutes for 442

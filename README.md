@@ -117,9 +117,9 @@ failure the last two lines are `reason: ...` (the first mismatch, assertion or w
 CI (`bash .ci/run`) runs `make setup`, `make lint`, `make elab` and `make test`, that is the
 unit tests and `dv/tests/top.list`; the long tests of `dv/tests/nightly.list` run only with
 `make nightly`. CI aims at ten minutes and does not meet it here: on this 8-core machine a run
-on a fresh clone with an empty HOME took 21 minutes 17 seconds for its 492 tests (485 passed,
-7 known failures) on revision 250b834, with a whole-core synthesis beside it; the top-level
-tests took 4,486 CPU seconds of simulation (`doc/testplan.rst`, "CI run time"). A
+on a fresh clone with an empty HOME took 17 minutes 42 seconds for its 492 tests (485 passed,
+7 known failures) on revision b147063 with no other job on the machine; the top-level tests took
+3,909 CPU seconds of simulation (`doc/testplan.rst`, "CI run time"). A
 known failure (`dv/tests/known_fail.list`) is listed with its figure and a band: it counts as
 known only while its first failure reason matches the listed pattern and the figure stays
 inside the band; a figure outside the band (better or worse), another reason or a pass counts as
