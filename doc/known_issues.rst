@@ -307,14 +307,6 @@ Back end
 
 Verification
 
-- A register read's hardware-error request whose reader is squashed by a branch misprediction
-  stays (the safety unit sees only commit's flush) and is taken at the ROB head, with ``mepc``
-  wherever the head then is: one register error can so give a second exception, for example
-  in a trap handler whose mispredicted path reads the corrupt register, which still traps at
-  every read until it is written. A version of ``safety_rf_store_dist`` whose handler could
-  mispredict into a function that saves the corrupt ``s2`` took such a second exception
-  (``doc/testplan.rst``); its handler now writes the attempt's registers before its first
-  branch. No test checks this behaviour itself.
 - A scratch Management build of the top-level testbench with debug print statements (other
   power-up values) once failed ``safety_rf_store_dist`` on the detection-to-output monitor
   ("fault output 1 not raised 16 cycles after the detection of source 8"); not analysed. The

@@ -375,6 +375,14 @@ write ports         1 per ALU (``int_wr_i``),   1 per address pipe (``ld_res_i``
                     App 6, Mgmt 4
 ==================  ==========================  =========================================
 
+Parity events (``doc/units/safety.rst``, "Register files"): per file one event a cycle,
+registered at the end of RF (``rf_err_o``), with ``rf_err_trap_o`` set when a memory or FPU
+micro-op flagged (their completions carry no exception) and ``rf_err_mask_o``, the AND of
+those micro-ops' branch masks after the RF cycle's resolution (all ones when none flagged).
+Masks of micro-ops in flight nest, so the AND is the oldest such reader's; the safety unit
+holds its request until that mask is resolved and drops it when a mispredict squashes the
+reader.
+
 The FMA pipe never writes an integer register, so its result has no integer write port.
 Both files are packed flop arrays with a write enable per register (a many-ported file is not
 a one- or two-port RAM), written from the write register; reads bypass the write buses and

@@ -52,6 +52,11 @@ Port                         Dir  Type                            Function
                                                                   file
 ``csr_view_o``               out  ``safety_csr_t``                value of each CSR (from registers)
 ``arr_err_i``                in   ``err_event_t [NumErrPorts]``   array error events
+``err_br_mask_i``            in   ``br_mask_t [NumErrPorts]``     per port, the branch mask of
+                                                                  the oldest reader of a
+                                                                  register-file event (after the
+                                                                  register-read cycle's
+                                                                  resolution); 0 for other events
 ``bus_timeout_i``            in   ``biu_timeout_t``               bus interface timeout event
 ``wb_err_i``                 in   logic                           write-back bus error (one-cycle
                                                                   event)
@@ -72,6 +77,8 @@ Port                         Dir  Type                            Function
 ``flush_i``                  in   logic                           commit flush (``elm_commit``
                                                                   ``flush_o``): every micro-op in
                                                                   flight is squashed
+``br_update_i``              in   ``br_update_t``                 branch resolution (``elm_exec``
+                                                                  ``br_update_o``)
 ``fault_corrected_o``        out  logic                           corrected fault (level)
 ``fault_corrected_ack_i``    in   logic                           its acknowledge
 ``fault_uncorrected_o``      out  logic                           uncorrected, contained fault
@@ -358,11 +365,18 @@ error):
   the FPU's completions carry no hardware-error cause, so the event has ``trap = 1`` and the
   unit requests the exception at the ROB head ("Precise hardware-error request"): ``mepc`` is
   the oldest instruction not yet retired, the reader or an older one, ``mtval`` the physical
-  register. The reader cannot retire first: the request is valid in *d* + 2, and the reader,
-  at the earliest, completes in *d* + 3. A device load at the ROB head whose address register
-  failed may still make its device read before the trap (an at-head access is not
-  interruptible). A commit flush that squashes the reader (the trap of an integer-queue reader
-  of the same register, for example) drops the request.
+  register. The request follows its reader: it is shown to commit only once no branch older
+  than the reader is unresolved, and a commit flush (the trap of an integer-queue reader of the
+  same register, for example) or a mispredict that squashes the reader drops it. The event
+  carries, per file, the AND of the branch masks of the memory and FPU micro-ops that flagged
+  in the cycle (``elm_issue`` ``rf_err_mask_o``, after the register-read cycle's resolution):
+  the masks of micro-ops in flight nest, so that is the oldest reader's. The reader cannot
+  retire first: the request is valid in *d* + 2 with no branch unresolved, and the reader, at
+  the earliest, completes in *d* + 3; under an unresolved branch the reader retires after the
+  branch, whose resolution broadcast comes in the cycle its completion reaches the ROB (both
+  registered in ``elm_exec``), so the request is shown from the cycle in which commit may
+  first see the branch done. A device load at the ROB head whose address register failed may
+  still make its device read before the trap (an at-head access is not interruptible).
 
 The record and ``fault_uncorrected_o`` follow the event: written at the end of *d* + 3, the
 output high from *d* + 4; with every source of ``elm_core``'s unit (``NumSrc`` = 8) waiting,
@@ -514,23 +528,30 @@ Precise hardware-error request
 ------------------------------
 
 ``hw_err_req_t``: ``valid`` and ``tval`` (64 bits: the event's address, zero-extended).
-Any array event with ``uncorrectable && trap`` in cycle *d* sets ``valid`` at the end of *d*
+Any array event with ``uncorrectable && trap`` in cycle *d* sets a request at the end of *d*
 (lowest port first, independent of the record queue), with its address. An event of a register
-file (source 8 or 9) belongs to the micro-op that read the register; the others (dirty data
-lost: a tag-parity error in a dirty line, a double-bit word written back) belong to no
-instruction. While ``valid`` is high a second such event does not replace the first (it is
-recorded). The request ends at the edge of ``hw_err_ack_i``; a register read's request also
-ends at the edge of ``flush_i``, which squashes its reader (it reads the register again if it
-executes again). A register-file event in the cycle of ``flush_i`` sets no request: the issue
-unit registers its event (read in RF, event one cycle later), so its reader read in the cycle
-before and is squashed; the issue unit reads no register in a flush cycle, so no register-file
-event comes in the cycle after it. Any other event in the cycle of ``hw_err_ack_i`` or of that
-``flush_i`` sets a new request. So a register-file event in the cycle of
-``hw_err_ack_i`` is dropped by the trap's flush in the next cycle, and only an event of no
-instruction is taken again at the handler. An event of no instruction while a register read's
-request waits makes that request one that ``flush_i`` does not end (its ``tval`` stays the
-register). A request whose reader is squashed by a branch misprediction stays (the unit sees
-only commit's flush) and is taken at the ROB head.
+file (source 8 or 9) belongs to the micro-op that read the register and follows its fate; the
+others (dirty data lost: a tag-parity error in a dirty line, a double-bit word written back)
+belong to no instruction. A register-file event carries its oldest reader's branch mask
+(``err_br_mask_i``, "Register files"); the unit applies the cycle's ``br_update_i`` to it and
+holds the result with the request (``hw_err_mask_q``), clearing the bit of every branch that
+resolves. ``valid`` is high while a request is held with that mask zero (a register flop
+beside the request): a register read's request waits while a branch older than its oldest
+reader is unresolved, and is shown at once when there is none. While a request is held a
+second such event does not replace the first (it is recorded); a second register-file event
+ANDs its mask into the held one (so the request waits for the older of the readers). The
+request ends at the edge of ``hw_err_ack_i``; a register read's request also ends at the edge
+of ``flush_i``, which squashes its reader (it reads the register again if it executes again),
+and at the edge of a mispredict (``br_update_i`` with ``mispredict``) whose branch is in the
+held mask, which squashes every reader. A register-file event in the cycle of ``flush_i``, or
+whose mask has that cycle's mispredicted branch, sets no request: the issue unit registers its
+event (read in RF, event one cycle later), so its reader read in the cycle before and is
+squashed; the issue unit reads no register in a flush cycle, so no register-file event comes in
+the cycle after it. Any other event in the cycle of ``hw_err_ack_i`` or of that drop sets a new
+request. So a register-file event in the cycle of ``hw_err_ack_i`` is dropped by the trap's
+flush in the next cycle, and only an event of no instruction is taken again at the handler. An
+event of no instruction while a register read's request waits makes that request one that no
+squash ends, shown at once (its ``tval`` stays the register).
 
 Commit behaviour (``elm_commit``, inputs ``hw_err_i`` and ``hw_err_tval_i``, output
 ``hw_err_ack_o``): while ``hw_err_req_o.valid`` is high, commit
@@ -543,7 +564,8 @@ taken before the next instruction. With an empty ROB the request waits for the n
 to reach the head. Commit pulses ``hw_err_ack_i`` in the cycle it decides the trap (cycle *t*
 of its flush protocol); the unit drops ``valid`` at that edge.
 
-Latency: ``valid`` in *d* + 1; with the head interruptible, commit decides the trap in the same
+Latency: ``valid`` in *d* + 1 (a register read's: with no branch older than its reader
+unresolved, else the cycle after the last of them resolves); with the head interruptible, commit decides the trap in the same
 cycle (``hw_err_i`` comes from the unit's flop and enters commit's head-event choice directly)
 and flushes in *d* + 2. A head that cannot be interrupted (an incomplete memory-queue micro-op,
 an at-head access under way) delays the trap until it completes: bounded by the bus response
@@ -817,6 +839,9 @@ Unit port                             Connection
 ``arr_err_i[3]``, ``arr_err_i[4]``    ``elm_issue`` ``rf_err_o[0]``/``[1]``: sources 8 and 9,
                                       ``uncontained = 0``, ``trap`` = ``rf_err_trap_o`` (a
                                       memory or FPU micro-op read the register)
+``err_br_mask_i[3]``, ``[4]``         ``elm_issue`` ``rf_err_mask_o[0]``/``[1]``; the other
+                                      ports 0
+``br_update_i``                       ``elm_exec`` ``br_update_o``
 ``arr_err_i[5]``                      ``elm_mmu`` ``itlb_err_o``: instruction micro-TLB (source
                                       4)
 ``arr_err_i[6]``                      ``elm_mmu`` ``dtlb_err_o``: data micro-TLB (source 5)

@@ -11,7 +11,8 @@
 //   files keep a parity bit per register; a source read from the array with a parity error
 //   marks an integer-queue micro-op with ExcHardwareError (uop.exc_valid: elm_exec completes
 //   it with the exception) and reports one event per file (rf_err_o, registered; trap set when
-//   a memory or FPU micro-op read it: the safety unit then requests the trap at the ROB head).
+//   a memory or FPU micro-op read it: the safety unit then requests the trap at the ROB head,
+//   rf_err_mask_o gives the oldest such reader's branch mask).
 // Latency: dispatch c, select c + 1 at the earliest, RF c + 2, issue_t valid in c + 3 (EX).
 // Handshakes: dispatch is unconditional (rename checks *_iq_free_o, registered); agu_ready_i
 //   and fpu_ready_i are sampled in the select cycle; div_busy_i, div_wb_req_i and
@@ -65,7 +66,8 @@ module elm_issue
     input  logic         [                15:0] rf_inj_bit1_i,    // second bit, x 2
     output logic         [                 1:0] rf_inj_fire_o,    // corrupted word written
     output array_err_t   [                 1:0] rf_err_o,         // parity error read (RF + 1)
-    output logic         [                 1:0] rf_err_trap_o     // ... by a memory or FPU uop
+    output logic         [                 1:0] rf_err_trap_o,    // ... by a memory or FPU uop
+    output br_mask_t     [                 1:0] rf_err_mask_o     // ... oldest such uop's mask
 );
 
   // ---------------------------------------------------------------------------------------
@@ -562,6 +564,8 @@ module elm_issue
   logic       [          1:0] rf_err_vld_q;
   array_err_t [          1:0] rf_err_q;  // payload (valid bit unused)
   logic       [          1:0] rf_err_trap_q;
+  br_mask_t   [          1:0] rf_err_mask_d;  // AND of the trapping readers' branch masks
+  br_mask_t   [          1:0] rf_err_mask_q;
 
   elm_prio_enc #(
       .N(NumIntRd)
@@ -595,6 +599,31 @@ module elm_issue
     rf_err_trap_d[1]          = fp_err_any;
   end
 
+  // The safety unit's request follows the readers that need it (memory and FPU micro-ops): per
+  // file the AND of their branch masks (after this cycle's resolution, as rf_uop_o gives them).
+  // Masks of micro-ops in flight nest, so the AND is the oldest reader's; all ones with no
+  // trapping reader (trap 0).
+  always_comb begin : rf_err_reader_mask
+    rf_err_mask_d = '1;
+    for (int unsigned a = 0; a < NumAgus; a++) begin
+      if (int_err_q_rd[IntRdAgu+2*a] || int_err_q_rd[IntRdAgu+2*a+1]) begin
+        rf_err_mask_d[0] &= mem_rf_uop[a].br_mask;
+      end
+      if (fp_err_q_rd[FpRdAgu+a]) begin
+        rf_err_mask_d[1] &= mem_rf_uop[a].br_mask;
+      end
+    end
+    if (int_err_q_rd[IntRdFp]) begin
+      rf_err_mask_d[0] &= fp_rf_uop[1].br_mask;
+    end
+    if (fp_err_q_rd[2:0] != '0) begin
+      rf_err_mask_d[1] &= fp_rf_uop[0].br_mask;
+    end
+    if (fp_err_q_rd[FpRdMisc+1:FpRdMisc] != '0) begin
+      rf_err_mask_d[1] &= fp_rf_uop[1].br_mask;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : rf_err_ctrl_regs
     if (!rst_ni) begin
       rf_err_vld_q <= '0;
@@ -608,6 +637,7 @@ module elm_issue
       if (rf_err_d[f].valid) begin
         rf_err_q[f]      <= rf_err_d[f];
         rf_err_trap_q[f] <= rf_err_trap_d[f];
+        rf_err_mask_q[f] <= rf_err_mask_d[f];
       end
     end
   end
@@ -620,6 +650,7 @@ module elm_issue
   end
 
   assign rf_err_trap_o = rf_err_trap_q;
+  assign rf_err_mask_o = rf_err_mask_q;
 
   // ---------------------------------------------------------------------------------------
   // Issue registers (end of RF)

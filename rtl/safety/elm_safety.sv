@@ -7,12 +7,13 @@
 //   custom CSRs 0x7C0-0x7CA (elm_safety_csr), which program injection, the bus response timeout
 //   and the watchdog (elm_safety_wdt, reference clock); sequences the safe state (halt and
 //   quiesce, wait for the bus interface to be idle, grant).
-// Latency: event in cycle d: hw_err_req_o in d + 1; record written and fault output high in
-//   d + 3 (up to d + 2 + NumSrc with every source waiting). Safe state: halt and quiesce one
-//   cycle after the request, grant two cycles after bus_idle_i rises in the quiesce state.
+// Latency: event in cycle d: hw_err_req_o in d + 1 (a register read's: once its reader is under
+//   no unresolved branch); record written and fault output high in d + 3 (up to d + 2 + NumSrc
+//   with every source waiting). Safe state: halt and quiesce one cycle after the request, grant
+//   two cycles after bus_idle_i rises in the quiesce state.
 // Handshakes: fault outputs are levels cleared by the rising edge of their acknowledge;
-//   hw_err_req_o is held until hw_err_ack_i (a register read's, until flush_i at the latest);
-//   safe_state_grant_o is held while requested.
+//   hw_err_req_o is held until hw_err_ack_i (a register read's ends when flush_i or a
+//   mispredict squashes its reader); safe_state_grant_o is held while requested.
 //   csr_view_o shows every CSR's value from registers. Specified in doc/units/safety.rst.
 module elm_safety
   import elm_safety_pkg::*;
@@ -31,6 +32,7 @@ module elm_safety
     output safety_csr_t csr_view_o,  // value of each CSR, selected by the CSR file
     // ---- Error events -------------------------------------------------------------------------
     input err_event_t [NumErrPorts-1:0] arr_err_i,  // protected-array check results
+    input elm_pkg::br_mask_t [NumErrPorts-1:0] err_br_mask_i,  // register read's reader mask
     input elm_biu_pkg::biu_timeout_t bus_timeout_i,  // bus response timeout event
     input logic wb_err_i,  // SLVERR/DECERR on a write-back (one-cycle event)
     input logic [elm_pkg::PAddrWidth-1:0] wb_err_addr_i,  // its line address, 0 if unknown
@@ -49,6 +51,7 @@ module elm_safety
     output hw_err_req_t hw_err_req_o,  // take ExcHardwareError before the head instruction
     input logic hw_err_ack_i,  // commit decided that trap (one cycle)
     input logic flush_i,  // commit flush: every micro-op in flight is squashed
+    input elm_pkg::br_update_t br_update_i,  // branch resolution (from elm_exec)
     output logic core_halt_o,  // stop fetch, retirement and traps
     // ---- Fault reporting and safe state -------------------------------------------------------
     output logic fault_corrected_o,  // a corrected error was recorded (level until ack)
@@ -218,33 +221,49 @@ module elm_safety
   // ---------------------------------------------------------------------------------------------
   // Precise hardware-error request
   // ---------------------------------------------------------------------------------------------
-  logic           [ NumErrPorts-1:0] trap_ev;
-  logic           [ NumErrPorts-1:0] trap_uop;  // the event is a micro-op's register read
-  logic                              trap_kept_any;  // an event that belongs to no micro-op
-  logic           [PortIdxWidth-1:0] trap_idx;
-  logic                              trap_any;
-  logic                              hw_err_vld_q;
-  logic                              hw_err_vld_d;
-  logic                              hw_err_uop_q;  // the request is a micro-op's register read
-  logic                              hw_err_uop_d;
-  logic                              hw_err_drop;  // the request's micro-op is flushed
-  logic                              hw_err_load;
-  elm_pkg::xlen_t                    hw_err_tval_q;
+  logic              [ NumErrPorts-1:0] trap_ev;
+  logic              [ NumErrPorts-1:0] trap_uop;  // the event is a micro-op's register read
+  logic              [ NumErrPorts-1:0] trap_squashed;  // ... whose reader is squashed now
+  logic                                 trap_kept_any;  // an event that belongs to no micro-op
+  logic                                 trap_uop_any;  // a live register read's event
+  elm_pkg::br_mask_t                    trap_mask;  // the oldest such reader's branch mask
+  logic              [PortIdxWidth-1:0] trap_idx;
+  logic                                 trap_any;
+  logic                                 hw_err_vld_q;  // a request is held
+  logic                                 hw_err_vld_d;
+  logic                                 hw_err_uop_q;  // the request is a micro-op's register read
+  logic                                 hw_err_uop_d;
+  elm_pkg::br_mask_t                    hw_err_mask_q;  // its oldest reader's unresolved branches
+  elm_pkg::br_mask_t                    hw_err_mask_d;
+  logic                                 hw_err_take_q;  // held, no reader branch unresolved
+  logic                                 hw_err_take_d;
+  logic                                 hw_err_kill;  // a mispredict squashes the oldest reader
+  logic                                 hw_err_drop;  // the request's micro-op is squashed
+  logic                                 hw_err_load;
+  elm_pkg::xlen_t                       hw_err_tval_q;
 
-  // A register-file event belongs to the micro-op that read the register. Every commit flush
-  // squashes every micro-op in flight, so the flush of a trap taken for another instruction
-  // squashes that reader too: its request is dropped, and the reader, executed again, reads the
-  // register again. The issue unit registers its event (read in RF, event one cycle later) and
-  // performs no register read in a flush cycle, so an event in the flush cycle comes from a
+  // A register-file event belongs to the micro-op that read the register and follows its fate.
+  // Its port carries the reader's branch mask after the register-read cycle's resolution; this
+  // cycle's resolution is applied here. A commit flush squashes every micro-op in flight (the
+  // reader, executed again, reads the register again); a mispredict squashes the readers whose
+  // mask has the branch. The issue unit registers its event (read in RF, event one cycle later)
+  // and performs no register read in a flush cycle, so an event in the flush cycle comes from a
   // squashed read and sets no request, and none comes in the cycle after it. Other trapping
   // events (dirty data lost) belong to no instruction and are kept until their own trap.
   always_comb begin : trap_events
+    trap_mask = '1;
     for (int p = 0; p < NumErrPorts; p++) begin
       trap_uop[p] = (arr_err_i[p].src == SrcIntPrf) || (arr_err_i[p].src == SrcFpPrf);
+      trap_squashed[p] = trap_uop[p] &&
+          (flush_i || elm_pkg::br_killed(err_br_mask_i[p], br_update_i));
       trap_ev[p] = arr_err_i[p].err.valid && arr_err_i[p].err.uncorrectable && arr_err_i[p].trap
-                   && !(trap_uop[p] && flush_i);
+                   && !trap_squashed[p];
+      if (trap_ev[p] && trap_uop[p]) begin
+        trap_mask &= elm_pkg::br_mask_update(err_br_mask_i[p], br_update_i);
+      end
     end
     trap_kept_any = |(trap_ev & ~trap_uop);
+    trap_uop_any  = |(trap_ev & trap_uop);
   end
 
   elm_prio_enc #(
@@ -256,11 +275,20 @@ module elm_safety
   );
 
   // A request waiting for commit is not replaced (the later error is recorded); an event in
-  // the acknowledge cycle, or in the flush cycle that drops a register read's request, is a
-  // new request. An event of no instruction makes a waiting register read's request one that
-  // a flush keeps, so that its trap is still taken.
-  assign hw_err_drop  = hw_err_vld_q && hw_err_uop_q && flush_i;
-  assign hw_err_load  = trap_any && (!hw_err_vld_q || hw_err_ack_i || hw_err_drop);
+  // the acknowledge cycle, or in the cycle that drops a register read's request, is a new
+  // request. An event of no instruction makes a waiting register read's request one that no
+  // squash ends, so that its trap is still taken.
+  //
+  // Several register reads: the masks of micro-ops in flight nest (an older one's unresolved
+  // branches are among a younger one's), so the AND of the readers' masks is the oldest
+  // reader's. A mispredict with a bit of it squashes every reader; with every bit resolved the
+  // oldest reader is on the correct path and the trap is requested (hw_err_take_q). A later
+  // read event while the request waits is merged the same way.
+  assign hw_err_kill = hw_err_vld_q && hw_err_uop_q && elm_pkg::br_killed(
+      hw_err_mask_q, br_update_i
+  );
+  assign hw_err_drop = hw_err_vld_q && hw_err_uop_q && (flush_i || hw_err_kill);
+  assign hw_err_load = trap_any && (!hw_err_vld_q || hw_err_ack_i || hw_err_drop);
   assign hw_err_vld_d = hw_err_load || (hw_err_vld_q && !hw_err_ack_i && !hw_err_drop);
 
   always_comb begin : hw_err_uop_next
@@ -270,13 +298,27 @@ module elm_safety
     end
   end
 
+  always_comb begin : hw_err_mask_next
+    if (!hw_err_vld_d || trap_kept_any) begin
+      hw_err_mask_d = '0;
+    end else if (hw_err_load) begin
+      hw_err_mask_d = trap_mask;
+    end else begin
+      hw_err_mask_d = elm_pkg::br_mask_update(hw_err_mask_q, br_update_i);
+      if (trap_uop_any) begin
+        hw_err_mask_d &= trap_mask;
+      end
+    end
+    hw_err_take_d = hw_err_vld_d && (hw_err_mask_d == '0);
+  end
+
   always_ff @(posedge clk_i) begin : hw_err_data_regs
     if (hw_err_load) begin
       hw_err_tval_q <= elm_pkg::xlen_t'(arr_err_i[trap_idx].err.addr);
     end
   end
 
-  assign hw_err_req_o.valid = hw_err_vld_q;
+  assign hw_err_req_o.valid = hw_err_take_q;
   assign hw_err_req_o.tval  = hw_err_tval_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -363,29 +405,33 @@ module elm_safety
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : regs
     if (!rst_ni) begin
-      fault_q      <= '0;
-      ack_q        <= '0;
-      hw_err_vld_q <= 1'b0;
-      hw_err_uop_q <= 1'b0;
-      wdt_flag_q   <= 1'b0;
-      state_q      <= SafeRun;
-      fatal_req_q  <= 1'b0;
-      idle_seen_q  <= 1'b0;
-      quiesce_q    <= 1'b0;
-      halt_q       <= 1'b0;
-      grant_q      <= 1'b0;
+      fault_q       <= '0;
+      ack_q         <= '0;
+      hw_err_vld_q  <= 1'b0;
+      hw_err_uop_q  <= 1'b0;
+      hw_err_mask_q <= '0;
+      hw_err_take_q <= 1'b0;
+      wdt_flag_q    <= 1'b0;
+      state_q       <= SafeRun;
+      fatal_req_q   <= 1'b0;
+      idle_seen_q   <= 1'b0;
+      quiesce_q     <= 1'b0;
+      halt_q        <= 1'b0;
+      grant_q       <= 1'b0;
     end else begin
-      fault_q      <= fault_d;
-      ack_q        <= ack;
-      hw_err_vld_q <= hw_err_vld_d;
-      hw_err_uop_q <= hw_err_uop_d;
-      wdt_flag_q   <= wdt_flag_d;
-      state_q      <= state_d;
-      fatal_req_q  <= fatal_req_d;
-      idle_seen_q  <= idle_seen_d;
-      quiesce_q    <= (state_q == SafeQuiesce);
-      halt_q       <= halt_d;
-      grant_q      <= grant_d;
+      fault_q       <= fault_d;
+      ack_q         <= ack;
+      hw_err_vld_q  <= hw_err_vld_d;
+      hw_err_uop_q  <= hw_err_uop_d;
+      hw_err_mask_q <= hw_err_mask_d;
+      hw_err_take_q <= hw_err_take_d;
+      wdt_flag_q    <= wdt_flag_d;
+      state_q       <= state_d;
+      fatal_req_q   <= fatal_req_d;
+      idle_seen_q   <= idle_seen_d;
+      quiesce_q     <= (state_q == SafeQuiesce);
+      halt_q        <= halt_d;
+      grant_q       <= grant_d;
     end
   end
 
@@ -454,8 +500,22 @@ module elm_safety
     flush_i |=> !(hw_err_vld_q && hw_err_uop_q) ##1 !(hw_err_vld_q && hw_err_uop_q))
   else $error("elm_safety: hardware-error request of a flushed register read left");
   a_hw_err_ack :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hw_err_ack_i |-> hw_err_vld_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hw_err_ack_i |-> hw_err_take_q)
   else $error("elm_safety: hardware-error acknowledge without a request");
+  // No register read's request outlives the mispredict that squashes its oldest reader, and
+  // commit sees a request only while no reader branch is unresolved.
+  a_hw_err_killed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (hw_err_kill && !trap_any) |=> !hw_err_vld_q)
+  else $error("elm_safety: hardware-error request of a squashed register read left");
+  a_hw_err_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hw_err_take_q == (hw_err_vld_q && (hw_err_mask_q == '0)))
+  else $error("elm_safety: hardware-error request shown with an unresolved reader branch");
+  a_hw_err_kept_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (hw_err_vld_q && !hw_err_uop_q) |-> (hw_err_mask_q == '0))
+  else $error("elm_safety: a request of no instruction waits for a branch");
   a_grant_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_q |-> bus_idle_i)
   else $error("elm_safety: bus interface not idle while the safe state is granted");
@@ -506,7 +566,7 @@ module elm_safety
   end
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {fault_q, hw_err_vld_q, hw_err_uop_q, halt_q, grant_q, bus_timeout_o}
+      {fault_q, hw_err_vld_q, hw_err_uop_q, hw_err_take_q, halt_q, grant_q, bus_timeout_o}
   ))
   else $error("elm_safety: control output unknown");
   /* verilator lint_on SYNCASYNCNET */

@@ -184,6 +184,7 @@ module elm_core
   logic [1:0] rf_inj_fire;
   array_err_t [1:0] rf_err;
   logic [1:0] rf_err_trap;
+  br_mask_t [1:0] rf_err_mask;
 
   // Divider state (exec -> issue)
   logic div_busy;
@@ -424,7 +425,8 @@ module elm_core
       .rf_inj_bit1_i  (rf_inj_bit1),
       .rf_inj_fire_o  (rf_inj_fire),
       .rf_err_o       (rf_err),
-      .rf_err_trap_o  (rf_err_trap)
+      .rf_err_trap_o  (rf_err_trap),
+      .rf_err_mask_o  (rf_err_mask)
   );
 
   elm_exec #(
@@ -762,6 +764,7 @@ module elm_core
   end
 
   elm_safety_pkg::err_event_t [NumErrPorts-1:0] arr_err;
+  br_mask_t [NumErrPorts-1:0] err_br_mask;  // the reader's branch mask of a register-file event
   elm_safety_pkg::rf_inj_req_t [elm_safety_pkg::NumRfInj-1:0] rf_inj;
   elm_safety_pkg::inj_req_t [15:0] inj;
   logic [15:0] inj_fire;
@@ -824,6 +827,14 @@ module elm_core
     arr_err[ErrPortFpPrf].src = elm_safety_pkg::SrcFpPrf;
     arr_err[ErrPortFpPrf].uncontained = 1'b0;
     arr_err[ErrPortFpPrf].trap = rf_err_trap[1];
+  end
+
+  // A register-file event's request follows its reader (squashed by a mispredict); the events of
+  // the other ports belong to no micro-op.
+  always_comb begin : error_port_masks
+    err_br_mask = '0;
+    err_br_mask[ErrPortIntPrf] = rf_err_mask[0];
+    err_br_mask[ErrPortFpPrf] = rf_err_mask[1];
   end
 
   // Register-file injection requests of the safety unit (msafeinjx, msafeinjf).
@@ -910,6 +921,7 @@ module elm_core
       .csr_req_i(safe_csr_req),
       .csr_view_o(safe_csr_view),
       .arr_err_i(arr_err),
+      .err_br_mask_i(err_br_mask),
       .bus_timeout_i(biu_timeout),
       .wb_err_i(biu_b_err[BiuPortDcWb]),
       .wb_err_addr_i(biu_b_err_addr),
@@ -925,6 +937,7 @@ module elm_core
       .hw_err_req_o(hw_err_req),
       .hw_err_ack_i(hw_err_ack),
       .flush_i(flush),
+      .br_update_i(br_update),
       .core_halt_o(core_halt),
       .fault_corrected_o(fault_corrected_o),
       .fault_corrected_ack_i(fault_corrected_ack_i),

@@ -140,8 +140,8 @@ hw_handler:
   csrr t0, mepc                    // a second exception is taken before this retires
   // The corrupt register is still one of the attempt's (it traps at every read until it is
   // written): write them all before any branch, so that no instruction on a mispredicted path
-  // of the handler reads it (the request of a reader squashed by a branch misprediction stays,
-  // doc/known_issues.rst).
+  // of the handler reads it (a wrong-path reader of a corrupt register in the handler is
+  // safety_rf_wrong_path's case).
   .irp x, s2, s3, s4, s5, s6, s7, s8, s9, s10, s11, a1, a2, t2
   li \x, 0
   .endr
