@@ -14,6 +14,8 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/safety/safety_tb_model.svh" -match "
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/safety/safety_tb_bus.svh" -match "*'timeout_ev'*"
 // The severity rule reads three fields of the whole event struct it is given.
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/safety/safety_tb_pkg.sv" -match "*function variable*"
+// The model's branch rules read three fields of the whole branch broadcast struct they are given.
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/safety/safety_tb_model.svh" -match "*'u'*"
 // Clock periods and the reset point come from plusargs and the stimulus generator; they are
 // never zero (the top checks the clock periods against the specification's limits).
 lint_off -rule ZERODLY -file "*dv/unit/safety/tb_elm_safety.sv"

@@ -9,9 +9,10 @@
 // Background generators (each enabled by a knob): random events on every error port, the bus
 // timeout and the write-back error (with bursts that fill the pending registers); random CSR
 // traffic over the implemented and unimplemented addresses; random acknowledges (pulses,
-// levels, held levels); the commit model (retirements, WFI, hardware-error acknowledges); commit
-// flushes with register-file events in the flush cycles; the array owners of injection; the
-// safety manager's safe-state request; the bus-interface model.
+// levels, held levels); the commit model (retirements, WFI, hardware-error acknowledges while a
+// request is shown); commit flushes with register-file events in the flush cycles; branch
+// resolution with the readers' branch masks of the register-file events; the array owners of
+// injection; the safety manager's safe-state request; the bus-interface model.
 // When no CSR access is generated the CSR port reads a rotating address with valid low, which
 // the specification makes side-effect free and combinational, so every register is compared
 // every few cycles.
@@ -72,6 +73,12 @@ class safety_tb_env;
   int unsigned flush_pct;  // chance of a commit flush per cycle (percent)
   int unsigned flush_ack_pct;  // chance of the trap's flush in the cycle after an acknowledge
   int unsigned rf_ev_pct;  // chance per cycle of a trapping register-file event (percent)
+  bit gen_branch;
+  int unsigned num_ckpt;  // checkpoints of the configuration (unresolved branches at most)
+  int unsigned br_alloc_pct;  // chance per cycle of a new unresolved branch (percent)
+  int unsigned br_res_pct;  // chance per cycle of a branch resolution (percent)
+  int unsigned br_mis_pct;  // mispredicted share of the resolutions (percent)
+  int unsigned br_switch_pm;  // chance per cycle of a change of branch mode (permille)
   bit gen_owner;
   bit gen_safe;
   bit gen_commit;
@@ -90,6 +97,8 @@ class safety_tb_env;
   longint fired_at;
   bit clear_wdt_flag;
   int unsigned rotate;
+  int br_live[$];  // tags of the unresolved branches, oldest first
+  bit br_free;  // branch mode: masks and broadcasts at random (else as a core makes them)
 
   // Independent 16-cycle check
   longint lat_cycle[$];
@@ -106,6 +115,9 @@ class safety_tb_env;
   longint n_wdt_stall_off;
   longint n_wfi_quiet;
   longint n_resets;
+  longint n_br_res;  // branch resolutions driven
+  longint n_br_mis;  // mispredicts driven
+  longint n_br_free;  // cycles in the free branch mode
   int unsigned n_ev_src[32];
 
   function new(virtual safety_tb_if bus_if, int unsigned ports, logic [63:0] seed_i,
@@ -136,6 +148,12 @@ class safety_tb_env;
     flush_pct       = 4;
     flush_ack_pct   = 70;
     rf_ev_pct       = 3;
+    gen_branch      = 0;
+    num_ckpt        = $bits(br_mask_t);
+    br_alloc_pct    = 30;
+    br_res_pct      = 25;
+    br_mis_pct      = 25;
+    br_switch_pm    = 2;
     gen_owner       = 0;
     gen_safe        = 0;
     gen_commit      = 0;
@@ -167,6 +185,8 @@ class safety_tb_env;
     clear_wdt_flag = 0;
     lat_cycle.delete();
     lat_lvl.delete();
+    br_live.delete();
+    br_free = 0;
   endfunction
 
   function void fail(string msg);
@@ -190,7 +210,10 @@ class safety_tb_env;
     vif.csr_req.wdata = in.csr_wdata;
     vif.csr_req.read  = in.csr_read;
     vif.csr_req.write = in.csr_write;
-    for (int p = 0; p < TbMaxPorts; p++) vif.arr_err[p] = in.arr[p];
+    for (int p = 0; p < TbMaxPorts; p++) begin
+      vif.arr_err[p]     = in.arr[p];
+      vif.err_br_mask[p] = in.br_mask[p];
+    end
     vif.bus_timeout_ev = in.bto_ev;
     vif.wb_err         = in.wb_err;
     vif.wb_err_addr    = in.wb_addr;
@@ -200,6 +223,7 @@ class safety_tb_env;
     vif.wfi            = in.wfi;
     vif.hw_err_ack     = in.hw_ack;
     vif.flush          = in.flush;
+    vif.br_update      = in.br_upd;
     vif.fault_ack      = in.ack;
     vif.safe_req       = in.safe_req;
     vif.bus_idle       = in.bus_idle;
@@ -234,8 +258,8 @@ class safety_tb_env;
         cmp($sformatf("fault output %0d", l), 64'(vif.fault[l]), 64'(m.fault[l].val));
       if (vif.fault[l]) last_high[l] = cycle;
     end
-    cmp("hw_err_req_o.valid", 64'(vif.hw_err_req.valid), 64'(m.hw_v));
-    if (m.hw_v) cmp("hw_err_req_o.tval", vif.hw_err_req.tval, m.hw_tval);
+    cmp("hw_err_req_o.valid", 64'(vif.hw_err_req.valid), 64'(m.hw_shown()));
+    if (m.hw_shown()) cmp("hw_err_req_o.tval", vif.hw_err_req.tval, m.hw_tval);
     for (int k = 0; k < NumInjArrays; k++) begin
       cmp($sformatf("inj_o[%0d]", k), 64'(vif.inj[k]), 64'(m.inj_exp(InjIdWidth'(k))));
     end
@@ -352,6 +376,14 @@ class safety_tb_env;
     if (prev.wb_err) t = {t, $sformatf(" wb(%h)", prev.wb_addr)};
     if (prev.hw_ack) t = {t, " hw_ack"};
     if (prev.flush) t = {t, " flush"};
+    if (prev.br_upd.valid) begin
+      t = {
+        t, $sformatf(" br %0d%s", prev.br_upd.br_tag, prev.br_upd.mispredict ? " mispredict" : "")
+      };
+    end
+    for (int p = 0; p < int'(num_ports); p++) begin
+      if (prev.br_mask[p] != '0) t = {t, $sformatf(" m%0d %b", p, prev.br_mask[p])};
+    end
     if (prev.csr_valid) begin
       t = {
         t,
@@ -589,10 +621,13 @@ class safety_tb_env;
       in.csr_write   = 1'b1;
     end
     if (gen_acks) gen_ack_inputs();
-    if (gen_hw_ack) in.hw_ack = vif.hw_err_req.valid && !halt_now && rng.chance(30, 100);
+    // Commit takes the request only while the model shows it (the request is held with no
+    // unresolved reader branch).
+    if (gen_hw_ack) in.hw_ack = m.hw_shown() && !halt_now && rng.chance(30, 100);
     if (gen_owner) gen_owner_inputs();
     if (gen_safe) gen_safe_inputs();
     if (gen_flush) gen_flush_inputs();
+    if (gen_branch) gen_branch_inputs();
   endfunction
 
   // Would an event on source s in this cycle be dropped (pending full and not selected)?
@@ -658,6 +693,74 @@ class safety_tb_env;
       for (int q = 0; q < int'(num_ports); q++) begin
         if (in.arr[q].src == SrcIntPrf || in.arr[q].src == SrcFpPrf) in.arr[q] = '0;
       end
+    end
+  endfunction
+
+  // Branch resolution and the readers' masks ("Precise hardware-error request", "Register
+  // files"). In the core mode the unresolved branches are a list in program order (at most the
+  // configuration's checkpoints, a free tag for each new one); the oldest reader of a
+  // register-file event depends on some oldest part of that list (the list as it stands after
+  // the previous cycle's resolution), so masks of events in flight nest. One broadcast per
+  // cycle resolves any listed branch: correctly (the branch leaves the list) or mispredicted
+  // (it and every younger branch leave, their micro-ops are squashed); a commit flush empties
+  // the list. In the free mode every mask and broadcast is random (also masks on ports with no
+  // register-file event, which the unit ignores); the model must follow any input. With valid
+  // low the broadcast's other fields are random too.
+  function void gen_branch_inputs();
+    bit          rf;
+    int unsigned k;
+    int unsigned i;
+    int unsigned t;
+    br_mask_t    pre;
+    if (rng.chance(br_switch_pm, 1000)) br_free = !br_free;
+    if (br_free) n_br_free++;
+    for (int p = 0; p < int'(num_ports); p++) begin
+      rf = in.arr[p].err.valid && (in.arr[p].src == SrcIntPrf || in.arr[p].src == SrcFpPrf);
+      if (br_free) begin
+        in.br_mask[p] = (rf || rng.chance(1, 4)) ? br_mask_t'(rng.next() & rng.next()) : '0;
+      end else if (rf) begin
+        k   = rng.below(br_live.size() + 1);
+        pre = '0;
+        for (int b = 0; b < int'(k); b++) pre[br_live[b]] = 1'b1;
+        in.br_mask[p] = pre;
+      end
+    end
+    in.br_upd            = '0;
+    in.br_upd.mispredict = rng.chance(1, 2);
+    in.br_upd.br_tag     = br_tag_t'(rng.below($bits(br_mask_t)));
+    in.br_upd.rob_idx    = rob_idx_t'(rng.next());
+    if (br_free) begin
+      in.br_upd.valid      = rng.chance(1, 2);
+      in.br_upd.mispredict = rng.chance(3, 10);
+    end else if (br_live.size() > 0 && rng.chance(br_res_pct, 100)) begin
+      i                    = rng.below(br_live.size());
+      in.br_upd.valid      = 1'b1;
+      in.br_upd.mispredict = rng.chance(br_mis_pct, 100);
+      in.br_upd.br_tag     = br_tag_t'(br_live[i]);
+      if (in.br_upd.mispredict) begin
+        while (br_live.size() > int'(i)) void'(br_live.pop_back());
+      end else begin
+        br_live.delete(i);
+      end
+    end
+    if (in.br_upd.valid) begin
+      n_br_res++;
+      if (in.br_upd.mispredict) n_br_mis++;
+    end
+    if (in.flush) br_live.delete();
+    if (br_live.size() < int'(num_ckpt) && rng.chance(br_alloc_pct, 100)) begin
+      // A free tag, chosen at random among the free ones.
+      k = rng.below(num_ckpt - br_live.size());
+      for (t = 0; t < num_ckpt; t++) begin
+        bit used;
+        used = 0;
+        foreach (br_live[b]) if (br_live[b] == int'(t)) used = 1;
+        if (!used) begin
+          if (k == 0) break;
+          k--;
+        end
+      end
+      br_live.push_back(int'(t));
     end
   endfunction
 
@@ -843,6 +946,16 @@ class safety_tb_env;
     $display("  %0d register-read requests: %0d ended by a flush; %0d %s, %0d %s", m.n_hw_req_rf,
              m.n_hw_flush_drop, m.n_hw_flush_kept, "requests of no instruction kept at a flush",
              m.n_hw_flush_ignored, "register-file trap events in a flush cycle");
+    $display("  register reads: %0d %s, %0d shown %s, %0d %s, %0d %s,", m.n_hw_wait,
+             "requests set waiting for a branch", m.n_hw_shown_late, "once it resolved",
+             m.n_hw_br_drop, "ended by a mispredict", m.n_hw_br_other,
+             "kept at a mispredict of another branch");
+    $display("  %0d %s, %0d events ANDed in (%0d %s), %0d %s", m.n_hw_br_ignored,
+             "events squashed by their cycle's mispredict", m.n_hw_merge, m.n_hw_merge_cut,
+             "removed a branch", m.n_hw_kept_conv,
+             "made unconditional by an event of no instruction");
+    $display("  branches: %0d resolutions, %0d mispredicts, %0d cycles of random masks", n_br_res,
+             n_br_mis, n_br_free);
     $display("tb_elm_safety: watchdog: %0d expiries, %0d stalls with it off, %0d quiet WFI;",
              n_wdt_fire, n_wdt_stall_off, n_wfi_quiet);
     $display("  bus: %0d transactions, %0d timeouts, %0d opened in the first quiesce cycle;",

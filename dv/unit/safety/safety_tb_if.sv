@@ -15,6 +15,7 @@ interface safety_tb_if;
   csr_rsp_t csr_rsp;
   // Error events
   err_event_t arr_err[MaxErrPorts];
+  br_mask_t err_br_mask[MaxErrPorts];  // branch mask of a register-file event's oldest reader
   elm_biu_pkg::biu_timeout_t bus_timeout_ev;
   logic wb_err;
   logic [PAddrWidth-1:0] wb_err_addr;
@@ -33,6 +34,7 @@ interface safety_tb_if;
   hw_err_req_t hw_err_req;
   logic hw_err_ack;
   logic flush;  // commit flush
+  br_update_t br_update;  // branch resolution broadcast
   logic core_halt;
   // Fault reporting and safe state
   logic [2:0] fault;  // corrected, uncorrected, fatal

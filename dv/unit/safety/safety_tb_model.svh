@@ -46,9 +46,12 @@ class safety_tb_model;
   bit fwin_ack[3];
   bit ack_q[3];
 
-  // Hardware-error request; hw_uop: it is a register read's (a commit flush ends it)
+  // Hardware-error request. hw_v: a request is held (msafestat[11]); hw_uop: it is a register
+  // read's (a commit flush, or a mispredict of a branch in hw_mask, ends it); hw_mask: the
+  // unresolved branches of its oldest reader; shown to commit while held with hw_mask zero.
   bit hw_v;
   bit hw_uop;
+  br_mask_t hw_mask;
   logic [63:0] hw_tval;
 
   // CSR registers
@@ -97,6 +100,14 @@ class safety_tb_model;
   int unsigned n_hw_flush_drop;  // a register read's request ended by a flush
   int unsigned n_hw_flush_kept;  // a request of no instruction that a flush left waiting
   int unsigned n_hw_flush_ignored;  // register-file trap events in a flush cycle (no request)
+  int unsigned n_hw_br_ignored;  // register-file trap events killed by their cycle's mispredict
+  int unsigned n_hw_wait;  // requests set with an unresolved reader branch
+  int unsigned n_hw_shown_late;  // held requests shown once their last reader branch resolved
+  int unsigned n_hw_br_drop;  // register-read requests ended by a mispredict of a held branch
+  int unsigned n_hw_br_other;  // mispredicts of another branch while a request waits (kept)
+  int unsigned n_hw_merge;  // register-file events ANDed into a held register read's request
+  int unsigned n_hw_merge_cut;  // ... that removed a branch from the held mask
+  int unsigned n_hw_kept_conv;  // waiting register-read requests made unconditional
   int unsigned n_fatal_latch;
   int unsigned n_grant;
 
@@ -132,6 +143,7 @@ class safety_tb_model;
     end
     hw_v      = 0;
     hw_uop    = 0;
+    hw_mask   = '0;
     hw_tval   = '0;
     sel       = '0;
     inj_arm   = 0;
@@ -304,6 +316,11 @@ class safety_tb_model;
     return q;
   endfunction
 
+  // hw_err_req_o.valid: a request is held and its oldest reader is under no unresolved branch.
+  function bit hw_shown();
+    return hw_v && (hw_mask == '0);
+  endfunction
+
   function bit halt_exp();
     return st != TbSafeRun;
   endfunction
@@ -346,6 +363,20 @@ class safety_tb_model;
     if (set) return '{val: 1, unk: 0};
     if (clr) return '{val: 0, unk: 0};
     return f;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Branch resolution ("Precise hardware-error request"): a mispredict squashes the readers whose
+  // mask has its branch; a resolution clears that branch's bit from every mask.
+  // ---------------------------------------------------------------------------------------------
+  function bit br_squashes(br_mask_t mask, br_update_t u);
+    return u.valid && u.mispredict && mask[u.br_tag];
+  endfunction
+
+  function br_mask_t br_resolved(br_mask_t mask, br_update_t u);
+    br_mask_t r = mask;
+    if (u.valid) r[u.br_tag] = 1'b0;
+    return r;
   endfunction
 
   function void step(stim_t in, bit wdt_pulse);
@@ -476,8 +507,8 @@ class safety_tb_model;
       dropped = flag_next(dropped, 0, clr_q[ClrMergedBit]);
     end
 
-    // Fault outputs: set by an update (or a joining event), cleared by an acknowledge edge; a set at
-    // the edge of the acknowledge wins.
+    // Fault outputs: set by an update (or a joining event), cleared by an acknowledge edge; a set
+    // at the edge of the acknowledge wins.
     for (int l = 0; l < 3; l++) begin
       if (drop_lvl[l] && fwin[l] == 0) fwin_ack[l] = 0;
       if (drop_lvl[l]) fwin[l] = 3;
@@ -495,50 +526,85 @@ class safety_tb_model;
     end
 
     // Hardware-error request: the lowest port with an uncorrectable trapping event sets it when
-    // none waits, or in the cycle that ends the waiting one. It ends at the acknowledge; a
+    // none is held, or in the cycle that ends the held one. It ends at the acknowledge. A
     // register read's request (an event of source 8 or 9: it belongs to the micro-op that read
-    // the register) also ends at the commit flush, which squashes that reader. A register-file
-    // event in the flush cycle sets no request (its reader read in the cycle before and is
-    // squashed). Any other trapping event belongs to no instruction and is kept until its own
-    // trap: a request it sets, or one it finds waiting (its tval stays), is not ended by a
-    // flush.
+    // the register) follows its oldest reader: it holds the reader's branch mask with this
+    // cycle's resolution applied, is shown to commit only while that mask is zero, and also
+    // ends at the commit flush or at a mispredict of a branch in the held mask, which squash
+    // the reader. A register-file event in the flush cycle, or whose mask has this cycle's
+    // mispredicted branch, sets no request (its reader is squashed). A later register-file
+    // event while a register read's request is held ANDs its mask into the held one. Any other
+    // trapping event belongs to no instruction and is kept until its own trap: a request it
+    // sets, or one it finds held (its tval stays), is not ended by a squash and has mask zero.
     begin
-      bit          trap_v;
-      bit          kept_ev;
-      bit          rf_ev;
-      bit          ends;
-      logic [63:0] trap_a;
+      bit              trap_v;
+      bit              kept_ev;
+      bit              rf_any;
+      bit              rf_ev;
+      bit              br_drop;
+      bit              ends;
+      bit              was_waiting;
+      br_mask_t        rf_mask;
+      br_mask_t        held;
+      logic     [63:0] trap_a;
       trap_v  = 0;
       kept_ev = 0;
+      rf_any  = 0;
+      rf_mask = '1;
       trap_a  = '0;
+      if (in.hw_ack && !hw_shown()) error_msg = "stimulus: hw_err_ack_i with no request shown";
       for (int p = int'(num_ports) - 1; p >= 0; p--) begin
         if (in.arr[p].err.valid && in.arr[p].err.uncorrectable && in.arr[p].trap) begin
           rf_ev = (in.arr[p].src == SrcIntPrf) || (in.arr[p].src == SrcFpPrf);
           if (rf_ev && in.flush) begin
             n_hw_flush_ignored++;
+          end else if (rf_ev && br_squashes(in.br_mask[p], in.br_upd)) begin
+            n_hw_br_ignored++;
           end else begin
             trap_v = 1;
             trap_a = 64'(in.arr[p].err.addr);
-            if (!rf_ev) kept_ev = 1;
+            if (rf_ev) begin
+              rf_any  = 1;
+              rf_mask = rf_mask & br_resolved(in.br_mask[p], in.br_upd);
+            end else begin
+              kept_ev = 1;
+            end
           end
         end
       end
-      ends = hw_v && (in.hw_ack || (in.flush && hw_uop));
+      was_waiting = hw_v && (hw_mask != '0);
+      br_drop = hw_v && hw_uop && br_squashes(hw_mask, in.br_upd);
+      ends = hw_v && (in.hw_ack || (hw_uop && (in.flush || br_drop)));
       if (hw_v && in.flush && !in.hw_ack) begin
         if (hw_uop) n_hw_flush_drop++;
         else n_hw_flush_kept++;
       end
+      if (hw_v && !in.hw_ack && !in.flush && br_drop) n_hw_br_drop++;
+      if (was_waiting && in.br_upd.valid && in.br_upd.mispredict && !br_drop) n_hw_br_other++;
       if (trap_v && (!hw_v || ends)) begin
         hw_v    = 1;
         hw_uop  = !kept_ev;
+        hw_mask = kept_ev ? '0 : rf_mask;
         hw_tval = trap_a;
         n_hw_req++;
         if (!kept_ev) n_hw_req_rf++;
+        if (hw_mask != '0) n_hw_wait++;
       end else if (ends) begin
-        hw_v   = 0;
-        hw_uop = 0;
-      end else if (kept_ev) begin
-        hw_uop = 0;
+        hw_v    = 0;
+        hw_uop  = 0;
+        hw_mask = '0;
+      end else if (hw_v && kept_ev) begin
+        if (hw_uop && was_waiting) n_hw_kept_conv++;
+        hw_uop  = 0;
+        hw_mask = '0;
+      end else if (hw_v) begin
+        held = br_resolved(hw_mask, in.br_upd);
+        if (rf_any && hw_uop) begin
+          n_hw_merge++;
+          if ((held & rf_mask) != held) n_hw_merge_cut++;
+        end
+        hw_mask = rf_any ? (held & rf_mask) : held;
+        if (was_waiting && hw_mask == '0) n_hw_shown_late++;
       end
     end
 

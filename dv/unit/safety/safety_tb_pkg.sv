@@ -37,16 +37,18 @@ package safety_tb_pkg;
     logic                      csr_read;
     logic                      csr_write;
     err_event_t                arr[TbMaxPorts];
+    br_mask_t                  br_mask[TbMaxPorts];  // oldest reader's branch mask
     elm_biu_pkg::biu_timeout_t bto_ev;
     logic                      wb_err;
     logic [PAddrWidth-1:0]     wb_addr;
     logic [NumInjArrays-1:0]   inj_fire;
-    logic [NumRfInj-1:0]       rf_inj_fire;      // register file wrote its corrupted register
+    logic [NumRfInj-1:0]       rf_inj_fire;          // register file wrote its corrupted register
     logic                      retire;
     logic                      wfi;
     logic                      hw_ack;
-    logic                      flush;            // commit flush
-    logic [2:0]                ack;              // indexed by LvlCorr, LvlUncorr, LvlFatal
+    logic                      flush;                // commit flush
+    br_update_t                br_upd;               // branch resolution broadcast
+    logic [2:0]                ack;                  // indexed by LvlCorr, LvlUncorr, LvlFatal
     logic                      safe_req;
     logic                      bus_idle;
   } stim_t;
@@ -105,7 +107,10 @@ package safety_tb_pkg;
     s.csr_wdata = '0;
     s.csr_read  = 1'b1;
     s.csr_write = 1'b0;
-    for (int p = 0; p < TbMaxPorts; p++) s.arr[p] = '0;
+    for (int p = 0; p < TbMaxPorts; p++) begin
+      s.arr[p]     = '0;
+      s.br_mask[p] = '0;
+    end
     s.bto_ev      = '0;
     s.wb_err      = 1'b0;
     s.wb_addr     = '0;
@@ -115,6 +120,7 @@ package safety_tb_pkg;
     s.wfi         = 1'b0;
     s.hw_ack      = 1'b0;
     s.flush       = 1'b0;
+    s.br_upd      = '0;
     s.ack         = '0;
     s.safe_req    = 1'b0;
     s.bus_idle    = 1'b1;
@@ -134,6 +140,7 @@ package safety_tb_pkg;
   `include "safety_tb_test_fault.svh"
   `include "safety_tb_test_inj.svh"
   `include "safety_tb_test_hwerr.svh"
+  `include "safety_tb_test_hwerr_br.svh"
   `include "safety_tb_test_wdt.svh"
   `include "safety_tb_test_safe.svh"
   `include "safety_tb_test_lost.svh"

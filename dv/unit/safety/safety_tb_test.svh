@@ -76,6 +76,20 @@ class safety_tb_test;
     end
   endtask
 
+  // hw_err_req_o in the current cycle: valid v, and tval while valid.
+  function void expect_req(bit v, logic [63:0] tval, string what);
+    if (env.vif.hw_err_req.valid !== v || (v && env.vif.hw_err_req.tval !== tval)) begin
+      env.fail($sformatf(
+               "%s: hw_err_req_o valid %0d tval %h, expected %0d %h",
+               what,
+               env.vif.hw_err_req.valid,
+               env.vif.hw_err_req.tval,
+               v,
+               tval
+               ));
+    end
+  endfunction
+
   task expect_stat(logic [63:0] mask, logic [63:0] value, string what);
     logic [63:0] v;
     env.csr_read(CsrSafeStat, v);

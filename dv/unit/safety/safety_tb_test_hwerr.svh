@@ -14,19 +14,6 @@ class safety_tb_test_hwerr extends safety_tb_test;
     super.new(env);
   endfunction
 
-  function void expect_req(bit v, logic [63:0] tval, string what);
-    if (env.vif.hw_err_req.valid !== v || (v && env.vif.hw_err_req.tval !== tval)) begin
-      env.fail($sformatf(
-               "%s: hw_err_req_o valid %0d tval %h, expected %0d %h",
-               what,
-               env.vif.hw_err_req.valid,
-               env.vif.hw_err_req.tval,
-               v,
-               tval
-               ));
-    end
-  endfunction
-
   task run();
     int unsigned last;
     env.csr_write(CsrSafeCtl, 64'h0);

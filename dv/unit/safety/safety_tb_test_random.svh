@@ -2,7 +2,8 @@
 // events on every error port, the bus timeout and the write-back error with bursts; random CSR
 // traffic over the whole range; random acknowledges; commit with retirements, WFI periods,
 // watchdog stalls, hardware-error acknowledges and flushes (register-file events in the flush
-// cycles); injection owners; safety-manager requests;
+// cycles); branch resolution with the readers' masks of the register-file events (nested as in
+// a core, or random); injection owners; safety-manager requests;
 // the bus model with latencies and late responses. Both domains are reset at random points
 // under traffic (and some time after a fatal event has latched the safe state). At the end
 // the kinds of behaviour that must have occurred are counted, so a run that exercised nothing
@@ -29,6 +30,7 @@ class safety_tb_test_random extends safety_tb_test;
     env.gen_acks        = 1;
     env.gen_hw_ack      = 1;
     env.gen_flush       = 1;
+    env.gen_branch      = 1;
     env.gen_owner       = 1;
     env.gen_safe        = 1;
     env.gen_commit      = 1;
@@ -65,6 +67,10 @@ class safety_tb_test_random extends safety_tb_test;
                     "random run: acknowledges, hardware-error requests or injections missing");
     env.expect_true(env.m.n_hw_flush_drop > 0 && env.m.n_hw_flush_ignored > 0,
                     "random run: no register read's request ended by a flush, or none ignored");
+    env.expect_true(env.m.n_hw_wait > 0 && env.m.n_hw_shown_late > 0 && env.m.n_hw_br_drop > 0,
+                    "random run: no register read's request waited, was shown late or dropped");
+    env.expect_true(env.m.n_hw_br_ignored > 0 && env.m.n_hw_merge > 0,
+                    "random run: no event squashed in its own cycle, or none merged");
     env.expect_true(env.m.n_grant > 0, "random run: no safe-state grant");
     env.expect_true(env.n_wdt_fire > 0 || num_cycles < 100000, "random run: no watchdog expiry");
     env.expect_true(env.n_resets > 0 || num_cycles < 60000, "random run: no reset under traffic");

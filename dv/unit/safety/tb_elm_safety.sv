@@ -10,7 +10,8 @@
 // asserted together; the reference reset is released after a reference edge, the core reset
 // after a core edge, in either order (the reference reset up to four reference edges late).
 //
-// Plusargs: +test=records|clear_race|saturate|csr|fault|inj|hwerr|wdt|safe|lost|latency|random,
+// Plusargs: +test=records|clear_race|saturate|csr|fault|inj|hwerr|hwerr_br|wdt|safe|lost|latency|
+// random,
 // +seed=N, +cycles=N (random test), +core_ps, +ref_ps, +jit_ps, +drift_ps, +max_cycles=N (hang
 // limit), +trace (one line per cycle).
 // Pass: the last line is PASS; the first mismatch stops the test with $fatal.
@@ -73,8 +74,10 @@ module tb_elm_safety #(
   // DUT
   // ---------------------------------------------------------------------------------------------
   err_event_t [NumErrPorts-1:0] arr_err;
+  br_mask_t   [NumErrPorts-1:0] err_br_mask;
   for (genvar p = 0; p < NumErrPorts; p++) begin : gen_port
-    assign arr_err[p] = tb_if.arr_err[p];
+    assign arr_err[p]     = tb_if.arr_err[p];
+    assign err_br_mask[p] = tb_if.err_br_mask[p];
   end
   inj_req_t [NumInjArrays-1:0] inj;
   for (genvar k = 0; k < NumInjArrays; k++) begin : gen_inj
@@ -107,6 +110,7 @@ module tb_elm_safety #(
       .csr_req_i              (dut_csr_req),
       .csr_view_o             (csr_view),
       .arr_err_i              (arr_err),
+      .err_br_mask_i          (err_br_mask),
       .bus_timeout_i          (tb_if.bus_timeout_ev),
       .wb_err_i               (tb_if.wb_err),
       .wb_err_addr_i          (tb_if.wb_err_addr),
@@ -122,6 +126,7 @@ module tb_elm_safety #(
       .hw_err_req_o           (tb_if.hw_err_req),
       .hw_err_ack_i           (tb_if.hw_err_ack),
       .flush_i                (tb_if.flush),
+      .br_update_i            (tb_if.br_update),
       .core_halt_o            (tb_if.core_halt),
       .fault_corrected_o      (tb_if.fault[LvlCorr]),
       .fault_corrected_ack_i  (tb_if.fault_ack[LvlCorr]),
@@ -150,6 +155,7 @@ module tb_elm_safety #(
     safety_tb_test_fault      t_fault;
     safety_tb_test_inj        t_inj;
     safety_tb_test_hwerr      t_hwerr;
+    safety_tb_test_hwerr_br   t_hwerr_br;
     safety_tb_test_wdt        t_wdt;
     safety_tb_test_safe       t_safe;
     safety_tb_test_lost       t_lost;
@@ -177,6 +183,7 @@ module tb_elm_safety #(
     tref_max = longint'(ref_ps) + longint'(jit_ps) + longint'(drift_ps) + 1;
     env = new(tb_if, NumErrPorts, 64'(seed), longint'(core_ps), tref_min, tref_max);
     env.max_cycles = max_cycles;
+    env.num_ckpt = Cfg.checkpoints;
     $display("tb_elm_safety: %0d array ports, test %s, seed %0d, core %0d ps, reference %0d ps %s",
              NumErrPorts, test, seed, core_ps, ref_ps,
              $sformatf("+/- %0d ps jitter, +/- %0d ps drift", jit_ps, drift_ps));
@@ -208,6 +215,10 @@ module tb_elm_safety #(
       "hwerr": begin
         t_hwerr = new(env);
         tst = t_hwerr;
+      end
+      "hwerr_br": begin
+        t_hwerr_br = new(env);
+        tst = t_hwerr_br;
       end
       "wdt": begin
         t_wdt = new(env);

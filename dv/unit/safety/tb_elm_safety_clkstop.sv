@@ -112,6 +112,8 @@ module tb_elm_safety_clkstop #(
   logic                      [                2:0] fault_ack;
   logic                                            safe_grant;
   logic                                            flush;  // commit flush
+  br_update_t                                      br_update;  // branch resolution broadcast
+  br_mask_t                  [    NumErrPorts-1:0] err_br_mask;  // readers' masks (no events)
   logic                      [               15:0] flush_lfsr;
 
   assign arr_err        = '0;
@@ -139,6 +141,7 @@ module tb_elm_safety_clkstop #(
       .csr_req_i              (dut_csr_req),
       .csr_view_o             (csr_view),
       .arr_err_i              (arr_err),
+      .err_br_mask_i          (err_br_mask),
       .bus_timeout_i          (bus_timeout_ev),
       .wb_err_i               (1'b0),
       .wb_err_addr_i          ('0),
@@ -154,6 +157,7 @@ module tb_elm_safety_clkstop #(
       .hw_err_req_o           (hw_err_req),
       .hw_err_ack_i           (1'b0),
       .flush_i                (flush),
+      .br_update_i            (br_update),
       .core_halt_o            (core_halt),
       .fault_corrected_o      (fault[0]),
       .fault_corrected_ack_i  (fault_ack[0]),
@@ -241,19 +245,29 @@ module tb_elm_safety_clkstop #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Commit flushes at random (one core cycle in eight on average) from a generator of their own,
-  // so that the clocks' random sequences stay those of the seed. No error event comes, so no
-  // hardware-error request may rise, flush or not.
+  // Commit flushes at random (one core cycle in eight on average) and branch broadcasts and
+  // branch masks at random from a generator of their own, so that the clocks' random sequences
+  // stay those of the seed. No error event comes, so no hardware-error request may rise,
+  // whatever the flushes, branches and masks.
   // ---------------------------------------------------------------------------------------------
   initial begin
-    flush      = 1'b0;
-    flush_lfsr = 16'(seed * 40503 + 1) | 16'h1;
+    flush       = 1'b0;
+    br_update   = '0;
+    err_br_mask = '0;
+    flush_lfsr  = 16'(seed * 40503 + 1) | 16'h1;
     forever begin
       @(negedge clk);
       flush_lfsr = {
         flush_lfsr[14:0], flush_lfsr[15] ^ flush_lfsr[13] ^ flush_lfsr[12] ^ flush_lfsr[10]
       };
       flush = (flush_lfsr[2:0] == 3'b000);
+      br_update = '0;
+      br_update.valid = flush_lfsr[3];
+      br_update.mispredict = flush_lfsr[4];
+      br_update.br_tag = br_tag_t'(flush_lfsr[7:5]);
+      for (int p = 0; p < int'(NumErrPorts); p++) begin
+        err_br_mask[p] = br_mask_t'(flush_lfsr >> (p % 9));
+      end
     end
   end
 
