@@ -948,6 +948,26 @@ Built and integrated in ``elm_core``: everything above, with these exceptions (n
   and its model follows "Precise hardware-error request"; it selects the addressed CSR from
   ``csr_view_o`` as the CSR file does. Run: ``run_tests.py --unit-only --filter safety``, 35 of
   35 pass; the top-level ``safety_`` tests pass in both configurations.
+* The request following its reader (unit bench, ``+test=hwerr_br``: ``safety_app_hwerr_br``,
+  ``safety_mgmt_hwerr_br``, ``safety_one_hwerr_br``; the random test drives branches too). The
+  bench drives ``err_br_mask_i`` and ``br_update_i`` either like a core (unresolved branches in
+  program order, readers' masks nested subsets, a mispredict removing the younger branches) or
+  freely (random masks and broadcasts, masks on ports without a register-file event), and its
+  model follows "Precise hardware-error request": a request held while its mask is non-zero,
+  shown the cycle after the last bit resolves, dropped by a mispredict of a held bit and not of
+  another, an event squashed in its own cycle, the AND of a later event's mask, an event of no
+  instruction making the request unconditional, the pending bit the held request. Run:
+  ``run_tests.py --unit-only --filter safety_``, 38 of 38 pass. Eleven planted bugs (deliberate
+  test bugs, each in a scratch copy of ``rtl/safety/elm_safety.sv`` with its assertions removed,
+  never in the product) were each caught by ``safety_app_hwerr_br`` and ``safety_app_rand_1``,
+  and by the directed test's own checks alone: no drop at a mispredict; ``valid`` ignoring the
+  mask; the held mask not resolved; OR for the merge; an event not squashed by its own cycle's
+  mispredict; an event of no instruction keeping the mask; the new request's mask not
+  resolved in its cycle; any mispredict dropping; the pending bit showing the shown request; the
+  merge replacing the mask; a mispredict squashing events of no instruction. Two changes cannot
+  be seen at the unit's ports and were not planted: clearing the bit of a mispredicted branch
+  (the request is dropped anyway) and resolving the incoming mask in a merge cycle (the held
+  mask is already resolved and the two are ANDed).
 
 Checked:
 
