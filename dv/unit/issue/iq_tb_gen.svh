@@ -20,11 +20,16 @@ class iq_tb_gen;
   int live_target[2];
   int disp_pct;  // percent of cycles with a dispatch group
   int mispredict_pct;
+  int branch_pct;  // percent of integer-queue micro-ops that are branches
+  int hot_pct;  // percent of sources read from a corrupt register (iq_tb_par), if one is live
+  iq_tb_par par;
   int q_pct[4];  // queue mix: int, mem, fp, none (cumulative percent)
   bit [63:0] pc_base;
 
-  function new(iq_tb_ref r, elm_tb_rng g, tb_cfg_t c);
+  function new(iq_tb_ref r, iq_tb_par pp, elm_tb_rng g, tb_cfg_t c);
     rf = r;
+    par = pp;
+    hot_pct = 0;
     rng = g;
     cfg = c;
     pc_base = 64'h0000_0040_0000_0000;
@@ -32,6 +37,7 @@ class iq_tb_gen;
     chain_prev = -1;
     disp_pct = 70;
     mispredict_pct = 15;
+    branch_pct = 18;
     q_pct = '{50, 80, 95, 100};
     live_target[0] = (c.int_pregs > 64) ? 40 : 12;
     live_target[1] = (c.fp_pregs > 64) ? 32 : 10;
@@ -47,6 +53,10 @@ class iq_tb_gen;
   // ---------------------------------------------------------------------------------------------
   function int pick_source(int f);
     int cand[$];
+    if (hot_pct > 0 && rng.chance(hot_pct)) begin
+      int h = par.hot_source(f);
+      if (h >= 0) return h;
+    end
     if (f == 0 && rng.chance(5)) return 0;
     if (rng.chance(60)) begin
       for (int i = rf.recent[f].size() - 1; i >= 0 && cand.size() < 6; i--) begin
@@ -169,7 +179,7 @@ class iq_tb_gen;
       unique case (q)
         QInt: begin
           int k = rng.range(0, 99);
-          if (k < 62) r.uop.fu = FuAlu;
+          if (k < 80 - branch_pct) r.uop.fu = FuAlu;
           else if (k < 80) r.uop.fu = FuBranch;
           else if (k < 91) r.uop.fu = FuMul;
           else if (k < 97) r.uop.fu = FuDiv;

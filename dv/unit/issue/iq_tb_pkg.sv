@@ -1,8 +1,9 @@
 // iq_tb_pkg: testbench package of the issue-unit test (tb_elm_issue). One class per file: the
-// micro-op record, the reference model of readiness and dataflow, the dispatch generator, the
-// integer-execution, load-store and FPU producer models and the scoreboard. Everything is
-// written from doc/units/issue.rst and doc/architecture.rst; expected values come from the
-// reference, never from the design.
+// micro-op record, the reference model of readiness and dataflow, the register-file parity
+// model (injection and parity events), the dispatch generator, the integer-execution,
+// load-store and FPU producer models and the scoreboard. Everything is written from
+// doc/units/issue.rst, doc/units/safety.rst and doc/architecture.rst; expected values come
+// from the reference, never from the design.
 package iq_tb_pkg;
 
   import elm_pkg::*;
@@ -40,6 +41,7 @@ package iq_tb_pkg;
   // verilator lint_off UNDRIVEN
   `include "iq_tb_rec.svh"
   `include "iq_tb_ref.svh"
+  `include "iq_tb_par.svh"
   `include "iq_tb_gen.svh"
   `include "iq_tb_alu.svh"
   `include "iq_tb_lsu.svh"

@@ -15,6 +15,8 @@ class iq_tb_rec;
   bit dst_fp;  // ... in the FP file
   bit [63:0] value;  // result value (chosen by the generator)
   elm_pkg::br_mask_t mask;  // expected br_mask now (cleared bits removed)
+  int mask_clr_cyc = -1;  // last cycle a resolution cleared a bit of mask
+  elm_pkg::br_mask_t mask_pre;  // mask before that cycle's resolution
   bit is_branch;
   bit mispredict;  // the branch resolves as mispredicted
   bit killed;

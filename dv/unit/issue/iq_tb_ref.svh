@@ -163,15 +163,22 @@ class iq_tb_ref;
     return int'(p);
   endfunction
 
+  // A correct resolution clears its bit (the mask before it is kept for the cycle).
+  function void resolve_rec(iq_tb_rec r, br_update_t upd);
+    br_mask_t m = br_mask_update(r.mask, upd);
+    if (m == r.mask) return;
+    r.mask_pre = r.mask;
+    r.mask_clr_cyc = cycle;
+    r.mask = m;
+  endfunction
+
   function void apply_squash(br_update_t upd, bit flush);
     int ids[$];
     if (!(flush || (upd.valid && upd.mispredict))) begin
       if (upd.valid) begin
         tags_used[upd.br_tag] = 1'b0;
-        foreach (rob[i]) recs[rob[i]].mask = br_mask_update(recs[rob[i]].mask, upd);
-        for (int q = 0; q < 3; q++)
-        foreach (pending[q][i])
-        recs[pending[q][i]].mask = br_mask_update(recs[pending[q][i]].mask, upd);
+        foreach (rob[i]) resolve_rec(recs[rob[i]], upd);
+        for (int q = 0; q < 3; q++) foreach (pending[q][i]) resolve_rec(recs[pending[q][i]], upd);
       end
       return;
     end

@@ -5,7 +5,11 @@
 //     for multiply and divide, any ALU for the other single-cycle micro-ops);
 //   - it was selected no earlier than the cycle after its dispatch and after every source's
 //     final wakeup, and each operand equals the value of the source's producer (bypass
-//     included; integer register 0 reads zero); FP issue carries the resolved rounding mode;
+//     included; integer register 0 reads zero), with the data bits an injection inverted in
+//     the stored word when read from the array; FP issue carries the resolved rounding mode;
+//   - an integer-queue micro-op that read a word failing its parity carries the hardware-error
+//     exception (exc_valid, ExcHardwareError), and every flagged read goes to the expected
+//     parity events of the cycle (iq_tb_par);
 //   - an at_head micro-op was selected while it was the ROB head;
 //   - memory micro-ops never pass an unissued FENCE or ROB-head operation, and a FENCE
 //     leaves only as the oldest (strictly age-ordered, out-of-order memory queue);
@@ -21,6 +25,7 @@
 class iq_tb_sb;
 
   iq_tb_ref rf;
+  iq_tb_par par;
   tb_cfg_t  cfg;
   string    error;
   rm_e      frm;
@@ -38,8 +43,9 @@ class iq_tb_sb;
   int       fma_dep_hist[int];  // FMA to dependent FMA: issue distance
   int       max_occ                                                                 [3];
 
-  function new(iq_tb_ref r, tb_cfg_t c);
+  function new(iq_tb_ref r, iq_tb_par pp, tb_cfg_t c);
     rf = r;
+    par = pp;
     cfg = c;
     watchdog = 400;
     last_issue = 0;
@@ -326,14 +332,26 @@ class iq_tb_sb;
     end
   endfunction
 
+  // An FP-queue source whose producer's FMA result is written on FPU port 0 in the issue
+  // cycle: the operand comes from the FMA result bypass, the array word read in RF is stale.
+  function bit fma_bypassed(iq_tb_rec r, int k);
+    iq_tb_rec pr;
+    if (r.q != QFp || !r.src_fp[k] || r.src_prod[k] < 0) return 0;
+    pr = rf.recs[r.src_prod[k]];
+    return pr.fp_res_port == 0 && pr.fp_res_cyc == rf.cycle;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // One issued micro-op (called for the issue outputs of this cycle, before the kills of it)
   // ---------------------------------------------------------------------------------------------
   function iq_tb_rec accept(q_e q, int p, issue_t is);
-    int       id = issued_id(q, is.uop);
-    iq_tb_rec r;
-    uop_t     exp;
-    int       s = rf.cycle - 2;
+    int              id = issued_id(q, is.uop);
+    iq_tb_rec        r;
+    uop_t            exp;
+    int              s = rf.cycle - 2;
+    bit              rf_err = 0;
+    bit              flagged;
+    bit       [63:0] flip                      [3];
     if (!rf.recs.exists(id)) begin
       fail($sformatf(
            "%s port %0d: unknown micro-op (pc %h rob %0d)", q.name(), p, is.uop.pc, is.uop.rob_idx
@@ -350,9 +368,23 @@ class iq_tb_sb;
       return null;
     end
     if (r.q != q) fail($sformatf("issued from the wrong queue (%s): %s", q.name(), r.describe()));
+    // Register-file parity: each source read from the array in the RF cycle (not integer
+    // register 0, not an FP operand taken from the FMA result bypass) returns its stored word;
+    // a failing parity marks an integer-queue micro-op with the hardware-error exception.
+    for (int k = 0; k < 3; k++) begin
+      flip[k] = '0;
+      if (!r.src_used[k] || fma_bypassed(r, k)) continue;
+      flip[k] = par.source_read(r, p, k, flagged);
+      rf_err  = rf_err || flagged;
+    end
     exp = r.uop;
     exp.br_mask = r.mask;
     exp = carried(q, exp);
+    if (q == QInt && rf_err) begin
+      exp.exc_valid = 1'b1;
+      exp.exc_cause = ExcHardwareError;
+      par.n_alu_exc++;
+    end
     if (is.uop != exp) begin
       fail($sformatf(
            "payload differs from the carried fields of the dispatched micro-op: %s\n  got %h\n  exp %h",
@@ -387,14 +419,20 @@ class iq_tb_sb;
       end
       if (q != QFp && is.fp_byp != '0)
         fail($sformatf("bypass bits off the FP issue: %s", r.describe()));
-      if (r.src_used[k] && d != r.src_val[k]) begin
+      if (r.src_used[k] && d != (r.src_val[k] ^ flip[k])) begin
         string how = "";
         if (r.src_prod[k] >= 0) begin
           iq_tb_rec pr = rf.recs[r.src_prod[k]];
           how = $sformatf(" producer %s woken %0d", pr.describe(), pr.final_wake);
         end
         fail($sformatf(
-             "operand %0d is %h, expected %h: %s%s", k + 1, d, r.src_val[k], r.describe(), how));
+             "operand %0d is %h, expected %h: %s%s",
+             k + 1,
+             d,
+             r.src_val[k] ^ flip[k],
+             r.describe(),
+             how
+             ));
       end
     end
     if (!head_ok(r, s)) begin
@@ -466,6 +504,7 @@ class iq_tb_sb;
     iq_tb_rec r;
     int       s = rf.cycle - 2;
     error = "";
+    par.begin_cycle();
     for (int p = 0; p < cfg.num_alus; p++) begin
       if (!alu[p].valid) continue;
       r = accept(QInt, p, alu[p]);

@@ -10,9 +10,16 @@
 // register holds a known value written through the write ports after reset. Reset comes once
 // in the middle of traffic (+reset=1) and again at the start, from a random initial state.
 //
+// Register-file parity (iq_tb_par): the bench raises injection requests on rf_inj_*_i and
+// checks rf_inj_fire_o, the operands of corrupted registers, the hardware-error exception of
+// integer-queue readers and the parity events (rf_err_o, rf_err_trap_o, rf_err_mask_o).
+//
 // Plusargs: +seed=N, +cycles=N, +test=random|chain, +reset=0|1, +miss=PCT (load cancels),
-// +flush=PERMILLE, +mispredict=PCT. chain: dependent ALU chains, then load/ALU chains; the
-// back-to-back and load-to-use distances must be 1 and 3 cycles.
+// +flush=PERMILLE, +mispredict=PCT, +branch=PCT (share of branches among the integer-queue
+// micro-ops, at most 80), +rf_inj=PCT (cycles in which an idle file raises an injection
+// request), +rf_hot=PCT (sources read from a corrupt register while one is live). chain:
+// dependent ALU chains, then load/ALU chains; the back-to-back and load-to-use distances must
+// be 1 and 3 cycles.
 // Pass: the last line is PASS; the first mismatch stops the test with $fatal.
 module tb_elm_issue #(
     parameter elm_cfg_pkg::elm_cfg_t Cfg = elm_cfg_pkg::ElmCfgApp  // configuration under test
@@ -56,6 +63,15 @@ module tb_elm_issue #(
   logic                           flush;
   commit_lsu_t                    commit;
   rm_e                            frm;
+  logic         [            1:0] rf_inj_arm;
+  preg_t        [            1:0] rf_inj_preg;
+  logic         [           15:0] rf_inj_bit0;
+  logic         [            1:0] rf_inj_double;
+  logic         [           15:0] rf_inj_bit1;
+  logic         [            1:0] rf_inj_fire;
+  array_err_t   [            1:0] rf_err;
+  logic         [            1:0] rf_err_trap;
+  br_mask_t     [            1:0] rf_err_mask;
 
   initial begin
     clk = 1'b0;
@@ -93,14 +109,15 @@ module tb_elm_issue #(
       .flush_i        (flush),
       .commit_i       (commit),
       .frm_i          (frm),
-      .rf_inj_arm_i   ('0),
-      .rf_inj_preg_i  ('0),
-      .rf_inj_bit0_i  ('0),
-      .rf_inj_double_i('0),
-      .rf_inj_bit1_i  ('0),
-      .rf_inj_fire_o  (),
-      .rf_err_o       (),
-      .rf_err_trap_o  ()
+      .rf_inj_arm_i   (rf_inj_arm),
+      .rf_inj_preg_i  (rf_inj_preg),
+      .rf_inj_bit0_i  (rf_inj_bit0),
+      .rf_inj_double_i(rf_inj_double),
+      .rf_inj_bit1_i  (rf_inj_bit1),
+      .rf_inj_fire_o  (rf_inj_fire),
+      .rf_err_o       (rf_err),
+      .rf_err_trap_o  (rf_err_trap),
+      .rf_err_mask_o  (rf_err_mask)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -109,6 +126,7 @@ module tb_elm_issue #(
   tb_cfg_t   tcfg;
   elm_tb_rng rng;
   iq_tb_ref  rf;
+  iq_tb_par  par;
   iq_tb_gen  gen;
   iq_tb_alu  alu;
   iq_tb_lsu  lsu;
@@ -144,12 +162,88 @@ module tb_elm_issue #(
     fpu_ready = '1;
     div_busy = 1'b0;
     div_wb_req = 1'b0;
+    rf_inj_arm = '0;
+    rf_inj_preg = '0;
+    rf_inj_bit0 = '0;
+    rf_inj_double = '0;
+    rf_inj_bit1 = '0;
   endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Register-file parity: the injection request of this cycle, the writes it may take, the
+  // fire of the cycle that ended and the events of the issue outputs
+  // ---------------------------------------------------------------------------------------------
+  function automatic void drive_injection();
+    for (int f = 0; f < 2; f++) begin
+      rf_inj_arm[f] = par.arm[f];
+      rf_inj_preg[f] = preg_t'(par.preg[f]);
+      rf_inj_bit0[8*f+:8] = par.bit0[f];
+      rf_inj_double[f] = par.dbl[f];
+      rf_inj_bit1[8*f+:8] = par.bit1[f];
+    end
+  endfunction
+
+  // Registers written in this cycle (file, register) on the write ports of the register-file
+  // table (doc/units/issue.rst, "Register files"), as driven.
+  function automatic void written_regs(ref int wf[$], ref int wp[$]);
+    wf.delete();
+    wp.delete();
+    for (int p = 0; p < NumAlus; p++) begin
+      if (int_wr[p].valid && !int_wr[p].fp) begin
+        wf.push_back(0);
+        wp.push_back(int'(int_wr[p].pdst));
+      end
+    end
+    if (muldiv_wr.valid && !muldiv_wr.fp) begin
+      wf.push_back(0);
+      wp.push_back(int'(muldiv_wr.pdst));
+    end
+    for (int a = 0; a < NumAgus; a++) begin
+      if (ld_res[a].valid) begin
+        wf.push_back(ld_res[a].fp ? 1 : 0);
+        wp.push_back(int'(ld_res[a].pdst));
+      end
+    end
+    if (fpu_res[0].valid && fpu_res[0].rd_valid && fpu_res[0].fp) begin
+      wf.push_back(1);
+      wp.push_back(int'(fpu_res[0].pdst));
+    end
+    if (fpu_res[1].valid && fpu_res[1].rd_valid) begin
+      wf.push_back(fpu_res[1].fp ? 1 : 0);
+      wp.push_back(int'(fpu_res[1].pdst));
+    end
+  endfunction
+
+  function automatic void note_writes();
+    int wf[$];
+    int wp[$];
+    written_regs(wf, wp);
+    foreach (wf[i]) par.note_write(wf[i], wp[i]);
+  endfunction
+
+  task automatic check_fire();
+    par.error = "";
+    par.check_fire(rf_inj_fire);
+    if (par.error != "") fail(par.error);
+  endtask
+
+  task automatic check_events();
+    array_err_t e[2];
+    br_mask_t   m[2];
+    for (int f = 0; f < 2; f++) begin
+      e[f] = rf_err[f];
+      m[f] = rf_err_mask[f];
+    end
+    par.error = "";
+    par.check_events(e, rf_err_trap, m);
+    if (par.error != "") fail(par.error);
+  endtask
 
   // ---------------------------------------------------------------------------------------------
   // Reset and register initialization (through the write ports; no micro-op in flight)
   // ---------------------------------------------------------------------------------------------
   task automatic check_idle_outputs(string when);
+    for (int f = 0; f < 2; f++) if (rf_err[f].valid) fail({"rf_err_o valid ", when});
     for (int p = 0; p < NumAlus; p++) if (alu_issue[p].valid) fail({"alu_issue_o valid ", when});
     for (int a = 0; a < NumAgus; a++) if (mem_issue[a].valid) fail({"mem_issue_o valid ", when});
     for (int f = 0; f < 2; f++) if (fp_issue[f].valid) fail({"fp_issue_o valid ", when});
@@ -158,22 +252,28 @@ module tb_elm_issue #(
   task automatic reset_and_init();
     int ni = 0;
     int nf = 0;
+    int wf[$];
+    int wp[$];
     @(negedge clk);
+    check_fire();
     rst_n = 1'b0;
     idle_inputs();
     rf.cycle++;
     rf.h_squash[rf.cycle] = 1;
     rf.reset(rng, gen.live_target[0], gen.live_target[1]);
+    par.reset();
     alu.clear();
     lsu.clear();
     fpu.clear();
     repeat (ResetCycles) begin
       @(negedge clk);
+      check_fire();
       rf.cycle++;
       rf.h_squash[rf.cycle] = 1;
       check_idle_outputs("during reset");
     end
     @(negedge clk);
+    check_fire();
     rst_n = 1'b1;
     rf.cycle++;
     rf.h_squash[rf.cycle] = 1;
@@ -207,12 +307,18 @@ module tb_elm_issue #(
           nf++;
         end
       end
+      written_regs(wf, wp);
+      par.plan_init(wf, wp);
+      drive_injection();
+      note_writes();
       @(negedge clk);
+      check_fire();
       rf.cycle++;
       rf.h_squash[rf.cycle] = 1;
       check_idle_outputs("before any dispatch");
     end
     idle_inputs();
+    par.disarm();
     sb.last_issue = rf.cycle;
     n_resets++;
   endtask
@@ -231,6 +337,7 @@ module tb_elm_issue #(
     bit          fl;
     commit_lsu_t nxt;
     @(negedge clk);
+    check_fire();
     rf.cycle++;
     // Issue outputs of this cycle
     for (int p = 0; p < 2; p++) begin
@@ -250,6 +357,7 @@ module tb_elm_issue #(
     fi[1] = fp_issue[1];
     sb.issue_cycle(ai, mi, fi, fpu.ready_hist, lsu.ready_hist);
     if (sb.error != "") fail(sb.error);
+    check_events();
     sb.check_free(free);
     if (sb.error != "") fail(sb.error);
     // Dispatch (built before this cycle's kills, as rename would: the group may be squashed)
@@ -310,6 +418,9 @@ module tb_elm_issue #(
     muldiv_stall = alu.muldiv_stall;
     br_update = bu;
     flush = fl;
+    par.plan(dispatch_on);
+    drive_injection();
+    note_writes();
     // End of cycle
     rf.retire();
     rf.update_free();
@@ -364,6 +475,17 @@ module tb_elm_issue #(
     $display("load-to-use: load AG to consumer EX, cycles:count%s", hist_str(sb.ltu_hist));
     $display("FMA to dependent FMA: issue distance, cycles:count%s; operands bypassed %0d",
              hist_str(sb.fma_dep_hist), sb.n_fma_bypass);
+    $write("register-file parity: injections fired int %0d fp %0d, dropped unfired %0d; ",
+           par.n_fire[0], par.n_fire[1], par.n_no_fire);
+    $display("events int %0d fp %0d, with a memory or FPU reader int %0d fp %0d", par.n_events[0],
+             par.n_events[1], par.n_trap_events[0], par.n_trap_events[1]);
+    $write("  trapping events: mask not zero %0d, two or more readers %0d (masks differ %0d), ",
+           par.n_mask_nonzero, par.n_multi, par.n_multi_diff);
+    $display("mask resolved in the RF cycle %0d", par.n_rf_resolve);
+    $display(
+        "  integer-queue readers with the exception %0d; data bits inverted %0d, undetected %0d",
+        par.n_alu_exc, par.n_data_flip, par.n_undetected);
+    $display("  flagged reads of memory and FPU micro-ops per read port:%s", par.trap_port_str());
     if (test == "chain") begin
       if (sb.b2b_hist.size() == 0 || sb.ltu_hist.size() == 0) fail("chain test measured nothing");
       foreach (sb.b2b_hist[k])
@@ -379,6 +501,17 @@ module tb_elm_issue #(
       if (sb.n_issued[0] == 0 || sb.n_issued[1] == 0 || sb.n_issued[2] == 0 || n_mispredict == 0 ||
           lsu.n_replays == 0 || sb.n_select_checks == 0 || sb.n_mem_select_checks == 0)
         fail("the random test did not reach every kind of traffic");
+      // With injections: events of both files with memory or FPU readers, masks not zero, a
+      // mask resolved in the RF cycle, integer-queue readers with the exception, undetected
+      // double inversions; with sources biased to corrupt registers also two trapping
+      // micro-ops of different masks in one event and a flag on every read port of memory and
+      // FPU micro-ops.
+      if (par.inj_pct != 0 && (par.n_trap_events[0] == 0 || par.n_trap_events[1] == 0 ||
+                               par.n_mask_nonzero == 0 || par.n_rf_resolve == 0 ||
+                               par.n_alu_exc == 0 || par.n_undetected == 0 ||
+                               (gen.hot_pct != 0 && (par.n_multi_diff == 0 ||
+                                                     !par.every_trap_port()))))
+        fail("the random test did not reach every kind of register-file parity event");
     end
   endtask
 
@@ -393,6 +526,9 @@ module tb_elm_issue #(
     int    mp;
     string test;
     int    reset_at;
+    int    inj;
+    int    br;
+    int    hot;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("test=%s", test)) test = "random";
@@ -411,12 +547,16 @@ module tb_elm_issue #(
     tcfg.num_agus = Cfg.num_agus;
     rng = new(longint'(seed));
     rf = new(tcfg);
-    gen = new(rf, rng, tcfg);
+    par = new(rf, tcfg, longint'(seed));
+    if ($value$plusargs("rf_inj=%d", inj)) par.inj_pct = inj;
+    gen = new(rf, par, rng, tcfg);
     alu = new(rf, rng);
     lsu = new(rf, rng);
     fpu = new(rf, rng);
-    sb = new(rf, tcfg);
+    sb = new(rf, par, tcfg);
     gen.mispredict_pct = mp;
+    if ($value$plusargs("branch=%d", br)) gen.branch_pct = br;
+    if ($value$plusargs("rf_hot=%d", hot)) gen.hot_pct = hot;
     lsu.miss_pct = miss;
     frm = rm_e'(rng.range(0, 4));
     sb.frm = frm;
