@@ -492,6 +492,12 @@ Tests that must pass
 * each issue port carries exactly the fields of its queue's payload (the others zero);
 * mispredict squash of entries, RF stage and dispatch slots; mask bits clear on resolution;
   flush empties the queues; free counts match the occupancy;
+* register-file parity: an injected word flags at every array read of a source the micro-op
+  uses (not through a same-cycle bypass, integer register 0 or the FMA result bypass); an
+  integer-queue reader carries ``ExcHardwareError``; the event per file names the lowest
+  flagged port and its register, ``trap`` when a memory or FPU reader flagged, and
+  ``rf_err_mask_o`` the AND of those readers' masks after the RF cycle's resolution
+  (``iq_app_parity``, ``iq_mgmt_parity``; every random test checks the events too);
 * busy table: dispatch in the cycle of the producer's wakeup sees it ready; intra-group
   dependence not ready;
 * bypass: an operand written in the same cycle is returned; integer register 0 reads zero.
