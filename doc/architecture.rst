@@ -127,36 +127,32 @@ over every path group (core clock, reference clock, the clock-crossing bound), a
 to the core's outputs.
 
 The table is from ``make sta SYN_CFG_ID=1`` on the Management netlist (``make synth
-SYN_CFG_ID=1``, 673,666 cells) of revision d1b3712: dispatch from the busy tables' registered
-state, every RAM-wrapper array as a macro, the LSU's registered ROB-head flags and store-set
-training request, on top of fea3651. ``make sta`` passes: every unit meets 2.5 ns. Worst slack
-at 400 MHz per unit, in picoseconds; "before" is revision fea3651 (822,435 cells), whose issue
-unit missed by 28 ps (20 ps on 3e3f5e9, 41 ps on 08f5c53). The branch kill after the issue
-queues' select (after d1b3712) has not been synthesized with the whole core.
+SYN_CFG_ID=1``, 674,173 cells) of revision 9bbb110: the branch kill after the issue queues'
+select and the register read's hardware-error request that follows its reader, on top of
+d1b3712. ``make sta`` passes: every unit meets 2.5 ns. Worst slack at 400 MHz per unit, in
+picoseconds; "before" is revision d1b3712 (673,666 cells).
 
 ==============  ======  ======  ====================================================
 Unit            Slack   Before  Worst path (start point to end point)
 ==============  ======  ======  ====================================================
-front end       +429    +500    block-buffer count to the fetch queue's entries
+front end       +413    +429    block-buffer count to the fetch queue's entries
 I-cache         +477    +477    privilege register to the next-line probe address
-decode          +1227   +1227   fetch-queue read pointer to the decoded micro-op
-rename          +507    +457    ROB head to the FP free list
-issue           +54     -28     D-cache DC2 register to the memory queue's RF payload
-                                (before: to the FP queue's sources, below)
-execution       +926    +926    ALU issue register to the multiplier's partial
+decode          +1204   +1227   fetch-queue read pointer to the decoded micro-op
+rename          +392    +507    ROB head to the FP free list
+issue           +229    +54     D-cache DC2 register to the integer register file
+                                (before: to the memory queue's RF payload)
+execution       +977    +926    ALU issue register to the multiplier's partial
                                 products
-FPU             +389    +389    FMA leading-zero count register to the result register
-LSU             +222    +226    privilege register to the LQ's store prediction
-                                (before: D-cache DC2 register to the store-set table)
-walker port     +971    +971    D-cache DC2 register to the walker response
-D-cache         +721    +472    DC2 physical address register to the line-state dirty
-                                bits (before: commit's flush register to a tag copy)
-commit          +28     +282    D-cache DC2 register to the ROB's FP flags
+FPU             +381    +389    FMA leading-zero count register to the result register
+LSU             +182    +222    privilege register to the LQ's store prediction
+walker port     +1093   +971    D-cache DC2 register to the walker response
+D-cache         +618    +721    DC2 register to the line-state dirty bits
+commit          +49     +28     D-cache DC2 register to the ROB's FP flags
 MMU             +613    +613    BTB F1 bank register to the I-TLB hit register
-bus interface   +1132   +1083   R slice pointer to the ID table
-safety          +550    +550    D-cache DC2 register to the register-file injection
+bus interface   +1118   +1132   R slice pointer to the ID table
+safety          +611    +550    D-cache DC2 register to the register-file injection
                                 state
-outputs         +1124   +1159   ROB trace bank macro data to ``trace_o``
+outputs         +1121   +1124   ROB trace bank macro data to ``trace_o``
 ==============  ======  ======  ====================================================
 
 On fea3651 the issue unit missed 2.5 ns by 28 ps: the D-cache's DC2 outcome of a load (hit or
@@ -169,54 +165,50 @@ state once per value of the cancel (d971d0a, with the LQ's late-signal marks of 
 ``make synth SYN_CFG_ID=1`` and ``make sta SYN_CFG_ID=1``, 836,254 cells, the synthesized
 revision not recorded) met 2.5 ns on the cancel paths but missed by 50.5 ps on the branch
 update's path and grew the issue unit by 14,700 cells; it was taken out again (b923020). The
-commit unit's margin (+28 ps) is on the D-cache's DC2 outcome through the LSU's completion
-into the ROB, the path that fails in the Application configuration (below).
+commit unit's margin (+49 ps on 9bbb110) is on the D-cache's DC2 outcome through the LSU's
+completion into the ROB, the path that fails in the Application configuration (below).
 
-``make sta SYN_CFG_ID=0`` on the Application netlist of revision fea3651 (``make synth
-SYN_CFG_ID=0``, 2,187,951 cells, 3 h 40 min of synthesis on the shared machine) fails in three
-units; worst slack at 400 MHz in picoseconds, "before" is revision 08f5c53 (2,181,069 cells):
+``make sta SYN_CFG_ID=0`` on the Application netlist of revision 9bbb110 (``make synth
+SYN_CFG_ID=0``, 1,760,251 cells, 3 h 5 min of synthesis on the shared machine) fails in four
+units; worst slack at 400 MHz in picoseconds, "before" is revision fea3651 (2,187,951 cells;
+since then: dispatch from the busy tables' registered state, the branch kill after the queues'
+select, the LSU's registered ROB-head flags and store-set training request, every RAM-wrapper
+array as a macro, the register read's request that follows its reader):
 
 ==============  ======  ======  ====================================================
 Unit            Slack   Before  Worst path (start point to end point)
 ==============  ======  ======  ====================================================
-front end       +56     +15     block-buffer count through the instruction extract to
+front end       +66     +56     block-buffer count through the instruction extract to
                                 the fetch queue's entries
-I-cache         +211    +211    BTB F1 bank register to a data macro's address
-decode          +1101   +1101   fetch-queue read pointer to the decoded micro-op
-rename          +209    +164    ROB head index to the integer free list
-issue           -916    -881    branch update register (execution unit) through the
-                                integer queue and dispatch to the memory queue's sources
-execution       +1097   +1097   multiplier high-part register to the completion buffer
+I-cache         +166    +211    BTB F1 bank register to a data macro's address
+decode          +1105   +1101   fetch-queue read pointer to the decoded micro-op
+rename          +169    +209    ROB head index to the integer free list
+issue           -188    -916    D-cache DC2 physical address register through the
+                                LSU's DC2 (the load's cancel) to the integer queue's
+                                free count (before: the branch update through the
+                                integer queue and dispatch)
+execution       +1056   +1097   ALU issue register to the multiplier's partial products
 FPU             +306    +306    FMA leading-zero count register to the result register
-LSU             -212    -425    D-cache DC2 register through a head-sequencer write's
-                                ordering mark to the store-set table (before: from the
-                                SQ head pointer through the head sequencer)
-walker port     +880    +762    D-cache DC2 register to the walker response
-D-cache         +239    -15     DC2 physical address register to the line-state valid
-                                bits
-commit          -674    -1215   D-cache DC2 register through the SECDED check, the
+LSU             -179    -212    D-cache DC2 physical address register to the LQ's
+                                ordering-violation flags (before: to the store-set
+                                table)
+walker port     +922    +880    D-cache DC2 register to the walker response
+D-cache         -76     +239    bus interface R slice pointer to a tag macro's write
+                                data (the tags now in macros)
+commit          -611    -674    D-cache DC2 register through the SECDED check, the
                                 LSU's DC2 and its completion valid into the ROB's FP
-                                flags (before: from the LQ head pointer); one
-                                unbuffered cell driving the ROB's completion write
-                                takes 694 ps of it
-MMU             +433    +433    LSU fetch-queue head to the D-TLB hit register
-bus interface   +551    +503    R slice pointer to the ID table's busy bits
-safety          +432    +312    D-cache DC2 register to the register-file injection
+                                flags
+MMU             +345    +433    commit's flush register to the D-TLB hit register
+bus interface   +442    +551    R slice pointer to the ID table's busy bits
+safety          +363    +432    D-cache DC2 register to the register-file injection
                                 state
-outputs         +996    +1022   ROB trace bank register to ``trace_o``
+outputs         +981    +996    ROB trace bank macro data to ``trace_o``
 ==============  ======  ======  ====================================================
 
-The Application configuration is therefore not pipelined for 400 MHz yet. The AMO window
-request from a flop and the FENCE check in DC1 took the SQ head and LQ head out of the LSU,
-D-cache and commit paths (D-cache now meets 2.5 ns). Left: the integer queue's response to a
-branch update (about 1.8 ns inside the queue), the D-cache's DC2 outcome with its SECDED check
-(about 1.0 ns) through the LSU's DC2 into the ROB's completion write and into the store-set
-training. Changes after fea3651 that were not synthesized with the whole core: dispatch from
-the busy tables' registered state, the branch kill after the queues' select, the LSU's
-registered ROB-head flags, the store-set
-training from a registered request (``doc/units/issue.rst``, ``doc/units/lsu.rst``; their
-out-of-context figures are in ``doc/testplan.rst``), and every RAM-wrapper array as a macro
-("Storage").
+The Application configuration is therefore not pipelined for 400 MHz yet. Left: the D-cache's
+DC2 outcome with its SECDED check (about 1.0 ns) through the LSU's DC2 into the ROB's completion
+write (commit), into the LQ's ordering flags (LSU) and, as the load's cancel, into the integer
+queue's free count (issue); the refill data's path into the tag macros' write data (D-cache).
 
 The figures are without wires. The layouts of ``make pnr`` time each unit alone with
 ``syn/elm_unit.sdc`` (``doc/known_issues.rst``).

@@ -290,9 +290,9 @@ Back end
   test run), AG's ``nonspec`` (a 32:1 or 24:1 multiplexer of the flags by the issue unit's
   registered index) on the ``mem_issue_i`` to ``dtlb_req_o`` pass-through (-852 ps), the LQ head
   to ``dev_req_o``'s address and size (-223 ps), the SQ head to a deferred store completion's
-  value (-238 ps) and a register to ``dtlb_req_o`` (-263 ps). The flags have not been
-  synthesized with the whole core in the Application configuration (Management: revision
-  d1b3712, the LSU meets 2.5 ns).
+  value (-238 ps) and a register to ``dtlb_req_o`` (-263 ps). With the whole core (revision
+  9bbb110) the LSU meets 2.5 ns in Management (+182 ps) and misses by 179 ps in Application, on
+  the D-cache's DC2 outcome into the LQ's ordering flags ("Timing at 400 MHz").
 - The register-file write register that takes the array write out of the single-cycle ALU loop
   is not built: ``elm_prf`` writes the array from the write buses in their own cycle, as
   ``doc/units/issue.rst``, "What is built", says, while the same document's "Wakeup, select and
@@ -349,15 +349,15 @@ Verification
   uncertainty, driving cell and load) and the bus interface with the port masks ``elm_core`` sets.
   Four units pass (every net routed, no DRC violation, no negative setup or hold slack at the slow
   and fast corners; setup and hold in ps, slow corner / fast corner): the safety unit (``make
-  pnr-elm_safety``, revision b5089f8: 15,995 cells, setup +16.8 / +114.3, hold +45.8 / +19.2; its
-  CSR reads no longer pass through it, and hold is repaired with 25 ps of margin), decode (``make
+  pnr-elm_safety``, revision 9bbb110, with the register read's request that follows its reader:
+  16,269 cells, setup +16.1 / +113.1, hold +44.4 / +19.4; b5089f8 had given 15,995 cells, setup
+  +16.8 / +114.3, hold +45.8 / +19.2; hold is repaired with 25 ps of margin), decode (``make
   pnr-elm_decode``, revision 007443b: 5,158 cells, setup +31.1 / +122.1, hold +43.6 / +21.5), the
   walker port (``make pnr-elm_dcache_ptw``, revision fea3651: 3,167 cells after layout, setup
   +22.5 / +118.6, hold +46.6 / +22.7, 24 minutes, 2.1 GB) and the bus interface (``make
   pnr-elm_biu``, revision 9fa8f76, before the 25 ps hold margin: 14,649 cells, setup +225.4 /
   +740.0, hold +4.3 / +1.9, the hold figures the reset's removal checks). Since those revisions
-  the safety unit's RTL changed only in a type name (702aae1) and the bus interface's only in
-  comments (a8bc157); no layout was run again. Failing (each stopped by hand or by the machine):
+  the bus interface's RTL changed only in comments (a8bc157); no layout of it was run again. Failing (each stopped by hand or by the machine):
   rename (``make pnr-elm_rename``, revision 560dc90, the ready to decode no longer depending on the
   branch update or the flush: 38,393 cells, setup -183.5 ps after clock-tree synthesis, 27 failing
   endpoints, all outputs: ``dec_ready_o`` from the decode group's fit check and the free counts,
@@ -488,10 +488,10 @@ Verification
 - The AMO window request from a flop (``elm_lsu_hu``, ``HuWindow``; one cycle more per AMO) is
   timed with the whole core in the Management configuration only (``make sta SYN_CFG_ID=1``,
   revision 3e3f5e9: the issue unit's worst path no longer starts at the SQ head pointer's
-  compare, -20 ps against -41 ps on 08f5c53; ``doc/architecture.rst``, "Measured timing"); the
-  Application configuration has not been synthesized with it, so the depth it removes from the
-  Application LSU and D-cache paths is planned and measured out of context only
-  (``doc/units/lsu.rst``, "The AMO window request").
+  compare, -20 ps against -41 ps on 08f5c53; ``doc/architecture.rst``, "Measured timing"); in
+  the Application configuration the whole core was synthesized with it on revision 9bbb110 (the
+  LSU's and the D-cache's worst paths no longer start at the SQ head;
+  ``doc/units/lsu.rst``, "The AMO window request").
 - The core testbench's final clean sweep holds the walker port before its request, as a
   FENCE.I does; no test counts an A/D lock held when that sweep starts, so no run shows that the
   hold was needed (``doc/testplan.rst``, "Snoops during the clean sweep").
@@ -652,23 +652,18 @@ Figures from ``make test`` in the Application configuration unless named.
   yet).
 - Timing at 400 MHz (slow corner, ideal clocks, no wires, reset ports excluded;
   ``doc/architecture.rst``, "Measured timing"). ``make sta SYN_CFG_ID=1`` (Management) passes on
-  revision d1b3712 (673,666 cells; every unit meets 2.5 ns, issue +54 ps and commit +28 ps the
-  smallest margins); fea3651 had failed in the issue unit by 28 ps. The present revision adds the
-  branch kill after the issue queues' select, which has not been synthesized with the whole core
-  (out of context it takes the branch update, the load cancel and the flush off the select). ``make
-  sta SYN_CFG_ID=0`` (Application, revision fea3651, 2,187,951 cells) fails in three units: issue
-  -916 ps (a branch update through the integer queue's select and dispatch to the memory queue's
-  sources; out of context -604.7 ps after the dispatch change and -506.9 ps after the branch kill
-  moved behind the select, whose worst paths now start at the integer queue's multiply and divide
-  class enables, ``muldiv_stall_i``, ``div_busy_i`` and ``div_wb_req_i``, through the select, the
-  wakeup and the source compare; the branch update's worst is -107.4 ps, into the memory queue's
-  free count; not traced why those enables came out 147 ps slower in this netlist; Management not
-  re-timed), commit -674 ps (the D-cache's DC2 outcome with its SECDED check through the LSU's
-  completion valid into the ROB's FP flags, 694 ps of it one unbuffered cell) and LSU -212 ps (the
-  DC2 outcome into the store-set training, now from a registered request, not synthesized). The
-  integer queue's select needs the same treatment for its class enables (applied after the select),
-  not tuning. No revision has been timed with wires but the units that ``make pnr`` laid out
-  (Verification).
+  revision 9bbb110 (674,173 cells; every unit meets 2.5 ns, commit +49 ps and LSU +182 ps the
+  smallest margins). ``make sta SYN_CFG_ID=0`` (Application, revision 9bbb110, 1,760,251 cells)
+  fails in four units: commit -611 ps (the D-cache's DC2 outcome with its SECDED check through
+  the LSU's completion valid into the ROB's FP flags), issue -188 ps (the same DC2 outcome
+  through the LSU's DC2, as the load's cancel, into the integer queue's free count; fea3651:
+  -916 ps, on the branch update, which the branch kill after the select and dispatch from the
+  registered busy tables took off), LSU -179 ps (the DC2 outcome into the LQ's ordering-violation
+  flags) and D-cache -76 ps (the bus interface's R slice pointer into a tag macro's write data;
+  fea3651, with the tags in flops, met 2.5 ns by 239 ps). The DC2 outcome needs a register
+  between the D-cache's check and its receivers (the ROB's completion write, the LQ's flags, the
+  cancel), not tuning. No revision has been timed with wires but the units that ``make pnr`` laid
+  out (Verification).
 - CI run time: ``.ci/run`` aims at ten minutes and does not meet it here. On a fresh clone with an
   empty HOME on this machine (8 cores), revision b147063 took 17 minutes 42 seconds for its 492
   tests (485 passed, 7 known failures) with no other job on the machine, 140 CPU minutes in all, of
@@ -704,11 +699,11 @@ Figures from ``make test`` in the Application configuration unless named.
   the Liberty and planning figures.
 - Every RAM-wrapper array of both configurations is a macro (``doc/architecture.rst``,
   "Storage", with the out-of-context figures: Management commit 34,011 cells, D-cache 44,476,
-  MMU 51,472). The Management core with them (``make synth SYN_CFG_ID=1``, revision d1b3712) is
-  673,666 cells against its 300,000-cell target; over the 50,000-cell unit budget: issue
-  174,250 (the physical register files are most of it), front end 81,501, FPU 65,464, MMU
-  58,891 (its four PMP checkers, about 6,400 cells each, and its walk cache are the largest
-  parts left) and LSU 50,013. The D-cache write-back buffer's data is a RAM candidate not yet behind a
+  MMU 51,472). The Management core with them (``make synth SYN_CFG_ID=1``, revision 9bbb110) is
+  674,173 cells against its 300,000-cell target; over the 50,000-cell unit budget: issue
+  173,824 (the physical register files are most of it), front end 81,345, FPU 65,317, MMU
+  59,939 (its four PMP checkers, about 6,400 cells each, and its walk cache are the largest
+  parts left) and LSU 50,127. The D-cache write-back buffer's data is a RAM candidate not yet behind a
   wrapper; the fetch queue, resume buffer, walk cache, micro-TLBs and safety records need more
   ports or same-cycle compares. No test checks that a product instance is a macro (only the
   synthesis reports show it), and the out-of-context timing of the macro read paths (all meet

@@ -158,12 +158,11 @@ not run again with the bound (`doc/known_issues.rst`). Neither target is part of
 
 Timing (`doc/architecture.rst`, "Measured timing"; slow corner, ideal clocks, no wires; per unit the
 worst path over every path group, and the outputs): `make sta SYN_CFG_ID=1` on the Management
-netlist of revision d1b3712 (673,666 cells) passes: every unit meets 2.5 ns (the issue unit by 54
-ps, commit by 28 ps). `make sta SYN_CFG_ID=0` on the Application netlist of revision fea3651
-(2,187,951 cells) fails in three units: issue -916 ps, commit -674 ps, LSU -212 ps; the Application
-configuration is not yet pipelined for 400 MHz. The later dispatch from the busy tables' registered
-state, branch kill after the issue queues' select, LSU's registered ROB-head flags and arrays in
-macros were timed in the Application configuration out of context only (`doc/known_issues.rst`).
+netlist of revision 9bbb110 (674,173 cells) passes: every unit meets 2.5 ns (commit by 49 ps, the
+LSU by 182 ps). `make sta SYN_CFG_ID=0` on the Application netlist of revision 9bbb110 (1,760,251
+cells) fails in four units: commit -611 ps, issue -188 ps, LSU -179 ps, D-cache -76 ps, all but the
+last on the D-cache's DC2 outcome; the Application configuration is not yet pipelined for 400 MHz
+(`doc/known_issues.rst`).
 `make pnr` lays each unit out with `syn/elm_unit.sdc` (half the period on each side of an inter-unit
 path, 250 ps for a pass-through): the safety unit, decode, the walker port and the bus interface
 pass (every net routed, no DRC violation, no negative setup or hold slack at the slow and fast
