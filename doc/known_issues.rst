@@ -307,6 +307,9 @@ Back end
 
 Verification
 
+- ``safety_rf_wrong_path``'s check that no wrong-path store reached memory (exit code 70) has
+  not been shown to fail: the one store-queue fault planted for it hung the core instead
+  (``doc/testplan.rst``, "A register read's request that follows its reader").
 - A scratch Management build of the top-level testbench with debug print statements (other
   power-up values) once failed ``safety_rf_store_dist`` on the detection-to-output monitor
   ("fault output 1 not raised 16 cycles after the detection of source 8"); not analysed. The

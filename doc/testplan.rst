@@ -1814,6 +1814,32 @@ Test                                   What it checks
                                        branch (a mispredicted path must not read the corrupt one);
                                        a failure prints the trap registers and the candidate, a
                                        pass the number of traps at the ADD and by the request.
+``safety_rf_wrong_path``               One register-file error read on a mispredicted path of the
+(``compare=off``, self-checking)       trap handler gives one exception. An attempt arms one
+                                       physical register (candidates in turn, as above), writes
+                                       ``s2`` and ``a1`` and runs ``add t2, x, t1`` for each: the
+                                       ADD of the corrupt one takes its own exception. The handler
+                                       (a fresh copy per variant, so the predictor has never seen
+                                       it) jumps through ``jr`` to ``ld t5``, ``andi``, ``beq t5,
+                                       zero, skip`` (always taken, predicted not taken); the fall-
+                                       through stores ``s2`` and ``a1`` (wrong-path memory-queue
+                                       readers); at ``skip`` it writes both, notes the trap, runs
+                                       16 branches on a CSR read (every branch tag is used again,
+                                       so a request kept with the mispredicted tag would be shown
+                                       there) and returns. Variant 0: the load's line is alone in
+                                       its 4 KiB page and not cached (the branch resolves long
+                                       after the stores' reads); variant 1: the line is cached.
+                                       Exit codes (v the variant): 10 + v a second exception in the
+                                       handler, 20 + v a trap after the noted one, 30 + v
+                                       ``mcause`` not 19, 40 + v ``mepc`` not an ADD of the attempt,
+                                       50 + v ``mtval`` not 0, 60 + v a request pending after the
+                                       attempt (``msafestat[11]``), 70 + v a wrong-path store in
+                                       memory, 80 + v no trap in 2,000 attempts, 90 + v the record
+                                       counting fewer than two reads (no wrong-path store read the
+                                       register: the scenario did not occur). A request of a
+                                       register that the injection corrupted while the disarm took
+                                       effect, taken at the disarm or the FENCE.I with ``mtval``
+                                       the candidate, is accepted (as in ``safety_rf_store_dist``).
 ``csr_epc_reset_s<N>``                 From the power-up state of ``+verilator+seed+N``, the first
 (co-simulated)                         CSR reads of the program are ``sepc`` and ``mepc``: bit 0 of
                                        each must read 0 (exit codes 1, 2). The co-simulation
@@ -4380,3 +4406,55 @@ is written unless the periodic clear takes it. A copy of the tree with the load'
 bit left unwritten (a deliberate test bug in a scratch copy) fails ``litmus_lb_fence``
 (Management) on ``a_train_written`` (simulation time 3843751). The product's
 runs with the change are those of the merged revision's ``make test``.
+
+A register read's request that follows its reader
+-------------------------------------------------
+
+The safety unit's hardware-error request of a register read follows its reader
+(``doc/units/safety.rst``, "Precise hardware-error request"): it holds the oldest reader's branch
+mask, is dropped by a mispredict that squashes that reader and is shown to commit only when no
+branch older than the reader is unresolved. Before it (revision 9f88535) the request ended only
+at the acknowledge or a commit flush, so a wrong-path reader in a trap handler gave a second
+exception for one error.
+
+Runs (``dv/scripts/run_tests.py``, Verilator 5.052, both configurations unless named):
+
+* ``safety_rf_wrong_path`` (``--top-only --filter safety_rf_wrong_path``): passes on revision
+  2637d89 (the mended RTL), Application 62,690 cycles and Management 63,218, each variant with
+  its one exception at an ADD and the record counting two reads (the ADD's and a wrong-path
+  store's). On 9f88535 with the test copied in it fails in both configurations with exit code
+  10: after the exception at the ADD (``mepc`` 0x8000050c, ``mtval`` 0) a second one in variant
+  0's handler, ``mepc`` 0x80000800 (its load, at the ROB head), ``mtval`` the candidate register;
+  a scratch copy of the program that starts at variant 1 fails with exit code 11 there. AXI
+  seeds 1 to 12 of the final program pass in both configurations on the mended RTL.
+* Safety unit bench (``--unit-only --filter safety_``): 38 passed (the three ``*_hwerr_br`` tests
+  are new; ``doc/units/safety.rst``, "Checked", has the planted copies).
+* Issue unit bench (``--unit-only --filter iq_``): 8 passed; the new ``iq_app_parity`` and
+  ``iq_mgmt_parity`` and every random test check the parity events, ``rf_err_mask_o`` among
+  them, against the bench's own parity model (``dv/unit/issue/iq_tb_par.svh``), which drives the
+  injection requests. The bench had checked no parity event before.
+* ``--top-only --filter safety_`` on 9bbb110: 26 passed and the six listed
+  ``safety_hwerr_head_dev_*`` known failures with their figures as before.
+
+Planted bugs (deliberate test bugs, each in a scratch copy of the tree, never in the product):
+
+* ``safety_rf_wrong_path`` (Management): ``hw_err_kill`` forced to 0 (and so past
+  ``a_hw_err_killed``): exit code 20, a trap inside the 16 branches at ``skip``; ``hw_err_drop``
+  without ``hw_err_kill``: stopped first by ``a_hw_err_killed``; the ALU's hardware-error cause
+  ``ExcIllegalInsn``: exit code 30; ``epc`` of an exception the PC + 20: 40; the ALU exception's
+  ``tval`` its result: 50; ``hw_err_pending`` forced to 1: 60; the ALU exception dropped: 80
+  (after 2,000 attempts); the store-data operand's parity flag dropped: 90 (record count 1);
+  MRET illegal in M mode: exit code 10 (not 20: a disarm request's return traps first). Not
+  caught: an injection ARM not cleared when it fires (the test passes; ``safety_app_inj`` of
+  the unit bench catches it). The store-area check (exit code 70) was not shown to fail: the
+  one store-queue plant tried (a killed entry kept) hung the core, ended by the testbench's
+  no-retire watchdog at cycle 20,291.
+* Issue unit bench: OR instead of AND of the readers' masks; the masks before the RF cycle's
+  resolution; ALU readers counted; each of the FP misc port's integer operand, a store-data port,
+  an address pipe's ``rs2``, the misc port's FP operand and the FMA ``rs3`` left out of the mask;
+  the trap bit without the FP misc port's integer operand; the FP event's register from port 0;
+  the ALU exception without ``rs2``; the FMA ``rs1`` flag not qualified by the FMA bypass; an
+  address pipe's ``rs1`` flag not qualified by its valid; in ``elm_prf`` an injection firing on
+  any write while armed, the read check without the parity bit, a bypassed read checked: every
+  one caught by ``iq_mgmt_rand_1``, ``iq_mgmt_rand_2`` and ``iq_mgmt_parity`` (the mask plants
+  also in Application).

@@ -1008,6 +1008,14 @@ Checked:
   known failures (memory-queue select order), as before.
   Not run: a test that injects into a register read by a memory micro-op, by the FPU's integer
   operand or by a multiply or divide, and a double-bit injection (not detected by parity).
+* A register read's request that follows its reader (top level, both configurations):
+  ``safety_rf_wrong_path`` (``doc/testplan.rst``) corrupts a register read by an integer-queue
+  ADD (its own exception), whose handler then mispredicts into a register save whose stores
+  read the corrupt register; the branch resolves long after the stores' reads (the load it
+  waits for misses) or a few cycles after them (the load hits). Each variant must give exactly
+  one hardware-error exception, with the record counting the wrong-path read. Revision 9f88535
+  (the request ended only at a commit flush) fails it in both configurations, exit code 10: a
+  second exception in the handler, ``mepc`` its load, ``mtval`` the register.
 * MMU arrays (sources and injection IDs 4-7, ``doc/units/mmu.rst``, "Error protection and
   fault injection"): ``make elab``, the MMU unit testbench (8 of 8) and this unit's testbench
   (26 of 26) pass with the eight error ports, and so do the top-level tests ``safety_csr``,
