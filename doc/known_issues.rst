@@ -279,8 +279,9 @@ Back end
   issue unit bench's select checks skip cycles near a mispredict, flush or load cancel, so the
   lost-slot behaviour there is checked only by the assertions.
 - The issue unit's output ``rf_inj_fire_o`` misses its half-period output budget out of context
-  (-219 ps Management, -288 ps Application, before and after the dispatch change): ``make
-  pnr-elm_issue`` would fail setup on it (the unit is also past the size this machine lays out).
+  (-219 ps Management, -288 ps Application, before and after the dispatch change); in ``make
+  pnr-elm_issue`` (revision 9bbb110) it is the only failing endpoint after clock-tree synthesis,
+  -350.6 ps (Verification).
 - The LSU's at-head decisions read registered per-entry flags of the LQ and SQ
   (``doc/units/lsu.rst``, "ROB-head flags"); the head index is still used in its cycle for ROB
   age compares (DC1's same-cycle load and store pair, the FENCE checks, both ending in flops)
@@ -377,8 +378,14 @@ Verification
   specification (the execution unit's EX stage, the LSU's path to the D-cache request, rename's
   ready and dispatch); rename's remaining paths need interface changes (a skid register for the
   ready, dispatch decided on the previous cycle's free counts, the branch-mask clear moved to the
-  receivers), not built. Not laid out: the issue unit (171,417 cells in ``make synth
-  SYN_CFG_ID=1`` of revision fea3651), commit (133,716 there; 34,011 out of context with its
+  receivers), not built. The issue unit (``make pnr-elm_issue``, revision 9bbb110, its first
+  layout: 154,232 cells at the floorplan, 150,478 after clock-tree synthesis) fails setup:
+  -559.9 ps after detailed placement, -350.6 ps (total -694.2 ps) after clock-tree synthesis
+  on its two failing endpoints, the outputs ``rf_inj_fire_o[0]`` and ``[1]`` (the register-file
+  parity event's registers meet, +439 ps on the FP register file's read and check); stopped by
+  hand after 40 minutes of global routing (two
+  threads, 1.2 GB). Not laid out: commit (133,716 in ``make synth SYN_CFG_ID=1`` of revision
+  fea3651; 34,011 out of context with its
   arrays in macros), the MMU (90,737; 51,472), the front end (81,567), the D-cache (73,184;
   44,476) and the FPU (65,464): past the size this machine routes (about 60,000 cells in 18 GB)
   or not reached.

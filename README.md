@@ -167,8 +167,9 @@ last on the D-cache's DC2 outcome; the Application configuration is not yet pipe
 path, 250 ps for a pass-through): the safety unit, decode, the walker port and the bus interface
 pass (every net routed, no DRC violation, no negative setup or hold slack at the slow and fast
 corners; figures and revisions in `doc/known_issues.rst`); rename (-183.5 ps), the I-cache (-103.7
-ps), the LSU and the execution unit fail setup on paths through their ports, and the issue unit,
-commit, the MMU, the front end, the D-cache and the FPU have not been laid out. Every RAM-wrapper
+ps), the LSU, the execution unit and the issue unit (-350.6 ps after clock-tree synthesis on
+`rf_inj_fire_o`, its layout stopped in global routing) fail setup, and commit, the MMU, the front end, the D-cache and
+the FPU have not been laid out. Every RAM-wrapper
 array sits in RAM macros (`doc/architecture.rst`, "Storage": the predictor arrays, the I-cache tags
 and data, the ROB banks, the D-cache tags and data and the L2 TLB, with out-of-context cell figures
 per unit against the budgets of "Cell budget").
