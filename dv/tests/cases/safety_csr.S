@@ -18,15 +18,7 @@
 #include "elm_test.h"
 
   // CSR addresses (doc/registers.rst)
-  .equ MSAFESTAT, 0x7c0
-  .equ MSAFECLR,  0x7c1
-  .equ MSAFESEL,  0x7c2
-  .equ MSAFEINFO, 0x7c3
-  .equ MSAFEADDR, 0x7c4
-  .equ MSAFEINJ,  0x7c5
-  .equ MSAFEBTO,  0x7c6
-  .equ MSAFEWDT,  0x7c7
-  .equ MSAFECTL,  0x7c8
+#include "elm_safety_csr.h"
 
   // Expect an illegal-instruction trap at label (the handler skips the instruction).
   .macro CHECK_ILLEGAL label, code

@@ -58,14 +58,7 @@
 // comparison off, and ends at once on Spike (marchid nonzero).
 #include "elm_test.h"
 
-  .equ MSAFESTAT, 0x7c0
-  .equ MSAFECLR,  0x7c1
-  .equ MSAFESEL,  0x7c2
-  .equ MSAFEINFO, 0x7c3
-  .equ MSAFEADDR, 0x7c4
-  .equ MSAFEBTO,  0x7c6
-  .equ MSAFEINJF, 0x7ca
-  .equ MSAFEWDT,  0x7c7
+#include "elm_safety_csr.h"
   .equ WDT_TIMEOUT, 256            // reference cycles without a retirement (mode 3)
 
   .equ INJ_ARM_BIT5, 0x00050001    // BIT0 = 5 (a data bit), ARM

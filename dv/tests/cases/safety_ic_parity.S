@@ -15,13 +15,7 @@
 // nonzero; this core reads 0).
 #include "elm_test.h"
 
-  .equ MSAFESTAT, 0x7c0
-  .equ MSAFECLR,  0x7c1
-  .equ MSAFESEL,  0x7c2
-  .equ MSAFEINFO, 0x7c3
-  .equ MSAFEADDR, 0x7c4
-  .equ MSAFEINJ,  0x7c5
-  .equ MSAFECTL,  0x7c8
+#include "elm_safety_csr.h"
 
   .equ WORK_RESULT, 0x1ff2a0         // work(): sum of 3 * i + 7 * a for i < 64, a = 0x1234
 

@@ -32,10 +32,7 @@
 // nonzero; this core reads 0).
 #include "elm_test.h"
 
-  .equ MSAFESTAT, 0x7c0
-  .equ MSAFECLR,  0x7c1
-  .equ MSAFECTL,  0x7c8
-  .equ MSAFEINJX, 0x7c9
+#include "elm_safety_csr.h"
 
   .equ INJ_ARM_BIT5, 0x00050001    // BIT0 = 5, ARM
   .equ MAX_ATTEMPTS, 1000          // attempts per distance

@@ -45,13 +45,7 @@
 // comparison off, and ends at once on Spike (marchid nonzero; this core reads 0).
 #include "elm_test.h"
 
-  .equ MSAFESTAT, 0x7c0
-  .equ MSAFECLR,  0x7c1
-  .equ MSAFESEL,  0x7c2
-  .equ MSAFEINFO, 0x7c3
-  .equ MSAFEADDR, 0x7c4
-  .equ MSAFECTL,  0x7c8
-  .equ MSAFEINJX, 0x7c9
+#include "elm_safety_csr.h"
 
   .equ INJ_ARM_BIT5, 0x00050001    // BIT0 = 5, ARM
   .equ MAX_ATTEMPTS, 2000          // attempts per variant
