@@ -677,10 +677,11 @@ Figures from ``make test`` in the Application configuration unless named.
 - CI run time: ``.ci/run`` aims at ten minutes and does not meet it here. On a fresh clone with an
   empty HOME on this machine (8 cores), revision b147063 took 17 minutes 42 seconds for its 492
   tests (485 passed, 7 known failures) with no other job on the machine, 140 CPU minutes in all, of
-  which 3,909 CPU seconds of top-level simulation; revision e6bd47f (499 tests: 492 passed, 7
-  known failures) took 23 minutes 30 seconds with a unit layout (two threads) beside it for its
-  first 22 minutes (5,573 CPU seconds of top-level simulation, the figure inflated by the shared
-  cores); with a whole-core synthesis beside it revision 250b834 took 21 minutes 17 seconds (4,486
+  which 3,909 CPU seconds of top-level simulation; revision 7c3e48e (499 tests: 492 passed, 7
+  known failures) took 23 minutes 58 seconds with no other job on the machine, 5,348 CPU seconds
+  of top-level simulation (every build and test a tenth to a third slower than in
+  ``dv/tests/durations.json``; whether the host or the design, was not measured), and e6bd47f 23
+  minutes 30 seconds with a unit layout beside it; with a whole-core synthesis beside it revision 250b834 took 21 minutes 17 seconds (4,486
   CPU seconds), and the revision before the testbench
   change about 7,400 CPU seconds of top-level simulation (that change halved the CPU time of the
   twenty longest top-level tests, 3,554 to 1,783 CPU s side by side; ``doc/testplan.rst``, "CI run

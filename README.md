@@ -119,9 +119,10 @@ unit tests and `dv/tests/top.list`; the long tests of `dv/tests/nightly.list` ru
 `make nightly`. CI aims at ten minutes and does not meet it here: on this 8-core machine a run
 on a fresh clone with an empty HOME took 17 minutes 42 seconds for its 492 tests (485 passed,
 7 known failures) on revision b147063 with no other job on the machine; the top-level tests took
-3,909 CPU seconds of simulation (`doc/testplan.rst`, "CI run time"). Revision e6bd47f, with 499
-tests (492 passed, 7 known failures), took 23 minutes 30 seconds with a unit layout beside it for
-most of the run. A
+3,909 CPU seconds of simulation (`doc/testplan.rst`, "CI run time"). Revision 7c3e48e, with 499
+tests (492 passed, 7 known failures), took 23 minutes 58 seconds with no other job on the machine
+(5,348 CPU seconds of top-level simulation; the cause of the difference, host or design, was not
+measured). A
 known failure (`dv/tests/known_fail.list`) is listed with its figure and a band: it counts as
 known only while its first failure reason matches the listed pattern and the figure stays
 inside the band; a figure outside the band (better or worse), another reason or a pass counts as
