@@ -679,7 +679,7 @@ Figures from ``make test`` in the Application configuration unless named.
   tests (485 passed, 7 known failures) with no other job on the machine, 140 CPU minutes in all, of
   which 3,909 CPU seconds of top-level simulation; revision 7c3e48e (499 tests: 492 passed, 7
   known failures) took 23 minutes 58 seconds with no other job on the machine, 5,348 CPU seconds
-  of top-level simulation (every build and test a tenth to a third slower than in
+  of top-level simulation (the longest builds and tests a tenth to a third slower than in
   ``dv/tests/durations.json``; whether the host or the design, was not measured), and e6bd47f 23
   minutes 30 seconds with a unit layout beside it; with a whole-core synthesis beside it revision 250b834 took 21 minutes 17 seconds (4,486
   CPU seconds), and the revision before the testbench
