@@ -159,18 +159,28 @@ Fault containment
   (``doc/units/dcache.rst``, "Protection and containment", "Writes into a poisoned line"); the line
   is never written back. The lock-step co-simulation cannot model that interrupt (cause 16), and no
   refetch is tried for a store after a transient time-out.
-- The precise hardware-error exception of a register-file error read by a memory or FPU
-  micro-op behind a stalled ROB head misses the requirement's 16 cycles when the head is a device
-  load already sent (the record and the uncorrected output come 4 cycles after the detection in
-  every case; ``doc/units/safety.rst``, "The 16-cycle bound per path"). Measured
-  (``run_tests.py --top-only --filter safety_hwerr_head``, cycles from the detection to the
-  trap, Management / Application): a cacheable head load whose refill comes 600 cycles late, 3 /
-  3 (``safety_hwerr_head_miss_late``, within the bound); a device load answered 600 cycles late,
-  537 / 550 (``_dev_late``: the device load cannot be interrupted, the exception follows its
-  completion); a device read lost with ``msafebto`` = 256, 429 / 433 (``_dev_lost``); the same
-  with the timers off, not taken in the 968 / 969 cycles to the safe-state halt that the
-  commit watchdog's fatal fault requests (``_dev_wdt``). All six are known failures
-  (``dv/tests/known_fail.list``).
+- The precise hardware-error exception of a register-file error misses the requirement's 16
+  cycles in three cases (the record and the uncorrected output come 4 cycles after the detection
+  in every case; ``doc/units/safety.rst``, "The 16-cycle bound per path"). The exception is
+  precise: it is taken only once the reader can no longer be squashed.
+
+  - A memory or FPU reader under a branch that waits for memory: the request is shown only once
+    that branch resolves, since until then the reader may be on the wrong path; the exception
+    comes that branch's memory latency plus a few cycles after the detection. No test of the
+    project measures this case.
+  - An integer-queue reader behind an older instruction that waits for memory: its own exception
+    is taken when it reaches the ROB head, since until then an older instruction may still
+    squash it; the exception comes that instruction's memory latency plus a few cycles after the
+    detection. No test of the project measures this case.
+  - A memory or FPU reader behind a stalled ROB head that is a device load already sent. Measured
+    (``run_tests.py --top-only --filter safety_hwerr_head``, cycles from the detection to the
+    trap, Management / Application): a cacheable head load whose refill comes 600 cycles late, 3 /
+    3 (``safety_hwerr_head_miss_late``, within the bound); a device load answered 600 cycles late,
+    537 / 550 (``_dev_late``: the device load cannot be interrupted, the exception follows its
+    completion); a device read lost with ``msafebto`` = 256, 429 / 433 (``_dev_lost``); the same
+    with the timers off, not taken in the 968 / 969 cycles to the safe-state halt that the
+    commit watchdog's fatal fault requests (``_dev_wdt``). All six are known failures
+    (``dv/tests/known_fail.list``).
 - With a device read lost and the timers on, the head load's access-fault trap flushes the
   reader and so ends its hardware-error request: the exception comes only if the handler returns
   to the reader and it reads the register again (``_dev_lost``); a handler that does not return

@@ -565,15 +565,16 @@ to reach the head. Commit pulses ``hw_err_ack_i`` in the cycle it decides the tr
 of its flush protocol); the unit drops ``valid`` at that edge.
 
 Latency: ``valid`` in *d* + 1 (a register read's: with no branch older than its reader
-unresolved, else the cycle after the last of them resolves); with the head interruptible, commit decides the trap in the same
-cycle (``hw_err_i`` comes from the unit's flop and enters commit's head-event choice directly)
-and flushes in *d* + 2. A head that cannot be interrupted (an incomplete memory-queue micro-op,
-an at-head access under way) delays the trap until it completes: bounded by the bus response
-timeout when one is set (the access is answered with SLVERR after ``msafebto`` cycles and
-completes), not bounded with the timers off (a lost response keeps the head access open; the
-commit watchdog then reports the hang as fatal). The 16 cycles of the requirement apply to the
-record and the uncorrected output (next section); the exception is precise and is taken by
-commit at the first cycle the head may trap, as every exception.
+unresolved, else the cycle after the last of them resolves); with the head interruptible,
+commit decides the trap in the same cycle (``hw_err_i`` comes from the unit's flop and enters
+commit's head-event choice directly) and flushes in *d* + 2. A head that cannot be interrupted
+(an incomplete memory-queue micro-op, an at-head access under way) delays the trap until it
+completes: bounded by the bus response timeout when one is set (the access is answered with
+SLVERR after ``msafebto`` cycles and completes), not bounded with the timers off (a lost
+response keeps the head access open; the commit watchdog then reports the hang as fatal). The
+design meets the requirement's 16 cycles for the record and the uncorrected output on every
+path (next section); the exception is precise and is taken by commit at the first cycle the
+head may trap, as every exception; in the cases listed there it misses the 16 cycles.
 
 The 16-cycle bound per path
 ---------------------------
@@ -606,9 +607,12 @@ D-cache write-back of a dirty line      d + 2  d + 5, at most      head request 
 with a double-bit word (the beat is            d + 15 (uncorr.)    by ``elm_core``, below), valid
 decoded as it is sent)                                             in d + 3, ``tval`` the word's
                                                                    physical address
-Register-file parity (register read)    d + 1  d + 4, at most      integer-queue reader: its own;
-                                               d + 14 (uncorr.)    memory or FPU reader: head
-                                                                   request, valid in d + 2
+Register-file parity (register read)    d + 1  d + 4, at most      integer-queue reader: its own,
+                                               d + 14 (uncorr.)    when it reaches the ROB head;
+                                                                   memory or FPU reader: head
+                                                                   request, valid in d + 2, or
+                                                                   the cycle after the last
+                                                                   older branch resolves
 Bus response timeout (expiry)           d + 1  d + 4, at most      the requester's SLVERR answer
                                                d + 14 (uncorr.)    (access fault or bus-error
                                                                    interrupt)
@@ -620,18 +624,22 @@ I-cache parity, MMU check codes         d + 1  d + 4, at most      none (correct
                                                d + 14 (corr.)      re-walk)
 Register-file parity read by a memory   d + 1  d + 4, at most      head request, valid in d + 2;
 or FPU micro-op while the ROB head is          d + 14 (uncorr.)    head load waiting for its
-a load whose AXI read is outstanding                               refill: trap decided in d + 3;
-(``safety_hwerr_head_*``)                                          device load already sent: when
-                                                                   it completes (below; not
-                                                                   within 16 cycles)
+a load whose AXI read is outstanding                               refill: trap decided in d + 3
+(``safety_hwerr_head_*``)                                          with no branch older than the
+                                                                   reader unresolved; device load
+                                                                   already sent: when it
+                                                                   completes (below; not within
+                                                                   16 cycles)
 ======================================  =====  ==================  ==============================
 
 Every path meets the 16 cycles for the record and the output; the longest is the D-cache
 write-back path, *d* + 15 with all eleven sources waiting at once. The exception does not meet
-them behind a device load at the ROB head (below). The *e* column is the owner's: the D-cache
-registers its event once (twice for the write-back buffer's, whose decoders sit on the
-outgoing beat), ``doc/units/dcache.rst``; the register files register theirs once ("Register
-files"); the bus interface registers its timeout event once (``doc/units/biu.rst``).
+them behind a device load at the ROB head, for a memory or FPU reader under a branch that waits
+for memory, or for an integer-queue reader behind an older instruction that waits for memory
+(below). The *e* column is the owner's: the D-cache registers its event once (twice for the
+write-back buffer's, whose decoders sit on the outgoing beat), ``doc/units/dcache.rst``; the
+register files register theirs once ("Register files"); the bus interface registers its
+timeout event once (``doc/units/biu.rst``).
 
 Hardware-error exception behind a stalled head access. The requirement's 16 cycles name the
 exception too; the exception is precise, so it waits until the ROB head may trap ("Precise
@@ -640,7 +648,10 @@ memory or FPU micro-op while the head is a load whose read is outstanding is:
 
 * a cacheable load waiting for its refill: the head is interruptible; the request (valid in
   *d* + 2) withdraws the head permission and commit decides the trap in *d* + 3, before the
-  load (``mepc`` the load), which executes again after the handler. Within 16 cycles;
+  load (``mepc`` the load), which executes again after the handler. Within 16 cycles when no
+  branch older than the reader is unresolved; under one (a branch on that load, for example),
+  the trap follows the branch's resolution, so not within 16 cycles when the branch waits for
+  memory;
 * a device load already sent: not interruptible. The trap waits for the load to complete. With
   its data, the load retires and the trap follows at the next head: the response's latency
   after the detection plus a few cycles. With the read lost and ``msafebto`` = *T*, the load
@@ -651,6 +662,11 @@ memory or FPU micro-op while the head is a load whose read is outstanding is:
   hardware-error exception for that detection; the record and the output have been raised).
   With the timers off, not bounded (the commit watchdog reports the hang as fatal). Not within
   16 cycles.
+
+An integer-queue reader takes its own exception when it reaches the ROB head ("Register
+files"), so behind an older instruction that waits for memory (a load miss, for example) the
+exception comes that instruction's memory latency plus a few cycles after the detection: not
+within 16 cycles.
 
 Measured (``run_tests.py --top-only --filter safety_hwerr_head``, both configurations; the
 figure is ``elm_tb_fault_latency``'s, from the first detection to the cycle commit decides the
