@@ -14,13 +14,9 @@
 
 #define VM_M_ONLY
 #include "elm_vm.h"
+#include "../../../sw/elm_safety_regs.h"
 
 #define SPIKE_MARCHID 5
-#define CSR_MSAFESTAT 0x7c0
-#define CSR_MSAFESEL 0x7c2
-#define CSR_MSAFEINFO 0x7c3
-#define CSR_MSAFEADDR 0x7c4
-#define CSR_MSAFEBTO 0x7c6
 #define SRC_BUS_TIMEOUT 16
 // Programmed response timeout in core cycles; the testbench's +fault_timeout must match it.
 #define BUS_TIMEOUT 256
@@ -62,8 +58,8 @@ VM_FN void fault_trap_setup(int (*hook)(uint64_t *regs, uint64_t cause, uint64_t
 VM_FN void fault_set_timeout(int spike, int code)
 {
   if (!spike) {
-    CSRW_X(CSR_MSAFEBTO, BUS_TIMEOUT);
-    elm_check(CSRR_X(CSR_MSAFEBTO) == BUS_TIMEOUT, code);
+    CSRW_X(ELM_CSR_MSAFEBTO, BUS_TIMEOUT);
+    elm_check(CSRR_X(ELM_CSR_MSAFEBTO) == BUS_TIMEOUT, code);
   }
 }
 

@@ -35,9 +35,9 @@ int main(void)
   }
   elm_check(vm_ld(LOST) == 0 && vm_ld(LOST + 8) == 0 && vm_traps == traps, 8);
   if (!spike) {
-    elm_check((CSRR_X(CSR_MSAFESTAT) & 0xff) == 1, 9);
-    CSRW_X(CSR_MSAFESEL, 0);
-    uint64_t info = CSRR_X(CSR_MSAFEINFO);
+    elm_check((CSRR_X(ELM_CSR_MSAFESTAT) & 0xff) == 1, 9);
+    CSRW_X(ELM_CSR_MSAFESEL, 0);
+    uint64_t info = CSRR_X(ELM_CSR_MSAFEINFO);
     elm_check((info & 1) && ((info >> 8) & 0x1f) == SRC_BUS_TIMEOUT, 10);
   }
   return 0;

@@ -68,9 +68,9 @@ int main(void)
     elm_check(vm_traps == 1 && vm_last_cause == CAUSE_LOAD_ACCESS, 4);
     elm_check(vm_last_tval == VA_DATA, 5);
     elm_check(mprv_ld(VA_DATA) == 0xfeedf00d && vm_traps == 1, 8);
-    elm_check(CSRR_X(CSR_MSAFESTAT) & 0xff, 9);
-    CSRW_X(CSR_MSAFESEL, 0);
-    uint64_t info = CSRR_X(CSR_MSAFEINFO);
+    elm_check(CSRR_X(ELM_CSR_MSAFESTAT) & 0xff, 9);
+    CSRW_X(ELM_CSR_MSAFESEL, 0);
+    uint64_t info = CSRR_X(ELM_CSR_MSAFEINFO);
     elm_check((info & 1) && ((info >> 8) & 0x1f) == SRC_BUS_TIMEOUT, 10);
   }
   CSRW(satp, 0);

@@ -23,8 +23,8 @@ int main(void)
   elm_check((uint64_t)(uintptr_t)_stack_top <= FAULT_AREA, 1);
   fault_trap_setup(m_hook);
   if (!spike) {
-    CSRW_X(CSR_MSAFEBTO, BUS_TIMEOUT);
-    elm_check(CSRR_X(CSR_MSAFEBTO) == BUS_TIMEOUT, 2);
+    CSRW_X(ELM_CSR_MSAFEBTO, BUS_TIMEOUT);
+    elm_check(CSRR_X(ELM_CSR_MSAFEBTO) == BUS_TIMEOUT, 2);
     CSRS(mie, 1ull << IRQ_BUS_ERROR);
     CSRS(mstatus, MSTATUS_MIE);
   }
@@ -44,10 +44,10 @@ int main(void)
   elm_check(!(CSRR(mip) & (1ull << IRQ_BUS_ERROR)), 6);
   // Some record names the bus timeout.
   int found = 0;
-  elm_check(CSRR_X(CSR_MSAFESTAT) & 0xff, 7);
+  elm_check(CSRR_X(ELM_CSR_MSAFESTAT) & 0xff, 7);
   for (uint64_t k = 0; k < 8; k++) {
-    CSRW_X(CSR_MSAFESEL, k);
-    uint64_t info = CSRR_X(CSR_MSAFEINFO);
+    CSRW_X(ELM_CSR_MSAFESEL, k);
+    uint64_t info = CSRR_X(ELM_CSR_MSAFEINFO);
     if ((info & 1) && ((info >> 8) & 0x1f) == SRC_BUS_TIMEOUT) {
       found = 1;
     }

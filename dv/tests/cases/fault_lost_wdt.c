@@ -10,7 +10,6 @@
 // the core; on Spike the load completes and the program exits.
 #include "elm_fault.h"
 
-#define CSR_MSAFEWDT 0x7c7
 #define WDT_TIMEOUT 256  // reference cycles without a retirement
 
 int main(void)
@@ -18,9 +17,9 @@ int main(void)
   int spike = on_spike();
   elm_check((uint64_t)(uintptr_t)_stack_top <= FAULT_AREA, 1);
   if (!spike) {
-    elm_check(CSRR_X(CSR_MSAFEBTO) == 0, 2);
-    CSRW_X(CSR_MSAFEWDT, WDT_TIMEOUT);
-    elm_check(CSRR_X(CSR_MSAFEWDT) == WDT_TIMEOUT, 3);
+    elm_check(CSRR_X(ELM_CSR_MSAFEBTO) == 0, 2);
+    CSRW_X(ELM_CSR_MSAFEWDT, WDT_TIMEOUT);
+    elm_check(CSRR_X(ELM_CSR_MSAFEWDT) == WDT_TIMEOUT, 3);
   }
   uint64_t v = *(volatile uint64_t *)(uintptr_t)FAULT_AREA;
   elm_check(spike && v == 0, 4);

@@ -32,7 +32,7 @@ static uint64_t inject_and_load(volatile uint64_t *x, const uint8_t *p, uint64_t
   uint64_t t;
   __asm__ volatile(
       "  fence rw, rw\n"
-      "  csrw 0x7c5, %3\n"
+      "  csrw " ELM_SAFETY_STR(ELM_CSR_MSAFEINJ) ", %3\n"
       "  ld %0, 0(%4)\n"
       "  li t0, 24\n"
       "1:\n"
@@ -84,10 +84,10 @@ int main(void)
     uint64_t v = inject_and_load(x, &pattern[(r * 24) % (PATTERN - 24)], inj);
     elm_check((v & 0xffffffffffffull) == 0xecc00000000ull + l, 2);
     uint64_t st;
-    __asm__ volatile("csrr %0, 0x7c5" : "=r"(st));
+    __asm__ volatile("csrr %0, " ELM_SAFETY_STR(ELM_CSR_MSAFEINJ) : "=r"(st));
     if (st & ELM_MSAFEINJ_FIRED) fired++;
     // Disarm an injection that has not fired, so that no later write takes it.
-    __asm__ volatile("csrw 0x7c5, zero" ::: "memory");
+    __asm__ volatile("csrw " ELM_SAFETY_STR(ELM_CSR_MSAFEINJ) ", zero" ::: "memory");
   }
   elm_check(fired * 2 >= ROUNDS, 3);
   return 0;

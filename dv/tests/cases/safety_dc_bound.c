@@ -12,7 +12,6 @@
 // with the word's address. On Spike (no injection) both loads complete.
 #include "elm_fault.h"
 
-#define CSR_MSAFEINJ 0x7c5
 #define LINE (FAULT_AREA + 0x2000ull)
 #define DEV_WORD 0x40000100ull
 #define CAUSE_HW_ERROR 19
@@ -43,14 +42,14 @@ int main(void)
   uint64_t val;
   fault_trap_setup(m_hook);
   elm_check((uint64_t)(uintptr_t)_stack_top <= FAULT_AREA, 1);
-  elm_check(spike || CSRR_X(CSR_MSAFEBTO) == 0, 2);
+  elm_check(spike || CSRR_X(ELM_CSR_MSAFEBTO) == 0, 2);
   *(volatile uint64_t *)(uintptr_t)LINE = 1;
   __asm__ volatile("fence rw, rw" ::: "memory");
   // Arm, store, drain: the store's write into the data array takes the injection.
   __asm__ volatile(
       "  beqz %[spike], 1f\n"
       "  j 2f\n"
-      "1:csrw 0x7c5, %[inj]\n"
+      "1:csrw " ELM_SAFETY_STR(ELM_CSR_MSAFEINJ) ", %[inj]\n"
       "2:sd %[two], 0(%[line])\n"
       "  fence rw, rw\n"
       :
@@ -59,7 +58,7 @@ int main(void)
       : "memory");
   if (!spike) {
     // FIRED set, ARM cleared, DOUBLE as written (a read/write field the fire leaves alone).
-    elm_check((CSRR_X(CSR_MSAFEINJ) & 7) == 6, 3);
+    elm_check((CSRR_X(ELM_CSR_MSAFEINJ) & 7) == 6, 3);
   }
   // The slow device load at the head, the corrupted load right behind it (x6 and x28: no
   // compressed form, so the handler's 4-byte skip is right). The corrupted load's address
@@ -92,10 +91,10 @@ int main(void)
   // An uncorrected record of the D-cache data array with the word's address.
   int found = 0;
   for (uint64_t k = 0; k < 8; k++) {
-    CSRW_X(CSR_MSAFESEL, k);
-    uint64_t info = CSRR_X(CSR_MSAFEINFO);
+    CSRW_X(ELM_CSR_MSAFESEL, k);
+    uint64_t info = CSRR_X(ELM_CSR_MSAFEINFO);
     if ((info & 1) && ((info >> 8) & 0x1f) == SRC_DC_DATA && ((info >> 2) & 3) == SEV_UNCORRECTED &&
-        CSRR_X(CSR_MSAFEADDR) == LINE) {
+        CSRR_X(ELM_CSR_MSAFEADDR) == LINE) {
       found = 1;
     }
   }

@@ -13,7 +13,6 @@
 // final image holds good data. On Spike (no injection) no trap comes.
 #include "elm_fault.h"
 
-#define CSR_MSAFEINJ 0x7c5
 #define LINE (FAULT_AREA + 0x3040ull)
 #define CAUSE_HW_ERROR 19
 #define SRC_DC_DATA 3
@@ -49,7 +48,7 @@ int main(void)
   __asm__ volatile(
       "  beqz %[spike], 1f\n"
       "  j 2f\n"
-      "1:csrw 0x7c5, %[inj]\n"
+      "1:csrw " ELM_SAFETY_STR(ELM_CSR_MSAFEINJ) ", %[inj]\n"
       "2:sd %[two], 0(%[line])\n"
       "  fence rw, rw\n"
       :
@@ -58,7 +57,7 @@ int main(void)
       : "memory");
   if (!spike) {
     // FIRED set, ARM cleared, DOUBLE as written (a read/write field the fire leaves alone).
-    elm_check((CSRR_X(CSR_MSAFEINJ) & 7) == 6, 3);
+    elm_check((CSRR_X(ELM_CSR_MSAFEINJ) & 7) == 6, 3);
   }
   // No load of the line: it leaves the cache as a victim, and its write-back finds the error.
   evict_line(LINE);
@@ -73,10 +72,10 @@ int main(void)
     // An uncorrected record of the D-cache data array with the word's address.
     int found = 0;
     for (uint64_t k = 0; k < 8; k++) {
-      CSRW_X(CSR_MSAFESEL, k);
-      uint64_t info = CSRR_X(CSR_MSAFEINFO);
+      CSRW_X(ELM_CSR_MSAFESEL, k);
+      uint64_t info = CSRR_X(ELM_CSR_MSAFEINFO);
       if ((info & 1) && ((info >> 8) & 0x1f) == SRC_DC_DATA &&
-          ((info >> 2) & 3) == SEV_UNCORRECTED && CSRR_X(CSR_MSAFEADDR) == LINE) {
+          ((info >> 2) & 3) == SEV_UNCORRECTED && CSRR_X(ELM_CSR_MSAFEADDR) == LINE) {
         found = 1;
       }
     }

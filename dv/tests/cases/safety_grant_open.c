@@ -25,8 +25,8 @@ int main(void)
   fault_trap_setup(m_hook);
   elm_check((uint64_t)(uintptr_t)_stack_top <= FAULT_AREA, 1);
   if (!spike) {
-    CSRW_X(CSR_MSAFEBTO, BUS_TIMEOUT);
-    elm_check(CSRR_X(CSR_MSAFEBTO) == BUS_TIMEOUT, 2);
+    CSRW_X(ELM_CSR_MSAFEBTO, BUS_TIMEOUT);
+    elm_check(CSRR_X(ELM_CSR_MSAFEBTO) == BUS_TIMEOUT, 2);
     CSRS(mie, 1ull << IRQ_BUS_ERROR);
     CSRS(mstatus, MSTATUS_MIE);
   }
@@ -46,8 +46,8 @@ int main(void)
   // Both timeouts are recorded (source 16, one record per address).
   int found = 0;
   for (uint64_t k = 0; k < 8; k++) {
-    CSRW_X(CSR_MSAFESEL, k);
-    uint64_t info = CSRR_X(CSR_MSAFEINFO);
+    CSRW_X(ELM_CSR_MSAFESEL, k);
+    uint64_t info = CSRR_X(ELM_CSR_MSAFEINFO);
     if ((info & 1) && ((info >> 8) & 0x1f) == SRC_BUS_TIMEOUT) {
       found++;
     }
